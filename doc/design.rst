@@ -1,0 +1,355 @@
+Courser-IEC design description
+==============================
+
+This document describes the units inside Courser-IEC, the streams between them and the fixed-point formats. The behaviour seen at the block's ports is in the interface specification, and where the two documents meet the interface specification decides. Shared widths, field positions and codes are in ``rtl/crs_defs.vh``.
+
+Every stage that touches samples moves one sample per cycle and never stalls the ADC. Events pass through the pipeline one at a time in trigger order: trigger, slot, readout, the two lifting engines and the time-domain features, the feature pass, the tree engine, and the record writer, which also takes the coded payload.
+
+.. code-block:: text
+
+    ADC -> front end -> trigger (slots) -----------------------------+
+              |             |                                        |
+              +-> capture rings (8 macros) -> readout ----+          |
+                                              |           |          |
+                                    5/3 schedule+engine   feature    |
+                                              |           |          |
+                                          Rice coder   tree engine   |
+                                              |           |          |
+                                              +-> record writer <----+ -> AXI4
+    AXI4-Lite -> register file (TMR, shadow, counters, log, banks) -> irq
+    time_sync -> timebase
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Job
+   * - ``crs_top``
+     - Wiring only
+   * - ``crs_regfile``
+     - AXI4-Lite slave, registers in TMR, shadow and active configuration, COMMIT, counters, interrupt, error log, bank use counts and bank window, scrub tick
+   * - ``crs_tmr_word``
+     - One TMR register: three copies in ``crs_tmr_copy`` instances, parity per copy, vote and refresh
+   * - ``crs_timebase``
+     - 48-bit time counter and ``time_sync`` load
+   * - ``crs_sync2``
+     - Two-flop synchronizer
+   * - ``crs_front_end``
+     - Frame tracking, high-pass, gain, clip, mean square, ADC watchdog
+   * - ``crs_trigger``
+     - Hit test, candidate, coincidence, hold-off, slots, threshold snapshot
+   * - ``crs_capture``
+     - Packing, ring writes, fill of missing channels, readout, pause rule, padding
+   * - ``crs_dwt_sched``
+     - Slot schedule for both lifting engines
+   * - ``crs_dwt53``
+     - Reversible 5/3 lifting datapath and contexts
+   * - ``crs_rice``
+     - Adaptive Rice coder and 64-bit packer
+   * - ``crs_feature``
+     - Time-domain features, end-of-event pass, feature vector
+   * - ``crs_tree``
+     - Two banks, four walkers, score accumulation, argmax
+   * - ``crs_record``
+     - Descriptor and payload rings, payload FIFO, AXI4 write master
+   * - ``crs_secded_enc``, ``crs_secded_dec``
+     - Hsiao SECDED codec
+   * - ``crs_ram_secded``
+     - RAM wrapper with codec, init sweep, scrub and error report (``crs_ram_flop`` or ``crs_ram_sp`` backend)
+   * - ``crs_scrub``
+     - Scrub engine inside each wrapper
+
+Conventions for internal ports
+------------------------------
+
+Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error report port (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) carrying at most one report per cycle. A unit with several memories holds simultaneous reports in a small queue so that none is lost. Every unit has ``clk`` and ``rst_n``.
+
+Memories and EDAC
+-----------------
+
+The (64,56) code and all smaller codes are Hsiao codes. For ``DATA_W`` data bits the check width ``R`` is the smallest ``r`` for which the number of ``r``-bit vectors of odd weight 3 or more is at least ``DATA_W``. The column of data bit ``i`` is the ``i``-th vector in this order: weight 3 in increasing value, then weight 5, then weight 7. The stored word is ``{check, data}``, and the all-zero word is a codeword. A syndrome equal to a data column or to a unit vector is corrected, and any other nonzero syndrome is uncorrectable.
+
+``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with one read and one write port usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high. The scrubber uses idle cycles only, writes back corrected words on a later idle cycle, and cancels a write-back when a functional write reaches the same word first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Memory
+     - Organization
+     - Backend
+     - Swept by
+   * - Capture rings
+     - 8 x 2048 x 56
+     - macro
+     - scrubber
+   * - Tree banks
+     - 2 x 4 x 2048 x 56
+     - macro
+     - scrubber
+   * - Front-end filter state
+     - 16 x 38 (``x_prev``, ``acc``)
+     - flop
+     - use, every frame
+   * - Front-end mean square
+     - 16 x 32
+     - flop
+     - use, every frame
+   * - Threshold snapshot
+     - 32 x 48
+     - flop
+     - scrubber
+   * - 5/3 contexts
+     - per level, 16 x context
+     - flop
+     - reset at event start, scrubber
+   * - Rice contexts
+     - 96 x (k, sum, count)
+     - flop
+     - reset at event start, scrubber
+   * - Payload FIFO
+     - 2 x 32 x 64
+     - flop
+     - use
+   * - Descriptor buffer
+     - 2 slots x 32 x 64, split to fit
+     - flop
+     - scrubber
+   * - Root tables
+     - 2 x 64 x 13
+     - flop
+     - scrubber
+   * - Feature state and vector
+     - per channel, 64 x 16
+     - flop
+     - reset at event start, scrubber
+
+Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``). A unit with several memories of one kind numbers them upward from its base.
+
+Register file
+-------------
+
+``crs_regfile`` implements the register map of the interface specification. Reads and writes have independent paths. AW and W are accepted in either order, and every channel can be held off by its ready.
+
+``crs_tmr_word #(WIDTH, RESET)`` has ports ``wr_en``, ``wr_data``, ``value`` (voted), ``fix`` (pulse when a correction is written back). Each copy sits in its own ``crs_tmr_copy`` instance with ``WIDTH + 1`` bits (data and even parity). The vote takes the bitwise majority of the copies whose parity holds. With only two good copies that disagree, or one good copy, the good copies decide. The voted value is written back to all three copies in the next cycle whenever a copy differs. Synthesis must keep ``crs_tmr_copy`` as a separate instance with register merging off, because the three copies are otherwise equal registers that synthesis merges. The synthesis script does this, and the gate-level upset run checks it.
+
+Outputs to the units: ``cfg_*`` active configuration (flattened as in the register map), ``ctrl_trig_en``, ``ctrl_ring_en``, ring registers, ``scrub_en``, ``scrub_tick`` (a pulse every SCRUB_INTERVAL cycles), ``cfg_generation[7:0]``, ``cfg_apply`` (pulse in the cycle a configuration is applied), bank sizes and IDs, ``bank_clear[1:0]`` pulses, and the bank window request port. Inputs: ``boundary`` from the trigger, slot information for the use counts, count pulses from every unit, error report ports, interrupt cause pulses, ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``, ``init_busy`` of the capture rings, DESC_PROD and PAY_PROD from the record writer.
+
+Bank window port (register file to tree engine): ``bank_req_valid``, ``bank_req_ready``, ``bank_req_write``, ``bank_req_bank``, ``bank_req_root`` (1 for the root table), ``bank_req_addr[12:0]``, ``bank_req_data[55:0]``, ``bank_rsp_valid``, ``bank_rsp_data[55:0]``, ``bank_rsp_ue``. Every request gets one response, writes included. The register file checks use counts and BAD before it issues a request.
+
+Count pulse inputs: ``cnt_trigger``, ``cnt_record``, ``cnt_drop_slot``, ``cnt_drop_desc``, ``cnt_drop_desc_err``, ``cnt_retrigger``, ``cnt_frame_error``, ``cnt_watchdog``, ``cnt_truncated``, ``cnt_payload_err``, ``cnt_cand_expired``. CE and UE are counted from the error ports, TMR_FIX from the register file's own words.
+
+Timebase
+--------
+
+``crs_timebase`` inputs ``frame_start`` (from the front end output), ``time_sync``, ``load_value[47:0]``. Outputs ``time_frame[47:0]``, the time of the frame whose words the front end is emitting (in the cycle of ``frame_start`` it already shows the new frame's time), ``time_now[47:0]`` for TIME_LO, and ``time_late`` (pulse).
+
+Front end
+---------
+
+``crs_front_end`` inputs: the ADC port, ``cfg_hp_shift[3:0]``, ``cfg_ms_shift[3:0]``, ``cfg_ms_min[31:0]``, ``cfg_gain[16*12-1:0]``, ``cfg_watchdog[23:0]``, ``freeze_mask[15:0]``, ``scrub_en``, ``scrub_tick``. Outputs, one word per cycle after a fixed pipeline delay:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``fe_valid``
+     - A conditioned sample
+   * - ``fe_channel[3:0]``
+     - Its channel
+   * - ``fe_sample[13:0]``
+     - ``z``, signed
+   * - ``fe_clip``
+     - The raw code was at a rail
+   * - ``fe_ms[31:0]``
+     - The channel's mean square before this sample's update
+   * - ``fe_frame_start``
+     - This word is the first of a new frame. The previous frame closed with the channels in ``fe_end_mask``
+   * - ``fe_end_mask[15:0]``
+     - Channels present in the frame that just closed, valid with ``fe_frame_start``
+   * - ``fe_seq[31:0]``
+     - Frame sequence number of this word's frame, 0 for the first frame after reset
+   * - ``fe_ue_valid``, ``fe_ue_channel[3:0]``
+     - Uncorrectable error in the channel's state, the channel was restarted
+   * - ``wd_fire``
+     - ADC watchdog fired (pulse)
+   * - ``fe_ready``
+     - The front end's arrays have finished their init sweep
+
+``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
+
+Trigger
+-------
+
+``crs_trigger`` inputs: the ``fe_*`` stream, ``time_frame``, ``cfg_thresh[16*8-1:0]``, ``cfg_coinc_count``, ``cfg_coinc_window``, ``cfg_holdoff``, ``cfg_w``, ``cfg_p``, ``cfg_generation``, ``cfg_bank_sel``, ``cfg_lowconf``, ``cfg_apply``, bank ID and size of both banks, ``ctrl_trig_en``, ``cap_ready``, ``cap_first_seq[31:0]``, ``wd_fire``, ``fe_ue_valid``, ``fe_ue_channel``, ``cfg_hp_shift``, ``slot_free[1:0]`` (pulses from the record writer or the capture's drop), ``time_late``. Outputs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``freeze_mask[15:0]``
+     - Channels whose mean square is frozen
+   * - ``boundary``
+     - No open candidate and no slot capturing
+   * - ``trig_valid``, ``trig_slot``
+     - A trigger took slot ``trig_slot`` (pulse)
+   * - ``slot_info[2*CRS_SLOT_W-1:0]``
+     - Both slots' fields, layout in ``crs_defs.vh``
+   * - ``thr_rd_valid``, ``thr_rd_slot``, ``thr_rd_channel``, ``thr_rsp_data[47:0]``, ``thr_rsp_ue``
+     - Read port of the threshold snapshot, data two cycles after the request
+   * - ``cnt_trigger``, ``cnt_drop_slot``, ``cnt_retrigger``, ``cnt_cand_expired``
+     - Count pulses
+
+The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
+
+Capture buffer
+--------------
+
+``crs_capture`` owns the eight ring macros. Each ring word holds four consecutive frames of one channel: sample of frame ``4a + i`` in bits ``14i + 13 : 14i``. Channel ``c`` uses macro ``c >> 1``, word address ``{c[0], a[9:0]}`` with ``a`` the frame sequence number divided by 4, modulo 1,024. Missing channels are filled with their previous sample when a frame closes (``fe_frame_start`` with ``fe_end_mask``). Words are written when their fourth frame is complete. Capture starts with the first frame that starts after the rings' init sweep, and ``cap_first_seq`` gives that frame.
+
+Inputs: the ``fe_*`` stream, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``down_ready`` (the lifting schedule has drained and the feature unit can take a new event), ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``. Outputs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``cap_ready``, ``cap_first_seq[31:0]``
+     - Rings are being written, from this frame on
+   * - ``ring_init_busy``
+     - Ring init sweep running
+   * - ``ev_start``, ``ev_slot``
+     - Readout of the slot starts (pulse, a descriptor is reserved)
+   * - ``ev_drop``, ``ev_slot``
+     - The slot was dropped for want of a descriptor (pulse)
+   * - ``rd_valid``, ``rd_channel[3:0]``, ``rd_sample[13:0]``, ``rd_frame[10:0]``
+     - Readout stream, sample-major, ``rd_frame`` counts from the window's first frame
+   * - ``rd_first``, ``rd_last``
+     - First and last sample of the window
+   * - ``rd_slot``
+     - Slot being read
+   * - ``rd_ue``
+     - The sample's ring word was uncorrectable
+   * - ``rd_active``
+     - A readout is in progress
+
+The readout reads each channel's word once per four frames and may read ahead, so that a sample is never delayed by the port. It never reads a word that has not been written, and waits while the writer is behind (an ADC gap). It pauses on ``pay_hwm`` while the pause rule allows: for the event being read, the age of its next unread frame is below ``CRS_AGE_LIMIT`` minus one; for the queued event, the age of its first frame plus the frames still to read in the current event plus ``CRS_DRAIN_MAX`` is below ``CRS_AGE_LIMIT``. Age is the current ``fe_seq`` minus the frame's sequence number. After ``wd_fire`` the frames of an open window that were never written are read as each channel's last written sample.
+
+Lifting schedule and 5/3 engine
+-------------------------------
+
+``crs_dwt_sched`` turns the readout stream into the slot sequence of the interface specification's coefficient order. A real frame's slot ``(f, c)`` happens when the readout delivers frame ``f`` of channel ``c``. After the last frame the schedule runs frames ``W`` to ``W + 80`` itself, 16 cycles each, and stops while ``pay_hwm`` is high. Successive slots of one channel are therefore at least 16 cycles apart, and a level never reads a value that its lower level wrote in the same frame, so a datapath latency under 16 cycles needs no bypass. The schedule is drained after ``W + 81`` frames, about 1,300 cycles after the last input.
+
+Schedule output (to both engines): ``slot_valid``, ``slot_channel[3:0]``, ``slot_level[2:0]`` (0 none, 1 to 5), ``slot_sample[13:0]`` and ``slot_has_sample`` (frame below W), ``slot_first`` (first slot of the event), ``slot_last`` (slot ``(W + 80, 15)``), ``slot_w[11:0]``, ``slot_ue``. ``sched_idle`` is high when no event is in the schedule.
+
+``crs_dwt53`` output to the coder, one coefficient per cycle at most, no ready: ``coef_valid``, ``coef_channel[3:0]``, ``coef_band[2:0]``, ``coef_data[15:0]``, ``coef_first``, ``coef_last``, ``coef_ue``. A level-5 step yields two coefficients, so the engine holds a short output queue. Contexts are 16-bit values (two inputs and one detail per channel and level) and are cleared at ``slot_first``.
+
+Rice coder
+----------
+
+``crs_rice`` takes the coefficient stream and codes it as the interface specification gives. The 96 contexts hold ``k`` (4 bits), the block sum (21 bits) and the block count (5 bits), and are reset at ``coef_first``. Codes are up to 32 bits, so the packer emits at most one 64-bit word every two cycles. Output to the record writer: ``pay_valid``, ``pay_data[63:0]``, ``pay_last`` (last word of the event, zero-padded), ``pay_ue``, and ``rice_idle``.
+
+Feature unit
+------------
+
+``crs_feature`` reads the readout stream, the slot's threshold products through the trigger's read port, and the slot information. Per channel it keeps peak, peak frame, first and last frame over threshold, and counts clips. At ``rd_last`` it runs the end-of-event pass, which forms order, spread, hits, rise time and the peak channel and sends the vector. ``feat_ready`` is low from the first sample of an event until the vector has been sent, and the vector waits for ``tree_ready``. Output (to the tree engine and the record writer): ``fv_valid``, ``fv_index[5:0]``, ``fv_data[15:0]``, ``fv_slot``, ``fv_last``, ``fv_ue``. Band-energy entries are sent as 0 in this release.
+
+Tree engine
+-----------
+
+``crs_tree`` holds the feature vector (64 x 16, written from the ``fv_*`` stream), two banks of four macros (node ``n`` in macro ``n[12:11]`` of its bank, address ``n[10:0]``), and two root tables. Four walkers take trees in turn and share the bank's read port, one node read per cycle. Each leaf's score is added to its class in one adder, so all scores are exact. At ``fv_last`` the engine reads the slot's bank, tree count and class count from ``slot_info``. Outputs: ``tree_ready`` (can take a vector), ``res_valid`` (pulse), ``res_slot``, ``res_class[3:0]``, ``res_margin[23:0]``, ``res_scores[8*24-1:0]``, ``res_flags[7:0]`` (descriptor flag bits 0 to 7 that the engine decides), ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``. Inputs include ``bank_clear[1:0]`` and the bank window port. 64 trees of depth 8 take about 600 cycles.
+
+Record writer
+-------------
+
+``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream, the tree result, ``instance_id``, ring registers and ``ctrl_ring_en``, ``desc_cons``, ``pay_cons``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
+
+The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
+
+Fixed-point formats
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Quantity
+     - Format
+   * - ADC code, conditioned sample
+     - signed 14-bit integer
+   * - High-pass accumulator
+     - signed 24-bit, 8 fraction bits
+   * - Gain
+     - unsigned 12-bit, 10 fraction bits
+   * - Mean square
+     - unsigned 32-bit, 4 fraction bits (LSB squared)
+   * - Threshold multiple
+     - unsigned 8-bit, 4 fraction bits
+   * - Threshold product
+     - unsigned 48-bit, ``T*T*ms``
+   * - 5/3 coefficient
+     - signed 16-bit integer
+   * - 9/7 internal path
+     - signed 26-bit, 17 integer and 9 fraction bits
+   * - 9/7 output coefficient
+     - signed 16-bit integer, and a signed 20-bit copy with 4 fraction bits for the energies
+   * - Band energy per channel
+     - unsigned 48-bit, 8 fraction bits
+   * - Log energy
+     - signed 16-bit, Q8.8
+   * - Class score
+     - signed 24-bit
+
+5/3 range. The level-1 detail is bounded by ``2 * 8192`` plus rounding, and the worst case over five levels stays below 23,100 in magnitude, so 16 bits signed hold every coefficient and every context value.
+
+9/7 lifting. The steps are the CDF 9/7 lifting steps (alpha -1.586134342059924, beta -0.052980118572961, gamma 0.882911075530934, delta 0.443506852043971) followed by scaling, low band by 1/K and high band by K, K = 1.230174104914001. That is the JPEG 2000 irreversible normalization, low-pass DC gain 1 and high-pass Nyquist gain 2. Each constant is a 16-bit signed mantissa with its own binary point:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Constant
+     - Shift
+     - Mantissa
+     - Quantized value
+   * - alpha
+     - 14
+     - -25987
+     - -1.58612060
+   * - beta
+     - 19
+     - -27777
+     - -0.05298042
+   * - gamma
+     - 15
+     - 28931
+     - 0.88290405
+   * - delta
+     - 16
+     - 29066
+     - 0.44351196
+   * - K
+     - 14
+     - 20155
+     - 1.23016357
+   * - 1/K
+     - 15
+     - 26637
+     - 0.81289673
+
+A lifting product is ``(v * m + 2^(shift-1)) >>> shift`` with ``v`` the 26-bit sum of the two neighbours. Samples enter as ``x << 9``, lows pass to the next level unrounded, and outputs are rounded the same way to the integer (9 + shift) or to 4 fraction bits (5 + shift). Edges mirror the one available neighbour, as for the 5/3. The L1 norms of the maps from the input to every intermediate value, computed over five levels, are at most 4.59, so every intermediate stays below 37,600 for full-scale input and the 17 integer bits hold it. The largest output band norm is 2.625 (D2), about 21,500 for full scale, inside 16 bits. The energy copy holds 21,500 times 16 in 20 bits. A D1 sum of 1,024 such squares stays below 2^47. The error of each step is half an internal LSB plus the constant's quantization, under 0.01 LSB of output per level, far inside the 2-LSB limit.
+
+Energy lanes. The energy copy is split into a high lane (the signed integer part, ``c >>> 4``) and a low lane (the 4 fraction bits, unsigned). Two lanes of one (channel, band) are packed in 16-bit saturating lanes, multiplied in one stage (``h*h``, ``2*h*l``, ``l*l``), summed into 32 bits in the next, and added to the 48-bit accumulator in a third. No lane ever saturates, which a bound checker asserts. Carrying the 4 fraction bits keeps a 3-LSB noise channel's A5 energy within 0.2 percent of the float value, where integer coefficients would be 30 percent off.
+
+Log2. ``L(E)`` for ``E > 0``: ``n`` is the position of the leading one, ``i`` the next 8 bits below it (zero-filled when ``n < 8``), and ``L = 256 * n + TABLE[i]`` with ``TABLE[i] = round(256 * log2(1 + (i + 0.5) / 256))``. Its error is below 0.005, inside 1/128, so a ratio of two is inside 1/64.
+
+Tree result. Scores are at most 64 x 32,767 in magnitude, inside 24 bits, so no saturation is needed.

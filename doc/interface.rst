@@ -1,0 +1,844 @@
+Courser-IEC interface specification
+===================================
+
+Courser-IEC is one instance of a 16-channel impact-event classifier. It takes a multiplexed stream of 14-bit ADC words, conditions every channel, triggers on coincident hits, captures a window of every channel around each trigger, classifies the event with a boosted tree ensemble, codes the window losslessly and writes one record per event into a descriptor ring in system memory. This document gives everything that can be seen at the block's ports and registers. Internal unit boundaries are in the design description.
+
+The block runs on one clock (``clk``, 64 MHz) with one synchronous active-low reset (``rst_n``). A frame is one sample of each of the 16 channels, so one frame takes at least 16 cycles and the nominal sample rate is 4 MS/s per channel. Times in frames are called frames, times in clock cycles are called cycles.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 64 MHz. Every register is clocked on its rising edge.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low. Sampled on every rising edge of ``clk``.
+   * - ``instance_id``
+     - in
+     - 2
+     - Strapped instance number, static. Copied into every record and the INSTANCE register.
+   * - ``time_sync``
+     - in
+     - 1
+     - Time load request, asynchronous, active high. Any pulse of at least two cycles is seen once.
+   * - ``s_adc_valid``
+     - in
+     - 1
+     - ADC word valid. There is no ready, so the ADC is never stalled.
+   * - ``s_adc_channel``
+     - in
+     - 4
+     - Channel tag of the word.
+   * - ``s_adc_data``
+     - in
+     - 14
+     - Sample, signed two's complement. Codes -8192 and +8191 are the rails.
+   * - ``s_axil_aw*``
+     - in/out
+     -
+     - AXI4-Lite write address: ``awvalid``, ``awready``, ``awaddr[17:0]``, ``awprot[2:0]`` (ignored).
+   * - ``s_axil_w*``
+     - in/out
+     -
+     - AXI4-Lite write data: ``wvalid``, ``wready``, ``wdata[31:0]``, ``wstrb[3:0]``.
+   * - ``s_axil_b*``
+     - in/out
+     -
+     - AXI4-Lite write response: ``bvalid``, ``bready``, ``bresp[1:0]``.
+   * - ``s_axil_ar*``
+     - in/out
+     -
+     - AXI4-Lite read address: ``arvalid``, ``arready``, ``araddr[17:0]``, ``arprot[2:0]`` (ignored).
+   * - ``s_axil_r*``
+     - in/out
+     -
+     - AXI4-Lite read data: ``rvalid``, ``rready``, ``rdata[31:0]``, ``rresp[1:0]``.
+   * - ``m_axi_aw*``
+     - out/in
+     -
+     - AXI4 write address: ``awvalid``, ``awready``, ``awaddr[31:0]``, ``awlen[7:0]``, ``awsize[2:0]`` (always 3), ``awburst[1:0]`` (always INCR), ``awcache[3:0]`` (always 0011), ``awprot[2:0]`` (always 000).
+   * - ``m_axi_w*``
+     - out/in
+     -
+     - AXI4 write data: ``wvalid``, ``wready``, ``wdata[63:0]``, ``wstrb[7:0]`` (always all ones), ``wlast``.
+   * - ``m_axi_b*``
+     - in/out
+     -
+     - AXI4 write response: ``bvalid``, ``bready``, ``bresp[1:0]``.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, active high.
+
+The AXI4 master has no ID signals. It uses one ID, so the interconnect must return write responses in the order of the write addresses. It never reads.
+
+ADC stream
+----------
+
+Each cycle with ``s_adc_valid`` high delivers one word. Words are expected in channel order 0 to 15, one frame after another, and ``s_adc_valid`` may be low for any number of cycles, also inside a frame.
+
+Frame rules:
+
+* A word tagged 0 starts a new frame.
+* A word that follows a word tagged 15 starts a new frame whatever its tag.
+* Inside a frame, a word whose tag is not greater than the tag of the previous word of the frame is discarded.
+* When a frame ends (because the next one starts) with any channel missing, each missing channel takes its previous conditioned sample for that frame, and one frame error is counted.
+
+So a lost channel-0 word (tags 14, 15, 1, 2, ...) starts the next frame at the tag-1 word, fills channel 0 and keeps time. Losing both the channel-15 and the channel-0 word of consecutive frames merges two frames into one and loses one frame count, which the frame-error counter shows. Every frame is counted by the time counter, and every frame has a sample of every channel in the capture rings, so channels never slip against each other. A channel that has never had a word since reset takes 0.
+
+ADC watchdog. When WATCHDOG cycles pass with ``s_adc_valid`` low (and WATCHDOG is not 0), the watchdog fires once. Every open capture window is then completed by padding its remaining frames with each channel's last sample, the record is flagged WATCHDOG, open candidates are cancelled, and WATCHDOG is counted. The watchdog re-arms with the next valid word. The padded frames do not advance the time counter.
+
+Signal conditioning
+-------------------
+
+Each channel is conditioned by the same arithmetic, with state held per channel. All shifts of signed values are arithmetic (floor).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Definition
+   * - Input
+     - ``x`` = signed 14-bit code, ``x_prev`` = the channel's previous code (0 after reset).
+   * - High-pass
+     - ``acc' = sat24(acc - (acc >>> HP_SHIFT) + ((x - x_prev) << 8))``, ``acc`` signed 24-bit (0 after reset), ``y = acc' >>> 8``.
+   * - Gain
+     - ``z = sat14((y * GAIN + 512) >>> 10)``, GAIN unsigned 12-bit with 1.0 = 1024.
+   * - Clip
+     - When ``x`` is -8192 or +8191 the sample is forced to ``z = x`` and counted as a clip. Filter state still takes the true value.
+   * - Mean square
+     - ``ms`` unsigned 32-bit in units of 1/16 LSB squared. ``ms' = max(MS_MIN, ms + (((z*z) << 4) - ms) >>> MS_SHIFT)`` with the difference taken as a signed 34-bit value. ``ms`` is MS_MIN after reset and after an uncorrectable error in the channel's state.
+   * - Freeze
+     - ``ms' = ms`` while the channel has hit in an open candidate, or while any slot is capturing.
+   * - Hit
+     - The channel hits when ``(z*z) << 12 > T*T * ms``, both sides 48-bit unsigned, with ``T`` the channel's 8-bit threshold multiple (1.0 = 16) and ``ms`` the value before this sample's update.
+
+``sat14`` saturates to -8192 and +8191 and ``sat24`` to the signed 24-bit range. Saturation after the gain lands on a rail too, so a rail value in a window always means a clipped or saturated sample. The conditioned sample ``z`` is what the capture rings hold, what the transforms see and what a decoded payload gives back.
+
+Events
+------
+
+Candidate and trigger. The first hit while triggering is allowed opens a candidate at the frame of that hit (its first-hit frame, time ``t0``). Every channel that hits in the first COINC_WINDOW frames of the candidate (frames ``t0`` to ``t0 + COINC_WINDOW - 1``) joins its hit mask. The candidate qualifies in the cycle its mask reaches COINC_COUNT channels, and a qualified candidate is a trigger. A candidate that has not qualified after COINC_WINDOW frames is cancelled and counted as expired. Only one candidate is open at a time.
+
+Triggering is allowed when CTRL.TRIG_EN is 1, the memory init sweep after reset has ended, and at least P frames have passed since the last configuration was applied (including the one at reset). Clearing TRIG_EN cancels an open candidate.
+
+Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag (if that event still holds a slot), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
+
+Slots. There are two slots. A trigger takes a free slot (slot 0 first) or, when both are busy, is counted as dropped (DROP_SLOT). The slot captures the configuration the event needs: timestamp, window start, W, P, generation, tree bank, and the per-channel threshold products ``T*T*ms`` at the moment of the trigger. Later configuration changes never reach it. A slot is held until its record has been written or the event has been dropped.
+
+Window. The window of a trigger starts P frames before its first-hit frame and is W frames long. When fewer than P frames have been written to the capture rings since reset, the window start is the first written frame, the window keeps its length W, the record reports the pretrigger actually captured, and the record is flagged PRETRIG_SHORT. A slot is capturing until the last frame of its window has been written (or the watchdog has padded it).
+
+Readout. Slots are read out in trigger order, one at a time, at one sample per cycle in sample-major order (frame k of channels 0 to 15, then frame k + 1). A readout starts once its window's first frame has been written and the previous event's transform drain and feature pass are done. When it starts, one descriptor is reserved. If no descriptor is free, or CTRL.RING_EN is 0, the event is dropped (DROP_DESC) and its slot is freed before any payload is written.
+
+Payload backpressure. The readout pauses while the payload FIFO is above its high-water mark, as long as every unread sample of the event being read and of the queued event can still be read before it is 4,032 frames old assuming no further pause. Past that point the readout runs on and the payload is truncated instead (see Record writer). So a window is never read after its ring has overwritten it.
+
+Counters. TRIGGERS counts qualified candidates that were not retriggers. Each trigger ends as exactly one record (RECORDS) or one drop (DROPS, which is DROP_SLOT + DROP_DESC + DROP_DESC_ERR). With no event in flight, ``TRIGGERS = RECORDS + DROPS``. Each record and each trigger carries its event number, the value of TRIGGERS after the trigger's increment.
+
+Configuration generations. Software writes the shadow copy of the configuration registers and then writes COMMIT. The shadow set is applied at the next event boundary, a cycle with no open candidate and no slot capturing. The applied set gets the next generation number (8 bits, wrapping), triggering is held off for P frames under the new settings, and COMMIT_DONE is raised. If the shadow set is invalid when it is due (a value out of range, or BANK_SEL naming a bank that is BAD), nothing is applied, COMMIT.REFUSED is set and COMMIT_REFUSED is raised. Clearing TRIG_EN makes a boundary within W + COINC_WINDOW frames, so a commit under continuous triggering completes by clearing TRIG_EN.
+
+Classification
+--------------
+
+Feature vector. At the end of each readout the block forms a vector of 64 signed 16-bit features. Frame numbers ``k`` count from the first frame of the window (0 to W - 1). A sample is over threshold when ``(z*z) << 12`` exceeds the channel's threshold product stored in the slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Index
+     - Feature
+   * - 0 to 15
+     - Peak of channel c: largest ``|z|`` in the window (0 to 8192).
+   * - 16 to 31
+     - First arrival of channel c: first ``k`` over threshold, or -1.
+   * - 32 to 35
+     - Arrival order: channel number of the first, second, third and fourth channel to arrive, sorted by first arrival with ties to the lower channel, -1 where fewer channels arrived.
+   * - 36
+     - Arrival spread: latest minus earliest first arrival over the channels that arrived, 0 when none did.
+   * - 37
+     - Channels hit: number of channels with a first arrival.
+   * - 38
+     - Clip count: samples of the window at a rail, all channels, saturating at 32767.
+   * - 39
+     - Rise time: for the channel with the largest peak (ties to the lower channel), the frame of its first peak sample minus its first arrival, or -1 when it has no arrival.
+   * - 40 to 55
+     - Duration of channel c: last ``k`` over threshold minus first arrival plus 1, or 0.
+   * - 56 to 61
+     - Band energy ratios for D1, D2, D3, D4, D5 and A5: ``L(E_b) - L(E_total)``, Q8.8.
+   * - 62
+     - Total energy ``L(E_total)``, Q8.8.
+   * - 63
+     - Channel with the largest peak, ties to the lower channel.
+
+Band energies come from the 9/7 transform of the window. ``E_b`` is the exact sum over all 16 channels of the squares of the band's coefficients carried with 4 fraction bits (units of 1/256 LSB squared), ``E_total`` the sum of the six bands, and ``L(E)`` the table logarithm given under Fixed-point formats, with ``L(0) = 0``. The 9/7 engine is not built in this release, so entries 56 to 62 read 0.
+
+Trees. A bank holds up to 8,192 nodes, a root table of 64 entries, a tree count (0 to 64), a class count (2 to 8) and a software ID. Each tree is walked from its root. At an internal node, the walk goes to the left child when ``feature[index] < threshold`` (signed) and to the right child otherwise. A leaf adds its signed score to its class. A walk that reads 8 nodes without reaching a leaf is malformed. The result is the class with the largest score (ties to the lower class) among classes 0 to class count - 1, and the margin, best score minus second-best score. A margin below LOWCONF_MARGIN sets LOW_CONF. Scores are exact (64 leaves of 16 bits fit in 24 bits).
+
+The event is unclassified (class 15) when the bank has a tree count of 0 (NO_BANK), when its bank is BAD at the start of the walk (NO_BANK), when a tree is malformed (MALFORMED), when a node read is uncorrectable (BANK_UE, and the bank is marked BAD), or when the window had an uncorrectable error (WINDOW_UE or FE_UE). Scores are still reported as accumulated.
+
+Node word, 56 bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Internal node
+     - Leaf
+   * - 55
+     - 0
+     - 1
+   * - 54:49
+     - feature index
+     - 54:52 class, 51:16 zero
+   * - 48:33
+     - threshold, signed
+     -
+   * - 32:26
+     - zero
+     -
+   * - 25:13
+     - left child index
+     -
+   * - 12:0
+     - right child index
+     - 15:0 score, signed
+
+Bank use and loading. Each bank has a use count: one if the active configuration selects it, plus one for each slot whose configuration selects it. A bank is writable (nodes, root table, BANKn_ID, BANKn_SIZE) only while its use count is 0 and it is not BAD. Any other write to it gets SLVERR and changes nothing. Reselecting the same bank in a new generation keeps it in use. An uncorrectable node word marks the bank BAD (sticky), and a commit that selects a BAD bank is refused. CMD.BANKn_CLEAR on a bank not in use reruns the bank's init sweep (all nodes and roots zero, 2,048 cycles), clears BAD and leaves the bank empty for reloading. BANK_CLEAR on a bank in use gets SLVERR. A bank write that arrives during the bank's init sweep is held (its response is delayed) until the sweep ends.
+
+Records
+-------
+
+Rings. Software provides a descriptor ring of ``2^DESC_COUNT`` descriptors of 256 bytes at DESC_BASE, and a payload ring of ``PAY_PAGES * 4096`` bytes at PAY_BASE. DESC_PROD and DESC_CONS are 16-bit free-running indices, descriptor ``i`` lives at ``DESC_BASE + 256 * (i mod 2^DESC_COUNT)``, and the ring is full when ``DESC_PROD - DESC_CONS`` (mod 2^16) equals the count. PAY_PROD and PAY_CONS are 32-bit free-running byte counts, always multiples of 8, and byte count ``b`` lives at ``PAY_BASE + (b mod (PAY_PAGES * 4096))``. Software frees space by advancing DESC_CONS and PAY_CONS (normally to the end of the last payload it has consumed). The writer never writes a descriptor or payload byte that software has not freed.
+
+Order of writes for one event:
+
+1. At readout start one descriptor is reserved (or the event dropped).
+2. Payload words stream to the payload ring from PAY_PROD on, in INCR bursts of 1 to 16 beats that never cross a 4 KB boundary. Before each burst the writer checks that the ring has room for it. If it has not, or if the payload FIFO overflowed, that burst and every later word of the event are discarded and the record is flagged TRUNCATED. A truncated payload is therefore a prefix of the event's stream in whole 64-bit words.
+3. When the event is classified and every payload write response of the event has arrived, the descriptor is written as two 16-beat bursts to the descriptor at DESC_PROD, with the payload error flag already known.
+4. When both descriptor responses are OKAY, DESC_PROD is advanced, RECORDS is counted and the RECORD interrupt is raised. If either is an error, the event counts as dropped (DROP_DESC_ERR), DESC_PROD is not advanced (the next record reuses the descriptor), the address is logged in AXI_ERR_ADDR and DESC_ERR is raised.
+
+A payload write response that is not OKAY flags the record PAYLOAD_ERR, logs the address and raises PAYLOAD_ERR. PAY_PROD advances by 8 for every payload word written, also for events that are later dropped, so a dropped event's payload space is skipped. Records leave in trigger order. At most four bursts are outstanding.
+
+Descriptor layout (256 bytes, 32 little-endian 64-bit words; fields not listed are 0):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - Magic 0xC5
+   * - 0
+     - 9:8
+     - Instance ID
+   * - 0
+     - 31:16
+     - Flags (table below)
+   * - 0
+     - 63:32
+     - Event number
+   * - 1
+     - 47:0
+     - Timestamp: time of the first-hit frame
+   * - 1
+     - 55:48
+     - Configuration generation
+   * - 2
+     - 11:0
+     - Window length W in frames
+   * - 2
+     - 26:16
+     - Pretrigger captured in frames
+   * - 2
+     - 32
+     - Tree bank index
+   * - 2
+     - 63:48
+     - Tree bank software ID
+   * - 3
+     - 15:0
+     - Hit mask of the trigger's coincidence
+   * - 3
+     - 19:16
+     - Class, 15 when unclassified
+   * - 3
+     - 47:24
+     - Margin
+   * - 4
+     - 31:0
+     - Payload start, payload ring byte count (PAY_PROD when the event's first word was due)
+   * - 4
+     - 63:32
+     - Payload length in bytes (multiple of 8)
+   * - 5
+     - 31:0
+     - Coefficients in the full stream (16 * W)
+   * - 6 to 9
+     - 
+     - Class scores, two per word, class ``2i`` in bits 31:0 and ``2i + 1`` in bits 63:32 of word ``6 + i``, sign-extended from 24 bits
+   * - 10 to 25
+     - 
+     - Feature vector, four per word, feature ``4i + j`` in bits ``16j + 15 : 16j`` of word ``10 + i``
+
+Descriptor flags (word 0, bit 16 + n):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - n
+     - Flag
+     - Meaning
+   * - 0
+     - TRUNCATED
+     - Payload shorter than the stream (ring full or FIFO overflow)
+   * - 1
+     - PAYLOAD_ERR
+     - A payload write got an error response
+   * - 2
+     - WINDOW_UE
+     - An uncorrectable error in a capture ring word of the window
+   * - 3
+     - UNCLASSIFIED
+     - Class is 15
+   * - 4
+     - MALFORMED
+     - A tree walk read 8 nodes without a leaf
+   * - 5
+     - NO_BANK
+     - The bank was BAD or had no trees
+   * - 6
+     - BANK_UE
+     - An uncorrectable node word during the walk
+   * - 7
+     - LOW_CONF
+     - Margin below LOWCONF_MARGIN
+   * - 8
+     - RETRIGGER
+     - A retrigger fell in this event's hold-off
+   * - 9
+     - PRETRIG_SHORT
+     - Window start clamped after reset
+   * - 10
+     - TIME_LATE
+     - A time load moved time backwards since the previous trigger
+   * - 11
+     - FRAME_ERR
+     - A frame of the window had a missing channel
+   * - 12
+     - FE_UE
+     - The window overlaps an uncorrectable error in front-end state or its settling time
+   * - 13
+     - WATCHDOG
+     - The window was padded by the ADC watchdog
+
+Payload format
+--------------
+
+The payload of an event is the Rice-coded 5/3 wavelet transform of its window, 16 * W coefficients, as one bit stream packed from bit 0 of the first 64-bit word upward. The last word is padded with zeros.
+
+5/3 transform. Each channel's window ``x[0..W-1]`` is transformed over five levels. At one level with input ``x`` of even length ``N``::
+
+   d[n] = x[2n+1] - ((x[2n] + x[2n+2]) >>> 1)        with x[N] = x[N-2]
+   s[n] = x[2n] + ((d[n-1] + d[n] + 2) >>> 2)         with d[-1] = d[0]
+
+for ``n = 0 .. N/2 - 1``. ``d`` is the level's detail band (D1 to D5), ``s`` is the next level's input, and the ``s`` of level 5 is band A5. All values fit in 16 bits signed.
+
+Coefficient order. The order is fixed by a slot schedule that visits frame slots ``f = 0, 1, ..., W + 80`` and, in each, channels ``c = 0 .. 15``. Slot ``(f, c)`` belongs to level 1 when ``f`` is odd, to level ``2 + t`` when ``f`` is even, ``f > 0`` and ``f/2`` has ``t <= 3`` trailing zero bits, and to no level otherwise. Each level of each channel keeps a queue of its input values (level 1 receives ``x[f]`` in slot ``(f, c)`` for ``f < W``, before the slot's step). In a slot of level ``j`` the channel's level ``j`` does exactly one of:
+
+* if two unconsumed input values are queued: consume them as pair ``m``. For ``m >= 1`` this completes output pair ``m - 1`` (``d[m-1]`` and ``s[m-1]``), for ``m = 0`` nothing is output;
+* otherwise, if all ``N_j / 2`` input pairs are consumed and pair ``N_j/2 - 1`` has not been output: output it, using the edge rule ``x[N] = x[N-2]``;
+* otherwise nothing.
+
+When a step outputs pair ``n``, ``d[n]`` is appended to the payload as band ``D_j`` of channel ``c``, and ``s[n]`` is pushed to level ``j + 1`` of the same channel, or appended as band A5 right after the D5 coefficient when ``j = 5``. ``N_j = W / 2^(j-1)``. The last output is the A5 pair of channel 15 in slot ``(W + 80, 15)``.
+
+Rice code. Each coefficient ``v`` is coded with the current parameter ``k`` of its context, the pair (channel, band), 96 contexts in all. Every context starts each event at ``k = 4``.
+
+* ``u = 2v`` for ``v >= 0`` and ``u = -2v - 1`` for ``v < 0`` (0 to 65535).
+* ``q = u >> k``. If ``q < 16`` the code is ``q`` one bits, one zero bit, then the ``k`` low bits of ``u`` from bit 0 up. Otherwise the code is 16 one bits followed by the 16 bits of ``u`` from bit 0 up.
+* After every 32 coefficients of a context, ``S`` being the sum of their ``u``, the context's ``k`` becomes 0 when ``S < 32`` and ``min(15, floor(log2(S)) - 5)`` otherwise.
+
+Bits of a code enter the stream in the order listed. A decoder that knows W rebuilds the window from the payload and the schedule above. For a TRUNCATED record it decodes the codes that lie wholly inside the written words.
+
+Register map
+------------
+
+Registers are 32 bits wide at word addresses. Reads and writes to an address not listed get SLVERR (reads return 0). A write to a read-only register gets SLVERR and changes nothing. Byte strobes apply to read-write registers; a bank window write must have all strobes set. Address bits 1:0 are ignored. Reset values are given in hexadecimal. "TMR" marks words held in three voted copies. Every configuration and control-state register is TMR. Shadow registers hold the next configuration, and their active copies are read at the shadow address plus 0x100.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 16 6 11 6 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - TMR
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 43525301
+     -
+     - Block identifier
+   * - 0x004
+     - INSTANCE
+     - RO
+     - strap
+     -
+     - [1:0] ``instance_id``
+   * - 0x008
+     - CTRL
+     - RW
+     - 00000004
+     - yes
+     - [0] TRIG_EN, [1] RING_EN, [2] SCRUB_EN
+   * - 0x00C
+     - COMMIT
+     - RW
+     - 00000000
+     - yes
+     - Write [0]=1 to request a commit. Read: [0] PENDING, [1] REFUSED (last commit refused, cleared by the next request)
+   * - 0x010
+     - CMD
+     - WO
+     -
+     -
+     - [0] BANK0_CLEAR, [1] BANK1_CLEAR, [2] COUNTERS_CLEAR, [3] ERRLOG_POP. Reads return 0
+   * - 0x014
+     - STATUS
+     - RO
+     - 
+     -
+     - [0] INIT_DONE, [1] COMMIT_PENDING, [3:2] SLOT_BUSY, [4] READOUT_ACTIVE, [15:8] GENERATION
+   * - 0x018
+     - SCRUB_INTERVAL
+     - RW
+     - 00000100
+     - yes
+     - [15:0] cycles between scrub reads of each memory (0 acts as 1)
+   * - 0x020
+     - IRQ_STATUS
+     - RW1C
+     - 00000000
+     - yes
+     - Interrupt causes, table below
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 00000000
+     - yes
+     - One enable per cause
+   * - 0x030
+     - TIME_LO
+     - RO
+     -
+     -
+     - Time of the current frame [31:0]. Reading it latches TIME_HI
+   * - 0x034
+     - TIME_HI
+     - RO
+     -
+     -
+     - [15:0] time [47:32] as latched by the last TIME_LO read
+   * - 0x038
+     - TIME_LOAD_LO
+     - RW
+     - 00000000
+     - yes
+     - Time loaded on ``time_sync`` [31:0]
+   * - 0x03C
+     - TIME_LOAD_HI
+     - RW
+     - 00000000
+     - yes
+     - [15:0] time loaded [47:32]
+   * - 0x040
+     - WINDOW
+     - RW shadow
+     - 01000400
+     - yes
+     - [11:0] W frames (256 to 2048, multiple of 32), [26:16] P frames (128 to 1024, less than W)
+   * - 0x044
+     - HOLDOFF
+     - RW shadow
+     - 00000400
+     - yes
+     - [15:0] hold-off in frames
+   * - 0x048
+     - COINC
+     - RW shadow
+     - 00400002
+     - yes
+     - [4:0] COINC_COUNT (1 to 16), [31:16] COINC_WINDOW frames (1 to 65535)
+   * - 0x04C
+     - FILTER
+     - RW shadow
+     - 00000C0A
+     - yes
+     - [3:0] HP_SHIFT (2 to 15), [11:8] MS_SHIFT (4 to 15)
+   * - 0x050
+     - MS_MIN
+     - RW shadow
+     - 00000100
+     - yes
+     - [31:0] mean-square floor, 1/16 LSB squared
+   * - 0x054
+     - WATCHDOG
+     - RW shadow
+     - 00004000
+     - yes
+     - [23:0] ADC gap limit in cycles, 0 disables
+   * - 0x058
+     - CLASSIFY
+     - RW shadow
+     - 00000000
+     - yes
+     - [0] BANK_SEL, [31:8] LOWCONF_MARGIN
+   * - 0x060 + 4i
+     - GAIN_i (i = 0..7)
+     - RW shadow
+     - 04000400
+     - yes
+     - [11:0] gain of channel 2i, [27:16] gain of channel 2i + 1, 1.0 = 1024
+   * - 0x080 + 4i
+     - THRESH_i (i = 0..3)
+     - RW shadow
+     - 50505050
+     - yes
+     - byte j = threshold multiple of channel 4i + j, 1.0 = 16
+   * - 0x0A0
+     - DESC_BASE
+     - RW
+     - 00000000
+     - yes
+     - [31:8] descriptor ring base (256-byte aligned)
+   * - 0x0A4
+     - DESC_COUNT
+     - RW
+     - 00000004
+     - yes
+     - [3:0] log2 of the descriptor count (1 to 15)
+   * - 0x0A8
+     - DESC_PROD
+     - RO
+     - 00000000
+     - yes
+     - [15:0] producer index
+   * - 0x0AC
+     - DESC_CONS
+     - RW
+     - 00000000
+     - yes
+     - [15:0] consumer index
+   * - 0x0B0
+     - PAY_BASE
+     - RW
+     - 00000000
+     - yes
+     - [31:12] payload ring base (4 KB aligned)
+   * - 0x0B4
+     - PAY_PAGES
+     - RW
+     - 00000001
+     - yes
+     - [15:0] payload ring size in 4 KB pages (1 or more)
+   * - 0x0B8
+     - PAY_PROD
+     - RO
+     - 00000000
+     - yes
+     - Payload producer byte count
+   * - 0x0BC
+     - PAY_CONS
+     - RW
+     - 00000000
+     - yes
+     - Payload consumer byte count ([2:0] ignored)
+   * - 0x0C0 + 4n
+     - counters
+     - RO
+     - 00000000
+     - yes
+     - Table below
+   * - 0x100
+     - ERRLOG_STATUS
+     - RO
+     - 00000000
+     - 
+     - [4:0] entries held (0 to 16), [8] OVERFLOW
+   * - 0x104
+     - ERRLOG_ENTRY
+     - RO
+     - 00000000
+     - 
+     - Oldest entry: [15:0] word address, [21:16] memory ID, [30] UE, [31] VALID
+   * - 0x110
+     - AXI_ERR_ADDR
+     - RO
+     - 00000000
+     - yes
+     - Address of the last write burst with an error response
+   * - 0x114
+     - AXI_ERR_INFO
+     - RO
+     - 00000000
+     - yes
+     - [1:0] BRESP, [2] 1 for a descriptor write, 0 for payload
+   * - 0x140 to 0x18C
+     - active copies
+     - RO
+     -
+     - yes
+     - Applied configuration, same layout as 0x040 to 0x08C
+   * - 0x1C0 + 16b
+     - BANKb_STATE
+     - RO
+     - 00000000
+     - 
+     - [1:0] use count, [8] BAD, [9] INIT_BUSY
+   * - 0x1C4 + 16b
+     - BANKb_ID
+     - RW
+     - 00000000
+     - yes
+     - [15:0] software ID of bank b
+   * - 0x1C8 + 16b
+     - BANKb_SIZE
+     - RW
+     - 00000200
+     - yes
+     - [6:0] tree count (0 to 64), [11:8] class count (2 to 8)
+   * - 0x1000 + 0x100b + 4t
+     - ROOTb_t
+     - RW
+     - 00000000
+     - 
+     - [12:0] root node of tree t of bank b (SECDED array)
+   * - 0x20000 + 0x10000b + 8n
+     - NODEb_n low
+     - RW
+     - 00000000
+     - 
+     - Node n bits 31:0. A write is held until the high word is written
+   * - 0x20004 + 0x10000b + 8n
+     - NODEb_n high
+     - RW
+     - 00000000
+     - 
+     - [23:0] node n bits 55:32. A write stores the whole node
+
+Bank window reads follow the same use rule as writes. A read of a node or root with an uncorrectable error returns SLVERR.
+
+Counters, 32 bits, wrapping, cleared together by CMD.COUNTERS_CLEAR:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x0C0
+     - TRIGGERS
+     - Triggers (not retriggers)
+   * - 0x0C4
+     - RECORDS
+     - Descriptors published
+   * - 0x0C8
+     - DROPS
+     - All drops
+   * - 0x0CC
+     - DROP_SLOT
+     - Triggers with both slots busy
+   * - 0x0D0
+     - DROP_DESC
+     - Events with no free descriptor at readout start
+   * - 0x0D4
+     - DROP_DESC_ERR
+     - Events whose descriptor write got an error response
+   * - 0x0D8
+     - RETRIGGERS
+     - Retriggers
+   * - 0x0DC
+     - FRAME_ERRORS
+     - Frames with a missing channel
+   * - 0x0E0
+     - WATCHDOG
+     - Watchdog firings
+   * - 0x0E4
+     - CE
+     - Corrected single-bit errors, all memories
+   * - 0x0E8
+     - UE
+     - Uncorrectable errors, all memories
+   * - 0x0EC
+     - TMR_FIX
+     - TMR words corrected
+   * - 0x0F0
+     - TRUNCATED
+     - Truncated records
+   * - 0x0F4
+     - PAYLOAD_ERR
+     - Payload write bursts with an error response
+   * - 0x0F8
+     - CAND_EXPIRED
+     - Candidates that did not qualify
+
+Interrupt causes (IRQ_STATUS and IRQ_ENABLE bit n). ``irq`` is high while any enabled cause is set, one cycle after the cause is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - n
+     - Cause
+     - Set when
+   * - 0
+     - RECORD
+     - A descriptor is published
+   * - 1
+     - DROP
+     - Any drop is counted
+   * - 2
+     - DESC_ERR
+     - A descriptor write got an error response
+   * - 3
+     - PAYLOAD_ERR
+     - A payload write got an error response
+   * - 4
+     - UE
+     - Any uncorrectable memory error
+   * - 5
+     - BANK_BAD
+     - A bank is marked BAD
+   * - 6
+     - TIME_LATE
+     - A time load moved time backwards
+   * - 7
+     - WATCHDOG
+     - The ADC watchdog fired
+   * - 8
+     - FRAME_ERR
+     - A frame error is counted
+   * - 9
+     - COMMIT_DONE
+     - A configuration is applied
+   * - 10
+     - COMMIT_REFUSED
+     - A commit is refused
+   * - 11
+     - CE
+     - Any corrected memory error
+   * - 12
+     - TMR_FIX
+     - A TMR word is corrected
+   * - 13
+     - ERRLOG_OVERFLOW
+     - An error could not be logged because the log was full
+
+Ring registers (DESC_BASE, DESC_COUNT, PAY_BASE, PAY_PAGES) can be written only while RING_EN is 0 and no event holds a reserved descriptor; otherwise SLVERR. A DESC_CONS write is accepted only when it moves the index forward by no more than the published records (``new - old <= DESC_PROD - old``, mod 2^16), and a PAY_CONS write only when ``new - old <= PAY_PROD - old`` (mod 2^32); otherwise SLVERR and no change.
+
+Time
+----
+
+The time counter is 48 bits and counts frames. It is 0 after reset and each frame start adds 1, so the first frame after reset has time 1. A rising edge of ``time_sync``, after a two-flop synchronizer, makes the next frame that starts take the time TIME_LOAD instead. A frame that starts in the same cycle the synchronized edge is seen still counts normally, and the load applies to the frame after it. When the loaded time is less than the time the frame would have had, TIME_LATE is raised and the next trigger's record is flagged TIME_LATE. A second edge before the load is done replaces nothing (the load happens once).
+
+Errors
+------
+
+Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR word has three copies with one parity bit each. The test of the design flips bits in all of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Condition
+     - Outcome
+   * - Channel tag out of order or word lost
+     - Frame error counted and FRAME_ERR raised. Frame rules above. The record of a window containing the frame is flagged FRAME_ERR.
+   * - Both slots busy at a trigger
+     - DROP_SLOT and DROPS counted, DROP raised.
+   * - No free descriptor at readout start
+     - DROP_DESC and DROPS counted, DROP raised, no payload written.
+   * - Payload ring full or FIFO overflow
+     - Payload truncated to whole words, record flagged TRUNCATED, TRUNCATED counted, payload length exact.
+   * - Error response on a payload write
+     - Record flagged PAYLOAD_ERR, PAYLOAD_ERR counted and raised, address logged.
+   * - Error response on a descriptor write
+     - DROP_DESC_ERR and DROPS counted, DESC_PROD not advanced, address logged, DESC_ERR raised.
+   * - Single-bit memory error
+     - Data corrected, outputs unchanged, CE counted and raised, entry logged, word written back.
+   * - Double-bit error in a capture ring word of a window
+     - Record flagged WINDOW_UE and unclassified, UE counted and raised, entry logged.
+   * - Double-bit error in a tree bank node
+     - Bank marked BAD, event unclassified and flagged BANK_UE, UE and BANK_BAD raised.
+   * - Double-bit error in a channel's front-end state
+     - The channel's filter state and mean square restart (``x_prev`` = current code, ``acc`` = 0, ``ms`` = MS_MIN). Every window that overlaps the frames from the error to ``2^(HP_SHIFT+3)`` frames after it is flagged FE_UE and unclassified.
+   * - Double-bit error in any other memory (transform, coder, FIFO, feature or descriptor state)
+     - The record of the event that used the word is flagged WINDOW_UE and unclassified, UE counted and raised.
+   * - Malformed tree, or no valid bank
+     - Event unclassified and flagged MALFORMED or NO_BANK.
+   * - ADC silent past the watchdog count
+     - Open windows padded and flagged WATCHDOG, candidates cancelled, WATCHDOG counted and raised.
+   * - TMR copy mismatch
+     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected.
+   * - ``time_sync`` load earlier than current time
+     - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
+
+The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. The background scrubber reads one word of every memory each SCRUB_INTERVAL cycles on a cycle the memory is idle, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value). Flop arrays that are rewritten on every use are swept by that use: the front-end state every 16 valid ADC words, the transform and coder contexts at every event start.
+
+Reset
+-----
+
+There is one clock domain and one reset, so a reset of the block resets everything at once. While ``rst_n`` is low no port accepts a transfer: ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``irq`` are 0, ``m_axi_bready`` is 0, and ADC words are ignored. A reset with AXI4 bursts outstanding abandons them, so the system must reset the interconnect together with the block.
+
+Every register takes its reset value. The memories are not reset. After ``rst_n`` rises, an init sweep writes the all-zero codeword to every memory word (2,048 cycles), which also empties both tree banks. In the first cycle after reset the AXI4-Lite slave accepts register accesses and the front end accepts ADC words. Triggering, capture ring writes and bank window accesses wait for the init sweep (bank accesses are held, not refused). STATUS.INIT_DONE shows the end of the sweep.
+
+Simultaneous requests
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests that meet
+     - Outcome
+   * - AXI4-Lite read and write of one register in the same cycle
+     - The read returns the value before the write.
+   * - Write of IRQ_STATUS clearing a bit that hardware sets in the same cycle
+     - The bit stays set.
+   * - COUNTERS_CLEAR and a counter increment in the same cycle
+     - The counter becomes the increment (1), so no event is lost from the invariant.
+   * - DESC_CONS or PAY_CONS write and a space check in the same cycle
+     - The check uses the old value. The new value is used from the next cycle.
+   * - COMMIT write in the cycle of an event boundary
+     - The commit is applied at the first boundary after the cycle the write is accepted in.
+   * - A hit in the cycle a configuration is applied
+     - The hit is ignored. Triggering is held off from that cycle.
+   * - Bank write accepted in the cycle a commit applies that selects the bank
+     - The write completes, because the bank was not in use when it was accepted. No event can use the bank before the P frames of hold-off.
+   * - BANK_CLEAR and a commit selecting the same bank in the same cycle
+     - The commit is checked against the BAD flag before the clear.
+   * - Scrub write-back and a functional write to the same word
+     - The functional write wins and the write-back is cancelled.
+   * - Two error reports in one cycle
+     - Both are counted. They are logged in memory ID order.
+   * - Trigger in the cycle a slot is freed
+     - The trigger can take the freed slot.
