@@ -1,0 +1,46 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+NPROC := $(shell nproc)
+PDK_ROOT ?= /opt/pdk
+FLOW_HOME ?= /opt/orfs/flow
+BUILD := build
+
+# the kit's model resolves the macro's ports for lint
+SRAM_MODELS := \
+	$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_2048x64_c2_bm_bist.v \
+	$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+
+# shipped builds are the file lists whose first line does not mark them as simulation only
+SHIPPED := $(shell for list in rtl/*.f; do \
+	[ -f "$$list" ] && ! head -n 1 "$$list" | grep -qi '^[[:space:]]*//.*simulation only' && echo "$$list"; \
+	done; true)
+
+# slang warnings that are waived, each with its reason on the line above
+SLANG_WAIVERS :=
+
+.PHONY: ci lint test mutants clean
+ci: lint test elab mutants
+
+lint:
+	@test -n "$(SHIPPED)" || { echo "lint: no shipped file list in rtl/"; exit 1; }
+	@test -f rtl/crs_lint.vlt || { echo "lint: rtl/crs_lint.vlt missing"; exit 1; }
+	@for list in $(SHIPPED); do \
+		top=$$(basename $$list .f); \
+		echo "lint $$list (top $$top)"; \
+		verilator --lint-only -Wall -Irtl rtl/crs_lint.vlt -f $$list --top-module $$top \
+			$(addprefix -v ,$(SRAM_MODELS)); \
+		slang -Wextra -Werror $(SLANG_WAIVERS) -I rtl -f $$list --top $$top $(addprefix -v ,$(SRAM_MODELS)); \
+	done
+
+test:
+	python3 scripts/run_tests.py --jobs $(NPROC) --build $(BUILD)/test
+
+mutants:
+	python3 scripts/mutants_run.py --jobs $(NPROC)
+
+clean:
+	rm -rf $(BUILD)/test $(BUILD)/mutants $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr $(BUILD)/poppy
+
+include tools/tools.mk

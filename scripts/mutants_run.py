@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import shutil
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+TABLE = "dv/mutants.tsv"
+ACTIVE = "dv/mutants_active.list"
+MAX_WAIVERS = 2
+BUILD = Path("build/mutants")
+
+
+def read_table(path):
+    rows = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if len(fields) < 8 or not re.fullmatch(r"\d+", fields[3]):
+            raise run_tests.ListError(f"{path}:{number}: expected 8 tab-separated columns")
+        row = dict(zip(["id", "unit", "file", "line", "kind", "old", "new", "test"], fields[:8]))
+        row["line"] = int(row["line"])
+        row["waiver"] = ""
+        for extra in fields[8:]:
+            if extra.startswith("waived:") and extra[7:].strip():
+                row["waiver"] = extra[7:].strip()
+            elif extra.strip():
+                raise run_tests.ListError(f"{path}:{number}: unknown column '{extra}'")
+        rows.append(row)
+    return rows
+
+
+def rewrite_file_list(source, rtl_copy, target):
+    words = []
+    for line in Path(source).read_text().splitlines():
+        line = re.sub(r"^rtl/", f"{rtl_copy}/", line.strip())
+        line = re.sub(r"^(\+incdir\+|-I\s*)rtl(/|$)", rf"\g<1>{rtl_copy}\2", line)
+        words.append(line)
+    Path(target).write_text("\n".join(words) + "\n")
+
+
+def mutate(row, test, timeout):
+    root = run_tests.ROOT
+    work = BUILD / row["id"]
+    shutil.rmtree(root / work, ignore_errors=True)
+    shutil.copytree(root / "rtl", root / work / "rtl")
+    target = root / work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    if row["line"] > len(lines) or row["old"] not in lines[row["line"] - 1]:
+        return "gone", f"line {row['line']} of {row['file']} no longer holds the old text"
+    lines[row["line"] - 1] = lines[row["line"] - 1].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+
+    file_list = work / "files.f"
+    rewrite_file_list(root / test["dir"] / "files.f", work / "rtl", root / file_list)
+    binary, log = run_tests.verilate(file_list, test["top"], root / work / "obj", 1)
+    if binary is None:
+        return "build-error", f"see {log}"
+    status, detail, _ = run_tests.run_test(test, binary, timeout, root / work / "run.log")
+    if status == "pass":
+        return "survived", "the test still passes"
+    if status == "timeout":
+        return "timeout", detail
+    return "killed", detail
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=600.0, help="per-test wall-clock limit in s")
+    args = parser.parse_args()
+    root = run_tests.ROOT
+
+    try:
+        tests = run_tests.read_tests(root / run_tests.TESTS_LIST)
+        rows = read_table(root / TABLE)
+        if not (root / ACTIVE).is_file():
+            raise run_tests.ListError(f"{ACTIVE}: missing")
+        active = {words[0] for _, words in run_tests.read_lines(root / ACTIVE)}
+    except (run_tests.ListError, FileNotFoundError) as error:
+        print(f"ERROR: {error}")
+        return 2
+
+    waivers = [row for row in rows if row["waiver"]]
+    if len(waivers) > MAX_WAIVERS:
+        print(f"ERROR: {len(waivers)} waived rows, at most {MAX_WAIVERS} are allowed")
+        return 2
+    unknown = sorted(active - {row["unit"] for row in rows})
+    if unknown:
+        print(f"ERROR: active units without rows in {TABLE}: {' '.join(unknown)}")
+        return 2
+    selected = [row for row in rows if row["unit"] in active]
+    missing = [row["id"] for row in selected if row["test"] not in tests]
+    if missing:
+        print(f"ERROR: rows without a test of {run_tests.TESTS_LIST}: {' '.join(missing)}")
+        return 2
+    if not selected:
+        print(f"no unit is listed in {ACTIVE}, so no mutant runs")
+        print("0 killed, 0 survived")
+        return 0
+
+    # a mutant counts only against a test that passes on the unchanged design
+    needed = sorted({row["test"] for row in selected})
+    pairs = sorted({(tests[name]["dir"], tests[name]["top"]) for name in needed})
+    builds = run_tests.build_all(pairs, root / BUILD / "baseline", args.jobs)
+    broken = []
+    for name in needed:
+        test = tests[name]
+        binary, log = builds[(test["dir"], test["top"])]
+        if binary is None:
+            broken.append(f"{name} (build failed, see {log})")
+            continue
+        status, detail, _ = run_tests.run_test(test, binary, args.timeout,
+                                               root / BUILD / "baseline" / f"{name}.log")
+        if status != "pass":
+            broken.append(f"{name} ({status}: {detail})")
+    if broken:
+        print("ERROR: these tests fail on the unchanged design: " + ", ".join(broken))
+        return 2
+
+    def one(row):
+        return row, *mutate(row, tests[row["test"]], args.timeout)
+
+    killed = survived = unjudged = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, status, detail in pool.map(one, selected):
+            note = ""
+            if status == "killed":
+                killed += 1
+            elif status in ("survived", "timeout") and row["waiver"]:
+                note = f"  waived: {row['waiver']}"
+            elif status in ("survived", "timeout"):
+                survived += 1
+            else:
+                unjudged += 1
+            print(f"{status:12s} {row['id']}  {row['unit']}  {row['file']}:{row['line']}  "
+                  f"{row['test']}  {detail}{note}", flush=True)
+
+    if unjudged:
+        print(f"{unjudged} rows did not build or lost their line, and leave the table")
+    print(f"{killed} killed, {survived} survived")
+    return 1 if survived or unjudged else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
