@@ -1,0 +1,51 @@
+lassign $argv platform out_dir threads
+
+set macro RM_IHPSG13_1P_2048x64_c2_bm_bist
+
+# the first Liberty sets the units
+read_liberty $platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+read_liberty $platform/lib/${macro}_slow_1p08V_125C.lib
+
+# wires from the technology LEF, not the library's wire load model
+read_lef -tech $platform/lef/sg13g2_tech.lef
+read_lef -library $platform/lef/sg13g2_stdcell.lef
+read_lef -library $platform/lef/${macro}.lef
+
+set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
+set_thread_count $threads
+
+proc read_file_list {path} {
+  set sources {}
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    regsub {//.*} $line {} line
+    foreach word $line {
+      if {[regexp {^\+incdir\+(.*)$} $word -> folder]} {
+        read_rtl -include $folder
+      } else {
+        lappend sources $word
+      }
+    }
+  }
+  close $handle
+  return $sources
+}
+
+# registers keep their polarity so that the netlist can be proved against the RTL
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+
+read_rtl -top crs_top -include rtl {*}[read_file_list rtl/crs_top.f]
+link_design crs_top
+read_sdc syn/crs_top.sdc
+
+synthesize
+
+write_netlist $out_dir/crs_top.v
+report_results > $out_dir/results.rpt
+report_design_area > $out_dir/area.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_checks -path_delay max -path_count 20 > $out_dir/setup.rpt
+report_checks -path_delay min -path_count 20 > $out_dir/hold.rpt
+report_wns -max > $out_dir/wns.rpt
+report_tns -max > $out_dir/tns.rpt
