@@ -41,6 +41,6 @@ mutants:
 	python3 scripts/mutants_run.py --jobs $(NPROC)
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/mutants $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr $(BUILD)/poppy
+	rm -rf $(BUILD)/test $(BUILD)/mutants $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr $(BUILD)/event-sim
 
 include tools/tools.mk
