@@ -36,7 +36,7 @@ poppy-test:
 	@line=$$(grep -E "^[[:space:]]*$(TEST)[[:space:]]" dv/tests.list | sed 's/#.*//') ; \
 	test -n "$$line" || { echo "poppy-test: $(TEST) is not in dv/tests.list"; exit 1; } ; \
 	set -- $$line ; dir=$$2 top=$$3 seed=$$4 ; shift 4 ; \
-	mkdir -p $(BUILD)/poppy ; \
+	mkdir -p $(BUILD)/event-sim ; \
 	$(POPPY) sim -f $$dir/files.f --top $$top --seed $$seed +seed=$$seed "$$@" 2>&1 \
-		| tee $(BUILD)/poppy/$(TEST).log ; \
-	grep -q "^RESULT $$top PASS checks=[1-9]" $(BUILD)/poppy/$(TEST).log
+		| tee $(BUILD)/event-sim/$(TEST).log ; \
+	grep -q "^RESULT $$top PASS checks=[1-9]" $(BUILD)/event-sim/$(TEST).log
