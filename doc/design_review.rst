@@ -1,0 +1,130 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second review of the plan worked six further cases. Each row gives the failing case, its severity, the fix now in the specification and the test or run that covers it. A row whose test does not exist yet says so, and the README's known-issues list carries it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A new configuration that keeps the same tree bank made the bank both old and new, so it became writable while in use, and a BAD bank could never be rewritten.
+     - high
+     - Per-bank use count (active configuration plus slots), writes only at zero, sticky BAD, commit of a BAD bank refused, BANK_CLEAR reruns the init sweep.
+     - Register-file test (use counts, SLVERR, BANK_CLEAR). Top-level threshold-only commit then bank write, and double flip then reload: in the top-level test set, results in the README.
+   * - 2
+     - An ADC that stops mid-window holds the slot, the readout queue and every COMMIT for ever.
+     - high
+     - ADC watchdog pads open windows, flags the record and cancels candidates.
+     - Front-end test (watchdog fires and re-arms), trigger test (capture ends on the watchdog), top-level ADC stop with a second event queued and a COMMIT pending.
+   * - 3
+     - A quiet or dead channel, or a mean square reset to 0, lets every nonzero sample hit, so triggers run continuously.
+     - high
+     - Freeze only inside a candidate or capturing window, clamp at MS_MIN, reset to MS_MIN.
+     - Front-end test with a dead channel and 3-LSB noise after reset.
+   * - 4
+     - The same bit flipped in two TMR copies outvotes the good copy silently.
+     - high
+     - One parity bit per copy, and copies failing parity are left out of the vote.
+     - Register-file test flips every single bit, same-bit pairs and two bits in one copy of every TMR word.
+   * - 5
+     - The flop arrays (contexts, accumulators, coder state, FIFO, about 20 Kbit) had no protection.
+     - medium
+     - Every addressed array goes through the SECDED wrapper with a flop backend.
+     - EDAC test on both backends. Upsets in every flop array during top-level traffic: not yet run.
+   * - 6
+     - Back-to-back events shared one set of feature registers, so the first event's pass read the second event's data.
+     - high
+     - The next readout waits until the feature pass has sent the vector.
+     - Feature test with back-to-back events, top-level back-to-back test.
+   * - 7
+     - An impact inside hold-off got neither a record nor a drop and was invisible.
+     - medium
+     - Retriggers are counted and flag the record of the event whose hold-off they fell in.
+     - Trigger test (retrigger with both slots full), top-level traffic report.
+   * - 8
+     - A 64-word payload FIFO overflows within microseconds of an AXI stall at impact onset, so capture is lossy under ordinary traffic.
+     - high
+     - The readout pauses above a high-water mark while the ring-age rule allows, and truncates only after that.
+     - Capture test (pause and ring-age limit), top-level payload-ring-full and backpressure tests.
+   * - 9
+     - The high-pass filter moves a clipped plateau off the rail, so the clip count reads 0.
+     - medium
+     - A raw code at a rail forces the conditioned sample to that rail.
+     - Front-end test (both rails with a DC offset), top-level all-channels-clipping test.
+   * - 10
+     - Two log2 values each within 1/64 give a ratio off by up to 1.34/64.
+     - medium
+     - Each log2 within 1/128 (midpoint table, error below 0.005).
+     - Reference model self-test of the table. The 9/7 engine and energies are not built, so no RTL test yet.
+   * - 11
+     - A per-band lane shift was unneeded and made quiet-band energies collapse.
+     - medium
+     - No shift, bound stated, lane saturation asserted.
+     - Not built yet (9/7 engine and energies).
+   * - 12
+     - Completing a broken ADC frame by inserting words needs cycles a full-rate stream does not have.
+     - medium
+     - No inserted cycles. Missing channels take their previous sample in place.
+     - Front-end test with corrupted tags and lost words at full rate, top-level timestamp check.
+   * - 13
+     - Flop arrays over the flow's 4,096-bit limit (energy accumulators, 9/7 contexts).
+     - medium
+     - Sizes stated, arrays split by band and level.
+     - EDAC wrapper refuses a larger flop array at elaboration. Whole-design synthesis (``make synth``) not yet run on the full design.
+   * - 14
+     - One Q2.14 format for all 9/7 constants reaches about 3.7 LSB of error at D5.
+     - medium
+     - Each constant has its own binary point, internal path 17.9.
+     - Not built yet (9/7 engine).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - A payload pause held by backpressure lets the queued event's window be overwritten while the first event is still read, and the stale words still pass SECDED.
+     - high
+     - A pause is allowed only while the queued event's first frame, aged by the frames still to read and the drain allowance, stays under the ring-age limit.
+     - Capture unit test of the pause rule with a queued event.
+   * - 16
+     - The descriptor was written before the payload's responses, so a payload error could be published as a good record.
+     - high
+     - The descriptor is sent only after every payload response of the event, and the producer index moves after the descriptor's own responses.
+     - Record-writer test with a late SLVERR on the last payload burst.
+   * - 17
+     - Integer 9/7 coefficients put a 3-LSB noise channel's A5 energy about 30 percent high, far outside the 1/64 log2 limit.
+     - medium
+     - Energies use coefficients carried with 4 fraction bits, split over two 16-bit lanes.
+     - Not built yet (9/7 engine and energies).
+   * - 18
+     - Synthesis merges the three TMR copies, which are equal registers, and every planned check still passes.
+     - high
+     - Each copy is its own module instance, kept with register merging off in synthesis.
+     - Gate-level upset run on the netlist: not yet run.
+   * - 19
+     - A double error in front-end filter state enters the ring with fresh check bits and gives a silent wrong class.
+     - high
+     - The channel's state restarts and every window overlapping the error and its settling time is flagged FE_UE and unclassified.
+     - Front-end test (double flip restarts the channel). Top-level flag on an overlapping window: not yet run.
+   * - 20
+     - A lost channel-0 word made a whole frame vanish and left the time counter one frame behind.
+     - medium
+     - The first word after a channel-15 word starts a frame whatever its tag, so only channel 0 is filled and time advances.
+     - Front-end test with a lost channel-0 word, reference model self-test of the frame rules.
