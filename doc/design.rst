@@ -215,7 +215,7 @@ Capture buffer
 
 ``crs_capture`` owns the eight ring macros. Each ring word holds four consecutive frames of one channel: sample of frame ``4a + i`` in bits ``14i + 13 : 14i``. Channel ``c`` uses macro ``c >> 1``, word address ``{c[0], a[9:0]}`` with ``a`` the frame sequence number divided by 4, modulo 1,024. Missing channels are filled with their previous sample when a frame closes (``fe_frame_start`` with ``fe_end_mask``). Words are written when their fourth frame is complete. Capture starts with the first frame that starts after the rings' init sweep, and ``cap_first_seq`` gives that frame.
 
-Inputs: the ``fe_*`` stream, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``down_ready`` (the lifting schedule has drained and the feature unit can take a new event), ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``. Outputs:
+Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_end_mask``, ``fe_seq``, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``sched_idle`` (the lifting schedule has drained), ``feat_ready`` (the feature unit can take a new event), ``dwt_init_busy`` and ``rice_init_busy`` (context init sweeps after reset), ``rice_idle``, ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``. A readout starts only when ``sched_idle``, ``feat_ready`` and ``rice_idle`` are high and neither init sweep runs. Outputs (besides the unit error port ``err_valid``, ``err_ue``, ``err_mem``, ``err_addr``):
 
 .. list-table::
    :header-rows: 1
@@ -231,6 +231,10 @@ Inputs: the ``fe_*`` stream, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_
      - Readout of the slot starts (pulse, a descriptor is reserved)
    * - ``ev_drop``, ``ev_slot``
      - The slot was dropped for want of a descriptor (pulse)
+   * - ``drop_free[1:0]``
+     - One-hot slot freed by ``ev_drop``, ORed with the record writer's ``slot_free`` at the trigger's input
+   * - ``cnt_drop_desc``
+     - Count pulse, same cycle as ``ev_drop``
    * - ``rd_valid``, ``rd_channel[3:0]``, ``rd_sample[13:0]``, ``rd_frame[10:0]``
      - Readout stream, sample-major, ``rd_frame`` counts from the window's first frame
    * - ``rd_first``, ``rd_last``
