@@ -354,6 +354,6 @@ A lifting product is ``(v * m + 2^(shift-1)) >>> shift`` with ``v`` the 26-bit s
 
 Energy lanes. The energy copy is split into a high lane (the signed integer part, ``c >>> 4``) and a low lane (the 4 fraction bits, unsigned). Two lanes of one (channel, band) are packed in 16-bit saturating lanes, multiplied in one stage (``h*h``, ``2*h*l``, ``l*l``), summed into 32 bits in the next, and added to the 48-bit accumulator in a third. No lane ever saturates, which a bound checker asserts. Carrying the 4 fraction bits keeps a 3-LSB noise channel's A5 energy within 0.2 percent of the float value, where integer coefficients would be 30 percent off.
 
-Log2. ``L(E)`` for ``E > 0``: ``n`` is the position of the leading one, ``i`` the next 8 bits below it (zero-filled when ``n < 8``), and ``L = 256 * n + TABLE[i]`` with ``TABLE[i] = round(256 * log2(1 + (i + 0.5) / 256))``. Its error is below 0.005, inside 1/128, so a ratio of two is inside 1/64.
+Log2. ``L(E)`` for ``E > 0``: ``n`` is the position of the leading one, ``i`` the next 8 bits below it (zero-filled when ``n < 8``), and ``L = 256 * n + TABLE[i]`` with ``TABLE[i] = round(256 * log2(1 + (i + 0.5) / 256))``. ``E_total`` summed over 16 channels and six bands stays below 2^55, so ``n`` is at most 54 and ``L`` fits Q8.8. Its error is below 0.005, inside 1/128, so a ratio of two is inside 1/64.
 
 Tree result. Scores are at most 64 x 32,767 in magnitude, inside 24 bits, so no saturation is needed.

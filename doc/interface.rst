@@ -91,13 +91,13 @@ Each cycle with ``s_adc_valid`` high delivers one word. Words are expected in ch
 Frame rules:
 
 * A word tagged 0 starts a new frame.
-* A word that follows a word tagged 15 starts a new frame whatever its tag.
+* A word that follows a word tagged 15 starts a new frame whatever its tag. So does the first word after reset and the first word after the watchdog has fired.
 * Inside a frame, a word whose tag is not greater than the tag of the previous word of the frame is discarded.
 * When a frame ends (because the next one starts) with any channel missing, each missing channel takes its previous conditioned sample for that frame, and one frame error is counted.
 
-So a lost channel-0 word (tags 14, 15, 1, 2, ...) starts the next frame at the tag-1 word, fills channel 0 and keeps time. Losing both the channel-15 and the channel-0 word of consecutive frames merges two frames into one and loses one frame count, which the frame-error counter shows. Every frame is counted by the time counter, and every frame has a sample of every channel in the capture rings, so channels never slip against each other. A channel that has never had a word since reset takes 0.
+So a lost channel-0 word (tags 14, 15, 1, 2, ...) starts the next frame at the tag-1 word, fills channel 0 and keeps time. Losing both the channel-15 and the channel-0 word of consecutive frames (tags 13, 14, 1, 2, ..., 15, 0) discards the tag-1 to tag-14 words, lets the next frame's channel-15 word complete the earlier frame, and loses one frame count. No channel is missing in that case, so no frame error is counted. Every frame is counted by the time counter, and every frame has a sample of every channel in the capture rings, so channels never slip against each other. A channel that has never had a word since reset takes 0.
 
-ADC watchdog. When WATCHDOG cycles pass with ``s_adc_valid`` low (and WATCHDOG is not 0), the watchdog fires once. Every open capture window is then completed by padding its remaining frames with each channel's last sample, the record is flagged WATCHDOG, open candidates are cancelled, and WATCHDOG is counted. The watchdog re-arms with the next valid word. The padded frames do not advance the time counter.
+ADC watchdog. When WATCHDOG cycles pass with ``s_adc_valid`` low (and WATCHDOG is not 0), the watchdog fires once. The count runs from reset too. The frame in progress is then closed as if the next frame had started (its missing channels filled), every open capture window is completed by padding its remaining frames with each channel's sample of that closed frame, the record is flagged WATCHDOG, open candidates are cancelled (not counted as expired), and WATCHDOG is counted. The watchdog re-arms with the next valid word, which starts a new frame. The padded frames do not advance the time counter.
 
 Signal conditioning
 -------------------
@@ -121,7 +121,7 @@ Each channel is conditioned by the same arithmetic, with state held per channel.
    * - Mean square
      - ``ms`` unsigned 32-bit in units of 1/16 LSB squared. ``ms' = max(MS_MIN, ms + (((z*z) << 4) - ms) >>> MS_SHIFT)`` with the difference taken as a signed 34-bit value. ``ms`` is MS_MIN after reset and after an uncorrectable error in the channel's state.
    * - Freeze
-     - ``ms' = ms`` while the channel has hit in an open candidate, or while any slot is capturing.
+     - ``ms' = ms`` for a whole frame when, at the start of the frame, the channel has hit in an open candidate or any slot is capturing.
    * - Hit
      - The channel hits when ``(z*z) << 12 > T*T * ms``, both sides 48-bit unsigned, with ``T`` the channel's 8-bit threshold multiple (1.0 = 16) and ``ms`` the value before this sample's update.
 
@@ -132,17 +132,19 @@ Events
 
 Candidate and trigger. The first hit while triggering is allowed opens a candidate at the frame of that hit (its first-hit frame, time ``t0``). Every channel that hits in the first COINC_WINDOW frames of the candidate (frames ``t0`` to ``t0 + COINC_WINDOW - 1``) joins its hit mask. The candidate qualifies in the cycle its mask reaches COINC_COUNT channels, and a qualified candidate is a trigger. A candidate that has not qualified after COINC_WINDOW frames is cancelled and counted as expired. Only one candidate is open at a time.
 
-Triggering is allowed when CTRL.TRIG_EN is 1, the memory init sweep after reset has ended, and at least P frames have passed since the last configuration was applied (including the one at reset). Clearing TRIG_EN cancels an open candidate.
+Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep, and not in the first P frames that start after a configuration is applied (after reset, not in frames with sequence number below P, the first frame after reset being number 0). Hits in other frames are ignored. Clearing TRIG_EN cancels an open candidate. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
 
 Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag (if that event still holds a slot), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
 
-Slots. There are two slots. A trigger takes a free slot (slot 0 first) or, when both are busy, is counted as dropped (DROP_SLOT). The slot captures the configuration the event needs: timestamp, window start, W, P, generation, tree bank, and the per-channel threshold products ``T*T*ms`` at the moment of the trigger. Later configuration changes never reach it. A slot is held until its record has been written or the event has been dropped.
+Slots. There are two slots. A trigger takes a free slot (slot 0 first) or, when both are busy, is counted as dropped (DROP_SLOT). The slot captures the configuration the event needs: timestamp, window start, W, P, generation, tree bank, and the per-channel threshold products ``T*T*ms`` with each channel's mean square after its latest update at the trigger. Later configuration changes never reach it. A slot is held until its record has been written or the event has been dropped.
 
 Window. The window of a trigger starts P frames before its first-hit frame and is W frames long. When fewer than P frames have been written to the capture rings since reset, the window start is the first written frame, the window keeps its length W, the record reports the pretrigger actually captured, and the record is flagged PRETRIG_SHORT. A slot is capturing until the last frame of its window has been written (or the watchdog has padded it).
 
-Readout. Slots are read out in trigger order, one at a time, at one sample per cycle in sample-major order (frame k of channels 0 to 15, then frame k + 1). A readout starts once its window's first frame has been written and the previous event's transform drain and feature pass are done. When it starts, one descriptor is reserved. If no descriptor is free, or CTRL.RING_EN is 0, the event is dropped (DROP_DESC) and its slot is freed before any payload is written.
+Readout. Slots are read out in trigger order, one at a time, at one sample per cycle in sample-major order (frame k of channels 0 to 15, then frame k + 1). A readout starts once its window's first frame has been written and the previous event's transform drain and feature pass are done. When it starts, one descriptor is reserved. If no descriptor is free, or CTRL.RING_EN is 0, the event is dropped (DROP_DESC) and its slot is freed before any payload is written. A slot freed this way while its window is still being captured stops capturing at once.
 
 Payload backpressure. The readout pauses while the payload FIFO is above its high-water mark, as long as every unread sample of the event being read and of the queued event can still be read before it is 4,032 frames old assuming no further pause. Past that point the readout runs on and the payload is truncated instead (see Record writer). So a window is never read after its ring has overwritten it.
+
+Retriggers. Every qualified coincidence inside a hold-off counts, so the ringing of the triggering impact itself usually adds several retriggers and sets RETRIGGER on most records. The counter therefore shows hold-off activity, not independent impacts.
 
 Counters. TRIGGERS counts qualified candidates that were not retriggers. Each trigger ends as exactly one record (RECORDS) or one drop (DROPS, which is DROP_SLOT + DROP_DESC + DROP_DESC_ERR). With no event in flight, ``TRIGGERS = RECORDS + DROPS``. Each record and each trigger carries its event number, the value of TRIGGERS after the trigger's increment.
 
@@ -184,7 +186,7 @@ Feature vector. At the end of each readout the block forms a vector of 64 signed
 
 Band energies come from the 9/7 transform of the window. ``E_b`` is the exact sum over all 16 channels of the squares of the band's coefficients carried with 4 fraction bits (units of 1/256 LSB squared), ``E_total`` the sum of the six bands, and ``L(E)`` the table logarithm given under Fixed-point formats, with ``L(0) = 0``. The 9/7 engine is not built in this release, so entries 56 to 62 read 0.
 
-Trees. A bank holds up to 8,192 nodes, a root table of 64 entries, a tree count (0 to 64), a class count (2 to 8) and a software ID. Each tree is walked from its root. At an internal node, the walk goes to the left child when ``feature[index] < threshold`` (signed) and to the right child otherwise. A leaf adds its signed score to its class. A walk that reads 8 nodes without reaching a leaf is malformed. The result is the class with the largest score (ties to the lower class) among classes 0 to class count - 1, and the margin, best score minus second-best score. A margin below LOWCONF_MARGIN sets LOW_CONF. Scores are exact (64 leaves of 16 bits fit in 24 bits).
+Trees. A bank holds up to 8,192 nodes, a root table of 64 entries, a tree count (0 to 64), a class count (2 to 8) and a software ID. Each tree is walked from its root. At an internal node, the walk goes to the left child when ``feature[index] < threshold`` (signed) and to the right child otherwise. A leaf adds its signed score to its class. A walk that reads 8 nodes without reaching a leaf is malformed. The result is the class with the largest score (ties to the lower class) among classes 0 to class count - 1, and the margin, best score minus second-best score. A margin below LOWCONF_MARGIN sets LOW_CONF. Scores are exact (64 leaves of 16 bits fit in 24 bits). A leaf whose class is at or above the class count still adds to that class's reported score, but that class takes no part in the argmax. Margin and LOW_CONF are formed the same way for an unclassified event.
 
 The event is unclassified (class 15) when the bank has a tree count of 0 (NO_BANK), when its bank is BAD at the start of the walk (NO_BANK), when a tree is malformed (MALFORMED), when a node read is uncorrectable (BANK_UE, and the bank is marked BAD), or when the window had an uncorrectable error (WINDOW_UE or FE_UE). Scores are still reported as accumulated.
 
@@ -216,7 +218,7 @@ Node word, 56 bits:
      - right child index
      - 15:0 score, signed
 
-Bank use and loading. Each bank has a use count: one if the active configuration selects it, plus one for each slot whose configuration selects it. A bank is writable (nodes, root table, BANKn_ID, BANKn_SIZE) only while its use count is 0 and it is not BAD. Any other write to it gets SLVERR and changes nothing. Reselecting the same bank in a new generation keeps it in use. An uncorrectable node word marks the bank BAD (sticky), and a commit that selects a BAD bank is refused. CMD.BANKn_CLEAR on a bank not in use reruns the bank's init sweep (all nodes and roots zero, 2,048 cycles), clears BAD and leaves the bank empty for reloading. BANK_CLEAR on a bank in use gets SLVERR. A bank write that arrives during the bank's init sweep is held (its response is delayed) until the sweep ends.
+Bank use and loading. Each bank has a use count: one if the active configuration selects it, plus one for each slot whose configuration selects it. The configuration in force after reset (generation 0) holds no bank, so both banks can be loaded before the first COMMIT. Events triggered under generation 0 are classified with bank 0 as it is then. A bank is writable (nodes, root table, BANKn_ID, BANKn_SIZE) only while its use count is 0 and it is not BAD. Any other write to it gets SLVERR and changes nothing. Reselecting the same bank in a new generation keeps it in use. An uncorrectable node word marks the bank BAD (sticky), and a commit that selects a BAD bank is refused. CMD.BANKn_CLEAR on a bank not in use reruns the bank's init sweep (all nodes and roots zero, 2,048 cycles), clears BAD and leaves the bank empty for reloading. BANK_CLEAR on a bank in use gets SLVERR. A bank write that arrives during the bank's init sweep is held (its response is delayed) until the sweep ends.
 
 Records
 -------
@@ -282,7 +284,7 @@ Descriptor layout (256 bytes, 32 little-endian 64-bit words; fields not listed a
      - Margin
    * - 4
      - 31:0
-     - Payload start, payload ring byte count (PAY_PROD when the event's first word was due)
+     - Payload start, payload ring byte count (PAY_PROD when the event's first word was due, or when its payload was discarded whole)
    * - 4
      - 63:32
      - Payload length in bytes (multiple of 8)
@@ -379,7 +381,7 @@ Bits of a code enter the stream in the order listed. A decoder that knows W rebu
 Register map
 ------------
 
-Registers are 32 bits wide at word addresses. Reads and writes to an address not listed get SLVERR (reads return 0). A write to a read-only register gets SLVERR and changes nothing. Byte strobes apply to read-write registers; a bank window write must have all strobes set. Address bits 1:0 are ignored. Reset values are given in hexadecimal. "TMR" marks words held in three voted copies. Every configuration and control-state register is TMR. Shadow registers hold the next configuration, and their active copies are read at the shadow address plus 0x100.
+Registers are 32 bits wide at word addresses. Reads and writes to an address not listed get SLVERR (reads return 0). A write to a read-only register gets SLVERR and changes nothing. Byte strobes apply to read-write registers. A write to a root table entry or a node word must have all strobes set, and a BANKn_SIZE write with a tree count above 64 or a class count outside 2 to 8 is refused, both with SLVERR and no change. Address bits 1:0 are ignored. Reset values are given in hexadecimal. "TMR" marks words held in three voted copies. Every configuration and control-state register is TMR. Shadow registers hold the next configuration, and their active copies are read at the shadow address plus 0x100.
 
 .. list-table::
    :header-rows: 1
@@ -758,7 +760,7 @@ Ring registers (DESC_BASE, DESC_COUNT, PAY_BASE, PAY_PAGES) can be written only 
 Time
 ----
 
-The time counter is 48 bits and counts frames. It is 0 after reset and each frame start adds 1, so the first frame after reset has time 1. A rising edge of ``time_sync``, after a two-flop synchronizer, makes the next frame that starts take the time TIME_LOAD instead. A frame that starts in the same cycle the synchronized edge is seen still counts normally, and the load applies to the frame after it. When the loaded time is less than the time the frame would have had, TIME_LATE is raised and the next trigger's record is flagged TIME_LATE. A second edge before the load is done replaces nothing (the load happens once).
+The time counter is 48 bits and counts frames. It is 0 after reset and each frame start adds 1, so the first frame after reset has time 1. A rising edge of ``time_sync``, after a two-flop synchronizer, makes the next frame that starts take the time TIME_LOAD instead. Frame starts are seen at the front end's output, about 24 cycles after the frame's first word at the ADC port. So an edge more than 32 cycles before a frame's first word arrives loads that frame, an edge after it loads the next frame, and for an edge in between the order is free. When the loaded time is less than the time the frame would have had, TIME_LATE is raised and the next trigger's record is flagged TIME_LATE. A second edge before the load is done replaces nothing (the load happens once).
 
 Errors
 ------
