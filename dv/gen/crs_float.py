@@ -1,0 +1,275 @@
+#!/usr/bin/env python3
+"""float64 reference: 9/7 filter bank by direct convolution, float features, the same trees."""
+
+import argparse
+import ctypes
+import struct
+import sys
+from pathlib import Path
+
+import numpy as np
+
+import crs_gen
+
+CHANNELS = 16
+LEVELS = 5
+BANDS = ("D1", "D2", "D3", "D4", "D5", "A5")
+
+# CDF 9/7 analysis taps, low-pass DC gain 1 and high-pass Nyquist gain 2
+LOW_TAPS = np.array([0.026748757410810, -0.016864118442875, -0.078223266528990, 0.266864118442875,
+                     0.602949018236360, 0.266864118442875, -0.078223266528990, -0.016864118442875,
+                     0.026748757410810])
+HIGH_TAPS = np.array([0.091271763114250, -0.057543526228500, -0.591271763114250, 1.115087052457000,
+                      -0.591271763114250, -0.057543526228500, 0.091271763114250])
+
+EVENT_MAGIC = b"CRSEVT1\n"
+
+
+def analysis_level(x):
+    """One level: whole-sample symmetric extension, convolution, decimation."""
+    padded = np.pad(x, 4, mode="reflect")
+    low = np.convolve(padded, LOW_TAPS[::-1], mode="valid")[0::2]
+    high = np.convolve(padded[1:-1], HIGH_TAPS[::-1], mode="valid")[1::2]
+    return low[: x.size // 2], high[: x.size // 2]
+
+
+def dwt97(x):
+    """Float coefficients of one channel, bands D1 to D5 then A5."""
+    bands = []
+    low = np.asarray(x, dtype=np.float64)
+    for _ in range(LEVELS):
+        low, high = analysis_level(low)
+        bands.append(high)
+    bands.append(low)
+    return bands
+
+
+def lifting97(x):
+    """The same transform by float lifting steps, for the self-test."""
+    alpha, beta = -1.586134342059924, -0.052980118572961
+    gamma, delta, kappa = 0.882911075530934, 0.443506852043971, 1.230174104914001
+    bands = []
+    low = np.asarray(x, dtype=np.float64)
+    for _ in range(LEVELS):
+        even, odd = low[0::2].copy(), low[1::2].copy()
+        odd += alpha * (even + np.append(even[1:], even[-1]))
+        even += beta * (np.insert(odd[:-1], 0, odd[0]) + odd)
+        odd += gamma * (even + np.append(even[1:], even[-1]))
+        even += delta * (np.insert(odd[:-1], 0, odd[0]) + odd)
+        bands.append(odd * kappa)
+        low = even / kappa
+    bands.append(low)
+    return bands
+
+
+def band_energies(window):
+    """Energy per band over all channels, in the fixed-point unit of 1/256 LSB squared."""
+    energy = np.zeros(len(BANDS))
+    for channel in range(CHANNELS):
+        for band, values in enumerate(dwt97(window[:, channel])):
+            energy[band] += 256.0 * np.sum(values**2)
+    return energy
+
+
+def time_features(window, thresholds):
+    """Feature entries 0 to 55 and 63 from a (W, 16) window."""
+    x = window.astype(np.float64)
+    magnitude = np.abs(x)
+    over = (x**2) * 4096.0 > thresholds[None, :].astype(np.float64)
+    features = np.zeros(64)
+    first = np.full(CHANNELS, -1)
+    last = np.full(CHANNELS, -1)
+    for channel in range(CHANNELS):
+        hits = np.flatnonzero(over[:, channel])
+        if hits.size:
+            first[channel], last[channel] = hits[0], hits[-1]
+    peak = magnitude.max(axis=0)
+    features[0:16] = peak
+    features[16:32] = first
+    arrived = sorted((first[c], c) for c in range(CHANNELS) if first[c] >= 0)
+    for i in range(4):
+        features[32 + i] = arrived[i][1] if i < len(arrived) else -1
+    features[36] = arrived[-1][0] - arrived[0][0] if arrived else 0
+    features[37] = len(arrived)
+    features[38] = min(32767, int(np.sum((x == 8191) | (x == -8192))))
+    top = int(np.argmax(peak))
+    features[39] = int(np.argmax(magnitude[:, top] == peak[top])) - first[top] if first[top] >= 0 else -1
+    features[40:56] = np.where(first >= 0, last - first + 1, 0)
+    features[63] = top
+    return features
+
+
+def features_float(window, thresholds, energies):
+    features = time_features(window, thresholds)
+    if energies:
+        energy = band_energies(window)
+        total = energy.sum()
+        for band in range(len(BANDS)):
+            features[56 + band] = 256.0 * (np.log2(energy[band]) - np.log2(total)) if energy[band] > 0 else 0.0
+        features[62] = 256.0 * np.log2(total) if total > 0 else 0.0
+    return features
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def classify(bank, features, trees, classes):
+    """Walk every tree; returns class (15 when unclassified), margin and scores."""
+    scores = np.zeros(8, dtype=np.int64)
+    if trees == 0:
+        return 15, 0, scores
+    malformed = False
+    for tree in range(trees):
+        node = bank["roots"][tree] if tree < len(bank["roots"]) else 0
+        for _ in range(8):
+            word = bank["nodes"].get(node, 0)
+            if (word >> 55) & 1:
+                scores[(word >> 52) & 7] += signed16(word)
+                break
+            node = (word >> 13) & 0x1FFF if features[(word >> 49) & 63] < signed16(word >> 33) else word & 0x1FFF
+        else:
+            malformed = True
+    best = int(np.argmax(scores[:classes]))
+    others = np.delete(scores[:classes], best)
+    margin = int(scores[best] - others.max())
+    return (15 if malformed else best), margin, scores
+
+
+def read_events(path):
+    """Events dumped by crs_run: header, descriptor, thresholds and window."""
+    data = Path(path).read_bytes()
+    if data[:8] != EVENT_MAGIC:
+        raise ValueError(f"{path}: not an event dump")
+    at = 8
+    while at < len(data):
+        header = struct.unpack_from("<8i", data, at)
+        at += 32
+        desc = np.frombuffer(data, dtype="<u8", count=32, offset=at)
+        at += 256
+        thresholds = np.frombuffer(data, dtype="<u8", count=16, offset=at)
+        at += 128
+        w = header[2]
+        window = np.frombuffer(data, dtype="<i2", count=w * CHANNELS, offset=at).reshape(w, CHANNELS)
+        at += 2 * w * CHANNELS
+        yield {"index": header[0], "event": header[1], "w": w, "bank": header[3], "flags": header[4],
+               "bits": header[5], "desc": desc, "thresholds": thresholds, "window": window}
+
+
+def descriptor_fields(desc):
+    features = np.array([signed16(int(desc[10 + i // 4]) >> (16 * (i % 4))) for i in range(64)])
+    scores = np.array([int(np.int32(np.uint32((int(desc[6 + i // 2]) >> (32 * (i % 2))) & 0xFFFFFFFF)))
+                       for i in range(8)])
+    return int((int(desc[3]) >> 16) & 15), features, scores
+
+
+# fixed-point comparison through the model's own arithmetic
+
+class FixedModel:
+    def __init__(self, library):
+        self.lib = ctypes.CDLL(str(library))
+        self.lib.crs_log2_q8.argtypes = [ctypes.c_uint64]
+        self.lib.crs_log2_q8.restype = ctypes.c_int
+
+    def dwt97(self, x):
+        w = len(x)
+        lengths = [w >> (b + 1) for b in range(LEVELS)] + [w >> LEVELS]
+        coefs = [np.zeros(n, dtype=np.int32) for n in lengths]
+        fines = [np.zeros(n, dtype=np.int32) for n in lengths]
+        coef_pointers = (ctypes.c_void_p * 6)(*[c.ctypes.data for c in coefs])
+        fine_pointers = (ctypes.c_void_p * 6)(*[f.ctypes.data for f in fines])
+        samples = np.ascontiguousarray(x, dtype=np.int32)
+        self.lib.crs_dwt97_forward(ctypes.c_void_p(samples.ctypes.data), ctypes.c_int(w), coef_pointers,
+                                   fine_pointers)
+        return coefs, fines
+
+    def log2(self, energy):
+        return self.lib.crs_log2_q8(ctypes.c_uint64(int(energy)))
+
+
+def build_library(root, build):
+    """Shared library of the model's arithmetic for the fixed-point checks."""
+    import subprocess
+    build.mkdir(parents=True, exist_ok=True)
+    library = build / "libcrs_dsp.so"
+    source = root / "dv" / "model" / "crs_dsp.c"
+    if not library.exists() or library.stat().st_mtime < source.stat().st_mtime:
+        subprocess.run(["gcc", "-std=c99", "-O2", "-shared", "-fPIC", "-o", str(library), str(source), "-lm"],
+                       check=True)
+    return library
+
+
+def wavelet_errors(fixed, window):
+    """Largest |fixed - float| per band over the channels of one window, and the log2 errors."""
+    worst = np.zeros(len(BANDS))
+    energy_fixed = np.zeros(len(BANDS), dtype=object)
+    energy_float = np.zeros(len(BANDS))
+    for channel in range(CHANNELS):
+        x = window[:, channel].astype(np.int64)
+        coefs, fines = fixed.dwt97(x)
+        for band, reference in enumerate(dwt97(x)):
+            worst[band] = max(worst[band], float(np.max(np.abs(coefs[band] - reference))))
+            energy_fixed[band] += int(np.sum(fines[band].astype(np.int64) ** 2))
+            energy_float[band] += 256.0 * float(np.sum(reference**2))
+    total_fixed = sum(energy_fixed)
+    total_float = energy_float.sum()
+    log_errors = []
+    for band in range(len(BANDS)):
+        if energy_fixed[band] > 0 and energy_float[band] > 0:
+            ratio_fixed = (fixed.log2(energy_fixed[band]) - fixed.log2(total_fixed)) / 256.0
+            ratio_float = np.log2(energy_float[band]) - np.log2(total_float)
+            log_errors.append(abs(ratio_fixed - ratio_float))
+    return worst, max(log_errors) if log_errors else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("events", help="event dump written by crs_run --dump")
+    parser.add_argument("--bank0")
+    parser.add_argument("--bank1")
+    parser.add_argument("--energies", action="store_true", help="entries 56 to 62 from the 9/7 energies")
+    parser.add_argument("--wavelet-check", action="store_true", help="compare the model's 9/7 with the float one")
+    parser.add_argument("--build", default="build/gen")
+    args = parser.parse_args()
+
+    banks = [crs_gen.read_bank(path) if path else {"roots": [], "nodes": {}} for path in (args.bank0, args.bank1)]
+    fixed = None
+    if args.wavelet_check:
+        root = Path(__file__).resolve().parents[2]
+        fixed = FixedModel(build_library(root, Path(args.build)))
+
+    total = agree = 0
+    worst = np.zeros(len(BANDS))
+    worst_log = 0.0
+    for event in read_events(args.events):
+        desc = event["desc"]
+        model_class, model_features, _ = descriptor_fields(desc)
+        trees = banks[event["bank"]].get("trees", 0)
+        classes = banks[event["bank"]].get("classes", 2)
+        features = features_float(event["window"], event["thresholds"], args.energies)
+        float_class, margin, _ = classify(banks[event["bank"]], features, trees, classes)
+        total += 1
+        if float_class == model_class:
+            agree += 1
+        else:
+            print(f"event {event['event']} (trigger {event['index']}): model class {model_class}, "
+                  f"float class {float_class}, float margin {margin}")
+        mismatch = np.flatnonzero(np.rint(features[:56]) != model_features[:56])
+        if mismatch.size:
+            print(f"event {event['event']}: time-domain features differ at {mismatch.tolist()}")
+        if fixed:
+            band_worst, log_error = wavelet_errors(fixed, event["window"])
+            worst = np.maximum(worst, band_worst)
+            worst_log = max(worst_log, log_error)
+
+    share = agree / total if total else 0.0
+    print(f"events {total}, class agreement {agree} ({100.0 * share:.2f}%)")
+    if fixed:
+        print("largest 9/7 error in LSB: " + ", ".join(f"{b} {e:.3f}" for b, e in zip(BANDS, worst)))
+        print(f"largest log2 ratio error: {worst_log:.5f}")
+    return 0 if total else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1374 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "crs_model.h"
+
+#define HISTORY 8192
+#define INIT_CYCLES 2048
+/* a slot release this close to a trigger or a bank write may fall either side of it in the DUT */
+#define RACE_CYCLES 64
+#define BLOCK_ID 0x43525301u
+
+typedef struct {
+    uint32_t window;
+    uint32_t holdoff;
+    uint32_t coinc;
+    uint32_t filter;
+    uint32_t ms_min;
+    uint32_t watchdog;
+    uint32_t classify;
+    uint32_t gain[8];
+    uint32_t thresh[4];
+} config_regs_t;
+
+typedef struct {
+    int w;
+    int p;
+    int holdoff;
+    int coinc_count;
+    int coinc_window;
+    int hp_shift;
+    int ms_shift;
+    uint32_t ms_min;
+    uint32_t watchdog;
+    int bank_sel;
+    uint32_t lowconf;
+    int gain[CRS_CHANNELS];
+    int thresh[CRS_CHANNELS];
+} config_t;
+
+typedef struct {
+    int64_t cycle;
+    uint32_t event_number;
+    int64_t t0;
+    uint64_t timestamp;
+    int64_t ws;
+    int w;
+    int p;
+    int pretrig;
+    int generation;
+    int bank;
+    uint16_t bank_id;
+    int trees;
+    int classes;
+    uint32_t lowconf;
+    uint16_t hit_mask;
+    uint64_t thr[CRS_CHANNELS];
+    uint32_t flags;
+    uint32_t flags_free;
+    int timestamp_free;
+    int outcome;
+    int slot;
+    int released;
+    int64_t release_cycle;
+    int complete;
+    int checked;
+    int retired;
+
+    int16_t *window;
+    int16_t features[CRS_FEATURES];
+    crs_tree_result_t result;
+    uint64_t *stream;
+    int64_t bits;
+    int words;
+    uint64_t *received;
+    int received_words;
+} event_t;
+
+struct crs_model {
+    int instance_id;
+    int energies;
+
+    int64_t reset_cycle;
+    int64_t init_end;
+    int64_t cap_first;
+
+    config_regs_t shadow;
+    config_regs_t active_regs;
+    config_t active;
+    config_t front;
+    int front_pending;
+    int generation;
+    int commit_pending;
+    int64_t commit_cycle;
+    int commit_refused;
+    int64_t frames_since_apply;
+    uint32_t ctrl;
+    uint32_t scrub_interval;
+    uint32_t irq_enable;
+    uint32_t time_load_lo;
+    uint32_t time_load_hi;
+
+    uint64_t time;
+    int load_pending;
+    int64_t load_cycle;
+    int time_late_pending;
+
+    int64_t seq;
+    int last_tag;
+    uint16_t present;
+    int16_t current[CRS_CHANNELS];
+    int16_t last[CRS_CHANNELS];
+    int16_t (*history)[CRS_CHANNELS];
+    uint8_t *history_error;
+
+    int x_prev[CRS_CHANNELS];
+    int32_t acc[CRS_CHANNELS];
+    uint32_t ms[CRS_CHANNELS];
+
+    int64_t last_valid;
+    int watchdog_fired;
+
+    int candidate_open;
+    int64_t candidate_t0;
+    uint64_t candidate_time;
+    uint16_t candidate_mask;
+    int candidate_retrigger;
+    int have_trigger;
+    int64_t holdoff_t0;
+    int holdoff_len;
+    int holdoff_event;
+
+    int slot_event[2];
+    int64_t slot_freed[2];
+
+    event_t *events;
+    int event_count;
+    int event_capacity;
+    int *open;
+    int open_count;
+
+    uint32_t triggers;
+    uint32_t drop_slot;
+    uint32_t retriggers;
+    uint32_t frame_errors;
+    uint32_t watchdogs;
+    uint32_t expired;
+    uint32_t total_triggers;
+    int outcome_conflicts;
+
+    crs_bank_t banks[2];
+    uint32_t node_low[2];
+    int node_low_valid[2];
+    int64_t bank_released[2];
+};
+
+static const uint32_t shadow_reset[] = {0x01000400, 0x00000400, 0x00400002, 0x00000C0A,
+                                        0x00000100, 0x00004000, 0x00000000};
+static const uint32_t shadow_mask[] = {0x07FF0FFF, 0x0000FFFF, 0xFFFF001F, 0x00000F0F,
+                                       0xFFFFFFFF, 0x00FFFFFF, 0xFFFFFF01};
+
+/* configuration */
+
+static void decode_config(const config_regs_t *regs, config_t *config)
+{
+    config->w = regs->window & 0xFFF;
+    config->p = (regs->window >> 16) & 0x7FF;
+    config->holdoff = regs->holdoff & 0xFFFF;
+    config->coinc_count = regs->coinc & 0x1F;
+    config->coinc_window = (regs->coinc >> 16) & 0xFFFF;
+    config->hp_shift = regs->filter & 0xF;
+    config->ms_shift = (regs->filter >> 8) & 0xF;
+    config->ms_min = regs->ms_min;
+    config->watchdog = regs->watchdog & 0xFFFFFF;
+    config->bank_sel = regs->classify & 1;
+    config->lowconf = regs->classify >> 8;
+    for (int c = 0; c < CRS_CHANNELS; c++) {
+        config->gain[c] = (regs->gain[c / 2] >> (16 * (c & 1))) & 0xFFF;
+        config->thresh[c] = (regs->thresh[c / 4] >> (8 * (c & 3))) & 0xFF;
+    }
+}
+
+static int config_valid(const crs_model_t *m, const config_t *config)
+{
+    return config->w >= CRS_W_MIN && config->w <= CRS_W_MAX && config->w % 32 == 0 && config->p >= 128 &&
+           config->p <= 1024 && config->p < config->w && config->coinc_count >= 1 && config->coinc_count <= 16 &&
+           config->coinc_window >= 1 && config->hp_shift >= 2 && config->ms_shift >= 4 &&
+           !m->banks[config->bank_sel].bad;
+}
+
+static uint32_t *shadow_word(config_regs_t *regs, uint32_t offset, uint32_t *mask)
+{
+    if (offset >= 0x40 && offset <= 0x58) {
+        *mask = shadow_mask[(offset - 0x40) / 4];
+        return &regs->window + (offset - 0x40) / 4;
+    }
+    if (offset >= 0x60 && offset <= 0x7C) {
+        *mask = 0x0FFF0FFF;
+        return &regs->gain[(offset - 0x60) / 4];
+    }
+    if (offset >= 0x80 && offset <= 0x8C) {
+        *mask = 0xFFFFFFFF;
+        return &regs->thresh[(offset - 0x80) / 4];
+    }
+    return NULL;
+}
+
+/* events */
+
+static event_t *new_event(crs_model_t *m)
+{
+    if (m->event_count == m->event_capacity) {
+        m->event_capacity = m->event_capacity ? 2 * m->event_capacity : 256;
+        m->events = (event_t *)realloc(m->events, sizeof(event_t) * (size_t)m->event_capacity);
+    }
+    memset(&m->events[m->event_count], 0, sizeof(event_t));
+    m->open = (int *)realloc(m->open, sizeof(int) * (size_t)m->event_capacity);
+    m->open[m->open_count++] = m->event_count;
+    return &m->events[m->event_count++];
+}
+
+static int slot_capturing(const crs_model_t *m, int slot)
+{
+    const event_t *event;
+
+    if (m->slot_event[slot] < 0)
+        return 0;
+    event = &m->events[m->slot_event[slot]];
+    return !event->complete;
+}
+
+static int any_capturing(const crs_model_t *m)
+{
+    return slot_capturing(m, 0) || slot_capturing(m, 1);
+}
+
+static int bank_use(const crs_model_t *m, int bank)
+{
+    int use = m->active.bank_sel == bank;
+
+    for (int s = 0; s < 2; s++)
+        if (m->slot_event[s] >= 0 && m->events[m->slot_event[s]].bank == bank)
+            use++;
+    return use;
+}
+
+static void finish_event(crs_model_t *m, event_t *event)
+{
+    int x[CRS_W_MAX];
+    int *coef[CRS_CHANNELS][CRS_BANDS];
+    int *storage = (int *)malloc(sizeof(int) * (size_t)event->w * CRS_CHANNELS);
+    uint64_t *stream = (uint64_t *)malloc(sizeof(uint64_t) * ((size_t)event->w * CRS_CHANNELS / 2 + 1));
+    int w = event->w;
+    const crs_bank_t *bank = &m->banks[event->bank];
+
+    /* transforms */
+    for (int c = 0; c < CRS_CHANNELS; c++) {
+        int *base = storage + c * w;
+        for (int b = 0; b < CRS_BANDS; b++) {
+            coef[c][b] = base;
+            base += crs_band_length(w, b);
+        }
+        for (int k = 0; k < w; k++)
+            x[k] = event->window[k * CRS_CHANNELS + c];
+        crs_dwt53_forward(x, w, coef[c]);
+    }
+    event->bits = crs_rice_encode(w, coef, stream);
+    event->words = (int)((event->bits + 63) / 64);
+    event->stream = (uint64_t *)realloc(stream, sizeof(uint64_t) * (size_t)(event->words ? event->words : 1));
+    free(storage);
+
+    /* features */
+    crs_features_time(event->window, w, event->thr, event->features);
+    if (m->energies) {
+        uint64_t energy[CRS_BANDS] = {0};
+        uint64_t total = 0;
+        int32_t fine_storage[CRS_W_MAX];
+        int32_t *fine[CRS_BANDS];
+        int *none[CRS_BANDS] = {0};
+        int32_t *base = fine_storage;
+
+        for (int b = 0; b < CRS_BANDS; b++) {
+            fine[b] = base;
+            base += crs_band_length(w, b);
+        }
+        for (int c = 0; c < CRS_CHANNELS; c++) {
+            for (int k = 0; k < w; k++)
+                x[k] = event->window[k * CRS_CHANNELS + c];
+            crs_dwt97_forward(x, w, none, fine);
+            for (int b = 0; b < CRS_BANDS; b++)
+                for (int i = 0; i < crs_band_length(w, b); i++)
+                    energy[b] += (uint64_t)((int64_t)fine[b][i] * fine[b][i]);
+        }
+        for (int b = 0; b < CRS_BANDS; b++)
+            total += energy[b];
+        for (int b = 0; b < CRS_BANDS; b++)
+            event->features[56 + b] = (int16_t)(crs_log2_q8(energy[b]) - crs_log2_q8(total));
+        event->features[62] = (int16_t)crs_log2_q8(total);
+    }
+
+    /* classification */
+    crs_tree_eval(bank, event->trees, event->classes, event->features, &event->result);
+    if (event->result.cls == CRS_CLASS_NONE)
+        event->flags |= 1u << CRS_DFLAG_UNCLASSIFIED;
+    if (event->result.malformed && !event->result.no_bank)
+        event->flags |= 1u << CRS_DFLAG_MALFORMED;
+    if (event->result.no_bank)
+        event->flags |= 1u << CRS_DFLAG_NO_BANK;
+    if ((uint32_t)event->result.margin < event->lowconf)
+        event->flags |= 1u << CRS_DFLAG_LOW_CONF;
+    event->complete = 1;
+}
+
+static void complete_window(crs_model_t *m, event_t *event, int64_t written_end)
+{
+    int64_t end = event->ws + event->w - 1;
+    int kept = 0;
+
+    for (int i = 0; i < m->open_count; i++)
+        if (&m->events[m->open[i]] != event)
+            m->open[kept++] = m->open[i];
+    m->open_count = kept;
+
+    event->window = (int16_t *)malloc(sizeof(int16_t) * (size_t)event->w * CRS_CHANNELS);
+    for (int64_t f = event->ws; f <= end; f++) {
+        int16_t *row = event->window + (f - event->ws) * CRS_CHANNELS;
+        if (f <= written_end) {
+            memcpy(row, m->history[f % HISTORY], sizeof(int16_t) * CRS_CHANNELS);
+            if (m->history_error[f % HISTORY])
+                event->flags |= 1u << CRS_DFLAG_FRAME_ERR;
+        } else {
+            memcpy(row, m->last, sizeof(int16_t) * CRS_CHANNELS);
+        }
+    }
+    finish_event(m, event);
+}
+
+/* commit and boundary */
+
+static int boundary(const crs_model_t *m)
+{
+    return !m->candidate_open && !any_capturing(m);
+}
+
+static void settle(crs_model_t *m, int64_t cycle)
+{
+    config_t next;
+
+    if (!m->commit_pending || cycle <= m->commit_cycle || !boundary(m))
+        return;
+    m->commit_pending = 0;
+    decode_config(&m->shadow, &next);
+    if (!config_valid(m, &next)) {
+        m->commit_refused = 1;
+        return;
+    }
+    m->active_regs = m->shadow;
+    m->active = next;
+    m->front_pending = 1;
+    m->generation = (m->generation + 1) & 0xFF;
+    m->frames_since_apply = 0;
+}
+
+/* watchdog */
+
+static void watchdog_check(crs_model_t *m, int64_t cycle, int inclusive)
+{
+    int64_t fire;
+
+    if (m->watchdog_fired || m->active.watchdog == 0)
+        return;
+    fire = m->last_valid + m->active.watchdog;
+    if (inclusive ? fire > cycle : fire >= cycle)
+        return;
+
+    settle(m, fire);
+    m->watchdog_fired = 1;
+    m->watchdogs++;
+    m->candidate_open = 0;
+    while (m->open_count) {
+        event_t *event = &m->events[m->open[0]];
+        event->flags |= 1u << CRS_DFLAG_WATCHDOG;
+        complete_window(m, event, m->seq - 1);
+    }
+    settle(m, fire + 1);
+}
+
+static void advance(crs_model_t *m, int64_t cycle, int inclusive)
+{
+    watchdog_check(m, cycle, inclusive);
+    settle(m, cycle);
+}
+
+/* frames */
+
+static void close_frame(crs_model_t *m)
+{
+    uint16_t missing = (uint16_t)~m->present;
+    int16_t *row = m->history[m->seq % HISTORY];
+
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        row[c] = (missing >> c) & 1 ? m->last[c] : m->current[c];
+    memcpy(m->last, row, sizeof m->last);
+    m->history_error[m->seq % HISTORY] = missing != 0;
+    if (missing)
+        m->frame_errors++;
+
+    for (int i = 0; i < m->open_count; i++) {
+        event_t *event = &m->events[m->open[i]];
+        if (event->ws + event->w - 1 == m->seq) {
+            complete_window(m, event, m->seq);
+            i--;
+        }
+    }
+}
+
+static void start_frame(crs_model_t *m, int64_t cycle)
+{
+    uint64_t next;
+
+    if (m->seq >= 0)
+        close_frame(m);
+    m->seq++;
+    m->present = 0;
+    m->frames_since_apply++;
+
+    next = m->time + 1;
+    if (m->load_pending && m->load_cycle < cycle) {
+        uint64_t loaded = ((uint64_t)(m->time_load_hi & 0xFFFF) << 32) | m->time_load_lo;
+        if (loaded < next)
+            m->time_late_pending = 1;
+        next = loaded;
+        m->load_pending = 0;
+    }
+    m->time = next & 0xFFFFFFFFFFFFull;
+
+    if (m->cap_first < 0 && cycle >= m->init_end)
+        m->cap_first = m->seq;
+    if (m->front_pending) {
+        m->front = m->active;
+        m->front_pending = 0;
+    }
+    if (m->candidate_open && m->seq >= m->candidate_t0 + m->active.coinc_window) {
+        m->candidate_open = 0;
+        m->expired++;
+    }
+}
+
+/* trigger */
+
+static void take_slot(crs_model_t *m, event_t *event, int index, int64_t cycle)
+{
+    int slot = m->slot_event[0] < 0 ? 0 : (m->slot_event[1] < 0 ? 1 : -1);
+
+    event->slot = slot;
+    if (slot >= 0) {
+        m->slot_event[slot] = index;
+        event->outcome = CRS_OUTCOME_SLOT;
+        /* a slot freed just before may still look busy to the DUT */
+        if (cycle - m->slot_freed[slot] < RACE_CYCLES && m->slot_event[slot ^ 1] >= 0)
+            event->outcome = CRS_OUTCOME_EITHER;
+    } else {
+        event->outcome = CRS_OUTCOME_DROP_SLOT;
+        m->drop_slot++;
+    }
+}
+
+static void trigger(crs_model_t *m, int64_t cycle, int channel)
+{
+    event_t *event;
+    int index;
+    int64_t first = m->cap_first >= 0 ? m->cap_first : m->seq + 1;
+
+    m->triggers++;
+    m->total_triggers++;
+    event = new_event(m);
+    index = m->event_count - 1;
+    event->cycle = cycle;
+    event->event_number = m->triggers;
+    event->t0 = m->candidate_t0;
+    event->timestamp = m->candidate_time;
+    event->w = m->active.w;
+    event->p = m->active.p;
+    event->ws = event->t0 - event->p;
+    if (event->ws < first) {
+        event->ws = first;
+        event->flags |= 1u << CRS_DFLAG_PRETRIG_SHORT;
+    }
+    event->pretrig = (int)(event->t0 - event->ws);
+    if (event->pretrig < 0)
+        event->pretrig = 0;
+    event->generation = m->generation;
+    event->bank = m->active.bank_sel;
+    event->bank_id = m->banks[event->bank].id;
+    event->trees = m->banks[event->bank].trees;
+    event->classes = m->banks[event->bank].classes;
+    event->lowconf = m->active.lowconf;
+    event->hit_mask = m->candidate_mask;
+    event->slot = -1;
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        event->thr[c] = (uint64_t)(m->active.thresh[c] * m->active.thresh[c]) * m->ms[c];
+    if (m->time_late_pending) {
+        event->flags |= 1u << CRS_DFLAG_TIME_LATE;
+        m->time_late_pending = 0;
+    }
+    (void)channel;
+
+    m->have_trigger = 1;
+    m->holdoff_t0 = event->t0;
+    m->holdoff_len = m->active.holdoff;
+    m->holdoff_event = index;
+    take_slot(m, event, index, cycle);
+}
+
+static void retrigger(crs_model_t *m)
+{
+    event_t *event;
+
+    m->retriggers++;
+    if (!m->have_trigger)
+        return;
+    event = &m->events[m->holdoff_event];
+    if (event->outcome == CRS_OUTCOME_DROP_SLOT || event->released)
+        return;
+    event->flags |= 1u << CRS_DFLAG_RETRIGGER;
+    /* once the window is complete the descriptor may already be on its way */
+    if (event->complete || event->outcome == CRS_OUTCOME_EITHER)
+        event->flags_free |= 1u << CRS_DFLAG_RETRIGGER;
+}
+
+static int triggering_allowed(const crs_model_t *m, int64_t cycle)
+{
+    return (m->ctrl & 1) && cycle >= m->init_end && m->frames_since_apply >= m->active.p;
+}
+
+static void hit(crs_model_t *m, int64_t cycle, int channel)
+{
+    if (!m->candidate_open) {
+        m->candidate_open = 1;
+        m->candidate_t0 = m->seq;
+        m->candidate_time = m->time;
+        m->candidate_mask = 0;
+        m->candidate_retrigger =
+            m->have_trigger && m->seq >= m->holdoff_t0 && m->seq < m->holdoff_t0 + m->holdoff_len;
+    }
+    m->candidate_mask |= (uint16_t)(1u << channel);
+    if (__builtin_popcount(m->candidate_mask) < m->active.coinc_count)
+        return;
+
+    m->candidate_open = 0;
+    if (m->candidate_retrigger)
+        retrigger(m);
+    else
+        trigger(m, cycle, channel);
+}
+
+static void sample(crs_model_t *m, int64_t cycle, int channel, int x)
+{
+    int z = crs_condition(x, &m->x_prev[channel], &m->acc[channel], m->front.hp_shift, m->front.gain[channel]);
+    uint32_t ms = m->ms[channel];
+    uint64_t threshold = (uint64_t)(m->active.thresh[channel] * m->active.thresh[channel]) * ms;
+    int is_hit = ((uint64_t)((int64_t)z * z) << 12) > threshold;
+    int frozen = (m->candidate_open && ((m->candidate_mask >> channel) & 1)) || any_capturing(m);
+
+    m->current[channel] = (int16_t)z;
+    m->present |= (uint16_t)(1u << channel);
+    if (!frozen)
+        m->ms[channel] = crs_ms_update(ms, z, m->front.ms_shift, m->front.ms_min);
+    if (is_hit && triggering_allowed(m, cycle))
+        hit(m, cycle, channel);
+}
+
+/* public interface */
+
+static void reset_state(crs_model_t *m)
+{
+    m->shadow.window = shadow_reset[0];
+    m->shadow.holdoff = shadow_reset[1];
+    m->shadow.coinc = shadow_reset[2];
+    m->shadow.filter = shadow_reset[3];
+    m->shadow.ms_min = shadow_reset[4];
+    m->shadow.watchdog = shadow_reset[5];
+    m->shadow.classify = shadow_reset[6];
+    for (int i = 0; i < 8; i++)
+        m->shadow.gain[i] = 0x04000400;
+    for (int i = 0; i < 4; i++)
+        m->shadow.thresh[i] = 0x50505050;
+    m->active_regs = m->shadow;
+    decode_config(&m->shadow, &m->active);
+    m->front = m->active;
+    m->front_pending = 0;
+    m->generation = 0;
+    m->commit_pending = 0;
+    m->commit_refused = 0;
+    m->frames_since_apply = 0;
+    m->ctrl = 4;
+    m->scrub_interval = 0x100;
+    m->irq_enable = 0;
+    m->time_load_lo = 0;
+    m->time_load_hi = 0;
+
+    m->time = 0;
+    m->load_pending = 0;
+    m->time_late_pending = 0;
+    m->seq = -1;
+    m->last_tag = 15;
+    m->present = 0;
+    memset(m->current, 0, sizeof m->current);
+    memset(m->last, 0, sizeof m->last);
+    memset(m->x_prev, 0, sizeof m->x_prev);
+    memset(m->acc, 0, sizeof m->acc);
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        m->ms[c] = m->active.ms_min;
+    m->watchdog_fired = 0;
+    m->candidate_open = 0;
+    m->have_trigger = 0;
+    m->cap_first = -1;
+
+    for (int s = 0; s < 2; s++) {
+        m->slot_event[s] = -1;
+        m->slot_freed[s] = INT64_MIN / 2;
+        m->bank_released[s] = INT64_MIN / 2;
+        memset(&m->banks[s], 0, sizeof m->banks[s]);
+        m->banks[s].classes = 2;
+        m->node_low[s] = 0;
+    }
+    for (int i = 0; i < m->open_count; i++)
+        m->events[m->open[i]].retired = 1;
+    m->open_count = 0;
+
+    m->triggers = 0;
+    m->drop_slot = 0;
+    m->retriggers = 0;
+    m->frame_errors = 0;
+    m->watchdogs = 0;
+    m->expired = 0;
+}
+
+crs_model_t *crs_model_create(int instance_id)
+{
+    crs_model_t *m = (crs_model_t *)calloc(1, sizeof *m);
+
+    m->instance_id = instance_id & 3;
+    m->history = (int16_t(*)[CRS_CHANNELS])calloc(HISTORY, sizeof *m->history);
+    m->history_error = (uint8_t *)calloc(HISTORY, 1);
+    reset_state(m);
+    m->reset_cycle = 0;
+    m->init_end = INIT_CYCLES;
+    m->last_valid = -1;
+    return m;
+}
+
+void crs_model_destroy(crs_model_t *m)
+{
+    if (!m)
+        return;
+    for (int i = 0; i < m->event_count; i++) {
+        free(m->events[i].window);
+        free(m->events[i].stream);
+        free(m->events[i].received);
+    }
+    free(m->events);
+    free(m->open);
+    free(m->history);
+    free(m->history_error);
+    free(m);
+}
+
+void crs_model_reset_end(crs_model_t *m, int64_t cycle)
+{
+    reset_state(m);
+    m->reset_cycle = cycle;
+    m->init_end = cycle + INIT_CYCLES;
+    m->last_valid = cycle - 1;
+}
+
+void crs_model_init_end(crs_model_t *m, int64_t cycle)
+{
+    m->init_end = cycle;
+}
+
+void crs_model_adc_word(crs_model_t *m, int64_t cycle, int channel, int data)
+{
+    int x = (int)((data & 0x3FFF) ^ 0x2000) - 0x2000;
+
+    channel &= 15;
+    advance(m, cycle, 0);
+    m->last_valid = cycle;
+    m->watchdog_fired = 0;
+
+    if (channel == 0 || m->last_tag == 15)
+        start_frame(m, cycle);
+    else if (channel <= m->last_tag)
+        return;
+    m->last_tag = channel;
+    sample(m, cycle, channel, x);
+}
+
+void crs_model_adc_idle(crs_model_t *m, int64_t cycle)
+{
+    advance(m, cycle, 1);
+}
+
+void crs_model_time_sync_edge(crs_model_t *m, int64_t cycle)
+{
+    advance(m, cycle, 0);
+    if (!m->load_pending) {
+        m->load_pending = 1;
+        m->load_cycle = cycle;
+    }
+}
+
+static int bank_response(const crs_model_t *m, int64_t cycle, int bank)
+{
+    if (m->banks[bank].bad)
+        return 2;
+    for (int s = 0; s < 2; s++)
+        if (m->slot_event[s] >= 0 && m->events[m->slot_event[s]].bank == bank &&
+            m->events[m->slot_event[s]].outcome == CRS_OUTCOME_EITHER)
+            return -1;
+    if (bank_use(m, bank))
+        return 2;
+    return cycle - m->bank_released[bank] < RACE_CYCLES ? -1 : 0;
+}
+
+static uint32_t merge(uint32_t old, uint32_t data, int strb, uint32_t mask)
+{
+    uint32_t bytes = 0;
+
+    for (int i = 0; i < 4; i++)
+        if ((strb >> i) & 1)
+            bytes |= 0xFFu << (8 * i);
+    return ((old & ~bytes) | (data & bytes)) & mask;
+}
+
+/* response of a write: 0 OKAY, 2 SLVERR, -1 unknown; apply performs it */
+static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32_t data, int strb, int apply)
+{
+    uint32_t mask;
+    uint32_t *word;
+    int response;
+
+    if (offset >= 0x20000) {
+        int bank = (offset >> 16) & 1;
+        int node = (offset & 0xFFFF) >> 3;
+
+        if (offset >= 0x40000 || strb != 0xF)
+            return 2;
+        response = bank_response(m, cycle, bank);
+        if (apply && response != 2) {
+            if (!(offset & 4))
+                m->node_low[bank] = data;
+            else
+                m->banks[bank].nodes[node] = ((uint64_t)(data & 0xFFFFFF) << 32) | m->node_low[bank];
+        }
+        return response;
+    }
+    if (offset >= 0x1000 && offset < 0x1200) {
+        int bank = (offset >> 8) & 1;
+        int tree = (offset & 0xFF) >> 2;
+
+        if (tree >= CRS_TREES)
+            return 2;
+        response = bank_response(m, cycle, bank);
+        if (apply && response != 2)
+            m->banks[bank].roots[tree] = (uint16_t)merge(m->banks[bank].roots[tree], data, strb, 0x1FFF);
+        return response;
+    }
+    if (offset >= 0x1C0 && offset < 0x1E0) {
+        int bank = (offset >> 4) & 1;
+        uint32_t size;
+
+        if ((offset & 0xF) != 4 && (offset & 0xF) != 8)
+            return 2;
+        response = bank_response(m, cycle, bank);
+        if (!apply || response == 2)
+            return response;
+        if ((offset & 0xF) == 4) {
+            m->banks[bank].id = (uint16_t)merge(m->banks[bank].id, data, strb, 0xFFFF);
+        } else {
+            size = merge((uint32_t)m->banks[bank].trees | ((uint32_t)m->banks[bank].classes << 8), data, strb,
+                         0xF7F);
+            m->banks[bank].trees = (int)(size & 0x7F);
+            m->banks[bank].classes = (int)((size >> 8) & 0xF);
+        }
+        return response;
+    }
+
+    word = shadow_word(&m->shadow, offset, &mask);
+    if (word) {
+        if (apply)
+            *word = merge(*word, data, strb, mask);
+        return 0;
+    }
+
+    switch (offset) {
+    case 0x008:
+        if (apply) {
+            m->ctrl = merge(m->ctrl, data, strb, 7);
+            if (!(m->ctrl & 1))
+                m->candidate_open = 0;
+        }
+        return 0;
+    case 0x00C:
+        if (apply && (strb & 1) && (data & 1)) {
+            m->commit_pending = 1;
+            m->commit_cycle = cycle;
+            m->commit_refused = 0;
+        }
+        return 0;
+    case 0x010:
+        data = merge(0, data, strb, 0xF);
+        for (int bank = 0; bank < 2; bank++) {
+            if (((data >> bank) & 1) && bank_use(m, bank))
+                return 2;
+            if (((data >> bank) & 1) && cycle - m->bank_released[bank] < RACE_CYCLES)
+                return -1;
+        }
+        if (!apply)
+            return 0;
+        for (int bank = 0; bank < 2; bank++) {
+            if ((data >> bank) & 1) {
+                memset(&m->banks[bank], 0, sizeof m->banks[bank]);
+                m->banks[bank].classes = 2;
+            }
+        }
+        if (data & 4) {
+            m->triggers = 0;
+            m->drop_slot = 0;
+            m->retriggers = 0;
+            m->frame_errors = 0;
+            m->watchdogs = 0;
+            m->expired = 0;
+        }
+        return 0;
+    case 0x018:
+        if (apply)
+            m->scrub_interval = merge(m->scrub_interval, data, strb, 0xFFFF);
+        return 0;
+    case 0x020:
+        return 0;
+    case 0x024:
+        if (apply)
+            m->irq_enable = merge(m->irq_enable, data, strb, 0x3FFF);
+        return 0;
+    case 0x038:
+        if (apply)
+            m->time_load_lo = merge(m->time_load_lo, data, strb, 0xFFFFFFFF);
+        return 0;
+    case 0x03C:
+        if (apply)
+            m->time_load_hi = merge(m->time_load_hi, data, strb, 0xFFFF);
+        return 0;
+    case 0x0A0:
+    case 0x0A4:
+    case 0x0B0:
+    case 0x0B4:
+        if (m->ctrl & 2)
+            return 2;
+        return m->slot_event[0] >= 0 || m->slot_event[1] >= 0 ? -1 : 0;
+    case 0x0AC:
+    case 0x0BC:
+        return -1;
+    default:
+        return 2;
+    }
+}
+
+int crs_model_write_register(crs_model_t *m, int64_t cycle, uint32_t addr, uint32_t data, int strb, int bresp)
+{
+    uint32_t offset = addr & 0x3FFFC;
+    int predicted;
+
+    advance(m, cycle, 0);
+    predicted = register_write(m, cycle, offset, data, strb, 0);
+    if (bresp < 0 ? predicted == 0 : bresp == 0)
+        register_write(m, cycle, offset, data, strb, 1);
+    return predicted;
+}
+
+int crs_model_read_register(crs_model_t *m, uint32_t addr, uint32_t *data)
+{
+    uint32_t offset = addr & 0x3FFFC;
+    uint32_t mask;
+    uint32_t *word;
+    config_regs_t active = m->active_regs;
+
+    *data = 0;
+    if ((word = shadow_word(&m->shadow, offset, &mask))) {
+        *data = *word;
+        return 1;
+    }
+    if (offset >= 0x140 && (word = shadow_word(&active, offset - 0x100, &mask))) {
+        *data = *word;
+        return 1;
+    }
+    if (offset >= 0x1C0 && offset < 0x1E0 && (offset & 0xF) == 4) {
+        *data = m->banks[(offset >> 4) & 1].id;
+        return 1;
+    }
+    if (offset >= 0x1C0 && offset < 0x1E0 && (offset & 0xF) == 8) {
+        const crs_bank_t *bank = &m->banks[(offset >> 4) & 1];
+        *data = (uint32_t)bank->trees | ((uint32_t)bank->classes << 8);
+        return 1;
+    }
+    if (offset >= 0x0C0 && offset <= 0x0F8)
+        return crs_model_counter(m, offset, data);
+    switch (offset) {
+    case 0x000:
+        *data = BLOCK_ID;
+        return 1;
+    case 0x004:
+        *data = (uint32_t)m->instance_id;
+        return 1;
+    case 0x008:
+        *data = m->ctrl;
+        return 1;
+    case 0x00C:
+        *data = (uint32_t)m->commit_pending | ((uint32_t)m->commit_refused << 1);
+        return 1;
+    case 0x010:
+        return 1;
+    case 0x018:
+        *data = m->scrub_interval;
+        return 1;
+    case 0x024:
+        *data = m->irq_enable;
+        return 1;
+    case 0x038:
+        *data = m->time_load_lo;
+        return 1;
+    case 0x03C:
+        *data = m->time_load_hi;
+        return 1;
+    default:
+        return 0;
+    }
+}
+
+void crs_model_slot_release(crs_model_t *m, int64_t cycle, int index)
+{
+    event_t *event;
+
+    if (index < 0 || index >= m->event_count)
+        return;
+    advance(m, cycle, 0);
+    event = &m->events[index];
+    event->released = 1;
+    event->release_cycle = cycle;
+    if (event->slot >= 0 && m->slot_event[event->slot] == index) {
+        m->slot_event[event->slot] = -1;
+        m->slot_freed[event->slot] = cycle;
+        m->bank_released[event->bank] = cycle;
+    }
+
+    /* a trigger dropped just before may have found the slot free in the DUT */
+    for (int i = m->event_count - 1; i >= 0 && cycle - m->events[i].cycle < RACE_CYCLES; i--)
+        if (m->events[i].outcome == CRS_OUTCOME_DROP_SLOT)
+            m->events[i].outcome = CRS_OUTCOME_EITHER;
+    settle(m, cycle + 1);
+}
+
+int crs_model_slot_outcome(crs_model_t *m, int index, int took_slot)
+{
+    event_t *event;
+    int conflict;
+
+    if (index < 0 || index >= m->event_count)
+        return 1;
+    event = &m->events[index];
+    conflict = event->outcome != CRS_OUTCOME_EITHER &&
+               (event->outcome == CRS_OUTCOME_SLOT) != (took_slot != 0);
+    if (conflict) {
+        printf("crs_model: instance %d trigger %d (event %u) slot outcome %s, model expected %s\n", m->instance_id,
+               index, event->event_number, took_slot ? "slot" : "DROP_SLOT",
+               event->outcome == CRS_OUTCOME_SLOT ? "slot" : "DROP_SLOT");
+        m->outcome_conflicts++;
+    }
+
+    /* follow the DUT from here on */
+    if (took_slot && event->slot < 0) {
+        int slot = m->slot_event[0] < 0 ? 0 : (m->slot_event[1] < 0 ? 1 : -1);
+        if (slot >= 0 && !event->released) {
+            m->slot_event[slot] = index;
+            event->slot = slot;
+        }
+        m->drop_slot--;
+    } else if (!took_slot && event->slot >= 0) {
+        if (m->slot_event[event->slot] == index)
+            m->slot_event[event->slot] = -1;
+        event->slot = -1;
+        m->drop_slot++;
+    }
+    event->outcome = took_slot ? CRS_OUTCOME_SLOT : CRS_OUTCOME_DROP_SLOT;
+    if (!took_slot)
+        event->flags &= ~(1u << CRS_DFLAG_RETRIGGER);
+    return conflict;
+}
+
+/* expected results */
+
+int crs_model_trigger_count(const crs_model_t *m)
+{
+    return m->event_count;
+}
+
+int crs_model_find_event(const crs_model_t *m, uint32_t event_number)
+{
+    for (int i = 0; i < m->event_count; i++)
+        if (!m->events[i].checked && m->events[i].event_number == event_number)
+            return i;
+    return -1;
+}
+
+int crs_model_event_ready(const crs_model_t *m, int index)
+{
+    return index >= 0 && index < m->event_count && m->events[index].complete;
+}
+
+static void expected_words(const event_t *event, int instance, uint64_t desc[32], uint64_t care[32])
+{
+    uint64_t free_flags = (uint64_t)(event->flags_free | CRS_OBSERVED_FLAGS);
+
+    memset(desc, 0, sizeof(uint64_t) * 32);
+    for (int i = 0; i < 32; i++)
+        care[i] = ~0ull;
+
+    desc[0] = CRS_DESC_MAGIC | ((uint64_t)instance << 8) | ((uint64_t)(event->flags & 0xFFFF) << 16) |
+              ((uint64_t)event->event_number << 32);
+    care[0] &= ~(free_flags << 16);
+    desc[1] = (event->timestamp & 0xFFFFFFFFFFFFull) | ((uint64_t)event->generation << 48);
+    if (event->timestamp_free)
+        care[1] &= ~0xFFFFFFFFFFFFull;
+    desc[2] = (uint64_t)event->w | ((uint64_t)event->pretrig << 16) | ((uint64_t)event->bank << 32) |
+              ((uint64_t)event->bank_id << 48);
+    desc[3] = event->hit_mask | ((uint64_t)(event->result.cls & 15) << 16) |
+              ((uint64_t)(event->result.margin & 0xFFFFFF) << 24);
+    care[4] = 0;
+    desc[5] = (uint64_t)event->w * CRS_CHANNELS;
+    for (int i = 0; i < 4; i++)
+        desc[6 + i] = (uint64_t)(uint32_t)event->result.scores[2 * i] |
+                      ((uint64_t)(uint32_t)event->result.scores[2 * i + 1] << 32);
+    for (int i = 0; i < CRS_FEATURES; i++)
+        desc[10 + i / 4] |= (uint64_t)(uint16_t)event->features[i] << (16 * (i % 4));
+}
+
+int crs_model_expected_descriptor(const crs_model_t *m, int index, uint64_t desc[32], uint64_t care[32],
+                                  int *outcome)
+{
+    if (index < 0 || index >= m->event_count)
+        return -1;
+    *outcome = m->events[index].outcome;
+    if (!m->events[index].complete)
+        return 0;
+    expected_words(&m->events[index], m->instance_id, desc, care);
+    return 1;
+}
+
+int crs_model_payload_size(const crs_model_t *m, int index, int *words, int64_t *bits)
+{
+    if (!crs_model_event_ready(m, index))
+        return 0;
+    *words = m->events[index].words;
+    *bits = m->events[index].bits;
+    return 1;
+}
+
+int crs_model_stream_word(const crs_model_t *m, int index, int word_index, uint64_t *word)
+{
+    const event_t *event;
+
+    *word = 0;
+    if (!crs_model_event_ready(m, index))
+        return 0;
+    event = &m->events[index];
+    if (!event->stream || word_index < 0 || word_index >= event->words)
+        return 0;
+    *word = event->stream[word_index];
+    return 1;
+}
+
+int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32], uint32_t observed_flags)
+{
+    uint64_t expected[32];
+    uint64_t care[32];
+    event_t *event;
+    uint32_t seen_flags = (uint32_t)(desc[0] >> 16) & 0xFFFF;
+    uint64_t length = desc[4] >> 32;
+    int errors = 0;
+
+    if (!crs_model_event_ready(m, index)) {
+        printf("crs_model: instance %d trigger %d has no complete window yet\n", m->instance_id, index);
+        return 1;
+    }
+    event = &m->events[index];
+    event->checked = 1;
+    expected_words(event, m->instance_id, expected, care);
+    care[0] &= ~((uint64_t)(observed_flags & CRS_UE_FLAGS) << 16);
+
+    /* an accepted uncorrectable error leaves the event unclassified with any scores */
+    if (seen_flags & observed_flags & CRS_UE_FLAGS) {
+        uint64_t loose = (1u << CRS_DFLAG_UNCLASSIFIED) | (1u << CRS_DFLAG_LOW_CONF) | (1u << CRS_DFLAG_MALFORMED) |
+                         (1u << CRS_DFLAG_NO_BANK);
+        care[0] &= ~(loose << 16);
+        care[3] &= 0xFFFFull;
+        for (int i = 6; i < 10; i++)
+            care[i] = 0;
+        if (((desc[3] >> 16) & 15) != CRS_CLASS_NONE || !(seen_flags & (1u << CRS_DFLAG_UNCLASSIFIED))) {
+            printf("crs_model: instance %d trigger %d (event %u) flagged UE but classified (class %d)\n",
+                   m->instance_id, index, event->event_number, (int)((desc[3] >> 16) & 15));
+            errors++;
+        }
+        if (seen_flags & (1u << CRS_DFLAG_WINDOW_UE | 1u << CRS_DFLAG_FE_UE))
+            for (int i = 10; i < 26; i++)
+                care[i] = 0;
+    }
+
+    for (int i = 0; i < 32; i++) {
+        if ((desc[i] ^ expected[i]) & care[i]) {
+            printf("crs_model: instance %d trigger %d (event %u) descriptor word %d expected %016llx seen %016llx "
+                   "(compared bits %016llx)\n",
+                   m->instance_id, index, event->event_number, i, (unsigned long long)expected[i],
+                   (unsigned long long)desc[i], (unsigned long long)care[i]);
+            errors++;
+        }
+    }
+
+    if (length % 8 || (seen_flags & (1u << CRS_DFLAG_TRUNCATED) ? length >= (uint64_t)event->words * 8
+                                                                  : length != (uint64_t)event->words * 8)) {
+        printf("crs_model: instance %d trigger %d (event %u) payload length %llu with TRUNCATED=%d, stream is %d "
+               "words\n",
+               m->instance_id, index, event->event_number, (unsigned long long)length,
+               (seen_flags >> CRS_DFLAG_TRUNCATED) & 1, event->words);
+        errors++;
+    }
+    return errors;
+}
+
+int crs_model_check_payload_word(crs_model_t *m, int index, int word_index, uint64_t word)
+{
+    event_t *event;
+
+    if (!crs_model_event_ready(m, index) || m->events[index].retired || word_index < 0)
+        return 1;
+    event = &m->events[index];
+    if (word_index >= event->received_words) {
+        event->received = (uint64_t *)realloc(event->received, sizeof(uint64_t) * (size_t)(word_index + 1));
+        memset(event->received + event->received_words, 0,
+               sizeof(uint64_t) * (size_t)(word_index + 1 - event->received_words));
+        event->received_words = word_index + 1;
+    }
+    event->received[word_index] = word;
+    if (word_index >= event->words || event->stream[word_index] != word) {
+        printf("crs_model: instance %d trigger %d (event %u) payload word %d expected %016llx seen %016llx\n",
+               m->instance_id, index, event->event_number, word_index,
+               (unsigned long long)(word_index < event->words ? event->stream[word_index] : 0),
+               (unsigned long long)word);
+        return 1;
+    }
+    return 0;
+}
+
+int crs_model_decode_check(crs_model_t *m, int index, int *samples_compared)
+{
+    event_t *event;
+    int w;
+    int *storage;
+    uint8_t *valid_storage;
+    int *coef[CRS_CHANNELS][CRS_BANDS];
+    uint8_t *valid[CRS_CHANNELS][CRS_BANDS];
+    int decoded;
+    int errors = 0;
+
+    *samples_compared = 0;
+    if (!crs_model_event_ready(m, index) || m->events[index].retired)
+        return -1;
+    event = &m->events[index];
+    w = event->w;
+    storage = (int *)malloc(sizeof(int) * (size_t)w * CRS_CHANNELS);
+    valid_storage = (uint8_t *)malloc((size_t)w * CRS_CHANNELS);
+    for (int c = 0; c < CRS_CHANNELS; c++) {
+        int offset = c * w;
+        for (int b = 0; b < CRS_BANDS; b++) {
+            coef[c][b] = storage + offset;
+            valid[c][b] = valid_storage + offset;
+            offset += crs_band_length(w, b);
+        }
+    }
+
+    decoded = event->received_words ? crs_rice_decode(w, event->received, (int64_t)event->received_words * 64,
+                                                      coef, valid)
+                                    : 0;
+    if (decoded < 0) {
+        printf("crs_model: instance %d trigger %d (event %u) payload does not decode\n", m->instance_id, index,
+               event->event_number);
+        errors = -1;
+    } else if (decoded == w * CRS_CHANNELS) {
+        int x[CRS_W_MAX];
+        for (int c = 0; c < CRS_CHANNELS; c++) {
+            crs_dwt53_inverse(coef[c], w, x);
+            for (int k = 0; k < w; k++) {
+                int expected = event->window[k * CRS_CHANNELS + c];
+                (*samples_compared)++;
+                if (x[k] != expected) {
+                    if (errors < 8)
+                        printf("crs_model: instance %d trigger %d (event %u) decoded frame %d channel %d expected "
+                               "%d seen %d\n",
+                               m->instance_id, index, event->event_number, k, c, expected, x[k]);
+                    errors++;
+                }
+            }
+        }
+    } else {
+        /* a truncated stream leaves every channel partial, so compare coefficients */
+        int x[CRS_W_MAX];
+        int reference_storage[CRS_W_MAX];
+        int *reference[CRS_BANDS];
+        for (int c = 0; c < CRS_CHANNELS; c++) {
+            int offset = 0;
+            for (int b = 0; b < CRS_BANDS; b++) {
+                reference[b] = reference_storage + offset;
+                offset += crs_band_length(w, b);
+            }
+            for (int k = 0; k < w; k++)
+                x[k] = event->window[k * CRS_CHANNELS + c];
+            crs_dwt53_forward(x, w, reference);
+            for (int b = 0; b < CRS_BANDS; b++) {
+                for (int i = 0; i < crs_band_length(w, b); i++) {
+                    if (!valid[c][b][i])
+                        continue;
+                    (*samples_compared)++;
+                    if (coef[c][b][i] != reference[b][i])
+                        errors++;
+                }
+            }
+        }
+    }
+    free(storage);
+    free(valid_storage);
+    return errors;
+}
+
+int crs_model_window_sample(const crs_model_t *m, int index, int frame, int channel)
+{
+    const event_t *event;
+
+    if (!crs_model_event_ready(m, index) || m->events[index].retired)
+        return 0;
+    event = &m->events[index];
+    if (frame < 0 || frame >= event->w)
+        return 0;
+    return event->window[frame * CRS_CHANNELS + (channel & 15)];
+}
+
+void crs_model_retire(crs_model_t *m, int index)
+{
+    event_t *event;
+
+    if (index < 0 || index >= m->event_count)
+        return;
+    event = &m->events[index];
+    if (!event->complete)
+        return;
+    event->retired = 1;
+    free(event->window);
+    free(event->stream);
+    free(event->received);
+    event->window = NULL;
+    event->stream = NULL;
+    event->received = NULL;
+    event->received_words = 0;
+}
+
+static int open_either(const crs_model_t *m)
+{
+    int count = 0;
+
+    for (int i = 0; i < m->event_count; i++)
+        count += m->events[i].outcome == CRS_OUTCOME_EITHER;
+    return count;
+}
+
+int crs_model_counter(const crs_model_t *m, uint32_t offset, uint32_t *value)
+{
+    *value = 0;
+    switch (offset) {
+    case CRS_CNT_TRIGGERS:
+        *value = m->triggers;
+        return 1;
+    case CRS_CNT_DROP_SLOT:
+        *value = m->drop_slot;
+        return open_either(m) == 0;
+    case CRS_CNT_RETRIGGERS:
+        *value = m->retriggers;
+        return 1;
+    case CRS_CNT_FRAME_ERRORS:
+        *value = m->frame_errors;
+        return 1;
+    case CRS_CNT_WATCHDOG:
+        *value = m->watchdogs;
+        return 1;
+    case CRS_CNT_CAND_EXPIRED:
+        *value = m->expired;
+        return 1;
+    default:
+        return 0;
+    }
+}
+
+int crs_model_check_counters(crs_model_t *m, uint32_t triggers, uint32_t records, uint32_t drops,
+                             uint32_t drop_slot)
+{
+    int errors = 0;
+    int either = open_either(m);
+
+    if (triggers != records + drops) {
+        printf("crs_model: instance %d TRIGGERS %u differs from RECORDS %u + DROPS %u\n", m->instance_id, triggers,
+               records, drops);
+        errors++;
+    }
+    if (triggers != m->triggers) {
+        printf("crs_model: instance %d TRIGGERS %u, model %u\n", m->instance_id, triggers, m->triggers);
+        errors++;
+    }
+    if (drop_slot < m->drop_slot || drop_slot > m->drop_slot + (uint32_t)either) {
+        printf("crs_model: instance %d DROP_SLOT %u, model %u with %d undecided\n", m->instance_id, drop_slot,
+               m->drop_slot, either);
+        errors++;
+    }
+    return errors + m->outcome_conflicts;
+}
+
+void crs_model_enable_energies(crs_model_t *m, int enable)
+{
+    m->energies = enable;
+}
+
+int64_t crs_model_frames(const crs_model_t *m)
+{
+    return m->seq < 0 ? 0 : m->seq;
+}
+
+int crs_model_frame_sample(const crs_model_t *m, int64_t seq, int channel, int *frame_error)
+{
+    if (seq < 0 || seq >= m->seq || m->seq - seq > HISTORY - 1) {
+        *frame_error = 0;
+        return 0;
+    }
+    *frame_error = m->history_error[seq % HISTORY];
+    return m->history[seq % HISTORY][channel & 15];
+}
+
+uint64_t crs_model_time(const crs_model_t *m)
+{
+    return m->time;
+}
+
+int crs_model_generation(const crs_model_t *m)
+{
+    return m->generation;
+}
+
+int crs_model_event_thresholds(const crs_model_t *m, int index, uint64_t thr[CRS_CHANNELS])
+{
+    if (index < 0 || index >= m->event_count)
+        return 0;
+    memcpy(thr, m->events[index].thr, sizeof(uint64_t) * CRS_CHANNELS);
+    return 1;
+}
+
+void crs_model_bank_bad(crs_model_t *m, int bank)
+{
+    m->banks[bank & 1].bad = 1;
+}

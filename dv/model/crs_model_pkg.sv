@@ -1,0 +1,117 @@
+package crs_model_pkg;
+
+  // outcome of a trigger
+  localparam int CRS_OUTCOME_SLOT = 1;  // record, DROP_DESC or DROP_DESC_ERR
+  localparam int CRS_OUTCOME_DROP_SLOT = 2;
+  localparam int CRS_OUTCOME_EITHER = 3;  // a slot release came too close to decide
+
+  // flags the scoreboard always takes from the DUT
+  localparam int unsigned CRS_OBSERVED_FLAGS = 32'h0003;
+  // WINDOW_UE, FE_UE and BANK_UE, accepted only after a double flip
+  localparam int unsigned CRS_UE_FLAGS = 32'h1044;
+
+  // Every call carries the cycle of its input, in nondecreasing cycle order.
+  // An index is the trigger's position in the model's list, 0 first.
+
+  // new model of one instance, in reset
+  import "DPI-C" function chandle crs_model_new(input int instance_id);
+  import "DPI-C" function void crs_model_free(input chandle m);
+
+  // first cycle with rst_n high after a reset; the init sweep is taken to
+  // end 2,048 cycles later unless crs_model_init_done says otherwise
+  import "DPI-C" function void crs_model_reset(input chandle m, input longint cycle);
+  import "DPI-C" function void crs_model_init_done(input chandle m, input longint cycle);
+
+  // ADC word with s_adc_valid high
+  import "DPI-C" function void crs_model_adc(input chandle m, input longint cycle, input int channel,
+                                             input int data);
+
+  // s_adc_valid low through this cycle, drives the watchdog; call it at least
+  // once per WATCHDOG cycles of silence and before every other call in a gap
+  import "DPI-C" function void crs_model_idle(input chandle m, input longint cycle);
+
+  // AXI4-Lite write accepted in this cycle, with the response the DUT gave
+  // (0 OKAY, 2 SLVERR) or -1 to let the model decide; the write is applied
+  // when the response is OKAY. Returns the predicted response, -1 when unsure
+  import "DPI-C" function int crs_model_reg_write(input chandle m, input longint cycle, input int addr,
+                                                  input int data, input int strb, input int bresp);
+
+  // predicted read data; returns 1 when the model knows the register
+  import "DPI-C" function int crs_model_reg_read(input chandle m, input int addr, output int data);
+
+  // rising edge of time_sync after the two-flop synchronizer
+  import "DPI-C" function void crs_model_time_sync(input chandle m, input longint cycle);
+
+  // slot of trigger index freed: the cycle its last descriptor response
+  // arrived, or the cycle a DROP_DESC was seen
+  import "DPI-C" function void crs_model_slot_release(input chandle m, input longint cycle, input int index);
+
+  // a double flip marked a tree bank BAD (BANK_BAD raised); later commits
+  // that select it are refused and events walked on it are NO_BANK
+  import "DPI-C" function void crs_model_bank_bad(input chandle m, input int bank);
+
+  // the DUT's slot outcome of a trigger, when the testbench can see it
+  // (1 took a slot, 0 DROP_SLOT); returns 1 when it contradicts the model
+  import "DPI-C" function int crs_model_slot_outcome(input chandle m, input int index, input int took_slot);
+
+  // triggers listed so far
+  import "DPI-C" function int crs_model_expected_count(input chandle m);
+
+  // oldest unchecked trigger with this event number, or -1
+  import "DPI-C" function int crs_model_find_event(input chandle m, input int event_number);
+
+  // expected descriptor and care mask (bits to compare) of trigger index, and
+  // its outcome; returns 1 when the window is complete, 0 when not yet
+  import "DPI-C" function int crs_model_get_expected(input chandle m, input int index,
+                                                     output longint desc[32], output longint care[32],
+                                                     output int outcome);
+
+  // full payload stream of trigger index
+  import "DPI-C" function int crs_model_payload_words(input chandle m, input int index);
+  import "DPI-C" function longint crs_model_payload_bits(input chandle m, input int index);
+  import "DPI-C" function int crs_model_payload_word(input chandle m, input int index, input int word_index,
+                                                     output longint word);
+
+  // compare a DUT descriptor; observed_flags names flags taken from the DUT
+  // beyond CRS_OBSERVED_FLAGS (for instance CRS_UE_FLAGS after a double flip).
+  // Prints each mismatch and returns their number
+  import "DPI-C" function int crs_model_check_record(input chandle m, input int index, input longint desc[32],
+                                                     input int observed_flags);
+
+  // one DUT payload word, in order from 0; returns 1 on mismatch
+  import "DPI-C" function int crs_model_check_payload(input chandle m, input int index, input int word_index,
+                                                      input longint word);
+
+  // rebuild the window from the DUT payload words given so far (Rice decoder
+  // and inverse 5/3) and compare it with the model's window; returns the
+  // mismatching samples, -1 when the stream does not decode
+  import "DPI-C" function int crs_model_decode_window(input chandle m, input int index);
+
+  // free the window and streams of a trigger once it has been checked
+  import "DPI-C" function void crs_model_retire(input chandle m, input int index);
+
+  // model's counter value at a register offset; returns 1 when known
+  import "DPI-C" function int crs_model_counter_value(input chandle m, input int offset, output int value);
+
+  // at rest: TRIGGERS = RECORDS + DROPS, TRIGGERS and DROP_SLOT against the
+  // model; prints and returns the errors
+  import "DPI-C" function int crs_model_counters_check(input chandle m, input int triggers, input int records,
+                                                       input int drops, input int drop_slot);
+
+  // feature entries 56 to 62 from the 9/7 energies, off in this release
+  import "DPI-C" function void crs_model_energies(input chandle m, input int enable);
+
+  // ADC stream file from crs_gen.py: one call per cycle, returns 1 with the
+  // cycle's port values, 0 at the end, -1 on an error
+  import "DPI-C" function chandle crs_adc_open(input string path);
+  import "DPI-C" function int crs_adc_next(input chandle stream, output int valid, output int channel,
+                                           output int data);
+  import "DPI-C" function void crs_adc_close(input chandle stream);
+
+  // tree bank file from crs_gen.py as AXI4-Lite writes (ID, SIZE, roots, node
+  // low and high words); returns 1 per write, 0 at the end, -1 on an error
+  import "DPI-C" function chandle crs_bank_open(input string path);
+  import "DPI-C" function int crs_bank_next(input chandle bank, output int addr, output int data);
+  import "DPI-C" function void crs_bank_close(input chandle bank);
+
+endpackage

@@ -1,0 +1,912 @@
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../crs_model.h"
+
+static int failures;
+static long checks;
+
+static void expect(int condition, const char *format, ...)
+{
+    va_list args;
+
+    checks++;
+    if (condition)
+        return;
+    if (failures < 20) {
+        va_start(args, format);
+        printf("  mismatch: ");
+        vprintf(format, args);
+        printf("\n");
+        va_end(args);
+    }
+    failures++;
+}
+
+static uint64_t rng_state = 0x9E3779B97F4A7C15ull;
+
+static uint64_t next_random(void)
+{
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+}
+
+static int random_range(int low, int high)
+{
+    return low + (int)(next_random() % (uint64_t)(high - low + 1));
+}
+
+/* window shapes that reach the coefficient bounds and every Rice branch */
+static void fill_window(int *x, int w, int shape)
+{
+    for (int k = 0; k < w; k++) {
+        switch (shape) {
+        case 0:
+            x[k] = random_range(-8192, 8191);
+            break;
+        case 1:
+            x[k] = (k & 1) ? 8191 : -8192;
+            break;
+        case 2:
+            x[k] = ((k >> 1) & 1) ? 8191 : -8192;
+            break;
+        case 3:
+            x[k] = random_range(-3, 3);
+            break;
+        case 4:
+            x[k] = k < w / 2 ? 8191 : -8192;
+            break;
+        default:
+            x[k] = (int)(3000.0 * sin(k * 0.3) * exp(-k / 300.0)) + random_range(-20, 20);
+            break;
+        }
+    }
+}
+
+/* 5/3 round trip */
+
+static void test_dwt53_round_trip(void)
+{
+    int x[CRS_W_MAX];
+    int y[CRS_W_MAX];
+    int storage[CRS_W_MAX];
+    int *coef[CRS_BANDS];
+    int largest = 0;
+
+    for (int w = CRS_W_MIN; w <= CRS_W_MAX; w += 32) {
+        int offset = 0;
+        for (int b = 0; b < CRS_BANDS; b++) {
+            coef[b] = storage + offset;
+            offset += crs_band_length(w, b);
+        }
+        expect(offset == w, "W %d band lengths sum to %d", w, offset);
+        for (int shape = 0; shape < 6; shape++) {
+            fill_window(x, w, shape);
+            crs_dwt53_forward(x, w, coef);
+            for (int i = 0; i < w; i++)
+                largest = abs(storage[i]) > largest ? abs(storage[i]) : largest;
+            crs_dwt53_inverse(coef, w, y);
+            expect(memcmp(x, y, sizeof(int) * w) == 0, "W %d shape %d inverse differs", w, shape);
+        }
+    }
+    expect(largest < 23100, "5/3 coefficient %d outside the stated bound", largest);
+}
+
+/* schedule */
+
+static void test_schedule(void)
+{
+    static int16_t channel[CRS_CHANNELS * CRS_W_MAX];
+    static int8_t band[CRS_CHANNELS * CRS_W_MAX];
+    static int16_t index[CRS_CHANNELS * CRS_W_MAX];
+
+    for (int w = CRS_W_MIN; w <= CRS_W_MAX; w += 32) {
+        int last_frame;
+        int last_channel;
+        int count = crs_schedule(w, channel, band, index, &last_frame, &last_channel);
+        int seen[CRS_CHANNELS][CRS_BANDS];
+        int ordered = 1;
+
+        memset(seen, 0, sizeof seen);
+        for (int i = 0; i < count; i++) {
+            if (index[i] != seen[channel[i]][band[i]])
+                ordered = 0;
+            seen[channel[i]][band[i]]++;
+        }
+        expect(count == CRS_CHANNELS * w, "W %d stream holds %d coefficients", w, count);
+        expect(ordered, "W %d coefficients of a band are out of index order", w);
+        for (int c = 0; c < CRS_CHANNELS; c++)
+            for (int b = 0; b < CRS_BANDS; b++)
+                expect(seen[c][b] == crs_band_length(w, b), "W %d channel %d band %d has %d coefficients", w, c,
+                       b, seen[c][b]);
+        expect(last_frame == w + CRS_SCHED_EXTRA && last_channel == 15, "W %d last output in slot (%d, %d)", w,
+               last_frame, last_channel);
+        expect(band[count - 1] == CRS_BAND_A5 && band[count - 2] == CRS_BAND_D5 && channel[count - 1] == 15,
+               "W %d stream does not end with channel 15 D5 then A5", w);
+    }
+}
+
+/* rice */
+
+static void test_rice_k_rule(void)
+{
+    expect(crs_rice_k_next(0) == 0 && crs_rice_k_next(31) == 0, "k for sums below 32");
+    for (int top = 5; top < 22; top++) {
+        int expected = top - 5 < 15 ? top - 5 : 15;
+        uint32_t low = 1u << top;
+        uint32_t high = (2u << top) - 1;
+        expect(crs_rice_k_next(low) == expected && crs_rice_k_next(high) == expected, "k for sums 2^%d", top);
+    }
+}
+
+static void test_rice_round_trip(void)
+{
+    static int storage[CRS_CHANNELS][CRS_W_MAX];
+    static int decoded_storage[CRS_CHANNELS][CRS_W_MAX];
+    static uint8_t valid_storage[CRS_CHANNELS][CRS_W_MAX];
+    static uint64_t stream[CRS_CHANNELS * CRS_W_MAX / 2 + 1];
+    int *coef[CRS_CHANNELS][CRS_BANDS];
+    int *decoded[CRS_CHANNELS][CRS_BANDS];
+    uint8_t *valid[CRS_CHANNELS][CRS_BANDS];
+    int k_seen[16] = {0};
+    int escapes = 0;
+
+    for (int round = 0; round < 40; round++) {
+        int w = round < 17 ? CRS_W_MIN + 32 * 7 * (round % 9) : CRS_W_MIN + 32 * random_range(0, 56);
+        int64_t bits;
+        int count;
+
+        for (int c = 0; c < CRS_CHANNELS; c++) {
+            int offset = 0;
+            for (int b = 0; b < CRS_BANDS; b++) {
+                coef[c][b] = storage[c] + offset;
+                decoded[c][b] = decoded_storage[c] + offset;
+                valid[c][b] = valid_storage[c] + offset;
+                offset += crs_band_length(w, b);
+            }
+            /* each channel gets its own magnitude so that contexts settle on every k */
+            for (int i = 0; i < w; i++) {
+                int scale = (c + round) % 17;
+                int magnitude = scale >= 16 ? 32767 : (1 << scale) - 1;
+                int v = random_range(-magnitude, magnitude);
+                if (random_range(0, 200) == 0)
+                    v = random_range(0, 1) ? 32767 : -32768;
+                storage[c][i] = v;
+            }
+        }
+
+        bits = crs_rice_encode(w, coef, stream);
+        count = crs_rice_decode(w, stream, bits, decoded, valid);
+        expect(count == CRS_CHANNELS * w, "round %d decoded %d of %d", round, count, CRS_CHANNELS * w);
+        for (int c = 0; c < CRS_CHANNELS; c++)
+            expect(memcmp(storage[c], decoded_storage[c], sizeof(int) * w) == 0, "round %d channel %d differs",
+                   round, c);
+
+        /* tally the k values and escapes the encoder used, by replaying the rule */
+        for (int c = 0; c < CRS_CHANNELS; c++) {
+            for (int b = 0; b < CRS_BANDS; b++) {
+                int k = CRS_RICE_K_INIT;
+                uint32_t sum = 0;
+                for (int i = 0; i < crs_band_length(w, b); i++) {
+                    int v = coef[c][b][i];
+                    uint32_t u = v >= 0 ? 2u * (uint32_t)v : (uint32_t)(-2 * v - 1);
+                    k_seen[k]++;
+                    escapes += (u >> k) >= CRS_RICE_ESC_Q;
+                    sum += u;
+                    if (i % CRS_RICE_BLOCK == CRS_RICE_BLOCK - 1) {
+                        k = crs_rice_k_next(sum);
+                        sum = 0;
+                    }
+                }
+            }
+        }
+
+        /* a prefix in whole words decodes to a prefix of the stream */
+        if (round % 4 == 0) {
+            int words = (int)((bits + 63) / 64);
+            int cut = words / 3;
+            int prefix = crs_rice_decode(w, stream, (int64_t)cut * 64, decoded, valid);
+            int64_t used = 0;
+            expect(prefix > 0 && prefix < CRS_CHANNELS * w, "round %d prefix decoded %d", round, prefix);
+            for (int c = 0; c < CRS_CHANNELS; c++)
+                for (int b = 0; b < CRS_BANDS; b++)
+                    for (int i = 0; i < crs_band_length(w, b); i++)
+                        if (valid[c][b][i]) {
+                            used++;
+                            expect(decoded[c][b][i] == coef[c][b][i], "prefix value differs");
+                        }
+            expect(used == prefix, "prefix marks %lld values, decoded %d", (long long)used, prefix);
+        }
+    }
+    for (int k = 0; k < 16; k++)
+        expect(k_seen[k] > 0, "no block coded with k = %d", k);
+    expect(escapes > 0, "no escape code exercised");
+}
+
+/* log2 */
+
+static void test_log2(void)
+{
+    double worst = 0.0;
+    double worst_ratio = 0.0;
+
+    expect(crs_log2_q8(0) == 0, "L(0) is %d", crs_log2_q8(0));
+    for (int n = 0; n < 56; n++) {
+        for (int i = 0; i < 256; i++) {
+            for (int tail = 0; tail < 3; tail++) {
+                uint64_t e = ((uint64_t)1 << n) | (n >= 8 ? (uint64_t)i << (n - 8) : ((uint64_t)i >> (8 - n)));
+                if (n > 8 && tail == 1)
+                    e |= ((uint64_t)1 << (n - 8)) - 1;
+                if (n > 8 && tail == 2)
+                    e |= next_random() & (((uint64_t)1 << (n - 8)) - 1);
+                double error = fabs(crs_log2_q8(e) / 256.0 - log2((double)e));
+                worst = error > worst ? error : worst;
+            }
+        }
+    }
+    expect(worst < 1.0 / 128, "log2 error %.6f reaches 1/128", worst);
+    for (int i = 0; i < 200000; i++) {
+        uint64_t a = (next_random() >> random_range(12, 63)) + 1;
+        uint64_t b = (next_random() >> random_range(12, 63)) + 1;
+        double ratio = (crs_log2_q8(a) - crs_log2_q8(b)) / 256.0 - (log2((double)a) - log2((double)b));
+        worst_ratio = fabs(ratio) > worst_ratio ? fabs(ratio) : worst_ratio;
+    }
+    expect(worst_ratio < 1.0 / 64, "log2 ratio error %.6f reaches 1/64", worst_ratio);
+    {
+        double pair = (crs_log2_q8(1912838) - crs_log2_q8(1081343)) / 256.0 - log2(1912838.0 / 1081343.0);
+        expect(fabs(pair) < 1.0 / 64, "ratio of the energies 1,912,838 and 1,081,343 is off by %.5f", pair);
+    }
+    printf("  log2 worst error %.5f, ratio %.5f\n", worst, worst_ratio);
+}
+
+/* 9/7 against float lifting */
+
+static const double ALPHA = -1.586134342059924, BETA = -0.052980118572961, GAMMA = 0.882911075530934,
+                    DELTA = 0.443506852043971, KAPPA = 1.230174104914001;
+
+static void float97(const double *input, int n, double *low, double *high)
+{
+    int half = n / 2;
+    double x[CRS_W_MAX];
+
+    memcpy(x, input, sizeof(double) * n);
+    for (int i = 0; i < half; i++)
+        x[2 * i + 1] += ALPHA * (x[2 * i] + (2 * i + 2 < n ? x[2 * i + 2] : x[n - 2]));
+    for (int i = 0; i < half; i++)
+        x[2 * i] += BETA * ((i > 0 ? x[2 * i - 1] : x[1]) + x[2 * i + 1]);
+    for (int i = 0; i < half; i++)
+        x[2 * i + 1] += GAMMA * (x[2 * i] + (2 * i + 2 < n ? x[2 * i + 2] : x[n - 2]));
+    for (int i = 0; i < half; i++)
+        x[2 * i] += DELTA * ((i > 0 ? x[2 * i - 1] : x[1]) + x[2 * i + 1]);
+    for (int i = 0; i < half; i++) {
+        low[i] = x[2 * i] / KAPPA;
+        high[i] = x[2 * i + 1] * KAPPA;
+    }
+}
+
+static void test_dwt97_against_float(void)
+{
+    int x[CRS_W_MAX];
+    int storage[CRS_W_MAX];
+    int32_t fine_storage[CRS_W_MAX];
+    int *coef[CRS_BANDS];
+    int32_t *fine[CRS_BANDS];
+    double worst[CRS_BANDS] = {0};
+    double worst_fine = 0.0;
+    int largest = 0;
+
+    for (int w = CRS_W_MIN; w <= CRS_W_MAX; w += 32) {
+        int offset = 0;
+        for (int b = 0; b < CRS_BANDS; b++) {
+            coef[b] = storage + offset;
+            fine[b] = fine_storage + offset;
+            offset += crs_band_length(w, b);
+        }
+        for (int shape = 0; shape < 6; shape++) {
+            double level[CRS_W_MAX];
+            double low[CRS_W_MAX / 2];
+            double high[CRS_W_MAX / 2];
+            int n = w;
+
+            fill_window(x, w, shape);
+            crs_dwt97_forward(x, w, coef, fine);
+            for (int k = 0; k < w; k++)
+                level[k] = x[k];
+            for (int j = 0; j < CRS_LEVELS; j++) {
+                float97(level, n, low, high);
+                n /= 2;
+                for (int i = 0; i < n; i++) {
+                    double error = fabs(coef[j][i] - high[i]);
+                    worst[j] = error > worst[j] ? error : worst[j];
+                    error = fabs(fine[j][i] / 16.0 - high[i]);
+                    worst_fine = error > worst_fine ? error : worst_fine;
+                    largest = abs(coef[j][i]) > largest ? abs(coef[j][i]) : largest;
+                }
+                memcpy(level, low, sizeof(double) * n);
+            }
+            for (int i = 0; i < n; i++) {
+                double error = fabs(coef[CRS_BAND_A5][i] - low[i]);
+                worst[CRS_BAND_A5] = error > worst[CRS_BAND_A5] ? error : worst[CRS_BAND_A5];
+                largest = abs(coef[CRS_BAND_A5][i]) > largest ? abs(coef[CRS_BAND_A5][i]) : largest;
+            }
+        }
+    }
+    for (int b = 0; b < CRS_BANDS; b++)
+        expect(worst[b] <= 2.0, "9/7 band %d error %.3f LSB", b, worst[b]);
+    expect(worst_fine <= 2.0, "9/7 fine copy error %.3f LSB", worst_fine);
+    expect(largest < 32768, "9/7 coefficient %d outside 16 bits", largest);
+    printf("  9/7 worst error D1..A5: %.3f %.3f %.3f %.3f %.3f %.3f LSB, largest %d\n", worst[0], worst[1], worst[2],
+           worst[3], worst[4], worst[5], largest);
+}
+
+/* conditioning against the formulas written out in wide arithmetic */
+
+static void test_conditioning(void)
+{
+    int x_prev = 0;
+    int32_t acc = 0;
+    int64_t acc_wide = 0;
+    int previous = 0;
+
+    for (int i = 0; i < 200000; i++) {
+        int hp = 2 + i / 20000 % 14;
+        int gain = (i % 7 == 0) ? 4095 : random_range(0, 4095);
+        int x = i % 50 == 0 ? (random_range(0, 1) ? 8191 : -8192) : random_range(-8192, 8191);
+        int z = crs_condition(x, &x_prev, &acc, hp, gain);
+        int64_t next = acc_wide - (int64_t)floor((double)acc_wide / (1 << hp)) + (int64_t)(x - previous) * 256;
+        int64_t y;
+        int64_t expected;
+
+        next = next > 8388607 ? 8388607 : (next < -8388608 ? -8388608 : next);
+        acc_wide = next;
+        y = (int64_t)floor(next / 256.0);
+        expected = (int64_t)floor((y * gain + 512) / 1024.0);
+        expected = expected > 8191 ? 8191 : (expected < -8192 ? -8192 : expected);
+        if (x == 8191 || x == -8192)
+            expected = x;
+        previous = x;
+        expect(z == expected && acc == acc_wide, "sample %d: z %d expected %lld", i, z, (long long)expected);
+    }
+    expect(crs_ms_update(256, 0, 12, 256) == 256, "mean square floor");
+    expect(crs_ms_update(0, 100, 4, 0) == 10000, "mean square step with shift 4");
+    expect(crs_ms_update(1u << 30, 0, 4, 256) == (1u << 30) - (1u << 26), "mean square decay");
+}
+
+/* frame rules, hand-worked from the frame rules and their example */
+
+typedef struct {
+    crs_model_t *m;
+    int64_t cycle;
+    int x_prev[CRS_CHANNELS];
+    int32_t acc[CRS_CHANNELS];
+    int value[CRS_CHANNELS];
+} frame_bench_t;
+
+static int word_value(int channel, int number)
+{
+    return 100 * channel + 7 * number;
+}
+
+static void send(frame_bench_t *bench, int channel, int number, int accepted)
+{
+    crs_model_adc_word(bench->m, bench->cycle++, channel, word_value(channel, number));
+    if (accepted)
+        bench->value[channel] = crs_condition(word_value(channel, number), &bench->x_prev[channel],
+                                              &bench->acc[channel], 10, 1024);
+}
+
+static void send_frame(frame_bench_t *bench, int number)
+{
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        send(bench, c, number, 1);
+}
+
+static void expect_frame(frame_bench_t *bench, int64_t seq, const int *values, int error, const char *name)
+{
+    for (int c = 0; c < CRS_CHANNELS; c++) {
+        int frame_error;
+        int seen = crs_model_frame_sample(bench->m, seq, c, &frame_error);
+        expect(seen == values[c], "%s: frame %lld channel %d holds %d, expected %d", name, (long long)seq, c, seen,
+               values[c]);
+        if (c == 0)
+            expect(frame_error == error, "%s: frame %lld error flag %d", name, (long long)seq, frame_error);
+    }
+}
+
+static void test_frame_rules(void)
+{
+    frame_bench_t bench;
+    int snapshot[CRS_CHANNELS];
+    uint32_t errors;
+
+    memset(&bench, 0, sizeof bench);
+    bench.m = crs_model_create(0);
+    crs_model_reset_end(bench.m, 0);
+    bench.cycle = 10;
+
+    /* frames 0 and 1 complete */
+    send_frame(&bench, 0);
+    send_frame(&bench, 1);
+    memcpy(snapshot, bench.value, sizeof snapshot);
+
+    /* lost channel-0 word: tags 14, 15, 1, 2, ... start frame 3 at tag 1 */
+    send_frame(&bench, 2);
+    expect_frame(&bench, 1, snapshot, 0, "complete frame");
+    memcpy(snapshot, bench.value, sizeof snapshot);
+    for (int c = 1; c < CRS_CHANNELS; c++)
+        send(&bench, c, 3, 1);
+    send(&bench, 0, 4, 1);
+    {
+        int expected[CRS_CHANNELS];
+        memcpy(expected, bench.value, sizeof expected);
+        expected[0] = snapshot[0];
+        expect_frame(&bench, 3, expected, 1, "lost channel-0 word");
+        expect(crs_model_time(bench.m) == 5, "time after five frame starts is %llu",
+               (unsigned long long)crs_model_time(bench.m));
+    }
+    for (int c = 1; c < CRS_CHANNELS; c++)
+        send(&bench, c, 4, 1);
+
+    /* lost channel-15 word: frame 5 has tags 0 to 14 */
+    memcpy(snapshot, bench.value, sizeof snapshot);
+    for (int c = 0; c < 15; c++)
+        send(&bench, c, 5, 1);
+    send(&bench, 0, 6, 1);
+    {
+        int expected[CRS_CHANNELS];
+        memcpy(expected, bench.value, sizeof expected);
+        for (int c = 0; c < 15; c++)
+            expected[c] = crs_model_frame_sample(bench.m, 5, c, &(int){0});
+        expected[15] = snapshot[15];
+        expect_frame(&bench, 5, expected, 1, "lost channel-15 word");
+    }
+    for (int c = 1; c < CRS_CHANNELS; c++)
+        send(&bench, c, 6, 1);
+
+    /* duplicate tag: 0, 1, 2, 2, 3, ... the second 2 is discarded */
+    for (int c = 0; c < 3; c++)
+        send(&bench, c, 7, 1);
+    send(&bench, 2, 70, 0);
+    for (int c = 3; c < CRS_CHANNELS; c++)
+        send(&bench, c, 7, 1);
+    memcpy(snapshot, bench.value, sizeof snapshot);
+    send(&bench, 0, 8, 1);
+    expect_frame(&bench, 7, snapshot, 0, "duplicate tag");
+    for (int c = 1; c < CRS_CHANNELS; c++)
+        send(&bench, c, 8, 1);
+
+    /* lost channel-15 and channel-0 words of consecutive frames: 1 to 14 are
+     * discarded, the next frame's 15 completes the merged frame */
+    for (int c = 0; c < 15; c++)
+        send(&bench, c, 9, 1);
+    for (int c = 1; c < 15; c++)
+        send(&bench, c, 10, 0);
+    send(&bench, 15, 10, 1);
+    memcpy(snapshot, bench.value, sizeof snapshot);
+    send_frame(&bench, 11);
+    expect_frame(&bench, 9, snapshot, 0, "merged frames");
+    expect(crs_model_frames(bench.m) == 10, "merged frames: %lld closed frames", (long long)crs_model_frames(bench.m));
+
+    crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &errors);
+    expect(errors == 2, "FRAME_ERRORS is %u", errors);
+    crs_model_destroy(bench.m);
+}
+
+/* trees */
+
+static uint64_t internal_node(int feature, int threshold, int left, int right)
+{
+    return ((uint64_t)feature << 49) | ((uint64_t)(uint16_t)threshold << 33) | ((uint64_t)left << 13) |
+           (uint64_t)right;
+}
+
+static uint64_t leaf_node(int cls, int score)
+{
+    return ((uint64_t)1 << 55) | ((uint64_t)cls << 52) | (uint16_t)score;
+}
+
+static void test_trees(void)
+{
+    static crs_bank_t bank;
+    int16_t features[CRS_FEATURES] = {0};
+    crs_tree_result_t result;
+
+    memset(&bank, 0, sizeof bank);
+    bank.nodes[0] = internal_node(5, -3, 1, 2);
+    bank.nodes[1] = leaf_node(1, 100);
+    bank.nodes[2] = leaf_node(2, -7);
+    bank.nodes[3] = leaf_node(0, 100);
+    bank.roots[0] = 0;
+    bank.roots[1] = 3;
+
+    features[5] = -4;
+    crs_tree_eval(&bank, 2, 3, features, &result);
+    expect(result.cls == 0 && result.margin == 0 && result.scores[1] == 100, "tie goes to the lower class");
+    features[5] = -3;
+    crs_tree_eval(&bank, 2, 3, features, &result);
+    expect(result.cls == 0 && result.margin == 100 && result.scores[2] == -7, "equal feature goes right");
+    crs_tree_eval(&bank, 1, 3, features, &result);
+    expect(result.cls == 0 && result.margin == 0 && result.scores[2] == -7, "negative score, margin %d",
+           result.margin);
+    features[5] = -4;
+    crs_tree_eval(&bank, 1, 3, features, &result);
+    expect(result.cls == 1 && result.margin == 100, "one tree to class 1, margin %d", result.margin);
+    features[5] = -3;
+
+    /* a chain of eight internal nodes is malformed, seven and a leaf is not */
+    for (int i = 0; i < 8; i++)
+        bank.nodes[100 + i] = internal_node(0, 0, 101 + i, 101 + i);
+    bank.nodes[108] = leaf_node(1, 5);
+    bank.roots[2] = 100;
+    bank.roots[3] = 101;
+    crs_tree_eval(&bank, 3, 3, features, &result);
+    expect(result.malformed && result.cls == CRS_CLASS_NONE, "eight internal nodes not malformed");
+    bank.roots[2] = 101;
+    crs_tree_eval(&bank, 3, 3, features, &result);
+    expect(!result.malformed && result.scores[1] == 5, "seven internal nodes and a leaf");
+    crs_tree_eval(&bank, 0, 3, features, &result);
+    expect(result.no_bank && result.cls == CRS_CLASS_NONE, "empty bank classified");
+}
+
+/* features */
+
+static void test_features(void)
+{
+    static int16_t x[256 * CRS_CHANNELS];
+    uint64_t thr[CRS_CHANNELS];
+    int16_t f[CRS_FEATURES];
+
+    memset(x, 0, sizeof x);
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        thr[c] = (uint64_t)100 * 100 << 12;
+    x[10 * 16 + 3] = 101;
+    x[20 * 16 + 3] = -500;
+    x[30 * 16 + 3] = 500;
+    x[12 * 16 + 7] = 200;
+    x[10 * 16 + 1] = 8191;
+    x[11 * 16 + 1] = -8192;
+    x[5 * 16 + 9] = 100;
+    crs_features_time(x, 256, thr, f);
+    expect(f[3] == 500 && f[1] == 8192 && f[7] == 200 && f[9] == 100, "peaks");
+    expect(f[16 + 3] == 10 && f[16 + 7] == 12 && f[16 + 1] == 10 && f[16 + 9] == -1, "arrivals");
+    expect(f[32] == 1 && f[33] == 3 && f[34] == 7 && f[35] == -1, "order %d %d %d %d", f[32], f[33], f[34], f[35]);
+    expect(f[36] == 2 && f[37] == 3 && f[38] == 2, "spread, hits, clips");
+    expect(f[39] == 1 && f[63] == 1, "rise time %d and peak channel %d", f[39], f[63]);
+    expect(f[40 + 3] == 21 && f[40 + 1] == 2 && f[40 + 9] == 0, "durations");
+}
+
+/* events: one trigger through the transaction interface */
+
+static void test_event_flow(void)
+{
+    crs_model_t *m = crs_model_create(1);
+    int64_t cycle = 0;
+    uint64_t desc[32];
+    uint64_t care[32];
+    int outcome;
+    int compared;
+
+    crs_model_reset_end(m, 0);
+    crs_model_write_register(m, 5, 0x040, (256u << 16) | 512, 0xF, -1);
+    crs_model_write_register(m, 6, 0x044, 300, 0xF, -1);
+    crs_model_write_register(m, 7, 0x00C, 1, 0xF, -1);
+    crs_model_write_register(m, 8, 0x008, 3, 0xF, -1);
+    cycle = 20;
+    for (int f = 0; f < 3000; f++) {
+        for (int c = 0; c < CRS_CHANNELS; c++) {
+            int x = (int)(next_random() % 7) - 3;
+            if ((f == 1500 || f == 1600) && c < 3)
+                x = 3000;
+            crs_model_adc_word(m, cycle++, c, x);
+        }
+    }
+    expect(crs_model_trigger_count(m) == 1, "%d triggers, expected 1 (the second impact is in hold-off)",
+           crs_model_trigger_count(m));
+    expect(crs_model_generation(m) == 1, "generation %d after one commit", crs_model_generation(m));
+    expect(crs_model_expected_descriptor(m, 0, desc, care, &outcome) == 1, "event not complete");
+    expect(outcome == CRS_OUTCOME_SLOT, "outcome %d", outcome);
+    expect((desc[1] & 0xFFFFFFFFFFFFull) == 1501 && ((desc[1] >> 48) & 255) == 1, "timestamp and generation");
+    expect((desc[2] & 0xFFF) == 512 && ((desc[2] >> 16) & 0x7FF) == 256, "window and pretrigger");
+    expect(((desc[0] >> 16) & (1u << CRS_DFLAG_RETRIGGER)) != 0, "hold-off retrigger flag");
+    expect((desc[3] & 0xFFFF) == 3, "hit mask %llx", (unsigned long long)(desc[3] & 0xFFFF));
+    expect(crs_model_window_sample(m, 0, 256, 0) > 2900 && crs_model_window_sample(m, 0, 255, 0) < 100,
+           "first hit at the pretrigger frame");
+
+    /* the model's own stream decodes back to its window */
+    {
+        int words = 0;
+        int64_t bits = 0;
+        uint64_t word;
+        crs_model_payload_size(m, 0, &words, &bits);
+        desc[4] = (uint64_t)words * 8 << 32;
+        for (int i = 0; i < words; i++) {
+            crs_model_stream_word(m, 0, i, &word);
+            expect(crs_model_check_payload_word(m, 0, i, word) == 0, "payload word %d", i);
+        }
+        expect(crs_model_decode_check(m, 0, &compared) == 0 && compared == 512 * 16, "decode of own payload");
+        expect(crs_model_check_descriptor(m, 0, desc, 0) == 0, "descriptor check of own descriptor");
+    }
+    crs_model_destroy(m);
+}
+
+/* directed event cases through the transaction interface */
+
+typedef struct {
+    crs_model_t *m;
+    int64_t cycle;
+    int64_t frame;
+} event_bench_t;
+
+static void bench_start(event_bench_t *bench)
+{
+    bench->m = crs_model_create(3);
+    crs_model_reset_end(bench->m, 0);
+    bench->cycle = 10;
+    bench->frame = 0;
+}
+
+static int bench_write(event_bench_t *bench, uint32_t addr, uint32_t data)
+{
+    return crs_model_write_register(bench->m, bench->cycle++, addr, data, 0xF, -1);
+}
+
+/* frames of silence, or one frame with an impulse on the channels in mask */
+static void bench_frames(event_bench_t *bench, int count, uint16_t mask, int value)
+{
+    for (int f = 0; f < count; f++) {
+        for (int c = 0; c < CRS_CHANNELS; c++)
+            crs_model_adc_word(bench->m, bench->cycle++, c, (mask >> c) & 1 ? value : 0);
+        bench->frame++;
+    }
+}
+
+static uint32_t bench_flags(event_bench_t *bench, int index)
+{
+    uint64_t desc[32];
+    uint64_t care[32];
+    int outcome;
+
+    if (crs_model_expected_descriptor(bench->m, index, desc, care, &outcome) != 1)
+        return 0xFFFFFFFF;
+    return (uint32_t)(desc[0] >> 16) & 0xFFFF;
+}
+
+static void test_pretrigger_short(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    uint64_t care[32];
+    int outcome;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x008, 3);
+    bench.cycle = 10;
+    bench_frames(&bench, 300, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 1100, 0, 0);
+    expect(crs_model_trigger_count(bench.m) == 1, "%d triggers", crs_model_trigger_count(bench.m));
+    expect(crs_model_expected_descriptor(bench.m, 0, desc, care, &outcome) == 1, "window not complete");
+    /* frame 128 is the first to start after the 2,048-cycle init sweep */
+    expect(((desc[2] >> 16) & 0x7FF) == 300 - 128, "pretrigger %d", (int)((desc[2] >> 16) & 0x7FF));
+    expect((desc[0] >> 16) & (1u << CRS_DFLAG_PRETRIG_SHORT), "PRETRIG_SHORT missing");
+    expect(crs_model_window_sample(bench.m, 0, 300 - 128, 1) > 2900, "impulse not at the pretrigger frame");
+    expect((desc[1] & 0xFFFFFFFFFFFFull) == 301, "timestamp %llu", (unsigned long long)(desc[1] & 0xFFFFFF));
+    crs_model_destroy(bench.m);
+}
+
+static void test_holdoff_before_p(void)
+{
+    event_bench_t bench;
+
+    /* the reset configuration holds triggering off for P = 256 frames */
+    bench_start(&bench);
+    bench_write(&bench, 0x008, 3);
+    bench.cycle = 2100;
+    bench_frames(&bench, 200, 0, 0);
+    bench_frames(&bench, 1, 0x00FF, 3000);
+    bench_frames(&bench, 40, 0, 0);
+    expect(crs_model_trigger_count(bench.m) == 0, "trigger inside the P frames after reset");
+    crs_model_destroy(bench.m);
+}
+
+static void test_slots_and_drops(void)
+{
+    event_bench_t bench;
+    uint32_t count;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x044, 16);
+    bench_write(&bench, 0x048, (4u << 16) | 2);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 1000, 0, 0);
+    /* each trigger has a second coincidence 5 frames later, inside its hold-off */
+    for (int i = 0; i < 3; i++) {
+        bench_frames(&bench, 1, 0x0003, 3000);
+        bench_frames(&bench, 4, 0, 0);
+        bench_frames(&bench, 1, 0x0003, 3000);
+        bench_frames(&bench, 94, 0, 0);
+    }
+    expect(crs_model_trigger_count(bench.m) == 3, "%d triggers", crs_model_trigger_count(bench.m));
+    {
+        uint64_t desc[32], care[32];
+        int outcome[3];
+        for (int i = 0; i < 3; i++)
+            crs_model_expected_descriptor(bench.m, i, desc, care, &outcome[i]);
+        expect(outcome[0] == CRS_OUTCOME_SLOT && outcome[1] == CRS_OUTCOME_SLOT &&
+                   outcome[2] == CRS_OUTCOME_DROP_SLOT,
+               "outcomes %d %d %d", outcome[0], outcome[1], outcome[2]);
+    }
+    crs_model_counter(bench.m, CRS_CNT_DROP_SLOT, &count);
+    expect(count == 1, "DROP_SLOT %u", count);
+    crs_model_counter(bench.m, CRS_CNT_RETRIGGERS, &count);
+    expect(count == 3, "RETRIGGERS %u", count);
+    expect((bench_flags(&bench, 0) >> CRS_DFLAG_RETRIGGER) & 1, "RETRIGGER flag missing");
+
+    /* a slot bank in use refuses writes until the record is written */
+    expect(bench_write(&bench, 0x1C4, 7) == 2, "bank 0 ID write while in use");
+    expect(bench_write(&bench, 0x1C4 + 16, 7) == 0, "bank 1 ID write while free");
+
+    /* release, then a trigger well after it takes the slot */
+    crs_model_slot_release(bench.m, bench.cycle, 0);
+    bench_frames(&bench, 50, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    {
+        uint64_t desc[32], care[32];
+        int outcome;
+        crs_model_expected_descriptor(bench.m, 3, desc, care, &outcome);
+        expect(outcome == CRS_OUTCOME_SLOT, "trigger after a release has outcome %d", outcome);
+    }
+
+    /* a release a few cycles after a drop leaves the drop undecided */
+    bench_frames(&bench, 1, 0x0003, 3000);
+    crs_model_slot_release(bench.m, bench.cycle + 5, 1);
+    {
+        uint64_t desc[32], care[32];
+        int outcome;
+        crs_model_expected_descriptor(bench.m, 4, desc, care, &outcome);
+        expect(outcome == CRS_OUTCOME_EITHER, "drop next to a release has outcome %d", outcome);
+        expect(crs_model_slot_outcome(bench.m, 4, 1) == 0, "an undecided outcome counted as a conflict");
+    }
+    expect(crs_model_check_counters(bench.m, 5, 4, 1, 1) == 0, "counter invariant");
+    crs_model_destroy(bench.m);
+}
+
+static void test_watchdog_padding(void)
+{
+    event_bench_t bench;
+    uint32_t count;
+    int last[CRS_CHANNELS];
+    int error;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x054, 1000);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 600, 0, 0);
+    bench_frames(&bench, 1, 0x000F, 2000);
+    bench_frames(&bench, 200, 0x0001, 5);
+    /* a partial frame, then silence */
+    for (int c = 0; c < 5; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, 1234);
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        last[c] = crs_model_frame_sample(bench.m, 800, c, &error);
+    crs_model_adc_idle(bench.m, bench.cycle + 998);
+    expect(!crs_model_event_ready(bench.m, 0), "watchdog fired a cycle early");
+    crs_model_adc_idle(bench.m, bench.cycle + 999);
+    expect(crs_model_event_ready(bench.m, 0), "watchdog did not fire after 1,000 idle cycles");
+    expect((bench_flags(&bench, 0) >> CRS_DFLAG_WATCHDOG) & 1, "WATCHDOG flag missing");
+    /* window starts 256 frames before frame 600, so frame 800 is window frame 456 */
+    for (int c = 0; c < CRS_CHANNELS; c++) {
+        expect(crs_model_window_sample(bench.m, 0, 456, c) == last[c], "frame 800 channel %d", c);
+        expect(crs_model_window_sample(bench.m, 0, 1023, c) == last[c], "padded frame channel %d", c);
+    }
+    crs_model_counter(bench.m, CRS_CNT_WATCHDOG, &count);
+    expect(count == 1, "WATCHDOG counted %u", count);
+    crs_model_adc_idle(bench.m, bench.cycle + 5000);
+    crs_model_counter(bench.m, CRS_CNT_WATCHDOG, &count);
+    expect(count == 1, "watchdog fired again without a valid word");
+    crs_model_destroy(bench.m);
+}
+
+static void test_commit_rules(void)
+{
+    event_bench_t bench;
+    uint32_t value;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 100);
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 2, 0, 0);
+    crs_model_read_register(bench.m, 0x00C, &value);
+    expect(value == 2 && crs_model_generation(bench.m) == 0, "invalid W committed (COMMIT %x)", value);
+    crs_model_read_register(bench.m, 0x140, &value);
+    expect(value == 0x01000400, "active WINDOW %08x after a refused commit", value);
+
+    bench_write(&bench, 0x040, (128u << 16) | 288);
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 2, 0, 0);
+    crs_model_read_register(bench.m, 0x140, &value);
+    expect(value == ((128u << 16) | 288) && crs_model_generation(bench.m) == 1, "valid commit not applied");
+    expect(bench_write(&bench, 0x05C, 1) == 2 && bench_write(&bench, 0x000, 1) == 2, "SLVERR for bad addresses");
+    crs_model_destroy(bench.m);
+}
+
+static void test_time_load(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    uint64_t care[32];
+    int outcome;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x038, 100000);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0, 0);
+    expect(crs_model_time(bench.m) == 400, "time %llu after 400 frames", (unsigned long long)crs_model_time(bench.m));
+    /* the frame that starts in the edge's cycle counts normally, the next one loads */
+    crs_model_time_sync_edge(bench.m, bench.cycle);
+    bench_frames(&bench, 1, 0, 0);
+    expect(crs_model_time(bench.m) == 401, "time %llu in the edge's frame", (unsigned long long)crs_model_time(bench.m));
+    bench_frames(&bench, 1, 0, 0);
+    expect(crs_model_time(bench.m) == 100000, "time %llu after the load", (unsigned long long)crs_model_time(bench.m));
+    bench_write(&bench, 0x038, 50);
+    crs_model_time_sync_edge(bench.m, bench.cycle);
+    bench_frames(&bench, 10, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 1100, 0, 0);
+    crs_model_expected_descriptor(bench.m, 0, desc, care, &outcome);
+    expect((desc[0] >> 16) & (1u << CRS_DFLAG_TIME_LATE), "TIME_LATE missing");
+    expect((desc[1] & 0xFFFFFFFFFFFFull) == 59, "timestamp %llu", (unsigned long long)(desc[1] & 0xFFFFFFFF));
+    crs_model_destroy(bench.m);
+}
+
+int main(void)
+{
+    struct {
+        const char *name;
+        void (*run)(void);
+    } tests[] = {
+        {"dwt53_round_trip", test_dwt53_round_trip},
+        {"schedule", test_schedule},
+        {"rice_k_rule", test_rice_k_rule},
+        {"rice_round_trip", test_rice_round_trip},
+        {"log2", test_log2},
+        {"dwt97_against_float", test_dwt97_against_float},
+        {"conditioning", test_conditioning},
+        {"frame_rules", test_frame_rules},
+        {"trees", test_trees},
+        {"features", test_features},
+        {"event_flow", test_event_flow},
+        {"pretrigger_short", test_pretrigger_short},
+        {"holdoff_before_p", test_holdoff_before_p},
+        {"slots_and_drops", test_slots_and_drops},
+        {"watchdog_padding", test_watchdog_padding},
+        {"commit_rules", test_commit_rules},
+        {"time_load", test_time_load},
+    };
+    int passed = 0;
+    int failed = 0;
+
+    for (size_t i = 0; i < sizeof tests / sizeof tests[0]; i++) {
+        int before = failures;
+        long checks_before = checks;
+        tests[i].run();
+        if (failures == before && checks > checks_before) {
+            printf("PASS %s (%ld checks)\n", tests[i].name, checks - checks_before);
+            passed++;
+        } else {
+            printf("FAIL %s (%d mismatches)\n", tests[i].name, failures - before);
+            failed++;
+        }
+    }
+    printf("%d passed, %d failed\n", passed, failed);
+    return failed ? 1 : 0;
+}
