@@ -35,6 +35,7 @@ lint:
 	done
 
 test:
+	bash dv/model/test/run.sh $(CURDIR)/$(BUILD)/model-test
 	python3 scripts/run_tests.py --jobs $(NPROC) --build $(BUILD)/test
 
 mutants:
