@@ -228,11 +228,11 @@ Rings. Software provides a descriptor ring of ``2^DESC_COUNT`` descriptors of 25
 Order of writes for one event:
 
 1. At readout start one descriptor is reserved (or the event dropped).
-2. Payload words stream to the payload ring from PAY_PROD on, in INCR bursts of 1 to 16 beats that never cross a 4 KB boundary. Before each burst the writer checks that the ring has room for it. If it has not, or if the payload FIFO overflowed, that burst and every later word of the event are discarded and the record is flagged TRUNCATED. A truncated payload is therefore a prefix of the event's stream in whole 64-bit words.
+2. Payload words stream to the payload ring from PAY_PROD on, in INCR bursts of 1 to 16 beats that never cross a 4 KB boundary. Before each burst the writer checks that the ring has room for it. If it has not, or if the payload FIFO has overflowed during the event, that burst and every later word of the event are discarded (including words already in the FIFO) and the record is flagged TRUNCATED. A truncated payload is therefore a prefix of the event's stream in whole 64-bit words.
 3. When the event is classified and every payload write response of the event has arrived, the descriptor is written as two 16-beat bursts to the descriptor at DESC_PROD, with the payload error flag already known.
 4. When both descriptor responses are OKAY, DESC_PROD is advanced, RECORDS is counted and the RECORD interrupt is raised. If either is an error, the event counts as dropped (DROP_DESC_ERR), DESC_PROD is not advanced (the next record reuses the descriptor), the address is logged in AXI_ERR_ADDR and DESC_ERR is raised.
 
-A payload write response that is not OKAY flags the record PAYLOAD_ERR, logs the address and raises PAYLOAD_ERR. PAY_PROD advances by 8 for every payload word written, also for events that are later dropped, so a dropped event's payload space is skipped. Records leave in trigger order. At most four bursts are outstanding.
+A payload write response that is not OKAY flags the record PAYLOAD_ERR, logs the address and raises PAYLOAD_ERR. PAY_PROD advances by 8 for every payload word written, when its burst passes the room check, also for events that are later dropped, so a dropped event's payload space is skipped. Records leave in trigger order. At most four bursts are outstanding.
 
 Descriptor layout (256 bytes, 32 little-endian 64-bit words; fields not listed are 0):
 
@@ -695,7 +695,7 @@ Counters, 32 bits, wrapping, cleared together by CMD.COUNTERS_CLEAR:
      - TMR words corrected
    * - 0x0F0
      - TRUNCATED
-     - Truncated records
+     - Events whose payload was truncated, counted when the event's last burst is planned
    * - 0x0F4
      - PAYLOAD_ERR
      - Payload write bursts with an error response
