@@ -1,0 +1,458 @@
+module crs_record_checker (
+    input clk,
+    input rst_n,
+
+    input        ev_start,
+    input        ev_slot,
+    input        desc_avail,
+    input        pay_valid,
+    input        fv_valid,
+    input        fv_slot,
+    input        res_valid,
+    input        res_slot,
+    input [ 1:0] slot_free,
+    input        cnt_record,
+    input        cnt_drop_desc_err,
+    input        cnt_truncated,
+    input [15:0] desc_cons,
+    input [ 3:0] desc_count,
+
+    input [ 1:0] reserved_reg,
+    input        head_reg,
+    input [ 1:0] plan_done_reg,
+    input [ 1:0] in_done_reg,
+    input        in_open,
+    input        res_busy,
+    input [ 2:0] bursts_0,
+    input [ 2:0] bursts_1,
+    input [15:0] desc_prod_reg,
+    input [ 6:0] plan_avail,
+    input [ 1:0] plan_state_reg,
+    input        plan_slot_reg,
+    input        plan_burst,
+    input        room_ok,
+    input [ 4:0] burst_beats,
+    input [27:0] pay_offset_reg,
+    input [27:0] ring_bytes,
+    input        offset_valid_reg,
+
+    input        m_axi_awvalid,
+    input        m_axi_awready,
+    input [31:0] m_axi_awaddr,
+    input [ 7:0] m_axi_awlen,
+    input [ 2:0] m_axi_awsize,
+    input [ 1:0] m_axi_awburst,
+    input [ 3:0] m_axi_awcache,
+    input [ 2:0] m_axi_awprot,
+    input        m_axi_wvalid,
+    input        m_axi_wready,
+    input [63:0] m_axi_wdata,
+    input [ 7:0] m_axi_wstrb,
+    input        m_axi_wlast,
+    input        m_axi_bvalid,
+    input        m_axi_bready
+);
+
+  localparam MAX_OUTSTANDING = 4;
+
+  // reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+  else $error("record: AXI valid or ready while reset is low");
+
+  // address channel
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ))
+  else $error("record: AW dropped or changed while stalled");
+
+  a_aw_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awsize == 3'd3 && m_axi_awburst == 2'b01 &&
+      m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000 && m_axi_awaddr[2:0] == 3'd0)
+  else
+    $error(
+        "record: AW attributes %0d %0d %b %b addr %h",
+        m_axi_awsize,
+        m_axi_awburst,
+        m_axi_awcache,
+        m_axi_awprot,
+        m_axi_awaddr
+    );
+
+  a_aw_length :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awlen < 8'd16)
+  else $error("record: burst of %0d beats", m_axi_awlen + 1);
+
+  a_aw_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:0]} + ({5'd0, m_axi_awlen} + 13'd1) * 13'd8 <= 13'd4096)
+  else $error("record: burst at %h of %0d beats crosses 4 KB", m_axi_awaddr, m_axi_awlen + 1);
+
+  // data channel
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ) && $stable(
+      m_axi_wstrb
+  ))
+  else $error("record: W dropped or changed while stalled");
+
+  a_w_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == 8'hFF)
+  else $error("record: partial strobes %h", m_axi_wstrb);
+
+  // burst lengths in address order, a data beat never runs ahead of its address
+  reg [3:0] len_q[0:7];
+  reg [2:0] len_head;
+  reg [2:0] len_tail;
+  reg [3:0] len_count;
+  reg [3:0] beat;
+  reg aw_seen;
+  reg [3:0] outstanding;
+  wire aw_new = m_axi_awvalid && !aw_seen;
+  wire w_done = m_axi_wvalid && m_axi_wready;
+  wire w_end = w_done && (beat == len_q[len_head]);
+  wire b_done = m_axi_bvalid && m_axi_bready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      len_head <= 3'd0;
+      len_tail <= 3'd0;
+      len_count <= 4'd0;
+      beat <= 4'd0;
+      aw_seen <= 1'b0;
+      outstanding <= 4'd0;
+    end else begin
+      aw_seen <= m_axi_awvalid && !m_axi_awready;
+      if (aw_new) begin
+        len_q[len_tail] <= m_axi_awlen[3:0];
+        len_tail <= len_tail + 3'd1;
+      end
+      if (w_end) len_head <= len_head + 3'd1;
+      len_count <= len_count + {3'd0, aw_new} - {3'd0, w_end};
+      if (w_done) beat <= w_end ? 4'd0 : beat + 4'd1;
+      outstanding <= outstanding + {3'd0, aw_new} - {3'd0, b_done};
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> len_count != 4'd0)
+  else $error("record: write data offered before its address");
+
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid |-> m_axi_wlast == (beat == len_q[len_head]))
+  else
+    $error(
+        "record: WLAST %b on beat %0d of a %0d-beat burst", m_axi_wlast, beat, len_q[len_head] + 1
+    );
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= MAX_OUTSTANDING)
+  else $error("record: %0d bursts outstanding", outstanding);
+
+  a_bready_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_bready |-> outstanding != 4'd0 || aw_new)
+  else $error("record: BREADY with no burst outstanding");
+
+  // upstream rules the writer relies on
+  a_start_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ev_start |-> desc_avail && !reserved_reg[ev_slot])
+  else $error("record: ev_start for slot %0d without a free descriptor or slot", ev_slot);
+
+  a_payload_open :
+  assert property (@(posedge clk) disable iff (!rst_n) pay_valid |-> in_open)
+  else $error("record: payload word with no event open");
+
+  a_features_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) fv_valid |-> reserved_reg[fv_slot])
+  else $error("record: feature for slot %0d that holds no event", fv_slot);
+
+  a_result_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid |-> reserved_reg[res_slot] && !res_busy)
+  else $error("record: result for slot %0d that holds no event, or while one is stored", res_slot);
+
+  // reservation and outcome
+  a_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {1'b0, desc_prod_reg - desc_cons} + {15'd0, reserved_reg[0]} + {15'd0, reserved_reg[1]} <=
+      (17'd1 << desc_count))
+  else $error("record: more descriptors reserved than free");
+
+  a_free_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_free != 2'b11 && ((slot_free & ~reserved_reg) == 2'b00))
+  else $error("record: slot_free %b with reserved %b", slot_free, reserved_reg);
+
+  a_free_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_free != 2'b00 |-> slot_free == (2'b01 << head_reg))
+  else $error("record: a slot other than the oldest was freed");
+
+  a_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cnt_record || cnt_drop_desc_err) == (slot_free != 2'b00) && !(cnt_record && cnt_drop_desc_err))
+  else
+    $error(
+        "record: outcome pulses record %b drop %b free %b", cnt_record, cnt_drop_desc_err, slot_free
+    );
+
+  a_head_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reserved_reg == 2'b11 |-> !plan_done_reg[~head_reg] || plan_done_reg[head_reg])
+  else $error("record: younger event planned before the older one");
+
+  a_input_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reserved_reg == 2'b11 |-> !in_done_reg[~head_reg] || in_done_reg[head_reg])
+  else $error("record: younger event's payload ended before the older one's");
+
+  a_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bursts_0 <= MAX_OUTSTANDING && bursts_1 <= MAX_OUTSTANDING)
+  else $error("record: per-slot burst counts %0d %0d", bursts_0, bursts_1);
+
+  // planner
+  a_plan_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_state_reg == 2'd1 |-> plan_avail <= 7'd64)
+  else $error("record: %0d words unplanned, more than the FIFO holds", plan_avail);
+
+  a_plan_room :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_burst |-> room_ok && offset_valid_reg)
+  else $error("record: payload burst without room");
+
+  a_plan_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_burst |-> {1'b0, pay_offset_reg[11:0]} + {5'd0, burst_beats, 3'd0} <= 13'd4096 &&
+      burst_beats != 5'd0 && burst_beats <= 5'd16)
+  else $error("record: planned burst of %0d beats at offset %h", burst_beats, pay_offset_reg);
+
+  a_offset_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    offset_valid_reg && ring_bytes != 28'd0 |-> pay_offset_reg < ring_bytes)
+  else $error("record: ring offset %h outside the ring of %h bytes", pay_offset_reg, ring_bytes);
+
+  a_truncated_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_truncated |-> plan_state_reg == 2'd2)
+  else $error("record: truncation counted outside the end of an event");
+
+  // cover points
+  c_both_reserved :
+  cover property (@(posedge clk) disable iff (!rst_n) reserved_reg == 2'b11);
+  c_w_before_aw_done :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && m_axi_wready && m_axi_awvalid && !m_axi_awready);
+  c_four_outstanding :
+  cover property (@(posedge clk) disable iff (!rst_n) outstanding == 4'd4);
+  c_plan_slot1 :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_burst && plan_slot_reg);
+
+endmodule
+
+module crs_pay_fifo_checker (
+    input clk,
+    input rst_n,
+    input push_valid,
+    input full,
+    input hwm,
+    input out_valid,
+    input out_ready,
+    input [63:0] out_data,
+    input [6:0] wr_ptr_reg,
+    input [6:0] rd_ptr_reg,
+    input [6:0] count_reg,
+    input [1:0] inflight_reg,
+    input [2:0] skid_count_reg,
+    input init_busy
+);
+
+  a_no_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> !full && !init_busy)
+  else $error("pay fifo: push while full or in init");
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 7'd64)
+  else $error("pay fifo: count %0d", count_reg);
+
+  a_count_parts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count_reg == (wr_ptr_reg - rd_ptr_reg) + {5'd0, inflight_reg} + {4'd0, skid_count_reg})
+  else
+    $error(
+        "pay fifo: count %0d is not RAM %0d + in flight %0d + skid %0d",
+        count_reg,
+        wr_ptr_reg - rd_ptr_reg,
+        inflight_reg,
+        skid_count_reg
+    );
+
+  a_skid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {1'b0, skid_count_reg} + {2'd0, inflight_reg} <= 4'd4)
+  else
+    $error(
+        "pay fifo: skid %0d and in flight %0d overfill the buffer", skid_count_reg, inflight_reg
+    );
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ))
+  else $error("pay fifo: head word changed while not taken");
+
+  a_hwm :
+  assert property (@(posedge clk) disable iff (!rst_n) hwm == (count_reg > 7'd40))
+  else $error("pay fifo: pay_hwm %b at count %0d", hwm, count_reg);
+
+  a_full :
+  assert property (@(posedge clk) disable iff (!rst_n) full == (count_reg == 7'd64))
+  else $error("pay fifo: full %b at count %0d", full, count_reg);
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) full);
+
+endmodule
+
+module crs_axi_writer_checker (
+    input clk,
+    input rst_n,
+    input req_valid,
+    input req_ready,
+    input [1:0] req_kind,
+    input [4:0] req_beats,
+    input [2:0] outstanding_reg,
+    input [3:0] wq_count_reg,
+    input w_active_reg,
+    input [4:0] w_left_reg,
+    input ds_valid,
+    input ds_ready,
+    input pay_valid,
+    input pay_ready
+);
+
+  a_req_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> req_beats != 5'd0 && req_beats <= 5'd16 && req_kind != 2'd3)
+  else $error("axi writer: request of %0d beats, kind %0d", req_beats, req_kind);
+
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_reg <= 3'd4)
+  else $error("axi writer: %0d outstanding", outstanding_reg);
+
+  a_wq :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_count_reg <= 4'd8)
+  else $error("axi writer: data queue holds %0d", wq_count_reg);
+
+  a_w_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_active_reg |-> w_left_reg != 5'd0 && w_left_reg <= 5'd16)
+  else $error("axi writer: %0d beats left in an active burst", w_left_reg);
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ds_ready && pay_ready))
+  else $error("axi writer: both sources selected");
+
+  c_descriptor_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) ds_valid && !ds_ready);
+  c_payload_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) pay_valid && !pay_ready && w_active_reg);
+
+endmodule
+
+bind crs_record crs_record_checker u_record_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ev_start(ev_start),
+    .ev_slot(ev_slot),
+    .desc_avail(desc_avail),
+    .pay_valid(pay_valid),
+    .fv_valid(fv_valid),
+    .fv_slot(fv_slot),
+    .res_valid(res_valid),
+    .res_slot(res_slot),
+    .slot_free(slot_free),
+    .cnt_record(cnt_record),
+    .cnt_drop_desc_err(cnt_drop_desc_err),
+    .cnt_truncated(cnt_truncated),
+    .desc_cons(desc_cons),
+    .desc_count(desc_count),
+    .reserved_reg(reserved_reg),
+    .head_reg(head_reg),
+    .plan_done_reg(plan_done_reg),
+    .in_done_reg(in_done_reg),
+    .in_open(in_open),
+    .res_busy(res_busy),
+    .bursts_0(bursts_reg[0]),
+    .bursts_1(bursts_reg[1]),
+    .desc_prod_reg(desc_prod_reg),
+    .plan_avail(plan_avail),
+    .plan_state_reg(plan_state_reg),
+    .plan_slot_reg(plan_slot_reg),
+    .plan_burst(plan_burst),
+    .room_ok(room_ok),
+    .burst_beats(burst_beats),
+    .pay_offset_reg(pay_offset_reg),
+    .ring_bytes(ring_bytes),
+    .offset_valid_reg(offset_valid_reg),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot(m_axi_awprot),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready)
+);
+
+bind crs_pay_fifo crs_pay_fifo_checker u_pay_fifo_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push_valid(push_valid),
+    .full(full),
+    .hwm(hwm),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data(out_data),
+    .wr_ptr_reg(wr_ptr_reg),
+    .rd_ptr_reg(rd_ptr_reg),
+    .count_reg(count_reg),
+    .inflight_reg(inflight_reg),
+    .skid_count_reg(skid_count_reg),
+    .init_busy(init_busy)
+);
+
+bind crs_axi_writer crs_axi_writer_checker u_axi_writer_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(req_valid),
+    .req_ready(req_ready),
+    .req_kind(req_kind),
+    .req_beats(req_beats),
+    .outstanding_reg(outstanding_reg),
+    .wq_count_reg(wq_count_reg),
+    .w_active_reg(w_active_reg),
+    .w_left_reg(w_left_reg),
+    .ds_valid(ds_valid),
+    .ds_ready(ds_ready),
+    .pay_valid(pay_valid),
+    .pay_ready(pay_ready)
+);

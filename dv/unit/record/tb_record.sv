@@ -1,0 +1,1239 @@
+`include "crs_defs.vh"
+
+module tb_record;
+
+  localparam SLOT_W = `CRS_SLOT_W;
+  localparam SCORE_W = `CRS_SCORE_W;
+  localparam int INIT_GRACE = 64;
+  localparam int WATCHDOG_CYCLES = 40000;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // ring registers
+  logic [1:0] instance_id;
+  logic ring_en;
+  logic [31:0] desc_base;
+  logic [3:0] desc_count;
+  logic [15:0] desc_cons;
+  logic [31:0] pay_base;
+  logic [15:0] pay_pages;
+  logic [31:0] pay_cons;
+
+  // upstream
+  logic ev_start;
+  logic ev_slot;
+  logic [2*SLOT_W-1:0] slot_info;
+  logic pay_valid;
+  logic [63:0] pay_data;
+  logic pay_last;
+  logic pay_ue;
+  logic fv_valid;
+  logic [5:0] fv_index;
+  logic [15:0] fv_data;
+  logic fv_slot;
+  logic fv_last;
+  logic fv_ue;
+  logic res_valid;
+  logic res_slot;
+  logic [3:0] res_class;
+  logic [SCORE_W-1:0] res_margin;
+  logic [8*SCORE_W-1:0] res_scores;
+  logic [7:0] res_flags;
+
+  // outputs
+  wire desc_avail;
+  wire ring_busy;
+  wire pay_hwm;
+  wire [1:0] slot_free;
+  wire [15:0] desc_prod;
+  wire [31:0] pay_prod;
+  wire cnt_record;
+  wire cnt_drop_desc_err;
+  wire cnt_truncated;
+  wire cnt_payload_err;
+  wire axi_err_valid;
+  wire [31:0] axi_err_addr;
+  wire [2:0] axi_err_info;
+  wire err_valid;
+  wire err_ue;
+  wire [5:0] err_mem;
+  wire [15:0] err_addr;
+
+  // axi
+  wire m_axi_awvalid;
+  logic m_axi_awready;
+  wire [31:0] m_axi_awaddr;
+  wire [7:0] m_axi_awlen;
+  wire [2:0] m_axi_awsize;
+  wire [1:0] m_axi_awburst;
+  wire [3:0] m_axi_awcache;
+  wire [2:0] m_axi_awprot;
+  wire m_axi_wvalid;
+  logic m_axi_wready;
+  wire [63:0] m_axi_wdata;
+  wire [7:0] m_axi_wstrb;
+  wire m_axi_wlast;
+  logic m_axi_bvalid;
+  wire m_axi_bready;
+  logic [1:0] m_axi_bresp;
+
+  crs_record u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .instance_id(instance_id),
+      .ctrl_ring_en(ring_en),
+      .desc_base(desc_base),
+      .desc_count(desc_count),
+      .desc_cons(desc_cons),
+      .pay_base(pay_base),
+      .pay_pages(pay_pages),
+      .pay_cons(pay_cons),
+      .scrub_en(1'b1),
+      .scrub_tick(1'b1),
+      .ev_start(ev_start),
+      .ev_slot(ev_slot),
+      .slot_info(slot_info),
+      .desc_avail(desc_avail),
+      .ring_busy(ring_busy),
+      .pay_valid(pay_valid),
+      .pay_data(pay_data),
+      .pay_last(pay_last),
+      .pay_ue(pay_ue),
+      .pay_hwm(pay_hwm),
+      .fv_valid(fv_valid),
+      .fv_index(fv_index),
+      .fv_data(fv_data),
+      .fv_slot(fv_slot),
+      .fv_last(fv_last),
+      .fv_ue(fv_ue),
+      .res_valid(res_valid),
+      .res_slot(res_slot),
+      .res_class(res_class),
+      .res_margin(res_margin),
+      .res_scores(res_scores),
+      .res_flags(res_flags),
+      .slot_free(slot_free),
+      .desc_prod(desc_prod),
+      .pay_prod(pay_prod),
+      .cnt_record(cnt_record),
+      .cnt_drop_desc_err(cnt_drop_desc_err),
+      .cnt_truncated(cnt_truncated),
+      .cnt_payload_err(cnt_payload_err),
+      .axi_err_valid(axi_err_valid),
+      .axi_err_addr(axi_err_addr),
+      .axi_err_info(axi_err_info),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bresp(m_axi_bresp)
+  );
+
+  // bookkeeping
+  int seed = 1;
+  string mode = "random";
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+  longint last_progress = 0;
+  longint reset_cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  // knobs, set per mode
+  int n_events = 40;
+  int aw_ready_pct = 70;
+  int w_ready_pct = 70;
+  int b_ready_pct = 70;
+  int b_latency_max = 20;
+  int pay_err_pct = 0;
+  int desc_err_pct = 0;
+  int words_min = 1;
+  int words_max = 200;
+  int word_gap_max = 2;
+  int word_gap_min = 1;
+  int start_gap_max = 300;
+  int result_delay_max = 1500;
+  int consume_delay_max = 200;
+  int consume_pct = 100;
+  int ue_pct = 0;
+  bit w_before_aw = 1'b0;
+  bit serial_events = 1'b0;
+  bit stall_during_input = 1'b0;
+  int resets = 0;
+  int upset_pct = 0;
+  int upsets_single = 0;
+  int upsets_double = 0;
+
+  task automatic flip_buffer(input bit slot, input int word, input int bit_index);
+    if (slot) u_dut.u_desc_buf.g_slot[1].u_ram.g_flop.u_ram.u_upset.flip_bit(word, bit_index);
+    else u_dut.u_desc_buf.g_slot[0].u_ram.g_flop.u_ram.u_upset.flip_bit(word, bit_index);
+  endtask
+
+  // events
+  class event_c;
+    int id;
+    bit slot;
+    int n_words;
+    bit [63:0] words[];
+    bit [15:0] features[64];
+    bit [3:0] res_class;
+    bit [SCORE_W-1:0] margin;
+    bit [SCORE_W-1:0] scores[8];
+    bit [7:0] res_flags;
+    int pay_ue_word;
+    int fv_ue_index;
+    bit [SLOT_W-1:0] info;
+    bit late_flag;
+    // progress
+    bit started;
+    bit payload_sent;
+    bit features_sent;
+    bit result_sent;
+    int max_held;
+    int kept_limit;
+    int offered;
+    bit buffer_upset;
+    int upset_word;
+  endclass
+
+  event_c events[$];
+  event_c started_q[$];
+  int next_payload = 0;
+  int next_features = 0;
+  int next_result = 0;
+  int next_final = 0;
+  int epoch = 0;
+
+  // model state
+  int model_reserved = 0;
+  int model_prod = 0;
+  longint model_pay_prod = 0;
+  longint aw_pay_count = 0;
+  bit slot_busy[2];
+  int records = 0;
+  int drops_desc = 0;
+  int drops_desc_err = 0;
+  int truncated = 0;
+  int payload_errs = 0;
+  int dut_records = 0;
+  int dut_drop_desc_err = 0;
+  int dut_truncated = 0;
+  int dut_payload_err = 0;
+  longint held_words = 0;
+  int split_seen[16];
+  int wraps_seen = 0;
+  int desc_wraps_seen = 0;
+  int exact_checked = 0;
+  int truncated_exact = 0;
+  int overflow_seen = 0;
+  int ce_reports = 0;
+  int ue_reports = 0;
+
+  // payload bursts in address order
+  typedef struct {
+    longint count;
+    int beats;
+    int resp;
+    bit done;
+  } pay_burst_t;
+  pay_burst_t pay_bursts[longint];
+  longint pay_order[$];
+
+  // memory model
+  bit [63:0] mem[longint];
+
+  typedef struct {
+    longint addr;
+    int beats;
+    int got;
+    bit desc;
+    longint count;
+  } aw_t;
+  aw_t aw_q[$];
+  typedef struct {
+    bit [63:0] data;
+    bit last;
+    bit [7:0] strb;
+  } beat_t;
+  beat_t w_buf[$];
+  typedef struct {
+    longint due;
+    int resp;
+    bit desc;
+    longint addr;
+    longint count;
+  } b_t;
+  b_t b_q[$];
+  bit b_hold = 1'b0;
+  b_t b_cur;
+  int desc_resp_seen = 0;
+  int desc_resp_err = 0;
+  int desc_aw_seen = 0;
+
+  bit [SLOT_W-1:0] info_reg[2];
+  assign slot_info = {info_reg[1], info_reg[0]};
+
+  function automatic longint ring_bytes();
+    return longint'(pay_pages) * 4096;
+  endfunction
+
+  function automatic longint pay_addr(input longint count);
+    return longint'({pay_base[31:12], 12'd0}) + (count % ring_bytes());
+  endfunction
+
+  function automatic longint desc_addr(input int index);
+    int mask = (1 << desc_count) - 1;
+    return longint'({desc_base[31:8], 8'd0}) + 256 * (index & mask);
+  endfunction
+
+  // stimulus generation, from the seed only
+  function automatic event_c make_event(input int id);
+    event_c e = new();
+    e.id = id;
+    e.n_words = words_min + ($urandom % (words_max - words_min + 1));
+    e.words = new[e.n_words];
+    foreach (e.words[i]) e.words[i] = {$urandom, $urandom};
+    foreach (e.features[i]) e.features[i] = $urandom;
+    e.res_class = ($urandom % 5 == 0) ? 4'hF : 4'($urandom % 8);
+    e.margin = $urandom;
+    foreach (e.scores[i]) e.scores[i] = $urandom;
+    // bits 1:0 belong to the writer and must be ignored, bits 3:2 come with class 15
+    e.res_flags = $urandom & 8'hF3;
+    if (e.res_class == 4'hF) e.res_flags[3:2] = {1'b1, 1'($urandom)};
+    e.pay_ue_word = ($urandom % 100 < ue_pct) ? int'($urandom % e.n_words) : -1;
+    e.fv_ue_index = ($urandom % 100 < ue_pct) ? int'($urandom % 64) : -1;
+    e.info = '0;
+    e.info[`CRS_SLOT_VALID] = 1'b1;
+    e.info[`CRS_SLOT_BANK] = $urandom;
+    e.info[`CRS_SLOT_TIME_MSB:`CRS_SLOT_TIME_LSB] = {$urandom, $urandom};
+    e.info[`CRS_SLOT_WS_MSB:`CRS_SLOT_WS_LSB] = $urandom;
+    e.info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB] = 12'(256 + 32 * ($urandom % 57));
+    e.info[`CRS_SLOT_P_MSB:`CRS_SLOT_P_LSB] = 11'(128 + ($urandom % 897));
+    e.info[`CRS_SLOT_GEN_MSB:`CRS_SLOT_GEN_LSB] = $urandom;
+    e.info[`CRS_SLOT_HIT_MSB:`CRS_SLOT_HIT_LSB] = $urandom;
+    e.info[`CRS_SLOT_FLAGS_MSB:`CRS_SLOT_FLAGS_LSB] = $urandom & 8'h1E;
+    e.info[`CRS_SLOT_EVENT_MSB:`CRS_SLOT_EVENT_LSB] = id + 1;
+    e.info[`CRS_SLOT_LOWCONF_MSB:`CRS_SLOT_LOWCONF_LSB] = $urandom;
+    e.info[`CRS_SLOT_BANK_ID_MSB:`CRS_SLOT_BANK_ID_LSB] = $urandom;
+    e.info[`CRS_SLOT_CLASSES_MSB:`CRS_SLOT_CLASSES_LSB] = $urandom;
+    e.info[`CRS_SLOT_TREES_MSB:`CRS_SLOT_TREES_LSB] = $urandom;
+    e.late_flag = ($urandom % 4 == 0);
+    e.kept_limit = e.n_words;
+    e.upset_word = -1;
+    e.pay_ue_word = e.pay_ue_word;
+    return e;
+  endfunction
+
+  // expected payload length when the room rule alone can cut the event
+  function automatic longint exact_length(input event_c e, input longint start, input longint cons);
+    longint pos = start;
+    int remaining = e.n_words;
+    while (remaining > 0) begin
+      int to_page = 512 - int'((pay_addr(pos) >> 3) & 511);
+      int beats = (remaining < 16) ? remaining : 16;
+      if (to_page < beats) beats = to_page;
+      if (pos + 8 * beats - (cons & ~longint'(7)) > ring_bytes()) break;
+      pos += 8 * beats;
+      remaining -= beats;
+    end
+    return pos - start;
+  endfunction
+
+  // descriptor check when both descriptor responses are in
+  task automatic finish_event(input bit desc_ok);
+    event_c e;
+    longint base;
+    bit [63:0] w[32];
+    longint start;
+    longint length;
+    bit [15:0] flags;
+    bit trunc;
+    bit perr;
+    bit ue;
+    bit [3:0] cls;
+    longint pos;
+    int burst_sum;
+    bit shape_ok;
+    string tag;
+
+    if (next_final >= started_q.size()) begin
+      check(0, "descriptor responses with no event in flight");
+      return;
+    end
+    e = started_q[next_final];
+    next_final++;
+    tag  = $sformatf("event %0d slot %0d", e.id, e.slot);
+    base = desc_addr(model_prod);
+    for (int i = 0; i < 32; i++) w[i] = mem.exists(base + 8 * i) ? mem[base+8*i] : 64'hX;
+
+    start  = w[4][31:0];
+    length = w[4][63:32];
+    flags  = w[0][31:16];
+    trunc  = flags[`CRS_DFLAG_TRUNCATED];
+
+    // payload position and length
+    check(start == (model_pay_prod & 32'hFFFF_FFFF), $sformatf(
+          "%s payload start: expected %0d, seen %0d", tag, model_pay_prod, start));
+    check(length % 8 == 0 && length <= 8 * e.n_words, $sformatf(
+          "%s payload length %0d for %0d words", tag, length, e.n_words));
+    check(trunc == (length < 8 * e.n_words), $sformatf(
+          "%s TRUNCATED %0d with length %0d of %0d words", tag, trunc, length, e.n_words));
+    if (e.max_held < 60 && !e.buffer_upset) begin
+      longint expect_length = exact_length(e, model_pay_prod, pay_cons);
+      exact_checked++;
+      if (expect_length < 8 * e.n_words) truncated_exact++;
+      check(length == expect_length, $sformatf(
+            "%s payload length: expected %0d, seen %0d (start %0d, cons %0d, ring %0d)",
+            tag,
+            expect_length,
+            length,
+            model_pay_prod,
+            pay_cons,
+            ring_bytes()
+            ));
+    end else if (trunc) begin
+      // a cut not explained by the ring needs a full FIFO
+      longint ring_length = exact_length(e, model_pay_prod, pay_cons);
+      if (ring_length != length) begin
+        overflow_seen++;
+        check(e.max_held >= 64, $sformatf(
+              "%s truncated to %0d bytes with at most %0d words held", tag, length, e.max_held));
+        // The burst checked after the overflow is discarded with the rest of the event. With
+        // the bus stopped only the first burst can have been issued before the FIFO filled.
+        if (stall_during_input) begin
+          int first_burst = 512 - int'((pay_addr(model_pay_prod) >> 3) & 511);
+          if (first_burst > 16) first_burst = 16;
+          check(length >= 8 * first_burst && length <= 8 * 65, $sformatf(
+                "%s cut at %0d words with the bus stopped, expected %0d to 65",
+                tag,
+                length / 8,
+                first_burst
+                ));
+        end
+      end
+    end
+
+    // bursts of this event
+    pos = model_pay_prod;
+    burst_sum = 0;
+    shape_ok = 1'b1;
+    while (pos < model_pay_prod + length) begin
+      int to_page;
+      int want;
+      pay_burst_t pb;
+      if (pay_order.size() == 0) begin
+        shape_ok = 1'b0;
+        break;
+      end
+      pb = pay_bursts[pay_order[0]];
+      to_page = 512 - int'((pay_addr(pos) >> 3) & 511);
+      want = (to_page < 16) ? to_page : 16;
+      if (pb.count != pos || !pb.done) shape_ok = 1'b0;
+      if (pb.beats > want) shape_ok = 1'b0;
+      if (pb.beats < want && pos + 8 * pb.beats != model_pay_prod + length) shape_ok = 1'b0;
+      if (!trunc && pb.beats < want && burst_sum + pb.beats != e.n_words) shape_ok = 1'b0;
+      if (pb.beats == to_page && to_page < 16) split_seen[to_page]++;
+      if (pb.resp != 0) perr = 1'b1;
+      burst_sum += pb.beats;
+      pos += 8 * pb.beats;
+      pay_bursts.delete(pay_order[0]);
+      void'(pay_order.pop_front());
+    end
+    check(shape_ok && pos == model_pay_prod + length, $sformatf(
+          "%s burst sequence does not match length %0d", tag, length));
+
+    // payload bytes, a prefix of the stream
+    for (int i = 0; i < length / 8; i++) begin
+      longint a = pay_addr(model_pay_prod + 8 * i);
+      check(mem.exists(a) && mem[a] == e.words[i], $sformatf(
+            "%s payload word %0d at %h: expected %h, seen %h",
+            tag,
+            i,
+            a,
+            e.words[i],
+            mem.exists(
+                a
+            ) ? mem[a] : 64'hX
+            ));
+    end
+
+    // descriptor fields
+    ue  = (e.pay_ue_word >= 0) || (e.fv_ue_index >= 0) || e.buffer_upset;
+    cls = ue ? 4'hF : e.res_class;
+    begin
+      bit [15:0] want_flags;
+      want_flags = {e.info[`CRS_SLOT_FLAGS_MSB:`CRS_SLOT_FLAGS_LSB], e.res_flags & 8'hFC};
+      want_flags[`CRS_DFLAG_TRUNCATED] = trunc;
+      want_flags[`CRS_DFLAG_PAYLOAD_ERR] = perr;
+      if (ue) begin
+        want_flags[`CRS_DFLAG_WINDOW_UE] = 1'b1;
+        want_flags[`CRS_DFLAG_UNCLASSIFIED] = 1'b1;
+      end
+      check(
+          w[0] == {e.info[`CRS_SLOT_EVENT_MSB:`CRS_SLOT_EVENT_LSB], want_flags, 6'd0,
+                     instance_id, 8'hC5},
+          $sformatf(
+          "%s word 0: expected %h, seen %h",
+          tag,
+          {
+            e.info[`CRS_SLOT_EVENT_MSB:`CRS_SLOT_EVENT_LSB], want_flags, 6'd0, instance_id, 8'hC5
+          },
+          w[0]
+          ));
+    end
+    check(
+        w[1] == {8'd0, e.info[`CRS_SLOT_GEN_MSB:`CRS_SLOT_GEN_LSB],
+                   e.info[`CRS_SLOT_TIME_MSB:`CRS_SLOT_TIME_LSB]},
+        $sformatf("%s word 1: seen %h", tag, w[1]));
+    check(
+        w[2] == {e.info[`CRS_SLOT_BANK_ID_MSB:`CRS_SLOT_BANK_ID_LSB], 15'd0,
+                   e.info[`CRS_SLOT_BANK], 5'd0, e.info[`CRS_SLOT_P_MSB:`CRS_SLOT_P_LSB], 4'd0,
+                   e.info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB]},
+        $sformatf("%s word 2: seen %h", tag, w[2]));
+    check(w[3] == {16'd0, e.margin, 4'd0, cls, e.info[`CRS_SLOT_HIT_MSB:`CRS_SLOT_HIT_LSB]},
+          $sformatf("%s word 3: expected class %0d margin %h, seen %h", tag, cls, e.margin, w[3]));
+    check(w[5] == 64'(16 * e.info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB]), $sformatf(
+          "%s word 5: seen %h", tag, w[5]));
+    for (int i = 0; i < 4; i++) begin
+      bit [63:0] want = {
+        {8{e.scores[2*i+1][SCORE_W-1]}},
+        e.scores[2*i+1],
+        {8{e.scores[2*i][SCORE_W-1]}},
+        e.scores[2*i]
+      };
+      check(w[6+i] == want, $sformatf("%s word %0d: expected %h, seen %h", tag, 6 + i, want, w[6+i]
+            ));
+    end
+    for (int i = 0; i < 16; i++) begin
+      bit [63:0] want = {e.features[4*i+3], e.features[4*i+2], e.features[4*i+1], e.features[4*i]};
+      if (e.buffer_upset && e.upset_word == 10 + i) continue;
+      check(w[10+i] == want, $sformatf(
+            "%s word %0d: expected %h, seen %h", tag, 10 + i, want, w[10+i]));
+    end
+    for (int i = 26; i < 32; i++)
+      check(w[i] == 64'd0, $sformatf("%s word %0d: expected 0, seen %h", tag, i, w[i]));
+
+    // outcome
+    model_pay_prod += length;
+    held_words -= e.kept_limit - length / 8;
+    if (trunc) truncated++;
+    model_reserved--;
+    if (desc_ok) begin
+      records++;
+      if ((model_prod & ((1 << desc_count) - 1)) == (1 << desc_count) - 1) desc_wraps_seen++;
+      model_prod = (model_prod + 1) & 16'hFFFF;
+      if (serial_events) consume_q.push_back(start + length);
+      else
+        fork
+          consume(start + length);
+        join_none
+    end else begin
+      drops_desc_err++;
+    end
+    slot_busy[e.slot] = 1'b0;
+    last_progress = cycle;
+  endtask
+
+  // software consumer
+  int consume_pending = 0;
+  longint consume_q[$];
+  int consume_epoch;
+  task automatic consume(input longint pay_end);
+    int delay = $urandom % (consume_delay_max + 1);
+    int my_epoch = epoch;
+    consume_pending++;
+    repeat (delay) @(posedge clk);
+    if (my_epoch == epoch) begin
+      desc_cons <= desc_cons + 16'd1;
+      pay_cons  <= 32'(pay_end);
+    end
+    consume_pending--;
+  endtask
+
+  // capture model: starts readouts in order, drops when no descriptor is free
+  task automatic starter();
+    for (int k = 0; k < n_events; k++) begin
+      event_c e = events[k];
+      int gap = $urandom % (start_gap_max + 1);
+      repeat (gap) @(posedge clk);
+      while (slot_busy[0] && slot_busy[1]) @(posedge clk);
+      if (serial_events) begin
+        // software frees space only between events, so every room check of an event sees one
+        // consumer value
+        while (model_reserved != 0 || consume_pending != 0 || ev_start) @(posedge clk);
+        while (consume_q.size() > 0 &&
+               (($urandom % 100 < consume_pct) ||
+                ((model_prod - desc_cons) & 16'hFFFF) == (1 << desc_count))) begin
+          desc_cons <= desc_cons + 16'd1;
+          pay_cons  <= 32'(consume_q.pop_front());
+          @(posedge clk);
+        end
+        @(posedge clk);
+        e.kept_limit = int'(exact_length(e, model_pay_prod, pay_cons) / 8);
+      end
+      if (k > 0 && $urandom % 2)
+        while (!events[k-1].payload_sent && events[k-1].started) @(posedge clk);
+      e.slot = slot_busy[0] ? 1'b1 : 1'b0;
+      slot_busy[e.slot] = 1'b1;
+      info_reg[e.slot] = e.info;
+      @(posedge clk);
+      while (cycle - reset_cycle < INIT_GRACE) @(posedge clk);
+      @(negedge clk);
+      if (desc_avail) begin
+        ev_start  = 1'b1;
+        ev_slot   = e.slot;
+        e.started = 1'b1;
+        started_q.push_back(e);
+        @(negedge clk);
+        ev_start = 1'b0;
+      end else begin
+        drops_desc++;
+        slot_busy[e.slot] = 1'b0;
+      end
+      last_progress = cycle;
+    end
+  endtask
+
+  // coder model
+  task automatic payload_source();
+    forever begin
+      event_c e;
+      while (next_payload >= started_q.size()) @(posedge clk);
+      e = started_q[next_payload];
+      repeat ($urandom % 40) @(posedge clk);
+      @(negedge clk);
+      for (int i = 0; i < e.n_words; i++) begin
+        pay_valid = 1'b1;
+        pay_data  = e.words[i];
+        pay_last  = (i == e.n_words - 1);
+        pay_ue    = (i == e.pay_ue_word);
+        @(negedge clk);
+        pay_valid = 1'b0;
+        pay_last  = 1'b0;
+        pay_ue    = 1'b0;
+        repeat (word_gap_min + ($urandom % (word_gap_max - word_gap_min + 1))) @(negedge clk);
+      end
+      e.payload_sent = 1'b1;
+      next_payload++;
+    end
+  endtask
+
+  // feature unit model
+  task automatic feature_source();
+    forever begin
+      event_c e;
+      while (next_features >= started_q.size()) @(posedge clk);
+      e = started_q[next_features];
+      repeat ($urandom % (8 * e.n_words + 50)) @(posedge clk);
+      @(negedge clk);
+      for (int i = 0; i < 64; i++) begin
+        fv_valid = 1'b1;
+        fv_index = 6'(i);
+        fv_data  = e.features[i];
+        fv_slot  = e.slot;
+        fv_last  = (i == 63);
+        fv_ue    = (i == e.fv_ue_index);
+        @(negedge clk);
+        fv_valid = 1'b0;
+        fv_last  = 1'b0;
+        fv_ue    = 1'b0;
+        repeat ($urandom % 3) @(negedge clk);
+      end
+      e.features_sent = 1'b1;
+      next_features++;
+    end
+  endtask
+
+  // tree engine model
+  task automatic result_source();
+    forever begin
+      event_c e;
+      while (next_result >= started_q.size()) @(posedge clk);
+      e = started_q[next_result];
+      while (!e.features_sent) @(posedge clk);
+      repeat (8 + ($urandom % (result_delay_max + 1))) @(posedge clk);
+      @(negedge clk);
+      res_valid = 1'b1;
+      res_slot = e.slot;
+      res_class = e.res_class;
+      res_margin = e.margin;
+      res_scores = {
+        e.scores[7],
+        e.scores[6],
+        e.scores[5],
+        e.scores[4],
+        e.scores[3],
+        e.scores[2],
+        e.scores[1],
+        e.scores[0]
+      };
+      res_flags = e.res_flags;
+      @(negedge clk);
+      res_valid = 1'b0;
+      if (upset_pct > 0 && $urandom % 100 < upset_pct) begin
+        // the stored result is complete six cycles after the pulse, the check pass starts later
+        int word = 10 + $urandom % 16;
+        int first = $urandom % 72;
+        int second = (first + 1 + $urandom % 71) % 72;
+        bit twice = $urandom % 2;
+        repeat (6) @(negedge clk);
+        flip_buffer(e.slot, word, first);
+        if (twice) flip_buffer(e.slot, word, second);
+        e.buffer_upset = twice;
+        e.upset_word   = word;
+        if (twice) upsets_double++;
+        else upsets_single++;
+      end
+      e.result_sent = 1'b1;
+      next_result++;
+    end
+  endtask
+
+  // slave handshakes and checks
+  function automatic int pick_resp(input bit desc);
+    int pct = desc ? desc_err_pct : pay_err_pct;
+    if ($urandom % 100 < pct) return ($urandom % 2) ? 2 : 3;
+    return 0;
+  endfunction
+
+  function automatic int w_room();
+    int need = 0;
+    foreach (aw_q[i]) need += aw_q[i].beats - aw_q[i].got;
+    return need - w_buf.size();
+  endfunction
+
+  bit stall_now = 1'b0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      check(
+          !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready, $sformatf(
+          "valid or ready during reset: aw %b w %b b %b", m_axi_awvalid, m_axi_wvalid, m_axi_bready
+          ));
+      m_axi_awready <= 1'b0;
+      m_axi_wready  <= 1'b0;
+      m_axi_bvalid  <= 1'b0;
+    end else begin
+      // outputs that follow the model, before this edge's updates
+      if (cycle - reset_cycle > INIT_GRACE) begin
+        bit want;
+        want = ring_en &&
+            ((((model_prod - desc_cons) & 16'hFFFF) + model_reserved) < (1 << desc_count));
+        check(desc_avail == want, $sformatf(
+              "desc_avail %b, expected %b (prod %0d cons %0d reserved %0d count %0d)",
+              desc_avail,
+              want,
+              model_prod,
+              desc_cons,
+              model_reserved,
+              1 << desc_count
+              ));
+        check(ring_busy == (model_reserved != 0), "ring_busy");
+        check(desc_prod == 16'(model_prod), $sformatf(
+              "desc_prod %0d, expected %0d", desc_prod, model_prod));
+      end
+      dut_records += cnt_record;
+      dut_drop_desc_err += cnt_drop_desc_err;
+      dut_truncated += cnt_truncated;
+      dut_payload_err += cnt_payload_err;
+      if (err_valid) begin
+        ce_reports += !err_ue;
+        ue_reports += err_ue;
+        check(err_mem >= `CRS_MEM_PAY_FIFO && err_mem <= `CRS_MEM_DESC_BUF + 1, $sformatf(
+              "error report from memory %0d", err_mem));
+      end
+      if (ev_start) begin
+        check(desc_avail, "ev_start without desc_avail");
+        model_reserved++;
+      end
+
+      // words waiting in the writer, seen from outside
+      if (pay_valid && next_payload < started_q.size()) begin
+        if (started_q[next_payload].offered < started_q[next_payload].kept_limit) held_words++;
+        started_q[next_payload].offered++;
+        if (held_words > started_q[next_payload].max_held)
+          started_q[next_payload].max_held = int'(held_words);
+      end
+
+      // address
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_t aw;
+        longint a;
+        bit is_desc;
+        a = m_axi_awaddr;
+        is_desc = (a >= {desc_base[31:8], 8'd0}) &&
+            (a < longint'({desc_base[31:8], 8'd0}) + 256 * (1 << desc_count));
+        aw.addr = a;
+        aw.beats = m_axi_awlen + 1;
+        aw.got = 0;
+        aw.desc = is_desc;
+        aw.count = -1;
+        last_progress = cycle;
+        check(
+            m_axi_awsize == 3 && m_axi_awburst == 1 && m_axi_awcache == 4'b0011 &&
+                  m_axi_awprot == 0 && m_axi_awlen < 16,
+            $sformatf(
+            "AW attributes size %0d burst %0d cache %b prot %b len %0d",
+            m_axi_awsize,
+            m_axi_awburst,
+            m_axi_awcache,
+            m_axi_awprot,
+            m_axi_awlen
+            ));
+        check((a >> 12) == ((a + 8 * aw.beats - 1) >> 12), $sformatf(
+              "burst at %h of %0d beats crosses 4 KB", a, aw.beats));
+        if (is_desc) begin
+          longint want;
+          want = desc_addr(model_prod) + ((desc_aw_seen % 2) ? 128 : 0);
+          check(a == want && aw.beats == 16, $sformatf(
+                "descriptor burst at %h len %0d, expected %h len 16", a, aw.beats, want));
+          check(((model_prod - desc_cons) & 16'hFFFF) < (1 << desc_count), $sformatf(
+                "descriptor %0d written with consumer at %0d", model_prod, desc_cons));
+          desc_aw_seen++;
+        end else begin
+          pay_burst_t pb;
+          longint want;
+          want = pay_addr(aw_pay_count);
+          check(a == want, $sformatf(
+                "payload burst at %h, expected %h (byte count %0d)", a, want, aw_pay_count));
+          check(aw_pay_count + 8 * aw.beats - longint'({pay_cons[31:3], 3'd0}) <= ring_bytes(),
+                $sformatf(
+                "payload burst to byte %0d with consumer at %0d, ring %0d",
+                aw_pay_count + 8 * aw.beats,
+                pay_cons,
+                ring_bytes()
+                ));
+          if (pay_addr(
+                  aw_pay_count + 8 * aw.beats
+              ) < pay_addr(
+                  aw_pay_count
+              ) || pay_addr(
+                  aw_pay_count + 8 * aw.beats
+              ) == pay_addr(
+                  0
+              ))
+            wraps_seen++;
+          pb.count = aw_pay_count;
+          pb.beats = aw.beats;
+          pb.resp = 0;
+          pb.done = 1'b0;
+          pay_bursts[aw_pay_count] = pb;
+          pay_order.push_back(aw_pay_count);
+          aw.count = aw_pay_count;
+          aw_pay_count += 8 * aw.beats;
+        end
+        aw_q.push_back(aw);
+      end
+
+      // data
+      if (m_axi_wvalid && m_axi_wready) begin
+        beat_t bt;
+        bt.data = m_axi_wdata;
+        bt.last = m_axi_wlast;
+        bt.strb = m_axi_wstrb;
+        w_buf.push_back(bt);
+        last_progress = cycle;
+      end
+      while (aw_q.size() > 0 && w_buf.size() > 0) begin
+        beat_t  bt;
+        longint a;
+        bt = w_buf.pop_front();
+        a  = aw_q[0].addr + 8 * aw_q[0].got;
+        check(bt.strb == 8'hFF, $sformatf("WSTRB %h", bt.strb));
+        check(
+            bt.last == (aw_q[0].got == aw_q[0].beats - 1), $sformatf(
+            "WLAST %0d on beat %0d of %0d at %h", bt.last, aw_q[0].got, aw_q[0].beats, aw_q[0].addr
+            ));
+        mem[a] = bt.data;
+        if (!aw_q[0].desc) held_words--;
+        aw_q[0].got++;
+        if (aw_q[0].got == aw_q[0].beats) begin
+          b_t  b;
+          aw_t done;
+          done = aw_q.pop_front();
+          b.due = cycle + ($urandom % (b_latency_max + 1));
+          b.resp = pick_resp(done.desc);
+          b.desc = done.desc;
+          b.addr = done.addr;
+          b.count = done.count;
+          b_q.push_back(b);
+        end
+      end
+
+      // response
+      if (m_axi_bvalid && m_axi_bready) begin
+        last_progress = cycle;
+        check(cnt_payload_err == (!b_cur.desc && b_cur.resp != 0), "cnt_payload_err pulse");
+        check(axi_err_valid == (b_cur.resp != 0), "axi_err_valid pulse");
+        if (b_cur.resp != 0)
+          check(axi_err_addr == b_cur.addr[31:0] && axi_err_info == {b_cur.desc, 2'(b_cur.resp)},
+                $sformatf(
+                "AXI error log: expected %h/%0d, seen %h/%0d",
+                b_cur.addr,
+                {
+                  b_cur.desc, 2'(b_cur.resp)
+                },
+                axi_err_addr,
+                axi_err_info
+                ));
+        if (b_cur.desc) begin
+          desc_resp_seen++;
+          if (b_cur.resp != 0) desc_resp_err++;
+          if (desc_resp_seen == 2) begin
+            bit ok;
+            bit slot;
+            ok   = (desc_resp_err == 0);
+            slot = (next_final < started_q.size()) ? started_q[next_final].slot : 1'b0;
+            check(slot_free == (2'b01 << slot), $sformatf(
+                  "slot_free %b at the descriptor outcome of slot %0d", slot_free, slot));
+            check(
+                cnt_record == ok && cnt_drop_desc_err == !ok, $sformatf(
+                "record %b drop %b for descriptor outcome ok=%0d", cnt_record, cnt_drop_desc_err, ok
+                ));
+            finish_event(ok);
+            desc_resp_seen = 0;
+            desc_resp_err  = 0;
+          end else begin
+            check(slot_free == 2'b00 && !cnt_record && !cnt_drop_desc_err,
+                  "outcome pulse after the first descriptor response");
+          end
+        end else begin
+          pay_bursts[b_cur.count].resp = b_cur.resp;
+          pay_bursts[b_cur.count].done = 1'b1;
+          if (b_cur.resp != 0) payload_errs++;
+          check(slot_free == 2'b00 && !cnt_record && !cnt_drop_desc_err,
+                "outcome pulse on a payload response");
+        end
+      end else begin
+        check(
+            slot_free == 2'b00 && !cnt_record && !cnt_drop_desc_err && !cnt_payload_err &&
+                  !axi_err_valid,
+            $sformatf(
+            "pulse without a response: free %b rec %b drop %b perr %b log %b",
+            slot_free,
+            cnt_record,
+            cnt_drop_desc_err,
+            cnt_payload_err,
+            axi_err_valid
+            ));
+      end
+
+      // drive next cycle
+      stall_now = stall_during_input && (next_payload < started_q.size());
+      m_axi_awready <= !stall_now && ($urandom % 100 < aw_ready_pct);
+      m_axi_wready <= !stall_now && ($urandom % 100 < w_ready_pct) &&
+          (w_before_aw ? (w_buf.size() < 64) : (w_room() > 0));
+      if (m_axi_bvalid && m_axi_bready) b_hold = 1'b0;
+      if (!b_hold) begin
+        if (b_q.size() > 0 && b_q[0].due <= cycle && ($urandom % 100 < b_ready_pct)) begin
+          b_cur  = b_q.pop_front();
+          b_hold = 1'b1;
+          m_axi_bvalid <= 1'b1;
+          m_axi_bresp  <= 2'(b_cur.resp);
+        end else begin
+          m_axi_bvalid <= 1'b0;
+          m_axi_bresp  <= 2'($urandom);
+        end
+      end
+    end
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle - last_progress > WATCHDOG_CYCLES)
+      $fatal(
+          1,
+          "no progress for %0d cycles: %0d events started, %0d finished",
+          WATCHDOG_CYCLES,
+          started_q.size(),
+          next_final
+      );
+  end
+
+  task automatic set_mode();
+    if (mode == "random") begin
+      n_events = 60;
+      w_before_aw = $urandom % 2;
+      aw_ready_pct = 30 + $urandom % 70;
+      w_ready_pct = 40 + $urandom % 60;
+      b_ready_pct = 30 + $urandom % 70;
+      b_latency_max = $urandom % 60;
+      words_max = 300;
+      desc_count = 3;
+      pay_pages = 16;
+    end else if (mode == "errors") begin
+      n_events = 60;
+      pay_err_pct = 25;
+      desc_err_pct = 25;
+      ue_pct = 20;
+      w_before_aw = $urandom % 2;
+      desc_count = 2;
+      pay_pages = 16;
+    end else if (mode == "descfull") begin
+      n_events = 60;
+      desc_count = 1;
+      pay_pages = 16;
+      start_gap_max = 300;
+      consume_delay_max = 3000;
+      words_max = 60;
+    end else if (mode == "ringfull") begin
+      n_events = 50;
+      desc_count = 4;
+      pay_pages = 1;
+      words_min = 60;
+      words_max = 400;
+      serial_events = 1'b1;
+      consume_pct = 50;
+      aw_ready_pct = 90;
+      w_ready_pct = 90;
+      b_ready_pct = 90;
+      b_latency_max = 8;
+    end else if (mode == "overflow") begin
+      n_events = 24;
+      desc_count = 3;
+      pay_pages = 16;
+      words_min = 40;
+      words_max = 200;
+      word_gap_min = 0;
+      word_gap_max = 0;
+      stall_during_input = 1'b1;
+      serial_events = 1'b1;
+    end else if (mode == "pages") begin
+      desc_count = 2;
+      pay_pages = 2;
+      n_events = 100;
+      words_min = 241;
+      words_max = 241;
+      start_gap_max = 20;
+      result_delay_max = 100;
+      consume_delay_max = 20;
+      aw_ready_pct = 90;
+      w_ready_pct = 90;
+    end else if (mode == "upset") begin
+      n_events   = 60;
+      upset_pct  = 60;
+      desc_count = 3;
+      pay_pages  = 16;
+    end else if (mode == "reset") begin
+      n_events = 30;
+      resets = 4;
+      desc_count = 3;
+      pay_pages = 4;
+      w_before_aw = $urandom % 2;
+    end else begin
+      $fatal(1, "unknown mode %s", mode);
+    end
+  endtask
+
+  task automatic clear_model();
+    events.delete();
+    started_q.delete();
+    next_payload = 0;
+    next_features = 0;
+    next_result = 0;
+    next_final = 0;
+    model_reserved = 0;
+    model_prod = 0;
+    model_pay_prod = 0;
+    aw_pay_count = 0;
+    slot_busy[0] = 1'b0;
+    slot_busy[1] = 1'b0;
+    pay_bursts.delete();
+    pay_order.delete();
+    aw_q.delete();
+    w_buf.delete();
+    b_q.delete();
+    b_hold = 1'b0;
+    desc_resp_seen = 0;
+    desc_resp_err = 0;
+    desc_aw_seen = 0;
+    held_words = 0;
+    consume_pending = 0;
+    consume_q.delete();
+  endtask
+
+  task automatic idle_inputs();
+    ev_start = 1'b0;
+    pay_valid = 1'b0;
+    pay_last = 1'b0;
+    pay_ue = 1'b0;
+    fv_valid = 1'b0;
+    fv_last = 1'b0;
+    fv_ue = 1'b0;
+    res_valid = 1'b0;
+  endtask
+
+  // one run of events, cut short by a reset when asked
+  task automatic run_epoch(input bit cut);
+    int made = 0;
+    for (int k = 0; k < n_events; k++) events.push_back(make_event(k));
+    fork
+      begin : workers
+        fork
+          starter();
+          payload_source();
+          feature_source();
+          result_source();
+        join_none
+        if (cut) begin
+          // wait for bursts in flight, then pull reset under them
+          repeat (200 + $urandom % 3000) @(posedge clk);
+          while (aw_q.size() == 0 && b_q.size() == 0) @(posedge clk);
+        end else begin
+          while (next_final < started_q.size() || started_q.size() + drops_desc_epoch() < n_events)
+          @(posedge clk);
+          while (consume_pending != 0) @(posedge clk);
+          repeat (50) @(posedge clk);
+        end
+        disable fork;
+      end
+    join
+  endtask
+
+  int drops_at_epoch_start = 0;
+  function automatic int drops_desc_epoch();
+    return drops_desc - drops_at_epoch_start;
+  endfunction
+
+  task automatic do_reset(input int len);
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    for (int i = 0; i < len; i++) begin
+      // inputs are ignored while reset is low
+      @(negedge clk);
+      ev_start  = $urandom;
+      ev_slot   = $urandom;
+      pay_valid = $urandom;
+      fv_valid  = $urandom;
+      res_valid = $urandom;
+    end
+    @(negedge clk);
+    idle_inputs();
+    epoch++;
+    clear_model();
+    desc_cons <= 16'd0;
+    pay_cons  <= 32'd0;
+    rst_n = 1'b1;
+    reset_cycle = cycle + 1;
+    last_progress = cycle;
+    @(posedge clk);
+    @(negedge clk);
+    // first cycle after reset: nothing reserved, nothing offered
+    check(!ring_busy && desc_prod == 0 && pay_prod == 0 && !m_axi_awvalid && !m_axi_wvalid,
+          "state in the first cycle after reset");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    instance_id = $urandom;
+    ring_en = 1'b1;
+    desc_base = 32'h8000_0000 + ($urandom & 32'h000F_FF00);
+    pay_base = 32'h4000_0000 + ($urandom & 32'h00F0_0000);
+    desc_cons = 16'd0;
+    pay_cons = 32'd0;
+    info_reg[0] = '0;
+    info_reg[1] = '0;
+    ev_slot = 1'b0;
+    pay_data = '0;
+    fv_index = '0;
+    fv_data = '0;
+    fv_slot = 1'b0;
+    res_slot = 1'b0;
+    res_class = '0;
+    res_margin = '0;
+    res_scores = '0;
+    res_flags = '0;
+    m_axi_bresp = 2'd0;
+    set_mode();
+    idle_inputs();
+    clear_model();
+
+    do_reset(5);
+    for (int r = 0; r < resets; r++) begin
+      drops_at_epoch_start = drops_desc;
+      run_epoch(1'b1);
+      do_reset(1 + $urandom % 20);
+    end
+    drops_at_epoch_start = drops_desc;
+    // the first event after a reset is offered as soon as the writer takes it
+    run_epoch(1'b0);
+
+    // totals
+    check(pay_prod == 32'(model_pay_prod), $sformatf(
+          "pay_prod %0d, expected %0d", pay_prod, model_pay_prod));
+    check(!ring_busy, "ring_busy at rest");
+    if (resets == 0) begin
+      check(dut_records == records, $sformatf(
+            "RECORDS pulses %0d, expected %0d", dut_records, records));
+      check(dut_drop_desc_err == drops_desc_err, $sformatf(
+            "DROP_DESC_ERR pulses %0d, expected %0d", dut_drop_desc_err, drops_desc_err));
+      check(dut_truncated == truncated, $sformatf(
+            "TRUNCATED pulses %0d, expected %0d", dut_truncated, truncated));
+      check(dut_payload_err == payload_errs, $sformatf(
+            "PAYLOAD_ERR pulses %0d, expected %0d", dut_payload_err, payload_errs));
+      check(records + drops_desc_err + drops_desc == n_events, $sformatf(
+            "events %0d: records %0d, descriptor errors %0d, no descriptor %0d",
+            n_events,
+            records,
+            drops_desc_err,
+            drops_desc
+            ));
+    end
+    if (mode == "pages") begin
+      for (int i = 1; i < 16; i++)
+      check(split_seen[i] > 0, $sformatf("no burst cut to %0d beats at a 4 KB boundary", i));
+      check(wraps_seen > 0, "payload ring never wrapped");
+    end
+    if (mode == "ringfull") check(truncated_exact > 0, "ring never filled");
+    if (mode == "overflow") check(overflow_seen > 0, "FIFO never overflowed");
+    if (mode == "descfull") check(drops_desc > 0, "descriptor ring never filled");
+    if (mode == "upset")
+      check(upsets_single > 0 && upsets_double > 0 && ce_reports > 0 && ue_reports > 0, $sformatf(
+            "upsets %0d single %0d double, reports %0d CE %0d UE",
+            upsets_single,
+            upsets_double,
+            ce_reports,
+            ue_reports
+            ));
+    if (mode == "errors") check(drops_desc_err > 0 && payload_errs > 0, "no error responses");
+    check(desc_wraps_seen > 0 || mode == "overflow", "descriptor ring never wrapped");
+
+    $display(
+        "tb_record %s: events %0d, records %0d, no descriptor %0d, descriptor errors %0d, truncated %0d (exact %0d, overflow %0d), payload errors %0d, ring wraps %0d, exact lengths %0d",
+        mode, n_events, records, drops_desc, drops_desc_err, truncated, truncated_exact,
+        overflow_seen, payload_errs, wraps_seen, exact_checked);
+    if (errors == 0 && checks > 0) $display("RESULT tb_record PASS checks=%0d", checks);
+    else $display("RESULT tb_record FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,150 @@
+`include "crs_defs.vh"
+
+module crs_pay_fifo (
+    input clk,
+    input rst_n,
+
+    output init_busy,
+
+    // push side, a push while full is refused by the caller
+    input         push_valid,
+    input  [63:0] push_data,
+    output        full,
+    output        hwm,
+
+    // pop side
+    output        out_valid,
+    output [63:0] out_data,
+    output        out_ue,
+    input         out_ready,
+
+    // error reports of the two halves, half 0 in bit 0
+    output [1:0] err_valid,
+    output [1:0] err_ue,
+    output [9:0] err_addr
+);
+
+  localparam DEPTH = `CRS_PAY_FIFO_DEPTH;
+  localparam HWM = `CRS_PAY_FIFO_HWM;
+  localparam PTR_W = 7;
+  localparam HALF_ADDR_W = 5;
+  localparam SKID_DEPTH = 4;
+  localparam SKID_PTR_W = 2;
+
+  reg  [     PTR_W-1:0] wr_ptr_reg;
+  reg  [     PTR_W-1:0] rd_ptr_reg;
+  reg  [     PTR_W-1:0] count_reg;
+  reg  [           1:0] inflight_reg;
+  reg  [           2:0] skid_count_reg;
+  reg  [SKID_PTR_W-1:0] skid_head_reg;
+  reg  [SKID_PTR_W-1:0] skid_tail_reg;
+  reg  [          63:0] skid_data       [0:SKID_DEPTH-1];
+  reg  [SKID_DEPTH-1:0] skid_ue;
+
+  wire [           1:0] half_init_busy;
+  wire [           1:0] half_rsp_valid;
+  wire [          63:0] half_rsp_data   [           0:1];
+  wire [           1:0] half_rsp_ue;
+  // verilator lint_off UNUSEDSIGNAL
+  // corrected words need no action here, the wrappers report them
+  wire [           1:0] half_rsp_ce;
+  wire [           1:0] half_scrub_wrap;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire                  push;
+  wire                  pop;
+  wire                  read_issue;
+  wire                  rsp_valid;
+  wire [          63:0] rsp_data;
+  wire                  rsp_ue;
+  wire [           2:0] credit_used;
+
+  assign init_busy = |half_init_busy;
+  assign full = (count_reg == DEPTH[PTR_W-1:0]);
+  assign hwm = (count_reg > HWM[PTR_W-1:0]);
+
+  assign push = push_valid & ~full;
+  assign pop = out_valid & out_ready;
+
+  // prefetch into the skid buffer, words stay counted until popped
+  assign credit_used = skid_count_reg + {1'b0, inflight_reg};
+  assign read_issue = (rd_ptr_reg != wr_ptr_reg) && (credit_used < SKID_DEPTH[2:0]) && !init_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg <= {PTR_W{1'b0}};
+      rd_ptr_reg <= {PTR_W{1'b0}};
+      count_reg  <= {PTR_W{1'b0}};
+    end else begin
+      if (push) wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      if (read_issue) rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      if (push && !pop) count_reg <= count_reg + 1'b1;
+      else if (pop && !push) count_reg <= count_reg - 1'b1;
+    end
+  end
+
+  // two halves of 32 words, pointer bit 5 selects the half
+  genvar half;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      crs_ram_secded #(
+          .DATA_W (64),
+          .DEPTH  (32),
+          .ADDR_W (HALF_ADDR_W),
+          .BACKEND(0),
+          .MEM_ID (`CRS_MEM_PAY_FIFO + half)
+      ) u_ram (
+          .clk(clk),
+          .rst_n(rst_n),
+          .init_start(1'b0),
+          .init_busy(half_init_busy[half]),
+          .rd_valid(read_issue && (rd_ptr_reg[HALF_ADDR_W] == half)),
+          .rd_addr(rd_ptr_reg[HALF_ADDR_W-1:0]),
+          .wr_valid(push && (wr_ptr_reg[HALF_ADDR_W] == half)),
+          .wr_addr(wr_ptr_reg[HALF_ADDR_W-1:0]),
+          .wr_data(push_data),
+          .rsp_valid(half_rsp_valid[half]),
+          .rsp_data(half_rsp_data[half]),
+          .rsp_ce(half_rsp_ce[half]),
+          .rsp_ue(half_rsp_ue[half]),
+          .scrub_en(1'b0),
+          .scrub_tick(1'b0),
+          .scrub_wrap(half_scrub_wrap[half]),
+          .err_valid(err_valid[half]),
+          .err_ue(err_ue[half]),
+          .err_addr(err_addr[HALF_ADDR_W*half+:HALF_ADDR_W])
+      );
+    end
+  endgenerate
+
+  assign rsp_valid = |half_rsp_valid;
+  assign rsp_data = half_rsp_valid[1] ? half_rsp_data[1] : half_rsp_data[0];
+  assign rsp_ue = |half_rsp_ue;
+
+  // skid buffer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_reg   <= 2'd0;
+      skid_count_reg <= 3'd0;
+      skid_head_reg  <= {SKID_PTR_W{1'b0}};
+      skid_tail_reg  <= {SKID_PTR_W{1'b0}};
+    end else begin
+      inflight_reg   <= inflight_reg + {1'b0, read_issue} - {1'b0, rsp_valid};
+      skid_count_reg <= skid_count_reg + {2'b0, rsp_valid} - {2'b0, pop};
+      if (rsp_valid) skid_tail_reg <= skid_tail_reg + 1'b1;
+      if (pop) skid_head_reg <= skid_head_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_valid) begin
+      skid_data[skid_tail_reg] <= rsp_data;
+      skid_ue[skid_tail_reg]   <= rsp_ue;
+    end
+  end
+
+  assign out_valid = (skid_count_reg != 3'd0);
+  assign out_data = skid_data[skid_head_reg];
+  assign out_ue = skid_ue[skid_head_reg];
+
+endmodule

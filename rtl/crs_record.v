@@ -1,0 +1,748 @@
+`include "crs_defs.vh"
+
+module crs_record (
+    input clk,
+    input rst_n,
+
+    input [1:0] instance_id,
+
+    // ring registers
+    input        ctrl_ring_en,
+    // verilator lint_off UNUSEDSIGNAL
+    // whole register values, the alignment bits below the field are ignored
+    input [31:0] desc_base,
+    input [ 3:0] desc_count,
+    input [15:0] desc_cons,
+    input [31:0] pay_base,
+    input [15:0] pay_pages,
+    input [31:0] pay_cons,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input scrub_en,
+    input scrub_tick,
+
+    // events
+    input                      ev_start,
+    input                      ev_slot,
+    input  [2*`CRS_SLOT_W-1:0] slot_info,
+    output                     desc_avail,
+    output                     ring_busy,
+
+    // payload stream
+    input         pay_valid,
+    input  [63:0] pay_data,
+    input         pay_last,
+    input         pay_ue,
+    output        pay_hwm,
+
+    // feature vector
+    input        fv_valid,
+    input [ 5:0] fv_index,
+    input [15:0] fv_data,
+    input        fv_slot,
+    input        fv_last,
+    input        fv_ue,
+
+    // tree result
+    input                                 res_valid,
+    input                                 res_slot,
+    input [                          3:0] res_class,
+    input [             `CRS_SCORE_W-1:0] res_margin,
+    input [`CRS_CLASSES*`CRS_SCORE_W-1:0] res_scores,
+    input [                          7:0] res_flags,
+
+    // status and counts
+    output [ 1:0] slot_free,
+    output [15:0] desc_prod,
+    output [31:0] pay_prod,
+    output        cnt_record,
+    output        cnt_drop_desc_err,
+    output        cnt_truncated,
+    output        cnt_payload_err,
+    output        axi_err_valid,
+    output [31:0] axi_err_addr,
+    output [ 2:0] axi_err_info,
+
+    // error report
+    output        err_valid,
+    output        err_ue,
+    output [ 5:0] err_mem,
+    output [15:0] err_addr,
+
+    // axi4 write master
+    output        m_axi_awvalid,
+    input         m_axi_awready,
+    output [31:0] m_axi_awaddr,
+    output [ 7:0] m_axi_awlen,
+    output [ 2:0] m_axi_awsize,
+    output [ 1:0] m_axi_awburst,
+    output [ 3:0] m_axi_awcache,
+    output [ 2:0] m_axi_awprot,
+    output        m_axi_wvalid,
+    input         m_axi_wready,
+    output [63:0] m_axi_wdata,
+    output [ 7:0] m_axi_wstrb,
+    output        m_axi_wlast,
+    input         m_axi_bvalid,
+    output        m_axi_bready,
+    input  [ 1:0] m_axi_bresp
+);
+
+  localparam SLOT_W = `CRS_SLOT_W;
+  localparam PTR_W = 7;
+  localparam [1:0] KIND_PAY = 2'd0;
+  localparam [1:0] KIND_DESC = 2'd1;
+  localparam [1:0] KIND_DISCARD = 2'd2;
+  localparam [4:0] MAX_BEATS = 5'd16;
+  localparam [31:0] DESC_HALF_BYTES = 32'd128;
+  localparam [4:0] OFFSET_STEPS = 5'd20;
+
+  localparam [1:0] PLAN_IDLE = 2'd0;
+  localparam [1:0] PLAN_RUN = 2'd1;
+  localparam [1:0] PLAN_INFO = 2'd2;
+
+  localparam [2:0] DESC_IDLE = 3'd0;
+  localparam [2:0] DESC_SCAN = 3'd1;
+  localparam [2:0] DESC_FIRST = 3'd2;
+  localparam [2:0] DESC_SECOND = 3'd3;
+  localparam [2:0] DESC_WAIT = 3'd4;
+
+  // event state, one bit per slot
+  reg  [       1:0] reserved_reg;
+  reg               head_reg;
+  reg  [       1:0] in_done_reg;
+  reg  [       1:0] in_trunc_reg;
+  reg  [       1:0] trunc_reg;
+  reg  [       1:0] plan_done_reg;
+  reg  [       1:0] res_done_reg;
+  reg  [       1:0] fv_done_reg;
+  reg  [       1:0] payload_err_reg;
+  reg  [       1:0] window_ue_reg;
+  reg  [       2:0] bursts_reg          [0:1];
+  reg  [      15:0] desc_prod_reg;
+
+  // payload input
+  reg  [ PTR_W-1:0] push_ptr_reg;
+  reg  [ PTR_W-1:0] end_ptr_reg         [0:1];
+  reg               end_head_reg;
+  reg               end_tail_reg;
+
+  // burst planner
+  reg  [       1:0] plan_state_reg;
+  reg               plan_slot_reg;
+  reg  [ PTR_W-1:0] plan_ptr_reg;
+  reg  [      31:0] plan_start_reg;
+  reg  [      31:0] plan_length_reg;
+  reg  [      31:0] pay_prod_reg;
+  reg  [      27:0] pay_offset_reg;
+
+  // ring offset after a size change
+  reg               offset_valid_reg;
+  reg               offset_busy_reg;
+  reg  [      15:0] offset_pages_reg;
+  reg  [       4:0] offset_step_reg;
+  reg  [      19:0] offset_quotient_reg;
+  reg  [      15:0] offset_rem_reg;
+
+  // descriptor sequencer
+  reg  [       2:0] desc_state_reg;
+  reg  [      31:0] desc_addr_reg;
+  reg  [       1:0] desc_resp_count_reg;
+  reg               desc_error_reg;
+
+  // error report queue, one holding register per memory
+  reg  [       3:0] err_pending_reg;
+  reg  [       3:0] err_pending_ue_reg;
+  reg  [       4:0] err_pending_addr_reg[0:3];
+  reg               err_valid_reg;
+  reg               err_ue_reg;
+  reg  [       5:0] err_mem_reg;
+  reg  [       4:0] err_addr_reg;
+
+  wire              fifo_init_busy;
+  wire              fifo_full;
+  wire              fifo_out_valid;
+  wire [      63:0] fifo_out_data;
+  wire              fifo_out_ue;
+  wire              fifo_out_ready;
+  wire [       1:0] fifo_err_valid;
+  wire [       1:0] fifo_err_ue;
+  wire [       9:0] fifo_err_addr;
+
+  wire              buf_init_busy;
+  // verilator lint_off UNUSEDSIGNAL
+  // the holding register is checked by the bound checker only
+  wire              res_busy;
+  // verilator lint_on UNUSEDSIGNAL
+  wire              res_stored;
+  wire              res_stored_slot;
+  wire              info_valid;
+  wire              info_ready;
+  wire              send_start;
+  wire              send_busy;
+  wire              scan_done;
+  wire              scan_ue;
+  wire              ds_valid;
+  wire [      63:0] ds_data;
+  wire [       4:0] ds_index;
+  wire              ds_ready;
+  wire [       1:0] buf_err_valid;
+  wire [       1:0] buf_err_ue;
+  wire [       9:0] buf_err_addr;
+
+  wire              req_valid;
+  wire              req_ready;
+  wire [       1:0] req_kind;
+  wire [      31:0] req_addr;
+  wire [       4:0] req_beats;
+  wire              req_slot;
+  wire              pay_ue_valid;
+  wire              pay_ue_slot;
+  wire              b_valid;
+  wire              b_desc;
+  wire              b_slot;
+  wire [       1:0] b_resp;
+  wire [      31:0] b_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // the writer's idle flag is checked by the bound checker only
+  wire              writer_idle;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire              init_busy;
+  wire [       1:0] reserved_count;
+  wire [      15:0] desc_used;
+  wire [      16:0] desc_size;
+  wire [      15:0] desc_mask;
+  wire [       1:0] free_mask;
+  wire              desc_finish;
+
+  wire              in_slot;
+  wire              in_open;
+  wire              in_blocked;
+  wire              push;
+  wire              overflow;
+
+  wire              plan_next_slot;
+  wire              plan_end_known;
+  wire [ PTR_W-1:0] plan_limit_ptr;
+  wire [ PTR_W-1:0] plan_avail;
+  wire [       9:0] page_words;
+  wire [       4:0] burst_cap;
+  wire              full_burst;
+  wire              tail_burst;
+  wire [       4:0] burst_beats;
+  wire              burst_due;
+  wire [       4:0] discard_beats;
+  wire              discard_due;
+  wire              plan_finish;
+  wire [      31:0] pay_used;
+  wire [      32:0] pay_need;
+  wire [      27:0] ring_bytes;
+  wire              room_ok;
+  wire              plan_req;
+  wire              plan_accept;
+  wire              plan_burst;
+  wire              room_fail;
+  wire [      31:0] burst_bytes;
+  wire [      27:0] offset_sum;
+  wire [      16:0] offset_shift;
+
+  wire              desc_req;
+  wire              desc_accept;
+  wire              desc_ready;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the slot fields that a descriptor does not carry
+  wire [SLOT_W-1:0] head_info;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [       7:0] local_flags;
+  wire              force_none;
+  reg  [      63:0] ds_word;
+
+  wire [       3:0] err_new_valid;
+  wire [       3:0] err_new_ue;
+  wire [      19:0] err_new_addr;
+  reg  [       3:0] err_pick;
+
+  assign init_busy = fifo_init_busy | buf_init_busy;
+
+  // descriptor reservation
+  assign reserved_count = {1'b0, reserved_reg[0]} + {1'b0, reserved_reg[1]};
+  assign desc_used = desc_prod_reg - desc_cons;
+  assign desc_size = 17'd1 << desc_count;
+  assign desc_mask = desc_size[15:0] - 16'd1;
+  assign desc_avail = ctrl_ring_en && !init_busy &&
+      (({1'b0, desc_used} + {15'd0, reserved_count}) < desc_size);
+  assign ring_busy = |reserved_reg;
+
+  assign free_mask = desc_finish ? (2'b01 << head_reg) : 2'b00;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_reg <= 2'b00;
+      head_reg     <= 1'b0;
+    end else begin
+      reserved_reg <= (reserved_reg & ~free_mask) | (ev_start ? (2'b01 << ev_slot) : 2'b00);
+      if (ev_start && ((reserved_reg & ~free_mask) == 2'b00)) head_reg <= ev_slot;
+      else if (desc_finish) head_reg <= ~head_reg;
+    end
+  end
+
+  // payload input, words of a truncated event go no further
+  assign in_slot = in_done_reg[head_reg] ? ~head_reg : head_reg;
+  assign in_open = reserved_reg[in_slot] && !in_done_reg[in_slot];
+  assign in_blocked = in_trunc_reg[in_slot] || trunc_reg[in_slot];
+  assign push = pay_valid && in_open && !in_blocked && !fifo_full;
+  assign overflow = pay_valid && in_open && !in_blocked && fifo_full;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_ptr_reg <= {PTR_W{1'b0}};
+      end_tail_reg <= 1'b0;
+    end else begin
+      if (push) push_ptr_reg <= push_ptr_reg + 1'b1;
+      if (pay_valid && pay_last && in_open) end_tail_reg <= ~end_tail_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pay_valid && pay_last && in_open) end_ptr_reg[end_tail_reg] <= push_ptr_reg + {6'd0, push};
+  end
+
+  // burst planner
+  assign plan_next_slot = plan_done_reg[head_reg] ? ~head_reg : head_reg;
+  assign plan_end_known = in_done_reg[plan_slot_reg];
+  assign plan_limit_ptr = plan_end_known ? end_ptr_reg[end_head_reg] : push_ptr_reg;
+  assign plan_avail = plan_limit_ptr - plan_ptr_reg;
+
+  assign page_words = 10'd512 - {1'b0, pay_offset_reg[11:3]};
+  assign burst_cap = (page_words < {5'd0, MAX_BEATS}) ? page_words[4:0] : MAX_BEATS;
+  assign full_burst = (plan_avail >= {2'd0, burst_cap});
+  assign tail_burst = plan_end_known && (plan_avail != {PTR_W{1'b0}});
+  assign burst_beats = full_burst ? burst_cap : plan_avail[4:0];
+  assign burst_due = (plan_state_reg == PLAN_RUN) && !trunc_reg[plan_slot_reg] &&
+      (full_burst || tail_burst);
+  assign discard_beats = (plan_avail > {2'd0, MAX_BEATS}) ? MAX_BEATS : plan_avail[4:0];
+  assign discard_due = (plan_state_reg == PLAN_RUN) && trunc_reg[plan_slot_reg] &&
+      (plan_avail != {PTR_W{1'b0}});
+  assign plan_finish = (plan_state_reg == PLAN_RUN) && plan_end_known &&
+      (plan_avail == {PTR_W{1'b0}});
+
+  // room check against the consumer, bits 2:0 of PAY_CONS are ignored
+  assign ring_bytes = {pay_pages, 12'd0};
+  assign pay_used = pay_prod_reg - {pay_cons[31:3], 3'd0};
+  assign burst_bytes = {24'd0, burst_beats, 3'd0};
+  assign pay_need = {1'b0, pay_used} + {1'b0, burst_bytes};
+  assign room_ok = (pay_need <= {5'd0, ring_bytes});
+  assign room_fail = burst_due && !room_ok;
+
+  assign plan_req = (burst_due && room_ok) || discard_due;
+  assign plan_accept = plan_req && !desc_req && req_ready;
+  assign plan_burst = plan_accept && burst_due;
+  assign offset_sum = pay_offset_reg + burst_bytes[27:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      plan_state_reg  <= PLAN_IDLE;
+      plan_slot_reg   <= 1'b0;
+      plan_ptr_reg    <= {PTR_W{1'b0}};
+      plan_start_reg  <= 32'd0;
+      plan_length_reg <= 32'd0;
+      pay_prod_reg    <= 32'd0;
+      pay_offset_reg  <= 28'd0;
+      end_head_reg    <= 1'b0;
+    end else begin
+      case (plan_state_reg)
+        PLAN_IDLE: begin
+          if (reserved_reg[plan_next_slot] && !plan_done_reg[plan_next_slot] &&
+              offset_valid_reg && !offset_busy_reg && (pay_pages == offset_pages_reg)) begin
+            plan_state_reg  <= PLAN_RUN;
+            plan_slot_reg   <= plan_next_slot;
+            plan_start_reg  <= pay_prod_reg;
+            plan_length_reg <= 32'd0;
+          end
+        end
+        PLAN_RUN: begin
+          if (plan_accept) begin
+            plan_ptr_reg <= plan_ptr_reg + {2'd0, burst_due ? burst_beats : discard_beats};
+          end
+          if (plan_burst) begin
+            pay_prod_reg    <= pay_prod_reg + burst_bytes;
+            plan_length_reg <= plan_length_reg + burst_bytes;
+            pay_offset_reg  <= (offset_sum >= ring_bytes) ? 28'd0 : offset_sum;
+          end
+          if (plan_finish) plan_state_reg <= PLAN_INFO;
+        end
+        PLAN_INFO: begin
+          if (info_ready) begin
+            plan_state_reg <= PLAN_IDLE;
+            end_head_reg   <= ~end_head_reg;
+          end
+        end
+        default: plan_state_reg <= PLAN_IDLE;
+      endcase
+
+      if (offset_busy_reg && offset_step_reg == 5'd1) begin
+        pay_offset_reg <= {
+          offset_shift[15:0] - ((offset_shift >= {1'b0, offset_pages_reg}) ?
+                           offset_pages_reg : 16'd0),
+          pay_prod_reg[11:0]
+        };
+      end
+    end
+  end
+
+  assign info_valid = (plan_state_reg == PLAN_INFO);
+  assign cnt_truncated = info_valid && info_ready && trunc_reg[plan_slot_reg];
+
+  // The byte offset inside the ring is kept beside PAY_PROD to avoid a modulo. After the ring
+  // size changes it is rebuilt from PAY_PROD by a 20-step restoring remainder.
+  assign offset_shift = {offset_rem_reg, offset_quotient_reg[19]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offset_valid_reg    <= 1'b0;
+      offset_busy_reg     <= 1'b0;
+      offset_pages_reg    <= 16'd0;
+      offset_step_reg     <= 5'd0;
+      offset_quotient_reg <= 20'd0;
+      offset_rem_reg      <= 16'd0;
+    end else if (offset_busy_reg) begin
+      offset_step_reg <= offset_step_reg - 5'd1;
+      offset_quotient_reg <= {offset_quotient_reg[18:0], 1'b0};
+      offset_rem_reg      <= offset_shift[15:0] -
+          ((offset_shift >= {1'b0, offset_pages_reg}) ? offset_pages_reg : 16'd0);
+      if (offset_step_reg == 5'd1) begin
+        offset_busy_reg  <= 1'b0;
+        offset_valid_reg <= 1'b1;
+      end
+    end else if ((!offset_valid_reg || pay_pages != offset_pages_reg) &&
+                 plan_state_reg == PLAN_IDLE) begin
+      offset_busy_reg     <= 1'b1;
+      offset_valid_reg    <= 1'b0;
+      offset_pages_reg    <= pay_pages;
+      offset_step_reg     <= OFFSET_STEPS;
+      offset_quotient_reg <= pay_prod_reg[31:12];
+      offset_rem_reg      <= 16'd0;
+    end
+  end
+
+  // per-slot flags
+  always @(posedge clk) begin : slot_flags
+    integer slot;
+    if (!rst_n) begin
+      in_done_reg     <= 2'b00;
+      in_trunc_reg    <= 2'b00;
+      trunc_reg       <= 2'b00;
+      plan_done_reg   <= 2'b00;
+      res_done_reg    <= 2'b00;
+      fv_done_reg     <= 2'b00;
+      payload_err_reg <= 2'b00;
+      window_ue_reg   <= 2'b00;
+      bursts_reg[0]   <= 3'd0;
+      bursts_reg[1]   <= 3'd0;
+    end else begin
+      for (slot = 0; slot < 2; slot = slot + 1) begin
+        if (ev_start && ev_slot == slot[0]) begin
+          in_done_reg[slot]     <= 1'b0;
+          in_trunc_reg[slot]    <= 1'b0;
+          trunc_reg[slot]       <= 1'b0;
+          plan_done_reg[slot]   <= 1'b0;
+          res_done_reg[slot]    <= 1'b0;
+          fv_done_reg[slot]     <= 1'b0;
+          payload_err_reg[slot] <= 1'b0;
+          window_ue_reg[slot]   <= 1'b0;
+          bursts_reg[slot]      <= 3'd0;
+        end else begin
+          if (pay_valid && pay_last && in_open && in_slot == slot[0]) in_done_reg[slot] <= 1'b1;
+          if (overflow && in_slot == slot[0]) in_trunc_reg[slot] <= 1'b1;
+          if ((overflow && in_slot == slot[0]) || (room_fail && plan_slot_reg == slot[0]))
+            trunc_reg[slot] <= 1'b1;
+          if (info_valid && info_ready && plan_slot_reg == slot[0]) plan_done_reg[slot] <= 1'b1;
+          if (fv_valid && fv_last && fv_slot == slot[0]) fv_done_reg[slot] <= 1'b1;
+          if (res_stored && res_stored_slot == slot[0]) res_done_reg[slot] <= 1'b1;
+          if (b_valid && !b_desc && b_slot == slot[0] && b_resp != 2'b00)
+            payload_err_reg[slot] <= 1'b1;
+          if ((pay_valid && pay_ue && in_open && in_slot == slot[0]) ||
+              (fv_valid && fv_ue && fv_slot == slot[0]) ||
+              (pay_ue_valid && pay_ue_slot == slot[0]) ||
+              (scan_done && scan_ue && head_reg == slot[0]))
+            window_ue_reg[slot] <= 1'b1;
+          bursts_reg[slot] <= bursts_reg[slot] +
+              {2'd0, plan_burst && plan_slot_reg == slot[0]} -
+              {2'd0, b_valid && !b_desc && b_slot == slot[0]};
+        end
+      end
+    end
+  end
+
+  // descriptor sequencer, one descriptor at a time because its index depends on the outcome
+  assign desc_ready = reserved_reg[head_reg] && res_done_reg[head_reg] && fv_done_reg[head_reg] &&
+      plan_done_reg[head_reg] && (bursts_reg[head_reg] == 3'd0) && !send_busy;
+  assign send_start = (desc_state_reg == DESC_IDLE) && desc_ready;
+  assign desc_req = (desc_state_reg == DESC_FIRST) || (desc_state_reg == DESC_SECOND);
+  assign desc_accept = desc_req && req_ready;
+  assign desc_finish = (desc_state_reg == DESC_WAIT) && b_valid && b_desc &&
+      (desc_resp_count_reg == 2'd1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_state_reg      <= DESC_IDLE;
+      desc_prod_reg       <= 16'd0;
+      desc_addr_reg       <= 32'd0;
+      desc_resp_count_reg <= 2'd0;
+      desc_error_reg      <= 1'b0;
+    end else begin
+      case (desc_state_reg)
+        DESC_IDLE: begin
+          if (send_start) begin
+            desc_state_reg <= DESC_SCAN;
+            desc_resp_count_reg <= 2'd0;
+            desc_error_reg <= 1'b0;
+            desc_addr_reg <= {desc_base[31:8], 8'd0} + {8'd0, desc_prod_reg & desc_mask, 8'd0};
+          end
+        end
+        DESC_SCAN: begin
+          if (scan_done) desc_state_reg <= DESC_FIRST;
+        end
+        DESC_FIRST: begin
+          if (desc_accept) desc_state_reg <= DESC_SECOND;
+        end
+        DESC_SECOND: begin
+          if (desc_accept) desc_state_reg <= DESC_WAIT;
+        end
+        DESC_WAIT: begin
+          if (desc_finish) begin
+            desc_state_reg <= DESC_IDLE;
+            if (!desc_error_reg && b_resp == 2'b00) desc_prod_reg <= desc_prod_reg + 16'd1;
+          end
+        end
+        default: desc_state_reg <= DESC_IDLE;
+      endcase
+
+      // the first response can arrive before the second address is taken
+      if (b_valid && b_desc && desc_state_reg != DESC_IDLE) begin
+        desc_resp_count_reg <= desc_resp_count_reg + 2'd1;
+        desc_error_reg      <= desc_error_reg | (b_resp != 2'b00);
+      end
+    end
+  end
+
+  assign cnt_record = desc_finish && !desc_error_reg && (b_resp == 2'b00);
+  assign cnt_drop_desc_err = desc_finish && (desc_error_reg || (b_resp != 2'b00));
+  assign slot_free = free_mask;
+  assign desc_prod = desc_prod_reg;
+  assign pay_prod = pay_prod_reg;
+
+  // burst requests, the descriptor goes first
+  assign req_valid = desc_req || plan_req;
+  assign req_kind = desc_req ? KIND_DESC : burst_due ? KIND_PAY : KIND_DISCARD;
+  assign req_addr = desc_req ?
+      ((desc_state_reg == DESC_SECOND) ? desc_addr_reg + DESC_HALF_BYTES : desc_addr_reg) :
+      {pay_base[31:12], 12'd0} + {4'd0, pay_offset_reg};
+  assign req_beats = desc_req ? MAX_BEATS : burst_due ? burst_beats : discard_beats;
+  assign req_slot = desc_req ? head_reg : plan_slot_reg;
+
+  // payload and responses
+  assign cnt_payload_err = b_valid && !b_desc && (b_resp != 2'b00);
+  assign axi_err_valid = b_valid && (b_resp != 2'b00);
+  assign axi_err_addr = b_addr;
+  assign axi_err_info = {b_desc, b_resp};
+
+  // descriptor words
+  assign head_info = slot_info[SLOT_W*head_reg+:SLOT_W];
+  assign force_none = window_ue_reg[head_reg];
+  assign local_flags = {
+    4'd0, force_none, window_ue_reg[head_reg], payload_err_reg[head_reg], trunc_reg[head_reg]
+  };
+
+  always @(*) begin
+    case (ds_index)
+      5'd0:
+      ds_word = {
+        head_info[`CRS_SLOT_EVENT_MSB:`CRS_SLOT_EVENT_LSB],
+        head_info[`CRS_SLOT_FLAGS_MSB:`CRS_SLOT_FLAGS_LSB],
+        {ds_data[23:18], 2'b00} | local_flags,
+        6'd0,
+        instance_id,
+        `CRS_DESC_MAGIC
+      };
+      5'd1:
+      ds_word = {
+        8'd0,
+        head_info[`CRS_SLOT_GEN_MSB:`CRS_SLOT_GEN_LSB],
+        head_info[`CRS_SLOT_TIME_MSB:`CRS_SLOT_TIME_LSB]
+      };
+      5'd2:
+      ds_word = {
+        head_info[`CRS_SLOT_BANK_ID_MSB:`CRS_SLOT_BANK_ID_LSB],
+        15'd0,
+        head_info[`CRS_SLOT_BANK],
+        5'd0,
+        head_info[`CRS_SLOT_P_MSB:`CRS_SLOT_P_LSB],
+        4'd0,
+        head_info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB]
+      };
+      5'd3:
+      ds_word = {
+        16'd0,
+        ds_data[47:24],
+        4'd0,
+        force_none ? `CRS_CLASS_NONE : ds_data[19:16],
+        head_info[`CRS_SLOT_HIT_MSB:`CRS_SLOT_HIT_LSB]
+      };
+      5'd5: ds_word = {48'd0, head_info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB], 4'd0};
+      5'd4, 5'd6, 5'd7, 5'd8, 5'd9, 5'd10, 5'd11, 5'd12, 5'd13, 5'd14, 5'd15, 5'd16, 5'd17,
+      5'd18, 5'd19, 5'd20, 5'd21, 5'd22, 5'd23, 5'd24, 5'd25:
+      ds_word = ds_data;
+      default: ds_word = 64'd0;
+    endcase
+  end
+
+  // error reports, served in memory order
+  assign err_new_valid = {buf_err_valid, fifo_err_valid};
+  assign err_new_ue = {buf_err_ue, fifo_err_ue};
+  assign err_new_addr = {buf_err_addr, fifo_err_addr};
+
+  always @(*) begin
+    casez (err_pending_reg)
+      4'b???1: err_pick = 4'b0001;
+      4'b??10: err_pick = 4'b0010;
+      4'b?100: err_pick = 4'b0100;
+      4'b1000: err_pick = 4'b1000;
+      default: err_pick = 4'b0000;
+    endcase
+  end
+
+  always @(posedge clk) begin : err_queue
+    integer source;
+    if (!rst_n) begin
+      err_pending_reg <= 4'd0;
+      err_valid_reg   <= 1'b0;
+    end else begin
+      err_valid_reg <= |err_pending_reg;
+      for (source = 0; source < 4; source = source + 1) begin
+        if (err_new_valid[source]) err_pending_reg[source] <= 1'b1;
+        else if (err_pick[source]) err_pending_reg[source] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : err_data
+    integer source;
+    for (source = 0; source < 4; source = source + 1) begin
+      if (err_new_valid[source]) begin
+        err_pending_ue_reg[source]   <= err_new_ue[source];
+        err_pending_addr_reg[source] <= err_new_addr[5*source+:5];
+      end
+      if (err_pick[source]) begin
+        err_ue_reg   <= err_pending_ue_reg[source];
+        err_addr_reg <= err_pending_addr_reg[source];
+        err_mem_reg  <= `CRS_MEM_PAY_FIFO + source[5:0];
+      end
+    end
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_ue = err_ue_reg;
+  assign err_mem = err_mem_reg;
+  assign err_addr = {11'd0, err_addr_reg};
+
+  crs_pay_fifo u_pay_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_busy(fifo_init_busy),
+      .push_valid(push),
+      .push_data(pay_data),
+      .full(fifo_full),
+      .hwm(pay_hwm),
+      .out_valid(fifo_out_valid),
+      .out_data(fifo_out_data),
+      .out_ue(fifo_out_ue),
+      .out_ready(fifo_out_ready),
+      .err_valid(fifo_err_valid),
+      .err_ue(fifo_err_ue),
+      .err_addr(fifo_err_addr)
+  );
+
+  crs_desc_buf u_desc_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .init_busy(buf_init_busy),
+      .fv_valid(fv_valid),
+      .fv_index(fv_index),
+      .fv_data(fv_data),
+      .fv_slot(fv_slot),
+      .res_valid(res_valid),
+      .res_slot(res_slot),
+      .res_class(res_class),
+      .res_margin(res_margin),
+      .res_scores(res_scores),
+      .res_flags(res_flags),
+      .res_busy(res_busy),
+      .res_stored(res_stored),
+      .res_stored_slot(res_stored_slot),
+      .info_valid(info_valid),
+      .info_slot(plan_slot_reg),
+      .info_start(plan_start_reg),
+      .info_length(plan_length_reg),
+      .info_ready(info_ready),
+      .send_start(send_start),
+      .send_slot(head_reg),
+      .scan_done(scan_done),
+      .scan_ue(scan_ue),
+      .ds_valid(ds_valid),
+      .ds_data(ds_data),
+      .ds_index(ds_index),
+      .ds_ready(ds_ready),
+      .send_busy(send_busy),
+      .err_valid(buf_err_valid),
+      .err_ue(buf_err_ue),
+      .err_addr(buf_err_addr)
+  );
+
+  crs_axi_writer u_axi_writer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_kind(req_kind),
+      .req_addr(req_addr),
+      .req_beats(req_beats),
+      .req_slot(req_slot),
+      .pay_valid(fifo_out_valid),
+      .pay_data(fifo_out_data),
+      .pay_ue(fifo_out_ue),
+      .pay_ready(fifo_out_ready),
+      .pay_ue_valid(pay_ue_valid),
+      .pay_ue_slot(pay_ue_slot),
+      .ds_valid(ds_valid),
+      .ds_data(ds_word),
+      .ds_ready(ds_ready),
+      .b_valid(b_valid),
+      .b_desc(b_desc),
+      .b_slot(b_slot),
+      .b_resp(b_resp),
+      .b_addr(b_addr),
+      .idle(writer_idle),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bresp(m_axi_bresp)
+  );
+
+endmodule
