@@ -6,7 +6,7 @@ export DESIGN_NAME = crs_top
 export DESIGN_NICKNAME = crs_top
 export PLATFORM = ihp-sg13g2
 
-export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell sed -e 's://.*::' $(PROJECT_DIR)/rtl/crs_top.f))
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell sed -e 's://.*::' -e '/^+/d' $(PROJECT_DIR)/rtl/crs_top.f))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl
 export SDC_FILE = $(SYN_DIR)/crs_top.sdc
 
