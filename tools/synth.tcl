@@ -35,6 +35,10 @@ proc read_file_list {path} {
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 
+# each TMR copy stays its own instance, because the three copies are equal registers that
+# synthesis would otherwise merge into one
+set_keep_hierarchy crs_tmr_copy
+
 read_rtl -top crs_top -include rtl {*}[read_file_list rtl/crs_top.f]
 link_design crs_top
 read_sdc syn/crs_top.sdc
