@@ -1,0 +1,99 @@
+module crs_trigger_checker (
+    input        clk,
+    input        rst_n,
+    input        trig_valid,
+    input        trig_slot,
+    input [ 1:0] taken_reg,
+    input [ 1:0] announced_reg,
+    input [ 1:0] capturing_reg,
+    input [ 1:0] slot_free,
+    input [15:0] pending_any,
+    input        cnt_trigger,
+    input        cnt_drop_slot,
+    input        cnt_retrigger,
+    input        cnt_cand_expired,
+    input        boundary,
+    input [15:0] freeze_mask,
+    input        cand_open_reg,
+    input [15:0] cand_mask_reg,
+    input [ 4:0] cand_count_reg,
+    input        thr_rd_valid,
+    input        thr_rsp_valid,
+    input        snap_write,
+    input        snap_init_busy,
+    input        fill_busy_reg,
+    input        hit_fill,
+    input        hit_valid
+);
+
+  // slots
+  a_announce_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_valid |-> taken_reg[trig_slot]);
+  a_free_after_announce :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (slot_free & ~(taken_reg & announced_reg)) == 2'b00);
+  a_capturing_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (capturing_reg & ~taken_reg) == 2'b00);
+  a_announce_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig_valid |=> !trig_valid || trig_slot != $past(
+      trig_slot
+  ));
+
+  // decisions
+  a_drop_is_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_drop_slot |-> cnt_trigger);
+  a_trigger_or_retrigger :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cnt_trigger && cnt_retrigger));
+  a_candidate_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_open_reg |-> cand_count_reg == 5'($countones(
+      cand_mask_reg
+  )));
+  a_boundary_unfrozen :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary |-> freeze_mask == 16'h0);
+  a_boundary_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    boundary |-> !cand_open_reg && capturing_reg == 2'b00 && pending_any == 16'h0);
+
+  // snapshot array
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) thr_rd_valid |-> ##2 thr_rsp_valid);
+  a_response_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) thr_rsp_valid |-> $past(thr_rd_valid, 2));
+  a_no_write_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> !snap_init_busy);
+  a_fill_in_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(hit_fill && hit_valid));
+  a_one_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_fill |-> fill_busy_reg);
+
+endmodule
+
+bind crs_trigger crs_trigger_checker u_trigger_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .trig_valid(trig_valid),
+    .trig_slot(trig_slot),
+    .taken_reg(taken_reg),
+    .announced_reg(announced_reg),
+    .capturing_reg(capturing_reg),
+    .slot_free(slot_free),
+    .pending_any(pending_any),
+    .cnt_trigger(cnt_trigger),
+    .cnt_drop_slot(cnt_drop_slot),
+    .cnt_retrigger(cnt_retrigger),
+    .cnt_cand_expired(cnt_cand_expired),
+    .boundary(boundary),
+    .freeze_mask(freeze_mask),
+    .cand_open_reg(cand_open_reg),
+    .cand_mask_reg(cand_mask_reg),
+    .cand_count_reg(cand_count_reg),
+    .thr_rd_valid(thr_rd_valid),
+    .thr_rsp_valid(thr_rsp_valid),
+    .snap_write(snap_write),
+    .snap_init_busy(snap_init_busy),
+    .fill_busy_reg(fill_busy_reg),
+    .hit_fill(hit_fill),
+    .hit_valid(hit_valid)
+);

@@ -1,0 +1,591 @@
+`timescale 1ns / 1ps
+
+module tb_front_end;
+
+  localparam int CHANNELS = 16;
+  localparam int RAIL_LOW = -8192;
+  localparam int RAIL_HIGH = 8191;
+  localparam int FILTER_CODE_W = 45;
+  localparam int MS_CODE_W = 40;
+  localparam longint CYCLE_LIMIT = 1000000;
+  localparam int STALL_LIMIT = 2000;
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+  logic         s_adc_valid = 1'b0;
+  logic [  3:0] s_adc_channel = '0;
+  logic [ 13:0] s_adc_data = '0;
+  logic [  3:0] cfg_hp_shift = 4'd10;
+  logic [  3:0] cfg_ms_shift = 4'd12;
+  logic [ 31:0] cfg_ms_min = 32'h100;
+  logic [191:0] cfg_gain = {16{12'd1024}};
+  logic [ 23:0] cfg_watchdog = 24'h4000;
+  logic [ 15:0] freeze_mask = '0;
+  logic         scrub_en = 1'b0;
+  logic         scrub_tick = 1'b0;
+
+  wire          fe_valid;
+  wire  [  3:0] fe_channel;
+  wire  [ 13:0] fe_sample;
+  wire          fe_clip;
+  wire  [ 31:0] fe_ms;
+  wire          fe_frame_start;
+  wire  [ 15:0] fe_end_mask;
+  wire  [ 31:0] fe_seq;
+  wire          fe_ue_valid;
+  wire  [  3:0] fe_ue_channel;
+  wire          wd_fire;
+  wire          fe_ready;
+  wire          cnt_frame_error;
+  wire          cnt_watchdog;
+  wire          err_valid;
+  wire          err_ue;
+  wire  [  5:0] err_mem;
+  wire  [ 15:0] err_addr;
+
+  crs_front_end u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_adc_valid(s_adc_valid),
+      .s_adc_channel(s_adc_channel),
+      .s_adc_data(s_adc_data),
+      .cfg_hp_shift(cfg_hp_shift),
+      .cfg_ms_shift(cfg_ms_shift),
+      .cfg_ms_min(cfg_ms_min),
+      .cfg_gain(cfg_gain),
+      .cfg_watchdog(cfg_watchdog),
+      .freeze_mask(freeze_mask),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .fe_valid(fe_valid),
+      .fe_channel(fe_channel),
+      .fe_sample(fe_sample),
+      .fe_clip(fe_clip),
+      .fe_ms(fe_ms),
+      .fe_frame_start(fe_frame_start),
+      .fe_end_mask(fe_end_mask),
+      .fe_seq(fe_seq),
+      .fe_ue_valid(fe_ue_valid),
+      .fe_ue_channel(fe_ue_channel),
+      .wd_fire(wd_fire),
+      .fe_ready(fe_ready),
+      .cnt_frame_error(cnt_frame_error),
+      .cnt_watchdog(cnt_watchdog),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr)
+  );
+
+  always #5 clk = ~clk;
+
+  // reference model of the specification, word order
+  typedef struct {
+    bit          is_wd;
+    int          channel;
+    int sample;
+    bit          clip;
+    bit          frame_start;
+    bit [15:0]   end_mask;
+    bit          frame_error;
+    int unsigned seq;
+    bit          ue;
+  } event_t;
+
+  event_t             expected   [       $];
+
+  int                 x_prev     [CHANNELS];
+  longint             acc        [CHANNELS];
+  longint             ms_state   [CHANNELS];
+  bit                 ms_live    [CHANNELS];
+  bit                 restart_due[CHANNELS];
+  bit                 frame_open;
+  int                 last_tag;
+  bit          [15:0] present;
+  int unsigned        seq_model;
+  int                 gap_count;
+  bit                 wd_armed;
+
+  typedef struct {
+    longint     when;
+    int         channel;
+    longint     ms_before;
+    int sample;
+  } update_t;
+  update_t updates                   [$];
+
+  longint  cycle = 0;
+  longint  last_progress = 0;
+  int      checks = 0;
+  int      errors = 0;
+  int      seed = 1;
+  int      ce_expected = 0;
+  int      ue_expected = 0;
+  int      ce_seen = 0;
+  int      ue_seen = 0;
+  int      words_seen = 0;
+  int      frame_errors_seen = 0;
+  int      wd_seen = 0;
+  int      wd_expected_count = 0;
+  int      hits_at_default = 0;
+  bit      count_default_hits = 1'b0;
+  bit      settle_check = 1'b0;
+  int      settle_channel_max = 0;
+
+  function automatic longint sat(longint value, longint low, longint high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  function automatic int gain_of(int channel);
+    return int'(cfg_gain[channel*12+:12]);
+  endfunction
+
+  task automatic model_reset();
+    for (int c = 0; c < CHANNELS; c++) begin
+      x_prev[c]      = 0;
+      acc[c]         = 0;
+      ms_state[c]    = 0;
+      ms_live[c]     = 1'b0;
+      restart_due[c] = 1'b0;
+    end
+    frame_open = 1'b0;
+    last_tag   = 15;
+    present    = '0;
+    seq_model  = 0;
+    gap_count  = 0;
+    wd_armed   = 1'b1;
+    expected.delete();
+    updates.delete();
+  endtask
+
+  // one driven input cycle
+  task automatic model_input(bit valid, int tag, int data);
+    event_t item;
+    bit new_frame;
+    longint step;
+    longint sum;
+    longint y;
+    longint z;
+    int x;
+    if (!valid) begin
+      if (wd_armed) begin
+        gap_count++;
+        if (cfg_watchdog != 0 && gap_count >= int'(cfg_watchdog)) begin
+          item = '{default: 0};
+          item.is_wd = 1'b1;
+          expected.push_back(item);
+          wd_expected_count++;
+          wd_armed = 1'b0;
+        end
+      end
+      return;
+    end
+    gap_count = 0;
+    wd_armed  = 1'b1;
+    new_frame = (tag == 0) || (last_tag == 15);
+    if (!new_frame && tag <= last_tag) return;
+    item = '{default: 0};
+    item.channel = tag;
+    if (new_frame) begin
+      item.frame_start = 1'b1;
+      item.end_mask    = frame_open ? present : 16'hFFFF;
+      item.frame_error = frame_open && present != 16'hFFFF;
+      seq_model        = frame_open ? seq_model + 1 : 0;
+      present          = '0;
+      frame_open       = 1'b1;
+    end
+    present[tag] = 1'b1;
+    last_tag = tag;
+    item.seq = seq_model;
+    x = data;
+    if (restart_due[tag]) begin
+      x_prev[tag]      = x;
+      acc[tag]         = 0;
+      item.ue          = 1'b1;
+      restart_due[tag] = 1'b0;
+    end
+    step = longint'(x - x_prev[tag]) * 256;
+    sum = acc[tag] - (acc[tag] >>> cfg_hp_shift) + step;
+    acc[tag] = sat(sum, -(64'sd1 <<< 23), (64'sd1 <<< 23) - 1);
+    x_prev[tag] = x;
+    y = acc[tag] >>> 8;
+    z = sat((y * gain_of(tag) + 512) >>> 10, RAIL_LOW, RAIL_HIGH);
+    if (x == RAIL_LOW || x == RAIL_HIGH) begin
+      z = x;
+      item.clip = 1'b1;
+    end
+    item.sample = int'(z);
+    expected.push_back(item);
+  endtask
+
+  function automatic longint ms_update(longint ms, int z);
+    longint diff;
+    longint next;
+    diff = (longint'(z) * z * 16) - ms;
+    next = ms + (diff >>> cfg_ms_shift);
+    if (next < longint'(cfg_ms_min)) next = longint'(cfg_ms_min);
+    return next;
+  endfunction
+
+  // output side, once per cycle
+  task automatic check_outputs();
+    event_t  item;
+    longint  ms_expect;
+    update_t update;
+    if (err_valid) begin
+      if (err_mem != 6'd16 && err_mem != 6'd17) begin
+        $error("error port: memory %0d, expected 16 or 17", err_mem);
+        errors++;
+      end
+      if (err_ue) ue_seen++;
+      else ce_seen++;
+    end
+    if (wd_fire || fe_valid) begin
+      last_progress = cycle;
+      if (expected.size() == 0) begin
+        $error("cycle %0d: output (valid %0b wd %0b) with nothing expected", cycle, fe_valid,
+               wd_fire);
+        errors++;
+        return;
+      end
+      item = expected.pop_front();
+      checks++;
+      if (wd_fire) begin
+        wd_seen++;
+        if (!item.is_wd) begin
+          $error("cycle %0d: wd_fire, expected word of channel %0d", cycle, item.channel);
+          errors++;
+        end
+        if (fe_valid) begin
+          $error("cycle %0d: wd_fire together with a word", cycle);
+          errors++;
+        end
+        if (!cnt_watchdog) begin
+          $error("cycle %0d: cnt_watchdog not with wd_fire", cycle);
+          errors++;
+        end
+        return;
+      end
+      words_seen++;
+      if (cnt_frame_error) frame_errors_seen++;
+      if (item.is_wd) begin
+        $error("cycle %0d: word of channel %0d, expected wd_fire", cycle, fe_channel);
+        errors++;
+        return;
+      end
+      if (item.channel != fe_channel || item.sample != $signed(
+              fe_sample
+          ) || item.clip != fe_clip || item.frame_start != fe_frame_start || item.seq != fe_seq ||
+              item.ue != fe_ue_valid || (item.frame_start && item.end_mask != fe_end_mask) ||
+              item.frame_error != cnt_frame_error ||
+              (fe_ue_valid && fe_ue_channel != fe_channel)) begin
+        $error(
+            "cycle %0d: expected ch %0d z %0d clip %0b start %0b mask %h ferr %0b seq %0d ue %0b, seen ch %0d z %0d clip %0b start %0b mask %h ferr %0b seq %0d ue %0b",
+            cycle, item.channel, item.sample, item.clip, item.frame_start, item.end_mask,
+            item.frame_error, item.seq, item.ue, fe_channel, $signed(fe_sample), fe_clip,
+            fe_frame_start, fe_end_mask, cnt_frame_error, fe_seq, fe_ue_valid);
+        errors++;
+      end
+      if (item.ue) ms_live[item.channel] = 1'b0;
+      ms_expect = ms_live[item.channel] ? ms_state[item.channel] : longint'(cfg_ms_min);
+      checks++;
+      if (ms_expect != longint'(fe_ms)) begin
+        $error("cycle %0d: channel %0d ms expected %0d seen %0d", cycle, fe_channel, ms_expect,
+               fe_ms);
+        errors++;
+      end
+      if (count_default_hits && ((longint'(item.sample) * item.sample) <<< 12) > 80 * 80 * ms_expect)
+        hits_at_default++;
+      if (settle_check) begin
+        int magnitude = item.sample < 0 ? -item.sample : item.sample;
+        if (magnitude > settle_channel_max) settle_channel_max = magnitude;
+      end
+      update.when = cycle + 4;
+      update.channel = item.channel;
+      update.ms_before = ms_expect;
+      update.sample = item.sample;
+      updates.push_back(update);
+    end
+  endtask
+
+  task automatic apply_updates();
+    update_t update;
+    while (updates.size() > 0 && updates[0].when == cycle - 1) begin
+      update = updates.pop_front();
+      ms_state[update.channel] = freeze_mask[update.channel] ? update.ms_before :
+          ms_update(update.ms_before, update.sample);
+      ms_live[update.channel] = 1'b1;
+    end
+  endtask
+
+  // one clock: model the input taken at the last edge, check its outputs, drive the next input
+  bit pending_valid = 1'b0;
+  int pending_tag = 0;
+  int pending_data = 0;
+  bit release_due = 1'b0;
+
+  task automatic step_cycle(bit valid, int tag, int data);
+    @(negedge clk);
+    cycle++;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "cycle limit reached");
+    if (cycle - last_progress > STALL_LIMIT && expected.size() > 0)
+      $fatal(1, "no output for %0d cycles with %0d expected", STALL_LIMIT, expected.size());
+    if (rst_n) begin
+      apply_updates();
+      check_outputs();
+      model_input(pending_valid, pending_tag, pending_data);
+    end
+    if (release_due) begin
+      rst_n = 1'b1;
+      release_due = 1'b0;
+      model_reset();
+      last_progress = cycle;
+    end
+    s_adc_valid   = valid;
+    s_adc_channel = 4'(tag);
+    s_adc_data    = 14'(data);
+    pending_valid = valid;
+    pending_tag   = tag;
+    pending_data  = data;
+    scrub_tick    = scrub_en && (cycle % 4 == 0);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) step_cycle(1'b0, 0, 0);
+  endtask
+
+  // the next step_cycle releases reset and drives the first word after it
+  task automatic do_reset(int low_cycles);
+    @(negedge clk);
+    cycle++;
+    rst_n = 1'b0;
+    s_adc_valid = 1'b0;
+    pending_valid = 1'b0;
+    repeat (low_cycles) begin
+      @(negedge clk);
+      cycle++;
+    end
+    release_due = 1'b1;
+  endtask
+
+  task automatic drain();
+    int waited = 0;
+    while (expected.size() > 0 || updates.size() > 0) begin
+      step_cycle(1'b0, 0, 0);
+      if (++waited > 200) begin
+        $error("drain: %0d events never came out", expected.size());
+        errors++;
+        expected.delete();
+        updates.delete();
+      end
+    end
+  endtask
+
+  // stimulus helpers
+  task automatic frame(int data_of[CHANNELS]);
+    for (int c = 0; c < CHANNELS; c++) step_cycle(1'b1, c, data_of[c]);
+  endtask
+
+  task automatic frames_const(int count, int value);
+    int data_of[CHANNELS];
+    for (int c = 0; c < CHANNELS; c++) data_of[c] = value;
+    repeat (count) frame(data_of);
+  endtask
+
+  task automatic frames_noise(int count, int offset, int amplitude, bit dead15);
+    int data_of[CHANNELS];
+    repeat (count) begin
+      for (int c = 0; c < CHANNELS; c++)
+      data_of[c] = offset + $signed($urandom_range(2 * amplitude, 0)) - amplitude;
+      if (dead15) data_of[15] = 0;
+      frame(data_of);
+    end
+  endtask
+
+  task automatic flip(bit ms_array, int channel, int bit_a, int bit_b);
+    if (!ms_array) begin
+      u_dut.u_filter_state.g_flop.u_ram.u_upset.flip_bit(channel, bit_a);
+      if (bit_b >= 0) u_dut.u_filter_state.g_flop.u_ram.u_upset.flip_bit(channel, bit_b);
+    end else begin
+      u_dut.u_ms_state.g_flop.u_ram.u_upset.flip_bit(channel, bit_a);
+      if (bit_b >= 0) u_dut.u_ms_state.g_flop.u_ram.u_upset.flip_bit(channel, bit_b);
+    end
+    if (bit_b >= 0) begin
+      ue_expected++;
+      restart_due[channel] = 1'b1;
+    end else begin
+      ce_expected++;
+    end
+  endtask
+
+  task automatic expect_true(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      $error("%s", what);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int data_of[CHANNELS];
+    int tag;
+    int code_w;
+    int bit_a;
+    int bit_b;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    model_reset();
+
+    // word in the first cycle after reset
+    do_reset(4);
+    frames_noise(3, 0, 3000, 1'b0);
+    frames_noise(20, 0, 3000, 1'b0);
+    drain();
+    expect_true(fe_ready, "fe_ready low after the init sweep");
+
+    // full-scale steps
+    for (int k = 0; k < 12; k++) frames_const(6, (k % 2) ? RAIL_HIGH - 1 : RAIL_LOW + 1);
+    frames_const(10, 0);
+    drain();
+
+    // both rails with a dc offset, and gain above one saturating
+    cfg_gain = '0;
+    for (int c = 0; c < CHANNELS; c++) cfg_gain[c*12+:12] = 12'(c < 8 ? 1024 + 300 * c : 4095);
+    repeat (8) begin
+      for (int c = 0; c < CHANNELS; c++)
+      data_of[c] = (c % 3 == 0) ? RAIL_HIGH : (c % 3 == 1) ? RAIL_LOW : 2000 + 300 * c;
+      frame(data_of);
+      for (int c = 0; c < CHANNELS; c++)
+      data_of[c] = 2000 + $signed($urandom_range(4000, 0)) - 2000;
+      frame(data_of);
+      for (int c = 0; c < CHANNELS; c++) data_of[c] = (c % 2) ? RAIL_LOW : RAIL_HIGH;
+      frame(data_of);
+    end
+    frames_noise(20, 3000, 5000, 1'b0);
+    drain();
+    cfg_gain = {16{12'd1024}};
+
+    // dc removal settling, the output must fall back near zero
+    cfg_hp_shift = 4'd6;
+    frames_const(40, 0);
+    frames_const(1500, 5000);
+    settle_check = 1'b1;
+    settle_channel_max = 0;
+    frames_const(50, 5000);
+    drain();
+    settle_check = 1'b0;
+    cfg_hp_shift = 4'd10;
+    expect_true(settle_channel_max <= 1, $sformatf("dc not removed, residue %0d", settle_channel_max
+                ));
+
+    // noise floor right after reset, a dead channel and 3-LSB noise, no hit at the defaults
+    do_reset(3);
+    count_default_hits = 1'b1;
+    hits_at_default = 0;
+    frames_noise(600, 0, 3, 1'b1);
+    drain();
+    count_default_hits = 1'b0;
+    expect_true(hits_at_default == 0, $sformatf(
+                "%0d hits at the default thresholds", hits_at_default));
+
+    // freeze mask toggling under noise
+    for (int k = 0; k < 30; k++) begin
+      freeze_mask = 16'($urandom());
+      frames_noise(3, 0, 200 + 50 * k, 1'b0);
+    end
+    freeze_mask = '0;
+    drain();
+
+    // corrupted tags and lost words at full rate
+    for (int k = 0; k < 3000; k++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        tag = c;
+        if ($urandom_range(99, 0) < 3) tag = $urandom_range(15, 0);
+        if ($urandom_range(99, 0) < 3) continue;
+        step_cycle(1'b1, tag, $signed($urandom_range(16383, 0)) - 8192);
+      end
+    end
+    drain();
+
+    // gaps of random length inside frames
+    for (int k = 0; k < 1500; k++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if ($urandom_range(9, 0) == 0) idle($urandom_range(40, 1));
+        step_cycle(1'b1, c, $signed($urandom_range(2000, 0)) - 1000);
+      end
+    end
+    drain();
+
+    // watchdog at its edges, and re-arming
+    cfg_watchdog = 24'd30;
+    for (int gap = 26; gap <= 34; gap++) begin
+      frames_noise(1, 0, 100, 1'b0);
+      idle(gap);
+    end
+    frames_noise(1, 0, 100, 1'b0);
+    idle(200);
+    frames_noise(2, 0, 100, 1'b0);
+    idle(29);
+    step_cycle(1'b1, 0, 5);
+    idle(31);
+    cfg_watchdog = 24'd0;
+    frames_noise(1, 0, 100, 1'b0);
+    idle(100);
+    cfg_watchdog = 24'd1;
+    frames_noise(1, 0, 100, 1'b0);
+    idle(3);
+    frames_noise(1, 0, 100, 1'b0);
+    drain();
+    cfg_watchdog = 24'h4000;
+
+    // single and double flips in both state arrays
+    for (int k = 0; k < 24; k++) begin
+      frames_noise(4, 0, 500, 1'b0);
+      drain();
+      idle(30);
+      code_w = (k % 2) ? MS_CODE_W : FILTER_CODE_W;
+      bit_a  = $urandom_range(code_w - 1, 0);
+      bit_b  = (bit_a + 1 + $urandom_range(code_w - 2, 0)) % code_w;
+      flip(k % 2, $urandom_range(15, 0), bit_a, (k % 4 < 2) ? -1 : bit_b);
+      frames_noise(3, 0, 500, 1'b0);
+    end
+    drain();
+    idle(20);
+    expect_true(ce_seen == ce_expected && ue_seen == ue_expected, $sformatf(
+                "error reports: ce %0d/%0d ue %0d/%0d", ce_seen, ce_expected, ue_seen, ue_expected
+                ));
+
+    // scrubber finds a single flip during a gap and writes it back
+    scrub_en = 1'b1;
+    flip(1'b0, 5, 7, -1);
+    idle(400);
+    frames_noise(3, 0, 500, 1'b0);
+    drain();
+    idle(20);
+    scrub_en = 1'b0;
+    expect_true(ce_seen == ce_expected && ue_seen == ue_expected, $sformatf(
+                "scrub: ce %0d/%0d ue %0d/%0d", ce_seen, ce_expected, ue_seen, ue_expected));
+
+    // reset in mid-stream, then a word in the first cycle after it
+    frames_noise(2, 0, 1000, 1'b0);
+    for (int c = 0; c < 7; c++) step_cycle(1'b1, c, 1000 + c);
+    do_reset(2);
+    for (int c = 7; c < CHANNELS; c++) step_cycle(1'b1, c, -500 - c);
+    frames_noise(30, 0, 1000, 1'b0);
+    drain();
+
+    idle(10);
+    expect_true(wd_seen == wd_expected_count, $sformatf(
+                "watchdog: seen %0d expected %0d", wd_seen, wd_expected_count));
+    expect_true(words_seen > 100000, $sformatf("only %0d words compared", words_seen));
+
+    $display("words %0d, watchdog %0d, ce %0d, ue %0d, frame errors %0d", words_seen, wd_seen,
+             ce_seen, ue_seen, frame_errors_seen);
+    if (errors == 0 && checks > 0) $display("RESULT tb_front_end PASS checks=%0d", checks);
+    else $display("RESULT tb_front_end FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule

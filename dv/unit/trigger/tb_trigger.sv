@@ -1,0 +1,936 @@
+`timescale 1ns / 1ps
+`include "crs_defs.vh"
+
+module tb_trigger;
+
+  localparam int CHANNELS = 16;
+  localparam int SLOT_W = `CRS_SLOT_W;
+  localparam int HIT_LATENCY = 4;
+  localparam longint CYCLE_LIMIT = 2000000;
+  localparam int STALL_LIMIT = 5000;
+
+  logic                clk = 1'b0;
+  logic                rst_n = 1'b0;
+  logic                fe_valid = 1'b0;
+  logic [         3:0] fe_channel = '0;
+  logic [        13:0] fe_sample = '0;
+  logic [        31:0] fe_ms = '0;
+  logic                fe_frame_start = 1'b0;
+  logic [        15:0] fe_end_mask = '1;
+  logic [        31:0] fe_seq = '0;
+  logic                fe_ue_valid = 1'b0;
+  logic [         3:0] fe_ue_channel = '0;
+  logic                wd_fire = 1'b0;
+  logic [        47:0] time_frame = '0;
+  logic [       127:0] cfg_thresh = {16{8'h50}};
+  logic [         4:0] cfg_coinc_count = 5'd2;
+  logic [        15:0] cfg_coinc_window = 16'd64;
+  logic [        15:0] cfg_holdoff = 16'd100;
+  logic [        11:0] cfg_w = 12'd256;
+  logic [        10:0] cfg_p = 11'd128;
+  logic [         7:0] cfg_generation = 8'd1;
+  logic                cfg_bank_sel = 1'b0;
+  logic [        23:0] cfg_lowconf = 24'h123;
+  logic [         3:0] cfg_hp_shift = 4'd2;
+  logic [        31:0] cfg_ms_min = 32'h100;
+  logic                cfg_apply = 1'b0;
+  logic [        31:0] bank_id = 32'hBEEF_1234;
+  logic [        13:0] bank_trees = {7'd40, 7'd64};
+  logic [         7:0] bank_classes = {4'd3, 4'd8};
+  logic                ctrl_trig_en = 1'b1;
+  logic                cap_ready = 1'b1;
+  logic [        31:0] cap_first_seq = '0;
+  logic [         1:0] slot_free = '0;
+  logic                time_late = 1'b0;
+  logic [        31:0] triggers_count = '0;
+  logic                cnt_clear = 1'b0;
+  logic                scrub_en = 1'b1;
+  logic                scrub_tick = 1'b0;
+  logic                thr_rd_valid = 1'b0;
+  logic                thr_rd_slot = 1'b0;
+  logic [         3:0] thr_rd_channel = '0;
+
+  wire  [        15:0] freeze_mask;
+  wire                 boundary;
+  wire                 trig_valid;
+  wire                 trig_slot;
+  wire  [2*SLOT_W-1:0] slot_info;
+  wire                 thr_rsp_valid;
+  wire  [        47:0] thr_rsp_data;
+  wire                 thr_rsp_ue;
+  wire                 cnt_trigger;
+  wire                 cnt_drop_slot;
+  wire                 cnt_retrigger;
+  wire                 cnt_cand_expired;
+  wire                 err_valid;
+  wire                 err_ue;
+  wire  [         5:0] err_mem;
+  wire  [        15:0] err_addr;
+
+  crs_trigger u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_valid(fe_valid),
+      .fe_channel(fe_channel),
+      .fe_sample(fe_sample),
+      .fe_ms(fe_ms),
+      .fe_frame_start(fe_frame_start),
+      .fe_end_mask(fe_end_mask),
+      .fe_seq(fe_seq),
+      .fe_ue_valid(fe_ue_valid),
+      .fe_ue_channel(fe_ue_channel),
+      .wd_fire(wd_fire),
+      .time_frame(time_frame),
+      .cfg_thresh(cfg_thresh),
+      .cfg_coinc_count(cfg_coinc_count),
+      .cfg_coinc_window(cfg_coinc_window),
+      .cfg_holdoff(cfg_holdoff),
+      .cfg_w(cfg_w),
+      .cfg_p(cfg_p),
+      .cfg_generation(cfg_generation),
+      .cfg_bank_sel(cfg_bank_sel),
+      .cfg_lowconf(cfg_lowconf),
+      .cfg_hp_shift(cfg_hp_shift),
+      .cfg_ms_min(cfg_ms_min),
+      .cfg_apply(cfg_apply),
+      .bank_id(bank_id),
+      .bank_trees(bank_trees),
+      .bank_classes(bank_classes),
+      .ctrl_trig_en(ctrl_trig_en),
+      .cap_ready(cap_ready),
+      .cap_first_seq(cap_first_seq),
+      .slot_free(slot_free),
+      .time_late(time_late),
+      .triggers_count(triggers_count),
+      .cnt_clear(cnt_clear),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .freeze_mask(freeze_mask),
+      .boundary(boundary),
+      .trig_valid(trig_valid),
+      .trig_slot(trig_slot),
+      .slot_info(slot_info),
+      .thr_rd_valid(thr_rd_valid),
+      .thr_rd_slot(thr_rd_slot),
+      .thr_rd_channel(thr_rd_channel),
+      .thr_rsp_valid(thr_rsp_valid),
+      .thr_rsp_data(thr_rsp_data),
+      .thr_rsp_ue(thr_rsp_ue),
+      .cnt_trigger(cnt_trigger),
+      .cnt_drop_slot(cnt_drop_slot),
+      .cnt_retrigger(cnt_retrigger),
+      .cnt_cand_expired(cnt_cand_expired),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr)
+  );
+
+  always #5 clk = ~clk;
+
+  // stream events reach the decision stage HIT_LATENCY cycles after they are driven
+  typedef struct {
+    longint      when;
+    bit          word;
+    bit          fill;
+    bit          wd;
+    int          channel;
+    bit          over;
+    longint      thr;
+    bit          frame_start;
+    bit          frame_error;
+    int unsigned seq;
+    longint      time_value;
+    bit          ue;
+  } stream_t;
+  stream_t stream[$];
+  stream_t fill_queue[$];
+
+  typedef struct {
+    bit          taken;
+    bit          announced;
+    bit          capturing;
+    bit [15:0]   pending;
+    longint      time_value;
+    int unsigned ws;
+    int          w;
+    int          p;
+    int          gen;
+    bit          bank;
+    bit [15:0]   mask;
+    bit [7:0]    flags;
+    int unsigned event_number;
+    int          lowconf;
+    int          bank_id_value;
+    int          classes;
+    int          trees;
+    longint      thr[CHANNELS];
+  } slot_t;
+
+  slot_t              slots                [2];
+  int                 settle;
+  bit                 cand_open;
+  bit                 cand_retrig;
+  int unsigned        cand_t0;
+  longint             cand_time;
+  bit          [15:0] cand_mask;
+  int                 cand_count;
+  bit                 hold_valid;
+  int unsigned        hold_t0;
+  bit                 latest_valid;
+  int                 latest_slot;
+  bit                 late_pending;
+  bit                 ferr_valid;
+  int unsigned        ferr_seq;
+  bit                 ue_valid;
+  int unsigned        ue_until;
+  int                 older;
+  bit                 fill_busy;
+  bit                 wd_fill;
+  bit                 announce_valid;
+  int                 announce_slot;
+  int                 snap_busy;
+
+  longint             cycle = 0;
+  longint             edge_count = 0;
+  longint             last_progress = 0;
+  int                 checks = 0;
+  int                 errors = 0;
+  int                 seed = 1;
+  int                 n_trigger = 0;
+  int                 n_drop = 0;
+  int                 n_retrigger = 0;
+  int                 n_expired = 0;
+  int                 n_announce = 0;
+  int                 n_snapshot_reads = 0;
+  bit                 auto_free = 1'b1;
+  int                 free_delay = 300;
+  longint             free_at              [2];
+
+  function automatic int tmul(int channel);
+    int t = int'(cfg_thresh[channel*8+:8]);
+    return t * t;
+  endfunction
+
+  task automatic model_reset();
+    for (int s = 0; s < 2; s++) begin
+      slots[s]   = '{default: 0};
+      free_at[s] = -1;
+    end
+    settle = 0;
+    cand_open = 0;
+    cand_retrig = 0;
+    cand_mask = '0;
+    cand_count = 0;
+    hold_valid = 0;
+    latest_valid = 0;
+    late_pending = 0;
+    ferr_valid = 0;
+    ue_valid = 0;
+    older = 0;
+    fill_busy = 0;
+    wd_fill = 0;
+    announce_valid = 0;
+    snap_busy = 2 * CHANNELS;
+    stream.delete();
+    fill_queue.delete();
+  endtask
+
+  function automatic bit pending_empty(int s);
+    return slots[s].pending == 16'h0;
+  endfunction
+
+  function automatic void fail(string text);
+    $error("cycle %0d: %s", cycle, text);
+    errors++;
+  endfunction
+
+  // model of one decision cycle, direct inputs as they are now
+  bit exp_trigger;
+  bit exp_drop;
+  bit exp_retrigger;
+  bit exp_expired;
+
+  task automatic model_cycle(bit fe_valid_now);
+    stream_t e = '{default: 0};
+    bit has;
+    bit [15:0] pending_before;
+    bit fill_now;
+    bit expire, cancel, open_now, allowed, hit_ok, join_hit, first, qualify, trigger, retrigger;
+    bit [15:0] mask_now;
+    int count_now;
+    int unsigned t0_now, age;
+    longint time_now;
+    bit in_holdoff, retrig_now;
+    bit [1:0] free;
+    int take;
+    bit frame_error_now, ue_now;
+    int unsigned ferr_seq_next, ue_until_next;
+    bit ferr_valid_next, ue_valid_next;
+    bit [1:0] complete, waiting;
+    bit announce0, announce1;
+    bit [15:0] pending_any;
+    int fill_channel;
+    pending_before = slots[0].pending | slots[1].pending;
+    fill_channel   = 0;
+    for (int c = CHANNELS - 1; c >= 0; c--) if (pending_before[c]) fill_channel = c;
+    fill_now = wd_fill && !fill_busy && pending_before != 0 && !fe_valid_now;
+    if (fill_now) begin
+      stream_t f = '{default: 0};
+      f.when = edge_count + HIT_LATENCY;
+      f.fill = 1;
+      f.channel = fill_channel;
+      f.thr = longint'(tmul(fill_channel)) * cfg_ms_min;
+      fill_queue.push_back(f);
+    end
+    has = stream.size() > 0 && stream[0].when == edge_count;
+    if (!has && fill_queue.size() > 0 && fill_queue[0].when == edge_count) begin
+      e = fill_queue.pop_front();
+    end
+    if (has) e = stream.pop_front();
+
+    expire = cand_open && e.word && (e.seq - cand_t0) >= int'(cfg_coinc_window);
+    cancel = cand_open && (e.wd || !ctrl_trig_en);
+    open_now = cand_open && !expire && !cancel;
+    allowed = ctrl_trig_en && cap_ready && settle >= int'(cfg_p) && !cfg_apply && snap_busy == 0;
+    hit_ok = e.word && e.over && allowed;
+    join_hit = open_now && hit_ok && !cand_mask[e.channel];
+    first = !open_now && hit_ok;
+    mask_now = first ? (16'h1 << e.channel) : (cand_mask | (join_hit ? (16'h1 << e.channel) : 16'h0));
+    count_now = first ? 1 : cand_count + join_hit;
+    t0_now = first ? e.seq : cand_t0;
+    time_now = first ? e.time_value : cand_time;
+    in_holdoff = hold_valid && (e.seq - hold_t0) < int'(cfg_holdoff);
+    retrig_now = first ? in_holdoff : cand_retrig;
+    qualify = (first || join_hit) && count_now >= int'(cfg_coinc_count);
+    trigger = qualify && !retrig_now;
+    retrigger = qualify && retrig_now;
+    free = {!slots[1].taken || slot_free[1], !slots[0].taken || slot_free[0]};
+    take = !trigger ? -1 : free[0] ? 0 : free[1] ? 1 : -1;
+    exp_trigger = trigger;
+    exp_drop = trigger && take < 0;
+    exp_retrigger = retrigger;
+    exp_expired = expire;
+
+    frame_error_now = e.word && e.frame_error;
+    ferr_valid_next = ferr_valid || frame_error_now;
+    ferr_seq_next = frame_error_now ? e.seq - 1 : ferr_seq;
+    ue_now = e.word && e.ue;
+    ue_valid_next = ue_valid || ue_now;
+    ue_until_next = ue_now ? e.seq + (1 << (cfg_hp_shift + 3)) : ue_until;
+
+    // announcement from the state before this edge
+    pending_any = slots[0].pending | slots[1].pending;
+    for (int s = 0; s < 2; s++) begin
+      complete[s] = slots[s].taken && !slots[s].announced && pending_empty(s);
+      waiting[s]  = slots[s].taken && !slots[s].announced;
+    end
+    announce0 = complete[0] && !(waiting[1] && older == 1);
+    announce1 = complete[1] && !(waiting[0] && older == 0) && !announce0;
+
+    // held slots
+    for (int s = 0; s < 2; s++) begin
+      if (slots[s].taken && !slot_free[s] && take != s) begin
+        int unsigned slot_age = e.seq - slots[s].ws;
+        if (s == 0 ? announce0 : announce1) slots[s].announced = 1;
+        if (e.wd && slots[s].capturing) begin
+          slots[s].capturing = 0;
+          slots[s].flags[`CRS_SFLAG_WATCHDOG] = 1;
+        end
+        if (e.word && e.frame_start && slot_age >= slots[s].w) slots[s].capturing = 0;
+        if (frame_error_now && (slot_age - 1) < slots[s].w)
+          slots[s].flags[`CRS_SFLAG_FRAME_ERR] = 1;
+        if (ue_now && slot_age < slots[s].w) slots[s].flags[`CRS_SFLAG_FE_UE] = 1;
+        if (retrigger && latest_valid && latest_slot == s) slots[s].flags[`CRS_SFLAG_RETRIGGER] = 1;
+      end
+    end
+
+    // snapshot fill
+    if ((e.word || e.fill) && (slots[0].pending[e.channel] || slots[1].pending[e.channel])) begin
+      int target = (slots[0].pending[e.channel] && slots[1].pending[e.channel]) ? older :
+          slots[1].pending[e.channel] ? 1 : 0;
+      if (!slot_free[target] && take != target) begin
+        slots[target].thr[e.channel] = e.thr;
+        slots[target].pending[e.channel] = 0;
+      end
+    end
+
+    // frees
+    for (int s = 0; s < 2; s++)
+      if (slot_free[s] && take != s) begin
+        slots[s].taken = 0;
+        slots[s].announced = 0;
+        slots[s].capturing = 0;
+        slots[s].pending = '0;
+      end
+
+    // new trigger
+    if (take >= 0) begin
+      int unsigned first_age = t0_now - cap_first_seq;
+      bit clamp = $signed(first_age) < int'(cfg_p);
+      slot_t n = '{default: 0};
+      n.taken = 1;
+      n.pending = 16'hFFFF;
+      n.time_value = time_now;
+      n.ws = clamp ? cap_first_seq : t0_now - cfg_p;
+      n.p = !clamp ? int'(cfg_p) : $signed(first_age) < 0 ? 0 : int'(first_age);
+      n.w = int'(cfg_w);
+      n.capturing = (e.seq - n.ws) < n.w;
+      n.gen = cfg_generation;
+      n.bank = cfg_bank_sel;
+      n.mask = mask_now;
+      n.flags[`CRS_SFLAG_PRETRIG_SHORT] = clamp;
+      n.flags[`CRS_SFLAG_TIME_LATE] = late_pending || time_late;
+      n.flags[`CRS_SFLAG_FRAME_ERR] = ferr_valid_next && (ferr_seq_next - n.ws) < n.w;
+      n.flags[`CRS_SFLAG_FE_UE] = ue_valid_next && $signed(ue_until_next - n.ws) >= 0;
+      n.event_number = (cnt_clear ? 0 : triggers_count) + 1;
+      n.lowconf = cfg_lowconf;
+      n.bank_id_value = cfg_bank_sel ? bank_id[31:16] : bank_id[15:0];
+      n.classes = cfg_bank_sel ? bank_classes[7:4] : bank_classes[3:0];
+      n.trees = cfg_bank_sel ? bank_trees[13:7] : bank_trees[6:0];
+      older = (slots[1-take].taken && !slot_free[1-take]) ? 1 - take : take;
+      slots[take] = n;
+    end else if (slot_free[older]) begin
+      older = 1 - older;
+    end
+
+    // candidate, hold-off and histories
+    if (qualify || (!open_now && !first)) cand_open = 0;
+    else if (first || join_hit) cand_open = 1;
+    if (first || join_hit) begin
+      cand_mask  = mask_now;
+      cand_count = count_now;
+    end
+    if (first) begin
+      cand_t0 = e.seq;
+      cand_time = e.time_value;
+      cand_retrig = in_holdoff;
+    end
+    if (trigger) begin
+      hold_valid = 1;
+      hold_t0 = t0_now;
+      latest_valid = take >= 0;
+      latest_slot = take < 0 ? 0 : take;
+      late_pending = 0;
+    end else begin
+      if (e.word && hold_valid && !in_holdoff) hold_valid = 0;
+      if (slot_free[latest_slot]) latest_valid = 0;
+      if (time_late) late_pending = 1;
+    end
+    ferr_valid = ferr_valid_next;
+    ferr_seq   = ferr_seq_next;
+    ue_valid   = ue_valid_next;
+    ue_until   = ue_until_next;
+    if (cfg_apply) settle = 0;
+    else if (e.word && e.frame_start && settle < 4095) settle++;
+    if (snap_busy > 0) snap_busy--;
+
+    if (fill_now) fill_busy = 1;
+    else if (e.fill) fill_busy = 0;
+    if (e.wd && pending_before != 0) wd_fill = 1;
+    else if (pending_before == 0) wd_fill = 0;
+
+    announce_valid = announce0 || announce1;
+    announce_slot  = announce1;
+  endtask
+
+  // checks of one cycle, against the model state before this edge
+  task automatic check_cycle();
+    bit [15:0] freeze_expect;
+    bit boundary_expect;
+    bit any_capturing = slots[0].capturing || slots[1].capturing;
+    if (cnt_trigger != exp_trigger || cnt_drop_slot != exp_drop || cnt_retrigger != exp_retrigger ||
+        cnt_cand_expired != exp_expired)
+      fail($sformatf(
+           "counts trigger/drop/retrigger/expired expected %0b%0b%0b%0b seen %0b%0b%0b%0b",
+           exp_trigger,
+           exp_drop,
+           exp_retrigger,
+           exp_expired,
+           cnt_trigger,
+           cnt_drop_slot,
+           cnt_retrigger,
+           cnt_cand_expired
+           ));
+    checks++;
+    n_trigger += cnt_trigger;
+    n_drop += cnt_drop_slot;
+    n_retrigger += cnt_retrigger;
+    n_expired += cnt_cand_expired;
+  endtask
+
+  task automatic check_state();
+    bit [15:0] freeze_expect;
+    bit boundary_expect;
+    bit any_capturing = slots[0].capturing || slots[1].capturing;
+    freeze_expect   = (cand_open ? cand_mask : 16'h0) | {16{any_capturing}};
+    boundary_expect = !cand_open && !any_capturing && (slots[0].pending | slots[1].pending) == 0;
+    checks++;
+    if (freeze_mask !== freeze_expect || boundary !== boundary_expect)
+      fail($sformatf(
+           "freeze %h boundary %0b expected %h %0b",
+           freeze_mask,
+           boundary,
+           freeze_expect,
+           boundary_expect
+           ));
+    for (int s = 0; s < 2; s++) begin
+      logic [SLOT_W-1:0] info = slot_info[s*SLOT_W+:SLOT_W];
+      checks++;
+      if (info[`CRS_SLOT_VALID] !== slots[s].taken || info[`CRS_SLOT_CAPTURING] !== slots[s].capturing)
+        fail($sformatf(
+             "slot %0d valid/capturing %0b%0b expected %0b%0b",
+             s,
+             info[`CRS_SLOT_VALID],
+             info[`CRS_SLOT_CAPTURING],
+             slots[s].taken,
+             slots[s].capturing
+             ));
+      if (slots[s].taken && info[`CRS_SLOT_FLAGS_MSB:`CRS_SLOT_FLAGS_LSB] !== slots[s].flags)
+        fail($sformatf(
+             "slot %0d flags %h expected %h",
+             s,
+             info[`CRS_SLOT_FLAGS_MSB:`CRS_SLOT_FLAGS_LSB],
+             slots[s].flags
+             ));
+    end
+  endtask
+
+  task automatic check_slot_fields(int s);
+    logic [SLOT_W-1:0] info = slot_info[s*SLOT_W+:SLOT_W];
+    checks++;
+    if (info[`CRS_SLOT_TIME_MSB:`CRS_SLOT_TIME_LSB] !== 48'(slots[s].time_value) ||
+        info[`CRS_SLOT_WS_MSB:`CRS_SLOT_WS_LSB] !== slots[s].ws ||
+        info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB] !== 12'(slots[s].w) ||
+        info[`CRS_SLOT_P_MSB:`CRS_SLOT_P_LSB] !== 11'(slots[s].p) ||
+        info[`CRS_SLOT_GEN_MSB:`CRS_SLOT_GEN_LSB] !== 8'(slots[s].gen) ||
+        info[`CRS_SLOT_BANK] !== slots[s].bank ||
+        info[`CRS_SLOT_HIT_MSB:`CRS_SLOT_HIT_LSB] !== slots[s].mask ||
+        info[`CRS_SLOT_EVENT_MSB:`CRS_SLOT_EVENT_LSB] !== slots[s].event_number ||
+        info[`CRS_SLOT_LOWCONF_MSB:`CRS_SLOT_LOWCONF_LSB] !== 24'(slots[s].lowconf) ||
+        info[`CRS_SLOT_BANK_ID_MSB:`CRS_SLOT_BANK_ID_LSB] !== 16'(slots[s].bank_id_value) ||
+        info[`CRS_SLOT_CLASSES_MSB:`CRS_SLOT_CLASSES_LSB] !== 4'(slots[s].classes) ||
+        info[`CRS_SLOT_TREES_MSB:`CRS_SLOT_TREES_LSB] !== 7'(slots[s].trees))
+      fail($sformatf(
+           "slot %0d fields: time %0d/%0d ws %0d/%0d w %0d/%0d p %0d/%0d gen %0d/%0d mask %h/%h event %0d/%0d",
+           s,
+           info[`CRS_SLOT_TIME_MSB:`CRS_SLOT_TIME_LSB],
+           slots[s].time_value,
+           info[`CRS_SLOT_WS_MSB:`CRS_SLOT_WS_LSB],
+           slots[s].ws,
+           info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB],
+           slots[s].w,
+           info[`CRS_SLOT_P_MSB:`CRS_SLOT_P_LSB],
+           slots[s].p,
+           info[`CRS_SLOT_GEN_MSB:`CRS_SLOT_GEN_LSB],
+           slots[s].gen,
+           info[`CRS_SLOT_HIT_MSB:`CRS_SLOT_HIT_LSB],
+           slots[s].mask,
+           info[`CRS_SLOT_EVENT_MSB:`CRS_SLOT_EVENT_LSB],
+           slots[s].event_number
+           ));
+  endtask
+
+  // snapshot read-back of an announced slot, through the read port
+  typedef struct {
+    longint when;
+    int     slot;
+    int     channel;
+    longint value;
+  } read_t;
+  read_t reads[$];
+
+  task automatic check_reads();
+    if (reads.size() > 0 && reads[0].when == edge_count) begin
+      read_t r = reads.pop_front();
+      checks++;
+      n_snapshot_reads++;
+      if (!thr_rsp_valid || thr_rsp_ue || thr_rsp_data !== 48'(r.value))
+        fail($sformatf(
+             "snapshot slot %0d ch %0d: expected %0d seen valid %0b ue %0b %0d",
+             r.slot,
+             r.channel,
+             r.value,
+             thr_rsp_valid,
+             thr_rsp_ue,
+             thr_rsp_data
+             ));
+    end
+  endtask
+
+  // stimulus state
+  int unsigned        seq_drive = 0;
+  bit                 seq_started = 0;
+  longint             time_drive = 0;
+  bit          [15:0] present = 16'hFFFF;
+  bit                 drive_valid;
+  int                 drive_channel;
+  int                 drive_z;
+  longint             drive_ms;
+  bit                 drive_ue;
+  bit                 drive_wd;
+  bit                 drive_start;
+  bit                 drive_error;
+  int                 read_channel = -1;
+  int                 read_slot = 0;
+
+  // inputs for the next edge
+  task automatic step(bit valid, int channel, int z, longint ms, bit start, bit wd, bit ue);
+    stream_t e;
+    @(negedge clk);
+    cycle++;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "cycle limit reached");
+    if (cycle - last_progress > STALL_LIMIT)
+      $fatal(1, "no trigger activity for %0d cycles", STALL_LIMIT);
+    fe_valid = valid;
+    fe_channel = 4'(channel);
+    fe_sample = 14'(z);
+    fe_ms = 32'(ms);
+    fe_frame_start = valid && start;
+    fe_end_mask = present;
+    fe_ue_valid = valid && ue;
+    fe_ue_channel = 4'(channel);
+    wd_fire = wd;
+    if (valid && start) begin
+      seq_drive   = seq_started ? seq_drive + 1 : 0;
+      seq_started = 1;
+      time_drive++;
+    end
+    fe_seq = seq_drive;
+    time_frame = 48'(time_drive);
+    if ((valid || wd) && rst_n) begin
+      e = '{default: 0};
+      e.when = edge_count + HIT_LATENCY + 1;
+      e.word = valid;
+      e.wd = wd;
+      e.channel = channel;
+      e.over = valid && ((longint'(z) * z) <<< 12) > longint'(tmul(channel)) * ms;
+      e.thr = longint'(tmul(channel)) * ms;
+      e.frame_start = valid && start;
+      e.frame_error = valid && start && present != 16'hFFFF;
+      e.seq = seq_drive;
+      e.time_value = time_drive;
+      e.ue = valid && ue;
+      stream.push_back(e);
+    end
+    for (int s = 0; s < 2; s++) begin
+      slot_free[s] = free_at[s] == edge_count + 1;
+      if (slot_free[s]) free_at[s] = -1;
+    end
+    thr_rd_valid = read_channel >= 0;
+    thr_rd_slot = read_slot[0];
+    thr_rd_channel = 4'(read_channel < 0 ? 0 : read_channel);
+    if (read_channel >= 0) begin
+      read_t r;
+      r.when = edge_count + 3;
+      r.slot = read_slot;
+      r.channel = read_channel;
+      r.value = slots[read_slot].thr[read_channel];
+      reads.push_back(r);
+      read_channel = read_channel == 15 ? -1 : read_channel + 1;
+    end
+    scrub_tick = (cycle % 8) == 0;
+  endtask
+
+  // the model takes every edge with the values just before it
+
+  always @(posedge clk) begin
+    edge_count = edge_count + 1;
+    if (rst_n) begin
+      check_reads();
+      if (trig_valid) begin
+        n_announce++;
+        last_progress = cycle;
+        checks++;
+        if (!announce_valid || trig_slot != announce_slot)
+          fail(
+              $sformatf(
+              "trig_valid slot %0d, expected %0b slot %0d", trig_slot, announce_valid, announce_slot
+              ));
+        else begin
+          check_slot_fields(trig_slot);
+          read_slot = trig_slot;
+          read_channel = 0;
+          if (auto_free)
+            free_at[trig_slot] = edge_count + free_delay + $urandom_range(free_delay, 0);
+        end
+      end else if (announce_valid) begin
+        fail($sformatf("announcement of slot %0d missing", announce_slot));
+      end
+      model_cycle(fe_valid);
+      check_cycle();
+      if (cnt_trigger) triggers_count <= cnt_clear ? 32'd1 : triggers_count + 1;
+      else if (cnt_clear) triggers_count <= 0;
+      #1;
+      check_state();
+    end
+  end
+
+  // one frame, hits on the channels of hit_mask with amplitude z_hit
+  task automatic frame(bit [15:0] hit_mask, int z_hit, longint ms, bit [15:0] skip = '0);
+    bit [15:0] seen = '0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (skip[c]) continue;
+      step(1'b1, c, hit_mask[c] ? z_hit : $signed($urandom_range(20, 0)) - 10, ms,
+           c == 0 || (c > 0 && seen == 0), 1'b0, 1'b0);
+      if (c == 0 || seen == 0) present = '0;
+      seen[c] = 1'b1;
+      present[c] = 1'b1;
+    end
+  endtask
+
+  task automatic quiet(int frames);
+    repeat (frames) frame('0, 0, 256);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) step(1'b0, 0, 0, 0, 1'b0, 1'b0, 1'b0);
+  endtask
+
+  task automatic flush();
+    idle(HIT_LATENCY + 4);
+  endtask
+
+  task automatic apply_config();
+    idle(1);
+    cfg_apply = 1'b1;
+    idle(1);
+    cfg_apply = 1'b0;
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    fe_valid = 1'b0;
+    wd_fire = 1'b0;
+    slot_free = '0;
+    thr_rd_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    model_reset();
+    reads.delete();
+    read_channel = -1;
+    seq_started = 0;
+    seq_drive = 0;
+    present = 16'hFFFF;
+    triggers_count = '0;
+    rst_n = 1'b1;
+    last_progress = cycle;
+  endtask
+
+  task automatic wait_free();
+    int waited = 0;
+    while ((slots[0].taken || slots[1].taken) && waited < 20000) begin
+      quiet(1);
+      waited += 16;
+    end
+  endtask
+
+  initial begin
+    int gap;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    model_reset();
+    do_reset();
+
+    // settling after reset, then a two-channel coincidence
+    quiet(140);
+    frame(16'h0003, 2000, 256);
+    quiet(10);
+    flush();
+    wait_free();
+
+    // coincidence window edges: second hit in the last frame of the window, then one frame late
+    cfg_coinc_window = 16'd8;
+    cfg_holdoff = 16'd0;
+    frame(16'h0004, 2000, 256);
+    quiet(6);
+    frame(16'h0010, 2000, 256);
+    quiet(12);
+    frame(16'h0004, 2000, 256);
+    quiet(7);
+    frame(16'h0010, 2000, 256);
+    quiet(12);
+    wait_free();
+
+    // count of three, hits in one frame and spread
+    cfg_coinc_count = 5'd3;
+    frame(16'h0700, 2000, 256);
+    quiet(20);
+    frame(16'h0001, 2000, 256);
+    frame(16'h0003, 2000, 256);
+    quiet(2);
+    frame(16'h0080, 2000, 256);
+    quiet(20);
+    wait_free();
+    cfg_coinc_count = 5'd2;
+
+    // hold-off edges, first hit at t0 + H - 1 and at t0 + H
+    cfg_holdoff = 16'd40;
+    cfg_coinc_window = 16'd4;
+    frame(16'h0003, 2000, 256);
+    quiet(38);
+    frame(16'h0003, 2000, 256);
+    quiet(60);
+    wait_free();
+    frame(16'h0003, 2000, 256);
+    quiet(39);
+    frame(16'h0003, 2000, 256);
+    quiet(60);
+    wait_free();
+
+    // retrigger during hold-off with both slots full, and drops with both busy
+    auto_free   = 1'b0;
+    cfg_holdoff = 16'd30;
+    frame(16'h0003, 2000, 256);
+    quiet(35);
+    frame(16'h000C, 2000, 256);
+    quiet(5);
+    frame(16'h0030, 2000, 256);
+    quiet(35);
+    frame(16'h00C0, 2000, 256);
+    quiet(35);
+    flush();
+    free_at[0] = edge_count + 2;
+    free_at[1] = edge_count + 50;
+    quiet(10);
+    auto_free = 1'b1;
+    wait_free();
+
+    // slot release and reuse in the same cycle
+    auto_free = 1'b0;
+    frame(16'h0003, 2000, 256);
+    quiet(35);
+    frame(16'h0003, 2000, 256);
+    quiet(35);
+    for (int k = 0; k < 16; k++) begin
+      step(1'b1, k, (k < 2) ? 2000 : 3, 256, k == 0, 1'b0, 1'b0);
+      present = (k == 0) ? 16'h1 : present | (16'h1 << k);
+      if (k == 1) free_at[0] = edge_count + HIT_LATENCY + 1;
+    end
+    quiet(40);
+    auto_free  = 1'b1;
+    free_at[0] = edge_count + 5;
+    free_at[1] = edge_count + 9;
+    wait_free();
+
+    // watchdog ends capture and cancels a candidate
+    frame(16'h0003, 2000, 256);
+    quiet(3);
+    step(1'b0, 0, 0, 0, 1'b0, 1'b1, 1'b0);
+    idle(80);
+    frame(16'h0001, 2000, 256);
+    step(1'b0, 0, 0, 0, 1'b0, 1'b1, 1'b0);
+    idle(10);
+    quiet(40);
+    wait_free();
+
+    // watchdog right after a trigger, the snapshot is completed by fill words
+    frame(16'hC000, 2000, 300);
+    for (int c = 0; c < 5; c++) begin
+      step(1'b1, c, 3, 300, c == 0, 1'b0, 1'b0);
+      present = (c == 0) ? 16'h1 : present | (16'h1 << c);
+    end
+    step(1'b0, 0, 0, 0, 1'b0, 1'b1, 1'b0);
+    idle(200);
+    quiet(40);
+    wait_free();
+
+    // TRIG_EN clear cancels a candidate
+    cfg_coinc_window = 16'd10;
+    frame(16'h0001, 2000, 256);
+    quiet(2);
+    ctrl_trig_en = 1'b0;
+    quiet(2);
+    ctrl_trig_en = 1'b1;
+    frame(16'h0002, 2000, 256);
+    quiet(40);
+    wait_free();
+
+    // configuration apply holds triggering off for P frames
+    cfg_p = 11'd20;
+    cfg_w = 12'd300;
+    cfg_generation = 8'd7;
+    cfg_bank_sel = 1'b1;
+    apply_config();
+    quiet(18);
+    frame(16'h0003, 2000, 256);
+    quiet(1);
+    frame(16'h0003, 2000, 256);
+    quiet(40);
+    wait_free();
+
+    // window start clamped shortly after capture starts
+    cap_first_seq = seq_drive + 5;
+    quiet(12);
+    frame(16'h0003, 2000, 256);
+    quiet(40);
+    wait_free();
+    cap_first_seq = 0;
+
+    // COUNTERS_CLEAR in the cycle of a trigger only
+    for (int k = 0; k < CHANNELS; k++) begin
+      step(1'b1, k, (k < 2) ? 2000 : 3, 256, k == 0, 1'b0, 1'b0);
+      present = (k == 0) ? 16'h1 : present | (16'h1 << k);
+      if (k == 1 + HIT_LATENCY) cnt_clear = 1'b1;
+      if (k == 2 + HIT_LATENCY) cnt_clear = 1'b0;
+    end
+    quiet(40);
+    wait_free();
+
+    // frame errors, front-end errors and a late time load inside windows
+    frame(16'h0003, 2000, 256);
+    quiet(3);
+    frame('0, 0, 256, 16'h0100);
+    step(1'b1, 1, 3, 256, 1'b0, 1'b0, 1'b1);
+    quiet(3);
+    time_late = 1'b1;
+    quiet(1);
+    time_late = 1'b0;
+    quiet(40);
+    frame(16'h0003, 2000, 256);
+    quiet(40);
+    wait_free();
+
+    // freeze mask and boundary under a long candidate, random thresholds and random traffic
+    cfg_coinc_count = 5'd4;
+    cfg_coinc_window = 16'd30;
+    cfg_holdoff = 16'd25;
+    cnt_clear = 1'b0;
+    for (int k = 0; k < 3000; k++) begin
+      bit [15:0] hits = '0;
+      if (k % 500 == 0) begin
+        idle(1);
+        for (int c = 0; c < CHANNELS; c++) cfg_thresh[c*8+:8] = 8'($urandom_range(120, 20));
+      end
+      if ($urandom_range(9, 0) == 0) hits = 16'($urandom()) & 16'($urandom()) & 16'($urandom());
+      frame(hits, $urandom_range(3000, 50), 256 + $urandom_range(2000, 0));
+      if ($urandom_range(30, 0) == 0) idle($urandom_range(12, 1));
+      if ($urandom_range(200, 0) == 0) begin
+        cnt_clear = 1'b1;
+        quiet(1);
+        cnt_clear = 1'b0;
+      end
+    end
+    quiet(100);
+    wait_free();
+
+    // reset in mid-traffic, then a word in the first cycle after it
+    frame(16'h0003, 2000, 256);
+    do_reset();
+    quiet(150);
+    frame(16'h0003, 2000, 256);
+    quiet(40);
+    wait_free();
+
+    $display("triggers %0d drops %0d retriggers %0d expired %0d announced %0d snapshot reads %0d",
+             n_trigger, n_drop, n_retrigger, n_expired, n_announce, n_snapshot_reads);
+    if (n_trigger == 0 || n_drop == 0 || n_retrigger == 0 || n_expired == 0) begin
+      $error("a scenario did not happen");
+      errors++;
+    end
+    if (errors == 0 && checks > 0) $display("RESULT tb_trigger PASS checks=%0d", checks);
+    else $display("RESULT tb_trigger FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule

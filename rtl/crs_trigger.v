@@ -1,0 +1,474 @@
+`include "crs_defs.vh"
+
+module crs_trigger (
+    input                            clk,
+    input                            rst_n,
+    input                            fe_valid,
+    input      [                3:0] fe_channel,
+    input      [  `CRS_SAMPLE_W-1:0] fe_sample,
+    input      [      `CRS_MS_W-1:0] fe_ms,
+    input                            fe_frame_start,
+    input      [  `CRS_CHANNELS-1:0] fe_end_mask,
+    input      [     `CRS_SEQ_W-1:0] fe_seq,
+    input                            fe_ue_valid,
+    input      [                3:0] fe_ue_channel,
+    input                            wd_fire,
+    input      [    `CRS_TIME_W-1:0] time_frame,
+    input      [`CRS_CHANNELS*8-1:0] cfg_thresh,
+    input      [                4:0] cfg_coinc_count,
+    input      [               15:0] cfg_coinc_window,
+    input      [               15:0] cfg_holdoff,
+    input      [               11:0] cfg_w,
+    input      [               10:0] cfg_p,
+    input      [                7:0] cfg_generation,
+    input                            cfg_bank_sel,
+    input      [               23:0] cfg_lowconf,
+    input      [                3:0] cfg_hp_shift,
+    input      [      `CRS_MS_W-1:0] cfg_ms_min,
+    input                            cfg_apply,
+    input      [               31:0] bank_id,
+    input      [               13:0] bank_trees,
+    input      [                7:0] bank_classes,
+    input                            ctrl_trig_en,
+    input                            cap_ready,
+    input      [     `CRS_SEQ_W-1:0] cap_first_seq,
+    input      [                1:0] slot_free,
+    input                            time_late,
+    input      [               31:0] triggers_count,
+    input                            cnt_clear,
+    input                            scrub_en,
+    input                            scrub_tick,
+    output     [  `CRS_CHANNELS-1:0] freeze_mask,
+    output                           boundary,
+    output reg                       trig_valid,
+    output reg                       trig_slot,
+    output     [  2*`CRS_SLOT_W-1:0] slot_info,
+    input                            thr_rd_valid,
+    input                            thr_rd_slot,
+    input      [                3:0] thr_rd_channel,
+    output                           thr_rsp_valid,
+    output     [     `CRS_THR_W-1:0] thr_rsp_data,
+    output                           thr_rsp_ue,
+    output                           cnt_trigger,
+    output                           cnt_drop_slot,
+    output                           cnt_retrigger,
+    output                           cnt_cand_expired,
+    output                           err_valid,
+    output                           err_ue,
+    output     [                5:0] err_mem,
+    output     [               15:0] err_addr
+);
+
+  localparam CHANNELS = `CRS_CHANNELS;
+  localparam SEQ_W = `CRS_SEQ_W;
+  localparam TIME_W = `CRS_TIME_W;
+  localparam THR_W = `CRS_THR_W;
+  localparam SLOT_W = `CRS_SLOT_W;
+  localparam SETTLE_W = 12;
+  localparam [SETTLE_W-1:0] SETTLE_MAX = {SETTLE_W{1'b1}};
+
+  // hit test
+  wire              hit_valid;
+  wire              hit_fill;
+  wire [       3:0] hit_channel;
+  wire              hit_over;
+  wire [ THR_W-1:0] hit_thr;
+  wire              hit_frame_start;
+  wire              hit_frame_error;
+  wire [ SEQ_W-1:0] hit_seq;
+  wire [TIME_W-1:0] hit_time;
+  wire              hit_wd;
+  wire              hit_ue;
+  wire              fill_valid;
+  wire [       3:0] fill_channel;
+
+  crs_trigger_hit u_hit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_valid(fe_valid),
+      .fe_channel(fe_channel),
+      .fe_sample(fe_sample),
+      .fe_ms(fe_ms),
+      .fe_frame_start(fe_frame_start),
+      .fe_end_mask(fe_end_mask),
+      .fe_seq(fe_seq),
+      .fe_ue_valid(fe_ue_valid),
+      .wd_fire(wd_fire),
+      .time_frame(time_frame),
+      .cfg_thresh(cfg_thresh),
+      .fill_valid(fill_valid),
+      .fill_channel(fill_channel),
+      .fill_ms(cfg_ms_min),
+      .hit_valid(hit_valid),
+      .hit_fill(hit_fill),
+      .hit_channel(hit_channel),
+      .hit_over(hit_over),
+      .hit_thr(hit_thr),
+      .hit_frame_start(hit_frame_start),
+      .hit_frame_error(hit_frame_error),
+      .hit_seq(hit_seq),
+      .hit_time(hit_time),
+      .hit_wd(hit_wd),
+      .hit_ue(hit_ue)
+  );
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the flag covers every channel of the window, so the channel of the error is not needed
+  wire [3:0] unused_ue_channel = fe_ue_channel;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // control state
+  reg [SETTLE_W-1:0] settle_reg;
+  reg cand_open_reg;
+  reg cand_retrig_reg;
+  reg [SEQ_W-1:0] cand_t0_reg;
+  reg [TIME_W-1:0] cand_time_reg;
+  reg [CHANNELS-1:0] cand_mask_reg;
+  reg [4:0] cand_count_reg;
+  reg hold_valid_reg;
+  reg [SEQ_W-1:0] hold_t0_reg;
+  reg latest_valid_reg;
+  reg latest_slot_reg;
+  reg time_late_reg;
+  reg frame_error_valid_reg;
+  reg [SEQ_W-1:0] frame_error_seq_reg;
+  reg ue_valid_reg;
+  reg [SEQ_W-1:0] ue_until_reg;
+  reg older_reg;
+  reg fill_busy_reg;
+  reg wd_fill_reg;
+
+  // slot table
+  reg [1:0] taken_reg;
+  reg [1:0] announced_reg;
+  reg [1:0] capturing_reg;
+  reg [CHANNELS-1:0] pending_reg[0:1];
+  reg [TIME_W-1:0] slot_time_reg[0:1];
+  reg [SEQ_W-1:0] slot_ws_reg[0:1];
+  reg [11:0] slot_w_reg[0:1];
+  reg [10:0] slot_p_reg[0:1];
+  reg [7:0] slot_gen_reg[0:1];
+  reg slot_bank_reg[0:1];
+  reg [CHANNELS-1:0] slot_mask_reg[0:1];
+  reg [7:0] slot_flags_reg[0:1];
+  reg [31:0] slot_event_reg[0:1];
+  reg [23:0] slot_lowconf_reg[0:1];
+  reg [15:0] slot_bank_id_reg[0:1];
+  reg [3:0] slot_classes_reg[0:1];
+  reg [6:0] slot_trees_reg[0:1];
+
+  wire snap_init_busy;
+
+  // candidate and coincidence
+  wire [SEQ_W-1:0] cand_age = hit_seq - cand_t0_reg;
+  wire expire = cand_open_reg && hit_valid && (cand_age >= {16'd0, cfg_coinc_window});
+  wire cancel = cand_open_reg && (hit_wd || !ctrl_trig_en);
+  wire open_now = cand_open_reg && !expire && !cancel;
+  // the word that starts a frame already counts that frame, so a whole frame is allowed or not
+  wire [SETTLE_W-1:0] settle_now = settle_reg + {{(SETTLE_W - 1) {1'b0}}, hit_valid && hit_frame_start && settle_reg != SETTLE_MAX};
+  wire settle_done = settle_now >= {1'b0, cfg_p};
+  wire allowed = ctrl_trig_en && cap_ready && settle_done && !cfg_apply && !snap_init_busy;
+  wire hit_ok = hit_valid && hit_over && allowed;
+  wire [CHANNELS-1:0] channel_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << hit_channel;
+  wire join_hit = open_now && hit_ok && !cand_mask_reg[hit_channel];
+  wire first = !open_now && hit_ok;
+  wire [CHANNELS-1:0] mask_now = first ? channel_bit : (cand_mask_reg | (join_hit ? channel_bit : {CHANNELS{1'b0}}));
+  wire [4:0] count_now = first ? 5'd1 : cand_count_reg + {4'd0, join_hit};
+  wire [SEQ_W-1:0] t0_now = first ? hit_seq : cand_t0_reg;
+  wire [TIME_W-1:0] time_now = first ? hit_time : cand_time_reg;
+  wire [SEQ_W-1:0] hold_age = hit_seq - hold_t0_reg;
+  wire in_holdoff = hold_valid_reg && (hold_age < {16'd0, cfg_holdoff});
+  wire retrig_now = first ? in_holdoff : cand_retrig_reg;
+  wire qualify = (first || join_hit) && (count_now >= cfg_coinc_count);
+  wire trigger = qualify && !retrig_now;
+  wire retrigger = qualify && retrig_now;
+
+  // slot choice, a slot freed in this cycle can be taken
+  wire [1:0] free = ~taken_reg | slot_free;
+  wire take0 = trigger && free[0];
+  wire take1 = trigger && !free[0] && free[1];
+  wire drop = trigger && !free[0] && !free[1];
+  wire take_slot = !free[0];
+
+  assign cnt_trigger      = trigger;
+  assign cnt_drop_slot    = drop;
+  assign cnt_retrigger    = retrigger;
+  assign cnt_cand_expired = expire;
+
+  // window of a new trigger
+  wire [SEQ_W-1:0] first_age = t0_now - cap_first_seq;
+  wire             start_clamped = $signed(first_age) < $signed({21'd0, cfg_p});
+  wire [SEQ_W-1:0] ws_new = start_clamped ? cap_first_seq : t0_now - {21'd0, cfg_p};
+  wire [     10:0] p_new = !start_clamped ? cfg_p : first_age[SEQ_W-1] ? 11'd0 : first_age[10:0];
+  wire [SEQ_W-1:0] new_age = hit_seq - ws_new;
+  wire             capture_new = new_age < {20'd0, cfg_w};
+
+  // error history for the flags of a new trigger
+  wire             frame_error_now = hit_valid && hit_frame_error;
+  wire             frame_error_valid_next = frame_error_valid_reg || frame_error_now;
+  wire [SEQ_W-1:0] frame_error_seq_next = frame_error_now ? hit_seq - 1'b1 : frame_error_seq_reg;
+  wire             ue_now = hit_valid && hit_ue;
+  wire [SEQ_W-1:0] ue_span = {{(SEQ_W - 1) {1'b0}}, 1'b1} << ({1'b0, cfg_hp_shift} + 5'd3);
+  wire             ue_valid_next = ue_valid_reg || ue_now;
+  wire [SEQ_W-1:0] ue_until_next = ue_now ? hit_seq + ue_span : ue_until_reg;
+  wire [SEQ_W-1:0] frame_error_offset = frame_error_seq_next - ws_new;
+  wire [SEQ_W-1:0] ue_offset = ue_until_next - ws_new;
+
+  reg  [      7:0] flags_new;
+
+  always @(*) begin
+    flags_new = 8'd0;
+    flags_new[`CRS_SFLAG_PRETRIG_SHORT] = start_clamped;
+    flags_new[`CRS_SFLAG_TIME_LATE] = time_late_reg || time_late;
+    flags_new[`CRS_SFLAG_FRAME_ERR]      = frame_error_valid_next && (frame_error_offset < {20'd0, cfg_w});
+    flags_new[`CRS_SFLAG_FE_UE] = ue_valid_next && !ue_offset[SEQ_W-1];
+  end
+
+  wire    [        15:0] bank_id_new = cfg_bank_sel ? bank_id[31:16] : bank_id[15:0];
+  wire    [         6:0] bank_trees_new = cfg_bank_sel ? bank_trees[13:7] : bank_trees[6:0];
+  wire    [         3:0] bank_classes_new = cfg_bank_sel ? bank_classes[7:4] : bank_classes[3:0];
+  wire    [        31:0] event_new = (cnt_clear ? 32'd0 : triggers_count) + 32'd1;
+
+  // threshold snapshot fill, the older of two waiting slots takes the word
+  wire                   pend0 = pending_reg[0][hit_channel];
+  wire                   pend1 = pending_reg[1][hit_channel];
+  wire                   fill_word = hit_valid || hit_fill;
+  wire                   snap_write = fill_word && (pend0 || pend1);
+  wire                   snap_slot = (pend0 && pend1) ? older_reg : pend1;
+  wire    [CHANNELS-1:0] pending_any = pending_reg[0] | pending_reg[1];
+
+  reg     [         3:0] pending_first;
+  integer                bit_index;
+
+  always @(*) begin
+    pending_first = 4'd0;
+    for (bit_index = CHANNELS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (pending_any[bit_index]) pending_first = bit_index[3:0];
+    end
+  end
+
+  assign fill_valid   = wd_fill_reg && !fill_busy_reg && (pending_any != {CHANNELS{1'b0}});
+  assign fill_channel = pending_first;
+
+  // announcement in trigger order once the snapshot is complete
+  wire [1:0] complete = taken_reg & ~announced_reg & {pending_reg[1] == {CHANNELS{1'b0}},
+                                                     pending_reg[0] == {CHANNELS{1'b0}}};
+  wire [1:0] waiting = taken_reg & ~announced_reg;
+  wire announce0 = complete[0] && !(waiting[1] && older_reg);
+  wire announce1 = complete[1] && !(waiting[0] && !older_reg) && !announce0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trig_valid <= 1'b0;
+      trig_slot  <= 1'b0;
+    end else begin
+      trig_valid <= announce0 || announce1;
+      trig_slot  <= announce1;
+    end
+  end
+
+  // control registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settle_reg            <= {SETTLE_W{1'b0}};
+      cand_open_reg         <= 1'b0;
+      cand_retrig_reg       <= 1'b0;
+      cand_t0_reg           <= {SEQ_W{1'b0}};
+      cand_time_reg         <= {TIME_W{1'b0}};
+      cand_mask_reg         <= {CHANNELS{1'b0}};
+      cand_count_reg        <= 5'd0;
+      hold_valid_reg        <= 1'b0;
+      hold_t0_reg           <= {SEQ_W{1'b0}};
+      latest_valid_reg      <= 1'b0;
+      latest_slot_reg       <= 1'b0;
+      time_late_reg         <= 1'b0;
+      frame_error_valid_reg <= 1'b0;
+      frame_error_seq_reg   <= {SEQ_W{1'b0}};
+      ue_valid_reg          <= 1'b0;
+      ue_until_reg          <= {SEQ_W{1'b0}};
+      older_reg             <= 1'b0;
+      fill_busy_reg         <= 1'b0;
+      wd_fill_reg           <= 1'b0;
+    end else begin
+      // settling after a configuration
+      if (cfg_apply) settle_reg <= {SETTLE_W{1'b0}};
+      else if (hit_valid && hit_frame_start && settle_reg != SETTLE_MAX)
+        settle_reg <= settle_reg + 1'b1;
+
+      // candidate
+      if (qualify || (!open_now && !first)) begin
+        cand_open_reg <= 1'b0;
+      end else if (first || join_hit) begin
+        cand_open_reg <= 1'b1;
+      end
+      if (first || join_hit) begin
+        cand_mask_reg  <= mask_now;
+        cand_count_reg <= count_now;
+      end
+      if (first) begin
+        cand_t0_reg     <= hit_seq;
+        cand_time_reg   <= hit_time;
+        cand_retrig_reg <= in_holdoff;
+      end
+
+      // hold-off
+      if (trigger) begin
+        hold_valid_reg <= 1'b1;
+        hold_t0_reg    <= t0_now;
+      end else if (hit_valid && hold_valid_reg && !in_holdoff) begin
+        hold_valid_reg <= 1'b0;
+      end
+
+      // latest trigger
+      if (trigger) begin
+        latest_valid_reg <= !drop;
+        latest_slot_reg  <= take1;
+      end else if (slot_free[latest_slot_reg]) begin
+        latest_valid_reg <= 1'b0;
+      end
+
+      if (trigger) time_late_reg <= 1'b0;
+      else if (time_late) time_late_reg <= 1'b1;
+
+      frame_error_valid_reg <= frame_error_valid_next;
+      frame_error_seq_reg   <= frame_error_seq_next;
+      ue_valid_reg          <= ue_valid_next;
+      ue_until_reg          <= ue_until_next;
+
+      // age order of the two slots
+      if (take0 || take1)
+        older_reg <= (taken_reg[!take_slot] && !slot_free[!take_slot]) ? !take_slot : take_slot;
+      else if (slot_free[older_reg]) older_reg <= !older_reg;
+
+      // watchdog fill of snapshots that no word will complete
+      if (fill_valid && !fe_valid) fill_busy_reg <= 1'b1;
+      else if (hit_fill) fill_busy_reg <= 1'b0;
+      if (hit_wd && pending_any != {CHANNELS{1'b0}}) wd_fill_reg <= 1'b1;
+      else if (pending_any == {CHANNELS{1'b0}}) wd_fill_reg <= 1'b0;
+    end
+  end
+
+  // slot registers
+  genvar slot;
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
+      wire take = (slot == 0) ? take0 : take1;
+      wire [SEQ_W-1:0] age = hit_seq - slot_ws_reg[slot];
+      wire [SEQ_W-1:0] closed_age = age - 1'b1;
+      wire in_window = age < {20'd0, slot_w_reg[slot]};
+      wire closed_in_window = closed_age < {20'd0, slot_w_reg[slot]};
+      wire wd_stop = hit_wd && capturing_reg[slot];
+      wire clear_pending = snap_write && (snap_slot == slot);
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          taken_reg[slot]      <= 1'b0;
+          announced_reg[slot]  <= 1'b0;
+          capturing_reg[slot]  <= 1'b0;
+          pending_reg[slot]    <= {CHANNELS{1'b0}};
+          slot_flags_reg[slot] <= 8'd0;
+        end else if (take) begin
+          taken_reg[slot]      <= 1'b1;
+          announced_reg[slot]  <= 1'b0;
+          capturing_reg[slot]  <= capture_new;
+          pending_reg[slot]    <= {CHANNELS{1'b1}};
+          slot_flags_reg[slot] <= flags_new;
+        end else if (slot_free[slot]) begin
+          taken_reg[slot]     <= 1'b0;
+          announced_reg[slot] <= 1'b0;
+          capturing_reg[slot] <= 1'b0;
+          pending_reg[slot]   <= {CHANNELS{1'b0}};
+        end else if (taken_reg[slot]) begin
+          if ((slot == 0) ? announce0 : announce1) announced_reg[slot] <= 1'b1;
+          if (wd_stop || (hit_valid && hit_frame_start && !in_window)) capturing_reg[slot] <= 1'b0;
+          if (clear_pending) pending_reg[slot] <= pending_reg[slot] & ~channel_bit;
+          if (wd_stop) slot_flags_reg[slot][`CRS_SFLAG_WATCHDOG] <= 1'b1;
+          if (frame_error_now && closed_in_window)
+            slot_flags_reg[slot][`CRS_SFLAG_FRAME_ERR] <= 1'b1;
+          if (ue_now && in_window) slot_flags_reg[slot][`CRS_SFLAG_FE_UE] <= 1'b1;
+          if (retrigger && latest_valid_reg && latest_slot_reg == slot)
+            slot_flags_reg[slot][`CRS_SFLAG_RETRIGGER] <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (take) begin
+          slot_time_reg[slot]    <= time_now;
+          slot_ws_reg[slot]      <= ws_new;
+          slot_w_reg[slot]       <= cfg_w;
+          slot_p_reg[slot]       <= p_new;
+          slot_gen_reg[slot]     <= cfg_generation;
+          slot_bank_reg[slot]    <= cfg_bank_sel;
+          slot_mask_reg[slot]    <= mask_now;
+          slot_event_reg[slot]   <= event_new;
+          slot_lowconf_reg[slot] <= cfg_lowconf;
+          slot_bank_id_reg[slot] <= bank_id_new;
+          slot_classes_reg[slot] <= bank_classes_new;
+          slot_trees_reg[slot]   <= bank_trees_new;
+        end
+      end
+
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_VALID] = taken_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_CAPTURING] = capturing_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_BANK] = slot_bank_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_TIME_MSB:slot*SLOT_W+`CRS_SLOT_TIME_LSB] = slot_time_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_WS_MSB:slot*SLOT_W+`CRS_SLOT_WS_LSB] = slot_ws_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_W_MSB:slot*SLOT_W+`CRS_SLOT_W_LSB] = slot_w_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_P_MSB:slot*SLOT_W+`CRS_SLOT_P_LSB] = slot_p_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_GEN_MSB:slot*SLOT_W+`CRS_SLOT_GEN_LSB] = slot_gen_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_HIT_MSB:slot*SLOT_W+`CRS_SLOT_HIT_LSB] = slot_mask_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_FLAGS_MSB:slot*SLOT_W+`CRS_SLOT_FLAGS_LSB] = slot_flags_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_EVENT_MSB:slot*SLOT_W+`CRS_SLOT_EVENT_LSB] = slot_event_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_LOWCONF_MSB:slot*SLOT_W+`CRS_SLOT_LOWCONF_LSB] = slot_lowconf_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_BANK_ID_MSB:slot*SLOT_W+`CRS_SLOT_BANK_ID_LSB] = slot_bank_id_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_CLASSES_MSB:slot*SLOT_W+`CRS_SLOT_CLASSES_LSB] = slot_classes_reg[slot];
+      assign slot_info[slot*SLOT_W+`CRS_SLOT_TREES_MSB:slot*SLOT_W+`CRS_SLOT_TREES_LSB] = slot_trees_reg[slot];
+    end
+  endgenerate
+
+  // outputs to the front end and the register file
+  wire any_capturing = capturing_reg[0] || capturing_reg[1];
+
+  assign freeze_mask = (cand_open_reg ? cand_mask_reg : {CHANNELS{1'b0}}) | {CHANNELS{any_capturing}};
+  assign boundary = !cand_open_reg && !any_capturing && (pending_any == {CHANNELS{1'b0}});
+
+  // threshold snapshot
+  // verilator lint_off UNUSEDSIGNAL
+  // the snapshot is rewritten at every trigger, and correctable errors only go to the error port
+  wire snap_rsp_ce;
+  wire snap_scrub_wrap;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [4:0] snap_err_addr;
+
+  crs_ram_secded #(
+      .DATA_W (THR_W),
+      .DEPTH  (2 * CHANNELS),
+      .ADDR_W (5),
+      .BACKEND(0),
+      .MEM_ID (`CRS_MEM_THRESHOLD)
+  ) u_snapshot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_start(1'b0),
+      .init_busy(snap_init_busy),
+      .rd_valid(thr_rd_valid),
+      .rd_addr({thr_rd_slot, thr_rd_channel}),
+      .wr_valid(snap_write),
+      .wr_addr({snap_slot, hit_channel}),
+      .wr_data(hit_thr),
+      .rsp_valid(thr_rsp_valid),
+      .rsp_data(thr_rsp_data),
+      .rsp_ce(snap_rsp_ce),
+      .rsp_ue(thr_rsp_ue),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .scrub_wrap(snap_scrub_wrap),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_addr(snap_err_addr)
+  );
+
+  assign err_mem  = `CRS_MEM_THRESHOLD;
+  assign err_addr = {11'd0, snap_err_addr};
+
+endmodule

@@ -1,0 +1,201 @@
+`include "crs_defs.vh"
+
+module crs_trigger_hit (
+    input                            clk,
+    input                            rst_n,
+    input                            fe_valid,
+    input      [                3:0] fe_channel,
+    input      [  `CRS_SAMPLE_W-1:0] fe_sample,
+    input      [      `CRS_MS_W-1:0] fe_ms,
+    input                            fe_frame_start,
+    input      [  `CRS_CHANNELS-1:0] fe_end_mask,
+    input      [     `CRS_SEQ_W-1:0] fe_seq,
+    input                            fe_ue_valid,
+    input                            wd_fire,
+    input      [    `CRS_TIME_W-1:0] time_frame,
+    input      [`CRS_CHANNELS*8-1:0] cfg_thresh,
+    input                            fill_valid,
+    input      [                3:0] fill_channel,
+    input      [      `CRS_MS_W-1:0] fill_ms,
+    output reg                       hit_valid,
+    output reg                       hit_fill,
+    output reg [                3:0] hit_channel,
+    output reg                       hit_over,
+    output reg [     `CRS_THR_W-1:0] hit_thr,
+    output reg                       hit_frame_start,
+    output reg                       hit_frame_error,
+    output reg [     `CRS_SEQ_W-1:0] hit_seq,
+    output reg [    `CRS_TIME_W-1:0] hit_time,
+    output reg                       hit_wd,
+    output reg                       hit_ue
+);
+
+  localparam SAMPLE_W = `CRS_SAMPLE_W;
+  localparam SQUARE_W = 2 * SAMPLE_W - 1;
+  localparam THR_W = `CRS_THR_W;
+  localparam SEQ_W = `CRS_SEQ_W;
+  localparam TIME_W = `CRS_TIME_W;
+  localparam HALF_W = 16;
+
+  // injected fill words use the idle cycles of the stream only
+  wire take_fill = fill_valid && !fe_valid;
+  wire [3:0] channel = fe_valid ? fe_channel : fill_channel;
+  wire [`CRS_MS_W-1:0] ms = fe_valid ? fe_ms : fill_ms;
+  wire [7:0] multiple = cfg_thresh[channel*8+:8];
+  wire signed [SAMPLE_W-1:0] z = fe_sample;
+  wire [SQUARE_W-1:0] square = z * z;
+  wire [HALF_W-1:0] multiple_square = multiple * multiple;
+  wire frame_error = fe_frame_start && (fe_end_mask != {`CRS_CHANNELS{1'b1}});
+
+  // stage 1, squares
+  reg s1_valid_reg;
+  reg s1_fill_reg;
+  reg s1_start_reg;
+  reg s1_error_reg;
+  reg s1_wd_reg;
+  reg s1_ue_reg;
+  reg [3:0] s1_channel_reg;
+  reg [SQUARE_W-1:0] s1_square_reg;
+  reg [HALF_W-1:0] s1_multiple_reg;
+  reg [`CRS_MS_W-1:0] s1_ms_reg;
+  reg [SEQ_W-1:0] s1_seq_reg;
+  reg [TIME_W-1:0] s1_time_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s1_fill_reg  <= 1'b0;
+      s1_start_reg <= 1'b0;
+      s1_error_reg <= 1'b0;
+      s1_wd_reg    <= 1'b0;
+      s1_ue_reg    <= 1'b0;
+    end else begin
+      s1_valid_reg <= fe_valid;
+      s1_fill_reg  <= take_fill;
+      s1_start_reg <= fe_valid && fe_frame_start;
+      s1_error_reg <= fe_valid && frame_error;
+      s1_wd_reg    <= wd_fire;
+      s1_ue_reg    <= fe_valid && fe_ue_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_channel_reg  <= channel;
+    s1_square_reg   <= fe_valid ? square : {SQUARE_W{1'b0}};
+    s1_multiple_reg <= multiple_square;
+    s1_ms_reg       <= ms;
+    s1_seq_reg      <= fe_seq;
+    s1_time_reg     <= time_frame;
+  end
+
+  // stage 2, partial products of the threshold
+  reg                s2_valid_reg;
+  reg                s2_fill_reg;
+  reg                s2_start_reg;
+  reg                s2_error_reg;
+  reg                s2_wd_reg;
+  reg                s2_ue_reg;
+  reg [         3:0] s2_channel_reg;
+  reg [SQUARE_W-1:0] s2_square_reg;
+  reg [2*HALF_W-1:0] s2_low_reg;
+  reg [2*HALF_W-1:0] s2_high_reg;
+  reg [   SEQ_W-1:0] s2_seq_reg;
+  reg [  TIME_W-1:0] s2_time_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+      s2_fill_reg  <= 1'b0;
+      s2_start_reg <= 1'b0;
+      s2_error_reg <= 1'b0;
+      s2_wd_reg    <= 1'b0;
+      s2_ue_reg    <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+      s2_fill_reg  <= s1_fill_reg;
+      s2_start_reg <= s1_start_reg;
+      s2_error_reg <= s1_error_reg;
+      s2_wd_reg    <= s1_wd_reg;
+      s2_ue_reg    <= s1_ue_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_channel_reg <= s1_channel_reg;
+    s2_square_reg  <= s1_square_reg;
+    s2_low_reg     <= s1_multiple_reg * s1_ms_reg[HALF_W-1:0];
+    s2_high_reg    <= s1_multiple_reg * s1_ms_reg[2*HALF_W-1:HALF_W];
+    s2_seq_reg     <= s1_seq_reg;
+    s2_time_reg    <= s1_time_reg;
+  end
+
+  // stage 3, threshold product
+  reg                s3_valid_reg;
+  reg                s3_fill_reg;
+  reg                s3_start_reg;
+  reg                s3_error_reg;
+  reg                s3_wd_reg;
+  reg                s3_ue_reg;
+  reg [         3:0] s3_channel_reg;
+  reg [SQUARE_W-1:0] s3_square_reg;
+  reg [   THR_W-1:0] s3_thr_reg;
+  reg [   SEQ_W-1:0] s3_seq_reg;
+  reg [  TIME_W-1:0] s3_time_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg <= 1'b0;
+      s3_fill_reg  <= 1'b0;
+      s3_start_reg <= 1'b0;
+      s3_error_reg <= 1'b0;
+      s3_wd_reg    <= 1'b0;
+      s3_ue_reg    <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+      s3_fill_reg  <= s2_fill_reg;
+      s3_start_reg <= s2_start_reg;
+      s3_error_reg <= s2_error_reg;
+      s3_wd_reg    <= s2_wd_reg;
+      s3_ue_reg    <= s2_ue_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_channel_reg <= s2_channel_reg;
+    s3_square_reg  <= s2_square_reg;
+    s3_thr_reg     <= {s2_high_reg, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, s2_low_reg};
+    s3_seq_reg     <= s2_seq_reg;
+    s3_time_reg    <= s2_time_reg;
+  end
+
+  // stage 4, compare
+  wire [THR_W-1:0] energy = {{(THR_W - SQUARE_W - 12) {1'b0}}, s3_square_reg, 12'd0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_valid       <= 1'b0;
+      hit_fill        <= 1'b0;
+      hit_frame_start <= 1'b0;
+      hit_frame_error <= 1'b0;
+      hit_wd          <= 1'b0;
+      hit_ue          <= 1'b0;
+      hit_over        <= 1'b0;
+    end else begin
+      hit_valid       <= s3_valid_reg;
+      hit_fill        <= s3_fill_reg;
+      hit_frame_start <= s3_start_reg;
+      hit_frame_error <= s3_error_reg;
+      hit_wd          <= s3_wd_reg;
+      hit_ue          <= s3_ue_reg;
+      hit_over        <= s3_valid_reg && (energy > s3_thr_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    hit_channel <= s3_channel_reg;
+    hit_thr     <= s3_thr_reg;
+    hit_seq     <= s3_seq_reg;
+    hit_time    <= s3_time_reg;
+  end
+
+endmodule
