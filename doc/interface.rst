@@ -121,7 +121,7 @@ Each channel is conditioned by the same arithmetic, with state held per channel.
    * - Mean square
      - ``ms`` unsigned 32-bit in units of 1/16 LSB squared. ``ms' = max(MS_MIN, ms + (((z*z) << 4) - ms) >>> MS_SHIFT)`` with the difference taken as a signed 34-bit value. ``ms`` is MS_MIN after reset and after an uncorrectable error in the channel's state.
    * - Freeze
-     - ``ms' = ms`` for a whole frame when, at the start of the frame, the channel has hit in an open candidate or any slot is capturing.
+     - ``ms' = ms`` when, after all earlier samples, the channel has hit in an open candidate or any slot is capturing. (With corrupted tags, a channel that recurs within four words can lose the earlier word's update.)
    * - Hit
      - The channel hits when ``(z*z) << 12 > T*T * ms``, both sides 48-bit unsigned, with ``T`` the channel's 8-bit threshold multiple (1.0 = 16) and ``ms`` the value before this sample's update.
 
@@ -132,7 +132,7 @@ Events
 
 Candidate and trigger. The first hit while triggering is allowed opens a candidate at the frame of that hit (its first-hit frame, time ``t0``). Every channel that hits in the first COINC_WINDOW frames of the candidate (frames ``t0`` to ``t0 + COINC_WINDOW - 1``) joins its hit mask. The candidate qualifies in the cycle its mask reaches COINC_COUNT channels, and a qualified candidate is a trigger. A candidate that has not qualified after COINC_WINDOW frames is cancelled and counted as expired. Only one candidate is open at a time.
 
-Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep, and not in the first P frames that start after a configuration is applied (after reset, not in frames with sequence number below P, the first frame after reset being number 0). Hits in other frames are ignored. Clearing TRIG_EN cancels an open candidate. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
+Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep, and only from the P-th frame that starts after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Clearing TRIG_EN cancels an open candidate. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
 
 Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag (if that event still holds a slot), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
 
