@@ -32,11 +32,14 @@ module crs_desc_buf (
     input  [31:0] info_length,
     output        info_ready,
 
-    // send: a check pass over the slot's words, then the words in order
+    // send: a check pass over the slot's words, then the words in order, and on request
+    // words 0 to 3 again
     input         send_start,
     input         send_slot,
+    input         fix_start,
     output        scan_done,
     output        scan_ue,
+    output        stream_ue,
     output        ds_valid,
     output [63:0] ds_data,
     output [ 4:0] ds_index,
@@ -59,6 +62,10 @@ module crs_desc_buf (
   localparam [2:0] RES_STEPS = 3'd6;
   localparam SKID_DEPTH = 4;
   localparam SKID_PTR_W = 2;
+  localparam [ADDR_W-1:0] LAST_WORD = 5'd31;
+  localparam [ADDR_W-1:0] LAST_FIX_WORD = 5'd3;
+  // words whose stored bits reach the descriptor: 0, 3, 4 and 6 to 25
+  localparam [WORDS-1:0] WORDS_USED = 32'h03FF_FFD9;
 
   localparam [1:0] SEND_IDLE = 2'd0;
   localparam [1:0] SEND_SCAN = 2'd1;
@@ -81,6 +88,7 @@ module crs_desc_buf (
   reg                                  send_slot_reg;
   reg  [                     ADDR_W:0] issue_count_reg;
   reg  [                     ADDR_W:0] rsp_count_reg;
+  reg  [                   ADDR_W-1:0] last_word_reg;
   reg                                  scan_ue_reg;
   reg  [                          1:0] inflight_reg;
   reg  [                          2:0] skid_count_reg;
@@ -117,6 +125,8 @@ module crs_desc_buf (
   wire [                         63:0] rsp_data;
   wire                                 rsp_ue;
   wire                                 scan_last_rsp;
+  wire                                 issue_left;
+  wire                                 scan_rsp_ue;
   wire                                 pop;
   wire [                          2:0] credit_used;
 
@@ -221,7 +231,8 @@ module crs_desc_buf (
 
   // send sequencer, the check pass reads every word before the first one leaves
   assign credit_used = skid_count_reg + {1'b0, inflight_reg};
-  assign read_issue = !issue_count_reg[ADDR_W] &&
+  assign issue_left = (issue_count_reg <= {1'b0, last_word_reg});
+  assign read_issue = issue_left &&
       ((send_state_reg == SEND_SCAN) ||
        ((send_state_reg == SEND_STREAM) && (credit_used < SKID_DEPTH[2:0])));
   assign scan_last_rsp = (send_state_reg == SEND_SCAN) && rsp_valid &&
@@ -234,15 +245,17 @@ module crs_desc_buf (
       send_slot_reg   <= 1'b0;
       issue_count_reg <= {(ADDR_W + 1) {1'b0}};
       rsp_count_reg   <= {(ADDR_W + 1) {1'b0}};
+      last_word_reg   <= LAST_WORD;
       scan_ue_reg     <= 1'b0;
     end else begin
       case (send_state_reg)
         SEND_IDLE: begin
-          if (send_start) begin
-            send_state_reg  <= SEND_SCAN;
+          if (send_start || fix_start) begin
+            send_state_reg  <= send_start ? SEND_SCAN : SEND_STREAM;
             send_slot_reg   <= send_slot;
             issue_count_reg <= {(ADDR_W + 1) {1'b0}};
             rsp_count_reg   <= {(ADDR_W + 1) {1'b0}};
+            last_word_reg   <= send_start ? LAST_WORD : LAST_FIX_WORD;
             scan_ue_reg     <= 1'b0;
           end
         end
@@ -250,7 +263,7 @@ module crs_desc_buf (
           if (read_issue) issue_count_reg <= issue_count_reg + 1'b1;
           if (rsp_valid) begin
             rsp_count_reg <= rsp_count_reg + 1'b1;
-            scan_ue_reg   <= scan_ue_reg | rsp_ue;
+            scan_ue_reg   <= scan_ue_reg | scan_rsp_ue;
           end
           if (scan_last_rsp) begin
             send_state_reg  <= SEND_STREAM;
@@ -261,7 +274,7 @@ module crs_desc_buf (
         SEND_STREAM: begin
           if (read_issue) issue_count_reg <= issue_count_reg + 1'b1;
           if (pop) rsp_count_reg <= rsp_count_reg + 1'b1;
-          if (pop && rsp_count_reg == WORDS[ADDR_W:0] - 1'b1) send_state_reg <= SEND_IDLE;
+          if (pop && rsp_count_reg == {1'b0, last_word_reg}) send_state_reg <= SEND_IDLE;
         end
         default: send_state_reg <= SEND_IDLE;
       endcase
@@ -269,11 +282,15 @@ module crs_desc_buf (
   end
 
   assign scan_done = scan_last_rsp;
-  assign scan_ue   = scan_ue_reg | rsp_ue;
+  // an uncorrectable word that no descriptor field comes from flags nothing
+  assign scan_rsp_ue = rsp_ue && WORDS_USED[rsp_count_reg[ADDR_W-1:0]];
+  assign scan_ue = scan_ue_reg | scan_rsp_ue;
   assign send_busy = (send_state_reg != SEND_IDLE);
 
   // stream skid buffer
   wire stream_rsp = rsp_valid && (send_state_reg == SEND_STREAM);
+
+  assign stream_ue = stream_rsp && rsp_ue && WORDS_USED[rsp_index_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -286,10 +303,9 @@ module crs_desc_buf (
       inflight_reg <= inflight_reg + {1'b0, read_issue && (send_state_reg == SEND_STREAM)} -
           {1'b0, stream_rsp};
       skid_count_reg <= skid_count_reg + {2'b0, stream_rsp} - {2'b0, pop};
-      if (stream_rsp) begin
-        skid_tail_reg <= skid_tail_reg + 1'b1;
-        rsp_index_reg <= rsp_index_reg + 1'b1;
-      end
+      if (send_state_reg == SEND_IDLE) rsp_index_reg <= {ADDR_W{1'b0}};
+      else if (stream_rsp) rsp_index_reg <= rsp_index_reg + 1'b1;
+      if (stream_rsp) skid_tail_reg <= skid_tail_reg + 1'b1;
       if (pop) skid_head_reg <= skid_head_reg + 1'b1;
     end
   end

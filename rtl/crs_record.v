@@ -69,6 +69,9 @@ module crs_record (
     output [ 5:0] err_mem,
     output [15:0] err_addr,
 
+    // tmr correction written back
+    output tmr_fix,
+
     // axi4 write master
     output        m_axi_awvalid,
     input         m_axi_awready,
@@ -101,196 +104,226 @@ module crs_record (
   localparam [1:0] PLAN_RUN = 2'd1;
   localparam [1:0] PLAN_INFO = 2'd2;
 
+  localparam [4:0] FIX_BEATS = 5'd4;
+  localparam ERR_SOURCES = 4;
+  localparam ERR_COUNT_W = 6;
+  localparam [ERR_COUNT_W-1:0] ERR_COUNT_MAX = {ERR_COUNT_W{1'b1}};
+
   localparam [2:0] DESC_IDLE = 3'd0;
   localparam [2:0] DESC_SCAN = 3'd1;
   localparam [2:0] DESC_FIRST = 3'd2;
   localparam [2:0] DESC_SECOND = 3'd3;
-  localparam [2:0] DESC_WAIT = 3'd4;
+  localparam [2:0] DESC_TAIL = 3'd4;
+  localparam [2:0] DESC_FIX = 3'd5;
+  localparam [2:0] DESC_WAIT = 3'd6;
 
   // event state, one bit per slot
-  reg  [       1:0] reserved_reg;
-  reg               head_reg;
-  reg  [       1:0] in_done_reg;
-  reg  [       1:0] in_trunc_reg;
-  reg  [       1:0] trunc_reg;
-  reg  [       1:0] plan_done_reg;
-  reg  [       1:0] res_done_reg;
-  reg  [       1:0] fv_done_reg;
-  reg  [       1:0] payload_err_reg;
-  reg  [       1:0] window_ue_reg;
-  reg  [       2:0] bursts_reg          [0:1];
-  reg  [      15:0] desc_prod_reg;
+  reg  [            1:0] in_done_reg;
+  reg  [            1:0] in_trunc_reg;
+  reg  [            1:0] trunc_reg;
+  reg  [            1:0] plan_done_reg;
+  reg  [            1:0] res_done_reg;
+  reg  [            1:0] fv_done_reg;
+  reg  [            1:0] payload_err_reg;
+  reg  [            1:0] window_ue_reg;
+  reg  [            2:0] bursts_reg          [            0:1];
 
   // payload input
-  reg  [ PTR_W-1:0] push_ptr_reg;
-  reg  [ PTR_W-1:0] end_ptr_reg         [0:1];
-  reg               end_head_reg;
-  reg               end_tail_reg;
+  reg  [      PTR_W-1:0] push_ptr_reg;
+  reg  [      PTR_W-1:0] end_ptr_reg         [            0:1];
+  reg                    end_head_reg;
+  reg                    end_tail_reg;
 
   // burst planner
-  reg  [       1:0] plan_state_reg;
-  reg               plan_slot_reg;
-  reg  [ PTR_W-1:0] plan_ptr_reg;
-  reg  [      31:0] plan_start_reg;
-  reg  [      31:0] plan_length_reg;
-  reg  [      31:0] pay_prod_reg;
-  reg  [      27:0] pay_offset_reg;
+  reg  [            1:0] plan_state_reg;
+  reg                    plan_slot_reg;
+  reg  [      PTR_W-1:0] plan_ptr_reg;
 
   // ring offset after a size change
-  reg               offset_valid_reg;
-  reg               offset_busy_reg;
-  reg  [      15:0] offset_pages_reg;
-  reg  [       4:0] offset_step_reg;
-  reg  [      19:0] offset_quotient_reg;
-  reg  [      15:0] offset_rem_reg;
+  reg                    offset_valid_reg;
+  reg                    offset_busy_reg;
+  reg  [           15:0] offset_pages_reg;
+  reg  [            4:0] offset_step_reg;
+  reg  [           19:0] offset_quotient_reg;
+  reg  [           15:0] offset_rem_reg;
 
   // descriptor sequencer
-  reg  [       2:0] desc_state_reg;
-  reg  [      31:0] desc_addr_reg;
-  reg  [       1:0] desc_resp_count_reg;
-  reg               desc_error_reg;
+  reg  [            2:0] desc_state_reg;
+  reg  [            1:0] desc_resp_count_reg;
+  reg                    desc_error_reg;
+  reg                    desc_flagged_reg;
 
-  // error report queue, one holding register per memory
-  reg  [       3:0] err_pending_reg;
-  reg  [       3:0] err_pending_ue_reg;
-  reg  [       4:0] err_pending_addr_reg[0:3];
-  reg               err_valid_reg;
-  reg               err_ue_reg;
-  reg  [       5:0] err_mem_reg;
-  reg  [       4:0] err_addr_reg;
+  // error reports waiting, counted per memory and kind
+  reg  [ERR_COUNT_W-1:0] err_ce_count_reg    [0:ERR_SOURCES-1];
+  reg  [ERR_COUNT_W-1:0] err_ue_count_reg    [0:ERR_SOURCES-1];
+  reg  [            4:0] err_last_addr_reg   [0:ERR_SOURCES-1];
+  reg                    err_valid_reg;
+  reg                    err_ue_reg;
+  reg  [            5:0] err_mem_reg;
+  reg  [            4:0] err_addr_reg;
 
-  wire              fifo_init_busy;
-  wire              fifo_full;
-  wire              fifo_out_valid;
-  wire [      63:0] fifo_out_data;
-  wire              fifo_out_ue;
-  wire              fifo_out_ready;
-  wire [       1:0] fifo_err_valid;
-  wire [       1:0] fifo_err_ue;
-  wire [       9:0] fifo_err_addr;
+  wire                   fifo_init_busy;
+  wire                   fifo_full;
+  wire                   fifo_out_valid;
+  wire [           63:0] fifo_out_data;
+  wire                   fifo_out_ue;
+  wire                   fifo_out_ready;
+  wire [            1:0] fifo_err_valid;
+  wire [            1:0] fifo_err_ue;
+  wire [            9:0] fifo_err_addr;
 
-  wire              buf_init_busy;
+  wire                   buf_init_busy;
   // verilator lint_off UNUSEDSIGNAL
   // the holding register is checked by the bound checker only
-  wire              res_busy;
+  wire                   res_busy;
   // verilator lint_on UNUSEDSIGNAL
-  wire              res_stored;
-  wire              res_stored_slot;
-  wire              info_valid;
-  wire              info_ready;
-  wire              send_start;
-  wire              send_busy;
-  wire              scan_done;
-  wire              scan_ue;
-  wire              ds_valid;
-  wire [      63:0] ds_data;
-  wire [       4:0] ds_index;
-  wire              ds_ready;
-  wire [       1:0] buf_err_valid;
-  wire [       1:0] buf_err_ue;
-  wire [       9:0] buf_err_addr;
+  wire                   res_stored;
+  wire                   res_stored_slot;
+  wire                   info_valid;
+  wire                   info_ready;
+  wire                   send_start;
+  wire                   send_busy;
+  wire                   scan_done;
+  wire                   scan_ue;
+  wire                   stream_ue;
+  wire                   fix_start;
+  wire                   ds_valid;
+  wire [           63:0] ds_data;
+  wire [            4:0] ds_index;
+  wire                   ds_ready;
+  wire [            1:0] buf_err_valid;
+  wire [            1:0] buf_err_ue;
+  wire [            9:0] buf_err_addr;
 
-  wire              req_valid;
-  wire              req_ready;
-  wire [       1:0] req_kind;
-  wire [      31:0] req_addr;
-  wire [       4:0] req_beats;
-  wire              req_slot;
-  wire              pay_ue_valid;
-  wire              pay_ue_slot;
-  wire              b_valid;
-  wire              b_desc;
-  wire              b_slot;
-  wire [       1:0] b_resp;
-  wire [      31:0] b_addr;
+  wire                   req_valid;
+  wire                   req_ready;
+  wire [            1:0] req_kind;
+  wire [           31:0] req_addr;
+  wire [            4:0] req_beats;
+  wire                   req_slot;
+  wire                   pay_ue_valid;
+  wire                   pay_ue_slot;
+  wire                   b_valid;
+  wire                   b_desc;
+  wire                   b_slot;
+  wire [            1:0] b_resp;
+  wire [           31:0] b_addr;
   // verilator lint_off UNUSEDSIGNAL
   // the writer's idle flag is checked by the bound checker only
-  wire              writer_idle;
+  wire                   writer_idle;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire              init_busy;
-  wire [       1:0] reserved_count;
-  wire [      15:0] desc_used;
-  wire [      16:0] desc_size;
-  wire [      15:0] desc_mask;
-  wire [       1:0] free_mask;
-  wire              desc_finish;
+  // control words in tmr
+  wire [            1:0] reserved;
+  wire                   head;
+  wire [           15:0] desc_prod_count;
+  wire [           31:0] pay_prod_count;
+  wire [           27:0] pay_offset;
+  wire [           31:0] plan_start;
+  wire [           31:0] plan_length;
+  wire                   reservation_write;
+  wire [            2:0] reservation_next;
+  wire                   desc_prod_write;
+  wire                   pay_offset_write;
+  wire [           27:0] pay_offset_next;
+  wire                   plan_open;
+  wire [            4:0] word_fix;
 
-  wire              in_slot;
-  wire              in_open;
-  wire              in_blocked;
-  wire              push;
-  wire              overflow;
+  wire                   init_busy;
+  wire [            1:0] reserved_count;
+  wire [           15:0] desc_used;
+  wire [           16:0] desc_size;
+  wire [           15:0] desc_mask;
+  wire [            1:0] free_mask;
+  wire                   desc_finish;
+  wire                   desc_fix_needed;
+  wire                   desc_ok;
+  wire [           31:0] desc_addr;
 
-  wire              plan_next_slot;
-  wire              plan_end_known;
-  wire [ PTR_W-1:0] plan_limit_ptr;
-  wire [ PTR_W-1:0] plan_avail;
-  wire [       9:0] page_words;
-  wire [       4:0] burst_cap;
-  wire              full_burst;
-  wire              tail_burst;
-  wire [       4:0] burst_beats;
-  wire              burst_due;
-  wire [       4:0] discard_beats;
-  wire              discard_due;
-  wire              plan_finish;
-  wire [      31:0] pay_used;
-  wire [      32:0] pay_need;
-  wire [      27:0] ring_bytes;
-  wire              room_ok;
-  wire              plan_req;
-  wire              plan_accept;
-  wire              plan_burst;
-  wire              room_fail;
-  wire [      31:0] burst_bytes;
-  wire [      27:0] offset_sum;
-  wire [      16:0] offset_shift;
+  wire                   in_slot;
+  wire                   in_open;
+  wire                   in_blocked;
+  wire                   push;
+  wire                   overflow;
 
-  wire              desc_req;
-  wire              desc_accept;
-  wire              desc_ready;
+  wire                   plan_next_slot;
+  wire                   plan_end_known;
+  wire [      PTR_W-1:0] plan_limit_ptr;
+  wire [      PTR_W-1:0] plan_avail;
+  wire [            9:0] page_words;
+  wire [            4:0] burst_cap;
+  wire                   full_burst;
+  wire                   tail_burst;
+  wire [            4:0] burst_beats;
+  wire                   burst_due;
+  wire [            4:0] discard_beats;
+  wire                   discard_due;
+  wire                   plan_finish;
+  wire [           31:0] pay_used;
+  wire [           32:0] pay_need;
+  wire [           27:0] ring_bytes;
+  wire                   room_ok;
+  wire                   plan_req;
+  wire                   plan_accept;
+  wire                   plan_burst;
+  wire                   room_fail;
+  wire [           31:0] burst_bytes;
+  wire [           27:0] offset_sum;
+  wire [           16:0] offset_shift;
+
+  wire                   desc_req;
+  wire                   desc_accept;
+  wire                   desc_ready;
 
   // verilator lint_off UNUSEDSIGNAL
   // the slot fields that a descriptor does not carry
-  wire [SLOT_W-1:0] head_info;
+  wire [     SLOT_W-1:0] head_info;
   // verilator lint_on UNUSEDSIGNAL
-  wire [       7:0] local_flags;
-  wire              force_none;
-  reg  [      63:0] ds_word;
+  wire [            7:0] local_flags;
+  wire                   force_none;
+  reg  [           63:0] ds_word;
 
-  wire [       3:0] err_new_valid;
-  wire [       3:0] err_new_ue;
-  wire [      19:0] err_new_addr;
-  reg  [       3:0] err_pick;
+  wire [            3:0] err_new_valid;
+  wire [            3:0] err_new_ue;
+  wire [           19:0] err_new_addr;
+  wire [            3:0] err_waiting;
+  wire [            3:0] err_ue_waiting;
+  wire [            3:0] err_take_ue;
+  reg  [            3:0] err_pick;
 
   assign init_busy = fifo_init_busy | buf_init_busy;
 
   // descriptor reservation
-  assign reserved_count = {1'b0, reserved_reg[0]} + {1'b0, reserved_reg[1]};
-  assign desc_used = desc_prod_reg - desc_cons;
+  assign reserved_count = {1'b0, reserved[0]} + {1'b0, reserved[1]};
+  assign desc_used = desc_prod_count - desc_cons;
   assign desc_size = 17'd1 << desc_count;
   assign desc_mask = desc_size[15:0] - 16'd1;
   assign desc_avail = ctrl_ring_en && !init_busy &&
       (({1'b0, desc_used} + {15'd0, reserved_count}) < desc_size);
-  assign ring_busy = |reserved_reg;
+  assign ring_busy = |reserved;
 
-  assign free_mask = desc_finish ? (2'b01 << head_reg) : 2'b00;
+  assign free_mask = desc_finish ? (2'b01 << head) : 2'b00;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reserved_reg <= 2'b00;
-      head_reg     <= 1'b0;
-    end else begin
-      reserved_reg <= (reserved_reg & ~free_mask) | (ev_start ? (2'b01 << ev_slot) : 2'b00);
-      if (ev_start && ((reserved_reg & ~free_mask) == 2'b00)) head_reg <= ev_slot;
-      else if (desc_finish) head_reg <= ~head_reg;
-    end
-  end
+  assign reservation_write = ev_start || desc_finish;
+  assign reservation_next[1:0] = (reserved & ~free_mask) | (ev_start ? (2'b01 << ev_slot) : 2'b00);
+  assign reservation_next[2] = (ev_start && ((reserved & ~free_mask) == 2'b00)) ? ev_slot :
+      desc_finish ? ~head : head;
+
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_reservation (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(reservation_write),
+      .wr_data(reservation_next),
+      .value({head, reserved}),
+      .fix(word_fix[0])
+  );
 
   // payload input, words of a truncated event go no further
-  assign in_slot = in_done_reg[head_reg] ? ~head_reg : head_reg;
-  assign in_open = reserved_reg[in_slot] && !in_done_reg[in_slot];
+  assign in_slot = in_done_reg[head] ? ~head : head;
+  assign in_open = reserved[in_slot] && !in_done_reg[in_slot];
   assign in_blocked = in_trunc_reg[in_slot] || trunc_reg[in_slot];
   assign push = pay_valid && in_open && !in_blocked && !fifo_full;
   assign overflow = pay_valid && in_open && !in_blocked && fifo_full;
@@ -310,12 +343,12 @@ module crs_record (
   end
 
   // burst planner
-  assign plan_next_slot = plan_done_reg[head_reg] ? ~head_reg : head_reg;
+  assign plan_next_slot = plan_done_reg[head] ? ~head : head;
   assign plan_end_known = in_done_reg[plan_slot_reg];
   assign plan_limit_ptr = plan_end_known ? end_ptr_reg[end_head_reg] : push_ptr_reg;
   assign plan_avail = plan_limit_ptr - plan_ptr_reg;
 
-  assign page_words = 10'd512 - {1'b0, pay_offset_reg[11:3]};
+  assign page_words = 10'd512 - {1'b0, pay_offset[11:3]};
   assign burst_cap = (page_words < {5'd0, MAX_BEATS}) ? page_words[4:0] : MAX_BEATS;
   assign full_burst = (plan_avail >= {2'd0, burst_cap});
   assign tail_burst = plan_end_known && (plan_avail != {PTR_W{1'b0}});
@@ -330,7 +363,7 @@ module crs_record (
 
   // room check against the consumer, bits 2:0 of PAY_CONS are ignored
   assign ring_bytes = {pay_pages, 12'd0};
-  assign pay_used = pay_prod_reg - {pay_cons[31:3], 3'd0};
+  assign pay_used = pay_prod_count - {pay_cons[31:3], 3'd0};
   assign burst_bytes = {24'd0, burst_beats, 3'd0};
   assign pay_need = {1'b0, pay_used} + {1'b0, burst_bytes};
   assign room_ok = (pay_need <= {5'd0, ring_bytes});
@@ -339,37 +372,29 @@ module crs_record (
   assign plan_req = (burst_due && room_ok) || discard_due;
   assign plan_accept = plan_req && !desc_req && req_ready;
   assign plan_burst = plan_accept && burst_due;
-  assign offset_sum = pay_offset_reg + burst_bytes[27:0];
+  assign offset_sum = pay_offset + burst_bytes[27:0];
+
+  assign plan_open = (plan_state_reg == PLAN_IDLE) && reserved[plan_next_slot] &&
+      !plan_done_reg[plan_next_slot] && offset_valid_reg && !offset_busy_reg &&
+      (pay_pages == offset_pages_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      plan_state_reg  <= PLAN_IDLE;
-      plan_slot_reg   <= 1'b0;
-      plan_ptr_reg    <= {PTR_W{1'b0}};
-      plan_start_reg  <= 32'd0;
-      plan_length_reg <= 32'd0;
-      pay_prod_reg    <= 32'd0;
-      pay_offset_reg  <= 28'd0;
-      end_head_reg    <= 1'b0;
+      plan_state_reg <= PLAN_IDLE;
+      plan_slot_reg  <= 1'b0;
+      plan_ptr_reg   <= {PTR_W{1'b0}};
+      end_head_reg   <= 1'b0;
     end else begin
       case (plan_state_reg)
         PLAN_IDLE: begin
-          if (reserved_reg[plan_next_slot] && !plan_done_reg[plan_next_slot] &&
-              offset_valid_reg && !offset_busy_reg && (pay_pages == offset_pages_reg)) begin
-            plan_state_reg  <= PLAN_RUN;
-            plan_slot_reg   <= plan_next_slot;
-            plan_start_reg  <= pay_prod_reg;
-            plan_length_reg <= 32'd0;
+          if (plan_open) begin
+            plan_state_reg <= PLAN_RUN;
+            plan_slot_reg  <= plan_next_slot;
           end
         end
         PLAN_RUN: begin
           if (plan_accept) begin
             plan_ptr_reg <= plan_ptr_reg + {2'd0, burst_due ? burst_beats : discard_beats};
-          end
-          if (plan_burst) begin
-            pay_prod_reg    <= pay_prod_reg + burst_bytes;
-            plan_length_reg <= plan_length_reg + burst_bytes;
-            pay_offset_reg  <= (offset_sum >= ring_bytes) ? 28'd0 : offset_sum;
           end
           if (plan_finish) plan_state_reg <= PLAN_INFO;
         end
@@ -381,16 +406,52 @@ module crs_record (
         end
         default: plan_state_reg <= PLAN_IDLE;
       endcase
-
-      if (offset_busy_reg && offset_step_reg == 5'd1) begin
-        pay_offset_reg <= {
-          offset_shift[15:0] - ((offset_shift >= {1'b0, offset_pages_reg}) ?
-                           offset_pages_reg : 16'd0),
-          pay_prod_reg[11:0]
-        };
-      end
     end
   end
+
+  // payload producer, ring offset and event start
+  assign pay_offset_write = plan_burst || (offset_busy_reg && offset_step_reg == 5'd1);
+  assign pay_offset_next = plan_burst ? ((offset_sum >= ring_bytes) ? 28'd0 : offset_sum) : {
+    offset_shift[15:0] - ((offset_shift >= {1'b0, offset_pages_reg}) ? offset_pages_reg : 16'd0),
+    pay_prod_count[11:0]
+  };
+  assign plan_length = pay_prod_count - plan_start;
+
+  crs_tmr_word #(
+      .WIDTH(32),
+      .RESET(32'd0)
+  ) u_pay_prod (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(plan_burst),
+      .wr_data(pay_prod_count + burst_bytes),
+      .value(pay_prod_count),
+      .fix(word_fix[1])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(28),
+      .RESET(28'd0)
+  ) u_pay_offset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(pay_offset_write),
+      .wr_data(pay_offset_next),
+      .value(pay_offset),
+      .fix(word_fix[2])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(32),
+      .RESET(32'd0)
+  ) u_plan_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(plan_open),
+      .wr_data(pay_prod_count),
+      .value(plan_start),
+      .fix(word_fix[3])
+  );
 
   assign info_valid = (plan_state_reg == PLAN_INFO);
   assign cnt_truncated = info_valid && info_ready && trunc_reg[plan_slot_reg];
@@ -422,7 +483,7 @@ module crs_record (
       offset_valid_reg    <= 1'b0;
       offset_pages_reg    <= pay_pages;
       offset_step_reg     <= OFFSET_STEPS;
-      offset_quotient_reg <= pay_prod_reg[31:12];
+      offset_quotient_reg <= pay_prod_count[31:12];
       offset_rem_reg      <= 16'd0;
     end
   end
@@ -466,7 +527,7 @@ module crs_record (
           if ((pay_valid && pay_ue && in_open && in_slot == slot[0]) ||
               (fv_valid && fv_ue && fv_slot == slot[0]) ||
               (pay_ue_valid && pay_ue_slot == slot[0]) ||
-              (scan_done && scan_ue && head_reg == slot[0]))
+              ((scan_done && scan_ue) || stream_ue) && head == slot[0])
             window_ue_reg[slot] <= 1'b1;
           bursts_reg[slot] <= bursts_reg[slot] +
               {2'd0, plan_burst && plan_slot_reg == slot[0]} -
@@ -477,48 +538,77 @@ module crs_record (
   end
 
   // descriptor sequencer, one descriptor at a time because its index depends on the outcome
-  assign desc_ready = reserved_reg[head_reg] && res_done_reg[head_reg] && fv_done_reg[head_reg] &&
-      plan_done_reg[head_reg] && (bursts_reg[head_reg] == 3'd0) && !send_busy;
+  assign desc_ready = reserved[head] && res_done_reg[head] && fv_done_reg[head] &&
+      plan_done_reg[head] && (bursts_reg[head] == 3'd0) && !send_busy;
   assign send_start = (desc_state_reg == DESC_IDLE) && desc_ready;
-  assign desc_req = (desc_state_reg == DESC_FIRST) || (desc_state_reg == DESC_SECOND);
+  assign desc_req = (desc_state_reg == DESC_FIRST) || (desc_state_reg == DESC_SECOND) ||
+      (desc_state_reg == DESC_FIX);
   assign desc_accept = desc_req && req_ready;
-  assign desc_finish = (desc_state_reg == DESC_WAIT) && b_valid && b_desc &&
-      (desc_resp_count_reg == 2'd1);
+  assign desc_addr = {desc_base[31:8], 8'd0} + {8'd0, desc_prod_count & desc_mask, 8'd0};
+
+  // A word that turns uncorrectable after the check pass is only seen while the descriptor
+  // streams, when words 0 and 3 may have left without the flag. They are then written again
+  // by a short burst before the producer index moves.
+  assign desc_fix_needed = window_ue_reg[head] && !desc_flagged_reg;
+  assign fix_start = (desc_state_reg == DESC_TAIL) && !send_busy && desc_fix_needed;
+
+  // the last response can only come after every word has streamed, so the count it needs is
+  // settled by then
+  assign desc_finish = (desc_state_reg != DESC_IDLE) && b_valid && b_desc &&
+      (desc_resp_count_reg == (desc_fix_needed ? 2'd2 : 2'd1));
+  assign desc_ok = !desc_error_reg && (b_resp == 2'b00);
+  assign desc_prod_write = desc_finish && desc_ok;
+
+  crs_tmr_word #(
+      .WIDTH(16),
+      .RESET(16'd0)
+  ) u_desc_prod (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(desc_prod_write),
+      .wr_data(desc_prod_count + 16'd1),
+      .value(desc_prod_count),
+      .fix(word_fix[4])
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_state_reg      <= DESC_IDLE;
-      desc_prod_reg       <= 16'd0;
-      desc_addr_reg       <= 32'd0;
       desc_resp_count_reg <= 2'd0;
       desc_error_reg      <= 1'b0;
+      desc_flagged_reg    <= 1'b0;
     end else begin
       case (desc_state_reg)
         DESC_IDLE: begin
           if (send_start) begin
-            desc_state_reg <= DESC_SCAN;
+            desc_state_reg      <= DESC_SCAN;
             desc_resp_count_reg <= 2'd0;
-            desc_error_reg <= 1'b0;
-            desc_addr_reg <= {desc_base[31:8], 8'd0} + {8'd0, desc_prod_reg & desc_mask, 8'd0};
+            desc_error_reg      <= 1'b0;
           end
         end
         DESC_SCAN: begin
-          if (scan_done) desc_state_reg <= DESC_FIRST;
+          if (scan_done) begin
+            desc_state_reg   <= DESC_FIRST;
+            desc_flagged_reg <= window_ue_reg[head] || scan_ue;
+          end
         end
         DESC_FIRST: begin
           if (desc_accept) desc_state_reg <= DESC_SECOND;
         end
         DESC_SECOND: begin
+          if (desc_accept) desc_state_reg <= DESC_TAIL;
+        end
+        DESC_TAIL: begin
+          if (!send_busy) desc_state_reg <= desc_fix_needed ? DESC_FIX : DESC_WAIT;
+        end
+        DESC_FIX: begin
           if (desc_accept) desc_state_reg <= DESC_WAIT;
         end
-        DESC_WAIT: begin
-          if (desc_finish) begin
-            desc_state_reg <= DESC_IDLE;
-            if (!desc_error_reg && b_resp == 2'b00) desc_prod_reg <= desc_prod_reg + 16'd1;
-          end
-        end
-        default: desc_state_reg <= DESC_IDLE;
+        DESC_WAIT: ;
+        default:   desc_state_reg <= DESC_IDLE;
       endcase
+
+      if (desc_finish) desc_state_reg <= DESC_IDLE;
 
       // the first response can arrive before the second address is taken
       if (b_valid && b_desc && desc_state_reg != DESC_IDLE) begin
@@ -528,20 +618,22 @@ module crs_record (
     end
   end
 
-  assign cnt_record = desc_finish && !desc_error_reg && (b_resp == 2'b00);
-  assign cnt_drop_desc_err = desc_finish && (desc_error_reg || (b_resp != 2'b00));
+  assign cnt_record = desc_finish && desc_ok;
+  assign cnt_drop_desc_err = desc_finish && !desc_ok;
   assign slot_free = free_mask;
-  assign desc_prod = desc_prod_reg;
-  assign pay_prod = pay_prod_reg;
+  assign desc_prod = desc_prod_count;
+  assign pay_prod = pay_prod_count;
+  assign tmr_fix = |word_fix;
 
   // burst requests, the descriptor goes first
   assign req_valid = desc_req || plan_req;
   assign req_kind = desc_req ? KIND_DESC : burst_due ? KIND_PAY : KIND_DISCARD;
   assign req_addr = desc_req ?
-      ((desc_state_reg == DESC_SECOND) ? desc_addr_reg + DESC_HALF_BYTES : desc_addr_reg) :
-      {pay_base[31:12], 12'd0} + {4'd0, pay_offset_reg};
-  assign req_beats = desc_req ? MAX_BEATS : burst_due ? burst_beats : discard_beats;
-  assign req_slot = desc_req ? head_reg : plan_slot_reg;
+      ((desc_state_reg == DESC_SECOND) ? desc_addr + DESC_HALF_BYTES : desc_addr) :
+      {pay_base[31:12], 12'd0} + {4'd0, pay_offset};
+  assign req_beats = desc_req ? ((desc_state_reg == DESC_FIX) ? FIX_BEATS : MAX_BEATS) :
+      burst_due ? burst_beats : discard_beats;
+  assign req_slot = desc_req ? head : plan_slot_reg;
 
   // payload and responses
   assign cnt_payload_err = b_valid && !b_desc && (b_resp != 2'b00);
@@ -550,10 +642,10 @@ module crs_record (
   assign axi_err_info = {b_desc, b_resp};
 
   // descriptor words
-  assign head_info = slot_info[SLOT_W*head_reg+:SLOT_W];
-  assign force_none = window_ue_reg[head_reg];
+  assign head_info = slot_info[SLOT_W*head+:SLOT_W];
+  assign force_none = window_ue_reg[head];
   assign local_flags = {
-    4'd0, force_none, window_ue_reg[head_reg], payload_err_reg[head_reg], trunc_reg[head_reg]
+    4'd0, force_none, window_ue_reg[head], payload_err_reg[head], trunc_reg[head]
   };
 
   always @(*) begin
@@ -604,8 +696,17 @@ module crs_record (
   assign err_new_ue = {buf_err_ue, fifo_err_ue};
   assign err_new_addr = {buf_err_addr, fifo_err_addr};
 
+  generate
+    genvar source;
+    for (source = 0; source < ERR_SOURCES; source = source + 1) begin : g_err_waiting
+      assign err_ue_waiting[source] = (err_ue_count_reg[source] != {ERR_COUNT_W{1'b0}});
+      assign err_waiting[source] = (err_ce_count_reg[source] != {ERR_COUNT_W{1'b0}}) ||
+          err_ue_waiting[source];
+    end
+  endgenerate
+
   always @(*) begin
-    casez (err_pending_reg)
+    casez (err_waiting)
       4'b???1: err_pick = 4'b0001;
       4'b??10: err_pick = 4'b0010;
       4'b?100: err_pick = 4'b0100;
@@ -614,31 +715,45 @@ module crs_record (
     endcase
   end
 
+  // A memory that reports again before its last report has left is counted, not overwritten.
+  // Reports that wait together leave with the memory's latest address, uncorrectable ones first.
+  assign err_take_ue = err_pick & err_ue_waiting;
+
   always @(posedge clk) begin : err_queue
-    integer source;
+    integer index;
     if (!rst_n) begin
-      err_pending_reg <= 4'd0;
-      err_valid_reg   <= 1'b0;
+      for (index = 0; index < ERR_SOURCES; index = index + 1) begin
+        err_ce_count_reg[index] <= {ERR_COUNT_W{1'b0}};
+        err_ue_count_reg[index] <= {ERR_COUNT_W{1'b0}};
+      end
+      err_valid_reg <= 1'b0;
     end else begin
-      err_valid_reg <= |err_pending_reg;
-      for (source = 0; source < 4; source = source + 1) begin
-        if (err_new_valid[source]) err_pending_reg[source] <= 1'b1;
-        else if (err_pick[source]) err_pending_reg[source] <= 1'b0;
+      err_valid_reg <= |err_waiting;
+      for (index = 0; index < ERR_SOURCES; index = index + 1) begin
+        if (err_new_valid[index] && err_new_ue[index]) begin
+          if (!err_take_ue[index] && err_ue_count_reg[index] != ERR_COUNT_MAX)
+            err_ue_count_reg[index] <= err_ue_count_reg[index] + 1'b1;
+        end else if (err_take_ue[index]) begin
+          err_ue_count_reg[index] <= err_ue_count_reg[index] - 1'b1;
+        end
+        if (err_new_valid[index] && !err_new_ue[index]) begin
+          if ((err_take_ue[index] || !err_pick[index]) && err_ce_count_reg[index] != ERR_COUNT_MAX)
+            err_ce_count_reg[index] <= err_ce_count_reg[index] + 1'b1;
+        end else if (err_pick[index] && !err_take_ue[index]) begin
+          err_ce_count_reg[index] <= err_ce_count_reg[index] - 1'b1;
+        end
       end
     end
   end
 
   always @(posedge clk) begin : err_data
-    integer source;
-    for (source = 0; source < 4; source = source + 1) begin
-      if (err_new_valid[source]) begin
-        err_pending_ue_reg[source]   <= err_new_ue[source];
-        err_pending_addr_reg[source] <= err_new_addr[5*source+:5];
-      end
-      if (err_pick[source]) begin
-        err_ue_reg   <= err_pending_ue_reg[source];
-        err_addr_reg <= err_pending_addr_reg[source];
-        err_mem_reg  <= `CRS_MEM_PAY_FIFO + source[5:0];
+    integer index;
+    for (index = 0; index < ERR_SOURCES; index = index + 1) begin
+      if (err_new_valid[index]) err_last_addr_reg[index] <= err_new_addr[5*index+:5];
+      if (err_pick[index]) begin
+        err_ue_reg   <= err_ue_waiting[index];
+        err_addr_reg <= err_last_addr_reg[index];
+        err_mem_reg  <= `CRS_MEM_PAY_FIFO + index[5:0];
       end
     end
   end
@@ -686,13 +801,15 @@ module crs_record (
       .res_stored_slot(res_stored_slot),
       .info_valid(info_valid),
       .info_slot(plan_slot_reg),
-      .info_start(plan_start_reg),
-      .info_length(plan_length_reg),
+      .info_start(plan_start),
+      .info_length(plan_length),
       .info_ready(info_ready),
       .send_start(send_start),
-      .send_slot(head_reg),
+      .send_slot(head),
+      .fix_start(fix_start),
       .scan_done(scan_done),
       .scan_ue(scan_ue),
+      .stream_ue(stream_ue),
       .ds_valid(ds_valid),
       .ds_data(ds_data),
       .ds_index(ds_index),

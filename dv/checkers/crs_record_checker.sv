@@ -17,22 +17,33 @@ module crs_record_checker (
     input [15:0] desc_cons,
     input [ 3:0] desc_count,
 
-    input [ 1:0] reserved_reg,
-    input        head_reg,
+    input [ 1:0] reserved,
+    input        head,
     input [ 1:0] plan_done_reg,
     input [ 1:0] in_done_reg,
     input        in_open,
     input        res_busy,
     input [ 2:0] bursts_0,
     input [ 2:0] bursts_1,
-    input [15:0] desc_prod_reg,
+    input [15:0] desc_prod_count,
+    input [ 2:0] desc_state_reg,
+    input        desc_finish,
+    input        desc_fix_needed,
+    input        send_busy,
+    input        fix_start,
+    input [ 4:0] req_beats,
+    input        req_valid,
+    input        req_ready,
+    input [ 1:0] req_kind,
+    input [ 3:0] err_waiting,
+    input        err_valid,
     input [ 6:0] plan_avail,
     input [ 1:0] plan_state_reg,
     input        plan_slot_reg,
     input        plan_burst,
     input        room_ok,
     input [ 4:0] burst_beats,
-    input [27:0] pay_offset_reg,
+    input [27:0] pay_offset,
     input [27:0] ring_bytes,
     input        offset_valid_reg,
 
@@ -166,7 +177,7 @@ module crs_record_checker (
   // upstream rules the writer relies on
   a_start_avail :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ev_start |-> desc_avail && !reserved_reg[ev_slot])
+    ev_start |-> desc_avail && !reserved[ev_slot])
   else $error("record: ev_start for slot %0d without a free descriptor or slot", ev_slot);
 
   a_payload_open :
@@ -174,29 +185,29 @@ module crs_record_checker (
   else $error("record: payload word with no event open");
 
   a_features_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) fv_valid |-> reserved_reg[fv_slot])
+  assert property (@(posedge clk) disable iff (!rst_n) fv_valid |-> reserved[fv_slot])
   else $error("record: feature for slot %0d that holds no event", fv_slot);
 
   a_result_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_valid |-> reserved_reg[res_slot] && !res_busy)
+    res_valid |-> reserved[res_slot] && !res_busy)
   else $error("record: result for slot %0d that holds no event, or while one is stored", res_slot);
 
   // reservation and outcome
   a_reservation :
   assert property (@(posedge clk) disable iff (!rst_n)
-    {1'b0, desc_prod_reg - desc_cons} + {15'd0, reserved_reg[0]} + {15'd0, reserved_reg[1]} <=
+    {1'b0, desc_prod_count - desc_cons} + {15'd0, reserved[0]} + {15'd0, reserved[1]} <=
       (17'd1 << desc_count))
   else $error("record: more descriptors reserved than free");
 
   a_free_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slot_free != 2'b11 && ((slot_free & ~reserved_reg) == 2'b00))
-  else $error("record: slot_free %b with reserved %b", slot_free, reserved_reg);
+    slot_free != 2'b11 && ((slot_free & ~reserved) == 2'b00))
+  else $error("record: slot_free %b with reserved %b", slot_free, reserved);
 
   a_free_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slot_free != 2'b00 |-> slot_free == (2'b01 << head_reg))
+    slot_free != 2'b00 |-> slot_free == (2'b01 << head))
   else $error("record: a slot other than the oldest was freed");
 
   a_outcome :
@@ -209,18 +220,38 @@ module crs_record_checker (
 
   a_head_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reserved_reg == 2'b11 |-> !plan_done_reg[~head_reg] || plan_done_reg[head_reg])
+    reserved == 2'b11 |-> !plan_done_reg[~head] || plan_done_reg[head])
   else $error("record: younger event planned before the older one");
 
   a_input_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    reserved_reg == 2'b11 |-> !in_done_reg[~head_reg] || in_done_reg[head_reg])
+    reserved == 2'b11 |-> !in_done_reg[~head] || in_done_reg[head])
   else $error("record: younger event's payload ended before the older one's");
 
   a_bursts :
   assert property (@(posedge clk) disable iff (!rst_n)
     bursts_0 <= MAX_OUTSTANDING && bursts_1 <= MAX_OUTSTANDING)
   else $error("record: per-slot burst counts %0d %0d", bursts_0, bursts_1);
+
+  // The descriptor outcome needs every word streamed, because only then is it known whether
+  // words 0 to 3 are written again.
+  a_finish_after_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_finish |-> !send_busy)
+  else $error("record: descriptor outcome while its words still stream");
+
+  a_fix_only_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_start |-> desc_fix_needed)
+  else $error("record: descriptor words rewritten without an uncorrectable word");
+
+  a_fix_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req_kind == 2'd1 && req_beats != 5'd16 |-> desc_state_reg == 3'd5 && req_beats == 5'd4)
+  else $error("record: descriptor burst of %0d beats in state %0d", req_beats, desc_state_reg);
+
+  // error reports leave one a cycle while any wait
+  a_err_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) err_waiting != 4'd0 |=> err_valid)
+  else $error("record: error reports wait but none is forwarded");
 
   // planner
   a_plan_avail :
@@ -234,14 +265,14 @@ module crs_record_checker (
 
   a_plan_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-    plan_burst |-> {1'b0, pay_offset_reg[11:0]} + {5'd0, burst_beats, 3'd0} <= 13'd4096 &&
+    plan_burst |-> {1'b0, pay_offset[11:0]} + {5'd0, burst_beats, 3'd0} <= 13'd4096 &&
       burst_beats != 5'd0 && burst_beats <= 5'd16)
-  else $error("record: planned burst of %0d beats at offset %h", burst_beats, pay_offset_reg);
+  else $error("record: planned burst of %0d beats at offset %h", burst_beats, pay_offset);
 
   a_offset_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
-    offset_valid_reg && ring_bytes != 28'd0 |-> pay_offset_reg < ring_bytes)
-  else $error("record: ring offset %h outside the ring of %h bytes", pay_offset_reg, ring_bytes);
+    offset_valid_reg && ring_bytes != 28'd0 |-> pay_offset < ring_bytes)
+  else $error("record: ring offset %h outside the ring of %h bytes", pay_offset, ring_bytes);
 
   a_truncated_once :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_truncated |-> plan_state_reg == 2'd2)
@@ -249,7 +280,7 @@ module crs_record_checker (
 
   // cover points
   c_both_reserved :
-  cover property (@(posedge clk) disable iff (!rst_n) reserved_reg == 2'b11);
+  cover property (@(posedge clk) disable iff (!rst_n) reserved == 2'b11);
   c_w_before_aw_done :
   cover property (@(posedge clk) disable iff (!rst_n)
     m_axi_wvalid && m_axi_wready && m_axi_awvalid && !m_axi_awready);
@@ -257,6 +288,10 @@ module crs_record_checker (
   cover property (@(posedge clk) disable iff (!rst_n) outstanding == 4'd4);
   c_plan_slot1 :
   cover property (@(posedge clk) disable iff (!rst_n) plan_burst && plan_slot_reg);
+  c_fix_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_start);
+  c_err_backlog :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(err_waiting) >= 2);
 
 endmodule
 
@@ -388,22 +423,33 @@ bind crs_record crs_record_checker u_record_checker (
     .cnt_truncated(cnt_truncated),
     .desc_cons(desc_cons),
     .desc_count(desc_count),
-    .reserved_reg(reserved_reg),
-    .head_reg(head_reg),
+    .reserved(reserved),
+    .head(head),
     .plan_done_reg(plan_done_reg),
     .in_done_reg(in_done_reg),
     .in_open(in_open),
     .res_busy(res_busy),
     .bursts_0(bursts_reg[0]),
     .bursts_1(bursts_reg[1]),
-    .desc_prod_reg(desc_prod_reg),
+    .desc_prod_count(desc_prod_count),
+    .desc_state_reg(desc_state_reg),
+    .desc_finish(desc_finish),
+    .desc_fix_needed(desc_fix_needed),
+    .send_busy(send_busy),
+    .fix_start(fix_start),
+    .req_beats(req_beats),
+    .req_valid(req_valid),
+    .req_ready(req_ready),
+    .req_kind(req_kind),
+    .err_waiting(err_waiting),
+    .err_valid(err_valid),
     .plan_avail(plan_avail),
     .plan_state_reg(plan_state_reg),
     .plan_slot_reg(plan_slot_reg),
     .plan_burst(plan_burst),
     .room_ok(room_ok),
     .burst_beats(burst_beats),
-    .pay_offset_reg(pay_offset_reg),
+    .pay_offset(pay_offset),
     .ring_bytes(ring_bytes),
     .offset_valid_reg(offset_valid_reg),
     .m_axi_awvalid(m_axi_awvalid),

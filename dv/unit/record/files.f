@@ -1,4 +1,6 @@
 -Irtl
+rtl/crs_tmr_copy.v
+rtl/crs_tmr_word.v
 rtl/crs_secded_enc.v
 rtl/crs_secded_dec.v
 rtl/crs_ram_flop.v
@@ -12,5 +14,6 @@ rtl/crs_record.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
 dv/checkers/crs_ram_secded_checker.sv
+dv/checkers/crs_tmr_word_checker.sv
 dv/checkers/crs_record_checker.sv
 dv/unit/record/tb_record.sv

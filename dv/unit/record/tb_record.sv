@@ -61,6 +61,7 @@ module tb_record;
   wire err_ue;
   wire [5:0] err_mem;
   wire [15:0] err_addr;
+  wire tmr_fix;
 
   // axi
   wire m_axi_awvalid;
@@ -129,6 +130,7 @@ module tb_record;
       .err_ue(err_ue),
       .err_mem(err_mem),
       .err_addr(err_addr),
+      .tmr_fix(tmr_fix),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awaddr(m_axi_awaddr),
@@ -188,10 +190,47 @@ module tb_record;
   int upset_pct = 0;
   int upsets_single = 0;
   int upsets_double = 0;
+  int tmr_upset_gap = 0;
+  int send_ue_pct = 0;
+  int report_burst_gap = 0;
 
   task automatic flip_buffer(input bit slot, input int word, input int bit_index);
     if (slot) u_dut.u_desc_buf.g_slot[1].u_ram.g_flop.u_ram.u_upset.flip_bit(word, bit_index);
     else u_dut.u_desc_buf.g_slot[0].u_ram.g_flop.u_ram.u_upset.flip_bit(word, bit_index);
+  endtask
+
+  task automatic flip_fifo(input bit half, input int word, input int bit_index);
+    if (half) u_dut.u_pay_fifo.g_half[1].u_ram.g_flop.u_ram.u_upset.flip_bit(word, bit_index);
+    else u_dut.u_pay_fifo.g_half[0].u_ram.g_flop.u_ram.u_upset.flip_bit(word, bit_index);
+  endtask
+
+  // tmr words of the writer, each copy holds the value and an even parity bit
+  localparam int TMR_WORDS = 5;
+  function automatic int tmr_width(input int word);
+    case (word)
+      0: return 3;
+      1: return 32;
+      2: return 28;
+      3: return 32;
+      default: return 16;
+    endcase
+  endfunction
+
+  `define CRS_TB_FLIP_COPY(word_path) \
+    case (copy) \
+      0: word_path.g_copy[0].u_copy.word_reg[bit_index] = ~word_path.g_copy[0].u_copy.word_reg[bit_index]; \
+      1: word_path.g_copy[1].u_copy.word_reg[bit_index] = ~word_path.g_copy[1].u_copy.word_reg[bit_index]; \
+      default: word_path.g_copy[2].u_copy.word_reg[bit_index] = ~word_path.g_copy[2].u_copy.word_reg[bit_index]; \
+    endcase
+
+  task automatic flip_tmr(input int word, input int copy, input int bit_index);
+    case (word)
+      0: `CRS_TB_FLIP_COPY(u_dut.u_reservation)
+      1: `CRS_TB_FLIP_COPY(u_dut.u_pay_prod)
+      2: `CRS_TB_FLIP_COPY(u_dut.u_pay_offset)
+      3: `CRS_TB_FLIP_COPY(u_dut.u_plan_start)
+      default: `CRS_TB_FLIP_COPY(u_dut.u_desc_prod)
+    endcase
   endtask
 
   // events
@@ -219,6 +258,13 @@ module tb_record;
     int offered;
     bit buffer_upset;
     int upset_word;
+    bit send_ue;
+    int send_ue_word;
+    int desc_beats;
+    // 1: a word ahead of the data channel, 2: word 0 or 3 right after the check pass, 3: a
+    // word that no field comes from
+    int send_ue_plan;
+    int send_ue_beat;
   endclass
 
   event_c events[$];
@@ -345,6 +391,15 @@ module tb_record;
     e.late_flag = ($urandom % 4 == 0);
     e.kept_limit = e.n_words;
     e.upset_word = -1;
+    e.send_ue = 1'b0;
+    e.send_ue_word = -1;
+    e.desc_beats = 0;
+    e.send_ue_plan = 0;
+    e.send_ue_beat = 0;
+    if ($urandom % 100 < send_ue_pct) begin
+      e.send_ue_plan = 1 + $urandom % 3;
+      e.send_ue_beat = $urandom % 16;
+    end
     e.pay_ue_word = e.pay_ue_word;
     return e;
   endfunction
@@ -483,8 +538,11 @@ module tb_record;
     end
 
     // descriptor fields
-    ue  = (e.pay_ue_word >= 0) || (e.fv_ue_index >= 0) || e.buffer_upset;
+    ue  = (e.pay_ue_word >= 0) || (e.fv_ue_index >= 0) || e.buffer_upset || e.send_ue;
     cls = ue ? 4'hF : e.res_class;
+    // a word that was uncorrectable when it was sent carries no checked value
+    if (e.send_ue_word == 0) w[0][16+7:16+4] = e.res_flags[7:4];
+    if (e.send_ue_word == 3) w[3][47:24] = e.margin;
     begin
       bit [15:0] want_flags;
       want_flags = {e.info[`CRS_SLOT_FLAGS_MSB:`CRS_SLOT_FLAGS_LSB], e.res_flags & 8'hFC};
@@ -526,12 +584,14 @@ module tb_record;
         {8{e.scores[2*i][SCORE_W-1]}},
         e.scores[2*i]
       };
+      if (e.send_ue_word == 6 + i) continue;
       check(w[6+i] == want, $sformatf("%s word %0d: expected %h, seen %h", tag, 6 + i, want, w[6+i]
             ));
     end
     for (int i = 0; i < 16; i++) begin
       bit [63:0] want = {e.features[4*i+3], e.features[4*i+2], e.features[4*i+1], e.features[4*i]};
       if (e.buffer_upset && e.upset_word == 10 + i) continue;
+      if (e.send_ue_word == 10 + i) continue;
       check(w[10+i] == want, $sformatf(
             "%s word %0d: expected %h, seen %h", tag, 10 + i, want, w[10+i]));
     end
@@ -727,7 +787,169 @@ module tb_record;
     return need - w_buf.size();
   endfunction
 
+  int report_depth_max = 0;
+  int send_ue_late = 0;
+  int send_ue_early = 0;
+  int send_ue_unused = 0;
+  int fix_bursts = 0;
   bit stall_now = 1'b0;
+
+  function automatic int head_desc_bursts();
+    event_c e;
+    if (next_final >= started_q.size()) return 2;
+    e = started_q[next_final];
+    // words 0 to 3 are written again when the stream alone found the uncorrectable word
+    if (e.send_ue && e.pay_ue_word < 0 && e.fv_ue_index < 0 && !e.buffer_upset) return 3;
+    return 2;
+  endfunction
+
+  task automatic flip_twice(input bit slot, input int word);
+    int first = $urandom % 72;
+    int second = (first + 1 + $urandom % 71) % 72;
+    @(negedge clk);
+    flip_buffer(slot, word, first);
+    flip_buffer(slot, word, second);
+  endtask
+
+  // word 0 or 3 turns uncorrectable right after the check pass
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_desc_buf.scan_done && next_final < started_q.size()) begin
+      event_c e;
+      int target;
+      e = started_q[next_final];
+      if (e.send_ue_plan == 2 && !e.send_ue) begin
+        target = ($urandom % 2) ? 3 : 0;
+        e.send_ue = 1'b1;
+        e.send_ue_word = target;
+        send_ue_early++;
+        fork
+          flip_twice(e.slot, target);
+        join_none
+      end
+    end
+  end
+
+  // error reports: each one a memory raises must leave the writer once, with its kind
+  typedef struct {
+    bit ue;
+    int addr;
+  } report_t;
+  report_t report_q[4][$];
+  int reports_in = 0;
+  int reports_out = 0;
+  int report_backlog_max = 0;
+
+  function automatic bit reports_drained();
+    for (int m = 0; m < 4; m++) if (report_q[m].size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int m = 0; m < 4; m++) report_q[m].delete();
+    end else begin
+      int backlog;
+      backlog = 0;
+      if (err_valid) begin
+        int m;
+        int found;
+        bit addr_known;
+        m = int'(err_mem) - `CRS_MEM_PAY_FIFO;
+        found = -1;
+        addr_known = 1'b0;
+        reports_out++;
+        if (m >= 0 && m < 4) begin
+          foreach (report_q[m][i]) begin
+            if (found < 0 && report_q[m][i].ue == err_ue) found = i;
+            if (report_q[m][i].addr == int'(err_addr)) addr_known = 1'b1;
+          end
+          check(found >= 0, $sformatf(
+                "error report %s from memory %0d at %0d that no memory raised",
+                err_ue ? "UE" : "CE",
+                err_mem,
+                err_addr
+                ));
+          check(addr_known, $sformatf(
+                "error report from memory %0d names address %0d, none of its waiting reports",
+                err_mem,
+                err_addr
+                ));
+          if (found >= 0) report_q[m].delete(found);
+        end
+      end
+      for (int m = 0; m < 4; m++) begin
+        bit valid;
+        report_t r;
+        if (m < 2) begin
+          valid  = u_dut.u_pay_fifo.err_valid[m];
+          r.ue   = u_dut.u_pay_fifo.err_ue[m];
+          r.addr = int'(u_dut.u_pay_fifo.err_addr[5*m+:5]);
+        end else begin
+          valid  = u_dut.u_desc_buf.err_valid[m-2];
+          r.ue   = u_dut.u_desc_buf.err_ue[m-2];
+          r.addr = int'(u_dut.u_desc_buf.err_addr[5*(m-2)+:5]);
+        end
+        if (valid) begin
+          report_q[m].push_back(r);
+          reports_in++;
+        end
+        if (report_q[m].size() > 0) backlog++;
+      end
+      if (backlog > report_backlog_max) report_backlog_max = backlog;
+      foreach (report_q[m])
+      if (report_q[m].size() > report_depth_max) report_depth_max = report_q[m].size();
+    end
+  end
+
+  // upsets of the tmr words, one word at a time so that every one gives its own fix pulse
+  int tmr_events = 0;
+  int tmr_patterns[3] = '{0, 0, 0};
+  int dut_tmr_fix = 0;
+  task automatic tmr_upsetter();
+    forever begin
+      int word;
+      int width;
+      int pattern;
+      int copy;
+      int bit_index;
+      repeat (3 + $urandom % tmr_upset_gap) @(negedge clk);
+      word = $urandom % TMR_WORDS;
+      width = tmr_width(word) + 1;
+      pattern = $urandom % 3;
+      copy = $urandom % 3;
+      bit_index = $urandom % width;
+      flip_tmr(word, copy, bit_index);
+      if (pattern == 1) flip_tmr(word, (copy + 1 + $urandom % 2) % 3, bit_index);
+      if (pattern == 2) flip_tmr(word, copy, (bit_index + 1 + $urandom % (width - 1)) % width);
+      tmr_patterns[pattern]++;
+      tmr_events++;
+    end
+  endtask
+
+  // single flips in runs of words of both descriptor buffers and in the FIFO, so that reports
+  // of several memories meet; a word is left alone long enough to be corrected before its next
+  // flip
+  longint last_flip[4][32];
+  task automatic report_burster();
+    forever begin
+      int start;
+      repeat (report_burst_gap / 2 + $urandom % report_burst_gap) @(negedge clk);
+      start = $urandom % 29;
+      for (int slot = 0; slot < 2; slot++)
+      for (int word = start; word < start + 4; word++)
+      if (cycle - last_flip[2+slot][word] > 3000 || last_flip[2+slot][word] == 0) begin
+        flip_buffer(slot[0], word, $urandom % 72);
+        last_flip[2+slot][word] = cycle;
+      end
+      for (int half = 0; half < 2; half++) begin
+        int word = $urandom % 32;
+        if (cycle - last_flip[half][word] > 3000 || last_flip[half][word] == 0) begin
+          flip_fifo(half[0], word, $urandom % 72);
+          last_flip[half][word] = cycle;
+        end
+      end
+    end
+  endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -762,6 +984,7 @@ module tb_record;
       dut_drop_desc_err += cnt_drop_desc_err;
       dut_truncated += cnt_truncated;
       dut_payload_err += cnt_payload_err;
+      dut_tmr_fix += tmr_fix;
       if (err_valid) begin
         ce_reports += !err_ue;
         ue_reports += err_ue;
@@ -810,9 +1033,19 @@ module tb_record;
               "burst at %h of %0d beats crosses 4 KB", a, aw.beats));
         if (is_desc) begin
           longint want;
-          want = desc_addr(model_prod) + ((desc_aw_seen % 2) ? 128 : 0);
-          check(a == want && aw.beats == 16, $sformatf(
-                "descriptor burst at %h len %0d, expected %h len 16", a, aw.beats, want));
+          int want_beats;
+          want = desc_addr(model_prod) + ((desc_aw_seen == 1) ? 128 : 0);
+          want_beats = (desc_aw_seen < 2) ? 16 : 4;
+          check(a == want && aw.beats == want_beats && desc_aw_seen < head_desc_bursts(), $sformatf(
+                "descriptor burst %0d at %h len %0d, expected %h len %0d, %0d bursts due",
+                desc_aw_seen,
+                a,
+                aw.beats,
+                want,
+                want_beats,
+                head_desc_bursts()
+                ));
+          if (desc_aw_seen == 2) fix_bursts++;
           check(((model_prod - desc_cons) & 16'hFFFF) < (1 << desc_count), $sformatf(
                 "descriptor %0d written with consumer at %0d", model_prod, desc_cons));
           desc_aw_seen++;
@@ -872,6 +1105,30 @@ module tb_record;
             ));
         mem[a] = bt.data;
         if (!aw_q[0].desc) held_words--;
+        if (aw_q[0].desc && next_final < started_q.size()) begin
+          event_c e;
+          int word;
+          int target;
+          e = started_q[next_final];
+          word = int'((aw_q[0].addr - desc_addr(model_prod)) / 8) + aw_q[0].got;
+          e.desc_beats++;
+          // the stream reads at most six words ahead of the beat just taken
+          if ((e.send_ue_plan == 1 || e.send_ue_plan == 3) && e.send_ue_word < 0 &&
+              e.desc_beats <= 32 && word == e.send_ue_beat) begin
+            if (e.send_ue_plan == 1) begin
+              target = word + 8 + $urandom % (18 - word);
+              e.send_ue = 1'b1;
+              send_ue_late++;
+            end else begin
+              target = 26 + $urandom % 6;
+              send_ue_unused++;
+            end
+            e.send_ue_word = target;
+            fork
+              flip_twice(e.slot, target);
+            join_none
+          end
+        end
         aw_q[0].got++;
         if (aw_q[0].got == aw_q[0].beats) begin
           b_t  b;
@@ -905,7 +1162,7 @@ module tb_record;
         if (b_cur.desc) begin
           desc_resp_seen++;
           if (b_cur.resp != 0) desc_resp_err++;
-          if (desc_resp_seen == 2) begin
+          if (desc_resp_seen == head_desc_bursts()) begin
             bit ok;
             bit slot;
             ok   = (desc_resp_err == 0);
@@ -919,6 +1176,7 @@ module tb_record;
             finish_event(ok);
             desc_resp_seen = 0;
             desc_resp_err  = 0;
+            desc_aw_seen   = 0;
           end else begin
             check(slot_free == 2'b00 && !cnt_record && !cnt_drop_desc_err,
                   "outcome pulse after the first descriptor response");
@@ -1035,6 +1293,24 @@ module tb_record;
       consume_delay_max = 20;
       aw_ready_pct = 90;
       w_ready_pct = 90;
+    end else if (mode == "tmr") begin
+      n_events = 60;
+      tmr_upset_gap = 40;
+      desc_count = 3;
+      pay_pages = 2;
+      aw_ready_pct = 30 + $urandom % 70;
+      w_ready_pct = 40 + $urandom % 60;
+    end else if (mode == "sendue") begin
+      n_events = 60;
+      send_ue_pct = 70;
+      w_before_aw = 1'b0;
+      desc_count = 3;
+      pay_pages = 16;
+    end else if (mode == "errburst") begin
+      n_events = 60;
+      report_burst_gap = 40;
+      desc_count = 3;
+      pay_pages = 16;
     end else if (mode == "upset") begin
       n_events   = 60;
       upset_pct  = 60;
@@ -1098,6 +1374,8 @@ module tb_record;
         fork
           starter();
           payload_source();
+          if (tmr_upset_gap > 0) tmr_upsetter();
+          if (report_burst_gap > 0) report_burster();
           feature_source();
           result_source();
         join_none
@@ -1186,6 +1464,21 @@ module tb_record;
     drops_at_epoch_start = drops_desc;
     // the first event after a reset is offered as soon as the writer takes it
     run_epoch(1'b0);
+    repeat (4) @(posedge clk);
+    begin
+      int waited = 0;
+      while (!reports_drained() && waited < 300) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(reports_drained(), $sformatf(
+            "error reports never forwarded: %0d %0d %0d %0d waiting",
+            report_q[0].size(),
+            report_q[1].size(),
+            report_q[2].size(),
+            report_q[3].size()
+            ));
+    end
 
     // totals
     check(pay_prod == 32'(model_pay_prod), $sformatf(
@@ -1225,12 +1518,40 @@ module tb_record;
             ue_reports
             ));
     if (mode == "errors") check(drops_desc_err > 0 && payload_errs > 0, "no error responses");
+    if (mode == "tmr") begin
+      check(tmr_patterns[0] > 0 && tmr_patterns[1] > 0 && tmr_patterns[2] > 0, $sformatf(
+            "tmr flips: %0d single, %0d same bit in two copies, %0d two bits in one copy",
+            tmr_patterns[0],
+            tmr_patterns[1],
+            tmr_patterns[2]
+            ));
+    end
+    check(dut_tmr_fix == tmr_events, $sformatf(
+          "tmr_fix pulses %0d, expected %0d", dut_tmr_fix, tmr_events));
+    if (mode == "sendue")
+      check(
+          send_ue_late > 0 && send_ue_early > 0 && send_ue_unused > 0 &&
+                fix_bursts == send_ue_late + send_ue_early,
+          $sformatf(
+          "send-time upsets %0d ahead, %0d after the check, %0d in unused words, %0d rewrites",
+          send_ue_late,
+          send_ue_early,
+          send_ue_unused,
+          fix_bursts
+          ));
+    if (mode == "errburst")
+      check(report_backlog_max >= 2 && report_depth_max >= 2, $sformatf(
+            "error reports never met: %0d memories and %0d reports of one memory waiting at most",
+            report_backlog_max,
+            report_depth_max
+            ));
     check(desc_wraps_seen > 0 || mode == "overflow", "descriptor ring never wrapped");
 
     $display(
-        "tb_record %s: events %0d, records %0d, no descriptor %0d, descriptor errors %0d, truncated %0d (exact %0d, overflow %0d), payload errors %0d, ring wraps %0d, exact lengths %0d",
+        "tb_record %s: events %0d, records %0d, no descriptor %0d, descriptor errors %0d, truncated %0d (exact %0d, overflow %0d), payload errors %0d, ring wraps %0d, exact lengths %0d, tmr flips %0d, send-time upsets %0d, error reports %0d in %0d out",
         mode, n_events, records, drops_desc, drops_desc_err, truncated, truncated_exact,
-        overflow_seen, payload_errs, wraps_seen, exact_checked);
+        overflow_seen, payload_errs, wraps_seen, exact_checked, tmr_events,
+        send_ue_late + send_ue_early, reports_in, reports_out);
     if (errors == 0 && checks > 0) $display("RESULT tb_record PASS checks=%0d", checks);
     else $display("RESULT tb_record FAIL errors=%0d", errors);
     $finish;
