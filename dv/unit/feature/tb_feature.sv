@@ -1,0 +1,332 @@
+`include "crs_defs.vh"
+
+module tb_feature;
+
+  import "DPI-C" function void fm_seed(input int seed);
+  import "DPI-C" function int fm_random(
+    input int low,
+    input int high
+  );
+  import "DPI-C" function void fm_generate(
+    input int w,
+    input int mode
+  );
+  import "DPI-C" function int fm_sample(
+    input int k,
+    input int c
+  );
+  import "DPI-C" function longint fm_threshold(input int c);
+  import "DPI-C" function void fm_run(input int w);
+  import "DPI-C" function int fm_feature(input int index);
+
+  localparam TIMEOUT = 20000;
+  localparam MODES = 6;
+
+  logic          clk = 1'b0;
+  logic          rst_n = 1'b0;
+  logic          rd_valid = 1'b0;
+  logic   [ 3:0] rd_channel = '0;
+  logic   [13:0] rd_sample = '0;
+  logic   [10:0] rd_frame = '0;
+  logic          rd_first = 1'b0;
+  logic          rd_last = 1'b0;
+  logic          rd_slot = 1'b0;
+  logic          rd_ue = 1'b0;
+  logic          thr_rd_valid;
+  logic          thr_rd_slot;
+  logic   [ 3:0] thr_rd_channel;
+  logic   [47:0] thr_rsp_data;
+  logic          thr_rsp_ue;
+  logic          tree_ready = 1'b0;
+  logic          feat_ready;
+  logic          fv_valid;
+  logic   [ 5:0] fv_index;
+  logic   [15:0] fv_data;
+  logic          fv_slot;
+  logic          fv_last;
+  logic          fv_ue;
+  logic          scrub_en = 1'b1;
+  logic          scrub_tick = 1'b0;
+  logic          err_valid;
+  logic          err_ue;
+  logic   [ 5:0] err_mem;
+  logic   [15:0] err_addr;
+
+  int            seed = 1;
+  int            checks = 0;
+  int            errors = 0;
+  longint        cycle = 0;
+  longint        progress_cycle = 0;
+
+  // expected vector of the event in flight
+  int            expect_vector      [64];
+  bit            expect_known       [64];
+  bit            expect_slot;
+  bit            expect_ue;
+  int            expect_index = 0;
+  int            vectors_seen = 0;
+  bit            in_event = 1'b0;
+  string         event_label;
+
+  // threshold snapshot of the trigger, two-cycle read
+  logic   [47:0] thr_table          [ 2] [16];
+  logic          thr1_valid = 1'b0;
+  logic          thr1_slot;
+  logic   [ 3:0] thr1_channel;
+  logic          thr2_valid = 1'b0;
+  logic          thr2_slot;
+  logic   [ 3:0] thr2_channel;
+  bit            thr2_ue = 1'b0;
+  bit            thr1_ue = 1'b0;
+  int            thr_ue_at = -1;
+  int            thr_reads = 0;
+  bit            tree_slow = 1'b0;
+
+  crs_feature dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_valid      (rd_valid),
+      .rd_channel    (rd_channel),
+      .rd_sample     (rd_sample),
+      .rd_frame      (rd_frame),
+      .rd_first      (rd_first),
+      .rd_last       (rd_last),
+      .rd_slot       (rd_slot),
+      .rd_ue         (rd_ue),
+      .thr_rd_valid  (thr_rd_valid),
+      .thr_rd_slot   (thr_rd_slot),
+      .thr_rd_channel(thr_rd_channel),
+      .thr_rsp_data  (thr_rsp_data),
+      .thr_rsp_ue    (thr_rsp_ue),
+      .tree_ready    (tree_ready),
+      .feat_ready    (feat_ready),
+      .fv_valid      (fv_valid),
+      .fv_index      (fv_index),
+      .fv_data       (fv_data),
+      .fv_slot       (fv_slot),
+      .fv_last       (fv_last),
+      .fv_ue         (fv_ue),
+      .scrub_en      (scrub_en),
+      .scrub_tick    (scrub_tick),
+      .err_valid     (err_valid),
+      .err_ue        (err_ue),
+      .err_mem       (err_mem),
+      .err_addr      (err_addr)
+  );
+
+  always #5 clk = ~clk;
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    scrub_tick <= (cycle % 7) == 0;
+    if (rd_valid || fv_valid) progress_cycle <= cycle;
+    if (cycle - progress_cycle > TIMEOUT) begin
+      $display("RESULT tb_feature FAIL errors=%0d", errors + 1);
+      $fatal(1, "watchdog: no progress for %0d cycles at cycle %0d", TIMEOUT, cycle);
+    end
+  end
+
+  // threshold port
+  always @(posedge clk) begin
+    thr1_valid   <= rst_n & thr_rd_valid;
+    thr1_slot    <= thr_rd_slot;
+    thr1_channel <= thr_rd_channel;
+    thr1_ue      <= 1'b0;
+    if (rst_n && thr_rd_valid) begin
+      thr1_ue   <= (thr_reads == thr_ue_at);
+      thr_reads <= thr_reads + 1;
+    end
+    thr2_valid   <= thr1_valid;
+    thr2_slot    <= thr1_slot;
+    thr2_channel <= thr1_channel;
+    thr2_ue      <= thr1_ue;
+  end
+
+  assign thr_rsp_data = thr2_valid ? thr_table[thr2_slot][thr2_channel] : 48'hx;
+  assign thr_rsp_ue   = thr2_valid & thr2_ue;
+
+  // vector monitor
+  always @(posedge clk) begin
+    if (rst_n && fv_valid) begin
+      checks++;
+      if (fv_index != expect_index[5:0] ||
+          (expect_known[expect_index] && fv_data !== expect_vector[expect_index][15:0]) ||
+          fv_slot !== expect_slot || fv_last !== (expect_index == 63)) begin
+        errors++;
+        $error(
+            "%s: entry %0d expected %0d slot %0d last %0d, seen index %0d data %0d slot %0d last %0d",
+            event_label, expect_index, $signed(expect_vector[expect_index][15:0]), expect_slot,
+            expect_index == 63, fv_index, $signed(fv_data), fv_slot, fv_last);
+      end
+      if (fv_last) begin
+        checks++;
+        if (fv_ue !== expect_ue) begin
+          errors++;
+          $error("%s: fv_ue expected %0d, seen %0d", event_label, expect_ue, fv_ue);
+        end
+        vectors_seen <= vectors_seen + 1;
+        expect_index <= 0;
+      end else begin
+        expect_index <= expect_index + 1;
+      end
+    end
+  end
+
+  // feat_ready stays low from the first sample until the vector is out
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (in_event && feat_ready) begin
+        errors++;
+        $error("%s: feat_ready high before the vector was sent", event_label);
+      end
+      if (rd_valid && rd_first) in_event <= 1'b1;
+      else if (fv_valid && fv_last) in_event <= 1'b0;
+      if (in_event) checks++;
+    end
+  end
+
+  // tree engine: ready until a vector comes, then busy for a while
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n) begin
+        repeat (tree_slow ? fm_random(200, 3000) : fm_random(0, 20)) @(negedge clk);
+        tree_ready = 1'b1;
+        do @(negedge clk); while (!fv_valid);
+        tree_ready = 1'b0;
+        do @(negedge clk); while (!(fv_valid && fv_last));
+      end
+    end
+  end
+
+  task automatic wait_feat_ready();
+    int waited = 0;
+    #1;
+    while (!feat_ready) begin
+      @(negedge clk);
+      #1;
+      waited++;
+      if (waited > 4 * TIMEOUT) begin
+        $display("RESULT tb_feature FAIL errors=%0d", errors + 1);
+        $fatal(1, "feat_ready never rose");
+      end
+    end
+  endtask
+
+  // upset of a channel's state word while the stream pauses
+  task automatic flip_state(input int channel, input int bit_index);
+    dut.u_state.g_flop.u_ram.u_upset.flip_bit(channel, bit_index);
+  endtask
+
+  // one event through the readout port; kind 0 clean, 1 rd_ue, 2 threshold ue, 3 state ue, 4 state ce
+  task automatic run_event(input int w, input int mode, input int kind, input string label);
+    bit slot;
+    int ue_sample;
+    int flip_frame;
+    int flip_channel;
+    int total;
+    int n;
+    wait_feat_ready();
+    slot = fm_random(0, 1) != 0;
+    fm_generate(w, mode);
+    fm_run(w);
+    for (int c = 0; c < 16; c++) thr_table[slot][c] = 48'(fm_threshold(c));
+    for (int c = 0; c < 16; c++)
+      thr_table[!slot][c] = {
+        16'(fm_random(0, 65535)), 16'(fm_random(0, 65535)), 16'(fm_random(0, 65535))
+      };
+    for (int i = 0; i < 64; i++) expect_vector[i] = fm_feature(i);
+    flip_channel = fm_random(0, 15);
+    // an uncorrectable word leaves its channel and everything ranked over channels undefined
+    for (int i = 0; i < 64; i++) begin
+      expect_known[i] = !(kind == 3 && (i == flip_channel || i == 16 + flip_channel ||
+                                        i == 40 + flip_channel || (i >= 32 && i < 40) || i == 63));
+    end
+    expect_slot = slot;
+    expect_ue = (kind >= 1 && kind <= 3);
+    event_label = label;
+    total = w * 16;
+    ue_sample = (kind == 1) ? fm_random(0, total - 1) : -1;
+    thr_ue_at = (kind == 2) ? thr_reads + fm_random(0, total - 1) : -1;
+    flip_frame = (kind >= 3) ? fm_random(1, w - 2) : -1;
+    n = 0;
+    for (int k = 0; k < w; k++) begin
+      for (int c = 0; c < 16; c++) begin
+        if (k == flip_frame && c == 0) begin
+          // drained pipeline, so the flipped word is read before it is rewritten
+          repeat (6) @(negedge clk);
+          flip_state(flip_channel, fm_random(0, 29));
+          if (kind == 3) flip_state(flip_channel, fm_random(30, 59));
+        end
+        rd_valid   = 1'b1;
+        rd_channel = c[3:0];
+        rd_sample  = 14'(fm_sample(k, c));
+        rd_frame   = k[10:0];
+        rd_first   = (n == 0);
+        rd_last    = (n == total - 1);
+        rd_slot    = slot;
+        rd_ue      = (n == ue_sample);
+        @(negedge clk);
+        n++;
+        if (n > 1) begin
+          checks++;
+          if (feat_ready) begin
+            errors++;
+            $error("%s: feat_ready high during the readout", label);
+          end
+        end
+        rd_valid = 1'b0;
+        rd_first = 1'b0;
+        rd_last  = 1'b0;
+        rd_ue    = 1'b0;
+        if (fm_random(0, 15) == 0) repeat (fm_random(1, 4)) @(negedge clk);
+      end
+    end
+  endtask
+
+  int w;
+  int mode;
+  int kind;
+  int events = 0;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    fm_seed(seed);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // every mode at the two extreme lengths and one between
+    for (mode = 0; mode < MODES; mode++) begin
+      run_event(256, mode, 0, $sformatf("mode %0d w 256", mode));
+      run_event(2048, mode, 0, $sformatf("mode %0d w 2048", mode));
+      w = 32 * fm_random(9, 63);
+      run_event(w, mode, 0, $sformatf("mode %0d w %0d", mode, w));
+      events += 3;
+    end
+
+    // random lengths, errors, and a slow tree engine so events queue
+    for (int e = 0; e < 14; e++) begin
+      w = (fm_random(0, 3) == 0) ? 256 : 32 * fm_random(8, 64);
+      mode = fm_random(0, MODES - 1);
+      kind = fm_random(0, 4);
+      tree_slow = (e % 3 == 1);
+      run_event(w, mode, kind, $sformatf("random %0d w %0d mode %0d kind %0d", e, w, mode, kind));
+      events++;
+    end
+    tree_slow = 1'b0;
+
+    // last vector out
+    wait_feat_ready();
+    repeat (5) @(negedge clk);
+    checks++;
+    if (vectors_seen != events) begin
+      errors++;
+      $error("%0d events sent, %0d vectors seen", events, vectors_seen);
+    end
+    if (errors == 0 && checks > 0) $display("RESULT tb_feature PASS checks=%0d", checks);
+    else $display("RESULT tb_feature FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule

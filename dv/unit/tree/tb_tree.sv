@@ -1,0 +1,682 @@
+`include "crs_defs.vh"
+
+module tb_tree;
+
+  import "DPI-C" function void tm_clear_bank(input int bank);
+  import "DPI-C" function void tm_build(
+    input int bank,
+    input int seed,
+    input int trees,
+    input int max_depth,
+    input int classes,
+    input int mode
+  );
+  import "DPI-C" function int tm_random(
+    input int low,
+    input int high
+  );
+  import "DPI-C" function longint tm_node(
+    input int bank,
+    input int n
+  );
+  import "DPI-C" function int tm_used(
+    input int bank,
+    input int n
+  );
+  import "DPI-C" function int tm_root(
+    input int bank,
+    input int t
+  );
+  import "DPI-C" function void tm_set_root(
+    input int bank,
+    input int t,
+    input int n
+  );
+  import "DPI-C" function void tm_set_feature(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void tm_set_node_ue(
+    input int bank,
+    input int n
+  );
+  import "DPI-C" function void tm_set_root_ue(
+    input int bank,
+    input int t
+  );
+  import "DPI-C" function int tm_path_node(
+    input int bank,
+    input int t,
+    input int step
+  );
+  import "DPI-C" function void tm_run(
+    input int bank,
+    input int trees,
+    input int classes,
+    input int lowconf,
+    input int fv_ue,
+    input int fe_ue,
+    input int bad
+  );
+  import "DPI-C" function int tm_class();
+  import "DPI-C" function int tm_margin();
+  import "DPI-C" function int tm_flags();
+  import "DPI-C" function int tm_score(input int c);
+
+  localparam SLOT_W = `CRS_SLOT_W;
+  localparam TIMEOUT = 20000;
+
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic                  fv_valid = 1'b0;
+  logic   [         5:0] fv_index = '0;
+  logic   [        15:0] fv_data = '0;
+  logic                  fv_slot = 1'b0;
+  logic                  fv_last = 1'b0;
+  logic                  fv_ue = 1'b0;
+  logic                  tree_ready;
+  logic   [2*SLOT_W-1:0] slot_info = '0;
+  logic   [         1:0] bank_bad = 2'b00;
+  logic   [         1:0] bank_clear = 2'b00;
+  logic                  bank_req_valid = 1'b0;
+  logic                  bank_req_ready;
+  logic                  bank_req_write = 1'b0;
+  logic                  bank_req_bank = 1'b0;
+  logic                  bank_req_root = 1'b0;
+  logic   [        12:0] bank_req_addr = '0;
+  logic   [        55:0] bank_req_data = '0;
+  logic                  bank_rsp_valid;
+  logic   [        55:0] bank_rsp_data;
+  logic                  bank_rsp_ue;
+  logic                  res_valid;
+  logic                  res_slot;
+  logic   [         3:0] res_class;
+  logic   [        23:0] res_margin;
+  logic   [       191:0] res_scores;
+  logic   [         7:0] res_flags;
+  logic   [         1:0] bank_bad_set;
+  logic   [         1:0] bank_init_busy;
+  logic                  scrub_en = 1'b0;
+  logic                  scrub_tick = 1'b0;
+  logic                  err_valid;
+  logic                  err_ue;
+  logic   [         5:0] err_mem;
+  logic   [        15:0] err_addr;
+
+  int                    seed = 1;
+  int                    checks = 0;
+  int                    errors = 0;
+  longint                cycle = 0;
+  longint                progress_cycle = 0;
+  int                    bad_set_seen          [2] = '{0, 0};
+  int                    err_seen_count = 0;
+  int                    err_seen_mem = 0;
+  int                    err_seen_addr = 0;
+  int                    err_seen_ue = 0;
+  int                    rsp_pending = 0;
+  logic   [        55:0] rsp_expect_q          [$];
+  logic                  rsp_check_q           [$];
+  logic                  rsp_ue_q              [$];
+  int                    worst_latency = 0;
+  int                    loaded                [2] = '{0, 0};
+
+  crs_tree dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fv_valid      (fv_valid),
+      .fv_index      (fv_index),
+      .fv_data       (fv_data),
+      .fv_slot       (fv_slot),
+      .fv_last       (fv_last),
+      .fv_ue         (fv_ue),
+      .tree_ready    (tree_ready),
+      .slot_info     (slot_info),
+      .bank_bad      (bank_bad),
+      .bank_clear    (bank_clear),
+      .bank_req_valid(bank_req_valid),
+      .bank_req_ready(bank_req_ready),
+      .bank_req_write(bank_req_write),
+      .bank_req_bank (bank_req_bank),
+      .bank_req_root (bank_req_root),
+      .bank_req_addr (bank_req_addr),
+      .bank_req_data (bank_req_data),
+      .bank_rsp_valid(bank_rsp_valid),
+      .bank_rsp_data (bank_rsp_data),
+      .bank_rsp_ue   (bank_rsp_ue),
+      .res_valid     (res_valid),
+      .res_slot      (res_slot),
+      .res_class     (res_class),
+      .res_margin    (res_margin),
+      .res_scores    (res_scores),
+      .res_flags     (res_flags),
+      .bank_bad_set  (bank_bad_set),
+      .bank_init_busy(bank_init_busy),
+      .scrub_en      (scrub_en),
+      .scrub_tick    (scrub_tick),
+      .err_valid     (err_valid),
+      .err_ue        (err_ue),
+      .err_mem       (err_mem),
+      .err_addr      (err_addr)
+  );
+
+  always #5 clk = ~clk;
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (res_valid || bank_rsp_valid || fv_valid) progress_cycle <= cycle;
+    if (cycle - progress_cycle > TIMEOUT) begin
+      $display("RESULT tb_tree FAIL errors=%0d", errors + 1);
+      $fatal(1, "watchdog: no progress for %0d cycles at cycle %0d", TIMEOUT, cycle);
+    end
+  end
+
+  // register file side: sticky BAD, pulses and reports
+  always @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (rst_n && bank_bad_set[b]) begin
+        bank_bad[b] <= 1'b1;
+        bad_set_seen[b] <= bad_set_seen[b] + 1;
+      end
+      if (bank_clear[b]) bank_bad[b] <= 1'b0;
+    end
+    if (rst_n && err_valid) begin
+      err_seen_count <= err_seen_count + 1;
+      err_seen_mem   <= int'(err_mem);
+      err_seen_addr  <= int'(err_addr);
+      err_seen_ue    <= int'(err_ue);
+    end
+  end
+
+  // window responses, in request order
+  always @(posedge clk) begin
+    if (rst_n && bank_rsp_valid) begin
+      if (rsp_expect_q.size() == 0) begin
+        errors++;
+        $error("window: response with no request outstanding");
+      end else begin
+        logic [55:0] expect_data;
+        logic        expect_check;
+        logic        expect_ue;
+        expect_data  = rsp_expect_q.pop_front();
+        expect_check = rsp_check_q.pop_front();
+        expect_ue    = rsp_ue_q.pop_front();
+        checks++;
+        if (expect_check && (bank_rsp_data !== expect_data || bank_rsp_ue !== expect_ue)) begin
+          errors++;
+          $error("window: read expected %014h ue %0d, seen %014h ue %0d", expect_data, expect_ue,
+                 bank_rsp_data, bank_rsp_ue);
+        end
+      end
+    end
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // one window request; a read compares its data unless check is 0
+  task automatic window(input bit write, input bit bank, input bit root, input int addr,
+                        input logic [55:0] data, input logic [55:0] expect_data, input bit check,
+                        input bit expect_ue = 1'b0);
+    int waited = 0;
+    bank_req_valid = 1'b1;
+    bank_req_write = write;
+    bank_req_bank  = bank;
+    bank_req_root  = root;
+    bank_req_addr  = addr[12:0];
+    bank_req_data  = data;
+    #1;
+    while (!bank_req_ready) begin
+      @(negedge clk);
+      #1;
+      waited++;
+      if (waited > TIMEOUT) begin
+        $display("RESULT tb_tree FAIL errors=%0d", errors + 1);
+        $fatal(1, "window: request to bank %0d never accepted", bank);
+      end
+    end
+    @(negedge clk);
+    rsp_expect_q.push_back(write ? 56'd0 : expect_data);
+    rsp_check_q.push_back(check);
+    rsp_ue_q.push_back(write ? 1'b0 : expect_ue);
+    bank_req_valid = 1'b0;
+    if (tm_random(0, 3) == 0) wait_cycles(tm_random(1, 3));
+  endtask
+
+  task automatic drain_window();
+    int waited = 0;
+    while (rsp_expect_q.size() != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 100) begin
+        $display("RESULT tb_tree FAIL errors=%0d", errors + 1);
+        $fatal(1, "window: %0d responses missing", rsp_expect_q.size());
+      end
+    end
+  endtask
+
+  task automatic load_bank(input int bank);
+    for (int n = 0; n < 8192; n++) begin
+      if (tm_used(bank, n) != 0) window(1'b1, bank[0], 1'b0, n, tm_node(bank, n), 56'd0, 1'b0);
+    end
+    for (int t = 0; t < 64; t++) window(1'b1, bank[0], 1'b1, t, 56'(tm_root(bank, t)), 56'd0, 1'b0);
+    // read back a sample, unwritten nodes included
+    for (int k = 0; k < 24; k++) begin
+      automatic int n = tm_random(0, 8191);
+      window(1'b0, bank[0], 1'b0, n, 56'd0, tm_node(bank, n), 1'b1);
+    end
+    for (int k = 0; k < 8; k++) begin
+      int t = tm_random(0, 63);
+      window(1'b0, bank[0], 1'b1, t, 56'd0, 56'(tm_root(bank, t)), 1'b1);
+    end
+    drain_window();
+    loaded[bank] = 1;
+  endtask
+
+  // feature values are kept in the model and replayed from there
+  int feature_copy[64];
+
+  task automatic set_features();
+    for (int i = 0; i < 64; i++) begin
+      int v = tm_random(-45, 45);
+      if (tm_random(0, 5) == 0) v = tm_random(-32768, 32767);
+      feature_copy[i] = v;
+      tm_set_feature(i, v);
+    end
+  endtask
+
+  task automatic set_slot(input bit slot, input bit bank, input int trees, input int classes,
+                          input int lowconf, input bit fe_ue);
+    logic [SLOT_W-1:0] fields;
+    for (int k = 0; k < SLOT_W; k++) fields[k] = tm_random(0, 1) != 0;
+    fields[`CRS_SLOT_BANK] = bank;
+    fields[`CRS_SLOT_TREES_MSB:`CRS_SLOT_TREES_LSB] = trees[6:0];
+    fields[`CRS_SLOT_CLASSES_MSB:`CRS_SLOT_CLASSES_LSB] = classes[3:0];
+    fields[`CRS_SLOT_LOWCONF_MSB:`CRS_SLOT_LOWCONF_LSB] = lowconf[23:0];
+    fields[`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_FE_UE] = fe_ue;
+    slot_info[slot*SLOT_W+:SLOT_W] = fields;
+    for (int k = 0; k < SLOT_W; k++) slot_info[(1-slot)*SLOT_W+k] = tm_random(0, 1) != 0;
+  endtask
+
+  // one event: vector in, result checked against the model
+  task automatic run_event(input bit bank, input int trees, input int classes, input int lowconf,
+                           input bit vector_ue, input bit fe_ue, input string label,
+                           output int latency);
+    bit slot;
+    int waited;
+    longint start_cycle;
+    int expect_bad;
+    slot   = tm_random(0, 1) != 0;
+    waited = 0;
+    #1;
+    while (!tree_ready) begin
+      @(negedge clk);
+      #1;
+      waited++;
+      if (waited > TIMEOUT) begin
+        $display("RESULT tb_tree FAIL errors=%0d", errors + 1);
+        $fatal(1, "%s: tree_ready never rose", label);
+      end
+    end
+    set_slot(slot, bank, trees, classes, lowconf, fe_ue);
+    for (int i = 0; i < 64; i++) begin
+      fv_valid = 1'b1;
+      fv_index = i[5:0];
+      fv_data  = feature_copy[i][15:0];
+      fv_slot  = slot;
+      fv_last  = (i == 63);
+      fv_ue    = (i == 63) && vector_ue;
+      @(negedge clk);
+      #1;
+      if (i == 0 && tree_ready) fail($sformatf("%s: tree_ready high after the first entry", label));
+    end
+    fv_valid = 1'b0;
+    fv_last  = 1'b0;
+    fv_ue    = 1'b0;
+    expect_bad = bank_bad[bank];
+    start_cycle = cycle;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > TIMEOUT) begin
+        $display("RESULT tb_tree FAIL errors=%0d", errors + 1);
+        $fatal(1, "%s: no result", label);
+      end
+    end while (!res_valid);
+    latency = int'(cycle - start_cycle);
+    tm_run(bank, trees, classes, lowconf, vector_ue, fe_ue, expect_bad);
+    checks++;
+    if (res_class !== tm_class()[3:0] || res_margin !== tm_margin()[23:0] ||
+        res_flags !== tm_flags()[7:0] || res_slot !== slot) begin
+      fail($sformatf(
+           "%s: bank %0d trees %0d classes %0d lowconf %0d: expected class %0d margin %0d flags %02h slot %0d, seen class %0d margin %0d flags %02h slot %0d",
+           label,
+           bank,
+           trees,
+           classes,
+           lowconf,
+           tm_class(),
+           tm_margin(),
+           tm_flags(),
+           slot,
+           res_class,
+           res_margin,
+           res_flags,
+           res_slot
+           ));
+    end
+    for (int c = 0; c < 8; c++) begin
+      checks++;
+      if (res_scores[c*24+:24] !== tm_score(c) [23:0]) begin
+        fail($sformatf(
+             "%s: class %0d score expected %0d, seen %0d",
+             label,
+             c,
+             tm_score(
+                 c
+             ),
+             $signed(
+                 res_scores[c*24+:24]
+             )
+             ));
+      end
+    end
+  endtask
+
+  // macro upsets, the model's flip_bit needs a constant path
+  task automatic flip_node(input int bank, input int n, input int bit_index);
+    int m = n >> 11;
+    int a = n & 2047;
+    case (bank * 4 + m)
+      0: dut.g_bank[0].u_bank.g_macro[0].u_ram.g_macro.u_ram.u_macro.flip_bit(a, bit_index);
+      1: dut.g_bank[0].u_bank.g_macro[1].u_ram.g_macro.u_ram.u_macro.flip_bit(a, bit_index);
+      2: dut.g_bank[0].u_bank.g_macro[2].u_ram.g_macro.u_ram.u_macro.flip_bit(a, bit_index);
+      3: dut.g_bank[0].u_bank.g_macro[3].u_ram.g_macro.u_ram.u_macro.flip_bit(a, bit_index);
+      4: dut.g_bank[1].u_bank.g_macro[0].u_ram.g_macro.u_ram.u_macro.flip_bit(a, bit_index);
+      5: dut.g_bank[1].u_bank.g_macro[1].u_ram.g_macro.u_ram.u_macro.flip_bit(a, bit_index);
+      6: dut.g_bank[1].u_bank.g_macro[2].u_ram.g_macro.u_ram.u_macro.flip_bit(a, bit_index);
+      default: dut.g_bank[1].u_bank.g_macro[3].u_ram.g_macro.u_ram.u_macro.flip_bit(a, bit_index);
+    endcase
+  endtask
+
+  task automatic flip_root(input int bank, input int t, input int bit_index);
+    if (bank == 0) dut.g_bank[0].u_bank.u_root.g_flop.u_ram.u_upset.flip_bit(t, bit_index);
+    else dut.g_bank[1].u_bank.u_root.g_flop.u_ram.u_upset.flip_bit(t, bit_index);
+  endtask
+
+  function automatic logic [63:0] peek_node(input int bank, input int n);
+    int m = n >> 11;
+    logic [10:0] a = 11'(n & 2047);
+    case (bank * 4 + m)
+      0: return dut.g_bank[0].u_bank.g_macro[0].u_ram.g_macro.u_ram.u_macro.peek(a);
+      1: return dut.g_bank[0].u_bank.g_macro[1].u_ram.g_macro.u_ram.u_macro.peek(a);
+      2: return dut.g_bank[0].u_bank.g_macro[2].u_ram.g_macro.u_ram.u_macro.peek(a);
+      3: return dut.g_bank[0].u_bank.g_macro[3].u_ram.g_macro.u_ram.u_macro.peek(a);
+      4: return dut.g_bank[1].u_bank.g_macro[0].u_ram.g_macro.u_ram.u_macro.peek(a);
+      5: return dut.g_bank[1].u_bank.g_macro[1].u_ram.g_macro.u_ram.u_macro.peek(a);
+      6: return dut.g_bank[1].u_bank.g_macro[2].u_ram.g_macro.u_ram.u_macro.peek(a);
+      default: return dut.g_bank[1].u_bank.g_macro[3].u_ram.g_macro.u_ram.u_macro.peek(a);
+    endcase
+  endfunction
+
+  // a node on the walk of some tree, or -1
+  function automatic int path_node(input int bank, input int trees, output int tree);
+    for (int k = 0; k < 50; k++) begin
+      int t = tm_random(0, trees - 1);
+      int step = tm_random(0, 7);
+      int n = tm_path_node(bank, t, step);
+      if (n >= 0) begin
+        tree = t;
+        return n;
+      end
+    end
+    tree = 0;
+    return tm_path_node(bank, 0, 0);
+  endfunction
+
+  // a directed case must reach its own flag
+  task automatic expect_flag(input int flag, input string label);
+    checks++;
+    if (!res_flags[flag]) fail($sformatf("%s: flag bit %0d not set", label, flag));
+  endtask
+
+  task automatic clear_bank(input int bank);
+    int busy_cycles = 0;
+    bank_clear[bank] = 1'b1;
+    @(negedge clk);
+    bank_clear[bank] = 1'b0;
+    @(negedge clk);
+    while (bank_init_busy[bank]) begin
+      @(negedge clk);
+      busy_cycles++;
+      if (busy_cycles > 5000) begin
+        $display("RESULT tb_tree FAIL errors=%0d", errors + 1);
+        $fatal(1, "bank_clear: sweep of bank %0d never ended", bank);
+      end
+    end
+    checks++;
+    if (busy_cycles < 2000)
+      fail($sformatf("bank_clear: sweep of bank %0d took %0d cycles", bank, busy_cycles));
+    tm_clear_bank(bank);
+    loaded[bank] = 0;
+  endtask
+
+  int latency;
+  int trees;
+  int classes;
+  int depth;
+  int lowconf;
+  int bank;
+  int tree;
+  int node;
+  int margin;
+  int reports_before;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'(tm_random(0, 1));
+    tm_build(0, seed, 1, 1, 2, 0);
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // a write in the first cycle after reset is held until the sweep ends
+    begin
+      automatic longint issued = cycle;
+      window(1'b1, 1'b0, 1'b1, 5, 56'd77, 56'd0, 1'b0);
+      checks++;
+      if (cycle - issued < 2000) fail("window: write accepted during the init sweep");
+      window(1'b0, 1'b0, 1'b1, 5, 56'd0, 56'd77, 1'b1);
+      drain_window();
+    end
+
+    // random ensembles on both banks
+    for (int e = 0; e < 24; e++) begin
+      bank = e % 2;
+      trees = tm_random(1, 64);
+      depth = tm_random(1, 8);
+      classes = tm_random(2, 8);
+      tm_build(bank, seed * 1000 + e, trees, depth, classes, 0);
+      load_bank(bank);
+      for (int v = 0; v < 3; v++) begin
+        set_features();
+        lowconf = tm_random(0, 3000);
+        run_event(bank[0], trees, classes, lowconf, 1'b0, 1'b0, $sformatf("random e%0d v%0d", e, v),
+                  latency);
+      end
+    end
+
+    // class counts 2 to 8 with small scores, so classes tie
+    for (classes = 2; classes <= 8; classes++) begin
+      bank  = classes % 2;
+      trees = tm_random(1, 64);
+      tm_build(bank, seed * 2000 + classes, trees, tm_random(1, 8), classes, 1);
+      load_bank(bank);
+      for (int v = 0; v < 4; v++) begin
+        set_features();
+        run_event(bank[0], trees, classes, tm_random(0, 2), 1'b0, 1'b0, $sformatf(
+                  "ties classes %0d", classes), latency);
+      end
+    end
+
+    // margin at the low-confidence threshold
+    bank  = 1;
+    trees = 40;
+    tm_build(bank, seed * 3000, trees, 6, 5, 0);
+    load_bank(bank);
+    for (int v = 0; v < 4; v++) begin
+      set_features();
+      tm_run(bank, trees, 5, 0, 0, 0, 0);
+      margin = tm_margin();
+      run_event(bank[0], trees, 5, margin, 1'b0, 1'b0, "margin equal", latency);
+      run_event(bank[0], trees, 5, margin + 1, 1'b0, 1'b0, "margin below", latency);
+      if (margin > 0) run_event(bank[0], trees, 5, margin - 1, 1'b0, 1'b0, "margin above", latency);
+    end
+
+    // window reads of the other bank while a walk runs
+    bank  = 0;
+    trees = 64;
+    tm_build(0, seed * 3500, trees, 8, 8, 0);
+    load_bank(0);
+    set_features();
+    fork
+      run_event(1'b0, trees, 8, 100, 1'b0, 1'b0, "walk with window traffic", latency);
+      begin
+        wait_cycles(70);
+        for (int k = 0; k < 40; k++) begin
+          automatic int n = tm_random(0, 8191);
+          window(1'b0, 1'b1, 1'b0, n, 56'd0, tm_node(1, n), 1'b1);
+        end
+        // the walked bank itself is held until the walk is over
+        window(1'b0, 1'b0, 1'b0, tm_root(0, 3), 56'd0, tm_node(0, tm_root(0, 3)), 1'b1);
+        drain_window();
+      end
+    join
+
+    // malformed trees
+    for (int e = 0; e < 4; e++) begin
+      bank  = e % 2;
+      trees = tm_random(1, 64);
+      tm_build(bank, seed * 4000 + e, trees, tm_random(1, 8), 4, 2);
+      load_bank(bank);
+      set_features();
+      run_event(bank[0], trees, 4, 10, 1'b0, 1'b0, "malformed", latency);
+      expect_flag(`CRS_DFLAG_MALFORMED, "malformed");
+    end
+
+    // no trees, window and front-end errors
+    set_features();
+    run_event(1'b0, 0, 3, 5, 1'b0, 1'b0, "tree count 0", latency);
+    expect_flag(`CRS_DFLAG_NO_BANK, "tree count 0");
+    tm_build(0, seed * 5000, 20, 5, 6, 0);
+    load_bank(0);
+    set_features();
+    run_event(1'b0, 20, 6, 50, 1'b1, 1'b0, "vector ue", latency);
+    expect_flag(`CRS_DFLAG_WINDOW_UE, "vector ue");
+    run_event(1'b0, 20, 6, 50, 1'b0, 1'b1, "front-end ue", latency);
+    expect_flag(`CRS_DFLAG_UNCLASSIFIED, "front-end ue");
+
+    // 64 trees whose walks read 8 nodes each
+    tm_build(1, seed * 6000, 64, 8, 8, 3);
+    load_bank(1);
+    set_features();
+    run_event(1'b1, 64, 8, 0, 1'b0, 1'b0, "full depth", latency);
+    $display("tb_tree: 64 trees of depth 8 took %0d cycles from the last feature to the result",
+             latency);
+    checks++;
+    if (latency > 600) fail($sformatf("full depth: %0d cycles, target 600", latency));
+
+    // corrected node word: same result, one report
+    tm_build(0, seed * 7000, 30, 8, 7, 0);
+    load_bank(0);
+    set_features();
+    node = path_node(0, 30, tree);
+    flip_node(0, node, tm_random(0, 55));
+    reports_before = err_seen_count;
+    run_event(1'b0, 30, 7, 20, 1'b0, 1'b0, "node ce", latency);
+    wait_cycles(20);
+    checks++;
+    if (err_seen_count == reports_before || err_seen_ue != 0 ||
+        err_seen_mem != `CRS_MEM_BANK0 + (node >> 11) || err_seen_addr != (node & 2047))
+      fail($sformatf(
+           "node ce: expected a report of memory %0d word %0d", 8 + (node >> 11), node & 2047));
+    checks++;
+    if (bad_set_seen[0] != 0) fail("node ce: bank marked bad");
+
+    // uncorrectable node word: bank marked bad, then no bank, then clear and reload
+    node = path_node(0, 30, tree);
+    flip_node(0, node, 3);
+    flip_node(0, node, 40);
+    tm_set_node_ue(0, node);
+    run_event(1'b0, 30, 7, 20, 1'b0, 1'b0, "node ue", latency);
+    expect_flag(`CRS_DFLAG_BANK_UE, "node ue");
+    wait_cycles(4);
+    checks++;
+    if (bad_set_seen[0] == 0 || !bank_bad[0]) fail("node ue: bank_bad_set never pulsed");
+    run_event(1'b0, 30, 7, 20, 1'b0, 1'b0, "bad bank", latency);
+    expect_flag(`CRS_DFLAG_NO_BANK, "bad bank");
+    clear_bank(0);
+    checks++;
+    if (bank_bad[0]) fail("bank_clear: bad flag still set");
+    for (int k = 0; k < 16; k++) begin
+      automatic int n = tm_random(0, 8191);
+      window(1'b0, 1'b0, 1'b0, n, 56'd0, 56'd0, 1'b1);
+    end
+    window(1'b0, 1'b0, 1'b1, tm_random(0, 63), 56'd0, 56'd0, 1'b1);
+    drain_window();
+    tm_build(0, seed * 8000, 30, 8, 7, 0);
+    load_bank(0);
+    set_features();
+    run_event(1'b0, 30, 7, 20, 1'b0, 1'b0, "after clear", latency);
+
+    // uncorrectable root entry
+    tree = tm_random(0, 29);
+    flip_root(0, tree, 1);
+    flip_root(0, tree, 7);
+    tm_set_root_ue(0, tree);
+    run_event(1'b0, 30, 7, 20, 1'b0, 1'b0, "root ue", latency);
+    expect_flag(`CRS_DFLAG_BANK_UE, "root ue");
+    window(1'b0, 1'b0, 1'b1, tree, 56'd0, 56'd0, 1'b0, 1'b1);
+    drain_window();
+    clear_bank(0);
+
+    // scrubber finds and fixes a corrected word in an idle bank
+    tm_build(1, seed * 9000, 10, 4, 3, 0);
+    load_bank(1);
+    node = tm_root(1, 0);
+    flip_node(1, node, 17);
+    scrub_en = 1'b1;
+    for (int k = 0; k < 2200; k++) begin
+      scrub_tick = 1'b1;
+      @(negedge clk);
+      progress_cycle = cycle;
+    end
+    scrub_tick = 1'b0;
+    scrub_en   = 1'b0;
+    wait_cycles(10);
+    checks++;
+    if (peek_node(
+            1, node
+        ) [55:0] !== tm_node(
+            1, node
+        ) [55:0] || peek_node(
+            1, node
+        ) [17] !== tm_node(
+            1, node
+        ) [17])
+      fail($sformatf("scrub: word %0d of bank 1 not written back", node));
+
+    wait_cycles(10);
+    if (errors == 0 && checks > 0) $display("RESULT tb_tree PASS checks=%0d", checks);
+    else $display("RESULT tb_tree FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,448 @@
+`include "crs_defs.vh"
+
+module crs_feature (
+    input         clk,
+    input         rst_n,
+    input         rd_valid,
+    input  [ 3:0] rd_channel,
+    input  [13:0] rd_sample,
+    input  [10:0] rd_frame,
+    input         rd_first,
+    input         rd_last,
+    input         rd_slot,
+    input         rd_ue,
+    output        thr_rd_valid,
+    output        thr_rd_slot,
+    output [ 3:0] thr_rd_channel,
+    input  [47:0] thr_rsp_data,
+    input         thr_rsp_ue,
+    input         tree_ready,
+    output        feat_ready,
+    output        fv_valid,
+    output [ 5:0] fv_index,
+    output [15:0] fv_data,
+    output        fv_slot,
+    output        fv_last,
+    output        fv_ue,
+    input         scrub_en,
+    input         scrub_tick,
+    output        err_valid,
+    output        err_ue,
+    output [ 5:0] err_mem,
+    output [15:0] err_addr
+);
+
+  localparam FRAME_W = 11;
+  localparam PEAK_W = 14;
+  localparam CLIP_W = 12;
+  localparam SQUARE_W = 28;
+
+  // channel state word
+  localparam PEAK_LSB = 0;
+  localparam PEAK_FRAME_LSB = PEAK_LSB + PEAK_W;
+  localparam ARRIVED_BIT = PEAK_FRAME_LSB + FRAME_W;
+  localparam FIRST_LSB = ARRIVED_BIT + 1;
+  localparam LAST_LSB = FIRST_LSB + FRAME_W;
+  localparam CLIP_LSB = LAST_LSB + FRAME_W;
+  localparam STATE_W = CLIP_LSB + CLIP_W;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_COLLECT = 2'd1;
+  localparam [1:0] ST_WAIT = 2'd2;
+  localparam [1:0] ST_SEND = 2'd3;
+
+  localparam [13:0] RAIL_LOW = 14'h2000;
+  localparam [13:0] RAIL_HIGH = 14'h1FFF;
+  localparam [15:0] NONE = 16'hFFFF;
+  localparam [15:0] CLIP_SATURATED = 16'h7FFF;
+  localparam ORDER_SLOTS = 4;
+
+  reg         [            1:0] state_reg;
+  reg                           slot_reg;
+  reg                           event_ue_reg;
+
+  // update pipeline
+  reg                           s1_valid_reg;
+  reg         [            3:0] s1_channel_reg;
+  reg         [           13:0] s1_sample_reg;
+  reg         [    FRAME_W-1:0] s1_frame_reg;
+  reg                           s1_fresh_reg;
+  reg                           s1_last_reg;
+  reg                           s1_ue_reg;
+
+  reg                           s2_valid_reg;
+  reg         [            3:0] s2_channel_reg;
+  reg         [     PEAK_W-1:0] s2_magnitude_reg;
+  reg         [   SQUARE_W-1:0] s2_square_reg;
+  reg         [    FRAME_W-1:0] s2_frame_reg;
+  reg                           s2_fresh_reg;
+  reg                           s2_rail_reg;
+  reg                           s2_last_reg;
+  reg                           s2_ue_reg;
+
+  reg                           s3_valid_reg;
+  reg         [            3:0] s3_channel_reg;
+  reg         [    STATE_W-1:0] s3_state_reg;
+  reg                           s3_last_reg;
+
+  // send pipeline
+  reg         [            5:0] emit_index_reg;
+  reg                           emit_done_reg;
+  reg                           e1_valid_reg;
+  reg         [            5:0] e1_index_reg;
+  reg                           e2_valid_reg;
+  reg         [            5:0] e2_index_reg;
+
+  reg                           fv_valid_reg;
+  reg         [            5:0] fv_index_reg;
+  reg         [           15:0] fv_data_reg;
+  reg                           fv_ue_reg;
+
+  // aggregates over channels
+  reg         [            4:0] hits_reg;
+  reg         [    FRAME_W-1:0] arrival_min_reg;
+  reg         [    FRAME_W-1:0] arrival_max_reg;
+  reg         [           15:0] clip_sum_reg;
+  reg         [     PEAK_W-1:0] best_peak_reg;
+  reg         [            3:0] best_channel_reg;
+  reg         [    FRAME_W-1:0] best_peak_frame_reg;
+  reg                           best_arrived_reg;
+  reg         [    FRAME_W-1:0] best_first_reg;
+  reg         [ORDER_SLOTS-1:0] order_valid_reg;
+  reg         [  FRAME_W*4-1:0] order_time_reg;
+  reg         [        4*4-1:0] order_channel_reg;
+
+  wire                          init_busy;
+  wire                          mem_rd_valid;
+  wire        [            3:0] mem_rd_addr;
+  wire        [    STATE_W-1:0] mem_rsp_data;
+  wire                          mem_rsp_ue;
+  wire        [            3:0] mem_err_addr;
+
+  wire                          accept_first;
+  wire                          emit_read;
+  wire signed [   SQUARE_W-1:0] s1_square;
+  wire                          aggregate_step;
+  // verilator lint_off UNUSEDSIGNAL
+  // response valid, corrected flag and sweep wrap are not needed, since reads have a fixed latency
+  wire                          mem_rsp_valid;
+  wire                          mem_rsp_ce;
+  wire                          mem_scrub_wrap;
+  // verilator lint_on UNUSEDSIGNAL
+  wire                          send_issue;
+
+  // fields of the word read back
+  wire        [     PEAK_W-1:0] old_peak;
+  wire        [    FRAME_W-1:0] old_peak_frame;
+  wire                          old_arrived;
+  wire        [    FRAME_W-1:0] old_first;
+  wire        [    FRAME_W-1:0] old_last;
+  wire        [     CLIP_W-1:0] old_clips;
+  wire                          over;
+  reg         [    STATE_W-1:0] new_state;
+
+  wire        [     PEAK_W-1:0] rsp_peak;
+  wire        [    FRAME_W-1:0] rsp_peak_frame;
+  wire                          rsp_arrived;
+  wire        [    FRAME_W-1:0] rsp_first;
+  wire        [    FRAME_W-1:0] rsp_last;
+  wire        [     CLIP_W-1:0] rsp_clips;
+  wire        [      FRAME_W:0] rsp_duration;
+  wire        [      FRAME_W:0] spread;
+  wire        [      FRAME_W:0] rise;
+  reg         [           15:0] entry;
+  reg         [ORDER_SLOTS-1:0] order_before;
+  reg         [ORDER_SLOTS-1:0] order_valid_next;
+  reg         [  FRAME_W*4-1:0] order_time_next;
+  reg         [        4*4-1:0] order_channel_next;
+  integer                       j;
+
+  assign accept_first = rd_valid & rd_first & (state_reg == ST_IDLE);
+  assign send_issue   = (state_reg == ST_SEND) & ~emit_done_reg;
+
+  // event control
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= ST_IDLE;
+      slot_reg       <= 1'b0;
+      emit_index_reg <= 6'd0;
+      emit_done_reg  <= 1'b0;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (accept_first) begin
+            state_reg <= ST_COLLECT;
+            slot_reg  <= rd_slot;
+          end
+        end
+        ST_COLLECT: begin
+          if (s3_valid_reg & s3_last_reg) state_reg <= ST_WAIT;
+        end
+        ST_WAIT: begin
+          if (tree_ready) begin
+            state_reg      <= ST_SEND;
+            emit_index_reg <= 6'd0;
+            emit_done_reg  <= 1'b0;
+          end
+        end
+        default: begin
+          if (send_issue) begin
+            emit_index_reg <= emit_index_reg + 6'd1;
+            emit_done_reg  <= (emit_index_reg == 6'd63);
+          end
+          if (fv_valid_reg & (fv_index_reg == 6'd63)) state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign feat_ready = (state_reg == ST_IDLE) & ~init_busy;
+
+  // sample pipeline, stage 1
+  always @(posedge clk) begin
+    if (!rst_n) s1_valid_reg <= 1'b0;
+    else s1_valid_reg <= rd_valid & ((state_reg == ST_COLLECT) | accept_first);
+  end
+
+  always @(posedge clk) begin
+    s1_channel_reg <= rd_channel;
+    s1_sample_reg  <= rd_sample;
+    s1_frame_reg   <= rd_frame;
+    s1_fresh_reg   <= (rd_frame == {FRAME_W{1'b0}});
+    s1_last_reg    <= rd_last;
+    s1_ue_reg      <= rd_ue;
+  end
+
+  // stage 2, square and magnitude
+  assign s1_square = $signed(s1_sample_reg) * $signed(s1_sample_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) s2_valid_reg <= 1'b0;
+    else s2_valid_reg <= s1_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    s2_channel_reg   <= s1_channel_reg;
+    s2_magnitude_reg <= s1_sample_reg[13] ? (~s1_sample_reg + 14'd1) : s1_sample_reg;
+    s2_square_reg    <= s1_square[SQUARE_W-1:0];
+    s2_frame_reg     <= s1_frame_reg;
+    s2_fresh_reg     <= s1_fresh_reg;
+    s2_rail_reg      <= (s1_sample_reg == RAIL_LOW) | (s1_sample_reg == RAIL_HIGH);
+    s2_last_reg      <= s1_last_reg;
+    s2_ue_reg        <= s1_ue_reg;
+  end
+
+  // stage 3, state update; the first frame of an event starts from an empty word
+  assign old_peak = s2_fresh_reg ? {PEAK_W{1'b0}} : mem_rsp_data[PEAK_LSB+:PEAK_W];
+  assign old_peak_frame = s2_fresh_reg ? {FRAME_W{1'b0}} : mem_rsp_data[PEAK_FRAME_LSB+:FRAME_W];
+  assign old_arrived = s2_fresh_reg ? 1'b0 : mem_rsp_data[ARRIVED_BIT];
+  assign old_first = s2_fresh_reg ? {FRAME_W{1'b0}} : mem_rsp_data[FIRST_LSB+:FRAME_W];
+  assign old_last = s2_fresh_reg ? {FRAME_W{1'b0}} : mem_rsp_data[LAST_LSB+:FRAME_W];
+  assign old_clips = s2_fresh_reg ? {CLIP_W{1'b0}} : mem_rsp_data[CLIP_LSB+:CLIP_W];
+  assign over = {8'd0, s2_square_reg, 12'd0} > thr_rsp_data;
+
+  always @(*) begin
+    new_state = {STATE_W{1'b0}};
+    new_state[PEAK_LSB+:PEAK_W] = (s2_magnitude_reg > old_peak) ? s2_magnitude_reg : old_peak;
+    new_state[PEAK_FRAME_LSB+:FRAME_W] = (s2_magnitude_reg > old_peak) ? s2_frame_reg : old_peak_frame;
+    new_state[ARRIVED_BIT] = old_arrived | over;
+    new_state[FIRST_LSB+:FRAME_W] = old_arrived ? old_first : s2_frame_reg;
+    new_state[LAST_LSB+:FRAME_W] = over ? s2_frame_reg : old_last;
+    new_state[CLIP_LSB+:CLIP_W] = old_clips + {{(CLIP_W - 1) {1'b0}}, s2_rail_reg};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg <= 1'b0;
+      s3_last_reg  <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+      s3_last_reg  <= s2_valid_reg & s2_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_channel_reg <= s2_channel_reg;
+    s3_state_reg   <= new_state;
+  end
+
+  // event error flag
+  always @(posedge clk) begin
+    if (!rst_n) event_ue_reg <= 1'b0;
+    else if (accept_first) event_ue_reg <= 1'b0;
+    else if (s2_valid_reg & (s2_ue_reg | thr_rsp_ue | mem_rsp_ue)) event_ue_reg <= 1'b1;
+    else if (e2_valid_reg & mem_rsp_ue) event_ue_reg <= 1'b1;
+  end
+
+  // threshold reads follow the samples
+  assign thr_rd_valid = rd_valid & ((state_reg == ST_COLLECT) | accept_first);
+  assign thr_rd_slot = rd_slot;
+  assign thr_rd_channel = rd_channel;
+
+  // channel state memory
+  assign emit_read = (emit_index_reg < 6'd32) | ((emit_index_reg >= 6'd40) & (emit_index_reg < 6'd56));
+  assign mem_rd_valid = send_issue ? emit_read : thr_rd_valid & (rd_frame != {FRAME_W{1'b0}});
+  assign mem_rd_addr = ~send_issue ? rd_channel :
+      (emit_index_reg >= 6'd40) ? emit_index_reg[3:0] + 4'd8 : emit_index_reg[3:0];
+
+  crs_ram_secded #(
+      .DATA_W (STATE_W),
+      .DEPTH  (`CRS_CHANNELS),
+      .ADDR_W (4),
+      .BACKEND(0),
+      .MEM_ID (`CRS_MEM_FEATURE_STATE)
+  ) u_state (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_start(1'b0),
+      .init_busy (init_busy),
+      .rd_valid  (mem_rd_valid),
+      .rd_addr   (mem_rd_addr),
+      .wr_valid  (s3_valid_reg),
+      .wr_addr   (s3_channel_reg),
+      .wr_data   (s3_state_reg),
+      .rsp_valid (mem_rsp_valid),
+      .rsp_data  (mem_rsp_data),
+      .rsp_ce    (mem_rsp_ce),
+      .rsp_ue    (mem_rsp_ue),
+      .scrub_en  (scrub_en),
+      .scrub_tick(scrub_tick),
+      .scrub_wrap(mem_scrub_wrap),
+      .err_valid (err_valid),
+      .err_ue    (err_ue),
+      .err_addr  (mem_err_addr)
+  );
+
+  assign err_mem  = `CRS_MEM_FEATURE_STATE;
+  assign err_addr = {12'd0, mem_err_addr};
+
+  // send pipeline, read in stage 1 and data in stage 2
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e1_valid_reg <= 1'b0;
+      e2_valid_reg <= 1'b0;
+    end else begin
+      e1_valid_reg <= send_issue;
+      e2_valid_reg <= e1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e1_index_reg <= emit_index_reg;
+    e2_index_reg <= e1_index_reg;
+  end
+
+  assign rsp_peak = mem_rsp_data[PEAK_LSB+:PEAK_W];
+  assign rsp_peak_frame = mem_rsp_data[PEAK_FRAME_LSB+:FRAME_W];
+  assign rsp_arrived = mem_rsp_data[ARRIVED_BIT];
+  assign rsp_first = mem_rsp_data[FIRST_LSB+:FRAME_W];
+  assign rsp_last = mem_rsp_data[LAST_LSB+:FRAME_W];
+  assign rsp_clips = mem_rsp_data[CLIP_LSB+:CLIP_W];
+  assign rsp_duration = {1'b0, rsp_last} - {1'b0, rsp_first} + 1'b1;
+  assign spread = {1'b0, arrival_max_reg} - {1'b0, arrival_min_reg};
+  assign rise = {1'b0, best_peak_frame_reg} - {1'b0, best_first_reg};
+  assign aggregate_step = e2_valid_reg & (e2_index_reg < 6'd16);
+
+  // arrival order, insertion into four sorted places
+  always @(*) begin
+    for (j = 0; j < ORDER_SLOTS; j = j + 1) begin
+      order_before[j] = ~order_valid_reg[j] | (rsp_first < order_time_reg[j*FRAME_W+:FRAME_W]);
+    end
+    order_valid_next   = order_valid_reg;
+    order_time_next    = order_time_reg;
+    order_channel_next = order_channel_reg;
+    for (j = 0; j < ORDER_SLOTS; j = j + 1) begin
+      if (order_before[j]) begin
+        if (j == 0 || !order_before[j-1]) begin
+          order_valid_next[j] = 1'b1;
+          order_time_next[j*FRAME_W+:FRAME_W] = rsp_first;
+          order_channel_next[j*4+:4] = e2_index_reg[3:0];
+        end else begin
+          order_valid_next[j] = order_valid_reg[j-1];
+          order_time_next[j*FRAME_W+:FRAME_W] = order_time_reg[(j-1)*FRAME_W+:FRAME_W];
+          order_channel_next[j*4+:4] = order_channel_reg[(j-1)*4+:4];
+        end
+      end
+    end
+  end
+
+  // aggregates over the sixteen channel words
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_valid_reg <= {ORDER_SLOTS{1'b0}};
+      hits_reg        <= 5'd0;
+    end else if (state_reg == ST_WAIT) begin
+      order_valid_reg <= {ORDER_SLOTS{1'b0}};
+      hits_reg        <= 5'd0;
+    end else if (aggregate_step & rsp_arrived) begin
+      order_valid_reg <= order_valid_next;
+      hits_reg        <= hits_reg + 5'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_WAIT) begin
+      clip_sum_reg <= 16'd0;
+    end else if (aggregate_step) begin
+      clip_sum_reg <= clip_sum_reg + {4'd0, rsp_clips};
+      if (rsp_arrived) begin
+        order_time_reg    <= order_time_next;
+        order_channel_reg <= order_channel_next;
+        if (hits_reg == 5'd0 || rsp_first < arrival_min_reg) arrival_min_reg <= rsp_first;
+        if (hits_reg == 5'd0 || rsp_first > arrival_max_reg) arrival_max_reg <= rsp_first;
+      end
+      if (e2_index_reg == 6'd0 || rsp_peak > best_peak_reg) begin
+        best_peak_reg       <= rsp_peak;
+        best_channel_reg    <= e2_index_reg[3:0];
+        best_peak_frame_reg <= rsp_peak_frame;
+        best_arrived_reg    <= rsp_arrived;
+        best_first_reg      <= rsp_first;
+      end
+    end
+  end
+
+  // entry formatting
+  always @(*) begin
+    entry = 16'd0;
+    if (e2_index_reg < 6'd16) begin
+      entry = {{(16 - PEAK_W) {1'b0}}, rsp_peak};
+    end else if (e2_index_reg < 6'd32) begin
+      entry = rsp_arrived ? {{(16 - FRAME_W) {1'b0}}, rsp_first} : NONE;
+    end else if (e2_index_reg < 6'd36) begin
+      entry = order_valid_reg[e2_index_reg[1:0]] ?
+          {12'd0, order_channel_reg[e2_index_reg[1:0]*4+:4]} : NONE;
+    end else if (e2_index_reg == `CRS_FV_SPREAD) begin
+      entry = (hits_reg != 5'd0) ? {{(15 - FRAME_W) {1'b0}}, spread} : 16'd0;
+    end else if (e2_index_reg == `CRS_FV_HITS) begin
+      entry = {11'd0, hits_reg};
+    end else if (e2_index_reg == `CRS_FV_CLIPS) begin
+      entry = clip_sum_reg[15] ? CLIP_SATURATED : clip_sum_reg;
+    end else if (e2_index_reg == `CRS_FV_RISE) begin
+      entry = best_arrived_reg ? {{(15 - FRAME_W) {rise[FRAME_W]}}, rise} : NONE;
+    end else if (e2_index_reg < 6'd56) begin
+      entry = rsp_arrived ? {{(15 - FRAME_W) {1'b0}}, rsp_duration} : 16'd0;
+    end else if (e2_index_reg == `CRS_FV_PEAK_CHANNEL) begin
+      entry = {12'd0, best_channel_reg};
+    end
+  end
+
+  // vector output
+  always @(posedge clk) begin
+    if (!rst_n) fv_valid_reg <= 1'b0;
+    else fv_valid_reg <= e2_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    fv_index_reg <= e2_index_reg;
+    fv_data_reg  <= entry;
+    fv_ue_reg    <= event_ue_reg | mem_rsp_ue;
+  end
+
+  assign fv_valid = fv_valid_reg;
+  assign fv_index = fv_index_reg;
+  assign fv_data  = fv_data_reg;
+  assign fv_slot  = slot_reg;
+  assign fv_last  = fv_valid_reg & (fv_index_reg == 6'd63);
+  assign fv_ue    = fv_ue_reg;
+
+endmodule

@@ -1,0 +1,502 @@
+`include "crs_defs.vh"
+
+module crs_tree (
+    input                      clk,
+    input                      rst_n,
+    input                      fv_valid,
+    input  [              5:0] fv_index,
+    input  [             15:0] fv_data,
+    input                      fv_slot,
+    input                      fv_last,
+    input                      fv_ue,
+    output                     tree_ready,
+    input  [2*`CRS_SLOT_W-1:0] slot_info,
+    input  [              1:0] bank_bad,
+    input  [              1:0] bank_clear,
+    input                      bank_req_valid,
+    output                     bank_req_ready,
+    input                      bank_req_write,
+    input                      bank_req_bank,
+    input                      bank_req_root,
+    input  [             12:0] bank_req_addr,
+    input  [             55:0] bank_req_data,
+    output                     bank_rsp_valid,
+    output [             55:0] bank_rsp_data,
+    output                     bank_rsp_ue,
+    output                     res_valid,
+    output                     res_slot,
+    output [              3:0] res_class,
+    output [             23:0] res_margin,
+    output [            191:0] res_scores,
+    output [              7:0] res_flags,
+    output [              1:0] bank_bad_set,
+    output [              1:0] bank_init_busy,
+    input                      scrub_en,
+    input                      scrub_tick,
+    output                     err_valid,
+    output                     err_ue,
+    output [              5:0] err_mem,
+    output [             15:0] err_addr
+);
+
+
+  localparam CLASSES = `CRS_CLASSES;
+  localparam SCORE_W = `CRS_SCORE_W;
+  localparam NODE_W = `CRS_NODE_W;
+  localparam SLOT_W = `CRS_SLOT_W;
+  localparam SOURCES = 11;
+  localparam SOURCE_ADDR_W = 11;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_LOAD = 3'd1;
+  localparam [2:0] ST_START = 3'd2;
+  localparam [2:0] ST_WALK = 3'd3;
+  localparam [2:0] ST_RANK = 3'd4;
+  localparam [2:0] ST_DONE = 3'd5;
+
+  localparam [SCORE_W-1:0] SCORE_MIN = {1'b1, {(SCORE_W - 1) {1'b0}}};
+
+  reg     [                      2:0] state_reg;
+  reg                                 slot_reg;
+  reg                                 bank_reg;
+  reg     [                      6:0] trees_reg;
+  reg     [                      3:0] classes_reg;
+  reg     [              SCORE_W-1:0] lowconf_reg;
+  reg                                 fe_ue_reg;
+  reg                                 no_bank_reg;
+  reg                                 malformed_reg;
+  reg                                 bank_ue_reg;
+  reg                                 window_ue_reg;
+
+  reg     [      CLASSES*SCORE_W-1:0] score_reg;
+  reg     [                      2:0] rank_index_reg;
+  reg     [              SCORE_W-1:0] best_reg;
+  reg     [              SCORE_W-1:0] second_reg;
+  reg     [                      2:0] best_class_reg;
+
+  reg                                 res_valid_reg;
+  reg     [                      3:0] res_class_reg;
+  reg     [              SCORE_W-1:0] res_margin_reg;
+  reg     [                      7:0] res_flags_reg;
+
+  // window response pipeline
+  reg                                 w1_valid_reg;
+  reg                                 w1_bank_reg;
+  reg                                 w1_root_reg;
+  reg                                 w1_write_reg;
+  reg                                 w2_valid_reg;
+  reg                                 w2_bank_reg;
+  reg                                 w2_root_reg;
+  reg                                 w2_write_reg;
+
+  // error report holding places
+  reg     [              SOURCES-1:0] hold_valid_reg;
+  reg     [              SOURCES-1:0] hold_ue_reg;
+  reg     [SOURCES*SOURCE_ADDR_W-1:0] hold_addr_reg;
+  reg                                 err_valid_reg;
+  reg                                 err_ue_reg;
+  reg     [                      5:0] err_mem_reg;
+  reg     [        SOURCE_ADDR_W-1:0] err_addr_reg;
+  reg     [                      1:0] bank_bad_set_reg;
+
+  wire    [                      6:0] slot_trees;
+  wire    [                      3:0] slot_classes;
+  wire                                slot_bank;
+  wire                                vector_end;
+  wire                                vector_take;
+
+  wire                                store_init_busy;
+  wire                                store_rsp_ue;
+  wire    [                     15:0] store_rsp_data;
+
+  wire                                walk_start;
+  wire                                walk_owns;
+  wire                                walker_busy;
+  wire                                root_rd_valid;
+  wire    [                      5:0] root_rd_addr;
+  wire                                node_rd_valid;
+  wire    [                     12:0] node_rd_addr;
+  wire                                feat_rd_valid;
+  wire    [                      5:0] feat_rd_addr;
+  wire                                leaf_valid;
+  wire    [                      2:0] leaf_class;
+  wire    [                     15:0] leaf_score;
+  wire                                walk_malformed;
+  wire                                walk_bank_ue;
+  wire                                walk_window_ue;
+
+  wire                                req_accept;
+  wire    [                      1:0] bank_init;
+  wire    [             2*NODE_W-1:0] bank_node_rsp_data;
+  wire    [                      1:0] bank_node_rsp_ue;
+  wire    [                      1:0] bank_root_rsp_valid;
+  wire    [                 2*13-1:0] bank_root_rsp_data;
+  wire    [                      1:0] bank_root_rsp_ue;
+  wire    [                      9:0] bank_err_valid;
+  wire    [                      9:0] bank_err_ue;
+  wire    [                    109:0] bank_err_addr;
+  wire                                store_err_valid;
+  wire                                store_err_ue;
+  wire    [                      5:0] store_err_addr;
+
+  wire    [              SOURCES-1:0] source_valid;
+  wire    [              SOURCES-1:0] source_ue;
+  wire    [SOURCES*SOURCE_ADDR_W-1:0] source_addr;
+  reg     [              SOURCES-1:0] source_take;
+  reg     [                      3:0] source_pick;
+  reg                                 source_any;
+
+  wire    [              SCORE_W-1:0] rank_score;
+  wire    [              SCORE_W-1:0] margin;
+  wire                                unclassified;
+  integer                             i;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // reads answer with a fixed latency, and the slot fields other than the engine's own are unused
+  wire    [               SLOT_W-1:0] slot_fields;
+  wire    [                      1:0] bank_node_rsp_valid;
+  wire                                store_rsp_valid;
+  wire                                store_rsp_ce;
+  wire                                store_scrub_wrap;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // slot fields at the end of the vector
+  assign slot_fields = fv_slot ? slot_info[SLOT_W+:SLOT_W] : slot_info[0+:SLOT_W];
+  assign slot_bank = slot_fields[`CRS_SLOT_BANK];
+  assign slot_trees = (slot_fields[`CRS_SLOT_TREES_MSB:`CRS_SLOT_TREES_LSB] > 7'd64) ? 7'd64 :
+      slot_fields[`CRS_SLOT_TREES_MSB:`CRS_SLOT_TREES_LSB];
+  assign slot_classes = (slot_fields[`CRS_SLOT_CLASSES_MSB:`CRS_SLOT_CLASSES_LSB] < 4'd2) ? 4'd2 :
+      (slot_fields[`CRS_SLOT_CLASSES_MSB:`CRS_SLOT_CLASSES_LSB] > 4'd8) ? 4'd8 :
+      slot_fields[`CRS_SLOT_CLASSES_MSB:`CRS_SLOT_CLASSES_LSB];
+
+  assign vector_take = fv_valid & ((state_reg == ST_IDLE) | (state_reg == ST_LOAD));
+  assign vector_end = vector_take & fv_last;
+  assign tree_ready = (state_reg == ST_IDLE) & ~store_init_busy;
+
+  // event control
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE, ST_LOAD: begin
+          if (vector_end) begin
+            state_reg <= (bank_bad[slot_bank] | (slot_trees == 7'd0)) ? ST_RANK : ST_START;
+          end else if (vector_take) begin
+            state_reg <= ST_LOAD;
+          end
+        end
+        ST_START: begin
+          if (!bank_init[bank_reg]) state_reg <= ST_WALK;
+        end
+        ST_WALK: begin
+          if (!walker_busy) state_reg <= ST_RANK;
+        end
+        ST_RANK: begin
+          if ({1'b0, rank_index_reg} == classes_reg - 4'd1) state_reg <= ST_DONE;
+        end
+        default: state_reg <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vector_end) begin
+      slot_reg    <= fv_slot;
+      bank_reg    <= slot_bank;
+      trees_reg   <= slot_trees;
+      classes_reg <= slot_classes;
+      lowconf_reg <= slot_fields[`CRS_SLOT_LOWCONF_MSB:`CRS_SLOT_LOWCONF_LSB];
+      fe_ue_reg   <= slot_fields[`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_FE_UE];
+      no_bank_reg <= bank_bad[slot_bank] | (slot_trees == 7'd0);
+    end
+  end
+
+  // event flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      malformed_reg <= 1'b0;
+      bank_ue_reg   <= 1'b0;
+      window_ue_reg <= 1'b0;
+    end else begin
+      if (vector_end) begin
+        malformed_reg <= 1'b0;
+        bank_ue_reg   <= 1'b0;
+      end else begin
+        if (walk_malformed) malformed_reg <= 1'b1;
+        if (walk_bank_ue) bank_ue_reg <= 1'b1;
+      end
+      if (vector_take & (state_reg == ST_IDLE)) window_ue_reg <= fv_ue;
+      else if ((vector_take & fv_ue) | walk_window_ue) window_ue_reg <= 1'b1;
+    end
+  end
+
+  // feature vector store
+  crs_ram_secded #(
+      .DATA_W (`CRS_FEATURE_W),
+      .DEPTH  (`CRS_FEATURES),
+      .ADDR_W (6),
+      .BACKEND(0),
+      .MEM_ID (`CRS_MEM_FEATURE_VEC)
+  ) u_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_start(1'b0),
+      .init_busy (store_init_busy),
+      .rd_valid  (feat_rd_valid),
+      .rd_addr   (feat_rd_addr),
+      .wr_valid  (vector_take),
+      .wr_addr   (fv_index),
+      .wr_data   (fv_data),
+      .rsp_valid (store_rsp_valid),
+      .rsp_data  (store_rsp_data),
+      .rsp_ce    (store_rsp_ce),
+      .rsp_ue    (store_rsp_ue),
+      .scrub_en  (scrub_en),
+      .scrub_tick(scrub_tick),
+      .scrub_wrap(store_scrub_wrap),
+      .err_valid (store_err_valid),
+      .err_ue    (store_err_ue),
+      .err_addr  (store_err_addr)
+  );
+
+  // walkers
+  assign walk_start = (state_reg == ST_START) & ~bank_init[bank_reg];
+  assign walk_owns  = (state_reg == ST_START) | (state_reg == ST_WALK);
+
+  crs_tree_walker u_walker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (walk_start),
+      .tree_count    (trees_reg),
+      .root_rd_valid (root_rd_valid),
+      .root_rd_addr  (root_rd_addr),
+      .root_rsp_valid(bank_root_rsp_valid[bank_reg]),
+      .root_rsp_data (bank_root_rsp_data[bank_reg*13+:13]),
+      .root_rsp_ue   (bank_root_rsp_ue[bank_reg]),
+      .node_rd_valid (node_rd_valid),
+      .node_rd_addr  (node_rd_addr),
+      .node_rsp_data (bank_node_rsp_data[bank_reg*NODE_W+:NODE_W]),
+      .node_rsp_ue   (bank_node_rsp_ue[bank_reg]),
+      .feat_rd_valid (feat_rd_valid),
+      .feat_rd_addr  (feat_rd_addr),
+      .feat_rsp_data (store_rsp_data),
+      .feat_rsp_ue   (store_rsp_ue),
+      .leaf_valid    (leaf_valid),
+      .leaf_class    (leaf_class),
+      .leaf_score    (leaf_score),
+      .malformed     (walk_malformed),
+      .bank_ue       (walk_bank_ue),
+      .window_ue     (walk_window_ue),
+      .busy          (walker_busy)
+  );
+
+  // class scores, one adder
+  always @(posedge clk) begin
+    if (vector_end) begin
+      score_reg <= {CLASSES * SCORE_W{1'b0}};
+    end else if (leaf_valid) begin
+      score_reg[leaf_class*SCORE_W+:SCORE_W] <= score_reg[leaf_class*SCORE_W+:SCORE_W] +
+          {{(SCORE_W - 16) {leaf_score[15]}}, leaf_score};
+    end
+  end
+
+  // argmax, one class per cycle, ties to the lower class
+  assign rank_score = score_reg[rank_index_reg*SCORE_W+:SCORE_W];
+
+  always @(posedge clk) begin
+    if (state_reg != ST_RANK) begin
+      rank_index_reg <= 3'd0;
+    end else begin
+      rank_index_reg <= rank_index_reg + 3'd1;
+      if (rank_index_reg == 3'd0) begin
+        best_reg       <= rank_score;
+        second_reg     <= SCORE_MIN;
+        best_class_reg <= 3'd0;
+      end else if ($signed(rank_score) > $signed(best_reg)) begin
+        best_reg       <= rank_score;
+        second_reg     <= best_reg;
+        best_class_reg <= rank_index_reg;
+      end else if ($signed(rank_score) > $signed(second_reg)) begin
+        second_reg <= rank_score;
+      end
+    end
+  end
+
+  // result
+  // best is never below second and their distance is far inside 24 bits
+  assign margin = best_reg - second_reg;
+  assign unclassified = no_bank_reg | malformed_reg | bank_ue_reg | window_ue_reg | fe_ue_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) res_valid_reg <= 1'b0;
+    else res_valid_reg <= (state_reg == ST_DONE);
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_DONE) begin
+      res_class_reg <= unclassified ? `CRS_CLASS_NONE : {1'b0, best_class_reg};
+      res_margin_reg <= margin;
+      res_flags_reg <= 8'd0;
+      res_flags_reg[`CRS_DFLAG_WINDOW_UE] <= window_ue_reg;
+      res_flags_reg[`CRS_DFLAG_UNCLASSIFIED] <= unclassified;
+      res_flags_reg[`CRS_DFLAG_MALFORMED] <= malformed_reg;
+      res_flags_reg[`CRS_DFLAG_NO_BANK] <= no_bank_reg;
+      res_flags_reg[`CRS_DFLAG_BANK_UE] <= bank_ue_reg;
+      res_flags_reg[`CRS_DFLAG_LOW_CONF] <= (margin < lowconf_reg);
+    end
+  end
+
+  assign res_valid = res_valid_reg;
+  assign res_slot = slot_reg;
+  assign res_class = res_class_reg;
+  assign res_margin = res_margin_reg;
+  assign res_scores = score_reg;
+  assign res_flags = res_flags_reg;
+
+  // bank window, held while the bank sweeps or is walked
+  assign bank_req_ready = ~bank_init[bank_req_bank] & ~(walk_owns & (bank_req_bank == bank_reg));
+  assign req_accept = bank_req_valid & bank_req_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w1_valid_reg <= 1'b0;
+      w2_valid_reg <= 1'b0;
+    end else begin
+      w1_valid_reg <= req_accept;
+      w2_valid_reg <= w1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    w1_bank_reg  <= bank_req_bank;
+    w1_root_reg  <= bank_req_root;
+    w1_write_reg <= bank_req_write;
+    w2_bank_reg  <= w1_bank_reg;
+    w2_root_reg  <= w1_root_reg;
+    w2_write_reg <= w1_write_reg;
+  end
+
+  assign bank_rsp_valid = w2_valid_reg;
+  assign bank_rsp_data = w2_write_reg ? {NODE_W{1'b0}} :
+      w2_root_reg ? {{(NODE_W - 13) {1'b0}}, bank_root_rsp_data[w2_bank_reg*13+:13]} :
+      bank_node_rsp_data[w2_bank_reg*NODE_W+:NODE_W];
+  assign bank_rsp_ue = w2_valid_reg & ~w2_write_reg &
+      (w2_root_reg ? bank_root_rsp_ue[w2_bank_reg] : bank_node_rsp_ue[w2_bank_reg]);
+
+  // two banks
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      wire window_hit = req_accept & (bank_req_bank == b);
+      wire walker_here = walk_owns & (bank_reg == b);
+
+      crs_tree_bank #(
+          .MACRO_ID(b ? `CRS_MEM_BANK1 : `CRS_MEM_BANK0),
+          .ROOT_ID (b ? `CRS_MEM_ROOT1 : `CRS_MEM_ROOT0)
+      ) u_bank (
+          .clk(clk),
+          .rst_n(rst_n),
+          .init_start(bank_clear[b]),
+          .init_busy(bank_init[b]),
+          .node_rd_valid (walker_here ? node_rd_valid : window_hit & ~bank_req_root & ~bank_req_write),
+          .node_rd_addr(walker_here ? node_rd_addr : bank_req_addr),
+          .node_wr_valid(window_hit & ~bank_req_root & bank_req_write),
+          .node_wr_addr(bank_req_addr),
+          .node_wr_data(bank_req_data),
+          .node_rsp_valid(bank_node_rsp_valid[b]),
+          .node_rsp_data(bank_node_rsp_data[b*NODE_W+:NODE_W]),
+          .node_rsp_ue(bank_node_rsp_ue[b]),
+          .root_rd_valid (walker_here ? root_rd_valid : window_hit & bank_req_root & ~bank_req_write),
+          .root_rd_addr(walker_here ? root_rd_addr : bank_req_addr[5:0]),
+          .root_wr_valid(window_hit & bank_req_root & bank_req_write),
+          .root_wr_addr(bank_req_addr[5:0]),
+          .root_wr_data(bank_req_data[12:0]),
+          .root_rsp_valid(bank_root_rsp_valid[b]),
+          .root_rsp_data(bank_root_rsp_data[b*13+:13]),
+          .root_rsp_ue(bank_root_rsp_ue[b]),
+          .scrub_en(scrub_en),
+          .scrub_tick(scrub_tick),
+          .err_valid(bank_err_valid[b*5+:5]),
+          .err_ue(bank_err_ue[b*5+:5]),
+          .err_addr(bank_err_addr[b*55+:55])
+      );
+    end
+  endgenerate
+
+  assign bank_init_busy = bank_init;
+
+  // an uncorrectable word anywhere in a bank marks it bad
+  always @(posedge clk) begin
+    if (!rst_n) bank_bad_set_reg <= 2'b00;
+    else
+      bank_bad_set_reg <= {
+        |(bank_err_valid[9:5] & bank_err_ue[9:5]), |(bank_err_valid[4:0] & bank_err_ue[4:0])
+      };
+  end
+
+  assign bank_bad_set = bank_bad_set_reg;
+
+  // error reports, one per cycle in memory ID order
+  assign source_valid = {
+    store_err_valid, bank_err_valid[9], bank_err_valid[4], bank_err_valid[8:5], bank_err_valid[3:0]
+  };
+  assign source_ue = {
+    store_err_ue, bank_err_ue[9], bank_err_ue[4], bank_err_ue[8:5], bank_err_ue[3:0]
+  };
+  assign source_addr = {
+    {(SOURCE_ADDR_W - 6) {1'b0}},
+    store_err_addr,
+    bank_err_addr[109:55+44],
+    bank_err_addr[54:44],
+    bank_err_addr[55+43:55],
+    bank_err_addr[43:0]
+  };
+
+  always @(*) begin
+    source_take = {SOURCES{1'b0}};
+    source_pick = 4'd0;
+    source_any  = 1'b0;
+    for (i = SOURCES - 1; i >= 0; i = i - 1) begin
+      if (hold_valid_reg[i]) begin
+        source_pick = i[3:0];
+        source_any  = 1'b1;
+      end
+    end
+    if (source_any) source_take[source_pick] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_reg <= {SOURCES{1'b0}};
+      err_valid_reg  <= 1'b0;
+    end else begin
+      hold_valid_reg <= (hold_valid_reg & ~source_take) | source_valid;
+      err_valid_reg  <= source_any;
+    end
+  end
+
+  // a report that finds its place still full replaces the waiting one
+  always @(posedge clk) begin
+    for (i = 0; i < SOURCES; i = i + 1) begin
+      if (source_valid[i]) begin
+        hold_ue_reg[i] <= source_ue[i];
+        hold_addr_reg[i*SOURCE_ADDR_W+:SOURCE_ADDR_W] <= source_addr[i*SOURCE_ADDR_W+:SOURCE_ADDR_W];
+      end
+    end
+    err_ue_reg   <= hold_ue_reg[source_pick];
+    err_addr_reg <= hold_addr_reg[source_pick*SOURCE_ADDR_W+:SOURCE_ADDR_W];
+    case (source_pick)
+      4'd8: err_mem_reg <= `CRS_MEM_ROOT0;
+      4'd9: err_mem_reg <= `CRS_MEM_ROOT1;
+      4'd10: err_mem_reg <= `CRS_MEM_FEATURE_VEC;
+      default: err_mem_reg <= `CRS_MEM_BANK0 + {2'd0, source_pick};
+    endcase
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_ue    = err_ue_reg;
+  assign err_mem   = err_mem_reg;
+  assign err_addr  = {{(16 - SOURCE_ADDR_W) {1'b0}}, err_addr_reg};
+
+endmodule
