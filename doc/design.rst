@@ -265,17 +265,17 @@ Rice coder
 Feature unit
 ------------
 
-``crs_feature`` reads the readout stream, the slot's threshold products through the trigger's read port, and the slot information. Per channel it keeps peak, peak frame, first and last frame over threshold, and counts clips. At ``rd_last`` it runs the end-of-event pass, which forms order, spread, hits, rise time and the peak channel and sends the vector. ``feat_ready`` is low from the first sample of an event until the vector has been sent, and the vector waits for ``tree_ready``. Output (to the tree engine and the record writer): ``fv_valid``, ``fv_index[5:0]``, ``fv_data[15:0]``, ``fv_slot``, ``fv_last``, ``fv_ue``. Band-energy entries are sent as 0 in this release.
+``crs_feature`` reads the readout stream, the slot's threshold products through the trigger's read port, and the slot information. Per channel it keeps peak, peak frame, first and last frame over threshold, and counts clips. At ``rd_last`` it runs the end-of-event pass, which forms order, spread, hits, rise time and the peak channel and sends the vector. ``feat_ready`` is low from the first sample of an event until the vector has been sent. The vector is sent as 64 consecutive entries in index order, started only when ``tree_ready`` is high, and ``fv_ue`` is cumulative over the event and final on the entry with ``fv_last``. Output (to the tree engine and the record writer): ``fv_valid``, ``fv_index[5:0]``, ``fv_data[15:0]``, ``fv_slot``, ``fv_last``, ``fv_ue``. Band-energy entries are sent as 0 in this release.
 
 Tree engine
 -----------
 
-``crs_tree`` holds the feature vector (64 x 16, written from the ``fv_*`` stream), two banks of four macros (node ``n`` in macro ``n[12:11]`` of its bank, address ``n[10:0]``), and two root tables. Four walkers take trees in turn and share the bank's read port, one node read per cycle. Each leaf's score is added to its class in one adder, so all scores are exact. At ``fv_last`` the engine reads the slot's bank, tree count and class count from ``slot_info``. Outputs: ``tree_ready`` (can take a vector), ``res_valid`` (pulse), ``res_slot``, ``res_class[3:0]``, ``res_margin[23:0]``, ``res_scores[8*24-1:0]``, ``res_flags[7:0]`` (descriptor flag bits 0 to 7 that the engine decides), ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``. Inputs include ``bank_clear[1:0]`` and the bank window port. 64 trees of depth 8 take about 600 cycles.
+``crs_tree`` holds the feature vector (64 x 16, written from the ``fv_*`` stream), two banks of four macros (node ``n`` in macro ``n[12:11]`` of its bank, address ``n[10:0]``), and two root tables. Four walkers take trees in turn and share the bank's read port, one node read per cycle. Each leaf's score is added to its class in one adder, so all scores are exact. At ``fv_last`` the engine reads the slot's bank, tree count and class count from ``slot_info``. Outputs: ``tree_ready`` (can take a vector), ``res_valid`` (pulse), ``res_slot``, ``res_class[3:0]``, ``res_margin[23:0]``, ``res_scores[8*24-1:0]``, ``res_flags[7:0]`` (descriptor flag bits 0 to 7 that the engine decides), ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``. Inputs include ``bank_clear[1:0]``, ``bank_bad[1:0]`` (the register file's BAD flags, sampled for the slot's bank at ``fv_last``) and the bank window port. 64 trees of depth 8 take about 600 cycles.
 
 Record writer
 -------------
 
-``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD and PAY_PROD. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
+``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start and the reservation count, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
 

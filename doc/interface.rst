@@ -188,7 +188,7 @@ Band energies come from the 9/7 transform of the window. ``E_b`` is the exact su
 
 Trees. A bank holds up to 8,192 nodes, a root table of 64 entries, a tree count (0 to 64), a class count (2 to 8) and a software ID. Each tree is walked from its root. At an internal node, the walk goes to the left child when ``feature[index] < threshold`` (signed) and to the right child otherwise. A leaf adds its signed score to its class. A walk that reads 8 nodes without reaching a leaf is malformed. The result is the class with the largest score (ties to the lower class) among classes 0 to class count - 1, and the margin, best score minus second-best score. A margin below LOWCONF_MARGIN sets LOW_CONF. Scores are exact (64 leaves of 16 bits fit in 24 bits). A leaf whose class is at or above the class count still adds to that class's reported score, but that class takes no part in the argmax. Margin and LOW_CONF are formed the same way for an unclassified event.
 
-The event is unclassified (class 15) when the bank has a tree count of 0 (NO_BANK), when its bank is BAD at the start of the walk (NO_BANK), when a tree is malformed (MALFORMED), when a node read is uncorrectable (BANK_UE, and the bank is marked BAD), or when the window had an uncorrectable error (WINDOW_UE or FE_UE). Scores are still reported as accumulated.
+A tree whose walk meets an uncorrectable node word or root entry adds no score, and the other trees are still walked. An uncorrectable word found in a bank's nodes or root table, by a walk, a window read or the scrubber, marks the bank BAD. The event is unclassified (class 15) when the bank has a tree count of 0 (NO_BANK), when its bank is BAD at the start of the walk (NO_BANK), when a tree is malformed (MALFORMED), when a node read is uncorrectable (BANK_UE, and the bank is marked BAD), or when the window had an uncorrectable error (WINDOW_UE or FE_UE). Scores are still reported as accumulated.
 
 Node word, 56 bits:
 
@@ -230,7 +230,7 @@ Order of writes for one event:
 1. At readout start one descriptor is reserved (or the event dropped).
 2. Payload words stream to the payload ring from PAY_PROD on, in INCR bursts of 1 to 16 beats that never cross a 4 KB boundary. Before each burst the writer checks that the ring has room for it. If it has not, or if the payload FIFO has overflowed during the event, that burst and every later word of the event are discarded (including words already in the FIFO) and the record is flagged TRUNCATED. A truncated payload is therefore a prefix of the event's stream in whole 64-bit words.
 3. When the event is classified and every payload write response of the event has arrived, the descriptor is written as two 16-beat bursts to the descriptor at DESC_PROD, with the payload error flag already known.
-4. When both descriptor responses are OKAY, DESC_PROD is advanced, RECORDS is counted and the RECORD interrupt is raised. If either is an error, the event counts as dropped (DROP_DESC_ERR), DESC_PROD is not advanced (the next record reuses the descriptor), the address is logged in AXI_ERR_ADDR and DESC_ERR is raised.
+4. If a descriptor word turns out uncorrectable while it is sent, and words 0 and 3 have already left, words 0 to 3 are written again as one 4-beat burst with WINDOW_UE, UNCLASSIFIED and class 15 before DESC_PROD advances. When every descriptor response is OKAY, DESC_PROD is advanced, RECORDS is counted and the RECORD interrupt is raised. If either is an error, the event counts as dropped (DROP_DESC_ERR), DESC_PROD is not advanced (the next record reuses the descriptor), the address is logged in AXI_ERR_ADDR and DESC_ERR is raised.
 
 A payload write response that is not OKAY flags the record PAYLOAD_ERR, logs the address and raises PAYLOAD_ERR. PAY_PROD advances by 8 for every payload word written, when its burst passes the room check, also for events that are later dropped, so a dropped event's payload space is skipped. Records leave in trigger order. At most four bursts are outstanding.
 
@@ -789,7 +789,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - Data corrected, outputs unchanged, CE counted and raised, entry logged, word written back.
    * - Double-bit error in a capture ring word of a window
      - Record flagged WINDOW_UE and unclassified, UE counted and raised, entry logged.
-   * - Double-bit error in a tree bank node
+   * - Double-bit error in a tree bank node or root table entry
      - Bank marked BAD, event unclassified and flagged BANK_UE, UE and BANK_BAD raised.
    * - Double-bit error in a channel's front-end state
      - The channel's filter state and mean square restart (``x_prev`` = current code, ``acc`` = 0, ``ms`` = MS_MIN). Every window that overlaps the frames from the error to ``2^(HP_SHIFT+3)`` frames after it is flagged FE_UE and unclassified.
