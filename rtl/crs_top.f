@@ -1,0 +1,35 @@
++incdir+rtl
+rtl/crs_axi_writer.v
+rtl/crs_axil_slave.v
+rtl/crs_bank_window.v
+rtl/crs_capture.v
+rtl/crs_desc_buf.v
+rtl/crs_dwt53.v
+rtl/crs_dwt53_errq.v
+rtl/crs_dwt53_outq.v
+rtl/crs_dwt_sched.v
+rtl/crs_err_log.v
+rtl/crs_feature.v
+rtl/crs_front_end.v
+rtl/crs_pay_fifo.v
+rtl/crs_ram_flop.v
+rtl/crs_ram_secded.v
+rtl/crs_ram_sp.v
+rtl/crs_record.v
+rtl/crs_reg_events.v
+rtl/crs_regfile.v
+rtl/crs_rice.v
+rtl/crs_rice_pack.v
+rtl/crs_scrub.v
+rtl/crs_secded_dec.v
+rtl/crs_secded_enc.v
+rtl/crs_sync2.v
+rtl/crs_timebase.v
+rtl/crs_tmr_copy.v
+rtl/crs_tmr_word.v
+rtl/crs_tree.v
+rtl/crs_tree_bank.v
+rtl/crs_tree_walker.v
+rtl/crs_trigger.v
+rtl/crs_trigger_hit.v
+rtl/crs_top.v
