@@ -1,0 +1,380 @@
+module crs_dwt_sched_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       rd_valid,
+    input logic [3:0] rd_channel,
+    input logic       rd_first,
+    input logic       rd_last,
+    input logic       pay_hwm,
+    input logic       slot_valid,
+    input logic [3:0] slot_channel,
+    input logic [2:0] slot_level,
+    input logic       slot_has_sample,
+    input logic       slot_first,
+    input logic       slot_last,
+    input logic       sched_idle,
+    input logic       drain_reg
+);
+
+  // failures are counted so that the testbench can report them in its result line
+  int failures = 0;
+  function automatic void fail(string name);
+    failures++;
+    $error("%m: %s", name);
+  endfunction
+
+  // readout samples arrive only between events or inside the event's input frames
+  a_no_sample_while_draining :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !drain_reg)
+  else fail("a_no_sample_while_draining");
+
+  a_first_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && sched_idle |-> rd_first)
+  else fail("a_first_when_idle");
+
+  a_first_on_channel0 :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_first |-> rd_channel == 0)
+  else fail("a_first_on_channel0");
+
+  a_last_on_channel15 :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_last |-> rd_channel == 15)
+  else fail("a_last_on_channel15");
+
+  // virtual frames stop while the payload fifo is above its high-water mark
+  a_hwm_holds_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) pay_hwm && !rd_valid |=> !slot_valid)
+  else fail("a_hwm_holds_drain");
+
+  a_slot_follows_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |=> slot_valid && slot_has_sample)
+  else fail("a_slot_follows_sample");
+
+  a_first_is_frame0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid && slot_first |-> slot_level == 0 && slot_channel == 0 && slot_has_sample)
+  else fail("a_first_is_frame0");
+
+  a_last_is_level5 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid && slot_last |-> slot_level == 5 && slot_channel == 15 && !slot_has_sample)
+  else fail("a_last_is_level5");
+
+  a_idle_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid && slot_last |-> sched_idle)
+  else fail("a_idle_after_last");
+
+  a_busy_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |=> !sched_idle)
+  else fail("a_busy_after_first");
+
+  a_no_slot_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_idle && !rd_valid |=> !slot_valid)
+  else fail("a_no_slot_when_idle");
+
+  a_level_range :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> slot_level <= 5)
+  else fail("a_level_range");
+
+  // channels step in order inside an event
+  logic [3:0] prev_channel;
+  logic       prev_seen;
+  always_ff @(posedge clk) begin
+    if (!rst_n) prev_seen <= 1'b0;
+    else if (slot_valid) begin
+      prev_seen <= !slot_last;
+      prev_channel <= slot_channel;
+    end
+  end
+
+  a_channel_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid && prev_seen && !slot_first |-> slot_channel == prev_channel + 4'd1)
+  else fail("a_channel_order");
+
+endmodule
+
+module crs_dwt53_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        slot_valid,
+    input logic [ 3:0] slot_channel,
+    input logic        slot_first,
+    input logic        init_busy,
+    input logic        coef_valid,
+    input logic [ 2:0] coef_band,
+    input logic        coef_first,
+    input logic        coef_last,
+    input logic        coef_ue,
+    input logic        data_suspect,
+    input logic        err_valid,
+    input logic [ 5:0] err_mem,
+    input logic [17:0] detail_wide,
+    input logic [17:0] low_wide,
+    input logic        s3_valid_reg,
+    input logic        s3_out_reg,
+    input logic [ 1:0] push_pos,
+    input logic        push,
+    input logic [ 2:0] slot_level,
+    input logic [ 2:0] avail_eff,
+    input logic        consume,
+    input logic        finish,
+    input logic        s2_valid_reg,
+    input logic        s2_out_reg,
+    input logic [ 5:0] outq_count,
+    input logic [ 1:0] stage_count,
+    input logic        outq_push
+);
+
+  // failures are counted so that the testbench can report them in its result line
+  int failures = 0;
+  function automatic void fail(string name);
+    failures++;
+    $error("%m: %s", name);
+  endfunction
+
+  a_no_slot_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !slot_valid)
+  else fail("a_no_slot_in_init");
+
+  // every value stays in 16 bits
+  a_detail_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_reg && s2_out_reg && !data_suspect |-> detail_wide[17:15] == 3'b000 || detail_wide[17:15] == 3'b111)
+  else fail("a_detail_in_range");
+
+  a_low_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid_reg && s2_out_reg && !data_suspect |-> low_wide[17:15] == 3'b000 || low_wide[17:15] == 3'b111)
+  else fail("a_low_in_range");
+
+  // level queues never hold more than the context word has room for
+  a_push_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> (slot_level == 2 ? push_pos <= 2'd2 : push_pos <= 2'd1))
+  else fail("a_push_fits");
+
+  a_avail_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid && slot_level != 0 |-> avail_eff <= 3)
+  else fail("a_avail_bound");
+
+  a_step_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(consume && finish))
+  else fail("a_step_exclusive");
+
+  // a slot of a channel is at least 16 cycles after the channel's previous slot, so the
+  // read-modify-write of a context word needs no bypass
+  logic [14:0] history_valid;
+  logic [ 3:0] history_channel[15];
+  logic        spacing_ok;
+  always_ff @(posedge clk) begin
+    if (!rst_n) history_valid <= '0;
+    else history_valid <= {history_valid[13:0], slot_valid};
+    history_channel[0] <= slot_channel;
+    for (int i = 1; i < 15; i++) history_channel[i] <= history_channel[i-1];
+  end
+  always_comb begin
+    spacing_ok = 1'b1;
+    for (int i = 0; i < 15; i++)
+    if (history_valid[i] && history_channel[i] == slot_channel) spacing_ok = 1'b0;
+  end
+
+  a_channel_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> spacing_ok)
+  else fail("a_channel_spacing");
+
+  // output queue
+  a_outq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) outq_count <= 6'd32)
+  else fail("a_outq_no_overflow");
+
+  a_outq_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) outq_push |-> outq_count < 6'd32)
+  else fail("a_outq_push_room");
+
+  a_stage_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_count <= 2'd3)
+  else fail("a_stage_bound");
+
+  a_band_range :
+  assert property (@(posedge clk) disable iff (!rst_n) coef_valid && !coef_ue |-> coef_band <= 3'd5)
+  else fail("a_band_range");
+
+  a_first_is_d1 :
+  assert property (@(posedge clk) disable iff (!rst_n) coef_valid && coef_first && !coef_ue |-> coef_band == 0)
+  else fail("a_first_is_d1");
+
+  a_last_is_a5 :
+  assert property (@(posedge clk) disable iff (!rst_n) coef_valid && coef_last && !coef_ue |-> coef_band == 5)
+  else fail("a_last_is_a5");
+
+  a_flags_need_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !coef_valid |-> !coef_first && !coef_last)
+  else fail("a_flags_need_valid");
+
+  a_err_mem_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid |-> err_mem >= `CRS_MEM_DWT53 && err_mem <= `CRS_MEM_DWT53 + 3)
+  else fail("a_err_mem_range");
+
+  a_entry_needs_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_out_reg |-> s3_valid_reg)
+  else fail("a_entry_needs_slot");
+
+  // D5 and A5 leave as a pair
+  a_a5_follows_d5 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coef_valid && coef_band == 4 |=> coef_valid && coef_band == 5)
+  else fail("a_a5_follows_d5");
+
+  c_first :
+  cover property (@(posedge clk) slot_valid && slot_first);
+
+endmodule
+
+bind crs_dwt_sched crs_dwt_sched_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_valid(rd_valid),
+    .rd_channel(rd_channel),
+    .rd_first(rd_first),
+    .rd_last(rd_last),
+    .pay_hwm(pay_hwm),
+    .slot_valid(slot_valid),
+    .slot_channel(slot_channel),
+    .slot_level(slot_level),
+    .slot_has_sample(slot_has_sample),
+    .slot_first(slot_first),
+    .slot_last(slot_last),
+    .sched_idle(sched_idle),
+    .drain_reg(drain_reg)
+);
+
+bind crs_dwt53 crs_dwt53_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_valid(slot_valid),
+    .slot_channel(slot_channel),
+    .slot_first(slot_first),
+    .init_busy(init_busy),
+    .coef_valid(coef_valid),
+    .coef_band(coef_band),
+    .coef_first(coef_first),
+    .coef_last(coef_last),
+    .coef_ue(coef_ue),
+    // values after an uncorrectable word are not bounded
+    .data_suspect(ue_event_reg | s2_rsp_ue | s3_ue_reg),
+    .err_valid(err_valid),
+    .err_mem(err_mem),
+    .detail_wide(detail_wide),
+    .low_wide(low_wide),
+    .s3_valid_reg(s3_valid_reg),
+    .s3_out_reg(s3_out_reg),
+    .push_pos(push_pos),
+    .push(push),
+    .slot_level(slot_level),
+    .avail_eff(avail_eff),
+    .consume(consume),
+    .finish(finish),
+    .s2_valid_reg(s2_valid_reg),
+    .s2_out_reg(s2_out_reg),
+    .outq_count(u_outq.wr_ptr_reg - u_outq.rd_ptr_reg),
+    .stage_count(u_outq.stage_count_reg),
+    .outq_push(entry_valid)
+);
+
+module crs_dwt53_errq_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] count_reg,
+    input logic [5:0] total,
+    input logic       err_valid
+);
+
+  int failures = 0;
+  function automatic void fail(string name);
+    failures++;
+    $error("%m: %s", name);
+  endfunction
+
+  // a burst of reports beyond the queue would be lost
+  a_no_lost_report :
+  assert property (@(posedge clk) disable iff (!rst_n) total <= 6'd8)
+  else fail("a_no_lost_report");
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 4'd8)
+  else fail("a_count_range");
+
+  a_report_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg != 4'd0 |=> err_valid)
+  else fail("a_report_leaves");
+
+endmodule
+
+module crs_dwt53_outq_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic push_valid,
+    input logic push_first,
+    input logic push_last,
+    input logic first_held_reg,
+    input logic last_held_reg,
+    input logic issue,
+    input logic ram_empty,
+    input logic rsp_valid,
+    input logic [1:0] stage_count_reg,
+    input logic pop
+);
+
+  int failures = 0;
+  function automatic void fail(string name);
+    failures++;
+    $error("%m: %s", name);
+  endfunction
+
+  // at most one event's first and last entries wait in the queue
+  a_one_first :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid && push_first |-> !first_held_reg)
+  else fail("a_one_first");
+
+  a_one_last :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid && push_last |-> !last_held_reg)
+  else fail("a_one_last");
+
+  a_issue_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !ram_empty)
+  else fail("a_issue_not_empty");
+
+  a_read_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> ##2 rsp_valid)
+  else fail("a_read_returns");
+
+  a_staging_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> stage_count_reg - pop < 2'd3)
+  else fail("a_staging_room");
+
+endmodule
+
+bind crs_dwt53_errq crs_dwt53_errq_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .count_reg(count_reg),
+    .total(total),
+    .err_valid(err_valid)
+);
+
+bind crs_dwt53_outq crs_dwt53_outq_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push_valid(push_valid),
+    .push_first(push_entry[39]),
+    .push_last(push_entry[40]),
+    .first_held_reg(first_held_reg),
+    .last_held_reg(last_held_reg),
+    .issue(issue),
+    .ram_empty(ram_empty),
+    .rsp_valid(rsp_valid),
+    .stage_count_reg(stage_count_reg),
+    .pop(pop)
+);

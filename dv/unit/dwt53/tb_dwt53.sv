@@ -1,0 +1,803 @@
+`timescale 1ns / 1ps
+`include "crs_defs.vh"
+
+module tb_dwt53;
+
+  import "DPI-C" function void ref53_begin(
+    input int buffer,
+    input int w
+  );
+  import "DPI-C" function void ref53_sample(
+    input int buffer,
+    input int channel,
+    input int frame,
+    input int value
+  );
+  import "DPI-C" function int ref53_run(input int buffer);
+  import "DPI-C" function int ref53_range_errors();
+  import "DPI-C" function int ref53_get(
+    input  int buffer,
+    input  int index,
+    output int channel,
+    output int band
+  );
+  import "DPI-C" function void ref53_seen(
+    input int buffer,
+    input int channel,
+    input int band,
+    input int value
+  );
+  import "DPI-C" function int ref53_inverse_errors(input int buffer);
+  import "DPI-C" function void rice_ref_begin(input int buffer);
+  import "DPI-C" function void rice_ref_code(
+    input int buffer,
+    input int channel,
+    input int band,
+    input int value
+  );
+  import "DPI-C" function int rice_ref_end(input int buffer);
+  import "DPI-C" function longint rice_ref_word(
+    input int buffer,
+    input int index
+  );
+  import "DPI-C" function void rice_seen_word(
+    input int buffer,
+    input longint word
+  );
+  import "DPI-C" function int rice_decode_errors(input int buffer);
+  import "DPI-C" function int rice_decoded(
+    input int buffer,
+    input int index
+  );
+  import "DPI-C" function void ref53_payload_value(
+    input int buffer,
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int ref53_payload_inverse_errors(input int buffer);
+
+  localparam int CHANNELS = 16;
+  localparam int WATCHDOG_CYCLES = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // readout stream driven by the testbench
+  logic rd_valid = 1'b0;
+  logic [3:0] rd_channel = '0;
+  logic [13:0] rd_sample = '0;
+  logic [10:0] rd_frame = '0;
+  logic rd_first = 1'b0;
+  logic rd_last = 1'b0;
+  logic rd_slot = 1'b0;
+  logic rd_ue = 1'b0;
+  logic [2*`CRS_SLOT_W-1:0] slot_info = '0;
+  logic pay_hwm = 1'b0;
+
+  logic slot_valid;
+  logic [3:0] slot_channel;
+  logic [2:0] slot_level;
+  logic [13:0] slot_sample;
+  logic slot_has_sample;
+  logic slot_first;
+  logic slot_last;
+  logic [11:0] slot_w;
+  logic slot_ue;
+  logic sched_idle;
+
+  logic init_busy;
+  logic coef_valid;
+  logic [3:0] coef_channel;
+  logic [2:0] coef_band;
+  logic [15:0] coef_data;
+  logic coef_first;
+  logic coef_last;
+  logic coef_ue;
+  logic err_valid;
+  logic err_ue;
+  logic [5:0] err_mem;
+  logic [15:0] err_addr;
+
+  crs_dwt_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_valid(rd_valid),
+      .rd_channel(rd_channel),
+      .rd_sample(rd_sample),
+      .rd_frame(rd_frame),
+      .rd_first(rd_first),
+      .rd_last(rd_last),
+      .rd_slot(rd_slot),
+      .rd_ue(rd_ue),
+      .slot_info(slot_info),
+      .pay_hwm(pay_hwm),
+      .slot_valid(slot_valid),
+      .slot_channel(slot_channel),
+      .slot_level(slot_level),
+      .slot_sample(slot_sample),
+      .slot_has_sample(slot_has_sample),
+      .slot_first(slot_first),
+      .slot_last(slot_last),
+      .slot_w(slot_w),
+      .slot_ue(slot_ue),
+      .sched_idle(sched_idle)
+  );
+
+  crs_dwt53 u_dwt53 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_valid(slot_valid),
+      .slot_channel(slot_channel),
+      .slot_level(slot_level),
+      .slot_sample(slot_sample),
+      .slot_has_sample(slot_has_sample),
+      .slot_first(slot_first),
+      .slot_last(slot_last),
+      .slot_w(slot_w),
+      .slot_ue(slot_ue),
+      .scrub_en(1'b1),
+      .scrub_tick(1'b1),
+      .init_busy(init_busy),
+      .coef_valid(coef_valid),
+      .coef_channel(coef_channel),
+      .coef_band(coef_band),
+      .coef_data(coef_data),
+      .coef_first(coef_first),
+      .coef_last(coef_last),
+      .coef_ue(coef_ue),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr)
+  );
+
+  // the coder on the engine's output, so the payload of a window is checked end to end
+  logic rice_init_busy;
+  logic pay_valid;
+  logic [63:0] pay_data;
+  logic pay_last;
+  logic pay_ue;
+  logic rice_idle;
+  logic rice_err_valid;
+  logic rice_err_ue;
+  logic [5:0] rice_err_mem;
+  logic [15:0] rice_err_addr;
+
+  crs_rice u_rice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .coef_valid(coef_valid),
+      .coef_channel(coef_channel),
+      .coef_band(coef_band),
+      .coef_data(coef_data),
+      .coef_first(coef_first),
+      .coef_last(coef_last),
+      .coef_ue(coef_ue),
+      .scrub_en(1'b1),
+      .scrub_tick(1'b1),
+      .init_busy(rice_init_busy),
+      .pay_valid(pay_valid),
+      .pay_data(pay_data),
+      .pay_last(pay_last),
+      .pay_ue(pay_ue),
+      .rice_idle(rice_idle),
+      .err_valid(rice_err_valid),
+      .err_ue(rice_err_ue),
+      .err_mem(rice_err_mem),
+      .err_addr(rice_err_addr)
+  );
+
+  // full-rate events finish within the schedule's own length plus the pipeline
+  localparam longint PIPELINE_CYCLES = 40;
+  longint cycle = 0;
+  longint start_cycle[2];
+  bit dense[2];
+  int dense_events = 0;
+  longint dense_excess = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int seed = 1;
+  int payload_done = 0;
+  int payload_words[2];
+  int pay_buffer = 0;
+  int pay_index = 0;
+  int pay_mismatches = 0;
+  longint payload_bits = 0;
+  longint window_bits = 0;
+  int errors = 0;
+  int checks = 0;
+  int events_started = 0;
+  int events_done = 0;
+  int expected_count[2];
+  int expected_w[2];
+  bit expected_ue[2];
+  string event_name[2];
+  int check_buffer = 0;
+  int check_index = 0;
+  int idle_cycles = 0;
+  int slot_count = 0;
+  int hwm_burst = 0;
+  int hwm_percent = 0;
+
+  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips
+  int upset_mode = 0;
+  int upsets = 0;
+  int ce_reports = 0;
+  int ue_reports = 0;
+  int event_mismatches = 0;
+  int flagged_events = 0;
+  bit event_ue_seen = 1'b0;
+  bit running = 1'b0;
+
+  // window under test, one event at a time
+  int window[CHANNELS][2048];
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rand_range(0, 99) < percent;
+  endfunction
+
+  function automatic int clamp14(int value);
+    if (value > 8191) return 8191;
+    if (value < -8192) return -8192;
+    return value;
+  endfunction
+
+  // stimulus patterns
+  localparam int PAT_RANDOM = 0;
+  localparam int PAT_IMPULSE = 1;
+  localparam int PAT_ALTERNATE = 2;
+  localparam int PAT_SMALL = 3;
+  localparam int PAT_RAILS = 4;
+  localparam int PAT_WALK = 5;
+  localparam int PATTERNS = 6;
+
+  function automatic string pattern_name(int pattern);
+    case (pattern)
+      PAT_RANDOM: return "random";
+      PAT_IMPULSE: return "impulse";
+      PAT_ALTERNATE: return "alternate";
+      PAT_SMALL: return "small";
+      PAT_RAILS: return "rails";
+      default: return "walk";
+    endcase
+  endfunction
+
+  task automatic fill_window(int w, int pattern);
+    int positions[16];
+    int value;
+    positions = '{
+        0,
+        w - 1,
+        1,
+        w - 2,
+        2,
+        31,
+        32,
+        63,
+        64,
+        w / 2 - 1,
+        w / 2,
+        w - 32,
+        w - 33,
+        15,
+        16,
+        3
+    };
+    for (int c = 0; c < CHANNELS; c++) begin
+      value = 0;
+      for (int k = 0; k < w; k++) begin
+        case (pattern)
+          PAT_RANDOM: window[c][k] = rand_range(-8192, 8191);
+          PAT_IMPULSE:
+          window[c][k] = (k == positions[c]) ? ((c % 2 != 0) ? -8192 : 8191) :
+              ((k == w - 1 - positions[c]) ? 8191 : 0);
+          PAT_ALTERNATE: window[c][k] = ((k + c) % 2 != 0) ? -8192 : 8191;
+          PAT_SMALL: window[c][k] = rand_range(-4, 4) + ((k >= w / 3) ? 100 : 0);
+          PAT_RAILS: window[c][k] = ((k / (c + 1)) % 2 != 0) ? -8192 : 8191;
+          default: begin
+            value = clamp14(value + rand_range(-700, 700));
+            window[c][k] = value;
+          end
+        endcase
+      end
+    end
+  endtask
+
+  // one event through the readout port, sample-major, with random gaps
+  // reset in mid-traffic: the events in flight are abandoned and the bookkeeping restarts
+  int reset_sample = -1;
+  int reset_drain = -1;
+  int resets = 0;
+  bit reset_past = 1'b0;
+
+  task automatic block_reset();
+    rd_valid <= 1'b0;
+    rd_first <= 1'b0;
+    rd_last <= 1'b0;
+    rd_ue <= 1'b0;
+    rst_n <= 1'b0;
+    repeat (rand_range(1, 6)) @(posedge clk);
+    events_started = 0;
+    events_done = 0;
+    payload_done = 0;
+    check_buffer = 0;
+    check_index = 0;
+    pay_buffer = 0;
+    pay_index = 0;
+    event_mismatches = 0;
+    pay_mismatches = 0;
+    event_ue_seen = 1'b0;
+    resets++;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (init_busy || rice_init_busy) @(posedge clk);
+  endtask
+
+  // every output is quiet from the first cycle of a reset
+  always @(posedge clk) begin
+    reset_past <= !rst_n;
+    if (!rst_n && reset_past) begin
+      checks++;
+      if (slot_valid || coef_valid || pay_valid || err_valid || rice_err_valid || !sched_idle) begin
+        $error("output active in reset: slot %0d coef %0d pay %0d err %0d %0d idle %0d",
+               slot_valid, coef_valid, pay_valid, err_valid, rice_err_valid, sched_idle);
+        errors++;
+      end
+    end
+  end
+
+  task automatic run_event(int w, int pattern, int gap_percent, int hwm_pct, bit inject_ue);
+    int buffer;
+    int count;
+    int ue_frame;
+    int ue_channel;
+    bit slot;
+    buffer = events_started % 2;
+    // a buffer is reused only after the event two back has been checked
+    while (events_done + 1 < events_started || payload_done + 1 < events_started) @(posedge clk);
+    fill_window(w, pattern);
+    ref53_begin(buffer, w);
+    for (int c = 0; c < CHANNELS; c++)
+      for (int k = 0; k < w; k++) ref53_sample(buffer, c, k, window[c][k]);
+    count = ref53_run(buffer);
+    if (ref53_range_errors() != 0) begin
+      $error("reference model value outside 16 bits, w=%0d pattern=%s", w, pattern_name(pattern));
+      errors++;
+    end
+    expected_count[buffer] = count;
+    rice_ref_begin(buffer);
+    for (int i = 0; i < count; i++) begin
+      int channel;
+      int band;
+      int value;
+      value = ref53_get(buffer, i, channel, band);
+      rice_ref_code(buffer, channel, band, value);
+    end
+    payload_words[buffer] = rice_ref_end(buffer);
+    payload_bits += 64 * payload_words[buffer];
+    window_bits += 14 * CHANNELS * w;
+    expected_w[buffer] = w;
+    expected_ue[buffer] = inject_ue;
+    dense[buffer] = (gap_percent == 0 && hwm_pct == 0);
+    event_name[buffer] = $sformatf(
+        "event %0d w=%0d pattern=%s gaps=%0d%% hwm=%0d%%",
+        events_started,
+        w,
+        pattern_name(
+            pattern
+        ),
+        gap_percent,
+        hwm_pct
+    );
+    events_started++;
+    ue_frame = rand_range(0, w - 1);
+    ue_channel = rand_range(0, CHANNELS - 1);
+    slot = 1'($urandom);
+    hwm_percent = hwm_pct;
+
+    // the other slot carries an unrelated length
+    slot_info[slot*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(w);
+    slot_info[(1-slot)*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(rand_range(8, 64) * 32);
+
+    for (int k = 0; k < w; k++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (k * CHANNELS + c == reset_sample) begin
+          reset_sample = -1;
+          block_reset();
+          return;
+        end
+        while (chance(
+            gap_percent
+        )) begin
+          rd_valid <= 1'b0;
+          rd_first <= 1'($urandom);
+          rd_last <= 1'($urandom);
+          rd_ue <= 1'($urandom);
+          rd_sample <= 14'($urandom);
+          @(posedge clk);
+          if (rand_range(0, 999) == 0) repeat (rand_range(20, 300)) @(posedge clk);
+        end
+        // the other slot may change under a running event
+        if (chance(1))
+          slot_info[(1-slot)*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] <= 12'(rand_range(0, 4095));
+        rd_valid   <= 1'b1;
+        rd_channel <= 4'(c);
+        rd_frame   <= 11'(k);
+        rd_sample  <= 14'(window[c][k]);
+        rd_first   <= (k == 0 && c == 0);
+        if (k == 0 && c == 0) start_cycle[buffer] = cycle + 1;
+        rd_last <= (k == w - 1 && c == CHANNELS - 1);
+        rd_slot <= slot;
+        rd_ue   <= inject_ue && k == ue_frame && c == ue_channel;
+        @(posedge clk);
+      end
+    end
+    rd_valid <= 1'b0;
+    rd_first <= 1'b0;
+    rd_last  <= 1'b0;
+    rd_ue    <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // payload high-water mark, random bursts
+  always @(posedge clk) begin
+    if (hwm_burst > 0) begin
+      hwm_burst <= hwm_burst - 1;
+      pay_hwm   <= 1'b1;
+    end else if (rand_range(0, 999) < hwm_percent * 2) begin
+      hwm_burst <= rand_range(1, 120);
+      pay_hwm   <= 1'b1;
+    end else begin
+      pay_hwm <= 1'b0;
+    end
+  end
+
+  // slot count per event
+  always @(posedge clk) begin
+    if (rst_n && slot_valid) begin
+      if (slot_first) slot_count = 0;
+      slot_count++;
+      if (slot_last) begin
+        checks++;
+        if (slot_count != CHANNELS * (int'(slot_w) + 81)) begin
+          $error("slot count %0d, expected %0d for w=%0d", slot_count,
+                 CHANNELS * (int'(slot_w) + 81), slot_w);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // coefficient check
+  always @(posedge clk) begin
+    int exp_channel;
+    int exp_band;
+    int exp_value;
+    int inverse_errors;
+    longint elapsed;
+    longint budget;
+    if (!rst_n) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= (coef_valid || rd_valid || pay_valid) ? 0 : idle_cycles + 1;
+      if (coef_valid) begin
+        if (events_done >= events_started) begin
+          $error("coefficient with no event pending: channel %0d band %0d value %0d", coef_channel,
+                 coef_band, $signed(coef_data));
+          errors++;
+        end else begin
+          exp_value = ref53_get(check_buffer, check_index, exp_channel, exp_band);
+          ref53_seen(check_buffer, int'(coef_channel), int'(coef_band), int'($signed(coef_data)));
+          checks++;
+          if (coef_ue) event_ue_seen = 1'b1;
+          if (check_index >= expected_count[check_buffer] || exp_channel != int'(coef_channel) ||
+              exp_band != int'(coef_band) || exp_value != int'($signed(
+                  coef_data
+              )) || coef_first != (check_index == 0) ||
+                  coef_last != (check_index == expected_count[check_buffer] - 1)) begin
+            event_mismatches++;
+            if (upset_mode != 2) begin
+              $error(
+                  "%s coefficient %0d: expected channel %0d band %0d value %0d first %0d last %0d, seen %0d %0d %0d %0d %0d",
+                  event_name[check_buffer], check_index, exp_channel, exp_band, exp_value,
+                  check_index == 0, check_index == expected_count[check_buffer] - 1, coef_channel,
+                  coef_band, $signed(coef_data), coef_first, coef_last);
+              errors++;
+            end
+          end
+          if (!expected_ue[check_buffer] && coef_ue && upset_mode != 2) begin
+            $error("%s coefficient %0d: coef_ue without an error", event_name[check_buffer],
+                   check_index);
+            errors++;
+          end
+          if (coef_last) begin
+            checks++;
+            if (expected_ue[check_buffer] && !coef_ue) begin
+              $error("%s: rd_ue was given but the last coefficient has no coef_ue",
+                     event_name[check_buffer]);
+              errors++;
+            end
+            if (dense[check_buffer]) begin
+              elapsed = cycle - start_cycle[check_buffer];
+              budget  = longint'(CHANNELS) * (longint'(expected_w[check_buffer]) + 81);
+              dense_events++;
+              checks++;
+              if (elapsed - budget > dense_excess) dense_excess = elapsed - budget;
+              if (elapsed > budget + PIPELINE_CYCLES) begin
+                $error("%s: last coefficient %0d cycles after the first sample, limit %0d",
+                       event_name[check_buffer], elapsed, budget + PIPELINE_CYCLES);
+                errors++;
+              end
+            end
+            inverse_errors = ref53_inverse_errors(check_buffer);
+            checks++;
+            if (inverse_errors != 0 && upset_mode != 2) begin
+              $error("%s: inverse 5/3 of the output differs from the window in %0d samples",
+                     event_name[check_buffer], inverse_errors);
+              errors++;
+            end
+            // after a double flip a wrong coefficient must come with coef_ue in its event
+            if (upset_mode == 2 && (event_mismatches != 0 || inverse_errors != 0) &&
+                !event_ue_seen) begin
+              $error("%s: %0d coefficients differ and no coef_ue was given",
+                     event_name[check_buffer], event_mismatches);
+              errors++;
+            end
+            if (event_mismatches != 0 && event_ue_seen) flagged_events++;
+            event_mismatches = 0;
+            event_ue_seen = 1'b0;
+            check_buffer = 1 - check_buffer;
+            check_index = 0;
+            events_done++;
+          end else begin
+            check_index++;
+          end
+        end
+      end
+      if (err_valid) begin
+        checks++;
+        if (upset_mode == 0) begin
+          $error("error report from memory %0d address %0d without an injected upset", err_mem,
+                 err_addr);
+          errors++;
+        end else if (err_mem < `CRS_MEM_DWT53 || err_mem > `CRS_MEM_DWT53 + 3 ||
+                     err_addr > 16'd31 || (err_ue && upset_mode == 1)) begin
+          $error("error report memory %0d address %0d ue %0d does not fit the upsets", err_mem,
+                 err_addr, err_ue);
+          errors++;
+        end
+        if (err_ue) ue_reports++;
+        else ce_reports++;
+      end
+      if (idle_cycles > WATCHDOG_CYCLES) begin
+        $fatal(1, "watchdog: no progress for %0d cycles, %0d of %0d events done", idle_cycles,
+               events_done, events_started);
+      end
+    end
+  end
+
+  // payload check against the reference coder fed by the reference transform
+  always @(posedge clk) begin
+    longint expected;
+    int decode_errors;
+    int rebuild_errors;
+    if (rst_n && pay_valid) begin
+      if (payload_done >= events_started) begin
+        $error("payload word %h with no event pending", pay_data);
+        errors++;
+      end else begin
+        expected = rice_ref_word(pay_buffer, pay_index);
+        rice_seen_word(pay_buffer, longint'(pay_data));
+        checks++;
+        if (pay_index >= payload_words[pay_buffer] || expected != longint'(pay_data) ||
+            pay_last != (pay_index == payload_words[pay_buffer] - 1)) begin
+          pay_mismatches++;
+          if (upset_mode != 2) begin
+            $error("%s payload word %0d of %0d: expected %h, seen %h last %0d",
+                   event_name[pay_buffer], pay_index, payload_words[pay_buffer], expected,
+                   pay_data, pay_last);
+            errors++;
+          end
+        end
+        if (!expected_ue[pay_buffer] && pay_ue && upset_mode != 2) begin
+          $error("%s payload word %0d: pay_ue without an error", event_name[pay_buffer], pay_index);
+          errors++;
+        end
+        if (pay_last) begin
+          decode_errors = rice_decode_errors(pay_buffer);
+          checks += 2;
+          if (decode_errors != 0 && upset_mode != 2) begin
+            $error("%s: decoding the payload gave %0d wrong coefficients", event_name[pay_buffer],
+                   decode_errors);
+            errors++;
+          end
+          if (expected_ue[pay_buffer] && !pay_ue) begin
+            $error("%s: rd_ue was given but the last payload word has no pay_ue",
+                   event_name[pay_buffer]);
+            errors++;
+          end
+          // the window rebuilt from the payload words alone, the way software decodes it
+          for (int i = 0; i < expected_count[pay_buffer]; i++)
+          ref53_payload_value(pay_buffer, i, rice_decoded(pay_buffer, i));
+          rebuild_errors = ref53_payload_inverse_errors(pay_buffer);
+          checks++;
+          if (rebuild_errors != 0 && upset_mode != 2) begin
+            $error("%s: the window rebuilt from the payload differs in %0d samples",
+                   event_name[pay_buffer], rebuild_errors);
+            errors++;
+          end
+          if (upset_mode == 2 && (pay_mismatches != 0 || decode_errors != 0) && !pay_ue) begin
+            $error("%s: %0d payload words differ and the last has no pay_ue",
+                   event_name[pay_buffer], pay_mismatches);
+            errors++;
+          end
+          pay_mismatches = 0;
+          pay_buffer = 1 - pay_buffer;
+          pay_index = 0;
+          payload_done++;
+        end else begin
+          pay_index++;
+        end
+      end
+    end
+    if (rst_n && rice_err_valid && upset_mode == 0) begin
+      $error("coder error report at address %0d without an injected upset", rice_err_addr);
+      errors++;
+    end
+  end
+
+  // a word flipped once is not flipped again until it has been rewritten, so single-bit
+  // upsets never add up to a double
+  bit [31:0] flipped[4] = '{default: '0};
+  always @(posedge clk) begin
+    if (u_dwt53.u_level1.ram_wr_en) flipped[0][{1'b0, u_dwt53.u_level1.ram_wr_addr}] <= 1'b0;
+    if (u_dwt53.u_level24.ram_wr_en) flipped[1][u_dwt53.u_level24.ram_wr_addr] <= 1'b0;
+    if (u_dwt53.u_level35.ram_wr_en) flipped[2][u_dwt53.u_level35.ram_wr_addr] <= 1'b0;
+    if (u_dwt53.u_outq.u_ram.ram_wr_en) flipped[3][u_dwt53.u_outq.u_ram.ram_wr_addr] <= 1'b0;
+  end
+
+  // bit flips in the context and output arrays while events run
+  task automatic flip(int array, int word, int bit_index);
+    case (array)
+      0: u_dwt53.u_level1.g_flop.u_ram.u_upset.flip_bit(word, bit_index % 72);
+      1: u_dwt53.u_level24.g_flop.u_ram.u_upset.flip_bit(word, bit_index % 88);
+      2: u_dwt53.u_level35.g_flop.u_ram.u_upset.flip_bit(word, bit_index % 104);
+      default: u_dwt53.u_outq.u_ram.g_flop.u_ram.u_upset.flip_bit(word, bit_index % 47);
+    endcase
+  endtask
+
+  initial begin
+    int array;
+    int word;
+    int first_bit;
+    int second_bit;
+    wait (rst_n);
+    forever begin
+      repeat (rand_range(200, 3000)) @(posedge clk);
+      if (upset_mode != 0 && running) begin
+        array = rand_range(0, 3);
+        word  = rand_range(0, (array == 0) ? 15 : 31);
+        if (flipped[array][word]) continue;
+        flipped[array][word] = 1'b1;
+        first_bit = rand_range(0, 103);
+        flip(array, word, first_bit);
+        if (upset_mode == 2) begin
+          second_bit = rand_range(0, 103);
+          while ((second_bit % 47) == (first_bit % 47) || (second_bit % 72) == (first_bit % 72) ||
+                 (second_bit % 88) == (first_bit % 88) || second_bit == first_bit)
+          second_bit = rand_range(0, 103);
+          flip(array, word, second_bit);
+        end
+        upsets++;
+      end
+    end
+  end
+
+  task automatic wait_idle(int extra);
+    int cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      if (cycles == reset_drain && !sched_idle) begin
+        reset_drain = -1;
+        block_reset();
+      end
+    end while (!sched_idle);
+    repeat (extra) @(posedge clk);
+  endtask
+
+  // test sequence
+  int lengths[$];
+  initial begin
+    int pattern;
+    int gaps;
+    int hwm;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("upset=%d", upset_mode)) upset_mode = 0;
+    void'($urandom(seed));
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (init_busy || rice_init_busy) @(posedge clk);
+    if (rand_range(0, 1) != 0) repeat (rand_range(1, 40)) @(posedge clk);
+    running = 1'b1;
+
+    // directed: both ends of the range at full rate, impulses, alternating rails
+    run_event(256, PAT_ALTERNATE, 0, 0, 0);
+    wait_idle(0);
+    run_event(2048, PAT_RANDOM, 0, 0, 0);
+    wait_idle(0);
+    run_event(256, PAT_IMPULSE, 0, 0, 0);
+    wait_idle(0);
+    run_event(2048, PAT_IMPULSE, 10, 20, 0);
+    wait_idle(1);
+    run_event(288, PAT_RAILS, 5, 30, 1);
+
+    // window lengths: all of them with +all_lengths, otherwise a random sample
+    if ($test$plusargs("all_lengths")) begin
+      for (int w = 256; w <= 2048; w += 32) lengths.push_back(w);
+      lengths.shuffle();
+    end else begin
+      for (int i = 0; i < 6; i++) lengths.push_back(rand_range(8, 64) * 32);
+    end
+
+    foreach (lengths[i]) begin
+      if ($test$plusargs("reset_mid")) begin
+        if (i % 3 == 1) reset_sample = rand_range(0, lengths[i] * CHANNELS - 1);
+        if (i % 3 == 2) reset_drain = rand_range(1, 900);
+      end
+      pattern = rand_range(0, PATTERNS - 1);
+      gaps = (rand_range(0, 2) == 0) ? 0 : rand_range(1, 40);
+      hwm = (rand_range(0, 2) == 0) ? 0 : rand_range(1, 50);
+      if (rand_range(0, 1) != 0) wait_idle(rand_range(0, 3));
+      else wait_idle(rand_range(0, 60));
+      run_event(lengths[i], pattern, gaps, hwm, rand_range(0, 9) == 0);
+    end
+
+    // wait for the last coefficients
+    while (events_done < events_started || payload_done < events_started) @(posedge clk);
+    repeat (50) @(posedge clk);
+    $display("full-rate events %0d, last coefficient at most %0d cycles after 16 * (W + 81)",
+             dense_events, dense_excess);
+    checks++;
+    if (dense_events == 0) begin
+      $error("no full-rate event ran");
+      errors++;
+    end
+    $display("payload %0d bits for %0d bits of window, ratio %0.3f", payload_bits, window_bits,
+             real'(payload_bits) / real'(window_bits));
+    running = 1'b0;
+    if ($test$plusargs("reset_mid")) begin
+      $display("resets in mid-traffic %0d", resets);
+      checks++;
+      if (resets == 0) begin
+        $error("no reset was applied");
+        errors++;
+      end
+    end
+    if (upset_mode != 0) begin
+      $display("upsets %0d, corrected reports %0d, uncorrectable reports %0d, flagged events %0d",
+               upsets, ce_reports, ue_reports, flagged_events);
+      checks++;
+      if (ce_reports + ue_reports == 0 || (upset_mode == 2 && ue_reports == 0)) begin
+        $error("no upset was reported");
+        errors++;
+      end
+    end
+
+    // bound checker failures count as errors
+    errors += u_sched.u_checker.failures + u_dwt53.u_checker.failures +
+        u_dwt53.u_errq.u_checker.failures + u_dwt53.u_outq.u_checker.failures +
+        u_rice.u_checker.failures + u_rice.u_pack.u_checker.failures;
+    if (checks == 0) errors++;
+    if (errors == 0) $display("RESULT tb_dwt53 PASS checks=%0d", checks);
+    else $display("RESULT tb_dwt53 FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule

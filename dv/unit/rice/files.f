@@ -1,0 +1,13 @@
+-Irtl
+rtl/crs_secded_enc.v
+rtl/crs_secded_dec.v
+rtl/crs_ram_flop.v
+rtl/crs_ram_sp.v
+rtl/crs_scrub.v
+rtl/crs_ram_secded.v
+rtl/crs_rice_pack.v
+rtl/crs_rice.v
+dv/checkers/crs_ram_flop_upset.sv
+dv/checkers/crs_rice_checker.sv
+dv/unit/rice/tb_rice.sv
+dv/unit/rice/rice_ref.c

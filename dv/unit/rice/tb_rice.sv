@@ -1,0 +1,516 @@
+`timescale 1ns / 1ps
+`include "crs_defs.vh"
+
+module tb_rice;
+
+  import "DPI-C" function void rice_ref_begin(input int buffer);
+  import "DPI-C" function int rice_ref_k(
+    input int buffer,
+    input int channel,
+    input int band
+  );
+  import "DPI-C" function void rice_ref_code(
+    input int buffer,
+    input int channel,
+    input int band,
+    input int value
+  );
+  import "DPI-C" function int rice_ref_end(input int buffer);
+  import "DPI-C" function int rice_ref_bits(input int buffer);
+  import "DPI-C" function longint rice_ref_word(
+    input int buffer,
+    input int index
+  );
+  import "DPI-C" function void rice_seen_word(
+    input int buffer,
+    input longint word
+  );
+  import "DPI-C" function int rice_decode_errors(input int buffer);
+
+  localparam int WATCHDOG_CYCLES = 5000;
+  localparam int MAX_COEFS = 8192;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic coef_valid = 1'b0;
+  logic [3:0] coef_channel = '0;
+  logic [2:0] coef_band = '0;
+  logic [15:0] coef_data = '0;
+  logic coef_first = 1'b0;
+  logic coef_last = 1'b0;
+  logic coef_ue = 1'b0;
+
+  logic init_busy;
+  logic pay_valid;
+  logic [63:0] pay_data;
+  logic pay_last;
+  logic pay_ue;
+  logic rice_idle;
+  logic err_valid;
+  logic err_ue;
+  logic [5:0] err_mem;
+  logic [15:0] err_addr;
+
+  crs_rice u_rice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .coef_valid(coef_valid),
+      .coef_channel(coef_channel),
+      .coef_band(coef_band),
+      .coef_data(coef_data),
+      .coef_first(coef_first),
+      .coef_last(coef_last),
+      .coef_ue(coef_ue),
+      .scrub_en(1'b1),
+      .scrub_tick(1'b1),
+      .init_busy(init_busy),
+      .pay_valid(pay_valid),
+      .pay_data(pay_data),
+      .pay_last(pay_last),
+      .pay_ue(pay_ue),
+      .rice_idle(rice_idle),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr)
+  );
+
+  int seed = 1;
+  int errors = 0;
+  int checks = 0;
+  int events_started = 0;
+  int events_done = 0;
+  int expected_words[2];
+  bit expected_ue[2];
+  string event_name[2];
+  int check_buffer = 0;
+  int check_index = 0;
+  int idle_cycles = 0;
+
+  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips
+  int upset_mode = 0;
+  int upsets = 0;
+  int ce_reports = 0;
+  int ue_reports = 0;
+  int event_mismatches = 0;
+  int flagged_events = 0;
+  bit running = 1'b0;
+
+  // stimulus coverage
+  int k_seen[16];
+  int q15_count = 0;
+  int q16_count = 0;
+  int q_above_count = 0;
+  int full_scale_count = 0;
+  int zero_run_count = 0;
+  int same_context_count = 0;
+
+  // event under construction
+  int event_channel[MAX_COEFS];
+  int event_band[MAX_COEFS];
+  int event_value[MAX_COEFS];
+  int event_size;
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rand_range(0, 99) < percent;
+  endfunction
+
+  function automatic int unzigzag(int u);
+    return (u % 2 != 0) ? -((u + 1) / 2) : u / 2;
+  endfunction
+
+  localparam int MODE_SCHEDULE = 0;
+  localparam int MODE_EVERY_K = 1;
+  localparam int MODE_ESCAPE = 2;
+  localparam int MODE_ZEROS = 3;
+  localparam int MODE_FULL_SCALE = 4;
+  localparam int MODE_SAME_CONTEXT = 5;
+  localparam int MODES = 6;
+
+  function automatic string mode_name(int mode);
+    case (mode)
+      MODE_SCHEDULE: return "schedule";
+      MODE_EVERY_K: return "every_k";
+      MODE_ESCAPE: return "escape";
+      MODE_ZEROS: return "zeros";
+      MODE_FULL_SCALE: return "full_scale";
+      default: return "same_context";
+    endcase
+  endfunction
+
+  // one coefficient, coded by the reference as it is drawn so that k is known
+  task automatic add_coef(int buffer, int channel, int band, int value);
+    int k;
+    int u;
+    k = rice_ref_k(buffer, channel, band);
+    k_seen[k]++;
+    u = (value >= 0) ? 2 * value : -2 * value - 1;
+    if ((u >> k) == 15) q15_count++;
+    if ((u >> k) == 16) q16_count++;
+    if ((u >> k) > 16) q_above_count++;
+    if (value == 32767 || value == -32768) full_scale_count++;
+    if (event_size > 0 && event_channel[event_size-1] == channel &&
+        event_band[event_size-1] == band)
+      same_context_count++;
+    rice_ref_code(buffer, channel, band, value);
+    event_channel[event_size] = channel;
+    event_band[event_size] = band;
+    event_value[event_size] = value;
+    event_size++;
+  endtask
+
+  task automatic build_event(int buffer, int mode, int size);
+    int channel;
+    int band;
+    int k;
+    int q;
+    int u;
+    int scale;
+    int run;
+    event_size = 0;
+    rice_ref_begin(buffer);
+    while (event_size < size) begin
+      case (mode)
+        MODE_SCHEDULE: begin
+          channel = event_size % 16;
+          band = rand_range(0, 5);
+          scale = rand_range(0, 15);
+          add_coef(buffer, channel, band, rand_range(-(1 << scale), (1 << scale) - 1));
+        end
+        MODE_EVERY_K: begin
+          // context i is driven towards k = i by values near 2^i
+          channel = event_size % 16;
+          band = (event_size / 1024) % 6;
+          scale = channel;
+          u = rand_range(1 << scale, (1 << (scale + 1)) - 1);
+          if (u > 65535) u = 65535;
+          add_coef(buffer, channel, band, unzigzag(u));
+        end
+        MODE_ESCAPE: begin
+          channel = rand_range(0, 15);
+          band = rand_range(0, 5);
+          k = rice_ref_k(buffer, channel, band);
+          case (rand_range(
+              0, 4
+          ))
+            0: q = 15;
+            1: q = 16;
+            2: q = 17;
+            3: q = rand_range(18, 40);
+            default: q = rand_range(0, 14);
+          endcase
+          u = (q << k) | rand_range(0, (1 << k) - 1);
+          if (u > 65535) u = 65535;
+          add_coef(buffer, channel, band, unzigzag(u));
+        end
+        MODE_ZEROS: begin
+          channel = rand_range(0, 15);
+          band = rand_range(0, 5);
+          run = rand_range(1, 80);
+          zero_run_count++;
+          for (int i = 0; i < run && event_size < size; i++) add_coef(buffer, channel, band, 0);
+        end
+        MODE_FULL_SCALE: begin
+          channel = rand_range(0, 15);
+          band = rand_range(0, 5);
+          case (rand_range(
+              0, 3
+          ))
+            0: add_coef(buffer, channel, band, 32767);
+            1: add_coef(buffer, channel, band, -32768);
+            2: add_coef(buffer, channel, band, rand_range(-32768, 32767));
+            default: add_coef(buffer, channel, band, rand_range(-3, 3));
+          endcase
+        end
+        default: begin
+          channel = rand_range(0, 1);
+          band = 5 * rand_range(0, 1);
+          scale = rand_range(0, 15);
+          add_coef(buffer, channel, band, rand_range(-(1 << scale), (1 << scale) - 1));
+        end
+      endcase
+    end
+  endtask
+
+  // reset in mid-traffic: the events in flight are abandoned and the bookkeeping restarts
+  int reset_index = -1;
+  int resets = 0;
+  bit reset_past = 1'b0;
+
+  task automatic block_reset();
+    coef_valid <= 1'b0;
+    coef_first <= 1'b0;
+    coef_last <= 1'b0;
+    coef_ue <= 1'b0;
+    rst_n <= 1'b0;
+    repeat (rand_range(1, 6)) @(posedge clk);
+    events_started = 0;
+    events_done = 0;
+    check_buffer = 0;
+    check_index = 0;
+    event_mismatches = 0;
+    resets++;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (init_busy) @(posedge clk);
+  endtask
+
+  // every output is quiet from the first cycle of a reset
+  always @(posedge clk) begin
+    reset_past <= !rst_n;
+    if (!rst_n && reset_past) begin
+      checks++;
+      if (pay_valid || err_valid) begin
+        $error("output active in reset: pay %0d err %0d", pay_valid, err_valid);
+        errors++;
+      end
+    end
+  end
+
+  task automatic run_event(int mode, int size, int gap_percent, bit inject_ue);
+    int buffer;
+    int ue_index;
+    buffer = events_started % 2;
+    while (events_done + 1 < events_started) @(posedge clk);
+    build_event(buffer, mode, size);
+    expected_words[buffer] = rice_ref_end(buffer);
+    expected_ue[buffer] = inject_ue;
+    event_name[buffer] = $sformatf(
+        "event %0d mode=%s size=%0d gaps=%0d%% bits=%0d",
+        events_started,
+        mode_name(
+            mode
+        ),
+        event_size,
+        gap_percent,
+        rice_ref_bits(
+            buffer
+        )
+    );
+    events_started++;
+    ue_index = rand_range(0, event_size - 1);
+    for (int i = 0; i < event_size; i++) begin
+      if (i == reset_index) begin
+        reset_index = -1;
+        block_reset();
+        return;
+      end
+      // fields other than valid are random in a gap
+      while (chance(
+          gap_percent
+      )) begin
+        coef_valid <= 1'b0;
+        coef_first <= 1'($urandom);
+        coef_last <= 1'($urandom);
+        coef_ue <= 1'($urandom);
+        coef_data <= 16'($urandom);
+        @(posedge clk);
+      end
+      coef_valid <= 1'b1;
+      coef_channel <= 4'(event_channel[i]);
+      coef_band <= 3'(event_band[i]);
+      coef_data <= 16'(event_value[i]);
+      coef_first <= (i == 0);
+      coef_last <= (i == event_size - 1);
+      coef_ue <= inject_ue && i == ue_index;
+      @(posedge clk);
+    end
+    coef_valid <= 1'b0;
+    coef_first <= 1'b0;
+    coef_last  <= 1'b0;
+    coef_ue    <= 1'b0;
+    // the next event's first coefficient comes at least three cycles after this last one
+    repeat (2) @(posedge clk);
+  endtask
+
+  // payload check
+  always @(posedge clk) begin
+    longint expected;
+    int decode_errors;
+    if (!rst_n) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= (pay_valid || coef_valid) ? 0 : idle_cycles + 1;
+      if (pay_valid) begin
+        if (events_done >= events_started) begin
+          $error("payload word %h with no event pending", pay_data);
+          errors++;
+        end else begin
+          expected = rice_ref_word(check_buffer, check_index);
+          rice_seen_word(check_buffer, longint'(pay_data));
+          checks++;
+          if (check_index >= expected_words[check_buffer] || expected != longint'(pay_data) ||
+              pay_last != (check_index == expected_words[check_buffer] - 1)) begin
+            event_mismatches++;
+            if (upset_mode != 2) begin
+              $error("%s word %0d of %0d: expected %h last %0d, seen %h last %0d",
+                     event_name[check_buffer], check_index, expected_words[check_buffer], expected,
+                     check_index == expected_words[check_buffer] - 1, pay_data, pay_last);
+              errors++;
+            end
+          end
+          if (!expected_ue[check_buffer] && pay_ue && upset_mode != 2) begin
+            $error("%s word %0d: pay_ue without an error", event_name[check_buffer], check_index);
+            errors++;
+          end
+          if (pay_last) begin
+            checks++;
+            if (expected_ue[check_buffer] && !pay_ue) begin
+              $error("%s: coef_ue was given but the last word has no pay_ue",
+                     event_name[check_buffer]);
+              errors++;
+            end
+            decode_errors = rice_decode_errors(check_buffer);
+            checks++;
+            if (decode_errors != 0 && upset_mode != 2) begin
+              $error("%s: decoder rebuilt the stream with %0d errors", event_name[check_buffer],
+                     decode_errors);
+              errors++;
+            end
+            // after a double flip a wrong payload must carry pay_ue on its last word
+            if (upset_mode == 2 && (event_mismatches != 0 || decode_errors != 0) && !pay_ue) begin
+              $error("%s: %0d words differ and the last word has no pay_ue",
+                     event_name[check_buffer], event_mismatches);
+              errors++;
+            end
+            if (event_mismatches != 0 && pay_ue) flagged_events++;
+            event_mismatches = 0;
+            check_buffer = 1 - check_buffer;
+            check_index = 0;
+            events_done++;
+          end else begin
+            check_index++;
+          end
+        end
+      end
+      if (err_valid) begin
+        checks++;
+        if (upset_mode == 0) begin
+          $error("error report from memory %0d address %0d without an injected upset", err_mem,
+                 err_addr);
+          errors++;
+        end else if (err_mem != `CRS_MEM_RICE || err_addr > 16'd95 ||
+                     (err_ue && upset_mode == 1)) begin
+          $error("error report memory %0d address %0d ue %0d does not fit the upsets", err_mem,
+                 err_addr, err_ue);
+          errors++;
+        end
+        if (err_ue) ue_reports++;
+        else ce_reports++;
+      end
+      if (idle_cycles > WATCHDOG_CYCLES && events_done < events_started) begin
+        $fatal(1, "watchdog: no payload for %0d cycles, %0d of %0d events done", idle_cycles,
+               events_done, events_started);
+      end
+    end
+  end
+
+  // a word flipped once is not flipped again until it has been rewritten, so single-bit
+  // upsets never add up to a double
+  bit [95:0] flipped = '0;
+  always @(posedge clk) begin
+    if (u_rice.u_context.ram_wr_en) flipped[u_rice.u_context.ram_wr_addr] <= 1'b0;
+  end
+
+  // bit flips in the context array while events run
+  initial begin
+    int word;
+    int first_bit;
+    int second_bit;
+    wait (rst_n);
+    forever begin
+      repeat (rand_range(100, 1500)) @(posedge clk);
+      word = rand_range(0, 95);
+      if (upset_mode != 0 && running && !flipped[word]) begin
+        flipped[word] = 1'b1;
+        first_bit = rand_range(0, 36);
+        u_rice.u_context.g_flop.u_ram.u_upset.flip_bit(word, first_bit);
+        if (upset_mode == 2) begin
+          second_bit = (first_bit + rand_range(1, 36)) % 37;
+          u_rice.u_context.g_flop.u_ram.u_upset.flip_bit(word, second_bit);
+        end
+        upsets++;
+      end
+    end
+  end
+
+  task automatic coverage_check(string name, int count);
+    checks++;
+    if (count == 0) begin
+      $error("stimulus never reached %s", name);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int events;
+    int mode;
+    int size;
+    int gaps;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("events=%d", events)) events = 40;
+    if (!$value$plusargs("upset=%d", upset_mode)) upset_mode = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (init_busy) @(posedge clk);
+    running = 1'b1;
+
+    // directed: each mode once at full rate
+    for (int mode = 0; mode < MODES; mode++) run_event(mode, 3000, 0, 0);
+    run_event(MODE_ZEROS, 1, 0, 0);
+    run_event(MODE_FULL_SCALE, 2, 0, 1);
+
+    for (int i = 0; i < events; i++) begin
+      if ($test$plusargs("reset_mid") && i % 4 == 1) reset_index = rand_range(0, 400);
+      mode = rand_range(0, MODES - 1);
+      size = rand_range(1, 4000);
+      gaps = chance(50) ? 0 : rand_range(1, 60);
+      run_event(mode, size, gaps, chance(12));
+      if (rand_range(0, 3) == 0) repeat (rand_range(1, 30)) @(posedge clk);
+    end
+
+    while (events_done < events_started) @(posedge clk);
+    repeat (20) @(posedge clk);
+    checks++;
+    if (!rice_idle) begin
+      $error("rice_idle low after every event has been written");
+      errors++;
+    end
+
+    running = 1'b0;
+    if ($test$plusargs("reset_mid")) begin
+      $display("resets in mid-traffic %0d", resets);
+      coverage_check("a reset in mid-traffic", resets);
+    end
+    if (upset_mode != 0) begin
+      $display("upsets %0d, corrected reports %0d, uncorrectable reports %0d, flagged events %0d",
+               upsets, ce_reports, ue_reports, flagged_events);
+      coverage_check("an upset report", ce_reports + ue_reports);
+      if (upset_mode == 2) coverage_check("an uncorrectable report", ue_reports);
+    end
+
+    for (int k = 0; k < 16; k++) coverage_check($sformatf("k=%0d", k), k_seen[k]);
+    coverage_check("q=15", q15_count);
+    coverage_check("q=16", q16_count);
+    coverage_check("q>16", q_above_count);
+    coverage_check("full scale", full_scale_count);
+    coverage_check("zero runs", zero_run_count);
+    coverage_check("same context back to back", same_context_count);
+
+    // bound checker failures count as errors
+    errors += u_rice.u_checker.failures + u_rice.u_pack.u_checker.failures;
+    if (checks == 0) errors++;
+    if (errors == 0) $display("RESULT tb_rice PASS checks=%0d", checks);
+    else $display("RESULT tb_rice FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule

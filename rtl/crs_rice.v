@@ -1,0 +1,319 @@
+`include "crs_defs.vh"
+
+module crs_rice (
+    input         clk,
+    input         rst_n,
+    input         coef_valid,
+    input  [ 3:0] coef_channel,
+    input  [ 2:0] coef_band,
+    input  [15:0] coef_data,
+    input         coef_first,
+    input         coef_last,
+    input         coef_ue,
+    input         scrub_en,
+    input         scrub_tick,
+    output        init_busy,
+    output        pay_valid,
+    output [63:0] pay_data,
+    output        pay_last,
+    output        pay_ue,
+    output        rice_idle,
+    output        err_valid,
+    output        err_ue,
+    output [ 5:0] err_mem,
+    output [15:0] err_addr
+);
+
+  localparam CONTEXTS = 96;
+  // the flag vector spans the whole address space, the flags above 95 stay zero
+  localparam FLAGS = 128;
+  localparam ADDR_W = 7;
+  localparam K_W = 4;
+  localparam SUM_W = 21;
+  localparam COUNT_W = 5;
+  localparam CTX_W = K_W + SUM_W + COUNT_W;
+  localparam K_LSB = 0;
+  localparam SUM_LSB = K_W;
+  localparam COUNT_LSB = K_W + SUM_W;
+  localparam [K_W-1:0] K_INIT = `CRS_RICE_K_INIT;
+  localparam [CTX_W-1:0] CTX_INIT = {{COUNT_W + SUM_W{1'b0}}, K_INIT};
+  // a block is 32 coefficients, so it ends when the count is all ones
+  localparam [COUNT_W-1:0] BLOCK_END = {COUNT_W{1'b1}};
+
+  reg                epoch_reg;
+  reg  [  FLAGS-1:0] written_reg;
+
+  // stage 1 and 2
+  reg                s1_valid_reg;
+  reg                s2_valid_reg;
+  reg  [ ADDR_W-1:0] s1_addr_reg;
+  reg  [ ADDR_W-1:0] s2_addr_reg;
+  reg  [       15:0] s1_value_reg;
+  reg  [       15:0] s2_value_reg;
+  reg                s1_first_reg;
+  reg                s2_first_reg;
+  reg                s1_last_reg;
+  reg                s2_last_reg;
+  reg                s1_ue_reg;
+  reg                s2_ue_reg;
+  reg                s1_epoch_reg;
+  reg                s1_ok_reg;
+  reg                s2_ok_reg;
+  reg                s3_ok_reg;
+  reg                s2_epoch_reg;
+
+  // stage 3 writes the context, stages 4 and 5 keep it for the bypass
+  reg                s3_valid_reg;
+  reg                s4_valid_reg;
+  reg                s5_valid_reg;
+  reg  [ ADDR_W-1:0] s3_addr_reg;
+  reg  [ ADDR_W-1:0] s4_addr_reg;
+  reg  [ ADDR_W-1:0] s5_addr_reg;
+  reg  [  CTX_W-1:0] s3_ctx_reg;
+  reg  [  CTX_W-1:0] s4_ctx_reg;
+  reg  [  CTX_W-1:0] s5_ctx_reg;
+  reg                s3_epoch_reg;
+  reg                s4_epoch_reg;
+  reg                s5_epoch_reg;
+  reg                s3_first_reg;
+  reg                s3_last_reg;
+  reg                s3_ue_reg;
+  reg                s3_escape_reg;
+  reg  [       15:0] s3_value_reg;
+  reg  [        4:0] s3_quotient_reg;
+  reg  [        5:0] s3_length_reg;
+
+  // stage 4, the code
+  reg                s4_code_valid_reg;
+  reg  [       31:0] s4_code_reg;
+  reg  [        5:0] s4_length_reg;
+  reg                s4_first_reg;
+  reg                s4_last_reg;
+  reg                s4_ue_reg;
+
+  wire               epoch_next;
+  wire [ ADDR_W-1:0] addr;
+  wire               addr_ok;
+  wire               s3_write;
+  wire               read;
+  wire [       15:0] zigzag;
+
+  wire               rsp_valid;
+  wire [  CTX_W-1:0] rsp_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // corrections need no action here and a flop array's sweep is not reported
+  wire               rsp_ce;
+  wire               scrub_wrap;
+  // verilator lint_on UNUSEDSIGNAL
+  wire               rsp_ue;
+  wire [ ADDR_W-1:0] report_addr;
+
+  wire               hit3;
+  wire               hit4;
+  wire               hit5;
+  wire [  CTX_W-1:0] ctx;
+  wire               ctx_ue;
+  wire [    K_W-1:0] k;
+  wire [  SUM_W-1:0] sum;
+  wire [COUNT_W-1:0] count;
+  wire [       15:0] quotient;
+  wire               escape;
+  wire [       15:0] remainder;
+  wire [  SUM_W-1:0] block_sum;
+  wire               block_end;
+  reg  [        4:0] block_msb;
+  wire [    K_W-1:0] k_diff;
+  wire [    K_W-1:0] k_next;
+  wire [  CTX_W-1:0] ctx_next;
+
+  wire               pack_idle;
+  wire [       31:0] ones;
+  wire [       31:0] code;
+
+  assign epoch_next = epoch_reg ^ (coef_valid & coef_first);
+  assign addr = {coef_band, coef_channel};
+
+  // a context not written since the event started reads as its initial value, without a read
+  assign addr_ok = (coef_band <= `CRS_BAND_A5);
+  assign read = coef_valid & addr_ok & ~coef_first & written_reg[addr];
+  assign zigzag = {coef_data[14:0], 1'b0} ^ {16{coef_data[15]}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg   <= 1'b0;
+      written_reg <= {FLAGS{1'b0}};
+    end else begin
+      epoch_reg <= epoch_next;
+      if (coef_valid && coef_first) written_reg <= {FLAGS{1'b0}};
+      if (s3_write && s3_epoch_reg == epoch_next) written_reg[s3_addr_reg] <= 1'b1;
+    end
+  end
+
+  crs_ram_secded #(
+      .DATA_W (CTX_W),
+      .DEPTH  (CONTEXTS),
+      .ADDR_W (ADDR_W),
+      .BACKEND(0),
+      .MEM_ID (`CRS_MEM_RICE)
+  ) u_context (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_start(1'b0),
+      .init_busy(init_busy),
+      .rd_valid(read),
+      .rd_addr(addr),
+      .wr_valid(s3_write),
+      .wr_addr(s3_addr_reg),
+      .wr_data(s3_ctx_reg),
+      .rsp_valid(rsp_valid),
+      .rsp_data(rsp_data),
+      .rsp_ce(rsp_ce),
+      .rsp_ue(rsp_ue),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .scrub_wrap(scrub_wrap),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_addr(report_addr)
+  );
+
+  // a band outside the six, possible only after an upset upstream, leaves the contexts alone
+  assign s3_write = s3_valid_reg & s3_ok_reg;
+
+  assign err_mem  = `CRS_MEM_RICE;
+  assign err_addr = {{16 - ADDR_W{1'b0}}, report_addr};
+
+  // stages 1 and 2
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= coef_valid;
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_addr_reg  <= addr;
+    s1_value_reg <= zigzag;
+    s1_first_reg <= coef_first;
+    s1_last_reg  <= coef_last;
+    s1_ue_reg    <= coef_ue;
+    s1_epoch_reg <= epoch_next;
+    s1_ok_reg <= addr_ok;
+    s2_ok_reg <= s1_ok_reg;
+    s2_addr_reg  <= s1_addr_reg;
+    s2_value_reg <= s1_value_reg;
+    s2_first_reg <= s1_first_reg;
+    s2_last_reg  <= s1_last_reg;
+    s2_ue_reg    <= s1_ue_reg;
+    s2_epoch_reg <= s1_epoch_reg;
+  end
+
+  // the three contexts written after this one's read are newer than the read data
+  assign hit3 = s2_valid_reg & s3_write & (s3_addr_reg == s2_addr_reg) & (s3_epoch_reg == s2_epoch_reg);
+  assign hit4 = s2_valid_reg & s4_valid_reg & (s4_addr_reg == s2_addr_reg) & (s4_epoch_reg == s2_epoch_reg);
+  assign hit5 = s2_valid_reg & s5_valid_reg & (s5_addr_reg == s2_addr_reg) & (s5_epoch_reg == s2_epoch_reg);
+  assign ctx = hit3 ? s3_ctx_reg : hit4 ? s4_ctx_reg : hit5 ? s5_ctx_reg :
+      rsp_valid ? rsp_data : CTX_INIT;
+  assign ctx_ue = ~hit3 & ~hit4 & ~hit5 & rsp_ue;
+
+  assign k = ctx[K_LSB+:K_W];
+  assign sum = ctx[SUM_LSB+:SUM_W];
+  assign count = ctx[COUNT_LSB+:COUNT_W];
+
+  // quotient and remainder
+  assign quotient = s2_value_reg >> k;
+  assign escape = (quotient[15:4] != 12'd0);
+  assign remainder = s2_value_reg & ~({16{1'b1}} << k);
+
+  // block update, k from the leading one of the block sum
+  assign block_sum = sum + {{SUM_W - 16{1'b0}}, s2_value_reg};
+  assign block_end = (count == BLOCK_END);
+
+  always @(*) begin : leading_one
+    integer bit_index;
+    block_msb = 5'd0;
+    for (bit_index = 1; bit_index < SUM_W; bit_index = bit_index + 1) begin
+      if (block_sum[bit_index]) block_msb = bit_index[4:0];
+    end
+  end
+
+  assign k_diff   = block_msb[K_W-1:0] - 4'd5;
+  assign k_next   = (block_msb >= 5'd5) ? k_diff : {K_W{1'b0}};
+  assign ctx_next = block_end ? {{COUNT_W + SUM_W{1'b0}}, k_next} : {count + 1'b1, block_sum, k};
+
+  // stage 3
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg <= 1'b0;
+      s4_valid_reg <= 1'b0;
+      s5_valid_reg <= 1'b0;
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_write;
+      s5_valid_reg <= s4_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_addr_reg <= s2_addr_reg;
+    s3_ctx_reg <= ctx_next;
+    s3_epoch_reg <= s2_epoch_reg;
+    s3_ok_reg <= s2_ok_reg;
+    s3_first_reg <= s2_first_reg;
+    s3_last_reg <= s2_last_reg;
+    s3_ue_reg <= s2_ue_reg | ctx_ue;
+    s3_escape_reg <= escape;
+    s3_value_reg <= escape ? s2_value_reg : remainder;
+    s3_quotient_reg <= quotient[4:0];
+    s3_length_reg <= escape ? 6'd32 : {2'b00, quotient[3:0]} + {2'b00, k} + 6'd1;
+    s4_addr_reg <= s3_addr_reg;
+    s4_ctx_reg <= s3_ctx_reg;
+    s4_epoch_reg <= s3_epoch_reg;
+    s5_addr_reg <= s4_addr_reg;
+    s5_ctx_reg <= s4_ctx_reg;
+    s5_epoch_reg <= s4_epoch_reg;
+  end
+
+  // code bits in stream order from bit 0: unary quotient, stop bit, remainder
+  assign ones = ~({32{1'b1}} << s3_quotient_reg);
+  assign code = s3_escape_reg ? {s3_value_reg, 16'hffff} :
+      (ones | ({16'd0, s3_value_reg} << (s3_quotient_reg + 5'd1)));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s4_code_valid_reg <= 1'b0;
+    end else begin
+      s4_code_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_code_reg   <= code;
+    s4_length_reg <= s3_length_reg;
+    s4_first_reg  <= s3_first_reg;
+    s4_last_reg   <= s3_last_reg;
+    s4_ue_reg     <= s3_ue_reg;
+  end
+
+  crs_rice_pack u_pack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .code_valid(s4_code_valid_reg),
+      .code(s4_code_reg),
+      .code_length(s4_length_reg),
+      .code_first(s4_first_reg),
+      .code_last(s4_last_reg),
+      .code_ue(s4_ue_reg),
+      .pack_idle(pack_idle),
+      .pay_valid(pay_valid),
+      .pay_data(pay_data),
+      .pay_last(pay_last),
+      .pay_ue(pay_ue)
+  );
+
+  assign rice_idle = pack_idle & ~s1_valid_reg & ~s2_valid_reg & ~s3_valid_reg & ~s4_code_valid_reg;
+
+endmodule

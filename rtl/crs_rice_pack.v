@@ -1,0 +1,94 @@
+module crs_rice_pack (
+    input         clk,
+    input         rst_n,
+    input         code_valid,
+    input  [31:0] code,
+    input  [ 5:0] code_length,
+    input         code_first,
+    input         code_last,
+    input         code_ue,
+    output        pack_idle,
+    output        pay_valid,
+    output [63:0] pay_data,
+    output        pay_last,
+    output        pay_ue
+);
+
+  localparam WORD_W = 64;
+  localparam MERGE_W = 96;
+  localparam FILL_W = 7;
+  localparam [FILL_W-1:0] WORD_BITS = 7'd64;
+
+  reg  [ WORD_W-1:0] buffer_reg;
+  reg  [ FILL_W-1:0] fill_reg;
+  reg                flush_reg;
+  reg                ue_reg;
+  reg                pay_valid_reg;
+  reg  [ WORD_W-1:0] pay_data_reg;
+  reg                pay_last_reg;
+  reg                pay_ue_reg;
+
+  wire [MERGE_W-1:0] placed;
+  wire [MERGE_W-1:0] merged;
+  wire [ FILL_W-1:0] total;
+  wire               emit_full;
+  wire               exact_end;
+  wire [ WORD_W-1:0] rest;
+  wire [ FILL_W-1:0] rest_fill;
+  wire               flush_want;
+  wire               emit_flush;
+  wire               ue_next;
+
+  // append the code above the bits already held
+  assign placed = {{MERGE_W - 32{1'b0}}, code} << fill_reg;
+  assign merged = {{MERGE_W - WORD_W{1'b0}}, buffer_reg} | (code_valid ? placed : {MERGE_W{1'b0}});
+  assign total = fill_reg + (code_valid ? {1'b0, code_length} : {FILL_W{1'b0}});
+
+  assign emit_full = (total >= WORD_BITS);
+  assign exact_end = code_valid & code_last & (total == WORD_BITS);
+  assign rest = emit_full ? {{2 * WORD_W - MERGE_W{1'b0}}, merged[MERGE_W-1:WORD_W]} :
+      merged[WORD_W-1:0];
+  assign rest_fill = emit_full ? total - WORD_BITS : total;
+
+  // the zero-padded last word waits one cycle after a full word, so words stay two cycles apart
+  assign flush_want = flush_reg | (code_valid & code_last & ~exact_end);
+  assign emit_flush = ~emit_full & ~pay_valid_reg & flush_want;
+
+  assign ue_next = (~(code_valid & code_first) & ue_reg) | (code_valid & code_ue);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buffer_reg <= {WORD_W{1'b0}};
+      fill_reg <= {FILL_W{1'b0}};
+      flush_reg <= 1'b0;
+      ue_reg <= 1'b0;
+      pay_valid_reg <= 1'b0;
+      pay_last_reg <= 1'b0;
+    end else begin
+      ue_reg <= ue_next;
+      pay_valid_reg <= emit_full | emit_flush;
+      pay_last_reg <= emit_full ? exact_end : emit_flush;
+      if (emit_flush) begin
+        buffer_reg <= {WORD_W{1'b0}};
+        fill_reg   <= {FILL_W{1'b0}};
+        flush_reg  <= 1'b0;
+      end else begin
+        buffer_reg <= rest;
+        fill_reg   <= rest_fill;
+        flush_reg  <= flush_want;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    pay_data_reg <= emit_full ? merged[WORD_W-1:0] : rest;
+    pay_ue_reg   <= ue_next;
+  end
+
+  assign pack_idle = ~flush_reg & (fill_reg == {FILL_W{1'b0}}) & ~pay_valid_reg;
+  assign pay_valid = pay_valid_reg;
+  assign pay_data = pay_data_reg;
+  assign pay_last = pay_last_reg;
+  assign pay_ue = pay_ue_reg;
+
+endmodule
