@@ -20,7 +20,7 @@ SHIPPED := $(shell for list in rtl/*.f; do \
 # slang warnings that are waived, each with its reason on the line above
 SLANG_WAIVERS :=
 
-.PHONY: ci lint test mutants clean
+.PHONY: ci lint test mutants coverage formal clean
 ci: lint test elab mutants
 
 lint:
@@ -41,7 +41,22 @@ test:
 mutants:
 	python3 scripts/mutants_run.py --jobs $(NPROC)
 
+coverage:
+	python3 scripts/run_tests.py --jobs $(NPROC) --coverage $(BUILD)/coverage
+
+# each proof's .sby file states its mode and depth, and sby exits nonzero on any undecided task
+FORMAL_PROOFS := tmr_word secded axi_writer
+
+formal: formal-sim
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	@failed=""; for proof in $(FORMAL_PROOFS); do \
+		sby -f --prefix $(BUILD)/formal/$$proof dv/formal/$$proof.sby > $(BUILD)/formal/$$proof.log 2>&1 \
+			|| failed="$$failed $$proof"; \
+		grep -h 'DONE' $(BUILD)/formal/$$proof.log; \
+	done; \
+	test -z "$$failed" || { echo "formal: failed:$$failed"; exit 1; }
+
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/mutants $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr $(BUILD)/event-sim
+	rm -rf $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr $(BUILD)/event-sim
 
 include tools/tools.mk

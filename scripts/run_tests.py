@@ -11,6 +11,8 @@ from pathlib import Path
 ROOT = Path.cwd()
 TESTS_LIST = "dv/tests.list"
 KNOWN_LIST = "dv/known_failures.list"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage_exclusions.vlt"]
+COVERAGE_TARGET = 90.0
 
 RESULT_RE = re.compile(r"^RESULT (\S+) (PASS|FAIL)\b(.*)$")
 CHECKS_RE = re.compile(r"\bchecks=(\d+)\b")
@@ -65,7 +67,7 @@ def build_dir(build, directory, top):
     return Path(build) / directory.replace("/", "_") / top
 
 
-def verilate(file_list, top, mdir, jobs):
+def verilate(file_list, top, mdir, jobs, extra=()):
     mdir = Path(mdir)
     mdir.mkdir(parents=True, exist_ok=True)
     binary = mdir / f"V{top}"
@@ -74,7 +76,7 @@ def verilate(file_list, top, mdir, jobs):
     command = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
         "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", str(jobs),
-        "-f", str(file_list), "--top", top, "-Mdir", str(mdir),
+        "-f", str(file_list), "--top", top, "-Mdir", str(mdir), *extra,
     ]
     log = mdir / "build.log"
     with open(log, "w") as out:
@@ -107,10 +109,10 @@ def judge(output, top):
     return True, f"checks={checks.group(1)}"
 
 
-def run_test(test, binary, timeout, log):
+def run_test(test, binary, timeout, log, extra=()):
     command = [
         str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{test['seed']}",
-        f"+seed={test['seed']}", *test["plusargs"],
+        f"+seed={test['seed']}", *test["plusargs"], *extra,
     ]
     started = time.monotonic()
     try:
@@ -139,7 +141,7 @@ def run_test(test, binary, timeout, log):
     return ("pass" if passed else "fail"), detail, seconds
 
 
-def build_all(pairs, build, jobs, file_lists=None):
+def build_all(pairs, build, jobs, file_lists=None, extra=()):
     per_build = max(1, jobs // max(1, min(jobs, len(pairs))))
 
     def one(pair):
@@ -147,20 +149,137 @@ def build_all(pairs, build, jobs, file_lists=None):
         file_list = (file_lists or {}).get(pair, Path(directory) / "files.f")
         if not (ROOT / file_list).is_file():
             return pair, None, f"{file_list} missing"
-        binary, log = verilate(file_list, top, build_dir(build, directory, top), per_build)
+        binary, log = verilate(file_list, top, build_dir(build, directory, top), per_build, extra)
         return pair, binary, log
 
     with ThreadPoolExecutor(max_workers=min(jobs, len(pairs)) or 1) as pool:
         return {pair: (binary, log) for pair, binary, log in pool.map(one, pairs)}
 
 
+def rtl_file(name):
+    path = Path(name)
+    if path.is_absolute():
+        path = path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+    return str(path) if path.parent == Path("rtl") and path.suffix == ".v" else None
+
+
+def read_info(path):
+    lines = {}
+    source = None
+    for text in path.read_text().splitlines():
+        tag, _, value = text.partition(":")
+        if tag == "SF":
+            source = rtl_file(value)
+        elif tag == "DA" and source:
+            number, hits = value.split(",")[:2]
+            lines.setdefault(source, {})[number] = int(hits)
+        elif tag not in ("TN", "DA", "BRDA", "BRF", "BRH", "LF", "LH", "end_of_record"):
+            raise ValueError(f"{path}: unparsed line: {text[:80]}")
+    return lines
+
+
+def read_points(path):
+    # points of every module variant and instance are summed by file, line, point and kind
+    points = {}
+    for text in path.read_text(errors="replace").splitlines():
+        if text.startswith("#"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", text)
+        if not match:
+            raise ValueError(f"{path}: unparsed line: {text[:80]}")
+        fields = dict(field.split("\x02", 1) for field in match.group(1).split("\x01") if field)
+        page = fields.get("page", "").split("/")[0]
+        key = (page, fields.get("f"), int(fields.get("l", 0)), fields.get("n"), fields.get("o"))
+        points[key] = points.get(key, 0) + int(match.group(2))
+    return points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def report_coverage(directory, data_files, file_lists):
+    directory = Path(directory)
+    built = {word for file_list in file_lists if (ROOT / file_list).is_file()
+             for word in (ROOT / file_list).read_text().split() if rtl_file(word)}
+    merged = directory / "merged.dat"
+    info = directory / "coverage.info"
+    if not data_files:
+        return ["no coverage data was written"]
+    for command in (["verilator_coverage", "--write", str(merged), *map(str, data_files)],
+                    ["verilator_coverage", "--write-info", str(info), str(merged)]):
+        if subprocess.run(command, cwd=ROOT).returncode != 0:
+            return [f"{' '.join(command[:2])} failed"]
+    try:
+        lines = read_info(info)
+        points = read_points(merged)
+    except (ValueError, OSError) as error:
+        return [str(error)]
+
+    branches = {}
+    covers = {}
+    for (page, source, line, _, kind, *_), hits in points.items():
+        if page == "v_branch" and rtl_file(source):
+            branches.setdefault(rtl_file(source), []).append(hits > 0)
+        elif page == "v_user":
+            name = f"{source}:{line} {kind}"
+            covers[name] = covers.get(name, 0) + hits
+
+    rows = ["file                              lines hit/total      %  branches hit/total      %"]
+    problems = []
+    totals = [0, 0, 0, 0]
+    for source in sorted(str(path.relative_to(ROOT)) for path in ROOT.glob("rtl/*.v")):
+        if source not in lines and source in built:
+            rows.append(f"{source:32}  built, holds no line or branch point")
+            continue
+        if source not in lines:
+            rows.append(f"{source:32}  no coverage data, no test builds it")
+            problems.append(f"{source}: no coverage data")
+            continue
+        line_hits = [hits > 0 for hits in lines[source].values()]
+        counts = [sum(line_hits), len(line_hits), sum(branches.get(source, [])),
+                  len(branches.get(source, []))]
+        totals = [total + count for total, count in zip(totals, counts)]
+        rows.append(f"{source:32} {counts[0]:6}/{counts[1]:<6} {percent(*counts[:2]):6.1f}"
+                    f"  {counts[2]:9}/{counts[3]:<6} {percent(*counts[2:]):6.1f}")
+    line_total, branch_total = percent(*totals[:2]), percent(*totals[2:])
+    rows.append(f"{'total':32} {totals[0]:6}/{totals[1]:<6} {line_total:6.1f}"
+                f"  {totals[2]:9}/{totals[3]:<6} {branch_total:6.1f}")
+    for name, value in (("line", line_total), ("branch", branch_total)):
+        if value < COVERAGE_TARGET:
+            problems.append(f"{name} coverage {value:.1f}% is under the {COVERAGE_TARGET:.0f}% target")
+
+    rows.append(f"cover points: {sum(hits > 0 for hits in covers.values())} of {len(covers)} hit")
+    if not covers:
+        problems.append("no cover points in the data")
+    for name, hits in sorted(covers.items()):
+        if hits == 0:
+            rows.append(f"  not hit: {name}")
+            problems.append(f"cover point not hit: {name}")
+    (directory / "coverage.rpt").write_text("\n".join(rows + problems) + "\n")
+    print("\n".join(rows))
+    return problems
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--only", help="run the tests whose name matches this regular expression")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--build", help="build folder, build/test by default")
     parser.add_argument("--timeout", type=float, default=600.0, help="per-test wall-clock limit in s")
+    parser.add_argument("--coverage", metavar="DIR",
+                        help="build with line, branch and user coverage into DIR/build, keep each "
+                        "run's data in DIR/data and report the merged coverage of rtl/*.v")
     args = parser.parse_args()
+    build_flags = []
+    if args.coverage:
+        build_flags = COVERAGE_FLAGS
+        args.build = args.build or str(Path(args.coverage) / "build")
+        data = ROOT / args.coverage / "data"
+        data.mkdir(parents=True, exist_ok=True)
+        for stale in data.glob("*.dat"):
+            stale.unlink()
+    args.build = args.build or "build/test"
 
     try:
         tests = read_tests(ROOT / TESTS_LIST)
@@ -176,14 +295,15 @@ def main():
         return 2
 
     pairs = sorted({(test["dir"], test["top"]) for test in tests.values()})
-    builds = build_all(pairs, ROOT / args.build, args.jobs)
+    builds = build_all(pairs, ROOT / args.build, args.jobs, extra=build_flags)
 
     def one(test):
         binary, log = builds[(test["dir"], test["top"])]
         if binary is None:
             return test, "fail", f"build failed, see {log}", 0.0
         log = ROOT / args.build / "logs" / f"{test['name']}.log"
-        return (test, *run_test(test, binary, args.timeout, log))
+        extra = [f"+verilator+coverage+file+{data / test['name']}.dat"] if args.coverage else []
+        return (test, *run_test(test, binary, args.timeout, log, extra))
 
     passed = failed = known_failed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -204,6 +324,13 @@ def main():
 
     print(f"known failures: {known_failed}")
     print(f"{passed} passed, {failed} failed")
+    if args.coverage:
+        file_lists = [Path(directory) / "files.f" for directory, _ in pairs]
+        problems = report_coverage(ROOT / args.coverage, sorted(data.glob("*.dat")), file_lists)
+        for problem in problems:
+            print(f"COVERAGE FAIL  {problem}")
+        print(f"coverage {'FAIL' if problems else 'PASS'}, report in {args.coverage}/coverage.rpt")
+        return 1 if failed or problems else 0
     return 1 if failed else 0
 
 
