@@ -5,7 +5,7 @@ POPPY ?= poppy
 SG13G2 := $(FLOW_HOME)/platforms/ihp-sg13g2
 SRAM_MACRO := RM_IHPSG13_1P_2048x64_c2_bm_bist
 
-.PHONY: elab synth pnr poppy-test
+.PHONY: elab synth pnr poppy-test formal-sim
 
 # the kit's model is trusted and the macro stays a black box
 elab:
@@ -40,3 +40,10 @@ poppy-test:
 	$(POPPY) sim -f $$dir/files.f --top $$top --seed $$seed +seed=$$seed "$$@" 2>&1 \
 		| tee $(BUILD)/event-sim/$(TEST).log ; \
 	grep -q "^RESULT $$top PASS checks=[1-9]" $(BUILD)/event-sim/$(TEST).log
+
+# the formal properties again as concurrent assertions, under random stimulus with upsets
+formal-sim:
+	@mkdir -p $(BUILD)/event-sim
+	$(POPPY) sim -f dv/formal/sva.f --top tb_formal_sva --seed 1 +seed=1 2>&1 \
+		| tee $(BUILD)/event-sim/formal_sva.log
+	@grep -q '^RESULT tb_formal_sva PASS checks=[1-9]' $(BUILD)/event-sim/formal_sva.log
