@@ -104,13 +104,17 @@ The (64,56) code and all smaller codes are Hsiao codes. For ``DATA_W`` data bits
      - flop
      - scrubber
    * - 5/3 contexts
-     - per level, 16 x context
+     - 16 x 64 (level 1), 32 x 80 (levels 2 and 4), 32 x 96 (levels 3 and 5)
      - flop
-     - reset at event start, scrubber
+     - use, every event, scrubber
+   * - 5/3 output queue
+     - 32 x 40
+     - flop
+     - use, scrubber
    * - Rice contexts
      - 96 x (k, sum, count)
      - flop
-     - reset at event start, scrubber
+     - use, every event, scrubber
    * - Payload FIFO
      - 2 x 32 x 64
      - flop
@@ -255,12 +259,12 @@ Lifting schedule and 5/3 engine
 
 Schedule output (to both engines): ``slot_valid``, ``slot_channel[3:0]``, ``slot_level[2:0]`` (0 none, 1 to 5), ``slot_sample[13:0]`` and ``slot_has_sample`` (frame below W), ``slot_first`` (first slot of the event), ``slot_last`` (slot ``(W + 80, 15)``), ``slot_w[11:0]``, ``slot_ue``. ``sched_idle`` is high when no event is in the schedule.
 
-``crs_dwt53`` output to the coder, one coefficient per cycle at most, no ready: ``coef_valid``, ``coef_channel[3:0]``, ``coef_band[2:0]``, ``coef_data[15:0]``, ``coef_first``, ``coef_last``, ``coef_ue``. A level-5 step yields two coefficients, so the engine holds a short output queue. Contexts are 16-bit values (two inputs and one detail per channel and level) and are cleared at ``slot_first``.
+``crs_dwt53`` output to the coder, one coefficient per cycle at most, no ready: ``coef_valid``, ``coef_channel[3:0]``, ``coef_band[2:0]``, ``coef_data[15:0]``, ``coef_first``, ``coef_last``, ``coef_ue``. A level-5 step yields two coefficients. At the full readout rate every slot of the 15 frames after a level-5 frame yields one more, so the surplus of up to 16 coefficients drains only in the frame that has no level, and the engine holds its output in a 32-entry queue. Each channel and level keeps its last even and odd input, its last detail and the inputs not yet consumed (one at level 1, two at levels 2, 4 and 5, three at level 3), all 16-bit, in three arrays (level 1, levels 2 and 4, levels 3 and 5), read and rewritten in the slot. A written flag per word, cleared at ``slot_first``, makes a word not yet written in the event read as zero, so the clear takes no cycle.
 
 Rice coder
 ----------
 
-``crs_rice`` takes the coefficient stream and codes it as the interface specification gives. The 96 contexts hold ``k`` (4 bits), the block sum (21 bits) and the block count (5 bits), and are reset at ``coef_first``. Codes are up to 32 bits, so the packer emits at most one 64-bit word every two cycles. Output to the record writer: ``pay_valid``, ``pay_data[63:0]``, ``pay_last`` (last word of the event, zero-padded), ``pay_ue``, and ``rice_idle``.
+``crs_rice`` takes the coefficient stream and codes it as the interface specification gives. The 96 contexts hold ``k`` (4 bits), the block sum (21 bits) and the block count (5 bits), and are reset at ``coef_first``. Codes are up to 32 bits, so the packer emits at most one 64-bit word every two cycles. Output to the record writer: ``pay_valid``, ``pay_data[63:0]``, ``pay_last`` (last word of the event, zero-padded), ``pay_ue``, and ``rice_idle``. The first coefficient of an event must come at least three cycles after the last coefficient of the previous event, so that the zero-padded last word keeps the two-cycle spacing. The 5/3 engine meets this, because an event's first coefficient comes three frames after its ``slot_first``. ``crs_dwt53`` and ``crs_rice`` also take ``scrub_en`` and ``scrub_tick`` and give ``init_busy``.
 
 Feature unit
 ------------

@@ -804,7 +804,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
 
-The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. The background scrubber reads one word of every memory each SCRUB_INTERVAL cycles on a cycle the memory is idle, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value). Flop arrays that are rewritten on every use are swept by that use: the front-end state every 16 valid ADC words, the transform and coder contexts at every event start.
+The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. The background scrubber reads one word of every memory each SCRUB_INTERVAL cycles on a cycle the memory is idle, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value). Flop arrays that are rewritten on every use are swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
 
 Reset
 -----
