@@ -15,7 +15,7 @@ test ${#files[@]} -gt 0 || { echo "no RTL file rtl/crs_$unit*.v" >&2; exit 1; }
 candidates=$(awk -v OFS='\t' '
   function fault(text,    head, body, done) {
     head = ""; body = text
-    if (match(text, /^[ \t]*(assign[ \t]+)?[A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])?[ \t]*(<=|=)[ \t]*/)) {
+    if (match(text, /^[ \t]*([0-9A-Za-z_`'"'"']+[ \t]*:[ \t]*)?(assign[ \t]+)?[A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])*[ \t]*(<=|=)[ \t]*/)) {
       head = substr(text, 1, RLENGTH); body = substr(text, RLENGTH + 1)
     }
     if (sub(/==/, "!=", body)) return head body
@@ -27,7 +27,7 @@ candidates=$(awk -v OFS='\t' '
     if (sub(/&&/, "||", body)) return head body
     if (sub(/\|\|/, "\\&\\&", body)) return head body
     if (match(body, /[^&]&[^&]/)) return head substr(body, 1, RSTART) "|" substr(body, RSTART + 2)
-    if (match(body, /[^|]\|[^|]/)) return head substr(body, 1, RSTART) "\\&" substr(body, RSTART + 2)
+    if (match(body, /[^|]\|[^|]/)) return head substr(body, 1, RSTART) "&" substr(body, RSTART + 2)
     if (match(body, /[^+]\+[^+:]/)) return head substr(body, 1, RSTART) "-" substr(body, RSTART + 2)
     if (match(body, /[^-]-[^-:>]/)) return head substr(body, 1, RSTART) "+" substr(body, RSTART + 2)
     if (sub(/~/, "", body)) return head body
@@ -47,8 +47,8 @@ candidates=$(awk -v OFS='\t' '
     if (line ~ /^[ \t]*module[ \t]/) { in_header = 1 }
     if (in_header) { if (line ~ /\)[ \t]*;/) in_header = 0; next }
     if (line ~ /^[ \t]*$/ || line ~ /^[ \t]*`/ || line ~ /^[ \t]*\./) next
-    if (line ~ /^[ \t]*(endmodule|begin|end|else|endcase|endgenerate|generate|default)\b[ \t:;]*(begin)?[ \t]*$/) next
-    if (line ~ /^[ \t]*(input|output|inout|wire|reg|integer|genvar|localparam|parameter)\b/ && line !~ /=/) next
+    if (line ~ /^[ \t]*(endmodule|begin|end|else|endcase|endgenerate|generate|default)([ \t:;]|$)[ \t:;]*(begin)?[ \t]*$/) next
+    if (line ~ /^[ \t]*(input|output|inout|wire|reg|integer|genvar|localparam|parameter)([ \t\[]|$)/ && line !~ /=/) next
     if (line ~ /^[ \t]*\)?[ \t]*;?[ \t]*$/) next
     new = fault(line)
     if (new == "" || new == line) next
