@@ -1,0 +1,2118 @@
+`timescale 1ns / 1ps
+`include "crs_defs.vh"
+
+module tb_regfile;
+
+  import "DPI-C" function int crs_reg_count();
+  import "DPI-C" function void crs_reg_entry(
+    input int index,
+    output string name,
+    output int offset,
+    output int access,
+    output int reset_kind,
+    output int reset,
+    output int mask
+  );
+  import "DPI-C" function int crs_reg_offset(input string name);
+
+  localparam ERR_PORTS = 3;
+  localparam INIT_CYCLES = 300;
+  localparam WATCHDOG_CYCLES = 20000;
+
+  localparam ACCESS_RO = 0;
+  localparam ACCESS_RW = 1;
+  localparam ACCESS_WO = 2;
+  localparam ACCESS_RW1C = 3;
+  localparam RESET_NONE = 0;
+  localparam RESET_FIXED = 1;
+  localparam RESET_STRAP = 2;
+
+  localparam [1:0] OKAY = 2'b00;
+  localparam [1:0] SLVERR = 2'b10;
+
+  // orders of the two write channels
+  localparam ORDER_SAME = 0;
+  localparam ORDER_AW_FIRST = 1;
+  localparam ORDER_W_FIRST = 2;
+  localparam ORDER_RANDOM = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [1:0] instance_id = 2'd2;
+
+  logic s_axil_awvalid = 1'b0;
+  wire s_axil_awready;
+  logic [17:0] s_axil_awaddr = '0;
+  logic s_axil_wvalid = 1'b0;
+  wire s_axil_wready;
+  logic [31:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  wire s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  wire [1:0] s_axil_bresp;
+  logic s_axil_arvalid = 1'b0;
+  wire s_axil_arready;
+  logic [17:0] s_axil_araddr = '0;
+  wire s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+  wire [31:0] s_axil_rdata;
+  wire [1:0] s_axil_rresp;
+  wire irq;
+
+  wire [11:0] cfg_w;
+  wire [10:0] cfg_p;
+  wire [15:0] cfg_holdoff;
+  wire [4:0] cfg_coinc_count;
+  wire [15:0] cfg_coinc_window;
+  wire [3:0] cfg_hp_shift;
+  wire [3:0] cfg_ms_shift;
+  wire [31:0] cfg_ms_min;
+  wire [23:0] cfg_watchdog;
+  wire cfg_bank_sel;
+  wire [23:0] cfg_lowconf;
+  wire [16*12-1:0] cfg_gain;
+  wire [16*8-1:0] cfg_thresh;
+  wire [7:0] cfg_generation;
+  wire cfg_apply;
+  logic boundary = 1'b0;
+
+  wire ctrl_trig_en;
+  wire ctrl_ring_en;
+  wire scrub_en;
+  wire scrub_tick;
+
+  wire [31:0] desc_base;
+  wire [3:0] desc_count;
+  wire [15:0] desc_cons;
+  wire [31:0] pay_base;
+  wire [15:0] pay_pages;
+  wire [31:0] pay_cons;
+  logic [15:0] desc_prod = '0;
+  logic [31:0] pay_prod = '0;
+  logic ring_busy = 1'b0;
+  logic axi_err_valid = 1'b0;
+  logic [31:0] axi_err_addr = '0;
+  logic [2:0] axi_err_info = '0;
+
+  wire [47:0] time_load;
+  logic [47:0] time_now = 48'h1234_89AB_CDEF;
+  logic time_late = 1'b0;
+
+  logic ring_init_busy = 1'b1;
+  logic rd_active = 1'b0;
+  logic [2*`CRS_SLOT_W-1:0] slot_info = '0;
+
+  logic cnt_trigger = 1'b0;
+  logic cnt_record = 1'b0;
+  logic cnt_drop_slot = 1'b0;
+  logic cnt_drop_desc = 1'b0;
+  logic cnt_drop_desc_err = 1'b0;
+  logic cnt_retrigger = 1'b0;
+  logic cnt_frame_error = 1'b0;
+  logic cnt_watchdog = 1'b0;
+  logic cnt_truncated = 1'b0;
+  logic cnt_payload_err = 1'b0;
+  logic cnt_cand_expired = 1'b0;
+  wire [31:0] triggers_count;
+  wire cnt_clear;
+  logic [1:0] tmr_fix = '0;
+
+  logic [ERR_PORTS-1:0] err_valid = '0;
+  logic [ERR_PORTS-1:0] err_ue = '0;
+  logic [6*ERR_PORTS-1:0] err_mem = '0;
+  logic [16*ERR_PORTS-1:0] err_addr = '0;
+
+  wire [31:0] bank_id;
+  wire [13:0] bank_trees;
+  wire [7:0] bank_classes;
+  wire [1:0] bank_bad;
+  wire [1:0] bank_clear;
+  logic [1:0] bank_bad_set = '0;
+  logic [1:0] bank_init_busy;
+
+  wire bank_req_valid;
+  logic bank_req_ready;
+  wire bank_req_write;
+  wire bank_req_bank;
+  wire bank_req_root;
+  wire [12:0] bank_req_addr;
+  wire [55:0] bank_req_data;
+  logic bank_rsp_valid = 1'b0;
+  logic [55:0] bank_rsp_data = '0;
+  logic bank_rsp_ue = 1'b0;
+
+  crs_regfile #(
+      .ERR_PORTS(ERR_PORTS),
+      .FIX_PORTS(2)
+  ) dut (
+      .s_axil_awprot(3'd0),
+      .s_axil_arprot(3'd0),
+      .*
+  );
+
+  always #5 clk = ~clk;
+
+  // bookkeeping
+  int seed = 1;
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+  longint progress_cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - progress_cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no progress for %0d cycles at cycle %0d", WATCHDOG_CYCLES, cycle);
+    end
+  end
+
+  task automatic note_progress();
+    progress_cycle = cycle;
+  endtask
+
+  bit verbose = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (verbose) $display("[%0d] check %s: %s", cycle, ok ? "ok" : "FAILED", what);
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  task automatic step(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // tree engine model: bank memories, init sweeps, a random ready and response latency
+
+  logic [55:0] node_mem[2][8192];
+  logic [12:0] root_mem[2][64];
+  bit node_ue[2][int];
+  int init_left[2];
+  int bank_ready_percent = 70;
+  int requests_in_init = 0;
+  typedef struct {
+    longint due;
+    logic [55:0] data;
+    logic ue;
+  } bank_response_t;
+  bank_response_t bank_queue[$];
+
+  task automatic clear_bank(input int b);
+    for (int n = 0; n < 8192; n++) node_mem[b][n] = '0;
+    for (int t = 0; t < 64; t++) root_mem[b][t] = '0;
+    node_ue[b].delete();
+  endtask
+
+  assign bank_init_busy = {init_left[1] > 0, init_left[0] > 0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_left[0] <= INIT_CYCLES;
+      init_left[1] <= INIT_CYCLES;
+      bank_queue.delete();
+      bank_rsp_valid <= 1'b0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (bank_clear[b]) init_left[b] <= INIT_CYCLES;
+        else if (init_left[b] == 1) begin
+          clear_bank(b);
+          init_left[b] <= 0;
+        end else if (init_left[b] > 0) init_left[b] <= init_left[b] - 1;
+      end
+
+      if (bank_req_valid && bank_req_ready) begin
+        bank_response_t response;
+        if (bank_init_busy[bank_req_bank]) requests_in_init++;
+        response.due  = cycle + 1 + $urandom_range(0, 3);
+        response.data = '0;
+        response.ue   = 1'b0;
+        if (bank_req_write) begin
+          if (bank_req_root) root_mem[bank_req_bank][bank_req_addr[5:0]] = bank_req_data[12:0];
+          else begin
+            node_mem[bank_req_bank][bank_req_addr] = bank_req_data;
+            node_ue[bank_req_bank].delete(bank_req_addr);
+          end
+        end else if (bank_req_root) begin
+          response.data = {43'd0, root_mem[bank_req_bank][bank_req_addr[5:0]]};
+        end else begin
+          response.data = node_mem[bank_req_bank][bank_req_addr];
+          response.ue   = node_ue[bank_req_bank].exists(bank_req_addr);
+        end
+        bank_queue.push_back(response);
+      end
+
+      bank_rsp_valid <= 1'b0;
+      if (bank_queue.size() > 0 && bank_queue[0].due <= cycle) begin
+        bank_rsp_valid <= 1'b1;
+        bank_rsp_data  <= bank_queue[0].data;
+        bank_rsp_ue    <= bank_queue[0].ue;
+        void'(bank_queue.pop_front());
+      end
+    end
+  end
+
+  // one request outstanding at a time is the register file's own rule
+  always @(posedge clk) begin
+    #2 bank_req_ready = ($urandom_range(0, 99) < bank_ready_percent) && bank_queue.size() == 0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // axi4-lite master with independent channels
+
+  int b_ready_percent = 100;
+  int r_ready_percent = 100;
+  int valid_delay_max = 0;
+  bit long_stalls = 0;
+  logic [1:0] b_seen[$];
+  longint b_seen_cycle[$];
+  logic [1:0] r_seen_resp[$];
+  logic [31:0] r_seen_data[$];
+  longint r_seen_cycle[$];
+  longint aw_cycle;
+  longint w_cycle;
+  longint ar_cycle;
+
+  // ready generators, occasionally holding a response for a long time
+  initial begin
+    forever begin
+      @(posedge clk);
+      #1;
+      if (long_stalls && $urandom_range(0, 199) == 0) begin
+        s_axil_bready = 1'b0;
+        repeat ($urandom_range(20, 120)) @(posedge clk);
+        #1;
+      end
+      s_axil_bready = ($urandom_range(0, 99) < b_ready_percent);
+    end
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      #1;
+      if (long_stalls && $urandom_range(0, 199) == 0) begin
+        s_axil_rready = 1'b0;
+        repeat ($urandom_range(20, 120)) @(posedge clk);
+        #1;
+      end
+      s_axil_rready = ($urandom_range(0, 99) < r_ready_percent);
+    end
+  end
+
+  // response monitors, a handshake is seen at the falling edge before the rising edge that takes it
+  always @(negedge clk) begin
+    if (rst_n && s_axil_bvalid && s_axil_bready) begin
+      b_seen.push_back(s_axil_bresp);
+      b_seen_cycle.push_back(cycle);
+    end
+    if (rst_n && s_axil_rvalid && s_axil_rready) begin
+      r_seen_resp.push_back(s_axil_rresp);
+      r_seen_data.push_back(s_axil_rdata);
+      r_seen_cycle.push_back(cycle);
+    end
+  end
+
+  task automatic wait_ready(ref logic ready, input string channel);
+    int waited = 0;
+    forever begin
+      @(negedge clk);
+      if (ready) break;
+      waited++;
+      if (waited > 5000) $fatal(1, "watchdog: %s never ready", channel);
+    end
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic send_aw(input logic [17:0] addr, input int delay);
+    repeat (delay) step();
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    @(negedge clk);
+    while (!s_axil_awready) @(negedge clk);
+    aw_cycle = cycle;
+    @(posedge clk);
+    #1 s_axil_awvalid = 1'b0;
+    s_axil_awaddr = $urandom();
+  endtask
+
+  task automatic send_w(input logic [31:0] data, input logic [3:0] strb, input int delay);
+    repeat (delay) step();
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata  = data;
+    s_axil_wstrb  = strb;
+    @(negedge clk);
+    while (!s_axil_wready) @(negedge clk);
+    w_cycle = cycle;
+    @(posedge clk);
+    #1 s_axil_wvalid = 1'b0;
+    s_axil_wdata = $urandom();
+  endtask
+
+  task automatic send_ar(input logic [17:0] addr, input int delay);
+    repeat (delay) step();
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    @(negedge clk);
+    while (!s_axil_arready) @(negedge clk);
+    ar_cycle = cycle;
+    @(posedge clk);
+    #1 s_axil_arvalid = 1'b0;
+    s_axil_araddr = $urandom();
+  endtask
+
+  task automatic wait_b(output logic [1:0] resp);
+    int waited = 0;
+    while (b_seen.size() == 0) begin
+      step();
+      waited++;
+      if (waited > 8000) $fatal(1, "watchdog: no write response");
+    end
+    resp = b_seen.pop_front();
+    void'(b_seen_cycle.pop_front());
+    note_progress();
+  endtask
+
+  task automatic wait_r(output logic [1:0] resp, output logic [31:0] data);
+    int waited = 0;
+    while (r_seen_resp.size() == 0) begin
+      step();
+      waited++;
+      if (waited > 8000) $fatal(1, "watchdog: no read response");
+    end
+    resp = r_seen_resp.pop_front();
+    data = r_seen_data.pop_front();
+    void'(r_seen_cycle.pop_front());
+    note_progress();
+  endtask
+
+  task automatic axi_write_full(input logic [17:0] addr, input logic [31:0] data,
+                                input logic [3:0] strb, input int order, output logic [1:0] resp);
+    int aw_delay;
+    int w_delay;
+    int mode;
+    check(b_seen.size() == 0, $sformatf(
+          "write %h starts with %0d stale responses", addr, b_seen.size()));
+    mode = (order == ORDER_RANDOM) ? $urandom_range(0, 2) : order;
+    aw_delay = 0;
+    w_delay = 0;
+    if (valid_delay_max > 0) begin
+      aw_delay = $urandom_range(0, valid_delay_max);
+      w_delay  = $urandom_range(0, valid_delay_max);
+    end
+    if (mode == ORDER_AW_FIRST) w_delay = aw_delay + 1 + $urandom_range(0, 3);
+    if (mode == ORDER_W_FIRST) aw_delay = w_delay + 1 + $urandom_range(0, 3);
+    if (mode == ORDER_SAME) aw_delay = w_delay;
+    fork
+      send_aw(addr, aw_delay);
+      send_w(data, strb, w_delay);
+    join
+    if (mode == ORDER_AW_FIRST)
+      check(aw_cycle < w_cycle, $sformatf("write %h: AW was meant to go before W", addr));
+    if (mode == ORDER_W_FIRST)
+      check(w_cycle < aw_cycle, $sformatf("write %h: W was meant to go before AW", addr));
+    wait_b(resp);
+  endtask
+
+  task automatic axi_write(input logic [17:0] addr, input logic [31:0] data,
+                           output logic [1:0] resp);
+    axi_write_full(addr, data, 4'hF, ORDER_RANDOM, resp);
+  endtask
+
+  task automatic axi_read(input logic [17:0] addr, output logic [1:0] resp,
+                          output logic [31:0] data);
+    int delay;
+    delay = (valid_delay_max > 0) ? $urandom_range(0, valid_delay_max) : 0;
+    check(r_seen_resp.size() == 0, $sformatf(
+          "read %h starts with %0d stale responses", addr, r_seen_resp.size()));
+    send_ar(addr, delay);
+    wait_r(resp, data);
+  endtask
+
+  task automatic expect_write(input logic [17:0] addr, input logic [31:0] data,
+                              input logic [1:0] expected, input string what);
+    logic [1:0] resp;
+    axi_write(addr, data, resp);
+    check(resp == expected, $sformatf(
+          "%s: write %h <- %h, bresp expected %0d, seen %0d", what, addr, data, expected, resp));
+  endtask
+
+  task automatic expect_read(input logic [17:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    axi_read(addr, resp, data);
+    check(resp == OKAY && data == expected, $sformatf(
+          "%s: read %h expected %h OKAY, seen %h resp %0d", what, addr, expected, data, resp));
+  endtask
+
+  task automatic expect_read_error(input logic [17:0] addr, input string what);
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    axi_read(addr, resp, data);
+    check(resp == SLVERR && data == 32'd0, $sformatf(
+          "%s: read %h expected SLVERR and 0, seen %h resp %0d", what, addr, data, resp));
+  endtask
+
+  task automatic read_reg(input logic [17:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axi_read(addr, resp, data);
+    check(resp == OKAY, $sformatf("read %h: expected OKAY, seen %0d", addr, resp));
+  endtask
+
+  task automatic write_reg(input logic [17:0] addr, input logic [31:0] data);
+    expect_write(addr, data, OKAY, "setup write");
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // register addresses, from the software header through the table
+
+  int A_ID, A_INSTANCE, A_CTRL, A_COMMIT, A_CMD, A_STATUS, A_SCRUB, A_IRQ_STATUS, A_IRQ_ENABLE;
+  int A_TIME_LO, A_TIME_HI, A_TIME_LOAD_LO, A_TIME_LOAD_HI, A_WINDOW, A_HOLDOFF, A_COINC;
+  int A_FILTER, A_MS_MIN, A_WATCHDOG, A_CLASSIFY, A_GAIN0, A_THRESH0, A_DESC_BASE, A_DESC_COUNT;
+  int A_DESC_PROD, A_DESC_CONS, A_PAY_BASE, A_PAY_PAGES, A_PAY_PROD, A_PAY_CONS, A_TRIGGERS;
+  int A_DROPS, A_CE, A_UE, A_TMR_FIX, A_ERRLOG_STATUS, A_ERRLOG_ENTRY, A_AXI_ERR_ADDR;
+  int A_AXI_ERR_INFO, A_BANK_STATE[2], A_BANK_ID[2], A_BANK_SIZE[2];
+
+  function automatic int offset_of(input string name);
+    int offset;
+    offset = crs_reg_offset(name);
+    if (offset < 0) $fatal(1, "register %s is not in the header table", name);
+    return offset;
+  endfunction
+
+  // node and root addresses as the register map gives them
+  function automatic logic [17:0] node_addr(input int b, input int n, input bit high);
+    return 18'h20000 + 18'h10000 * b + 8 * n + (high ? 4 : 0);
+  endfunction
+
+  function automatic logic [17:0] root_addr(input int b, input int t);
+    return 18'h01000 + 18'h100 * b + 4 * t;
+  endfunction
+
+  task automatic load_addresses();
+    A_ID = offset_of("ID");
+    A_INSTANCE = offset_of("INSTANCE");
+    A_CTRL = offset_of("CTRL");
+    A_COMMIT = offset_of("COMMIT");
+    A_CMD = offset_of("CMD");
+    A_STATUS = offset_of("STATUS");
+    A_SCRUB = offset_of("SCRUB_INTERVAL");
+    A_IRQ_STATUS = offset_of("IRQ_STATUS");
+    A_IRQ_ENABLE = offset_of("IRQ_ENABLE");
+    A_TIME_LO = offset_of("TIME_LO");
+    A_TIME_HI = offset_of("TIME_HI");
+    A_TIME_LOAD_LO = offset_of("TIME_LOAD_LO");
+    A_TIME_LOAD_HI = offset_of("TIME_LOAD_HI");
+    A_WINDOW = offset_of("WINDOW");
+    A_HOLDOFF = offset_of("HOLDOFF");
+    A_COINC = offset_of("COINC");
+    A_FILTER = offset_of("FILTER");
+    A_MS_MIN = offset_of("MS_MIN");
+    A_WATCHDOG = offset_of("WATCHDOG");
+    A_CLASSIFY = offset_of("CLASSIFY");
+    A_GAIN0 = offset_of("GAIN_0");
+    A_THRESH0 = offset_of("THRESH_0");
+    A_DESC_BASE = offset_of("DESC_BASE");
+    A_DESC_COUNT = offset_of("DESC_COUNT");
+    A_DESC_PROD = offset_of("DESC_PROD");
+    A_DESC_CONS = offset_of("DESC_CONS");
+    A_PAY_BASE = offset_of("PAY_BASE");
+    A_PAY_PAGES = offset_of("PAY_PAGES");
+    A_PAY_PROD = offset_of("PAY_PROD");
+    A_PAY_CONS = offset_of("PAY_CONS");
+    A_TRIGGERS = offset_of("TRIGGERS");
+    A_DROPS = offset_of("DROPS");
+    A_CE = offset_of("CE_COUNT");
+    A_UE = offset_of("UE_COUNT");
+    A_TMR_FIX = offset_of("TMR_FIX");
+    A_ERRLOG_STATUS = offset_of("ERRLOG_STATUS");
+    A_ERRLOG_ENTRY = offset_of("ERRLOG_ENTRY");
+    A_AXI_ERR_ADDR = offset_of("AXI_ERR_ADDR");
+    A_AXI_ERR_INFO = offset_of("AXI_ERR_INFO");
+    for (int b = 0; b < 2; b++) begin
+      A_BANK_STATE[b] = offset_of($sformatf("BANK%0d_STATE", b));
+      A_BANK_ID[b] = offset_of($sformatf("BANK%0d_ID", b));
+      A_BANK_SIZE[b] = offset_of($sformatf("BANK%0d_SIZE", b));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // stimulus helpers
+
+
+  task automatic set_slot(input int slot, input bit valid, input bit bank);
+    slot_info[slot*`CRS_SLOT_W+`CRS_SLOT_VALID] = valid;
+    slot_info[slot*`CRS_SLOT_W+`CRS_SLOT_BANK]  = bank;
+  endtask
+
+  task automatic wait_init();
+    while (bank_init_busy != 2'b00) step();
+    ring_init_busy = 1'b0;
+    step(2);
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    ring_init_busy = 1'b1;
+    step(cycles);
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // reset values and access types from the header table
+
+  logic [31:0] reset_value[int];
+  int reset_access[int];
+  int reset_mask[int];
+
+  function automatic logic [31:0] valid_pattern(input string name, input logic [31:0] mask);
+    logic [31:0] pattern;
+    pattern = $urandom() & mask;
+    case (name)
+      "DESC_COUNT": if (pattern == 0) pattern = 1;
+      "PAY_PAGES": if (pattern == 0) pattern = 7;
+      "BANK1_SIZE", "BANK0_SIZE": pattern = ($urandom_range(0, 64)) | ($urandom_range(2, 8) << 8);
+      "DESC_CONS": pattern = desc_prod - $urandom_range(0, 3);
+      "PAY_CONS": pattern = (pay_prod - 8 * $urandom_range(0, 3)) & mask;
+      default: ;
+    endcase
+    return pattern;
+  endfunction
+
+  task automatic test_reset_and_access();
+    string name;
+    int offset, access, reset_kind, reset, mask;
+    logic [31:0] data;
+    logic [31:0] pattern;
+    logic [1:0] resp;
+    int count;
+
+    count = crs_reg_count();
+    check(count >= 80, $sformatf("header table holds %0d registers", count));
+
+    // TIME_HI holds what the last TIME_LO read latched, so it is read first
+    expect_read(A_TIME_HI, 32'h0, "TIME_HI after reset");
+
+    // first pass reads every register right after the sweeps
+    for (int i = 0; i < count; i++) begin
+      crs_reg_entry(i, name, offset, access, reset_kind, reset, mask);
+      reset_value[offset]  = reset;
+      reset_access[offset] = access;
+      reset_mask[offset]   = mask;
+      if (name == "TIME_HI") continue;
+      // generation 0 holds no bank, so both windows read
+      axi_read(offset[17:0], resp, data);
+      check(resp == OKAY, $sformatf("reset read of %s (%h): resp %0d", name, offset, resp));
+      if (reset_kind == RESET_FIXED)
+        check(data == reset, $sformatf(
+              "reset value of %s (%h): expected %h, seen %h", name, offset, reset, data));
+      if (reset_kind == RESET_STRAP)
+        check(data == {30'd0, instance_id}, $sformatf(
+              "reset value of %s: expected strap %h, seen %h", name, instance_id, data));
+      if (access == ACCESS_WO)
+        check(data == 32'd0, $sformatf("write-only %s reads %h, expected 0", name, data));
+    end
+
+    // bank state after reset, generation 0 holds no bank; the COMMIT of the second pass makes bank 0
+    // the active bank
+    expect_read(A_BANK_STATE[0], 32'h0, "BANK0_STATE after the sweep");
+    expect_read(A_BANK_STATE[1], 32'h0, "BANK1_STATE after the sweep");
+    read_reg(A_STATUS, data);
+    check(data == 32'h1, $sformatf("STATUS after the sweeps: expected 00000001, seen %h", data));
+
+    // second pass writes and reads back
+    desc_prod = 16'h0123;
+    pay_prod  = 32'h0000_4560;
+    for (int i = 0; i < count; i++) begin
+      crs_reg_entry(i, name, offset, access, reset_kind, reset, mask);
+      case (access)
+        ACCESS_RO: begin
+          axi_read(offset[17:0], resp, pattern);
+          axi_write(offset[17:0], ~pattern, resp);
+          check(resp == SLVERR, $sformatf("write to read-only %s: bresp %0d", name, resp));
+          axi_read(offset[17:0], resp, data);
+          check(resp == OKAY && data == pattern, $sformatf(
+                "read-only %s changed by a write: %h -> %h", name, pattern, data));
+        end
+        ACCESS_WO: begin
+          axi_write(offset[17:0], 32'd0, resp);
+          check(resp == OKAY, $sformatf("write of 0 to %s: bresp %0d", name, resp));
+          axi_read(offset[17:0], resp, data);
+          check(resp == OKAY && data == 0, $sformatf("%s reads %h after a write", name, data));
+        end
+        ACCESS_RW1C: begin
+          axi_write(offset[17:0], 32'hFFFF_FFFF, resp);
+          check(resp == OKAY, $sformatf("write of ones to %s: bresp %0d", name, resp));
+          axi_read(offset[17:0], resp, data);
+          check(data == 0, $sformatf("writing ones set %s to %h", name, data));
+        end
+        default: begin
+          if (name == "COMMIT") begin
+            boundary = 1'b0;
+            axi_write(offset[17:0], 32'h0, resp);
+            check(resp == OKAY, "COMMIT write of 0");
+            expect_read(offset[17:0], 32'h0, "COMMIT after writing 0");
+            axi_write(offset[17:0], 32'h1, resp);
+            check(resp == OKAY, "COMMIT write of 1");
+            expect_read(offset[17:0], 32'h1, "COMMIT pending without a boundary");
+            boundary = 1'b1;
+            step(2);
+            boundary = 1'b0;
+            expect_read(offset[17:0], 32'h0, "COMMIT after a boundary");
+          end else if (name.substr(0, 4) == "BANK0") begin
+            axi_write(offset[17:0], valid_pattern(name, mask), resp);
+            check(resp == SLVERR, $sformatf(
+                  "%s written while bank 0 is in use: bresp %0d", name, resp));
+            expect_read(offset[17:0], reset, {name, " after a refused write"});
+          end else if (name.substr(0, 4) == "NODE0" || name.substr(0, 4) == "ROOT0") begin
+            axi_write(offset[17:0], $urandom(), resp);
+            check(resp == SLVERR, $sformatf(
+                  "%s written while bank 0 is in use: bresp %0d", name, resp));
+            expect_read_error(offset[17:0], {name, " read while bank 0 is in use"});
+          end else begin
+            logic [17:0] partner;
+            pattern = valid_pattern(name, mask);
+            // a node low word is held until its high word is written
+            partner = offset[17:0] ^ 18'h4;
+            if (name.substr(0, 3) == "NODE" && offset[2] == 1'b0) begin
+              axi_write(offset[17:0], pattern, resp);
+              check(resp == OKAY, $sformatf("write %s: bresp %0d", name, resp));
+              expect_read(offset[17:0], 32'h0, {name, " before its high word"});
+              axi_write(partner, 32'h0, resp);
+              check(resp == OKAY, $sformatf("write high of %s: bresp %0d", name, resp));
+            end else begin
+              axi_write(offset[17:0], pattern, resp);
+              check(resp == OKAY, $sformatf("write %s <- %h: bresp %0d", name, pattern, resp));
+            end
+            axi_read(offset[17:0], resp, data);
+            check(resp == OKAY && data == (pattern & mask), $sformatf(
+                  "read back %s: wrote %h mask %h, expected %h, seen %h resp %0d",
+                  name,
+                  pattern,
+                  mask,
+                  pattern & mask,
+                  data,
+                  resp
+                  ));
+            if (name != "DESC_CONS" && name != "PAY_CONS") begin
+              axi_write(offset[17:0], reset, resp);
+              check(resp == OKAY, $sformatf("restore %s: bresp %0d", name, resp));
+            end
+          end
+        end
+      endcase
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // write channel orders and a read and a write of one register in one cycle
+
+  task automatic test_write_orders();
+    logic [ 1:0] resp;
+    logic [31:0] value;
+    for (int order = ORDER_SAME; order <= ORDER_W_FIRST; order++) begin
+      for (int strobe = 1; strobe < 16; strobe++) begin
+        logic [31:0] old_value;
+        logic [31:0] expected;
+        read_reg(A_TIME_LOAD_LO, old_value);
+        value = $urandom();
+        axi_write_full(A_TIME_LOAD_LO, value, strobe[3:0], order, resp);
+        check(resp == OKAY, $sformatf("order %0d strobe %h: bresp %0d", order, strobe, resp));
+        for (int byte_index = 0; byte_index < 4; byte_index++)
+        expected[8*byte_index+:8] = strobe[byte_index] ? value[8*byte_index+:8] :
+              old_value[8*byte_index+:8];
+        expect_read(A_TIME_LOAD_LO, expected, $sformatf("order %0d strobe %h", order, strobe));
+      end
+    end
+    check(time_load[31:0] == value, "time_load follows TIME_LOAD_LO");
+  endtask
+
+  task automatic test_same_cycle();
+    logic [1:0] b_resp, r_resp;
+    logic [31:0] old_value, new_value, data;
+    int saved_delay;
+    saved_delay = valid_delay_max;
+    valid_delay_max = 0;
+    for (int i = 0; i < 8; i++) begin
+      read_reg(A_HOLDOFF, old_value);
+      new_value = $urandom() & 32'hFFFF;
+      step();
+      fork
+        axi_write_full(A_HOLDOFF, new_value, 4'hF, ORDER_SAME, b_resp);
+        axi_read(A_HOLDOFF, r_resp, data);
+      join
+      check(aw_cycle == ar_cycle && w_cycle == ar_cycle, $sformatf(
+            "same-cycle case did not meet: AW %0d W %0d AR %0d", aw_cycle, w_cycle, ar_cycle));
+      check(b_resp == OKAY && r_resp == OKAY && data == old_value, $sformatf(
+            "read and write of HOLDOFF in one cycle: expected old %h, seen %h", old_value, data));
+      expect_read(A_HOLDOFF, new_value, "HOLDOFF after the same-cycle write");
+    end
+    valid_delay_max = saved_delay;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // random traffic with backpressure on all five channels against a model of plain registers
+
+  logic [17:0] plain_addr[$];
+  logic [31:0] plain_mask[$];
+
+  logic [17:0] window_addr;
+  bit window_open = 0;
+  logic [31:0] window_values[$];
+
+  task automatic test_random_traffic(input int operations);
+    logic [31:0] model[int];
+    bit busy[int];
+    logic [31:0] earlier[int];
+    logic [1:0] resp;
+    logic [31:0] data;
+
+    plain_addr = {
+      A_TIME_LOAD_LO, A_TIME_LOAD_HI, A_HOLDOFF, A_MS_MIN, A_WATCHDOG, A_SCRUB, A_IRQ_ENABLE
+    };
+    plain_mask = {32'hFFFFFFFF, 32'hFFFF, 32'hFFFF, 32'hFFFFFFFF, 32'hFFFFFF, 32'hFFFF, 32'h3FFF};
+    for (int i = 0; i < 8; i++) begin
+      plain_addr.push_back(A_GAIN0 + 4 * i);
+      plain_mask.push_back(32'h0FFF0FFF);
+    end
+    for (int i = 0; i < 4; i++) begin
+      plain_addr.push_back(A_THRESH0 + 4 * i);
+      plain_mask.push_back(32'hFFFFFFFF);
+    end
+    foreach (plain_addr[i]) begin
+      read_reg(plain_addr[i], data);
+      model[plain_addr[i]] = data;
+    end
+
+    valid_delay_max = 4;
+    b_ready_percent = 40;
+    r_ready_percent = 40;
+    long_stalls = 1;
+    fork
+      begin
+        for (int n = 0; n < operations; n++) begin
+          int pick;
+          logic [31:0] value;
+          logic [3:0] strobe;
+          logic [31:0] bits;
+          pick = $urandom_range(0, plain_addr.size() - 1);
+          value = $urandom();
+          strobe = $urandom_range(1, 15);
+          bits = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+          earlier[plain_addr[pick]] = model[plain_addr[pick]];
+          busy[plain_addr[pick]] = 1;
+          model[plain_addr[pick]] = ((model[plain_addr[pick]] & ~bits) | (value & bits)) &
+              plain_mask[pick];
+          if (window_open && window_addr == plain_addr[pick])
+            window_values.push_back(model[plain_addr[pick]]);
+          axi_write_full(plain_addr[pick], value, strobe, ORDER_RANDOM, resp);
+          busy[plain_addr[pick]] = 0;
+          check(resp == OKAY, $sformatf("random write %h: bresp %0d", plain_addr[pick], resp));
+        end
+      end
+      begin
+        for (int n = 0; n < operations; n++) begin
+          int pick;
+          logic [31:0] expected_now;
+          bit was_busy;
+          pick = $urandom_range(0, plain_addr.size());
+          if (pick == plain_addr.size()) begin
+            expect_read(A_ID, 32'h43525301, "ID under random traffic");
+          end else begin
+            was_busy = busy[plain_addr[pick]];
+            expected_now = model[plain_addr[pick]];
+            // every value the register may have held while the read was open
+            window_values = {expected_now};
+            if (was_busy) window_values.push_back(earlier[plain_addr[pick]]);
+            window_addr = plain_addr[pick];
+            window_open = 1;
+            axi_read(plain_addr[pick], resp, data);
+            window_open = 0;
+            check(resp == OKAY && (data inside {window_values}), $sformatf(
+                  "random read %h: %h is none of %p", plain_addr[pick], data, window_values));
+          end
+        end
+      end
+    join
+    long_stalls = 0;
+    b_ready_percent = 100;
+    r_ready_percent = 100;
+    foreach (plain_addr[i])
+      expect_read(plain_addr[i], model[plain_addr[i]], "after random traffic");
+    valid_delay_max = 0;
+    foreach (plain_addr[i]) write_reg(plain_addr[i], reset_value[plain_addr[i]]);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // slave errors
+
+  task automatic test_slverr();
+    logic [17:0] holes[$];
+    logic [31:0] data;
+    holes = {
+      18'h01C,
+      18'h028,
+      18'h02C,
+      18'h05C,
+      18'h090,
+      18'h094,
+      18'h098,
+      18'h09C,
+      18'h0FC,
+      18'h108,
+      18'h10C,
+      18'h118,
+      18'h13C,
+      18'h15C,
+      18'h190,
+      18'h19C,
+      18'h1BC,
+      18'h1CC,
+      18'h1DC,
+      18'h1E0,
+      18'h1FC,
+      18'h200,
+      18'h0FFC,
+      18'h1200,
+      18'h1FFC,
+      18'h2000,
+      18'h10000,
+      18'h1FFFC
+    };
+    for (int i = 0; i < 40; i++) holes.push_back(18'h02000 + ($urandom_range(0, 18'h1DFFF) & ~3));
+    foreach (holes[i]) begin
+      expect_read_error(holes[i], "undefined address");
+      expect_write(holes[i], $urandom(), SLVERR, "undefined address");
+    end
+
+    // address bits 1:0 are ignored
+    expect_read(A_ID + 3, 32'h43525301, "ID with address bits 1:0 set");
+
+    // ring registers while RING_EN is set, then while a descriptor is reserved
+    write_reg(A_CTRL, 32'h6);
+    expect_write(A_DESC_BASE, 32'h1000, SLVERR, "DESC_BASE with RING_EN");
+    expect_write(A_DESC_COUNT, 32'h5, SLVERR, "DESC_COUNT with RING_EN");
+    expect_write(A_PAY_BASE, 32'h2000, SLVERR, "PAY_BASE with RING_EN");
+    expect_write(A_PAY_PAGES, 32'h3, SLVERR, "PAY_PAGES with RING_EN");
+    check(ctrl_ring_en == 1'b1, "ctrl_ring_en follows CTRL.RING_EN");
+    write_reg(A_CTRL, 32'h4);
+    ring_busy = 1'b1;
+    expect_write(A_DESC_BASE, 32'h1000, SLVERR, "DESC_BASE with a reserved descriptor");
+    expect_write(A_PAY_PAGES, 32'h3, SLVERR, "PAY_PAGES with a reserved descriptor");
+    ring_busy = 1'b0;
+    expect_write(A_DESC_BASE, 32'h1234_56FF, OKAY, "DESC_BASE with the ring stopped");
+    expect_read(A_DESC_BASE, 32'h1234_5600, "DESC_BASE low bits");
+    check(desc_base == 32'h1234_5600, "desc_base output");
+    expect_write(A_PAY_BASE, 32'hABCD_EFFF, OKAY, "PAY_BASE with the ring stopped");
+    check(pay_base == 32'hABCD_E000, "pay_base output");
+    expect_write(A_DESC_COUNT, 32'h0, SLVERR, "DESC_COUNT of 0");
+    expect_write(A_PAY_PAGES, 32'h0, SLVERR, "PAY_PAGES of 0");
+    expect_write(A_DESC_COUNT, 32'h9, OKAY, "DESC_COUNT of 9");
+    check(desc_count == 4'd9, "desc_count output");
+
+    // consumer moves, forward by at most the published records
+    desc_prod = 16'h0005;
+    write_reg(A_DESC_CONS, 32'h0003);
+    expect_write(A_DESC_CONS, 32'h0006, SLVERR, "DESC_CONS past DESC_PROD");
+    expect_write(A_DESC_CONS, 32'h0002, SLVERR, "DESC_CONS backwards");
+    expect_read(A_DESC_CONS, 32'h0003, "DESC_CONS after refused moves");
+    expect_write(A_DESC_CONS, 32'h0005, OKAY, "DESC_CONS up to DESC_PROD");
+    desc_prod = 16'h0002;
+    expect_write(A_DESC_CONS, 32'h0001, OKAY, "DESC_CONS wrapping forward");
+    check(desc_cons == 16'h0001, "desc_cons output");
+    expect_write(A_DESC_CONS, 32'h0003, SLVERR, "DESC_CONS past a wrapped DESC_PROD");
+    read_reg(A_PAY_CONS, data);
+    pay_prod = data + 32'h100;
+    expect_write(A_PAY_CONS, data - 32'h8, SLVERR, "PAY_CONS backwards");
+    expect_write(A_PAY_CONS, data + 32'h107, OKAY, "PAY_CONS low bits ignored");
+    expect_read(A_PAY_CONS, data + 32'h100, "PAY_CONS");
+    check(pay_cons == data + 32'h100, "pay_cons output");
+    expect_write(A_PAY_CONS, data + 32'h108, SLVERR, "PAY_CONS past PAY_PROD");
+    pay_prod = 32'hFFFF_FFF0;
+    expect_write(A_PAY_CONS, 32'hFFFF_FFF0, OKAY, "PAY_CONS up to PAY_PROD");
+    pay_prod = 32'h0000_0040;
+    expect_write(A_PAY_CONS, 32'h0000_0010, OKAY, "PAY_CONS wrapping forward");
+    expect_write(A_PAY_CONS, 32'h0000_0048, SLVERR, "PAY_CONS past a wrapped PAY_PROD");
+    read_reg(A_DESC_CONS, data);
+
+    // bank size range
+    expect_write(A_BANK_SIZE[1], 32'h0000_0241, SLVERR, "BANK1_SIZE tree count 65");
+    expect_write(A_BANK_SIZE[1], 32'h0000_0140, SLVERR, "BANK1_SIZE class count 1");
+    expect_write(A_BANK_SIZE[1], 32'h0000_0940, SLVERR, "BANK1_SIZE class count 9");
+    expect_write(A_BANK_SIZE[1], 32'h0000_0840, OKAY, "BANK1_SIZE 64 trees 8 classes");
+    check(bank_trees[13:7] == 7'd64 && bank_classes[7:4] == 4'd8, "bank size outputs");
+    write_reg(A_BANK_SIZE[1], 32'h200);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // interrupt status, enable, set wins over clear, and the irq level
+
+  logic [13:0] irq_expected = '0;
+
+  task automatic cause_pulse(input int cause);
+    case (cause)
+      0: begin
+        cnt_record = 1'b1;
+        step();
+        cnt_record = 1'b0;
+      end
+      1: begin
+        cnt_drop_slot = 1'b1;
+        step();
+        cnt_drop_slot = 1'b0;
+      end
+      2: begin
+        cnt_drop_desc_err = 1'b1;
+        step();
+        cnt_drop_desc_err = 1'b0;
+      end
+      3: begin
+        cnt_payload_err = 1'b1;
+        step();
+        cnt_payload_err = 1'b0;
+      end
+      4: begin
+        err_valid[0] = 1'b1;
+        err_ue[0] = 1'b1;
+        err_mem[5:0] = 6'd2;
+        err_addr[15:0] = 16'h0042;
+        step();
+        err_valid[0] = 1'b0;
+        err_ue[0] = 1'b0;
+      end
+      5: begin
+        bank_bad_set[1] = 1'b1;
+        step();
+        bank_bad_set[1] = 1'b0;
+      end
+      6: begin
+        time_late = 1'b1;
+        step();
+        time_late = 1'b0;
+      end
+      7: begin
+        cnt_watchdog = 1'b1;
+        step();
+        cnt_watchdog = 1'b0;
+      end
+      8: begin
+        cnt_frame_error = 1'b1;
+        step();
+        cnt_frame_error = 1'b0;
+      end
+      11: begin
+        err_valid[1] = 1'b1;
+        err_mem[11:6] = 6'd17;
+        err_addr[31:16] = 16'h0007;
+        step();
+        err_valid[1] = 1'b0;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int causes[$];
+    causes = {0, 1, 2, 3, 4, 5, 6, 7, 8, 11};
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    read_reg(A_IRQ_STATUS, data);
+    check(irq == 1'b0, "irq low with nothing enabled");
+    foreach (causes[i]) begin
+      write_reg(A_IRQ_ENABLE, 32'h0);
+      write_reg(A_IRQ_STATUS, 32'h3FFF);
+      cause_pulse(causes[i]);
+      step(3);
+      read_reg(A_IRQ_STATUS, data);
+      check(data[causes[i]] == 1'b1, $sformatf("cause %0d not set: status %h", causes[i], data));
+      check(irq == 1'b0, $sformatf("irq high for cause %0d while disabled", causes[i]));
+      write_reg(A_IRQ_ENABLE, 32'h1 << causes[i]);
+      step(2);
+      check(irq == 1'b1, $sformatf("irq low for enabled cause %0d", causes[i]));
+      write_reg(A_IRQ_STATUS, 32'h1 << causes[i]);
+      step(2);
+      read_reg(A_IRQ_STATUS, data);
+      check(data[causes[i]] == 1'b0, $sformatf("cause %0d not cleared: %h", causes[i], data));
+      check(irq == 1'b0, $sformatf("irq still high after clearing cause %0d", causes[i]));
+      if (causes[i] == 5) begin
+        write_reg(A_CMD, 32'h2);
+        wait_init();
+      end
+    end
+
+    // irq rises in the cycle after the cause, together with the status bit, and falls with it
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    write_reg(A_IRQ_ENABLE, 32'h1 << 8);
+    step(2);
+    check(irq == 1'b0, "irq low before the cause");
+    cnt_frame_error = 1'b1;
+    #1;
+    check(irq == 1'b0, "irq low in the cycle of the cause");
+    step();
+    cnt_frame_error = 1'b0;
+    check(dut.irq_status_value[8] == 1'b1 && irq == 1'b1,
+          "status and irq set one cycle after the cause");
+    begin
+      logic [1:0] resp;
+      bit done;
+      done = 0;
+      fork
+        begin
+          axi_write(A_IRQ_STATUS, 32'h1 << 8, resp);
+          done = 1;
+        end
+        begin
+          while (!done) begin
+            @(negedge clk);
+            check(irq == dut.irq_status_value[8], "irq follows the status while it is cleared");
+            @(posedge clk);
+            #1;
+          end
+        end
+      join
+    end
+    check(irq == 1'b0, "irq low after the clear");
+
+    // set wins: the cause is held high across the whole clearing write
+    for (int i = 0; i < 6; i++) begin
+      int cause;
+      cause = causes[$urandom_range(0, 3)];
+      write_reg(A_IRQ_STATUS, 32'h3FFF);
+      write_reg(A_IRQ_ENABLE, 32'h0);
+      case (cause)
+        0: cnt_record = 1'b1;
+        1: cnt_drop_slot = 1'b1;
+        2: cnt_drop_desc_err = 1'b1;
+        default: cnt_payload_err = 1'b1;
+      endcase
+      axi_write(A_IRQ_STATUS, 32'h1 << cause, resp);
+      cnt_record = 1'b0;
+      cnt_drop_slot = 1'b0;
+      cnt_drop_desc_err = 1'b0;
+      cnt_payload_err = 1'b0;
+      read_reg(A_IRQ_STATUS, data);
+      check(data[cause] == 1'b1, $sformatf("set lost to a same-cycle clear of cause %0d", cause));
+    end
+
+    // the cause rises at the accepting cycle or later and stays up until the response
+    for (int delay = 0; delay < 4; delay++) begin
+      bit done;
+      done = 0;
+      write_reg(A_IRQ_STATUS, 32'h3FFF);
+      fork
+        begin
+          axi_write_full(A_IRQ_STATUS, 32'h1, 4'hF, ORDER_SAME, resp);
+          done = 1;
+        end
+        begin
+          @(negedge clk);
+          while (!(s_axil_awvalid && s_axil_awready)) @(negedge clk);
+          repeat (delay) @(posedge clk);
+          #1 cnt_record = 1'b1;
+          while (!done) step();
+          cnt_record = 1'b0;
+        end
+      join
+      read_reg(A_IRQ_STATUS, data);
+      check(data[0] == 1'b1, $sformatf(
+            "RECORD raised from %0d cycles after the accepting cycle lost", delay));
+    end
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    write_reg(A_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // counters
+
+  task automatic clear_counters();
+    write_reg(A_CMD, 32'h4);
+  endtask
+
+  task automatic test_counters();
+    int expected[15];
+    logic [31:0] data;
+    clear_counters();
+    for (int i = 0; i < 15; i++) expected[i] = 0;
+    for (int n = 0; n < 300; n++) begin
+      logic [10:0] pulses;
+      pulses = $urandom();
+      {cnt_trigger, cnt_record, cnt_drop_slot, cnt_drop_desc, cnt_drop_desc_err, cnt_retrigger,
+       cnt_frame_error, cnt_watchdog, cnt_truncated, cnt_payload_err, cnt_cand_expired} = pulses;
+      expected[0] += pulses[10];
+      expected[1] += pulses[9];
+      expected[2] += pulses[8] + pulses[7] + pulses[6];
+      expected[3] += pulses[8];
+      expected[4] += pulses[7];
+      expected[5] += pulses[6];
+      expected[6] += pulses[5];
+      expected[7] += pulses[4];
+      expected[8] += pulses[3];
+      expected[12] += pulses[2];
+      expected[13] += pulses[1];
+      expected[14] += pulses[0];
+      step();
+    end
+    {cnt_trigger, cnt_record, cnt_drop_slot, cnt_drop_desc, cnt_drop_desc_err, cnt_retrigger,
+     cnt_frame_error, cnt_watchdog, cnt_truncated, cnt_payload_err, cnt_cand_expired} = '0;
+    step();
+    for (int i = 0; i < 15; i++) begin
+      if (i == 9 || i == 10 || i == 11) continue;
+      expect_read(A_TRIGGERS + 4 * i, expected[i], $sformatf("counter %0d", i));
+    end
+    check(triggers_count == expected[0], "triggers_count output");
+
+    // clear racing increments: the counter holds the increments from the clear cycle on
+    for (int i = 0; i < 4; i++) begin
+      int after_clear;
+      bit cleared;
+      bit done;
+      logic [1:0] resp;
+      after_clear = 0;
+      cleared = 0;
+      done = 0;
+      fork
+        begin
+          axi_write(A_CMD, 32'h4, resp);
+          done = 1;
+        end
+        begin
+          while (!done) begin
+            cnt_trigger = $urandom_range(0, 1);
+            @(negedge clk);
+            if (cnt_clear) cleared = 1;
+            if (cleared) after_clear += cnt_trigger;
+            @(posedge clk);
+            #1;
+          end
+          cnt_trigger = 1'b0;
+        end
+      join
+      check(cleared, "cnt_clear pulse seen");
+      step();
+      expect_read(A_TRIGGERS, after_clear, "TRIGGERS after a clear racing increments");
+    end
+
+    // increments in exactly the clear cycle, two drops at once
+    begin
+      logic [1:0] resp;
+      clear_counters();
+      repeat (3) begin
+        cnt_drop_slot = 1'b1;
+        step();
+        cnt_drop_slot = 1'b0;
+      end
+      fork
+        axi_write(A_CMD, 32'h4, resp);
+        begin
+          @(negedge clk);
+          while (!cnt_clear) @(negedge clk);
+          cnt_drop_slot = 1'b1;
+          cnt_drop_desc = 1'b1;
+          @(posedge clk);
+          #1 cnt_drop_slot = 1'b0;
+          cnt_drop_desc = 1'b0;
+        end
+      join
+      step();
+      expect_read(A_DROPS + 4, 1, "DROP_SLOT incremented in the clear cycle");
+      expect_read(A_DROPS, 2, "DROPS with two drops in the clear cycle");
+    end
+    clear_counters();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // commit
+
+  int apply_pulses = 0;
+  always @(posedge clk) if (rst_n && cfg_apply) apply_pulses <= apply_pulses + 1;
+
+  task automatic expect_active(input logic [31:0] window, input logic [31:0] holdoff,
+                               input string what);
+    expect_read(A_WINDOW + 32'h100, window, {what, ": active WINDOW"});
+    expect_read(A_HOLDOFF + 32'h100, holdoff, {what, ": active HOLDOFF"});
+    check(cfg_w == window[11:0] && cfg_p == window[26:16] && cfg_holdoff == holdoff[15:0],
+          $sformatf("%s: cfg outputs %0d %0d %0d", what, cfg_w, cfg_p, cfg_holdoff));
+  endtask
+
+  task automatic commit_and_apply(output bit applied);
+    int earlier;
+    logic [31:0] data;
+    earlier = apply_pulses;
+    write_reg(A_COMMIT, 32'h1);
+    boundary = 1'b1;
+    step(2);
+    boundary = 1'b0;
+    read_reg(A_COMMIT, data);
+    applied = (apply_pulses == earlier + 1);
+    check(data[0] == 1'b0, "commit still pending after a boundary");
+  endtask
+
+  task automatic test_commit();
+    logic [31:0] data;
+    logic [31:0] window;
+    logic [31:0] generation;
+    bit applied;
+    int earlier;
+    logic [1:0] resp;
+
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    read_reg(A_STATUS, data);
+    generation = data[15:8];
+
+    // held until a boundary
+    boundary = 1'b0;
+    window = 32'h0200_0800;
+    write_reg(A_WINDOW, window);
+    write_reg(A_HOLDOFF, 32'h77);
+    earlier = apply_pulses;
+    write_reg(A_COMMIT, 32'h1);
+    step(50);
+    expect_read(A_COMMIT, 32'h1, "COMMIT pending");
+    read_reg(A_STATUS, data);
+    check(data[1] == 1'b1, "STATUS.COMMIT_PENDING");
+    expect_active(32'h0100_0400, 32'h400, "before the boundary");
+    check(apply_pulses == earlier, "cfg_apply before a boundary");
+    boundary = 1'b1;
+    step();
+    boundary = 1'b0;
+    step();
+    check(apply_pulses == earlier + 1, "one cfg_apply at the boundary");
+    expect_active(window, 32'h77, "after the boundary");
+    read_reg(A_STATUS, data);
+    check(data[15:8] == generation[7:0] + 1 && cfg_generation == data[15:8], $sformatf(
+          "generation after apply: %0d, was %0d", data[15:8], generation));
+    read_reg(A_IRQ_STATUS, data);
+    check(data[9] == 1'b1, "COMMIT_DONE raised");
+
+    // a boundary in the accepting cycle does not apply, the one after it does
+    for (int after = 0; after < 2; after++) begin
+      earlier = apply_pulses;
+      fork
+        axi_write_full(A_COMMIT, 32'h1, 4'hF, ORDER_SAME, resp);
+        begin
+          @(negedge clk);
+          while (!(s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready))
+          @(negedge clk);
+          if (after == 0) begin
+            boundary = 1'b1;
+            @(posedge clk);
+            #1 boundary = 1'b0;
+          end else begin
+            @(posedge clk);
+            #1 boundary = 1'b1;
+            @(posedge clk);
+            #1 boundary = 1'b0;
+          end
+        end
+      join
+      step(3);
+      check(apply_pulses == earlier + after, $sformatf(
+            "boundary %0d cycles after the accepting cycle: %0d applies",
+            after,
+            apply_pulses - earlier
+            ));
+      if (after == 0) commit_and_apply(applied);
+    end
+
+    // refused values, one rule each
+    begin
+      logic [31:0] bad_values[$];
+      logic [17:0] bad_addr  [$];
+      bad_addr = {
+        A_WINDOW,
+        A_WINDOW,
+        A_WINDOW,
+        A_WINDOW,
+        A_WINDOW,
+        A_WINDOW,
+        A_WINDOW,
+        A_COINC,
+        A_COINC,
+        A_COINC,
+        A_FILTER,
+        A_FILTER
+      };
+      bad_values = {
+        32'h0080_00E0,  // W 224
+        32'h0080_0820,  // W 2080
+        32'h0080_0410,  // W not a multiple of 32
+        32'h007F_0400,  // P 127
+        32'h0408_0800,  // P 1032
+        32'h0200_0200,  // P equal to W
+        32'h0300_0200,  // P above W
+        32'h0040_0000,  // COINC_COUNT 0
+        32'h0040_0011,  // COINC_COUNT 17
+        32'h0000_0002,  // COINC_WINDOW 0
+        32'h0000_0C01,  // HP_SHIFT 1
+        32'h0000_030A  // MS_SHIFT 3
+      };
+      foreach (bad_addr[i]) begin
+        logic [31:0] good;
+        read_reg(bad_addr[i], good);
+        read_reg(A_STATUS, generation);
+        write_reg(A_IRQ_STATUS, 32'h3FFF);
+        write_reg(bad_addr[i], bad_values[i]);
+        earlier = apply_pulses;
+        commit_and_apply(applied);
+        check(!applied, $sformatf("commit with %h at %h applied", bad_values[i], bad_addr[i]));
+        expect_read(A_COMMIT, 32'h2, "COMMIT.REFUSED");
+        read_reg(A_STATUS, data);
+        check(data[15:8] == generation[15:8], "generation moved on a refused commit");
+        read_reg(A_IRQ_STATUS, data);
+        check(data[10] == 1'b1 && data[9] == 1'b0, $sformatf("refusal interrupts %h", data));
+        read_reg(bad_addr[i] + 32'h100, data);
+        check(data != bad_values[i], "refused value reached the active copy");
+        write_reg(bad_addr[i], good);
+        commit_and_apply(applied);
+        check(applied, "commit after a refusal");
+        expect_read(A_COMMIT, 32'h0, "REFUSED cleared by the next request");
+      end
+      // boundaries of the legal ranges are accepted
+      write_reg(A_WINDOW, 32'h0080_0100);
+      write_reg(A_COINC, 32'h0001_0010);
+      write_reg(A_FILTER, 32'h0000_0402);
+      commit_and_apply(applied);
+      check(applied, "smallest legal window and shifts");
+      write_reg(A_WINDOW, 32'h0400_0800);
+      write_reg(A_COINC, 32'hFFFF_0001);
+      write_reg(A_FILTER, 32'h0000_0F0F);
+      commit_and_apply(applied);
+      check(applied, "largest legal window and shifts");
+      check(
+          cfg_coinc_window == 16'hFFFF && cfg_coinc_count == 5'd1 && cfg_hp_shift == 4'hF &&
+                cfg_ms_shift == 4'hF,
+          "cfg coincidence and filter outputs");
+    end
+
+    // every configuration output follows its active copy
+    begin
+      logic [31:0] gains[8];
+      logic [31:0] thresholds[4];
+      for (int i = 0; i < 8; i++) begin
+        gains[i] = $urandom() & 32'h0FFF0FFF;
+        write_reg(A_GAIN0 + 4 * i, gains[i]);
+      end
+      for (int i = 0; i < 4; i++) begin
+        thresholds[i] = $urandom();
+        write_reg(A_THRESH0 + 4 * i, thresholds[i]);
+      end
+      write_reg(A_MS_MIN, 32'hDEAD_BEEF);
+      write_reg(A_WATCHDOG, 32'h00AB_CDEF);
+      write_reg(A_CLASSIFY, 32'h1234_5600);
+      commit_and_apply(applied);
+      check(applied, "commit of gains and thresholds");
+      for (int c = 0; c < 16; c++) begin
+        check(cfg_gain[12*c+:12] == (c[0] ? gains[c/2][27:16] : gains[c/2][11:0]), $sformatf(
+              "cfg_gain channel %0d", c));
+        check(cfg_thresh[8*c+:8] == thresholds[c/4][8*(c%4)+:8], $sformatf(
+              "cfg_thresh channel %0d", c));
+      end
+      check(
+          cfg_ms_min == 32'hDEAD_BEEF && cfg_watchdog == 24'hABCDEF &&
+                cfg_lowconf == 24'h123456 && cfg_bank_sel == 1'b0,
+          "cfg misc outputs");
+    end
+    write_reg(A_WINDOW, 32'h0100_0400);
+    write_reg(A_HOLDOFF, 32'h400);
+    write_reg(A_COINC, 32'h0040_0002);
+    write_reg(A_FILTER, 32'h0000_0C0A);
+    commit_and_apply(applied);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // banks
+
+  task automatic commit_bank(input int bank, output bit applied);
+    logic [31:0] data;
+    read_reg(A_CLASSIFY, data);
+    write_reg(A_CLASSIFY, {data[31:1], bank[0]});
+    commit_and_apply(applied);
+  endtask
+
+  task automatic write_node(input int b, input int n, input logic [55:0] word,
+                            input logic [1:0] expected, input string what);
+    expect_write(node_addr(b, n, 0), word[31:0], expected, {what, " low"});
+    expect_write(node_addr(b, n, 1), {8'd0, word[55:32]}, expected, {what, " high"});
+  endtask
+
+  task automatic test_banks();
+    bit applied;
+    logic [31:0] data;
+    logic [55:0] word;
+    logic [1:0] resp;
+
+    // bank 1 is free after reset, load and read back nodes and roots
+    expect_read(A_BANK_STATE[1], 32'h0, "BANK1_STATE free");
+    for (int i = 0; i < 30; i++) begin
+      int n;
+      n = (i < 2) ? i * 8191 : $urandom_range(0, 8191);
+      word = {$urandom(), $urandom()};
+      write_node(1, n, word, OKAY, "node write to a free bank");
+      check(node_mem[1][n] == word, $sformatf(
+            "node %0d stored %h, expected %h", n, node_mem[1][n], word));
+      expect_read(node_addr(1, n, 0), word[31:0], "node low");
+      expect_read(node_addr(1, n, 1), {8'd0, word[55:32]}, "node high");
+    end
+    for (int t = 0; t < 64; t += 7) begin
+      data = $urandom();
+      expect_write(root_addr(1, t), data, OKAY, "root write");
+      expect_read(root_addr(1, t), data & 32'h1FFF, "root read");
+    end
+    axi_write_full(node_addr(1, 5, 0), 32'h1, 4'hE, ORDER_SAME, resp);
+    check(resp == SLVERR, "node low write without all strobes");
+    axi_write_full(node_addr(1, 5, 1), 32'h1, 4'h7, ORDER_SAME, resp);
+    check(resp == SLVERR, "node high write without all strobes");
+    axi_write_full(root_addr(1, 5), 32'h1, 4'h1, ORDER_SAME, resp);
+    check(resp == SLVERR, "root write without all strobes");
+    expect_write(A_BANK_ID[1], 32'hBEEF, OKAY, "BANK1_ID");
+    expect_write(A_BANK_SIZE[1], 32'h0000_0305, OKAY, "BANK1_SIZE");
+    check(bank_id[31:16] == 16'hBEEF && bank_trees[13:7] == 7'd5 && bank_classes[7:4] == 4'd3,
+          "bank outputs");
+
+    // use counts from the active selection and the slots
+    for (int i = 0; i < 12; i++) begin
+      bit v0, v1, b0, b1;
+      int use0, use1;
+      {v0, v1, b0, b1} = $urandom();
+      set_slot(0, v0, b0);
+      set_slot(1, v1, b1);
+      step(2);
+      use0 = (cfg_bank_sel == 0) + (v0 && !b0) + (v1 && !b1);
+      use1 = (cfg_bank_sel == 1) + (v0 && b0) + (v1 && b1);
+      expect_read(A_BANK_STATE[0], use0, "BANK0_STATE use count");
+      expect_read(A_BANK_STATE[1], use1, "BANK1_STATE use count");
+      read_reg(A_STATUS, data);
+      check(data[3:2] == {v1, v0}, $sformatf("STATUS.SLOT_BUSY %b", data[3:2]));
+      expect_write(node_addr(1, 9, 0), 32'h5, use1 == 0 ? OKAY : SLVERR, "node low vs use");
+      expect_write(A_BANK_ID[1], 32'h5, use1 == 0 ? OKAY : SLVERR, "BANK1_ID vs use");
+      if (use1 != 0) expect_read_error(node_addr(1, 9, 1), "node read of a bank in use");
+      expect_write(A_CMD, 32'h2, use1 == 0 ? OKAY : SLVERR, "BANK1_CLEAR vs use");
+      if (use1 == 0) wait_init();
+    end
+    set_slot(0, 0, 0);
+    set_slot(1, 0, 0);
+    write_reg(A_BANK_ID[1], 32'hBEEF);
+    step(2);
+
+    // a clear empties the bank, resets its size and holds accesses until the sweep ends
+    write_node(1, 77, 56'h12_3456_789A_BCDE, OKAY, "node before clear");
+    write_reg(A_BANK_SIZE[1], 32'h0000_0305);
+    expect_write(A_CMD, 32'h2, OKAY, "BANK1_CLEAR");
+    read_reg(A_BANK_STATE[1], data);
+    check(data[9] == 1'b1, $sformatf("INIT_BUSY during the sweep: %h", data));
+    expect_read(A_BANK_SIZE[1], 32'h200, "BANK1_SIZE after a clear");
+    expect_read(A_BANK_ID[1], 32'hBEEF, "BANK1_ID kept by a clear");
+    begin
+      longint started;
+      started = cycle;
+      expect_read(node_addr(1, 77, 0), 32'h0, "node read held by the sweep");
+      check(bank_init_busy[1] == 1'b0 && cycle - started > INIT_CYCLES / 2, $sformatf(
+            "read during the sweep answered after %0d cycles", cycle - started));
+    end
+    check(requests_in_init == 0, $sformatf("%0d bank requests during a sweep", requests_in_init));
+
+    // BAD: set by the tree engine, refuses writes and commits, cleared by BANK_CLEAR
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    begin
+      bank_bad_set[1] = 1'b1;
+      step();
+      bank_bad_set[1] = 1'b0;
+    end
+    step();
+    expect_read(A_BANK_STATE[1], 32'h100, "BANK1_STATE BAD");
+    check(bank_bad == 2'b10, "bank_bad output");
+    read_reg(A_IRQ_STATUS, data);
+    check(data[5] == 1'b1, "BANK_BAD raised");
+    write_node(1, 3, 56'h1, SLVERR, "node write to a BAD bank");
+    expect_read_error(node_addr(1, 3, 0), "node read of a BAD bank");
+    expect_write(A_BANK_ID[1], 32'h1, SLVERR, "BANK1_ID of a BAD bank");
+    commit_bank(1, applied);
+    check(!applied, "commit selecting a BAD bank applied");
+    expect_read(A_COMMIT, 32'h2, "commit of a BAD bank refused");
+    // the commit is checked against BAD before a clear of the same cycle
+    write_reg(A_COMMIT, 32'h0);
+    begin
+      int earlier;
+      earlier  = apply_pulses;
+      boundary = 1'b0;
+      write_reg(A_COMMIT, 32'h1);
+      fork
+        begin
+          logic [1:0] clear_resp;
+          axi_write_full(A_CMD, 32'h2, 4'hF, ORDER_SAME, clear_resp);
+          check(clear_resp == OKAY, "BANK1_CLEAR of a BAD bank");
+        end
+        begin
+          @(negedge clk);
+          while (!(s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready))
+          @(negedge clk);
+          @(posedge clk);
+          #1 boundary = 1'b1;
+          @(posedge clk);
+          #1 boundary = 1'b0;
+        end
+      join
+      check(apply_pulses == earlier, "commit applied in the cycle of the clear of its BAD bank");
+      expect_read(A_COMMIT, 32'h2, "commit refused in the cycle of the clear");
+    end
+    wait_init();
+    expect_read(A_BANK_STATE[1], 32'h0, "BANK1_STATE after clearing BAD");
+    write_node(1, 3, 56'h00AB_CDEF_0123_4567, OKAY, "node write after the clear");
+
+    // uncorrectable node read
+    node_ue[1][3] = 1;
+    expect_read_error(node_addr(1, 3, 1), "node with an uncorrectable error");
+    node_ue[1].delete();
+
+    // switch to bank 1, bank 0 becomes free and bank 1 is in use
+    commit_bank(1, applied);
+    check(applied && cfg_bank_sel == 1'b1, "commit selecting bank 1");
+    expect_read(A_BANK_STATE[0], 32'h0, "BANK0_STATE after switching");
+    expect_read(A_BANK_STATE[1], 32'h1, "BANK1_STATE after switching");
+    write_node(1, 4, 56'h1, SLVERR, "node write to the active bank");
+    write_node(0, 4, 56'h55_AAAA_5555_AAAA, OKAY, "node write to the freed bank");
+    expect_write(A_CMD, 32'h2, SLVERR, "BANK1_CLEAR of the active bank");
+    expect_write(A_CMD, 32'h3, SLVERR, "BANK0 and BANK1_CLEAR with bank 1 active");
+    check(init_left[0] == 0, "a refused clear started a sweep");
+
+    // reselecting the same bank keeps it in use
+    write_reg(A_HOLDOFF, 32'h123);
+    commit_and_apply(applied);
+    check(applied, "commit keeping bank 1");
+    write_node(1, 4, 56'h1, SLVERR, "node write to a reselected bank");
+
+    // a write accepted in the cycle a commit applies that selects the bank completes
+    begin
+      int earlier;
+      boundary = 1'b0;
+      read_reg(A_CLASSIFY, data);
+      write_reg(A_CLASSIFY, {data[31:1], 1'b0});
+      write_reg(A_COMMIT, 32'h1);
+      earlier = apply_pulses;
+      fork
+        begin
+          axi_write_full(node_addr(0, 6, 1), 32'h00_1234, 4'hF, ORDER_SAME, resp);
+          check(resp == OKAY, "bank write accepted in the cycle of the commit selecting it");
+        end
+        begin
+          @(negedge clk);
+          while (!(s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready))
+          @(negedge clk);
+          boundary = 1'b1;
+          @(posedge clk);
+          #1 boundary = 1'b0;
+        end
+      join
+      check(apply_pulses == earlier + 1 && cfg_bank_sel == 1'b0, "commit to bank 0 applied");
+      write_node(0, 6, 56'h1, SLVERR, "node write to bank 0 after the commit");
+    end
+
+    // both banks of the active selection and slots restored to bank 0
+    commit_bank(0, applied);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // error log
+
+  task automatic report(input int port, input bit ue, input int mem, input int addr);
+    err_valid[port] = 1'b1;
+    err_ue[port] = ue;
+    err_mem[6*port+:6] = mem;
+    err_addr[16*port+:16] = addr;
+  endtask
+
+  task automatic test_errlog();
+    logic [ 3:0] flipped_word;
+    logic [31:0] expected_log [$];
+    logic [31:0] data;
+    int ce, ue;
+    // empty what earlier tests logged
+    read_reg(A_ERRLOG_STATUS, data);
+    repeat (data[4:0]) write_reg(A_CMD, 32'h8);
+    clear_counters();
+    expect_read(A_ERRLOG_STATUS, 32'h0, "log emptied before the test");
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    ce = 0;
+    ue = 0;
+
+    // three ports in one cycle, logged in memory id order
+    report(0, 0, 30, 16'h0101);
+    report(1, 1, 8, 16'h0202);
+    report(2, 0, 19, 16'h0303);
+    step();
+    err_valid = '0;
+    expected_log = {32'hC008_0202, 32'h8013_0303, 32'h801E_0101};
+    ce += 2;
+    ue += 1;
+    // two more cycles, second batch logged after the first
+    report(0, 0, 5, 16'h0404);
+    report(2, 1, 4, 16'h0505);
+    step();
+    err_valid = '0;
+    expected_log.push_back(32'hC004_0505);
+    expected_log.push_back(32'h8005_0404);
+    ce += 1;
+    ue += 1;
+    step(8);
+    expect_read(A_ERRLOG_STATUS, 5, "ERRLOG_STATUS entries");
+    expect_read(A_CE, ce, "CE count");
+    expect_read(A_UE, ue, "UE count");
+    read_reg(A_IRQ_STATUS, data);
+    check(data[4] && data[11], $sformatf("UE and CE raised: %h", data));
+    foreach (expected_log[i]) begin
+      expect_read(A_ERRLOG_ENTRY, expected_log[i], $sformatf("log entry %0d", i));
+      write_reg(A_CMD, 32'h8);
+    end
+    expect_read(A_ERRLOG_ENTRY, 32'h0, "empty log");
+    expect_read(A_ERRLOG_STATUS, 0, "empty log status");
+    write_reg(A_CMD, 32'h8);
+    expect_read(A_ERRLOG_STATUS, 0, "pop of an empty log");
+
+    // overflow after 16 entries, counted all the same
+    expected_log.delete();
+    for (int i = 0; i < 20; i++) begin
+      report(i % 3, i % 2, i, i * 3);
+      step();
+      err_valid = '0;
+      step();
+      if (i < 16) expected_log.push_back({1'b1, 1'(i % 2), 8'd0, 6'(i), 16'(i * 3)});
+    end
+    step(4);
+    expect_read(A_ERRLOG_STATUS, 32'h110, "full log with OVERFLOW");
+    expect_read(A_CE, ce + 10, "CE count past the full log");
+    expect_read(A_UE, ue + 10, "UE count past the full log");
+    read_reg(A_IRQ_STATUS, data);
+    check(data[13], "ERRLOG_OVERFLOW raised");
+    foreach (expected_log[i]) begin
+      expect_read(A_ERRLOG_ENTRY, expected_log[i], $sformatf("full log entry %0d", i));
+      write_reg(A_CMD, 32'h8);
+    end
+    expect_read(A_ERRLOG_STATUS, 32'h100, "OVERFLOW kept after the log emptied");
+    clear_counters();
+    expect_read(A_ERRLOG_STATUS, 32'h0, "OVERFLOW cleared by COUNTERS_CLEAR");
+    expect_read(A_CE, 0, "CE cleared");
+
+    // a flipped bit in the log array is corrected on read and logged itself
+    report(0, 0, 33, 16'h0ABC);
+    step();
+    err_valid = '0;
+    step(4);
+    flipped_word = dut.u_err_log.head_reg;
+    dut.u_err_log.u_ram.g_flop.u_ram.mem_array[flipped_word][3] ^= 1'b1;
+    expect_read(A_ERRLOG_ENTRY, 32'h8021_0ABC, "log entry read through a corrected bit");
+    step(4);
+    expect_read(A_ERRLOG_STATUS, 2, "the log's own correction is logged");
+    write_reg(A_CMD, 32'h8);
+    expect_read(A_ERRLOG_ENTRY, {1'b1, 1'b0, 8'd0, 6'd46, 12'h0, flipped_word}, "log's own entry");
+    write_reg(A_CMD, 32'h8);
+    clear_counters();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // scrub tick, time, record writer errors
+
+  task automatic measure_tick(input int interval);
+    longint last;
+    int gaps[$];
+    write_reg(A_SCRUB, interval);
+    step(2);
+    @(negedge clk);
+    while (!scrub_tick) @(negedge clk);
+    last = cycle;
+    repeat (4) begin
+      @(negedge clk);
+      while (!scrub_tick) @(negedge clk);
+      gaps.push_back(cycle - last);
+      last = cycle;
+    end
+    #1;
+    step();
+    foreach (gaps[i])
+      check(gaps[i] == ((interval == 0) ? 1 : interval), $sformatf(
+            "scrub tick interval %0d: gap %0d", interval, gaps[i]));
+  endtask
+
+  task automatic test_misc();
+    logic [31:0] data;
+    measure_tick(0);
+    measure_tick(1);
+    measure_tick(2);
+    measure_tick(37);
+    measure_tick(256);
+    write_reg(A_SCRUB, 32'h100);
+    check(scrub_en == 1'b1, "scrub_en from CTRL reset value");
+
+    // TIME_HI holds the value latched by the last TIME_LO read
+    time_now = 48'hAAAA_1111_2222;
+    expect_read(A_TIME_LO, 32'h1111_2222, "TIME_LO");
+    time_now = 48'hBBBB_3333_4444;
+    expect_read(A_TIME_HI, 32'hAAAA, "TIME_HI latched");
+    expect_read(A_TIME_LO, 32'h3333_4444, "TIME_LO again");
+    expect_read(A_TIME_HI, 32'hBBBB, "TIME_HI latched again");
+    write_reg(A_TIME_LOAD_LO, 32'h8765_4321);
+    write_reg(A_TIME_LOAD_HI, 32'hFFFF_0FED);
+    check(time_load == 48'h0FED_8765_4321, $sformatf("time_load output %h", time_load));
+
+    axi_err_addr = 32'hCAFE_0100;
+    axi_err_info = 3'b110;
+    begin
+      axi_err_valid = 1'b1;
+      step();
+      axi_err_valid = 1'b0;
+    end
+    expect_read(A_AXI_ERR_ADDR, 32'hCAFE_0100, "AXI_ERR_ADDR");
+    expect_read(A_AXI_ERR_INFO, 32'h6, "AXI_ERR_INFO");
+
+    // status inputs
+    rd_active = 1'b1;
+    step();
+    read_reg(A_STATUS, data);
+    check(data[4] == 1'b1, "STATUS.READOUT_ACTIVE");
+    rd_active = 1'b0;
+    desc_prod = 16'h4321;
+    pay_prod  = 32'h0001_0008;
+    expect_read(A_DESC_PROD, 32'h4321, "DESC_PROD follows the record writer");
+    expect_read(A_PAY_PROD, 32'h0001_0008, "PAY_PROD follows the record writer");
+    check(ctrl_trig_en == 1'b0, "ctrl_trig_en reset");
+    write_reg(A_CTRL, 32'h5);
+    check(ctrl_trig_en == 1'b1 && scrub_en == 1'b1 && ctrl_ring_en == 1'b0, "CTRL outputs");
+    write_reg(A_CTRL, 32'h4);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // tmr upsets through the bound copies
+
+  typedef struct {
+    int copy[3];
+    int width;
+    string path;
+    bit counts_fixes;
+  } tmr_word_t;
+  tmr_word_t words[$];
+
+  task automatic collect_words();
+    int by_path[string];
+    foreach (crs_tmr_upset_pkg::copy_path[i]) begin
+      string path;
+      string word_path;
+      int copy_index;
+      path = crs_tmr_upset_pkg::copy_path[i];
+      // ".g_copy[N].u_copy.u_upset" ends every path
+      word_path = path.substr(0, path.len() - 26);
+      copy_index = path.substr(path.len() - 17, path.len() - 17).atoi();
+      if (!by_path.exists(word_path)) begin
+        tmr_word_t word;
+        word.path = word_path;
+        word.width = crs_tmr_upset_pkg::copy_width[i];
+        word.counts_fixes = (word_path == "tb_regfile.dut.u_events.g_counter[11].u_counter");
+        by_path[word_path] = words.size();
+        words.push_back(word);
+      end
+      words[by_path[word_path]].copy[copy_index] = i;
+    end
+  endtask
+
+  function automatic logic [64:0] copy_now(input int index);
+    return crs_tmr_upset_pkg::copy_word[index];
+  endfunction
+
+  int flips_done = 0;
+
+  // flips up to four bits at one falling edge and checks the word two cycles later
+  task automatic upset(input int word, input int copies[$], input int bits[$]);
+    logic [64:0] earlier[3];
+    logic [64:0] after  [3];
+    step();
+    @(negedge clk);
+    #1;
+    for (int c = 0; c < 3; c++) earlier[c] = copy_now(words[word].copy[c]);
+    foreach (copies[i]) begin
+      crs_tmr_upset_pkg::request_copy.push_back(words[word].copy[copies[i]]);
+      crs_tmr_upset_pkg::request_bit.push_back(bits[i]);
+    end
+    @(negedge clk);
+    #1;
+    crs_tmr_upset_pkg::request_copy.delete();
+    crs_tmr_upset_pkg::request_bit.delete();
+    flips_done++;
+    step(2);
+    @(negedge clk);
+    #1;
+    for (int c = 0; c < 3; c++) after[c] = copy_now(words[word].copy[c]);
+    if (words[word].counts_fixes) begin
+      check(after[0] == after[1] && after[1] == after[2] && ^after[0] == 1'b0, $sformatf(
+            "%s: copies after the fix %h %h %h", words[word].path, after[0], after[1], after[2]));
+    end else begin
+      check(after[0] == earlier[0] && after[1] == earlier[0] && after[2] == earlier[0], $sformatf(
+            "%s flips %p/%p: copies %h %h %h, before %h",
+            words[word].path,
+            copies,
+            bits,
+            after[0],
+            after[1],
+            after[2],
+            earlier[0]
+            ));
+    end
+    note_progress();
+  endtask
+
+  logic [17:0] stable_addr [$];
+  logic [31:0] stable_value[$];
+
+  task automatic test_tmr();
+    logic [31:0] fixes;
+    int expected_fixes;
+    collect_words();
+    check(words.size() >= 70, $sformatf("%0d TMR words found", words.size()));
+    $display("tmr: %0d words, %0d copies", words.size(), crs_tmr_upset_pkg::copy_path.size());
+    foreach (words[w]) begin
+      check(words[w].copy[0] != words[w].copy[1] && words[w].copy[1] != words[w].copy[2], $sformatf(
+            "%s: copies not found", words[w].path));
+    end
+
+    // make every register hold a mixed pattern so flips of ones and zeros both happen
+    write_reg(A_IRQ_ENABLE, 32'h2AAA);
+    write_reg(A_TIME_LOAD_LO, 32'hA5A5_5A5A);
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    clear_counters();
+    // registers whose value the upsets must leave alone
+    stable_addr.delete();
+    stable_value.delete();
+    for (int i = 0; i < crs_reg_count(); i++) begin
+      string name;
+      int offset, access, reset_kind, reset, mask;
+      logic [31:0] data;
+      crs_reg_entry(i, name, offset, access, reset_kind, reset, mask);
+      if (name inside {"TIME_LO", "TIME_HI", "IRQ_STATUS", "TMR_FIX", "CE_COUNT", "UE_COUNT",
+                       "ERRLOG_ENTRY", "ERRLOG_STATUS"} || offset >= 32'h1000)
+        continue;
+      read_reg(offset[17:0], data);
+      stable_addr.push_back(offset[17:0]);
+      stable_value.push_back(data);
+    end
+    // the first correction sets TMR_FIX in IRQ_STATUS, so that word is then stable
+    upset(0, {0}, {0});
+    expected_fixes = 1;
+
+    // every single bit of every copy of every word
+    foreach (words[w]) begin
+      for (int c = 0; c < 3; c++) begin
+        for (int b = 0; b < words[w].width; b++) begin
+          upset(w, {c}, {b});
+          expected_fixes++;
+        end
+      end
+    end
+    step(4);
+    read_reg(A_TMR_FIX, fixes);
+    check(fixes == expected_fixes, $sformatf(
+          "TMR_FIX after single flips: %0d, expected %0d", fixes, expected_fixes));
+
+    // the same bit in two copies, and two bits in one copy
+    foreach (words[w]) begin
+      for (int b = 0; b < words[w].width; b++) begin
+        int pair;
+        pair = $urandom_range(0, 2);
+        upset(w, {pair, (pair + 1) % 3}, {b, b});
+        expected_fixes++;
+      end
+      // every pair of bits in one copy for words up to 16 bits, a random sample above that
+      for (int c = 0; c < 3; c++) begin
+        if (words[w].width <= 17) begin
+          for (int b0 = 0; b0 < words[w].width; b0++) begin
+            for (int b1 = b0 + 1; b1 < words[w].width; b1++) begin
+              upset(w, {c, c}, {b0, b1});
+              expected_fixes++;
+            end
+          end
+        end else begin
+          for (int n = 0; n < 12; n++) begin
+            int b0, b1;
+            b0 = $urandom_range(0, words[w].width - 1);
+            b1 = (b0 + 1 + $urandom_range(0, words[w].width - 2)) % words[w].width;
+            upset(w, {c, c}, {b0, b1});
+            expected_fixes++;
+          end
+        end
+      end
+      // different bits in two copies
+      for (int n = 0; n < 4; n++) begin
+        int b0, b1, c0;
+        b0 = $urandom_range(0, words[w].width - 1);
+        b1 = $urandom_range(0, words[w].width - 1);
+        c0 = $urandom_range(0, 2);
+        upset(w, {c0, (c0 + 1 + $urandom_range(0, 1)) % 3}, {b0, b1});
+        expected_fixes++;
+      end
+    end
+    // corrections reported by other units, one count per port and cycle
+    for (int n = 0; n < 20; n++) begin
+      tmr_fix = 2'($urandom_range(0, 3));
+      expected_fixes += tmr_fix[0] + tmr_fix[1];
+      step();
+    end
+    tmr_fix = '0;
+    step(4);
+    read_reg(A_TMR_FIX, fixes);
+    check(fixes == expected_fixes, $sformatf(
+          "TMR_FIX after double flips: %0d, expected %0d", fixes, expected_fixes));
+    // every register reads what it read before the upsets
+    foreach (stable_addr[i]) begin
+      expect_read(stable_addr[i], stable_value[i], "register after the upsets");
+    end
+    clear_counters();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // reset in mid-transfer and an access in the first cycle after reset
+
+  bit in_reset_check = 0;
+
+  // while reset is low no port accepts a transfer
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      checks++;
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid ||
+          irq) begin
+        errors++;
+        $error("a ready or valid is high in reset: aw %b w %b ar %b b %b r %b irq %b",
+               s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid, irq);
+      end
+    end
+  end
+
+  task automatic test_reset_mid_transfer();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+
+    // a pending interrupt, a write waiting on B and a read waiting on R
+    write_reg(A_IRQ_ENABLE, 32'h1);
+    begin
+      cnt_record = 1'b1;
+      step();
+      cnt_record = 1'b0;
+    end
+    step(3);
+    check(irq == 1'b1, "irq before the reset");
+    b_ready_percent = 0;
+    r_ready_percent = 0;
+    step();
+    fork
+      begin
+        send_aw(A_HOLDOFF, 0);
+      end
+      begin
+        send_w(32'h5555, 4'hF, 0);
+      end
+      begin
+        send_ar(A_ID, 0);
+      end
+    join
+    step(3);
+    check(s_axil_bvalid && s_axil_rvalid, "B and R held by the master before the reset");
+    // reset lands while B and R are held and a new AW is presented
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = A_TIME_LOAD_LO;
+    @(negedge clk);
+    rst_n = 1'b0;
+    ring_init_busy = 1'b1;
+    @(negedge clk);
+    check(!s_axil_awready && !s_axil_bvalid && !s_axil_rvalid && !irq,
+          "outputs in the first reset cycle");
+    step(4);
+    s_axil_awvalid  = 1'b0;
+    b_ready_percent = 100;
+    r_ready_percent = 100;
+    b_seen.delete();
+    r_seen_resp.delete();
+    r_seen_data.delete();
+    b_seen_cycle.delete();
+    r_seen_cycle.delete();
+
+    // the access is presented so that its handshake falls in the first cycle after reset
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = A_TIME_LOAD_LO;
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = 32'h1357_9BDF;
+    s_axil_wstrb = 4'hF;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = A_HOLDOFF;
+    rst_n = 1'b1;
+    @(negedge clk);
+    check(s_axil_awready && s_axil_wready && s_axil_arready,
+          "AW, W and AR accepted in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    wait_b(resp);
+    check(resp == OKAY, "write in the first cycle after reset");
+    wait_r(resp, data);
+    check(resp == OKAY && data == 32'h400, $sformatf(
+          "read in the first cycle after reset: HOLDOFF %h, expected the reset value 400", data));
+    expect_read(A_TIME_LOAD_LO, 32'h1357_9BDF, "write taken in the first cycle after reset");
+    expect_read(A_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");
+    expect_read(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
+    check(irq == 1'b0, "irq after reset");
+
+    // a bank access in the first cycle after reset is held until the sweep ends
+    do_reset(3);
+    begin
+      longint started;
+      started = cycle;
+      expect_read(node_addr(1, 1, 0), 32'h0, "bank read right after reset");
+      check(cycle - started >= INIT_CYCLES - 5, $sformatf(
+            "bank read right after reset answered after %0d cycles", cycle - started));
+    end
+    wait_init();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    $display("tb_regfile seed %0d", seed);
+    load_addresses();
+    for (int b = 0; b < 2; b++) clear_bank(b);
+    init_left[0] = INIT_CYCLES;
+    init_left[1] = INIT_CYCLES;
+    do_reset(5);
+    wait_init();
+
+    test_reset_and_access();
+    $display("reset and access done, checks %0d errors %0d", checks, errors);
+    test_write_orders();
+    test_same_cycle();
+    test_random_traffic(400);
+    $display("axi done, checks %0d errors %0d", checks, errors);
+    test_slverr();
+    test_irq();
+    test_counters();
+    $display("slverr, irq, counters done, checks %0d errors %0d", checks, errors);
+    test_commit();
+    $display("commit done at cycle %0d checks %0d errors %0d", cycle, checks, errors);
+    test_banks();
+    $display("commit and banks done, checks %0d errors %0d", checks, errors);
+    test_errlog();
+    test_misc();
+    test_tmr();
+    $display("errlog, misc, tmr done, checks %0d errors %0d", checks, errors);
+    test_reset_mid_transfer();
+
+    if (errors == 0 && checks > 0) $display("RESULT tb_regfile PASS checks=%0d", checks);
+    else $display("RESULT tb_regfile FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule

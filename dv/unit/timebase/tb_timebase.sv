@@ -1,0 +1,291 @@
+`timescale 1ns / 1ps
+
+module tb_timebase;
+
+  localparam WATCHDOG_CYCLES = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic frame_start = 1'b0;
+  logic time_sync = 1'b0;
+  logic [47:0] load_value = '0;
+  wire [47:0] time_frame;
+  wire [47:0] time_now;
+  wire time_late;
+
+  crs_timebase dut (.*);
+
+  always #5 clk = ~clk;
+
+  int seed = 1;
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+  longint progress_cycle = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - progress_cycle > WATCHDOG_CYCLES)
+      $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  task automatic step(input int n = 1);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // reference: time counts frame starts, a rise of time_sync seen after two sampling edges
+  // arms one load for the first frame that starts after the cycle it is seen in
+
+  logic [2:0] sampled = '0;
+  logic [47:0] model_time = '0;
+  bit model_pending = 0;
+  bit model_late_next = 0;
+  int loads = 0;
+  int late_pulses = 0;
+  int model_loads = 0;
+  int model_late = 0;
+  bit model_started = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sampled = '0;
+      model_time = '0;
+      model_pending = 0;
+      model_late_next = 0;
+      model_started = 0;
+    end else begin
+      bit seen;
+      bit load;
+      logic [47:0] next_time;
+      // check the cycle that just ended
+      if (model_started) begin
+        checks++;
+        if (time_now !== model_time || time_late !== model_late_next) begin
+          errors++;
+          $error("cycle %0d: time %0d late %b, expected %0d late %b", cycle, time_now, time_late,
+                 model_time, model_late_next);
+        end
+        if (frame_start) begin
+          next_time = model_pending ? load_value : model_time + 1;
+          checks++;
+          if (time_frame !== next_time) begin
+            errors++;
+            $error("cycle %0d: time_frame %0d at a frame start, expected %0d", cycle, time_frame,
+                   next_time);
+          end
+        end else begin
+          checks++;
+          if (time_frame !== model_time) begin
+            errors++;
+            $error("cycle %0d: time_frame %0d between frames, expected %0d", cycle, time_frame,
+                   model_time);
+          end
+        end
+      end
+      model_started = 1;
+      late_pulses += time_late;
+      seen = sampled[1] & ~sampled[2];
+      load = frame_start & model_pending;
+      model_late_next = 0;
+      if (frame_start) begin
+        if (load) begin
+          model_late_next = load_value < model_time + 1;
+          model_time = load_value;
+          model_loads++;
+          model_late += model_late_next;
+        end else begin
+          model_time = model_time + 1;
+        end
+      end
+      model_pending = (model_pending & ~load) | seen;
+      sampled = {sampled[1:0], time_sync};
+    end
+  end
+
+  always @(posedge clk)
+    if (rst_n && dut.load_now) begin
+      loads <= loads + 1;
+      if ($test$plusargs("verbose")) $display("load at cycle %0d", cycle);
+    end
+  always @(posedge clk)
+    if ($test$plusargs("verbose") && dut.sync_edge)
+      $display("edge seen at cycle %0d", cycle);
+
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic frames(input int count, input int gap_max);
+    repeat (count) begin
+      frame_start = 1'b1;
+      step();
+      frame_start = 1'b0;
+      if (gap_max > 0) step($urandom_range(0, gap_max));
+      progress_cycle = cycle;
+    end
+  endtask
+
+  // raises time_sync at a fraction of a cycle after the current edge for a given length in ns
+  task automatic sync_pulse(input int offset_ns, input int length_ns);
+    #(offset_ns);
+    time_sync = 1'b1;
+    #(length_ns);
+    time_sync = 1'b0;
+  endtask
+
+  task automatic test_count();
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    check(time_now == 0, $sformatf("time after reset %0d", time_now));
+    frame_start = 1'b1;
+    #1;
+    check(time_frame == 1, $sformatf("first frame after reset shows time %0d", time_frame));
+    step();
+    frame_start = 1'b0;
+    check(time_now == 1, $sformatf("first frame after reset has time %0d", time_now));
+    frames(200, 20);
+    check(time_now == 201, $sformatf("time after 201 frames %0d", time_now));
+  endtask
+
+  // frame starts every cycle around a sync rise, the load lands two frames after the rise
+  task automatic test_directed_load();
+    logic [47:0] base;
+    logic [47:0] seen_times[$];
+    load_value = 48'h0000_1000_0000;
+    step(5);
+    base = time_now;
+    fork
+      sync_pulse(3, 40);
+      begin
+        step();
+        repeat (6) begin
+          frame_start = 1'b1;
+          step();
+          seen_times.push_back(time_now);
+        end
+        frame_start = 1'b0;
+      end
+    join
+    // rise sampled at the first edge, seen in the next cycle, so frames 1 and 2 count normally
+    check(
+        seen_times[0] == base + 1 && seen_times[1] == base + 2 &&
+              seen_times[2] == load_value && seen_times[3] == load_value + 1,
+        $sformatf("frames around a sync load: %p from %0d", seen_times, base));
+    step(4);
+  endtask
+
+  task automatic test_random(input int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int kind;
+      int before_loads;
+      kind = $urandom_range(0, 5);
+      if ($test$plusargs("verbose")) $display("round %0d kind %0d at cycle %0d", r, kind, cycle);
+      before_loads = loads;
+      // forward or backward loads, equal loads included
+      case ($urandom_range(
+          0, 3
+      ))
+        0: load_value = time_now + $urandom_range(0, 3);
+        1: load_value = time_now - $urandom_range(0, 3);
+        2: load_value = {$urandom(), $urandom()};
+        default: load_value = time_now + 2;
+      endcase
+      fork
+        begin
+          case (kind)
+            0: sync_pulse($urandom_range(1, 9), 10 * $urandom_range(2, 6));  // two cycles or more
+            1: sync_pulse($urandom_range(1, 9), 10 * $urandom_range(50, 150));  // long
+            2: sync_pulse($urandom_range(2, 4), $urandom_range(1, 4));  // inside one cycle
+            3: begin  // across the next edge, the task starts 1 ns after an edge
+              int offset;
+              offset = $urandom_range(5, 7);
+              sync_pulse(offset, 10 - (1 + offset) + 1 + $urandom_range(0, 3));
+            end
+            4: begin  // a second rise before the load, no frame starts in between
+              sync_pulse($urandom_range(1, 9), 20);
+              #(20);
+              sync_pulse(3, 25);
+            end
+            default: ;
+          endcase
+        end
+        if (kind != 4) frames($urandom_range(1, 6), 12);
+      join
+      if (kind == 4) step($urandom_range(3, 6));
+      frames(3, 3);
+      step(3);
+      case (kind)
+        0, 1, 3, 4:
+        check(loads == before_loads + 1, $sformatf(
+              "round %0d kind %0d: %0d loads, expected one", r, kind, loads - before_loads));
+        default:
+        check(loads == before_loads, $sformatf(
+              "round %0d kind %0d: %0d loads, expected none", r, kind, loads - before_loads));
+      endcase
+    end
+  endtask
+
+  // a load that moves time backwards raises time_late once, an equal or later one does not
+  task automatic test_late();
+    int pulses_earlier;
+    logic signed [47:0] offset;
+    for (int delta = -3; delta <= 3; delta++) begin
+      pulses_earlier = late_pulses;
+      step(2);
+      offset = 1 + delta;
+      load_value = time_now + offset;
+      sync_pulse(4, 30);
+      step(3);
+      frames(2, 2);
+      step(2);
+      check(late_pulses == pulses_earlier + (delta < 0 ? 1 : 0), $sformatf(
+            "load %0d frames from the expected time: %0d TIME_LATE pulses",
+            delta,
+            late_pulses - pulses_earlier
+            ));
+    end
+  endtask
+
+  // reset with a load pending drops it, and the first frame after reset has time 1
+  task automatic test_reset_pending();
+    load_value = 48'hABCD;
+    sync_pulse(3, 30);
+    step(4);
+    check(dut.load_pending_reg == 1'b1, "load pending pulses_earlier the reset");
+    rst_n = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    frames(1, 0);
+    check(time_now == 1, $sformatf("first frame after a reset with a load pending: %0d", time_now));
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    test_count();
+    test_directed_load();
+    test_random(300);
+    test_late();
+    test_reset_pending();
+    check(model_loads == loads && model_late == late_pulses, $sformatf(
+          "totals: %0d loads and %0d late pulses, model %0d and %0d",
+          loads,
+          late_pulses,
+          model_loads,
+          model_late
+          ));
+    if (errors == 0 && checks > 0) $display("RESULT tb_timebase PASS checks=%0d", checks);
+    else $display("RESULT tb_timebase FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule

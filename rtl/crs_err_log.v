@@ -1,0 +1,244 @@
+`include "crs_defs.vh"
+
+module crs_err_log #(
+    parameter PORTS   = 8,
+    parameter COUNT_W = 5
+) (
+    input clk,
+    input rst_n,
+
+    input [   PORTS-1:0] rep_valid,
+    input [   PORTS-1:0] rep_ue,
+    input [ 6*PORTS-1:0] rep_mem,
+    input [16*PORTS-1:0] rep_addr,
+
+    input         pop,
+    input         clear_overflow,
+    input         scrub_en,
+    input         scrub_tick,
+    input         entry_rd_valid,
+    output        entry_rsp_valid,
+    output [31:0] entry_rsp_data,
+    output        entry_rsp_ue,
+
+    output [        4:0] count,
+    output               overflow,
+    output               overflow_event,
+    output [COUNT_W-1:0] ce_count,
+    output [COUNT_W-1:0] ue_count
+);
+
+  localparam SOURCES = PORTS + 1;
+  localparam DEPTH = 16;
+  localparam PTR_W = 4;
+  localparam MEM_W = 6;
+  localparam ADDR_W = 16;
+  localparam ENTRY_W = 1 + MEM_W + ADDR_W;
+
+  // the log's own array reports as the last source
+  wire    [        SOURCES-1:0] src_valid;
+  wire    [        SOURCES-1:0] src_ue;
+  wire    [  MEM_W*SOURCES-1:0] src_mem;
+  wire    [ ADDR_W*SOURCES-1:0] src_addr;
+
+  wire                          own_err_valid;
+  wire                          own_err_ue;
+  wire    [          PTR_W-1:0] own_err_addr;
+
+  // two entries per source, the first of each source takes part in the pick
+  reg     [        SOURCES-1:0] first_valid_reg;
+  reg     [        SOURCES-1:0] first_old_reg;
+  reg     [ENTRY_W*SOURCES-1:0] first_entry_reg;
+  reg     [        SOURCES-1:0] second_valid_reg;
+  reg     [ENTRY_W*SOURCES-1:0] second_entry_reg;
+
+  reg     [        SOURCES-1:0] pick;
+  reg                           pick_any;
+  reg     [          MEM_W-1:0] pick_mem;
+  reg     [        ENTRY_W-1:0] pick_entry;
+
+  wire    [        SOURCES-1:0] taken;
+  reg     [        SOURCES-1:0] kept_valid;
+  reg     [        SOURCES-1:0] kept_old;
+  reg     [        SOURCES-1:0] kept_second;
+  wire                          kept_any;
+  wire                          kept_any_old;
+  wire    [        SOURCES-1:0] collide;
+  wire    [ENTRY_W*SOURCES-1:0] src_entry;
+
+  reg     [          PTR_W-1:0] head_reg;
+  reg     [          PTR_W-1:0] tail_reg;
+  reg     [                4:0] count_reg;
+  reg                           overflow_reg;
+  reg                           overflow_event_reg;
+  reg     [        COUNT_W-1:0] ce_count_reg;
+  reg     [        COUNT_W-1:0] ue_count_reg;
+  reg     [        COUNT_W-1:0] ce_sum;
+  reg     [        COUNT_W-1:0] ue_sum;
+
+  wire                          ram_init_busy;
+  wire                          log_full;
+  wire                          push;
+  wire                          drop;
+  wire                          pop_take;
+  wire    [        ENTRY_W-1:0] rsp_entry;
+  wire                          rsp_valid;
+  wire                          rsp_ue;
+
+  // nobody waits for a scrub pass of the log, and a corrected entry needs no flag on read
+  wire                          unused_scrub_wrap;
+  wire                          unused_rsp_ce;
+
+  integer                       s;
+
+  assign src_valid = {own_err_valid, rep_valid};
+  assign src_ue = {own_err_ue, rep_ue};
+  assign src_mem = {`CRS_MEM_ERRLOG, rep_mem};
+  assign src_addr = {{(ADDR_W - PTR_W) {1'b0}}, own_err_addr, rep_addr};
+
+  // error counts of the cycle
+  always @(*) begin
+    ce_sum = {COUNT_W{1'b0}};
+    ue_sum = {COUNT_W{1'b0}};
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      ce_sum = ce_sum + {{(COUNT_W - 1) {1'b0}}, src_valid[s] & ~src_ue[s]};
+      ue_sum = ue_sum + {{(COUNT_W - 1) {1'b0}}, src_valid[s] & src_ue[s]};
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < SOURCES; g = g + 1) begin : g_entry
+      assign src_entry[g*ENTRY_W+:ENTRY_W] = {
+        src_ue[g], src_mem[g*MEM_W+:MEM_W], src_addr[g*ADDR_W+:ADDR_W]
+      };
+    end
+  endgenerate
+
+  // oldest batch first, lowest memory id within it
+  always @(*) begin
+    pick       = {SOURCES{1'b0}};
+    pick_any   = 1'b0;
+    pick_mem   = {MEM_W{1'b0}};
+    pick_entry = {ENTRY_W{1'b0}};
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      if (first_valid_reg[s] && first_old_reg[s] &&
+          (!pick_any || first_entry_reg[s*ENTRY_W+ADDR_W+:MEM_W] < pick_mem)) begin
+        pick       = {SOURCES{1'b0}};
+        pick[s]    = 1'b1;
+        pick_any   = 1'b1;
+        pick_mem   = first_entry_reg[s*ENTRY_W+ADDR_W+:MEM_W];
+        pick_entry = first_entry_reg[s*ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
+
+  // the holding stage drains one entry per cycle once the array is swept
+  assign pop_take = pop & (count_reg != 5'd0);
+  assign log_full = (count_reg == DEPTH[4:0]) & ~pop_take;
+  assign taken = ram_init_busy ? {SOURCES{1'b0}} : pick;
+  assign push = pick_any & ~ram_init_busy & ~log_full;
+
+  // what stays after the drain, a second entry moving up is younger than every first entry
+  always @(*) begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      kept_valid[s]  = taken[s] ? second_valid_reg[s] : first_valid_reg[s];
+      kept_old[s]    = ~taken[s] & first_old_reg[s];
+      kept_second[s] = ~taken[s] & second_valid_reg[s];
+    end
+  end
+
+  assign kept_any = |kept_valid;
+  assign kept_any_old = |(kept_valid & kept_old);
+  assign collide = src_valid & kept_valid & kept_second;
+  assign drop = (pick_any & ~ram_init_busy & log_full) | (|collide);
+
+  // a new report joins the oldest batch only when nothing else is held
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_valid_reg  <= {SOURCES{1'b0}};
+      first_old_reg    <= {SOURCES{1'b0}};
+      second_valid_reg <= {SOURCES{1'b0}};
+    end else begin
+      first_valid_reg <= kept_valid | src_valid;
+      first_old_reg    <= (kept_valid & (kept_old | {SOURCES{~kept_any_old}})) |
+          (~kept_valid & src_valid & {SOURCES{~kept_any}});
+      second_valid_reg <= kept_second | (src_valid & kept_valid);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      if (!kept_valid[s]) begin
+        first_entry_reg[s*ENTRY_W+:ENTRY_W] <= src_entry[s*ENTRY_W+:ENTRY_W];
+      end else if (taken[s]) begin
+        first_entry_reg[s*ENTRY_W+:ENTRY_W] <= second_entry_reg[s*ENTRY_W+:ENTRY_W];
+      end
+      if (src_valid[s] && kept_valid[s] && !kept_second[s]) begin
+        second_entry_reg[s*ENTRY_W+:ENTRY_W] <= src_entry[s*ENTRY_W+:ENTRY_W];
+      end
+    end
+  end
+
+  // fifo pointers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg           <= {PTR_W{1'b0}};
+      tail_reg           <= {PTR_W{1'b0}};
+      count_reg          <= 5'd0;
+      overflow_reg       <= 1'b0;
+      overflow_event_reg <= 1'b0;
+      ce_count_reg       <= {COUNT_W{1'b0}};
+      ue_count_reg       <= {COUNT_W{1'b0}};
+    end else begin
+      if (push) tail_reg <= tail_reg + 1'b1;
+      if (pop_take) head_reg <= head_reg + 1'b1;
+      if (push && !pop_take) count_reg <= count_reg + 1'b1;
+      else if (pop_take && !push) count_reg <= count_reg - 1'b1;
+      overflow_reg       <= (overflow_reg & ~clear_overflow) | drop;
+      overflow_event_reg <= drop;
+      ce_count_reg       <= ce_sum;
+      ue_count_reg       <= ue_sum;
+    end
+  end
+
+  // entry array
+  crs_ram_secded #(
+      .DATA_W (ENTRY_W),
+      .DEPTH  (DEPTH),
+      .ADDR_W (PTR_W),
+      .BACKEND(0),
+      .MEM_ID (`CRS_MEM_ERRLOG)
+  ) u_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_start(1'b0),
+      .init_busy(ram_init_busy),
+      .rd_valid(entry_rd_valid),
+      .rd_addr(head_reg),
+      .wr_valid(push),
+      .wr_addr(tail_reg),
+      .wr_data(pick_entry),
+      .rsp_valid(rsp_valid),
+      .rsp_data(rsp_entry),
+      .rsp_ce(unused_rsp_ce),
+      .rsp_ue(rsp_ue),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .scrub_wrap(unused_scrub_wrap),
+      .err_valid(own_err_valid),
+      .err_ue(own_err_ue),
+      .err_addr(own_err_addr)
+  );
+
+  assign entry_rsp_valid = rsp_valid;
+  assign entry_rsp_data = {1'b1, rsp_entry[ENTRY_W-1], 8'd0, rsp_entry[ENTRY_W-2:0]};
+  assign entry_rsp_ue = rsp_ue;
+
+  assign count = count_reg;
+  assign overflow = overflow_reg;
+  assign overflow_event = overflow_event_reg;
+  assign ce_count = ce_count_reg;
+  assign ue_count = ue_count_reg;
+
+endmodule

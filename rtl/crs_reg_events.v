@@ -1,0 +1,214 @@
+module crs_reg_events #(
+    parameter FIX_INPUTS = 64,
+    parameter SOURCE_COUNT_W = 5
+) (
+    input clk,
+    input rst_n,
+
+    // count pulses
+    input                      cnt_trigger,
+    input                      cnt_record,
+    input                      cnt_drop_slot,
+    input                      cnt_drop_desc,
+    input                      cnt_drop_desc_err,
+    input                      cnt_retrigger,
+    input                      cnt_frame_error,
+    input                      cnt_watchdog,
+    input                      cnt_truncated,
+    input                      cnt_payload_err,
+    input                      cnt_cand_expired,
+    input [SOURCE_COUNT_W-1:0] ce_count,
+    input [SOURCE_COUNT_W-1:0] ue_count,
+    input [    FIX_INPUTS-1:0] fix_in,
+    input                      counters_clear,
+
+    // other interrupt causes
+    input bank_bad_set,
+    input time_late,
+    input commit_done,
+    input commit_refused,
+    input log_overflow,
+
+    // register writes
+    input        status_write,
+    input        enable_write,
+    input [13:0] write_data,
+    input [13:0] write_mask,
+
+    output [15*32-1:0] counters,
+    output [     13:0] irq_status,
+    output [     13:0] irq_enable,
+    output             irq
+);
+
+  localparam COUNTERS = 15;
+  localparam CNT_TRIGGERS = 0;
+  localparam CNT_RECORDS = 1;
+  localparam CNT_DROPS = 2;
+  localparam CNT_DROP_SLOT = 3;
+  localparam CNT_DROP_DESC = 4;
+  localparam CNT_DROP_DESC_ERR = 5;
+  localparam CNT_RETRIGGERS = 6;
+  localparam CNT_FRAME_ERRORS = 7;
+  localparam CNT_WATCHDOG = 8;
+  localparam CNT_CE = 9;
+  localparam CNT_UE = 10;
+  localparam CNT_TMR_FIX = 11;
+  localparam CNT_TRUNCATED = 12;
+  localparam CNT_PAYLOAD_ERR = 13;
+  localparam CNT_CAND_EXPIRED = 14;
+
+  localparam IRQ_CAUSES = 14;
+  localparam IRQ_RECORD = 0;
+  localparam IRQ_DROP = 1;
+  localparam IRQ_DESC_ERR = 2;
+  localparam IRQ_PAYLOAD_ERR = 3;
+  localparam IRQ_UE = 4;
+  localparam IRQ_BANK_BAD = 5;
+  localparam IRQ_TIME_LATE = 6;
+  localparam IRQ_WATCHDOG = 7;
+  localparam IRQ_FRAME_ERR = 8;
+  localparam IRQ_COMMIT_DONE = 9;
+  localparam IRQ_COMMIT_REFUSED = 10;
+  localparam IRQ_CE = 11;
+  localparam IRQ_TMR_FIX = 12;
+  localparam IRQ_ERRLOG_OVERFLOW = 13;
+
+  // fixes of this module's own words follow the inputs
+  localparam FIX_TOTAL = FIX_INPUTS + COUNTERS + 2;
+  localparam FIX_COUNT_W = 8;
+
+  wire    [           31:0] counter_value [0:COUNTERS-1];
+  reg     [           31:0] counter_inc   [0:COUNTERS-1];
+  wire    [  FIX_TOTAL-1:0] fix_vector;
+  reg     [FIX_COUNT_W-1:0] fix_sum;
+  reg     [FIX_COUNT_W-1:0] fix_count_reg;
+  wire    [ IRQ_CAUSES-1:0] irq_set;
+  wire    [ IRQ_CAUSES-1:0] irq_clear;
+  wire    [ IRQ_CAUSES-1:0] status_value;
+  wire    [ IRQ_CAUSES-1:0] enable_value;
+  wire    [ IRQ_CAUSES-1:0] status_next;
+  wire    [ IRQ_CAUSES-1:0] enable_next;
+  reg                       irq_reg;
+
+  integer                   k;
+  genvar i;
+
+  assign fix_vector[FIX_INPUTS-1:0] = fix_in;
+
+  // corrections are summed a cycle after they happen
+  always @(*) begin
+    fix_sum = {FIX_COUNT_W{1'b0}};
+    for (k = 0; k < FIX_TOTAL; k = k + 1) begin
+      fix_sum = fix_sum + {{(FIX_COUNT_W - 1) {1'b0}}, fix_vector[k]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fix_count_reg <= {FIX_COUNT_W{1'b0}};
+    end else begin
+      fix_count_reg <= fix_sum;
+    end
+  end
+
+  // counters, clear first and then the increment of the same cycle
+  always @(*) begin
+    for (k = 0; k < COUNTERS; k = k + 1) counter_inc[k] = 32'd0;
+    counter_inc[CNT_TRIGGERS] = {31'd0, cnt_trigger};
+    counter_inc[CNT_RECORDS] = {31'd0, cnt_record};
+    counter_inc[CNT_DROPS] = {31'd0, cnt_drop_slot} + {31'd0, cnt_drop_desc} +
+        {31'd0, cnt_drop_desc_err};
+    counter_inc[CNT_DROP_SLOT] = {31'd0, cnt_drop_slot};
+    counter_inc[CNT_DROP_DESC] = {31'd0, cnt_drop_desc};
+    counter_inc[CNT_DROP_DESC_ERR] = {31'd0, cnt_drop_desc_err};
+    counter_inc[CNT_RETRIGGERS] = {31'd0, cnt_retrigger};
+    counter_inc[CNT_FRAME_ERRORS] = {31'd0, cnt_frame_error};
+    counter_inc[CNT_WATCHDOG] = {31'd0, cnt_watchdog};
+    counter_inc[CNT_CE] = {{(32 - SOURCE_COUNT_W) {1'b0}}, ce_count};
+    counter_inc[CNT_UE] = {{(32 - SOURCE_COUNT_W) {1'b0}}, ue_count};
+    counter_inc[CNT_TMR_FIX] = {{(32 - FIX_COUNT_W) {1'b0}}, fix_count_reg};
+    counter_inc[CNT_TRUNCATED] = {31'd0, cnt_truncated};
+    counter_inc[CNT_PAYLOAD_ERR] = {31'd0, cnt_payload_err};
+    counter_inc[CNT_CAND_EXPIRED] = {31'd0, cnt_cand_expired};
+  end
+
+  generate
+    for (i = 0; i < COUNTERS; i = i + 1) begin : g_counter
+      crs_tmr_word #(
+          .WIDTH(32),
+          .RESET(32'd0)
+      ) u_counter (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(counters_clear | (counter_inc[i] != 32'd0)),
+          .wr_data((counters_clear ? 32'd0 : counter_value[i]) + counter_inc[i]),
+          .value(counter_value[i]),
+          .fix(fix_vector[FIX_INPUTS+i])
+      );
+
+      assign counters[32*i+:32] = counter_value[i];
+    end
+  endgenerate
+
+  // interrupt causes, a cause set in the same cycle as its clear stays set
+  assign irq_set[IRQ_RECORD] = cnt_record;
+  assign irq_set[IRQ_DROP] = cnt_drop_slot | cnt_drop_desc | cnt_drop_desc_err;
+  assign irq_set[IRQ_DESC_ERR] = cnt_drop_desc_err;
+  assign irq_set[IRQ_PAYLOAD_ERR] = cnt_payload_err;
+  assign irq_set[IRQ_UE] = (ue_count != {SOURCE_COUNT_W{1'b0}});
+  assign irq_set[IRQ_BANK_BAD] = bank_bad_set;
+  assign irq_set[IRQ_TIME_LATE] = time_late;
+  assign irq_set[IRQ_WATCHDOG] = cnt_watchdog;
+  assign irq_set[IRQ_FRAME_ERR] = cnt_frame_error;
+  assign irq_set[IRQ_COMMIT_DONE] = commit_done;
+  assign irq_set[IRQ_COMMIT_REFUSED] = commit_refused;
+  assign irq_set[IRQ_CE] = (ce_count != {SOURCE_COUNT_W{1'b0}});
+  assign irq_set[IRQ_TMR_FIX] = (fix_count_reg != {FIX_COUNT_W{1'b0}});
+  assign irq_set[IRQ_ERRLOG_OVERFLOW] = log_overflow;
+  assign irq_clear = {IRQ_CAUSES{status_write}} & write_data & write_mask;
+
+  crs_tmr_word #(
+      .WIDTH(IRQ_CAUSES),
+      .RESET({IRQ_CAUSES{1'b0}})
+  ) u_irq_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en((|irq_set) | (|irq_clear)),
+      .wr_data(status_next),
+      .value(status_value),
+      .fix(fix_vector[FIX_INPUTS+COUNTERS])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(IRQ_CAUSES),
+      .RESET({IRQ_CAUSES{1'b0}})
+  ) u_irq_enable (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(enable_write),
+      .wr_data(enable_next),
+      .value(enable_value),
+      .fix(fix_vector[FIX_INPUTS+COUNTERS+1])
+  );
+
+  // irq is taken from the values the words take at this edge, so it is high exactly while an
+  // enabled cause reads as set
+  assign status_next = ((|irq_set) | (|irq_clear)) ? ((status_value & ~irq_clear) | irq_set) :
+      status_value;
+  assign enable_next = enable_write ? ((enable_value & ~write_mask) | (write_data & write_mask)) :
+      enable_value;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_reg <= 1'b0;
+    end else begin
+      irq_reg <= |(status_next & enable_next);
+    end
+  end
+
+  assign irq = rst_n & irq_reg;
+  assign irq_status = status_value;
+  assign irq_enable = enable_value;
+
+endmodule

@@ -1,0 +1,1101 @@
+`include "crs_defs.vh"
+
+module crs_regfile #(
+    parameter ERR_PORTS = 8,
+    parameter FIX_PORTS = 1
+) (
+    input clk,
+    input rst_n,
+    input [1:0] instance_id,
+
+    // axi4-lite slave
+    input         s_axil_awvalid,
+    output        s_axil_awready,
+    input  [17:0] s_axil_awaddr,
+    input  [ 2:0] s_axil_awprot,
+    input         s_axil_wvalid,
+    output        s_axil_wready,
+    input  [31:0] s_axil_wdata,
+    input  [ 3:0] s_axil_wstrb,
+    output        s_axil_bvalid,
+    input         s_axil_bready,
+    output [ 1:0] s_axil_bresp,
+    input         s_axil_arvalid,
+    output        s_axil_arready,
+    input  [17:0] s_axil_araddr,
+    input  [ 2:0] s_axil_arprot,
+    output        s_axil_rvalid,
+    input         s_axil_rready,
+    output [31:0] s_axil_rdata,
+    output [ 1:0] s_axil_rresp,
+    output        irq,
+
+    // active configuration
+    output [     11:0] cfg_w,
+    output [     10:0] cfg_p,
+    output [     15:0] cfg_holdoff,
+    output [      4:0] cfg_coinc_count,
+    output [     15:0] cfg_coinc_window,
+    output [      3:0] cfg_hp_shift,
+    output [      3:0] cfg_ms_shift,
+    output [     31:0] cfg_ms_min,
+    output [     23:0] cfg_watchdog,
+    output             cfg_bank_sel,
+    output [     23:0] cfg_lowconf,
+    output [16*12-1:0] cfg_gain,
+    output [ 16*8-1:0] cfg_thresh,
+    output [      7:0] cfg_generation,
+    output             cfg_apply,
+    input              boundary,
+
+    // control
+    output ctrl_trig_en,
+    output ctrl_ring_en,
+    output scrub_en,
+    output scrub_tick,
+
+    // rings
+    output [31:0] desc_base,
+    output [ 3:0] desc_count,
+    output [15:0] desc_cons,
+    output [31:0] pay_base,
+    output [15:0] pay_pages,
+    output [31:0] pay_cons,
+    input  [15:0] desc_prod,
+    input  [31:0] pay_prod,
+    input         ring_busy,
+    input         axi_err_valid,
+    input  [31:0] axi_err_addr,
+    input  [ 2:0] axi_err_info,
+
+    // time
+    output [47:0] time_load,
+    input  [47:0] time_now,
+    input         time_late,
+
+    // status
+    input                     ring_init_busy,
+    input                     rd_active,
+    input [2*`CRS_SLOT_W-1:0] slot_info,
+
+    // counters
+    input         cnt_trigger,
+    input         cnt_record,
+    input         cnt_drop_slot,
+    input         cnt_drop_desc,
+    input         cnt_drop_desc_err,
+    input         cnt_retrigger,
+    input         cnt_frame_error,
+    input         cnt_watchdog,
+    input         cnt_truncated,
+    input         cnt_payload_err,
+    input         cnt_cand_expired,
+    output [31:0] triggers_count,
+    output        cnt_clear,
+
+    // corrections of other units' tmr words
+    input [FIX_PORTS-1:0] tmr_fix,
+
+    // error reports
+    input [   ERR_PORTS-1:0] err_valid,
+    input [   ERR_PORTS-1:0] err_ue,
+    input [ 6*ERR_PORTS-1:0] err_mem,
+    input [16*ERR_PORTS-1:0] err_addr,
+
+    // banks
+    output [31:0] bank_id,
+    output [13:0] bank_trees,
+    output [ 7:0] bank_classes,
+    output [ 1:0] bank_bad,
+    output [ 1:0] bank_clear,
+    input  [ 1:0] bank_bad_set,
+    input  [ 1:0] bank_init_busy,
+
+    // bank window
+    output        bank_req_valid,
+    input         bank_req_ready,
+    output        bank_req_write,
+    output        bank_req_bank,
+    output        bank_req_root,
+    output [12:0] bank_req_addr,
+    output [55:0] bank_req_data,
+    input         bank_rsp_valid,
+    input  [55:0] bank_rsp_data,
+    input         bank_rsp_ue
+);
+
+
+  localparam SOURCE_COUNT_W = 5;
+
+  // word indices of the register block (byte address bits 8:2)
+  localparam [6:0] REG_ID = 7'h00;
+  localparam [6:0] REG_INSTANCE = 7'h01;
+  localparam [6:0] REG_CTRL = 7'h02;
+  localparam [6:0] REG_COMMIT = 7'h03;
+  localparam [6:0] REG_CMD = 7'h04;
+  localparam [6:0] REG_STATUS = 7'h05;
+  localparam [6:0] REG_SCRUB_INTERVAL = 7'h06;
+  localparam [6:0] REG_IRQ_STATUS = 7'h08;
+  localparam [6:0] REG_IRQ_ENABLE = 7'h09;
+  localparam [6:0] REG_TIME_LO = 7'h0C;
+  localparam [6:0] REG_TIME_HI = 7'h0D;
+  localparam [6:0] REG_TIME_LOAD_LO = 7'h0E;
+  localparam [6:0] REG_TIME_LOAD_HI = 7'h0F;
+  localparam [6:0] REG_SHADOW = 7'h10;
+  localparam [6:0] REG_DESC_BASE = 7'h28;
+  localparam [6:0] REG_DESC_COUNT = 7'h29;
+  localparam [6:0] REG_DESC_PROD = 7'h2A;
+  localparam [6:0] REG_DESC_CONS = 7'h2B;
+  localparam [6:0] REG_PAY_BASE = 7'h2C;
+  localparam [6:0] REG_PAY_PAGES = 7'h2D;
+  localparam [6:0] REG_PAY_PROD = 7'h2E;
+  localparam [6:0] REG_PAY_CONS = 7'h2F;
+  localparam [6:0] REG_COUNTER = 7'h30;
+  localparam [6:0] REG_ERRLOG_STATUS = 7'h40;
+  localparam [6:0] REG_ERRLOG_ENTRY = 7'h41;
+  localparam [6:0] REG_AXI_ERR_ADDR = 7'h44;
+  localparam [6:0] REG_AXI_ERR_INFO = 7'h45;
+  localparam [6:0] REG_ACTIVE = 7'h50;
+  localparam [6:0] REG_BANK0_STATE = 7'h70;
+  localparam [6:0] REG_BANK0_ID = 7'h71;
+  localparam [6:0] REG_BANK0_SIZE = 7'h72;
+  localparam [6:0] REG_BANK1_STATE = 7'h74;
+  localparam [6:0] REG_BANK1_ID = 7'h75;
+  localparam [6:0] REG_BANK1_SIZE = 7'h76;
+
+  localparam [31:0] BLOCK_ID = 32'h43525301;
+
+  // configuration set, one word per shadow address from 0x040, word 7 is a hole
+  localparam CFG_WORDS = 20;
+  localparam CFG_HOLE = 7;
+  localparam CFG_WINDOW = 0;
+  localparam CFG_HOLDOFF = 1;
+  localparam CFG_COINC = 2;
+  localparam CFG_FILTER = 3;
+  localparam CFG_MS_MIN = 4;
+  localparam CFG_WATCHDOG = 5;
+  localparam CFG_CLASSIFY = 6;
+  localparam CFG_GAIN = 8;
+  localparam CFG_THRESH = 16;
+
+  // counters from 0x0C0
+  localparam COUNTERS = 15;
+
+  // interrupt causes
+  localparam IRQ_CAUSES = 14;
+
+  // tmr words outside the configuration set and the counters
+  localparam FIX_CTRL = 0;
+  localparam FIX_COMMIT = 1;
+  localparam FIX_SCRUB = 2;
+  localparam FIX_TIME_LOAD_LO = 3;
+  localparam FIX_TIME_LOAD_HI = 4;
+  localparam FIX_GENERATION = 5;
+  localparam FIX_DESC_BASE = 6;
+  localparam FIX_DESC_COUNT = 7;
+  localparam FIX_DESC_CONS = 8;
+  localparam FIX_PAY_BASE = 9;
+  localparam FIX_PAY_PAGES = 10;
+  localparam FIX_PAY_CONS = 11;
+  localparam FIX_AXI_ERR_ADDR = 12;
+  localparam FIX_AXI_ERR_INFO = 13;
+  localparam FIX_BANK0_ID = 14;
+  localparam FIX_BANK0_SIZE = 16;
+  localparam FIX_BANK_BAD = 18;
+  localparam FIX_INIT_DONE = 19;
+  localparam FIX_WORDS = 20;
+  localparam FIX_TOTAL = FIX_WORDS + 2 * CFG_WORDS;
+
+  function [31:0] cfg_mask;
+    input integer index;
+    begin
+      case (index)
+        CFG_WINDOW:   cfg_mask = 32'h07FF0FFF;
+        CFG_HOLDOFF:  cfg_mask = 32'h0000FFFF;
+        CFG_COINC:    cfg_mask = 32'hFFFF001F;
+        CFG_FILTER:   cfg_mask = 32'h00000F0F;
+        CFG_MS_MIN:   cfg_mask = 32'hFFFFFFFF;
+        CFG_WATCHDOG: cfg_mask = 32'h00FFFFFF;
+        CFG_CLASSIFY: cfg_mask = 32'hFFFFFF01;
+        CFG_HOLE:     cfg_mask = 32'h00000000;
+        default:      cfg_mask = (index < CFG_THRESH) ? 32'h0FFF0FFF : 32'hFFFFFFFF;
+      endcase
+    end
+  endfunction
+
+  function [31:0] cfg_reset;
+    input integer index;
+    begin
+      case (index)
+        CFG_WINDOW:   cfg_reset = 32'h01000400;
+        CFG_HOLDOFF:  cfg_reset = 32'h00000400;
+        CFG_COINC:    cfg_reset = 32'h00400002;
+        CFG_FILTER:   cfg_reset = 32'h00000C0A;
+        CFG_MS_MIN:   cfg_reset = 32'h00000100;
+        CFG_WATCHDOG: cfg_reset = 32'h00004000;
+        CFG_CLASSIFY: cfg_reset = 32'h00000000;
+        CFG_HOLE:     cfg_reset = 32'h00000000;
+        default:      cfg_reset = (index < CFG_THRESH) ? 32'h04000400 : 32'h50505050;
+      endcase
+    end
+  endfunction
+
+  // byte strobes to a bit mask
+  function [31:0] strobe_mask;
+    input [3:0] strobe;
+    begin
+      strobe_mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+    end
+  endfunction
+
+  // axi side
+  wire                         wr_valid;
+  wire                         wr_first;
+  wire    [              17:0] wr_addr;
+  wire    [              31:0] wr_data;
+  wire    [               3:0] wr_strb;
+  reg                          wr_done;
+  reg                          wr_error;
+  wire                         rd_valid;
+  wire                         rd_first;
+  wire    [              17:0] rd_addr;
+  reg                          rd_done;
+  reg     [              31:0] rd_data;
+  reg                          rd_error;
+
+  // tmr values
+  wire    [               2:0] ctrl_value;
+  wire    [               1:0] commit_value;
+  wire    [              15:0] scrub_value;
+  wire    [    IRQ_CAUSES-1:0] irq_status_value;
+  wire    [    IRQ_CAUSES-1:0] irq_enable_value;
+  wire    [              31:0] time_load_lo_value;
+  wire    [              15:0] time_load_hi_value;
+  wire    [               7:0] generation_value;
+  wire    [              23:0] desc_base_value;
+  wire    [               3:0] desc_count_value;
+  wire    [              15:0] desc_cons_value;
+  wire    [              19:0] pay_base_value;
+  wire    [              15:0] pay_pages_value;
+  wire    [              28:0] pay_cons_value;
+  wire    [              31:0] axi_err_addr_value;
+  wire    [               2:0] axi_err_info_value;
+  wire    [              15:0] bank_id_value       [          0:1];
+  wire    [              11:0] bank_size_value     [          0:1];
+  wire    [               1:0] bad_value;
+  wire                         init_done_value;
+  wire    [              31:0] shadow_value        [0:CFG_WORDS-1];
+  wire    [              31:0] active_value        [0:CFG_WORDS-1];
+  wire    [              31:0] counter_value       [ 0:COUNTERS-1];
+  wire    [     FIX_TOTAL-1:0] fix_vector;
+  wire    [         15*32-1:0] counter_flat;
+
+  // write decode
+  wire                         wr_reg_space;
+  wire                         wr_root_space;
+  wire                         wr_node_space;
+  wire    [               6:0] wr_word;
+  wire                         wr_bank;
+  wire    [              31:0] wr_mask;
+  wire                         wr_full_strobe;
+  reg                          wr_known;
+  reg                          wr_refuse;
+  wire                         wr_reg_ok;
+  wire                         wr_bank_op;
+
+  // read decode
+  wire                         rd_reg_space;
+  wire                         rd_root_space;
+  wire                         rd_node_space;
+  wire    [               6:0] rd_word;
+  wire                         rd_bank;
+  reg                          rd_known;
+  wire                         rd_bank_op;
+  reg     [              31:0] rd_reg_data;
+
+  // commit
+  wire                         commit_request;
+  wire                         commit_due;
+  wire                         commit_valid;
+  wire                         commit_apply;
+  wire                         commit_refuse;
+  wire    [              11:0] shadow_w;
+  wire    [              10:0] shadow_p;
+  wire    [               4:0] shadow_coinc_count;
+  wire    [              15:0] shadow_coinc_window;
+  wire    [               3:0] shadow_hp_shift;
+  wire    [               3:0] shadow_ms_shift;
+  wire                         shadow_bank_sel;
+
+  // commands
+  wire                         cmd_write;
+  wire    [               1:0] cmd_bank_clear;
+  wire                         cmd_counters_clear;
+  wire                         cmd_errlog_pop;
+  reg     [               1:0] bank_clear_reg;
+  reg     [               1:0] clear_hold_reg      [          0:1];
+
+  // banks
+  reg     [               1:0] use_count           [          0:1];
+  reg     [               1:0] use_zero_reg;
+  reg     [               1:0] bank_free_reg;
+  wire    [               1:0] bank_held;
+
+  // bank window and log reads in flight
+  reg                          rd_log_wait_reg;
+  wire                         wr_bank_finish;
+  wire                         rd_bank_finish;
+  wire    [              31:0] bank_rd_data;
+  wire                         bank_rd_ue;
+
+  // error log
+  wire    [               4:0] log_count;
+  wire                         log_overflow;
+  wire                         log_overflow_event;
+  wire    [SOURCE_COUNT_W-1:0] ce_count;
+  wire    [SOURCE_COUNT_W-1:0] ue_count;
+  wire                         log_rd_valid;
+  wire                         log_rsp_valid;
+  wire    [              31:0] log_rsp_data;
+  wire                         log_rsp_ue;
+
+  // misc state
+  reg     [              15:0] scrub_count_reg;
+  wire    [              16:0] scrub_count_next;
+  reg     [              15:0] time_hi_reg;
+  wire    [               1:0] slot_valid;
+  wire    [               1:0] slot_bank;
+
+  integer                      k;
+  genvar i;
+
+  crs_axil_slave u_axil (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .wr_valid(wr_valid),
+      .wr_first(wr_first),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .wr_strb(wr_strb),
+      .wr_done(wr_done),
+      .wr_error(wr_error),
+      .rd_valid(rd_valid),
+      .rd_first(rd_first),
+      .rd_addr(rd_addr),
+      .rd_done(rd_done),
+      .rd_data(rd_data),
+      .rd_error(rd_error)
+  );
+
+  // address spaces
+  assign wr_reg_space = (wr_addr[17:9] == 9'd0);
+  assign wr_root_space = (wr_addr[17:9] == 9'b000001000);
+  assign wr_node_space = wr_addr[17];
+  assign wr_word = wr_addr[8:2];
+  assign wr_bank = wr_node_space ? wr_addr[16] : wr_addr[8];
+  assign wr_mask = strobe_mask(wr_strb);
+  assign wr_full_strobe = &wr_strb;
+
+  assign rd_reg_space = (rd_addr[17:9] == 9'd0);
+  assign rd_root_space = (rd_addr[17:9] == 9'b000001000);
+  assign rd_node_space = rd_addr[17];
+  assign rd_word = rd_addr[8:2];
+  assign rd_bank = rd_node_space ? rd_addr[16] : rd_addr[8];
+
+  // write checks
+  wire [15:0] desc_cons_new = (desc_cons_value & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0]);
+  wire [28:0] pay_cons_new = (pay_cons_value & ~wr_mask[31:3]) | (wr_data[31:3] & wr_mask[31:3]);
+  wire [15:0] desc_move = desc_cons_new - desc_cons_value;
+  wire [15:0] desc_room = desc_prod - desc_cons_value;
+  wire [28:0] pay_move = pay_cons_new - pay_cons_value;
+  wire [28:0] pay_room = pay_prod[31:3] - pay_cons_value;
+  wire ring_locked = ctrl_value[1] | ring_busy;
+  wire [3:0] desc_count_new = (desc_count_value & ~wr_mask[3:0]) | (wr_data[3:0] & wr_mask[3:0]);
+  wire [15:0] pay_pages_new = (pay_pages_value & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0]);
+  wire [11:0] bank_size_new = (bank_size_value[wr_word[2]] & ~wr_mask[11:0]) |
+      (wr_data[11:0] & wr_mask[11:0] & 12'hF7F);
+  wire size_ok = (bank_size_new[6:0] <= 7'd64) & (bank_size_new[11:8] >= 4'd2) &
+      (bank_size_new[11:8] <= 4'd8);
+
+  always @(*) begin
+    wr_known  = 1'b1;
+    wr_refuse = 1'b0;
+    case (wr_word)
+      REG_CTRL, REG_COMMIT, REG_SCRUB_INTERVAL, REG_IRQ_STATUS, REG_IRQ_ENABLE: ;
+      REG_TIME_LOAD_LO, REG_TIME_LOAD_HI: ;
+      REG_CMD:
+      wr_refuse = wr_strb[0] & ((wr_data[0] & ~use_zero_reg[0]) | (wr_data[1] & ~use_zero_reg[1]));
+      REG_DESC_BASE, REG_PAY_BASE: wr_refuse = ring_locked;
+      REG_DESC_COUNT: wr_refuse = ring_locked | (desc_count_new == 4'd0);
+      REG_PAY_PAGES: wr_refuse = ring_locked | (pay_pages_new == 16'd0);
+      REG_DESC_CONS: wr_refuse = desc_move > desc_room;
+      REG_PAY_CONS: wr_refuse = pay_move > pay_room;
+      REG_BANK0_ID, REG_BANK1_ID: wr_refuse = ~bank_free_reg[wr_word[2]];
+      REG_BANK0_SIZE, REG_BANK1_SIZE: wr_refuse = ~bank_free_reg[wr_word[2]] | ~size_ok;
+      default: begin
+        wr_known = (wr_word >= REG_SHADOW) && (wr_word < REG_SHADOW + CFG_WORDS) &&
+            (wr_word != REG_SHADOW + CFG_HOLE);
+      end
+    endcase
+  end
+
+  assign wr_reg_ok  = wr_reg_space & wr_known & ~wr_refuse;
+  assign wr_bank_op = (wr_root_space | wr_node_space) & bank_free_reg[wr_bank] & wr_full_strobe;
+
+  // register writes take effect in the first cycle, bank writes when the tree engine answers
+  always @(*) begin
+    wr_done  = wr_first & ~wr_bank_op;
+    wr_error = ~wr_reg_ok;
+    if (wr_bank_finish) begin
+      wr_done  = 1'b1;
+      wr_error = 1'b0;
+    end
+  end
+
+  wire wr_reg_do = wr_first & wr_reg_ok;
+  wire wr_is_ctrl = wr_reg_do & (wr_word == REG_CTRL);
+  wire wr_is_scrub = wr_reg_do & (wr_word == REG_SCRUB_INTERVAL);
+  wire wr_is_irq_status = wr_reg_do & (wr_word == REG_IRQ_STATUS);
+  wire wr_is_irq_enable = wr_reg_do & (wr_word == REG_IRQ_ENABLE);
+  wire wr_is_time_lo = wr_reg_do & (wr_word == REG_TIME_LOAD_LO);
+  wire wr_is_time_hi = wr_reg_do & (wr_word == REG_TIME_LOAD_HI);
+  wire wr_is_desc_base = wr_reg_do & (wr_word == REG_DESC_BASE);
+  wire wr_is_desc_count = wr_reg_do & (wr_word == REG_DESC_COUNT);
+  wire wr_is_desc_cons = wr_reg_do & (wr_word == REG_DESC_CONS);
+  wire wr_is_pay_base = wr_reg_do & (wr_word == REG_PAY_BASE);
+  wire wr_is_pay_pages = wr_reg_do & (wr_word == REG_PAY_PAGES);
+  wire wr_is_pay_cons = wr_reg_do & (wr_word == REG_PAY_CONS);
+  wire [1:0] wr_is_bank_id = {
+    wr_reg_do & (wr_word == REG_BANK1_ID), wr_reg_do & (wr_word == REG_BANK0_ID)
+  };
+  wire [1:0] wr_is_bank_size = {
+    wr_reg_do & (wr_word == REG_BANK1_SIZE), wr_reg_do & (wr_word == REG_BANK0_SIZE)
+  };
+
+  assign cmd_write = wr_reg_do & (wr_word == REG_CMD) & wr_strb[0];
+  assign cmd_bank_clear = {2{cmd_write}} & wr_data[1:0];
+  assign cmd_counters_clear = cmd_write & wr_data[2];
+  assign cmd_errlog_pop = cmd_write & wr_data[3];
+  assign commit_request = wr_reg_do & (wr_word == REG_COMMIT) & wr_strb[0] & wr_data[0];
+
+  // control words
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'b100)
+  ) u_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_is_ctrl),
+      .wr_data((ctrl_value & ~wr_mask[2:0]) | (wr_data[2:0] & wr_mask[2:0])),
+      .value(ctrl_value),
+      .fix(fix_vector[FIX_CTRL])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(16),
+      .RESET(16'h0100)
+  ) u_scrub_interval (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_is_scrub),
+      .wr_data((scrub_value & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0])),
+      .value(scrub_value),
+      .fix(fix_vector[FIX_SCRUB])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(32),
+      .RESET(32'd0)
+  ) u_time_load_lo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_is_time_lo),
+      .wr_data((time_load_lo_value & ~wr_mask) | (wr_data & wr_mask)),
+      .value(time_load_lo_value),
+      .fix(fix_vector[FIX_TIME_LOAD_LO])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(16),
+      .RESET(16'd0)
+  ) u_time_load_hi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_is_time_hi),
+      .wr_data((time_load_hi_value & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0])),
+      .value(time_load_hi_value),
+      .fix(fix_vector[FIX_TIME_LOAD_HI])
+  );
+
+  // ring words
+  crs_tmr_word #(
+      .WIDTH(24),
+      .RESET(24'd0)
+  ) u_desc_base (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_is_desc_base),
+      .wr_data((desc_base_value & ~wr_mask[31:8]) | (wr_data[31:8] & wr_mask[31:8])),
+      .value(desc_base_value),
+      .fix(fix_vector[FIX_DESC_BASE])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(4),
+      .RESET(4'd4)
+  ) u_desc_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_is_desc_count),
+      .wr_data(desc_count_new),
+      .value(desc_count_value),
+      .fix(fix_vector[FIX_DESC_COUNT])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(16),
+      .RESET(16'd0)
+  ) u_desc_cons (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_is_desc_cons),
+      .wr_data(desc_cons_new),
+      .value(desc_cons_value),
+      .fix(fix_vector[FIX_DESC_CONS])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(20),
+      .RESET(20'd0)
+  ) u_pay_base (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_is_pay_base),
+      .wr_data((pay_base_value & ~wr_mask[31:12]) | (wr_data[31:12] & wr_mask[31:12])),
+      .value(pay_base_value),
+      .fix(fix_vector[FIX_PAY_BASE])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(16),
+      .RESET(16'd1)
+  ) u_pay_pages (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_is_pay_pages),
+      .wr_data(pay_pages_new),
+      .value(pay_pages_value),
+      .fix(fix_vector[FIX_PAY_PAGES])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(29),
+      .RESET(29'd0)
+  ) u_pay_cons (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_is_pay_cons),
+      .wr_data(pay_cons_new),
+      .value(pay_cons_value),
+      .fix(fix_vector[FIX_PAY_CONS])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(32),
+      .RESET(32'd0)
+  ) u_axi_err_addr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(axi_err_valid),
+      .wr_data(axi_err_addr),
+      .value(axi_err_addr_value),
+      .fix(fix_vector[FIX_AXI_ERR_ADDR])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_axi_err_info (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(axi_err_valid),
+      .wr_data(axi_err_info),
+      .value(axi_err_info_value),
+      .fix(fix_vector[FIX_AXI_ERR_INFO])
+  );
+
+  // configuration set
+  assign shadow_w = shadow_value[CFG_WINDOW][11:0];
+  assign shadow_p = shadow_value[CFG_WINDOW][26:16];
+  assign shadow_coinc_count = shadow_value[CFG_COINC][4:0];
+  assign shadow_coinc_window = shadow_value[CFG_COINC][31:16];
+  assign shadow_hp_shift = shadow_value[CFG_FILTER][3:0];
+  assign shadow_ms_shift = shadow_value[CFG_FILTER][11:8];
+  assign shadow_bank_sel = shadow_value[CFG_CLASSIFY][0];
+
+  generate
+    for (i = 0; i < CFG_WORDS; i = i + 1) begin : g_cfg
+      if (i == CFG_HOLE) begin : g_hole
+        assign shadow_value[i] = 32'd0;
+        assign active_value[i] = 32'd0;
+        assign fix_vector[FIX_WORDS+2*i] = 1'b0;
+        assign fix_vector[FIX_WORDS+2*i+1] = 1'b0;
+      end else begin : g_word
+        localparam [31:0] MASK = cfg_mask(i);
+        wire wr_shadow = wr_reg_do & (wr_word == REG_SHADOW + i);
+        wire [31:0] shadow_stored;
+        wire [31:0] active_stored;
+
+        crs_tmr_word #(
+            .WIDTH(32),
+            .RESET(cfg_reset(i))
+        ) u_shadow (
+            .clk(clk),
+            .rst_n(rst_n),
+            .wr_en(wr_shadow),
+            .wr_data(((shadow_value[i] & ~wr_mask) | (wr_data & wr_mask)) & MASK),
+            .value(shadow_stored),
+            .fix(fix_vector[FIX_WORDS+2*i])
+        );
+
+        crs_tmr_word #(
+            .WIDTH(32),
+            .RESET(cfg_reset(i))
+        ) u_active (
+            .clk(clk),
+            .rst_n(rst_n),
+            .wr_en(commit_apply),
+            .wr_data(shadow_value[i]),
+            .value(active_stored),
+            .fix(fix_vector[FIX_WORDS+2*i+1])
+        );
+
+        assign shadow_value[i] = shadow_stored & MASK;
+        assign active_value[i] = active_stored & MASK;
+      end
+    end
+  endgenerate
+
+  // commit, validated when it is due
+  assign commit_valid = (shadow_w >= 12'd256) & (shadow_w <= 12'd2048) & (shadow_w[4:0] == 5'd0) &
+      (shadow_p >= 11'd128) & (shadow_p <= 11'd1024) & ({1'b0, shadow_p} < shadow_w) &
+      (shadow_coinc_count >= 5'd1) & (shadow_coinc_count <= 5'd16) &
+      (shadow_coinc_window != 16'd0) & (shadow_hp_shift >= 4'd2) & (shadow_ms_shift >= 4'd4) &
+      ~bad_value[shadow_bank_sel];
+  assign commit_due = (commit_value[0] | commit_request) & boundary;
+  assign commit_apply = commit_due & commit_valid;
+  assign commit_refuse = commit_due & ~commit_valid;
+
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'd0)
+  ) u_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(commit_request | commit_due),
+      .wr_data({
+        commit_refuse | (commit_value[1] & ~commit_request),
+        (commit_value[0] | commit_request) & ~commit_due
+      }),
+      .value(commit_value),
+      .fix(fix_vector[FIX_COMMIT])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(8),
+      .RESET(8'd0)
+  ) u_generation (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(commit_apply),
+      .wr_data((generation_value == 8'hff) ? 8'd1 : generation_value + 8'd1),
+      .value(generation_value),
+      .fix(fix_vector[FIX_GENERATION])
+  );
+
+  assign cfg_w = active_value[CFG_WINDOW][11:0];
+  assign cfg_p = active_value[CFG_WINDOW][26:16];
+  assign cfg_holdoff = active_value[CFG_HOLDOFF][15:0];
+  assign cfg_coinc_count = active_value[CFG_COINC][4:0];
+  assign cfg_coinc_window = active_value[CFG_COINC][31:16];
+  assign cfg_hp_shift = active_value[CFG_FILTER][3:0];
+  assign cfg_ms_shift = active_value[CFG_FILTER][11:8];
+  assign cfg_ms_min = active_value[CFG_MS_MIN];
+  assign cfg_watchdog = active_value[CFG_WATCHDOG][23:0];
+  assign cfg_bank_sel = active_value[CFG_CLASSIFY][0];
+  assign cfg_lowconf = active_value[CFG_CLASSIFY][31:8];
+  assign cfg_generation = generation_value;
+  assign cfg_apply = commit_apply;
+
+  generate
+    for (i = 0; i < 8; i = i + 1) begin : g_gain
+      assign cfg_gain[24*i+:12] = active_value[CFG_GAIN+i][11:0];
+      assign cfg_gain[24*i+12+:12] = active_value[CFG_GAIN+i][27:16];
+    end
+    for (i = 0; i < 4; i = i + 1) begin : g_thresh
+      assign cfg_thresh[32*i+:32] = active_value[CFG_THRESH+i];
+    end
+  endgenerate
+
+  // bank use and state
+  assign slot_valid = {slot_info[`CRS_SLOT_W+`CRS_SLOT_VALID], slot_info[`CRS_SLOT_VALID]};
+  assign slot_bank  = {slot_info[`CRS_SLOT_W+`CRS_SLOT_BANK], slot_info[`CRS_SLOT_BANK]};
+
+  always @(*) begin
+    for (k = 0; k < 2; k = k + 1) begin
+      use_count[k] = {1'b0, (generation_value != 8'd0) & (cfg_bank_sel == k[0])} +
+          {1'b0, slot_valid[0] & (slot_bank[0] == k[0])} +
+          {1'b0, slot_valid[1] & (slot_bank[1] == k[0])};
+    end
+  end
+
+  // bank checks use the state of the cycle before, which is the cycle a request was accepted in,
+  // and the reset configuration (generation 0) holds no bank
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      use_zero_reg  <= 2'b11;
+      bank_free_reg <= 2'b11;
+    end else begin
+      for (k = 0; k < 2; k = k + 1) begin
+        use_zero_reg[k]  <= (use_count[k] == 2'd0);
+        bank_free_reg[k] <= (use_count[k] == 2'd0) & ~bad_value[k];
+      end
+    end
+  end
+
+  // clear wins over a bad report of the same cycle, because the sweep rewrites every word
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'd0)
+  ) u_bank_bad (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en((|bank_bad_set) | (|cmd_bank_clear)),
+      .wr_data((bad_value | bank_bad_set) & ~cmd_bank_clear),
+      .value(bad_value),
+      .fix(fix_vector[FIX_BANK_BAD])
+  );
+
+  generate
+    for (i = 0; i < 2; i = i + 1) begin : g_bank
+      crs_tmr_word #(
+          .WIDTH(16),
+          .RESET(16'd0)
+      ) u_id (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(wr_is_bank_id[i]),
+          .wr_data((bank_id_value[i] & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0])),
+          .value(bank_id_value[i]),
+          .fix(fix_vector[FIX_BANK0_ID+i])
+      );
+
+      // a cleared bank holds no trees until software sizes it again
+      crs_tmr_word #(
+          .WIDTH(12),
+          .RESET(12'h200)
+      ) u_size (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(wr_is_bank_size[i] | cmd_bank_clear[i]),
+          .wr_data(cmd_bank_clear[i] ? 12'h200 : bank_size_new),
+          .value(bank_size_value[i]),
+          .fix(fix_vector[FIX_BANK0_SIZE+i])
+      );
+
+      assign bank_id[16*i+:16] = bank_id_value[i];
+      assign bank_trees[7*i+:7] = bank_size_value[i][6:0];
+      assign bank_classes[4*i+:4] = bank_size_value[i][11:8];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          clear_hold_reg[i] <= 2'd0;
+        end else if (cmd_bank_clear[i]) begin
+          clear_hold_reg[i] <= 2'd3;
+        end else if (clear_hold_reg[i] != 2'd0) begin
+          clear_hold_reg[i] <= clear_hold_reg[i] - 2'd1;
+        end
+      end
+
+      assign bank_held[i] = bank_init_busy[i] | cmd_bank_clear[i] | (clear_hold_reg[i] != 2'd0);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_clear_reg <= 2'b00;
+    end else begin
+      bank_clear_reg <= cmd_bank_clear;
+    end
+  end
+
+  assign bank_clear = bank_clear_reg;
+  assign bank_bad   = bad_value;
+
+  // bank window
+  crs_bank_window u_bank_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_start(wr_first & wr_bank_op),
+      .wr_bank(wr_bank),
+      .wr_root(wr_root_space),
+      .wr_stage(wr_node_space & ~wr_addr[2]),
+      .wr_index(wr_root_space ? {7'd0, wr_addr[7:2]} : wr_addr[15:3]),
+      .wr_data(wr_data),
+      .wr_finish(wr_bank_finish),
+      .rd_start(rd_first & rd_bank_op),
+      .rd_bank(rd_bank),
+      .rd_root(rd_root_space),
+      .rd_high(rd_addr[2]),
+      .rd_index(rd_root_space ? {7'd0, rd_addr[7:2]} : rd_addr[15:3]),
+      .rd_finish(rd_bank_finish),
+      .rd_data(bank_rd_data),
+      .rd_ue(bank_rd_ue),
+      .bank_held(bank_held),
+      .bank_req_valid(bank_req_valid),
+      .bank_req_ready(bank_req_ready),
+      .bank_req_write(bank_req_write),
+      .bank_req_bank(bank_req_bank),
+      .bank_req_root(bank_req_root),
+      .bank_req_addr(bank_req_addr),
+      .bank_req_data(bank_req_data),
+      .bank_rsp_valid(bank_rsp_valid),
+      .bank_rsp_data(bank_rsp_data),
+      .bank_rsp_ue(bank_rsp_ue)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_log_wait_reg <= 1'b0;
+    end else begin
+      rd_log_wait_reg <= (rd_log_wait_reg & ~log_rsp_valid) | log_rd_valid;
+    end
+  end
+
+  // error log
+  crs_err_log #(
+      .PORTS  (ERR_PORTS),
+      .COUNT_W(SOURCE_COUNT_W)
+  ) u_err_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rep_valid(err_valid),
+      .rep_ue(err_ue),
+      .rep_mem(err_mem),
+      .rep_addr(err_addr),
+      .pop(cmd_errlog_pop),
+      .clear_overflow(cmd_counters_clear),
+      .scrub_en(ctrl_value[2]),
+      .scrub_tick(scrub_tick),
+      .entry_rd_valid(log_rd_valid),
+      .entry_rsp_valid(log_rsp_valid),
+      .entry_rsp_data(log_rsp_data),
+      .entry_rsp_ue(log_rsp_ue),
+      .count(log_count),
+      .overflow(log_overflow),
+      .overflow_event(log_overflow_event),
+      .ce_count(ce_count),
+      .ue_count(ue_count)
+  );
+
+  // read decode
+  wire [6:0] rd_shadow_offset = rd_word - REG_SHADOW;
+  wire [6:0] rd_active_offset = rd_word - REG_ACTIVE;
+  wire [6:0] rd_counter_offset = rd_word - REG_COUNTER;
+  wire [4:0] rd_shadow_index = rd_shadow_offset[4:0];
+  wire [4:0] rd_active_index = rd_active_offset[4:0];
+  wire [3:0] rd_counter_index = rd_counter_offset[3:0];
+  wire rd_is_log = rd_reg_space & (rd_word == REG_ERRLOG_ENTRY);
+  assign rd_bank_op   = (rd_root_space | rd_node_space) & bank_free_reg[rd_bank];
+  assign log_rd_valid = rd_first & rd_is_log & (log_count != 5'd0);
+
+  always @(*) begin
+    rd_known = 1'b1;
+    rd_reg_data = 32'd0;
+    case (rd_word)
+      REG_ID: rd_reg_data = BLOCK_ID;
+      REG_INSTANCE: rd_reg_data = {30'd0, instance_id};
+      REG_CTRL: rd_reg_data = {29'd0, ctrl_value};
+      REG_COMMIT: rd_reg_data = {30'd0, commit_value};
+      REG_CMD: rd_reg_data = 32'd0;
+      REG_STATUS:
+      rd_reg_data = {
+        16'd0, generation_value, 3'd0, rd_active, slot_valid, commit_value[0], init_done_value
+      };
+      REG_SCRUB_INTERVAL: rd_reg_data = {16'd0, scrub_value};
+      REG_IRQ_STATUS: rd_reg_data = {{(32 - IRQ_CAUSES) {1'b0}}, irq_status_value};
+      REG_IRQ_ENABLE: rd_reg_data = {{(32 - IRQ_CAUSES) {1'b0}}, irq_enable_value};
+      REG_TIME_LO: rd_reg_data = time_now[31:0];
+      REG_TIME_HI: rd_reg_data = {16'd0, time_hi_reg};
+      REG_TIME_LOAD_LO: rd_reg_data = time_load_lo_value;
+      REG_TIME_LOAD_HI: rd_reg_data = {16'd0, time_load_hi_value};
+      REG_DESC_BASE: rd_reg_data = {desc_base_value, 8'd0};
+      REG_DESC_COUNT: rd_reg_data = {28'd0, desc_count_value};
+      REG_DESC_PROD: rd_reg_data = {16'd0, desc_prod};
+      REG_DESC_CONS: rd_reg_data = {16'd0, desc_cons_value};
+      REG_PAY_BASE: rd_reg_data = {pay_base_value, 12'd0};
+      REG_PAY_PAGES: rd_reg_data = {16'd0, pay_pages_value};
+      REG_PAY_PROD: rd_reg_data = pay_prod;
+      REG_PAY_CONS: rd_reg_data = {pay_cons_value, 3'd0};
+      REG_ERRLOG_STATUS: rd_reg_data = {23'd0, log_overflow, 3'd0, log_count};
+      REG_ERRLOG_ENTRY: rd_reg_data = 32'd0;
+      REG_AXI_ERR_ADDR: rd_reg_data = axi_err_addr_value;
+      REG_AXI_ERR_INFO: rd_reg_data = {29'd0, axi_err_info_value};
+      REG_BANK0_STATE, REG_BANK1_STATE:
+      rd_reg_data = {
+        22'd0, bank_init_busy[rd_word[2]], bad_value[rd_word[2]], 6'd0, use_count[rd_word[2]]
+      };
+      REG_BANK0_ID, REG_BANK1_ID: rd_reg_data = {16'd0, bank_id_value[rd_word[2]]};
+      REG_BANK0_SIZE, REG_BANK1_SIZE: rd_reg_data = {20'd0, bank_size_value[rd_word[2]]};
+      default: begin
+        rd_known = 1'b0;
+        if (rd_word >= REG_SHADOW && rd_word < REG_SHADOW + CFG_WORDS &&
+            rd_word != REG_SHADOW + CFG_HOLE) begin
+          rd_known = 1'b1;
+          rd_reg_data = shadow_value[rd_shadow_index];
+        end
+        if (rd_word >= REG_ACTIVE && rd_word < REG_ACTIVE + CFG_WORDS &&
+            rd_word != REG_ACTIVE + CFG_HOLE) begin
+          rd_known = 1'b1;
+          rd_reg_data = active_value[rd_active_index];
+        end
+        if (rd_word >= REG_COUNTER && rd_word < REG_COUNTER + COUNTERS) begin
+          rd_known = 1'b1;
+          rd_reg_data = counter_value[rd_counter_index];
+        end
+      end
+    endcase
+  end
+
+  always @(*) begin
+    rd_done  = rd_first & ~rd_bank_op & ~log_rd_valid;
+    rd_error = ~(rd_reg_space & rd_known);
+    rd_data  = rd_reg_data;
+    if (rd_bank_finish) begin
+      rd_done  = 1'b1;
+      rd_error = bank_rd_ue;
+      rd_data  = bank_rd_data;
+    end
+    if (rd_log_wait_reg && log_rsp_valid) begin
+      rd_done  = 1'b1;
+      rd_error = log_rsp_ue;
+      rd_data  = log_rsp_data;
+    end
+  end
+
+
+  // time_hi latch
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      time_hi_reg <= 16'd0;
+    end else if (rd_first && rd_reg_space && rd_word == REG_TIME_LO) begin
+      time_hi_reg <= time_now[47:32];
+    end
+  end
+
+  assign time_load = {time_load_hi_value, time_load_lo_value};
+
+  // counters and interrupt
+  crs_reg_events #(
+      .FIX_INPUTS(FIX_TOTAL + FIX_PORTS),
+      .SOURCE_COUNT_W(SOURCE_COUNT_W)
+  ) u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cnt_trigger(cnt_trigger),
+      .cnt_record(cnt_record),
+      .cnt_drop_slot(cnt_drop_slot),
+      .cnt_drop_desc(cnt_drop_desc),
+      .cnt_drop_desc_err(cnt_drop_desc_err),
+      .cnt_retrigger(cnt_retrigger),
+      .cnt_frame_error(cnt_frame_error),
+      .cnt_watchdog(cnt_watchdog),
+      .cnt_truncated(cnt_truncated),
+      .cnt_payload_err(cnt_payload_err),
+      .cnt_cand_expired(cnt_cand_expired),
+      .ce_count(ce_count),
+      .ue_count(ue_count),
+      .fix_in({tmr_fix, fix_vector}),
+      .counters_clear(cmd_counters_clear),
+      .bank_bad_set(|bank_bad_set),
+      .time_late(time_late),
+      .commit_done(commit_apply),
+      .commit_refused(commit_refuse),
+      .log_overflow(log_overflow_event),
+      .status_write(wr_is_irq_status),
+      .enable_write(wr_is_irq_enable),
+      .write_data(wr_data[IRQ_CAUSES-1:0]),
+      .write_mask(wr_mask[IRQ_CAUSES-1:0]),
+      .counters(counter_flat),
+      .irq_status(irq_status_value),
+      .irq_enable(irq_enable_value),
+      .irq(irq)
+  );
+
+  generate
+    for (i = 0; i < COUNTERS; i = i + 1) begin : g_counter_value
+      assign counter_value[i] = counter_flat[32*i+:32];
+    end
+  endgenerate
+
+  assign triggers_count = counter_value[0];
+  assign cnt_clear = cmd_counters_clear;
+
+  // init done, sticky after the sweeps that follow reset
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_init_done (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(~init_done_value & ~ring_init_busy & ~|bank_init_busy),
+      .wr_data(1'b1),
+      .value(init_done_value),
+      .fix(fix_vector[FIX_INIT_DONE])
+  );
+
+  // scrub tick, an interval of 0 acts as 1
+  assign scrub_count_next = {1'b0, scrub_count_reg} + 17'd1;
+  assign scrub_tick = (scrub_count_next >= {1'b0, scrub_value});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_count_reg <= 16'd0;
+    end else begin
+      scrub_count_reg <= scrub_tick ? 16'd0 : scrub_count_next[15:0];
+    end
+  end
+
+  assign ctrl_trig_en = ctrl_value[0];
+  assign ctrl_ring_en = ctrl_value[1];
+  assign scrub_en = ctrl_value[2];
+  assign desc_base = {desc_base_value, 8'd0};
+  assign desc_count = desc_count_value;
+  assign desc_cons = desc_cons_value;
+  assign pay_base = {pay_base_value, 12'd0};
+  assign pay_pages = pay_pages_value;
+  assign pay_cons = {pay_cons_value, 3'd0};
+
+  // protection bits are ignored, and the slave only ever holds one request per path
+  wire unused_inputs = &{1'b0, s_axil_awprot, s_axil_arprot, wr_valid, rd_valid, wr_addr[1:0],
+      rd_addr[1:0], rd_shadow_offset[6:5], rd_active_offset[6:5], rd_counter_offset[6:4],
+      slot_info};
+
+endmodule
