@@ -218,6 +218,7 @@ module crs_top (
   wire cnt_truncated;
   wire cnt_payload_err;
   wire cnt_cand_expired;
+  wire record_tmr_fix;
 
   // error reports, one port per unit
   wire [ERR_PORTS-1:0] err_valid;
@@ -303,6 +304,7 @@ module crs_top (
       .cnt_truncated(cnt_truncated),
       .cnt_payload_err(cnt_payload_err),
       .cnt_cand_expired(cnt_cand_expired),
+      .tmr_fix(record_tmr_fix),
       .triggers_count(triggers_count),
       .cnt_clear(cnt_clear),
       .err_valid(err_valid),
@@ -661,6 +663,7 @@ module crs_top (
       .res_scores(res_scores),
       .res_flags(res_flags),
       .slot_free(record_slot_free),
+      .tmr_fix(record_tmr_fix),
       .desc_prod(desc_prod),
       .pay_prod(pay_prod),
       .cnt_record(cnt_record),
