@@ -97,7 +97,7 @@ Frame rules:
 
 So a lost channel-0 word (tags 14, 15, 1, 2, ...) starts the next frame at the tag-1 word, fills channel 0 and keeps time. Losing both the channel-15 and the channel-0 word of consecutive frames (tags 13, 14, 1, 2, ..., 15, 0) discards the tag-1 to tag-14 words, lets the next frame's channel-15 word complete the earlier frame, and loses one frame count. No channel is missing in that case, so no frame error is counted. Every frame is counted by the time counter, and every frame has a sample of every channel in the capture rings, so channels never slip against each other. A channel that has never had a word since reset takes 0.
 
-ADC watchdog. When WATCHDOG cycles pass with ``s_adc_valid`` low (and WATCHDOG is not 0), the watchdog fires once. The count runs from reset too. The frame in progress is then closed as if the next frame had started (its missing channels filled), every open capture window is completed by padding its remaining frames with each channel's sample of that closed frame, the record is flagged WATCHDOG, open candidates are cancelled (not counted as expired), and WATCHDOG is counted. The watchdog re-arms with the next valid word, which starts a new frame. The padded frames do not advance the time counter.
+ADC watchdog. When WATCHDOG cycles pass with ``s_adc_valid`` low (and WATCHDOG is not 0), the watchdog fires once. The count runs from reset too. The frame in progress is then closed as if the next frame had started (its missing channels filled, and counted as a frame error when any is missing), every open capture window is completed by padding its remaining frames with each channel's sample of that closed frame, the record is flagged WATCHDOG, open candidates are cancelled (not counted as expired), and WATCHDOG is counted. The watchdog re-arms with the next valid word, which starts a new frame. The padded frames do not advance the time counter.
 
 Signal conditioning
 -------------------
@@ -132,7 +132,7 @@ Events
 
 Candidate and trigger. The first hit while triggering is allowed opens a candidate at the frame of that hit (its first-hit frame, time ``t0``). Every channel that hits in the first COINC_WINDOW frames of the candidate (frames ``t0`` to ``t0 + COINC_WINDOW - 1``) joins its hit mask. The candidate qualifies in the cycle its mask reaches COINC_COUNT channels, and a qualified candidate is a trigger. A candidate that has not qualified after COINC_WINDOW frames is cancelled and counted as expired. Only one candidate is open at a time.
 
-Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep, and only from the P-th frame that starts after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Clearing TRIG_EN cancels an open candidate. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
+Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame that starts after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Clearing TRIG_EN cancels an open candidate. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
 
 Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag (if that event still holds a slot), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
 
