@@ -3,6 +3,7 @@ import argparse
 import os
 import re
 import shutil
+import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -27,9 +28,12 @@ def read_table(path):
         row = dict(zip(["id", "unit", "file", "line", "kind", "old", "new", "test"], fields[:8]))
         row["line"] = int(row["line"])
         row["waiver"] = ""
+        row["equivalent"] = ""
         for extra in fields[8:]:
             if extra.startswith("waived:") and extra[7:].strip():
                 row["waiver"] = extra[7:].strip()
+            elif extra.startswith("equivalent:") and extra[11:].strip():
+                row["equivalent"] = extra[11:].strip()
             elif extra.strip():
                 raise run_tests.ListError(f"{path}:{number}: unknown column '{extra}'")
         rows.append(row)
@@ -63,11 +67,38 @@ def mutate(row, test, timeout):
     if binary is None:
         return "build-error", f"see {log}"
     status, detail, _ = run_tests.run_test(test, binary, timeout, root / work / "run.log")
+    if status == "pass" and row["equivalent"]:
+        return prove(row, work, timeout)
     if status == "pass":
         return "survived", "the test still passes"
     if status == "timeout":
         return "timeout", detail
     return "killed", detail
+
+
+def prove(row, work, timeout):
+    # a survivor marked equivalent is checked against the unchanged RTL with eqy
+    root = run_tests.ROOT
+    top, *params = row["equivalent"].split()
+    chparam = "".join(f"chparam -set {p.split('=')[0]} {p.split('=')[1]} {top}\n" for p in params)
+    sources = " ".join(sorted(str(path.relative_to(root)) for path in (root / "rtl").glob("*.v")))
+    gate = " ".join(f"{work}/{name}" for name in sources.split())
+    (root / work / "eqy").mkdir(exist_ok=True)
+    config = root / work / "eqy" / "proof.eqy"
+    config.write_text(
+        f"[gold]\nread -sv -I{root}/rtl {' '.join(str(root / n) for n in sources.split())}\n"
+        f"{chparam}prep -top {top}\n\n"
+        f"[gate]\nread -sv -I{root / work}/rtl {' '.join(str(root / n) for n in gate.split())}\n"
+        f"{chparam}prep -top {top}\n\n"
+        "[strategy sat]\nuse sat\ndepth 5\n")
+    try:
+        result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=root / work / "eqy",
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "survived", "the test still passes and the equivalence proof timed out"
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return "equivalent", f"the test still passes, proved equal to the design by eqy ({top})"
+    return "survived", f"the test still passes and eqy found no proof (see {work}/eqy)"
 
 
 def main():
@@ -131,7 +162,7 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, status, detail in pool.map(one, selected):
             note = ""
-            if status == "killed":
+            if status in ("killed", "equivalent"):
                 killed += 1
             elif status in ("survived", "timeout") and row["waiver"]:
                 note = f"  waived: {row['waiver']}"
@@ -144,7 +175,7 @@ def main():
 
     if unjudged:
         print(f"{unjudged} rows did not build or lost their line, and leave the table")
-    print(f"{killed} killed, {survived} survived")
+    print(f"{killed} killed or proved equivalent, {survived} survived")
     return 1 if survived or unjudged else 0
 
 
