@@ -1,0 +1,144 @@
+module crs_ram_secded_checker #(
+    parameter DATA_W  = 56,
+    parameter DEPTH   = 2048,
+    parameter ADDR_W  = 11,
+    parameter BACKEND = 1,
+    parameter MEM_ID  = 0,
+    parameter CODE_W  = 64
+) (
+    input clk,
+    input rst_n,
+    input init_start,
+    input init_busy,
+    input rd_valid,
+    input [ADDR_W-1:0] rd_addr,
+    input wr_valid,
+    input [ADDR_W-1:0] wr_addr,
+    input rsp_valid,
+    input rsp_ce,
+    input rsp_ue,
+    input scrub_en,
+    input scrub_wrap,
+    input err_valid,
+    input err_ue,
+    input scrub_read,
+    input wb_write,
+    input fix_valid,
+    input s2_ue_reg
+);
+
+  localparam FLOP_BITS_MAX = 4096;
+
+  // sizes
+  initial begin
+    if (BACKEND == 0 && DEPTH * CODE_W > FLOP_BITS_MAX)
+      $error(
+          "memory %0d: flop array of %0d x %0d bits is over %0d",
+          MEM_ID,
+          DEPTH,
+          CODE_W,
+          FLOP_BITS_MAX
+      );
+    if (BACKEND == 1 && (DATA_W != 56 || DEPTH > 2048))
+      $error("memory %0d: the macro backend takes 56 data bits and at most 2048 words", MEM_ID);
+    if (DEPTH > (1 << ADDR_W))
+      $error("memory %0d: %0d words need more than %0d address bits", MEM_ID, DEPTH, ADDR_W);
+  end
+
+  // users
+  a_idle_during_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !rd_valid && !wr_valid)
+  else $error("memory %0d: access while init_busy", MEM_ID);
+
+  // words past DEPTH do not exist, a flop array of other than 2^n words reads any value there
+  a_address_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!rd_valid || rd_addr < DEPTH) && (!wr_valid || wr_addr < DEPTH))
+  else $error("memory %0d: access past word %0d", MEM_ID, DEPTH - 1);
+
+  a_single_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (BACKEND == 1) |-> !(rd_valid && wr_valid))
+  else $error("memory %0d: read and write in one cycle on the macro", MEM_ID);
+
+  // responses
+  a_rsp_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##2 rsp_valid)
+  else $error("memory %0d: read without a response two cycles later", MEM_ID);
+
+  a_rsp_source :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(rd_valid, 2))
+  else $error("memory %0d: response without a read two cycles earlier", MEM_ID);
+
+  a_rsp_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rsp_ce || rsp_ue) |-> rsp_valid && !(rsp_ce && rsp_ue))
+  else $error("memory %0d: response flags without a response, or both set", MEM_ID);
+
+  a_err_ue :
+  assert property (@(posedge clk) disable iff (!rst_n) err_ue |-> err_valid)
+  else $error("memory %0d: err_ue without err_valid", MEM_ID);
+
+  a_err_source :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> $past(
+      rd_valid || scrub_read, 2
+  ))
+  else $error("memory %0d: error report without a read two cycles earlier", MEM_ID);
+
+  // scrubber
+  a_scrub_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_read |-> scrub_en && !init_busy && !rd_valid && (BACKEND == 0 || (!wr_valid && !wb_write)))
+  else $error("memory %0d: scrub read on a busy port", MEM_ID);
+
+  a_writeback_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_write |-> !init_busy && !wr_valid && (BACKEND == 0 || !rd_valid))
+  else $error("memory %0d: write-back on a busy port", MEM_ID);
+
+  a_no_ue_writeback :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_valid |-> !s2_ue_reg)
+  else $error("memory %0d: uncorrectable word queued for write-back", MEM_ID);
+
+  a_wrap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) (DEPTH > 1 && scrub_wrap) |=> !scrub_wrap)
+  else $error("memory %0d: scrub_wrap longer than one cycle", MEM_ID);
+
+  // init sweep
+  a_init_rerun :
+  assert property (@(posedge clk) disable iff (!rst_n) init_start |=> init_busy)
+  else $error("memory %0d: init_start without a sweep", MEM_ID);
+
+  a_init_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_busy && !init_start |=> !init_busy)
+  else $error("memory %0d: init_busy rose without init_start", MEM_ID);
+
+endmodule
+
+bind crs_ram_secded crs_ram_secded_checker #(
+    .DATA_W (DATA_W),
+    .DEPTH  (DEPTH),
+    .ADDR_W (ADDR_W),
+    .BACKEND(BACKEND),
+    .MEM_ID (MEM_ID),
+    .CODE_W (CODE_W)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_start(init_start),
+    .init_busy(init_busy),
+    .rd_valid(rd_valid),
+    .rd_addr(rd_addr),
+    .wr_valid(wr_valid),
+    .wr_addr(wr_addr),
+    .rsp_valid(rsp_valid),
+    .rsp_ce(rsp_ce),
+    .rsp_ue(rsp_ue),
+    .scrub_en(scrub_en),
+    .scrub_wrap(scrub_wrap),
+    .err_valid(err_valid),
+    .err_ue(err_ue),
+    .scrub_read(scrub_read),
+    .wb_write(wb_write),
+    .fix_valid(fix_valid),
+    .s2_ue_reg(s2_ue_reg)
+);

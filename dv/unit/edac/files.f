@@ -1,0 +1,11 @@
+rtl/crs_secded_enc.v
+rtl/crs_secded_dec.v
+rtl/crs_ram_flop.v
+rtl/crs_ram_sp.v
+rtl/crs_scrub.v
+rtl/crs_ram_secded.v
+dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
+dv/checkers/crs_ram_flop_upset.sv
+dv/checkers/crs_ram_secded_checker.sv
+dv/unit/edac/secded_ref.c
+dv/unit/edac/tb_edac.sv

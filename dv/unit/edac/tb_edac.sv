@@ -1,0 +1,977 @@
+
+import "DPI-C" function int ref_check_width(input int data_w);
+import "DPI-C" function int ref_encode(
+  input int data_w,
+  input longint data
+);
+import "DPI-C" function void ref_decode(
+  input int data_w,
+  input longint data,
+  input int check,
+  output longint data_out,
+  output int ce,
+  output int ue,
+  output int syndrome
+);
+
+package edac_tb_pkg;
+
+  function automatic int binomial(int n, int k);
+    int value = 1;
+    if (k < 0 || k > n) return 0;
+    for (int i = 1; i <= k; i++) value = value * (n - k + i) / i;
+    return value;
+  endfunction
+
+  // code width of the testbench's own, checked against the C reference at run time
+  function automatic int tb_check_width(int data_w);
+    for (int r = 3; r <= 12; r++) if (binomial(r, 3) + binomial(r, 5) > data_w) return r;
+    return 0;
+  endfunction
+
+  function automatic logic [63:0] width_mask(int width);
+    return (width >= 64) ? '1 : ((64'd1 << width) - 1);
+  endfunction
+
+endpackage
+
+module edac_codec_probe #(
+    parameter int DATA_W = 56
+);
+  import edac_tb_pkg::*;
+
+  localparam int CHECK_W = tb_check_width(DATA_W);
+  localparam int CODE_W = DATA_W + CHECK_W;
+
+  logic [DATA_W-1:0] data_in;
+  logic [CODE_W-1:0] code_out;
+  logic [CODE_W-1:0] code_in;
+  logic [DATA_W-1:0] data_out;
+  logic ce;
+  logic ue;
+  logic [CHECK_W-1:0] syndrome;
+
+  int checks = 0;
+  int errors = 0;
+
+  crs_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_enc (
+      .data(data_in),
+      .code(code_out)
+  );
+
+  crs_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_dec (
+      .code(code_in),
+      .data(data_out),
+      .ce(ce),
+      .ue(ue),
+      .syndrome(syndrome)
+  );
+
+  task automatic expect_decode(string what, logic [CODE_W-1:0] word, logic [DATA_W-1:0] good_data,
+                               bit want_ce, bit want_ue);
+    longint ref_data;
+    int ref_ce;
+    int ref_ue;
+    int ref_syndrome;
+    logic [DATA_W-1:0] want_data;
+
+    code_in = word;
+    #1;
+    ref_decode(DATA_W, longint'(word[DATA_W-1:0]), int'(word[CODE_W-1:DATA_W]), ref_data, ref_ce,
+               ref_ue, ref_syndrome);
+    want_data = want_ue ? word[DATA_W-1:0] : good_data;
+    checks++;
+    if (ref_ce != int'(want_ce) || ref_ue != int'(want_ue) || DATA_W'(ref_data) != want_data) begin
+      errors++;
+      $error(
+          "codec %0d %s: reference decode of %h gives data %h ce %0d ue %0d, rule wants %h %0d %0d",
+          DATA_W, what, word, ref_data, ref_ce, ref_ue, want_data, want_ce, want_ue);
+    end
+    checks++;
+    if (data_out !== want_data || ce !== want_ce || ue !== want_ue ||
+        syndrome !== CHECK_W'(ref_syndrome)) begin
+      errors++;
+      $error(
+          "codec %0d %s: decode of %h expected data %h ce %0d ue %0d syndrome %h, seen %h %0d %0d %h",
+          DATA_W, what, word, want_data, want_ce, want_ue, CHECK_W'(ref_syndrome), data_out, ce,
+          ue, syndrome);
+    end
+  endtask
+
+  task automatic run(int words);
+    logic [DATA_W-1:0] data;
+    logic [CODE_W-1:0] code;
+    logic [CODE_W-1:0] flipped;
+
+    checks++;
+    if (ref_check_width(DATA_W) != CHECK_W || $bits(code_out) != CODE_W) begin
+      errors++;
+      $error("codec %0d: check width %0d in C, %0d in the testbench, code %0d bits in the RTL",
+             DATA_W, ref_check_width(DATA_W), CHECK_W, $bits(code_out));
+    end
+
+    for (int n = 0; n < words; n++) begin
+      if (n == 0) data = '0;
+      else if (n == 1) data = '1;
+      else data = DATA_W'({$urandom, $urandom});
+      data_in = data;
+      #1;
+      code = {CHECK_W'(ref_encode(DATA_W, longint'(data))), data};
+      checks++;
+      if (code_out !== code) begin
+        errors++;
+        $error("codec %0d: encode of %h expected %h, seen %h", DATA_W, data, code, code_out);
+      end
+
+      expect_decode("clean", code, data, 0, 0);
+      for (int p = 0; p < CODE_W; p++) begin
+        flipped = code ^ (CODE_W'(1) << p);
+        expect_decode($sformatf("flip %0d", p), flipped, data, 1, 0);
+      end
+      for (int p = 0; p < CODE_W; p++) begin
+        for (int q = p + 1; q < CODE_W; q++) begin
+          flipped = code ^ (CODE_W'(1) << p) ^ (CODE_W'(1) << q);
+          expect_decode($sformatf("flips %0d %0d", p, q), flipped, data, 0, 1);
+        end
+      end
+    end
+  endtask
+
+endmodule
+
+module edac_mem_agent #(
+    parameter int DATA_W  = 16,
+    parameter int DEPTH   = 40,
+    parameter int ADDR_W  = 6,
+    parameter int BACKEND = 0,
+    parameter int MEM_ID  = 0
+) (
+    input logic clk
+);
+  import edac_tb_pkg::*;
+
+  localparam int CHECK_W = tb_check_width(DATA_W);
+  localparam int CODE_W = DATA_W + CHECK_W;
+  localparam int WAIT_LIMIT = 4 * DEPTH + 100;
+
+  typedef logic [63:0] word_t;
+
+  // dut ports
+  logic rst_n = 1'b0;
+  logic init_start = 1'b0;
+  logic init_busy;
+  logic rd_valid = 1'b0;
+  logic [ADDR_W-1:0] rd_addr = '0;
+  logic wr_valid = 1'b0;
+  logic [ADDR_W-1:0] wr_addr = '0;
+  logic [DATA_W-1:0] wr_data = '0;
+  logic rsp_valid;
+  logic [DATA_W-1:0] rsp_data;
+  logic rsp_ce;
+  logic rsp_ue;
+  logic scrub_en = 1'b0;
+  logic scrub_tick = 1'b0;
+  logic scrub_wrap;
+  logic err_valid;
+  logic err_ue;
+  logic [ADDR_W-1:0] err_addr;
+
+  crs_ram_secded #(
+      .DATA_W (DATA_W),
+      .DEPTH  (DEPTH),
+      .ADDR_W (ADDR_W),
+      .BACKEND(BACKEND),
+      .MEM_ID (MEM_ID)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_start(init_start),
+      .init_busy(init_busy),
+      .rd_valid(rd_valid),
+      .rd_addr(rd_addr),
+      .wr_valid(wr_valid),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data),
+      .rsp_valid(rsp_valid),
+      .rsp_data(rsp_data),
+      .rsp_ce(rsp_ce),
+      .rsp_ue(rsp_ue),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .scrub_wrap(scrub_wrap),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_addr(err_addr)
+  );
+
+  // storage port monitor and upset access, sampled through functions because continuous
+  // assignments from hierarchical references were not re-evaluated in Verilator
+  logic mon_rd_en;
+  logic [ADDR_W-1:0] mon_rd_addr;
+  logic mon_wr_en;
+  logic [ADDR_W-1:0] mon_wr_addr;
+  logic [71:0] mon_wr_code;
+
+  generate
+    if (BACKEND == 0) begin : g_access
+      function automatic void sample_port();
+        mon_rd_en   = u_dut.g_flop.u_ram.rd_en;
+        mon_rd_addr = u_dut.g_flop.u_ram.rd_addr;
+        mon_wr_en   = u_dut.g_flop.u_ram.wr_en;
+        mon_wr_addr = u_dut.g_flop.u_ram.wr_addr;
+        mon_wr_code = 72'(u_dut.g_flop.u_ram.wr_data);
+      endfunction
+
+      task automatic flip(int addr, int bit_index);
+        u_dut.g_flop.u_ram.u_upset.flip_bit(addr, bit_index);
+      endtask
+
+      function automatic logic [71:0] peek(int addr);
+        return 72'(u_dut.g_flop.u_ram.u_upset.peek(addr));
+      endfunction
+    end else begin : g_access
+      function automatic void sample_port();
+        mon_rd_en   = u_dut.g_macro.u_ram.ce & ~u_dut.g_macro.u_ram.we;
+        mon_rd_addr = ADDR_W'(u_dut.g_macro.u_ram.addr);
+        mon_wr_en   = u_dut.g_macro.u_ram.ce & u_dut.g_macro.u_ram.we;
+        mon_wr_addr = ADDR_W'(u_dut.g_macro.u_ram.addr);
+        mon_wr_code = 72'(u_dut.g_macro.u_ram.wdata);
+      endfunction
+
+      task automatic flip(int addr, int bit_index);
+        u_dut.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
+      endtask
+
+      function automatic logic [71:0] peek(int addr);
+        return 72'(u_dut.g_macro.u_ram.u_macro.peek(11'(addr)));
+      endfunction
+    end
+  endgenerate
+
+  int checks = 0;
+  int errors = 0;
+
+  // model of the stored words
+  word_t exp_data[DEPTH];
+  word_t st_data[DEPTH];
+  int st_check[DEPTH];
+  bit candidate[DEPTH];
+  longint last_write[DEPTH];
+  longint cycle = 0;
+
+  // reads in flight, index 1 reports in the current cycle
+  bit p_valid[2];
+  bit p_user[2];
+  int p_addr[2];
+  word_t p_data[2];
+  bit p_ce[2];
+  bit p_ue[2];
+  longint p_issue[2];
+
+  // scrub and init state as the rules give it
+  bit m_pending;
+  int m_scrub_addr;
+  bit m_wrap_next;
+  int m_init_left;
+  int m_init_addr;
+
+  // observations for the directed tests
+  int rsp_count = 0;
+  word_t last_rsp_data;
+  bit last_rsp_ce;
+  bit last_rsp_ue;
+  int scrub_reads = 0;
+  int writebacks = 0;
+  int reports_ce = 0;
+  int reports_ue = 0;
+  int wraps = 0;
+  int port_ops = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("memory %0d (%0d x %0d, backend %0d): %s", MEM_ID, DEPTH, DATA_W, BACKEND, text);
+  endfunction
+
+  function automatic void expect_equal(string what, logic [71:0] seen, logic [71:0] want);
+    checks++;
+    if (seen != want) fail($sformatf("%s expected %h, seen %h", what, want, seen));
+  endfunction
+
+  function automatic int encode(word_t data);
+    return ref_encode(DATA_W, longint'(data & width_mask(DATA_W)));
+  endfunction
+
+  function automatic logic [71:0] codeword(word_t data, int check);
+    return (72'(check) << DATA_W) | 72'(data & width_mask(DATA_W));
+  endfunction
+
+  function automatic int distance(int addr);
+    return $countones(st_data[addr] ^ exp_data[addr]) +
+        $countones(st_check[addr] ^ encode(exp_data[addr]));
+  endfunction
+
+  initial begin
+    for (int a = 0; a < DEPTH; a++) begin
+      exp_data[a] = 0;
+      st_data[a] = 0;
+      st_check[a] = 0;
+      candidate[a] = 0;
+      last_write[a] = 0;
+    end
+  end
+
+  function automatic void model_reset();
+    for (int i = 0; i < 2; i++) p_valid[i] = 0;
+    for (int a = 0; a < DEPTH; a++) candidate[a] = 0;
+    m_pending = 0;
+    m_scrub_addr = 0;
+    m_wrap_next = 0;
+    m_init_left = DEPTH;
+    m_init_addr = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      bit scrub_seen;
+      bit writeback_seen;
+      bit read_idle;
+      bit want_scrub;
+      longint decoded;
+      int dec_ce;
+      int dec_ue;
+      int dec_syndrome;
+      word_t wr_word;
+      int wr_check;
+
+      cycle++;
+      g_access.sample_port();
+
+      // outputs due now
+      checks++;
+      if (rsp_valid !== (p_valid[1] && p_user[1]))
+        fail($sformatf("rsp_valid %0d, expected %0d", rsp_valid, p_valid[1] && p_user[1]));
+      else if (rsp_valid) begin
+        if (rsp_data !== DATA_W'(p_data[1]) || rsp_ce !== p_ce[1] || rsp_ue !== p_ue[1])
+          fail($sformatf(
+               "read of %0d expected data %h ce %0d ue %0d, seen %h %0d %0d",
+               p_addr[1],
+               p_data[1],
+               p_ce[1],
+               p_ue[1],
+               rsp_data,
+               rsp_ce,
+               rsp_ue
+               ));
+        rsp_count++;
+        last_rsp_data = word_t'(rsp_data);
+        last_rsp_ce   = rsp_ce;
+        last_rsp_ue   = rsp_ue;
+      end
+      checks++;
+      if (err_valid !== (p_valid[1] && (p_ce[1] || p_ue[1])))
+        fail($sformatf(
+             "err_valid %0d, expected %0d for word %0d",
+             err_valid,
+             p_valid[1] && (p_ce[1] || p_ue[1]),
+             p_addr[1]
+             ));
+      else if (err_valid) begin
+        if (err_ue !== p_ue[1] || int'(err_addr) != p_addr[1])
+          fail($sformatf(
+               "error report expected word %0d ue %0d, seen %0d %0d",
+               p_addr[1],
+               p_ue[1],
+               err_addr,
+               err_ue
+               ));
+        if (err_ue) reports_ue++;
+        else reports_ce++;
+      end
+      expect_equal("scrub_wrap", scrub_wrap, m_wrap_next);
+      if (scrub_wrap) wraps++;
+      expect_equal("init_busy", init_busy, m_init_left > 0);
+
+      // port use in this cycle
+      if (mon_rd_en || mon_wr_en) port_ops++;
+      scrub_seen = mon_rd_en && !rd_valid;
+      writeback_seen = mon_wr_en && !wr_valid && m_init_left == 0;
+      if (rd_valid && !(mon_rd_en && mon_rd_addr == rd_addr))
+        fail($sformatf("read of %0d does not reach the storage", rd_addr));
+      if (BACKEND == 1) read_idle = !rd_valid && !wr_valid && !writeback_seen;
+      else read_idle = !rd_valid;
+      want_scrub = m_pending && scrub_en && m_init_left == 0 && read_idle;
+      checks++;
+      if (scrub_seen != want_scrub)
+        fail($sformatf(
+             "scrub read %0d, expected %0d (pending %0d, rd %0d wr %0d)",
+             scrub_seen,
+             want_scrub,
+             m_pending,
+             rd_valid,
+             wr_valid
+             ));
+      m_wrap_next = 0;
+      if (scrub_seen) begin
+        expect_equal("scrub address", longint'(mon_rd_addr), m_scrub_addr);
+        m_wrap_next  = (m_scrub_addr == DEPTH - 1);
+        m_scrub_addr = (m_scrub_addr == DEPTH - 1) ? 0 : m_scrub_addr + 1;
+        scrub_reads++;
+      end
+
+      // reads see the words before this cycle's writes
+      p_valid[1] = p_valid[0];
+      p_user[1] = p_user[0];
+      p_addr[1] = p_addr[0];
+      p_data[1] = p_data[0];
+      p_ce[1] = p_ce[0];
+      p_ue[1] = p_ue[0];
+      p_issue[1] = p_issue[0];
+      p_valid[0] = 0;
+      if (mon_rd_en) begin
+        int addr;
+        addr = int'(mon_rd_addr);
+        ref_decode(DATA_W, longint'(st_data[addr]), st_check[addr], decoded, dec_ce, dec_ue,
+                   dec_syndrome);
+        p_valid[0] = 1;
+        p_user[0]  = rd_valid;
+        p_addr[0]  = addr;
+        p_data[0]  = word_t'(decoded);
+        p_ce[0]    = dec_ce != 0;
+        p_ue[0]    = dec_ue != 0;
+        p_issue[0] = cycle;
+      end
+
+      // writes
+      if (mon_wr_en) begin
+        int addr;
+        addr = int'(mon_wr_addr);
+        wr_word = mon_wr_code[63:0] & width_mask(DATA_W);
+        wr_check = int'(mon_wr_code >> DATA_W);
+        if (m_init_left > 0) begin
+          checks++;
+          if (addr != m_init_addr || wr_word != 0 || wr_check != 0 || wr_valid)
+            fail($sformatf(
+                 "init write of word %0d with %h:%h, expected word %0d all zero",
+                 addr,
+                 wr_check,
+                 wr_word,
+                 m_init_addr
+                 ));
+          exp_data[addr]   = 0;
+          last_write[addr] = cycle;
+          candidate[addr]  = 0;
+        end else if (wr_valid) begin
+          checks++;
+          if (addr != int'(wr_addr) || wr_word != word_t'(wr_data) || wr_check != encode(
+                  word_t'(wr_data)
+              ))
+            fail($sformatf(
+                 "write of %h to %0d stored %h:%h at %0d", wr_data, wr_addr, wr_check, wr_word, addr
+                 ));
+          exp_data[addr]   = word_t'(wr_data);
+          last_write[addr] = cycle;
+          candidate[addr]  = 0;
+        end else begin
+          checks++;
+          if (!candidate[addr] || wr_word != exp_data[addr] || wr_check != encode(exp_data[addr]))
+            fail($sformatf(
+                 "write-back of %h:%h to %0d, candidate %0d, expected %h:%h",
+                 wr_check,
+                 wr_word,
+                 addr,
+                 candidate[addr],
+                 encode(
+                     exp_data[addr]
+                 ),
+                 exp_data[addr]
+                 ));
+          // a second report of the same word may write it back again with the same value
+          writebacks++;
+        end
+        st_data[addr]  = wr_word;
+        st_check[addr] = wr_check;
+      end else if (wr_valid || m_init_left > 0) begin
+        fail("write does not reach the storage");
+      end
+
+      // a corrected read may be written back unless a functional write reached the word since
+      if (p_valid[1] && p_ce[1] && m_init_left == 0 && last_write[p_addr[1]] < p_issue[1])
+        candidate[p_addr[1]] = 1;
+
+      m_pending = (m_pending && !scrub_seen) || (scrub_tick && scrub_en);
+      if (init_start) begin
+        m_init_left = DEPTH;
+        m_init_addr = 0;
+        for (int a = 0; a < DEPTH; a++) candidate[a] = 0;
+      end else if (m_init_left > 0) begin
+        m_init_left--;
+        m_init_addr++;
+      end
+    end
+  end
+
+  // stimulus helpers, all driven on the falling edge
+  task automatic idle_inputs();
+    rd_valid   = 0;
+    wr_valid   = 0;
+    init_start = 0;
+    scrub_tick = 0;
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  task automatic plant(int addr, int bit_index);
+    g_access.flip(addr, bit_index);
+    if (bit_index < DATA_W) st_data[addr][bit_index] = ~st_data[addr][bit_index];
+    else st_check[addr] = st_check[addr] ^ (1 << (bit_index - DATA_W));
+  endtask
+
+  task automatic issue_write(int addr, word_t data);
+    wr_valid = 1;
+    wr_addr  = ADDR_W'(addr);
+    wr_data  = DATA_W'(data);
+  endtask
+
+  task automatic issue_read(int addr);
+    rd_valid = 1;
+    rd_addr  = ADDR_W'(addr);
+  endtask
+
+  function automatic word_t random_word();
+    return {$urandom, $urandom} & width_mask(DATA_W);
+  endfunction
+
+  task automatic wait_response(int count_before);
+    for (int i = 0; i < 10 && rsp_count == count_before; i++) @(negedge clk);
+    if (rsp_count == count_before) $fatal(1, "memory %0d: no response to a read", MEM_ID);
+  endtask
+
+  task automatic wait_init();
+    int waited = 0;
+    while (init_busy || !rst_n) begin
+      step();
+      waited++;
+      if (waited > WAIT_LIMIT) $fatal(1, "memory %0d: init sweep does not end", MEM_ID);
+    end
+  endtask
+
+  task automatic check_storage(string when);
+    for (int a = 0; a < DEPTH; a++) begin
+      logic [71:0] seen = g_access.peek(a);
+      logic [71:0] want = codeword(st_data[a], st_check[a]);
+      checks++;
+      if (seen != want) fail($sformatf("%s: word %0d holds %h, model %h", when, a, seen, want));
+    end
+  endtask
+
+  task automatic check_all_zero(string when);
+    for (int a = 0; a < DEPTH; a++) begin
+      checks++;
+      if (g_access.peek(a) != 0)
+        fail($sformatf("%s: word %0d holds %h after the init sweep", when, a, g_access.peek(a)));
+      st_data[a]  = 0;
+      st_check[a] = 0;
+    end
+  endtask
+
+  // reset or init_start with traffic in flight, then the sweep and the first access after it
+  task automatic restart(bit by_init_start, int low_cycles, string when);
+    int busy = 0;
+    @(negedge clk);
+    idle_inputs();
+    if (rst_n && !init_busy) begin
+      if (BACKEND == 0) issue_write($urandom_range(DEPTH - 1), random_word());
+      issue_read($urandom_range(DEPTH - 1));
+      scrub_tick = 1;
+    end
+    if (by_init_start) begin
+      init_start = 1;
+      step();
+    end else begin
+      @(negedge clk);
+      idle_inputs();
+      rst_n = 0;
+      repeat (low_cycles) @(negedge clk);
+      rst_n = 1;
+    end
+    while (init_busy) begin
+      busy++;
+      if (busy > WAIT_LIMIT) $fatal(1, "memory %0d: init sweep does not end", MEM_ID);
+      @(negedge clk);
+    end
+    expect_equal({when, ": init_busy cycles"}, busy, DEPTH);
+    check_all_zero(when);
+    first_access(when);
+  endtask
+
+  task automatic first_access(string when);
+    int responses = rsp_count;
+    int addr = $urandom_range(DEPTH - 1);
+    word_t data = random_word();
+    issue_read(addr);
+    if (BACKEND == 0) issue_write(addr, data);
+    @(negedge clk);
+    idle_inputs();
+    wait_response(responses);
+    expect_equal({when, ": first read after init"}, last_rsp_data, 0);
+    if (BACKEND == 1) begin
+      issue_write(addr, data);
+      step();
+    end
+    responses = rsp_count;
+    issue_read(addr);
+    step();
+    wait_response(responses);
+    expect_equal({when, ": read back of the first write"}, last_rsp_data, data);
+  endtask
+
+  // every single flip is corrected, reported and written back
+  task automatic single_flips();
+    scrub_en = 0;
+    for (int b = 0; b < CODE_W; b++) begin
+      int addr = b % DEPTH;
+      word_t data = random_word();
+      int responses;
+      step();
+      issue_write(addr, data);
+      step();
+      plant(addr, b);
+      responses = rsp_count;
+      issue_read(addr);
+      step();
+      wait_response(responses);
+      expect_equal($sformatf("single flip %0d data", b), last_rsp_data, data);
+      expect_equal($sformatf("single flip %0d ce", b), last_rsp_ce, 1);
+      expect_equal($sformatf("single flip %0d ue", b), last_rsp_ue, 0);
+      repeat (3) step();
+      expect_equal($sformatf("single flip %0d written back", b), g_access.peek(addr), codeword(
+                   data, encode(data)));
+    end
+  endtask
+
+  // every double flip is flagged and passed through uncorrected, never written back
+  task automatic double_flips();
+    int pairs = 0;
+    scrub_en = 0;
+    for (int p = 0; p < CODE_W; p++) begin
+      for (int q = p + 1; q < CODE_W; q++) begin
+        int addr = pairs % DEPTH;
+        word_t data = random_word();
+        logic [71:0] stored;
+        int responses;
+        pairs++;
+        step();
+        issue_write(addr, data);
+        step();
+        plant(addr, p);
+        plant(addr, q);
+        stored = g_access.peek(addr);
+        responses = rsp_count;
+        issue_read(addr);
+        step();
+        wait_response(responses);
+        expect_equal($sformatf("double flip %0d %0d ue", p, q), last_rsp_ue, 1);
+        expect_equal($sformatf("double flip %0d %0d ce", p, q), last_rsp_ce, 0);
+        expect_equal($sformatf("double flip %0d %0d data passed through", p, q), last_rsp_data,
+                     stored[63:0] & width_mask(DATA_W));
+        repeat (3) step();
+        expect_equal($sformatf("double flip %0d %0d left in place", p, q), g_access.peek(addr),
+                     stored);
+        // repair the word for the next pair
+        issue_write(addr, data);
+        step();
+      end
+    end
+  endtask
+
+  // flop backend: a read of the word being written returns the old word
+  task automatic read_during_write(int count);
+    for (int n = 0; n < count; n++) begin
+      int addr = $urandom_range(DEPTH - 1);
+      word_t old_data = exp_data[addr];
+      word_t new_data = random_word();
+      int responses = rsp_count;
+      step();
+      issue_read(addr);
+      issue_write(addr, new_data);
+      step();
+      wait_response(responses);
+      expect_equal("read during write returns the old word", last_rsp_data, old_data);
+      responses = rsp_count;
+      issue_read(addr);
+      step();
+      wait_response(responses);
+      expect_equal("read after write returns the new word", last_rsp_data, new_data);
+    end
+  endtask
+
+  // a functional write to a word with a pending write-back wins
+  task automatic writeback_race(int delay, int hold);
+    int addr = $urandom_range(DEPTH - 1);
+    int other = (addr + 1 + $urandom_range(DEPTH - 2)) % DEPTH;
+    word_t old_data = random_word();
+    word_t new_data = random_word();
+    int responses;
+    scrub_en = 0;
+    step();
+    issue_write(addr, old_data);
+    step();
+    plant(addr, $urandom_range(CODE_W - 1));
+    responses = rsp_count;
+    issue_read(addr);
+    if (delay == 0) issue_write(addr, new_data);
+    for (int d = 1; d <= delay + hold; d++) begin
+      step();
+      if (d == delay) issue_write(addr, new_data);
+      else if (d < delay) begin
+        // keep the port busy so the write-back stays pending
+        if (BACKEND == 0) issue_write(other, random_word());
+        else issue_read(other);
+      end
+    end
+    repeat (8) step();
+    expect_equal($sformatf("race delay %0d: stored word", delay), g_access.peek(addr), codeword(
+                 new_data, encode(new_data)));
+    responses = rsp_count;
+    issue_read(addr);
+    step();
+    wait_response(responses);
+    expect_equal($sformatf("race delay %0d: read back", delay), last_rsp_data, new_data);
+    expect_equal($sformatf("race delay %0d: clean", delay), last_rsp_ce | last_rsp_ue, 0);
+  endtask
+
+  // one scrub sweep repairs every single flip and leaves double flips reported
+  task automatic scrub_sweep(int period);
+    bit [3:0] planted[DEPTH];
+    int singles = 0;
+    int doubles = 0;
+    int ce_before;
+    int ue_before;
+    int reads_before;
+    int wraps_before;
+    int cycles = 0;
+
+    scrub_en = 0;
+    for (int a = 0; a < DEPTH; a++) begin
+      step();
+      issue_write(a, random_word());
+    end
+    step();
+    for (int a = 0; a < DEPTH; a++) begin
+      int kind = $urandom_range(9);
+      if (kind < 6) begin
+        plant(a, $urandom_range(CODE_W - 1));
+        planted[a] = 1;
+        singles++;
+      end else if (kind < 8) begin
+        int p = $urandom_range(CODE_W - 1);
+        int q = (p + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
+        plant(a, p);
+        plant(a, q);
+        planted[a] = 2;
+        doubles++;
+      end else begin
+        planted[a] = 0;
+      end
+    end
+
+    for (int pass = 0; pass < 2; pass++) begin
+      ce_before = reports_ce;
+      ue_before = reports_ue;
+      reads_before = scrub_reads;
+      wraps_before = wraps;
+      cycles = 0;
+      scrub_en = 1;
+      while (scrub_reads - reads_before < DEPTH) begin
+        @(negedge clk);
+        idle_inputs();
+        scrub_tick = (cycles % period) == 0;
+        cycles++;
+        if (cycles > DEPTH * (period + 2) + 100)
+          $fatal(1, "memory %0d: scrub sweep does not progress", MEM_ID);
+      end
+      scrub_en = 0;
+      idle_inputs();
+      repeat (6) step();
+      expect_equal($sformatf("sweep %0d: corrected reports", pass), reports_ce - ce_before,
+                   pass == 0 ? singles : 0);
+      expect_equal($sformatf("sweep %0d: uncorrectable reports", pass), reports_ue - ue_before,
+                   doubles);
+      expect_equal($sformatf("sweep %0d: wraps", pass), wraps - wraps_before, 1);
+      for (int a = 0; a < DEPTH; a++) begin
+        int want = (planted[a] == 2) ? 2 : 0;
+        expect_equal($sformatf("sweep %0d: flips left in word %0d", pass, a), distance(a), want);
+      end
+      check_storage($sformatf("after sweep %0d", pass));
+    end
+    for (int a = 0; a < DEPTH; a++) begin
+      step();
+      issue_write(a, random_word());
+    end
+    step();
+  endtask
+
+  // random traffic under upsets, scrubbing, init reruns and resets
+  task automatic random_traffic(int cycles, int span, bit allow_reset);
+    int tick_period = 1 + $urandom_range(7);
+    scrub_en = 1;
+    for (int n = 0; n < cycles; n++) begin
+      int roll;
+      @(negedge clk);
+      idle_inputs();
+      if (!rst_n) begin
+        if ($urandom_range(2) == 0) rst_n = 1;
+        continue;
+      end
+      if (allow_reset && $urandom_range(1999) == 0) begin
+        rst_n = 0;
+        continue;
+      end
+      if ($urandom_range(199) == 0) scrub_en = !scrub_en;
+      scrub_tick = (n % tick_period) == 0;
+      if (init_busy) continue;
+      if ($urandom_range(2999) == 0) begin
+        init_start = 1;
+      end
+      roll = $urandom_range(99);
+      if (BACKEND == 0) begin
+        if (roll < 45) issue_read($urandom_range(span - 1));
+        if ($urandom_range(99) < 35) issue_write($urandom_range(span - 1), random_word());
+      end else begin
+        if (roll < 40) issue_read($urandom_range(span - 1));
+        else if (roll < 70) issue_write($urandom_range(span - 1), random_word());
+      end
+      if ($urandom_range(99) < 8) begin
+        int addr = $urandom_range(span - 1);
+        if (distance(addr) < 2) plant(addr, $urandom_range(CODE_W - 1));
+      end
+    end
+    step();
+    rst_n = 1;
+    wait_init();
+    repeat (4) step();
+    check_storage("after random traffic");
+  endtask
+
+  task automatic directed();
+    single_flips();
+    double_flips();
+    if (BACKEND == 0) read_during_write(60);
+    for (int n = (BACKEND == 0) ? 0 : 1; n <= 9; n++)
+      writeback_race((n == 9) ? 3 : n, (n == 9) ? 6 : 0);
+    for (int period = 1; period <= 3; period += 2) scrub_sweep(period);
+  endtask
+
+  // every task has a single call site, because Verilator copies a task into each caller and
+  // the build time grows with the copies
+  task automatic run_all(int long_cycles);
+    for (int round = 0; round < 5; round++) begin
+      if (round > 0)
+        random_traffic((round < 3) ? 40 + $urandom_range(100) : long_cycles,
+                       (round == 3 && DEPTH > 16) ? 16 : DEPTH, round >= 3);
+      if (round < 3)
+        restart(round == 1, (round == 0) ? 3 : 1 + $urandom_range(2),
+                (round == 0) ? "reset" : (round == 1) ? "init rerun" : "reset in traffic");
+      if (round == 0) directed();
+    end
+    check_storage("end");
+  endtask
+
+endmodule
+
+module tb_edac;
+  logic clk = 1'b0;
+  int seed = 1;
+  longint cycle_count = 0;
+  longint last_progress = 0;
+  int stall_cycles = 0;
+  int total_checks;
+  int total_errors;
+
+  always #5 clk = ~clk;
+
+  edac_codec_probe #(.DATA_W(8)) u_codec8 ();
+  edac_codec_probe #(.DATA_W(16)) u_codec16 ();
+  edac_codec_probe #(.DATA_W(56)) u_codec56 ();
+  edac_codec_probe #(.DATA_W(64)) u_codec64 ();
+
+  edac_mem_agent #(
+      .DATA_W (16),
+      .DEPTH  (40),
+      .ADDR_W (6),
+      .BACKEND(0),
+      .MEM_ID (1)
+  ) u_flop_narrow (
+      .clk(clk)
+  );
+
+  edac_mem_agent #(
+      .DATA_W (56),
+      .DEPTH  (64),
+      .ADDR_W (6),
+      .BACKEND(0),
+      .MEM_ID (2)
+  ) u_flop_wide (
+      .clk(clk)
+  );
+
+  edac_mem_agent #(
+      .DATA_W (56),
+      .DEPTH  (2048),
+      .ADDR_W (11),
+      .BACKEND(1),
+      .MEM_ID (3)
+  ) u_macro (
+      .clk(clk)
+  );
+
+  // cycle watchdog on storage activity and codec checks
+  always @(posedge clk) begin
+    longint progress;
+    cycle_count++;
+    progress = u_flop_narrow.port_ops + u_flop_wide.port_ops + u_macro.port_ops +
+        u_codec8.checks + u_codec16.checks + u_codec56.checks + u_codec64.checks;
+    if (progress != last_progress) begin
+      last_progress = progress;
+      stall_cycles  = 0;
+    end else begin
+      stall_cycles++;
+      if (stall_cycles > 2000) $fatal(1, "no progress for 2000 cycles at cycle %0d", cycle_count);
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    u_codec8.run(16);
+    u_codec16.run(16);
+    u_codec56.run(6);
+    u_codec64.run(6);
+
+    fork
+      u_flop_narrow.run_all(20000);
+      u_flop_wide.run_all(20000);
+      u_macro.run_all(30000);
+    join
+
+    total_checks = u_codec8.checks + u_codec16.checks + u_codec56.checks + u_codec64.checks +
+        u_flop_narrow.checks + u_flop_wide.checks + u_macro.checks;
+    total_errors = u_codec8.errors + u_codec16.errors + u_codec56.errors + u_codec64.errors +
+        u_flop_narrow.errors + u_flop_wide.errors + u_macro.errors;
+    if (total_errors == 0 && total_checks > 0)
+      $display("RESULT tb_edac PASS checks=%0d", total_checks);
+    else $display("RESULT tb_edac FAIL errors=%0d", total_errors);
+    $finish;
+  end
+
+endmodule

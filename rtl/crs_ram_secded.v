@@ -1,0 +1,263 @@
+module crs_ram_secded #(
+    parameter DATA_W  = 56,
+    parameter DEPTH   = 2048,
+    parameter ADDR_W  = 11,
+    parameter BACKEND = 1,
+    // verilator lint_off UNUSEDPARAM
+    // names the memory to the bound checker and the testbench, the error port does not carry it
+    parameter MEM_ID  = 0
+    // verilator lint_on UNUSEDPARAM
+) (
+    input               clk,
+    input               rst_n,
+    input               init_start,
+    output              init_busy,
+    input               rd_valid,
+    input  [ADDR_W-1:0] rd_addr,
+    input               wr_valid,
+    input  [ADDR_W-1:0] wr_addr,
+    input  [DATA_W-1:0] wr_data,
+    output              rsp_valid,
+    output [DATA_W-1:0] rsp_data,
+    output              rsp_ce,
+    output              rsp_ue,
+    input               scrub_en,
+    input               scrub_tick,
+    output              scrub_wrap,
+    output              err_valid,
+    output              err_ue,
+    output [ADDR_W-1:0] err_addr
+);
+
+  // same width rule as crs_secded_enc
+  function integer check_width;
+    input integer data_width;
+    integer r;
+    integer value;
+    integer bit_index;
+    integer weight;
+    integer count;
+    begin
+      check_width = 0;
+      for (r = 3; r <= 12; r = r + 1) begin
+        if (check_width == 0) begin
+          count = 0;
+          for (value = 0; value < (1 << r); value = value + 1) begin
+            weight = 0;
+            for (bit_index = 0; bit_index < r; bit_index = bit_index + 1) begin
+              weight = weight + ((value >> bit_index) & 1);
+            end
+            if (weight == 3 || weight == 5) count = count + 1;
+          end
+          if (count > data_width) check_width = r;
+        end
+      end
+    end
+  endfunction
+
+  localparam CHECK_W = check_width(DATA_W);
+  localparam CODE_W = DATA_W + CHECK_W;
+  localparam FLOP_BITS_MAX = 4096;
+  localparam MACRO_WORDS = 2048;
+  localparam MACRO_ADDR_W = 11;
+  localparam MACRO_W = 64;
+  localparam [ADDR_W-1:0] LAST_ADDR = DEPTH[ADDR_W-1:0] - 1'b1;
+
+  // Verilog-2005 has no elaboration error, so an illegal size instantiates a module that does not
+  // exist and stops every tool at elaboration
+  generate
+    if (BACKEND == 0 && DEPTH * CODE_W > FLOP_BITS_MAX) begin : g_flop_too_large
+      crs_ram_secded_flop_array_over_4096_bits u_refused ();
+    end
+    if (BACKEND == 1 && (DATA_W != 56 || DEPTH > MACRO_WORDS)) begin : g_macro_misfit
+      crs_ram_secded_macro_takes_56_bit_data_and_2048_words u_refused ();
+    end
+  endgenerate
+
+  reg                init_busy_reg;
+  reg  [ ADDR_W-1:0] init_addr_reg;
+
+  reg                s1_valid_reg;
+  reg                s1_user_reg;
+  reg                s1_fresh_reg;
+  reg  [ ADDR_W-1:0] s1_addr_reg;
+
+  reg                s2_valid_reg;
+  reg                s2_user_reg;
+  reg                s2_fresh_reg;
+  reg                s2_ce_reg;
+  reg                s2_ue_reg;
+  reg  [ ADDR_W-1:0] s2_addr_reg;
+  reg  [ DATA_W-1:0] s2_data_reg;
+
+  wire               scrub_read;
+  wire [ ADDR_W-1:0] scrub_addr;
+  wire               wb_write;
+  wire [ ADDR_W-1:0] wb_addr;
+  wire [ DATA_W-1:0] wb_data;
+  wire               fix_valid;
+
+  wire               ram_rd_en;
+  wire [ ADDR_W-1:0] ram_rd_addr;
+  wire               ram_wr_en;
+  wire [ ADDR_W-1:0] ram_wr_addr;
+  wire [ DATA_W-1:0] ram_wr_data;
+  wire [ CODE_W-1:0] ram_wr_code;
+  wire [ CODE_W-1:0] ram_rd_code;
+
+  wire [ DATA_W-1:0] dec_data;
+  wire               dec_ce;
+  wire               dec_ue;
+  // verilator lint_off UNUSEDSIGNAL
+  // the syndrome is looked at by the bound checker only
+  wire [CHECK_W-1:0] dec_syndrome;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // init sweep
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_busy_reg <= 1'b1;
+      init_addr_reg <= {ADDR_W{1'b0}};
+    end else if (init_start) begin
+      init_busy_reg <= 1'b1;
+      init_addr_reg <= {ADDR_W{1'b0}};
+    end else if (init_busy_reg) begin
+      init_busy_reg <= (init_addr_reg != LAST_ADDR);
+      init_addr_reg <= (init_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : init_addr_reg + 1'b1;
+    end
+  end
+
+  assign init_busy = init_busy_reg;
+
+  // scrub engine
+  crs_scrub #(
+      .DATA_W(DATA_W),
+      .DEPTH(DEPTH),
+      .ADDR_W(ADDR_W),
+      .SINGLE_PORT(BACKEND == 1)
+  ) u_scrub (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .init_busy(init_busy_reg),
+      .rd_valid(rd_valid),
+      .wr_valid(wr_valid),
+      .wr_addr(wr_addr),
+      .scrub_read(scrub_read),
+      .scrub_addr(scrub_addr),
+      .scrub_wrap(scrub_wrap),
+      .fix_valid(fix_valid),
+      .fix_addr(s2_addr_reg),
+      .fix_data(s2_data_reg),
+      .wb_write(wb_write),
+      .wb_addr(wb_addr),
+      .wb_data(wb_data)
+  );
+
+  // port selection, init and users never overlap
+  assign ram_rd_en   = rd_valid | scrub_read;
+  assign ram_rd_addr = rd_valid ? rd_addr : scrub_addr;
+  assign ram_wr_en   = init_busy_reg | wr_valid | wb_write;
+  assign ram_wr_addr = init_busy_reg ? init_addr_reg : wr_valid ? wr_addr : wb_addr;
+  assign ram_wr_data = init_busy_reg ? {DATA_W{1'b0}} : wr_valid ? wr_data : wb_data;
+
+  crs_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_enc (
+      .data(ram_wr_data),
+      .code(ram_wr_code)
+  );
+
+  // storage
+  generate
+    if (BACKEND == 0) begin : g_flop
+      crs_ram_flop #(
+          .WIDTH (CODE_W),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_ram (
+          .clk(clk),
+          .rd_en(ram_rd_en),
+          .rd_addr(ram_rd_addr),
+          .rd_data(ram_rd_code),
+          .wr_en(ram_wr_en),
+          .wr_addr(ram_wr_addr),
+          .wr_data(ram_wr_code)
+      );
+    end else begin : g_macro
+      wire [ADDR_W-1:0] port_addr = ram_wr_en ? ram_wr_addr : ram_rd_addr;
+      wire [MACRO_ADDR_W-1:0] macro_addr;
+      wire [MACRO_W-1:0] macro_rdata;
+
+      if (ADDR_W < MACRO_ADDR_W) begin : g_pad
+        assign macro_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, port_addr};
+      end else begin : g_full
+        assign macro_addr = port_addr[MACRO_ADDR_W-1:0];
+      end
+
+      crs_ram_sp u_ram (
+          .clk(clk),
+          .ce(ram_rd_en | ram_wr_en),
+          .we(ram_wr_en),
+          .addr(macro_addr),
+          .wdata(ram_wr_code),
+          .rdata(macro_rdata)
+      );
+
+      assign ram_rd_code = macro_rdata[CODE_W-1:0];
+    end
+  endgenerate
+
+  // read pipeline, raw word in stage 1 and decoded word in stage 2
+  crs_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_dec (
+      .code(ram_rd_code),
+      .data(dec_data),
+      .ce(dec_ce),
+      .ue(dec_ue),
+      .syndrome(dec_syndrome)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s1_user_reg  <= 1'b0;
+      s1_fresh_reg <= 1'b0;
+      s2_valid_reg <= 1'b0;
+      s2_user_reg  <= 1'b0;
+      s2_fresh_reg <= 1'b0;
+      s2_ce_reg    <= 1'b0;
+      s2_ue_reg    <= 1'b0;
+    end else begin
+      s1_valid_reg <= ram_rd_en;
+      s1_user_reg  <= rd_valid;
+      s1_fresh_reg <= ~(wr_valid & (wr_addr == ram_rd_addr));
+      s2_valid_reg <= s1_valid_reg;
+      s2_user_reg  <= s1_valid_reg & s1_user_reg;
+      s2_fresh_reg <= s1_fresh_reg & ~(wr_valid & (wr_addr == s1_addr_reg));
+      s2_ce_reg    <= s1_valid_reg & dec_ce;
+      s2_ue_reg    <= s1_valid_reg & dec_ue;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_addr_reg <= ram_rd_addr;
+    s2_addr_reg <= s1_addr_reg;
+    s2_data_reg <= dec_data;
+  end
+
+  // a correction goes back only if no functional write reached the word since it was read
+  assign fix_valid = s2_valid_reg & s2_ce_reg & s2_fresh_reg & ~(wr_valid & (wr_addr == s2_addr_reg));
+
+  assign rsp_valid = s2_user_reg;
+  assign rsp_data = s2_data_reg;
+  assign rsp_ce = s2_user_reg & s2_ce_reg;
+  assign rsp_ue = s2_user_reg & s2_ue_reg;
+
+  assign err_valid = s2_ce_reg | s2_ue_reg;
+  assign err_ue = s2_ue_reg;
+  assign err_addr = s2_addr_reg;
+
+endmodule

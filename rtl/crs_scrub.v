@@ -1,0 +1,94 @@
+module crs_scrub #(
+    parameter DATA_W      = 56,
+    parameter DEPTH       = 2048,
+    parameter ADDR_W      = 11,
+    parameter SINGLE_PORT = 1
+) (
+    input               clk,
+    input               rst_n,
+    input               scrub_en,
+    input               scrub_tick,
+    input               init_busy,
+    input               rd_valid,
+    input               wr_valid,
+    input  [ADDR_W-1:0] wr_addr,
+    output              scrub_read,
+    output [ADDR_W-1:0] scrub_addr,
+    output              scrub_wrap,
+    input               fix_valid,
+    input  [ADDR_W-1:0] fix_addr,
+    input  [DATA_W-1:0] fix_data,
+    output              wb_write,
+    output [ADDR_W-1:0] wb_addr,
+    output [DATA_W-1:0] wb_data
+);
+
+  localparam [ADDR_W-1:0] LAST_ADDR = DEPTH[ADDR_W-1:0] - 1'b1;
+
+  reg               pending_reg;
+  reg  [ADDR_W-1:0] addr_reg;
+  reg               wrap_reg;
+  reg               wb_valid_reg;
+  reg  [ADDR_W-1:0] wb_addr_reg;
+  reg  [DATA_W-1:0] wb_data_reg;
+
+  wire              read_idle;
+  wire              write_idle;
+  wire              wb_cancel;
+  wire              wb_free;
+
+  // port availability
+  generate
+    if (SINGLE_PORT != 0) begin : g_single
+      // a held write-back goes before the next scrub read, otherwise a tick on every cycle would
+      // starve it for good
+      assign write_idle = ~rd_valid & ~wr_valid;
+      assign read_idle  = ~rd_valid & ~wr_valid & ~wb_write;
+    end else begin : g_dual
+      assign read_idle  = ~rd_valid;
+      assign write_idle = ~wr_valid;
+    end
+  endgenerate
+
+  // scrub reads
+  assign scrub_read = pending_reg & scrub_en & ~init_busy & read_idle;
+  assign scrub_addr = addr_reg;
+  assign scrub_wrap = wrap_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= 1'b0;
+      addr_reg    <= {ADDR_W{1'b0}};
+      wrap_reg    <= 1'b0;
+    end else begin
+      pending_reg <= (pending_reg & ~scrub_read) | (scrub_tick & scrub_en);
+      wrap_reg    <= scrub_read & (addr_reg == LAST_ADDR);
+      if (scrub_read) addr_reg <= (addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : addr_reg + 1'b1;
+    end
+  end
+
+  // write-back of one corrected word
+  assign wb_write  = wb_valid_reg & ~init_busy & write_idle;
+  assign wb_addr   = wb_addr_reg;
+  assign wb_data   = wb_data_reg;
+  assign wb_cancel = wr_valid & (wr_addr == wb_addr_reg);
+  assign wb_free   = ~wb_valid_reg | wb_write | wb_cancel;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid_reg <= 1'b0;
+    end else if (init_busy) begin
+      wb_valid_reg <= 1'b0;
+    end else if (wb_free) begin
+      wb_valid_reg <= fix_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_free && fix_valid) begin
+      wb_addr_reg <= fix_addr;
+      wb_data_reg <= fix_data;
+    end
+  end
+
+endmodule
