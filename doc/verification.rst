@@ -1,0 +1,52 @@
+Verification plan
+=================
+
+The block is verified at two levels. Each unit has a self-checking testbench whose expected values come from an independent implementation written from the specification (a C function over DPI-C or a SystemVerilog model), and the top level is checked against the block's one transaction-level reference model, the C model in ``dv/model``, written from the interface specification without reading the RTL. Where the model and the RTL disagree, the interface specification decides which one is fixed. Every test runs in Verilator with assertions on and from a random initial state (``+verilator+rand+reset+2``), prints one ``RESULT`` line, and stops on a cycle watchdog when the design makes no progress. Bound checkers in ``dv/checkers`` carry the concurrent assertions on handshakes, FIFOs and invariants.
+
+Reference model
+---------------
+
+The model takes every input with its cycle number: ADC words, register writes as accepted, ``time_sync`` edges and the slot releases that the testbench observes. It lists every trigger with its expected descriptor and full payload stream. The scoreboard matches each published record by event number and compares all 32 descriptor words and every payload word, accepts a TRUNCATED payload only as a whole-word prefix of the model's stream, decodes every payload through the model's Rice decoder and inverse 5/3 and compares the window, and checks the counter invariant ``TRIGGERS = RECORDS + DROPS`` at rest. Timing-dependent outcomes that the specification leaves to the system (a drop for want of a descriptor, truncation under backpressure, the order inside the stated order-free windows) are taken from the DUT and checked for consistency. The model's self-tests (``dv/model/test/run.sh``) run the 5/3 round trip for every window length, Rice round trips for every ``k`` and the escape code, the log2 table error, hand-worked frame-rule cases and the schedule's coefficient counts.
+
+The NumPy generator (``dv/gen``) builds dispersive extensional and flexural wave packets from random sources on a plate with the arrival delay at each sensor, thermal snaps, EMI spikes, clipped events and noise-only triggers over a range of SNRs, and random tree ensembles, all on fixed seeds. The float64 pipeline computes the 9/7 coefficients by direct convolution, float features and the class from the same trees.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Tests
+     - What they check
+   * - ``edac_*``
+     - Both RAM backends, every single flip of data and check bits corrected and reported, double flips flagged, never corrected to a wrong value, same-cycle read and write, scrub sweep with planted flips and write-backs, a functional write racing a pending write-back, init sweeps, reset in traffic
+   * - ``regfile_*``, ``timebase_*``
+     - Reset value and access of every register against the software header, AW and W in either order, simultaneous read and write, backpressure on all channels, SLVERR cases, RW1C, counter clear racing an increment, interrupts, every single flip, same-bit pair and two-bit flip of every TMR copy, COMMIT held and refused, bank use and BANK_CLEAR, error log order and overflow, reset in mid-transfer, time loads and TIME_LATE
+   * - ``front_end_*``
+     - Conditioning formulas bit-exact, rails with offset, saturating gain, DC settling, dead channel and 3-LSB noise with no hit, frame rules under corrupted tags at full rate, gaps, watchdog, state-array upsets, reset in stream
+   * - ``trigger_*``, ``acquire_*``
+     - Coincidence, expiry, hold-off, retriggers with both slots full, drops, window clamp, slot reuse, freeze mask, boundary, threshold snapshot. ``acquire_*`` runs the front end and trigger together against the reference model
+   * - ``capture_*``
+     - Packing, ring writes and fill, sample-major readout, gating on the write position, the pause rule with a queued event, ring wrap, watchdog padding, ring upsets
+   * - ``dwt53_*``, ``rice_*``
+     - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic
+   * - ``feature_*``, ``tree_*``
+     - Every vector entry against a C model, ties, no arrival, all channels clipping, back-to-back events, random ensembles of 1 to 64 trees of depth 1 to 8, ties, margins at the threshold, malformed trees, empty bank, node upsets, BANK_CLEAR, the 600-cycle budget for 64 trees
+   * - ``record_*``
+     - Every byte written and every descriptor field against a testbench model, random AXI backpressure and B latency, SLVERR and DECERR on payload and descriptor, full descriptor ring, full payload ring, FIFO overflow, 4 KB splits, wrap, reset with bursts outstanding, TMR and buffer upsets
+
+Top-level tests
+---------------
+
+The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an AXI4 memory model with random backpressure and error injection, and a software consumer, against the reference model. ``top_dual_sustained`` runs two instances with different instance IDs on one memory model through a testbench interconnect. The test names in ``dv/tests.list`` give the case: one impact, generated events with a 64-tree ensemble, back-to-back events, smallest and largest window and pretrigger, a trigger before the pretrigger has filled, a trigger during the init sweep, a retrigger with both slots full, all channels clipping, a commit during traffic, corrupted tags, ADC gaps and stop, full rings, AXI errors, reset in traffic, bank rules, time loads, and single and double upsets in rings, TMR words and banks. Decision latency is measured in every top-level test from window close to the descriptor's last write response.
+
+Formal proofs and coverage
+--------------------------
+
+``make formal`` proves with SymbiYosys that a TMR word survives any two flipped bits (unbounded), that the SECDED codec corrects every single and flags every double flip, and, bounded at depth 12, that the AXI4 writer keeps burst order, beat counts, WLAST and at most four outstanding bursts. Each property also runs as concurrent SVA in the event-driven simulator. ``make coverage`` measures line and branch coverage of the RTL over every test against the 90 percent target. Neither runs in CI yet.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is either proved equal to the design with eqy or, at most twice, waived with its reason.
