@@ -218,7 +218,7 @@ Node word, 56 bits:
      - right child index
      - 15:0 score, signed
 
-Bank use and loading. Each bank has a use count: one if the active configuration selects it, plus one for each slot whose configuration selects it. The configuration in force after reset (generation 0) holds no bank, so both banks can be loaded before the first COMMIT. Events triggered under generation 0 are classified with bank 0 as it is then. A bank is writable (nodes, root table, BANKn_ID, BANKn_SIZE) only while its use count is 0 and it is not BAD. Any other write to it gets SLVERR and changes nothing. Reselecting the same bank in a new generation keeps it in use. An uncorrectable node word marks the bank BAD (sticky), and a commit that selects a BAD bank is refused. CMD.BANKn_CLEAR on a bank not in use reruns the bank's init sweep (all nodes and roots zero, 2,048 cycles), clears BAD and leaves the bank empty for reloading. BANK_CLEAR on a bank in use gets SLVERR. A bank write that arrives during the bank's init sweep is held (its response is delayed) until the sweep ends.
+Bank use and loading. Each bank has a use count: one if the active configuration selects it, plus one for each slot whose configuration selects it. The configuration in force after reset (generation 0) holds no bank, so both banks can be loaded before the first COMMIT. Events triggered under generation 0 are classified with bank 0 as it is then. A bank is writable (nodes, root table, BANKn_ID, BANKn_SIZE) only while its use count is 0 and it is not BAD. Any other write to it gets SLVERR and changes nothing. Reselecting the same bank in a new generation keeps it in use. An uncorrectable node word marks the bank BAD (sticky), and a commit that selects a BAD bank is refused. CMD.BANKn_CLEAR on a bank not in use reruns the bank's init sweep (all nodes and roots zero, 2,048 cycles), clears BAD, sets BANKn_SIZE to its reset value, keeps BANKn_ID and leaves the bank empty for reloading. BANK_CLEAR on a bank in use gets SLVERR. A bank write that arrives during the bank's init sweep is held (its response is delayed) until the sweep ends.
 
 Records
 -------
@@ -422,13 +422,13 @@ Registers are 32 bits wide at word addresses. Reads and writes to an address not
      - WO
      -
      -
-     - [0] BANK0_CLEAR, [1] BANK1_CLEAR, [2] COUNTERS_CLEAR, [3] ERRLOG_POP. Reads return 0
+     - [0] BANK0_CLEAR, [1] BANK1_CLEAR, [2] COUNTERS_CLEAR, [3] ERRLOG_POP. Reads return 0. A write whose BANKn_CLEAR names a bank in use gets SLVERR and none of its commands is carried out
    * - 0x014
      - STATUS
      - RO
      - 
      -
-     - [0] INIT_DONE, [1] COMMIT_PENDING, [3:2] SLOT_BUSY, [4] READOUT_ACTIVE, [15:8] GENERATION
+     - [0] INIT_DONE (set when the ring sweep and both bank sweeps after reset have ended), [1] COMMIT_PENDING, [3:2] SLOT_BUSY, [4] READOUT_ACTIVE, [15:8] GENERATION
    * - 0x018
      - SCRUB_INTERVAL
      - RW
@@ -572,7 +572,7 @@ Registers are 32 bits wide at word addresses. Reads and writes to an address not
      - RW
      - 00000000
      - yes
-     - Payload consumer byte count ([2:0] ignored)
+     - Payload consumer byte count ([2:0] ignored, read as 0)
    * - 0x0C0 + 4n
      - counters
      - RO
@@ -608,7 +608,7 @@ Registers are 32 bits wide at word addresses. Reads and writes to an address not
      - RO
      -
      - yes
-     - Applied configuration, same layout as 0x040 to 0x08C
+     - Applied configuration, same layout and reset values as 0x040 to 0x08C
    * - 0x1C0 + 16b
      - BANKb_STATE
      - RO
@@ -646,7 +646,7 @@ Registers are 32 bits wide at word addresses. Reads and writes to an address not
      - 
      - [23:0] node n bits 55:32. A write stores the whole node
 
-Bank window reads follow the same use rule as writes. A read of a node or root with an uncorrectable error returns SLVERR.
+Bank window reads follow the same use rule as writes: a read of a bank that is in use or BAD gets SLVERR and returns 0. A read of a node or root with an uncorrectable error returns SLVERR. A node low-word write is held in a staging register of the bank, and the next high-word write to that bank stores it, with its own bits 55:32, at the high word's node.
 
 Counters, 32 bits, wrapping, cleared together by CMD.COUNTERS_CLEAR:
 
@@ -703,7 +703,7 @@ Counters, 32 bits, wrapping, cleared together by CMD.COUNTERS_CLEAR:
      - CAND_EXPIRED
      - Candidates that did not qualify
 
-Interrupt causes (IRQ_STATUS and IRQ_ENABLE bit n). ``irq`` is high while any enabled cause is set, one cycle after the cause is set.
+Interrupt causes (IRQ_STATUS and IRQ_ENABLE bit n). A cause in cycle t sets its IRQ_STATUS bit from cycle t + 1, and ``irq`` is high exactly while IRQ_STATUS AND IRQ_ENABLE is nonzero.
 
 .. list-table::
    :header-rows: 1
@@ -755,7 +755,7 @@ Interrupt causes (IRQ_STATUS and IRQ_ENABLE bit n). ``irq`` is high while any en
      - ERRLOG_OVERFLOW
      - An error could not be logged because the log was full
 
-Ring registers (DESC_BASE, DESC_COUNT, PAY_BASE, PAY_PAGES) can be written only while RING_EN is 0 and no event holds a reserved descriptor; otherwise SLVERR. A DESC_CONS write is accepted only when it moves the index forward by no more than the published records (``new - old <= DESC_PROD - old``, mod 2^16), and a PAY_CONS write only when ``new - old <= PAY_PROD - old`` (mod 2^32); otherwise SLVERR and no change.
+Ring registers (DESC_BASE, DESC_COUNT, PAY_BASE, PAY_PAGES) can be written only while RING_EN is 0 and no event holds a reserved descriptor; otherwise SLVERR. A DESC_CONS write is accepted only when it moves the index forward by no more than the published records (``new - old <= DESC_PROD - old``, mod 2^16), and a PAY_CONS write only when ``new - old <= PAY_PROD - old`` (mod 2^32); otherwise SLVERR and no change. A write of 0 to DESC_COUNT or PAY_PAGES gets SLVERR and changes nothing.
 
 Time
 ----
@@ -804,7 +804,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
 
-The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. The background scrubber reads one word of every memory each SCRUB_INTERVAL cycles on a cycle the memory is idle, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value). Flop arrays that are rewritten on every use are swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber reads one word of every memory each SCRUB_INTERVAL cycles on a cycle the memory is idle, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value). Flop arrays that are rewritten on every use are swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
 
 Reset
 -----
