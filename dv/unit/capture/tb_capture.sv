@@ -1,0 +1,965 @@
+`include "crs_defs.vh"
+
+module tb_capture;
+
+  localparam int CHANNELS = 16;
+  localparam int SLOT_W = `CRS_SLOT_W;
+  localparam int HIST = 8192;
+  localparam int RING_FRAMES = `CRS_RING_FRAMES;
+  localparam int AGE_LIMIT = `CRS_AGE_LIMIT;
+  localparam int DRAIN_MAX = `CRS_DRAIN_MAX;
+  localparam int INIT_CYCLES = 2048;
+  // the pause decision is taken from registered ages, a few frames of slack cover that
+  localparam int AGE_SLACK = 3;
+  localparam int START_LIMIT = 12;
+  localparam int STALL_LIMIT = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic fe_valid = 1'b0;
+  logic [3:0] fe_channel = '0;
+  logic [13:0] fe_sample = '0;
+  logic fe_frame_start = 1'b0;
+  logic [15:0] fe_end_mask = '1;
+  logic [31:0] fe_seq = '0;
+  logic wd_fire = 1'b0;
+  logic trig_valid = 1'b0;
+  logic trig_slot = 1'b0;
+  logic [2*SLOT_W-1:0] slot_info = '0;
+  logic pay_hwm = 1'b0;
+  logic sched_idle = 1'b1;
+  logic feat_ready = 1'b1;
+  logic dwt_init_busy = 1'b1;
+  logic rice_init_busy = 1'b1;
+  logic rice_idle = 1'b1;
+  logic desc_avail = 1'b1;
+  logic scrub_en = 1'b0;
+  logic scrub_tick = 1'b0;
+
+  wire cap_ready;
+  wire [31:0] cap_first_seq;
+  wire ring_init_busy;
+  wire ev_start;
+  wire ev_drop;
+  wire ev_slot;
+  wire [1:0] drop_free;
+  wire cnt_drop_desc;
+  wire rd_valid;
+  wire [3:0] rd_channel;
+  wire [13:0] rd_sample;
+  wire [10:0] rd_frame;
+  wire rd_first;
+  wire rd_last;
+  wire rd_slot;
+  wire rd_ue;
+  wire rd_active;
+  wire err_valid;
+  wire err_ue;
+  wire [5:0] err_mem;
+  wire [15:0] err_addr;
+
+  always #5 clk = ~clk;
+
+  crs_capture u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_valid(fe_valid),
+      .fe_channel(fe_channel),
+      .fe_sample(fe_sample),
+      .fe_frame_start(fe_frame_start),
+      .fe_end_mask(fe_end_mask),
+      .fe_seq(fe_seq),
+      .wd_fire(wd_fire),
+      .trig_valid(trig_valid),
+      .trig_slot(trig_slot),
+      .slot_info(slot_info),
+      .pay_hwm(pay_hwm),
+      .sched_idle(sched_idle),
+      .feat_ready(feat_ready),
+      .dwt_init_busy(dwt_init_busy),
+      .rice_init_busy(rice_init_busy),
+      .rice_idle(rice_idle),
+      .desc_avail(desc_avail),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .cap_ready(cap_ready),
+      .cap_first_seq(cap_first_seq),
+      .ring_init_busy(ring_init_busy),
+      .ev_start(ev_start),
+      .ev_drop(ev_drop),
+      .ev_slot(ev_slot),
+      .drop_free(drop_free),
+      .cnt_drop_desc(cnt_drop_desc),
+      .rd_valid(rd_valid),
+      .rd_channel(rd_channel),
+      .rd_sample(rd_sample),
+      .rd_frame(rd_frame),
+      .rd_first(rd_first),
+      .rd_last(rd_last),
+      .rd_slot(rd_slot),
+      .rd_ue(rd_ue),
+      .rd_active(rd_active),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr)
+  );
+
+  int seed = 1;
+  int checks = 0;
+  int errors = 0;
+  longint cycle = 0;
+
+  string phase = "start";
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s: %s", phase, text);
+  endfunction
+
+  function automatic void expect_equal(string what, longint seen, longint want);
+    checks++;
+    if (seen != want)
+      fail($sformatf("%s: expected %0d (%h), seen %0d (%h)", what, want, want, seen, seen));
+  endfunction
+
+  // sequence order under wrap
+  function automatic bit seq_less(bit [31:0] a, bit [31:0] b);
+    bit [31:0] difference = a - b;
+    return difference[31];
+  endfunction
+
+  // model of the ring contents
+  // every frame holds a sample of every channel, a missing one repeats its previous sample
+  logic [13:0] hist[HIST][CHANNELS];
+  logic [13:0] last_val[CHANNELS];
+  bit frame_open = 0;
+  bit [31:0] cur_seq = 0;
+  bit [15:0] cur_present = 0;
+  // frames below written_seq are in the rings
+  bit [31:0] written_seq = 0;
+  bit model_cap_ready = 0;
+  bit [31:0] model_cap_first = 0;
+
+  // slots and the readout queue in trigger order
+  bit [31:0] last_trigger_seq = 0;
+  bit any_trigger = 0;
+  bit force_trigger = 0;
+  bit slot_busy[2];
+  bit [31:0] slot_ws[2];
+  int slot_w[2];
+  bit slot_padded[2];
+  bit [31:0] slot_pad_seq[2];
+  int queue[$];
+
+  // the readout being checked
+  bit rd_open = 0;
+  int rd_slot_m = 0;
+  int rd_k = 0;
+  int rd_c = 0;
+  longint conditions_since = -1;
+
+  // planted upsets, keyed by macro and word address
+  int flip_count[int];
+  bit [31:0] flip_group_seq[int];
+  bit flip_read[int];
+  bit flip_reported[int];
+  longint flip_retired[int];
+  int upsets_read = 0;
+  int flips_planted = 0;
+  bit [11:0] ring_reports[8][$];
+  int reports_ce = 0;
+  int reports_ue = 0;
+
+  // statistics
+  int events = 0;
+  int drops = 0;
+  int samples = 0;
+  int pauses_held = 0;
+  int pads = 0;
+  int fills = 0;
+  int resets = 0;
+
+  // knobs
+  int p_gap = 5;
+  int p_missing = 0;
+  int p_short = 0;
+  int hwm_mode = 0;
+  int p_desc_low = 0;
+  int flip_mode = 0;
+  int drain_max = 300;
+  int p_tick = 6;
+  bit storm = 0;
+  int silent_channel = -1;
+
+  function automatic int word_key(int channel, bit [31:0] seq);
+    return ((channel >> 1) << 11) | ((channel & 1) << 10) | int'(seq[11:2]);
+  endfunction
+
+  // A rewritten word is retired but kept for a while, since a report of a read made just before
+  // the rewrite can still be queued.
+  function automatic void retire_upset(int key);
+    if (!flip_retired.exists(key)) flip_retired[key] = cycle;
+  endfunction
+
+  // a word read by the readout must have been reported by the time it is forgotten
+  function automatic void purge_upset(int key);
+    if (flip_read[key]) begin
+      upsets_read++;
+      checks++;
+      if (!flip_reported.exists(key))
+        fail($sformatf(
+             "upset word %0d of macro %0d was read but never reported", key & 2047, key >> 11));
+    end
+    flip_count.delete(key);
+    flip_group_seq.delete(key);
+    flip_read.delete(key);
+    if (flip_reported.exists(key)) flip_reported.delete(key);
+    if (flip_retired.exists(key)) flip_retired.delete(key);
+  endfunction
+
+  // a new upset may reuse a word once its old one is forgotten
+  function automatic bit word_free(int key);
+    if (!flip_count.exists(key)) return 1;
+    if (flip_retired.exists(key) && cycle - flip_retired[key] > 500) begin
+      purge_upset(key);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void close_frame_model();
+    for (int m = 0; m < CHANNELS; m++) begin
+      if (!cur_present[m]) begin
+        hist[cur_seq%HIST][m] = last_val[m];
+        fills++;
+      end
+    end
+    if (model_cap_ready && cur_seq[1:0] == 2'd3) begin
+      written_seq = cur_seq + 1;
+      // a rewritten word loses its planted upsets
+      for (int m = 0; m < CHANNELS; m++) begin
+        int key = word_key(m, cur_seq);
+        if (flip_count.exists(key)) retire_upset(key);
+      end
+    end
+  endfunction
+
+  function automatic void model_reset();
+    for (int m = 0; m < CHANNELS; m++) last_val[m] = 0;
+    frame_open = 0;
+    cur_present = 0;
+    model_cap_ready = 0;
+    for (int s = 0; s < 2; s++) begin
+      slot_busy[s]   = 0;
+      slot_padded[s] = 0;
+    end
+    queue.delete();
+    any_trigger = 0;
+    rd_open = 0;
+    conditions_since = -1;
+    flip_count.delete();
+    flip_group_seq.delete();
+    flip_read.delete();
+    flip_reported.delete();
+    flip_retired.delete();
+    for (int k = 0; k < 8; k++) ring_reports[k].delete();
+  endfunction
+
+  // front end and trigger stimulus
+  task automatic drive_word(int channel, bit start, bit [15:0] end_mask);
+    logic [13:0] sample = 14'($urandom);
+    if ($urandom_range(99) < 3) sample = $urandom_range(1) ? 14'h2000 : 14'h1fff;
+    fe_valid = 1;
+    fe_channel = 4'(channel);
+    fe_sample = sample;
+    fe_frame_start = start;
+    fe_end_mask = end_mask;
+    fe_seq = cur_seq;
+    hist[cur_seq%HIST][channel] = sample;
+    last_val[channel] = sample;
+    cur_present[channel] = 1;
+  endtask
+
+  task automatic idle_cycle();
+    @(negedge clk);
+    fe_valid = 0;
+    fe_frame_start = 0;
+    wd_fire = 0;
+    trig_valid = 0;
+    scrub_tick = ($urandom_range(99) < p_tick);
+  endtask
+
+  task automatic set_slot_info(int s);
+    slot_info[s*SLOT_W+`CRS_SLOT_VALID] = slot_busy[s];
+    slot_info[s*SLOT_W+`CRS_SLOT_CAPTURING] = slot_busy[s];
+    slot_info[s*SLOT_W+`CRS_SLOT_WS_LSB+:32] = slot_ws[s];
+    slot_info[s*SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(slot_w[s]);
+  endtask
+
+  // one frame of the ADC stream, words of the present channels in tag order
+  task automatic send_frame(bit first_after_reset, int trigger_gap);
+    bit [15:0] end_mask = first_after_reset ? 16'hffff : cur_present;
+    bit [15:0] present;
+    bit started = 0;
+    if (frame_open) close_frame_model();
+    cur_seq = first_after_reset ? cur_seq : cur_seq + 1;
+    present = 16'hffff;
+    if ($urandom_range(99) < p_short) present = 16'(1 << $urandom_range(15));
+    else if (p_missing > 0)
+      for (int m = 0; m < CHANNELS; m++) if ($urandom_range(99) < p_missing) present[m] = 0;
+    if (silent_channel >= 0) present[silent_channel] = 0;
+    if (present == 0) present[(silent_channel+1)%CHANNELS] = 1;
+    cur_present = 0;
+    frame_open  = 1;
+    for (int m = 0; m < CHANNELS; m++) begin
+      if (!present[m]) continue;
+      // after reset the first word goes out in the first cycle
+      if (!(first_after_reset && !started)) begin
+        while ($urandom_range(99) < p_gap) idle_cycle();
+        idle_cycle();
+      end
+      if (!started && !model_cap_ready && !ring_init_busy) begin
+        model_cap_ready = 1;
+        model_cap_first = cur_seq;
+        written_seq = cur_seq;
+      end
+      drive_word(m, !started, end_mask);
+      // the trigger decision is taken in the word's cycle, as the real trigger would
+      if (!started) maybe_trigger(trigger_gap);
+      started = 1;
+    end
+  endtask
+
+
+  task automatic maybe_trigger(int trigger_gap);
+    int s;
+    int p;
+    int w;
+    bit [31:0] t0;
+    bit [31:0] ws;
+    if (!model_cap_ready) return;
+    if (!force_trigger) begin
+      if (any_trigger && int'(cur_seq - last_trigger_seq) < trigger_gap) return;
+      if ($urandom_range(99) >= 20) return;
+    end
+    if (!slot_busy[0]) s = 0;
+    else if (!slot_busy[1]) s = 1;
+    else return;
+    p = 128 + $urandom_range(896);
+    w = 256 + 32 * $urandom_range(56);
+    if ($urandom_range(3) == 0) w = 2048;
+    t0 = cur_seq - $urandom_range(3);
+    ws = t0 - p;
+    if (seq_less(ws, model_cap_first)) ws = model_cap_first;
+    slot_busy[s] = 1;
+    slot_ws[s] = ws;
+    slot_w[s] = w;
+    slot_padded[s] = 0;
+    set_slot_info(s);
+    trig_valid = 1;
+    force_trigger = 0;
+    trig_slot = s[0];
+    queue.push_back(s);
+    last_trigger_seq = t0;
+    any_trigger = 1;
+  endtask
+
+  // the ADC stops, the watchdog closes the open frame and pads every queued window
+  task automatic watchdog_gap(int gap);
+    repeat (gap) idle_cycle();
+    idle_cycle();
+    wd_fire = 1;
+    if (frame_open) begin
+      close_frame_model();
+      if (model_cap_ready) written_seq = cur_seq + 1;
+      foreach (queue[i]) begin
+        int s = queue[i];
+        if (seq_less(cur_seq, slot_ws[s] + slot_w[s] - 1) && !slot_padded[s]) begin
+          slot_padded[s]  = 1;
+          slot_pad_seq[s] = cur_seq;
+          pads++;
+        end
+      end
+      frame_open = 0;
+    end
+    repeat (gap) idle_cycle();
+  endtask
+
+  // record writer and downstream units
+  int drain_left = 0;
+  int free_delay[2] = '{-1, -1};
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      sched_idle = 1;
+      feat_ready = 1;
+      rice_idle = 1;
+      drain_left = 0;
+      free_delay[0] = -1;
+      free_delay[1] = -1;
+    end else begin
+      if (drain_left > 0) drain_left--;
+      sched_idle = !rd_active && drain_left == 0;
+      feat_ready = !rd_active && drain_left < 10;
+      rice_idle  = !rd_active && drain_left < 5;
+      if (p_desc_low > 0 && $urandom_range(199) == 0)
+        desc_avail = ($urandom_range(99) >= p_desc_low);
+      else if (p_desc_low == 0) desc_avail = 1;
+      case (hwm_mode)
+        0: pay_hwm = 0;
+        1: if ($urandom_range(15) == 0) pay_hwm = $urandom_range(1);
+        default: if ($urandom_range(4999) == 0) pay_hwm = !pay_hwm;
+      endcase
+      for (int s = 0; s < 2; s++) begin
+        if (free_delay[s] == 0) begin
+          slot_busy[s] = 0;
+          set_slot_info(s);
+        end
+        if (free_delay[s] >= 0) free_delay[s]--;
+      end
+    end
+  end
+
+  // checks of every cycle
+  int init_count = 0;
+  bit init_seen_low = 0;
+  bit expect_cap_ready = 0;
+  bit [31:0] expect_cap_first = 0;
+  // pause verdict for the sample the design may send in this cycle, checked a cycle later
+  bit sent_may_pause = 0;
+  bit [31:0] sent_age = 0;
+  bit [31:0] sent_queued_age = 0;
+  int idle_run = 0;
+  bit sent_must_run = 1;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      init_count = 0;
+      init_seen_low = 0;
+      expect_cap_ready = 0;
+      sent_may_pause = 0;
+    end else begin
+      bit ready;
+      bit want_start;
+      bit [31:0] f;
+      bit [31:0] age;
+      bit padded_frame;
+      int key;
+      int s;
+
+      // init sweep of the rings
+      if (!init_seen_low) begin
+        if (ring_init_busy) init_count++;
+        else begin
+          init_seen_low = 1;
+          expect_equal("ring init sweep cycles", init_count, INIT_CYCLES);
+        end
+      end else begin
+        checks++;
+        if (ring_init_busy) fail("ring_init_busy rose again");
+      end
+
+      // capture starts with the first frame that starts after the init sweep
+      expect_equal("cap_ready", cap_ready, expect_cap_ready);
+      if (expect_cap_ready) expect_equal("cap_first_seq", cap_first_seq, expect_cap_first);
+      if (!expect_cap_ready && fe_valid && fe_frame_start && !ring_init_busy) begin
+        expect_cap_ready = 1;
+        expect_cap_first = fe_seq;
+      end
+
+      expect_equal("rd_active", rd_active, rd_open || rd_valid);
+
+      // readout start and drop
+      ready = sched_idle && feat_ready && rice_idle && !dwt_init_busy && !rice_init_busy;
+      want_start = !rd_open && queue.size() > 0 && ready && !rd_valid &&
+          seq_less(slot_ws[queue[0]], written_seq);
+      checks++;
+      if ((ev_start || ev_drop) && !want_start)
+        fail($sformatf(
+             "readout start or drop while not allowed (queue %0d ready %0d open %0d)",
+             queue.size(),
+             ready,
+             rd_open
+             ));
+      if (ev_start && ev_drop) fail("ev_start and ev_drop together");
+      if (want_start && !(ev_start || ev_drop)) begin
+        if (conditions_since < 0) conditions_since = cycle;
+        else if (cycle - conditions_since > START_LIMIT)
+          fail($sformatf(
+               "readout of slot %0d not started %0d cycles after it could",
+               queue[0],
+               cycle - conditions_since
+               ));
+      end else conditions_since = -1;
+      expect_equal("cnt_drop_desc", cnt_drop_desc, ev_drop);
+      expect_equal("drop_free", drop_free, ev_drop ? (ev_slot ? 2 : 1) : 0);
+      if (ev_start || ev_drop) begin
+        conditions_since = -1;
+        s = queue[0];
+        expect_equal("ev_slot", ev_slot, s);
+        expect_equal("ev_start follows desc_avail", ev_start, desc_avail);
+        if (ev_drop) begin
+          void'(queue.pop_front());
+          free_delay[s] = 0;
+          drops++;
+        end else begin
+          rd_open = 1;
+          rd_slot_m = s;
+          rd_k = 0;
+          rd_c = 0;
+          events++;
+        end
+      end
+
+      // the pause rule: under pay_hwm a sample leaves only when pausing would let a frame age
+      checks++;
+      if (rd_valid && sent_may_pause)
+        fail($sformatf(
+             "sample sent under pay_hwm with the next frame at age %0d, queued age %0d (dut cur %0d fseq %0d queue %0d ws %0d k %0d slot %0d pad %0d/%0d)",
+             sent_age,
+             sent_queued_age,
+             u_dut.cur_seq_reg,
+             u_dut.fseq_reg,
+             u_dut.queue_count_reg,
+             slot_ws[rd_slot_m],
+             rd_k,
+             rd_slot_m,
+             slot_padded[rd_slot_m],
+             slot_pad_seq[rd_slot_m]
+             ));
+
+      // readout stream
+      checks++;
+      if (rd_valid && !rd_open) fail("rd_valid without a readout");
+      else if (rd_valid) begin
+        s = rd_slot_m;
+        f = slot_ws[s] + rd_k;
+        expect_equal("rd_slot", rd_slot, s);
+        expect_equal("rd_channel", rd_channel, rd_c);
+        expect_equal("rd_frame", rd_frame, rd_k);
+        expect_equal("rd_first", rd_first, rd_k == 0 && rd_c == 0);
+        expect_equal("rd_last", rd_last, rd_k == slot_w[s] - 1 && rd_c == 15);
+        // padded frames repeat the sample of the closed frame from the word already held
+        padded_frame = slot_padded[s] && seq_less(slot_pad_seq[s], f);
+        if (padded_frame) f = slot_pad_seq[s];
+        key = word_key(rd_c, f);
+        age = cur_seq - f;
+        checks++;
+        if (!seq_less(f, written_seq))
+          fail($sformatf(
+               "frame %0d of slot %0d read before it was written (written %0d)", f, s, written_seq
+               ));
+        if (!padded_frame && age >= RING_FRAMES - 16)
+          fail($sformatf("frame %0d read at age %0d", f, age));
+        if (flip_count.exists(
+                key
+            ) && !flip_retired.exists(
+                key
+            ) && flip_group_seq[key][31:2] == f[31:2]) begin
+          flip_read[key] = 1;
+          expect_equal($sformatf("rd_ue of an upset word, frame %0d channel %0d", f, rd_c), rd_ue,
+                       flip_count[key] >= 2);
+          if (flip_count[key] < 2)
+            expect_equal($sformatf("corrected sample frame %0d channel %0d", f, rd_c), rd_sample,
+                         hist[f%HIST][rd_c]);
+        end else begin
+          expect_equal("rd_ue", rd_ue, 0);
+          expect_equal($sformatf(
+                       "sample of slot %0d frame %0d (seq %0d, pad %0d at %0d, written %0d, cur %0d) channel %0d",
+                       s,
+                       rd_k,
+                       f,
+                       slot_padded[s],
+                       slot_pad_seq[s],
+                       written_seq,
+                       cur_seq,
+                       rd_c
+                       ), rd_sample, hist[f%HIST][rd_c]);
+        end
+        samples++;
+        if (rd_c == 15) begin
+          rd_c = 0;
+          rd_k++;
+        end else rd_c++;
+        if (rd_last) begin
+          rd_open = 0;
+          void'(queue.pop_front());
+          free_delay[s] = $urandom_range(400);
+          drain_left = $urandom_range(drain_max);
+        end
+      end
+
+      // a readout that may not pause and whose next word was written long ago sends every cycle,
+      // apart from the first fill of the buffer
+      if (rd_open && !rd_valid && sent_must_run && (rd_k > 0 || rd_c > 0) && seq_less(
+              (slot_ws[rd_slot_m] + rd_k) | 3, written_seq - 8
+          )) begin
+        idle_run++;
+        checks++;
+        if (idle_run > 6)
+          fail($sformatf(
+               "readout idle for %0d cycles with frame %0d of slot %0d available",
+               idle_run,
+               slot_ws[rd_slot_m] + rd_k,
+               rd_slot_m
+               ));
+      end else idle_run = 0;
+
+      // pause verdicts for the sample of this cycle
+      sent_may_pause = 0;
+      sent_must_run  = 1;
+      if (rd_open && pay_hwm) begin
+        bit [31:0] next_frame;
+        bit [31:0] age_now;
+        bit [31:0] queued_sum;
+        next_frame = slot_ws[rd_slot_m] + rd_k;
+        age_now = cur_seq - next_frame;
+        queued_sum = 0;
+        if (queue.size() > 1)
+          queued_sum = (cur_seq - slot_ws[queue[1]]) + (slot_w[rd_slot_m] - rd_k) + DRAIN_MAX;
+        sent_may_pause = age_now < AGE_LIMIT - 1 - AGE_SLACK && queued_sum < AGE_LIMIT - AGE_SLACK;
+        sent_must_run = age_now >= AGE_LIMIT - 1 + AGE_SLACK || queued_sum >= AGE_LIMIT + AGE_SLACK;
+        sent_age = age_now;
+        sent_queued_age = queued_sum;
+        pauses_held++;
+      end
+
+      // every report of a ring wrapper leaves the unit port once, in order per macro
+      if (err_valid) begin
+        int macro;
+        macro = int'(err_mem - `CRS_MEM_RING0);
+        checks++;
+        if (macro < 0 || macro > 7 || ring_reports[macro].size() == 0)
+          fail($sformatf(
+               "unit error report for macro %0d word %0d with none pending", err_mem, err_addr));
+        else begin
+          bit [11:0] pending;
+          pending = ring_reports[macro].pop_front();
+          if (pending != {err_ue, err_addr[10:0]})
+            fail($sformatf(
+                 "unit error report macro %0d ue %0d word %0d, expected ue %0d word %0d",
+                 macro,
+                 err_ue,
+                 err_addr,
+                 pending[11],
+                 pending[10:0]
+                 ));
+        end
+      end
+      for (int k = 0; k < 8; k++)
+      if (u_dut.ring_err_valid[k])
+        ring_reports[k].push_back({u_dut.ring_err_ue[k], u_dut.ring_err_addr[k*11+:11]});
+
+      // error reports
+      if (err_valid) begin
+        key = (int'(err_mem - `CRS_MEM_RING0) << 11) | int'(err_addr);
+        checks++;
+        if (!flip_count.exists(key))
+          fail($sformatf("error report for macro %0d word %0d without an upset", err_mem, err_addr
+               ));
+        else begin
+          expect_equal("err_ue", err_ue, flip_count[key] >= 2);
+          flip_reported[key] = 1;
+        end
+        if (err_ue) reports_ue++;
+        else reports_ce++;
+      end
+    end
+  end
+
+  // upsets
+  task automatic flip_ring(int macro, int addr, int bit_index);
+    case (macro)
+      0: u_dut.g_ring[0].u_ring.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
+      1: u_dut.g_ring[1].u_ring.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
+      2: u_dut.g_ring[2].u_ring.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
+      3: u_dut.g_ring[3].u_ring.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
+      4: u_dut.g_ring[4].u_ring.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
+      5: u_dut.g_ring[5].u_ring.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
+      6: u_dut.g_ring[6].u_ring.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
+      default: u_dut.g_ring[7].u_ring.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
+    endcase
+  endtask
+
+  // upsets go into written words of a queued window that the readout has not reached
+  task automatic maybe_flip();
+    int s;
+    int c;
+    int key;
+    int first_bit;
+    bit [31:0] f;
+    if (flip_mode == 0 || queue.size() == 0 || $urandom_range(99) >= 10) return;
+    s = queue[$urandom_range(queue.size()-1)];
+    c = $urandom_range(15);
+    f = slot_ws[s] + $urandom_range(slot_w[s] - 1);
+    // keep clear of words the readout may have in flight
+    if (rd_open && int'(f - (slot_ws[rd_slot_m] + rd_k)) < 12 && int'((slot_ws[rd_slot_m] + rd_k) - f) < 12)
+      return;
+    if (!seq_less(f | 3, written_seq - 8) || (cur_seq - f) > 3000) return;
+    if (slot_padded[s]) return;
+    key = word_key(c, f);
+    if (!word_free(key)) return;
+    first_bit = $urandom_range(63);
+    flip_ring(key >> 11, key & 2047, first_bit);
+    flip_count[key] = 1;
+    if (flip_mode == 2 || $urandom_range(2) == 0) begin
+      flip_ring(key >> 11, key & 2047, (first_bit + 1 + $urandom_range(62)) % 64);
+      flip_count[key] = 2;
+    end
+    flip_group_seq[key] = f;
+    flip_read[key] = 0;
+    flips_planted++;
+  endtask
+
+  // double upsets in written words outside any window, found by the scrubber again and again
+  task automatic storm_flip();
+    int c;
+    int key;
+    int first_bit;
+    bit [31:0] f;
+    c = $urandom_range(15);
+    f = cur_seq - 200 - $urandom_range(2500);
+    if (!seq_less(f | 3, written_seq - 8) || seq_less(f, model_cap_first)) return;
+    foreach (queue[i])
+      if (!seq_less(
+              slot_ws[queue[i]] + slot_w[queue[i]] + 4, f
+          ) && !seq_less(
+              f + 4, slot_ws[queue[i]]
+          ))
+        return;
+    key = word_key(c, f);
+    if (!word_free(key)) return;
+    first_bit = $urandom_range(63);
+    flip_ring(key >> 11, key & 2047, first_bit);
+    flip_ring(key >> 11, key & 2047, (first_bit + 1 + $urandom_range(62)) % 64);
+    flip_count[key] = 2;
+    flip_group_seq[key] = f;
+    flip_read[key] = 0;
+    flips_planted++;
+  endtask
+
+  // phases
+  task automatic do_reset(int low_cycles);
+    @(negedge clk);
+    fe_valid = 0;
+    fe_frame_start = 0;
+    wd_fire = 0;
+    trig_valid = 0;
+    rst_n = 0;
+    model_reset();
+    slot_info = '0;
+    repeat (low_cycles) @(negedge clk);
+    rst_n = 1;
+    resets++;
+  endtask
+
+  // frames until every queued event is read, with triggers allowed when asked
+  task automatic run_frames(int frames, int trigger_gap, int wd_every, bit first_after_reset);
+    for (int n = 0; n < frames; n++) begin
+      send_frame(first_after_reset && n == 0, trigger_gap);
+      maybe_flip();
+      if (storm) repeat (4) storm_flip();
+      if (wd_every > 0 && $urandom_range(wd_every - 1) == 0) watchdog_gap(20 + $urandom_range(200));
+      if (!rst_n) break;
+    end
+  endtask
+
+  task automatic drain_queue();
+    int frames = 0;
+    while (queue.size() > 0 || rd_open) begin
+      send_frame(0, 1 << 30);
+      frames++;
+      if (frames > 20000) $fatal(1, "queue does not drain: %0d events left", queue.size());
+    end
+    repeat (600) idle_cycle();
+  endtask
+
+  // reset while a readout runs, then traffic from the first cycle after reset
+  task automatic reset_in_traffic();
+    int waited = 0;
+    while (!rd_open && waited < 200000) begin
+      send_frame(0, 300);
+      waited++;
+    end
+    repeat ($urandom_range(50)) send_frame(0, 1 << 30);
+    do_reset(1 + $urandom_range(3));
+    cur_seq = 0;
+    // one channel has no word from reset until well after capture starts, so its fill is 0, and
+    // a trigger may come before P frames are captured
+    silent_channel = $urandom_range(15);
+    run_frames(1, 1 << 30, 0, 1);
+    force_trigger = 1;
+    while (!model_cap_ready) send_frame(0, 1 << 30);
+    run_frames(300, 100, 0, 0);
+    silent_channel = -1;
+  endtask
+
+  // the ADC stops with events queued and stays silent until every padded window is read
+  task automatic long_silence();
+    int waited = 0;
+    while (!(rd_open && queue.size() == 2) && waited < 100000) begin
+      send_frame(0, 200);
+      waited++;
+    end
+    repeat ($urandom_range(40)) send_frame(0, 1 << 30);
+    watchdog_gap(10);
+    waited = 0;
+    while ((queue.size() > 0 || rd_open) && waited < 400000) begin
+      idle_cycle();
+      waited++;
+    end
+    checks++;
+    if (queue.size() > 0 || rd_open) fail("padded windows not read while the ADC is silent");
+  endtask
+
+  // cycle watchdog on the readout and the stream
+  longint last_progress_cycle = 0;
+  int last_samples = 0;
+  always @(posedge clk) begin
+    if (samples != last_samples || fe_valid) begin
+      last_samples = samples;
+      last_progress_cycle = cycle;
+    end else if (cycle - last_progress_cycle > STALL_LIMIT)
+      $fatal(1, "no progress for %0d cycles at cycle %0d", STALL_LIMIT, cycle);
+  end
+
+  initial begin
+    int mode;
+    bit [31:0] start_seq;
+    mode = 0;
+    start_seq = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    void'($value$plusargs("mode=%d", mode));
+    if ($test$plusargs("wrap")) start_seq = 32'hffff_ffff - 3000;
+    for (int s = 0; s < 2; s++) begin
+      slot_busy[s] = 0;
+      slot_ws[s] = 0;
+      slot_w[s] = 256;
+      slot_padded[s] = 0;
+    end
+
+    repeat (3) @(negedge clk);
+    rst_n   = 1;
+    cur_seq = start_seq;
+    // words from the first cycle after reset, triggers only once capture runs
+    run_frames(10, 1 << 30, 0, 1);
+    repeat (2200 / 16) send_frame(0, 1 << 30);
+    dwt_init_busy = 0;
+    rice_init_busy = 0;
+
+    // plain traffic
+    phase = "plain traffic";
+    p_gap = 3;
+    run_frames(4000, 2100, 0, 0);
+    drain_queue();
+
+    // missing channels, short frames and gaps
+    phase = "missing channels";
+    p_missing = 10;
+    p_short = 5;
+    p_gap = 20;
+    run_frames(5000, 1500, 0, 0);
+    drain_queue();
+    p_missing = 0;
+    p_short = 0;
+    p_gap = 3;
+
+    // payload backpressure
+    phase = "backpressure";
+    hwm_mode = (mode == 1) ? 2 : 1;
+    run_frames(5000, 1200, 0, 0);
+    drain_queue();
+    phase = "held backpressure";
+    hwm_mode = 2;
+    pay_hwm = 1;
+    run_frames(6000, 900, 0, 0);
+    hwm_mode = 0;
+    drain_queue();
+
+    // no descriptor
+    phase = "no descriptor";
+    p_desc_low = 50;
+    run_frames(4000, 800, 0, 0);
+    p_desc_low = 0;
+    drain_queue();
+
+    // a slow ADC lets the readout catch up with the writer
+    phase = "slow adc";
+    p_gap = 75;
+    run_frames(2500, 400, 0, 0);
+    drain_queue();
+    p_gap = 3;
+
+    // the ADC stops and stays silent with two events queued
+    phase = "long silence";
+    for (int n = 0; n < 3; n++) long_silence();
+    drain_queue();
+
+    // watchdog padding with events queued
+    phase = "watchdog";
+    run_frames(6000, 700, 1500, 0);
+    drain_queue();
+
+    // upsets in the rings, with the scrubber on
+    phase = "upsets";
+    flip_mode = (mode == 2) ? 2 : 1;
+    scrub_en = 1;
+    run_frames(6000, 1000, 0, 0);
+    drain_queue();
+    flip_mode = 0;
+
+    // a storm of uncorrectable words with a scrub read every cycle
+    phase = "storm";
+    storm = 1;
+    p_tick = 100;
+    run_frames(1500, 1 << 30, 0, 0);
+    storm  = 0;
+    p_tick = 6;
+    drain_queue();
+
+    // everything at once
+    phase = "everything";
+    p_missing = 5;
+    p_short = 3;
+    p_gap = 10;
+    hwm_mode = 1;
+    p_desc_low = 10;
+    flip_mode = 1;
+    run_frames(8000, 600, 3000, 0);
+    p_desc_low = 0;
+    hwm_mode   = 0;
+    drain_queue();
+    flip_mode = 0;
+
+    phase = "reset in traffic";
+    reset_in_traffic();
+    phase = "after reset";
+    run_frames(3000, 1000, 0, 0);
+    drain_queue();
+
+    repeat (200) idle_cycle();
+    for (int k = 0; k < 8; k++) begin
+      checks++;
+      if (ring_reports[k].size() != 0)
+        fail($sformatf(
+             "%0d error reports of macro %0d never left the unit", ring_reports[k].size(), k));
+    end
+    begin
+      int keys[$];
+      foreach (flip_count[key]) keys.push_back(key);
+      foreach (keys[i]) purge_upset(keys[i]);
+    end
+
+    $display(
+        "capture: events %0d drops %0d samples %0d pads %0d fills %0d hwm-cycles %0d upsets %0d read %0d reports %0d/%0d resets %0d",
+        events, drops, samples, pads, fills, pauses_held, flips_planted, upsets_read, reports_ce,
+        reports_ue, resets);
+    if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+    else $display("RESULT tb_capture FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule
