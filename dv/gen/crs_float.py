@@ -3,6 +3,7 @@
 
 import argparse
 import ctypes
+import json
 import struct
 import sys
 from pathlib import Path
@@ -137,6 +138,22 @@ def classify(bank, features, trees, classes):
     return (15 if malformed else best), margin, scores
 
 
+def first_split(bank, features_a, features_b, trees):
+    """First internal node where two feature vectors take different branches: (tree, feature, threshold)."""
+    for tree in range(trees):
+        node = bank["roots"][tree] if tree < len(bank["roots"]) else 0
+        for _ in range(8):
+            word = bank["nodes"].get(node, 0)
+            if (word >> 55) & 1:
+                break
+            feature, threshold = (word >> 49) & 63, signed16(word >> 33)
+            left = features_a[feature] < threshold
+            if left != (features_b[feature] < threshold):
+                return tree, feature, threshold
+            node = (word >> 13) & 0x1FFF if left else word & 0x1FFF
+    return None
+
+
 def read_events(path):
     """Events dumped by crs_run: header, descriptor, thresholds and window."""
     data = Path(path).read_bytes()
@@ -231,6 +248,8 @@ def main():
     parser.add_argument("--energies", action="store_true", help="entries 56 to 62 from the 9/7 energies")
     parser.add_argument("--wavelet-check", action="store_true", help="compare the model's 9/7 with the float one")
     parser.add_argument("--build", default="build/gen")
+    parser.add_argument("--label", default="", help="prefix of every printed event line")
+    parser.add_argument("--json", help="write the totals, worst errors and disagreements to this file")
     args = parser.parse_args()
 
     banks = [crs_gen.read_bank(path) if path else {"roots": [], "nodes": {}} for path in (args.bank0, args.bank1)]
@@ -239,25 +258,44 @@ def main():
         root = Path(__file__).resolve().parents[2]
         fixed = FixedModel(build_library(root, Path(args.build)))
 
-    total = agree = 0
+    total = agree = agree_release = feature_errors = 0
+    disagreements = []
     worst = np.zeros(len(BANDS))
     worst_log = 0.0
     for event in read_events(args.events):
         desc = event["desc"]
         model_class, model_features, _ = descriptor_fields(desc)
-        trees = banks[event["bank"]].get("trees", 0)
-        classes = banks[event["bank"]].get("classes", 2)
+        bank = banks[event["bank"]]
+        trees = bank.get("trees", 0)
+        classes = bank.get("classes", 2)
         features = features_float(event["window"], event["thresholds"], args.energies)
-        float_class, margin, _ = classify(banks[event["bank"]], features, trees, classes)
+        float_class, margin, _ = classify(bank, features, trees, classes)
         total += 1
         if float_class == model_class:
             agree += 1
         else:
-            print(f"event {event['event']} (trigger {event['index']}): model class {model_class}, "
-                  f"float class {float_class}, float margin {margin}")
+            line = (f"{args.label}event {event['event']} (trigger {event['index']}): model class {model_class}, "
+                    f"float class {float_class}, float margin {margin}")
+            split = first_split(bank, model_features, features, trees)
+            if split:
+                tree, feature, threshold = split
+                line += (f", tree {tree} splits feature {feature} at {threshold}: model {model_features[feature]}, "
+                         f"float {features[feature]:.2f}")
+            disagreements.append(line)
+            print(line)
+
+        # the release reads 0 in entries 56 to 62 on both sides
+        if args.energies:
+            release_model = model_features.astype(np.float64)
+            release_float = features.copy()
+            release_model[56:63] = 0
+            release_float[56:63] = 0
+            agree_release += (classify(bank, release_model, trees, classes)[0]
+                              == classify(bank, release_float, trees, classes)[0])
         mismatch = np.flatnonzero(np.rint(features[:56]) != model_features[:56])
         if mismatch.size:
-            print(f"event {event['event']}: time-domain features differ at {mismatch.tolist()}")
+            feature_errors += 1
+            print(f"{args.label}event {event['event']}: time-domain features differ at {mismatch.tolist()}")
         if fixed:
             band_worst, log_error = wavelet_errors(fixed, event["window"])
             worst = np.maximum(worst, band_worst)
@@ -268,6 +306,11 @@ def main():
     if fixed:
         print("largest 9/7 error in LSB: " + ", ".join(f"{b} {e:.3f}" for b, e in zip(BANDS, worst)))
         print(f"largest log2 ratio error: {worst_log:.5f}")
+    if args.json:
+        summary = {"events": total, "agree": agree, "agree_release": agree_release if args.energies else None,
+                   "feature_errors": feature_errors, "disagreements": disagreements,
+                   "worst_97": worst.tolist() if fixed else None, "worst_log2": worst_log if fixed else None}
+        Path(args.json).write_text(json.dumps(summary, indent=1) + "\n")
     return 0 if total else 1
 
 

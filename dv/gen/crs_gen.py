@@ -335,17 +335,25 @@ def main():
     parser.add_argument("--gzip", action="store_true", help="write .adc.gz streams")
     parser.add_argument("--trees", type=int, default=32, help="trees per bank")
     parser.add_argument("--classes", type=int, default=5, help="classes per bank")
+    parser.add_argument("--workers", type=int, default=1, help="processes sharing the shards")
+    parser.add_argument("--worker", type=int, default=0,
+                        help="this process writes the shards s with s %% workers == worker, worker 0 the banks")
     args = parser.parse_args()
+    if not 0 <= args.worker < args.workers:
+        parser.error("--worker must be below --workers")
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
 
+    # every worker draws the banks so that the shards see the same generator state
     for bank in (0, 1):
-        write_bank(out / f"{args.name}_bank{bank}.bank", random_bank(rng, bank, args.trees, args.classes))
+        drawn = random_bank(rng, bank, args.trees, args.classes)
+        if args.worker == 0:
+            write_bank(out / f"{args.name}_bank{bank}.bank", drawn)
 
     shards = max(1, -(-args.events // args.shard_events))
-    for shard in range(shards):
+    for shard in range(args.worker, shards, args.workers):
         count = min(args.shard_events, args.events - shard * args.shard_events)
         stem = out / f"{args.name}_{shard:03d}"
         shard_rng = np.random.default_rng([args.seed, shard])

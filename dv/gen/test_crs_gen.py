@@ -165,6 +165,22 @@ def test_classify_rules(context):
     assert crs_float.classify(bank, features, 0, 3)[0] == 15
 
 
+def test_workers_write_the_same_shards(context):
+    import subprocess
+    scratch = Path(context["scratch"])
+    common = [sys.executable, str(ROOT / "dv/gen/crs_gen.py"), "--events", "6", "--shard-events", "2", "--seed", "4",
+              "--lead-in", "600", "--spacing", "700", "--trees", "4"]
+    subprocess.run(common + ["--out", str(scratch / "one"), "--name", "w"], check=True, capture_output=True)
+    for worker in range(2):
+        subprocess.run(common + ["--out", str(scratch / "two"), "--name", "w", "--workers", "2", "--worker",
+                                 str(worker)], check=True, capture_output=True)
+    names = sorted(path.name for path in (scratch / "one").iterdir())
+    assert names == sorted(path.name for path in (scratch / "two").iterdir()), "workers wrote other files"
+    assert len(names) == 8, names
+    for name in names:
+        assert (scratch / "one" / name).read_bytes() == (scratch / "two" / name).read_bytes(), f"{name} differs"
+
+
 def test_model_agreement(context):
     """Generator, model run and float pipeline end to end on a short stream."""
     import subprocess

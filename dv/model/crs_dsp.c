@@ -18,7 +18,7 @@ int crs_condition(int x, int *x_prev, int32_t *acc, int hp_shift, int gain)
     int64_t y;
     int64_t z;
 
-    a = sat(a - (a >> hp_shift) + ((int64_t)(x - *x_prev) << 8), 24);
+    a = sat(a - (a >> hp_shift) + (int64_t)(x - *x_prev) * 256, 24);
     *acc = (int32_t)a;
     *x_prev = x;
     y = a >> 8;
@@ -375,7 +375,7 @@ void crs_dwt97_forward(const int *x, int w, int *coef[CRS_BANDS], int32_t *fine[
     int n = w;
 
     for (int i = 0; i < w; i++)
-        work[i] = (int64_t)x[i] << FRACTION;
+        work[i] = (int64_t)x[i] * ((int64_t)1 << FRACTION);
     for (int level = 0; level < CRS_LEVELS; level++) {
         lift97(work, n, low, high);
         n /= 2;

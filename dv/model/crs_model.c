@@ -9,6 +9,17 @@
 /* a slot release this close to a trigger or a bank write may fall either side of it in the DUT */
 #define RACE_CYCLES 64
 #define BLOCK_ID 0x43525301u
+/* frame starts are seen at the front end's output this many cycles after the
+ * first word at the port; time loads are decided there */
+#define FE_LATENCY 24
+/* a frame whose first word is FE_LATENCY cycles before a time_sync edge, up to
+ * SYNC_AFTER cycles after it, may take the load or leave it to a later frame */
+#define SYNC_BEFORE FE_LATENCY
+#define SYNC_AFTER 8
+#define RECENT_FRAMES 64
+/* words whose freeze a slot release may still reach in the DUT's pipeline */
+#define RELEASE_REACH 32
+#define WORD_LOG 64
 
 typedef struct {
     uint32_t window;
@@ -58,6 +69,12 @@ typedef struct {
     uint32_t flags;
     uint32_t flags_free;
     int timestamp_free;
+    int time_epoch;
+    int time_spread;
+    int holds_bank;
+    int class_free;
+    int64_t pay_start;
+    int64_t pay_bytes;
     int outcome;
     int slot;
     int released;
@@ -66,6 +83,10 @@ typedef struct {
     int checked;
     int retired;
 
+    int thresholds_free;
+    int64_t ws_alt;
+    int16_t *alt_window;
+    uint32_t alt_flags;
     int16_t *window;
     int16_t features[CRS_FEATURES];
     crs_tree_result_t result;
@@ -83,6 +104,7 @@ struct crs_model {
     int64_t reset_cycle;
     int64_t init_end;
     int64_t cap_first;
+    int cap_alt;
 
     config_regs_t shadow;
     config_regs_t active_regs;
@@ -93,7 +115,9 @@ struct crs_model {
     int commit_pending;
     int64_t commit_cycle;
     int commit_refused;
-    int64_t frames_since_apply;
+    int active_holds_bank;
+    int apply_hold;
+    int64_t trigger_from;
     uint32_t ctrl;
     uint32_t scrub_interval;
     uint32_t irq_enable;
@@ -103,9 +127,26 @@ struct crs_model {
     uint64_t time;
     int load_pending;
     int64_t load_cycle;
+    int load_candidates;
+    int load_second_edge;
+    int load_late_any;
+    int load_late_all;
+    uint64_t load_value;
+    uint64_t old_time;
     int time_late_pending;
+    int time_late_free;
+    int load_triggers;
+    int time_epoch;
+    int time_spread;
+    int epochs;
+    struct {
+        int64_t seq;
+        int64_t cycle;
+        uint64_t time;
+    } recent[RECENT_FRAMES];
 
     int64_t seq;
+    int frame_open;
     int last_tag;
     uint16_t present;
     int16_t current[CRS_CHANNELS];
@@ -116,6 +157,21 @@ struct crs_model {
     int x_prev[CRS_CHANNELS];
     int32_t acc[CRS_CHANNELS];
     uint32_t ms[CRS_CHANNELS];
+    uint32_t ms_low[CRS_CHANNELS];
+    uint32_t ms_high[CRS_CHANNELS];
+    uint32_t read_low[CRS_CHANNELS];
+    uint32_t read_high[CRS_CHANNELS];
+    int64_t words;
+    int64_t last_word[CRS_CHANNELS];
+    uint32_t undecided_hits;
+    struct {
+        int64_t cycle;
+        int channel;
+        int z;
+        uint32_t ms;
+        uint8_t frozen;
+        uint8_t capture_only;
+    } word_log[WORD_LOG];
 
     int64_t last_valid;
     int watchdog_fired;
@@ -123,6 +179,9 @@ struct crs_model {
     int candidate_open;
     int64_t candidate_t0;
     uint64_t candidate_time;
+    int candidate_time_free;
+    int candidate_epoch;
+    int candidate_spread;
     uint16_t candidate_mask;
     int candidate_retrigger;
     int have_trigger;
@@ -135,6 +194,7 @@ struct crs_model {
 
     event_t *events;
     int event_count;
+    int reset_event;
     int event_capacity;
     int *open;
     int open_count;
@@ -214,6 +274,9 @@ static event_t *new_event(crs_model_t *m)
         m->events = (event_t *)realloc(m->events, sizeof(event_t) * (size_t)m->event_capacity);
     }
     memset(&m->events[m->event_count], 0, sizeof(event_t));
+    m->events[m->event_count].pay_start = -1;
+    m->events[m->event_count].pay_bytes = -1;
+    m->events[m->event_count].ws_alt = -1;
     m->open = (int *)realloc(m->open, sizeof(int) * (size_t)m->event_capacity);
     m->open[m->open_count++] = m->event_count;
     return &m->events[m->event_count++];
@@ -234,14 +297,28 @@ static int any_capturing(const crs_model_t *m)
     return slot_capturing(m, 0) || slot_capturing(m, 1);
 }
 
+/* generation 0, the configuration in force after reset, holds no bank */
 static int bank_use(const crs_model_t *m, int bank)
 {
-    int use = m->active.bank_sel == bank;
+    int use = m->active_holds_bank && m->active.bank_sel == bank;
 
     for (int s = 0; s < 2; s++)
-        if (m->slot_event[s] >= 0 && m->events[m->slot_event[s]].bank == bank)
+        if (m->slot_event[s] >= 0 && m->events[m->slot_event[s]].holds_bank &&
+            m->events[m->slot_event[s]].bank == bank)
             use++;
     return use;
+}
+
+/* a write to a bank that a generation-0 event will walk may land before or
+ * after its walk, so its classification is not compared */
+static void bank_changed(crs_model_t *m, int bank)
+{
+    for (int i = m->reset_event; i < m->event_count; i++) {
+        event_t *event = &m->events[i];
+        if (!event->holds_bank && event->bank == bank && !event->released && !event->checked &&
+            event->outcome != CRS_OUTCOME_DROP_SLOT)
+            event->class_free = 1;
+    }
 }
 
 static void finish_event(crs_model_t *m, event_t *event)
@@ -311,9 +388,27 @@ static void finish_event(crs_model_t *m, event_t *event)
     event->complete = 1;
 }
 
+/* window of W frames from ws, padded past written_end; returns the FRAME_ERR flag */
+static uint32_t read_window(const crs_model_t *m, int64_t ws, int w, int64_t written_end, int16_t **window)
+{
+    uint32_t flags = 0;
+
+    *window = (int16_t *)malloc(sizeof(int16_t) * (size_t)w * CRS_CHANNELS);
+    for (int64_t f = ws; f < ws + w; f++) {
+        int16_t *row = *window + (f - ws) * CRS_CHANNELS;
+        if (f <= written_end) {
+            memcpy(row, m->history[f % HISTORY], sizeof(int16_t) * CRS_CHANNELS);
+            if (m->history_error[f % HISTORY])
+                flags |= 1u << CRS_DFLAG_FRAME_ERR;
+        } else {
+            memcpy(row, m->last, sizeof(int16_t) * CRS_CHANNELS);
+        }
+    }
+    return flags;
+}
+
 static void complete_window(crs_model_t *m, event_t *event, int64_t written_end)
 {
-    int64_t end = event->ws + event->w - 1;
     int kept = 0;
 
     for (int i = 0; i < m->open_count; i++)
@@ -321,18 +416,50 @@ static void complete_window(crs_model_t *m, event_t *event, int64_t written_end)
             m->open[kept++] = m->open[i];
     m->open_count = kept;
 
-    event->window = (int16_t *)malloc(sizeof(int16_t) * (size_t)event->w * CRS_CHANNELS);
-    for (int64_t f = event->ws; f <= end; f++) {
-        int16_t *row = event->window + (f - event->ws) * CRS_CHANNELS;
-        if (f <= written_end) {
-            memcpy(row, m->history[f % HISTORY], sizeof(int16_t) * CRS_CHANNELS);
-            if (m->history_error[f % HISTORY])
-                event->flags |= 1u << CRS_DFLAG_FRAME_ERR;
-        } else {
-            memcpy(row, m->last, sizeof(int16_t) * CRS_CHANNELS);
-        }
-    }
+    event->flags |= read_window(m, event->ws, event->w, written_end, &event->window);
+    if (event->ws_alt >= 0)
+        event->alt_flags = read_window(m, event->ws_alt, event->w, written_end, &event->alt_window);
     finish_event(m, event);
+}
+
+/* the first written frame was order-free between cap_first - 1 and cap_first;
+ * a record's pretrigger settles it for every event */
+static void settle_capture_start(crs_model_t *m, int earlier)
+{
+    const uint32_t window_flags = (1u << CRS_DFLAG_PRETRIG_SHORT) | (1u << CRS_DFLAG_FRAME_ERR) |
+                                  (1u << CRS_DFLAG_UNCLASSIFIED) | (1u << CRS_DFLAG_MALFORMED) |
+                                  (1u << CRS_DFLAG_NO_BANK) | (1u << CRS_DFLAG_LOW_CONF);
+
+    if (!m->cap_alt)
+        return;
+    m->cap_alt = 0;
+    if (earlier)
+        m->cap_first--;
+    for (int i = m->reset_event; i < m->event_count; i++) {
+        event_t *event = &m->events[i];
+        if (event->ws_alt < 0)
+            continue;
+        if (earlier) {
+            event->ws = event->ws_alt;
+            event->pretrig = (int)(event->t0 - event->ws);
+            event->flags &= ~(1u << CRS_DFLAG_PRETRIG_SHORT);
+            if (event->ws > event->t0 - event->p)
+                event->flags |= 1u << CRS_DFLAG_PRETRIG_SHORT;
+            if (event->alt_window) {
+                free(event->window);
+                free(event->stream);
+                event->window = event->alt_window;
+                event->alt_window = NULL;
+                event->stream = NULL;
+                event->flags = (event->flags & ~window_flags) | event->alt_flags |
+                               (event->flags & (1u << CRS_DFLAG_PRETRIG_SHORT));
+                finish_event(m, event);
+            }
+        }
+        free(event->alt_window);
+        event->alt_window = NULL;
+        event->ws_alt = -1;
+    }
 }
 
 /* commit and boundary */
@@ -356,12 +483,15 @@ static void settle(crs_model_t *m, int64_t cycle)
     }
     m->active_regs = m->shadow;
     m->active = next;
+    m->active_holds_bank = 1;
     m->front_pending = 1;
-    m->generation = (m->generation + 1) & 0xFF;
-    m->frames_since_apply = 0;
+    m->generation = m->generation == 255 ? 1 : m->generation + 1;
+    m->apply_hold = 1;
 }
 
 /* watchdog */
+
+static void close_frame(crs_model_t *m);
 
 static void watchdog_check(crs_model_t *m, int64_t cycle, int inclusive)
 {
@@ -377,11 +507,18 @@ static void watchdog_check(crs_model_t *m, int64_t cycle, int inclusive)
     m->watchdog_fired = 1;
     m->watchdogs++;
     m->candidate_open = 0;
+
+    /* the frame in progress closes as if the next one had started, and pads the windows */
+    if (m->frame_open) {
+        close_frame(m);
+        m->frame_open = 0;
+    }
     while (m->open_count) {
         event_t *event = &m->events[m->open[0]];
         event->flags |= 1u << CRS_DFLAG_WATCHDOG;
-        complete_window(m, event, m->seq - 1);
+        complete_window(m, event, m->seq);
     }
+    m->last_tag = 15;
     settle(m, fire + 1);
 }
 
@@ -407,38 +544,103 @@ static void close_frame(crs_model_t *m)
 
     for (int i = 0; i < m->open_count; i++) {
         event_t *event = &m->events[m->open[i]];
-        if (event->ws + event->w - 1 == m->seq) {
+        if (event->ws + event->w - 1 <= m->seq) {
             complete_window(m, event, m->seq);
             i--;
         }
     }
 }
 
-static void start_frame(crs_model_t *m, int64_t cycle)
+/* time */
+
+static uint64_t time_load_value(const crs_model_t *m)
 {
+    return ((uint64_t)(m->time_load_hi & 0xFFFF) << 32) | m->time_load_lo;
+}
+
+static void load_candidate(crs_model_t *m, uint64_t old)
+{
+    int late = m->load_value < old;
+
+    m->load_late_any |= late;
+    m->load_late_all &= late;
+}
+
+/* timestamps from this frame on, and the TIME_LATE flag of triggers from this
+ * cycle on, depend on which frame took the load */
+static void mark_time_free(crs_model_t *m, int64_t seq, int64_t cycle)
+{
+    for (int i = m->reset_event; i < m->event_count; i++) {
+        if (m->events[i].t0 >= seq)
+            m->events[i].timestamp_free = 1;
+        if (m->events[i].cycle >= cycle) {
+            m->events[i].flags_free |= 1u << CRS_DFLAG_TIME_LATE;
+            m->load_triggers++;
+        }
+    }
+    if (m->candidate_open && m->candidate_t0 >= seq)
+        m->candidate_time_free = 1;
+}
+
+static uint64_t frame_time(crs_model_t *m, int64_t cycle)
+{
+    uint64_t old;
     uint64_t next;
 
-    if (m->seq >= 0)
+    if (!m->load_pending)
+        return (m->time + 1) & 0xFFFFFFFFFFFFull;
+
+    old = (m->old_time + 1) & 0xFFFFFFFFFFFFull;
+    m->old_time = old;
+    if (!m->load_candidates)
+        m->load_value = time_load_value(m);
+    load_candidate(m, old);
+    next = m->load_candidates ? (m->time + 1) & 0xFFFFFFFFFFFFull : m->load_value;
+    if (cycle <= m->load_cycle + SYNC_AFTER) {
+        m->load_candidates++;
+        return next;
+    }
+
+    /* first frame surely after the edge: the load is done */
+    m->load_pending = 0;
+    m->time_epoch = ++m->epochs;
+    m->time_spread = m->load_second_edge ? -1 : m->load_candidates;
+    if (m->load_late_any) {
+        m->time_late_pending = 1;
+        m->time_late_free = !m->load_late_all || m->load_triggers > 0;
+    }
+    return next;
+}
+
+/* frames */
+
+static void start_frame(crs_model_t *m, int64_t cycle)
+{
+    int slot = (int)((m->seq + 1) % RECENT_FRAMES);
+
+    if (m->frame_open)
         close_frame(m);
+    m->frame_open = 1;
     m->seq++;
     m->present = 0;
-    m->frames_since_apply++;
 
-    next = m->time + 1;
-    if (m->load_pending && m->load_cycle < cycle) {
-        uint64_t loaded = ((uint64_t)(m->time_load_hi & 0xFFFF) << 32) | m->time_load_lo;
-        if (loaded < next)
-            m->time_late_pending = 1;
-        next = loaded;
-        m->load_pending = 0;
-    }
-    m->time = next & 0xFFFFFFFFFFFFull;
+    m->recent[slot].seq = m->seq;
+    m->recent[slot].cycle = cycle;
+    m->recent[slot].time = m->load_pending ? (m->old_time + 1) & 0xFFFFFFFFFFFFull : (m->time + 1) & 0xFFFFFFFFFFFFull;
+    m->time = frame_time(m, cycle);
 
-    if (m->cap_first < 0 && cycle >= m->init_end)
+    if (m->cap_first < 0 && cycle >= m->init_end) {
+        int previous = (int)((m->seq + RECENT_FRAMES - 1) % RECENT_FRAMES);
         m->cap_first = m->seq;
+        m->cap_alt = m->seq > 0 && m->recent[previous].seq == m->seq - 1 && cycle - m->recent[previous].cycle < 32;
+    }
     if (m->front_pending) {
         m->front = m->active;
         m->front_pending = 0;
+    }
+    if (m->apply_hold) {
+        m->trigger_from = m->seq + m->active.p - 1;
+        m->apply_hold = 0;
     }
     if (m->candidate_open && m->seq >= m->candidate_t0 + m->active.coinc_window) {
         m->candidate_open = 0;
@@ -479,29 +681,44 @@ static void trigger(crs_model_t *m, int64_t cycle, int channel)
     event->event_number = m->triggers;
     event->t0 = m->candidate_t0;
     event->timestamp = m->candidate_time;
+    event->time_epoch = m->candidate_epoch;
+    event->time_spread = m->candidate_spread;
+    event->timestamp_free = m->candidate_time_free || m->candidate_spread < 0;
     event->w = m->active.w;
     event->p = m->active.p;
     event->ws = event->t0 - event->p;
     if (event->ws < first) {
         event->ws = first;
         event->flags |= 1u << CRS_DFLAG_PRETRIG_SHORT;
+        if (m->cap_alt)
+            event->ws_alt = event->t0 - event->p > first - 1 ? event->t0 - event->p : first - 1;
     }
     event->pretrig = (int)(event->t0 - event->ws);
     if (event->pretrig < 0)
         event->pretrig = 0;
     event->generation = m->generation;
     event->bank = m->active.bank_sel;
+    event->holds_bank = m->active_holds_bank;
     event->bank_id = m->banks[event->bank].id;
     event->trees = m->banks[event->bank].trees;
     event->classes = m->banks[event->bank].classes;
     event->lowconf = m->active.lowconf;
     event->hit_mask = m->candidate_mask;
     event->slot = -1;
-    for (int c = 0; c < CRS_CHANNELS; c++)
+    for (int c = 0; c < CRS_CHANNELS; c++) {
         event->thr[c] = (uint64_t)(m->active.thresh[c] * m->active.thresh[c]) * m->ms[c];
+        event->thresholds_free |= m->ms_low[c] != m->ms_high[c];
+    }
     if (m->time_late_pending) {
         event->flags |= 1u << CRS_DFLAG_TIME_LATE;
+        if (m->time_late_free)
+            event->flags_free |= 1u << CRS_DFLAG_TIME_LATE;
         m->time_late_pending = 0;
+        m->time_late_free = 0;
+    }
+    if (m->load_pending && m->load_candidates) {
+        event->flags_free |= 1u << CRS_DFLAG_TIME_LATE;
+        m->load_triggers++;
     }
     (void)channel;
 
@@ -528,9 +745,10 @@ static void retrigger(crs_model_t *m)
         event->flags_free |= 1u << CRS_DFLAG_RETRIGGER;
 }
 
-static int triggering_allowed(const crs_model_t *m, int64_t cycle)
+static int triggering_allowed(const crs_model_t *m)
 {
-    return (m->ctrl & 1) && cycle >= m->init_end && m->frames_since_apply >= m->active.p;
+    return (m->ctrl & 1) && m->cap_first >= 0 && m->seq >= m->cap_first && !m->apply_hold &&
+           m->seq >= m->trigger_from;
 }
 
 static void hit(crs_model_t *m, int64_t cycle, int channel)
@@ -539,6 +757,9 @@ static void hit(crs_model_t *m, int64_t cycle, int channel)
         m->candidate_open = 1;
         m->candidate_t0 = m->seq;
         m->candidate_time = m->time;
+        m->candidate_epoch = m->time_epoch;
+        m->candidate_spread = m->time_spread;
+        m->candidate_time_free = m->load_pending && m->load_candidates;
         m->candidate_mask = 0;
         m->candidate_retrigger =
             m->have_trigger && m->seq >= m->holdoff_t0 && m->seq < m->holdoff_t0 + m->holdoff_len;
@@ -558,15 +779,48 @@ static void sample(crs_model_t *m, int64_t cycle, int channel, int x)
 {
     int z = crs_condition(x, &m->x_prev[channel], &m->acc[channel], m->front.hp_shift, m->front.gain[channel]);
     uint32_t ms = m->ms[channel];
-    uint64_t threshold = (uint64_t)(m->active.thresh[channel] * m->active.thresh[channel]) * ms;
-    int is_hit = ((uint64_t)((int64_t)z * z) << 12) > threshold;
+    uint64_t square = (uint64_t)((int64_t)z * z) << 12;
+    uint64_t multiple = (uint64_t)(m->active.thresh[channel] * m->active.thresh[channel]);
+    int is_hit = square > multiple * ms;
     int frozen = (m->candidate_open && ((m->candidate_mask >> channel) & 1)) || any_capturing(m);
+    uint32_t low = m->ms_low[channel];
+    uint32_t high = m->ms_high[channel];
+
+    /* a channel that recurs within four words may read its mean square from
+     * before the earlier word's update, so the model carries bounds */
+    if (m->last_word[channel] >= 0 && m->words - m->last_word[channel] <= 4) {
+        low = low < m->read_low[channel] ? low : m->read_low[channel];
+        high = high > m->read_high[channel] ? high : m->read_high[channel];
+    }
+    if ((square > multiple * low) != (square > multiple * high))
+        m->undecided_hits++;
+    m->read_low[channel] = low;
+    m->read_high[channel] = high;
+    {
+        int slot = (int)(m->words % WORD_LOG);
+        m->word_log[slot].cycle = cycle;
+        m->word_log[slot].channel = channel;
+        m->word_log[slot].z = z;
+        m->word_log[slot].ms = ms;
+        m->word_log[slot].frozen = (uint8_t)frozen;
+        m->word_log[slot].capture_only =
+            (uint8_t)(frozen && !(m->candidate_open && ((m->candidate_mask >> channel) & 1)));
+    }
+    m->last_word[channel] = m->words++;
 
     m->current[channel] = (int16_t)z;
     m->present |= (uint16_t)(1u << channel);
-    if (!frozen)
+    if (!frozen) {
         m->ms[channel] = crs_ms_update(ms, z, m->front.ms_shift, m->front.ms_min);
-    if (is_hit && triggering_allowed(m, cycle))
+        low = crs_ms_update(low, z, m->front.ms_shift, m->front.ms_min);
+        high = crs_ms_update(high, z, m->front.ms_shift, m->front.ms_min);
+    }
+    m->ms_low[channel] = low < m->ms[channel] ? low : m->ms[channel];
+    m->ms_high[channel] = high > m->ms[channel] ? high : m->ms[channel];
+    if (is_hit && m->cap_alt && m->seq == m->cap_first - 1 && (m->ctrl & 1) && !m->apply_hold &&
+        m->seq >= m->trigger_from)
+        m->undecided_hits++;
+    if (is_hit && triggering_allowed(m))
         hit(m, cycle, channel);
 }
 
@@ -592,7 +846,9 @@ static void reset_state(crs_model_t *m)
     m->generation = 0;
     m->commit_pending = 0;
     m->commit_refused = 0;
-    m->frames_since_apply = 0;
+    m->active_holds_bank = 0;
+    m->apply_hold = 0;
+    m->trigger_from = m->active.p - 1;
     m->ctrl = 4;
     m->scrub_interval = 0x100;
     m->irq_enable = 0;
@@ -602,19 +858,31 @@ static void reset_state(crs_model_t *m)
     m->time = 0;
     m->load_pending = 0;
     m->time_late_pending = 0;
+    m->time_late_free = 0;
+    m->time_epoch = ++m->epochs;
+    m->time_spread = 0;
+    for (int i = 0; i < RECENT_FRAMES; i++)
+        m->recent[i].seq = -1;
     m->seq = -1;
+    m->frame_open = 0;
     m->last_tag = 15;
     m->present = 0;
     memset(m->current, 0, sizeof m->current);
     memset(m->last, 0, sizeof m->last);
     memset(m->x_prev, 0, sizeof m->x_prev);
     memset(m->acc, 0, sizeof m->acc);
-    for (int c = 0; c < CRS_CHANNELS; c++)
+    for (int c = 0; c < CRS_CHANNELS; c++) {
         m->ms[c] = m->active.ms_min;
+        m->ms_low[c] = m->ms[c];
+        m->ms_high[c] = m->ms[c];
+        m->last_word[c] = -1;
+    }
+    m->words = 0;
     m->watchdog_fired = 0;
     m->candidate_open = 0;
     m->have_trigger = 0;
     m->cap_first = -1;
+    m->cap_alt = 0;
 
     for (int s = 0; s < 2; s++) {
         m->slot_event[s] = -1;
@@ -627,6 +895,7 @@ static void reset_state(crs_model_t *m)
     for (int i = 0; i < m->open_count; i++)
         m->events[m->open[i]].retired = 1;
     m->open_count = 0;
+    m->reset_event = m->event_count;
 
     m->triggers = 0;
     m->drop_slot = 0;
@@ -655,6 +924,7 @@ void crs_model_destroy(crs_model_t *m)
     if (!m)
         return;
     for (int i = 0; i < m->event_count; i++) {
+        free(m->events[i].alt_window);
         free(m->events[i].window);
         free(m->events[i].stream);
         free(m->events[i].received);
@@ -703,11 +973,77 @@ void crs_model_adc_idle(crs_model_t *m, int64_t cycle)
 
 void crs_model_time_sync_edge(crs_model_t *m, int64_t cycle)
 {
+    int first = -1;
+
     advance(m, cycle, 0);
-    if (!m->load_pending) {
-        m->load_pending = 1;
-        m->load_cycle = cycle;
+
+    /* a second edge replaces nothing, unless the first load may already be done */
+    if (m->load_pending) {
+        if (m->load_candidates)
+            m->load_second_edge = 1;
+        return;
     }
+    m->load_pending = 1;
+    m->load_cycle = cycle;
+    m->load_candidates = 0;
+    m->load_second_edge = 0;
+    m->load_late_any = 0;
+    m->load_late_all = 1;
+    m->load_triggers = 0;
+    m->old_time = m->time;
+
+    /* frames that started shortly before the edge may still take the load */
+    for (int i = 0; i < RECENT_FRAMES; i++)
+        if (m->recent[i].seq >= 0 && m->recent[i].cycle >= cycle - SYNC_BEFORE &&
+            (first < 0 || m->recent[i].seq < m->recent[first].seq))
+            first = i;
+    if (first < 0)
+        return;
+    m->load_value = time_load_value(m);
+    for (int64_t seq = m->recent[first].seq; seq <= m->seq; seq++) {
+        load_candidate(m, m->recent[seq % RECENT_FRAMES].time);
+        m->load_candidates++;
+    }
+    m->time = (m->load_value + (uint64_t)(m->seq - m->recent[first].seq)) & 0xFFFFFFFFFFFFull;
+    mark_time_free(m, m->recent[first].seq, m->recent[first].cycle);
+}
+
+static int64_t signed48(uint64_t value)
+{
+    value &= 0xFFFFFFFFFFFFull;
+    return value & 0x800000000000ull ? (int64_t)value - ((int64_t)1 << 48) : (int64_t)value;
+}
+
+/* settle an order-free load from one observed timestamp; returns 1 when it
+ * fits none of the frames that could have taken the load */
+static int resolve_time(crs_model_t *m, event_t *event, uint64_t seen)
+{
+    int64_t offset = signed48(event->timestamp - seen);
+    int epoch = event->time_epoch;
+
+    if (event->timestamp_free || event->time_spread <= 0)
+        return 0;
+    if (offset < 0 || offset > event->time_spread)
+        return 1;
+    for (int i = m->reset_event; i < m->event_count; i++) {
+        if (m->events[i].time_epoch == epoch && m->events[i].time_spread > 0) {
+            m->events[i].timestamp = (m->events[i].timestamp - (uint64_t)offset) & 0xFFFFFFFFFFFFull;
+            m->events[i].time_spread = 0;
+        }
+    }
+    if (m->candidate_epoch == epoch && m->candidate_spread > 0) {
+        m->candidate_time = (m->candidate_time - (uint64_t)offset) & 0xFFFFFFFFFFFFull;
+        m->candidate_spread = 0;
+    }
+    if (m->time_epoch == epoch) {
+        if (!m->load_pending || !m->load_candidates) {
+            m->time = (m->time - (uint64_t)offset) & 0xFFFFFFFFFFFFull;
+            m->time_spread = 0;
+        }
+        if (m->load_pending)
+            m->old_time = (m->old_time - (uint64_t)offset) & 0xFFFFFFFFFFFFull;
+    }
+    return 0;
 }
 
 static int bank_response(const crs_model_t *m, int64_t cycle, int bank)
@@ -716,7 +1052,7 @@ static int bank_response(const crs_model_t *m, int64_t cycle, int bank)
         return 2;
     for (int s = 0; s < 2; s++)
         if (m->slot_event[s] >= 0 && m->events[m->slot_event[s]].bank == bank &&
-            m->events[m->slot_event[s]].outcome == CRS_OUTCOME_EITHER)
+            m->events[m->slot_event[s]].holds_bank && m->events[m->slot_event[s]].outcome == CRS_OUTCOME_EITHER)
             return -1;
     if (bank_use(m, bank))
         return 2;
@@ -748,10 +1084,12 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
             return 2;
         response = bank_response(m, cycle, bank);
         if (apply && response != 2) {
-            if (!(offset & 4))
+            if (!(offset & 4)) {
                 m->node_low[bank] = data;
-            else
+            } else {
                 m->banks[bank].nodes[node] = ((uint64_t)(data & 0xFFFFFF) << 32) | m->node_low[bank];
+                bank_changed(m, bank);
+            }
         }
         return response;
     }
@@ -759,11 +1097,13 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
         int bank = (offset >> 8) & 1;
         int tree = (offset & 0xFF) >> 2;
 
-        if (tree >= CRS_TREES)
+        if (tree >= CRS_TREES || strb != 0xF)
             return 2;
         response = bank_response(m, cycle, bank);
-        if (apply && response != 2)
-            m->banks[bank].roots[tree] = (uint16_t)merge(m->banks[bank].roots[tree], data, strb, 0x1FFF);
+        if (apply && response != 2) {
+            m->banks[bank].roots[tree] = (uint16_t)(data & 0x1FFF);
+            bank_changed(m, bank);
+        }
         return response;
     }
     if (offset >= 0x1C0 && offset < 0x1E0) {
@@ -772,17 +1112,21 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
 
         if ((offset & 0xF) != 4 && (offset & 0xF) != 8)
             return 2;
+
+        /* the size check applies to the word as the strobes leave it */
+        size = merge((uint32_t)m->banks[bank].trees | ((uint32_t)m->banks[bank].classes << 8), data, strb, 0xF7F);
+        if ((offset & 0xF) == 8 && ((size & 0x7F) > CRS_TREES || ((size >> 8) & 0xF) < 2 || ((size >> 8) & 0xF) > 8))
+            return 2;
         response = bank_response(m, cycle, bank);
         if (!apply || response == 2)
             return response;
         if ((offset & 0xF) == 4) {
             m->banks[bank].id = (uint16_t)merge(m->banks[bank].id, data, strb, 0xFFFF);
         } else {
-            size = merge((uint32_t)m->banks[bank].trees | ((uint32_t)m->banks[bank].classes << 8), data, strb,
-                         0xF7F);
             m->banks[bank].trees = (int)(size & 0x7F);
             m->banks[bank].classes = (int)((size >> 8) & 0xF);
         }
+        bank_changed(m, bank);
         return response;
     }
 
@@ -820,8 +1164,11 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
             return 0;
         for (int bank = 0; bank < 2; bank++) {
             if ((data >> bank) & 1) {
+                uint16_t id = m->banks[bank].id;
                 memset(&m->banks[bank], 0, sizeof m->banks[bank]);
                 m->banks[bank].classes = 2;
+                m->banks[bank].id = id;
+                bank_changed(m, bank);
             }
         }
         if (data & 4) {
@@ -857,6 +1204,14 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
     case 0x0B4:
         if (m->ctrl & 2)
             return 2;
+
+        /* a count of 0 is refused; a partial write of a zero byte leaves it to the older byte */
+        if (offset == 0x0A4 && (strb & 1) && (data & 0xF) == 0)
+            return 2;
+        if (offset == 0x0B4 && (strb & 3) == 3 && (data & 0xFFFF) == 0)
+            return 2;
+        if (offset == 0x0B4 && (strb & 3) && (data & 0xFFFF & ((strb & 1 ? 0xFF : 0) | (strb & 2 ? 0xFF00 : 0))) == 0)
+            return -1;
         return m->slot_event[0] >= 0 || m->slot_event[1] >= 0 ? -1 : 0;
     case 0x0AC:
     case 0x0BC:
@@ -896,6 +1251,27 @@ int crs_model_read_register(crs_model_t *m, uint32_t addr, uint32_t *data)
     }
     if (offset >= 0x1C0 && offset < 0x1E0 && (offset & 0xF) == 4) {
         *data = m->banks[(offset >> 4) & 1].id;
+        return 1;
+    }
+
+    /* bank window reads of a bank in use or BAD get SLVERR and 0 */
+    if (offset >= 0x1000 && offset < 0x1200 && ((offset & 0xFF) >> 2) < CRS_TREES) {
+        int bank = (offset >> 8) & 1;
+        if (m->banks[bank].bad)
+            return 1;
+        if (bank_use(m, bank))
+            return 0;
+        *data = m->banks[bank].roots[(offset & 0xFF) >> 2];
+        return 1;
+    }
+    if (offset >= 0x20000 && offset < 0x40000) {
+        int bank = (offset >> 16) & 1;
+        uint64_t node = m->banks[bank].nodes[(offset & 0xFFFF) >> 3];
+        if (m->banks[bank].bad)
+            return 1;
+        if (bank_use(m, bank))
+            return 0;
+        *data = (uint32_t)(offset & 4 ? node >> 32 : node);
         return 1;
     }
     if (offset >= 0x1C0 && offset < 0x1E0 && (offset & 0xF) == 8) {
@@ -950,7 +1326,33 @@ void crs_model_slot_release(crs_model_t *m, int64_t cycle, int index)
     if (event->slot >= 0 && m->slot_event[event->slot] == index) {
         m->slot_event[event->slot] = -1;
         m->slot_freed[event->slot] = cycle;
-        m->bank_released[event->bank] = cycle;
+        if (event->holds_bank)
+            m->bank_released[event->bank] = cycle;
+    }
+
+    /* the DUT's front end may already have passed words of the last cycles unfrozen */
+    if (!event->complete && !any_capturing(m)) {
+        int64_t first = m->words > WORD_LOG ? m->words - WORD_LOG : 0;
+        for (int c = 0; c < CRS_CHANNELS; c++) {
+            int started = 0;
+            uint32_t other = 0;
+            for (int64_t i = first; i < m->words; i++) {
+                const int slot = (int)(i % WORD_LOG);
+                if (m->word_log[slot].channel != c || m->word_log[slot].cycle < cycle - RELEASE_REACH)
+                    continue;
+                if (!started && !m->word_log[slot].capture_only)
+                    continue;
+                if (!started)
+                    other = m->word_log[slot].ms;
+                started = 1;
+                if (!m->word_log[slot].frozen || m->word_log[slot].capture_only)
+                    other = crs_ms_update(other, m->word_log[slot].z, m->front.ms_shift, m->front.ms_min);
+            }
+            if (started) {
+                m->ms_low[c] = other < m->ms_low[c] ? other : m->ms_low[c];
+                m->ms_high[c] = other > m->ms_high[c] ? other : m->ms_high[c];
+            }
+        }
     }
 
     /* a trigger dropped just before may have found the slot free in the DUT */
@@ -1017,9 +1419,33 @@ int crs_model_event_ready(const crs_model_t *m, int index)
     return index >= 0 && index < m->event_count && m->events[index].complete;
 }
 
-static void expected_words(const event_t *event, int instance, uint64_t desc[32], uint64_t care[32])
+/* payload start: the previous events' payload bytes added to the last known
+ * start, or to 0 at reset; -1 while a byte count on the way is unknown */
+static int64_t payload_start(const crs_model_t *m, int index)
 {
+    int64_t sum = 0;
+
+    if (index < m->reset_event)
+        return -1;
+    for (int i = index - 1; i >= m->reset_event; i--) {
+        const event_t *event = &m->events[i];
+        if (event->outcome == CRS_OUTCOME_DROP_SLOT)
+            continue;
+        if (event->outcome == CRS_OUTCOME_EITHER || event->pay_bytes < 0)
+            return -1;
+        sum += event->pay_bytes;
+        if (event->pay_start >= 0)
+            return (event->pay_start + sum) & 0xFFFFFFFF;
+    }
+    return sum & 0xFFFFFFFF;
+}
+
+static void expected_words(const crs_model_t *m, int index, uint64_t desc[32], uint64_t care[32])
+{
+    const event_t *event = &m->events[index];
     uint64_t free_flags = (uint64_t)(event->flags_free | CRS_OBSERVED_FLAGS);
+    int64_t start = payload_start(m, index);
+    int instance = m->instance_id;
 
     memset(desc, 0, sizeof(uint64_t) * 32);
     for (int i = 0; i < 32; i++)
@@ -1029,19 +1455,51 @@ static void expected_words(const event_t *event, int instance, uint64_t desc[32]
               ((uint64_t)event->event_number << 32);
     care[0] &= ~(free_flags << 16);
     desc[1] = (event->timestamp & 0xFFFFFFFFFFFFull) | ((uint64_t)event->generation << 48);
-    if (event->timestamp_free)
+    if (event->timestamp_free || event->time_spread != 0)
         care[1] &= ~0xFFFFFFFFFFFFull;
     desc[2] = (uint64_t)event->w | ((uint64_t)event->pretrig << 16) | ((uint64_t)event->bank << 32) |
               ((uint64_t)event->bank_id << 48);
     desc[3] = event->hit_mask | ((uint64_t)(event->result.cls & 15) << 16) |
               ((uint64_t)(event->result.margin & 0xFFFFFF) << 24);
-    care[4] = 0;
+    desc[4] = start >= 0 ? (uint64_t)start : 0;
+    care[4] = start >= 0 ? 0xFFFFFFFFull : 0;
     desc[5] = (uint64_t)event->w * CRS_CHANNELS;
     for (int i = 0; i < 4; i++)
         desc[6 + i] = (uint64_t)(uint32_t)event->result.scores[2 * i] |
                       ((uint64_t)(uint32_t)event->result.scores[2 * i + 1] << 32);
     for (int i = 0; i < CRS_FEATURES; i++)
         desc[10 + i / 4] |= (uint64_t)(uint16_t)event->features[i] << (16 * (i % 4));
+
+    /* window start still order-free */
+    if (event->ws_alt >= 0) {
+        care[0] &= ~((uint64_t)((1u << CRS_DFLAG_PRETRIG_SHORT) | (1u << CRS_DFLAG_FRAME_ERR) |
+                                (1u << CRS_DFLAG_UNCLASSIFIED) | (1u << CRS_DFLAG_MALFORMED) |
+                                (1u << CRS_DFLAG_NO_BANK) | (1u << CRS_DFLAG_LOW_CONF))
+                     << 16);
+        care[2] &= ~(0x7FFull << 16);
+        care[3] &= 0xFFFFull;
+        for (int i = 6; i < 26; i++)
+            care[i] = 0;
+    }
+
+    /* thresholds taken while a mean square was in doubt */
+    if (event->thresholds_free) {
+        for (int i = 16; i < 56; i++)
+            if (i < 38 || i > 38)
+                care[10 + i / 4] &= ~(0xFFFFull << (16 * (i % 4)));
+    }
+
+    /* a generation-0 event whose bank changed before its walk */
+    if (event->class_free || event->thresholds_free) {
+        uint64_t loose = (1u << CRS_DFLAG_UNCLASSIFIED) | (1u << CRS_DFLAG_LOW_CONF) | (1u << CRS_DFLAG_MALFORMED) |
+                         (1u << CRS_DFLAG_NO_BANK);
+        care[0] &= ~(loose << 16);
+        if (event->class_free)
+            care[2] &= 0x0000FFFFFFFFFFFFull;
+        care[3] &= 0xFFFFull;
+        for (int i = 6; i < 10; i++)
+            care[i] = 0;
+    }
 }
 
 int crs_model_expected_descriptor(const crs_model_t *m, int index, uint64_t desc[32], uint64_t care[32],
@@ -1052,7 +1510,7 @@ int crs_model_expected_descriptor(const crs_model_t *m, int index, uint64_t desc
     *outcome = m->events[index].outcome;
     if (!m->events[index].complete)
         return 0;
-    expected_words(&m->events[index], m->instance_id, desc, care);
+    expected_words(m, index, desc, care);
     return 1;
 }
 
@@ -1094,7 +1552,18 @@ int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32
     }
     event = &m->events[index];
     event->checked = 1;
-    expected_words(event, m->instance_id, expected, care);
+    if (event->ws_alt >= 0)
+        settle_capture_start(m, (int)((desc[2] >> 16) & 0x7FF) == (int)(event->t0 - event->ws_alt));
+    if (resolve_time(m, event, desc[1])) {
+        printf("crs_model: instance %d trigger %d (event %u) timestamp %llu, model allows %llu to %llu\n",
+               m->instance_id, index, event->event_number, (unsigned long long)(desc[1] & 0xFFFFFFFFFFFFull),
+               (unsigned long long)((event->timestamp - (uint64_t)event->time_spread) & 0xFFFFFFFFFFFFull),
+               (unsigned long long)event->timestamp);
+        errors++;
+    }
+    expected_words(m, index, expected, care);
+    if (event->time_spread > 0)
+        care[1] &= ~0xFFFFFFFFFFFFull;
     care[0] &= ~((uint64_t)(observed_flags & CRS_UE_FLAGS) << 16);
 
     /* an accepted uncorrectable error leaves the event unclassified with any scores */
@@ -1125,14 +1594,23 @@ int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32
         }
     }
 
-    if (length % 8 || (seen_flags & (1u << CRS_DFLAG_TRUNCATED) ? length >= (uint64_t)event->words * 8
-                                                                  : length != (uint64_t)event->words * 8)) {
+    /* a window read with an uncorrectable error codes other samples, so its length is the DUT's */
+    if (seen_flags & observed_flags & (1u << CRS_DFLAG_WINDOW_UE | 1u << CRS_DFLAG_FE_UE)) {
+        if (length % 8) {
+            printf("crs_model: instance %d trigger %d (event %u) payload length %llu is not whole words\n",
+                   m->instance_id, index, event->event_number, (unsigned long long)length);
+            errors++;
+        }
+    } else if (length % 8 || (seen_flags & (1u << CRS_DFLAG_TRUNCATED) ? length >= (uint64_t)event->words * 8
+                                                                         : length != (uint64_t)event->words * 8)) {
         printf("crs_model: instance %d trigger %d (event %u) payload length %llu with TRUNCATED=%d, stream is %d "
                "words\n",
                m->instance_id, index, event->event_number, (unsigned long long)length,
                (seen_flags >> CRS_DFLAG_TRUNCATED) & 1, event->words);
         errors++;
     }
+    event->pay_start = (int64_t)(desc[4] & 0xFFFFFFFF);
+    event->pay_bytes = (int64_t)length;
     return errors;
 }
 
@@ -1176,8 +1654,8 @@ int crs_model_decode_check(crs_model_t *m, int index, int *samples_compared)
         return -1;
     event = &m->events[index];
     w = event->w;
-    storage = (int *)malloc(sizeof(int) * (size_t)w * CRS_CHANNELS);
-    valid_storage = (uint8_t *)malloc((size_t)w * CRS_CHANNELS);
+    storage = (int *)calloc((size_t)w * CRS_CHANNELS, sizeof(int));
+    valid_storage = (uint8_t *)calloc((size_t)w * CRS_CHANNELS, 1);
     for (int c = 0; c < CRS_CHANNELS; c++) {
         int offset = c * w;
         for (int b = 0; b < CRS_BANDS; b++) {
@@ -1229,8 +1707,13 @@ int crs_model_decode_check(crs_model_t *m, int index, int *samples_compared)
                     if (!valid[c][b][i])
                         continue;
                     (*samples_compared)++;
-                    if (coef[c][b][i] != reference[b][i])
-                        errors++;
+                    if (coef[c][b][i] == reference[b][i])
+                        continue;
+                    if (errors < 8)
+                        printf("crs_model: instance %d trigger %d (event %u) decoded channel %d band %d coefficient %d "
+                               "expected %d seen %d\n",
+                               m->instance_id, index, event->event_number, c, b, i, reference[b][i], coef[c][b][i]);
+                    errors++;
                 }
             }
         }
@@ -1262,6 +1745,8 @@ void crs_model_retire(crs_model_t *m, int index)
     if (!event->complete)
         return;
     event->retired = 1;
+    free(event->alt_window);
+    event->alt_window = NULL;
     free(event->window);
     free(event->stream);
     free(event->received);
@@ -1286,13 +1771,13 @@ int crs_model_counter(const crs_model_t *m, uint32_t offset, uint32_t *value)
     switch (offset) {
     case CRS_CNT_TRIGGERS:
         *value = m->triggers;
-        return 1;
+        return m->undecided_hits == 0;
     case CRS_CNT_DROP_SLOT:
         *value = m->drop_slot;
-        return open_either(m) == 0;
+        return open_either(m) == 0 && m->undecided_hits == 0;
     case CRS_CNT_RETRIGGERS:
         *value = m->retriggers;
-        return 1;
+        return m->undecided_hits == 0;
     case CRS_CNT_FRAME_ERRORS:
         *value = m->frame_errors;
         return 1;
@@ -1301,7 +1786,7 @@ int crs_model_counter(const crs_model_t *m, uint32_t offset, uint32_t *value)
         return 1;
     case CRS_CNT_CAND_EXPIRED:
         *value = m->expired;
-        return 1;
+        return m->undecided_hits == 0;
     default:
         return 0;
     }
@@ -1327,6 +1812,10 @@ int crs_model_check_counters(crs_model_t *m, uint32_t triggers, uint32_t records
                m->drop_slot, either);
         errors++;
     }
+    if (errors && m->undecided_hits)
+        printf("crs_model: instance %d had %u hit tests it could not decide (a channel recurred within four "
+               "words), so its trigger list may differ\n",
+               m->instance_id, m->undecided_hits);
     return errors + m->outcome_conflicts;
 }
 
@@ -1337,12 +1826,12 @@ void crs_model_enable_energies(crs_model_t *m, int enable)
 
 int64_t crs_model_frames(const crs_model_t *m)
 {
-    return m->seq < 0 ? 0 : m->seq;
+    return m->seq < 0 ? 0 : m->seq + !m->frame_open;
 }
 
 int crs_model_frame_sample(const crs_model_t *m, int64_t seq, int channel, int *frame_error)
 {
-    if (seq < 0 || seq >= m->seq || m->seq - seq > HISTORY - 1) {
+    if (seq < 0 || seq >= crs_model_frames(m) || m->seq - seq > HISTORY - 1) {
         *frame_error = 0;
         return 0;
     }
@@ -1370,5 +1859,58 @@ int crs_model_event_thresholds(const crs_model_t *m, int index, uint64_t thr[CRS
 
 void crs_model_bank_bad(crs_model_t *m, int bank)
 {
-    m->banks[bank & 1].bad = 1;
+    bank &= 1;
+    m->banks[bank].bad = 1;
+
+    /* events already in flight on the bank may have been walked before or after it went bad */
+    for (int i = m->reset_event; i < m->event_count; i++) {
+        event_t *event = &m->events[i];
+        if (event->bank == bank && !event->released && !event->checked && event->outcome != CRS_OUTCOME_DROP_SLOT)
+            event->class_free = 1;
+    }
+}
+
+void crs_model_bank_bad_at(crs_model_t *m, int64_t cycle, int bank)
+{
+    advance(m, cycle, 0);
+    crs_model_bank_bad(m, bank);
+}
+
+void crs_model_payload_bytes(crs_model_t *m, int index, int64_t bytes)
+{
+    if (index >= 0 && index < m->event_count)
+        m->events[index].pay_bytes = bytes;
+}
+
+int crs_model_timestamp_range(const crs_model_t *m, int index, uint64_t *low, uint64_t *high)
+{
+    const event_t *event;
+
+    *low = 0;
+    *high = 0;
+    if (index < 0 || index >= m->event_count)
+        return -1;
+    event = &m->events[index];
+    if (event->timestamp_free || event->time_spread < 0)
+        return 0;
+    *high = event->timestamp;
+    *low = (event->timestamp - (uint64_t)event->time_spread) & 0xFFFFFFFFFFFFull;
+    return 1;
+}
+
+int crs_model_timestamp_seen(crs_model_t *m, int index, uint64_t timestamp)
+{
+    if (index < 0 || index >= m->event_count)
+        return 1;
+    return resolve_time(m, &m->events[index], timestamp);
+}
+
+uint32_t crs_model_mean_square(const crs_model_t *m, int channel)
+{
+    return m->ms[channel & 15];
+}
+
+uint32_t crs_model_undecided_hit_count(const crs_model_t *m)
+{
+    return m->undecided_hits;
 }

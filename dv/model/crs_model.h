@@ -85,7 +85,11 @@ void crs_model_destroy(crs_model_t *m);
  * its reset value and the init sweep is assumed to end 2,048 cycles later */
 void crs_model_reset_end(crs_model_t *m, int64_t cycle);
 
-/* the init sweep ended at this cycle (optional, overrides the 2,048-cycle assumption) */
+/* the init sweep ended at this cycle (optional, overrides the 2,048-cycle
+ * assumption). The first frame written to the rings is the first whose first
+ * word comes at or after it, or the frame before when that one came fewer
+ * than 32 cycles earlier; crs_model_check_descriptor settles which from the
+ * pretrigger of a clamped window */
 void crs_model_init_end(crs_model_t *m, int64_t cycle);
 
 /* ADC word with s_adc_valid high in this cycle */
@@ -103,16 +107,23 @@ int crs_model_write_register(crs_model_t *m, int64_t cycle, uint32_t addr, uint3
 /* predicted read data of a register; returns 1 when the model knows the value */
 int crs_model_read_register(crs_model_t *m, uint32_t addr, uint32_t *data);
 
-/* rising edge of time_sync as seen after the two-flop synchronizer */
+/* rising edge of time_sync as seen after the two-flop synchronizer. A frame
+ * whose first word came from 24 cycles before this cycle to 8 cycles after it
+ * may or may not take the load, so later timestamps get a range (see
+ * crs_model_timestamp_range) until a record settles it */
 void crs_model_time_sync_edge(crs_model_t *m, int64_t cycle);
 
 /* the slot of trigger number index was freed in this cycle (last descriptor B
- * response, or a drop for want of a descriptor as seen by the testbench) */
+ * response, or a drop for want of a descriptor as seen by the testbench); a
+ * slot dropped while its window is still open stops capturing here */
 void crs_model_slot_release(crs_model_t *m, int64_t cycle, int index);
 
 /* the testbench's double flip in a tree bank marked it BAD (BANK_BAD raised);
  * BANK_CLEAR clears it again */
 void crs_model_bank_bad(crs_model_t *m, int bank);
+/* the same, ordered with the other calls at this cycle; events in flight on
+ * the bank are then compared without their classification */
+void crs_model_bank_bad_at(crs_model_t *m, int64_t cycle, int bank);
 
 /* the testbench saw the DUT's slot outcome of a trigger (1 took a slot, 0
  * dropped); resolves CRS_OUTCOME_EITHER, and counts a contradiction otherwise */
@@ -161,6 +172,21 @@ int crs_model_window_sample(const crs_model_t *m, int index, int frame, int chan
 /* the trigger's threshold products T*T*ms from the slot snapshot */
 int crs_model_event_thresholds(const crs_model_t *m, int index, uint64_t thr[CRS_CHANNELS]);
 
+/* payload bytes written for a trigger that has no checked record (0 for
+ * DROP_DESC, the payload beats times 8 for DROP_DESC_ERR); the payload start of
+ * later records is predicted from these and from the checked lengths */
+void crs_model_payload_bytes(crs_model_t *m, int index, int64_t bytes);
+
+/* timestamps the trigger may carry: returns 1 with the range when the model
+ * knows it to within the frames that could have taken an order-free time
+ * load, 0 when the timestamp is not compared, -1 for a bad index */
+int crs_model_timestamp_range(const crs_model_t *m, int index, uint64_t *low, uint64_t *high);
+
+/* a timestamp seen in the DUT's record settles an order-free load for every
+ * trigger after it (crs_model_check_descriptor does this itself); returns 1
+ * when the value is outside the range */
+int crs_model_timestamp_seen(crs_model_t *m, int index, uint64_t timestamp);
+
 /* free the trigger's window and streams once it has been checked */
 void crs_model_retire(crs_model_t *m, int index);
 
@@ -177,6 +203,14 @@ int crs_model_check_counters(crs_model_t *m, uint32_t triggers, uint32_t records
 int64_t crs_model_frames(const crs_model_t *m);
 int crs_model_frame_sample(const crs_model_t *m, int64_t seq, int channel, int *frame_error);
 uint64_t crs_model_time(const crs_model_t *m);
+uint32_t crs_model_mean_square(const crs_model_t *m, int channel);
+
+/* hit tests the model could not decide because a channel recurred within four
+ * words (corrupted tags) and may have lost a mean-square update; while this
+ * count is 0 the trigger list is exact. Events whose threshold snapshot was
+ * taken with such a channel in doubt are compared without their
+ * threshold-dependent features and classification */
+uint32_t crs_model_undecided_hit_count(const crs_model_t *m);
 int crs_model_generation(const crs_model_t *m);
 
 /* fill feature entries 56 to 62 from the 9/7 energies (0 in this release) */

@@ -131,6 +131,31 @@ void crs_model_energies(void *handle, int enable)
     crs_model_enable_energies(model(handle), enable);
 }
 
+void crs_model_pay_bytes(void *handle, int index, int64_t bytes)
+{
+    crs_model_payload_bytes(model(handle), index, bytes);
+}
+
+int crs_model_time_range(void *handle, int index, int64_t *low, int64_t *high)
+{
+    return crs_model_timestamp_range(model(handle), index, (uint64_t *)low, (uint64_t *)high);
+}
+
+int crs_model_time_seen(void *handle, int index, int64_t timestamp)
+{
+    return crs_model_timestamp_seen(model(handle), index, (uint64_t)timestamp);
+}
+
+void crs_model_bank_bad_cycle(void *handle, int64_t cycle, int bank)
+{
+    crs_model_bank_bad_at(model(handle), cycle, bank);
+}
+
+int crs_model_undecided_hits(void *handle)
+{
+    return (int)crs_model_undecided_hit_count(model(handle));
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -39,7 +39,9 @@ package crs_model_pkg;
   // predicted read data; returns 1 when the model knows the register
   import "DPI-C" function int crs_model_reg_read(input chandle m, input int addr, output int data);
 
-  // rising edge of time_sync after the two-flop synchronizer
+  // rising edge of time_sync after the two-flop synchronizer; a frame whose
+  // first word came from 24 cycles before to 8 cycles after it may or may not
+  // take the load, and later timestamps get a range until a record settles it
   import "DPI-C" function void crs_model_time_sync(input chandle m, input longint cycle);
 
   // slot of trigger index freed: the cycle its last descriptor response
@@ -49,6 +51,10 @@ package crs_model_pkg;
   // a double flip marked a tree bank BAD (BANK_BAD raised); later commits
   // that select it are refused and events walked on it are NO_BANK
   import "DPI-C" function void crs_model_bank_bad(input chandle m, input int bank);
+
+  // the same at a cycle, in order with the other calls; records of events in
+  // flight on the bank are compared without their classification
+  import "DPI-C" function void crs_model_bank_bad_cycle(input chandle m, input longint cycle, input int bank);
 
   // the DUT's slot outcome of a trigger, when the testbench can see it
   // (1 took a slot, 0 DROP_SLOT); returns 1 when it contradicts the model
@@ -100,6 +106,26 @@ package crs_model_pkg;
 
   // feature entries 56 to 62 from the 9/7 energies, off in this release
   import "DPI-C" function void crs_model_energies(input chandle m, input int enable);
+
+  // payload bytes of a trigger that has no checked record: 0 after DROP_DESC,
+  // 8 per payload beat after DROP_DESC_ERR. With these the model compares the
+  // payload start of every later record; without them it skips the field
+  import "DPI-C" function void crs_model_pay_bytes(input chandle m, input int index, input longint bytes);
+
+  // timestamp range of trigger index after an order-free time_sync edge;
+  // returns 1 with the range, 0 when the timestamp is not compared
+  import "DPI-C" function int crs_model_time_range(input chandle m, input int index, output longint low,
+                                                   output longint high);
+
+  // a timestamp read from the DUT settles an order-free load for the triggers
+  // after it (crs_model_check_record does this itself); returns 1 when it is
+  // outside the range
+  import "DPI-C" function int crs_model_time_seen(input chandle m, input int index, input longint timestamp);
+
+  // hit tests the model could not decide because a channel recurred within
+  // four words (corrupted tags) and may have lost a mean-square update; while
+  // it is 0 the model's trigger list is exact
+  import "DPI-C" function int crs_model_undecided_hits(input chandle m);
 
   // ADC stream file from crs_gen.py: one call per cycle, returns 1 with the
   // cycle's port values, 0 at the end, -1 on an error

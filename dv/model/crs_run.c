@@ -155,19 +155,11 @@ int main(int argc, char **argv)
         return 2;
     }
 
-    /* reset, banks, configuration; the reset configuration holds bank 0, so
-     * bank 1 is selected while bank 0 loads */
+    /* reset, banks, configuration; the reset configuration holds no bank */
     crs_model_reset_end(m, 0);
-    crs_model_write_register(m, cycle++, 0x058, 1, 0xF, -1);
-    crs_model_write_register(m, cycle++, 0x00C, 1, 0xF, -1);
-    cycle++;
-    if (banks[0])
-        cycle = load_bank(m, banks[0], cycle);
-    crs_model_write_register(m, cycle++, 0x058, 0, 0xF, -1);
-    crs_model_write_register(m, cycle++, 0x00C, 1, 0xF, -1);
-    cycle++;
-    if (banks[1])
-        cycle = load_bank(m, banks[1], cycle);
+    for (int b = 0; b < 2; b++)
+        if (banks[b])
+            cycle = load_bank(m, banks[b], cycle);
     for (int i = 0; i < 0x24; i++) {
         uint32_t addr = 0x40 + 4 * (uint32_t)i;
         uint32_t old;
@@ -246,6 +238,9 @@ int main(int argc, char **argv)
     printf("expired %u\n", value);
     crs_model_counter(m, CRS_CNT_FRAME_ERRORS, &value);
     printf("frame_errors %u\n", value);
+    printf("undecided_hits %u\n", crs_model_undecided_hit_count(m));
+    printf("payload_bits %lld\n", (long long)payload_bits);
+    printf("samples %lld\n", (long long)samples);
     printf("bits_per_sample %.3f\n", samples ? (double)payload_bits / (double)samples : 0.0);
     if (out)
         fclose(out);

@@ -676,6 +676,19 @@ static uint32_t bench_flags(event_bench_t *bench, int index)
     return (uint32_t)(desc[0] >> 16) & 0xFFFF;
 }
 
+/* a record as a DUT would write it: the model's descriptor with the full payload */
+static void own_record(event_bench_t *bench, int index, uint64_t desc[32])
+{
+    uint64_t care[32];
+    int outcome;
+    int words = 0;
+    int64_t bits = 0;
+
+    crs_model_expected_descriptor(bench->m, index, desc, care, &outcome);
+    crs_model_payload_size(bench->m, index, &words, &bits);
+    desc[4] = (desc[4] & 0xFFFFFFFF) | ((uint64_t)words * 8 << 32);
+}
+
 static void test_pretrigger_short(void)
 {
     event_bench_t bench;
@@ -691,10 +704,19 @@ static void test_pretrigger_short(void)
     bench_frames(&bench, 1100, 0, 0);
     expect(crs_model_trigger_count(bench.m) == 1, "%d triggers", crs_model_trigger_count(bench.m));
     expect(crs_model_expected_descriptor(bench.m, 0, desc, care, &outcome) == 1, "window not complete");
-    /* frame 128 is the first to start after the 2,048-cycle init sweep */
-    expect(((desc[2] >> 16) & 0x7FF) == 300 - 128, "pretrigger %d", (int)((desc[2] >> 16) & 0x7FF));
+    /* frame 128 (first word at cycle 2,058) is the first 2,048 cycles after reset, and frame 127 came 16
+     * cycles before it, so either may be the first written frame until a record says which */
+    expect(((desc[2] >> 16) & 0x7FF) == 300 - 128 && !(care[2] & (0x7FFull << 16)),
+           "pretrigger %d compared", (int)((desc[2] >> 16) & 0x7FF));
     expect((desc[0] >> 16) & (1u << CRS_DFLAG_PRETRIG_SHORT), "PRETRIG_SHORT missing");
     expect(crs_model_window_sample(bench.m, 0, 300 - 128, 1) > 2900, "impulse not at the pretrigger frame");
+    desc[2] = (desc[2] & ~(0x7FFull << 16)) | ((uint64_t)(300 - 127) << 16);
+    desc[4] = 0;
+    crs_model_check_descriptor(bench.m, 0, desc, 0);
+    own_record(&bench, 0, desc);
+    expect(((desc[2] >> 16) & 0x7FF) == 300 - 127 && crs_model_window_sample(bench.m, 0, 300 - 127, 1) > 2900,
+           "record with frame 127 first did not move the window start");
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) == 0, "settled record refused");
     expect((desc[1] & 0xFFFFFFFFFFFFull) == 301, "timestamp %llu", (unsigned long long)(desc[1] & 0xFFFFFF));
     crs_model_destroy(bench.m);
 }
@@ -783,37 +805,103 @@ static void test_watchdog_padding(void)
 {
     event_bench_t bench;
     uint32_t count;
-    int last[CRS_CHANNELS];
+    int closed[CRS_CHANNELS];
+    int before[CRS_CHANNELS];
     int error;
+    int64_t frames;
 
     bench_start(&bench);
     bench_write(&bench, 0x054, 1000);
+    bench_write(&bench, 0x048, (64u << 16) | 6);
     bench_write(&bench, 0x00C, 1);
     bench_write(&bench, 0x008, 3);
     bench_frames(&bench, 600, 0, 0);
-    bench_frames(&bench, 1, 0x000F, 2000);
+    bench_frames(&bench, 1, 0x003F, 2000);
     bench_frames(&bench, 200, 0x0001, 5);
-    /* a partial frame, then silence */
+
+    /* a partial frame opens a candidate of five channels, then silence */
     for (int c = 0; c < 5; c++)
         crs_model_adc_word(bench.m, bench.cycle++, c, 1234);
     for (int c = 0; c < CRS_CHANNELS; c++)
-        last[c] = crs_model_frame_sample(bench.m, 800, c, &error);
+        before[c] = crs_model_frame_sample(bench.m, 800, c, &error);
     crs_model_adc_idle(bench.m, bench.cycle + 998);
     expect(!crs_model_event_ready(bench.m, 0), "watchdog fired a cycle early");
     crs_model_adc_idle(bench.m, bench.cycle + 999);
     expect(crs_model_event_ready(bench.m, 0), "watchdog did not fire after 1,000 idle cycles");
     expect((bench_flags(&bench, 0) >> CRS_DFLAG_WATCHDOG) & 1, "WATCHDOG flag missing");
-    /* window starts 256 frames before frame 600, so frame 800 is window frame 456 */
+
+    /* the frame in progress is closed with its missing channels filled */
+    expect(crs_model_frames(bench.m) == 802, "%lld closed frames", (long long)crs_model_frames(bench.m));
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        closed[c] = crs_model_frame_sample(bench.m, 801, c, &error);
+    expect(error == 1, "closed partial frame not flagged");
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        expect(c < 5 ? closed[c] > 1000 : closed[c] == before[c], "closed frame channel %d holds %d", c, closed[c]);
+    crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &count);
+    expect(count == 1, "FRAME_ERRORS %u after the watchdog closed a partial frame", count);
+
+    /* window starts 256 frames before frame 600; frame 801 is window frame 457, later frames are padding */
     for (int c = 0; c < CRS_CHANNELS; c++) {
-        expect(crs_model_window_sample(bench.m, 0, 456, c) == last[c], "frame 800 channel %d", c);
-        expect(crs_model_window_sample(bench.m, 0, 1023, c) == last[c], "padded frame channel %d", c);
+        expect(crs_model_window_sample(bench.m, 0, 456, c) == before[c], "frame 800 channel %d", c);
+        expect(crs_model_window_sample(bench.m, 0, 457, c) == closed[c], "frame 801 channel %d", c);
+        expect(crs_model_window_sample(bench.m, 0, 1023, c) == closed[c], "padded frame channel %d", c);
     }
     crs_model_counter(bench.m, CRS_CNT_WATCHDOG, &count);
     expect(count == 1, "WATCHDOG counted %u", count);
     crs_model_adc_idle(bench.m, bench.cycle + 5000);
     crs_model_counter(bench.m, CRS_CNT_WATCHDOG, &count);
     expect(count == 1, "watchdog fired again without a valid word");
+
+    /* the first word after the firing starts a frame whatever its tag */
+    bench.cycle += 5001;
+    frames = crs_model_frames(bench.m);
+    for (int c = 7; c < CRS_CHANNELS; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, 0);
+    expect(crs_model_time(bench.m) == 803, "time %llu after the restart", (unsigned long long)crs_model_time(bench.m));
+    bench_frames(&bench, 100, 0, 0);
+    expect(crs_model_frames(bench.m) == frames + 100, "restart frame not counted");
+    crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &count);
+    expect(count == 2, "FRAME_ERRORS %u after a restart at tag 7", count);
+    crs_model_counter(bench.m, CRS_CNT_CAND_EXPIRED, &count);
+    expect(count == 0, "a candidate cancelled by the watchdog counted as expired");
+    expect(crs_model_trigger_count(bench.m) == 1, "%d triggers", crs_model_trigger_count(bench.m));
     crs_model_destroy(bench.m);
+}
+
+static void test_watchdog_from_reset(void)
+{
+    crs_model_t *m = crs_model_create(0);
+    uint32_t count;
+    int error;
+
+    crs_model_reset_end(m, 0);
+    crs_model_adc_idle(m, 16382);
+    crs_model_counter(m, CRS_CNT_WATCHDOG, &count);
+    expect(count == 0, "watchdog fired after 16,383 idle cycles from reset");
+    crs_model_adc_idle(m, 16383);
+    crs_model_counter(m, CRS_CNT_WATCHDOG, &count);
+    expect(count == 1, "watchdog did not count from reset (%u)", count);
+
+    /* first word after reset and firing has tag 9; channels without a word take 0 */
+    for (int c = 9; c < CRS_CHANNELS; c++)
+        crs_model_adc_word(m, 16400 + c, c, 40 * c);
+    crs_model_adc_word(m, 16420, 0, 7);
+    expect(crs_model_frames(m) == 1 && crs_model_time(m) == 2, "frames %lld time %llu",
+           (long long)crs_model_frames(m), (unsigned long long)crs_model_time(m));
+    expect(crs_model_frame_sample(m, 0, 3, &error) == 0 && error == 1, "channel 3 of the first frame");
+    expect(crs_model_frame_sample(m, 0, 9, &error) == 360, "channel 9 of the first frame");
+    crs_model_counter(m, CRS_CNT_FRAME_ERRORS, &count);
+    expect(count == 1, "FRAME_ERRORS %u", count);
+    crs_model_destroy(m);
+
+    /* the first word after a reset alone also starts a frame */
+    m = crs_model_create(0);
+    crs_model_reset_end(m, 0);
+    crs_model_adc_word(m, 3, 5, 50);
+    crs_model_adc_word(m, 4, 0, 0);
+    expect(crs_model_frames(m) == 1 && crs_model_frame_sample(m, 0, 5, &error) == 50 && error == 1,
+           "tag-5 word after reset did not start frame 0");
+    crs_model_destroy(m);
 }
 
 static void test_commit_rules(void)
@@ -836,10 +924,196 @@ static void test_commit_rules(void)
     crs_model_read_register(bench.m, 0x140, &value);
     expect(value == ((128u << 16) | 288) && crs_model_generation(bench.m) == 1, "valid commit not applied");
     expect(bench_write(&bench, 0x05C, 1) == 2 && bench_write(&bench, 0x000, 1) == 2, "SLVERR for bad addresses");
+
+    /* generations wrap from 255 to 1, 0 names only the reset configuration */
+    while (crs_model_generation(bench.m) != 255) {
+        bench_write(&bench, 0x00C, 1);
+        bench_write(&bench, 0x018, 0x100);
+    }
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x018, 0x100);
+    expect(crs_model_generation(bench.m) == 1, "generation %d after 255", crs_model_generation(bench.m));
     crs_model_destroy(bench.m);
 }
 
+static uint64_t event_time(event_bench_t *bench, int index)
+{
+    uint64_t desc[32];
+
+    own_record(bench, index, desc);
+    return desc[1] & 0xFFFFFFFFFFFFull;
+}
+
 static void test_time_load(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    uint64_t low;
+    uint64_t high;
+    int64_t edge;
+    int known;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x044, 16);
+    bench_write(&bench, 0x038, 100000);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0, 0);
+    expect(crs_model_time(bench.m) == 400, "time %llu after 400 frames", (unsigned long long)crs_model_time(bench.m));
+
+    /* ADC gap: the edge is 76 cycles after the last first word and 40 before the next, so the next frame loads */
+    bench.cycle += 60;
+    edge = bench.cycle;
+    crs_model_time_sync_edge(bench.m, edge);
+    bench.cycle += 40;
+    expect(crs_model_time(bench.m) == 400, "time %llu before the load", (unsigned long long)crs_model_time(bench.m));
+    bench_frames(&bench, 1, 0, 0);
+    expect(crs_model_time(bench.m) == 100000, "time %llu after the load", (unsigned long long)crs_model_time(bench.m));
+    bench_frames(&bench, 300, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    known = crs_model_timestamp_range(bench.m, 0, &low, &high);
+    expect(known == 1 && low == high && high == 100301, "sure load gives timestamps %llu to %llu",
+           (unsigned long long)low, (unsigned long long)high);
+
+    /* edge 5 cycles after a first word of a continuous stream: that frame, the one before and the one after
+     * may take the load */
+    bench_write(&bench, 0x038, 200000);
+    bench.cycle -= 1;
+    bench_frames(&bench, 20, 0, 0);
+    crs_model_time_sync_edge(bench.m, bench.cycle - 16 + 5);
+    expect(crs_model_time(bench.m) == 200001, "time %llu right after an order-free edge",
+           (unsigned long long)crs_model_time(bench.m));
+    bench_frames(&bench, 200, 0, 0);
+    bench_frames(&bench, 1, 0x000C, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    known = crs_model_timestamp_range(bench.m, 1, &low, &high);
+    expect(known == 1 && high - low == 2 && high == 200202, "order-free load gives timestamps %llu to %llu",
+           (unsigned long long)low, (unsigned long long)high);
+    bench_frames(&bench, 1, 0x0030, 3000);
+    bench_frames(&bench, 300, 0, 0);
+
+    /* the first record settles which frame took it, and later records follow */
+    own_record(&bench, 1, desc);
+    desc[1] = (desc[1] & ~0xFFFFFFFFFFFFull) | (high - 1);
+    expect(crs_model_check_descriptor(bench.m, 1, desc, 0) == 0, "timestamp inside the range refused");
+    known = crs_model_timestamp_range(bench.m, 2, &low, &high);
+    expect(known == 1 && low == high && high == 200502, "settled load gives timestamps %llu to %llu",
+           (unsigned long long)low, (unsigned long long)high);
+    expect(crs_model_time(bench.m) == 200802, "time %llu after the load was settled",
+           (unsigned long long)crs_model_time(bench.m));
+    crs_model_slot_release(bench.m, bench.cycle, 0);
+    crs_model_slot_release(bench.m, bench.cycle, 1);
+    crs_model_slot_release(bench.m, bench.cycle, 2);
+
+    /* outside the range is a mismatch */
+    bench_write(&bench, 0x038, 300000);
+    bench.cycle -= 1;
+    crs_model_time_sync_edge(bench.m, bench.cycle - 16 + 5);
+    bench_frames(&bench, 100, 0, 0);
+    bench_frames(&bench, 1, 0x00C0, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    own_record(&bench, 3, desc);
+    crs_model_timestamp_range(bench.m, 3, &low, &high);
+    desc[1] = (desc[1] & ~0xFFFFFFFFFFFFull) | (low - 1);
+    expect(crs_model_check_descriptor(bench.m, 3, desc, 0) > 0, "timestamp below the range accepted");
+    crs_model_slot_release(bench.m, bench.cycle, 3);
+
+    /* a sure load backwards flags the next trigger */
+    bench_write(&bench, 0x038, 50);
+    bench.cycle += 60;
+    crs_model_time_sync_edge(bench.m, bench.cycle);
+    bench.cycle += 40;
+    bench_frames(&bench, 10, 0, 0);
+    bench_frames(&bench, 1, 0x0300, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    {
+        uint64_t care[32];
+        int outcome;
+        crs_model_expected_descriptor(bench.m, 4, desc, care, &outcome);
+        expect((desc[0] >> 16) & (1u << CRS_DFLAG_TIME_LATE), "TIME_LATE missing");
+        expect((care[0] >> 16) & (1u << CRS_DFLAG_TIME_LATE), "TIME_LATE of a sure load not compared");
+        expect((desc[1] & 0xFFFFFFFFFFFFull) == 60, "timestamp %llu", (unsigned long long)(desc[1] & 0xFFFFFFFF));
+    }
+    crs_model_destroy(bench.m);
+}
+
+static void test_double_loss(void)
+{
+    event_bench_t bench;
+    uint32_t before;
+    uint32_t after;
+    int error;
+    int value15;
+
+    bench_start(&bench);
+    bench_frames(&bench, 10, 0, 0);
+    crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &before);
+
+    /* tags 13, 14, 1, 2, ..., 15, 0 */
+    for (int c = 0; c < 15; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, 10 * c);
+    for (int c = 1; c < 15; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, 2000);
+    crs_model_adc_word(bench.m, bench.cycle++, 15, 150);
+    bench_frames(&bench, 1, 0, 0);
+    crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &after);
+    expect(after == before, "FRAME_ERRORS went from %u to %u", before, after);
+    expect(crs_model_time(bench.m) == 12, "time %llu, one frame count should be lost",
+           (unsigned long long)crs_model_time(bench.m));
+    value15 = crs_model_frame_sample(bench.m, 10, 15, &error);
+    expect(value15 == 150 && error == 0, "merged frame channel 15 holds %d", value15);
+    expect(crs_model_frame_sample(bench.m, 10, 3, &error) == 30, "tag-3 word of the lost frame not discarded");
+    crs_model_destroy(bench.m);
+}
+
+static void test_freeze_per_sample(void)
+{
+    event_bench_t bench;
+    int x_prev[CRS_CHANNELS] = {0};
+    int32_t acc[CRS_CHANNELS] = {0};
+    uint32_t ms[CRS_CHANNELS];
+    int z;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0, 0);
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        ms[c] = crs_model_mean_square(bench.m, c);
+
+    /* the first hit of a candidate still updates its own channel */
+    bench_frames(&bench, 1, 0x0008, 3000);
+    z = crs_condition(3000, &x_prev[3], &acc[3], 10, 1024);
+    crs_condition(0, &x_prev[3], &acc[3], 10, 1024);
+    ms[3] = crs_ms_update(ms[3], z, 12, 256);
+    expect(crs_model_mean_square(bench.m, 3) == ms[3], "first-hit channel ms %u, expected %u",
+           crs_model_mean_square(bench.m, 3), ms[3]);
+
+    /* next frame: channel 3 holds, channel 2 updates, channel 5 triggers and updates, channel 9 after it holds */
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, c == 5 ? 3000 : (c == 2 || c == 9 ? 18 : 0));
+    expect(crs_model_trigger_count(bench.m) == 1, "no trigger");
+    expect(crs_model_mean_square(bench.m, 3) == ms[3], "channel 3 updated while in the candidate");
+    z = crs_condition(18, &x_prev[2], &acc[2], 10, 1024);
+    ms[2] = crs_ms_update(ms[2], z, 12, 256);
+    expect(ms[2] != 256 && crs_model_mean_square(bench.m, 2) == ms[2], "channel 2 ms %u, expected %u",
+           crs_model_mean_square(bench.m, 2), ms[2]);
+    z = crs_condition(3000, &x_prev[5], &acc[5], 10, 1024);
+    ms[5] = crs_ms_update(ms[5], z, 12, 256);
+    expect(crs_model_mean_square(bench.m, 5) == ms[5], "channel 5 frozen by its own trigger");
+    expect(crs_ms_update(ms[9], 18, 12, 256) != ms[9] && crs_model_mean_square(bench.m, 9) == ms[9],
+           "channel 9 updated after the trigger in the same frame");
+
+    /* a slot is capturing, so every channel holds */
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, c == 9 || c == 2 ? 18 : 0);
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        expect(crs_model_mean_square(bench.m, c) == ms[c], "channel %d updated while a slot captures", c);
+    crs_model_destroy(bench.m);
+}
+
+static void test_recurring_channel(void)
 {
     event_bench_t bench;
     uint64_t desc[32];
@@ -847,24 +1121,447 @@ static void test_time_load(void)
     int outcome;
 
     bench_start(&bench);
-    bench_write(&bench, 0x038, 100000);
     bench_write(&bench, 0x008, 3);
     bench_frames(&bench, 400, 0, 0);
-    expect(crs_model_time(bench.m) == 400, "time %llu after 400 frames", (unsigned long long)crs_model_time(bench.m));
-    /* the frame that starts in the edge's cycle counts normally, the next one loads */
-    crs_model_time_sync_edge(bench.m, bench.cycle);
-    bench_frames(&bench, 1, 0, 0);
-    expect(crs_model_time(bench.m) == 401, "time %llu in the edge's frame", (unsigned long long)crs_model_time(bench.m));
-    bench_frames(&bench, 1, 0, 0);
-    expect(crs_model_time(bench.m) == 100000, "time %llu after the load", (unsigned long long)crs_model_time(bench.m));
-    bench_write(&bench, 0x038, 50);
-    crs_model_time_sync_edge(bench.m, bench.cycle);
-    bench_frames(&bench, 10, 0, 0);
-    bench_frames(&bench, 1, 0x0003, 3000);
-    bench_frames(&bench, 1100, 0, 0);
+
+    /* channel 0 five words apart: no doubt */
+    for (int c = 0; c < 5; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, c == 0 ? 300 : 0);
+    crs_model_adc_word(bench.m, bench.cycle++, 0, 27);
+    for (int c = 1; c < CRS_CHANNELS; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, 0);
+    bench_frames(&bench, 300, 0, 0);
+    expect(crs_model_undecided_hit_count(bench.m) == 0, "recurrence after five words left a doubt");
+
+    /* tags 0, 1, 0: the second channel-0 word may read the mean square from before the first one's update,
+     * and its hit test falls between the two values */
+    crs_model_adc_word(bench.m, bench.cycle++, 0, 300);
+    crs_model_adc_word(bench.m, bench.cycle++, 1, 0);
+    crs_model_adc_word(bench.m, bench.cycle++, 0, 27);
+    expect(crs_model_undecided_hit_count(bench.m) == 1, "%u undecided hits",
+           crs_model_undecided_hit_count(bench.m));
+    for (int c = 1; c < CRS_CHANNELS; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, c == 2 || c == 3 ? 3000 : 0);
+    bench_frames(&bench, 1200, 0, 0);
+    expect(crs_model_trigger_count(bench.m) == 1, "%d triggers", crs_model_trigger_count(bench.m));
     crs_model_expected_descriptor(bench.m, 0, desc, care, &outcome);
-    expect((desc[0] >> 16) & (1u << CRS_DFLAG_TIME_LATE), "TIME_LATE missing");
-    expect((desc[1] & 0xFFFFFFFFFFFFull) == 59, "timestamp %llu", (unsigned long long)(desc[1] & 0xFFFFFFFF));
+    expect(care[10] == ~0ull && care[14] == 0 && care[19] == 0xFFFF00000000ull && care[3] == 0xFFFF && care[6] == 0,
+           "threshold-dependent fields compared with a mean square in doubt");
+    crs_model_destroy(bench.m);
+}
+
+static void test_trigger_allowed(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+
+    /* after reset: from frame P - 1 = 255 */
+    bench_start(&bench);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 254, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    expect(crs_model_trigger_count(bench.m) == 0, "trigger in frame 254");
+    bench_frames(&bench, 1, 0x000C, 3000);
+    expect(crs_model_trigger_count(bench.m) == 1, "no trigger in frame 255");
+    bench_frames(&bench, 1200, 0, 0);
+    expect(event_time(&bench, 0) == 256, "timestamp %llu", (unsigned long long)event_time(&bench, 0));
+    crs_model_destroy(bench.m);
+
+    /* not before the first frame written to the rings: frame 301 is the first to start after the sweep */
+    bench_start(&bench);
+    crs_model_init_end(bench.m, 10 + 16 * 301);
+    bench_write(&bench, 0x008, 3);
+    bench.cycle = 10;
+    bench_frames(&bench, 300, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    expect(crs_model_trigger_count(bench.m) == 0, "trigger before the first written frame");
+    bench.cycle += 40;
+    bench_frames(&bench, 1, 0x000C, 3000);
+    expect(crs_model_trigger_count(bench.m) == 1, "no trigger in the first written frame");
+    bench_frames(&bench, 1200, 0, 0);
+    own_record(&bench, 0, desc);
+    expect(((desc[2] >> 16) & 0x7FF) == 0 && ((desc[0] >> 16) & (1u << CRS_DFLAG_PRETRIG_SHORT)),
+           "pretrigger %d", (int)((desc[2] >> 16) & 0x7FF));
+    crs_model_destroy(bench.m);
+
+    /* after an apply: not in the rest of that frame, and only from the 128th frame that starts after it */
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 500, 0, 0);
+    for (int c = 0; c < 5; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, 0);
+    bench_write(&bench, 0x044, 16);
+    bench_write(&bench, 0x00C, 1);
+    for (int c = 5; c < CRS_CHANNELS; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, c == 8 || c == 9 ? 3000 : 0);
+    expect(crs_model_generation(bench.m) == 2, "generation %d", crs_model_generation(bench.m));
+    expect(crs_model_trigger_count(bench.m) == 0, "trigger in the frame of the apply");
+    bench_frames(&bench, 126, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    expect(crs_model_trigger_count(bench.m) == 0, "trigger in the 127th frame after the apply");
+    bench_frames(&bench, 1, 0x000C, 3000);
+    expect(crs_model_trigger_count(bench.m) == 1, "no trigger in the 128th frame after the apply");
+    bench_frames(&bench, 300, 0, 0);
+    expect(event_time(&bench, 0) == 629, "timestamp %llu", (unsigned long long)event_time(&bench, 0));
+    crs_model_destroy(bench.m);
+}
+
+static void test_front_end_apply(void)
+{
+    event_bench_t bench;
+    int x_prev = 0;
+    int32_t acc = 0;
+    int old_gain = 0;
+    int new_gain = 0;
+    int error;
+
+    bench_start(&bench);
+    for (int f = 0; f < 30; f++)
+        for (int c = 0; c < CRS_CHANNELS; c++)
+            crs_model_adc_word(bench.m, bench.cycle++, c, c == 6 ? 100 * f : 0);
+    for (int f = 0; f < 30; f++)
+        crs_condition(100 * f, &x_prev, &acc, 10, 1024);
+
+    /* gain 2.0 on channel 6, applied after the frame's channel-4 word */
+    for (int c = 0; c < 5; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, 0);
+    bench_write(&bench, 0x06C, 0x04000800);
+    bench_write(&bench, 0x00C, 1);
+    for (int c = 5; c < CRS_CHANNELS; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, c == 6 ? 3000 : 0);
+    old_gain = crs_condition(3000, &x_prev, &acc, 10, 1024);
+    expect(crs_model_generation(bench.m) == 1, "commit not applied in the frame");
+    bench_frames(&bench, 1, 0x0040, 3100);
+    new_gain = crs_condition(3100, &x_prev, &acc, 10, 2048);
+    bench_frames(&bench, 1, 0, 0);
+    expect(crs_model_frame_sample(bench.m, 30, 6, &error) == old_gain, "frame of the apply: %d, expected %d",
+           crs_model_frame_sample(bench.m, 30, 6, &error), old_gain);
+    expect(crs_model_frame_sample(bench.m, 31, 6, &error) == new_gain && new_gain != old_gain,
+           "frame after the apply: %d, expected %d", crs_model_frame_sample(bench.m, 31, 6, &error), new_gain);
+    crs_model_destroy(bench.m);
+}
+
+static void test_bank_generation0(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    uint64_t care[32];
+    int outcome;
+
+    /* generation 0 holds no bank */
+    bench_start(&bench);
+    expect(bench_write(&bench, 0x1C4, 0x1234) == 0 && bench_write(&bench, 0x1D4, 0x5678) == 0,
+           "bank ID writes refused before the first commit");
+    expect(bench_write(&bench, 0x1C8, 0x301) == 0, "bank 0 SIZE write");
+    bench_write(&bench, 0x20000, 37);
+    expect(bench_write(&bench, 0x20004, 0x00A00000) == 0, "bank 0 node write");
+
+    /* an event of generation 0 walks bank 0 */
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 500, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 1000, 0, 0);
+    expect(crs_model_expected_descriptor(bench.m, 0, desc, care, &outcome) == 1, "first window open");
+    expect(((desc[3] >> 16) & 15) == 2 && ((desc[2] >> 32) & 1) == 0 && (desc[2] >> 48) == 0x1234,
+           "generation-0 event class %d", (int)((desc[3] >> 16) & 15));
+    expect((care[3] >> 16) != 0 && care[6] != 0, "classification of an untouched bank not compared");
+
+    /* a bank write while a generation-0 event is in flight is accepted and frees its class */
+    bench_frames(&bench, 100, 0, 0);
+    bench_frames(&bench, 1, 0x000C, 3000);
+    bench_frames(&bench, 100, 0, 0);
+    bench_write(&bench, 0x20000, 50);
+    expect(bench_write(&bench, 0x20004, 0x00900000) == 0, "bank 0 write refused under generation 0");
+    bench_frames(&bench, 1000, 0, 0);
+    crs_model_expected_descriptor(bench.m, 1, desc, care, &outcome);
+    expect(crs_model_trigger_count(bench.m) == 2 && ((care[3] >> 16) & 0xFFFFFFFF) == 0 && care[6] == 0,
+           "class of a generation-0 event compared after its bank changed");
+
+    /* after a commit selecting bank 0 it is in use */
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 1, 0, 0);
+    expect(crs_model_generation(bench.m) == 1, "commit not applied");
+    expect(bench_write(&bench, 0x1C4, 1) == 2, "bank 0 write accepted while selected");
+    expect(bench_write(&bench, 0x1D4, 1) == 0, "bank 1 write refused while free");
+    crs_model_destroy(bench.m);
+}
+
+static void test_bank_write_checks(void)
+{
+    event_bench_t bench;
+    uint32_t value;
+
+    bench_start(&bench);
+    expect(bench_write(&bench, 0x1C8, 65 | (3u << 8)) == 2, "tree count 65 accepted");
+    expect(bench_write(&bench, 0x1C8, 4 | (1u << 8)) == 2, "class count 1 accepted");
+    expect(bench_write(&bench, 0x1C8, 4 | (9u << 8)) == 2, "class count 9 accepted");
+    crs_model_read_register(bench.m, 0x1C8, &value);
+    expect(value == 0x200, "refused SIZE writes changed it to %x", value);
+    expect(bench_write(&bench, 0x1C8, 64 | (8u << 8)) == 0, "64 trees of 8 classes refused");
+    expect(crs_model_write_register(bench.m, bench.cycle++, 0x1C8, 5, 0x1, -1) == 0, "tree count byte write");
+    crs_model_read_register(bench.m, 0x1C8, &value);
+    expect(value == 0x805, "SIZE %x after a byte write", value);
+    expect(crs_model_write_register(bench.m, bench.cycle++, 0x1C8, 1u << 8, 0x2, -1) == 2,
+           "class count byte write of 1 accepted");
+
+    expect(bench_write(&bench, 0x1004, 77) == 0, "root write");
+    expect(crs_model_write_register(bench.m, bench.cycle++, 0x1004, 99, 0x3, -1) == 2, "root write without strobes");
+    crs_model_read_register(bench.m, 0x1004, &value);
+    expect(value == 77, "root %u after a refused write", value);
+    expect(crs_model_write_register(bench.m, bench.cycle++, 0x30008, 5, 0x7, -1) == 2, "node low without strobes");
+    expect(crs_model_write_register(bench.m, bench.cycle++, 0x3000C, 5, 0xE, -1) == 2, "node high without strobes");
+    crs_model_read_register(bench.m, 0x3000C, &value);
+    expect(value == 0, "node high %x after refused writes", value);
+
+    /* BANK_CLEAR empties the bank and resets its size but keeps its ID */
+    bench_write(&bench, 0x1C4, 0x4321);
+    expect(bench_write(&bench, 0x010, 1) == 0, "BANK0_CLEAR refused");
+    crs_model_read_register(bench.m, 0x1C8, &value);
+    expect(value == 0x200, "SIZE %x after BANK_CLEAR", value);
+    crs_model_read_register(bench.m, 0x1C4, &value);
+    expect(value == 0x4321, "ID %x after BANK_CLEAR", value);
+    crs_model_read_register(bench.m, 0x1004, &value);
+    expect(value == 0, "root %u after BANK_CLEAR", value);
+
+    /* ring sizes of 0 are refused */
+    expect(bench_write(&bench, 0x0A4, 0) == 2 && bench_write(&bench, 0x0B4, 0) == 2, "ring size 0 accepted");
+    expect(bench_write(&bench, 0x0A4, 5) == 0 && bench_write(&bench, 0x0B4, 2) == 0, "ring sizes refused");
+    crs_model_destroy(bench.m);
+}
+
+static void test_drop_desc_stops_capture(void)
+{
+    event_bench_t bench;
+    uint32_t ms;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 1024);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_write(&bench, 0x044, 500);
+    bench_write(&bench, 0x00C, 1);
+    for (int f = 0; f < 10; f++)
+        for (int c = 0; c < CRS_CHANNELS; c++)
+            crs_model_adc_word(bench.m, bench.cycle++, c, c == 9 ? (f & 1 ? 18 : -18) : 0);
+    ms = crs_model_mean_square(bench.m, 9);
+    expect(ms == 256 && crs_model_generation(bench.m) == 1, "ms %u or generation %d while capturing", ms,
+           crs_model_generation(bench.m));
+
+    /* DROP_DESC at readout start frees the slot while the window is still being captured */
+    crs_model_slot_release(bench.m, bench.cycle, 0);
+    crs_model_payload_bytes(bench.m, 0, 0);
+    expect(crs_model_generation(bench.m) == 2, "commit waits for the dropped slot's window");
+    for (int f = 0; f < 2; f++)
+        for (int c = 0; c < CRS_CHANNELS; c++)
+            crs_model_adc_word(bench.m, bench.cycle++, c, c == 9 ? (f & 1 ? 18 : -18) : 0);
+    expect(crs_model_mean_square(bench.m, 9) > ms, "mean square still frozen after the drop");
+    expect(crs_model_undecided_hit_count(bench.m) == 0, "undecided hits after a drop on a quiet input");
+    crs_model_destroy(bench.m);
+
+    /* words that reached the port in the last 32 cycles before the drop may have passed the DUT's front end
+     * unfrozen, so a hit test that depends on it is counted as undecided */
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 1024);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 10, 0, 0);
+    bench_frames(&bench, 1, 0x0400, 300);
+    crs_model_slot_release(bench.m, bench.cycle, 0);
+    bench_frames(&bench, 1, 0x0400, 27);
+    {
+        uint32_t value;
+        expect(crs_model_undecided_hit_count(bench.m) == 1, "%u undecided hits after a drop next to a rise",
+               crs_model_undecided_hit_count(bench.m));
+        expect(crs_model_counter(bench.m, CRS_CNT_RETRIGGERS, &value) == 0, "RETRIGGERS known after an undecided hit");
+    }
+    crs_model_destroy(bench.m);
+}
+
+static void test_payload_start(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    uint64_t care[32];
+    uint64_t first;
+    int outcome;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x044, 16);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0, 0);
+    for (int i = 0; i < 6; i++) {
+        bench_frames(&bench, 1, (uint16_t)(3u << (2 * i)), 3000);
+        bench_frames(&bench, 299, 0, 0);
+        if (i < 5)
+            crs_model_slot_release(bench.m, bench.cycle, i);
+    }
+    expect(crs_model_trigger_count(bench.m) == 6, "%d triggers", crs_model_trigger_count(bench.m));
+
+    own_record(&bench, 0, desc);
+    first = desc[4] >> 32;
+    expect((desc[4] & 0xFFFFFFFF) == 0 && crs_model_check_descriptor(bench.m, 0, desc, 0) == 0,
+           "first record after reset starts at %llu", (unsigned long long)(desc[4] & 0xFFFFFFFF));
+
+    /* payload discarded whole: the start is PAY_PROD at that point */
+    own_record(&bench, 1, desc);
+    desc[0] |= 1ull << (16 + CRS_DFLAG_TRUNCATED);
+    desc[4] = first + 8;
+    expect(crs_model_check_descriptor(bench.m, 1, desc, 0) > 0, "wrong payload start accepted");
+    desc[4] = first;
+    expect(crs_model_check_descriptor(bench.m, 1, desc, 0) == 0, "empty payload at PAY_PROD refused");
+
+    /* a DROP_DESC and a DROP_DESC_ERR of 96 bytes come before the next record */
+    crs_model_payload_bytes(bench.m, 2, 0);
+    crs_model_payload_bytes(bench.m, 3, 96);
+    crs_model_expected_descriptor(bench.m, 4, desc, care, &outcome);
+    expect(care[4] == 0xFFFFFFFF && (desc[4] & 0xFFFFFFFF) == first + 96, "start %llu after the drops",
+           (unsigned long long)(desc[4] & 0xFFFFFFFF));
+
+    /* unknown bytes of a released event leave the next start uncompared */
+    crs_model_expected_descriptor(bench.m, 5, desc, care, &outcome);
+    expect(care[4] == 0, "start compared after an event of unknown payload");
+    crs_model_destroy(bench.m);
+}
+
+static void test_decode_truncated(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    uint64_t word;
+    int words = 0;
+    int64_t bits = 0;
+    int compared;
+    int worst = 0;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 512);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0, 0);
+    bench_frames(&bench, 1, 0x00FF, 2500);
+    bench_frames(&bench, 6, 0x0F0F, -1800);
+    bench_frames(&bench, 600, 0, 0);
+    crs_model_payload_size(bench.m, 0, &words, &bits);
+
+    /* every prefix in whole words, the empty one included, decodes to the model's coefficients */
+    expect(crs_model_decode_check(bench.m, 0, &compared) == 0 && compared == 0, "empty payload decode");
+    for (int cut = 0; cut < words; cut++) {
+        int errors;
+        crs_model_stream_word(bench.m, 0, cut, &word);
+        crs_model_check_payload_word(bench.m, 0, cut, word);
+        errors = crs_model_decode_check(bench.m, 0, &compared);
+        worst = errors > worst ? errors : worst;
+    }
+    expect(worst == 0 && compared == 512 * 16, "prefix decode: %d errors, %d samples", worst, compared);
+
+    /* a flipped bit shows */
+    crs_model_stream_word(bench.m, 0, words / 2, &word);
+    crs_model_check_payload_word(bench.m, 0, words / 2, word ^ 0x10);
+    expect(crs_model_decode_check(bench.m, 0, &compared) != 0, "flipped payload bit decoded clean");
+
+    /* with an accepted WINDOW_UE the length is the DUT's */
+    own_record(&bench, 0, desc);
+    desc[0] |= (1ull << (16 + CRS_DFLAG_WINDOW_UE)) | (1ull << (16 + CRS_DFLAG_UNCLASSIFIED));
+    desc[3] = (desc[3] & ~(0xFull << 16)) | (15ull << 16);
+    desc[4] = (desc[4] & 0xFFFFFFFF) | ((uint64_t)(words + 3) * 8 << 32);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 1u << CRS_DFLAG_WINDOW_UE) == 0,
+           "payload length of a WINDOW_UE record compared");
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) > 0, "WINDOW_UE record accepted without the flag observed");
+    crs_model_destroy(bench.m);
+}
+
+static void test_bank_bad(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    uint64_t care[32];
+    int outcome;
+    uint32_t value;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x1D8, 0x301);
+    bench_write(&bench, 0x30000, 37);
+    bench_write(&bench, 0x30004, 0x00A00000);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x044, 16);
+    bench_write(&bench, 0x058, 1);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    crs_model_expected_descriptor(bench.m, 0, desc, care, &outcome);
+    expect(((desc[3] >> 16) & 15) == 2 && (care[3] >> 16) != 0, "class %d before the bank went bad",
+           (int)((desc[3] >> 16) & 15));
+
+    /* the bank goes bad while the event waits for its record */
+    crs_model_bank_bad_at(bench.m, bench.cycle, 1);
+    crs_model_expected_descriptor(bench.m, 0, desc, care, &outcome);
+    expect(((care[3] >> 16) & 0xFFFFFFFF) == 0 && care[6] == 0, "class of an event in flight still compared");
+    crs_model_slot_release(bench.m, bench.cycle, 0);
+    bench_frames(&bench, 1, 0x000C, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    crs_model_expected_descriptor(bench.m, 1, desc, care, &outcome);
+    expect(((desc[3] >> 16) & 15) == 15 && ((desc[0] >> 16) & (1u << CRS_DFLAG_NO_BANK)) && (care[3] >> 16) != 0,
+           "event after the bank went bad not NO_BANK");
+
+    /* a commit that selects it is refused */
+    crs_model_slot_release(bench.m, bench.cycle, 1);
+    bench_write(&bench, 0x044, 20);
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 2, 0, 0);
+    crs_model_read_register(bench.m, 0x00C, &value);
+    expect(value == 2 && crs_model_generation(bench.m) == 1, "commit of a BAD bank: COMMIT %x, generation %d", value,
+           crs_model_generation(bench.m));
+    crs_model_destroy(bench.m);
+}
+
+static void test_retriggers_each_count(void)
+{
+    event_bench_t bench;
+    uint32_t count;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x044, 300);
+    bench_write(&bench, 0x048, (8u << 16) | 2);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0, 0);
+
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 19, 0, 0);
+    bench_frames(&bench, 1, 0x000C, 3000);
+    bench_frames(&bench, 29, 0, 0);
+    /* one channel alone expires after 8 frames */
+    bench_frames(&bench, 1, 0x0010, 3000);
+    bench_frames(&bench, 19, 0, 0);
+    /* two channels three frames apart qualify */
+    bench_frames(&bench, 1, 0x0020, 3000);
+    bench_frames(&bench, 2, 0, 0);
+    bench_frames(&bench, 1, 0x0040, 3000);
+    bench_frames(&bench, 26, 0, 0);
+    bench_frames(&bench, 1, 0x0180, 3000);
+    bench_frames(&bench, 299, 0, 0);
+    /* hold-off ended at frame 700 */
+    bench_frames(&bench, 1, 0x0600, 3000);
+    bench_frames(&bench, 300, 0, 0);
+
+    expect(crs_model_trigger_count(bench.m) == 2, "%d triggers", crs_model_trigger_count(bench.m));
+    crs_model_counter(bench.m, CRS_CNT_RETRIGGERS, &count);
+    expect(count == 3, "RETRIGGERS %u", count);
+    crs_model_counter(bench.m, CRS_CNT_CAND_EXPIRED, &count);
+    expect(count == 1, "CAND_EXPIRED %u", count);
+    expect((bench_flags(&bench, 0) >> CRS_DFLAG_RETRIGGER) & 1, "RETRIGGER flag missing");
+    expect(!((bench_flags(&bench, 1) >> CRS_DFLAG_RETRIGGER) & 1), "RETRIGGER flag on the second event");
     crs_model_destroy(bench.m);
 }
 
@@ -889,8 +1586,21 @@ int main(void)
         {"holdoff_before_p", test_holdoff_before_p},
         {"slots_and_drops", test_slots_and_drops},
         {"watchdog_padding", test_watchdog_padding},
+        {"watchdog_from_reset", test_watchdog_from_reset},
         {"commit_rules", test_commit_rules},
         {"time_load", test_time_load},
+        {"double_loss", test_double_loss},
+        {"freeze_per_sample", test_freeze_per_sample},
+        {"recurring_channel", test_recurring_channel},
+        {"trigger_allowed", test_trigger_allowed},
+        {"front_end_apply", test_front_end_apply},
+        {"bank_generation0", test_bank_generation0},
+        {"bank_write_checks", test_bank_write_checks},
+        {"drop_desc_stops_capture", test_drop_desc_stops_capture},
+        {"payload_start", test_payload_start},
+        {"retriggers_each_count", test_retriggers_each_count},
+        {"decode_truncated", test_decode_truncated},
+        {"bank_bad", test_bank_bad},
     };
     int passed = 0;
     int failed = 0;

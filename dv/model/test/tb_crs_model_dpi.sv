@@ -14,6 +14,8 @@ module tb_crs_model_dpi;
   int index;
   int words;
   int value;
+  longint low;
+  longint high;
 
   task automatic check(input bit condition, input string what);
     checks++;
@@ -70,12 +72,18 @@ module tb_crs_model_dpi;
     check(desc[3][19:16] == 4'd2 && desc[3][47:24] == 24'd37 && desc[7][31:0] == 37, "class of the one-leaf bank");
     check(desc[3][15:0] == 16'h0030, "hit mask of the first two channels");
 
+    check(crs_model_time_range(model, index, low, high) == 1 && low == high && low == desc[1][47:0],
+          "timestamp range of a trigger without a time load");
+    check(crs_model_time_seen(model, index, high) == 0, "timestamp inside its range");
+    check(crs_model_time_seen(model, index, high + 1) == 0, "a settled timestamp is not range-checked again");
+
     words = crs_model_payload_words(model, index);
     for (int i = 0; i < words; i++) begin
       void'(crs_model_payload_word(model, index, i, word));
       errors += crs_model_check_payload(model, index, i, word);
     end
     desc[4] = longint'(words) * 8 << 32;
+    check(care[4] == 64'hffff_ffff && desc[4][31:0] == 0, "payload start of the first record after reset");
     errors += crs_model_check_record(model, index, desc, 0);
     check(crs_model_decode_window(model, index) == 0, "decoded window");
     checks += 2;
@@ -86,6 +94,21 @@ module tb_crs_model_dpi;
     check(crs_model_check_record(model, index, desc, 0) == 0, "truncated descriptor");
     crs_model_retire(model, index);
     check(crs_model_counters_check(model, 1, 1, 0, 0) == 0, "counter invariant");
+    check(crs_model_undecided_hits(model) == 0, "undecided hit tests with clean tags");
+    crs_model_free(model);
+
+    // generation 0 holds no bank; a size out of range is refused
+    model = crs_model_new(2);
+    crs_model_reset(model, 0);
+    check(crs_model_reg_write(model, 1, 'h1c4, 7, 'hf, -1) == 0, "bank 0 write under generation 0");
+    check(crs_model_reg_write(model, 2, 'h1c8, 'h941, 'hf, -1) == 2, "65 trees or 9 classes accepted");
+    check(crs_model_reg_write(model, 3, 'h1000, 5, 'h3, -1) == 2, "root write without all strobes");
+    crs_model_pay_bytes(model, 0, 0);
+    crs_model_bank_bad_cycle(model, 4, 1);
+    check(crs_model_reg_write(model, 5, 'h058, 1, 'hf, -1) == 0, "CLASSIFY write");
+    check(crs_model_reg_write(model, 6, 'h00c, 1, 'hf, -1) == 0, "COMMIT write");
+    check(crs_model_reg_write(model, 8, 'h024, 0, 'hf, -1) == 0, "IRQ_ENABLE write");
+    check(crs_model_reg_read(model, 'h00c, value) == 1 && value == 2, "commit of a BAD bank not refused");
     crs_model_free(model);
 
     if (errors == 0) $display("RESULT tb_crs_model_dpi PASS checks=%0d", checks);
