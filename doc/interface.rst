@@ -760,7 +760,7 @@ Ring registers (DESC_BASE, DESC_COUNT, PAY_BASE, PAY_PAGES) can be written only 
 Time
 ----
 
-The time counter is 48 bits and counts frames. It is 0 after reset and each frame start adds 1, so the first frame after reset has time 1. A rising edge of ``time_sync``, after a two-flop synchronizer, makes the next frame that starts take the time TIME_LOAD instead. Frame starts are seen at the front end's output, about 24 cycles after the frame's first word at the ADC port. So an edge more than 32 cycles before a frame's first word arrives loads that frame, an edge after it loads the next frame, and for an edge in between the order is free. When the loaded time is less than the time the frame would have had, TIME_LATE is raised and the next trigger's record is flagged TIME_LATE. A second edge before the load is done replaces nothing (the load happens once).
+The time counter is 48 bits and counts frames. It is 0 after reset and each frame start adds 1, so the first frame after reset has time 1. A rising edge of ``time_sync``, after a two-flop synchronizer, makes the next frame that starts take the time TIME_LOAD instead. Frame starts are seen at the front end's output, about 24 cycles after the frame's first word is at the ADC port. With the rising edge at the ``time_sync`` pin in cycle E, the load goes to a frame whose first word reaches the ADC port after cycle E + 8 if no earlier frame took it, never to one whose first word arrived before cycle E - 24, and for a frame whose first word arrives in between the order is free. When the loaded time is less than the time the frame would have had, TIME_LATE is raised and the next trigger's record is flagged TIME_LATE. A second edge before the load is done replaces nothing (the load happens once).
 
 Errors
 ------
