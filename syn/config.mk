@@ -12,9 +12,13 @@ export SDC_FILE = $(SYN_DIR)/crs_top.sdc
 
 export CORNERS = slow fast
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/$(SRAM_MACRO).lef
-export ADDITIONAL_SLOW_LIBS = $(PLATFORM_DIR)/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
-export ADDITIONAL_TYP_LIBS = $(PLATFORM_DIR)/lib/$(SRAM_MACRO)_typ_1p20V_25C.lib
-export ADDITIONAL_FAST_LIBS = $(PLATFORM_DIR)/lib/$(SRAM_MACRO)_fast_1p32V_m55C.lib
+# the platform's copies of the macro Liberty give A_DOUT a max_capacitance of 6.4e-14 pF, so the
+# kit's own files are read
+PDK_ROOT ?= /opt/pdk
+SRAM_LIB_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+export ADDITIONAL_SLOW_LIBS = $(SRAM_LIB_DIR)/$(SRAM_MACRO)_slow_1p08V_125C.lib
+export ADDITIONAL_TYP_LIBS = $(SRAM_LIB_DIR)/$(SRAM_MACRO)_typ_1p20V_25C.lib
+export ADDITIONAL_FAST_LIBS = $(SRAM_LIB_DIR)/$(SRAM_MACRO)_fast_1p32V_m55C.lib
 export ADDITIONAL_GDS = $(PLATFORM_DIR)/gds/$(SRAM_MACRO).gds
 
 # sixteen macros of 784 x 627 um set the die, so the utilization is low

@@ -8,9 +8,9 @@ set input_min 0.8
 set output_max [expr {0.35 * $clock_period}]
 set output_min 0.3
 
-set port_patterns {rst_n instance_id* time_sync s_adc_* s_axil_* m_axi_* irq}
-set inputs [get_ports -filter "direction == input" $port_patterns]
-set outputs [get_ports -filter "direction == output" $port_patterns]
+# every port but the clock, so that a new port cannot be left without delays
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
 
 set_input_delay -max $input_max -clock clk $inputs
 set_input_delay -min $input_min -clock clk $inputs
