@@ -14,12 +14,25 @@ elab:
 		$(addprefix --ours ,$(SRAM_MODELS)) --blackbox $(SRAM_MACRO) \
 		-f rtl/crs_top.f 2>&1 | tee $(BUILD)/elab/elab.log
 
+# every word that the register record lists under a TMR copy must keep all three copy instances
+# in the netlist, and no copy bit may be merged into a bit outside its own copy
+TMR_CHECK := \
+	BEGIN { copy_re = "[.]g_copy[[][0-9][]][.]u_copy" } \
+	FNR == NR && $$1 ~ copy_re "/" { \
+		copy = substr($$1, 1, index($$1, "/") - 1); word = copy; sub(copy_re "$$", "", word); words[word] = 1; \
+		if ($$2 != "kept" && index($$6, copy "/") != 1) { print "tmr: " $$1 " is " $$2 " into " $$6; failed = 1 } } \
+	FNR != NR && $$1 ~ /^crs_tmr_copy/ { name = $$2; sub(/^\\/, "", name); copies[name] = 1; count++ } \
+	END { for (word in words) { total++; for (i = 0; i < 3; i++) if (!((word ".g_copy[" i "].u_copy") in copies)) { \
+		print "tmr: " word " has lost copy " i; failed = 1 } } \
+		printf "tmr: %d words, %d copy instances\n", total, count; exit failed }
+
 # these only warn, so they fail the target here: an SDC line that synthesis cannot apply
 # (SDC-002), a port without delays (SDC-006) and a far-missed path that relaxes the clock (FLOW-042)
 synth:
 	@rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
-	$(GATESYN) tools/synth.tcl $(SG13G2) $(BUILD)/synth $(NPROC) 2>&1 | tee $(BUILD)/synth/synth.log
+	$(GATESYN) tools/synth.tcl $(SG13G2) $(PDK_ROOT)/ihp-sg13g2/libs.ref $(BUILD)/synth $(NPROC) 2>&1 | tee $(BUILD)/synth/synth.log
 	@! grep -E 'SDC-002|SDC-006|FLOW-042' $(BUILD)/synth/synth.log
+	@awk -f <(echo '$(TMR_CHECK)') $(BUILD)/synth/registers.tsv $(BUILD)/synth/crs_top.v
 	@cat $(BUILD)/synth/results.rpt $(BUILD)/synth/wns.rpt $(BUILD)/synth/tns.rpt
 
 pnr: synth
