@@ -105,6 +105,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=600.0, help="per-test wall-clock limit in s")
+    parser.add_argument("--only", default="", help="run only the rows whose id matches this regex")
     args = parser.parse_args()
     root = run_tests.ROOT
 
@@ -126,7 +127,7 @@ def main():
     if unknown:
         print(f"ERROR: active units without rows in {TABLE}: {' '.join(unknown)}")
         return 2
-    selected = [row for row in rows if row["unit"] in active]
+    selected = [row for row in rows if row["unit"] in active and re.search(args.only, row["id"])]
     missing = [row["id"] for row in selected if row["test"] not in tests]
     if missing:
         print(f"ERROR: rows without a test of {run_tests.TESTS_LIST}: {' '.join(missing)}")
