@@ -106,6 +106,7 @@ module crs_front_end (
 
   // frame tracking
   reg frame_open_reg;
+  reg frame_closed_reg;
   reg [3:0] last_tag_reg;
   reg [CHANNELS-1:0] present_reg;
   reg [SEQ_W-1:0] seq_reg;
@@ -114,52 +115,80 @@ module crs_front_end (
   wire keep = in_valid && (new_frame || in_channel > last_tag_reg);
   wire frame_start = keep && new_frame;
   wire [CHANNELS-1:0] channel_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << in_channel;
-  wire [CHANNELS-1:0] end_mask = frame_open_reg ? present_reg : {CHANNELS{1'b1}};
-  wire frame_error = frame_start && frame_open_reg && (present_reg != {CHANNELS{1'b1}});
+  wire frame_live = frame_open_reg && !frame_closed_reg;
+  wire [CHANNELS-1:0] end_mask = frame_live ? present_reg : {CHANNELS{1'b1}};
+  wire frame_error = (frame_start || in_wd) && frame_live && (present_reg != {CHANNELS{1'b1}});
   wire [   SEQ_W-1:0] word_seq = !frame_start ? seq_reg : frame_open_reg ? seq_reg + 1'b1 : {SEQ_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      frame_open_reg <= 1'b0;
-      last_tag_reg   <= 4'd15;
-      present_reg    <= {CHANNELS{1'b0}};
-      seq_reg        <= {SEQ_W{1'b0}};
+      frame_open_reg   <= 1'b0;
+      frame_closed_reg <= 1'b0;
+      last_tag_reg     <= 4'd15;
+      present_reg      <= {CHANNELS{1'b0}};
+      seq_reg          <= {SEQ_W{1'b0}};
     end else if (keep) begin
-      frame_open_reg <= 1'b1;
-      last_tag_reg   <= in_channel;
-      present_reg    <= new_frame ? channel_bit : (present_reg | channel_bit);
-      seq_reg        <= word_seq;
+      frame_open_reg   <= 1'b1;
+      frame_closed_reg <= 1'b0;
+      last_tag_reg     <= in_channel;
+      present_reg      <= new_frame ? channel_bit : (present_reg | channel_bit);
+      seq_reg          <= word_seq;
+    end else if (in_wd) begin
+      // the watchdog closes the frame, so the next word opens a new one whatever its tag
+      frame_closed_reg <= 1'b1;
+      last_tag_reg     <= 4'd15;
     end
   end
 
+  // settings of the word's own frame, taken when the frame's first word is kept
+  reg [3:0] frame_hp_shift_reg;
+  reg [3:0] frame_ms_shift_reg;
+  reg [MS_W-1:0] frame_ms_min_reg;
+  reg [CHANNELS*GAIN_W-1:0] frame_gain_reg;
+
+  always @(posedge clk) begin
+    if (frame_start) begin
+      frame_hp_shift_reg <= cfg_hp_shift;
+      frame_ms_shift_reg <= cfg_ms_shift;
+      frame_ms_min_reg   <= cfg_ms_min;
+      frame_gain_reg     <= cfg_gain;
+    end
+  end
+
+  wire [3:0] word_hp_shift = frame_start ? cfg_hp_shift : frame_hp_shift_reg;
+  wire [3:0] word_ms_shift = frame_start ? cfg_ms_shift : frame_ms_shift_reg;
+  wire [MS_W-1:0] word_ms_min = frame_start ? cfg_ms_min : frame_ms_min_reg;
+  wire [GAIN_W-1:0] word_gain = frame_start ? cfg_gain[in_channel*GAIN_W+:GAIN_W] :
+                                              frame_gain_reg[in_channel*GAIN_W+:GAIN_W];
+
   // state arrays
-  wire                 filter_init_busy;
-  wire                 ms_init_busy;
-  wire                 filter_wr_valid;
-  wire [          3:0] filter_wr_addr;
-  wire [ FILTER_W-1:0] filter_wr_data;
-  wire [ FILTER_W-1:0] filter_rsp_data;
-  wire                 filter_rsp_ue;
-  wire                 ms_wr_valid;
-  wire [          3:0] ms_wr_addr;
+  wire filter_init_busy;
+  wire ms_init_busy;
+  wire filter_wr_valid;
+  wire [3:0] filter_wr_addr;
+  wire [FILTER_W-1:0] filter_wr_data;
+  wire [FILTER_W-1:0] filter_rsp_data;
+  wire filter_rsp_ue;
+  wire ms_wr_valid;
+  wire [3:0] ms_wr_addr;
   wire [MS_WORD_W-1:0] ms_wr_data;
   wire [MS_WORD_W-1:0] ms_rsp_data;
-  wire                 ms_rsp_ue;
-  wire                 filter_err_valid;
-  wire                 filter_err_ue;
-  wire [          3:0] filter_err_addr;
-  wire                 ms_err_valid;
-  wire                 ms_err_ue;
-  wire [          3:0] ms_err_addr;
+  wire ms_rsp_ue;
+  wire filter_err_valid;
+  wire filter_err_ue;
+  wire [3:0] filter_err_addr;
+  wire ms_err_valid;
+  wire ms_err_ue;
+  wire [3:0] ms_err_addr;
 
   // verilator lint_off UNUSEDSIGNAL
   // correctable errors are fixed in the response and counted through the error port
-  wire                 filter_rsp_ce;
-  wire                 ms_rsp_ce;
-  wire                 filter_scrub_wrap;
-  wire                 ms_scrub_wrap;
-  wire                 filter_rsp_valid;
-  wire                 ms_rsp_valid;
+  wire filter_rsp_ce;
+  wire ms_rsp_ce;
+  wire filter_scrub_wrap;
+  wire ms_scrub_wrap;
+  wire filter_rsp_valid;
+  wire ms_rsp_valid;
   // verilator lint_on UNUSEDSIGNAL
 
   crs_ram_secded #(
@@ -233,6 +262,10 @@ module crs_front_end (
   reg  [FILTER_W-1:0] r1_filter_reg;
   reg                 r1_ms_hit_reg;
   reg  [    MS_W-1:0] r1_ms_reg;
+  reg  [         3:0] r1_hp_shift_reg;
+  reg  [         3:0] r1_ms_shift_reg;
+  reg  [    MS_W-1:0] r1_ms_min_reg;
+  reg  [  GAIN_W-1:0] r1_gain_reg;
 
   reg                 r2_valid_reg;
   reg                 r2_wd_reg;
@@ -246,6 +279,10 @@ module crs_front_end (
   reg  [FILTER_W-1:0] r2_filter_reg;
   reg                 r2_ms_hit_reg;
   reg  [    MS_W-1:0] r2_ms_reg;
+  reg  [         3:0] r2_hp_shift_reg;
+  reg  [         3:0] r2_ms_shift_reg;
+  reg  [    MS_W-1:0] r2_ms_min_reg;
+  reg  [  GAIN_W-1:0] r2_gain_reg;
 
   // a write that lands after the read was taken is picked up on the way
   wire                s1_filter_snoop = filter_wr_valid && filter_wr_addr == in_channel;
@@ -278,6 +315,10 @@ module crs_front_end (
     r1_filter_reg     <= filter_wr_data;
     r1_ms_hit_reg     <= s1_ms_snoop;
     r1_ms_reg         <= ms_wr_data[MS_W-1:0];
+    r1_hp_shift_reg   <= word_hp_shift;
+    r1_ms_shift_reg   <= word_ms_shift;
+    r1_ms_min_reg     <= word_ms_min;
+    r1_gain_reg       <= word_gain;
 
     r2_channel_reg    <= r1_channel_reg;
     r2_data_reg       <= r1_data_reg;
@@ -289,6 +330,10 @@ module crs_front_end (
     r2_filter_reg     <= r1_filter_snoop ? filter_wr_data : r1_filter_reg;
     r2_ms_hit_reg     <= r1_ms_hit_reg | r1_ms_snoop;
     r2_ms_reg         <= r1_ms_snoop ? ms_wr_data[MS_W-1:0] : r1_ms_reg;
+    r2_hp_shift_reg   <= r1_hp_shift_reg;
+    r2_ms_shift_reg   <= r1_ms_shift_reg;
+    r2_ms_min_reg     <= r1_ms_min_reg;
+    r2_gain_reg       <= r1_gain_reg;
   end
 
   // stage 3, high-pass
@@ -299,13 +344,13 @@ module crs_front_end (
                                       r2_filter_hit_reg ? r2_filter_reg : filter_rsp_data;
   wire [    MS_W-1:0] ms_state = r2_ms_snoop ? ms_wr_data[MS_W-1:0] :
                                  r2_ms_hit_reg ? r2_ms_reg :
-                                 ms_rsp_data[MS_W] ? ms_rsp_data[MS_W-1:0] : cfg_ms_min;
+                                 ms_rsp_data[MS_W] ? ms_rsp_data[MS_W-1:0] : r2_ms_min_reg;
 
   wire signed [SAMPLE_W-1:0] x_now = r2_data_reg;
   wire signed [SAMPLE_W-1:0] x_prev = restart ? x_now : filter_state[SAMPLE_W-1:0];
   wire signed [ACC_W-1:0] acc = restart ? {ACC_W{1'b0}} : filter_state[FILTER_W-1:SAMPLE_W];
   wire signed [SAMPLE_W:0] x_step = {x_now[SAMPLE_W-1], x_now} - {x_prev[SAMPLE_W-1], x_prev};
-  wire signed [ACC_W-1:0] acc_leak = acc >>> cfg_hp_shift;
+  wire signed [ACC_W-1:0] acc_leak = acc >>> r2_hp_shift_reg;
   wire signed [  ACC_W+1:0] acc_sum = {{2{acc[ACC_W-1]}}, acc} - {{2{acc_leak[ACC_W-1]}}, acc_leak} +
                                        {{(ACC_W - SAMPLE_W - 7) {x_step[SAMPLE_W]}}, x_step, 8'd0};
   wire signed [   ACC_W-1:0] acc_next = (acc_sum > ACC_MAX) ? ACC_MAX[ACC_W-1:0] :
@@ -323,6 +368,9 @@ module crs_front_end (
   reg [SEQ_W-1:0] r3_seq_reg;
   reg r3_restart_reg;
   reg [MS_W-1:0] r3_ms_reg;
+  reg [3:0] r3_ms_shift_reg;
+  reg [MS_W-1:0] r3_ms_min_reg;
+  reg [GAIN_W-1:0] r3_gain_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -343,7 +391,10 @@ module crs_front_end (
     r3_end_mask_reg <= r2_end_mask_reg;
     r3_seq_reg      <= r2_seq_reg;
     r3_restart_reg  <= restart;
-    r3_ms_reg       <= restart ? cfg_ms_min : ms_state;
+    r3_ms_reg       <= restart ? r2_ms_min_reg : ms_state;
+    r3_ms_shift_reg <= r2_ms_shift_reg;
+    r3_ms_min_reg   <= r2_ms_min_reg;
+    r3_gain_reg     <= r2_gain_reg;
   end
 
   assign filter_wr_valid = r3_valid_reg;
@@ -352,8 +403,7 @@ module crs_front_end (
 
   // stage 4, gain
   wire signed [Y_W-1:0] y = r3_acc_reg[ACC_W-1:8];
-  wire [GAIN_W-1:0] gain = cfg_gain[r3_channel_reg*GAIN_W+:GAIN_W];
-  wire signed [PRODUCT_W-1:0] product = y * $signed({1'b0, gain});
+  wire signed [PRODUCT_W-1:0] product = y * $signed({1'b0, r3_gain_reg});
   wire r3_ms_snoop = ms_wr_valid && ms_wr_addr == r3_channel_reg && !r3_restart_reg;
 
   reg r4_valid_reg;
@@ -367,6 +417,8 @@ module crs_front_end (
   reg [SEQ_W-1:0] r4_seq_reg;
   reg r4_restart_reg;
   reg [MS_W-1:0] r4_ms_reg;
+  reg [3:0] r4_ms_shift_reg;
+  reg [MS_W-1:0] r4_ms_min_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -388,6 +440,8 @@ module crs_front_end (
     r4_seq_reg      <= r3_seq_reg;
     r4_restart_reg  <= r3_restart_reg;
     r4_ms_reg       <= r3_ms_snoop ? ms_wr_data[MS_W-1:0] : r3_ms_reg;
+    r4_ms_shift_reg <= r3_ms_shift_reg;
+    r4_ms_min_reg   <= r3_ms_min_reg;
   end
 
   // stage 5, rounding, saturation and rails
@@ -415,6 +469,8 @@ module crs_front_end (
   reg [CHANNELS-1:0] out_end_mask_reg;
   reg [SEQ_W-1:0] out_seq_reg;
   reg out_ue_reg;
+  reg [3:0] out_ms_shift_reg;
+  reg [MS_W-1:0] out_ms_min_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -427,7 +483,7 @@ module crs_front_end (
       out_valid_reg <= r4_valid_reg;
       out_wd_reg    <= r4_wd_reg;
       out_start_reg <= r4_valid_reg & r4_start_reg;
-      out_error_reg <= r4_valid_reg & r4_error_reg;
+      out_error_reg <= (r4_valid_reg | r4_wd_reg) & r4_error_reg;
       out_ue_reg    <= r4_valid_reg & r4_restart_reg;
     end
   end
@@ -439,6 +495,8 @@ module crs_front_end (
     out_ms_reg       <= r4_ms_snoop ? ms_wr_data[MS_W-1:0] : r4_ms_reg;
     out_end_mask_reg <= r4_end_mask_reg;
     out_seq_reg      <= r4_seq_reg;
+    out_ms_shift_reg <= r4_ms_shift_reg;
+    out_ms_min_reg   <= r4_ms_min_reg;
   end
 
   assign fe_valid        = out_valid_reg;
@@ -462,14 +520,19 @@ module crs_front_end (
   reg [3:0] m1_channel_reg;
   reg [SQUARE_W-1:0] m1_square_reg;
   reg [MS_W-1:0] m1_ms_reg;
+  reg [3:0] m1_ms_shift_reg;
+  reg [MS_W-1:0] m1_ms_min_reg;
   reg m2_valid_reg;
   reg [3:0] m2_channel_reg;
   reg [DIFF_W-1:0] m2_diff_reg;
   reg [MS_W-1:0] m2_ms_reg;
+  reg [3:0] m2_ms_shift_reg;
+  reg [MS_W-1:0] m2_ms_min_reg;
   reg m3_valid_reg;
   reg [3:0] m3_channel_reg;
   reg [MS_W-1:0] m3_update_reg;
   reg [MS_W-1:0] m3_ms_reg;
+  reg [MS_W-1:0] m3_ms_min_reg;
   reg m4_valid_reg;
   reg [3:0] m4_channel_reg;
   reg [MS_W-1:0] m4_update_reg;
@@ -483,10 +546,10 @@ module crs_front_end (
   );
   // verilator lint_off UNUSEDSIGNAL
   // the updated mean square lies between the old value and the new square, so 32 bits hold the sum
-  wire signed [DIFF_W-1:0] diff_step = $signed(m2_diff_reg) >>> cfg_ms_shift;
+  wire signed [DIFF_W-1:0] diff_step = $signed(m2_diff_reg) >>> m2_ms_shift_reg;
   // verilator lint_on UNUSEDSIGNAL
   wire [MS_W-1:0] update_sum = m2_ms_reg + diff_step[MS_W-1:0];
-  wire [MS_W-1:0] clamped = (m3_update_reg < cfg_ms_min) ? cfg_ms_min : m3_update_reg;
+  wire [MS_W-1:0] clamped = (m3_update_reg < m3_ms_min_reg) ? m3_ms_min_reg : m3_update_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -503,18 +566,23 @@ module crs_front_end (
   end
 
   always @(posedge clk) begin
-    m1_channel_reg <= out_channel_reg;
-    m1_square_reg  <= square;
-    m1_ms_reg      <= out_ms_reg;
-    m2_channel_reg <= m1_channel_reg;
-    m2_diff_reg    <= diff;
-    m2_ms_reg      <= m1_ms_reg;
-    m3_channel_reg <= m2_channel_reg;
-    m3_update_reg  <= update_sum;
-    m3_ms_reg      <= m2_ms_reg;
-    m4_channel_reg <= m3_channel_reg;
-    m4_update_reg  <= clamped;
-    m4_ms_reg      <= m3_ms_reg;
+    m1_channel_reg  <= out_channel_reg;
+    m1_square_reg   <= square;
+    m1_ms_reg       <= out_ms_reg;
+    m1_ms_shift_reg <= out_ms_shift_reg;
+    m1_ms_min_reg   <= out_ms_min_reg;
+    m2_channel_reg  <= m1_channel_reg;
+    m2_diff_reg     <= diff;
+    m2_ms_reg       <= m1_ms_reg;
+    m2_ms_shift_reg <= m1_ms_shift_reg;
+    m2_ms_min_reg   <= m1_ms_min_reg;
+    m3_channel_reg  <= m2_channel_reg;
+    m3_update_reg   <= update_sum;
+    m3_ms_reg       <= m2_ms_reg;
+    m3_ms_min_reg   <= m2_ms_min_reg;
+    m4_channel_reg  <= m3_channel_reg;
+    m4_update_reg   <= clamped;
+    m4_ms_reg       <= m3_ms_reg;
   end
 
   assign ms_wr_valid = m4_valid_reg;

@@ -137,6 +137,7 @@ module crs_trigger (
   reg older_reg;
   reg fill_busy_reg;
   reg wd_fill_reg;
+  reg capture_seen_reg;
 
   // slot table
   reg [1:0] taken_reg;
@@ -167,7 +168,10 @@ module crs_trigger (
   // the word that starts a frame already counts that frame, so a whole frame is allowed or not
   wire [SETTLE_W-1:0] settle_now = settle_reg + {{(SETTLE_W - 1) {1'b0}}, hit_valid && hit_frame_start && settle_reg != SETTLE_MAX};
   wire settle_done = settle_now >= {1'b0, cfg_p};
-  wire allowed = ctrl_trig_en && cap_ready && settle_done && !cfg_apply && !snap_init_busy;
+  // cap_ready rises a cycle after the capture unit saw the first frame start it writes, so the
+  // first frame start here with cap_ready high is that frame, and the words ahead of it stay out
+  wire capture_seen = capture_seen_reg || (hit_valid && hit_frame_start && cap_ready);
+  wire allowed = ctrl_trig_en && capture_seen && settle_done && !cfg_apply && !snap_init_busy;
   wire hit_ok = hit_valid && hit_over && allowed;
   wire [CHANNELS-1:0] channel_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << hit_channel;
   wire join_hit = open_now && hit_ok && !cand_mask_reg[hit_channel];
@@ -190,10 +194,40 @@ module crs_trigger (
   wire drop = trigger && !free[0] && !free[1];
   wire take_slot = !free[0];
 
-  assign cnt_trigger      = trigger;
-  assign cnt_drop_slot    = drop;
-  assign cnt_retrigger    = retrigger;
-  assign cnt_cand_expired = expire;
+  // count pulses, registered
+  reg count_trigger_reg;
+  reg count_drop_reg;
+  reg count_retrigger_reg;
+  reg count_expired_reg;
+  reg count_slot_valid_reg;
+  reg count_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_trigger_reg    <= 1'b0;
+      count_drop_reg       <= 1'b0;
+      count_retrigger_reg  <= 1'b0;
+      count_expired_reg    <= 1'b0;
+      count_slot_valid_reg <= 1'b0;
+      count_slot_reg       <= 1'b0;
+    end else begin
+      count_trigger_reg    <= trigger;
+      count_drop_reg       <= drop;
+      count_retrigger_reg  <= retrigger;
+      count_expired_reg    <= expire;
+      count_slot_valid_reg <= take0 || take1;
+      count_slot_reg       <= take1;
+    end
+  end
+
+  assign cnt_trigger      = count_trigger_reg;
+  assign cnt_drop_slot    = count_drop_reg;
+  assign cnt_retrigger    = count_retrigger_reg;
+  assign cnt_cand_expired = count_expired_reg;
+
+  // The register file counts a trigger a cycle after it. A clear in that cycle leaves TRIGGERS
+  // at 1, so the event number of a trigger still in flight is corrected to 1.
+  wire             event_restart = count_trigger_reg && cnt_clear;
 
   // window of a new trigger
   wire [SEQ_W-1:0] first_age = t0_now - cap_first_seq;
@@ -204,9 +238,11 @@ module crs_trigger (
   wire             capture_new = new_age < {20'd0, cfg_w};
 
   // error history for the flags of a new trigger
-  wire             frame_error_now = hit_valid && hit_frame_error;
+  // a frame start reports the frame before it, a watchdog close the frame it closed
+  wire             frame_error_now = (hit_valid || hit_wd) && hit_frame_error;
   wire             frame_error_valid_next = frame_error_valid_reg || frame_error_now;
-  wire [SEQ_W-1:0] frame_error_seq_next = frame_error_now ? hit_seq - 1'b1 : frame_error_seq_reg;
+  wire [SEQ_W-1:0] frame_error_seq = hit_wd ? hit_seq : hit_seq - 1'b1;
+  wire [SEQ_W-1:0] frame_error_seq_next = frame_error_now ? frame_error_seq : frame_error_seq_reg;
   wire             ue_now = hit_valid && hit_ue;
   wire [SEQ_W-1:0] ue_span = {{(SEQ_W - 1) {1'b0}}, 1'b1} << ({1'b0, cfg_hp_shift} + 5'd3);
   wire             ue_valid_next = ue_valid_reg || ue_now;
@@ -224,21 +260,22 @@ module crs_trigger (
     flags_new[`CRS_SFLAG_FE_UE] = ue_valid_next && !ue_offset[SEQ_W-1];
   end
 
-  wire    [        15:0] bank_id_new = cfg_bank_sel ? bank_id[31:16] : bank_id[15:0];
-  wire    [         6:0] bank_trees_new = cfg_bank_sel ? bank_trees[13:7] : bank_trees[6:0];
-  wire    [         3:0] bank_classes_new = cfg_bank_sel ? bank_classes[7:4] : bank_classes[3:0];
-  wire    [        31:0] event_new = (cnt_clear ? 32'd0 : triggers_count) + 32'd1;
+  wire [15:0] bank_id_new = cfg_bank_sel ? bank_id[31:16] : bank_id[15:0];
+  wire [6:0] bank_trees_new = cfg_bank_sel ? bank_trees[13:7] : bank_trees[6:0];
+  wire [3:0] bank_classes_new = cfg_bank_sel ? bank_classes[7:4] : bank_classes[3:0];
+  wire    [        31:0] event_new = (cnt_clear ? 32'd0 : triggers_count) +
+                                     {30'd0, count_trigger_reg, !count_trigger_reg};
 
   // threshold snapshot fill, the older of two waiting slots takes the word
-  wire                   pend0 = pending_reg[0][hit_channel];
-  wire                   pend1 = pending_reg[1][hit_channel];
-  wire                   fill_word = hit_valid || hit_fill;
-  wire                   snap_write = fill_word && (pend0 || pend1);
-  wire                   snap_slot = (pend0 && pend1) ? older_reg : pend1;
-  wire    [CHANNELS-1:0] pending_any = pending_reg[0] | pending_reg[1];
+  wire pend0 = pending_reg[0][hit_channel];
+  wire pend1 = pending_reg[1][hit_channel];
+  wire fill_word = hit_valid || hit_fill;
+  wire snap_write = fill_word && (pend0 || pend1);
+  wire snap_slot = (pend0 && pend1) ? older_reg : pend1;
+  wire [CHANNELS-1:0] pending_any = pending_reg[0] | pending_reg[1];
 
-  reg     [         3:0] pending_first;
-  integer                bit_index;
+  reg [3:0] pending_first;
+  integer bit_index;
 
   always @(*) begin
     pending_first = 4'd0;
@@ -289,7 +326,10 @@ module crs_trigger (
       older_reg             <= 1'b0;
       fill_busy_reg         <= 1'b0;
       wd_fill_reg           <= 1'b0;
+      capture_seen_reg      <= 1'b0;
     end else begin
+      capture_seen_reg <= capture_seen;
+
       // settling after a configuration
       if (cfg_apply) settle_reg <= {SETTLE_W{1'b0}};
       else if (hit_valid && hit_frame_start && settle_reg != SETTLE_MAX)
@@ -383,9 +423,12 @@ module crs_trigger (
           if (wd_stop || (hit_valid && hit_frame_start && !in_window)) capturing_reg[slot] <= 1'b0;
           if (clear_pending) pending_reg[slot] <= pending_reg[slot] & ~channel_bit;
           if (wd_stop) slot_flags_reg[slot][`CRS_SFLAG_WATCHDOG] <= 1'b1;
-          if (frame_error_now && closed_in_window)
+          // frames after a watchdog close reuse the numbers of the padded ones, so only a
+          // capturing slot takes these flags
+          if (capturing_reg[slot] && frame_error_now && (hit_wd ? in_window : closed_in_window))
             slot_flags_reg[slot][`CRS_SFLAG_FRAME_ERR] <= 1'b1;
-          if (ue_now && in_window) slot_flags_reg[slot][`CRS_SFLAG_FE_UE] <= 1'b1;
+          if (capturing_reg[slot] && ue_now && in_window)
+            slot_flags_reg[slot][`CRS_SFLAG_FE_UE] <= 1'b1;
           if (retrigger && latest_valid_reg && latest_slot_reg == slot)
             slot_flags_reg[slot][`CRS_SFLAG_RETRIGGER] <= 1'b1;
         end
@@ -405,6 +448,8 @@ module crs_trigger (
           slot_bank_id_reg[slot] <= bank_id_new;
           slot_classes_reg[slot] <= bank_classes_new;
           slot_trees_reg[slot]   <= bank_trees_new;
+        end else if (event_restart && count_slot_valid_reg && count_slot_reg == slot) begin
+          slot_event_reg[slot] <= 32'd1;
         end
       end
 

@@ -45,7 +45,8 @@ module crs_trigger_hit (
   wire signed [SAMPLE_W-1:0] z = fe_sample;
   wire [SQUARE_W-1:0] square = z * z;
   wire [HALF_W-1:0] multiple_square = multiple * multiple;
-  wire frame_error = fe_frame_start && (fe_end_mask != {`CRS_CHANNELS{1'b1}});
+  // a watchdog close reports the closed frame's channels too
+  wire frame_error = (fe_valid && fe_frame_start || wd_fire) && (fe_end_mask != {`CRS_CHANNELS{1'b1}});
 
   // stage 1, squares
   reg s1_valid_reg;
@@ -73,7 +74,7 @@ module crs_trigger_hit (
       s1_valid_reg <= fe_valid;
       s1_fill_reg  <= take_fill;
       s1_start_reg <= fe_valid && fe_frame_start;
-      s1_error_reg <= fe_valid && frame_error;
+      s1_error_reg <= frame_error;
       s1_wd_reg    <= wd_fire;
       s1_ue_reg    <= fe_valid && fe_ue_valid;
     end

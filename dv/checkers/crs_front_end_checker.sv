@@ -50,7 +50,7 @@ module crs_front_end_checker (
   a_wd_counted :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_watchdog == wd_fire);
   a_frame_error_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) cnt_frame_error |-> fe_frame_start);
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_frame_error |-> fe_frame_start || wd_fire);
   a_first_word_starts :
   assert property (@(posedge clk) disable iff (!rst_n) fe_valid && !seen_word |-> fe_frame_start && fe_seq == 0);
   a_seq_steps :

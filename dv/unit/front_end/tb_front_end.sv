@@ -9,6 +9,8 @@ module tb_front_end;
   localparam int MS_CODE_W = 40;
   localparam longint CYCLE_LIMIT = 1000000;
   localparam int STALL_LIMIT = 2000;
+  // settings are taken when a frame's first word leaves the input line
+  localparam int LINE_DELAY = 16;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
@@ -90,16 +92,23 @@ module tb_front_end;
     bit          frame_error;
     int unsigned seq;
     bit          ue;
+    int          ms_shift;
+    longint      ms_min;
   } event_t;
 
-  event_t             expected   [       $];
+  event_t             expected       [       $];
 
-  int                 x_prev     [CHANNELS];
-  longint             acc        [CHANNELS];
-  longint             ms_state   [CHANNELS];
-  bit                 ms_live    [CHANNELS];
-  bit                 restart_due[CHANNELS];
+  int                 x_prev         [CHANNELS];
+  longint             acc            [CHANNELS];
+  longint             ms_state       [CHANNELS];
+  bit                 ms_live        [CHANNELS];
+  bit                 restart_due    [CHANNELS];
   bit                 frame_open;
+  bit                 frame_closed;
+  int                 frame_hp_shift;
+  int                 frame_ms_shift;
+  longint             frame_ms_min;
+  int                 frame_gain     [CHANNELS];
   int                 last_tag;
   bit          [15:0] present;
   int unsigned        seq_model;
@@ -111,6 +120,8 @@ module tb_front_end;
     int         channel;
     longint     ms_before;
     int sample;
+    int         ms_shift;
+    longint     ms_min;
   } update_t;
   update_t updates                   [$];
 
@@ -138,9 +149,13 @@ module tb_front_end;
     return value;
   endfunction
 
-  function automatic int gain_of(int channel);
-    return int'(cfg_gain[channel*12+:12]);
-  endfunction
+  typedef struct {
+    bit valid;
+    int tag;
+    int data;
+    int watchdog;
+  } input_t;
+  input_t line[$];
 
   task automatic model_reset();
     for (int c = 0; c < CHANNELS; c++) begin
@@ -151,6 +166,7 @@ module tb_front_end;
       restart_due[c] = 1'b0;
     end
     frame_open = 1'b0;
+    frame_closed = 1'b0;
     last_tag   = 15;
     present    = '0;
     seq_model  = 0;
@@ -158,10 +174,11 @@ module tb_front_end;
     wd_armed   = 1'b1;
     expected.delete();
     updates.delete();
+    line.delete();
   endtask
 
-  // one driven input cycle
-  task automatic model_input(bit valid, int tag, int data);
+  // one driven input cycle, modelled LINE_DELAY cycles after it was driven, with the settings then
+  task automatic model_input(bit valid, int tag, int data, int watchdog);
     event_t item;
     bit new_frame;
     longint step;
@@ -172,12 +189,15 @@ module tb_front_end;
     if (!valid) begin
       if (wd_armed) begin
         gap_count++;
-        if (cfg_watchdog != 0 && gap_count >= int'(cfg_watchdog)) begin
+        if (watchdog != 0 && gap_count >= watchdog) begin
           item = '{default: 0};
           item.is_wd = 1'b1;
+          item.frame_error = frame_open && !frame_closed && present != 16'hFFFF;
           expected.push_back(item);
           wd_expected_count++;
           wd_armed = 1'b0;
+          frame_closed = frame_open;
+          last_tag = 15;
         end
       end
       return;
@@ -190,12 +210,19 @@ module tb_front_end;
     item.channel = tag;
     if (new_frame) begin
       item.frame_start = 1'b1;
-      item.end_mask    = frame_open ? present : 16'hFFFF;
-      item.frame_error = frame_open && present != 16'hFFFF;
+      item.end_mask    = (frame_open && !frame_closed) ? present : 16'hFFFF;
+      item.frame_error = frame_open && !frame_closed && present != 16'hFFFF;
       seq_model        = frame_open ? seq_model + 1 : 0;
       present          = '0;
       frame_open       = 1'b1;
+      frame_closed     = 1'b0;
+      frame_hp_shift   = int'(cfg_hp_shift);
+      frame_ms_shift   = int'(cfg_ms_shift);
+      frame_ms_min     = longint'(cfg_ms_min);
+      for (int c = 0; c < CHANNELS; c++) frame_gain[c] = int'(cfg_gain[c*12+:12]);
     end
+    item.ms_shift = frame_ms_shift;
+    item.ms_min = frame_ms_min;
     present[tag] = 1'b1;
     last_tag = tag;
     item.seq = seq_model;
@@ -207,11 +234,11 @@ module tb_front_end;
       restart_due[tag] = 1'b0;
     end
     step = longint'(x - x_prev[tag]) * 256;
-    sum = acc[tag] - (acc[tag] >>> cfg_hp_shift) + step;
+    sum = acc[tag] - (acc[tag] >>> frame_hp_shift) + step;
     acc[tag] = sat(sum, -(64'sd1 <<< 23), (64'sd1 <<< 23) - 1);
     x_prev[tag] = x;
     y = acc[tag] >>> 8;
-    z = sat((y * gain_of(tag) + 512) >>> 10, RAIL_LOW, RAIL_HIGH);
+    z = sat((y * frame_gain[tag] + 512) >>> 10, RAIL_LOW, RAIL_HIGH);
     if (x == RAIL_LOW || x == RAIL_HIGH) begin
       z = x;
       item.clip = 1'b1;
@@ -220,12 +247,12 @@ module tb_front_end;
     expected.push_back(item);
   endtask
 
-  function automatic longint ms_update(longint ms, int z);
+  function automatic longint ms_update(longint ms, int z, int ms_shift, longint ms_min);
     longint diff;
     longint next;
     diff = (longint'(z) * z * 16) - ms;
-    next = ms + (diff >>> cfg_ms_shift);
-    if (next < longint'(cfg_ms_min)) next = longint'(cfg_ms_min);
+    next = ms + (diff >>> ms_shift);
+    if (next < ms_min) next = ms_min;
     return next;
   endfunction
 
@@ -266,6 +293,12 @@ module tb_front_end;
           $error("cycle %0d: cnt_watchdog not with wd_fire", cycle);
           errors++;
         end
+        if (cnt_frame_error) frame_errors_seen++;
+        if (item.is_wd && item.frame_error != cnt_frame_error) begin
+          $error("cycle %0d: watchdog close, frame error expected %0b seen %0b", cycle,
+                 item.frame_error, cnt_frame_error);
+          errors++;
+        end
         return;
       end
       words_seen++;
@@ -289,7 +322,7 @@ module tb_front_end;
         errors++;
       end
       if (item.ue) ms_live[item.channel] = 1'b0;
-      ms_expect = ms_live[item.channel] ? ms_state[item.channel] : longint'(cfg_ms_min);
+      ms_expect = ms_live[item.channel] ? ms_state[item.channel] : item.ms_min;
       checks++;
       if (ms_expect != longint'(fe_ms)) begin
         $error("cycle %0d: channel %0d ms expected %0d seen %0d", cycle, fe_channel, ms_expect,
@@ -306,6 +339,8 @@ module tb_front_end;
       update.channel = item.channel;
       update.ms_before = ms_expect;
       update.sample = item.sample;
+      update.ms_shift = item.ms_shift;
+      update.ms_min = item.ms_min;
       updates.push_back(update);
     end
   endtask
@@ -315,16 +350,14 @@ module tb_front_end;
     while (updates.size() > 0 && updates[0].when == cycle - 1) begin
       update = updates.pop_front();
       ms_state[update.channel] = freeze_mask[update.channel] ? update.ms_before :
-          ms_update(update.ms_before, update.sample);
+          ms_update(update.ms_before, update.sample, update.ms_shift, update.ms_min);
       ms_live[update.channel] = 1'b1;
     end
   endtask
 
   // one clock: model the input taken at the last edge, check its outputs, drive the next input
-  bit pending_valid = 1'b0;
-  int pending_tag = 0;
-  int pending_data = 0;
   bit release_due = 1'b0;
+  input_t driven;
 
   task automatic step_cycle(bit valid, int tag, int data);
     @(negedge clk);
@@ -332,10 +365,15 @@ module tb_front_end;
     if (cycle > CYCLE_LIMIT) $fatal(1, "cycle limit reached");
     if (cycle - last_progress > STALL_LIMIT && expected.size() > 0)
       $fatal(1, "no output for %0d cycles with %0d expected", STALL_LIMIT, expected.size());
+    // the watchdog limit is the one the last edge saw
+    if (line.size() > 0) line[line.size()-1].watchdog = int'(cfg_watchdog);
     if (rst_n) begin
       apply_updates();
       check_outputs();
-      model_input(pending_valid, pending_tag, pending_data);
+      if (line.size() > LINE_DELAY) begin
+        driven = line.pop_front();
+        model_input(driven.valid, driven.tag, driven.data, driven.watchdog);
+      end
     end
     if (release_due) begin
       rst_n = 1'b1;
@@ -346,10 +384,8 @@ module tb_front_end;
     s_adc_valid   = valid;
     s_adc_channel = 4'(tag);
     s_adc_data    = 14'(data);
-    pending_valid = valid;
-    pending_tag   = tag;
-    pending_data  = data;
-    scrub_tick    = scrub_en && (cycle % 4 == 0);
+    if (rst_n || release_due) line.push_back('{valid, tag, data, int'(cfg_watchdog)});
+    scrub_tick = scrub_en && (cycle % 4 == 0);
   endtask
 
   task automatic idle(int cycles);
@@ -362,7 +398,7 @@ module tb_front_end;
     cycle++;
     rst_n = 1'b0;
     s_adc_valid = 1'b0;
-    pending_valid = 1'b0;
+    line.delete();
     repeat (low_cycles) begin
       @(negedge clk);
       cycle++;
@@ -370,9 +406,14 @@ module tb_front_end;
     release_due = 1'b1;
   endtask
 
+  function automatic bit line_busy();
+    foreach (line[i]) if (line[i].valid) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic drain();
     int waited = 0;
-    while (expected.size() > 0 || updates.size() > 0) begin
+    while (expected.size() > 0 || updates.size() > 0 || line_busy()) begin
       step_cycle(1'b0, 0, 0);
       if (++waited > 200) begin
         $error("drain: %0d events never came out", expected.size());
@@ -517,6 +558,43 @@ module tb_front_end;
       end
     end
     drain();
+
+    // settings changed at random cycles of a full-rate stream, each frame uses its own
+    for (int k = 0; k < 2500; k++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if ($urandom_range(29, 0) == 0) begin
+          case ($urandom_range(
+              3, 0
+          ))
+            0: cfg_hp_shift = 4'($urandom_range(15, 2));
+            1: cfg_ms_shift = 4'($urandom_range(15, 4));
+            2: cfg_ms_min = 32'($urandom_range(32'h8000, 0));
+            default:
+            for (int g = 0; g < CHANNELS; g++)
+            if ($urandom_range(1, 0) == 1) cfg_gain[g*12+:12] = 12'($urandom_range(4095, 0));
+          endcase
+        end
+        tag = c;
+        if ($urandom_range(199, 0) == 0) tag = $urandom_range(15, 0);
+        step_cycle(1'b1, tag, 1500 * (c % 5) + $signed($urandom_range(3000, 0)) - 1500);
+      end
+    end
+    drain();
+    cfg_hp_shift = 4'd10;
+    cfg_ms_shift = 4'd12;
+    cfg_ms_min = 32'h100;
+    cfg_gain = {16{12'd1024}};
+
+    // watchdog in mid-frame, the next word opens a new frame whatever its tag
+    cfg_watchdog = 24'd40;
+    for (int k = 0; k < 40; k++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        step_cycle(1'b1, c, $signed($urandom_range(2000, 0)) - 1000);
+        if (c == k % CHANNELS) idle(38 + $urandom_range(4, 0));
+      end
+    end
+    drain();
+    cfg_watchdog = 24'h4000;
 
     // watchdog at its edges, and re-arming
     cfg_watchdog = 24'd30;

@@ -213,6 +213,11 @@ module tb_trigger;
   endfunction
 
   task automatic model_reset();
+    count_trigger = 0;
+    count_drop = 0;
+    count_retrigger = 0;
+    count_expired = 0;
+    count_take = -1;
     for (int s = 0; s < 2; s++) begin
       slots[s]   = '{default: 0};
       free_at[s] = -1;
@@ -250,6 +255,13 @@ module tb_trigger;
   bit exp_drop;
   bit exp_retrigger;
   bit exp_expired;
+  // count pulses leave a cycle after the decision
+  bit count_trigger;
+  bit count_drop;
+  bit count_retrigger;
+  bit count_expired;
+  int count_take = -1;
+  int last_take = -1;
 
   task automatic model_cycle(bit fe_valid_now);
     stream_t e = '{default: 0};
@@ -307,14 +319,19 @@ module tb_trigger;
     retrigger = qualify && retrig_now;
     free = {!slots[1].taken || slot_free[1], !slots[0].taken || slot_free[0]};
     take = !trigger ? -1 : free[0] ? 0 : free[1] ? 1 : -1;
+    last_take = take;
+
+    // TRIGGERS takes the last trigger now, and a clear meeting it leaves the counter at 1
+    if (count_trigger && cnt_clear && count_take >= 0) slots[count_take].event_number = 1;
     exp_trigger = trigger;
     exp_drop = trigger && take < 0;
     exp_retrigger = retrigger;
     exp_expired = expire;
 
-    frame_error_now = e.word && e.frame_error;
+    // a frame start reports the frame before it, a watchdog close the frame it closes
+    frame_error_now = (e.word || e.wd) && e.frame_error;
     ferr_valid_next = ferr_valid || frame_error_now;
-    ferr_seq_next = frame_error_now ? e.seq - 1 : ferr_seq;
+    ferr_seq_next = frame_error_now ? (e.wd ? e.seq : e.seq - 1) : ferr_seq;
     ue_now = e.word && e.ue;
     ue_valid_next = ue_valid || ue_now;
     ue_until_next = ue_now ? e.seq + (1 << (cfg_hp_shift + 3)) : ue_until;
@@ -332,15 +349,17 @@ module tb_trigger;
     for (int s = 0; s < 2; s++) begin
       if (slots[s].taken && !slot_free[s] && take != s) begin
         int unsigned slot_age = e.seq - slots[s].ws;
+        bit was_capturing = slots[s].capturing;
         if (s == 0 ? announce0 : announce1) slots[s].announced = 1;
         if (e.wd && slots[s].capturing) begin
           slots[s].capturing = 0;
           slots[s].flags[`CRS_SFLAG_WATCHDOG] = 1;
         end
         if (e.word && e.frame_start && slot_age >= slots[s].w) slots[s].capturing = 0;
-        if (frame_error_now && (slot_age - 1) < slots[s].w)
+        // frames after a watchdog close are not part of the padded window
+        if (was_capturing && frame_error_now && (e.wd ? slot_age : slot_age - 1) < slots[s].w)
           slots[s].flags[`CRS_SFLAG_FRAME_ERR] = 1;
-        if (ue_now && slot_age < slots[s].w) slots[s].flags[`CRS_SFLAG_FE_UE] = 1;
+        if (was_capturing && ue_now && slot_age < slots[s].w) slots[s].flags[`CRS_SFLAG_FE_UE] = 1;
         if (retrigger && latest_valid && latest_slot == s) slots[s].flags[`CRS_SFLAG_RETRIGGER] = 1;
       end
     end
@@ -383,7 +402,7 @@ module tb_trigger;
       n.flags[`CRS_SFLAG_TIME_LATE] = late_pending || time_late;
       n.flags[`CRS_SFLAG_FRAME_ERR] = ferr_valid_next && (ferr_seq_next - n.ws) < n.w;
       n.flags[`CRS_SFLAG_FE_UE] = ue_valid_next && $signed(ue_until_next - n.ws) >= 0;
-      n.event_number = (cnt_clear ? 0 : triggers_count) + 1;
+      n.event_number = (cnt_clear ? 0 : triggers_count) + 1 + int'(count_trigger);
       n.lowconf = cfg_lowconf;
       n.bank_id_value = cfg_bank_sel ? bank_id[31:16] : bank_id[15:0];
       n.classes = cfg_bank_sel ? bank_classes[7:4] : bank_classes[3:0];
@@ -439,14 +458,14 @@ module tb_trigger;
     bit [15:0] freeze_expect;
     bit boundary_expect;
     bit any_capturing = slots[0].capturing || slots[1].capturing;
-    if (cnt_trigger != exp_trigger || cnt_drop_slot != exp_drop || cnt_retrigger != exp_retrigger ||
-        cnt_cand_expired != exp_expired)
+    if (cnt_trigger != count_trigger || cnt_drop_slot != count_drop ||
+        cnt_retrigger != count_retrigger || cnt_cand_expired != count_expired)
       fail($sformatf(
            "counts trigger/drop/retrigger/expired expected %0b%0b%0b%0b seen %0b%0b%0b%0b",
-           exp_trigger,
-           exp_drop,
-           exp_retrigger,
-           exp_expired,
+           count_trigger,
+           count_drop,
+           count_retrigger,
+           count_expired,
            cnt_trigger,
            cnt_drop_slot,
            cnt_retrigger,
@@ -607,7 +626,7 @@ module tb_trigger;
       e.over = valid && ((longint'(z) * z) <<< 12) > longint'(tmul(channel)) * ms;
       e.thr = longint'(tmul(channel)) * ms;
       e.frame_start = valid && start;
-      e.frame_error = valid && start && present != 16'hFFFF;
+      e.frame_error = (valid && start || wd) && present != 16'hFFFF;
       e.seq = seq_drive;
       e.time_value = time_drive;
       e.ue = valid && ue;
@@ -659,6 +678,11 @@ module tb_trigger;
       end
       model_cycle(fe_valid);
       check_cycle();
+      count_trigger = exp_trigger;
+      count_drop = exp_drop;
+      count_retrigger = exp_retrigger;
+      count_expired = exp_expired;
+      count_take = exp_trigger ? last_take : -1;
       if (cnt_trigger) triggers_count <= cnt_clear ? 32'd1 : triggers_count + 1;
       else if (cnt_clear) triggers_count <= 0;
       #1;
@@ -873,6 +897,16 @@ module tb_trigger;
       present = (k == 0) ? 16'h1 : present | (16'h1 << k);
       if (k == 1 + HIT_LATENCY) cnt_clear = 1'b1;
       if (k == 2 + HIT_LATENCY) cnt_clear = 1'b0;
+    end
+    quiet(40);
+    wait_free();
+
+    // COUNTERS_CLEAR in the cycle the register file takes the trigger's count
+    for (int k = 0; k < CHANNELS; k++) begin
+      step(1'b1, k, (k < 2) ? 2000 : 3, 256, k == 0, 1'b0, 1'b0);
+      present = (k == 0) ? 16'h1 : present | (16'h1 << k);
+      if (k == 2 + HIT_LATENCY) cnt_clear = 1'b1;
+      if (k == 3 + HIT_LATENCY) cnt_clear = 1'b0;
     end
     quiet(40);
     wait_free();
