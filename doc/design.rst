@@ -186,7 +186,7 @@ Front end
    * - ``fe_ready``
      - The front end's arrays have finished their init sweep
 
-``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
+``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Words pass a 16-cycle input line so that the state arrays finish their init sweep before the first read. The settings (HP_SHIFT, MS_SHIFT, MS_MIN, GAIN) are taken when a frame's first word leaves that line and travel with the frame's words, so a frame whose first word reached the port up to 16 cycles before an apply already uses the new settings. A frame closed by the watchdog gives its ``fe_end_mask`` and ``cnt_frame_error`` together with ``wd_fire``. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
 
 Trigger
 -------
@@ -212,7 +212,7 @@ Trigger
    * - ``cnt_trigger``, ``cnt_drop_slot``, ``cnt_retrigger``, ``cnt_cand_expired``
      - Count pulses
 
-The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
+The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. The count pulses come one cycle after the decision, and the event number adds a count still in flight. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
 
 Capture buffer
 --------------
