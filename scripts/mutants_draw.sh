@@ -15,7 +15,7 @@ test ${#files[@]} -gt 0 || { echo "no RTL file rtl/crs_$unit*.v" >&2; exit 1; }
 candidates=$(awk -v OFS='\t' '
   function fault(text,    head, body, done) {
     head = ""; body = text
-    if (match(text, /^[ \t]*([0-9A-Za-z_`'"'"']+[ \t]*:[ \t]*)?(assign[ \t]+)?[A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])*[ \t]*(<=|=)[ \t]*/)) {
+    if (match(text, /^[ \t]*(else[ \t]+)?(if[ \t]*\(.*\)[ \t]*)?([0-9A-Za-z_`'"'"']+[ \t]*:[ \t]*)?(assign[ \t]+)?[A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])*[ \t]*(<=|=)[ \t]*/)) {
       head = substr(text, 1, RLENGTH); body = substr(text, RLENGTH + 1)
     }
     if (sub(/==/, "!=", body)) return head body
