@@ -79,7 +79,7 @@ First review
      - Flop arrays over the flow's 4,096-bit limit (energy accumulators, 9/7 contexts).
      - medium
      - Sizes stated, arrays split by band and level.
-     - EDAC wrapper refuses a larger flop array at elaboration. Whole-design synthesis (``make synth``) not yet run on the full design.
+     - EDAC wrapper refuses a larger flop array at elaboration. Whole-design synthesis (``make synth``) refused no array; the largest is 3,552 bits.
    * - 14
      - One Q2.14 format for all 9/7 constants reaches about 3.7 LSB of error at D5.
      - medium
@@ -102,12 +102,12 @@ Second review
      - A payload pause held by backpressure lets the queued event's window be overwritten while the first event is still read, and the stale words still pass SECDED.
      - high
      - A pause is allowed only while the queued event's first frame, aged by the frames still to read and the drain allowance, stays under the ring-age limit.
-     - Capture unit test of the pause rule with a queued event.
+     - Capture unit tests (``capture_hwm``) check the pause rule both ways with a queued event, and that no frame is read at an age of 4,080 or more.
    * - 16
      - The descriptor was written before the payload's responses, so a payload error could be published as a good record.
      - high
      - The descriptor is sent only after every payload response of the event, and the producer index moves after the descriptor's own responses.
-     - Record-writer test with a late SLVERR on the last payload burst.
+     - Record-writer tests (``record_errors``) with error responses on payload bursts, including the last, and the descriptor's flag checked.
    * - 17
      - Integer 9/7 coefficients put a 3-LSB noise channel's A5 energy about 30 percent high, far outside the 1/64 log2 limit.
      - medium
@@ -117,7 +117,7 @@ Second review
      - Synthesis merges the three TMR copies, which are equal registers, and every planned check still passes.
      - high
      - Each copy is its own module instance, kept with register merging off in synthesis.
-     - Gate-level upset run on the netlist: not yet run.
+     - ``make synth`` fails unless all three copies of every TMR word survive (240 copies kept). The gate-level upset run on the netlist is not yet run.
    * - 19
      - A double error in front-end filter state enters the ring with fresh check bits and gives a silent wrong class.
      - high
