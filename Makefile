@@ -56,6 +56,16 @@ formal: formal-sim
 	done; \
 	test -z "$$failed" || { echo "formal: failed:$$failed"; exit 1; }
 
+# use case 1 on the RTL, outside CI; the 20,000 events take many hours, EVENTS=n runs the first n
+.PHONY: full
+full:
+	bash dv/top/full_run.sh --jobs $(NPROC) --out $(CURDIR)/$(BUILD)/full-rtl $(if $(EVENTS),--events $(EVENTS))
+
+# the reference model alone over generated events against the float64 pipeline, outside CI
+.PHONY: model-run
+model-run:
+	bash dv/gen/full_run.sh $(if $(EVENTS),--events $(EVENTS))
+
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr $(BUILD)/event-sim
 

@@ -165,6 +165,13 @@ module crs_tb_unit
   int unsigned latency_count = 0;
   int unsigned latency_limit = 80000;
 
+  // last write burst with an error response, as AXI_ERR_ADDR and AXI_ERR_INFO should show it
+  logic [31:0] axi_error_address = 0;
+  logic [2:0] axi_error_info = 0;
+
+  // one line per checked record and per latency, for the full run's summary
+  int record_log = 0;
+
   // software consumer
   int unsigned consumer_lag = 0;
   bit consumer_hold = 0;
@@ -424,6 +431,10 @@ module crs_tb_unit
           check_fail($sformatf("unit %0d: AXI4 write response with no complete burst", INSTANCE));
         end else begin
           automatic burst_t burst = axi_b.pop_front();
+          if (m_axi_bresp != RESP_OKAY) begin
+            axi_error_address = burst.address;
+            axi_error_info = {burst.kind == BURST_DESC_LOW || burst.kind == BURST_DESC_HIGH, m_axi_bresp};
+          end
           case (burst.kind)
             BURST_PAYLOAD: if (m_axi_bresp != RESP_OKAY) payload_errors_seen++;
             BURST_DESC_LOW: begin
@@ -438,6 +449,7 @@ module crs_tb_unit
                   latency_sum += latency;
                   latency_count++;
                   if (latency > latency_max) latency_max = latency;
+                  if (record_log != 0) $fdisplay(record_log, "latency %0d %0d", desc_low_index, latency);
                   check(latency <= latency_limit,
                         $sformatf("unit %0d: trigger %0d decided %0d cycles after its window closed, limit %0d",
                                   INSTANCE, desc_low_index, latency, latency_limit));
@@ -523,6 +535,8 @@ module crs_tb_unit
     desc_prod_seen = 0;
     pay_ptr_seen = 0;
     desc_low_index = -1;
+    axi_error_address = 0;
+    axi_error_info = 0;
     have_last = 0;
     last_pay_end = 0;
     consumed = 0;
@@ -953,7 +967,27 @@ module crs_tb_unit
   // software consumer and record checks
 
 
+  // fields of the record being checked, for the record log
+  int logged_index;
+  logic [31:0] logged_event;
+  longint unsigned logged_timestamp;
+  logic [63:0] logged_word3;
+  logic [15:0] logged_flags;
+
   task automatic check_record(logic [15:0] position);
+    int unsigned errors_before = errors;
+    logged_index = -1;
+    logged_event = 0;
+    logged_timestamp = 0;
+    logged_word3 = 0;
+    logged_flags = 0;
+    check_record_fields(position);
+    if (record_log != 0)
+      $fdisplay(record_log, "record %0d %0d %0d %0d %0d %04h %0d", logged_index, logged_event, logged_timestamp,
+                logged_word3[19:16], logged_word3[47:24], logged_flags, errors - errors_before);
+  endtask
+
+  task automatic check_record_fields(logic [15:0] position);
     longint desc[32];
     longint expected[32];
     longint care[32];
@@ -982,6 +1016,10 @@ module crs_tb_unit
     start = word[31:0];
     length = word[63:32];
     records_checked++;
+    logged_event = event_number;
+    logged_timestamp = timestamp;
+    logged_word3 = desc[3];
+    logged_flags = flags[15:0];
 
     check(desc[0][7:0] == 8'hC5 && desc[0][9:8] == 2'(INSTANCE),
           $sformatf("unit %0d: record %0d word 0 = %h: expected magic C5 and instance %0d", INSTANCE, position,
@@ -1025,6 +1063,7 @@ module crs_tb_unit
       return;
     end
     recorded[index] = 1;
+    logged_index = index;
     while (crs_model_get_expected(model, index, expected, care, outcome) != 1) begin
       @(posedge clk);
       if (++ready_wait > 100000) begin

@@ -3,6 +3,7 @@
 -f rtl/crs_top.f
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
+dv/top/crs_tb_arrays.sv
 -f dv/model/files.f
 dv/top/crs_tb_pkg.sv
 dv/top/crs_tb_adc.sv

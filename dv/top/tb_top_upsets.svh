@@ -39,12 +39,99 @@
     endcase
   endtask
 
+  // error log entries as read and popped, and the flips they must match
+  typedef struct {
+    int memory;
+    int address;
+    bit uncorrectable;
+  } errlog_entry_t;
+  errlog_entry_t errlog_entries[$];
+  errlog_entry_t errlog_expected[$];
+  bit errlog_overflow_seen = 0;
+
+  function automatic void expect_logged(int memory, int address, bit uncorrectable);
+    errlog_entry_t entry;
+    entry.memory = memory;
+    entry.address = address;
+    entry.uncorrectable = uncorrectable;
+    errlog_expected.push_back(entry);
+  endfunction
+
+  // read the oldest entry and pop it, as many times as the log holds entries
+  task automatic pop_errlog();
+    logic [31:0] status;
+    logic [31:0] entry;
+    u0.read_ok(REG_ERRLOG_STATUS, status);
+    if (status[8]) errlog_overflow_seen = 1;
+    check(status[4:0] <= 16, $sformatf("ERRLOG_STATUS %08h: more than 16 entries held", status));
+    repeat (int'(status[4:0])) begin
+      errlog_entry_t seen;
+      u0.read_ok(REG_ERRLOG_ENTRY, entry);
+      check(entry[31], $sformatf("ERRLOG_ENTRY with %0d entries held: expected VALID, seen %08h", status[4:0], entry));
+      seen.memory = int'(entry[21:16]);
+      seen.address = int'(entry[15:0]);
+      seen.uncorrectable = entry[30];
+      if (entry[31]) errlog_entries.push_back(seen);
+      u0.queue_write(REG_CMD, 32'h8);
+      u0.flush();
+    end
+  endtask
+
+  // every entry matches a flip (memory -1 matches any), every flip with a memory is logged, the log is
+  // empty afterwards, and without overflow the entries add up to CE and UE
+  task automatic check_errlog(bit counts_exact = 1);
+    logic [31:0] status;
+    logic [31:0] entry;
+    logic [31:0] corrected;
+    logic [31:0] uncorrectable;
+    int logged_ce = 0;
+    int logged_ue = 0;
+    pop_errlog();
+    u0.read_ok(REG_ERRLOG_STATUS, status);
+    check(status[4:0] == 0, $sformatf("ERRLOG_STATUS after popping every entry: expected 0 held, seen %08h", status));
+    u0.read_ok(REG_ERRLOG_ENTRY, entry);
+    check(!entry[31], $sformatf("ERRLOG_ENTRY of an empty log: expected VALID 0, seen %08h", entry));
+    foreach (errlog_entries[i]) begin
+      bit matched = 0;
+      foreach (errlog_expected[j])
+        if ((errlog_expected[j].memory < 0 || errlog_expected[j].memory == errlog_entries[i].memory) &&
+            errlog_expected[j].address == errlog_entries[i].address &&
+            errlog_expected[j].uncorrectable == errlog_entries[i].uncorrectable)
+          matched = 1;
+      check(matched, $sformatf("error log entry memory %0d word %0d UE %0b matches no flip", errlog_entries[i].memory,
+                               errlog_entries[i].address, errlog_entries[i].uncorrectable));
+      if (errlog_entries[i].uncorrectable) logged_ue++;
+      else logged_ce++;
+    end
+    foreach (errlog_expected[j]) begin
+      bit found = 0;
+      if (errlog_expected[j].memory < 0) continue;
+      foreach (errlog_entries[i])
+        if (errlog_expected[j].memory == errlog_entries[i].memory &&
+            errlog_expected[j].address == errlog_entries[i].address)
+          found = 1;
+      check(found || errlog_overflow_seen, $sformatf("flip in memory %0d word %0d (UE %0b) never logged",
+                                                     errlog_expected[j].memory, errlog_expected[j].address,
+                                                     errlog_expected[j].uncorrectable));
+    end
+    u0.read_ok(CNT_CE, corrected);
+    u0.read_ok(CNT_UE, uncorrectable);
+    $display("error log: %0d corrected and %0d uncorrectable entries popped, CE %0d, UE %0d, overflow %0b", logged_ce,
+             logged_ue, corrected, uncorrectable, errlog_overflow_seen);
+    if (counts_exact && !errlog_overflow_seen) begin
+      check(logged_ce == int'(corrected), $sformatf("error log: %0d corrected entries, CE %0d", logged_ce, corrected));
+      check(logged_ue == int'(uncorrectable),
+            $sformatf("error log: %0d uncorrectable entries, UE %0d", logged_ue, uncorrectable));
+    end
+  endtask
+
   // ring word of channel c holding frame seq: macro c / 2, word {c[0], seq / 4 mod 1024}
   task automatic flip_capture(int channel, longint unsigned seq, int bits);
     int address = (channel % 2) * 1024 + int'((seq / 4) % 1024);
     int first = $urandom_range(63);
     flip_ring(channel / 2, address, first);
     if (bits == 2) flip_ring(channel / 2, address, (first + 1 + $urandom_range(62)) % 64);
+    expect_logged(channel / 2, address, bits == 2);
   endtask
 
   // the record of the event at the flip: checked against the model with the UE flags taken from the DUT,
@@ -80,6 +167,7 @@
     expect_counter(CNT_CE, "CE after two single flips", 2, 4);
     expect_counter(CNT_UE, "UE after single flips", 0);
     expect_counter(CNT_TMR_FIX, "TMR_FIX after one flipped copy", 1);
+    check_errlog();
   endtask
 
   // double flips: the ring word's event is flagged WINDOW_UE and unclassified; two TMR copies are voted out
@@ -100,6 +188,7 @@
     check_flagged_records();
     expect_counter(CNT_UE, "UE after one double flip", 1, 2);
     expect_counter(CNT_TMR_FIX, "TMR_FIX after two flipped copies", 1, 2);
+    check_errlog();
   endtask
 
   // a double flip in a root node of the active bank: BANK_UE and BAD, then a commit to the other bank
@@ -113,6 +202,7 @@
     u0.flush();
     flip_bank(1, u0.bank_roots[1][0], 7);
     flip_bank(1, u0.bank_roots[1][0], 40);
+    expect_logged(12 + u0.bank_roots[1][0] / 2048, u0.bank_roots[1][0] % 2048, 1);
     impact_in(300);
     u0.wait_frames(1400);
     u0.read_ok(reg_bank_state(1), value);
@@ -139,11 +229,16 @@
     u0.wait_frames(1400);
     finish();
     check_flagged_records();
+    check_errlog();
   endtask
+
+  `include "tb_top_arrays.svh"
 
   `define CRS_UPSET_TESTS \
     `CRS_TEST(upset_single) \
     `CRS_TEST(upset_double) \
-    `CRS_TEST(upset_bank)
+    `CRS_TEST(upset_bank) \
+    `CRS_TEST(upset_arrays) \
+    `CRS_TEST(scrub_sweep)
 
-  `define CRS_UPSET_NAMES "upset_single upset_double upset_bank"
+  `define CRS_UPSET_NAMES "upset_single upset_double upset_bank upset_arrays scrub_sweep"
