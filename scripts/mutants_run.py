@@ -79,6 +79,8 @@ def mutate(row, test, timeout):
 def prove(row, work, timeout):
     # a survivor marked equivalent is checked against the unchanged RTL with eqy
     root = run_tests.ROOT
+    if row["equivalent"].startswith("bounded "):
+        return prove_bounded(row, work, timeout)
     top, *params = row["equivalent"].split()
     chparam = "".join(f"chparam -set {p.split('=')[0]} {p.split('=')[1]} {top}\n" for p in params)
     sources = " ".join(sorted(str(path.relative_to(root)) for path in (root / "rtl").glob("*.v")))
@@ -99,6 +101,35 @@ def prove(row, work, timeout):
     if result.returncode == 0 and "DONE (PASS" in result.stdout:
         return "equivalent", f"the test still passes, proved equal to the design by eqy ({top})"
     return "survived", f"the test still passes and eqy found no proof (see {work}/eqy)"
+
+
+def prove_bounded(row, work, timeout):
+    # equivalence from reset over a stated number of cycles, seen through a view module that
+    # keeps to the consumer's protocol
+    root = run_tests.ROOT
+    _, view_top, view_file, depth = row["equivalent"].split()
+    macro = root / "dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v"
+    script = []
+    for name, folder in (("gold", root / "rtl"), ("gate", root / work / "rtl")):
+        sources = " ".join(str(path) for path in sorted(folder.glob("*.v")))
+        script += [f"read_verilog -sv -I{folder} {sources} {root / view_file}",
+                   f"read_verilog -lib {macro}",
+                   f"hierarchy -top {view_top}", "proc", "flatten", "opt_clean",
+                   f"rename {view_top} {name}", f"design -stash {name}"]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "miter -equiv -flatten -make_outputs gold gate miter", "hierarchy -top miter",
+               "memory", "opt -fast",
+               f"sat -verify -seq {depth} -set-at 1 in_rst_n 0 -set-init-zero -prove trigger 0 miter"]
+    (root / work / "bounded.ys").write_text("\n".join(script) + "\n")
+    try:
+        result = subprocess.run(["yosys", "-q", "bounded.ys"], cwd=root / work,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "survived", "the test still passes and the bounded proof timed out"
+    if result.returncode == 0:
+        return "equivalent", (f"the test still passes, proved equal from reset for {depth} cycles "
+                              f"through {view_top}")
+    return "survived", f"the test still passes and the bounded proof failed (see {work}/bounded.ys)"
 
 
 def main():
