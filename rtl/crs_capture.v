@@ -67,11 +67,11 @@ module crs_capture (
 
   function [WORD_W-1:0] put_lane;
     input [WORD_W-1:0] word;
-    input [1:0] lane;
+    input [1:0] position;
     input [SAMPLE_W-1:0] sample;
     begin
       put_lane = word;
-      case (lane)
+      case (position)
         2'd0: put_lane[0*SAMPLE_W+:SAMPLE_W] = sample;
         2'd1: put_lane[1*SAMPLE_W+:SAMPLE_W] = sample;
         2'd2: put_lane[2*SAMPLE_W+:SAMPLE_W] = sample;
