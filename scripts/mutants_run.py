@@ -87,11 +87,12 @@ def prove(row, work, timeout):
     gate = " ".join(f"{work}/{name}" for name in sources.split())
     (root / work / "eqy").mkdir(exist_ok=True)
     config = root / work / "eqy" / "proof.eqy"
+    macro = f"read_verilog -lib {root / 'dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v'}\n"
     config.write_text(
         f"[gold]\nread -sv -I{root}/rtl {' '.join(str(root / n) for n in sources.split())}\n"
-        f"{chparam}prep -top {top}\n\n"
+        f"{macro}{chparam}prep -top {top}\n\n"
         f"[gate]\nread -sv -I{root / work}/rtl {' '.join(str(root / n) for n in gate.split())}\n"
-        f"{chparam}prep -top {top}\n\n"
+        f"{macro}{chparam}prep -top {top}\n\n"
         "[strategy sat]\nuse sat\ndepth 5\n")
     try:
         result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=root / work / "eqy",
