@@ -44,9 +44,9 @@ The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an A
 Formal proofs and coverage
 --------------------------
 
-``make formal`` proves with SymbiYosys that a TMR word survives any two flipped bits (unbounded), that the SECDED codec corrects every single and flags every double flip, and, bounded at depth 12, that the AXI4 writer keeps burst order, beat counts, WLAST and at most four outstanding bursts. Each property also runs as concurrent SVA in the event-driven simulator. ``make coverage`` measures line and branch coverage of the RTL over every test against the 90 percent target. Neither runs in CI yet.
+``make formal`` proves with SymbiYosys that a TMR word survives any two flipped bits (unbounded), that the SECDED codec corrects every single and flags every double flip, and, bounded at depth 12, that the AXI4 writer keeps burst order, beat counts, WLAST and at most four outstanding bursts. Each property also runs as concurrent SVA in the event-driven simulator, and ``make formal`` runs in CI. ``make coverage`` measures line and branch coverage of the RTL over every test against the 90 percent target. It has not completed over the whole suite yet and is not in CI.
 
 Mutants
 -------
 
-``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is either proved equal to the design with eqy or, at most twice, waived with its reason.
+``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is proved equal to the design (eqy partition by partition, yosys equivalence cells over the flattened unit, or a bounded proof from reset through a view module that keeps to the unit's input protocol, with its depth stated), or, at most twice, waived with its reason.
