@@ -49,4 +49,4 @@ Formal proofs and coverage
 Mutants
 -------
 
-``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is proved equal to the design (eqy partition by partition, yosys equivalence cells over the flattened unit, or a bounded proof from reset through a view module that keeps to the unit's input protocol, with its depth stated), or, at most twice, waived with its reason.
+``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is proved equal to the design (eqy partition by partition, or a bounded proof from reset, through a view module where the unit's input protocol needs one, with its depth stated), or, at most twice, waived with its reason.

@@ -95,8 +95,9 @@ def prove(row, work, timeout):
         f"{macro}{chparam}prep -top {top}\n\n"
         "[strategy sat]\nuse sat\ndepth 5\n")
     try:
-        result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=root / work / "eqy",
-                                capture_output=True, text=True, timeout=timeout)
+        # a proof over a whole unit takes longer than one test run
+        result = subprocess.run(["eqy", "-j", "2", "-f", "proof.eqy"], cwd=root / work / "eqy",
+                                capture_output=True, text=True, timeout=max(timeout, 2400.0))
     except subprocess.TimeoutExpired:
         return "survived", "the test still passes and the equivalence proof timed out"
     if result.returncode == 0 and "DONE (PASS" in result.stdout:
@@ -113,7 +114,8 @@ def prove_bounded(row, work, timeout):
     script = []
     for name, folder in (("gold", root / "rtl"), ("gate", root / work / "rtl")):
         sources = " ".join(str(path) for path in sorted(folder.glob("*.v")))
-        script += [f"read_verilog -sv -I{folder} {sources} {root / view_file}",
+        view = "" if view_file == "-" else f" {root / view_file}"
+        script += [f"read_verilog -sv -I{folder} {sources}{view}",
                    f"read_verilog -lib {macro}",
                    f"hierarchy -top {view_top}", "proc", "flatten", "opt_clean",
                    f"rename {view_top} {name}", f"design -stash {name}"]
