@@ -48,10 +48,12 @@ Units
      - Slot schedule for both lifting engines
    * - ``crs_dwt53``
      - Reversible 5/3 lifting datapath and contexts
+   * - ``crs_dwt97``
+     - Fixed-point 9/7 lifting datapath and contexts
    * - ``crs_rice``
      - Adaptive Rice coder and 64-bit packer
    * - ``crs_feature``
-     - Time-domain features, end-of-event pass, feature vector
+     - Time-domain features, band energies, end-of-event pass, feature vector
    * - ``crs_tree``
      - Two banks, four walkers, score accumulation, argmax
    * - ``crs_record``
@@ -111,6 +113,14 @@ The (64,56) code and all smaller codes are Hsiao codes. For ``DATA_W`` data bits
      - 32 x 40
      - flop
      - use, scrubber
+   * - 9/7 contexts
+     - per level, 16 channels, split to fit
+     - flop
+     - use, every event, scrubber
+   * - Band energy accumulators
+     - 6 x 16 x 48, one array per band
+     - flop
+     - use, every event, scrubber
    * - Rice contexts
      - 96 x (k, sum, count)
      - flop
@@ -261,6 +271,44 @@ Schedule output (to both engines): ``slot_valid``, ``slot_channel[3:0]``, ``slot
 
 ``crs_dwt53`` output to the coder, one coefficient per cycle at most, no ready: ``coef_valid``, ``coef_channel[3:0]``, ``coef_band[2:0]``, ``coef_data[15:0]``, ``coef_first``, ``coef_last``, ``coef_ue``. A level-5 step yields two coefficients. At the full readout rate every slot of the 15 frames after a level-5 frame yields one more, so the surplus of up to 16 coefficients drains only in the frame that has no level, and the engine holds its output in a 32-entry queue. Each channel and level keeps its last even and odd input, its last detail and the inputs not yet consumed (one at level 1, two at levels 2, 4 and 5, three at level 3), all 16-bit, in three arrays (level 1, levels 2 and 4, levels 3 and 5), read and rewritten in the slot. A written flag per word, cleared at ``slot_first``, makes a word not yet written in the event read as zero, so the clear takes no cycle.
 
+9/7 engine
+----------
+
+``crs_dwt97`` takes the schedule output of ``crs_dwt_sched`` beside ``crs_dwt53``, so both transforms see every readout sample in the same cycle, and it never stalls the schedule. It also takes ``scrub_en`` and ``scrub_tick`` and gives ``init_busy`` and the unit error port. The arithmetic is given under Fixed-point formats.
+
+Steps. Each level of each channel keeps a queue of its inputs, as for the 5/3 (level 1 receives ``x[f]`` in slot ``(f, c)`` for ``f < W``, level ``j + 1`` receives the lows of level ``j``). A step of level ``j`` does exactly one of:
+
+* if two inputs are queued, consume them as pair ``m`` (``x[2m]``, ``x[2m+1]``). This completes output pair ``m - 2`` when ``m >= 2``;
+* otherwise, once all ``N_j / 2`` pairs are consumed, output the oldest pair not yet output, with the edge rules;
+* otherwise nothing.
+
+Output pair ``n`` needs inputs up to ``x[2n+4]``, so the 9/7 lags the 5/3 by one pair per level. In frames below W a slot's step is that of the slot's level. From frame W on, a slot's step is that of the lowest level of its channel that has a step to do, which drains the edge pairs of every window length by frame W + 20, inside the schedule's W + 80. Successive slots of one channel are 16 cycles apart, so the datapath must complete a step's context and queue writes before the channel's next slot reads them, or bypass them.
+
+Output, no ready:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``c97_valid``
+     - A detail coefficient of band ``c97_band`` (0 to 4 for D1 to D5)
+   * - ``c97_channel[3:0]``, ``c97_band[2:0]``
+     - Its channel and band
+   * - ``c97_data[15:0]``
+     - The coefficient rounded to an integer, signed
+   * - ``c97_fine[19:0]``
+     - The coefficient with 4 fraction bits, signed
+   * - ``a5_valid``, ``a5_data[15:0]``, ``a5_fine[19:0]``
+     - The A5 coefficient of the same channel, in the cycle of its D5 coefficient
+   * - ``c97_done``
+     - Pulse after the last coefficient of the event
+   * - ``c97_ue``
+     - With ``c97_done``, the event's slots carried ``slot_ue`` or a context word was uncorrectable
+
+The coefficients of one (channel, band) come in index order. The interleaving of channels and bands follows the steps and is not part of the interface. ``c97_done`` of an event comes before the first coefficient of the next event. Memory identifiers are ``CRS_MEM_DWT97`` upward.
+
 Rice coder
 ----------
 
@@ -269,7 +317,9 @@ Rice coder
 Feature unit
 ------------
 
-``crs_feature`` reads the readout stream, the slot's threshold products through the trigger's read port, and the slot information. Per channel it keeps peak, peak frame, first and last frame over threshold, and counts clips. At ``rd_last`` it runs the end-of-event pass, which forms order, spread, hits, rise time and the peak channel and sends the vector. ``feat_ready`` is low from the first sample of an event until the vector has been sent. The vector is sent as 64 consecutive entries in index order, started only when ``tree_ready`` is high, and ``fv_ue`` is cumulative over the event and final on the entry with ``fv_last``. Output (to the tree engine and the record writer): ``fv_valid``, ``fv_index[5:0]``, ``fv_data[15:0]``, ``fv_slot``, ``fv_last``, ``fv_ue``. Band-energy entries are sent as 0 in this release.
+``crs_feature`` reads the readout stream, the slot's threshold products through the trigger's read port, and the slot information. Per channel it keeps peak, peak frame, first and last frame over threshold, and counts clips. At ``rd_last`` it runs the end-of-event pass, which forms order, spread, hits, rise time and the peak channel and sends the vector. ``feat_ready`` is low from the first sample of an event until the vector has been sent. The vector is sent as 64 consecutive entries in index order, started only when ``tree_ready`` is high, and ``fv_ue`` is cumulative over the event and final on the entry with ``fv_last``. Output (to the tree engine and the record writer): ``fv_valid``, ``fv_index[5:0]``, ``fv_data[15:0]``, ``fv_slot``, ``fv_last``, ``fv_ue``.
+
+Band energies. The unit also takes the 9/7 output (``c97_*``, ``a5_*``, ``c97_done``, ``c97_ue``). Each ``fine`` value is split into its energy lanes (see Fixed-point formats) and added into the accumulator of its (channel, band), 96 accumulators of 48 bits in one SECDED array per band (``CRS_MEM_ENERGY`` plus the band). An accumulator not yet written in the event reads as zero. The end-of-event pass starts when both ``rd_last`` and ``c97_done`` of the event have been seen. It sums each band over the 16 channels, forms ``E_total``, the table logarithms and entries 56 to 62, and an uncorrectable accumulator word or ``c97_ue`` makes ``fv_ue`` high.
 
 Tree engine
 -----------
@@ -354,9 +404,16 @@ Fixed-point formats
      - 26637
      - 0.81289673
 
-A lifting product is ``(v * m + 2^(shift-1)) >>> shift`` with ``v`` the 26-bit sum of the two neighbours. Samples enter as ``x << 9``, lows pass to the next level unrounded, and outputs are rounded the same way to the integer (9 + shift) or to 4 fraction bits (5 + shift). Edges mirror the one available neighbour, as for the 5/3. The L1 norms of the maps from the input to every intermediate value, computed over five levels, are at most 4.59, so every intermediate stays below 37,600 for full-scale input and the 17 integer bits hold it. The largest output band norm is 2.625 (D2), about 21,500 for full scale, inside 16 bits. The energy copy holds 21,500 times 16 in 20 bits. A D1 sum of 1,024 such squares stays below 2^47. The error of each step is half an internal LSB plus the constant's quantization, under 0.01 LSB of output per level, far inside the 2-LSB limit.
+A lifting product ``P(v, m, shift)`` is ``(v * m + 2^(shift-1)) >>> shift``, with ``v`` the 26-bit sum of the two neighbours. Samples enter level 1 as ``x << 9``. For one level with input ``x`` of even length ``N``::
 
-Energy lanes. The energy copy is split into a high lane (the signed integer part, ``c >>> 4``) and a low lane (the 4 fraction bits, unsigned). Two lanes of one (channel, band) are packed in 16-bit saturating lanes, multiplied in one stage (``h*h``, ``2*h*l``, ``l*l``), summed into 32 bits in the next, and added to the 48-bit accumulator in a third. No lane ever saturates, which a bound checker asserts. Carrying the 4 fraction bits keeps a 3-LSB noise channel's A5 energy within 0.2 percent of the float value, where integer coefficients would be 30 percent off.
+   a[n] = x[2n+1] + P(x[2n] + x[2n+2], alpha)      with x[N] = x[N-2]
+   b[n] = x[2n]   + P(a[n-1] + a[n], beta)         with a[-1] = a[0]
+   d[n] = a[n]    + P(b[n] + b[n+1], gamma)        with b[N/2] = b[N/2-1]
+   s[n] = b[n]    + P(d[n-1] + d[n], delta)        with d[-1] = d[0]
+
+The detail coefficient of band ``D_j`` is ``P(d[n], K, 9 + 14)`` and its energy copy ``P(d[n], K, 5 + 14)``. The next level's input is ``P(s[n], 1/K, 15)``, unrounded to the integer. At level 5 the A5 coefficient is ``P(s[n], 1/K, 9 + 15)`` and its copy ``P(s[n], 1/K, 5 + 15)``. Every intermediate is kept in the 26-bit path. The L1 norms of the maps from the input to every intermediate value, computed over five levels, are at most 4.59, so every intermediate stays below 37,600 for full-scale input and the 17 integer bits hold it. The largest output band norm is 2.625 (D2), about 21,500 for full scale, inside 16 bits. The energy copy holds 21,500 times 16 in 20 bits. A D1 sum of 1,024 such squares stays below 2^47. The error of each step is half an internal LSB plus the constant's quantization, under 0.01 LSB of output per level, far inside the 2-LSB limit.
+
+Energy lanes. The energy copy ``c`` is split into a high lane (the signed integer part, ``h = c >>> 4``) and a low lane (the 4 fraction bits, ``l``, unsigned), so ``c*c = 256*h*h + 16*(2*h*l) + l*l``. The two lanes of one coefficient are packed in 16-bit saturating lanes and multiplied in one stage (``h*h``, ``2*h*l``, ``l*l``). The next stage sums the cross and low products into 32 bits beside ``h*h``, and a third adds ``256*h*h`` and that sum to the 48-bit accumulator, so the energy is exact. No lane ever saturates, which a bound checker asserts. Carrying the 4 fraction bits keeps a 3-LSB noise channel's A5 energy within 0.2 percent of the float value, where integer coefficients would be 30 percent off.
 
 Log2. ``L(E)`` for ``E > 0``: ``n`` is the position of the leading one, ``i`` the next 8 bits below it (zero-filled when ``n < 8``), and ``L = 256 * n + TABLE[i]`` with ``TABLE[i] = round(256 * log2(1 + (i + 0.5) / 256))``. ``E_total`` summed over 16 channels and six bands stays below 2^55, so ``n`` is at most 54 and ``L`` fits Q8.8. Its error is below 0.005, inside 1/128, so a ratio of two is inside 1/64.
 
