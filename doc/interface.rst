@@ -93,9 +93,10 @@ Frame rules:
 * A word tagged 0 starts a new frame.
 * A word that follows a word tagged 15 starts a new frame whatever its tag. So does the first word after reset and the first word after the watchdog has fired.
 * Inside a frame, a word whose tag is not greater than the tag of the previous word of the frame is discarded.
+* A frame ends after 16 words, discarded words included, so the 17th word starts a new frame whatever its tag.
 * When a frame ends (because the next one starts) with any channel missing, each missing channel takes its previous conditioned sample for that frame, and one frame error is counted.
 
-So a lost channel-0 word (tags 14, 15, 1, 2, ...) starts the next frame at the tag-1 word, fills channel 0 and keeps time. Losing both the channel-15 and the channel-0 word of consecutive frames (tags 13, 14, 1, 2, ..., 15, 0) discards the tag-1 to tag-14 words, lets the next frame's channel-15 word complete the earlier frame, and loses one frame count. No channel is missing in that case, so no frame error is counted. Every frame is counted by the time counter, and every frame has a sample of every channel in the capture rings, so channels never slip against each other. A channel that has never had a word since reset takes 0.
+So a lost channel-0 word (tags 14, 15, 1, 2, ...) starts the next frame at the tag-1 word, fills channel 0 and keeps time. Losing both the channel-15 and the channel-0 word of consecutive frames (tags 13, 14, 1, 2, ..., 15, 0) discards the tag-1 word as the 16th word of the first frame, starts the next frame at the tag-2 word and counts two frame errors (channel 15 of the first frame, channels 0 and 1 of the second), so time is kept. A word too many in a frame (a repeated valid word) starts a frame early and advances time by one frame, with frame errors counted. Every frame is counted by the time counter, and every frame has a sample of every channel in the capture rings, so channels never slip against each other. A channel that has never had a word since reset takes 0.
 
 ADC watchdog. When WATCHDOG cycles pass with ``s_adc_valid`` low (and WATCHDOG is not 0), the watchdog fires once. The count runs from reset too. The frame in progress is then closed as if the next frame had started (its missing channels filled, and counted as a frame error when any is missing), every open capture window is completed by padding its remaining frames with each channel's sample of that closed frame, the record is flagged WATCHDOG, open candidates are cancelled (not counted as expired), and WATCHDOG is counted. The watchdog re-arms with the next valid word, which starts a new frame. The padded frames do not advance the time counter.
 
