@@ -204,7 +204,6 @@ module crs_tb_unit
              watchdog_limit, cycle);
   end
 
-  // ---------------------------------------------------------------------
   // model feed, held in cycle order until every earlier write has its response
 
   localparam int FEED_ADC = 0;
@@ -265,7 +264,6 @@ module crs_tb_unit
     end
   endfunction
 
-  // ---------------------------------------------------------------------
   // port monitors
 
   logic [17:0] lite_aw[$];
@@ -491,7 +489,6 @@ module crs_tb_unit
     end
   end
 
-  // ---------------------------------------------------------------------
   // reset
 
   // a read of ID raised together with rst_n, so it is presented in the first cycle after reset
@@ -561,7 +558,6 @@ module crs_tb_unit
     note_progress();
   endtask
 
-  // ---------------------------------------------------------------------
   // register access
 
   // one server per direction keeps the driver's tasks out of every call site
@@ -696,7 +692,6 @@ module crs_tb_unit
     time_loads++;
   endtask
 
-  // ---------------------------------------------------------------------
   // configuration
 
   // writes are queued by the helpers below and sent by flush, so a test expands one writer only
@@ -826,7 +821,6 @@ module crs_tb_unit
     end while (!status[0]);
   endtask
 
-  // ---------------------------------------------------------------------
   // tree ensembles
 
   logic [55:0] bank_nodes[2][$];
@@ -963,7 +957,6 @@ module crs_tb_unit
     end
   endtask
 
-  // ---------------------------------------------------------------------
   // software consumer and record checks
 
 
@@ -1183,7 +1176,6 @@ module crs_tb_unit
     join_none
   endtask
 
-  // ---------------------------------------------------------------------
   // end of test: drain, then the counter invariant and the model's counts
 
   task automatic drain(int timeout);

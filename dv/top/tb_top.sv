@@ -73,7 +73,6 @@ module tb_top;
   int seed = 1;
   string test_name = "smoke";
 
-  // ---------------------------------------------------------------------
   // shared steps
 
   // reset, rings, an ensemble in bank 1 selected, triggering on
@@ -157,7 +156,6 @@ module tb_top;
     end
   endtask
 
-  // ---------------------------------------------------------------------
   // tests
 
   task automatic test_smoke();
@@ -550,12 +548,10 @@ module tb_top;
     finish();
   endtask
 
-  // ---------------------------------------------------------------------
   // memory upsets through the bound flip tasks
 
   `include "tb_top_upsets.svh"
 
-  // ---------------------------------------------------------------------
   // test selection; each test runs in its own process to keep the generated code apart
 
   bit started = 0;

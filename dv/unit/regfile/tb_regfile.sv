@@ -186,7 +186,6 @@ module tb_regfile;
     #1;
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // tree engine model: bank memories, init sweeps, a random ready and response latency
 
   logic [55:0] node_mem[2][8192];
@@ -261,7 +260,6 @@ module tb_regfile;
     #2 bank_req_ready = ($urandom_range(0, 99) < bank_ready_percent) && bank_queue.size() == 0;
   end
 
-  // ---------------------------------------------------------------------------------------------
   // axi4-lite master with independent channels
 
   int b_ready_percent = 100;
@@ -469,7 +467,6 @@ module tb_regfile;
     expect_write(addr, data, OKAY, "setup write");
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // register addresses, from the software header through the table
 
   int A_ID, A_INSTANCE, A_CTRL, A_COMMIT, A_CMD, A_STATUS, A_SCRUB, A_IRQ_STATUS, A_IRQ_ENABLE;
@@ -542,7 +539,6 @@ module tb_regfile;
     end
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // stimulus helpers
 
 
@@ -564,7 +560,6 @@ module tb_regfile;
     rst_n = 1'b1;
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // reset values and access types from the header table
 
   logic [31:0] reset_value[int];
@@ -710,7 +705,6 @@ module tb_regfile;
     end
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // write channel orders and a read and a write of one register in one cycle
 
   task automatic test_write_orders();
@@ -756,7 +750,6 @@ module tb_regfile;
     valid_delay_max = saved_delay;
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // random traffic with backpressure on all five channels against a model of plain registers
 
   logic [17:0] plain_addr[$];
@@ -849,7 +842,6 @@ module tb_regfile;
     foreach (plain_addr[i]) write_reg(plain_addr[i], reset_value[plain_addr[i]]);
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // slave errors
 
   task automatic test_slverr();
@@ -950,7 +942,6 @@ module tb_regfile;
     write_reg(A_BANK_SIZE[1], 32'h200);
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // interrupt status, enable, set wins over clear, and the irq level
 
   logic [13:0] irq_expected = '0;
@@ -1128,7 +1119,6 @@ module tb_regfile;
     write_reg(A_IRQ_ENABLE, 32'h0);
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // counters
 
   task automatic clear_counters();
@@ -1227,7 +1217,6 @@ module tb_regfile;
     clear_counters();
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // commit
 
   int apply_pulses = 0;
@@ -1426,7 +1415,6 @@ module tb_regfile;
     commit_and_apply(applied);
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // banks
 
   task automatic commit_bank(input int bank, output bit applied);
@@ -1618,7 +1606,6 @@ module tb_regfile;
     commit_bank(0, applied);
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // error log
 
   task automatic report(input int port, input bit ue, input int mem, input int addr);
@@ -1715,7 +1702,6 @@ module tb_regfile;
     clear_counters();
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // scrub tick, time, record writer errors
 
   task automatic measure_tick(input int interval);
@@ -1786,7 +1772,6 @@ module tb_regfile;
     write_reg(A_CTRL, 32'h4);
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // tmr upsets through the bound copies
 
   typedef struct {
@@ -1971,7 +1956,6 @@ module tb_regfile;
     clear_counters();
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // reset in mid-transfer and an access in the first cycle after reset
 
   bit in_reset_check = 0;
@@ -2076,7 +2060,6 @@ module tb_regfile;
     wait_init();
   endtask
 
-  // ---------------------------------------------------------------------------------------------
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

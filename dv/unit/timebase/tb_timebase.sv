@@ -42,7 +42,6 @@ module tb_timebase;
     #1;
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // reference: time counts frame starts, a rise of time_sync seen after two sampling edges
   // arms one load for the first frame that starts after the cycle it is seen in
 
@@ -121,7 +120,6 @@ module tb_timebase;
     if ($test$plusargs("verbose") && dut.sync_edge)
       $display("edge seen at cycle %0d", cycle);
 
-  // ---------------------------------------------------------------------------------------------
 
   task automatic frames(input int count, input int gap_max);
     repeat (count) begin
