@@ -12,3 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'fe_clip'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'fe_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'thr_rsp_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'ev_drop'*"
+
+// the codec and the wrapper each carry the check-width function, and where Verilator inlines a
+// narrow codec into the wrapper the codec's copy is reported as hiding the wrapper's
+lint_off -rule VARHIDDEN -file "*rtl/crs_secded_*.v" -match "*'check_width'*"

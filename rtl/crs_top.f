@@ -7,6 +7,12 @@ rtl/crs_desc_buf.v
 rtl/crs_dwt53.v
 rtl/crs_dwt53_errq.v
 rtl/crs_dwt53_outq.v
+rtl/crs_dwt97_delay.v
+rtl/crs_dwt97_mult.v
+rtl/crs_dwt97_lift.v
+rtl/crs_dwt97_path.v
+rtl/crs_dwt97_errq.v
+rtl/crs_dwt97.v
 rtl/crs_dwt_sched.v
 rtl/crs_err_log.v
 rtl/crs_feature.v

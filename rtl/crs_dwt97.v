@@ -1,0 +1,663 @@
+`include "crs_defs.vh"
+
+module crs_dwt97 (
+    input         clk,
+    input         rst_n,
+    input         slot_valid,
+    input  [ 3:0] slot_channel,
+    input  [ 2:0] slot_level,
+    input  [13:0] slot_sample,
+    input         slot_has_sample,
+    input         slot_first,
+    input         slot_last,
+    // verilator lint_off UNUSEDSIGNAL
+    // W is a multiple of 32, so its low bit is not needed
+    input  [11:0] slot_w,
+    // verilator lint_on UNUSEDSIGNAL
+    input         slot_ue,
+    input         scrub_en,
+    input         scrub_tick,
+    output        init_busy,
+    output        c97_valid,
+    output [ 3:0] c97_channel,
+    output [ 2:0] c97_band,
+    output [15:0] c97_data,
+    output [19:0] c97_fine,
+    output        a5_valid,
+    output [15:0] a5_data,
+    output [19:0] a5_fine,
+    output        c97_done,
+    output        c97_ue,
+    output        err_valid,
+    output        err_ue,
+    output [ 5:0] err_mem,
+    output [15:0] err_addr,
+    output [ 2:0] err_ce_count,
+    output [ 2:0] err_ue_count,
+    output        err_lost
+);
+
+  localparam LEVELS = 5;
+  localparam CHANNELS = 16;
+  localparam VAL_W = 26;
+  localparam SAMPLE_W = 14;
+  localparam FRAC_W = 9;
+  localparam PAIR_W = 11;
+  localparam COUNT_W = 3;
+  localparam HEAD_W = 2;
+  localparam TAIL_W = 3;
+  localparam QADDR_W = 6;
+
+  // context words: x_even, x_odd, a, b, d, with level-1 inputs kept as samples
+  localparam CTX1_W = 2 * SAMPLE_W + 3 * VAL_W;
+  localparam CTX_W = 5 * VAL_W;
+
+  // stages after the slot: operands, context write, output and queue write
+  localparam OPERAND_STAGE = 2;
+  localparam WRITE_STAGE = 14;
+  localparam OUT_STAGE = 21;
+
+  // memories: five context arrays, then the queue memory (sample array and level queues)
+  localparam QUEUES = 2 * (LEVELS - 1);
+  localparam SOURCES = LEVELS + 1 + QUEUES;
+  localparam [5:0] MEM_QUEUE = `CRS_MEM_DWT97 + 6'd5;
+
+  // pair slots of each level queue, from the step rule's deepest queue (4 values at level 2,
+  // 6 at levels 3 to 5)
+  function integer queue_slots;
+    input integer level;
+    begin
+      queue_slots = (level == 1) ? 2 : 3;
+    end
+  endfunction
+
+  function [HEAD_W-1:0] last_head;
+    input integer level;
+    begin
+      last_head = (level == 1) ? 2'd1 : 2'd2;
+    end
+  endfunction
+
+  function [TAIL_W-1:0] last_tail;
+    input integer level;
+    begin
+      last_tail = (level == 1) ? 3'd3 : 3'd5;
+    end
+  endfunction
+
+  // level state, the same for every channel, updated at the end of each frame
+  reg                             stored_reg;
+  reg         [ LEVELS*PAIR_W-1:0] pairs_reg;
+  reg         [      LEVELS*2-1:0] finish_reg;
+  reg         [LEVELS*COUNT_W-1:0] count_reg;
+  reg         [ LEVELS*HEAD_W-1:0] head_reg;
+  reg         [ LEVELS*TAIL_W-1:0] tail_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // watched by the bound checker, a low is never consumed in the frame after its push
+  reg         [        LEVELS-1:0] landed_reg;
+  // verilator lint_on UNUSEDSIGNAL
+  reg         [CHANNELS*LEVELS-1:0] written_reg;
+
+  // slot decision
+  wire                            stored_now;
+  wire                            store;
+  reg         [        LEVELS-1:0] can_consume;
+  reg         [        LEVELS-1:0] can_finish;
+  wire        [        LEVELS-1:0] has_step;
+  reg         [              2:0] lowest_index;
+  reg                             lowest_found;
+  wire        [              2:0] window_index;
+  wire                            step;
+  wire        [              2:0] step_index;
+  reg         [       PAIR_W-1:0] step_pairs;
+  reg         [              1:0] step_finish;
+  reg         [       HEAD_W-1:0] step_head;
+  wire                            consume;
+  wire                            out;
+  wire                            push;
+  wire        [              2:0] push_index;
+  reg         [       TAIL_W-1:0] push_tail;
+  wire                            frame_end;
+
+  // control pipeline, reset
+  reg         [     OUT_STAGE:1] valid_pipe_reg;
+  reg         [     OUT_STAGE:1] step_pipe_reg;
+  reg         [     OUT_STAGE:1] out_pipe_reg;
+  reg         [     OUT_STAGE:1] last_pipe_reg;
+
+  // control fields up to the operand stage
+  reg         [              2:0] s1_index_reg;
+  reg         [              2:0] s2_index_reg;
+  reg         [              3:0] s1_channel_reg;
+  reg         [              3:0] s2_channel_reg;
+  reg         [              4:0] s1_mode_reg;
+  reg         [              4:0] s2_mode_reg;
+  reg         [     SAMPLE_W-1:0] s1_sample_reg;
+  reg         [     SAMPLE_W-1:0] s2_sample_reg;
+  reg         [       TAIL_W-1:0] s1_push_reg;
+  reg         [       TAIL_W-1:0] s2_push_reg;
+  reg                             s1_first_reg;
+  reg                             s2_first_reg;
+  reg                             s1_ue_reg;
+  reg                             s2_ue_reg;
+  reg                             event_ue_reg;
+
+  // fields carried from the operand stage
+  wire        [              2:0] w_index;
+  wire        [              3:0] w_channel;
+  wire        [        VAL_W-1:0] w_x_even;
+  wire        [        VAL_W-1:0] w_x_odd;
+  wire        [              2:0] o_index;
+  wire        [              3:0] o_channel;
+  wire        [       TAIL_W-1:0] o_push;
+  wire                            o_event_ue;
+
+  // memory ports
+  wire        [       SOURCES-1:0] mem_init_busy;
+  wire        [       SOURCES-1:0] report_valid;
+  wire        [       SOURCES-1:0] report_ue;
+  wire        [    16*SOURCES-1:0] report_addr;
+  wire        [     6*SOURCES-1:0] report_mem;
+  wire        [       SOURCES-1:0] rsp_ue;
+  wire        [        LEVELS-1:0] ctx_read;
+  wire        [        LEVELS-1:0] ctx_write;
+  wire        [        LEVELS-1:0] ctx_rsp_valid;
+  wire        [  LEVELS*CTX_W-1:0] ctx_rsp_data;
+  wire                            sample_read;
+  wire                            sample_rsp_valid;
+  wire        [     SAMPLE_W-1:0] sample_rsp_data;
+  wire        [        LEVELS-1:1] queue_read;
+  wire        [       QADDR_W-1:0] queue_rd_addr;
+  wire        [        QUEUES-1:0] queue_rsp_valid;
+  wire        [  QUEUES*VAL_W-1:0] queue_rsp_data;
+  wire        [        QUEUES-1:0] queue_write;
+  wire        [       QADDR_W-1:0] queue_wr_addr;
+
+  // operand stage
+  reg         [        CTX_W-1:0] ctx_word;
+  reg         [        VAL_W-1:0] x_even;
+  reg         [        VAL_W-1:0] x_odd;
+  reg         [        VAL_W-1:0] a_prev;
+  reg         [        VAL_W-1:0] b_prev;
+  reg         [        VAL_W-1:0] d_prev;
+  reg         [        VAL_W-1:0] even_in;
+  reg         [        VAL_W-1:0] odd_in;
+  wire        [        VAL_W-1:0] x_right;
+  wire        [        VAL_W-1:0] x_even_next;
+  wire        [        VAL_W-1:0] x_odd_next;
+  wire                            s2_consume;
+  wire                            s2_mirror;
+  wire                            s2_a_edge;
+  wire                            s2_b_edge;
+  wire                            s2_d_edge;
+  wire                            event_ue_next;
+
+  // datapath results
+  wire signed [        VAL_W-1:0] a_next;
+  wire signed [        VAL_W-1:0] b_next;
+  wire signed [        VAL_W-1:0] d_next;
+  wire signed [             15:0] detail_coef;
+  wire signed [             19:0] detail_fine;
+  wire signed [        VAL_W-1:0] low;
+  wire signed [             15:0] approx_coef;
+  wire signed [             19:0] approx_fine;
+  // verilator lint_off UNUSEDSIGNAL
+  // wide values are watched by the bound checker only
+  wire        [            107:0] sum_wide;
+  wire        [            171:0] lift_wide;
+  wire        [             41:0] detail_product;
+  wire        [             41:0] low_product;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // sign extension of a sample to the internal format
+  function [VAL_W-1:0] sample_value;
+    input [SAMPLE_W-1:0] sample;
+    begin
+      sample_value = {{VAL_W - SAMPLE_W - FRAC_W{sample[SAMPLE_W-1]}}, sample, {FRAC_W{1'b0}}};
+    end
+  endfunction
+
+  // steps available at each level
+  assign stored_now = stored_reg & ~slot_first;
+  assign store = slot_has_sample & ~stored_now;
+
+  always @(*) begin : level_steps
+    integer level;
+    for (level = 0; level < LEVELS; level = level + 1) begin
+      if (level == 0) can_consume[level] = stored_now & slot_has_sample;
+      else can_consume[level] = (count_reg[level*COUNT_W+:COUNT_W] >= 3'd2);
+      can_finish[level] = (pairs_reg[level*PAIR_W+:PAIR_W] == (slot_w[11:1] >> level)) &&
+          (finish_reg[level*2+:2] != 2'd2);
+    end
+  end
+
+  assign has_step = can_consume | can_finish;
+
+  // after the last input frame the lowest level with a step to do takes the slot
+  always @(*) begin : lowest_level
+    integer level;
+    lowest_index = 3'd0;
+    lowest_found = 1'b0;
+    for (level = LEVELS - 1; level >= 0; level = level - 1) begin
+      if (has_step[level]) begin
+        lowest_index = level[2:0];
+        lowest_found = 1'b1;
+      end
+    end
+  end
+
+  assign window_index = (slot_level == 3'd0) ? 3'd0 : slot_level - 3'd1;
+  assign step_index = slot_has_sample ? window_index : lowest_index;
+  assign step = slot_valid & ~slot_first & (slot_has_sample ?
+      ((slot_level != 3'd0) & has_step[window_index]) : lowest_found);
+
+  always @(*) begin : step_state
+    integer level;
+    step_pairs  = {PAIR_W{1'b0}};
+    step_finish = 2'd0;
+    step_head   = {HEAD_W{1'b0}};
+    push_tail   = {TAIL_W{1'b0}};
+    for (level = 0; level < LEVELS; level = level + 1) begin
+      if (step_index == level[2:0]) begin
+        step_pairs  = pairs_reg[level*PAIR_W+:PAIR_W];
+        step_finish = finish_reg[level*2+:2];
+        step_head   = head_reg[level*HEAD_W+:HEAD_W];
+      end
+      if (push_index == level[2:0]) push_tail = tail_reg[level*TAIL_W+:TAIL_W];
+    end
+  end
+
+  assign consume = can_consume[step_index];
+  assign out = ~consume | (step_pairs >= 11'd2);
+  assign push = step & out & (step_index != 3'd4);
+  assign push_index = step_index + 3'd1;
+  assign frame_end = slot_valid & (slot_channel == 4'd15);
+
+  // level state update, once per frame on the last channel's slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stored_reg <= 1'b0;
+      pairs_reg  <= {LEVELS * PAIR_W{1'b0}};
+      finish_reg <= {LEVELS * 2{1'b0}};
+      count_reg  <= {LEVELS * COUNT_W{1'b0}};
+      head_reg   <= {LEVELS * HEAD_W{1'b0}};
+      tail_reg   <= {LEVELS * TAIL_W{1'b0}};
+      landed_reg <= {LEVELS{1'b0}};
+    end else if (slot_valid && slot_first) begin
+      stored_reg <= 1'b0;
+      pairs_reg  <= {LEVELS * PAIR_W{1'b0}};
+      finish_reg <= {LEVELS * 2{1'b0}};
+      count_reg  <= {LEVELS * COUNT_W{1'b0}};
+      head_reg   <= {LEVELS * HEAD_W{1'b0}};
+      tail_reg   <= {LEVELS * TAIL_W{1'b0}};
+      landed_reg <= {LEVELS{1'b0}};
+    end else if (frame_end) begin : level_update
+      integer level;
+      stored_reg <= store | (stored_reg & ~(step & consume & (step_index == 3'd0)));
+      for (level = 0; level < LEVELS; level = level + 1) begin
+        if (step && step_index == level[2:0]) begin
+          if (consume) begin
+            pairs_reg[level*PAIR_W+:PAIR_W] <= step_pairs + 1'b1;
+          end
+          if (consume && level != 0) begin
+            count_reg[level*COUNT_W+:COUNT_W] <= count_reg[level*COUNT_W+:COUNT_W] - 3'd2;
+            head_reg[level*HEAD_W+:HEAD_W] <= (step_head == last_head(level)) ?
+                {HEAD_W{1'b0}} : step_head + 1'b1;
+          end
+          if (!consume) begin
+            finish_reg[level*2+:2] <= step_finish + 1'b1;
+          end
+        end
+        if (push && push_index == level[2:0]) begin
+          count_reg[level*COUNT_W+:COUNT_W] <= count_reg[level*COUNT_W+:COUNT_W] + 3'd1;
+          tail_reg[level*TAIL_W+:TAIL_W] <= (push_tail == last_tail(level)) ?
+              {TAIL_W{1'b0}} : push_tail + 1'b1;
+        end
+        landed_reg[level] <= push && push_index == level[2:0];
+      end
+    end
+  end
+
+  // written flags of the context words, so a word not yet written in the event reads as zero
+  always @(posedge clk) begin : written_flags
+    integer level;
+    if (!rst_n) begin
+      written_reg <= {CHANNELS * LEVELS{1'b0}};
+    end else if (slot_valid && slot_first) begin
+      written_reg <= {CHANNELS * LEVELS{1'b0}};
+    end else begin
+      for (level = 0; level < LEVELS; level = level + 1) begin
+        if (ctx_write[level]) written_reg[{level[2:0], w_channel}] <= 1'b1;
+      end
+    end
+  end
+
+  // control pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_pipe_reg <= {OUT_STAGE{1'b0}};
+      step_pipe_reg  <= {OUT_STAGE{1'b0}};
+      out_pipe_reg   <= {OUT_STAGE{1'b0}};
+      last_pipe_reg  <= {OUT_STAGE{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[OUT_STAGE-1:1], slot_valid};
+      step_pipe_reg  <= {step_pipe_reg[OUT_STAGE-1:1], step};
+      out_pipe_reg   <= {out_pipe_reg[OUT_STAGE-1:1], step & out};
+      last_pipe_reg  <= {last_pipe_reg[OUT_STAGE-1:1], slot_valid & slot_last};
+    end
+  end
+
+  // mode bits: consume, mirrored right input, and the three edge rules
+  always @(posedge clk) begin
+    s1_index_reg   <= step_index;
+    s1_channel_reg <= slot_channel;
+    s1_mode_reg    <= {
+      consume,
+      ~consume,
+      consume & (step_pairs == 11'd1),
+      ~consume & (step_finish == 2'd1),
+      consume & (step_pairs == 11'd2)
+    };
+    s1_sample_reg  <= slot_sample;
+    s1_push_reg    <= push_tail;
+    s1_first_reg   <= slot_first;
+    s1_ue_reg      <= slot_ue;
+
+    s2_index_reg   <= s1_index_reg;
+    s2_channel_reg <= s1_channel_reg;
+    s2_mode_reg    <= s1_mode_reg;
+    s2_sample_reg  <= s1_sample_reg;
+    s2_push_reg    <= s1_push_reg;
+    s2_first_reg   <= s1_first_reg;
+    s2_ue_reg      <= s1_ue_reg;
+  end
+
+  assign s2_consume = s2_mode_reg[4];
+  assign s2_mirror  = s2_mode_reg[3];
+  assign s2_a_edge  = s2_mode_reg[2];
+  assign s2_b_edge  = s2_mode_reg[1];
+  assign s2_d_edge  = s2_mode_reg[0];
+
+  // context arrays, one per level
+  genvar level_gen;
+  genvar bank_gen;
+  generate
+    for (level_gen = 0; level_gen < LEVELS; level_gen = level_gen + 1) begin : g_context
+      localparam WORD_W = (level_gen == 0) ? CTX1_W : CTX_W;
+      wire [WORD_W-1:0] rsp_word;
+      // verilator lint_off UNUSEDSIGNAL
+      // corrections need no action here, the error port reports them, and the sweep is not reported
+      wire              rsp_ce;
+      wire              scrub_wrap;
+      // verilator lint_on UNUSEDSIGNAL
+      wire [       3:0] err_word;
+      wire [WORD_W-1:0] wr_word;
+
+      assign ctx_read[level_gen] = step & (step_index == level_gen) &
+          written_reg[level_gen*CHANNELS+slot_channel];
+      assign ctx_write[level_gen] = step_pipe_reg[WRITE_STAGE] & (w_index == level_gen);
+
+      crs_ram_secded #(
+          .DATA_W (WORD_W),
+          .DEPTH  (CHANNELS),
+          .ADDR_W (4),
+          .BACKEND(0),
+          .MEM_ID (`CRS_MEM_DWT97 + level_gen)
+      ) u_ram (
+          .clk(clk),
+          .rst_n(rst_n),
+          .init_start(1'b0),
+          .init_busy(mem_init_busy[level_gen]),
+          .rd_valid(ctx_read[level_gen]),
+          .rd_addr(slot_channel),
+          .wr_valid(ctx_write[level_gen]),
+          .wr_addr(w_channel),
+          .wr_data(wr_word),
+          .rsp_valid(ctx_rsp_valid[level_gen]),
+          .rsp_data(rsp_word),
+          .rsp_ce(rsp_ce),
+          .rsp_ue(rsp_ue[level_gen]),
+          .scrub_en(scrub_en),
+          .scrub_tick(scrub_tick),
+          .scrub_wrap(scrub_wrap),
+          .err_valid(report_valid[level_gen]),
+          .err_ue(report_ue[level_gen]),
+          .err_addr(err_word)
+      );
+
+      assign ctx_rsp_data[level_gen*CTX_W+:CTX_W] = {{CTX_W - WORD_W{1'b0}}, rsp_word};
+      assign report_addr[level_gen*16+:16] = {12'd0, err_word};
+      assign report_mem[level_gen*6+:6] = `CRS_MEM_DWT97 + level_gen;
+
+      // new context word, level-1 inputs go back as samples
+      if (level_gen == 0) begin : g_samples
+        assign wr_word = {
+          d_next, b_next, a_next, w_x_odd[FRAC_W+:SAMPLE_W], w_x_even[FRAC_W+:SAMPLE_W]
+        };
+      end else begin : g_values
+        assign wr_word = {d_next, b_next, a_next, w_x_odd, w_x_even};
+      end
+    end
+  endgenerate
+
+  // level-1 samples waiting for their odd partner, written in the slot
+  // verilator lint_off UNUSEDSIGNAL
+  // corrections need no action here, the error port reports them, and the sweep is not reported
+  wire sample_rsp_ce;
+  wire sample_scrub_wrap;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [3:0] sample_err_word;
+
+  assign sample_read = step & consume & (step_index == 3'd0);
+
+  crs_ram_secded #(
+      .DATA_W (SAMPLE_W),
+      .DEPTH  (CHANNELS),
+      .ADDR_W (4),
+      .BACKEND(0),
+      .MEM_ID (MEM_QUEUE)
+  ) u_samples (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_start(1'b0),
+      .init_busy(mem_init_busy[LEVELS]),
+      .rd_valid(sample_read),
+      .rd_addr(slot_channel),
+      .wr_valid(slot_valid & store),
+      .wr_addr(slot_channel),
+      .wr_data(slot_sample),
+      .rsp_valid(sample_rsp_valid),
+      .rsp_data(sample_rsp_data),
+      .rsp_ce(sample_rsp_ce),
+      .rsp_ue(rsp_ue[LEVELS]),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .scrub_wrap(sample_scrub_wrap),
+      .err_valid(report_valid[LEVELS]),
+      .err_ue(report_ue[LEVELS]),
+      .err_addr(sample_err_word)
+  );
+
+  assign report_addr[LEVELS*16+:16] = {12'd0, sample_err_word};
+  assign report_mem[LEVELS*6+:6] = MEM_QUEUE;
+
+  // level queues of lows, an even and an odd bank per level so that a pair is read at once
+  assign queue_rd_addr = {step_head, slot_channel};
+  assign queue_wr_addr = {o_push[2:1], o_channel};
+
+  generate
+    for (level_gen = 1; level_gen < LEVELS; level_gen = level_gen + 1) begin : g_queue
+      for (bank_gen = 0; bank_gen < 2; bank_gen = bank_gen + 1) begin : g_bank
+        localparam INDEX = 2 * (level_gen - 1) + bank_gen;
+        localparam SOURCE = LEVELS + 1 + INDEX;
+        localparam WORD_ADDR_W = (level_gen == 1) ? QADDR_W - 1 : QADDR_W;
+        // verilator lint_off UNUSEDSIGNAL
+        // corrections need no action here, the error port reports them, and the sweep is not reported
+        wire rsp_ce;
+        wire scrub_wrap;
+        // verilator lint_on UNUSEDSIGNAL
+        wire [WORD_ADDR_W-1:0] err_word;
+
+        assign queue_write[INDEX] = out_pipe_reg[OUT_STAGE] & (o_index == level_gen - 1) &
+            (o_push[0] == bank_gen);
+
+        crs_ram_secded #(
+            .DATA_W (VAL_W),
+            .DEPTH  (queue_slots(level_gen) * CHANNELS),
+            .ADDR_W (WORD_ADDR_W),
+            .BACKEND(0),
+            .MEM_ID (MEM_QUEUE)
+        ) u_ram (
+            .clk(clk),
+            .rst_n(rst_n),
+            .init_start(1'b0),
+            .init_busy(mem_init_busy[SOURCE]),
+            .rd_valid(queue_read[level_gen]),
+            .rd_addr(queue_rd_addr[WORD_ADDR_W-1:0]),
+            .wr_valid(queue_write[INDEX]),
+            .wr_addr(queue_wr_addr[WORD_ADDR_W-1:0]),
+            .wr_data(low),
+            .rsp_valid(queue_rsp_valid[INDEX]),
+            .rsp_data(queue_rsp_data[INDEX*VAL_W+:VAL_W]),
+            .rsp_ce(rsp_ce),
+            .rsp_ue(rsp_ue[SOURCE]),
+            .scrub_en(scrub_en),
+            .scrub_tick(scrub_tick),
+            .scrub_wrap(scrub_wrap),
+            .err_valid(report_valid[SOURCE]),
+            .err_ue(report_ue[SOURCE]),
+            .err_addr(err_word)
+        );
+
+        // queue words are logged as level, bank and word
+        assign report_addr[SOURCE*16+:16] = {
+          6'd0, level_gen[2:0] + 3'd1, bank_gen[0], {QADDR_W - WORD_ADDR_W{1'b0}}, err_word
+        };
+        assign report_mem[SOURCE*6+:6] = MEM_QUEUE;
+      end
+      assign queue_read[level_gen] = step & consume & (step_index == level_gen);
+    end
+  endgenerate
+
+  // operand stage, the stepping level's context word and its two inputs
+  always @(*) begin : operands
+    integer level;
+    ctx_word = {CTX_W{1'b0}};
+    even_in  = {VAL_W{1'b0}};
+    odd_in   = {VAL_W{1'b0}};
+    for (level = 0; level < LEVELS; level = level + 1) begin
+      if (s2_index_reg == level[2:0] && ctx_rsp_valid[level])
+        ctx_word = ctx_rsp_data[level*CTX_W+:CTX_W];
+      if (level > 0 && s2_index_reg == level[2:0]) begin
+        if (queue_rsp_valid[2*(level-1)]) even_in = queue_rsp_data[2*(level-1)*VAL_W+:VAL_W];
+        if (queue_rsp_valid[2*(level-1)+1]) odd_in = queue_rsp_data[(2*(level-1)+1)*VAL_W+:VAL_W];
+      end
+    end
+    if (s2_index_reg == 3'd0) begin
+      x_even = sample_value(ctx_word[0+:SAMPLE_W]);
+      x_odd  = sample_value(ctx_word[SAMPLE_W+:SAMPLE_W]);
+      a_prev = ctx_word[2*SAMPLE_W+:VAL_W];
+      b_prev = ctx_word[2*SAMPLE_W+VAL_W+:VAL_W];
+      d_prev = ctx_word[2*SAMPLE_W+2*VAL_W+:VAL_W];
+      even_in = sample_rsp_valid ? sample_value(sample_rsp_data) : {VAL_W{1'b0}};
+      odd_in = sample_value(s2_sample_reg);
+    end else begin
+      x_even = ctx_word[0+:VAL_W];
+      x_odd  = ctx_word[VAL_W+:VAL_W];
+      a_prev = ctx_word[2*VAL_W+:VAL_W];
+      b_prev = ctx_word[3*VAL_W+:VAL_W];
+      d_prev = ctx_word[4*VAL_W+:VAL_W];
+    end
+  end
+
+  // after the last pair the missing right input mirrors x_even
+  assign x_right = s2_mirror ? x_even : even_in;
+  assign x_even_next = s2_consume ? even_in : x_even;
+  assign x_odd_next = s2_consume ? odd_in : x_odd;
+
+  crs_dwt97_path u_path (
+      .clk(clk),
+      .x_even(x_even),
+      .x_odd(x_odd),
+      .x_right(x_right),
+      .a_prev(a_prev),
+      .b_prev(b_prev),
+      .d_prev(d_prev),
+      .a_edge(s2_a_edge),
+      .b_edge(s2_b_edge),
+      .d_edge(s2_d_edge),
+      .a_next(a_next),
+      .b_next(b_next),
+      .d_next(d_next),
+      .detail_coef(detail_coef),
+      .detail_fine(detail_fine),
+      .low(low),
+      .approx_coef(approx_coef),
+      .approx_fine(approx_fine),
+      .sum_wide(sum_wide),
+      .lift_wide(lift_wide),
+      .detail_product(detail_product),
+      .low_product(low_product)
+  );
+
+  // event flags in stage order, so an old slot still in flight keeps its own event's flags
+  assign event_ue_next = (~s2_first_reg & event_ue_reg) | s2_ue_reg | (|rsp_ue);
+
+  always @(posedge clk) begin
+    if (!rst_n) event_ue_reg <= 1'b0;
+    else if (valid_pipe_reg[OPERAND_STAGE]) event_ue_reg <= event_ue_next;
+  end
+
+  // fields for the context write
+  crs_dwt97_delay #(
+      .WIDTH (3 + 4 + 2 * VAL_W),
+      .STAGES(WRITE_STAGE - OPERAND_STAGE)
+  ) u_to_write (
+      .clk(clk),
+      .value({s2_index_reg, s2_channel_reg, x_odd_next, x_even_next}),
+      .delayed({w_index, w_channel, w_x_odd, w_x_even})
+  );
+
+  // fields for the output and the queue write
+  crs_dwt97_delay #(
+      .WIDTH (3 + 4 + TAIL_W + 1),
+      .STAGES(OUT_STAGE - OPERAND_STAGE)
+  ) u_to_out (
+      .clk(clk),
+      .value({s2_index_reg, s2_channel_reg, s2_push_reg, event_ue_next}),
+      .delayed({o_index, o_channel, o_push, o_event_ue})
+  );
+
+  // outputs
+  assign c97_valid = out_pipe_reg[OUT_STAGE];
+  assign c97_channel = o_channel;
+  assign c97_band = o_index;
+  assign c97_data = detail_coef;
+  assign c97_fine = detail_fine;
+  assign a5_valid = out_pipe_reg[OUT_STAGE] & (o_index == 3'd4);
+  assign a5_data = approx_coef;
+  assign a5_fine = approx_fine;
+  assign c97_done = valid_pipe_reg[OUT_STAGE] & last_pipe_reg[OUT_STAGE];
+  assign c97_ue = c97_done & o_event_ue;
+
+  crs_dwt97_errq #(
+      .SOURCES(SOURCES)
+  ) u_errq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .report_valid(report_valid),
+      .report_ue(report_ue),
+      .report_mem(report_mem),
+      .report_addr(report_addr),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost)
+  );
+
+  assign init_busy = |mem_init_busy;
+
+endmodule
