@@ -404,14 +404,14 @@ Fixed-point formats
      - 26637
      - 0.81289673
 
-A lifting product ``P(v, m, shift)`` is ``(v * m + 2^(shift-1)) >>> shift``, with ``v`` the 26-bit sum of the two neighbours. Samples enter level 1 as ``x << 9``. For one level with input ``x`` of even length ``N``::
+A lifting product ``P(v, m, shift)`` is ``(v * m + 2^(shift-1)) >>> shift``, with ``v`` the sum of the two neighbours, which takes 27 bits. Samples enter level 1 as ``x << 9``. For one level with input ``x`` of even length ``N``::
 
    a[n] = x[2n+1] + P(x[2n] + x[2n+2], alpha)      with x[N] = x[N-2]
    b[n] = x[2n]   + P(a[n-1] + a[n], beta)         with a[-1] = a[0]
    d[n] = a[n]    + P(b[n] + b[n+1], gamma)        with b[N/2] = b[N/2-1]
    s[n] = b[n]    + P(d[n-1] + d[n], delta)        with d[-1] = d[0]
 
-The detail coefficient of band ``D_j`` is ``P(d[n], K, 9 + 14)`` and its energy copy ``P(d[n], K, 5 + 14)``. The next level's input is ``P(s[n], 1/K, 15)``, unrounded to the integer. At level 5 the A5 coefficient is ``P(s[n], 1/K, 9 + 15)`` and its copy ``P(s[n], 1/K, 5 + 15)``. Every intermediate is kept in the 26-bit path. The L1 norms of the maps from the input to every intermediate value, computed over five levels, are at most 4.59, so every intermediate stays below 37,600 for full-scale input and the 17 integer bits hold it. The largest output band norm is 2.625 (D2), about 21,500 for full scale, inside 16 bits. The energy copy holds 21,500 times 16 in 20 bits. A D1 sum of 1,024 such squares stays below 2^47. The error of each step is half an internal LSB plus the constant's quantization, under 0.01 LSB of output per level, far inside the 2-LSB limit.
+The detail coefficient of band ``D_j`` is ``P(d[n], K, 9 + 14)`` and its energy copy ``P(d[n], K, 5 + 14)``. The next level's input is ``P(s[n], 1/K, 15)``, unrounded to the integer. At level 5 the A5 coefficient is ``P(s[n], 1/K, 9 + 15)`` and its copy ``P(s[n], 1/K, 5 + 15)``. Every intermediate is kept in the 26-bit path. The L1 norms of the maps from the input to every intermediate value, computed from the lifting steps and edge rules over five levels, are at most 4.85 (``a`` at level 2), so every intermediate stays below 39,700 for full-scale input and the 17 integer bits hold it. A neighbour sum is larger, up to 9.24 times full scale (``a[n-1] + a[n]`` at level 2, about 75,700), so ``v`` keeps one more bit and the product is 27 by 16 bits. The largest output band norm is 2.625 (D2), about 21,500 for full scale, inside 16 bits. The energy copy holds 21,500 times 16 in 20 bits. A D1 sum of 1,024 such squares stays below 2^47. The error of each step is half an internal LSB plus the constant's quantization, under 0.01 LSB of output per level, far inside the 2-LSB limit.
 
 Energy lanes. The energy copy ``c`` is split into a high lane (the signed integer part, ``h = c >>> 4``) and a low lane (the 4 fraction bits, ``l``, unsigned), so ``c*c = 256*h*h + 16*(2*h*l) + l*l``. The two lanes of one coefficient are packed in 16-bit saturating lanes and multiplied in one stage (``h*h``, ``2*h*l``, ``l*l``). The next stage sums the cross and low products into 32 bits beside ``h*h``, and a third adds ``256*h*h`` and that sum to the 48-bit accumulator, so the energy is exact. No lane ever saturates, which a bound checker asserts. Carrying the 4 fraction bits keeps a 3-LSB noise channel's A5 energy within 0.2 percent of the float value, where integer coefficients would be 30 percent off.
 
