@@ -114,9 +114,13 @@ The (64,56) code and all smaller codes are Hsiao codes. For ``DATA_W`` data bits
      - flop
      - use, scrubber
    * - 9/7 contexts
-     - per level, 16 channels, split to fit
+     - 16 x 106 (level 1), 4 x 16 x 130 (levels 2 to 5)
      - flop
      - use, every event, scrubber
+   * - 9/7 queues
+     - 16 x 14 (level-1 sample), even and odd banks of 32 x 26 (level 2) and 48 x 26 (levels 3 to 5)
+     - flop
+     - use, scrubber
    * - Band energy accumulators
      - 6 x 16 x 48, one array per band
      - flop
@@ -282,7 +286,15 @@ Steps. Each level of each channel keeps a queue of its inputs, as for the 5/3 (l
 * otherwise, once all ``N_j / 2`` pairs are consumed, output the oldest pair not yet output, with the edge rules;
 * otherwise nothing.
 
-Output pair ``n`` needs inputs up to ``x[2n+4]``, so the 9/7 lags the 5/3 by one pair per level. In frames below W a slot's step is that of the slot's level. From frame W on, a slot's step is that of the lowest level of its channel that has a step to do, which drains the edge pairs of every window length by frame W + 20, inside the schedule's W + 80. Successive slots of one channel are 16 cycles apart, so the datapath must complete a step's context and queue writes before the channel's next slot reads them, or bypass them.
+Output pair ``n`` needs inputs up to ``x[2n+4]``, so the 9/7 lags the 5/3 by one pair per level. In frames below W a slot's step is that of the slot's level. From frame W on, a slot's step is that of the lowest level of its channel that has a step to do, which drains the edge pairs of every window length by frame W + 20, inside the schedule's W + 80. Because every channel gets the same slots, the queue counts, pair counts and edge state of each level are kept once for all channels and updated on the slot of channel 15.
+
+Pipeline. A slot reads the context word of the stepping level and, for a consume step, the level's queue pair (for level 1 the waiting sample and the slot's own sample). The words arrive two cycles after the slot. Each of the four lifting steps then takes four stages: the neighbour sum, the 27 by 16 product in two stages, and the rounding with the add. So ``a``, ``b``, ``d`` and ``s`` are ready 6, 10, 14 and 18 cycles after the slot. The new context word (the consumed pair as ``x_even`` and ``x_odd``, and ``a``, ``b``, ``d``) is written 14 cycles after the slot. The K and 1/K scaling has three stages of its own (the product in two, the roundings in one), and the coefficients, A5 and the low leave 21 cycles after the slot, in the cycle the low is written to the next level's queue. ``c97_done`` leaves 21 cycles after ``slot_last``.
+
+Hazards. A channel's slots are at least 16 cycles apart, so a context write 14 cycles after one slot is seen by the read of the channel's next slot, and no bypass is needed. A low is written 21 cycles after its slot, after the channel's next slot has read, but the step rule never consumes a low in the frame after the one that made it: the first use is two frames later, at least 32 cycles. Each queue is sized so that a push never overwrites a value not yet consumed, so a queue needs no bypass either. The bound checker asserts the slot spacing, the queue bounds and this rule. A level-1 sample is written in its own slot and read by the next frame's slot.
+
+Memories. Each level has a context array of 16 words (IDs ``CRS_MEM_DWT97`` to ``CRS_MEM_DWT97 + 4`` for levels 1 to 5), with the level-1 inputs kept as 14-bit samples. A word not yet written in the event reads as zero through its written flag. The queue memory (``CRS_MEM_DWT97 + 5``) is made of the level-1 sample array and, for levels 2 to 5, an even and an odd bank of 26-bit lows, so that a pair is read in one cycle. The lows of a level form a ring of pair slots, 2 at level 2 and 3 at levels 3 to 5, because the step rule queues at most 4 and 6 values there (found by running the rule for every W from 256 to 2048 in steps of 32). A bank word is at ``slot * 16 + channel``. The error log gives a queue word the address ``level * 128 + bank * 64 + word`` (bank 1 for odd) and a sample word its channel. A queue word is read only after it was written in the event. With check bits the engine holds 22,656 flop bits.
+
+Error port. Reports of one cycle join the port's queue in memory order, at most two wait, and ``err_lost`` pulses in the cycle after reports were dropped. The counts report at most seven words a cycle and carry a larger burst (all scrubbers reading at once) into the following cycles.
 
 Output, no ready:
 
