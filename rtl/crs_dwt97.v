@@ -112,7 +112,8 @@ module crs_dwt97 (
   reg         [       PAIR_W-1:0] step_pairs;
   reg         [              1:0] step_finish;
   reg         [       HEAD_W-1:0] step_head;
-  wire                            consume;
+  reg                             consume;
+  reg                             window_step;
   wire                            out;
   wire                            push;
   wire        [              2:0] push_index;
@@ -249,16 +250,20 @@ module crs_dwt97 (
   assign window_index = (slot_level == 3'd0) ? 3'd0 : slot_level - 3'd1;
   assign step_index = slot_has_sample ? window_index : lowest_index;
   assign step = slot_valid & ~slot_first & (slot_has_sample ?
-      ((slot_level != 3'd0) & has_step[window_index]) : lowest_found);
+      ((slot_level != 3'd0) & window_step) : lowest_found);
 
   always @(*) begin : step_state
     integer level;
+    window_step = 1'b0;
+    consume     = 1'b0;
     step_pairs  = {PAIR_W{1'b0}};
     step_finish = 2'd0;
     step_head   = {HEAD_W{1'b0}};
     push_tail   = {TAIL_W{1'b0}};
     for (level = 0; level < LEVELS; level = level + 1) begin
+      if (window_index == level[2:0]) window_step = has_step[level];
       if (step_index == level[2:0]) begin
+        consume     = can_consume[level];
         step_pairs  = pairs_reg[level*PAIR_W+:PAIR_W];
         step_finish = finish_reg[level*2+:2];
         step_head   = head_reg[level*HEAD_W+:HEAD_W];
@@ -267,7 +272,6 @@ module crs_dwt97 (
     end
   end
 
-  assign consume = can_consume[step_index];
   assign out = ~consume | (step_pairs >= 11'd2);
   assign push = step & out & (step_index != 3'd4);
   assign push_index = step_index + 3'd1;

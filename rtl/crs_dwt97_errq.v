@@ -109,7 +109,7 @@ module crs_dwt97_errq #(
   end
 
   assign err_valid = err_valid_reg;
-  assign err_ue = err_entry_reg[0];
+  assign err_ue = err_valid_reg & err_entry_reg[0];
   assign err_addr = err_entry_reg[16:1];
   assign err_mem = err_entry_reg[ENTRY_W-1:17];
   assign err_ce_count = ce_count_reg;

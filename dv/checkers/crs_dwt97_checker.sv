@@ -27,6 +27,7 @@ module crs_dwt97_checker (
     input logic [  9:0] finish_reg,
     input logic [ 21:1] step_pipe_reg,
     input logic [ 21:1] out_pipe_reg,
+    input logic         event_ue_next,
     input logic [171:0] lift_wide,
     input logic [ 41:0] detail_product,
     input logic [ 41:0] low_product,
@@ -64,6 +65,10 @@ module crs_dwt97_checker (
     return rounded >= -(44'sd1 <<< (width - 1)) && rounded < (44'sd1 <<< (width - 1));
   endfunction
 
+  // a token whose event has read an uncorrectable word carries data that may be anything
+  logic [OUT_STAGE:3] suspect;
+  always_ff @(posedge clk) suspect <= {suspect[OUT_STAGE-1:3], event_ue_next};
+
   a_no_slot_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !slot_valid)
   else fail("a_no_slot_in_init");
@@ -72,20 +77,20 @@ module crs_dwt97_checker (
   for (genvar lift = 0; lift < 4; lift++) begin : g_lift
     a_lift_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        step_pipe_reg[6+4*lift] |-> fits(lift_wide[lift*WIDE_W+:WIDE_W], VAL_W))
+        step_pipe_reg[6+4*lift] && !suspect[6+4*lift] |-> fits(lift_wide[lift*WIDE_W+:WIDE_W], VAL_W))
     else fail($sformatf("a_lift_in_range %0d", lift));
   end
 
   // scaled outputs fit their widths, the low its 26 bits
   a_detail_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_pipe_reg[OUT_STAGE-1] |-> rounded_fits(detail_product, 23, 16) &&
+      out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(detail_product, 23, 16) &&
       rounded_fits(detail_product, 19, 20))
   else fail("a_detail_fits");
 
   a_low_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_pipe_reg[OUT_STAGE-1] |-> rounded_fits(low_product, 15, VAL_W) &&
+      out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(low_product, 15, VAL_W) &&
       rounded_fits(low_product, 24, 16) && rounded_fits(low_product, 20, 20))
   else fail("a_low_fits");
 
@@ -270,6 +275,7 @@ bind crs_dwt97 crs_dwt97_checker u_checker (
     .finish_reg(finish_reg),
     .step_pipe_reg(step_pipe_reg),
     .out_pipe_reg(out_pipe_reg),
+    .event_ue_next(event_ue_next),
     .lift_wide(u_path.lift_wide),
     .detail_product(u_path.detail_product),
     .low_product(u_path.low_product),
