@@ -19,8 +19,8 @@ module crs_dwt97_errq #(
   localparam DEPTH = 2;
   localparam COUNT_W = 2;
   localparam ENTRY_W = 6 + 16 + 1;
-  localparam TALLY_W = 6;
-  localparam [TALLY_W-1:0] COUNT_MAX = 6'd7;
+  localparam TALLY_W = 8;
+  localparam [TALLY_W-1:0] COUNT_MAX = 8'd7;
 
   reg  [  DEPTH*ENTRY_W-1:0] queue_reg;
   reg  [        COUNT_W-1:0] count_reg;
@@ -29,53 +29,84 @@ module crs_dwt97_errq #(
   reg                        err_lost_reg;
   reg  [        TALLY_W-1:0] ce_pending_reg;
   reg  [        TALLY_W-1:0] ue_pending_reg;
+  reg  [        TALLY_W-1:0] lost_pending_reg;
   reg  [              2:0] ce_count_reg;
   reg  [              2:0] ue_count_reg;
 
   reg  [  DEPTH*ENTRY_W-1:0] queue_next;
   reg  [        COUNT_W-1:0] count_next;
-  reg                        lost_next;
   reg  [        TALLY_W-1:0] ce_new;
   reg  [        TALLY_W-1:0] ue_new;
+  reg                        first_valid;
+  reg                        second_valid;
+  reg  [        ENTRY_W-1:0] first_entry;
+  reg  [        ENTRY_W-1:0] second_entry;
   wire                       pop;
+  wire [        COUNT_W-1:0] kept;
   wire [        TALLY_W-1:0] ce_total;
   wire [        TALLY_W-1:0] ue_total;
   wire [        TALLY_W-1:0] ce_out;
   wire [        TALLY_W-1:0] ue_out;
+  wire [        TALLY_W-1:0] lost_total;
 
-  // the oldest entry leaves every cycle, arrivals follow in source order behind the rest
-  assign pop = (count_reg != {COUNT_W{1'b0}});
-
-  always @(*) begin : place
-    integer source;
-    integer slot;
-    reg [COUNT_W:0] fill;
-    queue_next = queue_reg;
-    if (pop) queue_next[0+:ENTRY_W] = queue_reg[ENTRY_W+:ENTRY_W];
-    fill = {1'b0, count_reg} - {{COUNT_W{1'b0}}, pop};
-    lost_next = 1'b0;
-    ce_new = {TALLY_W{1'b0}};
-    ue_new = {TALLY_W{1'b0}};
-    for (source = 0; source < SOURCES; source = source + 1) begin
-      if (report_valid[source]) begin
-        if (report_ue[source]) ue_new = ue_new + 1'b1;
-        else ce_new = ce_new + 1'b1;
-        if (fill < DEPTH) begin
-          for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-            if (fill == slot[COUNT_W:0]) begin
-              queue_next[slot*ENTRY_W+:ENTRY_W] = {
-                report_mem[source*6+:6], report_addr[source*16+:16], report_ue[source]
-              };
-            end
-          end
-          fill = fill + 1'b1;
-        end else begin
-          lost_next = 1'b1;
-        end
+  // population count as a sum of four-bit group counts, so the adders form a shallow tree
+  function [TALLY_W-1:0] ones;
+    input [SOURCES-1:0] flags;
+    reg [4*((SOURCES+3)/4)-1:0] padded;
+    reg [1:0] pair_high;
+    reg [1:0] pair_low;
+    integer group;
+    begin
+      padded = {{4 * ((SOURCES + 3) / 4) - SOURCES{1'b0}}, flags};
+      ones = {TALLY_W{1'b0}};
+      for (group = 0; group < (SOURCES + 3) / 4; group = group + 1) begin
+        pair_high = {1'b0, padded[4*group+3]} + {1'b0, padded[4*group+2]};
+        pair_low = {1'b0, padded[4*group+1]} + {1'b0, padded[4*group]};
+        ones = ones + ({{TALLY_W - 2{1'b0}}, pair_high} + {{TALLY_W - 2{1'b0}}, pair_low});
       end
     end
-    count_next = fill[COUNT_W-1:0];
+  endfunction
+
+  // the oldest entry leaves every cycle, and the first two arrivals in source order take the
+  // free places, so the two lowest reports are found by priority rather than by a running count
+  assign pop  = (count_reg != {COUNT_W{1'b0}});
+  assign kept = count_reg - {{COUNT_W - 1{1'b0}}, pop};
+
+  always @(*) begin : arrivals
+    integer source;
+    first_valid  = 1'b0;
+    second_valid = 1'b0;
+    first_entry  = {ENTRY_W{1'b0}};
+    second_entry = {ENTRY_W{1'b0}};
+    for (source = SOURCES - 1; source >= 0; source = source - 1) begin
+      if (report_valid[source]) begin
+        second_valid = first_valid | second_valid;
+        second_entry = first_valid ? first_entry : second_entry;
+        first_valid  = 1'b1;
+        first_entry  = {report_mem[source*6+:6], report_addr[source*16+:16], report_ue[source]};
+      end
+    end
+    ce_new = ones(report_valid & ~report_ue);
+    ue_new = ones(report_valid & report_ue);
   end
+
+  always @(*) begin : place
+    queue_next = queue_reg;
+    if (pop) queue_next[0+:ENTRY_W] = queue_reg[ENTRY_W+:ENTRY_W];
+    count_next = kept;
+    if (kept == {COUNT_W{1'b0}}) begin
+      if (first_valid) queue_next[0+:ENTRY_W] = first_entry;
+      if (second_valid) queue_next[ENTRY_W+:ENTRY_W] = second_entry;
+      count_next = {1'b0, first_valid} + {1'b0, second_valid};
+    end else if (kept == 2'd1) begin
+      if (first_valid) queue_next[ENTRY_W+:ENTRY_W] = first_entry;
+      count_next = kept + {1'b0, first_valid};
+    end
+  end
+
+  // reports that found no place, one err_lost pulse each over the following cycles
+  assign lost_total = lost_pending_reg + ce_new + ue_new -
+      ({{TALLY_W - COUNT_W{1'b0}}, count_next} - {{TALLY_W - COUNT_W{1'b0}}, kept});
 
   // counts go out at most seven a cycle, a larger burst is carried to the next cycles
   assign ce_total = ce_pending_reg + ce_new;
@@ -88,6 +119,7 @@ module crs_dwt97_errq #(
       count_reg <= {COUNT_W{1'b0}};
       err_valid_reg <= 1'b0;
       err_lost_reg <= 1'b0;
+      lost_pending_reg <= {TALLY_W{1'b0}};
       ce_pending_reg <= {TALLY_W{1'b0}};
       ue_pending_reg <= {TALLY_W{1'b0}};
       ce_count_reg <= 3'd0;
@@ -95,7 +127,8 @@ module crs_dwt97_errq #(
     end else begin
       count_reg <= count_next;
       err_valid_reg <= pop;
-      err_lost_reg <= lost_next;
+      err_lost_reg <= (lost_total != {TALLY_W{1'b0}});
+      lost_pending_reg <= lost_total - {{TALLY_W - 1{1'b0}}, lost_total != {TALLY_W{1'b0}}};
       ce_pending_reg <= ce_total - ce_out;
       ue_pending_reg <= ue_total - ue_out;
       ce_count_reg <= ce_out[2:0];

@@ -33,8 +33,10 @@ module crs_dwt97_checker (
     input logic [ 41:0] low_product,
     input logic [ 13:0] report_valid,
     input logic [ 13:0] report_ue,
-    input logic [  5:0] ce_pending_reg,
-    input logic [  5:0] ue_pending_reg
+    input logic [  7:0] ce_pending_reg,
+    input logic [  7:0] ue_pending_reg,
+    input logic [  7:0] lost_pending_reg,
+    input logic [  1:0] queue_count
 );
 
   localparam int LEVELS = 5;
@@ -222,7 +224,8 @@ module crs_dwt97_checker (
   else fail("a_ue_counts");
 
   a_tally_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ce_pending_reg < 6'd48 && ue_pending_reg < 6'd48)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ce_pending_reg < 8'd200 && ue_pending_reg < 8'd200 && lost_pending_reg < 8'd200)
   else fail("a_tally_bound");
 
   a_err_mem_range :
@@ -234,9 +237,31 @@ module crs_dwt97_checker (
   assert property (@(posedge clk) disable iff (!rst_n) err_ue |-> err_valid)
   else fail("a_err_ue_needs_valid");
 
-  a_lost_needs_reports :
-  assert property (@(posedge clk) disable iff (!rst_n) err_lost |-> $past(|report_valid))
-  else fail("a_lost_needs_reports");
+  // every report is logged, waits in the queue, or is owed or given one err_lost pulse
+  int reports;
+  int logged;
+  int lost;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reports <= 0;
+      logged <= 0;
+      lost <= 0;
+    end else begin
+      reports <= reports + $countones(report_valid);
+      logged <= logged + int'(err_valid);
+      lost <= lost + int'(err_lost);
+    end
+  end
+
+  a_reports_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reports == logged + int'(err_valid) + int'(queue_count) + lost + int'(err_lost) +
+      int'(lost_pending_reg))
+  else fail("a_reports_accounted");
+
+  a_queue_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2)
+  else fail("a_queue_depth");
 
   c_drain_step :
   cover property (@(posedge clk) slot_valid && step && !slot_has_sample);
@@ -282,5 +307,7 @@ bind crs_dwt97 crs_dwt97_checker u_checker (
     .report_valid(report_valid),
     .report_ue(report_ue),
     .ce_pending_reg(u_errq.ce_pending_reg),
-    .ue_pending_reg(u_errq.ue_pending_reg)
+    .ue_pending_reg(u_errq.ue_pending_reg),
+    .lost_pending_reg(u_errq.lost_pending_reg),
+    .queue_count(u_errq.count_reg)
 );
