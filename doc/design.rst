@@ -294,7 +294,7 @@ Hazards. A channel's slots are at least 16 cycles apart, so a context write 14 c
 
 Memories. Each level has a context array of 16 words (IDs ``CRS_MEM_DWT97`` to ``CRS_MEM_DWT97 + 4`` for levels 1 to 5), with the level-1 inputs kept as 14-bit samples. A word not yet written in the event reads as zero through its written flag. The queue memory (``CRS_MEM_DWT97 + 5``) is made of the level-1 sample array and, for levels 2 to 5, an even and an odd bank of 26-bit lows, so that a pair is read in one cycle. The lows of a level form a ring of pair slots, 2 at level 2 and 3 at levels 3 to 5, because the step rule queues at most 4 and 6 values there (found by running the rule for every W from 256 to 2048 in steps of 32). A bank word is at ``slot * 16 + channel``. The error log gives a queue word the address ``level * 128 + bank * 64 + word`` (bank 1 for odd) and a sample word its channel. A queue word is read only after it was written in the event. With check bits the engine holds 22,656 flop bits.
 
-Error port. Reports of one cycle join the port's queue in memory order, at most two wait, and ``err_lost`` pulses in the cycle after reports were dropped. The counts report at most seven words a cycle and carry a larger burst (all scrubbers reading at once) into the following cycles.
+Error port. Reports of one cycle join the port's queue in memory order and at most two wait. A report that finds no place is dropped, and ``err_lost`` pulses once for it, in the next cycle or, after a burst, in one of the following cycles. The counts give at most seven words a cycle and carry a larger burst (all fourteen arrays found by their scrubbers at once) into the following cycles, so that every word is counted.
 
 Output, no ready:
 
