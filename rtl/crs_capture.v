@@ -45,7 +45,10 @@ module crs_capture (
     output                     err_valid,
     output                     err_ue,
     output [              5:0] err_mem,
-    output [             15:0] err_addr
+    output [             15:0] err_addr,
+    output [              2:0] err_ce_count,
+    output [              2:0] err_ue_count,
+    output                     err_lost
 );
 
   localparam CHANNELS = `CRS_CHANNELS;
@@ -546,6 +549,7 @@ module crs_capture (
   reg  [         RING_ADDR_W-1:0] err_addr_reg;
   wire [              MACROS-1:0] hold_any;
   wire [              MACROS-1:0] send;
+  wire [              MACROS-1:0] report_accept;
 
   generate
     for (k = 0; k < MACROS; k = k + 1) begin : g_report
@@ -553,6 +557,8 @@ module crs_capture (
       wire [HOLD_COUNT_W-1:0] kept = count - {{(HOLD_COUNT_W - 1) {1'b0}}, send[k]};
       wire [REPORT_W-1:0] incoming = {ring_err_ue[k], ring_err_addr[k*RING_ADDR_W+:RING_ADDR_W]};
       wire accept = ring_err_valid[k] & (kept != HOLD[HOLD_COUNT_W-1:0]);
+
+      assign report_accept[k] = accept;
 
       assign hold_any[k] = (count != {HOLD_COUNT_W{1'b0}});
       if (k == 0) begin : g_first
@@ -620,5 +626,19 @@ module crs_capture (
   assign err_ue = err_valid_reg & err_ue_reg;
   assign err_mem = err_mem_reg;
   assign err_addr = {{(16 - RING_ADDR_W) {1'b0}}, err_addr_reg};
+
+  // every word is counted, also when its report finds the queue full
+  crs_err_count #(
+      .SOURCES(MACROS)
+  ) u_err_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .found_valid(ring_err_valid),
+      .found_ue(ring_err_ue),
+      .ce_count(err_ce_count),
+      .ue_count(err_ue_count)
+  );
+
+  assign err_lost = |(ring_err_valid & ~report_accept);
 
 endmodule

@@ -28,7 +28,10 @@ module crs_dwt53 (
     output        err_valid,
     output        err_ue,
     output [ 5:0] err_mem,
-    output [15:0] err_addr
+    output [15:0] err_addr,
+    output [ 2:0] err_ce_count,
+    output [ 2:0] err_ue_count,
+    output        err_lost
 );
 
   localparam VAL_W = `CRS_COEF_W;
@@ -583,7 +586,19 @@ module crs_dwt53 (
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
-      .err_addr(err_addr)
+      .err_addr(err_addr),
+      .err_lost(err_lost)
+  );
+
+  crs_err_count #(
+      .SOURCES(4)
+  ) u_err_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .found_valid(report_valid),
+      .found_ue(report_ue),
+      .ce_count(err_ce_count),
+      .ue_count(err_ue_count)
   );
 
   assign init_busy = (|mem_init_busy) | outq_init_busy;

@@ -9,7 +9,8 @@ module crs_dwt53_errq #(
     output        err_valid,
     output        err_ue,
     output [ 5:0] err_mem,
-    output [15:0] err_addr
+    output [15:0] err_addr,
+    output        err_lost
 );
 
   localparam SOURCES = 4;
@@ -24,6 +25,7 @@ module crs_dwt53_errq #(
   reg  [  DEPTH*ENTRY_W-1:0] queue_reg;
   reg  [        COUNT_W-1:0] count_reg;
   reg                        err_valid_reg;
+  reg                        err_lost_reg;
   reg  [        ENTRY_W-1:0] err_entry_reg;
 
   reg  [  DEPTH*ENTRY_W-1:0] queue_next;
@@ -66,14 +68,16 @@ module crs_dwt53_errq #(
     end
   end
 
-  // a burst beyond the queue loses its last reports, which the bound checker flags
+  // a burst beyond the queue loses its last reports, which err_lost reports
   always @(posedge clk) begin
     if (!rst_n) begin
       count_reg <= {COUNT_W{1'b0}};
       err_valid_reg <= 1'b0;
+      err_lost_reg <= 1'b0;
     end else begin
       count_reg <= (total > {2'b00, FULL}) ? FULL : total[COUNT_W-1:0];
       err_valid_reg <= pop;
+      err_lost_reg <= (total > {2'b00, FULL});
     end
   end
 
@@ -83,6 +87,7 @@ module crs_dwt53_errq #(
   end
 
   assign err_valid = err_valid_reg;
+  assign err_lost = err_lost_reg;
   assign err_ue = err_entry_reg[0];
   assign err_mem = MEM_BASE + {4'd0, err_entry_reg[2:1]};
   assign err_addr = {{16 - ADDR_W{1'b0}}, err_entry_reg[ENTRY_W-1:3]};

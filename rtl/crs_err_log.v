@@ -11,6 +11,9 @@ module crs_err_log #(
     input [   PORTS-1:0] rep_ue,
     input [ 6*PORTS-1:0] rep_mem,
     input [16*PORTS-1:0] rep_addr,
+    input [ 3*PORTS-1:0] rep_ce_count,
+    input [ 3*PORTS-1:0] rep_ue_count,
+    input [   PORTS-1:0] rep_lost,
 
     input         pop,
     input         clear_overflow,
@@ -96,13 +99,13 @@ module crs_err_log #(
   assign src_mem = {`CRS_MEM_ERRLOG, rep_mem};
   assign src_addr = {{(ADDR_W - PTR_W) {1'b0}}, own_err_addr, rep_addr};
 
-  // error counts of the cycle
+  // error counts of the cycle, from the units' counts and the log's own reports
   always @(*) begin
-    ce_sum = {COUNT_W{1'b0}};
-    ue_sum = {COUNT_W{1'b0}};
-    for (s = 0; s < SOURCES; s = s + 1) begin
-      ce_sum = ce_sum + {{(COUNT_W - 1) {1'b0}}, src_valid[s] & ~src_ue[s]};
-      ue_sum = ue_sum + {{(COUNT_W - 1) {1'b0}}, src_valid[s] & src_ue[s]};
+    ce_sum = {{(COUNT_W - 1) {1'b0}}, own_err_valid & ~own_err_ue};
+    ue_sum = {{(COUNT_W - 1) {1'b0}}, own_err_valid & own_err_ue};
+    for (s = 0; s < PORTS; s = s + 1) begin
+      ce_sum = ce_sum + {{(COUNT_W - 3) {1'b0}}, rep_ce_count[3*s+:3]};
+      ue_sum = ue_sum + {{(COUNT_W - 3) {1'b0}}, rep_ue_count[3*s+:3]};
     end
   end
 
@@ -195,8 +198,8 @@ module crs_err_log #(
       if (pop_take) head_reg <= head_reg + 1'b1;
       if (push && !pop_take) count_reg <= count_reg + 1'b1;
       else if (pop_take && !push) count_reg <= count_reg - 1'b1;
-      overflow_reg       <= (overflow_reg & ~clear_overflow) | drop;
-      overflow_event_reg <= drop;
+      overflow_reg       <= (overflow_reg & ~clear_overflow) | drop | (|rep_lost);
+      overflow_event_reg <= drop | (|rep_lost);
       ce_count_reg       <= ce_sum;
       ue_count_reg       <= ue_sum;
     end

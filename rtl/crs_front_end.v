@@ -31,7 +31,10 @@ module crs_front_end (
     output reg                        err_valid,
     output reg                        err_ue,
     output reg [                 5:0] err_mem,
-    output reg [                15:0] err_addr
+    output reg [                15:0] err_addr,
+    output     [                 2:0] err_ce_count,
+    output     [                 2:0] err_ue_count,
+    output reg                        err_lost
 );
 
   localparam CHANNELS = `CRS_CHANNELS;
@@ -622,12 +625,25 @@ module crs_front_end (
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid       <= 1'b0;
+      err_lost        <= 1'b0;
       queue_valid_reg <= 2'b00;
     end else begin
       err_valid       <= pick_valid[0];
+      err_lost        <= &entry_valid;
       queue_valid_reg <= pick_valid[2:1];
     end
   end
+
+  crs_err_count #(
+      .SOURCES(2)
+  ) u_err_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .found_valid({ms_err_valid, filter_err_valid}),
+      .found_ue({ms_err_ue, filter_err_ue}),
+      .ce_count(err_ce_count),
+      .ue_count(err_ue_count)
+  );
 
   always @(posedge clk) begin
     err_ue             <= pick[0][5];

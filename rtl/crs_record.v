@@ -68,6 +68,9 @@ module crs_record (
     output        err_ue,
     output [ 5:0] err_mem,
     output [15:0] err_addr,
+    output [ 2:0] err_ce_count,
+    output [ 2:0] err_ue_count,
+    output        err_lost,
 
     // tmr correction written back
     output tmr_fix,
@@ -158,6 +161,7 @@ module crs_record (
   reg  [ERR_COUNT_W-1:0] err_ue_count_reg    [0:ERR_SOURCES-1];
   reg  [            4:0] err_last_addr_reg   [0:ERR_SOURCES-1];
   reg                    err_valid_reg;
+  reg                    err_lost_reg;
   reg                    err_ue_reg;
   reg  [            5:0] err_mem_reg;
   reg  [            4:0] err_addr_reg;
@@ -745,6 +749,37 @@ module crs_record (
       end
     end
   end
+
+  // every word is counted, also when its memory's waiting count is full
+  crs_err_count #(
+      .SOURCES(ERR_SOURCES)
+  ) u_err_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .found_valid(err_new_valid),
+      .found_ue(err_new_ue),
+      .ce_count(err_ce_count),
+      .ue_count(err_ue_count)
+  );
+
+  always @(posedge clk) begin : err_full
+    integer index;
+    if (!rst_n) begin
+      err_lost_reg <= 1'b0;
+    end else begin
+      err_lost_reg <= 1'b0;
+      for (index = 0; index < ERR_SOURCES; index = index + 1) begin
+        if (err_new_valid[index] && err_new_ue[index] && !err_take_ue[index] &&
+            err_ue_count_reg[index] == ERR_COUNT_MAX)
+          err_lost_reg <= 1'b1;
+        if (err_new_valid[index] && !err_new_ue[index] && (err_take_ue[index] || !err_pick[index]) &&
+            err_ce_count_reg[index] == ERR_COUNT_MAX)
+          err_lost_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign err_lost = err_lost_reg;
 
   always @(posedge clk) begin : err_data
     integer index;

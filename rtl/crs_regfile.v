@@ -101,6 +101,9 @@ module crs_regfile #(
     input [   ERR_PORTS-1:0] err_ue,
     input [ 6*ERR_PORTS-1:0] err_mem,
     input [16*ERR_PORTS-1:0] err_addr,
+    input [ 3*ERR_PORTS-1:0] err_ce_count,
+    input [ 3*ERR_PORTS-1:0] err_ue_count,
+    input [   ERR_PORTS-1:0] err_lost,
 
     // banks
     output [31:0] bank_id,
@@ -125,7 +128,7 @@ module crs_regfile #(
 );
 
 
-  localparam SOURCE_COUNT_W = 5;
+  localparam SOURCE_COUNT_W = 7;
 
   // word indices of the register block (byte address bits 8:2)
   localparam [6:0] REG_ID = 7'h00;
@@ -900,6 +903,9 @@ module crs_regfile #(
       .rep_ue(err_ue),
       .rep_mem(err_mem),
       .rep_addr(err_addr),
+      .rep_ce_count(err_ce_count),
+      .rep_ue_count(err_ue_count),
+      .rep_lost(err_lost),
       .pop(cmd_errlog_pop),
       .clear_overflow(cmd_counters_clear),
       .scrub_en(ctrl_value[2]),

@@ -21,7 +21,10 @@ module crs_rice (
     output        err_valid,
     output        err_ue,
     output [ 5:0] err_mem,
-    output [15:0] err_addr
+    output [15:0] err_addr,
+    output [ 2:0] err_ce_count,
+    output [ 2:0] err_ue_count,
+    output        err_lost
 );
 
   localparam CONTEXTS = 96;
@@ -182,6 +185,20 @@ module crs_rice (
 
   assign err_mem  = `CRS_MEM_RICE;
   assign err_addr = {{16 - ADDR_W{1'b0}}, report_addr};
+
+  // one memory, so every report reaches the port
+  crs_err_count #(
+      .SOURCES(1)
+  ) u_err_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .found_valid(err_valid),
+      .found_ue(err_ue),
+      .ce_count(err_ce_count),
+      .ue_count(err_ue_count)
+  );
+
+  assign err_lost = 1'b0;
 
   // stages 1 and 2
   always @(posedge clk) begin

@@ -8,6 +8,7 @@ rtl/crs_dwt53.v
 rtl/crs_dwt53_errq.v
 rtl/crs_dwt53_outq.v
 rtl/crs_dwt_sched.v
+rtl/crs_err_count.v
 rtl/crs_err_log.v
 rtl/crs_feature.v
 rtl/crs_front_end.v

@@ -225,6 +225,9 @@ module crs_top (
   wire [ERR_PORTS-1:0] err_ue;
   wire [6*ERR_PORTS-1:0] err_mem;
   wire [16*ERR_PORTS-1:0] err_addr;
+  wire [3*ERR_PORTS-1:0] err_ce_count;
+  wire [3*ERR_PORTS-1:0] err_ue_count;
+  wire [ERR_PORTS-1:0] err_lost;
 
   // a slot is freed by its record or by a drop at readout start
   assign slot_free = record_slot_free | drop_free;
@@ -311,6 +314,9 @@ module crs_top (
       .err_ue(err_ue),
       .err_mem(err_mem),
       .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost),
       .bank_id(bank_id),
       .bank_trees(bank_trees),
       .bank_classes(bank_classes),
@@ -372,7 +378,10 @@ module crs_top (
       .err_valid(err_valid[2]),
       .err_ue(err_ue[2]),
       .err_mem(err_mem[2*6+:6]),
-      .err_addr(err_addr[2*16+:16])
+      .err_addr(err_addr[2*16+:16]),
+      .err_ce_count(err_ce_count[2*3+:3]),
+      .err_ue_count(err_ue_count[2*3+:3]),
+      .err_lost(err_lost[2])
   );
 
   crs_trigger u_trigger (
@@ -431,7 +440,10 @@ module crs_top (
       .err_valid(err_valid[3]),
       .err_ue(err_ue[3]),
       .err_mem(err_mem[3*6+:6]),
-      .err_addr(err_addr[3*16+:16])
+      .err_addr(err_addr[3*16+:16]),
+      .err_ce_count(err_ce_count[3*3+:3]),
+      .err_ue_count(err_ue_count[3*3+:3]),
+      .err_lost(err_lost[3])
   );
 
   crs_capture u_capture (
@@ -476,7 +488,10 @@ module crs_top (
       .err_valid(err_valid[0]),
       .err_ue(err_ue[0]),
       .err_mem(err_mem[0*6+:6]),
-      .err_addr(err_addr[0*16+:16])
+      .err_addr(err_addr[0*16+:16]),
+      .err_ce_count(err_ce_count[0*3+:3]),
+      .err_ue_count(err_ue_count[0*3+:3]),
+      .err_lost(err_lost[0])
   );
 
   crs_dwt_sched u_dwt_sched (
@@ -529,7 +544,10 @@ module crs_top (
       .err_valid(err_valid[4]),
       .err_ue(err_ue[4]),
       .err_mem(err_mem[4*6+:6]),
-      .err_addr(err_addr[4*16+:16])
+      .err_addr(err_addr[4*16+:16]),
+      .err_ce_count(err_ce_count[4*3+:3]),
+      .err_ue_count(err_ue_count[4*3+:3]),
+      .err_lost(err_lost[4])
   );
 
   crs_rice u_rice (
@@ -553,7 +571,10 @@ module crs_top (
       .err_valid(err_valid[5]),
       .err_ue(err_ue[5]),
       .err_mem(err_mem[5*6+:6]),
-      .err_addr(err_addr[5*16+:16])
+      .err_addr(err_addr[5*16+:16]),
+      .err_ce_count(err_ce_count[5*3+:3]),
+      .err_ue_count(err_ue_count[5*3+:3]),
+      .err_lost(err_lost[5])
   );
 
   crs_feature u_feature (
@@ -585,7 +606,10 @@ module crs_top (
       .err_valid(err_valid[7]),
       .err_ue(err_ue[7]),
       .err_mem(err_mem[7*6+:6]),
-      .err_addr(err_addr[7*16+:16])
+      .err_addr(err_addr[7*16+:16]),
+      .err_ce_count(err_ce_count[7*3+:3]),
+      .err_ue_count(err_ue_count[7*3+:3]),
+      .err_lost(err_lost[7])
   );
 
   crs_tree u_tree (
@@ -624,7 +648,10 @@ module crs_top (
       .err_valid(err_valid[1]),
       .err_ue(err_ue[1]),
       .err_mem(err_mem[1*6+:6]),
-      .err_addr(err_addr[1*16+:16])
+      .err_addr(err_addr[1*16+:16]),
+      .err_ce_count(err_ce_count[1*3+:3]),
+      .err_ue_count(err_ue_count[1*3+:3]),
+      .err_lost(err_lost[1])
   );
 
   crs_record u_record (
@@ -677,6 +704,9 @@ module crs_top (
       .err_ue(err_ue[6]),
       .err_mem(err_mem[6*6+:6]),
       .err_addr(err_addr[6*16+:16]),
+      .err_ce_count(err_ce_count[6*3+:3]),
+      .err_ue_count(err_ue_count[6*3+:3]),
+      .err_lost(err_lost[6]),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awaddr(m_axi_awaddr),

@@ -36,7 +36,10 @@ module crs_tree (
     output                     err_valid,
     output                     err_ue,
     output [              5:0] err_mem,
-    output [             15:0] err_addr
+    output [             15:0] err_addr,
+    output [              2:0] err_ce_count,
+    output [              2:0] err_ue_count,
+    output                     err_lost
 );
 
 
@@ -97,6 +100,9 @@ module crs_tree (
   reg                                 err_ue_reg;
   reg     [                      5:0] err_mem_reg;
   reg     [        SOURCE_ADDR_W-1:0] err_addr_reg;
+  reg                                 err_lost_reg;
+  reg                                 sent_ue;
+  reg     [        SOURCE_ADDR_W-1:0] sent_addr;
   reg     [                      1:0] bank_bad_set_reg;
 
   wire    [                      6:0] slot_trees;
@@ -459,22 +465,49 @@ module crs_tree (
     source_any  = 1'b0;
     for (i = SOURCES - 1; i >= 0; i = i - 1) begin
       if (hold_valid_reg[i]) begin
-        source_pick = i[3:0];
-        source_any  = 1'b1;
+        source_take    = {SOURCES{1'b0}};
+        source_take[i] = 1'b1;
+        source_pick    = i[3:0];
+        source_any     = 1'b1;
       end
     end
-    if (source_any) source_take[source_pick] = 1'b1;
+  end
+
+  // the one-hot take selects the report, so no index reaches past the holding places
+  always @(*) begin
+    sent_ue   = 1'b0;
+    sent_addr = {SOURCE_ADDR_W{1'b0}};
+    for (i = 0; i < SOURCES; i = i + 1) begin
+      sent_ue   = sent_ue | (source_take[i] & hold_ue_reg[i]);
+      sent_addr = sent_addr |
+          ({SOURCE_ADDR_W{source_take[i]}} & hold_addr_reg[i*SOURCE_ADDR_W+:SOURCE_ADDR_W]);
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_valid_reg <= {SOURCES{1'b0}};
       err_valid_reg  <= 1'b0;
+      err_lost_reg   <= 1'b0;
     end else begin
       hold_valid_reg <= (hold_valid_reg & ~source_take) | source_valid;
       err_valid_reg  <= source_any;
+      err_lost_reg   <= |(hold_valid_reg & ~source_take & source_valid);
     end
   end
+
+  crs_err_count #(
+      .SOURCES(SOURCES)
+  ) u_err_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .found_valid(source_valid),
+      .found_ue(source_ue),
+      .ce_count(err_ce_count),
+      .ue_count(err_ue_count)
+  );
+
+  assign err_lost = err_lost_reg;
 
   // a report that finds its place still full replaces the waiting one
   always @(posedge clk) begin
@@ -484,8 +517,8 @@ module crs_tree (
         hold_addr_reg[i*SOURCE_ADDR_W+:SOURCE_ADDR_W] <= source_addr[i*SOURCE_ADDR_W+:SOURCE_ADDR_W];
       end
     end
-    err_ue_reg   <= hold_ue_reg[source_pick];
-    err_addr_reg <= hold_addr_reg[source_pick*SOURCE_ADDR_W+:SOURCE_ADDR_W];
+    err_ue_reg   <= sent_ue;
+    err_addr_reg <= sent_addr;
     case (source_pick)
       4'd8: err_mem_reg <= `CRS_MEM_ROOT0;
       4'd9: err_mem_reg <= `CRS_MEM_ROOT1;

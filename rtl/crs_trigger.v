@@ -56,7 +56,10 @@ module crs_trigger (
     output                           err_valid,
     output                           err_ue,
     output     [                5:0] err_mem,
-    output     [               15:0] err_addr
+    output     [               15:0] err_addr,
+    output     [                2:0] err_ce_count,
+    output     [                2:0] err_ue_count,
+    output                           err_lost
 );
 
   localparam CHANNELS = `CRS_CHANNELS;
@@ -515,5 +518,19 @@ module crs_trigger (
 
   assign err_mem  = `CRS_MEM_THRESHOLD;
   assign err_addr = {11'd0, snap_err_addr};
+
+  // one memory, so every report reaches the port
+  crs_err_count #(
+      .SOURCES(1)
+  ) u_err_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .found_valid(err_valid),
+      .found_ue(err_ue),
+      .ce_count(err_ce_count),
+      .ue_count(err_ue_count)
+  );
+
+  assign err_lost = 1'b0;
 
 endmodule

@@ -57,6 +57,9 @@ module tb_capture;
   wire err_ue;
   wire [5:0] err_mem;
   wire [15:0] err_addr;
+  wire [2:0] err_ce_count;
+  wire [2:0] err_ue_count;
+  wire err_lost;
 
   always #5 clk = ~clk;
 
@@ -102,7 +105,10 @@ module tb_capture;
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
-      .err_addr(err_addr)
+      .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost)
   );
 
   int seed = 1;
@@ -669,6 +675,49 @@ module tb_capture;
     end
   end
 
+  // the unit's counts give every word its macros found, at most seven a cycle and the rest in
+  // later cycles, and no report is lost in this testbench
+  int count_rest_ce = 0;
+  int count_rest_ue = 0;
+  int count_due_ce = 0;
+  int count_due_ue = 0;
+  int words_counted = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_rest_ce = 0;
+      count_rest_ue = 0;
+      count_due_ce  = 0;
+      count_due_ue  = 0;
+    end else begin
+      int found_ce;
+      int found_ue;
+      checks++;
+      if (int'(err_ce_count) != count_due_ce || int'(err_ue_count) != count_due_ue || err_lost)
+        fail($sformatf(
+             "unit counts ce %0d ue %0d lost %0d, expected ce %0d ue %0d lost 0",
+             err_ce_count,
+             err_ue_count,
+             err_lost,
+             count_due_ce,
+             count_due_ue
+             ));
+      words_counted += int'(err_ce_count) + int'(err_ue_count);
+      found_ce = 0;
+      found_ue = 0;
+      for (int k = 0; k < 8; k++) begin
+        if (u_dut.ring_err_valid[k] && u_dut.ring_err_ue[k]) found_ue++;
+        else if (u_dut.ring_err_valid[k]) found_ce++;
+      end
+      count_rest_ce += found_ce;
+      count_rest_ue += found_ue;
+      count_due_ce = (count_rest_ce > 7) ? 7 : count_rest_ce;
+      count_due_ue = (count_rest_ue > 7) ? 7 : count_rest_ue;
+      count_rest_ce -= count_due_ce;
+      count_rest_ue -= count_due_ue;
+    end
+  end
+
   // upsets
   task automatic flip_ring(int macro, int addr, int bit_index);
     case (macro)
@@ -954,9 +1003,9 @@ module tb_capture;
     end
 
     $display(
-        "capture: events %0d drops %0d samples %0d pads %0d fills %0d hwm-cycles %0d upsets %0d read %0d reports %0d/%0d resets %0d",
+        "capture: events %0d drops %0d samples %0d pads %0d fills %0d hwm-cycles %0d upsets %0d read %0d reports %0d/%0d resets %0d counted %0d",
         events, drops, samples, pads, fills, pauses_held, flips_planted, upsets_read, reports_ce,
-        reports_ue, resets);
+        reports_ue, resets, words_counted);
     if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
     else $display("RESULT tb_capture FAIL errors=%0d", errors);
     $finish;

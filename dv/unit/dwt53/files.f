@@ -5,6 +5,7 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
+rtl/crs_err_count.v
 rtl/crs_dwt_sched.v
 rtl/crs_dwt53_errq.v
 rtl/crs_dwt53_outq.v

@@ -98,6 +98,9 @@ module tb_dwt53;
   logic err_ue;
   logic [5:0] err_mem;
   logic [15:0] err_addr;
+  logic [2:0] err_ce_count;
+  logic [2:0] err_ue_count;
+  logic err_lost;
 
   crs_dwt_sched u_sched (
       .clk(clk),
@@ -149,7 +152,10 @@ module tb_dwt53;
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
-      .err_addr(err_addr)
+      .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost)
   );
 
   // the coder on the engine's output, so the payload of a window is checked end to end
@@ -163,6 +169,9 @@ module tb_dwt53;
   logic rice_err_ue;
   logic [5:0] rice_err_mem;
   logic [15:0] rice_err_addr;
+  logic [2:0] rice_err_ce_count;
+  logic [2:0] rice_err_ue_count;
+  logic rice_err_lost;
 
   crs_rice u_rice (
       .clk(clk),
@@ -185,7 +194,10 @@ module tb_dwt53;
       .err_valid(rice_err_valid),
       .err_ue(rice_err_ue),
       .err_mem(rice_err_mem),
-      .err_addr(rice_err_addr)
+      .err_addr(rice_err_addr),
+      .err_ce_count(rice_err_ce_count),
+      .err_ue_count(rice_err_ue_count),
+      .err_lost(rice_err_lost)
   );
 
   // full-rate events finish within the schedule's own length plus the pipeline

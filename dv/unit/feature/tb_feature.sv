@@ -51,6 +51,9 @@ module tb_feature;
   logic          err_ue;
   logic   [ 5:0] err_mem;
   logic   [15:0] err_addr;
+  logic [2:0] err_ce_count;
+  logic [2:0] err_ue_count;
+  logic err_lost;
 
   int            seed = 1;
   int            checks = 0;
@@ -111,7 +114,10 @@ module tb_feature;
       .err_valid     (err_valid),
       .err_ue        (err_ue),
       .err_mem       (err_mem),
-      .err_addr      (err_addr)
+      .err_addr      (err_addr),
+      .err_ce_count  (err_ce_count),
+      .err_ue_count  (err_ue_count),
+      .err_lost      (err_lost)
   );
 
   always #5 clk = ~clk;

@@ -44,6 +44,9 @@ module tb_front_end;
   wire          err_ue;
   wire  [  5:0] err_mem;
   wire  [ 15:0] err_addr;
+  wire [2:0] err_ce_count;
+  wire [2:0] err_ue_count;
+  wire err_lost;
 
   crs_front_end u_dut (
       .clk(clk),
@@ -76,7 +79,10 @@ module tb_front_end;
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
-      .err_addr(err_addr)
+      .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost)
   );
 
   always #5 clk = ~clk;

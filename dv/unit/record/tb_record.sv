@@ -61,6 +61,9 @@ module tb_record;
   wire err_ue;
   wire [5:0] err_mem;
   wire [15:0] err_addr;
+  wire [2:0] err_ce_count;
+  wire [2:0] err_ue_count;
+  wire err_lost;
   wire tmr_fix;
 
   // axi
@@ -130,6 +133,9 @@ module tb_record;
       .err_ue(err_ue),
       .err_mem(err_mem),
       .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost),
       .tmr_fix(tmr_fix),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),

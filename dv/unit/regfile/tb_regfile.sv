@@ -121,6 +121,20 @@ module tb_regfile;
   logic [ERR_PORTS-1:0] err_ue = '0;
   logic [6*ERR_PORTS-1:0] err_mem = '0;
   logic [16*ERR_PORTS-1:0] err_addr = '0;
+  logic [3*ERR_PORTS-1:0] err_ce_count;
+  logic [3*ERR_PORTS-1:0] err_ue_count;
+  logic [ERR_PORTS-1:0] err_lost = '0;
+  // words a unit counts beyond its reports, as when its queue is full
+  logic [3*ERR_PORTS-1:0] extra_ce_count = '0;
+  logic [3*ERR_PORTS-1:0] extra_ue_count = '0;
+
+  // each report is also one counted word, as a unit without a queue gives it
+  always_comb begin
+    for (int p = 0; p < ERR_PORTS; p++) begin
+      err_ce_count[3*p+:3] = 3'(err_valid[p] & ~err_ue[p]) + extra_ce_count[3*p+:3];
+      err_ue_count[3*p+:3] = 3'(err_valid[p] & err_ue[p]) + extra_ue_count[3*p+:3];
+    end
+  end
 
   wire [31:0] bank_id;
   wire [13:0] bank_trees;
@@ -1700,6 +1714,35 @@ module tb_regfile;
     expect_read(A_ERRLOG_ENTRY, {1'b1, 1'b0, 8'd0, 6'd46, 12'h0, flipped_word}, "log's own entry");
     write_reg(A_CMD, 32'h8);
     clear_counters();
+
+    // the largest counts of every port in one cycle, with no report
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    extra_ce_count = {ERR_PORTS{3'd7}};
+    extra_ue_count = {ERR_PORTS{3'd6}};
+    step();
+    extra_ce_count = '0;
+    extra_ue_count = {ERR_PORTS{3'd1}};
+    step();
+    extra_ue_count = '0;
+    step(4);
+    expect_read(A_CE, 7 * ERR_PORTS, "CE from the counts of every port");
+    expect_read(A_UE, 7 * ERR_PORTS, "UE from the counts of every port");
+    expect_read(A_ERRLOG_STATUS, 32'h0, "counts alone log nothing");
+    read_reg(A_IRQ_STATUS, data);
+    check(data[4] && data[11] && !data[13], $sformatf("UE and CE raised by counts: %h", data));
+
+    // a report that a unit's queue could not hold sets OVERFLOW
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    err_lost[ERR_PORTS-1] = 1'b1;
+    step();
+    err_lost = '0;
+    step(4);
+    expect_read(A_ERRLOG_STATUS, 32'h100, "OVERFLOW from a lost unit report");
+    expect_read(A_CE, 7 * ERR_PORTS, "a lost report adds no count");
+    read_reg(A_IRQ_STATUS, data);
+    check(data[13] && !data[4] && !data[11], $sformatf("ERRLOG_OVERFLOW alone raised: %h", data));
+    clear_counters();
+    expect_read(A_ERRLOG_STATUS, 32'h0, "OVERFLOW cleared by COUNTERS_CLEAR");
   endtask
 
   // scrub tick, time, record writer errors

@@ -5,6 +5,7 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
+rtl/crs_err_count.v
 rtl/crs_rice_pack.v
 rtl/crs_rice.v
 dv/checkers/crs_ram_flop_upset.sv

@@ -52,6 +52,9 @@ module tb_rice;
   logic err_ue;
   logic [5:0] err_mem;
   logic [15:0] err_addr;
+  logic [2:0] err_ce_count;
+  logic [2:0] err_ue_count;
+  logic err_lost;
 
   crs_rice u_rice (
       .clk(clk),
@@ -74,7 +77,10 @@ module tb_rice;
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
-      .err_addr(err_addr)
+      .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost)
   );
 
   int seed = 1;

@@ -5,6 +5,7 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
+rtl/crs_err_count.v
 rtl/crs_trigger_hit.v
 rtl/crs_trigger.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v

@@ -66,6 +66,9 @@ module tb_trigger;
   wire                 err_ue;
   wire  [         5:0] err_mem;
   wire  [        15:0] err_addr;
+  wire [2:0] err_ce_count;
+  wire [2:0] err_ue_count;
+  wire err_lost;
 
   crs_trigger u_dut (
       .clk(clk),
@@ -123,7 +126,10 @@ module tb_trigger;
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
-      .err_addr(err_addr)
+      .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost)
   );
 
   always #5 clk = ~clk;
