@@ -14,6 +14,7 @@ rtl/crs_dwt97_path.v
 rtl/crs_dwt97_errq.v
 rtl/crs_dwt97.v
 rtl/crs_dwt_sched.v
+rtl/crs_err_count.v
 rtl/crs_err_log.v
 rtl/crs_feature.v
 rtl/crs_front_end.v
