@@ -86,128 +86,128 @@ module crs_dwt97 (
   endfunction
 
   // level state, the same for every channel, updated at the end of each frame
-  reg                             stored_reg;
-  reg         [ LEVELS*PAIR_W-1:0] pairs_reg;
-  reg         [      LEVELS*2-1:0] finish_reg;
-  reg         [LEVELS*COUNT_W-1:0] count_reg;
-  reg         [ LEVELS*HEAD_W-1:0] head_reg;
-  reg         [ LEVELS*TAIL_W-1:0] tail_reg;
+  reg                               stored_reg;
+  reg         [  LEVELS*PAIR_W-1:0] pairs_reg;
+  reg         [       LEVELS*2-1:0] finish_reg;
+  reg         [ LEVELS*COUNT_W-1:0] count_reg;
+  reg         [  LEVELS*HEAD_W-1:0] head_reg;
+  reg         [  LEVELS*TAIL_W-1:0] tail_reg;
   // verilator lint_off UNUSEDSIGNAL
   // watched by the bound checker, a low is never consumed in the frame after its push
-  reg         [        LEVELS-1:0] landed_reg;
+  reg         [         LEVELS-1:0] landed_reg;
   // verilator lint_on UNUSEDSIGNAL
   reg         [CHANNELS*LEVELS-1:0] written_reg;
 
   // slot decision
-  wire                            stored_now;
-  wire                            store;
-  reg         [        LEVELS-1:0] can_consume;
-  reg         [        LEVELS-1:0] can_finish;
-  wire        [        LEVELS-1:0] has_step;
-  reg         [              2:0] lowest_index;
-  reg                             lowest_found;
-  wire        [              2:0] window_index;
-  wire                            step;
-  wire        [              2:0] step_index;
-  reg         [       PAIR_W-1:0] step_pairs;
-  reg         [              1:0] step_finish;
-  reg         [       HEAD_W-1:0] step_head;
-  reg                             consume;
-  reg                             window_step;
-  wire                            out;
-  wire                            push;
-  wire        [              2:0] push_index;
-  reg         [       TAIL_W-1:0] push_tail;
-  wire                            frame_end;
+  wire                              stored_now;
+  wire                              store;
+  reg         [         LEVELS-1:0] can_consume;
+  reg         [         LEVELS-1:0] can_finish;
+  wire        [         LEVELS-1:0] has_step;
+  reg         [                2:0] lowest_index;
+  reg                               lowest_found;
+  wire        [                2:0] window_index;
+  wire                              step;
+  wire        [                2:0] step_index;
+  reg         [         PAIR_W-1:0] step_pairs;
+  reg         [                1:0] step_finish;
+  reg         [         HEAD_W-1:0] step_head;
+  reg                               consume;
+  reg                               window_step;
+  wire                              out;
+  wire                              push;
+  wire        [                2:0] push_index;
+  reg         [         TAIL_W-1:0] push_tail;
+  wire                              frame_end;
 
   // control pipeline, reset
-  reg         [     OUT_STAGE:1] valid_pipe_reg;
-  reg         [     OUT_STAGE:1] step_pipe_reg;
-  reg         [     OUT_STAGE:1] out_pipe_reg;
-  reg         [     OUT_STAGE:1] last_pipe_reg;
+  reg         [        OUT_STAGE:1] valid_pipe_reg;
+  reg         [        OUT_STAGE:1] step_pipe_reg;
+  reg         [        OUT_STAGE:1] out_pipe_reg;
+  reg         [        OUT_STAGE:1] last_pipe_reg;
 
   // control fields up to the operand stage
-  reg         [              2:0] s1_index_reg;
-  reg         [              2:0] s2_index_reg;
-  reg         [              3:0] s1_channel_reg;
-  reg         [              3:0] s2_channel_reg;
-  reg         [              4:0] s1_mode_reg;
-  reg         [              4:0] s2_mode_reg;
-  reg         [     SAMPLE_W-1:0] s1_sample_reg;
-  reg         [     SAMPLE_W-1:0] s2_sample_reg;
-  reg         [       TAIL_W-1:0] s1_push_reg;
-  reg         [       TAIL_W-1:0] s2_push_reg;
-  reg                             s1_first_reg;
-  reg                             s2_first_reg;
-  reg                             s1_ue_reg;
-  reg                             s2_ue_reg;
-  reg                             event_ue_reg;
+  reg         [                2:0] s1_index_reg;
+  reg         [                2:0] s2_index_reg;
+  reg         [                3:0] s1_channel_reg;
+  reg         [                3:0] s2_channel_reg;
+  reg         [                4:0] s1_mode_reg;
+  reg         [                4:0] s2_mode_reg;
+  reg         [       SAMPLE_W-1:0] s1_sample_reg;
+  reg         [       SAMPLE_W-1:0] s2_sample_reg;
+  reg         [         TAIL_W-1:0] s1_push_reg;
+  reg         [         TAIL_W-1:0] s2_push_reg;
+  reg                               s1_first_reg;
+  reg                               s2_first_reg;
+  reg                               s1_ue_reg;
+  reg                               s2_ue_reg;
+  reg                               event_ue_reg;
 
   // fields carried from the operand stage
-  wire        [              2:0] w_index;
-  wire        [              3:0] w_channel;
-  wire        [        VAL_W-1:0] w_x_even;
-  wire        [        VAL_W-1:0] w_x_odd;
-  wire        [              2:0] o_index;
-  wire        [              3:0] o_channel;
-  wire        [       TAIL_W-1:0] o_push;
-  wire                            o_event_ue;
+  wire        [                2:0] w_index;
+  wire        [                3:0] w_channel;
+  wire        [          VAL_W-1:0] w_x_even;
+  wire        [          VAL_W-1:0] w_x_odd;
+  wire        [                2:0] o_index;
+  wire        [                3:0] o_channel;
+  wire        [         TAIL_W-1:0] o_push;
+  wire                              o_event_ue;
 
   // memory ports
-  wire        [       SOURCES-1:0] mem_init_busy;
-  wire        [       SOURCES-1:0] report_valid;
-  wire        [       SOURCES-1:0] report_ue;
-  wire        [    16*SOURCES-1:0] report_addr;
-  wire        [     6*SOURCES-1:0] report_mem;
-  wire        [       SOURCES-1:0] rsp_ue;
-  wire        [        LEVELS-1:0] ctx_read;
-  wire        [        LEVELS-1:0] ctx_write;
-  wire        [        LEVELS-1:0] ctx_rsp_valid;
-  wire        [  LEVELS*CTX_W-1:0] ctx_rsp_data;
-  wire                            sample_read;
-  wire                            sample_rsp_valid;
-  wire        [     SAMPLE_W-1:0] sample_rsp_data;
-  wire        [        LEVELS-1:1] queue_read;
-  wire        [       QADDR_W-1:0] queue_rd_addr;
-  wire        [        QUEUES-1:0] queue_rsp_valid;
-  wire        [  QUEUES*VAL_W-1:0] queue_rsp_data;
-  wire        [        QUEUES-1:0] queue_write;
-  wire        [       QADDR_W-1:0] queue_wr_addr;
+  wire        [        SOURCES-1:0] mem_init_busy;
+  wire        [        SOURCES-1:0] report_valid;
+  wire        [        SOURCES-1:0] report_ue;
+  wire        [     16*SOURCES-1:0] report_addr;
+  wire        [      6*SOURCES-1:0] report_mem;
+  wire        [        SOURCES-1:0] rsp_ue;
+  wire        [         LEVELS-1:0] ctx_read;
+  wire        [         LEVELS-1:0] ctx_write;
+  wire        [         LEVELS-1:0] ctx_rsp_valid;
+  wire        [   LEVELS*CTX_W-1:0] ctx_rsp_data;
+  wire                              sample_read;
+  wire                              sample_rsp_valid;
+  wire        [       SAMPLE_W-1:0] sample_rsp_data;
+  wire        [         LEVELS-1:1] queue_read;
+  wire        [        QADDR_W-1:0] queue_rd_addr;
+  wire        [         QUEUES-1:0] queue_rsp_valid;
+  wire        [   QUEUES*VAL_W-1:0] queue_rsp_data;
+  wire        [         QUEUES-1:0] queue_write;
+  wire        [        QADDR_W-1:0] queue_wr_addr;
 
   // operand stage
-  reg         [        CTX_W-1:0] ctx_word;
-  reg         [        VAL_W-1:0] x_even;
-  reg         [        VAL_W-1:0] x_odd;
-  reg         [        VAL_W-1:0] a_prev;
-  reg         [        VAL_W-1:0] b_prev;
-  reg         [        VAL_W-1:0] d_prev;
-  reg         [        VAL_W-1:0] even_in;
-  reg         [        VAL_W-1:0] odd_in;
-  wire        [        VAL_W-1:0] x_right;
-  wire        [        VAL_W-1:0] x_even_next;
-  wire        [        VAL_W-1:0] x_odd_next;
-  wire                            s2_consume;
-  wire                            s2_mirror;
-  wire                            s2_a_edge;
-  wire                            s2_b_edge;
-  wire                            s2_d_edge;
-  wire                            event_ue_next;
+  reg         [          CTX_W-1:0] ctx_word;
+  reg         [          VAL_W-1:0] x_even;
+  reg         [          VAL_W-1:0] x_odd;
+  reg         [          VAL_W-1:0] a_prev;
+  reg         [          VAL_W-1:0] b_prev;
+  reg         [          VAL_W-1:0] d_prev;
+  reg         [          VAL_W-1:0] even_in;
+  reg         [          VAL_W-1:0] odd_in;
+  wire        [          VAL_W-1:0] x_right;
+  wire        [          VAL_W-1:0] x_even_next;
+  wire        [          VAL_W-1:0] x_odd_next;
+  wire                              s2_consume;
+  wire                              s2_mirror;
+  wire                              s2_a_edge;
+  wire                              s2_b_edge;
+  wire                              s2_d_edge;
+  wire                              event_ue_next;
 
   // datapath results
-  wire signed [        VAL_W-1:0] a_next;
-  wire signed [        VAL_W-1:0] b_next;
-  wire signed [        VAL_W-1:0] d_next;
-  wire signed [             15:0] detail_coef;
-  wire signed [             19:0] detail_fine;
-  wire signed [        VAL_W-1:0] low;
-  wire signed [             15:0] approx_coef;
-  wire signed [             19:0] approx_fine;
+  wire signed [          VAL_W-1:0] a_next;
+  wire signed [          VAL_W-1:0] b_next;
+  wire signed [          VAL_W-1:0] d_next;
+  wire signed [               15:0] detail_coef;
+  wire signed [               19:0] detail_fine;
+  wire signed [          VAL_W-1:0] low;
+  wire signed [               15:0] approx_coef;
+  wire signed [               19:0] approx_fine;
   // verilator lint_off UNUSEDSIGNAL
   // wide values are watched by the bound checker only
-  wire        [            107:0] sum_wide;
-  wire        [            171:0] lift_wide;
-  wire        [             41:0] detail_product;
-  wire        [             41:0] low_product;
+  wire        [              107:0] sum_wide;
+  wire        [              171:0] lift_wide;
+  wire        [               41:0] detail_product;
+  wire        [               41:0] low_product;
   // verilator lint_on UNUSEDSIGNAL
 
   // sign extension of a sample to the internal format
@@ -305,8 +305,9 @@ module crs_dwt97 (
           end
           if (consume && level != 0) begin
             count_reg[level*COUNT_W+:COUNT_W] <= count_reg[level*COUNT_W+:COUNT_W] - 3'd2;
-            head_reg[level*HEAD_W+:HEAD_W] <= (step_head == last_head(level)) ?
-                {HEAD_W{1'b0}} : step_head + 1'b1;
+            head_reg[level*HEAD_W+:HEAD_W] <= (step_head == last_head(
+                level
+            )) ? {HEAD_W{1'b0}} : step_head + 1'b1;
           end
           if (!consume) begin
             finish_reg[level*2+:2] <= step_finish + 1'b1;
@@ -314,8 +315,9 @@ module crs_dwt97 (
         end
         if (push && push_index == level[2:0]) begin
           count_reg[level*COUNT_W+:COUNT_W] <= count_reg[level*COUNT_W+:COUNT_W] + 3'd1;
-          tail_reg[level*TAIL_W+:TAIL_W] <= (push_tail == last_tail(level)) ?
-              {TAIL_W{1'b0}} : push_tail + 1'b1;
+          tail_reg[level*TAIL_W+:TAIL_W] <= (push_tail == last_tail(
+              level
+          )) ? {TAIL_W{1'b0}} : push_tail + 1'b1;
         end
         landed_reg[level] <= push && push_index == level[2:0];
       end
@@ -353,27 +355,27 @@ module crs_dwt97 (
 
   // mode bits: consume, mirrored right input, and the three edge rules
   always @(posedge clk) begin
-    s1_index_reg   <= step_index;
+    s1_index_reg <= step_index;
     s1_channel_reg <= slot_channel;
-    s1_mode_reg    <= {
+    s1_mode_reg <= {
       consume,
       ~consume,
       consume & (step_pairs == 11'd1),
       ~consume & (step_finish == 2'd1),
       consume & (step_pairs == 11'd2)
     };
-    s1_sample_reg  <= slot_sample;
-    s1_push_reg    <= push_tail;
-    s1_first_reg   <= slot_first;
-    s1_ue_reg      <= slot_ue;
+    s1_sample_reg <= slot_sample;
+    s1_push_reg <= push_tail;
+    s1_first_reg <= slot_first;
+    s1_ue_reg <= slot_ue;
 
-    s2_index_reg   <= s1_index_reg;
+    s2_index_reg <= s1_index_reg;
     s2_channel_reg <= s1_channel_reg;
-    s2_mode_reg    <= s1_mode_reg;
-    s2_sample_reg  <= s1_sample_reg;
-    s2_push_reg    <= s1_push_reg;
-    s2_first_reg   <= s1_first_reg;
-    s2_ue_reg      <= s1_ue_reg;
+    s2_mode_reg <= s1_mode_reg;
+    s2_sample_reg <= s1_sample_reg;
+    s2_push_reg <= s1_push_reg;
+    s2_first_reg <= s1_first_reg;
+    s2_ue_reg <= s1_ue_reg;
   end
 
   assign s2_consume = s2_mode_reg[4];
@@ -558,13 +560,13 @@ module crs_dwt97 (
       end
     end
     if (s2_index_reg == 3'd0) begin
-      x_even = sample_value(ctx_word[0+:SAMPLE_W]);
-      x_odd  = sample_value(ctx_word[SAMPLE_W+:SAMPLE_W]);
-      a_prev = ctx_word[2*SAMPLE_W+:VAL_W];
-      b_prev = ctx_word[2*SAMPLE_W+VAL_W+:VAL_W];
-      d_prev = ctx_word[2*SAMPLE_W+2*VAL_W+:VAL_W];
+      x_even  = sample_value(ctx_word[0+:SAMPLE_W]);
+      x_odd   = sample_value(ctx_word[SAMPLE_W+:SAMPLE_W]);
+      a_prev  = ctx_word[2*SAMPLE_W+:VAL_W];
+      b_prev  = ctx_word[2*SAMPLE_W+VAL_W+:VAL_W];
+      d_prev  = ctx_word[2*SAMPLE_W+2*VAL_W+:VAL_W];
       even_in = sample_rsp_valid ? sample_value(sample_rsp_data) : {VAL_W{1'b0}};
-      odd_in = sample_value(s2_sample_reg);
+      odd_in  = sample_value(s2_sample_reg);
     end else begin
       x_even = ctx_word[0+:VAL_W];
       x_odd  = ctx_word[VAL_W+:VAL_W];

@@ -1,19 +1,19 @@
 module crs_dwt97_errq #(
     parameter SOURCES = 14
 ) (
-    input                     clk,
-    input                     rst_n,
-    input  [     SOURCES-1:0] report_valid,
-    input  [     SOURCES-1:0] report_ue,
-    input  [   6*SOURCES-1:0] report_mem,
-    input  [  16*SOURCES-1:0] report_addr,
-    output                    err_valid,
-    output                    err_ue,
-    output [             5:0] err_mem,
-    output [            15:0] err_addr,
-    output [             2:0] err_ce_count,
-    output [             2:0] err_ue_count,
-    output                    err_lost
+    input                   clk,
+    input                   rst_n,
+    input  [   SOURCES-1:0] report_valid,
+    input  [   SOURCES-1:0] report_ue,
+    input  [ 6*SOURCES-1:0] report_mem,
+    input  [16*SOURCES-1:0] report_addr,
+    output                  err_valid,
+    output                  err_ue,
+    output [           5:0] err_mem,
+    output [          15:0] err_addr,
+    output [           2:0] err_ce_count,
+    output [           2:0] err_ue_count,
+    output                  err_lost
 );
 
   localparam DEPTH = 2;
@@ -22,32 +22,32 @@ module crs_dwt97_errq #(
   localparam TALLY_W = 8;
   localparam [TALLY_W-1:0] COUNT_MAX = 8'd7;
 
-  reg  [  DEPTH*ENTRY_W-1:0] queue_reg;
-  reg  [        COUNT_W-1:0] count_reg;
-  reg                        err_valid_reg;
-  reg  [        ENTRY_W-1:0] err_entry_reg;
-  reg                        err_lost_reg;
-  reg  [        TALLY_W-1:0] ce_pending_reg;
-  reg  [        TALLY_W-1:0] ue_pending_reg;
-  reg  [        TALLY_W-1:0] lost_pending_reg;
+  reg  [DEPTH*ENTRY_W-1:0] queue_reg;
+  reg  [      COUNT_W-1:0] count_reg;
+  reg                      err_valid_reg;
+  reg  [      ENTRY_W-1:0] err_entry_reg;
+  reg                      err_lost_reg;
+  reg  [      TALLY_W-1:0] ce_pending_reg;
+  reg  [      TALLY_W-1:0] ue_pending_reg;
+  reg  [      TALLY_W-1:0] lost_pending_reg;
   reg  [              2:0] ce_count_reg;
   reg  [              2:0] ue_count_reg;
 
-  reg  [  DEPTH*ENTRY_W-1:0] queue_next;
-  reg  [        COUNT_W-1:0] count_next;
-  reg  [        TALLY_W-1:0] ce_new;
-  reg  [        TALLY_W-1:0] ue_new;
-  reg                        first_valid;
-  reg                        second_valid;
-  reg  [        ENTRY_W-1:0] first_entry;
-  reg  [        ENTRY_W-1:0] second_entry;
-  wire                       pop;
-  wire [        COUNT_W-1:0] kept;
-  wire [        TALLY_W-1:0] ce_total;
-  wire [        TALLY_W-1:0] ue_total;
-  wire [        TALLY_W-1:0] ce_out;
-  wire [        TALLY_W-1:0] ue_out;
-  wire [        TALLY_W-1:0] lost_total;
+  reg  [DEPTH*ENTRY_W-1:0] queue_next;
+  reg  [      COUNT_W-1:0] count_next;
+  reg  [      TALLY_W-1:0] ce_new;
+  reg  [      TALLY_W-1:0] ue_new;
+  reg                      first_valid;
+  reg                      second_valid;
+  reg  [      ENTRY_W-1:0] first_entry;
+  reg  [      ENTRY_W-1:0] second_entry;
+  wire                     pop;
+  wire [      COUNT_W-1:0] kept;
+  wire [      TALLY_W-1:0] ce_total;
+  wire [      TALLY_W-1:0] ue_total;
+  wire [      TALLY_W-1:0] ce_out;
+  wire [      TALLY_W-1:0] ue_out;
+  wire [      TALLY_W-1:0] lost_total;
 
   // population count as a sum of four-bit group counts, so the adders form a shallow tree
   function [TALLY_W-1:0] ones;
@@ -58,7 +58,7 @@ module crs_dwt97_errq #(
     integer group;
     begin
       padded = {{4 * ((SOURCES + 3) / 4) - SOURCES{1'b0}}, flags};
-      ones = {TALLY_W{1'b0}};
+      ones   = {TALLY_W{1'b0}};
       for (group = 0; group < (SOURCES + 3) / 4; group = group + 1) begin
         pair_high = {1'b0, padded[4*group+3]} + {1'b0, padded[4*group+2]};
         pair_low = {1'b0, padded[4*group+1]} + {1'b0, padded[4*group]};

@@ -16,11 +16,11 @@ module crs_dwt97_lift #(
   localparam PROD_W = SUM_W + 16;
   localparam [PROD_W-1:0] HALF = {{PROD_W - 1{1'b0}}, 1'b1} << (SHIFT - 1);
 
-  reg  signed [ SUM_W-1:0] sum_reg;
-  reg  signed [ VAL_W-1:0] base1_reg;
-  reg  signed [ VAL_W-1:0] base2_reg;
-  reg  signed [ VAL_W-1:0] base3_reg;
-  reg  signed [PROD_W-1:0] result_reg;
+  reg signed  [ SUM_W-1:0] sum_reg;
+  reg signed  [ VAL_W-1:0] base1_reg;
+  reg signed  [ VAL_W-1:0] base2_reg;
+  reg signed  [ VAL_W-1:0] base3_reg;
+  reg signed  [PROD_W-1:0] result_reg;
 
   wire signed [PROD_W-1:0] product;
   wire signed [PROD_W-1:0] rounded;

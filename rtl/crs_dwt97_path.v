@@ -1,22 +1,22 @@
 module crs_dwt97_path (
-    input                clk,
-    input  signed [25:0] x_even,
-    input  signed [25:0] x_odd,
-    input  signed [25:0] x_right,
-    input  signed [25:0] a_prev,
-    input  signed [25:0] b_prev,
-    input  signed [25:0] d_prev,
-    input                a_edge,
-    input                b_edge,
-    input                d_edge,
-    output signed [25:0] a_next,
-    output signed [25:0] b_next,
-    output signed [25:0] d_next,
-    output signed [15:0] detail_coef,
-    output signed [19:0] detail_fine,
-    output signed [25:0] low,
-    output signed [15:0] approx_coef,
-    output signed [19:0] approx_fine,
+    input                 clk,
+    input  signed [ 25:0] x_even,
+    input  signed [ 25:0] x_odd,
+    input  signed [ 25:0] x_right,
+    input  signed [ 25:0] a_prev,
+    input  signed [ 25:0] b_prev,
+    input  signed [ 25:0] d_prev,
+    input                 a_edge,
+    input                 b_edge,
+    input                 d_edge,
+    output signed [ 25:0] a_next,
+    output signed [ 25:0] b_next,
+    output signed [ 25:0] d_next,
+    output signed [ 15:0] detail_coef,
+    output signed [ 19:0] detail_fine,
+    output signed [ 25:0] low,
+    output signed [ 15:0] approx_coef,
+    output signed [ 19:0] approx_fine,
     output        [107:0] sum_wide,
     output        [171:0] lift_wide,
     output        [ 41:0] detail_product,
@@ -94,11 +94,11 @@ module crs_dwt97_path (
   wire signed [PROD_W-1:0] approx_fine_wide;
   // verilator lint_on UNUSEDSIGNAL
 
-  reg  signed [      15:0] detail_coef_reg;
-  reg  signed [      19:0] detail_fine_reg;
-  reg  signed [ VAL_W-1:0] low_reg;
-  reg  signed [      15:0] approx_coef_reg;
-  reg  signed [      19:0] approx_fine_reg;
+  reg signed  [      15:0] detail_coef_reg;
+  reg signed  [      19:0] detail_fine_reg;
+  reg signed  [ VAL_W-1:0] low_reg;
+  reg signed  [      15:0] approx_coef_reg;
+  reg signed  [      19:0] approx_fine_reg;
 
   // a = x_odd + P(x_even + x_right, alpha)
   crs_dwt97_lift #(

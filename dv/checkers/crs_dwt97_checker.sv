@@ -79,21 +79,31 @@ module crs_dwt97_checker (
   for (genvar lift = 0; lift < 4; lift++) begin : g_lift
     a_lift_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        step_pipe_reg[6+4*lift] && !suspect[6+4*lift] |-> fits(lift_wide[lift*WIDE_W+:WIDE_W], VAL_W))
+        step_pipe_reg[6+4*lift] && !suspect[6+4*lift] |-> fits(
+        lift_wide[lift*WIDE_W+:WIDE_W], VAL_W
+    ))
     else fail($sformatf("a_lift_in_range %0d", lift));
   end
 
   // scaled outputs fit their widths, the low its 26 bits
   a_detail_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(detail_product, 23, 16) &&
-      rounded_fits(detail_product, 19, 20))
+      out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(
+      detail_product, 23, 16
+  ) && rounded_fits(
+      detail_product, 19, 20
+  ))
   else fail("a_detail_fits");
 
   a_low_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(low_product, 15, VAL_W) &&
-      rounded_fits(low_product, 24, 16) && rounded_fits(low_product, 20, 20))
+      out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(
+      low_product, 15, VAL_W
+  ) && rounded_fits(
+      low_product, 24, 16
+  ) && rounded_fits(
+      low_product, 20, 20
+  ))
   else fail("a_low_fits");
 
   a_band_range :
@@ -115,8 +125,9 @@ module crs_dwt97_checker (
   else fail("a_done_after_last");
 
   a_done_needs_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      c97_done |-> $past(slot_valid && slot_last, OUT_STAGE))
+  assert property (@(posedge clk) disable iff (!rst_n) c97_done |-> $past(
+      slot_valid && slot_last, OUT_STAGE
+  ))
   else fail("a_done_needs_last");
 
   a_ue_with_done :
