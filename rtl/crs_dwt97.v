@@ -47,12 +47,16 @@ module crs_dwt97 (
   localparam HEAD_W = 2;
   localparam TAIL_W = 3;
   localparam QADDR_W = 6;
+  localparam [2:0] TOP_INDEX = 3'd4;
+  localparam [3:0] LAST_CHANNEL = 4'd15;
 
   // context words: x_even, x_odd, a, b, d, with level-1 inputs kept as samples
   localparam CTX1_W = 2 * SAMPLE_W + 3 * VAL_W;
   localparam CTX_W = 5 * VAL_W;
 
-  // stages after the slot: operands, context write, output and queue write
+  // stages after the slot. A context word is written before the channel's next slot reads it, at
+  // least 16 cycles on, so it needs no bypass. A low is written later than that, and the step
+  // rule first consumes it two frames after the slot that made it.
   localparam OPERAND_STAGE = 2;
   localparam WRITE_STAGE = 14;
   localparam OUT_STAGE = 21;
@@ -97,6 +101,7 @@ module crs_dwt97 (
   reg         [         LEVELS-1:0] landed_reg;
   // verilator lint_on UNUSEDSIGNAL
   reg         [CHANNELS*LEVELS-1:0] written_reg;
+  reg         [               10:0] half_w_reg;
 
   // slot decision
   wire                              stored_now;
@@ -227,7 +232,7 @@ module crs_dwt97 (
     for (level = 0; level < LEVELS; level = level + 1) begin
       if (level == 0) can_consume[level] = stored_now & slot_has_sample;
       else can_consume[level] = (count_reg[level*COUNT_W+:COUNT_W] >= 3'd2);
-      can_finish[level] = (pairs_reg[level*PAIR_W+:PAIR_W] == (slot_w[11:1] >> level)) &&
+      can_finish[level] = (pairs_reg[level*PAIR_W+:PAIR_W] == (half_w_reg >> level)) &&
           (finish_reg[level*2+:2] != 2'd2);
     end
   end
@@ -273,9 +278,16 @@ module crs_dwt97 (
   end
 
   assign out = ~consume | (step_pairs >= 11'd2);
-  assign push = step & out & (step_index != 3'd4);
+  assign push = step & out & (step_index != TOP_INDEX);
   assign push_index = step_index + 3'd1;
-  assign frame_end = slot_valid & (slot_channel == 4'd15);
+  assign frame_end = slot_valid & (slot_channel == LAST_CHANNEL);
+
+  // W is taken from the previous slot, which keeps the input port out of the step decision; the
+  // first slot of an event has no step, and the event's later slots see its own W
+  always @(posedge clk) begin
+    if (!rst_n) half_w_reg <= 11'd0;
+    else if (slot_valid) half_w_reg <= slot_w[11:1];
+  end
 
   // level state update, once per frame on the last channel's slot
   always @(posedge clk) begin
@@ -640,7 +652,7 @@ module crs_dwt97 (
   assign c97_band = o_index;
   assign c97_data = detail_coef;
   assign c97_fine = detail_fine;
-  assign a5_valid = out_pipe_reg[OUT_STAGE] & (o_index == 3'd4);
+  assign a5_valid = out_pipe_reg[OUT_STAGE] & (o_index == TOP_INDEX);
   assign a5_data = approx_coef;
   assign a5_fine = approx_fine;
   assign c97_done = valid_pipe_reg[OUT_STAGE] & last_pipe_reg[OUT_STAGE];
