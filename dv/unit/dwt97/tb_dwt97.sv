@@ -1,0 +1,803 @@
+`timescale 1ns / 1ps
+`include "crs_defs.vh"
+
+module tb_dwt97;
+
+  import "DPI-C" function int dwt97_load(input string path);
+  import "DPI-C" function int dwt97_event_w(input int index);
+  import "DPI-C" function int dwt97_event_pattern(input int index);
+  import "DPI-C" function int dwt97_sample(
+    input int index,
+    input int channel,
+    input int frame
+  );
+  import "DPI-C" function void dwt97_begin(
+    input int buffer,
+    input int index
+  );
+  import "DPI-C" function int dwt97_check(
+    input int buffer,
+    input int channel,
+    input int band,
+    input int data,
+    input int fine
+  );
+  import "DPI-C" function int dwt97_seen(
+    input int buffer,
+    input int channel,
+    input int band
+  );
+  import "DPI-C" function void dwt97_expected(
+    input  int  buffer,
+    input  int  channel,
+    input  int  band,
+    input  int  index,
+    output int  data,
+    output int  fine,
+    output real value
+  );
+  import "DPI-C" function int dwt97_missing(input int buffer);
+  import "DPI-C" function int dwt97_first_missing(input int buffer);
+  import "DPI-C" function void dwt97_finish(
+    input int buffer,
+    input int accept
+  );
+  import "DPI-C" function real dwt97_worst(
+    input int band,
+    input int kind
+  );
+  import "DPI-C" function int dwt97_over_limit();
+  import "DPI-C" function int dwt97_process_id();
+
+  localparam int CHANNELS = 16;
+  localparam int BANDS = 6;
+  localparam int BAND_A5 = 5;
+  localparam int WATCHDOG_CYCLES = 20000;
+  // the last coefficient of a window is due by schedule frame W + 20, plus this many cycles
+  localparam int DRAIN_FRAMES = 20;
+  localparam longint PIPELINE_CYCLES = 32;
+
+  // check flags from dwt97_check
+  localparam int CHECK_INDEX = 1;
+  localparam int CHECK_DATA = 2;
+  localparam int CHECK_FINE = 4;
+  localparam int CHECK_FLOAT = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // readout stream driven by the testbench
+  logic rd_valid = 1'b0;
+  logic [3:0] rd_channel = '0;
+  logic [13:0] rd_sample = '0;
+  logic [10:0] rd_frame = '0;
+  logic rd_first = 1'b0;
+  logic rd_last = 1'b0;
+  logic rd_slot = 1'b0;
+  logic rd_ue = 1'b0;
+  logic [2*`CRS_SLOT_W-1:0] slot_info = '0;
+  logic pay_hwm = 1'b0;
+  logic scrub_tick = 1'b1;
+
+  logic slot_valid;
+  logic [3:0] slot_channel;
+  logic [2:0] slot_level;
+  logic [13:0] slot_sample;
+  logic slot_has_sample;
+  logic slot_first;
+  logic slot_last;
+  logic [11:0] slot_w;
+  logic slot_ue;
+  logic sched_idle;
+
+  logic init_busy;
+  logic c97_valid;
+  logic [3:0] c97_channel;
+  logic [2:0] c97_band;
+  logic [15:0] c97_data;
+  logic [19:0] c97_fine;
+  logic a5_valid;
+  logic [15:0] a5_data;
+  logic [19:0] a5_fine;
+  logic c97_done;
+  logic c97_ue;
+  logic err_valid;
+  logic err_ue;
+  logic [5:0] err_mem;
+  logic [15:0] err_addr;
+  logic [2:0] err_ce_count;
+  logic [2:0] err_ue_count;
+  logic err_lost;
+
+  crs_dwt_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_valid(rd_valid),
+      .rd_channel(rd_channel),
+      .rd_sample(rd_sample),
+      .rd_frame(rd_frame),
+      .rd_first(rd_first),
+      .rd_last(rd_last),
+      .rd_slot(rd_slot),
+      .rd_ue(rd_ue),
+      .slot_info(slot_info),
+      .pay_hwm(pay_hwm),
+      .slot_valid(slot_valid),
+      .slot_channel(slot_channel),
+      .slot_level(slot_level),
+      .slot_sample(slot_sample),
+      .slot_has_sample(slot_has_sample),
+      .slot_first(slot_first),
+      .slot_last(slot_last),
+      .slot_w(slot_w),
+      .slot_ue(slot_ue),
+      .sched_idle(sched_idle)
+  );
+
+  crs_dwt97 u_dwt97 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_valid(slot_valid),
+      .slot_channel(slot_channel),
+      .slot_level(slot_level),
+      .slot_sample(slot_sample),
+      .slot_has_sample(slot_has_sample),
+      .slot_first(slot_first),
+      .slot_last(slot_last),
+      .slot_w(slot_w),
+      .slot_ue(slot_ue),
+      .scrub_en(1'b1),
+      .scrub_tick(scrub_tick),
+      .init_busy(init_busy),
+      .c97_valid(c97_valid),
+      .c97_channel(c97_channel),
+      .c97_band(c97_band),
+      .c97_data(c97_data),
+      .c97_fine(c97_fine),
+      .a5_valid(a5_valid),
+      .a5_data(a5_data),
+      .a5_fine(a5_fine),
+      .c97_done(c97_done),
+      .c97_ue(c97_ue),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost)
+  );
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int seed = 1;
+  int errors = 0;
+  int checks = 0;
+  int event_total = 0;
+  int events_started = 0;
+  int events_done = 0;
+  int events_completed = 0;
+  int check_buffer = 0;
+  int idle_cycles = 0;
+  int hwm_burst = 0;
+  int hwm_percent = 0;
+  bit running = 1'b0;
+
+  // per buffer: the event, its length, what was injected and what its output did
+  int buffer_event[2];
+  int buffer_w[2];
+  bit buffer_ue[2];
+  string event_name[2];
+  longint slots_seen[2];
+  longint last_coef_slots[2];
+  longint last_coef_cycle[2];
+  int mismatches[2];
+  bit ue_counted[2];
+  int sched_buffer = 0;
+  int sched_events = 0;
+  longint drain_excess = -1000000;
+  longint done_delay = 0;
+
+  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips
+  int upset_mode = 0;
+  int upsets = 0;
+  int ce_total = 0;
+  int ue_total = 0;
+  int lost_total = 0;
+  int reports = 0;
+  int ue_reports = 0;
+  int flagged_events = 0;
+  int ue_events = 0;
+  int ue_percent = 10;
+  real run_worst = 0.0;
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rand_range(0, 99) < percent;
+  endfunction
+
+  function automatic string pattern_name(int pattern);
+    case (pattern)
+      0: return "random";
+      1: return "impulse";
+      2: return "alternate";
+      3: return "square";
+      4: return "rails";
+      5: return "worst";
+      6: return "small";
+      7: return "walk";
+      default: return "unknown";
+    endcase
+  endfunction
+
+  function automatic string band_name(int band);
+    return band == BAND_A5 ? "A5" : $sformatf("D%0d", band + 1);
+  endfunction
+
+  function automatic void fail(string message);
+    $error("%s", message);
+    errors++;
+  endfunction
+
+  // reset in mid-traffic: the events in flight are abandoned and the bookkeeping restarts
+  int reset_sample = -1;
+  int reset_drain = -1;
+  int resets = 0;
+  bit reset_past = 1'b0;
+
+  task automatic block_reset();
+    rd_valid <= 1'b0;
+    rd_first <= 1'b0;
+    rd_last <= 1'b0;
+    rd_ue <= 1'b0;
+    rst_n <= 1'b0;
+    repeat (rand_range(1, 6)) @(posedge clk);
+    events_started = 0;
+    events_done = 0;
+    check_buffer = 0;
+    sched_buffer = 0;
+    sched_events = 0;
+    resets++;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (init_busy) @(posedge clk);
+  endtask
+
+  // every output is quiet from the second cycle of a reset
+  always @(posedge clk) begin
+    reset_past <= !rst_n;
+    if (!rst_n && reset_past) begin
+      checks++;
+      if (slot_valid || c97_valid || a5_valid || c97_done || err_valid || err_ce_count != 0 ||
+          err_ue_count != 0 || err_lost || !sched_idle)
+        fail($sformatf(
+             "output active in reset: slot %0d c97 %0d a5 %0d done %0d err %0d ce %0d ue %0d lost %0d idle %0d",
+             slot_valid,
+             c97_valid,
+             a5_valid,
+             c97_done,
+             err_valid,
+             err_ce_count,
+             err_ue_count,
+             err_lost,
+             sched_idle
+             ));
+    end
+  end
+
+  // one window through the readout port, sample-major, with random gaps
+  task automatic run_event(int index, int gap_percent, int hwm_pct, bit inject_ue);
+    int buffer;
+    int w;
+    int ue_frame;
+    int ue_channel;
+    bit slot;
+    buffer = events_started % 2;
+    // a buffer is reused only after the event two back has finished
+    while (events_done + 1 < events_started) @(posedge clk);
+    w = dwt97_event_w(index);
+    dwt97_begin(buffer, index);
+    buffer_event[buffer] = index;
+    buffer_w[buffer] = w;
+    buffer_ue[buffer] = inject_ue;
+    mismatches[buffer] = 0;
+    ue_counted[buffer] = 1'b0;
+    last_coef_slots[buffer] = -1;
+    event_name[buffer] = $sformatf(
+        "event %0d w=%0d pattern=%s gaps=%0d%% hwm=%0d%%%s",
+        index,
+        w,
+        pattern_name(
+            dwt97_event_pattern(index)
+        ),
+        gap_percent,
+        hwm_pct,
+        inject_ue ? " slot_ue" : ""
+    );
+    events_started++;
+    ue_frame = rand_range(0, w - 1);
+    ue_channel = rand_range(0, CHANNELS - 1);
+    slot = 1'($urandom);
+    hwm_percent = hwm_pct;
+
+    // the other slot carries an unrelated length
+    slot_info[slot*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(w);
+    slot_info[(1-slot)*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(rand_range(8, 64) * 32);
+
+    for (int k = 0; k < w; k++) begin
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (k * CHANNELS + c == reset_sample) begin
+          reset_sample = -1;
+          block_reset();
+          return;
+        end
+        while (chance(
+            gap_percent
+        )) begin
+          rd_valid <= 1'b0;
+          rd_first <= 1'($urandom);
+          rd_last <= 1'($urandom);
+          rd_ue <= 1'($urandom);
+          rd_sample <= 14'($urandom);
+          @(posedge clk);
+          if (rand_range(0, 999) == 0) repeat (rand_range(20, 300)) @(posedge clk);
+        end
+        if (chance(1))
+          slot_info[(1-slot)*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] <= 12'(rand_range(0, 4095));
+        rd_valid   <= 1'b1;
+        rd_channel <= 4'(c);
+        rd_frame   <= 11'(k);
+        rd_sample  <= 14'(dwt97_sample(index, c, k));
+        rd_first   <= (k == 0 && c == 0);
+        rd_last    <= (k == w - 1 && c == CHANNELS - 1);
+        rd_slot    <= slot;
+        rd_ue      <= inject_ue && k == ue_frame && c == ue_channel;
+        @(posedge clk);
+      end
+    end
+    rd_valid <= 1'b0;
+    rd_first <= 1'b0;
+    rd_last  <= 1'b0;
+    rd_ue    <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // payload high-water mark, random bursts
+  always @(posedge clk) begin
+    if (hwm_burst > 0) begin
+      hwm_burst <= hwm_burst - 1;
+      pay_hwm   <= 1'b1;
+    end else if (rand_range(0, 999) < hwm_percent * 2) begin
+      hwm_burst <= rand_range(1, 120);
+      pay_hwm   <= 1'b1;
+    end else begin
+      pay_hwm <= 1'b0;
+    end
+  end
+
+  // schedule slots per event, counted from the event's first slot
+  always @(posedge clk) begin
+    if (rst_n && slot_valid) begin
+      if (slot_first) begin
+        sched_buffer = sched_events % 2;
+        sched_events++;
+        slots_seen[sched_buffer] = 0;
+      end
+      slots_seen[sched_buffer]++;
+    end
+  end
+
+  task automatic report_mismatch(int buffer, int channel, int band, int data, int fine, int flags);
+    int  index;
+    int  expected_data;
+    int  expected_fine;
+    real reference;
+    index = dwt97_seen(buffer, channel, band) - 1;
+    dwt97_expected(buffer, channel, band, index, expected_data, expected_fine, reference);
+    if ((flags & CHECK_INDEX) != 0)
+      fail($sformatf(
+           "%s: channel %0d %s coefficient %0d is beyond the band or before c97_done, value %0d",
+           event_name[buffer],
+           channel,
+           band_name(
+               band
+           ),
+           index,
+           data
+           ));
+    else
+      fail($sformatf(
+           "%s: channel %0d %s[%0d] expected %0d fine %0d (float %0.3f), seen %0d fine %0d",
+           event_name[buffer],
+           channel,
+           band_name(
+               band
+           ),
+           index,
+           expected_data,
+           expected_fine,
+           reference,
+           data,
+           fine
+           ));
+  endtask
+
+  task automatic check_coefficient(int channel, int band, int data, int fine);
+    int flags;
+    int buffer;
+    buffer = check_buffer;
+    flags  = dwt97_check(buffer, channel, band, data, fine);
+    checks++;
+    last_coef_slots[buffer] = slots_seen[buffer];
+    last_coef_cycle[buffer] = cycle;
+    if (flags != 0) begin
+      mismatches[buffer]++;
+      if (upset_mode != 2 || (flags & CHECK_INDEX) != 0)
+        report_mismatch(buffer, channel, band, data, fine, flags);
+    end
+  endtask
+
+  // end of an event at c97_done
+  task automatic close_event();
+    int buffer;
+    int missing;
+    int first;
+    longint limit;
+    buffer = check_buffer;
+    checks += 4;
+    missing = dwt97_missing(buffer);
+    if (missing != 0) begin
+      first = dwt97_first_missing(buffer);
+      fail($sformatf(
+           "%s: c97_done with %0d coefficients missing, first in channel %0d %s",
+           event_name[buffer],
+           missing,
+           first / 8,
+           band_name(
+               first % 8
+           )
+           ));
+    end
+    if (c97_valid)
+      fail($sformatf("%s: c97_done in the cycle of a coefficient", event_name[buffer]));
+
+    // c97_ue: slot_ue always, a double flip whenever it was found or changed the output
+    if (buffer_ue[buffer] && !c97_ue)
+      fail($sformatf("%s: slot_ue was given and c97_done has no c97_ue", event_name[buffer]));
+    if (!buffer_ue[buffer] && upset_mode != 2 && c97_ue)
+      fail($sformatf("%s: c97_ue without slot_ue or an uncorrectable word", event_name[buffer]));
+    if (upset_mode == 2 && mismatches[buffer] != 0 && !c97_ue)
+      fail($sformatf(
+           "%s: %0d coefficients differ and c97_done has no c97_ue",
+           event_name[buffer],
+           mismatches[buffer]
+           ));
+    if (upset_mode == 2 && ue_counted[buffer] && !c97_ue)
+      fail($sformatf(
+           "%s: an uncorrectable word was counted during the event and c97_done has no c97_ue",
+           event_name[buffer]
+           ));
+    if (mismatches[buffer] != 0 && c97_ue) flagged_events++;
+    if (c97_ue && !buffer_ue[buffer]) ue_events++;
+
+    // drain by schedule frame W + 20
+    if (last_coef_slots[buffer] >= 0) begin
+      limit = longint'(CHANNELS) * (longint'(buffer_w[buffer]) + longint'(DRAIN_FRAMES) + 1);
+      if (last_coef_slots[buffer] - limit > drain_excess)
+        drain_excess = last_coef_slots[buffer] - limit;
+      if (last_coef_slots[buffer] > limit + PIPELINE_CYCLES)
+        fail($sformatf(
+             "%s: last coefficient at schedule slot %0d, limit %0d (frame W + %0d plus %0d cycles)",
+             event_name[buffer],
+             last_coef_slots[buffer],
+             limit + PIPELINE_CYCLES,
+             DRAIN_FRAMES,
+             PIPELINE_CYCLES
+             ));
+      if (cycle - last_coef_cycle[buffer] > done_delay)
+        done_delay = cycle - last_coef_cycle[buffer];
+    end
+
+    dwt97_finish(buffer, int'(mismatches[buffer] == 0));
+    check_buffer = 1 - check_buffer;
+    events_done++;
+    events_completed++;
+  endtask
+
+  // output checks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= (c97_valid || c97_done || rd_valid || slot_valid) ? 0 : idle_cycles + 1;
+      if (c97_valid || a5_valid || c97_done) begin
+        if (events_done >= events_started) begin
+          fail($sformatf(
+               "output with no event pending: c97 %0d a5 %0d done %0d channel %0d band %0d",
+               c97_valid,
+               a5_valid,
+               c97_done,
+               c97_channel,
+               c97_band
+               ));
+        end else begin
+          if (a5_valid && !(c97_valid && c97_band == 3'd4))
+            fail($sformatf(
+                 "%s: a5_valid without a D5 coefficient (c97 %0d band %0d)",
+                 event_name[check_buffer],
+                 c97_valid,
+                 c97_band
+                 ));
+          if (c97_valid && c97_band == 3'd4 && !a5_valid)
+            fail($sformatf(
+                 "%s: D5 coefficient of channel %0d without a5_valid",
+                 event_name[check_buffer],
+                 c97_channel
+                 ));
+          if (c97_valid && c97_band > 3'd4)
+            fail($sformatf("%s: c97_band %0d", event_name[check_buffer], c97_band));
+          else if (c97_valid)
+            check_coefficient(int'(c97_channel), int'(c97_band), int'($signed(c97_data)),
+                              int'($signed(c97_fine)));
+          if (a5_valid)
+            check_coefficient(int'(c97_channel), BAND_A5, int'($signed(a5_data)), int'($signed(
+                              a5_fine)));
+          if (c97_done) close_event();
+        end
+      end
+
+      // error port
+      ce_total += int'(err_ce_count);
+      ue_total += int'(err_ue_count);
+      lost_total += int'(err_lost);
+      if (err_ue_count != 0 && events_done < events_started) ue_counted[check_buffer] = 1'b1;
+      if (upset_mode == 0 && (err_valid || err_ce_count != 0 || err_ue_count != 0 || err_lost))
+        fail($sformatf(
+             "error port active without an upset: report %0d ce %0d ue %0d lost %0d",
+             err_valid,
+             err_ce_count,
+             err_ue_count,
+             err_lost
+             ));
+      if (upset_mode == 1 && (err_ue_count != 0 || (err_valid && err_ue)))
+        fail($sformatf(
+             "uncorrectable error after single flips only: count %0d report %0d mem %0d",
+             err_ue_count,
+             err_valid && err_ue,
+             err_mem
+             ));
+      if (err_valid) begin
+        reports++;
+        if (err_ue) ue_reports++;
+        checks++;
+        if (err_mem < `CRS_MEM_DWT97 || err_mem >= `CRS_MEM_RICE)
+          fail($sformatf(
+               "error report names memory %0d, outside the engine's %0d to %0d",
+               err_mem,
+               `CRS_MEM_DWT97,
+               `CRS_MEM_RICE - 1
+               ));
+      end
+      if (idle_cycles > WATCHDOG_CYCLES)
+        $fatal(
+            1,
+            "watchdog: no progress for %0d cycles, %0d of %0d events done",
+            idle_cycles,
+            events_done,
+            events_started
+        );
+    end
+  end
+
+  // bit flips in the engine's flop arrays while events run
+  int engine_rams[$];
+
+  task automatic find_rams();
+    string path;
+    for (int i = 0; i < tb_dwt97_pkg::ram_path.size(); i++) begin
+      path = tb_dwt97_pkg::ram_path[i];
+      for (int p = 0; p + 8 <= path.len(); p++)
+      if (path.substr(p, p + 7) == ".u_dwt97") begin
+        engine_rams.push_back(i);
+        $display("flop array %0d x %0d at %s", tb_dwt97_pkg::ram_depth[i],
+                 tb_dwt97_pkg::ram_width[i], path);
+        break;
+      end
+    end
+    checks++;
+    if (engine_rams.size() == 0)
+      fail("no flop array found under the engine, so no upset can be made");
+  endtask
+
+  initial begin
+    int ram;
+    int word;
+    int first_bit;
+    int second_bit;
+    wait (rst_n);
+    forever begin
+      repeat (rand_range(200, 3000)) @(posedge clk);
+      if (upset_mode != 0 && running && engine_rams.size() != 0) begin
+        ram  = engine_rams[rand_range(0, engine_rams.size()-1)];
+        word = rand_range(0, tb_dwt97_pkg::ram_depth[ram] - 1);
+        if (tb_dwt97_pkg::flipped.exists(ram * 65536 + word)) continue;
+        first_bit  = rand_range(0, tb_dwt97_pkg::ram_width[ram] - 1);
+        second_bit = first_bit;
+        while (second_bit == first_bit)
+        second_bit = rand_range(0, tb_dwt97_pkg::ram_width[ram] - 1);
+        tb_dwt97_pkg::request_word = word;
+        tb_dwt97_pkg::request_bits[0] = first_bit;
+        tb_dwt97_pkg::request_bits[1] = second_bit;
+        tb_dwt97_pkg::request_count = upset_mode;
+        tb_dwt97_pkg::request_ram = ram;
+        while (tb_dwt97_pkg::request_ram != -1) @(posedge clk);
+        upsets++;
+      end
+    end
+  end
+
+  // sparse scrub ticks on request, otherwise a tick every cycle
+  bit scrub_sparse = 1'b0;
+  always @(posedge clk) scrub_tick <= !scrub_sparse || rand_range(0, 15) == 0;
+
+  task automatic wait_idle(int extra);
+    int cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      if (cycles == reset_drain && !sched_idle) begin
+        reset_drain = -1;
+        block_reset();
+      end
+    end while (!sched_idle);
+    repeat (extra) @(posedge clk);
+  endtask
+
+  // stimulus from the NumPy generator into a folder of this run
+  string folder;
+
+  task automatic load_stimulus();
+    string plan;
+    string command;
+    int part = 0;
+    int parts = 1;
+    int count = 8;
+    if (!$value$plusargs("plan=%s", plan)) plan = "random";
+    void'($value$plusargs("part=%d", part));
+    void'($value$plusargs("parts=%d", parts));
+    void'($value$plusargs("events=%d", count));
+    if (!$value$plusargs("work=%s", folder))
+      folder = $sformatf(
+          "build/unit_dwt97/%s_%0d_%0d_seed%0d_%0d", plan, part, parts, seed, dwt97_process_id()
+      );
+    command = $sformatf(
+        "python3 dv/unit/dwt97/dwt97_stim.py --plan %s --seed %0d --part %0d --parts %0d --events %0d --out %s/events.bin > %s/stim.log 2>&1",
+        plan,
+        seed,
+        part,
+        parts,
+        count,
+        folder,
+        folder
+    );
+    void'($system($sformatf("rm -rf %s && mkdir -p %s", folder, folder)));
+    if ($system(command) != 0) $fatal(1, "stimulus generator failed: %s", command);
+    event_total = dwt97_load({folder, "/events.bin"});
+    if (event_total <= 0) $fatal(1, "no usable stimulus and float reference in %s", folder);
+    $display("%0d windows from %s/events.bin (plan %s)", event_total, folder, plan);
+  endtask
+
+  // test sequence
+  initial begin
+    int gaps;
+    int hwm;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("upset=%d", upset_mode)) upset_mode = 0;
+    void'($value$plusargs("ue_percent=%d", ue_percent));
+    scrub_sparse = $test$plusargs("scrub_sparse");
+    void'($urandom(seed));
+    load_stimulus();
+    find_rams();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (init_busy) @(posedge clk);
+    running = 1'b1;
+
+    // the first window starts in the first cycle after the init sweep
+    for (int i = 0; i < event_total; i++) begin
+      if ($test$plusargs("reset_mid")) begin
+        if (i % 3 == 1) reset_sample = rand_range(0, dwt97_event_w(i) * CHANNELS - 1);
+        if (i % 3 == 2) reset_drain = rand_range(1, 900);
+      end
+      if (i == 0 || $test$plusargs("dense")) begin
+        gaps = 0;
+        hwm  = 0;
+      end else begin
+        gaps = (rand_range(0, 2) == 0) ? 0 : rand_range(1, 40);
+        hwm  = (rand_range(0, 2) == 0) ? 0 : rand_range(1, 50);
+      end
+      if (i > 0) begin
+        if (rand_range(0, 1) != 0) wait_idle(0);
+        else wait_idle(rand_range(1, 60));
+      end
+      run_event(i, gaps, hwm, i > 0 && (i % 5 == 4 || chance(ue_percent)));
+    end
+
+    // wait for the last coefficients and let the error queue empty
+    while (events_done < events_started) @(posedge clk);
+    reset_drain = -1;
+    wait_idle(200);
+    running = 1'b0;
+
+    $display(
+        "last coefficient at most %0d schedule slots after frame W + %0d ends, c97_done at most %0d cycles after it",
+        drain_excess, DRAIN_FRAMES, done_delay);
+    $display("worst error against float64 in LSB, integer output:");
+    for (int b = 0; b < BANDS; b++)
+    $display(
+        "  %s %0.4f (4-fraction-bit copy %0.4f, reference model %0.4f)",
+        band_name(
+            b
+        ),
+        dwt97_worst(
+            b, 0
+        ),
+        dwt97_worst(
+            b, 1
+        ),
+        dwt97_worst(
+            b, 2
+        )
+    );
+    for (int b = 0; b < BANDS; b++)
+    if (dwt97_worst(b, 0) > run_worst) run_worst = dwt97_worst(b, 0);
+    $display("worst error over the run %0.4f LSB, limit 2", run_worst);
+    checks++;
+    if (run_worst > 2.0 || dwt97_over_limit() != 0)
+      fail($sformatf(
+           "%0d coefficients beyond 2 LSB of the float64 reference, worst %0.4f",
+           dwt97_over_limit(),
+           run_worst
+           ));
+
+    checks++;
+    $display("events completed %0d of %0d windows", events_completed, event_total);
+    if (events_completed == 0) fail("no event completed");
+    if ($test$plusargs("reset_mid")) begin
+      $display("resets in mid-traffic %0d", resets);
+      checks++;
+      if (resets == 0) fail("no reset was applied");
+    end
+    if (upset_mode != 0) begin
+      $display(
+          "upsets %0d, counted corrected %0d, uncorrectable %0d, reports %0d (%0d uncorrectable), lost %0d, flagged events %0d, events with c97_ue %0d",
+          upsets, ce_total, ue_total, reports, ue_reports, lost_total, flagged_events, ue_events);
+      checks += 3;
+      if (upsets == 0) fail("no upset was injected");
+      if (upset_mode == 1 && ce_total == 0) fail("no single flip was counted");
+      if (upset_mode == 2 && (ue_total == 0 || ue_events == 0))
+        fail("no double flip was counted and flagged with c97_ue");
+      if (ce_total + ue_total != reports + lost_total)
+        fail($sformatf(
+             "counted words %0d differ from reports %0d plus lost %0d",
+             ce_total + ue_total,
+             reports,
+             lost_total
+             ));
+    end
+
+    if (checks == 0) errors++;
+    // the stimulus folder is kept only when the run failed
+    if (errors == 0) void'($system($sformatf("rm -rf %s", folder)));
+    if (errors == 0) $display("RESULT tb_dwt97 PASS checks=%0d", checks);
+    else $display("RESULT tb_dwt97 FAIL errors=%0d", errors);
+    $finish;
+  end
+
+endmodule
