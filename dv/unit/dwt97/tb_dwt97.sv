@@ -211,6 +211,7 @@ module tb_dwt97;
   int flagged_events = 0;
   int ue_events = 0;
   int ue_percent = 10;
+  int largest_depth = 0;
   real run_worst = 0.0;
 
   function automatic int rand_range(int low, int high);
@@ -410,6 +411,18 @@ module tb_dwt97;
            index,
            data
            ));
+    else if (flags == CHECK_FLOAT)
+      fail($sformatf(
+           "%s: channel %0d %s[%0d] is %0d, more than 2 LSB from the float64 value %0.3f",
+           event_name[buffer],
+           channel,
+           band_name(
+               band
+           ),
+           index,
+           data,
+           reference
+           ));
     else
       fail($sformatf(
            "%s: channel %0d %s[%0d] expected %0d fine %0d (float %0.3f), seen %0d fine %0d",
@@ -575,12 +588,11 @@ module tb_dwt97;
         reports++;
         if (err_ue) ue_reports++;
         checks++;
-        if (err_mem < `CRS_MEM_DWT97 || err_mem >= `CRS_MEM_RICE)
+        if (err_mem < `CRS_MEM_DWT97 || err_mem >= `CRS_MEM_RICE || int'(err_addr) >= largest_depth)
           fail($sformatf(
-               "error report names memory %0d, outside the engine's %0d to %0d",
+               "error report names memory %0d address %0d, outside the engine's arrays",
                err_mem,
-               `CRS_MEM_DWT97,
-               `CRS_MEM_RICE - 1
+               err_addr
                ));
       end
       if (idle_cycles > WATCHDOG_CYCLES)
@@ -604,6 +616,7 @@ module tb_dwt97;
       for (int p = 0; p + 8 <= path.len(); p++)
       if (path.substr(p, p + 7) == ".u_dwt97") begin
         engine_rams.push_back(i);
+        if (tb_dwt97_pkg::ram_depth[i] > largest_depth) largest_depth = tb_dwt97_pkg::ram_depth[i];
         $display("flop array %0d x %0d at %s", tb_dwt97_pkg::ram_depth[i],
                  tb_dwt97_pkg::ram_width[i], path);
         break;
@@ -723,7 +736,7 @@ module tb_dwt97;
         hwm  = (rand_range(0, 2) == 0) ? 0 : rand_range(1, 50);
       end
       if (i > 0) begin
-        if (rand_range(0, 1) != 0) wait_idle(0);
+        if ($test$plusargs("dense") || rand_range(0, 1) != 0) wait_idle(0);
         else wait_idle(rand_range(1, 60));
       end
       run_event(i, gaps, hwm, i > 0 && (i % 5 == 4 || chance(ue_percent)));
@@ -734,6 +747,19 @@ module tb_dwt97;
     reset_drain = -1;
     wait_idle(200);
     running = 1'b0;
+
+    // with the engine idle the scrubber corrects every single flip left in the arrays
+    if (upset_mode == 1) begin
+      while (tb_dwt97_pkg::request_ram != -1) @(posedge clk);
+      repeat (40 * largest_depth + 1000) @(posedge clk);
+      checks++;
+      if (tb_dwt97_pkg::flipped.size() != 0)
+        fail($sformatf(
+             "%0d flipped words are still in the arrays after %0d idle cycles",
+             tb_dwt97_pkg::flipped.size(),
+             40 * largest_depth + 1000
+             ));
+    end
 
     $display(
         "last coefficient at most %0d schedule slots after frame W + %0d ends, c97_done at most %0d cycles after it",
