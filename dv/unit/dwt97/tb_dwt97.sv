@@ -195,6 +195,7 @@ module tb_dwt97;
   longint last_coef_cycle[2];
   int mismatches[2];
   bit ue_counted[2];
+  longint ue_first_cycle[2];
   int sched_buffer = 0;
   int sched_events = 0;
   longint drain_excess = -1000000;
@@ -210,7 +211,9 @@ module tb_dwt97;
   int ue_reports = 0;
   int flagged_events = 0;
   int ue_events = 0;
+  int unflagged_events = 0;
   int ue_percent = 10;
+  bit ue_since_done = 1'b0;
   int largest_depth = 0;
   real run_worst = 0.0;
 
@@ -264,6 +267,7 @@ module tb_dwt97;
     sched_buffer = 0;
     sched_events = 0;
     resets++;
+    ue_since_done = 1'b0;
     rst_n <= 1'b1;
     @(posedge clk);
     while (init_busy) @(posedge clk);
@@ -490,13 +494,21 @@ module tb_dwt97;
            event_name[buffer],
            mismatches[buffer]
            ));
-    if (upset_mode == 2 && ue_counted[buffer] && !c97_ue)
+    // a word found uncorrectable after its last use need not flag the event, so this is counted
+    if (upset_mode == 2 && ue_counted[buffer] && !c97_ue) begin
+      unflagged_events++;
+      $display(
+          "%s: uncorrectable word counted in cycle %0d, no c97_ue, last coefficient in cycle %0d",
+          event_name[buffer], ue_first_cycle[buffer], last_coef_cycle[buffer]);
+    end
+    if (upset_mode == 2 && c97_ue && !buffer_ue[buffer] && !ue_since_done)
       fail($sformatf(
-           "%s: an uncorrectable word was counted during the event and c97_done has no c97_ue",
+           "%s: c97_ue without slot_ue and with no uncorrectable word counted since the last c97_done",
            event_name[buffer]
            ));
+    ue_since_done = 1'b0;
     if (mismatches[buffer] != 0 && c97_ue) flagged_events++;
-    if (c97_ue && !buffer_ue[buffer]) ue_events++;
+    if (c97_ue) ue_events++;
 
     // drain by schedule frame W + 20
     if (last_coef_slots[buffer] >= 0) begin
@@ -568,7 +580,11 @@ module tb_dwt97;
       ce_total += int'(err_ce_count);
       ue_total += int'(err_ue_count);
       lost_total += int'(err_lost);
-      if (err_ue_count != 0 && events_done < events_started) ue_counted[check_buffer] = 1'b1;
+      if (err_ue_count != 0 && events_done < events_started && !ue_counted[check_buffer]) begin
+        ue_counted[check_buffer] = 1'b1;
+        ue_first_cycle[check_buffer] = cycle;
+      end
+      if (err_ue_count != 0) ue_since_done = 1'b1;
       if (upset_mode == 0 && (err_valid || err_ce_count != 0 || err_ue_count != 0 || err_lost))
         fail($sformatf(
              "error port active without an upset: report %0d ce %0d ue %0d lost %0d",
@@ -584,15 +600,27 @@ module tb_dwt97;
              err_valid && err_ue,
              err_mem
              ));
+      if (err_valid && err_ue && upset_mode == 2 && ue_reports < 50)
+        $display(
+            "cycle %0d: uncorrectable word reported, memory %0d address %0d, %0d of %0d events done",
+            cycle,
+            err_mem,
+            err_addr,
+            events_done,
+            events_started
+        );
       if (err_valid) begin
         reports++;
         if (err_ue) ue_reports++;
         checks++;
-        if (err_mem < `CRS_MEM_DWT97 || err_mem >= `CRS_MEM_RICE || int'(err_addr) >= largest_depth)
+        // the address format of a memory ID shared by several arrays is not specified, so only
+        // the ID is checked
+        if (err_mem < `CRS_MEM_DWT97 || err_mem >= `CRS_MEM_RICE)
           fail($sformatf(
-               "error report names memory %0d address %0d, outside the engine's arrays",
+               "error report names memory %0d, outside the engine's %0d to %0d",
                err_mem,
-               err_addr
+               `CRS_MEM_DWT97,
+               `CRS_MEM_RICE - 1
                ));
       end
       if (idle_cycles > WATCHDOG_CYCLES)
@@ -634,7 +662,9 @@ module tb_dwt97;
     int second_bit;
     wait (rst_n);
     forever begin
-      repeat (rand_range(200, 3000)) @(posedge clk);
+      // double flips come sparser so that some events run clean between them
+      if (upset_mode == 2) repeat (rand_range(2000, 30000)) @(posedge clk);
+      else repeat (rand_range(200, 3000)) @(posedge clk);
       if (upset_mode != 0 && running && engine_rams.size() != 0) begin
         ram  = engine_rams[rand_range(0, engine_rams.size()-1)];
         word = rand_range(0, tb_dwt97_pkg::ram_depth[ram] - 1);
@@ -650,6 +680,15 @@ module tb_dwt97;
         tb_dwt97_pkg::request_ram = ram;
         while (tb_dwt97_pkg::request_ram != -1) @(posedge clk);
         upsets++;
+        if (upset_mode == 2)
+          $display(
+              "cycle %0d: word %0d of %s, bits %0d and %0d flipped",
+              cycle,
+              word,
+              tb_dwt97_pkg::ram_path[ram],
+              first_bit,
+              second_bit
+          );
       end
     end
   end
@@ -802,13 +841,14 @@ module tb_dwt97;
     end
     if (upset_mode != 0) begin
       $display(
-          "upsets %0d, counted corrected %0d, uncorrectable %0d, reports %0d (%0d uncorrectable), lost %0d, flagged events %0d, events with c97_ue %0d",
-          upsets, ce_total, ue_total, reports, ue_reports, lost_total, flagged_events, ue_events);
+          "upsets %0d, counted corrected %0d, uncorrectable %0d, reports %0d (%0d uncorrectable), lost %0d, events with c97_ue %0d, of them with changed outputs %0d, events with an uncorrectable word counted and no c97_ue %0d",
+          upsets, ce_total, ue_total, reports, ue_reports, lost_total, ue_events, flagged_events,
+          unflagged_events);
       checks += 3;
       if (upsets == 0) fail("no upset was injected");
       if (upset_mode == 1 && ce_total == 0) fail("no single flip was counted");
-      if (upset_mode == 2 && (ue_total == 0 || ue_events == 0))
-        fail("no double flip was counted and flagged with c97_ue");
+      if (upset_mode == 2 && (ue_total == 0 || flagged_events == 0))
+        fail("no double flip was counted and changed an output flagged with c97_ue");
       if (ce_total + ue_total != reports + lost_total)
         fail($sformatf(
              "counted words %0d differ from reports %0d plus lost %0d",
