@@ -252,6 +252,7 @@ module tb_dwt97;
   int reset_sample = -1;
   int reset_drain = -1;
   int resets = 0;
+  int init_resets = 0;
   bit reset_past = 1'b0;
 
   task automatic block_reset();
@@ -270,6 +271,18 @@ module tb_dwt97;
     ue_since_done = 1'b0;
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // now and then a second reset lands inside the init sweep
+    if (chance(30)) begin
+      repeat (rand_range(0, 12)) @(posedge clk);
+      if (init_busy) begin
+        init_resets++;
+        rst_n <= 1'b0;
+        repeat (rand_range(1, 3)) @(posedge clk);
+        rst_n <= 1'b1;
+        @(posedge clk);
+      end
+    end
     while (init_busy) @(posedge clk);
   endtask
 
@@ -835,7 +848,8 @@ module tb_dwt97;
     $display("events completed %0d of %0d windows", events_completed, event_total);
     if (events_completed == 0) fail("no event completed");
     if ($test$plusargs("reset_mid")) begin
-      $display("resets in mid-traffic %0d", resets);
+      $display("resets in mid-traffic %0d, of them followed by a reset in the init sweep %0d",
+               resets, init_resets);
       checks++;
       if (resets == 0) fail("no reset was applied");
     end
