@@ -51,6 +51,7 @@ static struct expectation buffers[BUFFERS];
 static double run_worst[BANDS][2];
 static double model_worst[BANDS];
 static int run_over_limit;
+static int largest[BANDS];
 
 static int band_length(int w, int band) { return band < LEVELS ? w >> (band + 1) : w >> LEVELS; }
 
@@ -173,6 +174,7 @@ int dwt97_check(int buffer, int channel, int band, int data, int fine) {
   double error;
 
   if (index >= band_length(events[e].w, band)) return CHECK_INDEX;
+  if (abs(data) > largest[band]) largest[band] = abs(data);
   if (data != expect->coef[channel][band][index]) flags |= CHECK_DATA;
   if (fine != expect->fine[channel][band][index]) flags |= CHECK_FINE;
   error = fabs(data - reference(e, channel, band, index));
@@ -236,6 +238,9 @@ void dwt97_finish(int buffer, int accept) {
 double dwt97_worst(int band, int kind) { return kind < 2 ? run_worst[band][kind] : model_worst[band]; }
 
 int dwt97_over_limit(void) { return run_over_limit; }
+
+/* largest magnitude seen at the output per band */
+int dwt97_largest(int band) { return largest[band]; }
 
 /* runs of one test in two build folders must not share a stimulus folder */
 int dwt97_process_id(void) { return (int)getpid(); }

@@ -47,6 +47,7 @@ module tb_dwt97;
     input int kind
   );
   import "DPI-C" function int dwt97_over_limit();
+  import "DPI-C" function int dwt97_largest(input int band);
   import "DPI-C" function int dwt97_process_id();
 
   localparam int CHANNELS = 16;
@@ -817,22 +818,11 @@ module tb_dwt97;
         "last coefficient at most %0d schedule slots after frame W + %0d ends, c97_done at most %0d cycles after it",
         drain_excess, DRAIN_FRAMES, done_delay);
     $display("worst error against float64 in LSB, integer output:");
-    for (int b = 0; b < BANDS; b++)
-    $display(
-        "  %s %0.4f (4-fraction-bit copy %0.4f, reference model %0.4f)",
-        band_name(
-            b
-        ),
-        dwt97_worst(
-            b, 0
-        ),
-        dwt97_worst(
-            b, 1
-        ),
-        dwt97_worst(
-            b, 2
-        )
-    );
+    for (int b = 0; b < BANDS; b++) begin
+      $display(
+          "  %s %0.4f (copy with 4 fraction bits %0.4f, reference model %0.4f), largest magnitude %0d",
+          band_name(b), dwt97_worst(b, 0), dwt97_worst(b, 1), dwt97_worst(b, 2), dwt97_largest(b));
+    end
     for (int b = 0; b < BANDS; b++)
     if (dwt97_worst(b, 0) > run_worst) run_worst = dwt97_worst(b, 0);
     $display("worst error over the run %0.4f LSB, limit 2", run_worst);
