@@ -280,6 +280,12 @@ module crs_dwt97_checker (
   c_err_lost :
   cover property (@(posedge clk) err_lost);
 
+  c_queue_full :
+  cover property (@(posedge clk) count_reg[2*3+:3] == 3'd6);
+
+  c_done_with_ue :
+  cover property (@(posedge clk) c97_done && c97_ue);
+
 endmodule
 
 bind crs_dwt97 crs_dwt97_checker u_checker (
