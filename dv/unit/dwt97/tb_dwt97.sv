@@ -80,6 +80,9 @@ module tb_dwt97;
   logic [2*`CRS_SLOT_W-1:0] slot_info = '0;
   logic pay_hwm = 1'b0;
   logic scrub_tick = 1'b1;
+  logic scrub_enable = 1'b1;
+  bit scrub_sparse = 1'b0;
+  bit upset_burst = 1'b0;
 
   logic slot_valid;
   logic [3:0] slot_channel;
@@ -148,7 +151,7 @@ module tb_dwt97;
       .slot_last(slot_last),
       .slot_w(slot_w),
       .slot_ue(slot_ue),
-      .scrub_en(1'b1),
+      .scrub_en(scrub_enable),
       .scrub_tick(scrub_tick),
       .init_busy(init_busy),
       .c97_valid(c97_valid),
@@ -208,6 +211,7 @@ module tb_dwt97;
   int ce_total = 0;
   int ue_total = 0;
   int lost_total = 0;
+  int count_cycles[8] = '{default: 0};
   int reports = 0;
   int ue_reports = 0;
   int flagged_events = 0;
@@ -550,6 +554,7 @@ module tb_dwt97;
 
   // output checks
   always @(posedge clk) begin
+    int found;
     if (!rst_n) begin
       idle_cycles <= 0;
     end else begin
@@ -591,6 +596,8 @@ module tb_dwt97;
       end
 
       // error port
+      found = int'(err_ce_count) + int'(err_ue_count);
+      count_cycles[found>7?7 : found]++;
       ce_total += int'(err_ce_count);
       ue_total += int'(err_ue_count);
       lost_total += int'(err_lost);
@@ -669,46 +676,54 @@ module tb_dwt97;
       fail("no flop array found under the engine, so no upset can be made");
   endtask
 
-  initial begin
-    int ram;
-    int word;
+  task automatic flip_word(int ram, int word);
     int first_bit;
     int second_bit;
+    if (tb_dwt97_pkg::flipped.exists(ram * 65536 + word)) return;
+    first_bit  = rand_range(0, tb_dwt97_pkg::ram_width[ram] - 1);
+    second_bit = first_bit;
+    while (second_bit == first_bit) second_bit = rand_range(0, tb_dwt97_pkg::ram_width[ram] - 1);
+    tb_dwt97_pkg::request_word = word;
+    tb_dwt97_pkg::request_bits[0] = first_bit;
+    tb_dwt97_pkg::request_bits[1] = second_bit;
+    tb_dwt97_pkg::request_count = upset_mode;
+    tb_dwt97_pkg::request_ram = ram;
+    while (tb_dwt97_pkg::request_ram != -1) @(posedge clk);
+    upsets++;
+    if (upset_mode == 2)
+      $display(
+          "cycle %0d: word %0d of %s, bits %0d and %0d flipped",
+          cycle,
+          word,
+          tb_dwt97_pkg::ram_path[ram],
+          first_bit,
+          second_bit
+      );
+  endtask
+
+  // with +upset_burst the same word index is flipped in several arrays on successive cycles, so
+  // that errors meet in the unit's report queue
+  initial begin
+    int word;
+    int count;
+    int order [$];
     wait (rst_n);
     forever begin
       // double flips come sparser so that some events run clean between them
       if (upset_mode == 2) repeat (rand_range(2000, 30000)) @(posedge clk);
       else repeat (rand_range(200, 3000)) @(posedge clk);
       if (upset_mode != 0 && running && engine_rams.size() != 0) begin
-        ram  = engine_rams[rand_range(0, engine_rams.size()-1)];
-        word = rand_range(0, tb_dwt97_pkg::ram_depth[ram] - 1);
-        if (tb_dwt97_pkg::flipped.exists(ram * 65536 + word)) continue;
-        first_bit  = rand_range(0, tb_dwt97_pkg::ram_width[ram] - 1);
-        second_bit = first_bit;
-        while (second_bit == first_bit)
-        second_bit = rand_range(0, tb_dwt97_pkg::ram_width[ram] - 1);
-        tb_dwt97_pkg::request_word = word;
-        tb_dwt97_pkg::request_bits[0] = first_bit;
-        tb_dwt97_pkg::request_bits[1] = second_bit;
-        tb_dwt97_pkg::request_count = upset_mode;
-        tb_dwt97_pkg::request_ram = ram;
-        while (tb_dwt97_pkg::request_ram != -1) @(posedge clk);
-        upsets++;
-        if (upset_mode == 2)
-          $display(
-              "cycle %0d: word %0d of %s, bits %0d and %0d flipped",
-              cycle,
-              word,
-              tb_dwt97_pkg::ram_path[ram],
-              first_bit,
-              second_bit
-          );
+        order = engine_rams;
+        order.shuffle();
+        count = upset_burst ? rand_range(2, order.size()) : 1;
+        while (order.size() > count) void'(order.pop_back());
+        word = rand_range(0, 31);
+        foreach (order[i]) flip_word(order[i], word % tb_dwt97_pkg::ram_depth[order[i]]);
       end
     end
   end
 
   // sparse scrub ticks on request, otherwise a tick every cycle
-  bit scrub_sparse = 1'b0;
   always @(posedge clk) scrub_tick <= !scrub_sparse || rand_range(0, 15) == 0;
 
   task automatic wait_idle(int extra);
@@ -766,6 +781,8 @@ module tb_dwt97;
     if (!$value$plusargs("upset=%d", upset_mode)) upset_mode = 0;
     void'($value$plusargs("ue_percent=%d", ue_percent));
     scrub_sparse = $test$plusargs("scrub_sparse");
+    upset_burst  = $test$plusargs("upset_burst");
+    scrub_enable = !$test$plusargs("scrub_off");
     void'($urandom(seed));
     load_stimulus();
     find_rams();
@@ -802,7 +819,7 @@ module tb_dwt97;
     running = 1'b0;
 
     // with the engine idle the scrubber corrects every single flip left in the arrays
-    if (upset_mode == 1) begin
+    if (upset_mode == 1 && scrub_enable) begin
       while (tb_dwt97_pkg::request_ram != -1) @(posedge clk);
       repeat (40 * largest_depth + 1000) @(posedge clk);
       checks++;
@@ -853,6 +870,9 @@ module tb_dwt97;
       if (upset_mode == 1 && ce_total == 0) fail("no single flip was counted");
       if (upset_mode == 2 && (ue_total == 0 || flagged_events == 0))
         fail("no double flip was counted and changed an output flagged with c97_ue");
+      $display("cycles in which 1 to 7 words were counted: %0d %0d %0d %0d %0d %0d %0d",
+               count_cycles[1], count_cycles[2], count_cycles[3], count_cycles[4], count_cycles[5],
+               count_cycles[6], count_cycles[7]);
       if (ce_total + ue_total != reports + lost_total)
         fail($sformatf(
              "counted words %0d differ from reports %0d plus lost %0d",
