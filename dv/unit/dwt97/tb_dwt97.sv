@@ -512,8 +512,16 @@ module tb_dwt97;
            event_name[buffer],
            mismatches[buffer]
            ));
-    // a word found uncorrectable after its last use need not flag the event, so this is counted
-    if (upset_mode == 2 && ue_counted[buffer] && !c97_ue) begin
+    // with the scrubber off only the engine's own reads find a word, so the event must be flagged
+    if (upset_mode == 2 && !scrub_enable && ue_counted[buffer] && !c97_ue)
+      fail($sformatf(
+           "%s: the engine read an uncorrectable word in cycle %0d and c97_done has no c97_ue",
+           event_name[buffer],
+           ue_first_cycle[buffer]
+           ));
+
+    // the scrubber can find a word after its last use, which need not flag the event
+    if (upset_mode == 2 && scrub_enable && ue_counted[buffer] && !c97_ue) begin
       unflagged_events++;
       $display(
           "%s: uncorrectable word counted in cycle %0d, no c97_ue, last coefficient in cycle %0d",
