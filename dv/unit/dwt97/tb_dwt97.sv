@@ -668,6 +668,7 @@ module tb_dwt97;
 
   task automatic find_rams();
     string path;
+    int wrappers = 0;
     for (int i = 0; i < tb_dwt97_pkg::ram_path.size(); i++) begin
       path = tb_dwt97_pkg::ram_path[i];
       for (int p = 0; p + 8 <= path.len(); p++)
@@ -679,6 +680,16 @@ module tb_dwt97;
         break;
       end
     end
+    // every memory wrapper of the engine must hold a flop array that the upsets reach
+    foreach (tb_dwt97_pkg::wrapper_path[i]) begin
+      $display("memory wrapper %s", tb_dwt97_pkg::wrapper_path[i]);
+      if (tb_dwt97_pkg::wrapper_path[i].substr(0, 15) == "tb_dwt97.u_dwt97") wrappers++;
+    end
+    checks++;
+    if (wrappers != engine_rams.size())
+      fail($sformatf(
+           "%0d memory wrappers under the engine but %0d flop arrays", wrappers, engine_rams.size()
+           ));
     checks++;
     if (engine_rams.size() == 0)
       fail("no flop array found under the engine, so no upset can be made");

@@ -4,6 +4,7 @@ package tb_dwt97_pkg;
   string ram_path[$];
   int ram_width[$];
   int ram_depth[$];
+  string wrapper_path[$];
 
   // one flip request at a time, taken by the array's tap on the next falling edge
   int request_ram = -1;
@@ -61,3 +62,24 @@ bind crs_ram_flop tb_dwt97_tap #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
 ) u_dwt97_tap ();
+
+// bound into every crs_ram_secded, so that the testbench can see which wrappers have no flop array
+module tb_dwt97_wrapper_tap #(
+    parameter DATA_W  = 56,
+    parameter DEPTH   = 64,
+    parameter BACKEND = 0,
+    parameter MEM_ID  = 0
+);
+
+  initial
+    tb_dwt97_pkg::wrapper_path.push_back(
+        $sformatf("%m backend %0d memory %0d, %0d x %0d", BACKEND, MEM_ID, DEPTH, DATA_W));
+
+endmodule
+
+bind crs_ram_secded tb_dwt97_wrapper_tap #(
+    .DATA_W (DATA_W),
+    .DEPTH  (DEPTH),
+    .BACKEND(BACKEND),
+    .MEM_ID (MEM_ID)
+) u_dwt97_wrapper_tap ();
