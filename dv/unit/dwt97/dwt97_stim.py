@@ -18,9 +18,9 @@ RAIL_HIGH = 8191
 FILE_MAGIC = b"CRS97EV1"
 END_MAGIC = b"CRS97END"
 
-PATTERNS = ("random", "impulse", "alternate", "square", "rails", "worst", "small", "walk")
+PATTERNS = ("random", "impulse", "alternate", "square", "rails", "worst", "small", "walk", "sums")
 # the full-scale patterns that bound the coefficients come up most often in the sweep
-SWEEP_WEIGHTS = (2, 3, 1, 2, 2, 3, 1, 1)
+SWEEP_WEIGHTS = (2, 3, 1, 2, 2, 3, 1, 1, 3)
 
 
 def band_lengths(w):
@@ -61,6 +61,55 @@ class WorstRows:
         return x
 
 
+def neighbour_sums(x):
+    """Float lifting of one channel, returning the sum of the two neighbours fed to every lifting
+    product, per level and step, as one vector (level 1 alpha, beta, gamma, delta, then level 2)."""
+    alpha, beta = -1.586134342059924, -0.052980118572961
+    gamma, delta, kappa = 0.882911075530934, 0.443506852043971, 1.230174104914001
+    sums = []
+    low = np.asarray(x, dtype=np.float64)
+    for _ in range(LEVELS):
+        even, odd = low[0::2].copy(), low[1::2].copy()
+        total = even + np.append(even[1:], even[-1])
+        sums.append(total)
+        odd += alpha * total
+        total = np.insert(odd[:-1], 0, odd[0]) + odd
+        sums.append(total)
+        even += beta * total
+        total = even + np.append(even[1:], even[-1])
+        sums.append(total)
+        odd += gamma * total
+        total = np.insert(odd[:-1], 0, odd[0]) + odd
+        sums.append(total)
+        even += delta * total
+        low = even / kappa
+    return sums
+
+
+class SumRows:
+    """Sign of the input-to-sum map of one interior neighbour sum per level and lifting step."""
+
+    LENGTH = 1024
+
+    def __init__(self):
+        basis = [neighbour_sums(np.eye(1, self.LENGTH, k)[0]) for k in range(self.LENGTH)]
+        self.rows = []
+        for target in range(4 * LEVELS):
+            column = np.array([sums[target] for sums in basis])
+            index = column.shape[1] // 2
+            self.rows.append((index, column[:, index]))
+
+    def pattern(self, w, target, position, negative, background):
+        """Full-scale input that drives one neighbour sum to its largest magnitude."""
+        index, row = self.rows[target]
+        shift = (1 << (target // 4 + 1)) * (position - index)
+        x = background.copy()
+        for k in np.flatnonzero(np.abs(row) > 1e-12):
+            if 0 <= k + shift < w:
+                x[k + shift] = RAIL_LOW if (row[k] > 0) == negative else RAIL_HIGH
+        return x
+
+
 def impulse_positions(w):
     positions = {0, 1, 2, 3, w - 1, w - 2, w - 3, w // 2 - 1, w // 2}
     for level in range(1, LEVELS + 1):
@@ -69,7 +118,7 @@ def impulse_positions(w):
     return sorted(p for p in positions if 0 <= p < w)
 
 
-def make_window(rng, w, pattern, worst):
+def make_window(rng, w, pattern, worst, sums):
     x = np.zeros((CHANNELS, w), dtype=np.int64)
     k = np.arange(w)
     for channel in range(CHANNELS):
@@ -102,11 +151,21 @@ def make_window(rng, w, pattern, worst):
             position = int(rng.integers(length))
             background = rail(rng.integers(0, 2, w) * 2 - 1)
             x[channel] = worst.pattern(w, band, position, negative, background)
+        elif pattern == "sums":
+            # the 20 level and step targets rotate over the channels of successive windows
+            target = (channel + 16 * sums.windows) % (4 * LEVELS)
+            negative = bool(channel % 2)
+            length = w >> (target // 4 + 1)
+            position = int(rng.integers(2, length - 2))
+            background = rail(rng.integers(0, 2, w) * 2 - 1)
+            x[channel] = sums.pattern(w, target, position, negative, background)
         elif pattern == "small":
             step = int(rng.integers(-200, 201))
             x[channel] = rng.integers(-4, 5, w) + np.where(k >= int(rng.integers(w)), step, 0)
         else:
             x[channel] = np.clip(np.cumsum(rng.integers(-700, 701, w)), RAIL_LOW, RAIL_HIGH)
+    if pattern == "sums":
+        sums.windows += 1
     return x
 
 
@@ -115,7 +174,8 @@ def plan_events(args, rng):
     if args.plan == "directed":
         return [(256, "impulse"), (2048, "impulse"), (256, "worst"), (2048, "worst"), (256, "alternate"),
                 (2048, "alternate"), (288, "square"), (2048, "rails"), (1024, "random"), (320, "small"),
-                (2016, "walk"), (512, "worst"), (1984, "impulse"), (256, "rails"), (2048, "square")]
+                (2016, "walk"), (512, "worst"), (1984, "impulse"), (256, "rails"), (2048, "square"),
+                (2048, "sums"), (1024, "sums"), (256, "sums")]
     if args.plan == "sweep":
         chosen = [w for i, w in enumerate(lengths) if i % args.parts == args.part]
         weights = np.array(SWEEP_WEIGHTS, dtype=np.float64)
@@ -139,15 +199,19 @@ def main():
     rng = np.random.default_rng(args.seed)
     events = plan_events(args, rng)
     worst = WorstRows() if any(name == "worst" for _, name in events) else None
+    sums = SumRows() if any(name == "sums" for _, name in events) else None
+    if sums:
+        sums.windows = 0
 
     out = Path(args.out)
     out.parent.mkdir(parents=True, exist_ok=True)
     largest = 0.0
+    largest_sum = 0.0
     with open(out, "wb") as stream:
         stream.write(FILE_MAGIC)
         stream.write(struct.pack("<i", len(events)))
         for w, name in events:
-            window = make_window(rng, w, name, worst)
+            window = make_window(rng, w, name, worst, sums)
             if window.min() < RAIL_LOW or window.max() > RAIL_HIGH:
                 raise ValueError(f"{name} window of {w} leaves the 14-bit range")
             stream.write(struct.pack("<4i", w, PATTERNS.index(name), 0, 0))
@@ -159,10 +223,12 @@ def main():
                 if max(float(np.max(np.abs(a - b))) for a, b in zip(bands, check)) > 1e-6:
                     raise ValueError(f"float filter bank and lifting steps differ, {name} window of {w}")
                 reference = np.concatenate(bands)
+                largest_sum = max(largest_sum, max(float(np.max(np.abs(v))) for v in neighbour_sums(window[channel])))
                 largest = max(largest, float(np.max(np.abs(reference))))
                 stream.write(reference.astype("<f8").tobytes())
         stream.write(END_MAGIC)
-    print(f"{len(events)} events written to {out}, largest float coefficient {largest:.1f}")
+    print(f"{len(events)} events written to {out}, largest float coefficient {largest:.1f}, "
+          f"largest neighbour sum {largest_sum / 8192:.2f} times full scale")
     return 0
 
 
