@@ -132,7 +132,7 @@ Second review
      - The 9/7 neighbour sum ``a[n-1] + a[n]`` at level 2 reaches 9.24 times full scale (about 75,700) for a matched sign pattern, past the 17 integer bits of the 26-bit path, so a 26-bit sum wraps and the coefficient is wrong.
      - high
      - The sum keeps 27 bits and the lifting product is 27 by 16 bits. Every lifting result stays in 26 bits (at most 4.85 times full scale).
-     - The 9/7 bound checker asserts that every lifting result fits 26 bits. ``dwt97_directed`` and ``dwt97_lengths_*`` carry full-scale patterns that drive each neighbour sum of every level to its largest interior value (9.06 times full scale at the level-2 beta step) and compare every coefficient with the reference model.
+     - The 9/7 bound checker asserts that every lifting result fits 26 bits. ``dwt97_directed`` and ``dwt97_lengths_*`` carry full-scale patterns that drive each neighbour sum of every level to its largest value, at an interior position and at the position of the largest sum (9.24 times full scale at the last level-2 beta step), and compare every coefficient with the reference model.
    * - 22
      - The plan gave the 9/7 contexts about 8.3 Kbit. The five context values per channel and level and the level queues of the lowest-level-first drain (up to 6 lows at levels 3 to 5) need 22,656 bits with check bits, over the budget of about 20 Kbit for all flop arrays.
      - medium

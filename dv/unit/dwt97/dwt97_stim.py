@@ -87,27 +87,39 @@ def neighbour_sums(x):
 
 
 class SumRows:
-    """Sign of the input-to-sum map of one interior neighbour sum per level and lifting step."""
+    """Sign of the input-to-sum map of one neighbour sum per level and lifting step, at an interior
+    position and at the position of the largest sum, which for some steps lies at a window edge."""
 
     LENGTH = 1024
 
     def __init__(self):
         basis = [neighbour_sums(np.eye(1, self.LENGTH, k)[0]) for k in range(self.LENGTH)]
         self.rows = []
+        self.largest = []
         for target in range(4 * LEVELS):
             column = np.array([sums[target] for sums in basis])
             index = column.shape[1] // 2
             self.rows.append((index, column[:, index]))
+            best = int(np.argmax(np.abs(column).sum(axis=0)))
+            self.largest.append((best < column.shape[1] // 2, column[:, best]))
 
-    def pattern(self, w, target, position, negative, background):
-        """Full-scale input that drives one neighbour sum to its largest magnitude."""
-        index, row = self.rows[target]
-        shift = (1 << (target // 4 + 1)) * (position - index)
-        x = background.copy()
+    @staticmethod
+    def place(w, x, row, shift, negative):
         for k in np.flatnonzero(np.abs(row) > 1e-12):
             if 0 <= k + shift < w:
                 x[k + shift] = RAIL_LOW if (row[k] > 0) == negative else RAIL_HIGH
         return x
+
+    def pattern(self, w, target, position, negative, background):
+        """Full-scale input that drives one interior neighbour sum to its largest magnitude."""
+        index, row = self.rows[target]
+        shift = (1 << (target // 4 + 1)) * (position - index)
+        return self.place(w, background.copy(), row, shift, negative)
+
+    def largest_pattern(self, w, target, negative, background):
+        """The same for the position of the largest sum, kept at its distance from its edge."""
+        left, row = self.largest[target]
+        return self.place(w, background.copy(), row, 0 if left else w - self.LENGTH, negative)
 
 
 def impulse_positions(w):
@@ -152,13 +164,17 @@ def make_window(rng, w, pattern, worst, sums):
             background = rail(rng.integers(0, 2, w) * 2 - 1)
             x[channel] = worst.pattern(w, band, position, negative, background)
         elif pattern == "sums":
-            # the 20 level and step targets rotate over the channels of successive windows
-            target = (channel + 16 * sums.windows) % (4 * LEVELS)
+            # the 20 level and step targets rotate over successive windows, interior positions on
+            # channels 0 to 7 and the position of the largest sum on channels 8 to 15
+            target = (channel % 8 + 8 * sums.windows) % (4 * LEVELS)
             negative = bool(channel % 2)
             length = w >> (target // 4 + 1)
             position = int(rng.integers(2, length - 2))
             background = rail(rng.integers(0, 2, w) * 2 - 1)
-            x[channel] = sums.pattern(w, target, position, negative, background)
+            if channel < 8:
+                x[channel] = sums.pattern(w, target, position, negative, background)
+            else:
+                x[channel] = sums.largest_pattern(w, target, negative, background)
         elif pattern == "small":
             step = int(rng.integers(-200, 201))
             x[channel] = rng.integers(-4, 5, w) + np.where(k >= int(rng.integers(w)), step, 0)

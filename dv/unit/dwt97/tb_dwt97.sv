@@ -787,6 +787,7 @@ module tb_dwt97;
     );
     void'($system($sformatf("rm -rf %s && mkdir -p %s", folder, folder)));
     if ($system(command) != 0) $fatal(1, "stimulus generator failed: %s", command);
+    void'($system($sformatf("cat %s/stim.log", folder)));
     event_total = dwt97_load({folder, "/events.bin"});
     if (event_total <= 0) $fatal(1, "no usable stimulus and float reference in %s", folder);
     $display("%0d windows from %s/events.bin (plan %s)", event_total, folder, plan);
