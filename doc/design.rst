@@ -75,72 +75,84 @@ Memories and EDAC
 
 The (64,56) code and all smaller codes are Hsiao codes. For ``DATA_W`` data bits the check width ``R`` is the smallest ``r`` for which there are more ``r``-bit vectors of weight 3 or 5 than ``DATA_W``, which gives the (64,56) code for the macros. The column of data bit ``i`` is the ``i``-th vector in this order: weight 3 in increasing value, then weight 5, then weight 7. The stored word is ``{check, data}``, and the all-zero word is a codeword. A syndrome equal to a data column or to a unit vector is corrected, and any other nonzero syndrome is uncorrectable.
 
-``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with one read and one write port usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high. The scrubber uses idle cycles only, writes back corrected words on a later idle cycle, and cancels a write-back when a functional write reaches the same word first. A held write-back takes an idle cycle before a pending scrub read, so that a scrub tick every cycle cannot starve write-backs. ``init_busy`` is high for exactly DEPTH cycles after reset, or from the cycle after ``init_start``, and ``init_start`` during a sweep restarts it and drops a held write-back. ``scrub_wrap`` pulses the cycle after the scrub read of the last word. MEM_ID names the memory to the bound checker and the testbench; the unit's error port adds the memory ID.
+``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with a user read port, a scrub read port and a write port, all usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. An address past the last word of a flop array whose depth is not a power of two reads as zero. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high.
+
+Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A credit is spent on one scrub read, which on a flop array goes to the scrub port in the next cycle and on a macro waits for a cycle with no user access and no write-back. The flop backend decodes scrub reads in stages of their own. A scrub report leaves the error port in a cycle without a report from a user read, and while it waits the next scrub read waits too. Corrected words are written back on a later cycle without a functional write (on the macro, without any access), and a write-back is cancelled when a functional write reaches the same word first. A held write-back takes an idle cycle before a pending scrub read of the macro, so that a scrub tick every cycle cannot starve write-backs. ``init_busy`` is high for exactly DEPTH cycles after reset, or from the cycle after ``init_start``, and ``init_start`` during a sweep restarts it and drops a held write-back. ``scrub_wrap`` pulses the cycle after the scrub read of the last word. MEM_ID names the memory to the bound checker and the testbench; the unit's error port adds the memory ID.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 20 30
+   :widths: 24 24 10 42
 
    * - Memory
      - Organization
      - Backend
-     - Swept by
+     - Worst-case sweep at SCRUB_INTERVAL 256 (cycles)
    * - Capture rings
      - 8 x 2048 x 56
      - macro
-     - scrubber
+     - 524,288 + 40 (writes and readout take at most 4 of every 64 cycles, and a macro with a report in the unit's queue waits at most 32 cycles)
    * - Tree banks
      - 2 x 4 x 2048 x 56
      - macro
-     - scrubber
+     - 524,288 + 768 (a walk of 64 trees of depth 8 holds the bank's port for about 600 cycles, inside the three credits)
    * - Front-end filter state
      - 16 x 38 (``x_prev``, ``acc``)
      - flop
-     - use, every frame
+     - 4,096, and rewritten every frame
    * - Front-end mean square
      - 16 x 32
      - flop
-     - use, every frame
+     - 4,096, and rewritten every frame
    * - Threshold snapshot
      - 32 x 48
      - flop
-     - scrubber
+     - 8,192
    * - 5/3 contexts
      - 16 x 64 (level 1), 32 x 80 (levels 2 and 4), 32 x 96 (levels 3 and 5)
      - flop
-     - use, every event, scrubber
+     - 4,096 (level 1), 8,192, and rewritten in every event
    * - 5/3 output queue
      - 32 x 40
      - flop
-     - use, scrubber
+     - 8,192
    * - 9/7 contexts
      - per level, 16 channels, split to fit
      - flop
-     - use, every event, scrubber
+     - depth x 256, and rewritten in every event
    * - Band energy accumulators
      - 6 x 16 x 48, one array per band
      - flop
-     - use, every event, scrubber
+     - 4,096, and rewritten in every event
    * - Rice contexts
      - 96 x (k, sum, count)
      - flop
-     - use, every event, scrubber
+     - 24,576, and rewritten in every event
    * - Payload FIFO
      - 2 x 32 x 64
      - flop
-     - use
+     - 8,192
    * - Descriptor buffer
      - 2 slots x 32 x 64, split to fit
      - flop
-     - scrubber
+     - 8,192
    * - Root tables
      - 2 x 64 x 13
      - flop
-     - scrubber
-   * - Feature state and vector
-     - per channel, 64 x 16
+     - 16,384
+   * - Feature vector (tree engine)
+     - 64 x 16
      - flop
-     - reset at event start, scrubber
+     - 16,384
+   * - Feature state
+     - 16 channels
+     - flop
+     - 4,096, and reset at event start
+   * - Error log
+     - 16 x 23
+     - flop
+     - 4,096
+
+A sweep takes DEPTH x SCRUB_INTERVAL cycles plus the longest stretch in which the port cannot take a credit. Credits are never lost while that stretch stays below three tick intervals. A flop array takes a credit in the cycle after it is given, unless its last scrub report is still waiting behind user read reports, which costs one cycle per consecutive user report. The slowest memories are the macros, at most 525,056 cycles, below the limit of 2,000,000 cycles, which holds for SCRUB_INTERVAL up to 976. A bank's init sweep after BANK_CLEAR rewrites every word and holds the scrubber for its 2,048 cycles. The testbench of ``crs_ram_secded`` checks that a flop array under a user read in every cycle is swept in DEPTH x SCRUB_INTERVAL cycles (``edac_s1``, ``make test``), and ``top_scrub_sweep`` checks every memory of the block against the limit with the ADC stopped.
 
 Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``). A unit with several memories of one kind numbers them upward from its base.
 

@@ -96,6 +96,15 @@ module crs_ram_secded #(
   wire [ ADDR_W-1:0] wb_addr;
   wire [ DATA_W-1:0] wb_data;
   wire               fix_valid;
+  wire [ ADDR_W-1:0] fix_addr;
+  wire [ DATA_W-1:0] fix_data;
+  wire               scrub_ready;
+  wire               read_report;
+  wire               read_fix;
+  // verilator lint_off UNUSEDSIGNAL
+  // a scrub report waiting for a cycle without a read report, looked at by the bound checker only
+  wire               scrub_held;
+  // verilator lint_on UNUSEDSIGNAL
 
   wire               ram_rd_en;
   wire [ ADDR_W-1:0] ram_rd_addr;
@@ -141,6 +150,7 @@ module crs_ram_secded #(
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
       .init_busy(init_busy_reg),
+      .read_ready(scrub_ready),
       .rd_valid(rd_valid),
       .wr_valid(wr_valid),
       .wr_addr(wr_addr),
@@ -148,16 +158,14 @@ module crs_ram_secded #(
       .scrub_addr(scrub_addr),
       .scrub_wrap(scrub_wrap),
       .fix_valid(fix_valid),
-      .fix_addr(s2_addr_reg),
-      .fix_data(s2_data_reg),
+      .fix_addr(fix_addr),
+      .fix_data(fix_data),
       .wb_write(wb_write),
       .wb_addr(wb_addr),
       .wb_data(wb_data)
   );
 
   // port selection, init and users never overlap
-  assign ram_rd_en   = rd_valid | scrub_read;
-  assign ram_rd_addr = rd_valid ? rd_addr : scrub_addr;
   assign ram_wr_en   = init_busy_reg | wr_valid | wb_write;
   assign ram_wr_addr = init_busy_reg ? init_addr_reg : wr_valid ? wr_addr : wb_addr;
   assign ram_wr_data = init_busy_reg ? {DATA_W{1'b0}} : wr_valid ? wr_data : wb_data;
@@ -172,6 +180,28 @@ module crs_ram_secded #(
   // storage
   generate
     if (BACKEND == 0) begin : g_flop
+      wire [ CODE_W-1:0] scrub_code;
+      wire [ DATA_W-1:0] scrub_dec_data;
+      wire               scrub_dec_ce;
+      wire               scrub_dec_ue;
+      // verilator lint_off UNUSEDSIGNAL
+      // the syndrome is looked at by the bound checker only
+      wire [CHECK_W-1:0] scrub_dec_syndrome;
+      // verilator lint_on UNUSEDSIGNAL
+      reg                sc1_valid_reg;
+      reg                sc1_fresh_reg;
+      reg  [ ADDR_W-1:0] sc1_addr_reg;
+      reg                sc2_valid_reg;
+      reg                sc2_ce_reg;
+      reg                sc2_ue_reg;
+      reg                sc2_fresh_reg;
+      reg  [ ADDR_W-1:0] sc2_addr_reg;
+      reg  [ DATA_W-1:0] sc2_data_reg;
+      wire               sc2_send;
+
+      assign ram_rd_en   = rd_valid;
+      assign ram_rd_addr = rd_addr;
+
       crs_ram_flop #(
           .WIDTH (CODE_W),
           .DEPTH (DEPTH),
@@ -181,10 +211,69 @@ module crs_ram_secded #(
           .rd_en(ram_rd_en),
           .rd_addr(ram_rd_addr),
           .rd_data(ram_rd_code),
+          .scrub_rd_en(scrub_read),
+          .scrub_rd_addr(scrub_addr),
+          .scrub_rd_data(scrub_code),
           .wr_en(ram_wr_en),
           .wr_addr(ram_wr_addr),
           .wr_data(ram_wr_code)
       );
+
+      crs_secded_dec #(
+          .DATA_W(DATA_W)
+      ) u_scrub_dec (
+          .code(scrub_code),
+          .data(scrub_dec_data),
+          .ce(scrub_dec_ce),
+          .ue(scrub_dec_ue),
+          .syndrome(scrub_dec_syndrome)
+      );
+
+      // Scrub reads run beside the users. A scrub report leaves in a cycle without a read report,
+      // and until it has left the scrub stages hold and the next scrub read waits.
+      assign sc2_send = sc2_valid_reg & ~read_report;
+      assign scrub_ready = ~sc2_valid_reg | sc2_send;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sc1_valid_reg <= 1'b0;
+          sc1_fresh_reg <= 1'b0;
+          sc2_valid_reg <= 1'b0;
+          sc2_ce_reg    <= 1'b0;
+          sc2_ue_reg    <= 1'b0;
+          sc2_fresh_reg <= 1'b0;
+        end else if (scrub_ready) begin
+          sc1_valid_reg <= scrub_read;
+          sc1_fresh_reg <= ~(wr_valid & (wr_addr == scrub_addr));
+          sc2_valid_reg <= sc1_valid_reg & (scrub_dec_ce | scrub_dec_ue);
+          sc2_ce_reg    <= sc1_valid_reg & scrub_dec_ce;
+          sc2_ue_reg    <= sc1_valid_reg & scrub_dec_ue;
+          sc2_fresh_reg <= sc1_fresh_reg & ~(wr_valid & (wr_addr == sc1_addr_reg));
+        end else begin
+          sc1_fresh_reg <= sc1_fresh_reg & ~(wr_valid & (wr_addr == sc1_addr_reg));
+          sc2_fresh_reg <= sc2_fresh_reg & ~(wr_valid & (wr_addr == sc2_addr_reg));
+        end
+      end
+
+      always @(posedge clk) begin
+        if (scrub_ready) begin
+          sc1_addr_reg <= scrub_addr;
+          sc2_addr_reg <= sc1_addr_reg;
+          sc2_data_reg <= scrub_dec_data;
+        end
+      end
+
+      assign scrub_held = sc2_valid_reg;
+
+      // read and scrub corrections never come in one cycle, because a scrub report waits
+      assign fix_valid = read_fix |
+          (sc2_send & sc2_ce_reg & sc2_fresh_reg & ~(wr_valid & (wr_addr == sc2_addr_reg)));
+      assign fix_addr = read_report ? s2_addr_reg : sc2_addr_reg;
+      assign fix_data = read_report ? s2_data_reg : sc2_data_reg;
+
+      assign err_valid = read_report | sc2_send;
+      assign err_ue = read_report ? s2_ue_reg : sc2_ue_reg;
+      assign err_addr = read_report ? s2_addr_reg : sc2_addr_reg;
     end else begin : g_macro
       wire [ADDR_W-1:0] port_addr = ram_wr_en ? ram_wr_addr : ram_rd_addr;
       wire [MACRO_ADDR_W-1:0] macro_addr;
@@ -205,7 +294,19 @@ module crs_ram_secded #(
           .rdata(macro_rdata)
       );
 
+      assign ram_rd_en   = rd_valid | scrub_read;
+      assign ram_rd_addr = rd_valid ? rd_addr : scrub_addr;
       assign ram_rd_code = macro_rdata[CODE_W-1:0];
+
+      // scrub reads share the port and the read stages
+      assign scrub_ready = 1'b1;
+      assign scrub_held = 1'b0;
+      assign fix_valid = read_fix;
+      assign fix_addr = s2_addr_reg;
+      assign fix_data = s2_data_reg;
+      assign err_valid = read_report;
+      assign err_ue = s2_ue_reg;
+      assign err_addr = s2_addr_reg;
     end
   endgenerate
 
@@ -249,15 +350,12 @@ module crs_ram_secded #(
   end
 
   // a correction goes back only if no functional write reached the word since it was read
-  assign fix_valid = s2_valid_reg & s2_ce_reg & s2_fresh_reg & ~(wr_valid & (wr_addr == s2_addr_reg));
+  assign read_report = s2_ce_reg | s2_ue_reg;
+  assign read_fix = s2_valid_reg & s2_ce_reg & s2_fresh_reg & ~(wr_valid & (wr_addr == s2_addr_reg));
 
   assign rsp_valid = s2_user_reg;
   assign rsp_data = s2_data_reg;
   assign rsp_ce = s2_user_reg & s2_ce_reg;
   assign rsp_ue = s2_user_reg & s2_ue_reg;
-
-  assign err_valid = s2_ce_reg | s2_ue_reg;
-  assign err_ue = s2_ue_reg;
-  assign err_addr = s2_addr_reg;
 
 endmodule

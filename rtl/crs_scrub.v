@@ -9,7 +9,11 @@ module crs_scrub #(
     input               scrub_en,
     input               scrub_tick,
     input               init_busy,
+    input               read_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // a flop array's scrub port does not wait for user reads
     input               rd_valid,
+    // verilator lint_on UNUSEDSIGNAL
     input               wr_valid,
     input  [ADDR_W-1:0] wr_addr,
     output              scrub_read,
@@ -24,8 +28,10 @@ module crs_scrub #(
 );
 
   localparam [ADDR_W-1:0] LAST_ADDR = DEPTH[ADDR_W-1:0] - 1'b1;
+  localparam [1:0] CREDIT_MAX = 2'd3;
 
-  reg               pending_reg;
+  reg  [       1:0] credit_reg;
+  wire [       1:0] credit_kept;
   reg  [ADDR_W-1:0] addr_reg;
   reg               wrap_reg;
   reg               wb_valid_reg;
@@ -43,25 +49,29 @@ module crs_scrub #(
       // a held write-back goes before the next scrub read, otherwise a tick on every cycle would
       // starve it for good
       assign write_idle = ~rd_valid & ~wr_valid;
-      assign read_idle  = ~rd_valid & ~wr_valid & ~wb_write;
+      assign read_idle  = ~rd_valid & ~wr_valid & ~wb_write & read_ready;
     end else begin : g_dual
-      assign read_idle  = ~rd_valid;
+      // scrub reads have a port of their own and wait only for their report to leave
+      assign read_idle  = read_ready;
       assign write_idle = ~wr_valid;
     end
   endgenerate
 
-  // scrub reads
-  assign scrub_read = pending_reg & scrub_en & ~init_busy & read_idle;
+  // Ticks are owed as credits, so a tick that finds the port busy is made up later. Three credits
+  // cover a busy stretch of up to three tick intervals.
+  assign scrub_read = (credit_reg != 2'd0) & scrub_en & ~init_busy & read_idle;
+  assign credit_kept = credit_reg - {1'b0, scrub_read};
   assign scrub_addr = addr_reg;
   assign scrub_wrap = wrap_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_reg <= 1'b0;
+      credit_reg  <= 2'd0;
       addr_reg    <= {ADDR_W{1'b0}};
       wrap_reg    <= 1'b0;
     end else begin
-      pending_reg <= (pending_reg & ~scrub_read) | (scrub_tick & scrub_en);
+      if (scrub_tick && scrub_en && credit_kept != CREDIT_MAX) credit_reg <= credit_kept + 1'b1;
+      else credit_reg <= credit_kept;
       wrap_reg    <= scrub_read & (addr_reg == LAST_ADDR);
       if (scrub_read) addr_reg <= (addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : addr_reg + 1'b1;
     end

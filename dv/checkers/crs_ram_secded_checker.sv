@@ -24,7 +24,8 @@ module crs_ram_secded_checker #(
     input scrub_read,
     input wb_write,
     input fix_valid,
-    input s2_ue_reg
+    input s2_ue_reg,
+    input scrub_held
 );
 
   localparam FLOP_BITS_MAX = 4096;
@@ -78,17 +79,29 @@ module crs_ram_secded_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) err_ue |-> err_valid)
   else $error("memory %0d: err_ue without err_valid", MEM_ID);
 
+  // a scrub report of the flop backend may wait for a cycle without a read report
   a_err_source :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> $past(
       rd_valid || scrub_read, 2
+  ) || $past(
+      scrub_held
   ))
   else $error("memory %0d: error report without a read two cycles earlier", MEM_ID);
 
-  // scrubber
+  a_scrub_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (BACKEND == 1) |-> !scrub_held)
+  else $error("memory %0d: scrub report held on the macro backend", MEM_ID);
+
+  // scrubber, the flop backend reads for the scrubber on a port of its own
   a_scrub_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_read |-> scrub_en && !init_busy && !rd_valid && (BACKEND == 0 || (!wr_valid && !wb_write)))
+    scrub_read |-> scrub_en && !init_busy && (BACKEND == 0 || (!rd_valid && !wr_valid && !wb_write)))
   else $error("memory %0d: scrub read on a busy port", MEM_ID);
+
+  a_scrub_waits_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (scrub_read && scrub_held) |-> err_valid)
+  else $error("memory %0d: scrub read while its last report waits", MEM_ID);
 
   a_writeback_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,5 +153,6 @@ bind crs_ram_secded crs_ram_secded_checker #(
     .scrub_read(scrub_read),
     .wb_write(wb_write),
     .fix_valid(fix_valid),
-    .s2_ue_reg(s2_ue_reg)
+    .s2_ue_reg(s2_ue_reg),
+    .scrub_held(scrub_held)
 );

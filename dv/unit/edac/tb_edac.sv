@@ -215,6 +215,8 @@ module edac_mem_agent #(
   logic mon_wr_en;
   logic [ADDR_W-1:0] mon_wr_addr;
   logic [71:0] mon_wr_code;
+  logic mon_scrub_en;
+  logic [ADDR_W-1:0] mon_scrub_addr;
 
   generate
     if (BACKEND == 0) begin : g_access
@@ -224,6 +226,8 @@ module edac_mem_agent #(
         mon_wr_en   = u_dut.g_flop.u_ram.wr_en;
         mon_wr_addr = u_dut.g_flop.u_ram.wr_addr;
         mon_wr_code = 72'(u_dut.g_flop.u_ram.wr_data);
+        mon_scrub_en = u_dut.g_flop.u_ram.scrub_rd_en;
+        mon_scrub_addr = u_dut.g_flop.u_ram.scrub_rd_addr;
       endfunction
 
       task automatic flip(int addr, int bit_index);
@@ -240,6 +244,8 @@ module edac_mem_agent #(
         mon_wr_en   = u_dut.g_macro.u_ram.ce & u_dut.g_macro.u_ram.we;
         mon_wr_addr = ADDR_W'(u_dut.g_macro.u_ram.addr);
         mon_wr_code = 72'(u_dut.g_macro.u_ram.wdata);
+        mon_scrub_en = mon_rd_en && !rd_valid;
+        mon_scrub_addr = mon_rd_addr;
       endfunction
 
       task automatic flip(int addr, int bit_index);
@@ -272,8 +278,16 @@ module edac_mem_agent #(
   bit p_ue[2];
   longint p_issue[2];
 
+  // flop backend: scrub reads in their own stages, index 1 holds a report waiting to leave
+  bit q_valid[2];
+  int q_addr[2];
+  word_t q_data[2];
+  bit q_ce[2];
+  bit q_ue[2];
+  longint q_issue[2];
+
   // scrub and init state as the rules give it
-  bit m_pending;
+  int m_credit;
   int m_scrub_addr;
   bit m_wrap_next;
   int m_init_left;
@@ -326,8 +340,9 @@ module edac_mem_agent #(
 
   function automatic void model_reset();
     for (int i = 0; i < 2; i++) p_valid[i] = 0;
+    for (int i = 0; i < 2; i++) q_valid[i] = 0;
     for (int a = 0; a < DEPTH; a++) candidate[a] = 0;
-    m_pending = 0;
+    m_credit = 0;
     m_scrub_addr = 0;
     m_wrap_next = 0;
     m_init_left = DEPTH;
@@ -342,6 +357,12 @@ module edac_mem_agent #(
       bit writeback_seen;
       bit read_idle;
       bit want_scrub;
+      bit read_report;
+      bit scrub_free;
+      bit scrub_sent;
+      int sent_addr;
+      bit sent_ce;
+      longint sent_issue;
       longint decoded;
       int dec_ce;
       int dec_ue;
@@ -373,20 +394,27 @@ module edac_mem_agent #(
         last_rsp_ce   = rsp_ce;
         last_rsp_ue   = rsp_ue;
       end
+      // a read report goes first, a waiting scrub report takes the next free cycle
+      read_report = p_valid[1] && (p_ce[1] || p_ue[1]);
+      scrub_sent = (BACKEND == 0) && q_valid[1] && !read_report;
+      scrub_free = (BACKEND == 1) || !q_valid[1] || !read_report;
+      sent_addr = read_report ? p_addr[1] : q_addr[1];
+      sent_ce = q_ce[1];
+      sent_issue = q_issue[1];
       checks++;
-      if (err_valid !== (p_valid[1] && (p_ce[1] || p_ue[1])))
+      if (err_valid !== (read_report || scrub_sent))
         fail($sformatf(
              "err_valid %0d, expected %0d for word %0d",
              err_valid,
-             p_valid[1] && (p_ce[1] || p_ue[1]),
-             p_addr[1]
+             read_report || scrub_sent,
+             sent_addr
              ));
       else if (err_valid) begin
-        if (err_ue !== p_ue[1] || int'(err_addr) != p_addr[1])
+        if (err_ue !== (read_report ? p_ue[1] : q_ue[1]) || int'(err_addr) != sent_addr)
           fail($sformatf(
                "error report expected word %0d ue %0d, seen %0d %0d",
-               p_addr[1],
-               p_ue[1],
+               sent_addr,
+               read_report ? p_ue[1] : q_ue[1],
                err_addr,
                err_ue
                ));
@@ -399,26 +427,26 @@ module edac_mem_agent #(
 
       // port use in this cycle
       if (mon_rd_en || mon_wr_en) port_ops++;
-      scrub_seen = mon_rd_en && !rd_valid;
+      scrub_seen = mon_scrub_en;
       writeback_seen = mon_wr_en && !wr_valid && m_init_left == 0;
       if (rd_valid && !(mon_rd_en && mon_rd_addr == rd_addr))
         fail($sformatf("read of %0d does not reach the storage", rd_addr));
       if (BACKEND == 1) read_idle = !rd_valid && !wr_valid && !writeback_seen;
-      else read_idle = !rd_valid;
-      want_scrub = m_pending && scrub_en && m_init_left == 0 && read_idle;
+      else read_idle = scrub_free;
+      want_scrub = m_credit > 0 && scrub_en && m_init_left == 0 && read_idle;
       checks++;
       if (scrub_seen != want_scrub)
         fail($sformatf(
-             "scrub read %0d, expected %0d (pending %0d, rd %0d wr %0d)",
+             "scrub read %0d, expected %0d (credits %0d, rd %0d wr %0d)",
              scrub_seen,
              want_scrub,
-             m_pending,
+             m_credit,
              rd_valid,
              wr_valid
              ));
       m_wrap_next = 0;
       if (scrub_seen) begin
-        expect_equal("scrub address", longint'(mon_rd_addr), m_scrub_addr);
+        expect_equal("scrub address", longint'(mon_scrub_addr), m_scrub_addr);
         m_wrap_next  = (m_scrub_addr == DEPTH - 1);
         m_scrub_addr = (m_scrub_addr == DEPTH - 1) ? 0 : m_scrub_addr + 1;
         scrub_reads++;
@@ -433,6 +461,27 @@ module edac_mem_agent #(
       p_ue[1] = p_ue[0];
       p_issue[1] = p_issue[0];
       p_valid[0] = 0;
+      if (BACKEND == 0 && scrub_free) begin
+        q_valid[1] = q_valid[0] && (q_ce[0] || q_ue[0]);
+        q_addr[1] = q_addr[0];
+        q_data[1] = q_data[0];
+        q_ce[1] = q_ce[0];
+        q_ue[1] = q_ue[0];
+        q_issue[1] = q_issue[0];
+        q_valid[0] = 0;
+        if (scrub_seen) begin
+          int addr;
+          addr = int'(mon_scrub_addr);
+          ref_decode(DATA_W, longint'(st_data[addr]), st_check[addr], decoded, dec_ce, dec_ue,
+                     dec_syndrome);
+          q_valid[0] = 1;
+          q_addr[0]  = addr;
+          q_data[0]  = word_t'(decoded);
+          q_ce[0]    = dec_ce != 0;
+          q_ue[0]    = dec_ue != 0;
+          q_issue[0] = cycle;
+        end
+      end
       if (mon_rd_en) begin
         int addr;
         addr = int'(mon_rd_addr);
@@ -503,8 +552,12 @@ module edac_mem_agent #(
       // a corrected read may be written back unless a functional write reached the word since
       if (p_valid[1] && p_ce[1] && m_init_left == 0 && last_write[p_addr[1]] < p_issue[1])
         candidate[p_addr[1]] = 1;
+      if (scrub_sent && sent_ce && m_init_left == 0 && last_write[sent_addr] < sent_issue)
+        candidate[sent_addr] = 1;
 
-      m_pending = (m_pending && !scrub_seen) || (scrub_tick && scrub_en);
+      // ticks are owed up to three at a time
+      m_credit = m_credit - int'(scrub_seen);
+      if (scrub_tick && scrub_en && m_credit < 3) m_credit++;
       if (init_start) begin
         m_init_left = DEPTH;
         m_init_addr = 0;
@@ -820,6 +873,39 @@ module edac_mem_agent #(
     step();
   endtask
 
+  // flop backend: a user read on every cycle leaves the sweep its full rate, one word per tick
+  task automatic busy_sweep(int period);
+    int ce_before = reports_ce;
+    int reads_before;
+    int cycles = 0;
+    scrub_en = 0;
+    for (int a = 0; a < DEPTH; a++) begin
+      step();
+      issue_write(a, random_word());
+    end
+    step();
+    for (int a = 1; a < DEPTH; a++) plant(a, $urandom_range(CODE_W - 1));
+    ce_before = reports_ce;
+    reads_before = scrub_reads;
+    scrub_en = 1;
+    while (scrub_reads - reads_before < DEPTH) begin
+      @(negedge clk);
+      idle_inputs();
+      issue_read(0);
+      scrub_tick = (cycles % period) == 0;
+      cycles++;
+      if (cycles > DEPTH * period + 100)
+        $fatal(1, "memory %0d: scrub sweep starved by user reads", MEM_ID);
+    end
+    scrub_en = 0;
+    repeat (6) step();
+    expect_equal("busy sweep: cycles within DEPTH ticks", cycles <= (DEPTH - 1) * period + 3, 1);
+    expect_equal("busy sweep: corrected reports", reports_ce - ce_before, DEPTH - 1);
+    for (int a = 0; a < DEPTH; a++)
+      expect_equal($sformatf("busy sweep: flips left in word %0d", a), distance(a), 0);
+    check_storage("after the busy sweep");
+  endtask
+
   // random traffic under upsets, scrubbing, init reruns and resets
   task automatic random_traffic(int cycles, int span, bit allow_reset);
     int tick_period = 1 + $urandom_range(7);
@@ -869,6 +955,7 @@ module edac_mem_agent #(
     for (int n = (BACKEND == 0) ? 0 : 1; n <= 9; n++)
       writeback_race((n == 9) ? 3 : n, (n == 9) ? 6 : 0);
     for (int period = 1; period <= 3; period += 2) scrub_sweep(period);
+    if (BACKEND == 0) busy_sweep(2);
   endtask
 
   // every task has a single call site, because Verilator copies a task into each caller and
