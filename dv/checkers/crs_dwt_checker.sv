@@ -288,7 +288,8 @@ module crs_dwt53_errq_checker (
     input logic       rst_n,
     input logic [3:0] count_reg,
     input logic [5:0] total,
-    input logic       err_valid
+    input logic       err_valid,
+    input logic       err_lost
 );
 
   int failures = 0;
@@ -297,10 +298,14 @@ module crs_dwt53_errq_checker (
     $error("%m: %s", name);
   endfunction
 
-  // a burst of reports beyond the queue would be lost
-  a_no_lost_report :
-  assert property (@(posedge clk) disable iff (!rst_n) total <= 6'd8)
-  else fail("a_no_lost_report");
+  // a burst of reports beyond the queue loses the last ones and says so
+  a_lost_report_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) total > 6'd8 |=> err_lost)
+  else fail("a_lost_report_flagged");
+
+  a_no_false_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) total <= 6'd8 |=> !err_lost)
+  else fail("a_no_false_loss");
 
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 4'd8)
@@ -361,7 +366,8 @@ bind crs_dwt53_errq crs_dwt53_errq_checker u_checker (
     .rst_n(rst_n),
     .count_reg(count_reg),
     .total(total),
-    .err_valid(err_valid)
+    .err_valid(err_valid),
+    .err_lost(err_lost)
 );
 
 bind crs_dwt53_outq crs_dwt53_outq_checker u_checker (
