@@ -294,7 +294,7 @@ module crs_ram_secded #(
           .rdata(macro_rdata)
       );
 
-      assign ram_rd_en   = rd_valid | scrub_read;
+      assign ram_rd_en = rd_valid | scrub_read;
       assign ram_rd_addr = rd_valid ? rd_addr : scrub_addr;
       assign ram_rd_code = macro_rdata[CODE_W-1:0];
 

@@ -59,20 +59,20 @@ module crs_scrub #(
 
   // Ticks are owed as credits, so a tick that finds the port busy is made up later. Three credits
   // cover a busy stretch of up to three tick intervals.
-  assign scrub_read = (credit_reg != 2'd0) & scrub_en & ~init_busy & read_idle;
+  assign scrub_read  = (credit_reg != 2'd0) & scrub_en & ~init_busy & read_idle;
   assign credit_kept = credit_reg - {1'b0, scrub_read};
-  assign scrub_addr = addr_reg;
-  assign scrub_wrap = wrap_reg;
+  assign scrub_addr  = addr_reg;
+  assign scrub_wrap  = wrap_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg  <= 2'd0;
-      addr_reg    <= {ADDR_W{1'b0}};
-      wrap_reg    <= 1'b0;
+      credit_reg <= 2'd0;
+      addr_reg   <= {ADDR_W{1'b0}};
+      wrap_reg   <= 1'b0;
     end else begin
       if (scrub_tick && scrub_en && credit_kept != CREDIT_MAX) credit_reg <= credit_kept + 1'b1;
       else credit_reg <= credit_kept;
-      wrap_reg    <= scrub_read & (addr_reg == LAST_ADDR);
+      wrap_reg <= scrub_read & (addr_reg == LAST_ADDR);
       if (scrub_read) addr_reg <= (addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : addr_reg + 1'b1;
     end
   end

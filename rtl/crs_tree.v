@@ -478,7 +478,7 @@ module crs_tree (
     sent_ue   = 1'b0;
     sent_addr = {SOURCE_ADDR_W{1'b0}};
     for (i = 0; i < SOURCES; i = i + 1) begin
-      sent_ue   = sent_ue | (source_take[i] & hold_ue_reg[i]);
+      sent_ue = sent_ue | (source_take[i] & hold_ue_reg[i]);
       sent_addr = sent_addr |
           ({SOURCE_ADDR_W{source_take[i]}} & hold_addr_reg[i*SOURCE_ADDR_W+:SOURCE_ADDR_W]);
     end
