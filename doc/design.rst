@@ -68,7 +68,7 @@ Units
 Conventions for internal ports
 ------------------------------
 
-Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, so every word is counted even when the queue is full, and ``err_lost`` pulses for each report that the queue could not hold. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
+Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, so every word is counted even when the queue is full, and ``err_lost`` is high in every cycle in which the queue could not hold a report. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
 
 Memories and EDAC
 -----------------
@@ -153,6 +153,46 @@ Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A c
      - 4,096
 
 A sweep takes DEPTH x SCRUB_INTERVAL cycles plus the longest stretch in which the port cannot take a credit. Credits are never lost while that stretch stays below three tick intervals. A flop array takes a credit in the cycle after it is given, unless its last scrub report is still waiting behind user read reports, which costs one cycle per consecutive user report. The slowest memories are the macros, at most 525,056 cycles, below the limit of 2,000,000 cycles, which holds for SCRUB_INTERVAL up to 976. A bank's init sweep after BANK_CLEAR rewrites every word and holds the scrubber for its 2,048 cycles. The testbench of ``crs_ram_secded`` checks that a flop array under a user read in every cycle is swept in DEPTH x SCRUB_INTERVAL cycles (``edac_s1``, ``make test``), and ``top_scrub_sweep`` checks every memory of the block against the limit with the ADC stopped.
+
+Register protection
+~~~~~~~~~~~~~~~~~~~
+
+Registers that hold event data for more than a pipeline pass carry check bits that travel with the data. A check that fails is not corrected. It makes the samples or coefficients that the register reaches uncorrectable, so the record is flagged WINDOW_UE and unclassified. Such an error is neither counted nor logged. Names are hierarchical below ``crs_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Registers
+     - Check bits
+     - Check and outcome
+   * - ``u_capture.pack_reg`` with ``u_capture.pack_par_reg`` (packer, four samples per channel)
+     - even parity per sample
+     - At the ring write. A word with a failing sample is written as it is and entered in ``u_capture.u_poison``, and every read of it gives ``rd_ue`` until the word is written again with good parity.
+   * - ``u_capture.last_reg`` with ``u_capture.last_par_reg`` (last sample per channel, used for fills)
+     - even parity per sample
+     - Carried into the filled lane and checked at the ring write as above.
+   * - ``u_capture.stage_word_reg`` with ``u_capture.stage_par_reg`` (second word of a group closed with missing channels)
+     - even parity per sample
+     - At the ring write as above.
+   * - ``u_capture.buf_data_reg`` with ``u_capture.buf_par_reg`` (readout buffer, one ring word per channel)
+     - even parity per sample, formed from the corrected ring word
+     - As each sample leaves. A failing sample leaves with ``rd_ue``.
+   * - ``u_dwt53.written1_reg``, ``u_dwt53.written24_reg``, ``u_dwt53.written35_reg`` with ``written1_par_reg``, ``written24_par_reg``, ``written35_par_reg`` (written flags of the 5/3 contexts)
+     - even parity per group of eight flags
+     - In every slot except the first of an event. A failure gives ``coef_ue`` from that slot to the end of the event.
+   * - ``u_rice.written_reg`` with ``u_rice.written_par_reg`` (written flags of the coder contexts)
+     - even parity per group of eight flags
+     - With every coefficient except the first of an event. A failure gives ``pay_ue`` for the event.
+   * - ``u_rice.u_pack.buffer_reg`` and ``u_rice.u_pack.fill_reg`` with ``u_rice.u_pack.held_par_reg`` (bits the packer holds)
+     - one even parity bit over both
+     - Every cycle. A failure gives ``pay_ue`` for the event in the packer, or for the next event when the packer is idle.
+
+A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed and needs two register upsets in one macro pair within about 1 ms.
+
+Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: ``u_capture.out_*_reg``, the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice``, ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), and ``u_rice.u_pack.pay_data_reg``.
+
+Control state of these units has no check bits yet: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``written_seq_reg``), the readout position (``fseq_reg``, ``fseq_next_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``), the queue, the pad registers, the error report queue (``hold_reg``) and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg`` and the output queue pointers; in ``u_rice`` ``epoch_reg`` and ``u_pack.flush_reg``. An upset there can corrupt a record without a flag.
 
 Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``). A unit with several memories of one kind numbers them upward from its base.
 

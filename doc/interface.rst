@@ -796,6 +796,8 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - The channel's filter state and mean square restart (``x_prev`` = current code, ``acc`` = 0, ``ms`` = MS_MIN). Every window that overlaps the frames from the error to ``2^(HP_SHIFT+3)`` frames after it is flagged FE_UE and unclassified.
    * - Double-bit error in any other memory (transform, coder, FIFO, feature or descriptor state)
      - The record of the event that used the word is flagged WINDOW_UE and unclassified, UE counted and raised.
+   * - Upset in a register that holds window data (capture packer and readout buffer, transform and coder written flags, coder packer)
+     - The record of the event whose data the register held is flagged WINDOW_UE and unclassified. Nothing is counted or logged.
    * - Malformed tree, or no valid bank
      - Event unclassified and flagged MALFORMED or NO_BANK.
    * - ADC silent past the watchdog count

@@ -62,9 +62,6 @@ module crs_capture (
   localparam GROUP_W = RING_ADDR_W - 1;
   localparam FRAME_W = 11;
   localparam LENGTH_W = 12;
-  localparam REPORT_W = 1 + RING_ADDR_W;
-  localparam HOLD = 4;
-  localparam HOLD_COUNT_W = 3;
   localparam [SEQ_W-1:0] AGE_CURRENT_MAX = `CRS_AGE_LIMIT - 1;
   localparam [LENGTH_W:0] AGE_QUEUED_BUDGET = `CRS_AGE_LIMIT - `CRS_DRAIN_MAX;
 
@@ -80,6 +77,28 @@ module crs_capture (
         2'd2: put_lane[2*SAMPLE_W+:SAMPLE_W] = sample;
         default: put_lane[3*SAMPLE_W+:SAMPLE_W] = sample;
       endcase
+    end
+  endfunction
+
+  function [LANES-1:0] put_bit;
+    input [LANES-1:0] bits;
+    input [1:0] position;
+    input value;
+    begin
+      put_bit = bits;
+      put_bit[position] = value;
+    end
+  endfunction
+
+  function [LANES-1:0] lane_parity;
+    input [WORD_W-1:0] word;
+    begin
+      lane_parity = {
+        ^word[3*SAMPLE_W+:SAMPLE_W],
+        ^word[2*SAMPLE_W+:SAMPLE_W],
+        ^word[SAMPLE_W+:SAMPLE_W],
+        ^word[0+:SAMPLE_W]
+      };
     end
   endfunction
 
@@ -113,7 +132,10 @@ module crs_capture (
   wire [     MACROS*WORD_W-1:0] ring_rsp_data;
   wire [            MACROS-1:0] ring_rsp_ue;
   wire [            MACROS-1:0] ring_scrub_en;
+  wire [            MACROS-1:0] ring_scrub_tick;
   wire [            MACROS-1:0] ring_err_valid;
+  wire [            MACROS-1:0] ring_wr_bad;
+  wire [            MACROS-1:0] ring_rsp_poison;
   // verilator lint_off UNUSEDSIGNAL
   // corrected reads reach the error port, and the scrub sweep needs no report here
   wire [            MACROS-1:0] ring_rsp_ce;
@@ -146,7 +168,7 @@ module crs_capture (
           .rsp_ce(ring_rsp_ce[k]),
           .rsp_ue(ring_rsp_ue[k]),
           .scrub_en(ring_scrub_en[k]),
-          .scrub_tick(scrub_tick),
+          .scrub_tick(ring_scrub_tick[k]),
           .scrub_wrap(ring_scrub_wrap[k]),
           .err_valid(ring_err_valid[k]),
           .err_ue(ring_err_ue[k]),
@@ -161,6 +183,10 @@ module crs_capture (
   reg [CHANNELS*WORD_W-1:0] pack_reg;
   reg [CHANNELS*SAMPLE_W-1:0] last_reg;
   reg [CHANNELS-1:0] present_reg;
+  // even parity of every sample held in the packer and the staging registers
+  reg [CHANNELS*LANES-1:0] pack_par_reg;
+  reg [CHANNELS-1:0] last_par_reg;
+  reg [MACROS*LANES-1:0] stage_par_reg;
   reg frame_open_reg;
   reg [SEQ_W-1:0] cur_seq_reg;
   reg cap_ready_reg;
@@ -186,6 +212,10 @@ module crs_capture (
   wire [CHANNELS*WORD_W-1:0] pack_next;
   wire [CHANNELS*WORD_W-1:0] filled_all;
   wire [CHANNELS*SAMPLE_W-1:0] last_next;
+  wire [CHANNELS*LANES-1:0] pack_par_next;
+  wire [CHANNELS*LANES-1:0] filled_par_all;
+  wire [CHANNELS-1:0] last_par_next;
+  wire sample_par = ^fe_sample;
   wire [CHANNELS-1:0] lane3_write;
   wire [CHANNELS-1:0] close_write;
   wire [CHANNELS-1:0] pend_written;
@@ -202,6 +232,16 @@ module crs_capture (
       assign pack_next[m*WORD_W+:WORD_W] = placed;
       assign filled_all[m*WORD_W+:WORD_W] = filled;
       assign last_next[m*SAMPLE_W+:SAMPLE_W] = arrive ? fe_sample : last;
+      wire [LANES-1:0] held_par = pack_par_reg[m*LANES+:LANES];
+      wire [LANES-1:0] filled_par = missing[m] ? put_bit(
+          held_par, old_lane, last_par_reg[m]
+      ) : held_par;
+
+      assign pack_par_next[m*LANES+:LANES] = arrive ? put_bit(
+          filled_par, new_lane, sample_par
+      ) : filled_par;
+      assign filled_par_all[m*LANES+:LANES] = filled_par;
+      assign last_par_next[m] = arrive ? sample_par : last_par_reg[m];
       assign lane3_write[m] = arrive & capture_now & (new_lane == 2'd3);
       assign close_write[m] = group_close & missing[m];
     end
@@ -210,6 +250,7 @@ module crs_capture (
   always @(posedge clk) begin
     if (!rst_n) begin
       last_reg          <= {CHANNELS * SAMPLE_W{1'b0}};
+      last_par_reg      <= {CHANNELS{1'b0}};
       present_reg       <= {CHANNELS{1'b0}};
       frame_open_reg    <= 1'b0;
       cur_seq_reg       <= {SEQ_W{1'b0}};
@@ -221,6 +262,7 @@ module crs_capture (
       written_seq_reg   <= {SEQ_W{1'b0}};
     end else begin
       last_reg <= last_next;
+      last_par_reg <= last_par_next;
 
       if (fe_valid) begin
         cur_seq_reg <= fe_seq;
@@ -251,8 +293,15 @@ module crs_capture (
     end
   end
 
+  // lanes of frames before the first captured frame are written too, so they start with good parity
   always @(posedge clk) begin
-    pack_reg <= pack_next;
+    if (!rst_n) begin
+      pack_reg     <= {CHANNELS * WORD_W{1'b0}};
+      pack_par_reg <= {CHANNELS * LANES{1'b0}};
+    end else begin
+      pack_reg     <= pack_next;
+      pack_par_reg <= pack_par_next;
+    end
   end
 
   assign cap_ready = cap_ready_reg;
@@ -275,6 +324,7 @@ module crs_capture (
   reg [SEQ_W-1:0] fseq_reg;
   reg [SEQ_W-1:0] fseq_next_reg;
   reg [CHANNELS*WORD_W-1:0] buf_data_reg;
+  reg [CHANNELS*LANES-1:0] buf_par_reg;
   reg [CHANNELS-1:0] buf_ue_reg;
   reg [CHANNELS-1:0] buf_valid_reg;
   reg [CHANNELS-1:0] req_reg;
@@ -310,6 +360,7 @@ module crs_capture (
   wire at_pad = pad_now & (fseq_reg == pad_seq_now);
   wire [1:0] lane = beyond ? pad_seq_now[1:0] : fseq_reg[1:0];
   wire [WORD_W-1:0] buf_word = buf_data_reg[chan_reg*WORD_W+:WORD_W];
+  wire [SAMPLE_W-1:0] buf_sample = buf_word[lane*SAMPLE_W+:SAMPLE_W];
   wire last_frame = (frame_reg == last_frame_reg);
   wire last_sample = last_frame & (chan_reg == 4'd15);
   wire pause = pay_hwm & pause_ok_reg;
@@ -347,6 +398,10 @@ module crs_capture (
       wire [WORD_W-1:0] picked_next = pack_next[(2*k+pick)*WORD_W+:WORD_W];
       wire [WORD_W-1:0] picked_filled = filled_all[(2*k+pick)*WORD_W+:WORD_W];
       wire [WORD_W-1:0] picked_held = pack_reg[(2*k+pick)*WORD_W+:WORD_W];
+      wire [LANES-1:0] picked_next_par = pack_par_next[(2*k+pick)*LANES+:LANES];
+      wire [LANES-1:0] picked_filled_par = filled_par_all[(2*k+pick)*LANES+:LANES];
+      wire [LANES-1:0] picked_held_par = pack_par_reg[(2*k+pick)*LANES+:LANES];
+      wire [LANES-1:0] write_par = use_stage ? stage_par_reg[k*LANES+:LANES] : use_lane3 ? picked_next_par : use_close ? picked_filled_par : picked_held_par;
       wire [GROUP_W-1:0] picked_group = use_lane3 ? fe_seq[GROUP_W+1:2] : use_close ? cur_seq_reg[GROUP_W+1:2] : pend_group_reg;
       wire write_any = use_stage | use_lane3 | use_close | use_pend;
       wire read_pick = ~want[0];
@@ -361,6 +416,9 @@ module crs_capture (
       assign ring_wr_addr[k*RING_ADDR_W+:RING_ADDR_W] = use_stage ? stage_addr_reg[k*RING_ADDR_W+:RING_ADDR_W] : {pick, picked_group};
       assign ring_wr_data[k*WORD_W+:WORD_W] = use_stage ? stage_word_reg[k*WORD_W+:WORD_W] : use_lane3 ? picked_next : use_close ? picked_filled : picked_held;
 
+      // a sample that lost its parity on the way poisons the ring word it is written into
+      assign ring_wr_bad[k] = lane_parity(ring_wr_data[k*WORD_W+:WORD_W]) != write_par;
+
       always @(posedge clk) begin
         if (!rst_n) begin
           stage_valid_reg[k] <= 1'b0;
@@ -372,6 +430,7 @@ module crs_capture (
       always @(posedge clk) begin
         if (close_write[2*k] & close_write[2*k+1]) begin
           stage_word_reg[k*WORD_W+:WORD_W] <= filled_all[(2*k+!close_pick)*WORD_W+:WORD_W];
+          stage_par_reg[k*LANES+:LANES] <= filled_par_all[(2*k+!close_pick)*LANES+:LANES];
           stage_addr_reg[k*RING_ADDR_W+:RING_ADDR_W] <= {!close_pick, cur_seq_reg[GROUP_W+1:2]};
         end
       end
@@ -386,8 +445,8 @@ module crs_capture (
       assign buf_fill[2*k+1] = ring_rsp_valid[k] & lane_s2_reg[k];
       assign buf_fill_data[2*k*WORD_W+:WORD_W] = ring_rsp_data[k*WORD_W+:WORD_W];
       assign buf_fill_data[(2*k+1)*WORD_W+:WORD_W] = ring_rsp_data[k*WORD_W+:WORD_W];
-      assign buf_fill_ue[2*k] = ring_rsp_ue[k];
-      assign buf_fill_ue[2*k+1] = ring_rsp_ue[k];
+      assign buf_fill_ue[2*k] = ring_rsp_ue[k] | ring_rsp_poison[k];
+      assign buf_fill_ue[2*k+1] = ring_rsp_ue[k] | ring_rsp_poison[k];
 
       always @(posedge clk) begin
         lane_s1_reg[k] <= read_pick;
@@ -395,6 +454,21 @@ module crs_capture (
       end
     end
   endgenerate
+
+  crs_capture_poison #(
+      .MACROS(MACROS),
+      .ADDR_W(RING_ADDR_W)
+  ) u_poison (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cur_seq(cur_seq_reg),
+      .wr_valid(ring_wr_valid),
+      .wr_addr(ring_wr_addr),
+      .wr_bad(ring_wr_bad),
+      .rd_valid(ring_rd_valid),
+      .rd_addr(ring_rd_addr),
+      .rsp_poison(ring_rsp_poison)
+  );
 
   // queue
   always @(posedge clk) begin
@@ -503,6 +577,7 @@ module crs_capture (
     for (c = 0; c < CHANNELS; c = c + 1) begin
       if (buf_fill[c]) begin
         buf_data_reg[c*WORD_W+:WORD_W] <= buf_fill_data[c*WORD_W+:WORD_W];
+        buf_par_reg[c*LANES+:LANES] <= lane_parity(buf_fill_data[c*WORD_W+:WORD_W]);
         buf_ue_reg[c] <= buf_fill_ue[c];
       end
     end
@@ -523,10 +598,10 @@ module crs_capture (
 
   always @(posedge clk) begin
     out_channel_reg <= chan_reg;
-    out_sample_reg  <= buf_word[lane*SAMPLE_W+:SAMPLE_W];
+    out_sample_reg  <= buf_sample;
     out_frame_reg   <= frame_reg;
     out_slot_reg    <= slot_reg;
-    out_ue_reg      <= buf_ue_reg[chan_reg];
+    out_ue_reg      <= buf_ue_reg[chan_reg] | (^buf_sample != buf_par_reg[{chan_reg, lane}]);
   end
 
   assign rd_valid = out_valid_reg;
@@ -539,106 +614,27 @@ module crs_capture (
   assign rd_ue = out_ue_reg;
   assign rd_active = active_reg | out_valid_reg;
 
-  // Error reports wait in a queue per macro and leave lowest macro first. A macro with a report
-  // waiting stops scrubbing, so at most two scrub reads and two readout reads can add to it.
-  reg  [ MACROS*HOLD_COUNT_W-1:0] hold_count_reg;
-  reg  [MACROS*HOLD*REPORT_W-1:0] hold_reg;
-  reg                             err_valid_reg;
-  reg                             err_ue_reg;
-  reg  [                     5:0] err_mem_reg;
-  reg  [         RING_ADDR_W-1:0] err_addr_reg;
-  wire [              MACROS-1:0] hold_any;
-  wire [              MACROS-1:0] send;
-  wire [              MACROS-1:0] report_accept;
-
-  generate
-    for (k = 0; k < MACROS; k = k + 1) begin : g_report
-      wire [HOLD_COUNT_W-1:0] count = hold_count_reg[k*HOLD_COUNT_W+:HOLD_COUNT_W];
-      wire [HOLD_COUNT_W-1:0] kept = count - {{(HOLD_COUNT_W - 1) {1'b0}}, send[k]};
-      wire [REPORT_W-1:0] incoming = {ring_err_ue[k], ring_err_addr[k*RING_ADDR_W+:RING_ADDR_W]};
-      wire accept = ring_err_valid[k] & (kept != HOLD[HOLD_COUNT_W-1:0]);
-
-      assign report_accept[k] = accept;
-
-      assign hold_any[k] = (count != {HOLD_COUNT_W{1'b0}});
-      if (k == 0) begin : g_first
-        assign send[k] = hold_any[k];
-      end else begin : g_rest
-        assign send[k] = hold_any[k] & ~|hold_any[k-1:0];
-      end
-
-      assign ring_scrub_en[k] = scrub_en & ~hold_any[k];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          hold_count_reg[k*HOLD_COUNT_W+:HOLD_COUNT_W] <= {HOLD_COUNT_W{1'b0}};
-        end else begin
-          hold_count_reg[k*HOLD_COUNT_W+:HOLD_COUNT_W] <= kept + {{(HOLD_COUNT_W - 1) {1'b0}}, accept};
-        end
-      end
-
-      genvar e;
-      for (e = 0; e < HOLD; e = e + 1) begin : g_entry
-        wire [REPORT_W-1:0] above;
-        if (e + 1 < HOLD) begin : g_shift
-          assign above = hold_reg[(k*HOLD+e+1)*REPORT_W+:REPORT_W];
-        end else begin : g_top
-          assign above = incoming;
-        end
-
-        always @(posedge clk) begin
-          if (accept && kept == e) hold_reg[(k*HOLD+e)*REPORT_W+:REPORT_W] <= incoming;
-          else if (send[k]) hold_reg[(k*HOLD+e)*REPORT_W+:REPORT_W] <= above;
-        end
-      end
-    end
-  endgenerate
-
-  integer sender;
-  reg [REPORT_W-1:0] sent;
-  reg [2:0] sent_macro;
-  always @(*) begin
-    sent = {REPORT_W{1'b0}};
-    sent_macro = 3'd0;
-    for (sender = 0; sender < MACROS; sender = sender + 1) begin
-      if (send[sender]) begin
-        sent = hold_reg[sender*HOLD*REPORT_W+:REPORT_W];
-        sent_macro = sender[2:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-    end else begin
-      err_valid_reg <= |send;
-    end
-  end
-
-  always @(posedge clk) begin
-    err_ue_reg   <= sent[REPORT_W-1];
-    err_addr_reg <= sent[RING_ADDR_W-1:0];
-    err_mem_reg  <= `CRS_MEM_RING0 + {3'd0, sent_macro};
-  end
-
-  assign err_valid = err_valid_reg;
-  assign err_ue = err_valid_reg & err_ue_reg;
-  assign err_mem = err_mem_reg;
-  assign err_addr = {{(16 - RING_ADDR_W) {1'b0}}, err_addr_reg};
-
-  // every word is counted, also when its report finds the queue full
-  crs_err_count #(
-      .SOURCES(MACROS)
-  ) u_err_count (
+  // error reports and counts of the ring macros
+  crs_capture_errq #(
+      .MACROS(MACROS),
+      .ADDR_W(RING_ADDR_W)
+  ) u_errq (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid(ring_err_valid),
-      .found_ue(ring_err_ue),
-      .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .ring_err_valid(ring_err_valid),
+      .ring_err_ue(ring_err_ue),
+      .ring_err_addr(ring_err_addr),
+      .ring_scrub_en(ring_scrub_en),
+      .ring_scrub_tick(ring_scrub_tick),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost)
   );
-
-  assign err_lost = |(ring_err_valid & ~report_accept);
 
 endmodule

@@ -63,6 +63,11 @@ module crs_dwt53 (
   reg         [             15:0] written1_reg;
   reg         [             31:0] written24_reg;
   reg         [             31:0] written35_reg;
+  // even parity of each group of eight written flags
+  reg         [              1:0] written1_par_reg;
+  reg         [              3:0] written24_par_reg;
+  reg         [              3:0] written35_par_reg;
+  reg                             written_bad;
 
   // stage 0
   wire                            level_step;
@@ -296,23 +301,54 @@ module crs_dwt53 (
     end
   end
 
-  // written flags
+  // written flags, a flag and its group parity change together
   always @(posedge clk) begin
     if (!rst_n) begin
-      written1_reg  <= 16'd0;
-      written24_reg <= 32'd0;
-      written35_reg <= 32'd0;
+      written1_reg      <= 16'd0;
+      written24_reg     <= 32'd0;
+      written35_reg     <= 32'd0;
+      written1_par_reg  <= 2'd0;
+      written24_par_reg <= 4'd0;
+      written35_par_reg <= 4'd0;
     end else begin
       if (slot_valid && slot_first) begin
-        written1_reg  <= 16'd0;
-        written24_reg <= 32'd0;
-        written35_reg <= 32'd0;
+        written1_reg      <= 16'd0;
+        written24_reg     <= 32'd0;
+        written35_reg     <= 32'd0;
+        written1_par_reg  <= 2'd0;
+        written24_par_reg <= 4'd0;
+        written35_par_reg <= 4'd0;
       end
       if (s3_valid_reg && s3_epoch_reg == epoch_next) begin
-        if (s3_write_reg[0]) written1_reg[s3_addr1_reg] <= 1'b1;
-        if (s3_write_reg[1]) written24_reg[s3_addr24_reg] <= 1'b1;
-        if (s3_write_reg[2]) written35_reg[s3_addr35_reg] <= 1'b1;
+        if (s3_write_reg[0]) begin
+          written1_reg[s3_addr1_reg] <= 1'b1;
+          written1_par_reg[s3_addr1_reg[3]] <= written1_par_reg[s3_addr1_reg[3]] ^
+              ~written1_reg[s3_addr1_reg];
+        end
+        if (s3_write_reg[1]) begin
+          written24_reg[s3_addr24_reg] <= 1'b1;
+          written24_par_reg[s3_addr24_reg[4:3]] <= written24_par_reg[s3_addr24_reg[4:3]] ^
+              ~written24_reg[s3_addr24_reg];
+        end
+        if (s3_write_reg[2]) begin
+          written35_reg[s3_addr35_reg] <= 1'b1;
+          written35_par_reg[s3_addr35_reg[4:3]] <= written35_par_reg[s3_addr35_reg[4:3]] ^
+              ~written35_reg[s3_addr35_reg];
+        end
       end
+    end
+  end
+
+  // an upset in the flags marks the event of the next slot uncorrectable
+  always @(*) begin : written_check
+    integer group;
+    written_bad = 1'b0;
+    for (group = 0; group < 2; group = group + 1) begin
+      written_bad = written_bad | (^written1_reg[group*8+:8] != written1_par_reg[group]);
+    end
+    for (group = 0; group < 4; group = group + 1) begin
+      written_bad = written_bad | (^written24_reg[group*8+:8] != written24_par_reg[group]);
+      written_bad = written_bad | (^written35_reg[group*8+:8] != written35_par_reg[group]);
     end
   end
 
@@ -423,7 +459,7 @@ module crs_dwt53 (
     s1_last_reg <= slot_last;
     s1_first_reg <= slot_first;
     s1_epoch_reg <= epoch_next;
-    s1_ue_reg <= slot_ue;
+    s1_ue_reg <= slot_ue | (~slot_first & written_bad);
     s1_write_reg <= {write35, write24, write1};
     s1_addr1_reg <= addr1;
     s1_addr24_reg <= addr24;

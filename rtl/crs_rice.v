@@ -45,6 +45,9 @@ module crs_rice (
 
   reg                epoch_reg;
   reg  [  FLAGS-1:0] written_reg;
+  // even parity of each group of eight written flags
+  reg  [FLAGS/8-1:0] written_par_reg;
+  reg                written_bad;
 
   // stage 1 and 2
   reg                s1_valid_reg;
@@ -143,12 +146,29 @@ module crs_rice (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      epoch_reg   <= 1'b0;
-      written_reg <= {FLAGS{1'b0}};
+      epoch_reg       <= 1'b0;
+      written_reg     <= {FLAGS{1'b0}};
+      written_par_reg <= {(FLAGS / 8) {1'b0}};
     end else begin
       epoch_reg <= epoch_next;
-      if (coef_valid && coef_first) written_reg <= {FLAGS{1'b0}};
-      if (s3_write && s3_epoch_reg == epoch_next) written_reg[s3_addr_reg] <= 1'b1;
+      if (coef_valid && coef_first) begin
+        written_reg     <= {FLAGS{1'b0}};
+        written_par_reg <= {(FLAGS / 8) {1'b0}};
+      end
+      if (s3_write && s3_epoch_reg == epoch_next) begin
+        written_reg[s3_addr_reg] <= 1'b1;
+        written_par_reg[s3_addr_reg[ADDR_W-1:3]] <= written_par_reg[s3_addr_reg[ADDR_W-1:3]] ^
+            ~written_reg[s3_addr_reg];
+      end
+    end
+  end
+
+  // an upset in the flags marks the event of the next coefficient uncorrectable
+  always @(*) begin : written_check
+    integer group;
+    written_bad = 1'b0;
+    for (group = 0; group < FLAGS / 8; group = group + 1) begin
+      written_bad = written_bad | (^written_reg[group*8+:8] != written_par_reg[group]);
     end
   end
 
@@ -216,7 +236,7 @@ module crs_rice (
     s1_value_reg <= zigzag;
     s1_first_reg <= coef_first;
     s1_last_reg  <= coef_last;
-    s1_ue_reg    <= coef_ue;
+    s1_ue_reg    <= coef_ue | (~coef_first & written_bad);
     s1_epoch_reg <= epoch_next;
     s1_ok_reg <= addr_ok;
     s2_ok_reg <= s1_ok_reg;

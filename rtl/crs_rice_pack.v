@@ -22,6 +22,9 @@ module crs_rice_pack (
   reg  [ WORD_W-1:0] buffer_reg;
   reg  [ FILL_W-1:0] fill_reg;
   reg                flush_reg;
+  // even parity of the held bits and their count
+  reg                held_par_reg;
+  reg                idle_bad_reg;
   reg                ue_reg;
   reg                pay_valid_reg;
   reg  [ WORD_W-1:0] pay_data_reg;
@@ -38,6 +41,7 @@ module crs_rice_pack (
   wire               flush_want;
   wire               emit_flush;
   wire               ue_next;
+  wire               held_bad;
 
   // append the code above the bits already held
   assign placed = {{MERGE_W - 32{1'b0}}, code} << fill_reg;
@@ -54,28 +58,37 @@ module crs_rice_pack (
   assign flush_want = flush_reg | (code_valid & code_last & ~exact_end);
   assign emit_flush = ~emit_full & ~pay_valid_reg & flush_want;
 
-  assign ue_next = (~(code_valid & code_first) & ue_reg) | (code_valid & code_ue);
+  // Bits held across cycles are checked every cycle, and an upset marks the event uncorrectable.
+  // An upset between events would reach the next event's first word, so it marks that event.
+  assign held_bad = (^{buffer_reg, fill_reg}) != held_par_reg;
+  assign ue_next = (~(code_valid & code_first) & ue_reg) |
+      (code_valid & (code_ue | (code_first & idle_bad_reg))) | held_bad;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       buffer_reg <= {WORD_W{1'b0}};
       fill_reg <= {FILL_W{1'b0}};
+      held_par_reg <= 1'b0;
+      idle_bad_reg <= 1'b0;
       flush_reg <= 1'b0;
       ue_reg <= 1'b0;
       pay_valid_reg <= 1'b0;
       pay_last_reg <= 1'b0;
     end else begin
       ue_reg <= ue_next;
+      idle_bad_reg <= (idle_bad_reg | (held_bad & pack_idle)) & ~(code_valid & code_first);
       pay_valid_reg <= emit_full | emit_flush;
       pay_last_reg <= emit_full ? exact_end : emit_flush;
       if (emit_flush) begin
-        buffer_reg <= {WORD_W{1'b0}};
-        fill_reg   <= {FILL_W{1'b0}};
-        flush_reg  <= 1'b0;
+        buffer_reg   <= {WORD_W{1'b0}};
+        fill_reg     <= {FILL_W{1'b0}};
+        held_par_reg <= 1'b0;
+        flush_reg    <= 1'b0;
       end else begin
-        buffer_reg <= rest;
-        fill_reg   <= rest_fill;
-        flush_reg  <= flush_want;
+        buffer_reg   <= rest;
+        fill_reg     <= rest_fill;
+        held_par_reg <= ^{rest, rest_fill};
+        flush_reg    <= flush_want;
       end
     end
   end

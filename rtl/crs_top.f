@@ -3,6 +3,8 @@ rtl/crs_axi_writer.v
 rtl/crs_axil_slave.v
 rtl/crs_bank_window.v
 rtl/crs_capture.v
+rtl/crs_capture_errq.v
+rtl/crs_capture_poison.v
 rtl/crs_desc_buf.v
 rtl/crs_dwt53.v
 rtl/crs_dwt53_errq.v

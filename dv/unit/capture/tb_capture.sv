@@ -173,6 +173,12 @@ module tb_capture;
   longint flip_retired[int];
   int upsets_read = 0;
   int flips_planted = 0;
+  // register upsets: the words they may reach, by key and group sequence number
+  bit [29:0] reg_suspect[int];
+  int reg_flips = 0;
+  int reg_flagged = 0;
+  bit [31:0] pack_flip_seq = 0;
+  bit pack_flipped = 0;
   bit [11:0] ring_reports[8][$];
   int reports_ce = 0;
   int reports_ue = 0;
@@ -570,6 +576,9 @@ module tb_capture;
           if (flip_count[key] < 2)
             expect_equal($sformatf("corrected sample frame %0d channel %0d", f, rd_c), rd_sample,
                          hist[f%HIST][rd_c]);
+        end else if (reg_suspect.exists(key) && reg_suspect[key] == f[31:2] && rd_ue) begin
+          // a register upset may flag the word, and then the sample is not checked
+          reg_flagged++;
         end else begin
           expect_equal("rd_ue", rd_ue, 0);
           expect_equal($sformatf(
@@ -739,7 +748,7 @@ module tb_capture;
     int key;
     int first_bit;
     bit [31:0] f;
-    if (flip_mode == 0 || queue.size() == 0 || $urandom_range(99) >= 10) return;
+    if (flip_mode == 0 || flip_mode == 3 || queue.size() == 0 || $urandom_range(99) >= 10) return;
     s = queue[$urandom_range(queue.size()-1)];
     c = $urandom_range(15);
     f = slot_ws[s] + $urandom_range(slot_w[s] - 1);
@@ -760,6 +769,35 @@ module tb_capture;
     flip_group_seq[key] = f;
     flip_read[key] = 0;
     flips_planted++;
+  endtask
+
+  // One flipped bit in the packer or the readout buffer, which must flag the word it reaches or
+  // leave it unchanged. Packer upsets are spaced by more than a ring's 4,096 frames, because a
+  // second poisoned word of a macro inside that time flags every ring on purpose.
+  task automatic register_flip();
+    int c;
+    int lane;
+    int position;
+    bit [31:0] group_seq[2];
+    if (flip_mode != 3 || $urandom_range(99) >= 5) return;
+    c = $urandom_range(15);
+    lane = $urandom_range(3);
+    position = c * 56 + lane * 14 + $urandom_range(13);
+    if ($urandom_range(1) == 0) begin
+      if (pack_flipped && u_dut.cur_seq_reg - pack_flip_seq < 4400) return;
+      pack_flipped = 1;
+      pack_flip_seq = u_dut.cur_seq_reg;
+      group_seq[0] = u_dut.cur_seq_reg;
+      group_seq[1] = u_dut.cur_seq_reg + 4;
+      u_dut.pack_reg[position] = ~u_dut.pack_reg[position];
+    end else begin
+      if (!rd_open || slot_padded[rd_slot_m]) return;
+      group_seq[0] = u_dut.fseq_reg;
+      group_seq[1] = u_dut.fseq_next_reg;
+      u_dut.buf_data_reg[position] = ~u_dut.buf_data_reg[position];
+    end
+    for (int g = 0; g < 2; g++) reg_suspect[word_key(c, group_seq[g])] = group_seq[g][31:2];
+    reg_flips++;
   endtask
 
   // double upsets in written words outside any window, found by the scrubber again and again
@@ -809,6 +847,7 @@ module tb_capture;
     for (int n = 0; n < frames; n++) begin
       send_frame(first_after_reset && n == 0, trigger_gap);
       maybe_flip();
+      register_flip();
       if (storm) repeat (4) storm_flip();
       if (wd_every > 0 && $urandom_range(wd_every - 1) == 0) watchdog_gap(20 + $urandom_range(200));
       if (!rst_n) break;
@@ -960,6 +999,16 @@ module tb_capture;
     drain_queue();
     flip_mode = 0;
 
+    // upsets in the packer and the readout buffer
+    phase = "register upsets";
+    flip_mode = 3;
+    run_frames(10000, 500, 0, 0);
+    drain_queue();
+    flip_mode = 0;
+    checks++;
+    if (reg_flips == 0 || reg_flagged == 0)
+      fail($sformatf("register upsets: %0d flips, %0d flagged samples", reg_flips, reg_flagged));
+
     // a storm of uncorrectable words with a scrub read every cycle
     phase = "storm";
     storm = 1;
@@ -1003,9 +1052,9 @@ module tb_capture;
     end
 
     $display(
-        "capture: events %0d drops %0d samples %0d pads %0d fills %0d hwm-cycles %0d upsets %0d read %0d reports %0d/%0d resets %0d counted %0d",
+        "capture: events %0d drops %0d samples %0d pads %0d fills %0d hwm-cycles %0d upsets %0d read %0d reports %0d/%0d resets %0d counted %0d register flips %0d flagged %0d",
         events, drops, samples, pads, fills, pauses_held, flips_planted, upsets_read, reports_ce,
-        reports_ue, resets, words_counted);
+        reports_ue, resets, words_counted, reg_flips, reg_flagged);
     if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
     else $display("RESULT tb_capture FAIL errors=%0d", errors);
     $finish;

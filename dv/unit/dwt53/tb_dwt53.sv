@@ -239,6 +239,8 @@ module tb_dwt53;
   int ue_reports = 0;
   int event_mismatches = 0;
   int flagged_events = 0;
+  int register_flips = 0;
+  int ue_events = 0;
   bit event_ue_seen = 1'b0;
   bit running = 1'b0;
 
@@ -513,7 +515,7 @@ module tb_dwt53;
               )) || coef_first != (check_index == 0) ||
                   coef_last != (check_index == expected_count[check_buffer] - 1)) begin
             event_mismatches++;
-            if (upset_mode != 2) begin
+            if (upset_mode < 2) begin
               $error(
                   "%s coefficient %0d: expected channel %0d band %0d value %0d first %0d last %0d, seen %0d %0d %0d %0d %0d",
                   event_name[check_buffer], check_index, exp_channel, exp_band, exp_value,
@@ -522,7 +524,7 @@ module tb_dwt53;
               errors++;
             end
           end
-          if (!expected_ue[check_buffer] && coef_ue && upset_mode != 2) begin
+          if (!expected_ue[check_buffer] && coef_ue && upset_mode < 2) begin
             $error("%s coefficient %0d: coef_ue without an error", event_name[check_buffer],
                    check_index);
             errors++;
@@ -548,19 +550,20 @@ module tb_dwt53;
             end
             inverse_errors = ref53_inverse_errors(check_buffer);
             checks++;
-            if (inverse_errors != 0 && upset_mode != 2) begin
+            if (inverse_errors != 0 && upset_mode < 2) begin
               $error("%s: inverse 5/3 of the output differs from the window in %0d samples",
                      event_name[check_buffer], inverse_errors);
               errors++;
             end
             // after a double flip a wrong coefficient must come with coef_ue in its event
-            if (upset_mode == 2 && (event_mismatches != 0 || inverse_errors != 0) &&
+            if (upset_mode >= 2 && (event_mismatches != 0 || inverse_errors != 0) &&
                 !event_ue_seen) begin
               $error("%s: %0d coefficients differ and no coef_ue was given",
                      event_name[check_buffer], event_mismatches);
               errors++;
             end
             if (event_mismatches != 0 && event_ue_seen) flagged_events++;
+            if (event_ue_seen) ue_events++;
             event_mismatches = 0;
             event_ue_seen = 1'b0;
             check_buffer = 1 - check_buffer;
@@ -573,7 +576,7 @@ module tb_dwt53;
       end
       if (err_valid) begin
         checks++;
-        if (upset_mode == 0) begin
+        if (upset_mode == 0 || upset_mode == 3) begin
           $error("error report from memory %0d address %0d without an injected upset", err_mem,
                  err_addr);
           errors++;
@@ -609,21 +612,21 @@ module tb_dwt53;
         if (pay_index >= payload_words[pay_buffer] || expected != longint'(pay_data) ||
             pay_last != (pay_index == payload_words[pay_buffer] - 1)) begin
           pay_mismatches++;
-          if (upset_mode != 2) begin
+          if (upset_mode < 2) begin
             $error("%s payload word %0d of %0d: expected %h, seen %h last %0d",
                    event_name[pay_buffer], pay_index, payload_words[pay_buffer], expected,
                    pay_data, pay_last);
             errors++;
           end
         end
-        if (!expected_ue[pay_buffer] && pay_ue && upset_mode != 2) begin
+        if (!expected_ue[pay_buffer] && pay_ue && upset_mode < 2) begin
           $error("%s payload word %0d: pay_ue without an error", event_name[pay_buffer], pay_index);
           errors++;
         end
         if (pay_last) begin
           decode_errors = rice_decode_errors(pay_buffer);
           checks += 2;
-          if (decode_errors != 0 && upset_mode != 2) begin
+          if (decode_errors != 0 && upset_mode < 2) begin
             $error("%s: decoding the payload gave %0d wrong coefficients", event_name[pay_buffer],
                    decode_errors);
             errors++;
@@ -638,12 +641,12 @@ module tb_dwt53;
           ref53_payload_value(pay_buffer, i, rice_decoded(pay_buffer, i));
           rebuild_errors = ref53_payload_inverse_errors(pay_buffer);
           checks++;
-          if (rebuild_errors != 0 && upset_mode != 2) begin
+          if (rebuild_errors != 0 && upset_mode < 2) begin
             $error("%s: the window rebuilt from the payload differs in %0d samples",
                    event_name[pay_buffer], rebuild_errors);
             errors++;
           end
-          if (upset_mode == 2 && (pay_mismatches != 0 || decode_errors != 0) && !pay_ue) begin
+          if (upset_mode >= 2 && (pay_mismatches != 0 || decode_errors != 0) && !pay_ue) begin
             $error("%s: %0d payload words differ and the last has no pay_ue",
                    event_name[pay_buffer], pay_mismatches);
             errors++;
@@ -657,7 +660,7 @@ module tb_dwt53;
         end
       end
     end
-    if (rst_n && rice_err_valid && upset_mode == 0) begin
+    if (rst_n && rice_err_valid && (upset_mode == 0 || upset_mode == 3)) begin
       $error("coder error report at address %0d without an injected upset", rice_err_addr);
       errors++;
     end
@@ -683,6 +686,35 @@ module tb_dwt53;
     endcase
   endtask
 
+  // one flipped bit in a written flag of either unit or in the bits the packer holds
+  task automatic flip_register();
+    int target = rand_range(0, 4);
+    int index;
+    case (target)
+      0: begin
+        index = rand_range(0, 15);
+        u_dwt53.written1_reg[index] = ~u_dwt53.written1_reg[index];
+      end
+      1: begin
+        index = rand_range(0, 31);
+        u_dwt53.written24_reg[index] = ~u_dwt53.written24_reg[index];
+      end
+      2: begin
+        index = rand_range(0, 31);
+        u_dwt53.written35_reg[index] = ~u_dwt53.written35_reg[index];
+      end
+      3: begin
+        index = rand_range(0, 95);
+        u_rice.written_reg[index] = ~u_rice.written_reg[index];
+      end
+      default: begin
+        index = rand_range(0, 63);
+        u_rice.u_pack.buffer_reg[index] = ~u_rice.u_pack.buffer_reg[index];
+      end
+    endcase
+    register_flips++;
+  endtask
+
   initial begin
     int array;
     int word;
@@ -691,7 +723,10 @@ module tb_dwt53;
     wait (rst_n);
     forever begin
       repeat (rand_range(200, 3000)) @(posedge clk);
-      if (upset_mode != 0 && running) begin
+      if (upset_mode == 3 && running) begin
+        @(negedge clk);
+        flip_register();
+      end else if (upset_mode != 0 && running) begin
         array = rand_range(0, 3);
         word  = rand_range(0, (array == 0) ? 15 : 31);
         if (flipped[array][word]) continue;
@@ -792,7 +827,15 @@ module tb_dwt53;
         errors++;
       end
     end
-    if (upset_mode != 0) begin
+    if (upset_mode == 3) begin
+      $display("register flips %0d, events with coef_ue %0d, flagged events with wrong output %0d",
+               register_flips, ue_events, flagged_events);
+      checks++;
+      if (register_flips == 0 || ue_events == 0) begin
+        $error("no register upset was flagged");
+        errors++;
+      end
+    end else if (upset_mode != 0) begin
       $display("upsets %0d, corrected reports %0d, uncorrectable reports %0d, flagged events %0d",
                upsets, ce_reports, ue_reports, flagged_events);
       checks++;

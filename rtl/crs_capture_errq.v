@@ -1,0 +1,138 @@
+`include "crs_defs.vh"
+
+module crs_capture_errq #(
+    parameter MACROS = 8,
+    parameter ADDR_W = 11
+) (
+    input                      clk,
+    input                      rst_n,
+    input                      scrub_en,
+    input                      scrub_tick,
+    input  [       MACROS-1:0] ring_err_valid,
+    input  [       MACROS-1:0] ring_err_ue,
+    input  [MACROS*ADDR_W-1:0] ring_err_addr,
+    output [       MACROS-1:0] ring_scrub_en,
+    output [       MACROS-1:0] ring_scrub_tick,
+    output                     err_valid,
+    output                     err_ue,
+    output [              5:0] err_mem,
+    output [             15:0] err_addr,
+    output [              2:0] err_ce_count,
+    output [              2:0] err_ue_count,
+    output                     err_lost
+);
+
+  localparam REPORT_W = 1 + ADDR_W;
+  localparam HOLD = 4;
+  localparam HOLD_COUNT_W = 3;
+
+  genvar k;
+
+  // Error reports wait in a queue per macro and leave lowest macro first. A macro with a report
+  // waiting stops scrubbing, so at most two scrub reads and two readout reads can add to it, and
+  // a tick in that time is kept until the queue is empty again.
+  reg  [              MACROS-1:0] tick_wait_reg;
+  reg  [ MACROS*HOLD_COUNT_W-1:0] hold_count_reg;
+  reg  [MACROS*HOLD*REPORT_W-1:0] hold_reg;
+  reg                             err_valid_reg;
+  reg                             err_ue_reg;
+  reg  [                     5:0] err_mem_reg;
+  reg  [              ADDR_W-1:0] err_addr_reg;
+  wire [              MACROS-1:0] hold_any;
+  wire [              MACROS-1:0] send;
+  wire [              MACROS-1:0] report_accept;
+
+  generate
+    for (k = 0; k < MACROS; k = k + 1) begin : g_report
+      wire [HOLD_COUNT_W-1:0] count = hold_count_reg[k*HOLD_COUNT_W+:HOLD_COUNT_W];
+      wire [HOLD_COUNT_W-1:0] kept = count - {{(HOLD_COUNT_W - 1) {1'b0}}, send[k]};
+      wire [REPORT_W-1:0] incoming = {ring_err_ue[k], ring_err_addr[k*ADDR_W+:ADDR_W]};
+      wire accept = ring_err_valid[k] & (kept != HOLD[HOLD_COUNT_W-1:0]);
+
+      assign report_accept[k] = accept;
+
+      assign hold_any[k] = (count != {HOLD_COUNT_W{1'b0}});
+      if (k == 0) begin : g_first
+        assign send[k] = hold_any[k];
+      end else begin : g_rest
+        assign send[k] = hold_any[k] & ~|hold_any[k-1:0];
+      end
+
+      assign ring_scrub_en[k]   = scrub_en & ~hold_any[k];
+      assign ring_scrub_tick[k] = (scrub_tick | tick_wait_reg[k]) & ~hold_any[k];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_count_reg[k*HOLD_COUNT_W+:HOLD_COUNT_W] <= {HOLD_COUNT_W{1'b0}};
+          tick_wait_reg[k] <= 1'b0;
+        end else begin
+          hold_count_reg[k*HOLD_COUNT_W+:HOLD_COUNT_W] <= kept + {{(HOLD_COUNT_W - 1) {1'b0}}, accept};
+          tick_wait_reg[k] <= hold_any[k] & (tick_wait_reg[k] | scrub_tick);
+        end
+      end
+
+      genvar e;
+      for (e = 0; e < HOLD; e = e + 1) begin : g_entry
+        wire [REPORT_W-1:0] above;
+        if (e + 1 < HOLD) begin : g_shift
+          assign above = hold_reg[(k*HOLD+e+1)*REPORT_W+:REPORT_W];
+        end else begin : g_top
+          assign above = incoming;
+        end
+
+        always @(posedge clk) begin
+          if (accept && kept == e) hold_reg[(k*HOLD+e)*REPORT_W+:REPORT_W] <= incoming;
+          else if (send[k]) hold_reg[(k*HOLD+e)*REPORT_W+:REPORT_W] <= above;
+        end
+      end
+    end
+  endgenerate
+
+  integer sender;
+  reg [REPORT_W-1:0] sent;
+  reg [2:0] sent_macro;
+  always @(*) begin
+    sent = {REPORT_W{1'b0}};
+    sent_macro = 3'd0;
+    for (sender = 0; sender < MACROS; sender = sender + 1) begin
+      if (send[sender]) begin
+        sent = hold_reg[sender*HOLD*REPORT_W+:REPORT_W];
+        sent_macro = sender[2:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= |send;
+    end
+  end
+
+  always @(posedge clk) begin
+    err_ue_reg   <= sent[REPORT_W-1];
+    err_addr_reg <= sent[ADDR_W-1:0];
+    err_mem_reg  <= `CRS_MEM_RING0 + {3'd0, sent_macro};
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_ue = err_valid_reg & err_ue_reg;
+  assign err_mem = err_mem_reg;
+  assign err_addr = {{(16 - ADDR_W) {1'b0}}, err_addr_reg};
+
+  // every word is counted, also when its report finds the queue full
+  crs_err_count #(
+      .SOURCES(MACROS)
+  ) u_err_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .found_valid(ring_err_valid),
+      .found_ue(ring_err_ue),
+      .ce_count(err_ce_count),
+      .ue_count(err_ue_count)
+  );
+
+  assign err_lost = |(ring_err_valid & ~report_accept);
+
+endmodule
