@@ -4,6 +4,7 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
+rtl/crs_err_count.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
 dv/checkers/crs_ram_secded_checker.sv

@@ -975,6 +975,102 @@ module edac_mem_agent #(
 
 endmodule
 
+// a unit's count port: every corrected and uncorrectable word of the cycle, at most seven a cycle
+// and the rest in later cycles
+module edac_count_probe #(
+    parameter int SOURCES = 11
+) (
+    input logic clk
+);
+
+  logic rst_n = 1'b0;
+  logic [SOURCES-1:0] found_valid = '0;
+  logic [SOURCES-1:0] found_ue = '0;
+  logic [2:0] ce_count;
+  logic [2:0] ue_count;
+
+  int checks = 0;
+  int errors = 0;
+  int rest_ce = 0;
+  int rest_ue = 0;
+  int due_ce = 0;
+  int due_ue = 0;
+  int found_total = 0;
+  int counted_total = 0;
+  int carried = 0;
+
+  crs_err_count #(
+      .SOURCES(SOURCES)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .found_valid(found_valid),
+      .found_ue(found_ue),
+      .ce_count(ce_count),
+      .ue_count(ue_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rest_ce = 0;
+      rest_ue = 0;
+      due_ce  = 0;
+      due_ue  = 0;
+    end else begin
+      checks++;
+      if (int'(ce_count) != due_ce || int'(ue_count) != due_ue) begin
+        errors++;
+        $error("count probe: ce %0d ue %0d, expected %0d %0d", ce_count, ue_count, due_ce, due_ue);
+      end
+      counted_total += int'(ce_count) + int'(ue_count);
+      for (int s = 0; s < SOURCES; s++) begin
+        if (found_valid[s] && found_ue[s]) rest_ue++;
+        else if (found_valid[s]) rest_ce++;
+        if (found_valid[s]) found_total++;
+      end
+      if (rest_ce > 7 || rest_ue > 7) carried++;
+      due_ce = (rest_ce > 7) ? 7 : rest_ce;
+      due_ue = (rest_ue > 7) ? 7 : rest_ue;
+      rest_ce -= due_ce;
+      rest_ue -= due_ue;
+    end
+  end
+
+  // bursts of every source at once, sparse reports, idle stretches and a reset in a burst
+  task automatic run(int cycles);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int n = 0; n < cycles; n++) begin
+      int mode;
+      mode = (n / 64) % 4;
+      @(negedge clk);
+      if (n == cycles / 2) begin
+        rst_n = 1'b0;
+        found_valid = '0;
+        @(negedge clk);
+        rst_n = 1'b1;
+        found_total = counted_total;
+      end
+      case (mode)
+        0: found_valid = SOURCES'({$urandom, $urandom});
+        1: found_valid = ($urandom_range(3) == 0) ? '1 : '0;
+        2: found_valid = ($urandom_range(9) == 0) ? SOURCES'(1) << $urandom_range(SOURCES - 1) : '0;
+        default: found_valid = '0;
+      endcase
+      found_ue = SOURCES'({$urandom, $urandom});
+    end
+    found_valid = '0;
+    repeat (20) @(negedge clk);
+    checks++;
+    if (counted_total != found_total || carried == 0) begin
+      errors++;
+      $error("count probe: %0d words counted of %0d found, %0d cycles carried over", counted_total,
+             found_total, carried);
+    end
+  endtask
+
+endmodule
+
 module tb_edac;
   logic clk = 1'b0;
   int seed = 1;
@@ -990,6 +1086,8 @@ module tb_edac;
   edac_codec_probe #(.DATA_W(16)) u_codec16 ();
   edac_codec_probe #(.DATA_W(56)) u_codec56 ();
   edac_codec_probe #(.DATA_W(64)) u_codec64 ();
+
+  edac_count_probe #(.SOURCES(11)) u_count11 (.clk(clk));
 
   edac_mem_agent #(
       .DATA_W (16),
@@ -1025,7 +1123,7 @@ module tb_edac;
   always @(posedge clk) begin
     longint progress;
     cycle_count++;
-    progress = u_flop_narrow.port_ops + u_flop_wide.port_ops + u_macro.port_ops +
+    progress = u_flop_narrow.port_ops + u_flop_wide.port_ops + u_macro.port_ops + u_count11.checks +
         u_codec8.checks + u_codec16.checks + u_codec56.checks + u_codec64.checks;
     if (progress != last_progress) begin
       last_progress = progress;
@@ -1044,6 +1142,7 @@ module tb_edac;
     u_codec16.run(16);
     u_codec56.run(6);
     u_codec64.run(6);
+    u_count11.run(4000);
 
     fork
       u_flop_narrow.run_all(20000);
@@ -1051,9 +1150,9 @@ module tb_edac;
       u_macro.run_all(30000);
     join
 
-    total_checks = u_codec8.checks + u_codec16.checks + u_codec56.checks + u_codec64.checks +
+    total_checks = u_count11.checks + u_codec8.checks + u_codec16.checks + u_codec56.checks + u_codec64.checks +
         u_flop_narrow.checks + u_flop_wide.checks + u_macro.checks;
-    total_errors = u_codec8.errors + u_codec16.errors + u_codec56.errors + u_codec64.errors +
+    total_errors = u_count11.errors + u_codec8.errors + u_codec16.errors + u_codec56.errors + u_codec64.errors +
         u_flop_narrow.errors + u_flop_wide.errors + u_macro.errors;
     if (total_errors == 0 && total_checks > 0)
       $display("RESULT tb_edac PASS checks=%0d", total_checks);
