@@ -796,6 +796,8 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - The channel's filter state and mean square restart (``x_prev`` = current code, ``acc`` = 0, ``ms`` = MS_MIN). Every window that overlaps the frames from the error to ``2^(HP_SHIFT+3)`` frames after it is flagged FE_UE and unclassified.
    * - Double-bit error in any other memory (transform, coder, FIFO, feature or descriptor state)
      - The record of the event that used the word is flagged WINDOW_UE and unclassified, UE counted and raised.
+   * - Upset in a register that holds window data (capture packer and readout buffer, transform and coder written flags, coder packer)
+     - The record of the event whose data the register held is flagged WINDOW_UE and unclassified. Nothing is counted or logged.
    * - Malformed tree, or no valid bank
      - Event unclassified and flagged MALFORMED or NO_BANK.
    * - ADC silent past the watchdog count
@@ -805,7 +807,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
 
-The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber reads one word of every memory each SCRUB_INTERVAL cycles on a cycle the memory is idle, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value). Flop arrays that are rewritten on every use are swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
 
 Reset
 -----
