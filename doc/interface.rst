@@ -122,7 +122,7 @@ Each channel is conditioned by the same arithmetic, with state held per channel.
    * - Mean square
      - ``ms`` unsigned 32-bit in units of 1/16 LSB squared. ``ms' = max(MS_MIN, ms + (((z*z) << 4) - ms) >>> MS_SHIFT)`` with the difference taken as a signed 34-bit value. ``ms`` is MS_MIN after reset and after an uncorrectable error in the channel's state.
    * - Freeze
-     - ``ms' = ms`` when, after all earlier samples, the channel has hit in an open candidate or any slot is capturing. (With corrupted tags, a channel that recurs within four words can lose the earlier word's update.)
+     - ``ms' = ms`` when the channel has hit in an open candidate or any slot is capturing, as these stand after all earlier samples and the start of the sample's own frame. So the first sample of the frame that ends a capture or expires a candidate is no longer frozen by it, and a sample that opens or qualifies a candidate is not frozen by that candidate or its slot. (With corrupted tags, a channel that recurs within four words can lose the earlier word's update.)
    * - Hit
      - The channel hits when ``(z*z) << 12 > T*T * ms``, both sides 48-bit unsigned, with ``T`` the channel's 8-bit threshold multiple (1.0 = 16) and ``ms`` the value before this sample's update.
 
@@ -131,7 +131,7 @@ Each channel is conditioned by the same arithmetic, with state held per channel.
 Events
 ------
 
-Candidate and trigger. The first hit while triggering is allowed opens a candidate at the frame of that hit (its first-hit frame, time ``t0``). Every channel that hits in the first COINC_WINDOW frames of the candidate (frames ``t0`` to ``t0 + COINC_WINDOW - 1``) joins its hit mask. The candidate qualifies in the cycle its mask reaches COINC_COUNT channels, and a qualified candidate is a trigger. A candidate that has not qualified after COINC_WINDOW frames is cancelled and counted as expired. Only one candidate is open at a time.
+Candidate and trigger. The first hit while triggering is allowed opens a candidate at the frame of that hit (its first-hit frame, time ``t0``). Every channel that hits in the first COINC_WINDOW frames of the candidate (frames ``t0`` to ``t0 + COINC_WINDOW - 1``) joins its hit mask. The candidate qualifies in the cycle its mask reaches COINC_COUNT channels, and a qualified candidate is a trigger. A candidate that has not qualified after COINC_WINDOW frames is cancelled when frame ``t0 + COINC_WINDOW`` starts, and counted as expired. Only one candidate is open at a time.
 
 Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame that starts after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Clearing TRIG_EN cancels an open candidate. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
 
@@ -139,7 +139,7 @@ Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 
 
 Slots. There are two slots. A trigger takes a free slot (slot 0 first) or, when both are busy, is counted as dropped (DROP_SLOT). The slot captures the configuration the event needs: timestamp, window start, W, P, generation, tree bank, and the per-channel threshold products ``T*T*ms`` with each channel's mean square after its latest update at the trigger. Later configuration changes never reach it. A slot is held until its record has been written or the event has been dropped.
 
-Window. The window of a trigger starts P frames before its first-hit frame and is W frames long. When fewer than P frames have been written to the capture rings since reset, the window start is the first written frame, the window keeps its length W, the record reports the pretrigger actually captured, and the record is flagged PRETRIG_SHORT. A slot is capturing until the last frame of its window has been written (or the watchdog has padded it).
+Window. The window of a trigger starts P frames before its first-hit frame and is W frames long. When fewer than P frames have been written to the capture rings since reset, the window start is the first written frame, the window keeps its length W, the record reports the pretrigger actually captured, and the record is flagged PRETRIG_SHORT. A slot is capturing from its trigger until the frame after the last frame of its window starts (or the watchdog has padded the window).
 
 Readout. Slots are read out in trigger order, one at a time, at one sample per cycle in sample-major order (frame k of channels 0 to 15, then frame k + 1). A readout starts once its window's first frame has been written and the previous event's transform drain and feature pass are done. When it starts, one descriptor is reserved. If no descriptor is free, or CTRL.RING_EN is 0, the event is dropped (DROP_DESC) and its slot is freed before any payload is written. A slot freed this way while its window is still being captured stops capturing at once.
 
