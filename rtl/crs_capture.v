@@ -449,6 +449,14 @@ module crs_capture (
     end
   endgenerate
 
+  // pause rule
+  wire [SEQ_W-1:0] current_age = cur_seq_reg - fseq_reg;
+  wire [SEQ_W-1:0] queued_age = cur_seq_reg - slot_ws[queue_second_reg];
+  wire [LENGTH_W:0] queued_budget = AGE_QUEUED_BUDGET - {1'b0, remain_reg};
+  wire current_young = current_age < AGE_CURRENT_MAX;
+  wire queued_young = (queue_count_reg != 2'd2) ||
+                      (queued_age < {{(SEQ_W - LENGTH_W - 1) {1'b0}}, queued_budget});
+
   // readout
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -478,7 +486,7 @@ module crs_capture (
       end
 
       // the pause may hold the readout only while every queued frame stays young enough
-      pause_ok_reg <= (cur_seq_reg - fseq_reg < AGE_CURRENT_MAX) && (queue_count_reg != 2'd2 || cur_seq_reg - slot_ws[queue_second_reg] < {{(SEQ_W - LENGTH_W - 1) {1'b0}}, AGE_QUEUED_BUDGET - {1'b0, remain_reg}});
+      pause_ok_reg <= current_young && queued_young;
     end
   end
 
