@@ -64,6 +64,9 @@ module crs_capture (
   localparam HOLD_COUNT_W = 3;
   localparam [SEQ_W-1:0] AGE_CURRENT_MAX = `CRS_AGE_LIMIT - 1;
   localparam [LENGTH_W:0] AGE_QUEUED_BUDGET = `CRS_AGE_LIMIT - `CRS_DRAIN_MAX;
+  // a word reaches this unit this many cycles after the ADC port
+  localparam FE_LATENCY = 21;
+  localparam WAIT_W = 5;
 
   function [WORD_W-1:0] put_lane;
     input [WORD_W-1:0] word;
@@ -174,7 +177,11 @@ module crs_capture (
   wire [1:0] new_lane = fe_seq[1:0];
   wire close_frame = fe_valid & fe_frame_start & frame_open_reg;
   wire wd_close = wd_fire & frame_open_reg;
-  wire start_capture = fe_valid & fe_frame_start & ~cap_ready_reg & ~ring_init_busy;
+  // Capture waits out the front end's latency after the sweep, so its first frame is the first
+  // one whose first word reached the ADC port after the sweep.
+  reg [WAIT_W-1:0] ready_wait_reg;
+  wire rings_ready = (ready_wait_reg == FE_LATENCY[WAIT_W-1:0]);
+  wire start_capture = fe_valid & fe_frame_start & ~cap_ready_reg & rings_ready;
   wire capture_now = cap_ready_reg | start_capture;
   wire group_close = cap_ready_reg & (close_frame | wd_close) & (old_lane == 2'd3);
   wire wd_partial = cap_ready_reg & wd_close & (old_lane != 2'd3);
@@ -207,6 +214,7 @@ module crs_capture (
   always @(posedge clk) begin
     if (!rst_n) begin
       last_reg          <= {CHANNELS * SAMPLE_W{1'b0}};
+      ready_wait_reg    <= {WAIT_W{1'b0}};
       present_reg       <= {CHANNELS{1'b0}};
       frame_open_reg    <= 1'b0;
       cur_seq_reg       <= {SEQ_W{1'b0}};
@@ -218,6 +226,8 @@ module crs_capture (
       written_seq_reg   <= {SEQ_W{1'b0}};
     end else begin
       last_reg <= last_next;
+
+      if (!ring_init_busy && !rings_ready) ready_wait_reg <= ready_wait_reg + 1'b1;
 
       if (fe_valid) begin
         cur_seq_reg <= fe_seq;

@@ -9,6 +9,8 @@ module tb_capture;
   localparam int AGE_LIMIT = `CRS_AGE_LIMIT;
   localparam int DRAIN_MAX = `CRS_DRAIN_MAX;
   localparam int INIT_CYCLES = 2048;
+  // capture waits this many cycles after the ring sweep, the front end's latency
+  localparam int FE_LATENCY = 21;
   // the pause decision is taken from registered ages, a few frames of slack cover that
   localparam int AGE_SLACK = 3;
   localparam int START_LIMIT = 12;
@@ -139,6 +141,8 @@ module tb_capture;
   // frames below written_seq are in the rings
   bit [31:0] written_seq = 0;
   bit model_cap_ready = 0;
+  // cycles with the ring sweep done, counted at each edge
+  int since_sweep = 0;
   bit [31:0] model_cap_first = 0;
 
   // slots and the readout queue in trigger order
@@ -319,7 +323,7 @@ module tb_capture;
         while ($urandom_range(99) < p_gap) idle_cycle();
         idle_cycle();
       end
-      if (!started && !model_cap_ready && !ring_init_busy) begin
+      if (!started && !model_cap_ready && since_sweep >= FE_LATENCY) begin
         model_cap_ready = 1;
         model_cap_first = cur_seq;
         written_seq = cur_seq;
@@ -438,6 +442,7 @@ module tb_capture;
     if (!rst_n) begin
       init_count = 0;
       init_seen_low = 0;
+      since_sweep = 0;
       expect_cap_ready = 0;
       sent_may_pause = 0;
     end else begin
@@ -461,13 +466,14 @@ module tb_capture;
         if (ring_init_busy) fail("ring_init_busy rose again");
       end
 
-      // capture starts with the first frame that starts after the init sweep
+      // capture starts with the first frame that starts FE_LATENCY cycles after the init sweep
       expect_equal("cap_ready", cap_ready, expect_cap_ready);
       if (expect_cap_ready) expect_equal("cap_first_seq", cap_first_seq, expect_cap_first);
-      if (!expect_cap_ready && fe_valid && fe_frame_start && !ring_init_busy) begin
+      if (!expect_cap_ready && fe_valid && fe_frame_start && since_sweep >= FE_LATENCY) begin
         expect_cap_ready = 1;
         expect_cap_first = fe_seq;
       end
+      if (!ring_init_busy) since_sweep++;
 
       expect_equal("rd_active", rd_active, rd_open || rd_valid);
 
