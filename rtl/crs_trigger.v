@@ -67,6 +67,33 @@ module crs_trigger (
   localparam SETTLE_W = 12;
   localparam [SETTLE_W-1:0] SETTLE_MAX = {SETTLE_W{1'b1}};
 
+  // Voted settings are registered here, a cycle after the register file. They change only at an
+  // apply, and no trigger can be taken in the P frames that follow it.
+  reg [11:0] window_w_reg;
+  reg [10:0] window_p_reg;
+  reg [15:0] coinc_window_reg;
+  reg [ 4:0] coinc_count_reg;
+  reg [15:0] holdoff_reg;
+  reg [ 3:0] hp_shift_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_w_reg     <= 12'd0;
+      window_p_reg     <= 11'd0;
+      coinc_window_reg <= 16'd0;
+      coinc_count_reg  <= 5'd0;
+      holdoff_reg      <= 16'd0;
+      hp_shift_reg     <= 4'd0;
+    end else begin
+      window_w_reg     <= cfg_w;
+      window_p_reg     <= cfg_p;
+      coinc_window_reg <= cfg_coinc_window;
+      coinc_count_reg  <= cfg_coinc_count;
+      holdoff_reg      <= cfg_holdoff;
+      hp_shift_reg     <= cfg_hp_shift;
+    end
+  end
+
   // hit test
   wire              hit_valid;
   wire              hit_fill;
@@ -79,6 +106,11 @@ module crs_trigger (
   wire [TIME_W-1:0] hit_time;
   wire              hit_wd;
   wire              hit_ue;
+  wire [ SEQ_W-1:0] hit_first_ws;
+  wire [      10:0] hit_first_p;
+  wire              hit_first_clamped;
+  wire              hit_first_capture;
+  wire              hit_first_end;
   wire              fill_valid;
   wire [       3:0] fill_channel;
 
@@ -99,6 +131,9 @@ module crs_trigger (
       .fill_valid(fill_valid),
       .fill_channel(fill_channel),
       .fill_ms(cfg_ms_min),
+      .cap_first_seq(cap_first_seq),
+      .cfg_p(window_p_reg),
+      .cfg_w(window_w_reg),
       .hit_valid(hit_valid),
       .hit_fill(hit_fill),
       .hit_channel(hit_channel),
@@ -109,7 +144,12 @@ module crs_trigger (
       .hit_seq(hit_seq),
       .hit_time(hit_time),
       .hit_wd(hit_wd),
-      .hit_ue(hit_ue)
+      .hit_ue(hit_ue),
+      .hit_first_ws(hit_first_ws),
+      .hit_first_p(hit_first_p),
+      .hit_first_clamped(hit_first_clamped),
+      .hit_first_capture(hit_first_capture),
+      .hit_first_end(hit_first_end)
   );
 
   // verilator lint_off UNUSEDSIGNAL
@@ -120,7 +160,11 @@ module crs_trigger (
   // control state
   reg [SETTLE_W-1:0] settle_reg;
   reg cand_open_reg;
+  reg cand_due_reg;
   reg cand_retrig_reg;
+  reg [SEQ_W-1:0] cand_ws_reg;
+  reg [10:0] cand_p_reg;
+  reg cand_clamped_reg;
   reg [SEQ_W-1:0] cand_t0_reg;
   reg [TIME_W-1:0] cand_time_reg;
   reg [CHANNELS-1:0] cand_mask_reg;
@@ -143,6 +187,8 @@ module crs_trigger (
   reg [1:0] taken_reg;
   reg [1:0] announced_reg;
   reg [1:0] capturing_reg;
+  reg [1:0] window_end_reg;
+  reg [1:0] fresh_reg;
   reg [CHANNELS-1:0] pending_reg[0:1];
   reg [TIME_W-1:0] slot_time_reg[0:1];
   reg [SEQ_W-1:0] slot_ws_reg[0:1];
@@ -161,13 +207,15 @@ module crs_trigger (
   wire snap_init_busy;
 
   // candidate and coincidence
+  // the candidate's last frame is known a word ahead, so it expires at the next frame start
   wire [SEQ_W-1:0] cand_age = hit_seq - cand_t0_reg;
-  wire expire = cand_open_reg && hit_valid && (cand_age >= {16'd0, cfg_coinc_window});
+  wire cand_due = (cand_age + 1'b1) >= {16'd0, coinc_window_reg};
+  wire expire = cand_open_reg && hit_valid && hit_frame_start && cand_due_reg;
   wire cancel = cand_open_reg && (hit_wd || !ctrl_trig_en);
   wire open_now = cand_open_reg && !expire && !cancel;
   // the word that starts a frame already counts that frame, so a whole frame is allowed or not
   wire [SETTLE_W-1:0] settle_now = settle_reg + {{(SETTLE_W - 1) {1'b0}}, hit_valid && hit_frame_start && settle_reg != SETTLE_MAX};
-  wire settle_done = settle_now >= {1'b0, cfg_p};
+  wire settle_done = settle_now >= {1'b0, window_p_reg};
   // cap_ready rises a cycle after the capture unit saw the first frame start it writes, so the
   // first frame start here with cap_ready high is that frame, and the words ahead of it stay out
   wire capture_seen = capture_seen_reg || (hit_valid && hit_frame_start && cap_ready);
@@ -181,9 +229,9 @@ module crs_trigger (
   wire [SEQ_W-1:0] t0_now = first ? hit_seq : cand_t0_reg;
   wire [TIME_W-1:0] time_now = first ? hit_time : cand_time_reg;
   wire [SEQ_W-1:0] hold_age = hit_seq - hold_t0_reg;
-  wire in_holdoff = hold_valid_reg && (hold_age < {16'd0, cfg_holdoff});
+  wire in_holdoff = hold_valid_reg && (hold_age < {16'd0, holdoff_reg});
   wire retrig_now = first ? in_holdoff : cand_retrig_reg;
-  wire qualify = (first || join_hit) && (count_now >= cfg_coinc_count);
+  wire qualify = (first || join_hit) && (count_now >= coinc_count_reg);
   wire trigger = qualify && !retrig_now;
   wire retrigger = qualify && retrig_now;
 
@@ -229,13 +277,15 @@ module crs_trigger (
   // at 1, so the event number of a trigger still in flight is corrected to 1.
   wire             event_restart = count_trigger_reg && cnt_clear;
 
-  // window of a new trigger
-  wire [SEQ_W-1:0] first_age = t0_now - cap_first_seq;
-  wire             start_clamped = $signed(first_age) < $signed({21'd0, cfg_p});
-  wire [SEQ_W-1:0] ws_new = start_clamped ? cap_first_seq : t0_now - {21'd0, cfg_p};
-  wire [     10:0] p_new = !start_clamped ? cfg_p : first_age[SEQ_W-1] ? 11'd0 : first_age[10:0];
-  wire [SEQ_W-1:0] new_age = hit_seq - ws_new;
-  wire             capture_new = new_age < {20'd0, cfg_w};
+  // window of a new trigger, from the first hit's word or from the open candidate
+  wire [SEQ_W-1:0] join_age = hit_seq - cand_ws_reg;
+  wire             join_capture = join_age < {20'd0, window_w_reg};
+  wire             join_end = (join_age + 1'b1) >= {20'd0, window_w_reg};
+  wire             start_clamped = first ? hit_first_clamped : cand_clamped_reg;
+  wire [SEQ_W-1:0] ws_new = first ? hit_first_ws : cand_ws_reg;
+  wire [     10:0] p_new = first ? hit_first_p : cand_p_reg;
+  wire             capture_new = first ? hit_first_capture : join_capture;
+  wire             end_new = first ? hit_first_end : join_end;
 
   // error history for the flags of a new trigger
   // a frame start reports the frame before it, a watchdog close the frame it closed
@@ -244,20 +294,17 @@ module crs_trigger (
   wire [SEQ_W-1:0] frame_error_seq = hit_wd ? hit_seq : hit_seq - 1'b1;
   wire [SEQ_W-1:0] frame_error_seq_next = frame_error_now ? frame_error_seq : frame_error_seq_reg;
   wire             ue_now = hit_valid && hit_ue;
-  wire [SEQ_W-1:0] ue_span = {{(SEQ_W - 1) {1'b0}}, 1'b1} << ({1'b0, cfg_hp_shift} + 5'd3);
+  wire [SEQ_W-1:0] ue_span = {{(SEQ_W - 1) {1'b0}}, 1'b1} << ({1'b0, hp_shift_reg} + 5'd3);
   wire             ue_valid_next = ue_valid_reg || ue_now;
   wire [SEQ_W-1:0] ue_until_next = ue_now ? hit_seq + ue_span : ue_until_reg;
-  wire [SEQ_W-1:0] frame_error_offset = frame_error_seq_next - ws_new;
-  wire [SEQ_W-1:0] ue_offset = ue_until_next - ws_new;
 
+  // FRAME_ERR and FE_UE of earlier frames are added in the cycle after the take
   reg  [      7:0] flags_new;
 
   always @(*) begin
     flags_new = 8'd0;
     flags_new[`CRS_SFLAG_PRETRIG_SHORT] = start_clamped;
     flags_new[`CRS_SFLAG_TIME_LATE] = time_late_reg || time_late;
-    flags_new[`CRS_SFLAG_FRAME_ERR]      = frame_error_valid_next && (frame_error_offset < {20'd0, cfg_w});
-    flags_new[`CRS_SFLAG_FE_UE] = ue_valid_next && !ue_offset[SEQ_W-1];
   end
 
   wire [15:0] bank_id_new = cfg_bank_sel ? bank_id[31:16] : bank_id[15:0];
@@ -309,7 +356,11 @@ module crs_trigger (
     if (!rst_n) begin
       settle_reg            <= {SETTLE_W{1'b0}};
       cand_open_reg         <= 1'b0;
+      cand_due_reg          <= 1'b0;
       cand_retrig_reg       <= 1'b0;
+      cand_ws_reg           <= {SEQ_W{1'b0}};
+      cand_p_reg            <= 11'd0;
+      cand_clamped_reg      <= 1'b0;
       cand_t0_reg           <= {SEQ_W{1'b0}};
       cand_time_reg         <= {TIME_W{1'b0}};
       cand_mask_reg         <= {CHANNELS{1'b0}};
@@ -345,10 +396,15 @@ module crs_trigger (
         cand_mask_reg  <= mask_now;
         cand_count_reg <= count_now;
       end
+      if (first) cand_due_reg <= (coinc_window_reg <= 16'd1);
+      else if (hit_valid) cand_due_reg <= cand_due;
       if (first) begin
-        cand_t0_reg     <= hit_seq;
-        cand_time_reg   <= hit_time;
-        cand_retrig_reg <= in_holdoff;
+        cand_ws_reg      <= hit_first_ws;
+        cand_p_reg       <= hit_first_p;
+        cand_clamped_reg <= hit_first_clamped;
+        cand_t0_reg      <= hit_seq;
+        cand_time_reg    <= hit_time;
+        cand_retrig_reg  <= in_holdoff;
       end
 
       // hold-off
@@ -388,6 +444,9 @@ module crs_trigger (
     end
   end
 
+  // a frame start past the window's last frame ends its capture
+  wire [1:0] capture_ends = (hit_valid && hit_frame_start) ? window_end_reg : 2'b00;
+
   // slot registers
   genvar slot;
   generate
@@ -396,6 +455,10 @@ module crs_trigger (
       wire [SEQ_W-1:0] age = hit_seq - slot_ws_reg[slot];
       wire [SEQ_W-1:0] closed_age = age - 1'b1;
       wire in_window = age < {20'd0, slot_w_reg[slot]};
+      wire at_end = (age + 1'b1) >= {20'd0, slot_w_reg[slot]};
+      wire [SEQ_W-1:0] prior_error_offset = frame_error_seq_reg - slot_ws_reg[slot];
+      wire prior_error_in_window = prior_error_offset < {20'd0, slot_w_reg[slot]};
+      wire [SEQ_W-1:0] prior_ue_offset = ue_until_reg - slot_ws_reg[slot];
       wire closed_in_window = closed_age < {20'd0, slot_w_reg[slot]};
       wire wd_stop = hit_wd && capturing_reg[slot];
       wire clear_pending = snap_write && (snap_slot == slot);
@@ -405,22 +468,33 @@ module crs_trigger (
           taken_reg[slot]      <= 1'b0;
           announced_reg[slot]  <= 1'b0;
           capturing_reg[slot]  <= 1'b0;
+          window_end_reg[slot] <= 1'b0;
+          fresh_reg[slot]      <= 1'b0;
           pending_reg[slot]    <= {CHANNELS{1'b0}};
           slot_flags_reg[slot] <= 8'd0;
         end else if (take) begin
           taken_reg[slot]      <= 1'b1;
           announced_reg[slot]  <= 1'b0;
           capturing_reg[slot]  <= capture_new;
+          window_end_reg[slot] <= end_new;
+          fresh_reg[slot]      <= 1'b1;
           pending_reg[slot]    <= {CHANNELS{1'b1}};
           slot_flags_reg[slot] <= flags_new;
         end else if (slot_free[slot]) begin
+          fresh_reg[slot]     <= 1'b0;
           taken_reg[slot]     <= 1'b0;
           announced_reg[slot] <= 1'b0;
           capturing_reg[slot] <= 1'b0;
           pending_reg[slot]   <= {CHANNELS{1'b0}};
         end else if (taken_reg[slot]) begin
           if ((slot == 0) ? announce0 : announce1) announced_reg[slot] <= 1'b1;
-          if (wd_stop || (hit_valid && hit_frame_start && !in_window)) capturing_reg[slot] <= 1'b0;
+          if (hit_valid) window_end_reg[slot] <= at_end;
+          fresh_reg[slot] <= 1'b0;
+          if (fresh_reg[slot] && frame_error_valid_reg && prior_error_in_window)
+            slot_flags_reg[slot][`CRS_SFLAG_FRAME_ERR] <= 1'b1;
+          if (fresh_reg[slot] && ue_valid_reg && !prior_ue_offset[SEQ_W-1])
+            slot_flags_reg[slot][`CRS_SFLAG_FE_UE] <= 1'b1;
+          if (wd_stop || capture_ends[slot]) capturing_reg[slot] <= 1'b0;
           if (clear_pending) pending_reg[slot] <= pending_reg[slot] & ~channel_bit;
           if (wd_stop) slot_flags_reg[slot][`CRS_SFLAG_WATCHDOG] <= 1'b1;
           // frames after a watchdog close reuse the numbers of the padded ones, so only a
@@ -438,7 +512,7 @@ module crs_trigger (
         if (take) begin
           slot_time_reg[slot]    <= time_now;
           slot_ws_reg[slot]      <= ws_new;
-          slot_w_reg[slot]       <= cfg_w;
+          slot_w_reg[slot]       <= window_w_reg;
           slot_p_reg[slot]       <= p_new;
           slot_gen_reg[slot]     <= cfg_generation;
           slot_bank_reg[slot]    <= cfg_bank_sel;
@@ -474,7 +548,13 @@ module crs_trigger (
   // outputs to the front end and the register file
   wire any_capturing = capturing_reg[0] || capturing_reg[1];
 
-  assign freeze_mask = (cand_open_reg ? cand_mask_reg : {CHANNELS{1'b0}}) | {CHANNELS{any_capturing}};
+  // The front end writes the mean square of the word that is in the hit stage now. A frame start
+  // that ends a capture or expires the candidate already counts for its own word.
+  wire capture_hold = |(capturing_reg & ~capture_ends);
+
+  wire cand_hold = cand_open_reg && !expire;
+
+  assign freeze_mask = (cand_hold ? cand_mask_reg : {CHANNELS{1'b0}}) | {CHANNELS{capture_hold}};
   assign boundary = !cand_open_reg && !any_capturing && (pending_any == {CHANNELS{1'b0}});
 
   // threshold snapshot

@@ -17,6 +17,9 @@ module crs_trigger_hit (
     input                            fill_valid,
     input      [                3:0] fill_channel,
     input      [      `CRS_MS_W-1:0] fill_ms,
+    input      [     `CRS_SEQ_W-1:0] cap_first_seq,
+    input      [               10:0] cfg_p,
+    input      [               11:0] cfg_w,
     output reg                       hit_valid,
     output reg                       hit_fill,
     output reg [                3:0] hit_channel,
@@ -27,7 +30,12 @@ module crs_trigger_hit (
     output reg [     `CRS_SEQ_W-1:0] hit_seq,
     output reg [    `CRS_TIME_W-1:0] hit_time,
     output reg                       hit_wd,
-    output reg                       hit_ue
+    output reg                       hit_ue,
+    output reg [     `CRS_SEQ_W-1:0] hit_first_ws,
+    output reg [               10:0] hit_first_p,
+    output reg                       hit_first_clamped,
+    output reg                       hit_first_capture,
+    output reg                       hit_first_end
 );
 
   localparam SAMPLE_W = `CRS_SAMPLE_W;
@@ -172,6 +180,16 @@ module crs_trigger_hit (
   // stage 4, compare
   wire [THR_W-1:0] energy = {{(THR_W - SQUARE_W - 12) {1'b0}}, s3_square_reg, 12'd0};
 
+  // window of a trigger whose first hit would be this word, formed a cycle ahead of the decision
+  wire [SEQ_W-1:0] first_age = s3_seq_reg - cap_first_seq;
+  wire [SEQ_W-1:0] window_p = {{(SEQ_W - 11) {1'b0}}, cfg_p};
+  wire [SEQ_W-1:0] window_w = {{(SEQ_W - 12) {1'b0}}, cfg_w};
+  wire first_clamped = $signed(first_age) < $signed(window_p);
+  wire [SEQ_W-1:0] first_ws = first_clamped ? cap_first_seq : s3_seq_reg - window_p;
+  wire [10:0] first_p = !first_clamped ? cfg_p : first_age[SEQ_W-1] ? 11'd0 : first_age[10:0];
+  wire first_capture = first_clamped ? (first_age < window_w) : (window_p < window_w);
+  wire first_end = first_clamped ? ((first_age + 1'b1) >= window_w) : ((window_p + 1'b1) >= window_w);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       hit_valid       <= 1'b0;
@@ -193,10 +211,15 @@ module crs_trigger_hit (
   end
 
   always @(posedge clk) begin
-    hit_channel <= s3_channel_reg;
-    hit_thr     <= s3_thr_reg;
-    hit_seq     <= s3_seq_reg;
-    hit_time    <= s3_time_reg;
+    hit_channel       <= s3_channel_reg;
+    hit_thr           <= s3_thr_reg;
+    hit_seq           <= s3_seq_reg;
+    hit_time          <= s3_time_reg;
+    hit_first_ws      <= first_ws;
+    hit_first_p       <= first_p;
+    hit_first_clamped <= first_clamped;
+    hit_first_capture <= first_capture;
+    hit_first_end     <= first_end;
   end
 
 endmodule

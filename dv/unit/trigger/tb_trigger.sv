@@ -150,6 +150,7 @@ module tb_trigger;
     bit          taken;
     bit          announced;
     bit          capturing;
+    bit          fresh;
     bit [15:0]   pending;
     longint      time_value;
     int unsigned ws;
@@ -351,6 +352,14 @@ module tb_trigger;
         int unsigned slot_age = e.seq - slots[s].ws;
         bit was_capturing = slots[s].capturing;
         if (s == 0 ? announce0 : announce1) slots[s].announced = 1;
+        // errors from before the trigger reach the flags a cycle after it
+        if (slots[s].fresh) begin
+          if (ferr_valid && (ferr_seq - slots[s].ws) < slots[s].w)
+            slots[s].flags[`CRS_SFLAG_FRAME_ERR] = 1;
+          if (ue_valid && $signed(ue_until - slots[s].ws) >= 0)
+            slots[s].flags[`CRS_SFLAG_FE_UE] = 1;
+          slots[s].fresh = 0;
+        end
         if (e.wd && slots[s].capturing) begin
           slots[s].capturing = 0;
           slots[s].flags[`CRS_SFLAG_WATCHDOG] = 1;
@@ -400,8 +409,7 @@ module tb_trigger;
       n.mask = mask_now;
       n.flags[`CRS_SFLAG_PRETRIG_SHORT] = clamp;
       n.flags[`CRS_SFLAG_TIME_LATE] = late_pending || time_late;
-      n.flags[`CRS_SFLAG_FRAME_ERR] = ferr_valid_next && (ferr_seq_next - n.ws) < n.w;
-      n.flags[`CRS_SFLAG_FE_UE] = ue_valid_next && $signed(ue_until_next - n.ws) >= 0;
+      n.fresh = 1;
       n.event_number = (cnt_clear ? 0 : triggers_count) + 1 + int'(count_trigger);
       n.lowconf = cfg_lowconf;
       n.bank_id_value = cfg_bank_sel ? bank_id[31:16] : bank_id[15:0];
@@ -482,7 +490,19 @@ module tb_trigger;
     bit [15:0] freeze_expect;
     bit boundary_expect;
     bit any_capturing = slots[0].capturing || slots[1].capturing;
-    freeze_expect   = (cand_open ? cand_mask : 16'h0) | {16{any_capturing}};
+    stream_t held = '{default: 0};
+    bit starts;
+    bit expire_held;
+    bit capture_held = 0;
+    // The freeze is for the word now in the hit stage. Its frame start already ends a capture
+    // past the window and a candidate past its coincidence window.
+    if (stream.size() > 0 && stream[0].when == edge_count + 1) held = stream[0];
+    starts = held.word && held.frame_start;
+    expire_held = cand_open && starts && (held.seq - cand_t0) >= int'(cfg_coinc_window);
+    for (int s = 0; s < 2; s++)
+      if (slots[s].capturing && !(starts && (held.seq - slots[s].ws) >= slots[s].w))
+        capture_held = 1;
+    freeze_expect   = (cand_open && !expire_held ? cand_mask : 16'h0) | {16{capture_held}};
     boundary_expect = !cand_open && !any_capturing && (slots[0].pending | slots[1].pending) == 0;
     checks++;
     if (freeze_mask !== freeze_expect || boundary !== boundary_expect)
