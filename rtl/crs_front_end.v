@@ -47,6 +47,7 @@ module crs_front_end (
   localparam FILTER_W = SAMPLE_W + ACC_W;
   localparam MS_WORD_W = MS_W + 1;
   localparam WORD_W = 4 + SAMPLE_W;
+  localparam COUNT_W = 5;
   // words wait in the input line until the state arrays have swept, one cycle per entry
   localparam DELAY = CHANNELS;
 
@@ -110,8 +111,11 @@ module crs_front_end (
   reg [3:0] last_tag_reg;
   reg [CHANNELS-1:0] present_reg;
   reg [SEQ_W-1:0] seq_reg;
+  reg [COUNT_W-1:0] frame_words_reg;
 
-  wire new_frame = (in_channel == 4'd0) || (last_tag_reg == 4'd15);
+  // discarded words count too, so the word after the sixteenth opens a frame whatever its tag
+  wire frame_full = (frame_words_reg == CHANNELS[COUNT_W-1:0]);
+  wire new_frame = (in_channel == 4'd0) || (last_tag_reg == 4'd15) || frame_full;
   wire keep = in_valid && (new_frame || in_channel > last_tag_reg);
   wire frame_start = keep && new_frame;
   wire [CHANNELS-1:0] channel_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << in_channel;
@@ -119,6 +123,14 @@ module crs_front_end (
   wire [CHANNELS-1:0] end_mask = frame_live ? present_reg : {CHANNELS{1'b1}};
   wire frame_error = (frame_start || in_wd) && frame_live && (present_reg != {CHANNELS{1'b1}});
   wire [   SEQ_W-1:0] word_seq = !frame_start ? seq_reg : frame_open_reg ? seq_reg + 1'b1 : {SEQ_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_words_reg <= {COUNT_W{1'b0}};
+    end else if (in_valid) begin
+      frame_words_reg <= new_frame ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : frame_words_reg + 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -110,6 +110,7 @@ module tb_front_end;
   longint             frame_ms_min;
   int                 frame_gain     [CHANNELS];
   int                 last_tag;
+  int                 frame_words;
   bit          [15:0] present;
   int unsigned        seq_model;
   int                 gap_count;
@@ -123,25 +124,27 @@ module tb_front_end;
     int         ms_shift;
     longint     ms_min;
   } update_t;
-  update_t updates                   [$];
+  update_t     updates                   [$];
 
-  longint  cycle = 0;
-  longint  last_progress = 0;
-  int      checks = 0;
-  int      errors = 0;
-  int      seed = 1;
-  int      ce_expected = 0;
-  int      ue_expected = 0;
-  int      ce_seen = 0;
-  int      ue_seen = 0;
-  int      words_seen = 0;
-  int      frame_errors_seen = 0;
-  int      wd_seen = 0;
-  int      wd_expected_count = 0;
-  int      hits_at_default = 0;
-  bit      count_default_hits = 1'b0;
-  bit      settle_check = 1'b0;
-  int      settle_channel_max = 0;
+  longint      cycle = 0;
+  longint      last_progress = 0;
+  int          checks = 0;
+  int          errors = 0;
+  int          seed = 1;
+  int          ce_expected = 0;
+  int          ue_expected = 0;
+  int          ce_seen = 0;
+  int          ue_seen = 0;
+  int          words_seen = 0;
+  int          frame_errors_seen = 0;
+  int          frame_starts_seen = 0;
+  int unsigned last_seq_seen = 0;
+  int          wd_seen = 0;
+  int          wd_expected_count = 0;
+  int          hits_at_default = 0;
+  bit          count_default_hits = 1'b0;
+  bit          settle_check = 1'b0;
+  int          settle_channel_max = 0;
 
   function automatic longint sat(longint value, longint low, longint high);
     if (value > high) return high;
@@ -168,6 +171,7 @@ module tb_front_end;
     frame_open = 1'b0;
     frame_closed = 1'b0;
     last_tag   = 15;
+    frame_words = 0;
     present    = '0;
     seq_model  = 0;
     gap_count  = 0;
@@ -203,8 +207,9 @@ module tb_front_end;
       return;
     end
     gap_count = 0;
-    wd_armed  = 1'b1;
-    new_frame = (tag == 0) || (last_tag == 15);
+    wd_armed = 1'b1;
+    new_frame = (tag == 0) || (last_tag == 15) || (frame_words == CHANNELS);
+    frame_words = new_frame ? 1 : frame_words + 1;
     if (!new_frame && tag <= last_tag) return;
     item = '{default: 0};
     item.channel = tag;
@@ -303,6 +308,8 @@ module tb_front_end;
       end
       words_seen++;
       if (cnt_frame_error) frame_errors_seen++;
+      if (fe_frame_start) frame_starts_seen++;
+      last_seq_seen = fe_seq;
       if (item.is_wd) begin
         $error("cycle %0d: word of channel %0d, expected wd_fire", cycle, fe_channel);
         errors++;
@@ -461,6 +468,40 @@ module tb_front_end;
     end
   endtask
 
+  task automatic send_tags(int tags[$], bit gaps);
+    foreach (tags[i]) begin
+      if (gaps && $urandom_range(3, 0) == 0) idle($urandom_range(20, 1));
+      step_cycle(1'b1, tags[i], $signed($urandom_range(2000, 0)) - 1000);
+    end
+  endtask
+
+  // A complete frame, then the tags under test, then a word tagged 0. The counts are the
+  // specification's for each case, so they do not depend on the reference above.
+  task automatic frame_case(string name, int tags[$], bit gaps, int starts, int frame_errors);
+    int errors_before;
+    int starts_before;
+    int unsigned seq_before;
+    frames_noise(1, 0, 1000, 1'b0);
+    drain();
+    errors_before = frame_errors_seen;
+    starts_before = frame_starts_seen;
+    seq_before = last_seq_seen;
+    send_tags(tags, gaps);
+    step_cycle(1'b1, 0, 0);
+    drain();
+    expect_true(
+        frame_starts_seen - starts_before == starts + 1, $sformatf(
+        "%s: %0d frame starts, expected %0d", name, frame_starts_seen - starts_before, starts + 1));
+    expect_true(
+        last_seq_seen - seq_before == starts + 1, $sformatf(
+        "%s: time advanced %0d frames, expected %0d", name, last_seq_seen - seq_before, starts + 1
+        ));
+    expect_true(
+        frame_errors_seen - errors_before == frame_errors, $sformatf(
+        "%s: %0d frame errors, expected %0d", name, frame_errors_seen - errors_before, frame_errors
+        ));
+  endtask
+
   task automatic expect_true(bit condition, string what);
     checks++;
     if (!condition) begin
@@ -549,6 +590,32 @@ module tb_front_end;
       end
     end
     drain();
+
+    // frame length, at full rate and with gaps between the words
+    for (int pass = 0; pass < 2; pass++) begin
+      bit gaps = (pass == 1);
+      int tags[$];
+      // channel 15 and then channel 0 lost: two frames, each with a frame error
+      tags = {};
+      for (int c = 0; c < 15; c++) tags.push_back(c);
+      for (int c = 1; c < 16; c++) tags.push_back(c);
+      frame_case("lost 15 then 0", tags, gaps, 2, 2);
+      // a repeated word: channel 15 becomes the seventeenth word and opens a frame
+      tags = {};
+      for (int c = 0; c < 16; c++) begin
+        tags.push_back(c);
+        if (c == 5) tags.push_back(c);
+      end
+      frame_case("repeated word", tags, gaps, 2, 2);
+      // a stuck tag: a frame every sixteen words
+      tags = {};
+      repeat (48) tags.push_back(7);
+      frame_case("stuck tag", tags, gaps, 3, 3);
+      // sixteen words all kept, the next frame starts at its channel-0 word as usual
+      tags = {};
+      for (int c = 0; c < 16; c++) tags.push_back(c);
+      frame_case("whole frame", tags, gaps, 1, 0);
+    end
 
     // gaps of random length inside frames
     for (int k = 0; k < 1500; k++) begin
