@@ -135,7 +135,7 @@ Candidate and trigger. The first hit while triggering is allowed opens a candida
 
 Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame that starts after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Clearing TRIG_EN cancels an open candidate. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
 
-Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag (if that event still holds a slot), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
+Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``, with the HOLDOFF in force at the trigger, so a later apply does not change a hold-off that is running. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag (if that event still holds a slot), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
 
 Slots. There are two slots. A trigger takes a free slot (slot 0 first) or, when both are busy, is counted as dropped (DROP_SLOT). The slot captures the configuration the event needs: timestamp, window start, W, P, generation, tree bank, and the per-channel threshold products ``T*T*ms`` with each channel's mean square after its latest update at the trigger. Later configuration changes never reach it. A slot is held until its record has been written or the event has been dropped.
 
