@@ -216,7 +216,7 @@ Trigger
    * - ``trig_valid``, ``trig_slot``
      - A trigger took slot ``trig_slot`` (pulse)
    * - ``slot_info[2*CRS_SLOT_W-1:0]``
-     - Both slots' fields, layout in ``crs_defs.vh``
+     - Both slots' fields, layout in ``crs_defs.vh``. VALID, CAPTURING, BANK, GEN, WS and W change in the cycle after the take, the other fields a cycle later, and all are final by ``trig_valid``
    * - ``thr_rd_valid``, ``thr_rd_slot``, ``thr_rd_channel``, ``thr_rsp_data[47:0]``, ``thr_rsp_ue``
      - Read port of the threshold snapshot, data two cycles after the request
    * - ``cnt_trigger``, ``cnt_drop_slot``, ``cnt_retrigger``, ``cnt_cand_expired``

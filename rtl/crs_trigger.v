@@ -171,6 +171,7 @@ module crs_trigger (
   reg [4:0] cand_count_reg;
   reg hold_valid_reg;
   reg [SEQ_W-1:0] hold_t0_reg;
+  reg [15:0] hold_len_reg;
   reg latest_valid_reg;
   reg latest_slot_reg;
   reg time_late_reg;
@@ -229,7 +230,7 @@ module crs_trigger (
   wire [SEQ_W-1:0] t0_now = first ? hit_seq : cand_t0_reg;
   wire [TIME_W-1:0] time_now = first ? hit_time : cand_time_reg;
   wire [SEQ_W-1:0] hold_age = hit_seq - hold_t0_reg;
-  wire in_holdoff = hold_valid_reg && (hold_age < {16'd0, holdoff_reg});
+  wire in_holdoff = hold_valid_reg && (hold_age < {16'd0, hold_len_reg});
   wire retrig_now = first ? in_holdoff : cand_retrig_reg;
   wire qualify = (first || join_hit) && (count_now >= coinc_count_reg);
   wire trigger = qualify && !retrig_now;
@@ -247,24 +248,18 @@ module crs_trigger (
   reg count_drop_reg;
   reg count_retrigger_reg;
   reg count_expired_reg;
-  reg count_slot_valid_reg;
-  reg count_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_trigger_reg    <= 1'b0;
-      count_drop_reg       <= 1'b0;
-      count_retrigger_reg  <= 1'b0;
-      count_expired_reg    <= 1'b0;
-      count_slot_valid_reg <= 1'b0;
-      count_slot_reg       <= 1'b0;
+      count_trigger_reg   <= 1'b0;
+      count_drop_reg      <= 1'b0;
+      count_retrigger_reg <= 1'b0;
+      count_expired_reg   <= 1'b0;
     end else begin
-      count_trigger_reg    <= trigger;
-      count_drop_reg       <= drop;
-      count_retrigger_reg  <= retrigger;
-      count_expired_reg    <= expire;
-      count_slot_valid_reg <= take0 || take1;
-      count_slot_reg       <= take1;
+      count_trigger_reg   <= trigger;
+      count_drop_reg      <= drop;
+      count_retrigger_reg <= retrigger;
+      count_expired_reg   <= expire;
     end
   end
 
@@ -310,8 +305,9 @@ module crs_trigger (
   wire [15:0] bank_id_new = cfg_bank_sel ? bank_id[31:16] : bank_id[15:0];
   wire [6:0] bank_trees_new = cfg_bank_sel ? bank_trees[13:7] : bank_trees[6:0];
   wire [3:0] bank_classes_new = cfg_bank_sel ? bank_classes[7:4] : bank_classes[3:0];
-  wire    [        31:0] event_new = (cnt_clear ? 32'd0 : triggers_count) +
-                                     {30'd0, count_trigger_reg, !count_trigger_reg};
+  // the event number is TRIGGERS plus this trigger and one still in flight, added at the load
+  wire [31:0] event_base = cnt_clear ? 32'd0 : triggers_count;
+  wire [1:0] event_step = {count_trigger_reg, !count_trigger_reg};
 
   // threshold snapshot fill, the older of two waiting slots takes the word
   wire pend0 = pending_reg[0][hit_channel];
@@ -367,6 +363,7 @@ module crs_trigger (
       cand_count_reg        <= 5'd0;
       hold_valid_reg        <= 1'b0;
       hold_t0_reg           <= {SEQ_W{1'b0}};
+      hold_len_reg          <= 16'd0;
       latest_valid_reg      <= 1'b0;
       latest_slot_reg       <= 1'b0;
       time_late_reg         <= 1'b0;
@@ -411,6 +408,7 @@ module crs_trigger (
       if (trigger) begin
         hold_valid_reg <= 1'b1;
         hold_t0_reg    <= t0_now;
+        hold_len_reg   <= holdoff_reg;
       end else if (hit_valid && hold_valid_reg && !in_holdoff) begin
         hold_valid_reg <= 1'b0;
       end
@@ -441,6 +439,38 @@ module crs_trigger (
       else if (hit_fill) fill_busy_reg <= 1'b0;
       if (hit_wd && pending_any != {CHANNELS{1'b0}}) wd_fill_reg <= 1'b1;
       else if (pending_any == {CHANNELS{1'b0}}) wd_fill_reg <= 1'b0;
+    end
+  end
+
+  // Fields that only the record needs wait a cycle in staging, so that the take, which hangs on a
+  // slot freed in the same cycle, enables few registers.
+  reg [1:0] load_reg;
+  reg [TIME_W-1:0] new_time_reg;
+  reg [10:0] new_p_reg;
+  reg [CHANNELS-1:0] new_mask_reg;
+  reg [31:0] new_event_reg;
+  reg [1:0] new_step_reg;
+  reg [23:0] new_lowconf_reg;
+  reg [15:0] new_bank_id_reg;
+  reg [3:0] new_classes_reg;
+  reg [6:0] new_trees_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) load_reg <= 2'b00;
+    else load_reg <= {take1, take0};
+  end
+
+  always @(posedge clk) begin
+    if (trigger) begin
+      new_time_reg    <= time_now;
+      new_p_reg       <= p_new;
+      new_mask_reg    <= mask_now;
+      new_event_reg   <= event_base;
+      new_step_reg    <= event_step;
+      new_lowconf_reg <= cfg_lowconf;
+      new_bank_id_reg <= bank_id_new;
+      new_classes_reg <= bank_classes_new;
+      new_trees_reg   <= bank_trees_new;
     end
   end
 
@@ -510,20 +540,23 @@ module crs_trigger (
 
       always @(posedge clk) begin
         if (take) begin
-          slot_time_reg[slot]    <= time_now;
-          slot_ws_reg[slot]      <= ws_new;
-          slot_w_reg[slot]       <= window_w_reg;
-          slot_p_reg[slot]       <= p_new;
-          slot_gen_reg[slot]     <= cfg_generation;
-          slot_bank_reg[slot]    <= cfg_bank_sel;
-          slot_mask_reg[slot]    <= mask_now;
-          slot_event_reg[slot]   <= event_new;
-          slot_lowconf_reg[slot] <= cfg_lowconf;
-          slot_bank_id_reg[slot] <= bank_id_new;
-          slot_classes_reg[slot] <= bank_classes_new;
-          slot_trees_reg[slot]   <= bank_trees_new;
-        end else if (event_restart && count_slot_valid_reg && count_slot_reg == slot) begin
-          slot_event_reg[slot] <= 32'd1;
+          slot_ws_reg[slot]   <= ws_new;
+          slot_w_reg[slot]    <= window_w_reg;
+          slot_gen_reg[slot]  <= cfg_generation;
+          slot_bank_reg[slot] <= cfg_bank_sel;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (load_reg[slot]) begin
+          slot_time_reg[slot]    <= new_time_reg;
+          slot_p_reg[slot]       <= new_p_reg;
+          slot_mask_reg[slot]    <= new_mask_reg;
+          slot_event_reg[slot]   <= event_restart ? 32'd1 : new_event_reg + {30'd0, new_step_reg};
+          slot_lowconf_reg[slot] <= new_lowconf_reg;
+          slot_bank_id_reg[slot] <= new_bank_id_reg;
+          slot_classes_reg[slot] <= new_classes_reg;
+          slot_trees_reg[slot]   <= new_trees_reg;
         end
       end
 
