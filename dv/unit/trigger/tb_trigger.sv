@@ -824,6 +824,28 @@ module tb_trigger;
     quiet(60);
     wait_free();
 
+    // a hold-off keeps the length it started with, so a coincidence 21 frames on is a retrigger
+    begin
+      int retriggers_before;
+      cfg_holdoff = 16'd40;
+      frame(16'h0003, 2000, 256);
+      quiet(5);
+      cfg_holdoff = 16'd10;
+      flush();
+      retriggers_before = n_retrigger;
+      quiet(15);
+      frame(16'h0003, 2000, 256);
+      quiet(10);
+      flush();
+      checks++;
+      if (n_retrigger != retriggers_before + 1)
+        fail($sformatf(
+             "%0d retriggers inside a running hold-off, expected 1", n_retrigger - retriggers_before
+             ));
+      quiet(60);
+      wait_free();
+    end
+
     // retrigger during hold-off with both slots full, and drops with both busy
     auto_free   = 1'b0;
     cfg_holdoff = 16'd30;
