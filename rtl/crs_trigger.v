@@ -65,6 +65,7 @@ module crs_trigger (
   localparam THR_W = `CRS_THR_W;
   localparam SLOT_W = `CRS_SLOT_W;
   localparam SETTLE_W = 12;
+  localparam [`CRS_SEQ_W-1:0] TWO_FRAMES = 2;
   localparam [SETTLE_W-1:0] SETTLE_MAX = {SETTLE_W{1'b1}};
 
   // Voted settings are registered here, a cycle after the register file. They change only at an
@@ -111,6 +112,8 @@ module crs_trigger (
   wire              hit_first_clamped;
   wire              hit_first_capture;
   wire              hit_first_end;
+  wire              hit_first_capture_next;
+  wire              hit_first_end_next;
   wire              fill_valid;
   wire [       3:0] fill_channel;
 
@@ -149,7 +152,9 @@ module crs_trigger (
       .hit_first_p(hit_first_p),
       .hit_first_clamped(hit_first_clamped),
       .hit_first_capture(hit_first_capture),
-      .hit_first_end(hit_first_end)
+      .hit_first_end(hit_first_end),
+      .hit_first_capture_next(hit_first_capture_next),
+      .hit_first_end_next(hit_first_end_next)
   );
 
   // verilator lint_off UNUSEDSIGNAL
@@ -172,6 +177,12 @@ module crs_trigger (
   reg hold_valid_reg;
   reg [SEQ_W-1:0] hold_t0_reg;
   reg [15:0] hold_len_reg;
+  reg hold_same_reg;
+  reg hold_next_reg;
+  reg join_capture_same_reg;
+  reg join_capture_next_reg;
+  reg join_end_same_reg;
+  reg join_end_next_reg;
   reg latest_valid_reg;
   reg latest_slot_reg;
   reg time_late_reg;
@@ -229,8 +240,7 @@ module crs_trigger (
   wire [4:0] count_now = first ? 5'd1 : cand_count_reg + {4'd0, join_hit};
   wire [SEQ_W-1:0] t0_now = first ? hit_seq : cand_t0_reg;
   wire [TIME_W-1:0] time_now = first ? hit_time : cand_time_reg;
-  wire [SEQ_W-1:0] hold_age = hit_seq - hold_t0_reg;
-  wire in_holdoff = hold_valid_reg && (hold_age < {16'd0, hold_len_reg});
+  wire in_holdoff = hold_valid_reg && (hit_frame_start ? hold_next_reg : hold_same_reg);
   wire retrig_now = first ? in_holdoff : cand_retrig_reg;
   wire qualify = (first || join_hit) && (count_now >= coinc_count_reg);
   wire trigger = qualify && !retrig_now;
@@ -270,31 +280,42 @@ module crs_trigger (
 
   // The register file counts a trigger a cycle after it. A clear in that cycle leaves TRIGGERS
   // at 1, so the event number of a trigger still in flight is corrected to 1.
-  wire             event_restart = count_trigger_reg && cnt_clear;
+  wire event_restart = count_trigger_reg && cnt_clear;
 
   // window of a new trigger, from the first hit's word or from the open candidate
+  wire join_capture = hit_frame_start ? join_capture_next_reg : join_capture_same_reg;
+  wire join_end = hit_frame_start ? join_end_next_reg : join_end_same_reg;
+
+  // Hold-off and the open candidate's window are compared a word ahead, for the next word in
+  // this frame and in the next one, so that the subtraction is off the trigger decision.
+  wire [SEQ_W-1:0] hold_age = hit_seq - hold_t0_reg;
   wire [SEQ_W-1:0] join_age = hit_seq - cand_ws_reg;
-  wire             join_capture = join_age < {20'd0, window_w_reg};
-  wire             join_end = (join_age + 1'b1) >= {20'd0, window_w_reg};
-  wire             start_clamped = first ? hit_first_clamped : cand_clamped_reg;
+  wire [SEQ_W-1:0] window_w_long = {20'd0, window_w_reg};
+  wire [SEQ_W-1:0] holdoff_long = {16'd0, holdoff_reg};
+  wire [SEQ_W-1:0] hold_len_long = {16'd0, hold_len_reg};
+  wire hold_same_new = first ? (holdoff_reg != 16'd0) : (cand_age < holdoff_long);
+  wire hold_next_new = first ? (holdoff_reg > 16'd1) : ((cand_age + 1'b1) < holdoff_long);
+  wire hold_same_kept = hold_age < hold_len_long;
+  wire hold_next_kept = (hold_age + 1'b1) < hold_len_long;
+  wire start_clamped = first ? hit_first_clamped : cand_clamped_reg;
   wire [SEQ_W-1:0] ws_new = first ? hit_first_ws : cand_ws_reg;
-  wire [     10:0] p_new = first ? hit_first_p : cand_p_reg;
-  wire             capture_new = first ? hit_first_capture : join_capture;
-  wire             end_new = first ? hit_first_end : join_end;
+  wire [10:0] p_new = first ? hit_first_p : cand_p_reg;
+  wire capture_new = first ? hit_first_capture : join_capture;
+  wire end_new = first ? hit_first_end : join_end;
 
   // error history for the flags of a new trigger
   // a frame start reports the frame before it, a watchdog close the frame it closed
-  wire             frame_error_now = (hit_valid || hit_wd) && hit_frame_error;
-  wire             frame_error_valid_next = frame_error_valid_reg || frame_error_now;
+  wire frame_error_now = (hit_valid || hit_wd) && hit_frame_error;
+  wire frame_error_valid_next = frame_error_valid_reg || frame_error_now;
   wire [SEQ_W-1:0] frame_error_seq = hit_wd ? hit_seq : hit_seq - 1'b1;
   wire [SEQ_W-1:0] frame_error_seq_next = frame_error_now ? frame_error_seq : frame_error_seq_reg;
-  wire             ue_now = hit_valid && hit_ue;
+  wire ue_now = hit_valid && hit_ue;
   wire [SEQ_W-1:0] ue_span = {{(SEQ_W - 1) {1'b0}}, 1'b1} << ({1'b0, hp_shift_reg} + 5'd3);
-  wire             ue_valid_next = ue_valid_reg || ue_now;
+  wire ue_valid_next = ue_valid_reg || ue_now;
   wire [SEQ_W-1:0] ue_until_next = ue_now ? hit_seq + ue_span : ue_until_reg;
 
   // FRAME_ERR and FE_UE of earlier frames are added in the cycle after the take
-  reg  [      7:0] flags_new;
+  reg [7:0] flags_new;
 
   always @(*) begin
     flags_new = 8'd0;
@@ -364,6 +385,12 @@ module crs_trigger (
       hold_valid_reg        <= 1'b0;
       hold_t0_reg           <= {SEQ_W{1'b0}};
       hold_len_reg          <= 16'd0;
+      hold_same_reg         <= 1'b0;
+      hold_next_reg         <= 1'b0;
+      join_capture_same_reg <= 1'b0;
+      join_capture_next_reg <= 1'b0;
+      join_end_same_reg     <= 1'b0;
+      join_end_next_reg     <= 1'b0;
       latest_valid_reg      <= 1'b0;
       latest_slot_reg       <= 1'b0;
       time_late_reg         <= 1'b0;
@@ -395,6 +422,14 @@ module crs_trigger (
       end
       if (first) cand_due_reg <= (coinc_window_reg <= 16'd1);
       else if (hit_valid) cand_due_reg <= cand_due;
+      if (hit_valid) begin
+        hold_same_reg <= trigger ? hold_same_new : hold_same_kept;
+        hold_next_reg <= trigger ? hold_next_new : hold_next_kept;
+        join_capture_same_reg <= first ? hit_first_capture : (join_age < window_w_long);
+        join_capture_next_reg <= first ? hit_first_capture_next : ((join_age + 1'b1) < window_w_long);
+        join_end_same_reg <= first ? hit_first_end : ((join_age + 1'b1) >= window_w_long);
+        join_end_next_reg <= first ? hit_first_end_next : ((join_age + TWO_FRAMES) >= window_w_long);
+      end
       if (first) begin
         cand_ws_reg      <= hit_first_ws;
         cand_p_reg       <= hit_first_p;

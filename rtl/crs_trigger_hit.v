@@ -35,7 +35,9 @@ module crs_trigger_hit (
     output reg [               10:0] hit_first_p,
     output reg                       hit_first_clamped,
     output reg                       hit_first_capture,
-    output reg                       hit_first_end
+    output reg                       hit_first_end,
+    output reg                       hit_first_capture_next,
+    output reg                       hit_first_end_next
 );
 
   localparam SAMPLE_W = `CRS_SAMPLE_W;
@@ -44,6 +46,7 @@ module crs_trigger_hit (
   localparam SEQ_W = `CRS_SEQ_W;
   localparam TIME_W = `CRS_TIME_W;
   localparam HALF_W = 16;
+  localparam [`CRS_SEQ_W-1:0] TWO_FRAMES = 2;
 
   // injected fill words use the idle cycles of the stream only
   wire take_fill = fill_valid && !fe_valid;
@@ -189,6 +192,8 @@ module crs_trigger_hit (
   wire [10:0] first_p = !first_clamped ? cfg_p : first_age[SEQ_W-1] ? 11'd0 : first_age[10:0];
   wire first_capture = first_clamped ? (first_age < window_w) : (window_p < window_w);
   wire first_end = first_clamped ? ((first_age + 1'b1) >= window_w) : ((window_p + 1'b1) >= window_w);
+  wire first_capture_next = first_clamped ? ((first_age + 1'b1) < window_w) : ((window_p + 1'b1) < window_w);
+  wire first_end_next = first_clamped ? ((first_age + TWO_FRAMES) >= window_w) : ((window_p + TWO_FRAMES) >= window_w);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,15 +216,17 @@ module crs_trigger_hit (
   end
 
   always @(posedge clk) begin
-    hit_channel       <= s3_channel_reg;
-    hit_thr           <= s3_thr_reg;
-    hit_seq           <= s3_seq_reg;
-    hit_time          <= s3_time_reg;
-    hit_first_ws      <= first_ws;
-    hit_first_p       <= first_p;
-    hit_first_clamped <= first_clamped;
-    hit_first_capture <= first_capture;
-    hit_first_end     <= first_end;
+    hit_channel            <= s3_channel_reg;
+    hit_thr                <= s3_thr_reg;
+    hit_seq                <= s3_seq_reg;
+    hit_time               <= s3_time_reg;
+    hit_first_ws           <= first_ws;
+    hit_first_p            <= first_p;
+    hit_first_clamped      <= first_clamped;
+    hit_first_capture      <= first_capture;
+    hit_first_end          <= first_end;
+    hit_first_capture_next <= first_capture_next;
+    hit_first_end_next     <= first_end_next;
   end
 
 endmodule
