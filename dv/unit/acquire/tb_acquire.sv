@@ -83,9 +83,9 @@ module tb_acquire;
   wire                    fe_err_ue;
   wire  [            5:0] fe_err_mem;
   wire  [           15:0] fe_err_addr;
-  wire [2:0] fe_err_ce_count;
-  wire [2:0] fe_err_ue_count;
-  wire fe_err_lost;
+  wire  [            2:0] fe_err_ce_count;
+  wire  [            2:0] fe_err_ue_count;
+  wire                    fe_err_lost;
   wire  [           47:0] time_frame;
   wire  [           47:0] time_now;
   wire                    time_late;
@@ -105,9 +105,9 @@ module tb_acquire;
   wire                    trig_err_ue;
   wire  [            5:0] trig_err_mem;
   wire  [           15:0] trig_err_addr;
-  wire [2:0] trig_err_ce_count;
-  wire [2:0] trig_err_ue_count;
-  wire trig_err_lost;
+  wire  [            2:0] trig_err_ce_count;
+  wire  [            2:0] trig_err_ue_count;
+  wire                    trig_err_lost;
 
   crs_timebase u_timebase (
       .clk(clk),
@@ -148,14 +148,13 @@ module tb_acquire;
       .fe_ready(fe_ready),
       .cnt_frame_error(cnt_frame_error),
       .cnt_watchdog(cnt_watchdog),
+      .err_valid(fe_err_valid),
+      .err_ue(fe_err_ue),
+      .err_mem(fe_err_mem),
       .err_addr(fe_err_addr),
       .err_ce_count(fe_err_ce_count),
       .err_ue_count(fe_err_ue_count),
       .err_lost(fe_err_lost)
-),
-      .err_ue(fe_err_ue),
-      .err_mem(fe_err_mem),
-      .err_addr(fe_err_addr)
   );
 
   crs_trigger u_trigger (
