@@ -272,18 +272,18 @@ Trigger
    * - ``trig_valid``, ``trig_slot``
      - A trigger took slot ``trig_slot`` (pulse)
    * - ``slot_info[2*CRS_SLOT_W-1:0]``
-     - Both slots' fields, layout in ``crs_defs.vh``
+     - Both slots' fields, layout in ``crs_defs.vh``. VALID, CAPTURING, BANK, GEN, WS and W change in the cycle after the take, the other fields a cycle later, and all are final by ``trig_valid``
    * - ``thr_rd_valid``, ``thr_rd_slot``, ``thr_rd_channel``, ``thr_rsp_data[47:0]``, ``thr_rsp_ue``
      - Read port of the threshold snapshot, data two cycles after the request
    * - ``cnt_trigger``, ``cnt_drop_slot``, ``cnt_retrigger``, ``cnt_cand_expired``
      - Count pulses
 
-The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. The count pulses come one cycle after the decision, and the event number adds a count still in flight. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
+The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. The count pulses come one cycle after the decision, and the event number adds a count still in flight. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. ``freeze_mask`` is for the word in the hit stage, four cycles after ``fe_valid``, whose mean square the front end writes in that same cycle. It shows the candidate and the slots after every earlier word, and a frame start that ends a capture or expires the candidate already clears their part of it. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
 
 Capture buffer
 --------------
 
-``crs_capture`` owns the eight ring macros. Each ring word holds four consecutive frames of one channel: sample of frame ``4a + i`` in bits ``14i + 13 : 14i``. Channel ``c`` uses macro ``c >> 1``, word address ``{c[0], a[9:0]}`` with ``a`` the frame sequence number divided by 4, modulo 1,024. Missing channels are filled with their previous sample when a frame closes (``fe_frame_start`` with ``fe_end_mask``). Words are written when their fourth frame is complete. Capture starts with the first frame that starts after the rings' init sweep, and ``cap_first_seq`` gives that frame.
+``crs_capture`` owns the eight ring macros. Each ring word holds four consecutive frames of one channel: sample of frame ``4a + i`` in bits ``14i + 13 : 14i``. Channel ``c`` uses macro ``c >> 1``, word address ``{c[0], a[9:0]}`` with ``a`` the frame sequence number divided by 4, modulo 1,024. Missing channels are filled with their previous sample when a frame closes (``fe_frame_start`` with ``fe_end_mask``). Words are written when their fourth frame is complete. Capture starts with the first frame that starts at the unit's input 21 cycles or more after the rings' init sweep has ended. Words reach the unit 21 cycles after the ADC port, so that frame is the first one whose first word reached the port after the sweep. ``cap_first_seq`` gives that frame.
 
 Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_end_mask``, ``fe_seq``, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``sched_idle`` (the lifting schedule has drained), ``feat_ready`` (the feature unit can take a new event), ``dwt_init_busy`` and ``rice_init_busy`` (context init sweeps after reset), ``rice_idle``, ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``. A readout starts only when ``sched_idle``, ``feat_ready`` and ``rice_idle`` are high and neither init sweep runs. ``ev_start``, ``ev_drop``, ``drop_free`` and ``cnt_drop_desc`` are combinational from those inputs and ``desc_avail``. The drop is decided in the first cycle with a queued slot, downstream ready, the slot's first frame written, no readout active and no sample left in the output register. Padded frames repeat the closed frame's sample and count their age by their nominal frame number, and a window padded once stays padded through a second watchdog firing. Outputs (besides the unit error port ``err_valid``, ``err_ue``, ``err_mem``, ``err_addr``):
 

@@ -156,6 +156,7 @@ module tb_trigger;
     bit          taken;
     bit          announced;
     bit          capturing;
+    bit          fresh;
     bit [15:0]   pending;
     longint      time_value;
     int unsigned ws;
@@ -183,6 +184,7 @@ module tb_trigger;
   int                 cand_count;
   bit                 hold_valid;
   int unsigned        hold_t0;
+  int                 hold_len;
   bit                 latest_valid;
   int                 latest_slot;
   bit                 late_pending;
@@ -318,7 +320,7 @@ module tb_trigger;
     count_now = first ? 1 : cand_count + join_hit;
     t0_now = first ? e.seq : cand_t0;
     time_now = first ? e.time_value : cand_time;
-    in_holdoff = hold_valid && (e.seq - hold_t0) < int'(cfg_holdoff);
+    in_holdoff = hold_valid && (e.seq - hold_t0) < hold_len;
     retrig_now = first ? in_holdoff : cand_retrig;
     qualify = (first || join_hit) && count_now >= int'(cfg_coinc_count);
     trigger = qualify && !retrig_now;
@@ -357,6 +359,14 @@ module tb_trigger;
         int unsigned slot_age = e.seq - slots[s].ws;
         bit was_capturing = slots[s].capturing;
         if (s == 0 ? announce0 : announce1) slots[s].announced = 1;
+        // errors from before the trigger reach the flags a cycle after it
+        if (slots[s].fresh) begin
+          if (ferr_valid && (ferr_seq - slots[s].ws) < slots[s].w)
+            slots[s].flags[`CRS_SFLAG_FRAME_ERR] = 1;
+          if (ue_valid && $signed(ue_until - slots[s].ws) >= 0)
+            slots[s].flags[`CRS_SFLAG_FE_UE] = 1;
+          slots[s].fresh = 0;
+        end
         if (e.wd && slots[s].capturing) begin
           slots[s].capturing = 0;
           slots[s].flags[`CRS_SFLAG_WATCHDOG] = 1;
@@ -406,8 +416,7 @@ module tb_trigger;
       n.mask = mask_now;
       n.flags[`CRS_SFLAG_PRETRIG_SHORT] = clamp;
       n.flags[`CRS_SFLAG_TIME_LATE] = late_pending || time_late;
-      n.flags[`CRS_SFLAG_FRAME_ERR] = ferr_valid_next && (ferr_seq_next - n.ws) < n.w;
-      n.flags[`CRS_SFLAG_FE_UE] = ue_valid_next && $signed(ue_until_next - n.ws) >= 0;
+      n.fresh = 1;
       n.event_number = (cnt_clear ? 0 : triggers_count) + 1 + int'(count_trigger);
       n.lowconf = cfg_lowconf;
       n.bank_id_value = cfg_bank_sel ? bank_id[31:16] : bank_id[15:0];
@@ -434,6 +443,7 @@ module tb_trigger;
     if (trigger) begin
       hold_valid = 1;
       hold_t0 = t0_now;
+      hold_len = int'(cfg_holdoff);
       latest_valid = take >= 0;
       latest_slot = take < 0 ? 0 : take;
       late_pending = 0;
@@ -488,7 +498,19 @@ module tb_trigger;
     bit [15:0] freeze_expect;
     bit boundary_expect;
     bit any_capturing = slots[0].capturing || slots[1].capturing;
-    freeze_expect   = (cand_open ? cand_mask : 16'h0) | {16{any_capturing}};
+    stream_t held = '{default: 0};
+    bit starts;
+    bit expire_held;
+    bit capture_held = 0;
+    // The freeze is for the word now in the hit stage. Its frame start already ends a capture
+    // past the window and a candidate past its coincidence window.
+    if (stream.size() > 0 && stream[0].when == edge_count + 1) held = stream[0];
+    starts = held.word && held.frame_start;
+    expire_held = cand_open && starts && (held.seq - cand_t0) >= int'(cfg_coinc_window);
+    for (int s = 0; s < 2; s++)
+      if (slots[s].capturing && !(starts && (held.seq - slots[s].ws) >= slots[s].w))
+        capture_held = 1;
+    freeze_expect   = (cand_open && !expire_held ? cand_mask : 16'h0) | {16{capture_held}};
     boundary_expect = !cand_open && !any_capturing && (slots[0].pending | slots[1].pending) == 0;
     checks++;
     if (freeze_mask !== freeze_expect || boundary !== boundary_expect)
@@ -807,6 +829,28 @@ module tb_trigger;
     frame(16'h0003, 2000, 256);
     quiet(60);
     wait_free();
+
+    // a hold-off keeps the length it started with, so a coincidence 21 frames on is a retrigger
+    begin
+      int retriggers_before;
+      cfg_holdoff = 16'd40;
+      frame(16'h0003, 2000, 256);
+      quiet(5);
+      cfg_holdoff = 16'd10;
+      flush();
+      retriggers_before = n_retrigger;
+      quiet(15);
+      frame(16'h0003, 2000, 256);
+      quiet(10);
+      flush();
+      checks++;
+      if (n_retrigger != retriggers_before + 1)
+        fail($sformatf(
+             "%0d retriggers inside a running hold-off, expected 1", n_retrigger - retriggers_before
+             ));
+      quiet(60);
+      wait_free();
+    end
 
     // retrigger during hold-off with both slots full, and drops with both busy
     auto_free   = 1'b0;
