@@ -148,6 +148,7 @@ struct crs_model {
     int64_t seq;
     int frame_open;
     int last_tag;
+    int frame_words;
     uint16_t present;
     int16_t current[CRS_CHANNELS];
     int16_t last[CRS_CHANNELS];
@@ -866,6 +867,7 @@ static void reset_state(crs_model_t *m)
     m->seq = -1;
     m->frame_open = 0;
     m->last_tag = 15;
+    m->frame_words = 0;
     m->present = 0;
     memset(m->current, 0, sizeof m->current);
     memset(m->last, 0, sizeof m->last);
@@ -958,10 +960,15 @@ void crs_model_adc_word(crs_model_t *m, int64_t cycle, int channel, int data)
     m->last_valid = cycle;
     m->watchdog_fired = 0;
 
-    if (channel == 0 || m->last_tag == 15)
+    /* a frame ends after 16 words, discarded ones included */
+    if (channel == 0 || m->last_tag == 15 || m->frame_words >= CRS_CHANNELS) {
         start_frame(m, cycle);
-    else if (channel <= m->last_tag)
+        m->frame_words = 0;
+    } else if (channel <= m->last_tag) {
+        m->frame_words++;
         return;
+    }
+    m->frame_words++;
     m->last_tag = channel;
     sample(m, cycle, channel, x);
 }

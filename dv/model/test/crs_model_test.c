@@ -468,32 +468,46 @@ static void test_frame_rules(void)
     for (int c = 1; c < CRS_CHANNELS; c++)
         send(&bench, c, 6, 1);
 
-    /* duplicate tag: 0, 1, 2, 2, 3, ... the second 2 is discarded */
+    /* duplicate tag: 0, 1, 2, 2, 3, ..., 15. The second 2 is discarded but
+     * counts, so the tag-15 word is the 17th and starts frame 8 alone */
     for (int c = 0; c < 3; c++)
         send(&bench, c, 7, 1);
     send(&bench, 2, 70, 0);
-    for (int c = 3; c < CRS_CHANNELS; c++)
+    for (int c = 3; c < 15; c++)
         send(&bench, c, 7, 1);
     memcpy(snapshot, bench.value, sizeof snapshot);
+    send(&bench, 15, 7, 1);
+    expect_frame(&bench, 7, snapshot, 1, "duplicate tag, short frame");
+    memcpy(snapshot, bench.value, sizeof snapshot);
     send(&bench, 0, 8, 1);
-    expect_frame(&bench, 7, snapshot, 0, "duplicate tag");
+    expect_frame(&bench, 8, snapshot, 1, "duplicate tag, frame of the 17th word");
+    expect(crs_model_time(bench.m) == 10, "duplicate tag: time %llu after ten frame starts",
+           (unsigned long long)crs_model_time(bench.m));
     for (int c = 1; c < CRS_CHANNELS; c++)
         send(&bench, c, 8, 1);
 
-    /* lost channel-15 and channel-0 words of consecutive frames: 1 to 14 are
-     * discarded, the next frame's 15 completes the merged frame */
+    /* lost channel-15 and channel-0 words of consecutive frames (tags 13, 14,
+     * 1, 2, ..., 15, 0): the tag-1 word is discarded as the 16th word of frame
+     * 10 and the tag-2 word starts frame 11 */
     for (int c = 0; c < 15; c++)
         send(&bench, c, 9, 1);
-    for (int c = 1; c < 15; c++)
-        send(&bench, c, 10, 0);
-    send(&bench, 15, 10, 1);
     memcpy(snapshot, bench.value, sizeof snapshot);
-    send_frame(&bench, 11);
-    expect_frame(&bench, 9, snapshot, 0, "merged frames");
-    expect(crs_model_frames(bench.m) == 10, "merged frames: %lld closed frames", (long long)crs_model_frames(bench.m));
+    send(&bench, 1, 10, 0);
+    for (int c = 2; c < CRS_CHANNELS; c++)
+        send(&bench, c, 10, 1);
+    expect_frame(&bench, 10, snapshot, 1, "double loss, first frame");
+    {
+        int expected[CRS_CHANNELS];
+        memcpy(expected, bench.value, sizeof expected);
+        send_frame(&bench, 11);
+        expect_frame(&bench, 11, expected, 1, "double loss, second frame");
+    }
+    expect(crs_model_frames(bench.m) == 12, "double loss: %lld closed frames", (long long)crs_model_frames(bench.m));
+    expect(crs_model_time(bench.m) == 13, "double loss: time %llu after 13 frame starts",
+           (unsigned long long)crs_model_time(bench.m));
 
     crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &errors);
-    expect(errors == 2, "FRAME_ERRORS is %u", errors);
+    expect(errors == 6, "FRAME_ERRORS is %u", errors);
     crs_model_destroy(bench.m);
 }
 
@@ -1045,13 +1059,14 @@ static void test_double_loss(void)
     uint32_t before;
     uint32_t after;
     int error;
-    int value15;
+    int value;
 
     bench_start(&bench);
     bench_frames(&bench, 10, 0, 0);
     crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &before);
 
-    /* tags 13, 14, 1, 2, ..., 15, 0 */
+    /* tags 13, 14, 1, 2, ..., 15, 0: the tag-1 word is the 16th of frame 10
+     * and is discarded, the tag-2 word starts frame 11 */
     for (int c = 0; c < 15; c++)
         crs_model_adc_word(bench.m, bench.cycle++, c, 10 * c);
     for (int c = 1; c < 15; c++)
@@ -1059,12 +1074,22 @@ static void test_double_loss(void)
     crs_model_adc_word(bench.m, bench.cycle++, 15, 150);
     bench_frames(&bench, 1, 0, 0);
     crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &after);
-    expect(after == before, "FRAME_ERRORS went from %u to %u", before, after);
-    expect(crs_model_time(bench.m) == 12, "time %llu, one frame count should be lost",
-           (unsigned long long)crs_model_time(bench.m));
-    value15 = crs_model_frame_sample(bench.m, 10, 15, &error);
-    expect(value15 == 150 && error == 0, "merged frame channel 15 holds %d", value15);
-    expect(crs_model_frame_sample(bench.m, 10, 3, &error) == 30, "tag-3 word of the lost frame not discarded");
+    expect(after == before + 2, "FRAME_ERRORS went from %u to %u, expected two more", before, after);
+    expect(crs_model_time(bench.m) == 13, "time %llu after 13 frame starts", (unsigned long long)crs_model_time(bench.m));
+    expect(crs_model_frames(bench.m) == 12, "%lld closed frames", (long long)crs_model_frames(bench.m));
+
+    value = crs_model_frame_sample(bench.m, 10, 3, &error);
+    expect(value == 30 && error == 1, "frame 10 channel 3 holds %d, error %d", value, error);
+    value = crs_model_frame_sample(bench.m, 10, 15, &error);
+    expect(value == 0, "frame 10 channel 15 holds %d, expected its previous sample", value);
+    value = crs_model_frame_sample(bench.m, 11, 1, &error);
+    expect(value == 10 && error == 1, "frame 11 channel 1 holds %d, error %d, expected frame 10's", value, error);
+    value = crs_model_frame_sample(bench.m, 11, 0, &error);
+    expect(value == 0, "frame 11 channel 0 holds %d, expected frame 10's", value);
+    value = crs_model_frame_sample(bench.m, 11, 15, &error);
+    expect(value == 150, "frame 11 channel 15 holds %d", value);
+    value = crs_model_frame_sample(bench.m, 11, 3, &error);
+    expect(value > 1000, "frame 11 channel 3 holds %d, expected the tag-3 word of the second frame", value);
     crs_model_destroy(bench.m);
 }
 
