@@ -441,8 +441,18 @@ void crs_tree_eval(const crs_bank_t *bank, int trees, int classes, const int16_t
         int node = bank->roots[t] & (CRS_NODES - 1);
         int reached = 0;
 
+        /* an uncorrectable root entry or node word ends the tree with no score */
+        if (bank->root_ue[t]) {
+            result->bank_ue = 1;
+            continue;
+        }
         for (int depth = 0; depth < CRS_DEPTH; depth++) {
             uint64_t word = bank->nodes[node];
+            if (bank->node_ue[node]) {
+                result->bank_ue = 1;
+                reached = 1;
+                break;
+            }
             if ((word >> 55) & 1) {
                 result->scores[(word >> 52) & 7] += sign16(word);
                 reached = 1;
@@ -464,7 +474,7 @@ void crs_tree_eval(const crs_bank_t *bank, int trees, int classes, const int16_t
         if (c != best && (second < 0 || result->scores[c] > result->scores[second]))
             second = c;
     result->margin = result->scores[best] - result->scores[second];
-    result->cls = result->no_bank || result->malformed ? CRS_CLASS_NONE : best;
+    result->cls = result->no_bank || result->malformed || result->bank_ue ? CRS_CLASS_NONE : best;
 }
 
 /* time-domain features */

@@ -20,6 +20,12 @@
 /* words whose freeze a slot release may still reach in the DUT's pipeline */
 #define RELEASE_REACH 32
 #define WORD_LOG 64
+/* reporting and flag latency added to a scrub sweep before a bank is surely BAD */
+#define SCRUB_SLACK 2048
+#define FE_UE_SPANS 16
+#define CLASS_FLAGS                                                                                                 \
+    ((1u << CRS_DFLAG_UNCLASSIFIED) | (1u << CRS_DFLAG_MALFORMED) | (1u << CRS_DFLAG_NO_BANK) |                     \
+     (1u << CRS_DFLAG_BANK_UE) | (1u << CRS_DFLAG_LOW_CONF))
 
 typedef struct {
     uint32_t window;
@@ -90,6 +96,11 @@ typedef struct {
     int16_t *window;
     int16_t features[CRS_FEATURES];
     crs_tree_result_t result;
+    /* other results the walk may give when the bank went BAD at an unknown time */
+    crs_tree_result_t alt[3];
+    int alts;
+    int marks_bad;
+    int bank_epoch;
     uint64_t *stream;
     int64_t bits;
     int words;
@@ -177,6 +188,15 @@ struct crs_model {
     int64_t last_valid;
     int watchdog_fired;
 
+    /* channels whose front-end state holds an uncorrectable word, and the
+     * frames from each restart to the end of its settling time */
+    uint8_t fe_ue_pending[CRS_CHANNELS];
+    struct {
+        int64_t first;
+        int64_t last;
+    } fe_ue_span[FE_UE_SPANS];
+    int fe_ue_spans;
+
     int candidate_open;
     int64_t candidate_t0;
     uint64_t candidate_time;
@@ -209,7 +229,13 @@ struct crs_model {
     uint32_t total_triggers;
     int outcome_conflicts;
 
+    int64_t now;
     crs_bank_t banks[2];
+    int bank_ue_words[2];
+    int bank_walk_bad[2];
+    int64_t bank_bad_by[2];
+    int bank_epoch[2];
+    int undecided_commits;
     uint32_t node_low[2];
     int node_low_valid[2];
     int64_t bank_released[2];
@@ -322,6 +348,62 @@ static void bank_changed(crs_model_t *m, int bank)
     }
 }
 
+static uint32_t class_flags(const event_t *event, const crs_tree_result_t *result)
+{
+    uint32_t flags = 0;
+
+    if (result->cls == CRS_CLASS_NONE)
+        flags |= 1u << CRS_DFLAG_UNCLASSIFIED;
+    if (result->malformed && !result->no_bank)
+        flags |= 1u << CRS_DFLAG_MALFORMED;
+    if (result->no_bank)
+        flags |= 1u << CRS_DFLAG_NO_BANK;
+    if (result->bank_ue)
+        flags |= 1u << CRS_DFLAG_BANK_UE;
+    if ((uint32_t)result->margin < event->lowconf)
+        flags |= 1u << CRS_DFLAG_LOW_CONF;
+    return flags;
+}
+
+/* a bank whose uncorrectable word the scrubber must have found by now is BAD */
+static void bank_update(crs_model_t *m)
+{
+    for (int b = 0; b < 2; b++) {
+        if (!m->banks[b].bad && m->bank_ue_words[b] > 0 && m->now >= m->bank_bad_by[b]) {
+            m->banks[b].bad = 1;
+            m->bank_walk_bad[b] = 1;
+        }
+    }
+}
+
+/* BAD flag as a walk starting now sees it: 1 BAD, 0 not, -1 either */
+static int walk_state(crs_model_t *m, int bank)
+{
+    bank_update(m);
+    if (m->banks[bank].bad || m->bank_walk_bad[bank])
+        return 1;
+    return m->bank_ue_words[bank] > 0 ? -1 : 0;
+}
+
+/* BAD flag as a register access or a commit sees it */
+static int register_state(crs_model_t *m, int bank)
+{
+    bank_update(m);
+    if (m->banks[bank].bad)
+        return 1;
+    return m->bank_ue_words[bank] > 0 ? -1 : 0;
+}
+
+static void walk(crs_model_t *m, event_t *event, int bad, crs_tree_result_t *result)
+{
+    crs_bank_t *bank = &m->banks[event->bank];
+    int saved = bank->bad;
+
+    bank->bad = saved || bad;
+    crs_tree_eval(bank, event->trees, event->classes, event->features, result);
+    bank->bad = saved;
+}
+
 static void finish_event(crs_model_t *m, event_t *event)
 {
     int x[CRS_W_MAX];
@@ -329,7 +411,7 @@ static void finish_event(crs_model_t *m, event_t *event)
     int *storage = (int *)malloc(sizeof(int) * (size_t)event->w * CRS_CHANNELS);
     uint64_t *stream = (uint64_t *)malloc(sizeof(uint64_t) * ((size_t)event->w * CRS_CHANNELS / 2 + 1));
     int w = event->w;
-    const crs_bank_t *bank = &m->banks[event->bank];
+    int state;
 
     /* transforms */
     for (int c = 0; c < CRS_CHANNELS; c++) {
@@ -376,16 +458,28 @@ static void finish_event(crs_model_t *m, event_t *event)
         event->features[62] = (int16_t)crs_log2_q8(total);
     }
 
-    /* classification */
-    crs_tree_eval(bank, event->trees, event->classes, event->features, &event->result);
-    if (event->result.cls == CRS_CLASS_NONE)
-        event->flags |= 1u << CRS_DFLAG_UNCLASSIFIED;
-    if (event->result.malformed && !event->result.no_bank)
-        event->flags |= 1u << CRS_DFLAG_MALFORMED;
-    if (event->result.no_bank)
-        event->flags |= 1u << CRS_DFLAG_NO_BANK;
-    if ((uint32_t)event->result.margin < event->lowconf)
-        event->flags |= 1u << CRS_DFLAG_LOW_CONF;
+    /* classification; a walk that meets an uncorrectable word marks the bank
+     * BAD for every later walk, and one that may start after the scrubber
+     * found it can also be NO_BANK */
+    state = walk_state(m, event->bank);
+    event->alts = 0;
+    event->marks_bad = 0;
+    event->bank_epoch = m->bank_epoch[event->bank];
+    walk(m, event, state == 1, &event->result);
+    if (state == -1) {
+        walk(m, event, 1, &event->alt[event->alts++]);
+        if (event->result.bank_ue) {
+            event->marks_bad = 1;
+            m->bank_walk_bad[event->bank] = 1;
+        }
+    }
+    /* a window that overlaps a front-end restart is walked but unclassified */
+    if (event->flags & (1u << CRS_DFLAG_FE_UE)) {
+        event->result.cls = CRS_CLASS_NONE;
+        for (int i = 0; i < event->alts; i++)
+            event->alt[i].cls = CRS_CLASS_NONE;
+    }
+    event->flags = (event->flags & ~CLASS_FLAGS) | class_flags(event, &event->result);
     event->complete = 1;
 }
 
@@ -418,6 +512,9 @@ static void complete_window(crs_model_t *m, event_t *event, int64_t written_end)
     m->open_count = kept;
 
     event->flags |= read_window(m, event->ws, event->w, written_end, &event->window);
+    for (int i = 0; i < m->fe_ue_spans && i < FE_UE_SPANS; i++)
+        if (m->fe_ue_span[i].first <= event->ws + event->w - 1 && m->fe_ue_span[i].last >= event->ws)
+            event->flags |= 1u << CRS_DFLAG_FE_UE;
     if (event->ws_alt >= 0)
         event->alt_flags = read_window(m, event->ws_alt, event->w, written_end, &event->alt_window);
     finish_event(m, event);
@@ -478,6 +575,12 @@ static void settle(crs_model_t *m, int64_t cycle)
         return;
     m->commit_pending = 0;
     decode_config(&m->shadow, &next);
+    if (register_state(m, next.bank_sel) < 0) {
+        printf("crs_model: instance %d commit at cycle %lld selects bank %d, which may or may not be BAD yet; the "
+               "model cannot decide the commit\n",
+               m->instance_id, (long long)cycle, next.bank_sel);
+        m->undecided_commits++;
+    }
     if (!config_valid(m, &next)) {
         m->commit_refused = 1;
         return;
@@ -525,6 +628,8 @@ static void watchdog_check(crs_model_t *m, int64_t cycle, int inclusive)
 
 static void advance(crs_model_t *m, int64_t cycle, int inclusive)
 {
+    if (cycle > m->now)
+        m->now = cycle;
     watchdog_check(m, cycle, inclusive);
     settle(m, cycle);
 }
@@ -776,16 +881,43 @@ static void hit(crs_model_t *m, int64_t cycle, int channel)
         trigger(m, cycle, channel);
 }
 
+static void fe_restart(crs_model_t *m, int channel, int x)
+{
+    int slot = m->fe_ue_spans++ % FE_UE_SPANS;
+
+    m->fe_ue_pending[channel] = 0;
+    m->x_prev[channel] = x;
+    m->acc[channel] = 0;
+    m->ms[channel] = m->front.ms_min;
+    m->ms_low[channel] = m->front.ms_min;
+    m->ms_high[channel] = m->front.ms_min;
+    m->read_low[channel] = m->front.ms_min;
+    m->read_high[channel] = m->front.ms_min;
+    m->last_word[channel] = -1;
+    m->fe_ue_span[slot].first = m->seq;
+    m->fe_ue_span[slot].last = m->seq + ((int64_t)1 << (m->front.hp_shift + 3));
+}
+
 static void sample(crs_model_t *m, int64_t cycle, int channel, int x)
 {
-    int z = crs_condition(x, &m->x_prev[channel], &m->acc[channel], m->front.hp_shift, m->front.gain[channel]);
-    uint32_t ms = m->ms[channel];
-    uint64_t square = (uint64_t)((int64_t)z * z) << 12;
+    int z;
+    uint32_t ms;
+    uint64_t square;
     uint64_t multiple = (uint64_t)(m->active.thresh[channel] * m->active.thresh[channel]);
-    int is_hit = square > multiple * ms;
+    int is_hit;
     int frozen = (m->candidate_open && ((m->candidate_mask >> channel) & 1)) || any_capturing(m);
-    uint32_t low = m->ms_low[channel];
-    uint32_t high = m->ms_high[channel];
+    uint32_t low;
+    uint32_t high;
+
+    /* the word that reads an uncorrectable state restarts its channel */
+    if (m->fe_ue_pending[channel])
+        fe_restart(m, channel, x);
+    z = crs_condition(x, &m->x_prev[channel], &m->acc[channel], m->front.hp_shift, m->front.gain[channel]);
+    ms = m->ms[channel];
+    square = (uint64_t)((int64_t)z * z) << 12;
+    is_hit = square > multiple * ms;
+    low = m->ms_low[channel];
+    high = m->ms_high[channel];
 
     /* a channel that recurs within four words may read its mean square from
      * before the earlier word's update, so the model carries bounds */
@@ -881,6 +1013,8 @@ static void reset_state(crs_model_t *m)
     }
     m->words = 0;
     m->watchdog_fired = 0;
+    memset(m->fe_ue_pending, 0, sizeof m->fe_ue_pending);
+    m->fe_ue_spans = 0;
     m->candidate_open = 0;
     m->have_trigger = 0;
     m->cap_first = -1;
@@ -893,6 +1027,10 @@ static void reset_state(crs_model_t *m)
         memset(&m->banks[s], 0, sizeof m->banks[s]);
         m->banks[s].classes = 2;
         m->node_low[s] = 0;
+        m->bank_ue_words[s] = 0;
+        m->bank_walk_bad[s] = 0;
+        m->bank_bad_by[s] = INT64_MAX;
+        m->bank_epoch[s]++;
     }
     for (int i = 0; i < m->open_count; i++)
         m->events[m->open[i]].retired = 1;
@@ -1053,9 +1191,11 @@ static int resolve_time(crs_model_t *m, event_t *event, uint64_t seen)
     return 0;
 }
 
-static int bank_response(const crs_model_t *m, int64_t cycle, int bank)
+static int bank_response(crs_model_t *m, int64_t cycle, int bank)
 {
-    if (m->banks[bank].bad)
+    int state = register_state(m, bank);
+
+    if (state > 0)
         return 2;
     for (int s = 0; s < 2; s++)
         if (m->slot_event[s] >= 0 && m->events[m->slot_event[s]].bank == bank &&
@@ -1063,7 +1203,7 @@ static int bank_response(const crs_model_t *m, int64_t cycle, int bank)
             return -1;
     if (bank_use(m, bank))
         return 2;
-    return cycle - m->bank_released[bank] < RACE_CYCLES ? -1 : 0;
+    return state < 0 || cycle - m->bank_released[bank] < RACE_CYCLES ? -1 : 0;
 }
 
 static uint32_t merge(uint32_t old, uint32_t data, int strb, uint32_t mask)
@@ -1095,6 +1235,10 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
                 m->node_low[bank] = data;
             } else {
                 m->banks[bank].nodes[node] = ((uint64_t)(data & 0xFFFFFF) << 32) | m->node_low[bank];
+                if (m->banks[bank].node_ue[node]) {
+                    m->banks[bank].node_ue[node] = 0;
+                    m->bank_ue_words[bank]--;
+                }
                 bank_changed(m, bank);
             }
         }
@@ -1109,6 +1253,10 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
         response = bank_response(m, cycle, bank);
         if (apply && response != 2) {
             m->banks[bank].roots[tree] = (uint16_t)(data & 0x1FFF);
+            if (m->banks[bank].root_ue[tree]) {
+                m->banks[bank].root_ue[tree] = 0;
+                m->bank_ue_words[bank]--;
+            }
             bank_changed(m, bank);
         }
         return response;
@@ -1175,6 +1323,10 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
                 memset(&m->banks[bank], 0, sizeof m->banks[bank]);
                 m->banks[bank].classes = 2;
                 m->banks[bank].id = id;
+                m->bank_ue_words[bank] = 0;
+                m->bank_walk_bad[bank] = 0;
+                m->bank_bad_by[bank] = INT64_MAX;
+                m->bank_epoch[bank]++;
                 bank_changed(m, bank);
             }
         }
@@ -1544,6 +1696,42 @@ int crs_model_stream_word(const crs_model_t *m, int index, int word_index, uint6
     return 1;
 }
 
+/* the descriptor's classification fields agree with one walk result */
+static int class_matches(const event_t *event, const crs_tree_result_t *result, const uint64_t desc[32])
+{
+    uint32_t seen = (uint32_t)(desc[0] >> 16) & CLASS_FLAGS;
+
+    if (seen != class_flags(event, result) || ((desc[3] >> 16) & 15) != (uint64_t)(result->cls & 15) ||
+        ((desc[3] >> 24) & 0xFFFFFF) != (uint64_t)(result->margin & 0xFFFFFF))
+        return 0;
+    for (int i = 0; i < 4; i++)
+        if (desc[6 + i] != ((uint64_t)(uint32_t)result->scores[2 * i] |
+                            ((uint64_t)(uint32_t)result->scores[2 * i + 1] << 32)))
+            return 0;
+    return 1;
+}
+
+/* take the walk result that the record shows when the model allowed several;
+ * a walk that met an uncorrectable word, or found the bank BAD, leaves it BAD */
+static void settle_walk(crs_model_t *m, event_t *event, const uint64_t desc[32])
+{
+    const crs_tree_result_t *chosen = &event->result;
+
+    for (int i = 0; i < event->alts && !class_matches(event, chosen, desc); i++)
+        if (class_matches(event, &event->alt[i], desc))
+            chosen = &event->alt[i];
+    if (chosen != &event->result) {
+        event->result = *chosen;
+        event->flags = (event->flags & ~CLASS_FLAGS) | class_flags(event, chosen);
+    }
+    if (event->bank_epoch == m->bank_epoch[event->bank] && m->bank_ue_words[event->bank] > 0 &&
+        (event->marks_bad || (event->alts && (event->result.bank_ue || (event->result.no_bank && event->trees))))) {
+        m->banks[event->bank].bad = 1;
+        m->bank_walk_bad[event->bank] = 1;
+    }
+    event->alts = 0;
+}
+
 int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32], uint32_t observed_flags)
 {
     uint64_t expected[32];
@@ -1561,6 +1749,7 @@ int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32
     event->checked = 1;
     if (event->ws_alt >= 0)
         settle_capture_start(m, (int)((desc[2] >> 16) & 0x7FF) == (int)(event->t0 - event->ws_alt));
+    settle_walk(m, event, desc);
     if (resolve_time(m, event, desc[1])) {
         printf("crs_model: instance %d trigger %d (event %u) timestamp %llu, model allows %llu to %llu\n",
                m->instance_id, index, event->event_number, (unsigned long long)(desc[1] & 0xFFFFFFFFFFFFull),
@@ -1819,6 +2008,11 @@ int crs_model_check_counters(crs_model_t *m, uint32_t triggers, uint32_t records
                m->drop_slot, either);
         errors++;
     }
+    if (m->undecided_commits) {
+        printf("crs_model: instance %d had %d commits it could not decide (bank BAD flag not yet known)\n",
+               m->instance_id, m->undecided_commits);
+        errors += m->undecided_commits;
+    }
     if (errors && m->undecided_hits)
         printf("crs_model: instance %d had %u hit tests it could not decide (a channel recurred within four "
                "words), so its trigger list may differ\n",
@@ -1875,6 +2069,49 @@ void crs_model_bank_bad(crs_model_t *m, int bank)
         if (event->bank == bank && !event->released && !event->checked && event->outcome != CRS_OUTCOME_DROP_SLOT)
             event->class_free = 1;
     }
+}
+
+void crs_model_bank_upset(crs_model_t *m, int64_t cycle, int bank, int root, int address, int bits)
+{
+    crs_bank_t *target;
+    uint8_t *word;
+    int64_t interval = m->scrub_interval & 0xFFFF ? m->scrub_interval & 0xFFFF : 1;
+
+    advance(m, cycle, 0);
+    if (bits < 2)
+        return;
+    bank &= 1;
+    target = &m->banks[bank];
+    word = root ? &target->root_ue[address & (CRS_TREES - 1)] : &target->node_ue[address & (CRS_NODES - 1)];
+    if (!*word) {
+        *word = 1;
+        m->bank_ue_words[bank]++;
+    }
+    if (!target->bad && (m->ctrl & 4) && cycle + 2048 * interval + SCRUB_SLACK < m->bank_bad_by[bank])
+        m->bank_bad_by[bank] = cycle + 2048 * interval + SCRUB_SLACK;
+
+    /* events whose window is complete may be walked before or after the flip */
+    for (int i = m->reset_event; i < m->event_count; i++) {
+        event_t *event = &m->events[i];
+        if (event->bank != bank || !event->complete || event->checked || event->released ||
+            event->outcome == CRS_OUTCOME_DROP_SLOT || event->result.no_bank || event->alts > 1)
+            continue;
+        if (event->alts == 0)
+            walk(m, event, 1, &event->alt[event->alts++]);
+        walk(m, event, 0, &event->alt[event->alts++]);
+    }
+}
+
+int crs_model_bank_state(crs_model_t *m, int bank)
+{
+    return register_state(m, bank & 1);
+}
+
+void crs_model_fe_upset(crs_model_t *m, int64_t cycle, int channel, int bits)
+{
+    advance(m, cycle, 0);
+    if (bits >= 2)
+        m->fe_ue_pending[channel & 15] = 1;
 }
 
 void crs_model_bank_bad_at(crs_model_t *m, int64_t cycle, int bank)

@@ -118,6 +118,25 @@ void crs_model_time_sync_edge(crs_model_t *m, int64_t cycle);
  * slot dropped while its window is still open stops capturing here */
 void crs_model_slot_release(crs_model_t *m, int64_t cycle, int index);
 
+/* the testbench flipped bits of one word of a tree bank: a node word (root 0)
+ * or a root table entry (root 1, address = tree). One flipped bit is
+ * corrected and changes nothing. Two make the word uncorrectable: a walk that
+ * meets it stops that tree (BANK_UE, unclassified) and marks the bank BAD, and
+ * the scrubber marks it BAD within one sweep (2,048 * SCRUB_INTERVAL cycles)
+ * when scrubbing is on. Until one of these is certain the bank may or may not
+ * be BAD, and records walked meanwhile may be either */
+void crs_model_bank_upset(crs_model_t *m, int64_t cycle, int bank, int root, int address, int bits);
+
+/* the testbench flipped bits of a channel's front-end state (filter or mean
+ * square word) while no word of the channel was in the front end. Two flipped
+ * bits restart the channel at its next word (x_prev = that code, acc = 0, ms =
+ * MS_MIN), and every window that overlaps the frames from that word's frame to
+ * 2^(HP_SHIFT+3) frames after it is flagged FE_UE and unclassified */
+void crs_model_fe_upset(crs_model_t *m, int64_t cycle, int channel, int bits);
+
+/* the model's view of a bank's BAD flag: 1 BAD, 0 not BAD, -1 not yet known */
+int crs_model_bank_state(crs_model_t *m, int bank);
+
 /* the testbench's double flip in a tree bank marked it BAD (BANK_BAD raised);
  * BANK_CLEAR clears it again */
 void crs_model_bank_bad(crs_model_t *m, int bank);
@@ -255,6 +274,9 @@ typedef struct {
     int classes;
     uint16_t id;
     int bad;
+    /* words that hold an uncorrectable error: a walk that meets one stops that tree */
+    uint8_t node_ue[CRS_NODES];
+    uint8_t root_ue[CRS_TREES];
 } crs_bank_t;
 
 typedef struct {
@@ -263,6 +285,7 @@ typedef struct {
     int32_t margin;
     int malformed;
     int no_bank;
+    int bank_ue;
 } crs_tree_result_t;
 
 void crs_tree_eval(const crs_bank_t *bank, int trees, int classes, const int16_t features[CRS_FEATURES],

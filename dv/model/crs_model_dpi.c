@@ -14,7 +14,8 @@ static crs_model_t *model(void *handle)
 /* DPI-C entry points of crs_model_pkg: chandle is void *, longint is int64_t,
  * and a fixed-size unpacked array of longint arrives as a pointer. The
  * functions crs_model_slot_release, crs_model_slot_outcome,
- * crs_model_find_event, crs_model_retire and crs_model_bank_bad are imported
+ * crs_model_find_event, crs_model_retire, crs_model_bank_bad, crs_model_bank_upset,
+ * crs_model_bank_state and crs_model_fe_upset are imported
  * directly, because their C signatures already match the DPI types */
 
 void *crs_model_new(int instance_id)

@@ -56,6 +56,21 @@ package crs_model_pkg;
   // flight on the bank are compared without their classification
   import "DPI-C" function void crs_model_bank_bad_cycle(input chandle m, input longint cycle, input int bank);
 
+  // bits flipped in one tree bank word at a cycle: a node (root 0) or a root
+  // table entry (root 1, address = tree). Two flipped bits make the word
+  // uncorrectable, and the model applies the BAD rule from there
+  import "DPI-C" function void crs_model_bank_upset(input chandle m, input longint cycle, input int bank,
+                                                    input int root, input int address, input int bits);
+
+  // bits flipped in a channel's front-end state (filter or mean square) while
+  // no word of the channel is in the front end; two restart the channel at its
+  // next word and flag every window over the settling time FE_UE
+  import "DPI-C" function void crs_model_fe_upset(input chandle m, input longint cycle, input int channel,
+                                                  input int bits);
+
+  // the model's BAD flag of a bank: 1 BAD, 0 not BAD, -1 not yet known
+  import "DPI-C" function int crs_model_bank_state(input chandle m, input int bank);
+
   // the DUT's slot outcome of a trigger, when the testbench can see it
   // (1 took a slot, 0 DROP_SLOT); returns 1 when it contradicts the model
   import "DPI-C" function int crs_model_slot_outcome(input chandle m, input int index, input int took_slot);

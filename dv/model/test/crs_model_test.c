@@ -650,6 +650,10 @@ static void test_event_flow(void)
 
 /* directed event cases through the transaction interface */
 
+#define CLASS_FLAGS_TEST                                                                                            \
+    ((1u << CRS_DFLAG_UNCLASSIFIED) | (1u << CRS_DFLAG_MALFORMED) | (1u << CRS_DFLAG_NO_BANK) |                     \
+     (1u << CRS_DFLAG_BANK_UE) | (1u << CRS_DFLAG_LOW_CONF))
+
 typedef struct {
     crs_model_t *m;
     int64_t cycle;
@@ -1549,6 +1553,156 @@ static void test_bank_bad(void)
     crs_model_destroy(bench.m);
 }
 
+/* bank 1 with one leaf of class 2 at node 0, selected, triggering on */
+static void bank_upset_start(event_bench_t *bench)
+{
+    bench_start(bench);
+    bench_write(bench, 0x1D8, 0x301);
+    bench_write(bench, 0x30000, 37);
+    bench_write(bench, 0x30004, 0x00A00000);
+    bench_write(bench, 0x040, (128u << 16) | 256);
+    bench_write(bench, 0x044, 16);
+    bench_write(bench, 0x058, 1);
+    bench_write(bench, 0x00C, 1);
+    bench_write(bench, 0x008, 7);
+    bench_frames(bench, 400, 0, 0);
+}
+
+static void test_bank_upset(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    uint32_t value;
+    uint32_t flags;
+
+    /* a walk meets the double-flipped node: BANK_UE, then BAD */
+    bank_upset_start(&bench);
+    crs_model_bank_upset(bench.m, bench.cycle, 1, 0, 5, 1);
+    expect(crs_model_bank_state(bench.m, 1) == 0, "single flip changed the bank state");
+    crs_model_bank_upset(bench.m, bench.cycle, 1, 0, 0, 2);
+    expect(crs_model_bank_state(bench.m, 1) == -1, "bank state %d right after a double flip, expected unknown",
+           crs_model_bank_state(bench.m, 1));
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    flags = bench_flags(&bench, 0);
+    expect((flags & (1u << CRS_DFLAG_BANK_UE)) && (flags & (1u << CRS_DFLAG_UNCLASSIFIED)),
+           "event walked over the flipped node has flags %04x", flags);
+    expect(crs_model_write_register(bench.m, bench.cycle++, 0x30008, 1, 0xF, -1) == 2,
+           "write to a bank in use accepted");
+    own_record(&bench, 0, desc);
+    crs_model_slot_release(bench.m, bench.cycle, 0);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) == 0, "BANK_UE record refused");
+    expect(crs_model_bank_state(bench.m, 1) == 1, "bank state %d after the walk, expected BAD",
+           crs_model_bank_state(bench.m, 1));
+
+    /* the next event finds the bank BAD, and a commit selecting it is refused */
+    bench_frames(&bench, 1, 0x000C, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    flags = bench_flags(&bench, 1);
+    expect((flags & (1u << CRS_DFLAG_NO_BANK)) && !(flags & (1u << CRS_DFLAG_BANK_UE)),
+           "event after the walk has flags %04x, expected NO_BANK", flags);
+    crs_model_slot_release(bench.m, bench.cycle, 1);
+    bench_write(&bench, 0x044, 20);
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 2, 0, 0);
+    crs_model_read_register(bench.m, 0x00C, &value);
+    expect(value == 2 && crs_model_generation(bench.m) == 1, "commit of a BAD bank: COMMIT %x, generation %d", value,
+           crs_model_generation(bench.m));
+
+    /* BANK_CLEAR on the bank, no longer in use, clears BAD and the flipped word */
+    bench_write(&bench, 0x058, 0);
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 2, 0, 0);
+    expect(bench_write(&bench, 0x010, 2) == 0, "BANK_CLEAR of a bank not in use refused");
+    expect(crs_model_bank_state(bench.m, 1) == 0, "bank state %d after BANK_CLEAR", crs_model_bank_state(bench.m, 1));
+    crs_model_destroy(bench.m);
+
+    /* the scrubber may find the word first: a record with NO_BANK is accepted too */
+    bank_upset_start(&bench);
+    crs_model_bank_upset(bench.m, bench.cycle, 1, 1, 0, 2);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    own_record(&bench, 0, desc);
+    desc[0] = (desc[0] & ~((uint64_t)CLASS_FLAGS_TEST << 16)) |
+              ((uint64_t)((1u << CRS_DFLAG_NO_BANK) | (1u << CRS_DFLAG_UNCLASSIFIED)) << 16);
+    desc[3] &= 0xFFFF;
+    desc[3] |= 15ull << 16;
+    for (int i = 6; i < 10; i++)
+        desc[i] = 0;
+    crs_model_slot_release(bench.m, bench.cycle, 0);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) == 0, "NO_BANK record after a flipped root refused");
+    expect(crs_model_bank_state(bench.m, 1) == 1, "bank not BAD after a NO_BANK record");
+
+    /* a classified record is not */
+    bench_frames(&bench, 1, 0x0030, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    own_record(&bench, 1, desc);
+    desc[0] &= ~((uint64_t)CLASS_FLAGS_TEST << 16);
+    desc[3] = (desc[3] & 0xFFFF) | (2ull << 16) | (37ull << 24);
+    desc[6] = 0;
+    desc[7] = 37;
+    expect(crs_model_check_descriptor(bench.m, 1, desc, 0) > 0, "classified record on a BAD bank accepted");
+    crs_model_destroy(bench.m);
+
+    /* without a walk, the scrubber marks the bank BAD within one sweep */
+    bank_upset_start(&bench);
+    crs_model_bank_upset(bench.m, bench.cycle, 1, 0, 4000, 2);
+    bench_frames(&bench, 2048 * 256 / 16, 0, 0);
+    expect(crs_model_bank_state(bench.m, 1) == -1, "bank state %d inside the sweep", crs_model_bank_state(bench.m, 1));
+    bench_frames(&bench, 2048 / 16 + 2, 0, 0);
+    expect(crs_model_bank_state(bench.m, 1) == 1, "bank state %d after one sweep", crs_model_bank_state(bench.m, 1));
+    crs_model_destroy(bench.m);
+}
+
+static void test_fe_upset(void)
+{
+    event_bench_t bench;
+    int64_t error_frame;
+    int error;
+    uint32_t flags;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x044, 16);
+    bench_write(&bench, 0x04C, 0x0C04);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0x0001, 100);
+
+    /* a single flip changes nothing, a double flip restarts channel 0 at its next word */
+    crs_model_fe_upset(bench.m, bench.cycle, 0, 1);
+    bench_frames(&bench, 1, 0x0001, 100);
+    expect(crs_model_frame_sample(bench.m, 400, 0, &error) == 0, "channel 0 after a single flip holds %d",
+           crs_model_frame_sample(bench.m, 400, 0, &error));
+    crs_model_fe_upset(bench.m, bench.cycle, 0, 2);
+    bench_frames(&bench, 1, 0x0001, 600);
+    error_frame = 401;
+    bench_frames(&bench, 1, 0x0001, 600);
+    expect(crs_model_frame_sample(bench.m, error_frame, 0, &error) == 0, "restarted channel 0 holds %d",
+           crs_model_frame_sample(bench.m, error_frame, 0, &error));
+    expect(crs_model_mean_square(bench.m, 0) == 256, "restarted channel 0 mean square %u",
+           crs_model_mean_square(bench.m, 0));
+
+    /* a window over the error and one that starts inside the 2^(4+3) frames are flagged, a later one is not */
+    bench_frames(&bench, 40, 0, 0);
+    bench_frames(&bench, 1, 0x0006, 3000);
+    bench_frames(&bench, 150, 0, 0);
+    bench_frames(&bench, 1, 0x0030, 3000);
+    bench_frames(&bench, 700, 0, 0);
+    bench_frames(&bench, 1, 0x00C0, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    expect(crs_model_trigger_count(bench.m) == 3, "%d triggers", crs_model_trigger_count(bench.m));
+    flags = bench_flags(&bench, 0);
+    expect((flags & (1u << CRS_DFLAG_FE_UE)) && (flags & (1u << CRS_DFLAG_UNCLASSIFIED)),
+           "window over the error has flags %04x", flags);
+    flags = bench_flags(&bench, 1);
+    expect((flags & (1u << CRS_DFLAG_FE_UE)) != 0, "window starting %d frames after the error has flags %04x",
+           (int)(402 + 40 + 1 + 150 - 128 - error_frame), flags);
+    flags = bench_flags(&bench, 2);
+    expect(!(flags & (1u << CRS_DFLAG_FE_UE)), "window after the settling time has flags %04x", flags);
+    crs_model_destroy(bench.m);
+}
+
 static void test_retriggers_each_count(void)
 {
     event_bench_t bench;
@@ -1626,6 +1780,8 @@ int main(void)
         {"retriggers_each_count", test_retriggers_each_count},
         {"decode_truncated", test_decode_truncated},
         {"bank_bad", test_bank_bad},
+        {"bank_upset", test_bank_upset},
+        {"fe_upset", test_fe_upset},
     };
     int passed = 0;
     int failed = 0;
