@@ -6,7 +6,7 @@ The block is verified at two levels. Each unit has a self-checking testbench who
 Reference model
 ---------------
 
-The model takes every input with its cycle number: ADC words, register writes as accepted, ``time_sync`` edges and the slot releases that the testbench observes. It lists every trigger with its expected descriptor and full payload stream. The scoreboard matches each published record by event number and compares all 32 descriptor words and every payload word, accepts a TRUNCATED payload only as a whole-word prefix of the model's stream, decodes every payload through the model's Rice decoder and inverse 5/3 and compares the window, and checks the counter invariant ``TRIGGERS = RECORDS + DROPS`` at rest. Timing-dependent outcomes that the specification leaves to the system (a drop for want of a descriptor, truncation under backpressure, the order inside the stated order-free windows) are taken from the DUT and checked for consistency. The model's self-tests (``dv/model/test/run.sh``) run the 5/3 round trip for every window length, Rice round trips for every ``k`` and the escape code, the log2 table error, hand-worked frame-rule cases and the schedule's coefficient counts.
+The model takes every input with its cycle number: ADC words, register writes as accepted, ``time_sync`` edges and the slot releases that the testbench observes. It lists every trigger with its expected descriptor and full payload stream. The scoreboard matches each published record by event number and compares all 32 descriptor words and every payload word, accepts a TRUNCATED payload only as a whole-word prefix of the model's stream, decodes every payload through the model's Rice decoder and inverse 5/3 and compares the window, and checks the counter invariant ``TRIGGERS = RECORDS + DROPS`` at rest. The testbench tells the model which bank or front-end state word it flipped and how many bits, and the model applies the BAD rule and the front-end restart from there. Where the scrubber may have found a flipped bank word before a walk did, the model allows both outcomes and takes the one the record shows. Timing-dependent outcomes that the specification leaves to the system (a drop for want of a descriptor, truncation under backpressure, the order inside the stated order-free windows) are taken from the DUT and checked for consistency. The model's self-tests (``dv/model/test/run.sh``) run the 5/3 round trip for every window length, Rice round trips for every ``k`` and the escape code, the log2 table error, hand-worked frame-rule cases and the schedule's coefficient counts.
 
 The NumPy generator (``dv/gen``) builds dispersive extensional and flexural wave packets from random sources on a plate with the arrival delay at each sensor, thermal snaps, EMI spikes, clipped events and noise-only triggers over a range of SNRs, and random tree ensembles, all on fixed seeds. The float64 pipeline computes the 9/7 coefficients by direct convolution, float features and the class from the same trees.
 
@@ -39,7 +39,7 @@ Unit tests
 Top-level tests
 ---------------
 
-The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an AXI4 memory model with random backpressure and error injection, and a software consumer, against the reference model. ``top_dual_sustained`` runs two instances with different instance IDs on one memory model through a testbench interconnect. The test names in ``dv/tests.list`` give the case: one impact, generated events with a 64-tree ensemble, back-to-back events, smallest and largest window and pretrigger, a trigger before the pretrigger has filled, a trigger during the init sweep, a retrigger with both slots full, all channels clipping, a commit during traffic, corrupted tags, ADC gaps and stop, full rings, AXI errors, reset in traffic, bank rules, time loads, and single and double upsets in rings, TMR words and banks. Decision latency is measured in every top-level test from window close to the descriptor's last write response.
+The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an AXI4 memory model with random backpressure and error injection, and a software consumer, against the reference model. ``top_dual_sustained`` runs two instances with different instance IDs on one memory model through a testbench interconnect. The test names in ``dv/tests.list`` give the case: one impact, generated events with a 64-tree ensemble, back-to-back events, smallest and largest window and pretrigger, a trigger before the pretrigger has filled, a trigger during the init sweep, a retrigger with both slots full, all channels clipping, a commit during traffic, corrupted tags, ADC gaps and stop, full rings, AXI errors, reset in traffic, bank rules, time loads, tag losses at full rate (lost channel-15 and channel-0 words of consecutive frames, repeated and mistagged words), single and double upsets in rings, TMR words, banks and front-end state, an error burst over many words of a ring window, a 5/3 context array and a bank, and the scrub sweep of every memory under back-to-back events with payload backpressure. Decision latency is measured in every top-level test from window close to the descriptor's last write response.
 
 Formal proofs and coverage
 --------------------------

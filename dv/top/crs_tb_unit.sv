@@ -160,6 +160,9 @@ module crs_tb_unit
   int unsigned time_loads = 0;
   int unsigned observed_flags = 0;
   bit ue_window_seen = 0;
+  // samples a WINDOW_UE record's rebuilt window may differ in: four per uncorrectable ring word, or any number (-1)
+  // after an uncorrectable transform or coder word
+  int ue_samples_allowed = 4;
   int unsigned latency_max = 0;
   longint unsigned latency_sum = 0;
   int unsigned latency_count = 0;
@@ -211,6 +214,8 @@ module crs_tb_unit
   localparam int FEED_WRITE = 2;
   localparam int FEED_SYNC = 3;
   localparam int FEED_RELEASE = 4;
+  localparam int FEED_BANK_UPSET = 5;
+  localparam int FEED_FE_UPSET = 6;
 
   typedef struct {
     int kind;
@@ -259,9 +264,21 @@ module crs_tb_unit
         end
         FEED_SYNC: crs_model_time_sync(model, entry.cycle);
         FEED_RELEASE: crs_model_slot_release(model, entry.cycle, entry.a);
+        FEED_BANK_UPSET: crs_model_bank_upset(model, entry.cycle, entry.a, entry.b, entry.c, entry.d);
+        FEED_FE_UPSET: crs_model_fe_upset(model, entry.cycle, entry.a, entry.b);
         default: ;
       endcase
     end
+  endfunction
+
+  // bits flipped in a tree bank word by the testbench, told to the model in cycle order
+  function automatic void note_bank_upset(int bank, bit root, int address, int bits);
+    void'(feed_push(FEED_BANK_UPSET, cycle, bank, int'(root), address, bits, 1));
+  endfunction
+
+  // bits flipped in a channel's front-end state while no word of it is in the front end
+  function automatic void note_fe_upset(int channel, int bits);
+    void'(feed_push(FEED_FE_UPSET, cycle, channel, bits, 0, 0, 1));
   endfunction
 
   // port monitors
@@ -1107,9 +1124,9 @@ module crs_tb_unit
                                        INSTANCE, event_number, mismatches, words));
     mismatches = crs_model_decode_window(model, index);
     if (ue_window)
-      check(mismatches >= 0 && mismatches <= 4,
-            $sformatf("unit %0d: event %0d with WINDOW_UE: rebuilt window differs in %0d samples, at most 4 expected",
-                      INSTANCE, event_number, mismatches));
+      check(ue_samples_allowed < 0 || (mismatches >= 0 && mismatches <= ue_samples_allowed),
+            $sformatf("unit %0d: event %0d with WINDOW_UE: rebuilt window differs in %0d samples, at most %0d expected",
+                      INSTANCE, event_number, mismatches, ue_samples_allowed));
     else
       check(mismatches == 0, $sformatf("unit %0d: event %0d window rebuilt from the payload: %0d samples differ",
                                        INSTANCE, event_number, mismatches));

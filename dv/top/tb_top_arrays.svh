@@ -307,3 +307,112 @@
     u0.read_ok(REG_ERRLOG_STATUS, value);
     check(!value[8], $sformatf("ERRLOG_STATUS after COUNTERS_CLEAR: expected OVERFLOW 0, seen %08h", value));
   endtask
+
+  // one flip in every word of every memory while back-to-back events stream under payload backpressure, SCRUB_INTERVAL
+  // at its reset value: every memory, scrubbed or swept by its own use, must lose its flips inside the sweep limit.
+  // MS_SHIFT is 15 unless +ms_shift says otherwise, because at 12 the thresholds of this traffic drift from the
+  // reference model's (see +flips=0)
+  task automatic test_scrub_traffic();
+    int arrays = crs_tb_arrays_pkg::array_path.size();
+    longint unsigned start;
+    longint unsigned swept_at[int];
+    longint unsigned worst = 0;
+    longint unsigned next_impact;
+    int worst_array = -1;
+    int words = 0;
+    int restored_macro = 0;
+    int impacts = 0;
+    int flips = 1;
+    int ms_shift = 15;
+    logic [31:0] value;
+    logic [31:0] corrected_before;
+    logic [31:0] corrected;
+    localparam longint unsigned SWEEP_LIMIT = 2000000;
+    localparam int SPACING = 540;
+
+    void'($value$plusargs("flips=%d", flips));
+    void'($value$plusargs("ms_shift=%d", ms_shift));
+    list_arrays();
+    bring_up(512, 128, 64);
+    u0.set_holdoff(SPACING - 20);
+    u0.set_filter(10, ms_shift);
+    u0.commit_ok();
+    u_mem.aw_stall_percent = 50;
+    u_mem.w_stall_percent = 75;
+    u_mem.b_latency_max = 40;
+
+    // traffic first, so the flips land in memories that are in use
+    next_impact = u0.u_adc.frame + 200;
+    while (u0.u_adc.frame < next_impact + 300) begin
+      if (u0.u_adc.frame + 100 >= next_impact) begin
+        u0.u_adc.add_impact(next_impact, 1500.0 + 500.0 * (impacts % 8), (5 * impacts) % 16, impacts % 4, 30.0,
+                            6.0 + impacts % 10);
+        next_impact += SPACING;
+        impacts++;
+      end
+      u0.wait_cycles(256);
+    end
+    u0.read_ok(CNT_CE, corrected_before);
+
+    // +flips=0 runs the same traffic without the flips and checks only the records
+    @(negedge clk);
+    if (flips) crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FLIP_ALL, -1, 0, seed % 7);
+    start = u0.cycle;
+    for (int a = 0; a < arrays; a++) words += crs_tb_arrays_pkg::array_depth[a];
+    $display("scrub_traffic: flipped one bit in each of %0d words of %0d memories at cycle %0d", words, arrays, start);
+
+    while ((swept_at.size() < arrays || !flips) && u0.cycle < start + SWEEP_LIMIT + 200000) begin
+      if (u0.u_adc.frame + 100 >= next_impact) begin
+        u0.u_adc.add_impact(next_impact, 1500.0 + 500.0 * (impacts % 8), (5 * impacts) % 16, impacts % 4, 30.0,
+                            6.0 + impacts % 10);
+        next_impact += SPACING;
+        impacts++;
+      end
+      u0.wait_cycles(2048);
+      scan_arrays();
+      for (int a = 0; a < arrays; a++)
+        if (!swept_at.exists(a) && crs_tb_arrays_pkg::unswept[a] == 0) swept_at[a] = u0.cycle - start;
+    end
+    scan_arrays();
+    for (int a = 0; a < arrays; a++)
+      if (crs_tb_arrays_pkg::array_macro[a]) restored_macro += crs_tb_arrays_pkg::restored[a];
+
+    for (int a = 0; a < arrays && flips; a++) begin
+      if (swept_at.exists(a)) begin
+        $display("scrub_traffic: %0d words swept in %0d cycles: %s", crs_tb_arrays_pkg::array_depth[a], swept_at[a],
+                 crs_tb_arrays_pkg::array_path[a]);
+        check(swept_at[a] <= SWEEP_LIMIT, $sformatf("scrub_traffic: %s swept in %0d cycles, limit %0d",
+                                                    crs_tb_arrays_pkg::array_path[a], swept_at[a], SWEEP_LIMIT));
+        if (swept_at[a] > worst) begin
+          worst = swept_at[a];
+          worst_array = a;
+        end
+      end else begin
+        check_fail($sformatf("scrub_traffic: %0d of %0d words of %s still flipped %0d cycles after the flips",
+                             crs_tb_arrays_pkg::unswept[a], crs_tb_arrays_pkg::array_depth[a],
+                             crs_tb_arrays_pkg::array_path[a], u0.cycle - start));
+      end
+    end
+    $display("scrub_traffic: %0d impacts, slowest memory %0d cycles (limit %0d)%s", impacts, worst, SWEEP_LIMIT,
+             worst_array < 0 ? "" : {", ", crs_tb_arrays_pkg::array_path[worst_array]});
+
+    u_mem.aw_stall_percent = 20;
+    u_mem.w_stall_percent = 20;
+    u_mem.b_latency_max = 12;
+    u0.wait_frames(SPACING + 600);
+    finish();
+    if (!flips) return;
+    u0.read_ok(CNT_CE, corrected);
+    corrected -= corrected_before;
+    $display("scrub_traffic: CE %0d for %0d flipped words, %0d macro words restored exactly", corrected, words,
+             restored_macro);
+    check(int'(corrected) >= restored_macro && int'(corrected) <= words,
+          $sformatf("CE after the flips: expected %0d to %0d, seen %0d", restored_macro, words, corrected));
+    expect_counter(CNT_UE, "UE after single flips only", 0);
+    u0.read_ok(REG_ERRLOG_STATUS, value);
+    check(value[4:0] == 16 && value[8],
+          $sformatf("ERRLOG_STATUS after %0d errors: expected 16 held and OVERFLOW, seen %08h", corrected, value));
+    u0.read_ok(REG_IRQ_STATUS, value);
+    check(value[IRQ_ERRLOG_OVERFLOW] && value[IRQ_CE],
+          $sformatf("IRQ_STATUS after the flips: expected CE and ERRLOG_OVERFLOW, seen %08h", value));
+  endtask

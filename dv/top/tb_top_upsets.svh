@@ -191,25 +191,41 @@
     check_errlog();
   endtask
 
-  // a double flip in a root node of the active bank: BANK_UE and BAD, then a commit to the other bank
+  // the DUT's BANKb_STATE.BAD against the model's, which must know it by now
+  task automatic check_bank_bad(int bank, string when);
+    logic [31:0] value;
+    int state = crs_model_bank_state(u0.model, bank);
+    u0.read_ok(reg_bank_state(bank), value);
+    check(state >= 0, $sformatf("bank %0d %s: the model does not know yet whether it is BAD", bank, when));
+    if (state >= 0)
+      check(value[8] == state[0], $sformatf("bank %0d %s: BAD %0b, model %0d (BANKb_STATE %08h)", bank, when,
+                                            value[8], state, value));
+  endtask
+
+  // a double flip in a root node of the active bank, told to the model: the walk that meets it gives BANK_UE and
+  // marks the bank BAD, the commit back to it is refused, and BANK_CLEAR makes it loadable again
   task automatic test_upset_bank();
     logic [31:0] value;
     bit refused;
+    int node;
     bring_up(512, 128, 64);
-    u0.observed_flags = CRS_UE_FLAGS;
     u0.build_ensemble(0, 32, 3, 35);
     u0.load_bank(0, 32, 3, 16'hB0B0);
     u0.flush();
-    flip_bank(1, u0.bank_roots[1][0], 7);
-    flip_bank(1, u0.bank_roots[1][0], 40);
-    expect_logged(12 + u0.bank_roots[1][0] / 2048, u0.bank_roots[1][0] % 2048, 1);
+    node = u0.bank_roots[1][$urandom_range(63)];
+    flip_bank(1, node, 7);
+    flip_bank(1, node, 40);
+    u0.note_bank_upset(1, 0, node, 2);
+    expect_logged(12 + node / 2048, node % 2048, 1);
     impact_in(300);
     u0.wait_frames(1400);
-    u0.read_ok(reg_bank_state(1), value);
-    check(value[8], $sformatf("bank 1 state after a double flip in a walked node: expected BAD, seen %08h", value));
+    check_bank_bad(1, "after a walk over the double-flipped node");
     u0.set_classify(1, 0);
     u0.commit(refused);
-    check(refused, "commit selecting the BAD bank 1: expected REFUSED");
+    u0.read_check(REG_COMMIT, "COMMIT after a commit selecting bank 1");
+    check(refused == (crs_model_bank_state(u0.model, 1) == 1),
+          $sformatf("commit selecting bank 1: REFUSED %0b, model bank state %0d", refused,
+                    crs_model_bank_state(u0.model, 1)));
     u0.set_classify(0, 0);
     u0.commit_ok();
     impact_in(300, 4000.0, 6, 2);
@@ -219,6 +235,7 @@
     u0.wait_cycles(2300);
     u0.read_ok(reg_bank_state(1), value);
     check(value[9:8] == 0, $sformatf("bank 1 after BANK_CLEAR: expected neither BAD nor busy, seen %08h", value));
+    check_bank_bad(1, "after BANK_CLEAR");
     u0.build_ensemble(1, 8, 2, 50);
     u0.load_bank(1, 8, 2, 16'hB111);
     u0.flush();
@@ -232,6 +249,240 @@
     check_errlog();
   endtask
 
+  // CE and UE grow by exactly the words flipped once and twice, and more errors than the emptied log holds raise
+  // ERRLOG_OVERFLOW
+  task automatic check_burst(string name, logic [31:0] corrected_before, logic [31:0] uncorrectable_before,
+                             int singles, int doubles);
+    logic [31:0] corrected;
+    logic [31:0] uncorrectable;
+    logic [31:0] value;
+    u0.read_ok(CNT_CE, corrected);
+    u0.read_ok(CNT_UE, uncorrectable);
+    $display("error_burst %s: %0d words flipped once and %0d twice, CE +%0d, UE +%0d", name, singles, doubles,
+             corrected - corrected_before, uncorrectable - uncorrectable_before);
+    check(corrected - corrected_before == singles,
+          $sformatf("error_burst %s: CE grew by %0d, expected %0d", name, corrected - corrected_before, singles));
+    check(uncorrectable - uncorrectable_before == doubles,
+          $sformatf("error_burst %s: UE grew by %0d, expected %0d", name, uncorrectable - uncorrectable_before,
+                    doubles));
+    if (singles + doubles > 16) begin
+      u0.read_ok(REG_ERRLOG_STATUS, value);
+      check(value[8] && value[4:0] == 16, $sformatf("error_burst %s: ERRLOG_STATUS %08h after %0d errors, expected 16 held and OVERFLOW",
+                                                    name, value, singles + doubles));
+    end
+    u0.read_ok(REG_IRQ_STATUS, value);
+    check(value[IRQ_CE] && value[IRQ_UE] && (singles + doubles <= 16 || value[IRQ_ERRLOG_OVERFLOW]),
+          $sformatf("error_burst %s: IRQ_STATUS %08h, expected CE, UE%s", name, value,
+                    singles + doubles > 16 ? " and ERRLOG_OVERFLOW" : ""));
+    pop_errlog();
+    u0.clear_irq((32'h1 << IRQ_ERRLOG_OVERFLOW) | (32'h1 << IRQ_CE) | (32'h1 << IRQ_UE));
+    u0.flush();
+  endtask
+
+  // many words of one ring window, one 5/3 context array and one tree bank flipped at once, single flips in some and
+  // double in others, with the scrubber off so that every flipped word is read exactly once
+  task automatic test_error_burst();
+    logic [31:0] corrected_before;
+    logic [31:0] uncorrectable_before;
+    longint unsigned onset;
+    int singles;
+    int doubles;
+    int context_array = -1;
+    int channels[4] = '{2, 7, 10, 13};
+
+    foreach (crs_tb_arrays_pkg::array_path[a])
+      if (path_has(crs_tb_arrays_pkg::array_path[a], "u_dwt53") && crs_tb_arrays_pkg::array_depth[a] == 16 &&
+          !crs_tb_arrays_pkg::array_macro[a])
+        context_array = a;
+    check(context_array >= 0, "error_burst: no 16-word 5/3 context array in the registry");
+    if (context_array >= 0) $display("error_burst: 5/3 context array %s", crs_tb_arrays_pkg::array_path[context_array]);
+
+    bring_up(512, 128, 64);
+    u0.observed_flags = 1 << FLAG_WINDOW_UE;
+    u0.set_ctrl(1, 1, 0);
+    u0.flush();
+    pop_errlog();
+    errlog_entries.delete();
+
+    // ring window: 8 words of each of four channels, read once by the readout, every other one flipped twice
+    u0.read_ok(CNT_CE, corrected_before);
+    u0.read_ok(CNT_UE, uncorrectable_before);
+    onset = u0.u_adc.frame + 300;
+    impact_in(300);
+    u0.wait_frames(300 + 250);
+    singles = 0;
+    doubles = 0;
+    u0.ue_samples_allowed = 0;
+    foreach (channels[i]) begin
+      for (int k = 0; k < 8; k++) begin
+        int bits = (k + i) % 2 + 1;
+        flip_capture(channels[i], onset + 170 + 8 * k, bits);
+        if (bits == 2) doubles++;
+        else singles++;
+        if (bits == 2) u0.ue_samples_allowed += 4;
+      end
+    end
+    wait_records(1, 300000);
+    u0.wait_cycles(2000);
+    check_burst("ring window", corrected_before, uncorrectable_before, singles, doubles);
+
+    // 5/3 level-1 contexts in the middle of a readout, flipped while an ADC gap holds the readout at the write
+    // position, so that no context word is between its read and its rewrite; each is read at its channel's next slot
+    if (context_array >= 0) begin
+      u0.read_ok(CNT_CE, corrected_before);
+      u0.read_ok(CNT_UE, uncorrectable_before);
+      impact_in(300, 2500.0, 9, 2);
+      u0.wait_frames(300 + 200);
+      u0.u_adc.stop();
+      u0.wait_cycles(4000);
+      u0.ue_samples_allowed = -1;
+      singles = 0;
+      doubles = 0;
+      @(negedge clk);
+      for (int address = 0; address < crs_tb_arrays_pkg::array_depth[context_array]; address++) begin
+        int width = crs_tb_arrays_pkg::array_width[context_array];
+        int first = $urandom_range(width - 1);
+        crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FLIP, context_array, address, first);
+        if (address % 2) begin
+          crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FLIP, context_array, address,
+                                  (first + 1 + $urandom_range(width - 2)) % width);
+          doubles++;
+        end else begin
+          singles++;
+        end
+        expect_logged(-1, address, address % 2);
+      end
+      u0.u_adc.start();
+      wait_records(2, 300000);
+      u0.wait_cycles(2000);
+      check_burst("5/3 contexts", corrected_before, uncorrectable_before, singles, doubles);
+    end
+
+    // tree bank: the root node of every tree of the active bank, walked once, then the bank is BAD
+    u0.read_ok(CNT_CE, corrected_before);
+    u0.read_ok(CNT_UE, uncorrectable_before);
+    singles = 0;
+    doubles = 0;
+    for (int t = 0; t < 64; t++) begin
+      int node = u0.bank_roots[1][t];
+      flip_bank(1, node, 3 + t % 50);
+      if (t % 3 == 0) begin
+        flip_bank(1, node, 55 - t % 40);
+        u0.note_bank_upset(1, 0, node, 2);
+        doubles++;
+      end else begin
+        singles++;
+      end
+      expect_logged(12 + node / 2048, node % 2048, t % 3 == 0);
+    end
+    impact_in(300, 3000.0, 5, 2);
+    wait_records(3, 300000);
+    u0.wait_cycles(2000);
+    check_burst("tree bank", corrected_before, uncorrectable_before, singles, doubles);
+    check_bank_bad(1, "after a walk over double-flipped root nodes");
+
+    u0.set_ctrl(1, 1, 1);
+    u0.flush();
+    finish();
+    check_flagged_records();
+    check_errlog(0);
+  endtask
+
+  // a front-end state word of one channel, found by its path and width in the array registry
+  function automatic int front_end_array(bit filter);
+    int found = -1;
+    int other = -1;
+    foreach (crs_tb_arrays_pkg::array_path[a])
+      if (path_has(crs_tb_arrays_pkg::array_path[a], "u_front_end") && crs_tb_arrays_pkg::array_depth[a] == 16) begin
+        if (found < 0 || crs_tb_arrays_pkg::array_width[a] > crs_tb_arrays_pkg::array_width[found]) begin
+          other = found;
+          found = a;
+        end else begin
+          other = a;
+        end
+      end
+    return filter ? found : other;
+  endfunction
+
+  // bits of a channel's front-end word flipped in an ADC gap, so that no word of the channel is in flight
+  task automatic flip_front_end(int array, int channel, int bits);
+    int width = crs_tb_arrays_pkg::array_width[array];
+    int first = $urandom_range(width - 1);
+    u0.u_adc.stop();
+    u0.wait_cycles(64);
+    @(negedge clk);
+    crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FLIP, array, channel, first);
+    if (bits == 2)
+      crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FLIP, array, channel, (first + 1 + $urandom_range(width - 2)) % width);
+    u0.note_fe_upset(channel, bits);
+    u0.u_adc.start();
+  endtask
+
+  // records flagged FE_UE: the model decides which, this only shows that both kinds were seen
+  task automatic count_fe_ue_records();
+    int flagged = 0;
+    int clean = 0;
+    for (int position = 0; position < int'(u0.desc_prod_seen); position++) begin
+      logic [63:0] word0 = memory_read(longint'(DESC_RING) + 256 * (position % 16));
+      if (word0[16 + FLAG_FE_UE]) flagged++;
+      else clean++;
+    end
+    $display("fe_upset: %0d records flagged FE_UE, %0d not", flagged, clean);
+    check(flagged >= 3 && clean >= 1, $sformatf("fe_upset: %0d records flagged FE_UE and %0d not, expected at least 3 and 1",
+                                                flagged, clean));
+  endtask
+
+  // double flips in a channel's filter state and mean square restart the channel; windows over the error and its
+  // 2^(HP_SHIFT+3) frames of settling are FE_UE and unclassified, later ones are not, and single flips change nothing
+  task automatic test_fe_upset();
+    int filter = front_end_array(1);
+    int mean_square = front_end_array(0);
+    logic [31:0] uncorrectable_before;
+    logic [31:0] corrected_before;
+    logic [31:0] value;
+    check(filter >= 0 && mean_square >= 0 && filter != mean_square,
+          "fe_upset: the front end's filter and mean-square arrays are not both in the registry");
+    if (filter < 0 || mean_square < 0) return;
+    $display("fe_upset: filter state %s, mean square %s", crs_tb_arrays_pkg::array_path[filter],
+             crs_tb_arrays_pkg::array_path[mean_square]);
+    bring_up(512, 128, 64);
+    u0.set_filter(4, 12);
+    u0.set_holdoff(140);
+    u0.commit_ok();
+    u0.read_ok(CNT_CE, corrected_before);
+    u0.read_ok(CNT_UE, uncorrectable_before);
+
+    // single flips: corrected, records unchanged
+    flip_front_end(filter, 3, 1);
+    flip_front_end(mean_square, 11, 1);
+    u0.wait_frames(40);
+
+    // a window over the error, one that starts inside the settling time and one after it
+    impact_in(200, 3000.0, 4, 2);
+    u0.wait_frames(260);
+    flip_front_end(filter, 5, 2);
+    u0.wait_frames(190);
+    impact_in(0, 2500.0, 10, 1);
+    u0.wait_frames(900);
+    impact_in(0, 2800.0, 7, 2);
+    u0.wait_frames(700);
+
+    // the mean square of a channel in a quiet stretch, then a window right after it
+    flip_front_end(mean_square, 9, 2);
+    u0.wait_frames(30);
+    impact_in(0, 3200.0, 9, 1);
+    u0.wait_frames(1200);
+    finish();
+    check_flagged_records();
+    u0.read_ok(CNT_UE, value);
+    check(value - uncorrectable_before == 2, $sformatf("fe_upset: UE grew by %0d after two double flips, expected 2",
+                                                       value - uncorrectable_before));
+    u0.read_ok(CNT_CE, value);
+    check(value - corrected_before == 2, $sformatf("fe_upset: CE grew by %0d after two single flips, expected 2",
+                                                   value - corrected_before));
+    count_fe_ue_records();
+  endtask
+
   `include "tb_top_arrays.svh"
 
   `define CRS_UPSET_TESTS \
@@ -239,6 +490,10 @@
     `CRS_TEST(upset_double) \
     `CRS_TEST(upset_bank) \
     `CRS_TEST(upset_arrays) \
-    `CRS_TEST(scrub_sweep)
+    `CRS_TEST(scrub_sweep) \
+    `CRS_TEST(scrub_traffic) \
+    `CRS_TEST(error_burst) \
+    `CRS_TEST(fe_upset)
 
-  `define CRS_UPSET_NAMES "upset_single upset_double upset_bank upset_arrays scrub_sweep"
+  `define CRS_UPSET_NAMES \
+    "upset_single upset_double upset_bank upset_arrays scrub_sweep scrub_traffic error_burst fe_upset"
