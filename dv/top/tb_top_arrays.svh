@@ -310,8 +310,7 @@
 
   // one flip in every word of every memory while back-to-back events stream under payload backpressure, SCRUB_INTERVAL
   // at its reset value: every memory, scrubbed or swept by its own use, must lose its flips inside the sweep limit.
-  // MS_SHIFT is 15 unless +ms_shift says otherwise, because at 12 the thresholds of this traffic drift from the
-  // reference model's (see +flips=0)
+  // +stall sets the percentage of stalled W beats, +ms_shift the MS_SHIFT of the run
   task automatic test_scrub_traffic();
     int arrays = crs_tb_arrays_pkg::array_path.size();
     longint unsigned start;
@@ -323,7 +322,8 @@
     int restored_macro = 0;
     int impacts = 0;
     int flips = 1;
-    int ms_shift = 15;
+    int ms_shift = 12;
+    int stall = 75;
     logic [31:0] value;
     logic [31:0] corrected_before;
     logic [31:0] corrected;
@@ -332,18 +332,20 @@
 
     void'($value$plusargs("flips=%d", flips));
     void'($value$plusargs("ms_shift=%d", ms_shift));
+    void'($value$plusargs("stall=%d", stall));
     list_arrays();
     bring_up(512, 128, 64);
     u0.set_holdoff(SPACING - 20);
     u0.set_filter(10, ms_shift);
     u0.commit_ok();
-    u_mem.aw_stall_percent = 50;
-    u_mem.w_stall_percent = 75;
-    u_mem.b_latency_max = 40;
+    u_mem.aw_stall_percent = 2 * stall / 3;
+    u_mem.w_stall_percent = stall;
+    u_mem.b_latency_max = 12 + stall / 2;
 
     // traffic first, so the flips land in memories that are in use
     next_impact = u0.u_adc.frame + 200;
-    while (u0.u_adc.frame < next_impact + 300) begin
+    start = next_impact + 300;
+    while (u0.u_adc.frame < start) begin
       if (u0.u_adc.frame + 100 >= next_impact) begin
         u0.u_adc.add_impact(next_impact, 1500.0 + 500.0 * (impacts % 8), (5 * impacts) % 16, impacts % 4, 30.0,
                             6.0 + impacts % 10);
@@ -393,7 +395,8 @@
                              crs_tb_arrays_pkg::array_path[a], u0.cycle - start));
       end
     end
-    $display("scrub_traffic: %0d impacts, slowest memory %0d cycles (limit %0d)%s", impacts, worst, SWEEP_LIMIT,
+    $display("scrub_traffic: %0d impacts at %0d percent W stalls, slowest memory %0d cycles (limit %0d)%s", impacts,
+             stall, worst, SWEEP_LIMIT,
              worst_array < 0 ? "" : {", ", crs_tb_arrays_pkg::array_path[worst_array]});
 
     u_mem.aw_stall_percent = 20;
