@@ -317,6 +317,7 @@
     longint unsigned swept_at[int];
     longint unsigned worst = 0;
     longint unsigned next_impact;
+    longint unsigned first_frame;
     int worst_array = -1;
     int words = 0;
     int restored_macro = 0;
@@ -344,8 +345,8 @@
 
     // traffic first, so the flips land in memories that are in use
     next_impact = u0.u_adc.frame + 200;
-    start = next_impact + 300;
-    while (u0.u_adc.frame < start) begin
+    first_frame = next_impact + 300;
+    while (u0.u_adc.frame < first_frame) begin
       if (u0.u_adc.frame + 100 >= next_impact) begin
         u0.u_adc.add_impact(next_impact, 1500.0 + 500.0 * (impacts % 8), (5 * impacts) % 16, impacts % 4, 30.0,
                             6.0 + impacts % 10);
@@ -395,9 +396,11 @@
                              crs_tb_arrays_pkg::array_path[a], u0.cycle - start));
       end
     end
-    $display("scrub_traffic: %0d impacts at %0d percent W stalls, slowest memory %0d cycles (limit %0d)%s", impacts,
-             stall, worst, SWEEP_LIMIT,
-             worst_array < 0 ? "" : {", ", crs_tb_arrays_pkg::array_path[worst_array]});
+    if (flips)
+      $display("scrub_traffic: %0d impacts at %0d percent W stalls, slowest memory %0d cycles (limit %0d)%s", impacts,
+               stall, worst, SWEEP_LIMIT,
+               worst_array < 0 ? "" : {", ", crs_tb_arrays_pkg::array_path[worst_array]});
+    else $display("scrub_traffic: %0d impacts at %0d percent W stalls, no flips", impacts, stall);
 
     u_mem.aw_stall_percent = 20;
     u_mem.w_stall_percent = 20;
