@@ -468,32 +468,46 @@ static void test_frame_rules(void)
     for (int c = 1; c < CRS_CHANNELS; c++)
         send(&bench, c, 6, 1);
 
-    /* duplicate tag: 0, 1, 2, 2, 3, ... the second 2 is discarded */
+    /* duplicate tag: 0, 1, 2, 2, 3, ..., 15. The second 2 is discarded but
+     * counts, so the tag-15 word is the 17th and starts frame 8 alone */
     for (int c = 0; c < 3; c++)
         send(&bench, c, 7, 1);
     send(&bench, 2, 70, 0);
-    for (int c = 3; c < CRS_CHANNELS; c++)
+    for (int c = 3; c < 15; c++)
         send(&bench, c, 7, 1);
     memcpy(snapshot, bench.value, sizeof snapshot);
+    send(&bench, 15, 7, 1);
+    expect_frame(&bench, 7, snapshot, 1, "duplicate tag, short frame");
+    memcpy(snapshot, bench.value, sizeof snapshot);
     send(&bench, 0, 8, 1);
-    expect_frame(&bench, 7, snapshot, 0, "duplicate tag");
+    expect_frame(&bench, 8, snapshot, 1, "duplicate tag, frame of the 17th word");
+    expect(crs_model_time(bench.m) == 10, "duplicate tag: time %llu after ten frame starts",
+           (unsigned long long)crs_model_time(bench.m));
     for (int c = 1; c < CRS_CHANNELS; c++)
         send(&bench, c, 8, 1);
 
-    /* lost channel-15 and channel-0 words of consecutive frames: 1 to 14 are
-     * discarded, the next frame's 15 completes the merged frame */
+    /* lost channel-15 and channel-0 words of consecutive frames (tags 13, 14,
+     * 1, 2, ..., 15, 0): the tag-1 word is discarded as the 16th word of frame
+     * 10 and the tag-2 word starts frame 11 */
     for (int c = 0; c < 15; c++)
         send(&bench, c, 9, 1);
-    for (int c = 1; c < 15; c++)
-        send(&bench, c, 10, 0);
-    send(&bench, 15, 10, 1);
     memcpy(snapshot, bench.value, sizeof snapshot);
-    send_frame(&bench, 11);
-    expect_frame(&bench, 9, snapshot, 0, "merged frames");
-    expect(crs_model_frames(bench.m) == 10, "merged frames: %lld closed frames", (long long)crs_model_frames(bench.m));
+    send(&bench, 1, 10, 0);
+    for (int c = 2; c < CRS_CHANNELS; c++)
+        send(&bench, c, 10, 1);
+    expect_frame(&bench, 10, snapshot, 1, "double loss, first frame");
+    {
+        int expected[CRS_CHANNELS];
+        memcpy(expected, bench.value, sizeof expected);
+        send_frame(&bench, 11);
+        expect_frame(&bench, 11, expected, 1, "double loss, second frame");
+    }
+    expect(crs_model_frames(bench.m) == 12, "double loss: %lld closed frames", (long long)crs_model_frames(bench.m));
+    expect(crs_model_time(bench.m) == 13, "double loss: time %llu after 13 frame starts",
+           (unsigned long long)crs_model_time(bench.m));
 
     crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &errors);
-    expect(errors == 2, "FRAME_ERRORS is %u", errors);
+    expect(errors == 6, "FRAME_ERRORS is %u", errors);
     crs_model_destroy(bench.m);
 }
 
@@ -635,6 +649,10 @@ static void test_event_flow(void)
 }
 
 /* directed event cases through the transaction interface */
+
+#define CLASS_FLAGS_TEST                                                                                            \
+    ((1u << CRS_DFLAG_UNCLASSIFIED) | (1u << CRS_DFLAG_MALFORMED) | (1u << CRS_DFLAG_NO_BANK) |                     \
+     (1u << CRS_DFLAG_BANK_UE) | (1u << CRS_DFLAG_LOW_CONF))
 
 typedef struct {
     crs_model_t *m;
@@ -1045,13 +1063,14 @@ static void test_double_loss(void)
     uint32_t before;
     uint32_t after;
     int error;
-    int value15;
+    int value;
 
     bench_start(&bench);
     bench_frames(&bench, 10, 0, 0);
     crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &before);
 
-    /* tags 13, 14, 1, 2, ..., 15, 0 */
+    /* tags 13, 14, 1, 2, ..., 15, 0: the tag-1 word is the 16th of frame 10
+     * and is discarded, the tag-2 word starts frame 11 */
     for (int c = 0; c < 15; c++)
         crs_model_adc_word(bench.m, bench.cycle++, c, 10 * c);
     for (int c = 1; c < 15; c++)
@@ -1059,12 +1078,22 @@ static void test_double_loss(void)
     crs_model_adc_word(bench.m, bench.cycle++, 15, 150);
     bench_frames(&bench, 1, 0, 0);
     crs_model_counter(bench.m, CRS_CNT_FRAME_ERRORS, &after);
-    expect(after == before, "FRAME_ERRORS went from %u to %u", before, after);
-    expect(crs_model_time(bench.m) == 12, "time %llu, one frame count should be lost",
-           (unsigned long long)crs_model_time(bench.m));
-    value15 = crs_model_frame_sample(bench.m, 10, 15, &error);
-    expect(value15 == 150 && error == 0, "merged frame channel 15 holds %d", value15);
-    expect(crs_model_frame_sample(bench.m, 10, 3, &error) == 30, "tag-3 word of the lost frame not discarded");
+    expect(after == before + 2, "FRAME_ERRORS went from %u to %u, expected two more", before, after);
+    expect(crs_model_time(bench.m) == 13, "time %llu after 13 frame starts", (unsigned long long)crs_model_time(bench.m));
+    expect(crs_model_frames(bench.m) == 12, "%lld closed frames", (long long)crs_model_frames(bench.m));
+
+    value = crs_model_frame_sample(bench.m, 10, 3, &error);
+    expect(value == 30 && error == 1, "frame 10 channel 3 holds %d, error %d", value, error);
+    value = crs_model_frame_sample(bench.m, 10, 15, &error);
+    expect(value == 0, "frame 10 channel 15 holds %d, expected its previous sample", value);
+    value = crs_model_frame_sample(bench.m, 11, 1, &error);
+    expect(value == 10 && error == 1, "frame 11 channel 1 holds %d, error %d, expected frame 10's", value, error);
+    value = crs_model_frame_sample(bench.m, 11, 0, &error);
+    expect(value == 0, "frame 11 channel 0 holds %d, expected frame 10's", value);
+    value = crs_model_frame_sample(bench.m, 11, 15, &error);
+    expect(value == 150, "frame 11 channel 15 holds %d", value);
+    value = crs_model_frame_sample(bench.m, 11, 3, &error);
+    expect(value > 1000, "frame 11 channel 3 holds %d, expected the tag-3 word of the second frame", value);
     crs_model_destroy(bench.m);
 }
 
@@ -1524,6 +1553,156 @@ static void test_bank_bad(void)
     crs_model_destroy(bench.m);
 }
 
+/* bank 1 with one leaf of class 2 at node 0, selected, triggering on */
+static void bank_upset_start(event_bench_t *bench)
+{
+    bench_start(bench);
+    bench_write(bench, 0x1D8, 0x301);
+    bench_write(bench, 0x30000, 37);
+    bench_write(bench, 0x30004, 0x00A00000);
+    bench_write(bench, 0x040, (128u << 16) | 256);
+    bench_write(bench, 0x044, 16);
+    bench_write(bench, 0x058, 1);
+    bench_write(bench, 0x00C, 1);
+    bench_write(bench, 0x008, 7);
+    bench_frames(bench, 400, 0, 0);
+}
+
+static void test_bank_upset(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    uint32_t value;
+    uint32_t flags;
+
+    /* a walk meets the double-flipped node: BANK_UE, then BAD */
+    bank_upset_start(&bench);
+    crs_model_bank_upset(bench.m, bench.cycle, 1, 0, 5, 1);
+    expect(crs_model_bank_state(bench.m, 1) == 0, "single flip changed the bank state");
+    crs_model_bank_upset(bench.m, bench.cycle, 1, 0, 0, 2);
+    expect(crs_model_bank_state(bench.m, 1) == -1, "bank state %d right after a double flip, expected unknown",
+           crs_model_bank_state(bench.m, 1));
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    flags = bench_flags(&bench, 0);
+    expect((flags & (1u << CRS_DFLAG_BANK_UE)) && (flags & (1u << CRS_DFLAG_UNCLASSIFIED)),
+           "event walked over the flipped node has flags %04x", flags);
+    expect(crs_model_write_register(bench.m, bench.cycle++, 0x30008, 1, 0xF, -1) == 2,
+           "write to a bank in use accepted");
+    own_record(&bench, 0, desc);
+    crs_model_slot_release(bench.m, bench.cycle, 0);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) == 0, "BANK_UE record refused");
+    expect(crs_model_bank_state(bench.m, 1) == 1, "bank state %d after the walk, expected BAD",
+           crs_model_bank_state(bench.m, 1));
+
+    /* the next event finds the bank BAD, and a commit selecting it is refused */
+    bench_frames(&bench, 1, 0x000C, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    flags = bench_flags(&bench, 1);
+    expect((flags & (1u << CRS_DFLAG_NO_BANK)) && !(flags & (1u << CRS_DFLAG_BANK_UE)),
+           "event after the walk has flags %04x, expected NO_BANK", flags);
+    crs_model_slot_release(bench.m, bench.cycle, 1);
+    bench_write(&bench, 0x044, 20);
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 2, 0, 0);
+    crs_model_read_register(bench.m, 0x00C, &value);
+    expect(value == 2 && crs_model_generation(bench.m) == 1, "commit of a BAD bank: COMMIT %x, generation %d", value,
+           crs_model_generation(bench.m));
+
+    /* BANK_CLEAR on the bank, no longer in use, clears BAD and the flipped word */
+    bench_write(&bench, 0x058, 0);
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 2, 0, 0);
+    expect(bench_write(&bench, 0x010, 2) == 0, "BANK_CLEAR of a bank not in use refused");
+    expect(crs_model_bank_state(bench.m, 1) == 0, "bank state %d after BANK_CLEAR", crs_model_bank_state(bench.m, 1));
+    crs_model_destroy(bench.m);
+
+    /* the scrubber may find the word first: a record with NO_BANK is accepted too */
+    bank_upset_start(&bench);
+    crs_model_bank_upset(bench.m, bench.cycle, 1, 1, 0, 2);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    own_record(&bench, 0, desc);
+    desc[0] = (desc[0] & ~((uint64_t)CLASS_FLAGS_TEST << 16)) |
+              ((uint64_t)((1u << CRS_DFLAG_NO_BANK) | (1u << CRS_DFLAG_UNCLASSIFIED)) << 16);
+    desc[3] &= 0xFFFF;
+    desc[3] |= 15ull << 16;
+    for (int i = 6; i < 10; i++)
+        desc[i] = 0;
+    crs_model_slot_release(bench.m, bench.cycle, 0);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) == 0, "NO_BANK record after a flipped root refused");
+    expect(crs_model_bank_state(bench.m, 1) == 1, "bank not BAD after a NO_BANK record");
+
+    /* a classified record is not */
+    bench_frames(&bench, 1, 0x0030, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    own_record(&bench, 1, desc);
+    desc[0] &= ~((uint64_t)CLASS_FLAGS_TEST << 16);
+    desc[3] = (desc[3] & 0xFFFF) | (2ull << 16) | (37ull << 24);
+    desc[6] = 0;
+    desc[7] = 37;
+    expect(crs_model_check_descriptor(bench.m, 1, desc, 0) > 0, "classified record on a BAD bank accepted");
+    crs_model_destroy(bench.m);
+
+    /* without a walk, the scrubber marks the bank BAD within one sweep */
+    bank_upset_start(&bench);
+    crs_model_bank_upset(bench.m, bench.cycle, 1, 0, 4000, 2);
+    bench_frames(&bench, 2048 * 256 / 16, 0, 0);
+    expect(crs_model_bank_state(bench.m, 1) == -1, "bank state %d inside the sweep", crs_model_bank_state(bench.m, 1));
+    bench_frames(&bench, 2048 / 16 + 2, 0, 0);
+    expect(crs_model_bank_state(bench.m, 1) == 1, "bank state %d after one sweep", crs_model_bank_state(bench.m, 1));
+    crs_model_destroy(bench.m);
+}
+
+static void test_fe_upset(void)
+{
+    event_bench_t bench;
+    int64_t error_frame;
+    int error;
+    uint32_t flags;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x044, 16);
+    bench_write(&bench, 0x04C, 0x0C04);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0x0001, 100);
+
+    /* a single flip changes nothing, a double flip restarts channel 0 at its next word */
+    crs_model_fe_upset(bench.m, bench.cycle, 0, 1);
+    bench_frames(&bench, 1, 0x0001, 100);
+    expect(crs_model_frame_sample(bench.m, 400, 0, &error) == 0, "channel 0 after a single flip holds %d",
+           crs_model_frame_sample(bench.m, 400, 0, &error));
+    crs_model_fe_upset(bench.m, bench.cycle, 0, 2);
+    bench_frames(&bench, 1, 0x0001, 600);
+    error_frame = 401;
+    bench_frames(&bench, 1, 0x0001, 600);
+    expect(crs_model_frame_sample(bench.m, error_frame, 0, &error) == 0, "restarted channel 0 holds %d",
+           crs_model_frame_sample(bench.m, error_frame, 0, &error));
+    expect(crs_model_mean_square(bench.m, 0) == 256, "restarted channel 0 mean square %u",
+           crs_model_mean_square(bench.m, 0));
+
+    /* a window over the error and one that starts inside the 2^(4+3) frames are flagged, a later one is not */
+    bench_frames(&bench, 40, 0, 0);
+    bench_frames(&bench, 1, 0x0006, 3000);
+    bench_frames(&bench, 150, 0, 0);
+    bench_frames(&bench, 1, 0x0030, 3000);
+    bench_frames(&bench, 700, 0, 0);
+    bench_frames(&bench, 1, 0x00C0, 3000);
+    bench_frames(&bench, 300, 0, 0);
+    expect(crs_model_trigger_count(bench.m) == 3, "%d triggers", crs_model_trigger_count(bench.m));
+    flags = bench_flags(&bench, 0);
+    expect((flags & (1u << CRS_DFLAG_FE_UE)) && (flags & (1u << CRS_DFLAG_UNCLASSIFIED)),
+           "window over the error has flags %04x", flags);
+    flags = bench_flags(&bench, 1);
+    expect((flags & (1u << CRS_DFLAG_FE_UE)) != 0, "window starting %d frames after the error has flags %04x",
+           (int)(402 + 40 + 1 + 150 - 128 - error_frame), flags);
+    flags = bench_flags(&bench, 2);
+    expect(!(flags & (1u << CRS_DFLAG_FE_UE)), "window after the settling time has flags %04x", flags);
+    crs_model_destroy(bench.m);
+}
+
 static void test_retriggers_each_count(void)
 {
     event_bench_t bench;
@@ -1601,6 +1780,8 @@ int main(void)
         {"retriggers_each_count", test_retriggers_each_count},
         {"decode_truncated", test_decode_truncated},
         {"bank_bad", test_bank_bad},
+        {"bank_upset", test_bank_upset},
+        {"fe_upset", test_fe_upset},
     };
     int passed = 0;
     int failed = 0;
