@@ -800,6 +800,8 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - Event unclassified and flagged MALFORMED or NO_BANK.
    * - ADC silent past the watchdog count
      - Open windows padded and flagged WATCHDOG, candidates cancelled, WATCHDOG counted and raised.
+   * - Parity error in a record writer register that holds descriptor or payload words
+     - The record of the event is flagged WINDOW_UE and unclassified. Nothing is counted or logged, because these registers have no memory ID.
    * - TMR copy mismatch
      - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected.
    * - ``time_sync`` load earlier than current time

@@ -25,6 +25,9 @@ module crs_desc_buf (
     output                                 res_stored,
     output                                 res_stored_slot,
 
+    // a held feature or result word failed its parity when it was written
+    output [1:0] hold_ue,
+
     // payload start and length
     input         info_valid,
     input         info_slot,
@@ -71,8 +74,9 @@ module crs_desc_buf (
   localparam [1:0] SEND_SCAN = 2'd1;
   localparam [1:0] SEND_STREAM = 2'd2;
 
-  // feature word assembly
+  // feature word assembly, parity per feature
   reg  [                         47:0] fv_word_reg;
+  reg  [                          2:0] fv_parity_reg;
 
   // result holding
   reg                                  res_hold_valid_reg;
@@ -82,6 +86,8 @@ module crs_desc_buf (
   reg  [             `CRS_SCORE_W-1:0] res_hold_margin_reg;
   reg  [`CRS_CLASSES*`CRS_SCORE_W-1:0] res_hold_scores_reg;
   reg  [                          7:0] res_hold_flags_reg;
+  reg  [                          1:0] res_hold_parity_reg;
+  reg  [             `CRS_CLASSES-1:0] res_hold_score_parity_reg;
 
   // send sequencer
   reg  [                          1:0] send_state_reg;
@@ -96,6 +102,7 @@ module crs_desc_buf (
   reg  [               SKID_PTR_W-1:0] skid_tail_reg;
   reg  [                         63:0] skid_data           [0:SKID_DEPTH-1];
   reg  [                   ADDR_W-1:0] skid_index          [0:SKID_DEPTH-1];
+  reg  [                 SKID_DEPTH-1:0] skid_parity;
   reg  [                   ADDR_W-1:0] rsp_index_reg;
 
   wire [                          1:0] slot_init_busy;
@@ -129,13 +136,25 @@ module crs_desc_buf (
   wire                                 scan_rsp_ue;
   wire                                 pop;
   wire [                          2:0] credit_used;
+  wire                                 fv_hold_ue;
+  wire                                 res_hold_ue;
+  reg                                  res_fail;
+  wire                                 pop_ue;
+  wire [                     ADDR_W-1:0] pop_index;
 
   assign init_busy = |slot_init_busy;
 
   // feature words
   always @(posedge clk) begin
-    if (fv_valid && fv_index[1:0] != 2'd3) fv_word_reg[16*fv_index[1:0]+:16] <= fv_data;
+    if (fv_valid && fv_index[1:0] != 2'd3) begin
+      fv_word_reg[16*fv_index[1:0]+:16] <= fv_data;
+      fv_parity_reg[fv_index[1:0]] <= ^fv_data;
+    end
   end
+
+  assign fv_hold_ue = fv_valid && (fv_index[1:0] == 2'd3) &&
+      ((^fv_word_reg[15:0] != fv_parity_reg[0]) || (^fv_word_reg[31:16] != fv_parity_reg[1]) ||
+       (^fv_word_reg[47:32] != fv_parity_reg[2]));
 
   assign fv_addr = WORD_FEATURES + {1'b0, fv_index[5:2]};
   assign fv_word = {fv_data, fv_word_reg};
@@ -162,6 +181,16 @@ module crs_desc_buf (
       res_hold_margin_reg <= res_margin;
       res_hold_scores_reg <= res_scores;
       res_hold_flags_reg  <= res_flags;
+      res_hold_parity_reg <= {^res_margin, ^{res_class, res_flags}};
+    end
+  end
+
+  always @(posedge clk) begin : score_parity
+    integer class_index;
+    if (res_valid && !res_hold_valid_reg) begin
+      for (class_index = 0; class_index < `CRS_CLASSES; class_index = class_index + 1)
+        res_hold_score_parity_reg[class_index] <=
+            ^res_scores[`CRS_SCORE_W*class_index+:`CRS_SCORE_W];
     end
   end
 
@@ -172,6 +201,23 @@ module crs_desc_buf (
   assign score_pair = res_hold_step_reg[1:0] - 2'd2;
   assign score_low = res_hold_scores_reg[2*`CRS_SCORE_W*score_pair+:`CRS_SCORE_W];
   assign score_high = res_hold_scores_reg[2*`CRS_SCORE_W*score_pair+`CRS_SCORE_W+:`CRS_SCORE_W];
+
+  // only the fields that the step writes are checked
+  always @(*) begin
+    case (res_hold_step_reg)
+      3'd0: res_fail = (^{res_hold_class_reg, res_hold_flags_reg} != res_hold_parity_reg[0]);
+      3'd1:
+      res_fail = (^{res_hold_class_reg, res_hold_flags_reg} != res_hold_parity_reg[0]) ||
+          (^res_hold_margin_reg != res_hold_parity_reg[1]);
+      default:
+      res_fail = (^score_low != res_hold_score_parity_reg[2*score_pair]) ||
+          (^score_high != res_hold_score_parity_reg[2*score_pair+1]);
+    endcase
+  end
+
+  assign res_hold_ue = (|res_write) && res_fail;
+  assign hold_ue = ({2{fv_hold_ue}} & (2'b01 << fv_slot)) |
+      ({2{res_hold_ue}} & (2'b01 << res_hold_slot_reg));
 
   assign res_addr = (res_hold_step_reg == 3'd0) ? WORD_FLAGS :
                     (res_hold_step_reg == 3'd1) ? WORD_CLASS :
@@ -290,7 +336,12 @@ module crs_desc_buf (
   // stream skid buffer
   wire stream_rsp = rsp_valid && (send_state_reg == SEND_STREAM);
 
-  assign stream_ue = stream_rsp && rsp_ue && WORDS_USED[rsp_index_reg];
+  // A word that fails its parity in the skid buffer is reported as it leaves, like a word that
+  // the memory found uncorrectable while streaming.
+  assign pop_index = skid_index[skid_head_reg];
+  assign pop_ue = pop && (^{pop_index, skid_data[skid_head_reg]} != skid_parity[skid_head_reg]) &&
+      WORDS_USED[pop_index];
+  assign stream_ue = (stream_rsp && rsp_ue && WORDS_USED[rsp_index_reg]) || pop_ue;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -314,11 +365,12 @@ module crs_desc_buf (
     if (stream_rsp) begin
       skid_data[skid_tail_reg]  <= rsp_data;
       skid_index[skid_tail_reg] <= rsp_index_reg;
+      skid_parity[skid_tail_reg] <= ^{rsp_index_reg, rsp_data};
     end
   end
 
   assign ds_valid = (skid_count_reg != 3'd0);
   assign ds_data  = skid_data[skid_head_reg];
-  assign ds_index = skid_index[skid_head_reg];
+  assign ds_index = pop_index;
 
 endmodule

@@ -40,6 +40,7 @@ module crs_pay_fifo (
   reg  [SKID_PTR_W-1:0] skid_tail_reg;
   reg  [          63:0] skid_data       [0:SKID_DEPTH-1];
   reg  [SKID_DEPTH-1:0] skid_ue;
+  reg  [SKID_DEPTH-1:0] skid_parity;
 
   wire [           1:0] half_init_busy;
   wire [           1:0] half_rsp_valid;
@@ -140,11 +141,14 @@ module crs_pay_fifo (
     if (rsp_valid) begin
       skid_data[skid_tail_reg] <= rsp_data;
       skid_ue[skid_tail_reg]   <= rsp_ue;
+      skid_parity[skid_tail_reg] <= ^rsp_data;
     end
   end
 
   assign out_valid = (skid_count_reg != 3'd0);
   assign out_data = skid_data[skid_head_reg];
-  assign out_ue = skid_ue[skid_head_reg];
+  // a word that fails its parity in the skid buffer leaves as uncorrectable
+  assign out_ue = skid_ue[skid_head_reg] |
+      (^skid_data[skid_head_reg] != skid_parity[skid_head_reg]);
 
 endmodule

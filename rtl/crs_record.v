@@ -92,22 +92,12 @@ module crs_record (
 );
 
   localparam SLOT_W = `CRS_SLOT_W;
-  localparam PTR_W = 7;
   localparam [1:0] KIND_PAY = 2'd0;
   localparam [1:0] KIND_DESC = 2'd1;
   localparam [1:0] KIND_DISCARD = 2'd2;
   localparam [4:0] MAX_BEATS = 5'd16;
   localparam [31:0] DESC_HALF_BYTES = 32'd128;
-  localparam [4:0] OFFSET_STEPS = 5'd20;
-
-  localparam [1:0] PLAN_IDLE = 2'd0;
-  localparam [1:0] PLAN_RUN = 2'd1;
-  localparam [1:0] PLAN_INFO = 2'd2;
-
   localparam [4:0] FIX_BEATS = 5'd4;
-  localparam ERR_SOURCES = 4;
-  localparam ERR_COUNT_W = 6;
-  localparam [ERR_COUNT_W-1:0] ERR_COUNT_MAX = {ERR_COUNT_W{1'b1}};
 
   localparam [2:0] DESC_IDLE = 3'd0;
   localparam [2:0] DESC_SCAN = 3'd1;
@@ -117,179 +107,122 @@ module crs_record (
   localparam [2:0] DESC_FIX = 3'd5;
   localparam [2:0] DESC_WAIT = 3'd6;
 
-  // event state, one bit per slot
-  reg  [            1:0] in_done_reg;
-  reg  [            1:0] in_trunc_reg;
-  reg  [            1:0] trunc_reg;
-  reg  [            1:0] plan_done_reg;
-  reg  [            1:0] res_done_reg;
-  reg  [            1:0] fv_done_reg;
-  reg  [            1:0] payload_err_reg;
-  reg  [            1:0] window_ue_reg;
-  reg  [            2:0] bursts_reg          [            0:1];
-
-  // payload input
-  reg  [      PTR_W-1:0] push_ptr_reg;
-  reg  [      PTR_W-1:0] end_ptr_reg         [            0:1];
-  reg                    end_head_reg;
-  reg                    end_tail_reg;
-
-  // burst planner
-  reg  [            1:0] plan_state_reg;
-  reg                    plan_slot_reg;
-  reg  [      PTR_W-1:0] plan_ptr_reg;
-
-  // ring offset after a size change
-  reg                    offset_valid_reg;
-  reg                    offset_busy_reg;
-  reg  [           15:0] offset_pages_reg;
-  reg  [            4:0] offset_step_reg;
-  reg  [           19:0] offset_quotient_reg;
-  reg  [           15:0] offset_rem_reg;
+  // descriptor side of the event state, one bit per slot
+  reg  [       1:0] res_done_reg;
+  reg  [       1:0] fv_done_reg;
+  reg  [       1:0] payload_err_reg;
+  reg  [       1:0] window_ue_reg;
 
   // descriptor sequencer
-  reg  [            2:0] desc_state_reg;
-  reg  [            1:0] desc_resp_count_reg;
-  reg                    desc_error_reg;
-  reg                    desc_flagged_reg;
+  reg  [       2:0] desc_state_reg;
+  reg  [       1:0] desc_resp_count_reg;
+  reg               desc_error_reg;
+  reg               desc_flagged_reg;
 
-  // error reports waiting, counted per memory and kind
-  reg  [ERR_COUNT_W-1:0] err_ce_count_reg    [0:ERR_SOURCES-1];
-  reg  [ERR_COUNT_W-1:0] err_ue_count_reg    [0:ERR_SOURCES-1];
-  reg  [            4:0] err_last_addr_reg   [0:ERR_SOURCES-1];
-  reg                    err_valid_reg;
-  reg                    err_ue_reg;
-  reg  [            5:0] err_mem_reg;
-  reg  [            4:0] err_addr_reg;
+  wire              fifo_init_busy;
+  wire              fifo_full;
+  wire              fifo_out_valid;
+  wire [      63:0] fifo_out_data;
+  wire              fifo_out_ue;
+  wire              fifo_out_ready;
+  wire [       1:0] fifo_err_valid;
+  wire [       1:0] fifo_err_ue;
+  wire [       9:0] fifo_err_addr;
 
-  wire                   fifo_init_busy;
-  wire                   fifo_full;
-  wire                   fifo_out_valid;
-  wire [           63:0] fifo_out_data;
-  wire                   fifo_out_ue;
-  wire                   fifo_out_ready;
-  wire [            1:0] fifo_err_valid;
-  wire [            1:0] fifo_err_ue;
-  wire [            9:0] fifo_err_addr;
-
-  wire                   buf_init_busy;
+  wire              buf_init_busy;
   // verilator lint_off UNUSEDSIGNAL
   // the holding register is checked by the bound checker only
-  wire                   res_busy;
+  wire              res_busy;
   // verilator lint_on UNUSEDSIGNAL
-  wire                   res_stored;
-  wire                   res_stored_slot;
-  wire                   info_valid;
-  wire                   info_ready;
-  wire                   send_start;
-  wire                   send_busy;
-  wire                   scan_done;
-  wire                   scan_ue;
-  wire                   stream_ue;
-  wire                   fix_start;
-  wire                   ds_valid;
-  wire [           63:0] ds_data;
-  wire [            4:0] ds_index;
-  wire                   ds_ready;
-  wire [            1:0] buf_err_valid;
-  wire [            1:0] buf_err_ue;
-  wire [            9:0] buf_err_addr;
+  wire              res_stored;
+  wire              res_stored_slot;
+  wire [       1:0] hold_ue;
+  wire              info_valid;
+  wire [      31:0] info_start;
+  wire [      31:0] info_length;
+  wire              info_ue;
+  wire              info_ready;
+  wire              send_start;
+  wire              send_busy;
+  wire              scan_done;
+  wire              scan_ue;
+  wire              stream_ue;
+  wire              fix_start;
+  wire              ds_valid;
+  wire [      63:0] ds_data;
+  wire [       4:0] ds_index;
+  wire              ds_ready;
+  wire [       1:0] buf_err_valid;
+  wire [       1:0] buf_err_ue;
+  wire [       9:0] buf_err_addr;
 
-  wire                   req_valid;
-  wire                   req_ready;
-  wire [            1:0] req_kind;
-  wire [           31:0] req_addr;
-  wire [            4:0] req_beats;
-  wire                   req_slot;
-  wire                   pay_ue_valid;
-  wire                   pay_ue_slot;
-  wire                   b_valid;
-  wire                   b_desc;
-  wire                   b_slot;
-  wire [            1:0] b_resp;
-  wire [           31:0] b_addr;
+  wire              req_valid;
+  wire              req_ready;
+  wire [       1:0] req_kind;
+  wire [      31:0] req_addr;
+  wire [       4:0] req_beats;
+  wire              req_slot;
+  wire              pay_ue_valid;
+  wire              pay_ue_slot;
+  wire              b_valid;
+  wire              b_desc;
+  wire              b_slot;
+  wire [       1:0] b_resp;
+  wire [      31:0] b_addr;
   // verilator lint_off UNUSEDSIGNAL
   // the writer's idle flag is checked by the bound checker only
-  wire                   writer_idle;
+  wire              writer_idle;
   // verilator lint_on UNUSEDSIGNAL
 
+  // payload path
+  wire              push;
+  wire              in_open;
+  wire              in_slot;
+  wire              plan_req;
+  wire              plan_pay;
+  wire [      31:0] plan_addr;
+  wire [       4:0] plan_beats;
+  wire              plan_slot;
+  wire [       1:0] trunc;
+  wire [       1:0] plan_done;
+  wire [       1:0] bursts_idle;
+
   // control words in tmr
-  wire [            1:0] reserved;
-  wire                   head;
-  wire [           15:0] desc_prod_count;
-  wire [           31:0] pay_prod_count;
-  wire [           27:0] pay_offset;
-  wire [           31:0] plan_start;
-  wire [           31:0] plan_length;
-  wire                   reservation_write;
-  wire [            2:0] reservation_next;
-  wire                   desc_prod_write;
-  wire                   pay_offset_write;
-  wire [           27:0] pay_offset_next;
-  wire                   plan_open;
-  wire [            4:0] word_fix;
+  wire [       1:0] reserved;
+  wire              head;
+  wire [      15:0] desc_prod_count;
+  wire              reservation_write;
+  wire [       2:0] reservation_next;
+  wire              desc_prod_write;
+  wire [       4:0] word_fix;
 
-  wire                   init_busy;
-  wire [            1:0] reserved_count;
-  wire [           15:0] desc_used;
-  wire [           16:0] desc_size;
-  wire [           15:0] desc_mask;
-  wire [            1:0] free_mask;
-  wire                   desc_finish;
-  wire                   desc_fix_needed;
-  wire                   desc_ok;
-  wire [           31:0] desc_addr;
+  wire              init_busy;
+  wire [       1:0] reserved_count;
+  wire [      15:0] desc_used;
+  wire [      16:0] desc_size;
+  wire [      15:0] desc_mask;
+  wire [       1:0] free_mask;
+  wire              desc_finish;
+  wire              desc_fix_needed;
+  wire              desc_ok;
+  wire [      31:0] desc_addr;
 
-  wire                   in_slot;
-  wire                   in_open;
-  wire                   in_blocked;
-  wire                   push;
-  wire                   overflow;
-
-  wire                   plan_next_slot;
-  wire                   plan_end_known;
-  wire [      PTR_W-1:0] plan_limit_ptr;
-  wire [      PTR_W-1:0] plan_avail;
-  wire [            9:0] page_words;
-  wire [            4:0] burst_cap;
-  wire                   full_burst;
-  wire                   tail_burst;
-  wire [            4:0] burst_beats;
-  wire                   burst_due;
-  wire [            4:0] discard_beats;
-  wire                   discard_due;
-  wire                   plan_finish;
-  wire [           31:0] pay_used;
-  wire [           32:0] pay_need;
-  wire [           27:0] ring_bytes;
-  wire                   room_ok;
-  wire                   plan_req;
-  wire                   plan_accept;
-  wire                   plan_burst;
-  wire                   room_fail;
-  wire [           31:0] burst_bytes;
-  wire [           27:0] offset_sum;
-  wire [           16:0] offset_shift;
-
-  wire                   desc_req;
-  wire                   desc_accept;
-  wire                   desc_ready;
+  wire              desc_req;
+  wire              desc_accept;
+  wire              desc_ready;
 
   // verilator lint_off UNUSEDSIGNAL
   // the slot fields that a descriptor does not carry
-  wire [     SLOT_W-1:0] head_info;
+  wire [SLOT_W-1:0] head_info;
   // verilator lint_on UNUSEDSIGNAL
-  wire [            7:0] local_flags;
-  wire                   force_none;
-  reg  [           63:0] ds_word;
+  wire [       7:0] local_flags;
+  wire              force_none;
+  reg  [      63:0] ds_word;
 
-  wire [            3:0] err_new_valid;
-  wire [            3:0] err_new_ue;
-  wire [           19:0] err_new_addr;
-  wire [            3:0] err_waiting;
-  wire [            3:0] err_ue_waiting;
-  wire [            3:0] err_take_ue;
-  reg  [            3:0] err_pick;
+  // verilator lint_off UNUSEDSIGNAL
+  // the queue's backlog is checked by the bound checker only
+  wire [       3:0] err_waiting;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign init_busy = fifo_init_busy | buf_init_busy;
 
@@ -321,205 +254,62 @@ module crs_record (
       .fix(word_fix[0])
   );
 
-  // payload input, words of a truncated event go no further
-  assign in_slot = in_done_reg[head] ? ~head : head;
-  assign in_open = reserved[in_slot] && !in_done_reg[in_slot];
-  assign in_blocked = in_trunc_reg[in_slot] || trunc_reg[in_slot];
-  assign push = pay_valid && in_open && !in_blocked && !fifo_full;
-  assign overflow = pay_valid && in_open && !in_blocked && fifo_full;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      push_ptr_reg <= {PTR_W{1'b0}};
-      end_tail_reg <= 1'b0;
-    end else begin
-      if (push) push_ptr_reg <= push_ptr_reg + 1'b1;
-      if (pay_valid && pay_last && in_open) end_tail_reg <= ~end_tail_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pay_valid && pay_last && in_open) end_ptr_reg[end_tail_reg] <= push_ptr_reg + {6'd0, push};
-  end
-
-  // burst planner
-  assign plan_next_slot = plan_done_reg[head] ? ~head : head;
-  assign plan_end_known = in_done_reg[plan_slot_reg];
-  assign plan_limit_ptr = plan_end_known ? end_ptr_reg[end_head_reg] : push_ptr_reg;
-  assign plan_avail = plan_limit_ptr - plan_ptr_reg;
-
-  assign page_words = 10'd512 - {1'b0, pay_offset[11:3]};
-  assign burst_cap = (page_words < {5'd0, MAX_BEATS}) ? page_words[4:0] : MAX_BEATS;
-  assign full_burst = (plan_avail >= {2'd0, burst_cap});
-  assign tail_burst = plan_end_known && (plan_avail != {PTR_W{1'b0}});
-  assign burst_beats = full_burst ? burst_cap : plan_avail[4:0];
-  assign burst_due = (plan_state_reg == PLAN_RUN) && !trunc_reg[plan_slot_reg] &&
-      (full_burst || tail_burst);
-  assign discard_beats = (plan_avail > {2'd0, MAX_BEATS}) ? MAX_BEATS : plan_avail[4:0];
-  assign discard_due = (plan_state_reg == PLAN_RUN) && trunc_reg[plan_slot_reg] &&
-      (plan_avail != {PTR_W{1'b0}});
-  assign plan_finish = (plan_state_reg == PLAN_RUN) && plan_end_known &&
-      (plan_avail == {PTR_W{1'b0}});
-
-  // room check against the consumer, bits 2:0 of PAY_CONS are ignored
-  assign ring_bytes = {pay_pages, 12'd0};
-  assign pay_used = pay_prod_count - {pay_cons[31:3], 3'd0};
-  assign burst_bytes = {24'd0, burst_beats, 3'd0};
-  assign pay_need = {1'b0, pay_used} + {1'b0, burst_bytes};
-  assign room_ok = (pay_need <= {5'd0, ring_bytes});
-  assign room_fail = burst_due && !room_ok;
-
-  assign plan_req = (burst_due && room_ok) || discard_due;
-  assign plan_accept = plan_req && !desc_req && req_ready;
-  assign plan_burst = plan_accept && burst_due;
-  assign offset_sum = pay_offset + burst_bytes[27:0];
-
-  assign plan_open = (plan_state_reg == PLAN_IDLE) && reserved[plan_next_slot] &&
-      !plan_done_reg[plan_next_slot] && offset_valid_reg && !offset_busy_reg &&
-      (pay_pages == offset_pages_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      plan_state_reg <= PLAN_IDLE;
-      plan_slot_reg  <= 1'b0;
-      plan_ptr_reg   <= {PTR_W{1'b0}};
-      end_head_reg   <= 1'b0;
-    end else begin
-      case (plan_state_reg)
-        PLAN_IDLE: begin
-          if (plan_open) begin
-            plan_state_reg <= PLAN_RUN;
-            plan_slot_reg  <= plan_next_slot;
-          end
-        end
-        PLAN_RUN: begin
-          if (plan_accept) begin
-            plan_ptr_reg <= plan_ptr_reg + {2'd0, burst_due ? burst_beats : discard_beats};
-          end
-          if (plan_finish) plan_state_reg <= PLAN_INFO;
-        end
-        PLAN_INFO: begin
-          if (info_ready) begin
-            plan_state_reg <= PLAN_IDLE;
-            end_head_reg   <= ~end_head_reg;
-          end
-        end
-        default: plan_state_reg <= PLAN_IDLE;
-      endcase
-    end
-  end
-
-  // payload producer, ring offset and event start
-  assign pay_offset_write = plan_burst || (offset_busy_reg && offset_step_reg == 5'd1);
-  assign pay_offset_next = plan_burst ? ((offset_sum >= ring_bytes) ? 28'd0 : offset_sum) : {
-    offset_shift[15:0] - ((offset_shift >= {1'b0, offset_pages_reg}) ? offset_pages_reg : 16'd0),
-    pay_prod_count[11:0]
-  };
-  assign plan_length = pay_prod_count - plan_start;
-
-  crs_tmr_word #(
-      .WIDTH(32),
-      .RESET(32'd0)
-  ) u_pay_prod (
+  // payload input, burst planner and payload producer
+  crs_record_plan u_plan (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(plan_burst),
-      .wr_data(pay_prod_count + burst_bytes),
-      .value(pay_prod_count),
-      .fix(word_fix[1])
+      .pay_base(pay_base),
+      .pay_pages(pay_pages),
+      .pay_cons(pay_cons),
+      .ev_start(ev_start),
+      .ev_slot(ev_slot),
+      .reserved(reserved),
+      .head(head),
+      .pay_valid(pay_valid),
+      .pay_last(pay_last),
+      .fifo_full(fifo_full),
+      .push(push),
+      .in_open(in_open),
+      .in_slot(in_slot),
+      .desc_req(desc_req),
+      .req_ready(req_ready),
+      .plan_req(plan_req),
+      .plan_pay(plan_pay),
+      .plan_addr(plan_addr),
+      .plan_beats(plan_beats),
+      .plan_slot(plan_slot),
+      .info_valid(info_valid),
+      .info_start(info_start),
+      .info_length(info_length),
+      .info_ue(info_ue),
+      .info_ready(info_ready),
+      .b_valid(b_valid),
+      .b_desc(b_desc),
+      .b_slot(b_slot),
+      .trunc(trunc),
+      .plan_done(plan_done),
+      .bursts_idle(bursts_idle),
+      .cnt_truncated(cnt_truncated),
+      .pay_prod(pay_prod),
+      .word_fix(word_fix[3:1])
   );
-
-  crs_tmr_word #(
-      .WIDTH(28),
-      .RESET(28'd0)
-  ) u_pay_offset (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(pay_offset_write),
-      .wr_data(pay_offset_next),
-      .value(pay_offset),
-      .fix(word_fix[2])
-  );
-
-  crs_tmr_word #(
-      .WIDTH(32),
-      .RESET(32'd0)
-  ) u_plan_start (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(plan_open),
-      .wr_data(pay_prod_count),
-      .value(plan_start),
-      .fix(word_fix[3])
-  );
-
-  assign info_valid = (plan_state_reg == PLAN_INFO);
-  assign cnt_truncated = info_valid && info_ready && trunc_reg[plan_slot_reg];
-
-  // The byte offset inside the ring is kept beside PAY_PROD to avoid a modulo. After the ring
-  // size changes it is rebuilt from PAY_PROD by a 20-step restoring remainder.
-  assign offset_shift = {offset_rem_reg, offset_quotient_reg[19]};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      offset_valid_reg    <= 1'b0;
-      offset_busy_reg     <= 1'b0;
-      offset_pages_reg    <= 16'd0;
-      offset_step_reg     <= 5'd0;
-      offset_quotient_reg <= 20'd0;
-      offset_rem_reg      <= 16'd0;
-    end else if (offset_busy_reg) begin
-      offset_step_reg <= offset_step_reg - 5'd1;
-      offset_quotient_reg <= {offset_quotient_reg[18:0], 1'b0};
-      offset_rem_reg      <= offset_shift[15:0] -
-          ((offset_shift >= {1'b0, offset_pages_reg}) ? offset_pages_reg : 16'd0);
-      if (offset_step_reg == 5'd1) begin
-        offset_busy_reg  <= 1'b0;
-        offset_valid_reg <= 1'b1;
-      end
-    end else if ((!offset_valid_reg || pay_pages != offset_pages_reg) &&
-                 plan_state_reg == PLAN_IDLE) begin
-      offset_busy_reg     <= 1'b1;
-      offset_valid_reg    <= 1'b0;
-      offset_pages_reg    <= pay_pages;
-      offset_step_reg     <= OFFSET_STEPS;
-      offset_quotient_reg <= pay_prod_count[31:12];
-      offset_rem_reg      <= 16'd0;
-    end
-  end
 
   // per-slot flags
   always @(posedge clk) begin : slot_flags
     integer slot;
     if (!rst_n) begin
-      in_done_reg     <= 2'b00;
-      in_trunc_reg    <= 2'b00;
-      trunc_reg       <= 2'b00;
-      plan_done_reg   <= 2'b00;
       res_done_reg    <= 2'b00;
       fv_done_reg     <= 2'b00;
       payload_err_reg <= 2'b00;
       window_ue_reg   <= 2'b00;
-      bursts_reg[0]   <= 3'd0;
-      bursts_reg[1]   <= 3'd0;
     end else begin
       for (slot = 0; slot < 2; slot = slot + 1) begin
         if (ev_start && ev_slot == slot[0]) begin
-          in_done_reg[slot]     <= 1'b0;
-          in_trunc_reg[slot]    <= 1'b0;
-          trunc_reg[slot]       <= 1'b0;
-          plan_done_reg[slot]   <= 1'b0;
           res_done_reg[slot]    <= 1'b0;
           fv_done_reg[slot]     <= 1'b0;
           payload_err_reg[slot] <= 1'b0;
           window_ue_reg[slot]   <= 1'b0;
-          bursts_reg[slot]      <= 3'd0;
         end else begin
-          if (pay_valid && pay_last && in_open && in_slot == slot[0]) in_done_reg[slot] <= 1'b1;
-          if (overflow && in_slot == slot[0]) in_trunc_reg[slot] <= 1'b1;
-          if ((overflow && in_slot == slot[0]) || (room_fail && plan_slot_reg == slot[0]))
-            trunc_reg[slot] <= 1'b1;
-          if (info_valid && info_ready && plan_slot_reg == slot[0]) plan_done_reg[slot] <= 1'b1;
           if (fv_valid && fv_last && fv_slot == slot[0]) fv_done_reg[slot] <= 1'b1;
           if (res_stored && res_stored_slot == slot[0]) res_done_reg[slot] <= 1'b1;
           if (b_valid && !b_desc && b_slot == slot[0] && b_resp != 2'b00)
@@ -527,11 +317,10 @@ module crs_record (
           if ((pay_valid && pay_ue && in_open && in_slot == slot[0]) ||
               (fv_valid && fv_ue && fv_slot == slot[0]) ||
               (pay_ue_valid && pay_ue_slot == slot[0]) ||
+              hold_ue[slot] ||
+              (info_ue && info_ready && plan_slot == slot[0]) ||
               ((scan_done && scan_ue) || stream_ue) && head == slot[0])
             window_ue_reg[slot] <= 1'b1;
-          bursts_reg[slot] <= bursts_reg[slot] +
-              {2'd0, plan_burst && plan_slot_reg == slot[0]} -
-              {2'd0, b_valid && !b_desc && b_slot == slot[0]};
         end
       end
     end
@@ -539,7 +328,8 @@ module crs_record (
 
   // descriptor sequencer, one descriptor at a time because its index depends on the outcome
   assign desc_ready = reserved[head] && res_done_reg[head] && fv_done_reg[head] &&
-      plan_done_reg[head] && (bursts_reg[head] == 3'd0) && !send_busy;
+      plan_done[head] && bursts_idle[head] && !send_busy;
+
   assign send_start = (desc_state_reg == DESC_IDLE) && desc_ready;
   assign desc_req = (desc_state_reg == DESC_FIRST) || (desc_state_reg == DESC_SECOND) ||
       (desc_state_reg == DESC_FIX);
@@ -622,18 +412,17 @@ module crs_record (
   assign cnt_drop_desc_err = desc_finish && !desc_ok;
   assign slot_free = free_mask;
   assign desc_prod = desc_prod_count;
-  assign pay_prod = pay_prod_count;
   assign tmr_fix = |word_fix;
 
   // burst requests, the descriptor goes first
   assign req_valid = desc_req || plan_req;
-  assign req_kind = desc_req ? KIND_DESC : burst_due ? KIND_PAY : KIND_DISCARD;
+  assign req_kind = desc_req ? KIND_DESC : plan_pay ? KIND_PAY : KIND_DISCARD;
   assign req_addr = desc_req ?
       ((desc_state_reg == DESC_SECOND) ? desc_addr + DESC_HALF_BYTES : desc_addr) :
-      {pay_base[31:12], 12'd0} + {4'd0, pay_offset};
+      plan_addr;
   assign req_beats = desc_req ? ((desc_state_reg == DESC_FIX) ? FIX_BEATS : MAX_BEATS) :
-      burst_due ? burst_beats : discard_beats;
-  assign req_slot = desc_req ? head : plan_slot_reg;
+      plan_beats;
+  assign req_slot = desc_req ? head : plan_slot;
 
   // payload and responses
   assign cnt_payload_err = b_valid && !b_desc && (b_resp != 2'b00);
@@ -645,7 +434,7 @@ module crs_record (
   assign head_info = slot_info[SLOT_W*head+:SLOT_W];
   assign force_none = window_ue_reg[head];
   assign local_flags = {
-    4'd0, force_none, window_ue_reg[head], payload_err_reg[head], trunc_reg[head]
+    4'd0, force_none, window_ue_reg[head], payload_err_reg[head], trunc[head]
   };
 
   always @(*) begin
@@ -692,76 +481,18 @@ module crs_record (
   end
 
   // error reports, served in memory order
-  assign err_new_valid = {buf_err_valid, fifo_err_valid};
-  assign err_new_ue = {buf_err_ue, fifo_err_ue};
-  assign err_new_addr = {buf_err_addr, fifo_err_addr};
-
-  generate
-    genvar source;
-    for (source = 0; source < ERR_SOURCES; source = source + 1) begin : g_err_waiting
-      assign err_ue_waiting[source] = (err_ue_count_reg[source] != {ERR_COUNT_W{1'b0}});
-      assign err_waiting[source] = (err_ce_count_reg[source] != {ERR_COUNT_W{1'b0}}) ||
-          err_ue_waiting[source];
-    end
-  endgenerate
-
-  always @(*) begin
-    casez (err_waiting)
-      4'b???1: err_pick = 4'b0001;
-      4'b??10: err_pick = 4'b0010;
-      4'b?100: err_pick = 4'b0100;
-      4'b1000: err_pick = 4'b1000;
-      default: err_pick = 4'b0000;
-    endcase
-  end
-
-  // A memory that reports again before its last report has left is counted, not overwritten.
-  // Reports that wait together leave with the memory's latest address, uncorrectable ones first.
-  assign err_take_ue = err_pick & err_ue_waiting;
-
-  always @(posedge clk) begin : err_queue
-    integer index;
-    if (!rst_n) begin
-      for (index = 0; index < ERR_SOURCES; index = index + 1) begin
-        err_ce_count_reg[index] <= {ERR_COUNT_W{1'b0}};
-        err_ue_count_reg[index] <= {ERR_COUNT_W{1'b0}};
-      end
-      err_valid_reg <= 1'b0;
-    end else begin
-      err_valid_reg <= |err_waiting;
-      for (index = 0; index < ERR_SOURCES; index = index + 1) begin
-        if (err_new_valid[index] && err_new_ue[index]) begin
-          if (!err_take_ue[index] && err_ue_count_reg[index] != ERR_COUNT_MAX)
-            err_ue_count_reg[index] <= err_ue_count_reg[index] + 1'b1;
-        end else if (err_take_ue[index]) begin
-          err_ue_count_reg[index] <= err_ue_count_reg[index] - 1'b1;
-        end
-        if (err_new_valid[index] && !err_new_ue[index]) begin
-          if ((err_take_ue[index] || !err_pick[index]) && err_ce_count_reg[index] != ERR_COUNT_MAX)
-            err_ce_count_reg[index] <= err_ce_count_reg[index] + 1'b1;
-        end else if (err_pick[index] && !err_take_ue[index]) begin
-          err_ce_count_reg[index] <= err_ce_count_reg[index] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin : err_data
-    integer index;
-    for (index = 0; index < ERR_SOURCES; index = index + 1) begin
-      if (err_new_valid[index]) err_last_addr_reg[index] <= err_new_addr[5*index+:5];
-      if (err_pick[index]) begin
-        err_ue_reg   <= err_ue_waiting[index];
-        err_addr_reg <= err_last_addr_reg[index];
-        err_mem_reg  <= `CRS_MEM_PAY_FIFO + index[5:0];
-      end
-    end
-  end
-
-  assign err_valid = err_valid_reg;
-  assign err_ue = err_ue_reg;
-  assign err_mem = err_mem_reg;
-  assign err_addr = {11'd0, err_addr_reg};
+  crs_record_errq u_errq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .new_valid({buf_err_valid, fifo_err_valid}),
+      .new_ue({buf_err_ue, fifo_err_ue}),
+      .new_addr({buf_err_addr, fifo_err_addr}),
+      .waiting(err_waiting),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr)
+  );
 
   crs_pay_fifo u_pay_fifo (
       .clk(clk),
@@ -799,10 +530,11 @@ module crs_record (
       .res_busy(res_busy),
       .res_stored(res_stored),
       .res_stored_slot(res_stored_slot),
+      .hold_ue(hold_ue),
       .info_valid(info_valid),
-      .info_slot(plan_slot_reg),
-      .info_start(plan_start),
-      .info_length(plan_length),
+      .info_slot(plan_slot),
+      .info_start(info_start),
+      .info_length(info_length),
       .info_ready(info_ready),
       .send_start(send_start),
       .send_slot(head),

@@ -16,6 +16,8 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_secded.v
 rtl/crs_ram_sp.v
 rtl/crs_record.v
+rtl/crs_record_errq.v
+rtl/crs_record_plan.v
 rtl/crs_reg_events.v
 rtl/crs_regfile.v
 rtl/crs_rice.v

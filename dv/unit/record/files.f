@@ -10,6 +10,8 @@ rtl/crs_ram_secded.v
 rtl/crs_pay_fifo.v
 rtl/crs_desc_buf.v
 rtl/crs_axi_writer.v
+rtl/crs_record_plan.v
+rtl/crs_record_errq.v
 rtl/crs_record.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv

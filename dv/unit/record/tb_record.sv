@@ -188,6 +188,8 @@ module tb_record;
   bit stall_during_input = 1'b0;
   int resets = 0;
   int upset_pct = 0;
+  int hold_upset_pct = 0;
+  int hold_upsets = 0;
   int upsets_single = 0;
   int upsets_double = 0;
   int tmr_upset_gap = 0;
@@ -226,9 +228,9 @@ module tb_record;
   task automatic flip_tmr(input int word, input int copy, input int bit_index);
     case (word)
       0: `CRS_TB_FLIP_COPY(u_dut.u_reservation)
-      1: `CRS_TB_FLIP_COPY(u_dut.u_pay_prod)
-      2: `CRS_TB_FLIP_COPY(u_dut.u_pay_offset)
-      3: `CRS_TB_FLIP_COPY(u_dut.u_plan_start)
+      1: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_pay_prod)
+      2: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_pay_offset)
+      3: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_plan_start)
       default: `CRS_TB_FLIP_COPY(u_dut.u_desc_prod)
     endcase
   endtask
@@ -755,6 +757,20 @@ module tb_record;
       res_flags = e.res_flags;
       @(negedge clk);
       res_valid = 1'b0;
+      // the held result is written from the next cycle on, and its flags and class are checked
+      // at the first write; bits 1:0 of the flags never reach the descriptor and the class is
+      // replaced by 15, so only the flag on the record shows the upset
+      if (hold_upset_pct > 0 && $urandom % 100 < hold_upset_pct) begin
+        int bit_index = $urandom % 6;
+        if (bit_index < 2)
+          u_dut.u_desc_buf.res_hold_flags_reg[bit_index] =
+              ~u_dut.u_desc_buf.res_hold_flags_reg[bit_index];
+        else
+          u_dut.u_desc_buf.res_hold_class_reg[bit_index-2] =
+              ~u_dut.u_desc_buf.res_hold_class_reg[bit_index-2];
+        e.buffer_upset = 1'b1;
+        hold_upsets++;
+      end
       if (upset_pct > 0 && $urandom % 100 < upset_pct) begin
         // the stored result is complete six cycles after the pulse, the check pass starts later
         int word = 10 + $urandom % 16;
@@ -1316,6 +1332,11 @@ module tb_record;
       upset_pct  = 60;
       desc_count = 3;
       pay_pages  = 16;
+    end else if (mode == "holdue") begin
+      n_events = 60;
+      hold_upset_pct = 50;
+      desc_count = 3;
+      pay_pages = 16;
     end else if (mode == "reset") begin
       n_events = 30;
       resets = 4;
@@ -1518,6 +1539,7 @@ module tb_record;
             ue_reports
             ));
     if (mode == "errors") check(drops_desc_err > 0 && payload_errs > 0, "no error responses");
+    if (mode == "holdue") check(hold_upsets > 0, "no upset of the held result");
     if (mode == "tmr") begin
       check(tmr_patterns[0] > 0 && tmr_patterns[1] > 0 && tmr_patterns[2] > 0, $sformatf(
             "tmr flips: %0d single, %0d same bit in two copies, %0d two bits in one copy",

@@ -1,0 +1,106 @@
+`include "crs_defs.vh"
+
+module crs_record_errq (
+    input clk,
+    input rst_n,
+
+    // reports of the fifo halves and the descriptor buffers, in memory order
+    input [3:0] new_valid,
+    input [3:0] new_ue,
+    input [19:0] new_addr,
+
+    output [3:0] waiting,
+
+    output        err_valid,
+    output        err_ue,
+    output [ 5:0] err_mem,
+    output [15:0] err_addr
+);
+
+  localparam ERR_SOURCES = 4;
+  localparam ERR_COUNT_W = 6;
+  localparam [ERR_COUNT_W-1:0] ERR_COUNT_MAX = {ERR_COUNT_W{1'b1}};
+
+  // error reports waiting, counted per memory and kind
+  reg  [ERR_COUNT_W-1:0] err_ce_count_reg [0:ERR_SOURCES-1];
+  reg  [ERR_COUNT_W-1:0] err_ue_count_reg [0:ERR_SOURCES-1];
+  reg  [            4:0] err_last_addr_reg[0:ERR_SOURCES-1];
+  reg                    err_valid_reg;
+  reg                    err_ue_reg;
+  reg  [            5:0] err_mem_reg;
+  reg  [            4:0] err_addr_reg;
+
+  wire [            3:0] err_waiting;
+  wire [            3:0] err_ue_waiting;
+  wire [            3:0] err_take_ue;
+  reg  [            3:0] err_pick;
+
+  generate
+    genvar source;
+    for (source = 0; source < ERR_SOURCES; source = source + 1) begin : g_err_waiting
+      assign err_ue_waiting[source] = (err_ue_count_reg[source] != {ERR_COUNT_W{1'b0}});
+      assign err_waiting[source] = (err_ce_count_reg[source] != {ERR_COUNT_W{1'b0}}) ||
+          err_ue_waiting[source];
+    end
+  endgenerate
+
+  always @(*) begin
+    casez (err_waiting)
+      4'b???1: err_pick = 4'b0001;
+      4'b??10: err_pick = 4'b0010;
+      4'b?100: err_pick = 4'b0100;
+      4'b1000: err_pick = 4'b1000;
+      default: err_pick = 4'b0000;
+    endcase
+  end
+
+  // A memory that reports again before its last report has left is counted, not overwritten.
+  // Reports that wait together leave with the memory's latest address, uncorrectable ones first.
+  assign err_take_ue = err_pick & err_ue_waiting;
+
+  always @(posedge clk) begin : err_queue
+    integer index;
+    if (!rst_n) begin
+      for (index = 0; index < ERR_SOURCES; index = index + 1) begin
+        err_ce_count_reg[index] <= {ERR_COUNT_W{1'b0}};
+        err_ue_count_reg[index] <= {ERR_COUNT_W{1'b0}};
+      end
+      err_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= |err_waiting;
+      for (index = 0; index < ERR_SOURCES; index = index + 1) begin
+        if (new_valid[index] && new_ue[index]) begin
+          if (!err_take_ue[index] && err_ue_count_reg[index] != ERR_COUNT_MAX)
+            err_ue_count_reg[index] <= err_ue_count_reg[index] + 1'b1;
+        end else if (err_take_ue[index]) begin
+          err_ue_count_reg[index] <= err_ue_count_reg[index] - 1'b1;
+        end
+        if (new_valid[index] && !new_ue[index]) begin
+          if ((err_take_ue[index] || !err_pick[index]) && err_ce_count_reg[index] != ERR_COUNT_MAX)
+            err_ce_count_reg[index] <= err_ce_count_reg[index] + 1'b1;
+        end else if (err_pick[index] && !err_take_ue[index]) begin
+          err_ce_count_reg[index] <= err_ce_count_reg[index] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin : err_data
+    integer index;
+    for (index = 0; index < ERR_SOURCES; index = index + 1) begin
+      if (new_valid[index]) err_last_addr_reg[index] <= new_addr[5*index+:5];
+      if (err_pick[index]) begin
+        err_ue_reg   <= err_ue_waiting[index];
+        err_addr_reg <= err_last_addr_reg[index];
+        err_mem_reg  <= `CRS_MEM_PAY_FIFO + index[5:0];
+      end
+    end
+  end
+
+  assign waiting = err_waiting;
+  assign err_valid = err_valid_reg;
+  assign err_ue = err_ue_reg;
+  assign err_mem = err_mem_reg;
+  assign err_addr = {11'd0, err_addr_reg};
+
+endmodule
