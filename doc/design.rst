@@ -34,6 +34,8 @@ Units
      - AXI4-Lite slave, registers in TMR, shadow and active configuration, COMMIT, counters, interrupt, error log, bank use counts and bank window, scrub tick
    * - ``crs_tmr_word``
      - One TMR register: three copies in ``crs_tmr_copy`` instances, parity per copy, vote and refresh
+   * - ``crs_tmr_counter``
+     - One TMR event counter with the vote of ``crs_tmr_word`` and its increment taken from the bitwise majority
    * - ``crs_timebase``
      - 48-bit time counter and ``time_sync`` load
    * - ``crs_sync2``
@@ -160,6 +162,8 @@ Outputs to the units: ``cfg_*`` active configuration (flattened as in the regist
 Bank window port (register file to tree engine): ``bank_req_valid``, ``bank_req_ready``, ``bank_req_write``, ``bank_req_bank``, ``bank_req_root`` (1 for the root table), ``bank_req_addr[12:0]``, ``bank_req_data[55:0]``, ``bank_rsp_valid``, ``bank_rsp_data[55:0]``, ``bank_rsp_ue``. Every request gets one response, writes included. The register file checks use counts and BAD before it issues a request.
 
 Count pulse inputs: ``cnt_trigger``, ``cnt_record``, ``cnt_drop_slot``, ``cnt_drop_desc``, ``cnt_drop_desc_err``, ``cnt_retrigger``, ``cnt_frame_error``, ``cnt_watchdog``, ``cnt_truncated``, ``cnt_payload_err``, ``cnt_cand_expired``. CE and UE are counted from the error ports, TMR_FIX from the register file's own words and the ``tmr_fix`` pulses of other units. ``cfg_apply`` is high in the boundary cycle that applies, depends combinationally on ``boundary``, and ``cfg_*`` show the new set from the next cycle.
+
+Each counter is a ``crs_tmr_counter``. Its increment is added to the bitwise majority of the copies, which equals the vote unless exactly one copy passes parity. In that case the increment is held for one cycle, the refresh rewrites the copies, and the held increment is added with the next one. COUNTERS_CLEAR drops a held increment, because its event came before the clear.
 
 Timebase
 --------

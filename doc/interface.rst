@@ -803,7 +803,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - Parity error in a record writer register that holds descriptor or payload words
      - The record of the event is flagged WINDOW_UE and unclassified. Nothing is counted or logged, because these registers have no memory ID.
    * - TMR copy mismatch
-     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected.
+     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later.
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
 

@@ -52,9 +52,9 @@ module crs_err_log #(
   reg     [        SOURCES-1:0] second_valid_reg;
   reg     [ENTRY_W*SOURCES-1:0] second_entry_reg;
 
-  reg     [        SOURCES-1:0] pick;
-  reg                           pick_any;
-  reg     [          MEM_W-1:0] pick_mem;
+  wire    [        SOURCES-1:0] candidate;
+  wire    [        SOURCES-1:0] pick;
+  wire                          pick_any;
   reg     [        ENTRY_W-1:0] pick_entry;
 
   wire    [        SOURCES-1:0] taken;
@@ -107,6 +107,7 @@ module crs_err_log #(
   end
 
   genvar g;
+  genvar h;
   generate
     for (g = 0; g < SOURCES; g = g + 1) begin : g_entry
       assign src_entry[g*ENTRY_W+:ENTRY_W] = {
@@ -115,23 +116,34 @@ module crs_err_log #(
     end
   endgenerate
 
-  // oldest batch first, lowest memory id within it
+  // Oldest batch first, lowest memory id within it. Every pair of sources is compared at once,
+  // so the pick is one compare deep rather than a chain over the sources.
+  generate
+    for (g = 0; g < SOURCES; g = g + 1) begin : g_pick
+      wire [MEM_W-1:0] own_mem = first_entry_reg[g*ENTRY_W+ADDR_W+:MEM_W];
+      wire [SOURCES-1:0] beaten;
+      for (h = 0; h < SOURCES; h = h + 1) begin : g_rival
+        if (h == g) begin : g_self
+          assign beaten[h] = 1'b0;
+        end else begin : g_other
+          wire [MEM_W-1:0] rival_mem = first_entry_reg[h*ENTRY_W+ADDR_W+:MEM_W];
+          assign beaten[h] = candidate[h] &&
+              ((h < g) ? (rival_mem <= own_mem) : (rival_mem < own_mem));
+        end
+      end
+      assign candidate[g] = first_valid_reg[g] & first_old_reg[g];
+      assign pick[g] = candidate[g] & ~|beaten;
+    end
+  endgenerate
+
   always @(*) begin
-    pick       = {SOURCES{1'b0}};
-    pick_any   = 1'b0;
-    pick_mem   = {MEM_W{1'b0}};
     pick_entry = {ENTRY_W{1'b0}};
     for (s = 0; s < SOURCES; s = s + 1) begin
-      if (first_valid_reg[s] && first_old_reg[s] &&
-          (!pick_any || first_entry_reg[s*ENTRY_W+ADDR_W+:MEM_W] < pick_mem)) begin
-        pick       = {SOURCES{1'b0}};
-        pick[s]    = 1'b1;
-        pick_any   = 1'b1;
-        pick_mem   = first_entry_reg[s*ENTRY_W+ADDR_W+:MEM_W];
-        pick_entry = first_entry_reg[s*ENTRY_W+:ENTRY_W];
-      end
+      pick_entry = pick_entry | ({ENTRY_W{pick[s]}} & first_entry_reg[s*ENTRY_W+:ENTRY_W]);
     end
   end
+
+  assign pick_any = |candidate;
 
   // the holding stage drains one entry per cycle once the array is swept
   assign pop_take = pop & (count_reg != 5'd0);

@@ -77,9 +77,10 @@ module crs_reg_events #(
   // fixes of this module's own words follow the inputs
   localparam FIX_TOTAL = FIX_INPUTS + COUNTERS + 2;
   localparam FIX_COUNT_W = 8;
+  localparam INC_W = FIX_COUNT_W;
 
   wire    [           31:0] counter_value [0:COUNTERS-1];
-  reg     [           31:0] counter_inc   [0:COUNTERS-1];
+  reg     [      INC_W-1:0] counter_inc   [0:COUNTERS-1];
   wire    [  FIX_TOTAL-1:0] fix_vector;
   reg     [FIX_COUNT_W-1:0] fix_sum;
   reg     [FIX_COUNT_W-1:0] fix_count_reg;
@@ -114,35 +115,35 @@ module crs_reg_events #(
 
   // counters, clear first and then the increment of the same cycle
   always @(*) begin
-    for (k = 0; k < COUNTERS; k = k + 1) counter_inc[k] = 32'd0;
-    counter_inc[CNT_TRIGGERS] = {31'd0, cnt_trigger};
-    counter_inc[CNT_RECORDS] = {31'd0, cnt_record};
-    counter_inc[CNT_DROPS] = {31'd0, cnt_drop_slot} + {31'd0, cnt_drop_desc} +
-        {31'd0, cnt_drop_desc_err};
-    counter_inc[CNT_DROP_SLOT] = {31'd0, cnt_drop_slot};
-    counter_inc[CNT_DROP_DESC] = {31'd0, cnt_drop_desc};
-    counter_inc[CNT_DROP_DESC_ERR] = {31'd0, cnt_drop_desc_err};
-    counter_inc[CNT_RETRIGGERS] = {31'd0, cnt_retrigger};
-    counter_inc[CNT_FRAME_ERRORS] = {31'd0, cnt_frame_error};
-    counter_inc[CNT_WATCHDOG] = {31'd0, cnt_watchdog};
-    counter_inc[CNT_CE] = {{(32 - SOURCE_COUNT_W) {1'b0}}, ce_count};
-    counter_inc[CNT_UE] = {{(32 - SOURCE_COUNT_W) {1'b0}}, ue_count};
-    counter_inc[CNT_TMR_FIX] = {{(32 - FIX_COUNT_W) {1'b0}}, fix_count_reg};
-    counter_inc[CNT_TRUNCATED] = {31'd0, cnt_truncated};
-    counter_inc[CNT_PAYLOAD_ERR] = {31'd0, cnt_payload_err};
-    counter_inc[CNT_CAND_EXPIRED] = {31'd0, cnt_cand_expired};
+    for (k = 0; k < COUNTERS; k = k + 1) counter_inc[k] = {INC_W{1'b0}};
+    counter_inc[CNT_TRIGGERS] = {7'd0, cnt_trigger};
+    counter_inc[CNT_RECORDS] = {7'd0, cnt_record};
+    counter_inc[CNT_DROPS] = {7'd0, cnt_drop_slot} + {7'd0, cnt_drop_desc} +
+        {7'd0, cnt_drop_desc_err};
+    counter_inc[CNT_DROP_SLOT] = {7'd0, cnt_drop_slot};
+    counter_inc[CNT_DROP_DESC] = {7'd0, cnt_drop_desc};
+    counter_inc[CNT_DROP_DESC_ERR] = {7'd0, cnt_drop_desc_err};
+    counter_inc[CNT_RETRIGGERS] = {7'd0, cnt_retrigger};
+    counter_inc[CNT_FRAME_ERRORS] = {7'd0, cnt_frame_error};
+    counter_inc[CNT_WATCHDOG] = {7'd0, cnt_watchdog};
+    counter_inc[CNT_CE] = {{(INC_W - SOURCE_COUNT_W) {1'b0}}, ce_count};
+    counter_inc[CNT_UE] = {{(INC_W - SOURCE_COUNT_W) {1'b0}}, ue_count};
+    counter_inc[CNT_TMR_FIX] = fix_count_reg;
+    counter_inc[CNT_TRUNCATED] = {7'd0, cnt_truncated};
+    counter_inc[CNT_PAYLOAD_ERR] = {7'd0, cnt_payload_err};
+    counter_inc[CNT_CAND_EXPIRED] = {7'd0, cnt_cand_expired};
   end
 
   generate
     for (i = 0; i < COUNTERS; i = i + 1) begin : g_counter
-      crs_tmr_word #(
+      crs_tmr_counter #(
           .WIDTH(32),
-          .RESET(32'd0)
+          .INC_W(INC_W)
       ) u_counter (
           .clk(clk),
           .rst_n(rst_n),
-          .wr_en(counters_clear | (counter_inc[i] != 32'd0)),
-          .wr_data((counters_clear ? 32'd0 : counter_value[i]) + counter_inc[i]),
+          .clear(counters_clear),
+          .inc(counter_inc[i]),
           .value(counter_value[i]),
           .fix(fix_vector[FIX_INPUTS+i])
       );

@@ -434,14 +434,16 @@ module crs_regfile #(
   wire size_ok = (bank_size_new[6:0] <= 7'd64) & (bank_size_new[11:8] >= 4'd2) &
       (bank_size_new[11:8] <= 4'd8);
 
+  // a command that would clear a bank in use is refused whole
+  wire cmd_refuse = wr_strb[0] & ((wr_data[0] & ~use_zero_reg[0]) | (wr_data[1] & ~use_zero_reg[1]));
+
   always @(*) begin
     wr_known  = 1'b1;
     wr_refuse = 1'b0;
     case (wr_word)
       REG_CTRL, REG_COMMIT, REG_SCRUB_INTERVAL, REG_IRQ_STATUS, REG_IRQ_ENABLE: ;
       REG_TIME_LOAD_LO, REG_TIME_LOAD_HI: ;
-      REG_CMD:
-      wr_refuse = wr_strb[0] & ((wr_data[0] & ~use_zero_reg[0]) | (wr_data[1] & ~use_zero_reg[1]));
+      REG_CMD: wr_refuse = cmd_refuse;
       REG_DESC_BASE, REG_PAY_BASE: wr_refuse = ring_locked;
       REG_DESC_COUNT: wr_refuse = ring_locked | (desc_count_new == 4'd0);
       REG_PAY_PAGES: wr_refuse = ring_locked | (pay_pages_new == 16'd0);
@@ -489,7 +491,8 @@ module crs_regfile #(
     wr_reg_do & (wr_word == REG_BANK1_SIZE), wr_reg_do & (wr_word == REG_BANK0_SIZE)
   };
 
-  assign cmd_write = wr_reg_do & (wr_word == REG_CMD) & wr_strb[0];
+  // decoded apart from the other registers' checks, which are off the counters' clear path
+  assign cmd_write = wr_first & wr_reg_space & (wr_word == REG_CMD) & wr_strb[0] & ~cmd_refuse;
   assign cmd_bank_clear = {2{cmd_write}} & wr_data[1:0];
   assign cmd_counters_clear = cmd_write & wr_data[2];
   assign cmd_errlog_pop = cmd_write & wr_data[3];
@@ -916,12 +919,6 @@ module crs_regfile #(
   );
 
   // read decode
-  wire [6:0] rd_shadow_offset = rd_word - REG_SHADOW;
-  wire [6:0] rd_active_offset = rd_word - REG_ACTIVE;
-  wire [6:0] rd_counter_offset = rd_word - REG_COUNTER;
-  wire [4:0] rd_shadow_index = rd_shadow_offset[4:0];
-  wire [4:0] rd_active_index = rd_active_offset[4:0];
-  wire [3:0] rd_counter_index = rd_counter_offset[3:0];
   wire rd_is_log = rd_reg_space & (rd_word == REG_ERRLOG_ENTRY);
   assign rd_bank_op   = (rd_root_space | rd_node_space) & bank_free_reg[rd_bank];
   assign log_rd_valid = rd_first & rd_is_log & (log_count != 5'd0);
@@ -965,20 +962,23 @@ module crs_regfile #(
       REG_BANK0_ID, REG_BANK1_ID: rd_reg_data = {16'd0, bank_id_value[rd_word[2]]};
       REG_BANK0_SIZE, REG_BANK1_SIZE: rd_reg_data = {20'd0, bank_size_value[rd_word[2]]};
       default: begin
+        // every array is read at a constant index, so a hole never reads past an array's end
         rd_known = 1'b0;
-        if (rd_word >= REG_SHADOW && rd_word < REG_SHADOW + CFG_WORDS &&
-            rd_word != REG_SHADOW + CFG_HOLE) begin
-          rd_known = 1'b1;
-          rd_reg_data = shadow_value[rd_shadow_index];
+        for (k = 0; k < CFG_WORDS; k = k + 1) begin
+          if (k != CFG_HOLE && rd_word == REG_SHADOW + k[6:0]) begin
+            rd_known = 1'b1;
+            rd_reg_data = shadow_value[k];
+          end
+          if (k != CFG_HOLE && rd_word == REG_ACTIVE + k[6:0]) begin
+            rd_known = 1'b1;
+            rd_reg_data = active_value[k];
+          end
         end
-        if (rd_word >= REG_ACTIVE && rd_word < REG_ACTIVE + CFG_WORDS &&
-            rd_word != REG_ACTIVE + CFG_HOLE) begin
-          rd_known = 1'b1;
-          rd_reg_data = active_value[rd_active_index];
-        end
-        if (rd_word >= REG_COUNTER && rd_word < REG_COUNTER + COUNTERS) begin
-          rd_known = 1'b1;
-          rd_reg_data = counter_value[rd_counter_index];
+        for (k = 0; k < COUNTERS; k = k + 1) begin
+          if (rd_word == REG_COUNTER + k[6:0]) begin
+            rd_known = 1'b1;
+            rd_reg_data = counter_value[k];
+          end
         end
       end
     endcase
@@ -1095,7 +1095,6 @@ module crs_regfile #(
 
   // protection bits are ignored, and the slave only ever holds one request per path
   wire unused_inputs = &{1'b0, s_axil_awprot, s_axil_arprot, wr_valid, rd_valid, wr_addr[1:0],
-      rd_addr[1:0], rd_shadow_offset[6:5], rd_active_offset[6:5], rd_counter_offset[6:4],
-      slot_info};
+      rd_addr[1:0], slot_info};
 
 endmodule

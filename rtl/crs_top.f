@@ -28,6 +28,7 @@ rtl/crs_secded_enc.v
 rtl/crs_sync2.v
 rtl/crs_timebase.v
 rtl/crs_tmr_copy.v
+rtl/crs_tmr_counter.v
 rtl/crs_tmr_word.v
 rtl/crs_tree.v
 rtl/crs_tree_bank.v

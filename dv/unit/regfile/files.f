@@ -1,6 +1,7 @@
 -Irtl
 rtl/crs_tmr_copy.v
 rtl/crs_tmr_word.v
+rtl/crs_tmr_counter.v
 rtl/crs_secded_enc.v
 rtl/crs_secded_dec.v
 rtl/crs_scrub.v
