@@ -844,6 +844,46 @@ module tb_regfile;
 
   // slave errors
 
+  // Every word that the register map does not list, in the register block and between the
+  // windows, is read and written. The listed words of the block come from the header table, the
+  // root and node windows from the map's address rules. The readable registers must not change.
+  task automatic test_holes();
+    string name;
+    int offset, access, reset_kind, reset, mask;
+    bit listed[int];
+    logic [31:0] saved[int];
+    logic [31:0] data;
+    logic [1:0] resp;
+    int holes = 0;
+
+    for (int i = 0; i < crs_reg_count(); i++) begin
+      crs_reg_entry(i, name, offset, access, reset_kind, reset, mask);
+      listed[offset] = 1'b1;
+      if (offset < 18'h200 && reset_kind == RESET_FIXED && access != ACCESS_WO &&
+          name != "TIME_HI") begin
+        read_reg(offset[17:0], data);
+        saved[offset] = data;
+      end
+    end
+
+    for (int address = 0; address < 18'h20000; address += 4) begin
+      if (listed.exists(address)) continue;
+      if (address >= int'(root_addr(0, 0)) && address <= int'(root_addr(1, 63))) continue;
+      expect_read_error(address[17:0], "hole");
+      expect_write(address[17:0], $urandom(), SLVERR, "hole");
+      holes++;
+    end
+
+    foreach (saved[address]) begin
+      read_reg(address[17:0], data);
+      check(data == saved[address], $sformatf(
+            "register %h changed from %h to %h by writes to holes", address, saved[address],
+            data));
+    end
+    check(holes > 32000, $sformatf("only %0d holes found", holes));
+    $display("holes: %0d words read and written", holes);
+  endtask
+
   task automatic test_slverr();
     logic [17:0] holes[$];
     logic [31:0] data;
@@ -2072,6 +2112,13 @@ module tb_regfile;
     init_left[1] = INIT_CYCLES;
     do_reset(5);
     wait_init();
+
+    if ($test$plusargs("holes")) begin
+      test_holes();
+      if (errors == 0 && checks > 0) $display("RESULT tb_regfile PASS checks=%0d", checks);
+      else $display("RESULT tb_regfile FAIL errors=%0d", errors);
+      $finish;
+    end
 
     test_reset_and_access();
     $display("reset and access done, checks %0d errors %0d", checks, errors);
