@@ -61,6 +61,7 @@ module crs_record_plan (
   localparam [1:0] PLAN_IDLE = 2'd0;
   localparam [1:0] PLAN_RUN = 2'd1;
   localparam [1:0] PLAN_INFO = 2'd2;
+  localparam [1:0] PLAN_LENGTH = 2'd3;
 
   // per-slot flags
   reg  [      1:0] in_done_reg;
@@ -79,11 +80,18 @@ module crs_record_plan (
   reg  [      1:0] plan_state_reg;
   reg              plan_slot_reg;
   reg  [PTR_W-1:0] plan_ptr_reg;
+  reg              settle_reg;
+  reg  [      4:0] burst_cap_reg;
+  reg  [     31:0] plan_addr_reg;
+  reg  [     15:0] page_next_reg;
+  reg              last_page_reg;
 
-  // payload start and length, each with its own parity
+  // payload start, end and length, each with its own parity
   reg  [     31:0] info_start_reg;
+  reg  [     31:0] info_end_reg;
   reg  [     31:0] info_length_reg;
-  reg  [      1:0] info_parity_reg;
+  reg  [      2:0] info_parity_reg;
+  reg              info_fail_reg;
 
   // ring offset after a size change
   reg              offset_valid_reg;
@@ -124,9 +132,14 @@ module crs_record_plan (
   wire             plan_accept;
   wire             plan_burst;
   wire [     31:0] burst_bytes;
-  wire [     27:0] offset_sum;
+  wire [     12:0] offset_low_sum;
+  wire [     27:0] offset_burst;
   wire [     16:0] offset_shift;
   wire [     31:0] length_next;
+  wire [      8:0] prod_low_sum;
+  wire [     23:0] prod_high;
+  wire [     23:0] prod_high_next;
+  wire [     31:0] pay_prod_next;
 
   // payload input, words of a truncated event go no further
   assign in_slot = in_done_reg[head] ? ~head : head;
@@ -155,17 +168,36 @@ module crs_record_plan (
   assign plan_limit_ptr = plan_end_known ? end_ptr_reg[end_head_reg] : push_ptr_reg;
   assign plan_avail = plan_limit_ptr - plan_ptr_reg;
 
+  // The page limit, the next page and the burst address are registered from the ring offset. They
+  // are one cycle behind a burst's offset update, so no request is made in the cycle after a burst.
   assign page_words = 10'd512 - {1'b0, pay_offset[11:3]};
-  assign burst_cap = (page_words < {5'd0, MAX_BEATS}) ? page_words[4:0] : MAX_BEATS;
+  assign burst_cap = burst_cap_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      settle_reg    <= 1'b0;
+      burst_cap_reg <= MAX_BEATS;
+      plan_addr_reg <= 32'd0;
+      page_next_reg <= 16'd1;
+      last_page_reg <= 1'b0;
+    end else begin
+      settle_reg    <= plan_burst;
+      burst_cap_reg <= (page_words < {5'd0, MAX_BEATS}) ? page_words[4:0] : MAX_BEATS;
+      plan_addr_reg <= {pay_base[31:12], 12'd0} + {4'd0, pay_offset};
+      page_next_reg <= pay_offset[27:12] + 16'd1;
+      last_page_reg <= (pay_offset[27:12] + 16'd1 == pay_pages);
+    end
+  end
+
   assign full_burst = (plan_avail >= {2'd0, burst_cap});
   assign tail_burst = plan_end_known && (plan_avail != {PTR_W{1'b0}});
   assign burst_beats = full_burst ? burst_cap : plan_avail[4:0];
-  assign burst_due = (plan_state_reg == PLAN_RUN) && !trunc_reg[plan_slot_reg] &&
+  assign burst_due = (plan_state_reg == PLAN_RUN) && !settle_reg && !trunc_reg[plan_slot_reg] &&
       (full_burst || tail_burst);
   assign discard_beats = (plan_avail > {2'd0, MAX_BEATS}) ? MAX_BEATS : plan_avail[4:0];
-  assign discard_due = (plan_state_reg == PLAN_RUN) && trunc_reg[plan_slot_reg] &&
+  assign discard_due = (plan_state_reg == PLAN_RUN) && !settle_reg && trunc_reg[plan_slot_reg] &&
       (plan_avail != {PTR_W{1'b0}});
-  assign plan_finish = (plan_state_reg == PLAN_RUN) && plan_end_known &&
+  assign plan_finish = (plan_state_reg == PLAN_RUN) && !settle_reg && plan_end_known &&
       (plan_avail == {PTR_W{1'b0}});
 
   // room check against the consumer, bits 2:0 of PAY_CONS are ignored
@@ -179,14 +211,18 @@ module crs_record_plan (
   assign plan_req = (burst_due && room_ok) || discard_due;
   assign plan_accept = plan_req && !desc_req && req_ready;
   assign plan_burst = plan_accept && burst_due;
-  assign offset_sum = pay_offset + burst_bytes[27:0];
+
+  // A burst never crosses a page, so it wraps the ring exactly when it ends the last page
+  assign offset_low_sum = {1'b0, pay_offset[11:0]} + {1'b0, burst_bytes[11:0]};
+  assign offset_burst = offset_low_sum[12] ? (last_page_reg ? 28'd0 : {page_next_reg, 12'd0}) :
+      {pay_offset[27:12], offset_low_sum[11:0]};
 
   assign plan_open = (plan_state_reg == PLAN_IDLE) && reserved[plan_next_slot] &&
       !plan_done_reg[plan_next_slot] && offset_valid_reg && !offset_busy_reg &&
       (pay_pages == offset_pages_reg);
 
   assign plan_pay = burst_due;
-  assign plan_addr = {pay_base[31:12], 12'd0} + {4'd0, pay_offset};
+  assign plan_addr = plan_addr_reg;
   assign plan_beats = burst_due ? burst_beats : discard_beats;
   assign plan_slot = plan_slot_reg;
 
@@ -208,25 +244,31 @@ module crs_record_plan (
           if (plan_accept) begin
             plan_ptr_reg <= plan_ptr_reg + {2'd0, burst_due ? burst_beats : discard_beats};
           end
-          if (plan_finish) plan_state_reg <= PLAN_INFO;
+          if (plan_finish) plan_state_reg <= PLAN_LENGTH;
         end
+        PLAN_LENGTH: plan_state_reg <= PLAN_INFO;
         PLAN_INFO: begin
           if (info_ready) begin
             plan_state_reg <= PLAN_IDLE;
             end_head_reg   <= ~end_head_reg;
           end
         end
-        default: plan_state_reg <= PLAN_IDLE;
       endcase
     end
   end
 
   // payload producer, ring offset and event start
   assign pay_offset_write = plan_burst || (offset_busy_reg && offset_step_reg == 5'd1);
-  assign pay_offset_next = plan_burst ? ((offset_sum >= ring_bytes) ? 28'd0 : offset_sum) : {
+  assign pay_offset_next = plan_burst ? offset_burst : {
     offset_shift[15:0] - ((offset_shift >= {1'b0, offset_pages_reg}) ? offset_pages_reg : 16'd0),
     pay_prod_count[11:0]
   };
+
+  // carry select, so that the burst length only passes the low byte
+  assign prod_low_sum = {1'b0, pay_prod_count[7:0]} + {1'b0, burst_bytes[7:0]};
+  assign prod_high = pay_prod_count[31:8];
+  assign prod_high_next = prod_high + 24'd1;
+  assign pay_prod_next = {prod_low_sum[8] ? prod_high_next : prod_high, prod_low_sum[7:0]};
 
   crs_tmr_word #(
       .WIDTH(32),
@@ -235,7 +277,7 @@ module crs_record_plan (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(plan_burst),
-      .wr_data(pay_prod_count + burst_bytes),
+      .wr_data(pay_prod_next),
       .value(pay_prod_count),
       .fix(word_fix[0])
   );
@@ -264,24 +306,30 @@ module crs_record_plan (
       .fix(word_fix[2])
   );
 
-  // The start and length are registered when the plan ends, so that the descriptor buffer's
-  // encoder is not behind the vote and the subtraction. No burst can move PAY_PROD in the cycle
-  // that the plan ends, because that cycle has no payload left.
-  assign length_next = pay_prod_count - plan_start;
+  // The start and end are registered when the plan ends and the length a cycle later, so that
+  // neither the subtraction nor the descriptor buffer's encoder is behind a vote. No burst can move
+  // PAY_PROD in the cycle that the plan ends, because that cycle has no payload left.
+  assign length_next = info_end_reg - info_start_reg;
 
   always @(posedge clk) begin
     if (plan_finish) begin
-      info_start_reg  <= plan_start;
-      info_length_reg <= length_next;
-      info_parity_reg <= {^length_next, ^plan_start};
+      info_start_reg     <= plan_start;
+      info_end_reg       <= pay_prod_count;
+      info_parity_reg[0] <= ^plan_start;
+      info_parity_reg[2] <= ^pay_prod_count;
+    end
+    if (plan_state_reg == PLAN_LENGTH) begin
+      info_length_reg    <= length_next;
+      info_parity_reg[1] <= ^length_next;
+      info_fail_reg      <= (^info_end_reg != info_parity_reg[2]);
     end
   end
 
   assign info_valid = (plan_state_reg == PLAN_INFO);
   assign info_start = info_start_reg;
   assign info_length = info_length_reg;
-  assign info_ue = info_valid &&
-      ((^info_start_reg != info_parity_reg[0]) || (^info_length_reg != info_parity_reg[1]));
+  assign info_ue = info_valid && (info_fail_reg || (^info_start_reg != info_parity_reg[0]) ||
+      (^info_length_reg != info_parity_reg[1]));
   assign cnt_truncated = info_valid && info_ready && trunc_reg[plan_slot_reg];
 
   // The byte offset inside the ring is kept beside PAY_PROD to avoid a modulo. After the ring
