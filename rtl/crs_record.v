@@ -68,6 +68,9 @@ module crs_record (
     output        err_ue,
     output [ 5:0] err_mem,
     output [15:0] err_addr,
+    output [ 2:0] err_ce_count,
+    output [ 2:0] err_ue_count,
+    output        err_lost,
 
     // tmr correction written back
     output tmr_fix,
@@ -491,7 +494,10 @@ module crs_record (
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
-      .err_addr(err_addr)
+      .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost)
   );
 
   crs_pay_fifo u_pay_fifo (
