@@ -31,7 +31,17 @@ Units
    * - ``crs_top``
      - Wiring only
    * - ``crs_regfile``
-     - AXI4-Lite slave, registers in TMR, shadow and active configuration, COMMIT, counters, interrupt, error log, bank use counts and bank window, scrub tick
+     - AXI4-Lite slave, register decode and read-out, control words, scrub tick
+   * - ``crs_reg_config``
+     - Shadow and active configuration, COMMIT and its checks, generation
+   * - ``crs_reg_ring``
+     - Descriptor and payload ring registers with their write checks, last AXI error
+   * - ``crs_reg_banks``
+     - Bank use counts, BAD flags, bank IDs and sizes, BANK_CLEAR
+   * - ``crs_reg_events``
+     - Counters and interrupt
+   * - ``crs_err_log``
+     - Error log
    * - ``crs_tmr_word``
      - One TMR register: three copies in ``crs_tmr_copy`` instances, parity per copy, vote and refresh
    * - ``crs_tmr_counter``

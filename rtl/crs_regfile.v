@@ -171,15 +171,6 @@ module crs_regfile #(
   // configuration set, one word per shadow address from 0x040, word 7 is a hole
   localparam CFG_WORDS = 20;
   localparam CFG_HOLE = 7;
-  localparam CFG_WINDOW = 0;
-  localparam CFG_HOLDOFF = 1;
-  localparam CFG_COINC = 2;
-  localparam CFG_FILTER = 3;
-  localparam CFG_MS_MIN = 4;
-  localparam CFG_WATCHDOG = 5;
-  localparam CFG_CLASSIFY = 6;
-  localparam CFG_GAIN = 8;
-  localparam CFG_THRESH = 16;
 
   // counters from 0x0C0
   localparam COUNTERS = 15;
@@ -195,12 +186,6 @@ module crs_regfile #(
   localparam FIX_TIME_LOAD_HI = 4;
   localparam FIX_GENERATION = 5;
   localparam FIX_DESC_BASE = 6;
-  localparam FIX_DESC_COUNT = 7;
-  localparam FIX_DESC_CONS = 8;
-  localparam FIX_PAY_BASE = 9;
-  localparam FIX_PAY_PAGES = 10;
-  localparam FIX_PAY_CONS = 11;
-  localparam FIX_AXI_ERR_ADDR = 12;
   localparam FIX_AXI_ERR_INFO = 13;
   localparam FIX_BANK0_ID = 14;
   localparam FIX_BANK0_SIZE = 16;
@@ -208,40 +193,6 @@ module crs_regfile #(
   localparam FIX_INIT_DONE = 19;
   localparam FIX_WORDS = 20;
   localparam FIX_TOTAL = FIX_WORDS + 2 * CFG_WORDS;
-
-  function [31:0] cfg_mask;
-    input integer index;
-    begin
-      case (index)
-        CFG_WINDOW:   cfg_mask = 32'h07FF0FFF;
-        CFG_HOLDOFF:  cfg_mask = 32'h0000FFFF;
-        CFG_COINC:    cfg_mask = 32'hFFFF001F;
-        CFG_FILTER:   cfg_mask = 32'h00000F0F;
-        CFG_MS_MIN:   cfg_mask = 32'hFFFFFFFF;
-        CFG_WATCHDOG: cfg_mask = 32'h00FFFFFF;
-        CFG_CLASSIFY: cfg_mask = 32'hFFFFFF01;
-        CFG_HOLE:     cfg_mask = 32'h00000000;
-        default:      cfg_mask = (index < CFG_THRESH) ? 32'h0FFF0FFF : 32'hFFFFFFFF;
-      endcase
-    end
-  endfunction
-
-  function [31:0] cfg_reset;
-    input integer index;
-    begin
-      case (index)
-        CFG_WINDOW:   cfg_reset = 32'h01000400;
-        CFG_HOLDOFF:  cfg_reset = 32'h00000400;
-        CFG_COINC:    cfg_reset = 32'h00400002;
-        CFG_FILTER:   cfg_reset = 32'h00000C0A;
-        CFG_MS_MIN:   cfg_reset = 32'h00000100;
-        CFG_WATCHDOG: cfg_reset = 32'h00004000;
-        CFG_CLASSIFY: cfg_reset = 32'h00000000;
-        CFG_HOLE:     cfg_reset = 32'h00000000;
-        default:      cfg_reset = (index < CFG_THRESH) ? 32'h04000400 : 32'h50505050;
-      endcase
-    end
-  endfunction
 
   // byte strobes to a bit mask
   function [31:0] strobe_mask;
@@ -275,12 +226,6 @@ module crs_regfile #(
   wire    [              31:0] time_load_lo_value;
   wire    [              15:0] time_load_hi_value;
   wire    [               7:0] generation_value;
-  wire    [              23:0] desc_base_value;
-  wire    [               3:0] desc_count_value;
-  wire    [              15:0] desc_cons_value;
-  wire    [              19:0] pay_base_value;
-  wire    [              15:0] pay_pages_value;
-  wire    [              28:0] pay_cons_value;
   wire    [              31:0] axi_err_addr_value;
   wire    [               2:0] axi_err_info_value;
   wire    [              15:0] bank_id_value       [          0:1];
@@ -303,6 +248,7 @@ module crs_regfile #(
   wire                         wr_full_strobe;
   reg                          wr_known;
   reg                          wr_refuse;
+  wire                         ring_refuse;
   wire                         wr_reg_ok;
   wire                         wr_bank_op;
 
@@ -318,30 +264,22 @@ module crs_regfile #(
 
   // commit
   wire                         commit_request;
-  wire                         commit_due;
-  wire                         commit_valid;
   wire                         commit_apply;
   wire                         commit_refuse;
-  wire    [              11:0] shadow_w;
-  wire    [              10:0] shadow_p;
-  wire    [               4:0] shadow_coinc_count;
-  wire    [              15:0] shadow_coinc_window;
-  wire    [               3:0] shadow_hp_shift;
-  wire    [               3:0] shadow_ms_shift;
-  wire                         shadow_bank_sel;
+  wire    [   32*CFG_WORDS-1:0] shadow_words;
+  wire    [   32*CFG_WORDS-1:0] active_words;
 
   // commands
   wire                         cmd_write;
   wire    [               1:0] cmd_bank_clear;
   wire                         cmd_counters_clear;
   wire                         cmd_errlog_pop;
-  reg     [               1:0] bank_clear_reg;
-  reg     [               1:0] clear_hold_reg      [          0:1];
 
   // banks
-  reg     [               1:0] use_count           [          0:1];
-  reg     [               1:0] use_zero_reg;
-  reg     [               1:0] bank_free_reg;
+  wire    [               3:0] use_count;
+  wire    [               1:0] use_zero_reg;
+  wire    [               1:0] bank_free_reg;
+  wire    [              23:0] bank_size_flat;
   wire    [               1:0] bank_held;
 
   // bank window and log reads in flight
@@ -367,7 +305,6 @@ module crs_regfile #(
   wire    [              16:0] scrub_count_next;
   reg     [              15:0] time_hi_reg;
   wire    [               1:0] slot_valid;
-  wire    [               1:0] slot_bank;
 
   integer                      k;
   genvar i;
@@ -423,15 +360,6 @@ module crs_regfile #(
   assign rd_bank = rd_node_space ? rd_addr[16] : rd_addr[8];
 
   // write checks
-  wire [15:0] desc_cons_new = (desc_cons_value & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0]);
-  wire [28:0] pay_cons_new = (pay_cons_value & ~wr_mask[31:3]) | (wr_data[31:3] & wr_mask[31:3]);
-  wire [15:0] desc_move = desc_cons_new - desc_cons_value;
-  wire [15:0] desc_room = desc_prod - desc_cons_value;
-  wire [28:0] pay_move = pay_cons_new - pay_cons_value;
-  wire [28:0] pay_room = pay_prod[31:3] - pay_cons_value;
-  wire ring_locked = ctrl_value[1] | ring_busy;
-  wire [3:0] desc_count_new = (desc_count_value & ~wr_mask[3:0]) | (wr_data[3:0] & wr_mask[3:0]);
-  wire [15:0] pay_pages_new = (pay_pages_value & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0]);
   wire [11:0] bank_size_new = (bank_size_value[wr_word[2]] & ~wr_mask[11:0]) |
       (wr_data[11:0] & wr_mask[11:0] & 12'hF7F);
   wire size_ok = (bank_size_new[6:0] <= 7'd64) & (bank_size_new[11:8] >= 4'd2) &
@@ -447,11 +375,8 @@ module crs_regfile #(
       REG_CTRL, REG_COMMIT, REG_SCRUB_INTERVAL, REG_IRQ_STATUS, REG_IRQ_ENABLE: ;
       REG_TIME_LOAD_LO, REG_TIME_LOAD_HI: ;
       REG_CMD: wr_refuse = cmd_refuse;
-      REG_DESC_BASE, REG_PAY_BASE: wr_refuse = ring_locked;
-      REG_DESC_COUNT: wr_refuse = ring_locked | (desc_count_new == 4'd0);
-      REG_PAY_PAGES: wr_refuse = ring_locked | (pay_pages_new == 16'd0);
-      REG_DESC_CONS: wr_refuse = desc_move > desc_room;
-      REG_PAY_CONS: wr_refuse = pay_move > pay_room;
+      REG_DESC_BASE, REG_PAY_BASE, REG_DESC_COUNT, REG_PAY_PAGES, REG_DESC_CONS, REG_PAY_CONS:
+      wr_refuse = ring_refuse;
       REG_BANK0_ID, REG_BANK1_ID: wr_refuse = ~bank_free_reg[wr_word[2]];
       REG_BANK0_SIZE, REG_BANK1_SIZE: wr_refuse = ~bank_free_reg[wr_word[2]] | ~size_ok;
       default: begin
@@ -481,12 +406,6 @@ module crs_regfile #(
   wire wr_is_irq_enable = wr_reg_do & (wr_word == REG_IRQ_ENABLE);
   wire wr_is_time_lo = wr_reg_do & (wr_word == REG_TIME_LOAD_LO);
   wire wr_is_time_hi = wr_reg_do & (wr_word == REG_TIME_LOAD_HI);
-  wire wr_is_desc_base = wr_reg_do & (wr_word == REG_DESC_BASE);
-  wire wr_is_desc_count = wr_reg_do & (wr_word == REG_DESC_COUNT);
-  wire wr_is_desc_cons = wr_reg_do & (wr_word == REG_DESC_CONS);
-  wire wr_is_pay_base = wr_reg_do & (wr_word == REG_PAY_BASE);
-  wire wr_is_pay_pages = wr_reg_do & (wr_word == REG_PAY_PAGES);
-  wire wr_is_pay_cons = wr_reg_do & (wr_word == REG_PAY_CONS);
   wire [1:0] wr_is_bank_id = {
     wr_reg_do & (wr_word == REG_BANK1_ID), wr_reg_do & (wr_word == REG_BANK0_ID)
   };
@@ -550,310 +469,118 @@ module crs_regfile #(
       .fix(fix_vector[FIX_TIME_LOAD_HI])
   );
 
-  // ring words
-  crs_tmr_word #(
-      .WIDTH(24),
-      .RESET(24'd0)
-  ) u_desc_base (
+  // ring registers and the last AXI error
+  crs_reg_ring u_ring (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(wr_is_desc_base),
-      .wr_data((desc_base_value & ~wr_mask[31:8]) | (wr_data[31:8] & wr_mask[31:8])),
-      .value(desc_base_value),
-      .fix(fix_vector[FIX_DESC_BASE])
+      .wr_do(wr_reg_do),
+      .wr_word(wr_word),
+      .wr_data(wr_data),
+      .wr_mask(wr_mask),
+      .wr_refuse(ring_refuse),
+      .ring_en(ctrl_value[1]),
+      .ring_busy(ring_busy),
+      .desc_prod(desc_prod),
+      .pay_prod(pay_prod[31:3]),
+      .axi_err_valid(axi_err_valid),
+      .axi_err_addr(axi_err_addr),
+      .axi_err_info(axi_err_info),
+      .desc_base(desc_base),
+      .desc_count(desc_count),
+      .desc_cons(desc_cons),
+      .pay_base(pay_base),
+      .pay_pages(pay_pages),
+      .pay_cons(pay_cons),
+      .axi_err_addr_value(axi_err_addr_value),
+      .axi_err_info_value(axi_err_info_value),
+      .fix(fix_vector[FIX_AXI_ERR_INFO:FIX_DESC_BASE])
   );
 
-  crs_tmr_word #(
-      .WIDTH(4),
-      .RESET(4'd4)
-  ) u_desc_count (
+  // configuration set and commit
+  crs_reg_config #(
+      .CFG_WORDS(CFG_WORDS)
+  ) u_config (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(wr_is_desc_count),
-      .wr_data(desc_count_new),
-      .value(desc_count_value),
-      .fix(fix_vector[FIX_DESC_COUNT])
+      .wr_do(wr_reg_do),
+      .wr_word(wr_word),
+      .wr_data(wr_data),
+      .wr_mask(wr_mask),
+      .commit_request(commit_request),
+      .boundary(boundary),
+      .bank_bad(bad_value),
+      .commit_value(commit_value),
+      .commit_apply(commit_apply),
+      .commit_refuse(commit_refuse),
+      .generation_value(generation_value),
+      .shadow_words(shadow_words),
+      .active_words(active_words),
+      .cfg_w(cfg_w),
+      .cfg_p(cfg_p),
+      .cfg_holdoff(cfg_holdoff),
+      .cfg_coinc_count(cfg_coinc_count),
+      .cfg_coinc_window(cfg_coinc_window),
+      .cfg_hp_shift(cfg_hp_shift),
+      .cfg_ms_shift(cfg_ms_shift),
+      .cfg_ms_min(cfg_ms_min),
+      .cfg_watchdog(cfg_watchdog),
+      .cfg_bank_sel(cfg_bank_sel),
+      .cfg_lowconf(cfg_lowconf),
+      .cfg_gain(cfg_gain),
+      .cfg_thresh(cfg_thresh),
+      .fix({fix_vector[FIX_GENERATION], fix_vector[FIX_COMMIT], fix_vector[FIX_TOTAL-1:FIX_WORDS]})
   );
-
-  crs_tmr_word #(
-      .WIDTH(16),
-      .RESET(16'd0)
-  ) u_desc_cons (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(wr_is_desc_cons),
-      .wr_data(desc_cons_new),
-      .value(desc_cons_value),
-      .fix(fix_vector[FIX_DESC_CONS])
-  );
-
-  crs_tmr_word #(
-      .WIDTH(20),
-      .RESET(20'd0)
-  ) u_pay_base (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(wr_is_pay_base),
-      .wr_data((pay_base_value & ~wr_mask[31:12]) | (wr_data[31:12] & wr_mask[31:12])),
-      .value(pay_base_value),
-      .fix(fix_vector[FIX_PAY_BASE])
-  );
-
-  crs_tmr_word #(
-      .WIDTH(16),
-      .RESET(16'd1)
-  ) u_pay_pages (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(wr_is_pay_pages),
-      .wr_data(pay_pages_new),
-      .value(pay_pages_value),
-      .fix(fix_vector[FIX_PAY_PAGES])
-  );
-
-  crs_tmr_word #(
-      .WIDTH(29),
-      .RESET(29'd0)
-  ) u_pay_cons (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(wr_is_pay_cons),
-      .wr_data(pay_cons_new),
-      .value(pay_cons_value),
-      .fix(fix_vector[FIX_PAY_CONS])
-  );
-
-  crs_tmr_word #(
-      .WIDTH(32),
-      .RESET(32'd0)
-  ) u_axi_err_addr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(axi_err_valid),
-      .wr_data(axi_err_addr),
-      .value(axi_err_addr_value),
-      .fix(fix_vector[FIX_AXI_ERR_ADDR])
-  );
-
-  crs_tmr_word #(
-      .WIDTH(3),
-      .RESET(3'd0)
-  ) u_axi_err_info (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(axi_err_valid),
-      .wr_data(axi_err_info),
-      .value(axi_err_info_value),
-      .fix(fix_vector[FIX_AXI_ERR_INFO])
-  );
-
-  // configuration set
-  assign shadow_w = shadow_value[CFG_WINDOW][11:0];
-  assign shadow_p = shadow_value[CFG_WINDOW][26:16];
-  assign shadow_coinc_count = shadow_value[CFG_COINC][4:0];
-  assign shadow_coinc_window = shadow_value[CFG_COINC][31:16];
-  assign shadow_hp_shift = shadow_value[CFG_FILTER][3:0];
-  assign shadow_ms_shift = shadow_value[CFG_FILTER][11:8];
-  assign shadow_bank_sel = shadow_value[CFG_CLASSIFY][0];
 
   generate
-    for (i = 0; i < CFG_WORDS; i = i + 1) begin : g_cfg
-      if (i == CFG_HOLE) begin : g_hole
-        assign shadow_value[i] = 32'd0;
-        assign active_value[i] = 32'd0;
-        assign fix_vector[FIX_WORDS+2*i] = 1'b0;
-        assign fix_vector[FIX_WORDS+2*i+1] = 1'b0;
-      end else begin : g_word
-        localparam [31:0] MASK = cfg_mask(i);
-        wire wr_shadow = wr_reg_do & (wr_word == REG_SHADOW + i);
-        wire [31:0] shadow_stored;
-        wire [31:0] active_stored;
-
-        crs_tmr_word #(
-            .WIDTH(32),
-            .RESET(cfg_reset(i))
-        ) u_shadow (
-            .clk(clk),
-            .rst_n(rst_n),
-            .wr_en(wr_shadow),
-            .wr_data(((shadow_value[i] & ~wr_mask) | (wr_data & wr_mask)) & MASK),
-            .value(shadow_stored),
-            .fix(fix_vector[FIX_WORDS+2*i])
-        );
-
-        crs_tmr_word #(
-            .WIDTH(32),
-            .RESET(cfg_reset(i))
-        ) u_active (
-            .clk(clk),
-            .rst_n(rst_n),
-            .wr_en(commit_apply),
-            .wr_data(shadow_value[i]),
-            .value(active_stored),
-            .fix(fix_vector[FIX_WORDS+2*i+1])
-        );
-
-        assign shadow_value[i] = shadow_stored & MASK;
-        assign active_value[i] = active_stored & MASK;
-      end
+    for (i = 0; i < CFG_WORDS; i = i + 1) begin : g_cfg_value
+      assign shadow_value[i] = shadow_words[32*i+:32];
+      assign active_value[i] = active_words[32*i+:32];
     end
   endgenerate
 
-  // commit, validated when it is due
-  assign commit_valid = (shadow_w >= 12'd256) & (shadow_w <= 12'd2048) & (shadow_w[4:0] == 5'd0) &
-      (shadow_p >= 11'd128) & (shadow_p <= 11'd1024) & ({1'b0, shadow_p} < shadow_w) &
-      (shadow_coinc_count >= 5'd1) & (shadow_coinc_count <= 5'd16) &
-      (shadow_coinc_window != 16'd0) & (shadow_hp_shift >= 4'd2) & (shadow_ms_shift >= 4'd4) &
-      ~bad_value[shadow_bank_sel];
-  assign commit_due = (commit_value[0] | commit_request) & boundary;
-  assign commit_apply = commit_due & commit_valid;
-  assign commit_refuse = commit_due & ~commit_valid;
-
-  crs_tmr_word #(
-      .WIDTH(2),
-      .RESET(2'd0)
-  ) u_commit (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(commit_request | commit_due),
-      .wr_data({
-        commit_refuse | (commit_value[1] & ~commit_request),
-        (commit_value[0] | commit_request) & ~commit_due
-      }),
-      .value(commit_value),
-      .fix(fix_vector[FIX_COMMIT])
-  );
-
-  crs_tmr_word #(
-      .WIDTH(8),
-      .RESET(8'd0)
-  ) u_generation (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(commit_apply),
-      .wr_data((generation_value == 8'hff) ? 8'd1 : generation_value + 8'd1),
-      .value(generation_value),
-      .fix(fix_vector[FIX_GENERATION])
-  );
-
-  assign cfg_w = active_value[CFG_WINDOW][11:0];
-  assign cfg_p = active_value[CFG_WINDOW][26:16];
-  assign cfg_holdoff = active_value[CFG_HOLDOFF][15:0];
-  assign cfg_coinc_count = active_value[CFG_COINC][4:0];
-  assign cfg_coinc_window = active_value[CFG_COINC][31:16];
-  assign cfg_hp_shift = active_value[CFG_FILTER][3:0];
-  assign cfg_ms_shift = active_value[CFG_FILTER][11:8];
-  assign cfg_ms_min = active_value[CFG_MS_MIN];
-  assign cfg_watchdog = active_value[CFG_WATCHDOG][23:0];
-  assign cfg_bank_sel = active_value[CFG_CLASSIFY][0];
-  assign cfg_lowconf = active_value[CFG_CLASSIFY][31:8];
   assign cfg_generation = generation_value;
   assign cfg_apply = commit_apply;
 
-  generate
-    for (i = 0; i < 8; i = i + 1) begin : g_gain
-      assign cfg_gain[24*i+:12] = active_value[CFG_GAIN+i][11:0];
-      assign cfg_gain[24*i+12+:12] = active_value[CFG_GAIN+i][27:16];
-    end
-    for (i = 0; i < 4; i = i + 1) begin : g_thresh
-      assign cfg_thresh[32*i+:32] = active_value[CFG_THRESH+i];
-    end
-  endgenerate
-
-  // bank use and state
   assign slot_valid = {slot_info[`CRS_SLOT_W+`CRS_SLOT_VALID], slot_info[`CRS_SLOT_VALID]};
-  assign slot_bank  = {slot_info[`CRS_SLOT_W+`CRS_SLOT_BANK], slot_info[`CRS_SLOT_BANK]};
 
-  always @(*) begin
-    for (k = 0; k < 2; k = k + 1) begin
-      use_count[k] = {1'b0, (generation_value != 8'd0) & (cfg_bank_sel == k[0])} +
-          {1'b0, slot_valid[0] & (slot_bank[0] == k[0])} +
-          {1'b0, slot_valid[1] & (slot_bank[1] == k[0])};
-    end
-  end
-
-  // bank checks use the state of the cycle before, which is the cycle a request was accepted in,
-  // and the reset configuration (generation 0) holds no bank
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      use_zero_reg  <= 2'b11;
-      bank_free_reg <= 2'b11;
-    end else begin
-      for (k = 0; k < 2; k = k + 1) begin
-        use_zero_reg[k]  <= (use_count[k] == 2'd0);
-        bank_free_reg[k] <= (use_count[k] == 2'd0) & ~bad_value[k];
-      end
-    end
-  end
-
-  // clear wins over a bad report of the same cycle, because the sweep rewrites every word
-  crs_tmr_word #(
-      .WIDTH(2),
-      .RESET(2'd0)
-  ) u_bank_bad (
+  // bank use, state, IDs and sizes
+  crs_reg_banks u_banks (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en((|bank_bad_set) | (|cmd_bank_clear)),
-      .wr_data((bad_value | bank_bad_set) & ~cmd_bank_clear),
-      .value(bad_value),
-      .fix(fix_vector[FIX_BANK_BAD])
+      .active_holds(generation_value != 8'd0),
+      .active_bank(cfg_bank_sel),
+      .slot_valid(slot_valid),
+      .slot_bank({slot_info[`CRS_SLOT_W+`CRS_SLOT_BANK], slot_info[`CRS_SLOT_BANK]}),
+      .id_write(wr_is_bank_id),
+      .size_write(wr_is_bank_size),
+      .wr_data(wr_data[15:0]),
+      .wr_mask(wr_mask[15:0]),
+      .bank_size_new(bank_size_new),
+      .cmd_bank_clear(cmd_bank_clear),
+      .bank_bad_set(bank_bad_set),
+      .bank_init_busy(bank_init_busy),
+      .bank_clear(bank_clear),
+      .bank_held(bank_held),
+      .bank_bad(bad_value),
+      .use_count(use_count),
+      .use_zero(use_zero_reg),
+      .bank_free(bank_free_reg),
+      .bank_id(bank_id),
+      .bank_size(bank_size_flat),
+      .fix({fix_vector[FIX_BANK0_SIZE+1], fix_vector[FIX_BANK0_SIZE], fix_vector[FIX_BANK0_ID+1],
+            fix_vector[FIX_BANK0_ID], fix_vector[FIX_BANK_BAD]})
   );
 
+  assign bank_bad = bad_value;
+
   generate
-    for (i = 0; i < 2; i = i + 1) begin : g_bank
-      crs_tmr_word #(
-          .WIDTH(16),
-          .RESET(16'd0)
-      ) u_id (
-          .clk(clk),
-          .rst_n(rst_n),
-          .wr_en(wr_is_bank_id[i]),
-          .wr_data((bank_id_value[i] & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0])),
-          .value(bank_id_value[i]),
-          .fix(fix_vector[FIX_BANK0_ID+i])
-      );
-
-      // a cleared bank holds no trees until software sizes it again
-      crs_tmr_word #(
-          .WIDTH(12),
-          .RESET(12'h200)
-      ) u_size (
-          .clk(clk),
-          .rst_n(rst_n),
-          .wr_en(wr_is_bank_size[i] | cmd_bank_clear[i]),
-          .wr_data(cmd_bank_clear[i] ? 12'h200 : bank_size_new),
-          .value(bank_size_value[i]),
-          .fix(fix_vector[FIX_BANK0_SIZE+i])
-      );
-
-      assign bank_id[16*i+:16] = bank_id_value[i];
-      assign bank_trees[7*i+:7] = bank_size_value[i][6:0];
-      assign bank_classes[4*i+:4] = bank_size_value[i][11:8];
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          clear_hold_reg[i] <= 2'd0;
-        end else if (cmd_bank_clear[i]) begin
-          clear_hold_reg[i] <= 2'd3;
-        end else if (clear_hold_reg[i] != 2'd0) begin
-          clear_hold_reg[i] <= clear_hold_reg[i] - 2'd1;
-        end
-      end
-
-      assign bank_held[i] = bank_init_busy[i] | cmd_bank_clear[i] | (clear_hold_reg[i] != 2'd0);
+    for (i = 0; i < 2; i = i + 1) begin : g_bank_value
+      assign bank_id_value[i] = bank_id[16*i+:16];
+      assign bank_size_value[i] = bank_size_flat[12*i+:12];
+      assign bank_trees[7*i+:7] = bank_size_flat[12*i+:7];
+      assign bank_classes[4*i+:4] = bank_size_flat[12*i+8+:4];
     end
   endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bank_clear_reg <= 2'b00;
-    end else begin
-      bank_clear_reg <= cmd_bank_clear;
-    end
-  end
-
-  assign bank_clear = bank_clear_reg;
-  assign bank_bad   = bad_value;
 
   // bank window
   crs_bank_window u_bank_window (
@@ -949,21 +676,21 @@ module crs_regfile #(
       REG_TIME_HI: rd_reg_data = {16'd0, time_hi_reg};
       REG_TIME_LOAD_LO: rd_reg_data = time_load_lo_value;
       REG_TIME_LOAD_HI: rd_reg_data = {16'd0, time_load_hi_value};
-      REG_DESC_BASE: rd_reg_data = {desc_base_value, 8'd0};
-      REG_DESC_COUNT: rd_reg_data = {28'd0, desc_count_value};
+      REG_DESC_BASE: rd_reg_data = desc_base;
+      REG_DESC_COUNT: rd_reg_data = {28'd0, desc_count};
       REG_DESC_PROD: rd_reg_data = {16'd0, desc_prod};
-      REG_DESC_CONS: rd_reg_data = {16'd0, desc_cons_value};
-      REG_PAY_BASE: rd_reg_data = {pay_base_value, 12'd0};
-      REG_PAY_PAGES: rd_reg_data = {16'd0, pay_pages_value};
+      REG_DESC_CONS: rd_reg_data = {16'd0, desc_cons};
+      REG_PAY_BASE: rd_reg_data = pay_base;
+      REG_PAY_PAGES: rd_reg_data = {16'd0, pay_pages};
       REG_PAY_PROD: rd_reg_data = pay_prod;
-      REG_PAY_CONS: rd_reg_data = {pay_cons_value, 3'd0};
+      REG_PAY_CONS: rd_reg_data = pay_cons;
       REG_ERRLOG_STATUS: rd_reg_data = {23'd0, log_overflow, 3'd0, log_count};
       REG_ERRLOG_ENTRY: rd_reg_data = 32'd0;
       REG_AXI_ERR_ADDR: rd_reg_data = axi_err_addr_value;
       REG_AXI_ERR_INFO: rd_reg_data = {29'd0, axi_err_info_value};
       REG_BANK0_STATE, REG_BANK1_STATE:
       rd_reg_data = {
-        22'd0, bank_init_busy[rd_word[2]], bad_value[rd_word[2]], 6'd0, use_count[rd_word[2]]
+        22'd0, bank_init_busy[rd_word[2]], bad_value[rd_word[2]], 6'd0, use_count[2*rd_word[2]+:2]
       };
       REG_BANK0_ID, REG_BANK1_ID: rd_reg_data = {16'd0, bank_id_value[rd_word[2]]};
       REG_BANK0_SIZE, REG_BANK1_SIZE: rd_reg_data = {20'd0, bank_size_value[rd_word[2]]};
@@ -1092,12 +819,6 @@ module crs_regfile #(
   assign ctrl_trig_en = ctrl_value[0];
   assign ctrl_ring_en = ctrl_value[1];
   assign scrub_en = ctrl_value[2];
-  assign desc_base = {desc_base_value, 8'd0};
-  assign desc_count = desc_count_value;
-  assign desc_cons = desc_cons_value;
-  assign pay_base = {pay_base_value, 12'd0};
-  assign pay_pages = pay_pages_value;
-  assign pay_cons = {pay_cons_value, 3'd0};
 
   // protection bits are ignored, and the slave only ever holds one request per path
   wire unused_inputs = &{1'b0, s_axil_awprot, s_axil_arprot, wr_valid, rd_valid, wr_addr[1:0],

@@ -20,6 +20,9 @@ rtl/crs_record.v
 rtl/crs_record_errq.v
 rtl/crs_record_plan.v
 rtl/crs_reg_events.v
+rtl/crs_reg_ring.v
+rtl/crs_reg_banks.v
+rtl/crs_reg_config.v
 rtl/crs_regfile.v
 rtl/crs_rice.v
 rtl/crs_rice_pack.v

@@ -1,7 +1,7 @@
   // instance paths from the design's hierarchy listing
   `define CRS_RING_MACRO(m) u0.u_dut.u_capture.g_ring[m].u_ring.g_macro.u_ram.u_macro
   `define CRS_BANK_MACRO(b, m) u0.u_dut.u_tree.g_bank[b].u_bank.g_macro[m].u_ram.g_macro.u_ram.u_macro
-  `define CRS_TMR_COPY(c) u0.u_dut.u_regfile.g_cfg[0].g_word.u_active.g_copy[c].u_copy
+  `define CRS_TMR_COPY(c) u0.u_dut.u_regfile.u_config.g_cfg[0].g_word.u_active.g_copy[c].u_copy
 
   task automatic flip_ring(int macro_index, int address, int bit_index);
     case (macro_index)
