@@ -100,14 +100,14 @@ module crs_desc_buf (
   reg  [                          2:0] skid_count_reg;
   reg  [               SKID_PTR_W-1:0] skid_head_reg;
   reg  [               SKID_PTR_W-1:0] skid_tail_reg;
-  reg  [                         63:0] skid_data           [0:SKID_DEPTH-1];
-  reg  [                   ADDR_W-1:0] skid_index          [0:SKID_DEPTH-1];
-  reg  [                 SKID_DEPTH-1:0] skid_parity;
+  reg  [                         63:0] skid_data                 [0:SKID_DEPTH-1];
+  reg  [                   ADDR_W-1:0] skid_index                [0:SKID_DEPTH-1];
+  reg  [               SKID_DEPTH-1:0] skid_parity;
   reg  [                   ADDR_W-1:0] rsp_index_reg;
 
   wire [                          1:0] slot_init_busy;
   wire [                          1:0] slot_rsp_valid;
-  wire [                         63:0] slot_rsp_data       [           0:1];
+  wire [                         63:0] slot_rsp_data             [           0:1];
   wire [                          1:0] slot_rsp_ue;
   // verilator lint_off UNUSEDSIGNAL
   // corrected words need no action here, the wrappers report them
@@ -140,7 +140,7 @@ module crs_desc_buf (
   wire                                 res_hold_ue;
   reg                                  res_fail;
   wire                                 pop_ue;
-  wire [                     ADDR_W-1:0] pop_index;
+  wire [                   ADDR_W-1:0] pop_index;
 
   assign init_busy = |slot_init_busy;
 
@@ -189,8 +189,7 @@ module crs_desc_buf (
     integer class_index;
     if (res_valid && !res_hold_valid_reg) begin
       for (class_index = 0; class_index < `CRS_CLASSES; class_index = class_index + 1)
-        res_hold_score_parity_reg[class_index] <=
-            ^res_scores[`CRS_SCORE_W*class_index+:`CRS_SCORE_W];
+      res_hold_score_parity_reg[class_index] <= ^res_scores[`CRS_SCORE_W*class_index+:`CRS_SCORE_W];
     end
   end
 
@@ -363,8 +362,8 @@ module crs_desc_buf (
 
   always @(posedge clk) begin
     if (stream_rsp) begin
-      skid_data[skid_tail_reg]  <= rsp_data;
-      skid_index[skid_tail_reg] <= rsp_index_reg;
+      skid_data[skid_tail_reg]   <= rsp_data;
+      skid_index[skid_tail_reg]  <= rsp_index_reg;
       skid_parity[skid_tail_reg] <= ^{rsp_index_reg, rsp_data};
     end
   end

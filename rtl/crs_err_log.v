@@ -123,7 +123,7 @@ module crs_err_log #(
   // so the pick is one compare deep rather than a chain over the sources.
   generate
     for (g = 0; g < SOURCES; g = g + 1) begin : g_pick
-      wire [MEM_W-1:0] own_mem = first_entry_reg[g*ENTRY_W+ADDR_W+:MEM_W];
+      wire [  MEM_W-1:0] own_mem = first_entry_reg[g*ENTRY_W+ADDR_W+:MEM_W];
       wire [SOURCES-1:0] beaten;
       for (h = 0; h < SOURCES; h = h + 1) begin : g_rival
         if (h == g) begin : g_self

@@ -140,7 +140,7 @@ module crs_pay_fifo (
   always @(posedge clk) begin
     if (rsp_valid) begin
       skid_data[skid_tail_reg] <= rsp_data;
-      skid_ue[skid_tail_reg]   <= rsp_ue;
+      skid_ue[skid_tail_reg] <= rsp_ue;
       skid_parity[skid_tail_reg] <= ^rsp_data;
     end
   end

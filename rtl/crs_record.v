@@ -423,8 +423,7 @@ module crs_record (
   assign req_addr = desc_req ?
       ((desc_state_reg == DESC_SECOND) ? desc_addr + DESC_HALF_BYTES : desc_addr) :
       plan_addr;
-  assign req_beats = desc_req ? ((desc_state_reg == DESC_FIX) ? FIX_BEATS : MAX_BEATS) :
-      plan_beats;
+  assign req_beats = desc_req ? ((desc_state_reg == DESC_FIX) ? FIX_BEATS : MAX_BEATS) : plan_beats;
   assign req_slot = desc_req ? head : plan_slot;
 
   // payload and responses
@@ -436,9 +435,7 @@ module crs_record (
   // descriptor words
   assign head_info = slot_info[SLOT_W*head+:SLOT_W];
   assign force_none = window_ue_reg[head];
-  assign local_flags = {
-    4'd0, force_none, window_ue_reg[head], payload_err_reg[head], trunc[head]
-  };
+  assign local_flags = {4'd0, force_none, window_ue_reg[head], payload_err_reg[head], trunc[head]};
 
   always @(*) begin
     case (ds_index)

@@ -5,8 +5,8 @@ module crs_record_errq (
     input rst_n,
 
     // reports of the fifo halves and the descriptor buffers, in memory order
-    input [3:0] new_valid,
-    input [3:0] new_ue,
+    input [ 3:0] new_valid,
+    input [ 3:0] new_ue,
     input [19:0] new_addr,
 
     output [3:0] waiting,

@@ -68,11 +68,11 @@ module crs_record_plan (
   reg  [      1:0] in_trunc_reg;
   reg  [      1:0] trunc_reg;
   reg  [      1:0] plan_done_reg;
-  reg  [      2:0] bursts_reg         [0:1];
+  reg  [      2:0] bursts_reg          [0:1];
 
   // payload input
   reg  [PTR_W-1:0] push_ptr_reg;
-  reg  [PTR_W-1:0] end_ptr_reg        [0:1];
+  reg  [PTR_W-1:0] end_ptr_reg         [0:1];
   reg              end_head_reg;
   reg              end_tail_reg;
 

@@ -9,12 +9,12 @@ module crs_reg_banks (
     input [1:0] slot_bank,
 
     // register writes and commands
-    input  [ 1:0] id_write,
-    input  [ 1:0] size_write,
-    input  [15:0] wr_data,
-    input  [15:0] wr_mask,
-    input  [11:0] bank_size_new,
-    input  [ 1:0] cmd_bank_clear,
+    input [ 1:0] id_write,
+    input [ 1:0] size_write,
+    input [15:0] wr_data,
+    input [15:0] wr_mask,
+    input [11:0] bank_size_new,
+    input [ 1:0] cmd_bank_clear,
 
     // tree engine
     input  [1:0] bank_bad_set,
@@ -110,9 +110,9 @@ module crs_reg_banks (
           .fix(fix[3+i])
       );
 
-      assign bank_id[16*i+:16] = bank_id_value[i];
+      assign bank_id[16*i+:16]   = bank_id_value[i];
       assign bank_size[12*i+:12] = bank_size_value[i];
-      assign use_count[2*i+:2] = use_count_value[i];
+      assign use_count[2*i+:2]   = use_count_value[i];
 
       always @(posedge clk) begin
         if (!rst_n) begin

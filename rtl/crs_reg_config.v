@@ -91,8 +91,8 @@ module crs_reg_config #(
     end
   endfunction
 
-  wire [31:0] shadow_value[0:CFG_WORDS-1];
-  wire [31:0] active_value[0:CFG_WORDS-1];
+  wire [31:0] shadow_value        [0:CFG_WORDS-1];
+  wire [31:0] active_value        [0:CFG_WORDS-1];
   wire        commit_due;
   wire        commit_valid;
   wire [11:0] shadow_w;

@@ -140,12 +140,12 @@ module crs_reg_events #(
           .WIDTH(32),
           .INC_W(INC_W)
       ) u_counter (
-          .clk(clk),
+          .clk  (clk),
           .rst_n(rst_n),
           .clear(counters_clear),
-          .inc(counter_inc[i]),
+          .inc  (counter_inc[i]),
           .value(counter_value[i]),
-          .fix(fix_vector[FIX_INPUTS+i])
+          .fix  (fix_vector[FIX_INPUTS+i])
       );
 
       assign counters[32*i+:32] = counter_value[i];

@@ -3,11 +3,11 @@ module crs_reg_ring (
     input rst_n,
 
     // register writes
-    input        wr_do,
-    input [ 6:0] wr_word,
-    input [31:0] wr_data,
-    input [31:0] wr_mask,
-    output reg   wr_refuse,
+    input             wr_do,
+    input      [ 6:0] wr_word,
+    input      [31:0] wr_data,
+    input      [31:0] wr_mask,
+    output reg        wr_refuse,
 
     // producers and the ring lock
     input        ring_en,
@@ -42,7 +42,7 @@ module crs_reg_ring (
   localparam [6:0] REG_PAY_CONS = 7'h2F;
 
   wire [23:0] desc_base_value;
-  wire [ 3:0] desc_count_value;
+  wire [3:0] desc_count_value;
   wire [15:0] desc_cons_value;
   wire [19:0] pay_base_value;
   wire [15:0] pay_pages_value;
@@ -167,11 +167,11 @@ module crs_reg_ring (
       .fix(fix[7])
   );
 
-  assign desc_base = {desc_base_value, 8'd0};
+  assign desc_base  = {desc_base_value, 8'd0};
   assign desc_count = desc_count_value;
-  assign desc_cons = desc_cons_value;
-  assign pay_base = {pay_base_value, 12'd0};
-  assign pay_pages = pay_pages_value;
-  assign pay_cons = {pay_cons_value, 3'd0};
+  assign desc_cons  = desc_cons_value;
+  assign pay_base   = {pay_base_value, 12'd0};
+  assign pay_pages  = pay_pages_value;
+  assign pay_cons   = {pay_cons_value, 3'd0};
 
 endmodule

@@ -228,13 +228,13 @@ module crs_regfile #(
   wire    [               7:0] generation_value;
   wire    [              31:0] axi_err_addr_value;
   wire    [               2:0] axi_err_info_value;
-  wire    [              15:0] bank_id_value       [          0:1];
-  wire    [              11:0] bank_size_value     [          0:1];
+  wire    [              15:0] bank_id_value      [          0:1];
+  wire    [              11:0] bank_size_value    [          0:1];
   wire    [               1:0] bad_value;
   wire                         init_done_value;
-  wire    [              31:0] shadow_value        [0:CFG_WORDS-1];
-  wire    [              31:0] active_value        [0:CFG_WORDS-1];
-  wire    [              31:0] counter_value       [ 0:COUNTERS-1];
+  wire    [              31:0] shadow_value       [0:CFG_WORDS-1];
+  wire    [              31:0] active_value       [0:CFG_WORDS-1];
+  wire    [              31:0] counter_value      [ 0:COUNTERS-1];
   wire    [     FIX_TOTAL-1:0] fix_vector;
   wire    [         15*32-1:0] counter_flat;
 
@@ -266,8 +266,8 @@ module crs_regfile #(
   wire                         commit_request;
   wire                         commit_apply;
   wire                         commit_refuse;
-  wire    [   32*CFG_WORDS-1:0] shadow_words;
-  wire    [   32*CFG_WORDS-1:0] active_words;
+  wire    [  32*CFG_WORDS-1:0] shadow_words;
+  wire    [  32*CFG_WORDS-1:0] active_words;
 
   // commands
   wire                         cmd_write;
@@ -567,8 +567,13 @@ module crs_regfile #(
       .bank_free(bank_free_reg),
       .bank_id(bank_id),
       .bank_size(bank_size_flat),
-      .fix({fix_vector[FIX_BANK0_SIZE+1], fix_vector[FIX_BANK0_SIZE], fix_vector[FIX_BANK0_ID+1],
-            fix_vector[FIX_BANK0_ID], fix_vector[FIX_BANK_BAD]})
+      .fix({
+        fix_vector[FIX_BANK0_SIZE+1],
+        fix_vector[FIX_BANK0_SIZE],
+        fix_vector[FIX_BANK0_ID+1],
+        fix_vector[FIX_BANK0_ID],
+        fix_vector[FIX_BANK_BAD]
+      })
   );
 
   assign bank_bad = bad_value;

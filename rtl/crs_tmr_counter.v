@@ -12,27 +12,27 @@ module crs_tmr_counter #(
 
   localparam LOW_W = INC_W + 2;
 
-  wire [  WIDTH:0] copy_word   [0:2];
-  wire [      2:0] copy_good;
-  wire [WIDTH-1:0] majority;
-  wire [  WIDTH:0] voted_word;
-  wire             mismatch;
-  wire             lone_copy;
-  wire [  INC_W:0] inc_total;
-  wire             count_write;
-  wire [  LOW_W:0] low_base;
-  wire [  LOW_W:0] low_sum;
+  wire [        WIDTH:0] copy_word        [0:2];
+  wire [            2:0] copy_good;
+  wire [      WIDTH-1:0] majority;
+  wire [        WIDTH:0] voted_word;
+  wire                   mismatch;
+  wire                   lone_copy;
+  wire [        INC_W:0] inc_total;
+  wire                   count_write;
+  wire [        LOW_W:0] low_base;
+  wire [        LOW_W:0] low_sum;
   wire [WIDTH-LOW_W-1:0] high;
   wire [WIDTH-LOW_W-1:0] high_next;
-  wire             high_parity;
-  wire             high_next_parity;
-  wire [WIDTH-1:0] count_next;
-  wire             count_parity;
-  wire             load;
-  wire [  WIDTH:0] load_word;
-  reg  [WIDTH-1:0] voted;
-  reg  [  INC_W:0] pending_reg;
-  reg              fix_reg;
+  wire                   high_parity;
+  wire                   high_next_parity;
+  wire [      WIDTH-1:0] count_next;
+  wire                   count_parity;
+  wire                   load;
+  wire [        WIDTH:0] load_word;
+  reg  [      WIDTH-1:0] voted;
+  reg  [        INC_W:0] pending_reg;
+  reg                    fix_reg;
 
   genvar i;
 

@@ -68,8 +68,11 @@ module crs_tmr_counter_checker #(
   else $error("tmr counter %m: value changed from %h to %h without a count", $past(value), value);
 
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    count_write && !clear |=> value == $past(value) + WIDTH'($past(inc_total)))
+  assert property (@(posedge clk) disable iff (!rst_n) count_write && !clear |=> value == $past(
+      value
+  ) + WIDTH'($past(
+      inc_total
+  )))
   else $error("tmr counter %m: %h plus %0d reads %h", $past(value), $past(inc_total), value);
 
   a_clear :

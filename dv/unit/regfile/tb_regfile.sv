@@ -891,8 +891,7 @@ module tb_regfile;
     foreach (saved[address]) begin
       read_reg(address[17:0], data);
       check(data == saved[address], $sformatf(
-            "register %h changed from %h to %h by writes to holes", address, saved[address],
-            data));
+            "register %h changed from %h to %h by writes to holes", address, saved[address], data));
     end
     check(holes > 32000, $sformatf("only %0d holes found", holes));
     $display("holes: %0d words read and written", holes);
