@@ -85,6 +85,7 @@ module crs_record_plan (
   reg  [     31:0] plan_addr_reg;
   reg  [     15:0] page_next_reg;
   reg              last_page_reg;
+  reg  [     23:0] prod_high_next_reg;
 
   // payload start, end and length, each with its own parity
   reg  [     31:0] info_start_reg;
@@ -138,7 +139,6 @@ module crs_record_plan (
   wire [     31:0] length_next;
   wire [      8:0] prod_low_sum;
   wire [     23:0] prod_high;
-  wire [     23:0] prod_high_next;
   wire [     31:0] pay_prod_next;
 
   // payload input, words of a truncated event go no further
@@ -180,12 +180,14 @@ module crs_record_plan (
       plan_addr_reg <= 32'd0;
       page_next_reg <= 16'd1;
       last_page_reg <= 1'b0;
+      prod_high_next_reg <= 24'd1;
     end else begin
       settle_reg    <= plan_burst;
       burst_cap_reg <= (page_words < {5'd0, MAX_BEATS}) ? page_words[4:0] : MAX_BEATS;
       plan_addr_reg <= {pay_base[31:12], 12'd0} + {4'd0, pay_offset};
       page_next_reg <= pay_offset[27:12] + 16'd1;
       last_page_reg <= (pay_offset[27:12] + 16'd1 == pay_pages);
+      prod_high_next_reg <= pay_prod_count[31:8] + 24'd1;
     end
   end
 
@@ -264,11 +266,11 @@ module crs_record_plan (
     pay_prod_count[11:0]
   };
 
-  // carry select, so that the burst length only passes the low byte
+  // Carry select, so that the burst length only passes the low byte. The incremented high part is
+  // registered, which the cycle without a request after each burst keeps current.
   assign prod_low_sum = {1'b0, pay_prod_count[7:0]} + {1'b0, burst_bytes[7:0]};
   assign prod_high = pay_prod_count[31:8];
-  assign prod_high_next = prod_high + 24'd1;
-  assign pay_prod_next = {prod_low_sum[8] ? prod_high_next : prod_high, prod_low_sum[7:0]};
+  assign pay_prod_next = {prod_low_sum[8] ? prod_high_next_reg : prod_high, prod_low_sum[7:0]};
 
   crs_tmr_word #(
       .WIDTH(32),
