@@ -173,7 +173,7 @@ Bank window port (register file to tree engine): ``bank_req_valid``, ``bank_req_
 
 Count pulse inputs: ``cnt_trigger``, ``cnt_record``, ``cnt_drop_slot``, ``cnt_drop_desc``, ``cnt_drop_desc_err``, ``cnt_retrigger``, ``cnt_frame_error``, ``cnt_watchdog``, ``cnt_truncated``, ``cnt_payload_err``, ``cnt_cand_expired``. CE and UE are counted from the error ports, TMR_FIX from the register file's own words and the ``tmr_fix`` pulses of other units. ``cfg_apply`` is high in the boundary cycle that applies, depends combinationally on ``boundary``, and ``cfg_*`` show the new set from the next cycle.
 
-Each counter is a ``crs_tmr_counter``. Its increment is added to the bitwise majority of the copies, which equals the vote unless exactly one copy passes parity. In that case the increment is held for one cycle, the refresh rewrites the copies, and the held increment is added with the next one. COUNTERS_CLEAR drops a held increment, because its event came before the clear.
+Each counter is a ``crs_tmr_counter``. Its increment is added to the bitwise majority of the copies, which equals the vote unless exactly one copy passes parity. In that case the increment is held for one cycle, the refresh rewrites the copies, and the held increment is added with the next one. COUNTERS_CLEAR drops a held increment, because its event came before the clear. Every count pulse except ``cnt_trigger`` is registered before its counter, so that a late pulse is not on the carry chain. A clear drops the registered count too, and the count of the clear's own cycle is added after it.
 
 Timebase
 --------

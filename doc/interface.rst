@@ -147,7 +147,7 @@ Payload backpressure. The readout pauses while the payload FIFO is above its hig
 
 Retriggers. Every qualified coincidence inside a hold-off counts, so the ringing of the triggering impact itself usually adds several retriggers and sets RETRIGGER on most records. The counter therefore shows hold-off activity, not independent impacts.
 
-Counters. TRIGGERS counts qualified candidates that were not retriggers. Each trigger ends as exactly one record (RECORDS) or one drop (DROPS, which is DROP_SLOT + DROP_DESC + DROP_DESC_ERR). With no event in flight, ``TRIGGERS = RECORDS + DROPS``. Each record and each trigger carries its event number, the value of TRIGGERS after the trigger's increment.
+Counters. TRIGGERS counts qualified candidates that were not retriggers. Each trigger ends as exactly one record (RECORDS) or one drop (DROPS, which is DROP_SLOT + DROP_DESC + DROP_DESC_ERR). With no event in flight, ``TRIGGERS = RECORDS + DROPS``. Each record and each trigger carries its event number, the value of TRIGGERS after the trigger's increment. TRIGGERS reads the new value from the cycle after its trigger, every other counter from the second cycle after its event.
 
 Configuration generations. Software writes the shadow copy of the configuration registers and then writes COMMIT. The shadow set is applied at the next event boundary, a cycle with no open candidate and no slot capturing. The applied set gets the next generation number (8 bits, wrapping from 255 to 1, so that generation 0 only ever names the reset configuration), triggering is held off for P frames under the new settings, and COMMIT_DONE is raised. If the shadow set is invalid when it is due (a value out of range, or BANK_SEL naming a bank that is BAD), nothing is applied, COMMIT.REFUSED is set and COMMIT_REFUSED is raised. Clearing TRIG_EN makes a boundary within W + COINC_WINDOW frames, so a commit under continuous triggering completes by clearing TRIG_EN.
 

@@ -208,7 +208,7 @@ module crs_record (
   wire              desc_finish;
   wire              desc_fix_needed;
   wire              desc_ok;
-  wire [      31:0] desc_addr;
+  reg  [      31:0] desc_addr_reg;
 
   wire              desc_req;
   wire              desc_accept;
@@ -337,7 +337,12 @@ module crs_record (
   assign desc_req = (desc_state_reg == DESC_FIRST) || (desc_state_reg == DESC_SECOND) ||
       (desc_state_reg == DESC_FIX);
   assign desc_accept = desc_req && req_ready;
-  assign desc_addr = {desc_base[31:8], 8'd0} + {8'd0, desc_prod_count & desc_mask, 8'd0};
+
+  // The descriptor address is registered. DESC_PROD, DESC_BASE and DESC_COUNT cannot change
+  // between the start of the check pass and the last descriptor burst.
+  always @(posedge clk) begin
+    desc_addr_reg <= {desc_base[31:8], 8'd0} + {8'd0, desc_prod_count & desc_mask, 8'd0};
+  end
 
   // A word that turns uncorrectable after the check pass is only seen while the descriptor
   // streams, when words 0 and 3 may have left without the flag. They are then written again
@@ -421,7 +426,7 @@ module crs_record (
   assign req_valid = desc_req || plan_req;
   assign req_kind = desc_req ? KIND_DESC : plan_pay ? KIND_PAY : KIND_DISCARD;
   assign req_addr = desc_req ?
-      ((desc_state_reg == DESC_SECOND) ? desc_addr + DESC_HALF_BYTES : desc_addr) :
+      ((desc_state_reg == DESC_SECOND) ? {desc_addr_reg[31:8], DESC_HALF_BYTES[7:0]} : desc_addr_reg) :
       plan_addr;
   assign req_beats = desc_req ? ((desc_state_reg == DESC_FIX) ? FIX_BEATS : MAX_BEATS) : plan_beats;
   assign req_slot = desc_req ? head : plan_slot;

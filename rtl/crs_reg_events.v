@@ -136,6 +136,27 @@ module crs_reg_events #(
 
   generate
     for (i = 0; i < COUNTERS; i = i + 1) begin : g_counter
+      wire [INC_W-1:0] inc;
+
+      // TRIGGERS counts in the cycle of the pulse, because the trigger numbers its events from it.
+      // The other counts are registered first, so that a late pulse is not on a counter's carry
+      // chain, and a clear drops the registered count, whose events came before it.
+      if (i == CNT_TRIGGERS) begin : g_direct
+        assign inc = counter_inc[i];
+      end else begin : g_registered
+        reg [INC_W-1:0] inc_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            inc_reg <= {INC_W{1'b0}};
+          end else begin
+            inc_reg <= counter_inc[i];
+          end
+        end
+
+        assign inc = counters_clear ? {INC_W{1'b0}} : inc_reg;
+      end
+
       crs_tmr_counter #(
           .WIDTH(32),
           .INC_W(INC_W)
@@ -143,7 +164,7 @@ module crs_reg_events #(
           .clk  (clk),
           .rst_n(rst_n),
           .clear(counters_clear),
-          .inc  (counter_inc[i]),
+          .inc  (inc),
           .value(counter_value[i]),
           .fix  (fix_vector[FIX_INPUTS+i])
       );
