@@ -31,9 +31,21 @@ Units
    * - ``crs_top``
      - Wiring only
    * - ``crs_regfile``
-     - AXI4-Lite slave, registers in TMR, shadow and active configuration, COMMIT, counters, interrupt, error log, bank use counts and bank window, scrub tick
+     - AXI4-Lite slave, register decode and read-out, control words, scrub tick
+   * - ``crs_reg_config``
+     - Shadow and active configuration, COMMIT and its checks, generation
+   * - ``crs_reg_ring``
+     - Descriptor and payload ring registers with their write checks, last AXI error
+   * - ``crs_reg_banks``
+     - Bank use counts, BAD flags, bank IDs and sizes, BANK_CLEAR
+   * - ``crs_reg_events``
+     - Counters and interrupt
+   * - ``crs_err_log``
+     - Error log
    * - ``crs_tmr_word``
      - One TMR register: three copies in ``crs_tmr_copy`` instances, parity per copy, vote and refresh
+   * - ``crs_tmr_counter``
+     - One TMR event counter with the vote of ``crs_tmr_word`` and its increment taken from the bitwise majority
    * - ``crs_timebase``
      - 48-bit time counter and ``time_sync`` load
    * - ``crs_sync2``
@@ -57,7 +69,11 @@ Units
    * - ``crs_tree``
      - Two banks, four walkers, score accumulation, argmax
    * - ``crs_record``
-     - Descriptor and payload rings, payload FIFO, AXI4 write master
+     - Descriptor reservation and sequencer, descriptor words, AXI4 write master
+   * - ``crs_record_plan``
+     - Payload input, burst planner, payload ring offset and producer
+   * - ``crs_record_errq``
+     - Error report queue of the record writer's memories
    * - ``crs_secded_enc``, ``crs_secded_dec``
      - Hsiao SECDED codec
    * - ``crs_ram_secded``
@@ -212,6 +228,8 @@ Outputs to the units: ``cfg_*`` active configuration (flattened as in the regist
 Bank window port (register file to tree engine): ``bank_req_valid``, ``bank_req_ready``, ``bank_req_write``, ``bank_req_bank``, ``bank_req_root`` (1 for the root table), ``bank_req_addr[12:0]``, ``bank_req_data[55:0]``, ``bank_rsp_valid``, ``bank_rsp_data[55:0]``, ``bank_rsp_ue``. Every request gets one response, writes included. The register file checks use counts and BAD before it issues a request.
 
 Count pulse inputs: ``cnt_trigger``, ``cnt_record``, ``cnt_drop_slot``, ``cnt_drop_desc``, ``cnt_drop_desc_err``, ``cnt_retrigger``, ``cnt_frame_error``, ``cnt_watchdog``, ``cnt_truncated``, ``cnt_payload_err``, ``cnt_cand_expired``. CE and UE are counted from the error ports, TMR_FIX from the register file's own words and the ``tmr_fix`` pulses of other units. ``cfg_apply`` is high in the boundary cycle that applies, depends combinationally on ``boundary``, and ``cfg_*`` show the new set from the next cycle.
+
+Each counter is a ``crs_tmr_counter``. Its increment is added to the bitwise majority of the copies, which equals the vote unless exactly one copy passes parity. In that case the increment is held for one cycle, the refresh rewrites the copies, and the held increment is added with the next one. COUNTERS_CLEAR drops a held increment, because its event came before the clear. Every count pulse except ``cnt_trigger`` is registered before its counter, so that a late pulse is not on the carry chain. A clear drops the registered count too, and the count of the clear's own cycle is added after it.
 
 Timebase
 --------
@@ -394,6 +412,38 @@ Record writer
 -------------
 
 ``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start and the reservation count, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
+
+``crs_record_plan`` holds the payload side: the FIFO input, the burst planner, the ring offset and the TMR words PAY_PROD, payload offset and payload start. When the last burst of an event has been planned it registers the event's payload start and end, and a cycle later the length, each with one parity bit, and the descriptor buffer writes start and length from there. The page limit, the next page and the burst address are registered from the ring offset, so the planner makes no request in the cycle after a payload burst. ``crs_record_errq`` is the error queue. The sequencer, the reservation and DESC_PROD stay in ``crs_record``.
+
+Registers that hold event data for longer than one pipeline step carry check bits, and a failed check flags the event's record WINDOW_UE as an uncorrectable word would. The check is made where the word is used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Register
+     - Protection
+     - Checked
+   * - Payload FIFO skid buffer (4 x 64)
+     - parity per word
+     - when the word leaves for the AXI writer, as ``pay_ue``
+   * - Descriptor buffer skid buffer (4 x (64 + 5 index bits))
+     - parity per word and index
+     - when the word leaves, as an uncorrectable word while streaming
+   * - Feature word assembly (3 x 16)
+     - parity per feature
+     - when the fourth feature writes the word
+   * - Held tree result (class, flags, margin, 8 scores)
+     - parity per field
+     - at each of the six buffer writes, on the fields written
+   * - Payload start and length
+     - parity per word
+     - when they are written to the descriptor buffer
+   * - DESC_PROD, PAY_PROD, payload offset, payload start, reservation
+     - TMR
+     - every cycle
+
+The rest are pipeline registers that data passes once: the FIFO and descriptor buffer read stages inside ``crs_ram_secded``, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
 
