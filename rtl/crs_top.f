@@ -10,7 +10,10 @@ rtl/crs_dwt53_outq.v
 rtl/crs_dwt_sched.v
 rtl/crs_err_log.v
 rtl/crs_feature.v
+rtl/crs_feature_energy.v
+rtl/crs_feature_errq.v
 rtl/crs_front_end.v
+rtl/crs_log2_table.v
 rtl/crs_pay_fifo.v
 rtl/crs_ram_flop.v
 rtl/crs_ram_secded.v

@@ -155,3 +155,204 @@ bind crs_feature crs_feature_checker u_checker (
     .s3_valid_reg  (s3_valid_reg),
     .s3_channel_reg(s3_channel_reg)
 );
+
+module crs_feature_energy_checker (
+    input        clk,
+    input        rst_n,
+    input        event_start,
+    input        samples_done,
+    input        c97_valid,
+    input [ 3:0] c97_channel,
+    input [ 2:0] c97_band,
+    input        a5_valid,
+    input        c97_done,
+    input        init_busy,
+    input [ 1:0] s1_valid_reg,
+    input [ 3:0] s1_channel_reg,
+    input [ 2:0] s1_band_reg,
+    input [63:0] s1_lanes_reg,
+    input [ 1:0] s2_valid_reg,
+    input [ 3:0] s2_channel_reg,
+    input [ 2:0] s2_band_reg,
+    input [ 1:0] s3_valid_reg,
+    input [ 3:0] s3_channel_reg,
+    input [ 2:0] s3_band_reg,
+    input [ 1:0] s4_valid_reg,
+    input [ 3:0] s4_channel_reg,
+    input [ 2:0] s4_band_reg,
+    input [ 2:0] pass_state_reg,
+    input        samples_seen_reg,
+    input        done_seen_reg,
+    input        energy_ready
+);
+
+  localparam [2:0] PASS_IDLE = 3'd0;
+  localparam [2:0] PASS_READ = 3'd1;
+  localparam [2:0] BAND_D5 = 3'd4;
+  localparam [15:0] RAIL_HIGH = 16'h7FFF;
+  localparam [15:0] RAIL_LOW = 16'h8000;
+
+  function automatic logic at_rail(input logic [15:0] lane);
+    return lane == RAIL_HIGH || lane == RAIL_LOW;
+  endfunction
+
+  // a detail update meets an update of the same accumulator still in the pipeline
+  function automatic logic detail_in_flight(input logic [3:0] channel, input logic [2:0] band);
+    return (s1_valid_reg[0] && s1_channel_reg == channel && s1_band_reg == band) ||
+        (s2_valid_reg[0] && s2_channel_reg == channel && s2_band_reg == band) ||
+        (s3_valid_reg[0] && s3_channel_reg == channel && s3_band_reg == band) ||
+        (s4_valid_reg[0] && s4_channel_reg == channel && s4_band_reg == band);
+  endfunction
+
+  function automatic logic a5_in_flight(input logic [3:0] channel);
+    return (s1_valid_reg[1] && s1_channel_reg == channel) ||
+        (s2_valid_reg[1] && s2_channel_reg == channel) ||
+        (s3_valid_reg[1] && s3_channel_reg == channel) ||
+        (s4_valid_reg[1] && s4_channel_reg == channel);
+  endfunction
+
+  // input stream
+  a_detail_band :
+  assert property (@(posedge clk) disable iff (!rst_n) c97_valid |-> c97_band <= BAND_D5)
+  else $error("crs_feature_energy: detail coefficient of band %0d", c97_band);
+
+  a_a5_with_d5 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a5_valid |-> c97_valid && c97_band == BAND_D5)
+  else $error("crs_feature_energy: A5 coefficient without the D5 coefficient of its channel");
+
+  a_no_coefficient_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !c97_valid && !a5_valid)
+  else $error("crs_feature_energy: coefficient during the accumulator init sweep");
+
+  a_no_coefficient_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (c97_valid || a5_valid) |-> !done_seen_reg && pass_state_reg == PASS_IDLE)
+  else $error("crs_feature_energy: coefficient after c97_done or during the pass");
+
+  a_one_done_per_event :
+  assert property (@(posedge clk) disable iff (!rst_n) c97_done |-> !done_seen_reg)
+  else $error("crs_feature_energy: second c97_done in one event");
+
+  a_one_samples_done_per_event :
+  assert property (@(posedge clk) disable iff (!rst_n) samples_done |-> !samples_seen_reg)
+  else $error("crs_feature_energy: second end of samples in one event");
+
+  // read-modify-write spacing
+  a_detail_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) c97_valid |-> !detail_in_flight(
+      c97_channel, c97_band
+  ))
+  else
+    $error(
+        "crs_feature_energy: channel %0d band %0d updated again within the pipeline",
+        c97_channel,
+        c97_band
+    );
+
+  a_a5_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) a5_valid |-> !a5_in_flight(c97_channel))
+  else $error("crs_feature_energy: channel %0d A5 updated again within the pipeline", c97_channel);
+
+  // lanes
+  a_detail_lanes_unsaturated :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_reg[0] |-> !at_rail(
+      s1_lanes_reg[15:0]
+  ) && !at_rail(
+      s1_lanes_reg[31:16]
+  ))
+  else $error("crs_feature_energy: detail lane at its rail (%h)", s1_lanes_reg[31:0]);
+
+  a_a5_lanes_unsaturated :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_reg[1] |-> !at_rail(
+      s1_lanes_reg[47:32]
+  ) && !at_rail(
+      s1_lanes_reg[63:48]
+  ))
+  else $error("crs_feature_energy: A5 lane at its rail (%h)", s1_lanes_reg[63:32]);
+
+  // pass
+  a_pass_after_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_state_reg == PASS_IDLE ##1 pass_state_reg == PASS_READ |->
+      $past(
+      samples_seen_reg
+  ) && $past(
+      done_seen_reg
+  ))
+  else $error("crs_feature_energy: pass started before both ends were seen");
+
+  a_pass_after_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_state_reg == PASS_READ |-> !(|s4_valid_reg) && !(|s3_valid_reg))
+  else $error("crs_feature_energy: pass reads while an update is in flight");
+
+  a_ready_cleared_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) event_start |=> !energy_ready)
+  else $error("crs_feature_energy: energies still ready after an event start");
+
+endmodule
+
+bind crs_feature_energy crs_feature_energy_checker u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .event_start     (event_start),
+    .samples_done    (samples_done),
+    .c97_valid       (c97_valid),
+    .c97_channel     (c97_channel),
+    .c97_band        (c97_band),
+    .a5_valid        (a5_valid),
+    .c97_done        (c97_done),
+    .init_busy       (init_busy),
+    .s1_valid_reg    (s1_valid_reg),
+    .s1_channel_reg  (s1_channel_reg),
+    .s1_band_reg     (s1_band_reg),
+    .s1_lanes_reg    (s1_lanes_reg),
+    .s2_valid_reg    (s2_valid_reg),
+    .s2_channel_reg  (s2_channel_reg),
+    .s2_band_reg     (s2_band_reg),
+    .s3_valid_reg    (s3_valid_reg),
+    .s3_channel_reg  (s3_channel_reg),
+    .s3_band_reg     (s3_band_reg),
+    .s4_valid_reg    (s4_valid_reg),
+    .s4_channel_reg  (s4_channel_reg),
+    .s4_band_reg     (s4_band_reg),
+    .pass_state_reg  (pass_state_reg),
+    .samples_seen_reg(samples_seen_reg),
+    .done_seen_reg   (done_seen_reg),
+    .energy_ready    (energy_ready)
+);
+
+module crs_feature_errq_checker #(
+    parameter DEPTH = 2
+) (
+    input       clk,
+    input       rst_n,
+    input [3:0] count_reg,
+    input       err_lost,
+    input       err_valid
+);
+
+  a_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= DEPTH)
+  else $error("crs_feature_errq: %0d reports held, %0d places", count_reg, DEPTH);
+
+  a_lost_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) err_lost |=> count_reg == DEPTH)
+  else $error("crs_feature_errq: report lost with room in the queue");
+
+  a_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg != 0 |=> err_valid)
+  else $error("crs_feature_errq: held report not sent");
+
+endmodule
+
+bind crs_feature_errq crs_feature_errq_checker #(
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .count_reg(count_reg),
+    .err_lost (err_lost),
+    .err_valid(err_valid)
+);

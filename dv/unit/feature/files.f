@@ -8,6 +8,9 @@ rtl/crs_ram_secded.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
 rtl/crs_feature.v
+rtl/crs_feature_energy.v
+rtl/crs_feature_errq.v
+rtl/crs_log2_table.v
 dv/checkers/crs_feature_checker.sv
 dv/checkers/crs_ram_secded_checker.sv
 dv/unit/feature/feature_model.c

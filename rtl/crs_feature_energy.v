@@ -1,0 +1,548 @@
+`include "crs_defs.vh"
+
+module crs_feature_energy (
+    input                         clk,
+    input                         rst_n,
+    input                         event_start,
+    input                         samples_done,
+    input                         c97_valid,
+    input  [                 3:0] c97_channel,
+    input  [                 2:0] c97_band,
+    input  [                19:0] c97_fine,
+    input                         a5_valid,
+    input  [                19:0] a5_fine,
+    input                         c97_done,
+    input                         c97_ue,
+    input                         scrub_en,
+    input                         scrub_tick,
+    output                        init_busy,
+    output                        energy_ready,
+    output                        energy_ue,
+    output [7*`CRS_FEATURE_W-1:0] energy_entries,
+    output [                 5:0] report_valid,
+    output [                 5:0] report_ue,
+    output [                23:0] report_addr
+);
+
+  localparam BANDS = 6;
+  localparam PATHS = 2;
+  localparam CHANNELS = `CRS_CHANNELS;
+  localparam FINE_W = 20;
+  localparam FRACTION_W = 4;
+  localparam LANE_W = 16;
+  localparam LANES_W = 2 * LANE_W;
+  localparam SQUARE_W = 2 * LANE_W;
+  localparam CROSS_W = LANE_W + FRACTION_W + 2;
+  localparam LOW_SQUARE_W = 2 * FRACTION_W;
+  localparam SUM_W = 32;
+  localparam ACC_W = 48;
+  localparam BAND_SUM_W = ACC_W + 4;
+  localparam TOTAL_W = 56;
+  localparam GROUPS = TOTAL_W / 8;
+  localparam LOG_W = `CRS_FEATURE_W;
+  localparam ENTRIES = 7;
+  localparam [2:0] BAND_A5 = `CRS_BAND_A5;
+
+  localparam [2:0] PASS_IDLE = 3'd0;
+  localparam [2:0] PASS_READ = 3'd1;
+  localparam [2:0] PASS_TOTAL = 3'd2;
+  localparam [2:0] PASS_LOG = 3'd3;
+  localparam [2:0] PASS_FLUSH = 3'd4;
+  localparam [2:0] PASS_DONE = 3'd5;
+
+  localparam [4:0] READ_LAST = 5'd17;
+  localparam [4:0] TOTAL_LAST = 5'd5;
+  localparam [4:0] LOG_LAST = 5'd6;
+
+  // accumulate pipeline, one entry per path (details, A5)
+  reg     [             PATHS-1:0] s1_valid_reg;
+  reg     [             PATHS-1:0] s1_read_reg;
+  reg     [                   3:0] s1_channel_reg;
+  reg     [                   2:0] s1_band_reg;
+  reg     [     PATHS*LANES_W-1:0] s1_lanes_reg;
+
+  reg     [             PATHS-1:0] s2_valid_reg;
+  reg     [             PATHS-1:0] s2_read_reg;
+  reg     [                   3:0] s2_channel_reg;
+  reg     [                   2:0] s2_band_reg;
+  reg     [    PATHS*SQUARE_W-1:0] s2_high_square_reg;
+  reg     [     PATHS*CROSS_W-1:0] s2_cross_reg;
+  reg     [PATHS*LOW_SQUARE_W-1:0] s2_low_square_reg;
+
+  reg     [             PATHS-1:0] s3_valid_reg;
+  reg     [             PATHS-1:0] s3_read_reg;
+  reg     [                   3:0] s3_channel_reg;
+  reg     [                   2:0] s3_band_reg;
+  reg     [    PATHS*SQUARE_W-1:0] s3_high_square_reg;
+  reg     [       PATHS*SUM_W-1:0] s3_sum_reg;
+
+  reg     [             PATHS-1:0] s4_valid_reg;
+  reg     [                   3:0] s4_channel_reg;
+  reg     [                   2:0] s4_band_reg;
+  reg     [       PATHS*ACC_W-1:0] s4_acc_reg;
+
+  reg     [    BANDS*CHANNELS-1:0] written_reg;
+
+  // end-of-event pass
+  reg     [                   2:0] pass_state_reg;
+  reg     [                   4:0] pass_count_reg;
+  reg                              samples_seen_reg;
+  reg                              done_seen_reg;
+  reg                              event_ue_reg;
+  reg     [             BANDS-1:0] q1_read_reg;
+  reg     [             BANDS-1:0] q2_read_reg;
+  reg     [  BANDS*BAND_SUM_W-1:0] band_sum_reg;
+  reg     [           TOTAL_W-1:0] total_reg;
+
+  // log pipeline
+  reg                              g0_valid_reg;
+  reg     [                   2:0] g0_index_reg;
+  reg     [           TOTAL_W-1:0] g0_value_reg;
+  reg                              g1_valid_reg;
+  reg     [                   2:0] g1_index_reg;
+  reg     [           TOTAL_W-1:0] g1_value_reg;
+  reg     [            GROUPS-1:0] g1_any_reg;
+  reg     [          3*GROUPS-1:0] g1_position_reg;
+  reg                              g2_valid_reg;
+  reg     [                   2:0] g2_index_reg;
+  reg     [           TOTAL_W-1:0] g2_value_reg;
+  reg                              g2_zero_reg;
+  reg     [                   5:0] g2_lead_reg;
+  reg                              g3_valid_reg;
+  reg     [                   2:0] g3_index_reg;
+  reg                              g3_zero_reg;
+  reg     [                   5:0] g3_lead_reg;
+  reg     [                   7:0] g3_fraction_reg;
+  reg                              g4_valid_reg;
+  reg     [                   2:0] g4_index_reg;
+  reg     [             LOG_W-1:0] g4_log_reg;
+  reg     [     ENTRIES*LOG_W-1:0] entries_reg;
+
+  // arrays
+  wire    [             BANDS-1:0] band_init_busy;
+  reg     [             BANDS-1:0] mem_rd_valid;
+  reg     [           BANDS*4-1:0] mem_rd_addr;
+  reg     [             BANDS-1:0] mem_wr_valid;
+  reg     [           BANDS*4-1:0] mem_wr_addr;
+  reg     [       BANDS*ACC_W-1:0] mem_wr_data;
+  wire    [       BANDS*ACC_W-1:0] mem_rsp_data;
+  wire    [             BANDS-1:0] mem_rsp_ue;
+  // verilator lint_off UNUSEDSIGNAL
+  // reads have a fixed latency and a corrected word needs no action here
+  wire    [             BANDS-1:0] mem_rsp_valid;
+  wire    [             BANDS-1:0] mem_rsp_ce;
+  wire    [             BANDS-1:0] mem_scrub_wrap;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire    [     PATHS*LANES_W-1:0] lanes;
+  wire    [             PATHS-1:0] path_valid;
+  wire    [             PATHS-1:0] path_read;
+  wire    [       PATHS*ACC_W-1:0] path_old;
+  wire    [             PATHS-1:0] path_ue;
+  wire    [       PATHS*ACC_W-1:0] path_new;
+  wire                             pass_start;
+  wire                             pass_reading;
+  wire                             pipeline_busy;
+  wire    [           TOTAL_W-1:0] log_operand;
+  reg     [        BAND_SUM_W-1:0] log_band;
+  reg     [            GROUPS-1:0] group_any;
+  reg     [          3*GROUPS-1:0] group_position;
+  reg     [                   2:0] lead_group;
+  reg                              lead_found;
+  wire    [         TOTAL_W+8-1:0] fraction_source;
+  wire    [                   2:0] ratio_index;
+  wire    [                   8:0] table_value;
+  reg     [  BANDS*BAND_SUM_W-1:0] band_sum_next;
+  reg                              pass_ue;
+  integer                          b;
+  integer                          g;
+  integer                          k;
+  genvar p;
+  genvar band;
+
+  assign init_busy = |band_init_busy;
+
+  // lane packing, high lane in the lower half
+  assign path_valid = {a5_valid, c97_valid};
+  assign lanes[0+:LANES_W] = {
+    {(LANE_W - FRACTION_W) {1'b0}}, c97_fine[FRACTION_W-1:0], c97_fine[FINE_W-1:FRACTION_W]
+  };
+  assign lanes[LANES_W+:LANES_W] = {
+    {(LANE_W - FRACTION_W) {1'b0}}, a5_fine[FRACTION_W-1:0], a5_fine[FINE_W-1:FRACTION_W]
+  };
+
+  // an accumulator not written in this event reads as zero, so it is not read
+  assign path_read[0] = written_reg[{c97_band, c97_channel}];
+  assign path_read[1] = written_reg[{BAND_A5, c97_channel}];
+
+  // stage 1, packed lanes
+  always @(posedge clk) begin
+    if (!rst_n) s1_valid_reg <= {PATHS{1'b0}};
+    else s1_valid_reg <= path_valid;
+  end
+
+  always @(posedge clk) begin
+    s1_read_reg    <= path_read;
+    s1_channel_reg <= c97_channel;
+    s1_band_reg    <= c97_band;
+    s1_lanes_reg   <= lanes;
+  end
+
+  // stage 2, lane products
+  always @(posedge clk) begin
+    if (!rst_n) s2_valid_reg <= {PATHS{1'b0}};
+    else s2_valid_reg <= s1_valid_reg;
+  end
+
+  generate
+    for (p = 0; p < PATHS; p = p + 1) begin : g_path
+      wire signed [LANE_W-1:0] high_lane = s1_lanes_reg[p*LANES_W+:LANE_W];
+      // verilator lint_off UNUSEDSIGNAL
+      // the low lane carries the four fraction bits, so its upper bits are zero
+      wire [LANE_W-1:0] low_lane = s1_lanes_reg[p*LANES_W+LANE_W+:LANE_W];
+      // verilator lint_on UNUSEDSIGNAL
+      wire signed [SQUARE_W-1:0] high_square = high_lane * high_lane;
+      wire signed [CROSS_W-1:0] cross_term = (high_lane * $signed(
+          {1'b0, low_lane[FRACTION_W-1:0]}
+      )) <<< 1;
+      wire [LOW_SQUARE_W-1:0] low_square = low_lane[FRACTION_W-1:0] * low_lane[FRACTION_W-1:0];
+      wire signed [SUM_W-1:0] sum = {
+        {(SUM_W - CROSS_W - FRACTION_W) {s2_cross_reg[p*CROSS_W+CROSS_W-1]}},
+        s2_cross_reg[p*CROSS_W+:CROSS_W],
+        {FRACTION_W{1'b0}}
+      } + {{(SUM_W - LOW_SQUARE_W) {1'b0}}, s2_low_square_reg[p*LOW_SQUARE_W+:LOW_SQUARE_W]};
+
+      always @(posedge clk) begin
+        s2_high_square_reg[p*SQUARE_W+:SQUARE_W] <= high_square;
+        s2_cross_reg[p*CROSS_W+:CROSS_W] <= cross_term;
+        s2_low_square_reg[p*LOW_SQUARE_W+:LOW_SQUARE_W] <= low_square;
+      end
+
+      // stage 3, cross product at weight 16 and low product summed beside the high square
+      always @(posedge clk) begin
+        s3_high_square_reg[p*SQUARE_W+:SQUARE_W] <= s2_high_square_reg[p*SQUARE_W+:SQUARE_W];
+        s3_sum_reg[p*SUM_W+:SUM_W] <= sum;
+      end
+
+      // stage 4, accumulate; the high square is 256 times heavier than the sum
+      assign path_new[p*ACC_W+:ACC_W] = path_old[p*ACC_W+:ACC_W] +
+          {{(ACC_W - SQUARE_W - 8) {1'b0}}, s3_high_square_reg[p*SQUARE_W+:SQUARE_W], 8'd0} +
+          {{(ACC_W - SUM_W) {s3_sum_reg[p*SUM_W+SUM_W-1]}}, s3_sum_reg[p*SUM_W+:SUM_W]};
+
+      always @(posedge clk) begin
+        s4_acc_reg[p*ACC_W+:ACC_W] <= path_new[p*ACC_W+:ACC_W];
+      end
+    end
+  endgenerate
+
+  assign path_old[0+:ACC_W] = s3_read_reg[0] ? mem_rsp_data[s3_band_reg*ACC_W+:ACC_W] : {ACC_W{1'b0}};
+  assign path_old[ACC_W+:ACC_W] = s3_read_reg[1] ? mem_rsp_data[BAND_A5*ACC_W+:ACC_W] : {ACC_W{1'b0}};
+  assign path_ue[0] = s3_valid_reg[0] & s3_read_reg[0] & mem_rsp_ue[s3_band_reg];
+  assign path_ue[1] = s3_valid_reg[1] & s3_read_reg[1] & mem_rsp_ue[BAND_A5];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_reg <= {PATHS{1'b0}};
+      s4_valid_reg <= {PATHS{1'b0}};
+    end else begin
+      s3_valid_reg <= s2_valid_reg;
+      s4_valid_reg <= s3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_read_reg    <= s1_read_reg;
+    s2_channel_reg <= s1_channel_reg;
+    s2_band_reg    <= s1_band_reg;
+    s3_read_reg    <= s2_read_reg;
+    s3_channel_reg <= s2_channel_reg;
+    s3_band_reg    <= s2_band_reg;
+    s4_channel_reg <= s3_channel_reg;
+    s4_band_reg    <= s3_band_reg;
+  end
+
+  // written flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= {BANDS * CHANNELS{1'b0}};
+    end else if (event_start) begin
+      written_reg <= {BANDS * CHANNELS{1'b0}};
+    end else begin
+      if (s4_valid_reg[0]) written_reg[{s4_band_reg, s4_channel_reg}] <= 1'b1;
+      if (s4_valid_reg[1]) written_reg[{BAND_A5, s4_channel_reg}] <= 1'b1;
+    end
+  end
+
+  // array ports; the pass reads one channel of every band per cycle
+  assign pass_reading = (pass_state_reg == PASS_READ) & (pass_count_reg < CHANNELS);
+
+  always @(*) begin
+    for (b = 0; b < BANDS; b = b + 1) begin
+      if (pass_reading) begin
+        mem_rd_valid[b] = written_reg[{b[2:0], pass_count_reg[3:0]}];
+        mem_rd_addr[b*4+:4] = pass_count_reg[3:0];
+      end else if (b[2:0] == BAND_A5) begin
+        mem_rd_valid[b] = s1_valid_reg[1] & s1_read_reg[1];
+        mem_rd_addr[b*4+:4] = s1_channel_reg;
+      end else begin
+        mem_rd_valid[b] = s1_valid_reg[0] & s1_read_reg[0] & (s1_band_reg == b[2:0]);
+        mem_rd_addr[b*4+:4] = s1_channel_reg;
+      end
+      if (b[2:0] == BAND_A5) begin
+        mem_wr_valid[b] = s4_valid_reg[1];
+        mem_wr_data[b*ACC_W+:ACC_W] = s4_acc_reg[ACC_W+:ACC_W];
+      end else begin
+        mem_wr_valid[b] = s4_valid_reg[0] & (s4_band_reg == b[2:0]);
+        mem_wr_data[b*ACC_W+:ACC_W] = s4_acc_reg[0+:ACC_W];
+      end
+      mem_wr_addr[b*4+:4] = s4_channel_reg;
+    end
+  end
+
+  generate
+    for (band = 0; band < BANDS; band = band + 1) begin : g_band
+      wire [3:0] err_addr;
+
+      crs_ram_secded #(
+          .DATA_W (ACC_W),
+          .DEPTH  (CHANNELS),
+          .ADDR_W (4),
+          .BACKEND(0),
+          .MEM_ID (`CRS_MEM_ENERGY + band)
+      ) u_accumulator (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .init_start(1'b0),
+          .init_busy (band_init_busy[band]),
+          .rd_valid  (mem_rd_valid[band]),
+          .rd_addr   (mem_rd_addr[band*4+:4]),
+          .wr_valid  (mem_wr_valid[band]),
+          .wr_addr   (mem_wr_addr[band*4+:4]),
+          .wr_data   (mem_wr_data[band*ACC_W+:ACC_W]),
+          .rsp_valid (mem_rsp_valid[band]),
+          .rsp_data  (mem_rsp_data[band*ACC_W+:ACC_W]),
+          .rsp_ce    (mem_rsp_ce[band]),
+          .rsp_ue    (mem_rsp_ue[band]),
+          .scrub_en  (scrub_en),
+          .scrub_tick(scrub_tick),
+          .scrub_wrap(mem_scrub_wrap[band]),
+          .err_valid (report_valid[band]),
+          .err_ue    (report_ue[band]),
+          .err_addr  (err_addr)
+      );
+
+      assign report_addr[band*4+:4] = err_addr;
+    end
+  endgenerate
+
+  // pass control
+  assign pipeline_busy = |{s1_valid_reg, s2_valid_reg, s3_valid_reg, s4_valid_reg};
+  assign pass_start = (pass_state_reg == PASS_IDLE) & samples_seen_reg & done_seen_reg & ~pipeline_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_state_reg   <= PASS_IDLE;
+      pass_count_reg   <= 5'd0;
+      samples_seen_reg <= 1'b0;
+      done_seen_reg    <= 1'b0;
+    end else if (event_start) begin
+      pass_state_reg   <= PASS_IDLE;
+      pass_count_reg   <= 5'd0;
+      samples_seen_reg <= 1'b0;
+      done_seen_reg    <= 1'b0;
+    end else begin
+      if (samples_done) samples_seen_reg <= 1'b1;
+      if (c97_done) done_seen_reg <= 1'b1;
+      case (pass_state_reg)
+        PASS_IDLE: begin
+          if (pass_start) begin
+            pass_state_reg <= PASS_READ;
+            pass_count_reg <= 5'd0;
+          end
+        end
+        PASS_READ: begin
+          pass_count_reg <= (pass_count_reg == READ_LAST) ? 5'd0 : pass_count_reg + 5'd1;
+          if (pass_count_reg == READ_LAST) pass_state_reg <= PASS_TOTAL;
+        end
+        PASS_TOTAL: begin
+          pass_count_reg <= (pass_count_reg == TOTAL_LAST) ? 5'd0 : pass_count_reg + 5'd1;
+          if (pass_count_reg == TOTAL_LAST) pass_state_reg <= PASS_LOG;
+        end
+        PASS_LOG: begin
+          pass_count_reg <= pass_count_reg + 5'd1;
+          if (pass_count_reg == LOG_LAST) pass_state_reg <= PASS_FLUSH;
+        end
+        PASS_FLUSH: begin
+          if (g4_valid_reg & (g4_index_reg == LOG_LAST[2:0])) pass_state_reg <= PASS_DONE;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign energy_ready = (pass_state_reg == PASS_DONE);
+
+  // band sums over the sixteen channels, responses two cycles after the reads
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q1_read_reg <= {BANDS{1'b0}};
+      q2_read_reg <= {BANDS{1'b0}};
+    end else begin
+      q1_read_reg <= pass_reading ? mem_rd_valid : {BANDS{1'b0}};
+      q2_read_reg <= q1_read_reg;
+    end
+  end
+
+  always @(*) begin
+    band_sum_next = band_sum_reg;
+    pass_ue = 1'b0;
+    for (b = 0; b < BANDS; b = b + 1) begin
+      if (q2_read_reg[b]) begin
+        band_sum_next[b*BAND_SUM_W+:BAND_SUM_W] = band_sum_reg[b*BAND_SUM_W+:BAND_SUM_W] +
+            {{(BAND_SUM_W - ACC_W) {1'b0}}, mem_rsp_data[b*ACC_W+:ACC_W]};
+        pass_ue = pass_ue | mem_rsp_ue[b];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pass_start) band_sum_reg <= {BANDS * BAND_SUM_W{1'b0}};
+    else band_sum_reg <= band_sum_next;
+  end
+
+  // total of the six bands
+  always @(posedge clk) begin
+    if (pass_start) begin
+      total_reg <= {TOTAL_W{1'b0}};
+    end else if (pass_state_reg == PASS_TOTAL) begin
+      total_reg <= total_reg +
+          {{(TOTAL_W - BAND_SUM_W) {1'b0}}, band_sum_reg[pass_count_reg[2:0]*BAND_SUM_W+:BAND_SUM_W]};
+    end
+  end
+
+  // event error flag
+  always @(posedge clk) begin
+    if (!rst_n) event_ue_reg <= 1'b0;
+    else if (event_start) event_ue_reg <= 1'b0;
+    else if ((c97_done & c97_ue) | (|path_ue) | pass_ue) event_ue_reg <= 1'b1;
+  end
+
+  assign energy_ue = event_ue_reg;
+
+  // log stage 0, operand: the total first, then bands D1 to A5
+  always @(*) begin
+    case (pass_count_reg[2:0])
+      3'd1: log_band = band_sum_reg[0*BAND_SUM_W+:BAND_SUM_W];
+      3'd2: log_band = band_sum_reg[1*BAND_SUM_W+:BAND_SUM_W];
+      3'd3: log_band = band_sum_reg[2*BAND_SUM_W+:BAND_SUM_W];
+      3'd4: log_band = band_sum_reg[3*BAND_SUM_W+:BAND_SUM_W];
+      3'd5: log_band = band_sum_reg[4*BAND_SUM_W+:BAND_SUM_W];
+      default: log_band = band_sum_reg[5*BAND_SUM_W+:BAND_SUM_W];
+    endcase
+  end
+
+  assign log_operand = (pass_count_reg[2:0] == 3'd0) ? total_reg :
+      {{(TOTAL_W - BAND_SUM_W) {1'b0}}, log_band};
+
+  always @(posedge clk) begin
+    if (!rst_n) g0_valid_reg <= 1'b0;
+    else g0_valid_reg <= (pass_state_reg == PASS_LOG);
+  end
+
+  always @(posedge clk) begin
+    g0_index_reg <= pass_count_reg[2:0];
+    g0_value_reg <= log_operand;
+  end
+
+  // log stage 1, leading one inside each byte
+  always @(*) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_any[g] = |g0_value_reg[g*8+:8];
+      group_position[g*3+:3] = 3'd0;
+      for (k = 0; k < 8; k = k + 1) begin
+        if (g0_value_reg[g*8+k]) group_position[g*3+:3] = k[2:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) g1_valid_reg <= 1'b0;
+    else g1_valid_reg <= g0_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    g1_index_reg    <= g0_index_reg;
+    g1_value_reg    <= g0_value_reg;
+    g1_any_reg      <= group_any;
+    g1_position_reg <= group_position;
+  end
+
+  // log stage 2, the highest byte that holds a one
+  always @(*) begin
+    lead_group = 3'd0;
+    lead_found = 1'b0;
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      if (g1_any_reg[g]) begin
+        lead_group = g[2:0];
+        lead_found = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) g2_valid_reg <= 1'b0;
+    else g2_valid_reg <= g1_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    g2_index_reg <= g1_index_reg;
+    g2_value_reg <= g1_value_reg;
+    g2_zero_reg  <= ~lead_found;
+    g2_lead_reg  <= {lead_group, g1_position_reg[lead_group*3+:3]};
+  end
+
+  // log stage 3, the eight bits below the leading one, zero-filled under bit 8
+  assign fraction_source = {g2_value_reg, 8'd0};
+
+  always @(posedge clk) begin
+    if (!rst_n) g3_valid_reg <= 1'b0;
+    else g3_valid_reg <= g2_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    g3_index_reg    <= g2_index_reg;
+    g3_zero_reg     <= g2_zero_reg;
+    g3_lead_reg     <= g2_lead_reg;
+    g3_fraction_reg <= fraction_source[g2_lead_reg+:8];
+  end
+
+  // log stage 4, table value on top of 256 times the position
+  crs_log2_table u_table (
+      .index(g3_fraction_reg),
+      .value(table_value)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) g4_valid_reg <= 1'b0;
+    else g4_valid_reg <= g3_valid_reg;
+  end
+
+  always @(posedge clk) begin
+    g4_index_reg <= g3_index_reg;
+    g4_log_reg   <= g3_zero_reg ? {LOG_W{1'b0}} :
+        {2'b00, g3_lead_reg, 8'd0} + {{(LOG_W - 9) {1'b0}}, table_value};
+  end
+
+  // entries: ratios of D1 to A5 in 0 to 5, the total in 6
+  assign ratio_index = g4_index_reg - 3'd1;
+
+  always @(posedge clk) begin
+    if (g4_valid_reg) begin
+      if (g4_index_reg == 3'd0) entries_reg[6*LOG_W+:LOG_W] <= g4_log_reg;
+      else entries_reg[ratio_index*LOG_W+:LOG_W] <= g4_log_reg - entries_reg[6*LOG_W+:LOG_W];
+    end
+  end
+
+  assign energy_entries = entries_reg;
+
+endmodule
