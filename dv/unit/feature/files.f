@@ -12,3 +12,9 @@ dv/checkers/crs_feature_checker.sv
 dv/checkers/crs_ram_secded_checker.sv
 dv/unit/feature/feature_model.c
 dv/unit/feature/tb_feature.sv
+dv/top/crs_tb_mem_ids.sv
+dv/model/crs_dsp.c
+dv/top/crs_tb_energy.c
+dv/unit/feature/energy_model.c
+dv/unit/feature/tb_feature_energy.sv
+-LDFLAGS -lm

@@ -1,0 +1,112 @@
+package crs_tb_mem_ids_pkg;
+
+  // every SECDED wrapper and every flop array registers its path at time 0
+  string wrapper_path[$];
+  int wrapper_id[$];
+  string flop_path[$];
+  int flop_width[$];
+  int flop_depth[$];
+
+  int command_flop = -1;
+  int command_address = 0;
+  int command_bit = 0;
+  int command_epoch = 0;
+  int command_acks = 0;
+
+  function automatic bit starts_with(string text, string prefix);
+    return text.len() >= prefix.len() && text.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
+  // the flop array behind the wrapper of a memory identifier, -1 when there is none or more than one
+  function automatic int flop_of_memory(int memory);
+    int found = -1;
+    int count = 0;
+    foreach (wrapper_id[w]) begin
+      if (wrapper_id[w] != memory) continue;
+      foreach (flop_path[f]) begin
+        if (starts_with(flop_path[f], {wrapper_path[w], "."})) begin
+          found = f;
+          count++;
+        end
+      end
+    end
+    return count == 1 ? found : -1;
+  endfunction
+
+  function automatic int memory_depth(int memory);
+    int f = flop_of_memory(memory);
+    return f < 0 ? 0 : flop_depth[f];
+  endfunction
+
+  function automatic int memory_width(int memory);
+    int f = flop_of_memory(memory);
+    return f < 0 ? 0 : flop_width[f];
+  endfunction
+
+  // flip one stored bit between clock edges; returns 0 when the memory is not found
+  task automatic flip(int memory, int address, int bit_index, output bit done);
+    int f = flop_of_memory(memory);
+    done = 0;
+    if (f < 0 || address >= flop_depth[f] || bit_index >= flop_width[f]) return;
+    command_flop = f;
+    command_address = address;
+    command_bit = bit_index;
+    command_acks = 0;
+    command_epoch++;
+    wait (command_acks == 1);
+    done = 1;
+  endtask
+
+  function automatic void list_memories();
+    foreach (wrapper_id[w])
+      $display("memory %0d: %s, flop array %0d", wrapper_id[w], wrapper_path[w], flop_of_memory(wrapper_id[w]));
+  endfunction
+
+endpackage
+
+module crs_tb_mem_id #(
+    parameter MEM_ID = 0
+) ();
+  import crs_tb_mem_ids_pkg::*;
+
+  // %m may name a block inside this instance, so the path is cut at the instance name
+  initial begin
+    automatic string path = $sformatf("%m");
+    automatic int cut = path.len();
+    for (int i = 0; i + 9 <= path.len(); i++) if (path.substr(i, i + 8) == ".u_mem_id") cut = i;
+    wrapper_path.push_back(path.substr(0, cut - 1));
+    wrapper_id.push_back(MEM_ID);
+  end
+
+endmodule
+
+module crs_tb_flop_access #(
+    parameter WIDTH = 64,
+    parameter DEPTH = 64
+) ();
+  import crs_tb_mem_ids_pkg::*;
+
+  int index;
+
+  initial begin
+    index = flop_path.size();
+    flop_path.push_back($sformatf("%m"));
+    flop_width.push_back(WIDTH);
+    flop_depth.push_back(DEPTH);
+  end
+
+  always @(command_epoch) begin
+    if (command_flop == index) begin
+      crs_ram_flop.u_upset.flip_bit(command_address, command_bit);
+      command_acks++;
+    end
+  end
+
+endmodule
+
+bind crs_ram_secded crs_tb_mem_id #(.MEM_ID(MEM_ID)) u_mem_id ();
+
+bind crs_ram_flop crs_tb_flop_access #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_flop_access ();
