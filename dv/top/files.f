@@ -4,7 +4,9 @@
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
 dv/top/crs_tb_arrays.sv
+dv/top/crs_tb_mem_ids.sv
 -f dv/model/files.f
+dv/top/crs_tb_energy.c
 dv/top/crs_tb_pkg.sv
 dv/top/crs_tb_adc.sv
 dv/top/crs_tb_axil.sv

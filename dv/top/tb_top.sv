@@ -551,6 +551,7 @@ module tb_top;
   // memory upsets through the bound flip tasks
 
   `include "tb_top_upsets.svh"
+  `include "tb_top_energy.svh"
 
   // test selection; each test runs in its own process to keep the generated code apart
 
@@ -587,10 +588,12 @@ module tb_top;
   `CRS_TEST(time_load)
   `CRS_TEST(stream)
   `CRS_UPSET_TESTS
+  `CRS_ENERGY_TESTS
 
   localparam string TESTS = {"smoke generated back_to_back window_extremes pretrigger_short init_sweep ",
                              "retrigger_full clip_all commit_traffic tag_errors adc_gaps adc_stop desc_full ",
-                             "pay_full axi_errors reset_traffic bank_rules time_load stream ", `CRS_UPSET_NAMES};
+                             "pay_full axi_errors reset_traffic bank_rules time_load stream ", `CRS_UPSET_NAMES, " ",
+                             `CRS_ENERGY_NAMES};
 
   function automatic bit known_test(string name);
     string padded = {" ", TESTS, " "};

@@ -1,0 +1,146 @@
+  // band energies and the 9/7 engine at the top level; memories are found by identifier through the
+  // registry of crs_tb_mem_ids.sv
+
+  import "DPI-C" function void et_begin(input int w);
+  import "DPI-C" function void et_word(input longint word);
+  import "DPI-C" function int et_finish();
+  import "DPI-C" function int et_ratio(
+    input int band,
+    output real ratio
+  );
+
+  localparam int MEM_DWT97 = 24;
+  localparam int MEM_ENERGY = 40;
+
+  // log2 ratios (entries 56 to 61) of every published record against the float64 9/7 of its window,
+  // rebuilt from the payload; prints the worst error
+  task automatic energy_float_report();
+    real worst = 0.0;
+    string worst_at = "none";
+    int records = 0;
+    int ratios = 0;
+    int skipped = 0;
+    for (int position = 0; position < int'(u0.desc_prod_seen); position++) begin
+      longint unsigned address = longint'(u0.desc_base) + 256 * (position % u0.desc_count());
+      logic [63:0] word0 = memory_read(address);
+      logic [63:0] word2 = memory_read(address + 16);
+      logic [63:0] word4 = memory_read(address + 32);
+      logic [15:0] flags = word0[31:16];
+      int w = int'(word2[11:0]);
+      logic [31:0] start = word4[31:0];
+      int words = int'(word4[63:32]) / 8;
+      if (position + int'(u0.desc_count()) < int'(u0.desc_prod_seen) ||
+          longint'(32'(u0.pay_ptr_seen - start)) > longint'(u0.pay_size()) ||
+          flags[FLAG_TRUNCATED] || flags[FLAG_WINDOW_UE] || flags[FLAG_FE_UE]) begin
+        skipped++;
+        continue;
+      end
+      et_begin(w);
+      for (int k = 0; k < words; k++)
+        et_word(longint'(memory_read(longint'(u0.pay_base) + (longint'(start) + 8 * k) % u0.pay_size())));
+      if (et_finish() == 0) begin
+        check_fail($sformatf("energy report: event %0d payload does not decode to %0d coefficients", word0[63:32],
+                             16 * w));
+        continue;
+      end
+      records++;
+      for (int b = 0; b < 6; b++) begin
+        real expected;
+        real seen;
+        real error;
+        logic [63:0] word = memory_read(address + 8 * (10 + (56 + b) / 4));
+        logic [15:0] entry = word[16*((56+b)%4)+:16];
+        if (et_ratio(b, expected) == 0) continue;
+        seen = $itor($signed(entry)) / 256.0;
+        error = seen > expected ? seen - expected : expected - seen;
+        ratios++;
+        if (error > worst) begin
+          worst = error;
+          worst_at = $sformatf("event %0d entry %0d", word0[63:32], 56 + b);
+        end
+        check(error <= 1.0 / 64.0, $sformatf("event %0d entry %0d: %0.5f, float64 %0.5f, off by %0.5f (limit 1/64)",
+                                             word0[63:32], 56 + b, seen, expected, error));
+      end
+    end
+    check(records > 0, "energy report: no record could be rebuilt");
+    $display("energy: log2 ratio worst error %0.5f against float64 (%s) over %0d ratios of %0d records, %0d skipped",
+             worst, worst_at, ratios, records, skipped);
+  endtask
+
+  // one stored bit of a memory by identifier, between clock edges
+  task automatic flip_memory(int memory, int address, int bit_index);
+    bit done;
+    @(negedge clk);
+    crs_tb_mem_ids_pkg::flip(memory, address, bit_index, done);
+    check(done, $sformatf("memory %0d word %0d bit %0d: no flop array found to flip", memory, address, bit_index));
+  endtask
+
+  task automatic flip_word(int memory, int address, int bits);
+    int width = crs_tb_mem_ids_pkg::memory_width(memory);
+    int first = $urandom_range(width - 1);
+    flip_memory(memory, address, first);
+    if (bits == 2) flip_memory(memory, address, (first + 1 + $urandom_range(width - 2)) % width);
+    expect_logged(memory, address, bits == 2);
+    $display("energy_upset: %0d flipped bit(s) in memory %0d word %0d at frame %0d", bits, memory, address,
+             u0.u_adc.frame);
+  endtask
+
+  // double flips in an energy accumulator and a 9/7 context word, each during an event, then single flips
+  task automatic test_energy_upset();
+    int band = $urandom_range(5);
+    int context_depth;
+    int context_address;
+    logic [15:0] expect_flagged[3] = '{1, 1, 0};
+
+    crs_tb_mem_ids_pkg::list_memories();
+    for (int b = 0; b < 6; b++)
+      check(crs_tb_mem_ids_pkg::memory_depth(MEM_ENERGY + b) >= 16,
+            $sformatf("energy memory %0d: no flop array of 16 words or more found", MEM_ENERGY + b));
+    context_depth = crs_tb_mem_ids_pkg::memory_depth(MEM_DWT97);
+    check(context_depth > 0, $sformatf("9/7 context memory %0d: no flop array found", MEM_DWT97));
+    if (context_depth == 0) return;
+    context_address = $urandom_range(context_depth - 1);
+
+    bring_up(512, 128, 64);
+    u0.observed_flags = CRS_UE_FLAGS;
+
+    // the readout trails the trigger by P frames, so 350 frames after onset the event still accumulates
+    impact_in(400);
+    u0.wait_frames(400 + 350);
+    flip_word(MEM_ENERGY + band, $urandom_range(15), 2);
+    u0.wait_frames(1100);
+
+    impact_in(300, 2500.0, 12, 1);
+    u0.wait_frames(300 + 200);
+    flip_word(MEM_DWT97, context_address, 2);
+    u0.wait_frames(1100);
+
+    impact_in(300, 3500.0, 6, 2);
+    u0.wait_frames(300 + 350);
+    flip_word(MEM_ENERGY + (band + 3) % 6, $urandom_range(15), 1);
+    flip_word(MEM_DWT97, (context_address + 1) % context_depth, 1);
+    u0.wait_frames(1100);
+    finish();
+
+    check(u0.desc_prod_seen == 3, $sformatf("energy_upset: %0d records, expected 3", u0.desc_prod_seen));
+    for (int position = 0; position < 3 && position < int'(u0.desc_prod_seen); position++) begin
+      logic [63:0] word0 = memory_read(longint'(DESC_RING) + 256 * position);
+      logic [63:0] word3 = memory_read(longint'(DESC_RING) + 256 * position + 24);
+      logic [15:0] flags = word0[31:16];
+      if (expect_flagged[position][0])
+        check(flags[FLAG_WINDOW_UE] && flags[FLAG_UNCLASSIFIED] && word3[19:16] == 4'hF,
+              $sformatf("energy_upset: record %0d flags %04h class %0d, expected WINDOW_UE, UNCLASSIFIED and 15",
+                        position, flags, word3[19:16]));
+      else
+        check(!flags[FLAG_WINDOW_UE], $sformatf("energy_upset: record %0d flags %04h after single flips only",
+                                                position, flags));
+    end
+    check_flagged_records();
+    expect_counter(CNT_UE, "UE after two double flips", 2, 4);
+    expect_counter(CNT_CE, "CE after two single flips", 2, 4);
+    check_errlog();
+  endtask
+
+  `define CRS_ENERGY_TESTS `CRS_TEST(energy_upset)
+
+  `define CRS_ENERGY_NAMES "energy_upset"
