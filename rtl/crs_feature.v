@@ -11,6 +11,21 @@ module crs_feature (
     input         rd_last,
     input         rd_slot,
     input         rd_ue,
+    input         c97_valid,
+    input  [ 3:0] c97_channel,
+    input  [ 2:0] c97_band,
+    // verilator lint_off UNUSEDSIGNAL
+    // the energies are formed from the fine copies, so the integer copies are not used here
+    input  [15:0] c97_data,
+    // verilator lint_on UNUSEDSIGNAL
+    input  [19:0] c97_fine,
+    input         a5_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  [15:0] a5_data,
+    // verilator lint_on UNUSEDSIGNAL
+    input  [19:0] a5_fine,
+    input         c97_done,
+    input         c97_ue,
     output        thr_rd_valid,
     output        thr_rd_slot,
     output [ 3:0] thr_rd_channel,
@@ -59,6 +74,11 @@ module crs_feature (
   localparam [15:0] NONE = 16'hFFFF;
   localparam [15:0] CLIP_SATURATED = 16'h7FFF;
   localparam ORDER_SLOTS = 4;
+  localparam BANDS = 6;
+  localparam ENERGY_ENTRIES = 7;
+  localparam ENERGY_W = ENERGY_ENTRIES * 16;
+  localparam ERR_SOURCES = BANDS + 1;
+  localparam MEM_IDS_W = 6 * ERR_SOURCES;
 
   reg         [            1:0] state_reg;
   reg                           slot_reg;
@@ -121,6 +141,18 @@ module crs_feature (
   wire        [    STATE_W-1:0] mem_rsp_data;
   wire                          mem_rsp_ue;
   wire        [            3:0] mem_err_addr;
+  wire                          mem_err_valid;
+  wire                          mem_err_ue;
+
+  wire                          energy_init_busy;
+  wire                          energy_ready;
+  wire                          energy_ue;
+  wire        [   ENERGY_W-1:0] energy_entries;
+  wire        [      BANDS-1:0] energy_report_valid;
+  wire        [      BANDS-1:0] energy_report_ue;
+  wire        [    BANDS*4-1:0] energy_report_addr;
+  wire        [  MEM_IDS_W-1:0] report_mem;
+  reg         [           15:0] energy_entry;
 
   wire                          accept_first;
   wire                          emit_read;
@@ -159,6 +191,7 @@ module crs_feature (
   reg         [  FRAME_W*4-1:0] order_time_next;
   reg         [        4*4-1:0] order_channel_next;
   integer                       j;
+  genvar band;
 
   assign accept_first = rd_valid & rd_first & (state_reg == ST_IDLE);
   assign send_issue   = (state_reg == ST_SEND) & ~emit_done_reg;
@@ -182,7 +215,7 @@ module crs_feature (
           if (s3_valid_reg & s3_last_reg) state_reg <= ST_WAIT;
         end
         ST_WAIT: begin
-          if (tree_ready) begin
+          if (tree_ready & energy_ready) begin
             state_reg      <= ST_SEND;
             emit_index_reg <= 6'd0;
             emit_done_reg  <= 1'b0;
@@ -199,7 +232,7 @@ module crs_feature (
     end
   end
 
-  assign feat_ready = (state_reg == ST_IDLE) & ~init_busy;
+  assign feat_ready = (state_reg == ST_IDLE) & ~init_busy & ~energy_init_busy;
 
   // sample pipeline, stage 1
   always @(posedge clk) begin
@@ -311,27 +344,74 @@ module crs_feature (
       .scrub_en  (scrub_en),
       .scrub_tick(scrub_tick),
       .scrub_wrap(mem_scrub_wrap),
-      .err_valid (err_valid),
-      .err_ue    (err_ue),
+      .err_valid (mem_err_valid),
+      .err_ue    (mem_err_ue),
       .err_addr  (mem_err_addr)
   );
 
-  assign err_mem  = `CRS_MEM_FEATURE_STATE;
-  assign err_addr = {12'd0, mem_err_addr};
-
-  // one memory, so every report reaches the port
-  crs_err_count #(
-      .SOURCES(1)
-  ) u_err_count (
-      .clk(clk),
-      .rst_n(rst_n),
-      .found_valid(err_valid),
-      .found_ue(err_ue),
-      .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+  // band energies and their end-of-event pass
+  crs_feature_energy u_energy (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .event_start   (accept_first),
+      .samples_done  (s3_valid_reg & s3_last_reg),
+      .c97_valid     (c97_valid),
+      .c97_channel   (c97_channel),
+      .c97_band      (c97_band),
+      .c97_fine      (c97_fine),
+      .a5_valid      (a5_valid),
+      .a5_fine       (a5_fine),
+      .c97_done      (c97_done),
+      .c97_ue        (c97_ue),
+      .scrub_en      (scrub_en),
+      .scrub_tick    (scrub_tick),
+      .init_busy     (energy_init_busy),
+      .energy_ready  (energy_ready),
+      .energy_ue     (energy_ue),
+      .energy_entries(energy_entries),
+      .report_valid  (energy_report_valid),
+      .report_ue     (energy_report_ue),
+      .report_addr   (energy_report_addr)
   );
 
-  assign err_lost = 1'b0;
+  // error reports of all seven arrays, state first
+  assign report_mem[5:0] = `CRS_MEM_FEATURE_STATE;
+
+  generate
+    for (band = 0; band < BANDS; band = band + 1) begin : g_energy_id
+      assign report_mem[(band+1)*6+:6] = `CRS_MEM_ENERGY + band;
+    end
+  endgenerate
+
+  crs_feature_errq #(
+      .SOURCES(ERR_SOURCES),
+      .DEPTH  (2),
+      .ADDR_W (4)
+  ) u_errq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .report_valid({energy_report_valid, mem_err_valid}),
+      .report_ue   ({energy_report_ue, mem_err_ue}),
+      .report_mem  (report_mem),
+      .report_addr ({energy_report_addr, mem_err_addr}),
+      .err_valid   (err_valid),
+      .err_ue      (err_ue),
+      .err_mem     (err_mem),
+      .err_addr    (err_addr),
+      .err_lost    (err_lost)
+  );
+
+  // every word is counted, also those whose report the queue loses
+  crs_err_count #(
+      .SOURCES(ERR_SOURCES)
+  ) u_err_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .found_valid({energy_report_valid, mem_err_valid}),
+      .found_ue   ({energy_report_ue, mem_err_ue}),
+      .ce_count   (err_ce_count),
+      .ue_count   (err_ue_count)
+  );
 
   // send pipeline, read in stage 1 and data in stage 2
   always @(posedge clk) begin
@@ -418,6 +498,14 @@ module crs_feature (
     end
   end
 
+  // entries 56 to 62, whose index bits 2:0 count from 0
+  always @(*) begin
+    energy_entry = energy_entries[6*16+:16];
+    for (j = 0; j < ENERGY_ENTRIES - 1; j = j + 1) begin
+      if (e2_index_reg[2:0] == j[2:0]) energy_entry = energy_entries[j*16+:16];
+    end
+  end
+
   // entry formatting
   always @(*) begin
     entry = 16'd0;
@@ -440,6 +528,8 @@ module crs_feature (
       entry = rsp_arrived ? {{(15 - FRAME_W) {1'b0}}, rsp_duration} : 16'd0;
     end else if (e2_index_reg == `CRS_FV_PEAK_CHANNEL) begin
       entry = {12'd0, best_channel_reg};
+    end else begin
+      entry = energy_entry;
     end
   end
 
@@ -452,7 +542,7 @@ module crs_feature (
   always @(posedge clk) begin
     fv_index_reg <= e2_index_reg;
     fv_data_reg  <= entry;
-    fv_ue_reg    <= event_ue_reg | mem_rsp_ue;
+    fv_ue_reg    <= event_ue_reg | mem_rsp_ue | energy_ue;
   end
 
   assign fv_valid = fv_valid_reg;

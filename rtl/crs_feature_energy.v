@@ -148,6 +148,12 @@ module crs_feature_energy (
   reg     [            GROUPS-1:0] group_any;
   reg     [          3*GROUPS-1:0] group_position;
   reg     [                   2:0] lead_group;
+  reg     [                   2:0] lead_position;
+  reg     [                   7:0] fraction;
+  reg                              detail_written;
+  reg     [             ACC_W-1:0] detail_rsp_data;
+  reg                              detail_rsp_ue;
+  reg     [        BAND_SUM_W-1:0] total_addend;
   reg                              lead_found;
   wire    [         TOTAL_W+8-1:0] fraction_source;
   wire    [                   2:0] ratio_index;
@@ -172,7 +178,14 @@ module crs_feature_energy (
   };
 
   // an accumulator not written in this event reads as zero, so it is not read
-  assign path_read[0] = written_reg[{c97_band, c97_channel}];
+  always @(*) begin
+    detail_written = 1'b0;
+    for (b = 0; b < BANDS - 1; b = b + 1) begin
+      if (c97_band == b[2:0]) detail_written = written_reg[{b[2:0], c97_channel}];
+    end
+  end
+
+  assign path_read[0] = detail_written;
   assign path_read[1] = written_reg[{BAND_A5, c97_channel}];
 
   // stage 1, packed lanes
@@ -235,9 +248,20 @@ module crs_feature_energy (
     end
   endgenerate
 
-  assign path_old[0+:ACC_W] = s3_read_reg[0] ? mem_rsp_data[s3_band_reg*ACC_W+:ACC_W] : {ACC_W{1'b0}};
+  always @(*) begin
+    detail_rsp_data = {ACC_W{1'b0}};
+    detail_rsp_ue   = 1'b0;
+    for (b = 0; b < BANDS - 1; b = b + 1) begin
+      if (s3_band_reg == b[2:0]) begin
+        detail_rsp_data = mem_rsp_data[b*ACC_W+:ACC_W];
+        detail_rsp_ue   = mem_rsp_ue[b];
+      end
+    end
+  end
+
+  assign path_old[0+:ACC_W] = s3_read_reg[0] ? detail_rsp_data : {ACC_W{1'b0}};
   assign path_old[ACC_W+:ACC_W] = s3_read_reg[1] ? mem_rsp_data[BAND_A5*ACC_W+:ACC_W] : {ACC_W{1'b0}};
-  assign path_ue[0] = s3_valid_reg[0] & s3_read_reg[0] & mem_rsp_ue[s3_band_reg];
+  assign path_ue[0] = s3_valid_reg[0] & s3_read_reg[0] & detail_rsp_ue;
   assign path_ue[1] = s3_valid_reg[1] & s3_read_reg[1] & mem_rsp_ue[BAND_A5];
 
   always @(posedge clk) begin
@@ -411,12 +435,18 @@ module crs_feature_energy (
   end
 
   // total of the six bands
+  always @(*) begin
+    total_addend = {BAND_SUM_W{1'b0}};
+    for (b = 0; b < BANDS; b = b + 1) begin
+      if (pass_count_reg[2:0] == b[2:0]) total_addend = band_sum_reg[b*BAND_SUM_W+:BAND_SUM_W];
+    end
+  end
+
   always @(posedge clk) begin
     if (pass_start) begin
       total_reg <= {TOTAL_W{1'b0}};
     end else if (pass_state_reg == PASS_TOTAL) begin
-      total_reg <= total_reg +
-          {{(TOTAL_W - BAND_SUM_W) {1'b0}}, band_sum_reg[pass_count_reg[2:0]*BAND_SUM_W+:BAND_SUM_W]};
+      total_reg <= total_reg + {{(TOTAL_W - BAND_SUM_W) {1'b0}}, total_addend};
     end
   end
 
@@ -480,10 +510,12 @@ module crs_feature_energy (
   // log stage 2, the highest byte that holds a one
   always @(*) begin
     lead_group = 3'd0;
+    lead_position = 3'd0;
     lead_found = 1'b0;
     for (g = 0; g < GROUPS; g = g + 1) begin
       if (g1_any_reg[g]) begin
         lead_group = g[2:0];
+        lead_position = g1_position_reg[g*3+:3];
         lead_found = 1'b1;
       end
     end
@@ -498,11 +530,18 @@ module crs_feature_energy (
     g2_index_reg <= g1_index_reg;
     g2_value_reg <= g1_value_reg;
     g2_zero_reg  <= ~lead_found;
-    g2_lead_reg  <= {lead_group, g1_position_reg[lead_group*3+:3]};
+    g2_lead_reg  <= {lead_group, lead_position};
   end
 
   // log stage 3, the eight bits below the leading one, zero-filled under bit 8
   assign fraction_source = {g2_value_reg, 8'd0};
+
+  always @(*) begin
+    fraction = 8'd0;
+    for (k = 0; k < TOTAL_W; k = k + 1) begin
+      if (g2_lead_reg == k[5:0]) fraction = fraction_source[k+:8];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) g3_valid_reg <= 1'b0;
@@ -513,7 +552,7 @@ module crs_feature_energy (
     g3_index_reg    <= g2_index_reg;
     g3_zero_reg     <= g2_zero_reg;
     g3_lead_reg     <= g2_lead_reg;
-    g3_fraction_reg <= fraction_source[g2_lead_reg+:8];
+    g3_fraction_reg <= fraction;
   end
 
   // log stage 4, table value on top of 256 times the position

@@ -13,8 +13,6 @@ module crs_feature_errq #(
     output                      err_ue,
     output [               5:0] err_mem,
     output [              15:0] err_addr,
-    output [               2:0] err_ce_count,
-    output [               2:0] err_ue_count,
     output                      err_lost
 );
 
@@ -33,8 +31,6 @@ module crs_feature_errq #(
   reg  [        COUNT_W-1:0] fill;
   reg  [SOURCES*ENTRY_W-1:0] incoming;
   reg  [SOURCES*COUNT_W-1:0] position;
-  reg  [                2:0] ce_count;
-  reg  [                2:0] ue_count;
   reg                        lost;
   wire                       pop;
   wire [        COUNT_W-1:0] base;
@@ -48,8 +44,6 @@ module crs_feature_errq #(
     integer slot;
     fill = base;
     lost = 1'b0;
-    ce_count = 3'd0;
-    ue_count = 3'd0;
     for (source = 0; source < SOURCES; source = source + 1) begin
       incoming[source*ENTRY_W+:ENTRY_W] = {
         report_addr[source*ADDR_W+:ADDR_W], report_mem[source*6+:6], report_ue[source]
@@ -58,8 +52,6 @@ module crs_feature_errq #(
       if (report_valid[source]) begin
         if (fill == FULL) lost = 1'b1;
         else fill = fill + 1'b1;
-        if (report_ue[source]) ue_count = ue_count + 3'd1;
-        else ce_count = ce_count + 3'd1;
       end
     end
 
@@ -90,12 +82,10 @@ module crs_feature_errq #(
     err_entry_reg <= queue_reg[ENTRY_W-1:0];
   end
 
-  assign err_valid    = err_valid_reg;
-  assign err_ue       = err_entry_reg[0];
-  assign err_mem      = err_entry_reg[6:1];
-  assign err_addr     = {{16 - ADDR_W{1'b0}}, err_entry_reg[ENTRY_W-1:7]};
-  assign err_ce_count = ce_count;
-  assign err_ue_count = ue_count;
-  assign err_lost     = lost;
+  assign err_valid = err_valid_reg;
+  assign err_ue    = err_entry_reg[0];
+  assign err_mem   = err_entry_reg[6:1];
+  assign err_addr  = {{16 - ADDR_W{1'b0}}, err_entry_reg[ENTRY_W-1:7]};
+  assign err_lost  = lost;
 
 endmodule

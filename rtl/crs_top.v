@@ -50,7 +50,7 @@ module crs_top (
     output irq
 );
 
-  localparam ERR_PORTS = 8;
+  localparam ERR_PORTS = 9;
   localparam SLOTS_W = 2 * `CRS_SLOT_W;
 
   // configuration
@@ -174,6 +174,8 @@ module crs_top (
   wire slot_ue;
   wire sched_idle;
   wire dwt_init_busy;
+  wire dwt53_init_busy;
+  wire dwt97_init_busy;
   wire coef_valid;
   wire [3:0] coef_channel;
   wire [2:0] coef_band;
@@ -181,6 +183,16 @@ module crs_top (
   wire coef_first;
   wire coef_last;
   wire coef_ue;
+  wire c97_valid;
+  wire [3:0] c97_channel;
+  wire [2:0] c97_band;
+  wire [`CRS_COEF_W-1:0] c97_data;
+  wire [19:0] c97_fine;
+  wire a5_valid;
+  wire [`CRS_COEF_W-1:0] a5_data;
+  wire [19:0] a5_fine;
+  wire c97_done;
+  wire c97_ue;
   wire rice_init_busy;
   wire rice_idle;
   wire pay_valid;
@@ -231,6 +243,9 @@ module crs_top (
 
   // a slot is freed by its record or by a drop at readout start
   assign slot_free = record_slot_free | drop_free;
+
+  // readout waits for the context init sweeps of both lifting engines
+  assign dwt_init_busy = dwt53_init_busy | dwt97_init_busy;
 
   crs_regfile #(
       .ERR_PORTS(ERR_PORTS)
@@ -533,7 +548,7 @@ module crs_top (
       .slot_ue(slot_ue),
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
-      .init_busy(dwt_init_busy),
+      .init_busy(dwt53_init_busy),
       .coef_valid(coef_valid),
       .coef_channel(coef_channel),
       .coef_band(coef_band),
@@ -548,6 +563,40 @@ module crs_top (
       .err_ce_count(err_ce_count[4*3+:3]),
       .err_ue_count(err_ue_count[4*3+:3]),
       .err_lost(err_lost[4])
+  );
+
+  crs_dwt97 u_dwt97 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_valid(slot_valid),
+      .slot_channel(slot_channel),
+      .slot_level(slot_level),
+      .slot_sample(slot_sample),
+      .slot_has_sample(slot_has_sample),
+      .slot_first(slot_first),
+      .slot_last(slot_last),
+      .slot_w(slot_w),
+      .slot_ue(slot_ue),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .init_busy(dwt97_init_busy),
+      .c97_valid(c97_valid),
+      .c97_channel(c97_channel),
+      .c97_band(c97_band),
+      .c97_data(c97_data),
+      .c97_fine(c97_fine),
+      .a5_valid(a5_valid),
+      .a5_data(a5_data),
+      .a5_fine(a5_fine),
+      .c97_done(c97_done),
+      .c97_ue(c97_ue),
+      .err_valid(err_valid[8]),
+      .err_ue(err_ue[8]),
+      .err_mem(err_mem[8*6+:6]),
+      .err_addr(err_addr[8*16+:16]),
+      .err_ce_count(err_ce_count[8*3+:3]),
+      .err_ue_count(err_ue_count[8*3+:3]),
+      .err_lost(err_lost[8])
   );
 
   crs_rice u_rice (
@@ -588,6 +637,16 @@ module crs_top (
       .rd_last(rd_last),
       .rd_slot(rd_slot),
       .rd_ue(rd_ue),
+      .c97_valid(c97_valid),
+      .c97_channel(c97_channel),
+      .c97_band(c97_band),
+      .c97_data(c97_data),
+      .c97_fine(c97_fine),
+      .a5_valid(a5_valid),
+      .a5_data(a5_data),
+      .a5_fine(a5_fine),
+      .c97_done(c97_done),
+      .c97_ue(c97_ue),
       .thr_rd_valid(thr_rd_valid),
       .thr_rd_slot(thr_rd_slot),
       .thr_rd_channel(thr_rd_channel),

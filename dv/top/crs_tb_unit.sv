@@ -519,6 +519,7 @@ module crs_tb_unit
     feed.delete();
     if (model != null) crs_model_free(model);
     model = crs_model_new(INSTANCE);
+    crs_model_energies(model, 1);
     window_close.delete();
     watch_next = 0;
     watch_open.delete();

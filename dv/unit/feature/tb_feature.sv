@@ -51,9 +51,11 @@ module tb_feature;
   logic          err_ue;
   logic   [ 5:0] err_mem;
   logic   [15:0] err_addr;
-  logic [2:0] err_ce_count;
-  logic [2:0] err_ue_count;
-  logic err_lost;
+  logic   [ 2:0] err_ce_count;
+  logic   [ 2:0] err_ue_count;
+  logic          err_lost;
+  logic          c97_done = 1'b0;
+  int            c97_done_wait = -1;
 
   int            seed = 1;
   int            checks = 0;
@@ -96,6 +98,16 @@ module tb_feature;
       .rd_last       (rd_last),
       .rd_slot       (rd_slot),
       .rd_ue         (rd_ue),
+      .c97_valid     (1'b0),
+      .c97_channel   (4'd0),
+      .c97_band      (3'd0),
+      .c97_data      (16'd0),
+      .c97_fine      (20'd0),
+      .a5_valid      (1'b0),
+      .a5_data       (16'd0),
+      .a5_fine       (20'd0),
+      .c97_done      (c97_done),
+      .c97_ue        (1'b0),
       .thr_rd_valid  (thr_rd_valid),
       .thr_rd_slot   (thr_rd_slot),
       .thr_rd_channel(thr_rd_channel),
@@ -151,6 +163,13 @@ module tb_feature;
 
   assign thr_rsp_data = thr2_valid ? thr_table[thr2_slot][thr2_channel] : 48'hx;
   assign thr_rsp_ue   = thr2_valid & thr2_ue;
+
+  // the 9/7 engine ends each event with no coefficients, a varying time after the readout
+  always @(posedge clk) begin
+    c97_done <= (c97_done_wait == 0);
+    if (rst_n && rd_valid && rd_last) c97_done_wait <= 13 * int'(cycle % 97);
+    else if (c97_done_wait >= 0) c97_done_wait <= c97_done_wait - 1;
+  end
 
   // vector monitor
   always @(posedge clk) begin
