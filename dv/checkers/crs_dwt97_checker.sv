@@ -27,13 +27,16 @@ module crs_dwt97_checker (
     input logic [  9:0] finish_reg,
     input logic [ 21:1] step_pipe_reg,
     input logic [ 21:1] out_pipe_reg,
+    input logic         event_ue_next,
     input logic [171:0] lift_wide,
     input logic [ 41:0] detail_product,
     input logic [ 41:0] low_product,
     input logic [ 13:0] report_valid,
     input logic [ 13:0] report_ue,
-    input logic [  5:0] ce_pending_reg,
-    input logic [  5:0] ue_pending_reg
+    input logic [  7:0] ce_pending_reg,
+    input logic [  7:0] ue_pending_reg,
+    input logic [  7:0] lost_pending_reg,
+    input logic [  1:0] queue_count
 );
 
   localparam int LEVELS = 5;
@@ -64,6 +67,10 @@ module crs_dwt97_checker (
     return rounded >= -(44'sd1 <<< (width - 1)) && rounded < (44'sd1 <<< (width - 1));
   endfunction
 
+  // a token whose event has read an uncorrectable word carries data that may be anything
+  logic [OUT_STAGE:3] suspect;
+  always_ff @(posedge clk) suspect <= {suspect[OUT_STAGE-1:3], event_ue_next};
+
   a_no_slot_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !slot_valid)
   else fail("a_no_slot_in_init");
@@ -72,20 +79,20 @@ module crs_dwt97_checker (
   for (genvar lift = 0; lift < 4; lift++) begin : g_lift
     a_lift_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        step_pipe_reg[6+4*lift] |-> fits(lift_wide[lift*WIDE_W+:WIDE_W], VAL_W))
+        step_pipe_reg[6+4*lift] && !suspect[6+4*lift] |-> fits(lift_wide[lift*WIDE_W+:WIDE_W], VAL_W))
     else fail($sformatf("a_lift_in_range %0d", lift));
   end
 
   // scaled outputs fit their widths, the low its 26 bits
   a_detail_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_pipe_reg[OUT_STAGE-1] |-> rounded_fits(detail_product, 23, 16) &&
+      out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(detail_product, 23, 16) &&
       rounded_fits(detail_product, 19, 20))
   else fail("a_detail_fits");
 
   a_low_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_pipe_reg[OUT_STAGE-1] |-> rounded_fits(low_product, 15, VAL_W) &&
+      out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(low_product, 15, VAL_W) &&
       rounded_fits(low_product, 24, 16) && rounded_fits(low_product, 20, 20))
   else fail("a_low_fits");
 
@@ -217,7 +224,8 @@ module crs_dwt97_checker (
   else fail("a_ue_counts");
 
   a_tally_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ce_pending_reg < 6'd48 && ue_pending_reg < 6'd48)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ce_pending_reg < 8'd200 && ue_pending_reg < 8'd200 && lost_pending_reg < 8'd200)
   else fail("a_tally_bound");
 
   a_err_mem_range :
@@ -229,9 +237,31 @@ module crs_dwt97_checker (
   assert property (@(posedge clk) disable iff (!rst_n) err_ue |-> err_valid)
   else fail("a_err_ue_needs_valid");
 
-  a_lost_needs_reports :
-  assert property (@(posedge clk) disable iff (!rst_n) err_lost |-> $past(|report_valid))
-  else fail("a_lost_needs_reports");
+  // every report is logged, waits in the queue, or is owed or given one err_lost pulse
+  int reports;
+  int logged;
+  int lost;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reports <= 0;
+      logged <= 0;
+      lost <= 0;
+    end else begin
+      reports <= reports + $countones(report_valid);
+      logged <= logged + int'(err_valid);
+      lost <= lost + int'(err_lost);
+    end
+  end
+
+  a_reports_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reports == logged + int'(err_valid) + int'(queue_count) + lost + int'(err_lost) +
+      int'(lost_pending_reg))
+  else fail("a_reports_accounted");
+
+  a_queue_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2)
+  else fail("a_queue_depth");
 
   c_drain_step :
   cover property (@(posedge clk) slot_valid && step && !slot_has_sample);
@@ -270,11 +300,14 @@ bind crs_dwt97 crs_dwt97_checker u_checker (
     .finish_reg(finish_reg),
     .step_pipe_reg(step_pipe_reg),
     .out_pipe_reg(out_pipe_reg),
+    .event_ue_next(event_ue_next),
     .lift_wide(u_path.lift_wide),
     .detail_product(u_path.detail_product),
     .low_product(u_path.low_product),
     .report_valid(report_valid),
     .report_ue(report_ue),
     .ce_pending_reg(u_errq.ce_pending_reg),
-    .ue_pending_reg(u_errq.ue_pending_reg)
+    .ue_pending_reg(u_errq.ue_pending_reg),
+    .lost_pending_reg(u_errq.lost_pending_reg),
+    .queue_count(u_errq.count_reg)
 );
