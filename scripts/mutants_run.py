@@ -43,6 +43,13 @@ def read_table(path):
 def rewrite_file_list(source, rtl_copy, target):
     words = []
     for line in Path(source).read_text().splitlines():
+        # a nested list of rtl/ gets its own rewritten copy, or the test would build the unchanged design
+        nested = re.fullmatch(r"-f\s+(rtl/\S+)", line.strip())
+        if nested:
+            inner = Path(target).parent / f"nested_{Path(nested.group(1)).name}"
+            rewrite_file_list(run_tests.ROOT / nested.group(1), rtl_copy, inner)
+            words.append(f"-f {inner}")
+            continue
         line = re.sub(r"^rtl/", f"{rtl_copy}/", line.strip())
         line = re.sub(r"^(\+incdir\+|-I\s*)rtl(/|$)", rf"\g<1>{rtl_copy}\2", line)
         words.append(line)
