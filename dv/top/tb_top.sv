@@ -210,6 +210,7 @@ module tb_top;
     while (u0.u_adc.playback) u0.wait_cycles(1024);
     u0.u_adc.start();
     finish();
+    energy_float_report();
   endtask
 
   task automatic test_back_to_back();

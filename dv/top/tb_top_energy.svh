@@ -32,6 +32,8 @@
       if (position + int'(u0.desc_count()) < int'(u0.desc_prod_seen) ||
           longint'(32'(u0.pay_ptr_seen - start)) > longint'(u0.pay_size()) ||
           flags[FLAG_TRUNCATED] || flags[FLAG_WINDOW_UE] || flags[FLAG_FE_UE]) begin
+        $display("energy report: record %0d (event %0d, flags %04h) skipped, payload overwritten or incomplete",
+                 position, word0[63:32], flags);
         skipped++;
         continue;
       end
