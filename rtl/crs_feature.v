@@ -144,6 +144,7 @@ module crs_feature (
   wire                          mem_err_valid;
   wire                          mem_err_ue;
 
+  wire                          state_init_busy;
   wire                          energy_init_busy;
   wire                          energy_ready;
   wire                          energy_ue;
@@ -232,7 +233,9 @@ module crs_feature (
     end
   end
 
-  assign feat_ready = (state_reg == ST_IDLE) & ~init_busy & ~energy_init_busy;
+  // the state and accumulator arrays sweep together after reset
+  assign init_busy  = state_init_busy | energy_init_busy;
+  assign feat_ready = (state_reg == ST_IDLE) & ~init_busy;
 
   // sample pipeline, stage 1
   always @(posedge clk) begin
@@ -331,7 +334,7 @@ module crs_feature (
       .clk       (clk),
       .rst_n     (rst_n),
       .init_start(1'b0),
-      .init_busy (init_busy),
+      .init_busy (state_init_busy),
       .rd_valid  (mem_rd_valid),
       .rd_addr   (mem_rd_addr),
       .wr_valid  (s3_valid_reg),

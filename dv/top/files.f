@@ -12,5 +12,6 @@ dv/top/crs_tb_adc.sv
 dv/top/crs_tb_axil.sv
 dv/top/crs_tb_axi_mem.sv
 dv/top/crs_tb_unit.sv
+dv/checkers/crs_feature_checker.sv
 dv/checkers/crs_top_checker.sv
 dv/top/tb_top.sv
