@@ -33,6 +33,8 @@ Unit tests
      - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic
    * - ``dwt97_*``
      - The 9/7 engine behind the real schedule, driven by a readout-like stream. Every coefficient and its copy with 4 fraction bits bit-exact with the reference model's fixed-point transform, per channel and band in index order, and within 2 LSB of a float64 direct convolution computed with NumPy. Every window length from 256 to 2,048, impulses at the window edges and level boundaries, full-scale square, alternating, clipped and worst-case inputs, gaps and payload pauses, back-to-back events, the last coefficient by schedule frame W + 20, one ``c97_done`` per event, single and double flips in every context and queue array, ``slot_ue``, reset in mid-event and a first event right after reset
+   * - ``feature_energy_*``
+     - Entries 56 to 62 from driven 9/7 coefficient streams against the model's energy arithmetic and table logarithm, every log2 ratio within 1/64 of the float64 9/7 of the same input, silent and full-scale bands, 3-LSB noise, one (channel, band) every 16 cycles, ``c97_done`` before, with and after ``rd_last``, ``c97_ue``, single and double flips in the accumulators with their counts and error reports
    * - ``feature_*``, ``tree_*``
      - Every vector entry against a C model, ties, no arrival, all channels clipping, back-to-back events, random ensembles of 1 to 64 trees of depth 1 to 8, ties, margins at the threshold, malformed trees, empty bank, node upsets, BANK_CLEAR, the 600-cycle budget for 64 trees
    * - ``record_*``
@@ -41,7 +43,7 @@ Unit tests
 Top-level tests
 ---------------
 
-The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an AXI4 memory model with random backpressure and error injection, and a software consumer, against the reference model. ``top_dual_sustained`` runs two instances with different instance IDs on one memory model through a testbench interconnect. The test names in ``dv/tests.list`` give the case: one impact, generated events with a 64-tree ensemble, back-to-back events, smallest and largest window and pretrigger, a trigger before the pretrigger has filled, a trigger during the init sweep, a retrigger with both slots full, all channels clipping, a commit during traffic, corrupted tags, ADC gaps and stop, full rings, AXI errors, reset in traffic, bank rules, time loads, and single and double upsets in rings, TMR words and banks. Decision latency is measured in every top-level test from window close to the descriptor's last write response.
+The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an AXI4 memory model with random backpressure and error injection, and a software consumer, against the reference model. ``top_dual_sustained`` runs two instances with different instance IDs on one memory model through a testbench interconnect. The test names in ``dv/tests.list`` give the case: one impact, generated events with a 64-tree ensemble, back-to-back events, smallest and largest window and pretrigger, a trigger before the pretrigger has filled, a trigger during the init sweep, a retrigger with both slots full, all channels clipping, a commit during traffic, corrupted tags, ADC gaps and stop, full rings, AXI errors, reset in traffic, bank rules, time loads, and single and double upsets in rings, TMR words, banks, 9/7 contexts and band energy accumulators. ``top_generated`` also rebuilds every window from its payload and checks the log2 ratios of the record against the float64 9/7. Decision latency is measured in every top-level test from window close to the descriptor's last write response.
 
 Formal proofs and coverage
 --------------------------
