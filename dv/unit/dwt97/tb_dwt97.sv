@@ -47,6 +47,7 @@ module tb_dwt97;
     input int kind
   );
   import "DPI-C" function int dwt97_over_limit();
+  import "DPI-C" function int dwt97_largest(input int band);
   import "DPI-C" function int dwt97_process_id();
 
   localparam int CHANNELS = 16;
@@ -252,6 +253,7 @@ module tb_dwt97;
   int reset_sample = -1;
   int reset_drain = -1;
   int resets = 0;
+  int init_resets = 0;
   bit reset_past = 1'b0;
 
   task automatic block_reset();
@@ -270,6 +272,18 @@ module tb_dwt97;
     ue_since_done = 1'b0;
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // now and then a second reset lands inside the init sweep
+    if (chance(30)) begin
+      repeat (rand_range(0, 12)) @(posedge clk);
+      if (init_busy) begin
+        init_resets++;
+        rst_n <= 1'b0;
+        repeat (rand_range(1, 3)) @(posedge clk);
+        rst_n <= 1'b1;
+        @(posedge clk);
+      end
+    end
     while (init_busy) @(posedge clk);
   endtask
 
@@ -804,22 +818,11 @@ module tb_dwt97;
         "last coefficient at most %0d schedule slots after frame W + %0d ends, c97_done at most %0d cycles after it",
         drain_excess, DRAIN_FRAMES, done_delay);
     $display("worst error against float64 in LSB, integer output:");
-    for (int b = 0; b < BANDS; b++)
-    $display(
-        "  %s %0.4f (4-fraction-bit copy %0.4f, reference model %0.4f)",
-        band_name(
-            b
-        ),
-        dwt97_worst(
-            b, 0
-        ),
-        dwt97_worst(
-            b, 1
-        ),
-        dwt97_worst(
-            b, 2
-        )
-    );
+    for (int b = 0; b < BANDS; b++) begin
+      $display(
+          "  %s %0.4f (copy with 4 fraction bits %0.4f, reference model %0.4f), largest magnitude %0d",
+          band_name(b), dwt97_worst(b, 0), dwt97_worst(b, 1), dwt97_worst(b, 2), dwt97_largest(b));
+    end
     for (int b = 0; b < BANDS; b++)
     if (dwt97_worst(b, 0) > run_worst) run_worst = dwt97_worst(b, 0);
     $display("worst error over the run %0.4f LSB, limit 2", run_worst);
@@ -835,7 +838,8 @@ module tb_dwt97;
     $display("events completed %0d of %0d windows", events_completed, event_total);
     if (events_completed == 0) fail("no event completed");
     if ($test$plusargs("reset_mid")) begin
-      $display("resets in mid-traffic %0d", resets);
+      $display("resets in mid-traffic %0d, of them followed by a reset in the init sweep %0d",
+               resets, init_resets);
       checks++;
       if (resets == 0) fail("no reset was applied");
     end
