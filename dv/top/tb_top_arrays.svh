@@ -91,6 +91,19 @@
   // then holds its corrected value was scrubbed, so its memory must have logged it
   int sweep_misses = 0;
 
+  // the 9/7 queue banks share one memory ID and are logged as level * 128 + bank * 64 + word
+  function automatic int logged_address(string path, int address);
+    string key = "u_dwt97.g_queue[";
+    for (int i = 0; i + key.len() + 11 <= path.len(); i++) begin
+      if (path.substr(i, i + key.len() - 1) == key) begin
+        int level = path.getc(i + key.len()) - "0";
+        int bank = path.getc(i + key.len() + 10) - "0";
+        return (level + 1) * 128 + bank * 64 + address;
+      end
+    end
+    return address;
+  endfunction
+
   task automatic sweep_deadline(int array, int address);
     repeat (2 * 8 * crs_tb_arrays_pkg::array_depth[array] + 64) @(posedge clk);
     @(negedge clk);
@@ -154,7 +167,7 @@
       int bit_index = $urandom_range(crs_tb_arrays_pkg::array_width[array] - 1);
       @(negedge clk);
       crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FLIP, array, address, bit_index);
-      expect_logged(-1, address, 0);
+      expect_logged(-1, logged_address(crs_tb_arrays_pkg::array_path[array], address), 0);
       fork
         sweep_deadline(array, address);
       join_none
