@@ -531,7 +531,7 @@ A lifting product ``P(v, m, shift)`` is ``(v * m + 2^(shift-1)) >>> shift``, wit
 
 The detail coefficient of band ``D_j`` is ``P(d[n], K, 9 + 14)`` and its energy copy ``P(d[n], K, 5 + 14)``. The next level's input is ``P(s[n], 1/K, 15)``, unrounded to the integer. At level 5 the A5 coefficient is ``P(s[n], 1/K, 9 + 15)`` and its copy ``P(s[n], 1/K, 5 + 15)``. Every intermediate is kept in the 26-bit path. The L1 norms of the maps from the input to every intermediate value, computed from the lifting steps and edge rules over five levels, are at most 4.85 (``a`` at level 2), so every intermediate stays below 39,700 for full-scale input and the 17 integer bits hold it. A neighbour sum is larger, up to 9.24 times full scale (``a[n-1] + a[n]`` at level 2, about 75,700), so ``v`` keeps one more bit and the product is 27 by 16 bits. The largest output band norm is 2.625 (D2), about 21,500 for full scale, inside 16 bits. The energy copy holds 21,500 times 16 in 20 bits. A D1 sum of 1,024 such squares stays below 2^47. The error of each step is half an internal LSB plus the constant's quantization, under 0.01 LSB of output per level, far inside the 2-LSB limit.
 
-Energy lanes. The energy copy ``c`` is split into a high lane (the signed integer part, ``h = c >>> 4``) and a low lane (the 4 fraction bits, ``l``, unsigned), so ``c*c = 256*h*h + 16*(2*h*l) + l*l``. The two lanes of one coefficient are packed in 16-bit saturating lanes and multiplied in one stage (``h*h``, ``2*h*l``, ``l*l``). The next stage sums the cross and low products into 32 bits beside ``h*h``, and a third adds ``256*h*h`` and that sum to the 48-bit accumulator, so the energy is exact. The integer part of a 20-bit copy always fits its 16-bit lane, so the pack never has to clamp. The bound checker asserts that no lane holds a rail value (-32768 or 32767), which is what a clamped lane would show and which the band bound keeps far away. Carrying the 4 fraction bits keeps a 3-LSB noise channel's A5 energy within 0.2 percent of the float value, where integer coefficients would be 30 percent off.
+Energy lanes. The energy copy ``c`` is split into a high lane (the signed integer part, ``h = c >>> 4``) and a low lane (the 4 fraction bits, ``l``, unsigned), so ``c*c = 256*h*h + 16*(2*h*l) + l*l``. The two lanes of one coefficient are packed in 16-bit saturating lanes and multiplied in one stage (``h*h``, ``2*h*l``, ``l*l``). The next stage sums the cross and low products into 32 bits beside ``h*h``, and a third adds ``256*h*h`` and that sum to the 48-bit accumulator, so the energy is exact. The integer part of a 20-bit copy always fits its 16-bit lane, so the pack never has to clamp. The bound checker asserts that no lane holds a rail value (-32768 or 32767), which is what a clamped lane would show and which the band bound keeps far away. Carrying the 4 fraction bits brings the A5 energy of a 3-LSB noise channel to within a few percent of the float value (1.7 percent median at W = 256 and 0.65 percent at W = 2048 over 300 windows of the model's arithmetic), where integer coefficients would be 30 percent off. That is not enough for the 1/64 log2 limit on such small bands (``feature_energy_noise``).
 
 Log2. ``L(E)`` for ``E > 0``: ``n`` is the position of the leading one, ``i`` the next 8 bits below it (zero-filled when ``n < 8``), and ``L = 256 * n + TABLE[i]`` with ``TABLE[i] = round(256 * log2(1 + (i + 0.5) / 256))``. ``E_total`` summed over 16 channels and six bands stays below 2^55, so ``n`` is at most 54 and ``L`` fits Q8.8. Its error is below 0.005, inside 1/128, so a ratio of two is inside 1/64.
 

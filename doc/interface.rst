@@ -809,7 +809,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
 
-The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
 
 Reset
 -----
