@@ -84,7 +84,8 @@ def mutate(row, test, timeout):
 
 
 def prove(row, work, timeout):
-    # a survivor marked equivalent is checked against the unchanged RTL with eqy
+    # a survivor marked equivalent is checked against the unchanged RTL with eqy; constant tables
+    # are mapped to logic, because eqy skips a partition that holds a memory
     root = run_tests.ROOT
     if row["equivalent"].startswith("bounded "):
         return prove_bounded(row, work, timeout)
@@ -97,9 +98,9 @@ def prove(row, work, timeout):
     macro = f"read_verilog -lib {root / 'dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v'}\n"
     config.write_text(
         f"[gold]\nread -sv -I{root}/rtl {' '.join(str(root / n) for n in sources.split())}\n"
-        f"{macro}{chparam}prep -top {top}\n\n"
+        f"{macro}{chparam}prep -top {top}\nmemory_map\n\n"
         f"[gate]\nread -sv -I{root / work}/rtl {' '.join(str(root / n) for n in gate.split())}\n"
-        f"{macro}{chparam}prep -top {top}\n\n"
+        f"{macro}{chparam}prep -top {top}\nmemory_map\n\n"
         "[strategy sat]\nuse sat\ndepth 5\n")
     try:
         # a proof over a whole unit takes longer than one test run
