@@ -38,6 +38,14 @@ module crs_feature_energy (
   localparam ACC_W = 48;
   localparam BAND_SUM_W = ACC_W + 4;
   localparam TOTAL_W = 56;
+  localparam ACC_LOW_W = ACC_W / 2;
+  localparam ACC_HIGH_W = ACC_W - ACC_LOW_W;
+  localparam BAND_LOW_W = BAND_SUM_W / 2;
+  localparam BAND_HIGH_W = BAND_SUM_W - BAND_LOW_W;
+  localparam RSP_HIGH_W = ACC_W - BAND_LOW_W;
+  localparam TOTAL_LOW_W = TOTAL_W / 2;
+  localparam TOTAL_HIGH_W = TOTAL_W - TOTAL_LOW_W;
+  localparam ADDEND_HIGH_W = BAND_SUM_W - TOTAL_LOW_W;
   localparam GROUPS = TOTAL_W / 8;
   localparam LOG_W = `CRS_FEATURE_W;
   localparam ENTRIES = 7;
@@ -50,8 +58,8 @@ module crs_feature_energy (
   localparam [2:0] PASS_FLUSH = 3'd4;
   localparam [2:0] PASS_DONE = 3'd5;
 
-  localparam [4:0] READ_LAST = 5'd17;
-  localparam [4:0] TOTAL_LAST = 5'd5;
+  localparam [4:0] READ_LAST = 5'd19;
+  localparam [4:0] TOTAL_LAST = 5'd7;
   localparam [4:0] LOG_LAST = 5'd6;
 
   // accumulate pipeline, one entry per path (details, A5)
@@ -79,7 +87,24 @@ module crs_feature_energy (
   reg     [             PATHS-1:0] s4_valid_reg;
   reg     [                   3:0] s4_channel_reg;
   reg     [                   2:0] s4_band_reg;
-  reg     [       PATHS*ACC_W-1:0] s4_acc_reg;
+  reg     [       PATHS*ACC_W-1:0] s4_old_reg;
+  reg     [             PATHS-1:0] s4_ue_reg;
+  reg     [    PATHS*SQUARE_W-1:0] s4_high_square_reg;
+  reg     [       PATHS*SUM_W-1:0] s4_sum_reg;
+
+  reg     [             PATHS-1:0] s5_valid_reg;
+  reg     [                   3:0] s5_channel_reg;
+  reg     [                   2:0] s5_band_reg;
+  reg     [   PATHS*ACC_LOW_W-1:0] s5_low_reg;
+  reg     [           PATHS*2-1:0] s5_carry_reg;
+  reg     [  PATHS*ACC_HIGH_W-1:0] s5_old_high_reg;
+  reg     [  PATHS*ACC_HIGH_W-1:0] s5_square_high_reg;
+  reg     [  PATHS*ACC_HIGH_W-1:0] s5_sum_high_reg;
+
+  reg     [             PATHS-1:0] s6_valid_reg;
+  reg     [                   3:0] s6_channel_reg;
+  reg     [                   2:0] s6_band_reg;
+  reg     [       PATHS*ACC_W-1:0] s6_acc_reg;
 
   reg     [    BANDS*CHANNELS-1:0] written_reg;
 
@@ -91,8 +116,21 @@ module crs_feature_energy (
   reg                              event_ue_reg;
   reg     [             BANDS-1:0] q1_read_reg;
   reg     [             BANDS-1:0] q2_read_reg;
-  reg     [  BANDS*BAND_SUM_W-1:0] band_sum_reg;
-  reg     [           TOTAL_W-1:0] total_reg;
+  reg     [             BANDS-1:0] p3_read_reg;
+  reg     [       BANDS*ACC_W-1:0] p3_data_reg;
+  reg     [             BANDS-1:0] p3_ue_reg;
+  reg     [             BANDS-1:0] p4_read_reg;
+  reg     [  BANDS*BAND_LOW_W-1:0] band_low_reg;
+  reg     [             BANDS-1:0] band_carry_reg;
+  reg     [  BANDS*RSP_HIGH_W-1:0] band_high_addend_reg;
+  reg     [ BANDS*BAND_HIGH_W-1:0] band_high_reg;
+  reg                              t1_valid_reg;
+  reg     [        BAND_SUM_W-1:0] t1_addend_reg;
+  reg                              t2_valid_reg;
+  reg     [     ADDEND_HIGH_W-1:0] t2_addend_high_reg;
+  reg                              total_carry_reg;
+  reg     [       TOTAL_LOW_W-1:0] total_low_reg;
+  reg     [      TOTAL_HIGH_W-1:0] total_high_reg;
 
   // log pipeline
   reg                              g0_valid_reg;
@@ -139,7 +177,8 @@ module crs_feature_energy (
   wire    [             PATHS-1:0] path_read;
   wire    [       PATHS*ACC_W-1:0] path_old;
   wire    [             PATHS-1:0] path_ue;
-  wire    [       PATHS*ACC_W-1:0] path_new;
+  wire    [  BANDS*BAND_SUM_W-1:0] band_sum;
+  wire    [           TOTAL_W-1:0] total;
   wire                             pass_start;
   wire                             pass_reading;
   wire                             pipeline_busy;
@@ -158,7 +197,6 @@ module crs_feature_energy (
   wire    [         TOTAL_W+8-1:0] fraction_source;
   wire    [                   2:0] ratio_index;
   wire    [                   8:0] table_value;
-  reg     [  BANDS*BAND_SUM_W-1:0] band_sum_next;
   reg                              pass_ue;
   integer                          b;
   integer                          g;
@@ -237,13 +275,38 @@ module crs_feature_energy (
         s3_sum_reg[p*SUM_W+:SUM_W] <= sum;
       end
 
-      // stage 4, accumulate; the high square is 256 times heavier than the sum
-      assign path_new[p*ACC_W+:ACC_W] = path_old[p*ACC_W+:ACC_W] +
-          {{(ACC_W - SQUARE_W - 8) {1'b0}}, s3_high_square_reg[p*SQUARE_W+:SQUARE_W], 8'd0} +
-          {{(ACC_W - SUM_W) {s3_sum_reg[p*SUM_W+SUM_W-1]}}, s3_sum_reg[p*SUM_W+:SUM_W]};
+      // stage 4, accumulator word
+      always @(posedge clk) begin
+        s4_old_reg[p*ACC_W+:ACC_W] <= path_old[p*ACC_W+:ACC_W];
+        s4_high_square_reg[p*SQUARE_W+:SQUARE_W] <= s3_high_square_reg[p*SQUARE_W+:SQUARE_W];
+        s4_sum_reg[p*SUM_W+:SUM_W] <= s3_sum_reg[p*SUM_W+:SUM_W];
+      end
+
+      // stage 5, low half of the add; the high square is 256 times heavier than the sum
+      wire [ACC_W-1:0] square_addend = {
+        {(ACC_W - SQUARE_W - 8) {1'b0}}, s4_high_square_reg[p*SQUARE_W+:SQUARE_W], 8'd0
+      };
+      wire [ACC_W-1:0] sum_addend = {
+        {(ACC_W - SUM_W) {s4_sum_reg[p*SUM_W+SUM_W-1]}}, s4_sum_reg[p*SUM_W+:SUM_W]
+      };
+      wire [ACC_LOW_W+1:0] low_new = {2'b00, s4_old_reg[p*ACC_W+:ACC_LOW_W]} +
+          {2'b00, square_addend[ACC_LOW_W-1:0]} + {2'b00, sum_addend[ACC_LOW_W-1:0]};
 
       always @(posedge clk) begin
-        s4_acc_reg[p*ACC_W+:ACC_W] <= path_new[p*ACC_W+:ACC_W];
+        s5_low_reg[p*ACC_LOW_W+:ACC_LOW_W] <= low_new[ACC_LOW_W-1:0];
+        s5_carry_reg[p*2+:2] <= low_new[ACC_LOW_W+:2];
+        s5_old_high_reg[p*ACC_HIGH_W+:ACC_HIGH_W] <= s4_old_reg[p*ACC_W+ACC_LOW_W+:ACC_HIGH_W];
+        s5_square_high_reg[p*ACC_HIGH_W+:ACC_HIGH_W] <= square_addend[ACC_LOW_W+:ACC_HIGH_W];
+        s5_sum_high_reg[p*ACC_HIGH_W+:ACC_HIGH_W] <= sum_addend[ACC_LOW_W+:ACC_HIGH_W];
+      end
+
+      // stage 6, high half with the low carry
+      wire [ACC_HIGH_W-1:0] high_new = s5_old_high_reg[p*ACC_HIGH_W+:ACC_HIGH_W] +
+          s5_square_high_reg[p*ACC_HIGH_W+:ACC_HIGH_W] + s5_sum_high_reg[p*ACC_HIGH_W+:ACC_HIGH_W] +
+          {{(ACC_HIGH_W - 2) {1'b0}}, s5_carry_reg[p*2+:2]};
+
+      always @(posedge clk) begin
+        s6_acc_reg[p*ACC_W+:ACC_W] <= {high_new, s5_low_reg[p*ACC_LOW_W+:ACC_LOW_W]};
       end
     end
   endgenerate
@@ -268,9 +331,15 @@ module crs_feature_energy (
     if (!rst_n) begin
       s3_valid_reg <= {PATHS{1'b0}};
       s4_valid_reg <= {PATHS{1'b0}};
+      s4_ue_reg    <= {PATHS{1'b0}};
+      s5_valid_reg <= {PATHS{1'b0}};
+      s6_valid_reg <= {PATHS{1'b0}};
     end else begin
       s3_valid_reg <= s2_valid_reg;
       s4_valid_reg <= s3_valid_reg;
+      s4_ue_reg    <= path_ue;
+      s5_valid_reg <= s4_valid_reg;
+      s6_valid_reg <= s5_valid_reg;
     end
   end
 
@@ -283,6 +352,10 @@ module crs_feature_energy (
     s3_band_reg    <= s2_band_reg;
     s4_channel_reg <= s3_channel_reg;
     s4_band_reg    <= s3_band_reg;
+    s5_channel_reg <= s4_channel_reg;
+    s5_band_reg    <= s4_band_reg;
+    s6_channel_reg <= s5_channel_reg;
+    s6_band_reg    <= s5_band_reg;
   end
 
   // written flags
@@ -292,8 +365,8 @@ module crs_feature_energy (
     end else if (event_start) begin
       written_reg <= {BANDS * CHANNELS{1'b0}};
     end else begin
-      if (s4_valid_reg[0]) written_reg[{s4_band_reg, s4_channel_reg}] <= 1'b1;
-      if (s4_valid_reg[1]) written_reg[{BAND_A5, s4_channel_reg}] <= 1'b1;
+      if (s6_valid_reg[0]) written_reg[{s6_band_reg, s6_channel_reg}] <= 1'b1;
+      if (s6_valid_reg[1]) written_reg[{BAND_A5, s6_channel_reg}] <= 1'b1;
     end
   end
 
@@ -313,13 +386,13 @@ module crs_feature_energy (
         mem_rd_addr[b*4+:4] = s1_channel_reg;
       end
       if (b[2:0] == BAND_A5) begin
-        mem_wr_valid[b] = s4_valid_reg[1];
-        mem_wr_data[b*ACC_W+:ACC_W] = s4_acc_reg[ACC_W+:ACC_W];
+        mem_wr_valid[b] = s6_valid_reg[1];
+        mem_wr_data[b*ACC_W+:ACC_W] = s6_acc_reg[ACC_W+:ACC_W];
       end else begin
-        mem_wr_valid[b] = s4_valid_reg[0] & (s4_band_reg == b[2:0]);
-        mem_wr_data[b*ACC_W+:ACC_W] = s4_acc_reg[0+:ACC_W];
+        mem_wr_valid[b] = s6_valid_reg[0] & (s6_band_reg == b[2:0]);
+        mem_wr_data[b*ACC_W+:ACC_W] = s6_acc_reg[0+:ACC_W];
       end
-      mem_wr_addr[b*4+:4] = s4_channel_reg;
+      mem_wr_addr[b*4+:4] = s6_channel_reg;
     end
   end
 
@@ -360,7 +433,9 @@ module crs_feature_energy (
   endgenerate
 
   // pass control
-  assign pipeline_busy = |{s1_valid_reg, s2_valid_reg, s3_valid_reg, s4_valid_reg};
+  assign pipeline_busy = |{
+    s1_valid_reg, s2_valid_reg, s3_valid_reg, s4_valid_reg, s5_valid_reg, s6_valid_reg
+  };
   assign pass_start = (pass_state_reg == PASS_IDLE) & samples_seen_reg & done_seen_reg & ~pipeline_busy;
 
   always @(posedge clk) begin
@@ -411,50 +486,116 @@ module crs_feature_energy (
     if (!rst_n) begin
       q1_read_reg <= {BANDS{1'b0}};
       q2_read_reg <= {BANDS{1'b0}};
+      p3_read_reg <= {BANDS{1'b0}};
+      p4_read_reg <= {BANDS{1'b0}};
     end else begin
       q1_read_reg <= pass_reading ? mem_rd_valid : {BANDS{1'b0}};
       q2_read_reg <= q1_read_reg;
+      p3_read_reg <= q2_read_reg;
+      p4_read_reg <= p3_read_reg;
     end
   end
 
+  // registered response
+  always @(posedge clk) begin
+    p3_data_reg <= mem_rsp_data;
+    p3_ue_reg   <= mem_rsp_ue;
+  end
+
   always @(*) begin
-    band_sum_next = band_sum_reg;
-    pass_ue = 1'b0;
-    for (b = 0; b < BANDS; b = b + 1) begin
-      if (q2_read_reg[b]) begin
-        band_sum_next[b*BAND_SUM_W+:BAND_SUM_W] = band_sum_reg[b*BAND_SUM_W+:BAND_SUM_W] +
-            {{(BAND_SUM_W - ACC_W) {1'b0}}, mem_rsp_data[b*ACC_W+:ACC_W]};
-        pass_ue = pass_ue | mem_rsp_ue[b];
+    pass_ue = |(p3_read_reg & p3_ue_reg);
+  end
+
+  // low half, then high half with the low carry
+  generate
+    for (band = 0; band < BANDS; band = band + 1) begin : g_sum
+      wire [BAND_LOW_W:0] low_new = {1'b0, band_low_reg[band*BAND_LOW_W+:BAND_LOW_W]} +
+          {1'b0, p3_data_reg[band*ACC_W+:BAND_LOW_W]};
+
+      always @(posedge clk) begin
+        if (pass_start) begin
+          band_low_reg[band*BAND_LOW_W+:BAND_LOW_W] <= {BAND_LOW_W{1'b0}};
+        end else if (p3_read_reg[band]) begin
+          band_low_reg[band*BAND_LOW_W+:BAND_LOW_W] <= low_new[BAND_LOW_W-1:0];
+        end
       end
+
+      always @(posedge clk) begin
+        band_carry_reg[band] <= low_new[BAND_LOW_W];
+        band_high_addend_reg[band*RSP_HIGH_W+:RSP_HIGH_W] <=
+            p3_data_reg[band*ACC_W+BAND_LOW_W+:RSP_HIGH_W];
+      end
+
+      always @(posedge clk) begin
+        if (pass_start) begin
+          band_high_reg[band*BAND_HIGH_W+:BAND_HIGH_W] <= {BAND_HIGH_W{1'b0}};
+        end else if (p4_read_reg[band]) begin
+          band_high_reg[band*BAND_HIGH_W+:BAND_HIGH_W] <=
+              band_high_reg[band*BAND_HIGH_W+:BAND_HIGH_W] +
+              {{(BAND_HIGH_W - RSP_HIGH_W) {1'b0}}, band_high_addend_reg[band*RSP_HIGH_W+:RSP_HIGH_W]} +
+              {{(BAND_HIGH_W - 1) {1'b0}}, band_carry_reg[band]};
+        end
+      end
+
+      assign band_sum[band*BAND_SUM_W+:BAND_SUM_W] = {
+        band_high_reg[band*BAND_HIGH_W+:BAND_HIGH_W], band_low_reg[band*BAND_LOW_W+:BAND_LOW_W]
+      };
+    end
+  endgenerate
+
+  // total of the six bands: registered addend, low half, high half
+  always @(*) begin
+    total_addend = {BAND_SUM_W{1'b0}};
+    for (b = 0; b < BANDS; b = b + 1) begin
+      if (pass_count_reg[2:0] == b[2:0]) total_addend = band_sum[b*BAND_SUM_W+:BAND_SUM_W];
     end
   end
 
   always @(posedge clk) begin
-    if (pass_start) band_sum_reg <= {BANDS * BAND_SUM_W{1'b0}};
-    else band_sum_reg <= band_sum_next;
+    if (!rst_n) begin
+      t1_valid_reg <= 1'b0;
+      t2_valid_reg <= 1'b0;
+    end else begin
+      t1_valid_reg <= (pass_state_reg == PASS_TOTAL) & (pass_count_reg < BANDS);
+      t2_valid_reg <= t1_valid_reg;
+    end
   end
 
-  // total of the six bands
-  always @(*) begin
-    total_addend = {BAND_SUM_W{1'b0}};
-    for (b = 0; b < BANDS; b = b + 1) begin
-      if (pass_count_reg[2:0] == b[2:0]) total_addend = band_sum_reg[b*BAND_SUM_W+:BAND_SUM_W];
-    end
+  always @(posedge clk) begin
+    t1_addend_reg <= total_addend;
   end
 
   always @(posedge clk) begin
     if (pass_start) begin
-      total_reg <= {TOTAL_W{1'b0}};
-    end else if (pass_state_reg == PASS_TOTAL) begin
-      total_reg <= total_reg + {{(TOTAL_W - BAND_SUM_W) {1'b0}}, total_addend};
+      total_carry_reg <= 1'b0;
+      total_low_reg   <= {TOTAL_LOW_W{1'b0}};
+    end else if (t1_valid_reg) begin
+      {total_carry_reg, total_low_reg} <= {1'b0, total_low_reg} +
+          {1'b0, t1_addend_reg[TOTAL_LOW_W-1:0]};
     end
   end
+
+  always @(posedge clk) begin
+    t2_addend_high_reg <= t1_addend_reg[TOTAL_LOW_W+:ADDEND_HIGH_W];
+  end
+
+  always @(posedge clk) begin
+    if (pass_start) begin
+      total_high_reg <= {TOTAL_HIGH_W{1'b0}};
+    end else if (t2_valid_reg) begin
+      total_high_reg <= total_high_reg +
+          {{(TOTAL_HIGH_W - ADDEND_HIGH_W) {1'b0}}, t2_addend_high_reg} +
+          {{(TOTAL_HIGH_W - 1) {1'b0}}, total_carry_reg};
+    end
+  end
+
+  assign total = {total_high_reg, total_low_reg};
 
   // event error flag
   always @(posedge clk) begin
     if (!rst_n) event_ue_reg <= 1'b0;
     else if (event_start) event_ue_reg <= 1'b0;
-    else if ((c97_done & c97_ue) | (|path_ue) | pass_ue) event_ue_reg <= 1'b1;
+    else if ((c97_done & c97_ue) | (|s4_ue_reg) | pass_ue) event_ue_reg <= 1'b1;
   end
 
   assign energy_ue = event_ue_reg;
@@ -462,16 +603,16 @@ module crs_feature_energy (
   // log stage 0, operand: the total first, then bands D1 to A5
   always @(*) begin
     case (pass_count_reg[2:0])
-      3'd1: log_band = band_sum_reg[0*BAND_SUM_W+:BAND_SUM_W];
-      3'd2: log_band = band_sum_reg[1*BAND_SUM_W+:BAND_SUM_W];
-      3'd3: log_band = band_sum_reg[2*BAND_SUM_W+:BAND_SUM_W];
-      3'd4: log_band = band_sum_reg[3*BAND_SUM_W+:BAND_SUM_W];
-      3'd5: log_band = band_sum_reg[4*BAND_SUM_W+:BAND_SUM_W];
-      default: log_band = band_sum_reg[5*BAND_SUM_W+:BAND_SUM_W];
+      3'd1: log_band = band_sum[0*BAND_SUM_W+:BAND_SUM_W];
+      3'd2: log_band = band_sum[1*BAND_SUM_W+:BAND_SUM_W];
+      3'd3: log_band = band_sum[2*BAND_SUM_W+:BAND_SUM_W];
+      3'd4: log_band = band_sum[3*BAND_SUM_W+:BAND_SUM_W];
+      3'd5: log_band = band_sum[4*BAND_SUM_W+:BAND_SUM_W];
+      default: log_band = band_sum[5*BAND_SUM_W+:BAND_SUM_W];
     endcase
   end
 
-  assign log_operand = (pass_count_reg[2:0] == 3'd0) ? total_reg :
+  assign log_operand = (pass_count_reg[2:0] == 3'd0) ? total :
       {{(TOTAL_W - BAND_SUM_W) {1'b0}}, log_band};
 
   always @(posedge clk) begin

@@ -180,6 +180,12 @@ module crs_feature_energy_checker (
     input [ 1:0] s4_valid_reg,
     input [ 3:0] s4_channel_reg,
     input [ 2:0] s4_band_reg,
+    input [ 1:0] s5_valid_reg,
+    input [ 3:0] s5_channel_reg,
+    input [ 2:0] s5_band_reg,
+    input [ 1:0] s6_valid_reg,
+    input [ 3:0] s6_channel_reg,
+    input [ 2:0] s6_band_reg,
     input [ 2:0] pass_state_reg,
     input        samples_seen_reg,
     input        done_seen_reg,
@@ -201,14 +207,18 @@ module crs_feature_energy_checker (
     return (s1_valid_reg[0] && s1_channel_reg == channel && s1_band_reg == band) ||
         (s2_valid_reg[0] && s2_channel_reg == channel && s2_band_reg == band) ||
         (s3_valid_reg[0] && s3_channel_reg == channel && s3_band_reg == band) ||
-        (s4_valid_reg[0] && s4_channel_reg == channel && s4_band_reg == band);
+        (s4_valid_reg[0] && s4_channel_reg == channel && s4_band_reg == band) ||
+        (s5_valid_reg[0] && s5_channel_reg == channel && s5_band_reg == band) ||
+        (s6_valid_reg[0] && s6_channel_reg == channel && s6_band_reg == band);
   endfunction
 
   function automatic logic a5_in_flight(input logic [3:0] channel);
     return (s1_valid_reg[1] && s1_channel_reg == channel) ||
         (s2_valid_reg[1] && s2_channel_reg == channel) ||
         (s3_valid_reg[1] && s3_channel_reg == channel) ||
-        (s4_valid_reg[1] && s4_channel_reg == channel);
+        (s4_valid_reg[1] && s4_channel_reg == channel) ||
+        (s5_valid_reg[1] && s5_channel_reg == channel) ||
+        (s6_valid_reg[1] && s6_channel_reg == channel);
   endfunction
 
   // input stream
@@ -284,7 +294,8 @@ module crs_feature_energy_checker (
 
   a_pass_after_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_state_reg == PASS_READ |-> !(|s4_valid_reg) && !(|s3_valid_reg))
+      pass_state_reg == PASS_READ |->
+      !(|s6_valid_reg) && !(|s5_valid_reg) && !(|s4_valid_reg) && !(|s3_valid_reg))
   else $error("crs_feature_energy: pass reads while an update is in flight");
 
   a_ready_cleared_at_start :
@@ -317,6 +328,12 @@ bind crs_feature_energy crs_feature_energy_checker u_checker (
     .s4_valid_reg    (s4_valid_reg),
     .s4_channel_reg  (s4_channel_reg),
     .s4_band_reg     (s4_band_reg),
+    .s5_valid_reg    (s5_valid_reg),
+    .s5_channel_reg  (s5_channel_reg),
+    .s5_band_reg     (s5_band_reg),
+    .s6_valid_reg    (s6_valid_reg),
+    .s6_channel_reg  (s6_channel_reg),
+    .s6_band_reg     (s6_band_reg),
     .pass_state_reg  (pass_state_reg),
     .samples_seen_reg(samples_seen_reg),
     .done_seen_reg   (done_seen_reg),
