@@ -76,6 +76,8 @@ def verilate(file_list, top, mdir, jobs, extra=()):
     command = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
         "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", str(jobs),
+        # gcc at -Os takes over 15 minutes on the top testbench's largest coroutine, so fast code is built at -O1
+        "-MAKEFLAGS", "OPT_FAST=-O1",
         "-f", str(file_list), "--top", top, "-Mdir", str(mdir), *extra,
     ]
     log = mdir / "build.log"
