@@ -111,8 +111,8 @@ Second review
    * - 17
      - Integer 9/7 coefficients put a 3-LSB noise channel's A5 energy about 30 percent high, far outside the 1/64 log2 limit.
      - medium
-     - Energies use coefficients carried with 4 fraction bits, split over two 16-bit lanes.
-     - Not built yet (9/7 engine and energies).
+     - Energies use coefficients carried with 4 to 7 fraction bits by band, the most that keeps each band's sum exact in 48 bits, split over two 16-bit lanes. Four fraction bits in every band still missed 1/64 by up to 0.087 for 3-LSB noise.
+     - ``feature_energy_noise`` checks every log2 ratio of 3-LSB noise windows against float64. Some single-channel noise windows at W = 256 and 512 still miss 1/64 (known issues).
    * - 18
      - Synthesis merges the three TMR copies, which are equal registers, and every planned check still passes.
      - high

@@ -185,7 +185,7 @@ Feature vector. At the end of each readout the block forms a vector of 64 signed
    * - 63
      - Channel with the largest peak, ties to the lower channel.
 
-Band energies come from the 9/7 transform of the window. ``E_b`` is the exact sum over all 16 channels of the squares of the band's coefficients carried with 4 fraction bits (units of 1/256 LSB squared), ``E_total`` the sum of the six bands, and ``L(E)`` the table logarithm given under Fixed-point formats, with ``L(0) = 0``.
+Band energies come from the 9/7 transform of the window. ``E_b`` is the exact sum over all 16 channels of the squares of the band's energy copies, the coefficients carried with 4 fraction bits for D1, 5 for D2 and D3, 6 for D4 and D5 and 7 for A5, each band scaled to units of 2^-14 LSB squared as given under Fixed-point formats. ``E_total`` is the sum of the six bands, and ``L(E)`` the table logarithm given under Fixed-point formats, with ``L(0) = 0``.
 
 Trees. A bank holds up to 8,192 nodes, a root table of 64 entries, a tree count (0 to 64), a class count (2 to 8) and a software ID. Each tree is walked from its root. At an internal node, the walk goes to the left child when ``feature[index] < threshold`` (signed) and to the right child otherwise. A leaf adds its signed score to its class. A walk that reads 8 nodes without reaching a leaf is malformed. The result is the class with the largest score (ties to the lower class) among classes 0 to class count - 1, and the margin, best score minus second-best score. A margin below LOWCONF_MARGIN sets LOW_CONF. Scores are exact (64 leaves of 16 bits fit in 24 bits). A leaf whose class is at or above the class count still adds to that class's reported score, but that class takes no part in the argmax. Margin and LOW_CONF are formed the same way for an unclassified event.
 

@@ -32,7 +32,7 @@ Unit tests
    * - ``dwt53_*``, ``rice_*``
      - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic
    * - ``dwt97_*``
-     - The 9/7 engine behind the real schedule, driven by a readout-like stream. Every coefficient and its copy with 4 fraction bits bit-exact with the reference model's fixed-point transform, per channel and band in index order, and within 2 LSB of a float64 direct convolution computed with NumPy. Every window length from 256 to 2,048, impulses at the window edges and level boundaries, full-scale square, alternating and clipped inputs, full-scale inputs that drive each output band and each lifting neighbour sum to its largest value, gaps and payload pauses, back-to-back events, the last coefficient by schedule frame W + 20, one ``c97_done`` per event, single and double flips in every context and queue array, ``slot_ue``, reset in mid-event and a first event right after reset
+     - The 9/7 engine behind the real schedule, driven by a readout-like stream. Every coefficient and its fine copy (6 fraction bits, 7 for A5) bit-exact with the reference model's fixed-point transform, per channel and band in index order, and within 2 LSB of a float64 direct convolution computed with NumPy. Every window length from 256 to 2,048, impulses at the window edges and level boundaries, full-scale square, alternating and clipped inputs, full-scale inputs that drive each output band and each lifting neighbour sum to its largest value, gaps and payload pauses, back-to-back events, the last coefficient by schedule frame W + 20, one ``c97_done`` per event, single and double flips in every context and queue array, ``slot_ue``, reset in mid-event and a first event right after reset
    * - ``feature_energy_*``
      - Entries 56 to 62 from driven 9/7 coefficient streams against the model's energy arithmetic and table logarithm, every log2 ratio within 1/64 of the float64 9/7 of the same input, silent and full-scale bands, 3-LSB noise, one (channel, band) every 16 cycles, ``c97_done`` before, with and after ``rd_last``, ``c97_ue``, single and double flips in the accumulators with their counts and error reports
    * - ``feature_*``, ``tree_*``
