@@ -24,6 +24,7 @@ HIGH_TAPS = np.array([0.091271763114250, -0.057543526228500, -0.591271763114250,
                       -0.591271763114250, -0.057543526228500, 0.091271763114250])
 
 EVENT_MAGIC = b"CRSEVT1\n"
+ENERGY_UNIT = 2.0**14
 
 
 def analysis_level(x):
@@ -64,11 +65,11 @@ def lifting97(x):
 
 
 def band_energies(window):
-    """Energy per band over all channels, in the fixed-point unit of 1/256 LSB squared."""
+    """Energy per band over all channels, in the fixed-point unit of 2^-14 LSB squared."""
     energy = np.zeros(len(BANDS))
     for channel in range(CHANNELS):
         for band, values in enumerate(dwt97(window[:, channel])):
-            energy[band] += 256.0 * np.sum(values**2)
+            energy[band] += ENERGY_UNIT * np.sum(values**2)
     return energy
 
 
@@ -201,6 +202,14 @@ class FixedModel:
                                    fine_pointers)
         return coefs, fines
 
+    def energy(self, band, fine):
+        """Exact band energy of one channel's fine values, shifted to 2^-14 LSB squared."""
+        drop = self.lib.crs_fine_fraction(band) - self.lib.crs_energy_fraction(band)
+        copy = fine.astype(np.int64)
+        if drop:
+            copy = (copy + (1 << (drop - 1))) >> drop
+        return int(np.sum(copy * copy)) << self.lib.crs_energy_shift(band)
+
     def log2(self, energy):
         return self.lib.crs_log2_q8(ctypes.c_uint64(int(energy)))
 
@@ -227,8 +236,8 @@ def wavelet_errors(fixed, window):
         coefs, fines = fixed.dwt97(x)
         for band, reference in enumerate(dwt97(x)):
             worst[band] = max(worst[band], float(np.max(np.abs(coefs[band] - reference))))
-            energy_fixed[band] += int(np.sum(fines[band].astype(np.int64) ** 2))
-            energy_float[band] += 256.0 * float(np.sum(reference**2))
+            energy_fixed[band] += fixed.energy(band, fines[band])
+            energy_float[band] += ENERGY_UNIT * float(np.sum(reference**2))
     total_fixed = sum(energy_fixed)
     total_float = energy_float.sum()
     log_errors = []

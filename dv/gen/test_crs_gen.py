@@ -54,7 +54,8 @@ def test_fixed_97_within_two_lsb(context):
             coefs, fines = fixed.dwt97(x)
             for band, reference in enumerate(crs_float.dwt97(x)):
                 worst[band] = max(worst[band], float(np.max(np.abs(coefs[band] - reference))))
-                assert np.max(np.abs(fines[band] / 16.0 - reference)) <= 2.0
+                scale = 2.0 ** fixed.lib.crs_fine_fraction(band)
+                assert np.max(np.abs(fines[band] / scale - reference)) <= 2.0
     print("    9/7 worst error per band (LSB): " + " ".join(f"{e:.3f}" for e in worst))
     assert np.all(worst <= 2.0), f"9/7 error {worst}"
 

@@ -383,7 +383,7 @@ void crs_dwt97_forward(const int *x, int w, int *coef[CRS_BANDS], int32_t *fine[
             if (coef[level])
                 coef[level][i] = (int)product(high[i], Q_K, FRACTION + S_K);
             if (fine[level])
-                fine[level][i] = (int32_t)product(high[i], Q_K, FRACTION - 4 + S_K);
+                fine[level][i] = (int32_t)product(high[i], Q_K, FRACTION - CRS_FINE_FRACTION + S_K);
         }
         if (level < CRS_LEVELS - 1) {
             for (int i = 0; i < n; i++)
@@ -393,11 +393,32 @@ void crs_dwt97_forward(const int *x, int w, int *coef[CRS_BANDS], int32_t *fine[
                 if (coef[CRS_BAND_A5])
                     coef[CRS_BAND_A5][i] = (int)product(low[i], Q_INV_K, FRACTION + S_INV_K);
                 if (fine[CRS_BAND_A5])
-                    fine[CRS_BAND_A5][i] = (int32_t)product(low[i], Q_INV_K, FRACTION - 4 + S_INV_K);
+                    fine[CRS_BAND_A5][i] =
+                        (int32_t)product(low[i], Q_INV_K, FRACTION - CRS_FINE_FRACTION_A5 + S_INV_K);
             }
         }
     }
 }
+
+int crs_fine_fraction(int band) { return band == CRS_BAND_A5 ? CRS_FINE_FRACTION_A5 : CRS_FINE_FRACTION; }
+
+/* energy copies; fraction bits per band keep a channel's band sum exact in 48 bits at W = 2048 */
+
+int crs_energy_fraction(int band)
+{
+    static const int fraction[CRS_BANDS] = {4, 5, 5, 6, 6, 7};
+    return fraction[band];
+}
+
+int32_t crs_energy_copy(int band, int32_t fine)
+{
+    int drop = crs_fine_fraction(band) - crs_energy_fraction(band);
+    if (drop == 0)
+        return fine;
+    return (fine + ((int32_t)1 << (drop - 1))) >> drop;
+}
+
+int crs_energy_shift(int band) { return 2 * (CRS_ENERGY_FRACTION - crs_energy_fraction(band)); }
 
 /* log2 */
 

@@ -447,12 +447,17 @@ static void finish_event(crs_model_t *m, event_t *event)
             for (int k = 0; k < w; k++)
                 x[k] = event->window[k * CRS_CHANNELS + c];
             crs_dwt97_forward(x, w, none, fine);
-            for (int b = 0; b < CRS_BANDS; b++)
-                for (int i = 0; i < crs_band_length(w, b); i++)
-                    energy[b] += (uint64_t)((int64_t)fine[b][i] * fine[b][i]);
+            for (int b = 0; b < CRS_BANDS; b++) {
+                for (int i = 0; i < crs_band_length(w, b); i++) {
+                    int64_t copy = crs_energy_copy(b, fine[b][i]);
+                    energy[b] += (uint64_t)(copy * copy);
+                }
+            }
         }
-        for (int b = 0; b < CRS_BANDS; b++)
+        for (int b = 0; b < CRS_BANDS; b++) {
+            energy[b] <<= crs_energy_shift(b);
             total += energy[b];
+        }
         for (int b = 0; b < CRS_BANDS; b++)
             event->features[56 + b] = (int16_t)(crs_log2_q8(energy[b]) - crs_log2_q8(total));
         event->features[62] = (int16_t)crs_log2_q8(total);

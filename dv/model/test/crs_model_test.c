@@ -299,6 +299,8 @@ static void test_dwt97_against_float(void)
     double worst[CRS_BANDS] = {0};
     double worst_fine = 0.0;
     int largest = 0;
+    int32_t largest_copy = 0;
+    uint64_t largest_sum = 0;
 
     for (int w = CRS_W_MIN; w <= CRS_W_MAX; w += 32) {
         int offset = 0;
@@ -315,6 +317,15 @@ static void test_dwt97_against_float(void)
 
             fill_window(x, w, shape);
             crs_dwt97_forward(x, w, coef, fine);
+            for (int b = 0; b < CRS_BANDS; b++) {
+                uint64_t sum = 0;
+                for (int i = 0; i < crs_band_length(w, b); i++) {
+                    int32_t copy = crs_energy_copy(b, fine[b][i]);
+                    largest_copy = abs(copy) > largest_copy ? abs(copy) : largest_copy;
+                    sum += (uint64_t)((int64_t)copy * copy);
+                }
+                largest_sum = sum > largest_sum ? sum : largest_sum;
+            }
             for (int k = 0; k < w; k++)
                 level[k] = x[k];
             for (int j = 0; j < CRS_LEVELS; j++) {
@@ -323,7 +334,7 @@ static void test_dwt97_against_float(void)
                 for (int i = 0; i < n; i++) {
                     double error = fabs(coef[j][i] - high[i]);
                     worst[j] = error > worst[j] ? error : worst[j];
-                    error = fabs(fine[j][i] / 16.0 - high[i]);
+                    error = fabs(fine[j][i] / (double)(1 << CRS_FINE_FRACTION) - high[i]);
                     worst_fine = error > worst_fine ? error : worst_fine;
                     largest = abs(coef[j][i]) > largest ? abs(coef[j][i]) : largest;
                 }
@@ -332,6 +343,8 @@ static void test_dwt97_against_float(void)
             for (int i = 0; i < n; i++) {
                 double error = fabs(coef[CRS_BAND_A5][i] - low[i]);
                 worst[CRS_BAND_A5] = error > worst[CRS_BAND_A5] ? error : worst[CRS_BAND_A5];
+                error = fabs(fine[CRS_BAND_A5][i] / (double)(1 << CRS_FINE_FRACTION_A5) - low[i]);
+                worst_fine = error > worst_fine ? error : worst_fine;
                 largest = abs(coef[CRS_BAND_A5][i]) > largest ? abs(coef[CRS_BAND_A5][i]) : largest;
             }
         }
@@ -340,6 +353,10 @@ static void test_dwt97_against_float(void)
         expect(worst[b] <= 2.0, "9/7 band %d error %.3f LSB", b, worst[b]);
     expect(worst_fine <= 2.0, "9/7 fine copy error %.3f LSB", worst_fine);
     expect(largest < 32768, "9/7 coefficient %d outside 16 bits", largest);
+    expect(largest_copy < 1364000, "energy copy %d past its bound", (int)largest_copy);
+    expect(largest_sum < ((uint64_t)1 << 48), "band energy of one channel past 48 bits");
+    printf("  energy copies: largest %d, largest band sum of one channel 2^%.2f\n", (int)largest_copy,
+           log2((double)largest_sum));
     printf("  9/7 worst error D1..A5: %.3f %.3f %.3f %.3f %.3f %.3f LSB, largest %d\n", worst[0], worst[1], worst[2],
            worst[3], worst[4], worst[5], largest);
 }
