@@ -66,6 +66,11 @@ full:
 model-run:
 	bash dv/gen/full_run.sh $(if $(EVENTS),--events $(EVENTS))
 
+# log2 ratio errors of 3-LSB noise through the reference model's arithmetic, outside CI
+.PHONY: model-noise
+model-noise:
+	python3 dv/gen/crs_float.py --noise-study 10000 --build $(BUILD)/gen
+
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr $(BUILD)/event-sim
 

@@ -588,34 +588,7 @@ Every bound is below 2^48 (2.81e14), and every bound with one more fraction bit 
 
 Energy lanes. An energy copy ``c`` is split at bit 7 into a high lane (``h = c >>> 7``, signed) and a low lane (``l``, the 7 bits below, unsigned), so ``c*c = 16384*h*h + 128*(2*h*l) + l*l``. The split does not depend on the band. The two lanes of one coefficient are packed in 16-bit saturating lanes and multiplied in one stage (``h*h``, ``2*h*l``, ``l*l``). The next stage sums ``128*(2*h*l) + l*l`` into 32 bits beside ``h*h`` (below 2^31 for any ``h`` inside the lane), and a third adds ``16384*h*h`` and that sum to the 48-bit accumulator, so the energy is exact. A copy stays below 1,364,000 in magnitude (A5), so ``h`` stays below 10,657 and the pack never has to clamp. The bound checker asserts that no lane holds a rail value (-32768 or 32767), which is what a clamped lane would show.
 
-The copy's rounding sets the log2 error for small bands. For a 3-LSB noise channel the model's arithmetic, against the float64 9/7 of the same input, gives these worst ratio errors (1,000 windows per length, ``L`` as below):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - Energy copy
-     - W = 256
-     - W = 512
-     - W = 1024
-     - W = 2048
-   * - 4 fraction bits in every band
-     - 0.176
-     - 0.090
-     - 0.060
-     - 0.039
-   * - ``f_b`` as above
-     - 0.033
-     - 0.018
-     - 0.013
-     - 0.011
-   * - The 26-bit path unrounded, exact logarithm
-     - 0.015
-     - 0.010
-     - 0.007
-     - 0.005
-
-With ``f_b`` as above, 5.6 percent of such windows at W = 256 and 0.2 percent at W = 512 still miss 1/64, and none at W = 1024 or 2048. The last row is the floor that the 9 fraction bits of the lifting path leave. Quantizing the lifting constants costs below 0.0003, and the table logarithm adds up to 0.007 to a ratio.
+The copy's rounding still sets the log2 error of small bands. For one 3-LSB noise channel, against the float64 9/7 of the same input, the worst ratio error over 10,000 windows per length is 0.042 at W = 256, 0.027 at W = 512, 0.015 at W = 1024 and 0.012 at W = 2048, and 4.5 and 0.2 percent of the windows at W = 256 and 512 miss 1/64 (``make model-noise``). The largest errors are in D5 and A5, which have 8 coefficients each at W = 256. The 9 fraction bits of the lifting path leave an error of their own close to the limit there, so more copy bits alone would not meet it for every such window.
 
 Log2. ``L(E)`` for ``E > 0``: ``n`` is the position of the leading one, ``i`` the next 8 bits below it (zero-filled when ``n < 8``), and ``L = 256 * n + TABLE[i]`` with ``TABLE[i] = round(256 * log2(1 + (i + 0.5) / 256))``. ``E_total`` stays below 2^58, so ``n`` is at most 57 and ``L`` fits Q8.8. Its error is below 0.005, inside 1/128, so a ratio of two is inside 1/64.
 

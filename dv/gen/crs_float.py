@@ -249,9 +249,33 @@ def wavelet_errors(fixed, window):
     return worst, max(log_errors) if log_errors else 0.0
 
 
+def noise_study(fixed, windows, seed):
+    """Log2 ratio errors of one 3-LSB noise channel through the model's arithmetic, per window length."""
+    rng = np.random.default_rng(seed)
+    print(f"3-LSB noise on one channel, {windows} windows per length, limit 1/64")
+    for w in (256, 512, 1024, 2048):
+        errors = np.zeros((windows, len(BANDS)))
+        for window in range(windows):
+            x = np.clip(np.rint(3.0 * rng.standard_normal(w)), -8192, 8191).astype(np.int64)
+            _, fines = fixed.dwt97(x)
+            energy_fixed = [fixed.energy(band, fines[band]) for band in range(len(BANDS))]
+            energy_float = [ENERGY_UNIT * float(np.sum(values**2)) for values in dwt97(x)]
+            total_fixed, total_float = sum(energy_fixed), sum(energy_float)
+            for band in range(len(BANDS)):
+                if energy_fixed[band] > 0 and energy_float[band] > 0:
+                    ratio_fixed = (fixed.log2(energy_fixed[band]) - fixed.log2(total_fixed)) / 256.0
+                    ratio_float = np.log2(energy_float[band] / total_float)
+                    errors[window, band] = abs(ratio_fixed - ratio_float)
+        worst = errors.max(axis=1)
+        print(f"W {w}: worst {worst.max():.4f}, over 1/64 in {np.mean(worst > 1.0 / 64) * 100:.1f} percent of windows, "
+              "worst per band " + " ".join(f"{b} {e:.4f}" for b, e in zip(BANDS, errors.max(axis=0))))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("events", help="event dump written by crs_run --dump")
+    parser.add_argument("events", nargs="?", help="event dump written by crs_run --dump")
+    parser.add_argument("--noise-study", type=int, metavar="WINDOWS",
+                        help="only the log2 ratio errors of 3-LSB noise on one channel, this many windows per length")
     parser.add_argument("--bank0")
     parser.add_argument("--bank1")
     parser.add_argument("--energies", action="store_true", help="entries 56 to 62 from the 9/7 energies")
@@ -260,6 +284,11 @@ def main():
     parser.add_argument("--label", default="", help="prefix of every printed event line")
     parser.add_argument("--json", help="write the totals, worst errors and disagreements to this file")
     args = parser.parse_args()
+    if args.noise_study:
+        noise_study(FixedModel(build_library(Path(__file__).resolve().parents[2], Path(args.build))), args.noise_study, 1)
+        return 0
+    if not args.events:
+        parser.error("an event dump is needed")
 
     banks = [crs_gen.read_bank(path) if path else {"roots": [], "nodes": {}} for path in (args.bank0, args.bank1)]
     fixed = None
