@@ -22,10 +22,10 @@ module crs_dwt97 (
     output [ 3:0] c97_channel,
     output [ 2:0] c97_band,
     output [15:0] c97_data,
-    output [19:0] c97_fine,
+    output [21:0] c97_fine,
     output        a5_valid,
     output [15:0] a5_data,
-    output [19:0] a5_fine,
+    output [21:0] a5_fine,
     output        c97_done,
     output        c97_ue,
     output        err_valid,
@@ -203,10 +203,10 @@ module crs_dwt97 (
   wire signed [          VAL_W-1:0] b_next;
   wire signed [          VAL_W-1:0] d_next;
   wire signed [               15:0] detail_coef;
-  wire signed [               19:0] detail_fine;
+  wire signed [               21:0] detail_fine;
   wire signed [          VAL_W-1:0] low;
   wire signed [               15:0] approx_coef;
-  wire signed [               19:0] approx_fine;
+  wire signed [               21:0] approx_fine;
   // verilator lint_off UNUSEDSIGNAL
   // wide values are watched by the bound checker only
   wire        [              107:0] sum_wide;

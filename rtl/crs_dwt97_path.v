@@ -13,10 +13,10 @@ module crs_dwt97_path (
     output signed [ 25:0] b_next,
     output signed [ 25:0] d_next,
     output signed [ 15:0] detail_coef,
-    output signed [ 19:0] detail_fine,
+    output signed [ 21:0] detail_fine,
     output signed [ 25:0] low,
     output signed [ 15:0] approx_coef,
-    output signed [ 19:0] approx_fine,
+    output signed [ 21:0] approx_fine,
     output        [107:0] sum_wide,
     output        [171:0] lift_wide,
     output        [ 41:0] detail_product,
@@ -40,12 +40,13 @@ module crs_dwt97_path (
   localparam GAMMA_SHIFT = 15;
   localparam DELTA_SHIFT = 16;
 
-  // outputs are rounded at the input LSB, energy copies keep 4 fraction bits
+  // outputs are rounded at the input LSB, energy copies keep 6 (details) and 7 (A5) fraction bits
+  localparam FINE_W = 22;
   localparam COEF_SHIFT_K = 9 + 14;
-  localparam FINE_SHIFT_K = 5 + 14;
+  localparam FINE_SHIFT_K = 3 + 14;
   localparam LOW_SHIFT = 15;
   localparam COEF_SHIFT_INV_K = 9 + 15;
-  localparam FINE_SHIFT_INV_K = 5 + 15;
+  localparam FINE_SHIFT_INV_K = 2 + 15;
 
   wire signed [ VAL_W-1:0] a_value;
   wire signed [ VAL_W-1:0] b_value;
@@ -95,10 +96,10 @@ module crs_dwt97_path (
   // verilator lint_on UNUSEDSIGNAL
 
   reg signed  [      15:0] detail_coef_reg;
-  reg signed  [      19:0] detail_fine_reg;
+  reg signed  [FINE_W-1:0] detail_fine_reg;
   reg signed  [ VAL_W-1:0] low_reg;
   reg signed  [      15:0] approx_coef_reg;
-  reg signed  [      19:0] approx_fine_reg;
+  reg signed  [FINE_W-1:0] approx_fine_reg;
 
   // a = x_odd + P(x_even + x_right, alpha)
   crs_dwt97_lift #(
@@ -246,10 +247,10 @@ module crs_dwt97_path (
 
   always @(posedge clk) begin
     detail_coef_reg <= detail_coef_wide[15:0];
-    detail_fine_reg <= detail_fine_wide[19:0];
+    detail_fine_reg <= detail_fine_wide[FINE_W-1:0];
     low_reg <= low_wide[VAL_W-1:0];
     approx_coef_reg <= approx_coef_wide[15:0];
-    approx_fine_reg <= approx_fine_wide[19:0];
+    approx_fine_reg <= approx_fine_wide[FINE_W-1:0];
   end
 
   assign a_next = a_at14;

@@ -18,12 +18,12 @@ module crs_feature (
     // the energies are formed from the fine copies, so the integer copies are not used here
     input  [15:0] c97_data,
     // verilator lint_on UNUSEDSIGNAL
-    input  [19:0] c97_fine,
+    input  [21:0] c97_fine,
     input         a5_valid,
     // verilator lint_off UNUSEDSIGNAL
     input  [15:0] a5_data,
     // verilator lint_on UNUSEDSIGNAL
-    input  [19:0] a5_fine,
+    input  [21:0] a5_fine,
     input         c97_done,
     input         c97_ue,
     output        thr_rd_valid,

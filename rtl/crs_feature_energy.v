@@ -8,9 +8,9 @@ module crs_feature_energy (
     input                         c97_valid,
     input  [                 3:0] c97_channel,
     input  [                 2:0] c97_band,
-    input  [                19:0] c97_fine,
+    input  [                21:0] c97_fine,
     input                         a5_valid,
-    input  [                19:0] a5_fine,
+    input  [                21:0] a5_fine,
     input                         c97_done,
     input                         c97_ue,
     input                         scrub_en,
@@ -27,17 +27,18 @@ module crs_feature_energy (
   localparam BANDS = 6;
   localparam PATHS = 2;
   localparam CHANNELS = `CRS_CHANNELS;
-  localparam FINE_W = 20;
-  localparam FRACTION_W = 4;
+  localparam FINE_W = 22;
+  localparam LOW_W = 7;
   localparam LANE_W = 16;
   localparam LANES_W = 2 * LANE_W;
   localparam SQUARE_W = 2 * LANE_W;
-  localparam CROSS_W = LANE_W + FRACTION_W + 2;
-  localparam LOW_SQUARE_W = 2 * FRACTION_W;
+  localparam CROSS_W = LANE_W + LOW_W + 2;
+  localparam LOW_SQUARE_W = 2 * LOW_W;
   localparam SUM_W = 32;
   localparam ACC_W = 48;
   localparam BAND_SUM_W = ACC_W + 4;
-  localparam TOTAL_W = 56;
+  localparam TOTAL_W = 58;
+  localparam LOG_IN_W = 64;
   localparam ACC_LOW_W = ACC_W / 2;
   localparam ACC_HIGH_W = ACC_W - ACC_LOW_W;
   localparam BAND_LOW_W = BAND_SUM_W / 2;
@@ -45,8 +46,7 @@ module crs_feature_energy (
   localparam RSP_HIGH_W = ACC_W - BAND_LOW_W;
   localparam TOTAL_LOW_W = TOTAL_W / 2;
   localparam TOTAL_HIGH_W = TOTAL_W - TOTAL_LOW_W;
-  localparam ADDEND_HIGH_W = BAND_SUM_W - TOTAL_LOW_W;
-  localparam GROUPS = TOTAL_W / 8;
+  localparam GROUPS = LOG_IN_W / 8;
   localparam LOG_W = `CRS_FEATURE_W;
   localparam ENTRIES = 7;
   localparam [2:0] BAND_A5 = `CRS_BAND_A5;
@@ -125,9 +125,9 @@ module crs_feature_energy (
   reg     [  BANDS*RSP_HIGH_W-1:0] band_high_addend_reg;
   reg     [ BANDS*BAND_HIGH_W-1:0] band_high_reg;
   reg                              t1_valid_reg;
-  reg     [        BAND_SUM_W-1:0] t1_addend_reg;
+  reg     [           TOTAL_W-1:0] t1_addend_reg;
   reg                              t2_valid_reg;
-  reg     [     ADDEND_HIGH_W-1:0] t2_addend_high_reg;
+  reg     [      TOTAL_HIGH_W-1:0] t2_addend_high_reg;
   reg                              total_carry_reg;
   reg     [       TOTAL_LOW_W-1:0] total_low_reg;
   reg     [      TOTAL_HIGH_W-1:0] total_high_reg;
@@ -135,15 +135,15 @@ module crs_feature_energy (
   // log pipeline
   reg                              g0_valid_reg;
   reg     [                   2:0] g0_index_reg;
-  reg     [           TOTAL_W-1:0] g0_value_reg;
+  reg     [          LOG_IN_W-1:0] g0_value_reg;
   reg                              g1_valid_reg;
   reg     [                   2:0] g1_index_reg;
-  reg     [           TOTAL_W-1:0] g1_value_reg;
+  reg     [          LOG_IN_W-1:0] g1_value_reg;
   reg     [            GROUPS-1:0] g1_any_reg;
   reg     [          3*GROUPS-1:0] g1_position_reg;
   reg                              g2_valid_reg;
   reg     [                   2:0] g2_index_reg;
-  reg     [           TOTAL_W-1:0] g2_value_reg;
+  reg     [          LOG_IN_W-1:0] g2_value_reg;
   reg                              g2_zero_reg;
   reg     [                   5:0] g2_lead_reg;
   reg                              g3_valid_reg;
@@ -172,18 +172,23 @@ module crs_feature_energy (
   wire    [             BANDS-1:0] mem_scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
 
+  reg     [                   1:0] detail_drop;
+  wire    [            FINE_W-1:0] detail_half;
+  wire    [            FINE_W-1:0] detail_quarter;
+  reg     [            FINE_W-1:0] detail_copy;
   wire    [     PATHS*LANES_W-1:0] lanes;
   wire    [             PATHS-1:0] path_valid;
   wire    [             PATHS-1:0] path_read;
   wire    [       PATHS*ACC_W-1:0] path_old;
   wire    [             PATHS-1:0] path_ue;
   wire    [  BANDS*BAND_SUM_W-1:0] band_sum;
+  wire    [     BANDS*TOTAL_W-1:0] band_aligned;
   wire    [           TOTAL_W-1:0] total;
   wire                             pass_start;
   wire                             pass_reading;
   wire                             pipeline_busy;
-  wire    [           TOTAL_W-1:0] log_operand;
-  reg     [        BAND_SUM_W-1:0] log_band;
+  wire    [          LOG_IN_W-1:0] log_operand;
+  reg     [           TOTAL_W-1:0] log_band;
   reg     [            GROUPS-1:0] group_any;
   reg     [          3*GROUPS-1:0] group_position;
   reg     [                   2:0] lead_group;
@@ -192,9 +197,9 @@ module crs_feature_energy (
   reg                              detail_written;
   reg     [             ACC_W-1:0] detail_rsp_data;
   reg                              detail_rsp_ue;
-  reg     [        BAND_SUM_W-1:0] total_addend;
+  reg     [           TOTAL_W-1:0] total_addend;
   reg                              lead_found;
-  wire    [         TOTAL_W+8-1:0] fraction_source;
+  wire    [        LOG_IN_W+8-1:0] fraction_source;
   wire    [                   2:0] ratio_index;
   wire    [                   8:0] table_value;
   reg                              pass_ue;
@@ -206,13 +211,39 @@ module crs_feature_energy (
 
   assign init_busy = |band_init_busy;
 
-  // lane packing, high lane in the lower half
+  // detail copies rounded to the band's fraction bits: D1 4, D2 and D3 5, D4 and D5 6
+  always @(*) begin
+    case (c97_band)
+      3'd0: detail_drop = 2'd2;
+      3'd1, 3'd2: detail_drop = 2'd1;
+      default: detail_drop = 2'd0;
+    endcase
+  end
+
+  assign detail_half = $signed(c97_fine + {{(FINE_W - 1) {1'b0}}, 1'b1}) >>> 1;
+  assign detail_quarter = $signed(c97_fine + {{(FINE_W - 2) {1'b0}}, 2'b10}) >>> 2;
+
+  always @(*) begin
+    case (detail_drop)
+      2'd2: detail_copy = detail_quarter;
+      2'd1: detail_copy = detail_half;
+      default: detail_copy = c97_fine;
+    endcase
+  end
+
+  // lane packing at bit 7 for every band, high lane in the lower half
   assign path_valid = {a5_valid, c97_valid};
   assign lanes[0+:LANES_W] = {
-    {(LANE_W - FRACTION_W) {1'b0}}, c97_fine[FRACTION_W-1:0], c97_fine[FINE_W-1:FRACTION_W]
+    {(LANE_W - LOW_W) {1'b0}},
+    detail_copy[LOW_W-1:0],
+    {(LANE_W - FINE_W + LOW_W) {detail_copy[FINE_W-1]}},
+    detail_copy[FINE_W-1:LOW_W]
   };
   assign lanes[LANES_W+:LANES_W] = {
-    {(LANE_W - FRACTION_W) {1'b0}}, a5_fine[FRACTION_W-1:0], a5_fine[FINE_W-1:FRACTION_W]
+    {(LANE_W - LOW_W) {1'b0}},
+    a5_fine[LOW_W-1:0],
+    {(LANE_W - FINE_W + LOW_W) {a5_fine[FINE_W-1]}},
+    a5_fine[FINE_W-1:LOW_W]
   };
 
   // an accumulator not written in this event reads as zero, so it is not read
@@ -249,19 +280,16 @@ module crs_feature_energy (
     for (p = 0; p < PATHS; p = p + 1) begin : g_path
       wire signed [LANE_W-1:0] high_lane = s1_lanes_reg[p*LANES_W+:LANE_W];
       // verilator lint_off UNUSEDSIGNAL
-      // the low lane carries the four fraction bits, so its upper bits are zero
+      // the low lane carries seven bits, so its upper bits are zero
       wire [LANE_W-1:0] low_lane = s1_lanes_reg[p*LANES_W+LANE_W+:LANE_W];
       // verilator lint_on UNUSEDSIGNAL
       wire signed [SQUARE_W-1:0] high_square = high_lane * high_lane;
       wire signed [CROSS_W-1:0] cross_term = (high_lane * $signed(
-          {1'b0, low_lane[FRACTION_W-1:0]}
+          {1'b0, low_lane[LOW_W-1:0]}
       )) <<< 1;
-      wire [LOW_SQUARE_W-1:0] low_square = low_lane[FRACTION_W-1:0] * low_lane[FRACTION_W-1:0];
-      wire signed [SUM_W-1:0] sum = {
-        {(SUM_W - CROSS_W - FRACTION_W) {s2_cross_reg[p*CROSS_W+CROSS_W-1]}},
-        s2_cross_reg[p*CROSS_W+:CROSS_W],
-        {FRACTION_W{1'b0}}
-      } + {{(SUM_W - LOW_SQUARE_W) {1'b0}}, s2_low_square_reg[p*LOW_SQUARE_W+:LOW_SQUARE_W]};
+      wire [LOW_SQUARE_W-1:0] low_square = low_lane[LOW_W-1:0] * low_lane[LOW_W-1:0];
+      wire [SUM_W-1:0] sum = {s2_cross_reg[p*CROSS_W+:CROSS_W], {LOW_W{1'b0}}} +
+          {{(SUM_W - LOW_SQUARE_W) {1'b0}}, s2_low_square_reg[p*LOW_SQUARE_W+:LOW_SQUARE_W]};
 
       always @(posedge clk) begin
         s2_high_square_reg[p*SQUARE_W+:SQUARE_W] <= high_square;
@@ -269,7 +297,7 @@ module crs_feature_energy (
         s2_low_square_reg[p*LOW_SQUARE_W+:LOW_SQUARE_W] <= low_square;
       end
 
-      // stage 3, cross product at weight 16 and low product summed beside the high square
+      // stage 3, cross product at weight 128 and low product summed beside the high square
       always @(posedge clk) begin
         s3_high_square_reg[p*SQUARE_W+:SQUARE_W] <= s2_high_square_reg[p*SQUARE_W+:SQUARE_W];
         s3_sum_reg[p*SUM_W+:SUM_W] <= sum;
@@ -282,9 +310,11 @@ module crs_feature_energy (
         s4_sum_reg[p*SUM_W+:SUM_W] <= s3_sum_reg[p*SUM_W+:SUM_W];
       end
 
-      // stage 5, low half of the add; the high square is 256 times heavier than the sum
+      // stage 5, low half of the add; the high square is 16384 times heavier than the sum
       wire [ACC_W-1:0] square_addend = {
-        {(ACC_W - SQUARE_W - 8) {1'b0}}, s4_high_square_reg[p*SQUARE_W+:SQUARE_W], 8'd0
+        {(ACC_W - SQUARE_W - 2 * LOW_W) {1'b0}},
+        s4_high_square_reg[p*SQUARE_W+:SQUARE_W],
+        {(2 * LOW_W) {1'b0}}
       };
       wire [ACC_W-1:0] sum_addend = {
         {(ACC_W - SUM_W) {s4_sum_reg[p*SUM_W+SUM_W-1]}}, s4_sum_reg[p*SUM_W+:SUM_W]
@@ -540,14 +570,21 @@ module crs_feature_energy (
       assign band_sum[band*BAND_SUM_W+:BAND_SUM_W] = {
         band_high_reg[band*BAND_HIGH_W+:BAND_HIGH_W], band_low_reg[band*BAND_LOW_W+:BAND_LOW_W]
       };
+
+      // every band to 14 fraction bits: shift 6 for D1, 4 for D2 and D3, 2 for D4 and D5
+      localparam ALIGN = (band == 0) ? 6 : (band <= 2) ? 4 : (band <= 4) ? 2 : 0;
+
+      assign band_aligned[band*TOTAL_W+:TOTAL_W] = {
+        {(TOTAL_W - BAND_SUM_W) {1'b0}}, band_sum[band*BAND_SUM_W+:BAND_SUM_W]
+      } << ALIGN;
     end
   endgenerate
 
   // total of the six bands: registered addend, low half, high half
   always @(*) begin
-    total_addend = {BAND_SUM_W{1'b0}};
+    total_addend = {TOTAL_W{1'b0}};
     for (b = 0; b < BANDS; b = b + 1) begin
-      if (pass_count_reg[2:0] == b[2:0]) total_addend = band_sum[b*BAND_SUM_W+:BAND_SUM_W];
+      if (pass_count_reg[2:0] == b[2:0]) total_addend = band_aligned[b*TOTAL_W+:TOTAL_W];
     end
   end
 
@@ -576,15 +613,14 @@ module crs_feature_energy (
   end
 
   always @(posedge clk) begin
-    t2_addend_high_reg <= t1_addend_reg[TOTAL_LOW_W+:ADDEND_HIGH_W];
+    t2_addend_high_reg <= t1_addend_reg[TOTAL_LOW_W+:TOTAL_HIGH_W];
   end
 
   always @(posedge clk) begin
     if (pass_start) begin
       total_high_reg <= {TOTAL_HIGH_W{1'b0}};
     end else if (t2_valid_reg) begin
-      total_high_reg <= total_high_reg +
-          {{(TOTAL_HIGH_W - ADDEND_HIGH_W) {1'b0}}, t2_addend_high_reg} +
+      total_high_reg <= total_high_reg + t2_addend_high_reg +
           {{(TOTAL_HIGH_W - 1) {1'b0}}, total_carry_reg};
     end
   end
@@ -603,17 +639,18 @@ module crs_feature_energy (
   // log stage 0, operand: the total first, then bands D1 to A5
   always @(*) begin
     case (pass_count_reg[2:0])
-      3'd1: log_band = band_sum[0*BAND_SUM_W+:BAND_SUM_W];
-      3'd2: log_band = band_sum[1*BAND_SUM_W+:BAND_SUM_W];
-      3'd3: log_band = band_sum[2*BAND_SUM_W+:BAND_SUM_W];
-      3'd4: log_band = band_sum[3*BAND_SUM_W+:BAND_SUM_W];
-      3'd5: log_band = band_sum[4*BAND_SUM_W+:BAND_SUM_W];
-      default: log_band = band_sum[5*BAND_SUM_W+:BAND_SUM_W];
+      3'd1: log_band = band_aligned[0*TOTAL_W+:TOTAL_W];
+      3'd2: log_band = band_aligned[1*TOTAL_W+:TOTAL_W];
+      3'd3: log_band = band_aligned[2*TOTAL_W+:TOTAL_W];
+      3'd4: log_band = band_aligned[3*TOTAL_W+:TOTAL_W];
+      3'd5: log_band = band_aligned[4*TOTAL_W+:TOTAL_W];
+      default: log_band = band_aligned[5*TOTAL_W+:TOTAL_W];
     endcase
   end
 
-  assign log_operand = (pass_count_reg[2:0] == 3'd0) ? total :
-      {{(TOTAL_W - BAND_SUM_W) {1'b0}}, log_band};
+  assign log_operand = {
+    {(LOG_IN_W - TOTAL_W) {1'b0}}, (pass_count_reg[2:0] == 3'd0) ? total : log_band
+  };
 
   always @(posedge clk) begin
     if (!rst_n) g0_valid_reg <= 1'b0;
@@ -679,7 +716,7 @@ module crs_feature_energy (
 
   always @(*) begin
     fraction = 8'd0;
-    for (k = 0; k < TOTAL_W; k = k + 1) begin
+    for (k = 0; k < LOG_IN_W; k = k + 1) begin
       if (g2_lead_reg == k[5:0]) fraction = fraction_source[k+:8];
     end
   end

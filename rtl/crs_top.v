@@ -187,10 +187,10 @@ module crs_top (
   wire [3:0] c97_channel;
   wire [2:0] c97_band;
   wire [`CRS_COEF_W-1:0] c97_data;
-  wire [19:0] c97_fine;
+  wire [21:0] c97_fine;
   wire a5_valid;
   wire [`CRS_COEF_W-1:0] a5_data;
-  wire [19:0] a5_fine;
+  wire [21:0] a5_fine;
   wire c97_done;
   wire c97_ue;
   wire rice_init_busy;

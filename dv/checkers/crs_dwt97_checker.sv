@@ -91,7 +91,7 @@ module crs_dwt97_checker (
       out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(
       detail_product, 23, 16
   ) && rounded_fits(
-      detail_product, 19, 20
+      detail_product, 17, 22
   ))
   else fail("a_detail_fits");
 
@@ -102,7 +102,7 @@ module crs_dwt97_checker (
   ) && rounded_fits(
       low_product, 24, 16
   ) && rounded_fits(
-      low_product, 20, 20
+      low_product, 17, 22
   ))
   else fail("a_low_fits");
 
