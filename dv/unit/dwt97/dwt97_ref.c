@@ -183,7 +183,7 @@ int dwt97_check(int buffer, int channel, int band, int data, int fine) {
     flags |= CHECK_FLOAT;
     expect->over_limit++;
   }
-  error = fabs(fine / 16.0 - reference(e, channel, band, index));
+  error = fabs(fine / (double)(1 << crs_fine_fraction(band)) - reference(e, channel, band, index));
   if (error > expect->worst[band][1]) expect->worst[band][1] = error;
   return flags;
 }

@@ -100,10 +100,10 @@ module tb_dwt97;
   logic [3:0] c97_channel;
   logic [2:0] c97_band;
   logic [15:0] c97_data;
-  logic [19:0] c97_fine;
+  logic [21:0] c97_fine;
   logic a5_valid;
   logic [15:0] a5_data;
-  logic [19:0] a5_fine;
+  logic [21:0] a5_fine;
   logic c97_done;
   logic c97_ue;
   logic err_valid;
@@ -856,9 +856,9 @@ module tb_dwt97;
         drain_excess, DRAIN_FRAMES, done_delay);
     $display("worst error against float64 in LSB, integer output:");
     for (int b = 0; b < BANDS; b++) begin
-      $display(
-          "  %s %0.4f (copy with 4 fraction bits %0.4f, reference model %0.4f), largest magnitude %0d",
-          band_name(b), dwt97_worst(b, 0), dwt97_worst(b, 1), dwt97_worst(b, 2), dwt97_largest(b));
+      $display("  %s %0.4f (fine copy %0.4f, reference model %0.4f), largest magnitude %0d",
+               band_name(b), dwt97_worst(b, 0), dwt97_worst(b, 1), dwt97_worst(b, 2),
+               dwt97_largest(b));
     end
     for (int b = 0; b < BANDS; b++)
     if (dwt97_worst(b, 0) > run_worst) run_worst = dwt97_worst(b, 0);

@@ -8,7 +8,10 @@
 extern "C" {
 #endif
 
-#define FINE_MAX 344064
+#define ENERGY_UNIT 16384.0
+
+/* largest fine value per band for full-scale input, the bound of the design description */
+static const int32_t fine_max[CRS_BANDS] = {1360704, 1376448, 1337728, 1295168, 1291072, 1363328};
 
 static int32_t fine[CRS_CHANNELS][CRS_BANDS][CRS_W_MAX / 2];
 static int32_t data[CRS_CHANNELS][CRS_BANDS][CRS_W_MAX / 2];
@@ -73,7 +76,7 @@ static void transform_channel(int c, const int *x, int w)
         for (int i = 0; i < length[b]; i++) {
             fine[c][b][i] = copy[b][i];
             data[c][b][i] = coef[b][i];
-            float_energy[b] += 256.0 * band[b][i] * band[b][i];
+            float_energy[b] += ENERGY_UNIT * band[b][i] * band[b][i];
         }
     }
 }
@@ -83,18 +86,21 @@ static void direct_channel(int c, int mode, int silent_mask)
 {
     for (int b = 0; b < CRS_BANDS; b++) {
         int silent = (silent_mask >> b) & 1;
-        int scale = pick(1, FINE_MAX);
+        int fraction = crs_fine_fraction(b);
+        int scale = pick(1, fine_max[b]);
         for (int i = 0; i < length[b]; i++) {
             int32_t v;
+            double value;
             if (silent)
                 v = 0;
             else if (mode == 4)
-                v = (next_random() & 1) ? FINE_MAX - pick(0, 15) : -FINE_MAX + pick(0, 15);
+                v = (next_random() & 1) ? fine_max[b] - pick(0, 63) : -fine_max[b] + pick(0, 63);
             else
                 v = pick(-scale, scale);
             fine[c][b][i] = v;
-            data[c][b][i] = (v + 8) >> 4;
-            float_energy[b] += (double)v * v;
+            data[c][b][i] = (v + (1 << (fraction - 1))) >> fraction;
+            value = (double)v / (double)(1 << fraction);
+            float_energy[b] += ENERGY_UNIT * value * value;
         }
     }
 }
@@ -136,10 +142,16 @@ void em_generate(int w, int mode)
         }
         transform_channel(c, x, w);
     }
-    for (int c = 0; c < CRS_CHANNELS; c++)
-        for (int b = 0; b < CRS_BANDS; b++)
-            for (int i = 0; i < length[b]; i++)
-                exact_energy[b] += (uint64_t)((int64_t)fine[c][b][i] * fine[c][b][i]);
+    for (int c = 0; c < CRS_CHANNELS; c++) {
+        for (int b = 0; b < CRS_BANDS; b++) {
+            for (int i = 0; i < length[b]; i++) {
+                int64_t copy = crs_energy_copy(b, fine[c][b][i]);
+                exact_energy[b] += (uint64_t)(copy * copy);
+            }
+        }
+    }
+    for (int b = 0; b < CRS_BANDS; b++)
+        exact_energy[b] <<= crs_energy_shift(b);
 }
 
 int em_length(int band) { return length[band]; }
