@@ -84,7 +84,7 @@ Units
 Conventions for internal ports
 ------------------------------
 
-Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
+Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every failed parity check of the unit's registers (see Register protection) among the uncorrectable ones, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
 
 Memories and EDAC
 -----------------
@@ -177,44 +177,117 @@ A sweep takes DEPTH x SCRUB_INTERVAL cycles plus the longest stretch in which th
 Register protection
 ~~~~~~~~~~~~~~~~~~~
 
-Registers that hold event data for more than a pipeline pass carry check bits that travel with the data. A check that fails is not corrected. It makes the samples or coefficients that the register reaches uncorrectable, so the record is flagged WINDOW_UE and unclassified. Such an error is neither counted nor logged. Names are hierarchical below ``crs_top``.
+Registers that hold event data for more than a pipeline pass carry even parity that travels with the data. A check that fails is not corrected. It makes the data that the register reaches uncorrectable, so the record of the event is flagged WINDOW_UE and UNCLASSIFIED with class 15, and the failure is counted in UE and logged like an uncorrectable memory word. Every register group has its own memory identifier. Names are hierarchical below ``crs_top``, and widths are data bits plus check bits.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 44
+   :widths: 36 14 18 32
 
    * - Registers
-     - Check bits
-     - Check and outcome
-   * - ``u_capture.pack_reg`` with ``u_capture.pack_par_reg`` (packer, four samples per channel)
-     - even parity per sample
-     - At the ring write. A word with a failing sample is written as it is and entered in ``u_capture.u_poison``, and every read of it gives ``rd_ue`` until the word is written again with good parity.
-   * - ``u_capture.last_reg`` with ``u_capture.last_par_reg`` (last sample per channel, used for fills)
-     - even parity per sample
-     - Carried into the filled lane and checked at the ring write as above.
-   * - ``u_capture.stage_word_reg`` with ``u_capture.stage_par_reg`` (second word of a group closed with missing channels)
-     - even parity per sample
-     - At the ring write as above.
-   * - ``u_capture.buf_data_reg`` with ``u_capture.buf_par_reg`` (readout buffer, one ring word per channel)
-     - even parity per sample, formed from the corrected ring word
-     - As each sample leaves. A failing sample leaves with ``rd_ue``.
-   * - ``u_dwt53.written1_reg``, ``u_dwt53.written24_reg``, ``u_dwt53.written35_reg`` with ``written1_par_reg``, ``written24_par_reg``, ``written35_par_reg`` (written flags of the 5/3 contexts)
-     - even parity per group of eight flags
-     - In every slot except the first of an event. A failure gives ``coef_ue`` from that slot to the end of the event.
-   * - ``u_rice.written_reg`` with ``u_rice.written_par_reg`` (written flags of the coder contexts)
-     - even parity per group of eight flags
-     - With every coefficient except the first of an event. A failure gives ``pay_ue`` for the event.
-   * - ``u_rice.u_pack.buffer_reg`` and ``u_rice.u_pack.fill_reg`` with ``u_rice.u_pack.held_par_reg`` (bits the packer holds)
-     - one even parity bit over both
-     - Every cycle. A failure gives ``pay_ue`` for the event in the packer, or for the next event when the packer is idle.
+     - Width
+     - Parity
+     - Live data
+   * - ``u_capture.pack_reg``, ``u_capture.pack_par_reg`` (packer, four samples per channel)
+     - 16 x 4 x 14 + 64
+     - one bit per sample
+     - A sample from its arrival until the ring write of its frame group
+   * - ``u_capture.last_reg``, ``u_capture.last_par_reg`` (last sample per channel)
+     - 16 x 14 + 16
+     - one bit per sample
+     - From the channel's latest sample until its next one. It reaches the ring only through the fill of a missing channel
+   * - ``u_capture.stage_word_reg``, ``u_capture.stage_par_reg`` (second word of a macro whose two channels close a group in one cycle)
+     - 8 x 56 + 32
+     - one bit per sample
+     - One cycle, up to the ring write in the cycle after the close
+   * - ``u_capture.buf_data_reg``, ``u_capture.buf_par_reg`` (readout buffer, one ring word per channel)
+     - 16 x 56 + 64
+     - one bit per sample, formed from the corrected ring word
+     - A sample from its ring read until it leaves in the readout stream
+   * - ``u_dwt53.written1_reg``, ``u_dwt53.written1_par_reg`` (written flags of the level-1 contexts)
+     - 16 + 2
+     - one bit per group of eight flags
+     - From the event's first slot until the next event's first slot
+   * - ``u_dwt53.written24_reg``, ``u_dwt53.written24_par_reg`` (levels 2 and 4)
+     - 32 + 4
+     - one bit per group of eight flags
+     - As above
+   * - ``u_dwt53.written35_reg``, ``u_dwt53.written35_par_reg`` (levels 3 and 5)
+     - 32 + 4
+     - one bit per group of eight flags
+     - As above
+   * - ``u_rice.written_reg``, ``u_rice.written_par_reg`` (written flags of the coder contexts, flag ``16 * band + channel``)
+     - 128 + 16
+     - one bit per group of eight flags
+     - From the event's first coefficient until the next event's first coefficient
+   * - ``u_rice.u_pack.buffer_reg``, ``u_rice.u_pack.fill_reg``, ``u_rice.u_pack.held_par_reg`` (bits the packer holds and their count)
+     - 64 + 7 + 1
+     - one bit over both
+     - Every cycle. Both are reloaded every cycle, with a new parity bit, from the value just checked
+   * - ``u_record.u_pay_fifo.skid_data``, ``u_record.u_pay_fifo.skid_parity`` (payload FIFO skid buffer)
+     - 4 x 64 + 4
+     - one bit per entry
+     - An entry from its FIFO read response until it leaves for the AXI writer
+   * - ``u_record.u_desc_buf.skid_data``, ``u_record.u_desc_buf.skid_index``, ``u_record.u_desc_buf.skid_parity`` (descriptor buffer skid buffer)
+     - 4 x (64 + 5) + 4
+     - one bit per entry, over word and index
+     - An entry from its buffer read response until it leaves for the AXI writer
+   * - ``u_record.u_desc_buf.fv_word_reg``, ``u_record.u_desc_buf.fv_parity_reg`` (feature word assembly)
+     - 3 x 16 + 3
+     - one bit per feature
+     - Feature ``4i + j`` (``j`` below 3) from its arrival until feature ``4i + 3`` writes the word
+   * - ``u_record.u_desc_buf.res_hold_class_reg``, ``res_hold_flags_reg``, ``res_hold_margin_reg``, ``res_hold_scores_reg``, ``res_hold_parity_reg``, ``res_hold_score_parity_reg`` (held tree result)
+     - 4 + 8 + 24 + 8 x 24 + 2 + 8
+     - one bit over class and flags, one over the margin, one per score
+     - From the result's acceptance until the last buffer write that takes the field: class and flags until the second of the six writes, the margin until the second, scores ``2p`` and ``2p + 1`` until write ``p + 3``
+   * - ``u_record.u_plan.info_start_reg``, ``info_end_reg``, ``info_length_reg``, ``info_parity_reg`` (payload start, end and length)
+     - 3 x 32 + 3
+     - one bit per word
+     - From the end of the event's burst plan until start and length are written to the descriptor buffer
+
+A failed check is counted in UE when it is detected, once per case in the table below, and its report joins the unit's error queue with the group's memory identifier and the word address that the interface specification gives for it (Errors). The count does not depend on the report, so a report that the queue cannot hold is still counted, is not logged and sets ERRLOG_STATUS.OVERFLOW, as for a memory word. The log's order and overflow rules are unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 30
+
+   * - Group, memory ID
+     - Checked
+     - Counted once per
+     - Effect
+   * - Capture ring write (packer, last samples, staging word), 48
+     - At every ring write
+     - Ring write whose word holds a sample with failing parity, in any lane. A group closed by the watchdog is written twice (partly, then complete), so a failing sample in its first lanes counts at both writes
+     - The word is written as it is and entered in ``u_capture.u_poison``, and every read of it gives ``rd_ue`` until the word is written again with good parity. These reads are not counted
+   * - Capture readout buffer, 49
+     - As each sample leaves
+     - Sample that leaves with failing parity
+     - The sample leaves with ``rd_ue``
+   * - 5/3 written flags, 50
+     - In every slot except the first of an event
+     - Event, in its first slot that finds a failing group
+     - ``coef_ue`` from that slot to the end of the event
+   * - Coder written flags, 51
+     - With every coefficient except the first of an event
+     - Event, at its first coefficient that finds a failing group
+     - ``pay_ue`` for the event
+   * - Coder packer, 52
+     - Every cycle
+     - Cycle in which the check fails, which is once per upset because the held bits and their parity are rewritten every cycle
+     - ``pay_ue`` for the event in the packer, or for the next event when the packer is idle
+   * - Record writer, 53
+     - Payload skid: as each entry leaves. Descriptor skid: as each entry leaves. Feature assembly: when the fourth feature writes the word. Tree result: at each of the six buffer writes, on the fields written. Start and length: when they are written to the descriptor buffer
+     - Payload or descriptor skid entry that leaves with failing parity. Descriptor buffer word written with a failing feature. Tree result, at the first of its writes that fails. Write of start and length that finds any of the three words failing
+     - The record is flagged. A payload word of a truncated event that is discarded instead of written is counted and flags nothing
+
+In the capture and the coder each staging group has one waiting place of its own, and its report leaves in a cycle in which no memory report of the unit leaves. In the 5/3 engine and the record writer the staging group is one more source of the unit's error queue. When several checks of one group fail in the same cycle, which takes more than one upset, all are counted, the one with the lowest address is reported and the others set OVERFLOW. A check finds nothing when the upset is overwritten before it, for example a packer lane after its word has been written, a flag between the last slot of an event and the first slot of the next, or a skid entry that is empty. Such an upset cannot reach a record and is not counted.
 
 A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed and needs two register upsets in one macro pair within about 1 ms.
 
-Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: ``u_capture.out_*_reg``, the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice``, ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), and ``u_rice.u_pack.pay_data_reg``.
+Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: ``u_capture.out_*_reg``, the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice``, ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits yet: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``written_seq_reg``), the readout position (``fseq_reg``, ``fseq_next_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``), the queue, the pad registers, the error report queue (``hold_reg``) and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg`` and the output queue pointers; in ``u_rice`` ``epoch_reg`` and ``u_pack.flush_reg``. An upset there can corrupt a record without a flag.
+Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``written_seq_reg``), the readout position (``fseq_reg``, ``fseq_next_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``, ``buf_valid_reg``, ``req_reg``), the ring word flags ``buf_ue_reg``, the queue, the pad registers, the error report queue (``hold_reg``, ``hold_count_reg``) and the staging reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, the counted flag and the waiting staging reports; in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts. An upset there can corrupt a record without a flag.
 
-Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``). A unit with several memories of one kind numbers them upward from its base.
+Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and listed in the interface specification. A unit with several memories of one kind numbers them upward from its base.
 
 Register file
 -------------
@@ -415,39 +488,11 @@ Tree engine
 Record writer
 -------------
 
-``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start and the reservation count, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
+``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start and the reservation count, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A skid buffer entry that fails its parity flags the record whatever its index, because the index may be the bit that flipped. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
 
 ``crs_record_plan`` holds the payload side: the FIFO input, the burst planner, the ring offset and the TMR words PAY_PROD, payload offset and payload start. When the last burst of an event has been planned it registers the event's payload start and end, and a cycle later the length, each with one parity bit, and the descriptor buffer writes start and length from there. The page limit, the next page and the burst address are registered from the ring offset, so the planner makes no request in the cycle after a payload burst. ``crs_record_errq`` is the error queue. The sequencer, the reservation and DESC_PROD stay in ``crs_record``.
 
-Registers that hold event data for longer than one pipeline step carry check bits, and a failed check flags the event's record WINDOW_UE as an uncorrectable word would. The check is made where the word is used.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 44
-
-   * - Register
-     - Protection
-     - Checked
-   * - Payload FIFO skid buffer (4 x 64)
-     - parity per word
-     - when the word leaves for the AXI writer, as ``pay_ue``
-   * - Descriptor buffer skid buffer (4 x (64 + 5 index bits))
-     - parity per word and index
-     - when the word leaves, as an uncorrectable word while streaming
-   * - Feature word assembly (3 x 16)
-     - parity per feature
-     - when the fourth feature writes the word
-   * - Held tree result (class, flags, margin, 8 scores)
-     - parity per field
-     - at each of the six buffer writes, on the fields written
-   * - Payload start and length
-     - parity per word
-     - when they are written to the descriptor buffer
-   * - DESC_PROD, PAY_PROD, payload offset, payload start, reservation
-     - TMR
-     - every cycle
-
-The rest are pipeline registers that data passes once: the FIFO and descriptor buffer read stages inside ``crs_ram_secded``, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
+The record writer's registers with parity (skid buffers, feature word assembly, held tree result, payload start and length) are given under Register protection. DESC_PROD, PAY_PROD, the payload offset, the payload start and the reservation count are TMR words, voted every cycle.
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
 

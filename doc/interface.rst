@@ -796,20 +796,91 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - The channel's filter state and mean square restart (``x_prev`` = current code, ``acc`` = 0, ``ms`` = MS_MIN). Every window that overlaps the frames from the error to ``2^(HP_SHIFT+3)`` frames after it is flagged FE_UE and unclassified.
    * - Double-bit error in any other memory (transform, coder, FIFO, feature or descriptor state)
      - The record of the event that used the word is flagged WINDOW_UE and unclassified, UE counted and raised.
-   * - Upset in a register that holds window data (capture packer and readout buffer, transform and coder written flags, coder packer)
-     - The record of the event whose data the register held is flagged WINDOW_UE and unclassified. Nothing is counted or logged.
+   * - Parity failure in a register that holds event data (capture packer, last samples, staging word and readout buffer, 5/3 and coder written flags, coder packer, record writer skid buffers, feature word assembly, held tree result, payload start and length)
+     - The record of the event whose data the register held is flagged WINDOW_UE and unclassified, UE counted and raised, entry logged with the register group's memory ID (table below). Each failing check is counted once, at the point and by the rule that the design description gives for the group, so one upset that reaches a record counts once.
    * - Malformed tree, or no valid bank
      - Event unclassified and flagged MALFORMED or NO_BANK.
    * - ADC silent past the watchdog count
      - Open windows padded and flagged WATCHDOG, candidates cancelled, WATCHDOG counted and raised.
-   * - Parity error in a record writer register that holds descriptor or payload words
-     - The record of the event is flagged WINDOW_UE and unclassified. Nothing is counted or logged, because these registers have no memory ID.
    * - TMR copy mismatch
      - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later.
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
 
-CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. UE also counts every failed parity check of a register group, once per check as given in the design description. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+
+Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 53 name register groups with parity. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - ID
+     - Memory or register group
+     - Word address
+   * - 0 to 7
+     - Capture ring macro ``m`` (channels ``2m`` and ``2m + 1``)
+     - Word index
+   * - 8 to 11, 12 to 15
+     - Tree bank 0, bank 1, node macros 0 to 3
+     - Word index
+   * - 16, 17
+     - Front-end filter state, mean square
+     - Word index
+   * - 18
+     - Threshold snapshot
+     - Word index
+   * - 19 to 22
+     - 5/3 contexts of level 1, levels 2 and 4, levels 3 and 5, 5/3 output queue
+     - Word index
+   * - 24 to 28
+     - 9/7 contexts of levels 1 to 5
+     - Word index
+   * - 29
+     - 9/7 queues
+     - Design description
+   * - 30
+     - Rice contexts
+     - Word index
+   * - 31, 32
+     - Payload FIFO halves
+     - Word index
+   * - 33, 34
+     - Descriptor buffer of slot 0, slot 1
+     - Word index
+   * - 35, 36
+     - Root table of bank 0, bank 1
+     - Word index
+   * - 37
+     - Feature vector of the tree engine
+     - Word index
+   * - 38
+     - Feature state
+     - Word index
+   * - 40 to 45
+     - Band energy accumulators of D1 to D5 and A5
+     - Word index
+   * - 46
+     - Error log
+     - Word index
+   * - 48
+     - Capture packer, last samples and staging word, checked at the ring write
+     - ``1024 * channel + group``, the group being the word's frame sequence number divided by 4, modulo 1,024
+   * - 49
+     - Capture readout buffer
+     - ``4 * channel + lane``, the lane being the sample's frame sequence number modulo 4
+   * - 50
+     - 5/3 written flags
+     - Lowest failing group of eight flags: 0 and 1 level 1, 2 to 5 levels 2 and 4, 6 to 9 levels 3 and 5
+   * - 51
+     - Coder written flags
+     - Lowest failing group of eight flags (0 to 15), flag ``16 * band + channel``
+   * - 52
+     - Coder packer
+     - 0
+   * - 53
+     - Record writer registers
+     - ``32 * group + word``: group 0 payload skid buffer (entry 0 to 3), 1 descriptor skid buffer (descriptor word), 2 feature word assembly (descriptor word written), 3 held tree result (descriptor word of the failing write), 4 payload start and length (word 4)
 
 Reset
 -----
