@@ -590,6 +590,27 @@ module crs_capture (
     end
   end
 
+  // staging checks, registered before they are counted
+  reg [MACROS-1:0] write_bad_reg;
+  reg [MACROS*RING_ADDR_W-1:0] write_addr_reg;
+  reg read_bad_reg;
+  reg [5:0] read_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_bad_reg <= {MACROS{1'b0}};
+      read_bad_reg  <= 1'b0;
+    end else begin
+      write_bad_reg <= ring_wr_valid & ring_wr_bad;
+      read_bad_reg  <= emit & (^buf_sample != buf_par_reg[{chan_reg, lane}]);
+    end
+  end
+
+  always @(posedge clk) begin
+    write_addr_reg <= ring_wr_addr;
+    read_addr_reg  <= {chan_reg, lane};
+  end
+
   integer c;
   always @(posedge clk) begin
     for (c = 0; c < CHANNELS; c = c + 1) begin
@@ -632,7 +653,7 @@ module crs_capture (
   assign rd_ue = out_ue_reg;
   assign rd_active = active_reg | out_valid_reg;
 
-  // error reports and counts of the ring macros
+  // error reports and counts of the ring macros and the staging checks
   crs_capture_errq #(
       .MACROS(MACROS),
       .ADDR_W(RING_ADDR_W)
@@ -644,6 +665,10 @@ module crs_capture (
       .ring_err_valid(ring_err_valid),
       .ring_err_ue(ring_err_ue),
       .ring_err_addr(ring_err_addr),
+      .write_bad(write_bad_reg),
+      .write_addr(write_addr_reg),
+      .read_bad(read_bad_reg),
+      .read_addr(read_addr_reg),
       .ring_scrub_en(ring_scrub_en),
       .ring_scrub_tick(ring_scrub_tick),
       .err_valid(err_valid),

@@ -11,6 +11,10 @@ module crs_capture_errq #(
     input  [       MACROS-1:0] ring_err_valid,
     input  [       MACROS-1:0] ring_err_ue,
     input  [MACROS*ADDR_W-1:0] ring_err_addr,
+    input  [       MACROS-1:0] write_bad,
+    input  [MACROS*ADDR_W-1:0] write_addr,
+    input                      read_bad,
+    input  [              5:0] read_addr,
     output [       MACROS-1:0] ring_scrub_en,
     output [       MACROS-1:0] ring_scrub_tick,
     output                     err_valid,
@@ -37,7 +41,7 @@ module crs_capture_errq #(
   reg                             err_valid_reg;
   reg                             err_ue_reg;
   reg  [                     5:0] err_mem_reg;
-  reg  [              ADDR_W-1:0] err_addr_reg;
+  reg  [              ADDR_W+2:0] err_addr_reg;
   wire [              MACROS-1:0] hold_any;
   wire [              MACROS-1:0] send;
   wire [              MACROS-1:0] report_accept;
@@ -102,37 +106,97 @@ module crs_capture_errq #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-    end else begin
-      err_valid_reg <= |send;
+  // staging reports, one waiting place per group, sent after every ring report
+  localparam STAGE_ADDR_W = ADDR_W + 3;
+
+  reg                    write_hold_valid_reg;
+  reg [STAGE_ADDR_W-1:0] write_hold_addr_reg;
+  reg                    read_hold_valid_reg;
+  reg [             5:0] read_hold_addr_reg;
+  reg                    stage_lost_reg;
+  reg [STAGE_ADDR_W-1:0] write_first_addr;
+  reg                    write_several;
+
+  wire send_write = write_hold_valid_reg & ~|hold_any;
+  wire send_read = read_hold_valid_reg & ~|hold_any & ~write_hold_valid_reg;
+  wire write_accept = ~write_hold_valid_reg | send_write;
+  wire read_accept = ~read_hold_valid_reg | send_read;
+
+  always @(*) begin : write_pick
+    integer macro;
+    reg found;
+    found = 1'b0;
+    write_first_addr = {STAGE_ADDR_W{1'b0}};
+    write_several = 1'b0;
+    for (macro = MACROS - 1; macro >= 0; macro = macro - 1) begin
+      if (write_bad[macro]) begin
+        write_several = write_several | found;
+        found = 1'b1;
+        write_first_addr = {macro[2:0], write_addr[macro*ADDR_W+:ADDR_W]};
+      end
     end
   end
 
   always @(posedge clk) begin
-    err_ue_reg   <= sent[REPORT_W-1];
-    err_addr_reg <= sent[ADDR_W-1:0];
-    err_mem_reg  <= `CRS_MEM_RING0 + {3'd0, sent_macro};
+    if (!rst_n) begin
+      write_hold_valid_reg <= 1'b0;
+      read_hold_valid_reg  <= 1'b0;
+      stage_lost_reg       <= 1'b0;
+    end else begin
+      if (|write_bad && write_accept) write_hold_valid_reg <= 1'b1;
+      else if (send_write) write_hold_valid_reg <= 1'b0;
+      if (read_bad && read_accept) read_hold_valid_reg <= 1'b1;
+      else if (send_read) read_hold_valid_reg <= 1'b0;
+      stage_lost_reg <= write_several | (|write_bad & ~write_accept) | (read_bad & ~read_accept);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|write_bad && write_accept) write_hold_addr_reg <= write_first_addr;
+    if (read_bad && read_accept) read_hold_addr_reg <= read_addr;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= |send | send_write | send_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|send) begin
+      err_ue_reg   <= sent[REPORT_W-1];
+      err_addr_reg <= {3'd0, sent[ADDR_W-1:0]};
+      err_mem_reg  <= `CRS_MEM_RING0 + {3'd0, sent_macro};
+    end else if (send_write) begin
+      err_ue_reg   <= 1'b1;
+      err_addr_reg <= write_hold_addr_reg;
+      err_mem_reg  <= `CRS_MEM_STG_RING_WRITE;
+    end else begin
+      err_ue_reg   <= 1'b1;
+      err_addr_reg <= {{(STAGE_ADDR_W - 6) {1'b0}}, read_hold_addr_reg};
+      err_mem_reg  <= `CRS_MEM_STG_READOUT;
+    end
   end
 
   assign err_valid = err_valid_reg;
   assign err_ue = err_valid_reg & err_ue_reg;
   assign err_mem = err_mem_reg;
-  assign err_addr = {{(16 - ADDR_W) {1'b0}}, err_addr_reg};
+  assign err_addr = {{(16 - STAGE_ADDR_W) {1'b0}}, err_addr_reg};
 
   // every word is counted, also when its report finds the queue full
   crs_err_count #(
-      .SOURCES(MACROS)
+      .SOURCES(2 * MACROS + 1)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid(ring_err_valid),
-      .found_ue(ring_err_ue),
+      .found_valid({read_bad, write_bad, ring_err_valid}),
+      .found_ue({1'b1, {MACROS{1'b1}}, ring_err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
 
-  assign err_lost = |(ring_err_valid & ~report_accept);
+  assign err_lost = |(ring_err_valid & ~report_accept) | stage_lost_reg;
 
 endmodule

@@ -134,4 +134,12 @@
 `define CRS_MEM_ENERGY 6'd40
 `define CRS_MEM_ERRLOG 6'd46
 
+// register groups with parity
+`define CRS_MEM_STG_RING_WRITE 6'd48
+`define CRS_MEM_STG_READOUT 6'd49
+`define CRS_MEM_STG_DWT53 6'd50
+`define CRS_MEM_STG_RICE_FLAGS 6'd51
+`define CRS_MEM_STG_RICE_PACK 6'd52
+`define CRS_MEM_STG_RECORD 6'd53
+
 `endif

@@ -181,8 +181,6 @@ module tb_capture;
   bit [29:0] reg_suspect[int];
   int reg_flips = 0;
   int reg_flagged = 0;
-  bit [31:0] pack_flip_seq = 0;
-  bit pack_flipped = 0;
   bit [11:0] ring_reports[8][$];
   int reports_ce = 0;
   int reports_ue = 0;
@@ -325,6 +323,8 @@ module tb_capture;
     else if (p_missing > 0)
       for (int m = 0; m < CHANNELS; m++) if ($urandom_range(99) < p_missing) present[m] = 0;
     if (silent_channel >= 0) present[silent_channel] = 0;
+    present &= ~missing_once;
+    missing_once = 0;
     if (present == 0) present[(silent_channel+1)%CHANNELS] = 1;
     cur_present = 0;
     frame_open  = 1;
@@ -571,6 +571,12 @@ module tb_capture;
                ));
         if (!padded_frame && age >= RING_FRAMES - 16)
           fail($sformatf("frame %0d read at age %0d", f, age));
+        if (flag_due.exists(longint'(f) * 16 + rd_c)) begin
+          expect_equal($sformatf("rd_ue of a flipped buffer sample, frame %0d channel %0d", f, rd_c),
+                       rd_ue, 1);
+          flag_due.delete(longint'(f) * 16 + rd_c);
+          flags_seen++;
+        end
         if (flip_count.exists(
                 key
             ) && !flip_retired.exists(
@@ -648,7 +654,23 @@ module tb_capture;
       end
 
       // every report of a ring wrapper leaves the unit port once, in order per macro
-      if (err_valid) begin
+      if (err_valid && (err_mem == `CRS_MEM_STG_RING_WRITE || err_mem == `CRS_MEM_STG_READOUT)) begin
+        int group;
+        group = int'(err_mem - `CRS_MEM_STG_RING_WRITE);
+        checks++;
+        if (!err_ue || stage_report_addr[group].size() == 0)
+          fail($sformatf("staging report memory %0d address %0d ue %0d with none pending", err_mem,
+                         err_addr, err_ue));
+        else begin
+          int want;
+          bit any_channel;
+          want = stage_report_addr[group].pop_front();
+          any_channel = stage_report_any_channel[group].pop_front();
+          if (any_channel ? (int'(err_addr) & ~1024) != want : int'(err_addr) != want)
+            fail($sformatf("staging report memory %0d address %0d, expected %0d%s", err_mem,
+                           err_addr, want, any_channel ? " or the macro's other channel" : ""));
+        end
+      end else if (err_valid) begin
         int macro;
         macro = int'(err_mem - `CRS_MEM_RING0);
         checks++;
@@ -674,7 +696,7 @@ module tb_capture;
         ring_reports[k].push_back({u_dut.ring_err_ue[k], u_dut.ring_err_addr[k*11+:11]});
 
       // error reports
-      if (err_valid) begin
+      if (err_valid && err_mem < `CRS_MEM_STG_RING_WRITE) begin
         key = (int'(err_mem - `CRS_MEM_RING0) << 11) | int'(err_addr);
         checks++;
         if (!flip_count.exists(key))
@@ -691,7 +713,8 @@ module tb_capture;
   end
 
   // the unit's counts give every word its macros found, at most seven a cycle and the rest in
-  // later cycles, and no report is lost in this testbench
+  // later cycles, and no report is lost in this testbench; a staging flip adds one UE, which may
+  // come with a ring count or after it
   int count_rest_ce = 0;
   int count_rest_ue = 0;
   int count_due_ce = 0;
@@ -708,15 +731,21 @@ module tb_capture;
       int found_ce;
       int found_ue;
       checks++;
-      if (int'(err_ce_count) != count_due_ce || int'(err_ue_count) != count_due_ue || err_lost)
+      if (int'(err_ce_count) != count_due_ce || int'(err_ue_count) < count_due_ue ||
+          int'(err_ue_count) > count_due_ue + stage_pending || err_lost)
         fail($sformatf(
-             "unit counts ce %0d ue %0d lost %0d, expected ce %0d ue %0d lost 0",
+             "unit counts ce %0d ue %0d lost %0d, expected ce %0d ue %0d plus up to %0d staging, lost 0",
              err_ce_count,
              err_ue_count,
              err_lost,
              count_due_ce,
-             count_due_ue
+             count_due_ue,
+             stage_pending
              ));
+      else begin
+        stage_pending -= int'(err_ue_count) - count_due_ue;
+        stage_counted += int'(err_ue_count) - count_due_ue;
+      end
       words_counted += int'(err_ce_count) + int'(err_ue_count);
       found_ce = 0;
       found_ue = 0;
@@ -777,32 +806,119 @@ module tb_capture;
     flips_planted++;
   endtask
 
-  // One flipped bit in the packer or the readout buffer, which must flag the word it reaches or
-  // leave it unchanged. Packer upsets are spaced by more than a ring's 4,096 frames, because a
-  // second poisoned word of a macro inside that time flags every ring on purpose.
+  // Staging register flips, each made while its sample is live so that the design description
+  // gives exactly one UE count and one report for it: a ring write with a failing sample logs
+  // 48 at 1024 * channel + group, a failing sample leaving the readout buffer logs 49 at
+  // 4 * channel + lane. A poisoned word keeps its macro's entry for a ring's 4,096 frames, and a
+  // second one in that macro flags every ring on purpose, so poisoning flips of one macro are
+  // spaced further apart.
+  int stage_pending = 0;
+  int stage_counted = 0;
+  int stage_kind_flips[4];
+  int stage_report_addr[2][$];
+  bit stage_report_any_channel[2][$];
+  bit flag_due[longint];
+  int flags_seen = 0;
+  bit [31:0] poison_seq[8];
+  bit poisoned[8];
+  bit [15:0] missing_once = 0;
+  int stage_next = 0;
+
+  function automatic bit macro_free(int macro);
+    return !poisoned[macro] || int'(cur_seq - poison_seq[macro]) > 4400;
+  endfunction
+
+  function automatic void expect_stage_report(int memory, int address, bit any_channel);
+    stage_report_addr[memory-`CRS_MEM_STG_RING_WRITE].push_back(address);
+    stage_report_any_channel[memory-`CRS_MEM_STG_RING_WRITE].push_back(any_channel);
+    stage_pending++;
+  endfunction
+
+  // the staged word is loaded at the close and written in the next cycle
+  task automatic flip_stage_word(int macro);
+    int waited = 0;
+    int position = macro * 56 + $urandom_range(55);
+    while (!u_dut.stage_valid_reg[macro] && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!u_dut.stage_valid_reg[macro]) begin
+      fail($sformatf("macro %0d never staged a word", macro));
+      stage_pending--;
+      return;
+    end
+    u_dut.stage_word_reg[position] = ~u_dut.stage_word_reg[position];
+  endtask
+
   task automatic register_flip();
+    int kind;
     int c;
     int lane;
     int position;
-    bit [31:0] group_seq[2];
-    if (flip_mode != 3 || $urandom_range(99) >= 5) return;
-    c = $urandom_range(15);
-    lane = $urandom_range(3);
-    position = c * 56 + lane * 14 + $urandom_range(13);
-    if ($urandom_range(1) == 0) begin
-      if (pack_flipped && u_dut.cur_seq_reg - pack_flip_seq < 4400) return;
-      pack_flipped = 1;
-      pack_flip_seq = u_dut.cur_seq_reg;
-      group_seq[0] = u_dut.cur_seq_reg;
-      group_seq[1] = u_dut.cur_seq_reg + 4;
-      u_dut.pack_reg[position] = ~u_dut.pack_reg[position];
-    end else begin
-      if (!rd_open || slot_padded[rd_slot_m]) return;
-      group_seq[0] = u_dut.fseq_reg;
-      group_seq[1] = u_dut.fseq_next_reg;
-      u_dut.buf_data_reg[position] = ~u_dut.buf_data_reg[position];
+    bit [31:0] next_seq;
+    bit [31:0] f_now;
+    if (flip_mode != 3 || $urandom_range(99) >= 5 || !model_cap_ready) return;
+    // packer, buffer, last sample, buffer, staging word, buffer, ...
+    kind = (stage_next % 2 == 1) ? 1 : (stage_next / 2) % 3 == 0 ? 0 : (stage_next / 2) % 3 == 1 ? 2 : 3;
+    next_seq = cur_seq + 1;
+    case (kind)
+      0: begin
+        // a lane of the open group that is already in the packer
+        if (cur_seq[1:0] == 2'd0 || cur_seq[1:0] == 2'd3) return;
+        c = $urandom_range(15);
+        if (!macro_free(c / 2)) return;
+        lane = $urandom_range(int'(cur_seq[1:0]) - 1);
+        position = c * 56 + lane * 14 + $urandom_range(13);
+        u_dut.pack_reg[position] = ~u_dut.pack_reg[position];
+        expect_stage_report(`CRS_MEM_STG_RING_WRITE, 1024 * c + int'(cur_seq[11:2]), 0);
+        reg_suspect[word_key(c, cur_seq)] = cur_seq[31:2];
+      end
+      1: begin
+        // lane 3 of a buffered word whose group the window reads to the end
+        if (!rd_open || slot_padded[rd_slot_m]) return;
+        f_now = slot_ws[rd_slot_m] + rd_k;
+        if (f_now[1:0] > 2'd1 || int'((f_now | 3) - slot_ws[rd_slot_m]) > slot_w[rd_slot_m] - 1)
+          return;
+        c = $urandom_range(15);
+        if (!u_dut.buf_valid_reg[c]) return;
+        position = c * 56 + 3 * 14 + $urandom_range(13);
+        u_dut.buf_data_reg[position] = ~u_dut.buf_data_reg[position];
+        expect_stage_report(`CRS_MEM_STG_READOUT, 4 * c + 3, 0);
+        flag_due[longint'(f_now | 3) * 16 + c] = 1;
+        reg_suspect[word_key(c, f_now)] = f_now[31:2];
+      end
+      2: begin
+        // the last sample, then the channel misses the next frame and is filled from it
+        if (next_seq[1:0] == 2'd3) return;
+        c = $urandom_range(14);
+        if (!macro_free(c / 2)) return;
+        position = c * 14 + $urandom_range(13);
+        u_dut.last_reg[position] = ~u_dut.last_reg[position];
+        missing_once[c] = 1'b1;
+        expect_stage_report(`CRS_MEM_STG_RING_WRITE, 1024 * c + int'(next_seq[11:2]), 0);
+        reg_suspect[word_key(c, next_seq)] = next_seq[31:2];
+      end
+      default: begin
+        // both channels of a macro miss the group's last frame, so one word is staged
+        if (next_seq[1:0] != 2'd3) return;
+        c = 2 * $urandom_range(7);
+        if (!macro_free(c / 2)) return;
+        missing_once[c] = 1'b1;
+        missing_once[c+1] = 1'b1;
+        expect_stage_report(`CRS_MEM_STG_RING_WRITE, 1024 * c + int'(next_seq[11:2]), 1);
+        reg_suspect[word_key(c, next_seq)] = next_seq[31:2];
+        reg_suspect[word_key(c + 1, next_seq)] = next_seq[31:2];
+        fork
+          flip_stage_word(c / 2);
+        join_none
+      end
+    endcase
+    if (kind != 1) begin
+      poisoned[c/2] = 1;
+      poison_seq[c/2] = cur_seq;
     end
-    for (int g = 0; g < 2; g++) reg_suspect[word_key(c, group_seq[g])] = group_seq[g][31:2];
+    stage_kind_flips[kind]++;
+    stage_next++;
     reg_flips++;
   endtask
 
@@ -1008,12 +1124,27 @@ module tb_capture;
     // upsets in the packer and the readout buffer
     phase = "register upsets";
     flip_mode = 3;
-    run_frames(10000, 500, 0, 0);
+    run_frames(14000, 500, 0, 0);
     drain_queue();
     flip_mode = 0;
     checks++;
     if (reg_flips == 0 || reg_flagged == 0)
       fail($sformatf("register upsets: %0d flips, %0d flagged samples", reg_flips, reg_flagged));
+    repeat (50) idle_cycle();
+    checks++;
+    if (stage_pending != 0 || stage_report_addr[0].size() != 0 || stage_report_addr[1].size() != 0 ||
+        flag_due.size() != 0 || stage_counted != reg_flips)
+      fail($sformatf(
+           "staging flips %0d: %0d counted, %0d not counted, %0d and %0d reports missing, %0d flipped samples not flagged",
+           reg_flips, stage_counted, stage_pending, stage_report_addr[0].size(),
+           stage_report_addr[1].size(), flag_due.size()));
+    for (int k = 0; k < 4; k++) begin
+      checks++;
+      if (stage_kind_flips[k] == 0) fail($sformatf("no staging flip of kind %0d", k));
+    end
+    $display("staging flips: packer %0d, buffer %0d, last sample %0d, staging word %0d, counted %0d, flagged buffer samples %0d",
+             stage_kind_flips[0], stage_kind_flips[1], stage_kind_flips[2], stage_kind_flips[3],
+             stage_counted, flags_seen);
 
     // a storm of uncorrectable words with a scrub read every cycle
     phase = "storm";
