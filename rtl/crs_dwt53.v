@@ -352,6 +352,44 @@ module crs_dwt53 (
     end
   end
 
+  // A failing flag group is counted once per event, in the first slot that finds it, because
+  // the flags stay wrong until the next event clears them.
+  reg       stage_counted_reg;
+  reg       stage_found_reg;
+  reg [4:0] stage_group_reg;
+  reg [3:0] written_first_bad;
+  wire      stage_found = slot_valid & ~slot_first & written_bad & ~stage_counted_reg;
+
+  // lowest failing group: 0 and 1 level 1, 2 to 5 levels 2 and 4, 6 to 9 levels 3 and 5
+  always @(*) begin : written_pick
+    integer group;
+    written_first_bad = 4'd0;
+    for (group = 3; group >= 0; group = group - 1) begin
+      if (^written35_reg[group*8+:8] != written35_par_reg[group]) written_first_bad = 4'd6 + group[3:0];
+    end
+    for (group = 3; group >= 0; group = group - 1) begin
+      if (^written24_reg[group*8+:8] != written24_par_reg[group]) written_first_bad = 4'd2 + group[3:0];
+    end
+    for (group = 1; group >= 0; group = group - 1) begin
+      if (^written1_reg[group*8+:8] != written1_par_reg[group]) written_first_bad = group[3:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_counted_reg <= 1'b0;
+      stage_found_reg   <= 1'b0;
+    end else begin
+      if (slot_valid && slot_first) stage_counted_reg <= 1'b0;
+      else if (stage_found) stage_counted_reg <= 1'b1;
+      stage_found_reg <= stage_found;
+    end
+  end
+
+  always @(posedge clk) begin
+    stage_group_reg <= {1'b0, written_first_bad};
+  end
+
   // context arrays
   crs_ram_secded #(
       .DATA_W (WORD1_W),
@@ -616,9 +654,9 @@ module crs_dwt53 (
   ) u_errq (
       .clk(clk),
       .rst_n(rst_n),
-      .report_valid(report_valid),
-      .report_ue(report_ue),
-      .report_addr({report_addr_outq, report_addr35, report_addr24, 1'b0, report_addr1}),
+      .report_valid({stage_found_reg, report_valid}),
+      .report_ue({1'b1, report_ue}),
+      .report_addr({stage_group_reg, report_addr_outq, report_addr35, report_addr24, 1'b0, report_addr1}),
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
@@ -627,12 +665,12 @@ module crs_dwt53 (
   );
 
   crs_err_count #(
-      .SOURCES(4)
+      .SOURCES(5)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid(report_valid),
-      .found_ue(report_ue),
+      .found_valid({stage_found_reg, report_valid}),
+      .found_ue({1'b1, report_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );

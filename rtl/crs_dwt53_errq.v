@@ -1,11 +1,13 @@
+`include "crs_defs.vh"
+
 module crs_dwt53_errq #(
     parameter [5:0] MEM_BASE = 6'd0
 ) (
     input         clk,
     input         rst_n,
-    input  [ 3:0] report_valid,
-    input  [ 3:0] report_ue,
-    input  [19:0] report_addr,
+    input  [ 4:0] report_valid,
+    input  [ 4:0] report_ue,
+    input  [24:0] report_addr,
     output        err_valid,
     output        err_ue,
     output [ 5:0] err_mem,
@@ -13,14 +15,14 @@ module crs_dwt53_errq #(
     output        err_lost
 );
 
-  localparam SOURCES = 4;
+  localparam SOURCES = 5;
   localparam ADDR_W = 5;
   localparam DEPTH = 8;
   localparam COUNT_W = 4;
   localparam [COUNT_W-1:0] FULL = DEPTH;
 
   // entry: address, source, ue
-  localparam ENTRY_W = ADDR_W + 3;
+  localparam ENTRY_W = ADDR_W + 4;
 
   reg  [  DEPTH*ENTRY_W-1:0] queue_reg;
   reg  [        COUNT_W-1:0] count_reg;
@@ -41,7 +43,7 @@ module crs_dwt53_errq #(
   assign pop = (count_reg != {COUNT_W{1'b0}});
   assign base = count_reg - {{COUNT_W - 1{1'b0}}, pop};
   assign arrivals = {3'd0, report_valid[0]} + {3'd0, report_valid[1]} +
-      {3'd0, report_valid[2]} + {3'd0, report_valid[3]};
+      {3'd0, report_valid[2]} + {3'd0, report_valid[3]} + {3'd0, report_valid[4]};
   assign total = {2'b00, base} + {2'b00, arrivals};
 
   always @(*) begin : place
@@ -50,7 +52,7 @@ module crs_dwt53_errq #(
     fill = base;
     for (source = 0; source < SOURCES; source = source + 1) begin
       incoming[source*ENTRY_W+:ENTRY_W] = {
-        report_addr[source*ADDR_W+:ADDR_W], source[1:0], report_ue[source]
+        report_addr[source*ADDR_W+:ADDR_W], source[2:0], report_ue[source]
       };
       position[source*COUNT_W+:COUNT_W] = fill;
       if (report_valid[source]) fill = fill + 1'b1;
@@ -89,7 +91,8 @@ module crs_dwt53_errq #(
   assign err_valid = err_valid_reg;
   assign err_lost = err_lost_reg;
   assign err_ue = err_entry_reg[0];
-  assign err_mem = MEM_BASE + {4'd0, err_entry_reg[2:1]};
-  assign err_addr = {{16 - ADDR_W{1'b0}}, err_entry_reg[ENTRY_W-1:3]};
+  // the last source is the written flags, which have an identifier of their own
+  assign err_mem = err_entry_reg[3] ? `CRS_MEM_STG_DWT53 : MEM_BASE + {4'd0, err_entry_reg[2:1]};
+  assign err_addr = {{16 - ADDR_W{1'b0}}, err_entry_reg[ENTRY_W-1:4]};
 
 endmodule

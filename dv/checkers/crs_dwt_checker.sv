@@ -214,7 +214,8 @@ module crs_dwt53_checker (
 
   a_err_mem_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid |-> err_mem >= `CRS_MEM_DWT53 && err_mem <= `CRS_MEM_DWT53 + 3)
+      err_valid |-> (err_mem >= `CRS_MEM_DWT53 && err_mem <= `CRS_MEM_DWT53 + 3) ||
+      err_mem == `CRS_MEM_STG_DWT53)
   else fail("a_err_mem_range");
 
   a_entry_needs_slot :

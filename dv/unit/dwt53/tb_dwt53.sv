@@ -232,7 +232,8 @@ module tb_dwt53;
   int hwm_burst = 0;
   int hwm_percent = 0;
 
-  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips
+  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips, 3 random register flips,
+  // 4 one register flip per event in the middle of its window
   int upset_mode = 0;
   int upsets = 0;
   int ce_reports = 0;
@@ -397,6 +398,7 @@ module tb_dwt53;
     window_bits += 14 * CHANNELS * w;
     expected_w[buffer] = w;
     expected_ue[buffer] = inject_ue;
+    stage_kind[buffer] = -1;
     dense[buffer] = (gap_percent == 0 && hwm_pct == 0);
     event_name[buffer] = $sformatf(
         "event %0d w=%0d pattern=%s gaps=%0d%% hwm=%0d%%",
@@ -536,6 +538,11 @@ module tb_dwt53;
                      event_name[check_buffer]);
               errors++;
             end
+            if (stage_kind[check_buffer] >= 0 && stage_kind[check_buffer] <= 2 && !coef_ue) begin
+              $error("%s: a 5/3 written flag was flipped but the last coefficient has no coef_ue",
+                     event_name[check_buffer]);
+              errors++;
+            end
             if (dense[check_buffer]) begin
               elapsed = cycle - start_cycle[check_buffer];
               budget  = longint'(CHANNELS) * (longint'(expected_w[check_buffer]) + 81);
@@ -576,10 +583,12 @@ module tb_dwt53;
       end
       if (err_valid) begin
         checks++;
-        if (upset_mode == 0 || upset_mode == 3) begin
+        if (upset_mode == 0) begin
           $error("error report from memory %0d address %0d without an injected upset", err_mem,
                  err_addr);
           errors++;
+        end else if (upset_mode >= 3) begin
+          stage_report(0, err_mem, err_addr, err_ue);
         end else if (err_mem < `CRS_MEM_DWT53 || err_mem > `CRS_MEM_DWT53 + 3 ||
                      err_addr > 16'd31 || (err_ue && upset_mode == 1)) begin
           $error("error report memory %0d address %0d ue %0d does not fit the upsets", err_mem,
@@ -636,6 +645,11 @@ module tb_dwt53;
                    event_name[pay_buffer]);
             errors++;
           end
+          if (stage_kind[pay_buffer] >= 0 && !pay_ue) begin
+            $error("%s: staging flip %0d but the last payload word has no pay_ue",
+                   event_name[pay_buffer], stage_kind[pay_buffer]);
+            errors++;
+          end
           // the window rebuilt from the payload words alone, the way software decodes it
           for (int i = 0; i < expected_count[pay_buffer]; i++)
           ref53_payload_value(pay_buffer, i, rice_decoded(pay_buffer, i));
@@ -660,10 +674,11 @@ module tb_dwt53;
         end
       end
     end
-    if (rst_n && rice_err_valid && (upset_mode == 0 || upset_mode == 3)) begin
+    if (rst_n && rice_err_valid && upset_mode == 0) begin
       $error("coder error report at address %0d without an injected upset", rice_err_addr);
       errors++;
     end
+    if (rst_n && rice_err_valid && upset_mode >= 3) stage_report(1, rice_err_mem, rice_err_addr, rice_err_ue);
   end
 
   // a word flipped once is not flipped again until it has been rewritten, so single-bit
@@ -686,34 +701,117 @@ module tb_dwt53;
     endcase
   endtask
 
+  // Staging parity failures. The design description counts a failing flag group once per
+  // event and a packer upset once, and logs it with the group's identifier and address:
+  // 5/3 flags by group (0 and 1 level 1, 2 to 5 levels 2 and 4, 6 to 9 levels 3 and 5),
+  // coder flags by group of eight, the packer at address 0.
+  int dwt_ue_total = 0;
+  int rice_ue_total = 0;
+  int ce_total = 0;
+  int lost_total = 0;
+  int stage_reports[2];
+  int expected_dwt_ue = 0;
+  int expected_rice_ue = 0;
+  int expected_mem[2][$];
+  int expected_addr[2][$];
+  int stage_flips = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      dwt_ue_total <= dwt_ue_total + int'(err_ue_count);
+      rice_ue_total <= rice_ue_total + int'(rice_err_ue_count);
+      ce_total <= ce_total + int'(err_ce_count) + int'(rice_err_ce_count);
+      lost_total <= lost_total + int'(err_lost) + int'(rice_err_lost);
+    end
+  end
+
+  function automatic void stage_report(int unit, logic [5:0] memory, logic [15:0] address,
+                                       logic ue);
+    stage_reports[unit]++;
+    checks++;
+    if (!ue || (unit == 0 && memory != `CRS_MEM_STG_DWT53) ||
+        (unit == 1 && memory != `CRS_MEM_STG_RICE_FLAGS && memory != `CRS_MEM_STG_RICE_PACK)) begin
+      $error("unit %0d: report memory %0d address %0d ue %0d is not a staging failure", unit,
+             memory, address, ue);
+      errors++;
+    end else if (upset_mode == 4) begin
+      if (expected_mem[unit].size() == 0) begin
+        $error("unit %0d: staging report memory %0d address %0d without a flip", unit, memory,
+               address);
+        errors++;
+      end else begin
+        if (int'(memory) != expected_mem[unit][0] || int'(address) != expected_addr[unit][0]) begin
+          $error("unit %0d: staging report memory %0d address %0d, expected %0d address %0d", unit,
+                 memory, address, expected_mem[unit][0], expected_addr[unit][0]);
+          errors++;
+        end
+        void'(expected_mem[unit].pop_front());
+        void'(expected_addr[unit].pop_front());
+      end
+    end
+  endfunction
+
   // one flipped bit in a written flag of either unit or in the bits the packer holds
-  task automatic flip_register();
-    int target = rand_range(0, 4);
+  task automatic flip_register(int target = -1);
     int index;
+    if (target < 0) target = rand_range(0, 4);
     case (target)
       0: begin
         index = rand_range(0, 15);
         u_dwt53.written1_reg[index] = ~u_dwt53.written1_reg[index];
+        expected_mem[0].push_back(`CRS_MEM_STG_DWT53);
+        expected_addr[0].push_back(index / 8);
+        expected_dwt_ue++;
       end
       1: begin
         index = rand_range(0, 31);
         u_dwt53.written24_reg[index] = ~u_dwt53.written24_reg[index];
+        expected_mem[0].push_back(`CRS_MEM_STG_DWT53);
+        expected_addr[0].push_back(2 + index / 8);
+        expected_dwt_ue++;
       end
       2: begin
         index = rand_range(0, 31);
         u_dwt53.written35_reg[index] = ~u_dwt53.written35_reg[index];
+        expected_mem[0].push_back(`CRS_MEM_STG_DWT53);
+        expected_addr[0].push_back(6 + index / 8);
+        expected_dwt_ue++;
       end
       3: begin
-        index = rand_range(0, 95);
+        index = rand_range(0, 127);
         u_rice.written_reg[index] = ~u_rice.written_reg[index];
+        expected_mem[1].push_back(`CRS_MEM_STG_RICE_FLAGS);
+        expected_addr[1].push_back(index / 8);
+        expected_rice_ue++;
       end
       default: begin
-        index = rand_range(0, 63);
-        u_rice.u_pack.buffer_reg[index] = ~u_rice.u_pack.buffer_reg[index];
+        index = rand_range(0, 70);
+        if (index < 64) u_rice.u_pack.buffer_reg[index] = ~u_rice.u_pack.buffer_reg[index];
+        else u_rice.u_pack.fill_reg[index-64] = ~u_rice.u_pack.fill_reg[index-64];
+        expected_mem[1].push_back(`CRS_MEM_STG_RICE_PACK);
+        expected_addr[1].push_back(0);
+        expected_rice_ue++;
       end
     endcase
     register_flips++;
   endtask
+
+  // mode 4: every event gets one flip when its readout reaches the middle of the window, so
+  // the flags are live and coefficients of the event still follow
+  int stage_target = 0;
+  int stage_kind[2] = '{-1, -1};
+  always @(posedge clk) begin
+    int buffer;
+    buffer = (events_started + 1) % 2;
+    if (upset_mode == 4 && rst_n && rd_valid && rd_channel == 4'd7 &&
+        int'(rd_frame) == expected_w[buffer] / 2) begin
+      @(negedge clk);
+      flip_register(stage_target);
+      stage_kind[buffer] = stage_target;
+      stage_target = (stage_target + 1) % 5;
+      stage_flips++;
+    end
+  end
 
   initial begin
     int array;
@@ -723,7 +821,9 @@ module tb_dwt53;
     wait (rst_n);
     forever begin
       repeat (rand_range(200, 3000)) @(posedge clk);
-      if (upset_mode == 3 && running) begin
+      if (upset_mode == 4) begin
+        continue;
+      end else if (upset_mode == 3 && running) begin
         @(negedge clk);
         flip_register();
       end else if (upset_mode != 0 && running) begin
@@ -830,9 +930,33 @@ module tb_dwt53;
     if (upset_mode == 3) begin
       $display("register flips %0d, events with coef_ue %0d, flagged events with wrong output %0d",
                register_flips, ue_events, flagged_events);
+      $display("staging UE counts %0d and %0d, reports %0d and %0d, lost %0d", dwt_ue_total,
+               rice_ue_total, stage_reports[0], stage_reports[1], lost_total);
       checks++;
       if (register_flips == 0 || ue_events == 0) begin
         $error("no register upset was flagged");
+        errors++;
+      end
+      // a flip that is overwritten before its check is not counted, so random timing gives at
+      // most one count per flip
+      checks++;
+      if (dwt_ue_total + rice_ue_total > register_flips || dwt_ue_total + rice_ue_total == 0 ||
+          dwt_ue_total != stage_reports[0] || rice_ue_total != stage_reports[1] || ce_total != 0 ||
+          lost_total != 0) begin
+        $error("staging counts do not match the reports or the flips");
+        errors++;
+      end
+    end else if (upset_mode == 4) begin
+      $display("staging flips %0d, UE counts %0d (5/3) and %0d (coder), expected %0d and %0d",
+               stage_flips, dwt_ue_total, rice_ue_total, expected_dwt_ue, expected_rice_ue);
+      $display("events with coef_ue %0d, flagged events with wrong output %0d", ue_events,
+               flagged_events);
+      checks++;
+      if (stage_flips < 5 || dwt_ue_total != expected_dwt_ue || rice_ue_total != expected_rice_ue ||
+          ce_total != 0 || lost_total != 0 || expected_mem[0].size() != 0 ||
+          expected_mem[1].size() != 0) begin
+        $error("staging flips: counts or reports differ from one per flip (%0d and %0d unreported)",
+               expected_mem[0].size(), expected_mem[1].size());
         errors++;
       end
     end else if (upset_mode != 0) begin
