@@ -113,6 +113,8 @@ module crs_rice (
   // verilator lint_on UNUSEDSIGNAL
   wire               rsp_ue;
   wire [ ADDR_W-1:0] report_addr;
+  wire               context_err_valid;
+  wire               context_err_ue;
 
   wire               hit3;
   wire               hit4;
@@ -195,30 +197,96 @@ module crs_rice (
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
       .scrub_wrap(scrub_wrap),
-      .err_valid(err_valid),
-      .err_ue(err_ue),
+      .err_valid(context_err_valid),
+      .err_ue(context_err_ue),
       .err_addr(report_addr)
   );
 
   // a band outside the six, possible only after an upset upstream, leaves the contexts alone
   assign s3_write = s3_valid_reg & s3_ok_reg;
 
-  assign err_mem  = `CRS_MEM_RICE;
-  assign err_addr = {{16 - ADDR_W{1'b0}}, report_addr};
+  // A failing flag group is counted once per event, at the first coefficient that finds it,
+  // because the flags stay wrong until the next event clears them.
+  reg  stage_counted_reg;
+  reg  flags_found_reg;
+  reg  [3:0] flags_group_reg;
+  reg  [3:0] flags_first_bad;
+  reg  pack_found_reg;
+  wire held_fail;
+  wire flags_found = coef_valid & ~coef_first & written_bad & ~stage_counted_reg;
 
-  // one memory, so every report reaches the port
+  always @(*) begin : written_pick
+    integer group;
+    flags_first_bad = 4'd0;
+    for (group = FLAGS / 8 - 1; group >= 0; group = group - 1) begin
+      if (^written_reg[group*8+:8] != written_par_reg[group]) flags_first_bad = group[3:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_counted_reg <= 1'b0;
+      flags_found_reg   <= 1'b0;
+      pack_found_reg    <= 1'b0;
+    end else begin
+      if (coef_valid && coef_first) stage_counted_reg <= 1'b0;
+      else if (flags_found) stage_counted_reg <= 1'b1;
+      flags_found_reg <= flags_found;
+      pack_found_reg  <= held_fail;
+    end
+  end
+
+  always @(posedge clk) begin
+    flags_group_reg <= flags_first_bad;
+  end
+
+  // staging reports wait in a place per group and leave in cycles without a context report
+  reg        flags_hold_valid_reg;
+  reg  [3:0] flags_hold_group_reg;
+  reg        pack_hold_valid_reg;
+  reg        stage_lost_reg;
+  wire       send_flags = flags_hold_valid_reg & ~context_err_valid;
+  wire       send_pack = pack_hold_valid_reg & ~context_err_valid & ~flags_hold_valid_reg;
+  wire       flags_accept = ~flags_hold_valid_reg | send_flags;
+  wire       pack_accept = ~pack_hold_valid_reg | send_pack;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flags_hold_valid_reg <= 1'b0;
+      pack_hold_valid_reg  <= 1'b0;
+      stage_lost_reg       <= 1'b0;
+    end else begin
+      if (flags_found_reg && flags_accept) flags_hold_valid_reg <= 1'b1;
+      else if (send_flags) flags_hold_valid_reg <= 1'b0;
+      if (pack_found_reg && pack_accept) pack_hold_valid_reg <= 1'b1;
+      else if (send_pack) pack_hold_valid_reg <= 1'b0;
+      stage_lost_reg <= (flags_found_reg & ~flags_accept) | (pack_found_reg & ~pack_accept);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flags_found_reg && flags_accept) flags_hold_group_reg <= flags_group_reg;
+  end
+
+  assign err_valid = context_err_valid | send_flags | send_pack;
+  assign err_ue = context_err_valid ? context_err_ue : 1'b1;
+  assign err_mem = context_err_valid ? `CRS_MEM_RICE :
+      send_flags ? `CRS_MEM_STG_RICE_FLAGS : `CRS_MEM_STG_RICE_PACK;
+  assign err_addr = context_err_valid ? {{16 - ADDR_W{1'b0}}, report_addr} :
+      send_flags ? {12'd0, flags_hold_group_reg} : 16'd0;
+
   crs_err_count #(
-      .SOURCES(1)
+      .SOURCES(3)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid(err_valid),
-      .found_ue(err_ue),
+      .found_valid({pack_found_reg, flags_found_reg, context_err_valid}),
+      .found_ue({2'b11, context_err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
 
-  assign err_lost = 1'b0;
+  assign err_lost = stage_lost_reg;
 
   // stages 1 and 2
   always @(posedge clk) begin
@@ -348,7 +416,8 @@ module crs_rice (
       .pay_valid(pay_valid),
       .pay_data(pay_data),
       .pay_last(pay_last),
-      .pay_ue(pay_ue)
+      .pay_ue(pay_ue),
+      .held_fail(held_fail)
   );
 
   assign rice_idle = pack_idle & ~s1_valid_reg & ~s2_valid_reg & ~s3_valid_reg & ~s4_code_valid_reg;

@@ -11,7 +11,8 @@ module crs_rice_pack (
     output        pay_valid,
     output [63:0] pay_data,
     output        pay_last,
-    output        pay_ue
+    output        pay_ue,
+    output        held_fail
 );
 
   localparam WORD_W = 64;
@@ -25,6 +26,7 @@ module crs_rice_pack (
   // even parity of the held bits and their count
   reg                held_par_reg;
   reg                idle_bad_reg;
+  reg                event_reg;
   reg                ue_reg;
   reg                pay_valid_reg;
   reg  [ WORD_W-1:0] pay_data_reg;
@@ -42,6 +44,8 @@ module crs_rice_pack (
   wire               emit_flush;
   wire               ue_next;
   wire               held_bad;
+  wire               event_end;
+  wire               idle_fail;
 
   // append the code above the bits already held
   assign placed = {{MERGE_W - 32{1'b0}}, code} << fill_reg;
@@ -59,8 +63,11 @@ module crs_rice_pack (
   assign emit_flush = ~emit_full & ~pay_valid_reg & flush_want;
 
   // Bits held across cycles are checked every cycle, and an upset marks the event uncorrectable.
-  // An upset between events would reach the next event's first word, so it marks that event.
+  // An upset between events is dropped with the held bits, because a held count would keep the
+  // packer busy, and it still marks the next event.
   assign held_bad = (^{buffer_reg, fill_reg}) != held_par_reg;
+  assign event_end = (emit_full & exact_end) | emit_flush;
+  assign idle_fail = held_bad & ~event_reg & ~code_valid;
   assign ue_next = (~(code_valid & code_first) & ue_reg) |
       (code_valid & (code_ue | (code_first & idle_bad_reg))) | held_bad;
 
@@ -70,16 +77,18 @@ module crs_rice_pack (
       fill_reg <= {FILL_W{1'b0}};
       held_par_reg <= 1'b0;
       idle_bad_reg <= 1'b0;
+      event_reg <= 1'b0;
       flush_reg <= 1'b0;
       ue_reg <= 1'b0;
       pay_valid_reg <= 1'b0;
       pay_last_reg <= 1'b0;
     end else begin
       ue_reg <= ue_next;
-      idle_bad_reg <= (idle_bad_reg | (held_bad & pack_idle)) & ~(code_valid & code_first);
+      idle_bad_reg <= (idle_bad_reg | idle_fail) & ~(code_valid & code_first);
+      event_reg <= (event_reg | (code_valid & code_first)) & ~event_end;
       pay_valid_reg <= emit_full | emit_flush;
       pay_last_reg <= emit_full ? exact_end : emit_flush;
-      if (emit_flush) begin
+      if (emit_flush || idle_fail) begin
         buffer_reg   <= {WORD_W{1'b0}};
         fill_reg     <= {FILL_W{1'b0}};
         held_par_reg <= 1'b0;
@@ -103,5 +112,6 @@ module crs_rice_pack (
   assign pay_data = pay_data_reg;
   assign pay_last = pay_last_reg;
   assign pay_ue = pay_ue_reg;
+  assign held_fail = held_bad;
 
 endmodule

@@ -72,7 +72,8 @@ module crs_rice_checker (
   else fail("a_code_length");
 
   a_err_mem :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_mem == `CRS_MEM_RICE)
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_mem == `CRS_MEM_RICE ||
+      err_mem == `CRS_MEM_STG_RICE_FLAGS || err_mem == `CRS_MEM_STG_RICE_PACK)
   else fail("a_err_mem");
 
   c_bypass3 :

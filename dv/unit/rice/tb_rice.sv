@@ -95,7 +95,7 @@ module tb_rice;
   int check_index = 0;
   int idle_cycles = 0;
 
-  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips
+  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips, 3 one staging register flip per event
   int upset_mode = 0;
   int upsets = 0;
   int ce_reports = 0;
@@ -279,6 +279,46 @@ module tb_rice;
     end
   end
 
+  // Staging flips. The design description counts a failing flag group once per event and a
+  // packer upset once, and logs them with identifiers CRS_MEM_STG_RICE_FLAGS (address: the
+  // group of eight flags) and CRS_MEM_STG_RICE_PACK (address 0).
+  int stage_index = -1;
+  int stage_kind = 0;
+  int stage_flips = 0;
+  int ue_total = 0;
+  int ce_total = 0;
+  int lost_total = 0;
+  int expected_ue_total = 0;
+  int expected_mem[$];
+  int expected_addr[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ue_total <= ue_total + int'(err_ue_count);
+      ce_total <= ce_total + int'(err_ce_count);
+      lost_total <= lost_total + int'(err_lost);
+    end
+  end
+
+  task automatic flip_stage(int kind);
+    int index;
+    @(negedge clk);
+    if (kind == 0) begin
+      index = rand_range(0, 127);
+      u_rice.written_reg[index] = ~u_rice.written_reg[index];
+      expected_mem.push_back(`CRS_MEM_STG_RICE_FLAGS);
+      expected_addr.push_back(index / 8);
+    end else begin
+      index = rand_range(0, 70);
+      if (index < 64) u_rice.u_pack.buffer_reg[index] = ~u_rice.u_pack.buffer_reg[index];
+      else u_rice.u_pack.fill_reg[index-64] = ~u_rice.u_pack.fill_reg[index-64];
+      expected_mem.push_back(`CRS_MEM_STG_RICE_PACK);
+      expected_addr.push_back(0);
+    end
+    expected_ue_total++;
+    stage_flips++;
+  endtask
+
   task automatic run_event(int mode, int size, int gap_percent, bit inject_ue);
     int buffer;
     int ue_index;
@@ -286,7 +326,7 @@ module tb_rice;
     while (events_done + 1 < events_started) @(posedge clk);
     build_event(buffer, mode, size);
     expected_words[buffer] = rice_ref_end(buffer);
-    expected_ue[buffer] = inject_ue;
+    expected_ue[buffer] = inject_ue || stage_index >= 0;
     event_name[buffer] = $sformatf(
         "event %0d mode=%s size=%0d gaps=%0d%% bits=%0d",
         events_started,
@@ -326,7 +366,9 @@ module tb_rice;
       coef_last <= (i == event_size - 1);
       coef_ue <= inject_ue && i == ue_index;
       @(posedge clk);
+      if (i == stage_index) flip_stage(stage_kind);
     end
+    stage_index = -1;
     coef_valid <= 1'b0;
     coef_first <= 1'b0;
     coef_last  <= 1'b0;
@@ -354,14 +396,14 @@ module tb_rice;
           if (check_index >= expected_words[check_buffer] || expected != longint'(pay_data) ||
               pay_last != (check_index == expected_words[check_buffer] - 1)) begin
             event_mismatches++;
-            if (upset_mode != 2) begin
+            if (upset_mode < 2) begin
               $error("%s word %0d of %0d: expected %h last %0d, seen %h last %0d",
                      event_name[check_buffer], check_index, expected_words[check_buffer], expected,
                      check_index == expected_words[check_buffer] - 1, pay_data, pay_last);
               errors++;
             end
           end
-          if (!expected_ue[check_buffer] && pay_ue && upset_mode != 2) begin
+          if (!expected_ue[check_buffer] && pay_ue && upset_mode < 2) begin
             $error("%s word %0d: pay_ue without an error", event_name[check_buffer], check_index);
             errors++;
           end
@@ -374,13 +416,13 @@ module tb_rice;
             end
             decode_errors = rice_decode_errors(check_buffer);
             checks++;
-            if (decode_errors != 0 && upset_mode != 2) begin
+            if (decode_errors != 0 && upset_mode < 2) begin
               $error("%s: decoder rebuilt the stream with %0d errors", event_name[check_buffer],
                      decode_errors);
               errors++;
             end
             // after a double flip a wrong payload must carry pay_ue on its last word
-            if (upset_mode == 2 && (event_mismatches != 0 || decode_errors != 0) && !pay_ue) begin
+            if (upset_mode >= 2 && (event_mismatches != 0 || decode_errors != 0) && !pay_ue) begin
               $error("%s: %0d words differ and the last word has no pay_ue",
                      event_name[check_buffer], event_mismatches);
               errors++;
@@ -401,6 +443,18 @@ module tb_rice;
           $error("error report from memory %0d address %0d without an injected upset", err_mem,
                  err_addr);
           errors++;
+        end else if (upset_mode == 3) begin
+          if (expected_mem.size() == 0 || !err_ue || int'(err_mem) != expected_mem[0] ||
+              int'(err_addr) != expected_addr[0]) begin
+            $error("staging report memory %0d address %0d ue %0d, expected %0d address %0d",
+                   err_mem, err_addr, err_ue, expected_mem.size() ? expected_mem[0] : -1,
+                   expected_addr.size() ? expected_addr[0] : -1);
+            errors++;
+          end
+          if (expected_mem.size() != 0) begin
+            void'(expected_mem.pop_front());
+            void'(expected_addr.pop_front());
+          end
         end else if (err_mem != `CRS_MEM_RICE || err_addr > 16'd95 ||
                      (err_ue && upset_mode == 1)) begin
           $error("error report memory %0d address %0d ue %0d does not fit the upsets", err_mem,
@@ -433,7 +487,7 @@ module tb_rice;
     forever begin
       repeat (rand_range(100, 1500)) @(posedge clk);
       word = rand_range(0, 95);
-      if (upset_mode != 0 && running && !flipped[word]) begin
+      if ((upset_mode == 1 || upset_mode == 2) && running && !flipped[word]) begin
         flipped[word] = 1'b1;
         first_bit = rand_range(0, 36);
         u_rice.u_context.g_flop.u_ram.u_upset.flip_bit(word, first_bit);
@@ -479,6 +533,19 @@ module tb_rice;
       mode = rand_range(0, MODES - 1);
       size = rand_range(1, 4000);
       gaps = chance(50) ? 0 : rand_range(1, 60);
+      // flags and packer flipped in the middle of an event, or the packer between events, which
+      // flags the next event
+      if (upset_mode == 3) begin
+        if (size < 4) size = 4;
+        stage_kind = i % 3;
+        if (stage_kind == 2) begin
+          while (events_done < events_started || !rice_idle) @(posedge clk);
+          flip_stage(1);
+          stage_index = size;
+        end else begin
+          stage_index = size / 2;
+        end
+      end
       run_event(mode, size, gaps, chance(12));
       if (rand_range(0, 3) == 0) repeat (rand_range(1, 30)) @(posedge clk);
     end
@@ -496,7 +563,16 @@ module tb_rice;
       $display("resets in mid-traffic %0d", resets);
       coverage_check("a reset in mid-traffic", resets);
     end
-    if (upset_mode != 0) begin
+    if (upset_mode == 3) begin
+      $display("staging flips %0d, UE count %0d, expected %0d, reports left %0d", stage_flips,
+               ue_total, expected_ue_total, expected_mem.size());
+      checks++;
+      if (stage_flips < 3 || ue_total != expected_ue_total || ce_total != 0 || lost_total != 0 ||
+          expected_mem.size() != 0) begin
+        $error("staging flips: counts or reports differ from one per flip");
+        errors++;
+      end
+    end else if (upset_mode != 0) begin
       $display("upsets %0d, corrected reports %0d, uncorrectable reports %0d, flagged events %0d",
                upsets, ce_reports, ue_reports, flagged_events);
       coverage_check("an upset report", ce_reports + ue_reports);
