@@ -28,6 +28,12 @@ module crs_desc_buf (
     // a held feature or result word failed its parity when it was written
     output [1:0] hold_ue,
 
+    // staging parity failures to be counted, the result once per result
+    output       fv_bad,
+    output       res_bad,
+    output [4:0] res_bad_word,
+    output       skid_bad,
+
     // payload start and length
     input         info_valid,
     input         info_slot,
@@ -88,6 +94,7 @@ module crs_desc_buf (
   reg  [                          7:0] res_hold_flags_reg;
   reg  [                          1:0] res_hold_parity_reg;
   reg  [             `CRS_CLASSES-1:0] res_hold_score_parity_reg;
+  reg                                  res_counted_reg;
 
   // send sequencer
   reg  [                          1:0] send_state_reg;
@@ -215,6 +222,16 @@ module crs_desc_buf (
   end
 
   assign res_hold_ue = (|res_write) && res_fail;
+
+  always @(posedge clk) begin
+    if (!rst_n) res_counted_reg <= 1'b0;
+    else if (res_valid && !res_hold_valid_reg) res_counted_reg <= 1'b0;
+    else if (res_hold_ue) res_counted_reg <= 1'b1;
+  end
+
+  assign fv_bad = fv_hold_ue;
+  assign res_bad = res_hold_ue && !res_counted_reg;
+  assign res_bad_word = res_addr;
   assign hold_ue = ({2{fv_hold_ue}} & (2'b01 << fv_slot)) |
       ({2{res_hold_ue}} & (2'b01 << res_hold_slot_reg));
 
@@ -336,10 +353,11 @@ module crs_desc_buf (
   wire stream_rsp = rsp_valid && (send_state_reg == SEND_STREAM);
 
   // A word that fails its parity in the skid buffer is reported as it leaves, like a word that
-  // the memory found uncorrectable while streaming.
+  // the memory found uncorrectable while streaming. Its index may be the flipped bit, so every
+  // index counts.
   assign pop_index = skid_index[skid_head_reg];
-  assign pop_ue = pop && (^{pop_index, skid_data[skid_head_reg]} != skid_parity[skid_head_reg]) &&
-      WORDS_USED[pop_index];
+  assign pop_ue = pop && (^{pop_index, skid_data[skid_head_reg]} != skid_parity[skid_head_reg]);
+  assign skid_bad = pop_ue;
   assign stream_ue = (stream_rsp && rsp_ue && WORDS_USED[rsp_index_reg]) || pop_ue;
 
   always @(posedge clk) begin

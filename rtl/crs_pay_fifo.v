@@ -17,6 +17,7 @@ module crs_pay_fifo (
     output [63:0] out_data,
     output        out_ue,
     input         out_ready,
+    output        skid_bad,
 
     // error reports of the two halves, half 0 in bit 0
     output [1:0] err_valid,
@@ -150,5 +151,6 @@ module crs_pay_fifo (
   // a word that fails its parity in the skid buffer leaves as uncorrectable
   assign out_ue = skid_ue[skid_head_reg] |
       (^skid_data[skid_head_reg] != skid_parity[skid_head_reg]);
+  assign skid_bad = pop & (^skid_data[skid_head_reg] != skid_parity[skid_head_reg]);
 
 endmodule

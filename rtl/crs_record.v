@@ -227,6 +227,18 @@ module crs_record (
   wire [       3:0] err_waiting;
   // verilator lint_on UNUSEDSIGNAL
 
+  // staging parity failures, group 0 payload skid, 1 descriptor skid, 2 feature word, 3 tree
+  // result, 4 payload start and length
+  wire              pay_skid_bad;
+  wire              desc_skid_bad;
+  wire              fv_bad;
+  wire              res_bad;
+  wire [       4:0] res_bad_word;
+  wire [       4:0] stage_found;
+  reg  [       7:0] stage_addr;
+  reg  [       4:0] stage_found_reg;
+  reg  [       7:0] stage_addr_reg;
+
   assign init_busy = fifo_init_busy | buf_init_busy;
 
   // descriptor reservation
@@ -485,6 +497,27 @@ module crs_record (
     endcase
   end
 
+  assign stage_found = {info_ue && info_ready, res_bad, fv_bad, desc_skid_bad, pay_skid_bad};
+
+  always @(*) begin
+    casez (stage_found)
+      5'b????1: stage_addr = {3'd0, 5'd0};
+      5'b???10: stage_addr = {3'd1, ds_index};
+      5'b??100: stage_addr = {3'd2, 5'd10 + {1'b0, fv_index[5:2]}};
+      5'b?1000: stage_addr = {3'd3, res_bad_word};
+      default:  stage_addr = {3'd4, 5'd4};
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) stage_found_reg <= 5'd0;
+    else stage_found_reg <= stage_found;
+  end
+
+  always @(posedge clk) begin
+    stage_addr_reg <= stage_addr;
+  end
+
   // error reports, served in memory order
   crs_record_errq u_errq (
       .clk(clk),
@@ -492,6 +525,8 @@ module crs_record (
       .new_valid({buf_err_valid, fifo_err_valid}),
       .new_ue({buf_err_ue, fifo_err_ue}),
       .new_addr({buf_err_addr, fifo_err_addr}),
+      .stage_found(stage_found_reg),
+      .stage_addr(stage_addr_reg),
       .waiting(err_waiting),
       .err_valid(err_valid),
       .err_ue(err_ue),
@@ -514,6 +549,7 @@ module crs_record (
       .out_data(fifo_out_data),
       .out_ue(fifo_out_ue),
       .out_ready(fifo_out_ready),
+      .skid_bad(pay_skid_bad),
       .err_valid(fifo_err_valid),
       .err_ue(fifo_err_ue),
       .err_addr(fifo_err_addr)
@@ -539,6 +575,10 @@ module crs_record (
       .res_stored(res_stored),
       .res_stored_slot(res_stored_slot),
       .hold_ue(hold_ue),
+      .fv_bad(fv_bad),
+      .res_bad(res_bad),
+      .res_bad_word(res_bad_word),
+      .skid_bad(desc_skid_bad),
       .info_valid(info_valid),
       .info_slot(plan_slot),
       .info_start(info_start),

@@ -9,6 +9,10 @@ module crs_record_errq (
     input [ 3:0] new_ue,
     input [19:0] new_addr,
 
+    // staging parity failures, one memory identifier for all, lowest group's address
+    input [4:0] stage_found,
+    input [7:0] stage_addr,
+
     output [3:0] waiting,
 
     output        err_valid,
@@ -32,7 +36,7 @@ module crs_record_errq (
   reg                    err_lost_reg;
   reg                    err_ue_reg;
   reg  [            5:0] err_mem_reg;
-  reg  [            4:0] err_addr_reg;
+  reg  [            7:0] err_addr_reg;
 
   wire [            3:0] err_waiting;
   wire [            3:0] err_ue_waiting;
@@ -62,6 +66,31 @@ module crs_record_errq (
   // Reports that wait together leave with the memory's latest address, uncorrectable ones first.
   assign err_take_ue = err_pick & err_ue_waiting;
 
+  // staging reports wait behind every memory report, as a count with the latest address
+  reg  [ERR_COUNT_W-1:0] stage_count_reg;
+  reg  [            7:0] stage_last_addr_reg;
+  reg                    stage_lost_reg;
+  wire                   stage_new = |stage_found;
+  wire                   stage_waiting = (stage_count_reg != {ERR_COUNT_W{1'b0}});
+  wire                   stage_pick = stage_waiting && !(|err_waiting);
+  wire                   stage_several = |(stage_found & (stage_found - 5'd1));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_count_reg <= {ERR_COUNT_W{1'b0}};
+      stage_lost_reg  <= 1'b0;
+    end else begin
+      if (stage_new && !stage_pick && stage_count_reg != ERR_COUNT_MAX)
+        stage_count_reg <= stage_count_reg + 1'b1;
+      else if (!stage_new && stage_pick) stage_count_reg <= stage_count_reg - 1'b1;
+      stage_lost_reg <= stage_several || (stage_new && !stage_pick && stage_count_reg == ERR_COUNT_MAX);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_new) stage_last_addr_reg <= stage_addr;
+  end
+
   always @(posedge clk) begin : err_queue
     integer index;
     if (!rst_n) begin
@@ -71,7 +100,7 @@ module crs_record_errq (
       end
       err_valid_reg <= 1'b0;
     end else begin
-      err_valid_reg <= |err_waiting;
+      err_valid_reg <= |err_waiting || stage_waiting;
       for (index = 0; index < ERR_SOURCES; index = index + 1) begin
         if (new_valid[index] && new_ue[index]) begin
           if (!err_take_ue[index] && err_ue_count_reg[index] != ERR_COUNT_MAX)
@@ -91,12 +120,12 @@ module crs_record_errq (
 
   // every word is counted, also when its memory's waiting count is full
   crs_err_count #(
-      .SOURCES(ERR_SOURCES)
+      .SOURCES(ERR_SOURCES + 5)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid(new_valid),
-      .found_ue(new_ue),
+      .found_valid({stage_found, new_valid}),
+      .found_ue({5'b11111, new_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
@@ -118,7 +147,7 @@ module crs_record_errq (
     end
   end
 
-  assign err_lost = err_lost_reg;
+  assign err_lost = err_lost_reg || stage_lost_reg;
 
   always @(posedge clk) begin : err_data
     integer index;
@@ -126,9 +155,14 @@ module crs_record_errq (
       if (new_valid[index]) err_last_addr_reg[index] <= new_addr[5*index+:5];
       if (err_pick[index]) begin
         err_ue_reg   <= err_ue_waiting[index];
-        err_addr_reg <= err_last_addr_reg[index];
+        err_addr_reg <= {3'd0, err_last_addr_reg[index]};
         err_mem_reg  <= `CRS_MEM_PAY_FIFO + index[5:0];
       end
+    end
+    if (stage_pick) begin
+      err_ue_reg   <= 1'b1;
+      err_addr_reg <= stage_last_addr_reg;
+      err_mem_reg  <= `CRS_MEM_STG_RECORD;
     end
   end
 
@@ -136,6 +170,6 @@ module crs_record_errq (
   assign err_valid = err_valid_reg;
   assign err_ue = err_ue_reg;
   assign err_mem = err_mem_reg;
-  assign err_addr = {11'd0, err_addr_reg};
+  assign err_addr = {8'd0, err_addr_reg};
 
 endmodule

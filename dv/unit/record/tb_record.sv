@@ -194,6 +194,22 @@ module tb_record;
   bit stall_during_input = 1'b0;
   int resets = 0;
   int upset_pct = 0;
+  // Staging flips, each counted once in UE and logged as CRS_MEM_STG_RECORD at
+  // 32 * group + word as the interface specification gives. Only parity bits are flipped
+  // where a flipped data bit would change the bookkeeping of this testbench.
+  bit stage_mode = 0;
+  int stage_rotation = 0;
+  int stage_flips[5];
+  int stage_expected_ue = 0;
+  int stage_addr_q[$];
+  int stage_ue_total = 0;
+  int stage_lost_total = 0;
+  int next_info = 0;
+
+  function automatic void expect_stage(int address);
+    stage_addr_q.push_back(address);
+    stage_expected_ue++;
+  endfunction
   int hold_upset_pct = 0;
   int hold_upsets = 0;
   int upsets_single = 0;
@@ -273,6 +289,10 @@ module tb_record;
     // word that no field comes from
     int send_ue_plan;
     int send_ue_beat;
+    // staging register flip: 0 payload skid, 1 descriptor skid, 2 feature word, 3 tree result,
+    // 4 payload start and length, -1 none; stage_done once it was made
+    int stage_kind;
+    bit stage_done;
   endclass
 
   event_c events[$];
@@ -404,6 +424,12 @@ module tb_record;
     e.desc_beats = 0;
     e.send_ue_plan = 0;
     e.send_ue_beat = 0;
+    e.stage_kind = -1;
+    if (stage_mode) begin
+      e.stage_kind = stage_rotation % 5;
+      stage_rotation++;
+    end
+    e.stage_done = 1'b0;
     if ($urandom % 100 < send_ue_pct) begin
       e.send_ue_plan = 1 + $urandom % 3;
       e.send_ue_beat = $urandom % 16;
@@ -546,7 +572,10 @@ module tb_record;
     end
 
     // descriptor fields
-    ue  = (e.pay_ue_word >= 0) || (e.fv_ue_index >= 0) || e.buffer_upset || e.send_ue;
+    ue  = (e.pay_ue_word >= 0) || (e.fv_ue_index >= 0) || e.buffer_upset || e.send_ue ||
+        e.stage_done;
+    if (e.stage_kind == 0 && e.stage_done)
+      check(!trunc, $sformatf("%s: payload skid flip in a truncated event", tag));
     cls = ue ? 4'hF : e.res_class;
     // a word that was uncorrectable when it was sent carries no checked value
     if (e.send_ue_word == 0) w[0][16+7:16+4] = e.res_flags[7:4];
@@ -730,6 +759,16 @@ module tb_record;
         fv_valid = 1'b0;
         fv_last  = 1'b0;
         fv_ue    = 1'b0;
+        // a bit of the first feature of a word, while the word is assembled
+        if (e.stage_kind == 2 && !e.stage_done && i % 4 == 1 && $urandom % 8 == 0) begin
+          int position = $urandom % 16;
+          u_dut.u_desc_buf.fv_word_reg[position] = ~u_dut.u_desc_buf.fv_word_reg[position];
+          e.buffer_upset = 1'b1;
+          e.upset_word = 10 + i / 4;
+          e.stage_done = 1'b1;
+          stage_flips[2]++;
+          expect_stage(64 + 10 + i / 4);
+        end
         repeat ($urandom % 3) @(negedge clk);
       end
       e.features_sent = 1'b1;
@@ -776,6 +815,25 @@ module tb_record;
               ~u_dut.u_desc_buf.res_hold_class_reg[bit_index-2];
         e.buffer_upset = 1'b1;
         hold_upsets++;
+        expect_stage(96);
+      end
+      // tree result: a parity bit of class and flags, of the margin or of a score
+      if (e.stage_kind == 3) begin
+        int field = $urandom % 10;
+        if (field == 0) begin
+          u_dut.u_desc_buf.res_hold_parity_reg[0] = ~u_dut.u_desc_buf.res_hold_parity_reg[0];
+          expect_stage(96);
+        end else if (field == 1) begin
+          u_dut.u_desc_buf.res_hold_parity_reg[1] = ~u_dut.u_desc_buf.res_hold_parity_reg[1];
+          expect_stage(96 + 3);
+        end else begin
+          u_dut.u_desc_buf.res_hold_score_parity_reg[field-2] =
+              ~u_dut.u_desc_buf.res_hold_score_parity_reg[field-2];
+          expect_stage(96 + 6 + (field - 2) / 2);
+        end
+        e.buffer_upset = 1'b1;
+        e.stage_done = 1'b1;
+        stage_flips[3]++;
       end
       if (upset_pct > 0 && $urandom % 100 < upset_pct) begin
         // the stored result is complete six cycles after the pulse, the check pass starts later
@@ -847,6 +905,51 @@ module tb_record;
         fork
           flip_twice(e.slot, target);
         join_none
+      end
+    end
+  end
+
+  // staging flips of the skid buffers and of the payload start and length, and the counts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      stage_ue_total <= stage_ue_total + int'(err_ue_count);
+      stage_lost_total <= stage_lost_total + int'(err_lost);
+      if (u_dut.u_plan.info_valid && u_dut.info_ready) next_info <= next_info + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && stage_mode) begin
+      // payload skid: every word in the FIFO belongs to the oldest event still open
+      if (next_payload < started_q.size() && next_payload == next_final &&
+          started_q[next_payload].stage_kind == 0 && !started_q[next_payload].stage_done &&
+          u_dut.u_pay_fifo.skid_count_reg != 3'd0 && $urandom % 4 == 0) begin
+        u_dut.u_pay_fifo.skid_parity[u_dut.u_pay_fifo.skid_head_reg] =
+            ~u_dut.u_pay_fifo.skid_parity[u_dut.u_pay_fifo.skid_head_reg];
+        started_q[next_payload].stage_done = 1'b1;
+        stage_flips[0]++;
+        expect_stage(0);
+      end
+      // descriptor skid: a word after words 0 to 3, so the record is fixed by the rewrite
+      if (next_final < started_q.size() && started_q[next_final].stage_kind == 1 &&
+          !started_q[next_final].stage_done && u_dut.u_desc_buf.send_state_reg == 2'd2 &&
+          u_dut.u_desc_buf.last_word_reg == 5'd31 && u_dut.u_desc_buf.skid_count_reg != 3'd0 &&
+          u_dut.u_desc_buf.skid_index[u_dut.u_desc_buf.skid_head_reg] >= 5'd4) begin
+        u_dut.u_desc_buf.skid_parity[u_dut.u_desc_buf.skid_head_reg] =
+            ~u_dut.u_desc_buf.skid_parity[u_dut.u_desc_buf.skid_head_reg];
+        started_q[next_final].stage_done = 1'b1;
+        started_q[next_final].send_ue = 1'b1;
+        stage_flips[1]++;
+        expect_stage(32 + int'(u_dut.u_desc_buf.skid_index[u_dut.u_desc_buf.skid_head_reg]));
+      end
+      // start or length while they wait for the descriptor buffer
+      if (next_info < started_q.size() && started_q[next_info].stage_kind == 4 &&
+          !started_q[next_info].stage_done && u_dut.u_plan.info_valid) begin
+        int which = $urandom % 2;
+        u_dut.u_plan.info_parity_reg[which] = ~u_dut.u_plan.info_parity_reg[which];
+        started_q[next_info].stage_done = 1'b1;
+        stage_flips[4]++;
+        expect_stage(128 + 4);
       end
     end
   end
@@ -1010,8 +1113,17 @@ module tb_record;
       if (err_valid) begin
         ce_reports += !err_ue;
         ue_reports += err_ue;
-        check(err_mem >= `CRS_MEM_PAY_FIFO && err_mem <= `CRS_MEM_DESC_BUF + 1, $sformatf(
-              "error report from memory %0d", err_mem));
+        check((err_mem >= `CRS_MEM_PAY_FIFO && err_mem <= `CRS_MEM_DESC_BUF + 1) ||
+              err_mem == `CRS_MEM_STG_RECORD, $sformatf("error report from memory %0d", err_mem));
+        if (err_mem == `CRS_MEM_STG_RECORD) begin
+          check(err_ue && stage_addr_q.size() != 0, $sformatf(
+                "staging report address %0d ue %0d with none expected", err_addr, err_ue));
+          if (stage_addr_q.size() != 0) begin
+            check(int'(err_addr) == stage_addr_q[0], $sformatf(
+                  "staging report address %0d, expected %0d", err_addr, stage_addr_q[0]));
+            void'(stage_addr_q.pop_front());
+          end
+        end
       end
       if (ev_start) begin
         check(desc_avail, "ev_start without desc_avail");
@@ -1343,6 +1455,11 @@ module tb_record;
       hold_upset_pct = 50;
       desc_count = 3;
       pay_pages = 16;
+    end else if (mode == "stage") begin
+      n_events = 80;
+      stage_mode = 1;
+      desc_count = 3;
+      pay_pages = 16;
     end else if (mode == "reset") begin
       n_events = 30;
       resets = 4;
@@ -1546,6 +1663,18 @@ module tb_record;
             ));
     if (mode == "errors") check(drops_desc_err > 0 && payload_errs > 0, "no error responses");
     if (mode == "holdue") check(hold_upsets > 0, "no upset of the held result");
+    if (mode == "holdue" || mode == "stage") begin
+      $display("staging flips: payload skid %0d, descriptor skid %0d, feature word %0d, result %0d, start and length %0d, held result data %0d; UE counted %0d, expected %0d",
+               stage_flips[0], stage_flips[1], stage_flips[2], stage_flips[3], stage_flips[4],
+               hold_upsets, stage_ue_total, stage_expected_ue);
+      check(stage_ue_total == stage_expected_ue && stage_lost_total == 0 &&
+            stage_addr_q.size() == 0, $sformatf(
+            "staging flips: UE counted %0d, expected %0d, lost %0d, %0d reports missing",
+            stage_ue_total, stage_expected_ue, stage_lost_total, stage_addr_q.size()));
+      if (mode == "stage")
+        for (int k = 0; k < 5; k++)
+          check(stage_flips[k] > 0, $sformatf("no staging flip of kind %0d", k));
+    end
     if (mode == "tmr") begin
       check(tmr_patterns[0] > 0 && tmr_patterns[1] > 0 && tmr_patterns[2] > 0, $sformatf(
             "tmr flips: %0d single, %0d same bit in two copies, %0d two bits in one copy",
