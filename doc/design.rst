@@ -242,7 +242,7 @@ Registers that hold event data for more than a pipeline pass carry even parity t
    * - ``u_record.u_plan.info_start_reg``, ``info_end_reg``, ``info_length_reg``, ``info_parity_reg`` (payload start, end and length)
      - 3 x 32 + 3
      - one bit per word
-     - From the end of the event's burst plan until start and length are written to the descriptor buffer
+     - Start and length from the end of the event's burst plan until they are written to the descriptor buffer, the end until the length is formed from it a cycle later
 
 A failed check is counted in UE when it is detected, once per case in the table below, and its report joins the unit's error queue with the group's memory identifier and the word address that the interface specification gives for it (Errors). The count does not depend on the report, so a report that the queue cannot hold is still counted, is not logged and sets ERRLOG_STATUS.OVERFLOW, as for a memory word. The log's order and overflow rules are unchanged.
 
@@ -273,7 +273,7 @@ A failed check is counted in UE when it is detected, once per case in the table 
    * - Coder packer, 52
      - Every cycle
      - Cycle in which the check fails, which is once per upset because the held bits and their parity are rewritten every cycle
-     - ``pay_ue`` for the event in the packer, or for the next event when the packer is idle
+     - ``pay_ue`` for the event in the packer, or for the next event when no event is in the packer, and then the held bits are cleared
    * - Record writer, 53
      - Payload skid: as each entry leaves. Descriptor skid: as each entry leaves. Feature assembly: when the fourth feature writes the word. Tree result: at each of the six buffer writes, on the fields written. Start and length: when they are written to the descriptor buffer
      - Payload or descriptor skid entry that leaves with failing parity. Descriptor buffer word written with a failing feature. Tree result, at the first of its writes that fails. Write of start and length that finds any of the three words failing
@@ -285,7 +285,7 @@ A second poisoned ring word in one macro while the first is still held makes eve
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: ``u_capture.out_*_reg``, the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice``, ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``written_seq_reg``), the readout position (``fseq_reg``, ``fseq_next_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``, ``buf_valid_reg``, ``req_reg``), the ring word flags ``buf_ue_reg``, the queue, the pad registers, the error report queue (``hold_reg``, ``hold_count_reg``) and the staging reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, the counted flag and the waiting staging reports; in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts. An upset there can corrupt a record without a flag.
+Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``written_seq_reg``), the readout position (``fseq_reg``, ``fseq_next_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``, ``buf_valid_reg``, ``req_reg``), the ring word flags ``buf_ue_reg``, the queue, the pad registers, the error report queue (``hold_reg``, ``hold_count_reg``) and the staging reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging reports; in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts. An upset there can corrupt a record without a flag.
 
 Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and listed in the interface specification. A unit with several memories of one kind numbers them upward from its base.
 

@@ -868,7 +868,7 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
      - ``1024 * channel + group``, the group being the word's frame sequence number divided by 4, modulo 1,024
    * - 49
      - Capture readout buffer
-     - ``4 * channel + lane``, the lane being the sample's frame sequence number modulo 4
+     - ``4 * channel + lane``, the lane being the sample's position in its ring word (its frame sequence number modulo 4, or for a padded frame that of the frame it repeats)
    * - 50
      - 5/3 written flags
      - Lowest failing group of eight flags: 0 and 1 level 1, 2 to 5 levels 2 and 4, 6 to 9 levels 3 and 5
@@ -880,7 +880,7 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
      - 0
    * - 53
      - Record writer registers
-     - ``32 * group + word``: group 0 payload skid buffer (entry 0 to 3), 1 descriptor skid buffer (descriptor word), 2 feature word assembly (descriptor word written), 3 held tree result (descriptor word of the failing write), 4 payload start and length (word 4)
+     - ``32 * group + word``: group 0 payload skid buffer (word 0), 1 descriptor skid buffer (descriptor word), 2 feature word assembly (descriptor word written), 3 held tree result (descriptor word of the failing write), 4 payload start and length (word 4)
 
 Reset
 -----
