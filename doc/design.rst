@@ -206,7 +206,7 @@ Registers that hold event data for more than a pipeline pass carry even parity t
    * - ``u_dwt53.written1_reg``, ``u_dwt53.written1_par_reg`` (written flags of the level-1 contexts)
      - 16 + 2
      - one bit per group of eight flags
-     - From the event's first slot until the next event's first slot
+     - From the event's first slot until its last slot
    * - ``u_dwt53.written24_reg``, ``u_dwt53.written24_par_reg`` (levels 2 and 4)
      - 32 + 4
      - one bit per group of eight flags
@@ -218,7 +218,7 @@ Registers that hold event data for more than a pipeline pass carry even parity t
    * - ``u_rice.written_reg``, ``u_rice.written_par_reg`` (written flags of the coder contexts, flag ``16 * band + channel``)
      - 128 + 16
      - one bit per group of eight flags
-     - From the event's first coefficient until the next event's first coefficient
+     - From the event's first coefficient until its last coefficient
    * - ``u_rice.u_pack.buffer_reg``, ``u_rice.u_pack.fill_reg``, ``u_rice.u_pack.held_par_reg`` (bits the packer holds and their count)
      - 64 + 7 + 1
      - one bit over both
