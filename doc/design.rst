@@ -220,7 +220,7 @@ Registers that hold event data for more than a pipeline pass carry even parity t
      - one bit per group of eight flags
      - From the event's first coefficient until its last coefficient
    * - ``u_rice.u_pack.buffer_reg``, ``u_rice.u_pack.fill_reg``, ``u_rice.u_pack.held_par_reg`` (bits the packer holds and their count)
-     - 64 + 7 + 1
+     - 64 + 6 + 1
      - one bit over both
      - Every cycle. Both are reloaded every cycle, with a new parity bit, from the value just checked
    * - ``u_record.u_pay_fifo.skid_data``, ``u_record.u_pay_fifo.skid_parity`` (payload FIFO skid buffer)

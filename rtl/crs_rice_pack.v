@@ -18,10 +18,12 @@ module crs_rice_pack (
   localparam WORD_W = 64;
   localparam MERGE_W = 96;
   localparam FILL_W = 7;
+  // fewer than 64 bits are held, so the held count needs no top bit that an upset could set
+  localparam HELD_W = 6;
   localparam [FILL_W-1:0] WORD_BITS = 7'd64;
 
   reg  [ WORD_W-1:0] buffer_reg;
-  reg  [ FILL_W-1:0] fill_reg;
+  reg  [ HELD_W-1:0] fill_reg;
   reg                flush_reg;
   // even parity of the held bits and their count
   reg                held_par_reg;
@@ -39,7 +41,7 @@ module crs_rice_pack (
   wire               emit_full;
   wire               exact_end;
   wire [ WORD_W-1:0] rest;
-  wire [ FILL_W-1:0] rest_fill;
+  wire [ HELD_W-1:0] rest_fill;
   wire               flush_want;
   wire               emit_flush;
   wire               ue_next;
@@ -50,13 +52,14 @@ module crs_rice_pack (
   // append the code above the bits already held
   assign placed = {{MERGE_W - 32{1'b0}}, code} << fill_reg;
   assign merged = {{MERGE_W - WORD_W{1'b0}}, buffer_reg} | (code_valid ? placed : {MERGE_W{1'b0}});
-  assign total = fill_reg + (code_valid ? {1'b0, code_length} : {FILL_W{1'b0}});
+  assign total = {1'b0, fill_reg} + (code_valid ? {1'b0, code_length} : {FILL_W{1'b0}});
 
   assign emit_full = (total >= WORD_BITS);
   assign exact_end = code_valid & code_last & (total == WORD_BITS);
   assign rest = emit_full ? {{2 * WORD_W - MERGE_W{1'b0}}, merged[MERGE_W-1:WORD_W]} :
       merged[WORD_W-1:0];
-  assign rest_fill = emit_full ? total - WORD_BITS : total;
+  // the count left after a full word is the sum less 64, which is its low bits
+  assign rest_fill = total[HELD_W-1:0];
 
   // the zero-padded last word waits one cycle after a full word, so words stay two cycles apart
   assign flush_want = flush_reg | (code_valid & code_last & ~exact_end);
@@ -74,7 +77,7 @@ module crs_rice_pack (
   always @(posedge clk) begin
     if (!rst_n) begin
       buffer_reg <= {WORD_W{1'b0}};
-      fill_reg <= {FILL_W{1'b0}};
+      fill_reg <= {HELD_W{1'b0}};
       held_par_reg <= 1'b0;
       idle_bad_reg <= 1'b0;
       event_reg <= 1'b0;
@@ -90,7 +93,7 @@ module crs_rice_pack (
       pay_last_reg <= emit_full ? exact_end : emit_flush;
       if (emit_flush || idle_fail) begin
         buffer_reg   <= {WORD_W{1'b0}};
-        fill_reg     <= {FILL_W{1'b0}};
+        fill_reg     <= {HELD_W{1'b0}};
         held_par_reg <= 1'b0;
         flush_reg    <= 1'b0;
       end else begin
@@ -107,7 +110,7 @@ module crs_rice_pack (
     pay_ue_reg   <= ue_next;
   end
 
-  assign pack_idle = ~flush_reg & (fill_reg == {FILL_W{1'b0}}) & ~pay_valid_reg;
+  assign pack_idle = ~flush_reg & (fill_reg == {HELD_W{1'b0}}) & ~pay_valid_reg;
   assign pay_valid = pay_valid_reg;
   assign pay_data = pay_data_reg;
   assign pay_last = pay_last_reg;

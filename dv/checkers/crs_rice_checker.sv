@@ -88,7 +88,7 @@ module crs_rice_pack_checker (
     input logic       rst_n,
     input logic       code_valid,
     input logic       flush_reg,
-    input logic [6:0] fill_reg,
+    input logic [5:0] fill_reg,
     input logic [6:0] total,
     input logic       emit_full,
     input logic       emit_flush
@@ -100,10 +100,6 @@ module crs_rice_pack_checker (
     failures++;
     $error("%m: %s", name);
   endfunction
-
-  a_fill_below_word :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_reg < 7'd64)
-  else fail("a_fill_below_word");
 
   a_total_fits :
   assert property (@(posedge clk) disable iff (!rst_n) total <= 7'd95)
@@ -118,7 +114,7 @@ module crs_rice_pack_checker (
   else fail("a_one_word");
 
   a_flush_has_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_reg |-> fill_reg != 7'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) flush_reg |-> fill_reg != 6'd0)
   else fail("a_flush_has_bits");
 
 endmodule

@@ -785,7 +785,6 @@ module tb_dwt53;
         expected_rice_ue++;
       end
       default: begin
-        // fill bit 6 is left alone, since a fill of 64 or more breaks the two-cycle word spacing
         index = rand_range(0, 69);
         if (index < 64) u_rice.u_pack.buffer_reg[index] = ~u_rice.u_pack.buffer_reg[index];
         else u_rice.u_pack.fill_reg[index-64] = ~u_rice.u_pack.fill_reg[index-64];

@@ -309,7 +309,6 @@ module tb_rice;
       expected_mem.push_back(`CRS_MEM_STG_RICE_FLAGS);
       expected_addr.push_back(index / 8);
     end else begin
-      // fill bit 6 is left alone, since a fill of 64 or more breaks the two-cycle word spacing
       index = rand_range(0, 69);
       if (index < 64) u_rice.u_pack.buffer_reg[index] = ~u_rice.u_pack.buffer_reg[index];
       else u_rice.u_pack.fill_reg[index-64] = ~u_rice.u_pack.fill_reg[index-64];
