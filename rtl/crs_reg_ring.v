@@ -48,27 +48,66 @@ module crs_reg_ring (
   wire [15:0] pay_pages_value;
   wire [28:0] pay_cons_value;
 
+  // compares in halves, so that no carry runs through the whole index
+  function desc_less;
+    input [15:0] a;
+    input [15:0] b;
+    begin
+      desc_less = (a[15:8] < b[15:8]) || ((a[15:8] == b[15:8]) && (a[7:0] < b[7:0]));
+    end
+  endfunction
+
+  function pay_less;
+    input [28:0] a;
+    input [28:0] b;
+    begin
+      pay_less = (a[28:14] < b[28:14]) || ((a[28:14] == b[28:14]) && (a[13:0] < b[13:0]));
+    end
+  endfunction
+
   // write checks
   wire [15:0] desc_cons_new = (desc_cons_value & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0]);
   wire [28:0] pay_cons_new = (pay_cons_value & ~wr_mask[31:3]) | (wr_data[31:3] & wr_mask[31:3]);
-  wire [15:0] desc_move = desc_cons_new - desc_cons_value;
-  wire [15:0] desc_room = desc_prod - desc_cons_value;
-  wire [28:0] pay_move = pay_cons_new - pay_cons_value;
-  wire [28:0] pay_room = pay_prod - pay_cons_value;
+
+  // A consumer write may move the index forward by no more than the room up to the producer,
+  // modulo the index range. Three compares replace the two subtractions and their compare. Where
+  // the producer and the new index have both wrapped past the old index or neither has, the new
+  // index must not pass the producer, and otherwise the write is refused exactly when only the
+  // new index wrapped.
+  wire desc_room_wrap = desc_less(desc_prod, desc_cons_value);
+  wire desc_move_wrap = desc_less(desc_cons_new, desc_cons_value);
+  wire desc_pass = desc_less(desc_prod, desc_cons_new);
+  wire pay_room_wrap = pay_less(pay_prod, pay_cons_value);
+  wire pay_move_wrap = pay_less(pay_cons_new, pay_cons_value);
+  wire pay_pass = pay_less(pay_prod, pay_cons_new);
+
   wire ring_locked = ring_en | ring_busy;
   wire [3:0] desc_count_new = (desc_count_value & ~wr_mask[3:0]) | (wr_data[3:0] & wr_mask[3:0]);
   wire [15:0] pay_pages_new = (pay_pages_value & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0]);
 
+  wire desc_count_refuse = ring_locked | (desc_count_new == 4'd0);
+  wire pay_pages_refuse = ring_locked | (pay_pages_new == 16'd0);
+  wire desc_cons_refuse = (desc_room_wrap == desc_move_wrap) ? desc_pass : desc_move_wrap;
+  wire pay_cons_refuse = (pay_room_wrap == pay_move_wrap) ? pay_pass : pay_move_wrap;
+
   always @(*) begin
     case (wr_word)
       REG_DESC_BASE, REG_PAY_BASE: wr_refuse = ring_locked;
-      REG_DESC_COUNT: wr_refuse = ring_locked | (desc_count_new == 4'd0);
-      REG_PAY_PAGES: wr_refuse = ring_locked | (pay_pages_new == 16'd0);
-      REG_DESC_CONS: wr_refuse = desc_move > desc_room;
-      REG_PAY_CONS: wr_refuse = pay_move > pay_room;
+      REG_DESC_COUNT: wr_refuse = desc_count_refuse;
+      REG_PAY_PAGES: wr_refuse = pay_pages_refuse;
+      REG_DESC_CONS: wr_refuse = desc_cons_refuse;
+      REG_PAY_CONS: wr_refuse = pay_cons_refuse;
       default: wr_refuse = 1'b0;
     endcase
   end
+
+  // each word's enable carries its own check, so that no check waits for the word decode
+  wire desc_base_write = wr_do & (wr_word == REG_DESC_BASE) & ~ring_locked;
+  wire desc_count_write = wr_do & (wr_word == REG_DESC_COUNT) & ~desc_count_refuse;
+  wire desc_cons_write = wr_do & (wr_word == REG_DESC_CONS) & ~desc_cons_refuse;
+  wire pay_base_write = wr_do & (wr_word == REG_PAY_BASE) & ~ring_locked;
+  wire pay_pages_write = wr_do & (wr_word == REG_PAY_PAGES) & ~pay_pages_refuse;
+  wire pay_cons_write = wr_do & (wr_word == REG_PAY_CONS) & ~pay_cons_refuse;
 
   // ring words
   crs_tmr_word #(
@@ -77,7 +116,7 @@ module crs_reg_ring (
   ) u_desc_base (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(wr_do & (wr_word == REG_DESC_BASE)),
+      .wr_en(desc_base_write),
       .wr_data((desc_base_value & ~wr_mask[31:8]) | (wr_data[31:8] & wr_mask[31:8])),
       .value(desc_base_value),
       .fix(fix[0])
@@ -89,7 +128,7 @@ module crs_reg_ring (
   ) u_desc_count (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(wr_do & (wr_word == REG_DESC_COUNT)),
+      .wr_en(desc_count_write),
       .wr_data(desc_count_new),
       .value(desc_count_value),
       .fix(fix[1])
@@ -101,7 +140,7 @@ module crs_reg_ring (
   ) u_desc_cons (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(wr_do & (wr_word == REG_DESC_CONS)),
+      .wr_en(desc_cons_write),
       .wr_data(desc_cons_new),
       .value(desc_cons_value),
       .fix(fix[2])
@@ -113,7 +152,7 @@ module crs_reg_ring (
   ) u_pay_base (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(wr_do & (wr_word == REG_PAY_BASE)),
+      .wr_en(pay_base_write),
       .wr_data((pay_base_value & ~wr_mask[31:12]) | (wr_data[31:12] & wr_mask[31:12])),
       .value(pay_base_value),
       .fix(fix[3])
@@ -125,7 +164,7 @@ module crs_reg_ring (
   ) u_pay_pages (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(wr_do & (wr_word == REG_PAY_PAGES)),
+      .wr_en(pay_pages_write),
       .wr_data(pay_pages_new),
       .value(pay_pages_value),
       .fix(fix[4])
@@ -137,7 +176,7 @@ module crs_reg_ring (
   ) u_pay_cons (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(wr_do & (wr_word == REG_PAY_CONS)),
+      .wr_en(pay_cons_write),
       .wr_data(pay_cons_new),
       .value(pay_cons_value),
       .fix(fix[5])

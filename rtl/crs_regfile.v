@@ -399,18 +399,22 @@ module crs_regfile #(
     end
   end
 
-  wire wr_reg_do = wr_first & wr_reg_ok;
-  wire wr_is_ctrl = wr_reg_do & (wr_word == REG_CTRL);
-  wire wr_is_scrub = wr_reg_do & (wr_word == REG_SCRUB_INTERVAL);
-  wire wr_is_irq_status = wr_reg_do & (wr_word == REG_IRQ_STATUS);
-  wire wr_is_irq_enable = wr_reg_do & (wr_word == REG_IRQ_ENABLE);
-  wire wr_is_time_lo = wr_reg_do & (wr_word == REG_TIME_LOAD_LO);
-  wire wr_is_time_hi = wr_reg_do & (wr_word == REG_TIME_LOAD_HI);
+  // Each word's enable carries only its own check, so that the other checks, the ring's among
+  // them, are off its write path. The ring words apply their own checks.
+  wire wr_reg_first = wr_first & wr_reg_space;
+  wire wr_is_ctrl = wr_reg_first & (wr_word == REG_CTRL);
+  wire wr_is_scrub = wr_reg_first & (wr_word == REG_SCRUB_INTERVAL);
+  wire wr_is_irq_status = wr_reg_first & (wr_word == REG_IRQ_STATUS);
+  wire wr_is_irq_enable = wr_reg_first & (wr_word == REG_IRQ_ENABLE);
+  wire wr_is_time_lo = wr_reg_first & (wr_word == REG_TIME_LOAD_LO);
+  wire wr_is_time_hi = wr_reg_first & (wr_word == REG_TIME_LOAD_HI);
   wire [1:0] wr_is_bank_id = {
-    wr_reg_do & (wr_word == REG_BANK1_ID), wr_reg_do & (wr_word == REG_BANK0_ID)
+    wr_reg_first & (wr_word == REG_BANK1_ID) & bank_free_reg[1],
+    wr_reg_first & (wr_word == REG_BANK0_ID) & bank_free_reg[0]
   };
   wire [1:0] wr_is_bank_size = {
-    wr_reg_do & (wr_word == REG_BANK1_SIZE), wr_reg_do & (wr_word == REG_BANK0_SIZE)
+    wr_reg_first & (wr_word == REG_BANK1_SIZE) & bank_free_reg[1] & size_ok,
+    wr_reg_first & (wr_word == REG_BANK0_SIZE) & bank_free_reg[0] & size_ok
   };
 
   // decoded apart from the other registers' checks, which are off the counters' clear path
@@ -418,7 +422,7 @@ module crs_regfile #(
   assign cmd_bank_clear = {2{cmd_write}} & wr_data[1:0];
   assign cmd_counters_clear = cmd_write & wr_data[2];
   assign cmd_errlog_pop = cmd_write & wr_data[3];
-  assign commit_request = wr_reg_do & (wr_word == REG_COMMIT) & wr_strb[0] & wr_data[0];
+  assign commit_request = wr_reg_first & (wr_word == REG_COMMIT) & wr_strb[0] & wr_data[0];
 
   // control words
   crs_tmr_word #(
@@ -473,7 +477,7 @@ module crs_regfile #(
   crs_reg_ring u_ring (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_do(wr_reg_do),
+      .wr_do(wr_reg_first),
       .wr_word(wr_word),
       .wr_data(wr_data),
       .wr_mask(wr_mask),
@@ -502,7 +506,7 @@ module crs_regfile #(
   ) u_config (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_do(wr_reg_do),
+      .wr_do(wr_reg_first),
       .wr_word(wr_word),
       .wr_data(wr_data),
       .wr_mask(wr_mask),
