@@ -352,7 +352,15 @@ module crs_front_end (
   end
 
   // stage 3, high-pass
-  wire r2_filter_snoop = filter_wr_valid && filter_wr_addr == r2_channel_reg;
+  // a stage 3 write of the same channel is found a cycle early, off the filter path
+  reg r2_filter_snoop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r2_filter_snoop_reg <= 1'b0;
+    else r2_filter_snoop_reg <= r2_valid_reg && r2_channel_reg == r1_channel_reg;
+  end
+
+  wire r2_filter_snoop = r2_filter_snoop_reg;
   wire r2_ms_snoop = ms_wr_valid && ms_wr_addr == r2_channel_reg;
   wire restart = r2_valid_reg && (filter_rsp_ue || ms_rsp_ue);
   wire [ FILTER_W-1:0] filter_state = r2_filter_snoop ? filter_wr_data :
@@ -362,14 +370,21 @@ module crs_front_end (
                                  ms_rsp_data[MS_W] ? ms_rsp_data[MS_W-1:0] : r2_ms_min_reg;
 
   wire signed [SAMPLE_W-1:0] x_now = r2_data_reg;
-  wire signed [SAMPLE_W-1:0] x_prev = restart ? x_now : filter_state[SAMPLE_W-1:0];
-  wire signed [ACC_W-1:0] acc = restart ? {ACC_W{1'b0}} : filter_state[FILTER_W-1:SAMPLE_W];
+  // A restart gives a zero step from a zero accumulator, so its zero result is picked after the
+  // sum and the state check is off the adder.
+  wire signed [SAMPLE_W-1:0] x_prev = filter_state[SAMPLE_W-1:0];
+  wire signed [ACC_W-1:0] acc = filter_state[FILTER_W-1:SAMPLE_W];
   wire signed [SAMPLE_W:0] x_step = {x_now[SAMPLE_W-1], x_now} - {x_prev[SAMPLE_W-1], x_prev};
   wire signed [ACC_W-1:0] acc_leak = acc >>> r2_hp_shift_reg;
   wire signed [  ACC_W+1:0] acc_sum = {{2{acc[ACC_W-1]}}, acc} - {{2{acc_leak[ACC_W-1]}}, acc_leak} +
                                        {{(ACC_W - SAMPLE_W - 7) {x_step[SAMPLE_W]}}, x_step, 8'd0};
-  wire signed [   ACC_W-1:0] acc_next = (acc_sum > ACC_MAX) ? ACC_MAX[ACC_W-1:0] :
-                                         (acc_sum < ACC_MIN) ? ACC_MIN[ACC_W-1:0] :
+
+  // saturation, the sum is out of range when its three top bits differ
+  wire acc_high = !acc_sum[ACC_W+1] && (acc_sum[ACC_W:ACC_W-1] != 2'b00);
+  wire acc_low = acc_sum[ACC_W+1] && (acc_sum[ACC_W:ACC_W-1] != 2'b11);
+  wire signed [   ACC_W-1:0] acc_next = restart ? {ACC_W{1'b0}} :
+                                         acc_high ? ACC_MAX[ACC_W-1:0] :
+                                         acc_low ? ACC_MIN[ACC_W-1:0] :
                                          acc_sum[ACC_W-1:0];
 
   reg r3_valid_reg;
