@@ -261,6 +261,8 @@ module crs_regfile #(
   reg                          rd_known;
   wire                         rd_bank_op;
   reg     [              31:0] rd_reg_data;
+  reg                          window_known;
+  reg     [              31:0] window_data;
 
   // commit
   wire                         commit_request;
@@ -704,26 +706,30 @@ module crs_regfile #(
       REG_BANK0_ID, REG_BANK1_ID: rd_reg_data = {16'd0, bank_id_value[rd_word[2]]};
       REG_BANK0_SIZE, REG_BANK1_SIZE: rd_reg_data = {20'd0, bank_size_value[rd_word[2]]};
       default: begin
-        // every array is read at a constant index, so a hole never reads past an array's end
-        rd_known = 1'b0;
-        for (k = 0; k < CFG_WORDS; k = k + 1) begin
-          if (k != CFG_HOLE && rd_word == REG_SHADOW + k[6:0]) begin
-            rd_known = 1'b1;
-            rd_reg_data = shadow_value[k];
-          end
-          if (k != CFG_HOLE && rd_word == REG_ACTIVE + k[6:0]) begin
-            rd_known = 1'b1;
-            rd_reg_data = active_value[k];
-          end
-        end
-        for (k = 0; k < COUNTERS; k = k + 1) begin
-          if (rd_word == REG_COUNTER + k[6:0]) begin
-            rd_known = 1'b1;
-            rd_reg_data = counter_value[k];
-          end
-        end
+        rd_known = window_known;
+        rd_reg_data = window_data;
       end
     endcase
+  end
+
+  // The configuration and counter windows are read through an OR of the exclusive word matches,
+  // not through a chain of priorities. Every array is read at a constant index, so a hole never
+  // reads past an array's end.
+  always @(*) begin
+    window_known = 1'b0;
+    window_data  = 32'd0;
+    for (k = 0; k < CFG_WORDS; k = k + 1) begin
+      if (k != CFG_HOLE) begin
+        window_known = window_known | (rd_word == REG_SHADOW + k[6:0]) |
+            (rd_word == REG_ACTIVE + k[6:0]);
+        window_data = window_data | (shadow_value[k] & {32{rd_word == REG_SHADOW + k[6:0]}}) |
+            (active_value[k] & {32{rd_word == REG_ACTIVE + k[6:0]}});
+      end
+    end
+    for (k = 0; k < COUNTERS; k = k + 1) begin
+      window_known = window_known | (rd_word == REG_COUNTER + k[6:0]);
+      window_data  = window_data | (counter_value[k] & {32{rd_word == REG_COUNTER + k[6:0]}});
+    end
   end
 
   always @(*) begin
