@@ -60,27 +60,28 @@ module crs_front_end (
   localparam signed [ACC_W+1:0] ACC_MIN = {3'b111, {(ACC_W - 1) {1'b0}}};
 
   // watchdog
-  reg [23:0] gap_count_reg;
+  // the gap is counted with the current cycle in it, so that the compare needs no increment
+  reg [24:0] gap_ahead_reg;
   reg        wd_armed_reg;
   reg        wd_hit;
 
   always @(*) begin
     wd_hit = 1'b0;
     if (!s_adc_valid && wd_armed_reg && cfg_watchdog != 24'd0)
-      wd_hit = ({1'b0, gap_count_reg} + 25'd1) >= {1'b0, cfg_watchdog};
+      wd_hit = gap_ahead_reg >= {1'b0, cfg_watchdog};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      gap_count_reg <= 24'd0;
+      gap_ahead_reg <= 25'd1;
       wd_armed_reg  <= 1'b1;
     end else if (s_adc_valid) begin
-      gap_count_reg <= 24'd0;
+      gap_ahead_reg <= 25'd1;
       wd_armed_reg  <= 1'b1;
     end else if (wd_hit) begin
       wd_armed_reg <= 1'b0;
-    end else if (wd_armed_reg && gap_count_reg != 24'hFFFFFF) begin
-      gap_count_reg <= gap_count_reg + 24'd1;
+    end else if (wd_armed_reg && gap_ahead_reg != 25'h1000000) begin
+      gap_ahead_reg <= gap_ahead_reg + 25'd1;
     end
   end
 
