@@ -417,7 +417,7 @@ Record writer
 
 ``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start and the reservation count, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
 
-``crs_record_plan`` holds the payload side: the FIFO input, the burst planner, the ring offset and the TMR words PAY_PROD, payload offset and payload start. When the last burst of an event has been planned it registers the event's payload start and end, and a cycle later the length, each with one parity bit, and the descriptor buffer writes start and length from there. The page limit, the next page and the burst address are registered from the ring offset, so the planner makes no request in the cycle after a payload burst. ``crs_record_errq`` is the error queue. The sequencer, the reservation and DESC_PROD stay in ``crs_record``.
+``crs_record_plan`` holds the payload side: the FIFO input, the burst planner, the ring offset and the TMR words PAY_PROD, payload offset and payload start. When the last burst of an event has been planned it registers the event's payload start and end, and a cycle later the length, each with one parity bit, and the descriptor buffer writes start and length from there. The page limit, the next page and the burst address are registered from the ring offset, so the planner makes no request in the cycle after a payload burst. The free ring space is registered from PAY_PROD and PAY_CONS in two steps, so no payload burst is planned in the two cycles after a payload burst or after PAY_CONS moves. ``crs_record_errq`` is the error queue. The sequencer, the reservation and DESC_PROD stay in ``crs_record``.
 
 Registers that hold event data for longer than one pipeline step carry check bits, and a failed check flags the event's record WINDOW_UE as an uncorrectable word would. The check is made where the word is used.
 

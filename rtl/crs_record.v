@@ -201,7 +201,12 @@ module crs_record (
 
   wire              init_busy;
   wire [       1:0] reserved_count;
-  wire [      15:0] desc_used;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the sign and the bit below it are read
+  wire [      17:0] desc_room_sum;
+  // verilator lint_on UNUSEDSIGNAL
+  wire              desc_wrap;
+  wire              desc_room;
   wire [      16:0] desc_size;
   wire [      15:0] desc_mask;
   wire [       1:0] free_mask;
@@ -231,11 +236,16 @@ module crs_record (
 
   // descriptor reservation
   assign reserved_count = {1'b0, reserved[0]} + {1'b0, reserved[1]};
-  assign desc_used = desc_prod_count - desc_cons;
   assign desc_size = 17'd1 << desc_count;
   assign desc_mask = desc_size[15:0] - 16'd1;
-  assign desc_avail = ctrl_ring_en && !init_busy &&
-      (({1'b0, desc_used} + {15'd0, reserved_count}) < desc_size);
+
+  // The used count, the reservations and the ring size are summed at once and a wrapped producer
+  // index is allowed for after the sum, so that the check does not wait for the used count.
+  assign desc_room_sum = {2'b00, desc_prod_count} - {2'b00, desc_cons} + {16'd0, reserved_count} -
+      {1'b0, desc_size};
+  assign desc_wrap = desc_prod_count < desc_cons;
+  assign desc_room = desc_wrap ? (desc_room_sum[17] && !desc_room_sum[16]) : desc_room_sum[17];
+  assign desc_avail = ctrl_ring_en && !init_busy && desc_room;
   assign ring_busy = |reserved;
 
   assign free_mask = desc_finish ? (2'b01 << head) : 2'b00;

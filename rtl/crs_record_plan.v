@@ -82,10 +82,17 @@ module crs_record_plan (
   reg  [PTR_W-1:0] plan_ptr_reg;
   reg              settle_reg;
   reg  [      4:0] burst_cap_reg;
+  reg              page_fill_reg;
   reg  [     31:0] plan_addr_reg;
   reg  [     15:0] page_next_reg;
   reg              last_page_reg;
   reg  [     23:0] prod_high_next_reg;
+  reg              room_settle_reg;
+  reg  [     16:0] used_low_reg;
+  reg  [     15:0] used_high_reg;
+  reg  [     28:0] cons_used_reg;
+  reg  [     32:0] room_left_reg;
+  reg  [     28:0] cons_room_reg;
 
   // payload start, end and length, each with its own parity
   reg  [     31:0] info_start_reg;
@@ -125,15 +132,19 @@ module crs_record_plan (
   wire [      4:0] discard_beats;
   wire             discard_due;
   wire             plan_finish;
+  wire [     16:0] used_low;
+  wire [     15:0] used_high;
   wire [     31:0] pay_used;
-  wire [     32:0] pay_need;
+  wire [     32:0] room_left;
+  wire             cons_moved;
   wire [     27:0] ring_bytes;
   wire             room_ok;
   wire             room_fail;
   wire             plan_accept;
   wire             plan_burst;
-  wire [     31:0] burst_bytes;
-  wire [     12:0] offset_low_sum;
+  wire [      7:0] burst_bytes;
+  wire [     11:0] offset_full_low;
+  wire [     11:0] offset_tail_low;
   wire [     27:0] offset_burst;
   wire [     16:0] offset_shift;
   wire [     31:0] length_next;
@@ -176,14 +187,18 @@ module crs_record_plan (
   always @(posedge clk) begin
     if (!rst_n) begin
       settle_reg    <= 1'b0;
+      room_settle_reg <= 1'b0;
       burst_cap_reg <= MAX_BEATS;
+      page_fill_reg <= 1'b0;
       plan_addr_reg <= 32'd0;
       page_next_reg <= 16'd1;
       last_page_reg <= 1'b0;
       prod_high_next_reg <= 24'd1;
     end else begin
       settle_reg    <= plan_burst;
+      room_settle_reg <= settle_reg;
       burst_cap_reg <= (page_words < {5'd0, MAX_BEATS}) ? page_words[4:0] : MAX_BEATS;
+      page_fill_reg <= page_words <= {5'd0, MAX_BEATS};
       plan_addr_reg <= {pay_base[31:12], 12'd0} + {4'd0, pay_offset};
       page_next_reg <= pay_offset[27:12] + 16'd1;
       last_page_reg <= (pay_offset[27:12] + 16'd1 == pay_pages);
@@ -194,30 +209,51 @@ module crs_record_plan (
   assign full_burst = (plan_avail >= {2'd0, burst_cap});
   assign tail_burst = plan_end_known && (plan_avail != {PTR_W{1'b0}});
   assign burst_beats = full_burst ? burst_cap : plan_avail[4:0];
-  assign burst_due = (plan_state_reg == PLAN_RUN) && !settle_reg && !trunc_reg[plan_slot_reg] &&
-      (full_burst || tail_burst);
+  assign burst_due = (plan_state_reg == PLAN_RUN) && !settle_reg && !room_settle_reg &&
+      !cons_moved && !trunc_reg[plan_slot_reg] && (full_burst || tail_burst);
   assign discard_beats = (plan_avail > {2'd0, MAX_BEATS}) ? MAX_BEATS : plan_avail[4:0];
   assign discard_due = (plan_state_reg == PLAN_RUN) && !settle_reg && trunc_reg[plan_slot_reg] &&
       (plan_avail != {PTR_W{1'b0}});
   assign plan_finish = (plan_state_reg == PLAN_RUN) && !settle_reg && plan_end_known &&
       (plan_avail == {PTR_W{1'b0}});
 
-  // room check against the consumer, bits 2:0 of PAY_CONS are ignored
+  // Room check against the consumer, bits 2:0 of PAY_CONS are ignored. The used space is
+  // registered as two 16-bit differences and the free space after it, so the burst length meets
+  // only an 8-bit compare, because a burst is at most 128 bytes. PAY_PROD moves only in a burst,
+  // after which no burst is planned for two cycles. A burst also waits two cycles after PAY_CONS
+  // moves, until the registered space has caught up.
   assign ring_bytes = {pay_pages, 12'd0};
-  assign pay_used = pay_prod_count - {pay_cons[31:3], 3'd0};
-  assign burst_bytes = {24'd0, burst_beats, 3'd0};
-  assign pay_need = {1'b0, pay_used} + {1'b0, burst_bytes};
-  assign room_ok = (pay_need <= {5'd0, ring_bytes});
+  assign used_low = {1'b0, pay_prod_count[15:0]} - {1'b0, pay_cons[15:3], 3'd0};
+  assign used_high = pay_prod_count[31:16] - pay_cons[31:16];
+  assign pay_used = {used_high_reg - {15'd0, used_low_reg[16]}, used_low_reg[15:0]};
+  assign burst_bytes = {burst_beats, 3'd0};
+  assign room_left = {5'd0, ring_bytes} - {1'b0, pay_used};
+  assign cons_moved = pay_cons[31:3] != cons_room_reg;
+  assign room_ok = !room_left_reg[32] &&
+      ((room_left_reg[31:8] != 24'd0) || (room_left_reg[7:0] >= burst_bytes[7:0]));
+
+  always @(posedge clk) begin
+    used_low_reg  <= used_low;
+    used_high_reg <= used_high;
+    cons_used_reg <= pay_cons[31:3];
+    room_left_reg <= room_left;
+    cons_room_reg <= cons_used_reg;
+  end
   assign room_fail = burst_due && !room_ok;
 
   assign plan_req = (burst_due && room_ok) || discard_due;
   assign plan_accept = plan_req && !desc_req && req_ready;
   assign plan_burst = plan_accept && burst_due;
 
-  // A burst never crosses a page, so it wraps the ring exactly when it ends the last page
-  assign offset_low_sum = {1'b0, pay_offset[11:0]} + {1'b0, burst_bytes[11:0]};
-  assign offset_burst = offset_low_sum[12] ? (last_page_reg ? 28'd0 : {page_next_reg, 12'd0}) :
-      {pay_offset[27:12], offset_low_sum[11:0]};
+  // A burst never crosses a page, so it wraps the ring exactly when it ends the last page. A full
+  // burst reaches the page end exactly when its cap is the rest of the page, and a tail burst
+  // never does. The full burst's offset is summed from registered values, so only a tail burst
+  // adds its length late.
+  assign offset_full_low = pay_offset[11:0] + {4'd0, burst_cap_reg, 3'd0};
+  assign offset_tail_low = pay_offset[11:0] + {4'd0, plan_avail[4:0], 3'd0};
+  assign offset_burst = (full_burst && page_fill_reg) ?
+      (last_page_reg ? 28'd0 : {page_next_reg, 12'd0}) :
+      {pay_offset[27:12], full_burst ? offset_full_low : offset_tail_low};
 
   assign plan_open = (plan_state_reg == PLAN_IDLE) && reserved[plan_next_slot] &&
       !plan_done_reg[plan_next_slot] && offset_valid_reg && !offset_busy_reg &&
@@ -261,10 +297,11 @@ module crs_record_plan (
 
   // payload producer, ring offset and event start
   assign pay_offset_write = plan_burst || (offset_busy_reg && offset_step_reg == 5'd1);
-  assign pay_offset_next = plan_burst ? offset_burst : {
+  // no burst is planned while the offset is rebuilt, so the rebuild flag picks the data
+  assign pay_offset_next = offset_busy_reg ? {
     offset_shift[15:0] - ((offset_shift >= {1'b0, offset_pages_reg}) ? offset_pages_reg : 16'd0),
     pay_prod_count[11:0]
-  };
+  } : offset_burst;
 
   // Carry select, so that the burst length only passes the low byte. The incremented high part is
   // registered, which the cycle without a request after each burst keeps current.
