@@ -68,7 +68,6 @@ module crs_trigger (
   localparam THR_W = `CRS_THR_W;
   localparam SLOT_W = `CRS_SLOT_W;
   localparam SETTLE_W = 12;
-  localparam [`CRS_SEQ_W-1:0] TWO_FRAMES = 2;
   localparam [SETTLE_W-1:0] SETTLE_MAX = {SETTLE_W{1'b1}};
 
   // Voted settings are registered here, a cycle after the register file. They change only at an
@@ -171,14 +170,24 @@ module crs_trigger (
   reg cand_due_reg;
   reg cand_retrig_reg;
   reg [SEQ_W-1:0] cand_ws_reg;
+  reg [15:0] cand_ws_high_next_reg;
+  reg [47:0] cand_ws_prev_reg;
+  reg [47:0] cand_ws_prev2_reg;
+  reg [47:0] cand_ws_next_reg;
   reg [10:0] cand_p_reg;
   reg cand_clamped_reg;
   reg [SEQ_W-1:0] cand_t0_reg;
+  reg [15:0] cand_t0_high_next_reg;
+  reg [SEQ_W-1:0] cand_t0_prev_reg;
+  reg [15:0] cand_t0_prev_high_next_reg;
   reg [TIME_W-1:0] cand_time_reg;
   reg [CHANNELS-1:0] cand_mask_reg;
   reg [4:0] cand_count_reg;
   reg hold_valid_reg;
   reg [SEQ_W-1:0] hold_t0_reg;
+  reg [15:0] hold_t0_high_next_reg;
+  reg [SEQ_W-1:0] hold_t0_prev_reg;
+  reg [15:0] hold_t0_prev_high_next_reg;
   reg [15:0] hold_len_reg;
   reg hold_same_reg;
   reg hold_next_reg;
@@ -207,6 +216,9 @@ module crs_trigger (
   reg [CHANNELS-1:0] pending_reg[0:1];
   reg [TIME_W-1:0] slot_time_reg[0:1];
   reg [SEQ_W-1:0] slot_ws_reg[0:1];
+  reg [15:0] slot_ws_high_next_reg[0:1];
+  reg [47:0] slot_ws_prev_reg[0:1];
+  reg [47:0] slot_ws_next_reg[0:1];
   reg [11:0] slot_w_reg[0:1];
   reg [10:0] slot_p_reg[0:1];
   reg [7:0] slot_gen_reg[0:1];
@@ -221,10 +233,52 @@ module crs_trigger (
 
   wire snap_init_busy;
 
+  // An age, the sequence number less a start modulo 2^32, is compared with a 16-bit limit in
+  // halves. The upper half of the age is zero when the sequence's upper half equals the start's,
+  // or the start's plus one where the lower half borrows, and that sum is registered with the
+  // start. An age plus one is an age from the start less one, which is registered too.
+  function age_below;
+    input [SEQ_W-1:0] seq;
+    input [SEQ_W-1:0] start;
+    input [15:0] start_high_next;
+    input [15:0] limit;
+    reg [16:0] low;
+    begin
+      low = {1'b0, seq[15:0]} - {1'b0, start[15:0]};
+      age_below = (seq[31:16] == (low[16] ? start_high_next : start[31:16])) && (low[15:0] < limit);
+    end
+  endfunction
+
+  // A window start moved by a step of -2 to 1 frames, with the upper half plus one above it. The
+  // moved starts are registered with the start, for the ages plus one, plus two and less one.
+  function [47:0] start_step;
+    input [SEQ_W-1:0] start;
+    input [2:0] step;
+    reg [17:0] low;
+    begin
+      low = {2'b00, start[15:0]} + {{15{step[2]}}, step};
+      start_step[15:0] = low[15:0];
+      start_step[31:16] = low[17] ? start[31:16] - 16'd1 :
+          low[16] ? start[31:16] + 16'd1 : start[31:16];
+      start_step[47:32] = low[17] ? start[31:16] : low[16] ? start[31:16] + 16'd2 :
+          start[31:16] + 16'd1;
+    end
+  endfunction
+
+  wire [15:0] first_ws_high_next = hit_first_ws[31:16] + 16'd1;
+  wire [47:0] first_ws_prev = start_step(hit_first_ws, 3'b111);
+  wire [47:0] first_ws_prev2 = start_step(hit_first_ws, 3'b110);
+  wire [47:0] first_ws_next = start_step(hit_first_ws, 3'b001);
+
+  wire [15:0] seq_high_next = hit_seq[31:16] + 16'd1;
+  wire [SEQ_W-1:0] seq_prev = {hit_seq[31:16] - {15'd0, hit_seq[15:0] == 16'd0},
+                               hit_seq[15:0] - 16'd1};
+  wire [15:0] seq_prev_high_next = hit_seq[31:16] + {15'd0, hit_seq[15:0] != 16'd0};
+
   // candidate and coincidence
   // the candidate's last frame is known a word ahead, so it expires at the next frame start
-  wire [SEQ_W-1:0] cand_age = hit_seq - cand_t0_reg;
-  wire cand_due = (cand_age + 1'b1) >= {16'd0, coinc_window_reg};
+  wire cand_due = !age_below(hit_seq, cand_t0_prev_reg, cand_t0_prev_high_next_reg,
+                             coinc_window_reg);
   wire expire = cand_open_reg && hit_valid && hit_frame_start && cand_due_reg;
   wire cancel = cand_open_reg && (hit_wd || !ctrl_trig_en);
   wire open_now = cand_open_reg && !expire && !cancel;
@@ -291,15 +345,19 @@ module crs_trigger (
 
   // Hold-off and the open candidate's window are compared a word ahead, for the next word in
   // this frame and in the next one, so that the subtraction is off the trigger decision.
-  wire [SEQ_W-1:0] hold_age = hit_seq - hold_t0_reg;
-  wire [SEQ_W-1:0] join_age = hit_seq - cand_ws_reg;
-  wire [SEQ_W-1:0] window_w_long = {20'd0, window_w_reg};
-  wire [SEQ_W-1:0] holdoff_long = {16'd0, holdoff_reg};
-  wire [SEQ_W-1:0] hold_len_long = {16'd0, hold_len_reg};
-  wire hold_same_new = first ? (holdoff_reg != 16'd0) : (cand_age < holdoff_long);
-  wire hold_next_new = first ? (holdoff_reg > 16'd1) : ((cand_age + 1'b1) < holdoff_long);
-  wire hold_same_kept = hold_age < hold_len_long;
-  wire hold_next_kept = (hold_age + 1'b1) < hold_len_long;
+  wire [15:0] window_w_limit = {4'd0, window_w_reg};
+  wire join_same_within = age_below(hit_seq, cand_ws_reg, cand_ws_high_next_reg, window_w_limit);
+  wire join_next_within = age_below(hit_seq, cand_ws_prev_reg[31:0], cand_ws_prev_reg[47:32],
+                                    window_w_limit);
+  wire join_after_within = age_below(hit_seq, cand_ws_prev2_reg[31:0], cand_ws_prev2_reg[47:32],
+                                     window_w_limit);
+  wire hold_same_new = first ? (holdoff_reg != 16'd0) :
+      age_below(hit_seq, cand_t0_reg, cand_t0_high_next_reg, holdoff_reg);
+  wire hold_next_new = first ? (holdoff_reg > 16'd1) :
+      age_below(hit_seq, cand_t0_prev_reg, cand_t0_prev_high_next_reg, holdoff_reg);
+  wire hold_same_kept = age_below(hit_seq, hold_t0_reg, hold_t0_high_next_reg, hold_len_reg);
+  wire hold_next_kept = age_below(hit_seq, hold_t0_prev_reg, hold_t0_prev_high_next_reg,
+                                  hold_len_reg);
   wire start_clamped = first ? hit_first_clamped : cand_clamped_reg;
   wire [SEQ_W-1:0] ws_new = first ? hit_first_ws : cand_ws_reg;
   wire [10:0] p_new = first ? hit_first_p : cand_p_reg;
@@ -379,14 +437,24 @@ module crs_trigger (
       cand_due_reg          <= 1'b0;
       cand_retrig_reg       <= 1'b0;
       cand_ws_reg           <= {SEQ_W{1'b0}};
+      cand_ws_high_next_reg <= 16'd1;
+      cand_ws_prev_reg      <= start_step({SEQ_W{1'b0}}, 3'b111);
+      cand_ws_prev2_reg     <= start_step({SEQ_W{1'b0}}, 3'b110);
+      cand_ws_next_reg      <= start_step({SEQ_W{1'b0}}, 3'b001);
       cand_p_reg            <= 11'd0;
       cand_clamped_reg      <= 1'b0;
       cand_t0_reg           <= {SEQ_W{1'b0}};
+      cand_t0_high_next_reg <= 16'd1;
+      cand_t0_prev_reg      <= {SEQ_W{1'b1}};
+      cand_t0_prev_high_next_reg <= 16'd0;
       cand_time_reg         <= {TIME_W{1'b0}};
       cand_mask_reg         <= {CHANNELS{1'b0}};
       cand_count_reg        <= 5'd0;
       hold_valid_reg        <= 1'b0;
       hold_t0_reg           <= {SEQ_W{1'b0}};
+      hold_t0_high_next_reg <= 16'd1;
+      hold_t0_prev_reg      <= {SEQ_W{1'b1}};
+      hold_t0_prev_high_next_reg <= 16'd0;
       hold_len_reg          <= 16'd0;
       hold_same_reg         <= 1'b0;
       hold_next_reg         <= 1'b0;
@@ -428,16 +496,23 @@ module crs_trigger (
       if (hit_valid) begin
         hold_same_reg <= trigger ? hold_same_new : hold_same_kept;
         hold_next_reg <= trigger ? hold_next_new : hold_next_kept;
-        join_capture_same_reg <= first ? hit_first_capture : (join_age < window_w_long);
-        join_capture_next_reg <= first ? hit_first_capture_next : ((join_age + 1'b1) < window_w_long);
-        join_end_same_reg <= first ? hit_first_end : ((join_age + 1'b1) >= window_w_long);
-        join_end_next_reg <= first ? hit_first_end_next : ((join_age + TWO_FRAMES) >= window_w_long);
+        join_capture_same_reg <= first ? hit_first_capture : join_same_within;
+        join_capture_next_reg <= first ? hit_first_capture_next : join_next_within;
+        join_end_same_reg <= first ? hit_first_end : !join_next_within;
+        join_end_next_reg <= first ? hit_first_end_next : !join_after_within;
       end
       if (first) begin
         cand_ws_reg      <= hit_first_ws;
+        cand_ws_high_next_reg <= first_ws_high_next;
+        cand_ws_prev_reg <= first_ws_prev;
+        cand_ws_prev2_reg <= first_ws_prev2;
+        cand_ws_next_reg <= first_ws_next;
         cand_p_reg       <= hit_first_p;
         cand_clamped_reg <= hit_first_clamped;
         cand_t0_reg      <= hit_seq;
+        cand_t0_high_next_reg <= seq_high_next;
+        cand_t0_prev_reg <= seq_prev;
+        cand_t0_prev_high_next_reg <= seq_prev_high_next;
         cand_time_reg    <= hit_time;
         cand_retrig_reg  <= in_holdoff;
       end
@@ -446,6 +521,9 @@ module crs_trigger (
       if (trigger) begin
         hold_valid_reg <= 1'b1;
         hold_t0_reg    <= t0_now;
+        hold_t0_high_next_reg <= first ? seq_high_next : cand_t0_high_next_reg;
+        hold_t0_prev_reg <= first ? seq_prev : cand_t0_prev_reg;
+        hold_t0_prev_high_next_reg <= first ? seq_prev_high_next : cand_t0_prev_high_next_reg;
         hold_len_reg   <= holdoff_reg;
       end else if (hit_valid && hold_valid_reg && !in_holdoff) begin
         hold_valid_reg <= 1'b0;
@@ -520,14 +598,15 @@ module crs_trigger (
   generate
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
       wire take = (slot == 0) ? take0 : take1;
-      wire [SEQ_W-1:0] age = hit_seq - slot_ws_reg[slot];
-      wire [SEQ_W-1:0] closed_age = age - 1'b1;
-      wire in_window = age < {20'd0, slot_w_reg[slot]};
-      wire at_end = (age + 1'b1) >= {20'd0, slot_w_reg[slot]};
+      wire [15:0] w_limit = {4'd0, slot_w_reg[slot]};
+      wire in_window = age_below(hit_seq, slot_ws_reg[slot], slot_ws_high_next_reg[slot], w_limit);
+      wire at_end = !age_below(hit_seq, slot_ws_prev_reg[slot][31:0],
+                               slot_ws_prev_reg[slot][47:32], w_limit);
       wire [SEQ_W-1:0] prior_error_offset = frame_error_seq_reg - slot_ws_reg[slot];
       wire prior_error_in_window = prior_error_offset < {20'd0, slot_w_reg[slot]};
       wire [SEQ_W-1:0] prior_ue_offset = ue_until_reg - slot_ws_reg[slot];
-      wire closed_in_window = closed_age < {20'd0, slot_w_reg[slot]};
+      wire closed_in_window = age_below(hit_seq, slot_ws_next_reg[slot][31:0],
+                                        slot_ws_next_reg[slot][47:32], w_limit);
       wire wd_stop = hit_wd && capturing_reg[slot];
       wire clear_pending = snap_write && (snap_slot == slot);
 
@@ -579,6 +658,9 @@ module crs_trigger (
       always @(posedge clk) begin
         if (take) begin
           slot_ws_reg[slot]   <= ws_new;
+          slot_ws_high_next_reg[slot] <= first ? first_ws_high_next : cand_ws_high_next_reg;
+          slot_ws_prev_reg[slot] <= first ? first_ws_prev : cand_ws_prev_reg;
+          slot_ws_next_reg[slot] <= first ? first_ws_next : cand_ws_next_reg;
           slot_w_reg[slot]    <= window_w_reg;
           slot_gen_reg[slot]  <= cfg_generation;
           slot_bank_reg[slot] <= cfg_bank_sel;
