@@ -60,27 +60,28 @@ module crs_front_end (
   localparam signed [ACC_W+1:0] ACC_MIN = {3'b111, {(ACC_W - 1) {1'b0}}};
 
   // watchdog
-  reg [23:0] gap_count_reg;
+  // the gap is counted with the current cycle in it, so that the compare needs no increment
+  reg [24:0] gap_ahead_reg;
   reg        wd_armed_reg;
   reg        wd_hit;
 
   always @(*) begin
     wd_hit = 1'b0;
     if (!s_adc_valid && wd_armed_reg && cfg_watchdog != 24'd0)
-      wd_hit = ({1'b0, gap_count_reg} + 25'd1) >= {1'b0, cfg_watchdog};
+      wd_hit = gap_ahead_reg >= {1'b0, cfg_watchdog};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      gap_count_reg <= 24'd0;
+      gap_ahead_reg <= 25'd1;
       wd_armed_reg  <= 1'b1;
     end else if (s_adc_valid) begin
-      gap_count_reg <= 24'd0;
+      gap_ahead_reg <= 25'd1;
       wd_armed_reg  <= 1'b1;
     end else if (wd_hit) begin
       wd_armed_reg <= 1'b0;
-    end else if (wd_armed_reg && gap_count_reg != 24'hFFFFFF) begin
-      gap_count_reg <= gap_count_reg + 24'd1;
+    end else if (wd_armed_reg && gap_ahead_reg != 25'h1000000) begin
+      gap_ahead_reg <= gap_ahead_reg + 25'd1;
     end
   end
 
@@ -352,7 +353,15 @@ module crs_front_end (
   end
 
   // stage 3, high-pass
-  wire r2_filter_snoop = filter_wr_valid && filter_wr_addr == r2_channel_reg;
+  // a stage 3 write of the same channel is found a cycle early, off the filter path
+  reg r2_filter_snoop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) r2_filter_snoop_reg <= 1'b0;
+    else r2_filter_snoop_reg <= r2_valid_reg && r2_channel_reg == r1_channel_reg;
+  end
+
+  wire r2_filter_snoop = r2_filter_snoop_reg;
   wire r2_ms_snoop = ms_wr_valid && ms_wr_addr == r2_channel_reg;
   wire restart = r2_valid_reg && (filter_rsp_ue || ms_rsp_ue);
   wire [ FILTER_W-1:0] filter_state = r2_filter_snoop ? filter_wr_data :
@@ -362,14 +371,21 @@ module crs_front_end (
                                  ms_rsp_data[MS_W] ? ms_rsp_data[MS_W-1:0] : r2_ms_min_reg;
 
   wire signed [SAMPLE_W-1:0] x_now = r2_data_reg;
-  wire signed [SAMPLE_W-1:0] x_prev = restart ? x_now : filter_state[SAMPLE_W-1:0];
-  wire signed [ACC_W-1:0] acc = restart ? {ACC_W{1'b0}} : filter_state[FILTER_W-1:SAMPLE_W];
+  // A restart gives a zero step from a zero accumulator, so its zero result is picked after the
+  // sum and the state check is off the adder.
+  wire signed [SAMPLE_W-1:0] x_prev = filter_state[SAMPLE_W-1:0];
+  wire signed [ACC_W-1:0] acc = filter_state[FILTER_W-1:SAMPLE_W];
   wire signed [SAMPLE_W:0] x_step = {x_now[SAMPLE_W-1], x_now} - {x_prev[SAMPLE_W-1], x_prev};
   wire signed [ACC_W-1:0] acc_leak = acc >>> r2_hp_shift_reg;
   wire signed [  ACC_W+1:0] acc_sum = {{2{acc[ACC_W-1]}}, acc} - {{2{acc_leak[ACC_W-1]}}, acc_leak} +
                                        {{(ACC_W - SAMPLE_W - 7) {x_step[SAMPLE_W]}}, x_step, 8'd0};
-  wire signed [   ACC_W-1:0] acc_next = (acc_sum > ACC_MAX) ? ACC_MAX[ACC_W-1:0] :
-                                         (acc_sum < ACC_MIN) ? ACC_MIN[ACC_W-1:0] :
+
+  // saturation, the sum is out of range when its three top bits differ
+  wire acc_high = !acc_sum[ACC_W+1] && (acc_sum[ACC_W:ACC_W-1] != 2'b00);
+  wire acc_low = acc_sum[ACC_W+1] && (acc_sum[ACC_W:ACC_W-1] != 2'b11);
+  wire signed [   ACC_W-1:0] acc_next = restart ? {ACC_W{1'b0}} :
+                                         acc_high ? ACC_MAX[ACC_W-1:0] :
+                                         acc_low ? ACC_MIN[ACC_W-1:0] :
                                          acc_sum[ACC_W-1:0];
 
   reg r3_valid_reg;
