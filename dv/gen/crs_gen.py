@@ -109,9 +109,9 @@ def read_stream(path):
 
 # events
 
-def event_signals(rng, kind, length, noise_rms, snr_db):
+def event_signals(rng, kind, length, reference_rms, snr_db):
     """Returns the event's (16, length) signal in LSB and its description."""
-    peak = noise_rms * 10.0 ** (snr_db / 20.0)
+    peak = reference_rms * 10.0 ** (snr_db / 20.0)
     info = {"kind": kind, "snr_db": round(snr_db, 2), "source_x": "", "source_y": ""}
     if kind in ("impact", "clipped"):
         source = crs_plate.random_source(rng)
@@ -171,6 +171,10 @@ def faulty_words(rng, frame_codes, tag_error_rate, gap_rate):
     return cycles
 
 
+def silent_channels(mask):
+    return [c for c in range(crs_plate.CHANNELS) if (mask >> c) & 1]
+
+
 def write_frames(writer, rng, codes, tag_error_rate, gap_rate):
     if not tag_error_rate and not gap_rate:
         writer.frames_block(codes)
@@ -211,7 +215,8 @@ def generate_stream(path, events_path, rng, count, args, first_event=0):
             onset = int(starts[upcoming])
             snr_db = rng.uniform(args.snr_min, args.snr_max)
             length = min(block, total - onset)
-            waves, info = event_signals(rng, kinds[upcoming], length, noise_rms, snr_db)
+            reference = noise_rms if args.reference_lsb is None else args.reference_lsb
+            waves, info = event_signals(rng, kinds[upcoming], length, reference, snr_db)
             info.update({"event": first_event + upcoming, "stream": Path(path).name, "onset_frame": onset})
             records.append(info)
             active.append((onset, waves))
@@ -225,7 +230,9 @@ def generate_stream(path, events_path, rng, count, args, first_event=0):
                 values[:, low - start:high - start] += waves[:, low - onset:high - onset]
         active = [(onset, waves) for onset, waves in active if onset + waves.shape[1] > end]
         values += noise_rms * rng.standard_normal(values.shape)
-        write_frames(writer, rng, crs_plate.quantize(values).T, args.tag_error_rate, args.gap_rate)
+        codes = crs_plate.quantize(values)
+        codes[silent_channels(args.silent)] = 0
+        write_frames(writer, rng, codes.T, args.tag_error_rate, args.gap_rate)
     writer.close()
 
     with open(events_path, "w", newline="") as out:
@@ -324,6 +331,9 @@ def main():
     parser.add_argument("--snr-min", type=float, default=6.0, help="lowest peak SNR in dB")
     parser.add_argument("--snr-max", type=float, default=46.0, help="highest peak SNR in dB")
     parser.add_argument("--noise-lsb", type=float, default=3.0, help="noise RMS in LSB")
+    parser.add_argument("--reference-lsb", type=float, help="RMS that the SNR refers to, the noise RMS by default")
+    parser.add_argument("--silent", type=lambda text: int(text, 0), default=0,
+                        help="mask of channels held at code 0 throughout")
     parser.add_argument("--dc-lsb", type=float, default=20.0, help="largest channel offset in LSB")
     parser.add_argument("--spacing", type=int, default=4096, help="frames between onsets when packed")
     parser.add_argument("--rate", type=float, default=0.0, help="Poisson events per second instead")

@@ -181,6 +181,34 @@ def test_workers_write_the_same_shards(context):
         assert (scratch / "one" / name).read_bytes() == (scratch / "two" / name).read_bytes(), f"{name} differs"
 
 
+def test_silent_channels_and_energy_check(context):
+    """Silent channels stay at code 0, and the energy check passes float entries and flags a wrong one."""
+    import subprocess
+    scratch = Path(context["scratch"])
+    subprocess.run([sys.executable, str(ROOT / "dv/gen/crs_gen.py"), "--events", "1", "--seed", "5", "--out",
+                    str(scratch), "--name", "quiet", "--lead-in", "300", "--spacing", "600", "--noise-lsb", "0",
+                    "--reference-lsb", "3", "--snr-min", "40", "--snr-max", "40", "--mix", "impact=1", "--dc-lsb",
+                    "0", "--silent", "0xFF00"], check=True, capture_output=True)
+    codes = np.array([code for _, _, code in crs_gen.read_stream(scratch / "quiet_000.adc")]).reshape(-1, 16)
+    assert not codes[:, 8:].any(), "a silent channel carries a nonzero code"
+    assert np.abs(codes[:, :8]).max() >= 0.5 * 3.0 * 10.0 ** 2, "the impact is far below its reference level"
+
+    window = codes[250:506]
+    energy = crs_float.band_energies(window)
+    entries = [int(np.rint(256.0 * (np.log2(e) - np.log2(energy.sum())))) for e in energy]
+    entries.append(int(np.rint(256.0 * np.log2(energy.sum()))))
+    results = []
+    for shift in (0, 6):
+        dump = scratch / f"records{shift}.txt"
+        lines = ["stream quiet 256 1", "record 1 256 " + " ".join(str(e + (shift if i == 2 else 0))
+                                                               for i, e in enumerate(entries))]
+        lines += [" ".join(str(v) for v in row) for row in window]
+        dump.write_text("\n".join(lines) + "\n")
+        results.append(subprocess.run([sys.executable, str(ROOT / "dv/gen/crs_energy_check.py"), str(dump)],
+                                      capture_output=True, text=True).returncode)
+    assert results == [0, 1], f"energy check returned {results} for exact and off-by-6/256 entries"
+
+
 def test_model_agreement(context):
     """Generator, model run and float pipeline end to end on a short stream."""
     import subprocess
