@@ -232,7 +232,7 @@ uint32_t crs_model_mean_square(const crs_model_t *m, int channel);
 uint32_t crs_model_undecided_hit_count(const crs_model_t *m);
 int crs_model_generation(const crs_model_t *m);
 
-/* fill feature entries 56 to 62 from the 9/7 energies (0 in this release) */
+/* fill feature entries 56 to 62 from the 9/7 energies (0 in them while disabled) */
 void crs_model_enable_energies(crs_model_t *m, int enable);
 
 /* arithmetic shared with the self-tests and the float pipeline */

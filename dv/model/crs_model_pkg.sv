@@ -108,6 +108,10 @@ package crs_model_pkg;
   // mismatching samples, -1 when the stream does not decode
   import "DPI-C" function int crs_model_decode_window(input chandle m, input int index);
 
+  // sample of the model's window of a trigger (frame from the window start), until it is retired
+  import "DPI-C" function int crs_model_window_sample(input chandle m, input int index, input int frame,
+                                                      input int channel);
+
   // free the window and streams of a trigger once it has been checked
   import "DPI-C" function void crs_model_retire(input chandle m, input int index);
 
@@ -119,7 +123,7 @@ package crs_model_pkg;
   import "DPI-C" function int crs_model_counters_check(input chandle m, input int triggers, input int records,
                                                        input int drops, input int drop_slot);
 
-  // feature entries 56 to 62 from the 9/7 energies, off in this release
+  // feature entries 56 to 62 from the 9/7 energies (0 in them while disabled)
   import "DPI-C" function void crs_model_energies(input chandle m, input int enable);
 
   // payload bytes of a trigger that has no checked record: 0 after DROP_DESC,

@@ -7,6 +7,11 @@ package crs_tb_mem_ids_pkg;
   int flop_width[$];
   int flop_depth[$];
 
+  // writes seen to one word of a memory, so that a flip can follow a write and meet the next read
+  int watch_memory = -1;
+  int watch_address = 0;
+  int watch_writes = 0;
+
   int command_flop = -1;
   int command_address = 0;
   int command_bit = 0;
@@ -65,9 +70,16 @@ package crs_tb_mem_ids_pkg;
 endpackage
 
 module crs_tb_mem_id #(
-    parameter MEM_ID = 0
-) ();
+    parameter MEM_ID = 0,
+    parameter ADDR_W = 1
+) (
+    input logic clk,
+    input logic wr_valid,
+    input logic [ADDR_W-1:0] wr_addr
+);
   import crs_tb_mem_ids_pkg::*;
+
+  always @(posedge clk) if (watch_memory == MEM_ID && wr_valid && int'(wr_addr) == watch_address) watch_writes++;
 
   // %m may name a block inside this instance, so the path is cut at the instance name
   initial begin
@@ -104,7 +116,14 @@ module crs_tb_flop_access #(
 
 endmodule
 
-bind crs_ram_secded crs_tb_mem_id #(.MEM_ID(MEM_ID)) u_mem_id ();
+bind crs_ram_secded crs_tb_mem_id #(
+    .MEM_ID(MEM_ID),
+    .ADDR_W(ADDR_W)
+) u_mem_id (
+    .clk(clk),
+    .wr_valid(wr_valid),
+    .wr_addr(wr_addr)
+);
 
 bind crs_ram_flop crs_tb_flop_access #(
     .WIDTH(WIDTH),

@@ -167,6 +167,12 @@ module crs_tb_unit
   longint unsigned latency_sum = 0;
   int unsigned latency_count = 0;
   int unsigned latency_limit = 80000;
+  int unsigned latency_missing = 0;
+
+  // records whose class or feature entries the model left out of the comparison, and an open text file
+  // that takes the feature entries 56 to 62 and model window of every other record
+  int unsigned records_loose = 0;
+  int energy_dump = 0;
 
   // last write burst with an error response, as AXI_ERR_ADDR and AXI_ERR_INFO should show it
   logic [31:0] axi_error_address = 0;
@@ -459,7 +465,11 @@ module crs_tb_unit
             BURST_DESC_HIGH: begin
               if (m_axi_bresp == RESP_OKAY && desc_low_response == RESP_OKAY) begin
                 desc_prod_seen++;
-                if (desc_low_index >= 0 && window_close.exists(desc_low_index)) begin
+                if (desc_low_index < 0 || !window_close.exists(desc_low_index)) begin
+                  latency_missing++;
+                  check_fail($sformatf("unit %0d: record of trigger %0d published with no window close seen, %s",
+                                       INSTANCE, desc_low_index, "so its decision latency is not measured"));
+                end else begin
                   automatic int unsigned latency = int'(now - window_close[desc_low_index]);
                   latency_sum += latency;
                   latency_count++;
@@ -495,14 +505,15 @@ module crs_tb_unit
       longint desc[32];
       longint care[32];
       int outcome;
+      int still_open[$];
+      still_open.delete();
       while (watch_next < crs_model_expected_count(model)) watch_open.push_back(watch_next++);
       foreach (watch_open[i]) begin
-        if (crs_model_get_expected(model, watch_open[i], desc, care, outcome) == 1) begin
+        if (crs_model_get_expected(model, watch_open[i], desc, care, outcome) == 1)
           window_close[watch_open[i]] = cycle;
-          watch_open.delete(i);
-          break;
-        end
+        else still_open.push_back(watch_open[i]);
       end
+      watch_open = still_open;
     end
   end
 
@@ -1016,6 +1027,7 @@ module crs_tb_unit
     logic [31:0] event_number;
     int ready_wait = 0;
     bit ue_window;
+    bit loose;
 
     for (int k = 0; k < 32; k++) desc[k] = memory_read(address + 8 * k);
     word = desc[0];
@@ -1131,6 +1143,32 @@ module crs_tb_unit
     else
       check(mismatches == 0, $sformatf("unit %0d: event %0d window rebuilt from the payload: %0d samples differ",
                                        INSTANCE, event_number, mismatches));
+
+    // class and features left out: an order-free mean square or bank, or an accepted uncorrectable flag
+    void'(crs_model_get_expected(model, index, expected, care, outcome));
+    loose = care[3][19:16] != 4'hF || (flags[15:0] & 16'(observed_flags) & 16'(CRS_UE_FLAGS)) != 0;
+    for (int k = 10; k < 26; k++) if (care[k] != -1) loose = 1;
+    if (loose) begin
+      records_loose++;
+      $display("unit %0d: event %0d compared without its class or some feature entries (flags %04h)", INSTANCE,
+               event_number, flags[15:0]);
+    end else if (energy_dump != 0) begin
+      $fwrite(energy_dump, "record %0d %0d", event_number, int'(desc[2][11:0]));
+      for (int k = 56; k < 63; k++) begin
+        logic [63:0] packed_word;
+        logic signed [15:0] entry;
+        packed_word = desc[10+k/4];
+        entry = packed_word[16*(k%4)+:16];
+        $fwrite(energy_dump, " %0d", entry);
+      end
+      $fwrite(energy_dump, "\n");
+      for (int frame = 0; frame < int'(desc[2][11:0]); frame++) begin
+        $fwrite(energy_dump, "%0d", crs_model_window_sample(model, index, frame, 0));
+        for (int channel = 1; channel < 16; channel++)
+          $fwrite(energy_dump, " %0d", crs_model_window_sample(model, index, frame, channel));
+        $fwrite(energy_dump, "\n");
+      end
+    end
     crs_model_retire(model, index);
   endtask
 
@@ -1279,6 +1317,8 @@ module crs_tb_unit
     if (latency_count != 0)
       $display("unit %0d %s: decision latency mean %0d, max %0d cycles over %0d records (limit %0d)", INSTANCE,
                name, latency_sum / latency_count, latency_max, latency_count, latency_limit);
+    $display("unit %0d %s: %0d records without a latency, %0d compared without their class or some features",
+             INSTANCE, name, latency_missing, records_loose);
   endfunction
 
 endmodule

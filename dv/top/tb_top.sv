@@ -210,6 +210,8 @@ module tb_top;
     while (u0.u_adc.playback) u0.wait_cycles(1024);
     u0.u_adc.start();
     finish();
+    check(u0.records_loose == 0,
+          $sformatf("generated: %0d records compared without their class or some entries", u0.records_loose));
     energy_float_report();
   endtask
 

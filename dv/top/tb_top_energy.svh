@@ -70,21 +70,31 @@
   endtask
 
   // one stored bit of a memory by identifier, between clock edges
-  task automatic flip_memory(int memory, int address, int bit_index);
+  task automatic flip_memory(int memory, int address, int bit_index, bit at_next_edge = 1);
     bit done;
-    @(negedge clk);
+    if (at_next_edge) @(negedge clk);
     crs_tb_mem_ids_pkg::flip(memory, address, bit_index, done);
     check(done, $sformatf("memory %0d word %0d bit %0d: no flop array found to flip", memory, address, bit_index));
   endtask
 
+  // Bits of one word are flipped together right after a write to it. Its next access is then a read, which a
+  // flip at a random time would miss when the word is rewritten first.
   task automatic flip_word(int memory, int address, int bits);
     int width = crs_tb_mem_ids_pkg::memory_width(memory);
     int first = $urandom_range(width - 1);
-    flip_memory(memory, address, first);
-    if (bits == 2) flip_memory(memory, address, (first + 1 + $urandom_range(width - 2)) % width);
+    longint unsigned start = u0.cycle;
+    crs_tb_mem_ids_pkg::watch_address = address;
+    crs_tb_mem_ids_pkg::watch_writes = 0;
+    crs_tb_mem_ids_pkg::watch_memory = memory;
+    do @(negedge clk); while (crs_tb_mem_ids_pkg::watch_writes == 0 && u0.cycle < start + 20000);
+    crs_tb_mem_ids_pkg::watch_memory = -1;
+    check(crs_tb_mem_ids_pkg::watch_writes != 0,
+          $sformatf("memory %0d word %0d: no write within 20000 cycles to flip after", memory, address));
+    flip_memory(memory, address, first, 0);
+    if (bits == 2) flip_memory(memory, address, (first + 1 + $urandom_range(width - 2)) % width, 0);
     expect_logged(memory, address, bits == 2);
-    $display("energy_upset: %0d flipped bit(s) in memory %0d word %0d at frame %0d", bits, memory, address,
-             u0.u_adc.frame);
+    $display("energy_upset: %0d flipped bit(s) in memory %0d word %0d at frame %0d, cycle %0d", bits, memory,
+             address, u0.u_adc.frame, u0.cycle);
   endtask
 
   // double flips in an energy accumulator and a 9/7 context word, each during an event, then single flips
@@ -141,6 +151,12 @@
     expect_counter(CNT_UE, "UE after two double flips", 2, 4);
     expect_counter(CNT_CE, "CE after two single flips", 2, 4);
     check_errlog();
+    begin
+      logic [31:0] status;
+      u0.read_ok(REG_IRQ_STATUS, status);
+      check(status[IRQ_UE] && status[IRQ_CE],
+            $sformatf("energy_upset: IRQ_STATUS %08h, expected UE and CE raised", status));
+    end
   endtask
 
   `define CRS_ENERGY_TESTS `CRS_TEST(energy_upset)
