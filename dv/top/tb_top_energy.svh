@@ -159,6 +159,133 @@
     end
   endtask
 
-  `define CRS_ENERGY_TESTS `CRS_TEST(energy_upset)
+  // generated events at several window lengths and signal levels
 
-  `define CRS_ENERGY_NAMES "energy_upset"
+  function automatic void split_list(string text, ref string items[$]);
+    int from = 0;
+    items.delete();
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (i > from) items.push_back(text.substr(from, i - 1));
+        from = i + 1;
+      end
+    end
+  endfunction
+
+  // stimulus generator options of a signal level: impacts on channels 0 to 7 with 8 to 15 held at code 0 and no
+  // noise, weak impacts and noise bursts over 3-LSB noise, or input clipped at the rails
+  function automatic string scene_options(string scene);
+    case (scene)
+      "silent": return "--noise-lsb 0 --reference-lsb 3 --snr-min 40 --snr-max 50 --mix impact=1 --silent 0xFF00";
+      "noise": return "--noise-lsb 3 --snr-min 20 --snr-max 30 --mix impact=0.5,noise=0.5";
+      "clipped": return "--noise-lsb 3 --mix clipped=1";
+      default: return "";
+    endcase
+  endfunction
+
+  // Every record is compared with the model in all 64 entries and the class, and its entries 56 to 62 with the
+  // float64 9/7 by direct convolution of the model's window. Scenes and lengths come from +scenes and +lengths.
+  task automatic test_energy_lengths();
+    string scene_text = "silent,clipped";
+    string length_text = "256,1184,2048";
+    string scenes[$];
+    string lengths[$];
+    string folder;
+    string dump_path;
+    string command;
+    int status;
+    int streams = 0;
+    logic [31:0] triggers;
+    logic [31:0] triggers_before;
+
+    void'($value$plusargs("scenes=%s", scene_text));
+    void'($value$plusargs("lengths=%s", length_text));
+    split_list(scene_text, scenes);
+    split_list(length_text, lengths);
+    folder = $sformatf("build/toptb/energy/seed%0d", seed);
+    foreach (scenes[i]) folder = {folder, "_", scenes[i]};
+    void'($system($sformatf("mkdir -p %s", folder)));
+
+    // two events per stream, the onsets far enough apart for the hold-off and the pipeline
+    foreach (lengths[l]) begin
+      foreach (scenes[k]) begin
+        int w = lengths[l].atoi();
+        check(scene_options(scenes[k]) != "", $sformatf("energy_lengths: unknown scene %s", scenes[k]));
+        command = $sformatf({"python3 dv/gen/crs_gen.py --events 2 --seed %0d --out %s --name %s_%0d ",
+                             "--spacing %0d --lead-in 800 --trees 64 --classes 6 --dc-lsb 0 %s > %s/%s_%0d.log 2>&1"},
+                            1000 * seed + 10 * l + k, folder, scenes[k], w, w + 1600, scene_options(scenes[k]), folder,
+                            scenes[k], w);
+        if ($system(command) != 0) $fatal(1, "stimulus generator failed: %s", command);
+      end
+    end
+
+    dump_path = {folder, "/records.txt"};
+    u0.energy_dump = $fopen(dump_path, "w");
+    if (u0.energy_dump == 0) $fatal(1, "energy_lengths: cannot write %s", dump_path);
+    u0.u_adc.noise = 0;
+    u0.reset_block(8);
+    u0.start_consumer();
+    u0.set_rings(DESC_RING, 4, PAY_RING, 16);
+    u0.flush();
+    u0.wait_init_done();
+    u0.read_bank_file($sformatf("%s/%s_%0d_bank1.bank", folder, scenes[0], lengths[0].atoi()), 1);
+    u0.load_bank(1, u0.file_trees, u0.file_classes, 16'(u0.file_id));
+    u0.flush();
+    u0.check_bank(1, 8);
+    u0.set_coinc(2, 64);
+    u0.set_classify(1, 100);
+    u0.set_irq_enable(32'h3FFF);
+    u0.u_adc.start();
+
+    // Each scene runs at every length before the next scene starts. After clipped input the mean square needs
+    // far longer than a stream to fall back to its floor, and no quiet event would trigger until then.
+    foreach (scenes[k]) begin
+      foreach (lengths[l]) begin
+        int w = lengths[l].atoi();
+        int p = w >= 2048 ? 512 : w >= 1024 ? 256 : 128;
+        string path = $sformatf("%s/%s_%0d_000.adc", folder, scenes[k], w);
+        u0.set_window(w, p);
+        u0.set_holdoff(w);
+        if (k == 0 && l == 0) begin
+          u0.set_ctrl(1, 1, 1);
+          u0.commit_ok();
+        end else begin
+          recommit();
+        end
+        u0.read_ok(CNT_TRIGGERS, triggers_before);
+        $fdisplay(u0.energy_dump, "stream %s %0d %0d", scenes[k], w, triggers_before + 1);
+
+        // the stream starts on a frame boundary of the zero-valued filler, so no frame error is made
+        do @(negedge clk); while (u0.u_adc.channel != 0);
+        if (!u0.u_adc.open_playback(path)) $fatal(1, "energy_lengths: cannot open %s", path);
+        while (u0.u_adc.playback) u0.wait_cycles(16);
+        u0.u_adc.start();
+        u0.read_ok(CNT_TRIGGERS, triggers);
+        $display("energy_lengths: %s at W %0d: %0d triggers", scenes[k], w, triggers - triggers_before);
+        check(triggers != triggers_before, $sformatf("energy_lengths: no trigger from %s", path));
+        streams++;
+      end
+    end
+    finish();
+
+    $fclose(u0.energy_dump);
+    u0.energy_dump = 0;
+    check(u0.records_loose == 0,
+          $sformatf("energy_lengths: %0d records compared without their class or some entries", u0.records_loose));
+    check(u0.latency_count >= u0.records_checked_since_reset(),
+          $sformatf("energy_lengths: %0d latencies for %0d records", u0.latency_count,
+                    u0.records_checked_since_reset()));
+    command = $sformatf("python3 dv/gen/crs_energy_check.py %s", dump_path);
+    $fflush();
+    status = $system(command);
+    check(status == 0, $sformatf("energy_lengths: %s returned %0d (1: an entry over 1/64, 2: no record read)",
+                                 command, status));
+    $display("energy_lengths: %0d streams, %0d records, decision latency max %0d cycles", streams,
+             u0.records_checked_since_reset(), u0.latency_max);
+  endtask
+
+  `define CRS_ENERGY_TESTS \
+    `CRS_TEST(energy_upset) \
+    `CRS_TEST(energy_lengths)
+
+  `define CRS_ENERGY_NAMES "energy_upset energy_lengths"
