@@ -285,7 +285,7 @@ A second poisoned ring word in one macro while the first is still held makes eve
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: ``u_capture.out_*_reg``, the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice``, ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``written_seq_reg``), the readout position (``fseq_reg``, ``fseq_next_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``, ``buf_valid_reg``, ``req_reg``), the ring word flags ``buf_ue_reg``, the queue, the pad registers, the error report queue (``hold_reg``, ``hold_count_reg``) and the staging reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging reports; in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts. An upset there can corrupt a record without a flag.
+Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``written_seq_reg``), the readout position (``fseq_reg``, ``fseq_next_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``, ``buf_valid_reg``, ``req_reg``), the ring word flags ``buf_ue_reg``, the queue, the pad registers, the error report queue (``hold_reg``, ``hold_count_reg``) and the staging reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging reports; in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` the written flags (``written_reg``), the shared step state (``count_reg``, ``head_reg``, ``tail_reg``, ``pairs_reg``, ``finish_reg``, ``landed_reg``, ``half_w_reg``) and ``event_ue_reg``; in ``u_feature.u_energy`` the accumulator written flags (``written_reg``), ``done_seen_reg``, ``event_ue_reg`` and the pass counter. An upset there can corrupt a record without a flag. A cleared written flag, for example, makes the next coefficient of its (channel, band) start the sum again from zero.
 
 Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and listed in the interface specification. A unit with several memories of one kind numbers them upward from its base.
 
@@ -460,7 +460,7 @@ Output, no ready:
    * - ``c97_done``
      - Pulse after the last coefficient of the event
    * - ``c97_ue``
-     - With ``c97_done``, the event's slots carried ``slot_ue`` or a context word was uncorrectable
+     - With ``c97_done``, the event's slots carried ``slot_ue`` or a context, sample or queue word read in the event was uncorrectable
 
 The coefficients of one (channel, band) come in index order. The interleaving of channels and bands follows the steps and is not part of the interface. ``c97_done`` of an event comes before the first coefficient of the next event. Memory identifiers are ``CRS_MEM_DWT97`` upward.
 
@@ -578,7 +578,7 @@ A lifting product ``P(v, m, shift)`` is ``(v * m + 2^(shift-1)) >>> shift``, wit
    d[n] = a[n]    + P(b[n] + b[n+1], gamma)        with b[N/2] = b[N/2-1]
    s[n] = b[n]    + P(d[n-1] + d[n], delta)        with d[-1] = d[0]
 
-The detail coefficient of band ``D_j`` is ``P(d[n], K, 9 + 14)`` and its ``fine`` output ``P(d[n], K, 3 + 14)``. The next level's input is ``P(s[n], 1/K, 15)``, unrounded to the integer. At level 5 the A5 coefficient is ``P(s[n], 1/K, 9 + 15)`` and its ``fine`` output ``P(s[n], 1/K, 2 + 15)``. Every intermediate is kept in the 26-bit path. The L1 norms of the maps from the input to every intermediate value, computed from the lifting steps and edge rules over five levels, are at most 4.85 (``a`` at level 2), so every intermediate stays below 39,700 for full-scale input and the 17 integer bits hold it. A neighbour sum is larger, up to 9.24 times full scale (``a[n-1] + a[n]`` at level 2, about 75,700), so ``v`` keeps one more bit and the product is 27 by 16 bits. The largest output band norm is 2.625 (D2), about 21,500 for full scale, inside 16 bits. The ``fine`` outputs hold 21,500 times 64 and the A5 bound times 128 in 22 bits. The error of each step is half an internal LSB plus the constant's quantization, under 0.01 LSB of output per level, far inside the 2-LSB limit.
+The detail coefficient of band ``D_j`` is ``P(d[n], K, 9 + 14)`` and its ``fine`` output ``P(d[n], K, 3 + 14)``. The next level's input is ``P(s[n], 1/K, 15)``, unrounded to the integer. At level 5 the A5 coefficient is ``P(s[n], 1/K, 9 + 15)`` and its ``fine`` output ``P(s[n], 1/K, 2 + 15)``. Every intermediate is kept in the 26-bit path. The L1 norms of the maps from the input to every intermediate value, computed from the lifting steps and edge rules over five levels, are at most 4.85 (``a`` at level 2), so every intermediate stays below 39,700 for full-scale input and the 17 integer bits hold it. A neighbour sum is larger, up to 9.24 times full scale (``a[n-1] + a[n]`` at level 2, about 75,700), so ``v`` keeps one more bit and the product is 27 by 16 bits. The largest output band norm is 2.625 (D2), about 21,500 for full scale, inside 16 bits. The ``fine`` outputs hold 21,500 times 64 and the A5 bound times 128 in 22 bits. The 16-bit constants alone move D5 and A5 by up to about 0.5 LSB for full-scale input of the worst sign pattern, and the internal roundings add far less, so with the final rounding the error stays below about 1 LSB, inside the 2-LSB limit (0.92 LSB worst in the unit tests).
 
 Energy copies. The energy unit rounds a detail ``fine`` value to the band's ``f_b`` fraction bits, ``(v + 2) >>> 2`` for D1, ``(v + 1) >>> 1`` for D2 and D3, and takes it unchanged for D4, D5 and A5. Each ``f_b`` is the largest that keeps the band's sum per channel exact in 48 bits at W = 2048. The table gives each band's largest coefficient magnitude for full-scale input (8,192 times the band's L1 norm, with the edge rules), its coefficient count and the bound ``N * (M * 2^f_b)^2``.
 

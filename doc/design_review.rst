@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second review of the plan worked six further cases. Each row gives the failing case, its severity, the fix now in the specification and the test or run that covers it. A row whose test does not exist yet says so, and the README's known-issues list carries it.
+The plan was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second review of the plan worked six further cases, and a third review took the 9/7 engine, the energy path, the error counts and the staging parity as specified, with the same rules. Each row gives the failing case, its severity, the fix now in the specification and the test or run that covers it. A row whose test does not exist yet says so, and the README's known-issues list carries it.
 
 First review
 ------------
@@ -122,7 +122,7 @@ Second review
      - A double error in front-end filter state enters the ring with fresh check bits and gives a silent wrong class.
      - high
      - The channel's state restarts and every window overlapping the error and its settling time is flagged FE_UE and unclassified.
-     - Front-end test (double flip restarts the channel). Top-level flag on an overlapping window: not yet run.
+     - Front-end test (double flip restarts the channel) and ``top_fe_upset`` (flagged windows at the top level).
    * - 20
      - A lost channel-0 word made a whole frame vanish and left the time counter one frame behind.
      - medium
@@ -138,3 +138,46 @@ Second review
      - medium
      - None yet. The known-issues list carries the overrun and a drain rule that would save about 3 Kbit.
      - The 9/7 bound checker asserts the queue bounds.
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - The 9/7 output flag ``c97_ue`` was specified for context words only. A double flip in a level-5 low that waits in its queue for up to 24 frames would then reach the energies and the ratios with no flag.
+     - high
+     - ``c97_ue`` covers every context, sample and queue word read in the event, which is what the engine does.
+     - ``dwt97_upset_double`` flips words of every 9/7 array, queues included, and fails on changed outputs without ``c97_ue``. ``top_energy_upset`` flips a 9/7 context word at the top level.
+   * - 24
+     - The 9/7 and energy written flags, the 9/7 shared step state and the event UE registers carry no check bits and were not listed. A cleared energy written flag at frame 1,000 of a 2,048 window restarts that band's sum from one square, with no flag.
+     - medium
+     - None yet. The design description lists these registers with the other unprotected control state, and the known-issues list carries them.
+     - Not covered.
+   * - 25
+     - A double flip that corrupts a 9/7 intermediate in an event that is already flagged can drive a lifting result past 26 bits or an energy lane to its rail, so bound assertions could fire in a legal upset run.
+     - medium
+     - The 9/7 checker ignores results of an event that has read an uncorrectable word. The energy lane assertion has no such gate yet.
+     - ``dwt97_upset_double`` runs with the 9/7 assertions on. The energy lane case is in the known-issues list.
+   * - 26
+     - The 1/64 log2 limit also fails for small bands that are not noise, such as the few coefficients of D4 and A5 under a 20-LSB spike at W = 256 (about 0.048), and more fraction bits do not remove it.
+     - medium
+     - None. The known-issues list gives the measured misses.
+     - ``top_energy_lengths`` and ``feature_energy_noise`` measure the error against float64.
+   * - 27
+     - The design gave the 9/7 error as under 0.01 LSB per level, but the quantized constants alone move D5 and A5 by about 0.5 LSB at full scale.
+     - low
+     - The fixed-point section states the budget as about 0.5 LSB from the constants plus the roundings, below about 1 LSB.
+     - ``dwt97_directed`` and ``dwt97_lengths_*`` measure the error against float64 (0.92 LSB worst).
+   * - 28
+     - When all fourteen 9/7 arrays report in one cycle, seven words are counted a cycle later than the counter latency states, and the ERRLOG_OVERFLOW cause named only a full log.
+     - low
+     - The interface states the carry of a larger burst and defines the cause as any error that sets OVERFLOW.
+     - ``dwt97_upset_burst`` checks the counts, ``top_error_burst`` the log overflow.

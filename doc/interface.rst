@@ -147,7 +147,7 @@ Payload backpressure. The readout pauses while the payload FIFO is above its hig
 
 Retriggers. Every qualified coincidence inside a hold-off counts, so the ringing of the triggering impact itself usually adds several retriggers and sets RETRIGGER on most records. The counter therefore shows hold-off activity, not independent impacts.
 
-Counters. TRIGGERS counts qualified candidates that were not retriggers. Each trigger ends as exactly one record (RECORDS) or one drop (DROPS, which is DROP_SLOT + DROP_DESC + DROP_DESC_ERR). With no event in flight, ``TRIGGERS = RECORDS + DROPS``. Each record and each trigger carries its event number, the value of TRIGGERS after the trigger's increment. TRIGGERS reads the new value from the cycle after its trigger, every other counter from the second cycle after its event.
+Counters. TRIGGERS counts qualified candidates that were not retriggers. Each trigger ends as exactly one record (RECORDS) or one drop (DROPS, which is DROP_SLOT + DROP_DESC + DROP_DESC_ERR). With no event in flight, ``TRIGGERS = RECORDS + DROPS``. Each record and each trigger carries its event number, the value of TRIGGERS after the trigger's increment. TRIGGERS reads the new value from the cycle after its trigger, every other counter from the second cycle after its event. CE and UE take up to seven words of one unit's memories in a cycle, and a larger burst of one unit is added seven words a cycle over the following cycles.
 
 Configuration generations. Software writes the shadow copy of the configuration registers and then writes COMMIT. The shadow set is applied at the next event boundary, a cycle with no open candidate and no slot capturing. The applied set gets the next generation number (8 bits, wrapping from 255 to 1, so that generation 0 only ever names the reset configuration), triggering is held off for P frames under the new settings, and COMMIT_DONE is raised. If the shadow set is invalid when it is due (a value out of range, or BANK_SEL naming a bank that is BAD), nothing is applied, COMMIT.REFUSED is set and COMMIT_REFUSED is raised. Clearing TRIG_EN makes a boundary within W + COINC_WINDOW frames, so a commit under continuous triggering completes by clearing TRIG_EN.
 
@@ -754,7 +754,7 @@ Interrupt causes (IRQ_STATUS and IRQ_ENABLE bit n). A cause in cycle t sets its 
      - A TMR word is corrected
    * - 13
      - ERRLOG_OVERFLOW
-     - An error could not be logged because the log was full
+     - An error could not be logged, because the log or a unit's report queue was full (raised by every error that sets OVERFLOW)
 
 Ring registers (DESC_BASE, DESC_COUNT, PAY_BASE, PAY_PAGES) can be written only while RING_EN is 0 and no event holds a reserved descriptor; otherwise SLVERR. A DESC_CONS write is accepted only when it moves the index forward by no more than the published records (``new - old <= DESC_PROD - old``, mod 2^16), and a PAY_CONS write only when ``new - old <= PAY_PROD - old`` (mod 2^32); otherwise SLVERR and no change. A write of 0 to DESC_COUNT or PAY_PAGES gets SLVERR and changes nothing.
 
