@@ -163,6 +163,13 @@ module crs_tb_unit
   // samples a WINDOW_UE record's rebuilt window may differ in: four per uncorrectable ring word, or any number (-1)
   // after an uncorrectable transform or coder word
   int ue_samples_allowed = 4;
+  // per event number, where a test knows them: whether the record must carry WINDOW_UE, and the samples its
+  // rebuilt window may differ in (overrides ue_samples_allowed)
+  bit window_ue_expected[int];
+  int ue_samples_by_event[int];
+  // events whose payload start or end the test flipped in the record writer: the record's start and length are
+  // replaced by the payload's true position, right after the previous event's, and the model's length
+  bit pay_info_upset[int];
   int unsigned latency_max = 0;
   longint unsigned latency_sum = 0;
   int unsigned latency_count = 0;
@@ -305,6 +312,8 @@ module crs_tb_unit
   localparam int BURST_DESC_LOW = 1;
   localparam int BURST_DESC_HIGH = 2;
   localparam int BURST_STRAY = 3;
+  localparam int BURST_DESC_REWRITE = 4;
+  int unsigned desc_rewrites = 0;
   burst_t axi_aw[$];
   logic [63:0] axi_w[$];
   logic axi_w_last[$];
@@ -338,15 +347,25 @@ module crs_tb_unit
     if (address >= desc_base && longint'(address) < longint'(desc_base) + 256 * desc_count()) begin
       offset = address - desc_base;
       burst.kind = offset[7] ? BURST_DESC_HIGH : BURST_DESC_LOW;
-      check(offset[6:0] == 0 && beats == 16,
-            $sformatf("unit %0d: descriptor burst at %h with %0d beats, expected 16 at a 128-byte half",
-                      INSTANCE, address, beats));
-      check((offset >> 8) == (desc_prod_seen & (desc_count() - 1)),
-            $sformatf("unit %0d: descriptor write to slot %0d, expected slot %0d (DESC_PROD %0d)", INSTANCE,
-                      offset >> 8, desc_prod_seen & (desc_count() - 1), desc_prod_seen));
-      check(16'(desc_prod_seen - desc_cons_view) < desc_count(),
-            $sformatf("unit %0d: descriptor %0d written while DESC_CONS is %0d, ring of %0d", INSTANCE,
-                      desc_prod_seen, desc_cons_view, desc_count()));
+      if (beats == 4 && offset[7:0] == 0) begin
+        // words 0 to 3 written again after an uncorrectable descriptor word, before or after the high half's response
+        burst.kind = BURST_DESC_REWRITE;
+        desc_rewrites++;
+        check((offset >> 8) == (desc_prod_seen & (desc_count() - 1)) ||
+              (offset >> 8) == ((desc_prod_seen - 1) & (desc_count() - 1)),
+              $sformatf("unit %0d: descriptor rewrite to slot %0d, expected slot %0d or the one before", INSTANCE,
+                        offset >> 8, desc_prod_seen & (desc_count() - 1)));
+      end else begin
+        check(offset[6:0] == 0 && beats == 16,
+              $sformatf("unit %0d: descriptor burst at %h with %0d beats, expected 16 at a 128-byte half",
+                        INSTANCE, address, beats));
+        check((offset >> 8) == (desc_prod_seen & (desc_count() - 1)),
+              $sformatf("unit %0d: descriptor write to slot %0d, expected slot %0d (DESC_PROD %0d)", INSTANCE,
+                        offset >> 8, desc_prod_seen & (desc_count() - 1), desc_prod_seen));
+        check(16'(desc_prod_seen - desc_cons_view) < desc_count(),
+              $sformatf("unit %0d: descriptor %0d written while DESC_CONS is %0d, ring of %0d", INSTANCE,
+                        desc_prod_seen, desc_cons_view, desc_count()));
+      end
     end else if (address >= pay_base && longint'(address) < longint'(pay_base) + pay_size()) begin
       burst.kind = BURST_PAYLOAD;
       check(longint'(address) == longint'(pay_base) + longint'(pay_ptr_seen) % pay_size(),
@@ -564,6 +583,9 @@ module crs_tb_unit
     released.delete();
     ue_window_seen = 0;
     recorded.delete();
+    window_ue_expected.delete();
+    pay_info_upset.delete();
+    ue_samples_by_event.delete();
     model_reset_pending = 1;
     rst_n <= 1;
     if (first_read) begin
@@ -1016,6 +1038,7 @@ module crs_tb_unit
     logic [31:0] event_number;
     int ready_wait = 0;
     bit ue_window;
+    int allowed = ue_samples_allowed;
 
     for (int k = 0; k < 32; k++) desc[k] = memory_read(address + 8 * k);
     word = desc[0];
@@ -1026,6 +1049,14 @@ module crs_tb_unit
     word = desc[4];
     start = word[31:0];
     length = word[63:32];
+    if (pay_info_upset.exists(int'(event_number)) && have_last && model != null) begin
+      int early = crs_model_find_event(model, int'(event_number));
+      $display("unit %0d: event %0d payload start %0d length %0d after an upset, taken as %0d and %0d", INSTANCE,
+               event_number, start, length, last_pay_end, early < 0 ? 0 : 8 * crs_model_payload_words(model, early));
+      start = last_pay_end;
+      if (early >= 0) length = 32'(8 * crs_model_payload_words(model, early));
+      desc[4] = {length, start};
+    end
     records_checked++;
     logged_event = event_number;
     logged_timestamp = timestamp;
@@ -1095,6 +1126,11 @@ module crs_tb_unit
     words = length / 8;
     model_words = crs_model_payload_words(model, index);
     ue_window = flags[FLAG_WINDOW_UE] && (observed_flags & CRS_UE_FLAGS) != 0;
+    if (window_ue_expected.exists(int'(event_number)))
+      check(flags[FLAG_WINDOW_UE] == window_ue_expected[int'(event_number)],
+            $sformatf("unit %0d: event %0d flags %04h, expected WINDOW_UE %0b", INSTANCE, event_number, flags[15:0],
+                      window_ue_expected[int'(event_number)]));
+    if (ue_samples_by_event.exists(int'(event_number))) allowed = ue_samples_by_event[int'(event_number)];
     if (ue_window) desc[4][63:32] = 32'(8 * model_words);
 
     // after a UE window the model's running payload start is off by that window's length difference;
@@ -1125,9 +1161,9 @@ module crs_tb_unit
                                        INSTANCE, event_number, mismatches, words));
     mismatches = crs_model_decode_window(model, index);
     if (ue_window)
-      check(ue_samples_allowed < 0 || (mismatches >= 0 && mismatches <= ue_samples_allowed),
+      check(allowed < 0 || (mismatches >= 0 && mismatches <= allowed),
             $sformatf("unit %0d: event %0d with WINDOW_UE: rebuilt window differs in %0d samples, at most %0d expected",
-                      INSTANCE, event_number, mismatches, ue_samples_allowed));
+                      INSTANCE, event_number, mismatches, allowed));
     else
       check(mismatches == 0, $sformatf("unit %0d: event %0d window rebuilt from the payload: %0d samples differ",
                                        INSTANCE, event_number, mismatches));
