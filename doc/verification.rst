@@ -43,7 +43,7 @@ Unit tests
 Top-level tests
 ---------------
 
-The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an AXI4 memory model with random backpressure and error injection, and a software consumer, against the reference model. ``top_dual_sustained`` runs two instances with different instance IDs on one memory model through a testbench interconnect. The test names in ``dv/tests.list`` give the case: one impact, generated events with a 64-tree ensemble, back-to-back events, smallest and largest window and pretrigger, a trigger before the pretrigger has filled, a trigger during the init sweep, a retrigger with both slots full, all channels clipping, a commit during traffic, corrupted tags, ADC gaps and stop, full rings, AXI errors, reset in traffic, bank rules, time loads, tag losses at full rate (lost channel-15 and channel-0 words of consecutive frames, repeated and mistagged words), single and double upsets in rings, TMR words, banks and front-end state, 9/7 contexts and band energy accumulators, an error burst over many words of a ring window, a 5/3 context array and a bank, and the scrub sweep of every memory under back-to-back events with payload backpressure. ``top_generated`` also rebuilds every window from its payload and checks the log2 ratios of the record against the float64 9/7. Decision latency is measured in every top-level test from window close to the descriptor's last write response.
+The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an AXI4 memory model with random backpressure and error injection, and a software consumer, against the reference model. ``top_dual_sustained`` runs two instances with different instance IDs on one memory model through a testbench interconnect. The test names in ``dv/tests.list`` give the case: one impact, generated events with a 64-tree ensemble, back-to-back events, smallest and largest window and pretrigger, a trigger before the pretrigger has filled, a trigger during the init sweep, a retrigger with both slots full, all channels clipping, a commit during traffic, corrupted tags, ADC gaps and stop, full rings, AXI errors, reset in traffic, bank rules, time loads, tag losses at full rate (lost channel-15 and channel-0 words of consecutive frames, repeated and mistagged words), single and double upsets in rings, TMR words, banks and front-end state, 9/7 contexts and band energy accumulators, an error burst over many words of a ring window, a 5/3 context array and a bank, and the scrub sweep of every memory under back-to-back events with payload backpressure. ``top_staging_*`` flip the parity-checked staging registers of the capture, the 5/3 engine, the coder and the record writer under back-to-back events with payload backpressure, one bit or two bits in two parity groups while a register holds an event's data, and one bit while it holds none. The event's record must be flagged WINDOW_UE and unclassified exactly when the flip reached its data, every other record must match the model bit for bit, and ``top_staging_count_*`` also check UE and the error log entry of each failed check. ``top_generated`` also rebuilds every window from its payload and checks the log2 ratios of the record against the float64 9/7. Decision latency is measured in every top-level test from window close to the descriptor's last write response.
 
 Formal proofs and coverage
 --------------------------

@@ -554,6 +554,7 @@ module tb_top;
   `include "tb_top_upsets.svh"
   `include "tb_top_frames.svh"
   `include "tb_top_energy.svh"
+  `include "tb_top_staging.svh"
 
   // test selection; each test runs in its own process to keep the generated code apart
 
@@ -592,11 +593,12 @@ module tb_top;
   `CRS_UPSET_TESTS
   `CRS_FRAME_TESTS
   `CRS_ENERGY_TESTS
+  `CRS_STAGING_TESTS
 
   localparam string TESTS = {"smoke generated back_to_back window_extremes pretrigger_short init_sweep ",
                              "retrigger_full clip_all commit_traffic tag_errors adc_gaps adc_stop desc_full ",
                              "pay_full axi_errors reset_traffic bank_rules time_load stream ", `CRS_UPSET_NAMES, " ",
-                             `CRS_FRAME_NAMES, " ", `CRS_ENERGY_NAMES};
+                             `CRS_FRAME_NAMES, " ", `CRS_ENERGY_NAMES, " ", `CRS_STAGING_NAMES};
 
   function automatic bit known_test(string name);
     string padded = {" ", TESTS, " "};
