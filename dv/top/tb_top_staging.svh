@@ -524,7 +524,7 @@
       endcase
     end
 
-    // no window of the previous or next event reaches a flipped ring word
+    // onsets are at least 840 frames apart with W 512, so only this event's window holds the flipped data
     u0.window_ue_expected[event_index] = flagged;
     u0.ue_samples_by_event[event_index] = samples;
     if (target == STG_INFO && kind != STG_DEAD) u0.pay_info_upset[event_index] = 1;
