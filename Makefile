@@ -41,8 +41,9 @@ test:
 mutants:
 	python3 scripts/mutants_run.py --jobs $(NPROC)
 
+# instrumented simulation is slower, so each test gets a longer wall-clock limit
 coverage:
-	python3 scripts/run_tests.py --jobs $(NPROC) --coverage $(BUILD)/coverage
+	python3 scripts/run_tests.py --jobs $(NPROC) --timeout 2400 --coverage $(BUILD)/coverage
 
 # each proof's .sby file states its mode and depth, and sby exits nonzero on any undecided task
 FORMAL_PROOFS := tmr_word secded axi_writer

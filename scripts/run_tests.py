@@ -175,7 +175,8 @@ def read_info(path):
             source = rtl_file(value)
         elif tag == "DA" and source:
             number, hits = value.split(",")[:2]
-            lines.setdefault(source, {})[number] = int(hits)
+            counts = lines.setdefault(source, {})
+            counts[int(number)] = max(counts.get(int(number), 0), int(hits))
         elif tag not in ("TN", "DA", "BRDA", "BRF", "BRH", "LF", "LH", "end_of_record"):
             raise ValueError(f"{path}: unparsed line: {text[:80]}")
     return lines
@@ -192,19 +193,46 @@ def read_points(path):
             raise ValueError(f"{path}: unparsed line: {text[:80]}")
         fields = dict(field.split("\x02", 1) for field in match.group(1).split("\x01") if field)
         page = fields.get("page", "").split("/")[0]
-        key = (page, fields.get("f"), int(fields.get("l", 0)), fields.get("n"), fields.get("o"))
+        # ignore and illegal bins of a covergroup are not goals
+        if fields.get("bin_type") in ("ignore", "illegal"):
+            continue
+        key = (page, fields.get("f"), int(fields.get("l", 0)), fields.get("n"),
+               fields.get("o") or fields.get("bin") or "")
         points[key] = points.get(key, 0) + int(match.group(2))
     return points
+
+
+def list_words(file_list):
+    # words of a Verilator file list with its nested -f lists expanded
+    words = (ROOT / file_list).read_text().split()
+    for index, word in enumerate(words):
+        if index and words[index - 1] == "-f":
+            yield from list_words(word)
+        elif word != "-f":
+            yield word
+
+
+def declared_covers(file_lists):
+    # every cover property and covergroup in the testbench sources must reach the data
+    pattern = re.compile(r"^\s*(?:\w+\s*:\s*)?(cover\s+property|covergroup)\b")
+    found = set()
+    for file_list in file_lists:
+        for word in list_words(file_list):
+            if word.startswith("dv/") and word.endswith((".sv", ".svh")) and (ROOT / word).is_file():
+                for number, text in enumerate((ROOT / word).read_text().splitlines(), 1):
+                    if pattern.match(text.split("//", 1)[0]):
+                        found.add((word, number))
+    return found
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-def report_coverage(directory, data_files, file_lists):
+def report_coverage(directory, data_files, file_lists, absent=()):
     directory = Path(directory)
-    built = {word for file_list in file_lists if (ROOT / file_list).is_file()
-             for word in (ROOT / file_list).read_text().split() if rtl_file(word)}
+    file_lists = [file_list for file_list in file_lists if (ROOT / file_list).is_file()]
+    built = {word for file_list in file_lists for word in list_words(file_list) if rtl_file(word)}
     merged = directory / "merged.dat"
     info = directory / "coverage.info"
     if not data_files:
@@ -224,9 +252,12 @@ def report_coverage(directory, data_files, file_lists):
     for (page, source, line, _, kind, *_), hits in points.items():
         if page == "v_branch" and rtl_file(source):
             branches.setdefault(rtl_file(source), []).append(hits > 0)
-        elif page == "v_user":
-            name = f"{source}:{line} {kind}"
-            covers[name] = covers.get(name, 0) + hits
+        elif page in ("v_user", "v_covergroup"):
+            source = Path(source or "")
+            source = str(source.relative_to(ROOT) if source.is_relative_to(ROOT) else source)
+            covers[(source, line, kind)] = covers.get((source, line, kind), 0) + hits
+    reached = {(source, line) for source, line, _ in covers}
+    missing = sorted(declared_covers(file_lists) - reached)
 
     rows = ["file                              lines hit/total      %  branches hit/total      %"]
     problems = []
@@ -255,10 +286,16 @@ def report_coverage(directory, data_files, file_lists):
     rows.append(f"cover points: {sum(hits > 0 for hits in covers.values())} of {len(covers)} hit")
     if not covers:
         problems.append("no cover points in the data")
-    for name, hits in sorted(covers.items()):
+    for source, line in missing:
+        rows.append(f"  not in the data: {source}:{line}")
+        problems.append(f"cover point not in the coverage data: {source}:{line}")
+    for (source, line, kind), hits in sorted(covers.items()):
+        name = f"{source}:{line} {kind}"
         if hits == 0:
             rows.append(f"  not hit: {name}")
             problems.append(f"cover point not hit: {name}")
+    for name in absent:
+        rows.append(f"no coverage data from {name}")
     (directory / "coverage.rpt").write_text("\n".join(rows + problems) + "\n")
     print("\n".join(rows))
     return problems
@@ -310,7 +347,9 @@ def main():
 
     passed = failed = known_failed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, status, detail, seconds in pool.map(one, tests.values()):
+        # the top-level tests are the longest, so they start first to shorten the tail
+        order = sorted(tests.values(), key=lambda test: not test["dir"].startswith("dv/top"))
+        for test, status, detail, seconds in pool.map(one, order):
             name = test["name"]
             if name in known and status == "pass":
                 failed += 1
@@ -329,7 +368,10 @@ def main():
     print(f"{passed} passed, {failed} failed")
     if args.coverage:
         file_lists = [Path(directory) / "files.f" for directory, _ in pairs]
-        problems = report_coverage(ROOT / args.coverage, sorted(data.glob("*.dat")), file_lists)
+        absent = [name for name in tests if not (data / f"{name}.dat").is_file()]
+        problems = report_coverage(ROOT / args.coverage, sorted(data.glob("*.dat")), file_lists, absent)
+        # a known failure may stop before it writes data, the rest must write theirs
+        problems += [f"{name} wrote no coverage data" for name in absent if name not in known]
         for problem in problems:
             print(f"COVERAGE FAIL  {problem}")
         print(f"coverage {'FAIL' if problems else 'PASS'}, report in {args.coverage}/coverage.rpt")
