@@ -229,7 +229,11 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-def report_coverage(directory, data_files, file_lists, absent=()):
+def shown(hit, total):
+    return f"{percent(hit, total):6.1f}" if total else "     -"
+
+
+def report_coverage(directory, data_files, file_lists, absent=(), known=()):
     directory = Path(directory)
     file_lists = [file_list for file_list in file_lists if (ROOT / file_list).is_file()]
     built = {word for file_list in file_lists for word in list_words(file_list) if rtl_file(word)}
@@ -274,8 +278,8 @@ def report_coverage(directory, data_files, file_lists, absent=()):
         counts = [sum(line_hits), len(line_hits), sum(branches.get(source, [])),
                   len(branches.get(source, []))]
         totals = [total + count for total, count in zip(totals, counts)]
-        rows.append(f"{source:32} {counts[0]:6}/{counts[1]:<6} {percent(*counts[:2]):6.1f}"
-                    f"  {counts[2]:9}/{counts[3]:<6} {percent(*counts[2:]):6.1f}")
+        rows.append(f"{source:32} {counts[0]:6}/{counts[1]:<6} {shown(*counts[:2])}"
+                    f"  {counts[2]:9}/{counts[3]:<6} {shown(*counts[2:])}")
     line_total, branch_total = percent(*totals[:2]), percent(*totals[2:])
     rows.append(f"{'total':32} {totals[0]:6}/{totals[1]:<6} {line_total:6.1f}"
                 f"  {totals[2]:9}/{totals[3]:<6} {branch_total:6.1f}")
@@ -294,8 +298,11 @@ def report_coverage(directory, data_files, file_lists, absent=()):
         if hits == 0:
             rows.append(f"  not hit: {name}")
             problems.append(f"cover point not hit: {name}")
+    # a known failure may stop before it writes data, the rest must write theirs
     for name in absent:
         rows.append(f"no coverage data from {name}")
+        if name not in known:
+            problems.append(f"{name} wrote no coverage data")
     (directory / "coverage.rpt").write_text("\n".join(rows + problems) + "\n")
     print("\n".join(rows))
     return problems
@@ -369,9 +376,8 @@ def main():
     if args.coverage:
         file_lists = [Path(directory) / "files.f" for directory, _ in pairs]
         absent = [name for name in tests if not (data / f"{name}.dat").is_file()]
-        problems = report_coverage(ROOT / args.coverage, sorted(data.glob("*.dat")), file_lists, absent)
-        # a known failure may stop before it writes data, the rest must write theirs
-        problems += [f"{name} wrote no coverage data" for name in absent if name not in known]
+        problems = report_coverage(ROOT / args.coverage, sorted(data.glob("*.dat")), file_lists,
+                                   absent, known)
         for problem in problems:
             print(f"COVERAGE FAIL  {problem}")
         print(f"coverage {'FAIL' if problems else 'PASS'}, report in {args.coverage}/coverage.rpt")
