@@ -48,7 +48,7 @@ The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an A
 Formal proofs and coverage
 --------------------------
 
-``make formal`` proves with SymbiYosys that a TMR word survives any two flipped bits (unbounded), that the SECDED codec corrects every single and flags every double flip, and, bounded at depth 12, that the AXI4 writer keeps burst order, beat counts, WLAST and at most four outstanding bursts. Each property also runs as concurrent SVA in the event-driven simulator, and ``make formal`` runs in CI. ``make coverage`` measures line and branch coverage of the RTL over every test against the 90 percent target. It has not completed over the whole suite yet and is not in CI.
+``make formal`` proves with SymbiYosys that a TMR word survives any two flipped bits (unbounded), that the SECDED codec corrects every single and flags every double flip, and, bounded at depth 12, that the AXI4 writer keeps burst order, beat counts, WLAST and at most four outstanding bursts. Each property also runs as concurrent SVA in the event-driven simulator, and ``make formal`` runs in CI. ``make coverage`` measures line and branch coverage of the RTL over every test against the 90 percent target, with the cover points of the bound checkers. It fails when either figure is under the target, when a cover point is not hit or missing from the data, and when a test leaves no data or the data cannot be read. Code that cannot run in simulation, such as constant functions evaluated at elaboration, is excluded in ``dv/coverage_exclusions.vlt`` with its reason. It is not in CI.
 
 Mutants
 -------
