@@ -84,24 +84,39 @@ def mutate(row, test, timeout):
 
 
 def prove(row, work, timeout):
-    # a survivor marked equivalent is checked against the unchanged RTL with eqy; constant tables
-    # are mapped to logic, because eqy skips a partition that holds a memory
+    # a survivor marked equivalent is checked against the unchanged RTL with eqy. The other files
+    # are the same on both sides, so their modules are read as black boxes whose ports become
+    # matched cut points, and constant tables left in the mutated file are mapped to logic,
+    # because eqy skips a partition that holds a memory
     root = run_tests.ROOT
     if row["equivalent"].startswith("bounded "):
         return prove_bounded(row, work, timeout)
-    top, *params = row["equivalent"].split()
-    chparam = "".join(f"chparam -set {p.split('=')[0]} {p.split('=')[1]} {top}\n" for p in params)
-    sources = " ".join(sorted(str(path.relative_to(root)) for path in (root / "rtl").glob("*.v")))
-    gate = " ".join(f"{work}/{name}" for name in sources.split())
+    top, *words = row["equivalent"].split()
+    params = [word.split("=", 1) for word in words if "=" in word]
+    sources = [word for word in words if word.endswith((".sv", ".v"))]
+    rules = [root / word for word in words if word.endswith(".eqy")]
+    if len(params) + len(sources) + len(rules) != len(words):
+        return "survived", "the test still passes and the equivalence column is not understood"
+    missing = [str(path) for path in [root / word for word in sources] + rules if not path.is_file()]
+    if missing:
+        return "survived", f"the test still passes and the proof files are missing: {' '.join(missing)}"
+    chparam = "".join(f"chparam -set {name} {value} {top}\n" for name, value in params)
+    macro = root / "dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v"
+
+    # files of rtl/ named in the column are read whole from each side's own copy, views from dv/
+    def side(folder):
+        whole = [folder / row["file"]] + [(folder if word.startswith("rtl/") else root) / word
+                                          for word in sources]
+        others = sorted(path for path in (folder / "rtl").glob("*.v") if path not in whole)
+        return (f"read_verilog -sv -I{folder / 'rtl'} {' '.join(map(str, whole))}\n"
+                f"read_verilog -sv -lib -I{folder / 'rtl'} {' '.join(map(str, others))}\n"
+                f"read_verilog -lib {macro}\n{chparam}prep -top {top}\nmemory_map\n")
+
     (root / work / "eqy").mkdir(exist_ok=True)
     config = root / work / "eqy" / "proof.eqy"
-    macro = f"read_verilog -lib {root / 'dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v'}\n"
-    config.write_text(
-        f"[gold]\nread -sv -I{root}/rtl {' '.join(str(root / n) for n in sources.split())}\n"
-        f"{macro}{chparam}prep -top {top}\nmemory_map\n\n"
-        f"[gate]\nread -sv -I{root / work}/rtl {' '.join(str(root / n) for n in gate.split())}\n"
-        f"{macro}{chparam}prep -top {top}\nmemory_map\n\n"
-        "[strategy sat]\nuse sat\ndepth 5\n")
+    extra = "".join("\n" + path.read_text() for path in rules)
+    config.write_text(f"[gold]\n{side(root)}\n[gate]\n{side(root / work)}{extra}\n"
+                      "[strategy sat]\nuse sat\ndepth 5\n")
     try:
         # a proof over a whole unit takes longer than one test run
         result = subprocess.run(["eqy", "-j", "2", "-f", "proof.eqy"], cwd=root / work / "eqy",
