@@ -53,4 +53,4 @@ Formal proofs and coverage
 Mutants
 -------
 
-``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is proved equal to the design (eqy partition by partition, or a bounded proof from reset, through a view module where the unit's input protocol needs one, with its depth stated), or, at most twice, waived with its reason.
+``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is proved equal to the design, or, at most twice, waived with its reason. An eqy proof reads the files that the fault leaves alone as black boxes and proves the rest partition by partition. Where a unit is equal to its mutant only under its input protocol, a view module drives it as its producer does, and an eqy rule file beside the view flattens the two and leaves the signals that carry the protocol's range unmatched, so that the induction carries the range through them. The 9/7 engine's view gives the slot level from frame bits, as the schedule does, so it never exceeds 5. A bounded proof from reset, through a view where the unit needs one, states its depth. A row leaves the table only when its mutant no longer builds or its old text is gone from the line, and ``dv/mutants_active.list`` names the units whose rows run in CI.
