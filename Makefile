@@ -21,7 +21,7 @@ SHIPPED := $(shell for list in rtl/*.f; do \
 SLANG_WAIVERS :=
 
 .PHONY: ci lint test mutants coverage formal clean
-ci: lint test elab mutants formal
+ci: lint test elab mutants formal coverage
 
 lint:
 	@test -n "$(SHIPPED)" || { echo "lint: no shipped file list in rtl/"; exit 1; }
