@@ -142,7 +142,8 @@ def run_test(test, binary, timeout, log, extra=()):
 
 
 def build_all(pairs, build, jobs, file_lists=None, extra=()):
-    per_build = max(1, jobs // max(1, min(jobs, len(pairs))))
+    # the top-level builds are the long pole, so each build may use a few compile jobs
+    per_build = max(1, min(4, jobs // 2))
 
     def one(pair):
         directory, top = pair
