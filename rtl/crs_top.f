@@ -25,7 +25,12 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_secded.v
 rtl/crs_ram_sp.v
 rtl/crs_record.v
+rtl/crs_record_errq.v
+rtl/crs_record_plan.v
 rtl/crs_reg_events.v
+rtl/crs_reg_ring.v
+rtl/crs_reg_banks.v
+rtl/crs_reg_config.v
 rtl/crs_regfile.v
 rtl/crs_rice.v
 rtl/crs_rice_pack.v
@@ -35,6 +40,7 @@ rtl/crs_secded_enc.v
 rtl/crs_sync2.v
 rtl/crs_timebase.v
 rtl/crs_tmr_copy.v
+rtl/crs_tmr_counter.v
 rtl/crs_tmr_word.v
 rtl/crs_tree.v
 rtl/crs_tree_bank.v
