@@ -1,4 +1,4 @@
-lassign $argv platform kit out_dir threads
+lassign $argv platform kit out_dir threads top file_list sdc for_proof
 
 set macro RM_IHPSG13_1P_2048x64_c2_bm_bist
 
@@ -36,17 +36,29 @@ proc read_file_list {path} {
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 
-# each TMR copy stays its own instance, because the three copies are equal registers that
-# synthesis would otherwise merge into one
-set_keep_hierarchy crs_tmr_copy
+# each TMR copy and each kept register copy stays its own instance, because the copies are equal
+# registers that synthesis would otherwise merge into one; a unit may have neither
+set sources [read_file_list $file_list]
+foreach module {crs_tmr_copy crs_copy_reg} {
+  if {"rtl/$module.v" in $sources} {
+    set_keep_hierarchy $module
+  }
+}
 
-read_rtl -top crs_top -include rtl {*}[read_file_list rtl/crs_top.f]
-link_design crs_top
-read_sdc syn/crs_top.sdc
+read_rtl -top $top -include rtl {*}$sources
+link_design $top
+read_sdc $sdc
 
-synthesize
+# the stages guide the equivalence check, and the reference is the RTL as read; a unit's own,
+# because the whole design is proved unit by unit
+if {$for_proof} {
+  write_reference -findings $out_dir/reference.findings $out_dir/reference.v
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 
-write_netlist $out_dir/crs_top.v
+write_netlist $out_dir/$top.v
 report_results > $out_dir/results.rpt
 report_design_area > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt

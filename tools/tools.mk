@@ -1,11 +1,29 @@
 GATESYN ?= gatesyn
 LAYPNR ?= $(shell command -v laypnr)
 POPPY ?= poppy
+EQCHECK ?= eqcheck
 
 SG13G2 := $(FLOW_HOME)/platforms/ihp-sg13g2
 SRAM_MACRO := RM_IHPSG13_1P_2048x64_c2_bm_bist
 
-.PHONY: elab synth pnr poppy-test formal-sim
+# crs_top, or one of its units for synthesis, layout and the equivalence check
+UNIT ?= crs_top
+SYNTH_DIR := $(BUILD)/synth/$(UNIT)
+PNR_DIR := $(BUILD)/pnr/$(UNIT)
+PNR_TARGET ?= finish
+
+EQCHECK_DIR := $(BUILD)/equiv/$(UNIT)
+ROUTED_NETLIST := $(PNR_DIR)/results/ihp-sg13g2/$(UNIT)/base/6_final.v
+# the macro's Liberty makes it a box, compared at its pins
+EQCHECK_LIBS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+	$(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/$(SRAM_MACRO)_slow_1p08V_125C.lib
+EQCHECK_WALL ?= 3600
+comma := ,
+space := $(subst ,, )
+GATE_SIM_DIR := $(BUILD)/gate-sim/$(UNIT)
+STDCELL_MODELS := $(addprefix $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/,sg13g2_udp.v sg13g2_stdcell.v)
+
+.PHONY: elab synth pnr equiv gate-test poppy-test formal-sim
 
 # the kit's model is trusted and the macro stays a black box
 elab:
@@ -26,22 +44,80 @@ TMR_CHECK := \
 		print "tmr: " word " has lost copy " i; failed = 1 } } \
 		printf "tmr: %d words, %d copy instances\n", total, count; exit failed }
 
+# every crs_copy_reg instance must stay in the netlist, three or more of them, and no register of
+# one may be merged into a register outside it
+COPY_CHECK := \
+	FNR == NR && $$1 == "crs_copy_reg" { name = $$2; sub(/^\\/, "", name); copies[name] = 1; count++ } \
+	FNR != NR && index($$1, ".u_copy/") > 0 { for (copy in copies) \
+		if (index($$1, copy "/") == 1 && $$2 != "kept" && index($$6, copy "/") != 1) { \
+			print "copy: " $$1 " is " $$2 " into " $$6; failed = 1 } } \
+	END { printf "copy: %d kept register copies\n", count; if (count < 3) failed = 1; exit failed }
+
 # these only warn, so they fail the target here: an SDC line that synthesis cannot apply
 # (SDC-002), a port without delays (SDC-006) and a far-missed path that relaxes the clock (FLOW-042)
 synth:
-	@rm -rf $(BUILD)/synth && mkdir -p $(BUILD)/synth
-	$(GATESYN) tools/synth.tcl $(SG13G2) $(PDK_ROOT)/ihp-sg13g2/libs.ref $(BUILD)/synth $(NPROC) 2>&1 | tee $(BUILD)/synth/synth.log
-	@! grep -E 'SDC-002|SDC-006|FLOW-042' $(BUILD)/synth/synth.log
-	@awk -f <(echo '$(TMR_CHECK)') $(BUILD)/synth/registers.tsv $(BUILD)/synth/crs_top.v
-	@cat $(BUILD)/synth/results.rpt $(BUILD)/synth/wns.rpt $(BUILD)/synth/tns.rpt
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	python3 syn/unit_files.py . $(UNIT) > $(SYNTH_DIR)/files.f
+	$(GATESYN) tools/synth.tcl $(SG13G2) $(PDK_ROOT)/ihp-sg13g2/libs.ref $(SYNTH_DIR) $(NPROC) \
+		$(UNIT) $(SYNTH_DIR)/files.f syn/crs.sdc $(if $(filter crs_top,$(UNIT)),0,1) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	@! grep -E 'SDC-002|SDC-006|FLOW-042' $(SYNTH_DIR)/synth.log
+	@awk -f <(echo '$(TMR_CHECK)') $(SYNTH_DIR)/registers.tsv $(SYNTH_DIR)/$(UNIT).v
+	@if grep -q '^rtl/crs_copy_reg.v$$' $(SYNTH_DIR)/files.f; then \
+		awk -f <(echo '$(COPY_CHECK)') $(SYNTH_DIR)/$(UNIT).v $(SYNTH_DIR)/registers.tsv; fi
+	@cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/wns.rpt $(SYNTH_DIR)/tns.rpt
 
+# the flow's own stages, with the netlist of synth in place of its synthesis
 pnr: synth
-	@rm -rf $(BUILD)/pnr && mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
-		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr \
-		OPENROAD_EXE=$(LAYPNR) SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/crs_top.v \
-		NUM_CORES=$(NPROC) $(PNR_TARGET)
-	python3 syn/check_pnr.py $(BUILD)/pnr
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) UNIT=$(UNIT) \
+		OPENROAD_EXE=$(LAYPNR) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(UNIT).v \
+		NUM_CORES=$(NPROC) $(PNR_TARGET) 2>&1 | tee $(PNR_DIR)/flow.log
+	python3 syn/check_pnr.py $(PNR_DIR) $(UNIT)
+
+# The routed netlist against the RTL as synthesis read it, with the synthesis stages as hints.
+# eqcheck refuses inputs in its working folder and paths through links, so the inputs are copied
+# one folder below a real path. Exit 0 is the only pass.
+equiv:
+	@for file in $(SYNTH_DIR)/reference.v $(SYNTH_DIR)/reference.v.boxes $(SYNTH_DIR)/stages $(ROUTED_NETLIST); do \
+		test -e $$file || { echo "equiv: $$file missing, run make pnr UNIT=$(UNIT) first"; exit 1; }; done
+	@rm -rf $(EQCHECK_DIR) && mkdir -p $(EQCHECK_DIR)/in
+	cp -r $(SYNTH_DIR)/reference.v $(SYNTH_DIR)/reference.v.boxes $(SYNTH_DIR)/stages $(EQCHECK_DIR)/in/
+	cp $(ROUTED_NETLIST) $(EQCHECK_DIR)/in/routed.v
+	@{ echo "input_paths:"; \
+		echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
+		echo "  - ['in/routed.v', 'in/reference.v.boxes']"; \
+		echo "verilog_design1_top: '$(UNIT)'"; \
+		echo "verilog_design2_top: '$(UNIT)'"; \
+		echo "liberty_files: [$(subst $(space),$(comma) ,$(patsubst %,'%',$(strip $(EQCHECK_LIBS))))]"; \
+		echo "mode: replace"; \
+		echo "golden_x: free"; \
+		echo "coarse_cells: true"; \
+		echo "clock: ['clk']"; \
+		echo "hints: ['in/stages']"; \
+		echo "report_json: report.json"; \
+		echo "budget_wall_s: $(EQCHECK_WALL)"; \
+		echo "threads: $(NPROC)"; } > $(EQCHECK_DIR)/job.yaml
+	cd "$$(realpath $(EQCHECK_DIR))" && $(EQCHECK) --config job.yaml 2>&1 | tee eqcheck.log
+
+# A unit test of dv/tests.list on the routed netlist in place of the unit's RTL, from X, with the
+# kit's cell models and no specify timing. The netlist's module is renamed, and dv/gate/UNIT.sv
+# takes the RTL module's place with the internal nets that the testbench reads.
+gate-test:
+	@test -n "$(TEST)" || { echo "gate-test: give UNIT=<unit> TEST=<name of dv/tests.list>"; exit 1; }
+	@test -f $(ROUTED_NETLIST) || { echo "gate-test: $(ROUTED_NETLIST) missing, run make pnr UNIT=$(UNIT) first"; exit 1; }
+	@test -f dv/gate/$(UNIT).sv || { echo "gate-test: dv/gate/$(UNIT).sv missing"; exit 1; }
+	@line=$$(grep -E "^[[:space:]]*$(TEST)[[:space:]]" dv/tests.list | sed 's/#.*//') ; \
+	test -n "$$line" || { echo "gate-test: $(TEST) is not in dv/tests.list"; exit 1; } ; \
+	set -- $$line ; dir=$$2 top=$$3 seed=$$4 ; shift 4 ; \
+	rm -rf $(GATE_SIM_DIR)/$(TEST) && mkdir -p $(GATE_SIM_DIR)/$(TEST) ; \
+	sed 's/^module $(UNIT) /module $(UNIT)_routed /' $(ROUTED_NETLIST) > $(GATE_SIM_DIR)/$(TEST)/routed.v ; \
+	grep -q '^module $(UNIT)_routed ' $(GATE_SIM_DIR)/$(TEST)/routed.v ; \
+	{ grep -v '^rtl/' $$dir/files.f ; echo $(GATE_SIM_DIR)/$(TEST)/routed.v ; echo dv/gate/$(UNIT).sv ; } \
+		> $(GATE_SIM_DIR)/$(TEST)/files.f ; \
+	$(POPPY) sim -f $(GATE_SIM_DIR)/$(TEST)/files.f $(addprefix -v ,$(STDCELL_MODELS)) -nospecify \
+		--top $$top --seed $$seed +seed=$$seed "$$@" 2>&1 | tee $(GATE_SIM_DIR)/$(TEST)/sim.log ; \
+	grep -q "^RESULT $$top PASS checks=[1-9]" $(GATE_SIM_DIR)/$(TEST)/sim.log
 
 # a test of dv/tests.list in the event-driven simulator, for the formal properties and runs from X
 poppy-test:
