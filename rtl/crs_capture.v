@@ -12,10 +12,7 @@ module crs_capture (
     input                      wd_fire,
     input                      trig_valid,
     input                      trig_slot,
-    // verilator lint_off UNUSEDSIGNAL
-    // only the window fields are used here
     input  [2*`CRS_SLOT_W-1:0] slot_info,
-    // verilator lint_on UNUSEDSIGNAL
     input                      pay_hwm,
     input                      sched_idle,
     input                      feat_ready,
@@ -54,16 +51,13 @@ module crs_capture (
   localparam CHANNELS = `CRS_CHANNELS;
   localparam SAMPLE_W = `CRS_SAMPLE_W;
   localparam SEQ_W = `CRS_SEQ_W;
-  localparam SLOT_W = `CRS_SLOT_W;
   localparam LANES = 4;
   localparam WORD_W = LANES * SAMPLE_W;
+  localparam CHECK_W = 6;
+  localparam WORD_CHECK_W = LANES * CHECK_W;
   localparam MACROS = CHANNELS / 2;
   localparam RING_ADDR_W = 11;
   localparam GROUP_W = RING_ADDR_W - 1;
-  localparam FRAME_W = 11;
-  localparam LENGTH_W = 12;
-  localparam [SEQ_W-1:0] AGE_CURRENT_MAX = `CRS_AGE_LIMIT - 1;
-  localparam [LENGTH_W:0] AGE_QUEUED_BUDGET = `CRS_AGE_LIMIT - `CRS_DRAIN_MAX;
   // a word reaches this unit this many cycles after the ADC port
   localparam FE_LATENCY = 21;
   localparam WAIT_W = 5;
@@ -83,46 +77,20 @@ module crs_capture (
     end
   endfunction
 
-  function [LANES-1:0] put_bit;
-    input [LANES-1:0] bits;
+  function [WORD_CHECK_W-1:0] put_check;
+    input [WORD_CHECK_W-1:0] checks;
     input [1:0] position;
-    input value;
+    input [CHECK_W-1:0] check;
     begin
-      put_bit = bits;
-      put_bit[position] = value;
+      put_check = checks;
+      case (position)
+        2'd0: put_check[0*CHECK_W+:CHECK_W] = check;
+        2'd1: put_check[1*CHECK_W+:CHECK_W] = check;
+        2'd2: put_check[2*CHECK_W+:CHECK_W] = check;
+        default: put_check[3*CHECK_W+:CHECK_W] = check;
+      endcase
     end
   endfunction
-
-  function [LANES-1:0] lane_parity;
-    input [WORD_W-1:0] word;
-    begin
-      lane_parity = {
-        ^word[3*SAMPLE_W+:SAMPLE_W],
-        ^word[2*SAMPLE_W+:SAMPLE_W],
-        ^word[SAMPLE_W+:SAMPLE_W],
-        ^word[0+:SAMPLE_W]
-      };
-    end
-  endfunction
-
-  // sequence numbers wrap, so order is taken from the sign of the difference
-  function seq_before;
-    input [SEQ_W-1:0] first;
-    input [SEQ_W-1:0] second;
-    reg [SEQ_W-1:0] difference;
-    begin
-      difference = first - second;
-      seq_before = difference[SEQ_W-1];
-    end
-  endfunction
-
-  // slot fields
-  wire [SEQ_W-1:0] slot_ws[0:1];
-  wire [LENGTH_W-1:0] slot_w[0:1];
-  assign slot_ws[0] = slot_info[`CRS_SLOT_WS_MSB:`CRS_SLOT_WS_LSB];
-  assign slot_ws[1] = slot_info[SLOT_W+`CRS_SLOT_WS_MSB:SLOT_W+`CRS_SLOT_WS_LSB];
-  assign slot_w[0]  = slot_info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB];
-  assign slot_w[1]  = slot_info[SLOT_W+`CRS_SLOT_W_MSB:SLOT_W+`CRS_SLOT_W_LSB];
 
   // ring macros
   wire [            MACROS-1:0] ring_busy;
@@ -138,16 +106,23 @@ module crs_capture (
   wire [            MACROS-1:0] ring_scrub_tick;
   wire [            MACROS-1:0] ring_err_valid;
   wire [            MACROS-1:0] ring_wr_bad;
+  wire [            MACROS-1:0] ring_wr_fixed;
   wire [            MACROS-1:0] ring_rsp_poison;
   // verilator lint_off UNUSEDSIGNAL
   // corrected reads reach the error port, and the scrub sweep needs no report here
   wire [            MACROS-1:0] ring_rsp_ce;
   wire [            MACROS-1:0] ring_scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // a macro reads one word a cycle and never drops a report
+  wire [            MACROS-1:0] ring_drop_valid;
+  wire [            MACROS-1:0] ring_drop_ue;
+  // verilator lint_on UNUSEDSIGNAL
   wire [            MACROS-1:0] ring_err_ue;
   wire [MACROS*RING_ADDR_W-1:0] ring_err_addr;
 
   genvar k;
+  genvar n;
   generate
     for (k = 0; k < MACROS; k = k + 1) begin : g_ring
       crs_ram_secded #(
@@ -175,7 +150,9 @@ module crs_capture (
           .scrub_wrap(ring_scrub_wrap[k]),
           .err_valid(ring_err_valid[k]),
           .err_ue(ring_err_ue[k]),
-          .err_addr(ring_err_addr[k*RING_ADDR_W+:RING_ADDR_W])
+          .err_addr(ring_err_addr[k*RING_ADDR_W+:RING_ADDR_W]),
+          .err_drop(ring_drop_valid[k]),
+          .err_drop_ue(ring_drop_ue[k])
       );
     end
   endgenerate
@@ -186,10 +163,10 @@ module crs_capture (
   reg [CHANNELS*WORD_W-1:0] pack_reg;
   reg [CHANNELS*SAMPLE_W-1:0] last_reg;
   reg [CHANNELS-1:0] present_reg;
-  // even parity of every sample held in the packer and the staging registers
-  reg [CHANNELS*LANES-1:0] pack_par_reg;
-  reg [CHANNELS-1:0] last_par_reg;
-  reg [MACROS*LANES-1:0] stage_par_reg;
+  // check bits of every sample held in the packer, the last samples and the staging words
+  reg [CHANNELS*WORD_CHECK_W-1:0] pack_check_reg;
+  reg [CHANNELS*CHECK_W-1:0] last_check_reg;
+  reg [MACROS*WORD_CHECK_W-1:0] stage_check_reg;
   reg frame_open_reg;
   reg [SEQ_W-1:0] cur_seq_reg;
   reg cap_ready_reg;
@@ -200,7 +177,6 @@ module crs_capture (
   reg [MACROS*RING_ADDR_W-1:0] stage_addr_reg;
   reg [GROUP_W-1:0] pend_group_reg;
   reg [SEQ_W-1:0] closed_seq_reg;
-  reg [SEQ_W-1:0] written_seq_reg;
 
   wire [1:0] old_lane = cur_seq_reg[1:0];
   wire [1:0] new_lane = fe_seq[1:0];
@@ -219,10 +195,22 @@ module crs_capture (
   wire [CHANNELS*WORD_W-1:0] pack_next;
   wire [CHANNELS*WORD_W-1:0] filled_all;
   wire [CHANNELS*SAMPLE_W-1:0] last_next;
-  wire [CHANNELS*LANES-1:0] pack_par_next;
-  wire [CHANNELS*LANES-1:0] filled_par_all;
-  wire [CHANNELS-1:0] last_par_next;
-  wire sample_par = ^fe_sample;
+  wire [CHANNELS*WORD_CHECK_W-1:0] pack_check_next;
+  wire [CHANNELS*WORD_CHECK_W-1:0] filled_check_all;
+  wire [CHANNELS*CHECK_W-1:0] last_check_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // the encoders' data bits are the input again
+  wire [SAMPLE_W+CHECK_W-1:0] sample_code;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [CHECK_W-1:0] sample_check = sample_code[SAMPLE_W+:CHECK_W];
+
+  crs_secded_enc #(
+      .DATA_W(SAMPLE_W)
+  ) u_sample_enc (
+      .data(fe_sample),
+      .code(sample_code)
+  );
+
   wire [CHANNELS-1:0] lane3_write;
   wire [CHANNELS-1:0] close_write;
   wire [CHANNELS-1:0] pend_written;
@@ -239,16 +227,19 @@ module crs_capture (
       assign pack_next[m*WORD_W+:WORD_W] = placed;
       assign filled_all[m*WORD_W+:WORD_W] = filled;
       assign last_next[m*SAMPLE_W+:SAMPLE_W] = arrive ? fe_sample : last;
-      wire [LANES-1:0] held_par = pack_par_reg[m*LANES+:LANES];
-      wire [LANES-1:0] filled_par = missing[m] ? put_bit(
-          held_par, old_lane, last_par_reg[m]
-      ) : held_par;
 
-      assign pack_par_next[m*LANES+:LANES] = arrive ? put_bit(
-          filled_par, new_lane, sample_par
-      ) : filled_par;
-      assign filled_par_all[m*LANES+:LANES] = filled_par;
-      assign last_par_next[m] = arrive ? sample_par : last_par_reg[m];
+      // a fill copies the last sample with its check bits, unchecked
+      wire [WORD_CHECK_W-1:0] held_check = pack_check_reg[m*WORD_CHECK_W+:WORD_CHECK_W];
+      wire [CHECK_W-1:0] last_check = last_check_reg[m*CHECK_W+:CHECK_W];
+      wire [WORD_CHECK_W-1:0] filled_check = missing[m] ? put_check(
+          held_check, old_lane, last_check
+      ) : held_check;
+
+      assign pack_check_next[m*WORD_CHECK_W+:WORD_CHECK_W] = arrive ? put_check(
+          filled_check, new_lane, sample_check
+      ) : filled_check;
+      assign filled_check_all[m*WORD_CHECK_W+:WORD_CHECK_W] = filled_check;
+      assign last_check_next[m*CHECK_W+:CHECK_W] = arrive ? sample_check : last_check;
       assign lane3_write[m] = arrive & capture_now & (new_lane == 2'd3);
       assign close_write[m] = group_close & missing[m];
     end
@@ -257,7 +248,7 @@ module crs_capture (
   always @(posedge clk) begin
     if (!rst_n) begin
       last_reg          <= {CHANNELS * SAMPLE_W{1'b0}};
-      last_par_reg      <= {CHANNELS{1'b0}};
+      last_check_reg    <= {CHANNELS * CHECK_W{1'b0}};
       ready_wait_reg    <= {WAIT_W{1'b0}};
       present_reg       <= {CHANNELS{1'b0}};
       frame_open_reg    <= 1'b0;
@@ -267,10 +258,9 @@ module crs_capture (
       pend_reg          <= {CHANNELS{1'b0}};
       pend_group_reg    <= {GROUP_W{1'b0}};
       closed_seq_reg    <= {SEQ_W{1'b0}};
-      written_seq_reg   <= {SEQ_W{1'b0}};
     end else begin
       last_reg <= last_next;
-      last_par_reg <= last_par_next;
+      last_check_reg <= last_check_next;
 
       if (!ring_init_busy && !rings_ready) ready_wait_reg <= ready_wait_reg + 1'b1;
 
@@ -286,9 +276,6 @@ module crs_capture (
         cap_ready_reg     <= 1'b1;
         cap_first_seq_reg <= fe_seq;
         closed_seq_reg    <= fe_seq;
-        written_seq_reg   <= fe_seq;
-      end else if (pend_reg == {CHANNELS{1'b0}} && stage_valid_reg == {MACROS{1'b0}}) begin
-        written_seq_reg <= closed_seq_reg;
       end
 
       // A watchdog close writes the open group as it is. Later samples change only lanes above
@@ -303,100 +290,76 @@ module crs_capture (
     end
   end
 
-  // lanes of frames before the first captured frame are written too, so they start with good parity
+  // lanes of frames before the first captured frame are written too, and the all-zero word is
+  // a codeword, so they start with good check bits
   always @(posedge clk) begin
     if (!rst_n) begin
-      pack_reg     <= {CHANNELS * WORD_W{1'b0}};
-      pack_par_reg <= {CHANNELS * LANES{1'b0}};
+      pack_reg       <= {CHANNELS * WORD_W{1'b0}};
+      pack_check_reg <= {CHANNELS * WORD_CHECK_W{1'b0}};
     end else begin
-      pack_reg     <= pack_next;
-      pack_par_reg <= pack_par_next;
+      pack_reg       <= pack_next;
+      pack_check_reg <= pack_check_next;
     end
   end
 
   assign cap_ready = cap_ready_reg;
   assign cap_first_seq = cap_first_seq_reg;
 
-  // readout queue in trigger order
-  reg [1:0] queue_count_reg;
-  reg queue_first_reg;
-  reg queue_second_reg;
-  reg [1:0] pad_valid_reg;
-  reg [SEQ_W-1:0] pad_seq_reg[0:1];
+  // readout, reading frames behind the write position
+  wire read_check_ce;
+  wire read_check_ue;
+  wire [5:0] read_check_addr;
 
-  // readout position
-  reg active_reg;
-  reg slot_reg;
-  reg [FRAME_W-1:0] frame_reg;
-  reg [FRAME_W-1:0] last_frame_reg;
-  reg [LENGTH_W-1:0] remain_reg;
-  reg [3:0] chan_reg;
-  reg [SEQ_W-1:0] fseq_reg;
-  reg [SEQ_W-1:0] fseq_next_reg;
-  reg [CHANNELS*WORD_W-1:0] buf_data_reg;
-  reg [CHANNELS*LANES-1:0] buf_par_reg;
-  reg [CHANNELS-1:0] buf_ue_reg;
-  reg [CHANNELS-1:0] buf_valid_reg;
-  reg [CHANNELS-1:0] req_reg;
-  reg [MACROS-1:0] lane_s1_reg;
-  reg [MACROS-1:0] lane_s2_reg;
-  reg pause_ok_reg;
-
-  reg out_valid_reg;
-  reg [3:0] out_channel_reg;
-  reg [SAMPLE_W-1:0] out_sample_reg;
-  reg [FRAME_W-1:0] out_frame_reg;
-  reg out_first_reg;
-  reg out_last_reg;
-  reg out_slot_reg;
-  reg out_ue_reg;
-
-  wire head = queue_first_reg;
-  wire ready_down = sched_idle & feat_ready & rice_idle & ~dwt_init_busy & ~rice_init_busy;
-  wire                       start_now = ~active_reg & ~out_valid_reg & (queue_count_reg != 2'd0) & ready_down & seq_before(
-      slot_ws[head], written_seq_reg
+  crs_capture_readout #(
+      .MACROS(MACROS),
+      .ADDR_W(RING_ADDR_W)
+  ) u_readout (
+      .clk(clk),
+      .rst_n(rst_n),
+      .trig_valid(trig_valid),
+      .trig_slot(trig_slot),
+      .slot_info(slot_info),
+      .pay_hwm(pay_hwm),
+      .sched_idle(sched_idle),
+      .feat_ready(feat_ready),
+      .dwt_init_busy(dwt_init_busy),
+      .rice_init_busy(rice_init_busy),
+      .rice_idle(rice_idle),
+      .desc_avail(desc_avail),
+      .start_capture(start_capture),
+      .fe_seq(fe_seq),
+      .cur_seq(cur_seq_reg),
+      .closed_seq(closed_seq_reg),
+      .write_idle((pend_reg == {CHANNELS{1'b0}}) & (stage_valid_reg == {MACROS{1'b0}})),
+      .wd_close(wd_close),
+      .ring_wr_valid(ring_wr_valid),
+      .ring_rd_valid(ring_rd_valid),
+      .ring_rd_addr(ring_rd_addr),
+      .ring_rsp_valid(ring_rsp_valid),
+      .ring_rsp_data(ring_rsp_data),
+      .ring_rsp_ue(ring_rsp_ue),
+      .ring_rsp_poison(ring_rsp_poison),
+      .ev_start(ev_start),
+      .ev_drop(ev_drop),
+      .ev_slot(ev_slot),
+      .drop_free(drop_free),
+      .cnt_drop_desc(cnt_drop_desc),
+      .rd_valid(rd_valid),
+      .rd_channel(rd_channel),
+      .rd_sample(rd_sample),
+      .rd_frame(rd_frame),
+      .rd_first(rd_first),
+      .rd_last(rd_last),
+      .rd_slot(rd_slot),
+      .rd_ue(rd_ue),
+      .rd_active(rd_active),
+      .read_check_ce(read_check_ce),
+      .read_check_ue(read_check_ue),
+      .read_check_addr(read_check_addr)
   );
-
-  assign ev_start = start_now & desc_avail;
-  assign ev_drop = start_now & ~desc_avail;
-  assign ev_slot = head;
-  assign drop_free = ev_drop ? (head ? 2'b10 : 2'b01) : 2'b00;
-  assign cnt_drop_desc = ev_drop;
-
-  // emission of one sample
-  wire pad_now = pad_valid_reg[slot_reg];
-  wire [SEQ_W-1:0] pad_seq_now = pad_seq_reg[slot_reg];
-  wire beyond = pad_now & seq_before(pad_seq_now, fseq_reg);
-  wire at_pad = pad_now & (fseq_reg == pad_seq_now);
-  wire [1:0] lane = beyond ? pad_seq_now[1:0] : fseq_reg[1:0];
-  wire [WORD_W-1:0] buf_word = buf_data_reg[chan_reg*WORD_W+:WORD_W];
-  wire [SAMPLE_W-1:0] buf_sample = buf_word[lane*SAMPLE_W+:SAMPLE_W];
-  wire last_frame = (frame_reg == last_frame_reg);
-  wire last_sample = last_frame & (chan_reg == 4'd15);
-  wire pause = pay_hwm & pause_ok_reg;
-  wire emit = active_reg & buf_valid_reg[chan_reg] & ~pause;
-  wire word_done = ~beyond & ~at_pad & (fseq_reg[1:0] == 2'd3) & ~last_frame;
-  wire [CHANNELS-1:0] chan_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << chan_reg;
-  wire finish = emit & last_sample;
-  wire push = trig_valid;
-  wire pop = finish | ev_drop;
-
-  // words a request may read, frames behind chan_reg need the next frame's word
-  wire group_ready_now = seq_before({fseq_reg[SEQ_W-1:2], 2'b11}, written_seq_reg);
-  wire group_ready_next = seq_before({fseq_next_reg[SEQ_W-1:2], 2'b11}, written_seq_reg);
-  wire pad_ready = pad_now & seq_before(pad_seq_now, written_seq_reg);
-
-  wire [CHANNELS-1:0] behind_mask = chan_bit - 1'b1;
-  wire [CHANNELS-1:0] read_grant;
-  wire [CHANNELS-1:0] buf_fill;
-  wire [CHANNELS*WORD_W-1:0] buf_fill_data;
-  wire [CHANNELS-1:0] buf_fill_ue;
 
   generate
     for (k = 0; k < MACROS; k = k + 1) begin : g_port
-      wire [1:0] behind = behind_mask[2*k+:2];
-      wire [1:0] ready = {behind[1] ? group_ready_next : group_ready_now, behind[0] ? group_ready_next : group_ready_now} | {2{pad_ready}};
-      wire [1:0] want = req_reg[2*k+:2] & ready & {2{active_reg}};
       // A completed group may need both words of the macro at once. One is written now and the
       // other staged for the next cycle, because the next frame starts overwriting the lanes.
       wire       close_pick = close_write[2*k+1] & (~close_write[2*k] | (fe_valid & (fe_channel == 2 * k + 1)));
@@ -408,15 +371,12 @@ module crs_capture (
       wire [WORD_W-1:0] picked_next = pack_next[(2*k+pick)*WORD_W+:WORD_W];
       wire [WORD_W-1:0] picked_filled = filled_all[(2*k+pick)*WORD_W+:WORD_W];
       wire [WORD_W-1:0] picked_held = pack_reg[(2*k+pick)*WORD_W+:WORD_W];
-      wire [LANES-1:0] picked_next_par = pack_par_next[(2*k+pick)*LANES+:LANES];
-      wire [LANES-1:0] picked_filled_par = filled_par_all[(2*k+pick)*LANES+:LANES];
-      wire [LANES-1:0] picked_held_par = pack_par_reg[(2*k+pick)*LANES+:LANES];
-      wire [LANES-1:0] write_par = use_stage ? stage_par_reg[k*LANES+:LANES] : use_lane3 ? picked_next_par : use_close ? picked_filled_par : picked_held_par;
+      wire [WORD_CHECK_W-1:0] picked_next_check = pack_check_next[(2*k+pick)*WORD_CHECK_W+:WORD_CHECK_W];
+      wire [WORD_CHECK_W-1:0] picked_filled_check = filled_check_all[(2*k+pick)*WORD_CHECK_W+:WORD_CHECK_W];
+      wire [WORD_CHECK_W-1:0] picked_held_check = pack_check_reg[(2*k+pick)*WORD_CHECK_W+:WORD_CHECK_W];
+      wire [WORD_CHECK_W-1:0] write_check = use_stage ? stage_check_reg[k*WORD_CHECK_W+:WORD_CHECK_W] : use_lane3 ? picked_next_check : use_close ? picked_filled_check : picked_held_check;
       wire [GROUP_W-1:0] picked_group = use_lane3 ? fe_seq[GROUP_W+1:2] : use_close ? cur_seq_reg[GROUP_W+1:2] : pend_group_reg;
       wire write_any = use_stage | use_lane3 | use_close | use_pend;
-      wire read_pick = ~want[0];
-      wire read_go = ~write_any & (want != 2'b00);
-      wire [GROUP_W-1:0] read_group = (read_pick ? behind[1] : behind[0]) ? fseq_next_reg[GROUP_W+1:2] : fseq_reg[GROUP_W+1:2];
 
       assign pend_written[2*k] = use_pend & ~pick;
       assign pend_written[2*k+1] = use_pend & pick;
@@ -424,10 +384,30 @@ module crs_capture (
       // writes win the port, the reader takes the idle cycles
       assign ring_wr_valid[k] = write_any;
       assign ring_wr_addr[k*RING_ADDR_W+:RING_ADDR_W] = use_stage ? stage_addr_reg[k*RING_ADDR_W+:RING_ADDR_W] : {pick, picked_group};
-      assign ring_wr_data[k*WORD_W+:WORD_W] = use_stage ? stage_word_reg[k*WORD_W+:WORD_W] : use_lane3 ? picked_next : use_close ? picked_filled : picked_held;
+      wire [WORD_W-1:0] write_word = use_stage ? stage_word_reg[k*WORD_W+:WORD_W] : use_lane3 ? picked_next : use_close ? picked_filled : picked_held;
 
-      // a sample that lost its parity on the way poisons the ring word it is written into
-      assign ring_wr_bad[k] = lane_parity(ring_wr_data[k*WORD_W+:WORD_W]) != write_par;
+      // every lane is corrected on its way to the ring's own encoder, and an uncorrectable lane
+      // poisons the word, which is written as it is
+      wire [LANES-1:0] write_lane_ce;
+      wire [LANES-1:0] write_lane_ue;
+      for (n = 0; n < LANES; n = n + 1) begin : g_write_lane
+        // verilator lint_off UNUSEDSIGNAL
+        wire [CHECK_W-1:0] syndrome;
+        // verilator lint_on UNUSEDSIGNAL
+
+        crs_secded_dec #(
+            .DATA_W(SAMPLE_W)
+        ) u_dec (
+            .code({write_check[n*CHECK_W+:CHECK_W], write_word[n*SAMPLE_W+:SAMPLE_W]}),
+            .data(ring_wr_data[k*WORD_W+n*SAMPLE_W+:SAMPLE_W]),
+            .ce(write_lane_ce[n]),
+            .ue(write_lane_ue[n]),
+            .syndrome(syndrome)
+        );
+      end
+
+      assign ring_wr_bad[k] = |write_lane_ue;
+      assign ring_wr_fixed[k] = |write_lane_ce & ~|write_lane_ue;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -440,28 +420,11 @@ module crs_capture (
       always @(posedge clk) begin
         if (close_write[2*k] & close_write[2*k+1]) begin
           stage_word_reg[k*WORD_W+:WORD_W] <= filled_all[(2*k+!close_pick)*WORD_W+:WORD_W];
-          stage_par_reg[k*LANES+:LANES] <= filled_par_all[(2*k+!close_pick)*LANES+:LANES];
+          stage_check_reg[k*WORD_CHECK_W+:WORD_CHECK_W] <= filled_check_all[(2*k+!close_pick)*WORD_CHECK_W+:WORD_CHECK_W];
           stage_addr_reg[k*RING_ADDR_W+:RING_ADDR_W] <= {!close_pick, cur_seq_reg[GROUP_W+1:2]};
         end
       end
 
-      assign read_grant[2*k] = read_go & ~read_pick;
-      assign read_grant[2*k+1] = read_go & read_pick;
-      assign ring_rd_valid[k] = read_go;
-      assign ring_rd_addr[k*RING_ADDR_W+:RING_ADDR_W] = {read_pick, read_group};
-
-      // responses return to the channel that asked two cycles earlier
-      assign buf_fill[2*k] = ring_rsp_valid[k] & ~lane_s2_reg[k];
-      assign buf_fill[2*k+1] = ring_rsp_valid[k] & lane_s2_reg[k];
-      assign buf_fill_data[2*k*WORD_W+:WORD_W] = ring_rsp_data[k*WORD_W+:WORD_W];
-      assign buf_fill_data[(2*k+1)*WORD_W+:WORD_W] = ring_rsp_data[k*WORD_W+:WORD_W];
-      assign buf_fill_ue[2*k] = ring_rsp_ue[k] | ring_rsp_poison[k];
-      assign buf_fill_ue[2*k+1] = ring_rsp_ue[k] | ring_rsp_poison[k];
-
-      always @(posedge clk) begin
-        lane_s1_reg[k] <= read_pick;
-        lane_s2_reg[k] <= lane_s1_reg[k];
-      end
     end
   endgenerate
 
@@ -480,178 +443,24 @@ module crs_capture (
       .rsp_poison(ring_rsp_poison)
   );
 
-  // queue
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_count_reg  <= 2'd0;
-      queue_first_reg  <= 1'b0;
-      queue_second_reg <= 1'b0;
-    end else begin
-      case ({
-        push, pop
-      })
-        2'b10: begin
-          queue_count_reg <= queue_count_reg + 2'd1;
-          if (queue_count_reg == 2'd0) queue_first_reg <= trig_slot;
-          else queue_second_reg <= trig_slot;
-        end
-        2'b01: begin
-          queue_count_reg <= queue_count_reg - 2'd1;
-          queue_first_reg <= queue_second_reg;
-        end
-        2'b11: begin
-          if (queue_count_reg == 2'd1) queue_first_reg <= trig_slot;
-          else begin
-            queue_first_reg  <= queue_second_reg;
-            queue_second_reg <= trig_slot;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // watchdog padding marks every queued window that ends after the closed frame, a window
-  // padded once is complete and keeps its padding
-  genvar s;
-  generate
-    for (s = 0; s < 2; s = s + 1) begin : g_pad
-      wire [SEQ_W-1:0] window_end = slot_ws[s] + {{(SEQ_W - LENGTH_W) {1'b0}}, slot_w[s]} - 1'b1;
-      wire queued = (queue_count_reg != 2'd0 && queue_first_reg == s) || (queue_count_reg == 2'd2 && queue_second_reg == s);
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          pad_valid_reg[s] <= 1'b0;
-          pad_seq_reg[s]   <= {SEQ_W{1'b0}};
-        end else if (push && trig_slot == s) begin
-          pad_valid_reg[s] <= wd_close & seq_before(cur_seq_reg, window_end);
-          pad_seq_reg[s]   <= cur_seq_reg;
-        end else if (wd_close && queued && !pad_valid_reg[s] && seq_before(
-                cur_seq_reg, window_end
-            )) begin
-          pad_valid_reg[s] <= 1'b1;
-          pad_seq_reg[s]   <= cur_seq_reg;
-        end
-      end
-    end
-  endgenerate
-
-  // pause rule
-  wire [SEQ_W-1:0] current_age = cur_seq_reg - fseq_reg;
-  wire [SEQ_W-1:0] queued_age = cur_seq_reg - slot_ws[queue_second_reg];
-  wire [LENGTH_W:0] queued_budget = AGE_QUEUED_BUDGET - {1'b0, remain_reg};
-  wire current_young = current_age < AGE_CURRENT_MAX;
-  wire queued_young = (queue_count_reg != 2'd2) ||
-                      (queued_age < {{(SEQ_W - LENGTH_W - 1) {1'b0}}, queued_budget});
-
-  // readout
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      active_reg    <= 1'b0;
-      slot_reg      <= 1'b0;
-      frame_reg     <= {FRAME_W{1'b0}};
-      chan_reg      <= 4'd0;
-      buf_valid_reg <= {CHANNELS{1'b0}};
-      req_reg       <= {CHANNELS{1'b0}};
-      pause_ok_reg  <= 1'b0;
-    end else begin
-      if (ev_start) begin
-        active_reg    <= 1'b1;
-        slot_reg      <= head;
-        frame_reg     <= {FRAME_W{1'b0}};
-        chan_reg      <= 4'd0;
-        buf_valid_reg <= {CHANNELS{1'b0}};
-        req_reg       <= {CHANNELS{1'b1}};
-      end else begin
-        buf_valid_reg <= (buf_valid_reg & ~((emit & word_done) ? chan_bit : {CHANNELS{1'b0}})) | buf_fill;
-        req_reg <= (req_reg & ~read_grant) | ((emit & word_done) ? chan_bit : {CHANNELS{1'b0}});
-        if (emit) begin
-          chan_reg <= chan_reg + 4'd1;
-          if (chan_reg == 4'd15) frame_reg <= frame_reg + 1'b1;
-          if (last_sample) active_reg <= 1'b0;
-        end
-      end
-
-      // the pause may hold the readout only while every queued frame stays young enough
-      pause_ok_reg <= current_young && queued_young;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ev_start) begin
-      last_frame_reg <= slot_w[head][FRAME_W-1:0] - 1'b1;
-      remain_reg     <= slot_w[head];
-      fseq_reg       <= slot_ws[head];
-      fseq_next_reg  <= slot_ws[head] + 1'b1;
-    end else if (emit && chan_reg == 4'd15) begin
-      remain_reg    <= remain_reg - 1'b1;
-      fseq_reg      <= fseq_next_reg;
-      fseq_next_reg <= fseq_next_reg + 1'b1;
-    end
-  end
-
-  // staging checks, registered before they are counted
-  reg [MACROS-1:0] write_bad_reg;
+  // ring write checks, registered before they are counted
+  reg [MACROS-1:0] write_ce_reg;
+  reg [MACROS-1:0] write_ue_reg;
   reg [MACROS*RING_ADDR_W-1:0] write_addr_reg;
-  reg read_bad_reg;
-  reg [5:0] read_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_bad_reg <= {MACROS{1'b0}};
-      read_bad_reg  <= 1'b0;
+      write_ce_reg <= {MACROS{1'b0}};
+      write_ue_reg <= {MACROS{1'b0}};
     end else begin
-      write_bad_reg <= ring_wr_valid & ring_wr_bad;
-      read_bad_reg  <= emit & (^buf_sample != buf_par_reg[{chan_reg, lane}]);
+      write_ce_reg <= ring_wr_valid & ring_wr_fixed;
+      write_ue_reg <= ring_wr_valid & ring_wr_bad;
     end
   end
 
   always @(posedge clk) begin
     write_addr_reg <= ring_wr_addr;
-    read_addr_reg  <= {chan_reg, lane};
   end
-
-  integer c;
-  always @(posedge clk) begin
-    for (c = 0; c < CHANNELS; c = c + 1) begin
-      if (buf_fill[c]) begin
-        buf_data_reg[c*WORD_W+:WORD_W] <= buf_fill_data[c*WORD_W+:WORD_W];
-        buf_par_reg[c*LANES+:LANES] <= lane_parity(buf_fill_data[c*WORD_W+:WORD_W]);
-        buf_ue_reg[c] <= buf_fill_ue[c];
-      end
-    end
-  end
-
-  // output stage
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      out_first_reg <= 1'b0;
-      out_last_reg  <= 1'b0;
-    end else begin
-      out_valid_reg <= emit;
-      out_first_reg <= emit & (frame_reg == {FRAME_W{1'b0}}) & (chan_reg == 4'd0);
-      out_last_reg  <= finish;
-    end
-  end
-
-  always @(posedge clk) begin
-    out_channel_reg <= chan_reg;
-    out_sample_reg  <= buf_sample;
-    out_frame_reg   <= frame_reg;
-    out_slot_reg    <= slot_reg;
-    out_ue_reg      <= buf_ue_reg[chan_reg] | (^buf_sample != buf_par_reg[{chan_reg, lane}]);
-  end
-
-  assign rd_valid = out_valid_reg;
-  assign rd_channel = out_channel_reg;
-  assign rd_sample = out_sample_reg;
-  assign rd_frame = out_frame_reg;
-  assign rd_first = out_first_reg;
-  assign rd_last = out_last_reg;
-  assign rd_slot = out_slot_reg;
-  assign rd_ue = out_ue_reg;
-  assign rd_active = active_reg | out_valid_reg;
 
   // error reports and counts of the ring macros and the staging checks
   crs_capture_errq #(
@@ -665,10 +474,12 @@ module crs_capture (
       .ring_err_valid(ring_err_valid),
       .ring_err_ue(ring_err_ue),
       .ring_err_addr(ring_err_addr),
-      .write_bad(write_bad_reg),
+      .write_ce(write_ce_reg),
+      .write_ue(write_ue_reg),
       .write_addr(write_addr_reg),
-      .read_bad(read_bad_reg),
-      .read_addr(read_addr_reg),
+      .read_ce(read_check_ce),
+      .read_ue(read_check_ue),
+      .read_addr(read_check_addr),
       .ring_scrub_en(ring_scrub_en),
       .ring_scrub_tick(ring_scrub_tick),
       .err_valid(err_valid),

@@ -11,9 +11,11 @@ module crs_capture_errq #(
     input  [       MACROS-1:0] ring_err_valid,
     input  [       MACROS-1:0] ring_err_ue,
     input  [MACROS*ADDR_W-1:0] ring_err_addr,
-    input  [       MACROS-1:0] write_bad,
+    input  [       MACROS-1:0] write_ce,
+    input  [       MACROS-1:0] write_ue,
     input  [MACROS*ADDR_W-1:0] write_addr,
-    input                      read_bad,
+    input                      read_ce,
+    input                      read_ue,
     input  [              5:0] read_addr,
     output [       MACROS-1:0] ring_scrub_en,
     output [       MACROS-1:0] ring_scrub_tick,
@@ -106,16 +108,25 @@ module crs_capture_errq #(
     end
   end
 
-  // staging reports, one waiting place per group, sent after every ring report
+  // Staging reports wait in one place per group and leave after every ring report. Of several
+  // words found in one cycle the lowest uncorrectable one is reported, or the lowest corrected
+  // one when none is uncorrectable.
   localparam STAGE_ADDR_W = ADDR_W + 3;
 
   reg                    write_hold_valid_reg;
+  reg                    write_hold_ue_reg;
   reg [STAGE_ADDR_W-1:0] write_hold_addr_reg;
   reg                    read_hold_valid_reg;
+  reg                    read_hold_ue_reg;
   reg [             5:0] read_hold_addr_reg;
   reg                    stage_lost_reg;
   reg [STAGE_ADDR_W-1:0] write_first_addr;
   reg                    write_several;
+
+  wire [MACROS-1:0] write_found = write_ce | write_ue;
+  wire write_any = |write_found;
+  wire write_any_ue = |write_ue;
+  wire read_found = read_ce | read_ue;
 
   wire send_write = write_hold_valid_reg & ~|hold_any;
   wire send_read = read_hold_valid_reg & ~|hold_any & ~write_hold_valid_reg;
@@ -129,10 +140,11 @@ module crs_capture_errq #(
     write_first_addr = {STAGE_ADDR_W{1'b0}};
     write_several = 1'b0;
     for (macro = MACROS - 1; macro >= 0; macro = macro - 1) begin
-      if (write_bad[macro]) begin
+      if (write_found[macro]) begin
         write_several = write_several | found;
         found = 1'b1;
-        write_first_addr = {macro[2:0], write_addr[macro*ADDR_W+:ADDR_W]};
+        if (write_ue[macro] || !write_any_ue)
+          write_first_addr = {macro[2:0], write_addr[macro*ADDR_W+:ADDR_W]};
       end
     end
   end
@@ -143,17 +155,23 @@ module crs_capture_errq #(
       read_hold_valid_reg  <= 1'b0;
       stage_lost_reg       <= 1'b0;
     end else begin
-      if (|write_bad && write_accept) write_hold_valid_reg <= 1'b1;
+      if (write_any && write_accept) write_hold_valid_reg <= 1'b1;
       else if (send_write) write_hold_valid_reg <= 1'b0;
-      if (read_bad && read_accept) read_hold_valid_reg <= 1'b1;
+      if (read_found && read_accept) read_hold_valid_reg <= 1'b1;
       else if (send_read) read_hold_valid_reg <= 1'b0;
-      stage_lost_reg <= write_several | (|write_bad & ~write_accept) | (read_bad & ~read_accept);
+      stage_lost_reg <= write_several | (write_any & ~write_accept) | (read_found & ~read_accept);
     end
   end
 
   always @(posedge clk) begin
-    if (|write_bad && write_accept) write_hold_addr_reg <= write_first_addr;
-    if (read_bad && read_accept) read_hold_addr_reg <= read_addr;
+    if (write_any && write_accept) begin
+      write_hold_addr_reg <= write_first_addr;
+      write_hold_ue_reg   <= write_any_ue;
+    end
+    if (read_found && read_accept) begin
+      read_hold_addr_reg <= read_addr;
+      read_hold_ue_reg   <= read_ue;
+    end
   end
 
   always @(posedge clk) begin
@@ -170,11 +188,11 @@ module crs_capture_errq #(
       err_addr_reg <= {3'd0, sent[ADDR_W-1:0]};
       err_mem_reg  <= `CRS_MEM_RING0 + {3'd0, sent_macro};
     end else if (send_write) begin
-      err_ue_reg   <= 1'b1;
+      err_ue_reg   <= write_hold_ue_reg;
       err_addr_reg <= write_hold_addr_reg;
       err_mem_reg  <= `CRS_MEM_STG_RING_WRITE;
     end else begin
-      err_ue_reg   <= 1'b1;
+      err_ue_reg   <= read_hold_ue_reg;
       err_addr_reg <= {{(STAGE_ADDR_W - 6) {1'b0}}, read_hold_addr_reg};
       err_mem_reg  <= `CRS_MEM_STG_READOUT;
     end
@@ -191,8 +209,8 @@ module crs_capture_errq #(
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({read_bad, write_bad, ring_err_valid}),
-      .found_ue({1'b1, {MACROS{1'b1}}, ring_err_ue}),
+      .found_valid({read_found, write_found, ring_err_valid}),
+      .found_ue({read_ue, write_ue, ring_err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );

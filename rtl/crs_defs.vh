@@ -28,6 +28,11 @@
 `define CRS_AGE_LIMIT 4032
 `define CRS_DRAIN_MAX 128
 
+// reset values of the front-end settings
+`define CRS_FILTER_RESET 32'h00000C0A
+`define CRS_MS_MIN_RESET 32'h00000100
+`define CRS_GAIN_RESET 32'h04000400
+
 // rice code
 `define CRS_RICE_K_INIT 4
 `define CRS_RICE_ESC_Q 16
@@ -134,12 +139,17 @@
 `define CRS_MEM_ENERGY 6'd40
 `define CRS_MEM_ERRLOG 6'd46
 
-// register groups with parity
+// register groups with check bits
 `define CRS_MEM_STG_RING_WRITE 6'd48
 `define CRS_MEM_STG_READOUT 6'd49
 `define CRS_MEM_STG_DWT53 6'd50
 `define CRS_MEM_STG_RICE_FLAGS 6'd51
 `define CRS_MEM_STG_RICE_PACK 6'd52
 `define CRS_MEM_STG_RECORD 6'd53
+`define CRS_MEM_STG_DWT97_FLAGS 6'd54
+`define CRS_MEM_STG_ENERGY_FLAGS 6'd55
+
+// band energy pass time-out
+`define CRS_MEM_FEATURE_TIMEOUT 6'd56
 
 `endif

@@ -25,14 +25,18 @@ module crs_desc_buf (
     output                                 res_stored,
     output                                 res_stored_slot,
 
-    // a held feature or result word failed its parity when it was written
+    // a held feature or result field was uncorrectable when its word was written
     output [1:0] hold_ue,
 
-    // staging parity failures to be counted, the result once per result
-    output       fv_bad,
-    output       res_bad,
-    output [4:0] res_bad_word,
-    output       skid_bad,
+    // checks of the held registers that found an error, the uncorrectable result once, and the
+    // two result fields of a write apart
+    output       fv_found_ce,
+    output       fv_found_ue,
+    output [1:0] res_found_ce,
+    output [1:0] res_found_ue,
+    output [4:0] res_found_word,
+    output       skid_found_ce,
+    output       skid_found_ue,
 
     // payload start and length
     input         info_valid,
@@ -58,7 +62,9 @@ module crs_desc_buf (
     // error reports of the two slot buffers, slot 0 in bit 0
     output [1:0] err_valid,
     output [1:0] err_ue,
-    output [9:0] err_addr
+    output [9:0] err_addr,
+    output [1:0] err_drop,
+    output [1:0] err_drop_ue
 );
 
   localparam ADDR_W = 5;
@@ -75,104 +81,173 @@ module crs_desc_buf (
   localparam [ADDR_W-1:0] LAST_FIX_WORD = 5'd3;
   // words whose stored bits reach the descriptor: 0, 3, 4 and 6 to 25
   localparam [WORDS-1:0] WORDS_USED = 32'h03FF_FFD9;
+  localparam FIELD_CHECK_W = 6;
+  localparam SKID_CHECK_W = 8;
 
   localparam [1:0] SEND_IDLE = 2'd0;
   localparam [1:0] SEND_SCAN = 2'd1;
   localparam [1:0] SEND_STREAM = 2'd2;
 
-  // feature word assembly, parity per feature
-  reg  [                         47:0] fv_word_reg;
-  reg  [                          2:0] fv_parity_reg;
+  // feature word assembly
+  reg  [                          47:0] fv_word_reg;
+  reg  [                          17:0] fv_check_reg;
 
   // result holding
-  reg                                  res_hold_valid_reg;
-  reg                                  res_hold_slot_reg;
-  reg  [                          2:0] res_hold_step_reg;
-  reg  [                          3:0] res_hold_class_reg;
-  reg  [             `CRS_SCORE_W-1:0] res_hold_margin_reg;
-  reg  [`CRS_CLASSES*`CRS_SCORE_W-1:0] res_hold_scores_reg;
-  reg  [                          7:0] res_hold_flags_reg;
-  reg  [                          1:0] res_hold_parity_reg;
-  reg  [             `CRS_CLASSES-1:0] res_hold_score_parity_reg;
-  reg                                  res_counted_reg;
+  reg                                   res_hold_valid_reg;
+  reg                                   res_hold_slot_reg;
+  reg  [                           2:0] res_hold_step_reg;
+  reg  [                           3:0] res_hold_class_reg;
+  reg  [              `CRS_SCORE_W-1:0] res_hold_margin_reg;
+  reg  [ `CRS_CLASSES*`CRS_SCORE_W-1:0] res_hold_scores_reg;
+  reg  [                           7:0] res_hold_flags_reg;
+  reg  [                          11:0] res_hold_check_reg;
+  reg  [`CRS_CLASSES*FIELD_CHECK_W-1:0] res_hold_score_check_reg;
+  reg                                   res_counted_reg;
 
   // send sequencer
-  reg  [                          1:0] send_state_reg;
-  reg                                  send_slot_reg;
-  reg  [                     ADDR_W:0] issue_count_reg;
-  reg  [                     ADDR_W:0] rsp_count_reg;
-  reg  [                   ADDR_W-1:0] last_word_reg;
-  reg                                  scan_ue_reg;
-  reg  [                          1:0] inflight_reg;
-  reg  [                          2:0] skid_count_reg;
-  reg  [               SKID_PTR_W-1:0] skid_head_reg;
-  reg  [               SKID_PTR_W-1:0] skid_tail_reg;
-  reg  [                         63:0] skid_data                 [0:SKID_DEPTH-1];
-  reg  [                   ADDR_W-1:0] skid_index                [0:SKID_DEPTH-1];
-  reg  [               SKID_DEPTH-1:0] skid_parity;
-  reg  [                   ADDR_W-1:0] rsp_index_reg;
+  reg  [                           1:0] send_state_reg;
+  reg                                   send_slot_reg;
+  reg  [                      ADDR_W:0] issue_count_reg;
+  reg  [                      ADDR_W:0] rsp_count_reg;
+  reg  [                    ADDR_W-1:0] last_word_reg;
+  reg                                   scan_ue_reg;
+  reg  [                           1:0] inflight_reg;
+  reg  [                           2:0] skid_count_reg;
+  reg  [                SKID_PTR_W-1:0] skid_head_reg;
+  reg  [                SKID_PTR_W-1:0] skid_tail_reg;
+  reg  [                          63:0] skid_data                [0:SKID_DEPTH-1];
+  reg  [                    ADDR_W-1:0] skid_index               [0:SKID_DEPTH-1];
+  reg  [   SKID_DEPTH*SKID_CHECK_W-1:0] skid_check;
+  reg  [                    ADDR_W-1:0] rsp_index_reg;
 
-  wire [                          1:0] slot_init_busy;
-  wire [                          1:0] slot_rsp_valid;
-  wire [                         63:0] slot_rsp_data             [           0:1];
-  wire [                          1:0] slot_rsp_ue;
+  wire [                           1:0] slot_init_busy;
+  wire [                           1:0] slot_rsp_valid;
+  wire [                          63:0] slot_rsp_data            [           0:1];
+  wire [                           1:0] slot_rsp_ue;
   // verilator lint_off UNUSEDSIGNAL
   // corrected words need no action here, the wrappers report them
-  wire [                          1:0] slot_rsp_ce;
-  wire [                          1:0] slot_scrub_wrap;
+  wire [                           1:0] slot_rsp_ce;
+  wire [                           1:0] slot_scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire [                          1:0] fv_write;
-  wire [                          1:0] res_write;
-  wire [                          1:0] info_write;
-  wire [                   ADDR_W-1:0] fv_addr;
-  wire [                         63:0] fv_word;
-  wire [                   ADDR_W-1:0] res_addr;
-  wire [                         63:0] res_word;
-  wire [                         63:0] info_word;
-  wire [                          1:0] score_pair;
-  wire [             `CRS_SCORE_W-1:0] score_low;
-  wire [             `CRS_SCORE_W-1:0] score_high;
+  wire [                           1:0] fv_write;
+  wire [                           1:0] res_write;
+  wire [                           1:0] info_write;
+  wire [                    ADDR_W-1:0] fv_addr;
+  wire [                          63:0] fv_word;
+  wire [                    ADDR_W-1:0] res_addr;
+  wire [                          63:0] res_word;
+  wire [                          63:0] info_word;
+  wire [                           1:0] score_pair;
+  wire [              `CRS_SCORE_W-1:0] score_low;
+  wire [              `CRS_SCORE_W-1:0] score_high;
+  wire [                           2:0] score_low_index;
+  wire [                           2:0] score_high_index;
 
-  wire                                 read_issue;
-  wire                                 rsp_valid;
-  wire [                         63:0] rsp_data;
-  wire                                 rsp_ue;
-  wire                                 scan_last_rsp;
-  wire                                 issue_left;
-  wire                                 scan_rsp_ue;
-  wire                                 pop;
-  wire [                          2:0] credit_used;
-  wire                                 fv_hold_ue;
-  wire                                 res_hold_ue;
-  reg                                  res_fail;
-  wire                                 pop_ue;
-  wire [                   ADDR_W-1:0] pop_index;
+  wire                                  read_issue;
+  wire                                  rsp_valid;
+  wire [                          63:0] rsp_data;
+  wire                                  rsp_ue;
+  wire                                  scan_last_rsp;
+  wire                                  issue_left;
+  wire                                  scan_rsp_ue;
+  wire                                  pop;
+  wire [                           2:0] credit_used;
+  wire                                  fv_check;
+  wire [                          47:0] fv_held;
+  wire [                           2:0] fv_held_ce;
+  wire [                           2:0] fv_held_ue;
+  wire                                  fv_hold_ue;
+  wire                                  res_hold_ue;
+  wire                                  res_load;
+  wire                                  res_check;
+  reg  [                           1:0] res_check_ce;
+  reg  [                           1:0] res_check_ue;
+  wire [                          11:0] res_head;
+  wire [                          11:0] res_head_fixed;
+  wire                                  res_head_ce;
+  wire                                  res_head_ue;
+  wire [              `CRS_SCORE_W-1:0] margin_fixed;
+  wire                                  margin_ce;
+  wire                                  margin_ue;
+  wire [              `CRS_SCORE_W-1:0] score_low_fixed;
+  wire                                  score_low_ce;
+  wire                                  score_low_ue;
+  wire [              `CRS_SCORE_W-1:0] score_high_fixed;
+  wire                                  score_high_ce;
+  wire                                  score_high_ue;
+  wire [`CRS_CLASSES*FIELD_CHECK_W-1:0] res_scores_check;
+  wire [                          63:0] pop_data;
+  wire [                    ADDR_W-1:0] pop_index;
+  wire                                  pop_ce;
+  wire                                  pop_ue;
+  wire                                  pop_found_ue;
+  // verilator lint_off UNUSEDSIGNAL
+  // the encoders pass the data through, only their check bits are kept
+  wire [                          21:0] fv_code;
+  wire [                          17:0] res_head_code;
+  wire [              `CRS_SCORE_W+5:0] margin_code;
+  wire [              `CRS_SCORE_W+5:0] score_low_code;
+  wire [              `CRS_SCORE_W+5:0] score_high_code;
+  wire [             SKID_CHECK_W+68:0] rsp_code;
+  wire [           FIELD_CHECK_W*3-1:0] fv_syndrome;
+  wire [                           5:0] res_head_syndrome;
+  wire [                           5:0] margin_syndrome;
+  wire [                           5:0] score_low_syndrome;
+  wire [                           5:0] score_high_syndrome;
+  wire [              SKID_CHECK_W-1:0] pop_syndrome;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign init_busy = |slot_init_busy;
 
   // feature words
+  crs_secded_enc #(
+      .DATA_W(16)
+  ) u_fv_enc (
+      .data(fv_data),
+      .code(fv_code)
+  );
+
   always @(posedge clk) begin
     if (fv_valid && fv_index[1:0] != 2'd3) begin
       fv_word_reg[16*fv_index[1:0]+:16] <= fv_data;
-      fv_parity_reg[fv_index[1:0]] <= ^fv_data;
+      fv_check_reg[FIELD_CHECK_W*fv_index[1:0]+:FIELD_CHECK_W] <= fv_code[21:16];
     end
   end
 
-  assign fv_hold_ue = fv_valid && (fv_index[1:0] == 2'd3) &&
-      ((^fv_word_reg[15:0] != fv_parity_reg[0]) || (^fv_word_reg[31:16] != fv_parity_reg[1]) ||
-       (^fv_word_reg[47:32] != fv_parity_reg[2]));
+  genvar feature;
+  generate
+    for (feature = 0; feature < 3; feature = feature + 1) begin : g_fv_dec
+      crs_secded_dec #(
+          .DATA_W(16)
+      ) u_dec (
+          .code({fv_check_reg[FIELD_CHECK_W*feature+:FIELD_CHECK_W], fv_word_reg[16*feature+:16]}),
+          .data(fv_held[16*feature+:16]),
+          .ce(fv_held_ce[feature]),
+          .ue(fv_held_ue[feature]),
+          .syndrome(fv_syndrome[FIELD_CHECK_W*feature+:FIELD_CHECK_W])
+      );
+    end
+  endgenerate
+
+  // the three held features are checked when the fourth writes the word
+  assign fv_check = fv_valid && (fv_index[1:0] == 2'd3);
+  assign fv_hold_ue = fv_check && (|fv_held_ue);
+  assign fv_found_ue = fv_hold_ue;
+  assign fv_found_ce = fv_check && (|fv_held_ce) && !(|fv_held_ue);
 
   assign fv_addr = WORD_FEATURES + {1'b0, fv_index[5:2]};
-  assign fv_word = {fv_data, fv_word_reg};
+  assign fv_word = {fv_data, fv_held};
 
   // result words
+  assign res_load = res_valid && !res_hold_valid_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       res_hold_valid_reg <= 1'b0;
       res_hold_slot_reg  <= 1'b0;
       res_hold_step_reg  <= 3'd0;
-    end else if (res_valid && !res_hold_valid_reg) begin
+    end else if (res_load) begin
       res_hold_valid_reg <= 1'b1;
       res_hold_slot_reg  <= res_slot;
       res_hold_step_reg  <= 3'd0;
@@ -182,21 +257,149 @@ module crs_desc_buf (
     end
   end
 
-  always @(posedge clk) begin
-    if (res_valid && !res_hold_valid_reg) begin
-      res_hold_class_reg  <= res_class;
-      res_hold_margin_reg <= res_margin;
-      res_hold_scores_reg <= res_scores;
-      res_hold_flags_reg  <= res_flags;
-      res_hold_parity_reg <= {^res_margin, ^{res_class, res_flags}};
+  assign score_pair = res_hold_step_reg[1:0] - 2'd2;
+  assign score_low_index = {score_pair, 1'b0};
+  assign score_high_index = {score_pair, 1'b1};
+  assign score_low = res_hold_scores_reg[`CRS_SCORE_W*score_low_index+:`CRS_SCORE_W];
+  assign score_high = res_hold_scores_reg[`CRS_SCORE_W*score_high_index+:`CRS_SCORE_W];
+  assign res_head = {res_hold_flags_reg, res_hold_class_reg};
+
+  crs_secded_dec #(
+      .DATA_W(12)
+  ) u_head_dec (
+      .code({res_hold_check_reg[5:0], res_head}),
+      .data(res_head_fixed),
+      .ce(res_head_ce),
+      .ue(res_head_ue),
+      .syndrome(res_head_syndrome)
+  );
+
+  crs_secded_dec #(
+      .DATA_W(`CRS_SCORE_W)
+  ) u_margin_dec (
+      .code({res_hold_check_reg[11:6], res_hold_margin_reg}),
+      .data(margin_fixed),
+      .ce(margin_ce),
+      .ue(margin_ue),
+      .syndrome(margin_syndrome)
+  );
+
+  crs_secded_dec #(
+      .DATA_W(`CRS_SCORE_W)
+  ) u_score_low_dec (
+      .code({res_hold_score_check_reg[FIELD_CHECK_W*score_low_index+:FIELD_CHECK_W], score_low}),
+      .data(score_low_fixed),
+      .ce(score_low_ce),
+      .ue(score_low_ue),
+      .syndrome(score_low_syndrome)
+  );
+
+  crs_secded_dec #(
+      .DATA_W(`CRS_SCORE_W)
+  ) u_score_high_dec (
+      .code({res_hold_score_check_reg[FIELD_CHECK_W*score_high_index+:FIELD_CHECK_W], score_high}),
+      .data(score_high_fixed),
+      .ce(score_high_ce),
+      .ue(score_high_ue),
+      .syndrome(score_high_syndrome)
+  );
+
+  // one encoder per field serves both the load and the write-back of a corrected field, which
+  // never meet because a result is only loaded while none is held
+  crs_secded_enc #(
+      .DATA_W(12)
+  ) u_head_enc (
+      .data(res_hold_valid_reg ? res_head_fixed : {res_flags, res_class}),
+      .code(res_head_code)
+  );
+
+  crs_secded_enc #(
+      .DATA_W(`CRS_SCORE_W)
+  ) u_margin_enc (
+      .data(res_hold_valid_reg ? margin_fixed : res_margin),
+      .code(margin_code)
+  );
+
+  crs_secded_enc #(
+      .DATA_W(`CRS_SCORE_W)
+  ) u_score_low_enc (
+      .data(score_low_fixed),
+      .code(score_low_code)
+  );
+
+  crs_secded_enc #(
+      .DATA_W(`CRS_SCORE_W)
+  ) u_score_high_enc (
+      .data(score_high_fixed),
+      .code(score_high_code)
+  );
+
+  genvar score;
+  generate
+    for (score = 0; score < `CRS_CLASSES; score = score + 1) begin : g_score_enc
+      // verilator lint_off UNUSEDSIGNAL
+      wire [`CRS_SCORE_W+5:0] code;
+      // verilator lint_on UNUSEDSIGNAL
+      crs_secded_enc #(
+          .DATA_W(`CRS_SCORE_W)
+      ) u_enc (
+          .data(res_scores[`CRS_SCORE_W*score+:`CRS_SCORE_W]),
+          .code(code)
+      );
+      assign res_scores_check[FIELD_CHECK_W*score+:FIELD_CHECK_W] =
+          code[`CRS_SCORE_W+:FIELD_CHECK_W];
     end
+  endgenerate
+
+  // only the fields that the step writes are checked, class and flags or the low score in bit 0
+  always @(*) begin
+    case (res_hold_step_reg)
+      3'd0: begin
+        res_check_ce = {1'b0, res_head_ce};
+        res_check_ue = {1'b0, res_head_ue};
+      end
+      3'd1: begin
+        res_check_ce = {margin_ce, res_head_ce};
+        res_check_ue = {margin_ue, res_head_ue};
+      end
+      default: begin
+        res_check_ce = {score_high_ce, score_low_ce};
+        res_check_ue = {score_high_ue, score_low_ue};
+      end
+    endcase
   end
 
-  always @(posedge clk) begin : score_parity
-    integer class_index;
-    if (res_valid && !res_hold_valid_reg) begin
-      for (class_index = 0; class_index < `CRS_CLASSES; class_index = class_index + 1)
-      res_hold_score_parity_reg[class_index] <= ^res_scores[`CRS_SCORE_W*class_index+:`CRS_SCORE_W];
+  assign res_check = |res_write;
+
+  // A field that a write corrected is written back with new check bits, so that the next write
+  // of it finds it clean and the upset counts once. An uncorrectable field is left as it is.
+  always @(posedge clk) begin
+    if (res_load) begin
+      res_hold_class_reg <= res_class;
+      res_hold_margin_reg <= res_margin;
+      res_hold_scores_reg <= res_scores;
+      res_hold_flags_reg <= res_flags;
+      res_hold_check_reg <= {margin_code[`CRS_SCORE_W+:6], res_head_code[17:12]};
+      res_hold_score_check_reg <= res_scores_check;
+    end else if (res_check) begin
+      if (res_hold_step_reg <= 3'd1 && res_head_ce) begin
+        {res_hold_flags_reg, res_hold_class_reg} <= res_head_fixed;
+        res_hold_check_reg[5:0] <= res_head_code[17:12];
+      end
+      if (res_hold_step_reg == 3'd1 && margin_ce) begin
+        res_hold_margin_reg <= margin_fixed;
+        res_hold_check_reg[11:6] <= margin_code[`CRS_SCORE_W+:6];
+      end
+      if (res_hold_step_reg >= 3'd2 && score_low_ce) begin
+        res_hold_scores_reg[`CRS_SCORE_W*score_low_index+:`CRS_SCORE_W] <= score_low_fixed;
+        res_hold_score_check_reg[FIELD_CHECK_W*score_low_index+:FIELD_CHECK_W] <=
+            score_low_code[`CRS_SCORE_W+:6];
+      end
+      if (res_hold_step_reg >= 3'd2 && score_high_ce) begin
+        res_hold_scores_reg[`CRS_SCORE_W*score_high_index+:`CRS_SCORE_W] <= score_high_fixed;
+        res_hold_score_check_reg[FIELD_CHECK_W*score_high_index+:FIELD_CHECK_W] <=
+            score_high_code[`CRS_SCORE_W+:6];
+      end
     end
   end
 
@@ -204,45 +407,30 @@ module crs_desc_buf (
   assign res_stored = (|res_write) && (res_hold_step_reg == RES_STEPS - 3'd1);
   assign res_stored_slot = res_hold_slot_reg;
 
-  assign score_pair = res_hold_step_reg[1:0] - 2'd2;
-  assign score_low = res_hold_scores_reg[2*`CRS_SCORE_W*score_pair+:`CRS_SCORE_W];
-  assign score_high = res_hold_scores_reg[2*`CRS_SCORE_W*score_pair+`CRS_SCORE_W+:`CRS_SCORE_W];
-
-  // only the fields that the step writes are checked
-  always @(*) begin
-    case (res_hold_step_reg)
-      3'd0: res_fail = (^{res_hold_class_reg, res_hold_flags_reg} != res_hold_parity_reg[0]);
-      3'd1:
-      res_fail = (^{res_hold_class_reg, res_hold_flags_reg} != res_hold_parity_reg[0]) ||
-          (^res_hold_margin_reg != res_hold_parity_reg[1]);
-      default:
-      res_fail = (^score_low != res_hold_score_parity_reg[2*score_pair]) ||
-          (^score_high != res_hold_score_parity_reg[2*score_pair+1]);
-    endcase
-  end
-
-  assign res_hold_ue = (|res_write) && res_fail;
+  assign res_hold_ue = res_check && (|res_check_ue);
 
   always @(posedge clk) begin
     if (!rst_n) res_counted_reg <= 1'b0;
-    else if (res_valid && !res_hold_valid_reg) res_counted_reg <= 1'b0;
+    else if (res_load) res_counted_reg <= 1'b0;
     else if (res_hold_ue) res_counted_reg <= 1'b1;
   end
 
-  assign fv_bad = fv_hold_ue;
-  assign res_bad = res_hold_ue && !res_counted_reg;
-  assign res_bad_word = res_addr;
+  // Each field in error counts, so that two upsets found by one write count twice. A write that
+  // finds an uncorrectable field already counted still counts a corrected one.
+  assign res_found_ue = {2{res_check && !res_counted_reg}} & res_check_ue;
+  assign res_found_ce = {2{res_check}} & res_check_ce;
+  assign res_found_word = res_addr;
   assign hold_ue = ({2{fv_hold_ue}} & (2'b01 << fv_slot)) |
       ({2{res_hold_ue}} & (2'b01 << res_hold_slot_reg));
 
   assign res_addr = (res_hold_step_reg == 3'd0) ? WORD_FLAGS :
                     (res_hold_step_reg == 3'd1) ? WORD_CLASS :
                     WORD_SCORES + {3'd0, score_pair};
-  assign res_word = (res_hold_step_reg == 3'd0) ? {40'd0, res_hold_flags_reg, 16'd0} :
+  assign res_word = (res_hold_step_reg == 3'd0) ? {40'd0, res_head_fixed[11:4], 16'd0} :
                     (res_hold_step_reg == 3'd1) ?
-                    {16'd0, res_hold_margin_reg, 4'd0, res_hold_class_reg, 16'd0} :
-                    {{(32 - `CRS_SCORE_W) {score_high[`CRS_SCORE_W-1]}}, score_high,
-                     {(32 - `CRS_SCORE_W) {score_low[`CRS_SCORE_W-1]}}, score_low};
+                    {16'd0, margin_fixed, 4'd0, res_head_fixed[3:0], 16'd0} :
+                    {{(32 - `CRS_SCORE_W) {score_high_fixed[`CRS_SCORE_W-1]}}, score_high_fixed,
+                     {(32 - `CRS_SCORE_W) {score_low_fixed[`CRS_SCORE_W-1]}}, score_low_fixed};
 
   assign info_word = {info_length, info_start};
 
@@ -280,7 +468,9 @@ module crs_desc_buf (
           .scrub_wrap(slot_scrub_wrap[slot]),
           .err_valid(err_valid[slot]),
           .err_ue(err_ue[slot]),
-          .err_addr(err_addr[ADDR_W*slot+:ADDR_W])
+          .err_addr(err_addr[ADDR_W*slot+:ADDR_W]),
+          .err_drop(err_drop[slot]),
+          .err_drop_ue(err_drop_ue[slot])
       );
     end
   endgenerate
@@ -352,13 +542,27 @@ module crs_desc_buf (
   // stream skid buffer
   wire stream_rsp = rsp_valid && (send_state_reg == SEND_STREAM);
 
-  // A word that fails its parity in the skid buffer is reported as it leaves, like a word that
-  // the memory found uncorrectable while streaming. Its index may be the flipped bit, so every
-  // index counts.
-  assign pop_index = skid_index[skid_head_reg];
-  assign pop_ue = pop && (^{pop_index, skid_data[skid_head_reg]} != skid_parity[skid_head_reg]);
-  assign skid_bad = pop_ue;
-  assign stream_ue = (stream_rsp && rsp_ue && WORDS_USED[rsp_index_reg]) || pop_ue;
+  // The head entry is checked as it leaves and leaves corrected. An uncorrectable entry is
+  // reported like a word that the memory found uncorrectable while streaming, whatever its index,
+  // because the index may hold the flipped bits.
+  crs_secded_dec #(
+      .DATA_W(64 + ADDR_W)
+  ) u_skid_dec (
+      .code({
+        skid_check[SKID_CHECK_W*skid_head_reg+:SKID_CHECK_W],
+        skid_index[skid_head_reg],
+        skid_data[skid_head_reg]
+      }),
+      .data({pop_index, pop_data}),
+      .ce(pop_ce),
+      .ue(pop_ue),
+      .syndrome(pop_syndrome)
+  );
+
+  assign pop_found_ue = pop && pop_ue;
+  assign skid_found_ce = pop && pop_ce;
+  assign skid_found_ue = pop_found_ue;
+  assign stream_ue = (stream_rsp && rsp_ue && WORDS_USED[rsp_index_reg]) || pop_found_ue;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -378,16 +582,23 @@ module crs_desc_buf (
     end
   end
 
+  crs_secded_enc #(
+      .DATA_W(64 + ADDR_W)
+  ) u_skid_enc (
+      .data({rsp_index_reg, rsp_data}),
+      .code(rsp_code)
+  );
+
   always @(posedge clk) begin
     if (stream_rsp) begin
-      skid_data[skid_tail_reg]   <= rsp_data;
-      skid_index[skid_tail_reg]  <= rsp_index_reg;
-      skid_parity[skid_tail_reg] <= ^{rsp_index_reg, rsp_data};
+      skid_data[skid_tail_reg] <= rsp_data;
+      skid_index[skid_tail_reg] <= rsp_index_reg;
+      skid_check[SKID_CHECK_W*skid_tail_reg+:SKID_CHECK_W] <= rsp_code[64+ADDR_W+:SKID_CHECK_W];
     end
   end
 
   assign ds_valid = (skid_count_reg != 3'd0);
-  assign ds_data  = skid_data[skid_head_reg];
+  assign ds_data  = pop_data;
   assign ds_index = pop_index;
 
 endmodule

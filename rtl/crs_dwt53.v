@@ -38,14 +38,10 @@ module crs_dwt53 (
   localparam PAIR_W = 11;
   localparam LEVELS = 5;
 
-  // context words: even input, odd input, last detail, then the level's input queue
+  // context words of levels 1, 2 and 4, and 3 and 5
   localparam WORD1_W = 4 * VAL_W;
   localparam WORD24_W = 5 * VAL_W;
   localparam WORD35_W = 6 * VAL_W;
-  localparam EVEN_LSB = 0;
-  localparam ODD_LSB = VAL_W;
-  localparam DETAIL_LSB = 2 * VAL_W;
-  localparam QUEUE_LSB = 3 * VAL_W;
 
   localparam ENTRY_W = 42;
 
@@ -54,340 +50,321 @@ module crs_dwt53 (
   localparam [5:0] MEM_LEVEL35 = `CRS_MEM_DWT53 + 6'd2;
   localparam [5:0] MEM_OUTQ = `CRS_MEM_DWT53 + 6'd3;
 
-  // level schedule state, the same for every channel
-  reg         [     2*LEVELS-1:0] avail_reg;
-  reg         [PAIR_W*LEVELS-1:0] pairs_reg;
-  reg         [       LEVELS-1:0] done_reg;
-  reg                             epoch_reg;
+  // written flags in groups of eight: 0 and 1 level 1, 2 to 5 levels 2 and 4, 6 to 9 levels 3 and 5
+  localparam FLAGS = 80;
+  localparam GROUPS = FLAGS / 8;
+  localparam FLAG_CHECK = 5;
 
-  reg         [             15:0] written1_reg;
-  reg         [             31:0] written24_reg;
-  reg         [             31:0] written35_reg;
-  // even parity of each group of eight written flags
-  reg         [              1:0] written1_par_reg;
-  reg         [              3:0] written24_par_reg;
-  reg         [              3:0] written35_par_reg;
-  reg                             written_bad;
+  reg         [            15:0] written1_reg;
+  reg         [            31:0] written24_reg;
+  reg         [            31:0] written35_reg;
+  reg         [2*FLAG_CHECK-1:0] written1_check_reg;
+  reg         [4*FLAG_CHECK-1:0] written24_check_reg;
+  reg         [4*FLAG_CHECK-1:0] written35_check_reg;
+  wire        [       FLAGS-1:0] written;
+  wire        [            15:0] written1;
+  wire        [            31:0] written24;
+  wire        [            31:0] written35;
+  wire        [      GROUPS-1:0] group_ce;
+  wire        [      GROUPS-1:0] group_ue;
+  wire                           written_ue;
 
   // stage 0
-  wire                            level_step;
-  wire        [              2:0] level_index;
-  wire        [              2:0] push_index;
-  reg         [              1:0] avail_now;
-  wire        [              2:0] avail_eff;
-  reg         [       PAIR_W-1:0] pairs_now;
-  reg                             done_now;
-  wire        [       PAIR_W-1:0] half_len;
-  wire                            consume;
-  wire                            finish;
-  wire                            out;
-  wire                            push;
-  reg         [              1:0] push_pos;
-  wire                            store;
-  wire                            step_active;
-  wire                            epoch_next;
-  wire                            frame_end;
+  wire        [      PAIR_W-1:0] pairs_now;
+  wire                           finish;
+  wire                           out;
+  wire        [             1:0] push_pos;
+  wire                           epoch_next;
 
-  wire                            use1;
-  wire                            use24;
-  wire                            use35;
-  wire                            write1;
-  wire                            write24;
-  wire                            write35;
-  wire        [              3:0] addr1;
-  wire        [              4:0] addr24;
-  wire        [              4:0] addr35;
-  wire                            read1;
-  wire                            read24;
-  wire                            read35;
+  wire                           use1;
+  wire                           use24;
+  wire                           use35;
+  wire                           write1;
+  wire                           write24;
+  wire                           write35;
+  wire        [             3:0] addr1;
+  wire        [             4:0] addr24;
+  wire        [             4:0] addr35;
+  wire                           read1;
+  wire                           read24;
+  wire                           read35;
 
   // stage 1 and 2 pipeline
-  reg                             s1_valid_reg;
-  reg                             s2_valid_reg;
-  reg         [              2:0] s1_level_reg;
-  reg         [              2:0] s2_level_reg;
-  reg         [              3:0] s1_channel_reg;
-  reg         [              3:0] s2_channel_reg;
-  reg         [             13:0] s1_sample_reg;
-  reg         [             13:0] s2_sample_reg;
-  reg                             s1_finish_reg;
-  reg                             s2_finish_reg;
-  reg                             s1_out_reg;
-  reg                             s2_out_reg;
-  reg                             s1_pair1_reg;
-  reg                             s2_pair1_reg;
-  reg         [              1:0] s1_push_pos_reg;
-  reg         [              1:0] s2_push_pos_reg;
-  reg                             s1_last_reg;
-  reg                             s2_last_reg;
-  reg                             s1_first_reg;
-  reg                             s2_first_reg;
-  reg                             s1_epoch_reg;
-  reg                             s2_epoch_reg;
-  reg                             s1_ue_reg;
-  reg                             s2_ue_reg;
-  reg         [              2:0] s1_write_reg;
-  reg         [              2:0] s2_write_reg;
-  reg         [              3:0] s1_addr1_reg;
-  reg         [              3:0] s2_addr1_reg;
-  reg         [              4:0] s1_addr24_reg;
-  reg         [              4:0] s2_addr24_reg;
-  reg         [              4:0] s1_addr35_reg;
-  reg         [              4:0] s2_addr35_reg;
+  reg                            s1_valid_reg;
+  reg                            s2_valid_reg;
+  reg         [             2:0] s1_level_reg;
+  reg         [             2:0] s2_level_reg;
+  reg                            s2_level1_reg;
+  reg                            s2_step24_reg;
+  reg                            s2_step35_reg;
+  reg                            s2_push24_reg;
+  reg         [             3:0] s1_channel_reg;
+  reg         [             3:0] s2_channel_reg;
+  reg         [            13:0] s1_sample_reg;
+  reg         [            13:0] s2_sample_reg;
+  reg                            s1_finish_reg;
+  reg                            s2_finish_reg;
+  reg                            s1_out_reg;
+  reg                            s2_out_reg;
+  reg                            s1_pair1_reg;
+  reg                            s2_pair1_reg;
+  reg         [             1:0] s1_push_pos_reg;
+  reg         [             1:0] s2_push_pos_reg;
+  reg                            s1_last_reg;
+  reg                            s2_last_reg;
+  reg                            s1_first_reg;
+  reg                            s2_first_reg;
+  reg                            s1_epoch_reg;
+  reg                            s2_epoch_reg;
+  reg                            s1_ue_reg;
+  reg                            s2_ue_reg;
+  reg         [             2:0] s1_write_reg;
+  reg         [             2:0] s2_write_reg;
+  reg         [             3:0] s1_addr1_reg;
+  reg         [             3:0] s2_addr1_reg;
+  reg         [             4:0] s1_addr24_reg;
+  reg         [             4:0] s2_addr24_reg;
+  reg         [             4:0] s1_addr35_reg;
+  reg         [             4:0] s2_addr35_reg;
 
   // stage 3
-  reg                             s3_valid_reg;
-  reg                             s3_first_reg;
-  reg                             s3_epoch_reg;
-  reg                             s3_ue_reg;
-  reg                             s3_out_reg;
-  reg         [              2:0] s3_write_reg;
-  reg         [              3:0] s3_addr1_reg;
-  reg         [              4:0] s3_addr24_reg;
-  reg         [              4:0] s3_addr35_reg;
-  reg         [      WORD1_W-1:0] s3_word1_reg;
-  reg         [     WORD24_W-1:0] s3_word24_reg;
-  reg         [     WORD35_W-1:0] s3_word35_reg;
-  reg         [              3:0] s3_channel_reg;
-  reg         [              2:0] s3_band_reg;
-  reg         [        VAL_W-1:0] s3_detail_reg;
-  reg         [        VAL_W-1:0] s3_low_reg;
-  reg                             s3_last_reg;
-  reg                             first_pending_reg;
-  reg                             ue_event_reg;
+  reg                            s3_valid_reg;
+  reg                            s3_first_reg;
+  reg                            s3_epoch_reg;
+  reg                            s3_ue_reg;
+  reg                            s3_out_reg;
+  reg         [             2:0] s3_write_reg;
+  reg         [             3:0] s3_addr1_reg;
+  reg         [             4:0] s3_addr24_reg;
+  reg         [             4:0] s3_addr35_reg;
+  reg         [     WORD1_W-1:0] s3_word1_reg;
+  reg         [    WORD24_W-1:0] s3_word24_reg;
+  reg         [    WORD35_W-1:0] s3_word35_reg;
+  reg         [             3:0] s3_channel_reg;
+  reg         [             2:0] s3_band_reg;
+  reg         [       VAL_W-1:0] s3_detail_reg;
+  reg         [       VAL_W-1:0] s3_low_reg;
+  reg                            s3_last_reg;
+  reg                            first_pending_reg;
+  reg                            ue_event_reg;
 
   // array responses
-  wire        [              2:0] mem_init_busy;
-  wire                            rsp1_valid;
-  wire                            rsp24_valid;
-  wire                            rsp35_valid;
-  wire        [      WORD1_W-1:0] rsp1_data;
-  wire        [     WORD24_W-1:0] rsp24_data;
-  wire        [     WORD35_W-1:0] rsp35_data;
+  wire        [             2:0] mem_init_busy;
+  wire                           rsp1_valid;
+  wire                           rsp24_valid;
+  wire                           rsp35_valid;
+  wire        [     WORD1_W-1:0] rsp1_data;
+  wire        [    WORD24_W-1:0] rsp24_data;
+  wire        [    WORD35_W-1:0] rsp35_data;
   // verilator lint_off UNUSEDSIGNAL
   // corrections need no action here, the error port reports them
-  wire        [              2:0] rsp_ce;
+  wire        [             2:0] rsp_ce;
   // verilator lint_on UNUSEDSIGNAL
-  wire        [              2:0] rsp_ue;
+  wire        [             2:0] rsp_ue;
   // verilator lint_off UNUSEDSIGNAL
   // the sweep of a flop array is not reported
-  wire        [              2:0] scrub_wrap;
+  wire        [             2:0] scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
   wire        [              3:0] report_valid;
   wire        [              3:0] report_ue;
+  wire        [              3:0] drop_valid;
+  wire        [              3:0] drop_ue;
   wire        [              3:0] report_addr1;
   wire        [              4:0] report_addr24;
   wire        [              4:0] report_addr35;
   wire        [              4:0] report_addr_outq;
   wire                            outq_init_busy;
+  wire                            queue_lost;
 
   // stage 2 datapath
-  wire        [      WORD1_W-1:0] word1;
-  wire        [     WORD24_W-1:0] word24;
-  wire        [     WORD35_W-1:0] word35;
-  wire        [     WORD35_W-1:0] step_word;
-  wire        [     WORD35_W-1:0] push_word;
-  wire signed [        VAL_W-1:0] even;
-  wire signed [        VAL_W-1:0] odd;
-  wire signed [        VAL_W-1:0] detail_prev;
-  wire signed [        VAL_W-1:0] queue0;
-  wire signed [        VAL_W-1:0] queue1;
-  wire signed [        VAL_W-1:0] queue2;
-  wire signed [        VAL_W-1:0] sample_ext;
-  wire signed [        VAL_W+1:0] even_sum;
-  wire signed [        VAL_W+1:0] even_wide;
-  wire signed [        VAL_W+1:0] odd_wide;
-  wire signed [        VAL_W+1:0] right_wide;
+  wire        [     WORD1_W-1:0] word1;
+  wire        [    WORD24_W-1:0] word24;
+  wire        [    WORD35_W-1:0] word35;
   // verilator lint_off UNUSEDSIGNAL
   // the top bits only show an overflow, which the bound checker watches
-  wire signed [        VAL_W+1:0] detail_wide;
+  wire signed [       VAL_W+1:0] detail_wide;
   // verilator lint_on UNUSEDSIGNAL
-  wire signed [        VAL_W-1:0] detail;
-  wire signed [        VAL_W-1:0] detail_left;
-  wire signed [        VAL_W+1:0] update_sum;
+  wire signed [       VAL_W-1:0] detail;
   // verilator lint_off UNUSEDSIGNAL
   // the top bits only show an overflow, which the bound checker watches
-  wire signed [        VAL_W+1:0] low_wide;
+  wire signed [       VAL_W+1:0] low_wide;
   // verilator lint_on UNUSEDSIGNAL
-  wire signed [        VAL_W-1:0] low;
-  wire        [     WORD35_W-1:0] step_next;
-  wire        [     WORD35_W-1:0] push_next;
-  wire        [      WORD1_W-1:0] store_next;
-  wire                            s2_rsp_ue;
-  wire                            s3_event_ue;
+  wire signed [       VAL_W-1:0] low;
+  wire        [    WORD35_W-1:0] step_next;
+  wire        [    WORD35_W-1:0] push_next;
+  wire        [     WORD1_W-1:0] store_next;
+  wire                           s2_rsp_ue;
+  wire                           s3_event_ue;
 
-  wire                            entry_valid;
-  wire        [      ENTRY_W-1:0] entry;
+  wire                           entry_valid;
+  wire        [     ENTRY_W-1:0] entry;
 
-  // step of the slot's level
-  assign level_step  = (slot_level != 3'd0);
-  // indices stay inside the five levels for every slot level, the unused cases are gated later
-  assign level_index = level_step ? slot_level - 3'd1 : 3'd0;
-  assign push_index  = (slot_level == 3'd5 || !level_step) ? 3'd4 : slot_level;
-
-  always @(*) begin : level_select
-    integer level;
-    avail_now = 2'd0;
-    pairs_now = {PAIR_W{1'b0}};
-    done_now  = 1'b0;
-    push_pos  = 2'd0;
-    for (level = 0; level < LEVELS; level = level + 1) begin
-      if (level_index == level[2:0]) begin
-        avail_now = avail_reg[level*2+:2];
-        pairs_now = pairs_reg[level*PAIR_W+:PAIR_W];
-        done_now  = done_reg[level];
-      end
-      if (push_index == level[2:0]) push_pos = avail_reg[level*2+:2];
-    end
-  end
-
-  assign avail_eff = {1'b0, avail_now} + {2'b00, (slot_level == 3'd1) & slot_has_sample};
-  assign half_len = slot_w[11:1] >> level_index;
-  assign consume = slot_valid & level_step & (avail_eff >= 3'd2);
-  assign finish = slot_valid & level_step & ~consume & (pairs_now == half_len) & ~done_now;
-  assign out = (consume & (pairs_now != {PAIR_W{1'b0}})) | finish;
-  assign step_active = consume | finish;
-  assign push = out & (slot_level != 3'd5);
-  assign store = slot_valid & slot_has_sample & (slot_level != 3'd1);
-  assign frame_end = slot_valid & (slot_channel == 4'd15);
-  assign epoch_next = epoch_reg ^ (slot_valid & slot_first);
-
-  // level 1 in its own array, levels 2 and 4 share one and levels 3 and 5 another
-  assign addr1 = slot_channel;
-  assign addr24 = {(slot_level == 3'd3) | (slot_level == 3'd4), slot_channel};
-  assign addr35 = {(slot_level == 3'd4) | (slot_level == 3'd5), slot_channel};
-  assign use1 = ((slot_level == 3'd1) & step_active) | store;
-  assign use24 = (((slot_level == 3'd2) | (slot_level == 3'd4)) & step_active) |
-      (((slot_level == 3'd1) | (slot_level == 3'd3)) & push);
-  assign use35 = (((slot_level == 3'd3) | (slot_level == 3'd5)) & step_active) |
-      (((slot_level == 3'd2) | (slot_level == 3'd4)) & push);
-  assign write1 = ((slot_level == 3'd1) & consume) | store;
-  assign write24 = (((slot_level == 3'd2) | (slot_level == 3'd4)) & consume) |
-      (((slot_level == 3'd1) | (slot_level == 3'd3)) & push);
-  assign write35 = (((slot_level == 3'd3) | (slot_level == 3'd5)) & consume) |
-      (((slot_level == 3'd2) | (slot_level == 3'd4)) & push);
+  // level schedule and the context words of each step
+  crs_dwt53_levels #(
+      .PAIR_W(PAIR_W),
+      .LEVELS(LEVELS)
+  ) u_levels (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_valid(slot_valid),
+      .slot_channel(slot_channel),
+      .slot_level(slot_level),
+      .slot_has_sample(slot_has_sample),
+      .slot_first(slot_first),
+      .slot_w(slot_w[11:1]),
+      .pairs_now(pairs_now),
+      .finish(finish),
+      .out(out),
+      .push_pos(push_pos),
+      .epoch_next(epoch_next),
+      .use1(use1),
+      .use24(use24),
+      .use35(use35),
+      .write1(write1),
+      .write24(write24),
+      .write35(write35),
+      .addr1(addr1),
+      .addr24(addr24),
+      .addr35(addr35)
+  );
 
   // a word not written since the event started reads as zero, so it is not read at all
-  assign read1 = use1 & ~slot_first & written1_reg[addr1];
-  assign read24 = use24 & ~slot_first & written24_reg[addr24];
-  assign read35 = use35 & ~slot_first & written35_reg[addr35];
+  assign read1  = use1 & ~slot_first & written1[addr1];
+  assign read24 = use24 & ~slot_first & written24[addr24];
+  assign read35 = use35 & ~slot_first & written35[addr35];
 
-  // level schedule update at the end of each frame
+  // written flags
+  wire flag_set_ok = s3_valid_reg & (s3_epoch_reg == epoch_next);
+  wire [15:0] set1 = {15'd0, flag_set_ok & s3_write_reg[0]} << s3_addr1_reg;
+  wire [31:0] set24 = {31'd0, flag_set_ok & s3_write_reg[1]} << s3_addr24_reg;
+  wire [31:0] set35 = {31'd0, flag_set_ok & s3_write_reg[2]} << s3_addr35_reg;
+  wire [FLAGS-1:0] flag_set = {set35, set24, set1};
+  wire [FLAGS-1:0] flags_stored = {written35_reg, written24_reg, written1_reg};
+  wire [GROUPS*FLAG_CHECK-1:0] checks_stored = {
+    written35_check_reg, written24_check_reg, written1_check_reg
+  };
+  wire flags_checked = slot_valid & ~slot_first;
+  wire [GROUPS-1:0] group_fix = group_ce & {GROUPS{flags_checked}};
+  wire [FLAGS-1:0] flags_next;
+  wire [GROUPS*FLAG_CHECK-1:0] checks_next;
+
+  // A group is written back clean after a check corrects it. A flag set elsewhere keeps the
+  // syndrome, so that an upset is left to the next check instead of being encoded in the flags.
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_written
+      wire [           7:0] stored = flags_stored[group*8+:8];
+      wire [FLAG_CHECK-1:0] stored_check = checks_stored[group*FLAG_CHECK+:FLAG_CHECK];
+      wire [           7:0] set = flag_set[group*8+:8];
+      wire [           7:0] fixed;
+      // verilator lint_off UNUSEDSIGNAL
+      // only the check bits of the encoded words are used
+      wire [FLAG_CHECK-1:0] syndrome;
+      wire [FLAG_CHECK+7:0] fresh_code;
+      wire [FLAG_CHECK+7:0] delta_code;
+      // verilator lint_on UNUSEDSIGNAL
+
+      crs_secded_dec #(
+          .DATA_W(8)
+      ) u_dec (
+          .code({stored_check, stored}),
+          .data(fixed),
+          .ce(group_ce[group]),
+          .ue(group_ue[group]),
+          .syndrome(syndrome)
+      );
+
+      crs_secded_enc #(
+          .DATA_W(8)
+      ) u_fresh (
+          .data(fixed | set),
+          .code(fresh_code)
+      );
+
+      crs_secded_enc #(
+          .DATA_W(8)
+      ) u_delta (
+          .data(set & ~fixed),
+          .code(delta_code)
+      );
+
+      assign written[group*8+:8] = fixed;
+      assign flags_next[group*8+:8] = group_fix[group] ? fixed | set : stored | set;
+      assign checks_next[group*FLAG_CHECK+:FLAG_CHECK] = group_fix[group] ?
+          fresh_code[8+:FLAG_CHECK] : stored_check ^ delta_code[8+:FLAG_CHECK];
+    end
+  endgenerate
+
+  assign written1   = written[15:0];
+  assign written24  = written[47:16];
+  assign written35  = written[79:48];
+  assign written_ue = |group_ue;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
-      avail_reg <= {2 * LEVELS{1'b0}};
-      pairs_reg <= {PAIR_W * LEVELS{1'b0}};
-      done_reg  <= {LEVELS{1'b0}};
-      epoch_reg <= 1'b0;
+    if (!rst_n || (slot_valid && slot_first)) begin
+      written1_reg        <= 16'd0;
+      written24_reg       <= 32'd0;
+      written35_reg       <= 32'd0;
+      written1_check_reg  <= {2 * FLAG_CHECK{1'b0}};
+      written24_check_reg <= {4 * FLAG_CHECK{1'b0}};
+      written35_check_reg <= {4 * FLAG_CHECK{1'b0}};
     end else begin
-      epoch_reg <= epoch_next;
-      if (slot_valid && slot_first) begin
-        avail_reg <= {2 * LEVELS{1'b0}};
-        pairs_reg <= {PAIR_W * LEVELS{1'b0}};
-        done_reg  <= {LEVELS{1'b0}};
-      end
-      if (frame_end) begin : level_update
-        integer level;
-        for (level = 0; level < LEVELS; level = level + 1) begin
-          if (consume && level_index == level[2:0]) begin
-            avail_reg[level*2+:2] <= avail_eff[1:0] - 2'd2;
-            pairs_reg[level*PAIR_W+:PAIR_W] <= pairs_now + 1'b1;
-          end
-          if (finish && level_index == level[2:0]) done_reg[level] <= 1'b1;
-          if (push && push_index == level[2:0]) avail_reg[level*2+:2] <= push_pos + 2'd1;
-        end
-        if (store) avail_reg[1:0] <= avail_reg[1:0] + 2'd1;
-      end
+      {written35_reg, written24_reg, written1_reg} <= flags_next;
+      {written35_check_reg, written24_check_reg, written1_check_reg} <= checks_next;
     end
   end
 
-  // written flags, a flag and its group parity change together
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      written1_reg      <= 16'd0;
-      written24_reg     <= 32'd0;
-      written35_reg     <= 32'd0;
-      written1_par_reg  <= 2'd0;
-      written24_par_reg <= 4'd0;
-      written35_par_reg <= 4'd0;
-    end else begin
-      if (slot_valid && slot_first) begin
-        written1_reg      <= 16'd0;
-        written24_reg     <= 32'd0;
-        written35_reg     <= 32'd0;
-        written1_par_reg  <= 2'd0;
-        written24_par_reg <= 4'd0;
-        written35_par_reg <= 4'd0;
-      end
-      if (s3_valid_reg && s3_epoch_reg == epoch_next) begin
-        if (s3_write_reg[0]) begin
-          written1_reg[s3_addr1_reg] <= 1'b1;
-          written1_par_reg[s3_addr1_reg[3]] <= written1_par_reg[s3_addr1_reg[3]] ^
-              ~written1_reg[s3_addr1_reg];
-        end
-        if (s3_write_reg[1]) begin
-          written24_reg[s3_addr24_reg] <= 1'b1;
-          written24_par_reg[s3_addr24_reg[4:3]] <= written24_par_reg[s3_addr24_reg[4:3]] ^
-              ~written24_reg[s3_addr24_reg];
-        end
-        if (s3_write_reg[2]) begin
-          written35_reg[s3_addr35_reg] <= 1'b1;
-          written35_par_reg[s3_addr35_reg[4:3]] <= written35_par_reg[s3_addr35_reg[4:3]] ^
-              ~written35_reg[s3_addr35_reg];
-        end
-      end
-    end
-  end
+  // Every corrected group is counted. An uncorrectable group is counted once per event, in the
+  // first slot that finds it, because the flags stay wrong until the next event clears them.
+  reg               stage_counted_reg;
+  reg               stage_found_reg;
+  reg               stage_ue_reg;
+  reg  [GROUPS-1:0] stage_ce_reg;
+  reg               stage_extra_reg;
+  reg               stage_lost_reg;
+  reg  [       4:0] stage_group_reg;
+  reg  [       3:0] ue_first;
+  reg  [       3:0] ce_first;
+  reg  [       3:0] stage_cases;
+  wire              stage_new_ue = flags_checked & written_ue & ~stage_counted_reg;
 
-  // an upset in the flags marks the event of the next slot uncorrectable
-  always @(*) begin : written_check
-    integer group;
-    written_bad = 1'b0;
-    for (group = 0; group < 2; group = group + 1) begin
-      written_bad = written_bad | (^written1_reg[group*8+:8] != written1_par_reg[group]);
-    end
-    for (group = 0; group < 4; group = group + 1) begin
-      written_bad = written_bad | (^written24_reg[group*8+:8] != written24_par_reg[group]);
-      written_bad = written_bad | (^written35_reg[group*8+:8] != written35_par_reg[group]);
-    end
-  end
-
-  // A failing flag group is counted once per event, in the first slot that finds it, because
-  // the flags stay wrong until the next event clears them.
-  reg       stage_counted_reg;
-  reg       stage_found_reg;
-  reg [4:0] stage_group_reg;
-  reg [3:0] written_first_bad;
-  wire      stage_found = slot_valid & ~slot_first & written_bad & ~stage_counted_reg;
-
-  // lowest failing group: 0 and 1 level 1, 2 to 5 levels 2 and 4, 6 to 9 levels 3 and 5
+  // lowest group in error of each kind
   always @(*) begin : written_pick
-    integer group;
-    written_first_bad = 4'd0;
-    for (group = 3; group >= 0; group = group - 1) begin
-      if (^written35_reg[group*8+:8] != written35_par_reg[group]) written_first_bad = 4'd6 + group[3:0];
+    integer index;
+    ue_first = 4'd0;
+    ce_first = 4'd0;
+    stage_cases = {3'd0, stage_new_ue};
+    for (index = GROUPS - 1; index >= 0; index = index - 1) begin
+      if (group_ue[index]) ue_first = index[3:0];
+      if (group_ce[index]) ce_first = index[3:0];
     end
-    for (group = 3; group >= 0; group = group - 1) begin
-      if (^written24_reg[group*8+:8] != written24_par_reg[group]) written_first_bad = 4'd2 + group[3:0];
-    end
-    for (group = 1; group >= 0; group = group - 1) begin
-      if (^written1_reg[group*8+:8] != written1_par_reg[group]) written_first_bad = group[3:0];
+    for (index = 0; index < GROUPS; index = index + 1) begin
+      stage_cases = stage_cases + {3'd0, group_fix[index]};
     end
   end
 
+  // of several cases in one cycle one is logged, uncorrectable first, and the rest are lost
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_counted_reg <= 1'b0;
       stage_found_reg   <= 1'b0;
+      stage_ue_reg      <= 1'b0;
+      stage_ce_reg      <= {GROUPS{1'b0}};
+      stage_extra_reg   <= 1'b0;
+      stage_lost_reg    <= 1'b0;
     end else begin
       if (slot_valid && slot_first) stage_counted_reg <= 1'b0;
-      else if (stage_found) stage_counted_reg <= 1'b1;
-      stage_found_reg <= stage_found;
+      else if (stage_new_ue) stage_counted_reg <= 1'b1;
+      stage_found_reg <= stage_new_ue | (|group_fix);
+      stage_ue_reg    <= stage_new_ue;
+      stage_ce_reg    <= group_fix;
+      stage_extra_reg <= (stage_cases > 4'd1);
+      stage_lost_reg  <= stage_extra_reg;
     end
   end
 
   always @(posedge clk) begin
-    stage_group_reg <= {1'b0, written_first_bad};
+    stage_group_reg <= {1'b0, stage_new_ue ? ue_first : ce_first};
   end
 
   // context arrays
@@ -416,7 +393,9 @@ module crs_dwt53 (
       .scrub_wrap(scrub_wrap[0]),
       .err_valid(report_valid[0]),
       .err_ue(report_ue[0]),
-      .err_addr(report_addr1)
+      .err_addr(report_addr1),
+      .err_drop(drop_valid[0]),
+      .err_drop_ue(drop_ue[0])
   );
 
   crs_ram_secded #(
@@ -444,7 +423,9 @@ module crs_dwt53 (
       .scrub_wrap(scrub_wrap[1]),
       .err_valid(report_valid[1]),
       .err_ue(report_ue[1]),
-      .err_addr(report_addr24)
+      .err_addr(report_addr24),
+      .err_drop(drop_valid[1]),
+      .err_drop_ue(drop_ue[1])
   );
 
   crs_ram_secded #(
@@ -472,7 +453,9 @@ module crs_dwt53 (
       .scrub_wrap(scrub_wrap[2]),
       .err_valid(report_valid[2]),
       .err_ue(report_ue[2]),
-      .err_addr(report_addr35)
+      .err_addr(report_addr35),
+      .err_drop(drop_valid[2]),
+      .err_drop_ue(drop_ue[2])
   );
 
   // stage 1 and 2
@@ -497,13 +480,17 @@ module crs_dwt53 (
     s1_last_reg <= slot_last;
     s1_first_reg <= slot_first;
     s1_epoch_reg <= epoch_next;
-    s1_ue_reg <= slot_ue | (~slot_first & written_bad);
+    s1_ue_reg <= slot_ue | (~slot_first & written_ue);
     s1_write_reg <= {write35, write24, write1};
     s1_addr1_reg <= addr1;
     s1_addr24_reg <= addr24;
     s1_addr35_reg <= addr35;
 
     s2_level_reg <= s1_level_reg;
+    s2_level1_reg <= (s1_level_reg == 3'd1);
+    s2_step24_reg <= (s1_level_reg == 3'd2) | (s1_level_reg == 3'd4);
+    s2_step35_reg <= (s1_level_reg == 3'd3) | (s1_level_reg == 3'd5);
+    s2_push24_reg <= (s1_level_reg == 3'd1) | (s1_level_reg == 3'd3);
     s2_channel_reg <= s1_channel_reg;
     s2_sample_reg <= s1_sample_reg;
     s2_finish_reg <= s1_finish_reg;
@@ -526,51 +513,28 @@ module crs_dwt53 (
   assign word35 = rsp35_valid ? rsp35_data : {WORD35_W{1'b0}};
   assign s2_rsp_ue = |rsp_ue;
 
-  assign step_word = (s2_level_reg == 3'd1) ? {{2 * VAL_W{1'b0}}, word1} :
-      ((s2_level_reg == 3'd2) | (s2_level_reg == 3'd4)) ? {{VAL_W{1'b0}}, word24} : word35;
-  assign push_word = ((s2_level_reg == 3'd1) | (s2_level_reg == 3'd3)) ?
-      {{VAL_W{1'b0}}, word24} : word35;
-
-  assign even = step_word[EVEN_LSB+:VAL_W];
-  assign odd = step_word[ODD_LSB+:VAL_W];
-  assign detail_prev = step_word[DETAIL_LSB+:VAL_W];
-  assign queue0 = step_word[QUEUE_LSB+:VAL_W];
-  assign queue1 = step_word[QUEUE_LSB+VAL_W+:VAL_W];
-  assign queue2 = step_word[QUEUE_LSB+2*VAL_W+:VAL_W];
-  assign sample_ext = {{VAL_W - 14{s2_sample_reg[13]}}, s2_sample_reg};
-
-  // predict and update, the last pair mirrors its even neighbour
-  assign even_wide = $signed({{2{even[VAL_W-1]}}, even});
-  assign odd_wide = $signed({{2{odd[VAL_W-1]}}, odd});
-  assign right_wide = s2_finish_reg ? even_wide : $signed({{2{queue0[VAL_W-1]}}, queue0});
-  assign even_sum = even_wide + right_wide;
-  assign detail_wide = odd_wide - (even_sum >>> 1);
-  assign detail = detail_wide[VAL_W-1:0];
-  assign detail_left = s2_pair1_reg ? detail : detail_prev;
-  assign update_sum = $signed(
-      {{2{detail_left[VAL_W-1]}}, detail_left}
-  ) + $signed(
-      {{2{detail[VAL_W-1]}}, detail}
-  ) + 18'sd2;
-  assign low_wide = even_wide + (update_sum >>> 2);
-  assign low = low_wide[VAL_W-1:0];
-
-  // new words
-  assign step_next[EVEN_LSB+:VAL_W] = queue0;
-  assign step_next[ODD_LSB+:VAL_W] = (s2_level_reg == 3'd1) ? sample_ext : queue1;
-  assign step_next[DETAIL_LSB+:VAL_W] = detail;
-  assign step_next[QUEUE_LSB+:VAL_W] = queue2;
-  assign step_next[QUEUE_LSB+VAL_W+:2*VAL_W] = {2 * VAL_W{1'b0}};
-
-  assign push_next[QUEUE_LSB-1:0] = push_word[QUEUE_LSB-1:0];
-  assign push_next[QUEUE_LSB+:VAL_W] = (s2_push_pos_reg == 2'd0) ? low :
-      push_word[QUEUE_LSB+:VAL_W];
-  assign push_next[QUEUE_LSB+VAL_W+:VAL_W] = (s2_push_pos_reg == 2'd1) ? low :
-      push_word[QUEUE_LSB+VAL_W+:VAL_W];
-  assign push_next[QUEUE_LSB+2*VAL_W+:VAL_W] = (s2_push_pos_reg == 2'd2) ? low :
-      push_word[QUEUE_LSB+2*VAL_W+:VAL_W];
-
-  assign store_next = {sample_ext, word1[QUEUE_LSB-1:0]};
+  // lifting step
+  crs_dwt53_lift #(
+      .VAL_W(VAL_W)
+  ) u_lift (
+      .level1(s2_level1_reg),
+      .step24(s2_step24_reg),
+      .push24(s2_push24_reg),
+      .finish(s2_finish_reg),
+      .pair1(s2_pair1_reg),
+      .push_pos(s2_push_pos_reg),
+      .sample(s2_sample_reg),
+      .word1(word1),
+      .word24(word24),
+      .word35(word35),
+      .step_next(step_next),
+      .push_next(push_next),
+      .store_next(store_next),
+      .detail(detail),
+      .low(low),
+      .detail_wide(detail_wide),
+      .low_wide(low_wide)
+  );
 
   // stage 3, writes and the output entry
   always @(posedge clk) begin
@@ -591,10 +555,9 @@ module crs_dwt53 (
     s3_addr1_reg <= s2_addr1_reg;
     s3_addr24_reg <= s2_addr24_reg;
     s3_addr35_reg <= s2_addr35_reg;
-    s3_word1_reg <= (s2_level_reg == 3'd1) ? step_next[WORD1_W-1:0] : store_next;
-    s3_word24_reg <= ((s2_level_reg == 3'd2) | (s2_level_reg == 3'd4)) ?
-        step_next[WORD24_W-1:0] : push_next[WORD24_W-1:0];
-    s3_word35_reg <= ((s2_level_reg == 3'd3) | (s2_level_reg == 3'd5)) ? step_next : push_next;
+    s3_word1_reg <= s2_level1_reg ? step_next[WORD1_W-1:0] : store_next;
+    s3_word24_reg <= s2_step24_reg ? step_next[WORD24_W-1:0] : push_next[WORD24_W-1:0];
+    s3_word35_reg <= s2_step35_reg ? step_next : push_next;
     s3_channel_reg <= s2_channel_reg;
     s3_band_reg <= s2_level_reg - 3'd1;
     s3_detail_reg <= detail;
@@ -646,7 +609,9 @@ module crs_dwt53 (
       .coef_ue(coef_ue),
       .err_valid(report_valid[3]),
       .err_ue(report_ue[3]),
-      .err_addr(report_addr_outq)
+      .err_addr(report_addr_outq),
+      .err_drop(drop_valid[3]),
+      .err_drop_ue(drop_ue[3])
   );
 
   crs_dwt53_errq #(
@@ -655,26 +620,29 @@ module crs_dwt53 (
       .clk(clk),
       .rst_n(rst_n),
       .report_valid({stage_found_reg, report_valid}),
-      .report_ue({1'b1, report_ue}),
-      .report_addr({stage_group_reg, report_addr_outq, report_addr35, report_addr24, 1'b0, report_addr1}),
+      .report_ue({stage_ue_reg, report_ue}),
+      .report_addr({
+        stage_group_reg, report_addr_outq, report_addr35, report_addr24, 1'b0, report_addr1
+      }),
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
       .err_addr(err_addr),
-      .err_lost(err_lost)
+      .err_lost(queue_lost)
   );
 
   crs_err_count #(
-      .SOURCES(5)
+      .SOURCES(GROUPS + 9)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({stage_found_reg, report_valid}),
-      .found_ue({1'b1, report_ue}),
+      .found_valid({drop_valid, stage_ue_reg, stage_ce_reg, report_valid}),
+      .found_ue({drop_ue, 1'b1, {GROUPS{1'b0}}, report_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
 
+  assign err_lost  = queue_lost | stage_lost_reg | (|drop_valid);
   assign init_busy = (|mem_init_busy) | outq_init_busy;
 
 endmodule

@@ -19,7 +19,9 @@ module crs_dwt53_outq #(
     output        coef_ue,
     output        err_valid,
     output        err_ue,
-    output [ 4:0] err_addr
+    output [ 4:0] err_addr,
+    output        err_drop,
+    output        err_drop_ue
 );
 
   // entry fields
@@ -112,7 +114,9 @@ module crs_dwt53_outq #(
       .scrub_wrap(scrub_wrap),
       .err_valid(err_valid),
       .err_ue(err_ue),
-      .err_addr(err_addr)
+      .err_addr(err_addr),
+      .err_drop(err_drop),
+      .err_drop_ue(err_drop_ue)
   );
 
   assign ram_data = {push_entry[UE_BIT], push_entry[FIRST_BIT-1:0]};

@@ -10,4 +10,6 @@ rtl/crs_dwt97_mult.v
 rtl/crs_dwt97_lift.v
 rtl/crs_dwt97_path.v
 rtl/crs_dwt97_errq.v
+rtl/crs_dwt97_queues.v
+rtl/crs_dwt97_flags.v
 rtl/crs_dwt97.v

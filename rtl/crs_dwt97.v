@@ -22,10 +22,10 @@ module crs_dwt97 (
     output [ 3:0] c97_channel,
     output [ 2:0] c97_band,
     output [15:0] c97_data,
-    output [21:0] c97_fine,
+    output [22:0] c97_fine,
     output        a5_valid,
     output [15:0] a5_data,
-    output [21:0] a5_fine,
+    output [22:0] a5_fine,
     output        c97_done,
     output        c97_ue,
     output        err_valid,
@@ -64,16 +64,7 @@ module crs_dwt97 (
   // memories: five context arrays, then the queue memory (sample array and level queues)
   localparam QUEUES = 2 * (LEVELS - 1);
   localparam SOURCES = LEVELS + 1 + QUEUES;
-  localparam [5:0] MEM_QUEUE = `CRS_MEM_DWT97 + 6'd5;
-
-  // pair slots of each level queue, from the step rule's deepest queue (4 values at level 2,
-  // 6 at levels 3 to 5)
-  function integer queue_slots;
-    input integer level;
-    begin
-      queue_slots = (level == 1) ? 2 : 3;
-    end
-  endfunction
+  localparam FLAG_GROUPS = CHANNELS * LEVELS / 8;
 
   function [HEAD_W-1:0] last_head;
     input integer level;
@@ -90,129 +81,139 @@ module crs_dwt97 (
   endfunction
 
   // level state, the same for every channel, updated at the end of each frame
-  reg                               stored_reg;
-  reg         [  LEVELS*PAIR_W-1:0] pairs_reg;
-  reg         [       LEVELS*2-1:0] finish_reg;
-  reg         [ LEVELS*COUNT_W-1:0] count_reg;
-  reg         [  LEVELS*HEAD_W-1:0] head_reg;
-  reg         [  LEVELS*TAIL_W-1:0] tail_reg;
+  reg                              stored_reg;
+  reg         [ LEVELS*PAIR_W-1:0] pairs_reg;
+  reg         [      LEVELS*2-1:0] finish_reg;
+  reg         [LEVELS*COUNT_W-1:0] count_reg;
+  reg         [ LEVELS*HEAD_W-1:0] head_reg;
+  reg         [ LEVELS*TAIL_W-1:0] tail_reg;
   // verilator lint_off UNUSEDSIGNAL
   // watched by the bound checker, a low is never consumed in the frame after its push
-  reg         [         LEVELS-1:0] landed_reg;
+  reg         [        LEVELS-1:0] landed_reg;
   // verilator lint_on UNUSEDSIGNAL
-  reg         [CHANNELS*LEVELS-1:0] written_reg;
-  reg         [               10:0] half_w_reg;
+  reg         [              10:0] half_w_reg;
 
   // slot decision
-  wire                              stored_now;
-  wire                              store;
-  reg         [         LEVELS-1:0] can_consume;
-  reg         [         LEVELS-1:0] can_finish;
-  wire        [         LEVELS-1:0] has_step;
-  reg         [                2:0] lowest_index;
-  reg                               lowest_found;
-  wire        [                2:0] window_index;
-  wire                              step;
-  wire        [                2:0] step_index;
-  reg         [         PAIR_W-1:0] step_pairs;
-  reg         [                1:0] step_finish;
-  reg         [         HEAD_W-1:0] step_head;
-  reg                               consume;
-  reg                               window_step;
-  wire                              out;
-  wire                              push;
-  wire        [                2:0] push_index;
-  reg         [         TAIL_W-1:0] push_tail;
-  wire                              frame_end;
+  wire                             stored_now;
+  wire                             store;
+  reg         [        LEVELS-1:0] can_consume;
+  reg         [        LEVELS-1:0] can_finish;
+  wire        [        LEVELS-1:0] has_step;
+  reg         [               2:0] lowest_index;
+  reg                              lowest_found;
+  wire        [               2:0] window_index;
+  wire                             step;
+  wire        [               2:0] step_index;
+  reg         [        PAIR_W-1:0] step_pairs;
+  reg         [               1:0] step_finish;
+  reg         [        HEAD_W-1:0] step_head;
+  reg                              consume;
+  reg                              window_step;
+  wire                             out;
+  wire                             push;
+  wire        [               2:0] push_index;
+  reg         [        TAIL_W-1:0] push_tail;
+  wire                             frame_end;
 
   // control pipeline, reset
-  reg         [        OUT_STAGE:1] valid_pipe_reg;
-  reg         [        OUT_STAGE:1] step_pipe_reg;
-  reg         [        OUT_STAGE:1] out_pipe_reg;
-  reg         [        OUT_STAGE:1] last_pipe_reg;
+  reg         [       OUT_STAGE:1] valid_pipe_reg;
+  reg         [       OUT_STAGE:1] step_pipe_reg;
+  reg         [       OUT_STAGE:1] out_pipe_reg;
+  reg         [       OUT_STAGE:1] last_pipe_reg;
+  reg         [       OUT_STAGE:1] parity_pipe_reg;
+  reg                              pipe_error_reg;
+  wire                             pipe_error;
 
   // control fields up to the operand stage
-  reg         [                2:0] s1_index_reg;
-  reg         [                2:0] s2_index_reg;
-  reg         [                3:0] s1_channel_reg;
-  reg         [                3:0] s2_channel_reg;
-  reg         [                4:0] s1_mode_reg;
-  reg         [                4:0] s2_mode_reg;
-  reg         [       SAMPLE_W-1:0] s1_sample_reg;
-  reg         [       SAMPLE_W-1:0] s2_sample_reg;
-  reg         [         TAIL_W-1:0] s1_push_reg;
-  reg         [         TAIL_W-1:0] s2_push_reg;
-  reg                               s1_first_reg;
-  reg                               s2_first_reg;
-  reg                               s1_ue_reg;
-  reg                               s2_ue_reg;
-  reg                               event_ue_reg;
+  reg         [               2:0] s1_index_reg;
+  reg         [               2:0] s2_index_reg;
+  reg         [               3:0] s1_channel_reg;
+  reg         [               3:0] s2_channel_reg;
+  reg         [               4:0] s1_mode_reg;
+  reg         [               4:0] s2_mode_reg;
+  reg         [      SAMPLE_W-1:0] s1_sample_reg;
+  reg         [      SAMPLE_W-1:0] s2_sample_reg;
+  reg         [        TAIL_W-1:0] s1_push_reg;
+  reg         [        TAIL_W-1:0] s2_push_reg;
+  reg                              s1_first_reg;
+  reg                              s2_first_reg;
+  reg                              s1_ue_reg;
+  reg                              s2_ue_reg;
+  reg                              event_ue_reg;
 
   // fields carried from the operand stage
-  wire        [                2:0] w_index;
-  wire        [                3:0] w_channel;
-  wire        [          VAL_W-1:0] w_x_even;
-  wire        [          VAL_W-1:0] w_x_odd;
-  wire        [                2:0] o_index;
-  wire        [                3:0] o_channel;
-  wire        [         TAIL_W-1:0] o_push;
-  wire                              o_event_ue;
+  wire        [               2:0] w_index;
+  wire        [               3:0] w_channel;
+  wire        [         VAL_W-1:0] w_x_even;
+  wire        [         VAL_W-1:0] w_x_odd;
+  wire        [               2:0] late_index;
+  wire        [               3:0] late_channel;
+  wire        [        TAIL_W-1:0] late_push;
+  wire                             late_event_ue;
+  reg         [               2:0] o_index_reg;
+  reg         [               3:0] o_channel_reg;
+  reg         [        TAIL_W-1:1] o_slot_reg;
+  reg                              o_event_ue_reg;
 
   // memory ports
-  wire        [        SOURCES-1:0] mem_init_busy;
-  wire        [        SOURCES-1:0] report_valid;
-  wire        [        SOURCES-1:0] report_ue;
-  wire        [     16*SOURCES-1:0] report_addr;
-  wire        [      6*SOURCES-1:0] report_mem;
-  wire        [        SOURCES-1:0] rsp_ue;
-  wire        [         LEVELS-1:0] ctx_read;
-  wire        [         LEVELS-1:0] ctx_write;
-  wire        [         LEVELS-1:0] ctx_rsp_valid;
-  wire        [   LEVELS*CTX_W-1:0] ctx_rsp_data;
-  wire                              sample_read;
-  wire                              sample_rsp_valid;
-  wire        [       SAMPLE_W-1:0] sample_rsp_data;
-  wire        [         LEVELS-1:1] queue_read;
-  wire        [        QADDR_W-1:0] queue_rd_addr;
-  wire        [         QUEUES-1:0] queue_rsp_valid;
-  wire        [   QUEUES*VAL_W-1:0] queue_rsp_data;
-  wire        [         QUEUES-1:0] queue_write;
-  wire        [        QADDR_W-1:0] queue_wr_addr;
+  wire        [       SOURCES-1:0] mem_init_busy;
+  wire        [       SOURCES-1:0] report_valid;
+  wire        [       SOURCES-1:0] report_ue;
+  wire        [       SOURCES-1:0] drop_valid;
+  wire        [       SOURCES-1:0] drop_ue;
+  wire        [    16*SOURCES-1:0] report_addr;
+  wire        [     6*SOURCES-1:0] report_mem;
+  wire        [       SOURCES-1:0] rsp_ue;
+  wire        [        LEVELS-1:0] ctx_read;
+  wire        [        LEVELS-1:0] ctx_write;
+  wire        [        LEVELS-1:0] ctx_rsp_valid;
+  wire        [  LEVELS*CTX_W-1:0] ctx_rsp_data;
+  wire                             sample_read;
+  wire                             sample_rsp_valid;
+  wire        [      SAMPLE_W-1:0] sample_rsp_data;
+  wire        [        LEVELS-1:1] queue_read;
+  wire        [       QADDR_W-1:0] queue_rd_addr;
+  wire        [        QUEUES-1:0] queue_rsp_valid;
+  wire        [  QUEUES*VAL_W-1:0] queue_rsp_data;
+  wire        [        QUEUES-1:0] queue_write;
+  wire        [        QUEUES-1:0] queue_write_next;
+  reg         [        QUEUES-1:0] queue_write_reg;
+  wire        [       QADDR_W-1:0] queue_wr_addr;
 
   // operand stage
-  reg         [          CTX_W-1:0] ctx_word;
-  reg         [          VAL_W-1:0] x_even;
-  reg         [          VAL_W-1:0] x_odd;
-  reg         [          VAL_W-1:0] a_prev;
-  reg         [          VAL_W-1:0] b_prev;
-  reg         [          VAL_W-1:0] d_prev;
-  reg         [          VAL_W-1:0] even_in;
-  reg         [          VAL_W-1:0] odd_in;
-  wire        [          VAL_W-1:0] x_right;
-  wire        [          VAL_W-1:0] x_even_next;
-  wire        [          VAL_W-1:0] x_odd_next;
-  wire                              s2_consume;
-  wire                              s2_mirror;
-  wire                              s2_a_edge;
-  wire                              s2_b_edge;
-  wire                              s2_d_edge;
-  wire                              event_ue_next;
+  reg         [         CTX_W-1:0] ctx_word;
+  reg         [         VAL_W-1:0] x_even;
+  reg         [         VAL_W-1:0] x_odd;
+  reg         [         VAL_W-1:0] a_prev;
+  reg         [         VAL_W-1:0] b_prev;
+  reg         [         VAL_W-1:0] d_prev;
+  reg         [         VAL_W-1:0] even_in;
+  reg         [         VAL_W-1:0] odd_in;
+  wire        [         VAL_W-1:0] x_right;
+  wire        [         VAL_W-1:0] x_even_next;
+  wire        [         VAL_W-1:0] x_odd_next;
+  wire                             s2_consume;
+  wire                             s2_mirror;
+  wire                             s2_a_edge;
+  wire                             s2_b_edge;
+  wire                             s2_d_edge;
+  wire                             event_ue_next;
 
   // datapath results
-  wire signed [          VAL_W-1:0] a_next;
-  wire signed [          VAL_W-1:0] b_next;
-  wire signed [          VAL_W-1:0] d_next;
-  wire signed [               15:0] detail_coef;
-  wire signed [               21:0] detail_fine;
-  wire signed [          VAL_W-1:0] low;
-  wire signed [               15:0] approx_coef;
-  wire signed [               21:0] approx_fine;
+  wire signed [         VAL_W-1:0] a_next;
+  wire signed [         VAL_W-1:0] b_next;
+  wire signed [         VAL_W-1:0] d_next;
+  wire signed [              15:0] detail_coef;
+  wire signed [              22:0] detail_fine;
+  wire signed [         VAL_W-1:0] low;
+  wire signed [              15:0] approx_coef;
+  wire signed [              22:0] approx_fine;
   // verilator lint_off UNUSEDSIGNAL
   // wide values are watched by the bound checker only
-  wire        [              107:0] sum_wide;
-  wire        [              171:0] lift_wide;
-  wire        [               41:0] detail_product;
-  wire        [               41:0] low_product;
+  wire        [             107:0] sum_wide;
+  wire        [             171:0] lift_wide;
+  wire        [              41:0] detail_product;
+  wire        [              41:0] low_product;
   // verilator lint_on UNUSEDSIGNAL
 
   // sign extension of a sample to the internal format
@@ -337,32 +338,60 @@ module crs_dwt97 (
   end
 
   // written flags of the context words, so a word not yet written in the event reads as zero
-  always @(posedge clk) begin : written_flags
-    integer level;
-    if (!rst_n) begin
-      written_reg <= {CHANNELS * LEVELS{1'b0}};
-    end else if (slot_valid && slot_first) begin
-      written_reg <= {CHANNELS * LEVELS{1'b0}};
-    end else begin
-      for (level = 0; level < LEVELS; level = level + 1) begin
-        if (ctx_write[level]) written_reg[{level[2:0], w_channel}] <= 1'b1;
-      end
-    end
-  end
+  wire [CHANNELS*LEVELS-1:0] written_fixed;
+  wire [    FLAG_GROUPS-1:0] written_ue;
+  wire                       flag_check;
+  wire                       flag_report;
+  wire                       flag_report_ue;
+  wire [                3:0] flag_report_addr;
+  wire [    FLAG_GROUPS-1:0] flag_unlogged;
+
+  crs_dwt97_flags #(
+      .LEVELS     (LEVELS),
+      .CHANNELS   (CHANNELS),
+      .FLAG_GROUPS(FLAG_GROUPS)
+  ) u_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_valid(slot_valid),
+      .slot_first(slot_first),
+      .ctx_write(ctx_write),
+      .w_channel(w_channel),
+      .flag_check(flag_check),
+      .written_fixed(written_fixed),
+      .written_ue(written_ue),
+      .flag_report(flag_report),
+      .flag_report_ue(flag_report_ue),
+      .flag_report_addr(flag_report_addr),
+      .flag_unlogged(flag_unlogged)
+  );
 
   // control pipeline
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_pipe_reg <= {OUT_STAGE{1'b0}};
-      step_pipe_reg  <= {OUT_STAGE{1'b0}};
-      out_pipe_reg   <= {OUT_STAGE{1'b0}};
-      last_pipe_reg  <= {OUT_STAGE{1'b0}};
+      step_pipe_reg <= {OUT_STAGE{1'b0}};
+      out_pipe_reg <= {OUT_STAGE{1'b0}};
+      last_pipe_reg <= {OUT_STAGE{1'b0}};
+      parity_pipe_reg <= {OUT_STAGE{1'b0}};
     end else begin
       valid_pipe_reg <= {valid_pipe_reg[OUT_STAGE-1:1], slot_valid};
-      step_pipe_reg  <= {step_pipe_reg[OUT_STAGE-1:1], step};
-      out_pipe_reg   <= {out_pipe_reg[OUT_STAGE-1:1], step & out};
-      last_pipe_reg  <= {last_pipe_reg[OUT_STAGE-1:1], slot_valid & slot_last};
+      step_pipe_reg <= {step_pipe_reg[OUT_STAGE-1:1], step};
+      out_pipe_reg <= {out_pipe_reg[OUT_STAGE-1:1], step & out};
+      last_pipe_reg <= {last_pipe_reg[OUT_STAGE-1:1], slot_valid & slot_last};
+      parity_pipe_reg <= {parity_pipe_reg[OUT_STAGE-1:1], slot_valid & ~slot_last};
     end
+  end
+
+  // Each stage carries the parity of its valid and last bits. A flip that makes a done is found in
+  // that done's cycle, and any other flip when it leaves the pipeline, which flags the next done.
+  assign pipe_error = valid_pipe_reg[OUT_STAGE] ^ last_pipe_reg[OUT_STAGE] ^
+      parity_pipe_reg[OUT_STAGE];
+
+  always @(posedge clk) begin
+    if (!rst_n) pipe_error_reg <= 1'b0;
+    else if (c97_done) pipe_error_reg <= 1'b0;
+    else if (pipe_error) pipe_error_reg <= 1'b1;
   end
 
   // mode bits: consume, mirrored right input, and the three edge rules
@@ -379,7 +408,7 @@ module crs_dwt97 (
     s1_sample_reg <= slot_sample;
     s1_push_reg <= push_tail;
     s1_first_reg <= slot_first;
-    s1_ue_reg <= slot_ue;
+    s1_ue_reg <= slot_ue | (flag_check & (|written_ue));
 
     s2_index_reg <= s1_index_reg;
     s2_channel_reg <= s1_channel_reg;
@@ -412,7 +441,7 @@ module crs_dwt97 (
       wire [WORD_W-1:0] wr_word;
 
       assign ctx_read[level_gen] = step & (step_index == level_gen) &
-          written_reg[level_gen*CHANNELS+slot_channel];
+          written_fixed[level_gen*CHANNELS+slot_channel];
       assign ctx_write[level_gen] = step_pipe_reg[WRITE_STAGE] & (w_index == level_gen);
 
       crs_ram_secded #(
@@ -440,7 +469,9 @@ module crs_dwt97 (
           .scrub_wrap(scrub_wrap),
           .err_valid(report_valid[level_gen]),
           .err_ue(report_ue[level_gen]),
-          .err_addr(err_word)
+          .err_addr(err_word),
+          .err_drop(drop_valid[level_gen]),
+          .err_drop_ue(drop_ue[level_gen])
       );
 
       assign ctx_rsp_data[level_gen*CTX_W+:CTX_W] = {{CTX_W - WORD_W{1'b0}}, rsp_word};
@@ -458,104 +489,56 @@ module crs_dwt97 (
     end
   endgenerate
 
-  // level-1 samples waiting for their odd partner, written in the slot
-  // verilator lint_off UNUSEDSIGNAL
-  // corrections need no action here, the error port reports them, and the sweep is not reported
-  wire sample_rsp_ce;
-  wire sample_scrub_wrap;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [3:0] sample_err_word;
-
-  assign sample_read = step & consume & (step_index == 3'd0);
-
-  crs_ram_secded #(
-      .DATA_W (SAMPLE_W),
-      .DEPTH  (CHANNELS),
-      .ADDR_W (4),
-      .BACKEND(0),
-      .MEM_ID (MEM_QUEUE)
-  ) u_samples (
-      .clk(clk),
-      .rst_n(rst_n),
-      .init_start(1'b0),
-      .init_busy(mem_init_busy[LEVELS]),
-      .rd_valid(sample_read),
-      .rd_addr(slot_channel),
-      .wr_valid(slot_valid & store),
-      .wr_addr(slot_channel),
-      .wr_data(slot_sample),
-      .rsp_valid(sample_rsp_valid),
-      .rsp_data(sample_rsp_data),
-      .rsp_ce(sample_rsp_ce),
-      .rsp_ue(rsp_ue[LEVELS]),
-      .scrub_en(scrub_en),
-      .scrub_tick(scrub_tick),
-      .scrub_wrap(sample_scrub_wrap),
-      .err_valid(report_valid[LEVELS]),
-      .err_ue(report_ue[LEVELS]),
-      .err_addr(sample_err_word)
-  );
-
-  assign report_addr[LEVELS*16+:16] = {12'd0, sample_err_word};
-  assign report_mem[LEVELS*6+:6] = MEM_QUEUE;
-
-  // level queues of lows, an even and an odd bank per level so that a pair is read at once
+  // level-1 samples and level queues
+  assign sample_read   = step & consume & (step_index == 3'd0);
   assign queue_rd_addr = {step_head, slot_channel};
-  assign queue_wr_addr = {o_push[2:1], o_channel};
+  assign queue_wr_addr = {o_slot_reg, o_channel_reg};
 
   generate
     for (level_gen = 1; level_gen < LEVELS; level_gen = level_gen + 1) begin : g_queue
       for (bank_gen = 0; bank_gen < 2; bank_gen = bank_gen + 1) begin : g_bank
-        localparam INDEX = 2 * (level_gen - 1) + bank_gen;
-        localparam SOURCE = LEVELS + 1 + INDEX;
-        localparam WORD_ADDR_W = (level_gen == 1) ? QADDR_W - 1 : QADDR_W;
-        // verilator lint_off UNUSEDSIGNAL
-        // corrections need no action here, the error port reports them, and the sweep is not reported
-        wire rsp_ce;
-        wire scrub_wrap;
-        // verilator lint_on UNUSEDSIGNAL
-        wire [WORD_ADDR_W-1:0] err_word;
-
-        assign queue_write[INDEX] = out_pipe_reg[OUT_STAGE] & (o_index == level_gen - 1) &
-            (o_push[0] == bank_gen);
-
-        crs_ram_secded #(
-            .DATA_W (VAL_W),
-            .DEPTH  (queue_slots(level_gen) * CHANNELS),
-            .ADDR_W (WORD_ADDR_W),
-            .BACKEND(0),
-            .MEM_ID (MEM_QUEUE)
-        ) u_ram (
-            .clk(clk),
-            .rst_n(rst_n),
-            .init_start(1'b0),
-            .init_busy(mem_init_busy[SOURCE]),
-            .rd_valid(queue_read[level_gen]),
-            .rd_addr(queue_rd_addr[WORD_ADDR_W-1:0]),
-            .wr_valid(queue_write[INDEX]),
-            .wr_addr(queue_wr_addr[WORD_ADDR_W-1:0]),
-            .wr_data(low),
-            .rsp_valid(queue_rsp_valid[INDEX]),
-            .rsp_data(queue_rsp_data[INDEX*VAL_W+:VAL_W]),
-            .rsp_ce(rsp_ce),
-            .rsp_ue(rsp_ue[SOURCE]),
-            .scrub_en(scrub_en),
-            .scrub_tick(scrub_tick),
-            .scrub_wrap(scrub_wrap),
-            .err_valid(report_valid[SOURCE]),
-            .err_ue(report_ue[SOURCE]),
-            .err_addr(err_word)
-        );
-
-        // queue words are logged as level, bank and word
-        assign report_addr[SOURCE*16+:16] = {
-          6'd0, level_gen[2:0] + 3'd1, bank_gen[0], {QADDR_W - WORD_ADDR_W{1'b0}}, err_word
-        };
-        assign report_mem[SOURCE*6+:6] = MEM_QUEUE;
+        assign queue_write_next[2*(level_gen-1)+bank_gen] = out_pipe_reg[OUT_STAGE-1] &
+            (late_index == level_gen - 1) & (late_push[0] == bank_gen);
       end
       assign queue_read[level_gen] = step & consume & (step_index == level_gen);
     end
   endgenerate
+
+  crs_dwt97_queues #(
+      .LEVELS  (LEVELS),
+      .CHANNELS(CHANNELS),
+      .VAL_W   (VAL_W),
+      .SAMPLE_W(SAMPLE_W),
+      .QADDR_W (QADDR_W),
+      .QUEUES  (QUEUES),
+      .SOURCES (SOURCES - LEVELS)
+  ) u_queues (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
+      .sample_read(sample_read),
+      .sample_write(slot_valid & store),
+      .sample_channel(slot_channel),
+      .sample_wr_data(slot_sample),
+      .sample_rsp_valid(sample_rsp_valid),
+      .sample_rsp_data(sample_rsp_data),
+      .queue_read(queue_read),
+      .queue_rd_addr(queue_rd_addr),
+      .queue_write(queue_write),
+      .queue_wr_addr(queue_wr_addr),
+      .low(low),
+      .queue_rsp_valid(queue_rsp_valid),
+      .queue_rsp_data(queue_rsp_data),
+      .init_busy(mem_init_busy[SOURCES-1:LEVELS]),
+      .rsp_ue(rsp_ue[SOURCES-1:LEVELS]),
+      .report_valid(report_valid[SOURCES-1:LEVELS]),
+      .report_ue(report_ue[SOURCES-1:LEVELS]),
+      .report_addr(report_addr[16*SOURCES-1:16*LEVELS]),
+      .report_mem(report_mem[6*SOURCES-1:6*LEVELS]),
+      .drop_valid(drop_valid[SOURCES-1:LEVELS]),
+      .drop_ue(drop_ue[SOURCES-1:LEVELS])
+  );
 
   // operand stage, the stepping level's context word and its two inputs
   always @(*) begin : operands
@@ -639,34 +622,55 @@ module crs_dwt97 (
   // fields for the output and the queue write
   crs_dwt97_delay #(
       .WIDTH (3 + 4 + TAIL_W + 1),
-      .STAGES(OUT_STAGE - OPERAND_STAGE)
+      .STAGES(OUT_STAGE - OPERAND_STAGE - 1)
   ) u_to_out (
       .clk(clk),
       .value({s2_index_reg, s2_channel_reg, s2_push_reg, event_ue_next}),
-      .delayed({o_index, o_channel, o_push, o_event_ue})
+      .delayed({late_index, late_channel, late_push, late_event_ue})
   );
+
+  // The queue bank is decoded a cycle before its write, because the write enable also reaches the
+  // scrub's cancel compare and from there the error queue's tally in the same cycle.
+  always @(posedge clk) begin
+    if (!rst_n) queue_write_reg <= {QUEUES{1'b0}};
+    else queue_write_reg <= queue_write_next;
+  end
+
+  always @(posedge clk) begin
+    o_index_reg    <= late_index;
+    o_channel_reg  <= late_channel;
+    o_slot_reg     <= late_push[TAIL_W-1:1];
+    o_event_ue_reg <= late_event_ue;
+  end
+
+  assign queue_write = queue_write_reg;
 
   // outputs
   assign c97_valid = out_pipe_reg[OUT_STAGE];
-  assign c97_channel = o_channel;
-  assign c97_band = o_index;
+  assign c97_channel = o_channel_reg;
+  assign c97_band = o_index_reg;
   assign c97_data = detail_coef;
   assign c97_fine = detail_fine;
-  assign a5_valid = out_pipe_reg[OUT_STAGE] & (o_index == TOP_INDEX);
+  assign a5_valid = out_pipe_reg[OUT_STAGE] & (o_index_reg == TOP_INDEX);
   assign a5_data = approx_coef;
   assign a5_fine = approx_fine;
   assign c97_done = valid_pipe_reg[OUT_STAGE] & last_pipe_reg[OUT_STAGE];
-  assign c97_ue = c97_done & o_event_ue;
+  assign c97_ue = c97_done & (o_event_ue_reg | pipe_error | pipe_error_reg);
 
+  // the written flags are the last source, as their identifier is above the memories'
   crs_dwt97_errq #(
-      .SOURCES(SOURCES)
+      .SOURCES (SOURCES + 1),
+      .UNLOGGED(FLAG_GROUPS)
   ) u_errq (
       .clk(clk),
       .rst_n(rst_n),
-      .report_valid(report_valid),
-      .report_ue(report_ue),
-      .report_mem(report_mem),
-      .report_addr(report_addr),
+      .report_valid({flag_report, report_valid}),
+      .report_ue({flag_report_ue, report_ue}),
+      .report_mem({`CRS_MEM_STG_DWT97_FLAGS, report_mem}),
+      .report_addr({12'd0, flag_report_addr, report_addr}),
+      .unlogged(flag_unlogged),
+      .dropped({1'b0, drop_valid}),
+      .dropped_ue({1'b0, drop_ue}),
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),

@@ -1,5 +1,6 @@
 module crs_dwt97_errq #(
-    parameter SOURCES = 14
+    parameter SOURCES  = 14,
+    parameter UNLOGGED = 1
 ) (
     input                   clk,
     input                   rst_n,
@@ -7,6 +8,9 @@ module crs_dwt97_errq #(
     input  [   SOURCES-1:0] report_ue,
     input  [ 6*SOURCES-1:0] report_mem,
     input  [16*SOURCES-1:0] report_addr,
+    input  [  UNLOGGED-1:0] unlogged,
+    input  [   SOURCES-1:0] dropped,
+    input  [   SOURCES-1:0] dropped_ue,
     output                  err_valid,
     output                  err_ue,
     output [           5:0] err_mem,
@@ -21,6 +25,7 @@ module crs_dwt97_errq #(
   localparam ENTRY_W = 6 + 16 + 1;
   localparam TALLY_W = 8;
   localparam [TALLY_W-1:0] COUNT_MAX = 8'd7;
+  localparam FLAG_W = 32;
 
   reg  [DEPTH*ENTRY_W-1:0] queue_reg;
   reg  [      COUNT_W-1:0] count_reg;
@@ -48,22 +53,38 @@ module crs_dwt97_errq #(
   wire [      TALLY_W-1:0] ce_out;
   wire [      TALLY_W-1:0] ue_out;
   wire [      TALLY_W-1:0] lost_total;
+  wire [       FLAG_W-1:0] valid_flags;
+  wire [       FLAG_W-1:0] ce_flags;
+  wire [       FLAG_W-1:0] ue_flags;
+  wire [       FLAG_W-1:0] unlogged_flags;
+  wire [      TALLY_W-1:0] arrived;
+  wire [      TALLY_W-1:0] unlogged_count;
+  wire [      TALLY_W-1:0] placed;
+  wire [       FLAG_W-1:0] dropped_ce_flags;
+  wire [       FLAG_W-1:0] dropped_ue_flags;
+  wire [      TALLY_W-1:0] dropped_ce_count;
+  wire [      TALLY_W-1:0] dropped_ue_count;
 
-  // population count as a sum of four-bit group counts, so the adders form a shallow tree
+  // population count of up to 32 flags as a tree of four-bit group counts
   function [TALLY_W-1:0] ones;
-    input [SOURCES-1:0] flags;
-    reg [4*((SOURCES+3)/4)-1:0] padded;
-    reg [1:0] pair_high;
-    reg [1:0] pair_low;
+    input [FLAG_W-1:0] flags;
+    reg [3*8-1:0] group_count;
+    reg [4*4-1:0] pair_count;
+    reg [5*2-1:0] quad_count;
     integer group;
     begin
-      padded = {{4 * ((SOURCES + 3) / 4) - SOURCES{1'b0}}, flags};
-      ones   = {TALLY_W{1'b0}};
-      for (group = 0; group < (SOURCES + 3) / 4; group = group + 1) begin
-        pair_high = {1'b0, padded[4*group+3]} + {1'b0, padded[4*group+2]};
-        pair_low = {1'b0, padded[4*group+1]} + {1'b0, padded[4*group]};
-        ones = ones + ({{TALLY_W - 2{1'b0}}, pair_high} + {{TALLY_W - 2{1'b0}}, pair_low});
+      for (group = 0; group < 8; group = group + 1) begin
+        group_count[3*group+:3] = {2'd0, flags[4*group+3]} + {2'd0, flags[4*group+2]} +
+            {2'd0, flags[4*group+1]} + {2'd0, flags[4*group]};
       end
+      for (group = 0; group < 4; group = group + 1) begin
+        pair_count[4*group+:4] = {1'b0, group_count[6*group+:3]} +
+            {1'b0, group_count[6*group+3+:3]};
+      end
+      for (group = 0; group < 2; group = group + 1) begin
+        quad_count[5*group+:5] = {1'b0, pair_count[8*group+:4]} + {1'b0, pair_count[8*group+4+:4]};
+      end
+      ones = {{TALLY_W - 6{1'b0}}, {1'b0, quad_count[0+:5]} + {1'b0, quad_count[5+:5]}};
     end
   endfunction
 
@@ -86,8 +107,23 @@ module crs_dwt97_errq #(
         first_entry  = {report_mem[source*6+:6], report_addr[source*16+:16], report_ue[source]};
       end
     end
-    ce_new = ones(report_valid & ~report_ue);
-    ue_new = ones(report_valid & report_ue);
+  end
+
+  // the unlogged corrections come from registers, so their count is added off the report path
+  assign valid_flags = {{FLAG_W - SOURCES{1'b0}}, report_valid};
+  assign ce_flags = {{FLAG_W - SOURCES{1'b0}}, report_valid & ~report_ue};
+  assign ue_flags = {{FLAG_W - SOURCES{1'b0}}, report_valid & report_ue};
+  assign unlogged_flags = {{FLAG_W - UNLOGGED{1'b0}}, unlogged};
+  assign arrived = ones(valid_flags);
+  assign unlogged_count = ones(unlogged_flags);
+  assign dropped_ce_flags = {{FLAG_W - SOURCES{1'b0}}, dropped & ~dropped_ue};
+  assign dropped_ue_flags = {{FLAG_W - SOURCES{1'b0}}, dropped & dropped_ue};
+  assign dropped_ce_count = ones(dropped_ce_flags);
+  assign dropped_ue_count = ones(dropped_ue_flags);
+
+  always @(*) begin : tally
+    ce_new = ones(ce_flags) + unlogged_count + dropped_ce_count;
+    ue_new = ones(ue_flags) + dropped_ue_count;
   end
 
   always @(*) begin : place
@@ -104,9 +140,11 @@ module crs_dwt97_errq #(
     end
   end
 
-  // reports that found no place, one err_lost pulse each over the following cycles
-  assign lost_total = lost_pending_reg + ce_new + ue_new -
-      ({{TALLY_W - COUNT_W{1'b0}}, count_next} - {{TALLY_W - COUNT_W{1'b0}}, kept});
+  // reports that found no place, corrections counted without a report and reports dropped by a
+  // memory, one err_lost pulse each over the following cycles
+  assign placed = {{TALLY_W - COUNT_W{1'b0}}, count_next} - {{TALLY_W - COUNT_W{1'b0}}, kept};
+  assign lost_total = (lost_pending_reg + unlogged_count) + (dropped_ce_count + dropped_ue_count) +
+      arrived - placed;
 
   // counts go out at most seven a cycle, a larger burst is carried to the next cycles
   assign ce_total = ce_pending_reg + ce_new;

@@ -13,10 +13,10 @@ module crs_dwt97_path (
     output signed [ 25:0] b_next,
     output signed [ 25:0] d_next,
     output signed [ 15:0] detail_coef,
-    output signed [ 21:0] detail_fine,
+    output signed [ 22:0] detail_fine,
     output signed [ 25:0] low,
     output signed [ 15:0] approx_coef,
-    output signed [ 21:0] approx_fine,
+    output signed [ 22:0] approx_fine,
     output        [107:0] sum_wide,
     output        [171:0] lift_wide,
     output        [ 41:0] detail_product,
@@ -40,13 +40,13 @@ module crs_dwt97_path (
   localparam GAMMA_SHIFT = 15;
   localparam DELTA_SHIFT = 16;
 
-  // outputs are rounded at the input LSB, energy copies keep 6 (details) and 7 (A5) fraction bits
-  localparam FINE_W = 22;
+  // outputs are rounded at the input LSB, fine values keep 7 (details) and 8 (A5) fraction bits
+  localparam FINE_W = 23;
   localparam COEF_SHIFT_K = 9 + 14;
-  localparam FINE_SHIFT_K = 3 + 14;
+  localparam FINE_SHIFT_K = 2 + 14;
   localparam LOW_SHIFT = 15;
   localparam COEF_SHIFT_INV_K = 9 + 15;
-  localparam FINE_SHIFT_INV_K = 2 + 15;
+  localparam FINE_SHIFT_INV_K = 1 + 15;
 
   wire signed [ VAL_W-1:0] a_value;
   wire signed [ VAL_W-1:0] b_value;

@@ -28,19 +28,30 @@ module crs_dwt_sched (
     output                     slot_last,
     output [             11:0] slot_w,
     output                     slot_ue,
-    output                     sched_idle
+    output                     sched_idle,
+    output                     tmr_fix
 );
 
   localparam FRAME_W = 12;
   localparam W_W = 12;
   localparam [FRAME_W-1:0] DRAIN_FRAMES = 12'd80;
   localparam [3:0] LAST_CHANNEL = 4'd15;
+  localparam PART_W = 4;
+  localparam FRAME_PARTS = FRAME_W / PART_W;
+  localparam WORDS = 3 + FRAME_PARTS;
 
-  reg                busy_reg;
-  reg                drain_reg;
   reg  [    W_W-1:0] w_reg;
-  reg  [FRAME_W-1:0] drain_frame_reg;
-  reg  [        3:0] drain_channel_reg;
+
+  // drain control, in TMR words
+  wire               busy;
+  wire               drain;
+  wire [FRAME_W-1:0] drain_frame;
+  wire [        3:0] drain_channel;
+  reg                busy_next;
+  reg                drain_next;
+  reg  [FRAME_W-1:0] drain_frame_next;
+  reg  [        3:0] drain_channel_next;
+  wire [  WORDS-1:0] word_fix;
 
   reg                slot_valid_reg;
   reg  [        3:0] slot_channel_reg;
@@ -78,34 +89,93 @@ module crs_dwt_sched (
   assign event_w = rd_first ? info_w : w_reg;
 
   // virtual frames after the last input frame
-  assign drain_step = drain_reg & ~pay_hwm & ~rd_valid;
+  assign drain_step = drain & ~pay_hwm & ~rd_valid;
   assign drain_last_frame = w_reg + DRAIN_FRAMES;
-  assign drain_end = drain_step & (drain_frame_reg == drain_last_frame) &
-      (drain_channel_reg == LAST_CHANNEL);
+  assign drain_end = drain_step & (drain_frame == drain_last_frame) &
+      (drain_channel == LAST_CHANNEL);
 
-  assign next_frame = rd_valid ? rd_frame[4:0] : drain_frame_reg[4:0];
+  assign next_frame = rd_valid ? rd_frame[4:0] : drain_frame[4:0];
   assign next_level = frame_level(next_frame);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      busy_reg <= 1'b0;
-      drain_reg <= 1'b0;
-      w_reg <= {W_W{1'b0}};
-      drain_frame_reg <= {FRAME_W{1'b0}};
-      drain_channel_reg <= 4'd0;
-    end else if (rd_valid) begin
-      busy_reg <= 1'b1;
-      w_reg <= event_w;
-      drain_reg <= rd_last;
-      drain_frame_reg <= event_w;
-      drain_channel_reg <= 4'd0;
+    if (!rst_n) w_reg <= {W_W{1'b0}};
+    else if (rd_valid) w_reg <= event_w;
+  end
+
+  always @(*) begin
+    busy_next = busy;
+    drain_next = drain;
+    drain_frame_next = drain_frame;
+    drain_channel_next = drain_channel;
+    if (rd_valid) begin
+      busy_next = 1'b1;
+      drain_next = rd_last;
+      drain_frame_next = event_w;
+      drain_channel_next = 4'd0;
     end else if (drain_step) begin
-      busy_reg <= ~drain_end;
-      drain_reg <= ~drain_end;
-      drain_channel_reg <= drain_channel_reg + 4'd1;
-      if (drain_channel_reg == LAST_CHANNEL) drain_frame_reg <= drain_frame_reg + 1'b1;
+      busy_next = ~drain_end;
+      drain_next = ~drain_end;
+      drain_channel_next = drain_channel + 4'd1;
+      if (drain_channel == LAST_CHANNEL) drain_frame_next = drain_frame + 1'b1;
     end
   end
+
+  // A flipped busy or drain bit would end the drain without slot_last or hold the readout, so the
+  // drain control is voted and rewritten every cycle.
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_busy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(busy_next),
+      .value(busy),
+      .fix(word_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_drain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(drain_next),
+      .value(drain),
+      .fix(word_fix[1])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(4),
+      .RESET(4'd0)
+  ) u_drain_channel (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(drain_channel_next),
+      .value(drain_channel),
+      .fix(word_fix[2])
+  );
+
+  genvar i;
+  generate
+    for (i = 0; i < FRAME_PARTS; i = i + 1) begin : g_drain_frame
+      crs_tmr_word #(
+          .WIDTH(PART_W),
+          .RESET({PART_W{1'b0}})
+      ) u_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(drain_frame_next[PART_W*i+:PART_W]),
+          .value(drain_frame[PART_W*i+:PART_W]),
+          .fix(word_fix[3+i])
+      );
+    end
+  endgenerate
+
+  assign tmr_fix = |word_fix;
 
   // slot output
   always @(posedge clk) begin
@@ -121,7 +191,7 @@ module crs_dwt_sched (
   end
 
   always @(posedge clk) begin
-    slot_channel_reg <= rd_valid ? rd_channel : drain_channel_reg;
+    slot_channel_reg <= rd_valid ? rd_channel : drain_channel;
     slot_level_reg <= next_level;
     slot_sample_reg <= rd_sample;
     slot_has_sample_reg <= rd_valid;
@@ -138,6 +208,6 @@ module crs_dwt_sched (
   assign slot_last = slot_last_reg;
   assign slot_w = slot_w_reg;
   assign slot_ue = slot_ue_reg;
-  assign sched_idle = ~busy_reg;
+  assign sched_idle = ~busy;
 
 endmodule

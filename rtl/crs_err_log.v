@@ -47,6 +47,8 @@ module crs_err_log #(
   wire                          own_err_valid;
   wire                          own_err_ue;
   wire    [          PTR_W-1:0] own_err_addr;
+  wire                          own_drop_valid;
+  wire                          own_drop_ue;
 
   // two entries per source, the first of each source takes part in the pick
   reg     [        SOURCES-1:0] first_valid_reg;
@@ -101,8 +103,10 @@ module crs_err_log #(
 
   // error counts of the cycle, from the units' counts and the log's own reports
   always @(*) begin
-    ce_sum = {{(COUNT_W - 1) {1'b0}}, own_err_valid & ~own_err_ue};
-    ue_sum = {{(COUNT_W - 1) {1'b0}}, own_err_valid & own_err_ue};
+    ce_sum = {{(COUNT_W - 1) {1'b0}}, own_err_valid & ~own_err_ue} +
+        {{(COUNT_W - 1) {1'b0}}, own_drop_valid & ~own_drop_ue};
+    ue_sum = {{(COUNT_W - 1) {1'b0}}, own_err_valid & own_err_ue} +
+        {{(COUNT_W - 1) {1'b0}}, own_drop_ue};
     for (s = 0; s < PORTS; s = s + 1) begin
       ce_sum = ce_sum + {{(COUNT_W - 3) {1'b0}}, rep_ce_count[3*s+:3]};
       ue_sum = ue_sum + {{(COUNT_W - 3) {1'b0}}, rep_ue_count[3*s+:3]};
@@ -210,8 +214,8 @@ module crs_err_log #(
       if (pop_take) head_reg <= head_reg + 1'b1;
       if (push && !pop_take) count_reg <= count_reg + 1'b1;
       else if (pop_take && !push) count_reg <= count_reg - 1'b1;
-      overflow_reg       <= (overflow_reg & ~clear_overflow) | drop | (|rep_lost);
-      overflow_event_reg <= drop | (|rep_lost);
+      overflow_reg       <= (overflow_reg & ~clear_overflow) | drop | (|rep_lost) | own_drop_valid;
+      overflow_event_reg <= drop | (|rep_lost) | own_drop_valid;
       ce_count_reg       <= ce_sum;
       ue_count_reg       <= ue_sum;
     end
@@ -243,7 +247,9 @@ module crs_err_log #(
       .scrub_wrap(unused_scrub_wrap),
       .err_valid(own_err_valid),
       .err_ue(own_err_ue),
-      .err_addr(own_err_addr)
+      .err_addr(own_err_addr),
+      .err_drop(own_drop_valid),
+      .err_drop_ue(own_drop_ue)
   );
 
   assign entry_rsp_valid = rsp_valid;

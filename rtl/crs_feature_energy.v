@@ -5,12 +5,13 @@ module crs_feature_energy (
     input                         rst_n,
     input                         event_start,
     input                         samples_done,
+    input                         slot_last,
     input                         c97_valid,
     input  [                 3:0] c97_channel,
     input  [                 2:0] c97_band,
-    input  [                21:0] c97_fine,
+    input  [                22:0] c97_fine,
     input                         a5_valid,
-    input  [                21:0] a5_fine,
+    input  [                22:0] a5_fine,
     input                         c97_done,
     input                         c97_ue,
     input                         scrub_en,
@@ -21,13 +22,21 @@ module crs_feature_energy (
     output [7*`CRS_FEATURE_W-1:0] energy_entries,
     output [                 5:0] report_valid,
     output [                 5:0] report_ue,
-    output [                23:0] report_addr
+    output [                23:0] report_addr,
+    output [                 5:0] drop_valid,
+    output [                 5:0] drop_ue,
+    output                        flag_report_valid,
+    output                        flag_report_ue,
+    output [                 3:0] flag_report_addr,
+    output [                11:0] flag_unlogged,
+    output                        timeout_report,
+    output                        tmr_fix
 );
 
   localparam BANDS = 6;
   localparam PATHS = 2;
   localparam CHANNELS = `CRS_CHANNELS;
-  localparam FINE_W = 22;
+  localparam FINE_W = 23;
   localparam LOW_W = 7;
   localparam LANE_W = 16;
   localparam LANES_W = 2 * LANE_W;
@@ -36,20 +45,10 @@ module crs_feature_energy (
   localparam LOW_SQUARE_W = 2 * LOW_W;
   localparam SUM_W = 32;
   localparam ACC_W = 48;
-  localparam BAND_SUM_W = ACC_W + 4;
-  localparam TOTAL_W = 58;
-  localparam LOG_IN_W = 64;
   localparam ACC_LOW_W = ACC_W / 2;
   localparam ACC_HIGH_W = ACC_W - ACC_LOW_W;
-  localparam BAND_LOW_W = BAND_SUM_W / 2;
-  localparam BAND_HIGH_W = BAND_SUM_W - BAND_LOW_W;
-  localparam RSP_HIGH_W = ACC_W - BAND_LOW_W;
-  localparam TOTAL_LOW_W = TOTAL_W / 2;
-  localparam TOTAL_HIGH_W = TOTAL_W - TOTAL_LOW_W;
-  localparam GROUPS = LOG_IN_W / 8;
-  localparam LOG_W = `CRS_FEATURE_W;
-  localparam ENTRIES = 7;
   localparam [2:0] BAND_A5 = `CRS_BAND_A5;
+  localparam FLAG_GROUPS = BANDS * CHANNELS / 8;
 
   localparam [2:0] PASS_IDLE = 3'd0;
   localparam [2:0] PASS_READ = 3'd1;
@@ -61,6 +60,9 @@ module crs_feature_energy (
   localparam [4:0] READ_LAST = 5'd19;
   localparam [4:0] TOTAL_LAST = 5'd7;
   localparam [4:0] LOG_LAST = 5'd6;
+  localparam WAIT_W = 8;
+  localparam [WAIT_W-1:0] WAIT_LAST = 8'd255;
+  localparam WAIT_STATE_W = WAIT_W + 1;
 
   // accumulate pipeline, one entry per path (details, A5)
   reg     [             PATHS-1:0] s1_valid_reg;
@@ -107,6 +109,8 @@ module crs_feature_energy (
   reg     [       PATHS*ACC_W-1:0] s6_acc_reg;
 
   reg     [    BANDS*CHANNELS-1:0] written_reg;
+  reg     [     FLAG_GROUPS*5-1:0] written_check_reg;
+  wire    [    BANDS*CHANNELS-1:0] written_fixed;
 
   // end-of-event pass
   reg     [                   2:0] pass_state_reg;
@@ -114,47 +118,7 @@ module crs_feature_energy (
   reg                              samples_seen_reg;
   reg                              done_seen_reg;
   reg                              event_ue_reg;
-  reg     [             BANDS-1:0] q1_read_reg;
-  reg     [             BANDS-1:0] q2_read_reg;
-  reg     [             BANDS-1:0] p3_read_reg;
-  reg     [       BANDS*ACC_W-1:0] p3_data_reg;
-  reg     [             BANDS-1:0] p3_ue_reg;
-  reg     [             BANDS-1:0] p4_read_reg;
-  reg     [  BANDS*BAND_LOW_W-1:0] band_low_reg;
-  reg     [             BANDS-1:0] band_carry_reg;
-  reg     [  BANDS*RSP_HIGH_W-1:0] band_high_addend_reg;
-  reg     [ BANDS*BAND_HIGH_W-1:0] band_high_reg;
-  reg                              t1_valid_reg;
-  reg     [           TOTAL_W-1:0] t1_addend_reg;
-  reg                              t2_valid_reg;
-  reg     [      TOTAL_HIGH_W-1:0] t2_addend_high_reg;
-  reg                              total_carry_reg;
-  reg     [       TOTAL_LOW_W-1:0] total_low_reg;
-  reg     [      TOTAL_HIGH_W-1:0] total_high_reg;
-
-  // log pipeline
-  reg                              g0_valid_reg;
-  reg     [                   2:0] g0_index_reg;
-  reg     [          LOG_IN_W-1:0] g0_value_reg;
-  reg                              g1_valid_reg;
-  reg     [                   2:0] g1_index_reg;
-  reg     [          LOG_IN_W-1:0] g1_value_reg;
-  reg     [            GROUPS-1:0] g1_any_reg;
-  reg     [          3*GROUPS-1:0] g1_position_reg;
-  reg                              g2_valid_reg;
-  reg     [                   2:0] g2_index_reg;
-  reg     [          LOG_IN_W-1:0] g2_value_reg;
-  reg                              g2_zero_reg;
-  reg     [                   5:0] g2_lead_reg;
-  reg                              g3_valid_reg;
-  reg     [                   2:0] g3_index_reg;
-  reg                              g3_zero_reg;
-  reg     [                   5:0] g3_lead_reg;
-  reg     [                   7:0] g3_fraction_reg;
-  reg                              g4_valid_reg;
-  reg     [                   2:0] g4_index_reg;
-  reg     [             LOG_W-1:0] g4_log_reg;
-  reg     [     ENTRIES*LOG_W-1:0] entries_reg;
+  reg                              timeout_reg;
 
   // arrays
   wire    [             BANDS-1:0] band_init_busy;
@@ -172,90 +136,66 @@ module crs_feature_energy (
   wire    [             BANDS-1:0] mem_scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
 
-  reg     [                   1:0] detail_drop;
-  wire    [            FINE_W-1:0] detail_half;
-  wire    [            FINE_W-1:0] detail_quarter;
-  reg     [            FINE_W-1:0] detail_copy;
   wire    [     PATHS*LANES_W-1:0] lanes;
   wire    [             PATHS-1:0] path_valid;
   wire    [             PATHS-1:0] path_read;
   wire    [       PATHS*ACC_W-1:0] path_old;
   wire    [             PATHS-1:0] path_ue;
-  wire    [  BANDS*BAND_SUM_W-1:0] band_sum;
-  wire    [     BANDS*TOTAL_W-1:0] band_aligned;
-  wire    [           TOTAL_W-1:0] total;
   wire                             pass_start;
   wire                             pass_reading;
+  wire                             pass_totaling;
+  wire                             pass_logging;
+  wire                             pass_ue;
+  wire                             log_last;
   wire                             pipeline_busy;
-  wire    [          LOG_IN_W-1:0] log_operand;
-  reg     [           TOTAL_W-1:0] log_band;
-  reg     [            GROUPS-1:0] group_any;
-  reg     [          3*GROUPS-1:0] group_position;
-  reg     [                   2:0] lead_group;
-  reg     [                   2:0] lead_position;
-  reg     [                   7:0] fraction;
+  wire                             waiting;
+  wire    [            WAIT_W-1:0] wait_count;
+  reg                              wait_write;
+  reg     [      WAIT_STATE_W-1:0] wait_next;
+  wire                             done_taken;
+  wire                             timeout;
   reg                              detail_written;
   reg     [             ACC_W-1:0] detail_rsp_data;
   reg                              detail_rsp_ue;
-  reg     [           TOTAL_W-1:0] total_addend;
-  reg                              lead_found;
-  wire    [        LOG_IN_W+8-1:0] fraction_source;
-  wire    [                   2:0] ratio_index;
-  wire    [                   8:0] table_value;
-  reg                              pass_ue;
   integer                          b;
   integer                          g;
-  integer                          k;
   genvar p;
   genvar band;
 
   assign init_busy = |band_init_busy;
 
-  // detail copies rounded to the band's fraction bits: D1 4, D2 and D3 5, D4 and D5 6
-  always @(*) begin
-    case (c97_band)
-      3'd0: detail_drop = 2'd2;
-      3'd1, 3'd2: detail_drop = 2'd1;
-      default: detail_drop = 2'd0;
-    endcase
-  end
+  // square bits dropped to reach the band's accumulator: D1 6, D2 and D3 4, D4, D5 and A5 2
+  function automatic [2:0] square_drop;
+    input [2:0] band_index;
+    begin
+      case (band_index)
+        3'd0: square_drop = 3'd6;
+        3'd1, 3'd2: square_drop = 3'd4;
+        default: square_drop = 3'd2;
+      endcase
+    end
+  endfunction
 
-  assign detail_half = $signed(c97_fine + {{(FINE_W - 1) {1'b0}}, 1'b1}) >>> 1;
-  assign detail_quarter = $signed(c97_fine + {{(FINE_W - 2) {1'b0}}, 2'b10}) >>> 2;
-
-  always @(*) begin
-    case (detail_drop)
-      2'd2: detail_copy = detail_quarter;
-      2'd1: detail_copy = detail_half;
-      default: detail_copy = c97_fine;
-    endcase
-  end
-
-  // lane packing at bit 7 for every band, high lane in the lower half
+  // lane packing at bit 7 for every band, high lane in the lower half; the high lane is the fine
+  // value's upper 16 bits, so it needs no sign extension
   assign path_valid = {a5_valid, c97_valid};
   assign lanes[0+:LANES_W] = {
-    {(LANE_W - LOW_W) {1'b0}},
-    detail_copy[LOW_W-1:0],
-    {(LANE_W - FINE_W + LOW_W) {detail_copy[FINE_W-1]}},
-    detail_copy[FINE_W-1:LOW_W]
+    {(LANE_W - LOW_W) {1'b0}}, c97_fine[LOW_W-1:0], c97_fine[FINE_W-1:LOW_W]
   };
   assign lanes[LANES_W+:LANES_W] = {
-    {(LANE_W - LOW_W) {1'b0}},
-    a5_fine[LOW_W-1:0],
-    {(LANE_W - FINE_W + LOW_W) {a5_fine[FINE_W-1]}},
-    a5_fine[FINE_W-1:LOW_W]
+    {(LANE_W - LOW_W) {1'b0}}, a5_fine[LOW_W-1:0], a5_fine[FINE_W-1:LOW_W]
   };
 
   // an accumulator not written in this event reads as zero, so it is not read
   always @(*) begin
     detail_written = 1'b0;
     for (b = 0; b < BANDS - 1; b = b + 1) begin
-      if (c97_band == b[2:0]) detail_written = written_reg[{b[2:0], c97_channel}];
+      if (c97_band == b[2:0]) detail_written = written_fixed[{b[2:0], c97_channel}];
     end
   end
 
   assign path_read[0] = detail_written;
-  assign path_read[1] = written_reg[{BAND_A5, c97_channel}];
+  assign path_read[1] = written_fixed[{BAND_A5, c97_channel}];
 
   // stage 1, packed lanes
   always @(posedge clk) begin
@@ -283,11 +223,16 @@ module crs_feature_energy (
       // the low lane carries seven bits, so its upper bits are zero
       wire [LANE_W-1:0] low_lane = s1_lanes_reg[p*LANES_W+LANE_W+:LANE_W];
       // verilator lint_on UNUSEDSIGNAL
+      wire [2:0] drop1 = square_drop(p == 0 ? s1_band_reg : BAND_A5);
+      wire [2:0] drop2 = square_drop(p == 0 ? s2_band_reg : BAND_A5);
+      wire [2:0] drop4 = square_drop(p == 0 ? s4_band_reg : BAND_A5);
+      wire [LOW_SQUARE_W-1:0] half = {{(LOW_SQUARE_W - 1) {1'b0}}, 1'b1} << (drop1 - 3'd1);
       wire signed [SQUARE_W-1:0] high_square = high_lane * high_lane;
       wire signed [CROSS_W-1:0] cross_term = (high_lane * $signed(
           {1'b0, low_lane[LOW_W-1:0]}
       )) <<< 1;
-      wire [LOW_SQUARE_W-1:0] low_square = low_lane[LOW_W-1:0] * low_lane[LOW_W-1:0];
+      // the rounding half of the dropped bits rides on the low square, which stays below 2^14
+      wire [LOW_SQUARE_W-1:0] low_square = low_lane[LOW_W-1:0] * low_lane[LOW_W-1:0] + half;
       wire [SUM_W-1:0] sum = {s2_cross_reg[p*CROSS_W+:CROSS_W], {LOW_W{1'b0}}} +
           {{(SUM_W - LOW_SQUARE_W) {1'b0}}, s2_low_square_reg[p*LOW_SQUARE_W+:LOW_SQUARE_W]};
 
@@ -297,10 +242,10 @@ module crs_feature_energy (
         s2_low_square_reg[p*LOW_SQUARE_W+:LOW_SQUARE_W] <= low_square;
       end
 
-      // stage 3, cross product at weight 128 and low product summed beside the high square
+      // stage 3, cross product at weight 128 and low product summed beside the high square, then rounded
       always @(posedge clk) begin
         s3_high_square_reg[p*SQUARE_W+:SQUARE_W] <= s2_high_square_reg[p*SQUARE_W+:SQUARE_W];
-        s3_sum_reg[p*SUM_W+:SUM_W] <= sum;
+        s3_sum_reg[p*SUM_W+:SUM_W] <= $signed(sum) >>> drop2;
       end
 
       // stage 4, accumulator word
@@ -310,12 +255,10 @@ module crs_feature_energy (
         s4_sum_reg[p*SUM_W+:SUM_W] <= s3_sum_reg[p*SUM_W+:SUM_W];
       end
 
-      // stage 5, low half of the add; the high square is 16384 times heavier than the sum
+      // stage 5, low half of the add; the high square is 16384 times heavier than the unrounded sum
       wire [ACC_W-1:0] square_addend = {
-        {(ACC_W - SQUARE_W - 2 * LOW_W) {1'b0}},
-        s4_high_square_reg[p*SQUARE_W+:SQUARE_W],
-        {(2 * LOW_W) {1'b0}}
-      };
+        {(ACC_W - SQUARE_W) {1'b0}}, s4_high_square_reg[p*SQUARE_W+:SQUARE_W]
+      } << (2 * LOW_W - drop4);
       wire [ACC_W-1:0] sum_addend = {
         {(ACC_W - SUM_W) {s4_sum_reg[p*SUM_W+SUM_W-1]}}, s4_sum_reg[p*SUM_W+:SUM_W]
       };
@@ -388,17 +331,129 @@ module crs_feature_energy (
     s6_band_reg    <= s5_band_reg;
   end
 
-  // written flags
+  // written flags, checked at every update and at every pass read
+  wire [BANDS*CHANNELS-1:0] written_next;
+  wire [ FLAG_GROUPS*5-1:0] written_check_next;
+  wire [   FLAG_GROUPS-1:0] written_ce;
+  wire [   FLAG_GROUPS-1:0] written_ue;
+  reg  [BANDS*CHANNELS-1:0] written_set;
+  wire                      flag_check;
+
+  assign flag_check = (|path_valid) | pass_reading;
+
+  always @(*) begin
+    written_set = {BANDS * CHANNELS{1'b0}};
+    if (s6_valid_reg[0]) written_set[{s6_band_reg, s6_channel_reg}] = 1'b1;
+    if (s6_valid_reg[1]) written_set[{BAND_A5, s6_channel_reg}] = 1'b1;
+  end
+
+  // a group corrected by a check is written back with new check bits. Otherwise a set flag
+  // keeps the group's syndrome, so that an upset stays visible to the next check, unless the
+  // set flag is the bit in error.
+  genvar group;
+  generate
+    for (group = 0; group < FLAG_GROUPS; group = group + 1) begin : g_flag_group
+      wire [ 7:0] stored = written_reg[group*8+:8];
+      wire [ 7:0] set = written_set[group*8+:8];
+      wire [ 7:0] fixed;
+      wire [ 4:0] syndrome;
+      wire [ 7:0] group_next;
+      // verilator lint_off UNUSEDSIGNAL
+      // only the check bits of the new group are kept
+      wire [12:0] recoded;
+      // verilator lint_on UNUSEDSIGNAL
+      wire        corrected;
+      wire        keep_syndrome;
+
+      crs_secded_dec #(
+          .DATA_W(8)
+      ) u_dec (
+          .code    ({written_check_reg[group*5+:5], stored}),
+          .data    (fixed),
+          .ce      (written_ce[group]),
+          .ue      (written_ue[group]),
+          .syndrome(syndrome)
+      );
+
+      assign corrected = flag_check & written_ce[group];
+      assign group_next = (corrected ? fixed : stored) | set;
+      assign keep_syndrome = ~corrected & ~|((stored ^ fixed) & set);
+
+      crs_secded_enc #(
+          .DATA_W(8)
+      ) u_enc (
+          .data(group_next),
+          .code(recoded)
+      );
+
+      assign written_fixed[group*8+:8] = fixed;
+      assign written_next[group*8+:8] = group_next;
+      assign written_check_next[group*5+:5] = recoded[12:8] ^ (keep_syndrome ? syndrome : 5'd0);
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      written_reg <= {BANDS * CHANNELS{1'b0}};
+      written_reg       <= {BANDS * CHANNELS{1'b0}};
+      written_check_reg <= {FLAG_GROUPS * 5{1'b0}};
     end else if (event_start) begin
-      written_reg <= {BANDS * CHANNELS{1'b0}};
+      written_reg       <= {BANDS * CHANNELS{1'b0}};
+      written_check_reg <= {FLAG_GROUPS * 5{1'b0}};
     end else begin
-      if (s6_valid_reg[0]) written_reg[{s6_band_reg, s6_channel_reg}] <= 1'b1;
-      if (s6_valid_reg[1]) written_reg[{BAND_A5, s6_channel_reg}] <= 1'b1;
+      written_reg       <= written_next;
+      written_check_reg <= written_check_next;
     end
   end
+
+  // every corrected group counts, because it is written back. An uncorrectable group counts
+  // once per event, as it stays until the next event clears the flags. One report is logged,
+  // the uncorrectable group or else the lowest corrected one, and the others only count.
+  reg                    flag_ue_counted_reg;
+  reg                    flag_report_reg;
+  reg                    flag_report_ue_reg;
+  reg  [            3:0] flag_report_addr_reg;
+  reg  [FLAG_GROUPS-1:0] flag_unlogged_reg;
+  reg  [            3:0] flag_ue_group;
+  reg  [            3:0] flag_ce_group;
+  wire [FLAG_GROUPS-1:0] flag_ce_found;
+  wire [FLAG_GROUPS-1:0] flag_ce_lowest;
+  wire                   flag_ue_found;
+
+  assign flag_ce_found  = {FLAG_GROUPS{flag_check}} & written_ce;
+  assign flag_ce_lowest = flag_ce_found & (~flag_ce_found + 1'b1);
+  assign flag_ue_found  = flag_check & (|written_ue) & ~flag_ue_counted_reg;
+
+  always @(*) begin
+    flag_ue_group = 4'd0;
+    flag_ce_group = 4'd0;
+    for (g = FLAG_GROUPS - 1; g >= 0; g = g - 1) begin
+      if (written_ue[g]) flag_ue_group = g[3:0];
+      if (written_ce[g]) flag_ce_group = g[3:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flag_ue_counted_reg <= 1'b0;
+      flag_report_reg     <= 1'b0;
+      flag_unlogged_reg   <= {FLAG_GROUPS{1'b0}};
+    end else begin
+      if (event_start) flag_ue_counted_reg <= 1'b0;
+      else if (flag_ue_found) flag_ue_counted_reg <= 1'b1;
+      flag_report_reg   <= flag_ue_found | (|flag_ce_found);
+      flag_unlogged_reg <= flag_ue_found ? flag_ce_found : flag_ce_found & ~flag_ce_lowest;
+    end
+  end
+
+  always @(posedge clk) begin
+    flag_report_ue_reg   <= flag_ue_found;
+    flag_report_addr_reg <= flag_ue_found ? flag_ue_group : flag_ce_group;
+  end
+
+  assign flag_report_valid = flag_report_reg;
+  assign flag_report_ue = flag_report_ue_reg;
+  assign flag_report_addr = flag_report_addr_reg;
+  assign flag_unlogged = flag_unlogged_reg;
 
   // array ports; the pass reads one channel of every band per cycle
   assign pass_reading = (pass_state_reg == PASS_READ) & (pass_count_reg < CHANNELS);
@@ -406,7 +461,7 @@ module crs_feature_energy (
   always @(*) begin
     for (b = 0; b < BANDS; b = b + 1) begin
       if (pass_reading) begin
-        mem_rd_valid[b] = written_reg[{b[2:0], pass_count_reg[3:0]}];
+        mem_rd_valid[b] = written_fixed[{b[2:0], pass_count_reg[3:0]}];
         mem_rd_addr[b*4+:4] = pass_count_reg[3:0];
       end else if (b[2:0] == BAND_A5) begin
         mem_rd_valid[b] = s1_valid_reg[1] & s1_read_reg[1];
@@ -437,25 +492,27 @@ module crs_feature_energy (
           .BACKEND(0),
           .MEM_ID (`CRS_MEM_ENERGY + band)
       ) u_accumulator (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .init_start(1'b0),
-          .init_busy (band_init_busy[band]),
-          .rd_valid  (mem_rd_valid[band]),
-          .rd_addr   (mem_rd_addr[band*4+:4]),
-          .wr_valid  (mem_wr_valid[band]),
-          .wr_addr   (mem_wr_addr[band*4+:4]),
-          .wr_data   (mem_wr_data[band*ACC_W+:ACC_W]),
-          .rsp_valid (mem_rsp_valid[band]),
-          .rsp_data  (mem_rsp_data[band*ACC_W+:ACC_W]),
-          .rsp_ce    (mem_rsp_ce[band]),
-          .rsp_ue    (mem_rsp_ue[band]),
-          .scrub_en  (scrub_en),
-          .scrub_tick(scrub_tick),
-          .scrub_wrap(mem_scrub_wrap[band]),
-          .err_valid (report_valid[band]),
-          .err_ue    (report_ue[band]),
-          .err_addr  (err_addr)
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .init_start (1'b0),
+          .init_busy  (band_init_busy[band]),
+          .rd_valid   (mem_rd_valid[band]),
+          .rd_addr    (mem_rd_addr[band*4+:4]),
+          .wr_valid   (mem_wr_valid[band]),
+          .wr_addr    (mem_wr_addr[band*4+:4]),
+          .wr_data    (mem_wr_data[band*ACC_W+:ACC_W]),
+          .rsp_valid  (mem_rsp_valid[band]),
+          .rsp_data   (mem_rsp_data[band*ACC_W+:ACC_W]),
+          .rsp_ce     (mem_rsp_ce[band]),
+          .rsp_ue     (mem_rsp_ue[band]),
+          .scrub_en   (scrub_en),
+          .scrub_tick (scrub_tick),
+          .scrub_wrap (mem_scrub_wrap[band]),
+          .err_valid  (report_valid[band]),
+          .err_ue     (report_ue[band]),
+          .err_addr   (err_addr),
+          .err_drop   (drop_valid[band]),
+          .err_drop_ue(drop_ue[band])
       );
 
       assign report_addr[band*4+:4] = err_addr;
@@ -467,6 +524,39 @@ module crs_feature_energy (
     s1_valid_reg, s2_valid_reg, s3_valid_reg, s4_valid_reg, s5_valid_reg, s6_valid_reg
   };
   assign pass_start = (pass_state_reg == PASS_IDLE) & samples_seen_reg & done_seen_reg & ~pipeline_busy;
+
+  // wait from the last slot, held in TMR so that one flip cannot stop it. The engine's done is
+  // taken only inside the wait, so a done that comes after the time-out is ignored.
+  assign done_taken = c97_done & waiting;
+  assign timeout = waiting & ~energy_ready & (wait_count == WAIT_LAST);
+
+  always @(*) begin
+    wait_write = 1'b1;
+    if (event_start | timeout) wait_next = {WAIT_STATE_W{1'b0}};
+    else if (slot_last) wait_next = {1'b1, {WAIT_W{1'b0}}};
+    else if (waiting & ~energy_ready) wait_next = {1'b1, wait_count + 1'b1};
+    else begin
+      wait_write = 1'b0;
+      wait_next  = {waiting, wait_count};
+    end
+  end
+
+  crs_tmr_word #(
+      .WIDTH(WAIT_STATE_W),
+      .RESET({WAIT_STATE_W{1'b0}})
+  ) u_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wait_write),
+      .wr_data(wait_next),
+      .value({waiting, wait_count}),
+      .fix(tmr_fix)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) timeout_reg <= 1'b0;
+    else timeout_reg <= timeout;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -481,7 +571,7 @@ module crs_feature_energy (
       done_seen_reg    <= 1'b0;
     end else begin
       if (samples_done) samples_seen_reg <= 1'b1;
-      if (c97_done) done_seen_reg <= 1'b1;
+      if (done_taken) done_seen_reg <= 1'b1;
       case (pass_state_reg)
         PASS_IDLE: begin
           if (pass_start) begin
@@ -502,264 +592,46 @@ module crs_feature_energy (
           if (pass_count_reg == LOG_LAST) pass_state_reg <= PASS_FLUSH;
         end
         PASS_FLUSH: begin
-          if (g4_valid_reg & (g4_index_reg == LOG_LAST[2:0])) pass_state_reg <= PASS_DONE;
+          if (log_last) pass_state_reg <= PASS_DONE;
         end
         default: ;
       endcase
+      if (timeout) pass_state_reg <= PASS_DONE;
     end
   end
 
-  assign energy_ready = (pass_state_reg == PASS_DONE);
+  assign energy_ready  = (pass_state_reg == PASS_DONE);
+  assign pass_totaling = (pass_state_reg == PASS_TOTAL) & (pass_count_reg < BANDS);
+  assign pass_logging  = (pass_state_reg == PASS_LOG);
 
-  // band sums over the sixteen channels, responses two cycles after the reads
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      q1_read_reg <= {BANDS{1'b0}};
-      q2_read_reg <= {BANDS{1'b0}};
-      p3_read_reg <= {BANDS{1'b0}};
-      p4_read_reg <= {BANDS{1'b0}};
-    end else begin
-      q1_read_reg <= pass_reading ? mem_rd_valid : {BANDS{1'b0}};
-      q2_read_reg <= q1_read_reg;
-      p3_read_reg <= q2_read_reg;
-      p4_read_reg <= p3_read_reg;
-    end
-  end
-
-  // registered response
-  always @(posedge clk) begin
-    p3_data_reg <= mem_rsp_data;
-    p3_ue_reg   <= mem_rsp_ue;
-  end
-
-  always @(*) begin
-    pass_ue = |(p3_read_reg & p3_ue_reg);
-  end
-
-  // low half, then high half with the low carry
-  generate
-    for (band = 0; band < BANDS; band = band + 1) begin : g_sum
-      wire [BAND_LOW_W:0] low_new = {1'b0, band_low_reg[band*BAND_LOW_W+:BAND_LOW_W]} +
-          {1'b0, p3_data_reg[band*ACC_W+:BAND_LOW_W]};
-
-      always @(posedge clk) begin
-        if (pass_start) begin
-          band_low_reg[band*BAND_LOW_W+:BAND_LOW_W] <= {BAND_LOW_W{1'b0}};
-        end else if (p3_read_reg[band]) begin
-          band_low_reg[band*BAND_LOW_W+:BAND_LOW_W] <= low_new[BAND_LOW_W-1:0];
-        end
-      end
-
-      always @(posedge clk) begin
-        band_carry_reg[band] <= low_new[BAND_LOW_W];
-        band_high_addend_reg[band*RSP_HIGH_W+:RSP_HIGH_W] <=
-            p3_data_reg[band*ACC_W+BAND_LOW_W+:RSP_HIGH_W];
-      end
-
-      always @(posedge clk) begin
-        if (pass_start) begin
-          band_high_reg[band*BAND_HIGH_W+:BAND_HIGH_W] <= {BAND_HIGH_W{1'b0}};
-        end else if (p4_read_reg[band]) begin
-          band_high_reg[band*BAND_HIGH_W+:BAND_HIGH_W] <=
-              band_high_reg[band*BAND_HIGH_W+:BAND_HIGH_W] +
-              {{(BAND_HIGH_W - RSP_HIGH_W) {1'b0}}, band_high_addend_reg[band*RSP_HIGH_W+:RSP_HIGH_W]} +
-              {{(BAND_HIGH_W - 1) {1'b0}}, band_carry_reg[band]};
-        end
-      end
-
-      assign band_sum[band*BAND_SUM_W+:BAND_SUM_W] = {
-        band_high_reg[band*BAND_HIGH_W+:BAND_HIGH_W], band_low_reg[band*BAND_LOW_W+:BAND_LOW_W]
-      };
-
-      // every band to 14 fraction bits: shift 6 for D1, 4 for D2 and D3, 2 for D4 and D5
-      localparam ALIGN = (band == 0) ? 6 : (band <= 2) ? 4 : (band <= 4) ? 2 : 0;
-
-      assign band_aligned[band*TOTAL_W+:TOTAL_W] = {
-        {(TOTAL_W - BAND_SUM_W) {1'b0}}, band_sum[band*BAND_SUM_W+:BAND_SUM_W]
-      } << ALIGN;
-    end
-  endgenerate
-
-  // total of the six bands: registered addend, low half, high half
-  always @(*) begin
-    total_addend = {TOTAL_W{1'b0}};
-    for (b = 0; b < BANDS; b = b + 1) begin
-      if (pass_count_reg[2:0] == b[2:0]) total_addend = band_aligned[b*TOTAL_W+:TOTAL_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      t1_valid_reg <= 1'b0;
-      t2_valid_reg <= 1'b0;
-    end else begin
-      t1_valid_reg <= (pass_state_reg == PASS_TOTAL) & (pass_count_reg < BANDS);
-      t2_valid_reg <= t1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    t1_addend_reg <= total_addend;
-  end
-
-  always @(posedge clk) begin
-    if (pass_start) begin
-      total_carry_reg <= 1'b0;
-      total_low_reg   <= {TOTAL_LOW_W{1'b0}};
-    end else if (t1_valid_reg) begin
-      {total_carry_reg, total_low_reg} <= {1'b0, total_low_reg} +
-          {1'b0, t1_addend_reg[TOTAL_LOW_W-1:0]};
-    end
-  end
-
-  always @(posedge clk) begin
-    t2_addend_high_reg <= t1_addend_reg[TOTAL_LOW_W+:TOTAL_HIGH_W];
-  end
-
-  always @(posedge clk) begin
-    if (pass_start) begin
-      total_high_reg <= {TOTAL_HIGH_W{1'b0}};
-    end else if (t2_valid_reg) begin
-      total_high_reg <= total_high_reg + t2_addend_high_reg +
-          {{(TOTAL_HIGH_W - 1) {1'b0}}, total_carry_reg};
-    end
-  end
-
-  assign total = {total_high_reg, total_low_reg};
+  // band sums, total and log2 ratios
+  crs_feature_energy_ratio u_ratio (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pass_start  (pass_start),
+      .pass_reading(pass_reading),
+      .total_valid (pass_totaling),
+      .log_valid   (pass_logging),
+      .pass_index  (pass_count_reg[2:0]),
+      .rd_valid    (mem_rd_valid),
+      .rsp_data    (mem_rsp_data),
+      .rsp_ue      (mem_rsp_ue),
+      .timeout     (timeout),
+      .energy_ready(energy_ready),
+      .pass_ue     (pass_ue),
+      .log_last    (log_last),
+      .entries     (energy_entries)
+  );
 
   // event error flag
   always @(posedge clk) begin
     if (!rst_n) event_ue_reg <= 1'b0;
     else if (event_start) event_ue_reg <= 1'b0;
-    else if ((c97_done & c97_ue) | (|s4_ue_reg) | pass_ue) event_ue_reg <= 1'b1;
+    else if ((done_taken & c97_ue) | (|s4_ue_reg) | pass_ue | (flag_check & (|written_ue)) | timeout)
+      event_ue_reg <= 1'b1;
   end
 
   assign energy_ue = event_ue_reg;
-
-  // log stage 0, operand: the total first, then bands D1 to A5
-  always @(*) begin
-    case (pass_count_reg[2:0])
-      3'd1: log_band = band_aligned[0*TOTAL_W+:TOTAL_W];
-      3'd2: log_band = band_aligned[1*TOTAL_W+:TOTAL_W];
-      3'd3: log_band = band_aligned[2*TOTAL_W+:TOTAL_W];
-      3'd4: log_band = band_aligned[3*TOTAL_W+:TOTAL_W];
-      3'd5: log_band = band_aligned[4*TOTAL_W+:TOTAL_W];
-      default: log_band = band_aligned[5*TOTAL_W+:TOTAL_W];
-    endcase
-  end
-
-  assign log_operand = {
-    {(LOG_IN_W - TOTAL_W) {1'b0}}, (pass_count_reg[2:0] == 3'd0) ? total : log_band
-  };
-
-  always @(posedge clk) begin
-    if (!rst_n) g0_valid_reg <= 1'b0;
-    else g0_valid_reg <= (pass_state_reg == PASS_LOG);
-  end
-
-  always @(posedge clk) begin
-    g0_index_reg <= pass_count_reg[2:0];
-    g0_value_reg <= log_operand;
-  end
-
-  // log stage 1, leading one inside each byte
-  always @(*) begin
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      group_any[g] = |g0_value_reg[g*8+:8];
-      group_position[g*3+:3] = 3'd0;
-      for (k = 0; k < 8; k = k + 1) begin
-        if (g0_value_reg[g*8+k]) group_position[g*3+:3] = k[2:0];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) g1_valid_reg <= 1'b0;
-    else g1_valid_reg <= g0_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    g1_index_reg    <= g0_index_reg;
-    g1_value_reg    <= g0_value_reg;
-    g1_any_reg      <= group_any;
-    g1_position_reg <= group_position;
-  end
-
-  // log stage 2, the highest byte that holds a one
-  always @(*) begin
-    lead_group = 3'd0;
-    lead_position = 3'd0;
-    lead_found = 1'b0;
-    for (g = 0; g < GROUPS; g = g + 1) begin
-      if (g1_any_reg[g]) begin
-        lead_group = g[2:0];
-        lead_position = g1_position_reg[g*3+:3];
-        lead_found = 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) g2_valid_reg <= 1'b0;
-    else g2_valid_reg <= g1_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    g2_index_reg <= g1_index_reg;
-    g2_value_reg <= g1_value_reg;
-    g2_zero_reg  <= ~lead_found;
-    g2_lead_reg  <= {lead_group, lead_position};
-  end
-
-  // log stage 3, the eight bits below the leading one, zero-filled under bit 8
-  assign fraction_source = {g2_value_reg, 8'd0};
-
-  always @(*) begin
-    fraction = 8'd0;
-    for (k = 0; k < LOG_IN_W; k = k + 1) begin
-      if (g2_lead_reg == k[5:0]) fraction = fraction_source[k+:8];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) g3_valid_reg <= 1'b0;
-    else g3_valid_reg <= g2_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    g3_index_reg    <= g2_index_reg;
-    g3_zero_reg     <= g2_zero_reg;
-    g3_lead_reg     <= g2_lead_reg;
-    g3_fraction_reg <= fraction;
-  end
-
-  // log stage 4, table value on top of 256 times the position
-  crs_log2_table u_table (
-      .index(g3_fraction_reg),
-      .value(table_value)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) g4_valid_reg <= 1'b0;
-    else g4_valid_reg <= g3_valid_reg;
-  end
-
-  always @(posedge clk) begin
-    g4_index_reg <= g3_index_reg;
-    g4_log_reg   <= g3_zero_reg ? {LOG_W{1'b0}} :
-        {2'b00, g3_lead_reg, 8'd0} + {{(LOG_W - 9) {1'b0}}, table_value};
-  end
-
-  // entries: ratios of D1 to A5 in 0 to 5, the total in 6
-  assign ratio_index = g4_index_reg - 3'd1;
-
-  always @(posedge clk) begin
-    if (g4_valid_reg) begin
-      if (g4_index_reg == 3'd0) entries_reg[6*LOG_W+:LOG_W] <= g4_log_reg;
-      else entries_reg[ratio_index*LOG_W+:LOG_W] <= g4_log_reg - entries_reg[6*LOG_W+:LOG_W];
-    end
-  end
-
-  assign energy_entries = entries_reg;
+  assign timeout_report = timeout_reg;
 
 endmodule

@@ -12,6 +12,7 @@ module crs_front_end (
     input      [`CRS_CHANNELS*12-1:0] cfg_gain,
     input      [                23:0] cfg_watchdog,
     input      [   `CRS_CHANNELS-1:0] freeze_mask,
+    input                             settings_hold,
     input                             scrub_en,
     input                             scrub_tick,
     output                            fe_valid,
@@ -53,6 +54,9 @@ module crs_front_end (
   localparam COUNT_W = 5;
   // words wait in the input line until the state arrays have swept, one cycle per entry
   localparam DELAY = CHANNELS;
+  localparam [31:0] FILTER_RESET = `CRS_FILTER_RESET;
+  localparam [MS_W-1:0] MS_MIN_RESET = `CRS_MS_MIN_RESET;
+  localparam [31:0] GAIN_RESET = `CRS_GAIN_RESET;
 
   localparam signed [SAMPLE_W-1:0] RAIL_LOW = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
   localparam signed [SAMPLE_W-1:0] RAIL_HIGH = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
@@ -60,22 +64,36 @@ module crs_front_end (
   localparam signed [ACC_W+1:0] ACC_MIN = {3'b111, {(ACC_W - 1) {1'b0}}};
 
   // watchdog
+  // The watchdog runs a cycle behind the port on registered inputs, so that the voted limit meets
+  // only a flop, and its hit enters the input line one place later. The valid flag resets high,
+  // so that the first cycle after reset keeps the reset state.
+  reg        adc_valid_reg;
+  reg [23:0] wd_limit_reg;
   // the gap is counted with the current cycle in it, so that the compare needs no increment
   reg [24:0] gap_ahead_reg;
   reg        wd_armed_reg;
   reg        wd_hit;
 
+  always @(posedge clk) begin
+    if (!rst_n) adc_valid_reg <= 1'b1;
+    else adc_valid_reg <= s_adc_valid;
+  end
+
+  always @(posedge clk) begin
+    wd_limit_reg <= cfg_watchdog;
+  end
+
   always @(*) begin
     wd_hit = 1'b0;
-    if (!s_adc_valid && wd_armed_reg && cfg_watchdog != 24'd0)
-      wd_hit = gap_ahead_reg >= {1'b0, cfg_watchdog};
+    if (!adc_valid_reg && wd_armed_reg && wd_limit_reg != 24'd0)
+      wd_hit = gap_ahead_reg >= {1'b0, wd_limit_reg};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       gap_ahead_reg <= 25'd1;
       wd_armed_reg  <= 1'b1;
-    end else if (s_adc_valid) begin
+    end else if (adc_valid_reg) begin
       gap_ahead_reg <= 25'd1;
       wd_armed_reg  <= 1'b1;
     end else if (wd_hit) begin
@@ -87,16 +105,16 @@ module crs_front_end (
 
   // input line
   reg [DELAY-1:0] line_valid_reg;
-  reg [DELAY-1:0] line_wd_reg;
+  reg [DELAY-2:0] line_wd_reg;
   reg [DELAY*WORD_W-1:0] line_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       line_valid_reg <= {DELAY{1'b0}};
-      line_wd_reg    <= {DELAY{1'b0}};
+      line_wd_reg    <= {(DELAY - 1) {1'b0}};
     end else begin
       line_valid_reg <= {line_valid_reg[DELAY-2:0], s_adc_valid};
-      line_wd_reg    <= {line_wd_reg[DELAY-2:0], wd_hit};
+      line_wd_reg    <= {line_wd_reg[DELAY-3:0], wd_hit};
     end
   end
 
@@ -105,7 +123,7 @@ module crs_front_end (
   end
 
   wire in_valid = line_valid_reg[DELAY-1];
-  wire in_wd = line_wd_reg[DELAY-1];
+  wire in_wd = line_wd_reg[DELAY-2];
   wire [3:0] in_channel = line_word_reg[DELAY*WORD_W-1-:4];
   wire [SAMPLE_W-1:0] in_data = line_word_reg[(DELAY-1)*WORD_W+:SAMPLE_W];
 
@@ -156,14 +174,23 @@ module crs_front_end (
     end
   end
 
-  // settings of the word's own frame, taken when the frame's first word is kept
+  // Settings of the word's own frame, taken when the frame's first word is kept. After an apply the
+  // trigger holds the old ones for frames that reached the port before the boundary or the commit.
   reg [3:0] frame_hp_shift_reg;
   reg [3:0] frame_ms_shift_reg;
   reg [MS_W-1:0] frame_ms_min_reg;
   reg [CHANNELS*GAIN_W-1:0] frame_gain_reg;
 
+  wire frame_take = frame_start && !settings_hold;
+
+  // reset, because a first frame held after an apply keeps them
   always @(posedge clk) begin
-    if (frame_start) begin
+    if (!rst_n) begin
+      frame_hp_shift_reg <= FILTER_RESET[3:0];
+      frame_ms_shift_reg <= FILTER_RESET[11:8];
+      frame_ms_min_reg   <= MS_MIN_RESET;
+      frame_gain_reg     <= {(CHANNELS / 2) {GAIN_RESET[27:16], GAIN_RESET[11:0]}};
+    end else if (frame_take) begin
       frame_hp_shift_reg <= cfg_hp_shift;
       frame_ms_shift_reg <= cfg_ms_shift;
       frame_ms_min_reg   <= cfg_ms_min;
@@ -171,11 +198,11 @@ module crs_front_end (
     end
   end
 
-  wire [3:0] word_hp_shift = frame_start ? cfg_hp_shift : frame_hp_shift_reg;
-  wire [3:0] word_ms_shift = frame_start ? cfg_ms_shift : frame_ms_shift_reg;
-  wire [MS_W-1:0] word_ms_min = frame_start ? cfg_ms_min : frame_ms_min_reg;
-  wire [GAIN_W-1:0] word_gain = frame_start ? cfg_gain[in_channel*GAIN_W+:GAIN_W] :
-                                              frame_gain_reg[in_channel*GAIN_W+:GAIN_W];
+  wire [3:0] word_hp_shift = frame_take ? cfg_hp_shift : frame_hp_shift_reg;
+  wire [3:0] word_ms_shift = frame_take ? cfg_ms_shift : frame_ms_shift_reg;
+  wire [MS_W-1:0] word_ms_min = frame_take ? cfg_ms_min : frame_ms_min_reg;
+  wire [GAIN_W-1:0] word_gain = frame_take ? cfg_gain[in_channel*GAIN_W+:GAIN_W] :
+                                             frame_gain_reg[in_channel*GAIN_W+:GAIN_W];
 
   // state arrays
   wire filter_init_busy;
@@ -194,6 +221,10 @@ module crs_front_end (
   wire filter_err_ue;
   wire [3:0] filter_err_addr;
   wire ms_err_valid;
+  wire filter_drop_valid;
+  wire filter_drop_ue;
+  wire ms_drop_valid;
+  wire ms_drop_ue;
   wire ms_err_ue;
   wire [3:0] ms_err_addr;
 
@@ -232,7 +263,9 @@ module crs_front_end (
       .scrub_wrap(filter_scrub_wrap),
       .err_valid(filter_err_valid),
       .err_ue(filter_err_ue),
-      .err_addr(filter_err_addr)
+      .err_addr(filter_err_addr),
+      .err_drop(filter_drop_valid),
+      .err_drop_ue(filter_drop_ue)
   );
 
   crs_ram_secded #(
@@ -260,7 +293,9 @@ module crs_front_end (
       .scrub_wrap(ms_scrub_wrap),
       .err_valid(ms_err_valid),
       .err_ue(ms_err_ue),
-      .err_addr(ms_err_addr)
+      .err_addr(ms_err_addr),
+      .err_drop(ms_drop_valid),
+      .err_drop_ue(ms_drop_ue)
   );
 
   assign fe_ready = ~filter_init_busy & ~ms_init_busy;
@@ -657,18 +692,18 @@ module crs_front_end (
       queue_valid_reg <= 2'b00;
     end else begin
       err_valid       <= pick_valid[0];
-      err_lost        <= &entry_valid;
+      err_lost        <= (&entry_valid) | filter_drop_valid | ms_drop_valid;
       queue_valid_reg <= pick_valid[2:1];
     end
   end
 
   crs_err_count #(
-      .SOURCES(2)
+      .SOURCES(4)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({ms_err_valid, filter_err_valid}),
-      .found_ue({ms_err_ue, filter_err_ue}),
+      .found_valid({ms_drop_valid, filter_drop_valid, ms_err_valid, filter_err_valid}),
+      .found_ue({ms_drop_ue, filter_drop_ue, ms_err_ue, filter_err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );

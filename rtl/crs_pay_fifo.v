@@ -17,12 +17,15 @@ module crs_pay_fifo (
     output [63:0] out_data,
     output        out_ue,
     input         out_ready,
-    output        skid_bad,
+    output        skid_found_ce,
+    output        skid_found_ue,
 
     // error reports of the two halves, half 0 in bit 0
     output [1:0] err_valid,
     output [1:0] err_ue,
-    output [9:0] err_addr
+    output [9:0] err_addr,
+    output [1:0] err_drop,
+    output [1:0] err_drop_ue
 );
 
   localparam DEPTH = `CRS_PAY_FIFO_DEPTH;
@@ -31,35 +34,44 @@ module crs_pay_fifo (
   localparam HALF_ADDR_W = 5;
   localparam SKID_DEPTH = 4;
   localparam SKID_PTR_W = 2;
+  localparam CHECK_W = 8;
 
-  reg  [     PTR_W-1:0] wr_ptr_reg;
-  reg  [     PTR_W-1:0] rd_ptr_reg;
-  reg  [     PTR_W-1:0] count_reg;
-  reg  [           1:0] inflight_reg;
-  reg  [           2:0] skid_count_reg;
-  reg  [SKID_PTR_W-1:0] skid_head_reg;
-  reg  [SKID_PTR_W-1:0] skid_tail_reg;
-  reg  [          63:0] skid_data       [0:SKID_DEPTH-1];
-  reg  [SKID_DEPTH-1:0] skid_ue;
-  reg  [SKID_DEPTH-1:0] skid_parity;
+  reg  [             PTR_W-1:0] wr_ptr_reg;
+  reg  [             PTR_W-1:0] rd_ptr_reg;
+  reg  [             PTR_W-1:0] count_reg;
+  reg  [                   1:0] inflight_reg;
+  reg  [                   2:0] skid_count_reg;
+  reg  [        SKID_PTR_W-1:0] skid_head_reg;
+  reg  [        SKID_PTR_W-1:0] skid_tail_reg;
+  reg  [                  63:0] skid_data       [0:SKID_DEPTH-1];
+  reg  [        SKID_DEPTH-1:0] skid_ue;
+  reg  [SKID_DEPTH*CHECK_W-1:0] skid_check;
 
-  wire [           1:0] half_init_busy;
-  wire [           1:0] half_rsp_valid;
-  wire [          63:0] half_rsp_data   [           0:1];
-  wire [           1:0] half_rsp_ue;
+  wire [                   1:0] half_init_busy;
+  wire [                   1:0] half_rsp_valid;
+  wire [                  63:0] half_rsp_data   [           0:1];
+  wire [                   1:0] half_rsp_ue;
   // verilator lint_off UNUSEDSIGNAL
   // corrected words need no action here, the wrappers report them
-  wire [           1:0] half_rsp_ce;
-  wire [           1:0] half_scrub_wrap;
+  wire [                   1:0] half_rsp_ce;
+  wire [                   1:0] half_scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire                  push;
-  wire                  pop;
-  wire                  read_issue;
-  wire                  rsp_valid;
-  wire [          63:0] rsp_data;
-  wire                  rsp_ue;
-  wire [           2:0] credit_used;
+  wire                          push;
+  wire                          pop;
+  wire                          read_issue;
+  wire                          rsp_valid;
+  wire [                  63:0] rsp_data;
+  wire                          rsp_ue;
+  wire [                   2:0] credit_used;
+  wire [                  63:0] head_data;
+  wire                          head_ce;
+  wire                          head_ue;
+  // verilator lint_off UNUSEDSIGNAL
+  // the encoder passes the data through, only its check bits are kept
+  wire [                  71:0] rsp_code;
+  wire [           CHECK_W-1:0] head_syndrome;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign init_busy = |half_init_busy;
   assign full = (count_reg == DEPTH[PTR_W-1:0]);
@@ -114,7 +126,9 @@ module crs_pay_fifo (
           .scrub_wrap(half_scrub_wrap[half]),
           .err_valid(err_valid[half]),
           .err_ue(err_ue[half]),
-          .err_addr(err_addr[HALF_ADDR_W*half+:HALF_ADDR_W])
+          .err_addr(err_addr[HALF_ADDR_W*half+:HALF_ADDR_W]),
+          .err_drop(err_drop[half]),
+          .err_drop_ue(err_drop_ue[half])
       );
     end
   endgenerate
@@ -138,19 +152,36 @@ module crs_pay_fifo (
     end
   end
 
+  crs_secded_enc #(
+      .DATA_W(64)
+  ) u_skid_enc (
+      .data(rsp_data),
+      .code(rsp_code)
+  );
+
   always @(posedge clk) begin
     if (rsp_valid) begin
       skid_data[skid_tail_reg] <= rsp_data;
       skid_ue[skid_tail_reg] <= rsp_ue;
-      skid_parity[skid_tail_reg] <= ^rsp_data;
+      skid_check[CHECK_W*skid_tail_reg+:CHECK_W] <= rsp_code[71:64];
     end
   end
 
+  // the head entry is checked as it leaves and leaves corrected
+  crs_secded_dec #(
+      .DATA_W(64)
+  ) u_skid_dec (
+      .code({skid_check[CHECK_W*skid_head_reg+:CHECK_W], skid_data[skid_head_reg]}),
+      .data(head_data),
+      .ce(head_ce),
+      .ue(head_ue),
+      .syndrome(head_syndrome)
+  );
+
   assign out_valid = (skid_count_reg != 3'd0);
-  assign out_data = skid_data[skid_head_reg];
-  // a word that fails its parity in the skid buffer leaves as uncorrectable
-  assign out_ue = skid_ue[skid_head_reg] |
-      (^skid_data[skid_head_reg] != skid_parity[skid_head_reg]);
-  assign skid_bad = pop & (^skid_data[skid_head_reg] != skid_parity[skid_head_reg]);
+  assign out_data = head_data;
+  assign out_ue = skid_ue[skid_head_reg] | head_ue;
+  assign skid_found_ce = pop & head_ce;
+  assign skid_found_ue = pop & head_ue;
 
 endmodule

@@ -12,14 +12,19 @@ module crs_ram_flop #(
     output reg [ WIDTH-1:0] scrub_rd_data,
     input                   wr_en,
     input      [ADDR_W-1:0] wr_addr,
-    input      [ WIDTH-1:0] wr_data
+    input      [ WIDTH-1:0] wr_data,
+    input                   wb_en,
+    input      [ADDR_W-1:0] wb_addr,
+    input      [ WIDTH-1:0] wb_data
 );
 
   localparam WORDS = 1 << ADDR_W;
 
   reg [WIDTH-1:0] mem_array[0:DEPTH-1];
 
+  // a write to the word of a write-back in the same cycle goes last and wins
   always @(posedge clk) begin
+    if (wb_en) mem_array[wb_addr] <= wb_data;
     if (wr_en) mem_array[wr_addr] <= wr_data;
   end
 

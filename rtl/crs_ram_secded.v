@@ -26,7 +26,9 @@ module crs_ram_secded #(
     output              scrub_wrap,
     output              err_valid,
     output              err_ue,
-    output [ADDR_W-1:0] err_addr
+    output [ADDR_W-1:0] err_addr,
+    output              err_drop,
+    output              err_drop_ue
 );
 
   // same width rule as crs_secded_enc
@@ -96,15 +98,15 @@ module crs_ram_secded #(
   wire [ ADDR_W-1:0] wb_addr;
   wire [ DATA_W-1:0] wb_data;
   wire               fix_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // whether a correction comes from a scrub read, looked at by the bound checker only
+  wire               fix_scrub;
+  // verilator lint_on UNUSEDSIGNAL
   wire [ ADDR_W-1:0] fix_addr;
   wire [ DATA_W-1:0] fix_data;
   wire               scrub_ready;
   wire               read_report;
   wire               read_fix;
-  // verilator lint_off UNUSEDSIGNAL
-  // a scrub report waiting for a cycle without a read report, looked at by the bound checker only
-  wire               scrub_held;
-  // verilator lint_on UNUSEDSIGNAL
 
   wire               ram_rd_en;
   wire [ ADDR_W-1:0] ram_rd_addr;
@@ -165,11 +167,6 @@ module crs_ram_secded #(
       .wb_data(wb_data)
   );
 
-  // port selection, init and users never overlap
-  assign ram_wr_en   = init_busy_reg | wr_valid | wb_write;
-  assign ram_wr_addr = init_busy_reg ? init_addr_reg : wr_valid ? wr_addr : wb_addr;
-  assign ram_wr_data = init_busy_reg ? {DATA_W{1'b0}} : wr_valid ? wr_data : wb_data;
-
   crs_secded_enc #(
       .DATA_W(DATA_W)
   ) u_enc (
@@ -180,6 +177,7 @@ module crs_ram_secded #(
   // storage
   generate
     if (BACKEND == 0) begin : g_flop
+      wire [ CODE_W-1:0] wb_code;
       wire [ CODE_W-1:0] scrub_code;
       wire [ DATA_W-1:0] scrub_dec_data;
       wire               scrub_dec_ce;
@@ -197,10 +195,21 @@ module crs_ram_secded #(
       reg                sc2_fresh_reg;
       reg  [ ADDR_W-1:0] sc2_addr_reg;
       reg  [ DATA_W-1:0] sc2_data_reg;
-      wire               sc2_send;
+      wire               sc2_fix;
 
+      // port selection, init and users never overlap, and write-backs have a port of their own
+      assign ram_wr_en   = init_busy_reg | wr_valid;
+      assign ram_wr_addr = init_busy_reg ? init_addr_reg : wr_addr;
+      assign ram_wr_data = init_busy_reg ? {DATA_W{1'b0}} : wr_data;
       assign ram_rd_en   = rd_valid;
       assign ram_rd_addr = rd_addr;
+
+      crs_secded_enc #(
+          .DATA_W(DATA_W)
+      ) u_wb_enc (
+          .data(wb_data),
+          .code(wb_code)
+      );
 
       crs_ram_flop #(
           .WIDTH (CODE_W),
@@ -216,7 +225,10 @@ module crs_ram_secded #(
           .scrub_rd_data(scrub_code),
           .wr_en(ram_wr_en),
           .wr_addr(ram_wr_addr),
-          .wr_data(ram_wr_code)
+          .wr_data(ram_wr_code),
+          .wb_en(wb_write),
+          .wb_addr(wb_addr),
+          .wb_data(wb_code)
       );
 
       crs_secded_dec #(
@@ -229,10 +241,10 @@ module crs_ram_secded #(
           .syndrome(scrub_dec_syndrome)
       );
 
-      // Scrub reads run beside the users. A scrub report leaves in a cycle without a read report,
-      // and until it has left the scrub stages hold and the next scrub read waits.
-      assign sc2_send = sc2_valid_reg & ~read_report;
-      assign scrub_ready = ~sc2_valid_reg | sc2_send;
+      // Scrub reads run beside the users and never wait. A scrub report that meets a read report
+      // is dropped from the log and given on err_drop instead, so the unit still counts it.
+      assign sc2_fix = sc2_ce_reg & sc2_fresh_reg & ~(wr_valid & (wr_addr == sc2_addr_reg));
+      assign scrub_ready = 1'b1;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -242,42 +254,43 @@ module crs_ram_secded #(
           sc2_ce_reg    <= 1'b0;
           sc2_ue_reg    <= 1'b0;
           sc2_fresh_reg <= 1'b0;
-        end else if (scrub_ready) begin
+        end else begin
           sc1_valid_reg <= scrub_read;
           sc1_fresh_reg <= ~(wr_valid & (wr_addr == scrub_addr));
           sc2_valid_reg <= sc1_valid_reg & (scrub_dec_ce | scrub_dec_ue);
           sc2_ce_reg    <= sc1_valid_reg & scrub_dec_ce;
           sc2_ue_reg    <= sc1_valid_reg & scrub_dec_ue;
           sc2_fresh_reg <= sc1_fresh_reg & ~(wr_valid & (wr_addr == sc1_addr_reg));
-        end else begin
-          sc1_fresh_reg <= sc1_fresh_reg & ~(wr_valid & (wr_addr == sc1_addr_reg));
-          sc2_fresh_reg <= sc2_fresh_reg & ~(wr_valid & (wr_addr == sc2_addr_reg));
         end
       end
 
       always @(posedge clk) begin
-        if (scrub_ready) begin
-          sc1_addr_reg <= scrub_addr;
-          sc2_addr_reg <= sc1_addr_reg;
-          sc2_data_reg <= scrub_dec_data;
-        end
+        sc1_addr_reg <= scrub_addr;
+        sc2_addr_reg <= sc1_addr_reg;
+        sc2_data_reg <= scrub_dec_data;
       end
 
-      assign scrub_held = sc2_valid_reg;
+      // A scrub correction goes before a read correction of the same cycle, which is dropped and
+      // found again by the next read of its word.
+      assign fix_valid = read_fix | sc2_fix;
+      assign fix_scrub = sc2_fix;
+      assign fix_addr = sc2_fix ? sc2_addr_reg : s2_addr_reg;
+      assign fix_data = sc2_fix ? sc2_data_reg : s2_data_reg;
 
-      // read and scrub corrections never come in one cycle, because a scrub report waits
-      assign fix_valid = read_fix |
-          (sc2_send & sc2_ce_reg & sc2_fresh_reg & ~(wr_valid & (wr_addr == sc2_addr_reg)));
-      assign fix_addr = read_report ? s2_addr_reg : sc2_addr_reg;
-      assign fix_data = read_report ? s2_data_reg : sc2_data_reg;
-
-      assign err_valid = read_report | sc2_send;
+      assign err_valid = read_report | sc2_valid_reg;
       assign err_ue = read_report ? s2_ue_reg : sc2_ue_reg;
       assign err_addr = read_report ? s2_addr_reg : sc2_addr_reg;
+      assign err_drop = read_report & sc2_valid_reg;
+      assign err_drop_ue = read_report & sc2_ue_reg;
     end else begin : g_macro
       wire [ADDR_W-1:0] port_addr = ram_wr_en ? ram_wr_addr : ram_rd_addr;
       wire [MACRO_ADDR_W-1:0] macro_addr;
       wire [MACRO_W-1:0] macro_rdata;
+
+      // port selection, init and users never overlap
+      assign ram_wr_en   = init_busy_reg | wr_valid | wb_write;
+      assign ram_wr_addr = init_busy_reg ? init_addr_reg : wr_valid ? wr_addr : wb_addr;
+      assign ram_wr_data = init_busy_reg ? {DATA_W{1'b0}} : wr_valid ? wr_data : wb_data;
 
       if (ADDR_W < MACRO_ADDR_W) begin : g_pad
         assign macro_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, port_addr};
@@ -298,15 +311,21 @@ module crs_ram_secded #(
       assign ram_rd_addr = rd_valid ? rd_addr : scrub_addr;
       assign ram_rd_code = macro_rdata[CODE_W-1:0];
 
-      // scrub reads share the port and the read stages
-      assign scrub_ready = 1'b1;
-      assign scrub_held = 1'b0;
+      // Scrub reads share the port and the read stages. A scrub read waits for a cycle after one
+      // without a read and without a correction, because a correction of either earlier read could
+      // hold the write-back register when its own arrives, and that one would be lost until the next
+      // sweep. The registered terms keep the decoder out of the port's address path.
+      assign scrub_ready = ~s1_valid_reg & ~read_fix;
       assign fix_valid = read_fix;
+      assign fix_scrub = ~s2_user_reg;
       assign fix_addr = s2_addr_reg;
       assign fix_data = s2_data_reg;
       assign err_valid = read_report;
       assign err_ue = s2_ue_reg;
       assign err_addr = s2_addr_reg;
+      // one read a cycle, so one report a cycle
+      assign err_drop = 1'b0;
+      assign err_drop_ue = 1'b0;
     end
   endgenerate
 

@@ -130,6 +130,8 @@ module crs_record (
   wire              fifo_out_ready;
   wire [       1:0] fifo_err_valid;
   wire [       1:0] fifo_err_ue;
+  wire [       1:0] fifo_drop_valid;
+  wire [       1:0] fifo_drop_ue;
   wire [       9:0] fifo_err_addr;
 
   wire              buf_init_busy;
@@ -143,7 +145,8 @@ module crs_record (
   wire              info_valid;
   wire [      31:0] info_start;
   wire [      31:0] info_length;
-  wire              info_ue;
+  wire              info_found_ce;
+  wire              info_found_ue;
   wire              info_ready;
   wire              send_start;
   wire              send_busy;
@@ -157,6 +160,8 @@ module crs_record (
   wire              ds_ready;
   wire [       1:0] buf_err_valid;
   wire [       1:0] buf_err_ue;
+  wire [       1:0] buf_drop_valid;
+  wire [       1:0] buf_drop_ue;
   wire [       9:0] buf_err_addr;
 
   wire              req_valid;
@@ -197,10 +202,11 @@ module crs_record (
   wire              reservation_write;
   wire [       2:0] reservation_next;
   wire              desc_prod_write;
-  wire [       4:0] word_fix;
+  wire [       5:0] word_fix;
 
   wire              init_busy;
   wire [       1:0] reserved_count;
+  wire              desc_room_voted;
   // verilator lint_off UNUSEDSIGNAL
   // only the sign and the bit below it are read
   wire [      17:0] desc_room_sum;
@@ -232,16 +238,24 @@ module crs_record (
   wire [       3:0] err_waiting;
   // verilator lint_on UNUSEDSIGNAL
 
-  // staging parity failures, group 0 payload skid, 1 descriptor skid, 2 feature word, 3 tree
-  // result, 4 payload start and length
-  wire              pay_skid_bad;
-  wire              desc_skid_bad;
-  wire              fv_bad;
-  wire              res_bad;
-  wire [       4:0] res_bad_word;
-  wire [       4:0] stage_found;
+  // checks of the registers with check bits that found an error, group 0 payload skid,
+  // 1 descriptor skid, 2 feature word, 3 tree result, 4 payload start and length
+  wire              pay_skid_ce;
+  wire              pay_skid_ue;
+  wire              desc_skid_ce;
+  wire              desc_skid_ue;
+  wire              fv_found_ce;
+  wire              fv_found_ue;
+  wire [       1:0] res_found_ce;
+  wire [       1:0] res_found_ue;
+  wire [       4:0] res_found_word;
+  wire [       5:0] stage_ce;
+  wire [       5:0] stage_ue;
+  wire [       5:0] stage_found;
+  wire [       5:0] stage_pick;
   reg  [       7:0] stage_addr;
-  reg  [       4:0] stage_found_reg;
+  reg  [       5:0] stage_found_reg;
+  reg  [       5:0] stage_ue_reg;
   reg  [       7:0] stage_addr_reg;
 
   assign init_busy = fifo_init_busy | buf_init_busy;
@@ -257,7 +271,24 @@ module crs_record (
       {1'b0, desc_size};
   assign desc_wrap = desc_prod_count < desc_cons;
   assign desc_room = desc_wrap ? (desc_room_sum[17] && !desc_room_sum[16]) : desc_room_sum[17];
-  assign desc_avail = ctrl_ring_en && !init_busy && desc_room;
+
+  // The room is registered, because the votes, the sum and the drop decision do not fit one
+  // cycle. A room one cycle old misses only the reservation of a start in that cycle, and the
+  // capture never starts in two consecutive cycles. Consumer moves only add room. It is a TMR
+  // word written every cycle, because a flipped room could start an event without a descriptor.
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_desc_room (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(desc_room),
+      .value(desc_room_voted),
+      .fix(word_fix[5])
+  );
+
+  assign desc_avail = ctrl_ring_en && !init_busy && desc_room_voted;
   assign ring_busy = |reserved;
 
   assign free_mask = desc_finish ? (2'b01 << head) : 2'b00;
@@ -306,7 +337,8 @@ module crs_record (
       .info_valid(info_valid),
       .info_start(info_start),
       .info_length(info_length),
-      .info_ue(info_ue),
+      .info_found_ce(info_found_ce),
+      .info_found_ue(info_found_ue),
       .info_ready(info_ready),
       .b_valid(b_valid),
       .b_desc(b_desc),
@@ -343,7 +375,7 @@ module crs_record (
               (fv_valid && fv_ue && fv_slot == slot[0]) ||
               (pay_ue_valid && pay_ue_slot == slot[0]) ||
               hold_ue[slot] ||
-              (info_ue && info_ready && plan_slot == slot[0]) ||
+              (info_found_ue && plan_slot == slot[0]) ||
               ((scan_done && scan_ue) || stream_ue) && head == slot[0])
             window_ue_reg[slot] <= 1'b1;
         end
@@ -507,21 +539,32 @@ module crs_record (
     endcase
   end
 
-  assign stage_found = {info_ue && info_ready, res_bad, fv_bad, desc_skid_bad, pay_skid_bad};
+  assign stage_ce = {info_found_ce, res_found_ce, fv_found_ce, desc_skid_ce, pay_skid_ce};
+  assign stage_ue = {info_found_ue, res_found_ue, fv_found_ue, desc_skid_ue, pay_skid_ue};
+  assign stage_found = stage_ce | stage_ue;
+
+  // checks in one cycle log the uncorrectable one with the lowest address, or else the corrected
+  // one with the lowest address, and the groups are in address order
+  assign stage_pick = (stage_ue != 6'd0) ? stage_ue : stage_ce;
 
   always @(*) begin
-    casez (stage_found)
-      5'b????1: stage_addr = {3'd0, 5'd0};
-      5'b???10: stage_addr = {3'd1, ds_index};
-      5'b??100: stage_addr = {3'd2, 5'd10 + {1'b0, fv_index[5:2]}};
-      5'b?1000: stage_addr = {3'd3, res_bad_word};
-      default:  stage_addr = {3'd4, 5'd4};
+    casez (stage_pick)
+      6'b?????1: stage_addr = {3'd0, 5'd0};
+      6'b????10: stage_addr = {3'd1, ds_index};
+      6'b???100: stage_addr = {3'd2, 5'd10 + {1'b0, fv_index[5:2]}};
+      6'b??1000, 6'b?10000: stage_addr = {3'd3, res_found_word};
+      default: stage_addr = {3'd4, 5'd4};
     endcase
   end
 
   always @(posedge clk) begin
-    if (!rst_n) stage_found_reg <= 5'd0;
-    else stage_found_reg <= stage_found;
+    if (!rst_n) begin
+      stage_found_reg <= 6'd0;
+      stage_ue_reg    <= 6'd0;
+    end else begin
+      stage_found_reg <= stage_found;
+      stage_ue_reg    <= stage_ue;
+    end
   end
 
   always @(posedge clk) begin
@@ -534,8 +577,11 @@ module crs_record (
       .rst_n(rst_n),
       .new_valid({buf_err_valid, fifo_err_valid}),
       .new_ue({buf_err_ue, fifo_err_ue}),
+      .drop_valid({buf_drop_valid, fifo_drop_valid}),
+      .drop_ue({buf_drop_ue, fifo_drop_ue}),
       .new_addr({buf_err_addr, fifo_err_addr}),
       .stage_found(stage_found_reg),
+      .stage_ue(stage_ue_reg),
       .stage_addr(stage_addr_reg),
       .waiting(err_waiting),
       .err_valid(err_valid),
@@ -559,10 +605,13 @@ module crs_record (
       .out_data(fifo_out_data),
       .out_ue(fifo_out_ue),
       .out_ready(fifo_out_ready),
-      .skid_bad(pay_skid_bad),
+      .skid_found_ce(pay_skid_ce),
+      .skid_found_ue(pay_skid_ue),
       .err_valid(fifo_err_valid),
       .err_ue(fifo_err_ue),
-      .err_addr(fifo_err_addr)
+      .err_addr(fifo_err_addr),
+      .err_drop(fifo_drop_valid),
+      .err_drop_ue(fifo_drop_ue)
   );
 
   crs_desc_buf u_desc_buf (
@@ -585,10 +634,13 @@ module crs_record (
       .res_stored(res_stored),
       .res_stored_slot(res_stored_slot),
       .hold_ue(hold_ue),
-      .fv_bad(fv_bad),
-      .res_bad(res_bad),
-      .res_bad_word(res_bad_word),
-      .skid_bad(desc_skid_bad),
+      .fv_found_ce(fv_found_ce),
+      .fv_found_ue(fv_found_ue),
+      .res_found_ce(res_found_ce),
+      .res_found_ue(res_found_ue),
+      .res_found_word(res_found_word),
+      .skid_found_ce(desc_skid_ce),
+      .skid_found_ue(desc_skid_ue),
       .info_valid(info_valid),
       .info_slot(plan_slot),
       .info_start(info_start),
@@ -607,7 +659,9 @@ module crs_record (
       .send_busy(send_busy),
       .err_valid(buf_err_valid),
       .err_ue(buf_err_ue),
-      .err_addr(buf_err_addr)
+      .err_addr(buf_err_addr),
+      .err_drop(buf_drop_valid),
+      .err_drop_ue(buf_drop_ue)
   );
 
   crs_axi_writer u_axi_writer (

@@ -9,8 +9,14 @@ module crs_record_errq (
     input [ 3:0] new_ue,
     input [19:0] new_addr,
 
-    // staging parity failures, one memory identifier for all, lowest group's address
-    input [4:0] stage_found,
+    // reports the memories dropped, counted and lost
+    input [3:0] drop_valid,
+    input [3:0] drop_ue,
+
+    // register checks that found an error, one memory identifier for all, with the address of
+    // the one to log
+    input [5:0] stage_found,
+    input [5:0] stage_ue,
     input [7:0] stage_addr,
 
     output [3:0] waiting,
@@ -25,6 +31,7 @@ module crs_record_errq (
 );
 
   localparam ERR_SOURCES = 4;
+  localparam STAGE_SOURCES = 6;
   localparam ERR_COUNT_W = 6;
   localparam [ERR_COUNT_W-1:0] ERR_COUNT_MAX = {ERR_COUNT_W{1'b1}};
 
@@ -66,29 +73,42 @@ module crs_record_errq (
   // Reports that wait together leave with the memory's latest address, uncorrectable ones first.
   assign err_take_ue = err_pick & err_ue_waiting;
 
-  // staging reports wait behind every memory report, as a count with the latest address
-  reg  [ERR_COUNT_W-1:0] stage_count_reg;
-  reg  [            7:0] stage_last_addr_reg;
-  reg                    stage_lost_reg;
-  wire                   stage_new = |stage_found;
-  wire                   stage_waiting = (stage_count_reg != {ERR_COUNT_W{1'b0}});
-  wire                   stage_pick = stage_waiting && !(|err_waiting);
-  wire                   stage_several = |(stage_found & (stage_found - 5'd1));
+  // register reports wait behind every memory report, counted per kind with the latest address
+  reg [ERR_COUNT_W-1:0] stage_ce_count_reg;
+  reg [ERR_COUNT_W-1:0] stage_ue_count_reg;
+  reg [7:0] stage_ce_addr_reg;
+  reg [7:0] stage_ue_addr_reg;
+  reg stage_lost_reg;
+  wire stage_new_ce = (stage_found != 6'd0) && (stage_ue == 6'd0);
+  wire stage_new_ue = (stage_ue != 6'd0);
+  wire stage_ce_waiting = (stage_ce_count_reg != {ERR_COUNT_W{1'b0}});
+  wire stage_ue_waiting = (stage_ue_count_reg != {ERR_COUNT_W{1'b0}});
+  wire stage_pick = (stage_ce_waiting || stage_ue_waiting) && !(|err_waiting);
+  wire stage_take_ue = stage_pick && stage_ue_waiting;
+  wire stage_take_ce = stage_pick && !stage_ue_waiting;
+  wire stage_several = |(stage_found & (stage_found - 6'd1));
+  wire stage_full_ce = stage_new_ce && !stage_take_ce && (stage_ce_count_reg == ERR_COUNT_MAX);
+  wire stage_full_ue = stage_new_ue && !stage_take_ue && (stage_ue_count_reg == ERR_COUNT_MAX);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_count_reg <= {ERR_COUNT_W{1'b0}};
-      stage_lost_reg  <= 1'b0;
+      stage_ce_count_reg <= {ERR_COUNT_W{1'b0}};
+      stage_ue_count_reg <= {ERR_COUNT_W{1'b0}};
+      stage_lost_reg     <= 1'b0;
     end else begin
-      if (stage_new && !stage_pick && stage_count_reg != ERR_COUNT_MAX)
-        stage_count_reg <= stage_count_reg + 1'b1;
-      else if (!stage_new && stage_pick) stage_count_reg <= stage_count_reg - 1'b1;
-      stage_lost_reg <= stage_several || (stage_new && !stage_pick && stage_count_reg == ERR_COUNT_MAX);
+      if (stage_new_ce && !stage_take_ce && !stage_full_ce)
+        stage_ce_count_reg <= stage_ce_count_reg + 1'b1;
+      else if (!stage_new_ce && stage_take_ce) stage_ce_count_reg <= stage_ce_count_reg - 1'b1;
+      if (stage_new_ue && !stage_take_ue && !stage_full_ue)
+        stage_ue_count_reg <= stage_ue_count_reg + 1'b1;
+      else if (!stage_new_ue && stage_take_ue) stage_ue_count_reg <= stage_ue_count_reg - 1'b1;
+      stage_lost_reg <= stage_several || stage_full_ce || stage_full_ue;
     end
   end
 
   always @(posedge clk) begin
-    if (stage_new) stage_last_addr_reg <= stage_addr;
+    if (stage_new_ce) stage_ce_addr_reg <= stage_addr;
+    if (stage_new_ue) stage_ue_addr_reg <= stage_addr;
   end
 
   always @(posedge clk) begin : err_queue
@@ -100,7 +120,7 @@ module crs_record_errq (
       end
       err_valid_reg <= 1'b0;
     end else begin
-      err_valid_reg <= |err_waiting || stage_waiting;
+      err_valid_reg <= |err_waiting || stage_ce_waiting || stage_ue_waiting;
       for (index = 0; index < ERR_SOURCES; index = index + 1) begin
         if (new_valid[index] && new_ue[index]) begin
           if (!err_take_ue[index] && err_ue_count_reg[index] != ERR_COUNT_MAX)
@@ -120,12 +140,12 @@ module crs_record_errq (
 
   // every word is counted, also when its memory's waiting count is full
   crs_err_count #(
-      .SOURCES(ERR_SOURCES + 5)
+      .SOURCES(2 * ERR_SOURCES + STAGE_SOURCES)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({stage_found, new_valid}),
-      .found_ue({5'b11111, new_ue}),
+      .found_valid({drop_valid, stage_found, new_valid}),
+      .found_ue({drop_ue, stage_ue, new_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
@@ -135,7 +155,7 @@ module crs_record_errq (
     if (!rst_n) begin
       err_lost_reg <= 1'b0;
     end else begin
-      err_lost_reg <= 1'b0;
+      err_lost_reg <= |drop_valid;
       for (index = 0; index < ERR_SOURCES; index = index + 1) begin
         if (new_valid[index] && new_ue[index] && !err_take_ue[index] &&
             err_ue_count_reg[index] == ERR_COUNT_MAX)
@@ -160,8 +180,8 @@ module crs_record_errq (
       end
     end
     if (stage_pick) begin
-      err_ue_reg   <= 1'b1;
-      err_addr_reg <= stage_last_addr_reg;
+      err_ue_reg   <= stage_ue_waiting;
+      err_addr_reg <= stage_ue_waiting ? stage_ue_addr_reg : stage_ce_addr_reg;
       err_mem_reg  <= `CRS_MEM_STG_RECORD;
     end
   end

@@ -37,7 +37,8 @@ module crs_record_plan (
     output        info_valid,
     output [31:0] info_start,
     output [31:0] info_length,
-    output        info_ue,
+    output        info_found_ce,
+    output        info_found_ue,
     input         info_ready,
 
     // payload responses
@@ -58,10 +59,11 @@ module crs_record_plan (
   localparam [4:0] MAX_BEATS = 5'd16;
   localparam [4:0] OFFSET_STEPS = 5'd20;
 
-  localparam [1:0] PLAN_IDLE = 2'd0;
-  localparam [1:0] PLAN_RUN = 2'd1;
-  localparam [1:0] PLAN_INFO = 2'd2;
-  localparam [1:0] PLAN_LENGTH = 2'd3;
+  localparam [2:0] PLAN_IDLE = 3'd0;
+  localparam [2:0] PLAN_RUN = 3'd1;
+  localparam [2:0] PLAN_INFO = 3'd2;
+  localparam [2:0] PLAN_LENGTH = 3'd3;
+  localparam [2:0] PLAN_ENCODE = 3'd4;
 
   // per-slot flags
   reg  [      1:0] in_done_reg;
@@ -77,7 +79,7 @@ module crs_record_plan (
   reg              end_tail_reg;
 
   // burst planner
-  reg  [      1:0] plan_state_reg;
+  reg  [      2:0] plan_state_reg;
   reg              plan_slot_reg;
   reg  [PTR_W-1:0] plan_ptr_reg;
   reg              settle_reg;
@@ -94,12 +96,14 @@ module crs_record_plan (
   reg  [     32:0] room_left_reg;
   reg  [     28:0] cons_room_reg;
 
-  // payload start, end and length, each with its own parity
+  // payload start, end and length, check bits in that order
   reg  [     31:0] info_start_reg;
   reg  [     31:0] info_end_reg;
   reg  [     31:0] info_length_reg;
-  reg  [      2:0] info_parity_reg;
-  reg              info_fail_reg;
+  reg  [     20:0] info_check_reg;
+  reg              info_fixed_reg;
+  reg              info_end_ue_reg;
+  reg              length_again_reg;
 
   // ring offset after a size change
   reg              offset_valid_reg;
@@ -148,9 +152,33 @@ module crs_record_plan (
   wire [     27:0] offset_burst;
   wire [     16:0] offset_shift;
   wire [     31:0] length_next;
+  wire [     95:0] length_copies;
+  wire [     31:0] length_voted;
+  wire             length_mismatch;
+  wire [     31:0] start_fixed;
+  wire [     31:0] end_fixed;
+  wire [     31:0] length_fixed;
+  wire             start_ce;
+  wire             start_ue;
+  wire             end_ce;
+  wire             end_ue;
+  wire             length_ce;
+  wire             length_ue;
+  wire             info_check_ce;
+  wire             info_check_ue;
+  wire             info_fix;
+  // verilator lint_off UNUSEDSIGNAL
+  // the encoders pass the data through, only their check bits are kept
+  wire [     38:0] start_code;
+  wire [     38:0] end_code;
+  wire [     38:0] length_code;
+  wire [     20:0] info_syndrome;
+  // verilator lint_on UNUSEDSIGNAL
   wire [      8:0] prod_low_sum;
   wire [     23:0] prod_high;
   wire [     31:0] pay_prod_next;
+
+  genvar copy;
 
   // payload input, words of a truncated event go no further
   assign in_slot = in_done_reg[head] ? ~head : head;
@@ -284,13 +312,17 @@ module crs_record_plan (
           end
           if (plan_finish) plan_state_reg <= PLAN_LENGTH;
         end
-        PLAN_LENGTH: plan_state_reg <= PLAN_INFO;
+        PLAN_LENGTH: if (!info_fix) plan_state_reg <= PLAN_ENCODE;
+        PLAN_ENCODE: begin
+          plan_state_reg <= (length_mismatch && !length_again_reg) ? PLAN_LENGTH : PLAN_INFO;
+        end
         PLAN_INFO: begin
           if (info_ready) begin
             plan_state_reg <= PLAN_IDLE;
             end_head_reg   <= ~end_head_reg;
           end
         end
+        default: plan_state_reg <= PLAN_IDLE;
       endcase
     end
   end
@@ -345,30 +377,130 @@ module crs_record_plan (
       .fix(word_fix[2])
   );
 
-  // The start and end are registered when the plan ends and the length a cycle later, so that
+  // The start and end are registered when the plan ends and the length after them, so that
   // neither the subtraction nor the descriptor buffer's encoder is behind a vote. No burst can move
   // PAY_PROD in the cycle that the plan ends, because that cycle has no payload left.
+  //
+  // The length is formed from the stored start and end, because a decoder before the subtraction
+  // leaves no margin at 64 MHz. A start or end that the check corrects is written back instead,
+  // and the length is formed again a cycle later. The correction is kept until the write of start
+  // and length counts it, and so is an uncorrectable end.
+  //
+  // The subtraction and the length's encoder do not fit one cycle either, so the length waits one
+  // cycle in three copies that synthesis keeps apart. They load every cycle, which keeps the enable
+  // off the subtraction's path. Copies that disagree are counted like a correction and the length
+  // is formed again once, which also undoes the same bit flipped in two copies. A second
+  // disagreement takes the majority, so that a stuck copy cannot hold the planner.
+  crs_secded_enc #(
+      .DATA_W(32)
+  ) u_start_enc (
+      .data((plan_state_reg == PLAN_LENGTH) ? start_fixed : plan_start),
+      .code(start_code)
+  );
+
+  crs_secded_enc #(
+      .DATA_W(32)
+  ) u_end_enc (
+      .data((plan_state_reg == PLAN_LENGTH) ? end_fixed : pay_prod_count),
+      .code(end_code)
+  );
+
+  crs_secded_enc #(
+      .DATA_W(32)
+  ) u_length_enc (
+      .data(length_voted),
+      .code(length_code)
+  );
+
+  crs_secded_dec #(
+      .DATA_W(32)
+  ) u_start_dec (
+      .code({info_check_reg[6:0], info_start_reg}),
+      .data(start_fixed),
+      .ce(start_ce),
+      .ue(start_ue),
+      .syndrome(info_syndrome[6:0])
+  );
+
+  crs_secded_dec #(
+      .DATA_W(32)
+  ) u_end_dec (
+      .code({info_check_reg[13:7], info_end_reg}),
+      .data(end_fixed),
+      .ce(end_ce),
+      .ue(end_ue),
+      .syndrome(info_syndrome[13:7])
+  );
+
+  crs_secded_dec #(
+      .DATA_W(32)
+  ) u_length_dec (
+      .code({info_check_reg[20:14], info_length_reg}),
+      .data(length_fixed),
+      .ce(length_ce),
+      .ue(length_ue),
+      .syndrome(info_syndrome[20:14])
+  );
+
   assign length_next = info_end_reg - info_start_reg;
+  assign info_fix = (plan_state_reg == PLAN_LENGTH) && (start_ce || end_ce);
+
+  // length copies
+  generate
+    for (copy = 0; copy < 3; copy = copy + 1) begin : g_length_copy
+      crs_copy_reg #(
+          .WIDTH(32)
+      ) u_copy (
+          .clk(clk),
+          .load_word(length_next),
+          .word(length_copies[32*copy+:32])
+      );
+    end
+  endgenerate
+
+  assign length_voted = (length_copies[31:0] & length_copies[63:32]) |
+      (length_copies[31:0] & length_copies[95:64]) | (length_copies[63:32] & length_copies[95:64]);
+  assign length_mismatch = (length_copies[31:0] != length_copies[63:32]) ||
+      (length_copies[31:0] != length_copies[95:64]);
 
   always @(posedge clk) begin
     if (plan_finish) begin
-      info_start_reg     <= plan_start;
-      info_end_reg       <= pay_prod_count;
-      info_parity_reg[0] <= ^plan_start;
-      info_parity_reg[2] <= ^pay_prod_count;
+      info_start_reg       <= plan_start;
+      info_end_reg         <= pay_prod_count;
+      info_check_reg[6:0]  <= start_code[38:32];
+      info_check_reg[13:7] <= end_code[38:32];
+      info_fixed_reg       <= 1'b0;
+      length_again_reg     <= 1'b0;
     end
     if (plan_state_reg == PLAN_LENGTH) begin
-      info_length_reg    <= length_next;
-      info_parity_reg[1] <= ^length_next;
-      info_fail_reg      <= (^info_end_reg != info_parity_reg[2]);
+      if (start_ce) begin
+        info_start_reg      <= start_fixed;
+        info_check_reg[6:0] <= start_code[38:32];
+      end
+      if (end_ce) begin
+        info_end_reg         <= end_fixed;
+        info_check_reg[13:7] <= end_code[38:32];
+      end
+      if (info_fix) info_fixed_reg <= 1'b1;
+      info_end_ue_reg <= end_ue;
+    end
+    if (plan_state_reg == PLAN_ENCODE) begin
+      if (length_mismatch) begin
+        info_fixed_reg   <= 1'b1;
+        length_again_reg <= 1'b1;
+      end
+      info_length_reg       <= length_voted;
+      info_check_reg[20:14] <= length_code[38:32];
     end
   end
 
   assign info_valid = (plan_state_reg == PLAN_INFO);
-  assign info_start = info_start_reg;
-  assign info_length = info_length_reg;
-  assign info_ue = info_valid && (info_fail_reg || (^info_start_reg != info_parity_reg[0]) ||
-      (^info_length_reg != info_parity_reg[1]));
+  assign info_start = start_fixed;
+  assign info_length = length_fixed;
+  assign info_check_ue = info_end_ue_reg || start_ue || length_ue;
+  assign info_check_ce = info_fixed_reg || start_ce || length_ce;
+  assign info_found_ue = info_valid && info_ready && info_check_ue;
+  assign info_found_ce = info_valid && info_ready && info_check_ce && !info_check_ue;
   assign cnt_truncated = info_valid && info_ready && trunc_reg[plan_slot_reg];
 
   // The byte offset inside the ring is kept beside PAY_PROD to avoid a modulo. After the ring

@@ -1,3 +1,5 @@
+`include "crs_defs.vh"
+
 module crs_reg_config #(
     parameter CFG_WORDS = 20
 ) (
@@ -81,49 +83,52 @@ module crs_reg_config #(
         CFG_WINDOW:   cfg_reset = 32'h01000400;
         CFG_HOLDOFF:  cfg_reset = 32'h00000400;
         CFG_COINC:    cfg_reset = 32'h00400002;
-        CFG_FILTER:   cfg_reset = 32'h00000C0A;
-        CFG_MS_MIN:   cfg_reset = 32'h00000100;
+        CFG_FILTER:   cfg_reset = `CRS_FILTER_RESET;
+        CFG_MS_MIN:   cfg_reset = `CRS_MS_MIN_RESET;
         CFG_WATCHDOG: cfg_reset = 32'h00004000;
         CFG_CLASSIFY: cfg_reset = 32'h00000000;
         CFG_HOLE:     cfg_reset = 32'h00000000;
-        default:      cfg_reset = (index < CFG_THRESH) ? 32'h04000400 : 32'h50505050;
+        default:      cfg_reset = (index < CFG_THRESH) ? `CRS_GAIN_RESET : 32'h50505050;
       endcase
     end
   endfunction
 
-  wire [31:0] shadow_value        [0:CFG_WORDS-1];
-  wire [31:0] active_value        [0:CFG_WORDS-1];
+  // the limits that a commit checks in the shadow set, without the bank
+  function fields_valid;
+    input [11:0] w;
+    input [10:0] p;
+    input [4:0] coinc_count;
+    input [15:0] coinc_window;
+    input [3:0] hp_shift;
+    input [3:0] ms_shift;
+    begin
+      fields_valid = (w >= 12'd256) && (w <= 12'd2048) && (w[4:0] == 5'd0) && (p >= 11'd128) &&
+          (p <= 11'd1024) && ({1'b0, p} < w) && (coinc_count >= 5'd1) && (coinc_count <= 5'd16) &&
+          (coinc_window != 16'd0) && (hp_shift >= 4'd2) && (ms_shift >= 4'd4);
+    end
+  endfunction
+
+  wire [31:0] shadow_value [0:CFG_WORDS-1];
+  wire [31:0] shadow_next  [0:CFG_WORDS-1];
+  wire [31:0] active_value [0:CFG_WORDS-1];
   wire        commit_due;
   wire        commit_valid;
-  wire [11:0] shadow_w;
-  wire [10:0] shadow_p;
-  wire [ 4:0] shadow_coinc_count;
-  wire [15:0] shadow_coinc_window;
-  wire [ 3:0] shadow_hp_shift;
-  wire [ 3:0] shadow_ms_shift;
-  wire        shadow_bank_sel;
 
   genvar i;
 
   // configuration set
-  assign shadow_w = shadow_value[CFG_WINDOW][11:0];
-  assign shadow_p = shadow_value[CFG_WINDOW][26:16];
-  assign shadow_coinc_count = shadow_value[CFG_COINC][4:0];
-  assign shadow_coinc_window = shadow_value[CFG_COINC][31:16];
-  assign shadow_hp_shift = shadow_value[CFG_FILTER][3:0];
-  assign shadow_ms_shift = shadow_value[CFG_FILTER][11:8];
-  assign shadow_bank_sel = shadow_value[CFG_CLASSIFY][0];
-
   generate
     for (i = 0; i < CFG_WORDS; i = i + 1) begin : g_cfg
       if (i == CFG_HOLE) begin : g_hole
         assign shadow_value[i] = 32'd0;
+        assign shadow_next[i] = 32'd0;
         assign active_value[i] = 32'd0;
         assign fix[2*i] = 1'b0;
         assign fix[2*i+1] = 1'b0;
       end else begin : g_word
         localparam [31:0] MASK = cfg_mask(i);
         wire wr_shadow = wr_do & (wr_word == REG_SHADOW + i);
+        wire [31:0] shadow_written = ((shadow_value[i] & ~wr_mask) | (wr_data & wr_mask)) & MASK;
         wire [31:0] shadow_stored;
         wire [31:0] active_stored;
 
@@ -134,7 +139,7 @@ module crs_reg_config #(
             .clk(clk),
             .rst_n(rst_n),
             .wr_en(wr_shadow),
-            .wr_data(((shadow_value[i] & ~wr_mask) | (wr_data & wr_mask)) & MASK),
+            .wr_data(shadow_written),
             .value(shadow_stored),
             .fix(fix[2*i])
         );
@@ -152,6 +157,7 @@ module crs_reg_config #(
         );
 
         assign shadow_value[i] = shadow_stored & MASK;
+        assign shadow_next[i]  = wr_shadow ? shadow_written : shadow_value[i];
         assign active_value[i] = active_stored & MASK;
       end
 
@@ -160,12 +166,54 @@ module crs_reg_config #(
     end
   endgenerate
 
+  // The shadow set is checked a cycle ahead, from the value that each word takes next, and held
+  // for each bank it selects, because the votes of the wide words and the comparisons leave no
+  // time for the apply that the trigger acts on in the same cycle. Only the bank's fault is taken
+  // as it is.
+  localparam [31:0] RESET_WINDOW = cfg_reset(CFG_WINDOW);
+  localparam [31:0] RESET_COINC = cfg_reset(CFG_COINC);
+  localparam [31:0] RESET_FILTER = cfg_reset(CFG_FILTER);
+  localparam [31:0] RESET_CLASSIFY = cfg_reset(CFG_CLASSIFY);
+  localparam [0:0] RESET_FIELDS = fields_valid(
+      RESET_WINDOW[11:0],
+      RESET_WINDOW[26:16],
+      RESET_COINC[4:0],
+      RESET_COINC[31:16],
+      RESET_FILTER[3:0],
+      RESET_FILTER[11:8]
+  );
+  localparam [1:0] SET_RESET = {
+    RESET_FIELDS & RESET_CLASSIFY[0], RESET_FIELDS & ~RESET_CLASSIFY[0]
+  };
+
+  wire set_fields_next = fields_valid(
+      shadow_next[CFG_WINDOW][11:0],
+      shadow_next[CFG_WINDOW][26:16],
+      shadow_next[CFG_COINC][4:0],
+      shadow_next[CFG_COINC][31:16],
+      shadow_next[CFG_FILTER][3:0],
+      shadow_next[CFG_FILTER][11:8]
+  );
+  wire set_bank_next = shadow_next[CFG_CLASSIFY][0];
+  wire [1:0] set_valid;
+  wire set_fix;
+
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(SET_RESET)
+  ) u_set_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({set_fields_next & set_bank_next, set_fields_next & ~set_bank_next}),
+      .value(set_valid),
+      .fix(set_fix)
+  );
+
   // commit, validated when it is due
-  assign commit_valid = (shadow_w >= 12'd256) & (shadow_w <= 12'd2048) & (shadow_w[4:0] == 5'd0) &
-      (shadow_p >= 11'd128) & (shadow_p <= 11'd1024) & ({1'b0, shadow_p} < shadow_w) &
-      (shadow_coinc_count >= 5'd1) & (shadow_coinc_count <= 5'd16) &
-      (shadow_coinc_window != 16'd0) & (shadow_hp_shift >= 4'd2) & (shadow_ms_shift >= 4'd4) &
-      ~bank_bad[shadow_bank_sel];
+  wire commit_fix;
+
+  assign commit_valid = |(set_valid & ~bank_bad);
   assign commit_due = (commit_value[0] | commit_request) & boundary;
   assign commit_apply = commit_due & commit_valid;
   assign commit_refuse = commit_due & ~commit_valid;
@@ -182,7 +230,7 @@ module crs_reg_config #(
         (commit_value[0] | commit_request) & ~commit_due
       }),
       .value(commit_value),
-      .fix(fix[FIX_COMMIT])
+      .fix(commit_fix)
   );
 
   crs_tmr_word #(
@@ -196,6 +244,9 @@ module crs_reg_config #(
       .value(generation_value),
       .fix(fix[FIX_GENERATION])
   );
+
+  // the set check shares the commit's correction count
+  assign fix[FIX_COMMIT] = commit_fix | set_fix;
 
   assign cfg_w = active_value[CFG_WINDOW][11:0];
   assign cfg_p = active_value[CFG_WINDOW][26:16];

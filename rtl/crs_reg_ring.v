@@ -48,12 +48,15 @@ module crs_reg_ring (
   wire [15:0] pay_pages_value;
   wire [28:0] pay_cons_value;
 
-  // compares in halves, so that no carry runs through the whole index
+  // compares in quarters, so that no carry runs further than a quarter of the index
   function desc_less;
     input [15:0] a;
     input [15:0] b;
     begin
-      desc_less = (a[15:8] < b[15:8]) || ((a[15:8] == b[15:8]) && (a[7:0] < b[7:0]));
+      desc_less = (a[15:12] < b[15:12]) ||
+          ((a[15:12] == b[15:12]) && (a[11:8] < b[11:8])) ||
+          ((a[15:8] == b[15:8]) && (a[7:4] < b[7:4])) ||
+          ((a[15:4] == b[15:4]) && (a[3:0] < b[3:0]));
     end
   endfunction
 
@@ -61,7 +64,10 @@ module crs_reg_ring (
     input [28:0] a;
     input [28:0] b;
     begin
-      pay_less = (a[28:14] < b[28:14]) || ((a[28:14] == b[28:14]) && (a[13:0] < b[13:0]));
+      pay_less = (a[28:22] < b[28:22]) ||
+          ((a[28:22] == b[28:22]) && (a[21:15] < b[21:15])) ||
+          ((a[28:15] == b[28:15]) && (a[14:8] < b[14:8])) ||
+          ((a[28:8] == b[28:8]) && (a[7:0] < b[7:0]));
     end
   endfunction
 

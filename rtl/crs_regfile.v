@@ -46,6 +46,7 @@ module crs_regfile #(
     output [ 16*8-1:0] cfg_thresh,
     output [      7:0] cfg_generation,
     output             cfg_apply,
+    output             cfg_commit,
     input              boundary,
 
     // control
@@ -130,43 +131,26 @@ module crs_regfile #(
 
   localparam SOURCE_COUNT_W = 7;
 
-  // word indices of the register block (byte address bits 8:2)
-  localparam [6:0] REG_ID = 7'h00;
-  localparam [6:0] REG_INSTANCE = 7'h01;
+  // word indices of the written registers (byte address bits 8:2)
   localparam [6:0] REG_CTRL = 7'h02;
   localparam [6:0] REG_COMMIT = 7'h03;
   localparam [6:0] REG_CMD = 7'h04;
-  localparam [6:0] REG_STATUS = 7'h05;
   localparam [6:0] REG_SCRUB_INTERVAL = 7'h06;
   localparam [6:0] REG_IRQ_STATUS = 7'h08;
   localparam [6:0] REG_IRQ_ENABLE = 7'h09;
-  localparam [6:0] REG_TIME_LO = 7'h0C;
-  localparam [6:0] REG_TIME_HI = 7'h0D;
   localparam [6:0] REG_TIME_LOAD_LO = 7'h0E;
   localparam [6:0] REG_TIME_LOAD_HI = 7'h0F;
   localparam [6:0] REG_SHADOW = 7'h10;
   localparam [6:0] REG_DESC_BASE = 7'h28;
   localparam [6:0] REG_DESC_COUNT = 7'h29;
-  localparam [6:0] REG_DESC_PROD = 7'h2A;
   localparam [6:0] REG_DESC_CONS = 7'h2B;
   localparam [6:0] REG_PAY_BASE = 7'h2C;
   localparam [6:0] REG_PAY_PAGES = 7'h2D;
-  localparam [6:0] REG_PAY_PROD = 7'h2E;
   localparam [6:0] REG_PAY_CONS = 7'h2F;
-  localparam [6:0] REG_COUNTER = 7'h30;
-  localparam [6:0] REG_ERRLOG_STATUS = 7'h40;
-  localparam [6:0] REG_ERRLOG_ENTRY = 7'h41;
-  localparam [6:0] REG_AXI_ERR_ADDR = 7'h44;
-  localparam [6:0] REG_AXI_ERR_INFO = 7'h45;
-  localparam [6:0] REG_ACTIVE = 7'h50;
-  localparam [6:0] REG_BANK0_STATE = 7'h70;
   localparam [6:0] REG_BANK0_ID = 7'h71;
   localparam [6:0] REG_BANK0_SIZE = 7'h72;
-  localparam [6:0] REG_BANK1_STATE = 7'h74;
   localparam [6:0] REG_BANK1_ID = 7'h75;
   localparam [6:0] REG_BANK1_SIZE = 7'h76;
-
-  localparam [31:0] BLOCK_ID = 32'h43525301;
 
   // configuration set, one word per shadow address from 0x040, word 7 is a hole
   localparam CFG_WORDS = 20;
@@ -203,112 +187,97 @@ module crs_regfile #(
   endfunction
 
   // axi side
-  wire                         wr_valid;
-  wire                         wr_first;
-  wire    [              17:0] wr_addr;
-  wire    [              31:0] wr_data;
-  wire    [               3:0] wr_strb;
-  reg                          wr_done;
-  reg                          wr_error;
-  wire                         rd_valid;
-  wire                         rd_first;
-  wire    [              17:0] rd_addr;
-  reg                          rd_done;
-  reg     [              31:0] rd_data;
-  reg                          rd_error;
+  wire                      wr_valid;
+  wire                      wr_first;
+  wire [              17:0] wr_addr;
+  wire [              31:0] wr_data;
+  wire [               3:0] wr_strb;
+  reg                       wr_done;
+  reg                       wr_error;
+  wire                      rd_valid;
+  wire                      rd_first;
+  wire [              17:0] rd_addr;
+  wire                      rd_done;
+  wire [              31:0] rd_data;
+  wire                      rd_error;
 
   // tmr values
-  wire    [               2:0] ctrl_value;
-  wire    [               1:0] commit_value;
-  wire    [              15:0] scrub_value;
-  wire    [    IRQ_CAUSES-1:0] irq_status_value;
-  wire    [    IRQ_CAUSES-1:0] irq_enable_value;
-  wire    [              31:0] time_load_lo_value;
-  wire    [              15:0] time_load_hi_value;
-  wire    [               7:0] generation_value;
-  wire    [              31:0] axi_err_addr_value;
-  wire    [               2:0] axi_err_info_value;
-  wire    [              15:0] bank_id_value      [          0:1];
-  wire    [              11:0] bank_size_value    [          0:1];
-  wire    [               1:0] bad_value;
-  wire                         init_done_value;
-  wire    [              31:0] shadow_value       [0:CFG_WORDS-1];
-  wire    [              31:0] active_value       [0:CFG_WORDS-1];
-  wire    [              31:0] counter_value      [ 0:COUNTERS-1];
-  wire    [     FIX_TOTAL-1:0] fix_vector;
-  wire    [         15*32-1:0] counter_flat;
+  wire [               2:0] ctrl_value;
+  wire [               1:0] commit_value;
+  wire [              15:0] scrub_value;
+  wire [    IRQ_CAUSES-1:0] irq_status_value;
+  wire [    IRQ_CAUSES-1:0] irq_enable_value;
+  wire [              31:0] time_load_lo_value;
+  wire [              15:0] time_load_hi_value;
+  wire [               7:0] generation_value;
+  wire [              31:0] axi_err_addr_value;
+  wire [               2:0] axi_err_info_value;
+  wire [              11:0] bank_size_value    [0:1];
+  wire [               1:0] bad_value;
+  wire                      init_done_value;
+  wire [     FIX_TOTAL-1:0] fix_vector;
+  wire [         15*32-1:0] counter_flat;
 
   // write decode
-  wire                         wr_reg_space;
-  wire                         wr_root_space;
-  wire                         wr_node_space;
-  wire    [               6:0] wr_word;
-  wire                         wr_bank;
-  wire    [              31:0] wr_mask;
-  wire                         wr_full_strobe;
-  reg                          wr_known;
-  reg                          wr_refuse;
-  wire                         ring_refuse;
-  wire                         wr_reg_ok;
-  wire                         wr_bank_op;
+  wire                      wr_reg_space;
+  wire                      wr_root_space;
+  wire                      wr_node_space;
+  wire [               6:0] wr_word;
+  wire                      wr_bank;
+  wire [              31:0] wr_mask;
+  wire                      wr_full_strobe;
+  reg                       wr_known;
+  reg                       wr_refuse;
+  wire                      ring_refuse;
+  wire                      wr_reg_ok;
+  wire                      wr_bank_op;
 
   // read decode
-  wire                         rd_reg_space;
-  wire                         rd_root_space;
-  wire                         rd_node_space;
-  wire    [               6:0] rd_word;
-  wire                         rd_bank;
-  reg                          rd_known;
-  wire                         rd_bank_op;
-  reg     [              31:0] rd_reg_data;
-  reg                          window_known;
-  reg     [              31:0] window_data;
+  wire                      rd_root_space;
+  wire                      rd_node_space;
+  wire                      rd_bank;
+  wire                      rd_bank_op;
 
   // commit
-  wire                         commit_request;
-  wire                         commit_apply;
-  wire                         commit_refuse;
-  wire    [  32*CFG_WORDS-1:0] shadow_words;
-  wire    [  32*CFG_WORDS-1:0] active_words;
+  wire                      commit_request;
+  wire                      commit_apply;
+  wire                      commit_refuse;
+  wire [  32*CFG_WORDS-1:0] shadow_words;
+  wire [  32*CFG_WORDS-1:0] active_words;
 
   // commands
-  wire                         cmd_write;
-  wire    [               1:0] cmd_bank_clear;
-  wire                         cmd_counters_clear;
-  wire                         cmd_errlog_pop;
+  wire                      cmd_write;
+  wire [               1:0] cmd_bank_clear;
+  wire                      cmd_counters_clear;
+  wire                      cmd_errlog_pop;
 
   // banks
-  wire    [               3:0] use_count;
-  wire    [               1:0] use_zero_reg;
-  wire    [               1:0] bank_free_reg;
-  wire    [              23:0] bank_size_flat;
-  wire    [               1:0] bank_held;
+  wire [               3:0] use_count;
+  wire [               1:0] use_zero_reg;
+  wire [               1:0] bank_free_reg;
+  wire [              23:0] bank_size_flat;
+  wire [               1:0] bank_held;
 
   // bank window and log reads in flight
-  reg                          rd_log_wait_reg;
-  wire                         wr_bank_finish;
-  wire                         rd_bank_finish;
-  wire    [              31:0] bank_rd_data;
-  wire                         bank_rd_ue;
+  wire                      wr_bank_finish;
+  wire                      rd_bank_finish;
+  wire [              31:0] bank_rd_data;
+  wire                      bank_rd_ue;
 
   // error log
-  wire    [               4:0] log_count;
-  wire                         log_overflow;
-  wire                         log_overflow_event;
-  wire    [SOURCE_COUNT_W-1:0] ce_count;
-  wire    [SOURCE_COUNT_W-1:0] ue_count;
-  wire                         log_rd_valid;
-  wire                         log_rsp_valid;
-  wire    [              31:0] log_rsp_data;
-  wire                         log_rsp_ue;
+  wire [               4:0] log_count;
+  wire                      log_overflow;
+  wire                      log_overflow_event;
+  wire [SOURCE_COUNT_W-1:0] ce_count;
+  wire [SOURCE_COUNT_W-1:0] ue_count;
+  wire                      log_rd_valid;
+  wire                      log_rsp_valid;
+  wire [              31:0] log_rsp_data;
+  wire                      log_rsp_ue;
 
-  // misc state
-  reg     [              15:0] scrub_count_reg;
-  wire    [              16:0] scrub_count_next;
-  reg     [              15:0] time_hi_reg;
-  wire    [               1:0] slot_valid;
+  // slot state
+  wire [               1:0] slot_valid;
 
-  integer                      k;
   genvar i;
 
   crs_axil_slave u_axil (
@@ -355,10 +324,8 @@ module crs_regfile #(
   assign wr_mask = strobe_mask(wr_strb);
   assign wr_full_strobe = &wr_strb;
 
-  assign rd_reg_space = (rd_addr[17:9] == 9'd0);
   assign rd_root_space = (rd_addr[17:9] == 9'b000001000);
   assign rd_node_space = rd_addr[17];
-  assign rd_word = rd_addr[8:2];
   assign rd_bank = rd_node_space ? rd_addr[16] : rd_addr[8];
 
   // write checks
@@ -404,12 +371,8 @@ module crs_regfile #(
   // Each word's enable carries only its own check, so that the other checks, the ring's among
   // them, are off its write path. The ring words apply their own checks.
   wire wr_reg_first = wr_first & wr_reg_space;
-  wire wr_is_ctrl = wr_reg_first & (wr_word == REG_CTRL);
-  wire wr_is_scrub = wr_reg_first & (wr_word == REG_SCRUB_INTERVAL);
   wire wr_is_irq_status = wr_reg_first & (wr_word == REG_IRQ_STATUS);
   wire wr_is_irq_enable = wr_reg_first & (wr_word == REG_IRQ_ENABLE);
-  wire wr_is_time_lo = wr_reg_first & (wr_word == REG_TIME_LOAD_LO);
-  wire wr_is_time_hi = wr_reg_first & (wr_word == REG_TIME_LOAD_HI);
   wire [1:0] wr_is_bank_id = {
     wr_reg_first & (wr_word == REG_BANK1_ID) & bank_free_reg[1],
     wr_reg_first & (wr_word == REG_BANK0_ID) & bank_free_reg[0]
@@ -426,53 +389,29 @@ module crs_regfile #(
   assign cmd_errlog_pop = cmd_write & wr_data[3];
   assign commit_request = wr_reg_first & (wr_word == REG_COMMIT) & wr_strb[0] & wr_data[0];
 
-  // control words
-  crs_tmr_word #(
-      .WIDTH(3),
-      .RESET(3'b100)
-  ) u_ctrl (
+  // control words, init done and the scrub tick
+  crs_reg_control u_control (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(wr_is_ctrl),
-      .wr_data((ctrl_value & ~wr_mask[2:0]) | (wr_data[2:0] & wr_mask[2:0])),
-      .value(ctrl_value),
-      .fix(fix_vector[FIX_CTRL])
-  );
-
-  crs_tmr_word #(
-      .WIDTH(16),
-      .RESET(16'h0100)
-  ) u_scrub_interval (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(wr_is_scrub),
-      .wr_data((scrub_value & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0])),
-      .value(scrub_value),
-      .fix(fix_vector[FIX_SCRUB])
-  );
-
-  crs_tmr_word #(
-      .WIDTH(32),
-      .RESET(32'd0)
-  ) u_time_load_lo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(wr_is_time_lo),
-      .wr_data((time_load_lo_value & ~wr_mask) | (wr_data & wr_mask)),
-      .value(time_load_lo_value),
-      .fix(fix_vector[FIX_TIME_LOAD_LO])
-  );
-
-  crs_tmr_word #(
-      .WIDTH(16),
-      .RESET(16'd0)
-  ) u_time_load_hi (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(wr_is_time_hi),
-      .wr_data((time_load_hi_value & ~wr_mask[15:0]) | (wr_data[15:0] & wr_mask[15:0])),
-      .value(time_load_hi_value),
-      .fix(fix_vector[FIX_TIME_LOAD_HI])
+      .wr_do(wr_reg_first),
+      .wr_word(wr_word),
+      .wr_data(wr_data),
+      .wr_mask(wr_mask),
+      .ring_init_busy(ring_init_busy),
+      .bank_init_busy(bank_init_busy),
+      .ctrl_value(ctrl_value),
+      .scrub_value(scrub_value),
+      .time_load_lo_value(time_load_lo_value),
+      .time_load_hi_value(time_load_hi_value),
+      .init_done_value(init_done_value),
+      .scrub_tick(scrub_tick),
+      .fix({
+        fix_vector[FIX_INIT_DONE],
+        fix_vector[FIX_TIME_LOAD_HI],
+        fix_vector[FIX_TIME_LOAD_LO],
+        fix_vector[FIX_SCRUB],
+        fix_vector[FIX_CTRL]
+      })
   );
 
   // ring registers and the last AXI error
@@ -537,15 +476,9 @@ module crs_regfile #(
       .fix({fix_vector[FIX_GENERATION], fix_vector[FIX_COMMIT], fix_vector[FIX_TOTAL-1:FIX_WORDS]})
   );
 
-  generate
-    for (i = 0; i < CFG_WORDS; i = i + 1) begin : g_cfg_value
-      assign shadow_value[i] = shadow_words[32*i+:32];
-      assign active_value[i] = active_words[32*i+:32];
-    end
-  endgenerate
-
   assign cfg_generation = generation_value;
   assign cfg_apply = commit_apply;
+  assign cfg_commit = commit_request;
 
   assign slot_valid = {slot_info[`CRS_SLOT_W+`CRS_SLOT_VALID], slot_info[`CRS_SLOT_VALID]};
 
@@ -586,9 +519,8 @@ module crs_regfile #(
 
   generate
     for (i = 0; i < 2; i = i + 1) begin : g_bank_value
-      assign bank_id_value[i] = bank_id[16*i+:16];
-      assign bank_size_value[i] = bank_size_flat[12*i+:12];
-      assign bank_trees[7*i+:7] = bank_size_flat[12*i+:7];
+      assign bank_size_value[i]   = bank_size_flat[12*i+:12];
+      assign bank_trees[7*i+:7]   = bank_size_flat[12*i+:7];
       assign bank_classes[4*i+:4] = bank_size_flat[12*i+8+:4];
     end
   endgenerate
@@ -625,14 +557,6 @@ module crs_regfile #(
       .bank_rsp_ue(bank_rsp_ue)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_log_wait_reg <= 1'b0;
-    end else begin
-      rd_log_wait_reg <= (rd_log_wait_reg & ~log_rsp_valid) | log_rd_valid;
-    end
-  end
-
   // error log
   crs_err_log #(
       .PORTS  (ERR_PORTS),
@@ -662,103 +586,65 @@ module crs_regfile #(
       .ue_count(ue_count)
   );
 
-  // read decode
-  wire rd_is_log = rd_reg_space & (rd_word == REG_ERRLOG_ENTRY);
-  assign rd_bank_op   = (rd_root_space | rd_node_space) & bank_free_reg[rd_bank];
-  assign log_rd_valid = rd_first & rd_is_log & (log_count != 5'd0);
+  // read decode and data
+  crs_reg_read #(
+      .CFG_WORDS (CFG_WORDS),
+      .COUNTERS  (COUNTERS),
+      .IRQ_CAUSES(IRQ_CAUSES)
+  ) u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_first(rd_first),
+      .rd_addr(rd_addr[17:2]),
+      .rd_bank_op(rd_bank_op),
+      .log_rd_valid(log_rd_valid),
+      .rd_done(rd_done),
+      .rd_error(rd_error),
+      .rd_data(rd_data),
+      .rd_bank_finish(rd_bank_finish),
+      .bank_rd_data(bank_rd_data),
+      .bank_rd_ue(bank_rd_ue),
+      .log_rsp_valid(log_rsp_valid),
+      .log_rsp_data(log_rsp_data),
+      .log_rsp_ue(log_rsp_ue),
+      .instance_id(instance_id),
+      .ctrl_value(ctrl_value),
+      .commit_value(commit_value),
+      .generation_value(generation_value),
+      .rd_active(rd_active),
+      .slot_valid(slot_valid),
+      .init_done_value(init_done_value),
+      .scrub_value(scrub_value),
+      .irq_status_value(irq_status_value),
+      .irq_enable_value(irq_enable_value),
+      .time_now(time_now),
+      .time_load_lo_value(time_load_lo_value),
+      .time_load_hi_value(time_load_hi_value),
+      .desc_base(desc_base),
+      .desc_count(desc_count),
+      .desc_prod(desc_prod),
+      .desc_cons(desc_cons),
+      .pay_base(pay_base),
+      .pay_pages(pay_pages),
+      .pay_prod(pay_prod),
+      .pay_cons(pay_cons),
+      .log_count(log_count),
+      .log_overflow(log_overflow),
+      .axi_err_addr_value(axi_err_addr_value),
+      .axi_err_info_value(axi_err_info_value),
+      .bank_init_busy(bank_init_busy),
+      .bad_value(bad_value),
+      .use_count(use_count),
+      .bank_id(bank_id),
+      .bank_size(bank_size_flat),
+      .shadow_words(shadow_words),
+      .active_words(active_words),
+      .counters(counter_flat)
+  );
 
-  always @(*) begin
-    rd_known = 1'b1;
-    rd_reg_data = 32'd0;
-    case (rd_word)
-      REG_ID: rd_reg_data = BLOCK_ID;
-      REG_INSTANCE: rd_reg_data = {30'd0, instance_id};
-      REG_CTRL: rd_reg_data = {29'd0, ctrl_value};
-      REG_COMMIT: rd_reg_data = {30'd0, commit_value};
-      REG_CMD: rd_reg_data = 32'd0;
-      REG_STATUS:
-      rd_reg_data = {
-        16'd0, generation_value, 3'd0, rd_active, slot_valid, commit_value[0], init_done_value
-      };
-      REG_SCRUB_INTERVAL: rd_reg_data = {16'd0, scrub_value};
-      REG_IRQ_STATUS: rd_reg_data = {{(32 - IRQ_CAUSES) {1'b0}}, irq_status_value};
-      REG_IRQ_ENABLE: rd_reg_data = {{(32 - IRQ_CAUSES) {1'b0}}, irq_enable_value};
-      REG_TIME_LO: rd_reg_data = time_now[31:0];
-      REG_TIME_HI: rd_reg_data = {16'd0, time_hi_reg};
-      REG_TIME_LOAD_LO: rd_reg_data = time_load_lo_value;
-      REG_TIME_LOAD_HI: rd_reg_data = {16'd0, time_load_hi_value};
-      REG_DESC_BASE: rd_reg_data = desc_base;
-      REG_DESC_COUNT: rd_reg_data = {28'd0, desc_count};
-      REG_DESC_PROD: rd_reg_data = {16'd0, desc_prod};
-      REG_DESC_CONS: rd_reg_data = {16'd0, desc_cons};
-      REG_PAY_BASE: rd_reg_data = pay_base;
-      REG_PAY_PAGES: rd_reg_data = {16'd0, pay_pages};
-      REG_PAY_PROD: rd_reg_data = pay_prod;
-      REG_PAY_CONS: rd_reg_data = pay_cons;
-      REG_ERRLOG_STATUS: rd_reg_data = {23'd0, log_overflow, 3'd0, log_count};
-      REG_ERRLOG_ENTRY: rd_reg_data = 32'd0;
-      REG_AXI_ERR_ADDR: rd_reg_data = axi_err_addr_value;
-      REG_AXI_ERR_INFO: rd_reg_data = {29'd0, axi_err_info_value};
-      REG_BANK0_STATE, REG_BANK1_STATE:
-      rd_reg_data = {
-        22'd0, bank_init_busy[rd_word[2]], bad_value[rd_word[2]], 6'd0, use_count[2*rd_word[2]+:2]
-      };
-      REG_BANK0_ID, REG_BANK1_ID: rd_reg_data = {16'd0, bank_id_value[rd_word[2]]};
-      REG_BANK0_SIZE, REG_BANK1_SIZE: rd_reg_data = {20'd0, bank_size_value[rd_word[2]]};
-      default: begin
-        rd_known = window_known;
-        rd_reg_data = window_data;
-      end
-    endcase
-  end
+  assign rd_bank_op = (rd_root_space | rd_node_space) & bank_free_reg[rd_bank];
 
-  // The configuration and counter windows are read through an OR of the exclusive word matches,
-  // not through a chain of priorities. Every array is read at a constant index, so a hole never
-  // reads past an array's end.
-  always @(*) begin
-    window_known = 1'b0;
-    window_data  = 32'd0;
-    for (k = 0; k < CFG_WORDS; k = k + 1) begin
-      if (k != CFG_HOLE) begin
-        window_known = window_known | (rd_word == REG_SHADOW + k[6:0]) |
-            (rd_word == REG_ACTIVE + k[6:0]);
-        window_data = window_data | (shadow_value[k] & {32{rd_word == REG_SHADOW + k[6:0]}}) |
-            (active_value[k] & {32{rd_word == REG_ACTIVE + k[6:0]}});
-      end
-    end
-    for (k = 0; k < COUNTERS; k = k + 1) begin
-      window_known = window_known | (rd_word == REG_COUNTER + k[6:0]);
-      window_data  = window_data | (counter_value[k] & {32{rd_word == REG_COUNTER + k[6:0]}});
-    end
-  end
-
-  always @(*) begin
-    rd_done  = rd_first & ~rd_bank_op & ~log_rd_valid;
-    rd_error = ~(rd_reg_space & rd_known);
-    rd_data  = rd_reg_data;
-    if (rd_bank_finish) begin
-      rd_done  = 1'b1;
-      rd_error = bank_rd_ue;
-      rd_data  = bank_rd_data;
-    end
-    if (rd_log_wait_reg && log_rsp_valid) begin
-      rd_done  = 1'b1;
-      rd_error = log_rsp_ue;
-      rd_data  = log_rsp_data;
-    end
-  end
-
-
-  // time_hi latch
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      time_hi_reg <= 16'd0;
-    end else if (rd_first && rd_reg_space && rd_word == REG_TIME_LO) begin
-      time_hi_reg <= time_now[47:32];
-    end
-  end
-
-  assign time_load = {time_load_hi_value, time_load_lo_value};
+  assign time_load  = {time_load_hi_value, time_load_lo_value};
 
   // counters and interrupt
   crs_reg_events #(
@@ -797,39 +683,8 @@ module crs_regfile #(
       .irq(irq)
   );
 
-  generate
-    for (i = 0; i < COUNTERS; i = i + 1) begin : g_counter_value
-      assign counter_value[i] = counter_flat[32*i+:32];
-    end
-  endgenerate
-
-  assign triggers_count = counter_value[0];
+  assign triggers_count = counter_flat[31:0];
   assign cnt_clear = cmd_counters_clear;
-
-  // init done, sticky after the sweeps that follow reset
-  crs_tmr_word #(
-      .WIDTH(1),
-      .RESET(1'b0)
-  ) u_init_done (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(~init_done_value & ~ring_init_busy & ~|bank_init_busy),
-      .wr_data(1'b1),
-      .value(init_done_value),
-      .fix(fix_vector[FIX_INIT_DONE])
-  );
-
-  // scrub tick, an interval of 0 acts as 1
-  assign scrub_count_next = {1'b0, scrub_count_reg} + 17'd1;
-  assign scrub_tick = (scrub_count_next >= {1'b0, scrub_value});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_count_reg <= 16'd0;
-    end else begin
-      scrub_count_reg <= scrub_tick ? 16'd0 : scrub_count_next[15:0];
-    end
-  end
 
   assign ctrl_trig_en = ctrl_value[0];
   assign ctrl_ring_en = ctrl_value[1];

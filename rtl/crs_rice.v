@@ -30,6 +30,8 @@ module crs_rice (
   localparam CONTEXTS = 96;
   // the flag vector spans the whole address space, the flags above 95 stay zero
   localparam FLAGS = 128;
+  localparam GROUPS = FLAGS / 8;
+  localparam CHECK_W = GROUPS * 5;
   localparam ADDR_W = 7;
   localparam K_W = 4;
   localparam SUM_W = 21;
@@ -45,9 +47,9 @@ module crs_rice (
 
   reg                epoch_reg;
   reg  [  FLAGS-1:0] written_reg;
-  // even parity of each group of eight written flags
-  reg  [FLAGS/8-1:0] written_par_reg;
-  reg                written_bad;
+  reg  [CHECK_W-1:0] written_check_reg;
+  wire [  FLAGS-1:0] written;
+  wire               written_ue;
 
   // stage 1 and 2
   reg                s1_valid_reg;
@@ -71,16 +73,13 @@ module crs_rice (
   // stage 3 writes the context, stages 4 and 5 keep it for the bypass
   reg                s3_valid_reg;
   reg                s4_valid_reg;
-  reg                s5_valid_reg;
   reg  [ ADDR_W-1:0] s3_addr_reg;
   reg  [ ADDR_W-1:0] s4_addr_reg;
-  reg  [ ADDR_W-1:0] s5_addr_reg;
   reg  [  CTX_W-1:0] s3_ctx_reg;
   reg  [  CTX_W-1:0] s4_ctx_reg;
   reg  [  CTX_W-1:0] s5_ctx_reg;
   reg                s3_epoch_reg;
   reg                s4_epoch_reg;
-  reg                s5_epoch_reg;
   reg                s3_first_reg;
   reg                s3_last_reg;
   reg                s3_ue_reg;
@@ -115,10 +114,15 @@ module crs_rice (
   wire [ ADDR_W-1:0] report_addr;
   wire               context_err_valid;
   wire               context_err_ue;
+  wire               context_drop_valid;
+  wire               context_drop_ue;
 
   wire               hit3;
   wire               hit4;
   wire               hit5;
+  reg                hit3_reg;
+  reg                hit4_reg;
+  reg                hit5_reg;
   wire [  CTX_W-1:0] ctx;
   wire               ctx_ue;
   wire [    K_W-1:0] k;
@@ -143,34 +147,79 @@ module crs_rice (
 
   // a context not written since the event started reads as its initial value, without a read
   assign addr_ok = (coef_band <= `CRS_BAND_A5);
-  assign read = coef_valid & addr_ok & ~coef_first & written_reg[addr];
+  assign read = coef_valid & addr_ok & ~coef_first & written[addr];
   assign zigzag = {coef_data[14:0], 1'b0} ^ {16{coef_data[15]}};
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      epoch_reg       <= 1'b0;
-      written_reg     <= {FLAGS{1'b0}};
-      written_par_reg <= {(FLAGS / 8) {1'b0}};
-    end else begin
-      epoch_reg <= epoch_next;
-      if (coef_valid && coef_first) begin
-        written_reg     <= {FLAGS{1'b0}};
-        written_par_reg <= {(FLAGS / 8) {1'b0}};
-      end
-      if (s3_write && s3_epoch_reg == epoch_next) begin
-        written_reg[s3_addr_reg] <= 1'b1;
-        written_par_reg[s3_addr_reg[ADDR_W-1:3]] <= written_par_reg[s3_addr_reg[ADDR_W-1:3]] ^
-            ~written_reg[s3_addr_reg];
-      end
-    end
+    if (!rst_n) epoch_reg <= 1'b0;
+    else epoch_reg <= epoch_next;
   end
 
-  // an upset in the flags marks the event of the next coefficient uncorrectable
-  always @(*) begin : written_check
-    integer group;
-    written_bad = 1'b0;
-    for (group = 0; group < FLAGS / 8; group = group + 1) begin
-      written_bad = written_bad | (^written_reg[group*8+:8] != written_par_reg[group]);
+  // A group is written back clean after a check corrects it. A flag set elsewhere keeps the
+  // syndrome, so that an upset is left to the next check instead of being encoded in the flags.
+  wire [FLAGS-1:0] flag_set = {{FLAGS - 1{1'b0}}, s3_write & (s3_epoch_reg == epoch_next)} <<
+      s3_addr_reg;
+  wire flags_checked = coef_valid & ~coef_first;
+  wire [GROUPS-1:0] group_ce;
+  wire [GROUPS-1:0] group_ue;
+  wire [GROUPS-1:0] group_fix = group_ce & {GROUPS{flags_checked}};
+  wire [FLAGS-1:0] flags_next;
+  wire [CHECK_W-1:0] checks_next;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_written
+      wire [ 7:0] stored = written_reg[group*8+:8];
+      wire [ 4:0] stored_check = written_check_reg[group*5+:5];
+      wire [ 7:0] set = flag_set[group*8+:8];
+      wire [ 7:0] fixed;
+      // verilator lint_off UNUSEDSIGNAL
+      // only the check bits of the encoded words are used
+      wire [ 4:0] syndrome;
+      wire [12:0] fresh_code;
+      wire [12:0] delta_code;
+      // verilator lint_on UNUSEDSIGNAL
+
+      crs_secded_dec #(
+          .DATA_W(8)
+      ) u_dec (
+          .code({stored_check, stored}),
+          .data(fixed),
+          .ce(group_ce[group]),
+          .ue(group_ue[group]),
+          .syndrome(syndrome)
+      );
+
+      crs_secded_enc #(
+          .DATA_W(8)
+      ) u_fresh (
+          .data(fixed | set),
+          .code(fresh_code)
+      );
+
+      crs_secded_enc #(
+          .DATA_W(8)
+      ) u_delta (
+          .data(set & ~fixed),
+          .code(delta_code)
+      );
+
+      assign written[group*8+:8] = fixed;
+      assign flags_next[group*8+:8] = group_fix[group] ? fixed | set : stored | set;
+      assign checks_next[group*5+:5] = group_fix[group] ? fresh_code[12:8] :
+          stored_check ^ delta_code[12:8];
+    end
+  endgenerate
+
+  assign written_ue = |group_ue;
+
+  always @(posedge clk) begin
+    if (!rst_n || (coef_valid && coef_first)) begin
+      written_reg       <= {FLAGS{1'b0}};
+      written_check_reg <= {CHECK_W{1'b0}};
+    end else begin
+      written_reg       <= flags_next;
+      written_check_reg <= checks_next;
     end
   end
 
@@ -199,94 +248,49 @@ module crs_rice (
       .scrub_wrap(scrub_wrap),
       .err_valid(context_err_valid),
       .err_ue(context_err_ue),
-      .err_addr(report_addr)
+      .err_addr(report_addr),
+      .err_drop(context_drop_valid),
+      .err_drop_ue(context_drop_ue)
   );
 
   // a band outside the six, possible only after an upset upstream, leaves the contexts alone
   assign s3_write = s3_valid_reg & s3_ok_reg;
 
-  // A failing flag group is counted once per event, at the first coefficient that finds it,
-  // because the flags stay wrong until the next event clears them.
-  reg  stage_counted_reg;
-  reg  flags_found_reg;
-  reg  [3:0] flags_group_reg;
-  reg  [3:0] flags_first_bad;
-  reg  pack_found_reg;
-  wire held_fail;
-  wire flags_found = coef_valid & ~coef_first & written_bad & ~stage_counted_reg;
+  // Every corrected group is counted. An uncorrectable group is counted once per event, at the
+  // first coefficient that finds it, because the flags stay wrong until the next event clears them.
+  reg               stage_counted_reg;
+  reg               flags_found_reg;
+  reg               flags_ue_reg;
+  reg  [GROUPS-1:0] flags_ce_reg;
+  reg               flags_extra_reg;
+  reg  [       4:0] flags_cases;
+  wire              flags_new_ue = flags_checked & written_ue & ~stage_counted_reg;
 
-  always @(*) begin : written_pick
-    integer group;
-    flags_first_bad = 4'd0;
-    for (group = FLAGS / 8 - 1; group >= 0; group = group - 1) begin
-      if (^written_reg[group*8+:8] != written_par_reg[group]) flags_first_bad = group[3:0];
+  always @(*) begin : case_count
+    integer index;
+    flags_cases = {4'd0, flags_new_ue};
+    for (index = 0; index < GROUPS; index = index + 1) begin
+      flags_cases = flags_cases + {4'd0, group_fix[index]};
     end
   end
 
+  // of several cases in one cycle one is logged, uncorrectable first, and the rest are lost
   always @(posedge clk) begin
     if (!rst_n) begin
       stage_counted_reg <= 1'b0;
       flags_found_reg   <= 1'b0;
-      pack_found_reg    <= 1'b0;
+      flags_ue_reg      <= 1'b0;
+      flags_ce_reg      <= {GROUPS{1'b0}};
+      flags_extra_reg   <= 1'b0;
     end else begin
       if (coef_valid && coef_first) stage_counted_reg <= 1'b0;
-      else if (flags_found) stage_counted_reg <= 1'b1;
-      flags_found_reg <= flags_found;
-      pack_found_reg  <= held_fail;
+      else if (flags_new_ue) stage_counted_reg <= 1'b1;
+      flags_found_reg <= flags_new_ue | (|group_fix);
+      flags_ue_reg    <= flags_new_ue;
+      flags_ce_reg    <= group_fix;
+      flags_extra_reg <= (flags_cases > 5'd1);
     end
   end
-
-  always @(posedge clk) begin
-    flags_group_reg <= flags_first_bad;
-  end
-
-  // staging reports wait in a place per group and leave in cycles without a context report
-  reg        flags_hold_valid_reg;
-  reg  [3:0] flags_hold_group_reg;
-  reg        pack_hold_valid_reg;
-  reg        stage_lost_reg;
-  wire       send_flags = flags_hold_valid_reg & ~context_err_valid;
-  wire       send_pack = pack_hold_valid_reg & ~context_err_valid & ~flags_hold_valid_reg;
-  wire       flags_accept = ~flags_hold_valid_reg | send_flags;
-  wire       pack_accept = ~pack_hold_valid_reg | send_pack;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flags_hold_valid_reg <= 1'b0;
-      pack_hold_valid_reg  <= 1'b0;
-      stage_lost_reg       <= 1'b0;
-    end else begin
-      if (flags_found_reg && flags_accept) flags_hold_valid_reg <= 1'b1;
-      else if (send_flags) flags_hold_valid_reg <= 1'b0;
-      if (pack_found_reg && pack_accept) pack_hold_valid_reg <= 1'b1;
-      else if (send_pack) pack_hold_valid_reg <= 1'b0;
-      stage_lost_reg <= (flags_found_reg & ~flags_accept) | (pack_found_reg & ~pack_accept);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (flags_found_reg && flags_accept) flags_hold_group_reg <= flags_group_reg;
-  end
-
-  assign err_valid = context_err_valid | send_flags | send_pack;
-  assign err_ue = context_err_valid ? context_err_ue : 1'b1;
-  assign err_mem = context_err_valid ? `CRS_MEM_RICE :
-      send_flags ? `CRS_MEM_STG_RICE_FLAGS : `CRS_MEM_STG_RICE_PACK;
-  assign err_addr = context_err_valid ? {{16 - ADDR_W{1'b0}}, report_addr} :
-      send_flags ? {12'd0, flags_hold_group_reg} : 16'd0;
-
-  crs_err_count #(
-      .SOURCES(3)
-  ) u_err_count (
-      .clk(clk),
-      .rst_n(rst_n),
-      .found_valid({pack_found_reg, flags_found_reg, context_err_valid}),
-      .found_ue({2'b11, context_err_ue}),
-      .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
-  );
-
-  assign err_lost = stage_lost_reg;
 
   // stages 1 and 2
   always @(posedge clk) begin
@@ -304,7 +308,7 @@ module crs_rice (
     s1_value_reg <= zigzag;
     s1_first_reg <= coef_first;
     s1_last_reg  <= coef_last;
-    s1_ue_reg    <= coef_ue | (~coef_first & written_bad);
+    s1_ue_reg    <= coef_ue | (~coef_first & written_ue);
     s1_epoch_reg <= epoch_next;
     s1_ok_reg <= addr_ok;
     s2_ok_reg <= s1_ok_reg;
@@ -316,10 +320,24 @@ module crs_rice (
     s2_epoch_reg <= s1_epoch_reg;
   end
 
-  // the three contexts written after this one's read are newer than the read data
-  assign hit3 = s2_valid_reg & s3_write & (s3_addr_reg == s2_addr_reg) & (s3_epoch_reg == s2_epoch_reg);
-  assign hit4 = s2_valid_reg & s4_valid_reg & (s4_addr_reg == s2_addr_reg) & (s4_epoch_reg == s2_epoch_reg);
-  assign hit5 = s2_valid_reg & s5_valid_reg & (s5_addr_reg == s2_addr_reg) & (s5_epoch_reg == s2_epoch_reg);
+  // The three contexts written after this one's read are newer than the read data. Each match is
+  // found a cycle early, between stage 1 and the stage ahead of the writer, and registered, so
+  // that no address compare lies on the context update.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit3_reg <= 1'b0;
+      hit4_reg <= 1'b0;
+      hit5_reg <= 1'b0;
+    end else begin
+      hit3_reg <= s1_valid_reg & s2_valid_reg & s2_ok_reg & (s2_addr_reg == s1_addr_reg) & (s2_epoch_reg == s1_epoch_reg);
+      hit4_reg <= s1_valid_reg & s3_write & (s3_addr_reg == s1_addr_reg) & (s3_epoch_reg == s1_epoch_reg);
+      hit5_reg <= s1_valid_reg & s4_valid_reg & (s4_addr_reg == s1_addr_reg) & (s4_epoch_reg == s1_epoch_reg);
+    end
+  end
+
+  assign hit3 = hit3_reg;
+  assign hit4 = hit4_reg;
+  assign hit5 = hit5_reg;
   assign ctx = hit3 ? s3_ctx_reg : hit4 ? s4_ctx_reg : hit5 ? s5_ctx_reg :
       rsp_valid ? rsp_data : CTX_INIT;
   assign ctx_ue = ~hit3 & ~hit4 & ~hit5 & rsp_ue;
@@ -354,11 +372,9 @@ module crs_rice (
     if (!rst_n) begin
       s3_valid_reg <= 1'b0;
       s4_valid_reg <= 1'b0;
-      s5_valid_reg <= 1'b0;
     end else begin
       s3_valid_reg <= s2_valid_reg;
       s4_valid_reg <= s3_write;
-      s5_valid_reg <= s4_valid_reg;
     end
   end
 
@@ -377,9 +393,7 @@ module crs_rice (
     s4_addr_reg <= s3_addr_reg;
     s4_ctx_reg <= s3_ctx_reg;
     s4_epoch_reg <= s3_epoch_reg;
-    s5_addr_reg <= s4_addr_reg;
     s5_ctx_reg <= s4_ctx_reg;
-    s5_epoch_reg <= s4_epoch_reg;
   end
 
   // code bits in stream order from bit 0: unary quotient, stop bit, remainder
@@ -403,6 +417,9 @@ module crs_rice (
     s4_ue_reg     <= s3_ue_reg;
   end
 
+  wire held_ce;
+  wire held_ue;
+
   crs_rice_pack u_pack (
       .clk(clk),
       .rst_n(rst_n),
@@ -417,8 +434,100 @@ module crs_rice (
       .pay_data(pay_data),
       .pay_last(pay_last),
       .pay_ue(pay_ue),
-      .held_fail(held_fail)
+      .held_ce(held_ce),
+      .held_ue(held_ue)
   );
+
+  // the logged group, the lowest uncorrectable one or else the lowest corrected one
+  reg [3:0] flags_group_reg;
+  reg [3:0] ue_first;
+  reg [3:0] ce_first;
+
+  always @(*) begin : group_pick
+    integer index;
+    ue_first = 4'd0;
+    ce_first = 4'd0;
+    for (index = GROUPS - 1; index >= 0; index = index - 1) begin
+      if (group_ue[index]) ue_first = index[3:0];
+      if (group_ce[index]) ce_first = index[3:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    flags_group_reg <= flags_new_ue ? ue_first : ce_first;
+  end
+
+  // packer checks, every cycle
+  reg pack_found_reg;
+  reg pack_ue_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pack_found_reg <= 1'b0;
+      pack_ue_reg    <= 1'b0;
+    end else begin
+      pack_found_reg <= held_ce | held_ue;
+      pack_ue_reg    <= held_ue;
+    end
+  end
+
+  // staging reports wait in a place per group and leave in cycles without a context report
+  reg        flags_hold_valid_reg;
+  reg        flags_hold_ue_reg;
+  reg  [3:0] flags_hold_group_reg;
+  reg        pack_hold_valid_reg;
+  reg        pack_hold_ue_reg;
+  reg        stage_lost_reg;
+  wire       send_flags = flags_hold_valid_reg & ~context_err_valid;
+  wire       send_pack = pack_hold_valid_reg & ~context_err_valid & ~flags_hold_valid_reg;
+  wire       flags_accept = ~flags_hold_valid_reg | send_flags;
+  wire       pack_accept = ~pack_hold_valid_reg | send_pack;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flags_hold_valid_reg <= 1'b0;
+      pack_hold_valid_reg  <= 1'b0;
+      stage_lost_reg       <= 1'b0;
+    end else begin
+      if (flags_found_reg && flags_accept) flags_hold_valid_reg <= 1'b1;
+      else if (send_flags) flags_hold_valid_reg <= 1'b0;
+      if (pack_found_reg && pack_accept) pack_hold_valid_reg <= 1'b1;
+      else if (send_pack) pack_hold_valid_reg <= 1'b0;
+      stage_lost_reg <= (flags_found_reg & ~flags_accept) | (pack_found_reg & ~pack_accept) |
+          flags_extra_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flags_found_reg && flags_accept) begin
+      flags_hold_group_reg <= flags_group_reg;
+      flags_hold_ue_reg    <= flags_ue_reg;
+    end
+    if (pack_found_reg && pack_accept) pack_hold_ue_reg <= pack_ue_reg;
+  end
+
+  assign err_valid = context_err_valid | send_flags | send_pack;
+  assign err_ue = context_err_valid ? context_err_ue :
+      send_flags ? flags_hold_ue_reg : pack_hold_ue_reg;
+  assign err_mem = context_err_valid ? `CRS_MEM_RICE :
+      send_flags ? `CRS_MEM_STG_RICE_FLAGS : `CRS_MEM_STG_RICE_PACK;
+  assign err_addr = context_err_valid ? {{16 - ADDR_W{1'b0}}, report_addr} :
+      send_flags ? {12'd0, flags_hold_group_reg} : 16'd0;
+
+  crs_err_count #(
+      .SOURCES(GROUPS + 4)
+  ) u_err_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .found_valid({
+        context_drop_valid, pack_found_reg, flags_ue_reg, flags_ce_reg, context_err_valid
+      }),
+      .found_ue({context_drop_ue, pack_ue_reg, 1'b1, {GROUPS{1'b0}}, context_err_ue}),
+      .ce_count(err_ce_count),
+      .ue_count(err_ue_count)
+  );
+
+  assign err_lost = stage_lost_reg | context_drop_valid;
 
   assign rice_idle = pack_idle & ~s1_valid_reg & ~s2_valid_reg & ~s3_valid_reg & ~s4_code_valid_reg;
 

@@ -42,6 +42,7 @@ module crs_scrub #(
   wire              write_idle;
   wire              wb_cancel;
   wire              wb_free;
+  wire              wb_take;
 
   // port availability
   generate
@@ -51,9 +52,10 @@ module crs_scrub #(
       assign write_idle = ~rd_valid & ~wr_valid;
       assign read_idle  = ~rd_valid & ~wr_valid & ~wb_write & read_ready;
     end else begin : g_dual
-      // scrub reads have a port of their own and wait only for their report to leave
+      // Scrub reads and write-backs have ports of their own. A write-back only gives way to a
+      // functional write of its own word.
       assign read_idle  = read_ready;
-      assign write_idle = ~wr_valid;
+      assign write_idle = ~wb_cancel;
     end
   endgenerate
 
@@ -84,18 +86,25 @@ module crs_scrub #(
   assign wb_cancel = wr_valid & (wr_addr == wb_addr_reg);
   assign wb_free   = ~wb_valid_reg | wb_write | wb_cancel;
 
+  // A correction that finds the register held is dropped, and its word is left to the scrubber.
+  // Only a user read's correction on the macro can meet this, because the caller keeps scrub
+  // corrections out of a held register and a flop array's register frees in every cycle.
+  assign wb_take   = fix_valid & wb_free;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       wb_valid_reg <= 1'b0;
     end else if (init_busy) begin
       wb_valid_reg <= 1'b0;
+    end else if (wb_take) begin
+      wb_valid_reg <= 1'b1;
     end else if (wb_free) begin
-      wb_valid_reg <= fix_valid;
+      wb_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (wb_free && fix_valid) begin
+    if (wb_take) begin
       wb_addr_reg <= fix_addr;
       wb_data_reg <= fix_data;
     end

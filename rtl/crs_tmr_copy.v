@@ -1,6 +1,7 @@
 module crs_tmr_copy #(
     parameter             WIDTH = 32,
-    parameter [WIDTH-1:0] RESET = {WIDTH{1'b0}}
+    parameter [WIDTH-1:0] RESET = {WIDTH{1'b0}},
+    parameter             ODD   = 0
 ) (
     input            clk,
     input            rst_n,
@@ -9,7 +10,7 @@ module crs_tmr_copy #(
     output [WIDTH:0] word
 );
 
-  localparam [WIDTH:0] RESET_WORD = {^RESET, RESET};
+  localparam [WIDTH:0] RESET_WORD = {(^RESET) ^ (ODD != 0), RESET};
 
   reg [WIDTH:0] word_reg;
 

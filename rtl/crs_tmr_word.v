@@ -10,6 +10,10 @@ module crs_tmr_word #(
     output             fix
 );
 
+  // A one-bit word keeps odd parity, because an even parity bit would equal the data bit and
+  // synthesis would merge the two registers of a copy.
+  localparam ODD = (WIDTH == 1);
+
   wire [  WIDTH:0] copy_word  [0:2];
   wire [      2:0] copy_good;
   wire [WIDTH-1:0] majority;
@@ -27,7 +31,8 @@ module crs_tmr_word #(
     for (i = 0; i < 3; i = i + 1) begin : g_copy
       crs_tmr_copy #(
           .WIDTH(WIDTH),
-          .RESET(RESET)
+          .RESET(RESET),
+          .ODD  (ODD)
       ) u_copy (
           .clk(clk),
           .rst_n(rst_n),
@@ -36,7 +41,7 @@ module crs_tmr_word #(
           .word(copy_word[i])
       );
 
-      assign copy_good[i] = ~^copy_word[i];
+      assign copy_good[i] = (^copy_word[i]) == ODD;
     end
   endgenerate
 
@@ -56,13 +61,13 @@ module crs_tmr_word #(
     endcase
   end
 
-  assign voted_word = {^voted, voted};
+  assign voted_word = {(^voted) ^ ODD, voted};
   assign mismatch = (copy_word[0] != voted_word) | (copy_word[1] != voted_word) |
       (copy_word[2] != voted_word);
 
   // write and refresh
   assign load = wr_en | mismatch;
-  assign load_word = wr_en ? {^wr_data, wr_data} : voted_word;
+  assign load_word = wr_en ? {(^wr_data) ^ ODD, wr_data} : voted_word;
 
   always @(posedge clk) begin
     if (!rst_n) begin

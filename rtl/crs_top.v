@@ -51,6 +51,7 @@ module crs_top (
 );
 
   localparam ERR_PORTS = 9;
+  localparam FIX_PORTS = 5;
   localparam SLOTS_W = 2 * `CRS_SLOT_W;
 
   // configuration
@@ -69,6 +70,7 @@ module crs_top (
   wire [`CRS_CHANNELS*8-1:0] cfg_thresh;
   wire [7:0] cfg_generation;
   wire cfg_apply;
+  wire cfg_commit;
   wire ctrl_trig_en;
   wire ctrl_ring_en;
   wire scrub_en;
@@ -129,6 +131,7 @@ module crs_top (
   wire wd_fire;
   wire fe_ready;
   wire [`CRS_CHANNELS-1:0] freeze_mask;
+  wire settings_hold;
 
   // trigger and slots
   wire boundary;
@@ -187,10 +190,10 @@ module crs_top (
   wire [3:0] c97_channel;
   wire [2:0] c97_band;
   wire [`CRS_COEF_W-1:0] c97_data;
-  wire [21:0] c97_fine;
+  wire [22:0] c97_fine;
   wire a5_valid;
   wire [`CRS_COEF_W-1:0] a5_data;
-  wire [21:0] a5_fine;
+  wire [22:0] a5_fine;
   wire c97_done;
   wire c97_ue;
   wire rice_init_busy;
@@ -230,7 +233,11 @@ module crs_top (
   wire cnt_truncated;
   wire cnt_payload_err;
   wire cnt_cand_expired;
+  wire trigger_tmr_fix;
   wire record_tmr_fix;
+  wire feature_tmr_fix;
+  wire sched_tmr_fix;
+  wire tree_tmr_fix;
 
   // error reports, one port per unit
   wire [ERR_PORTS-1:0] err_valid;
@@ -248,7 +255,8 @@ module crs_top (
   assign dwt_init_busy = dwt53_init_busy | dwt97_init_busy;
 
   crs_regfile #(
-      .ERR_PORTS(ERR_PORTS)
+      .ERR_PORTS(ERR_PORTS),
+      .FIX_PORTS(FIX_PORTS)
   ) u_regfile (
       .clk(clk),
       .rst_n(rst_n),
@@ -288,6 +296,7 @@ module crs_top (
       .cfg_thresh(cfg_thresh),
       .cfg_generation(cfg_generation),
       .cfg_apply(cfg_apply),
+      .cfg_commit(cfg_commit),
       .boundary(boundary),
       .ctrl_trig_en(ctrl_trig_en),
       .ctrl_ring_en(ctrl_ring_en),
@@ -322,7 +331,7 @@ module crs_top (
       .cnt_truncated(cnt_truncated),
       .cnt_payload_err(cnt_payload_err),
       .cnt_cand_expired(cnt_cand_expired),
-      .tmr_fix(record_tmr_fix),
+      .tmr_fix({tree_tmr_fix, sched_tmr_fix, feature_tmr_fix, trigger_tmr_fix, record_tmr_fix}),
       .triggers_count(triggers_count),
       .cnt_clear(cnt_clear),
       .err_valid(err_valid),
@@ -374,6 +383,7 @@ module crs_top (
       .cfg_gain(cfg_gain),
       .cfg_watchdog(cfg_watchdog),
       .freeze_mask(freeze_mask),
+      .settings_hold(settings_hold),
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
       .fe_valid(fe_valid),
@@ -425,6 +435,7 @@ module crs_top (
       .cfg_hp_shift(cfg_hp_shift),
       .cfg_ms_min(cfg_ms_min),
       .cfg_apply(cfg_apply),
+      .cfg_commit(cfg_commit),
       .bank_id(bank_id),
       .bank_trees(bank_trees),
       .bank_classes(bank_classes),
@@ -439,6 +450,7 @@ module crs_top (
       .scrub_tick(scrub_tick),
       .freeze_mask(freeze_mask),
       .boundary(boundary),
+      .settings_hold(settings_hold),
       .trig_valid(trig_valid),
       .trig_slot(trig_slot),
       .slot_info(slot_info),
@@ -452,6 +464,7 @@ module crs_top (
       .cnt_drop_slot(cnt_drop_slot),
       .cnt_retrigger(cnt_retrigger),
       .cnt_cand_expired(cnt_cand_expired),
+      .tmr_fix(trigger_tmr_fix),
       .err_valid(err_valid[3]),
       .err_ue(err_ue[3]),
       .err_mem(err_mem[3*6+:6]),
@@ -531,7 +544,8 @@ module crs_top (
       .slot_last(slot_last),
       .slot_w(slot_w),
       .slot_ue(slot_ue),
-      .sched_idle(sched_idle)
+      .sched_idle(sched_idle),
+      .tmr_fix(sched_tmr_fix)
   );
 
   crs_dwt53 u_dwt53 (
@@ -637,6 +651,7 @@ module crs_top (
       .rd_last(rd_last),
       .rd_slot(rd_slot),
       .rd_ue(rd_ue),
+      .slot_last(slot_last),
       .c97_valid(c97_valid),
       .c97_channel(c97_channel),
       .c97_band(c97_band),
@@ -668,7 +683,8 @@ module crs_top (
       .err_addr(err_addr[7*16+:16]),
       .err_ce_count(err_ce_count[7*3+:3]),
       .err_ue_count(err_ue_count[7*3+:3]),
-      .err_lost(err_lost[7])
+      .err_lost(err_lost[7]),
+      .tmr_fix(feature_tmr_fix)
   );
 
   crs_tree u_tree (
@@ -710,7 +726,8 @@ module crs_top (
       .err_addr(err_addr[1*16+:16]),
       .err_ce_count(err_ce_count[1*3+:3]),
       .err_ue_count(err_ue_count[1*3+:3]),
-      .err_lost(err_lost[1])
+      .err_lost(err_lost[1]),
+      .tmr_fix(tree_tmr_fix)
   );
 
   crs_record u_record (

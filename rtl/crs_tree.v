@@ -39,7 +39,8 @@ module crs_tree (
     output [             15:0] err_addr,
     output [              2:0] err_ce_count,
     output [              2:0] err_ue_count,
-    output                     err_lost
+    output                     err_lost,
+    output                     tmr_fix
 );
 
 
@@ -59,11 +60,15 @@ module crs_tree (
 
   localparam [SCORE_W-1:0] SCORE_MIN = {1'b1, {(SCORE_W - 1) {1'b0}}};
 
-  reg     [                      2:0] state_reg;
-  reg                                 slot_reg;
-  reg                                 bank_reg;
-  reg     [                      6:0] trees_reg;
-  reg     [                      3:0] classes_reg;
+  // event control, in TMR words
+  wire    [                      2:0] state;
+  reg     [                      2:0] state_next;
+  wire                                slot;
+  wire                                bank;
+  wire    [                      6:0] trees;
+  wire    [                      3:0] classes;
+  wire    [                      2:0] rank_index;
+  wire    [                      4:0] word_fix;
   reg     [              SCORE_W-1:0] lowconf_reg;
   reg                                 fe_ue_reg;
   reg                                 no_bank_reg;
@@ -72,7 +77,6 @@ module crs_tree (
   reg                                 window_ue_reg;
 
   reg     [      CLASSES*SCORE_W-1:0] score_reg;
-  reg     [                      2:0] rank_index_reg;
   reg     [              SCORE_W-1:0] best_reg;
   reg     [              SCORE_W-1:0] second_reg;
   reg     [                      2:0] best_class_reg;
@@ -141,6 +145,10 @@ module crs_tree (
   wire    [                      9:0] bank_err_valid;
   wire    [                      9:0] bank_err_ue;
   wire    [                    109:0] bank_err_addr;
+  wire    [                      1:0] root_drop_valid;
+  wire    [                      1:0] root_drop_ue;
+  wire                                store_drop_valid;
+  wire                                store_drop_ue;
   wire                                store_err_valid;
   wire                                store_err_ue;
   wire    [                      5:0] store_err_addr;
@@ -175,43 +183,89 @@ module crs_tree (
       (slot_fields[`CRS_SLOT_CLASSES_MSB:`CRS_SLOT_CLASSES_LSB] > 4'd8) ? 4'd8 :
       slot_fields[`CRS_SLOT_CLASSES_MSB:`CRS_SLOT_CLASSES_LSB];
 
-  assign vector_take = fv_valid & ((state_reg == ST_IDLE) | (state_reg == ST_LOAD));
+  assign vector_take = fv_valid & ((state == ST_IDLE) | (state == ST_LOAD));
   assign vector_end = vector_take & fv_last;
-  assign tree_ready = (state_reg == ST_IDLE) & ~store_init_busy;
+  assign tree_ready = (state == ST_IDLE) & ~store_init_busy;
 
   // event control
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg <= ST_IDLE;
-    end else begin
-      case (state_reg)
-        ST_IDLE, ST_LOAD: begin
-          if (vector_end) begin
-            state_reg <= (bank_bad[slot_bank] | (slot_trees == 7'd0)) ? ST_RANK : ST_START;
-          end else if (vector_take) begin
-            state_reg <= ST_LOAD;
-          end
+  always @(*) begin
+    state_next = state;
+    case (state)
+      ST_IDLE, ST_LOAD: begin
+        if (vector_end) begin
+          state_next = (bank_bad[slot_bank] | (slot_trees == 7'd0)) ? ST_RANK : ST_START;
+        end else if (vector_take) begin
+          state_next = ST_LOAD;
         end
-        ST_START: begin
-          if (!bank_init[bank_reg]) state_reg <= ST_WALK;
-        end
-        ST_WALK: begin
-          if (!walker_busy) state_reg <= ST_RANK;
-        end
-        ST_RANK: begin
-          if ({1'b0, rank_index_reg} == classes_reg - 4'd1) state_reg <= ST_DONE;
-        end
-        default: state_reg <= ST_IDLE;
-      endcase
-    end
+      end
+      ST_START: begin
+        if (!bank_init[bank]) state_next = ST_WALK;
+      end
+      ST_WALK: begin
+        if (!walker_busy) state_next = ST_RANK;
+      end
+      ST_RANK: begin
+        if ({1'b0, rank_index} == classes - 4'd1) state_next = ST_DONE;
+      end
+      default: state_next = ST_IDLE;
+    endcase
   end
+
+  // A flipped state, tree count, class count or rank index could stop the walk or the ranking
+  // and hold tree_ready low, so these are voted. The state and the rank index are rewritten every
+  // cycle, the slot fields at the end of the vector.
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(ST_IDLE)
+  ) u_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(state_next),
+      .value(state),
+      .fix(word_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_rank_index (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data((state == ST_RANK) ? rank_index + 3'd1 : 3'd0),
+      .value(rank_index),
+      .fix(word_fix[1])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(6),
+      .RESET(6'd0)
+  ) u_slot_fields (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(vector_end),
+      .wr_data({fv_slot, slot_bank, slot_classes}),
+      .value({slot, bank, classes}),
+      .fix(word_fix[2])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(7),
+      .RESET(7'd0)
+  ) u_trees (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(vector_end),
+      .wr_data(slot_trees),
+      .value(trees),
+      .fix(word_fix[3])
+  );
+
+  assign tmr_fix = |word_fix;
 
   always @(posedge clk) begin
     if (vector_end) begin
-      slot_reg    <= fv_slot;
-      bank_reg    <= slot_bank;
-      trees_reg   <= slot_trees;
-      classes_reg <= slot_classes;
       lowconf_reg <= slot_fields[`CRS_SLOT_LOWCONF_MSB:`CRS_SLOT_LOWCONF_LSB];
       fe_ue_reg   <= slot_fields[`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_FE_UE];
       no_bank_reg <= bank_bad[slot_bank] | (slot_trees == 7'd0);
@@ -232,7 +286,7 @@ module crs_tree (
         if (walk_malformed) malformed_reg <= 1'b1;
         if (walk_bank_ue) bank_ue_reg <= 1'b1;
       end
-      if (vector_take & (state_reg == ST_IDLE)) window_ue_reg <= fv_ue;
+      if (vector_take & (state == ST_IDLE)) window_ue_reg <= fv_ue;
       else if ((vector_take & fv_ue) | walk_window_ue) window_ue_reg <= 1'b1;
     end
   end
@@ -245,45 +299,47 @@ module crs_tree (
       .BACKEND(0),
       .MEM_ID (`CRS_MEM_FEATURE_VEC)
   ) u_store (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init_start(1'b0),
-      .init_busy (store_init_busy),
-      .rd_valid  (feat_rd_valid),
-      .rd_addr   (feat_rd_addr),
-      .wr_valid  (vector_take),
-      .wr_addr   (fv_index),
-      .wr_data   (fv_data),
-      .rsp_valid (store_rsp_valid),
-      .rsp_data  (store_rsp_data),
-      .rsp_ce    (store_rsp_ce),
-      .rsp_ue    (store_rsp_ue),
-      .scrub_en  (scrub_en),
-      .scrub_tick(scrub_tick),
-      .scrub_wrap(store_scrub_wrap),
-      .err_valid (store_err_valid),
-      .err_ue    (store_err_ue),
-      .err_addr  (store_err_addr)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_start (1'b0),
+      .init_busy  (store_init_busy),
+      .rd_valid   (feat_rd_valid),
+      .rd_addr    (feat_rd_addr),
+      .wr_valid   (vector_take),
+      .wr_addr    (fv_index),
+      .wr_data    (fv_data),
+      .rsp_valid  (store_rsp_valid),
+      .rsp_data   (store_rsp_data),
+      .rsp_ce     (store_rsp_ce),
+      .rsp_ue     (store_rsp_ue),
+      .scrub_en   (scrub_en),
+      .scrub_tick (scrub_tick),
+      .scrub_wrap (store_scrub_wrap),
+      .err_valid  (store_err_valid),
+      .err_ue     (store_err_ue),
+      .err_addr   (store_err_addr),
+      .err_drop   (store_drop_valid),
+      .err_drop_ue(store_drop_ue)
   );
 
   // walkers
-  assign walk_start = (state_reg == ST_START) & ~bank_init[bank_reg];
-  assign walk_owns  = (state_reg == ST_START) | (state_reg == ST_WALK);
+  assign walk_start = (state == ST_START) & ~bank_init[bank];
+  assign walk_owns  = (state == ST_START) | (state == ST_WALK);
 
   crs_tree_walker u_walker (
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (walk_start),
-      .tree_count    (trees_reg),
+      .tree_count    (trees),
       .root_rd_valid (root_rd_valid),
       .root_rd_addr  (root_rd_addr),
-      .root_rsp_valid(bank_root_rsp_valid[bank_reg]),
-      .root_rsp_data (bank_root_rsp_data[bank_reg*13+:13]),
-      .root_rsp_ue   (bank_root_rsp_ue[bank_reg]),
+      .root_rsp_valid(bank_root_rsp_valid[bank]),
+      .root_rsp_data (bank_root_rsp_data[bank*13+:13]),
+      .root_rsp_ue   (bank_root_rsp_ue[bank]),
       .node_rd_valid (node_rd_valid),
       .node_rd_addr  (node_rd_addr),
-      .node_rsp_data (bank_node_rsp_data[bank_reg*NODE_W+:NODE_W]),
-      .node_rsp_ue   (bank_node_rsp_ue[bank_reg]),
+      .node_rsp_data (bank_node_rsp_data[bank*NODE_W+:NODE_W]),
+      .node_rsp_ue   (bank_node_rsp_ue[bank]),
       .feat_rd_valid (feat_rd_valid),
       .feat_rd_addr  (feat_rd_addr),
       .feat_rsp_data (store_rsp_data),
@@ -294,7 +350,8 @@ module crs_tree (
       .malformed     (walk_malformed),
       .bank_ue       (walk_bank_ue),
       .window_ue     (walk_window_ue),
-      .busy          (walker_busy)
+      .busy          (walker_busy),
+      .tmr_fix       (word_fix[4])
   );
 
   // class scores, one adder
@@ -308,21 +365,18 @@ module crs_tree (
   end
 
   // argmax, one class per cycle, ties to the lower class
-  assign rank_score = score_reg[rank_index_reg*SCORE_W+:SCORE_W];
+  assign rank_score = score_reg[rank_index*SCORE_W+:SCORE_W];
 
   always @(posedge clk) begin
-    if (state_reg != ST_RANK) begin
-      rank_index_reg <= 3'd0;
-    end else begin
-      rank_index_reg <= rank_index_reg + 3'd1;
-      if (rank_index_reg == 3'd0) begin
+    if (state == ST_RANK) begin
+      if (rank_index == 3'd0) begin
         best_reg       <= rank_score;
         second_reg     <= SCORE_MIN;
         best_class_reg <= 3'd0;
       end else if ($signed(rank_score) > $signed(best_reg)) begin
         best_reg       <= rank_score;
         second_reg     <= best_reg;
-        best_class_reg <= rank_index_reg;
+        best_class_reg <= rank_index;
       end else if ($signed(rank_score) > $signed(second_reg)) begin
         second_reg <= rank_score;
       end
@@ -336,11 +390,11 @@ module crs_tree (
 
   always @(posedge clk) begin
     if (!rst_n) res_valid_reg <= 1'b0;
-    else res_valid_reg <= (state_reg == ST_DONE);
+    else res_valid_reg <= (state == ST_DONE);
   end
 
   always @(posedge clk) begin
-    if (state_reg == ST_DONE) begin
+    if (state == ST_DONE) begin
       res_class_reg <= unclassified ? `CRS_CLASS_NONE : {1'b0, best_class_reg};
       res_margin_reg <= margin;
       res_flags_reg <= 8'd0;
@@ -354,14 +408,14 @@ module crs_tree (
   end
 
   assign res_valid = res_valid_reg;
-  assign res_slot = slot_reg;
+  assign res_slot = slot;
   assign res_class = res_class_reg;
   assign res_margin = res_margin_reg;
   assign res_scores = score_reg;
   assign res_flags = res_flags_reg;
 
   // bank window, held while the bank sweeps or is walked
-  assign bank_req_ready = ~bank_init[bank_req_bank] & ~(walk_owns & (bank_req_bank == bank_reg));
+  assign bank_req_ready = ~bank_init[bank_req_bank] & ~(walk_owns & (bank_req_bank == bank));
   assign req_accept = bank_req_valid & bank_req_ready;
 
   always @(posedge clk) begin
@@ -395,7 +449,7 @@ module crs_tree (
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bank
       wire window_hit = req_accept & (bank_req_bank == b);
-      wire walker_here = walk_owns & (bank_reg == b);
+      wire walker_here = walk_owns & (bank == b);
 
       crs_tree_bank #(
           .MACRO_ID(b ? `CRS_MEM_BANK1 : `CRS_MEM_BANK0),
@@ -425,7 +479,9 @@ module crs_tree (
           .scrub_tick(scrub_tick),
           .err_valid(bank_err_valid[b*5+:5]),
           .err_ue(bank_err_ue[b*5+:5]),
-          .err_addr(bank_err_addr[b*55+:55])
+          .err_addr(bank_err_addr[b*55+:55]),
+          .root_drop_valid(root_drop_valid[b]),
+          .root_drop_ue(root_drop_ue[b])
       );
     end
   endgenerate
@@ -437,7 +493,8 @@ module crs_tree (
     if (!rst_n) bank_bad_set_reg <= 2'b00;
     else
       bank_bad_set_reg <= {
-        |(bank_err_valid[9:5] & bank_err_ue[9:5]), |(bank_err_valid[4:0] & bank_err_ue[4:0])
+        (|(bank_err_valid[9:5] & bank_err_ue[9:5])) | root_drop_ue[1],
+        (|(bank_err_valid[4:0] & bank_err_ue[4:0])) | root_drop_ue[0]
       };
   end
 
@@ -491,18 +548,19 @@ module crs_tree (
       err_lost_reg   <= 1'b0;
     end else begin
       hold_valid_reg <= (hold_valid_reg & ~source_take) | source_valid;
-      err_valid_reg  <= source_any;
-      err_lost_reg   <= |(hold_valid_reg & ~source_take & source_valid);
+      err_valid_reg <= source_any;
+      err_lost_reg   <= (|(hold_valid_reg & ~source_take & source_valid)) | (|root_drop_valid) |
+          store_drop_valid;
     end
   end
 
   crs_err_count #(
-      .SOURCES(SOURCES)
+      .SOURCES(SOURCES + 3)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid(source_valid),
-      .found_ue(source_ue),
+      .found_valid({store_drop_valid, root_drop_valid, source_valid}),
+      .found_ue({store_drop_ue, root_drop_ue, source_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );

@@ -28,7 +28,9 @@ module crs_tree_bank #(
     input         scrub_tick,
     output [ 4:0] err_valid,
     output [ 4:0] err_ue,
-    output [54:0] err_addr
+    output [54:0] err_addr,
+    output        root_drop_valid,
+    output        root_drop_ue
 );
 
   localparam MACROS = 4;
@@ -52,6 +54,11 @@ module crs_tree_bank #(
   wire                        root_rsp_ce;
   wire                        root_scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // a macro reads one word a cycle and never drops a report
+  wire    [       MACROS-1:0] macro_drop_valid;
+  wire    [       MACROS-1:0] macro_drop_ue;
+  // verilator lint_on UNUSEDSIGNAL
 
   // node macros, index bits 12:11 pick the macro
   genvar g;
@@ -64,25 +71,27 @@ module crs_tree_bank #(
           .BACKEND(1),
           .MEM_ID (MACRO_ID + g)
       ) u_ram (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .init_start(init_start),
-          .init_busy (macro_init_busy[g]),
-          .rd_valid  (node_rd_valid & (node_rd_addr[12:11] == g)),
-          .rd_addr   (node_rd_addr[10:0]),
-          .wr_valid  (node_wr_valid & (node_wr_addr[12:11] == g)),
-          .wr_addr   (node_wr_addr[10:0]),
-          .wr_data   (node_wr_data),
-          .rsp_valid (macro_rsp_valid[g]),
-          .rsp_data  (macro_rsp_data[g*NODE_W+:NODE_W]),
-          .rsp_ce    (macro_rsp_ce[g]),
-          .rsp_ue    (macro_rsp_ue[g]),
-          .scrub_en  (scrub_en),
-          .scrub_tick(scrub_tick),
-          .scrub_wrap(macro_scrub_wrap[g]),
-          .err_valid (err_valid[g]),
-          .err_ue    (err_ue[g]),
-          .err_addr  (err_addr[g*MACRO_ADDR_W+:MACRO_ADDR_W])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .init_start (init_start),
+          .init_busy  (macro_init_busy[g]),
+          .rd_valid   (node_rd_valid & (node_rd_addr[12:11] == g)),
+          .rd_addr    (node_rd_addr[10:0]),
+          .wr_valid   (node_wr_valid & (node_wr_addr[12:11] == g)),
+          .wr_addr    (node_wr_addr[10:0]),
+          .wr_data    (node_wr_data),
+          .rsp_valid  (macro_rsp_valid[g]),
+          .rsp_data   (macro_rsp_data[g*NODE_W+:NODE_W]),
+          .rsp_ce     (macro_rsp_ce[g]),
+          .rsp_ue     (macro_rsp_ue[g]),
+          .scrub_en   (scrub_en),
+          .scrub_tick (scrub_tick),
+          .scrub_wrap (macro_scrub_wrap[g]),
+          .err_valid  (err_valid[g]),
+          .err_ue     (err_ue[g]),
+          .err_addr   (err_addr[g*MACRO_ADDR_W+:MACRO_ADDR_W]),
+          .err_drop   (macro_drop_valid[g]),
+          .err_drop_ue(macro_drop_ue[g])
       );
     end
   endgenerate
@@ -107,25 +116,27 @@ module crs_tree_bank #(
       .BACKEND(0),
       .MEM_ID (ROOT_ID)
   ) u_root (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init_start(init_start),
-      .init_busy (root_init_busy),
-      .rd_valid  (root_rd_valid),
-      .rd_addr   (root_rd_addr),
-      .wr_valid  (root_wr_valid),
-      .wr_addr   (root_wr_addr),
-      .wr_data   (root_wr_data),
-      .rsp_valid (root_rsp_valid),
-      .rsp_data  (root_rsp_data),
-      .rsp_ce    (root_rsp_ce),
-      .rsp_ue    (root_rsp_ue),
-      .scrub_en  (scrub_en),
-      .scrub_tick(scrub_tick),
-      .scrub_wrap(root_scrub_wrap),
-      .err_valid (err_valid[MACROS]),
-      .err_ue    (err_ue[MACROS]),
-      .err_addr  (root_err_addr)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_start (init_start),
+      .init_busy  (root_init_busy),
+      .rd_valid   (root_rd_valid),
+      .rd_addr    (root_rd_addr),
+      .wr_valid   (root_wr_valid),
+      .wr_addr    (root_wr_addr),
+      .wr_data    (root_wr_data),
+      .rsp_valid  (root_rsp_valid),
+      .rsp_data   (root_rsp_data),
+      .rsp_ce     (root_rsp_ce),
+      .rsp_ue     (root_rsp_ue),
+      .scrub_en   (scrub_en),
+      .scrub_tick (scrub_tick),
+      .scrub_wrap (root_scrub_wrap),
+      .err_valid  (err_valid[MACROS]),
+      .err_ue     (err_ue[MACROS]),
+      .err_addr   (root_err_addr),
+      .err_drop   (root_drop_valid),
+      .err_drop_ue(root_drop_ue)
   );
 
   assign err_addr[MACROS*MACRO_ADDR_W+:MACRO_ADDR_W] = {{(MACRO_ADDR_W - 6) {1'b0}}, root_err_addr};

@@ -24,7 +24,8 @@ module crs_tree_walker (
     output        malformed,
     output        bank_ue,
     output        window_ue,
-    output        busy
+    output        busy,
+    output        tmr_fix
 );
 
   localparam WALKERS = 4;
@@ -41,7 +42,6 @@ module crs_tree_walker (
   localparam RIGHT_LSB = 0;
   localparam CLASS_LSB = 52;
 
-  reg                                   active_reg;
   reg         [                    1:0] phase_reg;
 
   // walker contexts
@@ -51,8 +51,12 @@ module crs_tree_walker (
   reg         [WALKERS*NODE_ADDR_W-1:0] left_reg;
   reg         [WALKERS*NODE_ADDR_W-1:0] right_reg;
 
+  // run flag and root index, in TMR words
+  wire                                  active;
+  wire        [                    6:0] root_index;
+  wire        [                    1:0] word_fix;
+
   // root prefetch
-  reg         [                    6:0] root_index_reg;
   reg                                   r1_valid_reg;
   reg                                   r2_valid_reg;
   reg         [      ROOT_SLOTS*14-1:0] root_fifo_reg;
@@ -104,32 +108,53 @@ module crs_tree_walker (
 
   assign root_head = root_fifo_reg[root_head_reg*14+:14];
   assign root_ready = (root_count_reg != 3'd0);
-  assign root_pop = active_reg & ~walker_cont & root_ready;
-  assign issue = active_reg & (walker_cont | (root_ready & ~root_head[13]));
+  assign root_pop = active & ~walker_cont & root_ready;
+  assign issue = active & (walker_cont | (root_ready & ~root_head[13]));
   assign issue_addr = walker_cont ? (go_left ? walker_left : walker_right) : root_head[12:0];
   assign issue_depth = walker_cont ? walker_depth + 1'b1 : {{(DEPTH_W - 1) {1'b0}}, 1'b1};
 
   // phase and run state
   always @(posedge clk) begin
-    if (!rst_n) begin
-      active_reg <= 1'b0;
-      phase_reg  <= 2'd0;
-    end else begin
-      phase_reg <= phase_reg + 2'd1;
-      if (start) active_reg <= 1'b1;
-      else if (finished) active_reg <= 1'b0;
-    end
+    if (!rst_n) phase_reg <= 2'd0;
+    else phase_reg <= phase_reg + 2'd1;
   end
+
+  // A flipped root index above the tree count would never finish the walk, so the run flag and
+  // the root index are voted.
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_active (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(start | (active & ~finished)),
+      .value(active),
+      .fix(word_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(7),
+      .RESET(7'd0)
+  ) u_root_index (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(start | root_rd_valid),
+      .wr_data(start ? 7'd0 : root_index + 7'd1),
+      .value(root_index),
+      .fix(word_fix[1])
+  );
+
+  assign tmr_fix = |word_fix;
 
   // root prefetch, at most four roots read ahead
   assign root_pending = root_count_reg + {2'd0, r1_valid_reg} + {2'd0, r2_valid_reg};
-  assign root_rd_valid = active_reg & (root_index_reg < tree_count) & (root_pending < 3'd4);
-  assign root_rd_addr = root_index_reg[5:0];
+  assign root_rd_valid = active & (root_index < tree_count) & (root_pending < 3'd4);
+  assign root_rd_addr = root_index[5:0];
   assign root_push = root_rsp_valid & r2_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      root_index_reg <= 7'd0;
       r1_valid_reg   <= 1'b0;
       r2_valid_reg   <= 1'b0;
       root_head_reg  <= 2'd0;
@@ -138,8 +163,6 @@ module crs_tree_walker (
     end else begin
       r1_valid_reg <= root_rd_valid;
       r2_valid_reg <= r1_valid_reg;
-      if (start) root_index_reg <= 7'd0;
-      else if (root_rd_valid) root_index_reg <= root_index_reg + 7'd1;
       if (root_push) root_tail_reg <= root_tail_reg + 2'd1;
       if (root_pop) root_head_reg <= root_head_reg + 2'd1;
       root_count_reg <= root_count_reg + {2'd0, root_push} - {2'd0, root_pop};
@@ -206,7 +229,7 @@ module crs_tree_walker (
       leaf_valid_reg <= a2_valid_reg & ~node_rsp_ue & node_leaf;
       malformed_reg  <= a2_valid_reg & ~node_rsp_ue & ~node_leaf & node_deep;
       bank_ue_reg    <= (a2_valid_reg & node_rsp_ue) | (root_pop & root_head[13]);
-      window_ue_reg  <= active_reg & walker_cont & feat_rsp_ue;
+      window_ue_reg  <= active & walker_cont & feat_rsp_ue;
     end
   end
 
@@ -223,8 +246,8 @@ module crs_tree_walker (
   assign window_ue = window_ue_reg;
 
   // done once every root is taken and no walk or leaf is in flight
-  assign finished = active_reg & ~start & (root_index_reg == tree_count) & (root_pending == 3'd0) &
+  assign finished = active & ~start & (root_index == tree_count) & (root_pending == 3'd0) &
       (cont_reg == {WALKERS{1'b0}}) & ~a1_valid_reg & ~a2_valid_reg;
-  assign busy = active_reg | leaf_valid_reg | malformed_reg | bank_ue_reg | window_ue_reg;
+  assign busy = active | leaf_valid_reg | malformed_reg | bank_ue_reg | window_ue_reg;
 
 endmodule

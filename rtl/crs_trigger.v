@@ -26,6 +26,7 @@ module crs_trigger (
     input      [                3:0] cfg_hp_shift,
     input      [      `CRS_MS_W-1:0] cfg_ms_min,
     input                            cfg_apply,
+    input                            cfg_commit,
     input      [               31:0] bank_id,
     input      [               13:0] bank_trees,
     input      [                7:0] bank_classes,
@@ -40,6 +41,7 @@ module crs_trigger (
     input                            scrub_tick,
     output     [  `CRS_CHANNELS-1:0] freeze_mask,
     output                           boundary,
+    output                           settings_hold,
     output reg                       trig_valid,
     output reg                       trig_slot,
     output     [  2*`CRS_SLOT_W-1:0] slot_info,
@@ -53,6 +55,7 @@ module crs_trigger (
     output                           cnt_drop_slot,
     output                           cnt_retrigger,
     output                           cnt_cand_expired,
+    output                           tmr_fix,
     output                           err_valid,
     output                           err_ue,
     output     [                5:0] err_mem,
@@ -67,8 +70,6 @@ module crs_trigger (
   localparam TIME_W = `CRS_TIME_W;
   localparam THR_W = `CRS_THR_W;
   localparam SLOT_W = `CRS_SLOT_W;
-  localparam SETTLE_W = 12;
-  localparam [SETTLE_W-1:0] SETTLE_MAX = {SETTLE_W{1'b1}};
 
   // Voted settings are registered here, a cycle after the register file. They change only at an
   // apply, and no trigger can be taken in the P frames that follow it.
@@ -77,7 +78,6 @@ module crs_trigger (
   reg [15:0] coinc_window_reg;
   reg [ 4:0] coinc_count_reg;
   reg [15:0] holdoff_reg;
-  reg [ 3:0] hp_shift_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -86,14 +86,12 @@ module crs_trigger (
       coinc_window_reg <= 16'd0;
       coinc_count_reg  <= 5'd0;
       holdoff_reg      <= 16'd0;
-      hp_shift_reg     <= 4'd0;
     end else begin
       window_w_reg     <= cfg_w;
       window_p_reg     <= cfg_p;
       coinc_window_reg <= cfg_coinc_window;
       coinc_count_reg  <= cfg_coinc_count;
       holdoff_reg      <= cfg_holdoff;
-      hp_shift_reg     <= cfg_hp_shift;
     end
   end
 
@@ -165,7 +163,6 @@ module crs_trigger (
   // verilator lint_on UNUSEDSIGNAL
 
   // control state
-  reg [SETTLE_W-1:0] settle_reg;
   reg cand_open_reg;
   reg cand_due_reg;
   reg cand_retrig_reg;
@@ -183,14 +180,6 @@ module crs_trigger (
   reg [TIME_W-1:0] cand_time_reg;
   reg [CHANNELS-1:0] cand_mask_reg;
   reg [4:0] cand_count_reg;
-  reg hold_valid_reg;
-  reg [SEQ_W-1:0] hold_t0_reg;
-  reg [15:0] hold_t0_high_next_reg;
-  reg [SEQ_W-1:0] hold_t0_prev_reg;
-  reg [15:0] hold_t0_prev_high_next_reg;
-  reg [15:0] hold_len_reg;
-  reg hold_same_reg;
-  reg hold_next_reg;
   reg join_capture_same_reg;
   reg join_capture_next_reg;
   reg join_end_same_reg;
@@ -198,38 +187,18 @@ module crs_trigger (
   reg latest_valid_reg;
   reg latest_slot_reg;
   reg time_late_reg;
-  reg frame_error_valid_reg;
-  reg [SEQ_W-1:0] frame_error_seq_reg;
-  reg ue_valid_reg;
-  reg [SEQ_W-1:0] ue_until_reg;
   reg older_reg;
   reg fill_busy_reg;
   reg wd_fill_reg;
   reg capture_seen_reg;
 
-  // slot table
-  reg [1:0] taken_reg;
-  reg [1:0] announced_reg;
-  reg [1:0] capturing_reg;
-  reg [1:0] window_end_reg;
-  reg [1:0] fresh_reg;
-  reg [CHANNELS-1:0] pending_reg[0:1];
-  reg [TIME_W-1:0] slot_time_reg[0:1];
-  reg [SEQ_W-1:0] slot_ws_reg[0:1];
-  reg [15:0] slot_ws_high_next_reg[0:1];
-  reg [47:0] slot_ws_prev_reg[0:1];
-  reg [47:0] slot_ws_next_reg[0:1];
-  reg [11:0] slot_w_reg[0:1];
-  reg [10:0] slot_p_reg[0:1];
-  reg [7:0] slot_gen_reg[0:1];
-  reg slot_bank_reg[0:1];
-  reg [CHANNELS-1:0] slot_mask_reg[0:1];
-  reg [7:0] slot_flags_reg[0:1];
-  reg [31:0] slot_event_reg[0:1];
-  reg [23:0] slot_lowconf_reg[0:1];
-  reg [15:0] slot_bank_id_reg[0:1];
-  reg [3:0] slot_classes_reg[0:1];
-  reg [6:0] slot_trees_reg[0:1];
+  // slot table, voted values of the slots' TMR words
+  wire [1:0] taken_reg;
+  wire [1:0] announced_reg;
+  wire [1:0] capturing_reg;
+  wire [1:0] window_end_reg;
+  wire [CHANNELS-1:0] pending_reg[0:1];
+  wire [1:0] slot_fix;
 
   wire snap_init_busy;
 
@@ -282,9 +251,8 @@ module crs_trigger (
   wire expire = cand_open_reg && hit_valid && hit_frame_start && cand_due_reg;
   wire cancel = cand_open_reg && (hit_wd || !ctrl_trig_en);
   wire open_now = cand_open_reg && !expire && !cancel;
-  // the word that starts a frame already counts that frame, so a whole frame is allowed or not
-  wire [SETTLE_W-1:0] settle_now = settle_reg + {{(SETTLE_W - 1) {1'b0}}, hit_valid && hit_frame_start && settle_reg != SETTLE_MAX};
-  wire settle_done = settle_now >= {1'b0, window_p_reg};
+  wire settle_done;
+  wire in_holdoff;
   // cap_ready rises a cycle after the capture unit saw the first frame start it writes, so the
   // first frame start here with cap_ready high is that frame, and the words ahead of it stay out
   wire capture_seen = capture_seen_reg || (hit_valid && hit_frame_start && cap_ready);
@@ -295,9 +263,7 @@ module crs_trigger (
   wire first = !open_now && hit_ok;
   wire [CHANNELS-1:0] mask_now = first ? channel_bit : (cand_mask_reg | (join_hit ? channel_bit : {CHANNELS{1'b0}}));
   wire [4:0] count_now = first ? 5'd1 : cand_count_reg + {4'd0, join_hit};
-  wire [SEQ_W-1:0] t0_now = first ? hit_seq : cand_t0_reg;
   wire [TIME_W-1:0] time_now = first ? hit_time : cand_time_reg;
-  wire in_holdoff = hold_valid_reg && (hit_frame_start ? hold_next_reg : hold_same_reg);
   wire retrig_now = first ? in_holdoff : cand_retrig_reg;
   wire qualify = (first || join_hit) && (count_now >= coinc_count_reg);
   wire trigger = qualify && !retrig_now;
@@ -309,6 +275,33 @@ module crs_trigger (
   wire take1 = trigger && !free[0] && free[1];
   wire drop = trigger && !free[0] && !free[1];
   wire take_slot = !free[0];
+
+  // hold-off after a trigger and after an apply
+  crs_trigger_holdoff u_holdoff (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hit_valid(hit_valid),
+      .hit_frame_start(hit_frame_start),
+      .hit_seq(hit_seq),
+      .seq_high_next(seq_high_next),
+      .seq_prev(seq_prev),
+      .seq_prev_high_next(seq_prev_high_next),
+      .first(first),
+      .trigger(trigger),
+      .cand_t0(cand_t0_reg),
+      .cand_t0_high_next(cand_t0_high_next_reg),
+      .cand_t0_prev(cand_t0_prev_reg),
+      .cand_t0_prev_high_next(cand_t0_prev_high_next_reg),
+      .holdoff(holdoff_reg),
+      .window_p(window_p_reg),
+      .cfg_apply(cfg_apply),
+      .cfg_commit(cfg_commit),
+      .trig_en_cancel(cand_open_reg && !ctrl_trig_en),
+      .capture_drop(|(capturing_reg & slot_free)),
+      .in_holdoff(in_holdoff),
+      .settle_done(settle_done),
+      .settings_hold(settings_hold)
+  );
 
   // count pulses, registered
   reg count_trigger_reg;
@@ -343,37 +336,19 @@ module crs_trigger (
   wire join_capture = hit_frame_start ? join_capture_next_reg : join_capture_same_reg;
   wire join_end = hit_frame_start ? join_end_next_reg : join_end_same_reg;
 
-  // Hold-off and the open candidate's window are compared a word ahead, for the next word in
-  // this frame and in the next one, so that the subtraction is off the trigger decision.
+  // The open candidate's window is compared a word ahead, for the next word in this frame and in
+  // the next one, so that the subtraction is off the trigger decision.
   wire [15:0] window_w_limit = {4'd0, window_w_reg};
   wire join_same_within = age_below(hit_seq, cand_ws_reg, cand_ws_high_next_reg, window_w_limit);
   wire join_next_within = age_below(hit_seq, cand_ws_prev_reg[31:0], cand_ws_prev_reg[47:32],
                                     window_w_limit);
   wire join_after_within = age_below(hit_seq, cand_ws_prev2_reg[31:0], cand_ws_prev2_reg[47:32],
                                      window_w_limit);
-  wire hold_same_new = first ? (holdoff_reg != 16'd0) :
-      age_below(hit_seq, cand_t0_reg, cand_t0_high_next_reg, holdoff_reg);
-  wire hold_next_new = first ? (holdoff_reg > 16'd1) :
-      age_below(hit_seq, cand_t0_prev_reg, cand_t0_prev_high_next_reg, holdoff_reg);
-  wire hold_same_kept = age_below(hit_seq, hold_t0_reg, hold_t0_high_next_reg, hold_len_reg);
-  wire hold_next_kept = age_below(hit_seq, hold_t0_prev_reg, hold_t0_prev_high_next_reg,
-                                  hold_len_reg);
   wire start_clamped = first ? hit_first_clamped : cand_clamped_reg;
   wire [SEQ_W-1:0] ws_new = first ? hit_first_ws : cand_ws_reg;
   wire [10:0] p_new = first ? hit_first_p : cand_p_reg;
   wire capture_new = first ? hit_first_capture : join_capture;
   wire end_new = first ? hit_first_end : join_end;
-
-  // error history for the flags of a new trigger
-  // a frame start reports the frame before it, a watchdog close the frame it closed
-  wire frame_error_now = (hit_valid || hit_wd) && hit_frame_error;
-  wire frame_error_valid_next = frame_error_valid_reg || frame_error_now;
-  wire [SEQ_W-1:0] frame_error_seq = hit_wd ? hit_seq : hit_seq - 1'b1;
-  wire [SEQ_W-1:0] frame_error_seq_next = frame_error_now ? frame_error_seq : frame_error_seq_reg;
-  wire ue_now = hit_valid && hit_ue;
-  wire [SEQ_W-1:0] ue_span = {{(SEQ_W - 1) {1'b0}}, 1'b1} << ({1'b0, hp_shift_reg} + 5'd3);
-  wire ue_valid_next = ue_valid_reg || ue_now;
-  wire [SEQ_W-1:0] ue_until_next = ue_now ? hit_seq + ue_span : ue_until_reg;
 
   // FRAME_ERR and FE_UE of earlier frames are added in the cycle after the take
   reg [7:0] flags_new;
@@ -432,7 +407,6 @@ module crs_trigger (
   // control registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      settle_reg            <= {SETTLE_W{1'b0}};
       cand_open_reg         <= 1'b0;
       cand_due_reg          <= 1'b0;
       cand_retrig_reg       <= 1'b0;
@@ -450,14 +424,6 @@ module crs_trigger (
       cand_time_reg         <= {TIME_W{1'b0}};
       cand_mask_reg         <= {CHANNELS{1'b0}};
       cand_count_reg        <= 5'd0;
-      hold_valid_reg        <= 1'b0;
-      hold_t0_reg           <= {SEQ_W{1'b0}};
-      hold_t0_high_next_reg <= 16'd1;
-      hold_t0_prev_reg      <= {SEQ_W{1'b1}};
-      hold_t0_prev_high_next_reg <= 16'd0;
-      hold_len_reg          <= 16'd0;
-      hold_same_reg         <= 1'b0;
-      hold_next_reg         <= 1'b0;
       join_capture_same_reg <= 1'b0;
       join_capture_next_reg <= 1'b0;
       join_end_same_reg     <= 1'b0;
@@ -465,21 +431,12 @@ module crs_trigger (
       latest_valid_reg      <= 1'b0;
       latest_slot_reg       <= 1'b0;
       time_late_reg         <= 1'b0;
-      frame_error_valid_reg <= 1'b0;
-      frame_error_seq_reg   <= {SEQ_W{1'b0}};
-      ue_valid_reg          <= 1'b0;
-      ue_until_reg          <= {SEQ_W{1'b0}};
       older_reg             <= 1'b0;
       fill_busy_reg         <= 1'b0;
       wd_fill_reg           <= 1'b0;
       capture_seen_reg      <= 1'b0;
     end else begin
       capture_seen_reg <= capture_seen;
-
-      // settling after a configuration
-      if (cfg_apply) settle_reg <= {SETTLE_W{1'b0}};
-      else if (hit_valid && hit_frame_start && settle_reg != SETTLE_MAX)
-        settle_reg <= settle_reg + 1'b1;
 
       // candidate
       if (qualify || (!open_now && !first)) begin
@@ -494,8 +451,6 @@ module crs_trigger (
       if (first) cand_due_reg <= (coinc_window_reg <= 16'd1);
       else if (hit_valid) cand_due_reg <= cand_due;
       if (hit_valid) begin
-        hold_same_reg <= trigger ? hold_same_new : hold_same_kept;
-        hold_next_reg <= trigger ? hold_next_new : hold_next_kept;
         join_capture_same_reg <= first ? hit_first_capture : join_same_within;
         join_capture_next_reg <= first ? hit_first_capture_next : join_next_within;
         join_end_same_reg <= first ? hit_first_end : !join_next_within;
@@ -517,18 +472,6 @@ module crs_trigger (
         cand_retrig_reg  <= in_holdoff;
       end
 
-      // hold-off
-      if (trigger) begin
-        hold_valid_reg <= 1'b1;
-        hold_t0_reg    <= t0_now;
-        hold_t0_high_next_reg <= first ? seq_high_next : cand_t0_high_next_reg;
-        hold_t0_prev_reg <= first ? seq_prev : cand_t0_prev_reg;
-        hold_t0_prev_high_next_reg <= first ? seq_prev_high_next : cand_t0_prev_high_next_reg;
-        hold_len_reg   <= holdoff_reg;
-      end else if (hit_valid && hold_valid_reg && !in_holdoff) begin
-        hold_valid_reg <= 1'b0;
-      end
-
       // latest trigger
       if (trigger) begin
         latest_valid_reg <= !drop;
@@ -539,11 +482,6 @@ module crs_trigger (
 
       if (trigger) time_late_reg <= 1'b0;
       else if (time_late) time_late_reg <= 1'b1;
-
-      frame_error_valid_reg <= frame_error_valid_next;
-      frame_error_seq_reg   <= frame_error_seq_next;
-      ue_valid_reg          <= ue_valid_next;
-      ue_until_reg          <= ue_until_next;
 
       // age order of the two slots
       if (take0 || take1)
@@ -593,110 +531,89 @@ module crs_trigger (
   // a frame start past the window's last frame ends its capture
   wire [1:0] capture_ends = (hit_valid && hit_frame_start) ? window_end_reg : 2'b00;
 
+  // shared by both slots
+  wire [15:0] ws_high_next_new = first ? first_ws_high_next : cand_ws_high_next_reg;
+  wire [47:0] ws_prev_new = first ? first_ws_prev : cand_ws_prev_reg;
+  wire [47:0] ws_next_new = first ? first_ws_next : cand_ws_next_reg;
+  wire [31:0] event_new = event_restart ? 32'd1 : new_event_reg + {30'd0, new_step_reg};
+
+  // error history for the flags of a new trigger
+  wire frame_error_now;
+  wire ue_now;
+  wire [1:0] prior_error_new;
+  wire [1:0] prior_ue_new;
+
+  crs_trigger_history u_history (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hit_valid(hit_valid),
+      .hit_wd(hit_wd),
+      .hit_frame_error(hit_frame_error),
+      .hit_ue(hit_ue),
+      .hit_seq(hit_seq),
+      .hit_first_ws(hit_first_ws),
+      .cand_ws(cand_ws_reg),
+      .window_w(window_w_reg),
+      .cfg_hp_shift(cfg_hp_shift),
+      .frame_error_now(frame_error_now),
+      .ue_now(ue_now),
+      .prior_error_new(prior_error_new),
+      .prior_ue_new(prior_ue_new)
+  );
+
   // slot registers
   genvar slot;
   generate
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
-      wire take = (slot == 0) ? take0 : take1;
-      wire [15:0] w_limit = {4'd0, slot_w_reg[slot]};
-      wire in_window = age_below(hit_seq, slot_ws_reg[slot], slot_ws_high_next_reg[slot], w_limit);
-      wire at_end = !age_below(hit_seq, slot_ws_prev_reg[slot][31:0],
-                               slot_ws_prev_reg[slot][47:32], w_limit);
-      wire [SEQ_W-1:0] prior_error_offset = frame_error_seq_reg - slot_ws_reg[slot];
-      wire prior_error_in_window = prior_error_offset < {20'd0, slot_w_reg[slot]};
-      wire [SEQ_W-1:0] prior_ue_offset = ue_until_reg - slot_ws_reg[slot];
-      wire closed_in_window = age_below(hit_seq, slot_ws_next_reg[slot][31:0],
-                                        slot_ws_next_reg[slot][47:32], w_limit);
-      wire wd_stop = hit_wd && capturing_reg[slot];
-      wire clear_pending = snap_write && (snap_slot == slot);
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          taken_reg[slot]      <= 1'b0;
-          announced_reg[slot]  <= 1'b0;
-          capturing_reg[slot]  <= 1'b0;
-          window_end_reg[slot] <= 1'b0;
-          fresh_reg[slot]      <= 1'b0;
-          pending_reg[slot]    <= {CHANNELS{1'b0}};
-          slot_flags_reg[slot] <= 8'd0;
-        end else if (take) begin
-          taken_reg[slot]      <= 1'b1;
-          announced_reg[slot]  <= 1'b0;
-          capturing_reg[slot]  <= capture_new;
-          window_end_reg[slot] <= end_new;
-          fresh_reg[slot]      <= 1'b1;
-          pending_reg[slot]    <= {CHANNELS{1'b1}};
-          slot_flags_reg[slot] <= flags_new;
-        end else if (slot_free[slot]) begin
-          fresh_reg[slot]     <= 1'b0;
-          taken_reg[slot]     <= 1'b0;
-          announced_reg[slot] <= 1'b0;
-          capturing_reg[slot] <= 1'b0;
-          pending_reg[slot]   <= {CHANNELS{1'b0}};
-        end else if (taken_reg[slot]) begin
-          if ((slot == 0) ? announce0 : announce1) announced_reg[slot] <= 1'b1;
-          if (hit_valid) window_end_reg[slot] <= at_end;
-          fresh_reg[slot] <= 1'b0;
-          if (fresh_reg[slot] && frame_error_valid_reg && prior_error_in_window)
-            slot_flags_reg[slot][`CRS_SFLAG_FRAME_ERR] <= 1'b1;
-          if (fresh_reg[slot] && ue_valid_reg && !prior_ue_offset[SEQ_W-1])
-            slot_flags_reg[slot][`CRS_SFLAG_FE_UE] <= 1'b1;
-          if (wd_stop || capture_ends[slot]) capturing_reg[slot] <= 1'b0;
-          if (clear_pending) pending_reg[slot] <= pending_reg[slot] & ~channel_bit;
-          if (wd_stop) slot_flags_reg[slot][`CRS_SFLAG_WATCHDOG] <= 1'b1;
-          // frames after a watchdog close reuse the numbers of the padded ones, so only a
-          // capturing slot takes these flags
-          if (capturing_reg[slot] && frame_error_now && (hit_wd ? in_window : closed_in_window))
-            slot_flags_reg[slot][`CRS_SFLAG_FRAME_ERR] <= 1'b1;
-          if (capturing_reg[slot] && ue_now && in_window)
-            slot_flags_reg[slot][`CRS_SFLAG_FE_UE] <= 1'b1;
-          if (retrigger && latest_valid_reg && latest_slot_reg == slot)
-            slot_flags_reg[slot][`CRS_SFLAG_RETRIGGER] <= 1'b1;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (take) begin
-          slot_ws_reg[slot]   <= ws_new;
-          slot_ws_high_next_reg[slot] <= first ? first_ws_high_next : cand_ws_high_next_reg;
-          slot_ws_prev_reg[slot] <= first ? first_ws_prev : cand_ws_prev_reg;
-          slot_ws_next_reg[slot] <= first ? first_ws_next : cand_ws_next_reg;
-          slot_w_reg[slot]    <= window_w_reg;
-          slot_gen_reg[slot]  <= cfg_generation;
-          slot_bank_reg[slot] <= cfg_bank_sel;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (load_reg[slot]) begin
-          slot_time_reg[slot]    <= new_time_reg;
-          slot_p_reg[slot]       <= new_p_reg;
-          slot_mask_reg[slot]    <= new_mask_reg;
-          slot_event_reg[slot]   <= event_restart ? 32'd1 : new_event_reg + {30'd0, new_step_reg};
-          slot_lowconf_reg[slot] <= new_lowconf_reg;
-          slot_bank_id_reg[slot] <= new_bank_id_reg;
-          slot_classes_reg[slot] <= new_classes_reg;
-          slot_trees_reg[slot]   <= new_trees_reg;
-        end
-      end
-
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_VALID] = taken_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_CAPTURING] = capturing_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_BANK] = slot_bank_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_TIME_MSB:slot*SLOT_W+`CRS_SLOT_TIME_LSB] = slot_time_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_WS_MSB:slot*SLOT_W+`CRS_SLOT_WS_LSB] = slot_ws_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_W_MSB:slot*SLOT_W+`CRS_SLOT_W_LSB] = slot_w_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_P_MSB:slot*SLOT_W+`CRS_SLOT_P_LSB] = slot_p_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_GEN_MSB:slot*SLOT_W+`CRS_SLOT_GEN_LSB] = slot_gen_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_HIT_MSB:slot*SLOT_W+`CRS_SLOT_HIT_LSB] = slot_mask_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_FLAGS_MSB:slot*SLOT_W+`CRS_SLOT_FLAGS_LSB] = slot_flags_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_EVENT_MSB:slot*SLOT_W+`CRS_SLOT_EVENT_LSB] = slot_event_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_LOWCONF_MSB:slot*SLOT_W+`CRS_SLOT_LOWCONF_LSB] = slot_lowconf_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_BANK_ID_MSB:slot*SLOT_W+`CRS_SLOT_BANK_ID_LSB] = slot_bank_id_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_CLASSES_MSB:slot*SLOT_W+`CRS_SLOT_CLASSES_LSB] = slot_classes_reg[slot];
-      assign slot_info[slot*SLOT_W+`CRS_SLOT_TREES_MSB:slot*SLOT_W+`CRS_SLOT_TREES_LSB] = slot_trees_reg[slot];
+      crs_trigger_slot u_slot (
+          .clk(clk),
+          .rst_n(rst_n),
+          .take((slot == 0) ? take0 : take1),
+          .load(load_reg[slot]),
+          .free(slot_free[slot]),
+          .announce((slot == 0) ? announce0 : announce1),
+          .hit_valid(hit_valid),
+          .hit_wd(hit_wd),
+          .hit_seq(hit_seq),
+          .capture_end(capture_ends[slot]),
+          .clear_pending(snap_write && (snap_slot == slot)),
+          .channel_bit(channel_bit),
+          .frame_error_now(frame_error_now),
+          .ue_now(ue_now),
+          .first_new(first),
+          .prior_error_new(prior_error_new),
+          .prior_ue_new(prior_ue_new),
+          .retrigger_mark(retrigger && latest_valid_reg && latest_slot_reg == slot),
+          .capture_new(capture_new),
+          .end_new(end_new),
+          .flags_new(flags_new),
+          .ws_new(ws_new),
+          .ws_high_next_new(ws_high_next_new),
+          .ws_prev_new(ws_prev_new),
+          .ws_next_new(ws_next_new),
+          .w_new(window_w_reg),
+          .gen_new(cfg_generation),
+          .bank_new(cfg_bank_sel),
+          .time_new(new_time_reg),
+          .p_new(new_p_reg),
+          .mask_new(new_mask_reg),
+          .event_new(event_new),
+          .lowconf_new(new_lowconf_reg),
+          .bank_id_new(new_bank_id_reg),
+          .classes_new(new_classes_reg),
+          .trees_new(new_trees_reg),
+          .taken(taken_reg[slot]),
+          .announced(announced_reg[slot]),
+          .capturing(capturing_reg[slot]),
+          .window_end(window_end_reg[slot]),
+          .pending(pending_reg[slot]),
+          .info(slot_info[slot*SLOT_W+:SLOT_W]),
+          .fix(slot_fix[slot])
+      );
     end
   endgenerate
+
+  assign tmr_fix = |slot_fix;
 
   // outputs to the front end and the register file
   wire any_capturing = capturing_reg[0] || capturing_reg[1];
@@ -717,6 +634,8 @@ module crs_trigger (
   wire snap_scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
   wire [4:0] snap_err_addr;
+  wire       snap_drop_valid;
+  wire       snap_drop_ue;
 
   crs_ram_secded #(
       .DATA_W (THR_W),
@@ -743,24 +662,26 @@ module crs_trigger (
       .scrub_wrap(snap_scrub_wrap),
       .err_valid(err_valid),
       .err_ue(err_ue),
-      .err_addr(snap_err_addr)
+      .err_addr(snap_err_addr),
+      .err_drop(snap_drop_valid),
+      .err_drop_ue(snap_drop_ue)
   );
 
   assign err_mem  = `CRS_MEM_THRESHOLD;
   assign err_addr = {11'd0, snap_err_addr};
 
-  // one memory, so every report reaches the port
+  // one memory, so every report it passes on reaches the port
   crs_err_count #(
-      .SOURCES(1)
+      .SOURCES(2)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid(err_valid),
-      .found_ue(err_ue),
+      .found_valid({snap_drop_valid, err_valid}),
+      .found_ue({snap_drop_ue, err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
 
-  assign err_lost = 1'b0;
+  assign err_lost = snap_drop_valid;
 
 endmodule

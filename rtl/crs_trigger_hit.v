@@ -100,7 +100,7 @@ module crs_trigger_hit (
     s1_time_reg     <= time_frame;
   end
 
-  // stage 2, partial products of the threshold
+  // stage 2, byte partial products of the threshold
   reg                s2_valid_reg;
   reg                s2_fill_reg;
   reg                s2_start_reg;
@@ -109,8 +109,10 @@ module crs_trigger_hit (
   reg                s2_ue_reg;
   reg [         3:0] s2_channel_reg;
   reg [SQUARE_W-1:0] s2_square_reg;
-  reg [2*HALF_W-1:0] s2_low_reg;
-  reg [2*HALF_W-1:0] s2_high_reg;
+  reg [  HALF_W+7:0] s2_part0_reg;
+  reg [  HALF_W+7:0] s2_part1_reg;
+  reg [  HALF_W+7:0] s2_part2_reg;
+  reg [  HALF_W+7:0] s2_part3_reg;
   reg [   SEQ_W-1:0] s2_seq_reg;
   reg [  TIME_W-1:0] s2_time_reg;
 
@@ -135,8 +137,10 @@ module crs_trigger_hit (
   always @(posedge clk) begin
     s2_channel_reg <= s1_channel_reg;
     s2_square_reg  <= s1_square_reg;
-    s2_low_reg     <= s1_multiple_reg * s1_ms_reg[HALF_W-1:0];
-    s2_high_reg    <= s1_multiple_reg * s1_ms_reg[2*HALF_W-1:HALF_W];
+    s2_part0_reg   <= s1_multiple_reg * s1_ms_reg[7:0];
+    s2_part1_reg   <= s1_multiple_reg * s1_ms_reg[15:8];
+    s2_part2_reg   <= s1_multiple_reg * s1_ms_reg[23:16];
+    s2_part3_reg   <= s1_multiple_reg * s1_ms_reg[31:24];
     s2_seq_reg     <= s1_seq_reg;
     s2_time_reg    <= s1_time_reg;
   end
@@ -175,7 +179,8 @@ module crs_trigger_hit (
   always @(posedge clk) begin
     s3_channel_reg <= s2_channel_reg;
     s3_square_reg  <= s2_square_reg;
-    s3_thr_reg     <= {s2_high_reg, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, s2_low_reg};
+    s3_thr_reg     <= {s2_part3_reg, 24'd0} + {8'd0, s2_part2_reg, 16'd0} + {16'd0, s2_part1_reg, 8'd0} +
+        {24'd0, s2_part0_reg};
     s3_seq_reg     <= s2_seq_reg;
     s3_time_reg    <= s2_time_reg;
   end

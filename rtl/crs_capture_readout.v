@@ -1,0 +1,557 @@
+`include "crs_defs.vh"
+
+module crs_capture_readout #(
+    parameter MACROS = 8,
+    parameter ADDR_W = 11
+) (
+    input clk,
+    input rst_n,
+
+    // triggers and the slots' windows
+    input trig_valid,
+    input trig_slot,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the window fields are used here
+    input [2*`CRS_SLOT_W-1:0] slot_info,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // downstream state
+    input pay_hwm,
+    input sched_idle,
+    input feat_ready,
+    input dwt_init_busy,
+    input rice_init_busy,
+    input rice_idle,
+    input desc_avail,
+
+    // frames closed and written by the packer
+    input                  start_capture,
+    input [`CRS_SEQ_W-1:0] fe_seq,
+    input [`CRS_SEQ_W-1:0] cur_seq,
+    input [`CRS_SEQ_W-1:0] closed_seq,
+    input                  write_idle,
+    input                  wd_close,
+
+    // ring read ports, each free while its macro is not written
+    input  [                MACROS-1:0] ring_wr_valid,
+    output [                MACROS-1:0] ring_rd_valid,
+    output [         MACROS*ADDR_W-1:0] ring_rd_addr,
+    input  [                MACROS-1:0] ring_rsp_valid,
+    input  [MACROS*4*`CRS_SAMPLE_W-1:0] ring_rsp_data,
+    input  [                MACROS-1:0] ring_rsp_ue,
+    input  [                MACROS-1:0] ring_rsp_poison,
+
+    // event start
+    output       ev_start,
+    output       ev_drop,
+    output       ev_slot,
+    output [1:0] drop_free,
+    output       cnt_drop_desc,
+
+    // readout stream
+    output                     rd_valid,
+    output [              3:0] rd_channel,
+    output [`CRS_SAMPLE_W-1:0] rd_sample,
+    output [             10:0] rd_frame,
+    output                     rd_first,
+    output                     rd_last,
+    output                     rd_slot,
+    output                     rd_ue,
+    output                     rd_active,
+
+    // check of the sample that left
+    output       read_check_ce,
+    output       read_check_ue,
+    output [5:0] read_check_addr
+);
+
+  localparam CHANNELS = `CRS_CHANNELS;
+  localparam SAMPLE_W = `CRS_SAMPLE_W;
+  localparam SEQ_W = `CRS_SEQ_W;
+  localparam SLOT_W = `CRS_SLOT_W;
+  localparam LANES = 4;
+  localparam WORD_W = LANES * SAMPLE_W;
+  localparam CHECK_W = 6;
+  localparam WORD_CHECK_W = LANES * CHECK_W;
+  localparam GROUP_W = ADDR_W - 1;
+  localparam FRAME_W = 11;
+  localparam LENGTH_W = 12;
+  localparam [SEQ_W-1:0] AGE_CURRENT_MAX = `CRS_AGE_LIMIT - 1;
+  localparam [LENGTH_W:0] AGE_QUEUED_BUDGET = `CRS_AGE_LIMIT - `CRS_DRAIN_MAX;
+
+  // sequence numbers wrap, so order is taken from the sign of the difference
+  function seq_before;
+    input [SEQ_W-1:0] first;
+    input [SEQ_W-1:0] second;
+    reg [SEQ_W-1:0] difference;
+    begin
+      difference = first - second;
+      seq_before = difference[SEQ_W-1];
+    end
+  endfunction
+
+  // frame read against the padded frame, {beyond, at}
+  function [1:0] pad_position;
+    input [SEQ_W-1:0] pad_seq;
+    input [SEQ_W-1:0] frame_seq;
+    begin
+      pad_position = {seq_before(pad_seq, frame_seq), frame_seq == pad_seq};
+    end
+  endfunction
+
+  // slot fields
+  wire [SEQ_W-1:0] info_ws[0:1];
+  wire [LENGTH_W-1:0] info_w[0:1];
+  assign info_ws[0] = slot_info[`CRS_SLOT_WS_MSB:`CRS_SLOT_WS_LSB];
+  assign info_ws[1] = slot_info[SLOT_W+`CRS_SLOT_WS_MSB:SLOT_W+`CRS_SLOT_WS_LSB];
+  assign info_w[0]  = slot_info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB];
+  assign info_w[1]  = slot_info[SLOT_W+`CRS_SLOT_W_MSB:SLOT_W+`CRS_SLOT_W_LSB];
+
+  // Queued slots read their window fields a cycle late, from registers loaded every cycle,
+  // because the vote of each bit leaves no time for the adders and comparisons behind it. The
+  // fields of a queued slot never change, and only the push reads them as they are.
+  reg [SEQ_W-1:0] slot_ws_reg[0:1];
+  reg [SEQ_W-1:0] slot_ws_next_reg[0:1];
+  reg [LENGTH_W-1:0] slot_w_reg[0:1];
+
+  always @(posedge clk) begin
+    slot_ws_reg[0] <= info_ws[0];
+    slot_ws_reg[1] <= info_ws[1];
+    slot_ws_next_reg[0] <= info_ws[0] + 1'b1;
+    slot_ws_next_reg[1] <= info_ws[1] + 1'b1;
+    slot_w_reg[0] <= info_w[0];
+    slot_w_reg[1] <= info_w[1];
+  end
+
+  // write position, every frame before it is in the ring
+  reg [SEQ_W-1:0] written_seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_seq_reg <= {SEQ_W{1'b0}};
+    end else if (start_capture) begin
+      written_seq_reg <= fe_seq;
+    end else if (write_idle) begin
+      written_seq_reg <= closed_seq;
+    end
+  end
+
+  // readout queue in trigger order
+  reg [1:0] queue_count_reg;
+  reg queue_first_reg;
+  reg queue_second_reg;
+  reg [1:0] pad_valid_reg;
+  reg [SEQ_W-1:0] pad_seq_reg[0:1];
+
+  // readout position
+  reg active_reg;
+  reg slot_reg;
+  reg [FRAME_W-1:0] frame_reg;
+  reg [FRAME_W-1:0] last_frame_reg;
+  reg [LENGTH_W-1:0] remain_reg;
+  reg [3:0] chan_reg;
+  reg [SEQ_W-1:0] fseq_reg;
+  reg [SEQ_W-1:0] fseq_next_reg;
+  reg [SEQ_W-1:0] fseq_after_reg;
+  reg [CHANNELS*WORD_W-1:0] buf_data_reg;
+  reg [CHANNELS*WORD_CHECK_W-1:0] buf_check_reg;
+  reg [CHANNELS-1:0] buf_ue_reg;
+  reg [CHANNELS-1:0] buf_valid_reg;
+  reg [CHANNELS-1:0] req_reg;
+  reg [MACROS-1:0] lane_s1_reg;
+  reg [MACROS-1:0] lane_s2_reg;
+  reg pause_ok_reg;
+
+  reg out_valid_reg;
+  reg [3:0] out_channel_reg;
+  reg [SAMPLE_W-1:0] out_sample_reg;
+  reg [FRAME_W-1:0] out_frame_reg;
+  reg out_first_reg;
+  reg out_last_reg;
+  reg out_slot_reg;
+  reg out_ue_reg;
+
+  wire head = queue_first_reg;
+  wire ready_down = sched_idle & feat_ready & rice_idle & ~dwt_init_busy & ~rice_init_busy;
+  wire                       start_now = ~active_reg & ~out_valid_reg & (queue_count_reg != 2'd0) & ready_down & seq_before(
+      slot_ws_reg[head], written_seq_reg
+  );
+
+  assign ev_start = start_now & desc_avail;
+  assign ev_drop = start_now & ~desc_avail;
+  assign ev_slot = head;
+  assign drop_free = ev_drop ? (head ? 2'b10 : 2'b01) : 2'b00;
+  assign cnt_drop_desc = ev_drop;
+
+  // emission of one sample
+  wire pad_now = pad_valid_reg[slot_reg];
+  wire [SEQ_W-1:0] pad_seq_now = pad_seq_reg[slot_reg];
+  wire beyond;
+  wire at_pad;
+  wire [1:0] lane = beyond ? pad_seq_now[1:0] : fseq_reg[1:0];
+  wire [WORD_W-1:0] buf_word = buf_data_reg[chan_reg*WORD_W+:WORD_W];
+  wire [WORD_CHECK_W-1:0] buf_word_check = buf_check_reg[chan_reg*WORD_CHECK_W+:WORD_CHECK_W];
+  wire [SAMPLE_W-1:0] buf_sample = buf_word[lane*SAMPLE_W+:SAMPLE_W];
+  wire [CHECK_W-1:0] buf_sample_check = buf_word_check[lane*CHECK_W+:CHECK_W];
+  wire [SAMPLE_W-1:0] read_sample;
+  wire read_ce;
+  wire read_ue;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [CHECK_W-1:0] read_syndrome;
+  wire [SAMPLE_W+CHECK_W-1:0] read_recode;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // the sample is corrected as it leaves
+  crs_secded_dec #(
+      .DATA_W(SAMPLE_W)
+  ) u_read_dec (
+      .code({buf_sample_check, buf_sample}),
+      .data(read_sample),
+      .ce(read_ce),
+      .ue(read_ue),
+      .syndrome(read_syndrome)
+  );
+
+  crs_secded_enc #(
+      .DATA_W(SAMPLE_W)
+  ) u_read_enc (
+      .data(read_sample),
+      .code(read_recode)
+  );
+
+  wire last_frame = (frame_reg == last_frame_reg);
+  wire last_sample = last_frame & (chan_reg == 4'd15);
+  wire pause = pay_hwm & pause_ok_reg;
+  wire emit = active_reg & buf_valid_reg[chan_reg] & ~pause;
+  wire word_done = ~beyond & ~at_pad & (fseq_reg[1:0] == 2'd3) & ~last_frame;
+  wire [CHANNELS-1:0] chan_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << chan_reg;
+  wire finish = emit & last_sample;
+  wire step = emit & (chan_reg == 4'd15);
+  wire push = trig_valid;
+  wire pop = finish | ev_drop;
+
+  // words a request may read, frames behind chan_reg need the next frame's word
+  wire group_ready_now;
+  wire group_ready_next;
+  wire pad_ready;
+
+  wire [CHANNELS-1:0] behind_mask = chan_bit - 1'b1;
+  wire [CHANNELS-1:0] read_grant;
+  wire [CHANNELS-1:0] buf_fill;
+  wire [CHANNELS*WORD_W-1:0] buf_fill_data;
+  wire [CHANNELS-1:0] buf_fill_ue;
+  wire [MACROS*WORD_CHECK_W-1:0] buf_fill_check;
+
+  genvar k;
+  genvar n;
+  generate
+    for (k = 0; k < MACROS; k = k + 1) begin : g_port
+      wire [1:0] behind = behind_mask[2*k+:2];
+      wire [1:0] ready = {behind[1] ? group_ready_next : group_ready_now, behind[0] ? group_ready_next : group_ready_now} | {2{pad_ready}};
+      wire [1:0] want = req_reg[2*k+:2] & ready & {2{active_reg}};
+      wire read_pick = ~want[0];
+      wire read_go = ~ring_wr_valid[k] & (want != 2'b00);
+      wire [GROUP_W-1:0] read_group = (read_pick ? behind[1] : behind[0]) ? fseq_next_reg[GROUP_W+1:2] : fseq_reg[GROUP_W+1:2];
+
+      // the reader takes the cycles in which the macro is not written
+      assign read_grant[2*k] = read_go & ~read_pick;
+      assign read_grant[2*k+1] = read_go & read_pick;
+      assign ring_rd_valid[k] = read_go;
+      assign ring_rd_addr[k*ADDR_W+:ADDR_W] = {read_pick, read_group};
+
+      // responses return to the channel that asked two cycles earlier
+      assign buf_fill[2*k] = ring_rsp_valid[k] & ~lane_s2_reg[k];
+      assign buf_fill[2*k+1] = ring_rsp_valid[k] & lane_s2_reg[k];
+      assign buf_fill_data[2*k*WORD_W+:WORD_W] = ring_rsp_data[k*WORD_W+:WORD_W];
+      assign buf_fill_data[(2*k+1)*WORD_W+:WORD_W] = ring_rsp_data[k*WORD_W+:WORD_W];
+      assign buf_fill_ue[2*k] = ring_rsp_ue[k] | ring_rsp_poison[k];
+      assign buf_fill_ue[2*k+1] = ring_rsp_ue[k] | ring_rsp_poison[k];
+
+      // new check bits from the word the ring has corrected
+      for (n = 0; n < LANES; n = n + 1) begin : g_fill_lane
+        // verilator lint_off UNUSEDSIGNAL
+        wire [SAMPLE_W+CHECK_W-1:0] code;
+        // verilator lint_on UNUSEDSIGNAL
+
+        crs_secded_enc #(
+            .DATA_W(SAMPLE_W)
+        ) u_enc (
+            .data(ring_rsp_data[k*WORD_W+n*SAMPLE_W+:SAMPLE_W]),
+            .code(code)
+        );
+
+        assign buf_fill_check[k*WORD_CHECK_W+n*CHECK_W+:CHECK_W] = code[SAMPLE_W+:CHECK_W];
+      end
+
+      always @(posedge clk) begin
+        lane_s1_reg[k] <= read_pick;
+        lane_s2_reg[k] <= lane_s1_reg[k];
+      end
+    end
+  endgenerate
+
+
+  // queue
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_count_reg  <= 2'd0;
+      queue_first_reg  <= 1'b0;
+      queue_second_reg <= 1'b0;
+    end else begin
+      case ({
+        push, pop
+      })
+        2'b10: begin
+          queue_count_reg <= queue_count_reg + 2'd1;
+          if (queue_count_reg == 2'd0) queue_first_reg <= trig_slot;
+          else queue_second_reg <= trig_slot;
+        end
+        2'b01: begin
+          queue_count_reg <= queue_count_reg - 2'd1;
+          queue_first_reg <= queue_second_reg;
+        end
+        2'b11: begin
+          if (queue_count_reg == 2'd1) queue_first_reg <= trig_slot;
+          else begin
+            queue_first_reg  <= queue_second_reg;
+            queue_second_reg <= trig_slot;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // watchdog padding marks every queued window that ends after the closed frame, a window
+  // padded once is complete and keeps its padding
+  wire [1:0] pad_load;
+  wire [1:0] pad_valid_load;
+
+  genvar s;
+  generate
+    for (s = 0; s < 2; s = s + 1) begin : g_pad
+      wire [SEQ_W-1:0] window_end = slot_ws_reg[s] + {{(SEQ_W - LENGTH_W) {1'b0}}, slot_w_reg[s]} - 1'b1;
+      wire [SEQ_W-1:0] pushed_end = info_ws[s] + {{(SEQ_W - LENGTH_W) {1'b0}}, info_w[s]} - 1'b1;
+      wire queued = (queue_count_reg != 2'd0 && queue_first_reg == s) || (queue_count_reg == 2'd2 && queue_second_reg == s);
+      wire window_open = seq_before(cur_seq, window_end);
+      wire pushed_open = seq_before(cur_seq, pushed_end);
+      wire taken = push && trig_slot == s;
+      wire marked = wd_close && queued && !pad_valid_reg[s] && window_open;
+
+      assign pad_load[s] = taken | marked;
+      assign pad_valid_load[s] = taken ? wd_close & pushed_open : 1'b1;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pad_valid_reg[s] <= 1'b0;
+          pad_seq_reg[s]   <= {SEQ_W{1'b0}};
+        end else if (pad_load[s]) begin
+          pad_valid_reg[s] <= pad_valid_load[s];
+          pad_seq_reg[s]   <= cur_seq;
+        end
+      end
+    end
+  endgenerate
+
+  // The readout compares its frame and padding with full-width subtractions that do not fit
+  // ahead of the ring read or the buffer check. Each comparison is registered a cycle ahead for
+  // every value that its operands can take next, and the one that holds is picked after the
+  // register, so the start, step and pad load that pick it stay off the subtractions.
+  wire [SEQ_W-1:0] written_next = start_capture ? fe_seq : write_idle ? closed_seq : written_seq_reg;
+  wire [SEQ_W-1:0] start_seq = slot_ws_reg[head];
+  wire [SEQ_W-1:0] start_pad_seq = pad_seq_reg[head];
+  wire slot_next = ev_start ? head : slot_reg;
+
+  reg started_reg;
+  reg stepped_reg;
+  reg pad_loaded_reg;
+  reg group_start_reg;
+  reg group_start_next_reg;
+  reg group_fseq_reg;
+  reg group_fseq_next_reg;
+  reg group_fseq_after_reg;
+  reg ready_start_held_reg;
+  reg ready_run_held_reg;
+  reg ready_load_reg;
+  reg [1:0] position_start_held_reg;
+  reg [1:0] position_start_load_reg;
+  reg [1:0] position_held_reg;
+  reg [1:0] position_held_next_reg;
+  reg [1:0] position_load_reg;
+  reg [1:0] position_load_next_reg;
+
+  always @(posedge clk) begin
+    started_reg             <= ev_start;
+    stepped_reg             <= step;
+    pad_loaded_reg          <= pad_load[slot_next];
+    group_start_reg         <= seq_before({start_seq[SEQ_W-1:2], 2'b11}, written_next);
+    group_start_next_reg    <= seq_before({slot_ws_next_reg[head][SEQ_W-1:2], 2'b11}, written_next);
+    group_fseq_reg          <= seq_before({fseq_reg[SEQ_W-1:2], 2'b11}, written_next);
+    group_fseq_next_reg     <= seq_before({fseq_next_reg[SEQ_W-1:2], 2'b11}, written_next);
+    group_fseq_after_reg    <= seq_before({fseq_after_reg[SEQ_W-1:2], 2'b11}, written_next);
+    ready_start_held_reg    <= seq_before(start_pad_seq, written_next);
+    ready_run_held_reg      <= seq_before(pad_seq_now, written_next);
+    ready_load_reg          <= seq_before(cur_seq, written_next);
+    position_start_held_reg <= pad_position(start_pad_seq, start_seq);
+    position_start_load_reg <= pad_position(cur_seq, start_seq);
+    position_held_reg       <= pad_position(pad_seq_now, fseq_reg);
+    position_held_next_reg  <= pad_position(pad_seq_now, fseq_next_reg);
+    position_load_reg       <= pad_position(cur_seq, fseq_reg);
+    position_load_next_reg  <= pad_position(cur_seq, fseq_next_reg);
+  end
+
+  wire [1:0] position_run_held = stepped_reg ? position_held_next_reg : position_held_reg;
+  wire [1:0] position_run_load = stepped_reg ? position_load_next_reg : position_load_reg;
+  wire [1:0] position_held = started_reg ? position_start_held_reg : position_run_held;
+  wire [1:0] position_load = started_reg ? position_start_load_reg : position_run_load;
+  wire [1:0] position = pad_loaded_reg ? position_load : position_held;
+  wire ready_held = started_reg ? ready_start_held_reg : ready_run_held_reg;
+
+  assign beyond = pad_now & position[1];
+  assign at_pad = pad_now & position[0];
+  assign group_ready_now = started_reg ? group_start_reg : stepped_reg ? group_fseq_next_reg : group_fseq_reg;
+  assign group_ready_next = started_reg ? group_start_next_reg : stepped_reg ? group_fseq_after_reg : group_fseq_next_reg;
+  assign pad_ready = pad_now & (pad_loaded_reg ? ready_load_reg : ready_held);
+
+  // pause rule
+  wire [SEQ_W-1:0] current_age = cur_seq - fseq_reg;
+  wire [SEQ_W-1:0] queued_ws = slot_ws_reg[queue_second_reg];
+  wire [LENGTH_W:0] queued_budget = AGE_QUEUED_BUDGET - {1'b0, remain_reg};
+  wire current_young = current_age < AGE_CURRENT_MAX;
+
+  // The queued age is taken in two parts, because the voted window start leaves no time for a
+  // full-width subtraction. Its upper part is zero when the start's upper part equals the current
+  // one, or the current one less one where the low part borrows.
+  wire [LENGTH_W+1:0] queued_low = {1'b0, cur_seq[LENGTH_W:0]} - {1'b0, queued_ws[LENGTH_W:0]};
+  wire [SEQ_W-LENGTH_W-2:0] cur_high_prev = cur_seq[SEQ_W-1:LENGTH_W+1] - 1'b1;
+  wire queued_high_zero = queued_ws[SEQ_W-1:LENGTH_W+1] ==
+      (queued_low[LENGTH_W+1] ? cur_high_prev : cur_seq[SEQ_W-1:LENGTH_W+1]);
+  wire queued_young = (queue_count_reg != 2'd2) ||
+                      (queued_high_zero && queued_low[LENGTH_W:0] < queued_budget);
+
+  // readout
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg    <= 1'b0;
+      slot_reg      <= 1'b0;
+      frame_reg     <= {FRAME_W{1'b0}};
+      chan_reg      <= 4'd0;
+      buf_valid_reg <= {CHANNELS{1'b0}};
+      req_reg       <= {CHANNELS{1'b0}};
+      pause_ok_reg  <= 1'b0;
+    end else begin
+      if (ev_start) begin
+        active_reg    <= 1'b1;
+        slot_reg      <= head;
+        frame_reg     <= {FRAME_W{1'b0}};
+        chan_reg      <= 4'd0;
+        buf_valid_reg <= {CHANNELS{1'b0}};
+        req_reg       <= {CHANNELS{1'b1}};
+      end else begin
+        buf_valid_reg <= (buf_valid_reg & ~((emit & word_done) ? chan_bit : {CHANNELS{1'b0}})) | buf_fill;
+        req_reg <= (req_reg & ~read_grant) | ((emit & word_done) ? chan_bit : {CHANNELS{1'b0}});
+        if (emit) begin
+          chan_reg <= chan_reg + 4'd1;
+          if (chan_reg == 4'd15) frame_reg <= frame_reg + 1'b1;
+          if (last_sample) active_reg <= 1'b0;
+        end
+      end
+
+      // the pause may hold the readout only while every queued frame stays young enough
+      pause_ok_reg <= current_young && queued_young;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ev_start) begin
+      last_frame_reg <= slot_w_reg[head][FRAME_W-1:0] - 1'b1;
+      remain_reg     <= slot_w_reg[head];
+      fseq_reg       <= slot_ws_reg[head];
+      fseq_next_reg  <= slot_ws_next_reg[head];
+      fseq_after_reg <= slot_ws_next_reg[head] + 1'b1;
+    end else if (step) begin
+      remain_reg     <= remain_reg - 1'b1;
+      fseq_reg       <= fseq_next_reg;
+      fseq_next_reg  <= fseq_after_reg;
+      fseq_after_reg <= fseq_after_reg + 1'b1;
+    end
+  end
+
+  // check of the sample that left, registered before it is counted
+  reg read_ce_reg;
+  reg read_ue_reg;
+  reg [5:0] read_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_ce_reg <= 1'b0;
+      read_ue_reg <= 1'b0;
+    end else begin
+      read_ce_reg <= emit & read_ce;
+      read_ue_reg <= emit & read_ue;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_addr_reg <= {chan_reg, lane};
+  end
+
+  assign read_check_ce   = read_ce_reg;
+  assign read_check_ue   = read_ue_reg;
+  assign read_check_addr = read_addr_reg;
+
+  // A corrected sample is written back with new check bits, because a padded frame sends the
+  // same sample again and its upset must be counted once.
+  wire read_fix = emit & read_ce & ~buf_fill[chan_reg];
+
+  integer c;
+  integer l;
+  always @(posedge clk) begin
+    for (c = 0; c < CHANNELS; c = c + 1) begin
+      if (buf_fill[c]) begin
+        buf_data_reg[c*WORD_W+:WORD_W] <= buf_fill_data[c*WORD_W+:WORD_W];
+        buf_check_reg[c*WORD_CHECK_W+:WORD_CHECK_W] <= buf_fill_check[(c/2)*WORD_CHECK_W+:WORD_CHECK_W];
+        buf_ue_reg[c] <= buf_fill_ue[c];
+      end else begin
+        for (l = 0; l < LANES; l = l + 1) begin
+          if (read_fix && chan_reg == c[3:0] && lane == l[1:0]) begin
+            buf_data_reg[c*WORD_W+l*SAMPLE_W+:SAMPLE_W] <= read_sample;
+            buf_check_reg[c*WORD_CHECK_W+l*CHECK_W+:CHECK_W] <= read_recode[SAMPLE_W+:CHECK_W];
+          end
+        end
+      end
+    end
+  end
+
+  // output stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+      out_first_reg <= 1'b0;
+      out_last_reg  <= 1'b0;
+    end else begin
+      out_valid_reg <= emit;
+      out_first_reg <= emit & (frame_reg == {FRAME_W{1'b0}}) & (chan_reg == 4'd0);
+      out_last_reg  <= finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_channel_reg <= chan_reg;
+    out_sample_reg  <= read_sample;
+    out_frame_reg   <= frame_reg;
+    out_slot_reg    <= slot_reg;
+    out_ue_reg      <= buf_ue_reg[chan_reg] | read_ue;
+  end
+
+  assign rd_valid = out_valid_reg;
+  assign rd_channel = out_channel_reg;
+  assign rd_sample = out_sample_reg;
+  assign rd_frame = out_frame_reg;
+  assign rd_first = out_first_reg;
+  assign rd_last = out_last_reg;
+  assign rd_slot = out_slot_reg;
+  assign rd_ue = out_ue_reg;
+  assign rd_active = active_reg | out_valid_reg;
+
+endmodule
