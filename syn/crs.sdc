@@ -21,5 +21,8 @@ set_driving_cell -lib_cell sg13g2_buf_4 -pin X $inputs
 set_load 0.02 $outputs
 
 # time_sync is an asynchronous pulse, and its only reader is the first flop of its two-flop
-# synchronizer, so no path from the port is timed
-set_false_path -from [get_ports time_sync]
+# synchronizer, so no path from the port is timed; only crs_top and crs_timebase have the port
+set sync_ports [get_ports -quiet time_sync]
+if {[llength $sync_ports] > 0} {
+  set_false_path -from $sync_ports
+}
