@@ -14,7 +14,7 @@ coverage_off -file "rtl/crs_secded_dec.v" -lines 21-70
 coverage_off -file "rtl/crs_ram_secded.v" -lines 33-56
 
 // queue_slots only sets the DEPTH parameter of each level queue, so it runs at elaboration
-coverage_off -file "rtl/crs_dwt97.v" -lines 71-76
+coverage_off -file "rtl/crs_dwt97_queues.v" -lines 49-54
 
 // cfg_mask and cfg_reset only set the MASK and RESET parameters of each word, so they run at
 // elaboration

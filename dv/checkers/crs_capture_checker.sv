@@ -19,7 +19,25 @@ module crs_capture_checker (
     input        fe_valid,
     input        fe_frame_start,
     input [ 7:0] ring_rd_valid,
-    input [ 7:0] ring_wr_valid
+    input [ 7:0] ring_wr_valid,
+    input        read_fix,
+    input [ 3:0] chan_reg,
+    input [ 1:0] lane,
+    input [895:0] buf_data_reg,
+    input [383:0] buf_check_reg,
+    input        pad_now,
+    input [31:0] pad_seq_now,
+    input [31:0] fseq_reg,
+    input [31:0] fseq_next_reg,
+    input        beyond,
+    input        at_pad,
+    input        pad_ready,
+    input        group_ready_now,
+    input        group_ready_next,
+    input        queue_first_reg,
+    input        queue_second_reg,
+    input [87:0] window_live,
+    input [87:0] window_copy
 );
 
   // starts and stream framing
@@ -84,6 +102,72 @@ module crs_capture_checker (
   assert property (@(posedge clk) disable iff (!rst_n) pend_reg != 16'd0 |-> ##[1:3] pend_reg == 16'd0)
   else $error("ring write still pending three cycles after a frame close");
 
+  // a sample corrected as it left is held with a clean code from the next cycle
+  logic       fix_reg;
+  logic [5:0] fix_entry_reg;
+  logic [13:0] fix_data;
+  logic [ 5:0] fix_check;
+  logic [19:0] fix_code;
+
+  always_ff @(posedge clk) begin
+    fix_reg <= rst_n && read_fix;
+    fix_entry_reg <= {chan_reg, lane};
+  end
+
+  assign fix_data  = buf_data_reg[fix_entry_reg*14+:14];
+  assign fix_check = buf_check_reg[fix_entry_reg*6+:6];
+
+  crs_secded_enc #(
+      .DATA_W(14)
+  ) u_fix_enc (
+      .data(fix_data),
+      .code(fix_code)
+  );
+
+  // comparisons registered a cycle ahead, against the same comparisons made now
+  function automatic bit seq_earlier(input [31:0] first, input [31:0] second);
+    return $signed(first - second) < 0;
+  endfunction
+
+  a_pad_beyond :
+  assert property (@(posedge clk) disable iff (!rst_n) beyond == (pad_now && seq_earlier(pad_seq_now, fseq_reg)))
+  else $error("beyond differs from the pad and frame now held");
+
+  a_pad_at :
+  assert property (@(posedge clk) disable iff (!rst_n) at_pad == (pad_now && pad_seq_now == fseq_reg))
+  else $error("at_pad differs from the pad and frame now held");
+
+  a_pad_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pad_ready == (pad_now && seq_earlier(pad_seq_now, written_seq_reg)))
+  else $error("pad_ready differs from the pad and write position now held");
+
+  // the write position is reset in the cycle after its comparisons were registered
+  logic settled_reg;
+
+  always_ff @(posedge clk) settled_reg <= rst_n;
+
+  a_group_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !settled_reg)
+    group_ready_now == seq_earlier({fseq_reg[31:2], 2'b11}, written_seq_reg) &&
+    group_ready_next == seq_earlier({fseq_next_reg[31:2], 2'b11}, written_seq_reg))
+  else $error("group readiness differs from the frames and write position now held");
+
+  // the registered window fields of a queued slot are those of the slot now
+  logic [1:0] queued;
+
+  assign queued[0] = (queue_count_reg != 2'd0 && !queue_first_reg) || (queue_count_reg == 2'd2 && !queue_second_reg);
+  assign queued[1] = (queue_count_reg != 2'd0 && queue_first_reg) || (queue_count_reg == 2'd2 && queue_second_reg);
+
+  a_queued_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!queued[0] || window_copy[43:0] == window_live[43:0]) && (!queued[1] || window_copy[87:44] == window_live[87:44]))
+  else $error("window fields of a queued slot changed");
+
+  a_fix_rewritten :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_reg |-> fix_code[19:14] == fix_check)
+  else $error("readout buffer entry %0d not rewritten clean after its correction", fix_entry_reg);
+
 endmodule
 
 bind crs_capture crs_capture_checker u_checker (
@@ -96,16 +180,38 @@ bind crs_capture crs_capture_checker u_checker (
     .rd_last(rd_last),
     .rd_active(rd_active),
     .trig_valid(trig_valid),
-    .queue_count_reg(queue_count_reg),
+    .queue_count_reg(u_readout.queue_count_reg),
     .cap_ready_reg(cap_ready_reg),
-    .written_seq_reg(written_seq_reg),
+    .written_seq_reg(u_readout.written_seq_reg),
     .closed_seq_reg(closed_seq_reg),
     .pend_reg(pend_reg),
-    .active_reg(active_reg),
-    .emit(emit),
-    .pause(pause),
+    .active_reg(u_readout.active_reg),
+    .emit(u_readout.emit),
+    .pause(u_readout.pause),
     .fe_valid(fe_valid),
     .fe_frame_start(fe_frame_start),
     .ring_rd_valid(ring_rd_valid),
-    .ring_wr_valid(ring_wr_valid)
+    .ring_wr_valid(ring_wr_valid),
+    .read_fix(u_readout.read_fix),
+    .chan_reg(u_readout.chan_reg),
+    .lane(u_readout.lane),
+    .buf_data_reg(u_readout.buf_data_reg),
+    .buf_check_reg(u_readout.buf_check_reg),
+    .pad_now(u_readout.pad_now),
+    .pad_seq_now(u_readout.pad_seq_now),
+    .fseq_reg(u_readout.fseq_reg),
+    .fseq_next_reg(u_readout.fseq_next_reg),
+    .beyond(u_readout.beyond),
+    .at_pad(u_readout.at_pad),
+    .pad_ready(u_readout.pad_ready),
+    .group_ready_now(u_readout.group_ready_now),
+    .group_ready_next(u_readout.group_ready_next),
+    .queue_first_reg(u_readout.queue_first_reg),
+    .queue_second_reg(u_readout.queue_second_reg),
+    .window_live({
+      u_readout.info_ws[1], u_readout.info_w[1], u_readout.info_ws[0], u_readout.info_w[0]
+    }),
+    .window_copy({
+      u_readout.slot_ws_reg[1], u_readout.slot_w_reg[1], u_readout.slot_ws_reg[0], u_readout.slot_w_reg[0]
+    })
 );

@@ -27,12 +27,25 @@ module crs_dwt97_checker (
     input logic [  9:0] finish_reg,
     input logic [ 21:1] step_pipe_reg,
     input logic [ 21:1] out_pipe_reg,
+    input logic [  4:1] queue_read,
+    input logic [  5:0] queue_rd_addr,
+    input logic [  7:0] queue_write,
+    input logic [  5:0] queue_wr_addr,
     input logic         event_ue_next,
+    input logic         pipe_error,
     input logic [171:0] lift_wide,
     input logic [ 41:0] detail_product,
     input logic [ 41:0] low_product,
-    input logic [ 13:0] report_valid,
-    input logic [ 13:0] report_ue,
+    input logic [ 14:0] report_valid,
+    input logic [ 14:0] report_ue,
+    input logic [  9:0] unlogged,
+    input logic [ 14:0] dropped,
+    input logic [ 14:0] dropped_ue,
+    input logic         flag_check,
+    input logic [  9:0] written_ce,
+    input logic [  9:0] written_ue,
+    input logic [ 79:0] written_set,
+    input logic [ 79:0] written_fixed,
     input logic [  7:0] ce_pending_reg,
     input logic [  7:0] ue_pending_reg,
     input logic [  7:0] lost_pending_reg,
@@ -91,7 +104,7 @@ module crs_dwt97_checker (
       out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(
       detail_product, 23, 16
   ) && rounded_fits(
-      detail_product, 17, 22
+      detail_product, 16, 23
   ))
   else fail("a_detail_fits");
 
@@ -102,7 +115,7 @@ module crs_dwt97_checker (
   ) && rounded_fits(
       low_product, 24, 16
   ) && rounded_fits(
-      low_product, 17, 22
+      low_product, 16, 23
   ))
   else fail("a_low_fits");
 
@@ -118,17 +131,30 @@ module crs_dwt97_checker (
   assert property (@(posedge clk) disable iff (!rst_n) c97_valid && c97_band == 3'd4 |-> a5_valid)
   else fail("a_d5_with_a5");
 
-  // done exactly once per event, a fixed latency after the last slot
+  // done exactly once per event, a fixed latency after the last slot, unless the testbench has
+  // flipped a bit of the valid and last pipelines
+  bit pipe_upset = 1'b0;
+
   a_done_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset)
       slot_valid && slot_last |-> ##(OUT_STAGE) c97_done)
   else fail("a_done_after_last");
 
   a_done_needs_last :
-  assert property (@(posedge clk) disable iff (!rst_n) c97_done |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset) c97_done |-> $past(
       slot_valid && slot_last, OUT_STAGE
   ))
   else fail("a_done_needs_last");
+
+  a_pipe_parity :
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset) !pipe_error)
+  else fail("a_pipe_parity");
+
+  // a done that no last slot made is flagged
+  a_stray_done_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c97_done && !$past(slot_valid && slot_last, OUT_STAGE) |-> c97_ue)
+  else fail("a_stray_done_flagged");
 
   a_ue_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) c97_ue |-> c97_done)
@@ -149,7 +175,7 @@ module crs_dwt97_checker (
   end
 
   a_quiet_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) done_seen |-> !c97_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset) done_seen |-> !c97_valid)
   else fail("a_quiet_after_done");
 
   // a slot of a channel is at least 16 cycles after the channel's previous slot, which the
@@ -187,6 +213,36 @@ module crs_dwt97_checker (
     else fail($sformatf("a_consume_settled level %0d", level + 1));
   end
 
+  // Every low written to a queue word is read by a consume step before the word is written again,
+  // and before the next event's first slot, so no queue write is dead. A reset abandons the lows.
+  bit low_unread[2*(LEVELS-1)][64];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (low_unread[bank, word]) low_unread[bank][word] = 1'b0;
+    end else begin
+      if (slot_valid && slot_first)
+        foreach (low_unread[bank, word])
+          if (low_unread[bank][word]) begin
+            fail($sformatf("a_low_consumed bank %0d word %0d left unread at the next event", bank, word));
+            low_unread[bank][word] = 1'b0;
+          end
+      for (int level = 1; level < LEVELS; level++) begin
+        if (queue_read[level]) begin
+          low_unread[2*(level-1)][queue_rd_addr]   = 1'b0;
+          low_unread[2*(level-1)+1][queue_rd_addr] = 1'b0;
+        end
+      end
+      for (int bank = 0; bank < 2 * (LEVELS - 1); bank++) begin
+        if (queue_write[bank]) begin
+          if (low_unread[bank][queue_wr_addr])
+            fail($sformatf("a_low_consumed bank %0d word %0d written again before a read", bank,
+                           queue_wr_addr));
+          low_unread[bank][queue_wr_addr] = 1'b1;
+        end
+      end
+    end
+  end
+
   // the edge pairs are drained by frame W + 20, and every level has finished by the last slot
   int frame;
   always_ff @(posedge clk) begin
@@ -217,8 +273,10 @@ module crs_dwt97_checker (
       ce_counted <= 0;
       ue_counted <= 0;
     end else begin
-      ce_reports <= ce_reports + $countones(report_valid & ~report_ue);
-      ue_reports <= ue_reports + $countones(report_valid & report_ue);
+      ce_reports <= ce_reports + $countones(report_valid & ~report_ue) + $countones(unlogged) +
+          $countones(dropped & ~dropped_ue);
+      ue_reports <= ue_reports + $countones(report_valid & report_ue) +
+          $countones(dropped & dropped_ue);
       ce_counted <= ce_counted + int'(err_ce_count);
       ue_counted <= ue_counted + int'(err_ue_count);
     end
@@ -241,7 +299,8 @@ module crs_dwt97_checker (
 
   a_err_mem_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_valid |-> err_mem >= MEM_BASE && err_mem <= MEM_BASE + 5)
+      err_valid |-> (err_mem >= MEM_BASE && err_mem <= MEM_BASE + 5) ||
+      err_mem == `CRS_MEM_STG_DWT97_FLAGS)
   else fail("a_err_mem_range");
 
   a_err_ue_needs_valid :
@@ -258,7 +317,7 @@ module crs_dwt97_checker (
       logged <= 0;
       lost <= 0;
     end else begin
-      reports <= reports + $countones(report_valid);
+      reports <= reports + $countones(report_valid) + $countones(unlogged) + $countones(dropped);
       logged <= logged + int'(err_valid);
       lost <= lost + int'(err_lost);
     end
@@ -273,6 +332,60 @@ module crs_dwt97_checker (
   a_queue_depth :
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2)
   else fail("a_queue_depth");
+
+  // a corrected flag group holds a clean code in the next cycle, and a flag set stays set
+  // unless its group is uncorrectable
+  logic [79:0] ue_flags;
+  always_comb begin
+    for (int i = 0; i < 80; i++) ue_flags[i] = written_ue[i/8];
+  end
+
+  a_flag_written_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_check && written_ce != '0 |=> ($past(written_ce) & (written_ce | written_ue)) == '0)
+  else fail("a_flag_written_back");
+
+  a_flag_set_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      written_set != '0 && !(slot_valid && slot_first) |=>
+      ($past(written_set) & ~written_fixed & ~ue_flags) == '0)
+  else fail("a_flag_set_kept");
+
+  // every corrected group of a check is counted, one of them in the report unless an
+  // uncorrectable group takes it
+  a_flag_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(unlogged) + int'(report_valid[14] && !report_ue[14]) ==
+      $countones($past(written_ce & {10{flag_check}})))
+  else fail("a_flag_counts");
+
+  // one uncorrectable flag report per event, a cycle after the check that found it
+  logic first_past;
+  int   flag_ue_reports;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_past <= 1'b0;
+      flag_ue_reports <= 0;
+    end else begin
+      first_past <= slot_valid && slot_first;
+      if (first_past) flag_ue_reports <= 0;
+      else if (report_valid[14] && report_ue[14]) flag_ue_reports <= flag_ue_reports + 1;
+    end
+  end
+
+  a_flag_ue_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid[14] && report_ue[14] |-> flag_ue_reports == 0 && !first_past)
+  else fail("a_flag_ue_once");
+
+  c_flag_corrected :
+  cover property (@(posedge clk) flag_check && written_ce != '0);
+
+  c_flag_uncorrectable :
+  cover property (@(posedge clk) report_valid[14] && report_ue[14]);
+
+  c_stray_done :
+  cover property (@(posedge clk) c97_done && !$past(slot_valid && slot_last, OUT_STAGE));
 
   c_drain_step :
   cover property (@(posedge clk) slot_valid && step && !slot_has_sample);
@@ -317,12 +430,25 @@ bind crs_dwt97 crs_dwt97_checker u_checker (
     .finish_reg(finish_reg),
     .step_pipe_reg(step_pipe_reg),
     .out_pipe_reg(out_pipe_reg),
+    .queue_read(queue_read),
+    .queue_rd_addr(queue_rd_addr),
+    .queue_write(queue_write),
+    .queue_wr_addr(queue_wr_addr),
     .event_ue_next(event_ue_next),
+    .pipe_error(pipe_error),
     .lift_wide(u_path.lift_wide),
     .detail_product(u_path.detail_product),
     .low_product(u_path.low_product),
-    .report_valid(report_valid),
-    .report_ue(report_ue),
+    .report_valid(u_errq.report_valid),
+    .report_ue(u_errq.report_ue),
+    .unlogged(u_errq.unlogged),
+    .dropped(u_errq.dropped),
+    .dropped_ue(u_errq.dropped_ue),
+    .flag_check(flag_check),
+    .written_ce(u_flags.written_ce),
+    .written_ue(written_ue),
+    .written_set(u_flags.written_set),
+    .written_fixed(written_fixed),
     .ce_pending_reg(u_errq.ce_pending_reg),
     .ue_pending_reg(u_errq.ue_pending_reg),
     .lost_pending_reg(u_errq.lost_pending_reg),

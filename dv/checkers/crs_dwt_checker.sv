@@ -63,6 +63,11 @@ module crs_dwt_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n) slot_valid && slot_last |-> sched_idle)
   else fail("a_idle_after_last");
 
+  // the drain runs only while the schedule is busy
+  a_drain_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_reg |-> !sched_idle)
+  else fail("a_drain_busy");
+
   a_busy_after_first :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |=> !sched_idle)
   else fail("a_busy_after_first");
@@ -122,7 +127,10 @@ module crs_dwt53_checker (
     input logic        s2_out_reg,
     input logic [ 5:0] outq_count,
     input logic [ 1:0] stage_count,
-    input logic        outq_push
+    input logic        outq_push,
+    input logic [ 9:0] group_fix,
+    input logic [ 9:0] group_ce,
+    input logic [ 9:0] group_ue
 );
 
   // failures are counted so that the testbench can report them in its result line
@@ -228,8 +236,17 @@ module crs_dwt53_checker (
       coef_valid && coef_band == 4 |=> coef_valid && coef_band == 5)
   else fail("a_a5_follows_d5");
 
+  // a corrected flag group is written back with a clean code
+  a_flags_rewritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_fix != 10'd0 |=> ($past(group_fix) & (group_ce | group_ue)) == 10'd0)
+  else fail("a_flags_rewritten");
+
   c_first :
   cover property (@(posedge clk) slot_valid && slot_first);
+
+  c_flags_fixed :
+  cover property (@(posedge clk) group_fix != 10'd0);
 
 endmodule
 
@@ -248,7 +265,7 @@ bind crs_dwt_sched crs_dwt_sched_checker u_checker (
     .slot_first(slot_first),
     .slot_last(slot_last),
     .sched_idle(sched_idle),
-    .drain_reg(drain_reg)
+    .drain_reg(drain)
 );
 
 bind crs_dwt53 crs_dwt53_checker u_checker (
@@ -272,16 +289,19 @@ bind crs_dwt53 crs_dwt53_checker u_checker (
     .s3_valid_reg(s3_valid_reg),
     .s3_out_reg(s3_out_reg),
     .push_pos(push_pos),
-    .push(push),
+    .push(u_levels.push),
     .slot_level(slot_level),
-    .avail_eff(avail_eff),
-    .consume(consume),
+    .avail_eff(u_levels.avail_eff),
+    .consume(u_levels.consume),
     .finish(finish),
     .s2_valid_reg(s2_valid_reg),
     .s2_out_reg(s2_out_reg),
     .outq_count(u_outq.wr_ptr_reg - u_outq.rd_ptr_reg),
     .stage_count(u_outq.stage_count_reg),
-    .outq_push(entry_valid)
+    .outq_push(entry_valid),
+    .group_fix(group_fix),
+    .group_ce(group_ce),
+    .group_ue(group_ue)
 );
 
 module crs_dwt53_errq_checker (

@@ -144,15 +144,15 @@ bind crs_feature crs_feature_checker u_checker (
     .fv_valid      (fv_valid),
     .fv_index      (fv_index),
     .fv_last       (fv_last),
-    .state_reg     (state_reg),
+    .state_reg     (state),
     .init_busy     (init_busy),
     .mem_rd_valid  (mem_rd_valid),
     .send_issue    (send_issue),
-    .s1_valid_reg  (s1_valid_reg),
+    .s1_valid_reg  (s1_valid),
     .s1_channel_reg(s1_channel_reg),
-    .s2_valid_reg  (s2_valid_reg),
+    .s2_valid_reg  (s2_valid),
     .s2_channel_reg(s2_channel_reg),
-    .s3_valid_reg  (s3_valid_reg),
+    .s3_valid_reg  (s3_valid),
     .s3_channel_reg(s3_channel_reg)
 );
 
@@ -161,6 +161,7 @@ module crs_feature_energy_checker (
     input        rst_n,
     input        event_start,
     input        samples_done,
+    input        slot_last,
     input        c97_valid,
     input [ 3:0] c97_channel,
     input [ 2:0] c97_band,
@@ -189,7 +190,16 @@ module crs_feature_energy_checker (
     input [ 2:0] pass_state_reg,
     input        samples_seen_reg,
     input        done_seen_reg,
-    input        energy_ready
+    input        waiting,
+    input        energy_ready,
+    input        flag_check,
+    input [11:0] written_ce,
+    input [11:0] written_ue,
+    input [95:0] written_set,
+    input [95:0] written_fixed,
+    input        flag_report_valid,
+    input        flag_report_ue,
+    input [11:0] flag_unlogged
 );
 
   localparam [2:0] PASS_IDLE = 3'd0;
@@ -298,9 +308,69 @@ module crs_feature_energy_checker (
       !(|s6_valid_reg) && !(|s5_valid_reg) && !(|s4_valid_reg) && !(|s3_valid_reg))
   else $error("crs_feature_energy: pass reads while an update is in flight");
 
+  // bounded wait after the last slot
+  localparam int WAIT_CYCLES = 256;
+
+  a_done_inside_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(done_seen_reg) |-> $past(waiting))
+  else $error("crs_feature_energy: c97_done taken outside the wait after the last slot");
+
+  a_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_last && !event_start |-> ##[1:WAIT_CYCLES+1] energy_ready)
+  else $error("crs_feature_energy: energies not final %0d cycles after the last slot", WAIT_CYCLES);
+
   a_ready_cleared_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) event_start |=> !energy_ready)
   else $error("crs_feature_energy: energies still ready after an event start");
+
+  // written flags: a corrected group holds a clean code in the next cycle, and a flag set
+  // stays set unless its group is uncorrectable
+  logic [95:0] ue_flags;
+  always_comb begin
+    for (int i = 0; i < 96; i++) ue_flags[i] = written_ue[i/8];
+  end
+
+  a_flag_written_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_check && written_ce != '0 |=> ($past(written_ce) & (written_ce | written_ue)) == '0)
+  else $error("crs_feature_energy: corrected flag group not written back clean");
+
+  a_flag_set_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      written_set != '0 && !event_start |=> ($past(written_set) & ~written_fixed & ~ue_flags) == '0)
+  else $error("crs_feature_energy: written flag lost after its set");
+
+  a_flag_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(flag_unlogged) + int'(flag_report_valid && !flag_report_ue) ==
+      $countones($past(written_ce & {12{flag_check}})))
+  else $error("crs_feature_energy: corrected flag groups and their count differ");
+
+  // one uncorrectable flag report per event
+  logic start_past;
+  int   flag_ue_reports;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_past <= 1'b0;
+      flag_ue_reports <= 0;
+    end else begin
+      start_past <= event_start;
+      if (start_past) flag_ue_reports <= 0;
+      else if (flag_report_valid && flag_report_ue) flag_ue_reports <= flag_ue_reports + 1;
+    end
+  end
+
+  a_flag_ue_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flag_report_valid && flag_report_ue |-> flag_ue_reports == 0)
+  else $error("crs_feature_energy: second uncorrectable flag report in one event");
+
+  c_flag_corrected :
+  cover property (@(posedge clk) flag_check && written_ce != '0);
+
+  c_flag_uncorrectable :
+  cover property (@(posedge clk) flag_report_valid && flag_report_ue);
 
 endmodule
 
@@ -309,6 +379,7 @@ bind crs_feature_energy crs_feature_energy_checker u_checker (
     .rst_n           (rst_n),
     .event_start     (event_start),
     .samples_done    (samples_done),
+    .slot_last       (slot_last),
     .c97_valid       (c97_valid),
     .c97_channel     (c97_channel),
     .c97_band        (c97_band),
@@ -337,7 +408,16 @@ bind crs_feature_energy crs_feature_energy_checker u_checker (
     .pass_state_reg  (pass_state_reg),
     .samples_seen_reg(samples_seen_reg),
     .done_seen_reg   (done_seen_reg),
-    .energy_ready    (energy_ready)
+    .waiting         (waiting),
+    .energy_ready    (energy_ready),
+    .flag_check      (flag_check),
+    .written_ce      (written_ce),
+    .written_ue      (written_ue),
+    .written_set     (written_set),
+    .written_fixed   (written_fixed),
+    .flag_report_valid(flag_report_valid),
+    .flag_report_ue  (flag_report_ue),
+    .flag_unlogged   (flag_unlogged)
 );
 
 module crs_feature_errq_checker #(

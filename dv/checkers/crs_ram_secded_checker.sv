@@ -21,11 +21,16 @@ module crs_ram_secded_checker #(
     input scrub_wrap,
     input err_valid,
     input err_ue,
+    input err_drop,
+    input err_drop_ue,
     input scrub_read,
+    input [1:0] scrub_credit,
     input wb_write,
+    input [ADDR_W-1:0] wb_addr,
     input fix_valid,
     input s2_ue_reg,
-    input scrub_held
+    input fix_scrub,
+    input wb_free
 );
 
   localparam FLOP_BITS_MAX = 4096;
@@ -79,18 +84,21 @@ module crs_ram_secded_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) err_ue |-> err_valid)
   else $error("memory %0d: err_ue without err_valid", MEM_ID);
 
-  // a scrub report of the flop backend may wait for a cycle without a read report
   a_err_source :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> $past(
       rd_valid || scrub_read, 2
-  ) || $past(
-      scrub_held
   ))
   else $error("memory %0d: error report without a read two cycles earlier", MEM_ID);
 
-  a_scrub_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (BACKEND == 1) |-> !scrub_held)
-  else $error("memory %0d: scrub report held on the macro backend", MEM_ID);
+  // a flop array's scrub report that meets a read report is dropped, never held
+  a_drop_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_drop |-> BACKEND == 0 && err_valid && $past(rd_valid && scrub_read, 2))
+  else $error("memory %0d: dropped report without a read and a scrub read", MEM_ID);
+
+  a_drop_ue :
+  assert property (@(posedge clk) disable iff (!rst_n) err_drop_ue |-> err_drop)
+  else $error("memory %0d: err_drop_ue without err_drop", MEM_ID);
 
   // scrubber, the flop backend reads for the scrubber on a port of its own
   a_scrub_idle :
@@ -98,18 +106,38 @@ module crs_ram_secded_checker #(
     scrub_read |-> scrub_en && !init_busy && (BACKEND == 0 || (!rd_valid && !wr_valid && !wb_write)))
   else $error("memory %0d: scrub read on a busy port", MEM_ID);
 
-  a_scrub_waits_report :
+  a_flop_scrub_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (scrub_read && scrub_held) |-> err_valid)
-  else $error("memory %0d: scrub read while its last report waits", MEM_ID);
+    (BACKEND == 0 && scrub_credit != 2'd0 && scrub_en && !init_busy) |-> scrub_read)
+  else $error("memory %0d: flop array's scrub read waits with a credit", MEM_ID);
 
+  // a flop array writes back on a port of its own, beside functional writes to other words
   a_writeback_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wb_write |-> !init_busy && !wr_valid && (BACKEND == 0 || !rd_valid))
+    wb_write |-> !init_busy && (BACKEND == 0 ? !(wr_valid && wr_addr == wb_addr) :
+                                               !wr_valid && !rd_valid))
   else $error("memory %0d: write-back on a busy port", MEM_ID);
 
+  a_scrub_fix_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fix_valid && fix_scrub && !init_busy) |-> wb_free)
+  else $error("memory %0d: correction of a scrub read lost behind a held write-back", MEM_ID);
+
+  a_flop_writeback_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (BACKEND == 0 && !init_busy) |-> wb_free)
+  else $error("memory %0d: flop array's write-back register held for a second cycle", MEM_ID);
+
+  a_fix_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fix_valid |-> (BACKEND == 1 ? fix_scrub == !$past(rd_valid, 2) : !fix_scrub || $past(
+        scrub_read, 2
+    )))
+  else $error("memory %0d: correction credited to the wrong reader", MEM_ID);
+
+  // a flop array's scrub correction may come beside an uncorrectable user read
   a_no_ue_writeback :
-  assert property (@(posedge clk) disable iff (!rst_n) fix_valid |-> !s2_ue_reg)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fix_valid && (BACKEND == 1 || !fix_scrub)) |-> !s2_ue_reg)
   else $error("memory %0d: uncorrectable word queued for write-back", MEM_ID);
 
   a_wrap_pulse :
@@ -150,9 +178,14 @@ bind crs_ram_secded crs_ram_secded_checker #(
     .scrub_wrap(scrub_wrap),
     .err_valid(err_valid),
     .err_ue(err_ue),
+    .err_drop(err_drop),
+    .err_drop_ue(err_drop_ue),
     .scrub_read(scrub_read),
+    .scrub_credit(u_scrub.credit_reg),
     .wb_write(wb_write),
+    .wb_addr(wb_addr),
     .fix_valid(fix_valid),
     .s2_ue_reg(s2_ue_reg),
-    .scrub_held(scrub_held)
+    .fix_scrub(fix_scrub),
+    .wb_free(u_scrub.wb_free)
 );

@@ -38,7 +38,7 @@ module crs_record_checker (
     input [ 3:0] err_waiting,
     input        err_valid,
     input [ 6:0] plan_avail,
-    input [ 1:0] plan_state_reg,
+    input [ 2:0] plan_state_reg,
     input        plan_slot_reg,
     input        plan_burst,
     input        room_ok,
@@ -180,6 +180,11 @@ module crs_record_checker (
     ev_start |-> desc_avail && !reserved[ev_slot])
   else $error("record: ev_start for slot %0d without a free descriptor or slot", ev_slot);
 
+  // the registered room misses a reservation made in the cycle before
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_start |=> !ev_start)
+  else $error("record: ev_start in two consecutive cycles");
+
   a_payload_open :
   assert property (@(posedge clk) disable iff (!rst_n) pay_valid |-> in_open)
   else $error("record: payload word with no event open");
@@ -304,6 +309,7 @@ module crs_pay_fifo_checker (
     input out_valid,
     input out_ready,
     input [63:0] out_data,
+    input out_ue,
     input [6:0] wr_ptr_reg,
     input [6:0] rd_ptr_reg,
     input [6:0] count_reg,
@@ -340,11 +346,12 @@ module crs_pay_fifo_checker (
         "pay fifo: skid %0d and in flight %0d overfill the buffer", skid_count_reg, inflight_reg
     );
 
+  // a single upset of the waiting entry is corrected, so only an uncorrectable one shows
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(
+    out_valid && !out_ready |=> out_valid && ($stable(
       out_data
-  ))
+  ) || out_ue))
   else $error("pay fifo: head word changed while not taken");
 
   a_hwm :
@@ -403,6 +410,135 @@ module crs_axi_writer_checker (
   cover property (@(posedge clk) disable iff (!rst_n) ds_valid && !ds_ready);
   c_payload_stall :
   cover property (@(posedge clk) disable iff (!rst_n) pay_valid && !pay_ready && w_active_reg);
+
+endmodule
+
+module crs_desc_buf_checker (
+    input clk,
+    input rst_n,
+    input res_check,
+    input [2:0] res_hold_step_reg,
+    input res_head_ce,
+    input res_head_ue,
+    input margin_ce,
+    input margin_ue,
+    input score_low_ce,
+    input score_high_ce,
+    input [2:0] score_low_index,
+    input [2:0] score_high_index,
+    input [8*24-1:0] res_hold_scores_reg,
+    input [8*6-1:0] res_hold_score_check_reg,
+    input fv_valid,
+    input [5:0] fv_index,
+    input [2:0] fv_held_ce,
+    input [2:0] fv_held_ue,
+    input fv_found_ce,
+    input fv_found_ue,
+    input [1:0] res_found_ce,
+    input [1:0] res_found_ue,
+    input skid_found_ce,
+    input skid_found_ue
+);
+
+  wire [7:0] score_ce;
+  wire [7:0] score_ue;
+
+  genvar score;
+  generate
+    for (score = 0; score < 8; score = score + 1) begin : g_score
+      wire [23:0] data;
+      wire [ 5:0] syndrome;
+      crs_secded_dec #(
+          .DATA_W(24)
+      ) u_dec (
+          .code({res_hold_score_check_reg[6*score+:6], res_hold_scores_reg[24*score+:24]}),
+          .data(data),
+          .ce(score_ce[score]),
+          .ue(score_ue[score]),
+          .syndrome(syndrome)
+      );
+
+      a_score_rewritten :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        res_check && res_hold_step_reg >= 3'd2 &&
+          ((score_low_ce && score_low_index == score) ||
+           (score_high_ce && score_high_index == score)) |=> !score_ce[score] && !score_ue[score])
+      else $error("desc buf: score %0d corrected at a write but not rewritten clean", score);
+    end
+  endgenerate
+
+  // a held result field that a write corrected holds a clean code in the next cycle
+  a_head_rewritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_check && res_hold_step_reg <= 3'd1 && res_head_ce |=> !res_head_ce && !res_head_ue)
+  else $error("desc buf: class and flags corrected at a write but not rewritten clean");
+
+  a_margin_rewritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_check && res_hold_step_reg == 3'd1 && margin_ce |=> !margin_ce && !margin_ue)
+  else $error("desc buf: margin corrected at a write but not rewritten clean");
+
+  // each check counts in one kind only, and a feature word only when its fourth feature writes it
+  a_found_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(fv_found_ce && fv_found_ue) && ((res_found_ce & res_found_ue) == 2'b00) &&
+      !(skid_found_ce && skid_found_ue))
+  else $error("desc buf: a check counted as both CE and UE");
+
+  a_feature_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fv_found_ce || fv_found_ue) |-> fv_valid && fv_index[1:0] == 2'd3 &&
+      (|fv_held_ce || |fv_held_ue))
+  else $error("desc buf: feature word error counted outside a word write");
+
+  c_head_rewritten :
+  cover property (@(posedge clk) disable iff (!rst_n) res_check && res_head_ce);
+  c_result_ue :
+  cover property (@(posedge clk) disable iff (!rst_n) |res_found_ue);
+  c_result_pair :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (res_found_ce[0] || res_found_ue[0]) && (res_found_ce[1] || res_found_ue[1]));
+
+endmodule
+
+module crs_record_plan_checker (
+    input clk,
+    input rst_n,
+    input [2:0] plan_state_reg,
+    input info_fix,
+    input start_ce,
+    input end_ce,
+    input length_mismatch,
+    input length_again_reg,
+    input info_found_ce,
+    input info_found_ue
+);
+
+  // a start or end corrected while the length is formed is written back clean, and the length is
+  // formed again
+  a_info_rewritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    info_fix |=> plan_state_reg == 2'd3 && !start_ce && !end_ce)
+  else $error("record plan: corrected start or end not written back clean");
+
+  // length copies that disagree are formed again once
+  a_length_again :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_state_reg == 3'd4 && length_mismatch && !length_again_reg |=> plan_state_reg == 3'd3)
+  else $error("record plan: disagreeing length copies were encoded");
+
+  a_plan_state :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_state_reg <= 3'd4)
+  else $error("record plan: unused state %0d", plan_state_reg);
+
+  a_info_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(info_found_ce && info_found_ue))
+  else $error("record plan: start and length counted as both CE and UE");
+
+  c_info_fix :
+  cover property (@(posedge clk) disable iff (!rst_n) info_fix);
+  c_length_again :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_state_reg == 3'd4 && length_mismatch);
 
 endmodule
 
@@ -478,6 +614,7 @@ bind crs_pay_fifo crs_pay_fifo_checker u_pay_fifo_checker (
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data(out_data),
+    .out_ue(out_ue),
     .wr_ptr_reg(wr_ptr_reg),
     .rd_ptr_reg(rd_ptr_reg),
     .count_reg(count_reg),
@@ -501,4 +638,44 @@ bind crs_axi_writer crs_axi_writer_checker u_axi_writer_checker (
     .ds_ready(ds_ready),
     .pay_valid(pay_valid),
     .pay_ready(pay_ready)
+);
+
+bind crs_desc_buf crs_desc_buf_checker u_desc_buf_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .res_check(res_check),
+    .res_hold_step_reg(res_hold_step_reg),
+    .res_head_ce(res_head_ce),
+    .res_head_ue(res_head_ue),
+    .margin_ce(margin_ce),
+    .margin_ue(margin_ue),
+    .score_low_ce(score_low_ce),
+    .score_high_ce(score_high_ce),
+    .score_low_index(score_low_index),
+    .score_high_index(score_high_index),
+    .res_hold_scores_reg(res_hold_scores_reg),
+    .res_hold_score_check_reg(res_hold_score_check_reg),
+    .fv_valid(fv_valid),
+    .fv_index(fv_index),
+    .fv_held_ce(fv_held_ce),
+    .fv_held_ue(fv_held_ue),
+    .fv_found_ce(fv_found_ce),
+    .fv_found_ue(fv_found_ue),
+    .res_found_ce(res_found_ce),
+    .res_found_ue(res_found_ue),
+    .skid_found_ce(skid_found_ce),
+    .skid_found_ue(skid_found_ue)
+);
+
+bind crs_record_plan crs_record_plan_checker u_record_plan_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .plan_state_reg(plan_state_reg),
+    .info_fix(info_fix),
+    .start_ce(start_ce),
+    .end_ce(end_ce),
+    .length_mismatch(length_mismatch),
+    .length_again_reg(length_again_reg),
+    .info_found_ce(info_found_ce),
+    .info_found_ue(info_found_ue)
 );

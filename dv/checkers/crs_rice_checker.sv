@@ -20,7 +20,10 @@ module crs_rice_checker (
     input logic        s3_valid_reg,
     input logic [ 5:0] s3_length_reg,
     input logic        err_valid,
-    input logic [ 5:0] err_mem
+    input logic [ 5:0] err_mem,
+    input logic [15:0] group_fix,
+    input logic [15:0] group_ce,
+    input logic [15:0] group_ue
 );
 
   // failures are counted so that the testbench can report them in its result line
@@ -76,6 +79,15 @@ module crs_rice_checker (
       err_mem == `CRS_MEM_STG_RICE_FLAGS || err_mem == `CRS_MEM_STG_RICE_PACK)
   else fail("a_err_mem");
 
+  // a corrected flag group is written back with a clean code
+  a_flags_rewritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_fix != 16'd0 |=> ($past(group_fix) & (group_ce | group_ue)) == 16'd0)
+  else fail("a_flags_rewritten");
+
+  c_flags_fixed :
+  cover property (@(posedge clk) group_fix != 16'd0);
+
   c_bypass3 :
   cover property (@(posedge clk) hit3);
   c_bypass5 :
@@ -88,10 +100,12 @@ module crs_rice_pack_checker (
     input logic       rst_n,
     input logic       code_valid,
     input logic       flush_reg,
-    input logic [5:0] fill_reg,
+    input logic [5:0] fill,
     input logic [6:0] total,
     input logic       emit_full,
-    input logic       emit_flush
+    input logic       emit_flush,
+    input logic       held_ce,
+    input logic       held_ue
 );
 
   // failures are counted so that the testbench can report them in its result line
@@ -113,9 +127,18 @@ module crs_rice_pack_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(emit_full && emit_flush))
   else fail("a_one_word");
 
+  // the count of an uncorrectable entry is not bounded
   a_flush_has_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_reg |-> fill_reg != 6'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) flush_reg && !held_ue |-> fill != 6'd0)
   else fail("a_flush_has_bits");
+
+  // a corrected entry is reloaded with a clean code
+  a_held_rewritten :
+  assert property (@(posedge clk) disable iff (!rst_n) held_ce |=> !held_ce && !held_ue)
+  else fail("a_held_rewritten");
+
+  c_held_fixed :
+  cover property (@(posedge clk) held_ce);
 
 endmodule
 
@@ -142,7 +165,10 @@ bind crs_rice crs_rice_checker u_checker (
     .s3_valid_reg(s3_valid_reg),
     .s3_length_reg(s3_length_reg),
     .err_valid(err_valid),
-    .err_mem(err_mem)
+    .err_mem(err_mem),
+    .group_fix(group_fix),
+    .group_ce(group_ce),
+    .group_ue(group_ue)
 );
 
 bind crs_rice_pack crs_rice_pack_checker u_checker (
@@ -150,8 +176,10 @@ bind crs_rice_pack crs_rice_pack_checker u_checker (
     .rst_n(rst_n),
     .code_valid(code_valid),
     .flush_reg(flush_reg),
-    .fill_reg(fill_reg),
+    .fill(fill),
     .total(total),
     .emit_full(emit_full),
-    .emit_flush(emit_flush)
+    .emit_flush(emit_flush),
+    .held_ce(held_ce),
+    .held_ue(held_ue)
 );

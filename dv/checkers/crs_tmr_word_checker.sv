@@ -25,9 +25,9 @@ module crs_tmr_word_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) || fix == $past(mismatch))
   else $error("tmr word %m: fix %b after mismatch %b", fix, $past(mismatch));
 
-  // the written-back word always carries good parity
+  // the written-back word always carries good parity, odd in a one-bit word
   a_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) ^voted_word == 1'b0)
+  assert property (@(posedge clk) disable iff (!rst_n) ^voted_word == (WIDTH == 1))
   else $error("tmr word %m: voted word %h has bad parity", voted_word);
 
 endmodule

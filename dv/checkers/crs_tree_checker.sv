@@ -17,6 +17,7 @@ module crs_tree_checker (
     input [ 2:0] state_reg,
     input        bank_reg,
     input [ 6:0] trees_reg,
+    input [ 3:0] classes,
     input        walk_owns,
     input [ 1:0] bank_init,
     input        node_rd_valid,
@@ -104,6 +105,12 @@ module crs_tree_checker (
       state_reg == ST_WALK ##1 state_reg == ST_RANK |-> walker_root_index == trees_reg)
   else $error("crs_tree: walk ended before every tree was taken");
 
+  // the ranking ends only with a class count of 2 to 8
+  a_classes_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg != ST_IDLE && state_reg != ST_LOAD |-> classes >= 4'd2 && classes <= 4'd8)
+  else $error("crs_tree: class count %0d", classes);
+
   a_result_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |=> !res_valid)
   else $error("crs_tree: res_valid longer than one cycle");
@@ -147,7 +154,9 @@ module crs_tree_walker_checker (
     input       root_push,
     input       root_pop,
     input       root_rsp_valid,
-    input       r2_valid_reg
+    input       r2_valid_reg,
+    input [6:0] root_index,
+    input [6:0] tree_count
 );
 
   // the node answer belongs to the walker two slots back, and its feature answer comes in its next slot
@@ -184,6 +193,11 @@ module crs_tree_walker_checker (
   assert property (@(posedge clk) disable iff (!rst_n) r2_valid_reg |-> root_rsp_valid)
   else $error("crs_tree_walker: root read without its answer");
 
+  // the walk ends only when the root index meets the tree count
+  a_root_index_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) active_reg |-> root_index <= tree_count)
+  else $error("crs_tree_walker: root index %0d above %0d trees", root_index, tree_count);
+
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !active_reg)
   else $error("crs_tree_walker: start while a walk runs");
@@ -206,9 +220,10 @@ bind crs_tree crs_tree_checker u_checker (
     .bank_rsp_valid   (bank_rsp_valid),
     .res_valid        (res_valid),
     .res_class        (res_class),
-    .state_reg        (state_reg),
-    .bank_reg         (bank_reg),
-    .trees_reg        (trees_reg),
+    .state_reg        (state),
+    .bank_reg         (bank),
+    .trees_reg        (trees),
+    .classes          (classes),
     .walk_owns        (walk_owns),
     .bank_init        (bank_init),
     .node_rd_valid    (node_rd_valid),
@@ -218,14 +233,14 @@ bind crs_tree crs_tree_checker u_checker (
     .source_valid     (source_valid),
     .hold_valid_reg   (hold_valid_reg),
     .source_take      (source_take),
-    .walker_root_index(u_walker.root_index_reg)
+    .walker_root_index(u_walker.root_index)
 );
 
 bind crs_tree_walker crs_tree_walker_checker u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .start         (start),
-    .active_reg    (active_reg),
+    .active_reg    (active),
     .phase_reg     (phase_reg),
     .a2_valid_reg  (a2_valid_reg),
     .a2_walker_reg (a2_walker_reg),
@@ -235,5 +250,7 @@ bind crs_tree_walker crs_tree_walker_checker u_checker (
     .root_push     (root_push),
     .root_pop      (root_pop),
     .root_rsp_valid(root_rsp_valid),
-    .r2_valid_reg  (r2_valid_reg)
+    .r2_valid_reg  (r2_valid_reg),
+    .root_index    (root_index),
+    .tree_count    (tree_count)
 );

@@ -1,15 +1,15 @@
 module crs_tmr_word_formal #(
-    parameter FLIP_LIMIT = 2
+    parameter FLIP_LIMIT = 2,
+    parameter WIDTH      = 4
 ) (
     input             clk,
     input             rst_n,
     input             wr_en,
-    input       [3:0] wr_data,
+    input [WIDTH-1:0] wr_data,
     input       [2:0] upset
 );
 
-  localparam WIDTH = 4;
-  localparam [WIDTH-1:0] RESET = 4'b1010;
+  localparam [WIDTH-1:0] RESET = WIDTH'(4'b1010);
 
   wire [WIDTH-1:0] value;
   wire             fix;

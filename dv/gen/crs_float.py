@@ -46,10 +46,17 @@ def dwt97(x):
     return bands
 
 
-def lifting97(x):
-    """The same transform by float lifting steps, for the self-test."""
+# the design's 16-bit mantissas over 2^shift, in the order alpha, beta, gamma, delta, K, 1/K
+QUANTIZED = (-25987 / 2**14, -27777 / 2**19, 28931 / 2**15, 29066 / 2**16, 20155 / 2**14, 26637 / 2**15)
+
+
+def lifting97(x, constants=None):
+    """The same transform by float lifting steps, for the self-test, or with other constants."""
     alpha, beta = -1.586134342059924, -0.052980118572961
     gamma, delta, kappa = 0.882911075530934, 0.443506852043971, 1.230174104914001
+    inverse = 1.0 / kappa
+    if constants:
+        alpha, beta, gamma, delta, kappa, inverse = constants
     bands = []
     low = np.asarray(x, dtype=np.float64)
     for _ in range(LEVELS):
@@ -59,7 +66,7 @@ def lifting97(x):
         odd += gamma * (even + np.append(even[1:], even[-1]))
         even += delta * (np.insert(odd[:-1], 0, odd[0]) + odd)
         bands.append(odd * kappa)
-        low = even / kappa
+        low = even * inverse
     bands.append(low)
     return bands
 
@@ -203,12 +210,10 @@ class FixedModel:
         return coefs, fines
 
     def energy(self, band, fine):
-        """Exact band energy of one channel's fine values, shifted to 2^-14 LSB squared."""
-        drop = self.lib.crs_fine_fraction(band) - self.lib.crs_energy_fraction(band)
-        copy = fine.astype(np.int64)
-        if drop:
-            copy = (copy + (1 << (drop - 1))) >> drop
-        return int(np.sum(copy * copy)) << self.lib.crs_energy_shift(band)
+        """Band energy of one channel's fine values, squares rounded to the accumulator, in 2^-14 LSB squared."""
+        drop = 2 * (self.lib.crs_fine_fraction(band) - self.lib.crs_energy_fraction(band))
+        square = fine.astype(np.int64) ** 2
+        return int(np.sum((square + (1 << (drop - 1))) >> drop)) << self.lib.crs_energy_shift(band)
 
     def log2(self, energy):
         return self.lib.crs_log2_q8(ctypes.c_uint64(int(energy)))
@@ -249,26 +254,68 @@ def wavelet_errors(fixed, window):
     return worst, max(log_errors) if log_errors else 0.0
 
 
+def ratio_errors(energy, reference):
+    """|log2(E_b / E_total)| errors of float energies against the reference energies."""
+    energy, reference = np.asarray(energy, dtype=np.float64), np.asarray(reference)
+    return np.abs(np.log2(energy / energy.sum()) - np.log2(reference / reference.sum()))
+
+
+def step_errors(fixed, x):
+    """Ratio errors of one channel against float64: 16-bit constants in float lifting, the model's fine values
+    squared in float with an exact logarithm, and the model's entries."""
+    _, fines = fixed.dwt97(x)
+    energy_float = [ENERGY_UNIT * float(np.sum(values**2)) for values in dwt97(x)]
+    constants = ratio_errors([np.sum(v**2) for v in lifting97(x, QUANTIZED)], energy_float)
+    fines_only = ratio_errors([np.sum((f / 2.0**fixed.lib.crs_fine_fraction(band))**2)
+                               for band, f in enumerate(fines)], energy_float)
+    energy_fixed = [fixed.energy(band, fines[band]) for band in range(len(BANDS))]
+    total_fixed, total_float = sum(energy_fixed), sum(energy_float)
+    model = np.zeros(len(BANDS))
+    for band in range(len(BANDS)):
+        if energy_fixed[band] > 0 and energy_float[band] > 0:
+            ratio_fixed = (fixed.log2(energy_fixed[band]) - fixed.log2(total_fixed)) / 256.0
+            model[band] = abs(ratio_fixed - np.log2(energy_float[band] / total_float))
+    return constants, fines_only, model
+
+
+def print_steps(label, tables):
+    for name, table in zip(("16-bit constants", "fine values", "model"), tables):
+        worst = table.max(axis=1)
+        over = int(np.sum(worst > 1.0 / 64))
+        print(f"{label} {name}: worst {worst.max():.4f}, over 1/64 in {over} of {len(worst)} "
+              f"({over / len(worst) * 100:.2f} percent), worst per band "
+              + " ".join(f"{b} {e:.4f}" for b, e in zip(BANDS, table.max(axis=0))))
+
+
 def noise_study(fixed, windows, seed):
-    """Log2 ratio errors of one 3-LSB noise channel through the model's arithmetic, per window length."""
+    """Log2 ratio errors of one 3-LSB noise channel per window length, of one spike at every position of a W = 256
+    window and of noise-free slow waves, each step's share beside the model's entries."""
     rng = np.random.default_rng(seed)
     print(f"3-LSB noise on one channel, {windows} windows per length, limit 1/64")
     for w in (256, 512, 1024, 2048):
-        errors = np.zeros((windows, len(BANDS)))
+        tables = np.zeros((3, windows, len(BANDS)))
         for window in range(windows):
             x = np.clip(np.rint(3.0 * rng.standard_normal(w)), -8192, 8191).astype(np.int64)
-            _, fines = fixed.dwt97(x)
-            energy_fixed = [fixed.energy(band, fines[band]) for band in range(len(BANDS))]
-            energy_float = [ENERGY_UNIT * float(np.sum(values**2)) for values in dwt97(x)]
-            total_fixed, total_float = sum(energy_fixed), sum(energy_float)
-            for band in range(len(BANDS)):
-                if energy_fixed[band] > 0 and energy_float[band] > 0:
-                    ratio_fixed = (fixed.log2(energy_fixed[band]) - fixed.log2(total_fixed)) / 256.0
-                    ratio_float = np.log2(energy_float[band] / total_float)
-                    errors[window, band] = abs(ratio_fixed - ratio_float)
-        worst = errors.max(axis=1)
-        print(f"W {w}: worst {worst.max():.4f}, over 1/64 in {np.mean(worst > 1.0 / 64) * 100:.1f} percent of windows, "
-              "worst per band " + " ".join(f"{b} {e:.4f}" for b, e in zip(BANDS, errors.max(axis=0))))
+            tables[:, window] = step_errors(fixed, x)
+        print_steps(f"W {w}", tables)
+    print("one spike on one channel at each of the 256 positions, W = 256")
+    for height in (20, 30, 50, 100):
+        tables = np.zeros((3, 256, len(BANDS)))
+        for position in range(256):
+            x = np.zeros(256, dtype=np.int64)
+            x[position] = height
+            tables[:, position] = step_errors(fixed, x)
+        print_steps(f"spike {height} LSB", tables)
+    print(f"one noise-free decaying slow wave on one channel, {windows // 10} per length")
+    for w in (256, 512, 1024, 2048):
+        tables = np.zeros((3, windows // 10, len(BANDS)))
+        n = np.arange(w)
+        for wave in range(windows // 10):
+            height, period, decay, phase = (rng.uniform(10, 300), rng.uniform(20, 1500), rng.uniform(50, 3000),
+                                            rng.uniform(0, 2 * np.pi))
+            x = np.rint(height * np.exp(-n / decay) * np.sin(2 * np.pi * n / period + phase)).astype(np.int64)
+            tables[:, wave] = step_errors(fixed, x)
+        print_steps(f"W {w} wave", tables)
 
 
 def main():

@@ -402,7 +402,7 @@ void crs_dwt97_forward(const int *x, int w, int *coef[CRS_BANDS], int32_t *fine[
 
 int crs_fine_fraction(int band) { return band == CRS_BAND_A5 ? CRS_FINE_FRACTION_A5 : CRS_FINE_FRACTION; }
 
-/* energy copies; fraction bits per band keep a channel's band sum exact in 48 bits at W = 2048 */
+/* energy squares; fraction bits per band keep a channel's band sum exact in 48 bits at W = 2048 */
 
 int crs_energy_fraction(int band)
 {
@@ -410,12 +410,10 @@ int crs_energy_fraction(int band)
     return fraction[band];
 }
 
-int32_t crs_energy_copy(int band, int32_t fine)
+int64_t crs_energy_square(int band, int32_t fine)
 {
-    int drop = crs_fine_fraction(band) - crs_energy_fraction(band);
-    if (drop == 0)
-        return fine;
-    return (fine + ((int32_t)1 << (drop - 1))) >> drop;
+    int drop = 2 * (crs_fine_fraction(band) - crs_energy_fraction(band));
+    return ((int64_t)fine * fine + ((int64_t)1 << (drop - 1))) >> drop;
 }
 
 int crs_energy_shift(int band) { return 2 * (CRS_ENERGY_FRACTION - crs_energy_fraction(band)); }

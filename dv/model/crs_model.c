@@ -8,6 +8,9 @@
 #define INIT_CYCLES 2048
 /* a slot release this close to a trigger or a bank write may fall either side of it in the DUT */
 #define RACE_CYCLES 64
+/* the trigger unit decides a word's hit 25 cycles after the word is at the port and can
+ * take a slot freed in that same cycle */
+#define DECIDE_LAG 26
 #define BLOCK_ID 0x43525301u
 /* frame starts are seen at the front end's output this many cycles after the
  * first word at the port; time loads are decided there */
@@ -449,8 +452,7 @@ static void finish_event(crs_model_t *m, event_t *event)
             crs_dwt97_forward(x, w, none, fine);
             for (int b = 0; b < CRS_BANDS; b++) {
                 for (int i = 0; i < crs_band_length(w, b); i++) {
-                    int64_t copy = crs_energy_copy(b, fine[b][i]);
-                    energy[b] += (uint64_t)(copy * copy);
+                    energy[b] += (uint64_t)crs_energy_square(b, fine[b][i]);
                 }
             }
         }
@@ -1477,9 +1479,37 @@ int crs_model_read_register(crs_model_t *m, uint32_t addr, uint32_t *data)
     }
 }
 
+/* A trigger decided before a slot release at the port can still find the slot free at the
+ * trigger unit. It then holds the slot, and its capture froze every word after its own. */
+static void take_late(crs_model_t *m, int index, int slot)
+{
+    event_t *event = &m->events[index];
+    int64_t first = m->words > WORD_LOG ? m->words - WORD_LOG : 0;
+
+    m->slot_event[slot] = index;
+    event->slot = slot;
+    m->drop_slot--;
+    for (int c = 0; c < CRS_CHANNELS; c++) {
+        for (int64_t i = first; i < m->words; i++) {
+            const int entry = (int)(i % WORD_LOG);
+            int exact;
+
+            if (m->word_log[entry].channel != c || m->word_log[entry].cycle <= event->cycle ||
+                m->word_log[entry].frozen)
+                continue;
+            exact = m->ms_low[c] == m->ms[c] && m->ms_high[c] == m->ms[c];
+            m->ms[c] = m->word_log[entry].ms;
+            m->ms_low[c] = exact || m->ms[c] < m->ms_low[c] ? m->ms[c] : m->ms_low[c];
+            m->ms_high[c] = exact || m->ms[c] > m->ms_high[c] ? m->ms[c] : m->ms_high[c];
+            break;
+        }
+    }
+}
+
 void crs_model_slot_release(crs_model_t *m, int64_t cycle, int index)
 {
     event_t *event;
+    int freed = -1;
 
     if (index < 0 || index >= m->event_count)
         return;
@@ -1488,6 +1518,7 @@ void crs_model_slot_release(crs_model_t *m, int64_t cycle, int index)
     event->released = 1;
     event->release_cycle = cycle;
     if (event->slot >= 0 && m->slot_event[event->slot] == index) {
+        freed = event->slot;
         m->slot_event[event->slot] = -1;
         m->slot_freed[event->slot] = cycle;
         if (event->holds_bank)
@@ -1520,9 +1551,13 @@ void crs_model_slot_release(crs_model_t *m, int64_t cycle, int index)
     }
 
     /* a trigger dropped just before may have found the slot free in the DUT */
-    for (int i = m->event_count - 1; i >= 0 && cycle - m->events[i].cycle < RACE_CYCLES; i--)
-        if (m->events[i].outcome == CRS_OUTCOME_DROP_SLOT)
-            m->events[i].outcome = CRS_OUTCOME_EITHER;
+    for (int i = m->event_count - 1; i >= 0 && cycle - m->events[i].cycle < RACE_CYCLES; i--) {
+        if (m->events[i].outcome != CRS_OUTCOME_DROP_SLOT)
+            continue;
+        m->events[i].outcome = CRS_OUTCOME_EITHER;
+        if (freed >= 0 && m->slot_event[freed] < 0 && cycle - m->events[i].cycle < DECIDE_LAG)
+            take_late(m, i, freed);
+    }
     settle(m, cycle + 1);
 }
 

@@ -260,16 +260,17 @@ int crs_rice_k_next(uint32_t sum);
 
 /* 9/7 fixed point over five levels; coef[b] integer outputs, fine[b] the engine's
  * copy with CRS_FINE_FRACTION (details) or CRS_FINE_FRACTION_A5 fraction bits */
-#define CRS_FINE_FRACTION 6
-#define CRS_FINE_FRACTION_A5 7
+#define CRS_FINE_FRACTION 7
+#define CRS_FINE_FRACTION_A5 8
 #define CRS_ENERGY_FRACTION 7
 void crs_dwt97_forward(const int *x, int w, int *coef[CRS_BANDS], int32_t *fine[CRS_BANDS]);
 int crs_fine_fraction(int band);
 
-/* energy copy of a fine value, its fraction bits, and the left shift of the
- * band's sum to 2 * CRS_ENERGY_FRACTION fraction bits */
+/* energy square of a fine value, rounded to 2 * crs_energy_fraction(band)
+ * fraction bits, and the left shift of the band's sum to 2 * CRS_ENERGY_FRACTION
+ * fraction bits */
 int crs_energy_fraction(int band);
-int32_t crs_energy_copy(int band, int32_t fine);
+int64_t crs_energy_square(int band, int32_t fine);
 int crs_energy_shift(int band);
 
 /* table logarithm, Q8.8 (L(0) = 0) */

@@ -12,6 +12,23 @@ package crs_tb_mem_ids_pkg;
   int watch_address = 0;
   int watch_writes = 0;
 
+  // a memory's writes and one word's user reads and writes, seen at the wrapper's ports. The last
+  // traced write is kept as one value, because the simulator may reorder the statements of several
+  // wrappers' monitors within a cycle, and two separate fields could then name one wrapper with
+  // the address of another that wrote in the same cycle (the 9/7 sample array and a queue bank).
+  typedef struct packed {
+    int wrapper;
+    int address;
+  } trace_write_t;
+
+  int trace_memory = -1;
+  int trace_writes = 0;
+  trace_write_t trace_last = '{wrapper: -1, address: 0};
+  int target_wrapper = -1;
+  int target_address = 0;
+  int target_reads = 0;
+  int target_writes = 0;
+
   int command_flop = -1;
   int command_address = 0;
   int command_bit = 0;
@@ -62,6 +79,33 @@ package crs_tb_mem_ids_pkg;
     done = 1;
   endtask
 
+  // the one flop array below a wrapper, -1 when there is none or more than one
+  function automatic int flop_of_wrapper(int wrapper);
+    int found = -1;
+    int count = 0;
+    foreach (flop_path[f]) begin
+      if (starts_with(flop_path[f], {wrapper_path[wrapper], "."})) begin
+        found = f;
+        count++;
+      end
+    end
+    return count == 1 ? found : -1;
+  endfunction
+
+  // flip one stored bit of the flop array below a wrapper, between clock edges
+  task automatic flip_wrapper(int wrapper, int address, int bit_index, output bit done);
+    int f = flop_of_wrapper(wrapper);
+    done = 0;
+    if (f < 0 || address >= flop_depth[f] || bit_index >= flop_width[f]) return;
+    command_flop = f;
+    command_address = address;
+    command_bit = bit_index;
+    command_acks = 0;
+    command_epoch++;
+    wait (command_acks == 1);
+    done = 1;
+  endtask
+
   function automatic void list_memories();
     foreach (wrapper_id[w])
       $display("memory %0d: %s, flop array %0d", wrapper_id[w], wrapper_path[w], flop_of_memory(wrapper_id[w]));
@@ -75,17 +119,30 @@ module crs_tb_mem_id #(
 ) (
     input logic clk,
     input logic wr_valid,
-    input logic [ADDR_W-1:0] wr_addr
+    input logic [ADDR_W-1:0] wr_addr,
+    input logic rd_valid,
+    input logic [ADDR_W-1:0] rd_addr
 );
   import crs_tb_mem_ids_pkg::*;
 
-  always @(posedge clk) if (watch_memory == MEM_ID && wr_valid && int'(wr_addr) == watch_address) watch_writes++;
+  int index;
+
+  always @(posedge clk) begin
+    if (watch_memory == MEM_ID && wr_valid && int'(wr_addr) == watch_address) watch_writes++;
+    if (trace_memory == MEM_ID && wr_valid) begin
+      trace_writes++;
+      trace_last = '{wrapper: index, address: int'(wr_addr)};
+    end
+    if (target_wrapper == index && rd_valid && int'(rd_addr) == target_address) target_reads++;
+    if (target_wrapper == index && wr_valid && int'(wr_addr) == target_address) target_writes++;
+  end
 
   // %m may name a block inside this instance, so the path is cut at the instance name
   initial begin
     automatic string path = $sformatf("%m");
     automatic int cut = path.len();
     for (int i = 0; i + 9 <= path.len(); i++) if (path.substr(i, i + 8) == ".u_mem_id") cut = i;
+    index = wrapper_path.size();
     wrapper_path.push_back(path.substr(0, cut - 1));
     wrapper_id.push_back(MEM_ID);
   end
@@ -122,7 +179,9 @@ bind crs_ram_secded crs_tb_mem_id #(
 ) u_mem_id (
     .clk(clk),
     .wr_valid(wr_valid),
-    .wr_addr(wr_addr)
+    .wr_addr(wr_addr),
+    .rd_valid(rd_valid),
+    .rd_addr(rd_addr)
 );
 
 bind crs_ram_flop crs_tb_flop_access #(

@@ -588,6 +588,7 @@ module crs_tb_unit
     prod_read = 0;
     consumer_epoch++;
     records_at_reset = records_checked;
+    triggers_at_clear = 0;
     payload_errors_seen = 0;
     desc_errors_seen = 0;
     drop_desc_seen = 0;
@@ -818,6 +819,28 @@ module crs_tb_unit
   function automatic void command(bit bank0_clear, bit bank1_clear, bit counters_clear, bit errlog_pop);
     queue_write(REG_CMD, {28'h0, errlog_pop, counters_clear, bank1_clear, bank0_clear});
   endfunction
+
+  // model triggers before the last COUNTERS_CLEAR, which TRIGGERS no longer counts
+  int triggers_at_clear = 0;
+
+  // COUNTERS_CLEAR with no event in flight. Event numbers start again from 1 after it, so every earlier trigger
+  // must have its record checked, or a record could be matched to an earlier trigger of the same number.
+  task automatic clear_counters();
+    if (model != null) begin
+      int predicted = crs_model_expected_count(model);
+      for (int index = triggers_at_clear; index < predicted; index++)
+        check(recorded.exists(index), $sformatf("unit %0d: COUNTERS_CLEAR with model trigger %0d not yet recorded",
+                                                INSTANCE, index));
+      triggers_at_clear = predicted;
+    end
+    command(0, 0, 1, 0);
+    flush();
+    have_last = 0;
+    records_at_reset = records_checked;
+    payload_errors_seen = 0;
+    desc_errors_seen = 0;
+    drop_desc_seen = 0;
+  endtask
 
   function automatic void set_irq_enable(logic [31:0] mask);
     queue_write(REG_IRQ_ENABLE, mask);
@@ -1316,10 +1339,11 @@ module crs_tb_unit
     if (model != null) begin
       int predicted = crs_model_expected_count(model);
       int unaccounted = 0;
-      check(triggers == 32'(predicted),
-            $sformatf("unit %0d: TRIGGERS %0d, model triggers %0d", INSTANCE, triggers, predicted));
+      check(triggers == 32'(predicted - triggers_at_clear),
+            $sformatf("unit %0d: TRIGGERS %0d, model triggers %0d since COUNTERS_CLEAR", INSTANCE, triggers,
+                      predicted - triggers_at_clear));
       // every model trigger ends as a record or a counted drop
-      for (int index = 0; index < predicted; index++) begin
+      for (int index = triggers_at_clear; index < predicted; index++) begin
         longint desc[32];
         longint care[32];
         int outcome;

@@ -311,6 +311,133 @@ module tb_top;
     u0.read_check(REG_WINDOW + REG_ACTIVE, "active WINDOW");
   endtask
 
+  // An impact that is still ringing when triggering becomes allowed again after an apply, with the COMMIT
+  // write meeting the frame at a different word each time, so the record's trigger frame shows where the
+  // count of P frames started.
+  task automatic test_apply_ringing();
+    localparam int P = 128;
+    logic [31:0] time_low;
+    longint offset;
+    longint write_frame;
+    longint trigger_frame;
+    bring_up(256, P);
+    for (int i = 0; i < 8; i++) begin
+      u0.wait_frames(2000);
+      u0.read_ok(REG_TIME_LO, time_low);
+      offset = longint'(time_low) - longint'(u0.u_adc.frame);
+      while (u0.u_adc.channel != 2 * i) @(posedge clk);
+      write_frame = longint'(u0.u_adc.frame);
+      u0.queue_write(REG_COMMIT, 1);
+      u0.flush();
+      u0.u_adc.add_impact(longint'(write_frame) + P - 6, 6000.0, 7, 1, 20.0, 4.0);
+      wait_records(i + 1, 300000);
+
+      // the trigger must fall at the end of the hold-off, or the run shows nothing about its first frame
+      trigger_frame = longint'(u0.last_timestamp) - offset;
+      check(trigger_frame + 3 >= write_frame + P && trigger_frame <= write_frame + P + 3,
+            $sformatf("apply_ringing: trigger %0d frames after the COMMIT write, expected about %0d",
+                      trigger_frame - write_frame, P));
+    end
+    finish();
+    expect_counter(CNT_RECORDS, "RECORDS after one impact per apply", 8);
+  endtask
+
+  // A commit that waits for the boundary made by clearing TRIG_EN under an open candidate, with the CTRL
+  // write meeting the frame at a different word each time and an impact ringing at the P-th frame after
+  // the apply. The candidate is held open by channel 7 while every other gain is 0, and the commit gives
+  // every channel a gain again, so the record's first frames also show where the front end switched.
+  task automatic test_apply_trig_en();
+    localparam int P = 128;
+    logic [31:0] time_low;
+    int pending;
+    longint offset;
+    longint write_frame;
+    longint trigger_frame;
+    bring_up(256, P);
+    for (int i = 0; i < 8; i++) begin
+      u0.wait_frames(2000);
+      for (int c = 0; c < 16; c++) u0.set_gain(c, c == 7 ? 1024 : 0);
+      u0.set_coinc(2, 8000);
+      u0.commit_ok();
+      u0.wait_frames(P + 20);
+      u0.u_adc.add_impact(u0.u_adc.frame + 10, 4000.0, 7, 0, 8.0, 6.0);
+      u0.wait_frames(100);
+
+      for (int c = 0; c < 16; c++) u0.set_gain(c, 960 + 32 * i + 8 * c);
+      u0.set_coinc(2, 64);
+      u0.queue_write(REG_COMMIT, 1);
+      u0.flush();
+      u0.read_check(REG_COMMIT, "COMMIT under an open candidate");
+      check(crs_model_reg_read(u0.model, int'(REG_COMMIT), pending) == 1 && pending[0],
+            "apply_trig_en: the model applied the commit before TRIG_EN was cleared, so no boundary was awaited");
+      // the span of frames ahead of the COMMIT write ends before TRIG_EN is cleared
+      u0.wait_frames(4);
+
+      u0.read_ok(REG_TIME_LO, time_low);
+      offset = longint'(time_low) - longint'(u0.u_adc.frame);
+      while (u0.u_adc.channel != 2 * i) @(posedge clk);
+      write_frame = longint'(u0.u_adc.frame);
+      u0.set_ctrl(0, 1, 1);
+      u0.flush();
+      u0.u_adc.add_impact(longint'(write_frame) + P - 6, 6000.0, 7, 1, 20.0, 4.0);
+      u0.wait_frames(8);
+      u0.read_check(REG_COMMIT, "COMMIT after TRIG_EN was cleared");
+      u0.set_ctrl(1, 1, 1);
+      u0.flush();
+      wait_records(i + 1, 300000);
+
+      // the trigger must fall at the end of the hold-off, or the run shows nothing about its first frame
+      trigger_frame = longint'(u0.last_timestamp) - offset;
+      check(trigger_frame + 3 >= write_frame + P && trigger_frame <= write_frame + P + 3,
+            $sformatf("apply_trig_en: trigger %0d frames after the CTRL write, expected about %0d",
+                      trigger_frame - write_frame, P));
+    end
+    finish();
+    expect_counter(CNT_RECORDS, "RECORDS after one impact per apply", 8);
+  endtask
+
+  // A commit with no boundary to wait for that changes GAIN, HP_SHIFT, MS_SHIFT and MS_MIN while an impact
+  // rings through the apply, with the COMMIT write meeting the frame at a different word each time. The
+  // record triggered at the end of the hold-off starts in the frame before the first counted one, so its
+  // first frames ran under both settings and show the frame where the front end switched.
+  task automatic test_apply_gain();
+    localparam int P = 128;
+    logic [31:0] time_low;
+    longint offset;
+    longint write_frame;
+    longint trigger_frame;
+    bring_up(256, P);
+    for (int i = 0; i < 8; i++) begin
+      u0.wait_frames(2000);
+      u0.set_ctrl(0, 1, 1);
+      for (int c = 0; c < 16; c++) u0.set_gain(c, i % 2 == 0 ? 1536 - 32 * c : 1024);
+      if (i % 2 == 0) u0.set_filter(8, 11);
+      else u0.set_filter(10, 12);
+      u0.set_ms_min(i % 2 == 0 ? 320 : 256);
+      u0.flush();
+      u0.u_adc.add_impact(u0.u_adc.frame + 4, 2500.0, 4, 1, 30.0, 7.0);
+      u0.read_ok(REG_TIME_LO, time_low);
+      offset = longint'(time_low) - longint'(u0.u_adc.frame);
+      u0.wait_frames(8);
+      while (u0.u_adc.channel != (2 * i + 1) % 16) @(posedge clk);
+      write_frame = longint'(u0.u_adc.frame);
+      u0.queue_write(REG_COMMIT, 1);
+      u0.flush();
+      u0.u_adc.add_impact(longint'(write_frame) + P - 6, 6000.0, 11, 1, 20.0, 4.0);
+      u0.wait_frames(8);
+      u0.set_ctrl(1, 1, 1);
+      u0.flush();
+      wait_records(i + 1, 300000);
+
+      trigger_frame = longint'(u0.last_timestamp) - offset;
+      check(trigger_frame + 3 >= write_frame + P && trigger_frame <= write_frame + P + 3,
+            $sformatf("apply_gain: trigger %0d frames after the COMMIT write, expected about %0d",
+                      trigger_frame - write_frame, P));
+    end
+    finish();
+    expect_counter(CNT_RECORDS, "RECORDS after one impact per apply", 8);
+  endtask
+
   task automatic test_tag_errors();
     bring_up(512, 128, 64);
     u0.u_adc.errors_per_million = 300;
@@ -551,12 +678,17 @@ module tb_top;
     finish();
   endtask
 
+  // cycles with the payload FIFO above its high-water mark (the capture's pay_hwm input)
+  longint unsigned hwm_cycles = 0;
+  always @(posedge clk) if (rst_n && u0.u_dut.u_capture.pay_hwm) hwm_cycles++;
+
   // memory upsets through the bound flip tasks
 
   `include "tb_top_upsets.svh"
   `include "tb_top_frames.svh"
   `include "tb_top_energy.svh"
   `include "tb_top_staging.svh"
+  `include "tb_top_queue.svh"
 
   // test selection; each test runs in its own process to keep the generated code apart
 
@@ -582,6 +714,9 @@ module tb_top;
   `CRS_TEST(retrigger_full)
   `CRS_TEST(clip_all)
   `CRS_TEST(commit_traffic)
+  `CRS_TEST(apply_ringing)
+  `CRS_TEST(apply_trig_en)
+  `CRS_TEST(apply_gain)
   `CRS_TEST(tag_errors)
   `CRS_TEST(adc_gaps)
   `CRS_TEST(adc_stop)
@@ -596,11 +731,14 @@ module tb_top;
   `CRS_FRAME_TESTS
   `CRS_ENERGY_TESTS
   `CRS_STAGING_TESTS
+  `CRS_QUEUE_TESTS
 
   localparam string TESTS = {"smoke generated back_to_back window_extremes pretrigger_short init_sweep ",
-                             "retrigger_full clip_all commit_traffic tag_errors adc_gaps adc_stop desc_full ",
+                             "retrigger_full clip_all commit_traffic apply_ringing apply_trig_en apply_gain tag_errors adc_gaps ",
+                             "adc_stop desc_full ",
                              "pay_full axi_errors reset_traffic bank_rules time_load stream ", `CRS_UPSET_NAMES, " ",
-                             `CRS_FRAME_NAMES, " ", `CRS_ENERGY_NAMES, " ", `CRS_STAGING_NAMES};
+                             `CRS_FRAME_NAMES, " ", `CRS_ENERGY_NAMES, " ", `CRS_STAGING_NAMES, " ",
+                             `CRS_QUEUE_NAMES};
 
   function automatic bit known_test(string name);
     string padded = {" ", TESTS, " "};

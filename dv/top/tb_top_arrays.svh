@@ -36,6 +36,11 @@
         path_has(path, "u_pay_fifo");
   endfunction
 
+  // sweep bound of the specification, a macro's busy port adds at most 768 cycles
+  function automatic longint unsigned stated_sweep(int array, int interval);
+    return longint'(crs_tb_arrays_pkg::array_depth[array]) * interval + (crs_tb_arrays_pkg::array_macro[array] ? 768 : 0);
+  endfunction
+
   function automatic void list_arrays();
     foreach (crs_tb_arrays_pkg::array_path[a])
       $display("array %0d: %0dx%0d %s %s", a, crs_tb_arrays_pkg::array_depth[a], crs_tb_arrays_pkg::array_width[a],
@@ -93,7 +98,7 @@
 
   // the 9/7 queue banks share one memory ID and are logged as level * 128 + bank * 64 + word
   function automatic int logged_address(string path, int address);
-    string key = "u_dwt97.g_queue[";
+    string key = "u_dwt97.u_queues.g_queue[";
     for (int i = 0; i + key.len() + 11 <= path.len(); i++) begin
       if (path.substr(i, i + key.len() - 1) == key) begin
         int level = path.getc(i + key.len()) - "0";
@@ -322,15 +327,19 @@
   endtask
 
   // one flip in every word of every memory while back-to-back events stream under payload backpressure, SCRUB_INTERVAL
-  // at its reset value: every memory, scrubbed or swept by its own use, must lose its flips inside the sweep limit.
-  // +stall sets the percentage of stalled W beats, +ms_shift the MS_SHIFT of the run
+  // at its reset value: every memory, scrubbed or swept by its own use, must lose its flips inside the sweep limit
+  // and its own stated bound.
+  // +stall sets the percentage of stalled W beats, +ms_shift the MS_SHIFT of the run, +flip_delay the cycles by
+  // which the flips and the polling loop start later
   task automatic test_scrub_traffic();
     int arrays = crs_tb_arrays_pkg::array_path.size();
     longint unsigned start;
     longint unsigned swept_at[int];
+    longint unsigned last_flipped[int];
     longint unsigned worst = 0;
     longint unsigned next_impact;
     longint unsigned first_frame;
+    bit deadlines[longint unsigned];
     int worst_array = -1;
     int words = 0;
     int restored_macro = 0;
@@ -338,11 +347,15 @@
     int flips = 1;
     int ms_shift = 12;
     int stall = 75;
+    int late = 0;
     logic [31:0] value;
     logic [31:0] corrected_before;
     logic [31:0] corrected;
     localparam longint unsigned SWEEP_LIMIT = 2000000;
     localparam int SPACING = 540;
+    localparam longint unsigned SCAN_STEP = 2048;
+    // SCRUB_INTERVAL keeps its reset value, which top_scrub_sweep reads back
+    localparam int interval = 256;
 
     void'($value$plusargs("flips=%d", flips));
     void'($value$plusargs("ms_shift=%d", ms_shift));
@@ -355,6 +368,7 @@
     u_mem.aw_stall_percent = 2 * stall / 3;
     u_mem.w_stall_percent = stall;
     u_mem.b_latency_max = 12 + stall / 2;
+    hwm_cycles = 0;
 
     // traffic first, so the flips land in memories that are in use
     next_impact = u0.u_adc.frame + 200;
@@ -369,13 +383,24 @@
       u0.wait_cycles(256);
     end
     u0.read_ok(CNT_CE, corrected_before);
+    begin
+      int flip_delay = 0;
+      void'($value$plusargs("flip_delay=%d", flip_delay));
+      repeat (flip_delay) @(negedge clk);
+    end
 
     // +flips=0 runs the same traffic without the flips and checks only the records
     @(negedge clk);
     if (flips) crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FLIP_ALL, -1, 0, seed % 7);
     start = u0.cycle;
-    for (int a = 0; a < arrays; a++) words += crs_tb_arrays_pkg::array_depth[a];
+    for (int a = 0; a < arrays; a++) begin
+      words += crs_tb_arrays_pkg::array_depth[a];
+      last_flipped[a] = 0;
+    end
     $display("scrub_traffic: flipped one bit in each of %0d words of %0d memories at cycle %0d", words, arrays, start);
+
+    // a scan lands on the cycle of every distinct bound, so that a word cleared even one cycle late is seen
+    for (int a = 0; a < arrays; a++) deadlines[stated_sweep(a, interval)] = 1;
 
     while ((swept_at.size() < arrays || !flips) && u0.cycle < start + SWEEP_LIMIT + 200000) begin
       if (u0.u_adc.frame + 100 >= next_impact) begin
@@ -384,10 +409,21 @@
         next_impact += SPACING;
         impacts++;
       end
-      u0.wait_cycles(2048);
+      begin
+        longint unsigned step = SCAN_STEP;
+        longint unsigned now = u0.cycle - start;
+        longint unsigned deadline;
+        if (deadlines.first(deadline)) begin
+          while (deadline <= now && deadlines.next(deadline));
+          if (deadline > now && deadline - now < step) step = deadline - now;
+        end
+        u0.wait_cycles(int'(step));
+      end
       scan_arrays();
-      for (int a = 0; a < arrays; a++)
-        if (!swept_at.exists(a) && crs_tb_arrays_pkg::unswept[a] == 0) swept_at[a] = u0.cycle - start;
+      for (int a = 0; a < arrays; a++) begin
+        if (crs_tb_arrays_pkg::unswept[a] != 0) last_flipped[a] = u0.cycle - start;
+        else if (!swept_at.exists(a)) swept_at[a] = u0.cycle - start;
+      end
     end
     scan_arrays();
     for (int a = 0; a < arrays; a++)
@@ -395,10 +431,15 @@
 
     for (int a = 0; a < arrays && flips; a++) begin
       if (swept_at.exists(a)) begin
-        $display("scrub_traffic: %0d words swept in %0d cycles: %s", crs_tb_arrays_pkg::array_depth[a], swept_at[a],
-                 crs_tb_arrays_pkg::array_path[a]);
+        $display("scrub_traffic: %0d words swept in %0d cycles (bound %0d): %s", crs_tb_arrays_pkg::array_depth[a],
+                 swept_at[a], stated_sweep(a, interval), crs_tb_arrays_pkg::array_path[a]);
         check(swept_at[a] <= SWEEP_LIMIT, $sformatf("scrub_traffic: %s swept in %0d cycles, limit %0d",
                                                     crs_tb_arrays_pkg::array_path[a], swept_at[a], SWEEP_LIMIT));
+        // a scan falls on the bound itself, so a word still flipped there is late
+        if (last_flipped[a] >= stated_sweep(a, interval)) late++;
+        check(last_flipped[a] < stated_sweep(a, interval),
+              $sformatf("scrub_traffic: %s still held a flipped word %0d cycles after the flips, bound %0d at SCRUB_INTERVAL %0d",
+                        crs_tb_arrays_pkg::array_path[a], last_flipped[a], stated_sweep(a, interval), interval));
         if (swept_at[a] > worst) begin
           worst = swept_at[a];
           worst_array = a;
@@ -410,10 +451,14 @@
       end
     end
     if (flips)
-      $display("scrub_traffic: %0d impacts at %0d percent W stalls, slowest memory %0d cycles (limit %0d)%s", impacts,
-               stall, worst, SWEEP_LIMIT,
-               worst_array < 0 ? "" : {", ", crs_tb_arrays_pkg::array_path[worst_array]});
+      $display("scrub_traffic: %0d impacts at %0d percent W stalls, slowest memory %0d cycles (limit %0d)%s, %0d memories past their bound",
+               impacts, stall, worst, SWEEP_LIMIT,
+               worst_array < 0 ? "" : {", ", crs_tb_arrays_pkg::array_path[worst_array]}, late);
     else $display("scrub_traffic: %0d impacts at %0d percent W stalls, no flips", impacts, stall);
+    $display("scrub_traffic: %0d cycles with the payload FIFO above its high-water mark", hwm_cycles);
+    if (stall >= 50)
+      check(hwm_cycles > 0, $sformatf("scrub_traffic: the payload FIFO never passed its high-water mark at %0d percent W stalls",
+                                          stall));
 
     u_mem.aw_stall_percent = 20;
     u_mem.w_stall_percent = 20;

@@ -249,32 +249,79 @@
     check_errlog();
   endtask
 
-  // CE and UE grow by exactly the words flipped once and twice, and more errors than the emptied log holds raise
-  // ERRLOG_OVERFLOW
-  task automatic check_burst(string name, logic [31:0] corrected_before, logic [31:0] uncorrectable_before,
-                             int singles, int doubles);
+  // empty the log, then COUNTERS_CLEAR, so that CE, UE, OVERFLOW and the record count start from zero for the
+  // next burst
+  task automatic open_burst(string name);
+    logic [31:0] value;
+    pop_errlog();
+    u0.clear_counters();
+    u0.clear_irq((32'h1 << IRQ_ERRLOG_OVERFLOW) | (32'h1 << IRQ_CE) | (32'h1 << IRQ_UE));
+    u0.flush();
+    u0.read_ok(REG_ERRLOG_STATUS, value);
+    check(value == 0, $sformatf("error_burst %s: ERRLOG_STATUS %08h after popping and COUNTERS_CLEAR, expected 0",
+                                name, value));
+    u0.read_ok(CNT_CE, value);
+    check(value == 0, $sformatf("error_burst %s: CE %0d after COUNTERS_CLEAR", name, value));
+    u0.read_ok(CNT_UE, value);
+    check(value == 0, $sformatf("error_burst %s: UE %0d after COUNTERS_CLEAR", name, value));
+    errlog_entries.delete();
+    errlog_expected.delete();
+    errlog_overflow_seen = 0;
+  endtask
+
+  // CE and UE equal the words flipped once and twice; the log holds the first min(16, errors) of them, each matching
+  // a flip of this burst with its UE bit, and OVERFLOW is set exactly when there were more errors than places
+  task automatic check_burst(string name, int singles, int doubles);
     logic [31:0] corrected;
     logic [31:0] uncorrectable;
+    logic [31:0] status;
     logic [31:0] value;
+    int errors = singles + doubles;
+    int held = errors > 16 ? 16 : errors;
+    int logged_ce = 0;
+    int logged_ue = 0;
+    bit seen[int];
     u0.read_ok(CNT_CE, corrected);
     u0.read_ok(CNT_UE, uncorrectable);
-    $display("error_burst %s: %0d words flipped once and %0d twice, CE +%0d, UE +%0d", name, singles, doubles,
-             corrected - corrected_before, uncorrectable - uncorrectable_before);
-    check(corrected - corrected_before == singles,
-          $sformatf("error_burst %s: CE grew by %0d, expected %0d", name, corrected - corrected_before, singles));
-    check(uncorrectable - uncorrectable_before == doubles,
-          $sformatf("error_burst %s: UE grew by %0d, expected %0d", name, uncorrectable - uncorrectable_before,
-                    doubles));
-    if (singles + doubles > 16) begin
-      u0.read_ok(REG_ERRLOG_STATUS, value);
-      check(value[8] && value[4:0] == 16, $sformatf("error_burst %s: ERRLOG_STATUS %08h after %0d errors, expected 16 held and OVERFLOW",
-                                                    name, value, singles + doubles));
-    end
+    u0.read_ok(REG_ERRLOG_STATUS, status);
+    $display("error_burst %s: %0d words flipped once and %0d twice, CE %0d, UE %0d, ERRLOG_STATUS %08h", name,
+             singles, doubles, corrected, uncorrectable, status);
+    check(corrected == singles, $sformatf("error_burst %s: CE %0d, expected %0d", name, corrected, singles));
+    check(uncorrectable == doubles, $sformatf("error_burst %s: UE %0d, expected %0d", name, uncorrectable, doubles));
+    check(status[4:0] == held && status[8] == (errors > 16),
+          $sformatf("error_burst %s: ERRLOG_STATUS %08h after %0d errors, expected %0d held and OVERFLOW %0b", name,
+                    status, errors, held, errors > 16));
     u0.read_ok(REG_IRQ_STATUS, value);
-    check(value[IRQ_CE] && value[IRQ_UE] && (singles + doubles <= 16 || value[IRQ_ERRLOG_OVERFLOW]),
-          $sformatf("error_burst %s: IRQ_STATUS %08h, expected CE, UE%s", name, value,
-                    singles + doubles > 16 ? " and ERRLOG_OVERFLOW" : ""));
+    check(value[IRQ_CE] && value[IRQ_UE] && value[IRQ_ERRLOG_OVERFLOW] == (errors > 16),
+          $sformatf("error_burst %s: IRQ_STATUS %08h, expected CE, UE and ERRLOG_OVERFLOW %0b", name, value,
+                    errors > 16));
+
     pop_errlog();
+    check(errlog_entries.size() == held, $sformatf("error_burst %s: %0d entries popped, expected %0d", name,
+                                                   errlog_entries.size(), held));
+    foreach (errlog_entries[i]) begin
+      int match = -1;
+      foreach (errlog_expected[j])
+        if (errlog_expected[j].memory == errlog_entries[i].memory &&
+            errlog_expected[j].address == errlog_entries[i].address)
+          match = j;
+      check(match >= 0 && !seen.exists(match),
+            $sformatf("error_burst %s: entry memory %0d word %0d %s", name, errlog_entries[i].memory,
+                      errlog_entries[i].address, match < 0 ? "matches no flip" : "logged twice"));
+      if (match >= 0) begin
+        check(errlog_entries[i].uncorrectable == errlog_expected[match].uncorrectable,
+              $sformatf("error_burst %s: entry memory %0d word %0d has UE %0b, the word was flipped %0s", name,
+                        errlog_entries[i].memory, errlog_entries[i].address, errlog_entries[i].uncorrectable,
+                        errlog_expected[match].uncorrectable ? "twice" : "once"));
+        seen[match] = 1;
+      end
+      if (errlog_entries[i].uncorrectable) logged_ue++;
+      else logged_ce++;
+    end
+    if (errors <= 16)
+      check(logged_ce == singles && logged_ue == doubles,
+            $sformatf("error_burst %s: %0d corrected and %0d uncorrectable entries, expected %0d and %0d", name,
+                      logged_ce, logged_ue, singles, doubles));
     u0.clear_irq((32'h1 << IRQ_ERRLOG_OVERFLOW) | (32'h1 << IRQ_CE) | (32'h1 << IRQ_UE));
     u0.flush();
   endtask
@@ -282,13 +329,13 @@
   // many words of one ring window, one 5/3 context array and one tree bank flipped at once, single flips in some and
   // double in others, with the scrubber off so that every flipped word is read exactly once
   task automatic test_error_burst();
-    logic [31:0] corrected_before;
-    logic [31:0] uncorrectable_before;
     longint unsigned onset;
     int singles;
     int doubles;
     int context_array = -1;
     int channels[4] = '{2, 7, 10, 13};
+    // the only 16-word 5/3 array holds the level-1 contexts
+    int context_memory = 19;
 
     foreach (crs_tb_arrays_pkg::array_path[a])
       if (path_has(crs_tb_arrays_pkg::array_path[a], "u_dwt53") && crs_tb_arrays_pkg::array_depth[a] == 16 &&
@@ -301,12 +348,9 @@
     u0.observed_flags = 1 << FLAG_WINDOW_UE;
     u0.set_ctrl(1, 1, 0);
     u0.flush();
-    pop_errlog();
-    errlog_entries.delete();
 
     // ring window: 8 words of each of four channels, read once by the readout, every other one flipped twice
-    u0.read_ok(CNT_CE, corrected_before);
-    u0.read_ok(CNT_UE, uncorrectable_before);
+    open_burst("ring window");
     onset = u0.u_adc.frame + 300;
     impact_in(300);
     u0.wait_frames(300 + 250);
@@ -324,13 +368,12 @@
     end
     wait_records(1, 300000);
     u0.wait_cycles(2000);
-    check_burst("ring window", corrected_before, uncorrectable_before, singles, doubles);
+    check_burst("ring window", singles, doubles);
 
     // 5/3 level-1 contexts in the middle of a readout, flipped while an ADC gap holds the readout at the write
     // position, so that no context word is between its read and its rewrite; each is read at its channel's next slot
     if (context_array >= 0) begin
-      u0.read_ok(CNT_CE, corrected_before);
-      u0.read_ok(CNT_UE, uncorrectable_before);
+      open_burst("5/3 contexts");
       impact_in(300, 2500.0, 9, 2);
       u0.wait_frames(300 + 200);
       u0.u_adc.stop();
@@ -350,17 +393,16 @@
         end else begin
           singles++;
         end
-        expect_logged(-1, address, address % 2);
+        expect_logged(context_memory, address, address % 2);
       end
       u0.u_adc.start();
-      wait_records(2, 300000);
+      wait_records(1, 300000);
       u0.wait_cycles(2000);
-      check_burst("5/3 contexts", corrected_before, uncorrectable_before, singles, doubles);
+      check_burst("5/3 contexts", singles, doubles);
     end
 
     // tree bank: the root node of every tree of the active bank, walked once, then the bank is BAD
-    u0.read_ok(CNT_CE, corrected_before);
-    u0.read_ok(CNT_UE, uncorrectable_before);
+    open_burst("tree bank");
     singles = 0;
     doubles = 0;
     for (int t = 0; t < 64; t++) begin
@@ -376,9 +418,9 @@
       expect_logged(12 + node / 2048, node % 2048, t % 3 == 0);
     end
     impact_in(300, 3000.0, 5, 2);
-    wait_records(3, 300000);
+    wait_records(1, 300000);
     u0.wait_cycles(2000);
-    check_burst("tree bank", corrected_before, uncorrectable_before, singles, doubles);
+    check_burst("tree bank", singles, doubles);
     check_bank_bad(1, "after a walk over double-flipped root nodes");
 
     u0.set_ctrl(1, 1, 1);
@@ -418,8 +460,30 @@
     u0.u_adc.start();
   endtask
 
+  // bits of a channel's front-end word flipped while the ADC runs. The model is told just before the channel's
+  // word reaches the port, and the word is flipped 12 words later, because that word is then still in the 16-cycle
+  // input line and so is the first to read the flipped state, while the channel's previous word wrote its state 25
+  // cycles after the port at the latest, before its trigger decision.
+  task automatic flip_front_end_running(int array, int channel, int bits);
+    int width = crs_tb_arrays_pkg::array_width[array];
+    int first = $urandom_range(width - 1);
+    longint unsigned sent;
+    do @(negedge clk); while (!(u0.s_adc_valid && int'(u0.s_adc_channel) == channel));
+    sent = u0.u_adc.words_sent;
+    u0.note_fe_upset(channel, bits);
+    repeat (12) @(negedge clk);
+    check(u0.u_adc.words_sent == sent + 12,
+          $sformatf("fe_upset: %0d ADC words in the 12 cycles before the flip, a gap moved the channel's word",
+                    u0.u_adc.words_sent - sent));
+    crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FLIP, array, channel, first);
+    if (bits == 2)
+      crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FLIP, array, channel, (first + 1 + $urandom_range(width - 2)) % width);
+    $display("fe_upset: %0d bits of channel %0d flipped in %s at frame %0d with the ADC running", bits, channel,
+             crs_tb_arrays_pkg::array_path[array], u0.u_adc.frame);
+  endtask
+
   // records flagged FE_UE: the model decides which, this only shows that both kinds were seen
-  task automatic count_fe_ue_records();
+  task automatic count_fe_ue_records(int least);
     int flagged = 0;
     int clean = 0;
     for (int position = 0; position < int'(u0.desc_prod_seen); position++) begin
@@ -428,18 +492,28 @@
       else clean++;
     end
     $display("fe_upset: %0d records flagged FE_UE, %0d not", flagged, clean);
-    check(flagged >= 3 && clean >= 1, $sformatf("fe_upset: %0d records flagged FE_UE and %0d not, expected at least 3 and 1",
-                                                flagged, clean));
+    check(flagged >= least && clean >= 1,
+          $sformatf("fe_upset: %0d records flagged FE_UE and %0d not, expected at least %0d and 1", flagged, clean,
+                    least));
   endtask
 
   // double flips in a channel's filter state and mean square restart the channel; windows over the error and its
-  // 2^(HP_SHIFT+3) frames of settling are FE_UE and unclassified, later ones are not, and single flips change nothing
+  // 2^(HP_SHIFT+3) frames of settling are FE_UE and unclassified, later ones are not, and single flips change nothing.
+  // Every flip is logged with memory 16 (filter) or 17 (mean square) at its channel.
+  // +traffic flips with the ADC running and events triggering, each double flip inside an open window, and there
+  // +singles=0 leaves out the single flips, and +first_impact sets the frame of the first impact after the commit
   task automatic test_fe_upset();
     int filter = front_end_array(1);
     int mean_square = front_end_array(0);
-    logic [31:0] uncorrectable_before;
-    logic [31:0] corrected_before;
+    int traffic = 0;
+    int singles = 1;
+    int first_impact = 300;
+    int filter_channel;
+    int square_channel;
     logic [31:0] value;
+    void'($value$plusargs("traffic=%d", traffic));
+    if (traffic) void'($value$plusargs("singles=%d", singles));
+    if (traffic) void'($value$plusargs("first_impact=%d", first_impact));
     check(filter >= 0 && mean_square >= 0 && filter != mean_square,
           "fe_upset: the front end's filter and mean-square arrays are not both in the registry");
     if (filter < 0 || mean_square < 0) return;
@@ -449,38 +523,88 @@
     u0.set_filter(4, 12);
     u0.set_holdoff(140);
     u0.commit_ok();
-    u0.read_ok(CNT_CE, corrected_before);
-    u0.read_ok(CNT_UE, uncorrectable_before);
+    pop_errlog();
+    u0.clear_counters();
+    u0.read_ok(REG_ERRLOG_STATUS, value);
+    check(value == 0, $sformatf("fe_upset: ERRLOG_STATUS %08h before the flips, expected 0", value));
+    errlog_entries.delete();
+    errlog_expected.delete();
+    errlog_overflow_seen = 0;
 
-    // single flips: corrected, records unchanged
-    flip_front_end(filter, 3, 1);
-    flip_front_end(mean_square, 11, 1);
-    u0.wait_frames(40);
+    if (!traffic) begin
+      filter_channel = 5;
+      square_channel = 9;
 
-    // a window over the error, one that starts inside the settling time and one after it
-    impact_in(200, 3000.0, 4, 2);
-    u0.wait_frames(260);
-    flip_front_end(filter, 5, 2);
-    u0.wait_frames(190);
-    impact_in(0, 2500.0, 10, 1);
-    u0.wait_frames(900);
-    impact_in(0, 2800.0, 7, 2);
-    u0.wait_frames(700);
+      // single flips: corrected, records unchanged
+      flip_front_end(filter, 3, 1);
+      flip_front_end(mean_square, 11, 1);
+      u0.wait_frames(40);
 
-    // the mean square of a channel in a quiet stretch, then a window right after it
-    flip_front_end(mean_square, 9, 2);
-    u0.wait_frames(30);
-    impact_in(0, 3200.0, 9, 1);
-    u0.wait_frames(1200);
+      // a window over the error, one that starts inside the settling time and one after it
+      impact_in(200, 3000.0, 4, 2);
+      u0.wait_frames(260);
+      flip_front_end(filter, filter_channel, 2);
+      u0.wait_frames(190);
+      impact_in(0, 2500.0, 10, 1);
+      u0.wait_frames(900);
+      impact_in(0, 2800.0, 7, 2);
+      u0.wait_frames(700);
+
+      // the mean square of a channel in a quiet stretch, then a window right after it
+      flip_front_end(mean_square, square_channel, 2);
+      u0.wait_frames(30);
+      impact_in(0, 3200.0, 9, 1);
+      u0.wait_frames(1200);
+    end else begin
+      filter_channel = $urandom_range(15);
+      square_channel = (filter_channel + 1 + $urandom_range(14)) % 16;
+
+      // single flips between events, the first impact by default well after the P frames of hold-off that follow
+      // the commit
+      impact_in(first_impact, 2600.0, $urandom_range(15), 2);
+      u0.wait_frames(first_impact - 40);
+      if (singles) begin
+        flip_front_end_running(filter, 3, 1);
+        flip_front_end_running(mean_square, 11, 1);
+      end
+      u0.wait_frames(700);
+
+      // the filter state inside an open window, with windows starting inside and after the settling time
+      impact_in(50, 3000.0, $urandom_range(15), 2);
+      u0.wait_frames(50 + 20 + $urandom_range(200));
+      flip_front_end_running(filter, filter_channel, 2);
+      u0.wait_frames(40 + $urandom_range(60));
+      impact_in(0, 2500.0, $urandom_range(15), 1);
+      u0.wait_frames(900);
+      impact_in(0, 2800.0, $urandom_range(15), 2);
+      u0.wait_frames(700);
+
+      // the mean square inside an open window, then one more window after the settling time
+      impact_in(50, 3200.0, $urandom_range(15), 1);
+      u0.wait_frames(50 + 20 + $urandom_range(200));
+      flip_front_end_running(mean_square, square_channel, 2);
+      u0.wait_frames(900);
+      impact_in(0, 2700.0, $urandom_range(15), 2);
+      u0.wait_frames(1200);
+    end
+    if (singles) begin
+      expect_logged(16, 3, 0);
+      expect_logged(17, 11, 0);
+    end
+    expect_logged(16, filter_channel, 1);
+    expect_logged(17, square_channel, 1);
     finish();
     check_flagged_records();
     u0.read_ok(CNT_UE, value);
-    check(value - uncorrectable_before == 2, $sformatf("fe_upset: UE grew by %0d after two double flips, expected 2",
-                                                       value - uncorrectable_before));
+    check(value == 2, $sformatf("fe_upset: UE %0d after two double flips, expected 2", value));
     u0.read_ok(CNT_CE, value);
-    check(value - corrected_before == 2, $sformatf("fe_upset: CE grew by %0d after two single flips, expected 2",
-                                                   value - corrected_before));
-    count_fe_ue_records();
+    check(value == 2 * singles, $sformatf("fe_upset: CE %0d after %0d single flips, expected %0d", value, 2 * singles,
+                                          2 * singles));
+    count_fe_ue_records(traffic ? 2 : 3);
+    check_errlog();
+    check(errlog_entries.size() == 2 + 2 * singles && !errlog_overflow_seen,
+          $sformatf("fe_upset: %0d entries popped with OVERFLOW %0b, expected the %0d flipped words and no OVERFLOW",
+                    errlog_entries.size(), errlog_overflow_seen, 2 + 2 * singles));
   endtask
 
   `include "tb_top_arrays.svh"

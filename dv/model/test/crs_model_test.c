@@ -299,7 +299,7 @@ static void test_dwt97_against_float(void)
     double worst[CRS_BANDS] = {0};
     double worst_fine = 0.0;
     int largest = 0;
-    int32_t largest_copy = 0;
+    int32_t largest_fine = 0;
     uint64_t largest_sum = 0;
 
     for (int w = CRS_W_MIN; w <= CRS_W_MAX; w += 32) {
@@ -320,9 +320,8 @@ static void test_dwt97_against_float(void)
             for (int b = 0; b < CRS_BANDS; b++) {
                 uint64_t sum = 0;
                 for (int i = 0; i < crs_band_length(w, b); i++) {
-                    int32_t copy = crs_energy_copy(b, fine[b][i]);
-                    largest_copy = abs(copy) > largest_copy ? abs(copy) : largest_copy;
-                    sum += (uint64_t)((int64_t)copy * copy);
+                    largest_fine = abs(fine[b][i]) > largest_fine ? abs(fine[b][i]) : largest_fine;
+                    sum += (uint64_t)crs_energy_square(b, fine[b][i]);
                 }
                 largest_sum = sum > largest_sum ? sum : largest_sum;
             }
@@ -353,9 +352,9 @@ static void test_dwt97_against_float(void)
         expect(worst[b] <= 2.0, "9/7 band %d error %.3f LSB", b, worst[b]);
     expect(worst_fine <= 2.0, "9/7 fine copy error %.3f LSB", worst_fine);
     expect(largest < 32768, "9/7 coefficient %d outside 16 bits", largest);
-    expect(largest_copy < 1364000, "energy copy %d past its bound", (int)largest_copy);
+    expect(largest_fine < 2760000, "fine value %d past its bound", (int)largest_fine);
     expect(largest_sum < ((uint64_t)1 << 48), "band energy of one channel past 48 bits");
-    printf("  energy copies: largest %d, largest band sum of one channel 2^%.2f\n", (int)largest_copy,
+    printf("  fine values: largest %d, largest band sum of one channel 2^%.2f\n", (int)largest_fine,
            log2((double)largest_sum));
     printf("  9/7 worst error D1..A5: %.3f %.3f %.3f %.3f %.3f %.3f LSB, largest %d\n", worst[0], worst[1], worst[2],
            worst[3], worst[4], worst[5], largest);

@@ -147,9 +147,24 @@ module tb_dual;
   int seed = 1;
   int events = 8;
   real rate = 600.0;
+  int window = 1024;
+  int pretrigger = 256;
+  int holdoff = 1024;
+  int pages = 64;
+  int desc_log2 = 8;
+  int poll = 200;
   string test_name = "sustained";
   longint unsigned last_onset[2] = '{0, 0};
   int injected[2] = '{0, 0};
+
+  // drop interrupts, and the DROP_DESC count already told to the model
+  int drop_edges[2] = '{0, 0};
+  int desc_releases[2] = '{0, 0};
+  logic [31:0] drop_desc_known[2] = '{0, 0};
+  int unsigned edge_ids[2][$];
+  int edge_reserved[2][$];
+  bit irq_before[2] = '{0, 0};
+  bit tracking = 0;
 
   // Poisson onsets at the requested rate, 4,000,000 frames per second
   function automatic longint unsigned next_gap();
@@ -161,7 +176,8 @@ module tb_dual;
     begin \
       unit.reset_block(8); \
       unit.start_consumer(); \
-      unit.set_rings(32'h1000_0000 + 32'h0100_0000 * (lane), 4, 32'h2000_0000 + 32'h0100_0000 * (lane), 8); \
+      unit.set_rings(32'h1000_0000 + 32'h0100_0000 * (lane), desc_log2, 32'h2000_0000 + 32'h0100_0000 * (lane), \
+                     pages); \
       unit.flush(); \
       unit.u_adc.start(); \
       unit.wait_init_done(); \
@@ -169,14 +185,16 @@ module tb_dual;
       unit.load_bank(1, 64, 5, 16'hD000 + 16'(lane)); \
       unit.flush(); \
       unit.check_bank(1, 4); \
-      unit.set_window(1024, 256); \
-      unit.set_holdoff(1024); \
+      unit.set_window(window, pretrigger); \
+      unit.set_holdoff(holdoff); \
       unit.set_coinc(2, 64); \
       unit.set_classify(1, 80); \
-      unit.set_irq_enable(32'h3FFF); \
+      unit.set_irq_enable(32'h1 << IRQ_DROP); \
+      unit.clear_irq(32'h3FFF); \
       unit.set_ctrl(1, 1, 1); \
       unit.commit_ok(); \
       unit.read_check(REG_INSTANCE, "INSTANCE"); \
+      unit.consumer_poll = poll; \
     end
 
   `define DUAL_TRAFFIC(unit, lane) \
@@ -190,19 +208,106 @@ module tb_dual;
       end \
       while (unit.u_adc.frame < last_onset[lane] + 3000) unit.wait_cycles(4096); \
       unit.wait_frames(64); \
-      unit.drain(600000); \
+      unit.drain(600000 + poll); \
       unit.check_counters(); \
       unit.watchdog_armed = 0; \
     end
 
-  task automatic report(int lane, logic [31:0] triggers, logic [31:0] retriggers, logic [31:0] records,
-                        logic [31:0] drops);
-    $display("instance %0d: impacts injected %0d, triggers %0d, retriggers %0d, records %0d, drops %0d", lane + 1,
-             injected[lane], triggers, retriggers, records, drops);
+  // Only DROP is enabled, so irq rises one cycle after a drop that found IRQ_STATUS clear. The edge holds
+  // the model feed at that cycle until CNT_DROP_DESC tells a slot drop from a descriptor drop, because a
+  // DROP_DESC frees its slot there and the model must see the release in cycle order.
+  // The dropped event is not always the oldest one without a record, because the event ahead of it may still
+  // hold a reserved descriptor. Such a reservation shows as a free descriptor at the edge.
+  `define DUAL_DROP_EDGE(unit, lane) \
+    always @(negedge clk) begin \
+      if (tracking && unit.rst_n && unit.irq && !irq_before[lane]) begin \
+        edge_ids[lane].push_back(unit.feed_push(unit.FEED_RELEASE, unit.cycle - 1, -1, 0, 0, 0, 0)); \
+        edge_reserved[lane].push_back((1 << desc_log2) - int'(16'(unit.desc_prod_seen - unit.desc_cons_view))); \
+        drop_edges[lane]++; \
+      end \
+      irq_before[lane] = unit.irq; \
+    end
+
+  `define DUAL_DROP_RESOLVE(unit, lane) \
+    forever begin \
+      int unsigned id; \
+      logic [31:0] value; \
+      logic [1:0] response; \
+      int index; \
+      int fresh; \
+      int reserved; \
+      while (edge_ids[lane].size() == 0) @(posedge clk); \
+      id = edge_ids[lane].pop_front(); \
+      reserved = edge_reserved[lane].pop_front(); \
+      index = -1; \
+      unit.reg_write_strobe(REG_IRQ_STATUS, 32'h1 << IRQ_DROP, 4'hF, response); \
+      unit.read_ok(CNT_DROP_DESC, value); \
+      fresh = int'(value - drop_desc_known[lane]); \
+      drop_desc_known[lane] = value; \
+      if (fresh > 1) \
+        check_fail($sformatf("unit %0d: %0d DROP_DESC behind one drop interrupt, so their release cycles are unknown", \
+                             lane + 1, fresh)); \
+      if (fresh > 0) begin \
+        longint desc[32]; \
+        longint care[32]; \
+        int outcome; \
+        int skip; \
+        skip = reserved; \
+        for (int k = 0; k < crs_model_expected_count(unit.model) && index < 0; k++) begin \
+          void'(crs_model_get_expected(unit.model, k, desc, care, outcome)); \
+          if (outcome != CRS_OUTCOME_DROP_SLOT && !unit.released.exists(k)) begin \
+            if (skip == 0) index = k; \
+            else skip--; \
+          end \
+        end \
+        check(index >= 0 && reserved >= 0 && reserved <= 1, \
+              $sformatf("unit %0d: DROP_DESC with %0d descriptors reserved, no trigger in the model to release", \
+                        lane + 1, reserved)); \
+        if (index >= 0) unit.released[index] = 1; \
+        desc_releases[lane]++; \
+      end \
+      foreach (unit.feed[i]) begin \
+        if (unit.feed[i].id == id) begin \
+          unit.feed[i].a = index; \
+          unit.feed[i].ready = 1; \
+        end \
+      end \
+    end
+
+  `DUAL_DROP_EDGE(u1, 0)
+  `DUAL_DROP_EDGE(u2, 1)
+
+  initial begin
+    wait (tracking);
+    fork
+      `DUAL_DROP_RESOLVE(u1, 0)
+      `DUAL_DROP_RESOLVE(u2, 1)
+    join_none
+  end
+
+  `define DUAL_COUNTS(unit, lane) \
+    begin \
+      unit.read_ok(CNT_TRIGGERS, counts[lane][0]); \
+      unit.read_ok(CNT_RETRIGGERS, counts[lane][1]); \
+      unit.read_ok(CNT_RECORDS, counts[lane][2]); \
+      unit.read_ok(CNT_DROPS, counts[lane][3]); \
+      unit.read_ok(CNT_DROP_SLOT, counts[lane][4]); \
+      unit.read_ok(CNT_DROP_DESC, counts[lane][5]); \
+      unit.read_ok(CNT_DROP_DESC_ERR, counts[lane][6]); \
+      unit.read_ok(CNT_TRUNCATED, counts[lane][7]); \
+    end
+
+  task automatic report(int lane, logic [31:0] counts[8]);
+    $write("instance %0d: impacts injected %0d, triggers %0d, retriggers %0d, records %0d, drops %0d ", lane + 1,
+           injected[lane], counts[0], counts[1], counts[2], counts[3]);
+    $display("(DROP_SLOT %0d, DROP_DESC %0d, DROP_DESC_ERR %0d), truncated %0d", counts[4], counts[5], counts[6],
+             counts[7]);
+    $display("instance %0d: drop interrupts %0d, DROP_DESC releases told to the model %0d", lane + 1,
+             drop_edges[lane], desc_releases[lane]);
   endtask
 
   task automatic test_sustained();
-    logic [31:0] counts[2][4];
+    logic [31:0] counts[2][8];
     u_mem.aw_stall_percent = 30;
     u_mem.w_stall_percent = 30;
     u_mem.b_latency_max = 40;
@@ -210,19 +315,19 @@ module tb_dual;
       `DUAL_BRING_UP(u1, 0)
       `DUAL_BRING_UP(u2, 1)
     join
+    tracking = 1;
     fork
       `DUAL_TRAFFIC(u1, 0)
       `DUAL_TRAFFIC(u2, 1)
     join
-    u1.read_ok(CNT_TRIGGERS, counts[0][0]);
-    u1.read_ok(CNT_RETRIGGERS, counts[0][1]);
-    u1.read_ok(CNT_RECORDS, counts[0][2]);
-    u1.read_ok(CNT_DROPS, counts[0][3]);
-    u2.read_ok(CNT_TRIGGERS, counts[1][0]);
-    u2.read_ok(CNT_RETRIGGERS, counts[1][1]);
-    u2.read_ok(CNT_RECORDS, counts[1][2]);
-    u2.read_ok(CNT_DROPS, counts[1][3]);
-    for (int lane = 0; lane < 2; lane++) report(lane, counts[lane][0], counts[lane][1], counts[lane][2], counts[lane][3]);
+    `DUAL_COUNTS(u1, 0)
+    `DUAL_COUNTS(u2, 1)
+    for (int lane = 0; lane < 2; lane++) begin
+      report(lane, counts[lane]);
+      check(edge_ids[lane].size() == 0 && counts[lane][5] == 32'(desc_releases[lane]),
+            $sformatf("unit %0d: DROP_DESC %0d, releases told to the model %0d, %0d drop interrupts unresolved",
+                      lane + 1, counts[lane][5], desc_releases[lane], edge_ids[lane].size()));
+    end
     check(counts[0][0] + counts[1][0] > 0, "no trigger in either instance");
   endtask
 
@@ -232,11 +337,22 @@ module tb_dual;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("events=%d", events));
     void'($value$plusargs("rate=%f", rate));
+    void'($value$plusargs("w=%d", window));
+    void'($value$plusargs("p=%d", pretrigger));
+    void'($value$plusargs("holdoff=%d", holdoff));
+    void'($value$plusargs("pages=%d", pages));
+    void'($value$plusargs("desc_log2=%d", desc_log2));
+    void'($value$plusargs("poll=%d", poll));
     void'($value$plusargs("watchdog=%d", u1.watchdog_limit));
+    // a slow consumer publishes no progress between its polls
+    if (u1.watchdog_limit < 400000 + longint'(poll)) u1.watchdog_limit = 400000 + longint'(poll);
     u2.watchdog_limit = u1.watchdog_limit;
     u1.watchdog_armed = 1;
     u2.watchdog_armed = 1;
-    $display("tb_dual: test %s, seed %0d, %0d events per instance at %0.1f per second", test_name, seed, events, rate);
+    $display("tb_dual: test %s, seed %0d, %0d events per instance at %0.1f per second, W %0d, P %0d, hold-off %0d",
+             test_name, seed, events, rate, window, pretrigger, holdoff);
+    $display("tb_dual: %0d descriptors, payload ring of %0d pages, consumer polls every %0d cycles",
+             1 << desc_log2, pages, poll);
     if (test_name == "sustained") test_sustained();
     else check_fail($sformatf("unknown test %s", test_name));
     u1.summary(test_name);

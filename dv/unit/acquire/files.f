@@ -9,12 +9,18 @@ rtl/crs_err_count.v
 rtl/crs_sync2.v
 rtl/crs_timebase.v
 rtl/crs_front_end.v
+rtl/crs_tmr_copy.v
+rtl/crs_tmr_word.v
 rtl/crs_trigger_hit.v
+rtl/crs_trigger_history.v
+rtl/crs_trigger_holdoff.v
+rtl/crs_trigger_slot.v
 rtl/crs_trigger.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
 dv/checkers/crs_ram_secded_checker.sv
 dv/checkers/crs_front_end_checker.sv
+dv/checkers/crs_tmr_word_checker.sv
 dv/checkers/crs_trigger_checker.sv
 -f dv/model/files.f
 dv/unit/acquire/tb_acquire.sv

@@ -90,6 +90,7 @@ module tb_acquire;
   wire  [           47:0] time_now;
   wire                    time_late;
   wire  [   CHANNELS-1:0] freeze_mask;
+  wire                    settings_hold;
   wire                    boundary;
   wire                    trig_valid;
   wire                    trig_slot;
@@ -108,6 +109,7 @@ module tb_acquire;
   wire  [            2:0] trig_err_ce_count;
   wire  [            2:0] trig_err_ue_count;
   wire                    trig_err_lost;
+  wire                    trig_tmr_fix;
 
   crs_timebase u_timebase (
       .clk(clk),
@@ -132,6 +134,7 @@ module tb_acquire;
       .cfg_gain(cfg_gain),
       .cfg_watchdog(cfg_watchdog),
       .freeze_mask(freeze_mask),
+      .settings_hold(settings_hold),
       .scrub_en(1'b0),
       .scrub_tick(1'b0),
       .fe_valid(fe_valid),
@@ -183,6 +186,7 @@ module tb_acquire;
       .cfg_hp_shift(cfg_hp_shift),
       .cfg_ms_min(cfg_ms_min),
       .cfg_apply(cfg_apply),
+      .cfg_commit(1'b0),
       .bank_id(32'd0),
       .bank_trees(14'd0),
       .bank_classes({4'd2, 4'd2}),
@@ -197,6 +201,7 @@ module tb_acquire;
       .scrub_tick(1'b0),
       .freeze_mask(freeze_mask),
       .boundary(boundary),
+      .settings_hold(settings_hold),
       .trig_valid(trig_valid),
       .trig_slot(trig_slot),
       .slot_info(slot_info),
@@ -210,6 +215,7 @@ module tb_acquire;
       .cnt_drop_slot(cnt_drop_slot),
       .cnt_retrigger(cnt_retrigger),
       .cnt_cand_expired(cnt_cand_expired),
+      .tmr_fix(trig_tmr_fix),
       .err_valid(trig_err_valid),
       .err_ue(trig_err_ue),
       .err_mem(trig_err_mem),

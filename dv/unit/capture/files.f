@@ -7,6 +7,7 @@ rtl/crs_scrub.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
 rtl/crs_capture.v
+rtl/crs_capture_readout.v
 rtl/crs_capture_errq.v
 rtl/crs_capture_poison.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v

@@ -539,8 +539,8 @@ module tb_capture;
              sent_age,
              sent_queued_age,
              u_dut.cur_seq_reg,
-             u_dut.fseq_reg,
-             u_dut.queue_count_reg,
+             u_dut.u_readout.fseq_reg,
+             u_dut.u_readout.queue_count_reg,
              slot_ws[rd_slot_m],
              rd_k,
              rd_slot_m,
@@ -577,6 +577,15 @@ module tb_capture;
           flag_due.delete(longint'(f) * 16 + rd_c);
           flags_seen++;
         end
+        if (fix_due.exists(longint'(f) * 16 + rd_c)) begin
+          expect_equal($sformatf("rd_ue of a corrected buffer sample, frame %0d channel %0d", f, rd_c),
+                       rd_ue, 0);
+          expect_equal($sformatf("corrected buffer sample, frame %0d channel %0d", f, rd_c),
+                       rd_sample, hist[f%HIST][rd_c]);
+          fix_due.delete(longint'(f) * 16 + rd_c);
+          fixes_seen++;
+        end
+        if (reg_fixed.exists(key) && reg_fixed[key] == f[31:2]) fixed_reads++;
         if (flip_count.exists(
                 key
             ) && !flip_retired.exists(
@@ -658,17 +667,31 @@ module tb_capture;
         int group;
         group = int'(err_mem - `CRS_MEM_STG_RING_WRITE);
         checks++;
-        if (!err_ue || stage_report_addr[group].size() == 0)
+        if (stage_report_addr[group].size() == 0)
           fail($sformatf("staging report memory %0d address %0d ue %0d with none pending", err_mem,
                          err_addr, err_ue));
         else begin
-          int want;
-          bit any_channel;
-          want = stage_report_addr[group].pop_front();
-          any_channel = stage_report_any_channel[group].pop_front();
-          if (any_channel ? (int'(err_addr) & ~1024) != want : int'(err_addr) != want)
-            fail($sformatf("staging report memory %0d address %0d, expected %0d%s", err_mem,
-                           err_addr, want, any_channel ? " or the macro's other channel" : ""));
+          // reports of one group leave in the order of their checks, which may differ from the
+          // order of the flips, so the first pending report that fits is taken
+          int found;
+          found = -1;
+          foreach (stage_report_addr[group][i]) begin
+            int want;
+            want = stage_report_addr[group][i];
+            if (found < 0 && stage_report_ue[group][i] == err_ue &&
+                (stage_report_any_channel[group][i] ? (int'(err_addr) & ~1024) == want : int'(err_addr) == want))
+              found = i;
+          end
+          if (found < 0)
+            fail($sformatf("staging report memory %0d address %0d ue %0d, expected address %0d ue %0d%s",
+                           err_mem, err_addr, err_ue, stage_report_addr[group][0],
+                           stage_report_ue[group][0],
+                           stage_report_any_channel[group][0] ? " or the macro's other channel" : ""));
+          else begin
+            stage_report_addr[group].delete(found);
+            stage_report_any_channel[group].delete(found);
+            stage_report_ue[group].delete(found);
+          end
         end
       end else if (err_valid) begin
         int macro;
@@ -713,8 +736,8 @@ module tb_capture;
   end
 
   // the unit's counts give every word its macros found, at most seven a cycle and the rest in
-  // later cycles, and no report is lost in this testbench; a staging flip adds one UE, which may
-  // come with a ring count or after it
+  // later cycles, and no report is lost in this testbench; a staging flip adds one CE or one UE,
+  // which may come with a ring count or after it
   int count_rest_ce = 0;
   int count_rest_ue = 0;
   int count_due_ce = 0;
@@ -731,20 +754,24 @@ module tb_capture;
       int found_ce;
       int found_ue;
       checks++;
-      if (int'(err_ce_count) != count_due_ce || int'(err_ue_count) < count_due_ue ||
-          int'(err_ue_count) > count_due_ue + stage_pending || err_lost)
+      if (int'(err_ce_count) < count_due_ce || int'(err_ce_count) > count_due_ce + stage_pending_ce ||
+          int'(err_ue_count) < count_due_ue || int'(err_ue_count) > count_due_ue + stage_pending_ue ||
+          err_lost)
         fail($sformatf(
-             "unit counts ce %0d ue %0d lost %0d, expected ce %0d ue %0d plus up to %0d staging, lost 0",
+             "unit counts ce %0d ue %0d lost %0d, expected ce %0d plus up to %0d staging, ue %0d plus up to %0d staging, lost 0",
              err_ce_count,
              err_ue_count,
              err_lost,
              count_due_ce,
+             stage_pending_ce,
              count_due_ue,
-             stage_pending
+             stage_pending_ue
              ));
       else begin
-        stage_pending -= int'(err_ue_count) - count_due_ue;
-        stage_counted += int'(err_ue_count) - count_due_ue;
+        stage_pending_ce -= int'(err_ce_count) - count_due_ce;
+        stage_counted_ce += int'(err_ce_count) - count_due_ce;
+        stage_pending_ue -= int'(err_ue_count) - count_due_ue;
+        stage_counted_ue += int'(err_ue_count) - count_due_ue;
       end
       words_counted += int'(err_ce_count) + int'(err_ue_count);
       found_ce = 0;
@@ -807,18 +834,32 @@ module tb_capture;
   endtask
 
   // Staging register flips, each made while its sample is live so that the design description
-  // gives exactly one UE count and one report for it: a ring write with a failing sample logs
-  // 48 at 1024 * channel + group, a failing sample leaving the readout buffer logs 49 at
-  // 4 * channel + lane. A poisoned word keeps its macro's entry for a ring's 4,096 frames, and a
+  // gives exactly one count and one report for it: a ring write with a sample in error logs 48 at
+  // 1024 * channel + group, a sample in error leaving the readout buffer logs 49 at
+  // 4 * channel + lane. One flipped bit of a sample's code is corrected and counted in CE, two
+  // are counted in UE. A poisoned word keeps its macro's entry for a ring's 4,096 frames, and a
   // second one in that macro flags every ring on purpose, so poisoning flips of one macro are
   // spaced further apart.
-  int stage_pending = 0;
-  int stage_counted = 0;
-  int stage_kind_flips[4];
+  localparam int CODE_W = 20;
+  int stage_pending_ce = 0;
+  int stage_pending_ue = 0;
+  int stage_counted_ce = 0;
+  int stage_counted_ue = 0;
+  int stage_due_ce = 0;
+  int stage_due_ue = 0;
+  int stage_kind_flips[4][2];
+  int two_lane_words_ce = 0;
+  int two_lane_words_ue = 0;
   int stage_report_addr[2][$];
   bit stage_report_any_channel[2][$];
+  bit stage_report_ue[2][$];
   bit flag_due[longint];
+  bit fix_due[longint];
   int flags_seen = 0;
+  int fixes_seen = 0;
+  // ring words written from a corrected register sample, by key and group sequence number
+  bit [29:0] reg_fixed[int];
+  int fixed_reads = 0;
   bit [31:0] poison_seq[8];
   bit poisoned[8];
   bit [15:0] missing_once = 0;
@@ -828,50 +869,110 @@ module tb_capture;
     return !poisoned[macro] || int'(cur_seq - poison_seq[macro]) > 4400;
   endfunction
 
-  function automatic void expect_stage_report(int memory, int address, bit any_channel);
+  function automatic void expect_stage_report(int memory, int address, bit any_channel, bit ue);
     stage_report_addr[memory-`CRS_MEM_STG_RING_WRITE].push_back(address);
     stage_report_any_channel[memory-`CRS_MEM_STG_RING_WRITE].push_back(any_channel);
-    stage_pending++;
+    stage_report_ue[memory-`CRS_MEM_STG_RING_WRITE].push_back(ue);
+    if (ue) begin
+      stage_pending_ue++;
+      stage_due_ue++;
+    end else begin
+      stage_pending_ce++;
+      stage_due_ce++;
+    end
   endfunction
 
+  // bit b of a sample's code: data bits 0 to 13 in the data register, check bits above
+  task automatic flip_code_bit(int group, int entry, int b);
+    int position;
+    position = (b < 14) ? entry * 14 + b : entry * 6 + b - 14;
+    case (group)
+      0:
+      if (b < 14) u_dut.pack_reg[position] = ~u_dut.pack_reg[position];
+      else u_dut.pack_check_reg[position] = ~u_dut.pack_check_reg[position];
+      1:
+      if (b < 14) u_dut.u_readout.buf_data_reg[position] = ~u_dut.u_readout.buf_data_reg[position];
+      else u_dut.u_readout.buf_check_reg[position] = ~u_dut.u_readout.buf_check_reg[position];
+      2:
+      if (b < 14) u_dut.last_reg[position] = ~u_dut.last_reg[position];
+      else u_dut.last_check_reg[position] = ~u_dut.last_check_reg[position];
+      default:
+      if (b < 14) u_dut.stage_word_reg[position] = ~u_dut.stage_word_reg[position];
+      else u_dut.stage_check_reg[position] = ~u_dut.stage_check_reg[position];
+    endcase
+  endtask
+
+  // one bit, or two different bits, of one sample's code
+  task automatic flip_sample(int group, int entry, bit two);
+    int first_bit;
+    first_bit = $urandom_range(CODE_W - 1);
+    flip_code_bit(group, entry, first_bit);
+    if (two) flip_code_bit(group, entry, (first_bit + 1 + $urandom_range(CODE_W - 2)) % CODE_W);
+  endtask
+
   // the staged word is loaded at the close and written in the next cycle
-  task automatic flip_stage_word(int macro);
+  task automatic flip_stage_word(int macro, bit two);
     int waited = 0;
-    int position = macro * 56 + $urandom_range(55);
     while (!u_dut.stage_valid_reg[macro] && waited < 400) begin
       @(negedge clk);
       waited++;
     end
     if (!u_dut.stage_valid_reg[macro]) begin
       fail($sformatf("macro %0d never staged a word", macro));
-      stage_pending--;
+      if (two) stage_pending_ue--;
+      else stage_pending_ce--;
       return;
     end
-    u_dut.stage_word_reg[position] = ~u_dut.stage_word_reg[position];
+    flip_sample(3, macro * 4 + $urandom_range(3), two);
   endtask
+
+  // a ring word written from a register sample is flagged when it was poisoned, and must read
+  // back exactly when it was corrected
+  function automatic void mark_word(int c, bit [31:0] seq, bit ue);
+    if (ue) reg_suspect[word_key(c, seq)] = seq[31:2];
+    else reg_fixed[word_key(c, seq)] = seq[31:2];
+  endfunction
+
+  // two flips that reach one ring write would count once, so a word takes one flip per group
+  function automatic bit word_marked(int c, bit [31:0] seq);
+    int key = word_key(c, seq);
+    return (reg_suspect.exists(key) && reg_suspect[key] == seq[31:2]) ||
+           (reg_fixed.exists(key) && reg_fixed[key] == seq[31:2]);
+  endfunction
 
   task automatic register_flip();
     int kind;
     int c;
     int lane;
-    int position;
+    bit two;
+    bit ue;
     bit [31:0] next_seq;
     bit [31:0] f_now;
     if (flip_mode != 3 || $urandom_range(99) >= 5 || !model_cap_ready) return;
     // packer, buffer, last sample, buffer, staging word, buffer, ...
     kind = (stage_next % 2 == 1) ? 1 : (stage_next / 2) % 3 == 0 ? 0 : (stage_next / 2) % 3 == 1 ? 2 : 3;
     next_seq = cur_seq + 1;
+    two = $urandom_range(1);
+    ue = two;
     case (kind)
       0: begin
-        // a lane of the open group that is already in the packer
+        // a lane of the open group that is already in the packer, sometimes with a second lane of
+        // the same word, which still counts once for the word
         if (cur_seq[1:0] == 2'd0 || cur_seq[1:0] == 2'd3) return;
         c = $urandom_range(15);
-        if (!macro_free(c / 2)) return;
+        if (!macro_free(c / 2) || word_marked(c, cur_seq)) return;
         lane = $urandom_range(int'(cur_seq[1:0]) - 1);
-        position = c * 56 + lane * 14 + $urandom_range(13);
-        u_dut.pack_reg[position] = ~u_dut.pack_reg[position];
-        expect_stage_report(`CRS_MEM_STG_RING_WRITE, 1024 * c + int'(cur_seq[11:2]), 0);
-        reg_suspect[word_key(c, cur_seq)] = cur_seq[31:2];
+        flip_sample(0, 4 * c + lane, two);
+        if (cur_seq[1:0] == 2'd2) begin
+          bit other_two;
+          other_two = $urandom_range(3) == 0;
+          flip_sample(0, 4 * c + 1 - lane, other_two);
+          ue = two | other_two;
+          if (ue) two_lane_words_ue++;
+          else two_lane_words_ce++;
+        end
+        expect_stage_report(`CRS_MEM_STG_RING_WRITE, 1024 * c + int'(cur_seq[11:2]), 0, ue);
+        mark_word(c, cur_seq, ue);
       end
       1: begin
         // lane 3 of a buffered word whose group the window reads to the end
@@ -880,46 +981,68 @@ module tb_capture;
         if (f_now[1:0] > 2'd1 || int'((f_now | 3) - slot_ws[rd_slot_m]) > slot_w[rd_slot_m] - 1)
           return;
         c = $urandom_range(15);
-        if (!u_dut.buf_valid_reg[c]) return;
-        position = c * 56 + 3 * 14 + $urandom_range(13);
-        u_dut.buf_data_reg[position] = ~u_dut.buf_data_reg[position];
-        expect_stage_report(`CRS_MEM_STG_READOUT, 4 * c + 3, 0);
-        flag_due[longint'(f_now | 3) * 16 + c] = 1;
-        reg_suspect[word_key(c, f_now)] = f_now[31:2];
+        if (!u_dut.u_readout.buf_valid_reg[c]) return;
+        flip_sample(1, 4 * c + 3, two);
+        expect_stage_report(`CRS_MEM_STG_READOUT, 4 * c + 3, 0, ue);
+        if (ue) begin
+          flag_due[longint'(f_now | 3) * 16 + c] = 1;
+          reg_suspect[word_key(c, f_now)] = f_now[31:2];
+        end else fix_due[longint'(f_now | 3) * 16 + c] = 1;
       end
       2: begin
         // the last sample, then the channel misses the next frame and is filled from it
         if (next_seq[1:0] == 2'd3) return;
         c = $urandom_range(14);
-        if (!macro_free(c / 2)) return;
-        position = c * 14 + $urandom_range(13);
-        u_dut.last_reg[position] = ~u_dut.last_reg[position];
+        if (!macro_free(c / 2) || word_marked(c, next_seq)) return;
+        flip_sample(2, c, two);
         missing_once[c] = 1'b1;
-        expect_stage_report(`CRS_MEM_STG_RING_WRITE, 1024 * c + int'(next_seq[11:2]), 0);
-        reg_suspect[word_key(c, next_seq)] = next_seq[31:2];
+        expect_stage_report(`CRS_MEM_STG_RING_WRITE, 1024 * c + int'(next_seq[11:2]), 0, ue);
+        mark_word(c, next_seq, ue);
       end
       default: begin
         // both channels of a macro miss the group's last frame, so one word is staged
         if (next_seq[1:0] != 2'd3) return;
         c = 2 * $urandom_range(7);
-        if (!macro_free(c / 2)) return;
+        if (!macro_free(c / 2) || word_marked(c, next_seq) || word_marked(c + 1, next_seq)) return;
         missing_once[c] = 1'b1;
         missing_once[c+1] = 1'b1;
-        expect_stage_report(`CRS_MEM_STG_RING_WRITE, 1024 * c + int'(next_seq[11:2]), 1);
-        reg_suspect[word_key(c, next_seq)] = next_seq[31:2];
-        reg_suspect[word_key(c + 1, next_seq)] = next_seq[31:2];
+        expect_stage_report(`CRS_MEM_STG_RING_WRITE, 1024 * c + int'(next_seq[11:2]), 1, ue);
+        // either channel may be the staged one
+        mark_word(c, next_seq, ue);
+        mark_word(c + 1, next_seq, ue);
         fork
-          flip_stage_word(c / 2);
+          flip_stage_word(c / 2, two);
         join_none
       end
     endcase
-    if (kind != 1) begin
+    if (kind != 1 && ue) begin
       poisoned[c/2] = 1;
       poison_seq[c/2] = cur_seq;
     end
-    stage_kind_flips[kind]++;
+    stage_kind_flips[kind][ue]++;
     stage_next++;
     reg_flips++;
+  endtask
+
+  // One flipped bit in the sample of a padded frame, which the readout sends again in every later
+  // frame of the window. It is written back corrected, so it counts once and every copy is exact.
+  int pad_flips = 0;
+  int pad_flip_event = -1;
+
+  task automatic pad_flip();
+    bit [31:0] f_now;
+    int c;
+    int lane;
+    if (!rd_open || !slot_padded[rd_slot_m] || pad_flip_event == events) return;
+    f_now = slot_ws[rd_slot_m] + rd_k;
+    if (!seq_less(slot_pad_seq[rd_slot_m] + 1, f_now) || rd_k + 2 >= slot_w[rd_slot_m]) return;
+    c = $urandom_range(15);
+    if (!u_dut.u_readout.buf_valid_reg[c]) return;
+    lane = int'(slot_pad_seq[rd_slot_m][1:0]);
+    flip_sample(1, 4 * c + lane, 0);
+    expect_stage_report(`CRS_MEM_STG_READOUT, 4 * c + lane, 0, 0);
+    pad_flip_event = events;
+    pad_flips++;
   endtask
 
   // double upsets in written words outside any window, found by the scrubber again and again
@@ -1018,6 +1141,7 @@ module tb_capture;
     waited = 0;
     while ((queue.size() > 0 || rd_open) && waited < 400000) begin
       idle_cycle();
+      pad_flip();
       waited++;
     end
     checks++;
@@ -1128,23 +1252,35 @@ module tb_capture;
     drain_queue();
     flip_mode = 0;
     checks++;
-    if (reg_flips == 0 || reg_flagged == 0)
-      fail($sformatf("register upsets: %0d flips, %0d flagged samples", reg_flips, reg_flagged));
+    if (reg_flips == 0 || reg_flagged == 0 || fixed_reads == 0 || fixes_seen == 0 ||
+        two_lane_words_ce == 0 || two_lane_words_ue == 0 || pad_flips == 0)
+      fail($sformatf(
+           "register upsets: %0d flips, %0d flagged samples, %0d corrected samples read, %0d and %0d words with two lanes in error (ce, ue), %0d padded samples flipped",
+           reg_flips, reg_flagged, fixed_reads + fixes_seen, two_lane_words_ce, two_lane_words_ue,
+           pad_flips));
     repeat (50) idle_cycle();
     checks++;
-    if (stage_pending != 0 || stage_report_addr[0].size() != 0 || stage_report_addr[1].size() != 0 ||
-        flag_due.size() != 0 || stage_counted != reg_flips)
+    if (stage_pending_ce != 0 || stage_pending_ue != 0 || stage_report_addr[0].size() != 0 ||
+        stage_report_addr[1].size() != 0 || flag_due.size() != 0 || fix_due.size() != 0 ||
+        stage_counted_ce != stage_due_ce || stage_counted_ue != stage_due_ue)
       fail($sformatf(
-           "staging flips %0d: %0d counted, %0d not counted, %0d and %0d reports missing, %0d flipped samples not flagged",
-           reg_flips, stage_counted, stage_pending, stage_report_addr[0].size(),
-           stage_report_addr[1].size(), flag_due.size()));
+           "staging flips %0d: ce %0d of %0d counted, ue %0d of %0d counted, %0d and %0d reports missing, %0d flipped samples not flagged, %0d corrected samples not read",
+           reg_flips, stage_counted_ce, stage_due_ce, stage_counted_ue, stage_due_ue,
+           stage_report_addr[0].size(), stage_report_addr[1].size(), flag_due.size(),
+           fix_due.size()));
     for (int k = 0; k < 4; k++) begin
-      checks++;
-      if (stage_kind_flips[k] == 0) fail($sformatf("no staging flip of kind %0d", k));
+      for (int u = 0; u < 2; u++) begin
+        checks++;
+        if (stage_kind_flips[k][u] == 0)
+          fail($sformatf("no staging flip of kind %0d with %s", k, u ? "ue" : "ce"));
+      end
     end
-    $display("staging flips: packer %0d, buffer %0d, last sample %0d, staging word %0d, counted %0d, flagged buffer samples %0d",
-             stage_kind_flips[0], stage_kind_flips[1], stage_kind_flips[2], stage_kind_flips[3],
-             stage_counted, flags_seen);
+    $display("staging flips (ce/ue): packer %0d/%0d, buffer %0d/%0d, last sample %0d/%0d, staging word %0d/%0d, two-lane words %0d/%0d, padded samples %0d, counted ce %0d ue %0d, corrected samples read %0d, flagged buffer samples %0d",
+             stage_kind_flips[0][0], stage_kind_flips[0][1], stage_kind_flips[1][0],
+             stage_kind_flips[1][1], stage_kind_flips[2][0], stage_kind_flips[2][1],
+             stage_kind_flips[3][0], stage_kind_flips[3][1], two_lane_words_ce, two_lane_words_ue,
+             pad_flips, stage_counted_ce,
+             stage_counted_ue, fixed_reads + fixes_seen, flags_seen);
 
     // a storm of uncorrectable words with a scrub read every cycle
     phase = "storm";

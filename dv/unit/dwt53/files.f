@@ -6,9 +6,13 @@ rtl/crs_ram_sp.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
+rtl/crs_tmr_copy.v
+rtl/crs_tmr_word.v
 rtl/crs_dwt_sched.v
 rtl/crs_dwt53_errq.v
 rtl/crs_dwt53_outq.v
+rtl/crs_dwt53_levels.v
+rtl/crs_dwt53_lift.v
 rtl/crs_dwt53.v
 rtl/crs_rice_pack.v
 rtl/crs_rice.v

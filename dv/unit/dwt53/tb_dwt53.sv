@@ -85,6 +85,7 @@ module tb_dwt53;
   logic [11:0] slot_w;
   logic slot_ue;
   logic sched_idle;
+  logic sched_fix;
 
   logic init_busy;
   logic coef_valid;
@@ -124,7 +125,8 @@ module tb_dwt53;
       .slot_last(slot_last),
       .slot_w(slot_w),
       .slot_ue(slot_ue),
-      .sched_idle(sched_idle)
+      .sched_idle(sched_idle),
+      .tmr_fix(sched_fix)
   );
 
   crs_dwt53 u_dwt53 (
@@ -224,6 +226,10 @@ module tb_dwt53;
   int expected_count[2];
   int expected_w[2];
   bit expected_ue[2];
+  // outputs bit-exact with the reference, coefficients and payload, so no upset of the event may
+  // change them
+  bit exact_coef[2] = '{1'b1, 1'b1};
+  bit exact[2] = '{1'b1, 1'b1};
   string event_name[2];
   int check_buffer = 0;
   int check_index = 0;
@@ -232,8 +238,8 @@ module tb_dwt53;
   int hwm_burst = 0;
   int hwm_percent = 0;
 
-  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips, 3 random register flips,
-  // 4 one register flip per event in the middle of its window
+  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips, 3 random register upsets of one or
+  // two bits, 4 one register upset per event in the middle of its window
   int upset_mode = 0;
   int upsets = 0;
   int ce_reports = 0;
@@ -399,6 +405,14 @@ module tb_dwt53;
     expected_w[buffer] = w;
     expected_ue[buffer] = inject_ue;
     stage_kind[buffer] = -1;
+    stage_double[buffer] = 1'b0;
+    if (upset_mode == 4) begin
+      stage_kind[buffer] = stage_target % 5;
+      stage_double[buffer] = (stage_target / 5) % 2 == 1;
+      stage_target++;
+    end
+    exact[buffer] = upset_mode < 2 || (upset_mode == 4 && !stage_double[buffer]);
+    exact_coef[buffer] = exact[buffer] || (upset_mode == 4 && stage_kind[buffer] >= 3);
     dense[buffer] = (gap_percent == 0 && hwm_pct == 0);
     event_name[buffer] = $sformatf(
         "event %0d w=%0d pattern=%s gaps=%0d%% hwm=%0d%%",
@@ -517,7 +531,7 @@ module tb_dwt53;
               )) || coef_first != (check_index == 0) ||
                   coef_last != (check_index == expected_count[check_buffer] - 1)) begin
             event_mismatches++;
-            if (upset_mode < 2) begin
+            if (exact_coef[check_buffer]) begin
               $error(
                   "%s coefficient %0d: expected channel %0d band %0d value %0d first %0d last %0d, seen %0d %0d %0d %0d %0d",
                   event_name[check_buffer], check_index, exp_channel, exp_band, exp_value,
@@ -526,7 +540,7 @@ module tb_dwt53;
               errors++;
             end
           end
-          if (!expected_ue[check_buffer] && coef_ue && upset_mode < 2) begin
+          if (!expected_ue[check_buffer] && coef_ue && exact_coef[check_buffer]) begin
             $error("%s coefficient %0d: coef_ue without an error", event_name[check_buffer],
                    check_index);
             errors++;
@@ -538,8 +552,9 @@ module tb_dwt53;
                      event_name[check_buffer]);
               errors++;
             end
-            if (stage_kind[check_buffer] >= 0 && stage_kind[check_buffer] <= 2 && !coef_ue) begin
-              $error("%s: a 5/3 written flag was flipped but the last coefficient has no coef_ue",
+            if (stage_kind[check_buffer] >= 0 && stage_kind[check_buffer] <= 2 &&
+                stage_double[check_buffer] && !coef_ue) begin
+              $error("%s: two bits of a 5/3 flag group were flipped but the last coefficient has no coef_ue",
                      event_name[check_buffer]);
               errors++;
             end
@@ -557,7 +572,7 @@ module tb_dwt53;
             end
             inverse_errors = ref53_inverse_errors(check_buffer);
             checks++;
-            if (inverse_errors != 0 && upset_mode < 2) begin
+            if (inverse_errors != 0 && exact_coef[check_buffer]) begin
               $error("%s: inverse 5/3 of the output differs from the window in %0d samples",
                      event_name[check_buffer], inverse_errors);
               errors++;
@@ -621,21 +636,21 @@ module tb_dwt53;
         if (pay_index >= payload_words[pay_buffer] || expected != longint'(pay_data) ||
             pay_last != (pay_index == payload_words[pay_buffer] - 1)) begin
           pay_mismatches++;
-          if (upset_mode < 2) begin
+          if (exact[pay_buffer]) begin
             $error("%s payload word %0d of %0d: expected %h, seen %h last %0d",
                    event_name[pay_buffer], pay_index, payload_words[pay_buffer], expected,
                    pay_data, pay_last);
             errors++;
           end
         end
-        if (!expected_ue[pay_buffer] && pay_ue && upset_mode < 2) begin
+        if (!expected_ue[pay_buffer] && pay_ue && exact[pay_buffer]) begin
           $error("%s payload word %0d: pay_ue without an error", event_name[pay_buffer], pay_index);
           errors++;
         end
         if (pay_last) begin
           decode_errors = rice_decode_errors(pay_buffer);
           checks += 2;
-          if (decode_errors != 0 && upset_mode < 2) begin
+          if (decode_errors != 0 && exact[pay_buffer]) begin
             $error("%s: decoding the payload gave %0d wrong coefficients", event_name[pay_buffer],
                    decode_errors);
             errors++;
@@ -645,8 +660,8 @@ module tb_dwt53;
                    event_name[pay_buffer]);
             errors++;
           end
-          if (stage_kind[pay_buffer] >= 0 && !pay_ue) begin
-            $error("%s: staging flip %0d but the last payload word has no pay_ue",
+          if (stage_kind[pay_buffer] >= 0 && stage_double[pay_buffer] && !pay_ue) begin
+            $error("%s: staging upset %0d of two bits but the last payload word has no pay_ue",
                    event_name[pay_buffer], stage_kind[pay_buffer]);
             errors++;
           end
@@ -655,7 +670,7 @@ module tb_dwt53;
           ref53_payload_value(pay_buffer, i, rice_decoded(pay_buffer, i));
           rebuild_errors = ref53_payload_inverse_errors(pay_buffer);
           checks++;
-          if (rebuild_errors != 0 && upset_mode < 2) begin
+          if (rebuild_errors != 0 && exact[pay_buffer]) begin
             $error("%s: the window rebuilt from the payload differs in %0d samples",
                    event_name[pay_buffer], rebuild_errors);
             errors++;
@@ -681,14 +696,18 @@ module tb_dwt53;
     if (rst_n && rice_err_valid && upset_mode >= 3) stage_report(1, rice_err_mem, rice_err_addr, rice_err_ue);
   end
 
-  // a word flipped once is not flipped again until it has been rewritten, so single-bit
-  // upsets never add up to a double
+  // a word flipped once is not flipped again until it has been rewritten or written back, so
+  // single-bit upsets never add up to a double
   bit [31:0] flipped[4] = '{default: '0};
   always @(posedge clk) begin
     if (u_dwt53.u_level1.ram_wr_en) flipped[0][{1'b0, u_dwt53.u_level1.ram_wr_addr}] <= 1'b0;
     if (u_dwt53.u_level24.ram_wr_en) flipped[1][u_dwt53.u_level24.ram_wr_addr] <= 1'b0;
     if (u_dwt53.u_level35.ram_wr_en) flipped[2][u_dwt53.u_level35.ram_wr_addr] <= 1'b0;
     if (u_dwt53.u_outq.u_ram.ram_wr_en) flipped[3][u_dwt53.u_outq.u_ram.ram_wr_addr] <= 1'b0;
+    if (u_dwt53.u_level1.wb_write) flipped[0][{1'b0, u_dwt53.u_level1.wb_addr}] <= 1'b0;
+    if (u_dwt53.u_level24.wb_write) flipped[1][u_dwt53.u_level24.wb_addr] <= 1'b0;
+    if (u_dwt53.u_level35.wb_write) flipped[2][u_dwt53.u_level35.wb_addr] <= 1'b0;
+    if (u_dwt53.u_outq.u_ram.wb_write) flipped[3][u_dwt53.u_outq.u_ram.wb_addr] <= 1'b0;
   end
 
   // bit flips in the context and output arrays while events run
@@ -701,20 +720,27 @@ module tb_dwt53;
     endcase
   endtask
 
-  // Staging parity failures. The design description counts a failing flag group once per
-  // event and a packer upset once, and logs it with the group's identifier and address:
-  // 5/3 flags by group (0 and 1 level 1, 2 to 5 levels 2 and 4, 6 to 9 levels 3 and 5),
-  // coder flags by group of eight, the packer at address 0.
+  // Staging upsets. The design description corrects one flipped bit of a flag group or of the
+  // packer entry and counts it once in CE, and counts two flipped bits once in UE, the 5/3 and
+  // coder flags once per event. Each is logged with the group's identifier, the address of its
+  // flag group (5/3: 0 and 1 level 1, 2 to 5 levels 2 and 4, 6 to 9 levels 3 and 5, coder:
+  // group of eight, packer: 0) and the UE bit of the case.
   int dwt_ue_total = 0;
   int rice_ue_total = 0;
   int ce_total = 0;
   int lost_total = 0;
   int stage_reports[2];
+  int stage_ce_reports = 0;
+  int stage_ue_reports = 0;
   int expected_dwt_ue = 0;
   int expected_rice_ue = 0;
+  int expected_ce = 0;
   int expected_mem[2][$];
   int expected_addr[2][$];
+  bit expected_err_ue[2][$];
   int stage_flips = 0;
+  int single_flips = 0;
+  int double_flips = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -728,10 +754,12 @@ module tb_dwt53;
   function automatic void stage_report(int unit, logic [5:0] memory, logic [15:0] address,
                                        logic ue);
     stage_reports[unit]++;
+    if (ue) stage_ue_reports++;
+    else stage_ce_reports++;
     checks++;
-    if (!ue || (unit == 0 && memory != `CRS_MEM_STG_DWT53) ||
+    if ((unit == 0 && memory != `CRS_MEM_STG_DWT53) ||
         (unit == 1 && memory != `CRS_MEM_STG_RICE_FLAGS && memory != `CRS_MEM_STG_RICE_PACK)) begin
-      $error("unit %0d: report memory %0d address %0d ue %0d is not a staging failure", unit,
+      $error("unit %0d: report memory %0d address %0d ue %0d is not a staging group", unit,
              memory, address, ue);
       errors++;
     end else if (upset_mode == 4) begin
@@ -740,75 +768,149 @@ module tb_dwt53;
                address);
         errors++;
       end else begin
-        if (int'(memory) != expected_mem[unit][0] || int'(address) != expected_addr[unit][0]) begin
-          $error("unit %0d: staging report memory %0d address %0d, expected %0d address %0d", unit,
-                 memory, address, expected_mem[unit][0], expected_addr[unit][0]);
+        if (int'(memory) != expected_mem[unit][0] || int'(address) != expected_addr[unit][0] ||
+            ue != expected_err_ue[unit][0]) begin
+          $error("unit %0d: staging report memory %0d address %0d ue %0d, expected %0d address %0d ue %0d",
+                 unit, memory, address, ue, expected_mem[unit][0], expected_addr[unit][0],
+                 expected_err_ue[unit][0]);
           errors++;
         end
         void'(expected_mem[unit].pop_front());
         void'(expected_addr[unit].pop_front());
+        void'(expected_err_ue[unit].pop_front());
       end
     end
   endfunction
 
-  // one flipped bit in a written flag of either unit or in the bits the packer holds
-  task automatic flip_register(int target = -1);
-    int index;
-    if (target < 0) target = rand_range(0, 4);
+  // one bit of a code word: flags (or held bits) first, then check bits
+  task automatic flip_code(int target, int group, int position);
     case (target)
-      0: begin
-        index = rand_range(0, 15);
-        u_dwt53.written1_reg[index] = ~u_dwt53.written1_reg[index];
+      0:
+      if (position < 8) u_dwt53.written1_reg[group*8+position] ^= 1'b1;
+      else u_dwt53.written1_check_reg[group*5+position-8] ^= 1'b1;
+      1:
+      if (position < 8) u_dwt53.written24_reg[group*8+position] ^= 1'b1;
+      else u_dwt53.written24_check_reg[group*5+position-8] ^= 1'b1;
+      2:
+      if (position < 8) u_dwt53.written35_reg[group*8+position] ^= 1'b1;
+      else u_dwt53.written35_check_reg[group*5+position-8] ^= 1'b1;
+      3:
+      if (position < 8) u_rice.written_reg[group*8+position] ^= 1'b1;
+      else u_rice.written_check_reg[group*5+position-8] ^= 1'b1;
+      default:
+      if (position < 64) u_rice.u_pack.buffer_reg[position] ^= 1'b1;
+      else if (position < 70) u_rice.u_pack.fill_reg[position-64] ^= 1'b1;
+      else u_rice.u_pack.held_check_reg[position-70] ^= 1'b1;
+    endcase
+  endtask
+
+  // one or two flipped bits in one flag group of either unit or in the bits the packer holds
+  // a given flag, when there is one, is the first bit flipped
+  task automatic flip_register(int target = -1, int two_bits = -1, int flag = -1);
+    int group;
+    int size;
+    int first;
+    int second;
+    if (target < 0) target = rand_range(0, 4);
+    if (two_bits < 0) two_bits = rand_range(0, 1);
+    case (target)
+      0: group = rand_range(0, 1);
+      1, 2: group = rand_range(0, 3);
+      3: group = rand_range(0, 15);
+      default: group = 0;
+    endcase
+    size  = (target == 4) ? 78 : 13;
+    first = rand_range(0, size - 1);
+    if (flag >= 0 && target <= 3) begin
+      group = flag / 8;
+      first = flag % 8;
+    end
+    second = (first + rand_range(1, size - 1)) % size;
+    flip_code(target, group, first);
+    if (two_bits != 0) flip_code(target, group, second);
+    case (target)
+      0, 1, 2: begin
         expected_mem[0].push_back(`CRS_MEM_STG_DWT53);
-        expected_addr[0].push_back(index / 8);
-        expected_dwt_ue++;
-      end
-      1: begin
-        index = rand_range(0, 31);
-        u_dwt53.written24_reg[index] = ~u_dwt53.written24_reg[index];
-        expected_mem[0].push_back(`CRS_MEM_STG_DWT53);
-        expected_addr[0].push_back(2 + index / 8);
-        expected_dwt_ue++;
-      end
-      2: begin
-        index = rand_range(0, 31);
-        u_dwt53.written35_reg[index] = ~u_dwt53.written35_reg[index];
-        expected_mem[0].push_back(`CRS_MEM_STG_DWT53);
-        expected_addr[0].push_back(6 + index / 8);
-        expected_dwt_ue++;
-      end
-      3: begin
-        index = rand_range(0, 127);
-        u_rice.written_reg[index] = ~u_rice.written_reg[index];
-        expected_mem[1].push_back(`CRS_MEM_STG_RICE_FLAGS);
-        expected_addr[1].push_back(index / 8);
-        expected_rice_ue++;
+        expected_addr[0].push_back((target == 0) ? group : (target == 1) ? 2 + group : 6 + group);
+        expected_err_ue[0].push_back(two_bits != 0);
+        if (two_bits != 0) expected_dwt_ue++;
       end
       default: begin
-        index = rand_range(0, 69);
-        if (index < 64) u_rice.u_pack.buffer_reg[index] = ~u_rice.u_pack.buffer_reg[index];
-        else u_rice.u_pack.fill_reg[index-64] = ~u_rice.u_pack.fill_reg[index-64];
-        expected_mem[1].push_back(`CRS_MEM_STG_RICE_PACK);
-        expected_addr[1].push_back(0);
-        expected_rice_ue++;
+        expected_mem[1].push_back((target == 3) ? `CRS_MEM_STG_RICE_FLAGS : `CRS_MEM_STG_RICE_PACK);
+        expected_addr[1].push_back(group);
+        expected_err_ue[1].push_back(two_bits != 0);
+        if (two_bits != 0) expected_rice_ue++;
       end
     endcase
+    if (two_bits == 0) expected_ce++;
+    if (two_bits != 0) double_flips++;
+    else single_flips++;
     register_flips++;
   endtask
 
-  // mode 4: every event gets one flip when its readout reaches the middle of the window, so
-  // the flags are live and coefficients of the event still follow
+  // Mode 4: every event gets one upset when its readout reaches the middle of the window, so
+  // the flags are live and coefficients of the event still follow. It is placed just before a
+  // cycle that checks the group and looks up a context of its array, so a flag write cannot
+  // overwrite it first. One bit is the flag that this cycle's slot or coefficient looks up, and
+  // so is the first of two bits in half of the cases. Two bits of a 5/3 group go, where the
+  // traffic has a gap within 500 cycles, before a cycle that sets a flag of the group without a
+  // check, so that the set must keep the error for the next check.
   int stage_target = 0;
   int stage_kind[2] = '{-1, -1};
+  bit stage_double[2] = '{1'b0, 1'b0};
+  int unchecked_writes = 0;
   always @(posedge clk) begin
     int buffer;
+    int waited;
+    int flag;
+    int target;
     buffer = (events_started + 1) % 2;
+    target = stage_kind[buffer];
     if (upset_mode == 4 && rst_n && rd_valid && rd_channel == 4'd7 &&
         int'(rd_frame) == expected_w[buffer] / 2) begin
-      @(negedge clk);
-      flip_register(stage_target);
-      stage_kind[buffer] = stage_target;
-      stage_target = (stage_target + 1) % 5;
+      flag = -1;
+      if (stage_double[buffer] && target <= 2) begin
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (waited < 500 && !(!slot_valid && u_dwt53.flag_set_ok &&
+                                     u_dwt53.s3_write_reg[target]));
+        if (waited < 500) begin
+          case (target)
+            0: flag = int'(u_dwt53.s3_addr1_reg);
+            1: flag = int'(u_dwt53.s3_addr24_reg);
+            default: flag = int'(u_dwt53.s3_addr35_reg);
+          endcase
+          unchecked_writes++;
+        end
+      end
+      if (flag < 0) begin
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (waited < 1000 && !((target == 0 && slot_valid && !slot_first && u_dwt53.use1) ||
+                                      (target == 1 && slot_valid && !slot_first && u_dwt53.use24) ||
+                                      (target == 2 && slot_valid && !slot_first && u_dwt53.use35) ||
+                                      (target == 3 && coef_valid && !coef_first && coef_band <= 3'd5) ||
+                                      target == 4));
+        checks++;
+        if (waited >= 1000) begin
+          $error("%s: no check of staging target %0d within 1000 cycles", event_name[buffer],
+                 target);
+          errors++;
+        end
+        case (target)
+          0: flag = int'(slot_channel);
+          1: flag = 16 * int'(slot_level == 3'd3 || slot_level == 3'd4) + int'(slot_channel);
+          2: flag = 16 * int'(slot_level == 3'd4 || slot_level == 3'd5) + int'(slot_channel);
+          3: flag = 16 * int'(coef_band) + int'(coef_channel);
+          default: flag = -1;
+        endcase
+        if (stage_double[buffer] && chance(50)) flag = -1;
+      end
+      flip_register(target, int'(stage_double[buffer]), flag);
       stage_flips++;
     end
   end
@@ -841,6 +943,92 @@ module tb_dwt53;
           flip(array, word, second_bit);
         end
         upsets++;
+      end
+    end
+  end
+
+  // Schedule upsets: with +sched_upset=1 one bit, with +sched_upset=2 two bits, of one TMR word
+  // of the drain control are flipped in every event, most of them while the schedule drains. The
+  // checks above compare every coefficient and payload word with the reference, the watchdog
+  // fails a drain that never ends, and every flip must give exactly one tmr_fix pulse, because
+  // the vote corrects any two bits of one word.
+  localparam int SCHED_TARGETS = 6;
+  int sched_upset = 0;
+  int sched_events = 0;
+  int sched_flips = 0;
+  int sched_fixes = 0;
+  int sched_target_flips[SCHED_TARGETS] = '{default: 0};
+
+  `define CRS_TB_FLIP_COPY(word_path) \
+    case (copy) \
+      0: word_path.g_copy[0].u_copy.word_reg[bit_index] = ~word_path.g_copy[0].u_copy.word_reg[bit_index]; \
+      1: word_path.g_copy[1].u_copy.word_reg[bit_index] = ~word_path.g_copy[1].u_copy.word_reg[bit_index]; \
+      default: word_path.g_copy[2].u_copy.word_reg[bit_index] = ~word_path.g_copy[2].u_copy.word_reg[bit_index]; \
+    endcase
+
+  // busy, drain, drain channel and the three parts of the drain frame, each with its parity bit
+  task automatic sched_flip_copy(int target, int copy, int bit_index);
+    case (target)
+      0: `CRS_TB_FLIP_COPY(u_sched.u_busy)
+      1: `CRS_TB_FLIP_COPY(u_sched.u_drain)
+      2: `CRS_TB_FLIP_COPY(u_sched.u_drain_channel)
+      3: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[0].u_word)
+      4: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[1].u_word)
+      default: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[2].u_word)
+    endcase
+  endtask
+
+  // one or two bits, the second in the same copy, in the same place of another copy or anywhere
+  // in another copy
+  task automatic sched_flip_word(int target, int bits);
+    int width;
+    int copy;
+    int bit_index;
+    int other_copy;
+    int other_bit;
+    width = (target <= 1) ? 2 : 5;
+    copy = rand_range(0, 2);
+    bit_index = rand_range(0, width - 1);
+    other_copy = (copy + rand_range(1, 2)) % 3;
+    other_bit = (bit_index + rand_range(1, width - 1)) % width;
+    sched_flip_copy(target, copy, bit_index);
+    if (bits == 2) begin
+      case (rand_range(0, 2))
+        0: sched_flip_copy(target, copy, other_bit);
+        1: sched_flip_copy(target, other_copy, bit_index);
+        default: sched_flip_copy(target, other_copy, rand_range(0, width - 1));
+      endcase
+    end
+    sched_flips++;
+    sched_target_flips[target]++;
+  endtask
+
+  always @(posedge clk) if (rst_n && sched_fix) sched_fixes <= sched_fixes + 1;
+
+  initial begin
+    int target;
+    int waited;
+    wait (rst_n);
+    if (!$value$plusargs("sched_upset=%d", sched_upset)) sched_upset = 0;
+    if (sched_upset != 0) begin
+      forever begin
+        @(posedge clk);
+        if (rst_n && rd_valid && rd_first) begin
+          @(negedge clk);
+          target = sched_events % SCHED_TARGETS;
+          sched_events++;
+          if (target <= 1 && chance(30)) begin
+            repeat (rand_range(1, 2000)) @(negedge clk);
+          end else begin
+            waited = 0;
+            while (!u_sched.drain && waited < WATCHDOG_CYCLES) begin
+              @(negedge clk);
+              waited++;
+            end
+            repeat (rand_range(0, 1200)) @(negedge clk);
+          end
+          if (!sched_idle) sched_flip_word(target, sched_upset);
+        end
       end
     end
   end
@@ -928,34 +1116,38 @@ module tb_dwt53;
       end
     end
     if (upset_mode == 3) begin
-      $display("register flips %0d, events with coef_ue %0d, flagged events with wrong output %0d",
-               register_flips, ue_events, flagged_events);
-      $display("staging UE counts %0d and %0d, reports %0d and %0d, lost %0d", dwt_ue_total,
-               rice_ue_total, stage_reports[0], stage_reports[1], lost_total);
+      $display("register upsets %0d (%0d of one bit, %0d of two), events with coef_ue %0d, flagged events with wrong output %0d",
+               register_flips, single_flips, double_flips, ue_events, flagged_events);
+      $display("staging CE count %0d, UE counts %0d and %0d, reports %0d CE and %0d UE, lost %0d",
+               ce_total, dwt_ue_total, rice_ue_total, stage_ce_reports, stage_ue_reports,
+               lost_total);
       checks++;
-      if (register_flips == 0 || ue_events == 0) begin
-        $error("no register upset was flagged");
+      if (single_flips == 0 || double_flips == 0 || ue_events == 0 || ce_total == 0) begin
+        $error("no register upset of one bit was corrected or none of two bits was flagged");
         errors++;
       end
-      // a flip that is overwritten before its check is not counted, so random timing gives at
-      // most one count per flip
+      // an upset that is overwritten before its check is not counted, so random timing gives at
+      // most one count per upset, and a second case found in the same cycle is counted but lost
       checks++;
-      if (dwt_ue_total + rice_ue_total > register_flips || dwt_ue_total + rice_ue_total == 0 ||
-          dwt_ue_total != stage_reports[0] || rice_ue_total != stage_reports[1] || ce_total != 0 ||
-          lost_total != 0) begin
-        $error("staging counts do not match the reports or the flips");
+      if (ce_total > single_flips || dwt_ue_total + rice_ue_total > double_flips ||
+          dwt_ue_total + rice_ue_total == 0 || stage_ce_reports > ce_total ||
+          stage_ue_reports > dwt_ue_total + rice_ue_total ||
+          (stage_ce_reports + stage_ue_reports < ce_total + dwt_ue_total + rice_ue_total &&
+           lost_total == 0)) begin
+        $error("staging counts do not match the reports or the upsets");
         errors++;
       end
     end else if (upset_mode == 4) begin
-      $display("staging flips %0d, UE counts %0d (5/3) and %0d (coder), expected %0d and %0d",
-               stage_flips, dwt_ue_total, rice_ue_total, expected_dwt_ue, expected_rice_ue);
-      $display("events with coef_ue %0d, flagged events with wrong output %0d", ue_events,
-               flagged_events);
+      $display("staging upsets %0d, CE count %0d, expected %0d, UE counts %0d (5/3) and %0d (coder), expected %0d and %0d",
+               stage_flips, ce_total, expected_ce, dwt_ue_total, rice_ue_total, expected_dwt_ue,
+               expected_rice_ue);
+      $display("events with coef_ue %0d, flagged events with wrong output %0d, two-bit upsets before a flag set without a check %0d",
+               ue_events, flagged_events, unchecked_writes);
       checks++;
-      if (stage_flips < 5 || dwt_ue_total != expected_dwt_ue || rice_ue_total != expected_rice_ue ||
-          ce_total != 0 || lost_total != 0 || expected_mem[0].size() != 0 ||
+      if (stage_flips < 10 || dwt_ue_total != expected_dwt_ue || rice_ue_total != expected_rice_ue ||
+          ce_total != expected_ce || lost_total != 0 || expected_mem[0].size() != 0 ||
           expected_mem[1].size() != 0) begin
-        $error("staging flips: counts or reports differ from one per flip (%0d and %0d unreported)",
+        $error("staging upsets: counts or reports differ from one per upset (%0d and %0d unreported)",
                expected_mem[0].size(), expected_mem[1].size());
         errors++;
       end
@@ -966,6 +1158,23 @@ module tb_dwt53;
       if (ce_reports + ue_reports == 0 || (upset_mode == 2 && ue_reports == 0)) begin
         $error("no upset was reported");
         errors++;
+      end
+    end
+
+    checks++;
+    if (sched_fixes != sched_flips) begin
+      $error("schedule upsets: %0d flips gave %0d tmr_fix pulses", sched_flips, sched_fixes);
+      errors++;
+    end
+    if (sched_upset != 0) begin
+      $display("schedule flips %0d of %0d bits, tmr_fix pulses %0d, by word %p", sched_flips,
+               sched_upset, sched_fixes, sched_target_flips);
+      for (int t = 0; t < SCHED_TARGETS; t++) begin
+        checks++;
+        if (sched_target_flips[t] == 0) begin
+          $error("schedule upsets: word %0d never flipped", t);
+          errors++;
+        end
       end
     end
 

@@ -100,10 +100,10 @@ module tb_dwt97;
   logic [3:0] c97_channel;
   logic [2:0] c97_band;
   logic [15:0] c97_data;
-  logic [21:0] c97_fine;
+  logic [22:0] c97_fine;
   logic a5_valid;
   logic [15:0] a5_data;
-  logic [21:0] a5_fine;
+  logic [22:0] a5_fine;
   logic c97_done;
   logic c97_ue;
   logic err_valid;
@@ -222,6 +222,34 @@ module tb_dwt97;
   int largest_depth = 0;
   real run_worst = 0.0;
 
+  // written flag upsets: 0 none, 1 one flipped bit, 2 two flipped bits in one group of eight
+  // flags and its five check bits, once per event while its slots run
+  localparam int FLAG_GROUPS = 10;
+  int flag_mode = 0;
+  int flag_flips = 0;
+  int flag_reports = 0;
+  int flag_at[2];
+  bit flag_done[2];
+  bit flag_double[2];
+  int flag_expected_addr[$];
+  bit flag_expected_ue[$];
+
+  // valid and last pipeline upsets: one flip per event in the cycles after its last slot, at a
+  // stage that holds an earlier slot of the event. The testbench keeps its own copy of both
+  // pipelines and flips the same bit, so that it knows which done the flip makes.
+  localparam int OUT_STAGE = 21;
+  bit pipe_mode = 1'b0;
+  int pipe_wait = -1;
+  int pipe_flips = 0;
+  int pipe_stray_dones = 0;
+  int pipe_flagged_dones = 0;
+  bit pipe_flag_due[2];
+  logic [OUT_STAGE:1] shadow_valid = '0;
+  logic [OUT_STAGE:1] shadow_last = '0;
+  logic [OUT_STAGE:1] shadow_stray = '0;
+  logic pipe_in_valid = 1'b0;
+  logic pipe_in_last = 1'b0;
+
   function automatic int rand_range(int low, int high);
     return low + int'($urandom % (high - low + 1));
   endfunction
@@ -330,6 +358,10 @@ module tb_dwt97;
     buffer_ue[buffer] = inject_ue;
     mismatches[buffer] = 0;
     ue_counted[buffer] = 1'b0;
+    flag_at[buffer] = rand_range(2 * CHANNELS, (w - 2) * CHANNELS);
+    flag_done[buffer] = 1'b0;
+    flag_double[buffer] = 1'b0;
+    pipe_flag_due[buffer] = 1'b0;
     last_coef_slots[buffer] = -1;
     event_name[buffer] = $sformatf(
         "event %0d w=%0d pattern=%s gaps=%0d%% hwm=%0d%%%s",
@@ -472,7 +504,7 @@ module tb_dwt97;
     last_coef_cycle[buffer] = cycle;
     if (flags != 0) begin
       mismatches[buffer]++;
-      if (upset_mode != 2 || (flags & CHECK_INDEX) != 0)
+      if ((upset_mode != 2 && !flag_double[buffer]) || (flags & CHECK_INDEX) != 0)
         report_mismatch(buffer, channel, band, data, fine, flags);
     end
   endtask
@@ -504,8 +536,22 @@ module tb_dwt97;
     // c97_ue: slot_ue always, a double flip whenever it was found or changed the output
     if (buffer_ue[buffer] && !c97_ue)
       fail($sformatf("%s: slot_ue was given and c97_done has no c97_ue", event_name[buffer]));
-    if (!buffer_ue[buffer] && upset_mode != 2 && c97_ue)
+    if (!buffer_ue[buffer] && !flag_double[buffer] && !pipe_flag_due[buffer] && upset_mode != 2 &&
+        c97_ue)
       fail($sformatf("%s: c97_ue without slot_ue or an uncorrectable word", event_name[buffer]));
+    if (pipe_flag_due[buffer]) begin
+      if (c97_ue) pipe_flagged_dones++;
+      else
+        fail($sformatf("%s: a valid or last pipeline bit was flipped and c97_done has no c97_ue",
+                       event_name[buffer]));
+    end
+    if (flag_double[buffer] && !c97_ue)
+      fail($sformatf(
+           "%s: a written flag group had two flipped bits and c97_done has no c97_ue",
+           event_name[buffer]
+           ));
+    if (flag_mode != 0 && !flag_done[buffer])
+      fail($sformatf("%s: no written flag was flipped in the event", event_name[buffer]));
     if (upset_mode == 2 && mismatches[buffer] != 0 && !c97_ue)
       fail($sformatf(
            "%s: %0d coefficients differ and c97_done has no c97_ue",
@@ -599,7 +645,8 @@ module tb_dwt97;
           if (a5_valid)
             check_coefficient(int'(c97_channel), BAND_A5, int'($signed(a5_data)), int'($signed(
                               a5_fine)));
-          if (c97_done) close_event();
+          if (c97_done && pipe_mode && shadow_stray[OUT_STAGE]) check_stray_done();
+          else if (c97_done) close_event();
         end
       end
 
@@ -614,7 +661,8 @@ module tb_dwt97;
         ue_first_cycle[check_buffer] = cycle;
       end
       if (err_ue_count != 0) ue_since_done = 1'b1;
-      if (upset_mode == 0 && (err_valid || err_ce_count != 0 || err_ue_count != 0 || err_lost))
+      if (upset_mode == 0 && flag_mode == 0 &&
+          (err_valid || err_ce_count != 0 || err_ue_count != 0 || err_lost))
         fail($sformatf(
              "error port active without an upset: report %0d ce %0d ue %0d lost %0d",
              err_valid,
@@ -644,7 +692,8 @@ module tb_dwt97;
         checks++;
         // the address format of a memory ID shared by several arrays is not specified, so only
         // the ID is checked
-        if (err_mem < `CRS_MEM_DWT97 || err_mem >= `CRS_MEM_RICE)
+        if (flag_mode != 0) check_flag_report();
+        else if (err_mem < `CRS_MEM_DWT97 || err_mem >= `CRS_MEM_RICE)
           fail($sformatf(
                "error report names memory %0d, outside the engine's %0d to %0d",
                err_mem,
@@ -660,6 +709,155 @@ module tb_dwt97;
             events_done,
             events_started
         );
+    end
+  end
+
+  // a flag report names the flags' memory identifier and the flipped group, in flip order
+  task automatic check_flag_report();
+    flag_reports++;
+    if (flag_expected_addr.size() == 0) begin
+      fail($sformatf("flag report memory %0d address %0d UE %0d without a flip", err_mem, err_addr,
+                     err_ue));
+      return;
+    end
+    if (err_mem != `CRS_MEM_STG_DWT97_FLAGS || int'(err_addr) != flag_expected_addr[0] ||
+        err_ue != flag_expected_ue[0])
+      fail($sformatf(
+           "flag report memory %0d address %0d UE %0d, expected memory %0d address %0d UE %0d",
+           err_mem,
+           err_addr,
+           err_ue,
+           `CRS_MEM_STG_DWT97_FLAGS,
+           flag_expected_addr[0],
+           flag_expected_ue[0]
+           ));
+    void'(flag_expected_addr.pop_front());
+    void'(flag_expected_ue.pop_front());
+  endtask
+
+  // a flag bit is 0 to 7 of the group's flags or 8 to 12 of its check bits
+  function automatic void flip_flag_bit(int group, int bit_index);
+    if (bit_index < 8)
+      u_dwt97.u_flags.written_reg[group*8+bit_index] = ~u_dwt97.u_flags.written_reg[group*8+bit_index];
+    else
+      u_dwt97.u_flags.written_check_reg[group*5+bit_index-8] = ~u_dwt97.u_flags.written_check_reg[group*5+bit_index-8];
+  endfunction
+
+  // the flip is made on the falling edge before a slot that is not the event's first, so that
+  // the slot checks the flags before a context write can set the flipped flag again. Half the
+  // flips take the set flag that the slot reads, so that a flag used before its correction
+  // changes a coefficient, and half the other single flips take another set flag.
+  always @(negedge clk) begin
+    int buffer;
+    int group;
+    int first_bit;
+    int second_bit;
+    int set_flags[$];
+    bit was_set;
+    string note;
+    int read_flag;
+    buffer = sched_buffer;
+    if (flag_mode != 0 && running && rst_n && slot_valid && !slot_first &&
+        events_done < events_started && !flag_done[buffer] && slots_seen[buffer] >= flag_at[buffer]) begin
+      read_flag = int'(u_dwt97.step_index) * CHANNELS + int'(slot_channel);
+      for (int i = 0; i < FLAG_GROUPS * 8; i++) if (u_dwt97.u_flags.written_reg[i]) set_flags.push_back(i);
+      if (u_dwt97.step && u_dwt97.u_flags.written_reg[read_flag] && chance(50)) begin
+        group = read_flag / 8;
+        first_bit = read_flag % 8;
+      end else if (flag_mode == 1 && set_flags.size() != 0 && chance(50)) begin
+        first_bit = set_flags[rand_range(0, set_flags.size() - 1)];
+        group = first_bit / 8;
+        first_bit = first_bit % 8;
+      end else begin
+        group = rand_range(0, FLAG_GROUPS - 1);
+        first_bit = rand_range(0, 12);
+      end
+      was_set = first_bit < 8 && u_dwt97.u_flags.written_reg[group*8+first_bit];
+      flip_flag_bit(group, first_bit);
+      if (flag_mode == 2) begin
+        second_bit = (first_bit + rand_range(1, 12)) % 13;
+        flip_flag_bit(group, second_bit);
+      end
+      flag_expected_addr.push_back(group);
+      flag_expected_ue.push_back(flag_mode == 2);
+      flag_done[buffer] = 1'b1;
+      flag_double[buffer] = (flag_mode == 2);
+      flag_flips++;
+      note = was_set ? (group * 8 + first_bit == read_flag ? " (the set flag the slot reads)" :
+                        " (a set flag)") : "";
+      if (flag_mode == 2) note = {note, $sformatf(" and bit %0d", second_bit)};
+      $display("cycle %0d: %s: flag group %0d bit %0d%s flipped after %0d slots", cycle,
+               event_name[buffer], group, first_bit, note, slots_seen[buffer]);
+    end
+  end
+
+  // The copy shifts on the falling edge, so it then matches the engine's registers, and the flip
+  // goes into both.
+  always @(posedge clk) begin
+    pipe_in_valid <= rst_n && slot_valid;
+    pipe_in_last  <= rst_n && slot_valid && slot_last;
+  end
+
+  always @(negedge clk) begin
+    int stage;
+    int buffer;
+    int last_stage;
+    bit last_bit;
+    if (!rst_n) begin
+      shadow_valid = '0;
+      shadow_last  = '0;
+      shadow_stray = '0;
+    end else begin
+      shadow_valid = {shadow_valid[OUT_STAGE-1:1], pipe_in_valid};
+      shadow_last  = {shadow_last[OUT_STAGE-1:1], pipe_in_last};
+      shadow_stray = {shadow_stray[OUT_STAGE-1:1], 1'b0};
+    end
+    if (pipe_mode && running && rst_n) begin
+      if (pipe_in_last) pipe_wait = rand_range(0, OUT_STAGE - 2);
+      if (pipe_wait == 0) begin
+        last_stage = 0;
+        for (int k = 1; k <= OUT_STAGE; k++) if (shadow_last[k]) last_stage = k;
+        buffer = check_buffer;
+        if (last_stage == 0 || last_stage == OUT_STAGE || events_done >= events_started) begin
+          fail($sformatf("cycle %0d: no last slot inside the pipeline to flip behind", cycle));
+        end else begin
+          stage = rand_range(last_stage + 1, OUT_STAGE);
+          last_bit = chance(60);
+          if (last_bit) begin
+            u_dwt97.last_pipe_reg[stage] = ~u_dwt97.last_pipe_reg[stage];
+            shadow_last[stage] = ~shadow_last[stage];
+            if (shadow_valid[stage]) shadow_stray[stage] = 1'b1;
+            else pipe_flag_due[buffer] = 1'b1;
+          end else begin
+            u_dwt97.valid_pipe_reg[stage] = ~u_dwt97.valid_pipe_reg[stage];
+            shadow_valid[stage] = ~shadow_valid[stage];
+            pipe_flag_due[buffer] = 1'b1;
+          end
+          pipe_flips++;
+          $display("cycle %0d: %s: %s pipeline stage %0d flipped, last slot at stage %0d%s", cycle,
+                   event_name[buffer], last_bit ? "last" : "valid", stage, last_stage,
+                   shadow_stray[stage] ? ", a done is due" : "");
+        end
+      end
+      if (pipe_wait >= 0) pipe_wait--;
+    end
+  end
+
+  // a done made by a flipped last bit must be flagged, and every done must follow the copy
+  task automatic check_stray_done();
+    checks++;
+    pipe_stray_dones++;
+    if (!c97_ue)
+      fail($sformatf("%s: c97_done made by a flipped last pipeline bit has no c97_ue",
+                     event_name[check_buffer]));
+  endtask
+
+  always @(posedge clk) begin
+    if (pipe_mode && rst_n) begin
+      checks++;
+      if (c97_done != (shadow_valid[OUT_STAGE] && shadow_last[OUT_STAGE]))
+        fail($sformatf("cycle %0d: c97_done %0d, the copy of the valid and last pipelines gives %0d",
+                       cycle, c97_done, shadow_valid[OUT_STAGE] && shadow_last[OUT_STAGE]));
     end
   end
 
@@ -799,9 +997,12 @@ module tb_dwt97;
     int hwm;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("upset=%d", upset_mode)) upset_mode = 0;
+    void'($value$plusargs("flag_upset=%d", flag_mode));
     void'($value$plusargs("ue_percent=%d", ue_percent));
     scrub_sparse = $test$plusargs("scrub_sparse");
     upset_burst  = $test$plusargs("upset_burst");
+    pipe_mode    = $test$plusargs("pipe_upset");
+    u_dwt97.u_checker.pipe_upset = pipe_mode;
     scrub_enable = !$test$plusargs("scrub_off");
     void'($urandom(seed));
     load_stimulus();
@@ -880,6 +1081,32 @@ module tb_dwt97;
       checks++;
       if (resets == 0) fail("no reset was applied");
     end
+    // each flag flip counts once and leaves one report, the event of a double flip flagged
+    if (flag_mode != 0) begin
+      $display("flag flips %0d, counted corrected %0d, uncorrectable %0d, reports %0d, lost %0d",
+               flag_flips, ce_total, ue_total, flag_reports, lost_total);
+      checks += 4;
+      if (flag_flips == 0) fail("no written flag was flipped");
+      if (ce_total != (flag_mode == 1 ? flag_flips : 0) || ue_total != (flag_mode == 2 ? flag_flips : 0))
+        fail($sformatf("%0d flag flips of %0d bits counted as %0d corrected and %0d uncorrectable",
+                       flag_flips, flag_mode, ce_total, ue_total));
+      if (flag_reports != flag_flips || flag_expected_addr.size() != 0)
+        fail($sformatf("%0d flag flips and %0d reports, %0d flips not reported", flag_flips,
+                       flag_reports, flag_expected_addr.size()));
+      if (lost_total != 0) fail($sformatf("err_lost pulsed %0d times", lost_total));
+    end
+
+    // every event takes one flip, and both kinds of outcome are seen
+    if (pipe_mode) begin
+      $display("pipeline flips %0d, dones made by a flip %0d, dones flagged after a flip %0d",
+               pipe_flips, pipe_stray_dones, pipe_flagged_dones);
+      checks += 2;
+      if (pipe_flips != events_completed)
+        fail($sformatf("%0d pipeline flips in %0d events", pipe_flips, events_completed));
+      if (pipe_stray_dones == 0 || pipe_flagged_dones == 0)
+        fail("the flips made no stray done or no flagged done");
+    end
+
     if (upset_mode != 0) begin
       $display(
           "upsets %0d, counted corrected %0d, uncorrectable %0d, reports %0d (%0d uncorrectable), lost %0d, events with c97_ue %0d, of them with changed outputs %0d, events with an uncorrectable word counted and no c97_ue %0d",

@@ -179,6 +179,8 @@ module edac_mem_agent #(
   logic err_valid;
   logic err_ue;
   logic [ADDR_W-1:0] err_addr;
+  logic err_drop;
+  logic err_drop_ue;
 
   crs_ram_secded #(
       .DATA_W (DATA_W),
@@ -205,7 +207,9 @@ module edac_mem_agent #(
       .scrub_wrap(scrub_wrap),
       .err_valid(err_valid),
       .err_ue(err_ue),
-      .err_addr(err_addr)
+      .err_addr(err_addr),
+      .err_drop(err_drop),
+      .err_drop_ue(err_drop_ue)
   );
 
   // storage port monitor and upset access, sampled through functions because continuous
@@ -215,6 +219,9 @@ module edac_mem_agent #(
   logic mon_wr_en;
   logic [ADDR_W-1:0] mon_wr_addr;
   logic [71:0] mon_wr_code;
+  logic mon_wb_en;
+  logic [ADDR_W-1:0] mon_wb_addr;
+  logic [71:0] mon_wb_code;
   logic mon_scrub_en;
   logic [ADDR_W-1:0] mon_scrub_addr;
 
@@ -226,6 +233,9 @@ module edac_mem_agent #(
         mon_wr_en   = u_dut.g_flop.u_ram.wr_en;
         mon_wr_addr = u_dut.g_flop.u_ram.wr_addr;
         mon_wr_code = 72'(u_dut.g_flop.u_ram.wr_data);
+        mon_wb_en   = u_dut.g_flop.u_ram.wb_en;
+        mon_wb_addr = u_dut.g_flop.u_ram.wb_addr;
+        mon_wb_code = 72'(u_dut.g_flop.u_ram.wb_data);
         mon_scrub_en = u_dut.g_flop.u_ram.scrub_rd_en;
         mon_scrub_addr = u_dut.g_flop.u_ram.scrub_rd_addr;
       endfunction
@@ -244,6 +254,10 @@ module edac_mem_agent #(
         mon_wr_en   = u_dut.g_macro.u_ram.ce & u_dut.g_macro.u_ram.we;
         mon_wr_addr = ADDR_W'(u_dut.g_macro.u_ram.addr);
         mon_wr_code = 72'(u_dut.g_macro.u_ram.wdata);
+        // the one port carries write-backs too, told apart by the model
+        mon_wb_en   = 0;
+        mon_wb_addr = '0;
+        mon_wb_code = '0;
         mon_scrub_en = mon_rd_en && !rd_valid;
         mon_scrub_addr = mon_rd_addr;
       endfunction
@@ -278,7 +292,7 @@ module edac_mem_agent #(
   bit p_ue[2];
   longint p_issue[2];
 
-  // flop backend: scrub reads in their own stages, index 1 holds a report waiting to leave
+  // flop backend: scrub reads in their own stages, index 1 reports in the current cycle
   bit q_valid[2];
   int q_addr[2];
   word_t q_data[2];
@@ -293,6 +307,10 @@ module edac_mem_agent #(
   int m_init_left;
   int m_init_addr;
 
+  // write-back register, one corrected word
+  bit m_wb_valid;
+  int m_wb_addr;
+
   // observations for the directed tests
   int rsp_count = 0;
   word_t last_rsp_data;
@@ -304,6 +322,16 @@ module edac_mem_agent #(
   int reports_ue = 0;
   int wraps = 0;
   int port_ops = 0;
+  int dropped = 0;
+  int lost_scrub = 0;
+  int replaced = 0;
+  int found_ce = 0;
+  int found_ue = 0;
+  int counted_ce = 0;
+  int counted_ue = 0;
+  int drops = 0;
+  int word_writebacks[DEPTH];
+  int word_scrub_ce[DEPTH];
 
   function automatic void fail(string text);
     errors++;
@@ -335,6 +363,8 @@ module edac_mem_agent #(
       st_check[a] = 0;
       candidate[a] = 0;
       last_write[a] = 0;
+      word_writebacks[a] = 0;
+      word_scrub_ce[a] = 0;
     end
   end
 
@@ -347,6 +377,7 @@ module edac_mem_agent #(
     m_wrap_next = 0;
     m_init_left = DEPTH;
     m_init_addr = 0;
+    m_wb_valid = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -358,11 +389,20 @@ module edac_mem_agent #(
       bit read_idle;
       bit want_scrub;
       bit read_report;
-      bit scrub_free;
       bit scrub_sent;
+      bit scrub_drop;
+      bit scrub_found;
+      int scrub_addr_now;
       int sent_addr;
       bit sent_ce;
       longint sent_issue;
+      bit wb_write_now;
+      bit wb_free_now;
+      bit read_fix_now;
+      bit scrub_fix_now;
+      bit fix_now;
+      bit fix_scrub_now;
+      int fix_addr_now;
       longint decoded;
       int dec_ce;
       int dec_ue;
@@ -394,13 +434,62 @@ module edac_mem_agent #(
         last_rsp_ce   = rsp_ce;
         last_rsp_ue   = rsp_ue;
       end
-      // a read report goes first, a waiting scrub report takes the next free cycle
+      // Write-back register. A flop array writes back beside any functional write to another
+      // word, the macro needs a cycle without any access, and a functional write to the word
+      // cancels it.
+      if (BACKEND == 0)
+        wb_write_now = m_wb_valid && m_init_left == 0 && !(wr_valid && int'(wr_addr) == m_wb_addr);
+      else wb_write_now = m_wb_valid && m_init_left == 0 && !wr_valid && !rd_valid;
+      wb_free_now = !m_wb_valid || wb_write_now || (wr_valid && int'(wr_addr) == m_wb_addr);
+
+      // A read report goes first. A flop array's scrub report of the same cycle is dropped from
+      // the log and given on err_drop, and its correction goes before the read's.
       read_report = p_valid[1] && (p_ce[1] || p_ue[1]);
+      read_fix_now = p_valid[1] && p_ce[1] && last_write[p_addr[1]] < p_issue[1] &&
+          !(wr_valid && int'(wr_addr) == p_addr[1]);
+      scrub_fix_now = q_valid[1] && q_ce[1] && last_write[q_addr[1]] < q_issue[1] &&
+          !(wr_valid && int'(wr_addr) == q_addr[1]);
       scrub_sent = (BACKEND == 0) && q_valid[1] && !read_report;
-      scrub_free = (BACKEND == 1) || !q_valid[1] || !read_report;
+      scrub_drop = (BACKEND == 0) && q_valid[1] && read_report;
+      fix_now = read_fix_now || scrub_fix_now;
+      fix_scrub_now = (BACKEND == 0) ? scrub_fix_now : !p_user[1];
+      fix_addr_now = scrub_fix_now ? q_addr[1] : p_addr[1];
+      if (m_init_left == 0 && read_fix_now && scrub_fix_now) replaced++;
       sent_addr = read_report ? p_addr[1] : q_addr[1];
       sent_ce = q_ce[1];
       sent_issue = q_issue[1];
+      scrub_found = (BACKEND == 0) && q_valid[1];
+      scrub_addr_now = q_addr[1];
+
+      // every read that finds an error, counted from the model and from the ports
+      if (read_report) begin
+        if (p_ue[1]) found_ue++;
+        else found_ce++;
+      end
+      if (BACKEND == 0 && q_valid[1]) begin
+        if (q_ue[1]) found_ue++;
+        else found_ce++;
+        if (!q_ue[1]) word_scrub_ce[q_addr[1]]++;
+      end
+      if (err_valid) begin
+        if (err_ue) counted_ue++;
+        else counted_ce++;
+      end
+      if (err_drop) begin
+        drops++;
+        if (err_drop_ue) counted_ue++;
+        else counted_ce++;
+      end
+      checks++;
+      if (err_drop !== scrub_drop || err_drop_ue !== (scrub_drop && q_ue[1]))
+        fail($sformatf(
+             "err_drop %0d ue %0d, expected %0d ue %0d for word %0d",
+             err_drop,
+             err_drop_ue,
+             scrub_drop,
+             scrub_drop && q_ue[1],
+             q_addr[1]
+             ));
       checks++;
       if (err_valid !== (read_report || scrub_sent))
         fail($sformatf(
@@ -425,14 +514,29 @@ module edac_mem_agent #(
       if (scrub_wrap) wraps++;
       expect_equal("init_busy", init_busy, m_init_left > 0);
 
-      // port use in this cycle
-      if (mon_rd_en || mon_wr_en) port_ops++;
+      // port use in this cycle, a write on the macro's port that is neither init nor a user's is
+      // its write-back
+      if (mon_rd_en || mon_wr_en || mon_wb_en) port_ops++;
+      if (BACKEND == 1 && mon_wr_en && !wr_valid && m_init_left == 0) begin
+        mon_wb_en   = 1;
+        mon_wb_addr = mon_wr_addr;
+        mon_wb_code = mon_wr_code;
+        mon_wr_en   = 0;
+      end
       scrub_seen = mon_scrub_en;
-      writeback_seen = mon_wr_en && !wr_valid && m_init_left == 0;
+      writeback_seen = mon_wb_en;
+      checks++;
+      if (writeback_seen != wb_write_now || (wb_write_now && int'(mon_wb_addr) != m_wb_addr))
+        fail($sformatf("write-back %0d to %0d, expected %0d to %0d", writeback_seen, mon_wb_addr,
+                       wb_write_now, m_wb_addr));
+      if (mon_wr_en && !wr_valid && m_init_left == 0) fail("storage write without a request");
       if (rd_valid && !(mon_rd_en && mon_rd_addr == rd_addr))
         fail($sformatf("read of %0d does not reach the storage", rd_addr));
-      if (BACKEND == 1) read_idle = !rd_valid && !wr_valid && !writeback_seen;
-      else read_idle = scrub_free;
+      // the macro also waits for a cycle after one without a read, and for no correction in this one
+      if (BACKEND == 1)
+        read_idle = !rd_valid && !wr_valid && !writeback_seen && !p_valid[0] &&
+            !(p_valid[1] && p_ce[1] && last_write[p_addr[1]] < p_issue[1]);
+      else read_idle = 1;
       want_scrub = m_credit > 0 && scrub_en && m_init_left == 0 && read_idle;
       checks++;
       if (scrub_seen != want_scrub)
@@ -461,7 +565,7 @@ module edac_mem_agent #(
       p_ue[1] = p_ue[0];
       p_issue[1] = p_issue[0];
       p_valid[0] = 0;
-      if (BACKEND == 0 && scrub_free) begin
+      if (BACKEND == 0) begin
         q_valid[1] = q_valid[0] && (q_ce[0] || q_ue[0]);
         q_addr[1] = q_addr[0];
         q_data[1] = q_data[0];
@@ -496,7 +600,31 @@ module edac_mem_agent #(
         p_issue[0] = cycle;
       end
 
-      // writes
+      // writes, a write-back first, because a functional write to the same word would win
+      if (mon_wb_en) begin
+        int addr;
+        addr = int'(mon_wb_addr);
+        wr_word = mon_wb_code[63:0] & width_mask(DATA_W);
+        wr_check = int'(mon_wb_code >> DATA_W);
+        checks++;
+        if (!candidate[addr] || wr_word != exp_data[addr] || wr_check != encode(exp_data[addr]))
+          fail($sformatf(
+               "write-back of %h:%h to %0d, candidate %0d, expected %h:%h",
+               wr_check,
+               wr_word,
+               addr,
+               candidate[addr],
+               encode(
+                   exp_data[addr]
+               ),
+               exp_data[addr]
+               ));
+        // a second report of the same word may write it back again with the same value
+        writebacks++;
+        word_writebacks[addr]++;
+        st_data[addr]  = wr_word;
+        st_check[addr] = wr_check;
+      end
       if (mon_wr_en) begin
         int addr;
         addr = int'(mon_wr_addr);
@@ -512,10 +640,7 @@ module edac_mem_agent #(
                  wr_word,
                  m_init_addr
                  ));
-          exp_data[addr]   = 0;
-          last_write[addr] = cycle;
-          candidate[addr]  = 0;
-        end else if (wr_valid) begin
+        end else begin
           checks++;
           if (addr != int'(wr_addr) || wr_word != word_t'(wr_data) || wr_check != encode(
                   word_t'(wr_data)
@@ -523,37 +648,36 @@ module edac_mem_agent #(
             fail($sformatf(
                  "write of %h to %0d stored %h:%h at %0d", wr_data, wr_addr, wr_check, wr_word, addr
                  ));
-          exp_data[addr]   = word_t'(wr_data);
-          last_write[addr] = cycle;
-          candidate[addr]  = 0;
-        end else begin
-          checks++;
-          if (!candidate[addr] || wr_word != exp_data[addr] || wr_check != encode(exp_data[addr]))
-            fail($sformatf(
-                 "write-back of %h:%h to %0d, candidate %0d, expected %h:%h",
-                 wr_check,
-                 wr_word,
-                 addr,
-                 candidate[addr],
-                 encode(
-                     exp_data[addr]
-                 ),
-                 exp_data[addr]
-                 ));
-          // a second report of the same word may write it back again with the same value
-          writebacks++;
         end
-        st_data[addr]  = wr_word;
-        st_check[addr] = wr_check;
+        exp_data[addr]   = (m_init_left > 0) ? 0 : word_t'(wr_data);
+        last_write[addr] = cycle;
+        candidate[addr]  = 0;
+        st_data[addr]    = wr_word;
+        st_check[addr]   = wr_check;
       end else if (wr_valid || m_init_left > 0) begin
         fail("write does not reach the storage");
+      end
+
+      // A correction that finds the register held is dropped. Only a user read's correction on
+      // the macro may meet this, a scrub correction never.
+      if (m_init_left == 0 && fix_now && !wb_free_now) begin
+        if (fix_scrub_now) lost_scrub++;
+        else dropped++;
+      end
+      if (m_init_left > 0) begin
+        m_wb_valid = 0;
+      end else if (fix_now && wb_free_now) begin
+        m_wb_valid = 1;
+        m_wb_addr  = fix_addr_now;
+      end else if (wb_free_now) begin
+        m_wb_valid = 0;
       end
 
       // a corrected read may be written back unless a functional write reached the word since
       if (p_valid[1] && p_ce[1] && m_init_left == 0 && last_write[p_addr[1]] < p_issue[1])
         candidate[p_addr[1]] = 1;
-      if (scrub_sent && sent_ce && m_init_left == 0 && last_write[sent_addr] < sent_issue)
-        candidate[sent_addr] = 1;
+      if (scrub_found && sent_ce && m_init_left == 0 && last_write[scrub_addr_now] < sent_issue)
+        candidate[scrub_addr_now] = 1;
 
       // ticks are owed up to three at a time
       m_credit = m_credit - int'(scrub_seen);
@@ -802,6 +926,45 @@ module edac_mem_agent #(
     expect_equal($sformatf("race delay %0d: clean", delay), last_rsp_ce | last_rsp_ue, 0);
   endtask
 
+  // A scrub correction must not be lost behind a waiting write-back. First a user read's correction
+  // meets a busy stretch while the scrubber corrects the next word, then two scrub corrections meet
+  // the same busy stretch. A flop array writes every correction back beside the busy writes.
+  task automatic scrub_behind_writeback();
+    scrub_en = 0;
+    for (int round = 0; round < 2; round++) begin
+      int first = m_scrub_addr;
+      int second = (first + 1) % DEPTH;
+      int user = (first + 2) % DEPTH;
+      int other = (first + 3) % DEPTH;
+      step();
+      plant(first, $urandom_range(CODE_W - 1));
+      if (round == 0) plant(user, $urandom_range(CODE_W - 1));
+      else plant(second, $urandom_range(CODE_W - 1));
+      scrub_en = 1;
+      step();
+      scrub_tick = 1;
+      if (round == 0) issue_read(user);
+      for (int n = 0; n < 14; n++) begin
+        step();
+        scrub_tick = (round == 1 && n == 0);
+        // the macro scrubs only in idle cycles, so its busy stretch starts one cycle later
+        if (BACKEND == 0) issue_write(other, random_word());
+        else if (n > 0 || round == 1) issue_read(other);
+      end
+      repeat (16) step();
+      scrub_en = 0;
+      expect_equal($sformatf("busy write-back %0d: first scrubbed word repaired", round), distance(first), 0);
+      expect_equal($sformatf("busy write-back %0d: second scrubbed word repaired", round), distance(second), 0);
+      if (round == 0) begin
+        if (BACKEND == 0) expect_equal("busy write-back: user word repaired", distance(user), 0);
+        issue_write(user, exp_data[user]);
+      end
+    end
+    step();
+    expect_equal("busy write-back: scrub corrections lost", lost_scrub, 0);
+    check_storage("after the busy write-backs");
+  endtask
+
   // one scrub sweep repairs every single flip and leaves double flips reported
   task automatic scrub_sweep(int period);
     bit [3:0] planted[DEPTH];
@@ -849,7 +1012,8 @@ module edac_mem_agent #(
         idle_inputs();
         scrub_tick = (cycles % period) == 0;
         cycles++;
-        if (cycles > DEPTH * (period + 2) + 100)
+        // a macro takes up to four cycles for a corrected word, read, two waits and its write-back
+        if (cycles > DEPTH * (period + 3) + 100)
           $fatal(1, "memory %0d: scrub sweep does not progress", MEM_ID);
       end
       scrub_en = 0;
@@ -906,7 +1070,274 @@ module edac_mem_agent #(
     check_storage("after the busy sweep");
   endtask
 
+  // Flop backend: a functional write to another word in every cycle leaves the sweep and its
+  // write-backs their full rate. Words that the writes never touch are flipped at random times,
+  // and each must be written back within DEPTH ticks of its flip plus the three cycles from its
+  // scrub read to its write-back. The test keeps its own copy of the quiet words.
+  task automatic write_sweep();
+    for (int round = 0; round < 2; round++) begin
+      int period = (round == 0) ? 4 : 9;
+      int bound = DEPTH * period + 3;
+      int run = 4 * DEPTH * period;
+      int last_flip = run - bound - 8;
+      int busy_words[$];
+      bit busy[DEPTH];
+      bit missed[DEPTH];
+      logic [71:0] clean[DEPTH];
+      longint flipped_at[DEPTH];
+      int ce_before[DEPTH];
+      int wb_before[DEPTH];
+      int flips = 0;
+      int repaired = 0;
+      int late = 0;
+      longint worst = 0;
+      int ticks = 0;
+      int reads_before;
+      int credit_before;
+      int reports = 0;
+      int rewrites = 0;
+
+      scrub_en = 0;
+      for (int a = 0; a < DEPTH; a++) begin
+        word_t value = random_word();
+        busy[a] = (a < 2) || ($urandom_range(3) == 0);
+        missed[a] = 0;
+        if (busy[a]) busy_words.push_back(a);
+        clean[a] = codeword(value, ref_encode(DATA_W, longint'(value)));
+        flipped_at[a] = -1;
+        step();
+        issue_write(a, value);
+      end
+      repeat (6) step();
+      for (int a = 0; a < DEPTH; a++) begin
+        ce_before[a] = word_scrub_ce[a];
+        wb_before[a] = word_writebacks[a];
+      end
+      reads_before = scrub_reads;
+      credit_before = m_credit;
+
+      scrub_en = 1;
+      for (int n = 0; n < run; n++) begin
+        @(negedge clk);
+        idle_inputs();
+        scrub_tick = (n % period) == 0;
+        if (scrub_tick) ticks++;
+        issue_write(busy_words[$urandom_range(busy_words.size() - 1)], random_word());
+        issue_read(busy_words[$urandom_range(busy_words.size() - 1)]);
+
+        // repairs made by the last clock edge
+        for (int a = 0; a < DEPTH; a++) begin
+          if (flipped_at[a] < 0) continue;
+          if (g_access.peek(a) == clean[a]) begin
+            if (cycle - flipped_at[a] > worst) worst = cycle - flipped_at[a];
+            repaired++;
+            flipped_at[a] = -1;
+          end else if (cycle - flipped_at[a] > bound) begin
+            fail($sformatf("write sweep, period %0d: word %0d flipped at cycle %0d not repaired in %0d",
+                           period, a, flipped_at[a], bound));
+            late++;
+            missed[a] = 1;
+            flipped_at[a] = -1;
+          end
+        end
+
+        // half the quiet words at the start, then one now and then
+        if (n <= last_flip) begin
+          for (int a = 0; a < DEPTH; a++) begin
+            if (busy[a] || missed[a] || flipped_at[a] >= 0) continue;
+            if ((n == 0) ? $urandom_range(1) == 0 : $urandom_range(4 * DEPTH) == 0) begin
+              plant(a, $urandom_range(CODE_W - 1));
+              flipped_at[a] = cycle;
+              flips++;
+            end
+          end
+        end
+      end
+      repeat (3) step();
+      scrub_en = 0;
+      repeat (6) step();
+
+      for (int a = 0; a < DEPTH; a++) begin
+        if (busy[a]) continue;
+        reports += word_scrub_ce[a] - ce_before[a];
+        rewrites += word_writebacks[a] - wb_before[a];
+      end
+      $display("memory %0d: write sweep at period %0d, %0d flips, worst repair %0d cycles, bound %0d",
+               MEM_ID, period, flips, worst, bound);
+      expect_equal($sformatf("write sweep %0d: flips made", period), flips > DEPTH / 4, 1);
+      expect_equal($sformatf("write sweep %0d: repaired in time", period), repaired, flips);
+      expect_equal($sformatf("write sweep %0d: late", period), late, 0);
+      expect_equal($sformatf("write sweep %0d: scrub reports", period), reports, flips);
+      expect_equal($sformatf("write sweep %0d: write-backs", period), rewrites, flips);
+      expect_equal($sformatf("write sweep %0d: one read per tick", period),
+                   scrub_reads - reads_before, ticks + credit_before);
+      check_storage($sformatf("after the write sweep at period %0d", period));
+    end
+  endtask
+
+  // Flop backend: a functional write to a word whose scrub correction is pending, from the cycle
+  // of the scrub read to the cycle after the write-back, with writes to another word in the other
+  // cycles. The write-back comes three cycles after the read, so a write in any of those cycles
+  // drops the correction, and the word ends with the written data either way.
+  task automatic scrub_write_race();
+    for (int delay = 0; delay <= 4; delay++) begin
+      int addr;
+      int other;
+      word_t new_data = random_word();
+      int ce_before;
+      int wb_before;
+
+      // spend owed credits, so that the read follows the tick by one cycle
+      scrub_en = 1;
+      for (int n = 0; n < 8 && m_credit > 0; n++) step();
+      repeat (4) step();
+      addr = m_scrub_addr;
+      other = (addr + 1 + $urandom_range(DEPTH - 2)) % DEPTH;
+      issue_write(addr, random_word());
+      step();
+      plant(addr, $urandom_range(CODE_W - 1));
+      ce_before = word_scrub_ce[addr];
+      wb_before = word_writebacks[addr];
+      scrub_tick = 1;
+      for (int d = 0; d <= 6; d++) begin
+        step();
+        if (d == delay) issue_write(addr, new_data);
+        else issue_write(other, random_word());
+      end
+      repeat (6) step();
+      scrub_en = 0;
+      expect_equal($sformatf("scrub race %0d: stored word", delay), g_access.peek(addr),
+                   codeword(new_data, ref_encode(DATA_W, longint'(new_data))));
+      expect_equal($sformatf("scrub race %0d: scrub reports", delay),
+                   word_scrub_ce[addr] - ce_before, 1);
+      expect_equal($sformatf("scrub race %0d: write-backs", delay), word_writebacks[addr] - wb_before,
+                   (delay > 3) ? 1 : 0);
+    end
+    check_storage("after the scrub races");
+  endtask
+
   // random traffic under upsets, scrubbing, init reruns and resets
+  // Flop backend: a user read that finds an error in every cycle, of an uncorrectable word in the
+  // first round and in turn of it and of a correctable word in the second, which is flipped again
+  // after each write-back. Every scrub report then meets a read report and is dropped, and the
+  // quiet words flipped at random times must still be written back in time.
+  task automatic error_read_sweep();
+    for (int round = 0; round < 2; round++) begin
+      int period = (round == 0) ? 4 : 9;
+      int bound = DEPTH * period + 3;
+      int run = 4 * DEPTH * period;
+      int last_flip = run - bound - 8;
+      int bad_word = 0;
+      int soft_word = 1;
+      bit missed[DEPTH];
+      logic [71:0] clean[DEPTH];
+      longint flipped_at[DEPTH];
+      int flips = 0;
+      int repaired = 0;
+      int late = 0;
+      longint worst = 0;
+      int ticks = 0;
+      int error_reads = 0;
+      int reads_before;
+      int credit_before;
+      int drops_before;
+      int found_ce_before;
+      int found_ue_before;
+      int counted_ce_before;
+      int counted_ue_before;
+
+      scrub_en = 0;
+      for (int a = 0; a < DEPTH; a++) begin
+        word_t value = random_word();
+        missed[a] = 0;
+        clean[a] = codeword(value, ref_encode(DATA_W, longint'(value)));
+        flipped_at[a] = -1;
+        step();
+        issue_write(a, value);
+      end
+      repeat (6) step();
+      plant(bad_word, 0);
+      plant(bad_word, CODE_W - 1);
+      plant(soft_word, $urandom_range(CODE_W - 1));
+      reads_before = scrub_reads;
+      credit_before = m_credit;
+      drops_before = drops;
+      found_ce_before = found_ce;
+      found_ue_before = found_ue;
+      counted_ce_before = counted_ce;
+      counted_ue_before = counted_ue;
+
+      scrub_en = 1;
+      for (int n = 0; n < run; n++) begin
+        int target;
+        @(negedge clk);
+        idle_inputs();
+        scrub_tick = (n % period) == 0;
+        if (scrub_tick) ticks++;
+        if (g_access.peek(soft_word) == clean[soft_word])
+          plant(soft_word, $urandom_range(CODE_W - 1));
+        target = (round == 0 || n % 2 == 0) ? bad_word : soft_word;
+        if (distance(target) > 0) error_reads++;
+        issue_read(target);
+
+        // repairs made by the last clock edge
+        for (int a = 2; a < DEPTH; a++) begin
+          if (flipped_at[a] < 0) continue;
+          if (g_access.peek(a) == clean[a]) begin
+            if (cycle - flipped_at[a] > worst) worst = cycle - flipped_at[a];
+            repaired++;
+            flipped_at[a] = -1;
+          end else if (cycle - flipped_at[a] > bound) begin
+            fail($sformatf("error reads, period %0d: word %0d flipped at cycle %0d not repaired in %0d",
+                           period, a, flipped_at[a], bound));
+            late++;
+            missed[a] = 1;
+            flipped_at[a] = -1;
+          end
+        end
+
+        // half the quiet words at the start, then one now and then
+        if (n <= last_flip) begin
+          for (int a = 2; a < DEPTH; a++) begin
+            if (missed[a] || flipped_at[a] >= 0) continue;
+            if ((n == 0) ? $urandom_range(1) == 0 : $urandom_range(4 * DEPTH) == 0) begin
+              plant(a, $urandom_range(CODE_W - 1));
+              flipped_at[a] = cycle;
+              flips++;
+            end
+          end
+        end
+      end
+      repeat (3) step();
+      scrub_en = 0;
+      repeat (6) step();
+
+      $display("memory %0d: error reads at period %0d, %0d flips, worst repair %0d cycles, bound %0d, %0d reports dropped",
+               MEM_ID, period, flips, worst, bound, drops - drops_before);
+      expect_equal($sformatf("error reads %0d: flips made", period), flips > DEPTH / 4, 1);
+      expect_equal($sformatf("error reads %0d: repaired in time", period), repaired, flips);
+      expect_equal($sformatf("error reads %0d: late", period), late, 0);
+      expect_equal($sformatf("error reads %0d: user reads that found an error", period),
+                   error_reads, run);
+      expect_equal($sformatf("error reads %0d: dropped reports seen", period),
+                   drops - drops_before >= flips, 1);
+      expect_equal($sformatf("error reads %0d: corrected words counted", period),
+                   counted_ce - counted_ce_before, found_ce - found_ce_before);
+      expect_equal($sformatf("error reads %0d: uncorrectable words counted", period),
+                   counted_ue - counted_ue_before, found_ue - found_ue_before);
+      expect_equal($sformatf("error reads %0d: one read per tick", period),
+                   scrub_reads - reads_before, ticks + credit_before);
+
+      // both read words get clean data again
+      step();
+      issue_write(bad_word, random_word());
+      step();
+      issue_write(soft_word, random_word());
+      repeat (4) step();
+      check_storage($sformatf("after the error reads at period %0d", period));
+    end
+  endtask
+
   task automatic random_traffic(int cycles, int span, bit allow_reset);
     int tick_period = 1 + $urandom_range(7);
     scrub_en = 1;
@@ -954,8 +1385,14 @@ module edac_mem_agent #(
     if (BACKEND == 0) read_during_write(60);
     for (int n = (BACKEND == 0) ? 0 : 1; n <= 9; n++)
       writeback_race((n == 9) ? 3 : n, (n == 9) ? 6 : 0);
+    scrub_behind_writeback();
     for (int period = 1; period <= 3; period += 2) scrub_sweep(period);
-    if (BACKEND == 0) busy_sweep(2);
+    if (BACKEND == 0) begin
+      busy_sweep(2);
+      write_sweep();
+      scrub_write_race();
+      error_read_sweep();
+    end
   endtask
 
   // every task has a single call site, because Verilator copies a task into each caller and
@@ -971,6 +1408,11 @@ module edac_mem_agent #(
       if (round == 0) directed();
     end
     check_storage("end");
+    expect_equal("scrub corrections lost", lost_scrub, 0);
+    if (BACKEND == 0) expect_equal("user read corrections dropped", dropped, 0);
+    expect_equal("corrected words counted", counted_ce, found_ce);
+    expect_equal("uncorrectable words counted", counted_ue, found_ue);
+    if (BACKEND == 1) expect_equal("reports dropped by the macro", drops, 0);
   endtask
 
 endmodule

@@ -11,7 +11,7 @@ extern "C" {
 #define ENERGY_UNIT 16384.0
 
 /* largest fine value per band for full-scale input, the bound of the design description */
-static const int32_t fine_max[CRS_BANDS] = {1360704, 1376448, 1337728, 1295168, 1291072, 1363328};
+static const int32_t fine_max[CRS_BANDS] = {2721408, 2752896, 2675456, 2590336, 2582144, 2726656};
 
 static int32_t fine[CRS_CHANNELS][CRS_BANDS][CRS_W_MAX / 2];
 static int32_t data[CRS_CHANNELS][CRS_BANDS][CRS_W_MAX / 2];
@@ -145,8 +145,7 @@ void em_generate(int w, int mode)
     for (int c = 0; c < CRS_CHANNELS; c++) {
         for (int b = 0; b < CRS_BANDS; b++) {
             for (int i = 0; i < length[b]; i++) {
-                int64_t copy = crs_energy_copy(b, fine[c][b][i]);
-                exact_energy[b] += (uint64_t)(copy * copy);
+                exact_energy[b] += (uint64_t)crs_energy_square(b, fine[c][b][i]);
             }
         }
     }

@@ -6,10 +6,13 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
+rtl/crs_tmr_copy.v
+rtl/crs_tmr_word.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
 rtl/crs_feature.v
 rtl/crs_feature_energy.v
+rtl/crs_feature_energy_ratio.v
 rtl/crs_feature_errq.v
 rtl/crs_log2_table.v
 dv/checkers/crs_feature_checker.sv

@@ -54,6 +54,8 @@ module tb_feature;
   logic   [ 2:0] err_ce_count;
   logic   [ 2:0] err_ue_count;
   logic          err_lost;
+  logic          slot_last = 1'b0;
+  logic          tmr_fix;
   logic          c97_done = 1'b0;
   int            c97_done_wait = -1;
 
@@ -102,10 +104,11 @@ module tb_feature;
       .c97_channel   (4'd0),
       .c97_band      (3'd0),
       .c97_data      (16'd0),
-      .c97_fine      (22'd0),
+      .c97_fine      (23'd0),
       .a5_valid      (1'b0),
       .a5_data       (16'd0),
-      .a5_fine       (22'd0),
+      .a5_fine       (23'd0),
+      .slot_last     (slot_last),
       .c97_done      (c97_done),
       .c97_ue        (1'b0),
       .thr_rd_valid  (thr_rd_valid),
@@ -129,7 +132,8 @@ module tb_feature;
       .err_addr      (err_addr),
       .err_ce_count  (err_ce_count),
       .err_ue_count  (err_ue_count),
-      .err_lost      (err_lost)
+      .err_lost      (err_lost),
+      .tmr_fix       (tmr_fix)
   );
 
   always #5 clk = ~clk;
@@ -164,10 +168,12 @@ module tb_feature;
   assign thr_rsp_data = thr2_valid ? thr_table[thr2_slot][thr2_channel] : 48'hx;
   assign thr_rsp_ue   = thr2_valid & thr2_ue;
 
-  // the 9/7 engine ends each event with no coefficients, a varying time after the readout
+  // the 9/7 engine ends each event with no coefficients, a varying time after the readout, and its
+  // done comes 21 cycles after the schedule's last slot
   always @(posedge clk) begin
-    c97_done <= (c97_done_wait == 0);
-    if (rst_n && rd_valid && rd_last) c97_done_wait <= 13 * int'(cycle % 97);
+    slot_last <= (c97_done_wait == 21);
+    c97_done  <= (c97_done_wait == 0);
+    if (rst_n && rd_valid && rd_last) c97_done_wait <= 21 + 13 * int'(cycle % 97);
     else if (c97_done_wait >= 0) c97_done_wait <= c97_done_wait - 1;
   end
 
@@ -221,6 +227,96 @@ module tb_feature;
         do @(negedge clk); while (!fv_valid);
         tree_ready = 1'b0;
         do @(negedge clk); while (!(fv_valid && fv_last));
+      end
+    end
+  end
+
+  // Control upsets: with +tmr_upset=1 one bit, with +tmr_upset=2 two bits, of one TMR word of the
+  // event, send and sample pipeline control are flipped in every event, the send words while the
+  // vector is sent and the sample pipeline's words while they carry the last sample.
+  // The vector monitor checks every entry against the model, and every flip must give exactly one
+  // tmr_fix pulse, because the vote corrects any two bits of one word.
+  localparam TMR_TARGETS = 8;
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_SEND = 2'd3;
+  int tmr_upset = 0;
+  int tmr_events = 0;
+  int tmr_flips = 0;
+  int tmr_fixes = 0;
+  int tmr_target_flips[TMR_TARGETS] = '{default: 0};
+
+  `define CRS_TB_FLIP_COPY(word_path) \
+    case (copy) \
+      0: word_path.g_copy[0].u_copy.word_reg[bit_index] = ~word_path.g_copy[0].u_copy.word_reg[bit_index]; \
+      1: word_path.g_copy[1].u_copy.word_reg[bit_index] = ~word_path.g_copy[1].u_copy.word_reg[bit_index]; \
+      default: word_path.g_copy[2].u_copy.word_reg[bit_index] = ~word_path.g_copy[2].u_copy.word_reg[bit_index]; \
+    endcase
+
+  // state and slot, emit index and done, the three send stages and the three sample stages, each
+  // with its parity bit
+  task automatic flip_copy(input int target, input int copy, input int bit_index);
+    case (target)
+      0: `CRS_TB_FLIP_COPY(dut.u_control)
+      1: `CRS_TB_FLIP_COPY(dut.u_emit)
+      2: `CRS_TB_FLIP_COPY(dut.g_send[0].u_word)
+      3: `CRS_TB_FLIP_COPY(dut.g_send[1].u_word)
+      4: `CRS_TB_FLIP_COPY(dut.g_send[2].u_word)
+      5: `CRS_TB_FLIP_COPY(dut.g_sample[0].u_word)
+      6: `CRS_TB_FLIP_COPY(dut.g_sample[1].u_word)
+      default: `CRS_TB_FLIP_COPY(dut.g_sample[2].u_word)
+    endcase
+  endtask
+
+  // one or two bits, the second in the same copy, in the same place of another copy or anywhere
+  // in another copy
+  task automatic flip_word(input int target, input int bits);
+    int width = (target == 0) ? 4 : (target >= 5) ? 3 : 8;
+    int copy = fm_random(0, 2);
+    int bit_index = fm_random(0, width - 1);
+    int other_copy = (copy + fm_random(1, 2)) % 3;
+    int other_bit = (bit_index + fm_random(1, width - 1)) % width;
+    flip_copy(target, copy, bit_index);
+    if (bits == 2) begin
+      case (fm_random(0, 2))
+        0: flip_copy(target, copy, other_bit);
+        1: flip_copy(target, other_copy, bit_index);
+        default: flip_copy(target, other_copy, fm_random(0, width - 1));
+      endcase
+    end
+    tmr_flips++;
+    tmr_target_flips[target]++;
+  endtask
+
+  always @(posedge clk) if (rst_n && tmr_fix) tmr_fixes <= tmr_fixes + 1;
+
+  initial begin
+    int target;
+    int waited;
+    if (!$value$plusargs("tmr_upset=%d", tmr_upset)) tmr_upset = 0;
+    if (tmr_upset != 0) begin
+      forever begin
+        @(posedge clk);
+        if (rst_n && rd_valid && rd_first) begin
+          @(negedge clk);
+          target = tmr_events % TMR_TARGETS;
+          tmr_events++;
+          if (target >= 5) begin
+            do @(posedge clk); while (!(rd_valid && rd_last));
+            repeat (target - 4) @(negedge clk);
+            flip_word(target, tmr_upset);
+          end else if (target == 0 && fm_random(0, 1) == 0) begin
+            repeat (fm_random(1, 3000)) @(negedge clk);
+            if (dut.state != ST_IDLE) flip_word(target, tmr_upset);
+          end else begin
+            waited = 0;
+            while (dut.state != ST_SEND && waited < 4 * TIMEOUT) begin
+              @(negedge clk);
+              waited++;
+            end
+            repeat (fm_random(0, 66)) @(negedge clk);
+            if (dut.state == ST_SEND) flip_word(target, tmr_upset);
+          end
+        end
       end
     end
   end
@@ -348,6 +444,22 @@ module tb_feature;
     if (vectors_seen != events) begin
       errors++;
       $error("%0d events sent, %0d vectors seen", events, vectors_seen);
+    end
+    checks++;
+    if (tmr_fixes != tmr_flips) begin
+      errors++;
+      $error("control upsets: %0d flips gave %0d tmr_fix pulses", tmr_flips, tmr_fixes);
+    end
+    if (tmr_upset != 0) begin
+      $display("tb_feature: %0d control flips of %0d bits, %0d tmr_fix pulses, by word %p",
+               tmr_flips, tmr_upset, tmr_fixes, tmr_target_flips);
+      for (int t = 0; t < TMR_TARGETS; t++) begin
+        checks++;
+        if (tmr_target_flips[t] == 0) begin
+          errors++;
+          $error("control upsets: word %0d never flipped", t);
+        end
+      end
     end
     if (errors == 0 && checks > 0) $display("RESULT tb_feature PASS checks=%0d", checks);
     else $display("RESULT tb_feature FAIL errors=%0d", errors);

@@ -60,6 +60,17 @@ module tb_feature_energy;
   localparam int KIND_DOUBLE_MID = 3;
   localparam int KIND_SINGLE_MID = 4;
   localparam int KIND_SINGLE_END = 5;
+  localparam int KIND_FLAG_SINGLE = 6;
+  localparam int KIND_FLAG_DOUBLE = 7;
+  // the 9/7 done never comes, comes after the time-out, or comes inside the next event's readout
+  localparam int KIND_DONE_NEVER = 8;
+  localparam int KIND_DONE_LATE = 9;
+  localparam int KIND_DONE_NEXT = 10;
+
+  // c97_done is due this many cycles after the schedule's last slot, and the energies are given
+  // up as uncorrectable when they are not final this many cycles after it
+  localparam int DONE_DELAY = 21;
+  localparam int WAIT_CYCLES = 256;
 
   // c97_done against rd_last
   localparam int DONE_AFTER = 0;
@@ -85,10 +96,12 @@ module tb_feature_energy;
   logic   [ 3:0] c97_channel = '0;
   logic   [ 2:0] c97_band = '0;
   logic   [15:0] c97_data = '0;
-  logic   [21:0] c97_fine = '0;
+  logic   [22:0] c97_fine = '0;
   logic          a5_valid = 1'b0;
   logic   [15:0] a5_data = '0;
-  logic   [21:0] a5_fine = '0;
+  logic   [22:0] a5_fine = '0;
+  logic          slot_last = 1'b0;
+  logic          tmr_fix;
   logic          c97_done = 1'b0;
   logic          c97_ue = 1'b0;
   logic          tree_ready = 1'b0;
@@ -126,6 +139,7 @@ module tb_feature_energy;
       .rd_last       (rd_last),
       .rd_slot       (rd_slot),
       .rd_ue         (rd_ue),
+      .slot_last     (slot_last),
       .thr_rd_valid  (thr_rd_valid),
       .thr_rd_slot   (thr_rd_slot),
       .thr_rd_channel(thr_rd_channel),
@@ -157,7 +171,8 @@ module tb_feature_energy;
       .err_addr      (err_addr),
       .err_ce_count  (err_ce_count),
       .err_ue_count  (err_ue_count),
-      .err_lost      (err_lost)
+      .err_lost      (err_lost),
+      .tmr_fix       (tmr_fix)
   );
 
   always #5 clk = ~clk;
@@ -257,6 +272,7 @@ module tb_feature_energy;
   int ce_counted = 0;
   int ue_counted = 0;
   int lost_seen = 0;
+  int fixes_seen = 0;
   int reports[$];
 
   always @(posedge clk) begin
@@ -264,6 +280,7 @@ module tb_feature_energy;
       ce_counted += int'(err_ce_count);
       ue_counted += int'(err_ue_count);
       if (err_lost) lost_seen++;
+      if (tmr_fix) fixes_seen++;
       if (err_valid) begin
         reports.push_back({err_ue, 9'd0, err_mem, err_addr});
         $display("%0d: error report memory %0d word %0d UE %0b", cycle, err_mem, err_addr, err_ue);
@@ -299,8 +316,35 @@ module tb_feature_energy;
     end
   endtask
 
+  // the schedule's last slot, returning in the cycle in which the engine's done is due
+  task automatic last_slot();
+    slot_last = 1'b1;
+    @(negedge clk);
+    slot_last = 1'b0;
+    repeat (DONE_DELAY - 1) @(negedge clk);
+  endtask
+
+  function automatic void flip_wait_flag(int copy);
+    case (copy)
+      0: dut.u_energy.u_wait.g_copy[0].u_copy.word_reg[8] = ~dut.u_energy.u_wait.g_copy[0].u_copy.word_reg[8];
+      1: dut.u_energy.u_wait.g_copy[1].u_copy.word_reg[8] = ~dut.u_energy.u_wait.g_copy[1].u_copy.word_reg[8];
+      default:
+      dut.u_energy.u_wait.g_copy[2].u_copy.word_reg[8] = ~dut.u_energy.u_wait.g_copy[2].u_copy.word_reg[8];
+    endcase
+    $display("%s: wait flag of copy %0d flipped at cycle %0d", event_label, copy, cycle);
+  endfunction
+
+  function automatic bit timeout_kind(int kind);
+    return kind == KIND_DONE_NEVER || kind == KIND_DONE_LATE || kind == KIND_DONE_NEXT;
+  endfunction
+
+  // a done of an abandoned event that is still to come in the next event's readout, with c97_ue
+  bit late_done_pending = 0;
+  int late_done_sample;
+
   // handshakes between the readout and the coefficient drivers of one event
   bit readout_last_sent;
+  bit readout_at_last;
   bit coef_finished;
   bit done_sent;
 
@@ -334,6 +378,59 @@ module tb_feature_energy;
     $display("%s: flipped memory %0d word %0d at cycle %0d", event_label, flip_memory, flip_address, cycle);
   endtask
 
+  // one bit, or two bits of one group, of the accumulator written flags (a group is eight flags
+  // and five check bits). The flip is made beside an update that is not the event's first, so
+  // that the update checks the flags before a later update can set the flipped flag again. Half
+  // the flips take the set flag that the update reads, so that a flag used before its correction
+  // changes an energy, and half the other single flips take another set flag. A third of the
+  // events make the flip beside a D5 update whose A5 flag is set and take that flag, from the
+  // second update on, because the driver spends the D5 coefficients early.
+  task automatic do_flag_flips(bit on_a5);
+    int set_flags[$];
+    int group;
+    int first_bit;
+    int second_bit;
+    bit was_set;
+    string note;
+    int read_flag;
+    for (int i = 0; i < 96; i++) if (dut.u_energy.written_reg[i]) set_flags.push_back(i);
+    read_flag = on_a5 ? 5 * 16 + int'(c97_channel) :
+        int'(c97_band) * 16 + int'(c97_channel);
+    if (dut.u_energy.written_reg[read_flag] && (on_a5 || em_random(0, 1) != 0)) begin
+      group = read_flag / 8;
+      first_bit = read_flag % 8;
+    end else if (event_kind == KIND_FLAG_SINGLE && set_flags.size() != 0 && em_random(0, 1) != 0) begin
+      first_bit = set_flags[em_random(0, set_flags.size() - 1)];
+      group = first_bit / 8;
+      first_bit = first_bit % 8;
+    end else begin
+      group = em_random(0, 11);
+      first_bit = em_random(0, 12);
+    end
+    was_set = first_bit < 8 && dut.u_energy.written_reg[group*8+first_bit];
+    flip_flag_bit(group, first_bit);
+    second_bit = -1;
+    if (event_kind == KIND_FLAG_DOUBLE) begin
+      second_bit = (first_bit + em_random(1, 12)) % 13;
+      flip_flag_bit(group, second_bit);
+    end
+    flip_memory = `CRS_MEM_STG_ENERGY_FLAGS;
+    flip_address = group;
+    flips_done++;
+    note = was_set ? (group * 8 + first_bit == read_flag ? " (the set flag the update reads)" :
+                      " (a set flag)") : "";
+    if (second_bit >= 0) note = {note, $sformatf(" and bit %0d", second_bit)};
+    $display("%s: flag group %0d bit %0d%s flipped at cycle %0d", event_label, group, first_bit, note, cycle);
+  endtask
+
+  function automatic void flip_flag_bit(int group, int bit_index);
+    if (bit_index < 8)
+      dut.u_energy.written_reg[group*8+bit_index] = ~dut.u_energy.written_reg[group*8+bit_index];
+    else
+      dut.u_energy.written_check_reg[group*5+bit_index-8] =
+          ~dut.u_energy.written_check_reg[group*5+bit_index-8];
+  endfunction
+
   task automatic readout(bit slot);
     int total = event_w * 16;
     int n = 0;
@@ -341,15 +438,22 @@ module tb_feature_energy;
     for (int k = 0; k < event_w; k++) begin
       for (int c = 0; c < 16; c++) begin
         if (n == total - 1) begin
+          readout_at_last = 1;
           if (event_done_order == DONE_BEFORE) begin
             while (!done_sent) @(negedge clk);
             repeat (em_random(0, 40)) @(negedge clk);
           end else if (event_done_order == DONE_SAME) begin
             while (!coef_finished) @(negedge clk);
+            last_slot();
             driving_done = 1;
             c97_done = 1'b1;
             c97_ue   = (event_kind == KIND_C97_UE);
           end
+        end
+        if (late_done_pending && n == late_done_sample) begin
+          c97_done = 1'b1;
+          c97_ue   = 1'b1;
+          $display("%s: done of the abandoned event at sample %0d, cycle %0d", event_label, n, cycle);
         end
         rd_valid   = 1'b1;
         rd_channel = c[3:0];
@@ -366,6 +470,11 @@ module tb_feature_energy;
         end
         rd_valid = 1'b0;
         rd_first = 1'b0;
+        if (late_done_pending && n - 1 == late_done_sample) begin
+          late_done_pending = 0;
+          c97_done = 1'b0;
+          c97_ue   = 1'b0;
+        end
         if (rd_last) readout_last_sent = 1;
         rd_last = 1'b0;
         if (driving_done) begin
@@ -391,17 +500,25 @@ module tb_feature_energy;
     bit held = 0;
     int held_since = 0;
     bit flip_pending = (event_kind == KIND_DOUBLE_MID || event_kind == KIND_SINGLE_MID);
+    bit flag_pending = (event_kind == KIND_FLAG_SINGLE || event_kind == KIND_FLAG_DOUBLE);
+    int flag_target;
+    bit flag_on_a5 = em_random(0, 2) == 0;
+    int total;
     int idle_percent = em_random(0, 3) == 0 ? em_random(10, 60) : 0;
 
     for (int b = 0; b < 5; b++) begin
       length[b] = em_length(b);
       remaining += 16 * length[b];
     end
+    total = remaining;
+    flag_target = flag_pending && !flag_on_a5 ? em_random(2, total / 2) : 2;
     for (int c = 0; c < 16; c++) begin
       last_cycle[c] = -100;
       for (int b = 0; b < 5; b++) sent[c][b] = 0;
     end
     tail = (event_done_order == DONE_AFTER) ? em_random(0, 64) : 0;
+    // coefficients after the readout, which a done taken too early would leave out of the pass
+    if (late_done_pending && tail < 16) tail = 16;
     repeat (em_random(1, 100)) @(negedge clk);
 
     while (remaining > 0) begin
@@ -447,14 +564,20 @@ module tb_feature_energy;
         c97_valid   = 1'b1;
         c97_channel = channel[3:0];
         c97_band    = band[2:0];
-        c97_fine    = 22'(em_fine(channel, band, i));
+        c97_fine    = 23'(em_fine(channel, band, i));
         c97_data    = 16'(em_data(channel, band, i));
         a5_valid    = (band == 4);
-        a5_fine     = band == 4 ? 22'(em_fine(channel, 5, i)) : 22'(em_random(0, 4194303));
+        a5_fine     = band == 4 ? 23'(em_fine(channel, 5, i)) : 23'(em_random(0, 8388607));
         a5_data     = band == 4 ? 16'(em_data(channel, 5, i)) : 16'(em_random(0, 65535));
         sent[channel][band]++;
         last_cycle[channel] = slot_cycle;
         remaining--;
+
+        if (flag_pending && total - remaining >= flag_target &&
+            (!flag_on_a5 || (a5_valid && dut.u_energy.written_reg[5*16+channel]))) begin
+          do_flag_flips(flag_on_a5);
+          flag_pending = 0;
+        end
 
         // hold the target once it has a coefficient in the event and more to come
         if (flip_pending && !held && channel == flip_channel && band == (flip_band > 4 ? 4 : flip_band) &&
@@ -466,7 +589,7 @@ module tb_feature_energy;
         c97_valid   = 1'b0;
         c97_channel = 4'(em_random(0, 15));
         c97_band    = 3'(em_random(0, 7));
-        c97_fine    = 22'(em_random(0, 4194303));
+        c97_fine    = 23'(em_random(0, 8388607));
         a5_valid    = 1'b0;
       end
       @(negedge clk);
@@ -480,15 +603,32 @@ module tb_feature_energy;
       do_flips();
     end
     if (flip_pending) fail($sformatf("%s: the flip target was never held", event_label));
+    if (flag_pending) fail($sformatf("%s: no written flag was flipped", event_label));
 
     if (event_done_order == DONE_SAME) begin
       coef_finished = 1;
       return;
     end
     if (event_done_order == DONE_AFTER) while (!readout_last_sent) @(negedge clk);
+    // the last slot never comes long before the last sample, which the schedule's drain follows
+    if (event_done_order == DONE_BEFORE) while (!readout_at_last) @(negedge clk);
     repeat (em_random(1, 30)) @(negedge clk);
+    last_slot();
+    if (event_kind == KIND_DONE_NEVER) begin
+      // the wait runs on through a flipped flag in one copy of its TMR word
+      flip_wait_flag(em_random(0, 2));
+      return;
+    end
+    if (event_kind == KIND_DONE_NEXT) begin
+      late_done_pending = 1;
+      return;
+    end
+    if (event_kind == KIND_DONE_LATE) begin
+      repeat (WAIT_CYCLES - DONE_DELAY + em_random(2, 60)) @(negedge clk);
+      $display("%s: done after the time-out at cycle %0d", event_label, cycle);
+    end
     c97_done = 1'b1;
-    c97_ue   = (event_kind == KIND_C97_UE);
+    c97_ue   = (event_kind == KIND_C97_UE) || (event_kind == KIND_DONE_LATE);
     @(negedge clk);
     c97_done  = 1'b0;
     c97_ue    = 1'b0;
@@ -507,6 +647,7 @@ module tb_feature_energy;
     bit slot;
     int ce_before;
     int ue_before;
+    int fixes_before;
     int reports_before;
     int vectors_before;
     int ce_expected;
@@ -521,19 +662,23 @@ module tb_feature_energy;
     for (int i = 0; i < 64; i++) begin
       expect_vector[i] = (i >= 56 && i <= 62) ? em_feature(i) : fm_feature(i);
       expect_known[i]  = !(i >= 56 && i <= 62 && (kind == KIND_C97_UE || kind == KIND_DOUBLE_END ||
-                                                  kind == KIND_DOUBLE_MID));
+                                                  kind == KIND_DOUBLE_MID || kind == KIND_FLAG_DOUBLE));
+      // an abandoned pass sends its energy entries as zero
+      if (i >= 56 && i <= 62 && timeout_kind(kind)) expect_vector[i] = 0;
     end
     for (int b = 0; b < 6; b++) begin
       real ratio;
-      expect_ratio_known[b] = expect_known[56+b] && em_float_ratio(b, ratio) != 0;
+      expect_ratio_known[b] = expect_known[56+b] && !timeout_kind(kind) && em_float_ratio(b, ratio) != 0;
       expect_ratio[b] = ratio;
     end
     expect_slot = slot;
-    expect_ue = (kind == KIND_C97_UE || kind == KIND_DOUBLE_END || kind == KIND_DOUBLE_MID);
+    expect_ue = (kind == KIND_C97_UE || kind == KIND_DOUBLE_END || kind == KIND_DOUBLE_MID ||
+                 kind == KIND_FLAG_DOUBLE || timeout_kind(kind));
     event_label = $sformatf("%s (w %0d time mode %0d energy mode %0d kind %0d done %0d hazard %0d)", label, w,
                             time_mode, energy_mode, kind, done_order, hazard);
 
     event_w = w;
+    if (late_done_pending) late_done_sample = em_random(16, 16 * w - 16);
     event_kind = kind;
     event_done_order = done_order;
     event_hazard = hazard;
@@ -541,10 +686,12 @@ module tb_feature_energy;
     flip_band = em_random(0, 5);
     flips_done = 0;
     readout_last_sent = 0;
+    readout_at_last = 0;
     coef_finished = 0;
     done_sent = 0;
     ce_before = ce_counted;
     ue_before = ue_counted;
+    fixes_before = fixes_seen;
     reports_before = reports.size();
     vectors_before = vectors_seen;
 
@@ -556,8 +703,13 @@ module tb_feature_energy;
     // vector out, then the error counts of the event
     while (vectors_seen == vectors_before) @(negedge clk);
     repeat (4) @(negedge clk);
-    ce_expected = (kind == KIND_SINGLE_MID || kind == KIND_SINGLE_END) ? 1 : 0;
-    ue_expected = (kind == KIND_DOUBLE_MID || kind == KIND_DOUBLE_END) ? 1 : 0;
+    ce_expected = (kind == KIND_SINGLE_MID || kind == KIND_SINGLE_END || kind == KIND_FLAG_SINGLE) ? 1 : 0;
+    ue_expected = (kind == KIND_DOUBLE_MID || kind == KIND_DOUBLE_END || kind == KIND_FLAG_DOUBLE ||
+                   timeout_kind(kind)) ? 1 : 0;
+    if (timeout_kind(kind)) begin
+      flip_memory  = `CRS_MEM_FEATURE_TIMEOUT;
+      flip_address = 0;
+    end
     checks++;
     if (!scrub_en) begin
       // a word flipped after its last use in the previous event may be read once more before it is rewritten
@@ -568,10 +720,14 @@ module tb_feature_energy;
       if (ce_seen != ce_expected || ue_seen != ue_expected)
         fail($sformatf("%s: counted %0d corrected and %0d uncorrectable words, expected %0d and %0d", event_label,
                        ce_counted - ce_before, ue_counted - ue_before, ce_expected, ue_expected));
-    end else if (ce_counted != ce_before || ue_counted != ue_before) begin
-      fail($sformatf("%s: counted %0d corrected and %0d uncorrectable words without a flip", event_label,
-                     ce_counted - ce_before, ue_counted - ue_before));
+    end else if (ce_counted - ce_before != ce_expected || ue_counted - ue_before != ue_expected) begin
+      fail($sformatf("%s: counted %0d corrected and %0d uncorrectable words, expected %0d and %0d", event_label,
+                     ce_counted - ce_before, ue_counted - ue_before, ce_expected, ue_expected));
     end
+    checks++;
+    if (fixes_seen - fixes_before != (kind == KIND_DONE_NEVER ? 1 : 0))
+      fail($sformatf("%s: %0d TMR corrections, expected %0d", event_label, fixes_seen - fixes_before,
+                     kind == KIND_DONE_NEVER ? 1 : 0));
     if (ce_expected + ue_expected > 0) begin
       bit logged = 0;
       for (int r = reports_before; r < reports.size(); r++) begin
@@ -588,7 +744,11 @@ module tb_feature_energy;
     for (int r = reports_before; r < reports.size(); r++) begin
       logic [31:0] report = reports[r];
       checks++;
-      if (!(report[21:16] >= `CRS_MEM_ENERGY && report[21:16] < `CRS_MEM_ENERGY + 6))
+      if (kind == KIND_FLAG_SINGLE || kind == KIND_FLAG_DOUBLE || timeout_kind(kind)) begin
+        if (r != reports_before)
+          fail($sformatf("%s: %0d error reports after one flag flip or time-out", event_label,
+                         reports.size() - reports_before));
+      end else if (!(report[21:16] >= `CRS_MEM_ENERGY && report[21:16] < `CRS_MEM_ENERGY + 6))
         fail($sformatf("%s: error report names memory %0d, only energy words were flipped", event_label,
                        report[21:16]));
     end
@@ -613,7 +773,35 @@ module tb_feature_energy;
         fail($sformatf("energy memory %0d: flop array not found or under 16 words", `CRS_MEM_ENERGY + b));
     end
 
-    if ($test$plusargs("noise")) begin
+    if ($test$plusargs("flag_upset")) begin
+      // single and double flips of the written flags, in every done order, with and without the
+      // hazard order, between clean events
+      run_event(256, fm_random(0, TIME_MODES - 1), main_mode(), KIND_CLEAN, DONE_AFTER, 0, "before flags");
+      events++;
+      for (int e = 0; e < 16; e++) begin
+        kind = (e % 2 == 0) ? KIND_FLAG_SINGLE : KIND_FLAG_DOUBLE;
+        w = (e % 4 < 2) ? 256 : 32 * fm_random(8, 64);
+        run_event(w, fm_random(0, TIME_MODES - 1), main_mode(), kind, (e / 2) % 3, 1'((e / 4) % 2),
+                  $sformatf("flag %0d", e));
+        events++;
+      end
+      run_event(512, 0, 0, KIND_CLEAN, DONE_AFTER, 0, "after flags");
+      events++;
+    end else if ($test$plusargs("timeout")) begin
+      // the 9/7 done never comes, comes after the time-out, or comes inside the next event's
+      // readout, each followed by a clean event with coefficients after its readout
+      run_event(256, fm_random(0, TIME_MODES - 1), main_mode(), KIND_CLEAN, DONE_AFTER, 0, "before time-outs");
+      events++;
+      for (int e = 0; e < 9; e++) begin
+        kind = KIND_DONE_NEVER + e % 3;
+        w = (e < 3) ? 256 : 32 * fm_random(8, 64);
+        run_event(w, fm_random(0, TIME_MODES - 1), main_mode(), kind, DONE_AFTER, 1'(em_random(0, 1)),
+                  $sformatf("time-out %0d", e));
+        run_event(32 * fm_random(8, 64), fm_random(0, TIME_MODES - 1), main_mode(), KIND_CLEAN, DONE_AFTER,
+                  1'(em_random(0, 1)), $sformatf("after time-out %0d", e));
+        events += 2;
+      end
+    end else if ($test$plusargs("noise")) begin
       // 3-LSB noise on one channel and on every channel, through the model's fixed-point transform
       for (int length = 256; length <= 2048; length *= 2) begin
         for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
@@ -658,6 +846,8 @@ module tb_feature_energy;
     if (vectors_seen != events) fail($sformatf("%0d events sent, %0d vectors seen", events, vectors_seen));
     checks++;
     if (lost_seen != 0) fail($sformatf("err_lost pulsed %0d times", lost_seen));
+    checks++;
+    if (late_done_pending) fail("the done of an abandoned event was never driven");
     $display("log2 ratios: %0d checked against float64, worst error %0.5f (%s), limit %0.5f", ratios_checked,
              ratio_worst, ratio_worst_label, RATIO_LIMIT);
     if (errors == 0 && checks > 0) $display("RESULT tb_feature_energy PASS checks=%0d", checks);

@@ -23,6 +23,7 @@ module tb_front_end;
   logic [191:0] cfg_gain = {16{12'd1024}};
   logic [ 23:0] cfg_watchdog = 24'h4000;
   logic [ 15:0] freeze_mask = '0;
+  logic         settings_hold = 1'b0;
   logic         scrub_en = 1'b0;
   logic         scrub_tick = 1'b0;
 
@@ -60,6 +61,7 @@ module tb_front_end;
       .cfg_gain(cfg_gain),
       .cfg_watchdog(cfg_watchdog),
       .freeze_mask(freeze_mask),
+      .settings_hold(settings_hold),
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
       .fe_valid(fe_valid),
@@ -227,10 +229,12 @@ module tb_front_end;
       present          = '0;
       frame_open       = 1'b1;
       frame_closed     = 1'b0;
-      frame_hp_shift   = int'(cfg_hp_shift);
-      frame_ms_shift   = int'(cfg_ms_shift);
-      frame_ms_min     = longint'(cfg_ms_min);
-      for (int c = 0; c < CHANNELS; c++) frame_gain[c] = int'(cfg_gain[c*12+:12]);
+      if (!settings_hold) begin
+        frame_hp_shift = int'(cfg_hp_shift);
+        frame_ms_shift = int'(cfg_ms_shift);
+        frame_ms_min   = longint'(cfg_ms_min);
+        for (int c = 0; c < CHANNELS; c++) frame_gain[c] = int'(cfg_gain[c*12+:12]);
+      end
     end
     item.ms_shift = frame_ms_shift;
     item.ms_min = frame_ms_min;
@@ -584,6 +588,20 @@ module tb_front_end;
       frames_noise(3, 0, 200 + 50 * k, 1'b0);
     end
     freeze_mask = '0;
+    drain();
+
+    // settings held at frame starts, as the trigger holds them after an apply
+    for (int k = 0; k < 60; k++) begin
+      settings_hold = 1'($urandom_range(1, 0));
+      cfg_hp_shift = 4'($urandom_range(12, 6));
+      cfg_ms_min = 32'($urandom_range(400, 200));
+      for (int c = 0; c < CHANNELS; c++) cfg_gain[c*12+:12] = 12'($urandom_range(1400, 700));
+      frames_noise(2, 0, 300, 1'b0);
+    end
+    settings_hold = 1'b0;
+    cfg_hp_shift = 4'd10;
+    cfg_ms_min = 32'h100;
+    cfg_gain = {16{12'd1024}};
     drain();
 
     // corrupted tags and lost words at full rate

@@ -1,5 +1,6 @@
 -Irtl
 rtl/crs_tmr_copy.v
+rtl/crs_copy_reg.v
 rtl/crs_tmr_word.v
 rtl/crs_secded_enc.v
 rtl/crs_secded_dec.v

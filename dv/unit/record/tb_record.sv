@@ -18,6 +18,8 @@ module tb_record;
   logic [31:0] desc_base;
   logic [3:0] desc_count;
   logic [15:0] desc_cons;
+  // the descriptor room is registered, so desc_avail follows the model a cycle late
+  bit room_last = 1'b0;
   logic [31:0] pay_base;
   logic [15:0] pay_pages;
   logic [31:0] pay_cons;
@@ -194,24 +196,64 @@ module tb_record;
   bit stall_during_input = 1'b0;
   int resets = 0;
   int upset_pct = 0;
-  // Staging flips, each counted once in UE and logged as CRS_MEM_STG_RECORD at
-  // 32 * group + word as the interface specification gives. Only parity bits are flipped
-  // where a flipped data bit would change the bookkeeping of this testbench.
+  // Flips of the writer's registers with check bits, data and check bits alike. One flip in an
+  // entry is corrected, counted once in CE and leaves the record exact. Two flips in one entry
+  // count once in UE and flag the record, whose expected fields then take the flipped data bits.
+  // Both are logged as CRS_MEM_STG_RECORD at 32 * group + word as the interface specification
+  // gives.
+  typedef struct {
+    bit ue;
+    int addr;
+  } stage_report_t;
   bit stage_mode = 0;
   int stage_rotation = 0;
-  int stage_flips[5];
+  int stage_flips[5][2];
+  int stage_dead = 0;
+  int stage_expected_ce = 0;
   int stage_expected_ue = 0;
-  int stage_addr_q[$];
+  stage_report_t stage_report_q[$];
+  int stage_ce_total = 0;
   int stage_ue_total = 0;
   int stage_lost_total = 0;
+  int memory_ce_found = 0;
+  int memory_ue_found = 0;
   int next_info = 0;
 
-  function automatic void expect_stage(int address);
-    stage_addr_q.push_back(address);
-    stage_expected_ue++;
+  function automatic void expect_stage(input bit ue, input int address);
+    stage_report_t r;
+    r.ue = ue;
+    r.addr = address;
+    stage_report_q.push_back(r);
+    if (ue) stage_expected_ue++;
+    else stage_expected_ce++;
   endfunction
+
+  // One bit of an entry, or two different ones, -1 for none. The first bit is drawn from a field
+  // picked at random (data, check bits, and the index of a descriptor skid entry between them),
+  // so that narrow fields are hit as often as the data.
+  function automatic void pick_flips(input int data_width, input int middle_width,
+                                     input int check_width, input bit twice, output int first,
+                                     output int second);
+    int width = data_width + middle_width + check_width;
+    int field = $urandom % ((middle_width > 0) ? 3 : 2);
+    case (field)
+      0: first = $urandom % data_width;
+      1: first = data_width + middle_width + $urandom % check_width;
+      default: first = data_width + $urandom % middle_width;
+    endcase
+    second = twice ? (first + 1 + $urandom % (width - 1)) % width : -1;
+  endfunction
+
   int hold_upset_pct = 0;
-  int hold_upsets = 0;
+  int hold_upsets[2] = '{0, 0};
+  // both fields of one write flipped, per pair kind (scores, class and flags with the margin)
+  // and pattern (both once, one twice, both twice)
+  bit pair_mode = 0;
+  int pair_rotation = 0;
+  int pair_flips[2][3];
+  int pair_logged = 0;
+  bit pair_last_ue = 0;
+  int pair_last_addr = -1;
   int upsets_single = 0;
   int upsets_double = 0;
   int tmr_upset_gap = 0;
@@ -228,15 +270,16 @@ module tb_record;
     else u_dut.u_pay_fifo.g_half[0].u_ram.g_flop.u_ram.u_upset.flip_bit(word, bit_index);
   endtask
 
-  // tmr words of the writer, each copy holds the value and an even parity bit
-  localparam int TMR_WORDS = 5;
+  // tmr words of the writer, each copy holds the value and a parity bit (odd in the one-bit room)
+  localparam int TMR_WORDS = 6;
   function automatic int tmr_width(input int word);
     case (word)
       0: return 3;
       1: return 32;
       2: return 28;
       3: return 32;
-      default: return 16;
+      4: return 16;
+      default: return 1;
     endcase
   endfunction
 
@@ -253,7 +296,8 @@ module tb_record;
       1: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_pay_prod)
       2: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_pay_offset)
       3: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_plan_start)
-      default: `CRS_TB_FLIP_COPY(u_dut.u_desc_prod)
+      4: `CRS_TB_FLIP_COPY(u_dut.u_desc_prod)
+      default: `CRS_TB_FLIP_COPY(u_dut.u_desc_room)
     endcase
   endtask
 
@@ -289,10 +333,18 @@ module tb_record;
     // word that no field comes from
     int send_ue_plan;
     int send_ue_beat;
-    // staging register flip: 0 payload skid, 1 descriptor skid, 2 feature word, 3 tree result,
-    // 4 payload start and length, -1 none; stage_done once it was made
+    // register flip: 0 payload skid, 1 descriptor skid, 2 feature word, 3 tree result,
+    // 4 payload start and length, -1 none; stage_done once it was made, stage_ue when it was two
+    // flips in one entry
     int stage_kind;
+    bit stage_double;
     bit stage_done;
+    bit stage_ue;
+    // start and length: 0 while the length is formed, 1 while they wait for the buffer; the entry
+    // in the order start, end, length; the flipped bits that the record's word 4 must carry
+    int info_phase;
+    int info_entry;
+    bit [63:0] info_mask;
   endclass
 
   event_c events[$];
@@ -425,11 +477,17 @@ module tb_record;
     e.send_ue_plan = 0;
     e.send_ue_beat = 0;
     e.stage_kind = -1;
+    e.stage_double = 1'b0;
+    e.info_phase = $urandom % 3;
+    e.info_entry = $urandom % (e.info_phase ? 3 : 2);
+    e.info_mask = '0;
     if (stage_mode) begin
       e.stage_kind = stage_rotation % 5;
+      e.stage_double = (stage_rotation / 5) % 2;
       stage_rotation++;
     end
     e.stage_done = 1'b0;
+    e.stage_ue = 1'b0;
     if ($urandom % 100 < send_ue_pct) begin
       e.send_ue_plan = 1 + $urandom % 3;
       e.send_ue_beat = $urandom % 16;
@@ -479,6 +537,8 @@ module tb_record;
     tag  = $sformatf("event %0d slot %0d", e.id, e.slot);
     base = desc_addr(model_prod);
     for (int i = 0; i < 32; i++) w[i] = mem.exists(base + 8 * i) ? mem[base+8*i] : 64'hX;
+    // start or length written uncorrectable, the rest of the checks take the true values
+    w[4] = w[4] ^ e.info_mask;
 
     start  = w[4][31:0];
     length = w[4][63:32];
@@ -573,7 +633,7 @@ module tb_record;
 
     // descriptor fields
     ue  = (e.pay_ue_word >= 0) || (e.fv_ue_index >= 0) || e.buffer_upset || e.send_ue ||
-        e.stage_done;
+        e.stage_ue;
     if (e.stage_kind == 0 && e.stage_done)
       check(!trunc, $sformatf("%s: payload skid flip in a truncated event", tag));
     cls = ue ? 4'hF : e.res_class;
@@ -612,8 +672,9 @@ module tb_record;
         $sformatf("%s word 2: seen %h", tag, w[2]));
     check(w[3] == {16'd0, e.margin, 4'd0, cls, e.info[`CRS_SLOT_HIT_MSB:`CRS_SLOT_HIT_LSB]},
           $sformatf("%s word 3: expected class %0d margin %h, seen %h", tag, cls, e.margin, w[3]));
-    check(w[5] == 64'(16 * e.info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB]), $sformatf(
-          "%s word 5: seen %h", tag, w[5]));
+    if (e.send_ue_word != 5)
+      check(w[5] == 64'(16 * e.info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB]), $sformatf(
+            "%s word 5: seen %h", tag, w[5]));
     for (int i = 0; i < 4; i++) begin
       bit [63:0] want = {
         {8{e.scores[2*i+1][SCORE_W-1]}},
@@ -633,7 +694,8 @@ module tb_record;
             "%s word %0d: expected %h, seen %h", tag, 10 + i, want, w[10+i]));
     end
     for (int i = 26; i < 32; i++)
-      check(w[i] == 64'd0, $sformatf("%s word %0d: expected 0, seen %h", tag, i, w[i]));
+      if (e.send_ue_word != i)
+        check(w[i] == 64'd0, $sformatf("%s word %0d: expected 0, seen %h", tag, i, w[i]));
 
     // outcome
     model_pay_prod += length;
@@ -759,21 +821,124 @@ module tb_record;
         fv_valid = 1'b0;
         fv_last  = 1'b0;
         fv_ue    = 1'b0;
-        // a bit of the first feature of a word, while the word is assembled
-        if (e.stage_kind == 2 && !e.stage_done && i % 4 == 1 && $urandom % 8 == 0) begin
-          int position = $urandom % 16;
-          u_dut.u_desc_buf.fv_word_reg[position] = ~u_dut.u_desc_buf.fv_word_reg[position];
-          e.buffer_upset = 1'b1;
-          e.upset_word = 10 + i / 4;
-          e.stage_done = 1'b1;
-          stage_flips[2]++;
-          expect_stage(64 + 10 + i / 4);
-        end
+        // a feature already held for the word being assembled
+        if (e.stage_kind == 2 && !e.stage_done && i % 4 != 3 && $urandom % 4 == 0)
+          flip_feature(e, i);
         repeat ($urandom % 3) @(negedge clk);
       end
       e.features_sent = 1'b1;
       next_features++;
     end
+  endtask
+
+  task automatic stage_flip_done(input event_c e, input int kind, input int address);
+    e.stage_done = 1'b1;
+    e.stage_ue   = e.stage_double;
+    stage_flips[kind][e.stage_double]++;
+    expect_stage(e.stage_double, address);
+  endtask
+
+  // feature entry: 16 data bits and 6 check bits
+  task automatic flip_feature(input event_c e, input int index);
+    int entry = $urandom % (index % 4 + 1);
+    int flips[2];
+    bit [15:0] mask = '0;
+    pick_flips(16, 0, 6, e.stage_double, flips[0], flips[1]);
+    foreach (flips[n]) begin
+      int position = flips[n];
+      if (position >= 16) begin
+        u_dut.u_desc_buf.fv_check_reg[6*entry+position-16] =
+            ~u_dut.u_desc_buf.fv_check_reg[6*entry+position-16];
+      end else if (position >= 0) begin
+        u_dut.u_desc_buf.fv_word_reg[16*entry+position] =
+            ~u_dut.u_desc_buf.fv_word_reg[16*entry+position];
+        mask[position] = 1'b1;
+      end
+    end
+    if (e.stage_double) e.features[4*(index/4)+entry] ^= mask;
+    stage_flip_done(e, 2, 64 + 10 + index / 4);
+  endtask
+
+  // held result field 0 class and flags (12 data, 6 check), 1 margin, 2 to 9 scores (24 and 6)
+  task automatic flip_result(input event_c e, input int field, input bit twice);
+    int flips[2];
+    int data_width = (field == 0) ? 12 : SCORE_W;
+    pick_flips(data_width, 0, 6, twice, flips[0], flips[1]);
+    foreach (flips[n]) begin
+      int position = flips[n];
+      if (position < 0) continue;
+      if (position >= data_width) begin
+        int check_bit = position - data_width;
+        if (field < 2)
+          u_dut.u_desc_buf.res_hold_check_reg[6*field+check_bit] =
+              ~u_dut.u_desc_buf.res_hold_check_reg[6*field+check_bit];
+        else
+          u_dut.u_desc_buf.res_hold_score_check_reg[6*(field-2)+check_bit] =
+              ~u_dut.u_desc_buf.res_hold_score_check_reg[6*(field-2)+check_bit];
+      end else if (field == 0 && position < 4) begin
+        u_dut.u_desc_buf.res_hold_class_reg[position] =
+            ~u_dut.u_desc_buf.res_hold_class_reg[position];
+        if (twice) e.res_class[position] = ~e.res_class[position];
+      end else if (field == 0) begin
+        u_dut.u_desc_buf.res_hold_flags_reg[position-4] =
+            ~u_dut.u_desc_buf.res_hold_flags_reg[position-4];
+        if (twice) e.res_flags[position-4] = ~e.res_flags[position-4];
+      end else if (field == 1) begin
+        u_dut.u_desc_buf.res_hold_margin_reg[position] =
+            ~u_dut.u_desc_buf.res_hold_margin_reg[position];
+        if (twice) e.margin[position] = ~e.margin[position];
+      end else begin
+        u_dut.u_desc_buf.res_hold_scores_reg[SCORE_W*(field-2)+position] =
+            ~u_dut.u_desc_buf.res_hold_scores_reg[SCORE_W*(field-2)+position];
+        if (twice) e.scores[field-2][position] = ~e.scores[field-2][position];
+      end
+    end
+  endtask
+
+  // Both fields that one write checks, each flipped once or twice: scores 2p and 2p + 1 right
+  // after the result is taken, checked at write p + 3, or class and flags with the margin after
+  // the first write, checked at the second. Each field found counts, the uncorrectable one is
+  // logged when there is one, and the other sets OVERFLOW.
+  task automatic flip_pair(input event_c e);
+    int kind = pair_rotation % 2;
+    int pattern = (pair_rotation / 2) % 3;
+    int score_pair = $urandom % 4;
+    int fields[2];
+    bit twice[2];
+    int address;
+    bit [7:0] flags_written;
+    pair_rotation++;
+    twice[0] = (pattern == 2);
+    twice[1] = (pattern >= 1);
+    if (pattern == 1 && $urandom % 2 == 1) begin
+      twice[0] = 1'b1;
+      twice[1] = 1'b0;
+    end
+    if (kind == 0) begin
+      check(u_dut.u_desc_buf.res_hold_valid_reg && u_dut.u_desc_buf.res_hold_step_reg == 3'd0,
+            "result pair: held result not taken or already written");
+      fields[0] = 2 + 2 * score_pair;
+      fields[1] = 3 + 2 * score_pair;
+      address   = 96 + 6 + score_pair;
+    end else begin
+      while (!(u_dut.u_desc_buf.res_hold_valid_reg && u_dut.u_desc_buf.res_hold_step_reg == 3'd1))
+      @(negedge clk);
+      fields[0] = 0;
+      fields[1] = 1;
+      address   = 96 + 3;
+    end
+    check(u_dut.u_desc_buf.res_hold_slot_reg == e.slot, "result pair: held result of another slot");
+    flags_written = e.res_flags;
+    foreach (fields[n]) begin
+      flip_result(e, fields[n], twice[n]);
+      expect_stage(twice[n], address);
+    end
+    // word 0 took the flags at the first write, so flipped flags reach no record
+    if (kind == 1) e.res_flags = flags_written;
+    e.stage_ue = e.stage_ue | twice[0] | twice[1];
+    pair_last_ue = twice[0] | twice[1];
+    pair_last_addr = address;
+    pair_flips[kind][pattern]++;
   endtask
 
   // tree engine model
@@ -802,39 +967,21 @@ module tb_record;
       res_flags = e.res_flags;
       @(negedge clk);
       res_valid = 1'b0;
-      // the held result is written from the next cycle on, and its flags and class are checked
-      // at the first write; bits 1:0 of the flags never reach the descriptor and the class is
-      // replaced by 15, so only the flag on the record shows the upset
+      // The held result is written from the next cycle on. Class and flags are checked at the
+      // first write, the margin at the second and scores 2p and 2p + 1 at write p + 3.
       if (hold_upset_pct > 0 && $urandom % 100 < hold_upset_pct) begin
-        int bit_index = $urandom % 6;
-        if (bit_index < 2)
-          u_dut.u_desc_buf.res_hold_flags_reg[bit_index] =
-              ~u_dut.u_desc_buf.res_hold_flags_reg[bit_index];
-        else
-          u_dut.u_desc_buf.res_hold_class_reg[bit_index-2] =
-              ~u_dut.u_desc_buf.res_hold_class_reg[bit_index-2];
-        e.buffer_upset = 1'b1;
-        hold_upsets++;
-        expect_stage(96);
+        bit twice = $urandom % 2;
+        flip_result(e, 0, twice);
+        e.stage_ue = e.stage_ue | twice;
+        hold_upsets[twice]++;
+        expect_stage(twice, 96);
       end
-      // tree result: a parity bit of class and flags, of the margin or of a score
       if (e.stage_kind == 3) begin
         int field = $urandom % 10;
-        if (field == 0) begin
-          u_dut.u_desc_buf.res_hold_parity_reg[0] = ~u_dut.u_desc_buf.res_hold_parity_reg[0];
-          expect_stage(96);
-        end else if (field == 1) begin
-          u_dut.u_desc_buf.res_hold_parity_reg[1] = ~u_dut.u_desc_buf.res_hold_parity_reg[1];
-          expect_stage(96 + 3);
-        end else begin
-          u_dut.u_desc_buf.res_hold_score_parity_reg[field-2] =
-              ~u_dut.u_desc_buf.res_hold_score_parity_reg[field-2];
-          expect_stage(96 + 6 + (field - 2) / 2);
-        end
-        e.buffer_upset = 1'b1;
-        e.stage_done = 1'b1;
-        stage_flips[3]++;
+        flip_result(e, field, e.stage_double);
+        stage_flip_done(e, 3, (field == 0) ? 96 : (field == 1) ? 96 + 3 : 96 + 6 + (field - 2) / 2);
       end
+      if (pair_mode) flip_pair(e);
       if (upset_pct > 0 && $urandom % 100 < upset_pct) begin
         // the stored result is complete six cycles after the pulse, the check pass starts later
         int word = 10 + $urandom % 16;
@@ -909,48 +1056,175 @@ module tb_record;
     end
   end
 
-  // staging flips of the skid buffers and of the payload start and length, and the counts
+  // flips of the skid buffers and of the payload start and length, and the counts
   always @(posedge clk) begin
     if (rst_n) begin
+      stage_ce_total <= stage_ce_total + int'(err_ce_count);
       stage_ue_total <= stage_ue_total + int'(err_ue_count);
       stage_lost_total <= stage_lost_total + int'(err_lost);
+      // memory words found, counted beside the registers
+      memory_ce_found <= memory_ce_found +
+          $countones(u_dut.u_pay_fifo.err_valid & ~u_dut.u_pay_fifo.err_ue) +
+          $countones(u_dut.u_desc_buf.err_valid & ~u_dut.u_desc_buf.err_ue);
+      memory_ue_found <= memory_ue_found +
+          $countones(u_dut.u_pay_fifo.err_valid & u_dut.u_pay_fifo.err_ue) +
+          $countones(u_dut.u_desc_buf.err_valid & u_dut.u_desc_buf.err_ue);
       if (u_dut.u_plan.info_valid && u_dut.info_ready) next_info <= next_info + 1;
     end
   end
 
+  // the event whose payload holds the word, among those not yet finished
+  function automatic int pay_owner(input bit [63:0] word);
+    int owner = -1;
+    for (int k = next_final; k < started_q.size() && k <= next_payload; k++)
+    for (int i = 0; i < started_q[k].n_words; i++)
+    if (owner < 0 && started_q[k].words[i] == word) owner = k;
+    return owner;
+  endfunction
+
+  // payload skid entry: 64 data bits and 8 check bits
+  task automatic flip_pay_skid(input event_c e);
+    int head = int'(u_dut.u_pay_fifo.skid_head_reg);
+    bit [63:0] held_word = u_dut.u_pay_fifo.skid_data[head];
+    bit [63:0] mask = '0;
+    int flips[2];
+    pick_flips(64, 0, 8, e.stage_double, flips[0], flips[1]);
+    foreach (flips[n]) begin
+      int position = flips[n];
+      if (position >= 64) begin
+        u_dut.u_pay_fifo.skid_check[8*head+position-64] =
+            ~u_dut.u_pay_fifo.skid_check[8*head+position-64];
+      end else if (position >= 0) begin
+        u_dut.u_pay_fifo.skid_data[head][position] = ~u_dut.u_pay_fifo.skid_data[head][position];
+        mask[position] = 1'b1;
+      end
+    end
+    if (e.stage_double && mask != 64'd0)
+      foreach (e.words[i]) if (e.words[i] == held_word) e.words[i] ^= mask;
+    stage_flip_done(e, 0, 0);
+  endtask
+
+  // descriptor skid entry: 64 data bits, 5 index bits and 8 check bits
+  task automatic flip_desc_skid(input event_c e);
+    int head = int'(u_dut.u_desc_buf.skid_head_reg);
+    int index = int'(u_dut.u_desc_buf.skid_index[head]);
+    int flips[2];
+    pick_flips(64, 5, 8, e.stage_double, flips[0], flips[1]);
+    foreach (flips[n]) begin
+      int position = flips[n];
+      if (position >= 69) begin
+        u_dut.u_desc_buf.skid_check[8*head+position-69] =
+            ~u_dut.u_desc_buf.skid_check[8*head+position-69];
+      end else if (position >= 64) begin
+        u_dut.u_desc_buf.skid_index[head][position-64] =
+            ~u_dut.u_desc_buf.skid_index[head][position-64];
+      end else if (position >= 0) begin
+        u_dut.u_desc_buf.skid_data[head][position] = ~u_dut.u_desc_buf.skid_data[head][position];
+      end
+    end
+    // an uncorrectable entry leaves as it is, so its report names the index it holds, and the
+    // word it lands on carries no checked value
+    if (e.stage_double) begin
+      e.send_ue = 1'b1;
+      e.send_ue_word = index;
+      index = int'(u_dut.u_desc_buf.skid_index[head]);
+    end
+    stage_flip_done(e, 1, 32 + index);
+  endtask
+
+  // payload start, end and length: 32 data bits and 7 check bits each
+  task automatic flip_info(input event_c e);
+    bit [31:0] start_value = u_dut.u_plan.info_start_reg;
+    bit [31:0] end_value = u_dut.u_plan.info_end_reg;
+    bit [31:0] mask = '0;
+    int flips[2];
+    pick_flips(32, 0, 7, e.stage_double, flips[0], flips[1]);
+    foreach (flips[n]) begin
+      int position = flips[n];
+      if (position >= 32) begin
+        u_dut.u_plan.info_check_reg[7*e.info_entry+position-32] =
+            ~u_dut.u_plan.info_check_reg[7*e.info_entry+position-32];
+      end else if (position >= 0) begin
+        case (e.info_entry)
+          0: u_dut.u_plan.info_start_reg[position] = ~u_dut.u_plan.info_start_reg[position];
+          1: u_dut.u_plan.info_end_reg[position] = ~u_dut.u_plan.info_end_reg[position];
+          default:
+          u_dut.u_plan.info_length_reg[position] = ~u_dut.u_plan.info_length_reg[position];
+        endcase
+        mask[position] = 1'b1;
+      end
+    end
+    // the end is no longer read once the length is formed, so that flip is never found
+    if (e.info_phase == 1 && e.info_entry == 1) begin
+      e.stage_done = 1'b1;
+      stage_dead++;
+      return;
+    end
+    if (e.stage_double) begin
+      if (e.info_entry == 0) begin
+        e.info_mask[31:0] = mask;
+        if (e.info_phase == 0)
+          e.info_mask[63:32] = (end_value - (start_value ^ mask)) ^ (end_value - start_value);
+      end else if (e.info_entry == 1) begin
+        e.info_mask[63:32] = ((end_value ^ mask) - start_value) ^ (end_value - start_value);
+      end else begin
+        e.info_mask[63:32] = mask;
+      end
+    end
+    stage_flip_done(e, 4, 128 + 4);
+  endtask
+
+  // One bit of one length copy, or the same bit of two, in the cycle that encodes them. The copies
+  // disagree, so the length is formed again from start and end and one CE is counted.
+  task automatic flip_length_copy(input event_c e);
+    int position = $urandom % 32;
+    int copy = $urandom % 3;
+    case (copy)
+      0: u_dut.u_plan.g_length_copy[0].u_copy.word_reg[position] = ~u_dut.u_plan.g_length_copy[0].u_copy.word_reg[position];
+      1: u_dut.u_plan.g_length_copy[1].u_copy.word_reg[position] = ~u_dut.u_plan.g_length_copy[1].u_copy.word_reg[position];
+      default: u_dut.u_plan.g_length_copy[2].u_copy.word_reg[position] = ~u_dut.u_plan.g_length_copy[2].u_copy.word_reg[position];
+    endcase
+    if (e.stage_double) begin
+      case ((copy + 1) % 3)
+        0: u_dut.u_plan.g_length_copy[0].u_copy.word_reg[position] = ~u_dut.u_plan.g_length_copy[0].u_copy.word_reg[position];
+        1: u_dut.u_plan.g_length_copy[1].u_copy.word_reg[position] = ~u_dut.u_plan.g_length_copy[1].u_copy.word_reg[position];
+        default: u_dut.u_plan.g_length_copy[2].u_copy.word_reg[position] = ~u_dut.u_plan.g_length_copy[2].u_copy.word_reg[position];
+      endcase
+    end
+    e.stage_double = 1'b0;
+    stage_flip_done(e, 4, 128 + 4);
+  endtask
+
   always @(negedge clk) begin
     if (rst_n && stage_mode) begin
-      // payload skid: every word in the FIFO belongs to the oldest event still open
-      if (next_payload < started_q.size() && next_payload == next_final &&
-          started_q[next_payload].stage_kind == 0 && !started_q[next_payload].stage_done &&
-          u_dut.u_pay_fifo.skid_count_reg != 3'd0 && $urandom % 4 == 0) begin
-        u_dut.u_pay_fifo.skid_parity[u_dut.u_pay_fifo.skid_head_reg] =
-            ~u_dut.u_pay_fifo.skid_parity[u_dut.u_pay_fifo.skid_head_reg];
-        started_q[next_payload].stage_done = 1'b1;
-        stage_flips[0]++;
-        expect_stage(0);
+      // payload skid, the entry's event found by the word it holds
+      if (u_dut.u_pay_fifo.skid_count_reg != 3'd0 && $urandom % 4 == 0) begin
+        int owner;
+        owner = pay_owner(u_dut.u_pay_fifo.skid_data[u_dut.u_pay_fifo.skid_head_reg]);
+        if (owner >= 0 && started_q[owner].stage_kind == 0 && !started_q[owner].stage_done)
+          flip_pay_skid(started_q[owner]);
       end
-      // descriptor skid: a word after words 0 to 3, so the record is fixed by the rewrite
+      // Descriptor skid while the whole descriptor streams. Two flips go to a word after word 4,
+      // which holds the start and length this testbench reads, and the rewrite of words 0 to 3
+      // then gives the flag.
       if (next_final < started_q.size() && started_q[next_final].stage_kind == 1 &&
           !started_q[next_final].stage_done && u_dut.u_desc_buf.send_state_reg == 2'd2 &&
           u_dut.u_desc_buf.last_word_reg == 5'd31 && u_dut.u_desc_buf.skid_count_reg != 3'd0 &&
-          u_dut.u_desc_buf.skid_index[u_dut.u_desc_buf.skid_head_reg] >= 5'd4) begin
-        u_dut.u_desc_buf.skid_parity[u_dut.u_desc_buf.skid_head_reg] =
-            ~u_dut.u_desc_buf.skid_parity[u_dut.u_desc_buf.skid_head_reg];
-        started_q[next_final].stage_done = 1'b1;
-        started_q[next_final].send_ue = 1'b1;
-        stage_flips[1]++;
-        expect_stage(32 + int'(u_dut.u_desc_buf.skid_index[u_dut.u_desc_buf.skid_head_reg]));
-      end
-      // start or length while they wait for the descriptor buffer
+          (!started_q[next_final].stage_double ||
+           u_dut.u_desc_buf.skid_index[u_dut.u_desc_buf.skid_head_reg] >= 5'd5) &&
+          $urandom % 8 == 0)
+        flip_desc_skid(started_q[next_final]);
+      // start and end while the length is formed, or start, end and length while they wait for
+      // the descriptor buffer
       if (next_info < started_q.size() && started_q[next_info].stage_kind == 4 &&
-          !started_q[next_info].stage_done && u_dut.u_plan.info_valid) begin
-        int which = $urandom % 2;
-        u_dut.u_plan.info_parity_reg[which] = ~u_dut.u_plan.info_parity_reg[which];
-        started_q[next_info].stage_done = 1'b1;
-        stage_flips[4]++;
-        expect_stage(128 + 4);
-      end
+          !started_q[next_info].stage_done &&
+          started_q[next_info].info_phase != 2 &&
+          u_dut.u_plan.plan_state_reg == (started_q[next_info].info_phase ? 2'd2 : 2'd3))
+        flip_info(started_q[next_info]);
+      if (next_info < started_q.size() && started_q[next_info].stage_kind == 4 &&
+          !started_q[next_info].stage_done && started_q[next_info].info_phase == 2 &&
+          u_dut.u_plan.plan_state_reg == 3'd4)
+        flip_length_copy(started_q[next_info]);
     end
   end
 
@@ -1078,6 +1352,7 @@ module tb_record;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    room_last <= ((((model_prod - desc_cons) & 16'hFFFF) + model_reserved) < (1 << desc_count));
     if (!rst_n) begin
       check(
           !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready, $sformatf(
@@ -1090,12 +1365,12 @@ module tb_record;
       // outputs that follow the model, before this edge's updates
       if (cycle - reset_cycle > INIT_GRACE) begin
         bit want;
-        want = ring_en &&
-            ((((model_prod - desc_cons) & 16'hFFFF) + model_reserved) < (1 << desc_count));
+        want = ring_en && room_last;
         check(desc_avail == want, $sformatf(
-              "desc_avail %b, expected %b (prod %0d cons %0d reserved %0d count %0d)",
+              "desc_avail %b, expected %b (room a cycle ago %b, now prod %0d cons %0d reserved %0d count %0d)",
               desc_avail,
               want,
+              room_last,
               model_prod,
               desc_cons,
               model_reserved,
@@ -1116,12 +1391,24 @@ module tb_record;
         check((err_mem >= `CRS_MEM_PAY_FIFO && err_mem <= `CRS_MEM_DESC_BUF + 1) ||
               err_mem == `CRS_MEM_STG_RECORD, $sformatf("error report from memory %0d", err_mem));
         if (err_mem == `CRS_MEM_STG_RECORD) begin
-          check(err_ue && stage_addr_q.size() != 0, $sformatf(
-                "staging report address %0d ue %0d with none expected", err_addr, err_ue));
-          if (stage_addr_q.size() != 0) begin
-            check(int'(err_addr) == stage_addr_q[0], $sformatf(
-                  "staging report address %0d, expected %0d", err_addr, stage_addr_q[0]));
-            void'(stage_addr_q.pop_front());
+          int found;
+          found = -1;
+          foreach (stage_report_q[i])
+          if (found < 0 && stage_report_q[i].ue == err_ue && stage_report_q[i].addr == int'(err_addr))
+            found = i;
+          check(found >= 0, $sformatf(
+                "register report %s at address %0d with none expected", err_ue ? "UE" : "CE",
+                err_addr));
+          if (found >= 0) stage_report_q.delete(found);
+          if (pair_mode) begin
+            pair_logged++;
+            check(err_ue == pair_last_ue && int'(err_addr) == pair_last_addr, $sformatf(
+                  "result pair: logged %s at %0d, expected %s at %0d",
+                  err_ue ? "UE" : "CE",
+                  err_addr,
+                  pair_last_ue ? "UE" : "CE",
+                  pair_last_addr
+                  ));
           end
         end
       end
@@ -1455,8 +1742,13 @@ module tb_record;
       hold_upset_pct = 50;
       desc_count = 3;
       pay_pages = 16;
+    end else if (mode == "respair") begin
+      n_events   = 60;
+      pair_mode  = 1;
+      desc_count = 3;
+      pay_pages  = 16;
     end else if (mode == "stage") begin
-      n_events = 80;
+      n_events = 160;
       stage_mode = 1;
       desc_count = 3;
       pay_pages = 16;
@@ -1662,18 +1954,38 @@ module tb_record;
             ue_reports
             ));
     if (mode == "errors") check(drops_desc_err > 0 && payload_errs > 0, "no error responses");
-    if (mode == "holdue") check(hold_upsets > 0, "no upset of the held result");
-    if (mode == "holdue" || mode == "stage") begin
-      $display("staging flips: payload skid %0d, descriptor skid %0d, feature word %0d, result %0d, start and length %0d, held result data %0d; UE counted %0d, expected %0d",
-               stage_flips[0], stage_flips[1], stage_flips[2], stage_flips[3], stage_flips[4],
-               hold_upsets, stage_ue_total, stage_expected_ue);
-      check(stage_ue_total == stage_expected_ue && stage_lost_total == 0 &&
-            stage_addr_q.size() == 0, $sformatf(
-            "staging flips: UE counted %0d, expected %0d, lost %0d, %0d reports missing",
-            stage_ue_total, stage_expected_ue, stage_lost_total, stage_addr_q.size()));
+    if (mode == "holdue")
+      check(hold_upsets[0] > 0 && hold_upsets[1] > 0, $sformatf(
+            "held result flips: %0d single, %0d double", hold_upsets[0], hold_upsets[1]));
+    if (mode == "holdue" || mode == "stage" || mode == "respair") begin
+      $display(
+          "register flips single/double: payload skid %0d/%0d, descriptor skid %0d/%0d, feature word %0d/%0d, result %0d/%0d, start and length %0d/%0d, end after use %0d, held class and flags %0d/%0d; CE counted %0d expected %0d, UE counted %0d expected %0d",
+          stage_flips[0][0], stage_flips[0][1], stage_flips[1][0], stage_flips[1][1],
+          stage_flips[2][0], stage_flips[2][1], stage_flips[3][0], stage_flips[3][1],
+          stage_flips[4][0], stage_flips[4][1], stage_dead, hold_upsets[0], hold_upsets[1],
+          stage_ce_total - memory_ce_found, stage_expected_ce,
+          stage_ue_total - memory_ue_found, stage_expected_ue);
+      // Checks of two groups that find errors in one cycle log one report and set OVERFLOW for
+      // the other, so every report not seen must be matched by a lost pulse.
+      check(stage_ce_total - memory_ce_found == stage_expected_ce &&
+            stage_ue_total - memory_ue_found == stage_expected_ue &&
+            stage_lost_total == stage_report_q.size(), $sformatf(
+            "register flips: CE counted %0d, expected %0d, UE counted %0d, expected %0d, lost %0d, %0d reports missing",
+            stage_ce_total - memory_ce_found, stage_expected_ce, stage_ue_total - memory_ue_found,
+            stage_expected_ue, stage_lost_total, stage_report_q.size()));
+      if (mode == "respair") begin
+        check(pair_logged == pair_rotation, $sformatf(
+              "result pairs: %0d flipped, %0d logged", pair_rotation, pair_logged));
+        for (int k = 0; k < 2; k++)
+        for (int p = 0; p < 3; p++)
+        check(pair_flips[k][p] > 0, $sformatf(
+              "result pairs of kind %0d: pattern %0d never flipped", k, p));
+      end
       if (mode == "stage")
         for (int k = 0; k < 5; k++)
-          check(stage_flips[k] > 0, $sformatf("no staging flip of kind %0d", k));
+          check(stage_flips[k][0] > 0 && stage_flips[k][1] > 0, $sformatf(
+                "register flips of kind %0d: %0d single, %0d double", k, stage_flips[k][0],
+                stage_flips[k][1]));
     end
     if (mode == "tmr") begin
       check(tmr_patterns[0] > 0 && tmr_patterns[1] > 0 && tmr_patterns[2] > 0, $sformatf(

@@ -16,6 +16,8 @@ rtl/crs_reg_events.v
 rtl/crs_reg_ring.v
 rtl/crs_reg_banks.v
 rtl/crs_reg_config.v
+rtl/crs_reg_control.v
+rtl/crs_reg_read.v
 rtl/crs_regfile.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/unit/regfile/crs_tmr_upset.sv

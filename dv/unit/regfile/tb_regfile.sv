@@ -74,6 +74,7 @@ module tb_regfile;
   wire [16*8-1:0] cfg_thresh;
   wire [7:0] cfg_generation;
   wire cfg_apply;
+  wire cfg_commit;
   logic boundary = 1'b0;
 
   wire ctrl_trig_en;

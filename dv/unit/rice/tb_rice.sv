@@ -95,7 +95,8 @@ module tb_rice;
   int check_index = 0;
   int idle_cycles = 0;
 
-  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips, 3 one staging register flip per event
+  // upsets: 0 none, 1 single-bit flips, 2 double-bit flips, 3 one staging register upset per event,
+  // of one or two bits in one flag group or in the packer entry
   int upset_mode = 0;
   int upsets = 0;
   int ce_reports = 0;
@@ -279,18 +280,23 @@ module tb_rice;
     end
   end
 
-  // Staging flips. The design description counts a failing flag group once per event and a
-  // packer upset once, and logs them with identifiers CRS_MEM_STG_RICE_FLAGS (address: the
-  // group of eight flags) and CRS_MEM_STG_RICE_PACK (address 0).
+  // Staging upsets. The design description corrects one flipped bit of a flag group or of the
+  // packer entry and counts it once in CE, and counts two flipped bits once in UE and flags the
+  // event. Both are logged with CRS_MEM_STG_RICE_FLAGS (address: the group of eight flags) or
+  // CRS_MEM_STG_RICE_PACK (address 0) and the UE bit of the case.
   int stage_index = -1;
   int stage_kind = 0;
+  bit stage_double = 1'b0;
   int stage_flips = 0;
   int ue_total = 0;
   int ce_total = 0;
   int lost_total = 0;
   int expected_ue_total = 0;
+  int expected_ce_total = 0;
   int expected_mem[$];
   int expected_addr[$];
+  bit expected_err_ue[$];
+  bit exact[2] = '{1'b1, 1'b1};
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -300,22 +306,51 @@ module tb_rice;
     end
   end
 
-  task automatic flip_stage(int kind);
-    int index;
+  // one bit of a flag group's code word: 8 flags, then 5 check bits
+  task automatic flip_flag_code(int group, int position);
+    if (position < 8) u_rice.written_reg[group*8+position] = ~u_rice.written_reg[group*8+position];
+    else u_rice.written_check_reg[group*5+position-8] = ~u_rice.written_check_reg[group*5+position-8];
+  endtask
+
+  // one bit of the packer entry's code word: 64 buffer bits, 6 count bits, then 8 check bits
+  task automatic flip_held_code(int position);
+    if (position < 64) u_rice.u_pack.buffer_reg[position] = ~u_rice.u_pack.buffer_reg[position];
+    else if (position < 70) u_rice.u_pack.fill_reg[position-64] = ~u_rice.u_pack.fill_reg[position-64];
+    else u_rice.u_pack.held_check_reg[position-70] = ~u_rice.u_pack.held_check_reg[position-70];
+  endtask
+
+  // A flag group is flipped in one bit one cycle before the next coefficient, whose own flag is
+  // the first bit in half of the cases, so that its context read depends on the correction. Two
+  // bits take the group of the last coefficient's flag, which stage 3 sets before the next check.
+  task automatic flip_stage(int kind, bit double, int flag = -1);
+    int group;
+    int first;
+    int second;
     @(negedge clk);
     if (kind == 0) begin
-      index = rand_range(0, 127);
-      u_rice.written_reg[index] = ~u_rice.written_reg[index];
+      if (flag >= 0 && (double || chance(50))) begin
+        group = flag / 8;
+        first = flag % 8;
+      end else begin
+        group = rand_range(0, 15);
+        first = rand_range(0, 12);
+      end
+      second = (first + rand_range(1, 12)) % 13;
+      flip_flag_code(group, first);
+      if (double) flip_flag_code(group, second);
       expected_mem.push_back(`CRS_MEM_STG_RICE_FLAGS);
-      expected_addr.push_back(index / 8);
+      expected_addr.push_back(group);
     end else begin
-      index = rand_range(0, 69);
-      if (index < 64) u_rice.u_pack.buffer_reg[index] = ~u_rice.u_pack.buffer_reg[index];
-      else u_rice.u_pack.fill_reg[index-64] = ~u_rice.u_pack.fill_reg[index-64];
+      first  = rand_range(0, 77);
+      second = (first + rand_range(1, 77)) % 78;
+      flip_held_code(first);
+      if (double) flip_held_code(second);
       expected_mem.push_back(`CRS_MEM_STG_RICE_PACK);
       expected_addr.push_back(0);
     end
-    expected_ue_total++;
+    expected_err_ue.push_back(double);
+    if (double) expected_ue_total++;
+    else expected_ce_total++;
     stage_flips++;
   endtask
 
@@ -326,7 +361,8 @@ module tb_rice;
     while (events_done + 1 < events_started) @(posedge clk);
     build_event(buffer, mode, size);
     expected_words[buffer] = rice_ref_end(buffer);
-    expected_ue[buffer] = inject_ue || stage_index >= 0;
+    expected_ue[buffer] = inject_ue || (stage_index >= 0 && stage_double);
+    exact[buffer] = upset_mode < 2 || (upset_mode == 3 && !stage_double);
     event_name[buffer] = $sformatf(
         "event %0d mode=%s size=%0d gaps=%0d%% bits=%0d",
         events_started,
@@ -347,8 +383,14 @@ module tb_rice;
         block_reset();
         return;
       end
-      // fields other than valid are random in a gap
-      while (chance(
+      // Fields other than valid are random in a gap. A flag group flipped in one bit is checked by
+      // the next coefficient without a gap, before a flag write could overwrite it, and one flipped
+      // in two bits waits four cycles, so that its flag is set first.
+      if (stage_index >= 0 && i == stage_index + 1 && stage_kind == 0 && stage_double) begin
+        coef_valid <= 1'b0;
+        repeat (4) @(posedge clk);
+      end
+      while (!(stage_index >= 0 && i == stage_index + 1) && chance(
           gap_percent
       )) begin
         coef_valid <= 1'b0;
@@ -366,7 +408,10 @@ module tb_rice;
       coef_last <= (i == event_size - 1);
       coef_ue <= inject_ue && i == ue_index;
       @(posedge clk);
-      if (i == stage_index) flip_stage(stage_kind);
+      if (i == stage_index && stage_double)
+        flip_stage(stage_kind, stage_double, 16 * event_band[i] + event_channel[i]);
+      else if (i == stage_index)
+        flip_stage(stage_kind, stage_double, 16 * event_band[i+1] + event_channel[i+1]);
     end
     stage_index = -1;
     coef_valid <= 1'b0;
@@ -396,14 +441,14 @@ module tb_rice;
           if (check_index >= expected_words[check_buffer] || expected != longint'(pay_data) ||
               pay_last != (check_index == expected_words[check_buffer] - 1)) begin
             event_mismatches++;
-            if (upset_mode < 2) begin
+            if (exact[check_buffer]) begin
               $error("%s word %0d of %0d: expected %h last %0d, seen %h last %0d",
                      event_name[check_buffer], check_index, expected_words[check_buffer], expected,
                      check_index == expected_words[check_buffer] - 1, pay_data, pay_last);
               errors++;
             end
           end
-          if (!expected_ue[check_buffer] && pay_ue && upset_mode < 2) begin
+          if (!expected_ue[check_buffer] && pay_ue && exact[check_buffer]) begin
             $error("%s word %0d: pay_ue without an error", event_name[check_buffer], check_index);
             errors++;
           end
@@ -416,7 +461,7 @@ module tb_rice;
             end
             decode_errors = rice_decode_errors(check_buffer);
             checks++;
-            if (decode_errors != 0 && upset_mode < 2) begin
+            if (decode_errors != 0 && exact[check_buffer]) begin
               $error("%s: decoder rebuilt the stream with %0d errors", event_name[check_buffer],
                      decode_errors);
               errors++;
@@ -444,16 +489,18 @@ module tb_rice;
                  err_addr);
           errors++;
         end else if (upset_mode == 3) begin
-          if (expected_mem.size() == 0 || !err_ue || int'(err_mem) != expected_mem[0] ||
-              int'(err_addr) != expected_addr[0]) begin
-            $error("staging report memory %0d address %0d ue %0d, expected %0d address %0d",
+          if (expected_mem.size() == 0 || err_ue != expected_err_ue[0] ||
+              int'(err_mem) != expected_mem[0] || int'(err_addr) != expected_addr[0]) begin
+            $error("staging report memory %0d address %0d ue %0d, expected %0d address %0d ue %0d",
                    err_mem, err_addr, err_ue, expected_mem.size() ? expected_mem[0] : -1,
-                   expected_addr.size() ? expected_addr[0] : -1);
+                   expected_addr.size() ? expected_addr[0] : -1,
+                   expected_err_ue.size() ? int'(expected_err_ue[0]) : -1);
             errors++;
           end
           if (expected_mem.size() != 0) begin
             void'(expected_mem.pop_front());
             void'(expected_addr.pop_front());
+            void'(expected_err_ue.pop_front());
           end
         end else if (err_mem != `CRS_MEM_RICE || err_addr > 16'd95 ||
                      (err_ue && upset_mode == 1)) begin
@@ -533,14 +580,15 @@ module tb_rice;
       mode = rand_range(0, MODES - 1);
       size = rand_range(1, 4000);
       gaps = chance(50) ? 0 : rand_range(1, 60);
-      // flags and packer flipped in the middle of an event, or the packer between events, which
-      // flags the next event
+      // flags and packer flipped in the middle of an event, or the packer between events, where
+      // two bits flag the next event
       if (upset_mode == 3) begin
         if (size < 4) size = 4;
         stage_kind = i % 3;
+        stage_double = (i % 6) >= 3;
         if (stage_kind == 2) begin
           while (events_done < events_started || !rice_idle) @(posedge clk);
-          flip_stage(1);
+          flip_stage(1, stage_double);
           stage_index = size;
         end else begin
           stage_index = size / 2;
@@ -564,14 +612,17 @@ module tb_rice;
       coverage_check("a reset in mid-traffic", resets);
     end
     if (upset_mode == 3) begin
-      $display("staging flips %0d, UE count %0d, expected %0d, reports left %0d", stage_flips,
-               ue_total, expected_ue_total, expected_mem.size());
+      $display("staging upsets %0d, CE count %0d, expected %0d, UE count %0d, expected %0d, reports left %0d",
+               stage_flips, ce_total, expected_ce_total, ue_total, expected_ue_total,
+               expected_mem.size());
       checks++;
-      if (stage_flips < 3 || ue_total != expected_ue_total || ce_total != 0 || lost_total != 0 ||
-          expected_mem.size() != 0) begin
-        $error("staging flips: counts or reports differ from one per flip");
+      if (stage_flips < 6 || ue_total != expected_ue_total || ce_total != expected_ce_total ||
+          lost_total != 0 || expected_mem.size() != 0) begin
+        $error("staging upsets: counts or reports differ from one per upset");
         errors++;
       end
+      coverage_check("a corrected staging upset", expected_ce_total);
+      coverage_check("an uncorrectable staging upset", expected_ue_total);
     end else if (upset_mode != 0) begin
       $display("upsets %0d, corrected reports %0d, uncorrectable reports %0d, flagged events %0d",
                upsets, ce_reports, ue_reports, flagged_events);

@@ -131,7 +131,9 @@ module tb_timebase;
     end
   endtask
 
-  // raises time_sync at a fraction of a cycle after the current edge for a given length in ns
+  // raises time_sync at a fraction of a cycle after the current edge for a given length in ns; callers keep
+  // both changes off the clock edges, because a netlist and the RTL resolve an input that moves on an edge
+  // differently
   task automatic sync_pulse(input int offset_ns, input int length_ns);
     #(offset_ns);
     time_sync = 1'b1;
@@ -200,8 +202,8 @@ module tb_timebase;
       fork
         begin
           case (kind)
-            0: sync_pulse($urandom_range(1, 9), 10 * $urandom_range(2, 6));  // two cycles or more
-            1: sync_pulse($urandom_range(1, 9), 10 * $urandom_range(50, 150));  // long
+            0: sync_pulse($urandom_range(1, 8), 10 * $urandom_range(2, 6));  // two cycles or more
+            1: sync_pulse($urandom_range(1, 8), 10 * $urandom_range(50, 150));  // long
             2: sync_pulse($urandom_range(2, 4), $urandom_range(1, 4));  // inside one cycle
             3: begin  // across the next edge, the task starts 1 ns after an edge
               int offset;
@@ -209,8 +211,8 @@ module tb_timebase;
               sync_pulse(offset, 10 - (1 + offset) + 1 + $urandom_range(0, 3));
             end
             4: begin  // a second rise before the load, no frame starts in between
-              sync_pulse($urandom_range(1, 9), 20);
-              #(20);
+              sync_pulse($urandom_range(1, 8), 20);
+              step(2);
               sync_pulse(3, 25);
             end
             default: ;

@@ -6,6 +6,8 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
+rtl/crs_tmr_copy.v
+rtl/crs_tmr_word.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
 rtl/crs_tree_bank.v

@@ -105,6 +105,7 @@ module tb_tree;
   logic [2:0] err_ce_count;
   logic [2:0] err_ue_count;
   logic err_lost;
+  logic tmr_fix;
 
   int                    seed = 1;
   int                    checks = 0;
@@ -162,7 +163,8 @@ module tb_tree;
       .err_addr      (err_addr),
       .err_ce_count  (err_ce_count),
       .err_ue_count  (err_ue_count),
-      .err_lost      (err_lost)
+      .err_lost      (err_lost),
+      .tmr_fix       (tmr_fix)
   );
 
   always #5 clk = ~clk;
@@ -174,6 +176,110 @@ module tb_tree;
     if (cycle - progress_cycle > TIMEOUT) begin
       $display("RESULT tb_tree FAIL errors=%0d", errors + 1);
       $fatal(1, "watchdog: no progress for %0d cycles at cycle %0d", TIMEOUT, cycle);
+    end
+  end
+
+  // Control upsets: with +tmr_upset=1 one bit, with +tmr_upset=2 two bits, of one TMR word of the
+  // event control are flipped in every event, in the phase that reads the word. Results are
+  // checked against the model as in every event, and every flip must give exactly one tmr_fix
+  // pulse, also when two bits were flipped, because the vote corrects any two bits of one word.
+  localparam TMR_TARGETS = 6;
+  int tmr_upset = 0;
+  int tmr_events = 0;
+  int tmr_flips = 0;
+  int tmr_fixes = 0;
+  int tmr_target_flips[TMR_TARGETS] = '{default: 0};
+
+  `define CRS_TB_FLIP_COPY(word_path) \
+    case (copy) \
+      0: word_path.g_copy[0].u_copy.word_reg[bit_index] = ~word_path.g_copy[0].u_copy.word_reg[bit_index]; \
+      1: word_path.g_copy[1].u_copy.word_reg[bit_index] = ~word_path.g_copy[1].u_copy.word_reg[bit_index]; \
+      default: word_path.g_copy[2].u_copy.word_reg[bit_index] = ~word_path.g_copy[2].u_copy.word_reg[bit_index]; \
+    endcase
+
+  // copy width with its parity bit: state, rank index, slot fields, tree count, run flag, root
+  // index
+  function automatic int tmr_width(input int target);
+    case (target)
+      0: return 4;
+      1: return 4;
+      2: return 7;
+      3: return 8;
+      4: return 2;
+      default: return 8;
+    endcase
+  endfunction
+
+  task automatic flip_copy(input int target, input int copy, input int bit_index);
+    case (target)
+      0: `CRS_TB_FLIP_COPY(dut.u_state)
+      1: `CRS_TB_FLIP_COPY(dut.u_rank_index)
+      2: `CRS_TB_FLIP_COPY(dut.u_slot_fields)
+      3: `CRS_TB_FLIP_COPY(dut.u_trees)
+      4: `CRS_TB_FLIP_COPY(dut.u_walker.u_active)
+      default: `CRS_TB_FLIP_COPY(dut.u_walker.u_root_index)
+    endcase
+  endtask
+
+  // one or two bits, the second in the same copy, in the same place of another copy or anywhere
+  // in another copy
+  task automatic flip_word(input int target, input int bits);
+    int width = tmr_width(target);
+    int copy = tm_random(0, 2);
+    int bit_index = tm_random(0, width - 1);
+    int other_copy = (copy + tm_random(1, 2)) % 3;
+    int other_bit = (bit_index + tm_random(1, width - 1)) % width;
+    flip_copy(target, copy, bit_index);
+    if (bits == 2) begin
+      case (tm_random(0, 2))
+        0: flip_copy(target, copy, other_bit);
+        1: flip_copy(target, other_copy, bit_index);
+        default: flip_copy(target, other_copy, tm_random(0, width - 1));
+      endcase
+    end
+    tmr_flips++;
+    tmr_target_flips[target]++;
+  endtask
+
+  always @(posedge clk) if (rst_n && tmr_fix) tmr_fixes <= tmr_fixes + 1;
+
+  localparam [2:0] ST_WALK = 3'd3;
+  localparam [2:0] ST_RANK = 3'd4;
+
+  initial begin
+    int target;
+    int waited;
+    if (!$value$plusargs("tmr_upset=%d", tmr_upset)) tmr_upset = 0;
+    if (tmr_upset != 0) begin
+      forever begin
+        @(posedge clk);
+        if (rst_n && fv_valid && fv_last) begin
+          @(negedge clk);
+          target = tmr_events % TMR_TARGETS;
+          tmr_events++;
+          waited = 0;
+          // the walk and the ranking words are flipped while they are in use
+          if (target == 1) begin
+            while (dut.state != ST_RANK && waited < TIMEOUT) begin
+              @(negedge clk);
+              waited++;
+            end
+          end else if (target >= 3) begin
+            while (dut.state != ST_WALK && waited < TIMEOUT) begin
+              @(negedge clk);
+              waited++;
+            end
+            repeat (tm_random(0, 40)) @(negedge clk);
+          end else begin
+            repeat (tm_random(0, 60)) @(negedge clk);
+          end
+          if (target == 1 || target >= 3) begin
+            if (dut.state == (target == 1 ? ST_RANK : ST_WALK)) flip_word(target, tmr_upset);
+          end else if (!res_valid) begin
+            flip_word(target, tmr_upset);
+          end
+        end
+      end
     end
   end
 
@@ -659,7 +765,8 @@ module tb_tree;
     node = tm_root(1, 0);
     flip_node(1, node, 17);
     scrub_en = 1'b1;
-    for (int k = 0; k < 2200; k++) begin
+    // with a tick every cycle a clean macro word takes two cycles
+    for (int k = 0; k < 4400; k++) begin
       scrub_tick = 1'b1;
       @(negedge clk);
       progress_cycle = cycle;
@@ -680,6 +787,18 @@ module tb_tree;
       fail($sformatf("scrub: word %0d of bank 1 not written back", node));
 
     wait_cycles(10);
+    checks++;
+    if (tmr_fixes != tmr_flips) begin
+      fail($sformatf("control upsets: %0d flips gave %0d tmr_fix pulses", tmr_flips, tmr_fixes));
+    end
+    if (tmr_upset != 0) begin
+      $display("tb_tree: %0d control flips of %0d bits, %0d tmr_fix pulses, by word %p", tmr_flips,
+               tmr_upset, tmr_fixes, tmr_target_flips);
+      for (int t = 0; t < TMR_TARGETS; t++) begin
+        checks++;
+        if (tmr_target_flips[t] == 0) fail($sformatf("control upsets: word %0d never flipped", t));
+      end
+    end
     if (errors == 0 && checks > 0) $display("RESULT tb_tree PASS checks=%0d", checks);
     else $display("RESULT tb_tree FAIL errors=%0d", errors);
     $finish;

@@ -6,10 +6,17 @@ rtl/crs_ram_sp.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
+rtl/crs_tmr_copy.v
+rtl/crs_tmr_word.v
 rtl/crs_trigger_hit.v
+rtl/crs_trigger_history.v
+rtl/crs_trigger_holdoff.v
+rtl/crs_trigger_slot.v
 rtl/crs_trigger.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
 dv/checkers/crs_ram_secded_checker.sv
+dv/checkers/crs_tmr_word_checker.sv
 dv/checkers/crs_trigger_checker.sv
+dv/top/crs_tb_arrays.sv
 dv/unit/trigger/tb_trigger.sv

@@ -34,6 +34,7 @@ module tb_trigger;
   logic [         3:0] cfg_hp_shift = 4'd2;
   logic [        31:0] cfg_ms_min = 32'h100;
   logic                cfg_apply = 1'b0;
+  logic                cfg_commit = 1'b0;
   logic [        31:0] bank_id = 32'hBEEF_1234;
   logic [        13:0] bank_trees = {7'd40, 7'd64};
   logic [         7:0] bank_classes = {4'd3, 4'd8};
@@ -52,6 +53,7 @@ module tb_trigger;
 
   wire  [        15:0] freeze_mask;
   wire                 boundary;
+  wire                 settings_hold;
   wire                 trig_valid;
   wire                 trig_slot;
   wire  [2*SLOT_W-1:0] slot_info;
@@ -62,6 +64,7 @@ module tb_trigger;
   wire                 cnt_drop_slot;
   wire                 cnt_retrigger;
   wire                 cnt_cand_expired;
+  wire                 tmr_fix;
   wire                 err_valid;
   wire                 err_ue;
   wire  [         5:0] err_mem;
@@ -96,6 +99,7 @@ module tb_trigger;
       .cfg_hp_shift(cfg_hp_shift),
       .cfg_ms_min(cfg_ms_min),
       .cfg_apply(cfg_apply),
+      .cfg_commit(cfg_commit),
       .bank_id(bank_id),
       .bank_trees(bank_trees),
       .bank_classes(bank_classes),
@@ -110,6 +114,7 @@ module tb_trigger;
       .scrub_tick(scrub_tick),
       .freeze_mask(freeze_mask),
       .boundary(boundary),
+      .settings_hold(settings_hold),
       .trig_valid(trig_valid),
       .trig_slot(trig_slot),
       .slot_info(slot_info),
@@ -123,6 +128,7 @@ module tb_trigger;
       .cnt_drop_slot(cnt_drop_slot),
       .cnt_retrigger(cnt_retrigger),
       .cnt_cand_expired(cnt_cand_expired),
+      .tmr_fix(tmr_fix),
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
@@ -176,6 +182,10 @@ module tb_trigger;
 
   slot_t              slots                [2];
   int                 settle;
+  int                 lag;
+  int                 settle_skip;
+  int                 line_skip;
+  bit                 drop_seen;
   bit                 cand_open;
   bit                 cand_retrig;
   int unsigned        cand_t0;
@@ -231,6 +241,10 @@ module tb_trigger;
       free_at[s] = -1;
     end
     settle = 0;
+    lag = 0;
+    settle_skip = 0;
+    line_skip = 0;
+    drop_seen = 0;
     cand_open = 0;
     cand_retrig = 0;
     cand_mask = '0;
@@ -282,6 +296,9 @@ module tb_trigger;
     int unsigned t0_now, age;
     longint time_now;
     bit in_holdoff, retrig_now;
+    int settle_now;
+    int lag_event, lag_next;
+    bit apply_frame;
     bit [1:0] free;
     int take;
     bit frame_error_now, ue_now;
@@ -311,8 +328,15 @@ module tb_trigger;
 
     expire = cand_open && e.word && (e.seq - cand_t0) >= int'(cfg_coinc_window);
     cancel = cand_open && (e.wd || !ctrl_trig_en);
+    // frames ahead of a COMMIT write, a TRIG_EN clear that cancels or a DROP_DESC of a capture
+    lag_event = drop_seen ? 24 : cfg_commit ? 24 : (cand_open && !ctrl_trig_en) ? 23 : 0;
+    drop_seen = (slot_free[0] && slots[0].capturing) || (slot_free[1] && slots[1].capturing);
+    lag_next = lag_event > lag - int'(lag > 0) ? lag_event : lag - int'(lag > 0);
+    apply_frame = e.word && e.frame_start && lag == 0 && lag_event == 0;
     open_now = cand_open && !expire && !cancel;
-    allowed = ctrl_trig_en && cap_ready && settle >= int'(cfg_p) && !cfg_apply && snap_busy == 0;
+    // the word that starts a frame counts that frame
+    settle_now = settle + int'(e.word && e.frame_start && settle < 4095 && settle_skip == 0);
+    allowed = ctrl_trig_en && cap_ready && settle_now >= int'(cfg_p) && !cfg_apply && snap_busy == 0;
     hit_ok = e.word && e.over && allowed;
     join_hit = open_now && hit_ok && !cand_mask[e.channel];
     first = !open_now && hit_ok;
@@ -456,8 +480,11 @@ module tb_trigger;
     ferr_seq   = ferr_seq_next;
     ue_valid   = ue_valid_next;
     ue_until   = ue_until_next;
-    if (cfg_apply) settle = 0;
-    else if (e.word && e.frame_start && settle < 4095) settle++;
+    if (cfg_apply) settle = int'(apply_frame);
+    else if (e.word && e.frame_start && settle < 4095 && settle_skip == 0) settle++;
+    settle_skip = cfg_apply ? lag_next : (settle_skip > 0 ? settle_skip - 1 : 0);
+    line_skip = cfg_apply ? (lag_next > 9 ? lag_next - 9 : 0) : (line_skip > 0 ? line_skip - 1 : 0);
+    lag = lag_next;
     if (snap_busy > 0) snap_busy--;
 
     if (fill_now) fill_busy = 1;
@@ -521,6 +548,9 @@ module tb_trigger;
            freeze_expect,
            boundary_expect
            ));
+    checks++;
+    if (settings_hold !== (line_skip != 0))
+      fail($sformatf("settings_hold %0b expected %0b", settings_hold, line_skip != 0));
     for (int s = 0; s < 2; s++) begin
       logic [SLOT_W-1:0] info = slot_info[s*SLOT_W+:SLOT_W];
       checks++;
@@ -621,6 +651,13 @@ module tb_trigger;
   int                 read_channel = -1;
   int                 read_slot = 0;
 
+  // TMR copy upsets and the corrections reported for them
+  bit                 upsets = 0;
+  int                 flips = 0;
+  int                 fixes = 0;
+
+  always @(posedge clk) if (tmr_fix) fixes++;
+
   // inputs for the next edge
   task automatic step(bit valid, int channel, int z, longint ms, bit start, bit wd, bit ue);
     stream_t e;
@@ -677,6 +714,12 @@ module tb_trigger;
       read_channel = read_channel == 15 ? -1 : read_channel + 1;
     end
     scrub_tick = (cycle % 8) == 0;
+    // one copy bit of a slot word at a time, refreshed at the next edge
+    if (upsets && rst_n && $urandom_range(63, 0) == 0) begin
+      int index = $urandom_range(crs_tb_arrays_pkg::copy_path.size() - 1);
+      crs_tb_arrays_pkg::post_copy(1, index, $urandom_range(crs_tb_arrays_pkg::copy_width[index] - 1));
+      flips++;
+    end
   endtask
 
   // the model takes every edge with the values just before it
@@ -743,11 +786,20 @@ module tb_trigger;
     idle(HIT_LATENCY + 4);
   endtask
 
-  task automatic apply_config();
+  task automatic apply_config(int commit_before = 0);
+    if (commit_before > 0) begin
+      idle(1);
+      cfg_commit = 1'b1;
+      idle(1);
+      cfg_commit = 1'b0;
+      if (commit_before > 1) idle(commit_before - 1);
+    end
     idle(1);
     cfg_apply = 1'b1;
+    cfg_commit = commit_before == 0;
     idle(1);
     cfg_apply = 1'b0;
+    cfg_commit = 1'b0;
   endtask
 
   task automatic do_reset();
@@ -765,6 +817,7 @@ module tb_trigger;
     seq_drive = 0;
     present = 16'hFFFF;
     triggers_count = '0;
+    fixes = 0;
     rst_n = 1'b1;
     last_progress = cycle;
   endtask
@@ -779,6 +832,7 @@ module tb_trigger;
 
   initial begin
     int gap;
+    int commit_leads[2] = '{10, 30};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     model_reset();
@@ -933,6 +987,17 @@ module tb_trigger;
     quiet(40);
     wait_free();
 
+    // a commit that waited for its apply leaves out only the frames that were ahead of its request
+    foreach (commit_leads[i]) begin
+      apply_config(commit_leads[i]);
+      quiet(18);
+      frame(16'h0003, 2000, 256);
+      quiet(1);
+      frame(16'h0003, 2000, 256);
+      quiet(40);
+      wait_free();
+    end
+
     // window start clamped shortly after capture starts
     cap_first_seq = seq_drive + 5;
     quiet(12);
@@ -980,6 +1045,7 @@ module tb_trigger;
     cfg_coinc_window = 16'd30;
     cfg_holdoff = 16'd25;
     cnt_clear = 1'b0;
+    upsets = 1'b1;
     for (int k = 0; k < 3000; k++) begin
       bit [15:0] hits = '0;
       if (k % 500 == 0) begin
@@ -997,6 +1063,12 @@ module tb_trigger;
     end
     quiet(100);
     wait_free();
+    upsets = 1'b0;
+    $display("slot word copies %0d, flips %0d, corrections %0d", crs_tb_arrays_pkg::copy_path.size(), flips,
+             fixes);
+    checks++;
+    if (flips == 0 || fixes != flips)
+      fail($sformatf("%0d single copy flips in the slot words, %0d corrections", flips, fixes));
 
     // reset in mid-traffic, then a word in the first cycle after it
     frame(16'h0003, 2000, 256);
