@@ -62,17 +62,26 @@ formal: formal-sim
 full:
 	bash dv/top/full_run.sh --jobs $(NPROC) --out $(CURDIR)/$(BUILD)/full-rtl $(if $(EVENTS),--events $(EVENTS))
 
+# use case 4 on two instances at W = 2,048, P = 512 and hold-off 1,024, outside CI; EVENTS=n impacts per instance and seed,
+# PAGES and DESC_LOG2 size the rings, SLOW_SEEDS run with a held-back consumer and four descriptors
+.PHONY: traffic
+traffic:
+	python3 dv/top/dual/traffic_run.py --jobs 2 --out $(BUILD)/traffic $(if $(EVENTS),--events $(EVENTS)) \
+		$(if $(SEEDS),--seeds "$(SEEDS)") $(if $(SLOW_SEEDS),--slow-seeds "$(SLOW_SEEDS)") \
+		$(if $(SLOW_EVENTS),--slow-events $(SLOW_EVENTS)) $(if $(PAGES),--pages $(PAGES)) \
+		$(if $(DESC_LOG2),--desc-log2 $(DESC_LOG2))
+
 # the reference model alone over generated events against the float64 pipeline, outside CI
 .PHONY: model-run
 model-run:
 	bash dv/gen/full_run.sh $(if $(EVENTS),--events $(EVENTS))
 
-# log2 ratio errors of 3-LSB noise through the reference model's arithmetic, outside CI
+# log2 ratio errors of 3-LSB noise, single spikes and slow waves through the reference model's arithmetic, outside CI
 .PHONY: model-noise
 model-noise:
 	python3 dv/gen/crs_float.py --noise-study 10000 --build $(BUILD)/gen
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr $(BUILD)/event-sim
+	rm -rf $(BUILD)/test $(BUILD)/coverage $(BUILD)/formal $(BUILD)/mutants $(BUILD)/lint $(BUILD)/elab $(BUILD)/synth $(BUILD)/pnr $(BUILD)/equiv $(BUILD)/gate-sim $(BUILD)/event-sim
 
 include tools/tools.mk

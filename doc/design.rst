@@ -31,7 +31,11 @@ Units
    * - ``crs_top``
      - Wiring only
    * - ``crs_regfile``
-     - AXI4-Lite slave, register decode and read-out, control words, scrub tick
+     - AXI4-Lite slave, address and write decode, write checks
+   * - ``crs_reg_control``
+     - CTRL, SCRUB_INTERVAL, TIME_LOAD, init done, scrub tick
+   * - ``crs_reg_read``
+     - Read decode and read data, TIME_HI latch
    * - ``crs_reg_config``
      - Shadow and active configuration, COMMIT and its checks, generation
    * - ``crs_reg_ring``
@@ -44,6 +48,8 @@ Units
      - Error log
    * - ``crs_tmr_word``
      - One TMR register: three copies in ``crs_tmr_copy`` instances, parity per copy, vote and refresh
+   * - ``crs_copy_reg``
+     - One register copy that synthesis keeps as its own instance, for compared copies
    * - ``crs_tmr_counter``
      - One TMR event counter with the vote of ``crs_tmr_word`` and its increment taken from the bitwise majority
    * - ``crs_timebase``
@@ -54,18 +60,38 @@ Units
      - Frame tracking, high-pass, gain, clip, mean square, ADC watchdog
    * - ``crs_trigger``
      - Hit test, candidate, coincidence, hold-off, slots, threshold snapshot
+   * - ``crs_trigger_holdoff``
+     - Hold-off after a trigger and after an apply, the front end's settings hold
+   * - ``crs_trigger_history``
+     - Frame errors and front-end UEs of earlier frames for the flags of a new trigger
+   * - ``crs_trigger_slot``
+     - One event slot: status, snapshot mask, flags, window and record fields in TMR words
    * - ``crs_capture``
-     - Packing, ring writes, fill of missing channels, readout, pause rule, padding
+     - Packing, ring writes, fill of missing channels
+   * - ``crs_capture_readout``
+     - Readout queue, write position, ring reads, readout buffer, pause rule, padding
    * - ``crs_dwt_sched``
      - Slot schedule for both lifting engines
    * - ``crs_dwt53``
-     - Reversible 5/3 lifting datapath and contexts
+     - Reversible 5/3 lifting pipeline, contexts and written flags
+   * - ``crs_dwt53_levels``
+     - Level schedule of the 5/3 engine and the context words of each step
+   * - ``crs_dwt53_lift``
+     - 5/3 predict and update step
    * - ``crs_dwt97``
-     - Fixed-point 9/7 lifting datapath and contexts
+     - Fixed-point 9/7 step rule, lifting pipeline and contexts
+   * - ``crs_dwt97_queues``
+     - Level-1 sample array and level queues of the 9/7 engine
+   * - ``crs_dwt97_flags``
+     - Written flags of the 9/7 contexts, with their check and report
    * - ``crs_rice``
      - Adaptive Rice coder and 64-bit packer
    * - ``crs_feature``
      - Time-domain features, band energies, end-of-event pass, feature vector
+   * - ``crs_feature_energy``
+     - Band energy accumulators, written flags, pass control and bounded wait
+   * - ``crs_feature_energy_ratio``
+     - Band sums, ``E_total`` and the logarithm pipeline of the pass
    * - ``crs_tree``
      - Two banks, four walkers, score accumulation, argmax
    * - ``crs_record``
@@ -84,100 +110,118 @@ Units
 Conventions for internal ports
 ------------------------------
 
-Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every failed parity check of the unit's registers (see Register protection) among the uncorrectable ones, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
+Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
 
 Memories and EDAC
 -----------------
 
 The (64,56) code and all smaller codes are Hsiao codes. For ``DATA_W`` data bits the check width ``R`` is the smallest ``r`` for which there are more ``r``-bit vectors of weight 3 or 5 than ``DATA_W``, which gives the (64,56) code for the macros. The column of data bit ``i`` is the ``i``-th vector in this order: weight 3 in increasing value, then weight 5, then weight 7. The stored word is ``{check, data}``, and the all-zero word is a codeword. A syndrome equal to a data column or to a unit vector is corrected, and any other nonzero syndrome is uncorrectable.
 
-``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with a user read port, a scrub read port and a write port, all usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. An address past the last word of a flop array whose depth is not a power of two reads as zero. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high.
+``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``, ``err_drop``, ``err_drop_ue``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with a user read port, a scrub read port, a write port and a write-back port, all usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. An address past the last word of a flop array whose depth is not a power of two reads as zero. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high.
 
-Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A credit is spent on one scrub read, which on a flop array goes to the scrub port in the next cycle and on a macro waits for a cycle with no user access and no write-back. The flop backend decodes scrub reads in stages of their own. A scrub report leaves the error port in a cycle without a report from a user read, and while it waits the next scrub read waits too. Corrected words are written back on a later cycle without a functional write (on the macro, without any access), and a write-back is cancelled when a functional write reaches the same word first. A held write-back takes an idle cycle before a pending scrub read of the macro, so that a scrub tick every cycle cannot starve write-backs. ``init_busy`` is high for exactly DEPTH cycles after reset, or from the cycle after ``init_start``, and ``init_start`` during a sweep restarts it and drops a held write-back. ``scrub_wrap`` pulses the cycle after the scrub read of the last word. MEM_ID names the memory to the bound checker and the testbench; the unit's error port adds the memory ID.
+Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A credit is spent on one scrub read, which on a flop array goes to the scrub port in the next cycle and on a macro waits for a cycle with no user access and no write-back. The write-back register holds one word. On the macro a correction of a user read that finds it held is dropped, which leaves the word to the scrubber's next pass over it. A correction of a scrub read must never be dropped, because its word would keep the flip for a whole pass. On the macro the scrub read's cycle must therefore also follow a cycle without a read, and no correction may arrive in it, so that the register is free when the scrub read's own correction comes two cycles later. A macro's scrubber spends up to four cycles on a corrected word (the read, two cycles of wait and the write-back) and two on a clean word, which matters only at a SCRUB_INTERVAL of a few cycles. The flop backend decodes scrub reads in stages of their own, and a scrub read never waits for its report. The error port carries one report a cycle, so a scrub report that comes in the cycle of a user read's report is dropped from it and given on ``err_drop`` (with ``err_drop_ue`` for an uncorrectable word) instead, which the unit counts and reports as lost. A flop array's write-back port lets a corrected word be written back in the cycle after its correction is taken, beside a functional write to any other word, so the register is free for the next correction in every cycle. A scrub correction goes before a user read's correction of the same cycle, which is dropped and found again by the next read of its word, and is written back three cycles after its scrub read, whether its report is dropped or not. A functional write to the word itself in any cycle from the read to the write-back supersedes the correction, which is dropped because the word now holds new data. The macro writes a corrected word back on a later cycle without any access, and a functional write that reaches the same word first cancels it. A held write-back takes an idle cycle before a pending scrub read of the macro, so that a scrub tick every cycle cannot starve write-backs. ``init_busy`` is high for exactly DEPTH cycles after reset, or from the cycle after ``init_start``, and ``init_start`` during a sweep restarts it and drops a held write-back. ``scrub_wrap`` pulses the cycle after the scrub read of the last word. MEM_ID names the memory to the bound checker and the testbench; the unit's error port adds the memory ID.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 24 10 42
+   :widths: 20 22 8 30 20
 
    * - Memory
      - Organization
      - Backend
      - Worst-case sweep at SCRUB_INTERVAL 256 (cycles)
+     - Measured, ``top_scrub_traffic`` (cycles)
    * - Capture rings
      - 8 x 2048 x 56
      - macro
      - 524,288 + 40 (writes and readout take at most 4 of every 64 cycles, and a macro with a report in the unit's queue waits at most 32 cycles)
+     - 63,488, by their own writes
    * - Tree banks
      - 2 x 4 x 2048 x 56
      - macro
      - 524,288 + 768 (a walk of 64 trees of depth 8 holds the bank's port for about 600 cycles, inside the three credits)
+     - 524,288
    * - Front-end filter state
      - 16 x 38 (``x_prev``, ``acc``)
      - flop
      - 4,096, and rewritten every frame
+     - 2,048
    * - Front-end mean square
      - 16 x 32
      - flop
      - 4,096, and rewritten every frame
+     - 2,048
    * - Threshold snapshot
      - 32 x 48
      - flop
      - 8,192
+     - 4,096
    * - 5/3 contexts
      - 16 x 64 (level 1), 32 x 80 (levels 2 and 4), 32 x 96 (levels 3 and 5)
      - flop
      - 4,096 (level 1), 8,192, and rewritten in every event
+     - 2,048
    * - 5/3 output queue
      - 32 x 40
      - flop
      - 8,192
+     - 2,048
    * - 9/7 contexts
      - 16 x 106 (level 1), 4 x 16 x 130 (levels 2 to 5)
      - flop
      - 4,096, and rewritten in every event
+     - 2,048
    * - 9/7 queues
      - 16 x 14 (level-1 sample), even and odd banks of 32 x 26 (level 2) and 48 x 26 (levels 3 to 5)
      - flop
      - 4,096 (level-1 sample), 8,192 (level 2), 12,288 (levels 3 to 5)
+     - 2,048
    * - Band energy accumulators
      - 6 x 16 x 48, one array per band
      - flop
      - 4,096, and rewritten in every event
+     - 2,048
    * - Rice contexts
      - 96 x (k, sum, count)
      - flop
      - 24,576, and rewritten in every event
+     - 2,048
    * - Payload FIFO
      - 2 x 32 x 64
      - flop
      - 8,192
+     - 2,048
    * - Descriptor buffer
      - 2 slots x 32 x 64, split to fit
      - flop
      - 8,192
+     - 6,144 and 8,192
    * - Root tables
      - 2 x 64 x 13
      - flop
      - 16,384
+     - 6,144 and 16,384
    * - Feature vector (tree engine)
      - 64 x 16
      - flop
      - 16,384
+     - 6,144
    * - Feature state
      - 16 channels
      - flop
      - 4,096, and reset at event start
+     - 2,048
    * - Error log
      - 16 x 23
      - flop
      - 4,096
+     - 2,048
 
-A sweep takes DEPTH x SCRUB_INTERVAL cycles plus the longest stretch in which the port cannot take a credit. Credits are never lost while that stretch stays below three tick intervals. A flop array takes a credit in the cycle after it is given, unless its last scrub report is still waiting behind user read reports, which costs one cycle per consecutive user report. The slowest memories are the macros, at most 525,056 cycles, below the limit of 2,000,000 cycles, which holds for SCRUB_INTERVAL up to 976. A bank's init sweep after BANK_CLEAR rewrites every word and holds the scrubber for its 2,048 cycles. The testbench of ``crs_ram_secded`` checks that a flop array under a user read in every cycle is swept in DEPTH x SCRUB_INTERVAL cycles (``edac_s1``, ``make test``), and ``top_scrub_sweep`` checks every memory of the block against the limit with the ADC stopped.
+A sweep takes DEPTH x SCRUB_INTERVAL cycles plus the longest stretch in which the port cannot take a credit. Credits are never lost while that stretch stays below three tick intervals. A flop array takes a credit in the cycle after it is given whatever its users do, so a flipped word is read within DEPTH x SCRUB_INTERVAL cycles of the flip and written back at most DEPTH x SCRUB_INTERVAL + 3 cycles after it (4,099 cycles for a 16-word array at the reset SCRUB_INTERVAL). The slowest memories are the macros, at most 525,056 cycles, below the limit of 2,000,000 cycles, which holds for SCRUB_INTERVAL up to 976. A bank's init sweep after BANK_CLEAR rewrites every word and holds the scrubber for its 2,048 cycles. The testbench of ``crs_ram_secded`` checks that a flop array under a user read in every cycle is swept in DEPTH x SCRUB_INTERVAL cycles, and that under a functional write to another word and an error-free user read in every cycle, for four sweeps at SCRUB_INTERVAL 4 and 9, every word flipped at a random time is written back within DEPTH x SCRUB_INTERVAL + 3 cycles of its flip (the worst seen was the bound itself), with one scrub report and one write-back per flip and one scrub read per tick. It also writes a word in each cycle from its scrub read to the cycle after its write-back and checks that the correction is dropped up to the write-back and that the word keeps the written data. Under a user read that finds an error in every cycle, of an uncorrectable word and in a second run in turn of it and of a correctable word flipped again after each write-back, for four sweeps at SCRUB_INTERVAL 4 and 9, it checks the same bound for words flipped at random times, that every scrub report of those runs is dropped with ``err_drop``, and that the reports and dropped reports together equal the error-finding reads of its own model (``edac_s1`` and ``edac_s2``, ``make test``), and ``top_scrub_sweep`` checks every memory of the block against the limit with the ADC stopped. ``top_scrub_traffic`` flips one bit in every word of every memory under back-to-back events with payload backpressure and checks each memory against the bound of the interface specification (Errors), DEPTH x SCRUB_INTERVAL cycles plus 768 on a macro, scanning every 2,048 cycles. The table gives its figures at the reset SCRUB_INTERVAL, each the first scan that found no flipped word, and every memory was inside its bound.
 
 Register protection
 ~~~~~~~~~~~~~~~~~~~
 
-Registers that hold event data for more than a pipeline pass carry even parity that travels with the data. A check that fails is not corrected. It makes the data that the register reaches uncorrectable, so the record of the event is flagged WINDOW_UE and UNCLASSIFIED with class 15, and the failure is counted in UE and logged like an uncorrectable memory word. Every register group has its own memory identifier. Names are hierarchical below ``crs_top``, and widths are data bits plus check bits.
+Registers that hold event data for more than a pipeline pass carry SECDED check bits that travel with the data, in the code of the memories (``crs_secded_enc`` and ``crs_secded_dec`` at the entry's data width). A check that finds a single-bit error uses the corrected value, so the outputs are unchanged, and counts the entry in CE. A check that finds an uncorrectable syndrome makes the data that the register reaches uncorrectable, so the record of the event is flagged WINDOW_UE and UNCLASSIFIED with class 15, and counts it in UE. Both are logged like a memory word, with the group's own memory identifier. An entry that stays in its register after a check that corrected it takes the corrected value and new check bits in the next cycle, so one upset is counted once. The capture packer and last samples are the exception, because their ring write corrects only the word it writes, and the group table gives their counts. A write to the register in the cycle of that check, such as a written flag set in the group that was corrected, is applied to the corrected value, and the result is encoded once. Encoding the uncorrected value instead would give the flipped bit valid check bits. All uses of one register in one cycle make one check, so a D5 and an A5 update in the same cycle, or the six reads of one cycle of the end-of-event pass, find an upset once. Names are hierarchical below ``crs_top``. Widths are data bits plus check bits, and the check bits of entry ``i`` are bits ``C * i + C - 1`` to ``C * i`` of the check register, ``C`` being the entry's check width, with entries in the order of the data.
 
 .. list-table::
    :header-rows: 1
@@ -185,66 +229,78 @@ Registers that hold event data for more than a pipeline pass carry even parity t
 
    * - Registers
      - Width
-     - Parity
+     - Entry and check bits
      - Live data
-   * - ``u_capture.pack_reg``, ``u_capture.pack_par_reg`` (packer, four samples per channel)
-     - 16 x 4 x 14 + 64
-     - one bit per sample
+   * - ``u_capture.pack_reg``, ``u_capture.pack_check_reg`` (packer, four samples per channel)
+     - 16 x 4 x 14 + 16 x 4 x 6
+     - sample, 6
      - A sample from its arrival until the ring write of its frame group
-   * - ``u_capture.last_reg``, ``u_capture.last_par_reg`` (last sample per channel)
-     - 16 x 14 + 16
-     - one bit per sample
-     - From the channel's latest sample until its next one. It reaches the ring only through the fill of a missing channel
-   * - ``u_capture.stage_word_reg``, ``u_capture.stage_par_reg`` (second word of a macro whose two channels close a group in one cycle)
-     - 8 x 56 + 32
-     - one bit per sample
+   * - ``u_capture.last_reg``, ``u_capture.last_check_reg`` (last sample per channel)
+     - 16 x 14 + 16 x 6
+     - sample, 6
+     - From the channel's latest sample until its next one. It reaches the ring only through the fill of a missing channel, which copies it with its check bits
+   * - ``u_capture.stage_word_reg``, ``u_capture.stage_check_reg`` (second word of a macro whose two channels close a group in one cycle)
+     - 8 x 56 + 8 x 4 x 6
+     - sample, 6
      - One cycle, up to the ring write in the cycle after the close
-   * - ``u_capture.buf_data_reg``, ``u_capture.buf_par_reg`` (readout buffer, one ring word per channel)
-     - 16 x 56 + 64
-     - one bit per sample, formed from the corrected ring word
+   * - ``u_capture.u_readout.buf_data_reg``, ``u_capture.u_readout.buf_check_reg`` (readout buffer, one ring word per channel)
+     - 16 x 56 + 16 x 4 x 6
+     - sample, 6, formed from the corrected ring word
      - A sample from its ring read until it leaves in the readout stream
-   * - ``u_dwt53.written1_reg``, ``u_dwt53.written1_par_reg`` (written flags of the level-1 contexts)
-     - 16 + 2
-     - one bit per group of eight flags
+   * - ``u_dwt53.written1_reg``, ``u_dwt53.written1_check_reg`` (written flags of the level-1 contexts)
+     - 16 + 2 x 5
+     - group of eight flags, 5
      - From the event's first slot until its last slot
-   * - ``u_dwt53.written24_reg``, ``u_dwt53.written24_par_reg`` (levels 2 and 4)
-     - 32 + 4
-     - one bit per group of eight flags
+   * - ``u_dwt53.written24_reg``, ``u_dwt53.written24_check_reg`` (levels 2 and 4)
+     - 32 + 4 x 5
+     - group of eight flags, 5
      - As above
-   * - ``u_dwt53.written35_reg``, ``u_dwt53.written35_par_reg`` (levels 3 and 5)
-     - 32 + 4
-     - one bit per group of eight flags
+   * - ``u_dwt53.written35_reg``, ``u_dwt53.written35_check_reg`` (levels 3 and 5)
+     - 32 + 4 x 5
+     - group of eight flags, 5
      - As above
-   * - ``u_rice.written_reg``, ``u_rice.written_par_reg`` (written flags of the coder contexts, flag ``16 * band + channel``)
-     - 128 + 16
-     - one bit per group of eight flags
+   * - ``u_dwt97.u_flags.written_reg``, ``u_dwt97.u_flags.written_check_reg`` (written flags of the 9/7 contexts, flag ``16 * level + channel`` with level 0 for level 1)
+     - 80 + 10 x 5
+     - group of eight flags, 5
+     - From the event's first slot until its last slot
+   * - ``u_feature.u_energy.written_reg``, ``u_feature.u_energy.written_check_reg`` (accumulator written flags, flag ``16 * band + channel``)
+     - 96 + 12 x 5
+     - group of eight flags, 5
+     - From the event's first sample until the end-of-event pass has read the accumulators
+   * - ``u_rice.written_reg``, ``u_rice.written_check_reg`` (written flags of the coder contexts, flag ``16 * band + channel``)
+     - 128 + 16 x 5
+     - group of eight flags, 5
      - From the event's first coefficient until its last coefficient
-   * - ``u_rice.u_pack.buffer_reg``, ``u_rice.u_pack.fill_reg``, ``u_rice.u_pack.held_par_reg`` (bits the packer holds and their count)
-     - 64 + 6 + 1
-     - one bit over both
-     - Every cycle. Both are reloaded every cycle, with a new parity bit, from the value just checked
-   * - ``u_record.u_pay_fifo.skid_data``, ``u_record.u_pay_fifo.skid_parity`` (payload FIFO skid buffer)
-     - 4 x 64 + 4
-     - one bit per entry
+   * - ``u_rice.u_pack.buffer_reg``, ``u_rice.u_pack.fill_reg``, ``u_rice.u_pack.held_check_reg`` (bits the packer holds and their count)
+     - 64 + 6 + 8
+     - buffer and fill as one 70-bit entry (fill in the high bits), 8
+     - Every cycle. Both are reloaded every cycle, with new check bits, from the value just checked and corrected
+   * - ``u_record.u_pay_fifo.skid_data``, ``u_record.u_pay_fifo.skid_check`` (payload FIFO skid buffer)
+     - 4 x 64 + 4 x 8
+     - entry, 8
      - An entry from its FIFO read response until it leaves for the AXI writer
-   * - ``u_record.u_desc_buf.skid_data``, ``u_record.u_desc_buf.skid_index``, ``u_record.u_desc_buf.skid_parity`` (descriptor buffer skid buffer)
-     - 4 x (64 + 5) + 4
-     - one bit per entry, over word and index
+   * - ``u_record.u_desc_buf.skid_data``, ``u_record.u_desc_buf.skid_index``, ``u_record.u_desc_buf.skid_check`` (descriptor buffer skid buffer)
+     - 4 x (64 + 5) + 4 x 8
+     - entry of word and index (index in the high bits), 8
      - An entry from its buffer read response until it leaves for the AXI writer
-   * - ``u_record.u_desc_buf.fv_word_reg``, ``u_record.u_desc_buf.fv_parity_reg`` (feature word assembly)
-     - 3 x 16 + 3
-     - one bit per feature
+   * - ``u_record.u_desc_buf.fv_word_reg``, ``u_record.u_desc_buf.fv_check_reg`` (feature word assembly)
+     - 3 x 16 + 3 x 6
+     - feature, 6
      - Feature ``4i + j`` (``j`` below 3) from its arrival until feature ``4i + 3`` writes the word
-   * - ``u_record.u_desc_buf.res_hold_class_reg``, ``res_hold_flags_reg``, ``res_hold_margin_reg``, ``res_hold_scores_reg``, ``res_hold_parity_reg``, ``res_hold_score_parity_reg`` (held tree result)
-     - 4 + 8 + 24 + 8 x 24 + 2 + 8
-     - one bit over class and flags, one over the margin, one per score
+   * - ``u_record.u_desc_buf.res_hold_class_reg``, ``res_hold_flags_reg``, ``res_hold_margin_reg``, ``res_hold_scores_reg``, ``res_hold_check_reg``, ``res_hold_score_check_reg`` (held tree result)
+     - 4 + 8 + 24 + 8 x 24 + 2 x 6 + 8 x 6
+     - class and flags as one entry (flags in the high bits), then the margin, in ``res_hold_check_reg``, 6 each. Each score, 6, in ``res_hold_score_check_reg``
      - From the result's acceptance until the last buffer write that takes the field: class and flags until the second of the six writes, the margin until the second, scores ``2p`` and ``2p + 1`` until write ``p + 3``
-   * - ``u_record.u_plan.info_start_reg``, ``info_end_reg``, ``info_length_reg``, ``info_parity_reg`` (payload start, end and length)
-     - 3 x 32 + 3
-     - one bit per word
-     - Start and length from the end of the event's burst plan until they are written to the descriptor buffer, the end until the length is formed from it a cycle later
+   * - ``u_record.u_plan.info_start_reg``, ``info_end_reg``, ``info_length_reg``, ``info_check_reg`` (payload start, end and length)
+     - 3 x 32 + 3 x 7
+     - word, 7, in the order start, end, length
+     - The start from the end of the event's burst plan and the length from its encode two cycles later, until both are written to the descriptor buffer. The end until the length copies are formed from it a cycle later
+   * - ``u_record.u_plan.g_length_copy[0]`` to ``[2]``, ``.u_copy.word_reg`` (payload length copies)
+     - 3 x 32
+     - three equal copies, no check bits, compared with each other
+     - One cycle, from the subtraction of start from end to their encode into ``info_length_reg``
 
-A failed check is counted in UE when it is detected, once per case in the table below, and its report joins the unit's error queue with the group's memory identifier and the word address that the interface specification gives for it (Errors). The count does not depend on the report, so a report that the queue cannot hold is still counted, is not logged and sets ERRLOG_STATUS.OVERFLOW, as for a memory word. The log's order and overflow rules are unchanged.
+A check that finds an error is counted when it is made, once per case in the table below, in CE when every entry it found in error was corrected and in UE otherwise. Its report joins the unit's error queue with the group's memory identifier, the UE bit set for an uncorrectable case, and the word address that the interface specification gives for it (Errors). The count does not depend on the report, so a report that the queue cannot hold is still counted, is not logged and sets ERRLOG_STATUS.OVERFLOW, as for a memory word. The log's order and overflow rules are unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -255,37 +311,49 @@ A failed check is counted in UE when it is detected, once per case in the table 
      - Counted once per
      - Effect
    * - Capture ring write (packer, last samples, staging word), 48
-     - At every ring write
-     - Ring write whose word holds a sample with failing parity, in any lane. A group closed by the watchdog is written twice (partly, then complete), so a failing sample in its first lanes counts at both writes
-     - The word is written as it is and entered in ``u_capture.u_poison``, and every read of it gives ``rd_ue`` until the word is written again with good parity. These reads are not counted
+     - At every ring write, each of the four samples
+     - Ring write whose word holds a sample found in error, in any lane. A group closed by the watchdog is written twice (partly, then complete), so a sample in error in its first lanes counts at both writes, because the ring write corrects the word it writes but not the packer lane. A last sample in error counts at every ring write that holds a fill copied from it
+     - Corrected samples are written corrected. A word with an uncorrectable sample is written as it is and entered in ``u_capture.u_poison``, and every read of it gives ``rd_ue`` until the word is written again with good check bits. These reads are not counted
    * - Capture readout buffer, 49
      - As each sample leaves
-     - Sample that leaves with failing parity
-     - The sample leaves with ``rd_ue``
+     - Sample that leaves found in error
+     - A corrected sample leaves corrected. An uncorrectable one leaves with ``rd_ue``
    * - 5/3 written flags, 50
-     - In every slot except the first of an event
-     - Event, in its first slot that finds a failing group
-     - ``coef_ue`` from that slot to the end of the event
+     - Every group, in every slot except the first of an event
+     - Corrected group, once, because it is written back corrected in the next cycle. Uncorrectable: event, in its first slot that finds an uncorrectable group
+     - Uncorrectable: ``coef_ue`` from that slot to the end of the event
+   * - 9/7 written flags, 54
+     - Every group, in every slot except the first of an event
+     - As for the 5/3 written flags
+     - Uncorrectable: ``c97_ue`` for the event
+   * - Band energy written flags, 55
+     - Every group, with every accumulator update, the first of an event included, and at every read of the end-of-event pass
+     - As for the 5/3 written flags
+     - Uncorrectable: ``energy_ue`` for the event
    * - Coder written flags, 51
-     - With every coefficient except the first of an event
-     - Event, at its first coefficient that finds a failing group
-     - ``pay_ue`` for the event
+     - Every group, with every coefficient except the first of an event
+     - Corrected group, once, as above. Uncorrectable: event, at its first coefficient that finds an uncorrectable group
+     - Uncorrectable: ``pay_ue`` for the event
    * - Coder packer, 52
      - Every cycle
-     - Cycle in which the check fails, which is once per upset because the held bits and their parity are rewritten every cycle
-     - ``pay_ue`` for the event in the packer, or for the next event when no event is in the packer, and then the held bits are cleared
+     - Cycle in which the check finds an error, which is once per upset because the held bits and their check bits are rewritten every cycle
+     - Corrected: the held bits are reloaded corrected. Uncorrectable: ``pay_ue`` for the event in the packer, or for the next event when no event is in the packer, and then the held bits are cleared
    * - Record writer, 53
-     - Payload skid: as each entry leaves. Descriptor skid: as each entry leaves. Feature assembly: when the fourth feature writes the word. Tree result: at each of the six buffer writes, on the fields written. Start and length: when they are written to the descriptor buffer
-     - Payload or descriptor skid entry that leaves with failing parity. Descriptor buffer word written with a failing feature. Tree result, at the first of its writes that fails. Write of start and length that finds any of the three words failing
-     - The record is flagged. A payload word of a truncated event that is discarded instead of written is counted and flags nothing
+     - Payload skid: as each entry leaves. Descriptor skid: as each entry leaves. Feature assembly: when the fourth feature writes the word. Tree result: at each of the six buffer writes, on the fields written. Start and end: in the cycle that forms the length copies. Length copies: in the cycle that encodes them. Start and length: when they are written to the descriptor buffer
+     - Payload or descriptor skid entry that leaves found in error. Descriptor buffer word written with a feature in error. Tree result: each field of the write found in error, which counts each upset once because a corrected field is written back. The fields of an uncorrectable result count only at the first of its writes that finds one. Write of start and length that finds any of the three words in error, or that follows a correction of the start or end or a disagreement of the length copies
+     - Corrected entries leave or are written corrected. Uncorrectable: the record is flagged. A payload word of a truncated event that is discarded instead of written is counted and flags nothing. Length copies that disagree are formed again once from the start and end, which costs two cycles, and the disagreement counts as a correction. Copies that disagree again are voted bit by bit
 
-In the capture and the coder each staging group has one waiting place of its own, and its report leaves in a cycle in which no memory report of the unit leaves. In the 5/3 engine and the record writer the staging group is one more source of the unit's error queue. When several checks of one group fail in the same cycle, which takes more than one upset, all are counted, the one with the lowest address is reported and the others set OVERFLOW. A check finds nothing when the upset is overwritten before it, for example a packer lane after its word has been written, a flag between the last slot of an event and the first slot of the next, or a skid entry that is empty. Such an upset cannot reach a record and is not counted.
+In the capture and the coder each staging group has one waiting place of its own, and its report leaves in a cycle in which no memory report of the unit leaves. In the 5/3 and 9/7 engines, the feature unit and the record writer the staging group is one more source of the unit's error queue. When several checks of one group find errors in the same cycle, which takes more than one upset, all are counted, one report is logged (the uncorrectable one with the lowest address, or the corrected one with the lowest address when none is uncorrectable), and the others set OVERFLOW. A check finds nothing when the upset is overwritten before it, for example a packer lane after its word has been written, a flag between the last slot of an event and the first slot of the next, or a skid entry that is empty. Such an upset cannot reach a record and is not counted. Two flipped bits in one entry are always found. Three or more in one entry can be miscorrected, as in the memories.
 
-A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed and needs two register upsets in one macro pair within about 1 ms.
+A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed. It needs two register upsets in one macro pair within about 1 ms, or one double upset in a last sample that is copied into two ring words of its channel, because the channel was missing in two frames on either side of a word boundary.
 
-Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: ``u_capture.out_*_reg``, the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice``, ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
+Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: ``u_capture.u_readout.out_*_reg``, the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice`` and its bypass matches (``hit3_reg`` to ``hit5_reg``), ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``written_seq_reg``), the readout position (``fseq_reg``, ``fseq_next_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``, ``buf_valid_reg``, ``req_reg``), the ring word flags ``buf_ue_reg``, the queue, the pad registers, the error report queue (``hold_reg``, ``hold_count_reg``) and the staging reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging reports; in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` the written flags (``written_reg``), the shared step state (``count_reg``, ``head_reg``, ``tail_reg``, ``pairs_reg``, ``finish_reg``, ``landed_reg``, ``half_w_reg``) and ``event_ue_reg``; in ``u_feature.u_energy`` the accumulator written flags (``written_reg``), ``done_seen_reg``, ``event_ue_reg`` and the pass counter. An upset there can corrupt a record without a flag. A cleared written flag, for example, makes the next coefficient of its (channel, band) start the sum again from zero.
+Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, and ``u_readout.written_seq_reg``), the readout position in ``u_readout`` (``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``, ``buf_valid_reg``, ``req_reg``), the ring word flags ``u_readout.buf_ue_reg``, the queue and the pad registers of ``u_readout``, the error report queue (``hold_reg``, ``hold_count_reg``) and the staging reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging reports; in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` the shared step state (``count_reg``, ``head_reg``, ``tail_reg``, ``pairs_reg``, ``finish_reg``, ``landed_reg``, ``half_w_reg``), ``event_ue_reg`` and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_dwt_sched`` the window length ``w_reg``; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag. A lost step of the 9/7 schedule, for example, shifts every later coefficient of its level.
+
+The control words whose loss would stop a unit for ever are TMR words: the drain control of the lifting schedule, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. Reading the RTL found none of them that can hold a unit for ever. A flipped window length lengthens the schedule's drain to at most 4,096 frames, because the drain frame wraps, and a flipped walker context ends at the depth limit as a malformed tree. The feature unit still waits without a bound for the readout's last sample, and the readout position in the capture that gives it has no check bits. A bound in the feature unit alone would not help, because the readout can pause for as long as ``pay_hwm`` is high and waits for the capture's writes while the window is still acquired.
+
+The trigger's two event slots are held in TMR words (Trigger), so a flipped copy there changes no output and is counted in TMR_FIX. The rest of the trigger's state has neither check bits nor copies: the candidate and hold-off registers (with the lag and skip counters of the hold-off after an apply), the settings registered a cycle after the register file, the error history, the slot order and latest-trigger bits, the hit unit's pipeline, and the record fields staged for the cycle between the take and their slot write (``new_*_reg``, ``load_reg``).
 
 Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and listed in the interface specification. A unit with several memories of one kind numbers them upward from its base.
 
@@ -294,13 +362,13 @@ Register file
 
 ``crs_regfile`` implements the register map of the interface specification. Reads and writes have independent paths. AW and W are accepted in either order, and every channel can be held off by its ready.
 
-``crs_tmr_word #(WIDTH, RESET)`` has ports ``wr_en``, ``wr_data``, ``value`` (voted), ``fix`` (pulse when a correction is written back). Each copy sits in its own ``crs_tmr_copy`` instance with ``WIDTH + 1`` bits (data and even parity). The vote takes the bitwise majority of the copies whose parity holds. With only two good copies that disagree, or one good copy, the good copies decide. The voted value is written back to all three copies in the next cycle whenever a copy differs. Synthesis must keep ``crs_tmr_copy`` as a separate instance with register merging off, because the three copies are otherwise equal registers that synthesis merges. The synthesis script does this, and the gate-level upset run checks it.
+``crs_tmr_word #(WIDTH, RESET)`` has ports ``wr_en``, ``wr_data``, ``value`` (voted), ``fix`` (pulse when a correction is written back). Each copy sits in its own ``crs_tmr_copy`` instance with ``WIDTH + 1`` bits (data and even parity, or odd parity in a one-bit word, whose even parity register would equal its data register and be merged with it). The vote takes the bitwise majority of the copies whose parity holds. With only two good copies that disagree, or one good copy, the good copies decide. The voted value is written back to all three copies in the next cycle whenever a copy differs. Synthesis must keep ``crs_tmr_copy`` as a separate instance with register merging off, because the three copies are otherwise equal registers that synthesis merges. The synthesis script does this and counts the kept copies in the netlist.
 
-Outputs to the units: ``cfg_*`` active configuration (flattened as in the register map), ``ctrl_trig_en``, ``ctrl_ring_en``, ring registers, ``scrub_en``, ``scrub_tick`` (a pulse every SCRUB_INTERVAL cycles), ``cfg_generation[7:0]``, ``cfg_apply`` (pulse in the cycle a configuration is applied), bank sizes and IDs, ``bank_clear[1:0]`` pulses, and the bank window request port. Inputs: ``boundary`` from the trigger, slot information for the use counts, count pulses from every unit, error report ports, interrupt cause pulses, ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``, ``init_busy`` of the capture rings, DESC_PROD and PAY_PROD from the record writer.
+Outputs to the units: ``cfg_*`` active configuration (flattened as in the register map), ``ctrl_trig_en``, ``ctrl_ring_en``, ring registers, ``scrub_en``, ``scrub_tick`` (a pulse every SCRUB_INTERVAL cycles), ``cfg_generation[7:0]``, ``cfg_apply`` (pulse in the cycle a configuration is applied), ``cfg_commit`` (pulse in the cycle after a COMMIT write that requests a commit is accepted), bank sizes and IDs, ``bank_clear[1:0]`` pulses, and the bank window request port. Inputs: ``boundary`` from the trigger, slot information for the use counts, count pulses from every unit, error report ports, interrupt cause pulses, ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``, ``init_busy`` of the capture rings, DESC_PROD and PAY_PROD from the record writer.
 
 Bank window port (register file to tree engine): ``bank_req_valid``, ``bank_req_ready``, ``bank_req_write``, ``bank_req_bank``, ``bank_req_root`` (1 for the root table), ``bank_req_addr[12:0]``, ``bank_req_data[55:0]``, ``bank_rsp_valid``, ``bank_rsp_data[55:0]``, ``bank_rsp_ue``. Every request gets one response, writes included. The register file checks use counts and BAD before it issues a request.
 
-Count pulse inputs: ``cnt_trigger``, ``cnt_record``, ``cnt_drop_slot``, ``cnt_drop_desc``, ``cnt_drop_desc_err``, ``cnt_retrigger``, ``cnt_frame_error``, ``cnt_watchdog``, ``cnt_truncated``, ``cnt_payload_err``, ``cnt_cand_expired``. CE and UE are counted from the error ports, TMR_FIX from the register file's own words and the ``tmr_fix`` pulses of other units. ``cfg_apply`` is high in the boundary cycle that applies, depends combinationally on ``boundary``, and ``cfg_*`` show the new set from the next cycle.
+Count pulse inputs: ``cnt_trigger``, ``cnt_record``, ``cnt_drop_slot``, ``cnt_drop_desc``, ``cnt_drop_desc_err``, ``cnt_retrigger``, ``cnt_frame_error``, ``cnt_watchdog``, ``cnt_truncated``, ``cnt_payload_err``, ``cnt_cand_expired``. CE and UE are counted from the error ports, TMR_FIX from the register file's own words and the ``tmr_fix`` pulses of other units. ``cfg_apply`` is high in the boundary cycle that applies, depends combinationally on ``boundary``, and ``cfg_*`` show the new set from the next cycle. The limits that a commit checks in the shadow set (W, P, COINC_COUNT, COINC_WINDOW, HP_SHIFT and MS_SHIFT) are checked a cycle ahead, from the value that each shadow word takes next, and held for the bank that the set selects in a two-bit TMR word (``u_config.u_set_valid``, counted with the commit word in TMR_FIX), because the votes and comparisons leave no time for the apply that the trigger acts on in the same cycle. Only the selected bank's BAD is taken as it is.
 
 Each counter is a ``crs_tmr_counter``. Its increment is added to the bitwise majority of the copies, which equals the vote unless exactly one copy passes parity. In that case the increment is held for one cycle, the refresh rewrites the copies, and the held increment is added with the next one. COUNTERS_CLEAR drops a held increment, because its event came before the clear. Every count pulse except ``cnt_trigger`` is registered before its counter, so that a late pulse is not on the carry chain. A clear drops the registered count too, and the count of the clear's own cycle is added after it.
 
@@ -312,7 +380,7 @@ Timebase
 Front end
 ---------
 
-``crs_front_end`` inputs: the ADC port, ``cfg_hp_shift[3:0]``, ``cfg_ms_shift[3:0]``, ``cfg_ms_min[31:0]``, ``cfg_gain[16*12-1:0]``, ``cfg_watchdog[23:0]``, ``freeze_mask[15:0]``, ``scrub_en``, ``scrub_tick``. Outputs, one word per cycle after a fixed pipeline delay:
+``crs_front_end`` inputs: the ADC port, ``cfg_hp_shift[3:0]``, ``cfg_ms_shift[3:0]``, ``cfg_ms_min[31:0]``, ``cfg_gain[16*12-1:0]``, ``cfg_watchdog[23:0]``, ``freeze_mask[15:0]``, ``settings_hold``, ``scrub_en``, ``scrub_tick``. Outputs, one word per cycle after a fixed pipeline delay:
 
 .. list-table::
    :header-rows: 1
@@ -343,12 +411,12 @@ Front end
    * - ``fe_ready``
      - The front end's arrays have finished their init sweep
 
-``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Words pass a 16-cycle input line so that the state arrays finish their init sweep before the first read. The settings (HP_SHIFT, MS_SHIFT, MS_MIN, GAIN) are taken when a frame's first word leaves that line and travel with the frame's words, so a frame whose first word reached the port up to 16 cycles before an apply already uses the new settings. A frame closed by the watchdog gives its ``fe_end_mask`` and ``cnt_frame_error`` together with ``wd_fire``. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
+``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Words pass a 16-cycle input line so that the state arrays finish their init sweep before the first read. The settings (HP_SHIFT, MS_SHIFT, MS_MIN, GAIN) are taken when a frame's first word leaves that line and travel with the frame's words. A frame that starts while ``settings_hold`` from the trigger is high keeps the settings of the frame before it, because after an apply the frames then leaving the line reached the port before the COMMIT write or the boundary (Trigger). The first frame under the new settings is therefore the first frame counted after the apply. The settings registers are reset to the reset values of FILTER, MS_MIN and GAIN, which a frame held in the first cycles after reset keeps. A frame closed by the watchdog gives its ``fe_end_mask`` and ``cnt_frame_error`` together with ``wd_fire``. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
 
 Trigger
 -------
 
-``crs_trigger`` inputs: the ``fe_*`` stream, ``time_frame``, ``cfg_thresh[16*8-1:0]``, ``cfg_coinc_count``, ``cfg_coinc_window``, ``cfg_holdoff``, ``cfg_w``, ``cfg_p``, ``cfg_generation``, ``cfg_bank_sel``, ``cfg_lowconf``, ``cfg_apply``, bank ID and size of both banks, ``ctrl_trig_en``, ``cap_ready``, ``cap_first_seq[31:0]``, ``wd_fire``, ``fe_ue_valid``, ``fe_ue_channel``, ``cfg_hp_shift``, ``slot_free[1:0]`` (pulses from the record writer or the capture's drop), ``time_late``. Outputs:
+``crs_trigger`` inputs: the ``fe_*`` stream, ``time_frame``, ``cfg_thresh[16*8-1:0]``, ``cfg_coinc_count``, ``cfg_coinc_window``, ``cfg_holdoff``, ``cfg_w``, ``cfg_p``, ``cfg_generation``, ``cfg_bank_sel``, ``cfg_lowconf``, ``cfg_apply``, ``cfg_commit``, bank ID and size of both banks, ``ctrl_trig_en``, ``cap_ready``, ``cap_first_seq[31:0]``, ``wd_fire``, ``fe_ue_valid``, ``fe_ue_channel``, ``cfg_hp_shift``, ``slot_free[1:0]`` (pulses from the record writer or the capture's drop), ``time_late``. Outputs:
 
 .. list-table::
    :header-rows: 1
@@ -360,6 +428,8 @@ Trigger
      - Channels whose mean square is frozen
    * - ``boundary``
      - No open candidate and no slot capturing
+   * - ``settings_hold``
+     - A frame that starts at the end of the front end's input line keeps the settings in force before the last apply
    * - ``trig_valid``, ``trig_slot``
      - A trigger took slot ``trig_slot`` (pulse)
    * - ``slot_info[2*CRS_SLOT_W-1:0]``
@@ -369,7 +439,9 @@ Trigger
    * - ``cnt_trigger``, ``cnt_drop_slot``, ``cnt_retrigger``, ``cnt_cand_expired``
      - Count pulses
 
-The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. The count pulses come one cycle after the decision, and the event number adds a count still in flight. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. ``freeze_mask`` is for the word in the hit stage, four cycles after ``fe_valid``, whose mean square the front end writes in that same cycle. It shows the candidate and the slots after every earlier word, and a frame start that ends a capture or expires the candidate already clears their part of it. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
+The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. The count pulses come one cycle after the decision, and the event number adds a count still in flight. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The P frames after an apply are counted in ``crs_trigger_holdoff`` as their starts reach the hit stage, 25 cycles after the ADC port. A frame whose first word was at the port by the cycle in which the COMMIT write was accepted, or by the cycle of the event that made the boundary, is not counted. Its start reaches the hit stage up to 24 cycles after ``cfg_commit`` (the register file's pulse in the cycle after the COMMIT write is accepted), up to 23 cycles after a CTRL write that clears TRIG_EN cancels the open candidate (two cycles after the write is accepted), and up to 25 cycles after ``slot_free`` stops a capturing slot (a DROP_DESC). A lag counter keeps the latest end of these spans, and at the apply the frame starts up to that end are set to be skipped. A boundary made at the hit stage (an expired candidate, an ended capture, a qualification that takes no slot, the watchdog) comes from a word that was at the port 25 cycles earlier, so a frame start in the apply cycle itself is counted when no span is open. ``settings_hold`` is high for the same span less the 9 cycles from the end of the front end's input line to the hit stage. The error history for the FRAME_ERR and FE_UE flags of a new trigger is kept in ``crs_trigger_history``. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. ``freeze_mask`` is for the word in the hit stage, four cycles after ``fe_valid``, whose mean square the front end writes in that same cycle. It shows the candidate and the slots after every earlier word, and a frame start that ends a capture or expires the candidate already clears their part of it. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
+
+Each slot is a ``crs_trigger_slot`` and holds all of its state in ``crs_tmr_word`` instances: the status bits (VALID, CAPTURING, announced, window end, the cycle after the take), the snapshot's pending mask, the flags, the window fields (``ws`` and the moved starts of the age tests, W, GEN, BANK), the record fields (time, P, hit mask, event number, LOWCONF, bank ID, class and tree counts) and the earlier errors found at the take. The status bits, the pending mask and the flags are written every cycle with their next value, the window fields at the take and the record fields a cycle later, so the cycle timing above is unchanged. The vote of a wide word takes about a third of the cycle, and the capture and the flags read ``ws`` through subtractions, so the status bits, the earlier errors and the window fields are voted one bit to a word, and the capture tests the queued event's age in two parts instead of by a full-width subtraction. The pending mask is voted in 4-bit words, the flags in one word and the record fields in 8-bit words. The ``fix`` pulses of both slots are ORed into ``tmr_fix``, which the register file counts in TMR_FIX. Frame errors and front-end UEs of earlier frames that fall in a new window are found in the take cycle from both possible window starts, the open candidate's and the first hit's, and the slot sets them in its flags in the next cycle.
 
 Capture buffer
 --------------
@@ -407,7 +479,7 @@ Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_en
    * - ``rd_active``
      - A readout is in progress
 
-The readout reads each channel's word once per four frames and may read ahead, so that a sample is never delayed by the port. It never reads a word that has not been written, and waits while the writer is behind (an ADC gap). It pauses on ``pay_hwm`` while the pause rule allows: for the event being read, the age of its next unread frame is below ``CRS_AGE_LIMIT`` minus one; for the queued event, the age of its first frame plus the frames still to read in the current event plus ``CRS_DRAIN_MAX`` is below ``CRS_AGE_LIMIT``. Age is the current ``fe_seq`` minus the frame's sequence number. After ``wd_fire`` the frames of an open window that were never written are read as each channel's last written sample.
+The readout reads each channel's word once per four frames and may read ahead, so that a sample is never delayed by the port. It never reads a word that has not been written, and waits while the writer is behind (an ADC gap). It pauses on ``pay_hwm`` while the pause rule allows: for the event being read, the age of its next unread frame is below ``CRS_AGE_LIMIT`` minus one; for the queued event, the age of its first frame plus the frames still to read in the current event plus ``CRS_DRAIN_MAX`` is below ``CRS_AGE_LIMIT``. Age is the current ``fe_seq`` minus the frame's sequence number. After ``wd_fire`` the frames of an open window that were never written are read as each channel's last written sample. For timing, the readout registers its comparisons of the frame being read, the padded frame and the write position a cycle ahead, once for every value that their operands can take next, and reads the window fields of queued slots from registers loaded every cycle, so no cycle is added. The window fields of a slot must therefore not change while it is queued, and the push reads them as they are.
 
 Lifting schedule and 5/3 engine
 -------------------------------
@@ -416,7 +488,11 @@ Lifting schedule and 5/3 engine
 
 Schedule output (to both engines): ``slot_valid``, ``slot_channel[3:0]``, ``slot_level[2:0]`` (0 none, 1 to 5), ``slot_sample[13:0]`` and ``slot_has_sample`` (frame below W), ``slot_first`` (first slot of the event), ``slot_last`` (slot ``(W + 80, 15)``), ``slot_w[11:0]``, ``slot_ue``. ``sched_idle`` is high when no event is in the schedule.
 
+The drain control (busy and drain flags, drain channel and drain frame) is held in TMR words that are written with their next value every cycle, the frame in three 4-bit words. A flipped copy is outvoted and rewritten in the next cycle, and its correction leaves the schedule as ``tmr_fix``, which the register file counts in TMR_FIX. Without the vote, a flipped drain flag would end the drain without ``slot_last`` and leave the schedule busy, which holds the readout. The window length ``w_reg`` has no check bits.
+
 ``crs_dwt53`` output to the coder, one coefficient per cycle at most, no ready: ``coef_valid``, ``coef_channel[3:0]``, ``coef_band[2:0]``, ``coef_data[15:0]``, ``coef_first``, ``coef_last``, ``coef_ue``. A level-5 step yields two coefficients. At the full readout rate every slot of the 15 frames after a level-5 frame yields one more, so the surplus of up to 16 coefficients drains only in the frame that has no level, and the engine holds its output in a 32-entry queue. Each channel and level keeps its last even and odd input, its last detail and the inputs not yet consumed (one at level 1, two at levels 2, 4 and 5, three at level 3), all 16-bit, in three arrays (level 1, levels 2 and 4, levels 3 and 5), read and rewritten in the slot. A written flag per word, cleared at ``slot_first``, makes a word not yet written in the event read as zero, so the clear takes no cycle.
+
+The words arrive two cycles after the slot. The predict, the update and the new words are formed in that cycle and written in the next, three cycles after the slot. Each lifting step is one carry-save row and one carry-propagate adder, and the predict is formed doubled (``2 * odd - even - right`` plus the parity of ``even + right``) so that its halving needs no adder of its own. Four adders in series missed 64 MHz at the slow corner, so the cycle holds two.
 
 9/7 engine
 ----------
@@ -433,7 +509,9 @@ Output pair ``n`` needs inputs up to ``x[2n+4]``, so the 9/7 lags the 5/3 by one
 
 Pipeline. A slot reads the context word of the stepping level and, for a consume step, the level's queue pair (for level 1 the waiting sample and the slot's own sample). The words arrive two cycles after the slot. Each of the four lifting steps then takes four stages: the neighbour sum, the 27 by 16 product in two stages, and the rounding with the add. So ``a``, ``b``, ``d`` and ``s`` are ready 6, 10, 14 and 18 cycles after the slot. The new context word (the consumed pair as ``x_even`` and ``x_odd``, and ``a``, ``b``, ``d``) is written 14 cycles after the slot. The K and 1/K scaling has three stages of its own (the product in two, the roundings in one), and the coefficients, A5 and the low leave 21 cycles after the slot, in the cycle the low is written to the next level's queue. ``c97_done`` leaves 21 cycles after ``slot_last``.
 
-Hazards. A channel's slots are at least 16 cycles apart, so a context write 14 cycles after one slot is seen by the read of the channel's next slot, and no bypass is needed. A low is written 21 cycles after its slot, after the channel's next slot has read, but the step rule never consumes a low in the frame after the one that made it: the first use is two frames later, at least 32 cycles. Each queue is sized so that a push never overwrites a value not yet consumed, so a queue needs no bypass either. The bound checker asserts the slot spacing, the queue bounds and this rule. A level-1 sample is written in its own slot and read by the next frame's slot.
+Control parity. Each stage of the valid and last pipelines (``valid_pipe_reg``, ``last_pipe_reg``) carries one parity bit over the two (``parity_pipe_reg``), checked at the output stage. A flipped last bit can still make a ``c97_done`` before the event's last coefficients, but that done fails the check in its own cycle and carries ``c97_ue``, so the feature unit flags the record. Any other flip fails the check when it leaves the pipeline, and a flag held until the next ``c97_done`` (``pipe_error_reg``) sets ``c97_ue`` there. A flip after an event's done therefore flags the next event. The check is not counted or logged on the error port.
+
+Hazards. A channel's slots are at least 16 cycles apart, so a context write 14 cycles after one slot is seen by the read of the channel's next slot, and no bypass is needed. A low is written 21 cycles after its slot, after the channel's next slot has read, but the step rule never consumes a low in the frame after the one that made it: the first use is two frames later, at least 32 cycles. Each queue is sized so that a push never overwrites a value not yet consumed, so a queue needs no bypass either. Every low that is pushed is also read by a consume step before its word is written again and before the next event's first slot, so no queue write is dead. The bound checker asserts the slot spacing, the queue bounds, this rule and, word by word, that every queue write is read. A level-1 sample is written in its own slot and read by the next frame's slot.
 
 Memories. Each level has a context array of 16 words (IDs ``CRS_MEM_DWT97`` to ``CRS_MEM_DWT97 + 4`` for levels 1 to 5), with the level-1 inputs kept as 14-bit samples. A word not yet written in the event reads as zero through its written flag. The queue memory (``CRS_MEM_DWT97 + 5``) is made of the level-1 sample array and, for levels 2 to 5, an even and an odd bank of 26-bit lows, so that a pair is read in one cycle. The lows of a level form a ring of pair slots, 2 at level 2 and 3 at levels 3 to 5, because the step rule queues at most 4 and 6 values there (found by running the rule for every W from 256 to 2048 in steps of 32). A bank word is at ``slot * 16 + channel``. The error log gives a queue word the address ``level * 128 + bank * 64 + word`` (bank 1 for odd) and a sample word its channel. A queue word is read only after it was written in the event. With check bits the engine holds 22,656 flop bits.
 
@@ -453,14 +531,14 @@ Output, no ready:
      - Its channel and band
    * - ``c97_data[15:0]``
      - The coefficient rounded to an integer, signed
-   * - ``c97_fine[21:0]``
-     - The coefficient with 6 fraction bits, signed
-   * - ``a5_valid``, ``a5_data[15:0]``, ``a5_fine[21:0]``
-     - The A5 coefficient of the same channel, in the cycle of its D5 coefficient (``a5_fine`` with 7 fraction bits)
+   * - ``c97_fine[22:0]``
+     - The coefficient with 7 fraction bits, signed
+   * - ``a5_valid``, ``a5_data[15:0]``, ``a5_fine[22:0]``
+     - The A5 coefficient of the same channel, in the cycle of its D5 coefficient (``a5_fine`` with 8 fraction bits)
    * - ``c97_done``
      - Pulse after the last coefficient of the event
    * - ``c97_ue``
-     - With ``c97_done``, the event's slots carried ``slot_ue`` or a context, sample or queue word read in the event was uncorrectable
+     - With ``c97_done``, the event's slots carried ``slot_ue``, a context, sample or queue word read in the event was uncorrectable, or the valid and last pipelines failed their parity check since the previous ``c97_done``
 
 The coefficients of one (channel, band) come in index order. The interleaving of channels and bands follows the steps and is not part of the interface. ``c97_done`` of an event comes before the first coefficient of the next event. Memory identifiers are ``CRS_MEM_DWT97`` upward.
 
@@ -474,25 +552,33 @@ Feature unit
 
 ``crs_feature`` reads the readout stream, the slot's threshold products through the trigger's read port, and the slot information. Per channel it keeps peak, peak frame, first and last frame over threshold, and counts clips. At ``rd_last`` it runs the end-of-event pass, which forms order, spread, hits, rise time and the peak channel and sends the vector once the band energies are final. ``feat_ready`` is low from the first sample of an event until the vector has been sent. The vector is sent as 64 consecutive entries in index order, started only when ``tree_ready`` is high, and ``fv_ue`` is cumulative over the event and final on the entry with ``fv_last``. Output (to the tree engine and the record writer): ``fv_valid``, ``fv_index[5:0]``, ``fv_data[15:0]``, ``fv_slot``, ``fv_last``, ``fv_ue``.
 
-Band energies. The unit also takes the 9/7 output (``c97_*``, ``a5_*``, ``c97_done``, ``c97_ue``) in ``crs_feature_energy``. Each ``fine`` value is rounded to its band's energy copy, split into its energy lanes (see Fixed-point formats) and added into the accumulator of its (channel, band), 96 accumulators of 48 bits in one SECDED array per band (``CRS_MEM_ENERGY`` plus the band). Detail and A5 coefficients have a pipeline each, so the A5 coefficient that comes beside D5 is taken in the same cycle and the unit never holds the engine back. A pipeline has six stages: the rounded copy in packed lanes, lane products, the 32-bit sum, the registered accumulator word, the low half of the 48-bit add, and its high half with the registered carry. The accumulator is read in the cycle after the coefficient arrives and written five cycles later, so two updates of one accumulator must be at least six cycles apart. The schedule spaces them 16 cycles apart, and the bound checker asserts that no update meets an update of the same accumulator in the pipeline. A written flag per accumulator, cleared at the first sample of the event, makes an accumulator not yet written read as zero, and such a word is not read at all.
+The event state and slot (``u_control``), the send index with its done flag (``u_emit``), the valid bit and index of each of the three send stages (``g_send``), and the valid and last-sample bits of the three sample stages (``g_sample``) are TMR words written every cycle. ``fv_valid``, ``fv_index``, ``fv_slot`` and ``fv_last`` come from the voted values. Their corrections are ORed with those of the band energy wait into ``tmr_fix``. A flipped done flag or an index that skips 63 would otherwise hold this unit and the tree engine's vector load for ever, and a flipped index would write an entry to the wrong place of the tree engine's vector. A lost last-sample bit would hold the collect state.
 
-The end-of-event pass starts when both ``rd_last`` and ``c97_done`` of the event have been seen and the pipelines are empty. It reads channel ``k`` of all six arrays in its ``k``-th cycle, registers each response and sums each band over the 16 channels, registers each band sum in turn, shifted left by its alignment, and adds the six into ``E_total`` one per cycle, and sends ``E_total`` and the six band sums through a five-stage logarithm pipeline (operand, leading one within each byte, leading byte, the 8 bits below the leading one, table). Entries 56 to 62 are final 41 cycles after the pass starts. The vector is sent only after that, and an uncorrectable accumulator word or ``c97_ue`` makes ``fv_ue`` high. Each of these sums adds a low half and, a cycle later, the high half with the registered carry, so the pass reads for 20 cycles and totals for 8. ``rtl/crs_log2_table.v`` is generated by ``scripts/gen_log2_table.py``.
+Band energies. The unit also takes the 9/7 output (``c97_*``, ``a5_*``, ``c97_done``, ``c97_ue``) in ``crs_feature_energy``. Each ``fine`` value is split into its energy lanes, squared exactly, rounded to its band's accumulator format (see Fixed-point formats) and added into the accumulator of its (channel, band), 96 accumulators of 48 bits in one SECDED array per band (``CRS_MEM_ENERGY`` plus the band). Detail and A5 coefficients have a pipeline each, so the A5 coefficient that comes beside D5 is taken in the same cycle and the unit never holds the engine back. A pipeline has six stages: the ``fine`` value in packed lanes, lane products, the rounded 32-bit sum, the registered accumulator word, the low half of the 48-bit add, and its high half with the registered carry. The accumulator is read in the cycle after the coefficient arrives and written five cycles later, so two updates of one accumulator must be at least six cycles apart. The schedule spaces them 16 cycles apart, and the bound checker asserts that no update meets an update of the same accumulator in the pipeline. A written flag per accumulator, cleared at the first sample of the event, makes an accumulator not yet written read as zero, and such a word is not read at all.
 
-The unit's seven arrays (channel state and the six accumulators) report through one queue of two entries, which raises ``err_lost`` for a report it cannot hold. The counts take every word that the seven arrays find.
+The end-of-event pass starts when both ``rd_last`` and ``c97_done`` of the event have been seen and the pipelines are empty. It reads channel ``k`` of all six arrays in its ``k``-th cycle, registers each response and sums each band over the 16 channels, registers each band sum in turn, shifted left by its alignment, and adds the six into ``E_total`` one per cycle, and sends ``E_total`` and the six band sums through a five-stage logarithm pipeline (operand, leading one within each byte, leading byte, the 8 bits below the leading one, table). Entries 56 to 62 are final 41 cycles after the pass starts. The vector is sent only after that, and an uncorrectable accumulator word or ``c97_ue`` makes ``fv_ue`` high. Each of these sums adds a low half and, a cycle later, the high half with the registered carry, so the pass reads for 20 cycles and totals for 8. The band sums, the total and the logarithm pipeline are placed in ``crs_feature_energy_ratio`` (instance ``u_ratio``), which takes the array responses and the pass state and returns the entries. ``rtl/crs_log2_table.v`` is generated by ``scripts/gen_log2_table.py``.
+
+Bounded wait. The unit also takes ``slot_last`` from the schedule. ``c97_done`` is that slot delayed through the 9/7 engine's control pipeline, 21 cycles, and the energies are final about 70 cycles after ``slot_last``. A wait counter starts at ``slot_last`` and counts every cycle until the energies are final. When they are not final 256 cycles after ``slot_last``, the unit ends the pass: the energies are marked final, entries 56 to 62 are cleared, ``energy_ue`` is set, and one uncorrectable report is counted and logged with ID ``CRS_MEM_FEATURE_TIMEOUT`` (56) and address 0. The vector is then sent as usual, so the record is flagged WINDOW_UE and unclassified, and the readout goes on to the next event. ``c97_done`` and ``c97_ue`` are taken only between the event's ``slot_last`` and its time-out, and the next event's first sample clears the wait, so a late ``c97_done`` of an abandoned event is ignored unless it comes after the next event's own ``slot_last``, at least one window and the drain later. The 9/7 engine needs no change, because it clears its level state, written flags and event flag at the next event's first slot, and its coefficients of an event end with ``c97_done``, so none is left in it 256 cycles after ``slot_last``. The wait flag and counter are one TMR word (``u_wait``), whose corrections the unit gives as ``tmr_fix`` to TMR_FIX, so one flip cannot stop the wait. The bound covers a ``c97_done`` lost in the engine's output pipeline, a flip of ``done_seen_reg``, ``samples_seen_reg`` or the pass state (the unused encodings included), and a log pipeline index that never reaches the last entry. An upset of the engine's step state shifts coefficients but cannot hold back ``c97_done``. The bound is well above the 70 cycles, so a retimed engine output stays inside it.
+
+The unit's seven arrays (channel state and the six accumulators), the check of the written flags and the time-out report through one queue of two entries, in that order, which raises ``err_lost`` for a report it cannot hold. The counts take every word that the seven arrays and the check of the written flags find, and the time-out. These are up to nine in one cycle, so the rest is carried into the next cycles, as in the 9/7 engine.
 
 Tree engine
 -----------
 
 ``crs_tree`` holds the feature vector (64 x 16, written from the ``fv_*`` stream), two banks of four macros (node ``n`` in macro ``n[12:11]`` of its bank, address ``n[10:0]``), and two root tables. Four walkers take trees in turn and share the bank's read port, one node read per cycle. Each leaf's score is added to its class in one adder, so all scores are exact. At ``fv_last`` the engine reads the slot's bank, tree count and class count from ``slot_info``. Outputs: ``tree_ready`` (can take a vector), ``res_valid`` (pulse), ``res_slot``, ``res_class[3:0]``, ``res_margin[23:0]``, ``res_scores[8*24-1:0]``, ``res_flags[7:0]`` (descriptor flag bits 0 to 7 that the engine decides), ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``. Inputs include ``bank_clear[1:0]``, ``bank_bad[1:0]`` (the register file's BAD flags, sampled for the slot's bank at ``fv_last``) and the bank window port. 64 trees of depth 8 take about 600 cycles.
 
+The engine's state and rank index, and the walker's run flag and root index, are TMR words written every cycle, or at each root read for the root index. The slot, bank, class count and tree count taken at ``fv_last`` are TMR words written there. A root index flipped above the tree count would never finish the walk, and a class count flipped to 0 or above 8 would never finish the ranking, so both would hold ``tree_ready`` low. Corrections leave the engine as ``tmr_fix`` to TMR_FIX. The class count is kept in 2 to 8 as it is taken from the slot information, so with the vote no range check is needed.
+
 Record writer
 -------------
 
-``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start and the reservation count, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A skid buffer entry that fails its parity flags the record whatever its index, because the index may be the bit that flipped. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
+``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start, the reservation count and the registered descriptor room, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Reports of its registers with check bits wait behind the memory reports in the same way, with the latest address of each kind. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor skid entry found uncorrectable flags the record whatever its index, because the index may hold the flipped bits, and its report gives the index as stored. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
 
-``crs_record_plan`` holds the payload side: the FIFO input, the burst planner, the ring offset and the TMR words PAY_PROD, payload offset and payload start. When the last burst of an event has been planned it registers the event's payload start and end, and a cycle later the length, each with one parity bit, and the descriptor buffer writes start and length from there. The page limit, the next page and the burst address are registered from the ring offset, so the planner makes no request in the cycle after a payload burst. The free ring space is registered from PAY_PROD and PAY_CONS in two steps, so no payload burst is planned in the two cycles after a payload burst or after PAY_CONS moves. ``crs_record_errq`` is the error queue. The sequencer, the reservation and DESC_PROD stay in ``crs_record``.
+The descriptor room is registered before it reaches ``desc_avail``, because the votes of DESC_PROD and DESC_CONS, the room sum and the capture's drop decision do not fit one cycle at 64 MHz. Its register is a one-bit TMR word (``u_record.u_desc_room``) written every cycle, because a flipped room could start an event without a free descriptor, so that the record would overwrite one that software has not consumed. A flipped copy is outvoted and counted in TMR_FIX. RING_EN and the init sweeps still act in their own cycle. The registered room is that of the previous cycle. A DESC_PROD step frees a reservation at the same edge and leaves the room unchanged, and a DESC_CONS write only adds room, so the previous cycle's room is never larger than the present one except by a reservation made in that cycle. The capture never starts two events in consecutive cycles, because ``ev_start`` sets its readout active until the last sample of the window has left, so no descriptor is overbooked. The record checker asserts this spacing. A DESC_CONS write reaches ``desc_avail`` in the second cycle after the write.
 
-The record writer's registers with parity (skid buffers, feature word assembly, held tree result, payload start and length) are given under Register protection. DESC_PROD, PAY_PROD, the payload offset, the payload start and the reservation count are TMR words, voted every cycle.
+``crs_record_plan`` holds the payload side: the FIFO input, the burst planner, the ring offset and the TMR words PAY_PROD, payload offset and payload start. When the last burst of an event has been planned it registers the event's payload start and end with their check bits. A cycle later it forms the length into three copies, and in the next cycle it encodes them into the length register with its check bits. The length is formed from the start and end as stored, because a decoder before the subtraction leaves no margin at 64 MHz, and the subtraction and the encoder do not fit one cycle either. When the check corrects the start or end, it is written back and the length is formed again in the next cycle, so a correction there costs one cycle. When the three copies disagree in the encode cycle, the length is formed again from the start and end, and the correction is counted at the write of start and length. This also undoes the same bit flipped in two copies, which a vote would take. When the copies disagree again, the bitwise majority is encoded, so that a stuck copy cannot hold the planner. The copies are ``crs_copy_reg`` instances, whose hierarchy synthesis keeps so that the equal registers are not merged into one. The same bit flipped in all three copies within one cycle, or in two copies at both encodes, passes unseen. The descriptor buffer writes the corrected start and length from there. The page limit, the next page and the burst address are registered from the ring offset, so the planner makes no request in the cycle after a payload burst. The free ring space is registered from PAY_PROD and PAY_CONS in two steps, so no payload burst is planned in the two cycles after a payload burst or after PAY_CONS moves. ``crs_record_errq`` is the error queue. The sequencer, the reservation and DESC_PROD stay in ``crs_record``.
+
+The record writer's registers with check bits (skid buffers, feature word assembly, held tree result, payload start and length) and the length copies are given under Register protection. DESC_PROD, PAY_PROD, the payload offset, the payload start, the reservation count and the descriptor room are TMR words, voted every cycle.
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
 
@@ -522,9 +608,9 @@ Fixed-point formats
    * - 9/7 internal path
      - signed 26-bit, 17 integer and 9 fraction bits
    * - 9/7 output coefficient
-     - signed 16-bit integer, and a signed 22-bit copy for the energies with 6 fraction bits (D1 to D5) or 7 (A5)
-   * - Energy copy
-     - signed, ``f_b`` fraction bits (4 for D1, 5 for D2 and D3, 6 for D4 and D5, 7 for A5)
+     - signed 16-bit integer, and a signed 23-bit ``fine`` value for the energies with 7 fraction bits (D1 to D5) or 8 (A5)
+   * - Energy square
+     - unsigned, ``2 * f_b`` fraction bits (``f_b`` is 4 for D1, 5 for D2 and D3, 6 for D4 and D5, 7 for A5)
    * - Band energy per channel
      - unsigned 48-bit, ``2 * f_b`` fraction bits
    * - Band energy ``E_b`` and total ``E_total``
@@ -578,9 +664,9 @@ A lifting product ``P(v, m, shift)`` is ``(v * m + 2^(shift-1)) >>> shift``, wit
    d[n] = a[n]    + P(b[n] + b[n+1], gamma)        with b[N/2] = b[N/2-1]
    s[n] = b[n]    + P(d[n-1] + d[n], delta)        with d[-1] = d[0]
 
-The detail coefficient of band ``D_j`` is ``P(d[n], K, 9 + 14)`` and its ``fine`` output ``P(d[n], K, 3 + 14)``. The next level's input is ``P(s[n], 1/K, 15)``, unrounded to the integer. At level 5 the A5 coefficient is ``P(s[n], 1/K, 9 + 15)`` and its ``fine`` output ``P(s[n], 1/K, 2 + 15)``. Every intermediate is kept in the 26-bit path. The L1 norms of the maps from the input to every intermediate value, computed from the lifting steps and edge rules over five levels, are at most 4.85 (``a`` at level 2), so every intermediate stays below 39,700 for full-scale input and the 17 integer bits hold it. A neighbour sum is larger, up to 9.24 times full scale (``a[n-1] + a[n]`` at level 2, about 75,700), so ``v`` keeps one more bit and the product is 27 by 16 bits. The largest output band norm is 2.625 (D2), about 21,500 for full scale, inside 16 bits. The ``fine`` outputs hold 21,500 times 64 and the A5 bound times 128 in 22 bits. The 16-bit constants alone move D5 and A5 by up to about 0.5 LSB for full-scale input of the worst sign pattern, and the internal roundings add far less, so with the final rounding the error stays below about 1 LSB, inside the 2-LSB limit (0.92 LSB worst in the unit tests).
+The detail coefficient of band ``D_j`` is ``P(d[n], K, 9 + 14)`` and its ``fine`` output ``P(d[n], K, 2 + 14)``. The next level's input is ``P(s[n], 1/K, 15)``, unrounded to the integer. At level 5 the A5 coefficient is ``P(s[n], 1/K, 9 + 15)`` and its ``fine`` output ``P(s[n], 1/K, 1 + 15)``. Every intermediate is kept in the 26-bit path. The L1 norms of the maps from the input to every intermediate value, computed from the lifting steps and edge rules over five levels, are at most 4.85 (``a`` at level 2), so every intermediate stays below 39,700 for full-scale input and the 17 integer bits hold it. A neighbour sum is larger, up to 9.24 times full scale (``a[n-1] + a[n]`` at level 2, about 75,700), so ``v`` keeps one more bit and the product is 27 by 16 bits. The largest output band norm is 2.625 (D2), about 21,500 for full scale, inside 16 bits. The ``fine`` outputs hold 21,500 times 128 and the A5 bound times 256 in 23 bits. The 16-bit constants alone move D5 and A5 by up to about 0.5 LSB for full-scale input of the worst sign pattern, and the internal roundings add far less, so with the final rounding the error stays below about 1 LSB, inside the 2-LSB limit (0.92 LSB worst in the unit tests).
 
-Energy copies. The energy unit rounds a detail ``fine`` value to the band's ``f_b`` fraction bits, ``(v + 2) >>> 2`` for D1, ``(v + 1) >>> 1`` for D2 and D3, and takes it unchanged for D4, D5 and A5. Each ``f_b`` is the largest that keeps the band's sum per channel exact in 48 bits at W = 2048. The table gives each band's largest coefficient magnitude for full-scale input (8,192 times the band's L1 norm, with the edge rules), its coefficient count and the bound ``N * (M * 2^f_b)^2``.
+Energy squares. The energy unit squares a ``fine`` value ``v`` exactly and rounds the square to ``2 * f_b`` fraction bits, ``(v*v + 2^(r-1)) >> r`` with ``r`` = 6 for D1, 4 for D2 and D3, and 2 for D4, D5 and A5. Each ``f_b`` is the largest that keeps the band's sum per channel exact in 48 bits at W = 2048. The table gives each band's largest coefficient magnitude for full-scale input (8,192 times the band's L1 norm, with the edge rules), its coefficient count and the bound ``N * (M * 2^f_b)^2``.
 
 .. list-table::
    :header-rows: 1
@@ -629,11 +715,48 @@ Energy copies. The energy unit rounds a detail ``fine`` value to the band's ``f_
      - 1.19e14 (below 2^47)
      - 4.76e14
 
-Every bound is below 2^48 (2.81e14), and every bound with one more fraction bit is above it. A shorter window has fewer coefficients and stays inside the same bound. The arithmetic adds at most a few hundredths of an LSB to ``M``, which the margin covers. ``E_b`` is the band's sum over the 16 channels shifted left by ``2 * (7 - f_b)`` (6 for D1, 4 for D2 and D3, 2 for D4 and D5, 0 for A5), so that every band and ``E_total`` count in units of 2^-14 LSB squared. The shifted sums are below 2^56.75 (D1), 2^55.8, 2^54.7, 2^53.6, 2^52.6 and 2^50.8, and ``E_total`` is below 2^58.
+Every bound is below 2^48 (2.81e14), and every bound with one more fraction bit is above it. A shorter window has fewer coefficients and stays inside the same bound. The arithmetic adds at most a few hundredths of an LSB to ``M`` and the rounding of a square at most half a unit, which the margin covers. ``E_b`` is the band's sum over the 16 channels shifted left by ``2 * (7 - f_b)`` (6 for D1, 4 for D2 and D3, 2 for D4 and D5, 0 for A5), so that every band and ``E_total`` count in units of 2^-14 LSB squared. The shifted sums are below 2^56.75 (D1), 2^55.8, 2^54.7, 2^53.6, 2^52.6 and 2^50.8, and ``E_total`` is below 2^58.
 
-Energy lanes. An energy copy ``c`` is split at bit 7 into a high lane (``h = c >>> 7``, signed) and a low lane (``l``, the 7 bits below, unsigned), so ``c*c = 16384*h*h + 128*(2*h*l) + l*l``. The split does not depend on the band. The two lanes of one coefficient are packed in 16-bit saturating lanes and multiplied in one stage (``h*h``, ``2*h*l``, ``l*l``). The next stage sums ``128*(2*h*l) + l*l`` into 32 bits beside ``h*h`` (below 2^31 for any ``h`` inside the lane), and a third adds ``16384*h*h`` and that sum to the 48-bit accumulator, so the energy is exact. A copy stays below 1,364,000 in magnitude (A5), so ``h`` stays below 10,657 and the pack never has to clamp. The bound checker asserts that no lane holds a rail value (-32768 or 32767), which is what a clamped lane would show.
+Energy lanes. A ``fine`` value ``c`` is split at bit 7 into a high lane (``h = c >>> 7``, its upper 16 bits, signed) and a low lane (``l``, the 7 bits below, unsigned), so ``c*c = 16384*h*h + 128*(2*h*l) + l*l``. The split does not depend on the band. The two lanes of one coefficient are packed in 16-bit saturating lanes and multiplied in one stage (``h*h``, ``2*h*l``, and ``l*l`` plus the rounding constant ``2^(r-1)``, below 2^14). The next stage sums ``128*(2*h*l)`` and the low term into 32 bits beside ``h*h`` (below 2^31 for any ``h`` inside the lane) and shifts that sum right by ``r``, and a third adds ``h*h`` shifted left by ``14 - r`` and the shifted sum to the 48-bit accumulator. Because the low 14 bits of ``16384*h*h`` are zero, this is the rounded square exactly, and the sum of the rounded squares is exact. A ``fine`` value stays below 2,760,000 in magnitude (D2), so ``h`` stays below 21,600 and the pack never has to clamp. The bound checker asserts that no lane holds a rail value (-32768 or 32767), which is what a clamped lane would show.
 
-The copy's rounding still sets the log2 error of small bands. For one 3-LSB noise channel, against the float64 9/7 of the same input, the worst ratio error over 10,000 windows per length is 0.042 at W = 256, 0.027 at W = 512, 0.015 at W = 1024 and 0.012 at W = 2048, and 4.5 and 0.2 percent of the windows at W = 256 and 512 miss 1/64 (``make model-noise``). The largest errors are in D5 and A5, which have 8 coefficients each at W = 256. The 9 fraction bits of the lifting path leave an error of their own close to the limit there, so more copy bits alone would not meet it for every such window.
+Small bands. The log2 ratio of a band whose coefficients are a fraction of an LSB moves with any error in them. A noise-free window is a staircase of integer steps, so such a band takes a few distinct values, each many times (the steps of a slow wave give D1 values of 0.0337, 0.0575, 0.0913 and 0.5575 LSB), and the rounding error of each value adds up over the band instead of averaging out. Rounded to 4 fraction bits, 0.5575 LSB becomes 0.5625 and its square is 1.8 percent high, 0.026 in log2. The ``fine`` values therefore keep 7 fraction bits (8 for A5), and the energy unit rounds only their squares, each by at most 2^-9 LSB squared in D1. The 16-bit constants add at most 0.014 to a ratio in the inputs below, and the log2 unit at most 0.009. The 9 fraction bits of the 26-bit lifting path and the 7 of the ``fine`` values set the floor. Against the float64 9/7 of the same input, the table gives the worst ratio error and the share of inputs that miss 1/64, first for the ``fine`` values squared and logged in float64 (the lifting path and its output rounding alone) and then for the entries (``make model-noise``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - One channel of
+     - ``fine`` values
+     - Entries
+   * - 3-LSB noise, W = 256 (10,000 windows)
+     - 0.033, 0.52 percent
+     - 0.029, 0.83 percent
+   * - 3-LSB noise, W = 512
+     - 0.016, 0.01 percent
+     - 0.019, 0.03 percent
+   * - 3-LSB noise, W = 1024 and 2048
+     - 0.009, none
+     - 0.012, none
+   * - Spike of 20 LSB, each position of W = 256
+     - 0.096, 27 percent
+     - 0.097, 33 percent
+   * - Spike of 30 LSB
+     - 0.457, 5.1 percent
+     - 0.429, 10.6 percent
+   * - Spike of 100 LSB
+     - 0.035, 1.2 percent
+     - 0.035, 1.2 percent
+   * - Decaying slow wave of 10 to 300 LSB, W = 256 (1,000 waves)
+     - 0.054, 4.8 percent
+     - 0.049, 6.0 percent
+   * - Decaying slow wave, W = 512
+     - 0.070, 4.3 percent
+     - 0.076, 5.3 percent
+   * - Decaying slow wave, W = 2048
+     - 0.023, 1.2 percent
+     - 0.026, 1.6 percent
+
+A miss needs a band whose coefficients are a few tenths of an LSB or less beside a much larger total, such as D4 to A5 of a spike near a window edge (down to 0.001 LSB squared in the whole band) or D3 to D5 of a slow wave. Wider lanes or more lifting bits would be needed to meet 1/64 there, and neither fits the 16-bit lanes and the 26-bit path.
 
 Log2. ``L(E)`` for ``E > 0``: ``n`` is the position of the leading one, ``i`` the next 8 bits below it (zero-filled when ``n < 8``), and ``L = 256 * n + TABLE[i]`` with ``TABLE[i] = round(256 * log2(1 + (i + 0.5) / 256))``. ``E_total`` stays below 2^58, so ``n`` is at most 57 and ``L`` fits Q8.8. Its error is below 0.005, inside 1/128, so a ratio of two is inside 1/64.
 

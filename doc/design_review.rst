@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second review of the plan worked six further cases, and a third review took the 9/7 engine, the energy path, the error counts and the staging parity as specified, with the same rules. Each row gives the failing case, its severity, the fix now in the specification and the test or run that covers it. A row whose test does not exist yet says so, and the README's known-issues list carries it.
+The plan was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second review of the plan worked six further cases, a third review took the 9/7 engine, the energy path, the error counts and the staging parity as specified, and a fourth took the register groups' change from parity to SECDED, all with the same rules. Each row gives the failing case, its severity, the fix now in the specification and the test or run that covers it. A row whose test does not exist yet says so, and the README's known-issues list carries it.
 
 First review
 ------------
@@ -111,13 +111,13 @@ Second review
    * - 17
      - Integer 9/7 coefficients put a 3-LSB noise channel's A5 energy about 30 percent high, far outside the 1/64 log2 limit.
      - medium
-     - Energies use coefficients carried with 4 to 7 fraction bits by band, the most that keeps each band's sum exact in 48 bits, split over two 16-bit lanes. Four fraction bits in every band still missed 1/64 by up to 0.087 for 3-LSB noise.
+     - Energies use coefficients carried with 7 fraction bits (8 for A5), split over two 16-bit lanes, squared exactly and rounded per band to the most fraction bits that keep each band's sum exact in 48 bits (8 for D1 to 14 for A5). Four fraction bits in every band still missed 1/64 by up to 0.087 for 3-LSB noise.
      - ``feature_energy_noise`` checks every log2 ratio of 3-LSB noise windows against float64. Some single-channel noise windows at W = 256 and 512 still miss 1/64 (known issues).
    * - 18
      - Synthesis merges the three TMR copies, which are equal registers, and every planned check still passes.
      - high
      - Each copy is its own module instance, kept with register merging off in synthesis.
-     - ``make synth`` fails unless all three copies of every TMR word survive (240 copies kept). The gate-level upset run on the netlist is not yet run.
+     - ``make synth`` fails unless all three copies of every TMR word survive (1,440 copies kept). The gate-level upset run on the netlist is not yet run.
    * - 19
      - A double error in front-end filter state enters the ring with fresh check bits and gives a silent wrong class.
      - high
@@ -159,8 +159,8 @@ Third review
    * - 24
      - The 9/7 and energy written flags, the 9/7 shared step state and the event UE registers carry no check bits and were not listed. A cleared energy written flag at frame 1,000 of a 2,048 window restarts that band's sum from one square, with no flag.
      - medium
-     - None yet. The design description lists these registers with the other unprotected control state, and the known-issues list carries them.
-     - Not covered.
+     - The 9/7 and energy written flags carry SECDED check bits per group of eight (Register protection). The step state and the event UE registers stay unprotected, and the design description and the known-issues list carry them.
+     - ``dwt97_flag_single``, ``dwt97_flag_double``, ``feature_energy_flags`` and ``feature_energy_flags_s2`` flip one bit, or two bits of one group, of the written flags while an event runs. The step state and the event UE registers are not covered.
    * - 25
      - A double flip that corrupts a 9/7 intermediate in an event that is already flagged can drive a lifting result past 26 bits or an energy lane to its rail, so bound assertions could fire in a legal upset run.
      - medium
@@ -169,8 +169,8 @@ Third review
    * - 26
      - The 1/64 log2 limit also fails for small bands that are not noise, such as the few coefficients of D4 and A5 under a 20-LSB spike at W = 256 (about 0.048), and more fraction bits do not remove it.
      - medium
-     - None. The known-issues list gives the measured misses.
-     - ``top_energy_lengths`` and ``feature_energy_noise`` measure the error against float64.
+     - Rounding the squares instead of the coefficients brings noise-free ringing of 30 to 100 LSB within the limit. Single spikes and slow waves on one channel still miss it, because the 9 fraction bits of the lifting path and the 7 of the ``fine`` values put bands of coefficients of a few tenths of an LSB off. The known-issues list gives the measured misses.
+     - ``top_energy_lengths`` and ``feature_energy_noise`` measure the error against float64, and ``make model-noise`` measures spikes and slow waves on the reference model only.
    * - 27
      - The design gave the 9/7 error as under 0.01 LSB per level, but the quantized constants alone move D5 and A5 by about 0.5 LSB at full scale.
      - low
@@ -181,3 +181,81 @@ Third review
      - low
      - The interface states the carry of a larger burst and defines the cause as any error that sets OVERFLOW.
      - ``dwt97_upset_burst`` checks the counts, ``top_error_burst`` the log overflow.
+
+Fourth review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - A written flag set in the cycle in which a check corrects its group. Slot (0, 3) stores channel 3's first sample in its level-1 word and sets that word's flag, and in the same cycle its check finds the flag of channel 1, set two slots earlier, flipped to 0. The specification did not say which value the set starts from. Set on the uncorrected group, the flip gets valid check bits, and slot (1, 1) reads channel 1's level-1 word as zero and loses ``x[0]``, so one upset gives a wrong payload with only a CE count. The 9/7, band energy and coder flags meet the same case.
+     - high
+     - Register protection now applies a write in the cycle of a correcting check to the corrected value and encodes the result once.
+     - Not covered. A case for ``dwt53_upset_staging``, ``rice_upset_staging`` and the 9/7 and feature unit staging tests.
+   * - 30
+     - A D5 and an A5 coefficient update their accumulators in one cycle, and each update checks every group of the band energy flags, so one flip is found by two checks in one cycle. The rule for several checks of one group counted it twice and sent the second report to OVERFLOW, though it takes one upset. Each cycle of the end-of-event pass makes six such checks with its six reads.
+     - low
+     - Register protection now makes all uses of one register in one cycle a single check.
+     - Not covered. A case for the feature unit staging test.
+   * - 31
+     - A group closed by the watchdog is written twice. The group table counted a corrected sample of its first lanes at both writes, while the general rule writes the corrected lane back, so the second write finds nothing. A testbench built on one rule fails a design built on the other.
+     - low
+     - The rule is settled for the design as built. The ring write corrects the word it writes but not the packer lane, so a sample in error in the first lanes counts at both writes, and the general rule names the packer and last samples as its exception.
+     - Not covered. A case for ``top_staging_*`` with the capture group and a watchdog close.
+   * - 32
+     - At the partial ring write of a watchdog close, the lanes that no frame of the group has reached still hold the previous group's samples, which are dead once their own word was written. The write checks all four lanes, so a flip there is counted though it cannot reach a record, and a double flip there poisons the word. The window is then flagged WINDOW_UE and unclassified for a sample that the padding never reads.
+     - low
+     - None yet. The partial write should check only the lanes that frames of the group have reached, which needs RTL.
+     - Not covered.
+   * - 33
+     - One upset counted several times where the interface said once. A flipped last sample of a channel that is missing from frames 4a + 3 and 4a + 4 is copied into two ring words and counted at both writes. An uncorrectable readout buffer sample that padded frames repeat is counted at every padded frame, 1,747 times for a watchdog after frame 300 at W = 2,048.
+     - low
+     - The interface's Errors rows now count each check that finds the upset and name these cases.
+     - Not covered.
+   * - 34
+     - A double flip in a last sample while its channel is missing from frames 4a + 3 and 4a + 4 poisons two ring words of one macro, and every read of that macro is then uncorrectable for 4,104 frames. The specification said this takes two register upsets.
+     - low
+     - The sentence now names this case. The extra flagged windows are accepted, because none is silent.
+     - Not covered.
+   * - 35
+     - The band energy flags are cleared at the first sample of an event but not checked at its first accumulator update, about 100 cycles later. A flip in that update's group in between, for example flag (D1, channel 5) set to 1, gets valid check bits from the update's flag set, and accumulator (D1, 5) then adds to the previous event's sum instead of zero. The energies and ratios are wrong with no flag and no count.
+     - medium
+     - Every accumulator update checks the flags, the first of an event included, because the clear at the first sample leaves clean flags.
+     - ``feature_energy_flags`` and ``feature_energy_flags_s2`` flip flags before checks. No test flips a flag between the clear and the first update.
+   * - 36
+     - The payload length is formed from the start and end a cycle after they are registered, but they are checked only when start and length are written to the descriptor buffer. A flip in the end in that cycle gives a length formed from the flipped end with valid check bits of its own. The later check corrects the end and counts CE, so the record is published unflagged with a wrong payload length. Under parity the same record was flagged.
+     - high
+     - The cycle that forms the length checks the start and the end. A correction writes them back and forms the length again in the next cycle, and is counted at the descriptor buffer write (Record writer).
+     - ``record_stage`` flips the start, the end and the length while they are held, single and double.
+   * - 37
+     - One check of the 5/3 flags finds group 2 corrected and group 5 uncorrectable. The report carries the UE bit, but the interface gave the lowest group found in error as its address, so the log named the corrected group 2 as uncorrectable, while the design's rule for one report picks the uncorrectable group.
+     - low
+     - The interface now gives the lowest uncorrectable group as the address of IDs 50, 51, 54 and 55, and the lowest group in error only when none is uncorrectable.
+     - Not covered.
+   * - 38
+     - The interface said a unit's port holds two waiting reports and a third sets OVERFLOW. The capture holds two memory reports and one report each of groups 48 and 49, so a readout ring read of one macro and a scrub read of another, both in error, in the cycle of a packer sample and a readout sample in error give four reports, all logged, with OVERFLOW clear. The coder and the record writer hold more in the same way.
+     - low
+     - The interface's Errors text now gives the extra places of the capture and the coder and the record writer's counts.
+     - Not covered.
+   * - 39
+     - The record writer's queue keeps one latest address per memory and forwards uncorrectable reports first. Now that ID 53 also gives CE, a corrected descriptor skid entry that waits behind a payload FIFO report, followed a cycle later by an uncorrectable tree result write, is logged after the younger UE entry and with the tree result's address. Both break the interface's oldest-first order and word addresses.
+     - low
+     - None yet. The queue needs an address per kind and oldest-first forwarding, which needs RTL.
+     - Not covered.
+   * - 40
+     - The seven arrays of the feature unit take a scrub credit in the same cycle, so their scrubbers can find seven words at once, and the check of the band energy flags in that cycle makes an eighth. The unit's text gave only the seven arrays, and a 3-bit count of eight reads 0.
+     - low
+     - The feature unit text now gives the eighth word and its carry into the next cycle.
+     - Not covered.
+   * - 41
+     - The record writer text still gave the payload start, end and length one parity bit each, and said that a skid entry failing its parity flags the record. A single flip in a skid index was then a flagged record by that text and a corrected one by Register protection.
+     - low
+     - Both sentences now speak of check bits and of an uncorrectable entry.
+     - Not covered.

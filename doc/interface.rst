@@ -133,11 +133,11 @@ Events
 
 Candidate and trigger. The first hit while triggering is allowed opens a candidate at the frame of that hit (its first-hit frame, time ``t0``). Every channel that hits in the first COINC_WINDOW frames of the candidate (frames ``t0`` to ``t0 + COINC_WINDOW - 1``) joins its hit mask. The candidate qualifies in the cycle its mask reaches COINC_COUNT channels, and a qualified candidate is a trigger. A candidate that has not qualified after COINC_WINDOW frames is cancelled when frame ``t0 + COINC_WINDOW`` starts, and counted as expired. Only one candidate is open at a time.
 
-Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame that starts after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Clearing TRIG_EN cancels an open candidate. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
+Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame counted after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Frames are counted where their first word arrives at the ADC port. The first frame counted after an apply is the first one whose first word arrives after the cycle in which the COMMIT write was accepted and that starts after the event boundary the commit waited for. A boundary made by a frame start (a candidate that expires, a capture that ends) is placed at that frame's first word, so the next frame is the first counted. Clearing TRIG_EN cancels an open candidate. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
 
 Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``, with the HOLDOFF in force at the trigger, so a later apply does not change a hold-off that is running. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag (if that event still holds a slot), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
 
-Slots. There are two slots. A trigger takes a free slot (slot 0 first) or, when both are busy, is counted as dropped (DROP_SLOT). The slot captures the configuration the event needs: timestamp, window start, W, P, generation, tree bank, and the per-channel threshold products ``T*T*ms`` with each channel's mean square after its latest update at the trigger. Later configuration changes never reach it. A slot is held until its record has been written or the event has been dropped.
+Slots. There are two slots. A trigger takes a free slot (slot 0 first) or, when both are busy, is counted as dropped (DROP_SLOT). The slot captures the configuration the event needs: timestamp, window start, W, P, generation, tree bank, and the per-channel threshold products ``T*T*ms`` with each channel's mean square after its latest update at the trigger. Later configuration changes never reach it. A slot is held until its record has been written or the event has been dropped. The slot is chosen when the trigger's qualifying word has passed the front end and the hit test, 25 cycles after the word was at the ADC port, so a trigger takes a slot whose last descriptor response arrives up to 25 cycles after that word. Such a slot freezes the mean squares from the word after the qualifying word on, like any other capturing slot.
 
 Window. The window of a trigger starts P frames before its first-hit frame and is W frames long. When fewer than P frames have been written to the capture rings since reset, the window start is the first written frame, the window keeps its length W, the record reports the pretrigger actually captured, and the record is flagged PRETRIG_SHORT. A slot is capturing from its trigger until the frame after the last frame of its window starts (or the watchdog has padded the window).
 
@@ -185,7 +185,7 @@ Feature vector. At the end of each readout the block forms a vector of 64 signed
    * - 63
      - Channel with the largest peak, ties to the lower channel.
 
-Band energies come from the 9/7 transform of the window. ``E_b`` is the exact sum over all 16 channels of the squares of the band's energy copies, the coefficients carried with 4 fraction bits for D1, 5 for D2 and D3, 6 for D4 and D5 and 7 for A5, each band scaled to units of 2^-14 LSB squared as given under Fixed-point formats. ``E_total`` is the sum of the six bands, and ``L(E)`` the table logarithm given under Fixed-point formats, with ``L(0) = 0``.
+Band energies come from the 9/7 transform of the window. ``E_b`` is the exact sum over all 16 channels of the band's energy squares. Each coefficient is carried with 7 fraction bits (8 for A5), and its square is rounded half up to 8 fraction bits for D1, 10 for D2 and D3, 12 for D4 and D5 and 14 for A5. Each band is scaled to units of 2^-14 LSB squared as given under Fixed-point formats. ``E_total`` is the sum of the six bands, and ``L(E)`` the table logarithm given under Fixed-point formats, with ``L(0) = 0``.
 
 Trees. A bank holds up to 8,192 nodes, a root table of 64 entries, a tree count (0 to 64), a class count (2 to 8) and a software ID. Each tree is walked from its root. At an internal node, the walk goes to the left child when ``feature[index] < threshold`` (signed) and to the right child otherwise. A leaf adds its signed score to its class. A walk that reads 8 nodes without reaching a leaf is malformed. The result is the class with the largest score (ties to the lower class) among classes 0 to class count - 1, and the margin, best score minus second-best score. A margin below LOWCONF_MARGIN sets LOW_CONF. Scores are exact (64 leaves of 16 bits fit in 24 bits). A leaf whose class is at or above the class count still adds to that class's reported score, but that class takes no part in the argmax. Margin and LOW_CONF are formed the same way for an unclassified event.
 
@@ -754,7 +754,7 @@ Interrupt causes (IRQ_STATUS and IRQ_ENABLE bit n). A cause in cycle t sets its 
      - A TMR word is corrected
    * - 13
      - ERRLOG_OVERFLOW
-     - An error could not be logged, because the log or a unit's report queue was full (raised by every error that sets OVERFLOW)
+     - An error could not be logged, because the log or a unit's report queue was full or a flop array's scrub report met a user read's report (raised by every error that sets OVERFLOW)
 
 Ring registers (DESC_BASE, DESC_COUNT, PAY_BASE, PAY_PAGES) can be written only while RING_EN is 0 and no event holds a reserved descriptor; otherwise SLVERR. A DESC_CONS write is accepted only when it moves the index forward by no more than the published records (``new - old <= DESC_PROD - old``, mod 2^16), and a PAY_CONS write only when ``new - old <= PAY_PROD - old`` (mod 2^32); otherwise SLVERR and no change. A write of 0 to DESC_COUNT or PAY_PAGES gets SLVERR and changes nothing.
 
@@ -796,20 +796,24 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - The channel's filter state and mean square restart (``x_prev`` = current code, ``acc`` = 0, ``ms`` = MS_MIN). Every window that overlaps the frames from the error to ``2^(HP_SHIFT+3)`` frames after it is flagged FE_UE and unclassified.
    * - Double-bit error in any other memory (transform, coder, FIFO, feature or descriptor state)
      - The record of the event that used the word is flagged WINDOW_UE and unclassified, UE counted and raised.
-   * - Parity failure in a register that holds event data (capture packer, last samples, staging word and readout buffer, 5/3 and coder written flags, coder packer, record writer skid buffers, feature word assembly, held tree result, payload start and length)
-     - The record of the event whose data the register held is flagged WINDOW_UE and unclassified, UE counted and raised, entry logged with the register group's memory ID (table below). Each failing check is counted once, at the point and by the rule that the design description gives for the group, so one upset that reaches a record counts once.
+   * - Single-bit error in a register that holds event data (capture packer, last samples, staging word and readout buffer, 5/3, 9/7, band energy and coder written flags, coder packer, record writer skid buffers, feature word assembly, held tree result, payload start and length, and the copies of the length)
+     - Data corrected, outputs unchanged, CE counted and raised, entry logged with the register group's memory ID (table below). Each check that finds the upset is counted, at the point and by the rule that the design description gives for the group (Register protection). A corrected value is written back, so the upset is counted once, except in a last sample of the capture that fills its channel in several ring words, which is counted at each of those ring writes.
+   * - Uncorrectable error in a register that holds event data (the same registers)
+     - The record of the event whose data the register held is flagged WINDOW_UE and unclassified, UE counted and raised, entry logged with the register group's memory ID. Each uncorrectable check is counted at the point and by the rule that the design description gives for the group. A value that cannot be corrected is counted at each check that uses it, for example at both ring writes of a group closed by the watchdog and at every padded frame that repeats a readout buffer sample, as for a memory word that is read again.
+   * - 9/7 engine or band energy pass not finished within 256 cycles of the window's last slot
+     - The event's band energies are abandoned and vector entries 56 to 62 are sent as zero. The record is flagged WINDOW_UE and unclassified, UE counted once and raised, entry logged with memory ID 56. An end of that event's 9/7 transform that comes later is ignored, so the next event is not affected.
    * - Malformed tree, or no valid bank
      - Event unclassified and flagged MALFORMED or NO_BANK.
    * - ADC silent past the watchdog count
      - Open windows padded and flagged WATCHDOG, candidates cancelled, WATCHDOG counted and raised.
    * - TMR copy mismatch
-     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later.
+     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the control words of the lifting schedule's drain, the feature unit's event, send and sample pipeline control, and the tree engine's state, ranking, slot fields and walk (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the record writer, the lifting schedule, the feature unit and the tree engine.
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
 
-CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. UE also counts every failed parity check of a register group, once per check as given in the design description. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, and every time-out of the band energy pass. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
 
-Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 53 name register groups with parity. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
+Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 55 name register groups with check bits, and 56 names the time-out of the band energy pass. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
 
 .. list-table::
    :header-rows: 1
@@ -871,16 +875,25 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
      - ``4 * channel + lane``, the lane being the sample's position in its ring word (its frame sequence number modulo 4, or for a padded frame that of the frame it repeats)
    * - 50
      - 5/3 written flags
-     - Lowest failing group of eight flags: 0 and 1 level 1, 2 to 5 levels 2 and 4, 6 to 9 levels 3 and 5
+     - Lowest uncorrectable group of eight flags, or the lowest group found in error when none is uncorrectable: 0 and 1 level 1, 2 to 5 levels 2 and 4, 6 to 9 levels 3 and 5
    * - 51
      - Coder written flags
-     - Lowest failing group of eight flags (0 to 15), flag ``16 * band + channel``
+     - Lowest uncorrectable group of eight flags, or the lowest group found in error when none is uncorrectable (0 to 15), flag ``16 * band + channel``
    * - 52
      - Coder packer
      - 0
    * - 53
      - Record writer registers
      - ``32 * group + word``: group 0 payload skid buffer (word 0), 1 descriptor skid buffer (descriptor word), 2 feature word assembly (descriptor word written), 3 held tree result (descriptor word of the failing write), 4 payload start and length (word 4)
+   * - 54
+     - 9/7 written flags
+     - Lowest uncorrectable group of eight flags, or the lowest group found in error when none is uncorrectable (0 to 9), flag ``16 * level + channel`` with level 0 for level 1
+   * - 55
+     - Band energy written flags
+     - Lowest uncorrectable group of eight flags, or the lowest group found in error when none is uncorrectable (0 to 11), flag ``16 * band + channel`` with D1 as band 0 and A5 as band 5
+   * - 56
+     - Band energy pass time-out (9/7 engine or pass not finished)
+     - 0
 
 Reset
 -----
@@ -904,7 +917,9 @@ Simultaneous requests
      - The bit stays set.
    * - COUNTERS_CLEAR and a counter increment in the same cycle
      - The counter becomes the increment (1), so no event is lost from the invariant.
-   * - DESC_CONS or PAY_CONS write and a space check in the same cycle
+   * - DESC_CONS write and a descriptor space check in the same or the next cycle
+     - The check uses the old value. The new value is used from the second cycle after the write.
+   * - PAY_CONS write and a payload space check in the same cycle
      - The check uses the old value. The new value is used from the next cycle.
    * - COMMIT write in the cycle of an event boundary
      - The commit is applied at the first boundary after the cycle the write is accepted in.
@@ -915,8 +930,8 @@ Simultaneous requests
    * - BANK_CLEAR and a commit selecting the same bank in the same cycle
      - The commit is checked against the BAD flag before the clear.
    * - Scrub write-back and a functional write to the same word
-     - The functional write wins and the write-back is cancelled.
+     - The functional write wins and the write-back is cancelled. On a flop array a functional write to another word does not delay the write-back.
    * - Two error reports in one cycle
      - Both are counted. They are logged in memory ID order.
    * - Trigger in the cycle a slot is freed
-     - The trigger can take the freed slot.
+     - The trigger can take the freed slot. The cycle is the one of the trigger unit's decision, 25 cycles after the qualifying word was at the ADC port.

@@ -292,6 +292,15 @@
 #define CRS_IEC_MEM_FEATURE_STATE       38u
 #define CRS_IEC_MEM_ENERGY              40u
 #define CRS_IEC_MEM_ERRLOG              46u
+#define CRS_IEC_MEM_STG_RING_WRITE      48u
+#define CRS_IEC_MEM_STG_READOUT         49u
+#define CRS_IEC_MEM_STG_DWT53           50u
+#define CRS_IEC_MEM_STG_RICE_FLAGS      51u
+#define CRS_IEC_MEM_STG_RICE_PACK       52u
+#define CRS_IEC_MEM_STG_RECORD          53u
+#define CRS_IEC_MEM_STG_DWT97_FLAGS     54u
+#define CRS_IEC_MEM_STG_ENERGY_FLAGS    55u
+#define CRS_IEC_MEM_FEATURE_TIMEOUT     56u
 
 /* record writer errors */
 #define CRS_IEC_AXI_ERR_ADDR            0x110u
