@@ -16,6 +16,11 @@ module crs_record_checker (
     input        cnt_truncated,
     input [15:0] desc_cons,
     input [ 3:0] desc_count,
+    input [31:0] desc_base,
+    input [31:0] pay_base,
+    input [15:0] pay_pages,
+    input [31:0] pay_cons,
+    input [31:0] pay_prod,
 
     input [ 1:0] reserved,
     input        head,
@@ -35,6 +40,8 @@ module crs_record_checker (
     input        req_valid,
     input        req_ready,
     input [ 1:0] req_kind,
+    input [31:0] req_addr,
+    input        req_slot,
     input [ 3:0] err_waiting,
     input        err_valid,
     input [ 6:0] plan_avail,
@@ -282,6 +289,85 @@ module crs_record_checker (
   a_truncated_once :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_truncated |-> plan_state_reg == 2'd2)
   else $error("record: truncation counted outside the end of an event");
+
+  // free space and order against a model of the events and bytes taken by the writer
+  wire        desc_take = req_valid && req_ready && req_kind == 2'd1;
+  wire        pay_take = req_valid && req_ready && req_kind == 2'd0;
+  wire [16:0] desc_size = 17'd1 << desc_count;
+  wire [15:0] desc_index = desc_prod_count & (desc_size[15:0] - 16'd1);
+  wire [31:0] desc_at = {desc_base[31:8], 8'd0} + {8'd0, desc_index, 8'd0};
+  wire [31:0] pay_ring = {4'd0, pay_pages, 12'd0};
+  wire [31:0] pay_bytes = {24'd0, req_beats, 3'd0};
+  wire        ended = slot_free != 2'b00;
+
+  reg  [ 1:0] held_reg;
+  reg         oldest_reg;
+  reg  [ 1:0] desc_bursts_reg;
+  reg  [15:0] records_reg;
+  reg  [31:0] pay_sent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg        <= 2'b00;
+      oldest_reg      <= 1'b0;
+      desc_bursts_reg <= 2'd0;
+      records_reg     <= 16'd0;
+      pay_sent_reg    <= 32'd0;
+    end else begin
+      held_reg <= (held_reg & ~slot_free) | (ev_start ? (2'b01 << ev_slot) : 2'b00);
+      if (ev_start && (held_reg & ~slot_free) == 2'b00) oldest_reg <= ev_slot;
+      else if (ended) oldest_reg <= !oldest_reg;
+      if (ended) desc_bursts_reg <= 2'd0;
+      else if (desc_take) desc_bursts_reg <= desc_bursts_reg + 2'd1;
+      if (cnt_record) records_reg <= records_reg + 16'd1;
+      if (pay_take) pay_sent_reg <= pay_sent_reg + pay_bytes;
+    end
+  end
+
+  a_desc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_take |-> desc_prod_count - desc_cons < desc_size[15:0])
+  else $error("record: descriptor %0d written with DESC_CONS at %0d", desc_prod_count, desc_cons);
+
+  a_desc_at_prod :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_take |-> req_addr[31:8] == desc_at[31:8] && req_addr[6:0] == 7'd0)
+  else $error("record: descriptor burst at %h, DESC_PROD %0d", req_addr, desc_prod_count);
+
+  a_desc_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_take |-> req_slot == oldest_reg && held_reg[oldest_reg])
+  else $error("record: descriptor of slot %0d ahead of the oldest event", req_slot);
+
+  a_desc_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_take |-> (desc_bursts_reg == 2'd0 && !req_addr[7] && req_beats == 5'd16) ||
+      (desc_bursts_reg == 2'd1 && req_addr[7] && req_beats == 5'd16) ||
+      (desc_bursts_reg == 2'd2 && !req_addr[7] && req_beats == 5'd4))
+  else $error("record: descriptor burst %0d at %h of %0d beats", desc_bursts_reg, req_addr, req_beats);
+
+  a_end_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ended |-> slot_free == (2'b01 << oldest_reg) && held_reg[oldest_reg] && desc_bursts_reg >= 2'd2)
+  else $error("record: slot_free %b, oldest event in slot %0d", slot_free, oldest_reg);
+
+  a_prod_records :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_prod_count == records_reg)
+  else $error("record: DESC_PROD %0d after %0d records", desc_prod_count, records_reg);
+
+  a_pay_prod :
+  assert property (@(posedge clk) disable iff (!rst_n) pay_prod == pay_sent_reg)
+  else $error("record: PAY_PROD %h after %h bytes of bursts", pay_prod, pay_sent_reg);
+
+  a_pay_at_prod :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pay_take |-> req_addr == {pay_base[31:12], 12'd0} + pay_sent_reg % pay_ring)
+  else $error("record: payload burst at %h, PAY_PROD %h", req_addr, pay_sent_reg);
+
+  a_pay_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pay_take |-> pay_sent_reg + pay_bytes - {pay_cons[31:3], 3'd0} <= pay_ring)
+  else $error("record: payload burst to %h past PAY_CONS %h", pay_sent_reg + pay_bytes, pay_cons);
 
   // cover points
   c_both_reserved :
@@ -559,6 +645,11 @@ bind crs_record crs_record_checker u_record_checker (
     .cnt_truncated(cnt_truncated),
     .desc_cons(desc_cons),
     .desc_count(desc_count),
+    .desc_base(desc_base),
+    .pay_base(pay_base),
+    .pay_pages(pay_pages),
+    .pay_cons(pay_cons),
+    .pay_prod(pay_prod),
     .reserved(reserved),
     .head(head),
     .plan_done_reg(plan_done),
@@ -577,6 +668,8 @@ bind crs_record crs_record_checker u_record_checker (
     .req_valid(req_valid),
     .req_ready(req_ready),
     .req_kind(req_kind),
+    .req_addr(req_addr),
+    .req_slot(req_slot),
     .err_waiting(err_waiting),
     .err_valid(err_valid),
     .plan_avail(u_plan.plan_avail),

@@ -40,6 +40,44 @@ module crs_trigger_checker (
       trig_slot
   ));
 
+  // slot owners from the count pulses; the decision a cycle before the pulse saw the frees of its
+  // own cycle, which the model has applied by then
+  reg  [1:0] owned_reg;
+  reg  [1:0] told_reg;
+  reg        older_reg;
+
+  wire       both_owned = owned_reg == 2'b11;
+  wire       take_slot = owned_reg[0];
+  wire [1:0] take_mask = (cnt_trigger && !both_owned) ? (2'b01 << take_slot) : 2'b00;
+  wire [1:0] owned_now = owned_reg | take_mask;
+  wire [1:0] waiting = owned_reg & ~told_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owned_reg <= 2'b00;
+      told_reg  <= 2'b00;
+      older_reg <= 1'b0;
+    end else begin
+      owned_reg <= owned_now & ~slot_free;
+      told_reg  <= (told_reg | (trig_valid ? (2'b01 << trig_slot) : 2'b00)) & ~slot_free & ~take_mask;
+      if (take_mask != 2'b00) older_reg <= waiting[!take_slot] ? !take_slot : take_slot;
+    end
+  end
+
+  a_drop_when_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_trigger |-> cnt_drop_slot == both_owned)
+  else $error("trigger: drop %b with slots owned %b", cnt_drop_slot, owned_reg);
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_reg == owned_now)
+  else $error("trigger: slots taken %b, owners %b", taken_reg, owned_now);
+  a_announce_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_valid |-> waiting[trig_slot])
+  else $error("trigger: slot %0d announced without an unannounced owner", trig_slot);
+  a_announce_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig_valid && waiting == 2'b11 |-> trig_slot == older_reg)
+  else $error("trigger: slot %0d announced ahead of the older event", trig_slot);
+
   // decisions
   a_drop_is_trigger :
   assert property (@(posedge clk) disable iff (!rst_n) cnt_drop_slot |-> cnt_trigger);
