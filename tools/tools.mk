@@ -130,9 +130,17 @@ poppy-test:
 		| tee $(BUILD)/event-sim/$(TEST).log ; \
 	grep -q "^RESULT $$top PASS checks=[1-9]" $(BUILD)/event-sim/$(TEST).log
 
-# the formal properties again as concurrent assertions, under random stimulus with upsets
+# The formal properties again as concurrent assertions, under random stimulus with upsets. The
+# trigger's and the record writer's properties sit in their bound checkers, so their unit tests run.
+FORMAL_SIM_TESTS := trigger_seed1 record_random record_descfull record_ringfull record_pages
+
 formal-sim:
 	@mkdir -p $(BUILD)/event-sim
 	$(POPPY) sim -f dv/formal/sva.f --top tb_formal_sva --seed 1 +seed=1 2>&1 \
 		| tee $(BUILD)/event-sim/formal_sva.log
 	@grep -q '^RESULT tb_formal_sva PASS checks=[1-9]' $(BUILD)/event-sim/formal_sva.log
+	@for test in $(FORMAL_SIM_TESTS); do \
+		$(MAKE) --no-print-directory poppy-test TEST=$$test > /dev/null 2>&1 \
+			|| { echo "formal-sim: $$test failed, see $(BUILD)/event-sim/$$test.log"; exit 1; }; \
+		grep -h '^RESULT' $(BUILD)/event-sim/$$test.log; \
+	done
