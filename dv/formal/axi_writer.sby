@@ -1,16 +1,21 @@
 [tasks]
 bmc
+progress
 
 [options]
-mode bmc
-depth 12
+bmc: mode bmc
+bmc: depth 12
+progress: mode prove
+progress: depth 8
 timeout 600
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+progress: smtbmc yices
 
 [script]
-read_slang crs_axi_writer.v crs_axi_writer_formal.sv --top crs_axi_writer_formal
+bmc: read_slang crs_axi_writer.v crs_axi_writer_formal.sv --top crs_axi_writer_formal
+progress: read_slang -D PROGRESS=3 crs_axi_writer.v crs_axi_writer_formal.sv --top crs_axi_writer_formal
 prep -top crs_axi_writer_formal
 
 [files]

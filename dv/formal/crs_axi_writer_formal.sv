@@ -19,7 +19,11 @@ module crs_axi_writer_formal (
 
   localparam [1:0] KIND_DESC = 2'd1;
   localparam [1:0] KIND_DISCARD = 2'd2;
+`ifdef PROGRESS
+  localparam MAX_BEATS = 16;
+`else
   localparam MAX_BEATS = 4;
+`endif
   localparam MAX_OUTSTANDING = 4;
   localparam DEPTH = 8;
   localparam PTR_W = 4;
@@ -164,6 +168,7 @@ module crs_axi_writer_formal (
     assume (pay_data[63:1] == 63'd0 && ds_data[63:1] == 63'd0);
   end
 
+`ifndef PROGRESS
   // properties
   always @(posedge clk) begin
     if (rst_n && !first_reg) begin
@@ -179,5 +184,74 @@ module crs_axi_writer_formal (
       if (w_wait_reg) assert (m_axi_wvalid && {m_axi_wdata, m_axi_wlast} == w_held_reg);
     end
   end
+
+`else
+  // Progress: while the writer holds work, it never goes more than GAP cycles without a step
+  // (an address, a data beat or a response taken, a burst's data started, a discarded word),
+  // with AWREADY and WREADY low at most READY_GAP cycles in a row, each response at most B_WAIT
+  // cycles after its burst's address and last beat are in, and the payload and descriptor words
+  // always ready. A burst is therefore answered within GAP times the steps ahead of it.
+  localparam READY_GAP = 1;
+  localparam B_WAIT = 2;
+  localparam GAP = `PROGRESS;
+
+  reg  [1:0] aw_low_reg;
+  reg  [1:0] w_low_reg;
+  reg  [1:0] b_wait_reg;
+  reg  [3:0] stall_reg;
+
+  wire       b_due = aw_ahead != 0 && w_ahead != 0;
+  wire       busy = !idle;
+  wire       step = aw_done || w_done || b_done || u_writer.w_start || u_writer.discard_pop ||
+      u_writer.w_load;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_low_reg <= 2'd0;
+      w_low_reg  <= 2'd0;
+      b_wait_reg <= 2'd0;
+      stall_reg  <= 4'd0;
+    end else begin
+      aw_low_reg <= m_axi_awready ? 2'd0 : aw_low_reg + 2'd1;
+      w_low_reg  <= m_axi_wready ? 2'd0 : w_low_reg + 2'd1;
+      b_wait_reg <= (b_due && !b_done) ? b_wait_reg + 2'd1 : 2'd0;
+      stall_reg  <= (busy && !step) ? stall_reg + 4'd1 : 4'd0;
+    end
+  end
+
+  always @(*) begin
+    if (aw_low_reg == READY_GAP) assume (m_axi_awready);
+    if (w_low_reg == READY_GAP) assume (m_axi_wready);
+    if (b_wait_reg == B_WAIT) assume (m_axi_bvalid);
+    assume (pay_valid && ds_valid);
+  end
+
+  // induction lemmas tying the model's pointers to the writer's queues
+  wire [2:0] writer_out = u_writer.outstanding_reg;
+  wire [2:0] wq_head = u_writer.wq_head_reg;
+  wire [2:0] wq_tail = u_writer.wq_tail_reg;
+  wire [3:0] wq_count = u_writer.wq_count_reg;
+  reg  [3:0] data_due;
+
+  always @(*) begin : count_data
+    integer entry;
+    data_due = {3'd0, u_writer.w_active_reg && u_writer.w_kind_reg != KIND_DISCARD} +
+        {3'd0, u_writer.wvalid_reg && u_writer.wlast_reg};
+    for (entry = 0; entry < 8; entry = entry + 1) begin
+      if (entry < wq_count && u_writer.wq_kind[(wq_head+entry)%8] != KIND_DISCARD)
+        data_due = data_due + 4'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !first_reg) begin
+      assert (stall_reg < GAP);
+      assert ({1'b0, writer_out} == outstanding && outstanding <= MAX_OUTSTANDING);
+      assert (aw_ahead == outstanding - {3'd0, u_writer.awvalid_reg});
+      assert (wq_count <= 4'd8 && wq_tail - wq_head == wq_count[2:0]);
+      assert (w_ahead == outstanding - data_due);
+    end
+  end
+`endif
 
 endmodule
