@@ -24,7 +24,7 @@ First review
      - An ADC that stops mid-window holds the slot, the readout queue and every COMMIT for ever.
      - high
      - ADC watchdog pads open windows, flags the record and cancels candidates.
-     - Front-end test (watchdog fires and re-arms), trigger test (capture ends on the watchdog), top-level ADC stop with a second event queued and a COMMIT pending.
+     - Front-end test (watchdog fires and re-arms), trigger test (capture ends on the watchdog), top-level ADC stop with a second event queued and a COMMIT pending. The formal proof ``axi_writer`` (``progress``) shows that the AXI writer never stalls three cycles while it holds work under bounded backpressure. No proof bounds the whole readout and record path (known issues).
    * - 3
      - A quiet or dead channel, or a mean square reset to 0, lets every nonzero sample hit, so triggers run continuously.
      - high
@@ -49,7 +49,7 @@ First review
      - An impact inside hold-off got neither a record nor a drop and was invisible.
      - medium
      - Retriggers are counted and flag the record of the event whose hold-off they fell in.
-     - Trigger test (retrigger with both slots full), top-level traffic report.
+     - Trigger test (retrigger with both slots full), top-level traffic report. The formal proof ``trigger`` (``own``) shows that a trigger is counted as DROP_SLOT exactly when both slots are held, that no slot is taken while held and that each held slot is announced once, in trigger order, and ``record`` (``desc``) that every started event ends once, in start order, as a record or a descriptor error drop.
    * - 8
      - A 64-word payload FIFO overflows within microseconds of an AXI stall at impact onset, so capture is lossy under ordinary traffic.
      - high
@@ -107,7 +107,7 @@ Second review
      - The descriptor was written before the payload's responses, so a payload error could be published as a good record.
      - high
      - The descriptor is sent only after every payload response of the event, and the producer index moves after the descriptor's own responses.
-     - Record-writer tests (``record_errors``) with error responses on payload bursts, including the last, and the descriptor's flag checked.
+     - Record-writer tests (``record_errors``) with error responses on payload bursts, including the last, and the descriptor's flag checked. The formal proofs ``record`` (``desc``) and ``record_plan`` (``space_ind``) show that descriptors are written whole, once per event and in order, only into freed descriptors at DESC_PROD, and payload bursts only into freed payload space.
    * - 17
      - Integer 9/7 coefficients put a 3-LSB noise channel's A5 energy about 30 percent high, far outside the 1/64 log2 limit.
      - medium

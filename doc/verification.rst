@@ -52,7 +52,64 @@ The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an A
 Formal proofs and coverage
 --------------------------
 
-``make formal`` proves with SymbiYosys that a TMR word survives any two flipped bits (unbounded), that the SECDED codec corrects every single and flags every double flip, and, bounded at depth 12, that the AXI4 writer keeps burst order, beat counts, WLAST and at most four outstanding bursts. Each property also runs as concurrent SVA in the event-driven simulator, and ``make formal`` runs in CI. ``make coverage`` measures line and branch coverage of the RTL over every test against the 90 percent target, with the cover points of the bound checkers. It fails when either figure is under the target, when a cover point is not hit or missing from the data, and when a test leaves no data or the data cannot be read. Code that cannot run in simulation, such as constant functions evaluated at elaboration, is excluded in ``dv/coverage_exclusions.vlt`` with its reason. It is not in CI.
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and then ``formal-sim``. Each proof reads the RTL through Yosys's slang front end and wraps one unit in a harness that drives its inputs as the interface allows, keeps its own model of what the unit should have done, and states each property as an immediate assertion. A proof states its depth, or that it is unbounded (k-induction, or PDR with ``abc pdr``), and sby fails on any task that is not decided. Where a unit's submodules do not bear on a property, the harness reads them as black boxes and Yosys cuts their outputs to free inputs (``cutpoint -blackbox``), so the property is proved for every behaviour of the cut logic, not only for the real one. An unbounded proof that needs them carries induction lemmas on the unit's registers, and each lemma is itself proved. No upsets are injected in these proofs. The TMR and SECDED proofs cover upsets on their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 12 38
+
+   * - Proof (task)
+     - Property
+     - Depth, engine
+     - Size, assumptions and what is left out
+   * - ``tmr_word`` (``two_flips``, ``prove_bit``)
+     - A TMR word keeps its value under any two flipped bits
+     - Unbounded, ``abc pdr``
+     - 4-bit and 1-bit words. ``over_budget`` must fail with three flips, ``reach`` covers two flips with a refresh between them.
+   * - ``secded``
+     - The codec corrects every single flip and flags every double flip
+     - Combinational, ``smtbmc``
+     - 56 data bits. ``over_budget`` must fail with three flips.
+   * - ``axi_writer`` (``bmc``)
+     - AXI4 writer keeps burst order, beat counts, WLAST, held AW and W while not ready, and at most four outstanding bursts
+     - Depth 12, ``smtbmc yices``
+     - Bursts of 1 to 4 beats, addresses and data restricted to a few bits.
+   * - ``axi_writer`` (``progress``)
+     - While the writer holds any burst, it never goes three cycles in a row without taking an address, a data beat or a response, starting a burst's data or discarding a word
+     - Unbounded, k-induction depth 8, ``smtbmc yices``
+     - AWREADY and WREADY low at most one cycle in a row, each response at most two cycles after its burst's address and last beat, payload and descriptor words always ready, bursts of 1 to 16 beats. Two cycles without a step are reachable (a BMC with the limit at two fails). Lemmas tie the model's pointers to the writer's queues.
+   * - ``record`` (``desc``)
+     - Descriptor bursts go only to the descriptor at DESC_PROD and only while ``DESC_PROD - DESC_CONS`` is below the ring size. Each event's descriptor is written once and whole (first half, second half, then at most the 4-beat repair), for the oldest event only. Events end in start order, each with exactly one of RECORDS and DROP_DESC_ERR, and DESC_PROD counts the records.
+     - Unbounded, k-induction depth 4, ``smtbmc bitwuzla``
+     - ``crs_record`` with rings of 2, 4 and 8 descriptors. The payload FIFO, descriptor buffer, error queue and payload planner are cut. DESC_BASE and DESC_COUNT fixed, DESC_CONS 0 at reset and moved forward by no more than the published records, ``ev_start`` only on ``desc_avail``, on a slot the writer does not hold and never in two consecutive cycles, responses only to bursts whose address and last beat are in. Properties are checked at the writer's request port. Only the bounded ``axi_writer`` proof (depth 12) ties that port to the AXI addresses, so at the AXI port the result is as strong as that proof.
+   * - ``record`` (``reach``)
+     - Covers both halves of a descriptor taken while a second event is held
+     - Depth 12, ``smtbmc bitwuzla``
+     - A finished record and a full ring are not reached in the cover. The simulation runs below reach both.
+   * - ``record_plan`` (``space_ind``)
+     - Payload bursts start at PAY_PROD's place in the ring, end at or before ``PAY_CONS + PAY_PAGES * 4096``, never cross a 4 KB page and have 1 to 16 beats, and PAY_PROD counts the bytes of every burst that passed the room check
+     - Unbounded, k-induction depth 4, ``smtbmc bitwuzla``
+     - ``crs_record_plan`` alone, with every input free except PAY_BASE and PAY_PAGES (1 to 3 pages) fixed and PAY_CONS 0 at reset, 8-byte aligned and moved forward by no more than PAY_PROD. Lemmas cover the ring offset's rebuild after reset, the two-cycle room registers and the registered page limits. Properties are checked at the planner's request outputs, which ``crs_record`` passes to the writer when no descriptor request is up, and the bound checkers check them again at the writer's request port in simulation.
+   * - ``record_plan`` (``reach``)
+     - Covers the first payload burst, after the ring offset is built
+     - Depth 24, ``smtbmc bitwuzla``
+     - A wrap and a full ring are not reached in the cover.
+   * - ``trigger`` (``own``)
+     - A trigger takes slot 0 when free, else slot 1, and is counted as DROP_SLOT exactly when both slots are held. The slots' VALID bits match the model's owners, so a slot is never taken while held. Every announcement (``trig_valid``) is of a held slot not yet announced, the older one first when both wait.
+     - Unbounded, ``abc pdr``
+     - ``crs_trigger`` with the hit stage, hold-off, error history, threshold snapshot and error counter cut, so hits, frame starts and hold-off are free. ``slot_free`` only for a held, announced slot.
+   * - ``trigger`` (``reach``)
+     - Covers slot 1 taken while slot 0 is held, and a DROP_SLOT
+     - Depth 8, ``smtbmc bitwuzla``
+     - An announcement, which waits for a word of every channel, is not reached in the cover. ``trigger_seed1`` reaches it with the same properties as SVA.
+
+Together the ``trigger`` and ``record`` proofs give the accounting of the interface's counters for the two units: every accepted trigger is either counted as dropped in its own count cycle or holds a slot that is announced once and freed only after that, and every event that the record writer starts ends once, in start order, as a record or a descriptor error drop. The announcement of a taken slot is not proved to come at all, because it waits for a word of every channel (or the watchdog's fill), and a PDR run of a bound on that wait under a full-rate hit stream did not finish in twenty minutes.
+
+Progress is proved for the AXI writer only, as the gap above. From it, with at most two idle cycles between steps, a descriptor whose request the writer takes behind its eight queued entries of up to 16 beats (each 35 steps: start, 16 loads, 16 beats, address and response) and four outstanding responses has its last response within ``3 * (8 * 35 + 4 + 81)`` = 1,095 cycles (81 steps for its own two halves and the repair). That bound is arithmetic on the proved gap, not a proof. It leaves out the descriptor buffer's check pass and stream, the feature pass, the tree walk and the payload planner, whose timing is not proved, and it assumes the interconnect limits stated above. A PDR run of an end-to-end bound on ``crs_record`` and on the writer's per-burst age did not finish in ten minutes.
+
+``formal-sim`` runs the same properties as concurrent SVA in the event-driven simulator: the TMR, SECDED and AXI writer assertions in ``tb_formal_sva`` under random stimulus with upsets, and the trigger and record properties in their bound checkers (``a_drop_when_owned``, ``a_one_owner``, ``a_announce_owned``, ``a_announce_order`` in ``crs_trigger_checker``, and ``a_desc_free``, ``a_desc_at_prod``, ``a_desc_oldest``, ``a_desc_bursts``, ``a_end_oldest``, ``a_prod_records``, ``a_pay_prod``, ``a_pay_at_prod``, ``a_pay_free`` in ``crs_record_checker``) through the unit tests ``trigger_seed1``, ``record_random``, ``record_descfull``, ``record_ringfull`` and ``record_pages``, which fill both rings and change the payload ring's size. The same checkers are bound in every unit test of the two units, so ``make test`` checks them too. ``make formal`` runs in CI.
+
+``make coverage`` measures line and branch coverage of the RTL over every test against the 90 percent target, with the cover points of the bound checkers. It fails when either figure is under the target, when a cover point is not hit or missing from the data, and when a test leaves no data or the data cannot be read. Code that cannot run in simulation, such as constant functions evaluated at elaboration, is excluded in ``dv/coverage_exclusions.vlt`` with its reason. It is not in CI.
 
 Mutants
 -------
