@@ -107,7 +107,7 @@ Together the ``trigger`` and ``record`` proofs give the accounting of the interf
 
 Progress is proved for the AXI writer only, as the gap above. From it, with at most two idle cycles between steps, a descriptor whose request the writer takes behind its eight queued entries of up to 16 beats (each 35 steps: start, 16 loads, 16 beats, address and response) and four outstanding responses has its last response within ``3 * (8 * 35 + 4 + 81)`` = 1,095 cycles (81 steps for its own two halves and the repair). That bound is arithmetic on the proved gap, not a proof. It leaves out the descriptor buffer's check pass and stream, the feature pass, the tree walk and the payload planner, whose timing is not proved, and it assumes the interconnect limits stated above. A PDR run of an end-to-end bound on ``crs_record`` and on the writer's per-burst age did not finish in ten minutes.
 
-``formal-sim`` runs the same properties as concurrent SVA in the event-driven simulator: the TMR, SECDED and AXI writer assertions in ``tb_formal_sva`` under random stimulus with upsets, and the trigger and record properties in their bound checkers (``a_drop_when_owned``, ``a_one_owner``, ``a_announce_owned``, ``a_announce_order`` in ``crs_trigger_checker``, and ``a_desc_free``, ``a_desc_at_prod``, ``a_desc_oldest``, ``a_desc_bursts``, ``a_end_oldest``, ``a_prod_records``, ``a_pay_prod``, ``a_pay_at_prod``, ``a_pay_free`` in ``crs_record_checker``) through the unit tests ``trigger_seed1``, ``record_random``, ``record_descfull``, ``record_ringfull`` and ``record_pages``, which fill both rings and change the payload ring's size. The same checkers are bound in every unit test of the two units, so ``make test`` checks them too. ``make formal`` runs in CI.
+``formal-sim`` runs the same properties as concurrent SVA in the event-driven simulator: the TMR, SECDED and AXI writer assertions in ``tb_formal_sva`` under random stimulus with upsets (the writer's progress as ``a_no_self_stall``, which allows a cycle without a step only while the writer waits on AWREADY, WREADY, its data source or a response, because the random stimulus does not keep to the proof's backpressure limits), and the trigger and record properties in their bound checkers (``a_drop_when_owned``, ``a_one_owner``, ``a_announce_owned``, ``a_announce_order`` in ``crs_trigger_checker``, and ``a_desc_free``, ``a_desc_at_prod``, ``a_desc_oldest``, ``a_desc_bursts``, ``a_end_oldest``, ``a_prod_records``, ``a_pay_prod``, ``a_pay_at_prod``, ``a_pay_free`` in ``crs_record_checker``) through the unit tests ``trigger_seed1``, ``record_random``, ``record_descfull``, ``record_ringfull`` and ``record_pages``, which fill both rings and change the payload ring's size. The same checkers are bound in every unit test of the two units, so ``make test`` checks them too. ``make formal`` runs in CI.
 
 ``make coverage`` measures line and branch coverage of the RTL over every test against the 90 percent target, with the cover points of the bound checkers. It fails when either figure is under the target, when a cover point is not hit or missing from the data, and when a test leaves no data or the data cannot be read. Code that cannot run in simulation, such as constant functions evaluated at elaboration, is excluded in ``dv/coverage_exclusions.vlt`` with its reason. It is not in CI.
 

@@ -19,7 +19,16 @@ module crs_axi_writer_sva (
     input [63:0] m_axi_wdata,
     input        m_axi_wlast,
     input        m_axi_bvalid,
-    input        m_axi_bready
+    input        m_axi_bready,
+    input        idle,
+    input        w_start,
+    input        w_load,
+    input        discard_pop,
+    input        w_active_reg,
+    input        w_source_valid,
+    input        wvalid_reg,
+    input        awvalid_reg,
+    input [ 3:0] wq_count_reg
 );
 
   localparam [1:0] KIND_DESC = 2'd1;
@@ -130,6 +139,21 @@ module crs_axi_writer_sva (
     $error("axi writer: data beat dropped or changed before wready");
   end
 
+  // A cycle without a step while work is held waits on the interconnect or on the data source,
+  // which with bounded backpressure is the formal proof's gap.
+  wire step = (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) ||
+      (m_axi_bvalid && m_axi_bready) || w_start || w_load || discard_pop;
+  wire waiting_b = !awvalid_reg && !w_active_reg && !wvalid_reg && wq_count_reg == 4'd0;
+
+  a_no_self_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle && !step |->
+    (m_axi_awvalid && !m_axi_awready) || (m_axi_wvalid && !m_axi_wready) ||
+      (w_active_reg && !w_source_valid) || waiting_b) checks++;
+  else begin
+    errors++;
+    $error("axi writer: busy without a step and without a wait on the bus or the data");
+  end
+
 endmodule
 
 bind crs_axi_writer crs_axi_writer_sva u_sva (
@@ -153,5 +177,14 @@ bind crs_axi_writer crs_axi_writer_sva u_sva (
     .m_axi_wdata(m_axi_wdata),
     .m_axi_wlast(m_axi_wlast),
     .m_axi_bvalid(m_axi_bvalid),
-    .m_axi_bready(m_axi_bready)
+    .m_axi_bready(m_axi_bready),
+    .idle(idle),
+    .w_start(w_start),
+    .w_load(w_load),
+    .discard_pop(discard_pop),
+    .w_active_reg(w_active_reg),
+    .w_source_valid(w_source_valid),
+    .wvalid_reg(wvalid_reg),
+    .awvalid_reg(awvalid_reg),
+    .wq_count_reg(wq_count_reg)
 );
