@@ -678,6 +678,10 @@ module tb_top;
     finish();
   endtask
 
+  // CRS_GATE builds the testbench around a netlist of crs_top, so every test that reaches into the
+  // RTL hierarchy or its bound modules is left out and the netlist's own tests come in
+
+`ifndef CRS_GATE
   // cycles with the payload FIFO above its high-water mark (the capture's pay_hwm input)
   longint unsigned hwm_cycles = 0;
   always @(posedge clk) if (rst_n && u0.u_dut.u_capture.pay_hwm) hwm_cycles++;
@@ -685,10 +689,13 @@ module tb_top;
   // memory upsets through the bound flip tasks
 
   `include "tb_top_upsets.svh"
-  `include "tb_top_frames.svh"
-  `include "tb_top_energy.svh"
   `include "tb_top_staging.svh"
   `include "tb_top_queue.svh"
+`else
+  `include "tb_top_gate.svh"
+`endif
+  `include "tb_top_frames.svh"
+  `include "tb_top_energy.svh"
 
   // test selection; each test runs in its own process to keep the generated code apart
 
@@ -727,18 +734,23 @@ module tb_top;
   `CRS_TEST(bank_rules)
   `CRS_TEST(time_load)
   `CRS_TEST(stream)
-  `CRS_UPSET_TESTS
   `CRS_FRAME_TESTS
   `CRS_ENERGY_TESTS
+`ifndef CRS_GATE
+  `CRS_UPSET_TESTS
   `CRS_STAGING_TESTS
   `CRS_QUEUE_TESTS
+  localparam string HOOK_TESTS = {`CRS_UPSET_NAMES, " ", `CRS_STAGING_NAMES, " ", `CRS_QUEUE_NAMES};
+`else
+  `CRS_GATE_TESTS
+  localparam string HOOK_TESTS = `CRS_GATE_NAMES;
+`endif
 
   localparam string TESTS = {"smoke generated back_to_back window_extremes pretrigger_short init_sweep ",
                              "retrigger_full clip_all commit_traffic apply_ringing apply_trig_en apply_gain tag_errors adc_gaps ",
                              "adc_stop desc_full ",
-                             "pay_full axi_errors reset_traffic bank_rules time_load stream ", `CRS_UPSET_NAMES, " ",
-                             `CRS_FRAME_NAMES, " ", `CRS_ENERGY_NAMES, " ", `CRS_STAGING_NAMES, " ",
-                             `CRS_QUEUE_NAMES};
+                             "pay_full axi_errors reset_traffic bank_rules time_load stream ", `CRS_FRAME_NAMES, " ",
+                             `CRS_ENERGY_NAMES, " ", HOOK_TESTS};
 
   function automatic bit known_test(string name);
     string padded = {" ", TESTS, " "};

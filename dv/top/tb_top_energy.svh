@@ -69,6 +69,7 @@
              worst, worst_at, ratios, records, skipped);
   endtask
 
+`ifndef CRS_GATE
   // one stored bit of a memory by identifier, between clock edges
   task automatic flip_memory(int memory, int address, int bit_index, bit at_next_edge = 1);
     bit done;
@@ -158,6 +159,8 @@
             $sformatf("energy_upset: IRQ_STATUS %08h, expected UE and CE raised", status));
     end
   endtask
+
+`endif
 
   // generated events at several window lengths and signal levels
 
@@ -284,8 +287,14 @@
              u0.records_checked_since_reset(), u0.latency_max);
   endtask
 
+`ifndef CRS_GATE
   `define CRS_ENERGY_TESTS \
     `CRS_TEST(energy_upset) \
     `CRS_TEST(energy_lengths)
 
   `define CRS_ENERGY_NAMES "energy_upset energy_lengths"
+`else
+  `define CRS_ENERGY_TESTS `CRS_TEST(energy_lengths)
+
+  `define CRS_ENERGY_NAMES "energy_lengths"
+`endif

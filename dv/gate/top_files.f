@@ -1,0 +1,13 @@
+-Idv/top
+-Idv/gate
++define+CRS_GATE
+dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
+-f dv/model/files.f
+dv/top/crs_tb_energy.c
+dv/top/crs_tb_pkg.sv
+dv/top/crs_tb_adc.sv
+dv/top/crs_tb_axil.sv
+dv/top/crs_tb_axi_mem.sv
+dv/top/crs_tb_unit.sv
+dv/checkers/crs_top_checker.sv
+dv/top/tb_top.sv
