@@ -23,7 +23,7 @@ space := $(subst ,, )
 GATE_SIM_DIR := $(BUILD)/gate-sim/$(UNIT)
 STDCELL_MODELS := $(addprefix $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/,sg13g2_udp.v sg13g2_stdcell.v)
 
-.PHONY: elab synth pnr equiv gate-test poppy-test formal-sim
+.PHONY: elab synth pnr equiv gate-test gate-top poppy-test formal-sim
 
 # the kit's model is trusted and the macro stays a black box
 elab:
@@ -118,6 +118,25 @@ gate-test:
 	$(POPPY) sim -f $(GATE_SIM_DIR)/$(TEST)/files.f $(addprefix -v ,$(STDCELL_MODELS)) -nospecify \
 		--top $$top --seed $$seed +seed=$$seed "$$@" 2>&1 | tee $(GATE_SIM_DIR)/$(TEST)/sim.log ; \
 	grep -q "^RESULT $$top PASS checks=[1-9]" $(GATE_SIM_DIR)/$(TEST)/sim.log
+
+# A test of tb_top on the synthesized crs_top from X, with the kit's cell models and no specify
+# timing, in Poppy. TEST names the test as tb_top's +test does (smoke is the line top_smoke of
+# dv/tests.list), and CRS_GATE in dv/gate/top_files.f leaves out every test that reaches into the RTL
+# hierarchy. The netlist's TMR register cells for netlist_upset are looked up in the netlist first.
+GATE_TOP_NETLIST := $(BUILD)/synth/crs_top/crs_top.v
+GATE_TOP_DIR := $(BUILD)/gate-sim/crs_top
+SEED ?= 1
+
+gate-top:
+	@test -n "$(TEST)" || { echo "gate-top: give TEST=<test of tb_top>, such as smoke, reset_x or netlist_upset"; exit 1; }
+	@test -f $(GATE_TOP_NETLIST) || { echo "gate-top: $(GATE_TOP_NETLIST) missing, run make synth first"; exit 1; }
+	@rm -rf $(GATE_TOP_DIR)/$(TEST) && mkdir -p $(GATE_TOP_DIR)/$(TEST)
+	python3 dv/gate/netlist_upsets.py $(GATE_TOP_NETLIST) $(GATE_TOP_DIR)/$(TEST)/tb_top_gate_flips.svh
+	/usr/bin/time -f 'gate-top: %e s wall, %M KB peak' $(POPPY) sim -f dv/gate/top_files.f -I$(GATE_TOP_DIR)/$(TEST) \
+		$(GATE_TOP_NETLIST) $(addprefix -v ,$(STDCELL_MODELS)) -nospecify --threads 2 --build-threads 2 \
+		--top tb_top --seed $(SEED) +seed=$(SEED) +test=$(TEST) +verilator+error+limit+100 2>&1 \
+		| gawk '{ print strftime("%H:%M:%S"), $$0; fflush() }' | tee $(GATE_TOP_DIR)/$(TEST)/sim.log
+	@grep -q " RESULT tb_top PASS checks=[1-9]" $(GATE_TOP_DIR)/$(TEST)/sim.log
 
 # a test of dv/tests.list in the event-driven simulator, for the formal properties and runs from X
 poppy-test:
