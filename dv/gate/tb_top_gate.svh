@@ -59,7 +59,7 @@
     check_known("reset_x: after the init sweep");
     check(unknown_cycles == 0, $sformatf("reset_x: %0d cycles after reset with an unknown control output",
                                          unknown_cycles));
-    $display("reset_x: control outputs known in every cycle from the second of reset to cycle %0d", u0.cycle);
+    $display("reset_x: control outputs known from time 0 to cycle %0d", u0.cycle);
   endtask
 
   // One copy of a TMR word is flipped between clock edges by forcing its register's D to the
@@ -156,7 +156,8 @@
   endtask
 
   // cycles simulated, and the bursts that the port checker bound to the netlist counted (modulo 256)
-  final $display("netlist run: %0d cycles, %0d bursts at the port checker", u0.cycle, u0.u_dut.u_checker.aw_count_reg);
+  final
+    $display("netlist run: %0d cycles, %0d bursts at the port checker", u0.cycle, u0.u_dut.u_checker.aw_count_reg);
 
   `define CRS_GATE_TESTS \
     `CRS_TEST(reset_x) \
