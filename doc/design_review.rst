@@ -117,7 +117,7 @@ Second review
      - Synthesis merges the three TMR copies, which are equal registers, and every planned check still passes.
      - high
      - Each copy is its own module instance, kept with register merging off in synthesis.
-     - ``make synth`` fails unless all three copies of every TMR word survive (1,440 copies kept). The gate-level upset run on the netlist is not yet run.
+     - ``make synth`` fails unless all three copies of every TMR word survive (1,509 copies of 503 words kept). ``make gate-top TEST=netlist_upset`` flips one copy of seven TMR words in the synthesized netlist during traffic, and each flipped copy differs from the other two, is voted out, rewritten and counted once in TMR_FIX, with both records bit-exact. The other 496 words were not flipped in the netlist.
    * - 19
      - A double error in front-end filter state enters the ring with fresh check bits and gives a silent wrong class.
      - high

@@ -49,6 +49,37 @@ The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an A
 
 ``top_queue_upset_s1`` to ``top_queue_upset_s6`` flip the event-data queues, one memory each: the 5/3 output queue, the 9/7 queues, the two payload FIFO halves and the descriptor buffers of slot 0 and slot 1. Events come in pairs 420 frames apart under payload backpressure, and 300 frames apart for the slot 1 buffer, so that the second event of a pair may trigger while the first still holds slot 0. The testbench watches the write and read ports of the memory's wrappers and flips a word at the negedge after its write, one bit in an event from the third on and two bits in an event at least two later. A transform, coder or FIFO word is taken while its event is read out past frame 160, so that it holds that event's data, and a descriptor buffer word from the feature words 10 to 25 after the event's readout, owned by the event that the capture last started in that slot. The descriptor buffers' writes are watched on every cycle, and the test requires at least three readouts in the buffer's slot. The flipped word must be read by its user before it is rewritten, which the design description states for the FIFOs and for the 9/7 queues (a push never overwrites a value not yet consumed). A flip that fails this fails a check and is made again on another word, up to four times. The test fails when its single or its double flip was never made and read, and its bounds on CE, UE, flagged records and log entries count only the flips made. The double flip's record must be flagged WINDOW_UE and unclassified with class 15, and every other record must match the model bit for bit. The interface specification lets the scrubber read a flipped word before or after its user, so the counts are bounded, not exact. CE must be 1 or 2, because a scrub read and a user read before the write-back both count. UE must be the user reads seen at the port plus between ``T / ((DEPTH + 3) x SCRUB_INTERVAL)`` and ``T / ((DEPTH - 3) x SCRUB_INTERVAL) + 1`` scrub reads, ``T`` being the cycles from the flip until the word is rewritten (three saved credits can bring two scrub reads of one word closer by three intervals). Every log entry must name the memory and a flipped word's address with the UE bit of its flip, and without overflow the entries must add up to CE and UE. The specification does not say whether an uncorrectable word that the scrubber finds after its event stopped using it, and that is rewritten unread, flags a record, so a double flip that is rewritten unread may add one flagged record, and the test reports it as a failed check.. Decision latency is measured in every top-level test from window close to the descriptor's last write response, and a record published without a measured latency fails the test.
 
+Gate-level simulation
+---------------------
+
+The synthesized netlist of ``crs_top`` (676,408 cells of the kit, with the 16 macros on the project's own macro model) runs the top-level testbench in the event-driven simulator, four-state and from X, with the kit's cell models and no specify timing (``make gate-top TEST=...``, described in ``tools/``). The testbench is built with ``CRS_GATE`` from ``dv/gate/top_files.f``, which leaves out every test and bound module that reaches into the RTL hierarchy (the upset, staging and queue tests, the memory and TMR copy registries and the unit checkers) and keeps the port-level checker of ``crs_top`` and the reference model. Two tests of ``tb_top`` and the two tests of ``dv/gate/tb_top_gate.svh`` were run on it. In each run the port checker counted the memory model's bursts (modulo 256, the width of its counter), which shows that it was bound to the netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - What it checks
+     - Result
+   * - ``smoke``
+     - The line ``top_smoke`` of ``dv/tests.list``: one impact, its record bit for bit against the reference model, the counters and the interrupt
+     - pass, 3,111 checks, 19,989 cycles
+   * - ``back_to_back``
+     - The line ``top_back_to_back`` (seed 3): eight impacts 530 frames apart on a 64-tree ensemble
+     - pass, 37,250 checks, 125,813 cycles
+   * - ``reset_x``
+     - From time 0 with every register and macro word at X and ``rst_n`` low: one copy register of a TMR word is X before the first clock edge, and the AXI4-Lite ready and valid outputs, the AXI4 valid and ready outputs and ``irq`` are known and low before the first edge and in every cycle of reset, and known in every cycle after it through the init sweep and three register reads
+     - pass, 141 checks, 2,235 cycles
+   * - ``netlist_upset``
+     - The smoke test's traffic and a second impact after the first record. One bit of a ring macro word in the first event's pretrigger is flipped, then one register of one copy in each of seven TMR words (the active WINDOW word, the descriptor count, a trigger slot word, the schedule's busy flag, the feature unit's control, the tree engine's state and the descriptor producer index), three while the window is captured and four while the event is processed. A flip must leave the copy different from the other two in the cycle after it and all three equal four cycles later. Both records must match the model, CE must be 1 or 2 with one corrected log entry per count naming the ring macro and word, UE must be 0 and TMR_FIX must equal the flips made
+     - pass, 6,059 checks, 34,770 cycles, CE 1, TMR_FIX 7
+
+A flip of a copy forces the D pin of the copy's register cell to the complement of its Q for one clock edge. ``dv/gate/netlist_upsets.py`` finds the cells by the instance names of the kept ``crs_tmr_copy`` modules and fails when a word, copy or bit is missing from the netlist. The macro bit is flipped in the macro model's storage, as in the RTL tests. The upset test was also run once, outside the make target, with the WINDOW word's bit 5 and its parity bit flipped in two copies, so that the vote takes the wrong value. It failed as it must, with the second record's descriptor, payload and window differing from the model. Two earlier runs of a one-impact version, with only one data bit flipped in two copies of the WINDOW word or of the descriptor producer index, passed. The parity of each copy lets the one good copy win there, as the formal proof of the TMR word states, but the copies' values after those flips were not recorded.
+
+The simulator compiled the netlist with the testbench in 8 to 16 seconds and ran 150 to 440 cycles per second in 1.4 GB, on a machine shared with other jobs (``smoke`` took 105 seconds in all, ``back_to_back`` 592).
+
+Only these tests ran on a netlist of ``crs_top``. No test ran on a routed netlist of ``crs_top``, which was not laid out, and no run used timing (SDF) or a random start state.
+
 Formal proofs and coverage
 --------------------------
 
