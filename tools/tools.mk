@@ -122,7 +122,8 @@ gate-test:
 # A test of tb_top on the synthesized crs_top from X, with the kit's cell models and no specify
 # timing, in Poppy. TEST names the test as tb_top's +test does (smoke is the line top_smoke of
 # dv/tests.list), and CRS_GATE in dv/gate/top_files.f leaves out every test that reaches into the RTL
-# hierarchy. The netlist's TMR register cells for netlist_upset are looked up in the netlist first.
+# hierarchy. ARGS adds plusargs of the test. The netlist's TMR register cells for netlist_upset
+# are looked up in the netlist first.
 GATE_TOP_NETLIST := $(BUILD)/synth/crs_top/crs_top.v
 GATE_TOP_DIR := $(BUILD)/gate-sim/crs_top
 SEED ?= 1
@@ -134,7 +135,7 @@ gate-top:
 	python3 dv/gate/netlist_upsets.py $(GATE_TOP_NETLIST) $(GATE_TOP_DIR)/$(TEST)/tb_top_gate_flips.svh
 	/usr/bin/time -f 'gate-top: %e s wall, %M KB peak' $(POPPY) sim -f dv/gate/top_files.f -I$(GATE_TOP_DIR)/$(TEST) \
 		$(GATE_TOP_NETLIST) $(addprefix -v ,$(STDCELL_MODELS)) -nospecify --threads 2 --build-threads 2 \
-		--top tb_top --seed $(SEED) +seed=$(SEED) +test=$(TEST) +verilator+error+limit+100 2>&1 \
+		--top tb_top --seed $(SEED) +seed=$(SEED) +test=$(TEST) $(ARGS) +verilator+error+limit+100 2>&1 \
 		| gawk '{ print strftime("%H:%M:%S"), $$0; fflush() }' | tee $(GATE_TOP_DIR)/$(TEST)/sim.log
 	@grep -q " RESULT tb_top PASS checks=[1-9]" $(GATE_TOP_DIR)/$(TEST)/sim.log
 
