@@ -52,7 +52,7 @@ The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an A
 Gate-level simulation
 ---------------------
 
-The synthesized netlist of ``crs_top`` (676,408 cells of the kit, with the 16 macros on the project's own macro model) runs the top-level testbench in the event-driven simulator, four-state and from X, with the kit's cell models and no specify timing (``make gate-top TEST=...``, described in ``tools/``). The testbench is built with ``CRS_GATE`` from ``dv/gate/top_files.f``, which leaves out every test and bound module that reaches into the RTL hierarchy (the upset, staging and queue tests, the memory and TMR copy registries and the unit checkers) and keeps the port-level checker of ``crs_top`` and the reference model. Two tests of ``tb_top`` and the two tests of ``dv/gate/tb_top_gate.svh`` were run on it. In each run the port checker counted the memory model's bursts (modulo 256, the width of its counter), which shows that it was bound to the netlist.
+The synthesized netlist of ``crs_top`` (676,408 cells of the kit, with the 16 macros on the project's own macro model) runs the top-level testbench in the event-driven simulator, four-state and from X, with the kit's cell models and no specify timing (``make gate-top TEST=...``, described in ``tools/``). The testbench is built with ``CRS_GATE`` from ``dv/gate/top_files.f``, which leaves out every test and bound module that reaches into the RTL hierarchy (the upset, staging and queue tests, the memory and TMR copy registries and the unit checkers) and keeps the port-level checker of ``crs_top`` and the reference model. Three tests of ``tb_top`` and the two tests of ``dv/gate/tb_top_gate.svh`` were run on it. In each run the port checker counted the memory model's bursts (modulo 256, the width of its counter), which shows that it was bound to the netlist.
 
 .. list-table::
    :header-rows: 1
@@ -67,6 +67,9 @@ The synthesized netlist of ``crs_top`` (676,408 cells of the kit, with the 16 ma
    * - ``back_to_back``
      - The line ``top_back_to_back`` (seed 3): eight impacts 530 frames apart on a 64-tree ensemble
      - pass, 37,250 checks, 125,813 cycles
+   * - ``generated``
+     - The line ``top_generated`` (seed 2, ``ARGS=+events=6``): a generated stream of six events on a generated 64-tree bank, every record and the log2 ratios of the rebuilt windows against float64
+     - pass, 42,869 checks, 419,850 cycles, 8 records, log2 ratio within 0.0060
    * - ``reset_x``
      - From time 0 with every register and macro word at X and ``rst_n`` low: one copy register of a TMR word is X before the first clock edge, and the AXI4-Lite ready and valid outputs, the AXI4 valid and ready outputs and ``irq`` are known and low before the first edge and in every cycle of reset, and known in every cycle after it through the init sweep and three register reads
      - pass, 141 checks, 2,235 cycles
@@ -76,7 +79,7 @@ The synthesized netlist of ``crs_top`` (676,408 cells of the kit, with the 16 ma
 
 A flip of a copy forces the D pin of the copy's register cell to the complement of its Q for one clock edge. ``dv/gate/netlist_upsets.py`` finds the cells by the instance names of the kept ``crs_tmr_copy`` modules and fails when a word, copy or bit is missing from the netlist. The macro bit is flipped in the macro model's storage, as in the RTL tests. The upset test was also run once, outside the make target, with the WINDOW word's bit 5 and its parity bit flipped in two copies, so that the vote takes the wrong value. It failed as it must, with the second record's descriptor, payload and window differing from the model. Two earlier runs of a one-impact version, with only one data bit flipped in two copies of the WINDOW word or of the descriptor producer index, passed. The parity of each copy lets the one good copy win there, as the formal proof of the TMR word states, but the copies' values after those flips were not recorded.
 
-The simulator compiled the netlist with the testbench in 8 to 16 seconds and ran 150 to 440 cycles per second in 1.4 GB, on a machine shared with other jobs (``smoke`` took 105 seconds in all, ``back_to_back`` 592).
+The simulator compiled the netlist with the testbench in 8 to 16 seconds and ran 150 to 440 cycles per second, on a machine shared with other jobs (``smoke`` took 105 seconds in all, ``back_to_back`` 592 and ``generated`` 2,071). The peak memory was 1.5 GB.
 
 Only these tests ran on a netlist of ``crs_top``. No test ran on a routed netlist of ``crs_top``, which was not laid out, and no run used timing (SDF) or a random start state.
 
