@@ -20,7 +20,7 @@ Unit tests
    * - Tests
      - What they check
    * - ``edac_*``
-     - Both RAM backends, every single flip of data and check bits corrected and reported, double flips flagged, never corrected to a wrong value, same-cycle read and write, scrub sweep with planted flips and write-backs, a flop array's sweep and write-backs under a functional write to another word in every cycle and under a user read that finds an error in every cycle, with its dropped scrub reports counted, a functional write racing a pending write-back of a user read or the scrubber, init sweeps, reset in traffic
+     - Both RAM backends, every single flip of data and check bits corrected and reported, double flips flagged, never corrected to a wrong value, same-cycle read and write, scrub sweep with planted flips and write-backs, a flop array's sweep and write-backs under a functional write to another word in every cycle and under a user read that finds an error in every cycle, with its dropped scrub reports counted, a functional write racing a pending write-back of a user read or the scrubber, a flop array's user read and scrub corrections in the same cycle both written back and counted (``edac_fix_pair`` runs only these), init sweeps, reset in traffic
    * - ``regfile_*``, ``timebase_*``
      - Reset value and access of every register against the software header, AW and W in either order, simultaneous read and write, backpressure on all channels, SLVERR cases, RW1C, counter clear racing an increment, interrupts, every single flip, same-bit pair and two-bit flip of every TMR copy, COMMIT held and refused, bank use and BANK_CLEAR, error log order and overflow, reset in mid-transfer, time loads and TIME_LATE
    * - ``front_end_*``

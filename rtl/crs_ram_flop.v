@@ -15,7 +15,10 @@ module crs_ram_flop #(
     input      [ WIDTH-1:0] wr_data,
     input                   wb_en,
     input      [ADDR_W-1:0] wb_addr,
-    input      [ WIDTH-1:0] wb_data
+    input      [ WIDTH-1:0] wb_data,
+    input                   user_wb_en,
+    input      [ADDR_W-1:0] user_wb_addr,
+    input      [ WIDTH-1:0] user_wb_data
 );
 
   localparam WORDS = 1 << ADDR_W;
@@ -25,6 +28,7 @@ module crs_ram_flop #(
   // a write to the word of a write-back in the same cycle goes last and wins
   always @(posedge clk) begin
     if (wb_en) mem_array[wb_addr] <= wb_data;
+    if (user_wb_en) mem_array[user_wb_addr] <= user_wb_data;
     if (wr_en) mem_array[wr_addr] <= wr_data;
   end
 

@@ -107,6 +107,12 @@ module crs_ram_secded #(
   wire               scrub_ready;
   wire               read_report;
   wire               read_fix;
+  // verilator lint_off UNUSEDSIGNAL
+  // a flop array's write-back entry for user reads, tied off on the macro for the bound checker
+  wire               user_wb_write;
+  wire [ ADDR_W-1:0] user_wb_addr;
+  wire               user_wb_free;
+  // verilator lint_on UNUSEDSIGNAL
 
   wire               ram_rd_en;
   wire [ ADDR_W-1:0] ram_rd_addr;
@@ -178,6 +184,7 @@ module crs_ram_secded #(
   generate
     if (BACKEND == 0) begin : g_flop
       wire [ CODE_W-1:0] wb_code;
+      wire [ CODE_W-1:0] user_wb_code;
       wire [ CODE_W-1:0] scrub_code;
       wire [ DATA_W-1:0] scrub_dec_data;
       wire               scrub_dec_ce;
@@ -196,6 +203,10 @@ module crs_ram_secded #(
       reg  [ ADDR_W-1:0] sc2_addr_reg;
       reg  [ DATA_W-1:0] sc2_data_reg;
       wire               sc2_fix;
+      reg                user_wb_valid_reg;
+      reg  [ ADDR_W-1:0] user_wb_addr_reg;
+      reg  [ DATA_W-1:0] user_wb_data_reg;
+      wire               user_wb_cancel;
 
       // port selection, init and users never overlap, and write-backs have a port of their own
       assign ram_wr_en   = init_busy_reg | wr_valid;
@@ -209,6 +220,13 @@ module crs_ram_secded #(
       ) u_wb_enc (
           .data(wb_data),
           .code(wb_code)
+      );
+
+      crs_secded_enc #(
+          .DATA_W(DATA_W)
+      ) u_user_wb_enc (
+          .data(user_wb_data_reg),
+          .code(user_wb_code)
       );
 
       crs_ram_flop #(
@@ -228,7 +246,10 @@ module crs_ram_secded #(
           .wr_data(ram_wr_code),
           .wb_en(wb_write),
           .wb_addr(wb_addr),
-          .wb_data(wb_code)
+          .wb_data(wb_code),
+          .user_wb_en(user_wb_write),
+          .user_wb_addr(user_wb_addr_reg),
+          .user_wb_data(user_wb_code)
       );
 
       crs_secded_dec #(
@@ -270,12 +291,35 @@ module crs_ram_secded #(
         sc2_data_reg <= scrub_dec_data;
       end
 
-      // A scrub correction goes before a read correction of the same cycle, which is dropped and
-      // found again by the next read of its word.
-      assign fix_valid = read_fix | sc2_fix;
-      assign fix_scrub = sc2_fix;
-      assign fix_addr = sc2_fix ? sc2_addr_reg : s2_addr_reg;
-      assign fix_data = sc2_fix ? sc2_data_reg : s2_data_reg;
+      // scrub corrections go to the scrubber's entry
+      assign fix_valid = sc2_fix;
+      assign fix_scrub = 1'b1;
+      assign fix_addr = sc2_addr_reg;
+      assign fix_data = sc2_data_reg;
+
+      // User read corrections have an entry and a write-back port of their own, so that one that
+      // comes beside a scrub correction is kept. Each entry is written in the next cycle.
+      assign user_wb_cancel = wr_valid & (wr_addr == user_wb_addr_reg);
+      assign user_wb_write = user_wb_valid_reg & ~init_busy_reg & ~user_wb_cancel;
+      assign user_wb_addr = user_wb_addr_reg;
+      assign user_wb_free = ~user_wb_valid_reg | user_wb_write | user_wb_cancel;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          user_wb_valid_reg <= 1'b0;
+        end else if (init_busy_reg) begin
+          user_wb_valid_reg <= 1'b0;
+        end else begin
+          user_wb_valid_reg <= read_fix;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (read_fix) begin
+          user_wb_addr_reg <= s2_addr_reg;
+          user_wb_data_reg <= s2_data_reg;
+        end
+      end
 
       assign err_valid = read_report | sc2_valid_reg;
       assign err_ue = read_report ? s2_ue_reg : sc2_ue_reg;
@@ -316,6 +360,9 @@ module crs_ram_secded #(
       // hold the write-back register when its own arrives, and that one would be lost until the next
       // sweep. The registered terms keep the decoder out of the port's address path.
       assign scrub_ready = ~s1_valid_reg & ~read_fix;
+      assign user_wb_write = 1'b0;
+      assign user_wb_addr = {ADDR_W{1'b0}};
+      assign user_wb_free = 1'b1;
       assign fix_valid = read_fix;
       assign fix_scrub = ~s2_user_reg;
       assign fix_addr = s2_addr_reg;

@@ -28,9 +28,15 @@ module crs_ram_secded_checker #(
     input wb_write,
     input [ADDR_W-1:0] wb_addr,
     input fix_valid,
+    input [ADDR_W-1:0] fix_addr,
     input s2_ue_reg,
     input fix_scrub,
-    input wb_free
+    input wb_free,
+    input read_fix,
+    input [ADDR_W-1:0] s2_addr_reg,
+    input user_wb_write,
+    input [ADDR_W-1:0] user_wb_addr,
+    input user_wb_free
 );
 
   localparam FLOP_BITS_MAX = 4096;
@@ -127,6 +133,34 @@ module crs_ram_secded_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (BACKEND == 0 && !init_busy) |-> wb_free)
   else $error("memory %0d: flop array's write-back register held for a second cycle", MEM_ID);
 
+  // A flop array keeps every correction, the scrubber's in its entry and a user read's in a second
+  // one, and writes it back in the next cycle unless a functional write or an init sweep takes over
+  // the word.
+  a_flop_fix_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (BACKEND == 0 && !init_busy) |->
+      (!fix_valid || wb_free) && (!read_fix || user_wb_free))
+  else $error("memory %0d: correction found its write-back entry taken", MEM_ID);
+
+  a_flop_scrub_fix_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (BACKEND == 0 && !init_busy && fix_valid) |=>
+      init_busy || (wb_write && wb_addr == $past(fix_addr)) ||
+      (wr_valid && wr_addr == $past(fix_addr)))
+  else $error("memory %0d: scrub correction not written back", MEM_ID);
+
+  a_flop_user_fix_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (BACKEND == 0 && !init_busy && read_fix) |=>
+      init_busy || (user_wb_write && user_wb_addr == $past(s2_addr_reg)) ||
+      (wr_valid && wr_addr == $past(s2_addr_reg)))
+  else $error("memory %0d: user read correction not written back", MEM_ID);
+
+  a_user_writeback_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    user_wb_write |-> BACKEND == 0 && !init_busy && !(wr_valid && wr_addr == user_wb_addr))
+  else $error("memory %0d: user read write-back on a busy word", MEM_ID);
+
   a_fix_source :
   assert property (@(posedge clk) disable iff (!rst_n)
     fix_valid |-> (BACKEND == 1 ? fix_scrub == !$past(rd_valid, 2) : !fix_scrub || $past(
@@ -137,7 +171,7 @@ module crs_ram_secded_checker #(
   // a flop array's scrub correction may come beside an uncorrectable user read
   a_no_ue_writeback :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (fix_valid && (BACKEND == 1 || !fix_scrub)) |-> !s2_ue_reg)
+    ((fix_valid && (BACKEND == 1 || !fix_scrub)) || read_fix) |-> !s2_ue_reg)
   else $error("memory %0d: uncorrectable word queued for write-back", MEM_ID);
 
   a_wrap_pulse :
@@ -185,7 +219,13 @@ bind crs_ram_secded crs_ram_secded_checker #(
     .wb_write(wb_write),
     .wb_addr(wb_addr),
     .fix_valid(fix_valid),
+    .fix_addr(fix_addr),
     .s2_ue_reg(s2_ue_reg),
     .fix_scrub(fix_scrub),
-    .wb_free(u_scrub.wb_free)
+    .wb_free(u_scrub.wb_free),
+    .read_fix(read_fix),
+    .s2_addr_reg(s2_addr_reg),
+    .user_wb_write(user_wb_write),
+    .user_wb_addr(user_wb_addr),
+    .user_wb_free(user_wb_free)
 );

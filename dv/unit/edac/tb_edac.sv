@@ -222,6 +222,9 @@ module edac_mem_agent #(
   logic mon_wb_en;
   logic [ADDR_W-1:0] mon_wb_addr;
   logic [71:0] mon_wb_code;
+  logic mon_user_wb_en;
+  logic [ADDR_W-1:0] mon_user_wb_addr;
+  logic [71:0] mon_user_wb_code;
   logic mon_scrub_en;
   logic [ADDR_W-1:0] mon_scrub_addr;
 
@@ -236,6 +239,9 @@ module edac_mem_agent #(
         mon_wb_en   = u_dut.g_flop.u_ram.wb_en;
         mon_wb_addr = u_dut.g_flop.u_ram.wb_addr;
         mon_wb_code = 72'(u_dut.g_flop.u_ram.wb_data);
+        mon_user_wb_en   = u_dut.g_flop.u_ram.user_wb_en;
+        mon_user_wb_addr = u_dut.g_flop.u_ram.user_wb_addr;
+        mon_user_wb_code = 72'(u_dut.g_flop.u_ram.user_wb_data);
         mon_scrub_en = u_dut.g_flop.u_ram.scrub_rd_en;
         mon_scrub_addr = u_dut.g_flop.u_ram.scrub_rd_addr;
       endfunction
@@ -258,6 +264,9 @@ module edac_mem_agent #(
         mon_wb_en   = 0;
         mon_wb_addr = '0;
         mon_wb_code = '0;
+        mon_user_wb_en   = 0;
+        mon_user_wb_addr = '0;
+        mon_user_wb_code = '0;
         mon_scrub_en = mon_rd_en && !rd_valid;
         mon_scrub_addr = mon_rd_addr;
       endfunction
@@ -274,6 +283,9 @@ module edac_mem_agent #(
 
   int checks = 0;
   int errors = 0;
+  bit fix_pair_only;
+
+  initial fix_pair_only = $test$plusargs("fix_pair");
 
   // model of the stored words
   word_t exp_data[DEPTH];
@@ -307,9 +319,11 @@ module edac_mem_agent #(
   int m_init_left;
   int m_init_addr;
 
-  // write-back register, one corrected word
+  // write-back register of the scrubber, and on a flop array a second one for user reads
   bit m_wb_valid;
   int m_wb_addr;
+  bit m_user_wb_valid;
+  int m_user_wb_addr;
 
   // observations for the directed tests
   int rsp_count = 0;
@@ -324,7 +338,7 @@ module edac_mem_agent #(
   int port_ops = 0;
   int dropped = 0;
   int lost_scrub = 0;
-  int replaced = 0;
+  int fix_pairs = 0;
   int found_ce = 0;
   int found_ue = 0;
   int counted_ce = 0;
@@ -378,6 +392,7 @@ module edac_mem_agent #(
     m_init_left = DEPTH;
     m_init_addr = 0;
     m_wb_valid = 0;
+    m_user_wb_valid = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -398,6 +413,9 @@ module edac_mem_agent #(
       longint sent_issue;
       bit wb_write_now;
       bit wb_free_now;
+      bit user_wb_write_now;
+      int read_fix_addr_now;
+      bit user_writeback_seen;
       bit read_fix_now;
       bit scrub_fix_now;
       bit fix_now;
@@ -441,9 +459,12 @@ module edac_mem_agent #(
         wb_write_now = m_wb_valid && m_init_left == 0 && !(wr_valid && int'(wr_addr) == m_wb_addr);
       else wb_write_now = m_wb_valid && m_init_left == 0 && !wr_valid && !rd_valid;
       wb_free_now = !m_wb_valid || wb_write_now || (wr_valid && int'(wr_addr) == m_wb_addr);
+      user_wb_write_now = (BACKEND == 0) && m_user_wb_valid && m_init_left == 0 &&
+          !(wr_valid && int'(wr_addr) == m_user_wb_addr);
 
       // A read report goes first. A flop array's scrub report of the same cycle is dropped from
-      // the log and given on err_drop, and its correction goes before the read's.
+      // the log and given on err_drop. There each correction has a register of its own, and on
+      // the macro only user reads correct through the read stages.
       read_report = p_valid[1] && (p_ce[1] || p_ue[1]);
       read_fix_now = p_valid[1] && p_ce[1] && last_write[p_addr[1]] < p_issue[1] &&
           !(wr_valid && int'(wr_addr) == p_addr[1]);
@@ -451,10 +472,11 @@ module edac_mem_agent #(
           !(wr_valid && int'(wr_addr) == q_addr[1]);
       scrub_sent = (BACKEND == 0) && q_valid[1] && !read_report;
       scrub_drop = (BACKEND == 0) && q_valid[1] && read_report;
-      fix_now = read_fix_now || scrub_fix_now;
-      fix_scrub_now = (BACKEND == 0) ? scrub_fix_now : !p_user[1];
-      fix_addr_now = scrub_fix_now ? q_addr[1] : p_addr[1];
-      if (m_init_left == 0 && read_fix_now && scrub_fix_now) replaced++;
+      fix_now = (BACKEND == 0) ? scrub_fix_now : read_fix_now;
+      fix_scrub_now = (BACKEND == 0) ? 1'b1 : !p_user[1];
+      fix_addr_now = (BACKEND == 0) ? q_addr[1] : p_addr[1];
+      read_fix_addr_now = p_addr[1];
+      if (m_init_left == 0 && read_fix_now && scrub_fix_now) fix_pairs++;
       sent_addr = read_report ? p_addr[1] : q_addr[1];
       sent_ce = q_ce[1];
       sent_issue = q_issue[1];
@@ -516,7 +538,7 @@ module edac_mem_agent #(
 
       // port use in this cycle, a write on the macro's port that is neither init nor a user's is
       // its write-back
-      if (mon_rd_en || mon_wr_en || mon_wb_en) port_ops++;
+      if (mon_rd_en || mon_wr_en || mon_wb_en || mon_user_wb_en) port_ops++;
       if (BACKEND == 1 && mon_wr_en && !wr_valid && m_init_left == 0) begin
         mon_wb_en   = 1;
         mon_wb_addr = mon_wr_addr;
@@ -529,6 +551,12 @@ module edac_mem_agent #(
       if (writeback_seen != wb_write_now || (wb_write_now && int'(mon_wb_addr) != m_wb_addr))
         fail($sformatf("write-back %0d to %0d, expected %0d to %0d", writeback_seen, mon_wb_addr,
                        wb_write_now, m_wb_addr));
+      user_writeback_seen = mon_user_wb_en;
+      checks++;
+      if (user_writeback_seen != user_wb_write_now ||
+          (user_wb_write_now && int'(mon_user_wb_addr) != m_user_wb_addr))
+        fail($sformatf("user read write-back %0d to %0d, expected %0d to %0d", user_writeback_seen,
+                       mon_user_wb_addr, user_wb_write_now, m_user_wb_addr));
       if (mon_wr_en && !wr_valid && m_init_left == 0) fail("storage write without a request");
       if (rd_valid && !(mon_rd_en && mon_rd_addr == rd_addr))
         fail($sformatf("read of %0d does not reach the storage", rd_addr));
@@ -625,6 +653,29 @@ module edac_mem_agent #(
         st_data[addr]  = wr_word;
         st_check[addr] = wr_check;
       end
+      if (mon_user_wb_en) begin
+        int addr;
+        addr = int'(mon_user_wb_addr);
+        wr_word = mon_user_wb_code[63:0] & width_mask(DATA_W);
+        wr_check = int'(mon_user_wb_code >> DATA_W);
+        checks++;
+        if (!candidate[addr] || wr_word != exp_data[addr] || wr_check != encode(exp_data[addr]))
+          fail($sformatf(
+               "user read write-back of %h:%h to %0d, candidate %0d, expected %h:%h",
+               wr_check,
+               wr_word,
+               addr,
+               candidate[addr],
+               encode(
+                   exp_data[addr]
+               ),
+               exp_data[addr]
+               ));
+        writebacks++;
+        word_writebacks[addr]++;
+        st_data[addr]  = wr_word;
+        st_check[addr] = wr_check;
+      end
       if (mon_wr_en) begin
         int addr;
         addr = int'(mon_wr_addr);
@@ -671,6 +722,12 @@ module edac_mem_agent #(
         m_wb_addr  = fix_addr_now;
       end else if (wb_free_now) begin
         m_wb_valid = 0;
+      end
+      if (m_init_left > 0 || BACKEND != 0) begin
+        m_user_wb_valid = 0;
+      end else begin
+        m_user_wb_valid = read_fix_now;
+        m_user_wb_addr  = read_fix_addr_now;
       end
 
       // a corrected read may be written back unless a functional write reached the word since
@@ -1216,6 +1273,93 @@ module edac_mem_agent #(
     check_storage("after the scrub races");
   endtask
 
+  // Flop backend: a user read and a scrub read find a correctable word in the same cycle, of two
+  // words and in every fourth round of one word. Both corrections must be written back in the next
+  // cycle and both words counted, the scrub report as a dropped one.
+  task automatic fix_pair_writeback(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int scrubbed;
+      int user;
+      word_t scrub_data = random_word();
+      word_t user_data = random_word();
+      int pairs_before;
+      int scrub_wb_before;
+      int user_wb_before;
+      int ce_before;
+      int drops_before;
+      int responses;
+
+      // spend owed credits, so that the read follows the tick by one cycle
+      scrub_en = 1;
+      for (int n = 0; n < 8 && m_credit > 0; n++) step();
+      repeat (4) step();
+      scrubbed = m_scrub_addr;
+      user = (round % 4 == 3) ? scrubbed : (scrubbed + 1 + $urandom_range(DEPTH - 2)) % DEPTH;
+      issue_write(scrubbed, scrub_data);
+      step();
+      if (user != scrubbed) begin
+        issue_write(user, user_data);
+        step();
+      end else begin
+        user_data = scrub_data;
+      end
+      step();
+      plant(scrubbed, $urandom_range(CODE_W - 1));
+      if (user != scrubbed) plant(user, $urandom_range(CODE_W - 1));
+      pairs_before = fix_pairs;
+      scrub_wb_before = word_writebacks[scrubbed];
+      user_wb_before = word_writebacks[user];
+      ce_before = counted_ce;
+      drops_before = drops;
+
+      scrub_tick = 1;
+      step();
+      responses = rsp_count;
+      issue_read(user);
+      step();
+      wait_response(responses);
+      repeat (4) step();
+      scrub_en = 0;
+
+      expect_equal($sformatf("fix pair %0d: corrections in one cycle", round),
+                   fix_pairs - pairs_before, 1);
+      expect_equal($sformatf("fix pair %0d: user read data", round), last_rsp_data, user_data);
+      expect_equal($sformatf("fix pair %0d: user read ce", round), last_rsp_ce, 1);
+      expect_equal($sformatf("fix pair %0d: scrubbed word", round), g_access.peek(scrubbed),
+                   codeword(scrub_data, encode(scrub_data)));
+      expect_equal($sformatf("fix pair %0d: user word", round), g_access.peek(user),
+                   codeword(user_data, encode(user_data)));
+      if (user == scrubbed) begin
+        expect_equal($sformatf("fix pair %0d: write-backs of the one word", round),
+                     word_writebacks[user] - user_wb_before, 2);
+      end else begin
+        expect_equal($sformatf("fix pair %0d: scrubbed word write-backs", round),
+                     word_writebacks[scrubbed] - scrub_wb_before, 1);
+        expect_equal($sformatf("fix pair %0d: user word write-backs", round),
+                     word_writebacks[user] - user_wb_before, 1);
+      end
+      expect_equal($sformatf("fix pair %0d: corrected words counted", round),
+                   counted_ce - ce_before, 2);
+      expect_equal($sformatf("fix pair %0d: scrub report dropped", round), drops - drops_before,
+                   1);
+
+      // both words read back clean
+      responses = rsp_count;
+      issue_read(scrubbed);
+      step();
+      wait_response(responses);
+      expect_equal($sformatf("fix pair %0d: scrubbed word read back", round),
+                   {last_rsp_ce, last_rsp_ue, last_rsp_data}, {2'b00, scrub_data});
+      responses = rsp_count;
+      issue_read(user);
+      step();
+      wait_response(responses);
+      expect_equal($sformatf("fix pair %0d: user word read back", round),
+                   {last_rsp_ce, last_rsp_ue, last_rsp_data}, {2'b00, user_data});
+    end
+    check_storage("after the fix pairs");
+  endtask
+
   // random traffic under upsets, scrubbing, init reruns and resets
   // Flop backend: a user read that finds an error in every cycle, of an uncorrectable word in the
   // first round and in turn of it and of a correctable word in the second, which is flipped again
@@ -1405,9 +1549,14 @@ module edac_mem_agent #(
       if (round < 3)
         restart(round == 1, (round == 0) ? 3 : 1 + $urandom_range(2),
                 (round == 0) ? "reset" : (round == 1) ? "init rerun" : "reset in traffic");
-      if (round == 0) directed();
+      if (round == 0) begin
+        if (!fix_pair_only) directed();
+        if (BACKEND == 0) fix_pair_writeback(fix_pair_only ? 64 : 8);
+      end
+      if (fix_pair_only) break;
     end
     check_storage("end");
+    $display("memory %0d: %0d user read and scrub corrections in one cycle", MEM_ID, fix_pairs);
     expect_equal("scrub corrections lost", lost_scrub, 0);
     if (BACKEND == 0) expect_equal("user read corrections dropped", dropped, 0);
     expect_equal("corrected words counted", counted_ce, found_ce);
