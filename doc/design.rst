@@ -57,7 +57,9 @@ Units
    * - ``crs_sync2``
      - Two-flop synchronizer
    * - ``crs_front_end``
-     - Frame tracking, high-pass, gain, clip, mean square, ADC watchdog
+     - Frame tracking, high-pass, gain, clip, ADC watchdog, state arrays and error port
+   * - ``crs_front_end_mean_square``
+     - Mean-square update with its MS_MIN floor and the freeze mask, as the write of the mean-square array
    * - ``crs_trigger``
      - Hit test, candidate, coincidence, hold-off, slots, threshold snapshot
    * - ``crs_trigger_holdoff``

@@ -46,8 +46,6 @@ module crs_front_end (
   localparam Y_W = ACC_W - 8;
   localparam GAIN_W = 12;
   localparam PRODUCT_W = Y_W + GAIN_W + 1;
-  localparam SQUARE_W = 2 * SAMPLE_W - 1;
-  localparam DIFF_W = MS_W + 2;
   localparam FILTER_W = SAMPLE_W + ACC_W;
   localparam MS_WORD_W = MS_W + 1;
   localparam WORD_W = 4 + SAMPLE_W;
@@ -580,80 +578,20 @@ module crs_front_end (
   assign cnt_frame_error = out_error_reg;
 
   // mean square, after the trigger has seen every earlier word
-  wire signed [SAMPLE_W-1:0] z_out = out_sample_reg;
-
-  reg m1_valid_reg;
-  reg [3:0] m1_channel_reg;
-  reg [SQUARE_W-1:0] m1_square_reg;
-  reg [MS_W-1:0] m1_ms_reg;
-  reg [3:0] m1_ms_shift_reg;
-  reg [MS_W-1:0] m1_ms_min_reg;
-  reg m2_valid_reg;
-  reg [3:0] m2_channel_reg;
-  reg [DIFF_W-1:0] m2_diff_reg;
-  reg [MS_W-1:0] m2_ms_reg;
-  reg [3:0] m2_ms_shift_reg;
-  reg [MS_W-1:0] m2_ms_min_reg;
-  reg m3_valid_reg;
-  reg [3:0] m3_channel_reg;
-  reg [MS_W-1:0] m3_update_reg;
-  reg [MS_W-1:0] m3_ms_reg;
-  reg [MS_W-1:0] m3_ms_min_reg;
-  reg m4_valid_reg;
-  reg [3:0] m4_channel_reg;
-  reg [MS_W-1:0] m4_update_reg;
-  reg [MS_W-1:0] m4_ms_reg;
-
-  wire [SQUARE_W-1:0] square = z_out * z_out;
-  wire signed [DIFF_W-1:0] diff = $signed(
-      {3'b000, m1_square_reg, 4'd0}
-  ) - $signed(
-      {2'b00, m1_ms_reg}
+  crs_front_end_mean_square u_mean_square (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(out_valid_reg),
+      .s_channel(out_channel_reg),
+      .s_sample(out_sample_reg),
+      .s_ms(out_ms_reg),
+      .s_ms_shift(out_ms_shift_reg),
+      .s_ms_min(out_ms_min_reg),
+      .freeze_mask(freeze_mask),
+      .wr_valid(ms_wr_valid),
+      .wr_addr(ms_wr_addr),
+      .wr_data(ms_wr_data)
   );
-  // verilator lint_off UNUSEDSIGNAL
-  // the updated mean square lies between the old value and the new square, so 32 bits hold the sum
-  wire signed [DIFF_W-1:0] diff_step = $signed(m2_diff_reg) >>> m2_ms_shift_reg;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [MS_W-1:0] update_sum = m2_ms_reg + diff_step[MS_W-1:0];
-  wire [MS_W-1:0] clamped = (m3_update_reg < m3_ms_min_reg) ? m3_ms_min_reg : m3_update_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m1_valid_reg <= 1'b0;
-      m2_valid_reg <= 1'b0;
-      m3_valid_reg <= 1'b0;
-      m4_valid_reg <= 1'b0;
-    end else begin
-      m1_valid_reg <= out_valid_reg;
-      m2_valid_reg <= m1_valid_reg;
-      m3_valid_reg <= m2_valid_reg;
-      m4_valid_reg <= m3_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    m1_channel_reg  <= out_channel_reg;
-    m1_square_reg   <= square;
-    m1_ms_reg       <= out_ms_reg;
-    m1_ms_shift_reg <= out_ms_shift_reg;
-    m1_ms_min_reg   <= out_ms_min_reg;
-    m2_channel_reg  <= m1_channel_reg;
-    m2_diff_reg     <= diff;
-    m2_ms_reg       <= m1_ms_reg;
-    m2_ms_shift_reg <= m1_ms_shift_reg;
-    m2_ms_min_reg   <= m1_ms_min_reg;
-    m3_channel_reg  <= m2_channel_reg;
-    m3_update_reg   <= update_sum;
-    m3_ms_reg       <= m2_ms_reg;
-    m3_ms_min_reg   <= m2_ms_min_reg;
-    m4_channel_reg  <= m3_channel_reg;
-    m4_update_reg   <= clamped;
-    m4_ms_reg       <= m3_ms_reg;
-  end
-
-  assign ms_wr_valid = m4_valid_reg;
-  assign ms_wr_addr  = m4_channel_reg;
-  assign ms_wr_data  = {1'b1, freeze_mask[m4_channel_reg] ? m4_ms_reg : m4_update_reg};
 
   // error reports, two memories into one port through a two-entry queue
   reg     [1:0] queue_valid_reg;
