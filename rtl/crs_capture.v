@@ -45,7 +45,8 @@ module crs_capture (
     output [             15:0] err_addr,
     output [              2:0] err_ce_count,
     output [              2:0] err_ue_count,
-    output                     err_lost
+    output                     err_lost,
+    output                     tmr_fix
 );
 
   localparam CHANNELS = `CRS_CHANNELS;
@@ -309,6 +310,8 @@ module crs_capture (
   wire read_check_ce;
   wire read_check_ue;
   wire [5:0] read_check_addr;
+  wire guard_ue;
+  wire guard_addr;
 
   crs_capture_readout #(
       .MACROS(MACROS),
@@ -355,7 +358,10 @@ module crs_capture (
       .rd_active(rd_active),
       .read_check_ce(read_check_ce),
       .read_check_ue(read_check_ue),
-      .read_check_addr(read_check_addr)
+      .read_check_addr(read_check_addr),
+      .guard_ue(guard_ue),
+      .guard_addr(guard_addr),
+      .tmr_fix(tmr_fix)
   );
 
   generate
@@ -480,6 +486,8 @@ module crs_capture (
       .read_ce(read_check_ce),
       .read_ue(read_check_ue),
       .read_addr(read_check_addr),
+      .guard_ue(guard_ue),
+      .guard_addr(guard_addr),
       .ring_scrub_en(ring_scrub_en),
       .ring_scrub_tick(ring_scrub_tick),
       .err_valid(err_valid),

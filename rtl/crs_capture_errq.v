@@ -17,6 +17,8 @@ module crs_capture_errq #(
     input                      read_ce,
     input                      read_ue,
     input  [              5:0] read_addr,
+    input                      guard_ue,
+    input                      guard_addr,
     output [       MACROS-1:0] ring_scrub_en,
     output [       MACROS-1:0] ring_scrub_tick,
     output                     err_valid,
@@ -119,6 +121,8 @@ module crs_capture_errq #(
   reg                    read_hold_valid_reg;
   reg                    read_hold_ue_reg;
   reg [             5:0] read_hold_addr_reg;
+  reg                    guard_hold_valid_reg;
+  reg                    guard_hold_addr_reg;
   reg                    stage_lost_reg;
   reg [STAGE_ADDR_W-1:0] write_first_addr;
   reg                    write_several;
@@ -130,8 +134,10 @@ module crs_capture_errq #(
 
   wire send_write = write_hold_valid_reg & ~|hold_any;
   wire send_read = read_hold_valid_reg & ~|hold_any & ~write_hold_valid_reg;
+  wire send_guard = guard_hold_valid_reg & ~|hold_any & ~write_hold_valid_reg & ~read_hold_valid_reg;
   wire write_accept = ~write_hold_valid_reg | send_write;
   wire read_accept = ~read_hold_valid_reg | send_read;
+  wire guard_accept = ~guard_hold_valid_reg | send_guard;
 
   always @(*) begin : write_pick
     integer macro;
@@ -153,13 +159,17 @@ module crs_capture_errq #(
     if (!rst_n) begin
       write_hold_valid_reg <= 1'b0;
       read_hold_valid_reg  <= 1'b0;
+      guard_hold_valid_reg <= 1'b0;
       stage_lost_reg       <= 1'b0;
     end else begin
       if (write_any && write_accept) write_hold_valid_reg <= 1'b1;
       else if (send_write) write_hold_valid_reg <= 1'b0;
       if (read_found && read_accept) read_hold_valid_reg <= 1'b1;
       else if (send_read) read_hold_valid_reg <= 1'b0;
-      stage_lost_reg <= write_several | (write_any & ~write_accept) | (read_found & ~read_accept);
+      if (guard_ue && guard_accept) guard_hold_valid_reg <= 1'b1;
+      else if (send_guard) guard_hold_valid_reg <= 1'b0;
+      stage_lost_reg <= write_several | (write_any & ~write_accept) | (read_found & ~read_accept) |
+          (guard_ue & ~guard_accept);
     end
   end
 
@@ -172,13 +182,16 @@ module crs_capture_errq #(
       read_hold_addr_reg <= read_addr;
       read_hold_ue_reg   <= read_ue;
     end
+    if (guard_ue && guard_accept) begin
+      guard_hold_addr_reg <= guard_addr;
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid_reg <= 1'b0;
     end else begin
-      err_valid_reg <= |send | send_write | send_read;
+      err_valid_reg <= |send | send_write | send_read | send_guard;
     end
   end
 
@@ -191,10 +204,14 @@ module crs_capture_errq #(
       err_ue_reg   <= write_hold_ue_reg;
       err_addr_reg <= write_hold_addr_reg;
       err_mem_reg  <= `CRS_MEM_STG_RING_WRITE;
-    end else begin
+    end else if (send_read) begin
       err_ue_reg   <= read_hold_ue_reg;
       err_addr_reg <= {{(STAGE_ADDR_W - 6) {1'b0}}, read_hold_addr_reg};
       err_mem_reg  <= `CRS_MEM_STG_READOUT;
+    end else begin
+      err_ue_reg   <= 1'b1;
+      err_addr_reg <= {{(STAGE_ADDR_W - 1) {1'b0}}, guard_hold_addr_reg};
+      err_mem_reg  <= `CRS_MEM_READOUT_GUARD;
     end
   end
 
@@ -205,12 +222,12 @@ module crs_capture_errq #(
 
   // every word is counted, also when its report finds the queue full
   crs_err_count #(
-      .SOURCES(2 * MACROS + 1)
+      .SOURCES(2 * MACROS + 2)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({read_found, write_found, ring_err_valid}),
-      .found_ue({read_ue, write_ue, ring_err_ue}),
+      .found_valid({guard_ue, read_found, write_found, ring_err_valid}),
+      .found_ue({guard_ue, read_ue, write_ue, ring_err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );

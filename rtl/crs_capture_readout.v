@@ -62,7 +62,12 @@ module crs_capture_readout #(
     // check of the sample that left
     output       read_check_ce,
     output       read_check_ue,
-    output [5:0] read_check_addr
+    output [5:0] read_check_addr,
+
+    // readout ended by its guard, and TMR corrections
+    output guard_ue,
+    output guard_addr,
+    output tmr_fix
 );
 
   localparam CHANNELS = `CRS_CHANNELS;
@@ -78,6 +83,9 @@ module crs_capture_readout #(
   localparam LENGTH_W = 12;
   localparam [SEQ_W-1:0] AGE_CURRENT_MAX = `CRS_AGE_LIMIT - 1;
   localparam [LENGTH_W:0] AGE_QUEUED_BUDGET = `CRS_AGE_LIMIT - `CRS_DRAIN_MAX;
+  localparam GUARD_SHIFT = 5;
+  localparam GUARD_W = LENGTH_W + GUARD_SHIFT;
+  localparam TRACK_W = 1 + 2 * FRAME_W + 4 + LENGTH_W + 4 * SEQ_W + 2 * CHANNELS;
 
   // sequence numbers wrap, so order is taken from the sign of the difference
   function seq_before;
@@ -125,14 +133,13 @@ module crs_capture_readout #(
 
   // write position, every frame before it is in the ring
   reg [SEQ_W-1:0] written_seq_reg;
+  wire [SEQ_W-1:0] written_next = start_capture ? fe_seq : write_idle ? closed_seq : written_seq_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       written_seq_reg <= {SEQ_W{1'b0}};
-    end else if (start_capture) begin
-      written_seq_reg <= fe_seq;
-    end else if (write_idle) begin
-      written_seq_reg <= closed_seq;
+    end else begin
+      written_seq_reg <= written_next;
     end
   end
 
@@ -144,7 +151,8 @@ module crs_capture_readout #(
   reg [SEQ_W-1:0] pad_seq_reg[0:1];
 
   // readout position
-  reg active_reg;
+  wire run;
+  wire first_due;
   reg slot_reg;
   reg [FRAME_W-1:0] frame_reg;
   reg [FRAME_W-1:0] last_frame_reg;
@@ -162,18 +170,18 @@ module crs_capture_readout #(
   reg [MACROS-1:0] lane_s2_reg;
   reg pause_ok_reg;
 
-  reg out_valid_reg;
+  wire out_valid;
+  wire out_first;
+  wire out_last;
   reg [3:0] out_channel_reg;
   reg [SAMPLE_W-1:0] out_sample_reg;
   reg [FRAME_W-1:0] out_frame_reg;
-  reg out_first_reg;
-  reg out_last_reg;
   reg out_slot_reg;
   reg out_ue_reg;
 
   wire head = queue_first_reg;
   wire ready_down = sched_idle & feat_ready & rice_idle & ~dwt_init_busy & ~rice_init_busy;
-  wire                       start_now = ~active_reg & ~out_valid_reg & (queue_count_reg != 2'd0) & ready_down & seq_before(
+  wire                       start_now = ~run & ~out_valid & (queue_count_reg != 2'd0) & ready_down & seq_before(
       slot_ws_reg[head], written_seq_reg
   );
 
@@ -222,10 +230,14 @@ module crs_capture_readout #(
   wire last_frame = (frame_reg == last_frame_reg);
   wire last_sample = last_frame & (chan_reg == 4'd15);
   wire pause = pay_hwm & pause_ok_reg;
-  wire emit = active_reg & buf_valid_reg[chan_reg] & ~pause;
+  wire emit = run & buf_valid_reg[chan_reg] & ~pause;
   wire word_done = ~beyond & ~at_pad & (fseq_reg[1:0] == 2'd3) & ~last_frame;
   wire [CHANNELS-1:0] chan_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << chan_reg;
-  wire finish = emit & last_sample;
+  wire guard_expired;
+  wire track_error;
+  wire abort = run & (guard_expired | track_error);
+  wire send = emit | abort;
+  wire finish = (emit & last_sample) | abort;
   wire step = emit & (chan_reg == 4'd15);
   wire push = trig_valid;
   wire pop = finish | ev_drop;
@@ -248,7 +260,7 @@ module crs_capture_readout #(
     for (k = 0; k < MACROS; k = k + 1) begin : g_port
       wire [1:0] behind = behind_mask[2*k+:2];
       wire [1:0] ready = {behind[1] ? group_ready_next : group_ready_now, behind[0] ? group_ready_next : group_ready_now} | {2{pad_ready}};
-      wire [1:0] want = req_reg[2*k+:2] & ready & {2{active_reg}};
+      wire [1:0] want = req_reg[2*k+:2] & ready & {2{run}};
       wire read_pick = ~want[0];
       wire read_go = ~ring_wr_valid[k] & (want != 2'b00);
       wire [GROUP_W-1:0] read_group = (read_pick ? behind[1] : behind[0]) ? fseq_next_reg[GROUP_W+1:2] : fseq_reg[GROUP_W+1:2];
@@ -357,7 +369,6 @@ module crs_capture_readout #(
   // ahead of the ring read or the buffer check. Each comparison is registered a cycle ahead for
   // every value that its operands can take next, and the one that holds is picked after the
   // register, so the start, step and pad load that pick it stay off the subtractions.
-  wire [SEQ_W-1:0] written_next = start_capture ? fe_seq : write_idle ? closed_seq : written_seq_reg;
   wire [SEQ_W-1:0] start_seq = slot_ws_reg[head];
   wire [SEQ_W-1:0] start_pad_seq = pad_seq_reg[head];
   wire slot_next = ev_start ? head : slot_reg;
@@ -429,10 +440,51 @@ module crs_capture_readout #(
   wire queued_young = (queue_count_reg != 2'd2) ||
                       (queued_high_zero && queued_low[LENGTH_W:0] < queued_budget);
 
-  // readout
+  // readout position, next values
+  reg [FRAME_W-1:0] frame_next;
+  reg [FRAME_W-1:0] last_frame_next;
+  reg [LENGTH_W-1:0] remain_next;
+  reg [3:0] chan_next;
+  reg [SEQ_W-1:0] fseq_next;
+  reg [SEQ_W-1:0] fseq_next_next;
+  reg [SEQ_W-1:0] fseq_after_next;
+  reg [CHANNELS-1:0] buf_valid_next;
+  reg [CHANNELS-1:0] req_next;
+
+  always @(*) begin
+    frame_next = frame_reg;
+    last_frame_next = last_frame_reg;
+    remain_next = remain_reg;
+    chan_next = chan_reg;
+    fseq_next = fseq_reg;
+    fseq_next_next = fseq_next_reg;
+    fseq_after_next = fseq_after_reg;
+    buf_valid_next = (buf_valid_reg & ~((emit & word_done) ? chan_bit : {CHANNELS{1'b0}})) | buf_fill;
+    req_next = (req_reg & ~read_grant) | ((emit & word_done) ? chan_bit : {CHANNELS{1'b0}});
+    if (ev_start) begin
+      frame_next = {FRAME_W{1'b0}};
+      last_frame_next = slot_w_reg[head][FRAME_W-1:0] - 1'b1;
+      remain_next = slot_w_reg[head];
+      chan_next = 4'd0;
+      fseq_next = slot_ws_reg[head];
+      fseq_next_next = slot_ws_next_reg[head];
+      fseq_after_next = slot_ws_next_reg[head] + 1'b1;
+      buf_valid_next = {CHANNELS{1'b0}};
+      req_next = {CHANNELS{1'b1}};
+    end else if (emit) begin
+      chan_next = chan_reg + 4'd1;
+      if (step) begin
+        frame_next = frame_reg + 1'b1;
+        remain_next = remain_reg - 1'b1;
+        fseq_next = fseq_next_reg;
+        fseq_next_next = fseq_after_reg;
+        fseq_after_next = fseq_after_reg + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg    <= 1'b0;
       slot_reg      <= 1'b0;
       frame_reg     <= {FRAME_W{1'b0}};
       chan_reg      <= 4'd0;
@@ -440,42 +492,128 @@ module crs_capture_readout #(
       req_reg       <= {CHANNELS{1'b0}};
       pause_ok_reg  <= 1'b0;
     end else begin
-      if (ev_start) begin
-        active_reg    <= 1'b1;
-        slot_reg      <= head;
-        frame_reg     <= {FRAME_W{1'b0}};
-        chan_reg      <= 4'd0;
-        buf_valid_reg <= {CHANNELS{1'b0}};
-        req_reg       <= {CHANNELS{1'b1}};
-      end else begin
-        buf_valid_reg <= (buf_valid_reg & ~((emit & word_done) ? chan_bit : {CHANNELS{1'b0}})) | buf_fill;
-        req_reg <= (req_reg & ~read_grant) | ((emit & word_done) ? chan_bit : {CHANNELS{1'b0}});
-        if (emit) begin
-          chan_reg <= chan_reg + 4'd1;
-          if (chan_reg == 4'd15) frame_reg <= frame_reg + 1'b1;
-          if (last_sample) active_reg <= 1'b0;
-        end
-      end
+      slot_reg      <= slot_next;
+      frame_reg     <= frame_next;
+      chan_reg      <= chan_next;
+      buf_valid_reg <= buf_valid_next;
+      req_reg       <= req_next;
 
       // the pause may hold the readout only while every queued frame stays young enough
-      pause_ok_reg <= current_young && queued_young;
+      pause_ok_reg  <= current_young && queued_young;
     end
   end
 
   always @(posedge clk) begin
-    if (ev_start) begin
-      last_frame_reg <= slot_w_reg[head][FRAME_W-1:0] - 1'b1;
-      remain_reg     <= slot_w_reg[head];
-      fseq_reg       <= slot_ws_reg[head];
-      fseq_next_reg  <= slot_ws_next_reg[head];
-      fseq_after_reg <= slot_ws_next_reg[head] + 1'b1;
-    end else if (step) begin
-      remain_reg     <= remain_reg - 1'b1;
-      fseq_reg       <= fseq_next_reg;
-      fseq_next_reg  <= fseq_after_reg;
-      fseq_after_reg <= fseq_after_reg + 1'b1;
+    last_frame_reg <= last_frame_next;
+    remain_reg     <= remain_next;
+    fseq_reg       <= fseq_next;
+    fseq_next_reg  <= fseq_next_next;
+    fseq_after_reg <= fseq_after_next;
+  end
+
+  // A flip in the readout position can misplace or stop the readout for the rest of the event.
+  // One parity bit over the position is formed from its next value, and a position that fails
+  // it while a readout runs ends that readout flagged.
+  wire [TRACK_W-1:0] track_now = {
+    slot_reg,
+    frame_reg,
+    last_frame_reg,
+    chan_reg,
+    remain_reg,
+    fseq_reg,
+    fseq_next_reg,
+    fseq_after_reg,
+    buf_valid_reg,
+    req_reg,
+    written_seq_reg
+  };
+  wire [TRACK_W-1:0] track_next = rst_n ? {
+    slot_next,
+    frame_next,
+    last_frame_next,
+    chan_next,
+    remain_next,
+    fseq_next,
+    fseq_next_next,
+    fseq_after_next,
+    buf_valid_next,
+    req_next,
+    written_next
+  } : {
+    1'b0,
+    {FRAME_W{1'b0}},
+    last_frame_next,
+    4'd0,
+    remain_next,
+    fseq_next,
+    fseq_next_next,
+    fseq_after_next,
+    {CHANNELS{1'b0}},
+    {CHANNELS{1'b0}},
+    {SEQ_W{1'b0}}
+  };
+  reg track_parity_reg;
+
+  always @(posedge clk) begin
+    track_parity_reg <= ^track_next;
+  end
+
+  assign track_error = (^track_now) != track_parity_reg;
+
+  // Guard on the length of a readout. It counts the cycles in which the readout runs, is not
+  // paused and does not wait for the writer, and ends the readout flagged at 32 x W of them.
+  wire [GUARD_W-1:0] guard_count;
+  wire writer_wait = ~buf_valid_reg[chan_reg] & ~(group_ready_now | pad_ready);
+  wire guard_counted = run & ~pause & ~writer_wait;
+  wire [GUARD_W-1:0] guard_count_next = ev_start ? {GUARD_W{1'b0}} :
+      guard_count + {{(GUARD_W - 1) {1'b0}}, guard_counted};
+  wire guard_expired_next = ~ev_start &
+      (guard_count_next[GUARD_W-1:GUARD_SHIFT] >= info_w[slot_reg]);
+  wire run_next = ev_start | (run & ~finish);
+  wire first_due_next = ev_start | (first_due & ~send);
+  wire [2:0] control_fix;
+
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'b00)
+  ) u_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({first_due_next, run_next}),
+      .value({first_due, run}),
+      .fix(control_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(GUARD_W + 1),
+      .RESET({(GUARD_W + 1) {1'b0}})
+  ) u_guard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({guard_expired_next, guard_count_next}),
+      .value({guard_expired, guard_count}),
+      .fix(control_fix[1])
+  );
+
+  reg guard_ue_reg;
+  reg guard_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      guard_ue_reg <= 1'b0;
+    end else begin
+      guard_ue_reg <= abort;
     end
   end
+
+  always @(posedge clk) begin
+    guard_addr_reg <= track_error;
+  end
+
+  assign guard_ue   = guard_ue_reg;
+  assign guard_addr = guard_addr_reg;
 
   // check of the sample that left, registered before it is counted
   reg read_ce_reg;
@@ -523,35 +661,37 @@ module crs_capture_readout #(
     end
   end
 
-  // output stage
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      out_first_reg <= 1'b0;
-      out_last_reg  <= 1'b0;
-    end else begin
-      out_valid_reg <= emit;
-      out_first_reg <= emit & (frame_reg == {FRAME_W{1'b0}}) & (chan_reg == 4'd0);
-      out_last_reg  <= finish;
-    end
-  end
+  // output stage, the stream control voted because a lost first or last sample would hold the
+  // units downstream
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'b000)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({send & first_due, finish, send}),
+      .value({out_first, out_last, out_valid}),
+      .fix(control_fix[2])
+  );
 
   always @(posedge clk) begin
     out_channel_reg <= chan_reg;
     out_sample_reg  <= read_sample;
     out_frame_reg   <= frame_reg;
     out_slot_reg    <= slot_reg;
-    out_ue_reg      <= buf_ue_reg[chan_reg] | read_ue;
+    out_ue_reg      <= abort | buf_ue_reg[chan_reg] | read_ue;
   end
 
-  assign rd_valid = out_valid_reg;
+  assign rd_valid = out_valid;
   assign rd_channel = out_channel_reg;
   assign rd_sample = out_sample_reg;
   assign rd_frame = out_frame_reg;
-  assign rd_first = out_first_reg;
-  assign rd_last = out_last_reg;
+  assign rd_first = out_first;
+  assign rd_last = out_last;
   assign rd_slot = out_slot_reg;
   assign rd_ue = out_ue_reg;
-  assign rd_active = active_reg | out_valid_reg;
+  assign rd_active = run | out_valid;
+  assign tmr_fix = |control_fix;
 
 endmodule

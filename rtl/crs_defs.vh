@@ -152,4 +152,7 @@
 // band energy pass time-out
 `define CRS_MEM_FEATURE_TIMEOUT 6'd56
 
+// readout ended by its guard
+`define CRS_MEM_READOUT_GUARD 6'd57
+
 `endif

@@ -51,7 +51,7 @@ module crs_top (
 );
 
   localparam ERR_PORTS = 9;
-  localparam FIX_PORTS = 5;
+  localparam FIX_PORTS = 6;
   localparam SLOTS_W = 2 * `CRS_SLOT_W;
 
   // configuration
@@ -238,6 +238,7 @@ module crs_top (
   wire feature_tmr_fix;
   wire sched_tmr_fix;
   wire tree_tmr_fix;
+  wire capture_tmr_fix;
 
   // error reports, one port per unit
   wire [ERR_PORTS-1:0] err_valid;
@@ -331,7 +332,9 @@ module crs_top (
       .cnt_truncated(cnt_truncated),
       .cnt_payload_err(cnt_payload_err),
       .cnt_cand_expired(cnt_cand_expired),
-      .tmr_fix({tree_tmr_fix, sched_tmr_fix, feature_tmr_fix, trigger_tmr_fix, record_tmr_fix}),
+      .tmr_fix({
+        capture_tmr_fix, tree_tmr_fix, sched_tmr_fix, feature_tmr_fix, trigger_tmr_fix, record_tmr_fix
+      }),
       .triggers_count(triggers_count),
       .cnt_clear(cnt_clear),
       .err_valid(err_valid),
@@ -519,7 +522,8 @@ module crs_top (
       .err_addr(err_addr[0*16+:16]),
       .err_ce_count(err_ce_count[0*3+:3]),
       .err_ue_count(err_ue_count[0*3+:3]),
-      .err_lost(err_lost[0])
+      .err_lost(err_lost[0]),
+      .tmr_fix(capture_tmr_fix)
   );
 
   crs_dwt_sched u_dwt_sched (

@@ -13,7 +13,7 @@ module crs_capture_checker (
     input [31:0] written_seq_reg,
     input [31:0] closed_seq_reg,
     input [15:0] pend_reg,
-    input        active_reg,
+    input        active,
     input        emit,
     input        pause,
     input        fe_valid,
@@ -46,7 +46,7 @@ module crs_capture_checker (
   else $error("ev_start and ev_drop together");
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (ev_start || ev_drop) |-> !active_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) (ev_start || ev_drop) |-> !active)
   else $error("readout started while one is running");
 
   a_first_valid :
@@ -62,7 +62,7 @@ module crs_capture_checker (
   else $error("sample after rd_last without a new start");
 
   a_emit_not_paused :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !pause && active_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> !pause && active)
   else $error("sample sent while paused");
 
   // queue of at most two slots
@@ -185,7 +185,7 @@ bind crs_capture crs_capture_checker u_checker (
     .written_seq_reg(u_readout.written_seq_reg),
     .closed_seq_reg(closed_seq_reg),
     .pend_reg(pend_reg),
-    .active_reg(u_readout.active_reg),
+    .active(u_readout.run),
     .emit(u_readout.emit),
     .pause(u_readout.pause),
     .fe_valid(fe_valid),

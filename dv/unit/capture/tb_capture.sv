@@ -62,6 +62,7 @@ module tb_capture;
   wire [2:0] err_ce_count;
   wire [2:0] err_ue_count;
   wire err_lost;
+  wire tmr_fix;
 
   always #5 clk = ~clk;
 
@@ -110,7 +111,8 @@ module tb_capture;
       .err_addr(err_addr),
       .err_ce_count(err_ce_count),
       .err_ue_count(err_ue_count),
-      .err_lost(err_lost)
+      .err_lost(err_lost),
+      .tmr_fix(tmr_fix)
   );
 
   int seed = 1;
@@ -193,6 +195,17 @@ module tb_capture;
   int pads = 0;
   int fills = 0;
   int resets = 0;
+  int guard_overhead_max = -100000;
+
+  // readouts ended by the guard: 0 responses of one macro held away, 1 position flip
+  bit guard_armed = 0;
+  bit guard_after = 0;
+  int guard_reports[$];
+  int guard_aborts[2] = '{0, 0};
+  int guard_planted[2] = '{0, 0};
+  int guard_followed = 0;
+  int tmr_flips = 0;
+  int tmr_fixes = 0;
 
   // knobs
   int p_gap = 5;
@@ -551,7 +564,19 @@ module tb_capture;
       // readout stream
       checks++;
       if (rd_valid && !rd_open) fail("rd_valid without a readout");
-      else if (rd_valid) begin
+      else if (rd_valid && guard_armed) begin
+        // samples of a readout that an upset has misplaced are not checked, only its end
+        s = rd_slot_m;
+        if (rd_last) begin
+          expect_equal("rd_ue of the sample that ends a guarded readout", rd_ue, 1);
+          guard_armed = 0;
+          guard_after = 1;
+          rd_open = 0;
+          void'(queue.pop_front());
+          free_delay[s] = $urandom_range(400);
+          drain_left = $urandom_range(drain_max);
+        end
+      end else if (rd_valid) begin
         s = rd_slot_m;
         f = slot_ws[s] + rd_k;
         expect_equal("rd_slot", rd_slot, s);
@@ -620,6 +645,11 @@ module tb_capture;
           rd_k++;
         end else rd_c++;
         if (rd_last) begin
+          int overhead;
+          overhead = int'(u_dut.u_readout.guard_count) - 16 * slot_w[s];
+          if (overhead > guard_overhead_max) guard_overhead_max = overhead;
+          if (guard_after) guard_followed++;
+          guard_after = 0;
           rd_open = 0;
           void'(queue.pop_front());
           free_delay[s] = $urandom_range(400);
@@ -629,7 +659,7 @@ module tb_capture;
 
       // a readout that may not pause and whose next word was written long ago sends every cycle,
       // apart from the first fill of the buffer
-      if (rd_open && !rd_valid && sent_must_run && (rd_k > 0 || rd_c > 0) && seq_less(
+      if (rd_open && !guard_armed && !rd_valid && sent_must_run && (rd_k > 0 || rd_c > 0) && seq_less(
               (slot_ws[rd_slot_m] + rd_k) | 3, written_seq - 8
           )) begin
         idle_run++;
@@ -692,6 +722,14 @@ module tb_capture;
             stage_report_any_channel[group].delete(found);
             stage_report_ue[group].delete(found);
           end
+        end
+      end else if (err_valid && err_mem == `CRS_MEM_READOUT_GUARD) begin
+        checks++;
+        if (guard_reports.size() == 0)
+          fail($sformatf("guard report address %0d with none pending", err_addr));
+        else begin
+          expect_equal("guard report address", err_addr, guard_reports.pop_front());
+          expect_equal("guard report ue", err_ue, 1);
         end
       end else if (err_valid) begin
         int macro;
@@ -1148,6 +1186,100 @@ module tb_capture;
     if (queue.size() > 0 || rd_open) fail("padded windows not read while the ADC is silent");
   endtask
 
+  // a readout well inside its window, not about to end
+  task automatic wait_guarded_readout();
+    int waited = 0;
+    while (!(rd_open && !guard_armed && rd_k >= 1 && rd_k + 16 < slot_w[rd_slot_m] &&
+             u_dut.u_readout.run) && waited < 100000) begin
+      send_frame(0, 300);
+      waited++;
+    end
+    if (waited >= 100000) $fatal(1, "no readout to upset");
+  endtask
+
+  // Upsets that the readout's guard must end: the ring responses of the macro of channels 14 and
+  // 15 held away, so that the readout stops, or one flipped bit of the readout position. The
+  // readout must end flagged, the guard report must be counted and logged, and the next event
+  // must be exact.
+  task automatic guard_upset(int kind);
+    int b;
+    int waited;
+    wait_guarded_readout();
+    guard_planted[kind]++;
+    guard_reports.push_back(kind);
+    stage_pending_ue++;
+    guard_armed = 1;
+    if (kind == 0) begin
+      force u_dut.u_readout.ring_rsp_valid = u_dut.ring_rsp_valid & 8'h7f;
+      waited = 0;
+      while (guard_armed && waited < 200000) begin
+        if (frame_open || $urandom_range(1) == 0) send_frame(0, 1 << 30);
+        else idle_cycle();
+        waited++;
+      end
+      release u_dut.u_readout.ring_rsp_valid;
+    end else begin
+      b = $urandom_range(7);
+      case (b)
+        0: u_dut.u_readout.frame_reg[$urandom_range(10)] = ~u_dut.u_readout.frame_reg[$urandom_range(10)];
+        1: u_dut.u_readout.chan_reg = u_dut.u_readout.chan_reg ^ 4'(1 << $urandom_range(3));
+        2: u_dut.u_readout.fseq_reg = u_dut.u_readout.fseq_reg ^ (32'd1 << $urandom_range(31));
+        3: u_dut.u_readout.remain_reg = u_dut.u_readout.remain_reg ^ (12'd1 << $urandom_range(11));
+        4: u_dut.u_readout.req_reg = u_dut.u_readout.req_reg ^ (16'd1 << $urandom_range(15));
+        5: u_dut.u_readout.buf_valid_reg = u_dut.u_readout.buf_valid_reg ^ (16'd1 << $urandom_range(15));
+        6: u_dut.u_readout.last_frame_reg = u_dut.u_readout.last_frame_reg ^ (11'd1 << $urandom_range(10));
+        default: u_dut.u_readout.fseq_after_reg = u_dut.u_readout.fseq_after_reg ^ (32'd1 << $urandom_range(31));
+      endcase
+      waited = 0;
+      while (guard_armed && waited < 100) begin
+        idle_cycle();
+        waited++;
+      end
+    end
+    checks++;
+    if (guard_armed) fail($sformatf("readout not ended by its guard after an upset of kind %0d", kind));
+    else guard_aborts[kind]++;
+  endtask
+
+  // one flipped bit in one copy of a TMR word of the readout, which must change nothing
+  task automatic tmr_upset();
+    int word;
+    int copy;
+    wait_guarded_readout();
+    word = $urandom_range(2);
+    copy = $urandom_range(2);
+    case (word)
+      0: begin
+        int b = $urandom_range(2);
+        case (copy)
+          0: u_dut.u_readout.u_state.g_copy[0].u_copy.word_reg[b] = ~u_dut.u_readout.u_state.g_copy[0].u_copy.word_reg[b];
+          1: u_dut.u_readout.u_state.g_copy[1].u_copy.word_reg[b] = ~u_dut.u_readout.u_state.g_copy[1].u_copy.word_reg[b];
+          default: u_dut.u_readout.u_state.g_copy[2].u_copy.word_reg[b] = ~u_dut.u_readout.u_state.g_copy[2].u_copy.word_reg[b];
+        endcase
+      end
+      1: begin
+        int b = $urandom_range(18);
+        case (copy)
+          0: u_dut.u_readout.u_guard.g_copy[0].u_copy.word_reg[b] = ~u_dut.u_readout.u_guard.g_copy[0].u_copy.word_reg[b];
+          1: u_dut.u_readout.u_guard.g_copy[1].u_copy.word_reg[b] = ~u_dut.u_readout.u_guard.g_copy[1].u_copy.word_reg[b];
+          default: u_dut.u_readout.u_guard.g_copy[2].u_copy.word_reg[b] = ~u_dut.u_readout.u_guard.g_copy[2].u_copy.word_reg[b];
+        endcase
+      end
+      default: begin
+        int b = $urandom_range(3);
+        case (copy)
+          0: u_dut.u_readout.u_out.g_copy[0].u_copy.word_reg[b] = ~u_dut.u_readout.u_out.g_copy[0].u_copy.word_reg[b];
+          1: u_dut.u_readout.u_out.g_copy[1].u_copy.word_reg[b] = ~u_dut.u_readout.u_out.g_copy[1].u_copy.word_reg[b];
+          default: u_dut.u_readout.u_out.g_copy[2].u_copy.word_reg[b] = ~u_dut.u_readout.u_out.g_copy[2].u_copy.word_reg[b];
+        endcase
+      end
+    endcase
+    tmr_flips++;
+    while (rd_open) send_frame(0, 300);
+  endtask
+
+  always @(posedge clk) if (rst_n && tmr_fix) tmr_fixes++;
+
   // cycle watchdog on the readout and the stream
   longint last_progress_cycle = 0;
   int last_samples = 0;
@@ -1189,6 +1321,34 @@ module tb_capture;
     p_gap = 3;
     run_frames(4000, 2100, 0, 0);
     drain_queue();
+
+    if (mode == 3) begin
+      phase = "guard";
+      for (int n = 0; n < 12; n++) begin
+        guard_upset(n % 2);
+        tmr_upset();
+        repeat ($urandom_range(3)) send_frame(0, 300);
+      end
+      drain_queue();
+      phase = "after guard";
+      run_frames(3000, 600, 0, 0);
+      drain_queue();
+      repeat (50) idle_cycle();
+      checks++;
+      if (guard_aborts[0] != guard_planted[0] || guard_aborts[1] != guard_planted[1] ||
+          guard_reports.size() != 0 || stage_pending_ue != 0 || guard_followed != 12 ||
+          tmr_fixes != tmr_flips)
+        fail($sformatf(
+             "guard: %0d and %0d readouts ended of %0d and %0d upsets, %0d reports missing, %0d counts missing, %0d exact events after an end, TMR_FIX %0d of %0d flips",
+             guard_aborts[0], guard_aborts[1], guard_planted[0], guard_planted[1],
+             guard_reports.size(), stage_pending_ue, guard_followed, tmr_fixes, tmr_flips));
+      $display("guard: %0d held responses and %0d position flips ended flagged, %0d exact events after, %0d TMR flips, %0d fixes",
+               guard_aborts[0], guard_aborts[1], guard_followed, tmr_flips, tmr_fixes);
+      $display("guard: most counted cycles of a readout beyond 16 x W %0d", guard_overhead_max);
+      if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+      else $display("RESULT tb_capture FAIL errors=%0d", errors);
+      $finish;
+    end
 
     // missing channels, short frames and gaps
     phase = "missing channels";
@@ -1328,6 +1488,7 @@ module tb_capture;
         "capture: events %0d drops %0d samples %0d pads %0d fills %0d hwm-cycles %0d upsets %0d read %0d reports %0d/%0d resets %0d counted %0d register flips %0d flagged %0d",
         events, drops, samples, pads, fills, pauses_held, flips_planted, upsets_read, reports_ce,
         reports_ue, resets, words_counted, reg_flips, reg_flagged);
+    $display("guard: most counted cycles of a readout beyond 16 x W %0d", guard_overhead_max);
     if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
     else $display("RESULT tb_capture FAIL errors=%0d", errors);
     $finish;
