@@ -38,9 +38,10 @@ module crs_dwt_sched (
   localparam [3:0] LAST_CHANNEL = 4'd15;
   localparam PART_W = 4;
   localparam FRAME_PARTS = FRAME_W / PART_W;
-  localparam WORDS = 3 + FRAME_PARTS;
+  localparam WORDS = 5 + FRAME_PARTS;
 
-  reg  [    W_W-1:0] w_reg;
+  // window length of the event, in a TMR word
+  wire [    W_W-1:0] w;
 
   // drain control, in TMR words
   wire               busy;
@@ -53,13 +54,13 @@ module crs_dwt_sched (
   reg  [        3:0] drain_channel_next;
   wire [  WORDS-1:0] word_fix;
 
-  reg                slot_valid_reg;
+  wire               slot_valid_voted;
+  wire               slot_first_voted;
+  wire               slot_last_voted;
   reg  [        3:0] slot_channel_reg;
   reg  [        2:0] slot_level_reg;
   reg  [       13:0] slot_sample_reg;
   reg                slot_has_sample_reg;
-  reg                slot_first_reg;
-  reg                slot_last_reg;
   reg  [    W_W-1:0] slot_w_reg;
   reg                slot_ue_reg;
 
@@ -86,21 +87,30 @@ module crs_dwt_sched (
 
   assign info_w = rd_slot ? slot_info[`CRS_SLOT_W+`CRS_SLOT_W_MSB:`CRS_SLOT_W+`CRS_SLOT_W_LSB]
                           : slot_info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB];
-  assign event_w = rd_first ? info_w : w_reg;
+  assign event_w = rd_first ? info_w : w;
 
   // virtual frames after the last input frame
   assign drain_step = drain & ~pay_hwm & ~rd_valid;
-  assign drain_last_frame = w_reg + DRAIN_FRAMES;
+  assign drain_last_frame = w + DRAIN_FRAMES;
   assign drain_end = drain_step & (drain_frame == drain_last_frame) &
       (drain_channel == LAST_CHANNEL);
 
   assign next_frame = rd_valid ? rd_frame[4:0] : drain_frame[4:0];
   assign next_level = frame_level(next_frame);
 
-  always @(posedge clk) begin
-    if (!rst_n) w_reg <= {W_W{1'b0}};
-    else if (rd_valid) w_reg <= event_w;
-  end
+  // A flipped window length would move the drain's end, and with it the last coefficients of
+  // both engines, so it is voted.
+  crs_tmr_word #(
+      .WIDTH(W_W),
+      .RESET({W_W{1'b0}})
+  ) u_w (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(rd_valid),
+      .wr_data(event_w),
+      .value(w),
+      .fix(word_fix[3+FRAME_PARTS])
+  );
 
   always @(*) begin
     busy_next = busy;
@@ -177,35 +187,36 @@ module crs_dwt_sched (
 
   assign tmr_fix = |word_fix;
 
-  // slot output
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      slot_valid_reg <= 1'b0;
-      slot_first_reg <= 1'b0;
-      slot_last_reg  <= 1'b0;
-    end else begin
-      slot_valid_reg <= rd_valid | drain_step;
-      slot_first_reg <= rd_valid & rd_first;
-      slot_last_reg  <= drain_end;
-    end
-  end
+  // slot output, the control voted because a lost first or last slot would leave both engines
+  // in the event
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'b000)
+  ) u_slot_control (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({drain_end, rd_valid & rd_first, rd_valid | drain_step}),
+      .value({slot_last_voted, slot_first_voted, slot_valid_voted}),
+      .fix(word_fix[4+FRAME_PARTS])
+  );
 
   always @(posedge clk) begin
     slot_channel_reg <= rd_valid ? rd_channel : drain_channel;
     slot_level_reg <= next_level;
     slot_sample_reg <= rd_sample;
     slot_has_sample_reg <= rd_valid;
-    slot_w_reg <= rd_valid ? event_w : w_reg;
+    slot_w_reg <= rd_valid ? event_w : w;
     slot_ue_reg <= rd_valid & rd_ue;
   end
 
-  assign slot_valid = slot_valid_reg;
+  assign slot_valid = slot_valid_voted;
   assign slot_channel = slot_channel_reg;
   assign slot_level = slot_level_reg;
   assign slot_sample = slot_sample_reg;
   assign slot_has_sample = slot_has_sample_reg;
-  assign slot_first = slot_first_reg;
-  assign slot_last = slot_last_reg;
+  assign slot_first = slot_first_voted;
+  assign slot_last = slot_last_voted;
   assign slot_w = slot_w_reg;
   assign slot_ue = slot_ue_reg;
   assign sched_idle = ~busy;

@@ -952,7 +952,7 @@ module tb_dwt53;
   // checks above compare every coefficient and payload word with the reference, the watchdog
   // fails a drain that never ends, and every flip must give exactly one tmr_fix pulse, because
   // the vote corrects any two bits of one word.
-  localparam int SCHED_TARGETS = 6;
+  localparam int SCHED_TARGETS = 8;
   int sched_upset = 0;
   int sched_events = 0;
   int sched_flips = 0;
@@ -966,7 +966,8 @@ module tb_dwt53;
       default: word_path.g_copy[2].u_copy.word_reg[bit_index] = ~word_path.g_copy[2].u_copy.word_reg[bit_index]; \
     endcase
 
-  // busy, drain, drain channel and the three parts of the drain frame, each with its parity bit
+  // busy, drain, drain channel, the three parts of the drain frame, the window length and the
+  // slot output control, each with its parity bit
   task automatic sched_flip_copy(int target, int copy, int bit_index);
     case (target)
       0: `CRS_TB_FLIP_COPY(u_sched.u_busy)
@@ -974,7 +975,9 @@ module tb_dwt53;
       2: `CRS_TB_FLIP_COPY(u_sched.u_drain_channel)
       3: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[0].u_word)
       4: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[1].u_word)
-      default: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[2].u_word)
+      5: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[2].u_word)
+      6: `CRS_TB_FLIP_COPY(u_sched.u_w)
+      default: `CRS_TB_FLIP_COPY(u_sched.u_slot_control)
     endcase
   endtask
 
@@ -986,7 +989,7 @@ module tb_dwt53;
     int bit_index;
     int other_copy;
     int other_bit;
-    width = (target <= 1) ? 2 : 5;
+    width = (target <= 1) ? 2 : (target == 6) ? 13 : (target == 7) ? 4 : 5;
     copy = rand_range(0, 2);
     bit_index = rand_range(0, width - 1);
     other_copy = (copy + rand_range(1, 2)) % 3;
