@@ -155,4 +155,7 @@
 // readout ended by its guard
 `define CRS_MEM_READOUT_GUARD 6'd57
 
+// 9/7 level state check
+`define CRS_MEM_DWT97_LEVELS 6'd58
+
 `endif

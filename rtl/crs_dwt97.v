@@ -92,6 +92,14 @@ module crs_dwt97 (
   reg         [        LEVELS-1:0] landed_reg;
   // verilator lint_on UNUSEDSIGNAL
   reg         [              10:0] half_w_reg;
+  reg                              stored_next;
+  reg         [ LEVELS*PAIR_W-1:0] pairs_next;
+  reg         [      LEVELS*2-1:0] finish_next;
+  reg         [LEVELS*COUNT_W-1:0] count_next;
+  reg         [ LEVELS*HEAD_W-1:0] head_next;
+  reg         [ LEVELS*TAIL_W-1:0] tail_next;
+  reg         [        LEVELS-1:0] landed_next;
+  wire        [              10:0] half_w_next;
 
   // slot decision
   wire                             stored_now;
@@ -285,55 +293,103 @@ module crs_dwt97 (
 
   // W is taken from the previous slot, which keeps the input port out of the step decision; the
   // first slot of an event has no step, and the event's later slots see its own W
-  always @(posedge clk) begin
-    if (!rst_n) half_w_reg <= 11'd0;
-    else if (slot_valid) half_w_reg <= slot_w[11:1];
-  end
+  assign half_w_next = slot_valid ? slot_w[11:1] : half_w_reg;
 
   // level state update, once per frame on the last channel's slot
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stored_reg <= 1'b0;
-      pairs_reg  <= {LEVELS * PAIR_W{1'b0}};
-      finish_reg <= {LEVELS * 2{1'b0}};
-      count_reg  <= {LEVELS * COUNT_W{1'b0}};
-      head_reg   <= {LEVELS * HEAD_W{1'b0}};
-      tail_reg   <= {LEVELS * TAIL_W{1'b0}};
-      landed_reg <= {LEVELS{1'b0}};
-    end else if (slot_valid && slot_first) begin
-      stored_reg <= 1'b0;
-      pairs_reg  <= {LEVELS * PAIR_W{1'b0}};
-      finish_reg <= {LEVELS * 2{1'b0}};
-      count_reg  <= {LEVELS * COUNT_W{1'b0}};
-      head_reg   <= {LEVELS * HEAD_W{1'b0}};
-      tail_reg   <= {LEVELS * TAIL_W{1'b0}};
-      landed_reg <= {LEVELS{1'b0}};
-    end else if (frame_end) begin : level_update
-      integer level;
-      stored_reg <= store | (stored_reg & ~(step & consume & (step_index == 3'd0)));
+  always @(*) begin : level_next
+    integer level;
+    stored_next = stored_reg;
+    pairs_next  = pairs_reg;
+    finish_next = finish_reg;
+    count_next  = count_reg;
+    head_next   = head_reg;
+    tail_next   = tail_reg;
+    landed_next = landed_reg;
+    if (slot_valid && slot_first) begin
+      stored_next = 1'b0;
+      pairs_next  = {LEVELS * PAIR_W{1'b0}};
+      finish_next = {LEVELS * 2{1'b0}};
+      count_next  = {LEVELS * COUNT_W{1'b0}};
+      head_next   = {LEVELS * HEAD_W{1'b0}};
+      tail_next   = {LEVELS * TAIL_W{1'b0}};
+      landed_next = {LEVELS{1'b0}};
+    end else if (frame_end) begin
+      stored_next = store | (stored_reg & ~(step & consume & (step_index == 3'd0)));
       for (level = 0; level < LEVELS; level = level + 1) begin
         if (step && step_index == level[2:0]) begin
           if (consume) begin
-            pairs_reg[level*PAIR_W+:PAIR_W] <= step_pairs + 1'b1;
+            pairs_next[level*PAIR_W+:PAIR_W] = step_pairs + 1'b1;
           end
           if (consume && level != 0) begin
-            count_reg[level*COUNT_W+:COUNT_W] <= count_reg[level*COUNT_W+:COUNT_W] - 3'd2;
-            head_reg[level*HEAD_W+:HEAD_W] <= (step_head == last_head(
+            count_next[level*COUNT_W+:COUNT_W] = count_reg[level*COUNT_W+:COUNT_W] - 3'd2;
+            head_next[level*HEAD_W+:HEAD_W] = (step_head == last_head(
                 level
             )) ? {HEAD_W{1'b0}} : step_head + 1'b1;
           end
           if (!consume) begin
-            finish_reg[level*2+:2] <= step_finish + 1'b1;
+            finish_next[level*2+:2] = step_finish + 1'b1;
           end
         end
         if (push && push_index == level[2:0]) begin
-          count_reg[level*COUNT_W+:COUNT_W] <= count_reg[level*COUNT_W+:COUNT_W] + 3'd1;
-          tail_reg[level*TAIL_W+:TAIL_W] <= (push_tail == last_tail(
+          count_next[level*COUNT_W+:COUNT_W] = count_reg[level*COUNT_W+:COUNT_W] + 3'd1;
+          tail_next[level*TAIL_W+:TAIL_W] = (push_tail == last_tail(
               level
           )) ? {TAIL_W{1'b0}} : push_tail + 1'b1;
         end
-        landed_reg[level] <= push && push_index == level[2:0];
+        landed_next[level] = push && push_index == level[2:0];
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      half_w_reg <= 11'd0;
+      stored_reg <= 1'b0;
+      pairs_reg  <= {LEVELS * PAIR_W{1'b0}};
+      finish_reg <= {LEVELS * 2{1'b0}};
+      count_reg  <= {LEVELS * COUNT_W{1'b0}};
+      head_reg   <= {LEVELS * HEAD_W{1'b0}};
+      tail_reg   <= {LEVELS * TAIL_W{1'b0}};
+      landed_reg <= {LEVELS{1'b0}};
+    end else begin
+      half_w_reg <= half_w_next;
+      stored_reg <= stored_next;
+      pairs_reg  <= pairs_next;
+      finish_reg <= finish_next;
+      count_reg  <= count_next;
+      head_reg   <= head_next;
+      tail_reg   <= tail_next;
+      landed_reg <= landed_next;
+    end
+  end
+
+  // A flipped level state shifts the coefficients of its level for the rest of the event. One
+  // parity bit formed from the next value checks it in every cycle, and a failure flags the
+  // event at its next c97_done and is counted.
+  localparam LEVEL_STATE_W = 1 + LEVELS * (PAIR_W + 2 + COUNT_W + HEAD_W + TAIL_W + 1) + 11;
+
+  wire [LEVEL_STATE_W-1:0] level_state = {
+    stored_reg, pairs_reg, finish_reg, count_reg, head_reg, tail_reg, landed_reg, half_w_reg
+  };
+  wire [LEVEL_STATE_W-1:0] level_state_next = rst_n ? {
+    stored_next, pairs_next, finish_next, count_next, head_next, tail_next, landed_next, half_w_next
+  } : {LEVEL_STATE_W{1'b0}};
+  reg level_parity_reg;
+  reg level_fail_reg;
+  reg level_error_reg;
+  wire level_fail = (^level_state) != level_parity_reg;
+
+  always @(posedge clk) begin
+    level_parity_reg <= ^level_state_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_fail_reg  <= 1'b0;
+      level_error_reg <= 1'b0;
+    end else begin
+      level_fail_reg  <= level_fail;
+      level_error_reg <= level_fail | (level_error_reg & ~c97_done);
     end
   end
 
@@ -655,22 +711,22 @@ module crs_dwt97 (
   assign a5_data = approx_coef;
   assign a5_fine = approx_fine;
   assign c97_done = valid_pipe_reg[OUT_STAGE] & last_pipe_reg[OUT_STAGE];
-  assign c97_ue = c97_done & (o_event_ue_reg | pipe_error | pipe_error_reg);
+  assign c97_ue = c97_done & (o_event_ue_reg | pipe_error | pipe_error_reg | level_error_reg);
 
   // the written flags are the last source, as their identifier is above the memories'
   crs_dwt97_errq #(
-      .SOURCES (SOURCES + 1),
+      .SOURCES (SOURCES + 2),
       .UNLOGGED(FLAG_GROUPS)
   ) u_errq (
       .clk(clk),
       .rst_n(rst_n),
-      .report_valid({flag_report, report_valid}),
-      .report_ue({flag_report_ue, report_ue}),
-      .report_mem({`CRS_MEM_STG_DWT97_FLAGS, report_mem}),
-      .report_addr({12'd0, flag_report_addr, report_addr}),
+      .report_valid({level_fail_reg, flag_report, report_valid}),
+      .report_ue({1'b1, flag_report_ue, report_ue}),
+      .report_mem({`CRS_MEM_DWT97_LEVELS, `CRS_MEM_STG_DWT97_FLAGS, report_mem}),
+      .report_addr({16'd0, 12'd0, flag_report_addr, report_addr}),
       .unlogged(flag_unlogged),
-      .dropped({1'b0, drop_valid}),
-      .dropped_ue({1'b0, drop_ue}),
+      .dropped({2'b00, drop_valid}),
+      .dropped_ue({2'b00, drop_ue}),
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),

@@ -250,6 +250,17 @@ module tb_dwt97;
   logic pipe_in_valid = 1'b0;
   logic pipe_in_last = 1'b0;
 
+  // level state upsets: one flipped bit of a queue head or tail per event, after the event's
+  // last step and before its last slot, which changes no coefficient but must flag the event at
+  // its c97_done and count one uncorrectable report of the level check
+  bit level_mode = 1'b0;
+  int level_flips = 0;
+  int level_flagged = 0;
+  int level_reports = 0;
+  bit level_due[2];
+  bit level_flipped[2];
+  int level_at[2];
+
   function automatic int rand_range(int low, int high);
     return low + int'($urandom % (high - low + 1));
   endfunction
@@ -362,6 +373,9 @@ module tb_dwt97;
     flag_done[buffer] = 1'b0;
     flag_double[buffer] = 1'b0;
     pipe_flag_due[buffer] = 1'b0;
+    level_due[buffer] = 1'b0;
+    level_flipped[buffer] = 1'b0;
+    level_at[buffer] = rand_range((w + 30) * CHANNELS, (w + 70) * CHANNELS);
     last_coef_slots[buffer] = -1;
     event_name[buffer] = $sformatf(
         "event %0d w=%0d pattern=%s gaps=%0d%% hwm=%0d%%%s",
@@ -536,8 +550,12 @@ module tb_dwt97;
     // c97_ue: slot_ue always, a double flip whenever it was found or changed the output
     if (buffer_ue[buffer] && !c97_ue)
       fail($sformatf("%s: slot_ue was given and c97_done has no c97_ue", event_name[buffer]));
-    if (!buffer_ue[buffer] && !flag_double[buffer] && !pipe_flag_due[buffer] && upset_mode != 2 &&
-        c97_ue)
+    if (level_due[buffer]) begin
+      if (c97_ue) level_flagged++;
+      else fail($sformatf("%s: the level state was flipped and c97_done has no c97_ue", event_name[buffer]));
+    end
+    if (!buffer_ue[buffer] && !flag_double[buffer] && !pipe_flag_due[buffer] && !level_due[buffer] &&
+        upset_mode != 2 && c97_ue)
       fail($sformatf("%s: c97_ue without slot_ue or an uncorrectable word", event_name[buffer]));
     if (pipe_flag_due[buffer]) begin
       if (c97_ue) pipe_flagged_dones++;
@@ -661,7 +679,7 @@ module tb_dwt97;
         ue_first_cycle[check_buffer] = cycle;
       end
       if (err_ue_count != 0) ue_since_done = 1'b1;
-      if (upset_mode == 0 && flag_mode == 0 &&
+      if (upset_mode == 0 && flag_mode == 0 && !level_mode &&
           (err_valid || err_ce_count != 0 || err_ue_count != 0 || err_lost))
         fail($sformatf(
              "error port active without an upset: report %0d ce %0d ue %0d lost %0d",
@@ -693,7 +711,12 @@ module tb_dwt97;
         // the address format of a memory ID shared by several arrays is not specified, so only
         // the ID is checked
         if (flag_mode != 0) check_flag_report();
-        else if (err_mem < `CRS_MEM_DWT97 || err_mem >= `CRS_MEM_RICE)
+        else if (level_mode) begin
+          level_reports++;
+          if (err_mem != `CRS_MEM_DWT97_LEVELS || err_addr != 16'd0 || !err_ue)
+            fail($sformatf("level check report memory %0d address %0d ue %0d", err_mem, err_addr,
+                           err_ue));
+        end else if (err_mem < `CRS_MEM_DWT97 || err_mem >= `CRS_MEM_RICE)
           fail($sformatf(
                "error report names memory %0d, outside the engine's %0d to %0d",
                err_mem,
@@ -788,6 +811,22 @@ module tb_dwt97;
       if (flag_mode == 2) note = {note, $sformatf(" and bit %0d", second_bit)};
       $display("cycle %0d: %s: flag group %0d bit %0d%s flipped after %0d slots", cycle,
                event_name[buffer], group, first_bit, note, slots_seen[buffer]);
+    end
+  end
+
+  always @(negedge clk) begin
+    int buffer;
+    int position;
+    buffer = sched_buffer;
+    if (level_mode && running && rst_n && slot_valid && !slot_first && !slot_last &&
+        events_done < events_started && !level_flipped[buffer] &&
+        slots_seen[buffer] >= level_at[buffer]) begin
+      position = rand_range(0, 24);
+      if (position < 10) u_dwt97.head_reg[position] = ~u_dwt97.head_reg[position];
+      else u_dwt97.tail_reg[position-10] = ~u_dwt97.tail_reg[position-10];
+      level_flipped[buffer] = 1'b1;
+      level_due[buffer] = 1'b1;
+      level_flips++;
     end
   end
 
@@ -1002,6 +1041,7 @@ module tb_dwt97;
     scrub_sparse = $test$plusargs("scrub_sparse");
     upset_burst  = $test$plusargs("upset_burst");
     pipe_mode    = $test$plusargs("pipe_upset");
+    level_mode   = $test$plusargs("level_upset");
     u_dwt97.u_checker.pipe_upset = pipe_mode;
     scrub_enable = !$test$plusargs("scrub_off");
     void'($urandom(seed));
@@ -1094,6 +1134,17 @@ module tb_dwt97;
         fail($sformatf("%0d flag flips and %0d reports, %0d flips not reported", flag_flips,
                        flag_reports, flag_expected_addr.size()));
       if (lost_total != 0) fail($sformatf("err_lost pulsed %0d times", lost_total));
+    end
+
+    if (level_mode) begin
+      $display("level state flips %0d, flagged dones %0d, reports %0d, counted uncorrectable %0d",
+               level_flips, level_flagged, level_reports, ue_total);
+      checks++;
+      if (level_flips == 0 || level_flips != events_completed || level_flagged != level_flips ||
+          level_reports != level_flips || ue_total != level_flips || ce_total != 0)
+        fail($sformatf(
+             "level flips %0d in %0d events: %0d flagged, %0d reports, %0d counted uncorrectable, %0d corrected",
+             level_flips, events_completed, level_flagged, level_reports, ue_total, ce_total));
     end
 
     // every event takes one flip, and both kinds of outcome are seen
