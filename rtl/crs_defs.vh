@@ -158,4 +158,7 @@
 // 9/7 level state check
 `define CRS_MEM_DWT97_LEVELS 6'd58
 
+// coder ended by its guard
+`define CRS_MEM_RICE_GUARD 6'd59
+
 `endif

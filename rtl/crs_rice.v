@@ -10,6 +10,8 @@ module crs_rice (
     input         coef_first,
     input         coef_last,
     input         coef_ue,
+    input         slot_first,
+    input         slot_last,
     input         scrub_en,
     input         scrub_tick,
     output        init_busy,
@@ -24,7 +26,8 @@ module crs_rice (
     output [15:0] err_addr,
     output [ 2:0] err_ce_count,
     output [ 2:0] err_ue_count,
-    output        err_lost
+    output        err_lost,
+    output        tmr_fix
 );
 
   localparam CONTEXTS = 96;
@@ -419,6 +422,8 @@ module crs_rice (
 
   wire held_ce;
   wire held_ue;
+  wire close;
+  wire close_event;
 
   crs_rice_pack u_pack (
       .clk(clk),
@@ -429,6 +434,8 @@ module crs_rice (
       .code_first(s4_first_reg),
       .code_last(s4_last_reg),
       .code_ue(s4_ue_reg),
+      .close(close),
+      .close_event(close_event),
       .pack_idle(pack_idle),
       .pay_valid(pay_valid),
       .pay_data(pay_data),
@@ -477,24 +484,46 @@ module crs_rice (
   reg  [3:0] flags_hold_group_reg;
   reg        pack_hold_valid_reg;
   reg        pack_hold_ue_reg;
+  reg        guard_found_reg;
+  reg        guard_addr_reg;
+  reg        guard_hold_valid_reg;
+  reg        guard_hold_addr_reg;
   reg        stage_lost_reg;
   wire       send_flags = flags_hold_valid_reg & ~context_err_valid;
   wire       send_pack = pack_hold_valid_reg & ~context_err_valid & ~flags_hold_valid_reg;
   wire       flags_accept = ~flags_hold_valid_reg | send_flags;
   wire       pack_accept = ~pack_hold_valid_reg | send_pack;
+  wire       send_guard = guard_hold_valid_reg & ~context_err_valid & ~flags_hold_valid_reg &
+      ~pack_hold_valid_reg;
+  wire       guard_accept = ~guard_hold_valid_reg | send_guard;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      guard_found_reg <= 1'b0;
+    end else begin
+      guard_found_reg <= close;
+    end
+  end
+
+  always @(posedge clk) begin
+    guard_addr_reg <= ~close_event;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       flags_hold_valid_reg <= 1'b0;
       pack_hold_valid_reg  <= 1'b0;
+      guard_hold_valid_reg <= 1'b0;
       stage_lost_reg       <= 1'b0;
     end else begin
       if (flags_found_reg && flags_accept) flags_hold_valid_reg <= 1'b1;
       else if (send_flags) flags_hold_valid_reg <= 1'b0;
       if (pack_found_reg && pack_accept) pack_hold_valid_reg <= 1'b1;
       else if (send_pack) pack_hold_valid_reg <= 1'b0;
+      if (guard_found_reg && guard_accept) guard_hold_valid_reg <= 1'b1;
+      else if (send_guard) guard_hold_valid_reg <= 1'b0;
       stage_lost_reg <= (flags_found_reg & ~flags_accept) | (pack_found_reg & ~pack_accept) |
-          flags_extra_reg;
+          (guard_found_reg & ~guard_accept) | flags_extra_reg;
     end
   end
 
@@ -504,25 +533,26 @@ module crs_rice (
       flags_hold_ue_reg    <= flags_ue_reg;
     end
     if (pack_found_reg && pack_accept) pack_hold_ue_reg <= pack_ue_reg;
+    if (guard_found_reg && guard_accept) guard_hold_addr_reg <= guard_addr_reg;
   end
 
-  assign err_valid = context_err_valid | send_flags | send_pack;
+  assign err_valid = context_err_valid | send_flags | send_pack | send_guard;
   assign err_ue = context_err_valid ? context_err_ue :
-      send_flags ? flags_hold_ue_reg : pack_hold_ue_reg;
+      send_flags ? flags_hold_ue_reg : send_pack ? pack_hold_ue_reg : 1'b1;
   assign err_mem = context_err_valid ? `CRS_MEM_RICE :
-      send_flags ? `CRS_MEM_STG_RICE_FLAGS : `CRS_MEM_STG_RICE_PACK;
+      send_flags ? `CRS_MEM_STG_RICE_FLAGS : send_pack ? `CRS_MEM_STG_RICE_PACK : `CRS_MEM_RICE_GUARD;
   assign err_addr = context_err_valid ? {{16 - ADDR_W{1'b0}}, report_addr} :
-      send_flags ? {12'd0, flags_hold_group_reg} : 16'd0;
+      send_flags ? {12'd0, flags_hold_group_reg} : send_pack ? 16'd0 : {15'd0, guard_hold_addr_reg};
 
   crs_err_count #(
-      .SOURCES(GROUPS + 4)
+      .SOURCES(GROUPS + 5)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
       .found_valid({
-        context_drop_valid, pack_found_reg, flags_ue_reg, flags_ce_reg, context_err_valid
+        guard_found_reg, context_drop_valid, pack_found_reg, flags_ue_reg, flags_ce_reg, context_err_valid
       }),
-      .found_ue({context_drop_ue, pack_ue_reg, 1'b1, {GROUPS{1'b0}}, context_err_ue}),
+      .found_ue({1'b1, context_drop_ue, pack_ue_reg, 1'b1, {GROUPS{1'b0}}, context_err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
@@ -530,5 +560,36 @@ module crs_rice (
   assign err_lost = stage_lost_reg | context_drop_valid;
 
   assign rice_idle = pack_idle & ~s1_valid_reg & ~s2_valid_reg & ~s3_valid_reg & ~s4_code_valid_reg;
+
+  // Guard on the end of an event. Outside the schedule's slots of an event the coder must become
+  // idle within a few dozen cycles. When it is still busy after GUARD_LIMIT cycles, because an
+  // upset lost the event's last coefficient or left stray bits in the packer, the packer ends
+  // the event flagged, or drops the bits when no event is open.
+  localparam GUARD_W = 8;
+  localparam [GUARD_W-1:0] GUARD_LIMIT = {GUARD_W{1'b1}};
+
+  wire               running;
+  wire               event_open;
+  wire [GUARD_W-1:0] guard_count;
+  wire               guard_wait = ~running & ~rice_idle;
+  wire               running_next = ~slot_last & (slot_first | running);
+  wire               open_next = slot_first | (event_open & ~(pay_valid & pay_last) & ~close);
+  wire [GUARD_W-1:0] guard_count_next = guard_wait ?
+      guard_count + {{(GUARD_W - 1) {1'b0}}, 1'b1} : {GUARD_W{1'b0}};
+
+  assign close = guard_wait & (guard_count == GUARD_LIMIT);
+  assign close_event = event_open;
+
+  crs_tmr_word #(
+      .WIDTH(GUARD_W + 2),
+      .RESET({(GUARD_W + 2) {1'b0}})
+  ) u_guard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({open_next, running_next, guard_count_next}),
+      .value({event_open, running, guard_count}),
+      .fix(tmr_fix)
+  );
 
 endmodule

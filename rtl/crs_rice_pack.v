@@ -7,6 +7,8 @@ module crs_rice_pack (
     input         code_first,
     input         code_last,
     input         code_ue,
+    input         close,
+    input         close_event,
     output        pack_idle,
     output        pay_valid,
     output [63:0] pay_data,
@@ -57,6 +59,7 @@ module crs_rice_pack (
   // verilator lint_on UNUSEDSIGNAL
   wire                            event_end;
   wire                            idle_fail;
+  wire                            drop;
 
   // held bits as corrected by their check bits
   crs_secded_dec #(
@@ -82,15 +85,16 @@ module crs_rice_pack (
   assign rest_fill = total[HELD_W-1:0];
 
   // the zero-padded last word waits one cycle after a full word, so words stay two cycles apart
-  assign flush_want = flush_reg | (code_valid & code_last & ~exact_end);
+  assign flush_want = flush_reg | (code_valid & code_last & ~exact_end) | (close & close_event);
   assign emit_flush = ~emit_full & ~pay_valid_reg & flush_want;
 
   // An uncorrectable entry marks the event uncorrectable. Between events it is dropped with the
   // held bits, because a held count would keep the packer busy, and it marks the next event.
   assign event_end = (emit_full & exact_end) | emit_flush;
   assign idle_fail = held_ue & ~event_reg & ~code_valid;
+  assign drop = close & ~close_event;
   assign ue_next = (~(code_valid & code_first) & ue_reg) |
-      (code_valid & (code_ue | (code_first & idle_bad_reg))) | held_ue;
+      (code_valid & (code_ue | (code_first & idle_bad_reg))) | held_ue | (close & close_event);
 
   crs_secded_enc #(
       .DATA_W(HELD_ENTRY_W)
@@ -116,7 +120,7 @@ module crs_rice_pack (
       event_reg <= (event_reg | (code_valid & code_first)) & ~event_end;
       pay_valid_reg <= emit_full | emit_flush;
       pay_last_reg <= emit_full ? exact_end : emit_flush;
-      if (emit_flush || idle_fail) begin
+      if (emit_flush || idle_fail || drop) begin
         buffer_reg     <= {WORD_W{1'b0}};
         fill_reg       <= {HELD_W{1'b0}};
         held_check_reg <= {CHECK_W{1'b0}};

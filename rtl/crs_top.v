@@ -51,7 +51,7 @@ module crs_top (
 );
 
   localparam ERR_PORTS = 9;
-  localparam FIX_PORTS = 6;
+  localparam FIX_PORTS = 7;
   localparam SLOTS_W = 2 * `CRS_SLOT_W;
 
   // configuration
@@ -239,6 +239,7 @@ module crs_top (
   wire sched_tmr_fix;
   wire tree_tmr_fix;
   wire capture_tmr_fix;
+  wire rice_tmr_fix;
 
   // error reports, one port per unit
   wire [ERR_PORTS-1:0] err_valid;
@@ -333,7 +334,13 @@ module crs_top (
       .cnt_payload_err(cnt_payload_err),
       .cnt_cand_expired(cnt_cand_expired),
       .tmr_fix({
-        capture_tmr_fix, tree_tmr_fix, sched_tmr_fix, feature_tmr_fix, trigger_tmr_fix, record_tmr_fix
+        rice_tmr_fix,
+        capture_tmr_fix,
+        tree_tmr_fix,
+        sched_tmr_fix,
+        feature_tmr_fix,
+        trigger_tmr_fix,
+        record_tmr_fix
       }),
       .triggers_count(triggers_count),
       .cnt_clear(cnt_clear),
@@ -627,6 +634,8 @@ module crs_top (
       .coef_first(coef_first),
       .coef_last(coef_last),
       .coef_ue(coef_ue),
+      .slot_first(slot_first),
+      .slot_last(slot_last),
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
       .init_busy(rice_init_busy),
@@ -641,7 +650,8 @@ module crs_top (
       .err_addr(err_addr[5*16+:16]),
       .err_ce_count(err_ce_count[5*3+:3]),
       .err_ue_count(err_ue_count[5*3+:3]),
-      .err_lost(err_lost[5])
+      .err_lost(err_lost[5]),
+      .tmr_fix(rice_tmr_fix)
   );
 
   crs_feature u_feature (

@@ -76,7 +76,8 @@ module crs_rice_checker (
 
   a_err_mem :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> err_mem == `CRS_MEM_RICE ||
-      err_mem == `CRS_MEM_STG_RICE_FLAGS || err_mem == `CRS_MEM_STG_RICE_PACK)
+      err_mem == `CRS_MEM_STG_RICE_FLAGS || err_mem == `CRS_MEM_STG_RICE_PACK ||
+      err_mem == `CRS_MEM_RICE_GUARD)
   else fail("a_err_mem");
 
   // a corrected flag group is written back with a clean code

@@ -174,6 +174,7 @@ module tb_dwt53;
   logic [2:0] rice_err_ce_count;
   logic [2:0] rice_err_ue_count;
   logic rice_err_lost;
+  logic rice_fix;
 
   crs_rice u_rice (
       .clk(clk),
@@ -185,6 +186,8 @@ module tb_dwt53;
       .coef_first(coef_first),
       .coef_last(coef_last),
       .coef_ue(coef_ue),
+      .slot_first(slot_first),
+      .slot_last(slot_last),
       .scrub_en(1'b1),
       .scrub_tick(1'b1),
       .init_busy(rice_init_busy),
@@ -199,7 +202,8 @@ module tb_dwt53;
       .err_addr(rice_err_addr),
       .err_ce_count(rice_err_ce_count),
       .err_ue_count(rice_err_ue_count),
-      .err_lost(rice_err_lost)
+      .err_lost(rice_err_lost),
+      .tmr_fix(rice_fix)
   );
 
   // full-rate events finish within the schedule's own length plus the pipeline
@@ -1007,6 +1011,14 @@ module tb_dwt53;
   endtask
 
   always @(posedge clk) if (rst_n && sched_fix) sched_fixes <= sched_fixes + 1;
+
+  // nothing flips the coder's guard word here, so it never corrects
+  always @(posedge clk) begin
+    if (rst_n && rice_fix) begin
+      $error("tmr_fix from the coder's guard without an upset");
+      errors++;
+    end
+  end
 
   initial begin
     int target;

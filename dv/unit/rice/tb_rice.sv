@@ -40,6 +40,9 @@ module tb_rice;
   logic [15:0] coef_data = '0;
   logic coef_first = 1'b0;
   logic coef_last = 1'b0;
+  logic sched_first = 1'b0;
+  logic sched_last = 1'b0;
+  logic guard_fix;
   logic coef_ue = 1'b0;
 
   logic init_busy;
@@ -66,6 +69,8 @@ module tb_rice;
       .coef_first(coef_first),
       .coef_last(coef_last),
       .coef_ue(coef_ue),
+      .slot_first(sched_first),
+      .slot_last(sched_last),
       .scrub_en(1'b1),
       .scrub_tick(1'b1),
       .init_busy(init_busy),
@@ -80,8 +85,21 @@ module tb_rice;
       .err_addr(err_addr),
       .err_ce_count(err_ce_count),
       .err_ue_count(err_ue_count),
-      .err_lost(err_lost)
+      .err_lost(err_lost),
+      .tmr_fix(guard_fix)
   );
+
+  // the coder's end guard: the last coefficient of an event withheld, or stray bits left in the
+  // packer between events, each to be ended within the guard's 255 cycles
+  bit guard_mode = 1'b0;
+  bit lose_last = 1'b0;
+  int guard_expected_addr[$];
+  int guard_reports = 0;
+  int guard_closes = 0;
+  int guard_strays = 0;
+  int guard_fixes = 0;
+
+  always @(posedge clk) if (rst_n && guard_fix) guard_fixes++;
 
   int seed = 1;
   int errors = 0;
@@ -251,6 +269,8 @@ module tb_rice;
   bit reset_past = 1'b0;
 
   task automatic block_reset();
+    sched_first <= 1'b0;
+    sched_last <= 1'b0;
     coef_valid <= 1'b0;
     coef_first <= 1'b0;
     coef_last <= 1'b0;
@@ -362,7 +382,8 @@ module tb_rice;
     build_event(buffer, mode, size);
     expected_words[buffer] = rice_ref_end(buffer);
     expected_ue[buffer] = inject_ue || (stage_index >= 0 && stage_double);
-    exact[buffer] = upset_mode < 2 || (upset_mode == 3 && !stage_double);
+    exact[buffer] = (upset_mode < 2 || (upset_mode == 3 && !stage_double)) && !lose_last;
+    if (lose_last) expected_ue[buffer] = 1'b1;
     event_name[buffer] = $sformatf(
         "event %0d mode=%s size=%0d gaps=%0d%% bits=%0d",
         events_started,
@@ -394,6 +415,8 @@ module tb_rice;
           gap_percent
       )) begin
         coef_valid <= 1'b0;
+        sched_first <= 1'b0;
+        sched_last <= 1'b0;
         coef_first <= 1'($urandom);
         coef_last <= 1'($urandom);
         coef_ue <= 1'($urandom);
@@ -405,7 +428,9 @@ module tb_rice;
       coef_band <= 3'(event_band[i]);
       coef_data <= 16'(event_value[i]);
       coef_first <= (i == 0);
-      coef_last <= (i == event_size - 1);
+      coef_last <= (i == event_size - 1) && !lose_last;
+      sched_first <= (i == 0);
+      sched_last <= (i == event_size - 1);
       coef_ue <= inject_ue && i == ue_index;
       @(posedge clk);
       if (i == stage_index && stage_double)
@@ -414,6 +439,9 @@ module tb_rice;
         flip_stage(stage_kind, stage_double, 16 * event_band[i+1] + event_channel[i+1]);
     end
     stage_index = -1;
+    lose_last = 1'b0;
+    sched_first <= 1'b0;
+    sched_last <= 1'b0;
     coef_valid <= 1'b0;
     coef_first <= 1'b0;
     coef_last  <= 1'b0;
@@ -484,7 +512,17 @@ module tb_rice;
       end
       if (err_valid) begin
         checks++;
-        if (upset_mode == 0) begin
+        if (guard_mode) begin
+          guard_reports++;
+          if (guard_expected_addr.size() == 0 || err_mem != `CRS_MEM_RICE_GUARD || !err_ue ||
+              int'(err_addr) != guard_expected_addr[0]) begin
+            $error("guard report memory %0d address %0d ue %0d, expected memory %0d address %0d",
+                   err_mem, err_addr, err_ue, `CRS_MEM_RICE_GUARD,
+                   guard_expected_addr.size() ? guard_expected_addr[0] : -1);
+            errors++;
+          end
+          if (guard_expected_addr.size() != 0) void'(guard_expected_addr.pop_front());
+        end else if (upset_mode == 0) begin
           $error("error report from memory %0d address %0d without an injected upset", err_mem,
                  err_addr);
           errors++;
@@ -512,8 +550,8 @@ module tb_rice;
         else ce_reports++;
       end
       if (idle_cycles > WATCHDOG_CYCLES && events_done < events_started) begin
-        $fatal(1, "watchdog: no payload for %0d cycles, %0d of %0d events done", idle_cycles,
-               events_done, events_started);
+        $fatal(1, "watchdog: no payload for %0d cycles, %0d of %0d events done (idle %0d, guard %b)",
+               idle_cycles, events_done, events_started, rice_idle, u_rice.u_guard.value);
       end
     end
   end
@@ -564,6 +602,7 @@ module tb_rice;
     void'($urandom(seed));
     if (!$value$plusargs("events=%d", events)) events = 40;
     if (!$value$plusargs("upset=%d", upset_mode)) upset_mode = 0;
+    guard_mode = $test$plusargs("guard");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -594,7 +633,35 @@ module tb_rice;
           stage_index = size / 2;
         end
       end
+      if (guard_mode && i % 4 == 1) begin
+        lose_last = 1'b1;
+        guard_expected_addr.push_back(0);
+        guard_closes++;
+      end
+      if (guard_mode && i % 4 == 3) begin
+        // one code of five bits enters the packer with no event open
+        while (events_done < events_started || !rice_idle) @(posedge clk);
+        @(negedge clk);
+        u_rice.s4_code_valid_reg = 1'b1;
+        u_rice.s4_length_reg = 6'd5;
+        u_rice.s4_first_reg = 1'b0;
+        u_rice.s4_last_reg = 1'b0;
+        guard_expected_addr.push_back(1);
+        guard_strays++;
+        repeat (2) @(posedge clk);
+        repeat (300) begin
+          if (rice_idle) break;
+          @(posedge clk);
+        end
+        checks++;
+        if (!rice_idle) begin
+          $error("stray packer bits not dropped within 300 cycles");
+          errors++;
+        end
+      end
       run_event(mode, size, gaps, chance(12));
+      // the readout starts an event only once the coder is idle, which a withheld end needs
+      if (guard_mode) while (events_done < events_started || !rice_idle) @(posedge clk);
       if (rand_range(0, 3) == 0) repeat (rand_range(1, 30)) @(posedge clk);
     end
 
@@ -607,6 +674,17 @@ module tb_rice;
     end
 
     running = 1'b0;
+    if (guard_mode) begin
+      $display("guard: %0d events without their last coefficient, %0d stray codes, %0d reports, UE count %0d, TMR fixes %0d",
+               guard_closes, guard_strays, guard_reports, ue_total, guard_fixes);
+      checks++;
+      if (guard_closes == 0 || guard_strays == 0 || guard_reports != guard_closes + guard_strays ||
+          guard_expected_addr.size() != 0 || ue_total != guard_closes + guard_strays ||
+          ce_total != 0 || lost_total != 0 || guard_fixes != 0) begin
+        $error("guard: reports or counts differ from one per withheld end or stray code");
+        errors++;
+      end
+    end
     if ($test$plusargs("reset_mid")) begin
       $display("resets in mid-traffic %0d", resets);
       coverage_check("a reset in mid-traffic", resets);
