@@ -311,7 +311,7 @@ module crs_capture (
   wire read_check_ue;
   wire [5:0] read_check_addr;
   wire guard_ue;
-  wire guard_addr;
+  wire [1:0] guard_addr;
 
   crs_capture_readout #(
       .MACROS(MACROS),

@@ -18,7 +18,7 @@ module crs_capture_errq #(
     input                      read_ue,
     input  [              5:0] read_addr,
     input                      guard_ue,
-    input                      guard_addr,
+    input  [              1:0] guard_addr,
     output [       MACROS-1:0] ring_scrub_en,
     output [       MACROS-1:0] ring_scrub_tick,
     output                     err_valid,
@@ -122,7 +122,7 @@ module crs_capture_errq #(
   reg                    read_hold_ue_reg;
   reg [             5:0] read_hold_addr_reg;
   reg                    guard_hold_valid_reg;
-  reg                    guard_hold_addr_reg;
+  reg  [             1:0] guard_hold_addr_reg;
   reg                    stage_lost_reg;
   reg [STAGE_ADDR_W-1:0] write_first_addr;
   reg                    write_several;
@@ -210,7 +210,7 @@ module crs_capture_errq #(
       err_mem_reg  <= `CRS_MEM_STG_READOUT;
     end else begin
       err_ue_reg   <= 1'b1;
-      err_addr_reg <= {{(STAGE_ADDR_W - 1) {1'b0}}, guard_hold_addr_reg};
+      err_addr_reg <= {{(STAGE_ADDR_W - 2) {1'b0}}, guard_hold_addr_reg};
       err_mem_reg  <= `CRS_MEM_READOUT_GUARD;
     end
   end

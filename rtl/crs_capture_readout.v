@@ -66,7 +66,7 @@ module crs_capture_readout #(
 
     // readout ended by its guard, and TMR corrections
     output guard_ue,
-    output guard_addr,
+    output [1:0] guard_addr,
     output tmr_fix
 );
 
@@ -235,7 +235,9 @@ module crs_capture_readout #(
   wire [CHANNELS-1:0] chan_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << chan_reg;
   wire guard_expired;
   wire track_error;
-  wire abort = run & (guard_expired | track_error);
+  wire field_error;
+  wire late_start;
+  wire abort = run & (guard_expired | track_error | field_error | late_start);
   wire send = emit | abort;
   wire finish = (emit & last_sample) | abort;
   wire step = emit & (chan_reg == 4'd15);
@@ -430,6 +432,10 @@ module crs_capture_readout #(
   wire [LENGTH_W:0] queued_budget = AGE_QUEUED_BUDGET - {1'b0, remain_reg};
   wire current_young = current_age < AGE_CURRENT_MAX;
 
+  // A window whose first frame is already past the age limit when its readout starts, which only
+  // a readout held by an upset ahead of it can cause, may have been overwritten in the ring.
+  assign late_start = started_reg & ~current_young;
+
   // The queued age is taken in two parts, because the voted window start leaves no time for a
   // full-width subtraction. Its upper part is zero when the start's upper part equals the current
   // one, or the current one less one where the low part borrows.
@@ -560,6 +566,22 @@ module crs_capture_readout #(
 
   assign track_error = (^track_now) != track_parity_reg;
 
+  // The window fields of a queued slot equal the voted fields of the trigger's slot, so a start
+  // from a flipped copy is found by comparing the two in the start cycle.
+  wire start_field_bad = (slot_ws_reg[head] != info_ws[head]) |
+      (slot_ws_next_reg[head] != info_ws[head] + 1'b1) | (slot_w_reg[head] != info_w[head]);
+  reg field_error_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      field_error_reg <= 1'b0;
+    end else begin
+      field_error_reg <= ev_start & start_field_bad;
+    end
+  end
+
+  assign field_error = field_error_reg;
+
   // Guard on the length of a readout. It counts the cycles in which the readout runs, is not
   // paused and does not wait for the writer, and ends the readout flagged at 32 x W of them.
   wire [GUARD_W-1:0] guard_count;
@@ -598,7 +620,7 @@ module crs_capture_readout #(
   );
 
   reg guard_ue_reg;
-  reg guard_addr_reg;
+  reg [1:0] guard_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -609,7 +631,7 @@ module crs_capture_readout #(
   end
 
   always @(posedge clk) begin
-    guard_addr_reg <= track_error;
+    guard_addr_reg <= late_start ? 2'd2 : (track_error | field_error) ? 2'd1 : 2'd0;
   end
 
   assign guard_ue   = guard_ue_reg;

@@ -197,12 +197,14 @@ module tb_capture;
   int resets = 0;
   int guard_overhead_max = -100000;
 
-  // readouts ended by the guard: 0 responses of one macro held away, 1 position flip
+  // readouts ended by the guard: 0 responses of one macro held away, 1 position flip, 2 a
+  // queued window that aged past the limit behind a held readout
   bit guard_armed = 0;
+  bit late_due = 0;
   bit guard_after = 0;
   int guard_reports[$];
-  int guard_aborts[2] = '{0, 0};
-  int guard_planted[2] = '{0, 0};
+  int guard_aborts[3] = '{0, 0, 0};
+  int guard_planted[3] = '{0, 0, 0};
   int guard_followed = 0;
   int tmr_flips = 0;
   int tmr_fixes = 0;
@@ -541,6 +543,10 @@ module tb_capture;
           rd_k = 0;
           rd_c = 0;
           events++;
+          if (late_due) begin
+            guard_armed = 1;
+            late_due = 0;
+          end
         end
       end
 
@@ -1186,11 +1192,14 @@ module tb_capture;
     if (queue.size() > 0 || rd_open) fail("padded windows not read while the ADC is silent");
   endtask
 
-  // a readout well inside its window, not about to end
-  task automatic wait_guarded_readout();
+  // a readout well inside its window, not about to end, alone in the queue or with a long window
+  // and an event queued long enough behind it to age past the limit while it is held
+  task automatic wait_guarded_readout(int queued);
     int waited = 0;
     while (!(rd_open && !guard_armed && rd_k >= 1 && rd_k + 16 < slot_w[rd_slot_m] &&
-             u_dut.u_readout.run) && waited < 100000) begin
+             u_dut.u_readout.run && queue.size() == queued + 1 &&
+             (queued == 0 || (slot_w[rd_slot_m] == 2048 && int'(cur_seq - slot_ws[queue[1]]) >= 400)))
+           && waited < 100000) begin
       send_frame(0, 300);
       waited++;
     end
@@ -1204,12 +1213,17 @@ module tb_capture;
   task automatic guard_upset(int kind);
     int b;
     int waited;
-    wait_guarded_readout();
+    wait_guarded_readout(kind == 2);
     guard_planted[kind]++;
-    guard_reports.push_back(kind);
+    guard_reports.push_back(kind == 1);
     stage_pending_ue++;
     guard_armed = 1;
-    if (kind == 0) begin
+    if (kind == 2) begin
+      guard_reports.push_back(2);
+      stage_pending_ue++;
+      late_due = 1;
+    end
+    if (kind != 1) begin
       force u_dut.u_readout.ring_rsp_valid = u_dut.ring_rsp_valid & 8'h7f;
       waited = 0;
       while (guard_armed && waited < 200000) begin
@@ -1218,6 +1232,13 @@ module tb_capture;
         waited++;
       end
       release u_dut.u_readout.ring_rsp_valid;
+      if (kind == 2) begin
+        waited = 0;
+        while ((late_due || guard_armed) && waited < 20000) begin
+          send_frame(0, 1 << 30);
+          waited++;
+        end
+      end
     end else begin
       b = $urandom_range(7);
       case (b)
@@ -1237,7 +1258,8 @@ module tb_capture;
       end
     end
     checks++;
-    if (guard_armed) fail($sformatf("readout not ended by its guard after an upset of kind %0d", kind));
+    if (guard_armed || late_due)
+      fail($sformatf("readout not ended by its guard after an upset of kind %0d", kind));
     else guard_aborts[kind]++;
   endtask
 
@@ -1245,7 +1267,7 @@ module tb_capture;
   task automatic tmr_upset();
     int word;
     int copy;
-    wait_guarded_readout();
+    wait_guarded_readout(0);
     word = $urandom_range(2);
     copy = $urandom_range(2);
     case (word)
@@ -1325,7 +1347,7 @@ module tb_capture;
     if (mode == 3) begin
       phase = "guard";
       for (int n = 0; n < 12; n++) begin
-        guard_upset(n % 2);
+        guard_upset(n % 3);
         tmr_upset();
         repeat ($urandom_range(3)) send_frame(0, 300);
       end
@@ -1336,14 +1358,16 @@ module tb_capture;
       repeat (50) idle_cycle();
       checks++;
       if (guard_aborts[0] != guard_planted[0] || guard_aborts[1] != guard_planted[1] ||
+          guard_aborts[2] != guard_planted[2] ||
           guard_reports.size() != 0 || stage_pending_ue != 0 || guard_followed != 12 ||
           tmr_fixes != tmr_flips)
         fail($sformatf(
-             "guard: %0d and %0d readouts ended of %0d and %0d upsets, %0d reports missing, %0d counts missing, %0d exact events after an end, TMR_FIX %0d of %0d flips",
-             guard_aborts[0], guard_aborts[1], guard_planted[0], guard_planted[1],
+             "guard: %0d, %0d and %0d readouts ended of %0d, %0d and %0d upsets, %0d reports missing, %0d counts missing, %0d exact events after an end, TMR_FIX %0d of %0d flips",
+             guard_aborts[0], guard_aborts[1], guard_aborts[2], guard_planted[0], guard_planted[1],
+             guard_planted[2],
              guard_reports.size(), stage_pending_ue, guard_followed, tmr_fixes, tmr_flips));
-      $display("guard: %0d held responses and %0d position flips ended flagged, %0d exact events after, %0d TMR flips, %0d fixes",
-               guard_aborts[0], guard_aborts[1], guard_followed, tmr_flips, tmr_fixes);
+      $display("guard: %0d held responses, %0d position flips and %0d held responses with a window aged behind them ended flagged, %0d exact events after, %0d TMR flips, %0d fixes",
+               guard_aborts[0], guard_aborts[1], guard_aborts[2], guard_followed, tmr_flips, tmr_fixes);
       $display("guard: most counted cycles of a readout beyond 16 x W %0d", guard_overhead_max);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
