@@ -433,8 +433,19 @@ module crs_capture_readout #(
   wire current_young = current_age < AGE_CURRENT_MAX;
 
   // A window whose first frame is already past the age limit when its readout starts, which only
-  // a readout held by an upset ahead of it can cause, may have been overwritten in the ring.
-  assign late_start = started_reg & ~current_young;
+  // a readout held by an upset ahead of it can cause, may have been overwritten in the ring. The
+  // test is registered, so such a readout ends two cycles after its start.
+  reg late_start_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_start_reg <= 1'b0;
+    end else begin
+      late_start_reg <= started_reg & ~current_young;
+    end
+  end
+
+  assign late_start = late_start_reg;
 
   // The queued age is taken in two parts, because the voted window start leaves no time for a
   // full-width subtraction. Its upper part is zero when the start's upper part equals the current
@@ -446,48 +457,18 @@ module crs_capture_readout #(
   wire queued_young = (queue_count_reg != 2'd2) ||
                       (queued_high_zero && queued_low[LENGTH_W:0] < queued_budget);
 
-  // readout position, next values
-  reg [FRAME_W-1:0] frame_next;
-  reg [FRAME_W-1:0] last_frame_next;
-  reg [LENGTH_W-1:0] remain_next;
-  reg [3:0] chan_next;
-  reg [SEQ_W-1:0] fseq_next;
-  reg [SEQ_W-1:0] fseq_next_next;
-  reg [SEQ_W-1:0] fseq_after_next;
-  reg [CHANNELS-1:0] buf_valid_next;
-  reg [CHANNELS-1:0] req_next;
-
-  always @(*) begin
-    frame_next = frame_reg;
-    last_frame_next = last_frame_reg;
-    remain_next = remain_reg;
-    chan_next = chan_reg;
-    fseq_next = fseq_reg;
-    fseq_next_next = fseq_next_reg;
-    fseq_after_next = fseq_after_reg;
-    buf_valid_next = (buf_valid_reg & ~((emit & word_done) ? chan_bit : {CHANNELS{1'b0}})) | buf_fill;
-    req_next = (req_reg & ~read_grant) | ((emit & word_done) ? chan_bit : {CHANNELS{1'b0}});
-    if (ev_start) begin
-      frame_next = {FRAME_W{1'b0}};
-      last_frame_next = slot_w_reg[head][FRAME_W-1:0] - 1'b1;
-      remain_next = slot_w_reg[head];
-      chan_next = 4'd0;
-      fseq_next = slot_ws_reg[head];
-      fseq_next_next = slot_ws_next_reg[head];
-      fseq_after_next = slot_ws_next_reg[head] + 1'b1;
-      buf_valid_next = {CHANNELS{1'b0}};
-      req_next = {CHANNELS{1'b1}};
-    end else if (emit) begin
-      chan_next = chan_reg + 4'd1;
-      if (step) begin
-        frame_next = frame_reg + 1'b1;
-        remain_next = remain_reg - 1'b1;
-        fseq_next = fseq_next_reg;
-        fseq_next_next = fseq_after_reg;
-        fseq_after_next = fseq_after_reg + 1'b1;
-      end
-    end
-  end
+  // readout position, next values while a readout runs and at a start
+  wire [FRAME_W-1:0] frame_run = step ? frame_reg + 1'b1 : frame_reg;
+  wire [3:0] chan_run = emit ? chan_reg + 4'd1 : chan_reg;
+  wire [LENGTH_W-1:0] remain_run = step ? remain_reg - 1'b1 : remain_reg;
+  wire [SEQ_W-1:0] fseq_run = step ? fseq_next_reg : fseq_reg;
+  wire [SEQ_W-1:0] fseq_next_run = step ? fseq_after_reg : fseq_next_reg;
+  wire [SEQ_W-1:0] fseq_after_run = step ? fseq_after_reg + 1'b1 : fseq_after_reg;
+  wire [CHANNELS-1:0] done_bit = (emit & word_done) ? chan_bit : {CHANNELS{1'b0}};
+  wire [CHANNELS-1:0] buf_valid_run = (buf_valid_reg & ~done_bit) | buf_fill;
+  wire [CHANNELS-1:0] req_run = (req_reg & ~read_grant) | done_bit;
+  wire [FRAME_W-1:0] last_frame_start = slot_w_reg[head][FRAME_W-1:0] - 1'b1;
+  wire [SEQ_W-1:0] fseq_after_start = slot_ws_next_reg[head] + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -499,10 +480,10 @@ module crs_capture_readout #(
       pause_ok_reg  <= 1'b0;
     end else begin
       slot_reg      <= slot_next;
-      frame_reg     <= frame_next;
-      chan_reg      <= chan_next;
-      buf_valid_reg <= buf_valid_next;
-      req_reg       <= req_next;
+      frame_reg     <= ev_start ? {FRAME_W{1'b0}} : frame_run;
+      chan_reg      <= ev_start ? 4'd0 : chan_run;
+      buf_valid_reg <= ev_start ? {CHANNELS{1'b0}} : buf_valid_run;
+      req_reg       <= ev_start ? {CHANNELS{1'b1}} : req_run;
 
       // the pause may hold the readout only while every queued frame stays young enough
       pause_ok_reg  <= current_young && queued_young;
@@ -510,16 +491,18 @@ module crs_capture_readout #(
   end
 
   always @(posedge clk) begin
-    last_frame_reg <= last_frame_next;
-    remain_reg     <= remain_next;
-    fseq_reg       <= fseq_next;
-    fseq_next_reg  <= fseq_next_next;
-    fseq_after_reg <= fseq_after_next;
+    last_frame_reg <= ev_start ? last_frame_start : last_frame_reg;
+    remain_reg     <= ev_start ? slot_w_reg[head] : remain_run;
+    fseq_reg       <= ev_start ? slot_ws_reg[head] : fseq_run;
+    fseq_next_reg  <= ev_start ? slot_ws_next_reg[head] : fseq_next_run;
+    fseq_after_reg <= ev_start ? fseq_after_start : fseq_after_run;
   end
 
   // A flip in the readout position can misplace or stop the readout for the rest of the event.
-  // One parity bit over the position is formed from its next value, and a position that fails
-  // it while a readout runs ends that readout flagged.
+  // One parity bit is formed from the position's next value, once for a start and once for a
+  // running readout so that the start decision stays off the parity tree, and a position that
+  // fails it while a readout runs ends that readout flagged. The parity ignores reset, because
+  // no readout runs in the cycle after it.
   wire [TRACK_W-1:0] track_now = {
     slot_reg,
     frame_reg,
@@ -533,54 +516,53 @@ module crs_capture_readout #(
     req_reg,
     written_seq_reg
   };
-  wire [TRACK_W-1:0] track_next = rst_n ? {
-    slot_next,
-    frame_next,
-    last_frame_next,
-    chan_next,
-    remain_next,
-    fseq_next,
-    fseq_next_next,
-    fseq_after_next,
-    buf_valid_next,
-    req_next,
+  wire [TRACK_W-1:0] track_run = {
+    slot_reg,
+    frame_run,
+    last_frame_reg,
+    chan_run,
+    remain_run,
+    fseq_run,
+    fseq_next_run,
+    fseq_after_run,
+    buf_valid_run,
+    req_run,
     written_next
-  } : {
-    1'b0,
+  };
+  wire [TRACK_W-1:0] track_start = {
+    head,
     {FRAME_W{1'b0}},
-    last_frame_next,
+    last_frame_start,
     4'd0,
-    remain_next,
-    fseq_next,
-    fseq_next_next,
-    fseq_after_next,
+    slot_w_reg[head],
+    slot_ws_reg[head],
+    slot_ws_next_reg[head],
+    fseq_after_start,
     {CHANNELS{1'b0}},
-    {CHANNELS{1'b0}},
-    {SEQ_W{1'b0}}
+    {CHANNELS{1'b1}},
+    written_next
   };
   reg track_parity_reg;
 
   always @(posedge clk) begin
-    track_parity_reg <= ^track_next;
+    track_parity_reg <= ev_start ? ^track_start : ^track_run;
   end
 
   assign track_error = (^track_now) != track_parity_reg;
 
   // The window fields of a queued slot equal the voted fields of the trigger's slot, so a start
-  // from a flipped copy is found by comparing the two in the start cycle.
-  wire start_field_bad = (slot_ws_reg[head] != info_ws[head]) |
-      (slot_ws_next_reg[head] != info_ws[head] + 1'b1) | (slot_w_reg[head] != info_w[head]);
-  reg field_error_reg;
+  // from a flipped copy is found by comparing the two. The comparison is registered for both
+  // slots in every cycle and read in the cycle after a start.
+  reg [1:0] field_bad_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      field_error_reg <= 1'b0;
-    end else begin
-      field_error_reg <= ev_start & start_field_bad;
-    end
+    field_bad_reg[0] <= (slot_ws_reg[0] != info_ws[0]) | (slot_w_reg[0] != info_w[0]) |
+        (slot_ws_next_reg[0] != slot_ws_reg[0] + 1'b1);
+    field_bad_reg[1] <= (slot_ws_reg[1] != info_ws[1]) | (slot_w_reg[1] != info_w[1]) |
+        (slot_ws_next_reg[1] != slot_ws_reg[1] + 1'b1);
   end
 
-  assign field_error = field_error_reg;
+  assign field_error = started_reg & field_bad_reg[slot_reg];
 
   // Guard on the length of a readout. It counts the cycles in which the readout runs, is not
   // paused and does not wait for the writer, and ends the readout flagged at 32 x W of them.
