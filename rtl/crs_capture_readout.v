@@ -568,9 +568,19 @@ module crs_capture_readout #(
   // paused and does not wait for the writer, and ends the readout flagged at 32 x W of them.
   wire [GUARD_W-1:0] guard_count;
   wire writer_wait = ~buf_valid_reg[chan_reg] & ~(group_ready_now | pad_ready);
-  wire guard_counted = run & ~pause & ~writer_wait;
+  reg guard_counted_reg;
+
+  // the cycle is counted one cycle late, which keeps pay_hwm off the count's adder
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      guard_counted_reg <= 1'b0;
+    end else begin
+      guard_counted_reg <= run & ~pause & ~writer_wait;
+    end
+  end
+
   wire [GUARD_W-1:0] guard_count_next = ev_start ? {GUARD_W{1'b0}} :
-      guard_count + {{(GUARD_W - 1) {1'b0}}, guard_counted};
+      guard_count + {{(GUARD_W - 1) {1'b0}}, guard_counted_reg};
   wire guard_expired_next = ~ev_start &
       (guard_count_next[GUARD_W-1:GUARD_SHIFT] >= info_w[slot_reg]);
   wire run_next = ev_start | (run & ~finish);
