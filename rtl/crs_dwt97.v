@@ -364,23 +364,47 @@ module crs_dwt97 (
   end
 
   // A flipped level state shifts the coefficients of its level for the rest of the event. One
-  // parity bit formed from the next value checks it in every cycle, and a failure flags the
-  // event at its next c97_done and is counted.
-  localparam LEVEL_STATE_W = 1 + LEVELS * (PAIR_W + 2 + COUNT_W + HEAD_W + TAIL_W + 1) + 11;
+  // parity bit per level, and one over the stored flag and W, formed from the next value check
+  // it in every cycle, and a failure flags the event at its next c97_done and is counted. The
+  // bits are kept per level so that each parity tree is short behind the step decision.
+  localparam PARITY_GROUPS = LEVELS + 1;
 
-  wire [LEVEL_STATE_W-1:0] level_state = {
-    stored_reg, pairs_reg, finish_reg, count_reg, head_reg, tail_reg, landed_reg, half_w_reg
-  };
-  wire [LEVEL_STATE_W-1:0] level_state_next = rst_n ? {
-    stored_next, pairs_next, finish_next, count_next, head_next, tail_next, landed_next, half_w_next
-  } : {LEVEL_STATE_W{1'b0}};
-  reg level_parity_reg;
+  reg [PARITY_GROUPS-1:0] level_parity_now;
+  reg [PARITY_GROUPS-1:0] level_parity_next;
+  reg [PARITY_GROUPS-1:0] level_parity_reg;
+
+  always @(*) begin : level_parity
+    integer level;
+    for (level = 0; level < LEVELS; level = level + 1) begin
+      level_parity_now[level] = ^{
+        pairs_reg[level*PAIR_W+:PAIR_W],
+        finish_reg[level*2+:2],
+        count_reg[level*COUNT_W+:COUNT_W],
+        head_reg[level*HEAD_W+:HEAD_W],
+        tail_reg[level*TAIL_W+:TAIL_W],
+        landed_reg[level]
+      };
+      level_parity_next[level] = ^{
+        pairs_next[level*PAIR_W+:PAIR_W],
+        finish_next[level*2+:2],
+        count_next[level*COUNT_W+:COUNT_W],
+        head_next[level*HEAD_W+:HEAD_W],
+        tail_next[level*TAIL_W+:TAIL_W],
+        landed_next[level]
+      };
+    end
+    level_parity_now[LEVELS]  = ^{stored_reg, half_w_reg};
+    level_parity_next[LEVELS] = ^{stored_next, half_w_next};
+  end
+
   reg level_fail_reg;
   reg level_error_reg;
-  wire level_fail = (^level_state) != level_parity_reg;
+  wire level_fail = level_parity_now != level_parity_reg;
 
+  // every level state register resets to zero, whose parity is zero
   always @(posedge clk) begin
-    level_parity_reg <= ^level_state_next;
+    if (!rst_n) level_parity_reg <= {PARITY_GROUPS{1'b0}};
+    else level_parity_reg <= level_parity_next;
   end
 
   always @(posedge clk) begin
