@@ -36,11 +36,11 @@ module crs_dwt97_checker (
     input logic [171:0] lift_wide,
     input logic [ 41:0] detail_product,
     input logic [ 41:0] low_product,
-    input logic [ 14:0] report_valid,
-    input logic [ 14:0] report_ue,
+    input logic [ 15:0] report_valid,
+    input logic [ 15:0] report_ue,
     input logic [  9:0] unlogged,
-    input logic [ 14:0] dropped,
-    input logic [ 14:0] dropped_ue,
+    input logic [ 15:0] dropped,
+    input logic [ 15:0] dropped_ue,
     input logic         flag_check,
     input logic [  9:0] written_ce,
     input logic [  9:0] written_ue,
@@ -300,7 +300,7 @@ module crs_dwt97_checker (
   a_err_mem_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       err_valid |-> (err_mem >= MEM_BASE && err_mem <= MEM_BASE + 5) ||
-      err_mem == `CRS_MEM_STG_DWT97_FLAGS)
+      err_mem == `CRS_MEM_STG_DWT97_FLAGS || err_mem == `CRS_MEM_DWT97_LEVELS)
   else fail("a_err_mem_range");
 
   a_err_ue_needs_valid :
