@@ -349,13 +349,13 @@ A second poisoned ring word in one macro while the first is still held makes eve
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the lifting schedule's slot fields (``u_dwt_sched.slot_channel_reg``, ``slot_level_reg``, ``slot_sample_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice`` and its bypass matches (``hit3_reg`` to ``hit5_reg``), ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``, ``cap_ready_reg``, ``cap_first_seq_reg``, ``ready_wait_reg``), the ring word flags ``u_readout.buf_ue_reg``, the response lanes ``u_readout.lane_s1_reg`` and ``lane_s2_reg``, ``u_readout.pause_ok_reg``, the queue and the pad registers of ``u_readout``, the readout's check and report flags (``u_readout.track_parity_reg``, ``field_error_reg``, ``guard_ue_reg``, ``guard_addr_reg``), the error report queue (``hold_reg``, ``hold_count_reg``) and the staging and guard reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging reports; in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` ``event_ue_reg``, ``pipe_error_reg``, the level check's flags (``level_parity_reg``, ``level_fail_reg``, ``level_error_reg``) and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter;  in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag or end a good event (counted as UE when it ends a readout, not counted when it flags a 9/7 event) or lose one report. The readout position and the 9/7 level state carry parity instead (below).
+Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``, ``cap_ready_reg``, ``cap_first_seq_reg``, ``ready_wait_reg``), the ring word flags ``u_readout.buf_ue_reg``, the response lanes ``u_readout.lane_s1_reg`` and ``lane_s2_reg``, ``u_readout.pause_ok_reg``, the queue and the pad registers of ``u_readout``, the readout's check and report flags (``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``), the error report queue (``hold_reg``, ``hold_count_reg``) and the staging and guard reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging and guard reports (``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_valid_reg``, ``guard_hold_addr_reg``); in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` ``event_ue_reg``, ``pipe_error_reg``, the level check's flags (``level_parity_reg``, ``level_fail_reg``, ``level_error_reg``) and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag or end a good event (counted as UE when it ends a readout, not counted when it flags a 9/7 event) or lose one report. The readout position and the 9/7 level state carry parity instead (below).
 
-The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
+The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the coder's end guard, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
 
 Every wait for an event's end between units has a bound. The feature unit's collect state and the lifting schedule wait for the readout's last sample, which the readout's bound gives within ``32 * W`` working cycles (Capture buffer), and the stream control that carries it is voted. The feature unit waits for the band energies at most 256 cycles after the schedule's last slot (Feature unit), and the schedule's drain and its last slot are voted. The 5/3 engine and the coder carry the event's end through pipeline registers (``u_dwt53.s1_last_reg`` to ``s3_last_reg``, the output queue's stages, the coder's stage registers and ``u_rice.u_pack.flush_reg``), and the coder's guard bounds them (Rice coder), so a lost end still gives ``pay_last`` to the record writer and ``rice_idle`` to the readout. Other hold-ups were looked for by reading the capture, the schedule, the 9/7 engine and the feature unit, and the registers of the other units were not all read for this.
 
-The readout position (``u_capture.u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``buf_valid_reg``, ``req_reg`` and ``written_seq_reg``) and the 9/7 level state (``u_dwt97.stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg``, ``half_w_reg``) each carry one parity bit, formed every cycle from the value that the registers take next, so that the check holds through every update. A readout whose position fails the check ends flagged (Capture buffer), and a failed 9/7 check flags the event at its next ``c97_done`` (9/7 engine). Both are counted in UE and logged, with memory IDs 57 and 58. An odd number of flipped bits is found, an even number is not.
+The readout position (``u_capture.u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``buf_valid_reg``, ``req_reg`` and ``written_seq_reg``) and the 9/7 level state (``u_dwt97.stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg``, ``half_w_reg``) carry parity, one bit over the readout position and one per 9/7 level plus one over the stored flag and W, formed every cycle from the value that the registers take next, so that the check holds through every update. A readout whose position fails the check ends flagged (Capture buffer), and a failed 9/7 check flags the event at its next ``c97_done`` (9/7 engine). Both are counted in UE and logged, with memory IDs 57 and 58. An odd number of flipped bits in one parity group is found, an even number is not.
 
 The registers of the capture, the lifting schedule, the coder and the 9/7 engine are listed below with their protection. Names of the capture are below ``u_capture`` and the others below ``crs_top``. The combinational ``*_next`` values of the position and level state are not registers.
 
@@ -376,7 +376,7 @@ The registers of the capture, the lifting schedule, the coder and the 9/7 engine
      - Parity that ends the readout flagged, checked every cycle of a readout (``track_parity_reg``)
      - The position is loaded at each start, so a flip spoils one event, and 199 bits in TMR would add three copies of wide adders. A flip between readouts is not counted
    * - ``u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``
-     - Compared with the voted slot fields at each start, which ends the readout flagged (``field_error_reg``)
+     - Compared with the voted slot fields in every cycle, and a difference at a start ends the readout flagged (``field_bad_reg``)
      - Loaded every cycle from the voted fields, so a flip lasts one cycle. A flip in a cycle that decides a pad or tests the queued age is not found
    * - ``u_readout.queue_count_reg``, ``queue_first_reg``, ``queue_second_reg``
      - None
@@ -390,9 +390,9 @@ The registers of the capture, the lifting schedule, the coder and the 9/7 engine
    * - ``u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``, ``read_ce_reg``, ``read_ue_reg``, ``read_addr_reg``
      - None
      - Pipeline registers, each value held one cycle
-   * - ``u_readout.track_parity_reg``, ``field_error_reg``, ``guard_ue_reg``, ``guard_addr_reg``
+   * - ``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``
      - None
-     - Check and report flags. A flip can end a good readout flagged and counted, or lose one report
+     - Check, count and report flags. A flip can end a good readout flagged and counted, add one cycle to the bound's count, or lose one report
    * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``
      - None
      - Loaded again at every frame or frame group. A flip can misplace or lose one ring write, or one frame's fill, without a flag
@@ -573,7 +573,7 @@ Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_en
 
 The readout reads each channel's word once per four frames and may read ahead, so that a sample is never delayed by the port. It never reads a word that has not been written, and waits while the writer is behind (an ADC gap). It pauses on ``pay_hwm`` while the pause rule allows: for the event being read, the age of its next unread frame is below ``CRS_AGE_LIMIT`` minus one; for the queued event, the age of its first frame plus the frames still to read in the current event plus ``CRS_DRAIN_MAX`` is below ``CRS_AGE_LIMIT``. Age is the current ``fe_seq`` minus the frame's sequence number. After ``wd_fire`` the frames of an open window that were never written are read as each channel's last written sample. For timing, the readout registers its comparisons of the frame being read, the padded frame and the write position a cycle ahead, once for every value that their operands can take next, and reads the window fields of queued slots from registers loaded every cycle, so no cycle is added. The window fields of a slot must therefore not change while it is queued, and the push reads them as they are.
 
-Readout bound. The readout's run state and the bit that marks its first sample are a TMR word (``u_state``), and so are the valid, first and last bits of the output stage (``u_out``), so a flip cannot lose the start or the end of a window. A count in a TMR word (``u_guard``) starts at ``ev_start`` and counts every cycle in which the readout runs, is not paused by the pause rule and is not waiting for a frame that has not been written (the current channel has no buffered word and its next group is neither written nor padded). When it reaches ``32 * W`` of them, W taken from the slot, the readout ends: it sends one sample with ``rd_last`` and ``rd_ue`` at once, frees its place in the queue and clears its run state. The readout also ends this way in the cycle after its position fails its parity check (Register protection), in the cycle after a start whose registered window fields differ from the slot's voted fields, or two cycles after a start whose first frame is already ``CRS_AGE_LIMIT - 1`` frames old, which the pause rule never lets happen and a readout held ahead of it can cause. Both tests are registered in every cycle for timing. The ending is reported as uncorrectable with memory ID 57, address 0 for the bound, 1 for either check and 2 for the age. Every unit after the readout then ends the event as usual: the schedule drains from the sample with ``rd_last``, the feature unit closes its collect state and flags the vector, and ``rd_ue`` reaches ``coef_ue`` and the record. The sample with ``rd_last`` carries ``rd_first`` too when no sample of the window has left. A readout that pauses and waits only as the rules allow counts ``16 * W`` cycles for its samples and a few hundred more for its ring reads (at most 816 beyond ``16 * W`` in ``capture_s1``, ``capture_hwm`` and ``capture_wrap``), so the bound leaves ``16 * W`` cycles to spare. Paused cycles are not counted, because the pause rule limits them by the frames' age (``CRS_AGE_LIMIT``), and cycles waiting for the writer are not counted, because the ADC may be slow or silent for as long as the watchdog allows, or for ever with WATCHDOG at 0. A readout held by an upset while the ADC is silent and its next frame unwritten is therefore not ended until the ADC or the watchdog writes that frame. While a readout is held, the window of the event queued behind it ages, and at W = 2,048 the bound (65,536 cycles, about 4,096 frames at the nominal rate) is longer than the ring, so that event then ends at its start on the age test.
+Readout bound. The readout's run state and the bit that marks its first sample are a TMR word (``u_state``), and so are the valid, first and last bits of the output stage (``u_out``), so a flip cannot lose the start or the end of a window. A count in a TMR word (``u_guard``) starts at ``ev_start`` and counts every cycle in which the readout runs, is not paused by the pause rule and is not waiting for a frame that has not been written (the current channel has no buffered word and its next group is neither written nor padded). When it reaches ``32 * W`` of them, W taken from the slot, the readout ends: it sends one sample with ``rd_last`` and ``rd_ue`` at once, frees its place in the queue and clears its run state. The readout also ends this way in the cycle after its position fails its parity check (Register protection), in the cycle after a start whose registered window fields differ from the slot's voted fields, or two cycles after a start whose first frame is already ``CRS_AGE_LIMIT - 1`` frames old, which the pause rule never lets happen and a readout held ahead of it can cause. Both tests are registered in every cycle for timing. The ending is reported as uncorrectable with memory ID 57, address 0 for the bound, 1 for either check and 2 for the age. Every unit after the readout then ends the event as usual: the schedule drains from the sample with ``rd_last``, the feature unit closes its collect state and flags the vector, and ``rd_ue`` reaches ``coef_ue`` and the record. The sample with ``rd_last`` carries ``rd_first`` too when no sample of the window has left. A readout that pauses and waits only as the rules allow counts ``16 * W`` cycles for its samples and a few hundred more for its ring reads (at most 815 beyond ``16 * W`` in ``capture_s1``, ``capture_hwm`` and ``capture_wrap``), so the bound leaves ``16 * W`` cycles to spare. Paused cycles are not counted, because the pause rule limits them by the frames' age (``CRS_AGE_LIMIT``), and cycles waiting for the writer are not counted, because the ADC may be slow or silent for as long as the watchdog allows, or for ever with WATCHDOG at 0. A readout held by an upset while the ADC is silent and its next frame unwritten is therefore not ended until the ADC or the watchdog writes that frame. While a readout is held, the window of the event queued behind it ages, and at W = 2,048 the bound (65,536 cycles, about 4,096 frames at the nominal rate) is longer than the ring, so that event then ends at its start on the age test.
 
 Lifting schedule and 5/3 engine
 -------------------------------
@@ -605,7 +605,7 @@ Pipeline. A slot reads the context word of the stepping level and, for a consume
 
 Control parity. Each stage of the valid and last pipelines (``valid_pipe_reg``, ``last_pipe_reg``) carries one parity bit over the two (``parity_pipe_reg``), checked at the output stage. A flipped last bit can still make a ``c97_done`` before the event's last coefficients, but that done fails the check in its own cycle and carries ``c97_ue``, so the feature unit flags the record. Any other flip fails the check when it leaves the pipeline, and a flag held until the next ``c97_done`` (``pipe_error_reg``) sets ``c97_ue`` there. A flip after an event's done therefore flags the next event. The check is not counted or logged on the error port.
 
-Level state check. The level state (``stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg`` and ``half_w_reg``) is formed as a next value in every cycle and registered with one parity bit over that value (``level_parity_reg``). The registers are checked against it in every cycle. A failure is reported on the error port as uncorrectable with memory ID 58 and address 0 (``level_fail_reg``), and a flag held until the next ``c97_done`` (``level_error_reg``) sets ``c97_ue`` there, so the feature unit flags the record. A flip between events therefore flags the next event, although the state is cleared at that event's first slot.
+Level state check. The level state (``stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg`` and ``half_w_reg``) is formed as a next value in every cycle and registered with one parity bit per level over that level's pairs, finish count, queue count, head, tail and landed flag, and one over ``stored_reg`` and ``half_w_reg`` (``level_parity_reg``, six bits). The registers are checked against them in every cycle. The bits are split by level because one parity tree over the whole state behind the step decision missed 64 MHz in the layout estimate of ``make synth UNIT=crs_dwt97``. A failure is reported on the error port as uncorrectable with memory ID 58 and address 0 (``level_fail_reg``), and a flag held until the next ``c97_done`` (``level_error_reg``) sets ``c97_ue`` there, so the feature unit flags the record. A flip between events therefore flags the next event, although the state is cleared at that event's first slot.
 
 Hazards. A channel's slots are at least 16 cycles apart, so a context write 14 cycles after one slot is seen by the read of the channel's next slot, and no bypass is needed. A low is written 21 cycles after its slot, after the channel's next slot has read, but the step rule never consumes a low in the frame after the one that made it: the first use is two frames later, at least 32 cycles. Each queue is sized so that a push never overwrites a value not yet consumed, so a queue needs no bypass either. Every low that is pushed is also read by a consume step before its word is written again and before the next event's first slot, so no queue write is dead. The bound checker asserts the slot spacing, the queue bounds, this rule and, word by word, that every queue write is read. A level-1 sample is written in its own slot and read by the next frame's slot.
 

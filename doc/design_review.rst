@@ -259,3 +259,59 @@ Fourth review
      - low
      - Both sentences now speak of check bits and of an uncorrectable entry.
      - Not covered.
+
+Hang and control-state follow-up
+--------------------------------
+
+These rows were not found by a review. They come from the known issues of the previous release, which listed the waits without a bound and the control registers without check bits, and from reading the capture, the schedule, the coder and the 9/7 engine while fixing them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 42
+     - The feature unit's collect state and the lifting schedule wait for the readout's last sample without a bound, and one upset in the readout can stop the readout, so the feature unit, the tree engine and every later event stop for ever.
+     - high
+     - The readout's run state, bound count and stream control are TMR words, and a readout that runs past ``32 * W`` working cycles ends with a flagged last sample, reported with ID 57 (design description, Capture buffer).
+     - ``capture_guard``: six readouts whose ring responses of one macro are held away end flagged, each with one report and one UE count, and the next event is exact. ``top_upset_arrays`` flips every copy of the new TMR words.
+   * - 43
+     - The readout position had no check bits, so a flip could misplace the window or stop the readout without a flag.
+     - high
+     - One parity bit formed from the position's next value, and a readout that fails it ends flagged.
+     - ``capture_guard``: four flips of one bit in frame, channel, sequence, count, request or buffer registers end the readout in the next cycle, flagged and counted.
+   * - 44
+     - A readout held by an upset lets the window queued behind it age past the ring, which then reads overwritten frames without a flag.
+     - medium
+     - A readout whose first frame is already ``CRS_AGE_LIMIT - 1`` frames old at its start ends flagged, reported with ID 57 address 2.
+     - ``capture_guard``: held readouts at W = 2,048 with an event queued behind them.
+   * - 45
+     - A flipped copy of a queued slot's window fields in the cycle of its start starts the readout at the wrong frame.
+     - medium
+     - The copies are compared with the voted fields at the start, and a difference ends the readout flagged.
+     - Not covered, no test flips a copy in a start cycle.
+   * - 46
+     - The schedule's window length and the valid, first and last bits of its slot output were single registers. A lost last slot leaves both engines in the event, which holds the coder and the readout.
+     - high
+     - All four are TMR words.
+     - ``dwt53_sched_single`` and ``dwt53_sched_double`` flip one or two bits in them among the schedule's other words.
+   * - 47
+     - The 9/7 level state had no check bits, so a flip shifted the coefficients of a level without a flag.
+     - medium
+     - One parity bit formed from the state's next value, a failure flags the event at its ``c97_done`` and is reported with ID 58.
+     - ``dwt97_level_upset`` flips one head or tail bit per event after the event's last step, so that only the flag, the report and the count are checked. No test flips the state while it steps.
+   * - 48
+     - A lost last coefficient, or a stray code between events, holds the coder busy, so ``rice_idle`` stays low and the record writer waits for ``pay_last`` for ever.
+     - high
+     - The coder's end guard ends the open event flagged, or drops the stray bits, 255 cycles after the schedule's last slot, reported with ID 59.
+     - ``rice_guard``: events whose last coefficient is withheld and stray codes between events. ``dwt53_*`` check that it never acts on ordinary traffic.
+   * - 49
+     - The readout queue, the pad registers, the poisoned-word table and the capture's start registers (``cap_ready_reg``, ``cap_first_seq_reg``) still have no check bits and live across events.
+     - medium
+     - None yet (README, known issues).
+     - Not covered.
+

@@ -301,6 +301,18 @@
 #define CRS_IEC_MEM_STG_DWT97_FLAGS     54u
 #define CRS_IEC_MEM_STG_ENERGY_FLAGS    55u
 #define CRS_IEC_MEM_FEATURE_TIMEOUT     56u
+#define CRS_IEC_MEM_READOUT_GUARD       57u
+#define CRS_IEC_MEM_DWT97_LEVELS        58u
+#define CRS_IEC_MEM_RICE_GUARD          59u
+
+/* ERRLOG_ENTRY address of a CRS_IEC_MEM_READOUT_GUARD entry */
+#define CRS_IEC_READOUT_GUARD_BOUND     0u
+#define CRS_IEC_READOUT_GUARD_POSITION  1u
+#define CRS_IEC_READOUT_GUARD_LATE      2u
+
+/* ERRLOG_ENTRY address of a CRS_IEC_MEM_RICE_GUARD entry */
+#define CRS_IEC_RICE_GUARD_ENDED        0u
+#define CRS_IEC_RICE_GUARD_DROPPED      1u
 
 /* record writer errors */
 #define CRS_IEC_AXI_ERR_ADDR            0x110u
