@@ -278,7 +278,7 @@ These rows were not found by a review. They come from the known issues of the pr
      - The feature unit's collect state and the lifting schedule wait for the readout's last sample without a bound, and one upset in the readout can stop the readout, so the feature unit, the tree engine and every later event stop for ever.
      - high
      - The readout's run state, bound count and stream control are TMR words, and a readout that runs past ``32 * W`` working cycles ends with a flagged last sample, reported with ID 57 (design description, Capture buffer).
-     - ``capture_guard``: six readouts whose ring responses of one macro are held away end flagged, each with one report and one UE count, and the next event is exact. ``top_upset_arrays`` flips every copy of the new TMR words.
+     - ``capture_guard``: four readouts whose ring responses of one macro are held away end flagged on the bound, each with one report and one UE count, and the next event is exact. ``top_upset_arrays`` flips every copy of the new TMR words.
    * - 43
      - The readout position had no check bits, so a flip could misplace the window or stop the readout without a flag.
      - high
@@ -288,7 +288,7 @@ These rows were not found by a review. They come from the known issues of the pr
      - A readout held by an upset lets the window queued behind it age past the ring, which then reads overwritten frames without a flag.
      - medium
      - A readout whose first frame is already ``CRS_AGE_LIMIT - 1`` frames old at its start ends flagged, reported with ID 57 address 2.
-     - ``capture_guard``: held readouts at W = 2,048 with an event queued behind them.
+     - ``capture_guard``: four held readouts at W = 2,048 with an event queued behind them, whose queued events end at their start with address 2.
    * - 45
      - A flipped copy of a queued slot's window fields in the cycle of its start starts the readout at the wrong frame.
      - medium

@@ -42,6 +42,8 @@ Unit tests
 
 The control upset tests were also run once on a copy of the RTL in which a TMR word gives copy 0 unvoted and rewrites its copies only when written. All six failed: ``dwt53_sched_*`` on the schedule checker (a drain flag set during the readout) and on wrong coefficients, ``feature_tmr_single`` on a vector entry out of order, ``feature_tmr_double`` on the cycle watchdog, and ``tree_tmr_*`` on the tree checker and on wrong results.
 
+The guard tests were run once each on copies of the RTL with one deliberate test bug, outside the make targets: the readout's bound left out of its end (``capture_guard`` failed on its first held readout, not ended), the readout's position check left out (``capture_guard`` failed on its first position flip), the coder's guard never acting (``rice_guard`` failed on the cycle watchdog), and the level check left out of ``c97_ue`` (``dwt97_level_upset`` failed on its first event).
+
 Top-level tests
 ---------------
 
