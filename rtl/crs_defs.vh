@@ -152,4 +152,13 @@
 // band energy pass time-out
 `define CRS_MEM_FEATURE_TIMEOUT 6'd56
 
+// readout ended by its guard
+`define CRS_MEM_READOUT_GUARD 6'd57
+
+// 9/7 level state check
+`define CRS_MEM_DWT97_LEVELS 6'd58
+
+// coder ended by its guard
+`define CRS_MEM_RICE_GUARD 6'd59
+
 `endif

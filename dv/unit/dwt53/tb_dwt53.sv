@@ -174,6 +174,7 @@ module tb_dwt53;
   logic [2:0] rice_err_ce_count;
   logic [2:0] rice_err_ue_count;
   logic rice_err_lost;
+  logic rice_fix;
 
   crs_rice u_rice (
       .clk(clk),
@@ -185,6 +186,8 @@ module tb_dwt53;
       .coef_first(coef_first),
       .coef_last(coef_last),
       .coef_ue(coef_ue),
+      .slot_first(slot_first),
+      .slot_last(slot_last),
       .scrub_en(1'b1),
       .scrub_tick(1'b1),
       .init_busy(rice_init_busy),
@@ -199,7 +202,8 @@ module tb_dwt53;
       .err_addr(rice_err_addr),
       .err_ce_count(rice_err_ce_count),
       .err_ue_count(rice_err_ue_count),
-      .err_lost(rice_err_lost)
+      .err_lost(rice_err_lost),
+      .tmr_fix(rice_fix)
   );
 
   // full-rate events finish within the schedule's own length plus the pipeline
@@ -952,7 +956,7 @@ module tb_dwt53;
   // checks above compare every coefficient and payload word with the reference, the watchdog
   // fails a drain that never ends, and every flip must give exactly one tmr_fix pulse, because
   // the vote corrects any two bits of one word.
-  localparam int SCHED_TARGETS = 6;
+  localparam int SCHED_TARGETS = 8;
   int sched_upset = 0;
   int sched_events = 0;
   int sched_flips = 0;
@@ -966,7 +970,8 @@ module tb_dwt53;
       default: word_path.g_copy[2].u_copy.word_reg[bit_index] = ~word_path.g_copy[2].u_copy.word_reg[bit_index]; \
     endcase
 
-  // busy, drain, drain channel and the three parts of the drain frame, each with its parity bit
+  // busy, drain, drain channel, the three parts of the drain frame, the window length and the
+  // slot output control, each with its parity bit
   task automatic sched_flip_copy(int target, int copy, int bit_index);
     case (target)
       0: `CRS_TB_FLIP_COPY(u_sched.u_busy)
@@ -974,7 +979,9 @@ module tb_dwt53;
       2: `CRS_TB_FLIP_COPY(u_sched.u_drain_channel)
       3: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[0].u_word)
       4: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[1].u_word)
-      default: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[2].u_word)
+      5: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[2].u_word)
+      6: `CRS_TB_FLIP_COPY(u_sched.u_w)
+      default: `CRS_TB_FLIP_COPY(u_sched.u_slot_control)
     endcase
   endtask
 
@@ -986,7 +993,7 @@ module tb_dwt53;
     int bit_index;
     int other_copy;
     int other_bit;
-    width = (target <= 1) ? 2 : 5;
+    width = (target <= 1) ? 2 : (target == 6) ? 13 : (target == 7) ? 4 : 5;
     copy = rand_range(0, 2);
     bit_index = rand_range(0, width - 1);
     other_copy = (copy + rand_range(1, 2)) % 3;
@@ -1004,6 +1011,14 @@ module tb_dwt53;
   endtask
 
   always @(posedge clk) if (rst_n && sched_fix) sched_fixes <= sched_fixes + 1;
+
+  // nothing flips the coder's guard word here, so it never corrects
+  always @(posedge clk) begin
+    if (rst_n && rice_fix) begin
+      $error("tmr_fix from the coder's guard without an upset");
+      errors++;
+    end
+  end
 
   initial begin
     int target;
