@@ -129,7 +129,33 @@ package crs_tb_pkg;
     checks++;
   endfunction
 
+  // while soft_checks is set a failed check is only counted and shown, so that a test can judge a record's
+  // differences itself; the first message is kept for its report
+  bit soft_checks = 0;
+  int unsigned soft_errors = 0;
+  string soft_first = "";
+
+  // a record's differences from the model, kept for the test that judges them
+  typedef struct {
+    int index;
+    logic [31:0] event_number;
+    logic [15:0] flags;
+    logic [3:0] class_id;
+    int differences;
+    string first;
+    int word;
+    logic [63:0] expected;
+    logic [63:0] seen;
+    longint unsigned cycle;
+  } verdict_t;
+
   function automatic void check_fail(string message);
+    if (soft_checks) begin
+      if (soft_errors == 0) soft_first = message;
+      soft_errors++;
+      $display("difference: %s", message);
+      return;
+    end
     errors++;
     $error("%s", message);
   endfunction

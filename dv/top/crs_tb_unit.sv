@@ -1041,14 +1041,45 @@ module crs_tb_unit
   logic [63:0] logged_word3;
   logic [15:0] logged_flags;
 
+  // with keep_verdicts set, a record's differences from the model are counted and kept instead of failing, and
+  // the test that set it judges them
+  bit keep_verdicts = 0;
+  verdict_t verdicts[$];
+  int difference_word;
+  logic [63:0] difference_expected;
+  logic [63:0] difference_seen;
+
   task automatic check_record(logic [15:0] position);
     int unsigned errors_before = errors;
+    verdict_t verdict;
     logged_index = -1;
     logged_event = 0;
     logged_timestamp = 0;
     logged_word3 = 0;
     logged_flags = 0;
+    difference_word = -1;
+    difference_expected = 0;
+    difference_seen = 0;
+    if (keep_verdicts) begin
+      soft_checks = 1;
+      soft_errors = 0;
+      soft_first = "";
+    end
     check_record_fields(position);
+    if (keep_verdicts) begin
+      soft_checks = 0;
+      verdict.index = logged_index;
+      verdict.event_number = logged_event;
+      verdict.flags = logged_flags;
+      verdict.class_id = logged_word3[19:16];
+      verdict.differences = int'(soft_errors);
+      verdict.first = soft_first;
+      verdict.word = difference_word;
+      verdict.expected = difference_expected;
+      verdict.seen = difference_seen;
+      verdict.cycle = cycle;
+      verdicts.push_back(verdict);
+    end
     if (record_log != 0)
       $fdisplay(record_log, "record %0d %0d %0d %0d %0d %04h %0d", logged_index, logged_event, logged_timestamp,
                 logged_word3[19:16], logged_word3[47:24], logged_flags, errors - errors_before);
@@ -1172,6 +1203,15 @@ module crs_tb_unit
     // the start is then left to the testbench's own continuity check above
     if (ue_window_seen) desc[4][31:0] = expected[4][31:0];
     if (ue_window) ue_window_seen = 1;
+    if (keep_verdicts) begin
+      for (int k = 0; k < 32 && difference_word < 0; k++) begin
+        if (((desc[k] ^ expected[k]) & care[k]) != 0) begin
+          difference_word = k;
+          difference_expected = expected[k];
+          difference_seen = desc[k];
+        end
+      end
+    end
     mismatches = crs_model_check_record(model, index, desc, int'(observed_flags));
     check(mismatches == 0, $sformatf("unit %0d: event %0d descriptor differs from the model in %0d fields",
                                      INSTANCE, event_number, mismatches));
