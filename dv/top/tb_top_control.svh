@@ -1,0 +1,580 @@
+  // one flipped bit of one control register per event, under back-to-back events and payload backpressure
+
+  `define CRS_CTL u0.u_dut
+
+  localparam int CTL_NONE = 0;
+  localparam int CTL_TMR = 1;
+  localparam int CTL_SECDED = 2;
+  localparam int CTL_PARITY = 3;
+  localparam int CTL_COMPARED = 4;
+  localparam int CTL_KINDS = 5;
+  string ctl_kind_name[CTL_KINDS] = '{"none", "tmr", "secded", "parity", "compared"};
+
+  // rows drawn by default, and rows drawn only with +trigger
+  localparam int CTL_MAIN = 0;
+  localparam int CTL_TRIGGER = 1;
+
+  // flags that count as a flagged record: the uncorrectable flags, and MALFORMED in the tree engine
+  localparam int CTL_UE = (1 << FLAG_WINDOW_UE) | (1 << FLAG_FE_UE) | (1 << FLAG_BANK_UE);
+  localparam int CTL_TREE = CTL_UE | (1 << FLAG_MALFORMED);
+
+  localparam int CTL_SPACING = 340;
+  localparam int CTL_LEAD = 120;
+
+  typedef struct {
+    string name;
+    int kind;
+    int width;
+    int flags;
+    int scope;
+    int row;
+  } ctl_register_t;
+
+  // A row of the register table: its name below crs_top, protection, accepted flags and scope. With flip set,
+  // the row's bit at position is inverted between clock edges.
+  `define CTL_ROW(path, kind_value, flags_value, scope_value) \
+    begin \
+      name = `"path`"; \
+      kind = kind_value; \
+      flags = flags_value; \
+      scope = scope_value; \
+      width = $bits(`CRS_CTL.path); \
+      if (flip) `CRS_CTL.path = `CRS_CTL.path ^ (1024'd1 << position); \
+    end
+
+  // the same for an unpacked array of equal entries, entry 0 first
+  `define CTL_ARRAY(path, entries, kind_value, flags_value, scope_value) \
+    begin \
+      name = `"path`"; \
+      kind = kind_value; \
+      flags = flags_value; \
+      scope = scope_value; \
+      width = $bits(`CRS_CTL.path); \
+      if (flip) \
+        `CRS_CTL.path[position / (width / entries)] = `CRS_CTL.path[position / (width / entries)] ^ \
+            (1024'd1 << (position % (width / entries))); \
+    end
+
+  // verilator lint_off WIDTHEXPAND
+  // verilator lint_off WIDTHTRUNC
+
+  // The register table, from the design description's Register protection section and unit sections. TMR words
+  // are not listed here, because every copy registers itself at time 0 (crs_tb_tmr_copy) and is added as a row per
+  // word. A new row takes the next number; a register that gains protection changes its kind here.
+  function automatic bit ctl_table(int row, bit flip, int position, output string name, output int kind,
+                                   output int width, output int flags, output int scope);
+    name = "";
+    kind = CTL_NONE;
+    width = 0;
+    flags = CTL_UE;
+    scope = CTL_MAIN;
+    case (row)
+      // capture: frame and group positions, readout position, ring word flags, queue, pad, reports, poison
+      0: `CTL_ROW(u_capture.cur_seq_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      1: `CTL_ROW(u_capture.present_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      2: `CTL_ROW(u_capture.pend_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      3: `CTL_ROW(u_capture.pend_group_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      4: `CTL_ROW(u_capture.stage_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      5: `CTL_ROW(u_capture.stage_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      6: `CTL_ROW(u_capture.closed_seq_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      7: `CTL_ROW(u_capture.u_readout.written_seq_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      8: `CTL_ROW(u_capture.u_readout.fseq_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      9: `CTL_ROW(u_capture.u_readout.fseq_next_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      10: `CTL_ROW(u_capture.u_readout.fseq_after_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      11: `CTL_ROW(u_capture.u_readout.frame_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      12: `CTL_ROW(u_capture.u_readout.chan_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      13: `CTL_ROW(u_capture.u_readout.remain_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      14: `CTL_ROW(u_capture.u_readout.buf_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      15: `CTL_ROW(u_capture.u_readout.req_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      16: `CTL_ROW(u_capture.u_readout.buf_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      17: `CTL_ROW(u_capture.u_readout.queue_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      18: `CTL_ROW(u_capture.u_readout.queue_first_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      19: `CTL_ROW(u_capture.u_readout.queue_second_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      20: `CTL_ROW(u_capture.u_readout.pad_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      21: `CTL_ARRAY(u_capture.u_readout.pad_seq_reg, 2, CTL_NONE, CTL_UE, CTL_MAIN)
+      22: `CTL_ROW(u_capture.u_errq.hold_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      23: `CTL_ROW(u_capture.u_errq.hold_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      24: `CTL_ROW(u_capture.u_errq.write_hold_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      25: `CTL_ROW(u_capture.u_errq.read_hold_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      26: `CTL_ROW(u_capture.u_poison.entry_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      27: `CTL_ROW(u_capture.u_poison.entry_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+
+      // lifting schedule and 5/3 engine
+      28: `CTL_ROW(u_dwt_sched.w_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      29: `CTL_ROW(u_dwt53.u_levels.avail_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      30: `CTL_ROW(u_dwt53.u_levels.pairs_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      31: `CTL_ROW(u_dwt53.u_levels.done_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      32: `CTL_ROW(u_dwt53.ue_event_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      33: `CTL_ROW(u_dwt53.u_outq.rd_ptr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      34: `CTL_ROW(u_dwt53.u_outq.wr_ptr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      35: `CTL_ROW(u_dwt53.u_outq.first_ptr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      36: `CTL_ROW(u_dwt53.u_outq.last_ptr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      37: `CTL_ROW(u_dwt53.u_errq.queue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      38: `CTL_ROW(u_dwt53.u_errq.count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      39: `CTL_ROW(u_dwt53.stage_counted_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+
+      // coder
+      40: `CTL_ROW(u_rice.epoch_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      41: `CTL_ROW(u_rice.u_pack.flush_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      42: `CTL_ROW(u_rice.u_pack.ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      43: `CTL_ROW(u_rice.u_pack.idle_bad_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      44: `CTL_ROW(u_rice.u_pack.event_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      45: `CTL_ROW(u_rice.stage_counted_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      46: `CTL_ROW(u_rice.flags_hold_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      47: `CTL_ROW(u_rice.pack_hold_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+
+      // record writer
+      48: `CTL_ROW(u_record.u_pay_fifo.skid_head_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      49: `CTL_ROW(u_record.u_pay_fifo.skid_tail_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      50: `CTL_ROW(u_record.u_pay_fifo.skid_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      51: `CTL_ROW(u_record.u_pay_fifo.skid_ue, CTL_NONE, CTL_UE, CTL_MAIN)
+      52: `CTL_ROW(u_record.u_desc_buf.skid_head_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      53: `CTL_ROW(u_record.u_desc_buf.skid_tail_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      54: `CTL_ROW(u_record.u_desc_buf.skid_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      55: `CTL_ROW(u_record.u_desc_buf.res_hold_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      56: `CTL_ROW(u_record.u_desc_buf.res_hold_slot_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      57: `CTL_ROW(u_record.u_desc_buf.res_hold_step_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      58: `CTL_ROW(u_record.u_desc_buf.res_counted_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      59: `CTL_ROW(u_record.u_errq.stage_ce_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      60: `CTL_ROW(u_record.u_errq.stage_ue_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+
+      // 9/7 engine: shared step state and event flags, then the parity-checked valid and last pipelines
+      61: `CTL_ROW(u_dwt97.count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      62: `CTL_ROW(u_dwt97.head_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      63: `CTL_ROW(u_dwt97.tail_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      64: `CTL_ROW(u_dwt97.pairs_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      65: `CTL_ROW(u_dwt97.finish_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      66: `CTL_ROW(u_dwt97.landed_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      67: `CTL_ROW(u_dwt97.half_w_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      68: `CTL_ROW(u_dwt97.event_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      69: `CTL_ROW(u_dwt97.u_flags.flag_ue_counted_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      70: `CTL_ROW(u_dwt97.pipe_error_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      71: `CTL_ROW(u_dwt97.valid_pipe_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+      72: `CTL_ROW(u_dwt97.last_pipe_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+      73: `CTL_ROW(u_dwt97.parity_pipe_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+
+      // band energies
+      74: `CTL_ROW(u_feature.u_energy.done_seen_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      75: `CTL_ROW(u_feature.u_energy.samples_seen_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      76: `CTL_ROW(u_feature.u_energy.event_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      77: `CTL_ROW(u_feature.u_energy.flag_ue_counted_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      78: `CTL_ROW(u_feature.u_energy.pass_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      79: `CTL_ROW(u_feature.u_energy.pass_state_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+
+      // feature unit: event flag and the aggregates over channels
+      80: `CTL_ROW(u_feature.event_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      81: `CTL_ROW(u_feature.hits_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      82: `CTL_ROW(u_feature.order_channel_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      83: `CTL_ROW(u_feature.order_time_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      84: `CTL_ROW(u_feature.order_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      85: `CTL_ROW(u_feature.arrival_min_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      86: `CTL_ROW(u_feature.arrival_max_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      87: `CTL_ROW(u_feature.clip_sum_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      88: `CTL_ROW(u_feature.best_channel_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      89: `CTL_ROW(u_feature.best_peak_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      90: `CTL_ROW(u_feature.best_peak_frame_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      91: `CTL_ROW(u_feature.best_first_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      92: `CTL_ROW(u_feature.best_arrived_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+
+      // tree engine: event flags, LOWCONF, scores and ranking, then the walkers
+      93: `CTL_ROW(u_tree.fe_ue_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      94: `CTL_ROW(u_tree.no_bank_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      95: `CTL_ROW(u_tree.malformed_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      96: `CTL_ROW(u_tree.bank_ue_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      97: `CTL_ROW(u_tree.window_ue_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      98: `CTL_ROW(u_tree.lowconf_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      99: `CTL_ROW(u_tree.score_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      100: `CTL_ROW(u_tree.best_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      101: `CTL_ROW(u_tree.second_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      102: `CTL_ROW(u_tree.best_class_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      103: `CTL_ROW(u_tree.u_walker.depth_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      104: `CTL_ROW(u_tree.u_walker.left_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      105: `CTL_ROW(u_tree.u_walker.right_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      106: `CTL_ROW(u_tree.u_walker.cont_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      107: `CTL_ROW(u_tree.u_walker.root_fifo_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      108: `CTL_ROW(u_tree.u_walker.root_head_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      109: `CTL_ROW(u_tree.u_walker.root_tail_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      110: `CTL_ROW(u_tree.u_walker.root_count_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      111: `CTL_ROW(u_tree.u_walker.a1_valid_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      112: `CTL_ROW(u_tree.u_walker.a2_valid_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      113: `CTL_ROW(u_tree.u_walker.r1_valid_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+      114: `CTL_ROW(u_tree.u_walker.r2_valid_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
+
+      // registers with check bits
+      115: `CTL_ROW(u_capture.pack_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      116: `CTL_ROW(u_capture.pack_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      117: `CTL_ROW(u_capture.last_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      118: `CTL_ROW(u_capture.last_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      119: `CTL_ROW(u_capture.stage_word_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      120: `CTL_ROW(u_capture.stage_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      121: `CTL_ROW(u_capture.u_readout.buf_data_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      122: `CTL_ROW(u_capture.u_readout.buf_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      123: `CTL_ROW(u_dwt53.written1_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      124: `CTL_ROW(u_dwt53.written1_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      125: `CTL_ROW(u_dwt53.written24_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      126: `CTL_ROW(u_dwt53.written24_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      127: `CTL_ROW(u_dwt53.written35_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      128: `CTL_ROW(u_dwt53.written35_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      129: `CTL_ROW(u_dwt97.u_flags.written_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      130: `CTL_ROW(u_dwt97.u_flags.written_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      131: `CTL_ROW(u_feature.u_energy.written_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      132: `CTL_ROW(u_feature.u_energy.written_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      133: `CTL_ROW(u_rice.written_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      134: `CTL_ROW(u_rice.written_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      135: `CTL_ROW(u_rice.u_pack.buffer_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      136: `CTL_ROW(u_rice.u_pack.fill_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      137: `CTL_ROW(u_rice.u_pack.held_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      138: `CTL_ARRAY(u_record.u_pay_fifo.skid_data, 4, CTL_SECDED, CTL_UE, CTL_MAIN)
+      139: `CTL_ROW(u_record.u_pay_fifo.skid_check, CTL_SECDED, CTL_UE, CTL_MAIN)
+      140: `CTL_ARRAY(u_record.u_desc_buf.skid_data, 4, CTL_SECDED, CTL_UE, CTL_MAIN)
+      141: `CTL_ARRAY(u_record.u_desc_buf.skid_index, 4, CTL_SECDED, CTL_UE, CTL_MAIN)
+      142: `CTL_ROW(u_record.u_desc_buf.skid_check, CTL_SECDED, CTL_UE, CTL_MAIN)
+      143: `CTL_ROW(u_record.u_desc_buf.fv_word_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      144: `CTL_ROW(u_record.u_desc_buf.fv_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      145: `CTL_ROW(u_record.u_desc_buf.res_hold_class_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      146: `CTL_ROW(u_record.u_desc_buf.res_hold_flags_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      147: `CTL_ROW(u_record.u_desc_buf.res_hold_margin_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      148: `CTL_ROW(u_record.u_desc_buf.res_hold_scores_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      149: `CTL_ROW(u_record.u_desc_buf.res_hold_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      150: `CTL_ROW(u_record.u_desc_buf.res_hold_score_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      151: `CTL_ROW(u_record.u_plan.info_start_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      152: `CTL_ROW(u_record.u_plan.info_end_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      153: `CTL_ROW(u_record.u_plan.info_length_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      154: `CTL_ROW(u_record.u_plan.info_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
+      155: `CTL_ROW(u_record.u_plan.g_length_copy[0].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN)
+      156: `CTL_ROW(u_record.u_plan.g_length_copy[1].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN)
+      157: `CTL_ROW(u_record.u_plan.g_length_copy[2].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN)
+
+      // trigger: candidate, hold-off, slot order and the record fields staged for the slot write
+      158: `CTL_ROW(u_trigger.load_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      159: `CTL_ROW(u_trigger.cand_open_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      160: `CTL_ROW(u_trigger.cand_mask_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      161: `CTL_ROW(u_trigger.cand_count_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      162: `CTL_ROW(u_trigger.cand_t0_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      163: `CTL_ROW(u_trigger.holdoff_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      164: `CTL_ROW(u_trigger.latest_slot_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      165: `CTL_ROW(u_trigger.older_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      166: `CTL_ROW(u_trigger.new_event_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      167: `CTL_ROW(u_trigger.new_time_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      168: `CTL_ROW(u_trigger.new_mask_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      169: `CTL_ROW(u_trigger.u_holdoff.hold_valid_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      170: `CTL_ROW(u_trigger.u_holdoff.hold_len_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      171: `CTL_ROW(u_trigger.u_holdoff.lag_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      172: `CTL_ROW(u_trigger.u_holdoff.skip_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  // verilator lint_on WIDTHEXPAND
+  // verilator lint_on WIDTHTRUNC
+
+  ctl_register_t ctl_registers[$];
+  int ctl_table_rows[$];
+  int ctl_tmr_words[$];
+  // the register of each TMR copy, by the copy's index in the registry
+  int ctl_copy_word[$];
+
+  // the table's rows, then one row per TMR word, its copies found by path
+  function automatic void ctl_build(bit with_trigger);
+    string name;
+    int kind;
+    int width;
+    int flags;
+    int scope;
+    int words[string];
+    ctl_registers.delete();
+    ctl_table_rows.delete();
+    ctl_tmr_words.delete();
+    ctl_copy_word.delete();
+    for (int row = 0; ctl_table(row, 0, 0, name, kind, width, flags, scope); row++) begin
+      ctl_register_t entry;
+      if (scope == CTL_TRIGGER && !with_trigger) continue;
+      entry.name = name;
+      entry.kind = kind;
+      entry.width = width;
+      entry.flags = flags;
+      entry.scope = scope;
+      entry.row = row;
+      ctl_table_rows.push_back(ctl_registers.size());
+      ctl_registers.push_back(entry);
+    end
+    foreach (crs_tb_arrays_pkg::copy_path[c]) begin
+      string path = crs_tb_arrays_pkg::copy_path[c];
+      string word = ctl_word_of(path);
+      if (!words.exists(word)) begin
+        ctl_register_t entry;
+        entry.name = word;
+        entry.kind = CTL_TMR;
+        entry.width = crs_tb_arrays_pkg::copy_width[c];
+        entry.flags = CTL_UE;
+        entry.scope = CTL_MAIN;
+        entry.row = -1;
+        words[word] = ctl_registers.size();
+        ctl_tmr_words.push_back(ctl_registers.size());
+        ctl_registers.push_back(entry);
+      end
+      ctl_copy_word.push_back(words[word]);
+    end
+  endfunction
+
+  // a copy's path ends in .g_copy[k].u_copy.u_copy_access; the word is what comes before, below crs_top
+  function automatic string ctl_word_of(string path);
+    int dots = 0;
+    int cut = path.len();
+    int start = 0;
+    for (int i = path.len() - 1; i >= 0 && dots < 3; i--)
+      if (path[i] == ".") begin
+        dots++;
+        cut = i;
+      end
+    for (int i = 0; i + 6 <= cut; i++)
+      if (path.substr(i, i + 5) == "u_dut.") begin
+        start = i + 6;
+        break;
+      end
+    return path.substr(start, cut - 1);
+  endfunction
+
+  // one flip: which register, bit and copy, when, and the trigger it fell in
+  typedef struct {
+    int register_index;
+    int position;
+    int copy;
+    longint unsigned cycle;
+    int trigger;
+    int event_index;
+  } ctl_flip_t;
+  ctl_flip_t ctl_flips[$];
+
+  task automatic ctl_flip(int event_index);
+    ctl_flip_t flip;
+    ctl_register_t entry;
+    string name;
+    int kind;
+    int width;
+    int flags;
+    int scope;
+    // a TMR word in one draw of three, a row of the table otherwise, because the TMR words outnumber the rows
+    if ($urandom_range(2) == 0) flip.register_index = ctl_tmr_words[$urandom_range(ctl_tmr_words.size() - 1)];
+    else flip.register_index = ctl_table_rows[$urandom_range(ctl_table_rows.size() - 1)];
+    entry = ctl_registers[flip.register_index];
+    flip.position = $urandom_range(entry.width - 1);
+    flip.copy = -1;
+    flip.event_index = event_index;
+    @(negedge clk);
+    if (entry.kind == CTL_TMR) begin
+      int copies[$];
+      foreach (ctl_copy_word[c]) if (ctl_copy_word[c] == flip.register_index) copies.push_back(c);
+      flip.copy = copies[$urandom_range(copies.size() - 1)];
+      crs_tb_arrays_pkg::post_copy(1, flip.copy, flip.position);
+    end else begin
+      void'(ctl_table(entry.row, 1, flip.position, name, kind, width, flags, scope));
+    end
+    flip.cycle = u0.cycle;
+    flip.trigger = crs_model_expected_count(u0.model) - 1;
+    $display("control: event %0d, %s bit %0d%s (%s) at cycle %0d, trigger %0d", event_index, entry.name,
+             flip.position, flip.copy >= 0 ? $sformatf(" of copy %0d", flip.copy) : "", ctl_kind_name[entry.kind],
+             flip.cycle, flip.trigger);
+    ctl_flips.push_back(flip);
+  endtask
+
+  function automatic string ctl_describe(int flip_index);
+    ctl_flip_t flip;
+    if (flip_index < 0 || flip_index >= ctl_flips.size()) return "no flip";
+    flip = ctl_flips[flip_index];
+    return $sformatf("%s bit %0d%s (%s) at cycle %0d in event %0d", ctl_registers[flip.register_index].name,
+                     flip.position, flip.copy >= 0 ? $sformatf(" of copy %0d", flip.copy) : "",
+                     ctl_kind_name[ctl_registers[flip.register_index].kind], flip.cycle, flip.event_index);
+  endfunction
+
+  localparam int CTL_EQUAL = 0;
+  localparam int CTL_FLAGGED = 1;
+  localparam int CTL_SILENT = 2;
+  localparam int CTL_DROPPED = 3;
+  localparam int CTL_UNSEEN = 4;
+
+  // The flips that could have reached a record: made before it was checked, while its own trigger, the one before
+  // or the one after was the latest
+  function automatic void ctl_candidates(verdict_t verdict, ref int found[$]);
+    found.delete();
+    foreach (ctl_flips[f])
+      if (ctl_flips[f].cycle < verdict.cycle && ctl_flips[f].trigger >= verdict.index - 1 &&
+          ctl_flips[f].trigger <= verdict.index + 1)
+        found.push_back(f);
+  endfunction
+
+  // the latest unprotected candidate, else the latest parity-checked one, else the latest
+  function automatic int ctl_blame(int found[$]);
+    int pick = -1;
+    for (int rank = 0; rank < 3 && pick < 0; rank++)
+      foreach (found[i]) begin
+        int kind = ctl_registers[ctl_flips[found[i]].register_index].kind;
+        if (rank == 2 || (rank == 0 && kind == CTL_NONE) || (rank == 1 && kind == CTL_PARITY)) pick = found[i];
+      end
+    return pick;
+  endfunction
+
+  // Each record is judged against the model: equal, flagged (an accepted flag of the blamed register, with class 15
+  // and UNCLASSIFIED) or a silent difference. A record that is not equal is put down to one of its candidate flips,
+  // and a flip's outcome is the worst of the records put down to it, or equal when there is none.
+  task automatic ctl_judge(output int silent_cases);
+    int outcome[int];
+    int tally[CTL_KINDS][5];
+    logic [31:0] last_event = 0;
+    bit have_last = 0;
+    silent_cases = 0;
+    foreach (ctl_flips[f]) outcome[f] = CTL_UNSEEN;
+
+    for (int v = 0; v < u0.verdicts.size(); v++) begin
+      verdict_t verdict = u0.verdicts[v];
+      int found[$];
+      int flip_index;
+      int accepted;
+      int result;
+      string listed = "";
+      check(!have_last || verdict.event_number > last_event,
+            $sformatf("control: record of event %0d after event %0d", verdict.event_number, last_event));
+      last_event = verdict.event_number;
+      have_last = 1;
+      ctl_candidates(verdict, found);
+      flip_index = ctl_blame(found);
+      accepted = flip_index >= 0 ? ctl_registers[ctl_flips[flip_index].register_index].flags : CTL_UE;
+      if ((int'(verdict.flags) & accepted) != 0 && verdict.flags[FLAG_UNCLASSIFIED] && verdict.class_id == 4'hF)
+        result = CTL_FLAGGED;
+      else if (verdict.differences == 0 && (int'(verdict.flags) & CTL_TREE) == 0) result = CTL_EQUAL;
+      else result = CTL_SILENT;
+
+      if (result == CTL_SILENT) begin
+        silent_cases++;
+        foreach (found[i]) if (found[i] != flip_index) listed = {listed, "; also ", ctl_describe(found[i])};
+        check_fail($sformatf({"control: silent difference in trigger %0d (event %0d), checked at cycle %0d, ",
+                              "flags %04h class %0d: %s; flip %s%s"}, verdict.index, verdict.event_number,
+                             verdict.cycle, verdict.flags, verdict.class_id,
+                             verdict.word >= 0 ? $sformatf("descriptor word %0d expected %016h seen %016h",
+                                                           verdict.word, verdict.expected, verdict.seen) :
+                                                 verdict.first, ctl_describe(flip_index), listed));
+      end
+      if (result != CTL_EQUAL && flip_index >= 0 && (outcome[flip_index] == CTL_UNSEEN || result > outcome[flip_index]))
+        outcome[flip_index] = result;
+    end
+
+    // a flip whose trigger has no record ends in a counted drop, which check_counters reconciles
+    foreach (ctl_flips[f]) begin
+      if (outcome[f] == CTL_UNSEEN && ctl_flips[f].trigger >= 0 && !u0.recorded.exists(ctl_flips[f].trigger))
+        outcome[f] = CTL_DROPPED;
+      else if (outcome[f] == CTL_UNSEEN) outcome[f] = CTL_EQUAL;
+      tally[ctl_registers[ctl_flips[f].register_index].kind][outcome[f]]++;
+    end
+    $display("control: %0d flips, outcome per protection kind", ctl_flips.size());
+    $display("control:       kind  flips  equal  flagged  silent  dropped");
+    for (int k = 0; k < CTL_KINDS; k++)
+      $display("control:   %8s %6d %6d %8d %7d %8d", ctl_kind_name[k],
+               tally[k][CTL_EQUAL] + tally[k][CTL_FLAGGED] + tally[k][CTL_SILENT] + tally[k][CTL_DROPPED],
+               tally[k][CTL_EQUAL], tally[k][CTL_FLAGGED], tally[k][CTL_SILENT], tally[k][CTL_DROPPED]);
+  endtask
+
+  // The unit's cycle watchdog ends the run with $fatal, so the flips since the last record and the summary so far
+  // are printed just before it would fire.
+  bit ctl_running = 0;
+
+  task automatic ctl_watch_stall();
+    int silent_cases;
+    while (ctl_running) begin
+      @(posedge clk);
+      if (u0.watchdog_armed && u0.cycle + 2000 > u0.progress_cycle + u0.watchdog_limit) begin
+        $display("control: no record for %0d cycles at cycle %0d, flips since the last one:",
+                 u0.cycle - u0.progress_cycle, u0.cycle);
+        foreach (ctl_flips[f])
+          if (ctl_flips[f].cycle + 20000 >= u0.progress_cycle) $display("control:   %s", ctl_describe(f));
+        ctl_judge(silent_cases);
+        return;
+      end
+    end
+  endtask
+
+  // +events sets the number of events (200 by default), +trigger adds the trigger's registers to the draw
+  task automatic test_control();
+    int events = 200;
+    bit with_trigger = $test$plusargs("trigger");
+    int tmr_flips = 0;
+    int silent_cases;
+    int counts[CTL_KINDS];
+    logic [31:0] value;
+    longint unsigned onset;
+    longint unsigned onset_cycle;
+    longint unsigned spacing_cycles = 16 * CTL_SPACING;
+    void'($value$plusargs("events=%d", events));
+
+    ctl_build(with_trigger);
+    foreach (ctl_registers[r]) counts[ctl_registers[r].kind]++;
+    $display("control: %0d events, %0d registers drawn (%0d none, %0d TMR words, %0d with check bits, %0d parity, %0d compared)",
+             events, ctl_registers.size(), counts[CTL_NONE], counts[CTL_TMR], counts[CTL_SECDED], counts[CTL_PARITY],
+             counts[CTL_COMPARED]);
+    check(counts[CTL_TMR] > 0, "control: no TMR copy registered itself");
+
+    bring_up(256, 64, 64);
+    u0.set_holdoff(264);
+    u0.commit_ok();
+    u0.observed_flags = CTL_UE;
+    u0.ue_samples_allowed = -1;
+    u0.keep_verdicts = 1;
+    u_mem.aw_stall_percent = 55;
+    u_mem.w_stall_percent = 80;
+    u_mem.b_latency_max = 50;
+    hwm_cycles = 0;
+    ctl_running = 1;
+    fork
+      ctl_watch_stall();
+    join_none
+
+    // one impact per event, the flip at a random cycle between its onset and the next
+    onset = u0.u_adc.frame + CTL_LEAD;
+    for (int e = 1; e <= events; e++) begin
+      longint unsigned flip_cycle;
+      u0.u_adc.add_impact(onset, 1500.0 + $urandom_range(3500), $urandom_range(15), 1 + $urandom_range(4),
+                          8.0 + $urandom_range(12), 4.0 + $urandom_range(10));
+      while (u0.u_adc.frame < onset) @(posedge clk);
+      onset_cycle = u0.cycle;
+      flip_cycle = onset_cycle + $urandom_range(int'(spacing_cycles) - 2);
+      while (u0.cycle < flip_cycle) @(posedge clk);
+      ctl_flip(e);
+      if (ctl_registers[ctl_flips[ctl_flips.size() - 1].register_index].kind == CTL_TMR) tmr_flips++;
+      onset += longint'(CTL_SPACING);
+      while (u0.u_adc.frame + 2 < onset) @(posedge clk);
+    end
+
+    u0.wait_frames(CTL_SPACING);
+    u_mem.aw_stall_percent = 20;
+    u_mem.w_stall_percent = 20;
+    u_mem.b_latency_max = 12;
+    finish();
+    ctl_running = 0;
+    u0.keep_verdicts = 0;
+
+    ctl_judge(silent_cases);
+    u0.read_ok(CNT_TMR_FIX, value);
+    $display("control: TMR_FIX %0d for %0d flipped TMR copies", value, tmr_flips);
+    check(int'(value) == tmr_flips, $sformatf("control: TMR_FIX %0d, expected one per flipped TMR copy, %0d", value,
+                                              tmr_flips));
+    u0.read_ok(CNT_CE, value);
+    $display("control: CE %0d after %0d flips in registers with check bits", value,
+             ctl_kind_total(CTL_SECDED));
+    u0.read_ok(CNT_UE, value);
+    $display("control: UE %0d", value);
+    $display("control: %0d records judged, %0d silent differences, %0d cycles above the high-water mark, watchdog %0d cycles not reached",
+             u0.verdicts.size(), silent_cases, hwm_cycles, u0.watchdog_limit);
+    check(u0.verdicts.size() >= events / 2,
+          $sformatf("control: %0d records for %0d events", u0.verdicts.size(), events));
+    check(hwm_cycles > 0, "control: the payload FIFO never passed its high-water mark, so no backpressure");
+  endtask
+
+  function automatic int ctl_kind_total(int kind);
+    int total = 0;
+    foreach (ctl_flips[f]) if (ctl_registers[ctl_flips[f].register_index].kind == kind) total++;
+    return total;
+  endfunction
+
+  `define CRS_CONTROL_TESTS `CRS_TEST(control)
+
+  `define CRS_CONTROL_NAMES "control"
