@@ -20,6 +20,8 @@
 
   localparam int CTL_SPACING = 340;
   localparam int CTL_LEAD = 120;
+  // cycles without a new record, while impacts keep coming, that count as a hang
+  localparam longint unsigned CTL_HANG = 100000;
 
   typedef struct {
     string name;
@@ -347,6 +349,9 @@
   } ctl_flip_t;
   ctl_flip_t ctl_flips[$];
 
+  // +register names the one register that every event flips, to replay a case
+  int ctl_forced = -1;
+
   task automatic ctl_flip(int event_index);
     ctl_flip_t flip;
     ctl_register_t entry;
@@ -356,7 +361,8 @@
     int flags;
     int scope;
     // a TMR word in one draw of three, a row of the table otherwise, because the TMR words outnumber the rows
-    if ($urandom_range(2) == 0) flip.register_index = ctl_tmr_words[$urandom_range(ctl_tmr_words.size() - 1)];
+    if (ctl_forced >= 0) flip.register_index = ctl_forced;
+    else if ($urandom_range(2) == 0) flip.register_index = ctl_tmr_words[$urandom_range(ctl_tmr_words.size() - 1)];
     else flip.register_index = ctl_table_rows[$urandom_range(ctl_table_rows.size() - 1)];
     entry = ctl_registers[flip.register_index];
     flip.position = $urandom_range(entry.width - 1);
@@ -392,7 +398,8 @@
   localparam int CTL_FLAGGED = 1;
   localparam int CTL_SILENT = 2;
   localparam int CTL_DROPPED = 3;
-  localparam int CTL_UNSEEN = 4;
+  localparam int CTL_HUNG = 4;
+  localparam int CTL_UNSEEN = 5;
 
   // The flips that could have reached a record: made before it was checked, while its own trigger, the one before
   // or the one after was the latest
@@ -415,16 +422,25 @@
     return pick;
   endfunction
 
+  // outcomes per protection kind over every segment, and the silent differences
+  int ctl_tally[CTL_KINDS][5];
+  int ctl_hangs = 0;
+  int ctl_silent = 0;
+  int ctl_records = 0;
+
+  function automatic bit ctl_quiet(verdict_t verdict);
+    return verdict.differences == 0 && (int'(verdict.flags) & CTL_TREE) == 0;
+  endfunction
+
   // Each record is judged against the model: equal, flagged (an accepted flag of the blamed register, with class 15
   // and UNCLASSIFIED) or a silent difference. A record that is not equal is put down to one of its candidate flips,
   // and a flip's outcome is the worst of the records put down to it, or equal when there is none.
-  task automatic ctl_judge(output int silent_cases);
+  function automatic void ctl_judge(int hung = -1);
     int outcome[int];
-    int tally[CTL_KINDS][5];
     logic [31:0] last_event = 0;
     bit have_last = 0;
-    silent_cases = 0;
     foreach (ctl_flips[f]) outcome[f] = CTL_UNSEEN;
+    if (hung >= 0) outcome[hung] = CTL_HUNG;
 
     for (int v = 0; v < u0.verdicts.size(); v++) begin
       verdict_t verdict = u0.verdicts[v];
@@ -437,16 +453,17 @@
             $sformatf("control: record of event %0d after event %0d", verdict.event_number, last_event));
       last_event = verdict.event_number;
       have_last = 1;
+      ctl_records++;
       ctl_candidates(verdict, found);
       flip_index = ctl_blame(found);
       accepted = flip_index >= 0 ? ctl_registers[ctl_flips[flip_index].register_index].flags : CTL_UE;
       if ((int'(verdict.flags) & accepted) != 0 && verdict.flags[FLAG_UNCLASSIFIED] && verdict.class_id == 4'hF)
         result = CTL_FLAGGED;
-      else if (verdict.differences == 0 && (int'(verdict.flags) & CTL_TREE) == 0) result = CTL_EQUAL;
+      else if (ctl_quiet(verdict)) result = CTL_EQUAL;
       else result = CTL_SILENT;
 
       if (result == CTL_SILENT) begin
-        silent_cases++;
+        ctl_silent++;
         foreach (found[i]) if (found[i] != flip_index) listed = {listed, "; also ", ctl_describe(found[i])};
         check_fail($sformatf({"control: silent difference in trigger %0d (event %0d), checked at cycle %0d, ",
                               "flags %04h class %0d: %s; flip %s%s"}, verdict.index, verdict.event_number,
@@ -464,22 +481,27 @@
       if (outcome[f] == CTL_UNSEEN && ctl_flips[f].trigger >= 0 && !u0.recorded.exists(ctl_flips[f].trigger))
         outcome[f] = CTL_DROPPED;
       else if (outcome[f] == CTL_UNSEEN) outcome[f] = CTL_EQUAL;
-      tally[ctl_registers[ctl_flips[f].register_index].kind][outcome[f]]++;
+      ctl_tally[ctl_registers[ctl_flips[f].register_index].kind][outcome[f]]++;
     end
-    $display("control: %0d flips, outcome per protection kind", ctl_flips.size());
-    $display("control:       kind  flips  equal  flagged  silent  dropped");
+  endfunction
+
+  function automatic void ctl_summary();
+    int flips = 0;
+    foreach (ctl_tally[k, o]) flips += ctl_tally[k][o];
+    $display("control: %0d flips judged, outcome per protection kind", flips);
+    $display("control:       kind  flips  equal  flagged  silent  dropped  hung");
     for (int k = 0; k < CTL_KINDS; k++)
-      $display("control:   %8s %6d %6d %8d %7d %8d", ctl_kind_name[k],
-               tally[k][CTL_EQUAL] + tally[k][CTL_FLAGGED] + tally[k][CTL_SILENT] + tally[k][CTL_DROPPED],
-               tally[k][CTL_EQUAL], tally[k][CTL_FLAGGED], tally[k][CTL_SILENT], tally[k][CTL_DROPPED]);
-  endtask
+      $display("control:   %8s %6d %6d %8d %7d %8d %5d", ctl_kind_name[k],
+               ctl_tally[k][CTL_EQUAL] + ctl_tally[k][CTL_FLAGGED] + ctl_tally[k][CTL_SILENT] + ctl_tally[k][CTL_DROPPED] +
+               ctl_tally[k][CTL_HUNG], ctl_tally[k][CTL_EQUAL], ctl_tally[k][CTL_FLAGGED], ctl_tally[k][CTL_SILENT],
+               ctl_tally[k][CTL_DROPPED], ctl_tally[k][CTL_HUNG]);
+  endfunction
 
   // The unit's cycle watchdog ends the run with $fatal, so the flips since the last record and the summary so far
   // are printed just before it would fire.
   bit ctl_running = 0;
 
   task automatic ctl_watch_stall();
-    int silent_cases;
     while (ctl_running) begin
       @(posedge clk);
       if (u0.watchdog_armed && u0.cycle + 2000 > u0.progress_cycle + u0.watchdog_limit) begin
@@ -487,23 +509,104 @@
                  u0.cycle - u0.progress_cycle, u0.cycle);
         foreach (ctl_flips[f])
           if (ctl_flips[f].cycle + 20000 >= u0.progress_cycle) $display("control:   %s", ctl_describe(f));
-        ctl_judge(silent_cases);
+        ctl_judge();
+        ctl_summary();
         return;
       end
     end
   endtask
 
+  // the block as the test runs it: W 256, P 128, hold-off 264 frames, a 16-tree bank and payload backpressure
+  task automatic ctl_bring_up();
+    bring_up(256, 128, 16);
+    u0.set_holdoff(264);
+    u0.commit_ok();
+    u0.observed_flags = CTL_UE;
+    u0.ue_samples_allowed = -1;
+    u0.keep_verdicts = 1;
+    u0.verdicts.delete();
+    ctl_flips.delete();
+    u_mem.aw_stall_percent = 55;
+    u_mem.w_stall_percent = 80;
+    u_mem.b_latency_max = 50;
+  endtask
+
+  // End a segment: drain, reconcile the counters, judge its records and check TMR_FIX against its TMR flips
+  int ctl_tmr_flips = 0;
+  int ctl_tmr_fix = 0;
+  int ctl_segments = 0;
+  int ctl_ce = 0;
+  int ctl_ue = 0;
+
+  task automatic ctl_close_segment();
+    logic [31:0] value;
+    int tmr_flips = 0;
+    foreach (ctl_flips[f]) if (ctl_registers[ctl_flips[f].register_index].kind == CTL_TMR) tmr_flips++;
+    u0.wait_frames(CTL_SPACING);
+    finish();
+    ctl_judge();
+    u0.read_ok(CNT_TMR_FIX, value);
+    check(int'(value) == tmr_flips, $sformatf("control: segment %0d: TMR_FIX %0d, expected one per flipped TMR copy, %0d",
+                                              ctl_segments, value, tmr_flips));
+    ctl_tmr_flips += tmr_flips;
+    ctl_tmr_fix += int'(value);
+    u0.read_ok(CNT_CE, value);
+    ctl_ce += int'(value);
+    u0.read_ok(CNT_UE, value);
+    ctl_ue += int'(value);
+    ctl_segments++;
+  endtask
+
+  // a record checked since the last look that differs without a flag: the block and model are reset, because an
+  // upset of an unprotected pointer can spoil every later record
+  int ctl_scanned = 0;
+
+  function automatic bit ctl_spoilt();
+    bit found = 0;
+    for (; ctl_scanned < u0.verdicts.size(); ctl_scanned++) begin
+      verdict_t verdict = u0.verdicts[ctl_scanned];
+      if (!ctl_quiet(verdict) && !(verdict.flags[FLAG_UNCLASSIFIED] && verdict.class_id == 4'hF &&
+                                   (int'(verdict.flags) & CTL_TREE) != 0))
+        found = 1;
+    end
+    return found;
+  endfunction
+
+  // A hang: no record for CTL_HANG cycles. The flips since two event spacings before the last record are listed,
+  // the earliest unprotected one among them is blamed, and the segment is judged without a drain.
+  longint unsigned ctl_segment_start = 0;
+
+  function automatic longint unsigned ctl_last_record();
+    return u0.verdicts.size() > 0 ? u0.verdicts[u0.verdicts.size() - 1].cycle : ctl_segment_start;
+  endfunction
+
+  function automatic void ctl_hang();
+    longint unsigned since = ctl_last_record();
+    int found[$];
+    int blamed = -1;
+    string listed = "";
+    since = since > 32 * CTL_SPACING ? since - 32 * CTL_SPACING : 0;
+    foreach (ctl_flips[f]) if (ctl_flips[f].cycle >= since) found.push_back(f);
+    foreach (found[i])
+      if (blamed < 0 && ctl_registers[ctl_flips[found[i]].register_index].kind == CTL_NONE) blamed = found[i];
+    if (blamed < 0 && found.size() > 0) blamed = found[0];
+    foreach (found[i]) if (found[i] != blamed) listed = {listed, "; also ", ctl_describe(found[i])};
+    ctl_hangs++;
+    check_fail($sformatf("control: hang, no record from cycle %0d to %0d: flip %s%s", ctl_last_record(), u0.cycle,
+                         ctl_describe(blamed), listed));
+    ctl_judge(blamed);
+    ctl_segments++;
+  endfunction
+
   // +events sets the number of events (200 by default), +trigger adds the trigger's registers to the draw
   task automatic test_control();
     int events = 200;
     bit with_trigger = $test$plusargs("trigger");
-    int tmr_flips = 0;
-    int silent_cases;
     int counts[CTL_KINDS];
-    logic [31:0] value;
     longint unsigned onset;
     longint unsigned onset_cycle;
     longint unsigned spacing_cycles = 16 * CTL_SPACING;
+    string forced;
     void'($value$plusargs("events=%d", events));
 
     ctl_build(with_trigger);
@@ -512,16 +615,13 @@
              events, ctl_registers.size(), counts[CTL_NONE], counts[CTL_TMR], counts[CTL_SECDED], counts[CTL_PARITY],
              counts[CTL_COMPARED]);
     check(counts[CTL_TMR] > 0, "control: no TMR copy registered itself");
+    if ($value$plusargs("register=%s", forced)) begin
+      foreach (ctl_registers[r]) if (ctl_registers[r].name == forced) ctl_forced = r;
+      check(ctl_forced >= 0, $sformatf("control: +register=%s names no register of the table", forced));
+    end
 
-    bring_up(256, 64, 64);
-    u0.set_holdoff(264);
-    u0.commit_ok();
-    u0.observed_flags = CTL_UE;
-    u0.ue_samples_allowed = -1;
-    u0.keep_verdicts = 1;
-    u_mem.aw_stall_percent = 55;
-    u_mem.w_stall_percent = 80;
-    u_mem.b_latency_max = 50;
+    ctl_bring_up();
+    ctl_segment_start = u0.cycle;
     hwm_cycles = 0;
     ctl_running = 1;
     fork
@@ -539,41 +639,40 @@
       flip_cycle = onset_cycle + $urandom_range(int'(spacing_cycles) - 2);
       while (u0.cycle < flip_cycle) @(posedge clk);
       ctl_flip(e);
-      if (ctl_registers[ctl_flips[ctl_flips.size() - 1].register_index].kind == CTL_TMR) tmr_flips++;
       onset += longint'(CTL_SPACING);
       while (u0.u_adc.frame + 2 < onset) @(posedge clk);
+      if (u0.cycle > ctl_last_record() + CTL_HANG) begin
+        $display("control: no record for %0d cycles after event %0d, segment %0d ends and the block is reset",
+                 CTL_HANG, e, ctl_segments);
+        ctl_hang();
+        ctl_bring_up();
+        ctl_segment_start = u0.cycle;
+        ctl_scanned = 0;
+        onset = u0.u_adc.frame + CTL_LEAD;
+      end else if (ctl_spoilt() && e < events) begin
+        $display("control: a record differs without a flag after event %0d, segment %0d ends and the block is reset",
+                 e, ctl_segments);
+        ctl_close_segment();
+        ctl_bring_up();
+        ctl_segment_start = u0.cycle;
+        ctl_scanned = 0;
+        onset = u0.u_adc.frame + CTL_LEAD;
+      end
     end
-
-    u0.wait_frames(CTL_SPACING);
-    u_mem.aw_stall_percent = 20;
-    u_mem.w_stall_percent = 20;
-    u_mem.b_latency_max = 12;
-    finish();
+    ctl_close_segment();
     ctl_running = 0;
     u0.keep_verdicts = 0;
 
-    ctl_judge(silent_cases);
-    u0.read_ok(CNT_TMR_FIX, value);
-    $display("control: TMR_FIX %0d for %0d flipped TMR copies", value, tmr_flips);
-    check(int'(value) == tmr_flips, $sformatf("control: TMR_FIX %0d, expected one per flipped TMR copy, %0d", value,
-                                              tmr_flips));
-    u0.read_ok(CNT_CE, value);
-    $display("control: CE %0d after %0d flips in registers with check bits", value,
-             ctl_kind_total(CTL_SECDED));
-    u0.read_ok(CNT_UE, value);
-    $display("control: UE %0d", value);
-    $display("control: %0d records judged, %0d silent differences, %0d cycles above the high-water mark, watchdog %0d cycles not reached",
-             u0.verdicts.size(), silent_cases, hwm_cycles, u0.watchdog_limit);
-    check(u0.verdicts.size() >= events / 2,
-          $sformatf("control: %0d records for %0d events", u0.verdicts.size(), events));
+    ctl_summary();
+    $display("control: %0d segments, %0d records judged, %0d silent differences, %0d hangs", ctl_segments,
+             ctl_records, ctl_silent, ctl_hangs);
+    $display("control: TMR_FIX %0d in all for %0d flipped TMR copies, CE %0d and UE %0d in all", ctl_tmr_fix,
+             ctl_tmr_flips, ctl_ce, ctl_ue);
+    $display("control: %0d cycles above the high-water mark, cycle watchdog of %0d cycles never fired", hwm_cycles,
+             u0.watchdog_limit);
+    check(ctl_records >= events / 2, $sformatf("control: %0d records for %0d events", ctl_records, events));
     check(hwm_cycles > 0, "control: the payload FIFO never passed its high-water mark, so no backpressure");
   endtask
-
-  function automatic int ctl_kind_total(int kind);
-    int total = 0;
-    foreach (ctl_flips[f]) if (ctl_registers[ctl_flips[f].register_index].kind == kind) total++;
-    return total;
-  endfunction
 
   `define CRS_CONTROL_TESTS `CRS_TEST(control)
 
