@@ -259,3 +259,23 @@ Fourth review
      - low
      - Both sentences now speak of check bits and of an uncorrectable entry.
      - Not covered.
+
+Found by tests
+--------------
+
+This row comes from a top-level test run after the reviews, in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 42
+     - One flipped bit in a control register that has no check bits, at a random cycle of an event under back-to-back traffic with payload backpressure, gives a record that differs from the reference model with no flag, or stops records for good. Seen cases: the 9/7 engine's step state (``u_dwt97.head_reg``, ``count_reg``) and the band energies' pass state (``u_feature.u_energy.pass_state_reg``) give wrong energy ratios (descriptor word 24), the capture's pending mask (``u_capture.pend_reg``) a wrong feature word, the tree walker's continuation, root FIFO and its pointers and count (``u_tree.u_walker.cont_reg``, ``root_count_reg``) a wrong class and margin, the payload FIFO's skid pointers (``u_record.u_pay_fifo.skid_head_reg``, ``skid_tail_reg``) a wrong payload in that record and every later one, and four of nine hangs, where no record came for 100,000 cycles, are put down to the 5/3 level schedule (``u_dwt53.u_levels.avail_reg``, ``pairs_reg``). The design description names these registers as unprotected and says that an upset there can corrupt a record without a flag, and that none of them can hold a unit for ever.
+     - high
+     - None yet. Use case 5 needs such a flip to flag the record or leave it unchanged, which needs TMR words or check bits on these registers in the RTL, and the hang cases need the design description's claim that no unprotected register can hold a unit for ever to be corrected.
+     - ``top_control_s1`` to ``top_control_s3``, known failures (README).

@@ -49,6 +49,33 @@ The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an A
 
 ``top_queue_upset_s1`` to ``top_queue_upset_s6`` flip the event-data queues, one memory each: the 5/3 output queue, the 9/7 queues, the two payload FIFO halves and the descriptor buffers of slot 0 and slot 1. Events come in pairs 420 frames apart under payload backpressure, and 300 frames apart for the slot 1 buffer, so that the second event of a pair may trigger while the first still holds slot 0. The testbench watches the write and read ports of the memory's wrappers and flips a word at the negedge after its write, one bit in an event from the third on and two bits in an event at least two later. A transform, coder or FIFO word is taken while its event is read out past frame 160, so that it holds that event's data, and a descriptor buffer word from the feature words 10 to 25 after the event's readout, owned by the event that the capture last started in that slot. The descriptor buffers' writes are watched on every cycle, and the test requires at least three readouts in the buffer's slot. The flipped word must be read by its user before it is rewritten, which the design description states for the FIFOs and for the 9/7 queues (a push never overwrites a value not yet consumed). A flip that fails this fails a check and is made again on another word, up to four times. The test fails when its single or its double flip was never made and read, and its bounds on CE, UE, flagged records and log entries count only the flips made. The double flip's record must be flagged WINDOW_UE and unclassified with class 15, and every other record must match the model bit for bit. The interface specification lets the scrubber read a flipped word before or after its user, so the counts are bounded, not exact. CE must be 1 or 2, because a scrub read and a user read before the write-back both count. UE must be the user reads seen at the port plus between ``T / ((DEPTH + 3) x SCRUB_INTERVAL)`` and ``T / ((DEPTH - 3) x SCRUB_INTERVAL) + 1`` scrub reads, ``T`` being the cycles from the flip until the word is rewritten (three saved credits can bring two scrub reads of one word closer by three intervals). Every log entry must name the memory and a flipped word's address with the UE bit of its flip, and without overflow the entries must add up to CE and UE. The specification does not say whether an uncorrectable word that the scrubber finds after its event stopped using it, and that is rewritten unread, flags a record, so a double flip that is rewritten unread may add one flagged record, and the test reports it as a failed check.. Decision latency is measured in every top-level test from window close to the descriptor's last write response, and a record published without a measured latency fails the test.
 
+``top_control_s1`` to ``top_control_s3`` flip one bit of one control register in every event, on seeds 101 to 103, with 200 events each (``+events`` sets the count, and ``+events=2000`` is the longer run outside CI). Each line takes about three minutes. Impacts come 340 frames apart at W = 256, P = 128 and a hold-off of 264 frames, with a 16-tree bank and the memory model stalling AW in 55 percent and W in 80 percent of cycles, so the readout pauses on the payload FIFO's high-water mark. The flip falls at a random cycle between the event's onset and the next one. The register is drawn from one table in ``dv/top/tb_top_control.svh``, which holds every control register that the design description names under Register protection and in the unit sections, with its protection, and from the TMR words, whose copies register themselves at time 0. A TMR word is drawn in one event of three and a table row otherwise, because the 503 TMR words outnumber the 158 rows. A TMR copy is flipped through the copy hooks of ``crs_tb_arrays.sv`` and every other register by a hierarchical write from the testbench between clock edges. The trigger's candidate, hold-off and staged record fields are in the table but drawn only with ``+trigger``, because a flip there changes which triggers the model sees, and every later record would then be matched to the wrong trigger.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 42
+
+   * - Kind
+     - Registers
+     - Accepted record
+   * - tmr
+     - Every ``crs_tmr_word`` and ``crs_tmr_counter`` copy, one bit of data or parity
+     - Bit-exact with the model, and TMR_FIX counts one per flip
+   * - secded
+     - The data and check registers of the Register protection table
+     - Bit-exact with the model (the flipped bit is corrected, or overwritten before its check)
+   * - parity
+     - The 9/7 valid, last and parity pipelines
+     - Bit-exact, or flagged WINDOW_UE and unclassified
+   * - compared
+     - The three payload length copies
+     - Bit-exact with the model
+   * - none
+     - The control state that the design description lists without check bits, in the capture, schedule, 5/3 engine, coder, record writer, 9/7 engine, band energies, feature unit and tree engine
+     - Bit-exact, or flagged with an uncorrectable flag (and MALFORMED in the tree engine) and unclassified
+
+The scoreboard compares every record with the model as in the other tests but keeps its differences instead of failing on them. A record is equal when it has none, flagged when it carries an accepted flag with class 15 and UNCLASSIFIED, and a silent difference otherwise. A silent difference fails the test and is printed as a short case: the register, bit, copy, cycle and event of the flip, the flip before it, and the first descriptor word that differs with its expected and seen values, or the first payload or window message. A record that is not equal is put down to one of the flips that could have reached it, those made before it was checked while its own trigger, the one before or the one after was the latest: the latest unprotected one, else the latest parity-checked one, else the latest. A flip's outcome is the worst of the records put down to it, equal when there is none, a hang when it is blamed for one, and no record (the column printed as dropped) when its trigger has none, which is a counted drop in a drained segment and most often a trigger after the hang in a hung one. The test prints, per kind, the flips that gave an equal, flagged or silently different record or a counted drop. When a record differs without a flag, the segment ends: the pipeline is drained and judged, and the block and the model are reset and brought up again before the next event, because an upset of an unprotected pointer can spoil every later record. When no record comes for 100,000 cycles while impacts keep arriving, about 18 event spacings, the test fails on a hang, lists the flips made from two event spacings before the last record on, blames the earliest unprotected one, judges the segment's records without a drain and resets the block in the same way, so that one hang does not end the run. The unit's own cycle watchdog (400,000 cycles) stays armed behind it. ``+register=NAME`` flips the named register in every event, to replay a case. The test also requires records in trigger order, the payload FIFO above its high-water mark at least once and no cycle watchdog, and in every segment that ends without a hang ``TRIGGERS = RECORDS + DROPS`` with every trigger recorded or dropped as the model predicts and TMR_FIX equal to the segment's TMR flips. A hung segment is not drained, so its counters are not reconciled. Just before the unit's watchdog would fire the test prints the flips since the last record and the summary so far.
+
 Formal proofs and coverage
 --------------------------
 
