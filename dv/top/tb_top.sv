@@ -691,6 +691,7 @@ module tb_top;
   `include "tb_top_upsets.svh"
   `include "tb_top_staging.svh"
   `include "tb_top_queue.svh"
+  `include "tb_top_control.svh"
 `else
   `include "tb_top_gate.svh"
 `endif
@@ -740,7 +741,9 @@ module tb_top;
   `CRS_UPSET_TESTS
   `CRS_STAGING_TESTS
   `CRS_QUEUE_TESTS
-  localparam string HOOK_TESTS = {`CRS_UPSET_NAMES, " ", `CRS_STAGING_NAMES, " ", `CRS_QUEUE_NAMES};
+  `CRS_CONTROL_TESTS
+  localparam string HOOK_TESTS = {`CRS_UPSET_NAMES, " ", `CRS_STAGING_NAMES, " ", `CRS_QUEUE_NAMES, " ",
+                                  `CRS_CONTROL_NAMES};
 `else
   `CRS_GATE_TESTS
   localparam string HOOK_TESTS = `CRS_GATE_NAMES;
