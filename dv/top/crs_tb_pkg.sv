@@ -121,6 +121,20 @@ package crs_tb_pkg;
     return 64'hDEAD_BEEF_DEAD_BEEF;
   endfunction
 
+  // a checked record's fields and the checks it failed
+  typedef struct {
+    int index;
+    int event_number;
+    logic [15:0] flags;
+    int class_value;
+    int generation;
+    int window;
+    int pretrigger;
+    int bank;
+    int bank_id;
+    int failed;
+  } record_note_t;
+
   // pass and fail bookkeeping
   int unsigned checks = 0;
   int unsigned errors = 0;

@@ -1038,17 +1038,39 @@ module crs_tb_unit
   int logged_index;
   logic [31:0] logged_event;
   longint unsigned logged_timestamp;
+  logic [63:0] logged_word1;
+  logic [63:0] logged_word2;
   logic [63:0] logged_word3;
   logic [15:0] logged_flags;
+
+  // the fields of every checked record and the failed checks it took, kept while keep_record_notes is set
+  record_note_t record_notes[$];
+  bit keep_record_notes = 0;
 
   task automatic check_record(logic [15:0] position);
     int unsigned errors_before = errors;
     logged_index = -1;
     logged_event = 0;
     logged_timestamp = 0;
+    logged_word1 = 0;
+    logged_word2 = 0;
     logged_word3 = 0;
     logged_flags = 0;
     check_record_fields(position);
+    if (keep_record_notes) begin
+      record_note_t note;
+      note.index = logged_index;
+      note.event_number = int'(logged_event);
+      note.flags = logged_flags;
+      note.class_value = int'(logged_word3[19:16]);
+      note.generation = int'(logged_word1[55:48]);
+      note.window = int'(logged_word2[11:0]);
+      note.pretrigger = int'(logged_word2[26:16]);
+      note.bank = int'(logged_word2[32]);
+      note.bank_id = int'(logged_word2[63:48]);
+      note.failed = int'(errors - errors_before);
+      record_notes.push_back(note);
+    end
     if (record_log != 0)
       $fdisplay(record_log, "record %0d %0d %0d %0d %0d %04h %0d", logged_index, logged_event, logged_timestamp,
                 logged_word3[19:16], logged_word3[47:24], logged_flags, errors - errors_before);
@@ -1095,6 +1117,8 @@ module crs_tb_unit
     records_checked++;
     logged_event = event_number;
     logged_timestamp = timestamp;
+    logged_word1 = desc[1];
+    logged_word2 = desc[2];
     logged_word3 = desc[3];
     logged_flags = flags[15:0];
 

@@ -689,6 +689,7 @@ module tb_top;
   `include "tb_top_energy.svh"
   `include "tb_top_staging.svh"
   `include "tb_top_queue.svh"
+  `include "tb_top_scale.svh"
 
   // test selection; each test runs in its own process to keep the generated code apart
 
@@ -732,13 +733,14 @@ module tb_top;
   `CRS_ENERGY_TESTS
   `CRS_STAGING_TESTS
   `CRS_QUEUE_TESTS
+  `CRS_SCALE_TESTS
 
   localparam string TESTS = {"smoke generated back_to_back window_extremes pretrigger_short init_sweep ",
                              "retrigger_full clip_all commit_traffic apply_ringing apply_trig_en apply_gain tag_errors adc_gaps ",
                              "adc_stop desc_full ",
                              "pay_full axi_errors reset_traffic bank_rules time_load stream ", `CRS_UPSET_NAMES, " ",
                              `CRS_FRAME_NAMES, " ", `CRS_ENERGY_NAMES, " ", `CRS_STAGING_NAMES, " ",
-                             `CRS_QUEUE_NAMES};
+                             `CRS_QUEUE_NAMES, " ", `CRS_SCALE_NAMES};
 
   function automatic bit known_test(string name);
     string padded = {" ", TESTS, " "};

@@ -326,6 +326,22 @@
     check(!value[8], $sformatf("ERRLOG_STATUS after COUNTERS_CLEAR: expected OVERFLOW 0, seen %08h", value));
   endtask
 
+  // one impact of the back-to-back stream, varied by its number
+  function automatic void stream_impact(longint unsigned at, int number);
+    u0.u_adc.add_impact(at, 1500.0 + 500.0 * (number % 8), (5 * number) % 16, number % 4, 30.0, 6.0 + number % 10);
+  endfunction
+
+  // AW and W stalls and B latency of the memory model for a stall percentage
+  function automatic void stream_backpressure(int stall);
+    u_mem.aw_stall_percent = 2 * stall / 3;
+    u_mem.w_stall_percent = stall;
+    u_mem.b_latency_max = 12 + stall / 2;
+  endfunction
+
+  // slowest first clean scan of the last scrub_traffic run, and its memories past their bound
+  longint unsigned scrub_traffic_worst = 0;
+  int scrub_traffic_late = 0;
+
   // one flip in every word of every memory while back-to-back events stream under payload backpressure, SCRUB_INTERVAL
   // at its reset value: every memory, scrubbed or swept by its own use, must lose its flips inside the sweep limit
   // and its own stated bound.
@@ -365,9 +381,7 @@
     u0.set_holdoff(SPACING - 20);
     u0.set_filter(10, ms_shift);
     u0.commit_ok();
-    u_mem.aw_stall_percent = 2 * stall / 3;
-    u_mem.w_stall_percent = stall;
-    u_mem.b_latency_max = 12 + stall / 2;
+    stream_backpressure(stall);
     hwm_cycles = 0;
 
     // traffic first, so the flips land in memories that are in use
@@ -375,8 +389,7 @@
     first_frame = next_impact + 300;
     while (u0.u_adc.frame < first_frame) begin
       if (u0.u_adc.frame + 100 >= next_impact) begin
-        u0.u_adc.add_impact(next_impact, 1500.0 + 500.0 * (impacts % 8), (5 * impacts) % 16, impacts % 4, 30.0,
-                            6.0 + impacts % 10);
+        stream_impact(next_impact, impacts);
         next_impact += SPACING;
         impacts++;
       end
@@ -404,8 +417,7 @@
 
     while ((swept_at.size() < arrays || !flips) && u0.cycle < start + SWEEP_LIMIT + 200000) begin
       if (u0.u_adc.frame + 100 >= next_impact) begin
-        u0.u_adc.add_impact(next_impact, 1500.0 + 500.0 * (impacts % 8), (5 * impacts) % 16, impacts % 4, 30.0,
-                            6.0 + impacts % 10);
+        stream_impact(next_impact, impacts);
         next_impact += SPACING;
         impacts++;
       end
@@ -450,6 +462,8 @@
                              crs_tb_arrays_pkg::array_path[a], u0.cycle - start));
       end
     end
+    scrub_traffic_worst = worst;
+    scrub_traffic_late = late;
     if (flips)
       $display("scrub_traffic: %0d impacts at %0d percent W stalls, slowest memory %0d cycles (limit %0d)%s, %0d memories past their bound",
                impacts, stall, worst, SWEEP_LIMIT,
