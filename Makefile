@@ -71,6 +71,18 @@ traffic:
 		$(if $(SLOW_EVENTS),--slow-events $(SLOW_EVENTS)) $(if $(PAGES),--pages $(PAGES)) \
 		$(if $(DESC_LOG2),--desc-log2 $(DESC_LOG2))
 
+# use cases 5 and 6 at scale, outside CI: EVENTS flips or records split into shards of tb_top, JOBS at a time
+JOBS ?= 2
+
+.PHONY: upsets reconfig
+upsets: EVENTS ?= 1000
+upsets:
+	python3 scripts/shard_run.py --mode upsets --jobs $(JOBS) --out $(BUILD)/upsets --events $(EVENTS)
+
+reconfig: EVENTS ?= 500
+reconfig:
+	python3 scripts/shard_run.py --mode reconfig --jobs $(JOBS) --out $(BUILD)/reconfig --events $(EVENTS)
+
 # the reference model alone over generated events against the float64 pipeline, outside CI
 .PHONY: model-run
 model-run:
