@@ -81,8 +81,15 @@
 
   // one bit of one copy, between clock edges; true when the three copies agree a few cycles later
   task automatic flip_tmr_copy(int word, int copy, int bit_index, output bit refreshed);
+    flip_tmr_bits(word, copy, bit_index, -1, 0, refreshed);
+  endtask
+
+  // the same with a second bit in the same cycle, of the same or another copy, unless second_copy is -1
+  task automatic flip_tmr_bits(int word, int copy, int bit_index, int second_copy, int second_bit,
+                               output bit refreshed);
     @(negedge clk);
     crs_tb_arrays_pkg::post_copy(1, tmr_words[word].copy[copy], bit_index);
+    if (second_copy >= 0) crs_tb_arrays_pkg::post_copy(1, tmr_words[word].copy[second_copy], second_bit);
     repeat (4) @(posedge clk);
     @(negedge clk);
     crs_tb_arrays_pkg::post_copy(0, 0, 0);

@@ -43,6 +43,8 @@
     return (32'(flags) & CRS_UE_FLAGS) != 0 || flags[FLAG_NO_BANK];
   endfunction
 
+  int scale_held_commits = 0;
+
   // a COMMIT under traffic: TRIG_EN is cleared when no boundary came within the wait, which makes one
   task automatic scale_commit(output bit refused, input int patience = 60000);
     logic [31:0] value;
@@ -64,6 +66,7 @@
     if (held) begin
       u0.set_ctrl(1, 1, 1);
       u0.flush();
+      scale_held_commits++;
     end
     refused = value[1];
   endtask
@@ -122,15 +125,17 @@
     longint unsigned cleared;
     bit still;
     bit restored;
+    bit overdue;
   } scale_flip_t;
   scale_flip_t scale_flips[$];
   int scale_open[$];
+  int scale_overdue[$];
   bit scale_monitor_on = 0;
   bit scale_array_busy[int];
 
-  // tree bank of an array, -1 for any other memory
+  // tree bank of an array, -1 for any other memory (the 9/7 queues have banks of their own)
   function automatic int scale_array_bank(int array);
-    return bracket_index(crs_tb_arrays_pkg::array_path[array], "g_bank[");
+    return bracket_index(crs_tb_arrays_pkg::array_path[array], "u_tree.g_bank[");
   endfunction
 
   function automatic bit scale_error_log(int array);
@@ -161,12 +166,40 @@
         if (scale_flips[id].cleared != 0 || now >= deadline) begin
           scale_flips[id].still = crs_tb_arrays_pkg::unswept[array] != 0;
           scale_flips[id].restored = crs_tb_arrays_pkg::restored[array] != 0;
+          if (scale_flips[id].still) begin
+            scale_flips[id].overdue = 1;
+            scale_overdue.push_back(id);
+          end
         end else begin
           scale_flips[id].next_scan = now + 512 < deadline ? now + 512 : deadline;
           still_open.push_back(id);
         end
       end
       scale_open = still_open;
+
+      // a word still flipped at its bound is followed for three more bounds, to say how late it cleared
+      still_open.delete();
+      foreach (scale_overdue[j]) begin
+        int id = scale_overdue[j];
+        int array = scale_flips[id].array;
+        longint unsigned elapsed = u0.cycle - scale_flips[id].cycle;
+        if (elapsed % 64 != 0) begin
+          still_open.push_back(id);
+          continue;
+        end
+        crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_SCAN, array, 0, 0);
+        if (crs_tb_arrays_pkg::unswept[array] == 0 || elapsed >= 4 * scale_flips[id].bound) begin
+          $display("upsets_scale: word %0d of %s, %0d bits flipped at cycle %0d, %s %0d cycles after the flip (bound %0d)%s",
+                   scale_flips[id].address, crs_tb_arrays_pkg::array_path[array], scale_flips[id].bits,
+                   scale_flips[id].cycle, crs_tb_arrays_pkg::unswept[array] == 0 ? "gone" : "still flipped", elapsed,
+                   scale_flips[id].bound, crs_tb_arrays_pkg::unswept[array] == 0 &&
+                   crs_tb_arrays_pkg::restored[array] != 0 ? ", corrected" : "");
+          scale_flips[id].overdue = 0;
+        end else begin
+          still_open.push_back(id);
+        end
+      end
+      scale_overdue = still_open;
     end
   endtask
 
@@ -183,6 +216,7 @@
     flip.cleared = 0;
     flip.still = 0;
     flip.restored = 0;
+    flip.overdue = 0;
     flip.address = $urandom_range(crs_tb_arrays_pkg::array_depth[array] - 1);
     // one word of the array's bound past the flip, and the three cycles of a flop array's write-back
     flip.bound = stated_sweep(array, interval) + 3;
@@ -223,21 +257,11 @@
     int shape = $urandom_range(2);
     int second_copy = shape == 0 ? copy : (copy + 1 + $urandom_range(1)) % 3;
     int second = shape == 1 ? first : (first + 1 + $urandom_range(width - 2)) % width;
-    @(negedge clk);
-    crs_tb_arrays_pkg::post_copy(1, tmr_words[word].copy[copy], first);
-    if (bits == 2) crs_tb_arrays_pkg::post_copy(1, tmr_words[word].copy[second_copy], second);
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    crs_tb_arrays_pkg::post_copy(0, 0, 0);
-    refreshed = crs_tb_arrays_pkg::copy_word[tmr_words[word].copy[0]] ==
-                crs_tb_arrays_pkg::copy_word[tmr_words[word].copy[1]] &&
-                crs_tb_arrays_pkg::copy_word[tmr_words[word].copy[1]] ==
-                crs_tb_arrays_pkg::copy_word[tmr_words[word].copy[2]];
+    flip_tmr_bits(word, copy, first, bits == 2 ? second_copy : -1, second, refreshed);
   endtask
 
   // a bank found BAD: the other bank takes over if this one is in use, then BANK_CLEAR and a new ensemble
   task automatic scale_bank_recover(int bank);
-    logic [31:0] value;
     bit refused;
     if (scale_active_bank == bank) begin
       u0.set_classify(1 - bank, 50);
@@ -249,12 +273,7 @@
       end
     end
     scale_wait_bank_free(bank);
-    u0.command(bank == 0, bank == 1, 0, 0);
-    u0.flush();
-    u0.wait_cycles(2300);
-    u0.read_ok(reg_bank_state(bank), value);
-    check(value[9:8] == 0, $sformatf("upsets_scale: bank %0d after BANK_CLEAR: expected neither BAD nor busy, seen %08h",
-                                     bank, value));
+    clear_bank(bank, "upsets_scale");
     scale_load_bank(bank);
     foreach (crs_tb_arrays_pkg::array_path[a])
       if (scale_array_bank(a) == bank) begin
@@ -296,14 +315,18 @@
     void'($value$plusargs("batch=%d", batch_size));
     void'($value$plusargs("sweep=%d", sweep));
 
+    // the flips start from reset, so that the counters, OVERFLOW and event numbers are their own
     if (sweep) begin
       test_scrub_traffic();
+      // its counter rules hold for its own run, before the flips below change UE
+      check_counter_rules();
       sweep_max = scrub_traffic_worst;
       late = scrub_traffic_late;
+      u0.u_adc.stop();
     end else begin
       list_arrays();
-      bring_up(512, 128, 64);
     end
+    bring_up(512, 128, 64);
     group_tmr_copies();
     $display("upsets_scale: %0d arrays, %0d TMR words, %0d events at SCRUB_INTERVAL %0d", arrays, tmr_words.size(),
              events, interval);
@@ -319,7 +342,9 @@
     scale_applied();
     scale_check_generation("upsets_scale after its first commit");
     crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FORGET, -1, 0, 0);
-    open_burst("upsets_scale");
+    errlog_entries.delete();
+    errlog_expected.delete();
+    errlog_overflow_seen = 0;
     u0.observed_flags = CRS_UE_FLAGS;
     u0.ue_samples_allowed = -1;
     u0.record_notes.delete();
@@ -358,8 +383,10 @@
         int held[$];
         foreach (scale_array_busy[a]) held.push_back(a);
         foreach (held[i]) begin
+          bit followed = 0;
+          foreach (scale_overdue[j]) if (scale_flips[scale_overdue[j]].array == held[i]) followed = 1;
           crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_SCAN, held[i], 0, 0);
-          if (crs_tb_arrays_pkg::unswept[held[i]] == 0) scale_array_busy.delete(held[i]);
+          if (crs_tb_arrays_pkg::unswept[held[i]] == 0 && !followed) scale_array_busy.delete(held[i]);
         end
       end
       lingering = scale_array_busy.size();
@@ -430,11 +457,13 @@
           end else if (!flip.still) begin
             rewritten_single++;
           end
-          scale_array_busy.delete(flip.array);
+          if (!flip.still) scale_array_busy.delete(flip.array);
         end else begin
           // the scrubber reads every word by its bound, so a word that is still uncorrectable there was counted
           if (flip.still) still_doubles++;
           if (!flip.still) scale_array_busy.delete(flip.array);
+          $display("upsets_scale: double flip in word %0d of %s at cycle %0d, %s at its bound of %0d cycles", flip.address,
+                   path, flip.cycle, flip.still ? "still held" : "gone", flip.bound);
         end
       end
       $display("upsets_scale: batch of %0d flips at cycle %0d, %0d doubles, CE +%0d (%0d words restored), UE +%0d (%0d double words still held), TMR_FIX +%0d for %0d TMR flips",
@@ -463,6 +492,9 @@
         records_seen++;
         if (scale_flagged(note.flags)) flagged++;
         if (note.failed > 0 && !scale_flagged(note.flags)) silent_wrong++;
+        check(!scale_flagged(note.flags) || (note.class_value == 15 && note.flags[FLAG_UNCLASSIFIED]),
+              $sformatf("upsets_scale: event %0d flagged %04h with class %0d", note.event_number, note.flags,
+                        note.class_value));
         if (scale_flagged(note.flags) && array_doubles == 0 && !double_before && lingering == 0) begin
           false_flags++;
           check_fail($sformatf("upsets_scale: event %0d flagged %04h in a batch of single flips", note.event_number,
@@ -689,6 +721,7 @@
     scale_report("events", records);
     scale_report("commits", commits);
     scale_report("refused_commits", refused_commits);
+    scale_report("trig_en_held_commits", scale_held_commits);
     scale_report("bank_loads", scale_bank_loads);
     scale_report("w_changes", w_changes);
     scale_report("w_changes_queued", w_changes_queued);

@@ -202,10 +202,20 @@
                                             value[8], state, value));
   endtask
 
+  // BANK_CLEAR of a bank that nothing uses, and its init sweep
+  task automatic clear_bank(int bank, string name);
+    logic [31:0] value;
+    u0.command(bank == 0, bank == 1, 0, 0);
+    u0.flush();
+    u0.wait_cycles(2300);
+    u0.read_ok(reg_bank_state(bank), value);
+    check(value[9:8] == 0, $sformatf("%s: bank %0d after BANK_CLEAR: expected neither BAD nor busy, seen %08h", name,
+                                     bank, value));
+  endtask
+
   // a double flip in a root node of the active bank, told to the model: the walk that meets it gives BANK_UE and
   // marks the bank BAD, the commit back to it is refused, and BANK_CLEAR makes it loadable again
   task automatic test_upset_bank();
-    logic [31:0] value;
     bit refused;
     int node;
     bring_up(512, 128, 64);
@@ -230,11 +240,7 @@
     u0.commit_ok();
     impact_in(300, 4000.0, 6, 2);
     u0.wait_frames(1400);
-    u0.queue_write(REG_CMD, 32'h2);
-    u0.flush();
-    u0.wait_cycles(2300);
-    u0.read_ok(reg_bank_state(1), value);
-    check(value[9:8] == 0, $sformatf("bank 1 after BANK_CLEAR: expected neither BAD nor busy, seen %08h", value));
+    clear_bank(1, "upset_bank");
     check_bank_bad(1, "after BANK_CLEAR");
     u0.build_ensemble(1, 8, 2, 50);
     u0.load_bank(1, 8, 2, 16'hB111);
