@@ -52,7 +52,7 @@ The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an A
 Upsets and reconfiguration at scale
 -----------------------------------
 
-Two scenarios of the top-level testbench run use cases 5 and 6 over many events. Each takes ``+seed=S`` and ``+events=E``, prints its ``RESULT`` line and one ``SCALE <key> <integer>`` line per figure, and ``make upsets`` and ``make reconfig`` split a run into shards of them (``scripts/shard_run.py``), sum the keys, take the largest value of each key that ends in ``_max`` and pass only when every shard passed. ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` are short runs of the same scenarios in ``make test``.
+Two scenarios of the top-level testbench run use cases 5 and 6 over many events. Each takes ``+seed=S`` and ``+events=E``, prints its ``RESULT`` line and one ``SCALE <key> <integer>`` line per figure, and ``make upsets`` and ``make reconfig`` split a run into shards of them (``scripts/shard_run.py``), sum the keys, take the largest value of each key with ``_max`` in its name and pass only when every shard passed. The shard runner is not yet in the tree, so neither target runs in this release. ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` are short runs of the same scenarios in ``make test``.
 
 ``+test=upsets_scale`` first makes the run of ``top_scrub_traffic`` (one flipped bit in every word of every memory at the reset SCRUB_INTERVAL under back-to-back events with payload backpressure), which checks the sweep of every memory against 2,000,000 cycles and its own bound and gives ``sweep_max_cycles``. It then resets the block and brings it up again, so that the counters, the error log and the event numbers belong to the flips, loads a second bank, sets SCRUB_INTERVAL to ``+interval`` (16 by default) and makes E flips under the same traffic, in batches of up to ``+batch`` (8) flips 150 to 900 cycles apart with at most one double flip in a batch. A flip takes a random word and bit of a random flop array or macro from the array registry, or a random TMR word. A double flip is two bits of one word, or for a TMR word two bits of one copy, the same bit of two copies or a bit in each of two copies. Front-end state is flipped with the ADC running and told to the model as in ``top_fe_upset``, and a double flip in a tree bank's nodes or root table is told to the model. A memory holds one flip at a time, and one that keeps an uncorrectable word is left alone until its use rewrites it. Every flipped word is scanned every 512 cycles and on the cycle of its bound, DEPTH x SCRUB_INTERVAL cycles plus 768 on a macro, plus the three cycles to the write-back. After the last flip of a batch has met its bound and 1,200 more frames have passed, the test requires:
 
@@ -62,7 +62,7 @@ Two scenarios of the top-level testbench run use cases 5 and 6 over many events.
 * no record flagged WINDOW_UE, BANK_UE, FE_UE or NO_BANK in a batch of single flips that follows one;
 * a bank that took a double flip BAD, with the model not saying otherwise. The other bank is then selected if the BAD bank is in use, and the BAD bank is cleared and loaded with a new ensemble once no slot uses it.
 
-Every record is compared with the model as in every top-level test, with the DUT's uncorrectable flags accepted, and a record that differs from the model without such a flag is counted in ``silent_wrong``. At the end every error log entry must match a flip. The keys are ``events``, ``flips_single``, ``flips_double`` (TMR flips included, ``tmr_single`` and ``tmr_double`` alone), ``counted_single`` (corrected words and TMR flips counted), ``rewritten_single``, ``flagged_double`` (batches whose double flip gave a flagged record or a BAD bank), ``bad_bank_double``, ``counted_double``, ``silent_wrong``, ``false_flags``, ``records``, ``bank_loads``, ``late_memories``, ``sweep_max_cycles`` and ``flip_clear_max_cycles``. ``+sweep=0`` leaves out the first run and prints ``sweep_measured 0``.
+Every record is compared with the model as in every top-level test, with the DUT's uncorrectable flags accepted, and a record that differs from the model without such a flag is counted in ``silent_wrong``. At the end every error log entry must match a flip. The keys are ``events``, ``flips_single``, ``flips_double`` (TMR flips included, ``tmr_single`` and ``tmr_double`` alone), ``counted_single`` (corrected words and TMR flips counted), ``rewritten_single``, ``flagged_double`` (batches whose double flip gave a flagged record or a BAD bank), ``bad_bank_double``, ``counted_double``, ``silent_wrong``, ``false_flags``, ``records``, ``bank_loads``, ``late_memories``, ``sweep_max_cycles`` and ``flip_clear_max_cycles``. ``+sweep=0`` leaves out the first run and prints ``sweep_measured 0``, and its ``sweep_max_cycles`` of 0 is then no measurement.
 
 ``+test=reconfig_scale`` runs impacts W + 150 frames apart under payload backpressure, with bank 1 selected and bank 0 loaded, and makes a change every 2 to ``+every`` (4) records until E records are checked. A change writes the shadow registers and commits: new threshold multiples for every channel, a new W (256 to 2,048) with a new P, or a new P alone, HOLDOFF equal to W, and in a third of the changes a new random ensemble loaded into the bank not in use and selected. Every fourth change is a new W committed behind an impact that follows a quiet stretch, so that it applies while that event holds its slot, which STATUS.SLOT_BUSY shows after the apply (``w_changes_queued``). A commit that finds no boundary within 60,000 cycles clears TRIG_EN until it applies. The test counts the generations it applied and compares STATUS.GENERATION after each commit. Every record must be equal to the model's record and carry the generation, W, P (unless PRETRIG_SHORT), bank and bank ID of the set applied under that generation, and any other record is counted in ``mixed_records``. The keys are ``events``, ``commits``, ``refused_commits``, ``trig_en_held_commits``, ``bank_loads``, ``w_changes``, ``w_changes_queued``, ``threshold_changes``, ``p_changes``, ``records_checked`` and ``mixed_records``.
 
