@@ -19,7 +19,7 @@ First review
      - A new configuration that keeps the same tree bank made the bank both old and new, so it became writable while in use, and a BAD bank could never be rewritten.
      - high
      - Per-bank use count (active configuration plus slots), writes only at zero, sticky BAD, commit of a BAD bank refused, BANK_CLEAR reruns the init sweep.
-     - Register-file test (use counts, SLVERR, BANK_CLEAR). Top-level threshold-only commit then bank write, and double flip then reload: in the top-level test set, results in the README. Banks reloaded and selected, thresholds, W and P changed every few records under traffic, every record checked against the set of its generation: ``top_reconfig_scale_s1`` and ``make reconfig``. Double flips in either bank under traffic, each followed by BANK_CLEAR and a reload: ``top_upsets_scale_s1`` and ``make upsets``.
+     - Register-file test (use counts, SLVERR, BANK_CLEAR). Top-level threshold-only commit then bank write, and double flip then reload: in the top-level test set, results in the README. Banks reloaded and selected, thresholds, W and P changed every few records under traffic, every record checked against the set of its generation: ``top_reconfig_scale_s1``, and ``make reconfig`` at scale (not run yet). Double flips in either bank under traffic, each followed by BANK_CLEAR and a reload: ``top_upsets_scale_s1``, and ``make upsets`` at scale (not run yet).
    * - 2
      - An ADC that stops mid-window holds the slot, the readout queue and every COMMIT for ever.
      - high
@@ -34,12 +34,12 @@ First review
      - The same bit flipped in two TMR copies outvotes the good copy silently.
      - high
      - One parity bit per copy, and copies failing parity are left out of the vote.
-     - Register-file test flips every single bit, same-bit pairs and two bits in one copy of every TMR word. At the top level, random TMR words get one bit, two bits of one copy, the same bit of two copies or a bit in each of two copies under traffic: ``top_upsets_scale_s1`` and ``make upsets``.
+     - Register-file test flips every single bit, same-bit pairs and two bits in one copy of every TMR word. At the top level, random TMR words get one bit, two bits of one copy, the same bit of two copies or a bit in each of two copies under traffic: ``top_upsets_scale_s1``, and ``make upsets`` at scale (not run yet).
    * - 5
      - The flop arrays (contexts, accumulators, coder state, FIFO, about 20 Kbit) had no protection.
      - medium
      - Every addressed array goes through the SECDED wrapper with a flop backend.
-     - EDAC test on both backends. One flip in every word of every memory under top-level traffic (``top_scrub_traffic``), and single and double flips at random words of random memories under traffic with their counts, flags and sweep bounds (``top_upsets_scale_s1`` and ``make upsets``).
+     - EDAC test on both backends. One flip in every word of every memory under top-level traffic (``top_scrub_traffic``), and single and double flips at random words of random memories under traffic with their counts, flags and sweep bounds (``top_upsets_scale_s1``, and ``make upsets`` at scale, not run yet).
    * - 6
      - Back-to-back events shared one set of feature registers, so the first event's pass read the second event's data.
      - high
