@@ -692,6 +692,7 @@ module tb_top;
   `include "tb_top_staging.svh"
   `include "tb_top_queue.svh"
   `include "tb_top_control.svh"
+  `include "tb_top_scale.svh"
 `else
   `include "tb_top_gate.svh"
 `endif
@@ -742,8 +743,9 @@ module tb_top;
   `CRS_STAGING_TESTS
   `CRS_QUEUE_TESTS
   `CRS_CONTROL_TESTS
+  `CRS_SCALE_TESTS
   localparam string HOOK_TESTS = {`CRS_UPSET_NAMES, " ", `CRS_STAGING_NAMES, " ", `CRS_QUEUE_NAMES, " ",
-                                  `CRS_CONTROL_NAMES};
+                                  `CRS_CONTROL_NAMES, " ", `CRS_SCALE_NAMES};
 `else
   `CRS_GATE_TESTS
   localparam string HOOK_TESTS = `CRS_GATE_NAMES;
