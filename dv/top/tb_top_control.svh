@@ -79,15 +79,15 @@
       4: `CTL_ROW(u_capture.stage_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
       5: `CTL_ROW(u_capture.stage_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
       6: `CTL_ROW(u_capture.closed_seq_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      7: `CTL_ROW(u_capture.u_readout.written_seq_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      8: `CTL_ROW(u_capture.u_readout.fseq_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      9: `CTL_ROW(u_capture.u_readout.fseq_next_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      10: `CTL_ROW(u_capture.u_readout.fseq_after_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      11: `CTL_ROW(u_capture.u_readout.frame_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      12: `CTL_ROW(u_capture.u_readout.chan_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      13: `CTL_ROW(u_capture.u_readout.remain_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      14: `CTL_ROW(u_capture.u_readout.buf_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      15: `CTL_ROW(u_capture.u_readout.req_reg, CTL_NONE, CTL_UE, CTL_MAIN)
+      7: `CTL_ROW(u_capture.u_readout.written_seq_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+      8: `CTL_ROW(u_capture.u_readout.fseq_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+      9: `CTL_ROW(u_capture.u_readout.fseq_next_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+      10: `CTL_ROW(u_capture.u_readout.fseq_after_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+      11: `CTL_ROW(u_capture.u_readout.frame_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+      12: `CTL_ROW(u_capture.u_readout.chan_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+      13: `CTL_ROW(u_capture.u_readout.remain_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+      14: `CTL_ROW(u_capture.u_readout.buf_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
+      15: `CTL_ROW(u_capture.u_readout.req_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
       16: `CTL_ROW(u_capture.u_readout.buf_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
       17: `CTL_ROW(u_capture.u_readout.queue_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
       18: `CTL_ROW(u_capture.u_readout.queue_first_reg, CTL_NONE, CTL_UE, CTL_MAIN)
@@ -101,8 +101,9 @@
       26: `CTL_ROW(u_capture.u_poison.entry_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
       27: `CTL_ROW(u_capture.u_poison.entry_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
 
+      28: `CTL_ROW(u_trigger.u_holdoff.skip_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+
       // lifting schedule and 5/3 engine
-      28: `CTL_ROW(u_dwt_sched.w_reg, CTL_NONE, CTL_UE, CTL_MAIN)
       29: `CTL_ROW(u_dwt53.u_levels.avail_reg, CTL_NONE, CTL_UE, CTL_MAIN)
       30: `CTL_ROW(u_dwt53.u_levels.pairs_reg, CTL_NONE, CTL_UE, CTL_MAIN)
       31: `CTL_ROW(u_dwt53.u_levels.done_reg, CTL_NONE, CTL_UE, CTL_MAIN)
@@ -262,7 +263,6 @@
       169: `CTL_ROW(u_trigger.u_holdoff.hold_valid_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
       170: `CTL_ROW(u_trigger.u_holdoff.hold_len_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
       171: `CTL_ROW(u_trigger.u_holdoff.lag_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      172: `CTL_ROW(u_trigger.u_holdoff.skip_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
       default: return 0;
     endcase
     return 1;
