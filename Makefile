@@ -63,13 +63,14 @@ full:
 	bash dv/top/full_run.sh --jobs $(NPROC) --out $(CURDIR)/$(BUILD)/full-rtl $(if $(EVENTS),--events $(EVENTS))
 
 # use case 4 on two instances at W = 2,048, P = 512 and hold-off 1,024, outside CI; EVENTS=n impacts per instance and seed,
-# PAGES and DESC_LOG2 size the rings, SLOW_SEEDS run with a held-back consumer and four descriptors
+# PAGES and DESC_LOG2 size the rings, SLOW_SEEDS run with a held-back consumer and four descriptors,
+# TIMEOUT is the wall-clock limit per seed in s
 .PHONY: traffic
 traffic:
 	python3 dv/top/dual/traffic_run.py --jobs 2 --out $(BUILD)/traffic $(if $(EVENTS),--events $(EVENTS)) \
 		$(if $(SEEDS),--seeds "$(SEEDS)") $(if $(SLOW_SEEDS),--slow-seeds "$(SLOW_SEEDS)") \
 		$(if $(SLOW_EVENTS),--slow-events $(SLOW_EVENTS)) $(if $(PAGES),--pages $(PAGES)) \
-		$(if $(DESC_LOG2),--desc-log2 $(DESC_LOG2))
+		$(if $(DESC_LOG2),--desc-log2 $(DESC_LOG2)) $(if $(TIMEOUT),--timeout $(TIMEOUT))
 
 # the reference model alone over generated events against the float64 pipeline, outside CI
 .PHONY: model-run
