@@ -157,6 +157,10 @@ module tb_dual;
   longint unsigned last_onset[2] = '{0, 0};
   int injected[2] = '{0, 0};
 
+  // software stall from the onset of impact stall_after of instance 1
+  int stall_after = -1;
+  longint unsigned stall_frame = 0;
+
   // drop interrupts, and the DROP_DESC count already told to the model
   int drop_edges[2] = '{0, 0};
   int desc_releases[2] = '{0, 0};
@@ -202,6 +206,7 @@ module tb_dual;
       longint unsigned onset = unit.u_adc.frame + 300; \
       for (int i = 0; i < events; i++) begin \
         unit.u_adc.add_random_impact(onset); \
+        if (lane == 0 && i == stall_after) stall_frame = onset; \
         injected[lane]++; \
         last_onset[lane] = onset; \
         onset += next_gap(); \
@@ -306,6 +311,60 @@ module tb_dual;
              drop_edges[lane], desc_releases[lane]);
   endtask
 
+  // The consumers stop until both rings of both instances are full: the descriptor ring holds only
+  // unconsumed records, and TRUNCATED and DROP_DESC have grown since the stop.
+  `define DUAL_RING_STATE(unit, lane) \
+    begin \
+      unit.read_ok(CNT_TRUNCATED, truncated[lane]); \
+      unit.read_ok(CNT_DROP_DESC, dropped[lane]); \
+      waiting[lane] = int'(16'(unit.desc_prod_seen - unit.desc_cons_view)); \
+      full[lane] = waiting[lane] == int'(unit.desc_count()) && truncated[lane] != truncated_before[lane] && \
+                   dropped[lane] != dropped_before[lane]; \
+    end
+
+  task automatic consumer_stall();
+    logic [31:0] truncated[2];
+    logic [31:0] dropped[2];
+    logic [31:0] truncated_before[2];
+    logic [31:0] dropped_before[2];
+    int waiting[2];
+    bit full[2];
+    longint unsigned start;
+    longint unsigned limit;
+    if (stall_after >= events) begin
+      check_fail($sformatf("stall: impact %0d of %0d never comes", stall_after, events));
+      return;
+    end
+    wait (stall_frame != 0);
+    while (u1.u_adc.frame < stall_frame) u1.wait_cycles(256);
+    u1.consumer_hold = 1;
+    u2.consumer_hold = 1;
+    start = u1.cycle;
+    `DUAL_RING_STATE(u1, 0)
+    `DUAL_RING_STATE(u2, 1)
+    truncated_before = truncated;
+    dropped_before = dropped;
+
+    // give up once every impact has rung out, so the drain still finds a consumer
+    limit = (last_onset[0] > last_onset[1] ? last_onset[0] : last_onset[1]) + 2000;
+    do begin
+      u1.wait_cycles(2048);
+      `DUAL_RING_STATE(u1, 0)
+      `DUAL_RING_STATE(u2, 1)
+    end while (!(full[0] && full[1]) && u1.u_adc.frame < limit);
+    u1.consumer_hold = 0;
+    u2.consumer_hold = 0;
+
+    for (int lane = 0; lane < 2; lane++)
+      $display("stalled instance %0d: %0d records waiting, TRUNCATED %0d and DROP_DESC %0d during the stall", lane + 1,
+               waiting[lane], truncated[lane] - truncated_before[lane], dropped[lane] - dropped_before[lane]);
+    if (full[0] && full[1])
+      $display("stall: consumers held for %0d cycles, both rings of both instances full", u1.cycle - start);
+    else
+      check_fail($sformatf("stall: rings not full after %0d cycles, when the last impact had rung out",
+                           u1.cycle - start));
+  endtask
+
   task automatic test_sustained();
     logic [31:0] counts[2][8];
     u_mem.aw_stall_percent = 30;
@@ -319,6 +378,7 @@ module tb_dual;
     fork
       `DUAL_TRAFFIC(u1, 0)
       `DUAL_TRAFFIC(u2, 1)
+      if (stall_after >= 0) consumer_stall();
     join
     `DUAL_COUNTS(u1, 0)
     `DUAL_COUNTS(u2, 1)
@@ -343,6 +403,7 @@ module tb_dual;
     void'($value$plusargs("pages=%d", pages));
     void'($value$plusargs("desc_log2=%d", desc_log2));
     void'($value$plusargs("poll=%d", poll));
+    void'($value$plusargs("stall=%d", stall_after));
     void'($value$plusargs("watchdog=%d", u1.watchdog_limit));
     // a slow consumer publishes no progress between its polls
     if (u1.watchdog_limit < 400000 + longint'(poll)) u1.watchdog_limit = 400000 + longint'(poll);
@@ -353,6 +414,8 @@ module tb_dual;
              test_name, seed, events, rate, window, pretrigger, holdoff);
     $display("tb_dual: %0d descriptors, payload ring of %0d pages, consumer polls every %0d cycles",
              1 << desc_log2, pages, poll);
+    if (stall_after >= 0)
+      $display("tb_dual: consumers stop at impact %0d until both rings of both instances are full", stall_after);
     if (test_name == "sustained") test_sustained();
     else check_fail($sformatf("unknown test %s", test_name));
     u1.summary(test_name);
