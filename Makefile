@@ -57,20 +57,29 @@ formal: formal-sim
 	done; \
 	test -z "$$failed" || { echo "formal: failed:$$failed"; exit 1; }
 
-# use case 1 on the RTL, outside CI; the 20,000 events take many hours, EVENTS=n runs the first n
+# scale runs outside CI, each shard one simulator run on a fixed seed; SUMMARY=1 summarises a run in progress
+SHARD_KNOBS = $(if $(EVENTS),--events $(EVENTS)) $(if $(SEEDS),--seeds "$(SEEDS)") \
+	$(if $(TIMEOUT),--timeout $(TIMEOUT)) $(if $(SUMMARY),--summary)
+
+# use case 1 on the RTL; the 20,000 events take many hours, EVENTS=n runs the first n
 .PHONY: full
 full:
-	bash dv/top/full_run.sh --jobs $(NPROC) --out $(CURDIR)/$(BUILD)/full-rtl $(if $(EVENTS),--events $(EVENTS))
+	python3 scripts/shard_run.py --mode full --jobs $(NPROC) --out $(BUILD)/full-rtl $(SHARD_KNOBS)
 
-# use case 4 on two instances at W = 2,048, P = 512 and hold-off 1,024, outside CI; EVENTS=n impacts per instance and seed,
-# PAGES and DESC_LOG2 size the rings, SLOW_SEEDS run with a held-back consumer and four descriptors,
-# TIMEOUT is the wall-clock limit per seed in s
+# use case 4 on two instances at W = 2,048, P = 512 and hold-off 1,024; EVENTS=n impacts per instance and seed,
+# PAGES and DESC_LOG2 size the rings, SLOW_SEEDS run with a held-back consumer and four descriptors, and
+# STALL_SEEDS stop both consumers after impact STALL_AFTER until both rings of both instances are full
 .PHONY: traffic
 traffic:
-	python3 dv/top/dual/traffic_run.py --jobs 2 --out $(BUILD)/traffic $(if $(EVENTS),--events $(EVENTS)) \
-		$(if $(SEEDS),--seeds "$(SEEDS)") $(if $(SLOW_SEEDS),--slow-seeds "$(SLOW_SEEDS)") \
-		$(if $(SLOW_EVENTS),--slow-events $(SLOW_EVENTS)) $(if $(PAGES),--pages $(PAGES)) \
-		$(if $(DESC_LOG2),--desc-log2 $(DESC_LOG2)) $(if $(TIMEOUT),--timeout $(TIMEOUT))
+	python3 scripts/shard_run.py --mode traffic --jobs 2 --out $(BUILD)/traffic $(SHARD_KNOBS) \
+		$(if $(SLOW_SEEDS),--slow-seeds "$(SLOW_SEEDS)") $(if $(SLOW_EVENTS),--slow-events $(SLOW_EVENTS)) \
+		$(if $(STALL_SEEDS),--stall-seeds "$(STALL_SEEDS)") $(if $(STALL_AFTER),--stall-after $(STALL_AFTER)) \
+		$(if $(PAGES),--pages $(PAGES)) $(if $(DESC_LOG2),--desc-log2 $(DESC_LOG2))
+
+# use cases 5 and 6 at scale on tb_top; EVENTS=n events per shard, one shard per seed of SEEDS
+.PHONY: upsets reconfig
+upsets reconfig:
+	python3 scripts/shard_run.py --mode $@ --jobs $(NPROC) --out $(BUILD)/$@ $(SHARD_KNOBS)
 
 # the reference model alone over generated events against the float64 pipeline, outside CI
 .PHONY: model-run
