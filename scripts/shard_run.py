@@ -278,7 +278,7 @@ def run(args, out, shards):
         if "model" in shard:
             with open(stem.with_suffix(".run"), "w") as log:
                 model_status = subprocess.run(
-                    [str(out / "crs_run"), "--bank0", str(out / "events_bank0.bank"), "--bank1",
+                    [str(out / "crs_run"), "--energies", "--bank0", str(out / "events_bank0.bank"), "--bank1",
                      str(out / "events_bank1.bank"), *shard["model"], "--dump", f"{stem}.evt", f"{stem}.adc"],
                     stdout=log, stderr=subprocess.STDOUT).returncode
         # about 16 s of wall time per impact pair on a loaded machine, doubled
@@ -326,8 +326,10 @@ def summarise(args, out, shards):
         print(f"{args.mode}: NOT FINISHED, every figure below is partial and not final")
     for line in lines:
         print(("partial, " if not done else "") + line)
-    for line in failed + final_failed:
+    for line in failed:
         print(f"FAIL {line}")
+    for line in final_failed:
+        print(f"{'FAIL' if done else 'not met so far'} {line}")
     verdict = "NOT FINISHED" if not done else ("FAIL" if failed or final_failed else "PASS")
     print(f"RESULT {args.mode} {verdict} ({len(failed) + len(final_failed)} failed checks)")
     return verdict == "PASS"
