@@ -249,7 +249,8 @@ CHECKS = {"full": (full_shards, check_full, final_full), "traffic": (traffic_sha
 def run(args, out, shards):
     top = TOPS[args.mode]
     files = "dv/top/dual/files.f" if args.mode == "traffic" else "dv/top/files.f"
-    for stale in [*out.glob("*.status"), *(out / shard["log"] for shard in shards)]:
+    for stale in [*out.glob("*.status"), *out.glob("*.records"), *out.glob("*.evt"),
+                  *(out / shard["log"] for shard in shards)]:
         stale.unlink(missing_ok=True)
     binary, log = run_tests.verilate(files, top, out / "obj", args.jobs)
     if binary is None:
@@ -267,7 +268,7 @@ def run(args, out, shards):
             [sys.executable, str(ROOT / "dv" / "gen" / "crs_gen.py"), "--events", str(args.events),
              "--shard-events", str(SHARD_EVENTS), "--seed", str(args.seed), "--out", str(out), "--name", "events",
              "--trees", "64", "--classes", "8", "--workers", str(args.jobs), "--worker", str(worker)],
-            stdout=open(out / f"gen_{worker}.log", "w"), stderr=subprocess.STDOUT) for worker in range(args.jobs)]
+            stdout=(out / f"gen_{worker}.log").open("w"), stderr=subprocess.STDOUT) for worker in range(args.jobs)]
         if any(process.wait() for process in generators):
             print(f"full: stimulus generation failed, see {out}/gen_*.log")
             return False
