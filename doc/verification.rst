@@ -78,9 +78,9 @@ Scale runs
    * - Run
      - Result
    * - ``make full NPROC=3``
-     - not finished. The runner started all 800 shards on three jobs, and at the last reading for this release it was still building the testbench, with no shard finished. A first start on the replaced script was stopped after 9 shards, because its model runner left the band energies out of the model-alone dumps and no record could be compared. Those 9 shards, summarised by the runner with dumps made again with the energies, gave 162 records bit-exact with the model, 150 of 150 compared records in class agreement and a worst decision latency of 36,213 cycles (shard 7, event 23), and 12 records that could not be compared, so that partial result fails (known issues). A shard took about 400 s, so the run needs about 30 hours
+     - not finished. The runner started all 800 shards on three jobs, and at the last reading for this release it had built the testbench and was generating the stimulus, with no shard finished. A first start on the replaced script was stopped after 9 shards, because its model runner left the band energies out of the model-alone dumps and no record could be compared. Those 9 shards, summarised by the runner with dumps made again with the energies, gave 162 records bit-exact with the model, 150 of 150 compared records in class agreement and a worst decision latency of 36,213 cycles (shard 7, event 23), and 12 records that could not be compared, so that partial result fails (known issues). A shard took about 400 s, so the run needs about 30 hours
    * - ``make traffic EVENTS=100 SEEDS="1 ... 24" SLOW_SEEDS=25 SLOW_EVENTS=20 TIMEOUT=14400``
-     - not finished, run on the replaced script and summarised by the runner (``SUMMARY=1`` with the same knobs). At the last reading for this release 2 of 25 shards had finished and passed. Seed 1 (partial, not final): 87 and 91 triggers, 87 and 90 records, 1 DROP_SLOT, 0.56 percent of 178 triggers dropped, every trigger one record or one counted drop, no record out of order. Slow seed 25: 19 and 16 triggers, 16 and 14 records, 3 and 2 DROP_DESC. A seed of 100 impacts took about 3,100 s, so the run needs about 11 hours
+     - not finished, run on the replaced script and summarised by the runner (``SUMMARY=1`` with the same knobs). At the last reading for this release 3 of 25 shards had finished and passed. Seeds 1 and 2 (partial, not final): 179 and 183 triggers, 179 and 182 records, 1 DROP_SLOT, 0.28 percent of 362 triggers dropped (upper end of the 95 percent interval 1.53 percent), every trigger one record or one counted drop, no record out of order. Slow seed 25: 19 and 16 triggers, 16 and 14 records, 3 and 2 DROP_DESC. A seed of 100 impacts took about 3,100 s, so the run needs about 11 hours
    * - ``make upsets``, ``make reconfig``
      - not run. The ``upsets_scale`` and ``reconfig_scale`` tests are not in ``tb_top`` on this branch, and a shard that names either fails as an unknown test
 
