@@ -56,6 +56,8 @@ module crs_desc_buf (
     output        ds_valid,
     output [63:0] ds_data,
     output [ 4:0] ds_index,
+    output        ds_payload,
+    output        ds_ue,
     input         ds_ready,
     output        send_busy,
 
@@ -600,5 +602,10 @@ module crs_desc_buf (
   assign ds_valid = (skid_count_reg != 3'd0);
   assign ds_data  = pop_data;
   assign ds_index = pop_index;
+
+  // the stream position, not the stored index, tells where word 4 leaves
+  assign ds_payload = (send_state_reg == SEND_STREAM) && (last_word_reg == LAST_WORD) &&
+      (rsp_count_reg == {1'b0, WORD_PAYLOAD});
+  assign ds_ue = pop_ue;
 
 endmodule

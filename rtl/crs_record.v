@@ -157,6 +157,11 @@ module crs_record (
   wire              ds_valid;
   wire [      63:0] ds_data;
   wire [       4:0] ds_index;
+  wire              ds_payload;
+  wire              ds_ue;
+  wire [      63:0] span_word;
+  wire              span_take;
+  wire [      63:0] ds_sent;
   wire              ds_ready;
   wire [       1:0] buf_err_valid;
   wire [       1:0] buf_err_ue;
@@ -202,7 +207,7 @@ module crs_record (
   wire              reservation_write;
   wire [       2:0] reservation_next;
   wire              desc_prod_write;
-  wire [       5:0] word_fix;
+  wire [       6:0] word_fix;
 
   wire              init_busy;
   wire [       1:0] reserved_count;
@@ -340,6 +345,7 @@ module crs_record (
       .info_found_ce(info_found_ce),
       .info_found_ue(info_found_ue),
       .info_ready(info_ready),
+      .span_word(span_word),
       .b_valid(b_valid),
       .b_desc(b_desc),
       .b_slot(b_slot),
@@ -348,7 +354,7 @@ module crs_record (
       .bursts_idle(bursts_idle),
       .cnt_truncated(cnt_truncated),
       .pay_prod(pay_prod),
-      .word_fix(word_fix[3:1])
+      .word_fix({word_fix[6], word_fix[3:1]})
   );
 
   // per-slot flags
@@ -539,6 +545,11 @@ module crs_record (
     endcase
   end
 
+  // A flagged record, or a word 4 whose skid entry leaves uncorrectable, takes the payload start
+  // and length from the planner's TMR words, because the stored word may hold the upset.
+  assign span_take = ds_payload && (window_ue_reg[head] || ds_ue);
+  assign ds_sent = span_take ? span_word : ds_word;
+
   assign stage_ce = {info_found_ce, res_found_ce, fv_found_ce, desc_skid_ce, pay_skid_ce};
   assign stage_ue = {info_found_ue, res_found_ue, fv_found_ue, desc_skid_ue, pay_skid_ue};
   assign stage_found = stage_ce | stage_ue;
@@ -655,6 +666,8 @@ module crs_record (
       .ds_valid(ds_valid),
       .ds_data(ds_data),
       .ds_index(ds_index),
+      .ds_payload(ds_payload),
+      .ds_ue(ds_ue),
       .ds_ready(ds_ready),
       .send_busy(send_busy),
       .err_valid(buf_err_valid),
@@ -680,7 +693,7 @@ module crs_record (
       .pay_ue_valid(pay_ue_valid),
       .pay_ue_slot(pay_ue_slot),
       .ds_valid(ds_valid),
-      .ds_data(ds_word),
+      .ds_data(ds_sent),
       .ds_ready(ds_ready),
       .b_valid(b_valid),
       .b_desc(b_desc),

@@ -41,6 +41,9 @@ module crs_record_plan (
     output        info_found_ue,
     input         info_ready,
 
+    // exact start and length of the head slot's payload
+    output [63:0] span_word,
+
     // payload responses
     input b_valid,
     input b_desc,
@@ -52,7 +55,7 @@ module crs_record_plan (
     output [ 1:0] bursts_idle,
     output        cnt_truncated,
     output [31:0] pay_prod,
-    output [ 2:0] word_fix
+    output [ 3:0] word_fix
 );
 
   localparam PTR_W = 7;
@@ -105,6 +108,9 @@ module crs_record_plan (
   reg              info_end_ue_reg;
   reg              length_again_reg;
 
+  // payload span of the head slot
+  reg  [     63:0] span_word_reg;
+
   // ring offset after a size change
   reg              offset_valid_reg;
   reg              offset_busy_reg;
@@ -120,6 +126,9 @@ module crs_record_plan (
   wire             pay_offset_write;
   wire [     27:0] pay_offset_next;
   wire             plan_open;
+  wire [     31:0] span_start          [0:1];
+  wire [     31:0] span_end            [0:1];
+  wire [      3:0] span_fix;
 
   wire             overflow;
   wire             in_blocked;
@@ -179,6 +188,7 @@ module crs_record_plan (
   wire [     31:0] pay_prod_next;
 
   genvar copy;
+  genvar slot_index;
 
   // payload input, words of a truncated event go no further
   assign in_slot = in_done_reg[head] ? ~head : head;
@@ -493,6 +503,45 @@ module crs_record_plan (
       info_check_reg[20:14] <= length_code[38:32];
     end
   end
+
+  // The start and end of each slot's payload are also kept in TMR words until its descriptor is
+  // sent, because a record flagged for an uncorrectable start or length must still carry the
+  // exact values. Both are voted, so a single upset in the planner cannot reach them.
+  generate
+    for (slot_index = 0; slot_index < 2; slot_index = slot_index + 1) begin : g_span
+      crs_tmr_word #(
+          .WIDTH(32),
+          .RESET(32'd0)
+      ) u_start (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(plan_finish && (plan_slot_reg == slot_index)),
+          .wr_data(plan_start),
+          .value(span_start[slot_index]),
+          .fix(span_fix[2*slot_index])
+      );
+
+      crs_tmr_word #(
+          .WIDTH(32),
+          .RESET(32'd0)
+      ) u_end (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(plan_finish && (plan_slot_reg == slot_index)),
+          .wr_data(pay_prod_count),
+          .value(span_end[slot_index]),
+          .fix(span_fix[2*slot_index+1])
+      );
+    end
+  endgenerate
+
+  // formed again every cycle, so an upset here lasts one cycle
+  always @(posedge clk) begin
+    span_word_reg <= {span_end[head] - span_start[head], span_start[head]};
+  end
+
+  assign span_word = span_word_reg;
+  assign word_fix[3] = |span_fix;
 
   assign info_valid = (plan_state_reg == PLAN_INFO);
   assign info_start = start_fixed;

@@ -271,7 +271,7 @@ module tb_record;
   endtask
 
   // tmr words of the writer, each copy holds the value and a parity bit (odd in the one-bit room)
-  localparam int TMR_WORDS = 6;
+  localparam int TMR_WORDS = 10;
   function automatic int tmr_width(input int word);
     case (word)
       0: return 3;
@@ -279,7 +279,8 @@ module tb_record;
       2: return 28;
       3: return 32;
       4: return 16;
-      default: return 1;
+      5: return 1;
+      default: return 32;
     endcase
   endfunction
 
@@ -297,7 +298,11 @@ module tb_record;
       2: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_pay_offset)
       3: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_plan_start)
       4: `CRS_TB_FLIP_COPY(u_dut.u_desc_prod)
-      default: `CRS_TB_FLIP_COPY(u_dut.u_desc_room)
+      5: `CRS_TB_FLIP_COPY(u_dut.u_desc_room)
+      6: `CRS_TB_FLIP_COPY(u_dut.u_plan.g_span[0].u_start)
+      7: `CRS_TB_FLIP_COPY(u_dut.u_plan.g_span[0].u_end)
+      8: `CRS_TB_FLIP_COPY(u_dut.u_plan.g_span[1].u_start)
+      default: `CRS_TB_FLIP_COPY(u_dut.u_plan.g_span[1].u_end)
     endcase
   endtask
 
@@ -341,10 +346,9 @@ module tb_record;
     bit stage_done;
     bit stage_ue;
     // start and length: 0 while the length is formed, 1 while they wait for the buffer; the entry
-    // in the order start, end, length; the flipped bits that the record's word 4 must carry
+    // in the order start, end, length
     int info_phase;
     int info_entry;
-    bit [63:0] info_mask;
   endclass
 
   event_c events[$];
@@ -480,7 +484,6 @@ module tb_record;
     e.stage_double = 1'b0;
     e.info_phase = $urandom % 3;
     e.info_entry = $urandom % (e.info_phase ? 3 : 2);
-    e.info_mask = '0;
     if (stage_mode) begin
       e.stage_kind = stage_rotation % 5;
       e.stage_double = (stage_rotation / 5) % 2;
@@ -537,9 +540,7 @@ module tb_record;
     tag  = $sformatf("event %0d slot %0d", e.id, e.slot);
     base = desc_addr(model_prod);
     for (int i = 0; i < 32; i++) w[i] = mem.exists(base + 8 * i) ? mem[base+8*i] : 64'hX;
-    // start or length written uncorrectable, the rest of the checks take the true values
-    w[4] = w[4] ^ e.info_mask;
-
+    // word 4 is exact in every record, a flagged one too
     start  = w[4][31:0];
     length = w[4][63:32];
     flags  = w[0][31:16];
@@ -1038,14 +1039,18 @@ module tb_record;
     flip_buffer(slot, word, second);
   endtask
 
-  // word 0 or 3 turns uncorrectable right after the check pass
+  // word 0, 3 or 4 turns uncorrectable right after the check pass
   always @(posedge clk) begin
     if (rst_n && u_dut.u_desc_buf.scan_done && next_final < started_q.size()) begin
       event_c e;
       int target;
       e = started_q[next_final];
       if (e.send_ue_plan == 2 && !e.send_ue) begin
-        target = ($urandom % 2) ? 3 : 0;
+        case ($urandom % 3)
+          0: target = 0;
+          1: target = 3;
+          default: target = 4;
+        endcase
         e.send_ue = 1'b1;
         e.send_ue_word = target;
         send_ue_early++;
@@ -1134,9 +1139,6 @@ module tb_record;
 
   // payload start, end and length: 32 data bits and 7 check bits each
   task automatic flip_info(input event_c e);
-    bit [31:0] start_value = u_dut.u_plan.info_start_reg;
-    bit [31:0] end_value = u_dut.u_plan.info_end_reg;
-    bit [31:0] mask = '0;
     int flips[2];
     pick_flips(32, 0, 7, e.stage_double, flips[0], flips[1]);
     foreach (flips[n]) begin
@@ -1151,7 +1153,6 @@ module tb_record;
           default:
           u_dut.u_plan.info_length_reg[position] = ~u_dut.u_plan.info_length_reg[position];
         endcase
-        mask[position] = 1'b1;
       end
     end
     // the end is no longer read once the length is formed, so that flip is never found
@@ -1159,17 +1160,6 @@ module tb_record;
       e.stage_done = 1'b1;
       stage_dead++;
       return;
-    end
-    if (e.stage_double) begin
-      if (e.info_entry == 0) begin
-        e.info_mask[31:0] = mask;
-        if (e.info_phase == 0)
-          e.info_mask[63:32] = (end_value - (start_value ^ mask)) ^ (end_value - start_value);
-      end else if (e.info_entry == 1) begin
-        e.info_mask[63:32] = ((end_value ^ mask) - start_value) ^ (end_value - start_value);
-      end else begin
-        e.info_mask[63:32] = mask;
-      end
     end
     stage_flip_done(e, 4, 128 + 4);
   endtask
@@ -1204,16 +1194,17 @@ module tb_record;
         if (owner >= 0 && started_q[owner].stage_kind == 0 && !started_q[owner].stage_done)
           flip_pay_skid(started_q[owner]);
       end
-      // Descriptor skid while the whole descriptor streams. Two flips go to a word after word 4,
-      // which holds the start and length this testbench reads, and the rewrite of words 0 to 3
-      // then gives the flag.
+      // Descriptor skid while the whole descriptor streams. Two flips go to word 4 in every other
+      // event, which must then leave with the exact start and length, and otherwise to a later
+      // word, and the rewrite of words 0 to 3 then gives the flag.
       if (next_final < started_q.size() && started_q[next_final].stage_kind == 1 &&
           !started_q[next_final].stage_done && u_dut.u_desc_buf.send_state_reg == 2'd2 &&
-          u_dut.u_desc_buf.last_word_reg == 5'd31 && u_dut.u_desc_buf.skid_count_reg != 3'd0 &&
-          (!started_q[next_final].stage_double ||
-           u_dut.u_desc_buf.skid_index[u_dut.u_desc_buf.skid_head_reg] >= 5'd5) &&
-          $urandom % 8 == 0)
-        flip_desc_skid(started_q[next_final]);
+          u_dut.u_desc_buf.last_word_reg == 5'd31 && u_dut.u_desc_buf.skid_count_reg != 3'd0) begin
+        int held = int'(u_dut.u_desc_buf.skid_index[u_dut.u_desc_buf.skid_head_reg]);
+        if (!started_q[next_final].stage_double ? $urandom % 8 == 0 :
+            started_q[next_final].id % 2 ? held == 4 : held >= 5 && $urandom % 8 == 0)
+          flip_desc_skid(started_q[next_final]);
+      end
       // start and end while the length is formed, or start, end and length while they wait for
       // the descriptor buffer
       if (next_info < started_q.size() && started_q[next_info].stage_kind == 4 &&
