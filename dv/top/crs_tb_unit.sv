@@ -159,7 +159,6 @@ module crs_tb_unit
   logic [31:0] last_pay_end = 0;
   int unsigned time_loads = 0;
   int unsigned observed_flags = 0;
-  bit ue_window_seen = 0;
   // samples a WINDOW_UE record's rebuilt window may differ in: four per uncorrectable ring word, or any number (-1)
   // after an uncorrectable transform or coder word
   int ue_samples_allowed = 4;
@@ -167,8 +166,8 @@ module crs_tb_unit
   // rebuilt window may differ in (overrides ue_samples_allowed)
   bit window_ue_expected[int];
   int ue_samples_by_event[int];
-  // events whose payload start or end the test flipped in the record writer: the record's start and length are
-  // replaced by the payload's true position, right after the previous event's, and the model's length
+  // events whose payload start, end or length the test flipped twice in the record writer: the record is flagged
+  // but its window is sound, so its start, length, payload and rebuilt window must all be exact
   bit pay_info_upset[int];
   int unsigned latency_max = 0;
   longint unsigned latency_sum = 0;
@@ -593,7 +592,6 @@ module crs_tb_unit
     desc_errors_seen = 0;
     drop_desc_seen = 0;
     released.delete();
-    ue_window_seen = 0;
     recorded.delete();
     window_ue_expected.delete();
     pay_info_upset.delete();
@@ -1072,6 +1070,7 @@ module crs_tb_unit
     logic [31:0] event_number;
     int ready_wait = 0;
     bit ue_window;
+    bit span_upset;
     bit loose;
     int allowed = ue_samples_allowed;
 
@@ -1084,14 +1083,7 @@ module crs_tb_unit
     word = desc[4];
     start = word[31:0];
     length = word[63:32];
-    if (pay_info_upset.exists(int'(event_number)) && have_last && model != null) begin
-      int early = crs_model_find_event(model, int'(event_number));
-      $display("unit %0d: event %0d payload start %0d length %0d after an upset, taken as %0d and %0d", INSTANCE,
-               event_number, start, length, last_pay_end, early < 0 ? 0 : 8 * crs_model_payload_words(model, early));
-      start = last_pay_end;
-      if (early >= 0) length = 32'(8 * crs_model_payload_words(model, early));
-      desc[4] = {length, start};
-    end
+    span_upset = pay_info_upset.exists(int'(event_number));
     records_checked++;
     logged_event = event_number;
     logged_timestamp = timestamp;
@@ -1156,8 +1148,9 @@ module crs_tb_unit
       check(crs_model_slot_outcome(model, index, 1) == 0,
             $sformatf("unit %0d: event %0d slot outcome contradicts the model", INSTANCE, event_number));
     // an accepted WINDOW_UE leaves a window that differs from the model's in one ring word, so the
-    // coded length and stream differ too; the length goes to the model as its own and the rebuilt
-    // window may differ in at most the four samples of that word
+    // coded length and stream differ too; the record's length is still exact, so the model takes it
+    // for its running payload start, and the rebuilt window may differ in at most the four samples
+    // of that word
     words = length / 8;
     model_words = crs_model_payload_words(model, index);
     ue_window = flags[FLAG_WINDOW_UE] && (observed_flags & CRS_UE_FLAGS) != 0;
@@ -1166,12 +1159,13 @@ module crs_tb_unit
             $sformatf("unit %0d: event %0d flags %04h, expected WINDOW_UE %0b", INSTANCE, event_number, flags[15:0],
                       window_ue_expected[int'(event_number)]));
     if (ue_samples_by_event.exists(int'(event_number))) allowed = ue_samples_by_event[int'(event_number)];
-    if (ue_window) desc[4][63:32] = 32'(8 * model_words);
-
-    // after a UE window the model's running payload start is off by that window's length difference;
-    // the start is then left to the testbench's own continuity check above
-    if (ue_window_seen) desc[4][31:0] = expected[4][31:0];
-    if (ue_window) ue_window_seen = 1;
+    // the start is held to the previous record's end by the continuity check above
+    if (span_upset) begin
+      check(flags[FLAG_WINDOW_UE] && length == 32'(8 * model_words),
+            $sformatf("unit %0d: event %0d with a flipped payload start or length: flags %04h length %0d, expected %0d",
+                      INSTANCE, event_number, flags[15:0], length, 8 * model_words));
+      allowed = 0;
+    end
     mismatches = crs_model_check_record(model, index, desc, int'(observed_flags));
     check(mismatches == 0, $sformatf("unit %0d: event %0d descriptor differs from the model in %0d fields",
                                      INSTANCE, event_number, mismatches));
@@ -1191,7 +1185,7 @@ module crs_tb_unit
       logic [63:0] data = memory_read(longint'(pay_base) + (longint'(start) + 8 * k) % pay_size());
       mismatches += crs_model_check_payload(model, index, k, data);
     end
-    if (!ue_window)
+    if (!ue_window || span_upset)
       check(mismatches == 0, $sformatf("unit %0d: event %0d payload differs from the model in %0d of %0d words",
                                        INSTANCE, event_number, mismatches, words));
     mismatches = crs_model_decode_window(model, index);
