@@ -66,7 +66,9 @@ module crs_desc_buf (
     output [1:0] err_ue,
     output [9:0] err_addr,
     output [1:0] err_drop,
-    output [1:0] err_drop_ue
+    output [1:0] err_drop_ue,
+
+    output tmr_fix
 );
 
   localparam ADDR_W = 5;
@@ -106,21 +108,33 @@ module crs_desc_buf (
   reg  [`CRS_CLASSES*FIELD_CHECK_W-1:0] res_hold_score_check_reg;
   reg                                   res_counted_reg;
 
-  // send sequencer
-  reg  [                           1:0] send_state_reg;
-  reg                                   send_slot_reg;
-  reg  [                      ADDR_W:0] issue_count_reg;
-  reg  [                      ADDR_W:0] rsp_count_reg;
-  reg  [                    ADDR_W-1:0] last_word_reg;
-  reg                                   scan_ue_reg;
-  reg  [                           1:0] inflight_reg;
-  reg  [                           2:0] skid_count_reg;
-  reg  [                SKID_PTR_W-1:0] skid_head_reg;
-  reg  [                SKID_PTR_W-1:0] skid_tail_reg;
+  // send sequencer and skid positions, voted every cycle
+  wire [                           1:0] send_state;
+  wire                                  stream_slot;
+  wire [                      ADDR_W:0] issue_count;
+  wire [                      ADDR_W:0] rsp_count;
+  wire [                    ADDR_W-1:0] last_word;
+  wire                                  scan_ue_held;
+  wire [                           1:0] inflight;
+  wire [                           2:0] skid_count;
+  wire [                SKID_PTR_W-1:0] skid_head;
+  wire [                SKID_PTR_W-1:0] skid_tail;
+  wire [                    ADDR_W-1:0] rsp_index;
+  reg  [                           1:0] send_state_next;
+  reg                                   stream_slot_next;
+  reg  [                      ADDR_W:0] issue_count_next;
+  reg  [                      ADDR_W:0] rsp_count_next;
+  reg  [                    ADDR_W-1:0] last_word_next;
+  reg                                   scan_ue_next;
+  wire [                           1:0] inflight_next;
+  wire [                           2:0] skid_count_next;
+  wire [                SKID_PTR_W-1:0] skid_head_next;
+  wire [                SKID_PTR_W-1:0] skid_tail_next;
+  wire [                    ADDR_W-1:0] rsp_index_next;
+  wire [                           1:0] word_fix;
   reg  [                          63:0] skid_data                [0:SKID_DEPTH-1];
   reg  [                    ADDR_W-1:0] skid_index               [0:SKID_DEPTH-1];
   reg  [   SKID_DEPTH*SKID_CHECK_W-1:0] skid_check;
-  reg  [                    ADDR_W-1:0] rsp_index_reg;
 
   wire [                           1:0] slot_init_busy;
   wire [                           1:0] slot_rsp_valid;
@@ -147,6 +161,7 @@ module crs_desc_buf (
   wire [                           2:0] score_high_index;
 
   wire                                  read_issue;
+  wire                                  stream_rsp;
   wire                                  rsp_valid;
   wire [                          63:0] rsp_data;
   wire                                  rsp_ue;
@@ -456,8 +471,8 @@ module crs_desc_buf (
           .rst_n(rst_n),
           .init_start(1'b0),
           .init_busy(slot_init_busy[slot]),
-          .rd_valid(read_issue && (send_slot_reg == slot)),
-          .rd_addr(issue_count_reg[ADDR_W-1:0]),
+          .rd_valid(read_issue && (stream_slot == slot)),
+          .rd_addr(issue_count[ADDR_W-1:0]),
           .wr_valid(fv_write[slot] | res_write[slot] | info_write[slot]),
           .wr_addr(fv_write[slot] ? fv_addr : res_write[slot] ? res_addr : WORD_PAYLOAD),
           .wr_data(fv_write[slot] ? fv_word : res_write[slot] ? res_word : info_word),
@@ -484,65 +499,83 @@ module crs_desc_buf (
   assign rsp_ue = |slot_rsp_ue;
 
   // send sequencer, the check pass reads every word before the first one leaves
-  assign credit_used = skid_count_reg + {1'b0, inflight_reg};
-  assign issue_left = (issue_count_reg <= {1'b0, last_word_reg});
+  assign credit_used = skid_count + {1'b0, inflight};
+  assign issue_left = (issue_count <= {1'b0, last_word});
   assign read_issue = issue_left &&
-      ((send_state_reg == SEND_SCAN) ||
-       ((send_state_reg == SEND_STREAM) && (credit_used < SKID_DEPTH[2:0])));
-  assign scan_last_rsp = (send_state_reg == SEND_SCAN) && rsp_valid &&
-      (rsp_count_reg == WORDS[ADDR_W:0] - 1'b1);
+      ((send_state == SEND_SCAN) ||
+       ((send_state == SEND_STREAM) && (credit_used < SKID_DEPTH[2:0])));
+  assign scan_last_rsp = (send_state == SEND_SCAN) && rsp_valid &&
+      (rsp_count == WORDS[ADDR_W:0] - 1'b1);
   assign pop = ds_valid && ds_ready;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      send_state_reg  <= SEND_IDLE;
-      send_slot_reg   <= 1'b0;
-      issue_count_reg <= {(ADDR_W + 1) {1'b0}};
-      rsp_count_reg   <= {(ADDR_W + 1) {1'b0}};
-      last_word_reg   <= LAST_WORD;
-      scan_ue_reg     <= 1'b0;
-    end else begin
-      case (send_state_reg)
-        SEND_IDLE: begin
-          if (send_start || fix_start) begin
-            send_state_reg  <= send_start ? SEND_SCAN : SEND_STREAM;
-            send_slot_reg   <= send_slot;
-            issue_count_reg <= {(ADDR_W + 1) {1'b0}};
-            rsp_count_reg   <= {(ADDR_W + 1) {1'b0}};
-            last_word_reg   <= send_start ? LAST_WORD : LAST_FIX_WORD;
-            scan_ue_reg     <= 1'b0;
-          end
+  always @(*) begin
+    send_state_next  = send_state;
+    stream_slot_next = stream_slot;
+    issue_count_next = issue_count;
+    rsp_count_next   = rsp_count;
+    last_word_next   = last_word;
+    scan_ue_next     = scan_ue_held;
+    case (send_state)
+      SEND_IDLE: begin
+        if (send_start || fix_start) begin
+          send_state_next  = send_start ? SEND_SCAN : SEND_STREAM;
+          stream_slot_next = send_slot;
+          issue_count_next = {(ADDR_W + 1) {1'b0}};
+          rsp_count_next   = {(ADDR_W + 1) {1'b0}};
+          last_word_next   = send_start ? LAST_WORD : LAST_FIX_WORD;
+          scan_ue_next     = 1'b0;
         end
-        SEND_SCAN: begin
-          if (read_issue) issue_count_reg <= issue_count_reg + 1'b1;
-          if (rsp_valid) begin
-            rsp_count_reg <= rsp_count_reg + 1'b1;
-            scan_ue_reg   <= scan_ue_reg | scan_rsp_ue;
-          end
-          if (scan_last_rsp) begin
-            send_state_reg  <= SEND_STREAM;
-            issue_count_reg <= {(ADDR_W + 1) {1'b0}};
-            rsp_count_reg   <= {(ADDR_W + 1) {1'b0}};
-          end
+      end
+      SEND_SCAN: begin
+        if (read_issue) issue_count_next = issue_count + 1'b1;
+        if (rsp_valid) begin
+          rsp_count_next = rsp_count + 1'b1;
+          scan_ue_next   = scan_ue_held | scan_rsp_ue;
         end
-        SEND_STREAM: begin
-          if (read_issue) issue_count_reg <= issue_count_reg + 1'b1;
-          if (pop) rsp_count_reg <= rsp_count_reg + 1'b1;
-          if (pop && rsp_count_reg == {1'b0, last_word_reg}) send_state_reg <= SEND_IDLE;
+        if (scan_last_rsp) begin
+          send_state_next  = SEND_STREAM;
+          issue_count_next = {(ADDR_W + 1) {1'b0}};
+          rsp_count_next   = {(ADDR_W + 1) {1'b0}};
         end
-        default: send_state_reg <= SEND_IDLE;
-      endcase
-    end
+      end
+      SEND_STREAM: begin
+        if (read_issue) issue_count_next = issue_count + 1'b1;
+        if (pop) rsp_count_next = rsp_count + 1'b1;
+        if (pop && rsp_count == {1'b0, last_word}) send_state_next = SEND_IDLE;
+      end
+      default: send_state_next = SEND_IDLE;
+    endcase
   end
+
+  // A lost step of the sequencer could stop the writer or misplace every word of a descriptor,
+  // so its state is a TMR word loaded every cycle.
+  crs_tmr_word #(
+      .WIDTH(2 + 1 + 2 * (ADDR_W + 1) + ADDR_W + 1),
+      .RESET({SEND_IDLE, 1'b0, {(2 * (ADDR_W + 1)) {1'b0}}, LAST_WORD, 1'b0})
+  ) u_send_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        send_state_next,
+        stream_slot_next,
+        issue_count_next,
+        rsp_count_next,
+        last_word_next,
+        scan_ue_next
+      }),
+      .value({send_state, stream_slot, issue_count, rsp_count, last_word, scan_ue_held}),
+      .fix(word_fix[0])
+  );
 
   assign scan_done = scan_last_rsp;
   // an uncorrectable word that no descriptor field comes from flags nothing
-  assign scan_rsp_ue = rsp_ue && WORDS_USED[rsp_count_reg[ADDR_W-1:0]];
-  assign scan_ue = scan_ue_reg | scan_rsp_ue;
-  assign send_busy = (send_state_reg != SEND_IDLE);
+  assign scan_rsp_ue = rsp_ue && WORDS_USED[rsp_count[ADDR_W-1:0]];
+  assign scan_ue = scan_ue_held | scan_rsp_ue;
+  assign send_busy = (send_state != SEND_IDLE);
 
   // stream skid buffer
-  wire stream_rsp = rsp_valid && (send_state_reg == SEND_STREAM);
+  assign stream_rsp = rsp_valid && (send_state == SEND_STREAM);
 
   // The head entry is checked as it leaves and leaves corrected. An uncorrectable entry is
   // reported like a word that the memory found uncorrectable while streaming, whatever its index,
@@ -551,9 +584,9 @@ module crs_desc_buf (
       .DATA_W(64 + ADDR_W)
   ) u_skid_dec (
       .code({
-        skid_check[SKID_CHECK_W*skid_head_reg+:SKID_CHECK_W],
-        skid_index[skid_head_reg],
-        skid_data[skid_head_reg]
+        skid_check[SKID_CHECK_W*skid_head+:SKID_CHECK_W],
+        skid_index[skid_head],
+        skid_data[skid_head]
       }),
       .data({pop_index, pop_data}),
       .ce(pop_ce),
@@ -564,48 +597,53 @@ module crs_desc_buf (
   assign pop_found_ue = pop && pop_ue;
   assign skid_found_ce = pop && pop_ce;
   assign skid_found_ue = pop_found_ue;
-  assign stream_ue = (stream_rsp && rsp_ue && WORDS_USED[rsp_index_reg]) || pop_found_ue;
+  assign stream_ue = (stream_rsp && rsp_ue && WORDS_USED[rsp_index]) || pop_found_ue;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      inflight_reg   <= 2'd0;
-      skid_count_reg <= 3'd0;
-      skid_head_reg  <= {SKID_PTR_W{1'b0}};
-      skid_tail_reg  <= {SKID_PTR_W{1'b0}};
-      rsp_index_reg  <= {ADDR_W{1'b0}};
-    end else begin
-      inflight_reg <= inflight_reg + {1'b0, read_issue && (send_state_reg == SEND_STREAM)} -
-          {1'b0, stream_rsp};
-      skid_count_reg <= skid_count_reg + {2'b0, stream_rsp} - {2'b0, pop};
-      if (send_state_reg == SEND_IDLE) rsp_index_reg <= {ADDR_W{1'b0}};
-      else if (stream_rsp) rsp_index_reg <= rsp_index_reg + 1'b1;
-      if (stream_rsp) skid_tail_reg <= skid_tail_reg + 1'b1;
-      if (pop) skid_head_reg <= skid_head_reg + 1'b1;
-    end
-  end
+  // the skid positions live across descriptors, so a lost step would misplace every later word
+  assign inflight_next = inflight + {1'b0, read_issue && (send_state == SEND_STREAM)} -
+      {1'b0, stream_rsp};
+  assign skid_count_next = skid_count + {2'b0, stream_rsp} - {2'b0, pop};
+  assign rsp_index_next = (send_state == SEND_IDLE) ? {ADDR_W{1'b0}} :
+      rsp_index + {{(ADDR_W - 1) {1'b0}}, stream_rsp};
+  assign skid_tail_next = skid_tail + {{(SKID_PTR_W - 1) {1'b0}}, stream_rsp};
+  assign skid_head_next = skid_head + {{(SKID_PTR_W - 1) {1'b0}}, pop};
+
+  crs_tmr_word #(
+      .WIDTH(5 + 2 * SKID_PTR_W + ADDR_W),
+      .RESET({(5 + 2 * SKID_PTR_W + ADDR_W) {1'b0}})
+  ) u_skid_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({inflight_next, skid_count_next, skid_head_next, skid_tail_next, rsp_index_next}),
+      .value({inflight, skid_count, skid_head, skid_tail, rsp_index}),
+      .fix(word_fix[1])
+  );
+
+  assign tmr_fix = |word_fix;
 
   crs_secded_enc #(
       .DATA_W(64 + ADDR_W)
   ) u_skid_enc (
-      .data({rsp_index_reg, rsp_data}),
+      .data({rsp_index, rsp_data}),
       .code(rsp_code)
   );
 
   always @(posedge clk) begin
     if (stream_rsp) begin
-      skid_data[skid_tail_reg] <= rsp_data;
-      skid_index[skid_tail_reg] <= rsp_index_reg;
-      skid_check[SKID_CHECK_W*skid_tail_reg+:SKID_CHECK_W] <= rsp_code[64+ADDR_W+:SKID_CHECK_W];
+      skid_data[skid_tail] <= rsp_data;
+      skid_index[skid_tail] <= rsp_index;
+      skid_check[SKID_CHECK_W*skid_tail+:SKID_CHECK_W] <= rsp_code[64+ADDR_W+:SKID_CHECK_W];
     end
   end
 
-  assign ds_valid = (skid_count_reg != 3'd0);
+  assign ds_valid = (skid_count != 3'd0);
   assign ds_data  = pop_data;
   assign ds_index = pop_index;
 
   // the stream position, not the stored index, tells where word 4 leaves
-  assign ds_payload = (send_state_reg == SEND_STREAM) && (last_word_reg == LAST_WORD) &&
-      (rsp_count_reg == {1'b0, WORD_PAYLOAD});
+  assign ds_payload = (send_state == SEND_STREAM) && (last_word == LAST_WORD) &&
+      (rsp_count == {1'b0, WORD_PAYLOAD});
   assign ds_ue = pop_ue;
 
 endmodule

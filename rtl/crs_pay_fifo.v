@@ -25,7 +25,9 @@ module crs_pay_fifo (
     output [1:0] err_ue,
     output [9:0] err_addr,
     output [1:0] err_drop,
-    output [1:0] err_drop_ue
+    output [1:0] err_drop_ue,
+
+    output tmr_fix
 );
 
   localparam DEPTH = `CRS_PAY_FIFO_DEPTH;
@@ -36,13 +38,6 @@ module crs_pay_fifo (
   localparam SKID_PTR_W = 2;
   localparam CHECK_W = 8;
 
-  reg  [             PTR_W-1:0] wr_ptr_reg;
-  reg  [             PTR_W-1:0] rd_ptr_reg;
-  reg  [             PTR_W-1:0] count_reg;
-  reg  [                   1:0] inflight_reg;
-  reg  [                   2:0] skid_count_reg;
-  reg  [        SKID_PTR_W-1:0] skid_head_reg;
-  reg  [        SKID_PTR_W-1:0] skid_tail_reg;
   reg  [                  63:0] skid_data       [0:SKID_DEPTH-1];
   reg  [        SKID_DEPTH-1:0] skid_ue;
   reg  [SKID_DEPTH*CHECK_W-1:0] skid_check;
@@ -71,31 +66,57 @@ module crs_pay_fifo (
   // the encoder passes the data through, only its check bits are kept
   wire [                  71:0] rsp_code;
   wire [           CHECK_W-1:0] head_syndrome;
+
+  // control words in tmr
+  wire [             PTR_W-1:0] wr_ptr;
+  wire [             PTR_W-1:0] rd_ptr;
+  wire [             PTR_W-1:0] count;
+  wire [                   1:0] inflight;
+  wire [                   2:0] skid_count;
+  wire [        SKID_PTR_W-1:0] skid_head;
+  wire [        SKID_PTR_W-1:0] skid_tail;
+  wire [             PTR_W-1:0] wr_ptr_next;
+  wire [             PTR_W-1:0] rd_ptr_next;
+  wire [             PTR_W-1:0] count_next;
+  wire [                   1:0] inflight_next;
+  wire [                   2:0] skid_count_next;
+  wire [        SKID_PTR_W-1:0] skid_head_next;
+  wire [        SKID_PTR_W-1:0] skid_tail_next;
+  wire                          ring_write;
+  wire                          skid_write;
+  wire [                   1:0] word_fix;
   // verilator lint_on UNUSEDSIGNAL
 
   assign init_busy = |half_init_busy;
-  assign full = (count_reg == DEPTH[PTR_W-1:0]);
-  assign hwm = (count_reg > HWM[PTR_W-1:0]);
+  assign full = (count == DEPTH[PTR_W-1:0]);
+  assign hwm = (count > HWM[PTR_W-1:0]);
 
   assign push = push_valid & ~full;
   assign pop = out_valid & out_ready;
 
   // prefetch into the skid buffer, words stay counted until popped
-  assign credit_used = skid_count_reg + {1'b0, inflight_reg};
-  assign read_issue = (rd_ptr_reg != wr_ptr_reg) && (credit_used < SKID_DEPTH[2:0]) && !init_busy;
+  assign credit_used = skid_count + {1'b0, inflight};
+  assign read_issue = (rd_ptr != wr_ptr) && (credit_used < SKID_DEPTH[2:0]) && !init_busy;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wr_ptr_reg <= {PTR_W{1'b0}};
-      rd_ptr_reg <= {PTR_W{1'b0}};
-      count_reg  <= {PTR_W{1'b0}};
-    end else begin
-      if (push) wr_ptr_reg <= wr_ptr_reg + 1'b1;
-      if (read_issue) rd_ptr_reg <= rd_ptr_reg + 1'b1;
-      if (push && !pop) count_reg <= count_reg + 1'b1;
-      else if (pop && !push) count_reg <= count_reg - 1'b1;
-    end
-  end
+  // The pointers, the count and the skid positions live across events, so a lost step would
+  // spoil every later record or stop the stream. They are voted every cycle.
+  assign ring_write = push || read_issue || pop;
+  assign wr_ptr_next = wr_ptr + {{(PTR_W - 1) {1'b0}}, push};
+  assign rd_ptr_next = rd_ptr + {{(PTR_W - 1) {1'b0}}, read_issue};
+  assign count_next = count + {{(PTR_W - 1) {1'b0}}, push && !pop} -
+      {{(PTR_W - 1) {1'b0}}, pop && !push};
+
+  crs_tmr_word #(
+      .WIDTH(3 * PTR_W),
+      .RESET({(3 * PTR_W) {1'b0}})
+  ) u_ring_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(ring_write),
+      .wr_data({wr_ptr_next, rd_ptr_next, count_next}),
+      .value({wr_ptr, rd_ptr, count}),
+      .fix(word_fix[0])
+  );
 
   // two halves of 32 words, pointer bit 5 selects the half
   genvar half;
@@ -112,10 +133,10 @@ module crs_pay_fifo (
           .rst_n(rst_n),
           .init_start(1'b0),
           .init_busy(half_init_busy[half]),
-          .rd_valid(read_issue && (rd_ptr_reg[HALF_ADDR_W] == half)),
-          .rd_addr(rd_ptr_reg[HALF_ADDR_W-1:0]),
-          .wr_valid(push && (wr_ptr_reg[HALF_ADDR_W] == half)),
-          .wr_addr(wr_ptr_reg[HALF_ADDR_W-1:0]),
+          .rd_valid(read_issue && (rd_ptr[HALF_ADDR_W] == half)),
+          .rd_addr(rd_ptr[HALF_ADDR_W-1:0]),
+          .wr_valid(push && (wr_ptr[HALF_ADDR_W] == half)),
+          .wr_addr(wr_ptr[HALF_ADDR_W-1:0]),
           .wr_data(push_data),
           .rsp_valid(half_rsp_valid[half]),
           .rsp_data(half_rsp_data[half]),
@@ -138,19 +159,25 @@ module crs_pay_fifo (
   assign rsp_ue = |half_rsp_ue;
 
   // skid buffer
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      inflight_reg   <= 2'd0;
-      skid_count_reg <= 3'd0;
-      skid_head_reg  <= {SKID_PTR_W{1'b0}};
-      skid_tail_reg  <= {SKID_PTR_W{1'b0}};
-    end else begin
-      inflight_reg   <= inflight_reg + {1'b0, read_issue} - {1'b0, rsp_valid};
-      skid_count_reg <= skid_count_reg + {2'b0, rsp_valid} - {2'b0, pop};
-      if (rsp_valid) skid_tail_reg <= skid_tail_reg + 1'b1;
-      if (pop) skid_head_reg <= skid_head_reg + 1'b1;
-    end
-  end
+  assign skid_write = read_issue || rsp_valid || pop;
+  assign inflight_next = inflight + {1'b0, read_issue} - {1'b0, rsp_valid};
+  assign skid_count_next = skid_count + {2'b0, rsp_valid} - {2'b0, pop};
+  assign skid_tail_next = skid_tail + {{(SKID_PTR_W - 1) {1'b0}}, rsp_valid};
+  assign skid_head_next = skid_head + {{(SKID_PTR_W - 1) {1'b0}}, pop};
+
+  crs_tmr_word #(
+      .WIDTH(5 + 2 * SKID_PTR_W),
+      .RESET({(5 + 2 * SKID_PTR_W) {1'b0}})
+  ) u_skid_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(skid_write),
+      .wr_data({inflight_next, skid_count_next, skid_head_next, skid_tail_next}),
+      .value({inflight, skid_count, skid_head, skid_tail}),
+      .fix(word_fix[1])
+  );
+
+  assign tmr_fix = |word_fix;
 
   crs_secded_enc #(
       .DATA_W(64)
@@ -161,9 +188,9 @@ module crs_pay_fifo (
 
   always @(posedge clk) begin
     if (rsp_valid) begin
-      skid_data[skid_tail_reg] <= rsp_data;
-      skid_ue[skid_tail_reg] <= rsp_ue;
-      skid_check[CHECK_W*skid_tail_reg+:CHECK_W] <= rsp_code[71:64];
+      skid_data[skid_tail] <= rsp_data;
+      skid_ue[skid_tail] <= rsp_ue;
+      skid_check[CHECK_W*skid_tail+:CHECK_W] <= rsp_code[71:64];
     end
   end
 
@@ -171,16 +198,16 @@ module crs_pay_fifo (
   crs_secded_dec #(
       .DATA_W(64)
   ) u_skid_dec (
-      .code({skid_check[CHECK_W*skid_head_reg+:CHECK_W], skid_data[skid_head_reg]}),
+      .code({skid_check[CHECK_W*skid_head+:CHECK_W], skid_data[skid_head]}),
       .data(head_data),
       .ce(head_ce),
       .ue(head_ue),
       .syndrome(head_syndrome)
   );
 
-  assign out_valid = (skid_count_reg != 3'd0);
+  assign out_valid = (skid_count != 3'd0);
   assign out_data = head_data;
-  assign out_ue = skid_ue[skid_head_reg] | head_ue;
+  assign out_ue = skid_ue[skid_head] | head_ue;
   assign skid_found_ce = pop & head_ce;
   assign skid_found_ue = pop & head_ue;
 

@@ -207,7 +207,7 @@ module crs_record (
   wire              reservation_write;
   wire [       2:0] reservation_next;
   wire              desc_prod_write;
-  wire [       6:0] word_fix;
+  wire [       8:0] word_fix;
 
   wire              init_busy;
   wire [       1:0] reserved_count;
@@ -622,7 +622,8 @@ module crs_record (
       .err_ue(fifo_err_ue),
       .err_addr(fifo_err_addr),
       .err_drop(fifo_drop_valid),
-      .err_drop_ue(fifo_drop_ue)
+      .err_drop_ue(fifo_drop_ue),
+      .tmr_fix(word_fix[7])
   );
 
   crs_desc_buf u_desc_buf (
@@ -674,7 +675,8 @@ module crs_record (
       .err_ue(buf_err_ue),
       .err_addr(buf_err_addr),
       .err_drop(buf_drop_valid),
-      .err_drop_ue(buf_drop_ue)
+      .err_drop_ue(buf_drop_ue),
+      .tmr_fix(word_fix[8])
   );
 
   crs_axi_writer u_axi_writer (

@@ -615,11 +615,11 @@ bind crs_pay_fifo crs_pay_fifo_checker u_pay_fifo_checker (
     .out_ready(out_ready),
     .out_data(out_data),
     .out_ue(out_ue),
-    .wr_ptr_reg(wr_ptr_reg),
-    .rd_ptr_reg(rd_ptr_reg),
-    .count_reg(count_reg),
-    .inflight_reg(inflight_reg),
-    .skid_count_reg(skid_count_reg),
+    .wr_ptr_reg(wr_ptr),
+    .rd_ptr_reg(rd_ptr),
+    .count_reg(count),
+    .inflight_reg(inflight),
+    .skid_count_reg(skid_count),
     .init_busy(init_busy)
 );
 

@@ -271,7 +271,7 @@ module tb_record;
   endtask
 
   // tmr words of the writer, each copy holds the value and a parity bit (odd in the one-bit room)
-  localparam int TMR_WORDS = 10;
+  localparam int TMR_WORDS = 14;
   function automatic int tmr_width(input int word);
     case (word)
       0: return 3;
@@ -280,6 +280,10 @@ module tb_record;
       3: return 32;
       4: return 16;
       5: return 1;
+      10: return 21;
+      11: return 9;
+      12: return 21;
+      13: return 14;
       default: return 32;
     endcase
   endfunction
@@ -302,7 +306,11 @@ module tb_record;
       6: `CRS_TB_FLIP_COPY(u_dut.u_plan.g_span[0].u_start)
       7: `CRS_TB_FLIP_COPY(u_dut.u_plan.g_span[0].u_end)
       8: `CRS_TB_FLIP_COPY(u_dut.u_plan.g_span[1].u_start)
-      default: `CRS_TB_FLIP_COPY(u_dut.u_plan.g_span[1].u_end)
+      9: `CRS_TB_FLIP_COPY(u_dut.u_plan.g_span[1].u_end)
+      10: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.u_ring_word)
+      11: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.u_skid_word)
+      12: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.u_send_word)
+      default: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.u_skid_word)
     endcase
   endtask
 
@@ -1089,7 +1097,7 @@ module tb_record;
 
   // payload skid entry: 64 data bits and 8 check bits
   task automatic flip_pay_skid(input event_c e);
-    int head = int'(u_dut.u_pay_fifo.skid_head_reg);
+    int head = int'(u_dut.u_pay_fifo.skid_head);
     bit [63:0] held_word = u_dut.u_pay_fifo.skid_data[head];
     bit [63:0] mask = '0;
     int flips[2];
@@ -1111,7 +1119,7 @@ module tb_record;
 
   // descriptor skid entry: 64 data bits, 5 index bits and 8 check bits
   task automatic flip_desc_skid(input event_c e);
-    int head = int'(u_dut.u_desc_buf.skid_head_reg);
+    int head = int'(u_dut.u_desc_buf.skid_head);
     int index = int'(u_dut.u_desc_buf.skid_index[head]);
     int flips[2];
     pick_flips(64, 5, 8, e.stage_double, flips[0], flips[1]);
@@ -1188,9 +1196,9 @@ module tb_record;
   always @(negedge clk) begin
     if (rst_n && stage_mode) begin
       // payload skid, the entry's event found by the word it holds
-      if (u_dut.u_pay_fifo.skid_count_reg != 3'd0 && $urandom % 4 == 0) begin
+      if (u_dut.u_pay_fifo.skid_count != 3'd0 && $urandom % 4 == 0) begin
         int owner;
-        owner = pay_owner(u_dut.u_pay_fifo.skid_data[u_dut.u_pay_fifo.skid_head_reg]);
+        owner = pay_owner(u_dut.u_pay_fifo.skid_data[u_dut.u_pay_fifo.skid_head]);
         if (owner >= 0 && started_q[owner].stage_kind == 0 && !started_q[owner].stage_done)
           flip_pay_skid(started_q[owner]);
       end
@@ -1198,9 +1206,9 @@ module tb_record;
       // event, which must then leave with the exact start and length, and otherwise to a later
       // word, and the rewrite of words 0 to 3 then gives the flag.
       if (next_final < started_q.size() && started_q[next_final].stage_kind == 1 &&
-          !started_q[next_final].stage_done && u_dut.u_desc_buf.send_state_reg == 2'd2 &&
-          u_dut.u_desc_buf.last_word_reg == 5'd31 && u_dut.u_desc_buf.skid_count_reg != 3'd0) begin
-        int held = int'(u_dut.u_desc_buf.skid_index[u_dut.u_desc_buf.skid_head_reg]);
+          !started_q[next_final].stage_done && u_dut.u_desc_buf.send_state == 2'd2 &&
+          u_dut.u_desc_buf.last_word == 5'd31 && u_dut.u_desc_buf.skid_count != 3'd0) begin
+        int held = int'(u_dut.u_desc_buf.skid_index[u_dut.u_desc_buf.skid_head]);
         if (!started_q[next_final].stage_double ? $urandom % 8 == 0 :
             started_q[next_final].id % 2 ? held == 4 : held >= 5 && $urandom % 8 == 0)
           flip_desc_skid(started_q[next_final]);
