@@ -109,6 +109,7 @@ module crs_record_plan (
   reg              length_again_reg;
 
   // payload span of the head slot
+  reg  [     63:0] span_pick_reg;
   reg  [     63:0] span_word_reg;
 
   // ring offset after a size change
@@ -535,9 +536,12 @@ module crs_record_plan (
     end
   endgenerate
 
-  // formed again every cycle, so an upset here lasts one cycle
+  // The vote and the subtraction do not fit one cycle, so they take two stages, both loaded every
+  // cycle. Word 4 leaves at least 32 cycles after the head moves or its span words are written,
+  // because the check pass reads every word first.
   always @(posedge clk) begin
-    span_word_reg <= {span_end[head] - span_start[head], span_start[head]};
+    span_pick_reg <= {span_end[head], span_start[head]};
+    span_word_reg <= {span_pick_reg[63:32] - span_pick_reg[31:0], span_pick_reg[31:0]};
   end
 
   assign span_word = span_word_reg;
