@@ -341,15 +341,15 @@ A check that finds an error is counted when it is made, once per case in the tab
    * - Record writer, 53
      - Payload skid: as each entry leaves. Descriptor skid: as each entry leaves. Feature assembly: when the fourth feature writes the word. Tree result: at each of the six buffer writes, on the fields written. Start and end: in the cycle that forms the length copies. Length copies: in the cycle that encodes them. Start and length: when they are written to the descriptor buffer
      - Payload or descriptor skid entry that leaves found in error. Descriptor buffer word written with a feature in error. Tree result: each field of the write found in error, which counts each upset once because a corrected field is written back. The fields of an uncorrectable result count only at the first of its writes that finds one. Write of start and length that finds any of the three words in error, or that follows a correction of the start or end or a disagreement of the length copies
-     - Corrected entries leave or are written corrected. Uncorrectable: the record is flagged. A payload word of a truncated event that is discarded instead of written is counted and flags nothing. Length copies that disagree are formed again once from the start and end, which costs two cycles, and the disagreement counts as a correction. Copies that disagree again are voted bit by bit
+     - Corrected entries leave or are written corrected. Uncorrectable: the record is flagged, and word 4 of a flagged record is taken from the payload span words (Record writer). A payload word of a truncated event that is discarded instead of written is counted and flags nothing. Length copies that disagree are formed again once from the start and end, which costs two cycles, and the disagreement counts as a correction. Copies that disagree again are voted bit by bit
 
 In the capture and the coder each staging group has one waiting place of its own, and its report leaves in a cycle in which no memory report of the unit leaves. In the 5/3 and 9/7 engines, the feature unit and the record writer the staging group is one more source of the unit's error queue. When several checks of one group find errors in the same cycle, which takes more than one upset, all are counted, one report is logged (the uncorrectable one with the lowest address, or the corrected one with the lowest address when none is uncorrectable), and the others set OVERFLOW. A check finds nothing when the upset is overwritten before it, for example a packer lane after its word has been written, a flag between the last slot of an event and the first slot of the next, or a skid entry that is empty. Such an upset cannot reach a record and is not counted. Two flipped bits in one entry are always found. Three or more in one entry can be miscorrected, as in the memories.
 
 A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed. It needs two register upsets in one macro pair within about 1 ms, or one double upset in a last sample that is copied into two ring words of its channel, because the channel was missing in two frames on either side of a word boundary.
 
-Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: ``u_capture.u_readout.out_*_reg``, the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice`` and its bypass matches (``hit3_reg`` to ``hit5_reg``), ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
+Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: ``u_capture.u_readout.out_*_reg``, the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice`` and its bypass matches (``hit3_reg`` to ``hit5_reg``), ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the head slot's payload span ``u_record.u_plan.span_pick_reg`` and ``span_word_reg`` (formed from the span words every cycle), the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, and ``u_readout.written_seq_reg``), the readout position in ``u_readout`` (``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``, ``buf_valid_reg``, ``req_reg``), the ring word flags ``u_readout.buf_ue_reg``, the queue and the pad registers of ``u_readout``, the error report queue (``hold_reg``, ``hold_count_reg``) and the staging reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging reports; in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` the shared step state (``count_reg``, ``head_reg``, ``tail_reg``, ``pairs_reg``, ``finish_reg``, ``landed_reg``, ``half_w_reg``), ``event_ue_reg`` and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_dwt_sched`` the window length ``w_reg``; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag. A lost step of the 9/7 schedule, for example, shifts every later coefficient of its level.
+Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, and ``u_readout.written_seq_reg``), the readout position in ``u_readout`` (``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``frame_reg``, ``chan_reg``, ``remain_reg``, ``buf_valid_reg``, ``req_reg``), the ring word flags ``u_readout.buf_ue_reg``, the queue and the pad registers of ``u_readout``, the error report queue (``hold_reg``, ``hold_count_reg``) and the staging reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging reports; in ``u_record`` the registers that the Record writer section lists without protection; in ``u_dwt97`` the shared step state (``count_reg``, ``head_reg``, ``tail_reg``, ``pairs_reg``, ``finish_reg``, ``landed_reg``, ``half_w_reg``), ``event_ue_reg`` and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_dwt_sched`` the window length ``w_reg``; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag. A lost step of the 9/7 schedule, for example, shifts every later coefficient of its level.
 
 The control words whose loss would stop a unit for ever are TMR words: the drain control of the lifting schedule, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. Reading the RTL found none of them that can hold a unit for ever. A flipped window length lengthens the schedule's drain to at most 4,096 frames, because the drain frame wraps, and a flipped walker context ends at the depth limit as a malformed tree. The feature unit still waits without a bound for the readout's last sample, and the readout position in the capture that gives it has no check bits. A bound in the feature unit alone would not help, because the readout can pause for as long as ``pay_hwm`` is high and waits for the capture's writes while the window is still acquired.
 
@@ -572,13 +572,65 @@ The engine's state and rank index, and the walker's run flag and root index, are
 Record writer
 -------------
 
-``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start, the reservation count and the registered descriptor room, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Reports of its registers with check bits wait behind the memory reports in the same way, with the latest address of each kind. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor skid entry found uncorrectable flags the record whatever its index, because the index may hold the flipped bits, and its report gives the index as stored. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
+``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start, each slot's payload start and end, the reservation count and the registered descriptor room, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Reports of its registers with check bits wait behind the memory reports in the same way, with the latest address of each kind. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor skid entry found uncorrectable flags the record whatever its index, because the index may hold the flipped bits, and its report gives the index as stored. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
 
 The descriptor room is registered before it reaches ``desc_avail``, because the votes of DESC_PROD and DESC_CONS, the room sum and the capture's drop decision do not fit one cycle at 64 MHz. Its register is a one-bit TMR word (``u_record.u_desc_room``) written every cycle, because a flipped room could start an event without a free descriptor, so that the record would overwrite one that software has not consumed. A flipped copy is outvoted and counted in TMR_FIX. RING_EN and the init sweeps still act in their own cycle. The registered room is that of the previous cycle. A DESC_PROD step frees a reservation at the same edge and leaves the room unchanged, and a DESC_CONS write only adds room, so the previous cycle's room is never larger than the present one except by a reservation made in that cycle. The capture never starts two events in consecutive cycles, because ``ev_start`` sets its readout active until the last sample of the window has left, so no descriptor is overbooked. The record checker asserts this spacing. A DESC_CONS write reaches ``desc_avail`` in the second cycle after the write.
 
-``crs_record_plan`` holds the payload side: the FIFO input, the burst planner, the ring offset and the TMR words PAY_PROD, payload offset and payload start. When the last burst of an event has been planned it registers the event's payload start and end with their check bits. A cycle later it forms the length into three copies, and in the next cycle it encodes them into the length register with its check bits. The length is formed from the start and end as stored, because a decoder before the subtraction leaves no margin at 64 MHz, and the subtraction and the encoder do not fit one cycle either. When the check corrects the start or end, it is written back and the length is formed again in the next cycle, so a correction there costs one cycle. When the three copies disagree in the encode cycle, the length is formed again from the start and end, and the correction is counted at the write of start and length. This also undoes the same bit flipped in two copies, which a vote would take. When the copies disagree again, the bitwise majority is encoded, so that a stuck copy cannot hold the planner. The copies are ``crs_copy_reg`` instances, whose hierarchy synthesis keeps so that the equal registers are not merged into one. The same bit flipped in all three copies within one cycle, or in two copies at both encodes, passes unseen. The descriptor buffer writes the corrected start and length from there. The page limit, the next page and the burst address are registered from the ring offset, so the planner makes no request in the cycle after a payload burst. The free ring space is registered from PAY_PROD and PAY_CONS in two steps, so no payload burst is planned in the two cycles after a payload burst or after PAY_CONS moves. ``crs_record_errq`` is the error queue. The sequencer, the reservation and DESC_PROD stay in ``crs_record``.
+``crs_record_plan`` holds the payload side: the FIFO input, the burst planner, the ring offset and the TMR words PAY_PROD, payload offset and payload start. When the last burst of an event has been planned it registers the event's payload start and end with their check bits. A cycle later it forms the length into three copies, and in the next cycle it encodes them into the length register with its check bits. The length is formed from the start and end as stored, because a decoder before the subtraction leaves no margin at 64 MHz, and the subtraction and the encoder do not fit one cycle either. When the check corrects the start or end, it is written back and the length is formed again in the next cycle, so a correction there costs one cycle. When the three copies disagree in the encode cycle, the length is formed again from the start and end, and the correction is counted at the write of start and length. This also undoes the same bit flipped in two copies, which a vote would take. When the copies disagree again, the bitwise majority is encoded, so that a stuck copy cannot hold the planner. The copies are ``crs_copy_reg`` instances, whose hierarchy synthesis keeps so that the equal registers are not merged into one. The same bit flipped in all three copies within one cycle, or in two copies at both encodes, passes unseen. The descriptor buffer writes the corrected start and length from there.
 
-The record writer's registers with check bits (skid buffers, feature word assembly, held tree result, payload start and length) and the length copies are given under Register protection. DESC_PROD, PAY_PROD, the payload offset, the payload start, the reservation count and the descriptor room are TMR words, voted every cycle.
+The planner also keeps each slot's payload start and end in TMR words (``u_record.u_plan.g_span[0]`` and ``[1]``, ``u_start`` and ``u_end``), written from the voted payload start and PAY_PROD in the cycle the plan ends and held until the slot's next plan ends. PAY_PROD cannot move between the event's last burst and that cycle, so these are the exact start and end. ``span_pick_reg`` registers the head slot's voted start and end every cycle, and ``span_word_reg`` registers the start and the end minus the start from it, because the vote and the subtraction do not fit one cycle. Word 4 of the head leaves at least 32 cycles after the head moves or its span words are written, because the check pass reads every word first. When the descriptor streams, the word that leaves at stream position 4 of a full descriptor is replaced by ``span_word_reg`` if the record is flagged WINDOW_UE or if that skid entry is found uncorrectable as it leaves. The position is the sequencer's own count, because the index of an uncorrectable skid entry may hold the flipped bits. An uncorrectable start, end or length in the planner, an uncorrectable word 4 in the descriptor buffer at the check pass or while it streams, and an uncorrectable word 4 skid entry are thus all written as exact values in a flagged record, which the interface specification promises to software (Records). A record flagged for any other reason carries the same values through either path. Unflagged records keep the SECDED path, so a single flip there is corrected, counted in CE and logged with memory ID 53. The page limit, the next page and the burst address are registered from the ring offset, so the planner makes no request in the cycle after a payload burst. The free ring space is registered from PAY_PROD and PAY_CONS in two steps, so no payload burst is planned in the two cycles after a payload burst or after PAY_CONS moves. ``crs_record_errq`` is the error queue. The sequencer, the reservation and DESC_PROD stay in ``crs_record``.
+
+Every register of the record writer is listed below with its protection. Names are below ``u_record``. The registers with check bits and the length copies are described under Register protection. "None" means that an upset there is neither corrected nor counted, with the effect given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Registers
+     - Protection
+     - Reason and effect of an upset
+   * - ``u_reservation`` (reserved slots and head), ``u_desc_prod``, ``u_desc_room``, ``u_plan.u_pay_prod``, ``u_plan.u_pay_offset``, ``u_plan.u_plan_start``, ``u_plan.g_span[*].u_start``, ``u_plan.g_span[*].u_end``
+     - TMR word
+     - Live across events, and software's ring indices and every record's start and length follow from them
+   * - ``u_pay_fifo.u_ring_word`` (FIFO write and read pointers and count), ``u_pay_fifo.u_skid_word`` (reads in flight, skid count, head and tail)
+     - TMR word
+     - Live across events. A lost step would misplace every later payload word or stop the stream
+   * - ``u_desc_buf.u_send_word`` (send state, slot, issue and response counts, last word, check pass result), ``u_desc_buf.u_skid_word`` (reads in flight, skid count, head, tail and stream index)
+     - TMR word
+     - The send state could stop the writer, and the skid positions live across descriptors. The response count also places word 4 of a flagged record
+   * - ``u_plan.info_start_reg``, ``info_end_reg``, ``info_length_reg``, ``info_check_reg``, ``u_pay_fifo.skid_data``, ``skid_check``, ``u_desc_buf.skid_data``, ``skid_index``, ``skid_check``, ``fv_word_reg``, ``fv_check_reg``, ``res_hold_*`` fields and checks
+     - SECDED
+     - Event data (Register protection)
+   * - ``u_plan.g_length_copy[*]``
+     - Three compared copies
+     - One cycle of the length (Register protection)
+   * - ``u_plan.span_pick_reg``, ``span_word_reg``, ``desc_addr_reg``, the planner's page, address and room registers (``settle_reg``, ``room_settle_reg``, ``burst_cap_reg``, ``page_fill_reg``, ``plan_addr_reg``, ``page_next_reg``, ``last_page_reg``, ``prod_high_next_reg``, ``used_low_reg``, ``used_high_reg``, ``cons_used_reg``, ``room_left_reg``, ``cons_room_reg``), ``stage_found_reg``, ``stage_ue_reg``, ``stage_addr_reg``
+     - None, formed again every cycle
+     - An upset lasts one cycle, or two in the span registers. In the cycle of a burst or of word 4 it can write a payload burst to the wrong address, pass a room check wrongly or give a wrong start or length
+   * - ``u_plan.push_ptr_reg``, ``end_ptr_reg``, ``end_head_reg``, ``end_tail_reg``, ``plan_ptr_reg``, ``plan_state_reg``, ``plan_slot_reg``
+     - None
+     - Live across events. A flip misplaces the burst plan against the FIFO for every later event or stops the planner. Left for a later change
+   * - ``u_plan`` offset rebuild (``offset_valid_reg``, ``offset_busy_reg``, ``offset_pages_reg``, ``offset_step_reg``, ``offset_quotient_reg``, ``offset_rem_reg``)
+     - None
+     - A flip of the valid flag or the page count starts a harmless rebuild. A flip during a rebuild gives a wrong ring offset until the next rebuild
+   * - Per-slot event flags: ``res_done_reg``, ``fv_done_reg``, ``payload_err_reg``, ``window_ue_reg``, ``u_plan.in_done_reg``, ``in_trunc_reg``, ``trunc_reg``, ``plan_done_reg``, ``bursts_reg``
+     - None
+     - Live for one event. A flip can lose or raise a flag of the slot's record, send the descriptor before its fields are written, or, for a done flag cleared or a burst count stepped, hold the writer until reset
+   * - Descriptor sequencer: ``desc_state_reg``, ``desc_resp_count_reg``, ``desc_error_reg``, ``desc_flagged_reg``
+     - None
+     - Live for one descriptor. A flip can drop or misflag the record or hold the writer until reset
+   * - Planner counting flags ``u_plan.info_fixed_reg``, ``info_end_ue_reg``, ``length_again_reg``, and ``u_desc_buf.res_counted_reg``, ``u_pay_fifo.skid_ue``
+     - None
+     - A flip miscounts or misflags one check, or flags or clears the flag of one payload word
+   * - Held result control ``u_desc_buf.res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``
+     - None
+     - Live for one result. A flip writes result fields to the wrong slot or word, or ends the hold early or never
+   * - ``u_errq`` counts, addresses and report registers
+     - None
+     - Reporting only. A flip can lose, repeat or misaddress a log entry, never change a record
+   * - ``u_axi_writer`` AW registers, ``outstanding_reg``, the W and B queues with their pointers and count, ``w_active_reg``, ``w_kind_reg``, ``w_left_reg``, ``w_slot_reg``, ``wvalid_reg``, ``wdata_reg``, ``wlast_reg``
+     - None
+     - Queue pointers live across bursts. A flip can misplace beats or responses or stop the writer. The W data register holds a beat only while WREADY is low. Left for a later change
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
 

@@ -259,3 +259,28 @@ Fourth review
      - low
      - Both sentences now speak of check bits and of an uncorrectable entry.
      - Not covered.
+
+Cases found after the reviews
+-----------------------------
+
+These cases were not found by a review. They came from the staging tests and from reading the record writer, and they are kept here with the same columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 42
+     - Two flipped bits in the payload start held by the planner flag the record, but its word 4 carries the flipped start and a length formed from it (start 2148111048 and length 2146969048 for a record at 103112 of 9688 bytes). Software that writes start plus length to PAY_CONS frees the wrong space or gets SLVERR, and the interface gave it no other rule. A double flip in word 4 of the descriptor buffer or in its skid entry does the same.
+     - high
+     - The planner keeps each slot's payload start and end in TMR words, and a flagged record, or a word 4 whose skid entry leaves uncorrectable, takes word 4 from them at its stream position. The interface specification now states that start and length are exact in every record and that software frees payload to start plus length (Records).
+     - ``top_staging_s4`` and ``top_staging_s9`` (double flips in the planner's start, end or length, with the record's start, length, payload and rebuilt window checked), ``record_stage`` (the same, and double flips in the word 4 skid entry), ``record_sendue`` (word 4 turned uncorrectable after the check pass), ``record_tmr`` (flips of the span words).
+   * - 43
+     - One flipped bit of the payload FIFO's read pointer, of a skid buffer's head or of the descriptor send state has no check, and it stays. The FIFO then hands every later event's words out of place, or the descriptor stream stops and the writer never frees a slot.
+     - high
+     - The FIFO pointers and count, both skid buffers' positions and the descriptor send sequencer are TMR words voted every cycle. The planner's pointers and state, the per-slot flags, the descriptor sequencer in ``crs_record`` and the AXI writer's queues still have no check, and the design description lists each with its effect (Record writer).
+     - ``record_tmr`` flips one or two bits of every TMR word of the writer, the new ones included, and requires every record unchanged and one ``tmr_fix`` pulse per flip. The remaining registers are not covered and stay in the README's known issues.

@@ -235,6 +235,8 @@ Order of writes for one event:
 
 A payload write response that is not OKAY flags the record PAYLOAD_ERR, logs the address and raises PAYLOAD_ERR. PAY_PROD advances by 8 for every payload word written, when its burst passes the room check, also for events that are later dropped, so a dropped event's payload space is skipped. Records leave in trigger order. At most four bursts are outstanding.
 
+Freeing space. The payload start and length of word 4 are exact in every published record, whatever its flags. A record's payload occupies byte counts ``start`` to ``start + length - 1``, and software that has consumed the record frees its payload by writing ``start + length`` to PAY_CONS, a write that PAY_CONS accepts as long as records are freed in order. A record's start equals the previous record's start plus length, except after a DROP_DESC_ERR, whose skipped payload lies between the two records and is freed with the later one. The writer forms start and length from its own producer count. When an uncorrectable error hits either of them on the way to memory, in the writer's registers, its descriptor buffer or its skid buffer, the record is flagged WINDOW_UE and UNCLASSIFIED with class 15, and word 4 is written from that count instead of the stored word, so the flagged record still carries the exact start and length. That error leaves the payload itself unchanged. Software frees descriptors by advancing DESC_CONS towards DESC_PROD and needs no descriptor field for it.
+
 Descriptor layout (256 bytes, 32 little-endian 64-bit words; fields not listed are 0):
 
 .. list-table::
@@ -285,7 +287,7 @@ Descriptor layout (256 bytes, 32 little-endian 64-bit words; fields not listed a
      - Margin
    * - 4
      - 31:0
-     - Payload start, payload ring byte count (PAY_PROD when the event's first word was due, or when its payload was discarded whole)
+     - Payload start, payload ring byte count (PAY_PROD when the event's first word was due, or when its payload was discarded whole), exact in a flagged record too
    * - 4
      - 63:32
      - Payload length in bytes (multiple of 8)
