@@ -638,7 +638,7 @@ module crs_desc_buf (
   end
 
   assign ds_valid = (skid_count != 3'd0);
-  assign ds_data  = pop_data;
+  assign ds_data = pop_data;
   assign ds_index = pop_index;
 
   // the stream position, not the stored index, tells where word 4 leaves
