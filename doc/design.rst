@@ -357,7 +357,7 @@ The control words whose loss would stop a unit for ever are TMR words: the captu
 
 Every wait for an event's end between units has a bound. The feature unit's collect state and the lifting schedule wait for the readout's last sample, which the readout's bound gives within ``32 * W`` working cycles (Capture buffer), and the stream control that carries it is voted. The feature unit waits for the band energies at most 256 cycles after the schedule's last slot (Feature unit), and the schedule's drain and its last slot are voted. The 5/3 engine and the coder carry the event's end through pipeline registers (``u_dwt53.s1_last_reg`` to ``s3_last_reg``, the output queue's stages, the coder's stage registers and ``u_rice.u_pack.flush_reg``), and the coder's guard bounds them (Rice coder), so a lost end still gives ``pay_last`` to the record writer and ``rice_idle`` to the readout. Other hold-ups were looked for by reading the capture, the schedule, the 9/7 engine and the feature unit, and the registers of the other units were not all read for this.
 
-The readout position (``u_capture.u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``buf_valid_reg``, ``req_reg`` and ``written_seq_reg``) and the 9/7 level state (``u_dwt97.stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg``, ``half_w_reg``) carry parity, one bit over the readout position and one per 9/7 level plus one over the stored flag and W, formed every cycle from the value that the registers take next, so that the check holds through every update. A readout whose position fails the check ends flagged (Capture buffer), and a failed 9/7 check flags the event at its next ``c97_done`` (9/7 engine). Both are counted in UE and logged, with memory IDs 57 and 58. An odd number of flipped bits in one parity group is found, an even number is not.
+The readout position (``u_capture.u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``fseq_after_step_reg``, ``buf_valid_reg``, ``req_reg`` and ``written_seq_reg``) and the 9/7 level state (``u_dwt97.stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg``, ``half_w_reg``) carry parity, one bit over the readout position and one per 9/7 level plus one over the stored flag and W, formed every cycle from the value that the registers take next, so that the check holds through every update. A readout whose position fails the check ends flagged (Capture buffer), and a failed 9/7 check flags the event at its next ``c97_done`` (9/7 engine). Both are counted in UE and logged, with memory IDs 57 and 58. An odd number of flipped bits in one parity group is found, an even number is not. The readout's parity is formed from registers for each outcome of emit, step and a finished word, and those signals only select among the few bits, because a parity tree behind the voted run bit missed 64 MHz. For the same reason ``fseq_after_step_reg`` is loaded with ``fseq_after_reg + 1`` in every cycle and a step only selects it. It lags a cycle after each start and step, and the next step comes at least 16 cycles later.
 
 The registers of the capture, the lifting schedule, the coder and the 9/7 engine are listed below with their protection. Names of the capture are below ``u_capture`` and the others below ``crs_top``. The combinational ``*_next`` values of the position and level state are not registers.
 
@@ -374,9 +374,9 @@ The registers of the capture, the lifting schedule, the coder and the 9/7 engine
    * - ``u_readout.u_state`` (run state, first sample due), ``u_readout.u_guard`` (bound count and its end), ``u_readout.u_out`` (valid, first and last of the readout stream)
      - TMR
      - A flip would stop the readout, lose the window's first or last sample and hold every unit after it, or end a good readout
-   * - ``u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``buf_valid_reg``, ``req_reg``, ``written_seq_reg``
+   * - ``u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``fseq_after_step_reg``, ``buf_valid_reg``, ``req_reg``, ``written_seq_reg``
      - Parity that ends the readout flagged, checked every cycle of a readout (``track_parity_reg``)
-     - The position is loaded at each start, so a flip spoils one event, and 199 bits in TMR would add three copies of wide adders. A flip between readouts is not counted
+     - The position is loaded at each start, so a flip spoils one event, and 231 bits in TMR would add three copies of wide adders. A flip between readouts is not counted
    * - ``u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``
      - Compared with the voted slot fields in every cycle, and a difference at a start ends the readout flagged (``field_bad_reg``)
      - Loaded every cycle from the voted fields, so a flip lasts one cycle. A flip in a cycle that decides a pad or tests the queued age is not found

@@ -85,7 +85,7 @@ module crs_capture_readout #(
   localparam [LENGTH_W:0] AGE_QUEUED_BUDGET = `CRS_AGE_LIMIT - `CRS_DRAIN_MAX;
   localparam GUARD_SHIFT = 5;
   localparam GUARD_W = LENGTH_W + GUARD_SHIFT;
-  localparam TRACK_W = 1 + 2 * FRAME_W + 4 + LENGTH_W + 4 * SEQ_W + 2 * CHANNELS;
+  localparam TRACK_W = 1 + 2 * FRAME_W + 4 + LENGTH_W + 5 * SEQ_W + 2 * CHANNELS;
 
   // sequence numbers wrap, so order is taken from the sign of the difference
   function seq_before;
@@ -161,6 +161,7 @@ module crs_capture_readout #(
   reg [SEQ_W-1:0] fseq_reg;
   reg [SEQ_W-1:0] fseq_next_reg;
   reg [SEQ_W-1:0] fseq_after_reg;
+  reg [SEQ_W-1:0] fseq_after_step_reg;
   reg [CHANNELS*WORD_W-1:0] buf_data_reg;
   reg [CHANNELS*WORD_CHECK_W-1:0] buf_check_reg;
   reg [CHANNELS-1:0] buf_ue_reg;
@@ -251,6 +252,7 @@ module crs_capture_readout #(
 
   wire [CHANNELS-1:0] behind_mask = chan_bit - 1'b1;
   wire [CHANNELS-1:0] read_grant;
+  wire [CHANNELS-1:0] read_grant_run;
   wire [CHANNELS-1:0] buf_fill;
   wire [CHANNELS*WORD_W-1:0] buf_fill_data;
   wire [CHANNELS-1:0] buf_fill_ue;
@@ -262,7 +264,9 @@ module crs_capture_readout #(
     for (k = 0; k < MACROS; k = k + 1) begin : g_port
       wire [1:0] behind = behind_mask[2*k+:2];
       wire [1:0] ready = {behind[1] ? group_ready_next : group_ready_now, behind[0] ? group_ready_next : group_ready_now} | {2{pad_ready}};
-      wire [1:0] want = req_reg[2*k+:2] & ready & {2{run}};
+      wire [1:0] want_run = req_reg[2*k+:2] & ready;
+      wire [1:0] want = want_run & {2{run}};
+      wire read_go_run = ~ring_wr_valid[k] & (want_run != 2'b00);
       wire read_pick = ~want[0];
       wire read_go = ~ring_wr_valid[k] & (want != 2'b00);
       wire [GROUP_W-1:0] read_group = (read_pick ? behind[1] : behind[0]) ? fseq_next_reg[GROUP_W+1:2] : fseq_reg[GROUP_W+1:2];
@@ -270,6 +274,8 @@ module crs_capture_readout #(
       // the reader takes the cycles in which the macro is not written
       assign read_grant[2*k] = read_go & ~read_pick;
       assign read_grant[2*k+1] = read_go & read_pick;
+      assign read_grant_run[2*k] = read_go_run & want_run[0];
+      assign read_grant_run[2*k+1] = read_go_run & ~want_run[0];
       assign ring_rd_valid[k] = read_go;
       assign ring_rd_addr[k*ADDR_W+:ADDR_W] = {read_pick, read_group};
 
@@ -463,7 +469,7 @@ module crs_capture_readout #(
   wire [LENGTH_W-1:0] remain_run = step ? remain_reg - 1'b1 : remain_reg;
   wire [SEQ_W-1:0] fseq_run = step ? fseq_next_reg : fseq_reg;
   wire [SEQ_W-1:0] fseq_next_run = step ? fseq_after_reg : fseq_next_reg;
-  wire [SEQ_W-1:0] fseq_after_run = step ? fseq_after_reg + 1'b1 : fseq_after_reg;
+  wire [SEQ_W-1:0] fseq_after_run = step ? fseq_after_step_reg : fseq_after_reg;
   wire [CHANNELS-1:0] done_bit = (emit & word_done) ? chan_bit : {CHANNELS{1'b0}};
   wire [CHANNELS-1:0] buf_valid_run = (buf_valid_reg & ~done_bit) | buf_fill;
   wire [CHANNELS-1:0] req_run = (req_reg & ~read_grant) | done_bit;
@@ -498,11 +504,19 @@ module crs_capture_readout #(
     fseq_after_reg <= ev_start ? fseq_after_start : fseq_after_run;
   end
 
+  // The increment of fseq_after_reg is registered so that step only selects it, because an adder
+  // behind step missed 64 MHz. It lags a cycle after every start and step, both of which leave
+  // chan_reg at 0, so the next step finds it current.
+  always @(posedge clk) begin
+    fseq_after_step_reg <= fseq_after_reg + 1'b1;
+  end
+
   // A flip in the readout position can misplace or stop the readout for the rest of the event.
   // One parity bit is formed from the position's next value, once for a start and once for a
   // running readout so that the start decision stays off the parity tree, and a position that
   // fails it while a readout runs ends that readout flagged. The parity ignores reset, because
   // no readout runs in the cycle after it.
+  wire [SEQ_W-1:0] fseq_after_step_next = fseq_after_reg + 1'b1;
   wire [TRACK_W-1:0] track_now = {
     slot_reg,
     frame_reg,
@@ -512,22 +526,10 @@ module crs_capture_readout #(
     fseq_reg,
     fseq_next_reg,
     fseq_after_reg,
+    fseq_after_step_reg,
     buf_valid_reg,
     req_reg,
     written_seq_reg
-  };
-  wire [TRACK_W-1:0] track_run = {
-    slot_reg,
-    frame_run,
-    last_frame_reg,
-    chan_run,
-    remain_run,
-    fseq_run,
-    fseq_next_run,
-    fseq_after_run,
-    buf_valid_run,
-    req_run,
-    written_next
   };
   wire [TRACK_W-1:0] track_start = {
     head,
@@ -538,14 +540,38 @@ module crs_capture_readout #(
     slot_ws_reg[head],
     slot_ws_next_reg[head],
     fseq_after_start,
+    fseq_after_step_next,
     {CHANNELS{1'b0}},
     {CHANNELS{1'b1}},
     written_next
   };
+
+  // The running parity is formed for every outcome of emit, step and a finished word from
+  // registered values, and emit, step and run only select among those bits, because a parity
+  // tree behind them missed 64 MHz. A step always comes with an emit.
+  wire track_fixed = ^{slot_reg, last_frame_reg, fseq_after_step_next, written_next};
+  wire track_hold = ^{frame_reg, chan_reg, remain_reg, fseq_reg, fseq_next_reg, fseq_after_reg};
+  wire track_emit = ^{
+    frame_reg, chan_reg + 4'd1, remain_reg, fseq_reg, fseq_next_reg, fseq_after_reg
+  };
+  wire track_step = ^{
+    frame_reg + 1'b1,
+    chan_reg + 4'd1,
+    remain_reg - 1'b1,
+    fseq_next_reg,
+    fseq_after_reg,
+    fseq_after_step_reg
+  };
+  wire [CHANNELS-1:0] req_kept = req_reg & ~read_grant_run;
+  wire track_idle_words = ^{buf_valid_reg | buf_fill, req_reg};
+  wire track_run_words = ^{buf_valid_reg | buf_fill, req_kept};
+  wire track_done_words = ^{(buf_valid_reg & ~chan_bit) | buf_fill, req_kept | chan_bit};
+  wire track_position = step ? track_step : emit ? track_emit : track_hold;
+  wire track_words = (emit & word_done) ? track_done_words : run ? track_run_words : track_idle_words;
   reg track_parity_reg;
 
   always @(posedge clk) begin
-    track_parity_reg <= ev_start ? ^track_start : ^track_run;
+    track_parity_reg <= ev_start ? ^track_start : track_fixed ^ track_position ^ track_words;
   end
 
   assign track_error = (^track_now) != track_parity_reg;

@@ -29,6 +29,7 @@ module crs_capture_checker (
     input [31:0] pad_seq_now,
     input [31:0] fseq_reg,
     input [31:0] fseq_next_reg,
+    input        track_error,
     input        beyond,
     input        at_pad,
     input        pad_ready,
@@ -124,17 +125,19 @@ module crs_capture_checker (
       .code(fix_code)
   );
 
-  // comparisons registered a cycle ahead, against the same comparisons made now
+  // Comparisons registered a cycle ahead, against the same comparisons made now. A cycle whose
+  // position fails its parity is left out, because the comparisons then hold for the position
+  // before the flip and the readout ends in that cycle.
   function automatic bit seq_earlier(input [31:0] first, input [31:0] second);
     return $signed(first - second) < 0;
   endfunction
 
   a_pad_beyond :
-  assert property (@(posedge clk) disable iff (!rst_n) beyond == (pad_now && seq_earlier(pad_seq_now, fseq_reg)))
+  assert property (@(posedge clk) disable iff (!rst_n || track_error) beyond == (pad_now && seq_earlier(pad_seq_now, fseq_reg)))
   else $error("beyond differs from the pad and frame now held");
 
   a_pad_at :
-  assert property (@(posedge clk) disable iff (!rst_n) at_pad == (pad_now && pad_seq_now == fseq_reg))
+  assert property (@(posedge clk) disable iff (!rst_n || track_error) at_pad == (pad_now && pad_seq_now == fseq_reg))
   else $error("at_pad differs from the pad and frame now held");
 
   a_pad_ready :
@@ -148,7 +151,7 @@ module crs_capture_checker (
   always_ff @(posedge clk) settled_reg <= rst_n;
 
   a_group_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || !settled_reg)
+  assert property (@(posedge clk) disable iff (!rst_n || !settled_reg || track_error)
     group_ready_now == seq_earlier({fseq_reg[31:2], 2'b11}, written_seq_reg) &&
     group_ready_next == seq_earlier({fseq_next_reg[31:2], 2'b11}, written_seq_reg))
   else $error("group readiness differs from the frames and write position now held");
@@ -201,6 +204,7 @@ bind crs_capture crs_capture_checker u_checker (
     .pad_seq_now(u_readout.pad_seq_now),
     .fseq_reg(u_readout.fseq_reg),
     .fseq_next_reg(u_readout.fseq_next_reg),
+    .track_error(u_readout.track_error),
     .beyond(u_readout.beyond),
     .at_pad(u_readout.at_pad),
     .pad_ready(u_readout.pad_ready),

@@ -1240,7 +1240,7 @@ module tb_capture;
         end
       end
     end else begin
-      b = $urandom_range(7);
+      b = $urandom_range(8);
       case (b)
         0: u_dut.u_readout.frame_reg[$urandom_range(10)] = ~u_dut.u_readout.frame_reg[$urandom_range(10)];
         1: u_dut.u_readout.chan_reg = u_dut.u_readout.chan_reg ^ 4'(1 << $urandom_range(3));
@@ -1249,7 +1249,9 @@ module tb_capture;
         4: u_dut.u_readout.req_reg = u_dut.u_readout.req_reg ^ (16'd1 << $urandom_range(15));
         5: u_dut.u_readout.buf_valid_reg = u_dut.u_readout.buf_valid_reg ^ (16'd1 << $urandom_range(15));
         6: u_dut.u_readout.last_frame_reg = u_dut.u_readout.last_frame_reg ^ (11'd1 << $urandom_range(10));
-        default: u_dut.u_readout.fseq_after_reg = u_dut.u_readout.fseq_after_reg ^ (32'd1 << $urandom_range(31));
+        7: u_dut.u_readout.fseq_after_reg = u_dut.u_readout.fseq_after_reg ^ (32'd1 << $urandom_range(31));
+        default:
+        u_dut.u_readout.fseq_after_step_reg = u_dut.u_readout.fseq_after_step_reg ^ (32'd1 << $urandom_range(31));
       endcase
       waited = 0;
       while (guard_armed && waited < 100) begin
