@@ -329,3 +329,13 @@ These cases were not found by a review. They come from the known issues of earli
      - high
      - The FIFO pointers and count, both skid buffers' positions and the descriptor send sequencer are TMR words voted every cycle. The planner's pointers and state, the per-slot flags, the descriptor sequencer in ``crs_record`` and the AXI writer's queues still have no check, and the design description lists each with its effect (Record writer).
      - ``record_tmr`` flips one or two bits of every TMR word of the writer, the new ones included, and requires every record unchanged and one ``tmr_fix`` pulse per flip. The remaining registers are not covered and stay in the README's known issues.
+   * - 53
+     - A scrub correction of a macro was dropped while a walker's correction waited in the macro's one write-back register, so the word waited a whole pass (tree bank 1's first macro swept in 729,088 cycles against its bound of 525,056). A flop array lost a user read's correction that came in the same cycle as a scrub correction in the same way.
+     - medium
+     - A macro's scrub read waits behind a held write-back, and a flop array has a second write-back register and port for user-read corrections, so both corrections of one cycle are written back in the next. A macro's user-read correction that finds the scrubber's write-back held is still dropped and is corrected by its next read or the next sweep (README, known issues).
+     - ``top_scrub_traffic`` (every memory inside its own bound), ``edac_s1``, ``edac_s2`` and ``edac_fix_pair`` with the bound checker's write-back assertions.
+   * - 54
+     - ``top_scrub_traffic`` with its flips 12 cycles later gave records that differ from the reference model from its 43rd event on, in the trigger, retrigger and expired-candidate counts among other fields.
+     - medium
+     - The reference model released a slot later than the trigger decides on it. The model now gives a slot to a trigger whose slot is released up to 25 cycles after its qualifying word was at the ADC port, and the testbench accepts either outcome within 64 cycles (README, known issues).
+     - ``top_scrub_traffic_late``.
