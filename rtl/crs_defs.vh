@@ -95,6 +95,7 @@
 `define CRS_DFLAG_FRAME_ERR 11
 `define CRS_DFLAG_FE_UE 12
 `define CRS_DFLAG_WATCHDOG 13
+`define CRS_DFLAG_ABORTED 14
 
 `define CRS_CLASS_NONE 4'hF
 `define CRS_DESC_MAGIC 8'hC5
@@ -160,5 +161,14 @@
 
 // coder ended by its guard
 `define CRS_MEM_RICE_GUARD 6'd59
+
+// control checks and the record writer's progress guard
+`define CRS_MEM_CTL_TRIGGER 6'd23
+`define CRS_MEM_CTL_CAPTURE 6'd39
+`define CRS_MEM_CTL_LIFT 6'd47
+`define CRS_MEM_GUARD 6'd60
+`define CRS_MEM_CTL_FEATURE 6'd61
+`define CRS_MEM_CTL_TREE 6'd62
+`define CRS_MEM_CTL_PAYLOAD 6'd63
 
 `endif

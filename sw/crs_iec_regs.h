@@ -304,6 +304,13 @@
 #define CRS_IEC_MEM_READOUT_GUARD       57u
 #define CRS_IEC_MEM_DWT97_LEVELS        58u
 #define CRS_IEC_MEM_RICE_GUARD          59u
+#define CRS_IEC_MEM_CTL_TRIGGER         23u
+#define CRS_IEC_MEM_CTL_CAPTURE         39u
+#define CRS_IEC_MEM_CTL_LIFT            47u
+#define CRS_IEC_MEM_GUARD               60u
+#define CRS_IEC_MEM_CTL_FEATURE         61u
+#define CRS_IEC_MEM_CTL_TREE            62u
+#define CRS_IEC_MEM_CTL_PAYLOAD         63u
 
 /* ERRLOG_ENTRY address of a CRS_IEC_MEM_READOUT_GUARD entry */
 #define CRS_IEC_READOUT_GUARD_BOUND     0u
@@ -437,6 +444,7 @@
 #define CRS_IEC_FLAG_FRAME_ERR          11
 #define CRS_IEC_FLAG_FE_UE              12
 #define CRS_IEC_FLAG_WATCHDOG           13
+#define CRS_IEC_FLAG_ABORTED            14
 
 /* feature vector */
 #define CRS_IEC_FEATURES                64
