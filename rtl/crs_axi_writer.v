@@ -30,6 +30,7 @@ module crs_axi_writer (
     output [ 1:0] b_resp,
     output [31:0] b_addr,
     output        idle,
+    output        tmr_fix,
 
     // axi4 write master
     output        m_axi_awvalid,
@@ -62,31 +63,51 @@ module crs_axi_writer (
   localparam [1:0] BURST_INCR = 2'b01;
   localparam [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
 
-  reg                 awvalid_reg;
-  reg  [        31:0] awaddr_reg;
-  reg  [         3:0] awlen_reg;
-  reg  [         2:0] outstanding_reg;
+  // control state, voted values of the TMR words below
+  wire                awvalid_reg;
+  wire [        31:0] awaddr_reg;
+  wire [         3:0] awlen_reg;
+  wire [         2:0] outstanding_reg;
+  wire [WQ_PTR_W-1:0] wq_head_reg;
+  wire [WQ_PTR_W-1:0] wq_tail_reg;
+  wire [  WQ_PTR_W:0] wq_count_reg;
+  wire [BQ_PTR_W-1:0] bq_head_reg;
+  wire [BQ_PTR_W-1:0] bq_tail_reg;
+  wire                w_active_reg;
+  wire [         1:0] w_kind_reg;
+  wire [         4:0] w_left_reg;
+  wire                w_slot_reg;
+  wire                wvalid_reg;
+  wire                wlast_reg;
 
-  reg  [         1:0] wq_kind         [0:WQ_DEPTH-1];
-  reg  [         4:0] wq_beats        [0:WQ_DEPTH-1];
-  reg  [WQ_DEPTH-1:0] wq_slot;
-  reg  [WQ_PTR_W-1:0] wq_head_reg;
-  reg  [WQ_PTR_W-1:0] wq_tail_reg;
-  reg  [  WQ_PTR_W:0] wq_count_reg;
+  reg                 awvalid_next;
+  reg  [        31:0] awaddr_next;
+  reg  [         3:0] awlen_next;
+  reg                 w_active_next;
+  reg  [         1:0] w_kind_next;
+  reg  [         4:0] w_left_next;
+  reg                 w_slot_next;
+  reg                 wvalid_next;
+  reg                 wlast_next;
+  wire [         2:0] outstanding_next;
+  wire [WQ_PTR_W-1:0] wq_head_next;
+  wire [WQ_PTR_W-1:0] wq_tail_next;
+  wire [  WQ_PTR_W:0] wq_count_next;
+  wire [BQ_PTR_W-1:0] bq_head_next;
+  wire [BQ_PTR_W-1:0] bq_tail_next;
 
-  reg  [BQ_DEPTH-1:0] bq_desc;
-  reg  [BQ_DEPTH-1:0] bq_slot;
+  // queue entries, each a TMR word written when the request is taken
+  wire [         1:0] wq_kind         [0:WQ_DEPTH-1];
+  wire [         4:0] wq_beats        [0:WQ_DEPTH-1];
+  wire [WQ_DEPTH-1:0] wq_slot;
+  wire [BQ_DEPTH-1:0] bq_desc;
+  wire [BQ_DEPTH-1:0] bq_slot;
   reg  [        31:0] bq_addr         [0:BQ_DEPTH-1];
-  reg  [BQ_PTR_W-1:0] bq_head_reg;
-  reg  [BQ_PTR_W-1:0] bq_tail_reg;
-
-  reg                 w_active_reg;
-  reg  [         1:0] w_kind_reg;
-  reg  [         4:0] w_left_reg;
-  reg                 w_slot_reg;
-  reg                 wvalid_reg;
   reg  [        63:0] wdata_reg;
-  reg                 wlast_reg;
+
+  wire [         3:0] word_fix;
+  wire [WQ_DEPTH-1:0] wq_fix;
+  wire [BQ_DEPTH-1:0] bq_fix;
 
   wire                accept;
   wire                accept_burst;
@@ -109,70 +130,93 @@ module crs_axi_writer (
   assign b_done = m_axi_bvalid && m_axi_bready;
 
   // address channel
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      awvalid_reg <= 1'b0;
-    end else if (accept_burst) begin
-      awvalid_reg <= 1'b1;
+  always @(*) begin
+    awvalid_next = awvalid_reg;
+    awaddr_next  = awaddr_reg;
+    awlen_next   = awlen_reg;
+    if (accept_burst) begin
+      awvalid_next = 1'b1;
+      awaddr_next  = req_addr;
+      awlen_next   = req_beats[3:0] - 4'd1;
     end else if (aw_done) begin
-      awvalid_reg <= 1'b0;
+      awvalid_next = 1'b0;
     end
   end
 
-  always @(posedge clk) begin
-    if (accept_burst) begin
-      awaddr_reg <= req_addr;
-      awlen_reg  <= req_beats[3:0] - 4'd1;
-    end
-  end
+  // The address is voted with the valid bit, because a flipped address or length while the
+  // interconnect holds AWREADY low would write outside the rings or break the burst's beat count.
+  crs_tmr_word #(
+      .WIDTH(37),
+      .RESET(37'd0)
+  ) u_aw_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({awvalid_next, awaddr_next, awlen_next}),
+      .value({awvalid_reg, awaddr_reg, awlen_reg}),
+      .fix(word_fix[0])
+  );
 
   // a burst counts as outstanding from its address to its response
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      outstanding_reg <= 3'd0;
-    end else begin
-      outstanding_reg <= outstanding_reg + {2'd0, accept_burst} - {2'd0, b_done};
-    end
-  end
+  assign outstanding_next = outstanding_reg + {2'd0, accept_burst} - {2'd0, b_done};
 
   // data queue, discards included so that payload words leave in order
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wq_head_reg  <= {WQ_PTR_W{1'b0}};
-      wq_tail_reg  <= {WQ_PTR_W{1'b0}};
-      wq_count_reg <= {(WQ_PTR_W + 1) {1'b0}};
-    end else begin
-      if (accept) wq_tail_reg <= wq_tail_reg + 1'b1;
-      if (w_start) wq_head_reg <= wq_head_reg + 1'b1;
-      wq_count_reg <= wq_count_reg + {{WQ_PTR_W{1'b0}}, accept} - {{WQ_PTR_W{1'b0}}, w_start};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (accept) begin
-      wq_kind[wq_tail_reg]  <= req_kind;
-      wq_beats[wq_tail_reg] <= req_beats;
-      wq_slot[wq_tail_reg]  <= req_slot;
-    end
-  end
+  assign wq_tail_next = wq_tail_reg + {{(WQ_PTR_W - 1) {1'b0}}, accept};
+  assign wq_head_next = wq_head_reg + {{(WQ_PTR_W - 1) {1'b0}}, w_start};
+  assign wq_count_next = wq_count_reg + {{WQ_PTR_W{1'b0}}, accept} - {{WQ_PTR_W{1'b0}}, w_start};
 
   // response queue
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bq_head_reg <= {BQ_PTR_W{1'b0}};
-      bq_tail_reg <= {BQ_PTR_W{1'b0}};
-    end else begin
-      if (accept_burst) bq_tail_reg <= bq_tail_reg + 1'b1;
-      if (b_done) bq_head_reg <= bq_head_reg + 1'b1;
-    end
-  end
+  assign bq_tail_next = bq_tail_reg + {{(BQ_PTR_W - 1) {1'b0}}, accept_burst};
+  assign bq_head_next = bq_head_reg + {{(BQ_PTR_W - 1) {1'b0}}, b_done};
 
-  always @(posedge clk) begin
-    if (accept_burst) begin
-      bq_desc[bq_tail_reg] <= (req_kind == KIND_DESC);
-      bq_slot[bq_tail_reg] <= req_slot;
-      bq_addr[bq_tail_reg] <= req_addr;
+  crs_tmr_word #(
+      .WIDTH(3 + 3 * WQ_PTR_W + 1 + 2 * BQ_PTR_W),
+      .RESET({(3 + 3 * WQ_PTR_W + 1 + 2 * BQ_PTR_W) {1'b0}})
+  ) u_queue_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        outstanding_next, wq_head_next, wq_tail_next, wq_count_next, bq_head_next, bq_tail_next
+      }),
+      .value({outstanding_reg, wq_head_reg, wq_tail_reg, wq_count_reg, bq_head_reg, bq_tail_reg}),
+      .fix(word_fix[1])
+  );
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < WQ_DEPTH; entry = entry + 1) begin : g_wq
+      crs_tmr_word #(
+          .WIDTH(8),
+          .RESET(8'd0)
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(accept && (wq_tail_reg == entry)),
+          .wr_data({req_kind, req_beats, req_slot}),
+          .value({wq_kind[entry], wq_beats[entry], wq_slot[entry]}),
+          .fix(wq_fix[entry])
+      );
     end
+
+    for (entry = 0; entry < BQ_DEPTH; entry = entry + 1) begin : g_bq
+      crs_tmr_word #(
+          .WIDTH(2),
+          .RESET(2'd0)
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(accept_burst && (bq_tail_reg == entry)),
+          .wr_data({req_kind == KIND_DESC, req_slot}),
+          .value({bq_desc[entry], bq_slot[entry]}),
+          .fix(bq_fix[entry])
+      );
+    end
+  endgenerate
+
+  // the address of a response is reported only, so it carries no protection
+  always @(posedge clk) begin
+    if (accept_burst) bq_addr[bq_tail_reg] <= req_addr;
   end
 
   // Data beats of a burst may go out as soon as its address is valid, before the address is
@@ -190,39 +234,50 @@ module crs_axi_writer (
       ((w_kind_reg == KIND_DISCARD) || w_room);
   assign ds_ready = w_active_reg && (w_kind_reg == KIND_DESC) && w_room;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w_active_reg <= 1'b0;
-      w_kind_reg   <= KIND_PAY;
-      w_left_reg   <= 5'd0;
-      w_slot_reg   <= 1'b0;
-    end else if (w_start) begin
-      w_active_reg <= 1'b1;
-      w_kind_reg   <= wq_kind[wq_head_reg];
-      w_left_reg   <= wq_beats[wq_head_reg];
-      w_slot_reg   <= wq_slot[wq_head_reg];
+  always @(*) begin
+    w_active_next = w_active_reg;
+    w_kind_next   = w_kind_reg;
+    w_left_next   = w_left_reg;
+    w_slot_next   = w_slot_reg;
+    if (w_start) begin
+      w_active_next = 1'b1;
+      w_kind_next   = wq_kind[wq_head_reg];
+      w_left_next   = wq_beats[wq_head_reg];
+      w_slot_next   = wq_slot[wq_head_reg];
     end else if (w_step) begin
-      w_active_reg <= (w_left_reg != 5'd1);
-      w_left_reg   <= w_left_reg - 5'd1;
+      w_active_next = (w_left_reg != 5'd1);
+      w_left_next   = w_left_reg - 5'd1;
     end
-  end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wvalid_reg <= 1'b0;
-    end else if (w_load) begin
-      wvalid_reg <= 1'b1;
-    end else if (m_axi_wready) begin
-      wvalid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
+    wvalid_next = wvalid_reg;
+    wlast_next  = wlast_reg;
     if (w_load) begin
-      wdata_reg <= w_source_data;
-      wlast_reg <= (w_left_reg == 5'd1);
+      wvalid_next = 1'b1;
+      wlast_next  = (w_left_reg == 5'd1);
+    end else if (m_axi_wready) begin
+      wvalid_next = 1'b0;
     end
   end
+
+  crs_tmr_word #(
+      .WIDTH(11),
+      .RESET({1'b0, KIND_PAY, 8'd0})
+  ) u_w_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({w_active_next, w_kind_next, w_left_next, w_slot_next, wvalid_next, wlast_next}),
+      .value({w_active_reg, w_kind_reg, w_left_reg, w_slot_reg, wvalid_reg, wlast_reg}),
+      .fix(word_fix[2])
+  );
+
+  always @(posedge clk) begin
+    if (w_load) wdata_reg <= w_source_data;
+  end
+
+  assign word_fix[3] = |{wq_fix, bq_fix};
+
+  assign tmr_fix = |word_fix;
 
   assign pay_ue_valid = w_load && (w_kind_reg == KIND_PAY) && pay_ue;
   assign pay_ue_slot = w_slot_reg;

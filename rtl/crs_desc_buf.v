@@ -61,6 +61,9 @@ module crs_desc_buf (
     input         ds_ready,
     output        send_busy,
 
+    // an event clear drops a result still being written
+    input event_clear,
+
     // error reports of the two slot buffers, slot 0 in bit 0
     output [1:0] err_valid,
     output [1:0] err_ue,
@@ -96,17 +99,21 @@ module crs_desc_buf (
   reg  [                          47:0] fv_word_reg;
   reg  [                          17:0] fv_check_reg;
 
-  // result holding
-  reg                                   res_hold_valid_reg;
-  reg                                   res_hold_slot_reg;
-  reg  [                           2:0] res_hold_step_reg;
+  // result holding, control voted in u_hold_word
+  wire                                  res_hold_valid_reg;
+  wire                                  res_hold_slot_reg;
+  wire [                           2:0] res_hold_step_reg;
+  reg                                   res_hold_valid_next;
+  reg                                   res_hold_slot_next;
+  reg  [                           2:0] res_hold_step_next;
+  reg                                   res_counted_next;
   reg  [                           3:0] res_hold_class_reg;
   reg  [              `CRS_SCORE_W-1:0] res_hold_margin_reg;
   reg  [ `CRS_CLASSES*`CRS_SCORE_W-1:0] res_hold_scores_reg;
   reg  [                           7:0] res_hold_flags_reg;
   reg  [                          11:0] res_hold_check_reg;
   reg  [`CRS_CLASSES*FIELD_CHECK_W-1:0] res_hold_score_check_reg;
-  reg                                   res_counted_reg;
+  wire                                  res_counted_reg;
 
   // send sequencer and skid positions, voted every cycle
   wire [                           1:0] send_state;
@@ -131,7 +138,7 @@ module crs_desc_buf (
   wire [                SKID_PTR_W-1:0] skid_head_next;
   wire [                SKID_PTR_W-1:0] skid_tail_next;
   wire [                    ADDR_W-1:0] rsp_index_next;
-  wire [                           1:0] word_fix;
+  wire [                           2:0] word_fix;
   reg  [                          63:0] skid_data                [0:SKID_DEPTH-1];
   reg  [                    ADDR_W-1:0] skid_index               [0:SKID_DEPTH-1];
   reg  [   SKID_DEPTH*SKID_CHECK_W-1:0] skid_check;
@@ -257,22 +264,41 @@ module crs_desc_buf (
   assign fv_word = {fv_data, fv_held};
 
   // result words
-  assign res_load = res_valid && !res_hold_valid_reg;
+  assign res_load = res_valid && !res_hold_valid_reg && !event_clear;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      res_hold_valid_reg <= 1'b0;
-      res_hold_slot_reg  <= 1'b0;
-      res_hold_step_reg  <= 3'd0;
+  always @(*) begin
+    res_hold_valid_next = res_hold_valid_reg;
+    res_hold_slot_next  = res_hold_slot_reg;
+    res_hold_step_next  = res_hold_step_reg;
+    if (event_clear) begin
+      res_hold_valid_next = 1'b0;
+      res_hold_step_next  = 3'd0;
     end else if (res_load) begin
-      res_hold_valid_reg <= 1'b1;
-      res_hold_slot_reg  <= res_slot;
-      res_hold_step_reg  <= 3'd0;
+      res_hold_valid_next = 1'b1;
+      res_hold_slot_next  = res_slot;
+      res_hold_step_next  = 3'd0;
     end else if (|res_write) begin
-      res_hold_valid_reg <= (res_hold_step_reg != RES_STEPS - 3'd1);
-      res_hold_step_reg  <= res_hold_step_reg + 3'd1;
+      res_hold_valid_next = (res_hold_step_reg != RES_STEPS - 3'd1);
+      res_hold_step_next  = res_hold_step_reg + 3'd1;
     end
+
+    res_counted_next = res_counted_reg;
+    if (res_load) res_counted_next = 1'b0;
+    else if (res_hold_ue) res_counted_next = 1'b1;
   end
+
+  // a lost step of the hold writes result fields to the wrong slot or word, or never ends it
+  crs_tmr_word #(
+      .WIDTH(6),
+      .RESET(6'd0)
+  ) u_hold_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({res_hold_valid_next, res_hold_slot_next, res_hold_step_next, res_counted_next}),
+      .value({res_hold_valid_reg, res_hold_slot_reg, res_hold_step_reg, res_counted_reg}),
+      .fix(word_fix[2])
+  );
 
   assign score_pair = res_hold_step_reg[1:0] - 2'd2;
   assign score_low_index = {score_pair, 1'b0};
@@ -425,12 +451,6 @@ module crs_desc_buf (
   assign res_stored_slot = res_hold_slot_reg;
 
   assign res_hold_ue = res_check && (|res_check_ue);
-
-  always @(posedge clk) begin
-    if (!rst_n) res_counted_reg <= 1'b0;
-    else if (res_load) res_counted_reg <= 1'b0;
-    else if (res_hold_ue) res_counted_reg <= 1'b1;
-  end
 
   // Each field in error counts, so that two upsets found by one write count twice. A write that
   // finds an uncorrectable field already counted still counts a corrected one.

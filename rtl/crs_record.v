@@ -1,6 +1,8 @@
 `include "crs_defs.vh"
 
-module crs_record (
+module crs_record #(
+    parameter GUARD_LIMIT = 73728
+) (
     input clk,
     input rst_n,
 
@@ -27,6 +29,15 @@ module crs_record (
     input  [2*`CRS_SLOT_W-1:0] slot_info,
     output                     desc_avail,
     output                     ring_busy,
+
+    // progress guard and event clear
+    input  [1:0] slot_held,
+    input  [1:0] slot_capturing,
+    input        slot_oldest,
+    input        ctl_abort,
+    output       event_clear,
+    output       guard_drop,
+    output       guard_drop_slot,
 
     // payload stream
     input         pay_valid,
@@ -109,18 +120,61 @@ module crs_record (
   localparam [2:0] DESC_TAIL = 3'd4;
   localparam [2:0] DESC_FIX = 3'd5;
   localparam [2:0] DESC_WAIT = 3'd6;
+  localparam GUARD_W = 17;
+  localparam [GUARD_W-1:0] GUARD_LAST = GUARD_LIMIT - 1;
+  localparam FLAG_W = 10;
 
-  // descriptor side of the event state, one bit per slot
+  // descriptor side of the event state, one bit per slot, with a parity bit per slot
   reg  [       1:0] res_done_reg;
   reg  [       1:0] fv_done_reg;
   reg  [       1:0] payload_err_reg;
   reg  [       1:0] window_ue_reg;
+  reg  [       1:0] aborted_reg;
+  reg  [       4:0] fv_words_reg[0:1];
+  reg  [       1:0] flag_parity_reg;
+  reg  [       1:0] res_done_next;
+  reg  [       1:0] fv_done_next;
+  reg  [       1:0] payload_err_next;
+  reg  [       1:0] window_ue_next;
+  reg  [       1:0] aborted_next;
+  reg  [       4:0] fv_words_next[0:1];
+  wire [FLAG_W-1:0] flag_word[0:1];
+  wire [FLAG_W-1:0] flag_word_next[0:1];
+  wire [       1:0] flag_bad;
 
-  // descriptor sequencer
-  reg  [       2:0] desc_state_reg;
-  reg  [       1:0] desc_resp_count_reg;
-  reg               desc_error_reg;
-  reg               desc_flagged_reg;
+  // descriptor sequencer, voted values of u_desc_word
+  wire [       2:0] desc_state_reg;
+  wire [       1:0] desc_resp_count_reg;
+  wire              desc_error_reg;
+  wire              desc_flagged_reg;
+  reg  [       2:0] desc_state_next;
+  reg  [       1:0] desc_resp_count_next;
+  reg               desc_error_next;
+  reg               desc_flagged_next;
+
+  // progress guard and clear, voted values of u_guard_word and u_clear_word
+  wire [GUARD_W-1:0] guard_count;
+  wire               guard_slot;
+  wire               guard_second;
+  wire [GUARD_W-1:0] guard_count_next;
+  wire               guard_second_next;
+  wire               guard_watch;
+  wire               guard_fire;
+  wire               guard_reserved;
+  wire               clear_value;
+  wire               drop_value;
+  wire               drop_slot_value;
+  wire               clear_next;
+  wire               own_abort;
+  wire [       1:0] streaming;
+  wire [       1:0] ev_abort;
+  wire              span_ok;
+  wire              span_hold;
+  wire              ds_valid_out;
+  wire              ds_ready_in;
+  wire              res_missing;
+  wire              feature_missing;
+  wire [       4:0] feature_word;
 
   wire              fifo_init_busy;
   wire              fifo_full;
@@ -199,6 +253,7 @@ module crs_record (
   wire [       1:0] trunc;
   wire [       1:0] plan_done;
   wire [       1:0] bursts_idle;
+  wire [       4:0] plan_fix;
 
   // control words in tmr
   wire [       1:0] reserved;
@@ -207,7 +262,7 @@ module crs_record (
   wire              reservation_write;
   wire [       2:0] reservation_next;
   wire              desc_prod_write;
-  wire [       8:0] word_fix;
+  wire [      13:0] word_fix;
 
   wire              init_busy;
   wire [       1:0] reserved_count;
@@ -326,6 +381,8 @@ module crs_record (
       .ev_slot(ev_slot),
       .reserved(reserved),
       .head(head),
+      .event_clear(event_clear),
+      .ev_abort(ev_abort),
       .pay_valid(pay_valid),
       .pay_last(pay_last),
       .fifo_full(fifo_full),
@@ -346,6 +403,7 @@ module crs_record (
       .info_found_ue(info_found_ue),
       .info_ready(info_ready),
       .span_word(span_word),
+      .span_ok(span_ok),
       .b_valid(b_valid),
       .b_desc(b_desc),
       .b_slot(b_slot),
@@ -354,44 +412,156 @@ module crs_record (
       .bursts_idle(bursts_idle),
       .cnt_truncated(cnt_truncated),
       .pay_prod(pay_prod),
-      .word_fix({word_fix[6], word_fix[3:1]})
+      .word_fix(plan_fix)
   );
 
+  assign word_fix[1] = plan_fix[0];
+  assign word_fix[2] = plan_fix[1];
+  assign word_fix[3] = plan_fix[2];
+  assign word_fix[6] = plan_fix[3];
+  assign word_fix[9] = plan_fix[4];
+
+  // progress guard on the oldest held slot, from the cycle its window has closed
+  assign guard_watch = slot_held[slot_oldest] && !slot_capturing[slot_oldest];
+  assign guard_reserved = reserved[slot_oldest] || (ev_start && ev_slot == slot_oldest);
+  assign guard_fire = guard_watch && (guard_slot == slot_oldest) && (guard_count == GUARD_LAST) &&
+      !free_mask[slot_oldest];
+  assign guard_count_next = (guard_watch && guard_slot == slot_oldest && !guard_fire) ?
+      guard_count + 1'b1 : {GUARD_W{1'b0}};
+  assign guard_second_next = (guard_watch && guard_slot == slot_oldest) &&
+      (guard_fire ? !guard_reserved && !guard_second : guard_second);
+
+  crs_tmr_word #(
+      .WIDTH(GUARD_W + 2),
+      .RESET({(GUARD_W + 2) {1'b0}})
+  ) u_guard_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({guard_count_next, slot_oldest, guard_second_next}),
+      .value({guard_count, guard_slot, guard_second}),
+      .fix(word_fix[10])
+  );
+
+  // One register drives the clear to every unit. A second fire for a slot still without a
+  // reservation also drops it in the capture, unless its readout starts in the clear cycle.
+  assign clear_next = guard_fire || ctl_abort || own_abort;
+
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_clear_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({clear_next, guard_fire && !guard_reserved && guard_second, slot_oldest}),
+      .value({clear_value, drop_value, drop_slot_value}),
+      .fix(word_fix[11])
+  );
+
+  assign event_clear = clear_value;
+  assign guard_drop = clear_value && drop_value &&
+      !(drop_slot_value ? reservation_next[1] : reservation_next[0]);
+  assign guard_drop_slot = drop_slot_value;
+
+  // every reserved event ends at the clear but the one whose descriptor is already on its way
+  assign streaming = ((desc_state_reg != DESC_IDLE) || send_start) ? (2'b01 << head) : 2'b00;
+  assign ev_abort = event_clear ? (reservation_next[1:0] & ~streaming) : 2'b00;
+
   // per-slot flags
-  always @(posedge clk) begin : slot_flags
+  always @(*) begin : slot_flags
     integer slot;
+    res_done_next    = res_done_reg;
+    fv_done_next     = fv_done_reg;
+    payload_err_next = payload_err_reg;
+    window_ue_next   = window_ue_reg;
+    aborted_next     = aborted_reg;
+    fv_words_next[0] = fv_words_reg[0];
+    fv_words_next[1] = fv_words_reg[1];
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      if (ev_start && ev_slot == slot[0]) begin
+        res_done_next[slot]    = 1'b0;
+        fv_done_next[slot]     = 1'b0;
+        payload_err_next[slot] = 1'b0;
+        window_ue_next[slot]   = 1'b0;
+        aborted_next[slot]     = 1'b0;
+        fv_words_next[slot]    = 5'd0;
+      end else begin
+        if (fv_valid && fv_last && fv_slot == slot[0]) fv_done_next[slot] = 1'b1;
+        if (fv_valid && fv_index[1:0] == 2'd3 && fv_slot == slot[0])
+          fv_words_next[slot] = fv_words_reg[slot] + 5'd1;
+        if (res_stored && res_stored_slot == slot[0]) res_done_next[slot] = 1'b1;
+        if (b_valid && !b_desc && b_slot == slot[0] && b_resp != 2'b00)
+          payload_err_next[slot] = 1'b1;
+        if ((pay_valid && pay_ue && in_open && in_slot == slot[0]) ||
+            (fv_valid && fv_ue && fv_slot == slot[0]) ||
+            (pay_ue_valid && pay_ue_slot == slot[0]) ||
+            hold_ue[slot] ||
+            (info_found_ue && plan_slot == slot[0]) ||
+            ((scan_done && scan_ue) || stream_ue) && head == slot[0])
+          window_ue_next[slot] = 1'b1;
+      end
+
+      // a failed check flags a descriptor already on its way, the clear ends the others
+      if (ev_abort[slot] || (flag_bad[slot] && streaming[slot])) window_ue_next[slot] = 1'b1;
+      if (ev_abort[slot]) aborted_next[slot] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       res_done_reg    <= 2'b00;
       fv_done_reg     <= 2'b00;
       payload_err_reg <= 2'b00;
       window_ue_reg   <= 2'b00;
+      aborted_reg     <= 2'b00;
+      fv_words_reg[0] <= 5'd0;
+      fv_words_reg[1] <= 5'd0;
+      flag_parity_reg <= 2'b00;
     end else begin
-      for (slot = 0; slot < 2; slot = slot + 1) begin
-        if (ev_start && ev_slot == slot[0]) begin
-          res_done_reg[slot]    <= 1'b0;
-          fv_done_reg[slot]     <= 1'b0;
-          payload_err_reg[slot] <= 1'b0;
-          window_ue_reg[slot]   <= 1'b0;
-        end else begin
-          if (fv_valid && fv_last && fv_slot == slot[0]) fv_done_reg[slot] <= 1'b1;
-          if (res_stored && res_stored_slot == slot[0]) res_done_reg[slot] <= 1'b1;
-          if (b_valid && !b_desc && b_slot == slot[0] && b_resp != 2'b00)
-            payload_err_reg[slot] <= 1'b1;
-          if ((pay_valid && pay_ue && in_open && in_slot == slot[0]) ||
-              (fv_valid && fv_ue && fv_slot == slot[0]) ||
-              (pay_ue_valid && pay_ue_slot == slot[0]) ||
-              hold_ue[slot] ||
-              (info_found_ue && plan_slot == slot[0]) ||
-              ((scan_done && scan_ue) || stream_ue) && head == slot[0])
-            window_ue_reg[slot] <= 1'b1;
-        end
-      end
+      res_done_reg    <= res_done_next;
+      fv_done_reg     <= fv_done_next;
+      payload_err_reg <= payload_err_next;
+      window_ue_reg   <= window_ue_next;
+      aborted_reg     <= aborted_next;
+      fv_words_reg[0] <= fv_words_next[0];
+      fv_words_reg[1] <= fv_words_next[1];
+      flag_parity_reg <= {^flag_word_next[1], ^flag_word_next[0]};
     end
   end
 
+  // The flags are wide and live for one event, so they carry parity instead of a vote. A failed
+  // check ends the events in flight through the clear, which sets every flag that could hold the
+  // slot's record back.
+  genvar flag_slot;
+  generate
+    for (flag_slot = 0; flag_slot < 2; flag_slot = flag_slot + 1) begin : g_flag_check
+      assign flag_word[flag_slot] = {
+        res_done_reg[flag_slot],
+        fv_done_reg[flag_slot],
+        payload_err_reg[flag_slot],
+        window_ue_reg[flag_slot],
+        aborted_reg[flag_slot],
+        fv_words_reg[flag_slot]
+      };
+      assign flag_word_next[flag_slot] = {
+        res_done_next[flag_slot],
+        fv_done_next[flag_slot],
+        payload_err_next[flag_slot],
+        window_ue_next[flag_slot],
+        aborted_next[flag_slot],
+        fv_words_next[flag_slot]
+      };
+      assign flag_bad[flag_slot] = (^flag_word[flag_slot]) != flag_parity_reg[flag_slot];
+    end
+  endgenerate
+
+  assign own_abort = |flag_bad;
+
   // descriptor sequencer, one descriptor at a time because its index depends on the outcome
-  assign desc_ready = reserved[head] && res_done_reg[head] && fv_done_reg[head] &&
-      plan_done[head] && bursts_idle[head] && !send_busy;
+  assign desc_ready = reserved[head] && (res_done_reg[head] || aborted_reg[head]) &&
+      (fv_done_reg[head] || aborted_reg[head]) && plan_done[head] && bursts_idle[head] &&
+      !send_busy;
 
   assign send_start = (desc_state_reg == DESC_IDLE) && desc_ready;
   assign desc_req = (desc_state_reg == DESC_FIRST) || (desc_state_reg == DESC_SECOND) ||
@@ -429,52 +599,62 @@ module crs_record (
       .fix(word_fix[4])
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      desc_state_reg      <= DESC_IDLE;
-      desc_resp_count_reg <= 2'd0;
-      desc_error_reg      <= 1'b0;
-      desc_flagged_reg    <= 1'b0;
-    end else begin
-      case (desc_state_reg)
-        DESC_IDLE: begin
-          if (send_start) begin
-            desc_state_reg      <= DESC_SCAN;
-            desc_resp_count_reg <= 2'd0;
-            desc_error_reg      <= 1'b0;
-          end
+  always @(*) begin
+    desc_state_next      = desc_state_reg;
+    desc_resp_count_next = desc_resp_count_reg;
+    desc_error_next      = desc_error_reg;
+    desc_flagged_next    = desc_flagged_reg;
+    case (desc_state_reg)
+      DESC_IDLE: begin
+        if (send_start) begin
+          desc_state_next      = DESC_SCAN;
+          desc_resp_count_next = 2'd0;
+          desc_error_next      = 1'b0;
         end
-        DESC_SCAN: begin
-          if (scan_done) begin
-            desc_state_reg   <= DESC_FIRST;
-            desc_flagged_reg <= window_ue_reg[head] || scan_ue;
-          end
-        end
-        DESC_FIRST: begin
-          if (desc_accept) desc_state_reg <= DESC_SECOND;
-        end
-        DESC_SECOND: begin
-          if (desc_accept) desc_state_reg <= DESC_TAIL;
-        end
-        DESC_TAIL: begin
-          if (!send_busy) desc_state_reg <= desc_fix_needed ? DESC_FIX : DESC_WAIT;
-        end
-        DESC_FIX: begin
-          if (desc_accept) desc_state_reg <= DESC_WAIT;
-        end
-        DESC_WAIT: ;
-        default:   desc_state_reg <= DESC_IDLE;
-      endcase
-
-      if (desc_finish) desc_state_reg <= DESC_IDLE;
-
-      // the first response can arrive before the second address is taken
-      if (b_valid && b_desc && desc_state_reg != DESC_IDLE) begin
-        desc_resp_count_reg <= desc_resp_count_reg + 2'd1;
-        desc_error_reg      <= desc_error_reg | (b_resp != 2'b00);
       end
+      DESC_SCAN: begin
+        if (scan_done) begin
+          desc_state_next   = DESC_FIRST;
+          desc_flagged_next = window_ue_reg[head] || scan_ue;
+        end
+      end
+      DESC_FIRST: begin
+        if (desc_accept) desc_state_next = DESC_SECOND;
+      end
+      DESC_SECOND: begin
+        if (desc_accept) desc_state_next = DESC_TAIL;
+      end
+      DESC_TAIL: begin
+        if (!send_busy) desc_state_next = desc_fix_needed ? DESC_FIX : DESC_WAIT;
+      end
+      DESC_FIX: begin
+        if (desc_accept) desc_state_next = DESC_WAIT;
+      end
+      DESC_WAIT: ;
+      default:   desc_state_next = DESC_IDLE;
+    endcase
+
+    if (desc_finish) desc_state_next = DESC_IDLE;
+
+    // the first response can arrive before the second address is taken
+    if (b_valid && b_desc && desc_state_reg != DESC_IDLE) begin
+      desc_resp_count_next = desc_resp_count_reg + 2'd1;
+      desc_error_next      = desc_error_reg | (b_resp != 2'b00);
     end
   end
+
+  // a lost step could drop the descriptor or hold the writer, so the sequencer is voted
+  crs_tmr_word #(
+      .WIDTH(7),
+      .RESET({DESC_IDLE, 4'd0})
+  ) u_desc_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({desc_state_next, desc_resp_count_next, desc_error_next, desc_flagged_next}),
+      .value({desc_state_reg, desc_resp_count_reg, desc_error_reg, desc_flagged_reg}),
+      .fix(word_fix[12])
+  );
 
   assign cnt_record = desc_finish && desc_ok;
   assign cnt_drop_desc_err = desc_finish && !desc_ok;
@@ -502,13 +682,19 @@ module crs_record (
   assign force_none = window_ue_reg[head];
   assign local_flags = {4'd0, force_none, window_ue_reg[head], payload_err_reg[head], trunc[head]};
 
+  // an ended event's fields that never arrived are written as 0, not as an older event's words
+  assign res_missing = aborted_reg[head] && !res_done_reg[head];
+  assign feature_word = ds_index - 5'd10;
+  assign feature_missing = aborted_reg[head] && (feature_word >= fv_words_reg[head]);
+
   always @(*) begin
     case (ds_index)
       5'd0:
       ds_word = {
         head_info[`CRS_SLOT_EVENT_MSB:`CRS_SLOT_EVENT_LSB],
-        head_info[`CRS_SLOT_FLAGS_MSB:`CRS_SLOT_FLAGS_LSB],
-        {ds_data[23:18], 2'b00} | local_flags,
+        head_info[`CRS_SLOT_FLAGS_MSB:`CRS_SLOT_FLAGS_LSB] |
+            {1'b0, aborted_reg[head], 6'd0},
+        {res_missing ? 6'd0 : ds_data[23:18], 2'b00} | local_flags,
         6'd0,
         instance_id,
         `CRS_DESC_MAGIC
@@ -532,15 +718,17 @@ module crs_record (
       5'd3:
       ds_word = {
         16'd0,
-        ds_data[47:24],
+        res_missing ? 24'd0 : ds_data[47:24],
         4'd0,
         force_none ? `CRS_CLASS_NONE : ds_data[19:16],
         head_info[`CRS_SLOT_HIT_MSB:`CRS_SLOT_HIT_LSB]
       };
       5'd5: ds_word = {48'd0, head_info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB], 4'd0};
-      5'd4, 5'd6, 5'd7, 5'd8, 5'd9, 5'd10, 5'd11, 5'd12, 5'd13, 5'd14, 5'd15, 5'd16, 5'd17,
+      5'd4: ds_word = ds_data;
+      5'd6, 5'd7, 5'd8, 5'd9: ds_word = res_missing ? 64'd0 : ds_data;
+      5'd10, 5'd11, 5'd12, 5'd13, 5'd14, 5'd15, 5'd16, 5'd17,
       5'd18, 5'd19, 5'd20, 5'd21, 5'd22, 5'd23, 5'd24, 5'd25:
-      ds_word = ds_data;
+      ds_word = feature_missing ? 64'd0 : ds_data;
       default: ds_word = 64'd0;
     endcase
   end
@@ -549,6 +737,11 @@ module crs_record (
   // and length from the planner's TMR words, because the stored word may hold the upset.
   assign span_take = ds_payload && (window_ue_reg[head] || ds_ue);
   assign ds_sent = span_take ? span_word : ds_word;
+
+  // word 4 waits while the span stages fail their check, which clears within two cycles
+  assign span_hold = span_take && !span_ok;
+  assign ds_valid_out = ds_valid && !span_hold;
+  assign ds_ready_in = ds_ready && !span_hold;
 
   assign stage_ce = {info_found_ce, res_found_ce, fv_found_ce, desc_skid_ce, pay_skid_ce};
   assign stage_ue = {info_found_ue, res_found_ue, fv_found_ue, desc_skid_ue, pay_skid_ue};
@@ -594,6 +787,9 @@ module crs_record (
       .stage_found(stage_found_reg),
       .stage_ue(stage_ue_reg),
       .stage_addr(stage_addr_reg),
+      .guard_found(guard_fire),
+      .guard_slot(slot_oldest),
+      .check_found(flag_bad),
       .waiting(err_waiting),
       .err_valid(err_valid),
       .err_ue(err_ue),
@@ -669,8 +865,9 @@ module crs_record (
       .ds_index(ds_index),
       .ds_payload(ds_payload),
       .ds_ue(ds_ue),
-      .ds_ready(ds_ready),
+      .ds_ready(ds_ready_in),
       .send_busy(send_busy),
+      .event_clear(event_clear),
       .err_valid(buf_err_valid),
       .err_ue(buf_err_ue),
       .err_addr(buf_err_addr),
@@ -694,7 +891,7 @@ module crs_record (
       .pay_ready(fifo_out_ready),
       .pay_ue_valid(pay_ue_valid),
       .pay_ue_slot(pay_ue_slot),
-      .ds_valid(ds_valid),
+      .ds_valid(ds_valid_out),
       .ds_data(ds_sent),
       .ds_ready(ds_ready),
       .b_valid(b_valid),
@@ -703,6 +900,7 @@ module crs_record (
       .b_resp(b_resp),
       .b_addr(b_addr),
       .idle(writer_idle),
+      .tmr_fix(word_fix[13]),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awaddr(m_axi_awaddr),

@@ -16,6 +16,10 @@ module crs_record_plan (
     input [1:0] reserved,
     input       head,
 
+    // event clear, and the slots whose events it ends
+    input       event_clear,
+    input [1:0] ev_abort,
+
     // payload stream into the fifo
     input  pay_valid,
     input  pay_last,
@@ -41,8 +45,9 @@ module crs_record_plan (
     output        info_found_ue,
     input         info_ready,
 
-    // exact start and length of the head slot's payload
+    // exact start and length of the head slot's payload, span_ok when its check bits agree
     output [63:0] span_word,
+    output        span_ok,
 
     // payload responses
     input b_valid,
@@ -55,7 +60,7 @@ module crs_record_plan (
     output [ 1:0] bursts_idle,
     output        cnt_truncated,
     output [31:0] pay_prod,
-    output [ 3:0] word_fix
+    output [ 4:0] word_fix
 );
 
   localparam PTR_W = 7;
@@ -68,23 +73,34 @@ module crs_record_plan (
   localparam [2:0] PLAN_LENGTH = 3'd3;
   localparam [2:0] PLAN_ENCODE = 3'd4;
 
-  // per-slot flags
-  reg  [      1:0] in_done_reg;
-  reg  [      1:0] in_trunc_reg;
-  reg  [      1:0] trunc_reg;
-  reg  [      1:0] plan_done_reg;
-  reg  [      2:0] bursts_reg          [0:1];
+  // per-slot flags, voted values of u_slot_word
+  wire [      1:0] in_done_reg;
+  wire [      1:0] in_trunc_reg;
+  wire [      1:0] trunc_reg;
+  wire [      1:0] plan_done_reg;
+  wire [      2:0] bursts_reg          [0:1];
+  reg  [      1:0] in_done_next;
+  reg  [      1:0] in_trunc_next;
+  reg  [      1:0] trunc_next;
+  reg  [      1:0] plan_done_next;
+  reg  [      2:0] bursts_next         [0:1];
 
-  // payload input
-  reg  [PTR_W-1:0] push_ptr_reg;
-  reg  [PTR_W-1:0] end_ptr_reg         [0:1];
-  reg              end_head_reg;
-  reg              end_tail_reg;
+  // payload input and burst planner, voted values of u_plan_word
+  wire [PTR_W-1:0] push_ptr_reg;
+  wire [PTR_W-1:0] end_ptr_reg         [0:1];
+  wire             end_head_reg;
+  wire             end_tail_reg;
+  wire [      2:0] plan_state_reg;
+  wire             plan_slot_reg;
+  wire [PTR_W-1:0] plan_ptr_reg;
+  reg  [PTR_W-1:0] push_ptr_next;
+  reg  [PTR_W-1:0] end_ptr_next        [0:1];
+  reg              end_head_next;
+  reg              end_tail_next;
+  reg  [      2:0] plan_state_next;
+  reg              plan_slot_next;
+  reg  [PTR_W-1:0] plan_ptr_next;
 
-  // burst planner
-  reg  [      2:0] plan_state_reg;
-  reg              plan_slot_reg;
-  reg  [PTR_W-1:0] plan_ptr_reg;
   reg              settle_reg;
   reg  [      4:0] burst_cap_reg;
   reg              page_fill_reg;
@@ -104,21 +120,39 @@ module crs_record_plan (
   reg  [     31:0] info_end_reg;
   reg  [     31:0] info_length_reg;
   reg  [     20:0] info_check_reg;
-  reg              info_fixed_reg;
-  reg              info_end_ue_reg;
-  reg              length_again_reg;
+  wire             info_fixed_reg;
+  wire             info_end_ue_reg;
+  wire             length_again_reg;
+  reg              info_fixed_next;
+  reg              info_end_ue_next;
+  reg              length_again_next;
 
-  // payload span of the head slot
+  // payload span of the head slot, with a parity bit each
   reg  [     63:0] span_pick_reg;
   reg  [     63:0] span_word_reg;
+  reg              span_pick_parity_reg;
+  reg              span_word_parity_reg;
+  reg              span_pick_ok_reg;
+  reg              span_fix_reg;
+  wire [     63:0] span_pick_next;
+  wire [     63:0] span_word_next;
+  wire             span_pick_bad;
+  wire             span_word_bad;
 
-  // ring offset after a size change
-  reg              offset_valid_reg;
-  reg              offset_busy_reg;
-  reg  [     15:0] offset_pages_reg;
-  reg  [      4:0] offset_step_reg;
-  reg  [     19:0] offset_quotient_reg;
-  reg  [     15:0] offset_rem_reg;
+  // ring offset after a size change, voted values of u_offset_word
+  wire             offset_valid_reg;
+  wire             offset_busy_reg;
+  wire [     15:0] offset_pages_reg;
+  wire [      4:0] offset_step_reg;
+  wire [     19:0] offset_quotient_reg;
+  wire [     15:0] offset_rem_reg;
+  reg              offset_valid_next;
+  reg              offset_busy_next;
+  reg  [     15:0] offset_pages_next;
+  reg  [      4:0] offset_step_next;
+  reg  [     19:0] offset_quotient_next;
+  reg  [     15:0] offset_rem_next;
+  wire [      2:0] control_fix;
 
   // control words in tmr
   wire [     31:0] pay_prod_count;
@@ -193,23 +227,34 @@ module crs_record_plan (
 
   // payload input, words of a truncated event go no further
   assign in_slot = in_done_reg[head] ? ~head : head;
-  assign in_open = reserved[in_slot] && !in_done_reg[in_slot];
+  assign in_open = reserved[in_slot] && !in_done_reg[in_slot] && !event_clear;
   assign in_blocked = in_trunc_reg[in_slot] || trunc_reg[in_slot];
   assign push = pay_valid && in_open && !in_blocked && !fifo_full;
   assign overflow = pay_valid && in_open && !in_blocked && fifo_full;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      push_ptr_reg <= {PTR_W{1'b0}};
-      end_tail_reg <= 1'b0;
-    end else begin
-      if (push) push_ptr_reg <= push_ptr_reg + 1'b1;
-      if (pay_valid && pay_last && in_open) end_tail_reg <= ~end_tail_reg;
+  // The clear closes the input of every ended event at the present write position, which no push
+  // moves in that cycle. Ended events follow each other in input order, so when two close at once
+  // both end entries take the same pointer.
+  always @(*) begin : input_next
+    integer slot;
+    reg [1:0] closing;
+    push_ptr_next  = push_ptr_reg + {6'd0, push};
+    end_ptr_next[0] = end_ptr_reg[0];
+    end_ptr_next[1] = end_ptr_reg[1];
+    end_tail_next  = end_tail_reg;
+    if (pay_valid && pay_last && in_open) begin
+      end_ptr_next[end_tail_reg] = push_ptr_reg + {6'd0, push};
+      end_tail_next = ~end_tail_reg;
     end
-  end
-
-  always @(posedge clk) begin
-    if (pay_valid && pay_last && in_open) end_ptr_reg[end_tail_reg] <= push_ptr_reg + {6'd0, push};
+    for (slot = 0; slot < 2; slot = slot + 1)
+      closing[slot] = ev_abort[slot] && (!in_done_reg[slot] || (ev_start && ev_slot == slot[0]));
+    if (closing == 2'b11) begin
+      end_ptr_next[0] = push_ptr_reg;
+      end_ptr_next[1] = push_ptr_reg;
+    end else if (closing != 2'b00) begin
+      end_ptr_next[end_tail_reg] = push_ptr_reg;
+      end_tail_next = ~end_tail_reg;
+    end
   end
 
   // burst planner
@@ -303,40 +348,75 @@ module crs_record_plan (
   assign plan_beats = burst_due ? burst_beats : discard_beats;
   assign plan_slot = plan_slot_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      plan_state_reg <= PLAN_IDLE;
-      plan_slot_reg  <= 1'b0;
-      plan_ptr_reg   <= {PTR_W{1'b0}};
-      end_head_reg   <= 1'b0;
-    end else begin
-      case (plan_state_reg)
-        PLAN_IDLE: begin
-          if (plan_open) begin
-            plan_state_reg <= PLAN_RUN;
-            plan_slot_reg  <= plan_next_slot;
-          end
+  always @(*) begin
+    plan_state_next = plan_state_reg;
+    plan_slot_next  = plan_slot_reg;
+    plan_ptr_next   = plan_ptr_reg;
+    end_head_next   = end_head_reg;
+    case (plan_state_reg)
+      PLAN_IDLE: begin
+        if (plan_open) begin
+          plan_state_next = PLAN_RUN;
+          plan_slot_next  = plan_next_slot;
         end
-        PLAN_RUN: begin
-          if (plan_accept) begin
-            plan_ptr_reg <= plan_ptr_reg + {2'd0, burst_due ? burst_beats : discard_beats};
-          end
-          if (plan_finish) plan_state_reg <= PLAN_LENGTH;
+      end
+      PLAN_RUN: begin
+        if (plan_accept) begin
+          plan_ptr_next = plan_ptr_reg + {2'd0, burst_due ? burst_beats : discard_beats};
         end
-        PLAN_LENGTH: if (!info_fix) plan_state_reg <= PLAN_ENCODE;
-        PLAN_ENCODE: begin
-          plan_state_reg <= (length_mismatch && !length_again_reg) ? PLAN_LENGTH : PLAN_INFO;
+        if (plan_finish) plan_state_next = PLAN_LENGTH;
+      end
+      PLAN_LENGTH: if (!info_fix) plan_state_next = PLAN_ENCODE;
+      PLAN_ENCODE: begin
+        plan_state_next = (length_mismatch && !length_again_reg) ? PLAN_LENGTH : PLAN_INFO;
+      end
+      PLAN_INFO: begin
+        if (info_ready) begin
+          plan_state_next = PLAN_IDLE;
+          end_head_next   = ~end_head_reg;
         end
-        PLAN_INFO: begin
-          if (info_ready) begin
-            plan_state_reg <= PLAN_IDLE;
-            end_head_reg   <= ~end_head_reg;
-          end
-        end
-        default: plan_state_reg <= PLAN_IDLE;
-      endcase
-    end
+      end
+      default: plan_state_next = PLAN_IDLE;
+    endcase
   end
+
+  // The input and planner positions live across events, and a lost step would misplace the plan
+  // against the FIFO for every later event, so they are one word voted every cycle.
+  crs_tmr_word #(
+      .WIDTH(4 * PTR_W + 9),
+      .RESET({(4 * PTR_W + 9) {1'b0}})
+  ) u_plan_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        push_ptr_next,
+        end_ptr_next[1],
+        end_ptr_next[0],
+        end_head_next,
+        end_tail_next,
+        plan_state_next,
+        plan_slot_next,
+        plan_ptr_next,
+        info_fixed_next,
+        info_end_ue_next,
+        length_again_next
+      }),
+      .value({
+        push_ptr_reg,
+        end_ptr_reg[1],
+        end_ptr_reg[0],
+        end_head_reg,
+        end_tail_reg,
+        plan_state_reg,
+        plan_slot_reg,
+        plan_ptr_reg,
+        info_fixed_reg,
+        info_end_ue_reg,
+        length_again_reg
+      }),
+      .fix(control_fix[0])
+  );
 
   // payload producer, ring offset and event start
   assign pay_offset_write = plan_burst || (offset_busy_reg && offset_step_reg == 5'd1);
@@ -480,8 +560,6 @@ module crs_record_plan (
       info_end_reg         <= pay_prod_count;
       info_check_reg[6:0]  <= start_code[38:32];
       info_check_reg[13:7] <= end_code[38:32];
-      info_fixed_reg       <= 1'b0;
-      length_again_reg     <= 1'b0;
     end
     if (plan_state_reg == PLAN_LENGTH) begin
       if (start_ce) begin
@@ -492,16 +570,29 @@ module crs_record_plan (
         info_end_reg         <= end_fixed;
         info_check_reg[13:7] <= end_code[38:32];
       end
-      if (info_fix) info_fixed_reg <= 1'b1;
-      info_end_ue_reg <= end_ue;
     end
     if (plan_state_reg == PLAN_ENCODE) begin
-      if (length_mismatch) begin
-        info_fixed_reg   <= 1'b1;
-        length_again_reg <= 1'b1;
-      end
       info_length_reg       <= length_voted;
       info_check_reg[20:14] <= length_code[38:32];
+    end
+  end
+
+  // counting flags of the check, in u_plan_word because the second length pass hangs on them
+  always @(*) begin
+    info_fixed_next   = info_fixed_reg;
+    info_end_ue_next  = info_end_ue_reg;
+    length_again_next = length_again_reg;
+    if (plan_finish) begin
+      info_fixed_next   = 1'b0;
+      length_again_next = 1'b0;
+    end
+    if (plan_state_reg == PLAN_LENGTH) begin
+      if (info_fix) info_fixed_next = 1'b1;
+      info_end_ue_next = end_ue;
+    end
+    if (plan_state_reg == PLAN_ENCODE && length_mismatch) begin
+      info_fixed_next   = 1'b1;
+      length_again_next = 1'b1;
     end
   end
 
@@ -539,13 +630,36 @@ module crs_record_plan (
   // The vote and the subtraction do not fit one cycle, so they take two stages, both loaded every
   // cycle. Word 4 leaves at least 32 cycles after the head moves or its span words are written,
   // because the check pass reads every word first.
+  // Each stage keeps a parity bit formed from its next value. A stage that fails its check is
+  // formed again in the next cycle, so word 4 waits until both are clean and the upset is counted
+  // like a TMR correction. A flipped pick stage passes its flip on with good parity, so its check
+  // result is kept for the cycle after.
+  assign span_pick_next = {span_end[head], span_start[head]};
+  assign span_word_next = {span_pick_reg[63:32] - span_pick_reg[31:0], span_pick_reg[31:0]};
+  assign span_pick_bad = (^span_pick_reg) != span_pick_parity_reg;
+  assign span_word_bad = (^span_word_reg) != span_word_parity_reg;
+
   always @(posedge clk) begin
-    span_pick_reg <= {span_end[head], span_start[head]};
-    span_word_reg <= {span_pick_reg[63:32] - span_pick_reg[31:0], span_pick_reg[31:0]};
+    span_pick_reg        <= span_pick_next;
+    span_word_reg        <= span_word_next;
+    span_pick_parity_reg <= ^span_pick_next;
+    span_word_parity_reg <= ^span_word_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      span_pick_ok_reg <= 1'b0;
+      span_fix_reg     <= 1'b0;
+    end else begin
+      span_pick_ok_reg <= !span_pick_bad;
+      span_fix_reg     <= span_pick_bad || span_word_bad;
+    end
   end
 
   assign span_word = span_word_reg;
+  assign span_ok = span_pick_ok_reg && !span_word_bad;
   assign word_fix[3] = |span_fix;
+  assign word_fix[4] = span_fix_reg || (|control_fix);
 
   assign info_valid = (plan_state_reg == PLAN_INFO);
   assign info_start = start_fixed;
@@ -560,65 +674,108 @@ module crs_record_plan (
   // size changes it is rebuilt from PAY_PROD by a 20-step restoring remainder.
   assign offset_shift = {offset_rem_reg, offset_quotient_reg[19]};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      offset_valid_reg    <= 1'b0;
-      offset_busy_reg     <= 1'b0;
-      offset_pages_reg    <= 16'd0;
-      offset_step_reg     <= 5'd0;
-      offset_quotient_reg <= 20'd0;
-      offset_rem_reg      <= 16'd0;
-    end else if (offset_busy_reg) begin
-      offset_step_reg <= offset_step_reg - 5'd1;
-      offset_quotient_reg <= {offset_quotient_reg[18:0], 1'b0};
-      offset_rem_reg      <= offset_shift[15:0] -
+  always @(*) begin
+    offset_valid_next    = offset_valid_reg;
+    offset_busy_next     = offset_busy_reg;
+    offset_pages_next    = offset_pages_reg;
+    offset_step_next     = offset_step_reg;
+    offset_quotient_next = offset_quotient_reg;
+    offset_rem_next      = offset_rem_reg;
+    if (offset_busy_reg) begin
+      offset_step_next = offset_step_reg - 5'd1;
+      offset_quotient_next = {offset_quotient_reg[18:0], 1'b0};
+      offset_rem_next      = offset_shift[15:0] -
           ((offset_shift >= {1'b0, offset_pages_reg}) ? offset_pages_reg : 16'd0);
       if (offset_step_reg == 5'd1) begin
-        offset_busy_reg  <= 1'b0;
-        offset_valid_reg <= 1'b1;
+        offset_busy_next  = 1'b0;
+        offset_valid_next = 1'b1;
       end
     end else if ((!offset_valid_reg || pay_pages != offset_pages_reg) &&
                  plan_state_reg == PLAN_IDLE) begin
-      offset_busy_reg     <= 1'b1;
-      offset_valid_reg    <= 1'b0;
-      offset_pages_reg    <= pay_pages;
-      offset_step_reg     <= OFFSET_STEPS;
-      offset_quotient_reg <= pay_prod_count[31:12];
-      offset_rem_reg      <= 16'd0;
+      offset_busy_next     = 1'b1;
+      offset_valid_next    = 1'b0;
+      offset_pages_next    = pay_pages;
+      offset_step_next     = OFFSET_STEPS;
+      offset_quotient_next = pay_prod_count[31:12];
+      offset_rem_next      = 16'd0;
     end
   end
 
-  // per-slot flags
-  always @(posedge clk) begin : slot_flags
+  // a flip during a rebuild would leave a wrong ring offset for every later event
+  crs_tmr_word #(
+      .WIDTH(59),
+      .RESET(59'd0)
+  ) u_offset_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        offset_valid_next,
+        offset_busy_next,
+        offset_pages_next,
+        offset_step_next,
+        offset_quotient_next,
+        offset_rem_next
+      }),
+      .value({
+        offset_valid_reg,
+        offset_busy_reg,
+        offset_pages_reg,
+        offset_step_reg,
+        offset_quotient_reg,
+        offset_rem_reg
+      }),
+      .fix(control_fix[1])
+  );
+
+  // per-slot flags, an ended event's input is closed and a payload still open is cut
+  always @(*) begin : slot_flags
     integer slot;
-    if (!rst_n) begin
-      in_done_reg   <= 2'b00;
-      in_trunc_reg  <= 2'b00;
-      trunc_reg     <= 2'b00;
-      plan_done_reg <= 2'b00;
-      bursts_reg[0] <= 3'd0;
-      bursts_reg[1] <= 3'd0;
-    end else begin
-      for (slot = 0; slot < 2; slot = slot + 1) begin
-        if (ev_start && ev_slot == slot[0]) begin
-          in_done_reg[slot]   <= 1'b0;
-          in_trunc_reg[slot]  <= 1'b0;
-          trunc_reg[slot]     <= 1'b0;
-          plan_done_reg[slot] <= 1'b0;
-          bursts_reg[slot]    <= 3'd0;
-        end else begin
-          if (pay_valid && pay_last && in_open && in_slot == slot[0]) in_done_reg[slot] <= 1'b1;
-          if (overflow && in_slot == slot[0]) in_trunc_reg[slot] <= 1'b1;
-          if ((overflow && in_slot == slot[0]) || (room_fail && plan_slot_reg == slot[0]))
-            trunc_reg[slot] <= 1'b1;
-          if (info_valid && info_ready && plan_slot_reg == slot[0]) plan_done_reg[slot] <= 1'b1;
-          bursts_reg[slot] <= bursts_reg[slot] +
-              {2'd0, plan_burst && plan_slot_reg == slot[0]} -
-              {2'd0, b_valid && !b_desc && b_slot == slot[0]};
-        end
+    in_done_next   = in_done_reg;
+    in_trunc_next  = in_trunc_reg;
+    trunc_next     = trunc_reg;
+    plan_done_next = plan_done_reg;
+    bursts_next[0] = bursts_reg[0];
+    bursts_next[1] = bursts_reg[1];
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      if (ev_start && ev_slot == slot[0]) begin
+        in_done_next[slot]   = 1'b0;
+        in_trunc_next[slot]  = 1'b0;
+        trunc_next[slot]     = 1'b0;
+        plan_done_next[slot] = 1'b0;
+        bursts_next[slot]    = 3'd0;
+      end else begin
+        if (pay_valid && pay_last && in_open && in_slot == slot[0]) in_done_next[slot] = 1'b1;
+        if (overflow && in_slot == slot[0]) in_trunc_next[slot] = 1'b1;
+        if ((overflow && in_slot == slot[0]) || (room_fail && plan_slot_reg == slot[0]))
+          trunc_next[slot] = 1'b1;
+        if (info_valid && info_ready && plan_slot_reg == slot[0]) plan_done_next[slot] = 1'b1;
+        bursts_next[slot] = bursts_reg[slot] +
+            {2'd0, plan_burst && plan_slot_reg == slot[0]} -
+            {2'd0, b_valid && !b_desc && b_slot == slot[0]};
+      end
+      if (ev_abort[slot] && !in_done_next[slot]) begin
+        in_done_next[slot] = 1'b1;
+        trunc_next[slot]   = 1'b1;
       end
     end
   end
+
+  // The flags sequence the slot's record and the burst counts hold its descriptor until every
+  // response is in, so no clear could rebuild them. They are voted every cycle.
+  crs_tmr_word #(
+      .WIDTH(14),
+      .RESET(14'd0)
+  ) u_slot_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        in_done_next, in_trunc_next, trunc_next, plan_done_next, bursts_next[1], bursts_next[0]
+      }),
+      .value({in_done_reg, in_trunc_reg, trunc_reg, plan_done_reg, bursts_reg[1], bursts_reg[0]}),
+      .fix(control_fix[2])
+  );
 
   assign trunc = trunc_reg;
   assign plan_done = plan_done_reg;

@@ -141,6 +141,9 @@ module crs_top (
   wire [1:0] slot_free;
   wire [1:0] record_slot_free;
   wire [1:0] drop_free;
+  wire [1:0] slot_held;
+  wire [1:0] slot_capturing;
+  wire slot_oldest;
   wire thr_rd_valid;
   wire thr_rd_slot;
   wire [3:0] thr_rd_channel;
@@ -252,6 +255,22 @@ module crs_top (
 
   // a slot is freed by its record or by a drop at readout start
   assign slot_free = record_slot_free | drop_free;
+
+  // progress guard and event clear
+  wire event_clear;
+  wire guard_drop;
+  wire guard_drop_slot;
+  wire ctl_abort;
+  wire capture_ctl_abort = 1'b0;
+  wire dwt_sched_ctl_abort = 1'b0;
+  wire dwt53_ctl_abort = 1'b0;
+  wire dwt97_ctl_abort = 1'b0;
+  wire rice_ctl_abort = 1'b0;
+  wire feature_ctl_abort = 1'b0;
+  wire tree_ctl_abort = 1'b0;
+
+  assign ctl_abort = capture_ctl_abort | dwt_sched_ctl_abort | dwt53_ctl_abort | dwt97_ctl_abort |
+      rice_ctl_abort | feature_ctl_abort | tree_ctl_abort;
 
   // readout waits for the context init sweeps of both lifting engines
   assign dwt_init_busy = dwt53_init_busy | dwt97_init_busy;
@@ -464,6 +483,9 @@ module crs_top (
       .trig_valid(trig_valid),
       .trig_slot(trig_slot),
       .slot_info(slot_info),
+      .slot_held(slot_held),
+      .slot_capturing(slot_capturing),
+      .slot_oldest(slot_oldest),
       .thr_rd_valid(thr_rd_valid),
       .thr_rd_slot(thr_rd_slot),
       .thr_rd_channel(thr_rd_channel),
@@ -762,6 +784,13 @@ module crs_top (
       .slot_info(slot_info),
       .desc_avail(desc_avail),
       .ring_busy(ring_busy),
+      .slot_held(slot_held),
+      .slot_capturing(slot_capturing),
+      .slot_oldest(slot_oldest),
+      .ctl_abort(ctl_abort),
+      .event_clear(event_clear),
+      .guard_drop(guard_drop),
+      .guard_drop_slot(guard_drop_slot),
       .pay_valid(pay_valid),
       .pay_data(pay_data),
       .pay_last(pay_last),

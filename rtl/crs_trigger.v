@@ -45,6 +45,9 @@ module crs_trigger (
     output reg                       trig_valid,
     output reg                       trig_slot,
     output     [  2*`CRS_SLOT_W-1:0] slot_info,
+    output     [                1:0] slot_held,
+    output     [                1:0] slot_capturing,
+    output                           slot_oldest,
     input                            thr_rd_valid,
     input                            thr_rd_slot,
     input      [                3:0] thr_rd_channel,
@@ -614,6 +617,11 @@ module crs_trigger (
   endgenerate
 
   assign tmr_fix = |slot_fix;
+
+  // slot state for the record writer's progress guard
+  assign slot_held      = taken_reg;
+  assign slot_capturing = capturing_reg;
+  assign slot_oldest    = older_reg;
 
   // outputs to the front end and the register file
   wire any_capturing = capturing_reg[0] || capturing_reg[1];

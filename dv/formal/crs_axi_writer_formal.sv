@@ -76,6 +76,7 @@ module crs_axi_writer_formal (
       .b_resp(b_resp),
       .b_addr(b_addr),
       .idle(idle),
+      .tmr_fix(),
       .m_axi_awvalid(m_axi_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_awaddr(m_axi_awaddr),
