@@ -61,9 +61,6 @@ module crs_desc_buf (
     input         ds_ready,
     output        send_busy,
 
-    // an event clear drops a result still being written
-    input event_clear,
-
     // error reports of the two slot buffers, slot 0 in bit 0
     output [1:0] err_valid,
     output [1:0] err_ue,
@@ -264,16 +261,13 @@ module crs_desc_buf (
   assign fv_word = {fv_data, fv_held};
 
   // result words
-  assign res_load = res_valid && !res_hold_valid_reg && !event_clear;
+  assign res_load = res_valid && !res_hold_valid_reg;
 
   always @(*) begin
     res_hold_valid_next = res_hold_valid_reg;
     res_hold_slot_next  = res_hold_slot_reg;
     res_hold_step_next  = res_hold_step_reg;
-    if (event_clear) begin
-      res_hold_valid_next = 1'b0;
-      res_hold_step_next  = 3'd0;
-    end else if (res_load) begin
+    if (res_load) begin
       res_hold_valid_next = 1'b1;
       res_hold_slot_next  = res_slot;
       res_hold_step_next  = 3'd0;

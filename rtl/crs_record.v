@@ -1,7 +1,9 @@
 `include "crs_defs.vh"
 
 module crs_record #(
-    parameter GUARD_LIMIT = 73728
+    parameter GUARD_FRAMES = 4096,
+    parameter GUARD_CYCLES = 8192,
+    parameter GUARD_REARM  = 96
 ) (
     input clk,
     input rst_n,
@@ -34,8 +36,12 @@ module crs_record #(
     input  [1:0] slot_held,
     input  [1:0] slot_capturing,
     input        slot_oldest,
+    input        fe_frame_start,
+    input        rd_last,
+    input        rd_slot,
     input        ctl_abort,
     output       event_clear,
+    output [1:0] slot_reserved,
     output       guard_drop,
     output       guard_drop_slot,
 
@@ -120,16 +126,18 @@ module crs_record #(
   localparam [2:0] DESC_TAIL = 3'd4;
   localparam [2:0] DESC_FIX = 3'd5;
   localparam [2:0] DESC_WAIT = 3'd6;
-  localparam GUARD_W = 17;
-  localparam [GUARD_W-1:0] GUARD_LAST = GUARD_LIMIT - 1;
-  localparam FLAG_W = 10;
+  localparam GUARD_W = 14;
+  localparam [GUARD_W-1:0] GUARD_FRAMES_LAST = GUARD_FRAMES - 1;
+  localparam [GUARD_W-1:0] GUARD_CYCLES_LAST = GUARD_CYCLES - 1;
+  localparam [GUARD_W-1:0] GUARD_REARM_LAST = GUARD_REARM - 1;
+  localparam FLAG_W = 9;
 
   // descriptor side of the event state, one bit per slot, with a parity bit per slot
   reg  [       1:0] res_done_reg;
   reg  [       1:0] fv_done_reg;
   reg  [       1:0] payload_err_reg;
   reg  [       1:0] window_ue_reg;
-  reg  [       1:0] aborted_reg;
+  wire [       1:0] aborted_reg;
   reg  [       4:0] fv_words_reg[0:1];
   reg  [       1:0] flag_parity_reg;
   reg  [       1:0] res_done_next;
@@ -154,18 +162,41 @@ module crs_record #(
 
   // progress guard and clear, voted values of u_guard_word and u_clear_word
   wire [GUARD_W-1:0] guard_count;
+  wire               guard_stage;
+  wire               guard_fired;
+  wire               guard_rearm;
   wire               guard_slot;
-  wire               guard_second;
-  wire [GUARD_W-1:0] guard_count_next;
-  wire               guard_second_next;
+  wire [       1:0] readout_done;
+  reg  [GUARD_W-1:0] guard_count_next;
+  reg                guard_stage_next;
+  reg                guard_fired_next;
+  reg                guard_rearm_next;
+  reg  [       1:0] readout_done_next;
   wire               guard_watch;
+  wire               guard_restart;
+  wire               guard_stage_now;
+  wire               guard_hold;
+  wire               guard_tick;
+  wire [GUARD_W-1:0] guard_last;
   wire               guard_fire;
   wire               guard_reserved;
+  wire               guard_other_reserved;
+  wire               guard_clear;
+  wire               guard_drop_request;
+  wire               bus_wait;
   wire               clear_value;
+  wire               clear_prev_value;
   wire               drop_value;
   wire               drop_slot_value;
+  wire               drop_refused;
   wire               clear_next;
   wire               own_abort;
+  wire               input_discard;
+  wire               fv_in;
+  wire               res_in;
+  wire [       1:0] in_done;
+  wire [       1:0] complete;
+  wire [       1:0] res_holding;
   wire [       1:0] streaming;
   wire [       1:0] ev_abort;
   wire              span_ok;
@@ -189,10 +220,7 @@ module crs_record #(
   wire [       9:0] fifo_err_addr;
 
   wire              buf_init_busy;
-  // verilator lint_off UNUSEDSIGNAL
-  // the holding register is checked by the bound checker only
   wire              res_busy;
-  // verilator lint_on UNUSEDSIGNAL
   wire              res_stored;
   wire              res_stored_slot;
   wire [       1:0] hold_ue;
@@ -262,7 +290,7 @@ module crs_record #(
   wire              reservation_write;
   wire [       2:0] reservation_next;
   wire              desc_prod_write;
-  wire [      13:0] word_fix;
+  wire [      14:0] word_fix;
 
   wire              init_busy;
   wire [       1:0] reserved_count;
@@ -381,7 +409,7 @@ module crs_record #(
       .ev_slot(ev_slot),
       .reserved(reserved),
       .head(head),
-      .event_clear(event_clear),
+      .event_clear(input_discard),
       .ev_abort(ev_abort),
       .pay_valid(pay_valid),
       .pay_last(pay_last),
@@ -408,6 +436,7 @@ module crs_record #(
       .b_desc(b_desc),
       .b_slot(b_slot),
       .trunc(trunc),
+      .in_done(in_done),
       .plan_done(plan_done),
       .bursts_idle(bursts_idle),
       .cnt_truncated(cnt_truncated),
@@ -421,52 +450,119 @@ module crs_record #(
   assign word_fix[6] = plan_fix[3];
   assign word_fix[9] = plan_fix[4];
 
-  // progress guard on the oldest held slot, from the cycle its window has closed
+  // Progress guard on the oldest held slot. Until its readout has ended, frame starts are counted
+  // from its window close, and after that cycles in which the interconnect holds nothing back, so
+  // that neither a slow ADC nor a stalled interconnect can make it fire. The count holds while the
+  // slot's descriptor is on its way, and the guard fires once per event.
   assign guard_watch = slot_held[slot_oldest] && !slot_capturing[slot_oldest];
+  assign guard_restart = !guard_watch || (guard_slot != slot_oldest) ||
+      (drop_refused && drop_slot_value == slot_oldest);
+  assign guard_stage_now = reserved[slot_oldest] && readout_done[slot_oldest];
+  assign guard_hold = streaming[slot_oldest];
+  assign bus_wait = (m_axi_awvalid && !m_axi_awready) || (m_axi_wvalid && !m_axi_wready) ||
+      m_axi_bready;
+  assign guard_tick = guard_rearm ? 1'b1 : guard_stage_now ? !bus_wait : fe_frame_start;
+  assign guard_last = guard_rearm ? GUARD_REARM_LAST :
+      guard_stage_now ? GUARD_CYCLES_LAST : GUARD_FRAMES_LAST;
+  assign guard_fire = !guard_restart && (guard_stage == guard_stage_now) && !guard_fired &&
+      !guard_hold && guard_tick && (guard_count == guard_last) && !free_mask[slot_oldest];
+
+  // A slot without a reservation is dropped at once when the other slot holds one, because the
+  // order is broken already. Otherwise the clear frees the units and a short count gives the
+  // readout its chance to start the slot before it is dropped.
   assign guard_reserved = reserved[slot_oldest] || (ev_start && ev_slot == slot_oldest);
-  assign guard_fire = guard_watch && (guard_slot == slot_oldest) && (guard_count == GUARD_LAST) &&
-      !free_mask[slot_oldest];
-  assign guard_count_next = (guard_watch && guard_slot == slot_oldest && !guard_fire) ?
-      guard_count + 1'b1 : {GUARD_W{1'b0}};
-  assign guard_second_next = (guard_watch && guard_slot == slot_oldest) &&
-      (guard_fire ? !guard_reserved && !guard_second : guard_second);
+  assign guard_other_reserved = reserved[~slot_oldest];
+  assign guard_clear = guard_fire && (guard_reserved || (!guard_other_reserved && !guard_rearm));
+  assign guard_drop_request = guard_fire && !guard_reserved &&
+      (guard_other_reserved || guard_rearm);
+
+  always @(*) begin : guard_next
+    integer slot;
+    guard_count_next = guard_count;
+    guard_stage_next = guard_stage_now;
+    guard_fired_next = guard_fired;
+    guard_rearm_next = guard_rearm;
+    if (guard_restart) begin
+      guard_count_next = {GUARD_W{1'b0}};
+      guard_fired_next = 1'b0;
+      guard_rearm_next = 1'b0;
+    end else if (guard_stage != guard_stage_now) begin
+      guard_count_next = {GUARD_W{1'b0}};
+      guard_rearm_next = 1'b0;
+    end else if (guard_rearm && guard_reserved) begin
+      guard_count_next = {GUARD_W{1'b0}};
+      guard_rearm_next = 1'b0;
+    end else if (guard_fire && !guard_reserved && !guard_other_reserved && !guard_rearm) begin
+      guard_count_next = {GUARD_W{1'b0}};
+      guard_rearm_next = 1'b1;
+    end else if (guard_fire) begin
+      guard_fired_next = 1'b1;
+      guard_rearm_next = 1'b0;
+    end else if (guard_tick && !guard_hold && guard_count != guard_last) begin
+      guard_count_next = guard_count + 1'b1;
+    end
+
+    readout_done_next = readout_done;
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      if (ev_start && ev_slot == slot[0]) readout_done_next[slot] = 1'b0;
+      if ((rd_last && rd_slot == slot[0]) || ev_abort[slot]) readout_done_next[slot] = 1'b1;
+    end
+  end
 
   crs_tmr_word #(
-      .WIDTH(GUARD_W + 2),
-      .RESET({(GUARD_W + 2) {1'b0}})
+      .WIDTH(GUARD_W + 6),
+      .RESET({(GUARD_W + 6) {1'b0}})
   ) u_guard_word (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({guard_count_next, slot_oldest, guard_second_next}),
-      .value({guard_count, guard_slot, guard_second}),
+      .wr_data({
+        guard_count_next,
+        guard_stage_next,
+        guard_fired_next,
+        guard_rearm_next,
+        slot_oldest,
+        readout_done_next
+      }),
+      .value({guard_count, guard_stage, guard_fired, guard_rearm, guard_slot, readout_done}),
       .fix(word_fix[10])
   );
 
-  // One register drives the clear to every unit. A second fire for a slot still without a
-  // reservation also drops it in the capture, unless its readout starts in the clear cycle.
-  assign clear_next = guard_fire || ctl_abort || own_abort;
+  // One register drives the clear to every unit, and its copy a cycle later discards what the
+  // cleared units still send. The capture refuses a drop for a slot whose readout starts.
+  assign clear_next = guard_clear || ctl_abort || own_abort;
 
   crs_tmr_word #(
-      .WIDTH(3),
-      .RESET(3'd0)
+      .WIDTH(4),
+      .RESET(4'd0)
   ) u_clear_word (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({clear_next, guard_fire && !guard_reserved && guard_second, slot_oldest}),
-      .value({clear_value, drop_value, drop_slot_value}),
+      .wr_data({clear_next, clear_value, guard_drop_request, slot_oldest}),
+      .value({clear_value, clear_prev_value, drop_value, drop_slot_value}),
       .fix(word_fix[11])
   );
 
   assign event_clear = clear_value;
-  assign guard_drop = clear_value && drop_value &&
-      !(drop_slot_value ? reservation_next[1] : reservation_next[0]);
+  assign input_discard = clear_value || clear_prev_value;
+  assign drop_refused = drop_value &&
+      (drop_slot_value ? reservation_next[1] : reservation_next[0]);
+  assign guard_drop = drop_value && !drop_refused;
   assign guard_drop_slot = drop_slot_value;
+  assign slot_reserved = reserved;
+
+  // Cleared units may still send in the clear cycle and the next, and that is dropped. An event
+  // whose payload, vector and result are all in is complete and is written as it is.
+  assign fv_in = fv_valid && !input_discard;
+  assign res_in = res_valid && !input_discard;
+  assign res_holding = res_busy ? (2'b01 << res_stored_slot) : 2'b00;
+  assign complete = in_done & fv_done_reg & (res_done_reg | res_holding);
 
   // every reserved event ends at the clear but the one whose descriptor is already on its way
   assign streaming = ((desc_state_reg != DESC_IDLE) || send_start) ? (2'b01 << head) : 2'b00;
-  assign ev_abort = event_clear ? (reservation_next[1:0] & ~streaming) : 2'b00;
+  assign ev_abort = event_clear ?
+      (reservation_next[1:0] & ~streaming & ~complete & ~aborted_reg) : 2'b00;
 
   // per-slot flags
   always @(*) begin : slot_flags
@@ -487,14 +583,14 @@ module crs_record #(
         aborted_next[slot]     = 1'b0;
         fv_words_next[slot]    = 5'd0;
       end else begin
-        if (fv_valid && fv_last && fv_slot == slot[0]) fv_done_next[slot] = 1'b1;
-        if (fv_valid && fv_index[1:0] == 2'd3 && fv_slot == slot[0])
+        if (fv_in && fv_last && fv_slot == slot[0]) fv_done_next[slot] = 1'b1;
+        if (fv_in && fv_index[1:0] == 2'd3 && fv_slot == slot[0])
           fv_words_next[slot] = fv_words_reg[slot] + 5'd1;
         if (res_stored && res_stored_slot == slot[0]) res_done_next[slot] = 1'b1;
         if (b_valid && !b_desc && b_slot == slot[0] && b_resp != 2'b00)
           payload_err_next[slot] = 1'b1;
         if ((pay_valid && pay_ue && in_open && in_slot == slot[0]) ||
-            (fv_valid && fv_ue && fv_slot == slot[0]) ||
+            (fv_in && fv_ue && fv_slot == slot[0]) ||
             (pay_ue_valid && pay_ue_slot == slot[0]) ||
             hold_ue[slot] ||
             (info_found_ue && plan_slot == slot[0]) ||
@@ -502,8 +598,8 @@ module crs_record #(
           window_ue_next[slot] = 1'b1;
       end
 
-      // a failed check flags a descriptor already on its way, the clear ends the others
-      if (ev_abort[slot] || (flag_bad[slot] && streaming[slot])) window_ue_next[slot] = 1'b1;
+      // a failed check flags the slot's event, and the clear ends the others that are incomplete
+      if (ev_abort[slot] || (flag_bad[slot] && reserved[slot])) window_ue_next[slot] = 1'b1;
       if (ev_abort[slot]) aborted_next[slot] = 1'b1;
     end
   end
@@ -514,7 +610,6 @@ module crs_record #(
       fv_done_reg     <= 2'b00;
       payload_err_reg <= 2'b00;
       window_ue_reg   <= 2'b00;
-      aborted_reg     <= 2'b00;
       fv_words_reg[0] <= 5'd0;
       fv_words_reg[1] <= 5'd0;
       flag_parity_reg <= 2'b00;
@@ -523,7 +618,6 @@ module crs_record #(
       fv_done_reg     <= fv_done_next;
       payload_err_reg <= payload_err_next;
       window_ue_reg   <= window_ue_next;
-      aborted_reg     <= aborted_next;
       fv_words_reg[0] <= fv_words_next[0];
       fv_words_reg[1] <= fv_words_next[1];
       flag_parity_reg <= {^flag_word_next[1], ^flag_word_next[0]};
@@ -541,7 +635,6 @@ module crs_record #(
         fv_done_reg[flag_slot],
         payload_err_reg[flag_slot],
         window_ue_reg[flag_slot],
-        aborted_reg[flag_slot],
         fv_words_reg[flag_slot]
       };
       assign flag_word_next[flag_slot] = {
@@ -549,7 +642,6 @@ module crs_record #(
         fv_done_next[flag_slot],
         payload_err_next[flag_slot],
         window_ue_next[flag_slot],
-        aborted_next[flag_slot],
         fv_words_next[flag_slot]
       };
       assign flag_bad[flag_slot] = (^flag_word[flag_slot]) != flag_parity_reg[flag_slot];
@@ -558,10 +650,24 @@ module crs_record #(
 
   assign own_abort = |flag_bad;
 
+  // the ended flags are voted, so that one upset cannot end an event without a count or write an
+  // ended event twice
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'd0)
+  ) u_ended_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(aborted_next),
+      .value(aborted_reg),
+      .fix(word_fix[14])
+  );
+
   // descriptor sequencer, one descriptor at a time because its index depends on the outcome
   assign desc_ready = reserved[head] && (res_done_reg[head] || aborted_reg[head]) &&
-      (fv_done_reg[head] || aborted_reg[head]) && plan_done[head] && bursts_idle[head] &&
-      !send_busy;
+      (fv_done_reg[head] || aborted_reg[head]) && !res_holding[head] && plan_done[head] &&
+      bursts_idle[head] && !send_busy;
 
   assign send_start = (desc_state_reg == DESC_IDLE) && desc_ready;
   assign desc_req = (desc_state_reg == DESC_FIRST) || (desc_state_reg == DESC_SECOND) ||
@@ -828,11 +934,11 @@ module crs_record #(
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
       .init_busy(buf_init_busy),
-      .fv_valid(fv_valid),
+      .fv_valid(fv_in),
       .fv_index(fv_index),
       .fv_data(fv_data),
       .fv_slot(fv_slot),
-      .res_valid(res_valid),
+      .res_valid(res_in),
       .res_slot(res_slot),
       .res_class(res_class),
       .res_margin(res_margin),
@@ -867,7 +973,6 @@ module crs_record #(
       .ds_ue(ds_ue),
       .ds_ready(ds_ready_in),
       .send_busy(send_busy),
-      .event_clear(event_clear),
       .err_valid(buf_err_valid),
       .err_ue(buf_err_ue),
       .err_addr(buf_err_addr),

@@ -56,6 +56,7 @@ module crs_record_plan (
 
     // per-slot state
     output [ 1:0] trunc,
+    output [ 1:0] in_done,
     output [ 1:0] plan_done,
     output [ 1:0] bursts_idle,
     output        cnt_truncated,
@@ -778,6 +779,7 @@ module crs_record_plan (
   );
 
   assign trunc = trunc_reg;
+  assign in_done = in_done_reg;
   assign plan_done = plan_done_reg;
   assign bursts_idle = {bursts_reg[1] == 3'd0, bursts_reg[0] == 3'd0};
   assign pay_prod = pay_prod_count;

@@ -260,6 +260,7 @@ module crs_top (
   wire event_clear;
   wire guard_drop;
   wire guard_drop_slot;
+  wire [1:0] slot_reserved;
   wire ctl_abort;
   wire capture_ctl_abort = 1'b0;
   wire dwt_sched_ctl_abort = 1'b0;
@@ -787,8 +788,12 @@ module crs_top (
       .slot_held(slot_held),
       .slot_capturing(slot_capturing),
       .slot_oldest(slot_oldest),
+      .fe_frame_start(fe_frame_start),
+      .rd_last(rd_last),
+      .rd_slot(rd_slot),
       .ctl_abort(ctl_abort),
       .event_clear(event_clear),
+      .slot_reserved(slot_reserved),
       .guard_drop(guard_drop),
       .guard_drop_slot(guard_drop_slot),
       .pay_valid(pay_valid),

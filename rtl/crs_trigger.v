@@ -621,7 +621,7 @@ module crs_trigger (
   // slot state for the record writer's progress guard
   assign slot_held      = taken_reg;
   assign slot_capturing = capturing_reg;
-  assign slot_oldest    = older_reg;
+  assign slot_oldest    = (taken_reg != 2'b00) && older_reg;
 
   // outputs to the front end and the register file
   wire any_capturing = capturing_reg[0] || capturing_reg[1];
