@@ -282,7 +282,10 @@ module tb_record;
   endtask
 
   // tmr words of the writer, each copy holds the value and a parity bit (odd in the one-bit room)
-  localparam int TMR_WORDS = 14;
+  // words 14 to 36 hold the control state of the sequencer, the guard and clear, the planner, the
+  // result hold and the AXI writer, and 37 and 38 are the two span stages with their parity bits
+  localparam int TMR_WORDS = 37;
+  localparam int SPAN_WORDS = 2;
   function automatic int tmr_width(input int word);
     case (word)
       0: return 3;
@@ -295,6 +298,20 @@ module tb_record;
       11: return 9;
       12: return 21;
       13: return 14;
+      14: return 7;
+      15: return 20;
+      16: return 4;
+      17: return 2;
+      18: return 37;
+      19: return 14;
+      20: return 59;
+      21: return 6;
+      22: return 37;
+      23: return 17;
+      24: return 11;
+      25, 26, 27, 28, 29, 30, 31, 32: return 8;
+      33, 34, 35, 36: return 2;
+      37, 38: return 64;
       default: return 32;
     endcase
   endfunction
@@ -321,8 +338,42 @@ module tb_record;
       10: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.u_ring_word)
       11: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.u_skid_word)
       12: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.u_send_word)
-      default: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.u_skid_word)
+      13: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.u_skid_word)
+      14: `CRS_TB_FLIP_COPY(u_dut.u_desc_word)
+      15: `CRS_TB_FLIP_COPY(u_dut.u_guard_word)
+      16: `CRS_TB_FLIP_COPY(u_dut.u_clear_word)
+      17: `CRS_TB_FLIP_COPY(u_dut.u_ended_word)
+      18: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_plan_word)
+      19: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_slot_word)
+      20: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_offset_word)
+      21: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.u_hold_word)
+      22: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.u_aw_word)
+      23: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.u_queue_word)
+      24: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.u_w_word)
+      25: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_wq[0].u_entry)
+      26: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_wq[1].u_entry)
+      27: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_wq[2].u_entry)
+      28: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_wq[3].u_entry)
+      29: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_wq[4].u_entry)
+      30: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_wq[5].u_entry)
+      31: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_wq[6].u_entry)
+      32: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_wq[7].u_entry)
+      33: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[0].u_entry)
+      34: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[1].u_entry)
+      35: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[2].u_entry)
+      default: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[3].u_entry)
     endcase
+  endtask
+
+  // A span stage holds 64 bits and a parity bit, index 64. Its parity finds one flip only.
+  task automatic flip_span(input int stage, input int bit_index);
+    if (stage == 0) begin
+      if (bit_index == 64) u_dut.u_plan.span_pick_parity_reg = ~u_dut.u_plan.span_pick_parity_reg;
+      else u_dut.u_plan.span_pick_reg[bit_index] = ~u_dut.u_plan.span_pick_reg[bit_index];
+    end else begin
+      if (bit_index == 64) u_dut.u_plan.span_word_parity_reg = ~u_dut.u_plan.span_word_parity_reg;
+      else u_dut.u_plan.span_word_reg[bit_index] = ~u_dut.u_plan.span_word_reg[bit_index];
+    end
   endtask
 
   // events
@@ -1314,6 +1365,8 @@ module tb_record;
   int tmr_events = 0;
   int tmr_patterns[3] = '{0, 0, 0};
   int dut_tmr_fix = 0;
+  int tmr_word_flips[TMR_WORDS];
+  int span_flips[SPAN_WORDS];
   task automatic tmr_upsetter();
     forever begin
       int word;
@@ -1322,11 +1375,18 @@ module tb_record;
       int copy;
       int bit_index;
       repeat (3 + $urandom % tmr_upset_gap) @(negedge clk);
-      word = $urandom % TMR_WORDS;
+      word = $urandom % (TMR_WORDS + SPAN_WORDS);
       width = tmr_width(word) + 1;
       pattern = $urandom % 3;
       copy = $urandom % 3;
       bit_index = $urandom % width;
+      if (word >= TMR_WORDS) begin
+        flip_span(word - TMR_WORDS, bit_index);
+        span_flips[word-TMR_WORDS]++;
+        tmr_events++;
+        continue;
+      end
+      tmr_word_flips[word]++;
       flip_tmr(word, copy, bit_index);
       if (pattern == 1) flip_tmr(word, (copy + 1 + $urandom % 2) % 3, bit_index);
       if (pattern == 2) flip_tmr(word, copy, (bit_index + 1 + $urandom % (width - 1)) % width);
@@ -1998,6 +2058,10 @@ module tb_record;
                 stage_flips[k][1]));
     end
     if (mode == "tmr") begin
+      for (int w = 0; w < TMR_WORDS; w++)
+        check(tmr_word_flips[w] > 0, $sformatf("tmr word %0d never flipped", w));
+      for (int w = 0; w < SPAN_WORDS; w++)
+        check(span_flips[w] > 0, $sformatf("span stage %0d never flipped", w));
       check(tmr_patterns[0] > 0 && tmr_patterns[1] > 0 && tmr_patterns[2] > 0, $sformatf(
             "tmr flips: %0d single, %0d same bit in two copies, %0d two bits in one copy",
             tmr_patterns[0],
