@@ -22,6 +22,10 @@ module crs_capture (
     input                      desc_avail,
     input                      scrub_en,
     input                      scrub_tick,
+    input                      event_clear,
+    input                      guard_drop,
+    input                      guard_drop_slot,
+    output                     ctl_abort,
     output                     cap_ready,
     output [   `CRS_SEQ_W-1:0] cap_first_seq,
     output                     ring_init_busy,
@@ -170,7 +174,8 @@ module crs_capture (
   reg [MACROS*WORD_CHECK_W-1:0] stage_check_reg;
   reg frame_open_reg;
   reg [SEQ_W-1:0] cur_seq_reg;
-  reg cap_ready_reg;
+  wire cap_ready_reg;
+  wire [SEQ_W-1:0] cap_first_seq_voted;
   reg [SEQ_W-1:0] cap_first_seq_reg;
   reg [CHANNELS-1:0] pend_reg;
   reg [MACROS-1:0] stage_valid_reg;
@@ -185,7 +190,7 @@ module crs_capture (
   wire wd_close = wd_fire & frame_open_reg;
   // Capture waits out the front end's latency after the sweep, so its first frame is the first
   // one whose first word reached the ADC port after the sweep.
-  reg [WAIT_W-1:0] ready_wait_reg;
+  wire [WAIT_W-1:0] ready_wait_reg;
   wire rings_ready = (ready_wait_reg == FE_LATENCY[WAIT_W-1:0]);
   wire start_capture = fe_valid & fe_frame_start & ~cap_ready_reg & rings_ready;
   wire capture_now = cap_ready_reg | start_capture;
@@ -212,6 +217,9 @@ module crs_capture (
       .code(sample_code)
   );
 
+  localparam WRITER_W = 2 * CHANNELS + 1 + 2 * SEQ_W + GROUP_W + MACROS + MACROS * RING_ADDR_W;
+  wire [MACROS-1:0] stage_addr_parity_next;
+  wire group_parity = ^cur_seq_reg[GROUP_W+1:2];
   wire [CHANNELS-1:0] lane3_write;
   wire [CHANNELS-1:0] close_write;
   wire [CHANNELS-1:0] pend_written;
@@ -250,20 +258,15 @@ module crs_capture (
     if (!rst_n) begin
       last_reg          <= {CHANNELS * SAMPLE_W{1'b0}};
       last_check_reg    <= {CHANNELS * CHECK_W{1'b0}};
-      ready_wait_reg    <= {WAIT_W{1'b0}};
       present_reg       <= {CHANNELS{1'b0}};
       frame_open_reg    <= 1'b0;
       cur_seq_reg       <= {SEQ_W{1'b0}};
-      cap_ready_reg     <= 1'b0;
-      cap_first_seq_reg <= {SEQ_W{1'b0}};
       pend_reg          <= {CHANNELS{1'b0}};
       pend_group_reg    <= {GROUP_W{1'b0}};
       closed_seq_reg    <= {SEQ_W{1'b0}};
     end else begin
       last_reg <= last_next;
       last_check_reg <= last_check_next;
-
-      if (!ring_init_busy && !rings_ready) ready_wait_reg <= ready_wait_reg + 1'b1;
 
       if (fe_valid) begin
         cur_seq_reg <= fe_seq;
@@ -274,8 +277,6 @@ module crs_capture (
       end
 
       if (start_capture) begin
-        cap_ready_reg     <= 1'b1;
-        cap_first_seq_reg <= fe_seq;
         closed_seq_reg    <= fe_seq;
       end
 
@@ -288,6 +289,54 @@ module crs_capture (
         pend_group_reg <= cur_seq_reg[GROUP_W+1:2];
         closed_seq_reg <= cur_seq_reg + 1'b1;
       end
+    end
+  end
+
+  // Capture start lives from reset to reset, so it is voted. The trigger takes the first frame
+  // from a copy loaded every cycle, because its window start has no time for a vote.
+  wire [2:0] ready_fix;
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_cap_ready (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(start_capture),
+      .wr_data(1'b1),
+      .value(cap_ready_reg),
+      .fix(ready_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(WAIT_W),
+      .RESET({WAIT_W{1'b0}})
+  ) u_ready_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(!ring_init_busy && !rings_ready),
+      .wr_data(ready_wait_reg + 1'b1),
+      .value(ready_wait_reg),
+      .fix(ready_fix[1])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(SEQ_W),
+      .RESET({SEQ_W{1'b0}})
+  ) u_cap_first_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(start_capture),
+      .wr_data(fe_seq),
+      .value(cap_first_seq_voted),
+      .fix(ready_fix[2])
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cap_first_seq_reg <= {SEQ_W{1'b0}};
+    end else begin
+      cap_first_seq_reg <= start_capture ? fe_seq : cap_first_seq_voted;
     end
   end
 
@@ -335,6 +384,10 @@ module crs_capture (
       .closed_seq(closed_seq_reg),
       .write_idle((pend_reg == {CHANNELS{1'b0}}) & (stage_valid_reg == {MACROS{1'b0}})),
       .wd_close(wd_close),
+      .event_clear(event_clear),
+      .guard_drop(guard_drop),
+      .guard_drop_slot(guard_drop_slot),
+      .flag_all(flag_all),
       .ring_wr_valid(ring_wr_valid),
       .ring_rd_valid(ring_rd_valid),
       .ring_rd_addr(ring_rd_addr),
@@ -361,8 +414,12 @@ module crs_capture (
       .read_check_addr(read_check_addr),
       .guard_ue(guard_ue),
       .guard_addr(guard_addr),
-      .tmr_fix(tmr_fix)
+      .ctl_fail(readout_ctl_fail),
+      .ctl_abort(ctl_abort),
+      .tmr_fix(readout_fix)
   );
+
+  assign tmr_fix = readout_fix | |ready_fix | suspect_fix;
 
   generate
     for (k = 0; k < MACROS; k = k + 1) begin : g_port
@@ -427,12 +484,71 @@ module crs_capture (
         if (close_write[2*k] & close_write[2*k+1]) begin
           stage_word_reg[k*WORD_W+:WORD_W] <= filled_all[(2*k+!close_pick)*WORD_W+:WORD_W];
           stage_check_reg[k*WORD_CHECK_W+:WORD_CHECK_W] <= filled_check_all[(2*k+!close_pick)*WORD_CHECK_W+:WORD_CHECK_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          stage_addr_reg[k*RING_ADDR_W+:RING_ADDR_W] <= {RING_ADDR_W{1'b0}};
+        end else if (close_write[2*k] & close_write[2*k+1]) begin
           stage_addr_reg[k*RING_ADDR_W+:RING_ADDR_W] <= {!close_pick, cur_seq_reg[GROUP_W+1:2]};
         end
       end
 
+      assign stage_addr_parity_next[k] = (close_write[2*k] & close_write[2*k+1]) ?
+          !close_pick ^ group_parity : ^stage_addr_reg[k*RING_ADDR_W+:RING_ADDR_W];
+
     end
   endgenerate
+
+  // The writer's frame and group positions carry one parity bit, formed from the value they take
+  // next. A flip can misplace ring writes until the positions are loaded again, and the words it
+  // could reach are all written again within 4,096 frames, so a failure flags every sample that
+  // the readout sends until 4,104 frames later.
+  wire [WRITER_W-1:0] writer_now = {
+    present_reg,
+    frame_open_reg,
+    cur_seq_reg,
+    pend_reg,
+    pend_group_reg,
+    closed_seq_reg,
+    stage_valid_reg,
+    stage_addr_reg
+  };
+  wire [SEQ_W-1:0] cur_seq_step = cur_seq_reg + 1'b1;
+  wire fe_seq_parity = ^fe_seq;
+  wire present_parity = ^present_reg;
+  wire present_parity_next = !fe_valid ? present_parity : fe_frame_start ? 1'b1 :
+      present_parity ^ !present_reg[fe_channel];
+  wire frame_open_next = fe_valid | (frame_open_reg & !wd_close);
+  wire cur_seq_parity_next = fe_valid ? fe_seq_parity : ^cur_seq_reg;
+  wire pend_parity_next = (group_close | wd_partial) ? 1'b0 : (^pend_reg) ^ (^pend_written);
+  wire pend_group_parity_next = (group_close | wd_partial) ? group_parity : ^pend_group_reg;
+  wire closed_parity_next = start_capture ? fe_seq_parity :
+      (group_close | wd_partial) ? ^cur_seq_step : ^closed_seq_reg;
+  wire stage_valid_parity_next = ^(close_write & {close_write[CHANNELS-2:0], 1'b0} &
+      {(CHANNELS / 2) {2'b10}});
+  reg writer_parity_reg;
+  reg writer_fail_reg;
+  wire writer_bad = (^writer_now) != writer_parity_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writer_parity_reg <= 1'b0;
+      writer_fail_reg   <= 1'b0;
+    end else begin
+      writer_parity_reg <= present_parity_next ^ frame_open_next ^ cur_seq_parity_next ^
+          pend_parity_next ^ pend_group_parity_next ^ closed_parity_next ^
+          stage_valid_parity_next ^ (^stage_addr_parity_next);
+      writer_fail_reg <= writer_bad;
+    end
+  end
+
+  wire poison_fail;
+  wire flag_all;
+  wire suspect_fix;
+  wire readout_fix;
+  wire readout_ctl_fail;
 
   crs_capture_poison #(
       .MACROS(MACROS),
@@ -446,7 +562,12 @@ module crs_capture (
       .wr_bad(ring_wr_bad),
       .rd_valid(ring_rd_valid),
       .rd_addr(ring_rd_addr),
-      .rsp_poison(ring_rsp_poison)
+      .rsp_poison(ring_rsp_poison),
+      .frame_start(fe_valid & fe_frame_start),
+      .writer_fail(writer_fail_reg),
+      .table_fail(poison_fail),
+      .flag_all(flag_all),
+      .fix(suspect_fix)
   );
 
   // ring write checks, registered before they are counted
@@ -488,6 +609,7 @@ module crs_capture (
       .read_addr(read_check_addr),
       .guard_ue(guard_ue),
       .guard_addr(guard_addr),
+      .ctl_found({poison_fail, readout_ctl_fail, writer_fail_reg}),
       .ring_scrub_en(ring_scrub_en),
       .ring_scrub_tick(ring_scrub_tick),
       .err_valid(err_valid),

@@ -19,6 +19,7 @@ module crs_capture_errq #(
     input  [              5:0] read_addr,
     input                      guard_ue,
     input  [              1:0] guard_addr,
+    input  [              2:0] ctl_found,
     output [       MACROS-1:0] ring_scrub_en,
     output [       MACROS-1:0] ring_scrub_tick,
     output                     err_valid,
@@ -123,6 +124,8 @@ module crs_capture_errq #(
   reg [             5:0] read_hold_addr_reg;
   reg                    guard_hold_valid_reg;
   reg  [             1:0] guard_hold_addr_reg;
+  reg                    ctl_hold_valid_reg;
+  reg  [             1:0] ctl_hold_addr_reg;
   reg                    stage_lost_reg;
   reg [STAGE_ADDR_W-1:0] write_first_addr;
   reg                    write_several;
@@ -135,9 +138,16 @@ module crs_capture_errq #(
   wire send_write = write_hold_valid_reg & ~|hold_any;
   wire send_read = read_hold_valid_reg & ~|hold_any & ~write_hold_valid_reg;
   wire send_guard = guard_hold_valid_reg & ~|hold_any & ~write_hold_valid_reg & ~read_hold_valid_reg;
+  wire send_ctl = ctl_hold_valid_reg & ~|hold_any & ~write_hold_valid_reg & ~read_hold_valid_reg &
+      ~guard_hold_valid_reg;
   wire write_accept = ~write_hold_valid_reg | send_write;
   wire read_accept = ~read_hold_valid_reg | send_read;
   wire guard_accept = ~guard_hold_valid_reg | send_guard;
+  wire ctl_any = |ctl_found;
+  wire ctl_accept = ~ctl_hold_valid_reg | send_ctl;
+  wire ctl_several = (ctl_found[0] & ctl_found[1]) | (ctl_found[0] & ctl_found[2]) |
+      (ctl_found[1] & ctl_found[2]);
+  wire [1:0] ctl_first_addr = ctl_found[0] ? 2'd0 : ctl_found[1] ? 2'd1 : 2'd2;
 
   always @(*) begin : write_pick
     integer macro;
@@ -160,6 +170,7 @@ module crs_capture_errq #(
       write_hold_valid_reg <= 1'b0;
       read_hold_valid_reg  <= 1'b0;
       guard_hold_valid_reg <= 1'b0;
+      ctl_hold_valid_reg   <= 1'b0;
       stage_lost_reg       <= 1'b0;
     end else begin
       if (write_any && write_accept) write_hold_valid_reg <= 1'b1;
@@ -168,8 +179,10 @@ module crs_capture_errq #(
       else if (send_read) read_hold_valid_reg <= 1'b0;
       if (guard_ue && guard_accept) guard_hold_valid_reg <= 1'b1;
       else if (send_guard) guard_hold_valid_reg <= 1'b0;
+      if (ctl_any && ctl_accept) ctl_hold_valid_reg <= 1'b1;
+      else if (send_ctl) ctl_hold_valid_reg <= 1'b0;
       stage_lost_reg <= write_several | (write_any & ~write_accept) | (read_found & ~read_accept) |
-          (guard_ue & ~guard_accept);
+          (guard_ue & ~guard_accept) | ctl_several | (ctl_any & ~ctl_accept);
     end
   end
 
@@ -185,13 +198,16 @@ module crs_capture_errq #(
     if (guard_ue && guard_accept) begin
       guard_hold_addr_reg <= guard_addr;
     end
+    if (ctl_any && ctl_accept) begin
+      ctl_hold_addr_reg <= ctl_first_addr;
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       err_valid_reg <= 1'b0;
     end else begin
-      err_valid_reg <= |send | send_write | send_read | send_guard;
+      err_valid_reg <= |send | send_write | send_read | send_guard | send_ctl;
     end
   end
 
@@ -208,10 +224,14 @@ module crs_capture_errq #(
       err_ue_reg   <= read_hold_ue_reg;
       err_addr_reg <= {{(STAGE_ADDR_W - 6) {1'b0}}, read_hold_addr_reg};
       err_mem_reg  <= `CRS_MEM_STG_READOUT;
-    end else begin
+    end else if (send_guard) begin
       err_ue_reg   <= 1'b1;
       err_addr_reg <= {{(STAGE_ADDR_W - 2) {1'b0}}, guard_hold_addr_reg};
       err_mem_reg  <= `CRS_MEM_READOUT_GUARD;
+    end else begin
+      err_ue_reg   <= 1'b1;
+      err_addr_reg <= {{(STAGE_ADDR_W - 2) {1'b0}}, ctl_hold_addr_reg};
+      err_mem_reg  <= `CRS_MEM_CTL_CAPTURE;
     end
   end
 
@@ -222,12 +242,12 @@ module crs_capture_errq #(
 
   // every word is counted, also when its report finds the queue full
   crs_err_count #(
-      .SOURCES(2 * MACROS + 2)
+      .SOURCES(2 * MACROS + 5)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({guard_ue, read_found, write_found, ring_err_valid}),
-      .found_ue({guard_ue, read_ue, write_ue, ring_err_ue}),
+      .found_valid({ctl_found, guard_ue, read_found, write_found, ring_err_valid}),
+      .found_ue({ctl_found, guard_ue, read_ue, write_ue, ring_err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );

@@ -32,6 +32,12 @@ module crs_capture_readout #(
     input                  write_idle,
     input                  wd_close,
 
+    // event clear, progress guard drop, and the writer's or poison table's failed check
+    input event_clear,
+    input guard_drop,
+    input guard_drop_slot,
+    input flag_all,
+
     // ring read ports, each free while its macro is not written
     input  [                MACROS-1:0] ring_wr_valid,
     output [                MACROS-1:0] ring_rd_valid,
@@ -67,6 +73,8 @@ module crs_capture_readout #(
     // readout ended by its guard, and TMR corrections
     output guard_ue,
     output [1:0] guard_addr,
+    output ctl_fail,
+    output ctl_abort,
     output tmr_fix
 );
 
@@ -86,6 +94,8 @@ module crs_capture_readout #(
   localparam GUARD_SHIFT = 5;
   localparam GUARD_W = LENGTH_W + GUARD_SHIFT;
   localparam TRACK_W = 1 + 2 * FRAME_W + 4 + LENGTH_W + 5 * SEQ_W + 2 * CHANNELS;
+  localparam SETTLE_W = 6;
+  localparam [SETTLE_W-1:0] CLEAR_SETTLE = 6'd32;
 
   // sequence numbers wrap, so order is taken from the sign of the difference
   function seq_before;
@@ -144,9 +154,9 @@ module crs_capture_readout #(
   end
 
   // readout queue in trigger order
-  reg [1:0] queue_count_reg;
-  reg queue_first_reg;
-  reg queue_second_reg;
+  wire [1:0] queue_count;
+  wire queue_first;
+  wire queue_second;
   reg [1:0] pad_valid_reg;
   reg [SEQ_W-1:0] pad_seq_reg[0:1];
 
@@ -180,17 +190,26 @@ module crs_capture_readout #(
   reg out_slot_reg;
   reg out_ue_reg;
 
-  wire head = queue_first_reg;
+  // The window tests of both slots are formed beside the queue's vote, which then only picks one.
+  wire head = queue_first;
+  wire [SETTLE_W-1:0] settle;
   wire ready_down = sched_idle & feat_ready & rice_idle & ~dwt_init_busy & ~rice_init_busy;
-  wire                       start_now = ~run & ~out_valid & (queue_count_reg != 2'd0) & ready_down & seq_before(
-      slot_ws_reg[head], written_seq_reg
-  );
+  wire [1:0] window_written = {
+    seq_before(slot_ws_reg[1], written_seq_reg), seq_before(slot_ws_reg[0], written_seq_reg)
+  };
+  wire start_now = ~run & ~out_valid & (queue_count != 2'd0) & ready_down & window_written[head] &
+      ~event_clear & ~guard_drop & (settle == {SETTLE_W{1'b0}});
+
+  // The progress guard drops a held slot whose readout has not started, also one that the queue
+  // lost. A slot being read is never dropped.
+  wire guard_drop_now = guard_drop & ~(run & (slot_reg == guard_drop_slot));
+  wire [1:0] guard_drop_bit = guard_drop_now ? (guard_drop_slot ? 2'b10 : 2'b01) : 2'b00;
 
   assign ev_start = start_now & desc_avail;
   assign ev_drop = start_now & ~desc_avail;
   assign ev_slot = head;
-  assign drop_free = ev_drop ? (head ? 2'b10 : 2'b01) : 2'b00;
-  assign cnt_drop_desc = ev_drop;
+  assign drop_free = (ev_drop ? (head ? 2'b10 : 2'b01) : 2'b00) | guard_drop_bit;
+  assign cnt_drop_desc = ev_drop | guard_drop_now;
 
   // emission of one sample
   wire pad_now = pad_valid_reg[slot_reg];
@@ -243,7 +262,7 @@ module crs_capture_readout #(
   wire finish = (emit & last_sample) | abort;
   wire step = emit & (chan_reg == 4'd15);
   wire push = trig_valid;
-  wire pop = finish | ev_drop;
+  wire pop = finish | ev_drop | (event_clear & run);
 
   // words a request may read, frames behind chan_reg need the next frame's word
   wire group_ready_now;
@@ -257,6 +276,7 @@ module crs_capture_readout #(
   wire [CHANNELS*WORD_W-1:0] buf_fill_data;
   wire [CHANNELS-1:0] buf_fill_ue;
   wire [MACROS*WORD_CHECK_W-1:0] buf_fill_check;
+  wire [MACROS-1:0] read_pick_all;
 
   genvar k;
   genvar n;
@@ -303,56 +323,88 @@ module crs_capture_readout #(
         assign buf_fill_check[k*WORD_CHECK_W+n*CHECK_W+:CHECK_W] = code[SAMPLE_W+:CHECK_W];
       end
 
+      assign read_pick_all[k] = read_pick;
+
       always @(posedge clk) begin
-        lane_s1_reg[k] <= read_pick;
-        lane_s2_reg[k] <= lane_s1_reg[k];
+        if (!rst_n) begin
+          lane_s1_reg[k] <= 1'b0;
+          lane_s2_reg[k] <= 1'b0;
+        end else begin
+          lane_s1_reg[k] <= read_pick;
+          lane_s2_reg[k] <= lane_s1_reg[k];
+        end
       end
     end
   endgenerate
 
 
-  // queue
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_count_reg  <= 2'd0;
-      queue_first_reg  <= 1'b0;
-      queue_second_reg <= 1'b0;
-    end else begin
-      case ({
-        push, pop
-      })
-        2'b10: begin
-          queue_count_reg <= queue_count_reg + 2'd1;
-          if (queue_count_reg == 2'd0) queue_first_reg <= trig_slot;
-          else queue_second_reg <= trig_slot;
+  // queue, a one-bit TMR word per field because the start picks its slot with them
+  wire queue_remove_first = pop | (guard_drop_now & (queue_count != 2'd0) &
+      (queue_first == guard_drop_slot));
+  wire queue_remove_second = guard_drop_now & (queue_count == 2'd2) &
+      (queue_second == guard_drop_slot) & ~queue_remove_first;
+  wire [1:0] queue_kept_count = (queue_count == 2'd0) ? 2'd0 :
+      (queue_remove_first | queue_remove_second) ? queue_count - 2'd1 : queue_count;
+  wire queue_kept_first = queue_remove_first ? queue_second : queue_first;
+  reg [1:0] queue_count_next;
+  reg queue_first_next;
+  reg queue_second_next;
+
+  always @(*) begin
+    queue_count_next  = queue_kept_count;
+    queue_first_next  = queue_kept_first;
+    queue_second_next = queue_second;
+    if (push) begin
+      case (queue_kept_count)
+        2'd0: begin
+          queue_count_next = 2'd1;
+          queue_first_next = trig_slot;
         end
-        2'b01: begin
-          queue_count_reg <= queue_count_reg - 2'd1;
-          queue_first_reg <= queue_second_reg;
-        end
-        2'b11: begin
-          if (queue_count_reg == 2'd1) queue_first_reg <= trig_slot;
-          else begin
-            queue_first_reg  <= queue_second_reg;
-            queue_second_reg <= trig_slot;
-          end
+        2'd1: begin
+          queue_count_next  = 2'd2;
+          queue_second_next = trig_slot;
         end
         default: ;
       endcase
     end
   end
 
+  wire [3:0] queue_next = {queue_second_next, queue_first_next, queue_count_next};
+  wire [3:0] queue_value;
+  wire [3:0] queue_fix;
+
+  assign {queue_second, queue_first, queue_count} = queue_value;
+
+  generate
+    for (k = 0; k < 4; k = k + 1) begin : g_queue
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b0)
+      ) u_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(queue_next[k]),
+          .value(queue_value[k]),
+          .fix(queue_fix[k])
+      );
+    end
+  endgenerate
+
   // watchdog padding marks every queued window that ends after the closed frame, a window
   // padded once is complete and keeps its padding
   wire [1:0] pad_load;
   wire [1:0] pad_valid_load;
+  wire [1:0] pad_bad;
+  reg [1:0] pad_parity_reg;
+  wire cur_seq_parity = ^cur_seq;
 
   genvar s;
   generate
     for (s = 0; s < 2; s = s + 1) begin : g_pad
       wire [SEQ_W-1:0] window_end = slot_ws_reg[s] + {{(SEQ_W - LENGTH_W) {1'b0}}, slot_w_reg[s]} - 1'b1;
       wire [SEQ_W-1:0] pushed_end = info_ws[s] + {{(SEQ_W - LENGTH_W) {1'b0}}, info_w[s]} - 1'b1;
-      wire queued = (queue_count_reg != 2'd0 && queue_first_reg == s) || (queue_count_reg == 2'd2 && queue_second_reg == s);
+      wire queued = (queue_count != 2'd0 && queue_first == s) || (queue_count == 2'd2 && queue_second == s);
       wire window_open = seq_before(cur_seq, window_end);
       wire pushed_open = seq_before(cur_seq, pushed_end);
       wire taken = push && trig_slot == s;
@@ -365,11 +417,15 @@ module crs_capture_readout #(
         if (!rst_n) begin
           pad_valid_reg[s] <= 1'b0;
           pad_seq_reg[s]   <= {SEQ_W{1'b0}};
+          pad_parity_reg[s] <= 1'b0;
         end else if (pad_load[s]) begin
           pad_valid_reg[s] <= pad_valid_load[s];
           pad_seq_reg[s]   <= cur_seq;
+          pad_parity_reg[s] <= pad_valid_load[s] ^ cur_seq_parity;
         end
       end
+
+      assign pad_bad[s] = (^{pad_valid_reg[s], pad_seq_reg[s]}) != pad_parity_reg[s];
     end
   endgenerate
 
@@ -434,7 +490,7 @@ module crs_capture_readout #(
 
   // pause rule
   wire [SEQ_W-1:0] current_age = cur_seq - fseq_reg;
-  wire [SEQ_W-1:0] queued_ws = slot_ws_reg[queue_second_reg];
+  wire [SEQ_W-1:0] queued_ws = slot_ws_reg[queue_second];
   wire [LENGTH_W:0] queued_budget = AGE_QUEUED_BUDGET - {1'b0, remain_reg};
   wire current_young = current_age < AGE_CURRENT_MAX;
 
@@ -460,7 +516,7 @@ module crs_capture_readout #(
   wire [SEQ_W-LENGTH_W-2:0] cur_high_prev = cur_seq[SEQ_W-1:LENGTH_W+1] - 1'b1;
   wire queued_high_zero = queued_ws[SEQ_W-1:LENGTH_W+1] ==
       (queued_low[LENGTH_W+1] ? cur_high_prev : cur_seq[SEQ_W-1:LENGTH_W+1]);
-  wire queued_young = (queue_count_reg != 2'd2) ||
+  wire queued_young = (queue_count != 2'd2) ||
                       (queued_high_zero && queued_low[LENGTH_W:0] < queued_budget);
 
   // readout position, next values while a readout runs and at a start
@@ -605,13 +661,13 @@ module crs_capture_readout #(
     end
   end
 
-  wire [GUARD_W-1:0] guard_count_next = ev_start ? {GUARD_W{1'b0}} :
+  wire [GUARD_W-1:0] guard_count_next = (ev_start | event_clear) ? {GUARD_W{1'b0}} :
       guard_count + {{(GUARD_W - 1) {1'b0}}, guard_counted_reg};
-  wire guard_expired_next = ~ev_start &
+  wire guard_expired_next = ~ev_start & ~event_clear &
       (guard_count_next[GUARD_W-1:GUARD_SHIFT] >= info_w[slot_reg]);
-  wire run_next = ev_start | (run & ~finish);
-  wire first_due_next = ev_start | (first_due & ~send);
-  wire [2:0] control_fix;
+  wire run_next = ~event_clear & (ev_start | (run & ~finish));
+  wire first_due_next = ~event_clear & (ev_start | (first_due & ~send));
+  wire [3:0] control_fix;
 
   crs_tmr_word #(
       .WIDTH(2),
@@ -689,7 +745,6 @@ module crs_capture_readout #(
       if (buf_fill[c]) begin
         buf_data_reg[c*WORD_W+:WORD_W] <= buf_fill_data[c*WORD_W+:WORD_W];
         buf_check_reg[c*WORD_CHECK_W+:WORD_CHECK_W] <= buf_fill_check[(c/2)*WORD_CHECK_W+:WORD_CHECK_W];
-        buf_ue_reg[c] <= buf_fill_ue[c];
       end else begin
         for (l = 0; l < LANES; l = l + 1) begin
           if (read_fix && chan_reg == c[3:0] && lane == l[1:0]) begin
@@ -710,7 +765,7 @@ module crs_capture_readout #(
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({send & first_due, finish, send}),
+      .wr_data({send & first_due, finish, send} & {3{~event_clear}}),
       .value({out_first, out_last, out_valid}),
       .fix(control_fix[2])
   );
@@ -720,8 +775,70 @@ module crs_capture_readout #(
     out_sample_reg  <= read_sample;
     out_frame_reg   <= frame_reg;
     out_slot_reg    <= slot_reg;
-    out_ue_reg      <= abort | buf_ue_reg[chan_reg] | read_ue;
+    out_ue_reg      <= abort | buf_ue_reg[chan_reg] | read_ue | flag_all;
   end
+
+  // ring word flags, with one parity bit formed from their next value
+  wire [CHANNELS-1:0] buf_ue_next = (buf_ue_reg & ~buf_fill) | (buf_fill_ue & buf_fill);
+  reg buf_ue_parity_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buf_ue_reg        <= {CHANNELS{1'b0}};
+      buf_ue_parity_reg <= 1'b0;
+    end else begin
+      buf_ue_reg        <= buf_ue_next;
+      buf_ue_parity_reg <= ^buf_ue_next;
+    end
+  end
+
+  // response lanes, one parity bit per stage
+  reg lane_s1_parity_reg;
+  reg lane_s2_parity_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_s1_parity_reg <= 1'b0;
+      lane_s2_parity_reg <= 1'b0;
+    end else begin
+      lane_s1_parity_reg <= ^read_pick_all;
+      lane_s2_parity_reg <= lane_s1_parity_reg;
+    end
+  end
+
+  // The pads, ring word flags and lanes are checked while a readout runs. A failure is reported
+  // once and raises ctl_abort, and the record writer's event_clear then ends the readout.
+  wire ctl_bad = run & (pad_bad[slot_reg] | ((^buf_ue_reg) != buf_ue_parity_reg) |
+      ((^lane_s1_reg) != lane_s1_parity_reg) | ((^lane_s2_reg) != lane_s2_parity_reg));
+  reg ctl_found_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_found_reg <= 1'b0;
+    end else begin
+      ctl_found_reg <= ctl_bad & ~ctl_found_reg & ~event_clear;
+    end
+  end
+
+  assign ctl_fail  = ctl_found_reg;
+  assign ctl_abort = ctl_found_reg;
+
+  // no start for CLEAR_SETTLE cycles after a clear, so that the ring reads of the ended readout
+  // have returned
+  wire [SETTLE_W-1:0] settle_next = event_clear ? CLEAR_SETTLE :
+      settle - {{(SETTLE_W - 1) {1'b0}}, settle != {SETTLE_W{1'b0}}};
+
+  crs_tmr_word #(
+      .WIDTH(SETTLE_W),
+      .RESET({SETTLE_W{1'b0}})
+  ) u_settle (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(settle_next),
+      .value(settle),
+      .fix(control_fix[3])
+  );
 
   assign rd_valid = out_valid;
   assign rd_channel = out_channel_reg;
@@ -732,6 +849,6 @@ module crs_capture_readout #(
   assign rd_slot = out_slot_reg;
   assign rd_ue = out_ue_reg;
   assign rd_active = run | out_valid;
-  assign tmr_fix = |control_fix;
+  assign tmr_fix = |control_fix | |queue_fix;
 
 endmodule

@@ -161,4 +161,13 @@
 // coder ended by its guard
 `define CRS_MEM_RICE_GUARD 6'd59
 
+// control checks and the record writer's progress guard
+`define CRS_MEM_CTL_TRIGGER 6'd23
+`define CRS_MEM_CTL_CAPTURE 6'd39
+`define CRS_MEM_CTL_LIFT 6'd47
+`define CRS_MEM_GUARD 6'd60
+`define CRS_MEM_CTL_FEATURE 6'd61
+`define CRS_MEM_CTL_TREE 6'd62
+`define CRS_MEM_CTL_PAYLOAD 6'd63
+
 `endif

@@ -154,6 +154,18 @@ module crs_top (
   wire ring_init_busy;
   wire ev_start;
   wire ev_drop;
+  wire event_clear;
+  wire guard_drop;
+  wire guard_drop_slot;
+  // verilator lint_off UNUSEDSIGNAL
+  // the record writer takes the capture's abort with those of the other units
+  wire capture_ctl_abort;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // held low until the record writer drives the clear and the guard drop
+  assign event_clear = 1'b0;
+  assign guard_drop = 1'b0;
+  assign guard_drop_slot = 1'b0;
   wire ev_slot;
   wire rd_valid;
   wire [3:0] rd_channel;
@@ -506,6 +518,10 @@ module crs_top (
       .desc_avail(desc_avail),
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
+      .event_clear(event_clear),
+      .guard_drop(guard_drop),
+      .guard_drop_slot(guard_drop_slot),
+      .ctl_abort(capture_ctl_abort),
       .cap_ready(cap_ready),
       .cap_first_seq(cap_first_seq),
       .ring_init_busy(ring_init_busy),

@@ -38,7 +38,10 @@ module crs_capture_checker (
     input        queue_first_reg,
     input        queue_second_reg,
     input [87:0] window_live,
-    input [87:0] window_copy
+    input [87:0] window_copy,
+    input        ctl_bad,
+    input        writer_bad,
+    input        flag_all
 );
 
   // starts and stream framing
@@ -81,13 +84,13 @@ module crs_capture_checker (
   else $error("ring read and write in one cycle on one macro");
 
   a_written_behind_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_ready_reg |-> $signed(
+  assert property (@(posedge clk) disable iff (!rst_n || writer_bad || flag_all) cap_ready_reg |-> $signed(
       closed_seq_reg - written_seq_reg
   ) >= 0)
   else $error("written position ahead of the closed frames");
 
   a_written_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) cap_ready_reg && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || writer_bad || flag_all) cap_ready_reg && $past(
       cap_ready_reg
   ) |-> $signed(
       written_seq_reg - $past(written_seq_reg)
@@ -126,22 +129,22 @@ module crs_capture_checker (
   );
 
   // Comparisons registered a cycle ahead, against the same comparisons made now. A cycle whose
-  // position fails its parity is left out, because the comparisons then hold for the position
-  // before the flip and the readout ends in that cycle.
+  // position or pad fails its parity is left out, because the comparisons then hold for the
+  // values before the flip and the readout is ended.
   function automatic bit seq_earlier(input [31:0] first, input [31:0] second);
     return $signed(first - second) < 0;
   endfunction
 
   a_pad_beyond :
-  assert property (@(posedge clk) disable iff (!rst_n || track_error) beyond == (pad_now && seq_earlier(pad_seq_now, fseq_reg)))
+  assert property (@(posedge clk) disable iff (!rst_n || track_error || ctl_bad) beyond == (pad_now && seq_earlier(pad_seq_now, fseq_reg)))
   else $error("beyond differs from the pad and frame now held");
 
   a_pad_at :
-  assert property (@(posedge clk) disable iff (!rst_n || track_error) at_pad == (pad_now && pad_seq_now == fseq_reg))
+  assert property (@(posedge clk) disable iff (!rst_n || track_error || ctl_bad) at_pad == (pad_now && pad_seq_now == fseq_reg))
   else $error("at_pad differs from the pad and frame now held");
 
   a_pad_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || ctl_bad)
     pad_ready == (pad_now && seq_earlier(pad_seq_now, written_seq_reg)))
   else $error("pad_ready differs from the pad and write position now held");
 
@@ -183,7 +186,7 @@ bind crs_capture crs_capture_checker u_checker (
     .rd_last(rd_last),
     .rd_active(rd_active),
     .trig_valid(trig_valid),
-    .queue_count_reg(u_readout.queue_count_reg),
+    .queue_count_reg(u_readout.queue_count),
     .cap_ready_reg(cap_ready_reg),
     .written_seq_reg(u_readout.written_seq_reg),
     .closed_seq_reg(closed_seq_reg),
@@ -210,12 +213,15 @@ bind crs_capture crs_capture_checker u_checker (
     .pad_ready(u_readout.pad_ready),
     .group_ready_now(u_readout.group_ready_now),
     .group_ready_next(u_readout.group_ready_next),
-    .queue_first_reg(u_readout.queue_first_reg),
-    .queue_second_reg(u_readout.queue_second_reg),
+    .queue_first_reg(u_readout.queue_first),
+    .queue_second_reg(u_readout.queue_second),
     .window_live({
       u_readout.info_ws[1], u_readout.info_w[1], u_readout.info_ws[0], u_readout.info_w[0]
     }),
     .window_copy({
       u_readout.slot_ws_reg[1], u_readout.slot_w_reg[1], u_readout.slot_ws_reg[0], u_readout.slot_w_reg[0]
-    })
+    }),
+    .ctl_bad(u_readout.ctl_bad),
+    .writer_bad(writer_bad),
+    .flag_all(flag_all)
 );

@@ -37,6 +37,12 @@ module tb_capture;
   logic desc_avail = 1'b1;
   logic scrub_en = 1'b0;
   logic scrub_tick = 1'b0;
+  logic clear_force = 1'b0;
+  logic abort_seen = 1'b0;
+  logic guard_drop = 1'b0;
+  logic guard_drop_slot = 1'b0;
+  wire event_clear = abort_seen | clear_force;
+  wire ctl_abort;
 
   wire cap_ready;
   wire [31:0] cap_first_seq;
@@ -66,6 +72,9 @@ module tb_capture;
 
   always #5 clk = ~clk;
 
+  // the record writer's clear follows an abort by one cycle, from one register
+  always @(posedge clk) abort_seen <= rst_n && ctl_abort;
+
   crs_capture u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -88,6 +97,10 @@ module tb_capture;
       .desc_avail(desc_avail),
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
+      .event_clear(event_clear),
+      .guard_drop(guard_drop),
+      .guard_drop_slot(guard_drop_slot),
+      .ctl_abort(ctl_abort),
       .cap_ready(cap_ready),
       .cap_first_seq(cap_first_seq),
       .ring_init_busy(ring_init_busy),
@@ -163,6 +176,31 @@ module tb_capture;
   bit slot_padded[2];
   bit [31:0] slot_pad_seq[2];
   int queue[$];
+
+  // control checks: reports and aborts due, the clear, guard drops and the flagged span after a
+  // failed check of the writer's positions or the poison table
+  int ctl_reports[$];
+  int ctl_aborts_due = 0;
+  bit ctl_armed = 0;
+  longint clear_cycle = -1000;
+  int clears_seen = 0;
+  int cleared_readouts = 0;
+  longint suspect_cycle = -1;
+  bit [31:0] suspect_seq = 0;
+  int suspect_flagged = 0;
+  int guard_drop_due = -1;
+  int guard_drops_seen = 0;
+
+  function automatic int suspect_phase();
+    bit [31:0] frames;
+    if (suspect_cycle < 0) return 0;
+    if (cycle - suspect_cycle <= 4) return 2;
+    frames = cur_seq - suspect_seq;
+    if (frames < 4100) return 1;
+    if (frames <= 4110) return 2;
+    suspect_cycle = -1;
+    return 0;
+  endfunction
 
   // the readout being checked
   bit rd_open = 0;
@@ -507,7 +545,9 @@ module tb_capture;
       // readout start and drop
       ready = sched_idle && feat_ready && rice_idle && !dwt_init_busy && !rice_init_busy;
       want_start = !rd_open && queue.size() > 0 && ready && !rd_valid &&
-          seq_less(slot_ws[queue[0]], written_seq);
+          seq_less(slot_ws[queue[0]], written_seq) && !event_clear && !guard_drop &&
+          cycle >= clear_cycle + 33;
+      if (suspect_phase() != 0 && !want_start && !rd_open && queue.size() > 0) want_start = ev_start || ev_drop;
       checks++;
       if ((ev_start || ev_drop) && !want_start)
         fail($sformatf(
@@ -519,15 +559,30 @@ module tb_capture;
       if (ev_start && ev_drop) fail("ev_start and ev_drop together");
       if (want_start && !(ev_start || ev_drop)) begin
         if (conditions_since < 0) conditions_since = cycle;
-        else if (cycle - conditions_since > START_LIMIT)
+        else if (cycle - conditions_since > START_LIMIT && suspect_phase() == 0)
           fail($sformatf(
                "readout of slot %0d not started %0d cycles after it could",
                queue[0],
                cycle - conditions_since
                ));
       end else conditions_since = -1;
-      expect_equal("cnt_drop_desc", cnt_drop_desc, ev_drop);
-      expect_equal("drop_free", drop_free, ev_drop ? (ev_slot ? 2 : 1) : 0);
+      expect_equal("cnt_drop_desc", cnt_drop_desc, ev_drop || guard_drop_due >= 0);
+      expect_equal("drop_free", drop_free, (ev_drop ? (ev_slot ? 2 : 1) : 0) |
+                   (guard_drop_due >= 0 ? 1 << guard_drop_due : 0));
+      if (guard_drop_due >= 0) begin
+        foreach (queue[i]) if (queue[i] == guard_drop_due) begin
+          queue.delete(i);
+          break;
+        end
+        free_delay[guard_drop_due] = 0;
+        guard_drops_seen++;
+        guard_drop_due = -1;
+      end
+      checks++;
+      if (ctl_abort) begin
+        if (ctl_aborts_due == 0) fail("ctl_abort without a planted control upset");
+        else ctl_aborts_due--;
+      end
       if (ev_start || ev_drop) begin
         conditions_since = -1;
         s = queue[0];
@@ -559,7 +614,7 @@ module tb_capture;
              sent_queued_age,
              u_dut.cur_seq_reg,
              u_dut.u_readout.fseq_reg,
-             u_dut.u_readout.queue_count_reg,
+             u_dut.u_readout.queue_count,
              slot_ws[rd_slot_m],
              rd_k,
              rd_slot_m,
@@ -570,7 +625,9 @@ module tb_capture;
       // readout stream
       checks++;
       if (rd_valid && !rd_open) fail("rd_valid without a readout");
-      else if (rd_valid && guard_armed) begin
+      else if (rd_valid && ctl_armed) begin
+        // samples after a control upset are not checked, the clear ends the readout
+      end else if (rd_valid && guard_armed) begin
         // samples of a readout that an upset has misplaced are not checked, only its end
         s = rd_slot_m;
         if (rd_last) begin
@@ -596,11 +653,16 @@ module tb_capture;
         key = word_key(rd_c, f);
         age = cur_seq - f;
         checks++;
-        if (!seq_less(f, written_seq))
+        if (suspect_phase() != 0) begin
+          if (suspect_phase() == 1) begin
+            expect_equal("rd_ue of a sample after a failed writer or table check", rd_ue, 1);
+            suspect_flagged++;
+          end
+        end else if (!seq_less(f, written_seq))
           fail($sformatf(
                "frame %0d of slot %0d read before it was written (written %0d)", f, s, written_seq
                ));
-        if (!padded_frame && age >= RING_FRAMES - 16)
+        if (!padded_frame && age >= RING_FRAMES - 16 && suspect_phase() == 0)
           fail($sformatf("frame %0d read at age %0d", f, age));
         if (flag_due.exists(longint'(f) * 16 + rd_c)) begin
           expect_equal($sformatf("rd_ue of a flipped buffer sample, frame %0d channel %0d", f, rd_c),
@@ -631,7 +693,7 @@ module tb_capture;
         end else if (reg_suspect.exists(key) && reg_suspect[key] == f[31:2] && rd_ue) begin
           // a register upset may flag the word, and then the sample is not checked
           reg_flagged++;
-        end else begin
+        end else if (suspect_phase() == 0) begin
           expect_equal("rd_ue", rd_ue, 0);
           expect_equal($sformatf(
                        "sample of slot %0d frame %0d (seq %0d, pad %0d at %0d, written %0d, cur %0d) channel %0d",
@@ -663,9 +725,24 @@ module tb_capture;
         end
       end
 
+      // the clear ends the readout at once, and its slot is freed by the record writer
+      if (event_clear) begin
+        clears_seen++;
+        clear_cycle = cycle;
+        if (rd_open) begin
+          s = rd_slot_m;
+          rd_open = 0;
+          ctl_armed = 0;
+          cleared_readouts++;
+          void'(queue.pop_front());
+          free_delay[s] = $urandom_range(400);
+          drain_left = $urandom_range(drain_max);
+        end
+      end
+
       // a readout that may not pause and whose next word was written long ago sends every cycle,
       // apart from the first fill of the buffer
-      if (rd_open && !guard_armed && !rd_valid && sent_must_run && (rd_k > 0 || rd_c > 0) && seq_less(
+      if (rd_open && !guard_armed && !ctl_armed && suspect_phase() == 0 && !rd_valid && sent_must_run && (rd_k > 0 || rd_c > 0) && seq_less(
               (slot_ws[rd_slot_m] + rd_k) | 3, written_seq - 8
           )) begin
         idle_run++;
@@ -729,6 +806,14 @@ module tb_capture;
             stage_report_ue[group].delete(found);
           end
         end
+      end else if (err_valid && err_mem == `CRS_MEM_CTL_CAPTURE) begin
+        checks++;
+        if (ctl_reports.size() == 0)
+          fail($sformatf("control check report address %0d with none pending", err_addr));
+        else begin
+          expect_equal("control check report address", err_addr, ctl_reports.pop_front());
+          expect_equal("control check report ue", err_ue, 1);
+        end
       end else if (err_valid && err_mem == `CRS_MEM_READOUT_GUARD) begin
         checks++;
         if (guard_reports.size() == 0)
@@ -763,7 +848,7 @@ module tb_capture;
         ring_reports[k].push_back({u_dut.ring_err_ue[k], u_dut.ring_err_addr[k*11+:11]});
 
       // error reports
-      if (err_valid && err_mem < `CRS_MEM_STG_RING_WRITE) begin
+      if (err_valid && err_mem < `CRS_MEM_STG_RING_WRITE && err_mem != `CRS_MEM_CTL_CAPTURE) begin
         key = (int'(err_mem - `CRS_MEM_RING0) << 11) | int'(err_addr);
         checks++;
         if (!flip_count.exists(key))
@@ -1302,6 +1387,180 @@ module tb_capture;
     while (rd_open) send_frame(0, 300);
   endtask
 
+
+  // One flipped bit in a parity group of the readout: the pad of the running slot, the ring word
+  // flags or a response lane. It must be reported once with ID 39 address 1, counted as UE and
+  // raise ctl_abort, and the clear that follows must end the readout with no further sample.
+  int ctl_planted[5] = '{0, 0, 0, 0, 0};
+  int ctl_ended[5] = '{0, 0, 0, 0, 0};
+
+  task automatic ctl_upset(int kind);
+    int waited;
+    int slot;
+    wait_guarded_readout(0);
+    slot = rd_slot_m;
+    ctl_planted[kind]++;
+    ctl_reports.push_back(1);
+    stage_pending_ue++;
+    ctl_aborts_due++;
+    ctl_armed = 1;
+    case (kind)
+      0: u_dut.u_readout.pad_seq_reg[slot] = u_dut.u_readout.pad_seq_reg[slot] ^ (32'd1 << $urandom_range(31));
+      1: u_dut.u_readout.pad_valid_reg[slot] = ~u_dut.u_readout.pad_valid_reg[slot];
+      2: u_dut.u_readout.buf_ue_reg = u_dut.u_readout.buf_ue_reg ^ (16'd1 << $urandom_range(15));
+      3: u_dut.u_readout.lane_s1_reg = u_dut.u_readout.lane_s1_reg ^ (8'd1 << $urandom_range(7));
+      default: u_dut.u_readout.lane_s2_reg = u_dut.u_readout.lane_s2_reg ^ (8'd1 << $urandom_range(7));
+    endcase
+    waited = 0;
+    while (ctl_armed && waited < 100) begin
+      idle_cycle();
+      waited++;
+    end
+    checks++;
+    if (ctl_armed) fail($sformatf("readout not ended by the clear after a control upset of kind %0d", kind));
+    else ctl_ended[kind]++;
+  endtask
+
+  // an event clear from the record writer in the middle of a readout
+  task automatic clear_upset();
+    int cleared_before;
+    wait_guarded_readout(0);
+    cleared_before = cleared_readouts;
+    clear_force = 1;
+    @(negedge clk);
+    clear_force = 0;
+    checks++;
+    if (cleared_readouts != cleared_before + 1) fail("event_clear did not end the readout");
+  endtask
+
+  // One flipped bit in the writer's positions (kinds 0 to 4) or the poison table (5, 6). It must
+  // be reported once with ID 39, address 0 or 2, counted as UE, raise no ctl_abort, and every
+  // sample read in the next 4,100 frames must be flagged.
+  int writer_planted = 0;
+
+  task automatic writer_upset(int kind);
+    int b;
+    suspect_cycle = cycle;
+    suspect_seq = cur_seq;
+    ctl_reports.push_back(kind < 5 ? 0 : 2);
+    stage_pending_ue++;
+    writer_planted++;
+    case (kind)
+      0: u_dut.cur_seq_reg = u_dut.cur_seq_reg ^ (32'd1 << $urandom_range(3));
+      1: u_dut.closed_seq_reg = u_dut.closed_seq_reg ^ (32'd1 << $urandom_range(31));
+      2: u_dut.pend_group_reg = u_dut.pend_group_reg ^ (10'd1 << $urandom_range(9));
+      3: u_dut.present_reg = u_dut.present_reg ^ (16'd1 << $urandom_range(15));
+      4: u_dut.stage_addr_reg = u_dut.stage_addr_reg ^ (88'd1 << $urandom_range(87));
+      5: u_dut.u_poison.entry_addr_reg = u_dut.u_poison.entry_addr_reg ^ (88'd1 << $urandom_range(87));
+      default: u_dut.u_poison.overflow_seq_reg = u_dut.u_poison.overflow_seq_reg ^ (32'd1 << $urandom_range(31));
+    endcase
+    run_frames(4200, 500, 0, 0);
+    drain_queue();
+  endtask
+
+  // The progress guard drops a queued slot (kind 0), asks for the slot being read, which is kept
+  // (kind 1), or drops a held slot that the queue does not hold (kind 2).
+  task automatic guard_drop_test(int kind);
+    int waited = 0;
+    int slot;
+    if (kind == 0) begin
+      while (!(rd_open && u_dut.u_readout.run && queue.size() == 2 && rd_k + 16 < slot_w[rd_slot_m]) &&
+             waited < 100000) begin
+        send_frame(0, 100);
+        waited++;
+      end
+      slot = queue[1];
+    end else if (kind == 1) begin
+      wait_guarded_readout(0);
+      slot = rd_slot_m;
+    end else begin
+      drain_queue();
+      slot = $urandom_range(1);
+      slot_busy[slot] = 1;
+      slot_ws[slot] = cur_seq - 300;
+      slot_w[slot] = 256;
+      set_slot_info(slot);
+    end
+    if (waited >= 100000) $fatal(1, "no queued slot to drop");
+    guard_drop = 1;
+    guard_drop_slot = slot[0];
+    guard_drop_due = (kind == 1) ? -1 : slot;
+    @(negedge clk);
+    guard_drop = 0;
+    checks++;
+    if (guard_drop_due >= 0) fail($sformatf("guard drop of kind %0d not seen", kind));
+    drain_queue();
+  endtask
+
+  // One or two copies of a TMR word of the capture flipped in the same bit, which must change
+  // nothing and count once in TMR_FIX.
+  task automatic flip_copy(int word, int copy, int b);
+    case (word)
+      0: case (copy)
+          0: u_dut.u_readout.g_queue[0].u_word.g_copy[0].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[0].u_word.g_copy[0].u_copy.word_reg[0];
+          1: u_dut.u_readout.g_queue[0].u_word.g_copy[1].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[0].u_word.g_copy[1].u_copy.word_reg[0];
+          default: u_dut.u_readout.g_queue[0].u_word.g_copy[2].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[0].u_word.g_copy[2].u_copy.word_reg[0];
+        endcase
+      1: case (copy)
+          0: u_dut.u_readout.g_queue[1].u_word.g_copy[0].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[1].u_word.g_copy[0].u_copy.word_reg[0];
+          1: u_dut.u_readout.g_queue[1].u_word.g_copy[1].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[1].u_word.g_copy[1].u_copy.word_reg[0];
+          default: u_dut.u_readout.g_queue[1].u_word.g_copy[2].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[1].u_word.g_copy[2].u_copy.word_reg[0];
+        endcase
+      2: case (copy)
+          0: u_dut.u_readout.g_queue[2].u_word.g_copy[0].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[2].u_word.g_copy[0].u_copy.word_reg[0];
+          1: u_dut.u_readout.g_queue[2].u_word.g_copy[1].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[2].u_word.g_copy[1].u_copy.word_reg[0];
+          default: u_dut.u_readout.g_queue[2].u_word.g_copy[2].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[2].u_word.g_copy[2].u_copy.word_reg[0];
+        endcase
+      3: case (copy)
+          0: u_dut.u_readout.g_queue[3].u_word.g_copy[0].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[3].u_word.g_copy[0].u_copy.word_reg[0];
+          1: u_dut.u_readout.g_queue[3].u_word.g_copy[1].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[3].u_word.g_copy[1].u_copy.word_reg[0];
+          default: u_dut.u_readout.g_queue[3].u_word.g_copy[2].u_copy.word_reg[0] = ~u_dut.u_readout.g_queue[3].u_word.g_copy[2].u_copy.word_reg[0];
+        endcase
+      4: case (copy)
+          0: u_dut.u_readout.u_settle.g_copy[0].u_copy.word_reg[b%6] = ~u_dut.u_readout.u_settle.g_copy[0].u_copy.word_reg[b%6];
+          1: u_dut.u_readout.u_settle.g_copy[1].u_copy.word_reg[b%6] = ~u_dut.u_readout.u_settle.g_copy[1].u_copy.word_reg[b%6];
+          default: u_dut.u_readout.u_settle.g_copy[2].u_copy.word_reg[b%6] = ~u_dut.u_readout.u_settle.g_copy[2].u_copy.word_reg[b%6];
+        endcase
+      5: case (copy)
+          0: u_dut.u_cap_ready.g_copy[0].u_copy.word_reg[0] = ~u_dut.u_cap_ready.g_copy[0].u_copy.word_reg[0];
+          1: u_dut.u_cap_ready.g_copy[1].u_copy.word_reg[0] = ~u_dut.u_cap_ready.g_copy[1].u_copy.word_reg[0];
+          default: u_dut.u_cap_ready.g_copy[2].u_copy.word_reg[0] = ~u_dut.u_cap_ready.g_copy[2].u_copy.word_reg[0];
+        endcase
+      6: case (copy)
+          0: u_dut.u_ready_wait.g_copy[0].u_copy.word_reg[b%5] = ~u_dut.u_ready_wait.g_copy[0].u_copy.word_reg[b%5];
+          1: u_dut.u_ready_wait.g_copy[1].u_copy.word_reg[b%5] = ~u_dut.u_ready_wait.g_copy[1].u_copy.word_reg[b%5];
+          default: u_dut.u_ready_wait.g_copy[2].u_copy.word_reg[b%5] = ~u_dut.u_ready_wait.g_copy[2].u_copy.word_reg[b%5];
+        endcase
+      7: case (copy)
+          0: u_dut.u_cap_first_seq.g_copy[0].u_copy.word_reg[b%32] = ~u_dut.u_cap_first_seq.g_copy[0].u_copy.word_reg[b%32];
+          1: u_dut.u_cap_first_seq.g_copy[1].u_copy.word_reg[b%32] = ~u_dut.u_cap_first_seq.g_copy[1].u_copy.word_reg[b%32];
+          default: u_dut.u_cap_first_seq.g_copy[2].u_copy.word_reg[b%32] = ~u_dut.u_cap_first_seq.g_copy[2].u_copy.word_reg[b%32];
+        endcase
+      default: case (copy)
+          0: u_dut.u_poison.u_suspect.g_copy[0].u_copy.word_reg[b%14] = ~u_dut.u_poison.u_suspect.g_copy[0].u_copy.word_reg[b%14];
+          1: u_dut.u_poison.u_suspect.g_copy[1].u_copy.word_reg[b%14] = ~u_dut.u_poison.u_suspect.g_copy[1].u_copy.word_reg[b%14];
+          default: u_dut.u_poison.u_suspect.g_copy[2].u_copy.word_reg[b%14] = ~u_dut.u_poison.u_suspect.g_copy[2].u_copy.word_reg[b%14];
+        endcase
+    endcase
+  endtask
+
+  int tmr_words_hit[9] = '{0, 0, 0, 0, 0, 0, 0, 0, 0};
+
+  task automatic tmr_control_upset(bit two);
+    int word;
+    int copy;
+    int b;
+    wait_guarded_readout(0);
+    word = $urandom_range(8);
+    copy = $urandom_range(2);
+    b = $urandom_range(31);
+    flip_copy(word, copy, b);
+    if (two) flip_copy(word, (copy + 1) % 3, b);
+    tmr_words_hit[word]++;
+    tmr_flips++;
+    while (rd_open) send_frame(0, 300);
+  endtask
+
   always @(posedge clk) if (rst_n && tmr_fix) tmr_fixes++;
 
   // cycle watchdog on the readout and the stream
@@ -1371,6 +1630,41 @@ module tb_capture;
       $display("guard: %0d held responses, %0d position flips and %0d held responses with a window aged behind them ended flagged, %0d exact events after, %0d TMR flips, %0d fixes",
                guard_aborts[0], guard_aborts[1], guard_aborts[2], guard_followed, tmr_flips, tmr_fixes);
       $display("guard: most counted cycles of a readout beyond 16 x W %0d", guard_overhead_max);
+      if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+      else $display("RESULT tb_capture FAIL errors=%0d", errors);
+      $finish;
+    end
+
+    if (mode == 4) begin
+      phase = "control";
+      for (int n = 0; n < 20; n++) begin
+        tmr_control_upset(n % 2);
+        ctl_upset(n % 5);
+        clear_upset();
+        repeat ($urandom_range(3)) send_frame(0, 300);
+      end
+      for (int n = 0; n < 6; n++) guard_drop_test(n % 3);
+      drain_queue();
+      phase = "after control";
+      run_frames(2000, 600, 0, 0);
+      drain_queue();
+      phase = "writer";
+      for (int n = 0; n < 7; n++) writer_upset(n);
+      phase = "after writer";
+      run_frames(2000, 600, 0, 0);
+      drain_queue();
+      repeat (50) idle_cycle();
+      checks++;
+      if (ctl_ended != ctl_planted || ctl_reports.size() != 0 || ctl_aborts_due != 0 ||
+          stage_pending_ue != 0 || tmr_fixes != tmr_flips || guard_drops_seen != 4 ||
+          cleared_readouts != 40 || suspect_flagged == 0)
+        fail($sformatf(
+             "control: readouts ended %p of %p, %0d reports and %0d aborts missing, %0d counts missing, TMR_FIX %0d of %0d flips, %0d guard drops of 4, %0d cleared readouts of 40, %0d flagged samples",
+             ctl_ended, ctl_planted, ctl_reports.size(), ctl_aborts_due, stage_pending_ue,
+             tmr_fixes, tmr_flips, guard_drops_seen, cleared_readouts, suspect_flagged));
+      $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p, fixes %0d, guard drops %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
+               ctl_ended, cleared_readouts, tmr_flips, tmr_words_hit, tmr_fixes, guard_drops_seen,
+               writer_planted, suspect_flagged, events);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
       $finish;
