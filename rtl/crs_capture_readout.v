@@ -38,6 +38,11 @@ module crs_capture_readout #(
     input guard_drop_slot,
     input flag_all,
 
+    // held slots in trigger order and the record writer's reservations, for the queue's rebuild
+    input [1:0] slot_held,
+    input       slot_oldest,
+    input [1:0] slot_reserved,
+
     // ring read ports, each free while its macro is not written
     input  [                MACROS-1:0] ring_wr_valid,
     output [                MACROS-1:0] ring_rd_valid,
@@ -197,12 +202,15 @@ module crs_capture_readout #(
   wire [1:0] window_written = {
     seq_before(slot_ws_reg[1], written_seq_reg), seq_before(slot_ws_reg[0], written_seq_reg)
   };
-  wire start_now = ~run & ~out_valid & (queue_count != 2'd0) & ready_down & window_written[head] &
-      ~event_clear & ~guard_drop & (settle == {SETTLE_W{1'b0}});
+  wire start_ready = ~run & ~out_valid & (queue_count != 2'd0) & ready_down & window_written[head] &
+      ~event_clear & (settle == {SETTLE_W{1'b0}});
 
   // The progress guard drops a held slot whose readout has not started, also one that the queue
-  // lost. A slot being read is never dropped.
-  wire guard_drop_now = guard_drop & ~(run & (slot_reg == guard_drop_slot));
+  // lost. A slot whose readout starts or runs is never dropped, and no other slot starts in a
+  // drop cycle, so that one drop at most is counted.
+  wire guard_drop_now = guard_drop & ~(run & (slot_reg == guard_drop_slot)) &
+      ~(start_ready & (head == guard_drop_slot));
+  wire start_now = start_ready & ~guard_drop_now;
   wire [1:0] guard_drop_bit = guard_drop_now ? (guard_drop_slot ? 2'b10 : 2'b01) : 2'b00;
 
   assign ev_start = start_now & desc_avail;
@@ -350,12 +358,31 @@ module crs_capture_readout #(
   reg queue_first_next;
   reg queue_second_next;
 
+  // Each slot's place in the queue is kept once more in a voted bit, set by its push and cleared
+  // by its start or drop. At every clear and guard drop the queue is formed again from these bits,
+  // for the slots that the trigger holds and the record writer has not reserved, in trigger order.
+  wire [1:0] queued_bit;
+  wire [1:0] queued_leave = ((ev_start | ev_drop) ? (head ? 2'b10 : 2'b01) : 2'b00) | guard_drop_bit;
+  wire [1:0] queued_push = push ? (trig_slot ? 2'b10 : 2'b01) : 2'b00;
+  wire [1:0] queued_next = (queued_bit & ~queued_leave) | queued_push;
+  wire [1:0] rebuild_slots = queued_bit & ~queued_leave & slot_held & ~slot_reserved;
+  wire rebuild = event_clear | guard_drop;
+  wire [1:0] rebuild_count = {1'b0, rebuild_slots[0]} + {1'b0, rebuild_slots[1]};
+  wire rebuild_first = (rebuild_slots == 2'b11) ? slot_oldest : rebuild_slots[1];
+  wire keep_running = run & ~finish & ~event_clear;
+  wire [1:0] base_count = !rebuild ? queue_kept_count :
+      keep_running ? rebuild_count + 2'd1 : rebuild_count;
+  wire base_first = !rebuild ? queue_kept_first : keep_running ? slot_reg : rebuild_first;
+  wire base_second = !rebuild ? queue_second : keep_running ? rebuild_slots[1] : ~rebuild_first;
+  wire push_new = ~(base_count != 2'd0 && base_first == trig_slot) &
+      ~(base_count == 2'd2 && base_second == trig_slot);
+
   always @(*) begin
-    queue_count_next  = queue_kept_count;
-    queue_first_next  = queue_kept_first;
-    queue_second_next = queue_second;
-    if (push) begin
-      case (queue_kept_count)
+    queue_count_next  = base_count;
+    queue_first_next  = base_first;
+    queue_second_next = base_second;
+    if (push && push_new) begin
+      case (base_count)
         2'd0: begin
           queue_count_next = 2'd1;
           queue_first_next = trig_slot;
@@ -369,14 +396,14 @@ module crs_capture_readout #(
     end
   end
 
-  wire [3:0] queue_next = {queue_second_next, queue_first_next, queue_count_next};
-  wire [3:0] queue_value;
-  wire [3:0] queue_fix;
+  wire [5:0] queue_next = {queued_next, queue_second_next, queue_first_next, queue_count_next};
+  wire [5:0] queue_value;
+  wire [5:0] queue_fix;
 
-  assign {queue_second, queue_first, queue_count} = queue_value;
+  assign {queued_bit, queue_second, queue_first, queue_count} = queue_value;
 
   generate
-    for (k = 0; k < 4; k = k + 1) begin : g_queue
+    for (k = 0; k < 6; k = k + 1) begin : g_queue
       crs_tmr_word #(
           .WIDTH(1),
           .RESET(1'b0)
@@ -667,7 +694,7 @@ module crs_capture_readout #(
       (guard_count_next[GUARD_W-1:GUARD_SHIFT] >= info_w[slot_reg]);
   wire run_next = ~event_clear & (ev_start | (run & ~finish));
   wire first_due_next = ~event_clear & (ev_start | (first_due & ~send));
-  wire [3:0] control_fix;
+  wire [4:0] control_fix;
 
   crs_tmr_word #(
       .WIDTH(2),
@@ -808,20 +835,25 @@ module crs_capture_readout #(
 
   // The pads, ring word flags and lanes are checked while a readout runs. A failure is reported
   // once and raises ctl_abort, and the record writer's event_clear then ends the readout.
+  // The abort and the report come from one voted flag, so no abort comes without its count.
   wire ctl_bad = run & (pad_bad[slot_reg] | ((^buf_ue_reg) != buf_ue_parity_reg) |
       ((^lane_s1_reg) != lane_s1_parity_reg) | ((^lane_s2_reg) != lane_s2_parity_reg));
-  reg ctl_found_reg;
+  wire ctl_found;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctl_found_reg <= 1'b0;
-    end else begin
-      ctl_found_reg <= ctl_bad & ~ctl_found_reg & ~event_clear;
-    end
-  end
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_abort (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ctl_bad & ~ctl_found & ~event_clear),
+      .value(ctl_found),
+      .fix(control_fix[4])
+  );
 
-  assign ctl_fail  = ctl_found_reg;
-  assign ctl_abort = ctl_found_reg;
+  assign ctl_fail  = ctl_found;
+  assign ctl_abort = ctl_found;
 
   // no start for CLEAR_SETTLE cycles after a clear, so that the ring reads of the ended readout
   // have returned

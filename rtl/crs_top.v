@@ -157,15 +157,22 @@ module crs_top (
   wire event_clear;
   wire guard_drop;
   wire guard_drop_slot;
+  wire [1:0] slot_held;
+  wire slot_oldest;
+  wire [1:0] slot_reserved;
   // verilator lint_off UNUSEDSIGNAL
   // the record writer takes the capture's abort with those of the other units
   wire capture_ctl_abort;
   // verilator lint_on UNUSEDSIGNAL
 
-  // held low until the record writer drives the clear and the guard drop
+  // held low until the record writer and the trigger drive the clear, the guard drop and the
+  // slots' order
   assign event_clear = 1'b0;
   assign guard_drop = 1'b0;
   assign guard_drop_slot = 1'b0;
+  assign slot_held = 2'b00;
+  assign slot_oldest = 1'b0;
+  assign slot_reserved = 2'b00;
   wire ev_slot;
   wire rd_valid;
   wire [3:0] rd_channel;
@@ -521,6 +528,9 @@ module crs_top (
       .event_clear(event_clear),
       .guard_drop(guard_drop),
       .guard_drop_slot(guard_drop_slot),
+      .slot_held(slot_held),
+      .slot_oldest(slot_oldest),
+      .slot_reserved(slot_reserved),
       .ctl_abort(capture_ctl_abort),
       .cap_ready(cap_ready),
       .cap_first_seq(cap_first_seq),

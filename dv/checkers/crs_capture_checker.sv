@@ -41,8 +41,13 @@ module crs_capture_checker (
     input [87:0] window_copy,
     input        ctl_bad,
     input        writer_bad,
-    input        flag_all
+    input        flag_all,
+    input        event_clear
 );
+
+  a_clear_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) event_clear |=> !rd_valid && !rd_active)
+  else $error("readout output in the cycle after event_clear");
 
   // starts and stream framing
   a_start_or_drop :
@@ -223,5 +228,6 @@ bind crs_capture crs_capture_checker u_checker (
     }),
     .ctl_bad(u_readout.ctl_bad),
     .writer_bad(writer_bad),
-    .flag_all(flag_all)
+    .flag_all(flag_all),
+    .event_clear(event_clear)
 );

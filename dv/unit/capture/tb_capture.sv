@@ -41,6 +41,9 @@ module tb_capture;
   logic abort_seen = 1'b0;
   logic guard_drop = 1'b0;
   logic guard_drop_slot = 1'b0;
+  logic [1:0] slot_held = 2'b00;
+  logic slot_oldest = 1'b0;
+  logic [1:0] slot_reserved = 2'b00;
   wire event_clear = abort_seen | clear_force;
   wire ctl_abort;
 
@@ -100,6 +103,9 @@ module tb_capture;
       .event_clear(event_clear),
       .guard_drop(guard_drop),
       .guard_drop_slot(guard_drop_slot),
+      .slot_held(slot_held),
+      .slot_oldest(slot_oldest),
+      .slot_reserved(slot_reserved),
       .ctl_abort(ctl_abort),
       .cap_ready(cap_ready),
       .cap_first_seq(cap_first_seq),
@@ -488,6 +494,20 @@ module tb_capture;
         if (free_delay[s] >= 0) free_delay[s]--;
       end
     end
+  end
+
+  // the trigger's held slots in trigger order and the record writer's reservations, for the
+  // readout queue's rebuild: a held slot is reserved from its readout's start to its free
+  always @(negedge clk) begin
+    bit waiting[2];
+    waiting[0] = 0;
+    waiting[1] = 0;
+    foreach (queue[i]) if (!(i == 0 && rd_open)) waiting[queue[i]] = 1;
+    for (int s = 0; s < 2; s++) begin
+      slot_held[s] = slot_busy[s];
+      slot_reserved[s] = slot_busy[s] && !waiting[s] && !(guard_drop_due == s);
+    end
+    slot_oldest = (queue.size() > 0) ? queue[0][0] : 1'b0;
   end
 
   // checks of every cycle
@@ -1433,6 +1453,32 @@ module tb_capture;
     if (cleared_readouts != cleared_before + 1) fail("event_clear did not end the readout");
   endtask
 
+  // The queue's count flipped in all three copies, so that the queued slot is lost, and then a
+  // clear that must form the queue again from the slots held and not reserved.
+  int rebuilds = 0;
+
+  task automatic rebuild_test();
+    int waited = 0;
+    while (!(rd_open && u_dut.u_readout.run && queue.size() == 2 && rd_k + 16 < slot_w[rd_slot_m]) &&
+           waited < 100000) begin
+      send_frame(0, 100);
+      waited++;
+    end
+    if (waited >= 100000) $fatal(1, "no queued slot for the rebuild");
+    for (int c = 0; c < 3; c++) begin
+      flip_copy(0, c, 0);
+      flip_copy(1, c, 0);
+    end
+    tmr_flips++;
+    ctl_armed = 1;
+    @(negedge clk);
+    clear_force = 1;
+    @(negedge clk);
+    clear_force = 0;
+    rebuilds++;
+    drain_queue();
+  endtask
+
   // One flipped bit in the writer's positions (kinds 0 to 4) or the poison table (5, 6). It must
   // be reported once with ID 39, address 0 or 2, counted as UE, raise no ctl_abort, and every
   // sample read in the next 4,100 frames must be flagged.
@@ -1644,6 +1690,7 @@ module tb_capture;
         repeat ($urandom_range(3)) send_frame(0, 300);
       end
       for (int n = 0; n < 6; n++) guard_drop_test(n % 3);
+      for (int n = 0; n < 3; n++) rebuild_test();
       drain_queue();
       phase = "after control";
       run_frames(2000, 600, 0, 0);
@@ -1657,9 +1704,9 @@ module tb_capture;
       checks++;
       if (ctl_ended != ctl_planted || ctl_reports.size() != 0 || ctl_aborts_due != 0 ||
           stage_pending_ue != 0 || tmr_fixes != tmr_flips || guard_drops_seen != 4 ||
-          cleared_readouts != 40 || suspect_flagged == 0)
+          cleared_readouts != 43 || suspect_flagged == 0)
         fail($sformatf(
-             "control: readouts ended %p of %p, %0d reports and %0d aborts missing, %0d counts missing, TMR_FIX %0d of %0d flips, %0d guard drops of 4, %0d cleared readouts of 40, %0d flagged samples",
+             "control: readouts ended %p of %p, %0d reports and %0d aborts missing, %0d counts missing, TMR_FIX %0d of %0d flips, %0d guard drops of 4, %0d cleared readouts of 43, %0d flagged samples",
              ctl_ended, ctl_planted, ctl_reports.size(), ctl_aborts_due, stage_pending_ue,
              tmr_fixes, tmr_flips, guard_drops_seen, cleared_readouts, suspect_flagged));
       $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p, fixes %0d, guard drops %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
