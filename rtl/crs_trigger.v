@@ -42,8 +42,8 @@ module crs_trigger (
     output     [  `CRS_CHANNELS-1:0] freeze_mask,
     output                           boundary,
     output                           settings_hold,
-    output reg                       trig_valid,
-    output reg                       trig_slot,
+    output                           trig_valid,
+    output                           trig_slot,
     output     [  2*`CRS_SLOT_W-1:0] slot_info,
     input                            thr_rd_valid,
     input                            thr_rd_slot,
@@ -184,13 +184,19 @@ module crs_trigger (
   reg join_capture_next_reg;
   reg join_end_same_reg;
   reg join_end_next_reg;
-  reg latest_valid_reg;
-  reg latest_slot_reg;
-  reg time_late_reg;
-  reg older_reg;
-  reg fill_busy_reg;
-  reg wd_fill_reg;
-  reg capture_seen_reg;
+  wire latest_valid_reg;
+  wire latest_slot_reg;
+  wire time_late_reg;
+  wire older_reg;
+  wire fill_busy_reg;
+  wire wd_fill_reg;
+  wire capture_seen_reg;
+  wire [1:0] load_reg;
+  reg check_fail_reg;
+  wire cand_bad;
+  wire hold_bad;
+  wire history_bad;
+  wire check_bad = cand_bad | hold_bad | history_bad;
 
   // slot table, voted values of the slots' TMR words
   wire [1:0] taken_reg;
@@ -249,7 +255,7 @@ module crs_trigger (
   wire cand_due = !age_below(hit_seq, cand_t0_prev_reg, cand_t0_prev_high_next_reg,
                              coinc_window_reg);
   wire expire = cand_open_reg && hit_valid && hit_frame_start && cand_due_reg;
-  wire cancel = cand_open_reg && (hit_wd || !ctrl_trig_en);
+  wire cancel = cand_open_reg && (hit_wd || !ctrl_trig_en || check_fail_reg);
   wire open_now = cand_open_reg && !expire && !cancel;
   wire settle_done;
   wire in_holdoff;
@@ -298,6 +304,8 @@ module crs_trigger (
       .cfg_commit(cfg_commit),
       .trig_en_cancel(cand_open_reg && !ctrl_trig_en),
       .capture_drop(|(capturing_reg & slot_free)),
+      .check_fail(check_fail_reg),
+      .check_bad(hold_bad),
       .in_holdoff(in_holdoff),
       .settle_done(settle_done),
       .settings_hold(settings_hold)
@@ -353,10 +361,12 @@ module crs_trigger (
   // FRAME_ERR and FE_UE of earlier frames are added in the cycle after the take
   reg [7:0] flags_new;
 
+  // a slot taken in the cycle of a failed check is flagged FE_UE, so its record is unclassified
   always @(*) begin
     flags_new = 8'd0;
     flags_new[`CRS_SFLAG_PRETRIG_SHORT] = start_clamped;
     flags_new[`CRS_SFLAG_TIME_LATE] = time_late_reg || time_late;
+    flags_new[`CRS_SFLAG_FE_UE] = check_bad;
   end
 
   wire [15:0] bank_id_new = cfg_bank_sel ? bank_id[31:16] : bank_id[15:0];
@@ -394,15 +404,31 @@ module crs_trigger (
   wire announce0 = complete[0] && !(waiting[1] && older_reg);
   wire announce1 = complete[1] && !(waiting[0] && !older_reg) && !announce0;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      trig_valid <= 1'b0;
-      trig_slot  <= 1'b0;
-    end else begin
-      trig_valid <= announce0 || announce1;
-      trig_slot  <= announce1;
+  // The announcement and the words that live from one trigger to the next are voted, one bit to
+  // a word because several of them take part in the trigger decision.
+  wire [10:0] state_next;
+  wire [10:0] state_value;
+  wire [10:0] state_fix;
+
+  assign {load_reg, capture_seen_reg, wd_fill_reg, fill_busy_reg, older_reg, time_late_reg, latest_slot_reg,
+          latest_valid_reg, trig_slot, trig_valid} = state_value;
+
+  genvar state_bit;
+  generate
+    for (state_bit = 0; state_bit < 11; state_bit = state_bit + 1) begin : g_state
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b0)
+      ) u_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(state_next[state_bit]),
+          .value(state_value[state_bit]),
+          .fix(state_fix[state_bit])
+      );
     end
-  end
+  endgenerate
 
   // control registers
   always @(posedge clk) begin
@@ -428,15 +454,7 @@ module crs_trigger (
       join_capture_next_reg <= 1'b0;
       join_end_same_reg     <= 1'b0;
       join_end_next_reg     <= 1'b0;
-      latest_valid_reg      <= 1'b0;
-      latest_slot_reg       <= 1'b0;
-      time_late_reg         <= 1'b0;
-      older_reg             <= 1'b0;
-      fill_busy_reg         <= 1'b0;
-      wd_fill_reg           <= 1'b0;
-      capture_seen_reg      <= 1'b0;
     end else begin
-      capture_seen_reg <= capture_seen;
 
       // candidate
       if (qualify || (!open_now && !first)) begin
@@ -471,34 +489,74 @@ module crs_trigger (
         cand_time_reg    <= hit_time;
         cand_retrig_reg  <= in_holdoff;
       end
-
-      // latest trigger
-      if (trigger) begin
-        latest_valid_reg <= !drop;
-        latest_slot_reg  <= take1;
-      end else if (slot_free[latest_slot_reg]) begin
-        latest_valid_reg <= 1'b0;
-      end
-
-      if (trigger) time_late_reg <= 1'b0;
-      else if (time_late) time_late_reg <= 1'b1;
-
-      // age order of the two slots
-      if (take0 || take1)
-        older_reg <= (taken_reg[!take_slot] && !slot_free[!take_slot]) ? !take_slot : take_slot;
-      else if (slot_free[older_reg]) older_reg <= !older_reg;
-
-      // watchdog fill of snapshots that no word will complete
-      if (fill_valid && !fe_valid) fill_busy_reg <= 1'b1;
-      else if (hit_fill) fill_busy_reg <= 1'b0;
-      if (hit_wd && pending_any != {CHANNELS{1'b0}}) wd_fill_reg <= 1'b1;
-      else if (pending_any == {CHANNELS{1'b0}}) wd_fill_reg <= 1'b0;
     end
   end
 
+  // The candidate carries two parity bits, one over the fields loaded by its first hit and one over
+  // its mask, count, state and the comparisons made a word ahead, each formed from the value the
+  // registers take next. A failure cancels the open candidate a cycle later, is counted and
+  // logged, restarts the count of frames after an apply and marks an FE_UE span in the history.
+  wire cand_open_next = (qualify || (!open_now && !first)) ? 1'b0 :
+      (first || join_hit) ? 1'b1 : cand_open_reg;
+  wire cand_due_next = first ? (coinc_window_reg <= 16'd1) : hit_valid ? cand_due : cand_due_reg;
+  wire [3:0] join_next = !hit_valid ? {join_end_next_reg, join_end_same_reg, join_capture_next_reg,
+                                       join_capture_same_reg} :
+      first ? {hit_first_end_next, hit_first_end, hit_first_capture_next, hit_first_capture} :
+      {!join_after_within, !join_next_within, join_next_within, join_same_within};
+  wire [4:0] cand_count_step = cand_count_reg + 5'd1;
+  wire mask_count_kept = (^cand_mask_reg) ^ (^cand_count_reg);
+  wire mask_count_parity = first ? 1'b0 : join_hit ? ~(^cand_mask_reg) ^ (^cand_count_step) :
+      mask_count_kept;
+  wire cand_fields_new = ^{hit_first_ws, first_ws_high_next, first_ws_prev, first_ws_prev2,
+                           first_ws_next, hit_first_p, hit_first_clamped, hit_seq, seq_high_next,
+                           seq_prev, seq_prev_high_next, hit_time, in_holdoff};
+  wire cand_fields_kept = ^{cand_ws_reg, cand_ws_high_next_reg, cand_ws_prev_reg,
+                            cand_ws_prev2_reg, cand_ws_next_reg, cand_p_reg, cand_clamped_reg,
+                            cand_t0_reg, cand_t0_high_next_reg, cand_t0_prev_reg,
+                            cand_t0_prev_high_next_reg, cand_time_reg, cand_retrig_reg};
+  wire cand_state_now = ^{cand_open_reg, cand_mask_reg, cand_count_reg, cand_due_reg,
+                          join_end_next_reg, join_end_same_reg, join_capture_next_reg,
+                          join_capture_same_reg};
+  reg cand_fields_parity_reg;
+  reg cand_state_parity_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cand_fields_parity_reg <= ^{16'd1, start_step({SEQ_W{1'b0}}, 3'b111),
+                                  start_step({SEQ_W{1'b0}}, 3'b110), start_step({SEQ_W{1'b0}}, 3'b001),
+                                  16'd1, {SEQ_W{1'b1}}};
+      cand_state_parity_reg  <= 1'b0;
+      check_fail_reg         <= 1'b0;
+    end else begin
+      cand_fields_parity_reg <= first ? cand_fields_new : cand_fields_kept;
+      cand_state_parity_reg  <= cand_open_next ^ mask_count_parity ^ cand_due_next ^ (^join_next);
+      check_fail_reg         <= check_bad;
+    end
+  end
+
+  assign cand_bad = (cand_fields_kept != cand_fields_parity_reg) |
+      (cand_state_now != cand_state_parity_reg);
+
+  // latest trigger
+  wire latest_valid_next = trigger ? !drop : latest_valid_reg && !slot_free[latest_slot_reg];
+  wire latest_slot_next = trigger ? take1 : latest_slot_reg;
+  wire time_late_next = !trigger && (time_late_reg || time_late);
+
+  // age order of the two slots
+  wire older_next = (take0 || take1) ?
+      ((taken_reg[!take_slot] && !slot_free[!take_slot]) ? !take_slot : take_slot) :
+      older_reg ^ slot_free[older_reg];
+
+  // watchdog fill of snapshots that no word will complete
+  wire fill_busy_next = (fill_valid && !fe_valid) || (fill_busy_reg && !hit_fill);
+  wire wd_fill_next = (hit_wd && pending_any != {CHANNELS{1'b0}}) ||
+      (wd_fill_reg && pending_any != {CHANNELS{1'b0}});
+
+  assign state_next = {take1, take0, capture_seen, wd_fill_next, fill_busy_next, older_next, time_late_next,
+                       latest_slot_next, latest_valid_next, announce1, announce0 || announce1};
+
   // Fields that only the record needs wait a cycle in staging, so that the take, which hangs on a
   // slot freed in the same cycle, enables few registers.
-  reg [1:0] load_reg;
   reg [TIME_W-1:0] new_time_reg;
   reg [10:0] new_p_reg;
   reg [CHANNELS-1:0] new_mask_reg;
@@ -508,11 +566,6 @@ module crs_trigger (
   reg [15:0] new_bank_id_reg;
   reg [3:0] new_classes_reg;
   reg [6:0] new_trees_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) load_reg <= 2'b00;
-    else load_reg <= {take1, take0};
-  end
 
   always @(posedge clk) begin
     if (trigger) begin
@@ -555,6 +608,8 @@ module crs_trigger (
       .cand_ws(cand_ws_reg),
       .window_w(window_w_reg),
       .cfg_hp_shift(cfg_hp_shift),
+      .check_fail(check_fail_reg),
+      .check_bad(history_bad),
       .frame_error_now(frame_error_now),
       .ue_now(ue_now),
       .prior_error_new(prior_error_new),
@@ -613,7 +668,7 @@ module crs_trigger (
     end
   endgenerate
 
-  assign tmr_fix = |slot_fix;
+  assign tmr_fix = |slot_fix | |state_fix;
 
   // outputs to the front end and the register file
   wire any_capturing = capturing_reg[0] || capturing_reg[1];
@@ -633,6 +688,8 @@ module crs_trigger (
   wire snap_rsp_ce;
   wire snap_scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
+  wire       snap_err_valid;
+  wire       snap_err_ue;
   wire [4:0] snap_err_addr;
   wire       snap_drop_valid;
   wire       snap_drop_ue;
@@ -660,28 +717,44 @@ module crs_trigger (
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
       .scrub_wrap(snap_scrub_wrap),
-      .err_valid(err_valid),
-      .err_ue(err_ue),
+      .err_valid(snap_err_valid),
+      .err_ue(snap_err_ue),
       .err_addr(snap_err_addr),
       .err_drop(snap_drop_valid),
       .err_drop_ue(snap_drop_ue)
   );
 
-  assign err_mem  = `CRS_MEM_THRESHOLD;
-  assign err_addr = {11'd0, snap_err_addr};
+  // the report of a failed control check waits for a cycle without a snapshot report
+  reg  ctl_hold_valid_reg;
+  wire ctl_send = ctl_hold_valid_reg & ~snap_err_valid;
+  wire ctl_accept = ~ctl_hold_valid_reg | ctl_send;
 
-  // one memory, so every report it passes on reaches the port
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_hold_valid_reg <= 1'b0;
+    end else if (check_fail_reg && ctl_accept) begin
+      ctl_hold_valid_reg <= 1'b1;
+    end else if (ctl_send) begin
+      ctl_hold_valid_reg <= 1'b0;
+    end
+  end
+
+  assign err_valid = snap_err_valid | ctl_send;
+  assign err_ue = snap_err_valid ? snap_err_ue : 1'b1;
+  assign err_mem = snap_err_valid ? `CRS_MEM_THRESHOLD : `CRS_MEM_CTL_TRIGGER;
+  assign err_addr = snap_err_valid ? {11'd0, snap_err_addr} : 16'd0;
+
   crs_err_count #(
-      .SOURCES(2)
+      .SOURCES(3)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({snap_drop_valid, err_valid}),
-      .found_ue({snap_drop_ue, err_ue}),
+      .found_valid({check_fail_reg, snap_drop_valid, snap_err_valid}),
+      .found_ue({1'b1, snap_drop_ue, snap_err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
 
-  assign err_lost = snap_drop_valid;
+  assign err_lost = snap_drop_valid | (check_fail_reg & ~ctl_accept);
 
 endmodule

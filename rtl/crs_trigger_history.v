@@ -12,6 +12,8 @@ module crs_trigger_history (
     input      [`CRS_SEQ_W-1:0] cand_ws,
     input      [          11:0] window_w,
     input      [           3:0] cfg_hp_shift,
+    input                       check_fail,
+    output                      check_bad,
     output                      frame_error_now,
     output                      ue_now,
     output     [           1:0] prior_error_new,
@@ -33,8 +35,12 @@ module crs_trigger_history (
   wire frame_error_valid_next = frame_error_valid_reg || frame_error_now;
   wire [SEQ_W-1:0] frame_error_seq = hit_wd ? hit_seq : hit_seq - 1'b1;
   wire [SEQ_W-1:0] frame_error_seq_next = frame_error_now ? frame_error_seq : frame_error_seq_reg;
-  wire ue_valid_next = ue_valid_reg || ue_now;
-  wire [SEQ_W-1:0] ue_until_next = ue_now ? hit_seq + ue_span_reg : ue_until_reg;
+  // A failed check of the history marks an FE_UE span from the current frame, as an FE_UE of
+  // the front end would, so a window the lost history could have flagged is flagged.
+  wire ue_mark = ue_now || check_fail;
+  wire ue_valid_next = ue_valid_reg || ue_mark;
+  wire [SEQ_W-1:0] ue_until_next = ue_mark ? hit_seq + ue_span_reg : ue_until_reg;
+  reg history_parity_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -43,7 +49,10 @@ module crs_trigger_history (
       ue_valid_reg          <= 1'b0;
       ue_until_reg          <= {SEQ_W{1'b0}};
       ue_span_reg           <= {{(SEQ_W - 4) {1'b0}}, 4'd8};
+      history_parity_reg    <= 1'b0;
     end else begin
+      history_parity_reg    <= ^{frame_error_valid_next, frame_error_seq_next, ue_valid_next,
+                                 ue_until_next};
       frame_error_valid_reg <= frame_error_valid_next;
       frame_error_seq_reg   <= frame_error_seq_next;
       ue_valid_reg          <= ue_valid_next;
@@ -85,6 +94,9 @@ module crs_trigger_history (
           frame_error_valid_reg && error_held;
     end
   endgenerate
+
+  assign check_bad = (^{frame_error_valid_reg, frame_error_seq_reg, ue_valid_reg, ue_until_reg}) !=
+      history_parity_reg;
 
   wire [SEQ_W-1:0] first_ue_offset = ue_now ? hit_seq + ue_span_reg - hit_first_ws :
       ue_until_reg - hit_first_ws;

@@ -21,6 +21,8 @@ module crs_trigger_holdoff (
     input                   cfg_commit,
     input                   trig_en_cancel,
     input                   capture_drop,
+    input                   check_fail,
+    output                  check_bad,
     output                  in_holdoff,
     output                  settle_done,
     output                  settings_hold
@@ -84,6 +86,16 @@ module crs_trigger_holdoff (
   assign settle_done   = settle_now >= {1'b0, window_p};
   assign settings_hold = line_skip_reg != {LAG_W{1'b0}};
 
+  // A failed check restarts the count of frames after an apply, so no trigger is taken for P
+  // frames, and ends the hold-off.
+  wire [LAG_W-1:0] skip_left = skip_reg - {{(LAG_W - 1) {1'b0}}, skip_reg != {LAG_W{1'b0}}};
+  wire [LAG_W-1:0] line_skip_left = line_skip_reg -
+      {{(LAG_W - 1) {1'b0}}, line_skip_reg != {LAG_W{1'b0}}};
+  wire [SETTLE_W-1:0] settle_apply = {{(SETTLE_W - 1) {1'b0}}, apply_frame & ~check_fail};
+  wire [SETTLE_W-1:0] settle_run = check_fail ? {SETTLE_W{1'b0}} : settle_now;
+  wire count_parity_apply = (^lag_next) ^ (^line_skip_next) ^ (^settle_apply);
+  wire count_parity_run = (^skip_left) ^ (^line_skip_left) ^ (^settle_run);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       drop_reg      <= 1'b0;
@@ -98,11 +110,11 @@ module crs_trigger_holdoff (
       if (cfg_apply) begin
         skip_reg      <= lag_next;
         line_skip_reg <= line_skip_next;
-        settle_reg    <= {{(SETTLE_W - 1) {1'b0}}, apply_frame};
+        settle_reg    <= settle_apply;
       end else begin
-        skip_reg      <= skip_reg - {{(LAG_W - 1) {1'b0}}, skip_reg != {LAG_W{1'b0}}};
-        line_skip_reg <= line_skip_reg - {{(LAG_W - 1) {1'b0}}, line_skip_reg != {LAG_W{1'b0}}};
-        if (settle_count) settle_reg <= settle_reg + 1'b1;
+        skip_reg      <= skip_left;
+        line_skip_reg <= line_skip_left;
+        settle_reg    <= settle_run;
       end
     end
   end
@@ -128,6 +140,14 @@ module crs_trigger_holdoff (
 
   assign in_holdoff = hold_valid_reg && (hit_frame_start ? hold_next_reg : hold_same_reg);
 
+  wire hold_valid_kept = hold_valid_reg && !check_fail && !(hit_valid && !in_holdoff);
+  wire hold_same_next = hit_valid ? (trigger ? hold_same_new : hold_same_kept) : hold_same_reg;
+  wire hold_next_next = hit_valid ? (trigger ? hold_next_new : hold_next_kept) : hold_next_reg;
+  wire hold_parity_new = ~^{first ? hit_seq : cand_t0, first ? seq_high_next : cand_t0_high_next,
+      first ? seq_prev : cand_t0_prev, first ? seq_prev_high_next : cand_t0_prev_high_next, holdoff};
+  wire hold_parity_kept = hold_valid_kept ^ (^{hold_t0_reg, hold_t0_high_next_reg,
+      hold_t0_prev_reg, hold_t0_prev_high_next_reg, hold_len_reg});
+
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_valid_reg             <= 1'b0;
@@ -151,10 +171,30 @@ module crs_trigger_holdoff (
         hold_t0_prev_reg           <= first ? seq_prev : cand_t0_prev;
         hold_t0_prev_high_next_reg <= first ? seq_prev_high_next : cand_t0_prev_high_next;
         hold_len_reg               <= holdoff;
-      end else if (hit_valid && hold_valid_reg && !in_holdoff) begin
+      end else if (check_fail || (hit_valid && hold_valid_reg && !in_holdoff)) begin
         hold_valid_reg <= 1'b0;
       end
     end
   end
+
+  // One parity bit over the counts after an apply and one over the hold-off, each formed from
+  // the value the registers take next.
+  reg count_parity_reg;
+  reg hold_parity_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_parity_reg <= 1'b0;
+      hold_parity_reg  <= ^{16'd1, {SEQ_W{1'b1}}};
+    end else begin
+      count_parity_reg <= capture_drop ^ (^lag_next) ^ (cfg_apply ? count_parity_apply : count_parity_run);
+      hold_parity_reg <= hold_same_next ^ hold_next_next ^
+          (trigger ? hold_parity_new : hold_parity_kept);
+    end
+  end
+
+  assign check_bad = ((^{drop_reg, lag_reg, skip_reg, line_skip_reg, settle_reg}) != count_parity_reg) |
+      ((^{hold_valid_reg, hold_t0_reg, hold_t0_high_next_reg, hold_t0_prev_reg,
+          hold_t0_prev_high_next_reg, hold_len_reg, hold_same_reg, hold_next_reg}) != hold_parity_reg);
 
 endmodule

@@ -22,6 +22,8 @@ module crs_trigger_checker (
     input        snap_write,
     input        snap_init_busy,
     input        fill_busy_reg,
+    input        check_bad,
+    input        check_fail_reg,
     input        hit_fill,
     input        hit_valid
 );
@@ -83,8 +85,9 @@ module crs_trigger_checker (
   assert property (@(posedge clk) disable iff (!rst_n) cnt_drop_slot |-> cnt_trigger);
   a_trigger_or_retrigger :
   assert property (@(posedge clk) disable iff (!rst_n) !(cnt_trigger && cnt_retrigger));
+  // a flipped mask or count is left to the control check, which cancels the candidate
   a_candidate_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || check_bad || check_fail_reg)
     cand_open_reg |-> cand_count_reg == 5'($countones(
       cand_mask_reg
   )));
@@ -132,6 +135,8 @@ bind crs_trigger crs_trigger_checker u_trigger_checker (
     .snap_write(snap_write),
     .snap_init_busy(snap_init_busy),
     .fill_busy_reg(fill_busy_reg),
+    .check_bad(check_bad),
+    .check_fail_reg(check_fail_reg),
     .hit_fill(hit_fill),
     .hit_valid(hit_valid)
 );

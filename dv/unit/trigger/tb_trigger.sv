@@ -724,9 +724,29 @@ module tb_trigger;
 
   // the model takes every edge with the values just before it
 
+  // Control check phase: the model is left out between a planted upset and the next reset, and
+  // only the check's report, count and outcome are compared with the specification.
+  bit model_off = 0;
+  int ctl_reports = 0;
+  int ctl_report_errors = 0;
+  int ctl_counted = 0;
+  int off_triggers = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ctl_counted += int'(err_ue_count);
+      if (err_valid && err_mem == `CRS_MEM_CTL_TRIGGER) begin
+        ctl_reports++;
+        if (err_addr != 16'd0 || !err_ue) ctl_report_errors++;
+      end
+      if (model_off && trig_valid) free_at[trig_slot] = edge_count + 50;
+      if (model_off && (cnt_trigger || cnt_retrigger)) off_triggers++;
+    end
+  end
+
   always @(posedge clk) begin
     edge_count = edge_count + 1;
-    if (rst_n) begin
+    if (rst_n && !model_off) begin
       check_reads();
       if (trig_valid) begin
         n_announce++;
@@ -828,6 +848,109 @@ module tb_trigger;
       quiet(1);
       waited += 16;
     end
+  endtask
+
+
+  // One flipped bit in a register of the candidate (kinds 0 to 4), the hold-off (5, 6) or the
+  // error history (7, 8), with a candidate open. The check must report ID 23 address 0 once,
+  // count one UE, cancel the candidate, keep triggers off for P frames, flag the next trigger
+  // FE_UE and leave no slot held.
+  int ctl_planted = 0;
+
+  task automatic trigger_check_upset(int kind);
+    int waited;
+    int reports_before;
+    int counted_before;
+    bit [15:0] info_flags;
+    cfg_coinc_count = 5'd4;
+    cfg_coinc_window = 16'd200;
+    frame(16'h0001, 3000, 256);
+    flush();
+    checks++;
+    if (!u_dut.cand_open_reg) fail($sformatf("no candidate open for the check upset of kind %0d", kind));
+    reports_before = ctl_reports;
+    counted_before = ctl_counted;
+    case (kind)
+      0: u_dut.cand_ws_reg = u_dut.cand_ws_reg ^ (32'd1 << $urandom_range(31));
+      1: u_dut.cand_time_reg = u_dut.cand_time_reg ^ (48'd1 << $urandom_range(47));
+      2: u_dut.cand_mask_reg = u_dut.cand_mask_reg ^ (16'd1 << $urandom_range(15));
+      3: u_dut.cand_count_reg = u_dut.cand_count_reg ^ (5'd1 << $urandom_range(4));
+      4: u_dut.join_end_same_reg = ~u_dut.join_end_same_reg;
+      5: u_dut.u_holdoff.hold_t0_reg = u_dut.u_holdoff.hold_t0_reg ^ (32'd1 << $urandom_range(31));
+      6: u_dut.u_holdoff.settle_reg = u_dut.u_holdoff.settle_reg ^ (12'd1 << $urandom_range(11));
+      7: u_dut.u_history.ue_until_reg = u_dut.u_history.ue_until_reg ^ (32'd1 << $urandom_range(31));
+      default: u_dut.u_history.frame_error_seq_reg = u_dut.u_history.frame_error_seq_reg ^ (32'd1 << $urandom_range(31));
+    endcase
+    ctl_planted++;
+    idle(6);
+    checks++;
+    if (ctl_reports != reports_before + 1 || ctl_counted != counted_before + 1)
+      fail($sformatf("check upset of kind %0d: %0d reports and %0d UE counted, expected 1 and 1",
+                     kind, ctl_reports - reports_before, ctl_counted - counted_before));
+    checks++;
+    if (u_dut.cand_open_reg) fail($sformatf("candidate still open after the check upset of kind %0d", kind));
+
+    // no trigger in the P frames after the failure, then a trigger flagged FE_UE
+    cfg_coinc_count = 5'd1;
+    counted_before = off_triggers;
+    for (int n = 0; n < int'(cfg_p) - 2; n++) frame(16'h0002, 3000, 256);
+    checks++;
+    if (off_triggers != counted_before)
+      fail($sformatf("%0d triggers in the P frames after the check upset of kind %0d",
+                     off_triggers - counted_before, kind));
+    last_progress = cycle;
+    quiet(4);
+    frame(16'h0004, 3000, 256);
+    flush();
+    waited = 0;
+    while (!(slot_info[`CRS_SLOT_VALID] || slot_info[SLOT_W+`CRS_SLOT_VALID]) && waited < 40) begin
+      quiet(1);
+      waited++;
+    end
+    info_flags = 0;
+    for (int s = 0; s < 2; s++)
+      if (slot_info[s*SLOT_W+`CRS_SLOT_VALID])
+        info_flags[s] = slot_info[s*SLOT_W+`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_FE_UE];
+    checks++;
+    if (waited >= 40 || info_flags == 0)
+      fail($sformatf("no trigger flagged FE_UE after the check upset of kind %0d", kind));
+
+    // every slot is freed
+    last_progress = cycle;
+    waited = 0;
+    while ((slot_info[`CRS_SLOT_VALID] || slot_info[SLOT_W+`CRS_SLOT_VALID]) && waited < 100) begin
+      quiet(1);
+      waited++;
+    end
+    checks++;
+    if (waited >= 100) fail($sformatf("slot left held after the check upset of kind %0d", kind));
+    last_progress = cycle;
+  endtask
+
+  // the same bit of two copies of one TMR word, which the third copy must restore
+  int pair_flips = 0;
+
+  task automatic flip_copy_pair();
+    int index;
+    int other;
+    int b;
+    string path;
+    string sibling;
+    index = $urandom_range(crs_tb_arrays_pkg::copy_path.size() - 1);
+    path = crs_tb_arrays_pkg::copy_path[index];
+    sibling = path;
+    for (int i = 0; i + 9 <= path.len(); i++) begin
+      if (path.substr(i, i + 8) == "g_copy[0]") sibling = {path.substr(0, i + 6), "1", path.substr(i + 8, path.len() - 1)};
+      else if (path.substr(i, i + 8) == "g_copy[1]") sibling = {path.substr(0, i + 6), "2", path.substr(i + 8, path.len() - 1)};
+      else if (path.substr(i, i + 8) == "g_copy[2]") sibling = {path.substr(0, i + 6), "0", path.substr(i + 8, path.len() - 1)};
+    end
+    other = -1;
+    foreach (crs_tb_arrays_pkg::copy_path[i]) if (crs_tb_arrays_pkg::copy_path[i] == sibling) other = i;
+    if (other < 0 || other == index) $fatal(1, "no sibling copy of %s", path);
+    b = $urandom_range(crs_tb_arrays_pkg::copy_width[index] - 1);
+    crs_tb_arrays_pkg::post_copy(1, index, b);
+    crs_tb_arrays_pkg::post_copy(1, other, b);
+    pair_flips++;
   endtask
 
   initial begin
@@ -1069,6 +1192,42 @@ module tb_trigger;
     checks++;
     if (flips == 0 || fixes != flips)
       fail($sformatf("%0d single copy flips in the slot words, %0d corrections", flips, fixes));
+
+    // the same bit of two copies of a TMR word, in traffic
+    fixes = 0;
+    for (int k = 0; k < 300; k++) begin
+      bit [15:0] hits = '0;
+      if ($urandom_range(9, 0) == 0) hits = 16'($urandom()) & 16'($urandom());
+      frame(hits, $urandom_range(3000, 50), 256 + $urandom_range(2000, 0));
+      if (k % 3 == 0) flip_copy_pair();
+    end
+    quiet(100);
+    wait_free();
+    $display("two-copy flips %0d, corrections %0d", pair_flips, fixes);
+    checks++;
+    if (pair_flips == 0 || fixes != pair_flips)
+      fail($sformatf("%0d two-copy flips, %0d corrections", pair_flips, fixes));
+
+    // failed control checks, with thresholds that the quiet channels stay under
+    cfg_thresh = {16{8'h50}};
+    do_reset();
+    quiet(150);
+    wait_free();
+    for (int kind = 0; kind < 9; kind++) begin
+      model_off = 1;
+      trigger_check_upset(kind);
+      do_reset();
+      model_off = 0;
+      cfg_coinc_count = 5'd4;
+      cfg_coinc_window = 16'd30;
+      quiet(150);
+      wait_free();
+    end
+    checks++;
+    if (ctl_report_errors != 0 || ctl_reports != ctl_planted)
+      fail($sformatf("control check: %0d reports of %0d upsets, %0d with a wrong address or UE bit",
+                     ctl_reports, ctl_planted, ctl_report_errors));
+    $display("control check upsets %0d, reports %0d", ctl_planted, ctl_reports);
 
     // reset in mid-traffic, then a word in the first cycle after it
     frame(16'h0003, 2000, 256);
