@@ -360,7 +360,8 @@ module crs_capture_readout #(
 
   // Each slot's place in the queue is kept once more in a voted bit, set by its push and cleared
   // by its start or drop. At every clear and guard drop the queue is formed again from these bits,
-  // for the slots that the trigger holds and the record writer has not reserved, in trigger order.
+  // for the slots that the trigger holds and the record writer has not reserved, in trigger order,
+  // behind the slot that is being read or starts.
   wire [1:0] queued_bit;
   wire [1:0] queued_leave = ((ev_start | ev_drop) ? (head ? 2'b10 : 2'b01) : 2'b00) | guard_drop_bit;
   wire [1:0] queued_push = push ? (trig_slot ? 2'b10 : 2'b01) : 2'b00;
@@ -369,10 +370,11 @@ module crs_capture_readout #(
   wire rebuild = event_clear | guard_drop;
   wire [1:0] rebuild_count = {1'b0, rebuild_slots[0]} + {1'b0, rebuild_slots[1]};
   wire rebuild_first = (rebuild_slots == 2'b11) ? slot_oldest : rebuild_slots[1];
-  wire keep_running = run & ~finish & ~event_clear;
+  wire keep_running = (run & ~finish & ~event_clear) | ev_start;
+  wire running_slot = ev_start ? head : slot_reg;
   wire [1:0] base_count = !rebuild ? queue_kept_count :
       keep_running ? rebuild_count + 2'd1 : rebuild_count;
-  wire base_first = !rebuild ? queue_kept_first : keep_running ? slot_reg : rebuild_first;
+  wire base_first = !rebuild ? queue_kept_first : keep_running ? running_slot : rebuild_first;
   wire base_second = !rebuild ? queue_second : keep_running ? rebuild_slots[1] : ~rebuild_first;
   wire push_new = ~(base_count != 2'd0 && base_first == trig_slot) &
       ~(base_count == 2'd2 && base_second == trig_slot);
