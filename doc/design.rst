@@ -351,7 +351,7 @@ A second poisoned ring word in one macro while the first is still held makes eve
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the lifting schedule's slot fields (``u_dwt_sched.slot_channel_reg``, ``slot_level_reg``, ``slot_sample_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice`` and its bypass matches (``hit3_reg`` to ``hit5_reg``), ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the head slot's payload span ``u_record.u_plan.span_pick_reg`` and ``span_word_reg`` (formed from the span words every cycle), the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``, ``cap_ready_reg``, ``cap_first_seq_reg``, ``ready_wait_reg``), the ring word flags ``u_readout.buf_ue_reg``, the response lanes ``u_readout.lane_s1_reg`` and ``lane_s2_reg``, ``u_readout.pause_ok_reg``, the queue and the pad registers of ``u_readout``, the readout's check and report flags (``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``), the error report queue (``hold_reg``, ``hold_count_reg``) and the staging and guard reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging and guard reports (``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_valid_reg``, ``guard_hold_addr_reg``); in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` ``event_ue_reg``, ``pipe_error_reg``, the level check's flags (``level_parity_reg``, ``level_fail_reg``, ``level_error_reg``) and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag or end a good event (counted as UE when it ends a readout, not counted when it flags a 9/7 event) or lose one report. The readout position and the 9/7 level state carry parity instead (below).
+Control state of these units has no check bits: in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging and guard reports (``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_valid_reg``, ``guard_hold_addr_reg``); in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` ``event_ue_reg``, ``pipe_error_reg``, the level check's flags (``level_parity_reg``, ``level_fail_reg``, ``level_error_reg``) and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event (not counted when it flags a 9/7 event) or lose one report. The readout position and the 9/7 level state carry parity instead (below), and the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger).
 
 The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the coder's end guard, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
 
@@ -380,33 +380,42 @@ The registers of the capture, the lifting schedule, the coder and the 9/7 engine
    * - ``u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``
      - Compared with the voted slot fields in every cycle, and a difference at a start ends the readout flagged (``field_bad_reg``)
      - Loaded every cycle from the voted fields, so a flip lasts one cycle. A flip in a cycle that decides a pad or tests the queued age is not found
-   * - ``u_readout.queue_count_reg``, ``queue_first_reg``, ``queue_second_reg``
+   * - ``u_readout.g_queue`` (count, first and second slot of the queue, and a queued bit per slot), ``u_readout.u_settle`` (cycles left before a start after ``event_clear``), ``u_readout.u_abort`` (failed readout check, which raises ``ctl_abort`` and gives its report)
+     - TMR, the queue one bit to a word
+     - The queue lives from one event to the next, and a flip could start the wrong slot or lose a queued one. The start tests the window of both slots and only picks one with the voted head, so the vote stays off the subtraction
+   * - ``u_readout.pad_valid_reg``, ``pad_seq_reg`` with ``pad_parity_reg`` (one bit per slot)
+     - Parity, checked in every cycle of the slot's readout, failure ends the readout (control check, address 1)
+     - Loaded when the slot is queued and when a watchdog close pads it, so a flip spoils only that slot's event. A flip while the slot is queued is found when its readout runs
+   * - ``u_readout.buf_ue_reg`` with ``buf_ue_parity_reg``, ``lane_s1_reg``, ``lane_s2_reg`` with ``lane_s1_parity_reg``, ``lane_s2_parity_reg``
+     - Parity formed from the next value, checked in every cycle of a readout, failure ends the readout (control check, address 1)
+     - A flipped ring word flag would lose or add ``rd_ue`` for up to four samples, and a flipped lane would send a ring word to the other channel of its macro. A flip between readouts is not counted
+   * - ``u_readout.pause_ok_reg``
      - None
-     - The start decision and the trigger's window words that follow it leave no time for a vote at 64 MHz (Timing in the known issues). A flip can start the wrong slot or drop a queued event
-   * - ``u_readout.pad_valid_reg``, ``pad_seq_reg``
-     - None
-     - They feed the comparisons registered a cycle ahead. A flip can pad a window that should not be padded, or leave one unpadded, without a flag
-   * - ``u_readout.buf_ue_reg``, ``lane_s1_reg``, ``lane_s2_reg``, ``pause_ok_reg``
-     - None
-     - A flipped ring word flag loses or adds ``rd_ue`` for up to four samples. A flipped lane sends a ring word to the other channel of its macro, whose samples are then wrong, and stops the asking channel until the bound ends the readout flagged. The pause verdict is formed again every cycle
+     - Formed again every cycle from the ages. A flip can pause one cycle that the rule forbids, or send one sample under ``pay_hwm``
    * - ``u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``, ``read_ce_reg``, ``read_ue_reg``, ``read_addr_reg``
      - None
-     - Pipeline registers, each value held one cycle
+     - Pipeline registers, each value held one cycle. A flip changes one sample or one comparison of the event being read (data registers, below)
    * - ``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``
      - None
-     - Check, count and report flags. A flip can end a good readout flagged and counted, add one cycle to the bound's count, or lose one report
-   * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``
+     - Check, count and report flags, each formed again every cycle. A flip can end a good readout flagged and counted, add one cycle to the bound's count, or lose one report
+   * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
+     - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
+     - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
+   * - ``u_cap_ready``, ``u_ready_wait``, ``u_cap_first_seq``, and ``cap_first_seq_reg``
+     - TMR. ``cap_first_seq_reg`` is a copy loaded every cycle from ``u_cap_first_seq``
+     - Set once after reset and held across events. The trigger takes the first frame from the copy, because its window start has no time for a vote. A flip of the copy lasts one cycle and can move the clamp of one window start
+   * - ``u_poison`` (``entry_valid_reg``, ``entry_addr_reg``, ``overflow_reg``, ``overflow_seq_reg``) with ``table_parity_reg``
+     - Parity formed from the next value and checked every cycle (control check, address 2), failure as for the writer's positions
+     - Held for up to 4,104 frames. A flip could lose the flag of a poisoned ring word, so the flagged span covers every word the table could have named
+   * - ``u_poison.u_suspect`` (flagged span after a failed writer or table check, in frames)
+     - TMR
+     - A flip could end the span early
+   * - ``u_poison.hit_s1_reg``, ``hit_s2_reg``, ``writer_fail_reg``, ``table_fail_reg``
      - None
-     - Loaded again at every frame or frame group. A flip can misplace or lose one ring write, or one frame's fill, without a flag
-   * - ``cap_ready_reg``, ``cap_first_seq_reg``, ``ready_wait_reg``
+     - Pipeline and check flags, each value held one cycle
+   * - ``write_ce_reg``, ``write_ue_reg``, ``write_addr_reg`` and the error queue ``u_errq`` (``hold_reg``, ``hold_count_reg``, ``tick_wait_reg``, ``err_*_reg``, the waiting staging, guard and control check reports, ``stage_lost_reg``)
      - None
-     - Set once after reset and held across events. Not moved to TMR in this release, because ``cap_first_seq`` reaches the trigger's window start in the take cycle and that path was not timed with a vote. A flip can restart capture or move the clamp of the window start
-   * - ``write_ce_reg``, ``write_ue_reg``, ``write_addr_reg`` and the error queue ``u_errq`` (``hold_reg``, ``hold_count_reg``, ``tick_wait_reg``, ``err_*_reg``, the waiting staging and guard reports, ``stage_lost_reg``)
-     - None
-     - Reports and counts only. A flip can lose, repeat or misaddress a report or delay a scrub tick
-   * - ``u_poison`` (``entry_valid_reg``, ``entry_addr_reg``, ``overflow_reg``, ``overflow_seq_reg``, ``hit_s1_reg``, ``hit_s2_reg``)
-     - None
-     - Held for up to 4,104 frames. A flip can lose the flag of a poisoned ring word, so its window is read unflagged, or flag windows that are sound. Not protected in this release
+     - Reports and counts only. A flip can lose, repeat or misaddress a report, or hold a macro's scrub reads off until its flipped count has run down (at most seven reports), and never changes a record
    * - ``u_dwt_sched.u_busy``, ``u_drain``, ``u_drain_channel``, ``g_drain_frame``, ``u_w``, ``u_slot_control``
      - TMR
      - A flip would hold the readout, lose the event's first or last slot or move the drain's end
@@ -447,7 +456,71 @@ The registers of the capture, the lifting schedule, the coder and the 9/7 engine
      - None
      - Reports and counts only
 
-The trigger's two event slots are held in TMR words (Trigger), so a flipped copy there changes no output and is counted in TMR_FIX. The rest of the trigger's state has neither check bits nor copies: the candidate and hold-off registers (with the lag and skip counters of the hold-off after an apply), the settings registered a cycle after the register file, the error history, the slot order and latest-trigger bits, the hit unit's pipeline, and the record fields staged for the cycle between the take and their slot write (``new_*_reg``, ``load_reg``).
+The trigger's registers are listed below with their protection. Names are below ``u_trigger``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Registers
+     - Protection
+     - Reason
+   * - ``g_slot[0].u_slot``, ``g_slot[1].u_slot`` (every field of both slots)
+     - TMR
+     - Held from the take to the slot's free (Trigger)
+   * - ``g_state`` (``trig_valid``, ``trig_slot``, ``latest_valid_reg``, ``latest_slot_reg``, ``time_late_reg``, ``older_reg``, ``fill_busy_reg``, ``wd_fill_reg``, ``capture_seen_reg``, ``load_reg``)
+     - TMR, one bit to a word
+     - The announcement, the slot load and the bits that live from one trigger to the next. A flipped ``fill_busy_reg`` would stop the watchdog fill of a snapshot for good and keep its slot held, a flipped announcement would queue a slot twice or never, and a flipped load would write a new trigger's record fields into a held slot
+   * - ``cand_ws_reg``, ``cand_ws_high_next_reg``, ``cand_ws_prev_reg``, ``cand_ws_prev2_reg``, ``cand_ws_next_reg``, ``cand_p_reg``, ``cand_clamped_reg``, ``cand_t0_reg``, ``cand_t0_high_next_reg``, ``cand_t0_prev_reg``, ``cand_t0_prev_high_next_reg``, ``cand_time_reg``, ``cand_retrig_reg`` with ``cand_fields_parity_reg``
+     - Parity formed from the next value, checked every cycle (control check)
+     - Loaded by the candidate's first hit, so a flip spoils at most the trigger that the candidate makes
+   * - ``cand_open_reg``, ``cand_mask_reg``, ``cand_count_reg``, ``cand_due_reg``, ``join_*_reg`` with ``cand_state_parity_reg``
+     - As above
+     - The candidate's state and the window comparisons made a word ahead
+   * - ``u_holdoff`` (``drop_reg``, ``lag_reg``, ``skip_reg``, ``line_skip_reg``, ``settle_reg`` with ``count_parity_reg``, and ``hold_valid_reg``, ``hold_t0_*_reg``, ``hold_len_reg``, ``hold_same_reg``, ``hold_next_reg`` with ``hold_parity_reg``)
+     - As above
+     - The counts after an apply and the hold-off of the latest trigger, which decide whether a hit triggers, retriggers or is ignored
+   * - ``u_history`` (``frame_error_valid_reg``, ``frame_error_seq_reg``, ``ue_valid_reg``, ``ue_until_reg`` with ``history_parity_reg``)
+     - As above
+     - The earlier errors that set FRAME_ERR and FE_UE in a new trigger's flags
+   * - ``check_fail_reg``, ``ctl_hold_valid_reg``, ``count_*_reg``
+     - None
+     - Check flag, waiting report and count pulses, each formed again every cycle. A flip can cancel a candidate and count one UE, lose or repeat one report, or add or lose one count
+   * - ``window_w_reg``, ``window_p_reg``, ``coinc_window_reg``, ``coinc_count_reg``, ``holdoff_reg``, ``u_history.ue_span_reg``
+     - None
+     - Loaded every cycle from the voted configuration, so a flip lasts one cycle
+   * - ``u_hit`` stages ``s1_*`` to ``s3_*`` and outputs ``hit_*``, ``new_*_reg``
+     - None
+     - Pipeline registers, each value held one cycle (data registers, below)
+
+A failed check of the trigger is counted in UE and logged with memory ID 23, address 0, one report per failure, which waits for a cycle without a snapshot report. The failure cancels the open candidate in the next cycle, as a watchdog does, so no trigger is taken from its fields after that cycle, and it restarts the count of frames after an apply, so no trigger is taken in the next P frames. It also ends the hold-off and marks an FE_UE span in the error history from the current frame, as a front-end UE does, so every trigger whose window reaches back to the failure is flagged FE_UE and unclassified. A slot taken in the cycle of the failure is flagged FE_UE directly. The check takes or holds no slot, so it can leave no slot held, and the slots already held go on as before, because their fields are voted. The state is clean by the next trigger: the candidate's fields are all loaded again by its next first hit, the hold-off is off, and each parity bit is formed again from the values the registers hold in the cycle after the failure. A candidate lost this way, and triggers not taken in the P frames, are counted only through the UE count and the log entry.
+
+The data registers of the capture and the trigger are outside the control-state rule. They are the residual exposure of these units, each value held for one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 10 46
+
+   * - Registers
+     - Bits
+     - What a flip can do
+   * - ``u_capture.u_readout.out_sample_reg``, ``out_channel_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``
+     - 31
+     - Change one sample of the readout stream, its channel, frame or slot tag, or its ``rd_ue``, in the event being read
+   * - ``u_trigger.u_hit`` stages ``s1_*``, ``s2_*`` and ``s3_*`` (channel, square, threshold factors and product, sequence number, time)
+     - 525
+     - Change one word's hit decision, threshold, frame number or time. This can add, lose or move one trigger, or change the window start, time or FRAME_ERR and FE_UE flags of the trigger it makes, and a trigger added or moved also moves the hold-off after it
+   * - ``u_trigger.u_hit`` valid, fill, frame start, frame error, watchdog and UE bits of ``s1`` to ``s3``
+     - 18
+     - Add or lose one word, frame start or watchdog close at the hit stage, with the effects above, or shift the end of a capture or the count after an apply by one frame
+   * - ``u_trigger.u_hit`` outputs ``hit_*`` (channel, threshold, sequence number, time, first window start, P, clamp, capture and end bits, and the seven valid and flag bits)
+     - 187
+     - As for the stages
+   * - ``u_trigger.new_*_reg`` (time, P, hit mask, event number and its step, LOWCONF, bank ID, class and tree counts of a new trigger)
+     - 160
+     - Change one record field of the trigger being taken
+
+No flip of these registers can hold a unit, because each value is replaced in the next cycle and every wait that follows it has a bound.
 
 Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and listed in the interface specification. A unit with several memories of one kind numbers them upward from its base.
 
@@ -542,7 +615,7 @@ Capture buffer
 
 ``crs_capture`` owns the eight ring macros. Each ring word holds four consecutive frames of one channel: sample of frame ``4a + i`` in bits ``14i + 13 : 14i``. Channel ``c`` uses macro ``c >> 1``, word address ``{c[0], a[9:0]}`` with ``a`` the frame sequence number divided by 4, modulo 1,024. Missing channels are filled with their previous sample when a frame closes (``fe_frame_start`` with ``fe_end_mask``). Words are written when their fourth frame is complete. Capture starts with the first frame that starts at the unit's input 21 cycles or more after the rings' init sweep has ended. Words reach the unit 21 cycles after the ADC port, so that frame is the first one whose first word reached the port after the sweep. ``cap_first_seq`` gives that frame.
 
-Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_end_mask``, ``fe_seq``, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``sched_idle`` (the lifting schedule has drained), ``feat_ready`` (the feature unit can take a new event), ``dwt_init_busy`` and ``rice_init_busy`` (context init sweeps after reset), ``rice_idle``, ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``. A readout starts only when ``sched_idle``, ``feat_ready`` and ``rice_idle`` are high and neither init sweep runs. ``ev_start``, ``ev_drop``, ``drop_free`` and ``cnt_drop_desc`` are combinational from those inputs and ``desc_avail``. The drop is decided in the first cycle with a queued slot, downstream ready, the slot's first frame written, no readout active and no sample left in the output register. Padded frames repeat the closed frame's sample and count their age by their nominal frame number, and a window padded once stays padded through a second watchdog firing. Outputs (besides the unit error port ``err_valid``, ``err_ue``, ``err_mem``, ``err_addr``):
+Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_end_mask``, ``fe_seq``, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``sched_idle`` (the lifting schedule has drained), ``feat_ready`` (the feature unit can take a new event), ``dwt_init_busy`` and ``rice_init_busy`` (context init sweeps after reset), ``rice_idle``, ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``, ``event_clear``, ``guard_drop``, ``guard_drop_slot`` and ``slot_reserved[1:0]`` (record writer), ``slot_held[1:0]`` and ``slot_oldest`` (trigger). A readout starts only when ``sched_idle``, ``feat_ready`` and ``rice_idle`` are high and neither init sweep runs. ``ev_start``, ``ev_drop``, ``drop_free`` and ``cnt_drop_desc`` are combinational from those inputs and ``desc_avail``. The drop is decided in the first cycle with a queued slot, downstream ready, the slot's first frame written, no readout active and no sample left in the output register. Padded frames repeat the closed frame's sample and count their age by their nominal frame number, and a window padded once stays padded through a second watchdog firing. Outputs (besides the unit error port ``err_valid``, ``err_ue``, ``err_mem``, ``err_addr``):
 
 .. list-table::
    :header-rows: 1
@@ -559,9 +632,11 @@ Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_en
    * - ``ev_drop``, ``ev_slot``
      - The slot was dropped for want of a descriptor (pulse)
    * - ``drop_free[1:0]``
-     - One-hot slot freed by ``ev_drop``, ORed with the record writer's ``slot_free`` at the trigger's input
+     - Slot freed by ``ev_drop`` or by a guard drop, ORed with the record writer's ``slot_free`` at the trigger's input
    * - ``cnt_drop_desc``
-     - Count pulse, same cycle as ``ev_drop``
+     - Count pulse, same cycle as ``ev_drop`` or a guard drop
+   * - ``ctl_abort``
+     - A readout control check failed (pulse)
    * - ``rd_valid``, ``rd_channel[3:0]``, ``rd_sample[13:0]``, ``rd_frame[10:0]``
      - Readout stream, sample-major, ``rd_frame`` counts from the window's first frame
    * - ``rd_first``, ``rd_last``
@@ -576,6 +651,10 @@ Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_en
 The readout reads each channel's word once per four frames and may read ahead, so that a sample is never delayed by the port. It never reads a word that has not been written, and waits while the writer is behind (an ADC gap). It pauses on ``pay_hwm`` while the pause rule allows: for the event being read, the age of its next unread frame is below ``CRS_AGE_LIMIT`` minus one; for the queued event, the age of its first frame plus the frames still to read in the current event plus ``CRS_DRAIN_MAX`` is below ``CRS_AGE_LIMIT``. Age is the current ``fe_seq`` minus the frame's sequence number. After ``wd_fire`` the frames of an open window that were never written are read as each channel's last written sample. For timing, the readout registers its comparisons of the frame being read, the padded frame and the write position a cycle ahead, once for every value that their operands can take next, and reads the window fields of queued slots from registers loaded every cycle, so no cycle is added. The window fields of a slot must therefore not change while it is queued, and the push reads them as they are.
 
 Readout bound. The readout's run state and the bit that marks its first sample are a TMR word (``u_state``), and so are the valid, first and last bits of the output stage (``u_out``), so a flip cannot lose the start or the end of a window. A count in a TMR word (``u_guard``) starts at ``ev_start`` and counts every cycle in which the readout runs, is not paused by the pause rule and is not waiting for a frame that has not been written (the current channel has no buffered word and its next group is neither written nor padded). When it reaches ``32 * W`` of them, W taken from the slot, the readout ends: it sends one sample with ``rd_last`` and ``rd_ue`` at once, frees its place in the queue and clears its run state. The readout also ends this way in the cycle after its position fails its parity check (Register protection), in the cycle after a start whose registered window fields differ from the slot's voted fields, or two cycles after a start whose first frame is already ``CRS_AGE_LIMIT - 1`` frames old, which the pause rule never lets happen and a readout held ahead of it can cause. Both tests are registered in every cycle for timing. The ending is reported as uncorrectable with memory ID 57, address 0 for the bound, 1 for either check and 2 for the age. Every unit after the readout then ends the event as usual: the schedule drains from the sample with ``rd_last``, the feature unit closes its collect state and flags the vector, and ``rd_ue`` reaches ``coef_ue`` and the record. The sample with ``rd_last`` carries ``rd_first`` too when no sample of the window has left. A readout that pauses and waits only as the rules allow counts ``16 * W`` cycles for its samples and a few hundred more for its ring reads (at most 815 beyond ``16 * W`` in ``capture_s1``, ``capture_hwm`` and ``capture_wrap``), so the bound leaves ``16 * W`` cycles to spare. Paused cycles are not counted, because the pause rule limits them by the frames' age (``CRS_AGE_LIMIT``), and cycles waiting for the writer are not counted, because the ADC may be slow or silent for as long as the watchdog allows, or for ever with WATCHDOG at 0. A readout held by an upset while the ADC is silent and its next frame unwritten is therefore not ended until the ADC or the watchdog writes that frame. While a readout is held, the window of the event queued behind it ages, and at W = 2,048 the bound (65,536 cycles, about 4,096 frames at the nominal rate) is longer than the ring, so that event then ends at its start on the age test.
+
+Event clear and guard drop. In the cycle after ``event_clear`` the readout is idle: its run state, its first-sample bit, the bound's count and the output stage are cleared in the clear cycle, so no sample of the ended readout leaves after it, and the ended readout's slot leaves the queue. The record writer writes that event's record and frees the slot. Queued slots stay queued, and no readout starts or is dropped in the clear cycle or in the 32 cycles after it (``u_settle``), so that the ring reads of the ended readout have returned. ``guard_drop`` drops slot ``guard_drop_slot`` through the DROP_DESC path: ``drop_free`` frees it and ``cnt_drop_desc`` counts it, and it leaves the queue if it is there. A slot that the queue does not hold is freed all the same, so a slot lost from the queue cannot stay held. A guard drop for a slot whose readout starts in that cycle or runs is ignored, and no other slot starts in a cycle with a guard drop, so that one drop at most is counted per cycle. At every clear and every guard drop the queue is formed again: the slots that the trigger holds (``slot_held``), that the record writer has not reserved (``slot_reserved``) and that have been queued and neither started nor dropped, in trigger order (``slot_oldest``), behind the slot being read when a guard drop comes during a readout. Whether a slot has been queued is kept in a voted bit per slot, set by its ``trig_valid`` and cleared by its start or drop, so the queue is formed again even after a flip of all three copies of one of its words.
+
+Control check (memory ID 39). The capture's control state is voted or carries parity as the register table gives (Register protection). A failed parity check is counted in UE and logged with ID 39, one report per failure, at address 0 for the writer's frame and group positions, 1 for the readout's pads, ring word flags and response lanes, and 2 for the poison table. A readout check fails only while a readout runs. It raises ``ctl_abort`` for one cycle, and the record writer's ``event_clear`` then ends the readout as above, so the event's record is written ABORTED. Further failures are not reported until the clear has come. The writer's positions and the poison table lie before the readout, so the event clear cannot repair them, and their failure raises no ``ctl_abort``. It flags instead every sample that the readout sends, with ``rd_ue``, from the cycle after the failure until 4,104 frames later (``u_poison.u_suspect``, counted at frame starts). A flip there can misplace, lose or delay only ring writes whose words are written again within 4,096 frames, or make the readout read a frame before it is written. A misplaced write can land in a word of any earlier frame group, so every window read in the span is flagged, not only the windows that overlap the failure. The state is clean again without a clear: the positions are loaded again within four frames, the parity is formed again from them in the cycle after the failure, and no ring word holds a misplaced sample after the span.
 
 Lifting schedule and 5/3 engine
 -------------------------------

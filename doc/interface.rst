@@ -798,6 +798,12 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - The channel's filter state and mean square restart (``x_prev`` = current code, ``acc`` = 0, ``ms`` = MS_MIN). Every window that overlaps the frames from the error to ``2^(HP_SHIFT+3)`` frames after it is flagged FE_UE and unclassified.
    * - Double-bit error in any other memory (transform, coder, FIFO, feature or descriptor state)
      - The record of the event that used the word is flagged WINDOW_UE and unclassified, UE counted and raised.
+   * - Failed control check of the trigger
+     - The open candidate is cancelled and no trigger is taken for P frames. Every window that reaches back to the failure is flagged FE_UE and unclassified, as after a front-end UE, and so is a trigger taken in the failure's cycle. Slots already held are not affected. UE counted and raised, entry logged with memory ID 23.
+   * - Failed control check of the capture readout
+     - The readout is ended by the record writer's event clear and its record is written ABORTED. Events still queued are read as usual. UE counted and raised, entry logged with memory ID 39, address 1.
+   * - Failed control check of the capture writer or its poison table
+     - Every sample read from the failure until 4,104 frames later is marked uncorrectable, so every record of a window read in that span is flagged WINDOW_UE and unclassified. UE counted and raised, entry logged with memory ID 39, address 0 or 2.
    * - Single-bit error in a register that holds event data (capture packer, last samples, staging word and readout buffer, 5/3, 9/7, band energy and coder written flags, coder packer, record writer skid buffers, feature word assembly, held tree result, payload start and length, and the copies of the length)
      - Data corrected, outputs unchanged, CE counted and raised, entry logged with the register group's memory ID (table below). Each check that finds the upset is counted, at the point and by the rule that the design description gives for the group (Register protection). A corrected value is written back, so the upset is counted once, except in a last sample of the capture that fills its channel in several ring words, which is counted at each of those ring writes.
    * - Uncorrectable error in a register that holds event data (the same registers)
@@ -819,9 +825,9 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
 
-CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, every time-out of the band energy pass, every readout ended by its bound or checks, every failed check of the 9/7 level state and every action of the coder's end guard. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, every time-out of the band energy pass, every readout ended by its bound or checks, every failed check of the 9/7 level state, every action of the coder's end guard and every failed control check of the trigger or the capture. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
 
-Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 55 name register groups with check bits, 56 names the time-out of the band energy pass, 57 the bound and checks of the capture readout, 58 the check of the 9/7 level state and 59 the coder's end guard. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
+Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 55 name register groups with check bits, 56 names the time-out of the band energy pass, 57 the bound and checks of the capture readout, 58 the check of the 9/7 level state and 59 the coder's end guard. Identifiers 23 and 39 name the control checks of the trigger and the capture. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
 
 .. list-table::
    :header-rows: 1
@@ -845,6 +851,9 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
    * - 19 to 22
      - 5/3 contexts of level 1, levels 2 and 4, levels 3 and 5, 5/3 output queue
      - Word index
+   * - 23
+     - Trigger control check (candidate, hold-off and error history)
+     - 0
    * - 24 to 28
      - 9/7 contexts of levels 1 to 5
      - Word index
@@ -869,6 +878,9 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
    * - 38
      - Feature state
      - Word index
+   * - 39
+     - Capture control check
+     - 0 for the writer's frame and group positions, 1 for the readout's pads, ring word flags and response lanes, 2 for the poison table
    * - 40 to 45
      - Band energy accumulators of D1 to D5 and A5
      - Word index
