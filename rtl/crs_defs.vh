@@ -161,4 +161,8 @@
 // coder ended by its guard
 `define CRS_MEM_RICE_GUARD 6'd59
 
+// control checks and the record writer's progress guard
+`define CRS_MEM_CTL_LIFT 6'd47
+`define CRS_MEM_CTL_PAYLOAD 6'd63
+
 `endif
