@@ -17,6 +17,8 @@ module crs_dwt53 (
     input         slot_ue,
     input         scrub_en,
     input         scrub_tick,
+    input         event_clear,
+    input         sched_abort,
     output        init_busy,
     output        coef_valid,
     output [ 3:0] coef_channel,
@@ -31,7 +33,9 @@ module crs_dwt53 (
     output [15:0] err_addr,
     output [ 2:0] err_ce_count,
     output [ 2:0] err_ue_count,
-    output        err_lost
+    output        err_lost,
+    output        ctl_abort,
+    output        tmr_fix
 );
 
   localparam VAL_W = `CRS_COEF_W;
@@ -75,6 +79,8 @@ module crs_dwt53 (
   wire                           out;
   wire        [             1:0] push_pos;
   wire                           epoch_next;
+  wire                           level_bad;
+  wire                           epoch_fix;
 
   wire                           use1;
   wire                           use24;
@@ -145,8 +151,14 @@ module crs_dwt53 (
   reg         [       VAL_W-1:0] s3_detail_reg;
   reg         [       VAL_W-1:0] s3_low_reg;
   reg                            s3_last_reg;
-  reg                            first_pending_reg;
-  reg                            ue_event_reg;
+  wire                           first_pending;
+  wire                           ue_event;
+  wire                           stage_counted;
+  wire                           ctl_seen;
+  wire                           event_fix;
+  wire                           outq_fix;
+  wire                           errq_fix;
+  wire                           entry_bad;
 
   // array responses
   wire        [             2:0] mem_init_busy;
@@ -173,6 +185,9 @@ module crs_dwt53 (
   wire        [              4:0] report_addr24;
   wire        [              4:0] report_addr35;
   wire        [              4:0] report_addr_outq;
+  reg                             ctl_fail_reg;
+  wire                            ctl_fail;
+  wire                            ctl_report;
   wire                            outq_init_busy;
   wire                            queue_lost;
 
@@ -212,11 +227,14 @@ module crs_dwt53 (
       .slot_has_sample(slot_has_sample),
       .slot_first(slot_first),
       .slot_w(slot_w[11:1]),
+      .event_clear(event_clear),
       .pairs_now(pairs_now),
       .finish(finish),
       .out(out),
       .push_pos(push_pos),
       .epoch_next(epoch_next),
+      .level_bad(level_bad),
+      .epoch_fix(epoch_fix),
       .use1(use1),
       .use24(use24),
       .use35(use35),
@@ -301,7 +319,7 @@ module crs_dwt53 (
   assign written_ue = |group_ue;
 
   always @(posedge clk) begin
-    if (!rst_n || (slot_valid && slot_first)) begin
+    if (!rst_n || (slot_valid && slot_first) || event_clear) begin
       written1_reg        <= 16'd0;
       written24_reg       <= 32'd0;
       written35_reg       <= 32'd0;
@@ -316,7 +334,6 @@ module crs_dwt53 (
 
   // Every corrected group is counted. An uncorrectable group is counted once per event, in the
   // first slot that finds it, because the flags stay wrong until the next event clears them.
-  reg               stage_counted_reg;
   reg               stage_found_reg;
   reg               stage_ue_reg;
   reg  [GROUPS-1:0] stage_ce_reg;
@@ -326,7 +343,7 @@ module crs_dwt53 (
   reg  [       3:0] ue_first;
   reg  [       3:0] ce_first;
   reg  [       3:0] stage_cases;
-  wire              stage_new_ue = flags_checked & written_ue & ~stage_counted_reg;
+  wire              stage_new_ue = flags_checked & written_ue & ~stage_counted;
 
   // lowest group in error of each kind
   always @(*) begin : written_pick
@@ -346,15 +363,12 @@ module crs_dwt53 (
   // of several cases in one cycle one is logged, uncorrectable first, and the rest are lost
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_counted_reg <= 1'b0;
       stage_found_reg   <= 1'b0;
       stage_ue_reg      <= 1'b0;
       stage_ce_reg      <= {GROUPS{1'b0}};
       stage_extra_reg   <= 1'b0;
       stage_lost_reg    <= 1'b0;
     end else begin
-      if (slot_valid && slot_first) stage_counted_reg <= 1'b0;
-      else if (stage_new_ue) stage_counted_reg <= 1'b1;
       stage_found_reg <= stage_new_ue | (|group_fix);
       stage_ue_reg    <= stage_new_ue;
       stage_ce_reg    <= group_fix;
@@ -464,8 +478,8 @@ module crs_dwt53 (
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= slot_valid;
-      s2_valid_reg <= s1_valid_reg;
+      s1_valid_reg <= slot_valid & ~event_clear;
+      s2_valid_reg <= s1_valid_reg & ~event_clear;
     end
   end
 
@@ -542,8 +556,8 @@ module crs_dwt53 (
       s3_valid_reg <= 1'b0;
       s3_out_reg   <= 1'b0;
     end else begin
-      s3_valid_reg <= s2_valid_reg;
-      s3_out_reg   <= s2_valid_reg & s2_out_reg;
+      s3_valid_reg <= s2_valid_reg & ~event_clear;
+      s3_out_reg   <= s2_valid_reg & s2_out_reg & ~event_clear;
     end
   end
 
@@ -566,24 +580,190 @@ module crs_dwt53 (
   end
 
   // event flags in stage order, so an old slot still in flight keeps its own event's flags
-  assign s3_event_ue = (~s3_first_reg & ue_event_reg) | s3_ue_reg;
+  assign s3_event_ue = (~s3_first_reg & ue_event) | s3_ue_reg;
+
+  reg ue_event_next;
+  reg first_pending_next;
+  reg stage_counted_next;
+  reg ctl_seen_next;
+
+  always @(*) begin
+    ue_event_next = ue_event;
+    first_pending_next = first_pending;
+    stage_counted_next = stage_counted;
+    ctl_seen_next = ctl_seen | ctl_fail;
+    if (s3_valid_reg) begin
+      ue_event_next = s3_event_ue;
+      if (s3_first_reg) first_pending_next = 1'b1;
+      else if (s3_out_reg) first_pending_next = 1'b0;
+    end
+    if (slot_valid && slot_first) begin
+      stage_counted_next = 1'b0;
+      ctl_seen_next = 1'b0;
+    end else if (stage_new_ue) begin
+      stage_counted_next = 1'b1;
+    end
+    if (event_clear) begin
+      ue_event_next = 1'b0;
+      first_pending_next = 1'b0;
+      stage_counted_next = 1'b0;
+      ctl_seen_next = 1'b0;
+    end
+  end
+
+  // The event flags are small and a flip of one would reframe or reflag the event without a
+  // trace, so they are voted.
+  crs_tmr_word #(
+      .WIDTH(4),
+      .RESET(4'd0)
+  ) u_event (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({ctl_seen_next, stage_counted_next, first_pending_next, ue_event_next}),
+      .value({ctl_seen, stage_counted, first_pending, ue_event}),
+      .fix(event_fix)
+  );
+
+  // Control check. The valid bits of the three stages have one parity bit, checked in every
+  // cycle, and the control fields of each stage one more, checked while the stage is valid.
+  // All are formed from the value that the registers take next. The event flags, the sample and
+  // the words in flight are not covered.
+  reg  s1_parity_reg;
+  reg  s2_parity_reg;
+  reg  s3_parity_reg;
+  reg  valid_parity_reg;
+  wire s1_valid_next = slot_valid & ~event_clear;
+  wire s2_valid_next = s1_valid_reg & ~event_clear;
+  wire s3_valid_next = s2_valid_reg & ~event_clear;
+  wire s3_out_next = s2_valid_reg & s2_out_reg & ~event_clear;
+  wire s1_fields_parity = ^{
+    slot_level,
+    slot_channel,
+    finish,
+    out,
+    (pairs_now == {{PAIR_W - 1{1'b0}}, 1'b1}),
+    push_pos,
+    slot_last,
+    slot_first,
+    epoch_next,
+    write35,
+    write24,
+    write1,
+    addr1,
+    addr24,
+    addr35
+  };
+  wire s2_fields_parity = ^{
+    s1_level_reg,
+    (s1_level_reg == 3'd1),
+    (s1_level_reg == 3'd2) | (s1_level_reg == 3'd4),
+    (s1_level_reg == 3'd3) | (s1_level_reg == 3'd5),
+    (s1_level_reg == 3'd1) | (s1_level_reg == 3'd3),
+    s1_channel_reg,
+    s1_finish_reg,
+    s1_out_reg,
+    s1_pair1_reg,
+    s1_push_pos_reg,
+    s1_last_reg,
+    s1_first_reg,
+    s1_epoch_reg,
+    s1_write_reg,
+    s1_addr1_reg,
+    s1_addr24_reg,
+    s1_addr35_reg
+  };
+  wire s3_fields_parity = ^{
+    s2_first_reg,
+    s2_epoch_reg,
+    s2_write_reg,
+    s2_addr1_reg,
+    s2_addr24_reg,
+    s2_addr35_reg,
+    s2_channel_reg,
+    s2_level_reg - 3'd1,
+    s2_last_reg
+  };
+  wire s1_bad = s1_valid_reg & (s1_parity_reg ^ (^{
+    s1_level_reg,
+    s1_channel_reg,
+    s1_finish_reg,
+    s1_out_reg,
+    s1_pair1_reg,
+    s1_push_pos_reg,
+    s1_last_reg,
+    s1_first_reg,
+    s1_epoch_reg,
+    s1_write_reg,
+    s1_addr1_reg,
+    s1_addr24_reg,
+    s1_addr35_reg
+  }));
+  wire s2_bad = s2_valid_reg & (s2_parity_reg ^ (^{
+    s2_level_reg,
+    s2_level1_reg,
+    s2_step24_reg,
+    s2_step35_reg,
+    s2_push24_reg,
+    s2_channel_reg,
+    s2_finish_reg,
+    s2_out_reg,
+    s2_pair1_reg,
+    s2_push_pos_reg,
+    s2_last_reg,
+    s2_first_reg,
+    s2_epoch_reg,
+    s2_write_reg,
+    s2_addr1_reg,
+    s2_addr24_reg,
+    s2_addr35_reg
+  }));
+  wire s3_bad = s3_valid_reg & (s3_parity_reg ^ (^{
+    s3_first_reg,
+    s3_epoch_reg,
+    s3_write_reg,
+    s3_addr1_reg,
+    s3_addr24_reg,
+    s3_addr35_reg,
+    s3_channel_reg,
+    s3_band_reg,
+    s3_last_reg
+  }));
+  wire valid_bad = valid_parity_reg ^ s1_valid_reg ^ s2_valid_reg ^ s3_valid_reg ^ s3_out_reg;
+
+  always @(posedge clk) begin
+    s1_parity_reg <= s1_fields_parity;
+    s2_parity_reg <= s2_fields_parity;
+    s3_parity_reg <= s3_fields_parity;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ue_event_reg <= 1'b0;
-      first_pending_reg <= 1'b0;
-    end else if (s3_valid_reg) begin
-      ue_event_reg <= s3_event_ue;
-      if (s3_first_reg) first_pending_reg <= 1'b1;
-      else if (s3_out_reg) first_pending_reg <= 1'b0;
+      valid_parity_reg <= 1'b0;
+    end else begin
+      valid_parity_reg <= s1_valid_next ^ s2_valid_next ^ s3_valid_next ^ s3_out_next;
     end
   end
+
+  // a failed check ends the event, reported once per event as uncorrectable
+  assign ctl_fail = ~event_clear & (level_bad | valid_bad | s1_bad | s2_bad | s3_bad | entry_bad);
+  assign ctl_report = ctl_fail & ~ctl_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_fail_reg <= 1'b0;
+    end else begin
+      ctl_fail_reg <= ctl_report;
+    end
+  end
+
+  assign ctl_abort = ctl_fail_reg;
 
   assign entry_valid = s3_valid_reg & s3_out_reg;
   assign entry = {
     s3_event_ue,
     s3_last_reg,
-    first_pending_reg,
+    first_pending,
     s3_low_reg,
     s3_detail_reg,
     s3_band_reg,
@@ -599,6 +779,7 @@ module crs_dwt53 (
       .push_entry(entry),
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
+      .event_clear(event_clear),
       .init_busy(outq_init_busy),
       .coef_valid(coef_valid),
       .coef_channel(coef_channel),
@@ -611,7 +792,9 @@ module crs_dwt53 (
       .err_ue(report_ue[3]),
       .err_addr(report_addr_outq),
       .err_drop(drop_valid[3]),
-      .err_drop_ue(drop_ue[3])
+      .err_drop_ue(drop_ue[3]),
+      .entry_bad(entry_bad),
+      .tmr_fix(outq_fix)
   );
 
   crs_dwt53_errq #(
@@ -619,30 +802,39 @@ module crs_dwt53 (
   ) u_errq (
       .clk(clk),
       .rst_n(rst_n),
-      .report_valid({stage_found_reg, report_valid}),
-      .report_ue({stage_ue_reg, report_ue}),
+      .report_valid({sched_abort, ctl_fail_reg, stage_found_reg, report_valid}),
+      .report_ue({2'b11, stage_ue_reg, report_ue}),
       .report_addr({
-        stage_group_reg, report_addr_outq, report_addr35, report_addr24, 1'b0, report_addr1
+        5'd0,
+        5'd1,
+        stage_group_reg,
+        report_addr_outq,
+        report_addr35,
+        report_addr24,
+        1'b0,
+        report_addr1
       }),
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
       .err_addr(err_addr),
-      .err_lost(queue_lost)
+      .err_lost(queue_lost),
+      .tmr_fix(errq_fix)
   );
 
   crs_err_count #(
-      .SOURCES(GROUPS + 9)
+      .SOURCES(GROUPS + 11)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({drop_valid, stage_ue_reg, stage_ce_reg, report_valid}),
-      .found_ue({drop_ue, 1'b1, {GROUPS{1'b0}}, report_ue}),
+      .found_valid({sched_abort, ctl_fail_reg, drop_valid, stage_ue_reg, stage_ce_reg, report_valid}),
+      .found_ue({2'b11, drop_ue, 1'b1, {GROUPS{1'b0}}, report_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
 
   assign err_lost  = queue_lost | stage_lost_reg | (|drop_valid);
   assign init_busy = (|mem_init_busy) | outq_init_busy;
+  assign tmr_fix = epoch_fix | event_fix | outq_fix | errq_fix;
 
 endmodule

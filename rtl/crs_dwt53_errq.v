@@ -5,17 +5,18 @@ module crs_dwt53_errq #(
 ) (
     input         clk,
     input         rst_n,
-    input  [ 4:0] report_valid,
-    input  [ 4:0] report_ue,
-    input  [24:0] report_addr,
+    input  [ 6:0] report_valid,
+    input  [ 6:0] report_ue,
+    input  [34:0] report_addr,
     output        err_valid,
     output        err_ue,
     output [ 5:0] err_mem,
     output [15:0] err_addr,
-    output        err_lost
+    output        err_lost,
+    output        tmr_fix
 );
 
-  localparam SOURCES = 5;
+  localparam SOURCES = 7;
   localparam ADDR_W = 5;
   localparam DEPTH = 8;
   localparam COUNT_W = 4;
@@ -25,7 +26,8 @@ module crs_dwt53_errq #(
   localparam ENTRY_W = ADDR_W + 4;
 
   reg  [  DEPTH*ENTRY_W-1:0] queue_reg;
-  reg  [        COUNT_W-1:0] count_reg;
+  wire [        COUNT_W-1:0] count;
+  wire [        COUNT_W-1:0] count_next;
   reg                        err_valid_reg;
   reg                        err_lost_reg;
   reg  [        ENTRY_W-1:0] err_entry_reg;
@@ -40,10 +42,11 @@ module crs_dwt53_errq #(
   wire [        COUNT_W+1:0] total;
 
   // reports of one cycle enter in memory order behind the entries already held
-  assign pop = (count_reg != {COUNT_W{1'b0}});
-  assign base = count_reg - {{COUNT_W - 1{1'b0}}, pop};
+  assign pop = (count != {COUNT_W{1'b0}});
+  assign base = count - {{COUNT_W - 1{1'b0}}, pop};
   assign arrivals = {3'd0, report_valid[0]} + {3'd0, report_valid[1]} +
-      {3'd0, report_valid[2]} + {3'd0, report_valid[3]} + {3'd0, report_valid[4]};
+      {3'd0, report_valid[2]} + {3'd0, report_valid[3]} + {3'd0, report_valid[4]} +
+      {3'd0, report_valid[5]} + {3'd0, report_valid[6]};
   assign total = {2'b00, base} + {2'b00, arrivals};
 
   always @(*) begin : place
@@ -71,13 +74,26 @@ module crs_dwt53_errq #(
   end
 
   // a burst beyond the queue loses its last reports, which err_lost reports
+  assign count_next = (total > {2'b00, FULL}) ? FULL : total[COUNT_W-1:0];
+
+  // a flipped count would send stale entries or hold real ones, so it is voted
+  crs_tmr_word #(
+      .WIDTH(COUNT_W),
+      .RESET({COUNT_W{1'b0}})
+  ) u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(count_next),
+      .value(count),
+      .fix(tmr_fix)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg <= {COUNT_W{1'b0}};
       err_valid_reg <= 1'b0;
       err_lost_reg <= 1'b0;
     end else begin
-      count_reg <= (total > {2'b00, FULL}) ? FULL : total[COUNT_W-1:0];
       err_valid_reg <= pop;
       err_lost_reg <= (total > {2'b00, FULL});
     end
@@ -91,8 +107,9 @@ module crs_dwt53_errq #(
   assign err_valid = err_valid_reg;
   assign err_lost = err_lost_reg;
   assign err_ue = err_entry_reg[0];
-  // the last source is the written flags, which have an identifier of their own
-  assign err_mem = err_entry_reg[3] ? `CRS_MEM_STG_DWT53 : MEM_BASE + {4'd0, err_entry_reg[2:1]};
+  // sources 4 to 6 are the written flags and the control checks, which have identifiers of their own
+  assign err_mem = !err_entry_reg[3] ? MEM_BASE + {4'd0, err_entry_reg[2:1]} :
+      (err_entry_reg[2:1] == 2'd0) ? `CRS_MEM_STG_DWT53 : `CRS_MEM_CTL_LIFT;
   assign err_addr = {{16 - ADDR_W{1'b0}}, err_entry_reg[ENTRY_W-1:4]};
 
 endmodule

@@ -12,6 +12,7 @@ module crs_dwt53_levels #(
     input        slot_has_sample,
     input        slot_first,
     input [11:1] slot_w,
+    input        event_clear,
 
     // step of the slot's level
     output reg [PAIR_W-1:0] pairs_now,
@@ -19,6 +20,8 @@ module crs_dwt53_levels #(
     output                  out,
     output reg [       1:0] push_pos,
     output                  epoch_next,
+    output                  level_bad,
+    output                  epoch_fix,
 
     // context words of the step
     output       use1,
@@ -32,11 +35,19 @@ module crs_dwt53_levels #(
     output [4:0] addr35
 );
 
-  // level schedule state, the same for every channel
+  // level schedule state, the same for every channel, with one parity bit per level
   reg  [     2*LEVELS-1:0] avail_reg;
   reg  [PAIR_W*LEVELS-1:0] pairs_reg;
   reg  [       LEVELS-1:0] done_reg;
-  reg                      epoch_reg;
+  reg  [       LEVELS-1:0] parity_reg;
+  wire                     epoch;
+
+  reg  [     2*LEVELS-1:0] avail_next;
+  reg  [PAIR_W*LEVELS-1:0] pairs_next;
+  reg  [       LEVELS-1:0] done_next;
+  reg  [       LEVELS-1:0] parity_next;
+  reg  [       LEVELS-1:0] parity_now;
+  wire                     state_write;
 
   wire [              2:0] avail_eff;
   wire                     consume;
@@ -82,7 +93,7 @@ module crs_dwt53_levels #(
   assign push = out & (slot_level != 3'd5);
   assign store = slot_valid & slot_has_sample & (slot_level != 3'd1);
   assign frame_end = slot_valid & (slot_channel == 4'd15);
-  assign epoch_next = epoch_reg ^ (slot_valid & slot_first);
+  assign epoch_next = ~event_clear & (epoch ^ (slot_valid & slot_first));
 
   // level 1 in its own array, levels 2 and 4 share one and levels 3 and 5 another
   assign addr1 = slot_channel;
@@ -100,32 +111,78 @@ module crs_dwt53_levels #(
       (((slot_level == 3'd2) | (slot_level == 3'd4)) & push);
 
   // level schedule update at the end of each frame
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      avail_reg <= {2 * LEVELS{1'b0}};
-      pairs_reg <= {PAIR_W * LEVELS{1'b0}};
-      done_reg  <= {LEVELS{1'b0}};
-      epoch_reg <= 1'b0;
-    end else begin
-      epoch_reg <= epoch_next;
-      if (slot_valid && slot_first) begin
-        avail_reg <= {2 * LEVELS{1'b0}};
-        pairs_reg <= {PAIR_W * LEVELS{1'b0}};
-        done_reg  <= {LEVELS{1'b0}};
-      end
-      if (frame_end) begin : level_update
-        integer level;
-        for (level = 0; level < LEVELS; level = level + 1) begin
-          if (consume && level_index == level[2:0]) begin
-            avail_reg[level*2+:2] <= avail_eff[1:0] - 2'd2;
-            pairs_reg[level*PAIR_W+:PAIR_W] <= pairs_now + 1'b1;
-          end
-          if (finish && level_index == level[2:0]) done_reg[level] <= 1'b1;
-          if (push && push_index == level[2:0]) avail_reg[level*2+:2] <= push_pos + 2'd1;
+  always @(*) begin : level_update
+    integer level;
+    reg [PAIR_W-1:0] pairs_step;
+    avail_next = avail_reg;
+    pairs_next = pairs_reg;
+    done_next  = done_reg;
+    if (slot_valid && slot_first) begin
+      avail_next = {2 * LEVELS{1'b0}};
+      pairs_next = {PAIR_W * LEVELS{1'b0}};
+      done_next  = {LEVELS{1'b0}};
+    end
+    if (frame_end) begin
+      for (level = 0; level < LEVELS; level = level + 1) begin
+        if (consume && level_index == level[2:0]) begin
+          avail_next[level*2+:2] = avail_eff[1:0] - 2'd2;
+          pairs_next[level*PAIR_W+:PAIR_W] = pairs_now + 1'b1;
         end
-        if (store) avail_reg[1:0] <= avail_reg[1:0] + 2'd1;
+        if (finish && level_index == level[2:0]) done_next[level] = 1'b1;
+        if (push && push_index == level[2:0]) avail_next[level*2+:2] = push_pos + 2'd1;
       end
+      if (store) avail_next[1:0] = avail_reg[1:0] + 2'd1;
+    end
+    if (event_clear) begin
+      avail_next = {2 * LEVELS{1'b0}};
+      pairs_next = {PAIR_W * LEVELS{1'b0}};
+      done_next  = {LEVELS{1'b0}};
+    end
+
+    // The pair count's parity is taken from the stored count and its increment, which are ready
+    // early, so only the few bits of the step decision lie in front of the parity bit.
+    for (level = 0; level < LEVELS; level = level + 1) begin
+      pairs_step = pairs_reg[level*PAIR_W+:PAIR_W] + 1'b1;
+      parity_now[level] = ^{avail_reg[level*2+:2], pairs_reg[level*PAIR_W+:PAIR_W], done_reg[level]};
+      parity_next[level] = ^{avail_next[level*2+:2], done_next[level]} ^
+          ((slot_valid && slot_first) || event_clear ? 1'b0 :
+           (frame_end && consume && level_index == level[2:0]) ? ^pairs_step :
+           ^pairs_reg[level*PAIR_W+:PAIR_W]);
     end
   end
+
+  assign state_write = (slot_valid & slot_first) | frame_end | event_clear;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      avail_reg  <= {2 * LEVELS{1'b0}};
+      pairs_reg  <= {PAIR_W * LEVELS{1'b0}};
+      done_reg   <= {LEVELS{1'b0}};
+      parity_reg <= {LEVELS{1'b0}};
+    end else if (state_write) begin
+      avail_reg  <= avail_next;
+      pairs_reg  <= pairs_next;
+      done_reg   <= done_next;
+      parity_reg <= parity_next;
+    end
+  end
+
+  // Every slot after the first reads the state, so a flip is found at the next slot. The state
+  // is cleared at the first slot, so a flip between events is never seen.
+  assign level_bad = slot_valid & ~slot_first & (parity_now != parity_reg);
+
+  // An old slot still in the pipeline must not set a written flag of the next event, so the
+  // epoch lives across events and is voted.
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_epoch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(epoch_next),
+      .value(epoch),
+      .fix(epoch_fix)
+  );
 
 endmodule

@@ -19,6 +19,7 @@ module crs_dwt_sched (
     input  [2*`CRS_SLOT_W-1:0] slot_info,
     // verilator lint_on UNUSEDSIGNAL
     input                      pay_hwm,
+    input                      event_clear,
     output                     slot_valid,
     output [              3:0] slot_channel,
     output [              2:0] slot_level,
@@ -29,6 +30,7 @@ module crs_dwt_sched (
     output [             11:0] slot_w,
     output                     slot_ue,
     output                     sched_idle,
+    output                     ctl_abort,
     output                     tmr_fix
 );
 
@@ -63,6 +65,8 @@ module crs_dwt_sched (
   reg                slot_has_sample_reg;
   reg  [    W_W-1:0] slot_w_reg;
   reg                slot_ue_reg;
+  reg                slot_parity_reg;
+  reg                ctl_abort_reg;
 
   wire [    W_W-1:0] info_w;
   wire [    W_W-1:0] event_w;
@@ -71,6 +75,13 @@ module crs_dwt_sched (
   wire [FRAME_W-1:0] drain_last_frame;
   wire [        4:0] next_frame;
   wire [        2:0] next_level;
+  wire               slot_valid_next;
+  wire               slot_first_next;
+  wire               slot_last_next;
+  wire [        3:0] slot_channel_next;
+  wire               slot_has_sample_next;
+  wire [    W_W-1:0] slot_w_next;
+  wire               slot_ue_next;
 
   // level of a frame slot from its trailing zeros
   function [2:0] frame_level;
@@ -117,7 +128,12 @@ module crs_dwt_sched (
     drain_next = drain;
     drain_frame_next = drain_frame;
     drain_channel_next = drain_channel;
-    if (rd_valid) begin
+    if (event_clear) begin
+      busy_next = 1'b0;
+      drain_next = 1'b0;
+      drain_frame_next = {FRAME_W{1'b0}};
+      drain_channel_next = 4'd0;
+    end else if (rd_valid) begin
       busy_next = 1'b1;
       drain_next = rd_last;
       drain_frame_next = event_w;
@@ -196,18 +212,44 @@ module crs_dwt_sched (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({drain_end, rd_valid & rd_first, rd_valid | drain_step}),
+      .wr_data({slot_last_next, slot_first_next, slot_valid_next}),
       .value({slot_last_voted, slot_first_voted, slot_valid_voted}),
       .fix(word_fix[4+FRAME_PARTS])
   );
 
+  // slot fields, nothing leaves in the cycle after a clear
+  assign slot_valid_next = ~event_clear & (rd_valid | drain_step);
+  assign slot_first_next = ~event_clear & rd_valid & rd_first;
+  assign slot_last_next = ~event_clear & drain_end;
+  assign slot_channel_next = rd_valid ? rd_channel : drain_channel;
+  assign slot_has_sample_next = rd_valid;
+  assign slot_w_next = rd_valid ? event_w : w;
+  assign slot_ue_next = rd_valid & rd_ue;
+
   always @(posedge clk) begin
-    slot_channel_reg <= rd_valid ? rd_channel : drain_channel;
+    slot_channel_reg <= slot_channel_next;
     slot_level_reg <= next_level;
     slot_sample_reg <= rd_sample;
-    slot_has_sample_reg <= rd_valid;
-    slot_w_reg <= rd_valid ? event_w : w;
-    slot_ue_reg <= rd_valid & rd_ue;
+    slot_has_sample_reg <= slot_has_sample_next;
+    slot_w_reg <= slot_w_next;
+    slot_ue_reg <= slot_ue_next;
+  end
+
+  // The slot fields steer the level state of both engines, so they carry a parity bit formed
+  // from their next value. The sample is data and stays out of it.
+  always @(posedge clk) begin
+    slot_parity_reg <= ^{slot_channel_next, next_level, slot_has_sample_next, slot_w_next,
+                         slot_ue_next};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctl_abort_reg <= 1'b0;
+    end else begin
+      ctl_abort_reg <= slot_valid_voted & ~event_clear & (slot_parity_reg ^ (^{
+        slot_channel_reg, slot_level_reg, slot_has_sample_reg, slot_w_reg, slot_ue_reg
+      }));
+    end
   end
 
   assign slot_valid = slot_valid_voted;
@@ -220,5 +262,6 @@ module crs_dwt_sched (
   assign slot_w = slot_w_reg;
   assign slot_ue = slot_ue_reg;
   assign sched_idle = ~busy;
+  assign ctl_abort = ctl_abort_reg;
 
 endmodule

@@ -14,6 +14,7 @@ module crs_rice (
     input         slot_last,
     input         scrub_en,
     input         scrub_tick,
+    input         event_clear,
     output        init_busy,
     output        pay_valid,
     output [63:0] pay_data,
@@ -27,6 +28,7 @@ module crs_rice (
     output [ 2:0] err_ce_count,
     output [ 2:0] err_ue_count,
     output        err_lost,
+    output        ctl_abort,
     output        tmr_fix
 );
 
@@ -48,7 +50,7 @@ module crs_rice (
   // a block is 32 coefficients, so it ends when the count is all ones
   localparam [COUNT_W-1:0] BLOCK_END = {COUNT_W{1'b1}};
 
-  reg                epoch_reg;
+  wire               epoch;
   reg  [  FLAGS-1:0] written_reg;
   reg  [CHECK_W-1:0] written_check_reg;
   wire [  FLAGS-1:0] written;
@@ -145,18 +147,13 @@ module crs_rice (
   wire [       31:0] ones;
   wire [       31:0] code;
 
-  assign epoch_next = epoch_reg ^ (coef_valid & coef_first);
+  assign epoch_next = epoch ^ (coef_valid & coef_first);
   assign addr = {coef_band, coef_channel};
 
   // a context not written since the event started reads as its initial value, without a read
   assign addr_ok = (coef_band <= `CRS_BAND_A5);
   assign read = coef_valid & addr_ok & ~coef_first & written[addr];
   assign zigzag = {coef_data[14:0], 1'b0} ^ {16{coef_data[15]}};
-
-  always @(posedge clk) begin
-    if (!rst_n) epoch_reg <= 1'b0;
-    else epoch_reg <= epoch_next;
-  end
 
   // A group is written back clean after a check corrects it. A flag set elsewhere keeps the
   // syndrome, so that an upset is left to the next check instead of being encoded in the flags.
@@ -217,7 +214,7 @@ module crs_rice (
   assign written_ue = |group_ue;
 
   always @(posedge clk) begin
-    if (!rst_n || (coef_valid && coef_first)) begin
+    if (!rst_n || (coef_valid && coef_first) || event_clear) begin
       written_reg       <= {FLAGS{1'b0}};
       written_check_reg <= {CHECK_W{1'b0}};
     end else begin
@@ -261,13 +258,13 @@ module crs_rice (
 
   // Every corrected group is counted. An uncorrectable group is counted once per event, at the
   // first coefficient that finds it, because the flags stay wrong until the next event clears them.
-  reg               stage_counted_reg;
+  wire              stage_counted;
   reg               flags_found_reg;
   reg               flags_ue_reg;
   reg  [GROUPS-1:0] flags_ce_reg;
   reg               flags_extra_reg;
   reg  [       4:0] flags_cases;
-  wire              flags_new_ue = flags_checked & written_ue & ~stage_counted_reg;
+  wire              flags_new_ue = flags_checked & written_ue & ~stage_counted;
 
   always @(*) begin : case_count
     integer index;
@@ -280,14 +277,11 @@ module crs_rice (
   // of several cases in one cycle one is logged, uncorrectable first, and the rest are lost
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_counted_reg <= 1'b0;
       flags_found_reg   <= 1'b0;
       flags_ue_reg      <= 1'b0;
       flags_ce_reg      <= {GROUPS{1'b0}};
       flags_extra_reg   <= 1'b0;
     end else begin
-      if (coef_valid && coef_first) stage_counted_reg <= 1'b0;
-      else if (flags_new_ue) stage_counted_reg <= 1'b1;
       flags_found_reg <= flags_new_ue | (|group_fix);
       flags_ue_reg    <= flags_new_ue;
       flags_ce_reg    <= group_fix;
@@ -301,8 +295,8 @@ module crs_rice (
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= coef_valid;
-      s2_valid_reg <= s1_valid_reg;
+      s1_valid_reg <= coef_valid & ~event_clear;
+      s2_valid_reg <= s1_valid_reg & ~event_clear;
     end
   end
 
@@ -327,7 +321,7 @@ module crs_rice (
   // found a cycle early, between stage 1 and the stage ahead of the writer, and registered, so
   // that no address compare lies on the context update.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || event_clear) begin
       hit3_reg <= 1'b0;
       hit4_reg <= 1'b0;
       hit5_reg <= 1'b0;
@@ -376,8 +370,8 @@ module crs_rice (
       s3_valid_reg <= 1'b0;
       s4_valid_reg <= 1'b0;
     end else begin
-      s3_valid_reg <= s2_valid_reg;
-      s4_valid_reg <= s3_write;
+      s3_valid_reg <= s2_valid_reg & ~event_clear;
+      s4_valid_reg <= s3_write & ~event_clear;
     end
   end
 
@@ -408,7 +402,7 @@ module crs_rice (
     if (!rst_n) begin
       s4_code_valid_reg <= 1'b0;
     end else begin
-      s4_code_valid_reg <= s3_valid_reg;
+      s4_code_valid_reg <= s3_valid_reg & ~event_clear;
     end
   end
 
@@ -422,6 +416,9 @@ module crs_rice (
 
   wire held_ce;
   wire held_ue;
+  wire pack_fix;
+  wire state_fix;
+  wire guard_fix;
   wire close;
   wire close_event;
 
@@ -434,6 +431,7 @@ module crs_rice (
       .code_first(s4_first_reg),
       .code_last(s4_last_reg),
       .code_ue(s4_ue_reg),
+      .event_clear(event_clear),
       .close(close),
       .close_event(close_event),
       .pack_idle(pack_idle),
@@ -442,7 +440,8 @@ module crs_rice (
       .pay_last(pay_last),
       .pay_ue(pay_ue),
       .held_ce(held_ce),
-      .held_ue(held_ue)
+      .held_ue(held_ue),
+      .tmr_fix(pack_fix)
   );
 
   // the logged group, the lowest uncorrectable one or else the lowest corrected one
@@ -479,23 +478,28 @@ module crs_rice (
   end
 
   // staging reports wait in a place per group and leave in cycles without a context report
-  reg        flags_hold_valid_reg;
+  wire       flags_hold_valid;
   reg        flags_hold_ue_reg;
   reg  [3:0] flags_hold_group_reg;
-  reg        pack_hold_valid_reg;
+  wire       pack_hold_valid;
   reg        pack_hold_ue_reg;
   reg        guard_found_reg;
   reg        guard_addr_reg;
-  reg        guard_hold_valid_reg;
+  wire       guard_hold_valid;
   reg        guard_hold_addr_reg;
+  wire       ctl_hold_valid;
+  reg        ctl_fail_reg;
   reg        stage_lost_reg;
-  wire       send_flags = flags_hold_valid_reg & ~context_err_valid;
-  wire       send_pack = pack_hold_valid_reg & ~context_err_valid & ~flags_hold_valid_reg;
-  wire       flags_accept = ~flags_hold_valid_reg | send_flags;
-  wire       pack_accept = ~pack_hold_valid_reg | send_pack;
-  wire       send_guard = guard_hold_valid_reg & ~context_err_valid & ~flags_hold_valid_reg &
-      ~pack_hold_valid_reg;
-  wire       guard_accept = ~guard_hold_valid_reg | send_guard;
+  wire       send_flags = flags_hold_valid & ~context_err_valid;
+  wire       send_pack = pack_hold_valid & ~context_err_valid & ~flags_hold_valid;
+  wire       flags_accept = ~flags_hold_valid | send_flags;
+  wire       pack_accept = ~pack_hold_valid | send_pack;
+  wire       send_guard = guard_hold_valid & ~context_err_valid & ~flags_hold_valid &
+      ~pack_hold_valid;
+  wire       guard_accept = ~guard_hold_valid | send_guard;
+  wire       send_ctl = ctl_hold_valid & ~context_err_valid & ~flags_hold_valid &
+      ~pack_hold_valid & ~guard_hold_valid;
+  wire       ctl_accept = ~ctl_hold_valid | send_ctl;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -509,21 +513,52 @@ module crs_rice (
     guard_addr_reg <= ~close_event;
   end
 
+  // The waiting places and the counted flag are small and a flip would repeat, lose or invent a
+  // report, and the epoch must outlive the event, so all are voted.
+  reg flags_hold_next;
+  reg pack_hold_next;
+  reg guard_hold_next;
+  reg ctl_hold_next;
+  reg stage_counted_next;
+
+  always @(*) begin
+    flags_hold_next = flags_hold_valid;
+    pack_hold_next = pack_hold_valid;
+    guard_hold_next = guard_hold_valid;
+    ctl_hold_next = ctl_hold_valid;
+    stage_counted_next = stage_counted;
+    if (flags_found_reg && flags_accept) flags_hold_next = 1'b1;
+    else if (send_flags) flags_hold_next = 1'b0;
+    if (pack_found_reg && pack_accept) pack_hold_next = 1'b1;
+    else if (send_pack) pack_hold_next = 1'b0;
+    if (guard_found_reg && guard_accept) guard_hold_next = 1'b1;
+    else if (send_guard) guard_hold_next = 1'b0;
+    if (ctl_fail_reg && ctl_accept) ctl_hold_next = 1'b1;
+    else if (send_ctl) ctl_hold_next = 1'b0;
+    if ((coef_valid && coef_first) || event_clear) stage_counted_next = 1'b0;
+    else if (flags_new_ue) stage_counted_next = 1'b1;
+  end
+
+  crs_tmr_word #(
+      .WIDTH(6),
+      .RESET(6'd0)
+  ) u_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        ctl_hold_next, guard_hold_next, pack_hold_next, flags_hold_next, stage_counted_next, epoch_next
+      }),
+      .value({ctl_hold_valid, guard_hold_valid, pack_hold_valid, flags_hold_valid, stage_counted, epoch}),
+      .fix(state_fix)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      flags_hold_valid_reg <= 1'b0;
-      pack_hold_valid_reg  <= 1'b0;
-      guard_hold_valid_reg <= 1'b0;
-      stage_lost_reg       <= 1'b0;
+      stage_lost_reg <= 1'b0;
     end else begin
-      if (flags_found_reg && flags_accept) flags_hold_valid_reg <= 1'b1;
-      else if (send_flags) flags_hold_valid_reg <= 1'b0;
-      if (pack_found_reg && pack_accept) pack_hold_valid_reg <= 1'b1;
-      else if (send_pack) pack_hold_valid_reg <= 1'b0;
-      if (guard_found_reg && guard_accept) guard_hold_valid_reg <= 1'b1;
-      else if (send_guard) guard_hold_valid_reg <= 1'b0;
       stage_lost_reg <= (flags_found_reg & ~flags_accept) | (pack_found_reg & ~pack_accept) |
-          (guard_found_reg & ~guard_accept) | flags_extra_reg;
+          (guard_found_reg & ~guard_accept) | (ctl_fail_reg & ~ctl_accept) | flags_extra_reg;
     end
   end
 
@@ -536,23 +571,31 @@ module crs_rice (
     if (guard_found_reg && guard_accept) guard_hold_addr_reg <= guard_addr_reg;
   end
 
-  assign err_valid = context_err_valid | send_flags | send_pack | send_guard;
+  assign err_valid = context_err_valid | send_flags | send_pack | send_guard | send_ctl;
   assign err_ue = context_err_valid ? context_err_ue :
       send_flags ? flags_hold_ue_reg : send_pack ? pack_hold_ue_reg : 1'b1;
   assign err_mem = context_err_valid ? `CRS_MEM_RICE :
-      send_flags ? `CRS_MEM_STG_RICE_FLAGS : send_pack ? `CRS_MEM_STG_RICE_PACK : `CRS_MEM_RICE_GUARD;
+      send_flags ? `CRS_MEM_STG_RICE_FLAGS : send_pack ? `CRS_MEM_STG_RICE_PACK :
+      send_guard ? `CRS_MEM_RICE_GUARD : `CRS_MEM_CTL_PAYLOAD;
   assign err_addr = context_err_valid ? {{16 - ADDR_W{1'b0}}, report_addr} :
-      send_flags ? {12'd0, flags_hold_group_reg} : send_pack ? 16'd0 : {15'd0, guard_hold_addr_reg};
+      send_flags ? {12'd0, flags_hold_group_reg} : send_pack ? 16'd0 :
+      send_guard ? {15'd0, guard_hold_addr_reg} : 16'd0;
 
   crs_err_count #(
-      .SOURCES(GROUPS + 5)
+      .SOURCES(GROUPS + 6)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
       .found_valid({
-        guard_found_reg, context_drop_valid, pack_found_reg, flags_ue_reg, flags_ce_reg, context_err_valid
+        ctl_fail_reg,
+        guard_found_reg,
+        context_drop_valid,
+        pack_found_reg,
+        flags_ue_reg,
+        flags_ce_reg,
+        context_err_valid
       }),
-      .found_ue({1'b1, context_drop_ue, pack_ue_reg, 1'b1, {GROUPS{1'b0}}, context_err_ue}),
+      .found_ue({2'b11, context_drop_ue, pack_ue_reg, 1'b1, {GROUPS{1'b0}}, context_err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
@@ -572,9 +615,10 @@ module crs_rice (
   wire               event_open;
   wire [GUARD_W-1:0] guard_count;
   wire               guard_wait = ~running & ~rice_idle;
-  wire               running_next = ~slot_last & (slot_first | running);
-  wire               open_next = slot_first | (event_open & ~(pay_valid & pay_last) & ~close);
-  wire [GUARD_W-1:0] guard_count_next = guard_wait ?
+  wire               running_next = ~event_clear & ~slot_last & (slot_first | running);
+  wire               open_next = ~event_clear &
+      (slot_first | (event_open & ~(pay_valid & pay_last) & ~close));
+  wire [GUARD_W-1:0] guard_count_next = (guard_wait & ~event_clear) ?
       guard_count + {{(GUARD_W - 1) {1'b0}}, 1'b1} : {GUARD_W{1'b0}};
 
   assign close = guard_wait & (guard_count == GUARD_LIMIT);
@@ -589,7 +633,68 @@ module crs_rice (
       .wr_en(1'b1),
       .wr_data({open_next, running_next, guard_count_next}),
       .value({event_open, running, guard_count}),
-      .fix(tmr_fix)
+      .fix(guard_fix)
   );
+
+  // Control check. The valid bits of the stages have one parity bit, checked in every cycle,
+  // and the control fields of each stage one more, checked while the stage is valid. All are
+  // formed from the value that the registers take next. The event flags, the values, codes and
+  // contexts in flight are not covered.
+  reg  s1_parity_reg;
+  reg  s2_parity_reg;
+  reg  s3_parity_reg;
+  reg  s4_parity_reg;
+  reg  hit_parity_reg;
+  reg  valid_parity_reg;
+  wire s1_valid_next = coef_valid & ~event_clear;
+  wire s2_valid_next = s1_valid_reg & ~event_clear;
+  wire s3_valid_next = s2_valid_reg & ~event_clear;
+  wire s4_valid_next = s3_write & ~event_clear;
+  wire s4_code_valid_next = s3_valid_reg & ~event_clear;
+  wire valid_bad = valid_parity_reg ^ s1_valid_reg ^ s2_valid_reg ^ s3_valid_reg ^ s4_valid_reg ^
+      s4_code_valid_reg;
+  wire s1_bad = s1_valid_reg & (s1_parity_reg ^ (^{
+    s1_addr_reg, s1_first_reg, s1_last_reg, s1_ok_reg, s1_epoch_reg
+  }));
+  wire s2_bad = s2_valid_reg & (s2_parity_reg ^ (^{
+    s2_addr_reg, s2_first_reg, s2_last_reg, s2_ok_reg, s2_epoch_reg
+  }));
+  wire s3_bad = s3_valid_reg & (s3_parity_reg ^ (^{
+    s3_addr_reg, s3_first_reg, s3_last_reg, s3_ok_reg, s3_epoch_reg
+  }));
+  wire s4_bad = s4_code_valid_reg & (s4_parity_reg ^ (^{
+    s4_addr_reg, s4_first_reg, s4_last_reg, s4_epoch_reg
+  }));
+  wire hit_bad = s2_valid_reg & (hit_parity_reg ^ hit3_reg ^ hit4_reg ^ hit5_reg);
+  wire ctl_fail = ~event_clear & (valid_bad | s1_bad | s2_bad | s3_bad | s4_bad | hit_bad);
+
+  // the bypass matches as registered above, parity taken from the same terms
+  wire hit_parity_next = ~event_clear & (
+      (s1_valid_reg & s2_valid_reg & s2_ok_reg & (s2_addr_reg == s1_addr_reg) &
+       (s2_epoch_reg == s1_epoch_reg)) ^
+      (s1_valid_reg & s3_write & (s3_addr_reg == s1_addr_reg) & (s3_epoch_reg == s1_epoch_reg)) ^
+      (s1_valid_reg & s4_valid_reg & (s4_addr_reg == s1_addr_reg) & (s4_epoch_reg == s1_epoch_reg)));
+
+  always @(posedge clk) begin
+    s1_parity_reg  <= ^{addr, coef_first, coef_last, addr_ok, epoch_next};
+    s2_parity_reg  <= ^{s1_addr_reg, s1_first_reg, s1_last_reg, s1_ok_reg, s1_epoch_reg};
+    s3_parity_reg  <= ^{s2_addr_reg, s2_first_reg, s2_last_reg, s2_ok_reg, s2_epoch_reg};
+    s4_parity_reg  <= ^{s3_addr_reg, s3_first_reg, s3_last_reg, s3_epoch_reg};
+    hit_parity_reg <= hit_parity_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_parity_reg <= 1'b0;
+      ctl_fail_reg <= 1'b0;
+    end else begin
+      valid_parity_reg <= s1_valid_next ^ s2_valid_next ^ s3_valid_next ^ s4_valid_next ^
+          s4_code_valid_next;
+      ctl_fail_reg <= ctl_fail;
+    end
+  end
+
+  assign ctl_abort = ctl_fail_reg;
+  assign tmr_fix = guard_fix | state_fix | pack_fix;
 
 endmodule

@@ -7,6 +7,7 @@ module crs_rice_pack (
     input         code_first,
     input         code_last,
     input         code_ue,
+    input         event_clear,
     input         close,
     input         close_event,
     output        pack_idle,
@@ -15,7 +16,8 @@ module crs_rice_pack (
     output        pay_last,
     output        pay_ue,
     output        held_ce,
-    output        held_ue
+    output        held_ue,
+    output        tmr_fix
 );
 
   localparam WORD_W = 64;
@@ -30,15 +32,22 @@ module crs_rice_pack (
 
   reg  [              WORD_W-1:0] buffer_reg;
   reg  [              HELD_W-1:0] fill_reg;
-  reg                             flush_reg;
   reg  [             CHECK_W-1:0] held_check_reg;
-  reg                             idle_bad_reg;
-  reg                             event_reg;
-  reg                             ue_reg;
-  reg                             pay_valid_reg;
   reg  [              WORD_W-1:0] pay_data_reg;
-  reg                             pay_last_reg;
   reg                             pay_ue_reg;
+
+  // packer control, voted
+  wire                            flush;
+  wire                            idle_bad;
+  wire                            event_open;
+  wire                            ue;
+  wire                            pay_valid_voted;
+  wire                            pay_last_voted;
+  wire                            flush_next;
+  wire                            idle_bad_next;
+  wire                            event_next;
+  wire                            pay_valid_next;
+  wire                            pay_last_next;
 
   wire [             MERGE_W-1:0] placed;
   wire [             MERGE_W-1:0] merged;
@@ -85,16 +94,16 @@ module crs_rice_pack (
   assign rest_fill = total[HELD_W-1:0];
 
   // the zero-padded last word waits one cycle after a full word, so words stay two cycles apart
-  assign flush_want = flush_reg | (code_valid & code_last & ~exact_end) | (close & close_event);
-  assign emit_flush = ~emit_full & ~pay_valid_reg & flush_want;
+  assign flush_want = flush | (code_valid & code_last & ~exact_end) | (close & close_event);
+  assign emit_flush = ~emit_full & ~pay_valid_voted & flush_want;
 
   // An uncorrectable entry marks the event uncorrectable. Between events it is dropped with the
   // held bits, because a held count would keep the packer busy, and it marks the next event.
   assign event_end = (emit_full & exact_end) | emit_flush;
-  assign idle_fail = held_ue & ~event_reg & ~code_valid;
+  assign idle_fail = held_ue & ~event_open & ~code_valid;
   assign drop = close & ~close_event;
-  assign ue_next = (~(code_valid & code_first) & ue_reg) |
-      (code_valid & (code_ue | (code_first & idle_bad_reg))) | held_ue | (close & close_event);
+  assign ue_next = ~event_clear & ((~(code_valid & code_first) & ue) |
+      (code_valid & (code_ue | (code_first & idle_bad))) | held_ue | (close & close_event));
 
   crs_secded_enc #(
       .DATA_W(HELD_ENTRY_W)
@@ -103,33 +112,41 @@ module crs_rice_pack (
       .code(rest_code)
   );
 
+  // a clear drops the held bits and ends the open event without a word
+  assign idle_bad_next = ~event_clear & (idle_bad | idle_fail) & ~(code_valid & code_first);
+  assign event_next = ~event_clear & (event_open | (code_valid & code_first)) & ~event_end;
+  assign pay_valid_next = ~event_clear & (emit_full | emit_flush);
+  assign pay_last_next = ~event_clear & (emit_full ? exact_end : emit_flush);
+  assign flush_next = ~event_clear & ~(emit_flush | idle_fail | drop) & flush_want;
+
+  // A flipped flush or event flag would end an event early or late, and a flipped word valid or
+  // last bit would add, lose or misframe a payload word, so the control is voted.
+  crs_tmr_word #(
+      .WIDTH(6),
+      .RESET(6'd0)
+  ) u_control (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({pay_last_next, pay_valid_next, ue_next, event_next, idle_bad_next, flush_next}),
+      .value({pay_last_voted, pay_valid_voted, ue, event_open, idle_bad, flush}),
+      .fix(tmr_fix)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
       buffer_reg <= {WORD_W{1'b0}};
       fill_reg <= {HELD_W{1'b0}};
       held_check_reg <= {CHECK_W{1'b0}};
-      idle_bad_reg <= 1'b0;
-      event_reg <= 1'b0;
-      flush_reg <= 1'b0;
-      ue_reg <= 1'b0;
-      pay_valid_reg <= 1'b0;
-      pay_last_reg <= 1'b0;
     end else begin
-      ue_reg <= ue_next;
-      idle_bad_reg <= (idle_bad_reg | idle_fail) & ~(code_valid & code_first);
-      event_reg <= (event_reg | (code_valid & code_first)) & ~event_end;
-      pay_valid_reg <= emit_full | emit_flush;
-      pay_last_reg <= emit_full ? exact_end : emit_flush;
-      if (emit_flush || idle_fail || drop) begin
+      if (emit_flush || idle_fail || drop || event_clear) begin
         buffer_reg     <= {WORD_W{1'b0}};
         fill_reg       <= {HELD_W{1'b0}};
         held_check_reg <= {CHECK_W{1'b0}};
-        flush_reg      <= 1'b0;
       end else begin
         buffer_reg     <= rest;
         fill_reg       <= rest_fill;
         held_check_reg <= rest_code[HELD_ENTRY_W+:CHECK_W];
-        flush_reg      <= flush_want;
       end
     end
   end
@@ -139,10 +156,10 @@ module crs_rice_pack (
     pay_ue_reg   <= ue_next;
   end
 
-  assign pack_idle = ~flush_reg & (fill == {HELD_W{1'b0}}) & ~pay_valid_reg;
-  assign pay_valid = pay_valid_reg;
+  assign pack_idle = ~flush & (fill == {HELD_W{1'b0}}) & ~pay_valid_voted;
+  assign pay_valid = pay_valid_voted;
   assign pay_data = pay_data_reg;
-  assign pay_last = pay_last_reg;
+  assign pay_last = pay_last_voted;
   assign pay_ue = pay_ue_reg;
 
 endmodule
