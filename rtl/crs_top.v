@@ -51,7 +51,7 @@ module crs_top (
 );
 
   localparam ERR_PORTS = 9;
-  localparam FIX_PORTS = 7;
+  localparam FIX_PORTS = 8;
   localparam SLOTS_W = 2 * `CRS_SLOT_W;
 
   // configuration
@@ -240,6 +240,18 @@ module crs_top (
   wire tree_tmr_fix;
   wire capture_tmr_fix;
   wire rice_tmr_fix;
+  wire dwt53_tmr_fix;
+  wire sched_ctl_abort;
+  wire dwt53_ctl_abort;
+  wire rice_ctl_abort;
+
+  // The record writer drives the event clear and takes the OR of the control aborts. Until its
+  // side is wired here, the clear is held low and the aborts of the lifting and coding units end
+  // in this net.
+  wire event_clear = 1'b0;
+  // verilator lint_off UNUSEDSIGNAL
+  wire lift_ctl_abort = sched_ctl_abort | dwt53_ctl_abort | rice_ctl_abort;
+  // verilator lint_on UNUSEDSIGNAL
 
   // error reports, one port per unit
   wire [ERR_PORTS-1:0] err_valid;
@@ -334,6 +346,7 @@ module crs_top (
       .cnt_payload_err(cnt_payload_err),
       .cnt_cand_expired(cnt_cand_expired),
       .tmr_fix({
+        dwt53_tmr_fix,
         rice_tmr_fix,
         capture_tmr_fix,
         tree_tmr_fix,
@@ -546,6 +559,7 @@ module crs_top (
       .rd_ue(rd_ue),
       .slot_info(slot_info),
       .pay_hwm(pay_hwm),
+      .event_clear(event_clear),
       .slot_valid(slot_valid),
       .slot_channel(slot_channel),
       .slot_level(slot_level),
@@ -556,6 +570,7 @@ module crs_top (
       .slot_w(slot_w),
       .slot_ue(slot_ue),
       .sched_idle(sched_idle),
+      .ctl_abort(sched_ctl_abort),
       .tmr_fix(sched_tmr_fix)
   );
 
@@ -573,6 +588,8 @@ module crs_top (
       .slot_ue(slot_ue),
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
+      .event_clear(event_clear),
+      .sched_abort(sched_ctl_abort),
       .init_busy(dwt53_init_busy),
       .coef_valid(coef_valid),
       .coef_channel(coef_channel),
@@ -587,7 +604,9 @@ module crs_top (
       .err_addr(err_addr[4*16+:16]),
       .err_ce_count(err_ce_count[4*3+:3]),
       .err_ue_count(err_ue_count[4*3+:3]),
-      .err_lost(err_lost[4])
+      .err_lost(err_lost[4]),
+      .ctl_abort(dwt53_ctl_abort),
+      .tmr_fix(dwt53_tmr_fix)
   );
 
   crs_dwt97 u_dwt97 (
@@ -638,6 +657,7 @@ module crs_top (
       .slot_last(slot_last),
       .scrub_en(scrub_en),
       .scrub_tick(scrub_tick),
+      .event_clear(event_clear),
       .init_busy(rice_init_busy),
       .pay_valid(pay_valid),
       .pay_data(pay_data),
@@ -651,6 +671,7 @@ module crs_top (
       .err_ce_count(err_ce_count[5*3+:3]),
       .err_ue_count(err_ue_count[5*3+:3]),
       .err_lost(err_lost[5]),
+      .ctl_abort(rice_ctl_abort),
       .tmr_fix(rice_tmr_fix)
   );
 
