@@ -75,6 +75,21 @@ module tb_dwt53;
   logic [2*`CRS_SLOT_W-1:0] slot_info = '0;
   logic pay_hwm = 1'b0;
 
+  // event clear as the record writer gives it, one register after the aborts, and the readout
+  // stream cut from the cycle after the clear as the cleared readout would be
+  logic event_clear = 1'b0;
+  logic clear_test = 1'b0;
+  logic readout_cut = 1'b0;
+  // from a control upset until its clear the outputs may carry anything
+  bit ctl_spoiled = 1'b0;
+  int ctl_mode = 0;
+  int clears = 0;
+  int events_after_clear = 0;
+  logic sched_abort;
+  logic dwt_abort;
+  logic rice_abort;
+  logic dwt_fix;
+
   logic slot_valid;
   logic [3:0] slot_channel;
   logic [2:0] slot_level;
@@ -106,7 +121,7 @@ module tb_dwt53;
   crs_dwt_sched u_sched (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_valid(rd_valid),
+      .rd_valid(rd_valid && !readout_cut),
       .rd_channel(rd_channel),
       .rd_sample(rd_sample),
       .rd_frame(rd_frame),
@@ -116,6 +131,7 @@ module tb_dwt53;
       .rd_ue(rd_ue),
       .slot_info(slot_info),
       .pay_hwm(pay_hwm),
+      .event_clear(event_clear),
       .slot_valid(slot_valid),
       .slot_channel(slot_channel),
       .slot_level(slot_level),
@@ -126,6 +142,7 @@ module tb_dwt53;
       .slot_w(slot_w),
       .slot_ue(slot_ue),
       .sched_idle(sched_idle),
+      .ctl_abort(sched_abort),
       .tmr_fix(sched_fix)
   );
 
@@ -143,6 +160,8 @@ module tb_dwt53;
       .slot_ue(slot_ue),
       .scrub_en(1'b1),
       .scrub_tick(1'b1),
+      .event_clear(event_clear),
+      .sched_abort(sched_abort),
       .init_busy(init_busy),
       .coef_valid(coef_valid),
       .coef_channel(coef_channel),
@@ -157,7 +176,9 @@ module tb_dwt53;
       .err_addr(err_addr),
       .err_ce_count(err_ce_count),
       .err_ue_count(err_ue_count),
-      .err_lost(err_lost)
+      .err_lost(err_lost),
+      .ctl_abort(dwt_abort),
+      .tmr_fix(dwt_fix)
   );
 
   // the coder on the engine's output, so the payload of a window is checked end to end
@@ -190,6 +211,7 @@ module tb_dwt53;
       .slot_last(slot_last),
       .scrub_en(1'b1),
       .scrub_tick(1'b1),
+      .event_clear(event_clear),
       .init_busy(rice_init_busy),
       .pay_valid(pay_valid),
       .pay_data(pay_data),
@@ -203,6 +225,7 @@ module tb_dwt53;
       .err_ce_count(rice_err_ce_count),
       .err_ue_count(rice_err_ue_count),
       .err_lost(rice_err_lost),
+      .ctl_abort(rice_abort),
       .tmr_fix(rice_fix)
   );
 
@@ -438,6 +461,7 @@ module tb_dwt53;
     slot_info[slot*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(w);
     slot_info[(1-slot)*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(rand_range(8, 64) * 32);
 
+    release_readout();
     for (int k = 0; k < w; k++) begin
       for (int c = 0; c < CHANNELS; c++) begin
         if (k * CHANNELS + c == reset_sample) begin
@@ -455,6 +479,14 @@ module tb_dwt53;
           rd_sample <= 14'($urandom);
           @(posedge clk);
           if (rand_range(0, 999) == 0) repeat (rand_range(20, 300)) @(posedge clk);
+        end
+        // a cleared readout sends nothing more of its window
+        if (readout_cut) begin
+          rd_valid <= 1'b0;
+          rd_first <= 1'b0;
+          rd_last  <= 1'b0;
+          rd_ue    <= 1'b0;
+          return;
         end
         // the other slot may change under a running event
         if (chance(1))
@@ -520,11 +552,11 @@ module tb_dwt53;
     end else begin
       idle_cycles <= (coef_valid || rd_valid || pay_valid) ? 0 : idle_cycles + 1;
       if (coef_valid) begin
-        if (events_done >= events_started) begin
+        if (events_done >= events_started && !ctl_spoiled) begin
           $error("coefficient with no event pending: channel %0d band %0d value %0d", coef_channel,
                  coef_band, $signed(coef_data));
           errors++;
-        end else begin
+        end else if (events_done < events_started) begin
           exp_value = ref53_get(check_buffer, check_index, exp_channel, exp_band);
           ref53_seen(check_buffer, int'(coef_channel), int'(coef_band), int'($signed(coef_data)));
           checks++;
@@ -602,14 +634,14 @@ module tb_dwt53;
       end
       if (err_valid) begin
         checks++;
-        if (upset_mode == 0) begin
+        if (upset_mode == 0 && ctl_mode == 0) begin
           $error("error report from memory %0d address %0d without an injected upset", err_mem,
                  err_addr);
           errors++;
         end else if (upset_mode >= 3) begin
           stage_report(0, err_mem, err_addr, err_ue);
-        end else if (err_mem < `CRS_MEM_DWT53 || err_mem > `CRS_MEM_DWT53 + 3 ||
-                     err_addr > 16'd31 || (err_ue && upset_mode == 1)) begin
+        end else if (ctl_mode == 0 && (err_mem < `CRS_MEM_DWT53 || err_mem > `CRS_MEM_DWT53 + 3 ||
+                     err_addr > 16'd31 || (err_ue && upset_mode == 1))) begin
           $error("error report memory %0d address %0d ue %0d does not fit the upsets", err_mem,
                  err_addr, err_ue);
           errors++;
@@ -630,10 +662,10 @@ module tb_dwt53;
     int decode_errors;
     int rebuild_errors;
     if (rst_n && pay_valid) begin
-      if (payload_done >= events_started) begin
+      if (payload_done >= events_started && !ctl_spoiled) begin
         $error("payload word %h with no event pending", pay_data);
         errors++;
-      end else begin
+      end else if (payload_done < events_started) begin
         expected = rice_ref_word(pay_buffer, pay_index);
         rice_seen_word(pay_buffer, longint'(pay_data));
         checks++;
@@ -688,12 +720,13 @@ module tb_dwt53;
           pay_buffer = 1 - pay_buffer;
           pay_index = 0;
           payload_done++;
+          if (clears != 0) events_after_clear++;
         end else begin
           pay_index++;
         end
       end
     end
-    if (rst_n && rice_err_valid && upset_mode == 0) begin
+    if (rst_n && rice_err_valid && upset_mode == 0 && ctl_mode == 0) begin
       $error("coder error report at address %0d without an injected upset", rice_err_addr);
       errors++;
     end
@@ -956,12 +989,17 @@ module tb_dwt53;
   // checks above compare every coefficient and payload word with the reference, the watchdog
   // fails a drain that never ends, and every flip must give exactly one tmr_fix pulse, because
   // the vote corrects any two bits of one word.
+  // With +tmr_words the same is done to the voted words of the 5/3 engine and the coder instead:
+  // the epoch, the event flags, the output queue control, the error queue count, the coder's
+  // epoch and report places, and the packer control.
   localparam int SCHED_TARGETS = 8;
+  localparam int WORD_TARGETS = 14;
+  bit tmr_words = 1'b0;
   int sched_upset = 0;
   int sched_events = 0;
   int sched_flips = 0;
   int sched_fixes = 0;
-  int sched_target_flips[SCHED_TARGETS] = '{default: 0};
+  int sched_target_flips[WORD_TARGETS] = '{default: 0};
 
   `define CRS_TB_FLIP_COPY(word_path) \
     case (copy) \
@@ -981,7 +1019,13 @@ module tb_dwt53;
       4: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[1].u_word)
       5: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[2].u_word)
       6: `CRS_TB_FLIP_COPY(u_sched.u_w)
-      default: `CRS_TB_FLIP_COPY(u_sched.u_slot_control)
+      7: `CRS_TB_FLIP_COPY(u_sched.u_slot_control)
+      8: `CRS_TB_FLIP_COPY(u_dwt53.u_levels.u_epoch)
+      9: `CRS_TB_FLIP_COPY(u_dwt53.u_event)
+      10: `CRS_TB_FLIP_COPY(u_dwt53.u_outq.u_control)
+      11: `CRS_TB_FLIP_COPY(u_dwt53.u_errq.u_count)
+      12: `CRS_TB_FLIP_COPY(u_rice.u_state)
+      default: `CRS_TB_FLIP_COPY(u_rice.u_pack.u_control)
     endcase
   endtask
 
@@ -993,7 +1037,14 @@ module tb_dwt53;
     int bit_index;
     int other_copy;
     int other_bit;
-    width = (target <= 1) ? 2 : (target == 6) ? 13 : (target == 7) ? 4 : 5;
+    case (target)
+      0, 1, 8: width = 2;
+      6: width = 13;
+      7: width = 4;
+      10: width = 39;
+      12, 13: width = 7;
+      default: width = 5;
+    endcase
     copy = rand_range(0, 2);
     bit_index = rand_range(0, width - 1);
     other_copy = (copy + rand_range(1, 2)) % 3;
@@ -1010,12 +1061,14 @@ module tb_dwt53;
     sched_target_flips[target]++;
   endtask
 
-  always @(posedge clk) if (rst_n && sched_fix) sched_fixes <= sched_fixes + 1;
-
-  // nothing flips the coder's guard word here, so it never corrects
   always @(posedge clk) begin
-    if (rst_n && rice_fix) begin
-      $error("tmr_fix from the coder's guard without an upset");
+    if (rst_n) sched_fixes <= sched_fixes + int'(sched_fix) + int'(dwt_fix) + int'(rice_fix);
+  end
+
+  // the voted words of the engine and the coder correct only where they are flipped
+  always @(posedge clk) begin
+    if (rst_n && (rice_fix || dwt_fix) && !tmr_words) begin
+      $error("tmr_fix from the 5/3 engine or the coder without an upset");
       errors++;
     end
   end
@@ -1025,14 +1078,19 @@ module tb_dwt53;
     int waited;
     wait (rst_n);
     if (!$value$plusargs("sched_upset=%d", sched_upset)) sched_upset = 0;
+    tmr_words = $test$plusargs("tmr_words");
     if (sched_upset != 0) begin
       forever begin
         @(posedge clk);
         if (rst_n && rd_valid && rd_first) begin
           @(negedge clk);
-          target = sched_events % SCHED_TARGETS;
+          target = tmr_words ? SCHED_TARGETS + sched_events % (WORD_TARGETS - SCHED_TARGETS) :
+              sched_events % SCHED_TARGETS;
           sched_events++;
-          if (target <= 1 && chance(30)) begin
+          if (tmr_words) begin
+            repeat (rand_range(1, CHANNELS * (expected_w[(events_started + 1) % 2] + 81)))
+            @(negedge clk);
+          end else if (target <= 1 && chance(30)) begin
             repeat (rand_range(1, 2000)) @(negedge clk);
           end else begin
             waited = 0;
@@ -1042,7 +1100,309 @@ module tb_dwt53;
             end
             repeat (rand_range(0, 1200)) @(negedge clk);
           end
-          if (!sched_idle) sched_flip_word(target, sched_upset);
+          if (tmr_words || !sched_idle) sched_flip_word(target, sched_upset);
+        end
+      end
+    end
+  end
+
+  // Event clear. The record writer registers the OR of the units' aborts and clears every unit in
+  // the next cycle, and a test can clear in mid-event. From the cycle after the clear the
+  // readout stream is cut, no unit may give an output until the next event starts, and every
+  // event in flight has ended.
+  longint clear_cycle = -1000;
+  int test_clears = 0;
+  bit clear_taken = 1'b0;
+  bit quiet = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) event_clear <= 1'b0;
+    else event_clear <= sched_abort || dwt_abort || rice_abort || clear_test;
+    clear_taken <= rst_n && event_clear;
+    if (rst_n && event_clear) readout_cut <= 1'b1;
+  end
+
+  task automatic set_upset_window(bit value);
+    u_sched.u_checker.upset_window = value;
+    u_dwt53.u_checker.upset_window = value;
+    u_dwt53.u_errq.u_checker.upset_window = value;
+    u_dwt53.u_outq.u_checker.upset_window = value;
+    u_rice.u_checker.upset_window = value;
+    u_rice.u_pack.u_checker.upset_window = value;
+  endtask
+
+  always @(negedge clk) begin
+    if (clear_taken) begin
+      events_done = events_started;
+      payload_done = events_started;
+      check_buffer = events_started % 2;
+      pay_buffer = events_started % 2;
+      check_index = 0;
+      pay_index = 0;
+      event_mismatches = 0;
+      pay_mismatches = 0;
+      event_ue_seen = 1'b0;
+      clear_cycle = cycle;
+      clears++;
+      quiet = 1'b1;
+      ctl_spoiled = 1'b0;
+      set_upset_window(1'b0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && quiet && (slot_valid || coef_valid || pay_valid || !sched_idle || !rice_idle)) begin
+      $error("output after an event clear: slot %0d coef %0d pay %0d idle %0d %0d", slot_valid,
+             coef_valid, pay_valid, sched_idle, rice_idle);
+      errors++;
+    end
+  end
+
+  // the next event starts CLEAR_SETTLE cycles after a clear at the earliest, as from the readout
+  task automatic release_readout();
+    while (cycle < clear_cycle + 32) @(posedge clk);
+    quiet = 1'b0;
+    readout_cut = 1'b0;
+  endtask
+
+  // Mid-event clears: with +clear_mid every second event is cleared at a random cycle of its
+  // readout, its drain or its coder output, and the next event must be exact.
+  initial begin
+    int limit;
+    wait (rst_n);
+    if ($test$plusargs("clear_mid")) begin
+      forever begin
+        @(posedge clk);
+        if (rst_n && rd_valid && !readout_cut && rd_first && events_started % 2 == 0) begin
+          limit = CHANNELS * (expected_w[(events_started + 1) % 2] + 81) + 200;
+          repeat (rand_range(1, limit)) @(posedge clk);
+          if (events_done < events_started || payload_done < events_started || !sched_idle) begin
+            clear_test <= 1'b1;
+            @(posedge clk);
+            clear_test <= 1'b0;
+            test_clears++;
+          end
+        end
+      end
+    end
+  end
+
+  // Control upsets: with +ctl_upset one bit of one parity group of the schedule, the 5/3 engine
+  // or the coder is flipped in every event at a cycle that checks the group. The flip must be
+  // reported once as uncorrectable on the unit's error port with its control memory ID and
+  // address, counted in UE, and raise the unit's ctl_abort, and the clear that follows must leave
+  // every unit clean for an exact next event.
+  localparam int CTL_TARGETS = 13;
+  int ctl_flips[CTL_TARGETS] = '{default: 0};
+  int ctl_expected_abort[3] = '{0, 0, 0};
+  int ctl_aborts[3] = '{0, 0, 0};
+  int ctl_reports[2] = '{0, 0};
+  int ctl_expected_mem[2][$];
+  int ctl_expected_addr[2][$];
+  int ctl_missed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sched_abort) ctl_aborts[0]++;
+      if (dwt_abort) ctl_aborts[1]++;
+      if (rice_abort) ctl_aborts[2]++;
+      if (ctl_mode == 0 && (sched_abort || dwt_abort || rice_abort)) begin
+        $error("ctl_abort without a control upset: schedule %0d engine %0d coder %0d", sched_abort,
+               dwt_abort, rice_abort);
+        errors++;
+      end
+    end
+  end
+
+  function automatic void ctl_report(int unit, logic [5:0] memory, logic [15:0] address, logic ue);
+    ctl_reports[unit]++;
+    checks++;
+    if (ctl_expected_mem[unit].size() == 0) begin
+      $error("unit %0d: report memory %0d address %0d without a control upset", unit, memory,
+             address);
+      errors++;
+    end else begin
+      if (int'(memory) != ctl_expected_mem[unit][0] || int'(address) != ctl_expected_addr[unit][0] ||
+          !ue) begin
+        $error("unit %0d: control report memory %0d address %0d ue %0d, expected %0d address %0d ue 1",
+               unit, memory, address, ue, ctl_expected_mem[unit][0], ctl_expected_addr[unit][0]);
+        errors++;
+      end
+      void'(ctl_expected_mem[unit].pop_front());
+      void'(ctl_expected_addr[unit].pop_front());
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && ctl_mode != 0 && err_valid) ctl_report(0, err_mem, err_addr, err_ue);
+    if (rst_n && ctl_mode != 0 && rice_err_valid)
+      ctl_report(1, rice_err_mem, rice_err_addr, rice_err_ue);
+  end
+
+  // whether the target group is checked in this cycle
+  function automatic bit ctl_live(int target);
+    case (target)
+      0: return slot_valid;
+      1: return slot_valid && !slot_first;
+      2: return 1'b1;
+      3: return u_dwt53.s1_valid_reg;
+      4: return u_dwt53.s2_valid_reg;
+      5: return u_dwt53.s3_valid_reg;
+      6: return u_dwt53.u_outq.stage_count != 2'd0;
+      7: return 1'b1;
+      8: return u_rice.s1_valid_reg;
+      9: return u_rice.s2_valid_reg;
+      10: return u_rice.s3_valid_reg;
+      11: return u_rice.s4_code_valid_reg;
+      default: return u_rice.s2_valid_reg;
+    endcase
+  endfunction
+
+  task automatic ctl_flip(int target);
+    int field;
+    int index;
+    field = rand_range(0, 15);
+    index = rand_range(0, 63);
+    case (target)
+      0:
+      case (field % 5)
+        0: u_sched.slot_channel_reg[index%4] ^= 1'b1;
+        1: u_sched.slot_level_reg[index%3] ^= 1'b1;
+        2: u_sched.slot_has_sample_reg ^= 1'b1;
+        3: u_sched.slot_w_reg[index%12] ^= 1'b1;
+        default: u_sched.slot_ue_reg ^= 1'b1;
+      endcase
+      1:
+      case (field % 3)
+        0: u_dwt53.u_levels.avail_reg[index%10] ^= 1'b1;
+        1: u_dwt53.u_levels.pairs_reg[index%55] ^= 1'b1;
+        default: u_dwt53.u_levels.done_reg[index%5] ^= 1'b1;
+      endcase
+      2:
+      case (field % 4)
+        0: u_dwt53.s1_valid_reg ^= 1'b1;
+        1: u_dwt53.s2_valid_reg ^= 1'b1;
+        2: u_dwt53.s3_valid_reg ^= 1'b1;
+        default: u_dwt53.s3_out_reg ^= 1'b1;
+      endcase
+      3:
+      case (field % 8)
+        0: u_dwt53.s1_level_reg[index%3] ^= 1'b1;
+        1: u_dwt53.s1_channel_reg[index%4] ^= 1'b1;
+        2: u_dwt53.s1_finish_reg ^= 1'b1;
+        3: u_dwt53.s1_out_reg ^= 1'b1;
+        4: u_dwt53.s1_push_pos_reg[index%2] ^= 1'b1;
+        5: u_dwt53.s1_write_reg[index%3] ^= 1'b1;
+        6: u_dwt53.s1_addr24_reg[index%5] ^= 1'b1;
+        default: u_dwt53.s1_last_reg ^= 1'b1;
+      endcase
+      4:
+      case (field % 8)
+        0: u_dwt53.s2_level1_reg ^= 1'b1;
+        1: u_dwt53.s2_step35_reg ^= 1'b1;
+        2: u_dwt53.s2_pair1_reg ^= 1'b1;
+        3: u_dwt53.s2_out_reg ^= 1'b1;
+        4: u_dwt53.s2_first_reg ^= 1'b1;
+        5: u_dwt53.s2_epoch_reg ^= 1'b1;
+        6: u_dwt53.s2_addr35_reg[index%5] ^= 1'b1;
+        default: u_dwt53.s2_channel_reg[index%4] ^= 1'b1;
+      endcase
+      5:
+      case (field % 6)
+        0: u_dwt53.s3_first_reg ^= 1'b1;
+        1: u_dwt53.s3_write_reg[index%3] ^= 1'b1;
+        2: u_dwt53.s3_addr1_reg[index%4] ^= 1'b1;
+        3: u_dwt53.s3_band_reg[index%3] ^= 1'b1;
+        4: u_dwt53.s3_last_reg ^= 1'b1;
+        default: u_dwt53.s3_epoch_reg ^= 1'b1;
+      endcase
+      6:
+      case (field % 3)
+        0: u_dwt53.u_outq.stage0_reg[4+index%3] ^= 1'b1;
+        1: u_dwt53.u_outq.stage0_reg[39] ^= 1'b1;
+        default: u_dwt53.u_outq.stage0_reg[40] ^= 1'b1;
+      endcase
+      7:
+      case (field % 5)
+        0: u_rice.s1_valid_reg ^= 1'b1;
+        1: u_rice.s2_valid_reg ^= 1'b1;
+        2: u_rice.s3_valid_reg ^= 1'b1;
+        3: u_rice.s4_valid_reg ^= 1'b1;
+        default: u_rice.s4_code_valid_reg ^= 1'b1;
+      endcase
+      8:
+      case (field % 4)
+        0: u_rice.s1_addr_reg[index%7] ^= 1'b1;
+        1: u_rice.s1_first_reg ^= 1'b1;
+        2: u_rice.s1_ok_reg ^= 1'b1;
+        default: u_rice.s1_epoch_reg ^= 1'b1;
+      endcase
+      9:
+      case (field % 3)
+        0: u_rice.s2_addr_reg[index%7] ^= 1'b1;
+        1: u_rice.s2_last_reg ^= 1'b1;
+        default: u_rice.s2_epoch_reg ^= 1'b1;
+      endcase
+      10:
+      case (field % 3)
+        0: u_rice.s3_addr_reg[index%7] ^= 1'b1;
+        1: u_rice.s3_ok_reg ^= 1'b1;
+        default: u_rice.s3_first_reg ^= 1'b1;
+      endcase
+      11:
+      case (field % 3)
+        0: u_rice.s4_addr_reg[index%7] ^= 1'b1;
+        1: u_rice.s4_last_reg ^= 1'b1;
+        default: u_rice.s4_epoch_reg ^= 1'b1;
+      endcase
+      default:
+      case (field % 3)
+        0: u_rice.hit3_reg ^= 1'b1;
+        1: u_rice.hit4_reg ^= 1'b1;
+        default: u_rice.hit5_reg ^= 1'b1;
+      endcase
+    endcase
+  endtask
+
+  initial begin
+    int target;
+    int waited;
+    int limit;
+    int unit;
+    wait (rst_n);
+    if (!$value$plusargs("ctl_upset=%d", ctl_mode)) ctl_mode = 0;
+    if (ctl_mode != 0) begin
+      forever begin
+        @(posedge clk);
+        // every second event, so that the event after each clear runs clean and is checked
+        if (rst_n && rd_valid && !readout_cut && rd_first && events_started % 2 == 1) begin
+          target = ctl_flips.sum() % CTL_TARGETS;
+          limit = CHANNELS * (expected_w[(events_started + 1) % 2] + 40);
+          repeat (rand_range(1, limit)) @(negedge clk);
+          waited = 0;
+          while (!ctl_live(target) && waited < 5000) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (waited >= 5000 || event_clear || clear_taken) begin
+            ctl_missed++;
+            continue;
+          end
+          set_upset_window(1'b1);
+          ctl_spoiled = 1'b1;
+          exact = '{1'b0, 1'b0};
+          exact_coef = '{1'b0, 1'b0};
+          unit = (target == 0) ? 0 : (target <= 6) ? 1 : 2;
+          ctl_expected_abort[unit]++;
+          if (unit == 2) begin
+            ctl_expected_mem[1].push_back(`CRS_MEM_CTL_PAYLOAD);
+            ctl_expected_addr[1].push_back(0);
+          end else begin
+            ctl_expected_mem[0].push_back(`CRS_MEM_CTL_LIFT);
+            ctl_expected_addr[0].push_back(unit == 0 ? 0 : 1);
+          end
+          ctl_flip(target);
+          ctl_flips[target]++;
         end
       end
     end
@@ -1115,7 +1475,7 @@ module tb_dwt53;
     $display("full-rate events %0d, last coefficient at most %0d cycles after 16 * (W + 81)",
              dense_events, dense_excess);
     checks++;
-    if (dense_events == 0) begin
+    if (dense_events == 0 && ctl_mode == 0) begin
       $error("no full-rate event ran");
       errors++;
     end
@@ -1176,6 +1536,37 @@ module tb_dwt53;
       end
     end
 
+    if (ctl_mode != 0) begin
+      $display("control upsets %0d by group %p, aborts %p expected %p, reports %p, UE counts %0d and %0d, clears %0d, flips not placed %0d, events finished after a clear %0d",
+               ctl_flips.sum(), ctl_flips, ctl_aborts, ctl_expected_abort, ctl_reports,
+               dwt_ue_total, rice_ue_total, clears, ctl_missed, events_after_clear);
+      for (int t = 0; t < CTL_TARGETS; t++) begin
+        checks++;
+        if (ctl_flips[t] == 0) begin
+          $error("control upsets: group %0d never flipped", t);
+          errors++;
+        end
+      end
+      checks++;
+      if (ctl_aborts != ctl_expected_abort || ctl_expected_mem[0].size() != 0 ||
+          ctl_expected_mem[1].size() != 0 ||
+          dwt_ue_total != ctl_expected_abort[0] + ctl_expected_abort[1] ||
+          rice_ue_total != ctl_expected_abort[2] || clears != ctl_flips.sum() || lost_total != 0 ||
+          events_after_clear < ctl_flips.sum() - 1) begin
+        $error("control upsets: aborts, reports, UE counts or clears differ from one per flip");
+        errors++;
+      end
+    end
+    if ($test$plusargs("clear_mid")) begin
+      $display("clears in mid-event %0d, events finished after a clear %0d", test_clears,
+               events_after_clear);
+      checks++;
+      if (test_clears == 0 || clears != test_clears || events_after_clear == 0) begin
+        $error("mid-event clears: %0d made, %0d taken", test_clears, clears);
+        errors++;
+      end
+    end
+
     checks++;
     if (sched_fixes != sched_flips) begin
       $error("schedule upsets: %0d flips gave %0d tmr_fix pulses", sched_flips, sched_fixes);
@@ -1184,7 +1575,8 @@ module tb_dwt53;
     if (sched_upset != 0) begin
       $display("schedule flips %0d of %0d bits, tmr_fix pulses %0d, by word %p", sched_flips,
                sched_upset, sched_fixes, sched_target_flips);
-      for (int t = 0; t < SCHED_TARGETS; t++) begin
+      for (int t = tmr_words ? SCHED_TARGETS : 0; t < (tmr_words ? WORD_TARGETS : SCHED_TARGETS);
+           t++) begin
         checks++;
         if (sched_target_flips[t] == 0) begin
           $error("schedule upsets: word %0d never flipped", t);

@@ -43,6 +43,8 @@ module tb_rice;
   logic sched_first = 1'b0;
   logic sched_last = 1'b0;
   logic guard_fix;
+  logic event_clear = 1'b0;
+  logic ctl_abort;
   logic coef_ue = 1'b0;
 
   logic init_busy;
@@ -73,6 +75,7 @@ module tb_rice;
       .slot_last(sched_last),
       .scrub_en(1'b1),
       .scrub_tick(1'b1),
+      .event_clear(event_clear),
       .init_busy(init_busy),
       .pay_valid(pay_valid),
       .pay_data(pay_data),
@@ -86,6 +89,7 @@ module tb_rice;
       .err_ce_count(err_ce_count),
       .err_ue_count(err_ue_count),
       .err_lost(err_lost),
+      .ctl_abort(ctl_abort),
       .tmr_fix(guard_fix)
   );
 
@@ -288,6 +292,48 @@ module tb_rice;
     while (init_busy) @(posedge clk);
   endtask
 
+  // Event clear in mid-event: the coefficient stream stops as the cleared 5/3 engine's would,
+  // the event is dropped, and from the cycle after the clear the coder gives no payload word and
+  // stays idle until the next event, which must be exact.
+  int clear_index = -1;
+  int clears = 0;
+  int events_after_clear = 0;
+
+  task automatic block_clear();
+    sched_first <= 1'b0;
+    sched_last <= 1'b0;
+    coef_valid <= 1'b0;
+    coef_first <= 1'b0;
+    coef_last <= 1'b0;
+    coef_ue <= 1'b0;
+    event_clear <= 1'b1;
+    @(posedge clk);
+    event_clear <= 1'b0;
+    @(negedge clk);
+    events_done = events_started;
+    check_buffer = events_started % 2;
+    check_index = 0;
+    event_mismatches = 0;
+    clears++;
+    repeat (32) begin
+      checks++;
+      if (pay_valid || !rice_idle || err_valid) begin
+        $error("coder active after an event clear: pay %0d idle %0d err %0d", pay_valid, rice_idle,
+               err_valid);
+        errors++;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // no control check may fail without an upset of its registers
+  always @(posedge clk) begin
+    if (rst_n && ctl_abort) begin
+      $error("ctl_abort without a control upset");
+      errors++;
+    end
+  end
+
   // every output is quiet from the first cycle of a reset
   always @(posedge clk) begin
     reset_past <= !rst_n;
@@ -404,6 +450,11 @@ module tb_rice;
         block_reset();
         return;
       end
+      if (i == clear_index) begin
+        clear_index = -1;
+        block_clear();
+        return;
+      end
       // Fields other than valid are random in a gap. A flag group flipped in one bit is checked by
       // the next coefficient without a gap, before a flag write could overwrite it, and one flipped
       // in two bits waits four cycles, so that its flag is set first.
@@ -505,6 +556,7 @@ module tb_rice;
             check_buffer = 1 - check_buffer;
             check_index = 0;
             events_done++;
+            if (clears != 0) events_after_clear++;
           end else begin
             check_index++;
           end
@@ -616,6 +668,7 @@ module tb_rice;
 
     for (int i = 0; i < events; i++) begin
       if ($test$plusargs("reset_mid") && i % 4 == 1) reset_index = rand_range(0, 400);
+      if ($test$plusargs("clear_mid") && i % 2 == 1) clear_index = rand_range(0, 400);
       mode = rand_range(0, MODES - 1);
       size = rand_range(1, 4000);
       gaps = chance(50) ? 0 : rand_range(1, 60);
@@ -639,13 +692,16 @@ module tb_rice;
         guard_closes++;
       end
       if (guard_mode && i % 4 == 3) begin
-        // one code of five bits enters the packer with no event open
+        // One code of five bits enters the packer with no event open. The control parity bits
+        // are set to match, as for an upset of two bits that the control check cannot see.
         while (events_done < events_started || !rice_idle) @(posedge clk);
         @(negedge clk);
         u_rice.s4_code_valid_reg = 1'b1;
         u_rice.s4_length_reg = 6'd5;
         u_rice.s4_first_reg = 1'b0;
         u_rice.s4_last_reg = 1'b0;
+        u_rice.valid_parity_reg = ~u_rice.valid_parity_reg;
+        u_rice.s4_parity_reg = ^{u_rice.s4_addr_reg, u_rice.s4_epoch_reg};
         guard_expected_addr.push_back(1);
         guard_strays++;
         repeat (2) @(posedge clk);
@@ -688,6 +744,12 @@ module tb_rice;
     if ($test$plusargs("reset_mid")) begin
       $display("resets in mid-traffic %0d", resets);
       coverage_check("a reset in mid-traffic", resets);
+    end
+    if ($test$plusargs("clear_mid")) begin
+      $display("clears in mid-event %0d, events written after a clear %0d", clears,
+               events_after_clear);
+      coverage_check("a clear in mid-event", clears);
+      coverage_check("an event after a clear", events_after_clear);
     end
     if (upset_mode == 3) begin
       $display("staging upsets %0d, CE count %0d, expected %0d, UE count %0d, expected %0d, reports left %0d",
