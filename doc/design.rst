@@ -349,17 +349,17 @@ In the capture and the coder each staging group has one waiting place of its own
 
 A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed. It needs two register upsets in one macro pair within about 1 ms, or one double upset in a last sample that is copied into two ring words of its channel, because the channel was missing in two frames on either side of a word boundary.
 
-Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the lifting schedule's slot fields (``u_dwt_sched.slot_channel_reg``, ``slot_level_reg``, ``slot_sample_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice`` and its bypass matches (``hit3_reg`` to ``hit5_reg``), ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the head slot's payload span ``u_record.u_plan.span_pick_reg`` and ``span_word_reg`` (formed from the span words every cycle), the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
+Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), and in the record writer the FIFO and descriptor buffer read stages, the head slot's payload span ``u_record.u_plan.span_pick_reg`` and ``span_word_reg`` (formed from the span words every cycle), the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``, ``cap_ready_reg``, ``cap_first_seq_reg``, ``ready_wait_reg``), the ring word flags ``u_readout.buf_ue_reg``, the response lanes ``u_readout.lane_s1_reg`` and ``lane_s2_reg``, ``u_readout.pause_ok_reg``, the queue and the pad registers of ``u_readout``, the readout's check and report flags (``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``), the error report queue (``hold_reg``, ``hold_count_reg``) and the staging and guard reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging and guard reports (``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_valid_reg``, ``guard_hold_addr_reg``); in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` ``event_ue_reg``, ``pipe_error_reg``, the level check's flags (``level_parity_reg``, ``level_fail_reg``, ``level_error_reg``) and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag or end a good event (counted as UE when it ends a readout, not counted when it flags a 9/7 event) or lose one report. The readout position and the 9/7 level state carry parity instead (below).
+Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``, ``cap_ready_reg``, ``cap_first_seq_reg``, ``ready_wait_reg``), the ring word flags ``u_readout.buf_ue_reg``, the response lanes ``u_readout.lane_s1_reg`` and ``lane_s2_reg``, ``u_readout.pause_ok_reg``, the queue and the pad registers of ``u_readout``, the readout's check and report flags (``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``), the error report queue (``hold_reg``, ``hold_count_reg``) and the staging and guard reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` ``event_ue_reg``, ``pipe_error_reg``, the level check's flags (``level_parity_reg``, ``level_fail_reg``, ``level_error_reg``) and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag or end a good event (counted as UE when it ends a readout, not counted when it flags a 9/7 event) or lose one report. The readout position and the 9/7 level state carry parity instead (below), and the schedule, the 5/3 engine and the coder are protected as their sections give.
 
-The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the coder's end guard, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
+The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
 
-Every wait for an event's end between units has a bound. The feature unit's collect state and the lifting schedule wait for the readout's last sample, which the readout's bound gives within ``32 * W`` working cycles (Capture buffer), and the stream control that carries it is voted. The feature unit waits for the band energies at most 256 cycles after the schedule's last slot (Feature unit), and the schedule's drain and its last slot are voted. The 5/3 engine and the coder carry the event's end through pipeline registers (``u_dwt53.s1_last_reg`` to ``s3_last_reg``, the output queue's stages, the coder's stage registers and ``u_rice.u_pack.flush_reg``), and the coder's guard bounds them (Rice coder), so a lost end still gives ``pay_last`` to the record writer and ``rice_idle`` to the readout. Other hold-ups were looked for by reading the capture, the schedule, the 9/7 engine and the feature unit, and the registers of the other units were not all read for this.
+Every wait for an event's end between units has a bound. The feature unit's collect state and the lifting schedule wait for the readout's last sample, which the readout's bound gives within ``32 * W`` working cycles (Capture buffer), and the stream control that carries it is voted. The feature unit waits for the band energies at most 256 cycles after the schedule's last slot (Feature unit), and the schedule's drain and its last slot are voted. The 5/3 engine and the coder carry the event's end through pipeline registers (``u_dwt53.s1_last_reg`` to ``s3_last_reg``, the output queue's stages, the coder's stage registers and the packer's flush flag), which are checked or voted (Lifting schedule and 5/3 engine, Rice coder), and the coder's guard bounds them (Rice coder), so a lost end still gives ``pay_last`` to the record writer and ``rice_idle`` to the readout. Other hold-ups were looked for by reading the capture, the schedule, the 9/7 engine and the feature unit, and the registers of the other units were not all read for this.
 
 The readout position (``u_capture.u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``fseq_after_step_reg``, ``buf_valid_reg``, ``req_reg`` and ``written_seq_reg``) and the 9/7 level state (``u_dwt97.stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg``, ``half_w_reg``) carry parity, one bit over the readout position and one per 9/7 level plus one over the stored flag and W, formed every cycle from the value that the registers take next, so that the check holds through every update. A readout whose position fails the check ends flagged (Capture buffer), and a failed 9/7 check flags the event at its next ``c97_done`` (9/7 engine). Both are counted in UE and logged, with memory IDs 57 and 58. An odd number of flipped bits in one parity group is found, an even number is not. The readout's parity is formed from registers for each outcome of emit, step and a finished word, and those signals only select among the few bits, because a parity tree behind the voted run bit missed 64 MHz. For the same reason ``fseq_after_step_reg`` is loaded with ``fseq_after_reg + 1`` in every cycle and a step only selects it. It lags a cycle after each start and step, and the next step comes at least 16 cycles later.
 
-The registers of the capture, the lifting schedule, the coder and the 9/7 engine are listed below with their protection. Names of the capture are below ``u_capture`` and the others below ``crs_top``. The combinational ``*_next`` values of the position and level state are not registers.
+The registers of the capture and the 9/7 engine are listed below with their protection, and those of the lifting schedule, the 5/3 engine and the coder in their own sections. Names of the capture are below ``u_capture`` and the others below ``crs_top``. The combinational ``*_next`` values of the position and level state are not registers.
 
 .. list-table::
    :header-rows: 1
@@ -407,27 +407,6 @@ The registers of the capture, the lifting schedule, the coder and the 9/7 engine
    * - ``u_poison`` (``entry_valid_reg``, ``entry_addr_reg``, ``overflow_reg``, ``overflow_seq_reg``, ``hit_s1_reg``, ``hit_s2_reg``)
      - None
      - Held for up to 4,104 frames. A flip can lose the flag of a poisoned ring word, so its window is read unflagged, or flag windows that are sound. Not protected in this release
-   * - ``u_dwt_sched.u_busy``, ``u_drain``, ``u_drain_channel``, ``g_drain_frame``, ``u_w``, ``u_slot_control``
-     - TMR
-     - A flip would hold the readout, lose the event's first or last slot or move the drain's end
-   * - ``u_dwt_sched.slot_channel_reg``, ``slot_level_reg``, ``slot_sample_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``
-     - None
-     - Pipeline registers, each value held one cycle
-   * - ``u_rice.written_reg``, ``written_check_reg``, ``u_pack.buffer_reg``, ``fill_reg``, ``held_check_reg``
-     - SECDED check
-     - Event state (table above)
-   * - ``u_rice.u_guard`` (between the schedule's first and last slot, event open, guard count)
-     - TMR
-     - A flip would end a sound event or keep a lost end from being ended
-   * - ``u_rice.epoch_reg``, ``u_pack.flush_reg``, ``u_pack.event_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``
-     - None
-     - Event state of one event. A flipped epoch can mix contexts of two events, and a flipped flush or event flag can end an event early or late. A lost end is ended by the guard, flagged. The rest can change a payload without a flag
-   * - ``u_rice.s1_*_reg`` to ``s4_*_reg``, ``s5_ctx_reg``, ``hit3_reg`` to ``hit5_reg``, ``u_pack.pay_valid_reg``, ``pay_data_reg``, ``pay_last_reg``, ``pay_ue_reg``
-     - None
-     - Pipeline registers. A flip can change, drop or add one code, or lose the event's end, which the guard then ends flagged
-   * - ``u_rice.stage_counted_reg``, ``flags_*_reg``, ``pack_*_reg``, ``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_*_reg``, ``stage_lost_reg``
-     - None
-     - Reports and counts only
    * - ``u_dwt97.u_flags.written_reg`` and ``written_check_reg``
      - SECDED check
      - Event state (table above)
@@ -590,6 +569,87 @@ The drain control (busy and drain flags, drain channel and drain frame) is held 
 
 The words arrive two cycles after the slot. The predict, the update and the new words are formed in that cycle and written in the next, three cycles after the slot. Each lifting step is one carry-save row and one carry-propagate adder, and the predict is formed doubled (``2 * odd - even - right`` plus the parity of ``even + right``) so that its halving needs no adder of its own. Four adders in series missed 64 MHz at the slow corner, so the cycle holds two.
 
+Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first and last bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 0.67 ns to spare by its layout estimate, and ``make synth UNIT=crs_dwt_sched`` with 5.77 ns.
+
+A failed check is reported on the 5/3 engine's error port as uncorrectable with memory ID 47, address 0 for the slot fields and 1 for the engine, so UE is counted and the entry logged, and the unit that found it (``u_dwt_sched`` or ``u_dwt53``) raises ``ctl_abort`` for one cycle. The engine reports once per event, because a flipped level bit fails in every slot until the next frame end. An odd number of flipped bits in one parity group is found, an even number is not. The record writer then ends the event and clears the units (Record writer).
+
+The epoch (``u_levels.u_epoch``), the event flags (``u_event``), the output queue control (``u_outq.u_control``) and the error queue count (``u_errq.u_count``) are TMR words written every cycle, and their corrections leave the engine as ``tmr_fix``.
+
+Event clear. Both units take ``event_clear``. In the cycle after it the schedule is idle and gives no slot, the 5/3 stages are empty, the level state, the written flags and the event flags are cleared and the output queue is empty. A queue read issued before the clear is dropped when its word returns. The context arrays, the output queue array and the error queue keep their contents, and the written flags make every context read as zero in the next event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 20 42
+
+   * - Registers
+     - Protection
+     - Reason and effect of an upset
+   * - ``u_dwt_sched.u_busy``, ``u_drain``, ``u_drain_channel``, ``g_drain_frame``, ``u_w``, ``u_slot_control``
+     - TMR
+     - A flip would hold the readout, lose the event's first or last slot or move the drain's end. It is corrected and changes no output
+   * - ``u_dwt_sched.slot_channel_reg``, ``slot_level_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``
+     - Parity with abort (``slot_parity_reg``)
+     - A flip would step the wrong level or channel of both engines for one slot. The event ends flagged
+   * - ``u_dwt53.u_levels.avail_reg``, ``pairs_reg``, ``done_reg``
+     - Parity per level with abort (``parity_reg``)
+     - Wide state of one event, cleared at its first slot. A flip would give wrong or missing coefficients or a burst beyond the output queue. The event ends flagged, and a flip between events is cleared unseen at the next first slot
+   * - ``u_dwt53.s1_valid_reg``, ``s2_valid_reg``, ``s3_valid_reg``, ``s3_out_reg``
+     - Parity with abort (``valid_parity_reg``)
+     - A flip would add or drop a step or an output entry. The event ends flagged
+   * - ``u_dwt53.s1_*_reg`` to ``s3_*_reg`` except the samples, words, results and UE flags (level and its decodes, channel, finish, out, first pair, push position, first, last, epoch, write enables, context addresses, band)
+     - Parity per stage with abort (``s1_parity_reg`` to ``s3_parity_reg``)
+     - A flip would step the wrong level or context, or tag a coefficient with the wrong band, for one slot. The event ends flagged
+   * - ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg``, band, first and last bits
+     - Parity per entry with abort (``stage_parity_reg``)
+     - A flip would add or drop an A5 coefficient or move the event's first or last coefficient. The event ends flagged
+   * - ``u_dwt53.u_levels.u_epoch``
+     - TMR
+     - Lives across events. A flip would let a slot of the previous event still in flight mark a context of the new event written, or lose a write
+   * - ``u_dwt53.u_event`` (event UE flag, first entry pending, staging failure counted, control failure reported)
+     - TMR
+     - A flip would drop or invent the event's UE flag or its first coefficient, or repeat or lose a count
+   * - ``u_dwt53.u_outq.u_control`` (write and read pointers, first and last positions and flags, read pipeline, staging count, A5 half, response drop, output valid, first and last)
+     - TMR
+     - Lives across events. A flip would lose an event's framing, replay old entries or hold the queue
+   * - ``u_dwt53.u_errq.u_count``
+     - TMR
+     - A flip would send stale reports or hold real ones
+   * - ``u_dwt53.written1_reg`` to ``written35_check_reg``
+     - SECDED check
+     - Event state (Register protection)
+   * - ``u_dwt53.s1_ue_reg``, ``s2_ue_reg``, ``s3_ue_reg``
+     - None
+     - UE flags in flight, each held one cycle. A flip can flag a sound event, or lose the flag of an event that already read an uncorrectable word, which takes two upsets
+   * - ``u_dwt53.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``, ``stage_found_reg``, ``stage_ue_reg``, ``stage_ce_reg``, ``stage_extra_reg``, ``stage_lost_reg``, ``stage_group_reg``, ``ctl_fail_reg``, ``u_dwt_sched.ctl_abort_reg``
+     - None
+     - Reports and counts. A flip can lose, add or misaddress one log entry or count, or end one event flagged without cause
+   * - The parity registers above
+     - Part of their group
+     - A flip fails the check and ends one event flagged without cause
+
+Data registers are outside the rule. They hold 449 bits, the residual exposure of the two units:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Registers
+     - Bits
+   * - ``u_dwt_sched.slot_sample_reg``
+     - 14
+   * - ``u_dwt53.s1_sample_reg``, ``s2_sample_reg``
+     - 28
+   * - ``u_dwt53.s3_word1_reg``, ``s3_word24_reg``, ``s3_word35_reg`` (context words being written)
+     - 240
+   * - ``u_dwt53.s3_detail_reg``, ``s3_low_reg``
+     - 32
+   * - ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg``, channel, detail, low and UE bits
+     - 3 x 37
+   * - ``u_dwt53.u_outq.coef_channel_reg``, ``coef_band_reg``, ``coef_data_reg``, ``coef_ue_reg``
+     - 24
+
+A flip there changes one sample, one context word or one coefficient, its channel or its band, and with them the coefficients and payload of the event that holds it. Contexts read as zero until they are written in each event, so no later event is affected, and no data register takes part in the slot sequence or in an event's first and last coefficient, so none can hold a unit. ``make test`` runs ``dwt53_ctl_upset`` (a flip in every second event, in each parity group in turn, each at a cycle that checks it, with every report, UE count, abort and clear checked and every event after a clear compared with the reference model), ``dwt53_clear_mid`` (a clear at a random cycle of every second event), and ``dwt53_tmr_words_single`` and ``dwt53_tmr_words_double`` (one or two flipped bits of a copy of each new TMR word).
+
 9/7 engine
 ----------
 
@@ -646,6 +706,47 @@ Rice coder
 ``crs_rice`` takes the coefficient stream and codes it as the interface specification gives. The 96 contexts hold ``k`` (4 bits), the block sum (21 bits) and the block count (5 bits), and are reset at ``coef_first``. Codes are up to 32 bits, so the packer emits at most one 64-bit word every two cycles. Output to the record writer: ``pay_valid``, ``pay_data[63:0]``, ``pay_last`` (last word of the event, zero-padded), ``pay_ue``, and ``rice_idle``. The first coefficient of an event must come at least three cycles after the last coefficient of the previous event, so that the zero-padded last word keeps the two-cycle spacing. The 5/3 engine meets this, because an event's first coefficient comes three frames after its ``slot_first``. ``crs_dwt53`` and ``crs_rice`` also take ``scrub_en`` and ``scrub_tick`` and give ``init_busy``.
 
 End guard. The coder also takes the schedule's ``slot_first`` and ``slot_last``, and holds in one TMR word (``u_guard``) whether the schedule is between them, whether an event is open (from ``slot_first`` until its ``pay_last`` leaves) and a count of the cycles in which the schedule is outside an event while the coder is not idle. After the last slot the 5/3 engine's pipeline and output queue and the coder's own stages empty within about 50 cycles. When the count reaches 255, because an upset lost the event's last coefficient or left stray bits in the packer, the packer ends the open event with a zero-padded last word and ``pay_ue``, or drops its held bits when no event is open. Either is reported as uncorrectable with memory ID 59, address 0 for an ended event and 1 for dropped bits, and the guard's corrections leave the coder as ``tmr_fix``. The readout starts the next event only once the coder is idle, so stray bits are dropped before they can reach the next event's payload.
+
+Control check. The valid bits of the coder's stages (``s1_valid_reg`` to ``s4_valid_reg`` and ``s4_code_valid_reg``) have one parity bit between them (``valid_parity_reg``), checked in every cycle. The control fields of each stage (context address, first, last, band check and epoch) have one parity bit per stage (``s1_parity_reg`` to ``s4_parity_reg``), checked while the stage is valid, and the bypass matches one more (``hit_parity_reg``), checked with stage 2. Each is formed from the value that its registers take next. A failed check is reported as uncorrectable with memory ID 63, address 0, through a waiting place of its own that leaves after the guard's, so UE is counted and the entry logged, and the coder raises ``ctl_abort`` for one cycle. The epoch, the staging-counted flag and the waiting places of the flag, packer, guard and control reports (``u_state``) and the packer control (``u_pack.u_control``: flush, event open, UE, idle-bad, word valid and last) are TMR words written every cycle. Their corrections are ORed with the guard's into ``tmr_fix``. With these checks ``make synth UNIT=crs_rice`` meets 64 MHz with 2.14 ns to spare by its layout estimate.
+
+Event clear. In the cycle after ``event_clear`` the stages are empty, the written flags are cleared, so every context starts the next event from its reset value, the packer holds no bits and no event, and the guard word is cleared. The context array and the waiting reports are kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 20 42
+
+   * - Registers
+     - Protection
+     - Reason and effect of an upset
+   * - ``u_rice.u_guard`` (between the schedule's first and last slot, event open, guard count)
+     - TMR
+     - A flip would end a sound event or keep a lost end from being ended
+   * - ``u_rice.u_state`` (epoch, staging failure counted, waiting flag, packer, guard and control reports)
+     - TMR
+     - The epoch lives across events, and a flip would mix the contexts of two events. A flipped place or flag would lose, repeat or invent a report
+   * - ``u_rice.u_pack.u_control`` (flush, event open, UE, idle-bad, word valid and last)
+     - TMR
+     - A flip would end an event early or late, drop or invent its UE flag, or add, lose or misframe a payload word
+   * - ``u_rice.s1_valid_reg``, ``s2_valid_reg``, ``s3_valid_reg``, ``s4_valid_reg``, ``s4_code_valid_reg``
+     - Parity with abort (``valid_parity_reg``)
+     - A flip would add or drop a code or a context write. The event ends flagged
+   * - ``u_rice.s1_addr_reg`` to ``s4_addr_reg``, ``s1_first_reg`` to ``s4_first_reg``, ``s1_last_reg`` to ``s4_last_reg``, ``s1_ok_reg`` to ``s3_ok_reg``, ``s1_epoch_reg`` to ``s4_epoch_reg``, ``hit3_reg`` to ``hit5_reg``
+     - Parity per stage and over the matches, with abort
+     - A flip would code a coefficient in the wrong context, move the event's end or take a stale context. The event ends flagged
+   * - ``u_rice.written_reg``, ``written_check_reg``, ``u_pack.buffer_reg``, ``fill_reg``, ``held_check_reg``
+     - SECDED check
+     - Event state (Register protection)
+   * - ``u_rice.s1_ue_reg`` to ``s4_ue_reg``, ``u_pack.pay_ue_reg``
+     - None
+     - UE flags in flight, each held one cycle. A flip can flag a sound event, or lose the flag of an event that already read an uncorrectable word, which takes two upsets
+   * - ``u_rice.flags_found_reg``, ``flags_ue_reg``, ``flags_ce_reg``, ``flags_extra_reg``, ``flags_group_reg``, ``flags_hold_ue_reg``, ``flags_hold_group_reg``, ``pack_found_reg``, ``pack_ue_reg``, ``pack_hold_ue_reg``, ``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_addr_reg``, ``stage_lost_reg``, ``ctl_fail_reg``
+     - None
+     - Reports and counts. A flip can lose, add or misaddress one log entry or count, or end one event flagged without cause
+   * - The parity registers above
+     - Part of their group
+     - A flip fails the check and ends one event flagged without cause
+
+Data registers are outside the rule. They hold 252 bits: ``s1_value_reg`` and ``s2_value_reg`` (32), the contexts in the bypass stages ``s3_ctx_reg``, ``s4_ctx_reg`` and ``s5_ctx_reg`` (90), ``s3_escape_reg``, ``s3_value_reg``, ``s3_quotient_reg`` and ``s3_length_reg`` (28), ``s4_code_reg`` and ``s4_length_reg`` (38) and ``u_pack.pay_data_reg`` (64). A flip there changes one code or its length, or a context value and with it the codes of that context, so the payload of the event that holds it decodes wrongly from that point. The event still ends at its own last word, and its contexts read as their reset value in the next event, so no later event is affected, and none can hold the coder. The tests of the 5/3 engine above run the coder behind it, and ``rice_clear_mid`` clears the coder at a random coefficient of every second event.
 
 Feature unit
 ------------

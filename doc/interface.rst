@@ -815,7 +815,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - ADC silent past the watchdog count
      - Open windows padded and flagged WATCHDOG, candidates cancelled, WATCHDOG counted and raised.
    * - TMR copy mismatch
-     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the capture readout's run state, bound count and stream control, the lifting schedule's drain control, window length and slot control, the coder's end guard, the feature unit's event, send and sample pipeline control, and the tree engine's state, ranking, slot fields and walk (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the capture, the coder, the record writer, the lifting schedule, the feature unit and the tree engine.
+     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the capture readout's run state, bound count and stream control, the lifting schedule's drain control, window length and slot control, the 5/3 engine's epoch, event flags, output queue control and error queue count, the coder's end guard, epoch, report places and packer control, the feature unit's event, send and sample pipeline control, and the tree engine's state, ranking, slot fields and walk (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the capture, the coder, the record writer, the lifting schedule, the 5/3 engine, the feature unit and the tree engine.
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
 
@@ -875,6 +875,9 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
    * - 46
      - Error log
      - Word index
+   * - 47
+     - Lifting control check
+     - 0 for the schedule, 1 for the 5/3 engine, 2 for the 9/7 engine
    * - 48
      - Capture packer, last samples and staging word, checked at the ring write
      - ``1024 * channel + group``, the group being the word's frame sequence number divided by 4, modulo 1,024
@@ -911,6 +914,9 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
    * - 59
      - Coder end guard
      - 0 for an event ended, 1 for held bits dropped
+   * - 63
+     - Coder and record writer control check
+     - 0 for the coder, 1 for the record writer
 
 Reset
 -----
