@@ -571,7 +571,7 @@ The words arrive two cycles after the slot. The predict, the update and the new 
 
 Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first and last bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 0.67 ns to spare by its layout estimate, and ``make synth UNIT=crs_dwt_sched`` with 5.77 ns.
 
-A failed check is reported on the 5/3 engine's error port as uncorrectable with memory ID 47, address 0 for the slot fields and 1 for the engine, so UE is counted and the entry logged, and the unit that found it (``u_dwt_sched`` or ``u_dwt53``) raises ``ctl_abort`` for one cycle. The engine reports once per event, because a flipped level bit fails in every slot until the next frame end. An odd number of flipped bits in one parity group is found, an even number is not. The record writer then ends the event and clears the units (Record writer).
+A failed check is reported on the 5/3 engine's error port as uncorrectable with memory ID 47, address 0 for the slot fields and 1 for the engine, so UE is counted and the entry logged, and the unit that found it (``u_dwt_sched`` or ``u_dwt53``) raises ``ctl_abort`` for one cycle. The abort is a TMR word of its unit (``u_abort``), and the report and the UE count take the same voted pulse, so an abort never comes without a count. The engine reports once per event, because a flipped level bit fails in every slot until the next frame end. An odd number of flipped bits in one parity group is found, an even number is not. The record writer then ends the event and clears the units (Record writer).
 
 The epoch (``u_levels.u_epoch``), the event flags (``u_event``), the output queue control (``u_outq.u_control``) and the error queue count (``u_errq.u_count``) are TMR words written every cycle, and their corrections leave the engine as ``tmr_fix``.
 
@@ -614,15 +614,18 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
    * - ``u_dwt53.u_errq.u_count``
      - TMR
      - A flip would send stale reports or hold real ones
+   * - ``u_dwt_sched.u_abort``, ``u_dwt53.u_abort``
+     - TMR
+     - A flip would end a sound event or lose the abort and count of a failed check
    * - ``u_dwt53.written1_reg`` to ``written35_check_reg``
      - SECDED check
      - Event state (Register protection)
    * - ``u_dwt53.s1_ue_reg``, ``s2_ue_reg``, ``s3_ue_reg``
      - None
      - UE flags in flight, each held one cycle. A flip can flag a sound event, or lose the flag of an event that already read an uncorrectable word, which takes two upsets
-   * - ``u_dwt53.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``, ``stage_found_reg``, ``stage_ue_reg``, ``stage_ce_reg``, ``stage_extra_reg``, ``stage_lost_reg``, ``stage_group_reg``, ``ctl_fail_reg``, ``u_dwt_sched.ctl_abort_reg``
+   * - ``u_dwt53.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``, ``stage_found_reg``, ``stage_ue_reg``, ``stage_ce_reg``, ``stage_extra_reg``, ``stage_lost_reg``, ``stage_group_reg``
      - None
-     - Reports and counts. A flip can lose, add or misaddress one log entry or count, or end one event flagged without cause
+     - Reports and counts. A flip can lose, add or misaddress one log entry or count
    * - The parity registers above
      - Part of their group
      - A flip fails the check and ends one event flagged without cause
@@ -707,7 +710,7 @@ Rice coder
 
 End guard. The coder also takes the schedule's ``slot_first`` and ``slot_last``, and holds in one TMR word (``u_guard``) whether the schedule is between them, whether an event is open (from ``slot_first`` until its ``pay_last`` leaves) and a count of the cycles in which the schedule is outside an event while the coder is not idle. After the last slot the 5/3 engine's pipeline and output queue and the coder's own stages empty within about 50 cycles. When the count reaches 255, because an upset lost the event's last coefficient or left stray bits in the packer, the packer ends the open event with a zero-padded last word and ``pay_ue``, or drops its held bits when no event is open. Either is reported as uncorrectable with memory ID 59, address 0 for an ended event and 1 for dropped bits, and the guard's corrections leave the coder as ``tmr_fix``. The readout starts the next event only once the coder is idle, so stray bits are dropped before they can reach the next event's payload.
 
-Control check. The valid bits of the coder's stages (``s1_valid_reg`` to ``s4_valid_reg`` and ``s4_code_valid_reg``) have one parity bit between them (``valid_parity_reg``), checked in every cycle. The control fields of each stage (context address, first, last, band check and epoch) have one parity bit per stage (``s1_parity_reg`` to ``s4_parity_reg``), checked while the stage is valid, and the bypass matches one more (``hit_parity_reg``), checked with stage 2. Each is formed from the value that its registers take next. A failed check is reported as uncorrectable with memory ID 63, address 0, through a waiting place of its own that leaves after the guard's, so UE is counted and the entry logged, and the coder raises ``ctl_abort`` for one cycle. The epoch, the staging-counted flag and the waiting places of the flag, packer, guard and control reports (``u_state``) and the packer control (``u_pack.u_control``: flush, event open, UE, idle-bad, word valid and last) are TMR words written every cycle. Their corrections are ORed with the guard's into ``tmr_fix``. With these checks ``make synth UNIT=crs_rice`` meets 64 MHz with 2.14 ns to spare by its layout estimate.
+Control check. The valid bits of the coder's stages (``s1_valid_reg`` to ``s4_valid_reg`` and ``s4_code_valid_reg``) have one parity bit between them (``valid_parity_reg``), checked in every cycle. The control fields of each stage (context address, first, last, band check and epoch) have one parity bit per stage (``s1_parity_reg`` to ``s4_parity_reg``), checked while the stage is valid, and the bypass matches one more (``hit_parity_reg``), checked with stage 2. Each is formed from the value that its registers take next. A failed check is reported as uncorrectable with memory ID 63, address 0, through a waiting place of its own that leaves after the guard's, so UE is counted and the entry logged, and the coder raises ``ctl_abort`` for one cycle, from a TMR word (``u_abort``) whose voted pulse the report and the count take too. The epoch, the staging-counted flag and the waiting places of the flag, packer, guard and control reports (``u_state``) and the packer control (``u_pack.u_control``: flush, event open, UE, idle-bad, word valid and last) are TMR words written every cycle. Their corrections are ORed with the guard's into ``tmr_fix``. With these checks ``make synth UNIT=crs_rice`` meets 64 MHz with 2.14 ns to spare by its layout estimate.
 
 Event clear. In the cycle after ``event_clear`` the stages are empty, the written flags are cleared, so every context starts the next event from its reset value, the packer holds no bits and no event, and the guard word is cleared. The context array and the waiting reports are kept.
 
@@ -727,6 +730,9 @@ Event clear. In the cycle after ``event_clear`` the stages are empty, the writte
    * - ``u_rice.u_pack.u_control`` (flush, event open, UE, idle-bad, word valid and last)
      - TMR
      - A flip would end an event early or late, drop or invent its UE flag, or add, lose or misframe a payload word
+   * - ``u_rice.u_abort``
+     - TMR
+     - A flip would end a sound event or lose the abort and count of a failed check
    * - ``u_rice.s1_valid_reg``, ``s2_valid_reg``, ``s3_valid_reg``, ``s4_valid_reg``, ``s4_code_valid_reg``
      - Parity with abort (``valid_parity_reg``)
      - A flip would add or drop a code or a context write. The event ends flagged
@@ -739,9 +745,9 @@ Event clear. In the cycle after ``event_clear`` the stages are empty, the writte
    * - ``u_rice.s1_ue_reg`` to ``s4_ue_reg``, ``u_pack.pay_ue_reg``
      - None
      - UE flags in flight, each held one cycle. A flip can flag a sound event, or lose the flag of an event that already read an uncorrectable word, which takes two upsets
-   * - ``u_rice.flags_found_reg``, ``flags_ue_reg``, ``flags_ce_reg``, ``flags_extra_reg``, ``flags_group_reg``, ``flags_hold_ue_reg``, ``flags_hold_group_reg``, ``pack_found_reg``, ``pack_ue_reg``, ``pack_hold_ue_reg``, ``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_addr_reg``, ``stage_lost_reg``, ``ctl_fail_reg``
+   * - ``u_rice.flags_found_reg``, ``flags_ue_reg``, ``flags_ce_reg``, ``flags_extra_reg``, ``flags_group_reg``, ``flags_hold_ue_reg``, ``flags_hold_group_reg``, ``pack_found_reg``, ``pack_ue_reg``, ``pack_hold_ue_reg``, ``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_addr_reg``, ``stage_lost_reg``
      - None
-     - Reports and counts. A flip can lose, add or misaddress one log entry or count, or end one event flagged without cause
+     - Reports and counts. A flip can lose, add or misaddress one log entry or count
    * - The parity registers above
      - Part of their group
      - A flip fails the check and ends one event flagged without cause

@@ -185,7 +185,8 @@ module crs_dwt53 (
   wire        [              4:0] report_addr24;
   wire        [              4:0] report_addr35;
   wire        [              4:0] report_addr_outq;
-  reg                             ctl_fail_reg;
+  wire                            ctl_failed;
+  wire                            abort_fix;
   wire                            ctl_fail;
   wire                            ctl_report;
   wire                            outq_init_busy;
@@ -749,15 +750,20 @@ module crs_dwt53 (
   assign ctl_fail = ~event_clear & (level_bad | valid_bad | s1_bad | s2_bad | s3_bad | entry_bad);
   assign ctl_report = ctl_fail & ~ctl_seen;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctl_fail_reg <= 1'b0;
-    end else begin
-      ctl_fail_reg <= ctl_report;
-    end
-  end
+  // the abort is voted, and the report and the count take the same voted pulse
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_abort (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ctl_report),
+      .value(ctl_failed),
+      .fix(abort_fix)
+  );
 
-  assign ctl_abort = ctl_fail_reg;
+  assign ctl_abort = ctl_failed;
 
   assign entry_valid = s3_valid_reg & s3_out_reg;
   assign entry = {
@@ -802,7 +808,7 @@ module crs_dwt53 (
   ) u_errq (
       .clk(clk),
       .rst_n(rst_n),
-      .report_valid({sched_abort, ctl_fail_reg, stage_found_reg, report_valid}),
+      .report_valid({sched_abort, ctl_failed, stage_found_reg, report_valid}),
       .report_ue({2'b11, stage_ue_reg, report_ue}),
       .report_addr({
         5'd0,
@@ -827,7 +833,7 @@ module crs_dwt53 (
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({sched_abort, ctl_fail_reg, drop_valid, stage_ue_reg, stage_ce_reg, report_valid}),
+      .found_valid({sched_abort, ctl_failed, drop_valid, stage_ue_reg, stage_ce_reg, report_valid}),
       .found_ue({2'b11, drop_ue, 1'b1, {GROUPS{1'b0}}, report_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
@@ -835,6 +841,6 @@ module crs_dwt53 (
 
   assign err_lost  = queue_lost | stage_lost_reg | (|drop_valid);
   assign init_busy = (|mem_init_busy) | outq_init_busy;
-  assign tmr_fix = epoch_fix | event_fix | outq_fix | errq_fix;
+  assign tmr_fix = epoch_fix | event_fix | outq_fix | errq_fix | abort_fix;
 
 endmodule

@@ -40,7 +40,7 @@ module crs_dwt_sched (
   localparam [3:0] LAST_CHANNEL = 4'd15;
   localparam PART_W = 4;
   localparam FRAME_PARTS = FRAME_W / PART_W;
-  localparam WORDS = 5 + FRAME_PARTS;
+  localparam WORDS = 6 + FRAME_PARTS;
 
   // window length of the event, in a TMR word
   wire [    W_W-1:0] w;
@@ -66,7 +66,6 @@ module crs_dwt_sched (
   reg  [    W_W-1:0] slot_w_reg;
   reg                slot_ue_reg;
   reg                slot_parity_reg;
-  reg                ctl_abort_reg;
 
   wire [    W_W-1:0] info_w;
   wire [    W_W-1:0] event_w;
@@ -242,15 +241,20 @@ module crs_dwt_sched (
                          slot_ue_next};
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctl_abort_reg <= 1'b0;
-    end else begin
-      ctl_abort_reg <= slot_valid_voted & ~event_clear & (slot_parity_reg ^ (^{
+  // the abort is voted, and the 5/3 engine counts and reports the same voted pulse
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_abort (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(slot_valid_voted & ~event_clear & (slot_parity_reg ^ (^{
         slot_channel_reg, slot_level_reg, slot_has_sample_reg, slot_w_reg, slot_ue_reg
-      }));
-    end
-  end
+      }))),
+      .value(ctl_abort),
+      .fix(word_fix[5+FRAME_PARTS])
+  );
 
   assign slot_valid = slot_valid_voted;
   assign slot_channel = slot_channel_reg;
@@ -262,6 +266,5 @@ module crs_dwt_sched (
   assign slot_w = slot_w_reg;
   assign slot_ue = slot_ue_reg;
   assign sched_idle = ~busy;
-  assign ctl_abort = ctl_abort_reg;
 
 endmodule

@@ -488,7 +488,8 @@ module crs_rice (
   wire       guard_hold_valid;
   reg        guard_hold_addr_reg;
   wire       ctl_hold_valid;
-  reg        ctl_fail_reg;
+  wire       ctl_failed;
+  wire       abort_fix;
   reg        stage_lost_reg;
   wire       send_flags = flags_hold_valid & ~context_err_valid;
   wire       send_pack = pack_hold_valid & ~context_err_valid & ~flags_hold_valid;
@@ -533,7 +534,7 @@ module crs_rice (
     else if (send_pack) pack_hold_next = 1'b0;
     if (guard_found_reg && guard_accept) guard_hold_next = 1'b1;
     else if (send_guard) guard_hold_next = 1'b0;
-    if (ctl_fail_reg && ctl_accept) ctl_hold_next = 1'b1;
+    if (ctl_failed && ctl_accept) ctl_hold_next = 1'b1;
     else if (send_ctl) ctl_hold_next = 1'b0;
     if ((coef_valid && coef_first) || event_clear) stage_counted_next = 1'b0;
     else if (flags_new_ue) stage_counted_next = 1'b1;
@@ -558,7 +559,7 @@ module crs_rice (
       stage_lost_reg <= 1'b0;
     end else begin
       stage_lost_reg <= (flags_found_reg & ~flags_accept) | (pack_found_reg & ~pack_accept) |
-          (guard_found_reg & ~guard_accept) | (ctl_fail_reg & ~ctl_accept) | flags_extra_reg;
+          (guard_found_reg & ~guard_accept) | (ctl_failed & ~ctl_accept) | flags_extra_reg;
     end
   end
 
@@ -587,7 +588,7 @@ module crs_rice (
       .clk(clk),
       .rst_n(rst_n),
       .found_valid({
-        ctl_fail_reg,
+        ctl_failed,
         guard_found_reg,
         context_drop_valid,
         pack_found_reg,
@@ -686,15 +687,26 @@ module crs_rice (
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_parity_reg <= 1'b0;
-      ctl_fail_reg <= 1'b0;
     end else begin
       valid_parity_reg <= s1_valid_next ^ s2_valid_next ^ s3_valid_next ^ s4_valid_next ^
           s4_code_valid_next;
-      ctl_fail_reg <= ctl_fail;
     end
   end
 
-  assign ctl_abort = ctl_fail_reg;
-  assign tmr_fix = guard_fix | state_fix | pack_fix;
+  // the abort is voted, and the report and the count take the same voted pulse
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_abort (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ctl_fail),
+      .value(ctl_failed),
+      .fix(abort_fix)
+  );
+
+  assign ctl_abort = ctl_failed;
+  assign tmr_fix = guard_fix | state_fix | pack_fix | abort_fix;
 
 endmodule

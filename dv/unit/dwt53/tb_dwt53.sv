@@ -991,9 +991,9 @@ module tb_dwt53;
   // the vote corrects any two bits of one word.
   // With +tmr_words the same is done to the voted words of the 5/3 engine and the coder instead:
   // the epoch, the event flags, the output queue control, the error queue count, the coder's
-  // epoch and report places, and the packer control.
+  // epoch and report places, the packer control, and the abort flags of the three units.
   localparam int SCHED_TARGETS = 8;
-  localparam int WORD_TARGETS = 14;
+  localparam int WORD_TARGETS = 17;
   bit tmr_words = 1'b0;
   int sched_upset = 0;
   int sched_events = 0;
@@ -1025,7 +1025,10 @@ module tb_dwt53;
       10: `CRS_TB_FLIP_COPY(u_dwt53.u_outq.u_control)
       11: `CRS_TB_FLIP_COPY(u_dwt53.u_errq.u_count)
       12: `CRS_TB_FLIP_COPY(u_rice.u_state)
-      default: `CRS_TB_FLIP_COPY(u_rice.u_pack.u_control)
+      13: `CRS_TB_FLIP_COPY(u_rice.u_pack.u_control)
+      14: `CRS_TB_FLIP_COPY(u_sched.u_abort)
+      15: `CRS_TB_FLIP_COPY(u_dwt53.u_abort)
+      default: `CRS_TB_FLIP_COPY(u_rice.u_abort)
     endcase
   endtask
 
@@ -1038,7 +1041,7 @@ module tb_dwt53;
     int other_copy;
     int other_bit;
     case (target)
-      0, 1, 8: width = 2;
+      0, 1, 8, 14, 15, 16: width = 2;
       6: width = 13;
       7: width = 4;
       10: width = 39;
