@@ -30,7 +30,7 @@ Unit tests
    * - ``capture_*``
      - Packing, ring writes and fill, sample-major readout, gating on the write position, the pause rule with a queued event, ring wrap, watchdog padding, ring upsets, and flips in the packer, last samples, staging word and readout buffer made while the sample is live, each with its flag, exactly one UE count and its error report (``capture_*``, register phase). ``capture_guard`` holds away the ring responses of the macro of channels 14 and 15 in mid-readout, flips one bit of the readout position, and holds a readout at W = 2,048 with an event queued behind it. Each readout must end with ``rd_last`` and ``rd_ue``, the queued one at its start, each with one report of ID 57 at its address and one UE count, and the next event must be exact. It also flips one copy of a readout TMR word once per event, which must change nothing and give one ``tmr_fix`` pulse
    * - ``dwt53_*``, ``rice_*``
-     - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic, and one upset per event in a 5/3 or coder flag group or the coder packer entry, check bits included, with its error report. One flipped bit must leave the output bit-exact and count once in CE, and two flipped bits must set the flag and count once in UE (``dwt53_upset_staging``, ``rice_upset_staging``). ``dwt53_upset_regs`` flips one or two bits at random times and bounds the counts by the upsets of each kind. ``dwt53_sched_single`` and ``dwt53_sched_double`` flip one or two bits of one TMR word of the schedule's drain control, window length or slot control in every event, the busy and drain flags also during the readout and every word while the schedule drains, and require every coefficient and payload word exact, one ``tmr_fix`` pulse per flip and no hang. ``rice_guard`` withholds the last coefficient of some events and leaves a stray code in the packer between others, and requires a flagged last word or dropped bits, one report of ID 59 and one UE count each, and exact events between them. The ``dwt53_*`` tests without upsets fail on any report of the coder, and ``dwt53_upset_staging`` on any report it does not expect, so their traffic does not reach the guard
+     - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic, and one upset per event in a 5/3 or coder flag group or the coder packer entry, check bits included, with its error report. One flipped bit must leave the output bit-exact and count once in CE, and two flipped bits must set the flag and count once in UE (``dwt53_upset_staging``, ``rice_upset_staging``). ``dwt53_upset_regs`` flips one or two bits at random times and bounds the counts by the upsets of each kind. ``dwt53_sched_single`` and ``dwt53_sched_double`` flip one or two bits of one TMR word of the schedule's drain control, window length or slot control in every event, the busy and drain flags also during the readout and every word while the schedule drains, and require every coefficient and payload word exact, one ``tmr_fix`` pulse per flip and no hang. ``rice_guard`` withholds the last coefficient of some events and leaves a stray code in the packer between others, and requires a flagged last word or dropped bits, one report of ID 59 and one UE count each, and exact events between them. The ``dwt53_*`` tests without upsets fail on any report of the coder, and ``dwt53_upset_staging`` on any report it does not expect, so their traffic does not reach the guard. ``dwt53_ctl_upset`` flips one bit of one parity group of the schedule, the 5/3 engine or the coder in every second event, each group in turn, in a cycle that checks it, and requires one report of ID 47 or 63 at its address, one UE count and one ``ctl_abort`` of the right unit per flip. The testbench clears the units in the next cycle, as the record writer does, checks that no unit gives an output until the next event, and compares the event after each clear with the reference model. ``dwt53_clear_mid`` and ``rice_clear_mid`` clear at a random cycle of every second event with the same checks. ``dwt53_tmr_words_single`` and ``dwt53_tmr_words_double`` flip one or two bits of a copy of each TMR word of the 5/3 engine and the coder and of the abort words, and require exact outputs and one ``tmr_fix`` pulse per flip. The bound checkers' assertions are not checked from a control flip until its clear, and the guard test keeps the coder's control parity in step with the stray code it injects, as for a double upset that the check does not see
    * - ``dwt97_*``
      - The 9/7 engine behind the real schedule, driven by a readout-like stream. Every coefficient and its fine copy (7 fraction bits, 8 for A5) bit-exact with the reference model's fixed-point transform, per channel and band in index order, and within 2 LSB of a float64 direct convolution computed with NumPy. Every window length from 256 to 2,048, impulses at the window edges and level boundaries, full-scale square, alternating and clipped inputs, full-scale inputs that drive each output band and each lifting neighbour sum to its largest value, gaps and payload pauses, back-to-back events, the last coefficient by schedule frame W + 20, one ``c97_done`` per event, single and double flips in every context and queue array, ``slot_ue``, reset in mid-event and a first event right after reset. ``dwt97_pipe_upset`` flips one bit of the valid or last pipeline per event, in the 21 cycles after ``slot_last`` and at a stage that holds an earlier slot of the event. Every ``c97_done`` must follow the testbench's own copy of both pipelines with the same flip, a done made by the flip must carry ``c97_ue``, and after any other flip the event's done must carry it. ``dwt97_level_upset`` flips one bit of a level queue's head or tail per event after its last step and requires ``c97_ue`` on the event's done, one report of ID 58 and one UE count per flip
    * - ``feature_energy_*``
