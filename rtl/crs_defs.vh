@@ -161,4 +161,9 @@
 // coder ended by its guard
 `define CRS_MEM_RICE_GUARD 6'd59
 
+// control checks
+`define CRS_MEM_CTL_LIFT 6'd47
+`define CRS_MEM_CTL_FEATURE 6'd61
+`define CRS_MEM_CTL_TREE 6'd62
+
 `endif

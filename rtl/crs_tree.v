@@ -40,7 +40,9 @@ module crs_tree (
     output [              2:0] err_ce_count,
     output [              2:0] err_ue_count,
     output                     err_lost,
-    output                     tmr_fix
+    output                     tmr_fix,
+    input                      event_clear,
+    output                     ctl_abort
 );
 
 
@@ -48,7 +50,7 @@ module crs_tree (
   localparam SCORE_W = `CRS_SCORE_W;
   localparam NODE_W = `CRS_NODE_W;
   localparam SLOT_W = `CRS_SLOT_W;
-  localparam SOURCES = 11;
+  localparam SOURCES = 12;
   localparam SOURCE_ADDR_W = 11;
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -68,7 +70,7 @@ module crs_tree (
   wire    [                      6:0] trees;
   wire    [                      3:0] classes;
   wire    [                      2:0] rank_index;
-  wire    [                      4:0] word_fix;
+  wire    [                      5:0] word_fix;
   reg     [              SCORE_W-1:0] lowconf_reg;
   reg                                 fe_ue_reg;
   reg                                 no_bank_reg;
@@ -86,15 +88,35 @@ module crs_tree (
   reg     [              SCORE_W-1:0] res_margin_reg;
   reg     [                      7:0] res_flags_reg;
 
+  // next values of the event flags, ranking and result, and their check bits
+  reg     [              SCORE_W-1:0] lowconf_next;
+  reg                                 fe_ue_next;
+  reg                                 no_bank_next;
+  reg                                 malformed_next;
+  reg                                 bank_ue_next;
+  reg                                 window_ue_next;
+  reg     [              SCORE_W-1:0] best_next;
+  reg     [              SCORE_W-1:0] second_next;
+  reg     [                      2:0] best_class_next;
+  reg                                 res_valid_next;
+  reg     [                      3:0] res_class_next;
+  reg     [              SCORE_W-1:0] res_margin_next;
+  reg     [                      7:0] res_flags_next;
+  reg     [                      2:0] check_reg;
+  wire    [                      2:0] check_next;
+  wire    [                      2:0] check_now;
+  reg                                 engine_fail_reg;
+  wire                                walker_fail;
+
   // window response pipeline
-  reg                                 w1_valid_reg;
-  reg                                 w1_bank_reg;
-  reg                                 w1_root_reg;
-  reg                                 w1_write_reg;
-  reg                                 w2_valid_reg;
-  reg                                 w2_bank_reg;
-  reg                                 w2_root_reg;
-  reg                                 w2_write_reg;
+  wire                                w1_valid_reg;
+  wire                                w1_bank_reg;
+  wire                                w1_root_reg;
+  wire                                w1_write_reg;
+  wire                                w2_valid_reg;
+  wire                                w2_bank_reg;
+  wire                                w2_root_reg;
+  wire                                w2_write_reg;
 
   // error report holding places
   reg     [              SOURCES-1:0] hold_valid_reg;
@@ -107,7 +129,7 @@ module crs_tree (
   reg                                 err_lost_reg;
   reg                                 sent_ue;
   reg     [        SOURCE_ADDR_W-1:0] sent_addr;
-  reg     [                      1:0] bank_bad_set_reg;
+  wire    [                      1:0] bank_bad_set_reg;
 
   wire    [                      6:0] slot_trees;
   wire    [                      3:0] slot_classes;
@@ -209,6 +231,7 @@ module crs_tree (
       end
       default: state_next = ST_IDLE;
     endcase
+    if (event_clear) state_next = ST_IDLE;
   end
 
   // A flipped state, tree count, class count or rank index could stop the walk or the ranking
@@ -233,7 +256,7 @@ module crs_tree (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data((state == ST_RANK) ? rank_index + 3'd1 : 3'd0),
+      .wr_data(((state == ST_RANK) & ~event_clear) ? rank_index + 3'd1 : 3'd0),
       .value(rank_index),
       .fix(word_fix[1])
   );
@@ -244,8 +267,8 @@ module crs_tree (
   ) u_slot_fields (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(vector_end),
-      .wr_data({fv_slot, slot_bank, slot_classes}),
+      .wr_en(vector_end | event_clear),
+      .wr_data(event_clear ? 6'd0 : {fv_slot, slot_bank, slot_classes}),
       .value({slot, bank, classes}),
       .fix(word_fix[2])
   );
@@ -256,38 +279,59 @@ module crs_tree (
   ) u_trees (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(vector_end),
-      .wr_data(slot_trees),
+      .wr_en(vector_end | event_clear),
+      .wr_data(event_clear ? 7'd0 : slot_trees),
       .value(trees),
       .fix(word_fix[3])
   );
 
   assign tmr_fix = |word_fix;
 
-  always @(posedge clk) begin
+  // event flags
+  always @(*) begin
+    lowconf_next   = lowconf_reg;
+    fe_ue_next     = fe_ue_reg;
+    no_bank_next   = no_bank_reg;
+    malformed_next = malformed_reg;
+    bank_ue_next   = bank_ue_reg;
+    window_ue_next = window_ue_reg;
     if (vector_end) begin
-      lowconf_reg <= slot_fields[`CRS_SLOT_LOWCONF_MSB:`CRS_SLOT_LOWCONF_LSB];
-      fe_ue_reg   <= slot_fields[`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_FE_UE];
-      no_bank_reg <= bank_bad[slot_bank] | (slot_trees == 7'd0);
+      lowconf_next   = slot_fields[`CRS_SLOT_LOWCONF_MSB:`CRS_SLOT_LOWCONF_LSB];
+      fe_ue_next     = slot_fields[`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_FE_UE];
+      no_bank_next   = bank_bad[slot_bank] | (slot_trees == 7'd0);
+      malformed_next = 1'b0;
+      bank_ue_next   = 1'b0;
+    end else begin
+      if (walk_malformed) malformed_next = 1'b1;
+      if (walk_bank_ue) bank_ue_next = 1'b1;
+    end
+    if (vector_take & (state == ST_IDLE)) window_ue_next = fv_ue;
+    else if ((vector_take & fv_ue) | walk_window_ue) window_ue_next = 1'b1;
+    if (event_clear) begin
+      lowconf_next   = {SCORE_W{1'b0}};
+      fe_ue_next     = 1'b0;
+      no_bank_next   = 1'b0;
+      malformed_next = 1'b0;
+      bank_ue_next   = 1'b0;
+      window_ue_next = 1'b0;
     end
   end
 
-  // event flags
   always @(posedge clk) begin
     if (!rst_n) begin
+      lowconf_reg   <= {SCORE_W{1'b0}};
+      fe_ue_reg     <= 1'b0;
+      no_bank_reg   <= 1'b0;
       malformed_reg <= 1'b0;
       bank_ue_reg   <= 1'b0;
       window_ue_reg <= 1'b0;
     end else begin
-      if (vector_end) begin
-        malformed_reg <= 1'b0;
-        bank_ue_reg   <= 1'b0;
-      end else begin
-        if (walk_malformed) malformed_reg <= 1'b1;
-        if (walk_bank_ue) bank_ue_reg <= 1'b1;
-      end
-      if (vector_take & (state == ST_IDLE)) window_ue_reg <= fv_ue;
-      else if ((vector_take & fv_ue) | walk_window_ue) window_ue_reg <= 1'b1;
+      lowconf_reg   <= lowconf_next;
+      fe_ue_reg     <= fe_ue_next;
+      no_bank_reg   <= no_bank_next;
+      malformed_reg <= malformed_next;
+      bank_ue_reg   <= bank_ue_next;
+      window_ue_reg <= window_ue_next;
     end
   end
 
@@ -329,6 +373,7 @@ module crs_tree (
   crs_tree_walker u_walker (
       .clk           (clk),
       .rst_n         (rst_n),
+      .event_clear   (event_clear),
       .start         (walk_start),
       .tree_count    (trees),
       .root_rd_valid (root_rd_valid),
@@ -351,12 +396,13 @@ module crs_tree (
       .bank_ue       (walk_bank_ue),
       .window_ue     (walk_window_ue),
       .busy          (walker_busy),
+      .ctl_fail      (walker_fail),
       .tmr_fix       (word_fix[4])
   );
 
   // class scores, one adder
   always @(posedge clk) begin
-    if (vector_end) begin
+    if (vector_end | event_clear) begin
       score_reg <= {CLASSES * SCORE_W{1'b0}};
     end else if (leaf_valid) begin
       score_reg[leaf_class*SCORE_W+:SCORE_W] <= score_reg[leaf_class*SCORE_W+:SCORE_W] +
@@ -367,19 +413,39 @@ module crs_tree (
   // argmax, one class per cycle, ties to the lower class
   assign rank_score = score_reg[rank_index*SCORE_W+:SCORE_W];
 
-  always @(posedge clk) begin
+  always @(*) begin
+    best_next       = best_reg;
+    second_next     = second_reg;
+    best_class_next = best_class_reg;
     if (state == ST_RANK) begin
       if (rank_index == 3'd0) begin
-        best_reg       <= rank_score;
-        second_reg     <= SCORE_MIN;
-        best_class_reg <= 3'd0;
+        best_next       = rank_score;
+        second_next     = SCORE_MIN;
+        best_class_next = 3'd0;
       end else if ($signed(rank_score) > $signed(best_reg)) begin
-        best_reg       <= rank_score;
-        second_reg     <= best_reg;
-        best_class_reg <= rank_index;
+        best_next       = rank_score;
+        second_next     = best_reg;
+        best_class_next = rank_index;
       end else if ($signed(rank_score) > $signed(second_reg)) begin
-        second_reg <= rank_score;
+        second_next = rank_score;
       end
+    end
+    if (event_clear) begin
+      best_next       = {SCORE_W{1'b0}};
+      second_next     = {SCORE_W{1'b0}};
+      best_class_next = 3'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      best_reg       <= {SCORE_W{1'b0}};
+      second_reg     <= {SCORE_W{1'b0}};
+      best_class_reg <= 3'd0;
+    end else begin
+      best_reg       <= best_next;
+      second_reg     <= second_next;
+      best_class_reg <= best_class_next;
     end
   end
 
@@ -388,24 +454,67 @@ module crs_tree (
   assign margin = best_reg - second_reg;
   assign unclassified = no_bank_reg | malformed_reg | bank_ue_reg | window_ue_reg | fe_ue_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) res_valid_reg <= 1'b0;
-    else res_valid_reg <= (state == ST_DONE);
+  always @(*) begin
+    res_valid_next  = (state == ST_DONE) & ~event_clear;
+    res_class_next  = res_class_reg;
+    res_margin_next = res_margin_reg;
+    res_flags_next  = res_flags_reg;
+    if (state == ST_DONE) begin
+      res_class_next = unclassified ? `CRS_CLASS_NONE : {1'b0, best_class_reg};
+      res_margin_next = margin;
+      res_flags_next = 8'd0;
+      res_flags_next[`CRS_DFLAG_WINDOW_UE] = window_ue_reg;
+      res_flags_next[`CRS_DFLAG_UNCLASSIFIED] = unclassified;
+      res_flags_next[`CRS_DFLAG_MALFORMED] = malformed_reg;
+      res_flags_next[`CRS_DFLAG_NO_BANK] = no_bank_reg;
+      res_flags_next[`CRS_DFLAG_BANK_UE] = bank_ue_reg;
+      res_flags_next[`CRS_DFLAG_LOW_CONF] = (margin < lowconf_reg);
+    end
+    if (event_clear) begin
+      res_class_next  = 4'd0;
+      res_margin_next = {SCORE_W{1'b0}};
+      res_flags_next  = 8'd0;
+    end
   end
 
   always @(posedge clk) begin
-    if (state == ST_DONE) begin
-      res_class_reg <= unclassified ? `CRS_CLASS_NONE : {1'b0, best_class_reg};
-      res_margin_reg <= margin;
-      res_flags_reg <= 8'd0;
-      res_flags_reg[`CRS_DFLAG_WINDOW_UE] <= window_ue_reg;
-      res_flags_reg[`CRS_DFLAG_UNCLASSIFIED] <= unclassified;
-      res_flags_reg[`CRS_DFLAG_MALFORMED] <= malformed_reg;
-      res_flags_reg[`CRS_DFLAG_NO_BANK] <= no_bank_reg;
-      res_flags_reg[`CRS_DFLAG_BANK_UE] <= bank_ue_reg;
-      res_flags_reg[`CRS_DFLAG_LOW_CONF] <= (margin < lowconf_reg);
+    if (!rst_n) begin
+      res_valid_reg  <= 1'b0;
+      res_class_reg  <= 4'd0;
+      res_margin_reg <= {SCORE_W{1'b0}};
+      res_flags_reg  <= 8'd0;
+    end else begin
+      res_valid_reg  <= res_valid_next;
+      res_class_reg  <= res_class_next;
+      res_margin_reg <= res_margin_next;
+      res_flags_reg  <= res_flags_next;
     end
   end
+
+  // One parity bit each over the event flags, the ranking and the result, formed from the values
+  // registered next. A failure is reported as uncorrectable and aborts the events in flight.
+  assign check_next = {
+    ^{res_valid_next, res_class_next, res_margin_next, res_flags_next},
+    ^{best_next, second_next, best_class_next},
+    ^{lowconf_next, fe_ue_next, no_bank_next, malformed_next, bank_ue_next, window_ue_next}
+  };
+  assign check_now = {
+    ^{res_valid_reg, res_class_reg, res_margin_reg, res_flags_reg},
+    ^{best_reg, second_reg, best_class_reg},
+    ^{lowconf_reg, fe_ue_reg, no_bank_reg, malformed_reg, bank_ue_reg, window_ue_reg}
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_reg       <= 3'd0;
+      engine_fail_reg <= 1'b0;
+    end else begin
+      check_reg       <= check_next;
+      engine_fail_reg <= |(check_now ^ check_reg);
+    end
+  end
+
+  assign ctl_abort = engine_fail_reg | walker_fail;
 
   assign res_valid = res_valid_reg;
   assign res_slot = slot;
@@ -418,24 +527,41 @@ module crs_tree (
   assign bank_req_ready = ~bank_init[bank_req_bank] & ~(walk_owns & (bank_req_bank == bank));
   assign req_accept = bank_req_valid & bank_req_ready;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w1_valid_reg <= 1'b0;
-      w2_valid_reg <= 1'b0;
-    end else begin
-      w1_valid_reg <= req_accept;
-      w2_valid_reg <= w1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    w1_bank_reg  <= bank_req_bank;
-    w1_root_reg  <= bank_req_root;
-    w1_write_reg <= bank_req_write;
-    w2_bank_reg  <= w1_bank_reg;
-    w2_root_reg  <= w1_root_reg;
-    w2_write_reg <= w1_write_reg;
-  end
+  // The window stages and the bad-bank pulses are voted, because a lost or added response would
+  // hold the register file's window access, and a lost pulse would leave a bank with an
+  // uncorrectable word usable.
+  crs_tmr_word #(
+      .WIDTH(10),
+      .RESET(10'd0)
+  ) u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        (|(bank_err_valid[9:5] & bank_err_ue[9:5])) | root_drop_ue[1],
+        (|(bank_err_valid[4:0] & bank_err_ue[4:0])) | root_drop_ue[0],
+        w1_write_reg,
+        w1_root_reg,
+        w1_bank_reg,
+        w1_valid_reg,
+        bank_req_write,
+        bank_req_root,
+        bank_req_bank,
+        req_accept
+      }),
+      .value({
+        bank_bad_set_reg,
+        w2_write_reg,
+        w2_root_reg,
+        w2_bank_reg,
+        w2_valid_reg,
+        w1_write_reg,
+        w1_root_reg,
+        w1_bank_reg,
+        w1_valid_reg
+      }),
+      .fix(word_fix[5])
+  );
 
   assign bank_rsp_valid = w2_valid_reg;
   assign bank_rsp_data = w2_write_reg ? {NODE_W{1'b0}} :
@@ -488,26 +614,23 @@ module crs_tree (
 
   assign bank_init_busy = bank_init;
 
-  // an uncorrectable word anywhere in a bank marks it bad
-  always @(posedge clk) begin
-    if (!rst_n) bank_bad_set_reg <= 2'b00;
-    else
-      bank_bad_set_reg <= {
-        (|(bank_err_valid[9:5] & bank_err_ue[9:5])) | root_drop_ue[1],
-        (|(bank_err_valid[4:0] & bank_err_ue[4:0])) | root_drop_ue[0]
-      };
-  end
-
   assign bank_bad_set = bank_bad_set_reg;
 
   // error reports, one per cycle in memory ID order
   assign source_valid = {
-    store_err_valid, bank_err_valid[9], bank_err_valid[4], bank_err_valid[8:5], bank_err_valid[3:0]
+    engine_fail_reg | walker_fail,
+    store_err_valid,
+    bank_err_valid[9],
+    bank_err_valid[4],
+    bank_err_valid[8:5],
+    bank_err_valid[3:0]
   };
   assign source_ue = {
-    store_err_ue, bank_err_ue[9], bank_err_ue[4], bank_err_ue[8:5], bank_err_ue[3:0]
+    1'b1, store_err_ue, bank_err_ue[9], bank_err_ue[4], bank_err_ue[8:5], bank_err_ue[3:0]
   };
   assign source_addr = {
+    {(SOURCE_ADDR_W - 1) {1'b0}},
+    ~engine_fail_reg,
     {(SOURCE_ADDR_W - 6) {1'b0}},
     store_err_addr,
     bank_err_addr[109:55+44],
@@ -555,12 +678,12 @@ module crs_tree (
   end
 
   crs_err_count #(
-      .SOURCES(SOURCES + 3)
+      .SOURCES(SOURCES + 4)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({store_drop_valid, root_drop_valid, source_valid}),
-      .found_ue({store_drop_ue, root_drop_ue, source_ue}),
+      .found_valid({engine_fail_reg & walker_fail, store_drop_valid, root_drop_valid, source_valid}),
+      .found_ue({1'b1, store_drop_ue, root_drop_ue, source_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
@@ -581,6 +704,7 @@ module crs_tree (
       4'd8: err_mem_reg <= `CRS_MEM_ROOT0;
       4'd9: err_mem_reg <= `CRS_MEM_ROOT1;
       4'd10: err_mem_reg <= `CRS_MEM_FEATURE_VEC;
+      4'd11: err_mem_reg <= `CRS_MEM_CTL_TREE;
       default: err_mem_reg <= `CRS_MEM_BANK0 + {2'd0, source_pick};
     endcase
   end

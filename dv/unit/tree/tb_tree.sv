@@ -106,6 +106,8 @@ module tb_tree;
   logic [2:0] err_ue_count;
   logic err_lost;
   logic tmr_fix;
+  logic event_clear = 1'b0;
+  logic ctl_abort;
 
   int                    seed = 1;
   int                    checks = 0;
@@ -164,7 +166,9 @@ module tb_tree;
       .err_ce_count  (err_ce_count),
       .err_ue_count  (err_ue_count),
       .err_lost      (err_lost),
-      .tmr_fix       (tmr_fix)
+      .tmr_fix       (tmr_fix),
+      .event_clear   (event_clear),
+      .ctl_abort     (ctl_abort)
   );
 
   always #5 clk = ~clk;
@@ -183,7 +187,7 @@ module tb_tree;
   // event control are flipped in every event, in the phase that reads the word. Results are
   // checked against the model as in every event, and every flip must give exactly one tmr_fix
   // pulse, also when two bits were flipped, because the vote corrects any two bits of one word.
-  localparam TMR_TARGETS = 6;
+  localparam TMR_TARGETS = 7;
   int tmr_upset = 0;
   int tmr_events = 0;
   int tmr_flips = 0;
@@ -198,7 +202,7 @@ module tb_tree;
     endcase
 
   // copy width with its parity bit: state, rank index, slot fields, tree count, run flag, root
-  // index
+  // index, window stages with the bad-bank pulses
   function automatic int tmr_width(input int target);
     case (target)
       0: return 4;
@@ -206,7 +210,8 @@ module tb_tree;
       2: return 7;
       3: return 8;
       4: return 2;
-      default: return 8;
+      5: return 8;
+      default: return 11;
     endcase
   endfunction
 
@@ -217,7 +222,8 @@ module tb_tree;
       2: `CRS_TB_FLIP_COPY(dut.u_slot_fields)
       3: `CRS_TB_FLIP_COPY(dut.u_trees)
       4: `CRS_TB_FLIP_COPY(dut.u_walker.u_active)
-      default: `CRS_TB_FLIP_COPY(dut.u_walker.u_root_index)
+      5: `CRS_TB_FLIP_COPY(dut.u_walker.u_root_index)
+      default: `CRS_TB_FLIP_COPY(dut.u_window)
     endcase
   endtask
 
@@ -590,6 +596,289 @@ module tb_tree;
   int node;
   int margin;
   int reports_before;
+  int built_trees[2];
+  int built_classes[2];
+
+
+  // Control checks: with +ctl_upset one bit of a register under a check bit is flipped in an
+  // event, at a random time of the walk or the ranking. The engine must report it once as an
+  // uncorrectable word of memory CRS_MEM_CTL_TREE (address 0 for the engine, 1 for the walkers)
+  // and raise ctl_abort once. The testbench then clears the event as the record writer does, two
+  // cycles after ctl_abort, and the next event must give the model's result. With +clear_mid the
+  // clear comes at a random time without a flip, and nothing may be reported.
+  localparam CTL_TARGETS = 31;
+  int ctl_flips = 0;
+  int ctl_found = 0;
+  int ctl_aborts = 0;
+  int ctl_clears = 0;
+  int ctl_target_flips[CTL_TARGETS] = '{default: 0};
+  int ue_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ctl_abort) ctl_aborts <= ctl_aborts + 1;
+    if (rst_n) ue_total <= ue_total + int'(err_ue_count);
+  end
+
+  // Flips one bit of register target and returns the expected report address, or -1 when the
+  // register is not under a check at this moment (a walker context whose walker has stopped).
+  function automatic int flip_control(input int target);
+    int w;
+    case (target)
+      0: begin
+        dut.lowconf_reg[tm_random(0, 23)] ^= 1'b1;
+        return 0;
+      end
+      1: begin
+        dut.fe_ue_reg ^= 1'b1;
+        return 0;
+      end
+      2: begin
+        dut.no_bank_reg ^= 1'b1;
+        return 0;
+      end
+      3: begin
+        dut.malformed_reg ^= 1'b1;
+        return 0;
+      end
+      4: begin
+        dut.bank_ue_reg ^= 1'b1;
+        return 0;
+      end
+      5: begin
+        dut.window_ue_reg ^= 1'b1;
+        return 0;
+      end
+      6: begin
+        dut.best_reg[tm_random(0, 23)] ^= 1'b1;
+        return 0;
+      end
+      7: begin
+        dut.second_reg[tm_random(0, 23)] ^= 1'b1;
+        return 0;
+      end
+      8: begin
+        dut.best_class_reg[tm_random(0, 2)] ^= 1'b1;
+        return 0;
+      end
+      9: begin
+        dut.res_valid_reg ^= 1'b1;
+        return 0;
+      end
+      10: begin
+        dut.res_class_reg[tm_random(0, 3)] ^= 1'b1;
+        return 0;
+      end
+      11: begin
+        dut.res_margin_reg[tm_random(0, 23)] ^= 1'b1;
+        return 0;
+      end
+      12: begin
+        dut.res_flags_reg[tm_random(0, 7)] ^= 1'b1;
+        return 0;
+      end
+      13: begin
+        dut.u_walker.phase_reg[tm_random(0, 1)] ^= 1'b1;
+        return 1;
+      end
+      14: begin
+        dut.u_walker.cont_reg[tm_random(0, 3)] ^= 1'b1;
+        return 1;
+      end
+      15: begin
+        dut.u_walker.r1_valid_reg ^= 1'b1;
+        return 1;
+      end
+      16: begin
+        dut.u_walker.r2_valid_reg ^= 1'b1;
+        return 1;
+      end
+      17: begin
+        if (tm_random(0, 1) == 0) dut.u_walker.root_head_reg[tm_random(0, 1)] ^= 1'b1;
+        else dut.u_walker.root_tail_reg[tm_random(0, 1)] ^= 1'b1;
+        return 1;
+      end
+      18: begin
+        dut.u_walker.root_count_reg[tm_random(0, 2)] ^= 1'b1;
+        return 1;
+      end
+      19: begin
+        dut.u_walker.root_fifo_reg[tm_random(0, 55)] ^= 1'b1;
+        return 1;
+      end
+      20: begin
+        dut.u_walker.a1_valid_reg ^= 1'b1;
+        return 1;
+      end
+      21: begin
+        dut.u_walker.a2_valid_reg ^= 1'b1;
+        return 1;
+      end
+      22: begin
+        if (tm_random(0, 1) == 0) dut.u_walker.a1_walker_reg[tm_random(0, 1)] ^= 1'b1;
+        else dut.u_walker.a2_walker_reg[tm_random(0, 1)] ^= 1'b1;
+        return 1;
+      end
+      23: begin
+        if (tm_random(0, 1) == 0) dut.u_walker.a1_depth_reg[tm_random(0, 3)] ^= 1'b1;
+        else dut.u_walker.a2_depth_reg[tm_random(0, 3)] ^= 1'b1;
+        return 1;
+      end
+      24: begin
+        dut.u_walker.leaf_valid_reg ^= 1'b1;
+        return 1;
+      end
+      25: begin
+        case (tm_random(0, 2))
+          0: dut.u_walker.malformed_reg ^= 1'b1;
+          1: dut.u_walker.bank_ue_reg ^= 1'b1;
+          default: dut.u_walker.window_ue_reg ^= 1'b1;
+        endcase
+        return 1;
+      end
+      26: begin
+        dut.u_walker.leaf_class_reg[tm_random(0, 2)] ^= 1'b1;
+        return 1;
+      end
+      default: begin
+        // walker contexts: depth, threshold, left and right child
+        for (int k = 0; k < 4; k++) begin
+          w = (k + tm_random(0, 3)) % 4;
+          if (dut.u_walker.cont_reg[w]) begin
+            case (target)
+              27: dut.u_walker.depth_reg[w*4+tm_random(0, 3)] ^= 1'b1;
+              28: dut.u_walker.threshold_reg[w*16+tm_random(0, 15)] ^= 1'b1;
+              29: dut.u_walker.left_reg[w*13+tm_random(0, 12)] ^= 1'b1;
+              default: dut.u_walker.right_reg[w*13+tm_random(0, 12)] ^= 1'b1;
+            endcase
+            return 1;
+          end
+        end
+        return -1;
+      end
+    endcase
+  endfunction
+
+  // one event that ends in a clear, with a flip first when flip_target is 0 or more
+  task automatic run_cleared_event(input bit bank, input int trees, input int classes,
+                                   input int flip_target, input int delay, input string label);
+    bit slot;
+    int waited;
+    int expect_addr;
+    int reports_before;
+    int ue_before;
+    int aborts_before;
+    longint flip_cycle;
+    slot = tm_random(0, 1) != 0;
+    waited = 0;
+    #1;
+    while (!tree_ready) begin
+      @(negedge clk);
+      #1;
+      if (++waited > TIMEOUT) begin
+        $display("RESULT tb_tree FAIL errors=%0d", errors + 1);
+        $fatal(1, "%s: tree_ready never rose", label);
+      end
+    end
+    set_slot(slot, bank, trees, classes, 100, 1'b0);
+    for (int i = 0; i < 64; i++) begin
+      fv_valid = 1'b1;
+      fv_index = i[5:0];
+      fv_data  = feature_copy[i][15:0];
+      fv_slot  = slot;
+      fv_last  = (i == 63);
+      fv_ue    = 1'b0;
+      @(negedge clk);
+    end
+    fv_valid = 1'b0;
+    fv_last  = 1'b0;
+    repeat (delay) @(negedge clk);
+    reports_before = err_seen_count;
+    ue_before = ue_total;
+    aborts_before = ctl_aborts;
+    dut.u_checker.control_upset = 1'b1;
+    dut.u_walker.u_checker.control_upset = 1'b1;
+    expect_addr = -1;
+    if (flip_target >= 0) begin
+      expect_addr = flip_control(flip_target);
+      if (expect_addr < 0) expect_addr = flip_control(tm_random(13, 26));
+      ctl_flips++;
+      ctl_target_flips[flip_target]++;
+      flip_cycle = cycle;
+      // the check is registered, so ctl_abort rises at the first edge after the flip, and the
+      // pulse count shows it one edge later
+      waited = 0;
+      while (ctl_aborts == aborts_before && waited < 8) begin
+        @(negedge clk);
+        waited++;
+      end
+      checks++;
+      if (ctl_aborts == aborts_before) begin
+        fail($sformatf("%s: flip of control register %0d gave no ctl_abort", label, flip_target));
+      end else begin
+        ctl_found++;
+        if (cycle - flip_cycle != 2)
+          fail($sformatf("%s: ctl_abort %0d cycles after the flip of register %0d", label,
+                         cycle - flip_cycle, flip_target));
+      end
+    end
+    event_clear = 1'b1;
+    @(negedge clk);
+    event_clear = 1'b0;
+    ctl_clears++;
+    wait_cycles(12);
+    checks += 3;
+    if (flip_target >= 0) begin
+      if (ctl_aborts != aborts_before + 1)
+        fail($sformatf("%s: %0d ctl_abort pulses for one flip of register %0d", label,
+                       ctl_aborts - aborts_before, flip_target));
+      if (err_seen_count != reports_before + 1 || err_seen_mem != `CRS_MEM_CTL_TREE ||
+          err_seen_addr != expect_addr || err_seen_ue != 1)
+        fail($sformatf(
+             "%s: flip of register %0d: %0d reports, last memory %0d address %0d ue %0d, expected one of memory %0d address %0d",
+             label, flip_target, err_seen_count - reports_before, err_seen_mem, err_seen_addr,
+             err_seen_ue, `CRS_MEM_CTL_TREE, expect_addr));
+      if (ue_total != ue_before + 1)
+        fail($sformatf("%s: flip of register %0d counted %0d uncorrectable", label, flip_target,
+                       ue_total - ue_before));
+    end else begin
+      if (ctl_aborts != aborts_before || err_seen_count != reports_before || ue_total != ue_before)
+        fail($sformatf("%s: a clear without a flip gave %0d aborts and %0d reports", label,
+                       ctl_aborts - aborts_before, err_seen_count - reports_before));
+    end
+    checks++;
+    if (!tree_ready) fail($sformatf("%s: engine not idle after the clear", label));
+    dut.u_checker.control_upset = 1'b0;
+    dut.u_walker.u_checker.control_upset = 1'b0;
+  endtask
+
+  task automatic control_checks(input bit flips);
+    for (int e = 0; e < (flips ? 4 * CTL_TARGETS : 40); e++) begin
+      bank = e % 2;
+      if (e % 8 == 0 || !loaded[bank]) begin
+        trees = tm_random(8, 64);
+        classes = tm_random(2, 8);
+        tm_build(bank, seed * 11000 + e, trees, tm_random(3, 8), classes, 0);
+        load_bank(bank);
+        built_trees[bank] = trees;
+        built_classes[bank] = classes;
+      end
+      set_features();
+      run_cleared_event(bank[0], built_trees[bank], built_classes[bank],
+                        flips ? e % CTL_TARGETS : -1, tm_random(0, 200),
+                        $sformatf("%s e%0d", flips ? "control flip" : "clear", e));
+      set_features();
+      run_event(bank[0], built_trees[bank], built_classes[bank], tm_random(0, 3000), 1'b0, 1'b0,
+                $sformatf("after clear e%0d", e), latency);
+    end
+    $display("tb_tree: %0d control flips, %0d found, %0d ctl_abort pulses, %0d clears, by register %p",
+             ctl_flips, ctl_found, ctl_aborts, ctl_clears, ctl_target_flips);
+    if (flips) begin
+      for (int t = 0; t < CTL_TARGETS; t++) begin
+        checks++;
+        if (ctl_target_flips[t] == 0) fail($sformatf("control checks: register %0d never flipped", t));
+      end
+    end
+  endtask
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -607,6 +896,13 @@ module tb_tree;
       if (cycle - issued < 2000) fail("window: write accepted during the init sweep");
       window(1'b0, 1'b0, 1'b1, 5, 56'd0, 56'd77, 1'b1);
       drain_window();
+    end
+
+    if ($test$plusargs("ctl_upset") || $test$plusargs("clear_mid")) begin
+      control_checks($test$plusargs("ctl_upset"));
+      if (errors == 0 && checks > 0) $display("RESULT tb_tree PASS checks=%0d", checks);
+      else $display("RESULT tb_tree FAIL errors=%0d", errors);
+      $finish;
     end
 
     // random ensembles on both banks
