@@ -49,7 +49,9 @@ module crs_feature (
     output [ 2:0] err_ce_count,
     output [ 2:0] err_ue_count,
     output        err_lost,
-    output        tmr_fix
+    output        tmr_fix,
+    input         event_clear,
+    output        ctl_abort
 );
 
   localparam FRAME_W = 11;
@@ -80,7 +82,7 @@ module crs_feature (
   localparam ENERGY_ENTRIES = 7;
   localparam ENERGY_W = ENERGY_ENTRIES * 16;
   localparam FLAG_GROUPS = BANDS * 2;
-  localparam ERR_SOURCES = BANDS + 3;
+  localparam ERR_SOURCES = BANDS + 4;
   localparam MEM_IDS_W = 6 * ERR_SOURCES;
   localparam SEND_STAGES = 3;
   localparam STAGE_W = 7;
@@ -110,6 +112,12 @@ module crs_feature (
   wire                          energy_fix;
 
   reg                           event_ue_reg;
+  wire                          event_ue_next;
+  reg                           check_reg;
+  wire                          check_next;
+  reg                           fail_reg;
+  wire                          energy_fail;
+  wire                          fv_ue_next;
 
   // update pipeline
   reg         [            3:0] s1_channel_reg;
@@ -266,7 +274,7 @@ module crs_feature (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({slot_next, state_next}),
+      .wr_data(event_clear ? {1'b0, ST_IDLE} : {slot_next, state_next}),
       .value({slot, state}),
       .fix(control_fix[0])
   );
@@ -278,7 +286,7 @@ module crs_feature (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({emit_done_next, emit_index_next}),
+      .wr_data(event_clear ? 7'd0 : {emit_done_next, emit_index_next}),
       .value({emit_done, emit_index}),
       .fix(control_fix[1])
   );
@@ -298,7 +306,7 @@ module crs_feature (
           .clk(clk),
           .rst_n(rst_n),
           .wr_en(1'b1),
-          .wr_data(stage_in[stage]),
+          .wr_data(event_clear ? {STAGE_W{1'b0}} : stage_in[stage]),
           .value(stage_word[stage]),
           .fix(control_fix[2+stage])
       );
@@ -328,7 +336,7 @@ module crs_feature (
           .clk(clk),
           .rst_n(rst_n),
           .wr_en(1'b1),
-          .wr_data(sample_in[stage]),
+          .wr_data(event_clear ? 2'd0 : sample_in[stage]),
           .value(sample_word[stage]),
           .fix(control_fix[2+SEND_STAGES+stage])
       );
@@ -340,26 +348,39 @@ module crs_feature (
   assign {s3_valid, s3_last} = sample_word[2];
 
   // sample pipeline, stage 1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_channel_reg <= 4'd0;
+      s1_fresh_reg   <= 1'b0;
+      s1_ue_reg      <= 1'b0;
+      s2_channel_reg <= 4'd0;
+      s2_fresh_reg   <= 1'b0;
+      s2_ue_reg      <= 1'b0;
+      s3_channel_reg <= 4'd0;
+    end else begin
+      s1_channel_reg <= rd_channel;
+      s1_fresh_reg   <= (rd_frame == {FRAME_W{1'b0}});
+      s1_ue_reg      <= rd_ue;
+      s2_channel_reg <= s1_channel_reg;
+      s2_fresh_reg   <= s1_fresh_reg;
+      s2_ue_reg      <= s1_ue_reg;
+      s3_channel_reg <= s2_channel_reg;
+    end
+  end
 
   always @(posedge clk) begin
-    s1_channel_reg <= rd_channel;
-    s1_sample_reg  <= rd_sample;
-    s1_frame_reg   <= rd_frame;
-    s1_fresh_reg   <= (rd_frame == {FRAME_W{1'b0}});
-    s1_ue_reg      <= rd_ue;
+    s1_sample_reg <= rd_sample;
+    s1_frame_reg  <= rd_frame;
   end
 
   // stage 2, square and magnitude
   assign s1_square = $signed(s1_sample_reg) * $signed(s1_sample_reg);
 
   always @(posedge clk) begin
-    s2_channel_reg   <= s1_channel_reg;
     s2_magnitude_reg <= s1_sample_reg[13] ? (~s1_sample_reg + 14'd1) : s1_sample_reg;
     s2_square_reg    <= s1_square[SQUARE_W-1:0];
     s2_frame_reg     <= s1_frame_reg;
-    s2_fresh_reg     <= s1_fresh_reg;
     s2_rail_reg      <= (s1_sample_reg == RAIL_LOW) | (s1_sample_reg == RAIL_HIGH);
-    s2_ue_reg        <= s1_ue_reg;
   end
 
   // stage 3, state update; the first frame of an event starts from an empty word
@@ -382,17 +403,55 @@ module crs_feature (
   end
 
   always @(posedge clk) begin
-    s3_channel_reg <= s2_channel_reg;
-    s3_state_reg   <= new_state;
+    s3_state_reg <= new_state;
   end
 
   // event error flag
+  assign event_ue_next = ~accept_first & ~event_clear & (event_ue_reg |
+      (s2_valid & (s2_ue_reg | thr_rsp_ue | mem_rsp_ue)) | (e2_valid & mem_rsp_ue));
+
   always @(posedge clk) begin
     if (!rst_n) event_ue_reg <= 1'b0;
-    else if (accept_first) event_ue_reg <= 1'b0;
-    else if (s2_valid & (s2_ue_reg | thr_rsp_ue | mem_rsp_ue)) event_ue_reg <= 1'b1;
-    else if (e2_valid & mem_rsp_ue) event_ue_reg <= 1'b1;
+    else event_ue_reg <= event_ue_next;
   end
+
+  // One parity bit over the event flag and the sample pipeline's channel, fresh and error fields,
+  // formed from the values registered next. A failure here or in the band energy is reported as
+  // uncorrectable and aborts the events in flight.
+  assign fv_ue_next = ~event_clear & (event_ue_reg | mem_rsp_ue | energy_ue);
+  assign check_next = ^{
+    rd_channel,
+    rd_frame == {FRAME_W{1'b0}},
+    rd_ue,
+    s1_channel_reg,
+    s1_fresh_reg,
+    s1_ue_reg,
+    s2_channel_reg,
+    event_ue_next,
+    fv_ue_next
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_reg <= 1'b0;
+      fail_reg  <= 1'b0;
+    end else begin
+      check_reg <= check_next;
+      fail_reg <= check_reg != ^{
+        s1_channel_reg,
+        s1_fresh_reg,
+        s1_ue_reg,
+        s2_channel_reg,
+        s2_fresh_reg,
+        s2_ue_reg,
+        s3_channel_reg,
+        event_ue_reg,
+        fv_ue_reg
+      };
+    end
+  end
+
+  assign ctl_abort = fail_reg | energy_fail;
 
   // threshold reads follow the samples
   assign thr_rd_valid = rd_valid & ((state == ST_COLLECT) | accept_first);
@@ -439,6 +498,7 @@ module crs_feature (
   crs_feature_energy u_energy (
       .clk              (clk),
       .rst_n            (rst_n),
+      .event_clear      (event_clear),
       .event_start      (accept_first),
       .samples_done     (s3_valid & s3_last),
       .slot_last        (slot_last),
@@ -466,6 +526,7 @@ module crs_feature (
       .flag_report_addr (flag_report_addr),
       .flag_unlogged    (flag_unlogged),
       .timeout_report   (timeout_report),
+      .ctl_fail         (energy_fail),
       .tmr_fix          (energy_fix)
   );
 
@@ -473,6 +534,7 @@ module crs_feature (
   assign report_mem[5:0] = `CRS_MEM_FEATURE_STATE;
   assign report_mem[(BANDS+1)*6+:6] = `CRS_MEM_STG_ENERGY_FLAGS;
   assign report_mem[(BANDS+2)*6+:6] = `CRS_MEM_FEATURE_TIMEOUT;
+  assign report_mem[(BANDS+3)*6+:6] = `CRS_MEM_CTL_FEATURE;
 
   generate
     for (band = 0; band < BANDS; band = band + 1) begin : g_energy_id
@@ -487,10 +549,14 @@ module crs_feature (
   ) u_errq (
       .clk         (clk),
       .rst_n       (rst_n),
-      .report_valid({timeout_report, flag_report_valid, energy_report_valid, mem_err_valid}),
-      .report_ue   ({timeout_report, flag_report_ue, energy_report_ue, mem_err_ue}),
-      .report_mem  (report_mem),
-      .report_addr ({4'd0, flag_report_addr, energy_report_addr, mem_err_addr}),
+      .report_valid({
+        fail_reg | energy_fail, timeout_report, flag_report_valid, energy_report_valid, mem_err_valid
+      }),
+      .report_ue({1'b1, timeout_report, flag_report_ue, energy_report_ue, mem_err_ue}),
+      .report_mem(report_mem),
+      .report_addr({
+        3'd0, ~fail_reg, 4'd0, flag_report_addr, energy_report_addr, mem_err_addr
+      }),
       .err_valid   (err_valid),
       .err_ue      (err_ue),
       .err_mem     (err_mem),
@@ -504,11 +570,13 @@ module crs_feature (
 
   // every word is counted, also those whose report the queue loses
   crs_err_count #(
-      .SOURCES(ERR_SOURCES + FLAG_GROUPS + BANDS + 1)
+      .SOURCES(ERR_SOURCES + FLAG_GROUPS + BANDS + 2)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
       .found_valid({
+        fail_reg & energy_fail,
+        fail_reg | energy_fail,
         energy_drop_valid,
         mem_drop_valid,
         flag_unlogged,
@@ -518,6 +586,7 @@ module crs_feature (
         mem_err_valid
       }),
       .found_ue({
+        2'b11,
         energy_drop_ue,
         mem_drop_ue,
         {FLAG_GROUPS{1'b0}},
@@ -637,7 +706,11 @@ module crs_feature (
   // vector entry
   always @(posedge clk) begin
     fv_data_reg <= entry;
-    fv_ue_reg   <= event_ue_reg | mem_rsp_ue | energy_ue;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) fv_ue_reg <= 1'b0;
+    else fv_ue_reg <= fv_ue_next;
   end
 
   assign fv_valid = out_valid;

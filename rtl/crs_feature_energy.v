@@ -3,6 +3,7 @@
 module crs_feature_energy (
     input                         clk,
     input                         rst_n,
+    input                         event_clear,
     input                         event_start,
     input                         samples_done,
     input                         slot_last,
@@ -30,6 +31,7 @@ module crs_feature_energy (
     output [                 3:0] flag_report_addr,
     output [                11:0] flag_unlogged,
     output                        timeout_report,
+    output                        ctl_fail,
     output                        tmr_fix
 );
 
@@ -119,6 +121,15 @@ module crs_feature_energy (
   reg                              done_seen_reg;
   reg                              event_ue_reg;
   reg                              timeout_reg;
+  reg     [                   2:0] pass_state_next;
+  reg     [                   4:0] pass_count_next;
+  reg                              samples_seen_next;
+  reg                              done_seen_next;
+  wire                             event_ue_next;
+  reg                              check_reg;
+  wire                             check_next;
+  wire                             ratio_bad;
+  reg                              fail_reg;
 
   // arrays
   wire    [             BANDS-1:0] band_init_busy;
@@ -199,21 +210,27 @@ module crs_feature_energy (
 
   // stage 1, packed lanes
   always @(posedge clk) begin
-    if (!rst_n) s1_valid_reg <= {PATHS{1'b0}};
-    else s1_valid_reg <= path_valid;
+    if (!rst_n) begin
+      s1_valid_reg   <= {PATHS{1'b0}};
+      s1_read_reg    <= {PATHS{1'b0}};
+      s1_channel_reg <= 4'd0;
+      s1_band_reg    <= 3'd0;
+    end else begin
+      s1_valid_reg   <= path_valid & ~{PATHS{event_clear}};
+      s1_read_reg    <= path_read;
+      s1_channel_reg <= c97_channel;
+      s1_band_reg    <= c97_band;
+    end
   end
 
   always @(posedge clk) begin
-    s1_read_reg    <= path_read;
-    s1_channel_reg <= c97_channel;
-    s1_band_reg    <= c97_band;
-    s1_lanes_reg   <= lanes;
+    s1_lanes_reg <= lanes;
   end
 
   // stage 2, lane products
   always @(posedge clk) begin
     if (!rst_n) s2_valid_reg <= {PATHS{1'b0}};
-    else s2_valid_reg <= s1_valid_reg;
+    else s2_valid_reg <= s1_valid_reg & ~{PATHS{event_clear}};
   end
 
   generate
@@ -308,27 +325,42 @@ module crs_feature_energy (
       s5_valid_reg <= {PATHS{1'b0}};
       s6_valid_reg <= {PATHS{1'b0}};
     end else begin
-      s3_valid_reg <= s2_valid_reg;
-      s4_valid_reg <= s3_valid_reg;
-      s4_ue_reg    <= path_ue;
-      s5_valid_reg <= s4_valid_reg;
-      s6_valid_reg <= s5_valid_reg;
+      s3_valid_reg <= s2_valid_reg & ~{PATHS{event_clear}};
+      s4_valid_reg <= s3_valid_reg & ~{PATHS{event_clear}};
+      s4_ue_reg    <= path_ue & ~{PATHS{event_clear}};
+      s5_valid_reg <= s4_valid_reg & ~{PATHS{event_clear}};
+      s6_valid_reg <= s5_valid_reg & ~{PATHS{event_clear}};
     end
   end
 
   always @(posedge clk) begin
-    s2_read_reg    <= s1_read_reg;
-    s2_channel_reg <= s1_channel_reg;
-    s2_band_reg    <= s1_band_reg;
-    s3_read_reg    <= s2_read_reg;
-    s3_channel_reg <= s2_channel_reg;
-    s3_band_reg    <= s2_band_reg;
-    s4_channel_reg <= s3_channel_reg;
-    s4_band_reg    <= s3_band_reg;
-    s5_channel_reg <= s4_channel_reg;
-    s5_band_reg    <= s4_band_reg;
-    s6_channel_reg <= s5_channel_reg;
-    s6_band_reg    <= s5_band_reg;
+    if (!rst_n) begin
+      s2_read_reg    <= {PATHS{1'b0}};
+      s2_channel_reg <= 4'd0;
+      s2_band_reg    <= 3'd0;
+      s3_read_reg    <= {PATHS{1'b0}};
+      s3_channel_reg <= 4'd0;
+      s3_band_reg    <= 3'd0;
+      s4_channel_reg <= 4'd0;
+      s4_band_reg    <= 3'd0;
+      s5_channel_reg <= 4'd0;
+      s5_band_reg    <= 3'd0;
+      s6_channel_reg <= 4'd0;
+      s6_band_reg    <= 3'd0;
+    end else begin
+      s2_read_reg    <= s1_read_reg;
+      s2_channel_reg <= s1_channel_reg;
+      s2_band_reg    <= s1_band_reg;
+      s3_read_reg    <= s2_read_reg;
+      s3_channel_reg <= s2_channel_reg;
+      s3_band_reg    <= s2_band_reg;
+      s4_channel_reg <= s3_channel_reg;
+      s4_band_reg    <= s3_band_reg;
+      s5_channel_reg <= s4_channel_reg;
+      s5_band_reg    <= s4_band_reg;
+      s6_channel_reg <= s5_channel_reg;
+      s6_band_reg    <= s5_band_reg;
+    end
   end
 
   // written flags, checked at every update and at every pass read
@@ -338,7 +370,9 @@ module crs_feature_energy (
   wire [   FLAG_GROUPS-1:0] written_ue;
   reg  [BANDS*CHANNELS-1:0] written_set;
   wire                      flag_check;
+  wire                      restart;
 
+  assign restart = event_start | event_clear;
   assign flag_check = (|path_valid) | pass_reading;
 
   always @(*) begin
@@ -396,7 +430,7 @@ module crs_feature_energy (
     if (!rst_n) begin
       written_reg       <= {BANDS * CHANNELS{1'b0}};
       written_check_reg <= {FLAG_GROUPS * 5{1'b0}};
-    end else if (event_start) begin
+    end else if (restart) begin
       written_reg       <= {BANDS * CHANNELS{1'b0}};
       written_check_reg <= {FLAG_GROUPS * 5{1'b0}};
     end else begin
@@ -418,10 +452,12 @@ module crs_feature_energy (
   wire [FLAG_GROUPS-1:0] flag_ce_found;
   wire [FLAG_GROUPS-1:0] flag_ce_lowest;
   wire                   flag_ue_found;
+  wire                   flag_ue_counted_next;
 
   assign flag_ce_found  = {FLAG_GROUPS{flag_check}} & written_ce;
   assign flag_ce_lowest = flag_ce_found & (~flag_ce_found + 1'b1);
   assign flag_ue_found  = flag_check & (|written_ue) & ~flag_ue_counted_reg;
+  assign flag_ue_counted_next = ~restart & (flag_ue_found | flag_ue_counted_reg);
 
   always @(*) begin
     flag_ue_group = 4'd0;
@@ -438,8 +474,7 @@ module crs_feature_energy (
       flag_report_reg     <= 1'b0;
       flag_unlogged_reg   <= {FLAG_GROUPS{1'b0}};
     end else begin
-      if (event_start) flag_ue_counted_reg <= 1'b0;
-      else if (flag_ue_found) flag_ue_counted_reg <= 1'b1;
+      flag_ue_counted_reg <= flag_ue_counted_next;
       flag_report_reg   <= flag_ue_found | (|flag_ce_found);
       flag_unlogged_reg <= flag_ue_found ? flag_ce_found : flag_ce_found & ~flag_ce_lowest;
     end
@@ -532,7 +567,7 @@ module crs_feature_energy (
 
   always @(*) begin
     wait_write = 1'b1;
-    if (event_start | timeout) wait_next = {WAIT_STATE_W{1'b0}};
+    if (restart | timeout) wait_next = {WAIT_STATE_W{1'b0}};
     else if (slot_last) wait_next = {1'b1, {WAIT_W{1'b0}}};
     else if (waiting & ~energy_ready) wait_next = {1'b1, wait_count + 1'b1};
     else begin
@@ -558,45 +593,55 @@ module crs_feature_energy (
     else timeout_reg <= timeout;
   end
 
+  always @(*) begin
+    pass_state_next   = pass_state_reg;
+    pass_count_next   = pass_count_reg;
+    samples_seen_next = samples_seen_reg | samples_done;
+    done_seen_next    = done_seen_reg | done_taken;
+    case (pass_state_reg)
+      PASS_IDLE: begin
+        if (pass_start) begin
+          pass_state_next = PASS_READ;
+          pass_count_next = 5'd0;
+        end
+      end
+      PASS_READ: begin
+        pass_count_next = (pass_count_reg == READ_LAST) ? 5'd0 : pass_count_reg + 5'd1;
+        if (pass_count_reg == READ_LAST) pass_state_next = PASS_TOTAL;
+      end
+      PASS_TOTAL: begin
+        pass_count_next = (pass_count_reg == TOTAL_LAST) ? 5'd0 : pass_count_reg + 5'd1;
+        if (pass_count_reg == TOTAL_LAST) pass_state_next = PASS_LOG;
+      end
+      PASS_LOG: begin
+        pass_count_next = pass_count_reg + 5'd1;
+        if (pass_count_reg == LOG_LAST) pass_state_next = PASS_FLUSH;
+      end
+      PASS_FLUSH: begin
+        if (log_last) pass_state_next = PASS_DONE;
+      end
+      default: ;
+    endcase
+    if (timeout) pass_state_next = PASS_DONE;
+    if (restart) begin
+      pass_state_next   = PASS_IDLE;
+      pass_count_next   = 5'd0;
+      samples_seen_next = 1'b0;
+      done_seen_next    = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pass_state_reg   <= PASS_IDLE;
       pass_count_reg   <= 5'd0;
       samples_seen_reg <= 1'b0;
       done_seen_reg    <= 1'b0;
-    end else if (event_start) begin
-      pass_state_reg   <= PASS_IDLE;
-      pass_count_reg   <= 5'd0;
-      samples_seen_reg <= 1'b0;
-      done_seen_reg    <= 1'b0;
     end else begin
-      if (samples_done) samples_seen_reg <= 1'b1;
-      if (done_taken) done_seen_reg <= 1'b1;
-      case (pass_state_reg)
-        PASS_IDLE: begin
-          if (pass_start) begin
-            pass_state_reg <= PASS_READ;
-            pass_count_reg <= 5'd0;
-          end
-        end
-        PASS_READ: begin
-          pass_count_reg <= (pass_count_reg == READ_LAST) ? 5'd0 : pass_count_reg + 5'd1;
-          if (pass_count_reg == READ_LAST) pass_state_reg <= PASS_TOTAL;
-        end
-        PASS_TOTAL: begin
-          pass_count_reg <= (pass_count_reg == TOTAL_LAST) ? 5'd0 : pass_count_reg + 5'd1;
-          if (pass_count_reg == TOTAL_LAST) pass_state_reg <= PASS_LOG;
-        end
-        PASS_LOG: begin
-          pass_count_reg <= pass_count_reg + 5'd1;
-          if (pass_count_reg == LOG_LAST) pass_state_reg <= PASS_FLUSH;
-        end
-        PASS_FLUSH: begin
-          if (log_last) pass_state_reg <= PASS_DONE;
-        end
-        default: ;
-      endcase
-      if (timeout) pass_state_reg <= PASS_DONE;
+      pass_state_reg   <= pass_state_next;
+      pass_count_reg   <= pass_count_next;
+      samples_seen_reg <= samples_seen_next;
+      done_seen_reg    <= done_seen_next;
     end
   end
 
@@ -608,6 +653,7 @@ module crs_feature_energy (
   crs_feature_energy_ratio u_ratio (
       .clk         (clk),
       .rst_n       (rst_n),
+      .event_clear (event_clear),
       .pass_start  (pass_start),
       .pass_reading(pass_reading),
       .total_valid (pass_totaling),
@@ -620,16 +666,92 @@ module crs_feature_energy (
       .energy_ready(energy_ready),
       .pass_ue     (pass_ue),
       .log_last    (log_last),
+      .check_bad   (ratio_bad),
       .entries     (energy_entries)
   );
 
   // event error flag
+  assign event_ue_next = ~restart & (event_ue_reg | (done_taken & c97_ue) | (|s4_ue_reg) | pass_ue |
+      (flag_check & (|written_ue)) | timeout);
+
   always @(posedge clk) begin
     if (!rst_n) event_ue_reg <= 1'b0;
-    else if (event_start) event_ue_reg <= 1'b0;
-    else if ((done_taken & c97_ue) | (|s4_ue_reg) | pass_ue | (flag_check & (|written_ue)) | timeout)
-      event_ue_reg <= 1'b1;
+    else event_ue_reg <= event_ue_next;
   end
+
+  // One parity bit over the pass state, the event flags and the pipeline control, formed from the
+  // values registered next. The ratio pipeline checks its own control.
+  assign check_next = ^{
+    pass_state_next,
+    pass_count_next,
+    samples_seen_next,
+    done_seen_next,
+    event_ue_next,
+    flag_ue_counted_next,
+    path_valid & ~{PATHS{event_clear}},
+    path_read,
+    c97_channel,
+    c97_band,
+    s1_valid_reg & ~{PATHS{event_clear}},
+    s1_read_reg,
+    s1_channel_reg,
+    s1_band_reg,
+    s2_valid_reg & ~{PATHS{event_clear}},
+    s2_read_reg,
+    s2_channel_reg,
+    s2_band_reg,
+    s3_valid_reg & ~{PATHS{event_clear}},
+    path_ue & ~{PATHS{event_clear}},
+    s3_channel_reg,
+    s3_band_reg,
+    s4_valid_reg & ~{PATHS{event_clear}},
+    s4_channel_reg,
+    s4_band_reg,
+    s5_valid_reg & ~{PATHS{event_clear}},
+    s5_channel_reg,
+    s5_band_reg
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_reg <= 1'b0;
+      fail_reg  <= 1'b0;
+    end else begin
+      check_reg <= check_next;
+      fail_reg <= ratio_bad | (check_reg != ^{
+        pass_state_reg,
+        pass_count_reg,
+        samples_seen_reg,
+        done_seen_reg,
+        event_ue_reg,
+        flag_ue_counted_reg,
+        s1_valid_reg,
+        s1_read_reg,
+        s1_channel_reg,
+        s1_band_reg,
+        s2_valid_reg,
+        s2_read_reg,
+        s2_channel_reg,
+        s2_band_reg,
+        s3_valid_reg,
+        s3_read_reg,
+        s3_channel_reg,
+        s3_band_reg,
+        s4_valid_reg,
+        s4_ue_reg,
+        s4_channel_reg,
+        s4_band_reg,
+        s5_valid_reg,
+        s5_channel_reg,
+        s5_band_reg,
+        s6_valid_reg,
+        s6_channel_reg,
+        s6_band_reg
+      });
+    end
+  end
+
+  assign ctl_fail = fail_reg;
 
   assign energy_ue = event_ue_reg;
   assign timeout_report = timeout_reg;

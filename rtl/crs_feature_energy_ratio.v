@@ -3,6 +3,7 @@
 module crs_feature_energy_ratio (
     input                         clk,
     input                         rst_n,
+    input                         event_clear,
     input                         pass_start,
     input                         pass_reading,
     input                         total_valid,
@@ -15,6 +16,7 @@ module crs_feature_energy_ratio (
     input                         energy_ready,
     output                        pass_ue,
     output                        log_last,
+    output                        check_bad,
     output [7*`CRS_FEATURE_W-1:0] entries
 );
 
@@ -104,17 +106,21 @@ module crs_feature_energy_ratio (
       p3_read_reg <= {BANDS{1'b0}};
       p4_read_reg <= {BANDS{1'b0}};
     end else begin
-      q1_read_reg <= pass_reading ? rd_valid : {BANDS{1'b0}};
-      q2_read_reg <= q1_read_reg;
-      p3_read_reg <= q2_read_reg;
-      p4_read_reg <= p3_read_reg;
+      q1_read_reg <= (pass_reading & ~event_clear) ? rd_valid : {BANDS{1'b0}};
+      q2_read_reg <= q1_read_reg & ~{BANDS{event_clear}};
+      p3_read_reg <= q2_read_reg & ~{BANDS{event_clear}};
+      p4_read_reg <= p3_read_reg & ~{BANDS{event_clear}};
     end
   end
 
   // registered response
   always @(posedge clk) begin
     p3_data_reg <= rsp_data;
-    p3_ue_reg   <= rsp_ue;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) p3_ue_reg <= {BANDS{1'b0}};
+    else p3_ue_reg <= rsp_ue;
   end
 
   assign pass_ue = |(p3_read_reg & p3_ue_reg);
@@ -176,8 +182,8 @@ module crs_feature_energy_ratio (
       t1_valid_reg <= 1'b0;
       t2_valid_reg <= 1'b0;
     end else begin
-      t1_valid_reg <= total_valid;
-      t2_valid_reg <= t1_valid_reg;
+      t1_valid_reg <= total_valid & ~event_clear;
+      t2_valid_reg <= t1_valid_reg & ~event_clear;
     end
   end
 
@@ -226,11 +232,15 @@ module crs_feature_energy_ratio (
 
   always @(posedge clk) begin
     if (!rst_n) g0_valid_reg <= 1'b0;
-    else g0_valid_reg <= log_valid;
+    else g0_valid_reg <= log_valid & ~event_clear;
   end
 
   always @(posedge clk) begin
-    g0_index_reg <= pass_index;
+    if (!rst_n) g0_index_reg <= 3'd0;
+    else g0_index_reg <= pass_index;
+  end
+
+  always @(posedge clk) begin
     g0_value_reg <= log_operand;
   end
 
@@ -247,11 +257,24 @@ module crs_feature_energy_ratio (
 
   always @(posedge clk) begin
     if (!rst_n) g1_valid_reg <= 1'b0;
-    else g1_valid_reg <= g0_valid_reg;
+    else g1_valid_reg <= g0_valid_reg & ~event_clear;
   end
 
   always @(posedge clk) begin
-    g1_index_reg    <= g0_index_reg;
+    if (!rst_n) begin
+      g1_index_reg <= 3'd0;
+      g2_index_reg <= 3'd0;
+      g3_index_reg <= 3'd0;
+      g4_index_reg <= 3'd0;
+    end else begin
+      g1_index_reg <= g0_index_reg;
+      g2_index_reg <= g1_index_reg;
+      g3_index_reg <= g2_index_reg;
+      g4_index_reg <= g3_index_reg;
+    end
+  end
+
+  always @(posedge clk) begin
     g1_value_reg    <= g0_value_reg;
     g1_any_reg      <= group_any;
     g1_position_reg <= group_position;
@@ -273,11 +296,10 @@ module crs_feature_energy_ratio (
 
   always @(posedge clk) begin
     if (!rst_n) g2_valid_reg <= 1'b0;
-    else g2_valid_reg <= g1_valid_reg;
+    else g2_valid_reg <= g1_valid_reg & ~event_clear;
   end
 
   always @(posedge clk) begin
-    g2_index_reg <= g1_index_reg;
     g2_value_reg <= g1_value_reg;
     g2_zero_reg  <= ~lead_found;
     g2_lead_reg  <= {lead_group, lead_position};
@@ -295,11 +317,10 @@ module crs_feature_energy_ratio (
 
   always @(posedge clk) begin
     if (!rst_n) g3_valid_reg <= 1'b0;
-    else g3_valid_reg <= g2_valid_reg;
+    else g3_valid_reg <= g2_valid_reg & ~event_clear;
   end
 
   always @(posedge clk) begin
-    g3_index_reg    <= g2_index_reg;
     g3_zero_reg     <= g2_zero_reg;
     g3_lead_reg     <= g2_lead_reg;
     g3_fraction_reg <= fraction;
@@ -313,12 +334,11 @@ module crs_feature_energy_ratio (
 
   always @(posedge clk) begin
     if (!rst_n) g4_valid_reg <= 1'b0;
-    else g4_valid_reg <= g3_valid_reg;
+    else g4_valid_reg <= g3_valid_reg & ~event_clear;
   end
 
   always @(posedge clk) begin
-    g4_index_reg <= g3_index_reg;
-    g4_log_reg   <= g3_zero_reg ? {LOG_W{1'b0}} :
+    g4_log_reg <= g3_zero_reg ? {LOG_W{1'b0}} :
         {2'b00, g3_lead_reg, 8'd0} + {{(LOG_W - 9) {1'b0}}, table_value};
   end
 
@@ -336,6 +356,53 @@ module crs_feature_energy_ratio (
   end
 
   assign log_last = g4_valid_reg & (g4_index_reg == LOG_LAST);
+
+  // one parity bit over the read, valid and index bits of the pass, formed from their next values
+  reg check_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) check_reg <= 1'b0;
+    else
+      check_reg <= ^{
+        (pass_reading & ~event_clear) ? rd_valid : {BANDS{1'b0}},
+        q1_read_reg & ~{BANDS{event_clear}},
+        q2_read_reg & ~{BANDS{event_clear}},
+        p3_read_reg & ~{BANDS{event_clear}},
+        rsp_ue,
+        total_valid & ~event_clear,
+        t1_valid_reg & ~event_clear,
+        log_valid & ~event_clear,
+        g0_valid_reg & ~event_clear,
+        g1_valid_reg & ~event_clear,
+        g2_valid_reg & ~event_clear,
+        g3_valid_reg & ~event_clear,
+        pass_index,
+        g0_index_reg,
+        g1_index_reg,
+        g2_index_reg,
+        g3_index_reg
+      };
+  end
+
+  assign check_bad = check_reg != ^{
+    q1_read_reg,
+    q2_read_reg,
+    p3_read_reg,
+    p4_read_reg,
+    p3_ue_reg,
+    t1_valid_reg,
+    t2_valid_reg,
+    g0_valid_reg,
+    g1_valid_reg,
+    g2_valid_reg,
+    g3_valid_reg,
+    g4_valid_reg,
+    g0_index_reg,
+    g1_index_reg,
+    g2_index_reg,
+    g3_index_reg,
+    g4_index_reg
+  };
   assign entries  = entries_reg;
 
 endmodule

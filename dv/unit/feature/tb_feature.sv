@@ -89,6 +89,9 @@ module tb_feature;
   int            thr_reads = 0;
   bit            tree_slow = 1'b0;
 
+  logic event_clear = 1'b0;
+  logic ctl_abort;
+
   crs_feature dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -133,7 +136,9 @@ module tb_feature;
       .err_ce_count  (err_ce_count),
       .err_ue_count  (err_ue_count),
       .err_lost      (err_lost),
-      .tmr_fix       (tmr_fix)
+      .tmr_fix       (tmr_fix),
+      .event_clear   (event_clear),
+      .ctl_abort     (ctl_abort)
   );
 
   always #5 clk = ~clk;

@@ -128,6 +128,9 @@ module tb_feature_energy;
   longint        cycle = 0;
   longint        progress_cycle = 0;
 
+  logic event_clear = 1'b0;
+  logic ctl_abort;
+
   crs_feature dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -172,7 +175,9 @@ module tb_feature_energy;
       .err_ce_count  (err_ce_count),
       .err_ue_count  (err_ue_count),
       .err_lost      (err_lost),
-      .tmr_fix       (tmr_fix)
+      .tmr_fix       (tmr_fix),
+      .event_clear   (event_clear),
+      .ctl_abort     (ctl_abort)
   );
 
   always #5 clk = ~clk;
