@@ -98,18 +98,15 @@ module crs_ram_secded #(
   wire [ ADDR_W-1:0] wb_addr;
   wire [ DATA_W-1:0] wb_data;
   wire               fix_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  // whether a correction comes from a scrub read, looked at by the bound checker only
   wire               fix_scrub;
-  // verilator lint_on UNUSEDSIGNAL
   wire [ ADDR_W-1:0] fix_addr;
   wire [ DATA_W-1:0] fix_data;
   wire               scrub_ready;
   wire               read_report;
   wire               read_fix;
-  // verilator lint_off UNUSEDSIGNAL
-  // a flop array's write-back entry for user reads, tied off on the macro for the bound checker
   wire               user_wb_write;
+  // verilator lint_off UNUSEDSIGNAL
+  // looked at by the bound checker only
   wire [ ADDR_W-1:0] user_wb_addr;
   wire               user_wb_free;
   // verilator lint_on UNUSEDSIGNAL
@@ -160,12 +157,14 @@ module crs_ram_secded #(
       .init_busy(init_busy_reg),
       .read_ready(scrub_ready),
       .rd_valid(rd_valid),
+      .port_taken(user_wb_write),
       .wr_valid(wr_valid),
       .wr_addr(wr_addr),
       .scrub_read(scrub_read),
       .scrub_addr(scrub_addr),
       .scrub_wrap(scrub_wrap),
       .fix_valid(fix_valid),
+      .fix_scrub(fix_scrub),
       .fix_addr(fix_addr),
       .fix_data(fix_data),
       .wb_write(wb_write),
@@ -330,11 +329,19 @@ module crs_ram_secded #(
       wire [ADDR_W-1:0] port_addr = ram_wr_en ? ram_wr_addr : ram_rd_addr;
       wire [MACRO_ADDR_W-1:0] macro_addr;
       wire [MACRO_W-1:0] macro_rdata;
+      reg                user_wb_valid_reg;
+      reg  [ ADDR_W-1:0] user_wb_addr_reg;
+      reg  [ DATA_W-1:0] user_wb_data_reg;
+      wire               user_fix;
+      wire               user_wb_cancel;
+      wire               user_wb_take;
 
-      // port selection, init and users never overlap
-      assign ram_wr_en   = init_busy_reg | wr_valid | wb_write;
-      assign ram_wr_addr = init_busy_reg ? init_addr_reg : wr_valid ? wr_addr : wb_addr;
-      assign ram_wr_data = init_busy_reg ? {DATA_W{1'b0}} : wr_valid ? wr_data : wb_data;
+      // port selection, init and users never overlap, and a user read's correction goes back first
+      assign ram_wr_en = init_busy_reg | wr_valid | user_wb_write | wb_write;
+      assign ram_wr_addr = init_busy_reg ? init_addr_reg :
+          wr_valid ? wr_addr : user_wb_write ? user_wb_addr_reg : wb_addr;
+      assign ram_wr_data = init_busy_reg ? {DATA_W{1'b0}} :
+          wr_valid ? wr_data : user_wb_write ? user_wb_data_reg : wb_data;
 
       if (ADDR_W < MACRO_ADDR_W) begin : g_pad
         assign macro_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, port_addr};
@@ -356,14 +363,40 @@ module crs_ram_secded #(
       assign ram_rd_code = macro_rdata[CODE_W-1:0];
 
       // Scrub reads share the port and the read stages. A scrub read waits for a cycle after one
-      // without a read and without a correction, because a correction of either earlier read could
-      // hold the write-back register when its own arrives, and that one would be lost until the next
-      // sweep. The registered terms keep the decoder out of the port's address path.
+      // without a read and without a correction, so that no correction can take the scrubber's
+      // register before its own arrives two cycles later. The registered terms keep the decoder out
+      // of the port's address path.
       assign scrub_ready = ~s1_valid_reg & ~read_fix;
-      assign user_wb_write = 1'b0;
-      assign user_wb_addr = {ADDR_W{1'b0}};
-      assign user_wb_free = 1'b1;
-      assign fix_valid = read_fix;
+
+      // User read corrections have an entry of their own, written back in a cycle without a user
+      // access. One that finds it held by another word goes on to the scrubber's register.
+      assign user_fix = read_fix & s2_user_reg;
+      assign user_wb_cancel = wr_valid & (wr_addr == user_wb_addr_reg);
+      assign user_wb_write = user_wb_valid_reg & ~init_busy_reg & ~rd_valid & ~wr_valid;
+      assign user_wb_addr = user_wb_addr_reg;
+      assign user_wb_free = ~user_wb_valid_reg | user_wb_write | user_wb_cancel;
+      assign user_wb_take = user_fix & user_wb_free;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          user_wb_valid_reg <= 1'b0;
+        end else if (init_busy_reg) begin
+          user_wb_valid_reg <= 1'b0;
+        end else if (user_wb_take) begin
+          user_wb_valid_reg <= 1'b1;
+        end else if (user_wb_free) begin
+          user_wb_valid_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (user_wb_take) begin
+          user_wb_addr_reg <= s2_addr_reg;
+          user_wb_data_reg <= s2_data_reg;
+        end
+      end
+
+      assign fix_valid = read_fix & ~user_wb_take & ~(user_fix & (s2_addr_reg == user_wb_addr_reg));
       assign fix_scrub = ~s2_user_reg;
       assign fix_addr = s2_addr_reg;
       assign fix_data = s2_data_reg;

@@ -11,8 +11,9 @@ module crs_scrub #(
     input               init_busy,
     input               read_ready,
     // verilator lint_off UNUSEDSIGNAL
-    // a flop array's scrub port does not wait for user reads
+    // a flop array's scrub and write-back ports do not wait for user accesses
     input               rd_valid,
+    input               port_taken,
     // verilator lint_on UNUSEDSIGNAL
     input               wr_valid,
     input  [ADDR_W-1:0] wr_addr,
@@ -20,6 +21,7 @@ module crs_scrub #(
     output [ADDR_W-1:0] scrub_addr,
     output              scrub_wrap,
     input               fix_valid,
+    input               fix_scrub,
     input  [ADDR_W-1:0] fix_addr,
     input  [DATA_W-1:0] fix_data,
     output              wb_write,
@@ -34,7 +36,9 @@ module crs_scrub #(
   wire [       1:0] credit_kept;
   reg  [ADDR_W-1:0] addr_reg;
   reg               wrap_reg;
+  reg               revisit_reg;
   reg               wb_valid_reg;
+  reg               wb_scrub_reg;
   reg  [ADDR_W-1:0] wb_addr_reg;
   reg  [DATA_W-1:0] wb_data_reg;
 
@@ -42,6 +46,7 @@ module crs_scrub #(
   wire              write_idle;
   wire              wb_cancel;
   wire              wb_free;
+  wire              wb_evict;
   wire              wb_take;
 
   // port availability
@@ -49,8 +54,8 @@ module crs_scrub #(
     if (SINGLE_PORT != 0) begin : g_single
       // a held write-back goes before the next scrub read, otherwise a tick on every cycle would
       // starve it for good
-      assign write_idle = ~rd_valid & ~wr_valid;
-      assign read_idle  = ~rd_valid & ~wr_valid & ~wb_write & read_ready;
+      assign write_idle = ~rd_valid & ~wr_valid & ~port_taken;
+      assign read_idle  = ~rd_valid & ~wr_valid & ~port_taken & ~wb_write & read_ready;
     end else begin : g_dual
       // Scrub reads and write-backs have ports of their own. A write-back only gives way to a
       // functional write of its own word.
@@ -60,22 +65,30 @@ module crs_scrub #(
   endgenerate
 
   // Ticks are owed as credits, so a tick that finds the port busy is made up later. Three credits
-  // cover a busy stretch of up to three tick intervals.
-  assign scrub_read  = (credit_reg != 2'd0) & scrub_en & ~init_busy & read_idle;
-  assign credit_kept = credit_reg - {1'b0, scrub_read};
+  // cover a busy stretch of up to three tick intervals. A word read again after its correction
+  // was evicted costs no credit, so the rest of the sweep keeps its schedule.
+  assign scrub_read  = ((credit_reg != 2'd0) | revisit_reg) & scrub_en & ~init_busy & read_idle;
+  assign credit_kept = credit_reg - {1'b0, scrub_read & ~revisit_reg};
   assign scrub_addr  = addr_reg;
   assign scrub_wrap  = wrap_reg;
 
+  // No scrub read issues while a scrub correction is held, so the address of an evicted one is
+  // the scrubber's last read and the sweep simply steps back to it.
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg <= 2'd0;
-      addr_reg   <= {ADDR_W{1'b0}};
-      wrap_reg   <= 1'b0;
+      credit_reg  <= 2'd0;
+      addr_reg    <= {ADDR_W{1'b0}};
+      wrap_reg    <= 1'b0;
+      revisit_reg <= 1'b0;
     end else begin
       if (scrub_tick && scrub_en && credit_kept != CREDIT_MAX) credit_reg <= credit_kept + 1'b1;
       else credit_reg <= credit_kept;
-      wrap_reg <= scrub_read & (addr_reg == LAST_ADDR);
-      if (scrub_read) addr_reg <= (addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : addr_reg + 1'b1;
+      wrap_reg <= scrub_read & ~revisit_reg & (addr_reg == LAST_ADDR);
+      if (wb_evict) addr_reg <= wb_addr_reg;
+      else if (scrub_read) addr_reg <= (addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : addr_reg + 1'b1;
+      if (init_busy) revisit_reg <= 1'b0;
+      else if (wb_evict) revisit_reg <= 1'b1;
+      else if (scrub_read) revisit_reg <= 1'b0;
     end
   end
 
@@ -86,10 +99,14 @@ module crs_scrub #(
   assign wb_cancel = wr_valid & (wr_addr == wb_addr_reg);
   assign wb_free   = ~wb_valid_reg | wb_write | wb_cancel;
 
-  // A correction that finds the register held is dropped, and its word is left to the scrubber.
-  // Only a user read's correction on the macro can meet this, because the caller keeps scrub
-  // corrections out of a held register and a flop array's register frees in every cycle.
-  assign wb_take   = fix_valid & wb_free;
+  // On the macro a user read's correction reaches this register only when the user entry is
+  // held. It evicts a held scrub correction of another word, whose word the scrubber reads again.
+  // Behind a held user read's correction of another word it is dropped and its word is left to the
+  // sweep. A scrub correction never finds the register held, because the caller issues a scrub read
+  // only when its correction will find it free, and a flop array's register frees in every cycle.
+  assign wb_evict  = (SINGLE_PORT != 0) & fix_valid & ~fix_scrub & ~init_busy & ~wb_free &
+      wb_scrub_reg & (fix_addr != wb_addr_reg);
+  assign wb_take   = fix_valid & (wb_free | wb_evict);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -105,8 +122,9 @@ module crs_scrub #(
 
   always @(posedge clk) begin
     if (wb_take) begin
-      wb_addr_reg <= fix_addr;
-      wb_data_reg <= fix_data;
+      wb_scrub_reg <= fix_scrub;
+      wb_addr_reg  <= fix_addr;
+      wb_data_reg  <= fix_data;
     end
   end
 

@@ -32,7 +32,10 @@ module crs_ram_secded_checker #(
     input s2_ue_reg,
     input fix_scrub,
     input wb_free,
+    input wb_take,
+    input wb_scrub,
     input read_fix,
+    input s2_user_reg,
     input [ADDR_W-1:0] s2_addr_reg,
     input user_wb_write,
     input [ADDR_W-1:0] user_wb_addr,
@@ -109,7 +112,8 @@ module crs_ram_secded_checker #(
   // scrubber, the flop backend reads for the scrubber on a port of its own
   a_scrub_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_read |-> scrub_en && !init_busy && (BACKEND == 0 || (!rd_valid && !wr_valid && !wb_write)))
+    scrub_read |-> scrub_en && !init_busy &&
+      (BACKEND == 0 || (!rd_valid && !wr_valid && !wb_write && !user_wb_write)))
   else $error("memory %0d: scrub read on a busy port", MEM_ID);
 
   a_flop_scrub_never_waits :
@@ -121,7 +125,7 @@ module crs_ram_secded_checker #(
   a_writeback_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     wb_write |-> !init_busy && (BACKEND == 0 ? !(wr_valid && wr_addr == wb_addr) :
-                                               !wr_valid && !rd_valid))
+                                               !wr_valid && !rd_valid && !user_wb_write))
   else $error("memory %0d: write-back on a busy port", MEM_ID);
 
   a_scrub_fix_kept :
@@ -158,8 +162,25 @@ module crs_ram_secded_checker #(
 
   a_user_writeback_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    user_wb_write |-> BACKEND == 0 && !init_busy && !(wr_valid && wr_addr == user_wb_addr))
-  else $error("memory %0d: user read write-back on a busy word", MEM_ID);
+    user_wb_write |-> !init_busy && (BACKEND == 0 ? !(wr_valid && wr_addr == user_wb_addr) :
+                                                    !wr_valid && !rd_valid))
+  else $error("memory %0d: user read write-back on a busy port", MEM_ID);
+
+  // A macro's user read correction is kept in the user entry, merged with a held correction of
+  // its own word, or taken by the scrubber's register, evicting a held scrub correction. It is
+  // dropped only behind two held user read corrections of other words.
+  a_macro_user_fix_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (BACKEND == 1 && !init_busy && read_fix && s2_user_reg) |->
+      user_wb_free || user_wb_addr == s2_addr_reg ||
+      (fix_valid && (wb_take || wb_addr == s2_addr_reg || !wb_scrub)))
+  else $error("memory %0d: user read correction dropped beside a scrub correction", MEM_ID);
+
+  a_macro_user_fix_to_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (BACKEND == 1 && !init_busy && read_fix && s2_user_reg && user_wb_free) |=>
+      user_wb_addr == $past(s2_addr_reg) || init_busy)
+  else $error("memory %0d: user read correction missed a free user entry", MEM_ID);
 
   a_fix_source :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -223,7 +244,10 @@ bind crs_ram_secded crs_ram_secded_checker #(
     .s2_ue_reg(s2_ue_reg),
     .fix_scrub(fix_scrub),
     .wb_free(u_scrub.wb_free),
+    .wb_take(u_scrub.wb_take),
+    .wb_scrub(u_scrub.wb_scrub_reg),
     .read_fix(read_fix),
+    .s2_user_reg(s2_user_reg),
     .s2_addr_reg(s2_addr_reg),
     .user_wb_write(user_wb_write),
     .user_wb_addr(user_wb_addr),

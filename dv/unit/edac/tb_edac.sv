@@ -319,11 +319,14 @@ module edac_mem_agent #(
   int m_init_left;
   int m_init_addr;
 
-  // write-back register of the scrubber, and on a flop array a second one for user reads
+  // write-back register of the scrubber and a second one for user reads, and on the macro the
+  // scrubber's read again of a word whose correction a user read's correction evicted
   bit m_wb_valid;
+  bit m_wb_scrub;
   int m_wb_addr;
   bit m_user_wb_valid;
   int m_user_wb_addr;
+  bit m_revisit;
 
   // observations for the directed tests
   int rsp_count = 0;
@@ -338,6 +341,8 @@ module edac_mem_agent #(
   int port_ops = 0;
   int dropped = 0;
   int lost_scrub = 0;
+  int evictions = 0;
+  int merged = 0;
   int fix_pairs = 0;
   int found_ce = 0;
   int found_ue = 0;
@@ -393,6 +398,7 @@ module edac_mem_agent #(
     m_init_addr = 0;
     m_wb_valid = 0;
     m_user_wb_valid = 0;
+    m_revisit = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -414,6 +420,10 @@ module edac_mem_agent #(
       bit wb_write_now;
       bit wb_free_now;
       bit user_wb_write_now;
+      bit user_wb_free_now;
+      bit user_fix_now;
+      bit user_take_now;
+      bit evict_now;
       int read_fix_addr_now;
       bit user_writeback_seen;
       bit read_fix_now;
@@ -452,15 +462,21 @@ module edac_mem_agent #(
         last_rsp_ce   = rsp_ce;
         last_rsp_ue   = rsp_ue;
       end
-      // Write-back register. A flop array writes back beside any functional write to another
-      // word, the macro needs a cycle without any access, and a functional write to the word
-      // cancels it.
-      if (BACKEND == 0)
+      // Write-back registers. A flop array writes back beside any functional write to another
+      // word. The macro needs a cycle without any access and writes the user read entry first. A
+      // functional write to the word cancels either.
+      if (BACKEND == 0) begin
+        user_wb_write_now = m_user_wb_valid && m_init_left == 0 &&
+            !(wr_valid && int'(wr_addr) == m_user_wb_addr);
         wb_write_now = m_wb_valid && m_init_left == 0 && !(wr_valid && int'(wr_addr) == m_wb_addr);
-      else wb_write_now = m_wb_valid && m_init_left == 0 && !wr_valid && !rd_valid;
+      end else begin
+        user_wb_write_now = m_user_wb_valid && m_init_left == 0 && !wr_valid && !rd_valid;
+        wb_write_now = m_wb_valid && m_init_left == 0 && !wr_valid && !rd_valid &&
+            !user_wb_write_now;
+      end
       wb_free_now = !m_wb_valid || wb_write_now || (wr_valid && int'(wr_addr) == m_wb_addr);
-      user_wb_write_now = (BACKEND == 0) && m_user_wb_valid && m_init_left == 0 &&
-          !(wr_valid && int'(wr_addr) == m_user_wb_addr);
+      user_wb_free_now = !m_user_wb_valid || user_wb_write_now ||
+          (wr_valid && int'(wr_addr) == m_user_wb_addr);
 
       // A read report goes first. A flop array's scrub report of the same cycle is dropped from
       // the log and given on err_drop. There each correction has a register of its own, and on
@@ -472,9 +488,19 @@ module edac_mem_agent #(
           !(wr_valid && int'(wr_addr) == q_addr[1]);
       scrub_sent = (BACKEND == 0) && q_valid[1] && !read_report;
       scrub_drop = (BACKEND == 0) && q_valid[1] && read_report;
-      fix_now = (BACKEND == 0) ? scrub_fix_now : read_fix_now;
+      // On the macro a user read's correction takes the user entry when it is free, is merged
+      // with a held one of the same word, and goes on to the scrubber's register otherwise.
+      user_fix_now = (BACKEND == 0) ? read_fix_now : read_fix_now && p_user[1];
+      user_take_now = user_fix_now && user_wb_free_now;
+      if (BACKEND == 0) fix_now = scrub_fix_now;
+      else
+        fix_now = read_fix_now && !user_take_now &&
+            !(user_fix_now && m_user_wb_valid && p_addr[1] == m_user_wb_addr);
+      if (BACKEND == 1 && m_init_left == 0 && user_fix_now && !user_take_now && !fix_now) merged++;
       fix_scrub_now = (BACKEND == 0) ? 1'b1 : !p_user[1];
       fix_addr_now = (BACKEND == 0) ? q_addr[1] : p_addr[1];
+      evict_now = BACKEND == 1 && m_init_left == 0 && fix_now && !fix_scrub_now && !wb_free_now &&
+          m_wb_scrub && fix_addr_now != m_wb_addr;
       read_fix_addr_now = p_addr[1];
       if (m_init_left == 0 && read_fix_now && scrub_fix_now) fix_pairs++;
       sent_addr = read_report ? p_addr[1] : q_addr[1];
@@ -539,11 +565,18 @@ module edac_mem_agent #(
       // port use in this cycle, a write on the macro's port that is neither init nor a user's is
       // its write-back
       if (mon_rd_en || mon_wr_en || mon_wb_en || mon_user_wb_en) port_ops++;
+      // a write-back, taken as the entry that the model expects to write in this cycle
       if (BACKEND == 1 && mon_wr_en && !wr_valid && m_init_left == 0) begin
-        mon_wb_en   = 1;
-        mon_wb_addr = mon_wr_addr;
-        mon_wb_code = mon_wr_code;
-        mon_wr_en   = 0;
+        if (user_wb_write_now) begin
+          mon_user_wb_en   = 1;
+          mon_user_wb_addr = mon_wr_addr;
+          mon_user_wb_code = mon_wr_code;
+        end else begin
+          mon_wb_en   = 1;
+          mon_wb_addr = mon_wr_addr;
+          mon_wb_code = mon_wr_code;
+        end
+        mon_wr_en = 0;
       end
       scrub_seen = mon_scrub_en;
       writeback_seen = mon_wb_en;
@@ -562,10 +595,10 @@ module edac_mem_agent #(
         fail($sformatf("read of %0d does not reach the storage", rd_addr));
       // the macro also waits for a cycle after one without a read, and for no correction in this one
       if (BACKEND == 1)
-        read_idle = !rd_valid && !wr_valid && !writeback_seen && !p_valid[0] &&
-            !(p_valid[1] && p_ce[1] && last_write[p_addr[1]] < p_issue[1]);
+        read_idle = !rd_valid && !wr_valid && !writeback_seen && !user_writeback_seen &&
+            !p_valid[0] && !(p_valid[1] && p_ce[1] && last_write[p_addr[1]] < p_issue[1]);
       else read_idle = 1;
-      want_scrub = m_credit > 0 && scrub_en && m_init_left == 0 && read_idle;
+      want_scrub = (m_credit > 0 || m_revisit) && scrub_en && m_init_left == 0 && read_idle;
       checks++;
       if (scrub_seen != want_scrub)
         fail($sformatf(
@@ -579,7 +612,7 @@ module edac_mem_agent #(
       m_wrap_next = 0;
       if (scrub_seen) begin
         expect_equal("scrub address", longint'(mon_scrub_addr), m_scrub_addr);
-        m_wrap_next  = (m_scrub_addr == DEPTH - 1);
+        m_wrap_next  = (m_scrub_addr == DEPTH - 1) && !m_revisit;
         m_scrub_addr = (m_scrub_addr == DEPTH - 1) ? 0 : m_scrub_addr + 1;
         scrub_reads++;
       end
@@ -709,25 +742,39 @@ module edac_mem_agent #(
         fail("write does not reach the storage");
       end
 
-      // A correction that finds the register held is dropped. Only a user read's correction on
-      // the macro may meet this, a scrub correction never.
-      if (m_init_left == 0 && fix_now && !wb_free_now) begin
+      // A correction that finds the scrubber's register held is dropped, unless a user read's
+      // correction on the macro evicts a scrub correction of another word, which the scrubber then
+      // reads again without a credit. A held correction of the same word covers it. A scrub
+      // correction must never meet a held register.
+      if (m_init_left == 0 && fix_now && !wb_free_now && !evict_now) begin
         if (fix_scrub_now) lost_scrub++;
+        else if (fix_addr_now == m_wb_addr) merged++;
         else dropped++;
+      end
+      if (scrub_seen && m_revisit) m_revisit = 0;
+      else if (scrub_seen) m_credit--;
+      if (evict_now) begin
+        evictions++;
+        m_scrub_addr = m_wb_addr;
+        m_revisit = 1;
       end
       if (m_init_left > 0) begin
         m_wb_valid = 0;
-      end else if (fix_now && wb_free_now) begin
+        m_revisit  = 0;
+      end else if (fix_now && (wb_free_now || evict_now)) begin
         m_wb_valid = 1;
+        m_wb_scrub = fix_scrub_now;
         m_wb_addr  = fix_addr_now;
       end else if (wb_free_now) begin
         m_wb_valid = 0;
       end
-      if (m_init_left > 0 || BACKEND != 0) begin
+      if (m_init_left > 0) begin
         m_user_wb_valid = 0;
-      end else begin
-        m_user_wb_valid = read_fix_now;
+      end else if (user_take_now) begin
+        m_user_wb_valid = 1;
         m_user_wb_addr  = read_fix_addr_now;
+      end else if (user_wb_free_now) begin
+        m_user_wb_valid = 0;
       end
 
       // a corrected read may be written back unless a functional write reached the word since
@@ -737,7 +784,6 @@ module edac_mem_agent #(
         candidate[scrub_addr_now] = 1;
 
       // ticks are owed up to three at a time
-      m_credit = m_credit - int'(scrub_seen);
       if (scrub_tick && scrub_en && m_credit < 3) m_credit++;
       if (init_start) begin
         m_init_left = DEPTH;
@@ -1013,7 +1059,7 @@ module edac_mem_agent #(
       expect_equal($sformatf("busy write-back %0d: first scrubbed word repaired", round), distance(first), 0);
       expect_equal($sformatf("busy write-back %0d: second scrubbed word repaired", round), distance(second), 0);
       if (round == 0) begin
-        if (BACKEND == 0) expect_equal("busy write-back: user word repaired", distance(user), 0);
+        expect_equal("busy write-back: user word repaired", distance(user), 0);
         issue_write(user, exp_data[user]);
       end
     end
@@ -1360,6 +1406,94 @@ module edac_mem_agent #(
     check_storage("after the fix pairs");
   endtask
 
+  // Macro: user reads keep the port busy while the scrubber's correction of its word S waits.
+  // Kind 0 reads one flipped word U1, which the user entry takes. Kind 1 also reads U2, whose
+  // correction evicts the scrub correction, so S is read again. Kind 2 adds U3, which finds both
+  // registers holding user read corrections and is dropped. Kind 3 reads S itself as its second
+  // read, and that correction is covered by the held one.
+  task automatic user_fix_behind_scrub(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int kind = round % 4;
+      int scrubbed;
+      int words[6];
+      int reads[3];
+      int dropped_before;
+      int evictions_before;
+      int merged_before;
+      int scrub_reads_before;
+      int ce_before;
+      int wb_before[6];
+
+      scrub_en = 1;
+      for (int n = 0; n < 8 && (m_credit > 0 || m_revisit); n++) step();
+      repeat (4) step();
+      scrubbed = m_scrub_addr;
+      // S, U1 to U3 and two clean words
+      words[0] = scrubbed;
+      for (int w = 1; w < 6; w++) begin
+        bit taken;
+        do begin
+          words[w] = $urandom_range(DEPTH - 1);
+          taken = 0;
+          for (int v = 0; v < w; v++) if (words[v] == words[w]) taken = 1;
+        end while (taken);
+      end
+      for (int w = 0; w < 6; w++) begin
+        issue_write(words[w], random_word());
+        step();
+        wb_before[w] = word_writebacks[words[w]];
+      end
+      step();
+      plant(words[0], $urandom_range(CODE_W - 1));
+      for (int w = 1; w <= ((kind == 1 || kind == 2) ? kind + 1 : 1); w++)
+        plant(words[w], $urandom_range(CODE_W - 1));
+      reads[0] = words[1];
+      reads[1] = (kind == 1 || kind == 2) ? words[2] : (kind == 3) ? words[0] : words[4];
+      reads[2] = (kind == 2) ? words[3] : words[5];
+      dropped_before = dropped;
+      evictions_before = evictions;
+      merged_before = merged;
+      scrub_reads_before = scrub_reads;
+      ce_before = counted_ce;
+
+      // tick, the scrub read of S in the next cycle, then ten user reads back to back
+      scrub_tick = 1;
+      step();
+      step();
+      for (int n = 0; n < 10; n++) begin
+        issue_read((n < 3) ? reads[n] : words[4 + n % 2]);
+        step();
+      end
+      repeat (16) step();
+      scrub_en = 0;
+
+      expect_equal($sformatf("user fix %0d: scrub reads", round), scrub_reads - scrub_reads_before,
+                   (kind == 1 || kind == 2) ? 2 : 1);
+      expect_equal($sformatf("user fix %0d: evictions", round), evictions - evictions_before,
+                   (kind == 1 || kind == 2) ? 1 : 0);
+      expect_equal($sformatf("user fix %0d: dropped", round), dropped - dropped_before,
+                   (kind == 2) ? 1 : 0);
+      expect_equal($sformatf("user fix %0d: merged", round), merged - merged_before,
+                   (kind == 3) ? 1 : 0);
+      expect_equal($sformatf("user fix %0d: scrubbed word repaired", round), distance(words[0]), 0);
+      expect_equal($sformatf("user fix %0d: scrubbed word written back", round),
+                   word_writebacks[words[0]] - wb_before[0], 1);
+      expect_equal($sformatf("user fix %0d: first user word repaired", round), distance(words[1]), 0);
+      if (kind == 1 || kind == 2)
+        expect_equal($sformatf("user fix %0d: second user word repaired", round), distance(words[2]),
+                     0);
+      if (kind == 2) begin
+        expect_equal($sformatf("user fix %0d: third user word left flipped", round),
+                     distance(words[3]), 1);
+        issue_write(words[3], exp_data[words[3]]);
+        step();
+      end
+      expect_equal($sformatf("user fix %0d: corrected reads counted", round), counted_ce - ce_before,
+                   (kind == 0) ? 2 : (kind == 3) ? 3 : kind + 3);
+    end
+    check_storage("after the user read corrections behind a scrub correction");
+  endtask
+
   // random traffic under upsets, scrubbing, init reruns and resets
   // Flop backend: a user read that finds an error in every cycle, of an uncorrectable word in the
   // first round and in turn of it and of a correctable word in the second, which is flipped again
@@ -1552,6 +1686,7 @@ module edac_mem_agent #(
       if (round == 0) begin
         if (!fix_pair_only) directed();
         if (BACKEND == 0) fix_pair_writeback(fix_pair_only ? 64 : 8);
+        else user_fix_behind_scrub(fix_pair_only ? 32 : 8);
       end
       if (fix_pair_only) break;
     end
