@@ -1772,6 +1772,125 @@ static void settle_walk(crs_model_t *m, event_t *event, const uint64_t desc[32])
     event->alts = 0;
 }
 
+/* fields of an ABORTED record that arrive from different units: word, lowest bit, width */
+static const struct {
+    int word;
+    int low;
+    int width;
+} aborted_fields[] = {
+    {1, 0, 48}, {1, 48, 8}, {2, 0, 12}, {2, 16, 11}, {2, 32, 1}, {2, 48, 16}, {3, 0, 16}, {3, 24, 24}, {5, 0, 32},
+    {6, 0, 32}, {6, 32, 32}, {7, 0, 32}, {7, 32, 32}, {8, 0, 32}, {8, 32, 32}, {9, 0, 32}, {9, 32, 32},
+};
+
+/* An event ended before its record was complete (the progress guard or a control check). Word 0 and word 4 are
+ * the writer's own and exact, with ABORTED, WINDOW_UE, UNCLASSIFIED and class 15. Every other field is either the
+ * value the model gives, when it had arrived, or 0. The payload is an exact prefix of the stream, and a payload
+ * shorter than the stream is TRUNCATED. */
+static int check_aborted(crs_model_t *m, int index, const uint64_t desc[32])
+{
+    uint64_t expected[32];
+    uint64_t care[32];
+    event_t *event = &m->events[index];
+    uint32_t seen_flags = (uint32_t)(desc[0] >> 16) & 0xFFFF;
+    uint32_t needed = CRS_ABORTED_FLAG | (1u << CRS_DFLAG_WINDOW_UE) | (1u << CRS_DFLAG_UNCLASSIFIED);
+    uint32_t classified = CLASS_FLAGS & ~(1u << CRS_DFLAG_UNCLASSIFIED);
+    uint32_t trigger_flags = 0xFFFF & ~(CLASS_FLAGS | CRS_OBSERVED_FLAGS | needed);
+    uint64_t length = desc[4] >> 32;
+    int short_payload = length < (uint64_t)event->words * 8;
+    int errors = 0;
+
+    if (event->ws_alt >= 0 && ((desc[2] >> 16) & 0x7FF) != 0)
+        settle_capture_start(m, (int)((desc[2] >> 16) & 0x7FF) == (int)(event->t0 - event->ws_alt));
+    if ((desc[1] & 0xFFFFFFFFFFFFull) != 0 && resolve_time(m, event, desc[1])) {
+        printf("crs_model: instance %d trigger %d (event %u) ABORTED record timestamp %llu outside the model's range\n",
+               m->instance_id, index, event->event_number, (unsigned long long)(desc[1] & 0xFFFFFFFFFFFFull));
+        errors++;
+    }
+    expected_words(m, index, expected, care);
+    if (event->time_spread > 0)
+        care[1] &= ~0xFFFFFFFFFFFFull;
+    if ((seen_flags & needed) != needed || ((desc[3] >> 16) & 15) != CRS_CLASS_NONE) {
+        printf("crs_model: instance %d trigger %d (event %u) ABORTED record with flags %04x class %d, expected "
+               "WINDOW_UE, UNCLASSIFIED and class 15\n",
+               m->instance_id, index, event->event_number, seen_flags, (int)((desc[3] >> 16) & 15));
+        errors++;
+    }
+    if (((seen_flags ^ (uint32_t)event->flags) & trigger_flags & (uint32_t)(care[0] >> 16)) != 0) {
+        printf("crs_model: instance %d trigger %d (event %u) ABORTED record with trigger flags %04x, model %04x\n",
+               m->instance_id, index, event->event_number, seen_flags & trigger_flags, event->flags & trigger_flags);
+        errors++;
+    }
+    if ((seen_flags & classified) != 0 && (seen_flags & classified) != (event->flags & classified) &&
+        (care[0] >> 16 & classified) == classified) {
+        printf("crs_model: instance %d trigger %d (event %u) ABORTED record with class flags %04x, model %04x or 0\n",
+               m->instance_id, index, event->event_number, seen_flags & classified, event->flags & classified);
+        errors++;
+    }
+    if ((desc[0] ^ expected[0]) & 0xFFFFFFFF0000FFFFull) {
+        printf("crs_model: instance %d trigger %d (event %u) ABORTED record word 0 %016llx, expected %016llx in its "
+               "magic, instance and event number\n",
+               m->instance_id, index, event->event_number, (unsigned long long)desc[0],
+               (unsigned long long)expected[0]);
+        errors++;
+    }
+    if (((seen_flags >> CRS_DFLAG_TRUNCATED) & 1) != (uint32_t)short_payload || length % 8 ||
+        length > (uint64_t)event->words * 8 || ((desc[4] ^ expected[4]) & care[4])) {
+        printf("crs_model: instance %d trigger %d (event %u) ABORTED record payload start %llu length %llu "
+               "TRUNCATED=%d, expected start %llu and at most %d words, TRUNCATED when shorter\n",
+               m->instance_id, index, event->event_number, (unsigned long long)(desc[4] & 0xFFFFFFFF),
+               (unsigned long long)length, (seen_flags >> CRS_DFLAG_TRUNCATED) & 1,
+               (unsigned long long)(expected[4] & 0xFFFFFFFF), event->words);
+        errors++;
+    }
+    for (size_t f = 0; f < sizeof aborted_fields / sizeof aborted_fields[0]; f++) {
+        int word = aborted_fields[f].word;
+        uint64_t mask = (aborted_fields[f].width == 64 ? ~0ull : ((1ull << aborted_fields[f].width) - 1))
+                        << aborted_fields[f].low;
+        if ((desc[word] & mask) != 0 && ((desc[word] ^ expected[word]) & mask & care[word]) != 0) {
+            printf("crs_model: instance %d trigger %d (event %u) ABORTED record word %d bits %d up: %llx, expected "
+                   "%llx or 0\n",
+                   m->instance_id, index, event->event_number, word, aborted_fields[f].low,
+                   (unsigned long long)((desc[word] & mask) >> aborted_fields[f].low),
+                   (unsigned long long)((expected[word] & mask) >> aborted_fields[f].low));
+            errors++;
+        }
+    }
+    for (int word = 10; word < 26; word++)
+        for (int j = 0; j < 4; j++) {
+            uint64_t mask = 0xFFFFull << (16 * j);
+            if ((desc[word] & mask) != 0 && ((desc[word] ^ expected[word]) & mask & care[word]) != 0) {
+                printf("crs_model: instance %d trigger %d (event %u) ABORTED record feature %d: %04llx, expected "
+                       "%04llx or 0\n",
+                       m->instance_id, index, event->event_number, 4 * (word - 10) + j,
+                       (unsigned long long)((desc[word] & mask) >> (16 * j)),
+                       (unsigned long long)((expected[word] & mask) >> (16 * j)));
+                errors++;
+            }
+        }
+    for (int word = 1; word < 32; word++) {
+        uint64_t listed = 0;
+        if (word >= 10 && word < 26)
+            continue;
+        for (size_t f = 0; f < sizeof aborted_fields / sizeof aborted_fields[0]; f++)
+            if (aborted_fields[f].word == word)
+                listed |= (aborted_fields[f].width == 64 ? ~0ull : ((1ull << aborted_fields[f].width) - 1))
+                          << aborted_fields[f].low;
+        if (word == 3)
+            listed |= 0xFull << 16;
+        if (word == 4)
+            listed = ~0ull;
+        if (desc[word] & ~listed) {
+            printf("crs_model: instance %d trigger %d (event %u) ABORTED record word %d %016llx has bits outside "
+                   "its fields\n",
+                   m->instance_id, index, event->event_number, word, (unsigned long long)desc[word]);
+            errors++;
+        }
+    }
+    event->pay_start = (int64_t)(desc[4] & 0xFFFFFFFF);
+    event->pay_bytes = (int64_t)length;
+    return errors;
+}
+
 int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32], uint32_t observed_flags)
 {
     uint64_t expected[32];
@@ -1787,6 +1906,8 @@ int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32
     }
     event = &m->events[index];
     event->checked = 1;
+    if (seen_flags & observed_flags & CRS_ABORTED_FLAG)
+        return check_aborted(m, index, desc);
     if (event->ws_alt >= 0)
         settle_capture_start(m, (int)((desc[2] >> 16) & 0x7FF) == (int)(event->t0 - event->ws_alt));
     settle_walk(m, event, desc);

@@ -44,12 +44,15 @@ enum {
     CRS_DFLAG_TIME_LATE = 10,
     CRS_DFLAG_FRAME_ERR = 11,
     CRS_DFLAG_FE_UE = 12,
-    CRS_DFLAG_WATCHDOG = 13
+    CRS_DFLAG_WATCHDOG = 13,
+    CRS_DFLAG_ABORTED = 14
 };
 
 /* flags the testbench takes from the DUT instead of predicting */
 #define CRS_OBSERVED_FLAGS ((1u << CRS_DFLAG_TRUNCATED) | (1u << CRS_DFLAG_PAYLOAD_ERR))
 #define CRS_UE_FLAGS ((1u << CRS_DFLAG_WINDOW_UE) | (1u << CRS_DFLAG_FE_UE) | (1u << CRS_DFLAG_BANK_UE))
+/* an ended event's record, accepted only where the test allows it (observed_flags) */
+#define CRS_ABORTED_FLAG (1u << CRS_DFLAG_ABORTED)
 
 /* outcome of a trigger as far as the model can tell */
 enum {

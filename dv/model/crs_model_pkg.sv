@@ -9,6 +9,8 @@ package crs_model_pkg;
   localparam int unsigned CRS_OBSERVED_FLAGS = 32'h0003;
   // WINDOW_UE, FE_UE and BANK_UE, accepted only after a double flip
   localparam int unsigned CRS_UE_FLAGS = 32'h1044;
+  // ABORTED, accepted only where a test allows an event to be ended
+  localparam int unsigned CRS_ABORTED_FLAG = 32'h4000;
 
   // Every call carries the cycle of its input, in nondecreasing cycle order.
   // An index is the trigger's position in the model's list, 0 first.

@@ -104,6 +104,7 @@ package crs_tb_pkg;
   localparam int FLAG_FRAME_ERR = 11;
   localparam int FLAG_FE_UE = 12;
   localparam int FLAG_WATCHDOG = 13;
+  localparam int FLAG_ABORTED = 14;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;

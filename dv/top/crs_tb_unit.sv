@@ -178,6 +178,12 @@ module crs_tb_unit
   // records whose class or feature entries the model left out of the comparison, and an open text file
   // that takes the feature entries 56 to 62 and model window of every other record
   int unsigned records_loose = 0;
+
+  // ABORTED records checked, and whether their payload must be an exact prefix of the model's stream (not so
+  // after a flip that could have changed a sample before the event was ended)
+  int unsigned records_aborted = 0;
+  bit aborted_payload_exact = 1;
+  int unsigned desc_errors_at_last = 0;
   int energy_dump = 0;
 
   // last write burst with an error response, as AXI_ERR_ADDR and AXI_ERR_INFO should show it
@@ -590,6 +596,7 @@ module crs_tb_unit
     triggers_at_clear = 0;
     payload_errors_seen = 0;
     desc_errors_seen = 0;
+    desc_errors_at_last = 0;
     drop_desc_seen = 0;
     released.delete();
     recorded.delete();
@@ -837,6 +844,7 @@ module crs_tb_unit
     records_at_reset = records_checked;
     payload_errors_seen = 0;
     desc_errors_seen = 0;
+    desc_errors_at_last = 0;
     drop_desc_seen = 0;
   endtask
 
@@ -1171,6 +1179,10 @@ module crs_tb_unit
     check(32'(start + length - pay_cons_view) <= 32'(pay_ptr_seen - pay_cons_view),
           $sformatf("unit %0d: event %0d payload %0d+%0d beyond the %0d bytes written", INSTANCE, event_number,
                     start, length, pay_ptr_seen));
+    check(!flags[FLAG_ABORTED] || !have_last || desc_errors_seen != desc_errors_at_last || start == last_pay_end,
+          $sformatf("unit %0d: ABORTED event %0d payload starts at %0d, expected the previous record's end %0d",
+                    INSTANCE, event_number, start, last_pay_end));
+    desc_errors_at_last = desc_errors_seen;
     last_event = event_number;
     last_timestamp = timestamp;
     last_pay_end = start + length;
@@ -1219,6 +1231,10 @@ module crs_tb_unit
             $sformatf("unit %0d: event %0d with a flipped payload start or length: flags %04h length %0d, expected %0d",
                       INSTANCE, event_number, flags[15:0], length, 8 * model_words));
       allowed = 0;
+    end
+    if (flags[FLAG_ABORTED]) begin
+      check_aborted(index, desc, start, length, model_words);
+      return;
     end
     if (keep_verdicts) begin
       for (int k = 0; k < 32 && difference_word < 0; k++) begin
@@ -1285,6 +1301,34 @@ module crs_tb_unit
         $fwrite(energy_dump, "\n");
       end
     end
+    crs_model_retire(model, index);
+  endtask
+
+  // An event ended by the progress guard or a control check. The model checks the fields (each the model's value
+  // or 0, the flags and class, word 4 exact), and the words written must be the start of the model's stream.
+  task automatic check_aborted(int index, longint desc[32], logic [31:0] start, logic [31:0] length,
+                               int model_words);
+    int mismatches;
+    int words = int'(length / 8);
+    records_aborted++;
+    check((observed_flags & CRS_ABORTED_FLAG) != 0,
+          $sformatf("unit %0d: event %0d ABORTED (flags %04h) in a test that ends no event", INSTANCE,
+                    desc[0][63:32], desc[0][31:16]));
+    mismatches = crs_model_check_record(model, index, desc, int'(observed_flags));
+    check(mismatches == 0, $sformatf("unit %0d: ABORTED event %0d differs from the rules in %0d fields", INSTANCE,
+                                     desc[0][63:32], mismatches));
+    if (keep_verdicts && mismatches != 0) difference_word = 0;
+    mismatches = 0;
+    for (int k = 0; k < words && k < model_words; k++) begin
+      logic [63:0] data = memory_read(longint'(pay_base) + (longint'(start) + 8 * k) % pay_size());
+      mismatches += crs_model_check_payload(model, index, k, data);
+    end
+    if (aborted_payload_exact)
+      check(mismatches == 0 && words <= model_words,
+            $sformatf("unit %0d: ABORTED event %0d: %0d of its %0d payload words differ from the stream of %0d words",
+                      INSTANCE, desc[0][63:32], mismatches, words, model_words));
+    $display("unit %0d: event %0d ABORTED at cycle %0d, %0d of %0d payload words, flags %04h", INSTANCE,
+             desc[0][63:32], cycle, words, model_words, desc[0][31:16]);
     crs_model_retire(model, index);
   endtask
 
@@ -1434,8 +1478,8 @@ module crs_tb_unit
     if (latency_count != 0)
       $display("unit %0d %s: decision latency mean %0d, max %0d cycles over %0d records (limit %0d)", INSTANCE,
                name, latency_sum / latency_count, latency_max, latency_count, latency_limit);
-    $display("unit %0d %s: %0d records without a latency, %0d compared without their class or some features",
-             INSTANCE, name, latency_missing, records_loose);
+    $display("unit %0d %s: %0d records without a latency, %0d compared without their class or some features, %0d ABORTED",
+             INSTANCE, name, latency_missing, records_loose, records_aborted);
   endfunction
 
 endmodule

@@ -664,6 +664,74 @@ static void test_event_flow(void)
     crs_model_destroy(m);
 }
 
+/* an ABORTED record: each field the model's or 0, the flags and class fixed, a shorter payload TRUNCATED */
+static void test_aborted(void)
+{
+    crs_model_t *m = crs_model_create(1);
+    int64_t cycle = 20;
+    uint64_t desc[32];
+    uint64_t care[32];
+    uint64_t aborted[32];
+    uint64_t bad[32];
+    uint32_t needed = (1u << CRS_DFLAG_ABORTED) | (1u << CRS_DFLAG_WINDOW_UE) | (1u << CRS_DFLAG_UNCLASSIFIED);
+    int outcome;
+    int words = 0;
+    int64_t bits = 0;
+
+    crs_model_reset_end(m, 0);
+    crs_model_write_register(m, 5, 0x040, (256u << 16) | 512, 0xF, -1);
+    crs_model_write_register(m, 6, 0x044, 300, 0xF, -1);
+    crs_model_write_register(m, 7, 0x00C, 1, 0xF, -1);
+    crs_model_write_register(m, 8, 0x008, 3, 0xF, -1);
+    for (int f = 0; f < 3000; f++)
+        for (int c = 0; c < CRS_CHANNELS; c++)
+            crs_model_adc_word(m, cycle++, c, f == 1500 && c < 3 ? 3000 : (int)(next_random() % 7) - 3);
+    expect(crs_model_expected_descriptor(m, 0, desc, care, &outcome) == 1, "event not complete");
+    crs_model_payload_size(m, 0, &words, &bits);
+
+    /* ended before its result: no class fields, the second half of the features and payload not arrived */
+    memcpy(aborted, desc, sizeof aborted);
+    aborted[0] = (aborted[0] & ~(0xFFFFull << 16)) |
+                 ((uint64_t)(((uint32_t)(desc[0] >> 16) & ~0xF0u) | needed |
+                             (1u << CRS_DFLAG_TRUNCATED))
+                  << 16);
+    aborted[3] = (desc[3] & 0xFFFF) | (15ull << 16);
+    for (int i = 6; i < 10; i++)
+        aborted[i] = 0;
+    for (int i = 18; i < 26; i++)
+        aborted[i] = 0;
+    aborted[4] = (uint64_t)(words / 2) * 8 << 32;
+    expect(crs_model_check_descriptor(m, 0, aborted, CRS_ABORTED_FLAG) == 0, "ABORTED record refused");
+    expect(crs_model_check_descriptor(m, 0, aborted, 0) != 0, "ABORTED record taken where no event may end");
+
+    memcpy(bad, aborted, sizeof bad);
+    bad[0] &= ~((uint64_t)(1u << CRS_DFLAG_WINDOW_UE) << 16);
+    expect(crs_model_check_descriptor(m, 0, bad, CRS_ABORTED_FLAG) != 0, "ABORTED record without WINDOW_UE taken");
+    memcpy(bad, aborted, sizeof bad);
+    bad[0] &= ~((uint64_t)(1u << CRS_DFLAG_TRUNCATED) << 16);
+    expect(crs_model_check_descriptor(m, 0, bad, CRS_ABORTED_FLAG) != 0, "short ABORTED payload without TRUNCATED");
+    memcpy(bad, aborted, sizeof bad);
+    bad[12] ^= 1ull << 20;
+    expect(crs_model_check_descriptor(m, 0, bad, CRS_ABORTED_FLAG) != 0, "ABORTED record with a wrong feature");
+    memcpy(bad, aborted, sizeof bad);
+    bad[4] += 8;
+    expect(crs_model_check_descriptor(m, 0, bad, CRS_ABORTED_FLAG) != 0, "ABORTED record with a moved start");
+    memcpy(bad, aborted, sizeof bad);
+    bad[3] = (bad[3] & ~(15ull << 16)) | (2ull << 16);
+    expect(crs_model_check_descriptor(m, 0, bad, CRS_ABORTED_FLAG) != 0, "ABORTED record with a class");
+    memcpy(bad, aborted, sizeof bad);
+    bad[28] = 1;
+    expect(crs_model_check_descriptor(m, 0, bad, CRS_ABORTED_FLAG) != 0, "ABORTED record with a reserved word");
+
+    /* every field arrived and the whole payload written: not TRUNCATED */
+    memcpy(aborted, desc, sizeof aborted);
+    aborted[0] |= (uint64_t)needed << 16;
+    aborted[3] = (desc[3] & ~(15ull << 16)) | (15ull << 16);
+    aborted[4] = (uint64_t)words * 8 << 32;
+    expect(crs_model_check_descriptor(m, 0, aborted, CRS_ABORTED_FLAG) == 0, "complete ABORTED record refused");
+    crs_model_destroy(m);
+}
+
 /* directed event cases through the transaction interface */
 
 #define CLASS_FLAGS_TEST                                                                                            \
@@ -1777,6 +1845,7 @@ int main(void)
         {"trees", test_trees},
         {"features", test_features},
         {"event_flow", test_event_flow},
+        {"aborted", test_aborted},
         {"pretrigger_short", test_pretrigger_short},
         {"holdoff_before_p", test_holdoff_before_p},
         {"slots_and_drops", test_slots_and_drops},
