@@ -14,6 +14,10 @@
   localparam int CTL_MAIN = 0;
   localparam int CTL_TRIGGER = 1;
 
+  // control state, drawn by the control test, and data registers, drawn by the data test
+  localparam int CTL_CONTROL = 0;
+  localparam int CTL_DATA = 1;
+
   // flags that count as a flagged record: the uncorrectable flags, and MALFORMED in the tree engine
   localparam int CTL_UE = (1 << FLAG_WINDOW_UE) | (1 << FLAG_FE_UE) | (1 << FLAG_BANK_UE);
   localparam int CTL_TREE = CTL_UE | (1 << FLAG_MALFORMED);
@@ -29,234 +33,54 @@
     int width;
     int flags;
     int scope;
+    int group;
     int row;
   } ctl_register_t;
 
   // A row of the register table: its name below crs_top, protection, accepted flags and scope. With flip set,
   // the row's bit at position is inverted between clock edges.
-  `define CTL_ROW(path, kind_value, flags_value, scope_value) \
+  `define CTL_ROW(path, kind_value, flags_value, scope_value, group_value) \
     begin \
       name = `"path`"; \
       kind = kind_value; \
       flags = flags_value; \
       scope = scope_value; \
+      group = group_value; \
       width = $bits(`CRS_CTL.path); \
       if (flip) `CRS_CTL.path = `CRS_CTL.path ^ (1024'd1 << position); \
     end
 
-  // the same for an unpacked array of equal entries, entry 0 first
-  `define CTL_ARRAY(path, entries, kind_value, flags_value, scope_value) \
+  // the same for an unpacked array of equal entries, entry 0 first (only one unpacked dimension)
+  `define CTL_ARRAY(path, kind_value, flags_value, scope_value, group_value) \
     begin \
       name = `"path`"; \
       kind = kind_value; \
       flags = flags_value; \
       scope = scope_value; \
+      group = group_value; \
       width = $bits(`CRS_CTL.path); \
       if (flip) \
-        `CRS_CTL.path[position / (width / entries)] = `CRS_CTL.path[position / (width / entries)] ^ \
-            (1024'd1 << (position % (width / entries))); \
+        `CRS_CTL.path[position / (width / $size(`CRS_CTL.path))] = \
+            `CRS_CTL.path[position / (width / $size(`CRS_CTL.path))] ^ \
+            (1024'd1 << (position % (width / $size(`CRS_CTL.path)))); \
     end
 
   // verilator lint_off WIDTHEXPAND
   // verilator lint_off WIDTHTRUNC
 
-  // The register table, from the design description's Register protection section and unit sections. TMR words
-  // are not listed here, because every copy registers itself at time 0 (crs_tb_tmr_copy) and is added as a row per
-  // word. A new row takes the next number; a register that gains protection changes its kind here.
+  // The register table, generated from the design description's register lists (scripts/gen_control_table.py,
+  // run again whenever they change). TMR words are not listed there, because every copy registers itself at time 0
+  // (crs_tb_tmr_copy) and is added as a row per word.
   function automatic bit ctl_table(int row, bit flip, int position, output string name, output int kind,
-                                   output int width, output int flags, output int scope);
+                                   output int width, output int flags, output int scope, output int group);
     name = "";
     kind = CTL_NONE;
     width = 0;
     flags = CTL_UE;
     scope = CTL_MAIN;
+    group = CTL_CONTROL;
     case (row)
-      // capture: frame and group positions, readout position, ring word flags, queue, pad, reports, poison
-      0: `CTL_ROW(u_capture.cur_seq_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      1: `CTL_ROW(u_capture.present_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      2: `CTL_ROW(u_capture.pend_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      3: `CTL_ROW(u_capture.pend_group_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      4: `CTL_ROW(u_capture.stage_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      5: `CTL_ROW(u_capture.stage_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      6: `CTL_ROW(u_capture.closed_seq_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      7: `CTL_ROW(u_capture.u_readout.written_seq_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      8: `CTL_ROW(u_capture.u_readout.fseq_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      9: `CTL_ROW(u_capture.u_readout.fseq_next_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      10: `CTL_ROW(u_capture.u_readout.fseq_after_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      11: `CTL_ROW(u_capture.u_readout.fseq_after_step_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      12: `CTL_ROW(u_capture.u_readout.frame_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      13: `CTL_ROW(u_capture.u_readout.chan_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      14: `CTL_ROW(u_capture.u_readout.remain_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      15: `CTL_ROW(u_capture.u_readout.buf_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      16: `CTL_ROW(u_capture.u_readout.req_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      17: `CTL_ROW(u_capture.u_readout.buf_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      18: `CTL_ROW(u_capture.u_readout.queue_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      19: `CTL_ROW(u_capture.u_readout.queue_first_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      20: `CTL_ROW(u_capture.u_readout.queue_second_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      21: `CTL_ROW(u_capture.u_readout.pad_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      22: `CTL_ARRAY(u_capture.u_readout.pad_seq_reg, 2, CTL_NONE, CTL_UE, CTL_MAIN)
-      23: `CTL_ROW(u_capture.u_errq.hold_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      24: `CTL_ROW(u_capture.u_errq.hold_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      25: `CTL_ROW(u_capture.u_errq.write_hold_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      26: `CTL_ROW(u_capture.u_errq.read_hold_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      27: `CTL_ROW(u_capture.u_poison.entry_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      28: `CTL_ROW(u_capture.u_poison.entry_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-
-      // lifting schedule and 5/3 engine
-      29: `CTL_ROW(u_dwt53.u_levels.avail_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      30: `CTL_ROW(u_dwt53.u_levels.pairs_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      31: `CTL_ROW(u_dwt53.u_levels.done_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      32: `CTL_ROW(u_dwt53.ue_event_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      33: `CTL_ROW(u_dwt53.u_outq.rd_ptr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      34: `CTL_ROW(u_dwt53.u_outq.wr_ptr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      35: `CTL_ROW(u_dwt53.u_outq.first_ptr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      36: `CTL_ROW(u_dwt53.u_outq.last_ptr_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      37: `CTL_ROW(u_dwt53.u_errq.queue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      38: `CTL_ROW(u_dwt53.u_errq.count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      39: `CTL_ROW(u_dwt53.stage_counted_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-
-      // coder
-      40: `CTL_ROW(u_rice.epoch_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      41: `CTL_ROW(u_rice.u_pack.flush_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      42: `CTL_ROW(u_rice.u_pack.ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      43: `CTL_ROW(u_rice.u_pack.idle_bad_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      44: `CTL_ROW(u_rice.u_pack.event_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      45: `CTL_ROW(u_rice.stage_counted_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      46: `CTL_ROW(u_rice.flags_hold_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      47: `CTL_ROW(u_rice.pack_hold_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-
-      // record writer
-      48: `CTL_ROW(u_record.u_pay_fifo.skid_ue, CTL_NONE, CTL_UE, CTL_MAIN)
-      49: `CTL_ROW(u_record.u_desc_buf.res_hold_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      50: `CTL_ROW(u_record.u_desc_buf.res_hold_slot_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      51: `CTL_ROW(u_record.u_desc_buf.res_hold_step_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      52: `CTL_ROW(u_record.u_desc_buf.res_counted_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      53: `CTL_ROW(u_record.u_errq.stage_ce_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      54: `CTL_ROW(u_record.u_errq.stage_ue_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-
-      // 9/7 engine: shared step state and event flags, then the parity-checked valid and last pipelines
-      55: `CTL_ROW(u_dwt97.count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      56: `CTL_ROW(u_dwt97.head_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      57: `CTL_ROW(u_dwt97.tail_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      58: `CTL_ROW(u_dwt97.pairs_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      59: `CTL_ROW(u_dwt97.finish_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      60: `CTL_ROW(u_dwt97.landed_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      61: `CTL_ROW(u_dwt97.half_w_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      62: `CTL_ROW(u_dwt97.event_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      63: `CTL_ROW(u_dwt97.u_flags.flag_ue_counted_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      64: `CTL_ROW(u_dwt97.pipe_error_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      65: `CTL_ROW(u_dwt97.valid_pipe_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      66: `CTL_ROW(u_dwt97.last_pipe_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-      67: `CTL_ROW(u_dwt97.parity_pipe_reg, CTL_PARITY, CTL_UE, CTL_MAIN)
-
-      // band energies
-      68: `CTL_ROW(u_feature.u_energy.done_seen_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      69: `CTL_ROW(u_feature.u_energy.samples_seen_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      70: `CTL_ROW(u_feature.u_energy.event_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      71: `CTL_ROW(u_feature.u_energy.flag_ue_counted_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      72: `CTL_ROW(u_feature.u_energy.pass_count_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      73: `CTL_ROW(u_feature.u_energy.pass_state_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-
-      // feature unit: event flag and the aggregates over channels
-      74: `CTL_ROW(u_feature.event_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      75: `CTL_ROW(u_feature.hits_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      76: `CTL_ROW(u_feature.order_channel_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      77: `CTL_ROW(u_feature.order_time_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      78: `CTL_ROW(u_feature.order_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      79: `CTL_ROW(u_feature.arrival_min_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      80: `CTL_ROW(u_feature.arrival_max_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      81: `CTL_ROW(u_feature.clip_sum_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      82: `CTL_ROW(u_feature.best_channel_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      83: `CTL_ROW(u_feature.best_peak_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      84: `CTL_ROW(u_feature.best_peak_frame_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      85: `CTL_ROW(u_feature.best_first_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-      86: `CTL_ROW(u_feature.best_arrived_reg, CTL_NONE, CTL_UE, CTL_MAIN)
-
-      // tree engine: event flags, LOWCONF, scores and ranking, then the walkers
-      87: `CTL_ROW(u_tree.fe_ue_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      88: `CTL_ROW(u_tree.no_bank_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      89: `CTL_ROW(u_tree.malformed_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      90: `CTL_ROW(u_tree.bank_ue_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      91: `CTL_ROW(u_tree.window_ue_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      92: `CTL_ROW(u_tree.lowconf_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      93: `CTL_ROW(u_tree.score_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      94: `CTL_ROW(u_tree.best_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      95: `CTL_ROW(u_tree.second_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      96: `CTL_ROW(u_tree.best_class_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      97: `CTL_ROW(u_tree.u_walker.depth_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      98: `CTL_ROW(u_tree.u_walker.left_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      99: `CTL_ROW(u_tree.u_walker.right_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      100: `CTL_ROW(u_tree.u_walker.cont_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      101: `CTL_ROW(u_tree.u_walker.root_fifo_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      102: `CTL_ROW(u_tree.u_walker.root_head_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      103: `CTL_ROW(u_tree.u_walker.root_tail_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      104: `CTL_ROW(u_tree.u_walker.root_count_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      105: `CTL_ROW(u_tree.u_walker.a1_valid_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      106: `CTL_ROW(u_tree.u_walker.a2_valid_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      107: `CTL_ROW(u_tree.u_walker.r1_valid_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-      108: `CTL_ROW(u_tree.u_walker.r2_valid_reg, CTL_NONE, CTL_TREE, CTL_MAIN)
-
-      // registers with check bits
-      109: `CTL_ROW(u_capture.pack_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      110: `CTL_ROW(u_capture.pack_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      111: `CTL_ROW(u_capture.last_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      112: `CTL_ROW(u_capture.last_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      113: `CTL_ROW(u_capture.stage_word_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      114: `CTL_ROW(u_capture.stage_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      115: `CTL_ROW(u_capture.u_readout.buf_data_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      116: `CTL_ROW(u_capture.u_readout.buf_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      117: `CTL_ROW(u_dwt53.written1_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      118: `CTL_ROW(u_dwt53.written1_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      119: `CTL_ROW(u_dwt53.written24_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      120: `CTL_ROW(u_dwt53.written24_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      121: `CTL_ROW(u_dwt53.written35_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      122: `CTL_ROW(u_dwt53.written35_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      123: `CTL_ROW(u_dwt97.u_flags.written_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      124: `CTL_ROW(u_dwt97.u_flags.written_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      125: `CTL_ROW(u_feature.u_energy.written_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      126: `CTL_ROW(u_feature.u_energy.written_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      127: `CTL_ROW(u_rice.written_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      128: `CTL_ROW(u_rice.written_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      129: `CTL_ROW(u_rice.u_pack.buffer_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      130: `CTL_ROW(u_rice.u_pack.fill_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      131: `CTL_ROW(u_rice.u_pack.held_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      132: `CTL_ARRAY(u_record.u_pay_fifo.skid_data, 4, CTL_SECDED, CTL_UE, CTL_MAIN)
-      133: `CTL_ROW(u_record.u_pay_fifo.skid_check, CTL_SECDED, CTL_UE, CTL_MAIN)
-      134: `CTL_ARRAY(u_record.u_desc_buf.skid_data, 4, CTL_SECDED, CTL_UE, CTL_MAIN)
-      135: `CTL_ARRAY(u_record.u_desc_buf.skid_index, 4, CTL_SECDED, CTL_UE, CTL_MAIN)
-      136: `CTL_ROW(u_record.u_desc_buf.skid_check, CTL_SECDED, CTL_UE, CTL_MAIN)
-      137: `CTL_ROW(u_record.u_desc_buf.fv_word_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      138: `CTL_ROW(u_record.u_desc_buf.fv_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      139: `CTL_ROW(u_record.u_desc_buf.res_hold_class_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      140: `CTL_ROW(u_record.u_desc_buf.res_hold_flags_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      141: `CTL_ROW(u_record.u_desc_buf.res_hold_margin_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      142: `CTL_ROW(u_record.u_desc_buf.res_hold_scores_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      143: `CTL_ROW(u_record.u_desc_buf.res_hold_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      144: `CTL_ROW(u_record.u_desc_buf.res_hold_score_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      145: `CTL_ROW(u_record.u_plan.info_start_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      146: `CTL_ROW(u_record.u_plan.info_end_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      147: `CTL_ROW(u_record.u_plan.info_length_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      148: `CTL_ROW(u_record.u_plan.info_check_reg, CTL_SECDED, CTL_UE, CTL_MAIN)
-      149: `CTL_ROW(u_record.u_plan.g_length_copy[0].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN)
-      150: `CTL_ROW(u_record.u_plan.g_length_copy[1].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN)
-      151: `CTL_ROW(u_record.u_plan.g_length_copy[2].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN)
-
-      // trigger: candidate, hold-off, slot order and the record fields staged for the slot write
-      152: `CTL_ROW(u_trigger.load_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      153: `CTL_ROW(u_trigger.cand_open_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      154: `CTL_ROW(u_trigger.cand_mask_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      155: `CTL_ROW(u_trigger.cand_count_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      156: `CTL_ROW(u_trigger.cand_t0_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      157: `CTL_ROW(u_trigger.holdoff_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      158: `CTL_ROW(u_trigger.latest_slot_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      159: `CTL_ROW(u_trigger.older_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      160: `CTL_ROW(u_trigger.new_event_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      161: `CTL_ROW(u_trigger.new_time_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      162: `CTL_ROW(u_trigger.new_mask_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      163: `CTL_ROW(u_trigger.u_holdoff.hold_valid_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      164: `CTL_ROW(u_trigger.u_holdoff.hold_len_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      165: `CTL_ROW(u_trigger.u_holdoff.lag_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
-      166: `CTL_ROW(u_trigger.u_holdoff.skip_reg, CTL_NONE, CTL_UE, CTL_TRIGGER)
+      `include "tb_top_control_table.svh"
       default: return 0;
     endcase
     return 1;
@@ -272,29 +96,33 @@
   int ctl_copy_word[$];
 
   // the table's rows, then one row per TMR word, its copies found by path
-  function automatic void ctl_build(bit with_trigger);
+  function automatic void ctl_build(bit with_trigger, bit data);
     string name;
     int kind;
     int width;
     int flags;
     int scope;
+    int group;
     int words[string];
     ctl_registers.delete();
     ctl_table_rows.delete();
     ctl_tmr_words.delete();
     ctl_copy_word.delete();
-    for (int row = 0; ctl_table(row, 0, 0, name, kind, width, flags, scope); row++) begin
+    for (int row = 0; ctl_table(row, 0, 0, name, kind, width, flags, scope, group); row++) begin
       ctl_register_t entry;
       if (scope == CTL_TRIGGER && !with_trigger) continue;
+      if (group != (data ? CTL_DATA : CTL_CONTROL)) continue;
       entry.name = name;
       entry.kind = kind;
       entry.width = width;
       entry.flags = flags;
       entry.scope = scope;
+      entry.group = group;
       entry.row = row;
       ctl_table_rows.push_back(ctl_registers.size());
       ctl_registers.push_back(entry);
     end
+    if (data) return;
     foreach (crs_tb_arrays_pkg::copy_path[c]) begin
       string path = crs_tb_arrays_pkg::copy_path[c];
       string word = ctl_word_of(path);
@@ -305,6 +133,7 @@
         entry.width = crs_tb_arrays_pkg::copy_width[c];
         entry.flags = CTL_UE;
         entry.scope = CTL_MAIN;
+        entry.group = CTL_CONTROL;
         entry.row = -1;
         words[word] = ctl_registers.size();
         ctl_tmr_words.push_back(ctl_registers.size());
@@ -354,9 +183,10 @@
     int width;
     int flags;
     int scope;
+    int group;
     // a TMR word in one draw of three, a row of the table otherwise, because the TMR words outnumber the rows
     if (ctl_forced >= 0) flip.register_index = ctl_forced;
-    else if ($urandom_range(2) == 0) flip.register_index = ctl_tmr_words[$urandom_range(ctl_tmr_words.size() - 1)];
+    else if ($urandom_range(2) == 0 && ctl_tmr_words.size() > 0) flip.register_index = ctl_tmr_words[$urandom_range(ctl_tmr_words.size() - 1)];
     else flip.register_index = ctl_table_rows[$urandom_range(ctl_table_rows.size() - 1)];
     entry = ctl_registers[flip.register_index];
     flip.position = $urandom_range(entry.width - 1);
@@ -369,7 +199,7 @@
       flip.copy = copies[$urandom_range(copies.size() - 1)];
       crs_tb_arrays_pkg::post_copy(1, flip.copy, flip.position);
     end else begin
-      void'(ctl_table(entry.row, 1, flip.position, name, kind, width, flags, scope));
+      void'(ctl_table(entry.row, 1, flip.position, name, kind, width, flags, scope, group));
     end
     flip.cycle = u0.cycle;
     flip.trigger = crs_model_expected_count(u0.model) - 1;
@@ -429,6 +259,10 @@
   // Each record is judged against the model: equal, flagged (an accepted flag of the blamed register, with class 15
   // and UNCLASSIFIED) or a silent difference. A record that is not equal is put down to one of its candidate flips,
   // and a flip's outcome is the worst of the records put down to it, or equal when there is none.
+  // in the data test a difference in the flipped event's record is counted and printed, not failed
+  bit ctl_data_mode = 0;
+  int ctl_data_diffs = 0;
+
   function automatic void ctl_judge(int hung = -1);
     int outcome[int];
     logic [31:0] last_event = 0;
@@ -456,7 +290,13 @@
       else if (ctl_quiet(verdict)) result = CTL_EQUAL;
       else result = CTL_SILENT;
 
-      if (result == CTL_SILENT) begin
+      if (result == CTL_SILENT && ctl_data_mode && flip_index >= 0) begin
+        ctl_data_diffs++;
+        $display("data: trigger %0d (event %0d) differs after %s: %s", verdict.index, verdict.event_number,
+                 ctl_describe(flip_index), verdict.word >= 0 ? $sformatf("descriptor word %0d expected %016h seen %016h",
+                                                                       verdict.word, verdict.expected, verdict.seen) :
+                                                               verdict.first);
+      end else if (result == CTL_SILENT) begin
         ctl_silent++;
         foreach (found[i]) if (found[i] != flip_index) listed = {listed, "; also ", ctl_describe(found[i])};
         check_fail($sformatf({"control: silent difference in trigger %0d (event %0d), checked at cycle %0d, ",
@@ -515,7 +355,8 @@
     bring_up(256, 128, 16);
     u0.set_holdoff(264);
     u0.commit_ok();
-    u0.observed_flags = CTL_UE;
+    u0.observed_flags = CTL_UE | CRS_ABORTED_FLAG;
+    u0.aborted_payload_exact = 0;
     u0.ue_samples_allowed = -1;
     u0.keep_verdicts = 1;
     u0.verdicts.delete();
@@ -594,6 +435,16 @@
 
   // +events sets the number of events (200 by default), +trigger adds the trigger's registers to the draw
   task automatic test_control();
+    ctl_run(0);
+  endtask
+
+  // data registers, one flip per event: no hang, and every record but the flipped event's equal to the model
+  task automatic test_control_data();
+    ctl_run(1);
+    $display("data: %0d records of flipped events differ from the model", ctl_data_diffs);
+  endtask
+
+  task automatic ctl_run(bit data);
     int events = 200;
     bit with_trigger = $test$plusargs("trigger");
     int counts[CTL_KINDS];
@@ -603,12 +454,14 @@
     string forced;
     void'($value$plusargs("events=%d", events));
 
-    ctl_build(with_trigger);
+    ctl_data_mode = data;
+    ctl_build(with_trigger, data);
     foreach (ctl_registers[r]) counts[ctl_registers[r].kind]++;
     $display("control: %0d events, %0d registers drawn (%0d none, %0d TMR words, %0d with check bits, %0d parity, %0d compared)",
              events, ctl_registers.size(), counts[CTL_NONE], counts[CTL_TMR], counts[CTL_SECDED], counts[CTL_PARITY],
              counts[CTL_COMPARED]);
-    check(counts[CTL_TMR] > 0, "control: no TMR copy registered itself");
+    check(data || counts[CTL_TMR] > 0, "control: no TMR copy registered itself");
+    check(ctl_registers.size() > 0, "control: the table has no register to draw");
     if ($value$plusargs("register=%s", forced)) begin
       foreach (ctl_registers[r]) if (ctl_registers[r].name == forced) ctl_forced = r;
       check(ctl_forced >= 0, $sformatf("control: +register=%s names no register of the table", forced));
@@ -643,7 +496,7 @@
         ctl_segment_start = u0.cycle;
         ctl_scanned = 0;
         onset = u0.u_adc.frame + CTL_LEAD;
-      end else if (ctl_spoilt() && e < events) begin
+      end else if (!data && ctl_spoilt() && e < events) begin
         $display("control: a record differs without a flag after event %0d, segment %0d ends and the block is reset",
                  e, ctl_segments);
         ctl_close_segment();
@@ -665,9 +518,12 @@
     $display("control: %0d cycles above the high-water mark, cycle watchdog of %0d cycles never fired", hwm_cycles,
              u0.watchdog_limit);
     check(ctl_records >= events / 2, $sformatf("control: %0d records for %0d events", ctl_records, events));
+    check(ctl_ue >= ctl_tally[CTL_PARITY][CTL_FLAGGED],
+          $sformatf("control: %0d parity flips gave a flagged record, UE counted only %0d", ctl_tally[CTL_PARITY][CTL_FLAGGED],
+                    ctl_ue));
     check(hwm_cycles > 0, "control: the payload FIFO never passed its high-water mark, so no backpressure");
   endtask
 
-  `define CRS_CONTROL_TESTS `CRS_TEST(control)
+  `define CRS_CONTROL_TESTS `CRS_TEST(control) `CRS_TEST(control_data) `CRS_GUARD_TESTS
 
-  `define CRS_CONTROL_NAMES "control"
+  `define CRS_CONTROL_NAMES {"control control_data ", `CRS_GUARD_NAMES}

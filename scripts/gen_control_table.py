@@ -1,0 +1,230 @@
+#!/usr/bin/env python3
+"""Write dv/top/tb_top_control_table.svh, the register table of the control and data upset tests.
+
+The rows are drawn from the design description's register lists: every list-table whose header has a
+Protection column, the table of registers with check bits, and the paragraph that lists the control state
+without check bits. A bare name takes the path of the name before it in the same cell, and an instance name
+(no register suffix) becomes the path of the bare names after it. TMR words are not rows, because their
+copies register themselves in the testbench. Names with a wildcard and instances are not registers and are
+listed in the output as not drawn. A row is data when its table says it holds event data or samples, or its
+name is one of a pipeline's data fields; every other row is control state.
+"""
+import argparse
+import re
+import sys
+from pathlib import Path
+
+DOC = Path("doc/design.rst")
+OUT = Path("dv/top/tb_top_control_table.svh")
+EXTRA = Path("dv/top/control_extra.txt")
+
+UNITS = {"u_capture", "u_trigger", "u_dwt_sched", "u_dwt53", "u_dwt97", "u_rice", "u_feature", "u_tree",
+         "u_record", "u_regfile", "u_front_end", "u_timebase"}
+NAME_RE = re.compile(r"``([A-Za-z0-9_.\[\]*]+)``")
+DATA_WORDS = re.compile(r"(sample|data|coef|code|sum|score|margin|feature|peak|energy|word_reg|buffer)")
+TRIGGER_UNIT = "u_trigger"
+# rows of the check-bit table that hold samples, features, results, payload or codes
+SECDED_DATA = re.compile(r"\((?:[^)]*)(sample|feature|result|payload|bits the packer|start, end|length)")
+# units whose registers a protection table lists, so their summary in the paragraph is not drawn again
+PROSE_SKIP = {"u_capture", "u_record", "u_rice", "u_dwt97"}
+
+
+def kind_of(protection):
+    text = protection.lower()
+    if "tmr" in text:
+        return "TMR"
+    if "secded" in text or "check bits" in text or "secded check" in text:
+        return "SECDED"
+    if "parity" in text:
+        return "PARITY"
+    if "compared" in text:
+        return "COMPARED"
+    if text.startswith("none"):
+        return "NONE"
+    return None
+
+
+def register_like(base):
+    return base.endswith("_reg") or base in ("skid_data", "skid_check", "skid_index", "skid_ue")
+
+
+def names_in(cell, prefix):
+    """Full names below crs_top of the register names in one table cell, and the names left out."""
+    drawn, left = [], []
+    unit = prefix
+    path = []
+    stack = []
+    for token in re.finditer(r"``([^`]+)``|\(|\)", cell):
+        if token.group(0) == "(":
+            stack.append(path)
+            continue
+        if token.group(0) == ")":
+            path = stack.pop() if stack else []
+            continue
+        name = token.group(1)
+        parts = name.split(".")
+        if parts[0] in UNITS:
+            unit = parts[0]
+            parts = parts[1:]
+            path = []
+            if not parts:
+                continue
+        if "*" in name or name[0] in ".[" or not re.fullmatch(r"[A-Za-z0-9_.\[\]]+", name):
+            left.append((name, "wildcard or part of a name"))
+            continue
+        relative = parts if len(parts) > 1 else path + parts
+        if len(parts) > 1:
+            path = parts[:-1]
+        full = ".".join(([unit] if unit else []) + relative)
+        if not register_like(relative[-1]):
+            path = parts
+            left.append((full, "instance or port, not a register"))
+            continue
+        drawn.append(full)
+    return drawn, left
+
+
+def tables(lines):
+    """Each list-table as (prefix sentence, header, rows), rows as lists of cell texts."""
+    i = 0
+    context = ""
+    while i < len(lines):
+        line = lines[i]
+        if line.strip() and not line.startswith(" ") and not line.startswith(".."):
+            context = line
+        if line.startswith(".. list-table::"):
+            rows = []
+            i += 1
+            while i < len(lines) and (lines[i].startswith(" ") or not lines[i].strip()):
+                text = lines[i]
+                if text.startswith("   * - "):
+                    rows.append([text[7:]])
+                elif text.startswith("     - ") and rows:
+                    rows[-1].append(text[7:])
+                elif text.startswith("       ") and rows:
+                    rows[-1][-1] += " " + text.strip()
+                i += 1
+            if rows:
+                yield context, rows[0], rows[1:]
+            continue
+        i += 1
+
+
+def default_prefix(context):
+    match = re.search(r"Names (?:are|of the \w+ are) below ``(u_\w+)``", context)
+    return match.group(1) if match else ""
+
+
+def draw(doc_text):
+    lines = doc_text.splitlines()
+    rows, left = [], []
+    section = ""
+    for index, line in enumerate(lines):
+        if index + 1 < len(lines) and re.fullmatch(r"[-~=^]{4,}", lines[index + 1] or ""):
+            section = line
+    for context, header, body in tables(lines):
+        header_text = " ".join(header).lower()
+        prefix = default_prefix(context)
+        if "protection" in header_text:
+            for cells in body:
+                if len(cells) < 3:
+                    continue
+                kind = kind_of(cells[1])
+                drawn, dropped = names_in(cells[0], prefix)
+                left += dropped
+                if kind is None:
+                    left += [(n, f"protection '{cells[1][:40]}' not understood") for n in drawn]
+                    continue
+                if kind == "TMR":
+                    continue
+                data = "event data" in cells[2].lower()
+                pipeline = "pipeline register" in cells[2].lower()
+                for name in drawn:
+                    base = name.rsplit(".", 1)[1]
+                    is_data = data or (pipeline and DATA_WORDS.search(base) is not None and "has_" not in base and "valid" not in base)
+                    rows.append((name, kind, "DATA" if is_data else "CONTROL", cells[0][:60]))
+        elif "entry and check bits" in header_text:
+            for cells in body:
+                drawn, dropped = names_in(cells[0], prefix)
+                left += dropped
+                held = SECDED_DATA.search(cells[0]) is not None
+                for name in drawn:
+                    kind = "COMPARED" if "compared" in cells[2].lower() else "SECDED"
+                    check = "check" in name.rsplit(".", 1)[1]
+                    rows.append((name, kind, "DATA" if held and not check else "CONTROL", "check bits"))
+
+    # the paragraph listing control state without check bits, unit by unit
+    for paragraph in doc_text.split("\n\n"):
+        if not paragraph.startswith("Control state of these units has no check bits"):
+            continue
+        body = paragraph.split(":", 1)[1]
+        body = body.split(". An upset there")[0]
+        for part in re.split(r";\s*", body):
+            match = re.match(r"\s*in ``(u_[\w.]+)``(.*)", part, re.S)
+            if not match:
+                continue
+            unit, rest = match.group(1), match.group(2)
+            if unit in PROSE_SKIP:
+                continue
+            drawn, dropped = names_in(rest, unit)
+            left += dropped
+            for name in drawn:
+                rows.append((name, "NONE", "CONTROL", "control state without check bits"))
+    return rows, left
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--doc", type=Path, default=DOC)
+    parser.add_argument("--out", type=Path, default=OUT)
+    parser.add_argument("--extra", type=Path, default=EXTRA)
+    args = parser.parse_args()
+    rows, left = draw(args.doc.read_text())
+
+    # registers the testbench names where the description gives no name, each with its reason
+    excluded = {}
+    arrays = {}
+    if args.extra.exists():
+        for number, line in enumerate(args.extra.read_text().splitlines(), 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if words[0] == "exclude" and len(words) >= 3:
+                excluded[words[1]] = " ".join(words[2:])
+            elif words[0] == "row" and len(words) >= 4:
+                rows.append((words[1], words[2], words[3], "named in " + str(args.extra)))
+            elif words[0] == "array" and len(words) == 2:
+                arrays[words[1]] = 1
+            else:
+                sys.exit(f"{args.extra}:{number}: expected 'row NAME KIND CLASS', 'array NAME' or 'exclude NAME REASON'")
+
+    seen = {}
+    for name, kind, group, source in rows:
+        if name in excluded:
+            left.append((name, "excluded: " + excluded[name]))
+            continue
+        if name not in seen:
+            seen[name] = (kind, group, source)
+    out = ["// generated by scripts/gen_control_table.py from the design description, do not edit",
+           "// rows: CTL_ROW(name below crs_top, protection, accepted flags, scope, class)"]
+    for number, (name, (kind, group, source)) in enumerate(seen.items()):
+        scope = "CTL_TRIGGER" if name.startswith(TRIGGER_UNIT + ".") else "CTL_MAIN"
+        flags = "CTL_TREE" if name.startswith("u_tree.") else "CTL_UE"
+        if name in arrays:
+            out.append(f"      {number}: `CTL_ARRAY({name}, CTL_{kind}, {flags}, {scope}, CTL_{group})")
+        else:
+            out.append(f"      {number}: `CTL_ROW({name}, CTL_{kind}, {flags}, {scope}, CTL_{group})")
+    out.append("      // not drawn:")
+    for name, reason in sorted(set(left)):
+        out.append(f"      //   {name}: {reason}")
+    args.out.write_text("\n".join(out) + "\n")
+    counts = {}
+    for kind, group, _ in seen.values():
+        counts[(kind, group)] = counts.get((kind, group), 0) + 1
+    print(f"{args.out}: {len(seen)} rows " + ", ".join(f"{k[1].lower()} {k[0].lower()} {v}" for k, v in sorted(counts.items())) +
+          f", {len(set(left))} names not drawn")
+
+
+if __name__ == "__main__":
+    main()
