@@ -339,3 +339,63 @@ These cases were not found by a review. They come from the known issues of earli
      - medium
      - The reference model released a slot later than the trigger decides on it. The model now gives a slot to a trigger whose slot is released up to 25 cycles after its qualifying word was at the ADC port, and the testbench accepts either outcome within 64 cycles (README, known issues).
      - ``top_scrub_traffic_late``.
+
+Directed tests of the progress guard and the event clear
+--------------------------------------------------------
+
+These rows give the directed cases that the guard and clear review asked for and the control-state tests as they now stand. The expected values come from the reference model, which accepts an ABORTED record only in these tests and only as the interface specification fixes it: ABORTED, WINDOW_UE and UNCLASSIFIED with class 15, every other field the model's value or 0, word 0 and word 4 exact, the start at the previous record's start plus length, the payload an exact prefix of the stream and TRUNCATED when it is shorter. The testbench also fails any cleared unit that gives a valid in the cycle after ``event_clear``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 55
+     - The tree result of the oldest event is lost (held away by a force), so its record can never be completed and the block would wait for it for ever.
+     - high
+     - The record writer's progress guard fires GUARD_CYCLES cycles not held by the interconnect after the event's last readout sample, counts UE, logs ID 60 with the slot as address and ends the event as an ABORTED record. The testbench checks the fire time, the record, UE, the log entry and the exact records after it.
+     - ``top_guard_result``
+   * - 56
+     - The coder's payload is lost from the tenth word of an event on, or from its first word, so ``pay_last`` never arrives.
+     - high
+     - As above. The ABORTED record carries the exact start and length of the words written (length 0 and the previous record's end as start when none was), is TRUNCATED, and a PAY_CONS write of start plus length is accepted.
+     - ``top_guard_payload``, ``top_guard_no_payload``
+   * - 57
+     - A second event is queued (the schedule held busy) when the guard ends the oldest one.
+     - high
+     - The queued event is kept, its readout starts no earlier than CLEAR_SETTLE cycles after the clear, and its record equals the model.
+     - ``top_guard_queued``
+   * - 58
+     - A second event is being read out when the guard ends the oldest one.
+     - high
+     - Both events end as ABORTED records, one each, and TRIGGERS equals RECORDS plus DROPS at rest.
+     - ``top_guard_reading``
+   * - 59
+     - A silent ADC with WATCHDOG 0 for 100,000 cycles right after the window closes, then a slow frame rate, must not make the guard fire.
+     - high
+     - The guard counts frames until the readout's last sample. The test runs at W = 256 with a 20 % ADC gap rate. The review's runs with W = 2,048, a readout held at the pause limit and a 6,000-cycle AW stall are not written.
+     - ``top_guard_legal_wait``
+   * - 60
+     - Two clear sources one cycle apart, or in the same cycle, during an event.
+     - low
+     - Each event ends once, as one ABORTED record, with RECORDS and DESC_PROD advanced once. The sources are forced on the units' ``ctl_abort`` ports, so no UE is expected.
+     - ``top_clear_double``
+   * - 61
+     - Clears placed from two cycles before to two cycles after a vector end, a coder word and a tree result (from the result on only, because the result has no earlier sign).
+     - high
+     - Each such event is ABORTED or exact, the next three events equal the model, and no cleared unit gives a valid in the cycle after the clear.
+     - ``top_clear_skew``
+   * - 62
+     - One flip per event in the control state that the design description lists, every unit and the trigger included.
+     - high
+     - The table is generated from the description (``scripts/gen_control_table.py``). A TMR row must give an exact record and TMR_FIX, a parity row an exact record or a flagged one with UE counted, and no row may give an unflagged difference or a hang. Registers that the description covers without a name are listed beside it in ``dv/top/control_extra.txt``. The memory ID of each parity row's log entry is not checked.
+     - ``top_control_s1`` to ``top_control_s3``
+   * - 63
+     - One flip per event in a data register (samples, codes, coefficients, sums, feature values) over 200 events.
+     - medium
+     - No hang and every later record equal to the model. Differences in the flipped event's own record are counted and printed. The rows are the data registers of the description's tables, until it lists them by unit.
+     - ``top_control_data_s1``

@@ -147,7 +147,8 @@
   endfunction
 
   // One held event, then what the variant puts beside it, then normal events that must match the model.
-  // hold: 0 the tree result, 1 the coder's payload from its tenth word. second: 0 none, 1 queued, 2 being read.
+  // hold: 0 the tree result, 1 the coder's payload from its tenth word, 2 all of it. second: 0 none, 1 queued,
+  // 2 being read.
   task automatic grd_run(int hold, int second);
     logic [31:0] ue_before;
     logic [31:0] ue_after;
@@ -170,7 +171,8 @@
       release u0.u_dut.u_tree.res_valid;
     end else begin
       longint unsigned words = grd_pay_words;
-      while (grd_pay_words < words + 10) @(posedge clk);
+      if (hold == 1) while (grd_pay_words < words + 10) @(posedge clk);
+      else while (grd_ev_starts.size() == 0 || grd_ev_starts[$] <= mark) @(posedge clk);
       force u0.u_dut.u_rice.pay_valid = 1'b0;
       grd_wait(grd_last_rd_last, mark, 100000, "end of the held readout");
       u0.wait_cycles(2000);
@@ -224,6 +226,10 @@
 
   task automatic test_guard_payload();
     grd_run(1, 0);
+  endtask
+
+  task automatic test_guard_no_payload();
+    grd_run(2, 0);
   endtask
 
   task automatic test_guard_queued();
@@ -344,6 +350,11 @@
   endtask
   task automatic test_guard_result(); grd_missing(); endtask
   task automatic test_guard_payload(); grd_missing(); endtask
+  task automatic test_guard_no_payload(); grd_missing(); endtask
+  task automatic test_guard_no_payload();
+    grd_run(2, 0);
+  endtask
+
   task automatic test_guard_queued(); grd_missing(); endtask
   task automatic test_guard_reading(); grd_missing(); endtask
   task automatic test_guard_legal_wait(); grd_missing(); endtask
@@ -355,10 +366,11 @@
   `define CRS_GUARD_TESTS \
     `CRS_TEST(guard_result) \
     `CRS_TEST(guard_payload) \
+    `CRS_TEST(guard_no_payload) \
     `CRS_TEST(guard_queued) \
     `CRS_TEST(guard_reading) \
     `CRS_TEST(guard_legal_wait) \
     `CRS_TEST(clear_double) \
     `CRS_TEST(clear_skew)
 
-  `define CRS_GUARD_NAMES "guard_result guard_payload guard_queued guard_reading guard_legal_wait clear_double clear_skew"
+  `define CRS_GUARD_NAMES "guard_result guard_payload guard_no_payload guard_queued guard_reading guard_legal_wait clear_double clear_skew"
