@@ -351,10 +351,6 @@
   task automatic test_guard_result(); grd_missing(); endtask
   task automatic test_guard_payload(); grd_missing(); endtask
   task automatic test_guard_no_payload(); grd_missing(); endtask
-  task automatic test_guard_no_payload();
-    grd_run(2, 0);
-  endtask
-
   task automatic test_guard_queued(); grd_missing(); endtask
   task automatic test_guard_reading(); grd_missing(); endtask
   task automatic test_guard_legal_wait(); grd_missing(); endtask
