@@ -548,7 +548,7 @@ module crs_record #(
   assign input_discard = clear_value || clear_prev_value;
   assign drop_refused = drop_value &&
       (drop_slot_value ? reservation_next[1] : reservation_next[0]);
-  assign guard_drop = drop_value && !drop_refused;
+  assign guard_drop = drop_value && !(drop_slot_value ? reserved[1] : reserved[0]);
   assign guard_drop_slot = drop_slot_value;
   assign slot_reserved = reserved;
 

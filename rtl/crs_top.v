@@ -157,25 +157,6 @@ module crs_top (
   wire ring_init_busy;
   wire ev_start;
   wire ev_drop;
-  wire event_clear;
-  wire guard_drop;
-  wire guard_drop_slot;
-  wire [1:0] slot_held;
-  wire slot_oldest;
-  wire [1:0] slot_reserved;
-  // verilator lint_off UNUSEDSIGNAL
-  // the record writer takes the capture's abort with those of the other units
-  wire capture_ctl_abort;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // held low until the record writer and the trigger drive the clear, the guard drop and the
-  // slots' order
-  assign event_clear = 1'b0;
-  assign guard_drop = 1'b0;
-  assign guard_drop_slot = 1'b0;
-  assign slot_held = 2'b00;
-  assign slot_oldest = 1'b0;
-  assign slot_reserved = 2'b00;
   wire ev_slot;
   wire rd_valid;
   wire [3:0] rd_channel;
@@ -267,13 +248,6 @@ module crs_top (
   wire dwt53_ctl_abort;
   wire rice_ctl_abort;
 
-  // The record writer drives the event clear and takes the OR of the control aborts. Until its
-  // side is wired here, the clear is held low and the aborts of the lifting and coding units end
-  // in this net.
-  wire event_clear = 1'b0;
-  // verilator lint_off UNUSEDSIGNAL
-  wire lift_ctl_abort = sched_ctl_abort | dwt53_ctl_abort | rice_ctl_abort;
-  // verilator lint_on UNUSEDSIGNAL
 
   // error reports, one port per unit
   wire [ERR_PORTS-1:0] err_valid;
@@ -293,15 +267,12 @@ module crs_top (
   wire guard_drop_slot;
   wire [1:0] slot_reserved;
   wire ctl_abort;
-  wire capture_ctl_abort = 1'b0;
-  wire dwt_sched_ctl_abort = 1'b0;
-  wire dwt53_ctl_abort = 1'b0;
+  wire capture_ctl_abort;
   wire dwt97_ctl_abort = 1'b0;
-  wire rice_ctl_abort = 1'b0;
-  wire feature_ctl_abort = 1'b0;
-  wire tree_ctl_abort = 1'b0;
+  wire feature_ctl_abort;
+  wire tree_ctl_abort;
 
-  assign ctl_abort = capture_ctl_abort | dwt_sched_ctl_abort | dwt53_ctl_abort | dwt97_ctl_abort |
+  assign ctl_abort = capture_ctl_abort | sched_ctl_abort | dwt53_ctl_abort | dwt97_ctl_abort |
       rice_ctl_abort | feature_ctl_abort | tree_ctl_abort;
 
   // readout waits for the context init sweeps of both lifting engines
@@ -726,6 +697,8 @@ module crs_top (
 
   crs_feature u_feature (
       .clk(clk),
+      .event_clear(event_clear),
+      .ctl_abort(feature_ctl_abort),
       .rst_n(rst_n),
       .rd_valid(rd_valid),
       .rd_channel(rd_channel),
@@ -773,6 +746,8 @@ module crs_top (
 
   crs_tree u_tree (
       .clk(clk),
+      .event_clear(event_clear),
+      .ctl_abort(tree_ctl_abort),
       .rst_n(rst_n),
       .fv_valid(fv_valid),
       .fv_index(fv_index),
