@@ -410,7 +410,7 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_poison.u_suspect`` (flagged span after a failed writer or table check, in frames)
      - TMR
      - A flip could end the span early
-   * - ``u_poison.hit_s1_reg``, ``hit_s2_reg``, ``writer_fail_reg``, ``table_fail_reg``
+   * - ``u_poison.hit_s1_reg``, ``hit_s2_reg``, ``table_fail_reg``, ``u_capture.writer_fail_reg``
      - None
      - Pipeline and check flags, each value held one cycle
    * - ``write_ce_reg``, ``write_ue_reg``, ``write_addr_reg`` and the error queue ``u_errq`` (``hold_reg``, ``hold_count_reg``, ``tick_wait_reg``, ``err_*_reg``, the waiting staging, guard and control check reports, ``stage_lost_reg``)
@@ -702,7 +702,7 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
    * - ``u_dwt53.s1_ue_reg``, ``s2_ue_reg``, ``s3_ue_reg``
      - None
      - UE flags in flight, each held one cycle. A flip can flag a sound event, or lose the flag of an event that already read an uncorrectable word, which takes two upsets
-   * - ``u_dwt53.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``, ``stage_found_reg``, ``stage_ue_reg``, ``stage_ce_reg``, ``stage_extra_reg``, ``stage_lost_reg``, ``stage_group_reg``
+   * - ``u_dwt53.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``, ``u_dwt53.stage_found_reg``, ``stage_ue_reg``, ``stage_ce_reg``, ``stage_extra_reg``, ``stage_lost_reg``, ``stage_group_reg``
      - None
      - Reports and counts. A flip can lose, add or misaddress one log entry or count
    * - The parity registers above
