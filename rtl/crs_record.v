@@ -130,25 +130,20 @@ module crs_record #(
   localparam [GUARD_W-1:0] GUARD_FRAMES_LAST = GUARD_FRAMES - 1;
   localparam [GUARD_W-1:0] GUARD_CYCLES_LAST = GUARD_CYCLES - 1;
   localparam [GUARD_W-1:0] GUARD_REARM_LAST = GUARD_REARM - 1;
-  localparam FLAG_W = 9;
 
-  // descriptor side of the event state, one bit per slot, with a parity bit per slot
-  reg  [       1:0] res_done_reg;
-  reg  [       1:0] fv_done_reg;
-  reg  [       1:0] payload_err_reg;
-  reg  [       1:0] window_ue_reg;
+  // descriptor side of the event state, one bit per slot, voted values of u_flag_word
+  wire [       1:0] res_done_reg;
+  wire [       1:0] fv_done_reg;
+  wire [       1:0] payload_err_reg;
+  wire [       1:0] window_ue_reg;
   wire [       1:0] aborted_reg;
-  reg  [       4:0] fv_words_reg[0:1];
-  reg  [       1:0] flag_parity_reg;
+  wire [       4:0] fv_words_reg[0:1];
   reg  [       1:0] res_done_next;
   reg  [       1:0] fv_done_next;
   reg  [       1:0] payload_err_next;
   reg  [       1:0] window_ue_next;
   reg  [       1:0] aborted_next;
   reg  [       4:0] fv_words_next[0:1];
-  wire [FLAG_W-1:0] flag_word[0:1];
-  wire [FLAG_W-1:0] flag_word_next[0:1];
-  wire [       1:0] flag_bad;
 
   // descriptor sequencer, voted values of u_desc_word
   wire [       2:0] desc_state_reg;
@@ -190,7 +185,6 @@ module crs_record #(
   wire               drop_slot_value;
   wire               drop_refused;
   wire               clear_next;
-  wire               own_abort;
   wire               input_discard;
   wire               fv_in;
   wire               res_in;
@@ -530,7 +524,7 @@ module crs_record #(
 
   // One register drives the clear to every unit, and its copy a cycle later discards what the
   // cleared units still send. The capture refuses a drop for a slot whose readout starts.
-  assign clear_next = guard_clear || ctl_abort || own_abort;
+  assign clear_next = guard_clear || ctl_abort;
 
   crs_tmr_word #(
       .WIDTH(4),
@@ -598,69 +592,38 @@ module crs_record #(
           window_ue_next[slot] = 1'b1;
       end
 
-      // a failed check flags the slot's event, and the clear ends the others that are incomplete
-      if (ev_abort[slot] || (flag_bad[slot] && reserved[slot])) window_ue_next[slot] = 1'b1;
+      if (ev_abort[slot]) window_ue_next[slot] = 1'b1;
       if (ev_abort[slot]) aborted_next[slot] = 1'b1;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      res_done_reg    <= 2'b00;
-      fv_done_reg     <= 2'b00;
-      payload_err_reg <= 2'b00;
-      window_ue_reg   <= 2'b00;
-      fv_words_reg[0] <= 5'd0;
-      fv_words_reg[1] <= 5'd0;
-      flag_parity_reg <= 2'b00;
-    end else begin
-      res_done_reg    <= res_done_next;
-      fv_done_reg     <= fv_done_next;
-      payload_err_reg <= payload_err_next;
-      window_ue_reg   <= window_ue_next;
-      fv_words_reg[0] <= fv_words_next[0];
-      fv_words_reg[1] <= fv_words_next[1];
-      flag_parity_reg <= {^flag_word_next[1], ^flag_word_next[0]};
-    end
-  end
-
-  // The flags are wide and live for one event, so they carry parity instead of a vote. A failed
-  // check ends the events in flight through the clear, which sets every flag that could hold the
-  // slot's record back.
-  genvar flag_slot;
-  generate
-    for (flag_slot = 0; flag_slot < 2; flag_slot = flag_slot + 1) begin : g_flag_check
-      assign flag_word[flag_slot] = {
-        res_done_reg[flag_slot],
-        fv_done_reg[flag_slot],
-        payload_err_reg[flag_slot],
-        window_ue_reg[flag_slot],
-        fv_words_reg[flag_slot]
-      };
-      assign flag_word_next[flag_slot] = {
-        res_done_next[flag_slot],
-        fv_done_next[flag_slot],
-        payload_err_next[flag_slot],
-        window_ue_next[flag_slot],
-        fv_words_next[flag_slot]
-      };
-      assign flag_bad[flag_slot] = (^flag_word[flag_slot]) != flag_parity_reg[flag_slot];
-    end
-  endgenerate
-
-  assign own_abort = |flag_bad;
-
-  // the ended flags are voted, so that one upset cannot end an event without a count or write an
-  // ended event twice
+  // The flags sequence the slot's record, and the ended flag and the arrival of the result and of
+  // each feature word decide what an ended record carries, so they are voted every cycle.
   crs_tmr_word #(
-      .WIDTH(2),
-      .RESET(2'd0)
-  ) u_ended_word (
+      .WIDTH(20),
+      .RESET(20'd0)
+  ) u_flag_word (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data(aborted_next),
-      .value(aborted_reg),
+      .wr_data({
+        aborted_next,
+        res_done_next,
+        fv_done_next,
+        payload_err_next,
+        window_ue_next,
+        fv_words_next[1],
+        fv_words_next[0]
+      }),
+      .value({
+        aborted_reg,
+        res_done_reg,
+        fv_done_reg,
+        payload_err_reg,
+        window_ue_reg,
+        fv_words_reg[1],
+        fv_words_reg[0]
+      }),
       .fix(word_fix[14])
   );
 
@@ -895,7 +858,6 @@ module crs_record #(
       .stage_addr(stage_addr_reg),
       .guard_found(guard_fire),
       .guard_slot(slot_oldest),
-      .check_found(flag_bad),
       .waiting(err_waiting),
       .err_valid(err_valid),
       .err_ue(err_ue),

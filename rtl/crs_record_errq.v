@@ -19,10 +19,9 @@ module crs_record_errq (
     input [5:0] stage_ue,
     input [7:0] stage_addr,
 
-    // progress guard firing for the slot given, and failed control checks of the two slots' flags
-    input       guard_found,
-    input       guard_slot,
-    input [1:0] check_found,
+    // progress guard firing for the slot given
+    input guard_found,
+    input guard_slot,
 
     output [3:0] waiting,
 
@@ -78,6 +77,29 @@ module crs_record_errq (
   // Reports that wait together leave with the memory's latest address, uncorrectable ones first.
   assign err_take_ue = err_pick & err_ue_waiting;
 
+  // The guard's report waits in a place of its own, behind the memory reports and ahead of the
+  // register checks. A second fire while one waits is counted and lost.
+  reg  guard_wait_reg;
+  reg  guard_addr_reg;
+  reg  guard_lost_reg;
+  wire guard_pick = guard_wait_reg && !(|err_waiting);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      guard_wait_reg <= 1'b0;
+      guard_addr_reg <= 1'b0;
+      guard_lost_reg <= 1'b0;
+    end else begin
+      if (guard_found) begin
+        guard_wait_reg <= 1'b1;
+        guard_addr_reg <= guard_slot;
+      end else if (guard_pick) begin
+        guard_wait_reg <= 1'b0;
+      end
+      guard_lost_reg <= guard_found && guard_wait_reg && !guard_pick;
+    end
+  end
+
   // register reports wait behind every memory report, counted per kind with the latest address
   reg [ERR_COUNT_W-1:0] stage_ce_count_reg;
   reg [ERR_COUNT_W-1:0] stage_ue_count_reg;
@@ -88,8 +110,7 @@ module crs_record_errq (
   wire stage_new_ue = (stage_ue != 6'd0);
   wire stage_ce_waiting = (stage_ce_count_reg != {ERR_COUNT_W{1'b0}});
   wire stage_ue_waiting = (stage_ue_count_reg != {ERR_COUNT_W{1'b0}});
-  wire control_waiting;
-  wire stage_pick = (stage_ce_waiting || stage_ue_waiting) && !(|err_waiting) && !control_waiting;
+  wire stage_pick = (stage_ce_waiting || stage_ue_waiting) && !(|err_waiting) && !guard_wait_reg;
   wire stage_take_ue = stage_pick && stage_ue_waiting;
   wire stage_take_ce = stage_pick && !stage_ue_waiting;
   wire stage_several = |(stage_found & (stage_found - 6'd1));
@@ -126,7 +147,7 @@ module crs_record_errq (
       end
       err_valid_reg <= 1'b0;
     end else begin
-      err_valid_reg <= |err_waiting || control_waiting || stage_ce_waiting || stage_ue_waiting;
+      err_valid_reg <= |err_waiting || guard_wait_reg || stage_ce_waiting || stage_ue_waiting;
       for (index = 0; index < ERR_SOURCES; index = index + 1) begin
         if (new_valid[index] && new_ue[index]) begin
           if (!err_take_ue[index] && err_ue_count_reg[index] != ERR_COUNT_MAX)
@@ -144,47 +165,14 @@ module crs_record_errq (
     end
   end
 
-  // Guard and control check reports wait in one place each, behind the memory reports and ahead
-  // of the register checks. A second report of a kind while one waits is counted and lost.
-  reg  guard_wait_reg;
-  reg  guard_addr_reg;
-  reg  check_wait_reg;
-  reg  control_lost_reg;
-  wire check_new = |check_found;
-  wire control_pick = control_waiting && !(|err_waiting);
-  wire guard_take = control_pick && guard_wait_reg;
-  wire check_take = control_pick && !guard_wait_reg;
-
-  assign control_waiting = guard_wait_reg || check_wait_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      guard_wait_reg   <= 1'b0;
-      guard_addr_reg   <= 1'b0;
-      check_wait_reg   <= 1'b0;
-      control_lost_reg <= 1'b0;
-    end else begin
-      if (guard_found) begin
-        guard_wait_reg <= 1'b1;
-        guard_addr_reg <= guard_slot;
-      end else if (guard_take) begin
-        guard_wait_reg <= 1'b0;
-      end
-      if (check_new) check_wait_reg <= 1'b1;
-      else if (check_take) check_wait_reg <= 1'b0;
-      control_lost_reg <= (guard_found && guard_wait_reg && !guard_take) ||
-          (check_new && check_wait_reg && !check_take) || (check_found == 2'b11);
-    end
-  end
-
   // every word is counted, also when its memory's waiting count is full
   crs_err_count #(
-      .SOURCES(2 * ERR_SOURCES + STAGE_SOURCES + 3)
+      .SOURCES(2 * ERR_SOURCES + STAGE_SOURCES + 1)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({check_found, guard_found, drop_valid, stage_found, new_valid}),
-      .found_ue({3'b111, drop_ue, stage_ue, new_ue}),
+      .found_valid({guard_found, drop_valid, stage_found, new_valid}),
+      .found_ue({1'b1, drop_ue, stage_ue, new_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
@@ -206,7 +194,7 @@ module crs_record_errq (
     end
   end
 
-  assign err_lost = err_lost_reg || stage_lost_reg || control_lost_reg;
+  assign err_lost = err_lost_reg || stage_lost_reg || guard_lost_reg;
 
   always @(posedge clk) begin : err_data
     integer index;
@@ -218,10 +206,10 @@ module crs_record_errq (
         err_mem_reg  <= `CRS_MEM_PAY_FIFO + index[5:0];
       end
     end
-    if (control_pick) begin
+    if (guard_pick) begin
       err_ue_reg   <= 1'b1;
-      err_addr_reg <= guard_wait_reg ? {7'd0, guard_addr_reg} : 8'd1;
-      err_mem_reg  <= guard_wait_reg ? `CRS_MEM_GUARD : `CRS_MEM_CTL_PAYLOAD;
+      err_addr_reg <= {7'd0, guard_addr_reg};
+      err_mem_reg  <= `CRS_MEM_GUARD;
     end
     if (stage_pick) begin
       err_ue_reg   <= stage_ue_waiting;

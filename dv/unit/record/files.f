@@ -21,3 +21,4 @@ dv/checkers/crs_ram_secded_checker.sv
 dv/checkers/crs_tmr_word_checker.sv
 dv/checkers/crs_record_checker.sv
 dv/unit/record/tb_record.sv
+dv/unit/record/tb_record_guard.sv

@@ -282,8 +282,9 @@ module tb_record;
   endtask
 
   // tmr words of the writer, each copy holds the value and a parity bit (odd in the one-bit room)
-  // words 14 to 36 hold the control state of the sequencer, the guard and clear, the planner, the
-  // result hold and the AXI writer, and 37 and 38 are the two span stages with their parity bits
+  // words 14 to 36 hold the control state of the sequencer, the guard and clear, the slot flags,
+  // the planner, the result hold and the AXI writer, and 37 and 38 are the two span stages with
+  // their parity bits
   localparam int TMR_WORDS = 37;
   localparam int SPAN_WORDS = 2;
   function automatic int tmr_width(input int word);
@@ -301,7 +302,7 @@ module tb_record;
       14: return 7;
       15: return 20;
       16: return 4;
-      17: return 2;
+      17: return 20;
       18: return 37;
       19: return 14;
       20: return 59;
@@ -342,7 +343,7 @@ module tb_record;
       14: `CRS_TB_FLIP_COPY(u_dut.u_desc_word)
       15: `CRS_TB_FLIP_COPY(u_dut.u_guard_word)
       16: `CRS_TB_FLIP_COPY(u_dut.u_clear_word)
-      17: `CRS_TB_FLIP_COPY(u_dut.u_ended_word)
+      17: `CRS_TB_FLIP_COPY(u_dut.u_flag_word)
       18: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_plan_word)
       19: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_slot_word)
       20: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_offset_word)
