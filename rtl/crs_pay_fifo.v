@@ -3,6 +3,8 @@
 module crs_pay_fifo (
     input clk,
     input rst_n,
+    input scrub_en,
+    input scrub_tick,
 
     output init_busy,
 
@@ -142,8 +144,8 @@ module crs_pay_fifo (
           .rsp_data(half_rsp_data[half]),
           .rsp_ce(half_rsp_ce[half]),
           .rsp_ue(half_rsp_ue[half]),
-          .scrub_en(1'b0),
-          .scrub_tick(1'b0),
+          .scrub_en(scrub_en),
+          .scrub_tick(scrub_tick),
           .scrub_wrap(half_scrub_wrap[half]),
           .err_valid(err_valid[half]),
           .err_ue(err_ue[half]),

@@ -542,7 +542,7 @@ module crs_record #(
   assign input_discard = clear_value || clear_prev_value;
   assign drop_refused = drop_value &&
       (drop_slot_value ? reservation_next[1] : reservation_next[0]);
-  assign guard_drop = drop_value && !drop_refused;
+  assign guard_drop = drop_value && !(drop_slot_value ? reserved[1] : reserved[0]);
   assign guard_drop_slot = drop_slot_value;
   assign slot_reserved = reserved;
 
@@ -871,6 +871,8 @@ module crs_record #(
   crs_pay_fifo u_pay_fifo (
       .clk(clk),
       .rst_n(rst_n),
+      .scrub_en(scrub_en),
+      .scrub_tick(scrub_tick),
       .init_busy(fifo_init_busy),
       .push_valid(push),
       .push_data(pay_data),
