@@ -364,6 +364,11 @@ module crs_capture (
   wire [5:0] read_check_addr;
   wire guard_ue;
   wire [1:0] guard_addr;
+  wire poison_fail;
+  wire flag_all;
+  wire suspect_fix;
+  wire readout_fix;
+  wire readout_ctl_fail;
 
   crs_capture_readout #(
       .MACROS(MACROS),
@@ -549,12 +554,6 @@ module crs_capture (
       writer_fail_reg <= writer_bad;
     end
   end
-
-  wire poison_fail;
-  wire flag_all;
-  wire suspect_fix;
-  wire readout_fix;
-  wire readout_ctl_fail;
 
   crs_capture_poison #(
       .MACROS(MACROS),
