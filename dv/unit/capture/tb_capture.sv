@@ -1453,6 +1453,29 @@ module tb_capture;
     if (cleared_readouts != cleared_before + 1) fail("event_clear did not end the readout");
   endtask
 
+  // A guard drop of the queue's head in exactly the cycles in which its readout could start. The
+  // drop must be ignored and the readout must start and run as usual.
+  int races = 0;
+
+  task automatic guard_race_test();
+    int events_before;
+    int waited = 0;
+    drain_queue();
+    events_before = events;
+    force u_dut.u_readout.guard_drop = u_dut.u_readout.start_ready;
+    force u_dut.u_readout.guard_drop_slot = u_dut.u_readout.head;
+    while (events == events_before && waited < 100000) begin
+      send_frame(0, 100);
+      waited++;
+    end
+    release u_dut.u_readout.guard_drop;
+    release u_dut.u_readout.guard_drop_slot;
+    checks++;
+    if (events == events_before) fail("no readout started under a guard drop of its slot");
+    else races++;
+    drain_queue();
+  endtask
+
   // The queue's count flipped in all three copies, so that the queued slot is lost, and then a
   // clear that must form the queue again from the slots held and not reserved.
   int rebuilds = 0;
@@ -1691,6 +1714,7 @@ module tb_capture;
       end
       for (int n = 0; n < 6; n++) guard_drop_test(n % 3);
       for (int n = 0; n < 3; n++) rebuild_test();
+      for (int n = 0; n < 3; n++) guard_race_test();
       drain_queue();
       phase = "after control";
       run_frames(2000, 600, 0, 0);
@@ -1704,14 +1728,14 @@ module tb_capture;
       checks++;
       if (ctl_ended != ctl_planted || ctl_reports.size() != 0 || ctl_aborts_due != 0 ||
           stage_pending_ue != 0 || tmr_fixes != tmr_flips || guard_drops_seen != 4 ||
-          cleared_readouts != 43 || suspect_flagged == 0)
+          cleared_readouts != 43 || suspect_flagged == 0 || races != 3)
         fail($sformatf(
-             "control: readouts ended %p of %p, %0d reports and %0d aborts missing, %0d counts missing, TMR_FIX %0d of %0d flips, %0d guard drops of 4, %0d cleared readouts of 43, %0d flagged samples",
+             "control: readouts ended %p of %p, %0d reports and %0d aborts missing, %0d counts missing, TMR_FIX %0d of %0d flips, %0d guard drops of 4, %0d cleared readouts of 43, %0d flagged samples, %0d start races of 3",
              ctl_ended, ctl_planted, ctl_reports.size(), ctl_aborts_due, stage_pending_ue,
-             tmr_fixes, tmr_flips, guard_drops_seen, cleared_readouts, suspect_flagged));
-      $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p, fixes %0d, guard drops %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
+             tmr_fixes, tmr_flips, guard_drops_seen, cleared_readouts, suspect_flagged, races));
+      $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p, fixes %0d, guard drops %0d, start races %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
                ctl_ended, cleared_readouts, tmr_flips, tmr_words_hit, tmr_fixes, guard_drops_seen,
-               writer_planted, suspect_flagged, events);
+               races, writer_planted, suspect_flagged, events);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
       $finish;
