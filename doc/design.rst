@@ -413,9 +413,12 @@ The registers of the capture, the lifting schedule, the coder and the 9/7 engine
    * - ``u_poison.hit_s1_reg``, ``hit_s2_reg``, ``writer_fail_reg``, ``table_fail_reg``
      - None
      - Pipeline and check flags, each value held one cycle
-   * - ``write_ce_reg``, ``write_ue_reg``, ``write_addr_reg`` and the error queue ``u_errq`` (``hold_reg``, ``hold_count_reg``, ``tick_wait_reg``, ``err_*_reg``, the waiting staging, guard and control check reports, ``stage_lost_reg``)
+   * - ``u_errq.g_report[m].u_count`` (reports waiting for macro ``m``)
+     - TMR
+     - The count gates the macro's scrubber and decides which waiting reports leave, so a flip would repeat stale reports or lose waiting ones
+   * - ``write_ce_reg``, ``write_ue_reg``, ``write_addr_reg`` and the rest of the error queue ``u_errq`` (``hold_reg``, ``tick_wait_reg``, ``err_*_reg``, the waiting staging, guard and control check reports, ``stage_lost_reg``)
      - None
-     - Reports and counts only. A flip can lose, repeat or misaddress a report, or hold a macro's scrub reads off until its flipped count has run down (at most seven reports), and never changes a record
+     - Reports and counts only. A flip can lose, repeat or misaddress one report or move one scrub tick, and never changes a record
    * - ``u_dwt_sched.u_busy``, ``u_drain``, ``u_drain_channel``, ``g_drain_frame``, ``u_w``, ``u_slot_control``
      - TMR
      - A flip would hold the readout, lose the event's first or last slot or move the drain's end

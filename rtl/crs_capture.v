@@ -369,6 +369,7 @@ module crs_capture (
   wire suspect_fix;
   wire readout_fix;
   wire readout_ctl_fail;
+  wire errq_fix;
 
   crs_capture_readout #(
       .MACROS(MACROS),
@@ -430,7 +431,7 @@ module crs_capture (
       .tmr_fix(readout_fix)
   );
 
-  assign tmr_fix = readout_fix | |ready_fix | suspect_fix;
+  assign tmr_fix = readout_fix | |ready_fix | suspect_fix | errq_fix;
 
   generate
     for (k = 0; k < MACROS; k = k + 1) begin : g_port
@@ -623,7 +624,8 @@ module crs_capture (
       .err_addr(err_addr),
       .err_ce_count(err_ce_count),
       .err_ue_count(err_ue_count),
-      .err_lost(err_lost)
+      .err_lost(err_lost),
+      .tmr_fix(errq_fix)
   );
 
 endmodule

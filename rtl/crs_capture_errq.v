@@ -28,7 +28,8 @@ module crs_capture_errq #(
     output [             15:0] err_addr,
     output [              2:0] err_ce_count,
     output [              2:0] err_ue_count,
-    output                     err_lost
+    output                     err_lost,
+    output                     tmr_fix
 );
 
   localparam REPORT_W = 1 + ADDR_W;
@@ -41,7 +42,8 @@ module crs_capture_errq #(
   // waiting stops scrubbing, so at most two scrub reads and two readout reads can add to it, and
   // a tick in that time is kept until the queue is empty again.
   reg  [              MACROS-1:0] tick_wait_reg;
-  reg  [ MACROS*HOLD_COUNT_W-1:0] hold_count_reg;
+  wire [ MACROS*HOLD_COUNT_W-1:0] hold_count_reg;
+  wire [              MACROS-1:0] count_fix;
   reg  [MACROS*HOLD*REPORT_W-1:0] hold_reg;
   reg                             err_valid_reg;
   reg                             err_ue_reg;
@@ -70,12 +72,23 @@ module crs_capture_errq #(
       assign ring_scrub_en[k]   = scrub_en & ~hold_any[k];
       assign ring_scrub_tick[k] = (scrub_tick | tick_wait_reg[k]) & ~hold_any[k];
 
+      // the count of waiting reports gates the macro's scrubber, so it is voted
+      crs_tmr_word #(
+          .WIDTH(HOLD_COUNT_W),
+          .RESET({HOLD_COUNT_W{1'b0}})
+      ) u_count (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(kept + {{(HOLD_COUNT_W - 1) {1'b0}}, accept}),
+          .value(hold_count_reg[k*HOLD_COUNT_W+:HOLD_COUNT_W]),
+          .fix(count_fix[k])
+      );
+
       always @(posedge clk) begin
         if (!rst_n) begin
-          hold_count_reg[k*HOLD_COUNT_W+:HOLD_COUNT_W] <= {HOLD_COUNT_W{1'b0}};
           tick_wait_reg[k] <= 1'b0;
         end else begin
-          hold_count_reg[k*HOLD_COUNT_W+:HOLD_COUNT_W] <= kept + {{(HOLD_COUNT_W - 1) {1'b0}}, accept};
           tick_wait_reg[k] <= hold_any[k] & (tick_wait_reg[k] | scrub_tick);
         end
       end
@@ -253,5 +266,6 @@ module crs_capture_errq #(
   );
 
   assign err_lost = |(ring_err_valid & ~report_accept) | stage_lost_reg;
+  assign tmr_fix = |count_fix;
 
 endmodule

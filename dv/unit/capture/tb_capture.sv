@@ -1605,6 +1605,11 @@ module tb_capture;
           1: u_dut.u_cap_first_seq.g_copy[1].u_copy.word_reg[b%32] = ~u_dut.u_cap_first_seq.g_copy[1].u_copy.word_reg[b%32];
           default: u_dut.u_cap_first_seq.g_copy[2].u_copy.word_reg[b%32] = ~u_dut.u_cap_first_seq.g_copy[2].u_copy.word_reg[b%32];
         endcase
+      9: case (copy)
+          0: u_dut.u_errq.g_report[0].u_count.g_copy[0].u_copy.word_reg[b%3] = ~u_dut.u_errq.g_report[0].u_count.g_copy[0].u_copy.word_reg[b%3];
+          1: u_dut.u_errq.g_report[0].u_count.g_copy[1].u_copy.word_reg[b%3] = ~u_dut.u_errq.g_report[0].u_count.g_copy[1].u_copy.word_reg[b%3];
+          default: u_dut.u_errq.g_report[0].u_count.g_copy[2].u_copy.word_reg[b%3] = ~u_dut.u_errq.g_report[0].u_count.g_copy[2].u_copy.word_reg[b%3];
+        endcase
       default: case (copy)
           0: u_dut.u_poison.u_suspect.g_copy[0].u_copy.word_reg[b%14] = ~u_dut.u_poison.u_suspect.g_copy[0].u_copy.word_reg[b%14];
           1: u_dut.u_poison.u_suspect.g_copy[1].u_copy.word_reg[b%14] = ~u_dut.u_poison.u_suspect.g_copy[1].u_copy.word_reg[b%14];
@@ -1613,14 +1618,14 @@ module tb_capture;
     endcase
   endtask
 
-  int tmr_words_hit[9] = '{0, 0, 0, 0, 0, 0, 0, 0, 0};
+  int tmr_words_hit[10] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
 
   task automatic tmr_control_upset(bit two);
     int word;
     int copy;
     int b;
     wait_guarded_readout(0);
-    word = $urandom_range(8);
+    word = $urandom_range(9);
     copy = $urandom_range(2);
     b = $urandom_range(31);
     flip_copy(word, copy, b);
