@@ -364,6 +364,12 @@ module crs_capture (
   wire [5:0] read_check_addr;
   wire guard_ue;
   wire [1:0] guard_addr;
+  wire poison_fail;
+  wire flag_all;
+  wire suspect_fix;
+  wire readout_fix;
+  wire readout_ctl_fail;
+  wire errq_fix;
 
   crs_capture_readout #(
       .MACROS(MACROS),
@@ -425,7 +431,7 @@ module crs_capture (
       .tmr_fix(readout_fix)
   );
 
-  assign tmr_fix = readout_fix | |ready_fix | suspect_fix;
+  assign tmr_fix = readout_fix | |ready_fix | suspect_fix | errq_fix;
 
   generate
     for (k = 0; k < MACROS; k = k + 1) begin : g_port
@@ -550,12 +556,6 @@ module crs_capture (
     end
   end
 
-  wire poison_fail;
-  wire flag_all;
-  wire suspect_fix;
-  wire readout_fix;
-  wire readout_ctl_fail;
-
   crs_capture_poison #(
       .MACROS(MACROS),
       .ADDR_W(RING_ADDR_W)
@@ -624,7 +624,8 @@ module crs_capture (
       .err_addr(err_addr),
       .err_ce_count(err_ce_count),
       .err_ue_count(err_ue_count),
-      .err_lost(err_lost)
+      .err_lost(err_lost),
+      .tmr_fix(errq_fix)
   );
 
 endmodule
