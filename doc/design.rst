@@ -569,7 +569,7 @@ The drain control (busy and drain flags, drain channel and drain frame) is held 
 
 The words arrive two cycles after the slot. The predict, the update and the new words are formed in that cycle and written in the next, three cycles after the slot. Each lifting step is one carry-save row and one carry-propagate adder, and the predict is formed doubled (``2 * odd - even - right`` plus the parity of ``even + right``) so that its halving needs no adder of its own. Four adders in series missed 64 MHz at the slow corner, so the cycle holds two.
 
-Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first and last bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 0.67 ns to spare by its layout estimate, and ``make synth UNIT=crs_dwt_sched`` with 5.77 ns.
+Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first and last bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 0.45 ns to spare by its layout estimate, on a path from ``slot_level`` to a context array read that the checks do not touch, and ``make synth UNIT=crs_dwt_sched`` with 6.57 ns.
 
 A failed check is reported on the 5/3 engine's error port as uncorrectable with memory ID 47, address 0 for the slot fields and 1 for the engine, so UE is counted and the entry logged, and the unit that found it (``u_dwt_sched`` or ``u_dwt53``) raises ``ctl_abort`` for one cycle. The abort is a TMR word of its unit (``u_abort``), and the report and the UE count take the same voted pulse, so an abort never comes without a count. The schedule has no error port, so its abort also goes to the 5/3 engine (``sched_abort``), which reports and counts it. The engine reports its own failures once per event, because a flipped level bit fails in every slot until the next frame end. An odd number of flipped bits in one parity group is found, an even number is not. The record writer then ends the event and clears the units (Record writer).
 
@@ -710,7 +710,7 @@ Rice coder
 
 End guard. The coder also takes the schedule's ``slot_first`` and ``slot_last``, and holds in one TMR word (``u_guard``) whether the schedule is between them, whether an event is open (from ``slot_first`` until its ``pay_last`` leaves) and a count of the cycles in which the schedule is outside an event while the coder is not idle. After the last slot the 5/3 engine's pipeline and output queue and the coder's own stages empty within about 50 cycles. When the count reaches 255, because an upset lost the event's last coefficient or left stray bits in the packer, the packer ends the open event with a zero-padded last word and ``pay_ue``, or drops its held bits when no event is open. Either is reported as uncorrectable with memory ID 59, address 0 for an ended event and 1 for dropped bits, and the guard's corrections leave the coder as ``tmr_fix``. The readout starts the next event only once the coder is idle, so stray bits are dropped before they can reach the next event's payload.
 
-Control check. The valid bits of the coder's stages (``s1_valid_reg`` to ``s4_valid_reg`` and ``s4_code_valid_reg``) have one parity bit between them (``valid_parity_reg``), checked in every cycle. The control fields of each stage (context address, first, last, band check and epoch) have one parity bit per stage (``s1_parity_reg`` to ``s4_parity_reg``), checked while the stage is valid, and the bypass matches one more (``hit_parity_reg``), checked with stage 2. Each is formed from the value that its registers take next. A failed check is reported as uncorrectable with memory ID 63, address 0, through a waiting place of its own that leaves after the guard's, so UE is counted and the entry logged, and the coder raises ``ctl_abort`` for one cycle, from a TMR word (``u_abort``) whose voted pulse the report and the count take too. The epoch, the staging-counted flag and the waiting places of the flag, packer, guard and control reports (``u_state``) and the packer control (``u_pack.u_control``: flush, event open, UE, idle-bad, word valid and last) are TMR words written every cycle. Their corrections are ORed with the guard's into ``tmr_fix``. With these checks ``make synth UNIT=crs_rice`` meets 64 MHz with 2.14 ns to spare by its layout estimate.
+Control check. The valid bits of the coder's stages (``s1_valid_reg`` to ``s4_valid_reg`` and ``s4_code_valid_reg``) have one parity bit between them (``valid_parity_reg``), checked in every cycle. The control fields of each stage (context address, first, last, band check and epoch) have one parity bit per stage (``s1_parity_reg`` to ``s4_parity_reg``), checked while the stage is valid, and the bypass matches one more (``hit_parity_reg``), checked with stage 2. Each is formed from the value that its registers take next. A failed check is reported as uncorrectable with memory ID 63, address 0, through a waiting place of its own that leaves after the guard's, so UE is counted and the entry logged, and the coder raises ``ctl_abort`` for one cycle, from a TMR word (``u_abort``) whose voted pulse the report and the count take too. The epoch, the staging-counted flag and the waiting places of the flag, packer, guard and control reports (``u_state``) and the packer control (``u_pack.u_control``: flush, event open, UE, idle-bad, word valid and last) are TMR words written every cycle. Their corrections are ORed with the guard's into ``tmr_fix``. With these checks ``make synth UNIT=crs_rice`` meets 64 MHz with 3.32 ns to spare by its layout estimate.
 
 Event clear. In the cycle after ``event_clear`` the stages are empty, the written flags are cleared, so every context starts the next event from its reset value, the packer holds no bits and no event, and the guard word is cleared. The context array and the waiting reports are kept.
 
