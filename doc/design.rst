@@ -595,7 +595,7 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
      - Wide state of one event, cleared at its first slot. A flip would give wrong or missing coefficients or a burst beyond the output queue. The event ends flagged, and a flip between events is cleared unseen at the next first slot
    * - ``u_dwt53.s1_valid_reg``, ``s2_valid_reg``, ``s3_valid_reg``, ``s3_out_reg``
      - Parity with abort (``valid_parity_reg``)
-     - A flip would add or drop a step or an output entry. The event ends flagged
+     - A flip would add or drop a step or an output entry. The event ends flagged. A flip while the stages are empty adds a step, so the clear that follows ends the events that the record writer holds at that time
    * - ``u_dwt53.s1_*_reg`` to ``s3_*_reg`` except the samples, words, results and UE flags (level and its decodes, channel, finish, out, first pair, push position, first, last, epoch, write enables, context addresses, band)
      - Parity per stage with abort (``s1_parity_reg`` to ``s3_parity_reg``)
      - A flip would step the wrong level or context, or tag a coefficient with the wrong band, for one slot. The event ends flagged
@@ -735,7 +735,7 @@ Event clear. In the cycle after ``event_clear`` the stages are empty, the writte
      - A flip would end a sound event or lose the abort and count of a failed check
    * - ``u_rice.s1_valid_reg``, ``s2_valid_reg``, ``s3_valid_reg``, ``s4_valid_reg``, ``s4_code_valid_reg``
      - Parity with abort (``valid_parity_reg``)
-     - A flip would add or drop a code or a context write. The event ends flagged
+     - A flip would add or drop a code or a context write. The event ends flagged. A flip while the stages are empty adds a code, so the clear that follows ends the events that the record writer holds at that time
    * - ``u_rice.s1_addr_reg`` to ``s4_addr_reg``, ``s1_first_reg`` to ``s4_first_reg``, ``s1_last_reg`` to ``s4_last_reg``, ``s1_ok_reg`` to ``s3_ok_reg``, ``s1_epoch_reg`` to ``s4_epoch_reg``, ``hit3_reg`` to ``hit5_reg``
      - Parity per stage and over the matches, with abort
      - A flip would code a coefficient in the wrong context, move the event's end or take a stale context. The event ends flagged
