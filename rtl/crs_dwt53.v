@@ -254,9 +254,11 @@ module crs_dwt53 (
 
   // written flags
   wire flag_set_ok = s3_valid_reg & (s3_epoch_reg == epoch_next);
-  wire [15:0] set1 = {15'd0, flag_set_ok & s3_write_reg[0]} << s3_addr1_reg;
-  wire [31:0] set24 = {31'd0, flag_set_ok & s3_write_reg[1]} << s3_addr24_reg;
-  wire [31:0] set35 = {31'd0, flag_set_ok & s3_write_reg[2]} << s3_addr35_reg;
+  // each shift is selected by its enable, because the addresses are not reset and a shift by an
+  // unknown amount is unknown in every bit in four-state simulation
+  wire [15:0] set1 = (flag_set_ok & s3_write_reg[0]) ? 16'd1 << s3_addr1_reg : 16'd0;
+  wire [31:0] set24 = (flag_set_ok & s3_write_reg[1]) ? 32'd1 << s3_addr24_reg : 32'd0;
+  wire [31:0] set35 = (flag_set_ok & s3_write_reg[2]) ? 32'd1 << s3_addr35_reg : 32'd0;
   wire [FLAGS-1:0] flag_set = {set35, set24, set1};
   wire [FLAGS-1:0] flags_stored = {written35_reg, written24_reg, written1_reg};
   wire [GROUPS*FLAG_CHECK-1:0] checks_stored = {

@@ -157,8 +157,10 @@ module crs_rice (
 
   // A group is written back clean after a check corrects it. A flag set elsewhere keeps the
   // syndrome, so that an upset is left to the next check instead of being encoded in the flags.
-  wire [FLAGS-1:0] flag_set = {{FLAGS - 1{1'b0}}, s3_write & (s3_epoch_reg == epoch_next)} <<
-      s3_addr_reg;
+  // the shift is selected by the enable, because the address is not reset and a shift by an
+  // unknown amount is unknown in every bit in four-state simulation
+  wire [FLAGS-1:0] flag_set = (s3_write & (s3_epoch_reg == epoch_next)) ?
+      {{FLAGS - 1{1'b0}}, 1'b1} << s3_addr_reg : {FLAGS{1'b0}};
   wire flags_checked = coef_valid & ~coef_first;
   wire [GROUPS-1:0] group_ce;
   wire [GROUPS-1:0] group_ue;
