@@ -16,6 +16,7 @@
   int grd_readout_slot = -1;
   bit grd_reading = 0;
   longint unsigned grd_ev_starts[$];
+  longint unsigned grd_last_ev_start = 0;
   longint unsigned grd_trig_cycles[$];
   longint unsigned grd_fv_last = 0;
   longint unsigned grd_res_valid = 0;
@@ -62,6 +63,7 @@
       if (u0.u_dut.u_capture.trig_valid) grd_trig_cycles.push_back(u0.cycle);
       if (u0.u_dut.u_capture.ev_start) begin
         grd_ev_starts.push_back(u0.cycle);
+        grd_last_ev_start = u0.cycle;
         grd_readout_slot = int'(u0.u_dut.u_capture.ev_slot);
         grd_reading = 1;
       end
@@ -172,7 +174,7 @@
     end else begin
       longint unsigned words = grd_pay_words;
       if (hold == 1) while (grd_pay_words < words + 10) @(posedge clk);
-      else while (grd_ev_starts.size() == 0 || grd_ev_starts[$] <= mark) @(posedge clk);
+      else while (grd_last_ev_start <= mark) @(posedge clk);
       force u0.u_dut.u_rice.pay_valid = 1'b0;
       grd_wait(grd_last_rd_last, mark, 100000, "end of the held readout");
       u0.wait_cycles(2000);
@@ -198,10 +200,10 @@
       check(!grd_reading_at_clear[0] && grd_queued_at_clear[0] == 1,
             $sformatf("guard: at the clear the readout was %s with %0d events queued, expected idle with one",
                       grd_reading_at_clear[0] ? "running" : "idle", grd_queued_at_clear[0]));
-      grd_wait(grd_ev_starts[$], grd_clears[0], 20000, "readout of the queued event");
-      check(grd_ev_starts[$] >= grd_clears[0] + GRD_SETTLE,
+      grd_wait(grd_last_ev_start, grd_clears[0], 20000, "readout of the queued event");
+      check(grd_last_ev_start >= grd_clears[0] + GRD_SETTLE,
             $sformatf("guard: queued event started %0d cycles after the clear, expected at least %0d",
-                      grd_ev_starts[$] - grd_clears[0], GRD_SETTLE));
+                      grd_last_ev_start - grd_clears[0], GRD_SETTLE));
     end else if (second == 2) begin
       check(grd_reading_at_clear[0], "guard: the second event's readout was not running at the clear");
     end
