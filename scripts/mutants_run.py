@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import json
 import os
 import re
 import shutil
@@ -89,17 +90,17 @@ def prove(row, work, timeout):
     # matched cut points, and constant tables left in the mutated file are mapped to logic,
     # because eqy skips a partition that holds a memory
     root = run_tests.ROOT
-    if row["equivalent"].startswith("bounded "):
-        return prove_bounded(row, work, timeout)
+    if row["equivalent"].startswith("induct "):
+        return prove_induction(row, work, timeout)
     top, *words = row["equivalent"].split()
     params = [word.split("=", 1) for word in words if "=" in word]
     sources = [word for word in words if word.endswith((".sv", ".v"))]
     rules = [root / word for word in words if word.endswith(".eqy")]
     if len(params) + len(sources) + len(rules) != len(words):
-        return "survived", "the test still passes and the equivalence column is not understood"
+        return "undecided", "the test still passes and the equivalence column is not understood"
     missing = [str(path) for path in [root / word for word in sources] + rules if not path.is_file()]
     if missing:
-        return "survived", f"the test still passes and the proof files are missing: {' '.join(missing)}"
+        return "undecided", f"the test still passes and the proof files are missing: {' '.join(missing)}"
     chparam = "".join(f"chparam -set {name} {value} {top}\n" for name, value in params)
     macro = root / "dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v"
 
@@ -122,40 +123,95 @@ def prove(row, work, timeout):
         result = subprocess.run(["eqy", "-j", "2", "-f", "proof.eqy"], cwd=root / work / "eqy",
                                 capture_output=True, text=True, timeout=max(timeout, 2400.0))
     except subprocess.TimeoutExpired:
-        return "survived", "the test still passes and the equivalence proof timed out"
+        return "undecided", "the test still passes and the equivalence proof timed out"
     if result.returncode == 0 and "DONE (PASS" in result.stdout:
         return "equivalent", f"the test still passes, proved equal to the design by eqy ({top})"
-    return "survived", f"the test still passes and eqy found no proof (see {work}/eqy)"
+    if "DONE (FAIL" in result.stdout:
+        return "survived", f"the test still passes and eqy found no proof (see {work}/eqy)"
+    return "undecided", f"the test still passes and eqy ended without a verdict (see {work}/eqy)"
 
 
-def prove_bounded(row, work, timeout):
-    # equivalence from reset over a stated number of cycles, seen through a view module that
-    # keeps to the consumer's protocol
+def prove_induction(row, work, timeout):
+    # Equivalence from reset for any number of cycles: a miter of the two copies is proved by
+    # k-induction. Every register is compared, except those named free=, whose values matter
+    # only under a condition, and which a bound tap module compares under that condition. The
+    # two copies start in the same state apart from the free registers, and in reset.
     root = run_tests.ROOT
-    _, view_top, view_file, depth = row["equivalent"].split()
-    macro = root / "dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v"
+    _, top, *words = row["equivalent"].split()
+    sources = [root / word for word in words if word.endswith((".sv", ".v"))]
+    free = [word[5:] for word in words if word.startswith("free=")]
+    depth = [word[6:] for word in words if word.startswith("depth=")]
+    cut = "cut" in words
+    if len(sources) + len(free) + len(depth) + cut != len(words) or len(depth) > 1:
+        return "undecided", "the test still passes and the induction column is not understood"
+    missing = [str(path) for path in sources if not path.is_file()]
+    if missing:
+        return "undecided", f"the test still passes and the proof files are missing: {' '.join(missing)}"
+    depth = int(depth[0]) if depth else 4
+    proof = root / work / "induct"
+    proof.mkdir(exist_ok=True)
+
     script = []
     for name, folder in (("gold", root / "rtl"), ("gate", root / work / "rtl")):
-        sources = " ".join(str(path) for path in sorted(folder.glob("*.v")))
-        view = "" if view_file == "-" else f" {root / view_file}"
-        script += [f"read_verilog -sv -I{folder} {sources}{view}",
-                   f"read_verilog -lib {macro}",
-                   f"hierarchy -top {view_top}", "proc", "flatten", "opt_clean",
-                   f"rename {view_top} {name}", f"design -stash {name}"]
+        rtl = " ".join(str(path) for path in sorted(folder.glob("*.v")))
+        kept = "w:*" + "".join(f" w:{pattern} %d" for pattern in free)
+        script += [f"read_slang -I{folder} {rtl} {' '.join(map(str, sources))} --top {top} "
+                   "--keep-hierarchy", f"hierarchy -top {top}"]
+        # with cut, the submodules of the top, which the fault leaves alone, become cut points:
+        # their inputs are compared and their outputs are shared by the two copies
+        if cut:
+            script += [f"expose -evert {top}/t:crs_* {top}/t:crs_mutant_tap* %d",
+                       f"hierarchy -top {top}"]
+        script += ["proc", "flatten", "expose w:*u_tap*.tap",
+                   "memory", f"expose -dff {kept}", "opt_clean",
+                   f"rename {top} {name}", f"design -stash {name}"]
     script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
-               "miter -equiv -flatten -make_outputs gold gate miter", "hierarchy -top miter",
-               "memory", "opt -fast",
-               f"sat -verify -seq {depth} -set-at 1 in_rst_n 0 -set-init-zero -prove trigger 0 miter"]
-    (root / work / "bounded.ys").write_text("\n".join(script) + "\n")
+               "miter -equiv -flatten gold gate miter", "hierarchy -top miter",
+               "write_rtlil miter.il", "write_json miter.json"]
+    (proof / "miter.ys").write_text("\n".join(script) + "\n")
     try:
-        result = subprocess.run(["yosys", "-q", "bounded.ys"], cwd=root / work,
-                                capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(["yosys", "-q", "miter.ys"], cwd=proof, capture_output=True,
+                                text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return "survived", "the test still passes and the bounded proof timed out"
-    if result.returncode == 0:
-        return "equivalent", (f"the test still passes, proved equal from reset for {depth} cycles "
-                              f"through {view_top}")
-    return "survived", f"the test still passes and the bounded proof failed (see {work}/bounded.ys)"
+        return "undecided", "the test still passes and the miter build timed out"
+    if result.returncode != 0:
+        (proof / "miter.log").write_text(result.stdout + result.stderr)
+        return "undecided", f"the test still passes and the miter did not build (see {work}/induct)"
+
+    ports = json.loads((proof / "miter.json").read_text())["modules"]["miter"]["ports"]
+    inputs = {name: len(port["bits"]) for name, port in ports.items()
+              if port["direction"] == "input" and name != "in_clk"}
+    if "in_rst_n" not in inputs or "trigger" not in ports:
+        return "undecided", "the test still passes and the miter has no in_rst_n or trigger"
+    # ports of cut submodules carry hierarchical names, which need escaped identifiers
+    names = {name: name if re.fullmatch(r"[A-Za-z_][A-Za-z0-9_]*", name) else f"\\{name} "
+             for name in inputs}
+    declared = "".join(f",\n    input [{width - 1}:0] {names[name]}" for name, width in inputs.items())
+    connected = "".join(f",\n      .{names[name]}({names[name]})" for name in inputs)
+    (proof / "proof.sv").write_text(
+        f"module proof (\n    input clk{declared}\n);\n\n"
+        "  reg init = 1'b1;\n  wire trigger;\n\n"
+        "  always @(posedge clk) init <= 1'b0;\n\n"
+        f"  miter u_miter (\n      .in_clk(clk){connected},\n      .trigger(trigger)\n  );\n\n"
+        "  always @(*) begin\n    if (init) begin\n      assume (!in_rst_n);\n"
+        "      assume (!trigger);\n    end else begin\n      assert (!trigger);\n    end\n"
+        "  end\n\nendmodule\n")
+    (proof / "proof.sby").write_text(
+        f"[options]\nmode prove\ndepth {depth}\n\n[engines]\nsmtbmc yices\n\n"
+        "[script]\nread_rtlil miter.il\nread -formal proof.sv\nprep -top proof\n\n"
+        "[files]\nmiter.il\nproof.sv\n")
+    try:
+        result = subprocess.run(["sby", "-f", "proof.sby"], cwd=proof, capture_output=True,
+                                text=True, timeout=max(timeout, 1800.0))
+    except subprocess.TimeoutExpired:
+        return "undecided", "the test still passes and the induction proof timed out"
+    (proof / "sby.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return "equivalent", (f"the test still passes, proved equal from reset by {depth}-induction "
+                              f"through {top}")
+    if "DONE (FAIL" in result.stdout:
+        return "survived", f"the test still passes and the induction proof failed (see {work}/induct)"
+    return "undecided", f"the test still passes and the induction proof ended without a verdict (see {work}/induct)"
 
 
 def main():
@@ -184,15 +240,18 @@ def main():
     if unknown:
         print(f"ERROR: active units without rows in {TABLE}: {' '.join(unknown)}")
         return 2
+    idle = sorted({row["unit"] for row in rows} - active)
+    if idle:
+        print(f"ERROR: units with rows in {TABLE} that {ACTIVE} leaves out: {' '.join(idle)}")
+        return 2
     selected = [row for row in rows if row["unit"] in active and re.search(args.only, row["id"])]
     missing = [row["id"] for row in selected if row["test"] not in tests]
     if missing:
         print(f"ERROR: rows without a test of {run_tests.TESTS_LIST}: {' '.join(missing)}")
         return 2
     if not selected:
-        print(f"no unit is listed in {ACTIVE}, so no mutant runs")
-        print("0 killed, 0 survived")
-        return 0
+        print(f"ERROR: no row of {TABLE} matches '{args.only}'")
+        return 2
 
     # a mutant counts only against a test that passes on the unchanged design
     needed = sorted({row["test"] for row in selected})
@@ -216,25 +275,35 @@ def main():
     def one(row):
         return row, *mutate(row, tests[row["test"]], args.timeout)
 
-    killed = survived = unjudged = 0
+    counts = dict.fromkeys(["killed", "proved equal", "waived", "survived", "build errors",
+                            "gone", "undecided"], 0)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, status, detail in pool.map(one, selected):
             note = ""
-            if status in ("killed", "equivalent"):
-                killed += 1
+            if status == "killed":
+                counts["killed"] += 1
+            elif status == "equivalent":
+                counts["proved equal"] += 1
             elif status in ("survived", "timeout") and row["waiver"]:
+                counts["waived"] += 1
                 note = f"  waived: {row['waiver']}"
             elif status in ("survived", "timeout"):
-                survived += 1
+                counts["survived"] += 1
+            elif status == "build-error":
+                counts["build errors"] += 1
+            elif status == "gone":
+                counts["gone"] += 1
             else:
-                unjudged += 1
+                counts["undecided"] += 1
             print(f"{status:12s} {row['id']}  {row['unit']}  {row['file']}:{row['line']}  "
                   f"{row['test']}  {detail}{note}", flush=True)
 
-    if unjudged:
-        print(f"{unjudged} rows did not build or lost their line, and leave the table")
-    print(f"{killed} killed or proved equivalent, {survived} survived")
-    return 1 if survived or unjudged else 0
+    # a row that does not build or has lost its line must be dealt with in the table, and an
+    # undecided proof is no proof
+    print(", ".join(f"{count} {name}" for name, count in counts.items()) +
+          f" of {len(selected)} rows")
+    failed = sum(counts[name] for name in ("survived", "build errors", "gone", "undecided"))
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
