@@ -336,6 +336,8 @@ def main():
                         help="mask of channels held at code 0 throughout")
     parser.add_argument("--dc-lsb", type=float, default=20.0, help="largest channel offset in LSB")
     parser.add_argument("--spacing", type=int, default=4096, help="frames between onsets when packed")
+    parser.add_argument("--shard-spacing", type=lambda text: [int(word) for word in text.split(",")],
+                        help="frames between onsets per shard, comma-separated, in place of --spacing")
     parser.add_argument("--rate", type=float, default=0.0, help="Poisson events per second instead")
     parser.add_argument("--lead-in", type=int, default=16384,
                         help="frames before the first onset, for the offset and noise floor to settle")
@@ -351,6 +353,8 @@ def main():
     args = parser.parse_args()
     if not 0 <= args.worker < args.workers:
         parser.error("--worker must be below --workers")
+    if args.shard_spacing and len(args.shard_spacing) < -(-args.events // args.shard_events):
+        parser.error("--shard-spacing needs one spacing per shard")
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -368,7 +372,10 @@ def main():
         stem = out / f"{args.name}_{shard:03d}"
         shard_rng = np.random.default_rng([args.seed, shard])
         stream = Path(f"{stem}.adc.gz" if args.gzip else f"{stem}.adc")
-        frames, cycles = generate_stream(stream, Path(f"{stem}.csv"), shard_rng, count, args,
+        shard_args = argparse.Namespace(**vars(args))
+        if args.shard_spacing:
+            shard_args.spacing = args.shard_spacing[shard]
+        frames, cycles = generate_stream(stream, Path(f"{stem}.csv"), shard_rng, count, shard_args,
                                          first_event=shard * args.shard_events)
         print(f"{stream}: {count} events, {frames} frames, {cycles} cycles")
 

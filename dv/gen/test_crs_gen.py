@@ -182,6 +182,22 @@ def test_workers_write_the_same_shards(context):
         assert (scratch / "one" / name).read_bytes() == (scratch / "two" / name).read_bytes(), f"{name} differs"
 
 
+def test_shard_spacing(context):
+    """Each shard takes its own spacing from --shard-spacing, and the event table gives the onsets."""
+    import csv
+    import subprocess
+    scratch = Path(context["scratch"]) / "spaced"
+    subprocess.run([sys.executable, str(ROOT / "dv/gen/crs_gen.py"), "--events", "6", "--shard-events", "3", "--seed",
+                    "6", "--lead-in", "500", "--shard-spacing", "700,1300", "--trees", "4", "--out", str(scratch),
+                    "--name", "s"], check=True, capture_output=True)
+    for shard, spacing in ((0, 700), (1, 1300)):
+        with open(scratch / f"s_{shard:03d}.csv") as table:
+            onsets = [int(row["onset_frame"]) for row in csv.DictReader(table)]
+        assert onsets == [500 + spacing * i for i in range(3)], f"shard {shard} onsets {onsets}"
+        frames = sum(1 for _ in crs_gen.read_stream(scratch / f"s_{shard:03d}.adc")) // 16
+        assert frames == 500 + 3 * spacing, f"shard {shard} has {frames} frames"
+
+
 def test_silent_channels_and_energy_check(context):
     """Silent channels stay at code 0, and the energy check passes float entries and flags a wrong one."""
     import subprocess
