@@ -7,6 +7,7 @@ dv/top/crs_tb_arrays.sv
 dv/top/crs_tb_mem_ids.sv
 -f dv/model/files.f
 dv/top/crs_tb_energy.c
+dv/top/crs_tb_events.c
 dv/top/crs_tb_pkg.sv
 dv/top/crs_tb_adc.sv
 dv/top/crs_tb_axil.sv

@@ -4,6 +4,7 @@
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
 -f dv/model/files.f
+dv/top/crs_tb_events.c
 dv/top/crs_tb_pkg.sv
 dv/top/crs_tb_adc.sv
 dv/top/crs_tb_axil.sv
