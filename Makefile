@@ -20,8 +20,8 @@ SHIPPED := $(shell for list in rtl/*.f; do \
 # slang warnings that are waived, each with its reason on the line above
 SLANG_WAIVERS :=
 
-.PHONY: ci lint test mutants coverage formal clean
-ci: lint test elab mutants formal coverage
+.PHONY: ci lint test test-plain mutants coverage formal clean
+ci: lint test elab mutants formal
 
 lint:
 	@test -n "$(SHIPPED)" || { echo "lint: no shipped file list in rtl/"; exit 1; }
@@ -34,16 +34,22 @@ lint:
 		slang -Wextra -Werror $(SLANG_WAIVERS) -I rtl -f $$list --top $$top $(addprefix -v ,$(SRAM_MODELS)); \
 	done
 
+# the test list runs once, on the coverage build, which gives every test's verdict and the merged coverage;
+# instrumented simulation is slower, so each test gets a longer wall-clock limit
 test:
 	bash dv/model/test/run.sh $(CURDIR)/$(BUILD)/model-test
-	python3 scripts/run_tests.py --jobs $(NPROC) --build $(BUILD)/test
+	python3 scripts/run_tests.py --jobs $(NPROC) --timeout 2400 --coverage $(BUILD)/coverage
+
+coverage: test
+
+# the same list on the plain build, outside CI; a verdict that differs from the last coverage run fails
+COVERAGE_VERDICTS := $(BUILD)/coverage/build/verdicts.tsv
+test-plain:
+	python3 scripts/run_tests.py --jobs $(NPROC) --build $(BUILD)/test \
+		$(if $(wildcard $(COVERAGE_VERDICTS)),--compare $(COVERAGE_VERDICTS))
 
 mutants:
 	python3 scripts/mutants_run.py --jobs $(NPROC)
-
-# instrumented simulation is slower, so each test gets a longer wall-clock limit
-coverage:
-	python3 scripts/run_tests.py --jobs $(NPROC) --timeout 2400 --coverage $(BUILD)/coverage
 
 # each proof's .sby file states its mode and depth, and sby exits nonzero on any undecided task
 FORMAL_PROOFS := tmr_word secded axi_writer trigger record record_plan
@@ -70,8 +76,9 @@ full:
 # PAGES and DESC_LOG2 size the rings, SLOW_SEEDS run with a held-back consumer and four descriptors, and
 # STALL_SEEDS stop both consumers after impact STALL_AFTER until both rings of both instances are full
 .PHONY: traffic
+traffic: SEEDS ?= $(shell seq -s ' ' 1 24)
 traffic:
-	python3 scripts/shard_run.py --mode traffic --jobs 2 --out $(BUILD)/traffic $(SHARD_KNOBS) \
+	python3 scripts/shard_run.py --mode traffic --jobs $(NPROC) --out $(BUILD)/traffic $(SHARD_KNOBS) \
 		$(if $(SLOW_SEEDS),--slow-seeds "$(SLOW_SEEDS)") $(if $(SLOW_EVENTS),--slow-events $(SLOW_EVENTS)) \
 		$(if $(STALL_SEEDS),--stall-seeds "$(STALL_SEEDS)") $(if $(STALL_AFTER),--stall-after $(STALL_AFTER)) \
 		$(if $(PAGES),--pages $(PAGES)) $(if $(DESC_LOG2),--desc-log2 $(DESC_LOG2))

@@ -67,7 +67,7 @@ def build_dir(build, directory, top):
     return Path(build) / directory.replace("/", "_") / top
 
 
-def verilate(file_list, top, mdir, jobs, extra=()):
+def verilate(file_list, top, mdir, jobs, extra=(), fast="-O1"):
     mdir = Path(mdir)
     mdir.mkdir(parents=True, exist_ok=True)
     binary = mdir / f"V{top}"
@@ -76,8 +76,8 @@ def verilate(file_list, top, mdir, jobs, extra=()):
     command = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
         "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", str(jobs),
-        # gcc at -Os takes over 15 minutes on the top testbench's largest coroutine, so fast code is built at -O1
-        "-MAKEFLAGS", "OPT_FAST=-O1",
+        # gcc at -Os takes over 15 minutes on the top testbench's largest coroutine, so its fast code is built at -O1
+        "-MAKEFLAGS", f"OPT_FAST={fast} OPT_GLOBAL={fast}",
         "-f", str(file_list), "--top", top, "-Mdir", str(mdir), *extra,
     ]
     log = mdir / "build.log"
@@ -317,6 +317,9 @@ def main():
     parser.add_argument("--coverage", metavar="DIR",
                         help="build with line, branch and user coverage into DIR/build, keep each "
                         "run's data in DIR/data and report the merged coverage of rtl/*.v")
+    parser.add_argument("--compare", metavar="FILE",
+                        help="verdicts of a run on another build (its verdicts.tsv); a test whose verdict "
+                        "differs between the two builds fails")
     args = parser.parse_args()
     build_flags = []
     if args.coverage:
@@ -352,12 +355,26 @@ def main():
         extra = [f"+verilator+coverage+file+{data / test['name']}.dat"] if args.coverage else []
         return (test, *run_test(test, binary, args.timeout, log, extra))
 
-    passed = failed = known_failed = 0
+    others = {}
+    if args.compare:
+        try:
+            others = dict(line.split("\t")[:2] for line in Path(args.compare).read_text().splitlines() if line)
+        except (OSError, ValueError) as error:
+            print(f"ERROR: {args.compare}: {error}")
+            return 2
+
+    passed = failed = known_failed = differ = 0
+    verdicts = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # the top-level tests are the longest, so they start first to shorten the tail
         order = sorted(tests.values(), key=lambda test: not test["dir"].startswith("dv/top"))
         for test, status, detail, seconds in pool.map(one, order):
             name = test["name"]
+            verdicts.append(f"{name}\t{status}\t{detail}")
+            if args.compare and (status == "pass") != (others.get(name) == "pass"):
+                differ += 1
+                print(f"DIFFERS     {name}  {status} here, {others.get(name, 'not run')} on the other build",
+                      flush=True)
             if name in known and status == "pass":
                 failed += 1
                 print(f"FIXED       {name}  passes but is listed in {KNOWN_LIST}: take it off", flush=True)
@@ -371,7 +388,11 @@ def main():
                 failed += 1
                 print(f"FAIL        {name}  {status}: {detail}  {seconds:.1f} s", flush=True)
 
+    (ROOT / args.build).mkdir(parents=True, exist_ok=True)
+    (ROOT / args.build / "verdicts.tsv").write_text("".join(line + "\n" for line in verdicts))
     print(f"known failures: {known_failed}")
+    if args.compare:
+        print(f"verdicts that differ from {args.compare}: {differ}")
     print(f"{passed} passed, {failed} failed")
     if args.coverage:
         file_lists = [Path(directory) / "files.f" for directory, _ in pairs]
@@ -381,8 +402,8 @@ def main():
         for problem in problems:
             print(f"COVERAGE FAIL  {problem}")
         print(f"coverage {'FAIL' if problems else 'PASS'}, report in {args.coverage}/coverage.rpt")
-        return 1 if failed or problems else 0
-    return 1 if failed else 0
+        return 1 if failed or differ or problems else 0
+    return 1 if failed or differ else 0
 
 
 if __name__ == "__main__":

@@ -12,16 +12,26 @@ from pathlib import Path
 import run_tests
 
 ROOT = run_tests.ROOT
-TOPS = {"full": "tb_top", "traffic": "tb_dual", "upsets": "tb_top", "reconfig": "tb_top"}
+TOPS = {"full": "tb_stream", "traffic": "tb_dual", "upsets": "tb_top", "reconfig": "tb_top"}
+FILES = {"full": "dv/top/stream/files.f", "traffic": "dv/top/dual/files.f", "upsets": "dv/top/files.f",
+         "reconfig": "dv/top/files.f"}
+# tb_top holds one coroutine too large for gcc above -O1, the other two tops build at -O2
+FAST = {"full": "-O2", "traffic": "-O2", "upsets": "-O1", "reconfig": "-O1"}
 SCALE_RE = re.compile(r"^SCALE (\w+) (-?\d+)$")
 COUNTS_RE = re.compile(r"^instance (\d): impacts injected (\d+), triggers (\d+), retriggers (\d+), records (\d+), "
                        r"drops (\d+) \(DROP_SLOT (\d+), DROP_DESC (\d+), DROP_DESC_ERR (\d+)\), truncated (\d+)$")
 EDGES_RE = re.compile(r"^instance (\d): drop interrupts (\d+), DROP_DESC releases told to the model (\d+)$")
 STALL_RE = re.compile(r"^stall: consumers held for (\d+) cycles, both rings of both instances full$")
+FINISH_RE = re.compile(r"\$finish at ([\d.]+)(ps|ns|us|ms|s); walltime ([\d.]+) s")
+CPU_RE = re.compile(r"Verilator: cpu ([\d.]+) s")
+CYCLES_RE = re.compile(r"^unit \d \S+: (\d+) cycles$", re.M)
+UNITS = {"ps": 1e-12, "ns": 1e-9, "us": 1e-6, "ms": 1e-3, "s": 1.0}
+CLOCK_PERIOD = 15.625e-9
 ORDER_RE = re.compile(r"has event \d+ after event \d+|before the previous record's")
 FIELDS = ("impacts", "triggers", "retriggers", "records", "drops", "drop_slot", "drop_desc", "drop_desc_err",
           "truncated")
-SHARD_EVENTS = 25
+SHARD_EVENTS = 50
+HOLDOFF = 1024
 LATENCY_LIMIT = 80000
 AGREEMENT_TARGET = 99.5
 DROP_TARGET = 0.01
@@ -37,11 +47,12 @@ def full_shards(args, out):
         w = 256 + 32 * ((shard * 23) % 57)
         p = min(max(w // 4, 128), 1024)
         stem = out / f"events_{shard:03d}"
+        # the next onset comes after the previous trigger's window and hold-off
         shards.append({"name": stem.name, "log": f"{stem.name}.sim", "seed": shard + 1, "group": "full",
-                       "model": ["--set", f"w={w},p={p},holdoff=1024,bank={shard % 2}"],
+                       "bank": shard % 2, "spacing": w + HOLDOFF,
                        "plusargs": ["+test=stream", f"+adc={stem}.adc", f"+bank0={out}/events_bank0.bank",
-                                    f"+bank1={out}/events_bank1.bank", f"+w={w}", f"+p={p}", "+holdoff=1024",
-                                    f"+bank={shard % 2}", f"+record_log={stem}.records",
+                                    f"+bank1={out}/events_bank1.bank", f"+w={w}", f"+p={p}", f"+holdoff={HOLDOFF}",
+                                    f"+bank={shard % 2}", f"+record_log={stem}.records", f"+event_log={stem}.evt",
                                     "+verilator+error+limit+1000"]})
     return shards
 
@@ -109,17 +120,15 @@ def check_full(shard, text, out, totals):
     for latency, index in latencies:
         totals.setdefault("latencies", []).append((latency, f"{shard['name']} event {by_index.get(index, '?')}"))
 
-    bank = totals["banks"][int(shard["model"][1].split("bank=")[1])]
+    bank = totals["banks"][shard["bank"]]
     trees, classes = bank.get("trees", 0), bank.get("classes", 2)
-    dump = {int(event["desc"][1]) & 0xFFFFFFFFFFFF: event for event in crs_float.read_events(stem.with_suffix(".evt"))}
+    # the testbench writes its own model's event of every record it checked, keyed by the model's trigger index
+    dump = {event["index"]: event for event in crs_float.read_events(stem.with_suffix(".evt"))}
     for number, record in sorted(records.items()):
-        # the model-alone run assumes an idle memory, so its triggers can part from the testbench's, and an
-        # event is compared only where both agree on the first-hit time, the class and the margin
         label = f"{shard['name']} event {number} (time {record['timestamp']})"
-        event = dump.get(record["timestamp"])
-        word3 = int(event["desc"][3]) if event is not None else 0
-        if event is None or (word3 >> 16) & 15 != record["class"] or (word3 >> 24) & 0xFFFFFF != record["margin"]:
-            problems.append(f"{label} has no matching event in the model-alone run, so it is not compared")
+        event = dump.get(record["index"])
+        if event is None or event["event"] != number:
+            problems.append(f"{label} has no event in the testbench's event dump, so it is not compared")
             continue
         features = crs_float.features_float(event["window"], event["thresholds"], True)
         float_class, margin, _ = crs_float.classify(bank, features, trees, classes)
@@ -248,45 +257,31 @@ CHECKS = {"full": (full_shards, check_full, final_full), "traffic": (traffic_sha
 
 def run(args, out, shards):
     top = TOPS[args.mode]
-    files = "dv/top/dual/files.f" if args.mode == "traffic" else "dv/top/files.f"
     for stale in [*out.glob("*.status"), *out.glob("*.records"), *out.glob("*.evt"),
                   *(out / shard["log"] for shard in shards)]:
         stale.unlink(missing_ok=True)
-    binary, log = run_tests.verilate(files, top, out / "obj", args.jobs)
+    binary, log = run_tests.verilate(FILES[args.mode], top, out / "obj", args.jobs, fast=FAST[args.mode])
     if binary is None:
         print(f"{args.mode}: testbench build failed, see {log}")
         return False
     if args.mode == "full":
-        model = out / "crs_run"
-        sources = [str(ROOT / "dv" / "model" / name) for name in ("crs_run.c", "crs_model.c", "crs_dsp.c",
-                                                                  "crs_stream.c")]
-        if subprocess.run(["gcc", "-std=c99", "-O2", "-o", str(model), *sources, "-lm"]).returncode:
-            print("full: model runner build failed")
-            return False
         # shard s is drawn from (seed, s) alone, so a shorter run is a prefix of the full set
+        spacing = ",".join(str(shard["spacing"]) for shard in shards)
         generators = [subprocess.Popen(
             [sys.executable, str(ROOT / "dv" / "gen" / "crs_gen.py"), "--events", str(args.events),
-             "--shard-events", str(SHARD_EVENTS), "--seed", str(args.seed), "--out", str(out), "--name", "events",
-             "--trees", "64", "--classes", "8", "--workers", str(args.jobs), "--worker", str(worker)],
+             "--shard-events", str(SHARD_EVENTS), "--shard-spacing", spacing, "--seed", str(args.seed),
+             "--out", str(out), "--name", "events", "--trees", "64", "--classes", "8", "--workers", str(args.jobs),
+             "--worker", str(worker)],
             stdout=(out / f"gen_{worker}.log").open("w"), stderr=subprocess.STDOUT) for worker in range(args.jobs)]
         if any(process.wait() for process in generators):
             print(f"full: stimulus generation failed, see {out}/gen_*.log")
             return False
 
     def one(shard):
-        stem = out / shard["name"]
-        status, detail, seconds = "fail", f"model run failed, see {stem}.run", 0.0
-        if "model" in shard:
-            with open(stem.with_suffix(".run"), "w") as log:
-                model_status = subprocess.run(
-                    [str(out / "crs_run"), "--energies", "--bank0", str(out / "events_bank0.bank"), "--bank1",
-                     str(out / "events_bank1.bank"), *shard["model"], "--dump", f"{stem}.evt", f"{stem}.adc"],
-                    stdout=log, stderr=subprocess.STDOUT).returncode
         # about 16 s of wall time per impact pair on a loaded machine, doubled
         timeout = args.timeout or (600.0 + 35.0 * shard["events"] if "events" in shard else DEFAULT_TIMEOUT)
-        if "model" not in shard or model_status == 0:
-            status, detail, seconds = run_tests.run_test(
-                {"top": top, "seed": shard["seed"], "plusargs": shard["plusargs"]}, binary, timeout, out / shard["log"])
+        status, detail, seconds = run_tests.run_test(
+            {"top": top, "seed": shard["seed"], "plusargs": shard["plusargs"]}, binary, timeout, out / shard["log"])
         (out / f"{shard['name']}.status").write_text(json.dumps({"status": status, "detail": detail,
                                                                   "seconds": round(seconds)}) + "\n")
         print(f"{shard['name']}: {status} {detail}, {seconds:.0f} s", flush=True)
@@ -301,6 +296,7 @@ def summarise(args, out, shards):
     totals = {}
     failed = []
     finished = 0
+    rates = []
     for shard in shards:
         name, log = shard["name"], out / shard["log"]
         text = log.read_text(errors="replace") if log.is_file() else ""
@@ -314,6 +310,12 @@ def summarise(args, out, shards):
         else:
             continue
         finished += 1
+        speed, cpu = FINISH_RE.search(text), CPU_RE.search(text)
+        if speed and cpu:
+            # the units' own cycle counts, or the finish time where a log has none
+            counts = [int(count) for count in CYCLES_RE.findall(text)]
+            cycles = max(counts) if counts else float(speed.group(1)) * UNITS[speed.group(2)] / CLOCK_PERIOD
+            rates.append((cycles, float(speed.group(3)), float(cpu.group(1))))
         if result["status"] != "pass":
             failed.append(f"{name}: {result['status']} {result['detail']}")
         try:
@@ -325,6 +327,10 @@ def summarise(args, out, shards):
     print(f"{args.mode}: {finished} of {len(shards)} shards finished in {out}")
     if not done:
         print(f"{args.mode}: NOT FINISHED, every figure below is partial and not final")
+    if rates:
+        cycles, wall, cpu = (sum(rate[k] for rate in rates) for k in range(3))
+        print(f"{args.mode}: {cycles:.4g} design cycles, {cycles / cpu:.0f} per second of the simulator's CPU time "
+              f"and {cycles / wall:.0f} per second of its wall time, summed over {len(rates)} shards")
     for line in lines:
         print(("partial, " if not done else "") + line)
     for line in failed:
