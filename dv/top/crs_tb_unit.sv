@@ -549,6 +549,7 @@ module crs_tb_unit
       int still_open[$];
       while (watch_next < crs_model_expected_count(model)) watch_open.push_back(watch_next++);
       if (watch_open.size() > 0) begin
+        still_open.delete();
         foreach (watch_open[i]) begin
           if (crs_model_event_ready(model, watch_open[i]) == 1) window_close[watch_open[i]] = cycle;
           else still_open.push_back(watch_open[i]);
