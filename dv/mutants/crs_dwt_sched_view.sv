@@ -48,6 +48,7 @@ module crs_dwt_sched_view (
       .rd_ue(rd_ue),
       .slot_info(slot_info),
       .pay_hwm(pay_hwm),
+      .event_clear(1'b0),
       .slot_valid(slot_valid),
       .slot_channel(channel),
       .slot_level(level),

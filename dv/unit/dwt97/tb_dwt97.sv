@@ -127,6 +127,7 @@ module tb_dwt97;
       .rd_ue(rd_ue),
       .slot_info(slot_info),
       .pay_hwm(pay_hwm),
+      .event_clear(1'b0),
       .slot_valid(slot_valid),
       .slot_channel(slot_channel),
       .slot_level(slot_level),
