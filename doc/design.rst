@@ -351,7 +351,7 @@ A second poisoned ring word in one macro while the first is still held makes eve
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the lifting schedule's slot fields (``u_dwt_sched.slot_channel_reg``, ``slot_level_reg``, ``slot_sample_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice`` and its bypass matches (``hit3_reg`` to ``hit5_reg``), ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the head slot's payload span ``u_record.u_plan.span_pick_reg`` and ``span_word_reg`` (formed from the span words every cycle), the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``, ``cap_ready_reg``, ``cap_first_seq_reg``, ``ready_wait_reg``), the ring word flags ``u_readout.buf_ue_reg``, the response lanes ``u_readout.lane_s1_reg`` and ``lane_s2_reg``, ``u_readout.pause_ok_reg``, the queue and the pad registers of ``u_readout``, the readout's check and report flags (``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``), the error report queue (``hold_reg``, ``hold_count_reg``) and the staging and guard reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging and guard reports (``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_valid_reg``, ``guard_hold_addr_reg``); in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` ``event_ue_reg``, ``pipe_error_reg``, the level check's flags (``level_parity_reg``, ``level_fail_reg``, ``level_error_reg``) and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag or end a good event (counted as UE when it ends a readout, not counted when it flags a 9/7 event) or lose one report. The readout position and the 9/7 level state carry parity instead (below).
+Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``, ``cap_ready_reg``, ``cap_first_seq_reg``, ``ready_wait_reg``), the ring word flags ``u_readout.buf_ue_reg``, the response lanes ``u_readout.lane_s1_reg`` and ``lane_s2_reg``, ``u_readout.pause_ok_reg``, the queue and the pad registers of ``u_readout``, the readout's check and report flags (``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``), the error report queue (``hold_reg``, ``hold_count_reg``) and the staging and guard reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging and guard reports (``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_valid_reg``, ``guard_hold_addr_reg``); in ``u_record`` ``u_pay_fifo.skid_ue`` and the error queue's waiting counts (the record writer's table below gives the rest); in ``u_dwt97`` ``event_ue_reg``, ``pipe_error_reg``, the level check's flags (``level_parity_reg``, ``level_fail_reg``, ``level_error_reg``) and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag or end a good event (counted as UE when it ends a readout, not counted when it flags a 9/7 event) or lose one report. The readout position and the 9/7 level state carry parity instead (below).
 
 The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the coder's end guard, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
 
@@ -672,7 +672,7 @@ The engine's state and rank index, and the walker's run flag and root index, are
 Record writer
 -------------
 
-``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start, each slot's payload start and end, the reservation count and the registered descriptor room, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Reports of its registers with check bits wait behind the memory reports in the same way, with the latest address of each kind. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor skid entry found uncorrectable flags the record whatever its index, because the index may hold the flipped bits, and its report gives the index as stored. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
+``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the guard inputs of the table below, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start, each slot's payload start and end, the reservation count and the registered descriptor room, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Reports of its registers with check bits wait behind the memory reports in the same way, with the latest address of each kind. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor skid entry found uncorrectable flags the record whatever its index, because the index may hold the flipped bits, and its report gives the index as stored. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
 
 The descriptor room is registered before it reaches ``desc_avail``, because the votes of DESC_PROD and DESC_CONS, the room sum and the capture's drop decision do not fit one cycle at 64 MHz. Its register is a one-bit TMR word (``u_record.u_desc_room``) written every cycle, because a flipped room could start an event without a free descriptor, so that the record would overwrite one that software has not consumed. A flipped copy is outvoted and counted in TMR_FIX. RING_EN and the init sweeps still act in their own cycle. The registered room is that of the previous cycle. A DESC_PROD step frees a reservation at the same edge and leaves the room unchanged, and a DESC_CONS write only adds room, so the previous cycle's room is never larger than the present one except by a reservation made in that cycle. The capture never starts two events in consecutive cycles, because ``ev_start`` sets its readout active until the last sample of the window has left, so no descriptor is overbooked. The record checker asserts this spacing. A DESC_CONS write reaches ``desc_avail`` in the second cycle after the write.
 
@@ -704,35 +704,75 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_plan.g_length_copy[*]``
      - Three compared copies
      - One cycle of the length (Register protection)
-   * - ``u_plan.span_pick_reg``, ``span_word_reg``, ``desc_addr_reg``, the planner's page, address and room registers (``settle_reg``, ``room_settle_reg``, ``burst_cap_reg``, ``page_fill_reg``, ``plan_addr_reg``, ``page_next_reg``, ``last_page_reg``, ``prod_high_next_reg``, ``used_low_reg``, ``used_high_reg``, ``cons_used_reg``, ``room_left_reg``, ``cons_room_reg``), ``stage_found_reg``, ``stage_ue_reg``, ``stage_addr_reg``
+   * - ``u_plan.u_plan_word`` (``push_ptr_reg``, ``end_ptr_reg``, ``end_head_reg``, ``end_tail_reg``, ``plan_state_reg``, ``plan_slot_reg``, ``plan_ptr_reg``, and the counting flags ``info_fixed_reg``, ``info_end_ue_reg``, ``length_again_reg``), ``u_plan.u_slot_word`` (``in_done_reg``, ``in_trunc_reg``, ``trunc_reg``, ``plan_done_reg``, ``bursts_reg``), ``u_plan.u_offset_word`` (the offset rebuild, ``offset_*_reg``)
+     - TMR word, written every cycle
+     - Live across events or sequence the slot's record, and no clear could rebuild them. The burst counts hold an ended record until every payload response is in
+   * - ``u_flag_word`` (``res_done_reg``, ``fv_done_reg``, ``payload_err_reg``, ``window_ue_reg``, the ended flags ``aborted_reg`` and the feature word counts ``fv_words_reg``), ``u_desc_word`` (``desc_state_reg``, ``desc_resp_count_reg``, ``desc_error_reg``, ``desc_flagged_reg``), ``u_desc_buf.u_hold_word`` (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``, ``res_counted_reg``)
+     - TMR word, written every cycle
+     - Sequence the record, decide what an ended record carries, and are all a clear would rely on, so parity with an abort would not leave them clean
+   * - ``u_guard_word``, ``u_clear_word``
+     - TMR word, written every cycle
+     - A flipped clear would end events without a count, and a flipped guard could fire early or never
+   * - ``u_axi_writer.u_aw_word`` (``awvalid_reg``, ``awaddr_reg``, ``awlen_reg``), ``u_queue_word`` (``outstanding_reg``, W queue head, tail and count, B queue head and tail), ``u_w_word`` (``w_active_reg``, ``w_kind_reg``, ``w_left_reg``, ``w_slot_reg``, ``wvalid_reg``, ``wlast_reg``), each W queue entry ``g_wq[*].u_entry`` (kind, beats, slot) and each B queue entry ``g_bq[*].u_entry`` (descriptor bit, slot)
+     - TMR word
+     - Live across bursts and events. A lost beat or response would stop the interconnect or the writer. The address is voted because a flip while AWREADY is low would write outside the rings
+   * - ``u_plan.span_pick_reg``, ``u_plan.span_word_reg``
+     - Parity per stage, formed from the next value
+     - Formed again every cycle from the span words. A stage that fails its check holds word 4 until both stages are clean (at most two cycles) and is counted in TMR_FIX, so a flagged record's start and length stay exact. Two flips in one stage in one cycle pass unseen
+   * - ``desc_addr_reg``, the planner's page, address and room registers (``u_plan.settle_reg``, ``room_settle_reg``, ``burst_cap_reg``, ``page_fill_reg``, ``plan_addr_reg``, ``page_next_reg``, ``last_page_reg``, ``prod_high_next_reg``, ``used_low_reg``, ``used_high_reg``, ``cons_used_reg``, ``room_left_reg``, ``cons_room_reg``, 205 bits), ``stage_found_reg``, ``stage_ue_reg``, ``stage_addr_reg``
      - None, formed again every cycle
-     - An upset lasts one cycle, or two in the span registers. In the cycle of a burst or of word 4 it can write a payload burst to the wrong address, pass a room check wrongly or give a wrong start or length
-   * - ``u_plan.push_ptr_reg``, ``end_ptr_reg``, ``end_head_reg``, ``end_tail_reg``, ``plan_ptr_reg``, ``plan_state_reg``, ``plan_slot_reg``
+     - An upset lasts one cycle. In the cycle of a descriptor burst ``desc_addr_reg`` can send the descriptor to the wrong ring entry. In the cycle of a payload burst the planner registers can write the burst to the wrong address, pass a room check wrongly, or step PAY_PROD or the ring offset wrongly, which carries into later records. This is against the rule for data registers and is not yet mended (a check in front of the burst decision does not fit 64 MHz)
+   * - ``u_errq`` counts, addresses and report registers, with the guard's waiting report
      - None
-     - Live across events. A flip misplaces the burst plan against the FIFO for every later event or stops the planner. Left for a later change
-   * - ``u_plan`` offset rebuild (``offset_valid_reg``, ``offset_busy_reg``, ``offset_pages_reg``, ``offset_step_reg``, ``offset_quotient_reg``, ``offset_rem_reg``)
+     - Reporting only. A flip can lose, repeat or misaddress a log entry and its count, never change a record or hold the writer
+   * - ``u_axi_writer.wdata_reg`` (64 bits), ``bq_addr`` (4 by 32 bits)
+     - None, data
+     - The W data register holds one beat of one record while WREADY is low. The response addresses are reported only
+   * - ``u_pay_fifo.skid_ue``
      - None
-     - A flip of the valid flag or the page count starts a harmless rebuild. A flip during a rebuild gives a wrong ring offset until the next rebuild
-   * - Per-slot event flags: ``res_done_reg``, ``fv_done_reg``, ``payload_err_reg``, ``window_ue_reg``, ``u_plan.in_done_reg``, ``in_trunc_reg``, ``trunc_reg``, ``plan_done_reg``, ``bursts_reg``
-     - None
-     - Live for one event. A flip can lose or raise a flag of the slot's record, send the descriptor before its fields are written, or, for a done flag cleared or a burst count stepped, hold the writer until reset
-   * - Descriptor sequencer: ``desc_state_reg``, ``desc_resp_count_reg``, ``desc_error_reg``, ``desc_flagged_reg``
-     - None
-     - Live for one descriptor. A flip can drop or misflag the record or hold the writer until reset
-   * - Planner counting flags ``u_plan.info_fixed_reg``, ``info_end_ue_reg``, ``length_again_reg``, and ``u_desc_buf.res_counted_reg``, ``u_pay_fifo.skid_ue``
-     - None
-     - A flip miscounts or misflags one check, or flags or clears the flag of one payload word
-   * - Held result control ``u_desc_buf.res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``
-     - None
-     - Live for one result. A flip writes result fields to the wrong slot or word, or ends the hold early or never
-   * - ``u_errq`` counts, addresses and report registers
-     - None
-     - Reporting only. A flip can lose, repeat or misaddress a log entry, never change a record
-   * - ``u_axi_writer`` AW registers, ``outstanding_reg``, the W and B queues with their pointers and count, ``w_active_reg``, ``w_kind_reg``, ``w_left_reg``, ``w_slot_reg``, ``wvalid_reg``, ``wdata_reg``, ``wlast_reg``
-     - None
-     - Queue pointers live across bursts. A flip can misplace beats or responses or stop the writer. The W data register holds a beat only while WREADY is low. Left for a later change
+     - Belongs to the payload FIFO's EDAC. A flip flags or clears the flag of one payload word
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
+
+Progress guard and event clear
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The record writer holds the progress guard and drives the event clear that the interface specification describes (Errors, Control state). Its ports for them are below. Every unit from the capture readout to the coder and the tree engine takes ``event_clear`` and gives ``ctl_abort``, and ``crs_top`` ORs the units' ``ctl_abort`` into the record writer's input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``slot_held[1:0]``, ``slot_capturing[1:0]``, ``slot_oldest``
+     - in
+     - The trigger's taken slots, the slots whose window is still open, and the older taken slot (the only one when one is taken, 0 when none is)
+   * - ``fe_frame_start``
+     - in
+     - Frame start from the front end, the guard's tick until the readout ends
+   * - ``rd_last``, ``rd_slot``
+     - in
+     - Last sample of a readout and its slot, from the capture
+   * - ``ctl_abort``
+     - in
+     - OR of the units' abort requests, each a one-cycle pulse from the voted failure flag that also makes the unit's UE report
+   * - ``event_clear``
+     - out
+     - One-cycle pulse, from one TMR register, seen by every unit in the same cycle
+   * - ``slot_reserved[1:0]``
+     - out
+     - Slots that hold a descriptor reservation, from which the capture rebuilds its readout queue at a clear or a drop
+   * - ``guard_drop``, ``guard_drop_slot``
+     - out
+     - The guard drops a held slot without a reservation through the capture's DROP_DESC path. It is never given for a slot already reserved, and the capture refuses it for a slot whose readout starts in that cycle
+
+The guard word ``u_guard_word`` is one TMR word written every cycle with the count (14 bits), the stage (frames before the readout's end, free bus cycles after it), the fired bit, the short-count bit, the watched slot and one readout-ended bit per slot, set by ``rd_last`` or by the clear that ends the slot's event and cleared by ``ev_start``. The stage is the readout-ended bit of a reserved slot. A bus cycle counts when neither AWVALID nor WVALID waits for its ready and no burst waits for its response (``m_axi_bready`` low). The count starts again when the watched slot changes, is freed, is still capturing, or when its drop is refused, and it is held while the slot's descriptor is on its way (the sequencer has left DESC_IDLE or starts in that cycle). The guard fires at most once per event and stops counting after its fire. GUARD_FRAMES (4,096), GUARD_CYCLES (8,192) and GUARD_REARM (96) are parameters of ``crs_record``, smaller only in the unit tests and the formal harness. A fire is reported to ``crs_record_errq``, which holds one guard report beside its memory reports and serves it before the register checks, and a second fire while one waits is counted and lost.
+
+``u_clear_word`` is a TMR word of four bits written every cycle: the clear, the clear of the previous cycle, the drop request and its slot. A clear ends every reserved slot that is neither on its way to memory nor complete nor already ended (``ev_abort``), in the clear cycle itself, so a reservation made in the cycle before is ended too. The capture starts no readout in the clear cycle. Inputs of the ``pay_*``, ``fv_*`` and ``res_*`` streams are dropped in the clear cycle and the next, because the cleared units may still send in those cycles. A slot is complete when its payload stream has ended (``u_plan.in_done_reg``), its vector has ended, and its result is stored or being written by the result hold, which always finishes its six writes.
+
+An ended slot gets its ended flag and WINDOW_UE. In the planner its input is closed at the write position of the clear cycle, in which no word is pushed, and a slot whose payload stream had not ended is marked truncated, so that the planner's discard bursts pop its words that were not yet planned. Every planned burst is issued and answered, PAY_PROD never steps back, and the plan ends as usual, which writes the slot's span words with the exact start and end. No clear or reset of a pointer is needed, and the payload FIFO has no flush. The descriptor of an ended slot needs neither vector nor result, but waits for its plan, for its payload responses and for the result hold to finish. Its word 4 comes from the span words because the record is flagged. The result words (flags in word 0, margin in word 3, words 6 to 9) are sent as 0 when no result was stored, and feature word ``10 + i`` is sent as 0 when fewer than ``i + 1`` feature words were written. Both come from the slot flags word, which counts the feature words written per slot, because features arrive in order.
 
 Fixed-point formats
 -------------------

@@ -339,3 +339,88 @@ These cases were not found by a review. They come from the known issues of earli
      - medium
      - The reference model released a slot later than the trigger decides on it. The model now gives a slot to a trigger whose slot is released up to 25 cycles after its qualifying word was at the ADC port, and the testbench accepts either outcome within 64 cycles (README, known issues).
      - ``top_scrub_traffic_late``.
+
+Progress guard and event clear
+------------------------------
+
+The progress guard, the event clear and their races with a second event in flight were reviewed before their RTL by a reviewer who had no part in them, from the interface specification and the design description alone. The rows give the record writer's side. Finding 13 of that review (the trigger's and the capture writer side's control checks) belongs to those units and is not repeated here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The guard fired on events with no upset: a silent ADC with WATCHDOG at 0, a frame period of 18 cycles at the pause limit, or an AXI stall of 6,000 cycles before the descriptor, because a count in cycles from the window close does not follow the pause and age rules, which are in frames.
+     - high
+     - The guard counts frame starts until the readout's last sample (GUARD_FRAMES 4,096) and then cycles in which the interconnect holds nothing back (GUARD_CYCLES 8,192). The 80,000-cycle figure is stated for the nominal ADC rate and an interconnect without waits (interface specification, Errors, Control state).
+     - ``record_guard_backpressure`` (stage 1 in frames under a slow bus), ``record_guard_one`` (stage 2). Top level ``top_guard_legal_wait`` (ADC stopped, slow frames, AW stall, no fire), written by the verifier, not run here.
+   * - G2
+     - A start in the cycle of the clear reserved a descriptor after the writer had picked the events to end, and a drop and a start of the same slot in one cycle made an event both a record and a drop.
+     - high
+     - The clear ends every slot reserved after the edge of the clear cycle, a start of that cycle included. The capture gates ``ev_start`` in the clear cycle and for 32 cycles after it. ``guard_drop`` is given only for a slot without a registered reservation, the capture refuses it for a slot whose readout starts, and a refused drop restarts the guard for the slot.
+     - ``record_guard_noreserve``, ``record_guard_noreserve_other`` and the formal proof ``record_guard`` (``guard`` task, the drop race included). ``top_clear_start_race``, written by the verifier, not run here.
+   * - G3
+     - Outputs of the cleared units may still carry the cleared event in the clear cycle and the next, so a payload word or a result could land on the next event.
+     - high
+     - The record writer drops ``pay_*``, ``fv_*`` and ``res_*`` in the clear cycle and the next (``u_clear_word`` keeps the previous clear).
+     - ``record_guard_two`` and ``record_guard_abort``, whose model takes nothing in those two cycles. ``top_clear_skew``, written by the verifier, not run here.
+   * - G4
+     - A cleared event's span words were never written, so its flagged record carried an older event's start and length.
+     - high
+     - The ended event's plan runs to its end with discard bursts for the words not yet planned, which writes its span words with the exact start and end.
+     - ``record_guard_one``, ``record_guard_two``, ``record_guard_abort`` (start equal to the previous start plus length, length equal to the bytes on the bus). ``top_clear_span``, written by the verifier, not run here.
+   * - G5
+     - A burst planned but not yet issued at the clear left PAY_PROD or the length inexact.
+     - medium
+     - The cut is the last planned burst. Every planned burst is issued, PAY_PROD never steps back, and only unplanned words are discarded.
+     - ``record_guard_backpressure`` (bursts outstanding at the clear, every byte on the bus accounted for by the records). ``top_clear_planned``, written by the verifier, not run here.
+   * - G6
+     - The clear relied on counts that it would clear or that parity could not restore: the AXI writer's queues and counts, the per-slot burst counts, the sequencer and the reservation.
+     - high
+     - All of them are TMR words and none is cleared. An ended record waits for its payload responses as any record.
+     - ``record_tmr`` (every new TMR word flipped, records unchanged, one ``tmr_fix`` pulse per flip), ``record_guard_backpressure``. ``top_clear_axi_pending``, written by the verifier, not run here.
+   * - G7
+     - A fire while the oldest descriptor streamed ended a healthy second event, and the count had no defined behaviour after a fire.
+     - medium
+     - The count holds while the watched slot's descriptor is on its way, fires once per event and saturates.
+     - The formal proof ``record_guard`` (hold, once per event). ``top_guard_streaming``, written by the verifier, not run here.
+   * - G8
+     - One flip of the clear, the fire or first-fire bits or the drop ended events without a count.
+     - medium
+     - The clear, its previous-cycle copy, the drop request and its slot are one TMR word, and the guard's count, stage, fired and short-count bits another.
+     - ``record_tmr`` flips both words. ``top_clear_flip``, written by the verifier, not run here.
+   * - G9
+     - The count and the first-fire bit were keyed on the slot number and carried over to the next event in the same slot.
+     - medium
+     - Both restart when the watched slot is freed, taken again (its window open) or changes, and ``slot_oldest`` is 0 when no slot is taken.
+     - The formal proof ``record_guard``. ``top_guard_slot_reuse``, written by the verifier, not run here.
+   * - G10
+     - The readout queue kept a stale entry after a clear or a drop.
+     - high
+     - The record writer exports ``slot_reserved`` so that the capture rebuilds its queue at every clear and drop (capture change, not in this unit).
+     - ``top_clear_queue``, written by the verifier, not run here.
+   * - G11
+     - The path without a reservation took a second full count and cleared a healthy event.
+     - medium
+     - With the other slot reserved the slot is dropped at the first fire without a clear. Otherwise the clear is made and a short count of 96 cycles gives the readout its chance before the drop.
+     - ``record_guard_noreserve`` (clear, short count, drop, two log entries), ``record_guard_noreserve_other`` (drop at once, the other event exact). ``top_guard_noreserve``, written by the verifier, not run here.
+   * - G12
+     - An ended record carried an older event's features and scores from the descriptor buffer.
+     - medium
+     - The slot flags word counts the feature words written and keeps the result's stored bit, and an ended record sends the rest as 0.
+     - ``record_guard_one`` (features up to the stall, no result), ``record_guard_two``. ``top_clear_desc_fields``, written by the verifier, not run here.
+   * - G13
+     - Two clears in consecutive cycles wrote an ended event twice.
+     - low
+     - Each slot has an ended flag in the slot flags word, and a later clear leaves an ended event alone. One record per reservation is written in any case.
+     - ``top_clear_double``, written by the verifier, not run here.
+   * - G14
+     - A complete event was ended for nothing when the guard fired for the oldest one.
+     - low
+     - An event whose payload stream, vector and result are in at the clear is written as it is.
+     - ``record_guard_complete``. ``top_guard_complete``, written by the verifier, not run here.

@@ -352,6 +352,9 @@ Descriptor flags (word 0, bit 16 + n):
    * - 13
      - WATCHDOG
      - The window was padded by the ADC watchdog
+   * - 14
+     - ABORTED
+     - The event was ended by the progress guard or by a control check before its record was complete (Errors, Control state)
 
 Payload format
 --------------
@@ -818,10 +821,14 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the capture readout's run state, bound count and stream control, the lifting schedule's drain control, window length and slot control, the coder's end guard, the feature unit's event, send and sample pipeline control, and the tree engine's state, ranking, slot fields and walk (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the capture, the coder, the record writer, the lifting schedule, the feature unit and the tree engine.
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
+   * - Control check of a unit between the readout and the record writer fails
+     - UE counted and raised, entry logged with the unit's control-check memory ID (table below). Every event in flight is ended by an event clear (Control state).
+   * - Oldest held event not written within the progress guard's limit
+     - UE counted once and raised, entry logged with memory ID 60 and the slot as address. The event is ended by an event clear, or dropped when its readout never started (Control state).
 
 CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, every time-out of the band energy pass, every readout ended by its bound or checks, every failed check of the 9/7 level state and every action of the coder's end guard. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
 
-Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 55 name register groups with check bits, 56 names the time-out of the band energy pass, 57 the bound and checks of the capture readout, 58 the check of the 9/7 level state and 59 the coder's end guard. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
+Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 55 name register groups with check bits, 56 names the time-out of the band energy pass, 57 the bound and checks of the capture readout, 58 the check of the 9/7 level state, 59 the coder's end guard and 60 the record writer's progress guard. Identifiers 23, 39, 47, 61, 62 and 63 name the control checks of the units. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
 
 .. list-table::
    :header-rows: 1
@@ -911,6 +918,40 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
    * - 59
      - Coder end guard
      - 0 for an event ended, 1 for held bits dropped
+   * - 23
+     - Trigger control check
+     - 0
+   * - 39
+     - Capture control check
+     - 0 for the ring writer side, 1 for the readout queue, pad and flags, 2 for the poison table
+   * - 47
+     - Lifting control check
+     - 0 for the schedule, 1 for the 5/3 engine, 2 for the 9/7 engine
+   * - 60
+     - Progress guard of the record writer
+     - Slot of the oldest held event (0 or 1)
+   * - 61
+     - Feature unit control check
+     - 0 for the feature unit, 1 for the band energy unit
+   * - 62
+     - Tree engine control check
+     - 0 for the engine, 1 for the walkers
+   * - 63
+     - Coder and record writer control check
+     - 0 for the coder, 1 for the record writer
+
+Control state
+~~~~~~~~~~~~~
+
+Control state is every register that sequences an event or lives from one event to the next: state machine states, pointers, counts, valid, pending and done bits, queue positions, epochs, and the guard and error flags that steer what happens next. Each such register is either a TMR word or carries a check bit. A flip of a TMR word is corrected and counted in TMR_FIX, and the record is unchanged. A failed check bit ends the affected event flagged, counts UE, logs an entry with the unit's own control-check memory ID and leaves the unit clean by the next event boundary. Data registers (samples, coefficients, codes, sums and feature values in flight) are outside this rule. A flip there can change only the record of the event that holds the data, never a later event, and never holds the block. The design description lists them by unit with their bit counts (Register protection).
+
+Event clear. A failed control check in any unit from the capture readout to the record writer, or a fire of the progress guard, makes an event clear. Every event that holds a descriptor reservation at the clear (its readout has started) and is not complete ends. An event is complete when its whole payload stream, its feature vector and its tree result have arrived, and such an event is written as it is, after the older ones. An event whose descriptor is already being written is also left alone. Events still waiting in the capture for their readout are kept and read out after the clear, and the capture of the other slot goes on. Configuration, rings, counters and the error log are kept, and no reset is needed. The readout starts no event in the cycle of the clear or in the 32 cycles after it.
+
+Each ended event is written as a record in trigger order, counted in RECORDS, and flagged ABORTED, WINDOW_UE and UNCLASSIFIED with class 15. Fields that had arrived before the clear are written as they are, and fields that had not are 0 (the tree result with its flags, margin and scores, and each feature word of four features). Words 0 to 3 and 5 carry the event's trigger fields as in any record. The payload start and length are exact for the payload words written, so software frees them as for any other record. Payload bursts planned before the clear are written in full, PAY_PROD never steps back, and payload words not yet planned are dropped. A record whose payload stream had not ended at the clear, or whose words were dropped, is also flagged TRUNCATED and counted in TRUNCATED. An ended record waits for the responses of its payload bursts as any record does, so a late SLVERR flags it PAYLOAD_ERR. A descriptor error response on it is a DROP_DESC_ERR as usual.
+
+Progress guard. The record writer watches the oldest held event (the trigger's slot order). From the cycle its window has closed it counts frame starts until the event's readout has sent its last sample, with a limit of 4,096 frames (GUARD_FRAMES), and from then on it counts the cycles in which no write address, write beat or write response is outstanding or held back by the interconnect, with a limit of 8,192 cycles (GUARD_CYCLES). The count holds while the event's descriptor is being written, and starts again when the slot is freed or taken again. At the limit the guard fires once for the event: UE is counted, an entry is logged with ID 60 and the slot as address, and an event clear ends the event. When the event holds no reservation, because its readout never started, and the other slot holds one, the event is dropped at once through the capture's DROP_DESC path (DROP_DESC and DROPS counted, no clear). When neither slot holds one, the clear frees the units and a second count of 96 cycles (GUARD_REARM) gives the readout the chance to start the event, after which it is dropped the same way with a second entry logged.
+
+At the nominal ADC rate and with an interconnect that answers without wait states, the guard fires at most 65,536 + 8,192 = 73,728 cycles after the window closes, and the ended record is written inside the 80,000-cycle limit. A slower ADC or a waiting interconnect stretches both figures by exactly those waits, so a silent ADC with WATCHDOG at 0 never makes the guard fire, and an ordinary event never ends by the guard because the capture's age limit ends every readout within 4,032 frames of its window close.
 
 Reset
 -----

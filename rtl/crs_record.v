@@ -490,9 +490,10 @@ module crs_record #(
       guard_count_next = {GUARD_W{1'b0}};
       guard_rearm_next = 1'b1;
     end else if (guard_fire) begin
+      guard_count_next = {GUARD_W{1'b0}};
       guard_fired_next = 1'b1;
       guard_rearm_next = 1'b0;
-    end else if (guard_tick && !guard_hold && guard_count != guard_last) begin
+    end else if (guard_tick && !guard_hold && !guard_fired && guard_count != guard_last) begin
       guard_count_next = guard_count + 1'b1;
     end
 

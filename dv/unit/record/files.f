@@ -20,5 +20,6 @@ dv/checkers/crs_ram_flop_upset.sv
 dv/checkers/crs_ram_secded_checker.sv
 dv/checkers/crs_tmr_word_checker.sv
 dv/checkers/crs_record_checker.sv
+dv/formal/crs_record_guard_sva.sv
 dv/unit/record/tb_record.sv
 dv/unit/record/tb_record_guard.sv

@@ -744,7 +744,8 @@ module tb_record_guard;
   initial begin
     void'($value$plusargs("scenario=%s", scenario));
     repeat (8) @(posedge clk);
-    rst_n <= 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
     repeat (200) @(posedge clk);
 
     normal_event(0, 1'b0);
