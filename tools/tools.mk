@@ -152,7 +152,8 @@ poppy-test:
 
 # The formal properties again as concurrent assertions, under random stimulus with upsets. The
 # trigger's and the record writer's properties sit in their bound checkers, so their unit tests run.
-FORMAL_SIM_TESTS := trigger_seed1 record_random record_descfull record_ringfull record_pages
+FORMAL_SIM_TESTS := trigger_seed1 record_random record_descfull record_ringfull record_pages \
+	record_guard_one record_guard_two record_guard_noreserve record_guard_backpressure
 
 formal-sim:
 	@mkdir -p $(BUILD)/event-sim
