@@ -46,7 +46,7 @@ coverage:
 	python3 scripts/run_tests.py --jobs $(NPROC) --timeout 2400 --coverage $(BUILD)/coverage
 
 # each proof's .sby file states its mode and depth, and sby exits nonzero on any undecided task
-FORMAL_PROOFS := tmr_word secded axi_writer trigger record record_plan
+FORMAL_PROOFS := tmr_word secded axi_writer trigger record record_plan record_guard
 
 formal: formal-sim
 	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
