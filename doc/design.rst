@@ -704,9 +704,12 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_plan.g_length_copy[*]``
      - Three compared copies
      - One cycle of the length (Register protection)
-   * - ``u_plan.u_plan_word`` (``push_ptr_reg``, ``end_ptr_reg``, ``end_head_reg``, ``end_tail_reg``, ``plan_state_reg``, ``plan_slot_reg``, ``plan_ptr_reg``, and the counting flags ``info_fixed_reg``, ``info_end_ue_reg``, ``length_again_reg``), ``u_plan.u_slot_word`` (``in_done_reg``, ``in_trunc_reg``, ``trunc_reg``, ``plan_done_reg``, ``bursts_reg``), ``u_plan.u_offset_word`` (the offset rebuild, ``offset_*_reg``)
+   * - ``u_plan.u_plan_word`` (``push_ptr_reg``, ``end_ptr_reg``, ``end_head_reg``, ``end_tail_reg``, ``plan_state_reg``, ``plan_slot_reg``, ``plan_ptr_reg``, and the counting flags ``info_fixed_reg``, ``info_end_ue_reg``, ``length_again_reg``), ``u_plan.u_slot_word`` (``in_done_reg``, ``in_trunc_reg``, ``trunc_reg``, ``plan_done_reg``, ``bursts_reg``), ``u_plan.u_offset_word`` (the offset rebuild's ``offset_valid_reg``, ``offset_busy_reg``, ``offset_pages_reg``, ``offset_step_reg``)
      - TMR word, written every cycle
      - Live across events or sequence the slot's record, and no clear could rebuild them. The burst counts hold an ended record until every payload response is in
+   * - ``u_plan.offset_quotient_reg``, ``offset_rem_reg``
+     - Parity (``offset_parity_reg``), formed from the next value
+     - A vote in front of the restoring step does not fit 64 MHz. A failed check during a rebuild starts the rebuild again from PAY_PROD before the offset is written, and is counted in TMR_FIX
    * - ``u_flag_word`` (``res_done_reg``, ``fv_done_reg``, ``payload_err_reg``, ``window_ue_reg``, the ended flags ``aborted_reg`` and the feature word counts ``fv_words_reg``), ``u_desc_word`` (``desc_state_reg``, ``desc_resp_count_reg``, ``desc_error_reg``, ``desc_flagged_reg``), ``u_desc_buf.u_hold_word`` (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``, ``res_counted_reg``)
      - TMR word, written every cycle
      - Sequence the record, decide what an ended record carries, and are all a clear would rely on, so parity with an abort would not leave them clean

@@ -145,8 +145,11 @@ module crs_record_plan (
   wire             offset_busy_reg;
   wire [     15:0] offset_pages_reg;
   wire [      4:0] offset_step_reg;
-  wire [     19:0] offset_quotient_reg;
-  wire [     15:0] offset_rem_reg;
+  reg  [     19:0] offset_quotient_reg;
+  reg  [     15:0] offset_rem_reg;
+  reg              offset_parity_reg;
+  reg              offset_fix_reg;
+  wire             offset_bad;
   reg              offset_valid_next;
   reg              offset_busy_next;
   reg  [     15:0] offset_pages_next;
@@ -420,7 +423,7 @@ module crs_record_plan (
   );
 
   // payload producer, ring offset and event start
-  assign pay_offset_write = plan_burst || (offset_busy_reg && offset_step_reg == 5'd1);
+  assign pay_offset_write = plan_burst || (offset_busy_reg && offset_step_reg == 5'd1 && !offset_bad);
   // no burst is planned while the offset is rebuilt, so the rebuild flag picks the data
   assign pay_offset_next = offset_busy_reg ? {
     offset_shift[15:0] - ((offset_shift >= {1'b0, offset_pages_reg}) ? offset_pages_reg : 16'd0),
@@ -660,7 +663,7 @@ module crs_record_plan (
   assign span_word = span_word_reg;
   assign span_ok = span_pick_ok_reg && !span_word_bad;
   assign word_fix[3] = |span_fix;
-  assign word_fix[4] = span_fix_reg || (|control_fix);
+  assign word_fix[4] = span_fix_reg || offset_fix_reg || (|control_fix);
 
   assign info_valid = (plan_state_reg == PLAN_INFO);
   assign info_start = start_fixed;
@@ -702,32 +705,42 @@ module crs_record_plan (
     end
   end
 
-  // a flip during a rebuild would leave a wrong ring offset for every later event
+  // The rebuild's control is voted. Its quotient and remainder carry a parity bit instead, because
+  // a vote in front of the restoring step does not fit 64 MHz. A failed check starts the rebuild
+  // again from PAY_PROD, which no burst moves meanwhile, and is counted like a TMR correction.
   crs_tmr_word #(
-      .WIDTH(59),
-      .RESET(59'd0)
+      .WIDTH(23),
+      .RESET(23'd0)
   ) u_offset_word (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
       .wr_data({
-        offset_valid_next,
-        offset_busy_next,
+        offset_valid_next && !offset_bad,
+        offset_busy_next && !offset_bad,
         offset_pages_next,
-        offset_step_next,
-        offset_quotient_next,
-        offset_rem_next
+        offset_step_next
       }),
-      .value({
-        offset_valid_reg,
-        offset_busy_reg,
-        offset_pages_reg,
-        offset_step_reg,
-        offset_quotient_reg,
-        offset_rem_reg
-      }),
+      .value({offset_valid_reg, offset_busy_reg, offset_pages_reg, offset_step_reg}),
       .fix(control_fix[1])
   );
+
+  assign offset_bad = offset_busy_reg &&
+      ((^{offset_quotient_reg, offset_rem_reg}) != offset_parity_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offset_quotient_reg <= 20'd0;
+      offset_rem_reg      <= 16'd0;
+      offset_parity_reg   <= 1'b0;
+      offset_fix_reg      <= 1'b0;
+    end else begin
+      offset_quotient_reg <= offset_quotient_next;
+      offset_rem_reg      <= offset_rem_next;
+      offset_parity_reg   <= ^{offset_quotient_next, offset_rem_next};
+      offset_fix_reg      <= offset_bad;
+    end
+  end
 
   // per-slot flags, an ended event's input is closed and a payload still open is cut
   always @(*) begin : slot_flags

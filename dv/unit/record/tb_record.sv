@@ -305,7 +305,7 @@ module tb_record;
       17: return 20;
       18: return 37;
       19: return 14;
-      20: return 59;
+      20: return 23;
       21: return 6;
       22: return 37;
       23: return 17;
