@@ -52,7 +52,7 @@ mutants:
 	python3 scripts/mutants_run.py --jobs $(NPROC)
 
 # each proof's .sby file states its mode and depth, and sby exits nonzero on any undecided task
-FORMAL_PROOFS := tmr_word secded axi_writer trigger record record_plan
+FORMAL_PROOFS := tmr_word secded axi_writer trigger record record_plan record_guard
 
 formal: formal-sim
 	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
