@@ -380,7 +380,7 @@ The registers of the capture, the lifting schedule, the coder and the 9/7 engine
    * - ``u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``
      - Compared with the voted slot fields in every cycle, and a difference at a start ends the readout flagged (``field_bad_reg``)
      - Loaded every cycle from the voted fields, so a flip lasts one cycle. A flip in a cycle that decides a pad or tests the queued age is not found
-   * - ``u_readout.g_queue`` (count, first and second slot of the queue, and a queued bit per slot), ``u_readout.u_settle`` (cycles left before a start after ``event_clear``), ``u_readout.u_abort`` (failed readout check, which raises ``ctl_abort`` and gives its report)
+   * - ``u_readout.g_queue`` (count, first and second slot of the queue, a queued bit per slot and the rebuild of the next cycle), ``u_readout.u_settle`` (cycles left before a start after ``event_clear``), ``u_readout.u_abort`` (failed readout check, which raises ``ctl_abort`` and gives its report)
      - TMR, the queue one bit to a word
      - The queue lives from one event to the next, and a flip could start the wrong slot or lose a queued one. The start tests the window of both slots and only picks one with the voted head, so the vote stays off the subtraction
    * - ``u_readout.pad_valid_reg``, ``pad_seq_reg`` with ``pad_parity_reg`` (one bit per slot)
@@ -655,7 +655,7 @@ The readout reads each channel's word once per four frames and may read ahead, s
 
 Readout bound. The readout's run state and the bit that marks its first sample are a TMR word (``u_state``), and so are the valid, first and last bits of the output stage (``u_out``), so a flip cannot lose the start or the end of a window. A count in a TMR word (``u_guard``) starts at ``ev_start`` and counts every cycle in which the readout runs, is not paused by the pause rule and is not waiting for a frame that has not been written (the current channel has no buffered word and its next group is neither written nor padded). When it reaches ``32 * W`` of them, W taken from the slot, the readout ends: it sends one sample with ``rd_last`` and ``rd_ue`` at once, frees its place in the queue and clears its run state. The readout also ends this way in the cycle after its position fails its parity check (Register protection), in the cycle after a start whose registered window fields differ from the slot's voted fields, or two cycles after a start whose first frame is already ``CRS_AGE_LIMIT - 1`` frames old, which the pause rule never lets happen and a readout held ahead of it can cause. Both tests are registered in every cycle for timing. The ending is reported as uncorrectable with memory ID 57, address 0 for the bound, 1 for either check and 2 for the age. Every unit after the readout then ends the event as usual: the schedule drains from the sample with ``rd_last``, the feature unit closes its collect state and flags the vector, and ``rd_ue`` reaches ``coef_ue`` and the record. The sample with ``rd_last`` carries ``rd_first`` too when no sample of the window has left. A readout that pauses and waits only as the rules allow counts ``16 * W`` cycles for its samples and a few hundred more for its ring reads (at most 815 beyond ``16 * W`` in ``capture_s1``, ``capture_hwm`` and ``capture_wrap``), so the bound leaves ``16 * W`` cycles to spare. Paused cycles are not counted, because the pause rule limits them by the frames' age (``CRS_AGE_LIMIT``), and cycles waiting for the writer are not counted, because the ADC may be slow or silent for as long as the watchdog allows, or for ever with WATCHDOG at 0. A readout held by an upset while the ADC is silent and its next frame unwritten is therefore not ended until the ADC or the watchdog writes that frame. While a readout is held, the window of the event queued behind it ages, and at W = 2,048 the bound (65,536 cycles, about 4,096 frames at the nominal rate) is longer than the ring, so that event then ends at its start on the age test.
 
-Event clear and guard drop. In the cycle after ``event_clear`` the readout is idle: its run state, its first-sample bit, the bound's count and the output stage are cleared in the clear cycle, so no sample of the ended readout leaves after it, and the ended readout's slot leaves the queue. The record writer writes that event's record and frees the slot. Queued slots stay queued, and no readout starts or is dropped in the clear cycle or in the 32 cycles after it (``u_settle``), so that the ring reads of the ended readout have returned. ``guard_drop`` drops slot ``guard_drop_slot`` through the DROP_DESC path: ``drop_free`` frees it and ``cnt_drop_desc`` counts it, and it leaves the queue if it is there. A slot that the queue does not hold is freed all the same, so a slot lost from the queue cannot stay held. A guard drop for a slot whose readout starts in that cycle or runs is ignored, and no other slot starts in a cycle with a guard drop, so that one drop at most is counted per cycle. At every clear and every guard drop the queue is formed again: the slots that the trigger holds (``slot_held``), that the record writer has not reserved (``slot_reserved``) and that have been queued and neither started nor dropped, in trigger order (``slot_oldest``), behind the slot being read when a guard drop comes during a readout. Whether a slot has been queued is kept in a voted bit per slot, set by its ``trig_valid`` and cleared by its start or drop, so the queue is formed again even after a flip of all three copies of one of its words.
+Event clear and guard drop. In the cycle after ``event_clear`` the readout is idle: its run state, its first-sample bit, the bound's count and the output stage are cleared in the clear cycle, so no sample of the ended readout leaves after it, and the ended readout's slot leaves the queue. The record writer writes that event's record and frees the slot. Queued slots stay queued, and no readout starts or is dropped in the clear cycle or in the 32 cycles after it (``u_settle``), so that the ring reads of the ended readout have returned. ``guard_drop`` drops slot ``guard_drop_slot`` through the DROP_DESC path: ``drop_free`` frees it and ``cnt_drop_desc`` counts it, and it leaves the queue if it is there. A slot that the queue does not hold is freed all the same, so a slot lost from the queue cannot stay held. A guard drop for a slot whose readout starts in that cycle or runs is ignored, and no other slot starts in a cycle with a guard drop, so that one drop at most is counted per cycle. In the cycle after every clear and every guard drop the queue is formed again, and no readout starts in that cycle: the queue then holds the slots that the trigger holds (``slot_held``), that the record writer has not reserved (``slot_reserved``) and that have been queued and neither started nor dropped, in trigger order (``slot_oldest``), behind the slot being read. The rebuild is a cycle late so that the start decision stays off it. Whether a slot has been queued is kept in a voted bit per slot, set by its ``trig_valid`` and cleared by its start or drop, so the queue is formed again even after a flip of all three copies of one of its words.
 
 Control check (memory ID 39). The capture's control state is voted or carries parity as the register table gives (Register protection). A failed parity check is counted in UE and logged with ID 39, one report per failure, at address 0 for the writer's frame and group positions, 1 for the readout's pads, ring word flags and response lanes, and 2 for the poison table. A readout check fails only while a readout runs. It raises ``ctl_abort`` for one cycle, and the record writer's ``event_clear`` then ends the readout as above, so the event's record is written ABORTED. Further failures are not reported until the clear has come. The writer's positions and the poison table lie before the readout, so the event clear cannot repair them, and their failure raises no ``ctl_abort``. It flags instead every sample that the readout sends, with ``rd_ue``, from the cycle after the failure until 4,104 frames later (``u_poison.u_suspect``, counted at frame starts). A flip there can misplace, lose or delay only ring writes whose words are written again within 4,096 frames, or make the readout read a frame before it is written. A misplaced write can land in a word of any earlier frame group, so every window read in the span is flagged, not only the windows that overlap the failure. The state is clean again without a clear: the positions are loaded again within four frames, the parity is formed again from them in the cycle after the failure, and no ring word holds a misplaced sample after the span.
 

@@ -63,11 +63,14 @@ module crs_capture_poison #(
         end
       end
 
-      wire entry_set = wr_valid[k] & wr_bad[k] & ~entry_valid_reg[k];
-      wire entry_clear = wr_valid[k] & ~wr_bad[k] & wr_same;
+      // The parity change is formed for a good and for a bad write, and the write's check, which
+      // comes late from the decoders, only picks one.
+      wire entry_parity = entry_valid_reg[k] ^ (^entry_addr);
+      wire parity_if_bad = (wr_valid[k] & ~entry_valid_reg[k]) ? ~^wr_addr[k*ADDR_W+:ADDR_W] :
+          entry_parity;
+      wire parity_if_good = (wr_valid[k] & wr_same) ? ^entry_addr : entry_parity;
 
-      assign entry_parity_next[k] = entry_set ? ~^wr_addr[k*ADDR_W+:ADDR_W] :
-          (entry_clear ? 1'b0 : entry_valid_reg[k]) ^ (^entry_addr);
+      assign entry_parity_next[k] = wr_bad[k] ? parity_if_bad : parity_if_good;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -101,7 +104,7 @@ module crs_capture_poison #(
   // failure of the writer's positions, flags every sample the readout sends until every ring word
   // has been written again.
   wire overflow_set = |entry_full;
-  wire overflow_expire = ~overflow_set & overflow_reg & (cur_seq - overflow_seq_reg > EXPIRY);
+  wire overflow_expire = overflow_reg & (cur_seq - overflow_seq_reg > EXPIRY);
   wire overflow_parity_next = overflow_set ? ~^cur_seq :
       (overflow_reg & ~overflow_expire) ^ (^overflow_seq_reg);
   wire [TABLE_W-1:0] table_now = {entry_valid_reg, entry_addr_reg, overflow_reg, overflow_seq_reg};

@@ -202,8 +202,9 @@ module crs_capture_readout #(
   wire [1:0] window_written = {
     seq_before(slot_ws_reg[1], written_seq_reg), seq_before(slot_ws_reg[0], written_seq_reg)
   };
+  wire rebuild;
   wire start_ready = ~run & ~out_valid & (queue_count != 2'd0) & ready_down & window_written[head] &
-      ~event_clear & (settle == {SETTLE_W{1'b0}});
+      ~event_clear & ~rebuild & (settle == {SETTLE_W{1'b0}});
 
   // The progress guard drops a held slot whose readout has not started, also one that the queue
   // lost. A slot whose readout starts or runs is never dropped, and no other slot starts in a
@@ -347,34 +348,28 @@ module crs_capture_readout #(
 
 
   // queue, a one-bit TMR word per field because the start picks its slot with them
-  wire queue_remove_first = pop | (guard_drop_now & (queue_count != 2'd0) &
-      (queue_first == guard_drop_slot));
-  wire queue_remove_second = guard_drop_now & (queue_count == 2'd2) &
-      (queue_second == guard_drop_slot) & ~queue_remove_first;
-  wire [1:0] queue_kept_count = (queue_count == 2'd0) ? 2'd0 :
-      (queue_remove_first | queue_remove_second) ? queue_count - 2'd1 : queue_count;
-  wire queue_kept_first = queue_remove_first ? queue_second : queue_first;
+  wire [1:0] queue_kept_count = (queue_count == 2'd0) ? 2'd0 : pop ? queue_count - 2'd1 : queue_count;
+  wire queue_kept_first = pop ? queue_second : queue_first;
   reg [1:0] queue_count_next;
   reg queue_first_next;
   reg queue_second_next;
 
   // Each slot's place in the queue is kept once more in a voted bit, set by its push and cleared
-  // by its start or drop. At every clear and guard drop the queue is formed again from these bits,
-  // for the slots that the trigger holds and the record writer has not reserved, in trigger order,
-  // behind the slot that is being read or starts.
+  // by its start or drop. In the cycle after every clear and guard drop the queue is formed again
+  // from these bits, for the slots that the trigger holds and the record writer has not reserved,
+  // in trigger order, behind the slot being read. No readout starts in that cycle, so the start
+  // decision stays off the rebuild, and a slot dropped by the guard leaves the queue there.
   wire [1:0] queued_bit;
   wire [1:0] queued_leave = ((ev_start | ev_drop) ? (head ? 2'b10 : 2'b01) : 2'b00) | guard_drop_bit;
   wire [1:0] queued_push = push ? (trig_slot ? 2'b10 : 2'b01) : 2'b00;
   wire [1:0] queued_next = (queued_bit & ~queued_leave) | queued_push;
-  wire [1:0] rebuild_slots = queued_bit & ~queued_leave & slot_held & ~slot_reserved;
-  wire rebuild = event_clear | guard_drop;
+  wire [1:0] rebuild_slots = queued_bit & slot_held & ~slot_reserved;
   wire [1:0] rebuild_count = {1'b0, rebuild_slots[0]} + {1'b0, rebuild_slots[1]};
   wire rebuild_first = (rebuild_slots == 2'b11) ? slot_oldest : rebuild_slots[1];
-  wire keep_running = (run & ~finish & ~event_clear) | ev_start;
-  wire running_slot = ev_start ? head : slot_reg;
+  wire keep_running = run & ~finish;
   wire [1:0] base_count = !rebuild ? queue_kept_count :
       keep_running ? rebuild_count + 2'd1 : rebuild_count;
-  wire base_first = !rebuild ? queue_kept_first : keep_running ? running_slot : rebuild_first;
+  wire base_first = !rebuild ? queue_kept_first : keep_running ? slot_reg : rebuild_first;
   wire base_second = !rebuild ? queue_second : keep_running ? rebuild_slots[1] : ~rebuild_first;
   wire push_new = ~(base_count != 2'd0 && base_first == trig_slot) &
       ~(base_count == 2'd2 && base_second == trig_slot);
@@ -398,14 +393,16 @@ module crs_capture_readout #(
     end
   end
 
-  wire [5:0] queue_next = {queued_next, queue_second_next, queue_first_next, queue_count_next};
-  wire [5:0] queue_value;
-  wire [5:0] queue_fix;
+  wire [6:0] queue_next = {
+    event_clear | guard_drop, queued_next, queue_second_next, queue_first_next, queue_count_next
+  };
+  wire [6:0] queue_value;
+  wire [6:0] queue_fix;
 
-  assign {queued_bit, queue_second, queue_first, queue_count} = queue_value;
+  assign {rebuild, queued_bit, queue_second, queue_first, queue_count} = queue_value;
 
   generate
-    for (k = 0; k < 6; k = k + 1) begin : g_queue
+    for (k = 0; k < 7; k = k + 1) begin : g_queue
       crs_tmr_word #(
           .WIDTH(1),
           .RESET(1'b0)
@@ -586,7 +583,15 @@ module crs_capture_readout #(
     remain_reg     <= ev_start ? slot_w_reg[head] : remain_run;
     fseq_reg       <= ev_start ? slot_ws_reg[head] : fseq_run;
     fseq_next_reg  <= ev_start ? slot_ws_next_reg[head] : fseq_next_run;
-    fseq_after_reg <= ev_start ? fseq_after_start : fseq_after_run;
+  end
+
+  // the first start's parity takes this register's value from before the start, so it is reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fseq_after_reg <= {SEQ_W{1'b0}};
+    end else begin
+      fseq_after_reg <= ev_start ? fseq_after_start : fseq_after_run;
+    end
   end
 
   // The increment of fseq_after_reg is registered so that step only selects it, because an adder
@@ -616,20 +621,23 @@ module crs_capture_readout #(
     req_reg,
     written_seq_reg
   };
-  wire [TRACK_W-1:0] track_start = {
-    head,
-    {FRAME_W{1'b0}},
-    last_frame_start,
-    4'd0,
-    slot_w_reg[head],
-    slot_ws_reg[head],
-    slot_ws_next_reg[head],
-    fseq_after_start,
-    fseq_after_step_next,
-    {CHANNELS{1'b0}},
-    {CHANNELS{1'b1}},
-    written_next
-  };
+
+  // The start's parity is formed for both slots, and the voted head only picks one, so that the
+  // vote stays off the parity tree. The zero and all-ones fields of a start add nothing.
+  wire [1:0] track_start_slot;
+
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_track_start
+      wire [FRAME_W-1:0] slot_last_frame = slot_w_reg[k][FRAME_W-1:0] - 1'b1;
+      wire [SEQ_W-1:0] slot_fseq_after = slot_ws_next_reg[k] + 1'b1;
+
+      assign track_start_slot[k] = ^{
+        k == 1, slot_last_frame, slot_w_reg[k], slot_ws_reg[k], slot_ws_next_reg[k], slot_fseq_after
+      };
+    end
+  endgenerate
+
+  wire track_start = track_start_slot[head] ^ (^{fseq_after_step_next, written_next});
 
   // The running parity is formed for every outcome of emit, step and a finished word from
   // registered values, and emit, step and run only select among those bits, because a parity
@@ -656,7 +664,7 @@ module crs_capture_readout #(
   reg track_parity_reg;
 
   always @(posedge clk) begin
-    track_parity_reg <= ev_start ? ^track_start : track_fixed ^ track_position ^ track_words;
+    track_parity_reg <= ev_start ? track_start : track_fixed ^ track_position ^ track_words;
   end
 
   assign track_error = (^track_now) != track_parity_reg;
