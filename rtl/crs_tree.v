@@ -77,6 +77,7 @@ module crs_tree (
   reg                                 malformed_reg;
   reg                                 bank_ue_reg;
   reg                                 window_ue_reg;
+  reg                                 clear_hold_reg;
 
   reg     [      CLASSES*SCORE_W-1:0] score_reg;
   reg     [              SCORE_W-1:0] best_reg;
@@ -105,18 +106,19 @@ module crs_tree (
   reg     [                      2:0] check_reg;
   wire    [                      2:0] check_next;
   wire    [                      2:0] check_now;
-  reg                                 engine_fail_reg;
+  wire                                engine_fail;
   wire                                walker_fail;
+  wire                                walker_bad;
 
   // window response pipeline
-  wire                                w1_valid_reg;
-  wire                                w1_bank_reg;
-  wire                                w1_root_reg;
-  wire                                w1_write_reg;
-  wire                                w2_valid_reg;
-  wire                                w2_bank_reg;
-  wire                                w2_root_reg;
-  wire                                w2_write_reg;
+  reg                                 w1_valid_reg;
+  reg                                 w1_bank_reg;
+  reg                                 w1_root_reg;
+  reg                                 w1_write_reg;
+  reg                                 w2_valid_reg;
+  reg                                 w2_bank_reg;
+  reg                                 w2_root_reg;
+  reg                                 w2_write_reg;
 
   // error report holding places
   reg     [              SOURCES-1:0] hold_valid_reg;
@@ -129,7 +131,7 @@ module crs_tree (
   reg                                 err_lost_reg;
   reg                                 sent_ue;
   reg     [        SOURCE_ADDR_W-1:0] sent_addr;
-  wire    [                      1:0] bank_bad_set_reg;
+  reg     [                      1:0] bank_bad_set_reg;
 
   wire    [                      6:0] slot_trees;
   wire    [                      3:0] slot_classes;
@@ -205,7 +207,9 @@ module crs_tree (
       (slot_fields[`CRS_SLOT_CLASSES_MSB:`CRS_SLOT_CLASSES_LSB] > 4'd8) ? 4'd8 :
       slot_fields[`CRS_SLOT_CLASSES_MSB:`CRS_SLOT_CLASSES_LSB];
 
-  assign vector_take = fv_valid & ((state == ST_IDLE) | (state == ST_LOAD));
+  // vector entries in the cycle of a clear and the next one belong to the cleared event
+  assign vector_take = fv_valid & ((state == ST_IDLE) | (state == ST_LOAD)) & ~event_clear &
+      ~clear_hold_reg;
   assign vector_end = vector_take & fv_last;
   assign tree_ready = (state == ST_IDLE) & ~store_init_busy;
 
@@ -325,6 +329,7 @@ module crs_tree (
       malformed_reg <= 1'b0;
       bank_ue_reg   <= 1'b0;
       window_ue_reg <= 1'b0;
+      clear_hold_reg <= 1'b0;
     end else begin
       lowconf_reg   <= lowconf_next;
       fe_ue_reg     <= fe_ue_next;
@@ -332,6 +337,7 @@ module crs_tree (
       malformed_reg <= malformed_next;
       bank_ue_reg   <= bank_ue_next;
       window_ue_reg <= window_ue_next;
+      clear_hold_reg <= event_clear;
     end
   end
 
@@ -396,7 +402,7 @@ module crs_tree (
       .bank_ue       (walk_bank_ue),
       .window_ue     (walk_window_ue),
       .busy          (walker_busy),
-      .ctl_fail      (walker_fail),
+      .ctl_fail      (walker_bad),
       .tmr_fix       (word_fix[4])
   );
 
@@ -496,25 +502,36 @@ module crs_tree (
   assign check_next = {
     ^{res_valid_next, res_class_next, res_margin_next, res_flags_next},
     ^{best_next, second_next, best_class_next},
-    ^{lowconf_next, fe_ue_next, no_bank_next, malformed_next, bank_ue_next, window_ue_next}
+    ^{lowconf_next, fe_ue_next, no_bank_next, malformed_next, bank_ue_next, window_ue_next,
+        event_clear}
   };
   assign check_now = {
     ^{res_valid_reg, res_class_reg, res_margin_reg, res_flags_reg},
     ^{best_reg, second_reg, best_class_reg},
-    ^{lowconf_reg, fe_ue_reg, no_bank_reg, malformed_reg, bank_ue_reg, window_ue_reg}
+    ^{lowconf_reg, fe_ue_reg, no_bank_reg, malformed_reg, bank_ue_reg, window_ue_reg,
+        clear_hold_reg}
   };
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      check_reg       <= 3'd0;
-      engine_fail_reg <= 1'b0;
-    end else begin
-      check_reg       <= check_next;
-      engine_fail_reg <= |(check_now ^ check_reg);
-    end
+    if (!rst_n) check_reg <= 3'd0;
+    else check_reg <= check_next;
   end
 
-  assign ctl_abort = engine_fail_reg | walker_fail;
+  // The failures are voted, and the abort and the report both take the voted flags, so that an
+  // abort never comes without its count.
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'd0)
+  ) u_fail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({walker_bad, |(check_now ^ check_reg)}),
+      .value({walker_fail, engine_fail}),
+      .fix(word_fix[5])
+  );
+
+  assign ctl_abort = engine_fail | walker_fail;
 
   assign res_valid = res_valid_reg;
   assign res_slot = slot;
@@ -527,41 +544,29 @@ module crs_tree (
   assign bank_req_ready = ~bank_init[bank_req_bank] & ~(walk_owns & (bank_req_bank == bank));
   assign req_accept = bank_req_valid & bank_req_ready;
 
-  // The window stages and the bad-bank pulses are voted, because a lost or added response would
-  // hold the register file's window access, and a lost pulse would leave a bank with an
-  // uncorrectable word usable.
-  crs_tmr_word #(
-      .WIDTH(10),
-      .RESET(10'd0)
-  ) u_window (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en(1'b1),
-      .wr_data({
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w1_valid_reg     <= 1'b0;
+      w2_valid_reg     <= 1'b0;
+      bank_bad_set_reg <= 2'b00;
+    end else begin
+      w1_valid_reg     <= req_accept;
+      w2_valid_reg     <= w1_valid_reg;
+      bank_bad_set_reg <= {
         (|(bank_err_valid[9:5] & bank_err_ue[9:5])) | root_drop_ue[1],
-        (|(bank_err_valid[4:0] & bank_err_ue[4:0])) | root_drop_ue[0],
-        w1_write_reg,
-        w1_root_reg,
-        w1_bank_reg,
-        w1_valid_reg,
-        bank_req_write,
-        bank_req_root,
-        bank_req_bank,
-        req_accept
-      }),
-      .value({
-        bank_bad_set_reg,
-        w2_write_reg,
-        w2_root_reg,
-        w2_bank_reg,
-        w2_valid_reg,
-        w1_write_reg,
-        w1_root_reg,
-        w1_bank_reg,
-        w1_valid_reg
-      }),
-      .fix(word_fix[5])
-  );
+        (|(bank_err_valid[4:0] & bank_err_ue[4:0])) | root_drop_ue[0]
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    w1_bank_reg  <= bank_req_bank;
+    w1_root_reg  <= bank_req_root;
+    w1_write_reg <= bank_req_write;
+    w2_bank_reg  <= w1_bank_reg;
+    w2_root_reg  <= w1_root_reg;
+    w2_write_reg <= w1_write_reg;
+  end
 
   assign bank_rsp_valid = w2_valid_reg;
   assign bank_rsp_data = w2_write_reg ? {NODE_W{1'b0}} :
@@ -618,7 +623,7 @@ module crs_tree (
 
   // error reports, one per cycle in memory ID order
   assign source_valid = {
-    engine_fail_reg | walker_fail,
+    engine_fail | walker_fail,
     store_err_valid,
     bank_err_valid[9],
     bank_err_valid[4],
@@ -630,7 +635,7 @@ module crs_tree (
   };
   assign source_addr = {
     {(SOURCE_ADDR_W - 1) {1'b0}},
-    ~engine_fail_reg,
+    ~engine_fail,
     {(SOURCE_ADDR_W - 6) {1'b0}},
     store_err_addr,
     bank_err_addr[109:55+44],
@@ -682,7 +687,7 @@ module crs_tree (
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({engine_fail_reg & walker_fail, store_drop_valid, root_drop_valid, source_valid}),
+      .found_valid({engine_fail & walker_fail, store_drop_valid, root_drop_valid, source_valid}),
       .found_ue({1'b1, store_drop_ue, root_drop_ue, source_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)

@@ -93,7 +93,6 @@ module crs_tree_walker (
   reg         [         ROOT_SLOTS-1:0] root_parity_reg;
   reg                                   pipe_parity_reg;
   reg                                   pipe_parity_next;
-  reg                                   fail_reg;
   wire        [            WALKERS-1:0] context_bad;
   wire        [            WALKERS-1:0] context_now;
   wire        [         ROOT_SLOTS-1:0] root_now;
@@ -375,12 +374,7 @@ module crs_tree_walker (
     leaf_class_reg
   };
 
-  always @(posedge clk) begin
-    if (!rst_n) fail_reg <= 1'b0;
-    else fail_reg <= (|context_bad) | (|root_bad) | pipe_bad;
-  end
-
-  assign ctl_fail = fail_reg;
+  assign ctl_fail = (|context_bad) | (|root_bad) | pipe_bad;
 
   assign leaf_valid = leaf_valid_reg;
   assign leaf_class = leaf_class_reg;

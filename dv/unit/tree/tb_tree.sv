@@ -202,7 +202,7 @@ module tb_tree;
     endcase
 
   // copy width with its parity bit: state, rank index, slot fields, tree count, run flag, root
-  // index, window stages with the bad-bank pulses
+  // index, control check failures
   function automatic int tmr_width(input int target);
     case (target)
       0: return 4;
@@ -211,7 +211,7 @@ module tb_tree;
       3: return 8;
       4: return 2;
       5: return 8;
-      default: return 11;
+      default: return 3;
     endcase
   endfunction
 
@@ -223,7 +223,7 @@ module tb_tree;
       3: `CRS_TB_FLIP_COPY(dut.u_trees)
       4: `CRS_TB_FLIP_COPY(dut.u_walker.u_active)
       5: `CRS_TB_FLIP_COPY(dut.u_walker.u_root_index)
-      default: `CRS_TB_FLIP_COPY(dut.u_window)
+      default: `CRS_TB_FLIP_COPY(dut.u_fail)
     endcase
   endtask
 
@@ -623,9 +623,11 @@ module tb_tree;
   // register is not under a check at this moment (a walker context whose walker has stopped).
   function automatic int flip_control(input int target);
     int w;
+    int idx;
     case (target)
       0: begin
-        dut.lowconf_reg[tm_random(0, 23)] ^= 1'b1;
+        idx = tm_random(0, 23);
+        dut.lowconf_reg[idx] = ~dut.lowconf_reg[idx];
         return 0;
       end
       1: begin
@@ -649,15 +651,18 @@ module tb_tree;
         return 0;
       end
       6: begin
-        dut.best_reg[tm_random(0, 23)] ^= 1'b1;
+        idx = tm_random(0, 23);
+        dut.best_reg[idx] = ~dut.best_reg[idx];
         return 0;
       end
       7: begin
-        dut.second_reg[tm_random(0, 23)] ^= 1'b1;
+        idx = tm_random(0, 23);
+        dut.second_reg[idx] = ~dut.second_reg[idx];
         return 0;
       end
       8: begin
-        dut.best_class_reg[tm_random(0, 2)] ^= 1'b1;
+        idx = tm_random(0, 2);
+        dut.best_class_reg[idx] = ~dut.best_class_reg[idx];
         return 0;
       end
       9: begin
@@ -665,23 +670,28 @@ module tb_tree;
         return 0;
       end
       10: begin
-        dut.res_class_reg[tm_random(0, 3)] ^= 1'b1;
+        idx = tm_random(0, 3);
+        dut.res_class_reg[idx] = ~dut.res_class_reg[idx];
         return 0;
       end
       11: begin
-        dut.res_margin_reg[tm_random(0, 23)] ^= 1'b1;
+        idx = tm_random(0, 23);
+        dut.res_margin_reg[idx] = ~dut.res_margin_reg[idx];
         return 0;
       end
       12: begin
-        dut.res_flags_reg[tm_random(0, 7)] ^= 1'b1;
+        idx = tm_random(0, 7);
+        dut.res_flags_reg[idx] = ~dut.res_flags_reg[idx];
         return 0;
       end
       13: begin
-        dut.u_walker.phase_reg[tm_random(0, 1)] ^= 1'b1;
+        idx = tm_random(0, 1);
+        dut.u_walker.phase_reg[idx] = ~dut.u_walker.phase_reg[idx];
         return 1;
       end
       14: begin
-        dut.u_walker.cont_reg[tm_random(0, 3)] ^= 1'b1;
+        idx = tm_random(0, 3);
+        dut.u_walker.cont_reg[idx] = ~dut.u_walker.cont_reg[idx];
         return 1;
       end
       15: begin
@@ -693,16 +703,24 @@ module tb_tree;
         return 1;
       end
       17: begin
-        if (tm_random(0, 1) == 0) dut.u_walker.root_head_reg[tm_random(0, 1)] ^= 1'b1;
-        else dut.u_walker.root_tail_reg[tm_random(0, 1)] ^= 1'b1;
+        if (tm_random(0, 1) == 0) begin
+          idx = tm_random(0, 1);
+          dut.u_walker.root_head_reg[idx] = ~dut.u_walker.root_head_reg[idx];
+        end
+        else begin
+          idx = tm_random(0, 1);
+          dut.u_walker.root_tail_reg[idx] = ~dut.u_walker.root_tail_reg[idx];
+        end
         return 1;
       end
       18: begin
-        dut.u_walker.root_count_reg[tm_random(0, 2)] ^= 1'b1;
+        idx = tm_random(0, 2);
+        dut.u_walker.root_count_reg[idx] = ~dut.u_walker.root_count_reg[idx];
         return 1;
       end
       19: begin
-        dut.u_walker.root_fifo_reg[tm_random(0, 55)] ^= 1'b1;
+        idx = tm_random(0, 55);
+        dut.u_walker.root_fifo_reg[idx] = ~dut.u_walker.root_fifo_reg[idx];
         return 1;
       end
       20: begin
@@ -714,13 +732,25 @@ module tb_tree;
         return 1;
       end
       22: begin
-        if (tm_random(0, 1) == 0) dut.u_walker.a1_walker_reg[tm_random(0, 1)] ^= 1'b1;
-        else dut.u_walker.a2_walker_reg[tm_random(0, 1)] ^= 1'b1;
+        if (tm_random(0, 1) == 0) begin
+          idx = tm_random(0, 1);
+          dut.u_walker.a1_walker_reg[idx] = ~dut.u_walker.a1_walker_reg[idx];
+        end
+        else begin
+          idx = tm_random(0, 1);
+          dut.u_walker.a2_walker_reg[idx] = ~dut.u_walker.a2_walker_reg[idx];
+        end
         return 1;
       end
       23: begin
-        if (tm_random(0, 1) == 0) dut.u_walker.a1_depth_reg[tm_random(0, 3)] ^= 1'b1;
-        else dut.u_walker.a2_depth_reg[tm_random(0, 3)] ^= 1'b1;
+        if (tm_random(0, 1) == 0) begin
+          idx = tm_random(0, 3);
+          dut.u_walker.a1_depth_reg[idx] = ~dut.u_walker.a1_depth_reg[idx];
+        end
+        else begin
+          idx = tm_random(0, 3);
+          dut.u_walker.a2_depth_reg[idx] = ~dut.u_walker.a2_depth_reg[idx];
+        end
         return 1;
       end
       24: begin
@@ -736,7 +766,8 @@ module tb_tree;
         return 1;
       end
       26: begin
-        dut.u_walker.leaf_class_reg[tm_random(0, 2)] ^= 1'b1;
+        idx = tm_random(0, 2);
+        dut.u_walker.leaf_class_reg[idx] = ~dut.u_walker.leaf_class_reg[idx];
         return 1;
       end
       default: begin
@@ -745,10 +776,22 @@ module tb_tree;
           w = (k + tm_random(0, 3)) % 4;
           if (dut.u_walker.cont_reg[w]) begin
             case (target)
-              27: dut.u_walker.depth_reg[w*4+tm_random(0, 3)] ^= 1'b1;
-              28: dut.u_walker.threshold_reg[w*16+tm_random(0, 15)] ^= 1'b1;
-              29: dut.u_walker.left_reg[w*13+tm_random(0, 12)] ^= 1'b1;
-              default: dut.u_walker.right_reg[w*13+tm_random(0, 12)] ^= 1'b1;
+              27: begin
+                idx = w*4+tm_random(0, 3);
+                dut.u_walker.depth_reg[idx] = ~dut.u_walker.depth_reg[idx];
+              end
+              28: begin
+                idx = w*16+tm_random(0, 15);
+                dut.u_walker.threshold_reg[idx] = ~dut.u_walker.threshold_reg[idx];
+              end
+              29: begin
+                idx = w*13+tm_random(0, 12);
+                dut.u_walker.left_reg[idx] = ~dut.u_walker.left_reg[idx];
+              end
+              default: begin
+                idx = w*13+tm_random(0, 12);
+                dut.u_walker.right_reg[idx] = ~dut.u_walker.right_reg[idx];
+              end
             endcase
             return 1;
           end
