@@ -115,8 +115,11 @@ module crs_feature (
   wire                          event_ue_next;
   reg                           check_reg;
   wire                          check_next;
-  reg                           fail_reg;
+  wire                          feature_fail;
+  wire                          feature_bad;
   wire                          energy_fail;
+  wire                          energy_bad;
+  wire                          fail_fix;
   wire                          fv_ue_next;
 
   // update pipeline
@@ -315,7 +318,7 @@ module crs_feature (
 
   assign {e2_valid, e2_index} = stage_word[1];
   assign {out_valid, out_index} = stage_word[2];
-  assign tmr_fix = energy_fix | (|control_fix);
+  assign tmr_fix = energy_fix | fail_fix | (|control_fix);
 
   // the state and accumulator arrays sweep together after reset
   assign init_busy = state_init_busy | energy_init_busy;
@@ -432,26 +435,37 @@ module crs_feature (
   };
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      check_reg <= 1'b0;
-      fail_reg  <= 1'b0;
-    end else begin
-      check_reg <= check_next;
-      fail_reg <= check_reg != ^{
-        s1_channel_reg,
-        s1_fresh_reg,
-        s1_ue_reg,
-        s2_channel_reg,
-        s2_fresh_reg,
-        s2_ue_reg,
-        s3_channel_reg,
-        event_ue_reg,
-        fv_ue_reg
-      };
-    end
+    if (!rst_n) check_reg <= 1'b0;
+    else check_reg <= check_next;
   end
 
-  assign ctl_abort = fail_reg | energy_fail;
+  assign feature_bad = check_reg != ^{
+    s1_channel_reg,
+    s1_fresh_reg,
+    s1_ue_reg,
+    s2_channel_reg,
+    s2_fresh_reg,
+    s2_ue_reg,
+    s3_channel_reg,
+    event_ue_reg,
+    fv_ue_reg
+  };
+
+  // The failures are voted, and the abort and the report both take the voted flags, so that an
+  // abort never comes without its count.
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'd0)
+  ) u_fail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({energy_bad, feature_bad}),
+      .value({energy_fail, feature_fail}),
+      .fix(fail_fix)
+  );
+
+  assign ctl_abort = feature_fail | energy_fail;
 
   // threshold reads follow the samples
   assign thr_rd_valid = rd_valid & ((state == ST_COLLECT) | accept_first);
@@ -526,7 +540,7 @@ module crs_feature (
       .flag_report_addr (flag_report_addr),
       .flag_unlogged    (flag_unlogged),
       .timeout_report   (timeout_report),
-      .ctl_fail         (energy_fail),
+      .ctl_fail         (energy_bad),
       .tmr_fix          (energy_fix)
   );
 
@@ -550,12 +564,12 @@ module crs_feature (
       .clk         (clk),
       .rst_n       (rst_n),
       .report_valid({
-        fail_reg | energy_fail, timeout_report, flag_report_valid, energy_report_valid, mem_err_valid
+        feature_fail | energy_fail, timeout_report, flag_report_valid, energy_report_valid, mem_err_valid
       }),
       .report_ue({1'b1, timeout_report, flag_report_ue, energy_report_ue, mem_err_ue}),
       .report_mem(report_mem),
       .report_addr({
-        3'd0, ~fail_reg, 4'd0, flag_report_addr, energy_report_addr, mem_err_addr
+        3'd0, ~feature_fail, 4'd0, flag_report_addr, energy_report_addr, mem_err_addr
       }),
       .err_valid   (err_valid),
       .err_ue      (err_ue),
@@ -575,8 +589,8 @@ module crs_feature (
       .clk(clk),
       .rst_n(rst_n),
       .found_valid({
-        fail_reg & energy_fail,
-        fail_reg | energy_fail,
+        feature_fail & energy_fail,
+        feature_fail | energy_fail,
         energy_drop_valid,
         mem_drop_valid,
         flag_unlogged,

@@ -129,7 +129,6 @@ module crs_feature_energy (
   reg                              check_reg;
   wire                             check_next;
   wire                             ratio_bad;
-  reg                              fail_reg;
 
   // arrays
   wire    [             BANDS-1:0] band_init_busy;
@@ -713,45 +712,40 @@ module crs_feature_energy (
   };
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      check_reg <= 1'b0;
-      fail_reg  <= 1'b0;
-    end else begin
-      check_reg <= check_next;
-      fail_reg <= ratio_bad | (check_reg != ^{
-        pass_state_reg,
-        pass_count_reg,
-        samples_seen_reg,
-        done_seen_reg,
-        event_ue_reg,
-        flag_ue_counted_reg,
-        s1_valid_reg,
-        s1_read_reg,
-        s1_channel_reg,
-        s1_band_reg,
-        s2_valid_reg,
-        s2_read_reg,
-        s2_channel_reg,
-        s2_band_reg,
-        s3_valid_reg,
-        s3_read_reg,
-        s3_channel_reg,
-        s3_band_reg,
-        s4_valid_reg,
-        s4_ue_reg,
-        s4_channel_reg,
-        s4_band_reg,
-        s5_valid_reg,
-        s5_channel_reg,
-        s5_band_reg,
-        s6_valid_reg,
-        s6_channel_reg,
-        s6_band_reg
-      });
-    end
+    if (!rst_n) check_reg <= 1'b0;
+    else check_reg <= check_next;
   end
 
-  assign ctl_fail = fail_reg;
+  assign ctl_fail = ratio_bad | (check_reg != ^{
+    pass_state_reg,
+    pass_count_reg,
+    samples_seen_reg,
+    done_seen_reg,
+    event_ue_reg,
+    flag_ue_counted_reg,
+    s1_valid_reg,
+    s1_read_reg,
+    s1_channel_reg,
+    s1_band_reg,
+    s2_valid_reg,
+    s2_read_reg,
+    s2_channel_reg,
+    s2_band_reg,
+    s3_valid_reg,
+    s3_read_reg,
+    s3_channel_reg,
+    s3_band_reg,
+    s4_valid_reg,
+    s4_ue_reg,
+    s4_channel_reg,
+    s4_band_reg,
+    s5_valid_reg,
+    s5_channel_reg,
+    s5_band_reg,
+    s6_valid_reg,
+    s6_channel_reg,
+    s6_band_reg
+  });
 
   assign energy_ue = event_ue_reg;
   assign timeout_report = timeout_reg;

@@ -1,6 +1,7 @@
 module crs_feature_checker (
     input        clk,
     input        rst_n,
+    input        event_clear,
     input        rd_valid,
     input [ 3:0] rd_channel,
     input [10:0] rd_frame,
@@ -24,6 +25,14 @@ module crs_feature_checker (
     input [ 3:0] s3_channel_reg
 );
 
+  // set by a testbench while a flipped control register and its event clear are in flight
+  bit control_upset = 1'b0;
+
+  // an event clear leaves the unit idle with no vector entry in the next cycle
+  a_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) event_clear |=> !fv_valid)
+  else $error("crs_feature: vector entry after an event clear");
+
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_COLLECT = 2'd1;
   localparam [1:0] ST_WAIT = 2'd2;
@@ -44,39 +53,39 @@ module crs_feature_checker (
 
   // readout stream
   a_first_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_first |-> feat_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) rd_valid && rd_first |-> feat_ready)
   else $error("crs_feature: readout started while feat_ready was low");
 
   a_samples_inside_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       rd_valid && !rd_first |-> state_reg == ST_COLLECT)
   else $error("crs_feature: sample outside an event");
 
   a_first_at_frame_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       rd_valid && rd_first |-> rd_frame == 11'd0 && rd_channel == 4'd0)
   else $error("crs_feature: first sample is not frame 0 of channel 0");
 
   a_channel_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       rd_valid && stream_open_reg |-> rd_channel == next_channel_reg)
   else $error("crs_feature: channel %0d out of order, %0d expected", rd_channel, next_channel_reg);
 
   a_last_is_channel_15 :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_last |-> rd_channel == 4'd15)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) rd_valid && rd_last |-> rd_channel == 4'd15)
   else $error("crs_feature: last sample is not channel 15");
 
   a_threshold_follows_samples :
-  assert property (@(posedge clk) disable iff (!rst_n) thr_rd_valid |-> rd_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) thr_rd_valid |-> rd_valid)
   else $error("crs_feature: threshold read without a sample");
 
   // channel state memory
   a_no_access_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !mem_rd_valid && !s3_valid_reg)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) init_busy |-> !mem_rd_valid && !s3_valid_reg)
   else $error("crs_feature: state memory used during its init sweep");
 
   a_no_stale_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       mem_rd_valid && !send_issue |->
       !(s1_valid_reg && s1_channel_reg == rd_channel) &&
       !(s2_valid_reg && s2_channel_reg == rd_channel) &&
@@ -84,48 +93,48 @@ module crs_feature_checker (
   else $error("crs_feature: channel %0d read while its update is in flight", rd_channel);
 
   a_send_after_updates :
-  assert property (@(posedge clk) disable iff (!rst_n) send_issue |-> !s3_valid_reg && !s2_valid_reg)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) send_issue |-> !s3_valid_reg && !s2_valid_reg)
   else $error("crs_feature: vector read while samples are still updating");
 
   // vector stream
   a_feat_ready_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) feat_ready |-> state_reg == ST_IDLE)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) feat_ready |-> state_reg == ST_IDLE)
   else $error("crs_feature: feat_ready high with an event in flight");
 
   a_feat_ready_drops :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_first |=> !feat_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) rd_valid && rd_first |=> !feat_ready)
   else $error("crs_feature: feat_ready still high after the first sample");
 
   a_send_on_tree_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       state_reg == ST_WAIT ##1 state_reg == ST_SEND |-> $past(
       tree_ready
   ))
   else $error("crs_feature: vector started without tree_ready");
 
   a_vector_in_send :
-  assert property (@(posedge clk) disable iff (!rst_n) fv_valid |-> state_reg == ST_SEND)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) fv_valid |-> state_reg == ST_SEND)
   else $error("crs_feature: vector entry outside the send state");
 
   a_vector_starts_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) fv_valid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) fv_valid && !$past(
       fv_valid
   ) |-> fv_index == 6'd0)
   else $error("crs_feature: vector started at entry %0d", fv_index);
 
   a_vector_continuous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       fv_valid && !fv_last |=> fv_valid && fv_index == $past(
       fv_index
   ) + 6'd1)
   else $error("crs_feature: vector entries not consecutive");
 
   a_last_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) fv_valid |-> fv_last == (fv_index == 6'd63))
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) fv_valid |-> fv_last == (fv_index == 6'd63))
   else $error("crs_feature: fv_last on entry %0d", fv_index);
 
   a_ready_after_vector :
-  assert property (@(posedge clk) disable iff (!rst_n) fv_valid && fv_last |=> state_reg == ST_IDLE)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) fv_valid && fv_last |=> state_reg == ST_IDLE)
   else $error("crs_feature: event not closed after its vector");
 
 endmodule
@@ -133,6 +142,7 @@ endmodule
 bind crs_feature crs_feature_checker u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .event_clear   (event_clear),
     .rd_valid      (rd_valid),
     .rd_channel    (rd_channel),
     .rd_frame      (rd_frame),
@@ -202,6 +212,9 @@ module crs_feature_energy_checker (
     input [11:0] flag_unlogged
 );
 
+  // set by a testbench while a flipped control register and its event clear are in flight
+  bit control_upset = 1'b0;
+
   localparam [2:0] PASS_IDLE = 3'd0;
   localparam [2:0] PASS_READ = 3'd1;
   localparam [2:0] BAND_D5 = 3'd4;
@@ -233,34 +246,34 @@ module crs_feature_energy_checker (
 
   // input stream
   a_detail_band :
-  assert property (@(posedge clk) disable iff (!rst_n) c97_valid |-> c97_band <= BAND_D5)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) c97_valid |-> c97_band <= BAND_D5)
   else $error("crs_feature_energy: detail coefficient of band %0d", c97_band);
 
   a_a5_with_d5 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       a5_valid |-> c97_valid && c97_band == BAND_D5)
   else $error("crs_feature_energy: A5 coefficient without the D5 coefficient of its channel");
 
   a_no_coefficient_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !c97_valid && !a5_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) init_busy |-> !c97_valid && !a5_valid)
   else $error("crs_feature_energy: coefficient during the accumulator init sweep");
 
   a_no_coefficient_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       (c97_valid || a5_valid) |-> !done_seen_reg && pass_state_reg == PASS_IDLE)
   else $error("crs_feature_energy: coefficient after c97_done or during the pass");
 
   a_one_done_per_event :
-  assert property (@(posedge clk) disable iff (!rst_n) c97_done |-> !done_seen_reg)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) c97_done |-> !done_seen_reg)
   else $error("crs_feature_energy: second c97_done in one event");
 
   a_one_samples_done_per_event :
-  assert property (@(posedge clk) disable iff (!rst_n) samples_done |-> !samples_seen_reg)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) samples_done |-> !samples_seen_reg)
   else $error("crs_feature_energy: second end of samples in one event");
 
   // read-modify-write spacing
   a_detail_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) c97_valid |-> !detail_in_flight(
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) c97_valid |-> !detail_in_flight(
       c97_channel, c97_band
   ))
   else
@@ -271,12 +284,12 @@ module crs_feature_energy_checker (
     );
 
   a_a5_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) a5_valid |-> !a5_in_flight(c97_channel))
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) a5_valid |-> !a5_in_flight(c97_channel))
   else $error("crs_feature_energy: channel %0d A5 updated again within the pipeline", c97_channel);
 
   // lanes
   a_detail_lanes_unsaturated :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_reg[0] |-> !at_rail(
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) s1_valid_reg[0] |-> !at_rail(
       s1_lanes_reg[15:0]
   ) && !at_rail(
       s1_lanes_reg[31:16]
@@ -284,7 +297,7 @@ module crs_feature_energy_checker (
   else $error("crs_feature_energy: detail lane at its rail (%h)", s1_lanes_reg[31:0]);
 
   a_a5_lanes_unsaturated :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_reg[1] |-> !at_rail(
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) s1_valid_reg[1] |-> !at_rail(
       s1_lanes_reg[47:32]
   ) && !at_rail(
       s1_lanes_reg[63:48]
@@ -293,7 +306,7 @@ module crs_feature_energy_checker (
 
   // pass
   a_pass_after_both :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       pass_state_reg == PASS_IDLE ##1 pass_state_reg == PASS_READ |->
       $past(
       samples_seen_reg
@@ -303,7 +316,7 @@ module crs_feature_energy_checker (
   else $error("crs_feature_energy: pass started before both ends were seen");
 
   a_pass_after_pipeline :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       pass_state_reg == PASS_READ |->
       !(|s6_valid_reg) && !(|s5_valid_reg) && !(|s4_valid_reg) && !(|s3_valid_reg))
   else $error("crs_feature_energy: pass reads while an update is in flight");
@@ -312,16 +325,16 @@ module crs_feature_energy_checker (
   localparam int WAIT_CYCLES = 256;
 
   a_done_inside_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(done_seen_reg) |-> $past(waiting))
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) $rose(done_seen_reg) |-> $past(waiting))
   else $error("crs_feature_energy: c97_done taken outside the wait after the last slot");
 
   a_wait_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       slot_last && !event_start |-> ##[1:WAIT_CYCLES+1] energy_ready)
   else $error("crs_feature_energy: energies not final %0d cycles after the last slot", WAIT_CYCLES);
 
   a_ready_cleared_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) event_start |=> !energy_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) event_start |=> !energy_ready)
   else $error("crs_feature_energy: energies still ready after an event start");
 
   // written flags: a corrected group holds a clean code in the next cycle, and a flag set
@@ -332,17 +345,17 @@ module crs_feature_energy_checker (
   end
 
   a_flag_written_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       flag_check && written_ce != '0 |=> ($past(written_ce) & (written_ce | written_ue)) == '0)
   else $error("crs_feature_energy: corrected flag group not written back clean");
 
   a_flag_set_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       written_set != '0 && !event_start |=> ($past(written_set) & ~written_fixed & ~ue_flags) == '0)
   else $error("crs_feature_energy: written flag lost after its set");
 
   a_flag_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       $countones(flag_unlogged) + int'(flag_report_valid && !flag_report_ue) ==
       $countones($past(written_ce & {12{flag_check}})))
   else $error("crs_feature_energy: corrected flag groups and their count differ");
@@ -362,7 +375,7 @@ module crs_feature_energy_checker (
   end
 
   a_flag_ue_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       flag_report_valid && flag_report_ue |-> flag_ue_reports == 0)
   else $error("crs_feature_energy: second uncorrectable flag report in one event");
 

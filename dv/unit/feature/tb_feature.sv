@@ -88,6 +88,8 @@ module tb_feature;
   int            thr_ue_at = -1;
   int            thr_reads = 0;
   bit            tree_slow = 1'b0;
+  bit            discard = 1'b0;
+  int            clears = 0;
 
   logic event_clear = 1'b0;
   logic ctl_abort;
@@ -174,17 +176,21 @@ module tb_feature;
   assign thr_rsp_ue   = thr2_valid & thr2_ue;
 
   // the 9/7 engine ends each event with no coefficients, a varying time after the readout, and its
-  // done comes 21 cycles after the schedule's last slot
+  // done comes 21 cycles after the schedule's last slot. A cleared event ends it too, and the
+  // rest of a cleared readout does not start it.
   always @(posedge clk) begin
     slot_last <= (c97_done_wait == 21);
     c97_done  <= (c97_done_wait == 0);
-    if (rst_n && rd_valid && rd_last) c97_done_wait <= 21 + 13 * int'(cycle % 97);
+    if (event_clear) c97_done_wait <= -1;
+    else if (rst_n && rd_valid && rd_last && !discard) c97_done_wait <= 21 + 13 * int'(cycle % 97);
     else if (c97_done_wait >= 0) c97_done_wait <= c97_done_wait - 1;
   end
 
   // vector monitor
   always @(posedge clk) begin
-    if (rst_n && fv_valid) begin
+    if (discard) begin
+      expect_index <= 0;
+    end else if (rst_n && fv_valid) begin
       checks++;
       if (fv_index != expect_index[5:0] ||
           (expect_known[expect_index] && fv_data !== expect_vector[expect_index][15:0]) ||
@@ -211,7 +217,9 @@ module tb_feature;
 
   // feat_ready stays low from the first sample until the vector is out
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (discard) begin
+      in_event <= 1'b0;
+    end else if (rst_n) begin
       if (in_event && feat_ready) begin
         errors++;
         $error("%s: feat_ready high before the vector was sent", event_label);
@@ -231,7 +239,10 @@ module tb_feature;
         tree_ready = 1'b1;
         do @(negedge clk); while (!fv_valid);
         tree_ready = 1'b0;
-        do @(negedge clk); while (!(fv_valid && fv_last));
+        begin
+          automatic int clears_before = clears;
+          do @(negedge clk); while (!(fv_valid && fv_last) && clears == clears_before);
+        end
       end
     end
   end
@@ -241,7 +252,7 @@ module tb_feature;
   // vector is sent and the sample pipeline's words while they carry the last sample.
   // The vector monitor checks every entry against the model, and every flip must give exactly one
   // tmr_fix pulse, because the vote corrects any two bits of one word.
-  localparam TMR_TARGETS = 8;
+  localparam TMR_TARGETS = 9;
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_SEND = 2'd3;
   int tmr_upset = 0;
@@ -257,8 +268,8 @@ module tb_feature;
       default: word_path.g_copy[2].u_copy.word_reg[bit_index] = ~word_path.g_copy[2].u_copy.word_reg[bit_index]; \
     endcase
 
-  // state and slot, emit index and done, the three send stages and the three sample stages, each
-  // with its parity bit
+  // state and slot, emit index and done, the three send stages, the three sample stages and the
+  // control check failures, each with its parity bit
   task automatic flip_copy(input int target, input int copy, input int bit_index);
     case (target)
       0: `CRS_TB_FLIP_COPY(dut.u_control)
@@ -268,7 +279,8 @@ module tb_feature;
       4: `CRS_TB_FLIP_COPY(dut.g_send[2].u_word)
       5: `CRS_TB_FLIP_COPY(dut.g_sample[0].u_word)
       6: `CRS_TB_FLIP_COPY(dut.g_sample[1].u_word)
-      default: `CRS_TB_FLIP_COPY(dut.g_sample[2].u_word)
+      7: `CRS_TB_FLIP_COPY(dut.g_sample[2].u_word)
+      default: `CRS_TB_FLIP_COPY(dut.u_fail)
     endcase
   endtask
 
@@ -397,7 +409,7 @@ module tb_feature;
         n++;
         if (n > 1) begin
           checks++;
-          if (feat_ready) begin
+          if (feat_ready && !discard) begin
             errors++;
             $error("%s: feat_ready high during the readout", label);
           end
@@ -416,12 +428,338 @@ module tb_feature;
   int kind;
   int events = 0;
 
+  // Control checks: with +ctl_upset one bit of a register under a check bit is flipped in an
+  // event, at a random time from its first sample to the end of its vector. The unit must report
+  // it once as an uncorrectable word of memory CRS_MEM_CTL_FEATURE (address 0 for the feature
+  // unit, 1 for the band energy) and raise ctl_abort once. The testbench clears the event as the
+  // record writer does, and drops what is left of its vector and readout. The next event must
+  // give the model's vector. With +clear_mid the clear comes without a flip and nothing may be
+  // reported.
+  localparam CTL_TARGETS = 24;
+  int ctl_flips = 0;
+  int ctl_aborts = 0;
+  int ctl_reports = 0;
+  int ctl_bad_reports = 0;
+  int ctl_target_flips[CTL_TARGETS] = '{default: 0};
+  int ctl_expect_addr = -1;
+  int ue_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ctl_abort) ctl_aborts <= ctl_aborts + 1;
+    if (rst_n) ue_total <= ue_total + int'(err_ue_count);
+    if (rst_n && err_valid && err_mem == `CRS_MEM_CTL_FEATURE) begin
+      ctl_reports <= ctl_reports + 1;
+      if (!err_ue || int'(err_addr) != ctl_expect_addr) begin
+        ctl_bad_reports <= ctl_bad_reports + 1;
+        $error("control report address %0d ue %0d, expected address %0d", err_addr, err_ue,
+               ctl_expect_addr);
+      end
+    end
+  end
+
+  // flips one bit of register target and gives the report address
+  task automatic flip_control(input int target, output int addr);
+    int idx;
+    addr = (target < 9) ? 0 : 1;
+    case (target)
+      0: begin
+        idx = fm_random(0, 3);
+        dut.s1_channel_reg[idx] = ~dut.s1_channel_reg[idx];
+      end
+      1: dut.s1_fresh_reg ^= 1'b1;
+      2: dut.s1_ue_reg ^= 1'b1;
+      3: begin
+        idx = fm_random(0, 3);
+        dut.s2_channel_reg[idx] = ~dut.s2_channel_reg[idx];
+      end
+      4: dut.s2_fresh_reg ^= 1'b1;
+      5: dut.s2_ue_reg ^= 1'b1;
+      6: begin
+        idx = fm_random(0, 3);
+        dut.s3_channel_reg[idx] = ~dut.s3_channel_reg[idx];
+      end
+      7: dut.event_ue_reg ^= 1'b1;
+      8: dut.fv_ue_reg ^= 1'b1;
+      9: begin
+        idx = fm_random(0, 2);
+        dut.u_energy.pass_state_reg[idx] = ~dut.u_energy.pass_state_reg[idx];
+      end
+      10: begin
+        idx = fm_random(0, 4);
+        dut.u_energy.pass_count_reg[idx] = ~dut.u_energy.pass_count_reg[idx];
+      end
+      11: dut.u_energy.samples_seen_reg ^= 1'b1;
+      12: dut.u_energy.done_seen_reg ^= 1'b1;
+      13: dut.u_energy.event_ue_reg ^= 1'b1;
+      14: dut.u_energy.flag_ue_counted_reg ^= 1'b1;
+      15: begin
+        case (fm_random(0, 5))
+          0: begin
+            idx = fm_random(0, 1);
+            dut.u_energy.s1_valid_reg[idx] = ~dut.u_energy.s1_valid_reg[idx];
+          end
+          1: begin
+            idx = fm_random(0, 1);
+            dut.u_energy.s2_valid_reg[idx] = ~dut.u_energy.s2_valid_reg[idx];
+          end
+          2: begin
+            idx = fm_random(0, 1);
+            dut.u_energy.s3_valid_reg[idx] = ~dut.u_energy.s3_valid_reg[idx];
+          end
+          3: begin
+            idx = fm_random(0, 1);
+            dut.u_energy.s4_valid_reg[idx] = ~dut.u_energy.s4_valid_reg[idx];
+          end
+          4: begin
+            idx = fm_random(0, 1);
+            dut.u_energy.s5_valid_reg[idx] = ~dut.u_energy.s5_valid_reg[idx];
+          end
+          default: begin
+            idx = fm_random(0, 1);
+            dut.u_energy.s6_valid_reg[idx] = ~dut.u_energy.s6_valid_reg[idx];
+          end
+        endcase
+      end
+      16: begin
+        case (fm_random(0, 3))
+          0: begin
+            idx = fm_random(0, 1);
+            dut.u_energy.s1_read_reg[idx] = ~dut.u_energy.s1_read_reg[idx];
+          end
+          1: begin
+            idx = fm_random(0, 1);
+            dut.u_energy.s2_read_reg[idx] = ~dut.u_energy.s2_read_reg[idx];
+          end
+          2: begin
+            idx = fm_random(0, 1);
+            dut.u_energy.s3_read_reg[idx] = ~dut.u_energy.s3_read_reg[idx];
+          end
+          default: begin
+            idx = fm_random(0, 1);
+            dut.u_energy.s4_ue_reg[idx] = ~dut.u_energy.s4_ue_reg[idx];
+          end
+        endcase
+      end
+      17: begin
+        case (fm_random(0, 5))
+          0: begin
+            idx = fm_random(0, 3);
+            dut.u_energy.s1_channel_reg[idx] = ~dut.u_energy.s1_channel_reg[idx];
+          end
+          1: begin
+            idx = fm_random(0, 3);
+            dut.u_energy.s2_channel_reg[idx] = ~dut.u_energy.s2_channel_reg[idx];
+          end
+          2: begin
+            idx = fm_random(0, 3);
+            dut.u_energy.s3_channel_reg[idx] = ~dut.u_energy.s3_channel_reg[idx];
+          end
+          3: begin
+            idx = fm_random(0, 3);
+            dut.u_energy.s4_channel_reg[idx] = ~dut.u_energy.s4_channel_reg[idx];
+          end
+          4: begin
+            idx = fm_random(0, 3);
+            dut.u_energy.s5_channel_reg[idx] = ~dut.u_energy.s5_channel_reg[idx];
+          end
+          default: begin
+            idx = fm_random(0, 3);
+            dut.u_energy.s6_channel_reg[idx] = ~dut.u_energy.s6_channel_reg[idx];
+          end
+        endcase
+      end
+      18: begin
+        case (fm_random(0, 5))
+          0: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.s1_band_reg[idx] = ~dut.u_energy.s1_band_reg[idx];
+          end
+          1: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.s2_band_reg[idx] = ~dut.u_energy.s2_band_reg[idx];
+          end
+          2: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.s3_band_reg[idx] = ~dut.u_energy.s3_band_reg[idx];
+          end
+          3: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.s4_band_reg[idx] = ~dut.u_energy.s4_band_reg[idx];
+          end
+          4: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.s5_band_reg[idx] = ~dut.u_energy.s5_band_reg[idx];
+          end
+          default: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.s6_band_reg[idx] = ~dut.u_energy.s6_band_reg[idx];
+          end
+        endcase
+      end
+      19: begin
+        case (fm_random(0, 3))
+          0: begin
+            idx = fm_random(0, 5);
+            dut.u_energy.u_ratio.q1_read_reg[idx] = ~dut.u_energy.u_ratio.q1_read_reg[idx];
+          end
+          1: begin
+            idx = fm_random(0, 5);
+            dut.u_energy.u_ratio.q2_read_reg[idx] = ~dut.u_energy.u_ratio.q2_read_reg[idx];
+          end
+          2: begin
+            idx = fm_random(0, 5);
+            dut.u_energy.u_ratio.p3_read_reg[idx] = ~dut.u_energy.u_ratio.p3_read_reg[idx];
+          end
+          default: begin
+            idx = fm_random(0, 5);
+            dut.u_energy.u_ratio.p4_read_reg[idx] = ~dut.u_energy.u_ratio.p4_read_reg[idx];
+          end
+        endcase
+      end
+      20: begin
+        idx = fm_random(0, 5);
+        dut.u_energy.u_ratio.p3_ue_reg[idx] = ~dut.u_energy.u_ratio.p3_ue_reg[idx];
+      end
+      21: begin
+        if (fm_random(0, 1) == 0) dut.u_energy.u_ratio.t1_valid_reg ^= 1'b1;
+        else dut.u_energy.u_ratio.t2_valid_reg ^= 1'b1;
+      end
+      22: begin
+        case (fm_random(0, 4))
+          0: dut.u_energy.u_ratio.g0_valid_reg ^= 1'b1;
+          1: dut.u_energy.u_ratio.g1_valid_reg ^= 1'b1;
+          2: dut.u_energy.u_ratio.g2_valid_reg ^= 1'b1;
+          3: dut.u_energy.u_ratio.g3_valid_reg ^= 1'b1;
+          default: dut.u_energy.u_ratio.g4_valid_reg ^= 1'b1;
+        endcase
+      end
+      default: begin
+        case (fm_random(0, 4))
+          0: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.u_ratio.g0_index_reg[idx] = ~dut.u_energy.u_ratio.g0_index_reg[idx];
+          end
+          1: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.u_ratio.g1_index_reg[idx] = ~dut.u_energy.u_ratio.g1_index_reg[idx];
+          end
+          2: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.u_ratio.g2_index_reg[idx] = ~dut.u_energy.u_ratio.g2_index_reg[idx];
+          end
+          3: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.u_ratio.g3_index_reg[idx] = ~dut.u_energy.u_ratio.g3_index_reg[idx];
+          end
+          default: begin
+            idx = fm_random(0, 2);
+            dut.u_energy.u_ratio.g4_index_reg[idx] = ~dut.u_energy.u_ratio.g4_index_reg[idx];
+          end
+        endcase
+      end
+    endcase
+  endtask
+
+  // one event that ends in a clear, with a flip first when target is 0 or more
+  task automatic run_cleared_event(input int target, input string label);
+    int addr;
+    int aborts_before;
+    int ue_before;
+    int reports_before;
+    int waited;
+    fork
+      run_event(256, fm_random(0, MODES - 1), 0, label);
+      begin
+        do @(negedge clk); while (!(rd_valid && rd_first));
+        // the readout takes 4,096 cycles and the vector leaves within about 200 after it
+        repeat (fm_random(0, 4400)) @(negedge clk);
+        aborts_before = ctl_aborts;
+        ue_before = ue_total;
+        reports_before = ctl_reports;
+        discard = 1'b1;
+        dut.u_checker.control_upset = 1'b1;
+        dut.u_energy.u_checker.control_upset = 1'b1;
+        if (target >= 0) begin
+          flip_control(target, addr);
+          ctl_expect_addr = addr;
+          ctl_flips++;
+          ctl_target_flips[target]++;
+          waited = 0;
+          while (ctl_aborts == aborts_before && waited < 8) begin
+            @(negedge clk);
+            waited++;
+          end
+          checks++;
+          if (ctl_aborts == aborts_before) begin
+            errors++;
+            $error("%s: flip of control register %0d gave no ctl_abort", label, target);
+          end
+        end
+        event_clear = 1'b1;
+        @(negedge clk);
+        event_clear = 1'b0;
+        clears++;
+        repeat (12) @(negedge clk);
+        checks += 3;
+        if (ctl_aborts != aborts_before + (target >= 0 ? 1 : 0)) begin
+          errors++;
+          $error("%s: %0d ctl_abort pulses", label, ctl_aborts - aborts_before);
+        end
+        if (ue_total != ue_before + (target >= 0 ? 1 : 0)) begin
+          errors++;
+          $error("%s: %0d counted uncorrectable", label, ue_total - ue_before);
+        end
+        if (ctl_reports != reports_before + (target >= 0 ? 1 : 0)) begin
+          errors++;
+          $error("%s: %0d control reports", label, ctl_reports - reports_before);
+        end
+      end
+    join
+    // what is left of the readout has been sent, so the unit must be idle for the next event
+    repeat (4) @(negedge clk);
+    checks++;
+    if (!feat_ready) begin
+      errors++;
+      $error("%s: unit not idle after the clear", label);
+    end
+    discard = 1'b0;
+    dut.u_checker.control_upset = 1'b0;
+    dut.u_energy.u_checker.control_upset = 1'b0;
+  endtask
+
+  task automatic control_checks(input bit flips);
+    for (int e = 0; e < (flips ? 3 * CTL_TARGETS : 24); e++) begin
+      run_cleared_event(flips ? e % CTL_TARGETS : -1, $sformatf("%s e%0d",
+                        flips ? "control flip" : "clear", e));
+      w = 32 * fm_random(8, 20);
+      run_event(w, fm_random(0, MODES - 1), 0, $sformatf("after clear e%0d w %0d", e, w));
+      events++;
+    end
+    $display("tb_feature: %0d control flips, %0d ctl_abort pulses, %0d reports, %0d clears, by register %p",
+             ctl_flips, ctl_aborts, ctl_reports, clears, ctl_target_flips);
+    checks++;
+    if (ctl_bad_reports != 0) errors++;
+    if (flips) begin
+      for (int t = 0; t < CTL_TARGETS; t++) begin
+        checks++;
+        if (ctl_target_flips[t] == 0) begin
+          errors++;
+          $error("control checks: register %0d never flipped", t);
+        end
+      end
+    end
+  endtask
+
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     fm_seed(seed);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
+    if ($test$plusargs("ctl_upset") || $test$plusargs("clear_mid")) begin
+      control_checks($test$plusargs("ctl_upset"));
+    end else begin
     // every mode at the two extreme lengths and one between
     for (mode = 0; mode < MODES; mode++) begin
       run_event(256, mode, 0, $sformatf("mode %0d w 256", mode));
@@ -441,6 +779,7 @@ module tb_feature;
       events++;
     end
     tree_slow = 1'b0;
+    end
 
     // last vector out
     wait_feat_ready();
