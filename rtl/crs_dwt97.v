@@ -34,7 +34,10 @@ module crs_dwt97 (
     output [15:0] err_addr,
     output [ 2:0] err_ce_count,
     output [ 2:0] err_ue_count,
-    output        err_lost
+    output        err_lost,
+    input         event_clear,
+    output        ctl_abort,
+    output        tmr_fix
 );
 
   localparam LEVELS = 5;
@@ -131,6 +134,7 @@ module crs_dwt97 (
   reg         [       OUT_STAGE:1] parity_pipe_reg;
   reg                              pipe_error_reg;
   wire                             pipe_error;
+  wire                             pipe_error_next;
 
   // control fields up to the operand stage
   reg         [               2:0] s1_index_reg;
@@ -148,6 +152,20 @@ module crs_dwt97 (
   reg                              s1_ue_reg;
   reg                              s2_ue_reg;
   reg                              event_ue_reg;
+  reg                              s2_check_reg;
+  wire                             s1_check;
+  wire                             s2_bad;
+  wire                             write_check;
+  wire                             late_check;
+  reg                              o_check_reg;
+  reg                              flags_check_reg;
+  wire                             flags_check_next;
+  wire                             event_ue_reg_next;
+  wire                             late_bad;
+  wire                             write_bad;
+  wire                             out_bad;
+  wire                             flags_bad;
+  wire                             ctl_fail;
 
   // fields carried from the operand stage
   wire        [               2:0] w_index;
@@ -305,7 +323,7 @@ module crs_dwt97 (
     head_next   = head_reg;
     tail_next   = tail_reg;
     landed_next = landed_reg;
-    if (slot_valid && slot_first) begin
+    if ((slot_valid && slot_first) || event_clear) begin
       stored_next = 1'b0;
       pairs_next  = {LEVELS * PAIR_W{1'b0}};
       finish_next = {LEVELS * 2{1'b0}};
@@ -400,6 +418,7 @@ module crs_dwt97 (
   reg level_fail_reg;
   reg level_error_reg;
   wire level_fail = level_parity_now != level_parity_reg;
+  wire level_error_next = ~event_clear & (level_fail | (level_error_reg & ~c97_done));
 
   // every level state register resets to zero, whose parity is zero
   always @(posedge clk) begin
@@ -413,7 +432,7 @@ module crs_dwt97 (
       level_error_reg <= 1'b0;
     end else begin
       level_fail_reg  <= level_fail;
-      level_error_reg <= level_fail | (level_error_reg & ~c97_done);
+      level_error_reg <= level_error_next;
     end
   end
 
@@ -425,6 +444,7 @@ module crs_dwt97 (
   wire                       flag_report_ue;
   wire [                3:0] flag_report_addr;
   wire [    FLAG_GROUPS-1:0] flag_unlogged;
+  wire                       counted_bad;
 
   crs_dwt97_flags #(
       .LEVELS     (LEVELS),
@@ -435,6 +455,7 @@ module crs_dwt97 (
       .rst_n(rst_n),
       .slot_valid(slot_valid),
       .slot_first(slot_first),
+      .event_clear(event_clear),
       .ctx_write(ctx_write),
       .w_channel(w_channel),
       .flag_check(flag_check),
@@ -443,12 +464,13 @@ module crs_dwt97 (
       .flag_report(flag_report),
       .flag_report_ue(flag_report_ue),
       .flag_report_addr(flag_report_addr),
-      .flag_unlogged(flag_unlogged)
+      .flag_unlogged(flag_unlogged),
+      .counted_bad(counted_bad)
   );
 
   // control pipeline
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || event_clear) begin
       valid_pipe_reg <= {OUT_STAGE{1'b0}};
       step_pipe_reg <= {OUT_STAGE{1'b0}};
       out_pipe_reg <= {OUT_STAGE{1'b0}};
@@ -459,45 +481,71 @@ module crs_dwt97 (
       step_pipe_reg <= {step_pipe_reg[OUT_STAGE-1:1], step};
       out_pipe_reg <= {out_pipe_reg[OUT_STAGE-1:1], step & out};
       last_pipe_reg <= {last_pipe_reg[OUT_STAGE-1:1], slot_valid & slot_last};
-      parity_pipe_reg <= {parity_pipe_reg[OUT_STAGE-1:1], slot_valid & ~slot_last};
+      parity_pipe_reg <= {parity_pipe_reg[OUT_STAGE-1:1], (slot_valid & ~slot_last) ^ step ^ (step & out)};
     end
   end
 
-  // Each stage carries the parity of its valid and last bits. A flip that makes a done is found in
-  // that done's cycle, and any other flip when it leaves the pipeline, which flags the next done.
-  assign pipe_error = valid_pipe_reg[OUT_STAGE] ^ last_pipe_reg[OUT_STAGE] ^
-      parity_pipe_reg[OUT_STAGE];
+  // Each stage carries the parity of its valid, step, output and last bits. A flip that makes a
+  // done is found in that done's cycle, and any other flip when it leaves the pipeline, which
+  // flags the next done.
+  assign pipe_error = valid_pipe_reg[OUT_STAGE] ^ step_pipe_reg[OUT_STAGE] ^
+      out_pipe_reg[OUT_STAGE] ^ last_pipe_reg[OUT_STAGE] ^ parity_pipe_reg[OUT_STAGE];
 
   always @(posedge clk) begin
     if (!rst_n) pipe_error_reg <= 1'b0;
-    else if (c97_done) pipe_error_reg <= 1'b0;
-    else if (pipe_error) pipe_error_reg <= 1'b1;
+    else pipe_error_reg <= pipe_error_next;
   end
 
   // mode bits: consume, mirrored right input, and the three edge rules
   always @(posedge clk) begin
-    s1_index_reg <= step_index;
-    s1_channel_reg <= slot_channel;
-    s1_mode_reg <= {
-      consume,
-      ~consume,
-      consume & (step_pairs == 11'd1),
-      ~consume & (step_finish == 2'd1),
-      consume & (step_pairs == 11'd2)
-    };
-    s1_sample_reg <= slot_sample;
-    s1_push_reg <= push_tail;
-    s1_first_reg <= slot_first;
-    s1_ue_reg <= slot_ue | (flag_check & (|written_ue));
+    if (!rst_n) begin
+      s1_index_reg   <= 3'd0;
+      s1_channel_reg <= 4'd0;
+      s1_mode_reg    <= 5'd0;
+      s1_push_reg    <= {TAIL_W{1'b0}};
+      s1_first_reg   <= 1'b0;
+      s1_ue_reg      <= 1'b0;
+      s2_index_reg   <= 3'd0;
+      s2_channel_reg <= 4'd0;
+      s2_mode_reg    <= 5'd0;
+      s2_push_reg    <= {TAIL_W{1'b0}};
+      s2_first_reg   <= 1'b0;
+      s2_ue_reg      <= 1'b0;
+      s2_check_reg   <= 1'b0;
+    end else begin
+      s1_index_reg <= step_index;
+      s1_channel_reg <= slot_channel;
+      s1_mode_reg <= {
+        consume,
+        ~consume,
+        consume & (step_pairs == 11'd1),
+        ~consume & (step_finish == 2'd1),
+        consume & (step_pairs == 11'd2)
+      };
+      s1_push_reg <= push_tail;
+      s1_first_reg <= slot_first;
+      s1_ue_reg <= slot_ue | (flag_check & (|written_ue));
 
-    s2_index_reg <= s1_index_reg;
-    s2_channel_reg <= s1_channel_reg;
-    s2_mode_reg <= s1_mode_reg;
-    s2_sample_reg <= s1_sample_reg;
-    s2_push_reg <= s1_push_reg;
-    s2_first_reg <= s1_first_reg;
-    s2_ue_reg <= s1_ue_reg;
+      s2_index_reg <= s1_index_reg;
+      s2_channel_reg <= s1_channel_reg;
+      s2_mode_reg <= s1_mode_reg;
+      s2_push_reg <= s1_push_reg;
+      s2_first_reg <= s1_first_reg;
+      s2_ue_reg <= s1_ue_reg;
+      s2_check_reg <= s1_check;
+    end
   end
+
+  always @(posedge clk) begin
+    s1_sample_reg <= slot_sample;
+    s2_sample_reg <= s1_sample_reg;
+  end
+
+  // The step decision leaves no time for a parity tree, so the fields of stage 1 get their check
+  // bit as they move to stage 2, which carries it with them to the context and queue writes.
+  assign s1_check = ^{s1_index_reg, s1_channel_reg, s1_mode_reg, s1_push_reg, s1_first_reg, s1_ue_reg};
+  assign s2_bad = s2_check_reg !=
+      ^{s2_index_reg, s2_channel_reg, s2_mode_reg, s2_push_reg, s2_first_reg, s2_ue_reg};
 
   assign s2_consume = s2_mode_reg[4];
   assign s2_mirror  = s2_mode_reg[3];
@@ -684,44 +732,104 @@ module crs_dwt97 (
   // event flags in stage order, so an old slot still in flight keeps its own event's flags
   assign event_ue_next = (~s2_first_reg & event_ue_reg) | s2_ue_reg | (|rsp_ue);
 
+  assign event_ue_reg_next = event_clear ? 1'b0 :
+      valid_pipe_reg[OPERAND_STAGE] ? event_ue_next : event_ue_reg;
+
   always @(posedge clk) begin
     if (!rst_n) event_ue_reg <= 1'b0;
-    else if (valid_pipe_reg[OPERAND_STAGE]) event_ue_reg <= event_ue_next;
+    else event_ue_reg <= event_ue_reg_next;
   end
 
   // fields for the context write
   crs_dwt97_delay #(
-      .WIDTH (3 + 4 + 2 * VAL_W),
+      .WIDTH (1 + 3 + 4 + 2 * VAL_W),
       .STAGES(WRITE_STAGE - OPERAND_STAGE)
   ) u_to_write (
       .clk(clk),
-      .value({s2_index_reg, s2_channel_reg, x_odd_next, x_even_next}),
-      .delayed({w_index, w_channel, w_x_odd, w_x_even})
+      .value({^{s2_index_reg, s2_channel_reg}, s2_index_reg, s2_channel_reg, x_odd_next, x_even_next}),
+      .delayed({write_check, w_index, w_channel, w_x_odd, w_x_even})
   );
+
+  assign write_bad = step_pipe_reg[WRITE_STAGE] & (write_check != ^{w_index, w_channel});
 
   // fields for the output and the queue write
   crs_dwt97_delay #(
-      .WIDTH (3 + 4 + TAIL_W + 1),
+      .WIDTH (1 + 3 + 4 + TAIL_W + 1),
       .STAGES(OUT_STAGE - OPERAND_STAGE - 1)
   ) u_to_out (
       .clk(clk),
-      .value({s2_index_reg, s2_channel_reg, s2_push_reg, event_ue_next}),
-      .delayed({late_index, late_channel, late_push, late_event_ue})
+      .value({
+        event_ue_next ^ (^{s2_index_reg, s2_channel_reg, s2_push_reg}),
+        s2_index_reg,
+        s2_channel_reg,
+        s2_push_reg,
+        event_ue_next
+      }),
+      .delayed({late_check, late_index, late_channel, late_push, late_event_ue})
   );
+
+  assign late_bad = valid_pipe_reg[OUT_STAGE-1] &
+      (late_check != ^{late_index, late_channel, late_push, late_event_ue});
 
   // The queue bank is decoded a cycle before its write, because the write enable also reaches the
   // scrub's cancel compare and from there the error queue's tally in the same cycle.
   always @(posedge clk) begin
     if (!rst_n) queue_write_reg <= {QUEUES{1'b0}};
-    else queue_write_reg <= queue_write_next;
+    else queue_write_reg <= queue_write_next & ~{QUEUES{event_clear}};
   end
 
   always @(posedge clk) begin
-    o_index_reg    <= late_index;
-    o_channel_reg  <= late_channel;
-    o_slot_reg     <= late_push[TAIL_W-1:1];
-    o_event_ue_reg <= late_event_ue;
+    if (!rst_n) begin
+      o_index_reg    <= 3'd0;
+      o_channel_reg  <= 4'd0;
+      o_slot_reg     <= {(TAIL_W - 1) {1'b0}};
+      o_event_ue_reg <= 1'b0;
+      o_check_reg    <= 1'b0;
+    end else begin
+      o_index_reg    <= late_index;
+      o_channel_reg  <= late_channel;
+      o_slot_reg     <= late_push[TAIL_W-1:1];
+      o_event_ue_reg <= late_event_ue;
+      o_check_reg    <= ^{late_index, late_channel, late_push[TAIL_W-1:1], late_event_ue};
+    end
   end
+
+  assign out_bad = valid_pipe_reg[OUT_STAGE] &
+      (o_check_reg != ^{o_index_reg, o_channel_reg, o_slot_reg, o_event_ue_reg});
+
+  // One parity bit over the event flags and the queue write enables, formed from their next
+  // values. Every failure of a control check is reported as uncorrectable and aborts the events
+  // in flight.
+  assign pipe_error_next = ~event_clear & ~c97_done & (pipe_error | pipe_error_reg);
+  assign flags_check_next = ^{
+    event_ue_reg_next,
+    pipe_error_next,
+    level_error_next,
+    queue_write_next & ~{QUEUES{event_clear}}
+  };
+  assign flags_bad = flags_check_reg !=
+      ^{event_ue_reg, pipe_error_reg, level_error_reg, queue_write_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) flags_check_reg <= 1'b0;
+    else flags_check_reg <= flags_check_next;
+  end
+
+  // The failure is voted, and the abort and the report both take the voted flag, so that an
+  // abort never comes without its count.
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_fail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(pipe_error | s2_bad | write_bad | late_bad | out_bad | flags_bad | counted_bad),
+      .value(ctl_fail),
+      .fix(tmr_fix)
+  );
+
+  assign ctl_abort = ctl_fail;
 
   assign queue_write = queue_write_reg;
 
@@ -739,18 +847,18 @@ module crs_dwt97 (
 
   // the written flags are the last source, as their identifier is above the memories'
   crs_dwt97_errq #(
-      .SOURCES (SOURCES + 2),
+      .SOURCES (SOURCES + 3),
       .UNLOGGED(FLAG_GROUPS)
   ) u_errq (
       .clk(clk),
       .rst_n(rst_n),
-      .report_valid({level_fail_reg, flag_report, report_valid}),
-      .report_ue({1'b1, flag_report_ue, report_ue}),
-      .report_mem({`CRS_MEM_DWT97_LEVELS, `CRS_MEM_STG_DWT97_FLAGS, report_mem}),
-      .report_addr({16'd0, 12'd0, flag_report_addr, report_addr}),
+      .report_valid({ctl_fail, level_fail_reg, flag_report, report_valid}),
+      .report_ue({1'b1, 1'b1, flag_report_ue, report_ue}),
+      .report_mem({`CRS_MEM_CTL_LIFT, `CRS_MEM_DWT97_LEVELS, `CRS_MEM_STG_DWT97_FLAGS, report_mem}),
+      .report_addr({16'd2, 16'd0, 12'd0, flag_report_addr, report_addr}),
       .unlogged(flag_unlogged),
-      .dropped({2'b00, drop_valid}),
-      .dropped_ue({2'b00, drop_ue}),
+      .dropped({3'b000, drop_valid}),
+      .dropped_ue({3'b000, drop_ue}),
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),

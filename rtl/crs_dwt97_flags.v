@@ -9,6 +9,7 @@ module crs_dwt97_flags #(
     // slot and context writes
     input              slot_valid,
     input              slot_first,
+    input              event_clear,
     input [LEVELS-1:0] ctx_write,
     input [       3:0] w_channel,
 
@@ -21,7 +22,8 @@ module crs_dwt97_flags #(
     output                   flag_report,
     output                   flag_report_ue,
     output [            3:0] flag_report_addr,
-    output [FLAG_GROUPS-1:0] flag_unlogged
+    output [FLAG_GROUPS-1:0] flag_unlogged,
+    output                   counted_bad
 );
 
   reg  [CHANNELS*LEVELS-1:0] written_reg;
@@ -90,7 +92,7 @@ module crs_dwt97_flags #(
     if (!rst_n) begin
       written_reg       <= {CHANNELS * LEVELS{1'b0}};
       written_check_reg <= {FLAG_GROUPS * 5{1'b0}};
-    end else if (slot_valid && slot_first) begin
+    end else if ((slot_valid && slot_first) || event_clear) begin
       written_reg       <= {CHANNELS * LEVELS{1'b0}};
       written_check_reg <= {FLAG_GROUPS * 5{1'b0}};
     end else begin
@@ -103,6 +105,8 @@ module crs_dwt97_flags #(
   // once per event, as it stays until the next event clears the flags. One report is logged,
   // the uncorrectable group or else the lowest corrected one, and the others only count.
   reg                    flag_ue_counted_reg;
+  reg                    counted_check_reg;
+  wire                   flag_ue_counted_next;
   reg                    flag_report_reg;
   reg                    flag_report_ue_reg;
   reg  [            3:0] flag_report_addr_reg;
@@ -116,6 +120,8 @@ module crs_dwt97_flags #(
   assign flag_ce_found  = {FLAG_GROUPS{flag_check}} & written_ce;
   assign flag_ce_lowest = flag_ce_found & (~flag_ce_found + 1'b1);
   assign flag_ue_found  = flag_check & (|written_ue) & ~flag_ue_counted_reg;
+  assign flag_ue_counted_next = ~(slot_valid & slot_first) & ~event_clear &
+      (flag_ue_found | flag_ue_counted_reg);
 
   always @(*) begin : flag_pick
     integer group;
@@ -133,8 +139,7 @@ module crs_dwt97_flags #(
       flag_report_reg     <= 1'b0;
       flag_unlogged_reg   <= {FLAG_GROUPS{1'b0}};
     end else begin
-      if (slot_valid && slot_first) flag_ue_counted_reg <= 1'b0;
-      else if (flag_ue_found) flag_ue_counted_reg <= 1'b1;
+      flag_ue_counted_reg <= flag_ue_counted_next;
       flag_report_reg   <= flag_ue_found | (|flag_ce_found);
       flag_unlogged_reg <= flag_ue_found ? flag_ce_found : flag_ce_found & ~flag_ce_lowest;
     end
@@ -144,6 +149,15 @@ module crs_dwt97_flags #(
     flag_report_ue_reg   <= flag_ue_found;
     flag_report_addr_reg <= flag_ue_found ? flag_ue_group : flag_ce_group;
   end
+
+  // The counted flag keeps an inverted copy as its check bit, because an equal copy would be
+  // merged with it.
+  always @(posedge clk) begin
+    if (!rst_n) counted_check_reg <= 1'b1;
+    else counted_check_reg <= ~flag_ue_counted_next;
+  end
+
+  assign counted_bad = counted_check_reg == flag_ue_counted_reg;
 
   assign flag_report      = flag_report_reg;
   assign flag_report_ue   = flag_report_ue_reg;

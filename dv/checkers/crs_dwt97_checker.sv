@@ -1,6 +1,7 @@
 module crs_dwt97_checker (
     input logic         clk,
     input logic         rst_n,
+    input logic         event_clear,
     input logic         slot_valid,
     input logic [  3:0] slot_channel,
     input logic         slot_first,
@@ -36,11 +37,11 @@ module crs_dwt97_checker (
     input logic [171:0] lift_wide,
     input logic [ 41:0] detail_product,
     input logic [ 41:0] low_product,
-    input logic [ 15:0] report_valid,
-    input logic [ 15:0] report_ue,
+    input logic [ 16:0] report_valid,
+    input logic [ 16:0] report_ue,
     input logic [  9:0] unlogged,
-    input logic [ 15:0] dropped,
-    input logic [ 15:0] dropped_ue,
+    input logic [ 16:0] dropped,
+    input logic [ 16:0] dropped_ue,
     input logic         flag_check,
     input logic [  9:0] written_ce,
     input logic [  9:0] written_ue,
@@ -59,6 +60,14 @@ module crs_dwt97_checker (
   localparam int OUT_STAGE = 21;
   localparam int DRAIN_FRAMES = 20;
   localparam int MEM_BASE = `CRS_MEM_DWT97;
+
+  // set by a testbench from a control flip until the next event's first slot
+  bit control_upset = 1'b0;
+
+  // an event clear leaves no coefficient and no done in the next cycle
+  a_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) event_clear |=> !c97_valid && !a5_valid && !c97_done)
+  else fail("a_clear_idle");
 
   // failures are counted so that the testbench can report them in its result line
   int failures = 0;
@@ -85,13 +94,13 @@ module crs_dwt97_checker (
   always_ff @(posedge clk) suspect <= {suspect[OUT_STAGE-1:3], event_ue_next};
 
   a_no_slot_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !slot_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) init_busy |-> !slot_valid)
   else fail("a_no_slot_in_init");
 
   // each lifting result stays in the 26-bit path (a at stage 6, b at 10, d at 14, s at 18)
   for (genvar lift = 0; lift < 4; lift++) begin : g_lift
     a_lift_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || control_upset)
         step_pipe_reg[6+4*lift] && !suspect[6+4*lift] |-> fits(
         lift_wide[lift*WIDE_W+:WIDE_W], VAL_W
     ))
@@ -100,7 +109,7 @@ module crs_dwt97_checker (
 
   // scaled outputs fit their widths, the low its 26 bits
   a_detail_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(
       detail_product, 23, 16
   ) && rounded_fits(
@@ -109,7 +118,7 @@ module crs_dwt97_checker (
   else fail("a_detail_fits");
 
   a_low_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(
       low_product, 15, VAL_W
   ) && rounded_fits(
@@ -120,15 +129,15 @@ module crs_dwt97_checker (
   else fail("a_low_fits");
 
   a_band_range :
-  assert property (@(posedge clk) disable iff (!rst_n) c97_valid |-> c97_band <= 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) c97_valid |-> c97_band <= 3'd4)
   else fail("a_band_range");
 
   a_a5_with_d5 :
-  assert property (@(posedge clk) disable iff (!rst_n) a5_valid |-> c97_valid && c97_band == 3'd4)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) a5_valid |-> c97_valid && c97_band == 3'd4)
   else fail("a_a5_with_d5");
 
   a_d5_with_a5 :
-  assert property (@(posedge clk) disable iff (!rst_n) c97_valid && c97_band == 3'd4 |-> a5_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) c97_valid && c97_band == 3'd4 |-> a5_valid)
   else fail("a_d5_with_a5");
 
   // done exactly once per event, a fixed latency after the last slot, unless the testbench has
@@ -136,28 +145,28 @@ module crs_dwt97_checker (
   bit pipe_upset = 1'b0;
 
   a_done_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset)
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset || control_upset)
       slot_valid && slot_last |-> ##(OUT_STAGE) c97_done)
   else fail("a_done_after_last");
 
   a_done_needs_last :
-  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset) c97_done |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset || control_upset) c97_done |-> $past(
       slot_valid && slot_last, OUT_STAGE
   ))
   else fail("a_done_needs_last");
 
   a_pipe_parity :
-  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset) !pipe_error)
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset || control_upset) !pipe_error)
   else fail("a_pipe_parity");
 
   // a done that no last slot made is flagged
   a_stray_done_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       c97_done && !$past(slot_valid && slot_last, OUT_STAGE) |-> c97_ue)
   else fail("a_stray_done_flagged");
 
   a_ue_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) c97_ue |-> c97_done)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) c97_ue |-> c97_done)
   else fail("a_ue_with_done");
 
   // no coefficient between an event's done and the next event's first slot at the output
@@ -175,7 +184,7 @@ module crs_dwt97_checker (
   end
 
   a_quiet_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset) done_seen |-> !c97_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset || control_upset) done_seen |-> !c97_valid)
   else fail("a_quiet_after_done");
 
   // a slot of a channel is at least 16 cycles after the channel's previous slot, which the
@@ -196,28 +205,29 @@ module crs_dwt97_checker (
   end
 
   a_channel_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> spacing_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) slot_valid |-> spacing_ok)
   else fail("a_channel_spacing");
 
   // queues stay inside their pair slots, and a low is never consumed in the frame after its push
   for (genvar level = 1; level < LEVELS; level++) begin : g_queue
     localparam int CAPACITY = (level == 1) ? 4 : 6;
     a_queue_capacity :
-    assert property (@(posedge clk) disable iff (!rst_n) count_reg[level*3+:3] <= CAPACITY)
+    assert property (@(posedge clk) disable iff (!rst_n || control_upset) count_reg[level*3+:3] <= CAPACITY)
     else fail($sformatf("a_queue_capacity level %0d", level + 1));
 
     a_consume_settled :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || control_upset)
         slot_valid && step && consume && step_index == level |->
         count_reg[level*3+:3] - 3'(landed_reg[level]) >= 3'd2)
     else fail($sformatf("a_consume_settled level %0d", level + 1));
   end
 
   // Every low written to a queue word is read by a consume step before the word is written again,
-  // and before the next event's first slot, so no queue write is dead. A reset abandons the lows.
+  // and before the next event's first slot, so no queue write is dead. A reset or a control flip
+  // with its clear abandons the lows.
   bit low_unread[2*(LEVELS-1)][64];
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || control_upset) begin
       foreach (low_unread[bank, word]) low_unread[bank][word] = 1'b0;
     end else begin
       if (slot_valid && slot_first)
@@ -252,12 +262,12 @@ module crs_dwt97_checker (
   end
 
   a_drain_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       slot_valid && step && !slot_first |-> frame <= int'(slot_w) + DRAIN_FRAMES)
   else fail("a_drain_bound");
 
   a_levels_done_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       slot_valid && slot_last |-> finish_reg == 10'b1010101010)
   else fail("a_levels_done_at_last");
 
@@ -283,28 +293,29 @@ module crs_dwt97_checker (
   end
 
   a_ce_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       ce_reports == ce_counted + int'(err_ce_count) + int'(ce_pending_reg))
   else fail("a_ce_counts");
 
   a_ue_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       ue_reports == ue_counted + int'(err_ue_count) + int'(ue_pending_reg))
   else fail("a_ue_counts");
 
   a_tally_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       ce_pending_reg < 8'd200 && ue_pending_reg < 8'd200 && lost_pending_reg < 8'd200)
   else fail("a_tally_bound");
 
   a_err_mem_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       err_valid |-> (err_mem >= MEM_BASE && err_mem <= MEM_BASE + 5) ||
-      err_mem == `CRS_MEM_STG_DWT97_FLAGS || err_mem == `CRS_MEM_DWT97_LEVELS)
+      err_mem == `CRS_MEM_STG_DWT97_FLAGS || err_mem == `CRS_MEM_DWT97_LEVELS ||
+      err_mem == `CRS_MEM_CTL_LIFT)
   else fail("a_err_mem_range");
 
   a_err_ue_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) err_ue |-> err_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) err_ue |-> err_valid)
   else fail("a_err_ue_needs_valid");
 
   // every report is logged, waits in the queue, or is owed or given one err_lost pulse
@@ -324,13 +335,13 @@ module crs_dwt97_checker (
   end
 
   a_reports_accounted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       reports == logged + int'(err_valid) + int'(queue_count) + lost + int'(err_lost) +
       int'(lost_pending_reg))
   else fail("a_reports_accounted");
 
   a_queue_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) queue_count <= 2'd2)
   else fail("a_queue_depth");
 
   // a corrected flag group holds a clean code in the next cycle, and a flag set stays set
@@ -341,12 +352,12 @@ module crs_dwt97_checker (
   end
 
   a_flag_written_back :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       flag_check && written_ce != '0 |=> ($past(written_ce) & (written_ce | written_ue)) == '0)
   else fail("a_flag_written_back");
 
   a_flag_set_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       written_set != '0 && !(slot_valid && slot_first) |=>
       ($past(written_set) & ~written_fixed & ~ue_flags) == '0)
   else fail("a_flag_set_kept");
@@ -354,7 +365,7 @@ module crs_dwt97_checker (
   // every corrected group of a check is counted, one of them in the report unless an
   // uncorrectable group takes it
   a_flag_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       $countones(unlogged) + int'(report_valid[14] && !report_ue[14]) ==
       $countones($past(written_ce & {10{flag_check}})))
   else fail("a_flag_counts");
@@ -374,7 +385,7 @@ module crs_dwt97_checker (
   end
 
   a_flag_ue_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       report_valid[14] && report_ue[14] |-> flag_ue_reports == 0 && !first_past)
   else fail("a_flag_ue_once");
 
@@ -404,6 +415,7 @@ endmodule
 bind crs_dwt97 crs_dwt97_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .event_clear(event_clear),
     .slot_valid(slot_valid),
     .slot_channel(slot_channel),
     .slot_first(slot_first),

@@ -1,8 +1,6 @@
 -Irtl
 -f rtl/crs_dwt97.f
 rtl/crs_dwt_sched.v
-rtl/crs_tmr_copy.v
-rtl/crs_tmr_word.v
 dv/checkers/crs_ram_flop_upset.sv
 dv/checkers/crs_ram_secded_checker.sv
 dv/checkers/crs_dwt_checker.sv

@@ -139,6 +139,18 @@ module tb_dwt97;
       .sched_idle(sched_idle)
   );
 
+  logic event_clear = 1'b0;
+  logic ctl_abort;
+  logic tmr_fix;
+  int   aborts = 0;
+  int   tmr_fixes = 0;
+  int   control_reports = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ctl_abort) aborts++;
+    if (rst_n && tmr_fix) tmr_fixes++;
+  end
+
   crs_dwt97 u_dwt97 (
       .clk(clk),
       .rst_n(rst_n),
@@ -170,7 +182,10 @@ module tb_dwt97;
       .err_addr(err_addr),
       .err_ce_count(err_ce_count),
       .err_ue_count(err_ue_count),
-      .err_lost(err_lost)
+      .err_lost(err_lost),
+      .event_clear(event_clear),
+      .ctl_abort(ctl_abort),
+      .tmr_fix(tmr_fix)
   );
 
   longint cycle = 0;
@@ -254,6 +269,23 @@ module tb_dwt97;
   // last step and before its last slot, which changes no coefficient but must flag the event at
   // its c97_done and count one uncorrectable report of the level check
   bit level_mode = 1'b0;
+
+  // Control checks: with +ctl_upset one bit of a register under a check bit is flipped once per
+  // event while its slots run. The engine must report it once as an uncorrectable word of memory
+  // CRS_MEM_CTL_LIFT address 2 and raise ctl_abort once. The testbench clears the engine as the
+  // record writer does, skips what the aborted event still gives, and checks the next events
+  // against the model. With +clear_mid the clear comes without a flip and nothing may be
+  // reported.
+  localparam int CTL_TARGETS = 11;
+  bit ctl_mode = 1'b0;
+  bit clear_mode = 1'b0;
+  int ctl_flips = 0;
+  int ctl_clears = 0;
+  int ctl_aborted_events = 0;
+  int ctl_target_flips[CTL_TARGETS] = '{default: 0};
+  bit aborted[2];
+  bit ctl_flipped[2];
+  int ctl_at[2];
   int level_flips = 0;
   int level_flagged = 0;
   int level_reports = 0;
@@ -376,6 +408,9 @@ module tb_dwt97;
     level_due[buffer] = 1'b0;
     level_flipped[buffer] = 1'b0;
     level_at[buffer] = rand_range((w + 30) * CHANNELS, (w + 70) * CHANNELS);
+    aborted[buffer] = 1'b0;
+    ctl_flipped[buffer] = 1'b0;
+    ctl_at[buffer] = rand_range(2 * CHANNELS, (w + 60) * CHANNELS);
     last_coef_slots[buffer] = -1;
     event_name[buffer] = $sformatf(
         "event %0d w=%0d pattern=%s gaps=%0d%% hwm=%0d%%%s",
@@ -641,6 +676,8 @@ module tb_dwt97;
                c97_channel,
                c97_band
                ));
+        end else if (aborted[check_buffer]) begin
+          if (c97_done) close_aborted_event();
         end else begin
           if (a5_valid && !(c97_valid && c97_band == 3'd4))
             fail($sformatf(
@@ -679,7 +716,7 @@ module tb_dwt97;
         ue_first_cycle[check_buffer] = cycle;
       end
       if (err_ue_count != 0) ue_since_done = 1'b1;
-      if (upset_mode == 0 && flag_mode == 0 && !level_mode &&
+      if (upset_mode == 0 && flag_mode == 0 && !level_mode && !pipe_mode && !ctl_mode &&
           (err_valid || err_ce_count != 0 || err_ue_count != 0 || err_lost))
         fail($sformatf(
              "error port active without an upset: report %0d ce %0d ue %0d lost %0d",
@@ -711,7 +748,12 @@ module tb_dwt97;
         // the address format of a memory ID shared by several arrays is not specified, so only
         // the ID is checked
         if (flag_mode != 0) check_flag_report();
-        else if (level_mode) begin
+        else if (pipe_mode || ctl_mode) begin
+          control_reports++;
+          if (err_mem != `CRS_MEM_CTL_LIFT || err_addr != 16'd2 || !err_ue)
+            fail($sformatf("pipeline check report memory %0d address %0d ue %0d", err_mem,
+                           err_addr, err_ue));
+        end else if (level_mode) begin
           level_reports++;
           if (err_mem != `CRS_MEM_DWT97_LEVELS || err_addr != 16'd0 || !err_ue)
             fail($sformatf("level check report memory %0d address %0d ue %0d", err_mem, err_addr,
@@ -827,6 +869,192 @@ module tb_dwt97;
       level_flipped[buffer] = 1'b1;
       level_due[buffer] = 1'b1;
       level_flips++;
+    end
+  end
+
+
+  // An aborted event still ends with the c97_done of its last slot, which the schedule gives
+  // because it is not cleared here. Its coefficients are not checked.
+  task automatic close_aborted_event();
+    dwt97_finish(check_buffer, 1);
+    check_buffer = 1 - check_buffer;
+    events_done++;
+  endtask
+
+  // flips one bit of register target; returns 0 when the register is not under its check now
+  function automatic bit flip_control(input int target);
+    int stage;
+    int idx;
+    case (target)
+      0: u_dwt97.event_ue_reg ^= 1'b1;
+      1: u_dwt97.pipe_error_reg ^= 1'b1;
+      2: u_dwt97.level_error_reg ^= 1'b1;
+      3: begin
+        case (rand_range(0, 2))
+          0: u_dwt97.flags_check_reg ^= 1'b1;
+          1: u_dwt97.s2_check_reg ^= 1'b1;
+          default: u_dwt97.u_flags.counted_check_reg ^= 1'b1;
+        endcase
+      end
+      4: begin
+        idx = rand_range(0, 7);
+        u_dwt97.queue_write_reg[idx] = ~u_dwt97.queue_write_reg[idx];
+      end
+      5: begin
+        case (rand_range(0, 5))
+          0: begin
+            idx = rand_range(0, 2);
+            u_dwt97.s2_index_reg[idx] = ~u_dwt97.s2_index_reg[idx];
+          end
+          1: begin
+            idx = rand_range(0, 3);
+            u_dwt97.s2_channel_reg[idx] = ~u_dwt97.s2_channel_reg[idx];
+          end
+          2: begin
+            idx = rand_range(0, 4);
+            u_dwt97.s2_mode_reg[idx] = ~u_dwt97.s2_mode_reg[idx];
+          end
+          3: begin
+            idx = rand_range(0, 2);
+            u_dwt97.s2_push_reg[idx] = ~u_dwt97.s2_push_reg[idx];
+          end
+          4: u_dwt97.s2_first_reg ^= 1'b1;
+          default: u_dwt97.s2_ue_reg ^= 1'b1;
+        endcase
+      end
+      6: begin
+        // a stage of the context write fields, checked when its step writes
+        for (int k = 0; k < 12; k++) begin
+          stage = (k + rand_range(0, 11)) % 12;
+          if (u_dwt97.step_pipe_reg[3+stage]) begin
+            idx = rand_range(52, 59);
+            u_dwt97.u_to_write.stage_reg[stage][idx] = ~u_dwt97.u_to_write.stage_reg[stage][idx];
+            return 1'b1;
+          end
+        end
+        return 1'b0;
+      end
+      7: begin
+        // a stage of the output fields, checked when its slot leaves
+        for (int k = 0; k < 18; k++) begin
+          stage = (k + rand_range(0, 17)) % 18;
+          if (u_dwt97.valid_pipe_reg[3+stage]) begin
+            idx = rand_range(0, 11);
+            u_dwt97.u_to_out.stage_reg[stage][idx] = ~u_dwt97.u_to_out.stage_reg[stage][idx];
+            return 1'b1;
+          end
+        end
+        return 1'b0;
+      end
+      8: begin
+        if (!u_dwt97.valid_pipe_reg[OUT_STAGE]) return 1'b0;
+        case (rand_range(0, 3))
+          0: begin
+            idx = rand_range(0, 2);
+            u_dwt97.o_index_reg[idx] = ~u_dwt97.o_index_reg[idx];
+          end
+          1: begin
+            idx = rand_range(0, 3);
+            u_dwt97.o_channel_reg[idx] = ~u_dwt97.o_channel_reg[idx];
+          end
+          2: begin
+            idx = rand_range(1, 2);
+            u_dwt97.o_slot_reg[idx] = ~u_dwt97.o_slot_reg[idx];
+          end
+          default: u_dwt97.o_event_ue_reg ^= 1'b1;
+        endcase
+      end
+      9: u_dwt97.u_flags.flag_ue_counted_reg ^= 1'b1;
+      default: begin
+        stage = rand_range(1, OUT_STAGE);
+        if (rand_range(0, 1) == 0) u_dwt97.step_pipe_reg[stage] ^= 1'b1;
+        else u_dwt97.out_pipe_reg[stage] ^= 1'b1;
+      end
+    endcase
+    return 1'b1;
+  endfunction
+
+  always @(negedge clk) begin
+    int buffer;
+    int target;
+    int aborts_before;
+    int waited;
+    buffer = sched_buffer;
+    if ((ctl_mode || clear_mode) && running && rst_n && slot_valid && !slot_first &&
+        events_done < events_started && !ctl_flipped[buffer] && !aborted[check_buffer] &&
+        buffer_event[buffer] % 2 == 0 &&
+        check_buffer == buffer && slots_seen[buffer] >= ctl_at[buffer]) begin
+      ctl_flipped[buffer] = 1'b1;
+      u_dwt97.u_checker.control_upset = 1'b1;
+      aborts_before = aborts;
+      if (ctl_mode) begin
+        target = ctl_flips % CTL_TARGETS;
+        if (flip_control(target)) begin
+          ctl_flips++;
+          ctl_target_flips[target]++;
+        end else begin
+          target = 0;
+          void'(flip_control(0));
+          ctl_flips++;
+          ctl_target_flips[0]++;
+        end
+        // a stage of a pipeline is checked when it leaves, at most 21 cycles on
+        waited = 0;
+        do begin
+          @(posedge clk);
+          @(negedge clk);
+          waited++;
+        end while (!ctl_abort && waited < OUT_STAGE + 2);
+        checks++;
+        if (!ctl_abort) fail($sformatf("cycle %0d: flip of control register %0d gave no ctl_abort", cycle, target));
+      end
+      aborted[buffer] = 1'b1;
+      ctl_aborted_events++;
+      event_clear = 1'b1;
+      @(negedge clk);
+      event_clear = 1'b0;
+      ctl_clears++;
+    end
+    if (slot_valid && slot_first) u_dwt97.u_checker.control_upset = 1'b0;
+  end
+
+
+  // With +tmr_upset=1 one bit, with +tmr_upset=2 two bits, of the failure word's copies are
+  // flipped every few thousand cycles while events run. The vote must correct each with one
+  // tmr_fix pulse, with no report and no abort.
+  int tmr_upset = 0;
+  int tmr_flips = 0;
+
+  `define CRS_TB_FLIP_FAIL(copy_index) \
+    u_dwt97.u_fail.g_copy[copy_index].u_copy.word_reg[bit_index] = \
+        ~u_dwt97.u_fail.g_copy[copy_index].u_copy.word_reg[bit_index];
+
+  task automatic flip_fail_copy(input int copy, input int bit_index);
+    case (copy)
+      0: `CRS_TB_FLIP_FAIL(0)
+      1: `CRS_TB_FLIP_FAIL(1)
+      default: `CRS_TB_FLIP_FAIL(2)
+    endcase
+  endtask
+
+  initial begin
+    int copy;
+    int bit_index;
+    if (!$value$plusargs("tmr_upset=%d", tmr_upset)) tmr_upset = 0;
+    if (tmr_upset != 0) begin
+      forever begin
+        repeat (rand_range(2000, 6000)) @(negedge clk);
+        if (running && rst_n) begin
+          copy = rand_range(0, 2);
+          bit_index = rand_range(0, 1);
+          flip_fail_copy(copy, bit_index);
+          if (tmr_upset == 2) begin
+            if (rand_range(0, 1) == 0) flip_fail_copy(copy, 1 - bit_index);
+            else flip_fail_copy((copy + rand_range(1, 2)) % 3, bit_index);
+          end
+          tmr_flips++;
+        end
+      end
     end
   end
 
@@ -1042,6 +1270,8 @@ module tb_dwt97;
     upset_burst  = $test$plusargs("upset_burst");
     pipe_mode    = $test$plusargs("pipe_upset");
     level_mode   = $test$plusargs("level_upset");
+    ctl_mode     = $test$plusargs("ctl_upset");
+    clear_mode   = $test$plusargs("clear_mid");
     u_dwt97.u_checker.pipe_upset = pipe_mode;
     scrub_enable = !$test$plusargs("scrub_off");
     void'($urandom(seed));
@@ -1136,6 +1366,32 @@ module tb_dwt97;
       if (lost_total != 0) fail($sformatf("err_lost pulsed %0d times", lost_total));
     end
 
+    // every flip of the failure word is corrected once, and nothing else is
+    checks++;
+    if (tmr_fixes != tmr_flips || (tmr_upset != 0 && tmr_flips == 0))
+      fail($sformatf("%0d flips of the failure word gave %0d tmr_fix pulses", tmr_flips, tmr_fixes));
+    if (tmr_upset != 0) $display("failure word flips %0d of %0d bits, tmr_fix pulses %0d", tmr_flips, tmr_upset, tmr_fixes);
+
+    // only the control checks abort
+    checks++;
+    if (!pipe_mode && !ctl_mode && aborts != 0)
+      fail($sformatf("ctl_abort pulsed %0d times without a control flip", aborts));
+
+    if (ctl_mode || clear_mode) begin
+      $display("control flips %0d, reports %0d, counted uncorrectable %0d, ctl_abort pulses %0d, clears %0d, aborted events %0d, by register %p",
+               ctl_flips, control_reports, ue_total, aborts, ctl_clears, ctl_aborted_events,
+               ctl_target_flips);
+      checks += 2;
+      if (ctl_flips != control_reports || ctl_flips != ue_total || ctl_flips != aborts ||
+          ce_total != 0 || ctl_clears != ctl_aborted_events || ctl_clears == 0)
+        fail($sformatf("%0d control flips: %0d reports, %0d uncorrectable, %0d aborts, %0d clears",
+                       ctl_flips, control_reports, ue_total, aborts, ctl_clears));
+      if (events_completed == 0) fail("no event completed after a clear");
+      if (ctl_mode)
+        for (int t = 0; t < CTL_TARGETS; t++)
+          if (ctl_target_flips[t] == 0) fail($sformatf("control register %0d never flipped", t));
+    end
+
     if (level_mode) begin
       $display("level state flips %0d, flagged dones %0d, reports %0d, counted uncorrectable %0d",
                level_flips, level_flagged, level_reports, ue_total);
@@ -1156,6 +1412,14 @@ module tb_dwt97;
         fail($sformatf("%0d pipeline flips in %0d events", pipe_flips, events_completed));
       if (pipe_stray_dones == 0 || pipe_flagged_dones == 0)
         fail("the flips made no stray done or no flagged done");
+      // each flip is reported once as an uncorrectable control check and raises ctl_abort once
+      $display("pipeline check reports %0d, counted uncorrectable %0d, ctl_abort pulses %0d",
+               control_reports, ue_total, aborts);
+      checks++;
+      if (control_reports != pipe_flips || ue_total != pipe_flips || aborts != pipe_flips ||
+          ce_total != 0)
+        fail($sformatf("%0d pipeline flips: %0d reports, %0d uncorrectable, %0d aborts", pipe_flips,
+                       control_reports, ue_total, aborts));
     end
 
     if (upset_mode != 0) begin
