@@ -240,6 +240,16 @@ module crs_top (
   wire tree_tmr_fix;
   wire capture_tmr_fix;
   wire rice_tmr_fix;
+  wire dwt97_tmr_fix;
+
+  // event clear of the units between the readout and the record writer
+  // verilator lint_off UNUSEDSIGNAL
+  // the record writer takes the aborts and drives the clear once its side is wired
+  wire dwt97_ctl_abort;
+  wire feature_ctl_abort;
+  wire tree_ctl_abort;
+  // verilator lint_on UNUSEDSIGNAL
+  wire event_clear = 1'b0;
 
   // error reports, one port per unit
   wire [ERR_PORTS-1:0] err_valid;
@@ -337,7 +347,7 @@ module crs_top (
         rice_tmr_fix,
         capture_tmr_fix,
         tree_tmr_fix,
-        sched_tmr_fix,
+        sched_tmr_fix | dwt97_tmr_fix,
         feature_tmr_fix,
         trigger_tmr_fix,
         record_tmr_fix
@@ -621,7 +631,10 @@ module crs_top (
       .err_addr(err_addr[8*16+:16]),
       .err_ce_count(err_ce_count[8*3+:3]),
       .err_ue_count(err_ue_count[8*3+:3]),
-      .err_lost(err_lost[8])
+      .err_lost(err_lost[8]),
+      .event_clear(event_clear),
+      .ctl_abort(dwt97_ctl_abort),
+      .tmr_fix(dwt97_tmr_fix)
   );
 
   crs_rice u_rice (
@@ -698,7 +711,9 @@ module crs_top (
       .err_ce_count(err_ce_count[7*3+:3]),
       .err_ue_count(err_ue_count[7*3+:3]),
       .err_lost(err_lost[7]),
-      .tmr_fix(feature_tmr_fix)
+      .tmr_fix(feature_tmr_fix),
+      .event_clear(event_clear),
+      .ctl_abort(feature_ctl_abort)
   );
 
   crs_tree u_tree (
@@ -741,7 +756,9 @@ module crs_top (
       .err_ce_count(err_ce_count[1*3+:3]),
       .err_ue_count(err_ue_count[1*3+:3]),
       .err_lost(err_lost[1]),
-      .tmr_fix(tree_tmr_fix)
+      .tmr_fix(tree_tmr_fix),
+      .event_clear(event_clear),
+      .ctl_abort(tree_ctl_abort)
   );
 
   crs_record u_record (
