@@ -351,9 +351,9 @@ A second poisoned ring word in one macro while the first is still held makes eve
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the lifting schedule's slot fields (``u_dwt_sched.slot_channel_reg``, ``slot_level_reg``, ``slot_sample_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), the stage registers ``s1_*`` to ``s3_*`` of ``u_dwt53`` and ``s1_*`` to ``s5_*`` of ``u_rice`` and its bypass matches (``hit3_reg`` to ``hit5_reg``), ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg`` and ``u_dwt53.u_outq.coef_*_reg`` (at most three entries, one leaving every cycle), ``u_rice.u_pack.pay_data_reg``, and in the record writer the FIFO and descriptor buffer read stages, the head slot's payload span ``u_record.u_plan.span_pick_reg`` and ``span_word_reg`` (formed from the span words every cycle), the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``, ``cap_ready_reg``, ``cap_first_seq_reg``, ``ready_wait_reg``), the ring word flags ``u_readout.buf_ue_reg``, the response lanes ``u_readout.lane_s1_reg`` and ``lane_s2_reg``, ``u_readout.pause_ok_reg``, the queue and the pad registers of ``u_readout``, the readout's check and report flags (``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``), the error report queue (``hold_reg``, ``hold_count_reg``) and the staging and guard reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging and guard reports (``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_valid_reg``, ``guard_hold_addr_reg``); in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` ``event_ue_reg``, ``pipe_error_reg``, the level check's flags (``level_parity_reg``, ``level_fail_reg``, ``level_error_reg``) and ``u_flags.flag_ue_counted_reg``; in ``u_feature.u_energy`` ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg`` and the pass counter; in ``u_feature`` ``event_ue_reg`` and the aggregates over channels (hits, arrival order, spread, clips and the peak channel); in ``u_tree`` the event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``), LOWCONF, the class scores and the ranking's best and second; in ``u_tree.u_walker`` the walker contexts, the root FIFO with its pointers and count, and the read pipeline. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag or end a good event (counted as UE when it ends a readout, not counted when it flags a 9/7 event) or lose one report. The readout position and the 9/7 level state carry parity instead (below).
+Control state of these units has no check bits: in ``u_capture`` the frame and group positions (``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg``, ``cap_ready_reg``, ``cap_first_seq_reg``, ``ready_wait_reg``), the ring word flags ``u_readout.buf_ue_reg``, the response lanes ``u_readout.lane_s1_reg`` and ``lane_s2_reg``, ``u_readout.pause_ok_reg``, the queue and the pad registers of ``u_readout``, the readout's check and report flags (``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``), the error report queue (``hold_reg``, ``hold_count_reg``) and the staging and guard reports waiting beside it, and the entries of ``u_capture.u_poison``; in ``u_dwt53`` the level schedule (``u_levels.avail_reg``, ``pairs_reg``, ``done_reg``), ``ue_event_reg``, the output queue pointers, the error queue and the flag that the event's staging failure has been counted; in ``u_rice`` ``epoch_reg``, ``u_pack.flush_reg``, ``u_pack.ue_reg``, ``u_pack.idle_bad_reg``, ``u_pack.event_reg``, the counted flag and the waiting staging and guard reports (``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_valid_reg``, ``guard_hold_addr_reg``); in ``u_record`` the skid pointers and counts of ``u_pay_fifo`` and ``u_desc_buf``, ``u_pay_fifo.skid_ue``, the result hold state (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``), the tree result's counted flag and the error queue's waiting counts; in ``u_dwt97`` the stage 1 fields of the step (``s1_*_reg``) and the level check's report pulse ``level_fail_reg``; in ``u_tree`` the bank window stages (``w1_*_reg``, ``w2_*_reg``) and ``bank_bad_set_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag or end a good event (counted as UE when it ends a readout, not counted when it flags a 9/7 event) or lose one report. The readout position and the 9/7 level state carry parity instead (below).
 
-The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the coder's end guard, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
+The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the coder's end guard, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine, and the failure flags of the control checks of the 9/7 engine, the feature unit and the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record.
 
 Every wait for an event's end between units has a bound. The feature unit's collect state and the lifting schedule wait for the readout's last sample, which the readout's bound gives within ``32 * W`` working cycles (Capture buffer), and the stream control that carries it is voted. The feature unit waits for the band energies at most 256 cycles after the schedule's last slot (Feature unit), and the schedule's drain and its last slot are voted. The 5/3 engine and the coder carry the event's end through pipeline registers (``u_dwt53.s1_last_reg`` to ``s3_last_reg``, the output queue's stages, the coder's stage registers and ``u_rice.u_pack.flush_reg``), and the coder's guard bounds them (Rice coder), so a lost end still gives ``pay_last`` to the record writer and ``rice_idle`` to the readout. Other hold-ups were looked for by reading the capture, the schedule, the 9/7 engine and the feature unit, and the registers of the other units were not all read for this.
 
@@ -434,15 +434,30 @@ The registers of the capture, the lifting schedule, the coder and the 9/7 engine
    * - ``u_dwt97.stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg``, ``half_w_reg``
      - Parity that flags the event and is counted (``level_parity_reg``)
      - Cleared at each event's first slot, so a flip spoils one event
-   * - ``u_dwt97.valid_pipe_reg``, ``last_pipe_reg``
-     - Parity that flags the event, not counted (``parity_pipe_reg``)
-     - Control parity above
-   * - ``u_dwt97.step_pipe_reg``, ``out_pipe_reg``, ``queue_write_reg``, ``s1_*_reg``, ``s2_*_reg``, ``o_*_reg``, the stages of ``u_path``, its lifting steps and products, and ``u_to_write`` and ``u_to_out``
+   * - ``u_dwt97.valid_pipe_reg``, ``step_pipe_reg``, ``out_pipe_reg``, ``last_pipe_reg``
+     - Parity per stage (``parity_pipe_reg``), checked at the output stage, which flags the event, and control check with abort
+     - A flip can add or drop a context write, a queue write, a coefficient or a done
+   * - ``u_dwt97.s2_index_reg``, ``s2_channel_reg``, ``s2_mode_reg``, ``s2_push_reg``, ``s2_first_reg``, ``s2_ue_reg``
+     - Parity formed from stage 1 (``s2_check_reg``), control check with abort
+     - A flip steps the wrong level or channel, or with the wrong edge rule
+   * - Index, channel, queue slot and event flag fields of ``u_to_write`` and ``u_to_out``, and ``o_index_reg``, ``o_channel_reg``, ``o_slot_reg``, ``o_event_ue_reg``
+     - One parity bit carried through the stages (``o_check_reg`` at the output), checked where the fields are used while their stage is valid, control check with abort
+     - A flip writes a context or a queue word of the wrong level, channel or slot, or labels a coefficient wrongly
+   * - ``u_dwt97.event_ue_reg``, ``pipe_error_reg``, ``level_error_reg``, ``queue_write_reg``
+     - Parity formed from the next value (``flags_check_reg``), control check with abort
+     - Event flags that live until the next ``c97_done``, and the queue write enables
+   * - ``u_dwt97.u_flags.flag_ue_counted_reg``
+     - Inverted copy (``counted_check_reg``), control check with abort
+     - A flip counts an uncorrectable flag group twice or not at all
+   * - ``u_dwt97.s1_index_reg``, ``s1_channel_reg``, ``s1_mode_reg``, ``s1_push_reg``, ``s1_first_reg``, ``s1_ue_reg``
      - None
-     - Pipeline registers. A flip can drop or add one context write, queue write or coefficient of the event without a flag
-   * - ``u_dwt97.event_ue_reg``, ``pipe_error_reg``, ``level_parity_reg``, ``level_fail_reg``, ``level_error_reg``, ``u_flags.flag_ue_counted_reg`` and the flags' report registers
+     - Formed by the step decision, which leaves no time for a parity tree. A flip in the one cycle there can step the wrong level or channel of the event without a flag
+   * - ``u_dwt97.level_fail_reg`` and the flags' report registers
      - None
-     - Check and report flags. A flip can flag a sound event, lose the flag of a flagged one or change a count by one
+     - Reports only. A flip adds or loses one report of the level check or the written flags
+   * - ``u_dwt97.s1_sample_reg``, ``s2_sample_reg``, the sample and context fields of ``u_to_write`` (``x_odd``, ``x_even``), the stages of ``u_path``, its lifting steps, products and outputs
+     - None, data registers (about 3,340 bits: 28 in the sample stages, 624 in ``u_to_write``, 2,686 in ``u_path``)
+     - A flip changes coefficients, context words or lows of the event in flight. The contexts and queues are read only after they were written in the same event, so no later event is changed, and the control pipeline does not depend on them, so no flip there holds the engine
    * - ``u_dwt97.u_errq`` (``queue_reg``, ``count_reg``, the pending tallies, ``err_*_reg``)
      - None
      - Reports and counts only
@@ -593,7 +608,7 @@ The words arrive two cycles after the slot. The predict, the update and the new 
 9/7 engine
 ----------
 
-``crs_dwt97`` takes the schedule output of ``crs_dwt_sched`` beside ``crs_dwt53``, so both transforms see every readout sample in the same cycle, and it never stalls the schedule. It also takes ``scrub_en`` and ``scrub_tick`` and gives ``init_busy`` and the unit error port. The arithmetic is given under Fixed-point formats.
+``crs_dwt97`` takes the schedule output of ``crs_dwt_sched`` beside ``crs_dwt53``, so both transforms see every readout sample in the same cycle, and it never stalls the schedule. It also takes ``scrub_en``, ``scrub_tick`` and ``event_clear`` and gives ``init_busy``, the unit error port, ``ctl_abort`` and ``tmr_fix``, which ``crs_top`` ORs with the schedule's. The arithmetic is given under Fixed-point formats.
 
 Steps. Each level of each channel keeps a queue of its inputs, as for the 5/3 (level 1 receives ``x[f]`` in slot ``(f, c)`` for ``f < W``, level ``j + 1`` receives the lows of level ``j``). A step of level ``j`` does exactly one of:
 
@@ -605,7 +620,11 @@ Output pair ``n`` needs inputs up to ``x[2n+4]``, so the 9/7 lags the 5/3 by one
 
 Pipeline. A slot reads the context word of the stepping level and, for a consume step, the level's queue pair (for level 1 the waiting sample and the slot's own sample). The words arrive two cycles after the slot. Each of the four lifting steps then takes four stages: the neighbour sum, the 27 by 16 product in two stages, and the rounding with the add. So ``a``, ``b``, ``d`` and ``s`` are ready 6, 10, 14 and 18 cycles after the slot. The new context word (the consumed pair as ``x_even`` and ``x_odd``, and ``a``, ``b``, ``d``) is written 14 cycles after the slot. The K and 1/K scaling has three stages of its own (the product in two, the roundings in one), and the coefficients, A5 and the low leave 21 cycles after the slot, in the cycle the low is written to the next level's queue. ``c97_done`` leaves 21 cycles after ``slot_last``.
 
-Control parity. Each stage of the valid and last pipelines (``valid_pipe_reg``, ``last_pipe_reg``) carries one parity bit over the two (``parity_pipe_reg``), checked at the output stage. A flipped last bit can still make a ``c97_done`` before the event's last coefficients, but that done fails the check in its own cycle and carries ``c97_ue``, so the feature unit flags the record. Any other flip fails the check when it leaves the pipeline, and a flag held until the next ``c97_done`` (``pipe_error_reg``) sets ``c97_ue`` there. A flip after an event's done therefore flags the next event. The check is not counted or logged on the error port.
+Control parity. Each stage of the valid, step, output and last pipelines (``valid_pipe_reg``, ``step_pipe_reg``, ``out_pipe_reg``, ``last_pipe_reg``) carries one parity bit over the four (``parity_pipe_reg``), checked at the output stage. A flipped last bit can still make a ``c97_done`` before the event's last coefficients, but that done fails the check in its own cycle and carries ``c97_ue``, so the feature unit flags the record. Any other flip fails the check when it leaves the pipeline, and a flag held until the next ``c97_done`` (``pipe_error_reg``) sets ``c97_ue`` there. Every failure is also a control check (below).
+
+Control checks. Besides the pipelines, four groups carry a check bit. The fields of stage 2 take a parity bit formed from stage 1 as they move, because the step decision that forms stage 1 leaves no time for a parity tree. The index, channel, queue slot and event flag fields that ``u_to_write`` and ``u_to_out`` carry to the context write, the queue write and the output keep that parity with them, and are checked where they are used while their stage holds a slot. The event flags and the queue write enables have one parity bit formed from their next value (``flags_check_reg``), and the written flags' counted flag keeps an inverted copy. A failure of any of these checks, or of the control parity, is reported as uncorrectable with memory ID 47 (``CRS_MEM_CTL_LIFT``) and address 2, and ``ctl_abort`` pulses in the cycle after the flipped register was checked, so the record writer ends the events in flight. The failure is held in a one-bit TMR word (``u_fail``) whose voted value gives both the report and ``ctl_abort``, and whose corrections leave the engine as ``tmr_fix``. Each flip is found once, because every check bit is formed again from the value the register takes next, or leaves with its stage.
+
+Event clear. In the cycle after ``event_clear`` the level state, the four pipelines, the queue write enables, the event flags, the written flags and the counted flag hold their reset values. The contexts, queues and error queue keep their contents, and reports already queued still leave. The level check's report pulse is not cleared.
 
 Level state check. The level state (``stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg`` and ``half_w_reg``) is formed as a next value in every cycle and registered with one parity bit per level over that level's pairs, finish count, queue count, head, tail and landed flag, and one over ``stored_reg`` and ``half_w_reg`` (``level_parity_reg``, six bits). The registers are checked against them in every cycle. The bits are split by level because one parity tree over the whole state behind the step decision missed 64 MHz in the layout estimate of ``make synth UNIT=crs_dwt97``. A failure is reported on the error port as uncorrectable with memory ID 58 and address 0 (``level_fail_reg``), and a flag held until the next ``c97_done`` (``level_error_reg``) sets ``c97_ue`` there, so the feature unit flags the record. A flip between events therefore flags the next event, although the state is cleared at that event's first slot.
 
@@ -636,7 +655,7 @@ Output, no ready:
    * - ``c97_done``
      - Pulse after the last coefficient of the event
    * - ``c97_ue``
-     - With ``c97_done``, the event's slots carried ``slot_ue``, a context, sample or queue word read in the event was uncorrectable, or the valid and last pipelines failed their parity check since the previous ``c97_done``
+     - With ``c97_done``, the event's slots carried ``slot_ue``, a context, sample or queue word read in the event was uncorrectable, or the control pipelines failed their parity check since the previous ``c97_done``
 
 The coefficients of one (channel, band) come in index order. The interleaving of channels and bands follows the steps and is not part of the interface. ``c97_done`` of an event comes before the first coefficient of the next event. Memory identifiers are ``CRS_MEM_DWT97`` upward.
 
@@ -662,12 +681,74 @@ Bounded wait. The unit also takes ``slot_last`` from the schedule. ``c97_done`` 
 
 The unit's seven arrays (channel state and the six accumulators), the check of the written flags and the time-out report through one queue of two entries, in that order, which raises ``err_lost`` for a report it cannot hold. The counts take every word that the seven arrays and the check of the written flags find, and the time-out. These are up to nine in one cycle, so the rest is carried into the next cycles, as in the 9/7 engine.
 
+Control checks. The sample pipeline's channel, fresh-frame and error fields, the event's error flag and ``fv_ue`` share one parity bit (``u_feature.check_reg``). The band energy's pass state and counter, its seen, error and counted flags, and the valid, read, error, channel and band fields of both accumulate pipelines share another (``u_energy.check_reg``), and the valid, read, error and index bits of the ratio pipeline a third (``u_energy.u_ratio.check_reg``). Each is formed every cycle from the values the registers take next and checked in every cycle, so a flip is found once. A failure is reported as uncorrectable with memory ID 61 (``CRS_MEM_CTL_FEATURE``), address 0 for the feature unit and 1 for the band energy, and ``ctl_abort`` pulses in the next cycle. Both take the failure flags from one TMR word (``u_fail``), so an abort never comes without its count. In the cycle after ``event_clear`` the event, send and sample control words, the error flags, ``fv_ue``, the written flags, the pass state, the wait and every pipeline valid bit hold their reset values, so the unit is idle and ``feat_ready`` is high once the arrays' init sweep is over. The arrays and the error queue keep their contents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Registers (below ``u_feature``)
+     - Protection
+     - Reason and effect of an upset
+   * - ``u_control``, ``u_emit``, ``g_send``, ``g_sample``, ``u_energy.u_wait``, ``u_fail`` (failures of the checks)
+     - TMR word
+     - A flip could hold this unit and the tree engine's vector load, or the collect state, for ever
+   * - ``s1_channel_reg``, ``s1_fresh_reg``, ``s1_ue_reg``, ``s2_channel_reg``, ``s2_fresh_reg``, ``s2_ue_reg``, ``s3_channel_reg``, ``event_ue_reg``, ``fv_ue_reg``
+     - Parity, control check with abort
+     - A flip updates the wrong channel's state word, restarts or keeps a channel's state, or loses or raises the event's ``fv_ue``
+   * - ``u_energy.pass_state_reg``, ``pass_count_reg``, ``samples_seen_reg``, ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg``, ``s1_valid_reg`` to ``s6_valid_reg``, ``s1_read_reg`` to ``s3_read_reg``, ``s4_ue_reg``, ``s1_channel_reg`` to ``s6_channel_reg``, ``s1_band_reg`` to ``s6_band_reg``
+     - Parity, control check with abort
+     - A flip skips or repeats pass reads, ends the pass early, or adds, drops or misplaces an accumulator update
+   * - ``u_energy.u_ratio.q1_read_reg``, ``q2_read_reg``, ``p3_read_reg``, ``p4_read_reg``, ``p3_ue_reg``, ``t1_valid_reg``, ``t2_valid_reg``, ``g0_valid_reg`` to ``g4_valid_reg``, ``g0_index_reg`` to ``g4_index_reg``
+     - Parity, control check with abort
+     - A flip adds or drops a band response or a total step, or writes a logarithm to the wrong entry
+   * - ``u_energy.written_reg``, ``written_check_reg``
+     - SECDED check
+     - Event state (Register protection)
+   * - ``u_energy.timeout_reg``, ``flag_report_*_reg``, ``flag_unlogged_reg``, ``u_errq``
+     - None
+     - Reports and counts only. A flip can add, lose or misaddress one report
+   * - Data: ``s1_sample_reg``, ``s1_frame_reg``, ``s2_magnitude_reg``, ``s2_square_reg``, ``s2_frame_reg``, ``s2_rail_reg``, ``s3_state_reg``, ``fv_data_reg`` (155 bits), the aggregates over channels (``hits_reg``, ``arrival_min_reg``, ``arrival_max_reg``, ``clip_sum_reg``, ``best_*_reg``, ``order_*_reg``, 148 bits), the accumulate pipelines' lanes, products, sums and words (850 bits) and the ratio pipeline's responses, band sums, total, logarithm stages and entries (1,258 bits)
+     - None
+     - A flip changes feature values of the event in flight. The channel state starts from an empty word at each event's first frame, the aggregates restart at every wait state, the accumulators are read only after they were written in the event and the entries are all written again by every pass, so no later event is changed. None of them decides a state, so no flip there holds the unit
+
 Tree engine
 -----------
 
 ``crs_tree`` holds the feature vector (64 x 16, written from the ``fv_*`` stream), two banks of four macros (node ``n`` in macro ``n[12:11]`` of its bank, address ``n[10:0]``), and two root tables. Four walkers take trees in turn and share the bank's read port, one node read per cycle. Each leaf's score is added to its class in one adder, so all scores are exact. At ``fv_last`` the engine reads the slot's bank, tree count and class count from ``slot_info``. Outputs: ``tree_ready`` (can take a vector), ``res_valid`` (pulse), ``res_slot``, ``res_class[3:0]``, ``res_margin[23:0]``, ``res_scores[8*24-1:0]``, ``res_flags[7:0]`` (descriptor flag bits 0 to 7 that the engine decides), ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``. Inputs include ``bank_clear[1:0]``, ``bank_bad[1:0]`` (the register file's BAD flags, sampled for the slot's bank at ``fv_last``) and the bank window port. 64 trees of depth 8 take about 600 cycles.
 
 The engine's state and rank index, and the walker's run flag and root index, are TMR words written every cycle, or at each root read for the root index. The slot, bank, class count and tree count taken at ``fv_last`` are TMR words written there. A root index flipped above the tree count would never finish the walk, and a class count flipped to 0 or above 8 would never finish the ranking, so both would hold ``tree_ready`` low. Corrections leave the engine as ``tmr_fix`` to TMR_FIX. The class count is kept in 2 to 8 as it is taken from the slot information, so with the vote no range check is needed.
+
+Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``) with the LOWCONF value, the ranking's best and second scores with the best class, and the result registers each have one parity bit (``check_reg``). In the walkers every context has one, every root FIFO entry has one, and the phase, continuation bits, root FIFO pointers and count, the root and node read pipelines and the leaf and error pulses share one. Each bit is formed every cycle from the value the registers take next, or for an entry or a context that is not loaded from its own value, and the registers are checked in every cycle, a walker context only while its walker continues. A failure is reported as uncorrectable with memory ID 62 (``CRS_MEM_CTL_TREE``), address 0 for the engine and 1 for the walkers, and ``ctl_abort`` pulses in the next cycle. In the cycle after ``event_clear`` the state, rank index, slot fields, tree count, run flag, root index, phase, pipelines, root FIFO pointers, event flags, scores, ranking and result hold their reset values, so ``tree_ready`` is high unless a sweep runs. Vector entries that come in the cycle of ``event_clear`` or the next one belong to the cleared event and are not taken (``clear_hold_reg``). The feature vector, banks, root tables and error holding places keep their contents. The check failures are held in one TMR word (``u_fail``), and the report and ``ctl_abort`` both take its voted value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Registers (below ``u_tree``)
+     - Protection
+     - Reason and effect of an upset
+   * - ``u_state``, ``u_rank_index``, ``u_slot_fields``, ``u_trees``, ``u_walker.u_active``, ``u_walker.u_root_index``
+     - TMR word
+     - A flip could stop the walk or the ranking and hold ``tree_ready`` low for ever
+   * - ``u_fail`` (failures of the engine's and the walkers' checks)
+     - TMR word
+     - The report and ``ctl_abort`` take the voted flags, so an abort never comes without its count
+   * - ``lowconf_reg``, ``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``, ``best_reg``, ``second_reg``, ``best_class_reg``, ``res_valid_reg``, ``res_class_reg``, ``res_margin_reg``, ``res_flags_reg``, ``clear_hold_reg``
+     - Parity, control check with abort
+     - A flip loses or raises a flag, changes the class or margin, or adds or drops a result
+   * - ``u_walker.phase_reg``, ``cont_reg``, ``r1_valid_reg``, ``r2_valid_reg``, ``root_head_reg``, ``root_tail_reg``, ``root_count_reg``, ``root_fifo_reg``, ``a1_*_reg``, ``a2_*_reg``, ``leaf_valid_reg``, ``leaf_class_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``, ``depth_reg``, ``threshold_reg``, ``left_reg``, ``right_reg``
+     - Parity, control check with abort
+     - A flip walks the wrong path, takes a root twice or never, or adds, drops or misplaces a leaf score
+   * - ``w1_*_reg``, ``w2_*_reg`` (bank window stages), ``bank_bad_set_reg``
+     - None
+     - One cycle per request or report. With the stages in TMR words the path from the request inputs to the scrubbers' write-back compare missed 64 MHz (``make synth UNIT=crs_tree``). A flip can lose or add a window response, which holds the register file's bank window until reset, or lose or add a bad-bank pulse, which leaves a bank with an uncorrectable word usable until its next uncorrectable read or marks a sound bank bad
+   * - ``hold_*_reg``, ``err_*_reg``
+     - None
+     - Reports and counts only. A flip can add, lose or misaddress one report
+   * - Data: ``score_reg`` (192 bits) and ``u_walker.leaf_score_reg`` (16 bits)
+     - None
+     - A flip changes the class scores, and so the class, margin and LOW_CONF of the event in flight. The scores are cleared at every vector end and the record writer takes its own copy with the result, so a flipped score changes only its own event, and it decides no state, so it holds nothing
 
 Record writer
 -------------

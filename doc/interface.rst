@@ -810,18 +810,20 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - The event that the coder holds ends with a zero-padded last word and its record is flagged WINDOW_UE and unclassified. Bits held with no event open are dropped. UE counted once and raised, entry logged with memory ID 59 (address 0 for an ended event, 1 for dropped bits).
    * - 9/7 level state found in error
      - The record of the event in the 9/7 engine at the check, or of the next event when none is, is flagged WINDOW_UE and unclassified, UE counted once and raised, entry logged with memory ID 58, address 0.
+   * - Control register of the 9/7 engine, the feature unit or the tree engine found in error by its check bit
+     - UE counted once and raised, entry logged with memory ID 47 (address 2), 61 or 62. The events in flight end flagged ABORTED, and the units are idle for the next event.
    * - Malformed tree, or no valid bank
      - Event unclassified and flagged MALFORMED or NO_BANK.
    * - ADC silent past the watchdog count
      - Open windows padded and flagged WATCHDOG, candidates cancelled, WATCHDOG counted and raised.
    * - TMR copy mismatch
-     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the capture readout's run state, bound count and stream control, the lifting schedule's drain control, window length and slot control, the coder's end guard, the feature unit's event, send and sample pipeline control, and the tree engine's state, ranking, slot fields and walk (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the capture, the coder, the record writer, the lifting schedule, the feature unit and the tree engine.
+     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the capture readout's run state, bound count and stream control, the lifting schedule's drain control, window length and slot control, the coder's end guard, the feature unit's event, send and sample pipeline control, and the tree engine's state, ranking, slot fields and walk, and the failure flags of the control checks of the 9/7 engine, the feature unit and the tree engine (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the capture, the coder, the record writer, the lifting schedule with the 9/7 engine, the feature unit and the tree engine.
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
 
 CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, every time-out of the band energy pass, every readout ended by its bound or checks, every failed check of the 9/7 level state and every action of the coder's end guard. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
 
-Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 55 name register groups with check bits, 56 names the time-out of the band energy pass, 57 the bound and checks of the capture readout, 58 the check of the 9/7 level state and 59 the coder's end guard. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
+Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 55 name register groups with check bits, 56 names the time-out of the band energy pass, 57 the bound and checks of the capture readout, 58 the check of the 9/7 level state, 59 the coder's end guard, and 47, 61 and 62 the control checks of the lifting engines, the feature unit and the tree engine. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
 
 .. list-table::
    :header-rows: 1
@@ -875,6 +877,9 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
    * - 46
      - Error log
      - Word index
+   * - 47
+     - Lifting control check
+     - 0 for the lifting schedule, 1 for the 5/3 engine, 2 for the 9/7 engine
    * - 48
      - Capture packer, last samples and staging word, checked at the ring write
      - ``1024 * channel + group``, the group being the word's frame sequence number divided by 4, modulo 1,024
@@ -911,6 +916,12 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
    * - 59
      - Coder end guard
      - 0 for an event ended, 1 for held bits dropped
+   * - 61
+     - Feature unit control check
+     - 0 for the feature unit, 1 for the band energy
+   * - 62
+     - Tree engine control check
+     - 0 for the engine, 1 for the walkers
 
 Reset
 -----
