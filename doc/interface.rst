@@ -819,12 +819,14 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - The event that the coder holds ends with a zero-padded last word and its record is flagged WINDOW_UE and unclassified. Bits held with no event open are dropped. UE counted once and raised, entry logged with memory ID 59 (address 0 for an ended event, 1 for dropped bits).
    * - 9/7 level state found in error
      - The record of the event in the 9/7 engine at the check, or of the next event when none is, is flagged WINDOW_UE and unclassified, UE counted once and raised, entry logged with memory ID 58, address 0.
+   * - Control register of the 9/7 engine, the feature unit or the tree engine found in error by its check bit
+     - UE counted once and raised, entry logged with memory ID 47 (address 2), 61 or 62. The events in flight end flagged ABORTED, and the units are idle for the next event.
    * - Malformed tree, or no valid bank
      - Event unclassified and flagged MALFORMED or NO_BANK.
    * - ADC silent past the watchdog count
      - Open windows padded and flagged WATCHDOG, candidates cancelled, WATCHDOG counted and raised.
    * - TMR copy mismatch
-     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the capture readout's run state, bound count and stream control, the lifting schedule's drain control, window length and slot control, the 5/3 engine's epoch, event flags, output queue control and error queue count, the coder's end guard, epoch, report places and packer control, the abort flags of the schedule, the 5/3 engine and the coder, the feature unit's event, send and sample pipeline control, and the tree engine's state, ranking, slot fields and walk (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the capture, the coder, the record writer, the lifting schedule, the 5/3 engine, the feature unit and the tree engine.
+     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the capture readout's run state, bound count and stream control, the lifting schedule's drain control, window length and slot control, the 5/3 engine's epoch, event flags, output queue control and error queue count, the coder's end guard, epoch, report places and packer control, the abort flags of the schedule, the 5/3 engine and the coder, the feature unit's event, send and sample pipeline control, the tree engine's state, ranking, slot fields and walk, and the failure flags of the control checks of the 9/7 engine, the feature unit and the tree engine (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the capture, the coder, the record writer, the lifting schedule with the 9/7 engine, the 5/3 engine, the feature unit and the tree engine.
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
    * - Control check of a unit between the readout and the record writer fails
@@ -896,7 +898,7 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
      - Word index
    * - 47
      - Lifting control check
-     - 0 for the schedule, 1 for the 5/3 engine, 2 for the 9/7 engine
+     - 0 for the lifting schedule, 1 for the 5/3 engine, 2 for the 9/7 engine
    * - 48
      - Capture packer, last samples and staging word, checked at the ring write
      - ``1024 * channel + group``, the group being the word's frame sequence number divided by 4, modulo 1,024
@@ -938,7 +940,7 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
      - Slot of the oldest held event (0 or 1)
    * - 61
      - Feature unit control check
-     - 0 for the feature unit, 1 for the band energy unit
+     - 0 for the feature unit, 1 for the band energy
    * - 62
      - Tree engine control check
      - 0 for the engine, 1 for the walkers

@@ -244,6 +244,7 @@ module crs_top (
   wire capture_tmr_fix;
   wire rice_tmr_fix;
   wire dwt53_tmr_fix;
+  wire dwt97_tmr_fix;
   wire sched_ctl_abort;
   wire dwt53_ctl_abort;
   wire rice_ctl_abort;
@@ -268,7 +269,7 @@ module crs_top (
   wire [1:0] slot_reserved;
   wire ctl_abort;
   wire capture_ctl_abort;
-  wire dwt97_ctl_abort = 1'b0;
+  wire dwt97_ctl_abort;
   wire feature_ctl_abort;
   wire tree_ctl_abort;
 
@@ -360,7 +361,7 @@ module crs_top (
         rice_tmr_fix,
         capture_tmr_fix,
         tree_tmr_fix,
-        sched_tmr_fix,
+        sched_tmr_fix | dwt97_tmr_fix,
         feature_tmr_fix,
         trigger_tmr_fix,
         record_tmr_fix
@@ -660,7 +661,10 @@ module crs_top (
       .err_addr(err_addr[8*16+:16]),
       .err_ce_count(err_ce_count[8*3+:3]),
       .err_ue_count(err_ue_count[8*3+:3]),
-      .err_lost(err_lost[8])
+      .err_lost(err_lost[8]),
+      .event_clear(event_clear),
+      .ctl_abort(dwt97_ctl_abort),
+      .tmr_fix(dwt97_tmr_fix)
   );
 
   crs_rice u_rice (
@@ -697,8 +701,6 @@ module crs_top (
 
   crs_feature u_feature (
       .clk(clk),
-      .event_clear(event_clear),
-      .ctl_abort(feature_ctl_abort),
       .rst_n(rst_n),
       .rd_valid(rd_valid),
       .rd_channel(rd_channel),
@@ -741,13 +743,13 @@ module crs_top (
       .err_ce_count(err_ce_count[7*3+:3]),
       .err_ue_count(err_ue_count[7*3+:3]),
       .err_lost(err_lost[7]),
-      .tmr_fix(feature_tmr_fix)
+      .tmr_fix(feature_tmr_fix),
+      .event_clear(event_clear),
+      .ctl_abort(feature_ctl_abort)
   );
 
   crs_tree u_tree (
       .clk(clk),
-      .event_clear(event_clear),
-      .ctl_abort(tree_ctl_abort),
       .rst_n(rst_n),
       .fv_valid(fv_valid),
       .fv_index(fv_index),
@@ -786,7 +788,9 @@ module crs_top (
       .err_ce_count(err_ce_count[1*3+:3]),
       .err_ue_count(err_ue_count[1*3+:3]),
       .err_lost(err_lost[1]),
-      .tmr_fix(tree_tmr_fix)
+      .tmr_fix(tree_tmr_fix),
+      .event_clear(event_clear),
+      .ctl_abort(tree_ctl_abort)
   );
 
   crs_record u_record (
