@@ -97,13 +97,16 @@ module crs_ram_secded #(
   wire               wb_write;
   wire [ ADDR_W-1:0] wb_addr;
   wire [ DATA_W-1:0] wb_data;
+  wire               scrub_ready;
+  // corrections for the scrubber's register
   wire               fix_valid;
   wire               fix_scrub;
   wire [ ADDR_W-1:0] fix_addr;
   wire [ DATA_W-1:0] fix_data;
-  wire               scrub_ready;
   wire               read_report;
   wire               read_fix;
+
+  // write-back register for user read corrections
   wire               user_wb_write;
   // verilator lint_off UNUSEDSIGNAL
   // looked at by the bound checker only

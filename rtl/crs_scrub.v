@@ -38,7 +38,6 @@ module crs_scrub #(
   reg               wrap_reg;
   reg               revisit_reg;
   reg               wb_valid_reg;
-  reg               wb_scrub_reg;
   reg  [ADDR_W-1:0] wb_addr_reg;
   reg  [DATA_W-1:0] wb_data_reg;
 
@@ -52,33 +51,26 @@ module crs_scrub #(
   // port availability
   generate
     if (SINGLE_PORT != 0) begin : g_single
-      // a held write-back goes before the next scrub read, otherwise a tick on every cycle would
-      // starve it for good
+      // a held write-back goes before the next scrub read, or a tick every cycle would starve it
       assign write_idle = ~rd_valid & ~wr_valid & ~port_taken;
       assign read_idle  = ~rd_valid & ~wr_valid & ~port_taken & ~wb_write & read_ready;
     end else begin : g_dual
-      // Scrub reads and write-backs have ports of their own. A write-back only gives way to a
-      // functional write of its own word.
+      // scrub reads and write-backs have ports of their own, a write-back waits only for its word
       assign read_idle  = read_ready;
       assign write_idle = ~wb_cancel;
     end
   endgenerate
 
   // Ticks are owed as credits, so a tick that finds the port busy is made up later. Three credits
-  // cover a busy stretch of up to three tick intervals. A word read again after its correction
-  // was evicted costs no credit, so the rest of the sweep keeps its schedule.
+  // cover a busy stretch of up to three tick intervals.
   assign scrub_read  = ((credit_reg != 2'd0) | revisit_reg) & scrub_en & ~init_busy & read_idle;
   assign credit_kept = credit_reg - {1'b0, scrub_read & ~revisit_reg};
-  assign scrub_addr  = addr_reg;
-  assign scrub_wrap  = wrap_reg;
 
-  // No scrub read issues while a scrub correction is held, so the address of an evicted one is
-  // the scrubber's last read and the sweep simply steps back to it.
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg  <= 2'd0;
-      addr_reg    <= {ADDR_W{1'b0}};
-      wrap_reg    <= 1'b0;
+      credit_reg <= 2'd0;
+      addr_reg <= {ADDR_W{1'b0}};
+      wrap_reg <= 1'b0;
       revisit_reg <= 1'b0;
     end else begin
       if (scrub_tick && scrub_en && credit_kept != CREDIT_MAX) credit_reg <= credit_kept + 1'b1;
@@ -92,6 +84,9 @@ module crs_scrub #(
     end
   end
 
+  assign scrub_addr = addr_reg;
+  assign scrub_wrap = wrap_reg;
+
   // write-back of one corrected word
   assign wb_write  = wb_valid_reg & ~init_busy & write_idle;
   assign wb_addr   = wb_addr_reg;
@@ -101,9 +96,14 @@ module crs_scrub #(
 
   // On the macro a user read's correction reaches this register only when the user entry is
   // held. It evicts a held scrub correction of another word, whose word the scrubber reads again.
-  // Behind a held user read's correction of another word it is dropped and its word is left to the
-  // sweep. A scrub correction never finds the register held, because the caller issues a scrub read
-  // only when its correction will find it free, and a flop array's register frees in every cycle.
+  // No scrub read issues while a scrub correction is held, so that word is the scrubber's last read
+  // and the address steps back to it, and the read again costs no credit, so the rest of the sweep
+  // keeps its schedule. Behind a held user read's correction of another word it is dropped and its
+  // word is left to the sweep. A scrub correction never finds the register held, because the
+  // caller issues a scrub read only when its correction will find it free, and a flop array's
+  // register frees in every cycle.
+  reg               wb_scrub_reg;
+
   assign wb_evict  = (SINGLE_PORT != 0) & fix_valid & ~fix_scrub & ~init_busy & ~wb_free &
       wb_scrub_reg & (fix_addr != wb_addr_reg);
   assign wb_take   = fix_valid & (wb_free | wb_evict);
