@@ -121,9 +121,9 @@ The (64,56) code and all smaller codes are Hsiao codes. For ``DATA_W`` data bits
 
 ``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``, ``err_drop``, ``err_drop_ue``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with a user read port, a scrub read port, a write port and two write-back ports, all usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. An address past the last word of a flop array whose depth is not a power of two reads as zero. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high.
 
-Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A credit is spent on one scrub read, which on a flop array goes to the scrub port in the next cycle and on a macro waits for a cycle with no user access and no write-back. The scrubber's write-back register holds one word, and both backends have a second write-back register for the corrections of user reads. A correction of a scrub read must never be dropped, because its word would keep the flip for a whole pass. On the macro the scrub read's cycle must therefore also follow a cycle without a read, and no correction may arrive in it, so that the scrubber's register is free when the scrub read's own correction comes two cycles later. A macro's scrubber spends up to four cycles on a corrected word (the read, two cycles of wait and the write-back) and two on a clean word, which matters only at a SCRUB_INTERVAL of a few cycles. The flop backend decodes scrub reads in stages of their own, and a scrub read never waits for its report. The error port carries one report a cycle, so a scrub report that comes in the cycle of a user read's report is dropped from it and given on ``err_drop`` (with ``err_drop_ue`` for an uncorrectable word) instead, which the unit counts and reports as lost. A flop array has a second write-back register and port for the corrections of user reads, so a user read's correction and a scrub correction of the same cycle are both kept. Each register writes its word back in the cycle after it takes it, beside a functional write to any other word, so both registers are free for the next corrections in every cycle and no correction found in a flop array is dropped. A scrub correction is written back three cycles after its scrub read, whether its report is dropped or not. When both corrections are of the same word, both registers write the same corrected word. A functional write to the word itself in any cycle from the read to the write-back supersedes the correction, which is dropped because the word now holds new data. The macro writes a corrected word back on a later cycle without any access, the user read register first, and a functional write that reaches the same word first cancels it. A held write-back takes an idle cycle before a pending scrub read of the macro, so that a scrub tick every cycle cannot starve write-backs.
+Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A credit is spent on one scrub read, which on a flop array goes to the scrub port in the next cycle and on a macro waits for a cycle with no user access and no write-back. The scrubber's write-back register holds one word, and both backends have a second write-back register for the corrections of user reads. A correction of a scrub read must never be dropped, because its word would keep the flip for a whole pass. On the macro the scrub read's cycle must therefore also follow a cycle without a read, and no correction may arrive in it, so that the scrubber's register is free when the scrub read's own correction comes two cycles later. A macro's scrubber spends up to four cycles on a corrected word (the read, two cycles of wait and the write-back) and two on a clean word, which matters only at a SCRUB_INTERVAL of a few cycles. The flop backend decodes scrub reads in stages of their own, and a scrub read never waits for its report. The error port carries one report a cycle, so a scrub report that comes in the cycle of a user read's report is dropped from it and given on ``err_drop`` (with ``err_drop_ue`` for an uncorrectable word) instead, which the unit counts and reports as lost. A flop array has a second write-back register and port for the corrections of user reads, so a user read's correction and a scrub correction of the same cycle are both kept. Each register writes its word back in the cycle after it takes it, beside a functional write to any other word, so both registers are free for the next corrections in every cycle and no correction found in a flop array is dropped. A scrub correction is written back three cycles after its scrub read, whether its report is dropped or not. When both corrections are of the same word, both registers write the same corrected word. A functional write to the word itself in any cycle from the read to the write-back supersedes the correction, which is dropped because the word now holds new data. The macro writes a corrected word back on a later cycle without any access, the user read register first, and a functional write that reaches the same word first cancels it. A held write-back takes an idle cycle before a pending scrub read of the macro, so that a scrub tick every cycle cannot starve write-backs. ``init_busy`` is high for exactly DEPTH cycles after reset, or from the cycle after ``init_start``, and ``init_start`` during a sweep restarts it and drops a held write-back. ``scrub_wrap`` pulses the cycle after the scrub read of the last word. MEM_ID names the memory to the bound checker and the testbench; the unit's error port adds the memory ID.
 
-On the macro a user read's correction takes the user read register when it is free. When that register holds another word, the correction goes to the scrubber's register, and when the scrubber's register holds a scrub correction of another word, that correction is evicted and the scrubber reads its word again. No scrub read issues while a scrub correction is held, so the evicted word is the scrubber's last read. The scrubber steps its address back to it and reads it at its next chance without spending a credit, so the rest of the sweep keeps its schedule, and ``scrub_wrap`` does not pulse for such a read. A correction of a word that a held correction already covers is not stored. A user read's correction is therefore dropped only when both registers hold user read corrections of two other words, which takes users reading three different flipped words of one macro with no idle cycle of the port between the first correction and the third. Its word is then corrected by its next read or by the sweep. A re-read adds one scrub read and its write-back, a few cycles after the busy stretch, which stays inside the 768 cycles of the bound. ``init_busy`` is high for exactly DEPTH cycles after reset, or from the cycle after ``init_start``, and ``init_start`` during a sweep restarts it and drops a held write-back. ``scrub_wrap`` pulses the cycle after the scrub read of the last word. MEM_ID names the memory to the bound checker and the testbench; the unit's error port adds the memory ID.
+On the macro a user read's correction takes the user read register when it is free. When that register holds another word, the correction goes to the scrubber's register, and when the scrubber's register holds a scrub correction of another word, that correction is evicted and the scrubber reads its word again. No scrub read issues while a scrub correction is held, so the evicted word is the scrubber's last read. The scrubber steps its address back to it and reads it at its next chance without spending a credit, so the rest of the sweep keeps its schedule, and ``scrub_wrap`` does not pulse for such a read. A correction of a word that a held correction already covers is not stored. A user read's correction is therefore dropped only when both registers hold user read corrections of two other words, which takes users reading three different flipped words of one macro with no idle cycle of the port between the first correction and the third. Its word is then corrected by its next read or by the sweep. A re-read adds one scrub read and its write-back, a few cycles after the busy stretch, which stays inside the 768 cycles of the bound.
 
 .. list-table::
    :header-rows: 1
