@@ -229,4 +229,65 @@ Progress is proved for the AXI writer only, as the gap above. From it, with at m
 Mutants
 -------
 
-``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is proved equal to the design, or, at most twice, waived with its reason. An eqy proof reads the files that the fault leaves alone as black boxes and proves the rest partition by partition. Where a unit is equal to its mutant only under its input protocol, a view module drives it as its producer does, and an eqy rule file beside the view flattens the two and leaves the signals that carry the protocol's range unmatched, so that the induction carries the range through them. The 9/7 engine's view gives the slot level from frame bits, as the schedule does, so it never exceeds 5. A bounded proof from reset, through a view where the unit needs one, states its depth. A row leaves the table only when its mutant no longer builds or its old text is gone from the line, and ``dv/mutants_active.list`` names the units whose rows run in CI.
+``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` by ``scripts/mutants_draw.sh`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is proved equal to the design by eqy or sby, or, at most twice in the whole table, waived with its reason. ``dv/mutants_active.list`` must name every unit that has rows, and ``make mutants`` runs them all. It ends with one line of counts (killed, proved equal, waived, survived, build errors, gone and undecided) and fails when any of the last four is above zero. A row is gone when its old text is no longer on its line, and a proof that times out or cannot run is undecided. A wall-clock time-out of a test counts as a survivor.
+
+An eqy proof reads the files that the fault leaves alone as black boxes and proves the rest partition by partition. Where a unit is equal to its mutant only under its input protocol, a view module drives it as its producer does, and an eqy rule file beside the view flattens the two and leaves the signals that carry the protocol's range unmatched, so that the induction carries the range through them. The 9/7 engine's view gives the slot level from frame bits, as the schedule does, so it never exceeds 5.
+
+A fault in the reset value of a register that is loaded before it is read is proved by k-induction in sby (smtbmc with Yices) on a miter of the two copies. Both copies start in reset and in the same state, except for the faulty register. The miter compares the outputs and every register, except those named free in the row. A free register is compared through a tap module (``dv/mutants/crs_mutant_tap.sv``), bound into the proof, only while the condition under which it is read holds. An invariant that one copy needs for the induction is an assertion in the bind file, which the proof checks as well. With ``cut`` the unit's submodules become cut points, whose inputs are compared and whose outputs the two copies share. A proof over a bounded number of cycles from reset is not accepted.
+
+.. list-table:: Proofs of the surviving rows
+   :header-rows: 1
+
+   * - Row
+     - Proof
+     - Limit
+   * - M005, M011, M029, M042, M044
+     - eqy on the unit or module of the faulty file
+     - none
+   * - M018
+     - eqy on ``crs_ram_secded``
+     - only at BACKEND 0, DATA_W 16, DEPTH 16 and ADDR_W 4, not at the parameters of the design's instances
+   * - M035
+     - eqy through the 9/7 engine's slot-level view
+     - slot levels 0 to 5 only. Levels 6 and 7 make the extra loop pass read past the ends of two response vectors, whose value a synthesis tool may choose, and only an upset of the schedule's unprotected ``slot_level_reg`` gives them
+   * - M036
+     - eqy with the bits that the fault leaves without a driver tied to 0
+     - equal as a netlist would be built, not under four-state simulation
+   * - M010
+     - induction through the schedule's view, with the window length's three copies and ``slot_w_reg`` free while no readout sample has arrived, and the assertion that the schedule neither drains nor gives a slot before one
+     - none
+   * - M031
+     - induction on ``crs_trigger`` with ``cut``, with ``cand_time_reg`` free while no candidate is open
+     - none
+
+M010 and M031 were earlier counted as equal on proofs from reset of 24 and 16 cycles. Those proofs were bounded, and the induction proofs above replace them. M021 and M023 are the two waived rows.
+
+A row leaves the table only when its mutant no longer builds or its old text is gone from the file, and later draws only add rows. When a line is rewritten and its logic stays in the design, the row moves to the line that now does that job with the same fault, or comes back under a new ID. The table's history (``git log -p -- dv/mutants.tsv``) gives the following.
+
+.. list-table:: Rows that left the table or changed their text
+   :header-rows: 1
+
+   * - Row
+     - What happened
+     - Now
+   * - M016, M022, M027
+     - The fault turned a nonblocking assignment into a comparison (``active_reg < 1'b0``, ``pend_reg < ...``, ``time_reg < time_next``), which does not build
+     - Out of the table, because a build error is no kill. M027 was renumbered M033 before it was dropped, and the ID M033 was then used for a new draw
+   * - M020
+     - Reset value of the scrubber's pending flag, killed by ``edac_s1``. The flag became a credit counter and the line went
+     - M041 puts the same fault on the counter's reset (``credit_reg <= 2'd1``), so M020 was not added again. M041 was drawn as M034 and renumbered when a merge met the 9/7 engine's M034
+   * - M037
+     - The declared width of the 9/7 error queue's count limit widened by two bits. It survived with no proof and was dropped as rewritten when the tally grew from 6 to 8 bits, although only the literal changed
+     - M042, the same fault on the same line
+   * - M039
+     - The A5 band's written flag set to 0, killed by ``feature_energy_random``. Dropped when the energy path was pipelined and the update moved from stage 4 to stage 6
+     - M043, the same fault on the stage 6 set of the written flags
+   * - M040
+     - Zero extension of a band sum widened, proved equal by eqy. Lost in a merge after the band sums were aligned before the total
+     - M044, the same fault on the extension in the band alignment (``crs_feature_energy_ratio.v``)
+   * - M003, M006, M010, M013, M015, M023, M024, M030
+     - Their lines were rewritten (a register stage added, a name changed, a reset moved into a TMR word's ``RESET`` parameter, a product split in parts)
+     - The same fault on the rewritten line
+   * - M033
+     - Drawn as ``load_value < time_count`` made ``<=`` in the timebase's late test. When the comparison was split into 16-bit parts against the time itself, the row was rewritten to drop ``part_equal[0]``
+     - A different fault of the same comparison. The original has no one-line form on the split comparison and was not added again
