@@ -67,7 +67,7 @@ formal: formal-sim
 SHARD_KNOBS = $(if $(EVENTS),--events $(EVENTS)) $(if $(SEEDS),--seeds "$(SEEDS)") \
 	$(if $(TIMEOUT),--timeout $(TIMEOUT)) $(if $(SUMMARY),--summary)
 
-# use case 1 on the RTL; the 20,000 events take many hours, EVENTS=n runs the first n
+# use case 1 on the RTL, 400 shards of 50 events for the 20,000; EVENTS=n runs the first n
 .PHONY: full
 full:
 	python3 scripts/shard_run.py --mode full --jobs $(NPROC) --out $(BUILD)/full-rtl $(SHARD_KNOBS)
@@ -76,7 +76,7 @@ full:
 # PAGES and DESC_LOG2 size the rings, SLOW_SEEDS run with a held-back consumer and four descriptors, and
 # STALL_SEEDS stop both consumers after impact STALL_AFTER until both rings of both instances are full
 .PHONY: traffic
-traffic: SEEDS ?= $(shell seq -s ' ' 1 24)
+traffic: SEEDS ?= $(shell seq -s ' ' 1 28)
 traffic:
 	python3 scripts/shard_run.py --mode traffic --jobs $(NPROC) --out $(BUILD)/traffic $(SHARD_KNOBS) \
 		$(if $(SLOW_SEEDS),--slow-seeds "$(SLOW_SEEDS)") $(if $(SLOW_EVENTS),--slow-events $(SLOW_EVENTS)) \

@@ -132,7 +132,7 @@ Every record is compared with the model as in every top-level test, with the DUT
 Scale runs
 ----------
 
-``make full``, ``make traffic``, ``make upsets`` and ``make reconfig`` run outside CI through ``scripts/shard_run.py``. It builds the testbench once with the options of ``scripts/run_tests.py``, runs one simulator process per shard on a fixed seed over NPROC jobs (two for ``make traffic``), keeps each shard's log and exit status in the target's build folder, and prints a summary. A shard fails when it prints no ``RESULT`` line of its testbench with PASS, prints FAIL, crashes, runs past its wall-clock limit (TIMEOUT seconds, 14,400 by default, and 600 plus 35 per impact for ``make traffic``) or prints a metrics line that does not parse. A run fails when any shard fails or a target below is missed. While shards are missing the run is reported as not finished, every figure is marked partial, and the exit status is nonzero. ``SUMMARY=1`` with the same knobs summarises the shards written so far and runs nothing.
+``make full``, ``make traffic``, ``make upsets`` and ``make reconfig`` run outside CI through ``scripts/shard_run.py``. It builds the testbench once with the options of ``scripts/run_tests.py``, with assertions and the bound checkers on, runs one simulator process per shard on a fixed seed over NPROC jobs, keeps each shard's log and exit status in the target's build folder, and prints a summary with the design cycles simulated per second of the simulator's CPU time and of its wall time. A shard fails when it prints no ``RESULT`` line of its testbench with PASS, prints FAIL, crashes, runs past its wall-clock limit (TIMEOUT seconds, 14,400 by default, and 600 plus 35 per impact for ``make traffic``) or prints a metrics line that does not parse. A run fails when any shard fails or a target below is missed. While shards are missing the run is reported as not finished, every figure is marked partial, and the exit status is nonzero. ``SUMMARY=1`` with the same knobs summarises the shards written so far and runs nothing.
 
 .. list-table::
    :header-rows: 1
@@ -142,10 +142,10 @@ Scale runs
      - Shards
      - Pass rule
    * - ``make full``
-     - ``tb_top`` with ``+test=stream``, 25 generated events each from stimulus seed 1 (800 shards for the 20,000 events, EVENTS=n runs the first n), W = 256 + 32 ((23 s) mod 57) for shard s so that 57 shards reach every W, P = W / 4 held to 128 to 1,024, HOLDOFF 1,024 and bank s mod 2. The model runner first plays each shard alone and dumps its events for the float64 side
-     - every record bit-exact with the model, class agreement with the float64 pipeline of at least 99.5 percent with each disagreement printed with its event, both classes and both margins, every decision within 80,000 cycles of window close with the worst case and its event printed, every record log closed by the testbench (a shard that stops early fails) and every record matched to an event of the model-alone run
+     - ``tb_stream``, 50 generated events each from stimulus seed 1 (400 shards for the 20,000 events, EVENTS=n runs the first n), W = 256 + 32 ((23 s) mod 57) for shard s so that 57 shards reach every W, P = W / 4 held to 128 to 1,024, HOLDOFF 1,024 and bank s mod 2. Onsets are W + 1,024 frames apart after a lead-in of 16,384 frames, so that each event starts after the previous trigger's window and hold-off. The testbench writes the model's event of every record it checked (header, descriptor, thresholds and window, in the model runner's dump layout) for the float64 side
+     - every record bit-exact with the model, class agreement with the float64 pipeline of at least 99.5 percent with each disagreement printed with its event, both classes and both margins, every decision within 80,000 cycles of window close with the worst case and its event printed, every record log closed by the testbench (a shard that stops early fails) and every record paired with its event in the testbench's dump by the model's trigger index and event number
    * - ``make traffic``
-     - ``tb_dual`` with ``+test=sustained``, one shard per seed of SEEDS with EVENTS impacts per instance (100 by default) at W = 2,048, P = 512, HOLDOFF = 1,024, Poisson onsets at a mean of 600 per second, 256 descriptors and a 64-page payload ring. SLOW_SEEDS run with 4 descriptors and a consumer that polls every 500,000 cycles, and STALL_SEEDS with 16 descriptors and both consumers stopped after impact STALL_AFTER (5) until both rings of both instances are full
+     - ``tb_dual`` with ``+test=sustained``, one shard per seed of SEEDS (1 to 28 by default) with EVENTS impacts per instance (100 by default) at W = 2,048, P = 512, HOLDOFF = 1,024, Poisson onsets at a mean of 600 per second, 256 descriptors and a 64-page payload ring. SLOW_SEEDS run with 4 descriptors and a consumer that polls every 500,000 cycles, and STALL_SEEDS with 16 descriptors and both consumers stopped after impact STALL_AFTER (5) until both rings of both instances are full
      - on SEEDS, the upper end of the two-sided 95 percent Clopper-Pearson interval of drops over triggers below 1 percent and at least 2,000 triggers on each instance; on every seed, each instance's triggers equal to its records plus its drops, no record out of timestamp order and no hang (the drain's cycle limit and the wall-clock limit). SLOW_SEEDS and STALL_SEEDS are not judged on the drop rate, and must count DROP_DESC, and STALL_SEEDS TRUNCATED too
    * - ``make upsets``, ``make reconfig``
      - ``tb_top`` with ``+test=upsets_scale`` or ``+test=reconfig_scale``, one shard per seed of SEEDS with ``+events=`` EVENTS (25 by default)
@@ -163,6 +163,69 @@ Scale runs
      - not finished, run on the replaced script and summarised by the runner (``SUMMARY=1`` with the same knobs). At the last reading for this release 3 of 25 shards had finished and passed. Seeds 1 and 2 (partial, not final): 179 and 183 triggers, 179 and 182 records, 1 DROP_SLOT, 0.28 percent of 362 triggers dropped (upper end of the 95 percent interval 1.53 percent), every trigger one record or one counted drop, no record out of order. Slow seed 25: 19 and 16 triggers, 16 and 14 records, 3 and 2 DROP_DESC. A seed of 100 impacts took about 3,100 s, so the run needs about 11 hours
    * - ``make upsets``, ``make reconfig``
      - not run at scale in this release. Their short lines ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` run in ``make test``
+
+Simulation speed
+----------------
+
+The scale targets were profiled with perf (CPU clock sampling at 499 Hz) on the simulator binaries as they were built before the changes below: one ``make full`` shard (shard 0 of stimulus seed 1, W = 256, 25 events and 2,025,213 cycles on ``tb_top`` at -O1) and one ``make traffic`` seed (seed 1 with 10 impacts per instance on ``tb_dual`` at -O1). Samples are attributed by the names of the generated functions. In ``tb_top`` the testbench's clocked always blocks (ADC playback, port monitors, memory model) are inlined into the same functions as the design, so they are counted with it, and in ``tb_dual``, where each design instance is a function of its own, the functions that hold them took 6.5 percent.
+
+.. list-table:: Share of the simulator's time before the changes
+   :header-rows: 1
+   :widths: 56 22 22
+
+   * - Part
+     - ``make full`` shard
+     - ``make traffic`` seed
+   * - Design and bound checkers after each clock edge, with the testbench's always blocks
+     - 49.1 percent
+     - 93.8 percent
+   * - The design's combinational logic evaluated again in the active region
+     - 35.2 percent
+     - none
+   * - Assertion enable tests of the simulator's runtime
+     - 4.9 percent
+     - 0.2 percent
+   * - Scheduler and coroutine switching
+     - 7.9 percent
+     - 2.0 percent
+   * - Testbench processes and coroutines, the record checks among them
+     - 0.5 percent
+     - 1.1 percent
+   * - DPI reference model
+     - 0.2 percent
+     - 0.4 percent
+   * - Runtime library (strings, queues, allocation, file input)
+     - 2.1 percent
+     - 2.3 percent
+
+Outside the simulator, stimulus generation took 1.3 s per 25-event shard, once before the first shard starts, and the float64 side took 0.9 s for the 18 records of one shard in the summary.
+
+The active-region evaluation appears only in builds that hold the array hooks of ``crs_tb_arrays.sv`` and ``crs_tb_mem_ids.sv``. Their processes write the design's memories and TMR copies on the tests' commands, and the simulator then settles the design's combinational logic on every clock edge and every delay wakeup. Builds without them (``tb_dual``, ``tb_stream``) have none, and the cause was not isolated further than the file list. ``tb_top`` also holds the staging test, one coroutine of 133,472 lines of C++, which keeps its fast code at -O1.
+
+``make full`` therefore runs on ``tb_stream`` (``dv/top/stream``), which holds the stream test of ``tb_top`` (``dv/top/tb_top_stream.svh``), ``crs_tb_unit`` with every check, and the same bound checkers and assertions, without the hooks and the other tests. ``tb_stream`` and ``tb_dual`` build their fast code at -O2. ``crs_tb_unit`` waits for a window close by the model's ready flag in place of copying the expected descriptor of every open trigger in every cycle, the consumer's poll and ``wait_cycles`` take one wakeup where they took one per cycle (same rising edge), and the memory model formats its per-beat check messages only on failure. Onsets in ``make full`` are W + 1,024 frames apart where they were 4,096 at every W, which takes the mean from 4,096 to 2,176 frames, and a shard holds 50 events where it held 25, which halves the lead-in and the bank loads per event. ``make traffic`` runs NPROC jobs where it ran two, and takes seeds 1 to 28 by default, because an earlier run gave about 0.9 triggers per impact (362 from 400), so 2,800 impacts per instance are needed to pass 2,000 triggers with some margin. Its spacing is the use case's rate and was not changed. At the rate measured before the changes, a seed of 100 impacts per instance (about 10.8 million cycles) takes about 1,500 s of CPU time, so the 28 seeds take about four rounds of eight jobs, 1.7 hours on eight cores that run nothing else. This too is an estimate, and ``make traffic`` was not run.
+
+.. list-table:: Design cycles per second of the simulator's CPU time, one process, same stimulus and seed
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - Before
+     - After
+     - Peak memory before and after
+   * - ``make full`` shard 0 of seed 1, 25 events at the old spacing, W = 256
+     - 5,663 (``tb_top``, -O1)
+     - 14,394 (``tb_stream``, -O2, before the testbench changes)
+     - 15 MB, 7 MB
+   * - ``make traffic`` seed 1, 10 impacts per instance (two instances)
+     - 7,060 (``tb_dual``, -O1)
+     - not measured
+     - 14 MB
+
+The CPU time is the simulator's own report, taken on a machine shared with other jobs at a load of 11 to 22 on its 8 cores. Wall time on the shared machine was 2 to 4 times the CPU time. The builds with the testbench changes of the previous paragraph, ``tb_stream`` and ``tb_dual`` at -O2, had not finished compiling when these figures were taken, so their rates are not measured. A first build with those changes kept a list of open triggers that doubled every cycle and was killed at 8 and 11 GB, and the figures of that build are not used.
+
+At the new spacing, ``make full`` shard 0 (W = 256, 50 events, 20 triggers) took 1,410,810 cycles and shard 1 (W = 992, 50 events, 37 triggers) 1,999,790, at 12,800 and 12,300 cycles per second of CPU time, with every one of the 57 records bit-exact with the model, paired with its event in the testbench's dump and in class agreement with the float64 pipeline (``make full EVENTS=100`` run by hand as its two shards on a build of ``tb_stream`` before the testbench changes, summarised by ``SUMMARY=1``). Before, a 25-event shard at W = 256 took 2,025,213 cycles, 81,000 per event where shard 0 now takes 28,200. By the spacing rule the 400 shards of the 20,000 events hold about 850 million cycles against 1,620 million before. At 12,400 cycles per second that is about 19 hours of CPU time, or 2.4 hours on eight cores that run nothing else, against about 80 hours of CPU time before. This is an estimate from two shards and one rate, not a run, and ``make full`` at 20,000 events was not run.
+
+Compile times at two jobs on the shared machine: ``tb_top`` at -O1 709 s (21 minutes of CPU), ``tb_dual`` at -O1 433 s (11 minutes), ``tb_stream`` at -O2 560 s (10 minutes) when the machine was lightly loaded and 1,542 s (21 minutes) under a load of 20.
 
 Formal proofs and coverage
 --------------------------
@@ -224,7 +287,7 @@ Progress is proved for the AXI writer only, as the gap above. From it, with at m
 
 ``formal-sim`` runs the same properties as concurrent SVA in the event-driven simulator: the TMR, SECDED and AXI writer assertions in ``tb_formal_sva`` under random stimulus with upsets (the writer's progress as ``a_no_self_stall``, which allows a cycle without a step only while the writer waits on AWREADY, WREADY, its data source or a response, because the random stimulus does not keep to the proof's backpressure limits), and the trigger and record properties in their bound checkers (``a_drop_when_owned``, ``a_one_owner``, ``a_announce_owned``, ``a_announce_order`` in ``crs_trigger_checker``, and ``a_desc_free``, ``a_desc_at_prod``, ``a_desc_oldest``, ``a_desc_bursts``, ``a_end_oldest``, ``a_prod_records``, ``a_pay_prod``, ``a_pay_at_prod``, ``a_pay_free`` in ``crs_record_checker``) through the unit tests ``trigger_seed1``, ``record_random``, ``record_descfull``, ``record_ringfull`` and ``record_pages``, which fill both rings and change the payload ring's size. The same checkers are bound in every unit test of the two units, so ``make test`` checks them too. ``make formal`` runs in CI.
 
-``make coverage`` measures line and branch coverage of the RTL over every test against the 90 percent target, with the cover points of the bound checkers. It fails when either figure is under the target, when a cover point is not hit or missing from the data, and when a test leaves no data or the data cannot be read. Code that cannot run in simulation, such as constant functions evaluated at elaboration, is excluded in ``dv/coverage_exclusions.vlt`` with its reason. It is not in CI.
+``make test`` runs the test list once, on a build with line, branch and cover-point coverage, and takes both each test's verdict and the coverage from that run (``make coverage`` is the same target). It measures line and branch coverage of the RTL over every test against the 90 percent target, with the cover points of the bound checkers. It fails when either figure is under the target, when a cover point is not hit or missing from the data, and when a test leaves no data or the data cannot be read. Code that cannot run in simulation, such as constant functions evaluated at elaboration, is excluded in ``dv/coverage_exclusions.vlt`` with its reason. The run is in CI. ``make test-plain`` runs the list again on the plain build, outside CI, and fails on every test whose verdict differs from that of the last coverage run, known failures included.
 
 Mutants
 -------
