@@ -142,8 +142,7 @@ module crs_tb_axi_mem
 
       // data channel, beats may arrive ahead of their address
       if (m_axi_wvalid && m_axi_wready) begin
-        if (m_axi_wstrb == 8'hFF) check_pass();
-        else check_fail($sformatf("memory: W strobe %h", m_axi_wstrb));
+        check(m_axi_wstrb == 8'hFF, $sformatf("memory: W strobe %h", m_axi_wstrb));
         beats_held.push_back(m_axi_wdata);
         last_held.push_back(m_axi_wlast);
       end
@@ -157,9 +156,9 @@ module crs_tb_axi_mem
         for (int beat = 0; beat < burst.beats; beat++) begin
           automatic logic last = last_held.pop_front();
           automatic logic [63:0] data = beats_held.pop_front();
-          if (last == (beat == burst.beats - 1)) check_pass();
-          else check_fail($sformatf("memory: burst at %h beat %0d of %0d has WLAST %0b", burst.address, beat,
-                                    burst.beats, last));
+          check(last == (beat == burst.beats - 1),
+                $sformatf("memory: burst at %h beat %0d of %0d has WLAST %0b", burst.address, beat,
+                          burst.beats, last));
           beats_done++;
           // error bursts are stored too, so a PAYLOAD_ERR record keeps a payload to compare
           memory_write(longint'(burst.address) + 8 * beat, data);

@@ -121,9 +121,6 @@ package crs_tb_pkg;
     return 64'hDEAD_BEEF_DEAD_BEEF;
   endfunction
 
-  // 1 once the model's window of a trigger is complete, as crs_model_get_expected returns without its copies
-  import "DPI-C" function int crs_model_event_ready(input chandle m, input int index);
-
   // the model's events of checked records, written for the float64 pipeline
   import "DPI-C" function chandle crs_tb_events_open(input string path);
   import "DPI-C" function void crs_tb_events_close(input chandle file);

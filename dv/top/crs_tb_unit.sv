@@ -201,30 +201,6 @@ module crs_tb_unit
   bit released[int];
   bit recorded[int];
 
-  // the clock period, measured on the first two edges
-  realtime period = 0;
-  initial begin
-    realtime first;
-    @(posedge clk);
-    first = $realtime;
-    @(posedge clk);
-    period = $realtime - first;
-  end
-
-  // Returns at the same rising edge as repeat (cycles) @(posedge clk), with one wakeup in place of one per cycle.
-  // The delay ends a quarter period after the edge before the last, well clear of either clock edge.
-  task automatic skip_cycles(int cycles);
-    if (cycles <= 0) return;
-    @(posedge clk);
-    if (cycles == 1) return;
-    if (period > 0) begin
-      #(period * (cycles - 2) + period / 4);
-      @(posedge clk);
-    end else begin
-      repeat (cycles - 1) @(posedge clk);
-    end
-  endtask
-
   // cycle watchdog
   longint unsigned progress_cycle = 0;
   longint unsigned watchdog_limit = 400000;
@@ -546,16 +522,18 @@ module crs_tb_unit
   int watch_open[$];
   always @(posedge clk) begin
     if (rst_n && model != null) begin
+      longint desc[32];
+      longint care[32];
+      int outcome;
       int still_open[$];
+      still_open.delete();
       while (watch_next < crs_model_expected_count(model)) watch_open.push_back(watch_next++);
-      if (watch_open.size() > 0) begin
-        still_open.delete();
-        foreach (watch_open[i]) begin
-          if (crs_model_event_ready(model, watch_open[i]) == 1) window_close[watch_open[i]] = cycle;
-          else still_open.push_back(watch_open[i]);
-        end
-        watch_open = still_open;
+      foreach (watch_open[i]) begin
+        if (crs_model_get_expected(model, watch_open[i], desc, care, outcome) == 1)
+          window_close[watch_open[i]] = cycle;
+        else still_open.push_back(watch_open[i]);
       end
+      watch_open = still_open;
     end
   end
 
@@ -748,7 +726,7 @@ module crs_tb_unit
 
   task automatic wait_cycles(int cycles);
     note_progress();
-    skip_cycles(cycles);
+    repeat (cycles) @(posedge clk);
     note_progress();
   endtask
 
@@ -1320,7 +1298,7 @@ module crs_tb_unit
     logic [31:0] value;
     logic [1:0] response;
     forever begin
-      skip_cycles(consumer_poll);
+      repeat (consumer_poll) @(posedge clk);
       if (epoch != consumer_epoch || !rst_n) return;
       reg_read_raw(REG_DESC_PROD, value, response);
       if (epoch != consumer_epoch) return;
@@ -1452,7 +1430,6 @@ module crs_tb_unit
   endfunction
 
   function automatic void summary(string name);
-    $display("unit %0d %s: %0d cycles", INSTANCE, name, cycle);
     $display("unit %0d %s: %0d records checked, %0d payload bytes for %0d samples (%0.3f of 14 bits per sample)",
              INSTANCE, name, records_checked, payload_bytes, samples_coded,
              samples_coded == 0 ? 0.0 : real'(payload_bytes) * 8.0 / (14.0 * real'(samples_coded)));
