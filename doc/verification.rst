@@ -202,7 +202,7 @@ Outside the simulator, stimulus generation took 1.3 s per 25-event shard, once b
 
 The active-region evaluation appears only in builds that hold the array hooks of ``crs_tb_arrays.sv`` and ``crs_tb_mem_ids.sv``. Their processes write the design's memories and TMR copies on the tests' commands, and the simulator then settles the design's combinational logic on every clock edge and every delay wakeup. Builds without them (``tb_dual``, ``tb_stream``) have none, and the cause was not isolated further than the file list. ``tb_top`` also holds the staging test, one coroutine of 133,472 lines of C++, which keeps its fast code at -O1.
 
-``make full`` therefore runs on ``tb_stream`` (``dv/top/stream``), which holds the stream test of ``tb_top`` (``dv/top/tb_top_stream.svh``), ``crs_tb_unit`` with every check, and the same bound checkers and assertions, without the hooks and the other tests. ``tb_stream`` and ``tb_dual`` build their fast code at -O2. ``crs_tb_unit`` waits for a window close by the model's ready flag in place of copying the expected descriptor of every open trigger in every cycle, the consumer's poll and ``wait_cycles`` take one wakeup where they took one per cycle (same rising edge), and the memory model formats its per-beat check messages only on failure. Onsets in ``make full`` are W + 1,024 frames apart where they were 4,096 at every W, which takes the mean from 4,096 to 2,176 frames, and a shard holds 50 events where it held 25, which halves the lead-in and the bank loads per event. ``make traffic`` runs NPROC jobs where it ran two, and takes seeds 1 to 28 by default, because an earlier run gave about 0.9 triggers per impact (362 from 400), so 2,800 impacts per instance are needed to pass 2,000 triggers with some margin. Its spacing is the use case's rate and was not changed. At the rate measured before the changes, a seed of 100 impacts per instance (about 10.8 million cycles) takes about 1,500 s of CPU time, so the 28 seeds take about four rounds of eight jobs, 1.7 hours on eight cores that run nothing else. This too is an estimate, and ``make traffic`` was not run.
+``make full`` therefore runs on ``tb_stream`` (``dv/top/stream``), which holds the stream test of ``tb_top`` (``dv/top/tb_top_stream.svh``), ``crs_tb_unit`` with every check, and the same bound checkers and assertions, without the hooks and the other tests. ``tb_stream`` builds its fast code at -O2, and ``tb_dual`` and ``tb_top`` stay at -O1. Onsets in ``make full`` are W + 1,024 frames apart where they were 4,096 at every W, which takes the mean from 4,096 to 2,176 frames, and a shard holds 50 events where it held 25, which halves the lead-in and the bank loads per event. ``make traffic`` runs NPROC jobs where it ran two, and takes seeds 1 to 28 by default, because an earlier run gave about 0.9 triggers per impact (362 from 400), so 2,800 impacts per instance are needed to pass 2,000 triggers with some margin. Its spacing is the use case's rate and was not changed. At the rate measured before the changes, a seed of 100 impacts per instance (about 10.8 million cycles) takes about 1,500 s of CPU time, so the 28 seeds take about four rounds of eight jobs, 1.7 hours on eight cores that run nothing else. This too is an estimate, and ``make traffic`` was not run.
 
 .. list-table:: Design cycles per second of the simulator's CPU time, one process, same stimulus and seed
    :header-rows: 1
@@ -214,16 +214,16 @@ The active-region evaluation appears only in builds that hold the array hooks of
      - Peak memory before and after
    * - ``make full`` shard 0 of seed 1, 25 events at the old spacing, W = 256
      - 5,663 (``tb_top``, -O1)
-     - 14,394 (``tb_stream``, -O2, before the testbench changes)
+     - 14,394 (``tb_stream``, -O2)
      - 15 MB, 7 MB
    * - ``make traffic`` seed 1, 10 impacts per instance (two instances)
      - 7,060 (``tb_dual``, -O1)
-     - not measured
+     - unchanged build, not measured again
      - 14 MB
 
-The CPU time is the simulator's own report, taken on a machine shared with other jobs at a load of 11 to 22 on its 8 cores. Wall time on the shared machine was 2 to 4 times the CPU time. The builds with the testbench changes of the previous paragraph, ``tb_stream`` and ``tb_dual`` at -O2, had not finished compiling when these figures were taken, so their rates are not measured. A first build with those changes kept a list of open triggers that doubled every cycle and was killed at 8 and 11 GB, and the figures of that build are not used.
+The CPU time is the simulator's own report, taken on a machine shared with other jobs at a load of 11 to 22 on its 8 cores. Wall time on the shared machine was 2 to 4 times the CPU time. A build of ``tb_dual`` at -O2 was started and stopped before it finished, so ``make traffic`` keeps -O1, and its rate after the change is that of before, with more jobs.
 
-At the new spacing, ``make full`` shard 0 (W = 256, 50 events, 20 triggers) took 1,410,810 cycles and shard 1 (W = 992, 50 events, 37 triggers) 1,999,790, at 12,800 and 12,300 cycles per second of CPU time, with every one of the 57 records bit-exact with the model, paired with its event in the testbench's dump and in class agreement with the float64 pipeline (``make full EVENTS=100`` run by hand as its two shards on a build of ``tb_stream`` before the testbench changes, summarised by ``SUMMARY=1``). Before, a 25-event shard at W = 256 took 2,025,213 cycles, 81,000 per event where shard 0 now takes 28,200. By the spacing rule the 400 shards of the 20,000 events hold about 850 million cycles against 1,620 million before. At 12,400 cycles per second that is about 19 hours of CPU time, or 2.4 hours on eight cores that run nothing else, against about 80 hours of CPU time before. This is an estimate from two shards and one rate, not a run, and ``make full`` at 20,000 events was not run.
+At the new spacing, ``make full`` shard 0 (W = 256, 50 events, 20 triggers) took 1,410,810 cycles and shard 1 (W = 992, 50 events, 37 triggers) 1,999,790, at 12,800 and 12,300 cycles per second of CPU time, with every one of the 57 records bit-exact with the model, paired with its event in the testbench's dump and in class agreement with the float64 pipeline (``make full EVENTS=100`` run by hand as its two shards on a ``tb_stream`` build, summarised by ``SUMMARY=1``). Before, a 25-event shard at W = 256 took 2,025,213 cycles, 81,000 per event where shard 0 now takes 28,200. By the spacing rule the 400 shards of the 20,000 events hold about 850 million cycles against 1,620 million before. At 12,400 cycles per second that is about 19 hours of CPU time, or 2.4 hours on eight cores that run nothing else, against about 80 hours of CPU time before. This is an estimate from two shards and one rate, not a run, and ``make full`` at 20,000 events was not run.
 
 Compile times at two jobs on the shared machine: ``tb_top`` at -O1 709 s (21 minutes of CPU), ``tb_dual`` at -O1 433 s (11 minutes), ``tb_stream`` at -O2 560 s (10 minutes) when the machine was lightly loaded and 1,542 s (21 minutes) under a load of 20.
 

@@ -15,8 +15,8 @@ ROOT = run_tests.ROOT
 TOPS = {"full": "tb_stream", "traffic": "tb_dual", "upsets": "tb_top", "reconfig": "tb_top"}
 FILES = {"full": "dv/top/stream/files.f", "traffic": "dv/top/dual/files.f", "upsets": "dv/top/files.f",
          "reconfig": "dv/top/files.f"}
-# tb_top holds one coroutine too large for gcc above -O1, the other two tops build at -O2
-FAST = {"full": "-O2", "traffic": "-O2", "upsets": "-O1", "reconfig": "-O1"}
+# tb_top holds one coroutine too large for gcc above -O1; tb_dual at -O2 has not been built to the end
+FAST = {"full": "-O2", "traffic": "-O1", "upsets": "-O1", "reconfig": "-O1"}
 SCALE_RE = re.compile(r"^SCALE (\w+) (-?\d+)$")
 COUNTS_RE = re.compile(r"^instance (\d): impacts injected (\d+), triggers (\d+), retriggers (\d+), records (\d+), "
                        r"drops (\d+) \(DROP_SLOT (\d+), DROP_DESC (\d+), DROP_DESC_ERR (\d+)\), truncated (\d+)$")
