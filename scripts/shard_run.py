@@ -24,7 +24,6 @@ EDGES_RE = re.compile(r"^instance (\d): drop interrupts (\d+), DROP_DESC release
 STALL_RE = re.compile(r"^stall: consumers held for (\d+) cycles, both rings of both instances full$")
 FINISH_RE = re.compile(r"\$finish at ([\d.]+)(ps|ns|us|ms|s); walltime ([\d.]+) s")
 CPU_RE = re.compile(r"Verilator: cpu ([\d.]+) s")
-CYCLES_RE = re.compile(r"^unit \d \S+: (\d+) cycles$", re.M)
 UNITS = {"ps": 1e-12, "ns": 1e-9, "us": 1e-6, "ms": 1e-3, "s": 1.0}
 CLOCK_PERIOD = 15.625e-9
 ORDER_RE = re.compile(r"has event \d+ after event \d+|before the previous record's")
@@ -312,9 +311,8 @@ def summarise(args, out, shards):
         finished += 1
         speed, cpu = FINISH_RE.search(text), CPU_RE.search(text)
         if speed and cpu:
-            # the units' own cycle counts, or the finish time where a log has none
-            counts = [int(count) for count in CYCLES_RE.findall(text)]
-            cycles = max(counts) if counts else float(speed.group(1)) * UNITS[speed.group(2)] / CLOCK_PERIOD
+            # the simulator reports the finish time to two or three digits, so the cycle count is rounded alike
+            cycles = float(speed.group(1)) * UNITS[speed.group(2)] / CLOCK_PERIOD
             rates.append((cycles, float(speed.group(3)), float(cpu.group(1))))
         if result["status"] != "pass":
             failed.append(f"{name}: {result['status']} {result['detail']}")
