@@ -140,6 +140,9 @@ def draw(doc_text):
                 data = "event data" in cells[2].lower()
                 pipeline = "pipeline register" in cells[2].lower()
                 for name in drawn:
+                    if "." not in name:
+                        left.append((name, "no unit path"))
+                        continue
                     base = name.rsplit(".", 1)[1]
                     is_data = data or (pipeline and DATA_WORDS.search(base) is not None and "has_" not in base and "valid" not in base)
                     rows.append((name, kind, "DATA" if is_data else "CONTROL", cells[0][:60]))
