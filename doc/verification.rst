@@ -241,12 +241,9 @@ A fault in the reset value of a register that is loaded before it is read is pro
    * - Row
      - Proof
      - Limit
-   * - M005, M011, M029, M042
+   * - M005, M011, M029, M042, M044
      - eqy on the unit or module of the faulty file
      - none
-   * - M044
-     - eqy on ``crs_feature_energy_ratio``, if ``feature_energy_random`` does not kill it
-     - not run yet
    * - M018
      - eqy on ``crs_ram_secded``
      - only at BACKEND 0, DATA_W 16, DEPTH 16 and ADDR_W 4, not at the parameters of the design's instances
