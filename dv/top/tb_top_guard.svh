@@ -36,8 +36,8 @@
       grd_outstanding = 0;
       grd_reading = 0;
     end else begin
-      bit held = (m_axi_awvalid && !m_axi_awready) || (m_axi_wvalid && !m_axi_wready) || grd_outstanding != 0;
-      if (held) grd_held++;
+      // evaluated every cycle, so not an initialised declaration
+      if ((m_axi_awvalid && !m_axi_awready) || (m_axi_wvalid && !m_axi_wready) || grd_outstanding != 0) grd_held++;
       if (m_axi_awvalid && m_axi_awready) grd_outstanding++;
       if (m_axi_bvalid && m_axi_bready) grd_outstanding--;
 
