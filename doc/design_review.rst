@@ -358,22 +358,22 @@ These rows give the directed cases that the guard and clear review asked for and
      - The tree result of the oldest event is lost (held away by a force), so its record can never be completed and the block would wait for it for ever.
      - high
      - The record writer's progress guard fires GUARD_CYCLES cycles not held by the interconnect after the event's last readout sample, counts UE, logs ID 60 with the slot as address and ends the event as an ABORTED record. The testbench checks the fire time, the record, UE, the log entry and the exact records after it.
-     - ``top_guard_result``
+     - ``top_guard_result``, passes on the merged RTL
    * - 56
      - The coder's payload is lost from the tenth word of an event on, or from its first word, so ``pay_last`` never arrives.
      - high
      - As above. The ABORTED record carries the exact start and length of the words written (length 0 and the previous record's end as start when none was), is TRUNCATED, and a PAY_CONS write of start plus length is accepted.
-     - ``top_guard_payload``, ``top_guard_no_payload``
+     - ``top_guard_payload``, ``top_guard_no_payload``, both pass on the merged RTL
    * - 57
      - A second event is queued (the schedule held busy) when the guard ends the oldest one.
      - high
      - The queued event is kept, its readout starts no earlier than CLEAR_SETTLE cycles after the clear, and its record equals the model.
-     - ``top_guard_queued``
+     - ``top_guard_queued``, known failure (its fire-time check was wrong in the run, repeat needed)
    * - 58
      - A second event is being read out when the guard ends the oldest one.
      - high
      - Both events end as ABORTED records, one each, and TRIGGERS equals RECORDS plus DROPS at rest.
-     - ``top_guard_reading``
+     - ``top_guard_reading``, known failure (feature checkers fire at the clear)
    * - 59
      - A silent ADC with WATCHDOG 0 for 100,000 cycles right after the window closes, then a slow frame rate, must not make the guard fire.
      - high
