@@ -378,7 +378,7 @@ These rows give the directed cases that the guard and clear review asked for and
      - A silent ADC with WATCHDOG 0 for 100,000 cycles right after the window closes, then a slow frame rate, must not make the guard fire.
      - high
      - The guard counts frames until the readout's last sample. The test runs at W = 256 with a 20 % ADC gap rate. The review's runs with W = 2,048, a readout held at the pause limit and a 6,000-cycle AW stall are not written.
-     - ``top_guard_legal_wait``
+     - ``top_guard_legal_wait``, passes on the merged RTL
    * - 60
      - Two clear sources one cycle apart, or in the same cycle, during an event.
      - low
