@@ -383,12 +383,12 @@ These rows give the directed cases that the guard and clear review asked for and
      - Two clear sources one cycle apart, or in the same cycle, during an event.
      - low
      - Each event ends once, as one ABORTED record, with RECORDS and DESC_PROD advanced once. The sources are forced on the units' ``ctl_abort`` ports, so no UE is expected.
-     - ``top_clear_double``
+     - ``top_clear_double``, known failure (not yet run with a trigger, see the known failures)
    * - 61
      - Clears placed from two cycles before to two cycles after a vector end, a coder word and a tree result (from the result on only, because the result has no earlier sign).
      - high
      - Each such event is ABORTED or exact, the next three events equal the model, and no cleared unit gives a valid in the cycle after the clear.
-     - ``top_clear_skew``
+     - ``top_clear_skew``, known failure (not yet run with a trigger, see the known failures)
    * - 62
      - One flip per event in the control state that the design description lists, every unit and the trigger included.
      - high

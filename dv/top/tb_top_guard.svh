@@ -289,6 +289,9 @@
 
   task automatic test_clear_double();
     grd_bring_up();
+    // a first record, so that the impacts below come after the hold-off of the commit
+    grd_impact(200);
+    wait_records(1, 200000);
     u0.observed_flags = CRS_ABORTED_FLAG;
     u0.aborted_payload_exact = 1;
     for (int round = 0; round < 4; round++) begin
@@ -315,6 +318,8 @@
   task automatic test_clear_skew();
     int cases = 0;
     grd_bring_up();
+    grd_impact(200);
+    wait_records(1, 200000);
     for (int target = 0; target < 3; target++)
       for (int offset = -2; offset <= 2; offset++) begin
         longint unsigned mark = u0.cycle;
