@@ -443,37 +443,37 @@ These rows give the directed cases that the guard and clear review asked for and
      - The tree result of the oldest event is lost (held away by a force), so its record can never be completed and the block would wait for it for ever.
      - high
      - The record writer's progress guard fires GUARD_CYCLES cycles not held by the interconnect after the event's last readout sample, counts UE, logs ID 60 with the slot as address and ends the event as an ABORTED record. The testbench checks the fire time, the record, UE, the log entry and the exact records after it.
-     - ``top_guard_result``
+     - ``top_guard_result``, passes on the merged RTL
    * - 56
      - The coder's payload is lost from the tenth word of an event on, or from its first word, so ``pay_last`` never arrives.
      - high
      - As above. The ABORTED record carries the exact start and length of the words written (length 0 and the previous record's end as start when none was), is TRUNCATED, and a PAY_CONS write of start plus length is accepted.
-     - ``top_guard_payload``, ``top_guard_no_payload``
+     - ``top_guard_payload``, ``top_guard_no_payload``, both pass on the merged RTL
    * - 57
      - A second event is queued (the schedule held busy) when the guard ends the oldest one.
      - high
      - The queued event is kept, its readout starts no earlier than CLEAR_SETTLE cycles after the clear, and its record equals the model.
-     - ``top_guard_queued``
+     - ``top_guard_queued``, known failure (its fire-time check was wrong in the run, repeat needed)
    * - 58
      - A second event is being read out when the guard ends the oldest one.
      - high
      - Both events end as ABORTED records, one each, and TRIGGERS equals RECORDS plus DROPS at rest.
-     - ``top_guard_reading``
+     - ``top_guard_reading``, known failure (feature checkers fire at the clear)
    * - 59
      - A silent ADC with WATCHDOG 0 for 100,000 cycles right after the window closes, then a slow frame rate, must not make the guard fire.
      - high
      - The guard counts frames until the readout's last sample. The test runs at W = 256 with a 20 % ADC gap rate. The review's runs with W = 2,048, a readout held at the pause limit and a 6,000-cycle AW stall are not written.
-     - ``top_guard_legal_wait``
+     - ``top_guard_legal_wait``, passes on the merged RTL
    * - 60
      - Two clear sources one cycle apart, or in the same cycle, during an event.
      - low
      - Each event ends once, as one ABORTED record, with RECORDS and DESC_PROD advanced once. The sources are forced on the units' ``ctl_abort`` ports, so no UE is expected.
-     - ``top_clear_double``
+     - ``top_clear_double``, known failure (not yet run with a trigger, see the known failures)
    * - 61
      - Clears placed from two cycles before to two cycles after a vector end, a coder word and a tree result (from the result on only, because the result has no earlier sign).
      - high
      - Each such event is ABORTED or exact, the next three events equal the model, and no cleared unit gives a valid in the cycle after the clear.
-     - ``top_clear_skew``
+     - ``top_clear_skew``, known failure (not yet run with a trigger, see the known failures)
    * - 62
      - One flip per event in the control state that the design description lists, every unit and the trigger included.
      - high
