@@ -87,8 +87,8 @@ module crs_trigger_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(cnt_trigger && cnt_retrigger));
   // a flipped mask or count is left to the control check, which cancels the candidate
   a_candidate_count :
-  assert property (@(posedge clk) disable iff (!rst_n || check_bad || check_fail_reg)
-    cand_open_reg |-> cand_count_reg == 5'($countones(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_open_reg && !check_bad && !check_fail_reg |-> cand_count_reg == 5'($countones(
       cand_mask_reg
   )));
   a_boundary_unfrozen :
