@@ -155,13 +155,21 @@ poppy-test:
 FORMAL_SIM_TESTS := trigger_seed1 record_random record_descfull record_ringfull record_pages \
 	record_guard_one record_guard_two record_guard_noreserve record_guard_backpressure
 
-formal-sim:
+FORMAL_SIM_RUNS := $(addprefix formal-sim-,formal_sva $(FORMAL_SIM_TESTS))
+.PHONY: $(FORMAL_SIM_RUNS)
+
+# independent runs, so make -j runs them side by side
+formal-sim: $(FORMAL_SIM_RUNS)
+
+formal-sim-formal_sva:
 	@mkdir -p $(BUILD)/event-sim
-	$(POPPY) sim -f dv/formal/sva.f --top tb_formal_sva --seed 1 +seed=1 2>&1 \
-		| tee $(BUILD)/event-sim/formal_sva.log
-	@grep -q '^RESULT tb_formal_sva PASS checks=[1-9]' $(BUILD)/event-sim/formal_sva.log
-	@for test in $(FORMAL_SIM_TESTS); do \
-		$(MAKE) --no-print-directory poppy-test TEST=$$test > /dev/null 2>&1 \
-			|| { echo "formal-sim: $$test failed, see $(BUILD)/event-sim/$$test.log"; exit 1; }; \
-		grep -h '^RESULT' $(BUILD)/event-sim/$$test.log; \
-	done
+	@status=0; $(POPPY) sim -f dv/formal/sva.f --top tb_formal_sva --seed 1 +seed=1 \
+		> $(BUILD)/event-sim/formal_sva.log 2>&1 || status=$$?; \
+	cat $(BUILD)/event-sim/formal_sva.log; \
+	test $$status -eq 0 && grep -q '^RESULT tb_formal_sva PASS checks=[1-9]' $(BUILD)/event-sim/formal_sva.log \
+		|| { echo "formal-sim: formal_sva failed, see $(BUILD)/event-sim/formal_sva.log"; exit 1; }
+
+$(addprefix formal-sim-,$(FORMAL_SIM_TESTS)): formal-sim-%:
+	@$(MAKE) --no-print-directory poppy-test TEST=$* > /dev/null 2>&1 \
+		|| { echo "formal-sim: $* failed, see $(BUILD)/event-sim/$*.log"; exit 1; }
+	@grep -h '^RESULT' $(BUILD)/event-sim/$*.log
