@@ -53,15 +53,22 @@ mutants:
 
 # each proof's .sby file states its mode and depth, and sby exits nonzero on any undecided task
 FORMAL_PROOFS := tmr_word secded axi_writer trigger record record_plan record_guard
+FORMAL_RUNS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
+.PHONY: formal-proofs $(FORMAL_RUNS)
 
-formal: formal-sim
+# The proofs and the simulator runs share NPROC job slots, and sby takes a slot from make's
+# jobserver for each of its tasks. -k lets every run finish, and any failure still fails the target.
+formal:
 	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
-	@failed=""; for proof in $(FORMAL_PROOFS); do \
-		sby -f --prefix $(BUILD)/formal/$$proof dv/formal/$$proof.sby > $(BUILD)/formal/$$proof.log 2>&1 \
-			|| failed="$$failed $$proof"; \
-		grep -h 'DONE' $(BUILD)/formal/$$proof.log; \
-	done; \
-	test -z "$$failed" || { echo "formal: failed:$$failed"; exit 1; }
+	+@$(MAKE) --no-print-directory -k -j$(NPROC) formal-proofs formal-sim
+
+formal-proofs: $(FORMAL_RUNS)
+
+$(FORMAL_RUNS): formal-proof-%:
+	@mkdir -p $(BUILD)/formal
+	+@status=0; sby -f --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 || status=$$?; \
+	grep -h 'DONE' $(BUILD)/formal/$*.log || true; \
+	test $$status -eq 0 || { echo "formal: $* failed, see $(BUILD)/formal/$*.log"; exit 1; }
 
 # scale runs outside CI, each shard one simulator run on a fixed seed; SUMMARY=1 summarises a run in progress
 SHARD_KNOBS = $(if $(EVENTS),--events $(EVENTS)) $(if $(SEEDS),--seeds "$(SEEDS)") \
