@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 import argparse
+import heapq
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -11,6 +13,7 @@ from pathlib import Path
 ROOT = Path.cwd()
 TESTS_LIST = "dv/tests.list"
 KNOWN_LIST = "dv/known_failures.list"
+TIMES_LIST = "dv/test_times.tsv"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage_exclusions.vlt"]
 COVERAGE_TARGET = 90.0
 
@@ -61,6 +64,17 @@ def read_known(path, tests):
             raise ListError(f"{path}:{number}: {words[0]} is not in {TESTS_LIST}")
         known[words[0]] = " ".join(words[1:])
     return known
+
+
+def read_times(path):
+    times = {}
+    if not path.is_file():
+        return times
+    for number, words in read_lines(path):
+        if len(words) != 2 or not re.fullmatch(r"\d+(\.\d*)?", words[1]):
+            raise ListError(f"{path}:{number}: expected '<test-name> <seconds>'")
+        times[words[0]] = float(words[1])
+    return times
 
 
 def build_dir(build, directory, top):
@@ -157,6 +171,113 @@ def build_all(pairs, build, jobs, file_lists=None, extra=()):
 
     with ThreadPoolExecutor(max_workers=min(jobs, len(pairs)) or 1) as pool:
         return {pair: (binary, log) for pair, binary, log in pool.map(one, pairs)}
+
+
+# CPU slots shared by builds and tests, where a waiting build goes before any test
+class Slots:
+    def __init__(self, count):
+        self.free = count
+        self.builds_waiting = 0
+        self.condition = threading.Condition()
+
+    def take(self, count, build=False):
+        with self.condition:
+            self.builds_waiting += build
+            while self.free < count or (not build and self.builds_waiting):
+                self.condition.wait()
+            self.builds_waiting -= build
+            self.free -= count
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
+
+
+# Each testbench's tests start as soon as it is built, the longest expected first, and
+# (test, status, detail, seconds) comes back as each test ends.
+def build_and_run(tests, build, jobs, extra, expected, run):
+    index = {name: number for number, name in enumerate(tests)}
+    groups = {}
+    for test in tests.values():
+        groups.setdefault((test["dir"], test["top"]), []).append(test)
+    longest = max(expected.values(), default=0.0)
+    weight = {}
+    for group in groups.values():
+        known = sorted(expected[test["name"]] for test in group if test["name"] in expected)
+        median = known[len(known) // 2] if known else longest
+        weight.update((test["name"], expected.get(test["name"], median)) for test in group)
+    # the testbench with the most test time is built first, since its build and tests are the long pole
+    pairs = sorted(groups, key=lambda pair: (-sum(weight[test["name"]] for test in groups[pair]), pair))
+
+    # A build runs up to four compile jobs but holds one slot, because its elaboration is one process and
+    # its compile mostly waits on one or two large files. Half the slots' worth of builds run at once.
+    per_build = max(1, min(4, jobs // 2))
+    build_slots = 1
+    builders = max(1, jobs // 2)
+    slots = Slots(jobs)
+    ready = []
+    done = []
+    state = {"builds": len(pairs)}
+    condition = threading.Condition()
+
+    def one_build(pair):
+        binary, log = None, None
+        slots.take(build_slots, build=True)
+        try:
+            directory, top = pair
+            file_list = Path(directory) / "files.f"
+            if (ROOT / file_list).is_file():
+                binary, log = verilate(file_list, top, build_dir(build, directory, top), per_build, extra)
+            else:
+                log = f"{file_list} missing"
+        except Exception as error:
+            log = f"the build raised {error!r}"
+        finally:
+            slots.give(build_slots)
+            with condition:
+                for test in groups[pair]:
+                    heapq.heappush(ready, (-weight[test["name"]], index[test["name"]], test["name"], binary, log))
+                state["builds"] -= 1
+                condition.notify_all()
+
+    def worker():
+        while True:
+            with condition:
+                while not ready and state["builds"]:
+                    condition.wait()
+                if not ready:
+                    return
+                _, _, name, binary, log = heapq.heappop(ready)
+            if binary is None:
+                result = ("fail", f"build failed, see {log}", 0.0)
+            else:
+                slots.take(1)
+                try:
+                    result = run(tests[name], binary)
+                except Exception as error:
+                    result = ("fail", f"the runner raised {error!r}", 0.0)
+                finally:
+                    slots.give(1)
+            with condition:
+                done.append((tests[name], *result))
+                condition.notify_all()
+
+    pool = ThreadPoolExecutor(max_workers=builders)
+    for pair in pairs:
+        pool.submit(one_build, pair)
+    workers = [threading.Thread(target=worker, daemon=True) for _ in range(jobs)]
+    for thread in workers:
+        thread.start()
+    reported = 0
+    while reported < len(tests):
+        with condition:
+            while len(done) == reported:
+                condition.wait()
+            finished = done[reported:]
+        reported += len(finished)
+        yield from finished
+    pool.shutdown()
 
 
 def rtl_file(name):
@@ -320,6 +441,9 @@ def main():
     parser.add_argument("--compare", metavar="FILE",
                         help="verdicts of a run on another build (its verdicts.tsv); a test whose verdict "
                         "differs between the two builds fails")
+    parser.add_argument("--times", default=TIMES_LIST, metavar="FILE",
+                        help=f"seconds per test of an earlier run (its times.tsv), by which the longest tests "
+                        f"start first; a test not in it counts as the median of its testbench ({TIMES_LIST} by default)")
     args = parser.parse_args()
     build_flags = []
     if args.coverage:
@@ -334,6 +458,7 @@ def main():
     try:
         tests = read_tests(ROOT / TESTS_LIST)
         known = read_known(ROOT / KNOWN_LIST, tests)
+        expected = read_times(ROOT / args.times)
     except ListError as error:
         print(f"ERROR: {error}")
         return 2
@@ -345,15 +470,11 @@ def main():
         return 2
 
     pairs = sorted({(test["dir"], test["top"]) for test in tests.values()})
-    builds = build_all(pairs, ROOT / args.build, args.jobs, extra=build_flags)
 
-    def one(test):
-        binary, log = builds[(test["dir"], test["top"])]
-        if binary is None:
-            return test, "fail", f"build failed, see {log}", 0.0
+    def one(test, binary):
         log = ROOT / args.build / "logs" / f"{test['name']}.log"
         extra = [f"+verilator+coverage+file+{data / test['name']}.dat"] if args.coverage else []
-        return (test, *run_test(test, binary, args.timeout, log, extra))
+        return run_test(test, binary, args.timeout, log, extra)
 
     others = {}
     if args.compare:
@@ -365,31 +486,32 @@ def main():
 
     passed = failed = known_failed = differ = 0
     verdicts = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # the top-level tests are the longest, so they start first to shorten the tail
-        order = sorted(tests.values(), key=lambda test: not test["dir"].startswith("dv/top"))
-        for test, status, detail, seconds in pool.map(one, order):
-            name = test["name"]
-            verdicts.append(f"{name}\t{status}\t{detail}")
-            if args.compare and (status == "pass") != (others.get(name) == "pass"):
-                differ += 1
-                print(f"DIFFERS     {name}  {status} here, {others.get(name, 'not run')} on the other build",
-                      flush=True)
-            if name in known and status == "pass":
-                failed += 1
-                print(f"FIXED       {name}  passes but is listed in {KNOWN_LIST}: take it off", flush=True)
-            elif name in known:
-                known_failed += 1
-                print(f"KNOWN-FAIL  {name}  {status}: {detail}  [{known[name]}]", flush=True)
-            elif status == "pass":
-                passed += 1
-                print(f"PASS        {name}  {detail}  {seconds:.1f} s", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL        {name}  {status}: {detail}  {seconds:.1f} s", flush=True)
+    times = {}
+    for test, status, detail, seconds in build_and_run(tests, ROOT / args.build, args.jobs, build_flags,
+                                                       expected, one):
+        name = test["name"]
+        verdicts.append(f"{name}\t{status}\t{detail}")
+        times[name] = seconds
+        if args.compare and (status == "pass") != (others.get(name) == "pass"):
+            differ += 1
+            print(f"DIFFERS     {name}  {status} here, {others.get(name, 'not run')} on the other build",
+                  flush=True)
+        if name in known and status == "pass":
+            failed += 1
+            print(f"FIXED       {name}  passes but is listed in {KNOWN_LIST}: take it off", flush=True)
+        elif name in known:
+            known_failed += 1
+            print(f"KNOWN-FAIL  {name}  {status}: {detail}  [{known[name]}]  {seconds:.1f} s", flush=True)
+        elif status == "pass":
+            passed += 1
+            print(f"PASS        {name}  {detail}  {seconds:.1f} s", flush=True)
+        else:
+            failed += 1
+            print(f"FAIL        {name}  {status}: {detail}  {seconds:.1f} s", flush=True)
 
     (ROOT / args.build).mkdir(parents=True, exist_ok=True)
     (ROOT / args.build / "verdicts.tsv").write_text("".join(line + "\n" for line in verdicts))
+    (ROOT / args.build / "times.tsv").write_text("".join(f"{name}\t{times[name]:.1f}\n" for name in tests))
     print(f"known failures: {known_failed}")
     if args.compare:
         print(f"verdicts that differ from {args.compare}: {differ}")
