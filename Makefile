@@ -20,8 +20,16 @@ SHIPPED := $(shell for list in rtl/*.f; do \
 # slang warnings that are waived, each with its reason on the line above
 SLANG_WAIVERS :=
 
-.PHONY: ci lint test test-plain mutants coverage formal clean
-ci: lint test elab mutants formal
+.PHONY: ci lint test model-test test-coverage test-plain mutants coverage formal clean
+
+# Lint, elaboration and the model's self-tests are single processes, so they run beside the coverage
+# builds, and then the mutants share the cores with the proofs. Every phase runs to its end, and any
+# failure fails ci.
+ci:
+	+@status=0; \
+	$(MAKE) --no-print-directory -k -j4 --output-sync=line lint elab model-test test-coverage || status=1; \
+	$(MAKE) --no-print-directory -k -j2 --output-sync=line mutants formal || status=1; \
+	exit $$status
 
 lint:
 	@test -n "$(SHIPPED)" || { echo "lint: no shipped file list in rtl/"; exit 1; }
@@ -36,8 +44,12 @@ lint:
 
 # the test list runs once, on the coverage build, which gives every test's verdict and the merged coverage;
 # instrumented simulation is slower, so each test gets a longer wall-clock limit
-test:
+test: model-test test-coverage
+
+model-test:
 	bash dv/model/test/run.sh $(CURDIR)/$(BUILD)/model-test
+
+test-coverage:
 	python3 scripts/run_tests.py --jobs $(NPROC) --timeout 2400 --coverage $(BUILD)/coverage
 
 coverage: test
