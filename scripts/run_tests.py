@@ -3,6 +3,7 @@ import argparse
 import heapq
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -87,11 +88,16 @@ def verilate(file_list, top, mdir, jobs, extra=(), fast="-O1"):
     binary = mdir / f"V{top}"
     if binary.exists():
         binary.unlink()
+    # Each generated file is compiled alone and through ccache where it is installed, so that a mutant's
+    # build reuses the objects of every file that its fault leaves unchanged.
+    make_flags = [f"OPT_FAST={fast}", f"OPT_GLOBAL={fast}"]
+    if shutil.which("ccache"):
+        make_flags.append("OBJCACHE=ccache")
     command = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-        "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", str(jobs),
+        "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", str(jobs), "--output-groups", "0",
         # gcc at -Os takes over 15 minutes on the top testbench's largest coroutine, so its fast code is built at -O1
-        "-MAKEFLAGS", f"OPT_FAST={fast} OPT_GLOBAL={fast}",
+        "-MAKEFLAGS", " ".join(make_flags),
         "-f", str(file_list), "--top", top, "-Mdir", str(mdir), *extra,
     ]
     log = mdir / "build.log"
@@ -443,7 +449,8 @@ def main():
                         "differs between the two builds fails")
     parser.add_argument("--times", default=TIMES_LIST, metavar="FILE",
                         help=f"seconds per test of an earlier run (its times.tsv), by which the longest tests "
-                        f"start first; a test not in it counts as the median of its testbench ({TIMES_LIST} by default)")
+                        f"start first; a test not in it counts as the median of its testbench's tests "
+                        f"({TIMES_LIST} by default)")
     args = parser.parse_args()
     build_flags = []
     if args.coverage:
