@@ -1,3 +1,6 @@
+// The testbench's test coroutine takes gcc about 20 minutes at -O1, and its tests run for seconds,
+// so the testbench is compiled at -O0, which comes after the runner's -O1 on each compile line.
+-CFLAGS -O0
 rtl/crs_secded_enc.v
 rtl/crs_secded_dec.v
 rtl/crs_ram_flop.v
