@@ -64,7 +64,8 @@ mutants:
 	python3 scripts/mutants_run.py --jobs $(NPROC)
 
 # each proof's .sby file states its mode and depth, and sby exits nonzero on any undecided task
-FORMAL_PROOFS := tmr_word secded axi_writer trigger record record_plan record_guard
+# the longest proofs are listed first, so that they start first
+FORMAL_PROOFS := axi_writer record_plan record_guard secded trigger record tmr_word
 FORMAL_RUNS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
 .PHONY: formal-proofs $(FORMAL_RUNS)
 
