@@ -82,7 +82,7 @@ def build_dir(build, directory, top):
     return Path(build) / directory.replace("/", "_") / top
 
 
-def verilate(file_list, top, mdir, jobs, extra=(), fast="-O1"):
+def verilate(file_list, top, mdir, jobs, extra=(), fast="-O1", nice=0):
     mdir = Path(mdir)
     mdir.mkdir(parents=True, exist_ok=True)
     binary = mdir / f"V{top}"
@@ -104,8 +104,8 @@ def verilate(file_list, top, mdir, jobs, extra=(), fast="-O1"):
     with open(log, "w") as out:
         out.write(" ".join(command) + "\n")
         out.flush()
-        status = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL).returncode
+        status = subprocess.run((["nice", "-n", str(nice)] if nice else []) + command, cwd=ROOT, stdout=out,
+                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL).returncode
     if status != 0 or not binary.is_file():
         return None, log
     return binary, log
@@ -217,7 +217,9 @@ def build_and_run(tests, build, jobs, extra, expected, run):
     pairs = sorted(groups, key=lambda pair: (-sum(weight[test["name"]] for test in groups[pair]), pair))
 
     # A build runs up to four compile jobs but holds one slot, because its elaboration is one process and
-    # its compile mostly waits on one or two large files. Half the slots' worth of builds run at once.
+    # its compile often waits on one or two large files. Half the slots' worth of builds run at once, and
+    # all but the first run at a lower priority, so that they take the cores that the first build and the
+    # tests leave idle.
     per_build = max(1, min(4, jobs // 2))
     build_slots = 1
     builders = max(1, jobs // 2)
@@ -234,7 +236,8 @@ def build_and_run(tests, build, jobs, extra, expected, run):
             directory, top = pair
             file_list = Path(directory) / "files.f"
             if (ROOT / file_list).is_file():
-                binary, log = verilate(file_list, top, build_dir(build, directory, top), per_build, extra)
+                binary, log = verilate(file_list, top, build_dir(build, directory, top), per_build, extra,
+                                       nice=0 if pair == pairs[0] else 5)
             else:
                 log = f"{file_list} missing"
         except Exception as error:
