@@ -24,11 +24,12 @@ SLANG_WAIVERS :=
 
 # Lint, elaboration and the model's self-tests are single processes, so they run beside the coverage
 # builds, and then the mutants share the cores with the proofs. Every phase runs to its end, and any
-# failure fails ci.
+# failure fails ci. The phases of a stage print side by side, because make's output sync would hold
+# back the coverage run's lines until it ends.
 ci:
 	+@status=0; \
-	$(MAKE) --no-print-directory -k -j4 --output-sync=line lint elab model-test test-coverage || status=1; \
-	$(MAKE) --no-print-directory -k -j2 --output-sync=line mutants formal || status=1; \
+	$(MAKE) --no-print-directory -k -j4 lint elab model-test test-coverage || status=1; \
+	$(MAKE) --no-print-directory -k -j2 mutants formal || status=1; \
 	exit $$status
 
 lint:
