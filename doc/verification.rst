@@ -230,7 +230,7 @@ Compile times at two jobs on the shared machine: ``tb_top`` at -O1 709 s (21 min
 Formal proofs and coverage
 --------------------------
 
-``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and then ``formal-sim``. Each proof reads the RTL through Yosys's slang front end and wraps one unit in a harness that drives its inputs as the interface allows, keeps its own model of what the unit should have done, and states each property as an immediate assertion. A proof states its depth, or that it is unbounded (k-induction, or PDR with ``abc pdr``), and sby fails on any task that is not decided. Where a unit's submodules do not bear on a property, the harness reads them as black boxes and Yosys cuts their outputs to free inputs (``cutpoint -blackbox``), so the property is proved for every behaviour of the cut logic, not only for the real one. An unbounded proof that needs them carries induction lemmas on the unit's registers, and each lemma is itself proved. No upsets are injected in these proofs. The TMR and SECDED proofs cover upsets on their own.
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and ``formal-sim`` side by side. Each proof reads the RTL through Yosys's slang front end and wraps one unit in a harness that drives its inputs as the interface allows, keeps its own model of what the unit should have done, and states each property as an immediate assertion. A proof states its depth, or that it is unbounded (k-induction, or PDR with ``abc pdr``), and sby fails on any task that is not decided. Where a unit's submodules do not bear on a property, the harness reads them as black boxes and Yosys cuts their outputs to free inputs (``cutpoint -blackbox``), so the property is proved for every behaviour of the cut logic, not only for the real one. An unbounded proof that needs them carries induction lemmas on the unit's registers, and each lemma is itself proved. No upsets are injected in these proofs. The TMR and SECDED proofs cover upsets on their own.
 
 .. list-table::
    :header-rows: 1
@@ -354,3 +354,68 @@ A row leaves the table only when its mutant no longer builds or its old text is 
    * - M033
      - Drawn as ``load_value < time_count`` made ``<=`` in the timebase's late test. When the comparison was split into 16-bit parts against the time itself, the row was rewritten to drop ``part_equal[0]``
      - A different fault of the same comparison. The original has no one-line form on the split comparison and was not added again
+
+CI run time
+-----------
+
+``make ci`` runs in two stages on NPROC cores, and every phase runs to its end before a failure in any of them fails the target. In the first stage ``make test-coverage`` builds the testbenches with coverage and starts each testbench's tests as soon as its build is done, while lint, elaboration and the model's self-tests (``make model-test``) run beside it as single processes. Up to NPROC / 2 builds run at once with up to four compile jobs each, and a build holds one of NPROC slots and a test another. The testbench with the most test time is built first at normal priority, and the other builds run at a lower priority. Tests start longest first by ``dv/test_times.tsv``, the seconds per test of an earlier coverage run, which ``scripts/run_tests.py`` writes to ``times.tsv`` in its build folder after every run. A test missing from the file counts as the median of its testbench's tests, and a stale time changes only the order. In the second stage the mutants run beside ``make formal``, whose proofs and formal-sim runs share NPROC job slots through make's jobserver, with the two longest proofs listed first.
+
+Every generated C++ file is compiled on its own (``--output-groups 0``) and through ccache, which ``.ci/run`` installs. A mutant's build then takes from the cache the objects of every file that its fault leaves unchanged, after the baseline build of ``make mutants`` has filled it. ``tb_edac`` is compiled at -O0, because its test coroutine kept gcc about 20 minutes at -O1 while its three tests run for seconds.
+
+The figures below were taken on the shared 8-core machine under a load of 20 to 25 from other jobs, so they are longer than on a machine of its own. Each names the make target that was timed.
+
+.. list-table:: Wall-clock time of the CI phases
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Phase (target)
+     - Before the changes
+     - After the changes
+   * - Lint (``make lint``)
+     - 2 min 47 s, 68 s of CPU time
+     - unchanged, beside the coverage builds
+   * - Elaboration (``make elab``)
+     - 6 s
+     - unchanged, beside the coverage builds
+   * - Model self-tests (``make model-test``)
+     - 2 min 50 s with ``make elab`` beside it, 42 s of CPU time
+     - unchanged, beside the coverage builds
+   * - Test list on the coverage build (``make test``)
+     - 43 min 1 s and 259 min of CPU time in the last CI run. The ``tb_top`` build took 1,003 s, and no test started before every build was done
+     - not run as a whole
+   * - Formal proofs and formal-sim (``make formal``)
+     - 24 min 57 s and 10 min 11 s of CPU time, one proof after another
+     - 11 min 54 s and 9 min 46 s of CPU time at NPROC = 4, the two ``record_plan`` tasks and ``axi_writer``'s ``bmc`` the last to end
+   * - Mutants (``make mutants``)
+     - not ended after 37 min 32 s, when the run was stopped. The baseline took 25 min 48 s, 20 min 20 s of it the ``tb_edac`` build, and in the next 11 minutes three mutants were built (504 to 516 s each at one compile job) and run
+     - not run as a whole
+
+.. list-table:: Builds and runs timed in part
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build or run
+     - Before the changes
+     - After the changes
+   * - ``tb_edac`` plain build, the baseline of ``make mutants``
+     - 20 min 20 s at four compile jobs, -O1
+     - 4 min 35 s at one compile job, -O0, with its three tests (99 s of CPU time in all)
+   * - ``edac_s1``, ``edac_s2``, ``edac_fix_pair`` run time
+     - 2 s, 2 s and under 1 s
+     - 18.1 s, 18.6 s and 2.7 s
+   * - Build of mutant M001 (``tb_record``) at one compile job
+     - 147 s, 98 s of CPU time
+     - 63 s, 30 s of CPU time, 20 of 23 compiles from the cache
+   * - Build of mutant M017 (``tb_edac``) at one compile job
+     - not timed, the whole testbench at -O1 in one group
+     - 74 s, 12 s of CPU time, 18 of 20 compiles from the cache
+   * - Build of ``tb_record`` with every file compiled alone, at two compile jobs and an empty cache
+     - 98 s of CPU time in one group
+     - 106 s of CPU time
+   * - ``make mutants`` on rows M001 to M003, M017, M019 and M041 (``--only``) with four jobs and an empty cache
+     - not run alone. In the whole-table run above the ``tb_edac`` baseline alone took 20 min 20 s, and M001 to M003 were still building 12 minutes after the baseline
+     - 10 min 20 s and 7.6 min of CPU time, 5 min 35 s of it the two baseline builds and their tests. All six rows killed
+
+``make ci`` was not run after the changes, so its time is an estimate from the parts above, not a measurement. The coverage run's 259 minutes of CPU time fill eight cores for 32 minutes, and its longest chain, the ``tb_top`` build (1,003 s under the old contention) and then ``top_traffic_long`` (831 s), takes 31 minutes. In the last CI run no test ran during the first 17 minutes, while the builds ran, and the unit tests now fill that time, so the first stage is estimated at 33 to 36 minutes, with lint, elaboration and the model's self-tests inside it. In the second stage the mutant baseline waits on the longest unit build, ``tb_regfile`` (7 min 13 s in the same mutant run), and the 37 mutants are then built mostly from the cache, at about one to two minutes each, eight at a time. The equivalence proofs of the ten rows that survive their test were not timed here, and they carry most of the uncertainty. That stage is estimated at 20 to 25 minutes, with ``make formal`` (12 minutes at four slots) beside it. With two minutes of set-up in ``.ci/run``, ``make ci`` is estimated at 55 to 65 minutes on eight cores, where before it had not ended after 96 minutes. The requirements aim at half an hour, and this estimate is about twice that.
+
+Not done: ``tb_top`` still builds its fast code at -O1. Its largest coroutine holds the staging test, and splitting that test into tasks would not shrink it, because Verilator inlines a testbench's tasks into the calling process (the 10 MB coroutine of ``tb_edac`` holds the inlined tasks of its test). Keeping the tasks out of line was not tried, and no ``tb_top`` build at -O2 was timed.
