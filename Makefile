@@ -22,6 +22,13 @@ SLANG_WAIVERS :=
 
 .PHONY: ci lint test model-test test-coverage test-plain mutants coverage formal clean
 
+# the proofs need about 10 CPU-minutes, so in ci they get three slots and the mutants the rest,
+# which keeps the mutants' tests and proofs clear of their wall-clock limits
+CI_FORMAL_JOBS := 3
+CI_MUTANT_JOBS := $(shell echo $$(( $(NPROC) > 4 ? $(NPROC) - 3 : 2 )))
+MUTANT_JOBS ?= $(NPROC)
+FORMAL_JOBS ?= $(NPROC)
+
 # Lint, elaboration and the model's self-tests are single processes, so they run beside the coverage
 # builds, and then the mutants share the cores with the proofs. Every phase runs to its end, and any
 # failure fails ci. The phases of a stage print side by side, because make's output sync would hold
@@ -29,7 +36,8 @@ SLANG_WAIVERS :=
 ci:
 	+@status=0; \
 	$(MAKE) --no-print-directory -k -j4 lint elab model-test test-coverage || status=1; \
-	$(MAKE) --no-print-directory -k -j2 mutants formal || status=1; \
+	$(MAKE) --no-print-directory -k -j2 mutants formal MUTANT_JOBS=$(CI_MUTANT_JOBS) FORMAL_JOBS=$(CI_FORMAL_JOBS) \
+		|| status=1; \
 	exit $$status
 
 lint:
@@ -62,7 +70,7 @@ test-plain:
 		$(if $(wildcard $(COVERAGE_VERDICTS)),--compare $(COVERAGE_VERDICTS))
 
 mutants:
-	python3 scripts/mutants_run.py --jobs $(NPROC)
+	python3 scripts/mutants_run.py --jobs $(MUTANT_JOBS)
 
 # each proof's .sby file states its mode and depth, and sby exits nonzero on any undecided task
 # the longest proofs are listed first, so that they start first
@@ -74,7 +82,7 @@ FORMAL_RUNS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
 # jobserver for each of its tasks. -k lets every run finish, and any failure still fails the target.
 formal:
 	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
-	+@$(MAKE) --no-print-directory -k -j$(NPROC) formal-proofs formal-sim
+	+@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) formal-proofs formal-sim
 
 formal-proofs: $(FORMAL_RUNS)
 
