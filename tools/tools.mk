@@ -140,6 +140,8 @@ gate-top:
 	@grep -q " RESULT tb_top PASS checks=[1-9]" $(GATE_TOP_DIR)/$(TEST)/sim.log
 
 # a test of dv/tests.list in the event-driven simulator, for the formal properties and runs from X
+# the simulator keeps running after a failed assertion and can still print a passing result line,
+# so any error line fails the run
 poppy-test:
 	@test -n "$(TEST)" || { echo "poppy-test: give TEST=<name of dv/tests.list>"; exit 1; }
 	@line=$$(grep -E "^[[:space:]]*$(TEST)[[:space:]]" dv/tests.list | sed 's/#.*//') ; \
@@ -148,7 +150,9 @@ poppy-test:
 	mkdir -p $(BUILD)/event-sim ; \
 	$(POPPY) sim -f $$dir/files.f --top $$top --seed $$seed +seed=$$seed "$$@" 2>&1 \
 		| tee $(BUILD)/event-sim/$(TEST).log ; \
-	grep -q "^RESULT $$top PASS checks=[1-9]" $(BUILD)/event-sim/$(TEST).log
+	grep -q "^RESULT $$top PASS checks=[1-9]" $(BUILD)/event-sim/$(TEST).log ; \
+	! grep -q -E '^(ERROR|FATAL)' $(BUILD)/event-sim/$(TEST).log \
+		|| { echo "poppy-test: $(TEST) printed errors, see $(BUILD)/event-sim/$(TEST).log"; exit 1; }
 
 # The formal properties again as concurrent assertions, under random stimulus with upsets. The
 # trigger's and the record writer's properties sit in their bound checkers, so their unit tests run.
@@ -167,6 +171,7 @@ formal-sim-formal_sva:
 		> $(BUILD)/event-sim/formal_sva.log 2>&1 || status=$$?; \
 	cat $(BUILD)/event-sim/formal_sva.log; \
 	test $$status -eq 0 && grep -q '^RESULT tb_formal_sva PASS checks=[1-9]' $(BUILD)/event-sim/formal_sva.log \
+		&& ! grep -q -E '^(ERROR|FATAL)' $(BUILD)/event-sim/formal_sva.log \
 		|| { echo "formal-sim: formal_sva failed, see $(BUILD)/event-sim/formal_sva.log"; exit 1; }
 
 $(addprefix formal-sim-,$(FORMAL_SIM_TESTS)): formal-sim-%:
