@@ -114,10 +114,18 @@ module tb_dwt97;
   logic [2:0] err_ue_count;
   logic err_lost;
 
+  // event clear as crs_top gives it, to the schedule and the engine in the same cycle, and the
+  // readout stream cut from the clear as the cleared readout would be
+  logic event_clear = 1'b0;
+  logic readout_cut = 1'b0;
+  longint clear_cycle = -1000;
+  logic sched_abort;
+  logic sched_tmr_fix;
+
   crs_dwt_sched u_sched (
       .clk(clk),
       .rst_n(rst_n),
-      .rd_valid(rd_valid),
+      .rd_valid(rd_valid && !readout_cut),
       .rd_channel(rd_channel),
       .rd_sample(rd_sample),
       .rd_frame(rd_frame),
@@ -127,7 +135,7 @@ module tb_dwt97;
       .rd_ue(rd_ue),
       .slot_info(slot_info),
       .pay_hwm(pay_hwm),
-      .event_clear(1'b0),
+      .event_clear(event_clear),
       .slot_valid(slot_valid),
       .slot_channel(slot_channel),
       .slot_level(slot_level),
@@ -137,19 +145,22 @@ module tb_dwt97;
       .slot_last(slot_last),
       .slot_w(slot_w),
       .slot_ue(slot_ue),
-      .sched_idle(sched_idle)
+      .sched_idle(sched_idle),
+      .ctl_abort(sched_abort),
+      .tmr_fix(sched_tmr_fix)
   );
 
-  logic event_clear = 1'b0;
   logic ctl_abort;
   logic tmr_fix;
   int   aborts = 0;
+  int   sched_aborts = 0;
   int   tmr_fixes = 0;
   int   control_reports = 0;
 
   always @(posedge clk) begin
     if (rst_n && ctl_abort) aborts++;
     if (rst_n && tmr_fix) tmr_fixes++;
+    if (rst_n && (sched_abort || sched_tmr_fix)) sched_aborts++;
   end
 
   crs_dwt97 u_dwt97 (
@@ -273,10 +284,10 @@ module tb_dwt97;
 
   // Control checks: with +ctl_upset one bit of a register under a check bit is flipped once per
   // event while its slots run. The engine must report it once as an uncorrectable word of memory
-  // CRS_MEM_CTL_LIFT address 2 and raise ctl_abort once. The testbench clears the engine as the
-  // record writer does, skips what the aborted event still gives, and checks the next events
-  // against the model. With +clear_mid the clear comes without a flip and nothing may be
-  // reported.
+  // CRS_MEM_CTL_LIFT address 2 and raise ctl_abort once. The testbench clears the schedule and
+  // the engine as the record writer does and cuts the readout, after which nothing may leave until
+  // the next event, and checks the next events against the model. With +clear_mid the clear comes
+  // without a flip and nothing may be reported.
   localparam int CTL_TARGETS = 11;
   bit ctl_mode = 1'b0;
   bit clear_mode = 1'b0;
@@ -395,6 +406,11 @@ module tb_dwt97;
     buffer = events_started % 2;
     // a buffer is reused only after the event two back has finished
     while (events_done + 1 < events_started) @(posedge clk);
+    // the readout starts nothing in the 32 cycles after a clear
+    if (readout_cut) begin
+      while (cycle < clear_cycle + 32) @(posedge clk);
+      readout_cut = 1'b0;
+    end
     w = dwt97_event_w(index);
     dwt97_begin(buffer, index);
     buffer_event[buffer] = index;
@@ -451,6 +467,14 @@ module tb_dwt97;
           rd_sample <= 14'($urandom);
           @(posedge clk);
           if (rand_range(0, 999) == 0) repeat (rand_range(20, 300)) @(posedge clk);
+        end
+        // a cleared readout sends nothing more of its window
+        if (readout_cut) begin
+          rd_valid <= 1'b0;
+          rd_first <= 1'b0;
+          rd_last  <= 1'b0;
+          rd_ue    <= 1'b0;
+          return;
         end
         if (chance(1))
           slot_info[(1-slot)*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] <= 12'(rand_range(0, 4095));
@@ -874,8 +898,8 @@ module tb_dwt97;
   end
 
 
-  // An aborted event still ends with the c97_done of its last slot, which the schedule gives
-  // because it is not cleared here. Its coefficients are not checked.
+  // An aborted event ends at its clear, which leaves the schedule without its last slot, or at a
+  // c97_done that comes first. Its coefficients are not checked.
   task automatic close_aborted_event();
     dwt97_finish(check_buffer, 1);
     check_buffer = 1 - check_buffer;
@@ -988,6 +1012,10 @@ module tb_dwt97;
       ctl_flipped[buffer] = 1'b1;
       u_dwt97.u_checker.control_upset = 1'b1;
       aborts_before = aborts;
+      // A flip at the output stage relabels the coefficient leaving in that cycle, and the abort
+      // follows a cycle later, so the event's outputs are not compared from the flip on. In
+      // crs_top they reach only the event that the clear ends.
+      aborted[buffer] = 1'b1;
       if (ctl_mode) begin
         target = ctl_flips % CTL_TARGETS;
         if (flip_control(target)) begin
@@ -1006,15 +1034,19 @@ module tb_dwt97;
           @(negedge clk);
           waited++;
         end while (!ctl_abort && waited < OUT_STAGE + 2);
+        $display("cycle %0d: %s: control register %0d flipped, ctl_abort after %0d cycles", cycle,
+                 event_name[buffer], target, waited);
         checks++;
         if (!ctl_abort) fail($sformatf("cycle %0d: flip of control register %0d gave no ctl_abort", cycle, target));
       end
-      aborted[buffer] = 1'b1;
       ctl_aborted_events++;
       event_clear = 1'b1;
+      readout_cut = 1'b1;
+      clear_cycle = cycle;
       @(negedge clk);
       event_clear = 1'b0;
       ctl_clears++;
+      if (events_done < events_started && check_buffer == buffer) close_aborted_event();
     end
     if (slot_valid && slot_first) u_dwt97.u_checker.control_upset = 1'b0;
   end
@@ -1373,10 +1405,12 @@ module tb_dwt97;
       fail($sformatf("%0d flips of the failure word gave %0d tmr_fix pulses", tmr_flips, tmr_fixes));
     if (tmr_upset != 0) $display("failure word flips %0d of %0d bits, tmr_fix pulses %0d", tmr_flips, tmr_upset, tmr_fixes);
 
-    // only the control checks abort
+    // only the control checks abort, and nothing here upsets the schedule
     checks++;
     if (!pipe_mode && !ctl_mode && aborts != 0)
       fail($sformatf("ctl_abort pulsed %0d times without a control flip", aborts));
+    if (sched_aborts != 0)
+      fail($sformatf("the schedule raised ctl_abort or tmr_fix in %0d cycles without an upset", sched_aborts));
 
     if (ctl_mode || clear_mode) begin
       $display("control flips %0d, reports %0d, counted uncorrectable %0d, ctl_abort pulses %0d, clears %0d, aborted events %0d, by register %p",
