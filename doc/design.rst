@@ -353,7 +353,7 @@ A second poisoned ring word in one macro while the first is still held makes eve
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), and in the record writer the FIFO and descriptor buffer read stages, the head slot's payload span ``u_record.u_plan.span_pick_reg`` and ``span_word_reg`` (formed from the span words every cycle), the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_record`` ``u_pay_fifo.skid_ue`` and the error queue's waiting counts (the record writer's table below gives the rest); in ``u_dwt97`` the stage 1 fields of the step (``s1_*_reg``) and the level check's report pulse ``level_fail_reg``; in ``u_tree`` the bank window stages (``w1_*_reg``, ``w2_*_reg``) and ``bank_bad_set_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
+Control state of these units has no check bits: in ``u_record`` ``u_pay_fifo.skid_ue`` and the error queue's waiting counts (the record writer's table below gives the rest); in ``u_dwt97`` the level check's report pulse ``level_fail_reg``; in ``u_tree`` the bank window stages (``w1_*_reg``, ``w2_*_reg``) and ``bank_bad_set_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
 
 The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
 
@@ -430,8 +430,11 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_dwt97.valid_pipe_reg``, ``step_pipe_reg``, ``out_pipe_reg``, ``last_pipe_reg``
      - Parity per stage (``parity_pipe_reg``), checked at the output stage, which flags the event, and control check with abort
      - A flip can add or drop a context write, a queue write, a coefficient or a done
+   * - ``u_dwt97.s1_index_reg``, ``s1_channel_reg``, ``s1_mode_reg``, ``s1_push_reg``, ``s1_first_reg``, ``s1_ue_reg`` (17 bits)
+     - Parity formed from the next value (``s1_check_reg``), carried to stage 2 and checked there, control check with abort
+     - A flip steps the wrong level or channel, or with the wrong edge rule. It is found in the next cycle, when the fields reach stage 2
    * - ``u_dwt97.s2_index_reg``, ``s2_channel_reg``, ``s2_mode_reg``, ``s2_push_reg``, ``s2_first_reg``, ``s2_ue_reg``
-     - Parity formed from stage 1 (``s2_check_reg``), control check with abort
+     - The parity of stage 1, moved with the fields (``s2_check_reg``), control check with abort
      - A flip steps the wrong level or channel, or with the wrong edge rule
    * - Index, channel, queue slot and event flag fields of ``u_to_write`` and ``u_to_out``, and ``o_index_reg``, ``o_channel_reg``, ``o_slot_reg``, ``o_event_ue_reg``
      - One parity bit carried through the stages (``o_check_reg`` at the output), checked where the fields are used while their stage is valid, control check with abort
@@ -442,9 +445,6 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_dwt97.u_flags.flag_ue_counted_reg``
      - Inverted copy (``counted_check_reg``), control check with abort
      - A flip counts an uncorrectable flag group twice or not at all
-   * - ``u_dwt97.s1_index_reg``, ``s1_channel_reg``, ``s1_mode_reg``, ``s1_push_reg``, ``s1_first_reg``, ``s1_ue_reg``
-     - None
-     - Formed by the step decision, which leaves no time for a parity tree. A flip in the one cycle there can step the wrong level or channel of the event without a flag
    * - ``u_dwt97.level_fail_reg`` and the flags' report registers
      - None
      - Reports only. A flip adds or loses one report of the level check or the written flags
@@ -769,7 +769,7 @@ Pipeline. A slot reads the context word of the stepping level and, for a consume
 
 Control parity. Each stage of the valid, step, output and last pipelines (``valid_pipe_reg``, ``step_pipe_reg``, ``out_pipe_reg``, ``last_pipe_reg``) carries one parity bit over the four (``parity_pipe_reg``), checked at the output stage. A flipped last bit can still make a ``c97_done`` before the event's last coefficients, but that done fails the check in its own cycle and carries ``c97_ue``, so the feature unit flags the record. Any other flip fails the check when it leaves the pipeline, and a flag held until the next ``c97_done`` (``pipe_error_reg``) sets ``c97_ue`` there. Every failure is also a control check (below).
 
-Control checks. Besides the pipelines, four groups carry a check bit. The fields of stage 2 take a parity bit formed from stage 1 as they move, because the step decision that forms stage 1 leaves no time for a parity tree. The index, channel, queue slot and event flag fields that ``u_to_write`` and ``u_to_out`` carry to the context write, the queue write and the output keep that parity with them, and are checked where they are used while their stage holds a slot. The event flags and the queue write enables have one parity bit formed from their next value (``flags_check_reg``), and the written flags' counted flag keeps an inverted copy. A failure of any of these checks, or of the control parity, is reported as uncorrectable with memory ID 47 (``CRS_MEM_CTL_LIFT``) and address 2, and ``ctl_abort`` pulses in the cycle after the flipped register was checked, so the record writer ends the events in flight. The failure is held in a one-bit TMR word (``u_fail``) whose voted value gives both the report and ``ctl_abort``, and whose corrections leave the engine as ``tmr_fix``. Each flip is found once, because every check bit is formed again from the value the register takes next, or leaves with its stage.
+Control checks. Besides the pipelines, four groups carry a check bit. The fields of stage 1 get a parity bit formed from their next value (``s1_check_reg``), which moves with them to stage 2 and is checked there, so no check lies behind the step decision, only the parity register. The index, channel, queue slot and event flag fields that ``u_to_write`` and ``u_to_out`` carry to the context write, the queue write and the output keep that parity with them, and are checked where they are used while their stage holds a slot. The event flags and the queue write enables have one parity bit formed from their next value (``flags_check_reg``), and the written flags' counted flag keeps an inverted copy. A failure of any of these checks, or of the control parity, is reported as uncorrectable with memory ID 47 (``CRS_MEM_CTL_LIFT``) and address 2, and ``ctl_abort`` pulses in the cycle after the flipped register was checked, so the record writer ends the events in flight. The failure is held in a one-bit TMR word (``u_fail``) whose voted value gives both the report and ``ctl_abort``, and whose corrections leave the engine as ``tmr_fix``. Each flip is found once, because every check bit is formed again from the value the register takes next, or leaves with its stage. With these checks ``make synth UNIT=crs_dwt97`` meets 64 MHz with 0.97 ns to spare by its layout estimate, on a path from the slot fields to ``level_parity_reg``, and the stage 1 parity register has more than 3 ns of slack before layout.
 
 Event clear. In the cycle after ``event_clear`` the level state, the four pipelines, the queue write enables, the event flags, the written flags and the counted flag hold their reset values. The contexts, queues and error queue keep their contents, and reports already queued still leave. The level check's report pulse is not cleared.
 

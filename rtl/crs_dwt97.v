@@ -152,8 +152,10 @@ module crs_dwt97 (
   reg                              s1_ue_reg;
   reg                              s2_ue_reg;
   reg                              event_ue_reg;
+  reg                              s1_check_reg;
   reg                              s2_check_reg;
-  wire                             s1_check;
+  wire        [               4:0] s1_mode_next;
+  wire                             s1_ue_next;
   wire                             s2_bad;
   wire                             write_check;
   wire                             late_check;
@@ -505,6 +507,7 @@ module crs_dwt97 (
       s1_push_reg    <= {TAIL_W{1'b0}};
       s1_first_reg   <= 1'b0;
       s1_ue_reg      <= 1'b0;
+      s1_check_reg   <= 1'b0;
       s2_index_reg   <= 3'd0;
       s2_channel_reg <= 4'd0;
       s2_mode_reg    <= 5'd0;
@@ -515,16 +518,11 @@ module crs_dwt97 (
     end else begin
       s1_index_reg <= step_index;
       s1_channel_reg <= slot_channel;
-      s1_mode_reg <= {
-        consume,
-        ~consume,
-        consume & (step_pairs == 11'd1),
-        ~consume & (step_finish == 2'd1),
-        consume & (step_pairs == 11'd2)
-      };
+      s1_mode_reg <= s1_mode_next;
       s1_push_reg <= push_tail;
       s1_first_reg <= slot_first;
-      s1_ue_reg <= slot_ue | (flag_check & (|written_ue));
+      s1_ue_reg <= s1_ue_next;
+      s1_check_reg <= ^{step_index, slot_channel, s1_mode_next, push_tail, slot_first, s1_ue_next};
 
       s2_index_reg <= s1_index_reg;
       s2_channel_reg <= s1_channel_reg;
@@ -532,18 +530,26 @@ module crs_dwt97 (
       s2_push_reg <= s1_push_reg;
       s2_first_reg <= s1_first_reg;
       s2_ue_reg <= s1_ue_reg;
-      s2_check_reg <= s1_check;
+      s2_check_reg <= s1_check_reg;
     end
   end
+
+  assign s1_mode_next = {
+    consume,
+    ~consume,
+    consume & (step_pairs == 11'd1),
+    ~consume & (step_finish == 2'd1),
+    consume & (step_pairs == 11'd2)
+  };
+  assign s1_ue_next = slot_ue | (flag_check & (|written_ue));
 
   always @(posedge clk) begin
     s1_sample_reg <= slot_sample;
     s2_sample_reg <= s1_sample_reg;
   end
 
-  // The step decision leaves no time for a parity tree, so the fields of stage 1 get their check
-  // bit as they move to stage 2, which carries it with them to the context and queue writes.
-  assign s1_check = ^{s1_index_reg, s1_channel_reg, s1_mode_reg, s1_push_reg, s1_first_reg, s1_ue_reg};
+  // The parity of stage 1 is formed from its next value and checked only when the fields reach
+  // stage 2, which keeps the compare off the step decision.
   assign s2_bad = s2_check_reg !=
       ^{s2_index_reg, s2_channel_reg, s2_mode_reg, s2_push_reg, s2_first_reg, s2_ue_reg};
 

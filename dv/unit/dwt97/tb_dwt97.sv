@@ -288,7 +288,7 @@ module tb_dwt97;
   // the engine as the record writer does and cuts the readout, after which nothing may leave until
   // the next event, and checks the next events against the model. With +clear_mid the clear comes
   // without a flip and nothing may be reported.
-  localparam int CTL_TARGETS = 11;
+  localparam int CTL_TARGETS = 12;
   bit ctl_mode = 1'b0;
   bit clear_mode = 1'b0;
   int ctl_flips = 0;
@@ -915,9 +915,10 @@ module tb_dwt97;
       1: u_dwt97.pipe_error_reg ^= 1'b1;
       2: u_dwt97.level_error_reg ^= 1'b1;
       3: begin
-        case (rand_range(0, 2))
+        case (rand_range(0, 3))
           0: u_dwt97.flags_check_reg ^= 1'b1;
           1: u_dwt97.s2_check_reg ^= 1'b1;
+          2: u_dwt97.s1_check_reg ^= 1'b1;
           default: u_dwt97.u_flags.counted_check_reg ^= 1'b1;
         endcase
       end
@@ -990,10 +991,33 @@ module tb_dwt97;
         endcase
       end
       9: u_dwt97.u_flags.flag_ue_counted_reg ^= 1'b1;
-      default: begin
+      10: begin
         stage = rand_range(1, OUT_STAGE);
         if (rand_range(0, 1) == 0) u_dwt97.step_pipe_reg[stage] ^= 1'b1;
         else u_dwt97.out_pipe_reg[stage] ^= 1'b1;
+      end
+      default: begin
+        // a stage 1 field, checked when it reaches stage 2 in the next cycle
+        case (rand_range(0, 5))
+          0: begin
+            idx = rand_range(0, 2);
+            u_dwt97.s1_index_reg[idx] = ~u_dwt97.s1_index_reg[idx];
+          end
+          1: begin
+            idx = rand_range(0, 3);
+            u_dwt97.s1_channel_reg[idx] = ~u_dwt97.s1_channel_reg[idx];
+          end
+          2: begin
+            idx = rand_range(0, 4);
+            u_dwt97.s1_mode_reg[idx] = ~u_dwt97.s1_mode_reg[idx];
+          end
+          3: begin
+            idx = rand_range(0, 2);
+            u_dwt97.s1_push_reg[idx] = ~u_dwt97.s1_push_reg[idx];
+          end
+          4: u_dwt97.s1_first_reg ^= 1'b1;
+          default: u_dwt97.s1_ue_reg ^= 1'b1;
+        endcase
       end
     endcase
     return 1'b1;
