@@ -433,7 +433,7 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_dwt97.s2_index_reg``, ``s2_channel_reg``, ``s2_mode_reg``, ``s2_push_reg``, ``s2_first_reg``, ``s2_ue_reg``
      - Parity formed from stage 1 (``s2_check_reg``), control check with abort
      - A flip steps the wrong level or channel, or with the wrong edge rule
-   * - Index, channel, queue slot and event flag fields of ``u_to_write`` and ``u_to_out``, and ``o_index_reg``, ``o_channel_reg``, ``o_slot_reg``, ``o_event_ue_reg``
+   * - Index, channel, queue slot and event flag fields of ``u_dwt97.u_to_write`` and ``u_dwt97.u_to_out``, and ``u_dwt97.o_index_reg``, ``o_channel_reg``, ``o_slot_reg``, ``o_event_ue_reg``
      - One parity bit carried through the stages (``o_check_reg`` at the output), checked where the fields are used while their stage is valid, control check with abort
      - A flip writes a context or a queue word of the wrong level, channel or slot, or labels a coefficient wrongly
    * - ``u_dwt97.event_ue_reg``, ``pipe_error_reg``, ``level_error_reg``, ``queue_write_reg``

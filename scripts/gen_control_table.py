@@ -6,7 +6,9 @@ Protection column, the table of registers with check bits, and the paragraph tha
 without check bits. A bare name takes the path of the name before it in the same cell, and an instance name
 (no register suffix) becomes the path of the bare names after it. TMR words are not rows, because their
 copies register themselves in the testbench. Names with a wildcard and instances are not registers and are
-listed in the output as not drawn. A row is data when its table says it holds event data or samples, or its
+listed in the output as not drawn. Where the description names a register below an instance that it does
+not place (u_energy, say), a path line of dv/top/control_extra.txt gives that instance's path below crs_top.
+A row is data when its table says it holds event data or samples, or its cell begins with "Data:", or its
 name is one of a pipeline's data fields; every other row is control state.
 """
 import argparse
@@ -137,7 +139,7 @@ def draw(doc_text):
                     continue
                 if kind == "TMR":
                     continue
-                data = "event data" in cells[2].lower()
+                data = "event data" in cells[2].lower() or cells[0].startswith("Data:")
                 pipeline = "pipeline register" in cells[2].lower()
                 for name in drawn:
                     if "." not in name:
@@ -187,6 +189,7 @@ def main():
     # registers the testbench names where the description gives no name, each with its reason
     excluded = {}
     arrays = {}
+    paths = {}
     if args.extra.exists():
         for number, line in enumerate(args.extra.read_text().splitlines(), 1):
             line = line.split("#", 1)[0].strip()
@@ -199,8 +202,17 @@ def main():
                 rows.append((words[1], words[2], words[3], "named in " + str(args.extra)))
             elif words[0] == "array" and len(words) == 2:
                 arrays[words[1]] = 1
+            elif words[0] == "path" and len(words) == 3:
+                paths[words[1]] = words[2]
             else:
-                sys.exit(f"{args.extra}:{number}: expected 'row NAME KIND CLASS', 'array NAME' or 'exclude NAME REASON'")
+                sys.exit(f"{args.extra}:{number}: expected 'row NAME KIND CLASS', 'array NAME', 'path NAME FULL' "
+                         "or 'exclude NAME REASON'")
+
+    # unit-local instance names of the description, placed below crs_top
+    for index, (name, kind, group, source) in enumerate(rows):
+        head, _, rest = name.partition(".")
+        if head in paths and rest:
+            rows[index] = (paths[head] + "." + rest, kind, group, source)
 
     seen = {}
     for name, kind, group, source in rows:
