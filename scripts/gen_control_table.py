@@ -6,8 +6,9 @@ Protection column, the table of registers with check bits, and the paragraph tha
 without check bits. A bare name takes the path of the name before it in the same cell, and an instance name
 (no register suffix) becomes the path of the bare names after it. TMR words are not rows, because their
 copies register themselves in the testbench. Names with a wildcard and instances are not registers and are
-listed in the output as not drawn. Where the description names a register below an instance that it does
-not place (u_energy, say), a path line of dv/top/control_extra.txt gives that instance's path below crs_top.
+listed in the output as not drawn. Names are below the unit that the table's first header cell gives
+("Registers (below ``u_tree``)") or that the sentence before the table gives, and a range of numbered registers
+(``s1_valid_reg`` to ``s4_valid_reg``) stands for every register in it.
 A row is data when its table says it holds event data or samples, or its cell begins with "Data:", or its
 name is one of a pipeline's data fields; every other row is control state.
 """
@@ -112,9 +113,23 @@ def tables(lines):
         i += 1
 
 
-def default_prefix(context):
-    match = re.search(r"Names (?:are|of the \w+ are) below ``(u_\w+)``", context)
+def default_prefix(context, header):
+    match = re.search(r"\(below ``(u_\w+)``\)", header[0]) or \
+        re.search(r"Names (?:are|of the \w+ are) below ``(u_\w+)``", context)
     return match.group(1) if match else ""
+
+
+def expand_ranges(cell):
+    """Write each range of numbered registers (``s1_valid_reg`` to ``s4_valid_reg``) out in full."""
+    def expand(match):
+        first, last = match.group(1), match.group(2)
+        a = re.fullmatch(r"([a-z]+)(\d+)(_\w*_reg|_reg)", first)
+        b = re.fullmatch(r"([a-z]+)(\d+)(_\w*_reg|_reg)", last)
+        if not a or not b or a.group(1) != b.group(1) or a.group(3) != b.group(3) or int(a.group(2)) >= int(b.group(2)):
+            return match.group(0)
+        numbers = range(int(a.group(2)), int(b.group(2)) + 1)
+        return ", ".join(f"``{a.group(1)}{n}{a.group(3)}``" for n in numbers)
+    return re.sub(r"``(\w+)`` to ``(\w+)``", expand, cell)
 
 
 def draw(doc_text):
@@ -126,13 +141,13 @@ def draw(doc_text):
             section = line
     for context, header, body in tables(lines):
         header_text = " ".join(header).lower()
-        prefix = default_prefix(context)
+        prefix = default_prefix(context, header)
         if "protection" in header_text:
             for cells in body:
                 if len(cells) < 3:
                     continue
                 kind = kind_of(cells[1])
-                drawn, dropped = names_in(cells[0], prefix)
+                drawn, dropped = names_in(expand_ranges(cells[0]), prefix)
                 left += dropped
                 if kind is None:
                     left += [(n, f"protection '{cells[1][:40]}' not understood") for n in drawn]
@@ -189,7 +204,6 @@ def main():
     # registers the testbench names where the description gives no name, each with its reason
     excluded = {}
     arrays = {}
-    paths = {}
     if args.extra.exists():
         for number, line in enumerate(args.extra.read_text().splitlines(), 1):
             line = line.split("#", 1)[0].strip()
@@ -202,17 +216,8 @@ def main():
                 rows.append((words[1], words[2], words[3], "named in " + str(args.extra)))
             elif words[0] == "array" and len(words) == 2:
                 arrays[words[1]] = 1
-            elif words[0] == "path" and len(words) == 3:
-                paths[words[1]] = words[2]
             else:
-                sys.exit(f"{args.extra}:{number}: expected 'row NAME KIND CLASS', 'array NAME', 'path NAME FULL' "
-                         "or 'exclude NAME REASON'")
-
-    # unit-local instance names of the description, placed below crs_top
-    for index, (name, kind, group, source) in enumerate(rows):
-        head, _, rest = name.partition(".")
-        if head in paths and rest:
-            rows[index] = (paths[head] + "." + rest, kind, group, source)
+                sys.exit(f"{args.extra}:{number}: expected 'row NAME KIND CLASS', 'array NAME' or 'exclude NAME REASON'")
 
     seen = {}
     for name, kind, group, source in rows:

@@ -200,136 +200,190 @@
       197: `CTL_ROW(u_rice.s1_addr_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
       198: `CTL_ROW(u_rice.s4_addr_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
       199: `CTL_ROW(u_rice.s1_first_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      200: `CTL_ROW(u_rice.s4_first_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      201: `CTL_ROW(u_rice.s1_last_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      202: `CTL_ROW(u_rice.s4_last_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      203: `CTL_ROW(u_rice.s1_ok_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      204: `CTL_ROW(u_rice.s3_ok_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      205: `CTL_ROW(u_rice.s1_epoch_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      206: `CTL_ROW(u_rice.s4_epoch_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      207: `CTL_ROW(u_rice.hit3_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      208: `CTL_ROW(u_rice.hit5_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      209: `CTL_ROW(u_rice.s1_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      210: `CTL_ROW(u_rice.s4_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      211: `CTL_ROW(u_rice.u_pack.pay_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      212: `CTL_ROW(u_rice.flags_found_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      213: `CTL_ROW(u_rice.flags_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      214: `CTL_ROW(u_rice.flags_ce_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      215: `CTL_ROW(u_rice.flags_extra_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      216: `CTL_ROW(u_rice.flags_group_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      217: `CTL_ROW(u_rice.flags_hold_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      218: `CTL_ROW(u_rice.flags_hold_group_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      219: `CTL_ROW(u_rice.pack_found_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      220: `CTL_ROW(u_rice.pack_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      221: `CTL_ROW(u_rice.pack_hold_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      222: `CTL_ROW(u_rice.guard_found_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      223: `CTL_ROW(u_rice.guard_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      224: `CTL_ROW(u_rice.guard_hold_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      225: `CTL_ROW(u_rice.stage_lost_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      226: `CTL_ROW(u_feature.u_energy.pass_state_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      227: `CTL_ROW(u_feature.u_energy.pass_count_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      228: `CTL_ROW(u_feature.u_energy.samples_seen_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      229: `CTL_ROW(u_feature.u_energy.done_seen_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      230: `CTL_ROW(u_feature.u_energy.event_ue_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      231: `CTL_ROW(u_feature.u_energy.flag_ue_counted_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      232: `CTL_ROW(u_feature.u_energy.s1_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      233: `CTL_ROW(u_feature.u_energy.s6_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      234: `CTL_ROW(u_feature.u_energy.s1_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      235: `CTL_ROW(u_feature.u_energy.s3_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      236: `CTL_ROW(u_feature.u_energy.s4_ue_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      237: `CTL_ROW(u_feature.u_energy.s1_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      238: `CTL_ROW(u_feature.u_energy.s6_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      239: `CTL_ROW(u_feature.u_energy.s1_band_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      240: `CTL_ROW(u_feature.u_energy.s6_band_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      241: `CTL_ROW(u_feature.u_energy.u_ratio.q1_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      242: `CTL_ROW(u_feature.u_energy.u_ratio.q2_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      243: `CTL_ROW(u_feature.u_energy.u_ratio.p3_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      244: `CTL_ROW(u_feature.u_energy.u_ratio.p4_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      245: `CTL_ROW(u_feature.u_energy.u_ratio.p3_ue_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      246: `CTL_ROW(u_feature.u_energy.u_ratio.t1_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      247: `CTL_ROW(u_feature.u_energy.u_ratio.t2_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      248: `CTL_ROW(u_feature.u_energy.u_ratio.g0_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      249: `CTL_ROW(u_feature.u_energy.u_ratio.g4_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      250: `CTL_ROW(u_feature.u_energy.u_ratio.g0_index_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      251: `CTL_ROW(u_feature.u_energy.u_ratio.g4_index_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      252: `CTL_ROW(u_feature.u_energy.timeout_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      253: `CTL_ROW(u_feature.u_energy.flag_unlogged_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      254: `CTL_ROW(u_tree.u_walker.phase_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      255: `CTL_ROW(u_tree.u_walker.cont_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      256: `CTL_ROW(u_tree.u_walker.r1_valid_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      257: `CTL_ROW(u_tree.u_walker.r2_valid_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      258: `CTL_ROW(u_tree.u_walker.root_head_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      259: `CTL_ROW(u_tree.u_walker.root_tail_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      260: `CTL_ROW(u_tree.u_walker.root_count_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      261: `CTL_ROW(u_tree.u_walker.root_fifo_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      262: `CTL_ROW(u_tree.u_walker.leaf_valid_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      263: `CTL_ROW(u_tree.u_walker.leaf_class_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      264: `CTL_ROW(u_tree.u_walker.malformed_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      265: `CTL_ROW(u_tree.u_walker.bank_ue_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      266: `CTL_ROW(u_tree.u_walker.window_ue_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      267: `CTL_ROW(u_tree.u_walker.depth_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      268: `CTL_ROW(u_tree.u_walker.threshold_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      269: `CTL_ROW(u_tree.u_walker.left_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      270: `CTL_ROW(u_tree.u_walker.right_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      271: `CTL_ROW(u_tree.u_walker.leaf_score_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_DATA)
-      272: `CTL_ROW(u_record.u_plan.offset_quotient_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      273: `CTL_ROW(u_record.u_plan.offset_rem_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      274: `CTL_ROW(u_record.u_plan.span_pick_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      275: `CTL_ROW(u_record.u_plan.span_word_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      276: `CTL_ROW(u_record.desc_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      277: `CTL_ROW(u_record.u_plan.settle_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      278: `CTL_ROW(u_record.u_plan.room_settle_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      279: `CTL_ROW(u_record.u_plan.burst_cap_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      280: `CTL_ROW(u_record.u_plan.page_fill_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      281: `CTL_ROW(u_record.u_plan.plan_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      282: `CTL_ROW(u_record.u_plan.page_next_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      283: `CTL_ROW(u_record.u_plan.last_page_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      284: `CTL_ROW(u_record.u_plan.prod_high_next_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      285: `CTL_ROW(u_record.u_plan.used_low_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      286: `CTL_ROW(u_record.u_plan.used_high_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      287: `CTL_ROW(u_record.u_plan.cons_used_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      288: `CTL_ROW(u_record.u_plan.room_left_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      289: `CTL_ROW(u_record.u_plan.cons_room_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      290: `CTL_ROW(u_record.stage_found_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      291: `CTL_ROW(u_record.stage_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      292: `CTL_ROW(u_record.stage_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      293: `CTL_ROW(u_record.u_axi_writer.wdata_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      294: `CTL_ROW(u_record.u_pay_fifo.skid_ue, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      295: `CTL_ROW(u_tree.bank_bad_set_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      296: `CTL_ROW(u_record.u_plan.g_length_copy[0].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      297: `CTL_ROW(u_record.u_plan.g_length_copy[1].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      298: `CTL_ROW(u_record.u_plan.g_length_copy[2].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      299: `CTL_ROW(u_trigger.cand_open_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
-      300: `CTL_ROW(u_trigger.cand_mask_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
-      301: `CTL_ROW(u_trigger.cand_count_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
-      302: `CTL_ROW(u_trigger.new_event_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
-      303: `CTL_ROW(u_trigger.new_time_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
-      304: `CTL_ROW(u_trigger.new_mask_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
-      305: `CTL_ROW(u_trigger.u_holdoff.hold_valid_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
-      306: `CTL_ROW(u_trigger.u_holdoff.hold_len_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
-      307: `CTL_ROW(u_trigger.u_holdoff.lag_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
-      308: `CTL_ROW(u_trigger.u_holdoff.skip_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
-      309: `CTL_ROW(u_tree.u_walker.a1_valid_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      310: `CTL_ROW(u_tree.u_walker.a2_valid_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      311: `CTL_ROW(u_tree.lowconf_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      312: `CTL_ROW(u_tree.score_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_DATA)
-      313: `CTL_ROW(u_tree.best_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      314: `CTL_ROW(u_tree.second_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      315: `CTL_ROW(u_tree.best_class_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_CONTROL)
-      316: `CTL_ROW(u_feature.hits_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
-      317: `CTL_ROW(u_feature.order_channel_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
-      318: `CTL_ROW(u_feature.order_time_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
-      319: `CTL_ROW(u_feature.order_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      320: `CTL_ROW(u_feature.arrival_min_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
-      321: `CTL_ROW(u_feature.arrival_max_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
-      322: `CTL_ROW(u_feature.clip_sum_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
-      323: `CTL_ROW(u_feature.best_channel_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
-      324: `CTL_ROW(u_feature.best_peak_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
-      325: `CTL_ROW(u_feature.best_peak_frame_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
-      326: `CTL_ROW(u_feature.best_first_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
-      327: `CTL_ROW(u_feature.best_arrived_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      328: `CTL_ROW(u_record.u_errq.stage_ce_count_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
-      329: `CTL_ROW(u_record.u_errq.stage_ue_count_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      200: `CTL_ROW(u_rice.s2_first_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      201: `CTL_ROW(u_rice.s3_first_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      202: `CTL_ROW(u_rice.s4_first_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      203: `CTL_ROW(u_rice.s1_last_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      204: `CTL_ROW(u_rice.s2_last_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      205: `CTL_ROW(u_rice.s3_last_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      206: `CTL_ROW(u_rice.s4_last_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      207: `CTL_ROW(u_rice.s1_ok_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      208: `CTL_ROW(u_rice.s2_ok_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      209: `CTL_ROW(u_rice.s3_ok_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      210: `CTL_ROW(u_rice.s1_epoch_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      211: `CTL_ROW(u_rice.s2_epoch_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      212: `CTL_ROW(u_rice.s3_epoch_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      213: `CTL_ROW(u_rice.s4_epoch_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      214: `CTL_ROW(u_rice.hit3_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      215: `CTL_ROW(u_rice.hit4_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      216: `CTL_ROW(u_rice.hit5_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      217: `CTL_ROW(u_rice.s1_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      218: `CTL_ROW(u_rice.s4_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      219: `CTL_ROW(u_rice.u_pack.pay_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      220: `CTL_ROW(u_rice.flags_found_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      221: `CTL_ROW(u_rice.flags_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      222: `CTL_ROW(u_rice.flags_ce_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      223: `CTL_ROW(u_rice.flags_extra_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      224: `CTL_ROW(u_rice.flags_group_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      225: `CTL_ROW(u_rice.flags_hold_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      226: `CTL_ROW(u_rice.flags_hold_group_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      227: `CTL_ROW(u_rice.pack_found_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      228: `CTL_ROW(u_rice.pack_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      229: `CTL_ROW(u_rice.pack_hold_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      230: `CTL_ROW(u_rice.guard_found_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      231: `CTL_ROW(u_rice.guard_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      232: `CTL_ROW(u_rice.guard_hold_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      233: `CTL_ROW(u_rice.stage_lost_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      234: `CTL_ROW(u_feature.s1_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      235: `CTL_ROW(u_feature.s1_fresh_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      236: `CTL_ROW(u_feature.s1_ue_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      237: `CTL_ROW(u_feature.s2_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      238: `CTL_ROW(u_feature.s2_fresh_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      239: `CTL_ROW(u_feature.s2_ue_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      240: `CTL_ROW(u_feature.s3_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      241: `CTL_ROW(u_feature.event_ue_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      242: `CTL_ROW(u_feature.fv_ue_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      243: `CTL_ROW(u_feature.u_energy.pass_state_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      244: `CTL_ROW(u_feature.u_energy.pass_count_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      245: `CTL_ROW(u_feature.u_energy.samples_seen_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      246: `CTL_ROW(u_feature.u_energy.done_seen_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      247: `CTL_ROW(u_feature.u_energy.event_ue_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      248: `CTL_ROW(u_feature.u_energy.flag_ue_counted_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      249: `CTL_ROW(u_feature.u_energy.s1_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      250: `CTL_ROW(u_feature.u_energy.s2_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      251: `CTL_ROW(u_feature.u_energy.s3_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      252: `CTL_ROW(u_feature.u_energy.s4_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      253: `CTL_ROW(u_feature.u_energy.s5_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      254: `CTL_ROW(u_feature.u_energy.s6_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      255: `CTL_ROW(u_feature.u_energy.s1_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      256: `CTL_ROW(u_feature.u_energy.s2_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      257: `CTL_ROW(u_feature.u_energy.s3_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      258: `CTL_ROW(u_feature.u_energy.s4_ue_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      259: `CTL_ROW(u_feature.u_energy.s1_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      260: `CTL_ROW(u_feature.u_energy.s2_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      261: `CTL_ROW(u_feature.u_energy.s3_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      262: `CTL_ROW(u_feature.u_energy.s4_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      263: `CTL_ROW(u_feature.u_energy.s5_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      264: `CTL_ROW(u_feature.u_energy.s6_channel_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      265: `CTL_ROW(u_feature.u_energy.s1_band_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      266: `CTL_ROW(u_feature.u_energy.s2_band_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      267: `CTL_ROW(u_feature.u_energy.s3_band_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      268: `CTL_ROW(u_feature.u_energy.s4_band_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      269: `CTL_ROW(u_feature.u_energy.s5_band_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      270: `CTL_ROW(u_feature.u_energy.s6_band_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      271: `CTL_ROW(u_feature.u_energy.u_ratio.q1_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      272: `CTL_ROW(u_feature.u_energy.u_ratio.q2_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      273: `CTL_ROW(u_feature.u_energy.u_ratio.p3_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      274: `CTL_ROW(u_feature.u_energy.u_ratio.p4_read_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      275: `CTL_ROW(u_feature.u_energy.u_ratio.p3_ue_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      276: `CTL_ROW(u_feature.u_energy.u_ratio.t1_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      277: `CTL_ROW(u_feature.u_energy.u_ratio.t2_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      278: `CTL_ROW(u_feature.u_energy.u_ratio.g0_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      279: `CTL_ROW(u_feature.u_energy.u_ratio.g1_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      280: `CTL_ROW(u_feature.u_energy.u_ratio.g2_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      281: `CTL_ROW(u_feature.u_energy.u_ratio.g3_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      282: `CTL_ROW(u_feature.u_energy.u_ratio.g4_valid_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      283: `CTL_ROW(u_feature.u_energy.u_ratio.g0_index_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      284: `CTL_ROW(u_feature.u_energy.u_ratio.g1_index_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      285: `CTL_ROW(u_feature.u_energy.u_ratio.g2_index_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      286: `CTL_ROW(u_feature.u_energy.u_ratio.g3_index_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      287: `CTL_ROW(u_feature.u_energy.u_ratio.g4_index_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      288: `CTL_ROW(u_feature.u_energy.timeout_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      289: `CTL_ROW(u_feature.u_energy.flag_unlogged_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      290: `CTL_ROW(u_feature.s1_sample_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      291: `CTL_ROW(u_feature.s1_frame_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      292: `CTL_ROW(u_feature.s2_magnitude_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      293: `CTL_ROW(u_feature.s2_square_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      294: `CTL_ROW(u_feature.s2_frame_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      295: `CTL_ROW(u_feature.s2_rail_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      296: `CTL_ROW(u_feature.s3_state_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      297: `CTL_ROW(u_feature.fv_data_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      298: `CTL_ROW(u_feature.hits_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      299: `CTL_ROW(u_feature.arrival_min_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      300: `CTL_ROW(u_feature.arrival_max_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      301: `CTL_ROW(u_feature.clip_sum_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      302: `CTL_ROW(u_tree.lowconf_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      303: `CTL_ROW(u_tree.fe_ue_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      304: `CTL_ROW(u_tree.no_bank_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      305: `CTL_ROW(u_tree.malformed_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      306: `CTL_ROW(u_tree.bank_ue_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      307: `CTL_ROW(u_tree.window_ue_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      308: `CTL_ROW(u_tree.best_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      309: `CTL_ROW(u_tree.second_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      310: `CTL_ROW(u_tree.best_class_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      311: `CTL_ROW(u_tree.res_valid_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      312: `CTL_ROW(u_tree.res_class_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      313: `CTL_ROW(u_tree.res_margin_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      314: `CTL_ROW(u_tree.res_flags_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      315: `CTL_ROW(u_tree.clear_hold_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      316: `CTL_ROW(u_tree.u_walker.phase_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      317: `CTL_ROW(u_tree.u_walker.cont_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      318: `CTL_ROW(u_tree.u_walker.r1_valid_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      319: `CTL_ROW(u_tree.u_walker.r2_valid_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      320: `CTL_ROW(u_tree.u_walker.root_head_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      321: `CTL_ROW(u_tree.u_walker.root_tail_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      322: `CTL_ROW(u_tree.u_walker.root_count_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      323: `CTL_ROW(u_tree.u_walker.root_fifo_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      324: `CTL_ROW(u_tree.u_walker.leaf_valid_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      325: `CTL_ROW(u_tree.u_walker.leaf_class_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      326: `CTL_ROW(u_tree.u_walker.malformed_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      327: `CTL_ROW(u_tree.u_walker.bank_ue_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      328: `CTL_ROW(u_tree.u_walker.window_ue_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      329: `CTL_ROW(u_tree.u_walker.depth_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      330: `CTL_ROW(u_tree.u_walker.threshold_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      331: `CTL_ROW(u_tree.u_walker.left_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      332: `CTL_ROW(u_tree.u_walker.right_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      333: `CTL_ROW(u_tree.bank_bad_set_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      334: `CTL_ROW(u_tree.score_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_DATA)
+      335: `CTL_ROW(u_tree.u_walker.leaf_score_reg, CTL_NONE, CTL_TREE, CTL_MAIN, CTL_DATA)
+      336: `CTL_ROW(u_record.u_plan.offset_quotient_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      337: `CTL_ROW(u_record.u_plan.offset_rem_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      338: `CTL_ROW(u_record.u_plan.span_pick_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      339: `CTL_ROW(u_record.u_plan.span_word_reg, CTL_PARITY, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      340: `CTL_ROW(u_record.desc_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      341: `CTL_ROW(u_record.u_plan.settle_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      342: `CTL_ROW(u_record.u_plan.room_settle_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      343: `CTL_ROW(u_record.u_plan.burst_cap_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      344: `CTL_ROW(u_record.u_plan.page_fill_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      345: `CTL_ROW(u_record.u_plan.plan_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      346: `CTL_ROW(u_record.u_plan.page_next_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      347: `CTL_ROW(u_record.u_plan.last_page_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      348: `CTL_ROW(u_record.u_plan.prod_high_next_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      349: `CTL_ROW(u_record.u_plan.used_low_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      350: `CTL_ROW(u_record.u_plan.used_high_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      351: `CTL_ROW(u_record.u_plan.cons_used_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      352: `CTL_ROW(u_record.u_plan.room_left_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      353: `CTL_ROW(u_record.u_plan.cons_room_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      354: `CTL_ROW(u_record.stage_found_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      355: `CTL_ROW(u_record.stage_ue_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      356: `CTL_ROW(u_record.stage_addr_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      357: `CTL_ROW(u_record.u_axi_writer.wdata_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      358: `CTL_ROW(u_record.u_pay_fifo.skid_ue, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      359: `CTL_ROW(u_record.u_plan.g_length_copy[0].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      360: `CTL_ROW(u_record.u_plan.g_length_copy[1].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      361: `CTL_ROW(u_record.u_plan.g_length_copy[2].u_copy.word_reg, CTL_COMPARED, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      362: `CTL_ROW(u_trigger.cand_open_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
+      363: `CTL_ROW(u_trigger.cand_mask_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
+      364: `CTL_ROW(u_trigger.cand_count_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
+      365: `CTL_ROW(u_trigger.new_event_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
+      366: `CTL_ROW(u_trigger.new_time_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
+      367: `CTL_ROW(u_trigger.new_mask_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
+      368: `CTL_ROW(u_trigger.u_holdoff.hold_valid_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
+      369: `CTL_ROW(u_trigger.u_holdoff.hold_len_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
+      370: `CTL_ROW(u_trigger.u_holdoff.lag_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
+      371: `CTL_ROW(u_trigger.u_holdoff.skip_reg, CTL_NONE, CTL_UE, CTL_TRIGGER, CTL_CONTROL)
+      372: `CTL_ROW(u_tree.u_walker.a1_valid_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      373: `CTL_ROW(u_tree.u_walker.a2_valid_reg, CTL_PARITY, CTL_TREE, CTL_MAIN, CTL_CONTROL)
+      374: `CTL_ROW(u_feature.order_channel_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      375: `CTL_ROW(u_feature.order_time_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      376: `CTL_ROW(u_feature.order_valid_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      377: `CTL_ROW(u_feature.best_channel_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      378: `CTL_ROW(u_feature.best_peak_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      379: `CTL_ROW(u_feature.best_peak_frame_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      380: `CTL_ROW(u_feature.best_first_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_DATA)
+      381: `CTL_ROW(u_feature.best_arrived_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      382: `CTL_ROW(u_record.u_errq.stage_ce_count_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
+      383: `CTL_ROW(u_record.u_errq.stage_ue_count_reg, CTL_NONE, CTL_UE, CTL_MAIN, CTL_CONTROL)
       // not drawn:
       //   .u_copy.word_reg: wildcard or part of a name
       //   16 * band + channel: wildcard or part of a name
@@ -337,62 +391,25 @@
       //   [2]: wildcard or part of a name
       //   a1_*_reg: wildcard or part of a name
       //   a2_*_reg: wildcard or part of a name
-      //   arrival_max_reg: no unit path
-      //   arrival_min_reg: no unit path
-      //   bank_bad_set_reg: no unit path
-      //   bank_ue_reg: no unit path
       //   best_*_reg: wildcard or part of a name
-      //   best_class_reg: no unit path
-      //   best_reg: no unit path
-      //   clear_hold_reg: no unit path
-      //   clip_sum_reg: no unit path
       //   count_*_reg: wildcard or part of a name
       //   err_*_reg: wildcard or part of a name
-      //   event_ue_reg: no unit path
-      //   fe_ue_reg: no unit path
       //   flag_report_*_reg: wildcard or part of a name
-      //   fv_data_reg: no unit path
-      //   fv_ue_reg: no unit path
       //   g_bq[*].u_entry: wildcard or part of a name
-      //   g_send.g_sample: instance or port, not a register
       //   g_wq[*].u_entry: wildcard or part of a name
       //   group_*_reg: wildcard or part of a name
       //   hit_*: wildcard or part of a name
-      //   hits_reg: no unit path
       //   hold_*_reg: wildcard or part of a name
       //   hold_t0_*_reg: wildcard or part of a name
       //   join_*_reg: wildcard or part of a name
-      //   lowconf_reg: no unit path
-      //   malformed_reg: no unit path
       //   new_*_reg: wildcard or part of a name
-      //   no_bank_reg: no unit path
       //   order_*_reg: wildcard or part of a name
       //   position_*_reg: wildcard or part of a name
       //   ready_*_reg: wildcard or part of a name
-      //   res_class_reg: no unit path
-      //   res_flags_reg: no unit path
       //   res_hold_*: wildcard or part of a name
-      //   res_margin_reg: no unit path
-      //   res_valid_reg: no unit path
       //   s1_*: wildcard or part of a name
-      //   s1_channel_reg: no unit path
-      //   s1_frame_reg: no unit path
-      //   s1_fresh_reg: no unit path
-      //   s1_sample_reg: no unit path
-      //   s1_ue_reg: no unit path
-      //   s2_channel_reg: no unit path
-      //   s2_frame_reg: no unit path
-      //   s2_fresh_reg: no unit path
-      //   s2_magnitude_reg: no unit path
-      //   s2_rail_reg: no unit path
-      //   s2_square_reg: no unit path
-      //   s2_ue_reg: no unit path
       //   s3_*: wildcard or part of a name
       //   s3_*_reg: wildcard or part of a name
-      //   s3_channel_reg: no unit path
-      //   s3_state_reg: no unit path
-      //   score_reg: no unit path
-      //   second_reg: no unit path
       //   u_capture.u_cap_ready: instance or port, not a register
       //   u_capture.u_cap_ready.u_ready_wait: instance or port, not a register
       //   u_capture.u_errq: instance or port, not a register
@@ -409,8 +426,6 @@
       //   u_capture.u_readout.u_settle.event_clear: instance or port, not a register
       //   u_capture.u_readout.u_state: instance or port, not a register
       //   u_capture.u_ready_wait.u_cap_first_seq: instance or port, not a register
-      //   u_control: instance or port, not a register
-      //   u_control.u_emit: instance or port, not a register
       //   u_dwt53.s1_*_reg: wildcard or part of a name
       //   u_dwt53.u_abort: instance or port, not a register
       //   u_dwt53.u_errq.u_count: instance or port, not a register
@@ -431,15 +446,16 @@
       //   u_dwt_sched.u_drain.u_drain_channel: instance or port, not a register
       //   u_dwt_sched.u_drain_channel.g_drain_frame: instance or port, not a register
       //   u_dwt_sched.u_w.u_slot_control: instance or port, not a register
-      //   u_emit.g_send: instance or port, not a register
-      //   u_energy.u_errq: instance or port, not a register
-      //   u_energy.u_wait: instance or port, not a register
-      //   u_energy.u_wait.u_fail: instance or port, not a register
-      //   u_fail: instance or port, not a register
+      //   u_feature.g_send.g_sample: instance or port, not a register
+      //   u_feature.u_control: instance or port, not a register
+      //   u_feature.u_control.u_emit: instance or port, not a register
+      //   u_feature.u_emit.g_send: instance or port, not a register
+      //   u_feature.u_energy.u_errq: instance or port, not a register
+      //   u_feature.u_energy.u_wait: instance or port, not a register
+      //   u_feature.u_energy.u_wait.u_fail: instance or port, not a register
       //   u_plan.g_length_copy[*]: wildcard or part of a name
       //   u_plan.g_span[*].u_end: wildcard or part of a name
       //   u_plan.g_span[*].u_start: wildcard or part of a name
-      //   u_rank_index.u_slot_fields: instance or port, not a register
       //   u_record.u_axi_writer.bq_addr: instance or port, not a register
       //   u_record.u_axi_writer.u_aw_word: instance or port, not a register
       //   u_record.u_axi_writer.u_aw_word.u_queue_word: instance or port, not a register
@@ -468,9 +484,13 @@
       //   u_rice.u_guard: instance or port, not a register
       //   u_rice.u_pack.u_control: instance or port, not a register
       //   u_rice.u_state: instance or port, not a register
-      //   u_slot_fields.u_trees: instance or port, not a register
-      //   u_state: instance or port, not a register
-      //   u_state.u_rank_index: instance or port, not a register
+      //   u_tree.u_fail: instance or port, not a register
+      //   u_tree.u_rank_index.u_slot_fields: instance or port, not a register
+      //   u_tree.u_slot_fields.u_trees: instance or port, not a register
+      //   u_tree.u_state: instance or port, not a register
+      //   u_tree.u_state.u_rank_index: instance or port, not a register
+      //   u_tree.u_walker.u_active: instance or port, not a register
+      //   u_tree.u_walker.u_root_index: instance or port, not a register
       //   u_trigger.cand_count_reg: protection 'As above' not understood
       //   u_trigger.cand_due_reg: protection 'As above' not understood
       //   u_trigger.cand_mask_reg: protection 'As above' not understood
@@ -500,8 +520,5 @@
       //   u_trigger.u_holdoff.line_skip_reg: protection 'As above' not understood
       //   u_trigger.u_holdoff.settle_reg: protection 'As above' not understood
       //   u_trigger.u_holdoff.skip_reg: protection 'As above' not understood
-      //   u_walker.u_active: instance or port, not a register
-      //   u_walker.u_root_index: instance or port, not a register
       //   w1_*_reg: wildcard or part of a name
       //   w2_*_reg: wildcard or part of a name
-      //   window_ue_reg: no unit path
