@@ -7,6 +7,7 @@ module crs_feature_checker (
     input [10:0] rd_frame,
     input        rd_first,
     input        rd_last,
+    input        rd_ue,
     input        thr_rd_valid,
     input        tree_ready,
     input        feat_ready,
@@ -41,8 +42,9 @@ module crs_feature_checker (
   reg       stream_open_reg;
   reg [3:0] next_channel_reg;
 
+  // a clear ends the readout without a last sample, so the stream closes with it
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || event_clear) begin
       stream_open_reg  <= 1'b0;
       next_channel_reg <= 4'd0;
     end else if (rd_valid) begin
@@ -71,8 +73,10 @@ module crs_feature_checker (
       rd_valid && stream_open_reg |-> rd_channel == next_channel_reg)
   else $error("crs_feature: channel %0d out of order, %0d expected", rd_channel, next_channel_reg);
 
+  // a readout ended by its bound or checks gives its last sample early, marked uncorrectable
   a_last_is_channel_15 :
-  assert property (@(posedge clk) disable iff (!rst_n || control_upset) rd_valid && rd_last |-> rd_channel == 4'd15)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
+      rd_valid && rd_last && !rd_ue |-> rd_channel == 4'd15)
   else $error("crs_feature: last sample is not channel 15");
 
   a_threshold_follows_samples :
@@ -124,7 +128,7 @@ module crs_feature_checker (
 
   a_vector_continuous :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      fv_valid && !fv_last |=> fv_valid && fv_index == $past(
+      fv_valid && !fv_last && !event_clear |=> fv_valid && fv_index == $past(
       fv_index
   ) + 6'd1)
   else $error("crs_feature: vector entries not consecutive");
@@ -148,6 +152,7 @@ bind crs_feature crs_feature_checker u_checker (
     .rd_frame      (rd_frame),
     .rd_first      (rd_first),
     .rd_last       (rd_last),
+    .rd_ue         (rd_ue),
     .thr_rd_valid  (thr_rd_valid),
     .tree_ready    (tree_ready),
     .feat_ready    (feat_ready),
@@ -169,6 +174,7 @@ bind crs_feature crs_feature_checker u_checker (
 module crs_feature_energy_checker (
     input        clk,
     input        rst_n,
+    input        event_clear,
     input        event_start,
     input        samples_done,
     input        slot_last,
@@ -328,9 +334,11 @@ module crs_feature_energy_checker (
   assert property (@(posedge clk) disable iff (!rst_n || control_upset) $rose(done_seen_reg) |-> $past(waiting))
   else $error("crs_feature_energy: c97_done taken outside the wait after the last slot");
 
+  // a clear drops the wait with the event
   a_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      slot_last && !event_start |-> ##[1:WAIT_CYCLES+1] energy_ready)
+      slot_last && !event_start && !event_clear |->
+      ##[1:WAIT_CYCLES+1] (energy_ready || event_clear))
   else $error("crs_feature_energy: energies not final %0d cycles after the last slot", WAIT_CYCLES);
 
   a_ready_cleared_at_start :
@@ -338,7 +346,7 @@ module crs_feature_energy_checker (
   else $error("crs_feature_energy: energies still ready after an event start");
 
   // written flags: a corrected group holds a clean code in the next cycle, and a flag set
-  // stays set unless its group is uncorrectable
+  // stays set unless its group is uncorrectable or the event ends
   logic [95:0] ue_flags;
   always_comb begin
     for (int i = 0; i < 96; i++) ue_flags[i] = written_ue[i/8];
@@ -351,7 +359,8 @@ module crs_feature_energy_checker (
 
   a_flag_set_kept :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      written_set != '0 && !event_start |=> ($past(written_set) & ~written_fixed & ~ue_flags) == '0)
+      written_set != '0 && !event_start && !event_clear |=>
+      ($past(written_set) & ~written_fixed & ~ue_flags) == '0)
   else $error("crs_feature_energy: written flag lost after its set");
 
   a_flag_counts :
@@ -360,7 +369,7 @@ module crs_feature_energy_checker (
       $countones($past(written_ce & {12{flag_check}})))
   else $error("crs_feature_energy: corrected flag groups and their count differ");
 
-  // one uncorrectable flag report per event
+  // one uncorrectable flag report per event, or per part of it before and after a clear
   logic start_past;
   int   flag_ue_reports;
   always_ff @(posedge clk) begin
@@ -368,7 +377,7 @@ module crs_feature_energy_checker (
       start_past <= 1'b0;
       flag_ue_reports <= 0;
     end else begin
-      start_past <= event_start;
+      start_past <= event_start | event_clear;
       if (start_past) flag_ue_reports <= 0;
       else if (flag_report_valid && flag_report_ue) flag_ue_reports <= flag_ue_reports + 1;
     end
@@ -390,6 +399,7 @@ endmodule
 bind crs_feature_energy crs_feature_energy_checker u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
+    .event_clear     (event_clear),
     .event_start     (event_start),
     .samples_done    (samples_done),
     .slot_last       (slot_last),

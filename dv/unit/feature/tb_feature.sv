@@ -365,7 +365,9 @@ module tb_feature;
     int flip_channel;
     int total;
     int n;
+    int clears_before;
     wait_feat_ready();
+    clears_before = clears;
     slot = fm_random(0, 1) != 0;
     fm_generate(w, mode);
     fm_run(w);
@@ -389,8 +391,9 @@ module tb_feature;
     thr_ue_at = (kind == 2) ? thr_reads + fm_random(0, total - 1) : -1;
     flip_frame = (kind >= 3) ? fm_random(1, w - 2) : -1;
     n = 0;
-    for (int k = 0; k < w; k++) begin
-      for (int c = 0; c < 16; c++) begin
+    // a clear ends the readout, as the capture does, so no sample follows it
+    for (int k = 0; k < w && clears == clears_before; k++) begin
+      for (int c = 0; c < 16 && clears == clears_before; c++) begin
         if (k == flip_frame && c == 0) begin
           // drained pipeline, so the flipped word is read before it is rewritten
           repeat (6) @(negedge clk);
@@ -432,9 +435,9 @@ module tb_feature;
   // event, at a random time from its first sample to the end of its vector. The unit must report
   // it once as an uncorrectable word of memory CRS_MEM_CTL_FEATURE (address 0 for the feature
   // unit, 1 for the band energy) and raise ctl_abort once. The testbench clears the event as the
-  // record writer does, and drops what is left of its vector and readout. The next event must
-  // give the model's vector. With +clear_mid the clear comes without a flip and nothing may be
-  // reported.
+  // record writer does, ends its readout as the capture does and drops what is left of its
+  // vector. The next event must give the model's vector. With +clear_mid the clear comes without
+  // a flip, nothing may be reported, and the bound checkers stay on through the clear.
   localparam CTL_TARGETS = 24;
   int ctl_flips = 0;
   int ctl_aborts = 0;
@@ -677,9 +680,10 @@ module tb_feature;
         ue_before = ue_total;
         reports_before = ctl_reports;
         discard = 1'b1;
-        dut.u_checker.control_upset = 1'b1;
-        dut.u_energy.u_checker.control_upset = 1'b1;
         if (target >= 0) begin
+          // the flipped register breaks the checkers' rules until the clear has ended the event
+          dut.u_checker.control_upset = 1'b1;
+          dut.u_energy.u_checker.control_upset = 1'b1;
           flip_control(target, addr);
           ctl_expect_addr = addr;
           ctl_flips++;
