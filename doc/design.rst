@@ -872,7 +872,7 @@ Bounded wait. The unit also takes ``slot_last`` from the schedule. ``c97_done`` 
 
 The unit's seven arrays (channel state and the six accumulators), the check of the written flags and the time-out report through one queue of two entries, in that order, which raises ``err_lost`` for a report it cannot hold. The counts take every word that the seven arrays and the check of the written flags find, and the time-out. These are up to nine in one cycle, so the rest is carried into the next cycles, as in the 9/7 engine.
 
-Control checks. The sample pipeline's channel, fresh-frame and error fields, the event's error flag and ``fv_ue`` share one parity bit (``u_feature.check_reg``). The band energy's pass state and counter, its seen, error and counted flags, and the valid, read, error, channel and band fields of both accumulate pipelines share another (``u_energy.check_reg``), and the valid, read, error and index bits of the ratio pipeline a third (``u_energy.u_ratio.check_reg``). Each is formed every cycle from the values the registers take next and checked in every cycle, so a flip is found once. A failure is reported as uncorrectable with memory ID 61 (``CRS_MEM_CTL_FEATURE``), address 0 for the feature unit and 1 for the band energy, and ``ctl_abort`` pulses in the next cycle. Both take the failure flags from one TMR word (``u_fail``), so an abort never comes without its count. In the cycle after ``event_clear`` the event, send and sample control words, the error flags, ``fv_ue``, the written flags, the pass state, the wait and every pipeline valid bit hold their reset values, so the unit is idle and ``feat_ready`` is high once the arrays' init sweep is over. The arrays and the error queue keep their contents.
+Control checks. The sample pipeline's channel, fresh-frame and error fields, the event's error flag and ``fv_ue`` share one parity bit (``u_feature.check_reg``). The band energy's pass state and counter, its seen, error and counted flags, and the valid, read, error, channel and band fields of both accumulate pipelines share another (``u_energy.check_reg``), and the valid, read, error and index bits of the ratio pipeline a third (``u_energy.u_ratio.check_reg``). Each is formed every cycle from the values the registers take next and checked in every cycle, so a flip is found once. The readout's error bit, and the 9/7 output's channel and band with the written flag they select, enter the first stage only with their valid and are 0 otherwise. Those inputs are undefined between samples, and after a reset from unknown values a check over them would abort at once. A failure is reported as uncorrectable with memory ID 61 (``CRS_MEM_CTL_FEATURE``), address 0 for the feature unit and 1 for the band energy, and ``ctl_abort`` pulses in the next cycle. Both take the failure flags from one TMR word (``u_fail``), so an abort never comes without its count. In the cycle after ``event_clear`` the event, send and sample control words, the error flags, ``fv_ue``, the written flags, the pass state, the wait and every pipeline valid bit hold their reset values, so the unit is idle and ``feat_ready`` is high once the arrays' init sweep is over. The arrays and the error queue keep their contents.
 
 .. list-table::
    :header-rows: 1

@@ -363,7 +363,7 @@ module crs_feature (
     end else begin
       s1_channel_reg <= rd_channel;
       s1_fresh_reg   <= (rd_frame == {FRAME_W{1'b0}});
-      s1_ue_reg      <= rd_ue;
+      s1_ue_reg      <= rd_valid & rd_ue;
       s2_channel_reg <= s1_channel_reg;
       s2_fresh_reg   <= s1_fresh_reg;
       s2_ue_reg      <= s1_ue_reg;
@@ -425,7 +425,7 @@ module crs_feature (
   assign check_next = ^{
     rd_channel,
     rd_frame == {FRAME_W{1'b0}},
-    rd_ue,
+    rd_valid & rd_ue,
     s1_channel_reg,
     s1_fresh_reg,
     s1_ue_reg,

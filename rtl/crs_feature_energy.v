@@ -204,8 +204,8 @@ module crs_feature_energy (
     end
   end
 
-  assign path_read[0] = detail_written;
-  assign path_read[1] = written_fixed[{BAND_A5, c97_channel}];
+  assign path_read[0] = c97_valid & detail_written;
+  assign path_read[1] = a5_valid & written_fixed[{BAND_A5, c97_channel}];
 
   // stage 1, packed lanes
   always @(posedge clk) begin
@@ -217,8 +217,8 @@ module crs_feature_energy (
     end else begin
       s1_valid_reg   <= path_valid & ~{PATHS{event_clear}};
       s1_read_reg    <= path_read;
-      s1_channel_reg <= c97_channel;
-      s1_band_reg    <= c97_band;
+      s1_channel_reg <= c97_valid ? c97_channel : 4'd0;
+      s1_band_reg    <= c97_valid ? c97_band : 3'd0;
     end
   end
 
@@ -689,8 +689,8 @@ module crs_feature_energy (
     flag_ue_counted_next,
     path_valid & ~{PATHS{event_clear}},
     path_read,
-    c97_channel,
-    c97_band,
+    c97_valid ? c97_channel : 4'd0,
+    c97_valid ? c97_band : 3'd0,
     s1_valid_reg & ~{PATHS{event_clear}},
     s1_read_reg,
     s1_channel_reg,
