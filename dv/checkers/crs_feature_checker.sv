@@ -231,24 +231,36 @@ module crs_feature_energy_checker (
     return lane == RAIL_HIGH || lane == RAIL_LOW;
   endfunction
 
-  // a detail update meets an update of the same accumulator still in the pipeline
-  function automatic logic detail_in_flight(input logic [3:0] channel, input logic [2:0] band);
-    return (s1_valid_reg[0] && s1_channel_reg == channel && s1_band_reg == band) ||
-        (s2_valid_reg[0] && s2_channel_reg == channel && s2_band_reg == band) ||
-        (s3_valid_reg[0] && s3_channel_reg == channel && s3_band_reg == band) ||
-        (s4_valid_reg[0] && s4_channel_reg == channel && s4_band_reg == band) ||
-        (s5_valid_reg[0] && s5_channel_reg == channel && s5_band_reg == band) ||
-        (s6_valid_reg[0] && s6_channel_reg == channel && s6_band_reg == band);
+  // An update meets an update of the same accumulator still in the pipeline. The stages go in
+  // as arguments, because an assertion samples those but not what a function reads itself.
+  // A stage's fields are compared only under its valid, which reset clears, so fields still X
+  // from the start match nothing, while an unknown field of a valid stage counts as a match.
+  function automatic logic in_flight(input logic [5:0] valid, input logic [23:0] channels,
+                                     input logic [17:0] bands, input logic [3:0] channel,
+                                     input logic [2:0] band, input logic match_band);
+    logic found = 1'b0;
+    logic match;
+    for (int i = 0; i < 6; i++) begin
+      if (valid[i]) begin
+        match = channels[4*i+:4] == channel && (!match_band || bands[3*i+:3] == band);
+        if (match !== 1'b0) found = 1'b1;
+      end
+    end
+    return found;
   endfunction
 
-  function automatic logic a5_in_flight(input logic [3:0] channel);
-    return (s1_valid_reg[1] && s1_channel_reg == channel) ||
-        (s2_valid_reg[1] && s2_channel_reg == channel) ||
-        (s3_valid_reg[1] && s3_channel_reg == channel) ||
-        (s4_valid_reg[1] && s4_channel_reg == channel) ||
-        (s5_valid_reg[1] && s5_channel_reg == channel) ||
-        (s6_valid_reg[1] && s6_channel_reg == channel);
-  endfunction
+  wire [23:0] stage_channels = {
+    s6_channel_reg, s5_channel_reg, s4_channel_reg, s3_channel_reg, s2_channel_reg, s1_channel_reg
+  };
+  wire [17:0] stage_bands = {
+    s6_band_reg, s5_band_reg, s4_band_reg, s3_band_reg, s2_band_reg, s1_band_reg
+  };
+  wire [5:0] stage_detail_valid = {
+    s6_valid_reg[0], s5_valid_reg[0], s4_valid_reg[0], s3_valid_reg[0], s2_valid_reg[0], s1_valid_reg[0]
+  };
+  wire [5:0] stage_a5_valid = {
+    s6_valid_reg[1], s5_valid_reg[1], s4_valid_reg[1], s3_valid_reg[1], s2_valid_reg[1], s1_valid_reg[1]
+  };
 
   // input stream
   a_detail_band :
@@ -279,9 +291,8 @@ module crs_feature_energy_checker (
 
   // read-modify-write spacing
   a_detail_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || control_upset) c97_valid |-> !detail_in_flight(
-      c97_channel, c97_band
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
+      c97_valid |-> !in_flight(stage_detail_valid, stage_channels, stage_bands, c97_channel, c97_band, 1'b1))
   else
     $error(
         "crs_feature_energy: channel %0d band %0d updated again within the pipeline",
@@ -290,7 +301,8 @@ module crs_feature_energy_checker (
     );
 
   a_a5_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || control_upset) a5_valid |-> !a5_in_flight(c97_channel))
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
+      a5_valid |-> !in_flight(stage_a5_valid, stage_channels, stage_bands, c97_channel, BAND_D5, 1'b0))
   else $error("crs_feature_energy: channel %0d A5 updated again within the pipeline", c97_channel);
 
   // lanes
