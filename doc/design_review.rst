@@ -458,7 +458,7 @@ These rows give the directed cases that the guard and clear review asked for and
      - A second event is being read out when the guard ends the oldest one.
      - high
      - Both events end as ABORTED records, one each, and TRIGGERS equals RECORDS plus DROPS at rest.
-     - ``top_guard_reading``, known failure (feature checkers fire at the clear)
+     - ``top_guard_reading``, known failure (the testbench refuses the ABORTED record as published with no window close seen)
    * - 59
      - A silent ADC with WATCHDOG 0 for 100,000 cycles right after the window closes, then a slow frame rate, must not make the guard fire.
      - high
