@@ -7,6 +7,7 @@ module crs_feature_checker (
     input [10:0] rd_frame,
     input        rd_first,
     input        rd_last,
+    input        rd_ue,
     input        thr_rd_valid,
     input        tree_ready,
     input        feat_ready,
@@ -41,8 +42,9 @@ module crs_feature_checker (
   reg       stream_open_reg;
   reg [3:0] next_channel_reg;
 
+  // a clear ends the readout without a last sample, so the stream closes with it
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || event_clear) begin
       stream_open_reg  <= 1'b0;
       next_channel_reg <= 4'd0;
     end else if (rd_valid) begin
@@ -71,8 +73,10 @@ module crs_feature_checker (
       rd_valid && stream_open_reg |-> rd_channel == next_channel_reg)
   else $error("crs_feature: channel %0d out of order, %0d expected", rd_channel, next_channel_reg);
 
+  // a readout ended by its bound or checks gives its last sample early, marked uncorrectable
   a_last_is_channel_15 :
-  assert property (@(posedge clk) disable iff (!rst_n || control_upset) rd_valid && rd_last |-> rd_channel == 4'd15)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
+      rd_valid && rd_last && !rd_ue |-> rd_channel == 4'd15)
   else $error("crs_feature: last sample is not channel 15");
 
   a_threshold_follows_samples :
@@ -124,7 +128,7 @@ module crs_feature_checker (
 
   a_vector_continuous :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      fv_valid && !fv_last |=> fv_valid && fv_index == $past(
+      fv_valid && !fv_last && !event_clear |=> fv_valid && fv_index == $past(
       fv_index
   ) + 6'd1)
   else $error("crs_feature: vector entries not consecutive");
@@ -148,6 +152,7 @@ bind crs_feature crs_feature_checker u_checker (
     .rd_frame      (rd_frame),
     .rd_first      (rd_first),
     .rd_last       (rd_last),
+    .rd_ue         (rd_ue),
     .thr_rd_valid  (thr_rd_valid),
     .tree_ready    (tree_ready),
     .feat_ready    (feat_ready),
@@ -169,6 +174,7 @@ bind crs_feature crs_feature_checker u_checker (
 module crs_feature_energy_checker (
     input        clk,
     input        rst_n,
+    input        event_clear,
     input        event_start,
     input        samples_done,
     input        slot_last,
@@ -225,24 +231,36 @@ module crs_feature_energy_checker (
     return lane == RAIL_HIGH || lane == RAIL_LOW;
   endfunction
 
-  // a detail update meets an update of the same accumulator still in the pipeline
-  function automatic logic detail_in_flight(input logic [3:0] channel, input logic [2:0] band);
-    return (s1_valid_reg[0] && s1_channel_reg == channel && s1_band_reg == band) ||
-        (s2_valid_reg[0] && s2_channel_reg == channel && s2_band_reg == band) ||
-        (s3_valid_reg[0] && s3_channel_reg == channel && s3_band_reg == band) ||
-        (s4_valid_reg[0] && s4_channel_reg == channel && s4_band_reg == band) ||
-        (s5_valid_reg[0] && s5_channel_reg == channel && s5_band_reg == band) ||
-        (s6_valid_reg[0] && s6_channel_reg == channel && s6_band_reg == band);
+  // An update meets an update of the same accumulator still in the pipeline. The stages go in
+  // as arguments, because an assertion samples those but not what a function reads itself.
+  // A stage's fields are compared only under its valid, which reset clears, so fields still X
+  // from the start match nothing, while an unknown field of a valid stage counts as a match.
+  function automatic logic in_flight(input logic [5:0] valid, input logic [23:0] channels,
+                                     input logic [17:0] bands, input logic [3:0] channel,
+                                     input logic [2:0] band, input logic match_band);
+    logic found = 1'b0;
+    logic match;
+    for (int i = 0; i < 6; i++) begin
+      if (valid[i]) begin
+        match = channels[4*i+:4] == channel && (!match_band || bands[3*i+:3] == band);
+        if (match !== 1'b0) found = 1'b1;
+      end
+    end
+    return found;
   endfunction
 
-  function automatic logic a5_in_flight(input logic [3:0] channel);
-    return (s1_valid_reg[1] && s1_channel_reg == channel) ||
-        (s2_valid_reg[1] && s2_channel_reg == channel) ||
-        (s3_valid_reg[1] && s3_channel_reg == channel) ||
-        (s4_valid_reg[1] && s4_channel_reg == channel) ||
-        (s5_valid_reg[1] && s5_channel_reg == channel) ||
-        (s6_valid_reg[1] && s6_channel_reg == channel);
-  endfunction
+  wire [23:0] stage_channels = {
+    s6_channel_reg, s5_channel_reg, s4_channel_reg, s3_channel_reg, s2_channel_reg, s1_channel_reg
+  };
+  wire [17:0] stage_bands = {
+    s6_band_reg, s5_band_reg, s4_band_reg, s3_band_reg, s2_band_reg, s1_band_reg
+  };
+  wire [5:0] stage_detail_valid = {
+    s6_valid_reg[0], s5_valid_reg[0], s4_valid_reg[0], s3_valid_reg[0], s2_valid_reg[0], s1_valid_reg[0]
+  };
+  wire [5:0] stage_a5_valid = {
+    s6_valid_reg[1], s5_valid_reg[1], s4_valid_reg[1], s3_valid_reg[1], s2_valid_reg[1], s1_valid_reg[1]
+  };
 
   // input stream
   a_detail_band :
@@ -273,9 +291,8 @@ module crs_feature_energy_checker (
 
   // read-modify-write spacing
   a_detail_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || control_upset) c97_valid |-> !detail_in_flight(
-      c97_channel, c97_band
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
+      c97_valid |-> !in_flight(stage_detail_valid, stage_channels, stage_bands, c97_channel, c97_band, 1'b1))
   else
     $error(
         "crs_feature_energy: channel %0d band %0d updated again within the pipeline",
@@ -284,7 +301,8 @@ module crs_feature_energy_checker (
     );
 
   a_a5_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || control_upset) a5_valid |-> !a5_in_flight(c97_channel))
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
+      a5_valid |-> !in_flight(stage_a5_valid, stage_channels, stage_bands, c97_channel, BAND_D5, 1'b0))
   else $error("crs_feature_energy: channel %0d A5 updated again within the pipeline", c97_channel);
 
   // lanes
@@ -328,9 +346,11 @@ module crs_feature_energy_checker (
   assert property (@(posedge clk) disable iff (!rst_n || control_upset) $rose(done_seen_reg) |-> $past(waiting))
   else $error("crs_feature_energy: c97_done taken outside the wait after the last slot");
 
+  // a clear drops the wait with the event
   a_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      slot_last && !event_start |-> ##[1:WAIT_CYCLES+1] energy_ready)
+      slot_last && !event_start && !event_clear |->
+      ##[1:WAIT_CYCLES+1] (energy_ready || event_clear))
   else $error("crs_feature_energy: energies not final %0d cycles after the last slot", WAIT_CYCLES);
 
   a_ready_cleared_at_start :
@@ -338,7 +358,7 @@ module crs_feature_energy_checker (
   else $error("crs_feature_energy: energies still ready after an event start");
 
   // written flags: a corrected group holds a clean code in the next cycle, and a flag set
-  // stays set unless its group is uncorrectable
+  // stays set unless its group is uncorrectable or the event ends
   logic [95:0] ue_flags;
   always_comb begin
     for (int i = 0; i < 96; i++) ue_flags[i] = written_ue[i/8];
@@ -351,7 +371,8 @@ module crs_feature_energy_checker (
 
   a_flag_set_kept :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      written_set != '0 && !event_start |=> ($past(written_set) & ~written_fixed & ~ue_flags) == '0)
+      written_set != '0 && !event_start && !event_clear |=>
+      ($past(written_set) & ~written_fixed & ~ue_flags) == '0)
   else $error("crs_feature_energy: written flag lost after its set");
 
   a_flag_counts :
@@ -360,7 +381,7 @@ module crs_feature_energy_checker (
       $countones($past(written_ce & {12{flag_check}})))
   else $error("crs_feature_energy: corrected flag groups and their count differ");
 
-  // one uncorrectable flag report per event
+  // one uncorrectable flag report per event, or per part of it before and after a clear
   logic start_past;
   int   flag_ue_reports;
   always_ff @(posedge clk) begin
@@ -368,7 +389,7 @@ module crs_feature_energy_checker (
       start_past <= 1'b0;
       flag_ue_reports <= 0;
     end else begin
-      start_past <= event_start;
+      start_past <= event_start | event_clear;
       if (start_past) flag_ue_reports <= 0;
       else if (flag_report_valid && flag_report_ue) flag_ue_reports <= flag_ue_reports + 1;
     end
@@ -390,6 +411,7 @@ endmodule
 bind crs_feature_energy crs_feature_energy_checker u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
+    .event_clear     (event_clear),
     .event_start     (event_start),
     .samples_done    (samples_done),
     .slot_last       (slot_last),
