@@ -57,7 +57,6 @@ module crs_desc_buf (
     output [63:0] ds_data,
     output [ 4:0] ds_index,
     output        ds_payload,
-    output        ds_ue,
     input         ds_ready,
     output        send_busy,
 
@@ -658,6 +657,5 @@ module crs_desc_buf (
   // the stream position, not the stored index, tells where word 4 leaves
   assign ds_payload = (send_state == SEND_STREAM) && (last_word == LAST_WORD) &&
       (rsp_count == {1'b0, WORD_PAYLOAD});
-  assign ds_ue = pop_ue;
 
 endmodule

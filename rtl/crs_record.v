@@ -234,9 +234,7 @@ module crs_record #(
   wire [      63:0] ds_data;
   wire [       4:0] ds_index;
   wire              ds_payload;
-  wire              ds_ue;
   wire [      63:0] span_word;
-  wire              span_take;
   wire [      63:0] ds_sent;
   wire              ds_ready;
   wire [       1:0] buf_err_valid;
@@ -803,13 +801,14 @@ module crs_record #(
     endcase
   end
 
-  // A flagged record, or a word 4 whose skid entry leaves uncorrectable, takes the payload start
-  // and length from the planner's TMR words, because the stored word may hold the upset.
-  assign span_take = ds_payload && (window_ue_reg[head] || ds_ue);
-  assign ds_sent = span_take ? span_word : ds_word;
+  // Word 4 takes the payload start and length from the planner's TMR words, because the stored
+  // word may hold an upset. Its SECDED check still counts and reports as for any word. Taking
+  // them for every record keeps the skid entry's decoder off the W data path.
+  assign ds_sent = ds_payload ? span_word : ds_word;
 
-  // word 4 waits while the span stages fail their check, which clears within two cycles
-  assign span_hold = span_take && !span_ok;
+  // Word 4 waits while the span stages fail their check, which clears within two cycles. It waits
+  // whether or not the span is taken, so that the skid entry's decoder stays off the valid path.
+  assign span_hold = ds_payload && !span_ok;
   assign ds_valid_out = ds_valid && !span_hold;
   assign ds_ready_in = ds_ready && !span_hold;
 
@@ -935,7 +934,6 @@ module crs_record #(
       .ds_data(ds_data),
       .ds_index(ds_index),
       .ds_payload(ds_payload),
-      .ds_ue(ds_ue),
       .ds_ready(ds_ready_in),
       .send_busy(send_busy),
       .err_valid(buf_err_valid),

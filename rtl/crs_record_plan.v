@@ -66,7 +66,7 @@ module crs_record_plan (
 
   localparam PTR_W = 7;
   localparam [4:0] MAX_BEATS = 5'd16;
-  localparam [4:0] OFFSET_STEPS = 5'd20;
+  localparam [4:0] OFFSET_STEPS = 5'd21;
 
   localparam [2:0] PLAN_IDLE = 3'd0;
   localparam [2:0] PLAN_RUN = 3'd1;
@@ -101,6 +101,18 @@ module crs_record_plan (
   reg  [      2:0] plan_state_next;
   reg              plan_slot_next;
   reg  [PTR_W-1:0] plan_ptr_next;
+
+  // the burst decision of the previous cycle, voted values of u_burst_word
+  wire             burst_pay_reg;
+  wire             burst_discard_reg;
+  wire             burst_fail_reg;
+  wire             burst_page_end_reg;
+  wire [      4:0] burst_beats_reg;
+  wire [      1:0] finish_reg;
+  wire             decide_pay;
+  wire             decide_discard;
+  wire             decide_fail;
+  wire [      1:0] decide_finish;
 
   reg              settle_reg;
   reg  [      4:0] burst_cap_reg;
@@ -156,7 +168,7 @@ module crs_record_plan (
   reg  [      4:0] offset_step_next;
   reg  [     19:0] offset_quotient_next;
   reg  [     15:0] offset_rem_next;
-  wire [      2:0] control_fix;
+  wire [      3:0] control_fix;
 
   // control words in tmr
   wire [     31:0] pay_prod_count;
@@ -184,6 +196,7 @@ module crs_record_plan (
   wire [      4:0] discard_beats;
   wire             discard_due;
   wire             plan_finish;
+  wire             plan_ended;
   wire [     16:0] used_low;
   wire [     15:0] used_high;
   wire [     31:0] pay_used;
@@ -195,8 +208,8 @@ module crs_record_plan (
   wire             plan_accept;
   wire             plan_burst;
   wire [      7:0] burst_bytes;
-  wire [     11:0] offset_full_low;
-  wire [     11:0] offset_tail_low;
+  wire [      7:0] plan_bytes;
+  wire [     11:0] offset_low;
   wire [     27:0] offset_burst;
   wire [     16:0] offset_shift;
   wire [     31:0] length_next;
@@ -302,13 +315,13 @@ module crs_record_plan (
   assign discard_beats = (plan_avail > {2'd0, MAX_BEATS}) ? MAX_BEATS : plan_avail[4:0];
   assign discard_due = (plan_state_reg == PLAN_RUN) && !settle_reg && trunc_reg[plan_slot_reg] &&
       (plan_avail != {PTR_W{1'b0}});
-  assign plan_finish = (plan_state_reg == PLAN_RUN) && !settle_reg && plan_end_known &&
+  assign plan_ended = (plan_state_reg == PLAN_RUN) && !settle_reg && plan_end_known &&
       (plan_avail == {PTR_W{1'b0}});
 
   // Room check against the consumer, bits 2:0 of PAY_CONS are ignored. The used space is
   // registered as two 16-bit differences and the free space after it, so the burst length meets
   // only an 8-bit compare, because a burst is at most 128 bytes. PAY_PROD moves only in a burst,
-  // after which no burst is planned for two cycles. A burst also waits two cycles after PAY_CONS
+  // after which no burst is decided for two cycles. A burst also waits two cycles after PAY_CONS
   // moves, until the registered space has caught up.
   assign ring_bytes = {pay_pages, 12'd0};
   assign used_low = {1'b0, pay_prod_count[15:0]} - {1'b0, pay_cons[15:3], 3'd0};
@@ -327,29 +340,71 @@ module crs_record_plan (
     room_left_reg <= room_left;
     cons_room_reg <= cons_used_reg;
   end
-  assign room_fail = burst_due && !room_ok;
 
-  assign plan_req = (burst_due && room_ok) || discard_due;
+  // The burst is decided a cycle before it is requested, because the votes of the planner word,
+  // the available count, the room check and the request's fan-out do not fit one cycle. A decision
+  // stays good for the next cycle unless a burst is taken in between, since only a taken burst
+  // shrinks the available count or the room, so a taken burst clears it. The check is therefore
+  // made in the cycle before the request, and the room it uses is that of PAY_CONS in that cycle.
+  // The slot's truncation of the same cycle is taken in, so that no payload burst follows it.
+  assign decide_pay = burst_due && room_ok && !trunc_next[plan_slot_reg] && !plan_accept;
+  assign decide_discard = discard_due && !plan_accept;
+  assign decide_fail = burst_due && !room_ok && !plan_accept;
+
+  // The end of the plan is taken a cycle late as well, per slot, because its enables fan out to
+  // every span and payload length register. Nothing is left to plan then, so it still holds.
+  assign decide_finish = (plan_ended && (finish_reg == 2'b00)) ? (2'b01 << plan_slot_reg) :
+      2'b00;
+
+  crs_tmr_word #(
+      .WIDTH(11),
+      .RESET(11'd0)
+  ) u_burst_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        decide_pay,
+        decide_discard,
+        decide_fail,
+        full_burst && page_fill_reg,
+        burst_due ? burst_beats : discard_beats,
+        decide_finish
+      }),
+      .value({
+        burst_pay_reg,
+        burst_discard_reg,
+        burst_fail_reg,
+        burst_page_end_reg,
+        burst_beats_reg,
+        finish_reg
+      }),
+      .fix(control_fix[3])
+  );
+
+  assign plan_finish = |finish_reg;
+
+  assign room_fail = burst_fail_reg;
+  assign plan_bytes = {burst_beats_reg, 3'd0};
+
+  assign plan_req = burst_pay_reg || burst_discard_reg;
   assign plan_accept = plan_req && !desc_req && req_ready;
-  assign plan_burst = plan_accept && burst_due;
+  assign plan_burst = plan_accept && burst_pay_reg;
 
   // A burst never crosses a page, so it wraps the ring exactly when it ends the last page. A full
   // burst reaches the page end exactly when its cap is the rest of the page, and a tail burst
-  // never does. The full burst's offset is summed from registered values, so only a tail burst
-  // adds its length late.
-  assign offset_full_low = pay_offset[11:0] + {4'd0, burst_cap_reg, 3'd0};
-  assign offset_tail_low = pay_offset[11:0] + {4'd0, plan_avail[4:0], 3'd0};
-  assign offset_burst = (full_burst && page_fill_reg) ?
-      (last_page_reg ? 28'd0 : {page_next_reg, 12'd0}) :
-      {pay_offset[27:12], full_burst ? offset_full_low : offset_tail_low};
+  // never does.
+  assign offset_low = pay_offset[11:0] + {4'd0, plan_bytes};
+  assign offset_burst = burst_page_end_reg ?
+      (last_page_reg ? 28'd0 : {page_next_reg, 12'd0}) : {pay_offset[27:12], offset_low};
 
   assign plan_open = (plan_state_reg == PLAN_IDLE) && reserved[plan_next_slot] &&
       !plan_done_reg[plan_next_slot] && offset_valid_reg && !offset_busy_reg &&
       (pay_pages == offset_pages_reg);
 
-  assign plan_pay = burst_due;
+  assign plan_pay = burst_pay_reg;
   assign plan_addr = plan_addr_reg;
-  assign plan_beats = burst_due ? burst_beats : discard_beats;
+  assign plan_beats = burst_beats_reg;
   assign plan_slot = plan_slot_reg;
 
   always @(*) begin
@@ -366,7 +421,7 @@ module crs_record_plan (
       end
       PLAN_RUN: begin
         if (plan_accept) begin
-          plan_ptr_next = plan_ptr_reg + {2'd0, burst_due ? burst_beats : discard_beats};
+          plan_ptr_next = plan_ptr_reg + {2'd0, burst_beats_reg};
         end
         if (plan_finish) plan_state_next = PLAN_LENGTH;
       end
@@ -424,15 +479,14 @@ module crs_record_plan (
 
   // payload producer, ring offset and event start
   assign pay_offset_write = plan_burst || (offset_busy_reg && offset_step_reg == 5'd1 && !offset_bad);
-  // no burst is planned while the offset is rebuilt, so the rebuild flag picks the data
-  assign pay_offset_next = offset_busy_reg ? {
-    offset_shift[15:0] - ((offset_shift >= {1'b0, offset_pages_reg}) ? offset_pages_reg : 16'd0),
-    pay_prod_count[11:0]
-  } : offset_burst;
+  // No burst is planned while the offset is rebuilt, so the rebuild flag picks the data. The
+  // last step writes the remainder as registered, which keeps the restoring step's compare and
+  // subtraction off the offset's path.
+  assign pay_offset_next = offset_busy_reg ? {offset_rem_reg, pay_prod_count[11:0]} : offset_burst;
 
   // Carry select, so that the burst length only passes the low byte. The incremented high part is
   // registered, which the cycle without a request after each burst keeps current.
-  assign prod_low_sum = {1'b0, pay_prod_count[7:0]} + {1'b0, burst_bytes[7:0]};
+  assign prod_low_sum = {1'b0, pay_prod_count[7:0]} + {1'b0, plan_bytes};
   assign prod_high = pay_prod_count[31:8];
   assign pay_prod_next = {prod_low_sum[8] ? prod_high_next_reg : prod_high, prod_low_sum[7:0]};
 
@@ -611,7 +665,7 @@ module crs_record_plan (
       ) u_start (
           .clk(clk),
           .rst_n(rst_n),
-          .wr_en(plan_finish && (plan_slot_reg == slot_index)),
+          .wr_en(finish_reg[slot_index]),
           .wr_data(plan_start),
           .value(span_start[slot_index]),
           .fix(span_fix[2*slot_index])
@@ -623,7 +677,7 @@ module crs_record_plan (
       ) u_end (
           .clk(clk),
           .rst_n(rst_n),
-          .wr_en(plan_finish && (plan_slot_reg == slot_index)),
+          .wr_en(finish_reg[slot_index]),
           .wr_data(pay_prod_count),
           .value(span_end[slot_index]),
           .fix(span_fix[2*slot_index+1])
@@ -675,7 +729,7 @@ module crs_record_plan (
   assign cnt_truncated = info_valid && info_ready && trunc_reg[plan_slot_reg];
 
   // The byte offset inside the ring is kept beside PAY_PROD to avoid a modulo. After the ring
-  // size changes it is rebuilt from PAY_PROD by a 20-step restoring remainder.
+  // size changes it is rebuilt from PAY_PROD by a 20-step restoring remainder and a write step.
   assign offset_shift = {offset_rem_reg, offset_quotient_reg[19]};
 
   always @(*) begin

@@ -6,7 +6,7 @@ reach
 space_ind: mode prove
 space_ind: depth 4
 reach: mode cover
-reach: depth 24
+reach: depth 28
 reach: vcd_sim on
 
 [engines]
