@@ -38,7 +38,9 @@ Unit tests
    * - ``feature_*``, ``tree_*``
      - Every vector entry against a C model, ties, no arrival, all channels clipping, back-to-back events, random ensembles of 1 to 64 trees of depth 1 to 8, ties, margins at the threshold, malformed trees, empty bank, node upsets, BANK_CLEAR, the 600-cycle budget for 64 trees. ``feature_tmr_*`` flip one or two bits of one TMR word of the feature unit's event, send and sample pipeline control in every event, the send words during the send and the sample words while they carry the last sample, and ``tree_tmr_*`` flip the tree engine's state, rank index, slot fields, tree count, run flag and root index while each is in use. Every vector entry and result must match the model, every flip must give one ``tmr_fix`` pulse, and the watchdog fails a hang. Two bits are two of one copy, the same bit of two copies, or a bit in each of two copies
    * - ``record_*``
-     - Every byte written and every descriptor field against a testbench model, random AXI backpressure and B latency, SLVERR and DECERR on payload and descriptor, full descriptor ring, full payload ring, FIFO overflow, 4 KB splits, wrap, reset with bursts outstanding, TMR upsets (the descriptor room, the payload span words, the FIFO pointers, the skid positions and the send sequencer among them, ``record_tmr``) and buffer upsets, and flips in the skid buffers, the feature word, the held tree result and the payload start and length, each with its flag, exactly one UE count and its error report, and with the exact start and length in word 4 after a double flip of the start, end, length or word 4 skid entry (``record_stage``, ``record_holdue``), and both fields of one held result write flipped together, once or twice each, with a count for each field, one report (the uncorrectable one when there is one) and OVERFLOW for the other (``record_respair``)
+     - Every byte written and every descriptor field against a testbench model, random AXI backpressure and B latency, SLVERR and DECERR on payload and descriptor, full descriptor ring, full payload ring, FIFO overflow, 4 KB splits, wrap, reset with bursts outstanding, TMR upsets (the descriptor room, the payload span words, the FIFO pointers, the skid positions and the send sequencer among them, ``record_tmr``) and buffer upsets, and flips in the skid buffers, the feature word, the held tree result and the payload start and length, each with its flag, exactly one UE count and its error report, and with the exact start and length in word 4 after a double flip of the start, end, length or word 4 skid entry (``record_stage``, ``record_holdue``), and both fields of one held result write flipped together, once or twice each, with a count for each field, one report (the uncorrectable one when there is one) and OVERFLOW for the other (``record_respair``), and one flip each of the planner's room and burst address registers and the descriptor address while they are used, with the writer's control check logged, counted and followed by the clear (``record_guard_check_*``)
+
+The tests ``record_guard_check_burst`` and ``record_guard_check_desc`` were run once on a copy of the RTL in which the failed checks hold no request, outside the make targets, and both failed on the record checker's burst address assertions (``a_pay_at_prod``, ``a_desc_at_prod``). ``record_guard_check_room`` passed on that copy, because its decision hold was left in.
 
 The control upset tests were also run once on a copy of the RTL in which a TMR word gives copy 0 unvoted and rewrites its copies only when written. All six failed: ``dwt53_sched_*`` on the schedule checker (a drain flag set during the readout) and on wrong coefficients, ``feature_tmr_single`` on a vector entry out of order, ``feature_tmr_double`` on the cycle watchdog, and ``tree_tmr_*`` on the tree checker and on wrong results.
 

@@ -300,6 +300,11 @@ module crs_record #(
   wire              desc_fix_needed;
   wire              desc_ok;
   reg  [      31:0] desc_addr_reg;
+  reg               desc_addr_parity_reg;
+  wire [      31:0] desc_addr_next;
+  wire              desc_addr_bad;
+  wire              plan_check_bad;
+  wire              control_bad;
 
   wire              desc_req;
   wire              desc_accept;
@@ -433,7 +438,8 @@ module crs_record #(
       .bursts_idle(bursts_idle),
       .cnt_truncated(cnt_truncated),
       .pay_prod(pay_prod),
-      .word_fix(plan_fix)
+      .word_fix(plan_fix),
+      .check_bad(plan_check_bad)
   );
 
   assign word_fix[1] = plan_fix[0];
@@ -523,7 +529,8 @@ module crs_record #(
 
   // One register drives the clear to every unit, and its copy a cycle later discards what the
   // cleared units still send. The capture refuses a drop for a slot whose readout starts.
-  assign clear_next = guard_clear || ctl_abort;
+  assign control_bad = plan_check_bad || desc_addr_bad;
+  assign clear_next = guard_clear || ctl_abort || control_bad;
 
   crs_tmr_word #(
       .WIDTH(4),
@@ -634,12 +641,17 @@ module crs_record #(
   assign send_start = (desc_state_reg == DESC_IDLE) && desc_ready;
   assign desc_req = (desc_state_reg == DESC_FIRST) || (desc_state_reg == DESC_SECOND) ||
       (desc_state_reg == DESC_FIX);
-  assign desc_accept = desc_req && req_ready;
+  assign desc_accept = desc_req && !desc_addr_bad && req_ready;
 
-  // The descriptor address is registered. DESC_PROD, DESC_BASE and DESC_COUNT cannot change
-  // between the start of the check pass and the last descriptor burst.
+  // The descriptor address is registered with a parity bit. DESC_PROD, DESC_BASE and DESC_COUNT
+  // cannot change between the start of the check pass and the last descriptor burst, so a flip
+  // lasts one cycle, and a failed check holds that cycle's descriptor request.
+  assign desc_addr_next = {desc_base[31:8], 8'd0} + {8'd0, desc_prod_count & desc_mask, 8'd0};
+  assign desc_addr_bad = ^{desc_addr_reg, desc_addr_parity_reg};
+
   always @(posedge clk) begin
-    desc_addr_reg <= {desc_base[31:8], 8'd0} + {8'd0, desc_prod_count & desc_mask, 8'd0};
+    desc_addr_reg        <= desc_addr_next;
+    desc_addr_parity_reg <= ^desc_addr_next;
   end
 
   // A word that turns uncorrectable after the check pass is only seen while the descriptor
@@ -731,7 +743,7 @@ module crs_record #(
   assign tmr_fix = |word_fix;
 
   // burst requests, the descriptor goes first
-  assign req_valid = desc_req || plan_req;
+  assign req_valid = desc_req ? !desc_addr_bad : plan_req;
   assign req_kind = desc_req ? KIND_DESC : plan_pay ? KIND_PAY : KIND_DISCARD;
   assign req_addr = desc_req ?
       ((desc_state_reg == DESC_SECOND) ? {desc_addr_reg[31:8], DESC_HALF_BYTES[7:0]} : desc_addr_reg) :
@@ -858,6 +870,7 @@ module crs_record #(
       .stage_addr(stage_addr_reg),
       .guard_found(guard_fire),
       .guard_slot(slot_oldest),
+      .control_found(control_bad),
       .waiting(err_waiting),
       .err_valid(err_valid),
       .err_ue(err_ue),

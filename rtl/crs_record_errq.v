@@ -23,6 +23,9 @@ module crs_record_errq (
     input guard_found,
     input guard_slot,
 
+    // failed control check of the writer's own registers
+    input control_found,
+
     output [3:0] waiting,
 
     output        err_valid,
@@ -111,6 +114,24 @@ module crs_record_errq (
   wire stage_ce_waiting = (stage_ce_count_reg != {ERR_COUNT_W{1'b0}});
   wire stage_ue_waiting = (stage_ue_count_reg != {ERR_COUNT_W{1'b0}});
   wire stage_pick = (stage_ce_waiting || stage_ue_waiting) && !(|err_waiting) && !guard_wait_reg;
+
+  // The control check's report waits in a place of its own and leaves last, after the register
+  // checks. A second failure while one waits is counted and lost.
+  reg  control_wait_reg;
+  reg  control_lost_reg;
+  wire control_pick = control_wait_reg && !(|err_waiting) && !guard_wait_reg &&
+      !stage_ce_waiting && !stage_ue_waiting;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      control_wait_reg <= 1'b0;
+      control_lost_reg <= 1'b0;
+    end else begin
+      if (control_found) control_wait_reg <= 1'b1;
+      else if (control_pick) control_wait_reg <= 1'b0;
+      control_lost_reg <= control_found && control_wait_reg && !control_pick;
+    end
+  end
   wire stage_take_ue = stage_pick && stage_ue_waiting;
   wire stage_take_ce = stage_pick && !stage_ue_waiting;
   wire stage_several = |(stage_found & (stage_found - 6'd1));
@@ -147,7 +168,8 @@ module crs_record_errq (
       end
       err_valid_reg <= 1'b0;
     end else begin
-      err_valid_reg <= |err_waiting || guard_wait_reg || stage_ce_waiting || stage_ue_waiting;
+      err_valid_reg <= |err_waiting || guard_wait_reg || stage_ce_waiting || stage_ue_waiting ||
+          control_wait_reg;
       for (index = 0; index < ERR_SOURCES; index = index + 1) begin
         if (new_valid[index] && new_ue[index]) begin
           if (!err_take_ue[index] && err_ue_count_reg[index] != ERR_COUNT_MAX)
@@ -167,12 +189,12 @@ module crs_record_errq (
 
   // every word is counted, also when its memory's waiting count is full
   crs_err_count #(
-      .SOURCES(2 * ERR_SOURCES + STAGE_SOURCES + 1)
+      .SOURCES(2 * ERR_SOURCES + STAGE_SOURCES + 2)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({guard_found, drop_valid, stage_found, new_valid}),
-      .found_ue({1'b1, drop_ue, stage_ue, new_ue}),
+      .found_valid({control_found, guard_found, drop_valid, stage_found, new_valid}),
+      .found_ue({2'b11, drop_ue, stage_ue, new_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
@@ -194,7 +216,7 @@ module crs_record_errq (
     end
   end
 
-  assign err_lost = err_lost_reg || stage_lost_reg || guard_lost_reg;
+  assign err_lost = err_lost_reg || stage_lost_reg || guard_lost_reg || control_lost_reg;
 
   always @(posedge clk) begin : err_data
     integer index;
@@ -215,6 +237,11 @@ module crs_record_errq (
       err_ue_reg   <= stage_ue_waiting;
       err_addr_reg <= stage_ue_waiting ? stage_ue_addr_reg : stage_ce_addr_reg;
       err_mem_reg  <= `CRS_MEM_STG_RECORD;
+    end
+    if (control_pick) begin
+      err_ue_reg   <= 1'b1;
+      err_addr_reg <= 8'd1;
+      err_mem_reg  <= `CRS_MEM_CTL_PAYLOAD;
     end
   end
 

@@ -61,7 +61,8 @@ module crs_record_plan (
     output [ 1:0] bursts_idle,
     output        cnt_truncated,
     output [31:0] pay_prod,
-    output [ 4:0] word_fix
+    output [ 4:0] word_fix,
+    output        check_bad
 );
 
   localparam PTR_W = 7;
@@ -127,6 +128,21 @@ module crs_record_plan (
   reg  [     28:0] cons_used_reg;
   reg  [     32:0] room_left_reg;
   reg  [     28:0] cons_room_reg;
+
+  // parity of the page and room registers, formed from their next values
+  reg              decide_parity_reg;
+  reg              burst_parity_reg;
+  wire             decide_parity_next;
+  wire             burst_parity_next;
+  wire             decide_bad;
+  wire             burst_bad;
+  wire             settle_value;
+  wire [      4:0] burst_cap_value;
+  wire             page_fill_value;
+  wire [     31:0] plan_addr_value;
+  wire [     15:0] page_next_value;
+  wire             last_page_value;
+  wire [     23:0] prod_high_value;
 
   // payload start, end and length, check bits in that order
   reg  [     31:0] info_start_reg;
@@ -285,25 +301,37 @@ module crs_record_plan (
   assign page_words = 10'd512 - {1'b0, pay_offset[11:3]};
   assign burst_cap = burst_cap_reg;
 
+  // A failed check of the room registers holds the decisions for two more cycles, because the
+  // flipped used space reaches the registered room a cycle later.
+  assign settle_value = plan_burst || decide_bad;
+  assign burst_cap_value = (page_words < {5'd0, MAX_BEATS}) ? page_words[4:0] : MAX_BEATS;
+  assign page_fill_value = page_words <= {5'd0, MAX_BEATS};
+  assign plan_addr_value = {pay_base[31:12], 12'd0} + {4'd0, pay_offset};
+  assign page_next_value = pay_offset[27:12] + 16'd1;
+  assign last_page_value = (pay_offset[27:12] + 16'd1 == pay_pages);
+  assign prod_high_value = pay_prod_count[31:8] + 24'd1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      settle_reg    <= 1'b0;
-      room_settle_reg <= 1'b0;
-      burst_cap_reg <= MAX_BEATS;
-      page_fill_reg <= 1'b0;
-      plan_addr_reg <= 32'd0;
-      page_next_reg <= 16'd1;
-      last_page_reg <= 1'b0;
+      settle_reg         <= 1'b0;
+      room_settle_reg    <= 1'b0;
+      burst_cap_reg      <= MAX_BEATS;
+      page_fill_reg      <= 1'b0;
+      plan_addr_reg      <= 32'd0;
+      page_next_reg      <= 16'd1;
+      last_page_reg      <= 1'b0;
       prod_high_next_reg <= 24'd1;
+      burst_parity_reg   <= ^{32'd0, 16'd1, 1'b0, 24'd1};
     end else begin
-      settle_reg    <= plan_burst;
-      room_settle_reg <= settle_reg;
-      burst_cap_reg <= (page_words < {5'd0, MAX_BEATS}) ? page_words[4:0] : MAX_BEATS;
-      page_fill_reg <= page_words <= {5'd0, MAX_BEATS};
-      plan_addr_reg <= {pay_base[31:12], 12'd0} + {4'd0, pay_offset};
-      page_next_reg <= pay_offset[27:12] + 16'd1;
-      last_page_reg <= (pay_offset[27:12] + 16'd1 == pay_pages);
-      prod_high_next_reg <= pay_prod_count[31:8] + 24'd1;
+      settle_reg         <= settle_value;
+      room_settle_reg    <= settle_reg;
+      burst_cap_reg      <= burst_cap_value;
+      page_fill_reg      <= page_fill_value;
+      plan_addr_reg      <= plan_addr_value;
+      page_next_reg      <= page_next_value;
+      last_page_reg      <= last_page_value;
+      prod_high_next_reg <= prod_high_value;
+      burst_parity_reg   <= burst_parity_next;
     end
   end
 
@@ -311,12 +339,12 @@ module crs_record_plan (
   assign tail_burst = plan_end_known && (plan_avail != {PTR_W{1'b0}});
   assign burst_beats = full_burst ? burst_cap : plan_avail[4:0];
   assign burst_due = (plan_state_reg == PLAN_RUN) && !settle_reg && !room_settle_reg &&
-      !cons_moved && !trunc_reg[plan_slot_reg] && (full_burst || tail_burst);
+      !cons_moved && !decide_bad && !trunc_reg[plan_slot_reg] && (full_burst || tail_burst);
   assign discard_beats = (plan_avail > {2'd0, MAX_BEATS}) ? MAX_BEATS : plan_avail[4:0];
-  assign discard_due = (plan_state_reg == PLAN_RUN) && !settle_reg && trunc_reg[plan_slot_reg] &&
-      (plan_avail != {PTR_W{1'b0}});
-  assign plan_ended = (plan_state_reg == PLAN_RUN) && !settle_reg && plan_end_known &&
-      (plan_avail == {PTR_W{1'b0}});
+  assign discard_due = (plan_state_reg == PLAN_RUN) && !settle_reg && !decide_bad &&
+      trunc_reg[plan_slot_reg] && (plan_avail != {PTR_W{1'b0}});
+  assign plan_ended = (plan_state_reg == PLAN_RUN) && !settle_reg && !decide_bad &&
+      plan_end_known && (plan_avail == {PTR_W{1'b0}});
 
   // Room check against the consumer, bits 2:0 of PAY_CONS are ignored. The used space is
   // registered as two 16-bit differences and the free space after it, so the burst length meets
@@ -334,12 +362,45 @@ module crs_record_plan (
       ((room_left_reg[31:8] != 24'd0) || (room_left_reg[7:0] >= burst_bytes[7:0]));
 
   always @(posedge clk) begin
-    used_low_reg  <= used_low;
-    used_high_reg <= used_high;
-    cons_used_reg <= pay_cons[31:3];
-    room_left_reg <= room_left;
-    cons_room_reg <= cons_used_reg;
+    used_low_reg      <= used_low;
+    used_high_reg     <= used_high;
+    cons_used_reg     <= pay_cons[31:3];
+    room_left_reg     <= room_left;
+    cons_room_reg     <= cons_used_reg;
+    decide_parity_reg <= decide_parity_next;
   end
+
+  // Checks of the page and room registers. Both are formed again every cycle from voted state,
+  // so a flip lasts one cycle. The decision check stops the cycle's decision, and the burst
+  // check stops the request whose address, page and PAY_PROD step they give. Either is reported
+  // as a failed control check, which ends the events in flight.
+  assign decide_parity_next = ^{
+    rst_n ? {settle_value, settle_reg, burst_cap_value, page_fill_value} :
+        {2'b00, MAX_BEATS, 1'b0},
+    used_low,
+    used_high,
+    pay_cons[31:3],
+    room_left,
+    cons_used_reg
+  };
+  assign burst_parity_next = ^{plan_addr_value, page_next_value, last_page_value, prod_high_value};
+
+  assign decide_bad = ^{
+    settle_reg,
+    room_settle_reg,
+    burst_cap_reg,
+    page_fill_reg,
+    used_low_reg,
+    used_high_reg,
+    cons_used_reg,
+    room_left_reg,
+    cons_room_reg,
+    decide_parity_reg
+  };
+  assign burst_bad = ^{
+    plan_addr_reg, page_next_reg, last_page_reg, prod_high_next_reg, burst_parity_reg
+  };
+  assign check_bad = decide_bad || burst_bad;
 
   // The burst is decided a cycle before it is requested, because the votes of the planner word,
   // the available count, the room check and the request's fan-out do not fit one cycle. A decision
@@ -387,7 +448,7 @@ module crs_record_plan (
   assign room_fail = burst_fail_reg;
   assign plan_bytes = {burst_beats_reg, 3'd0};
 
-  assign plan_req = burst_pay_reg || burst_discard_reg;
+  assign plan_req = (burst_pay_reg && !burst_bad) || burst_discard_reg;
   assign plan_accept = plan_req && !desc_req && req_ready;
   assign plan_burst = plan_accept && burst_pay_reg;
 

@@ -628,13 +628,14 @@ module crs_record_plan_checker (
 
 endmodule
 
+// payload words in the clear cycle and the next are dropped, as cleared units may still send them
 bind crs_record crs_record_checker u_record_checker (
     .clk(clk),
     .rst_n(rst_n),
     .ev_start(ev_start),
     .ev_slot(ev_slot),
     .desc_avail(desc_avail),
-    .pay_valid(pay_valid),
+    .pay_valid(pay_valid && !input_discard),
     .fv_valid(fv_valid),
     .fv_slot(fv_slot),
     .res_valid(res_valid),

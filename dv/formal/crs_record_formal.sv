@@ -239,6 +239,14 @@ module crs_record_formal (
 
     // a response only for a burst whose address and last beat are in
     if (m_axi_bvalid) assume (aw_count_reg != b_count_reg && wlast_count_reg != b_count_reg);
+
+    // no upset, so the planner's register checks never fail (the planner's proof shows it)
+    assume (!u_record.plan_check_bad);
+  end
+
+  // the descriptor address check never fails without an upset
+  always @(posedge clk) begin
+    if (rst_n && !first_reg) assert (!u_record.desc_addr_bad);
   end
 
   wire [ 1:0] reserved = u_record.reserved;

@@ -269,6 +269,9 @@ module crs_record_guard_formal (
     if (ev_start) assume (desc_avail && slot_held[ev_slot] && !started_reg[ev_slot]);
     if (rd_last) assume (started_reg[rd_slot]);
     assume (!ctl_abort);
+
+    // no upset, so the writer's register checks never fail
+    assume (!u_record.plan_check_bad && !u_record.desc_addr_bad);
   end
 
   // the guard fires exactly when the reference reaches its limit, and every fire is logged

@@ -117,7 +117,7 @@ module crs_record_guard_sva #(
   a_fire_exact: assert property (@(posedge clk) disable iff (!rst_n) guard_fire == due);
 
   // a fire with a reservation, or with none anywhere before the short count, clears in the next
-  // cycle, and every clear has a fire or an abort request behind it
+  // cycle, and every clear has a fire, an abort request or a failed check of its own behind it
   a_clear: assert property (@(posedge clk) disable iff (!rst_n) ##1 event_clear == clear_due_reg);
 
   // a drop follows a fire without a reservation, for the watched slot, unless it is reserved
@@ -162,7 +162,7 @@ bind crs_record crs_record_guard_sva #(
     .ev_abort(ev_abort),
     .complete(complete),
     .aborted(aborted_reg),
-    .ctl_abort(ctl_abort),
+    .ctl_abort(ctl_abort || control_bad),
     .guard_fire(guard_fire),
     .event_clear(event_clear),
     .guard_drop(guard_drop),

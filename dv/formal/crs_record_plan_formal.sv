@@ -39,7 +39,8 @@ module crs_record_plan_formal (
   wire [ 1:0] bursts_idle;
   wire        cnt_truncated;
   wire [31:0] pay_prod;
-  wire [ 2:0] word_fix;
+  wire [ 4:0] word_fix;
+  wire        check_bad;
 
   crs_record_plan u_plan (
       .clk(clk),
@@ -78,7 +79,8 @@ module crs_record_plan_formal (
       .bursts_idle(bursts_idle),
       .cnt_truncated(cnt_truncated),
       .pay_prod(pay_prod),
-      .word_fix(word_fix)
+      .word_fix(word_fix),
+      .check_bad(check_bad)
   );
 
   // a payload burst that the writer takes, the descriptor sequencer goes first
@@ -183,6 +185,7 @@ module crs_record_plan_formal (
         assert (u_plan.offset_pages_reg == pay_pages && !u_plan.offset_busy_reg);
         assert ({4'd0, offset} == pay_offset_reg && pay_offset_reg < ring_bytes && age_reg == 2'd3);
       end
+      assert (!u_plan.decide_bad && !u_plan.burst_bad);
       assert (u_plan.settle_reg == took_1_reg && u_plan.room_settle_reg == took_2_reg);
       if (age_reg >= 2'd2) begin
         assert (u_plan.cons_used_reg == cons_1_reg[31:3]);

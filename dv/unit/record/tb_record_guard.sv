@@ -737,6 +737,82 @@ module tb_record_guard;
         wait_idle("abort");
       end
 
+      // A flipped room register while a burst is decided. The decision is dropped, the failed
+      // check is logged as the writer's control check and counted, and the clear ends the event.
+      "check_room": begin
+        a = make_event(100, 1'b0, 40);
+        take_slot(1'b0);
+        start_event(a);
+        a.ended = 1'b1;
+        record_q.push_back(a);
+        fork
+          send_payload(a, 30, 1'b0);
+          begin
+            @(negedge clk);
+            while (!u_dut.u_plan.burst_due) @(negedge clk);
+            u_dut.u_plan.room_left_reg[31] = !u_dut.u_plan.room_left_reg[31];
+          end
+        join
+        want_mem.push_back(`CRS_MEM_CTL_PAYLOAD);
+        want_addr.push_back(1);
+        want_ue++;
+        want_clears++;
+        wait_idle("check_room");
+      end
+
+      // a flipped burst address while a payload burst is requested: the burst waits for the
+      // address formed again, so every payload word lands at its place
+      "check_burst": begin
+        a = make_event(100, 1'b1, 40);
+        take_slot(1'b1);
+        start_event(a);
+        a.ended = 1'b1;
+        record_q.push_back(a);
+        fork
+          send_payload(a, 30, 1'b0);
+          begin
+            @(negedge clk);
+            while (!u_dut.u_plan.burst_pay_reg || u_dut.desc_req) @(negedge clk);
+            u_dut.u_plan.plan_addr_reg[12] = !u_dut.u_plan.plan_addr_reg[12];
+          end
+        join
+        want_mem.push_back(`CRS_MEM_CTL_PAYLOAD);
+        want_addr.push_back(1);
+        want_ue++;
+        want_clears++;
+        wait_idle("check_burst");
+      end
+
+      // A flipped descriptor address while the descriptor is requested. The request waits for
+      // the address formed again, and the clear leaves the event alone, because its descriptor is
+      // on its way, so the record is exact.
+      "check_desc": begin
+        a = make_event(100, 1'b0, 20);
+        take_slot(1'b0);
+        start_event(a);
+        record_q.push_back(a);
+        fork
+          begin
+            send_payload(a, a.words.size(), 1'b1);
+            readout_end(a);
+          end
+          send_features(a, 64);
+        join
+        fork
+          send_result(a);
+          begin
+            @(negedge clk);
+            while (!u_dut.desc_req) @(negedge clk);
+            u_dut.desc_addr_reg[8] = !u_dut.desc_addr_reg[8];
+          end
+        join
+        want_mem.push_back(`CRS_MEM_CTL_PAYLOAD);
+        want_addr.push_back(1);
+        want_ue++;
+        want_clears++;
+        wait_idle("check_desc");
+      end
+
       default: check(0, {"unknown scenario ", scenario});
     endcase
   endtask
