@@ -995,10 +995,10 @@ Every register of the record writer is listed below with its protection. Names a
      - Parity per stage, formed from the next value
      - Formed again every cycle from the span words. A stage that fails its check holds word 4 until both stages are clean (at most two cycles) and is counted in TMR_FIX, so a flagged record's start and length stay exact. Two flips in one stage in one cycle pass unseen
    * - ``u_plan.settle_reg``, ``room_settle_reg``, ``burst_cap_reg``, ``page_fill_reg``, ``used_low_reg``, ``used_high_reg``, ``cons_used_reg``, ``room_left_reg``, ``cons_room_reg`` (132 bits)
-     - Parity (``u_plan.decide_parity_reg``), formed from the next value, control check with abort
+     - Parity (``u_plan.decide_parity_reg``, four bits), formed from the next value, control check with abort
      - Formed again every cycle from PAY_PROD, PAY_CONS and the ring offset, and read only by the burst decision. A flip could decide a burst past the page end or the freed space, or too soon after a burst. A failed check drops that cycle's decision and the next two, because a flipped used space reaches the registered room a cycle later
    * - ``u_plan.plan_addr_reg``, ``page_next_reg``, ``last_page_reg``, ``prod_high_next_reg`` (73 bits)
-     - Parity (``u_plan.burst_parity_reg``), formed from the next value, control check with abort
+     - Parity (``u_plan.burst_parity_reg``, three bits), formed from the next value, control check with abort
      - Formed again every cycle from the ring offset and PAY_PROD, and read only by a payload burst's request. A flip could write the burst to the wrong address or step PAY_PROD or the ring offset wrongly. A failed check holds the request for that cycle, so the burst leaves with the values formed again
    * - ``desc_addr_reg`` (32 bits)
      - Parity (``desc_addr_parity_reg``), formed from the next value, control check with abort
@@ -1016,7 +1016,7 @@ Every register of the record writer is listed below with its protection. Names a
      - None
      - Belongs to the payload FIFO's EDAC. A flip flags or clears the flag of one payload word
 
-Control check. The three parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. A failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The failure also drives the event clear through ``u_clear_word`` in the same way as ``ctl_abort``, so the events in flight end as the interface specification gives (Control state). An event whose descriptor is being written is left alone by the clear, so a flip of ``desc_addr_reg`` ends only the other slot's event. The registers are rewritten in the next cycle, so one flip fails one check. ``record_guard_check_room``, ``record_guard_check_burst`` and ``record_guard_check_desc`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested and ``desc_addr_reg`` while the descriptor is requested, and check the log entry, the UE count, the clear and every record against the testbench's model (``make test``).
+Control check. The parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. A failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The failure also drives the event clear through ``u_clear_word`` in the same way as ``ctl_abort``, so the events in flight end as the interface specification gives (Control state). An event whose descriptor is being written is left alone by the clear, so a flip of ``desc_addr_reg`` ends only the other slot's event. The registers are rewritten in the next cycle, so one flip fails one check. ``record_guard_check_room``, ``record_guard_check_burst`` and ``record_guard_check_desc`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested and ``desc_addr_reg`` while the descriptor is requested, and check the log entry, the UE count, the clear and every record against the testbench's model (``make test``).
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
 

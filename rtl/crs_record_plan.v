@@ -130,10 +130,10 @@ module crs_record_plan (
   reg  [     28:0] cons_room_reg;
 
   // parity of the page and room registers, formed from their next values
-  reg              decide_parity_reg;
-  reg              burst_parity_reg;
-  wire             decide_parity_next;
-  wire             burst_parity_next;
+  reg  [      3:0] decide_parity_reg;
+  reg  [      2:0] burst_parity_reg;
+  wire [      3:0] decide_parity_next;
+  wire [      2:0] burst_parity_next;
   wire             decide_bad;
   wire             burst_bad;
   wire             settle_value;
@@ -321,7 +321,7 @@ module crs_record_plan (
       page_next_reg      <= 16'd1;
       last_page_reg      <= 1'b0;
       prod_high_next_reg <= 24'd1;
-      burst_parity_reg   <= ^{32'd0, 16'd1, 1'b0, 24'd1};
+      burst_parity_reg   <= {^24'd1, ^{16'd1, 1'b0}, ^32'd0};
     end else begin
       settle_reg         <= settle_value;
       room_settle_reg    <= settle_reg;
@@ -370,36 +370,29 @@ module crs_record_plan (
     decide_parity_reg <= decide_parity_next;
   end
 
-  // Checks of the page and room registers. Both are formed again every cycle from voted state,
-  // so a flip lasts one cycle. The decision check stops the cycle's decision, and the burst
-  // check stops the request whose address, page and PAY_PROD step they give. Either is reported
-  // as a failed control check, which ends the events in flight.
-  assign decide_parity_next = ^{
-    rst_n ? {settle_value, settle_reg, burst_cap_value, page_fill_value} :
-        {2'b00, MAX_BEATS, 1'b0},
-    used_low,
-    used_high,
-    pay_cons[31:3],
-    room_left,
-    cons_used_reg
+  // Checks of the page and room registers. Both groups are formed again every cycle from voted
+  // state, so a flip lasts one cycle. The decision check stops the cycle's decision, and the
+  // burst check stops the request whose address, page and PAY_PROD step they give. Either is
+  // reported as a failed control check, which ends the events in flight. A parity bit per field
+  // keeps each tree short behind its adder.
+  assign decide_parity_next = {
+    ^room_left,
+    ^{pay_cons[31:3], cons_used_reg},
+    ^{used_low, used_high},
+    ^(rst_n ? {settle_value, settle_reg, burst_cap_value, page_fill_value} :
+        {2'b00, MAX_BEATS, 1'b0})
   };
-  assign burst_parity_next = ^{plan_addr_value, page_next_value, last_page_value, prod_high_value};
+  assign burst_parity_next = {
+    ^prod_high_value, ^{page_next_value, last_page_value}, ^plan_addr_value
+  };
 
-  assign decide_bad = ^{
-    settle_reg,
-    room_settle_reg,
-    burst_cap_reg,
-    page_fill_reg,
-    used_low_reg,
-    used_high_reg,
-    cons_used_reg,
-    room_left_reg,
-    cons_room_reg,
-    decide_parity_reg
-  };
-  assign burst_bad = ^{
-    plan_addr_reg, page_next_reg, last_page_reg, prod_high_next_reg, burst_parity_reg
-  };
+  assign decide_bad = (^{settle_reg, room_settle_reg, burst_cap_reg, page_fill_reg} !=
+      decide_parity_reg[0]) || (^{used_low_reg, used_high_reg} != decide_parity_reg[1]) ||
+      (^{cons_used_reg, cons_room_reg} != decide_parity_reg[2]) ||
+      (^room_left_reg != decide_parity_reg[3]);
+  assign burst_bad = (^plan_addr_reg != burst_parity_reg[0]) ||
+      (^{page_next_reg, last_page_reg} != burst_parity_reg[1]) ||
+      (^prod_high_next_reg != burst_parity_reg[2]);
   assign check_bad = decide_bad || burst_bad;
 
   // The burst is decided a cycle before it is requested, because the votes of the planner word,
