@@ -234,9 +234,7 @@ module crs_record #(
   wire [      63:0] ds_data;
   wire [       4:0] ds_index;
   wire              ds_payload;
-  wire              ds_ue;
   wire [      63:0] span_word;
-  wire              span_take;
   wire [      63:0] ds_sent;
   wire              ds_ready;
   wire [       1:0] buf_err_valid;
@@ -302,6 +300,11 @@ module crs_record #(
   wire              desc_fix_needed;
   wire              desc_ok;
   reg  [      31:0] desc_addr_reg;
+  reg               desc_addr_parity_reg;
+  wire [      31:0] desc_addr_next;
+  wire              desc_addr_bad;
+  wire              plan_check_bad;
+  wire              control_bad;
 
   wire              desc_req;
   wire              desc_accept;
@@ -435,7 +438,8 @@ module crs_record #(
       .bursts_idle(bursts_idle),
       .cnt_truncated(cnt_truncated),
       .pay_prod(pay_prod),
-      .word_fix(plan_fix)
+      .word_fix(plan_fix),
+      .check_bad(plan_check_bad)
   );
 
   assign word_fix[1] = plan_fix[0];
@@ -525,7 +529,8 @@ module crs_record #(
 
   // One register drives the clear to every unit, and its copy a cycle later discards what the
   // cleared units still send. The capture refuses a drop for a slot whose readout starts.
-  assign clear_next = guard_clear || ctl_abort;
+  assign control_bad = plan_check_bad || desc_addr_bad;
+  assign clear_next = guard_clear || ctl_abort || control_bad;
 
   crs_tmr_word #(
       .WIDTH(4),
@@ -636,12 +641,17 @@ module crs_record #(
   assign send_start = (desc_state_reg == DESC_IDLE) && desc_ready;
   assign desc_req = (desc_state_reg == DESC_FIRST) || (desc_state_reg == DESC_SECOND) ||
       (desc_state_reg == DESC_FIX);
-  assign desc_accept = desc_req && req_ready;
+  assign desc_accept = desc_req && !desc_addr_bad && req_ready;
 
-  // The descriptor address is registered. DESC_PROD, DESC_BASE and DESC_COUNT cannot change
-  // between the start of the check pass and the last descriptor burst.
+  // The descriptor address is registered with a parity bit. DESC_PROD, DESC_BASE and DESC_COUNT
+  // cannot change between the start of the check pass and the last descriptor burst, so a flip
+  // lasts one cycle, and a failed check holds that cycle's descriptor request.
+  assign desc_addr_next = {desc_base[31:8], 8'd0} + {8'd0, desc_prod_count & desc_mask, 8'd0};
+  assign desc_addr_bad = ^{desc_addr_reg, desc_addr_parity_reg};
+
   always @(posedge clk) begin
-    desc_addr_reg <= {desc_base[31:8], 8'd0} + {8'd0, desc_prod_count & desc_mask, 8'd0};
+    desc_addr_reg        <= desc_addr_next;
+    desc_addr_parity_reg <= ^desc_addr_next;
   end
 
   // A word that turns uncorrectable after the check pass is only seen while the descriptor
@@ -733,7 +743,7 @@ module crs_record #(
   assign tmr_fix = |word_fix;
 
   // burst requests, the descriptor goes first
-  assign req_valid = desc_req || plan_req;
+  assign req_valid = desc_req ? !desc_addr_bad : plan_req;
   assign req_kind = desc_req ? KIND_DESC : plan_pay ? KIND_PAY : KIND_DISCARD;
   assign req_addr = desc_req ?
       ((desc_state_reg == DESC_SECOND) ? {desc_addr_reg[31:8], DESC_HALF_BYTES[7:0]} : desc_addr_reg) :
@@ -803,13 +813,14 @@ module crs_record #(
     endcase
   end
 
-  // A flagged record, or a word 4 whose skid entry leaves uncorrectable, takes the payload start
-  // and length from the planner's TMR words, because the stored word may hold the upset.
-  assign span_take = ds_payload && (window_ue_reg[head] || ds_ue);
-  assign ds_sent = span_take ? span_word : ds_word;
+  // Word 4 takes the payload start and length from the planner's TMR words, because the stored
+  // word may hold an upset. Its SECDED check still counts and reports as for any word. Taking
+  // them for every record keeps the skid entry's decoder off the W data path.
+  assign ds_sent = ds_payload ? span_word : ds_word;
 
-  // word 4 waits while the span stages fail their check, which clears within two cycles
-  assign span_hold = span_take && !span_ok;
+  // Word 4 waits while the span stages fail their check, which clears within two cycles. It waits
+  // whether or not the span is taken, so that the skid entry's decoder stays off the valid path.
+  assign span_hold = ds_payload && !span_ok;
   assign ds_valid_out = ds_valid && !span_hold;
   assign ds_ready_in = ds_ready && !span_hold;
 
@@ -859,6 +870,7 @@ module crs_record #(
       .stage_addr(stage_addr_reg),
       .guard_found(guard_fire),
       .guard_slot(slot_oldest),
+      .control_found(control_bad),
       .waiting(err_waiting),
       .err_valid(err_valid),
       .err_ue(err_ue),
@@ -935,7 +947,6 @@ module crs_record #(
       .ds_data(ds_data),
       .ds_index(ds_index),
       .ds_payload(ds_payload),
-      .ds_ue(ds_ue),
       .ds_ready(ds_ready_in),
       .send_busy(send_busy),
       .err_valid(buf_err_valid),
