@@ -4,8 +4,10 @@ import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import tempfile
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -84,6 +86,19 @@ def mutate(row, test, timeout):
     return "killed", detail
 
 
+def run_tool(command, cwd, timeout, environment=None):
+    # a proof tool runs in its own process group, so that a time-out also ends its solvers
+    process = subprocess.Popen(command, cwd=cwd, env=environment, stdout=subprocess.PIPE,
+                               stderr=subprocess.PIPE, text=True, start_new_session=True)
+    try:
+        stdout, stderr = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None
+    return subprocess.CompletedProcess(command, process.returncode, stdout, stderr)
+
+
 def prove(row, work, timeout):
     # a survivor marked equivalent is checked against the unchanged RTL with eqy. The other files
     # are the same on both sides, so their modules are read as black boxes whose ports become
@@ -118,11 +133,10 @@ def prove(row, work, timeout):
     extra = "".join("\n" + path.read_text() for path in rules)
     config.write_text(f"[gold]\n{side(root)}\n[gate]\n{side(root / work)}{extra}\n"
                       "[strategy sat]\nuse sat\ndepth 5\n")
-    try:
-        # a proof over a whole unit takes longer than one test run
-        result = subprocess.run(["eqy", "-j", "2", "-f", "proof.eqy"], cwd=root / work / "eqy",
-                                capture_output=True, text=True, timeout=max(timeout, 2400.0))
-    except subprocess.TimeoutExpired:
+    # a proof over a whole unit takes longer than one test run
+    result = run_tool(["eqy", "-j", "2", "-f", "proof.eqy"], root / work / "eqy",
+                      max(timeout, 2400.0))
+    if result is None:
         return "undecided", "the test still passes and the equivalence proof timed out"
     if result.returncode == 0 and "DONE (PASS" in result.stdout:
         return "equivalent", f"the test still passes, proved equal to the design by eqy ({top})"
@@ -155,10 +169,11 @@ def prove_induction(row, work, timeout):
     for name, folder in (("gold", root / "rtl"), ("gate", root / work / "rtl")):
         rtl = " ".join(str(path) for path in sorted(folder.glob("*.v")))
         kept = "w:*" + "".join(f" w:{pattern} %d" for pattern in free)
-        script += [f"read_slang -I{folder} {rtl} {' '.join(map(str, sources))} --top {top} "
-                   "--keep-hierarchy", f"hierarchy -top {top}"]
         # with cut, the submodules of the top, which the fault leaves alone, become cut points:
-        # their inputs are compared and their outputs are shared by the two copies
+        # their inputs are compared and their outputs are shared by the two copies. Without cut
+        # the hierarchy is dissolved, because a tap may reach into a submodule.
+        script += [f"read_slang -I{folder} {rtl} {' '.join(map(str, sources))} --top {top}"
+                   + (" --keep-hierarchy" if cut else ""), f"hierarchy -top {top}"]
         if cut:
             script += [f"expose -evert {top}/t:crs_* {top}/t:crs_mutant_tap* %d",
                        f"hierarchy -top {top}"]
@@ -169,13 +184,10 @@ def prove_induction(row, work, timeout):
                "miter -equiv -flatten gold gate miter", "hierarchy -top miter",
                "write_rtlil miter.il", "write_json miter.json"]
     (proof / "miter.ys").write_text("\n".join(script) + "\n")
-    try:
-        result = subprocess.run(["yosys", "-q", "miter.ys"], cwd=proof, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    result = run_tool(["yosys", "-q", "-l", "miter.log", "miter.ys"], proof, timeout)
+    if result is None:
         return "undecided", "the test still passes and the miter build timed out"
     if result.returncode != 0:
-        (proof / "miter.log").write_text(result.stdout + result.stderr)
         return "undecided", f"the test still passes and the miter did not build (see {work}/induct)"
 
     ports = json.loads((proof / "miter.json").read_text())["modules"]["miter"]["ports"]
@@ -196,30 +208,51 @@ def prove_induction(row, work, timeout):
         "  always @(*) begin\n    if (init) begin\n      assume (!in_rst_n);\n"
         "      assume (!trigger);\n    end else begin\n      assert (!trigger);\n    end\n"
         "  end\n\nendmodule\n")
+    # The base case runs in abc's bmc3, which finished the trigger's four steps from reset in
+    # about a minute where the SMT solvers had not after ten. The induction step stays in smtbmc.
     (proof / "proof.sby").write_text(
-        f"[options]\nmode prove\ndepth {depth}\n\n[engines]\nsmtbmc yices\n\n"
+        f"[tasks]\nbasecase\ninduction\n\n[options]\nbasecase: mode bmc\ninduction: mode prove\n"
+        f"depth {depth}\n\n[engines]\nbasecase: abc bmc3\ninduction: smtbmc --induction yices\n\n"
         "[script]\nread_rtlil miter.il\nread -formal proof.sv\nprep -top proof\n\n"
         "[files]\nmiter.il\nproof.sv\n")
+    # abc hangs with TERM unset or dumb and a long TMPDIR, as in a clean CI shell
+    scratch = tempfile.mkdtemp(prefix="mut", dir="/tmp")
+    environment = dict(os.environ, TMPDIR=scratch)
+    if os.environ.get("TERM", "dumb") == "dumb":
+        environment["TERM"] = "xterm"
+
+    def run(task):
+        result = run_tool(["sby", "-f", "proof.sby", task], proof, max(timeout, 1800.0), environment)
+        if result is not None:
+            (proof / f"{task}.log").write_text(result.stdout + result.stderr)
+        return result
+
     try:
-        result = subprocess.run(["sby", "-f", "proof.sby"], cwd=proof, capture_output=True,
-                                text=True, timeout=max(timeout, 1800.0))
-    except subprocess.TimeoutExpired:
+        with ThreadPoolExecutor(max_workers=2) as pool:
+            base, step = pool.map(run, ["basecase", "induction"])
+    finally:
+        shutil.rmtree(scratch, ignore_errors=True)
+    if base is not None and "DONE (FAIL" in base.stdout:
+        return "survived", f"the test still passes and the miter fails from reset (see {work}/induct)"
+    if base is None or step is None:
         return "undecided", "the test still passes and the induction proof timed out"
-    (proof / "sby.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+    # an induction step alone ends UNKNOWN in sby, so its pass is read from the summary
+    if (base.returncode == 0 and "DONE (PASS" in base.stdout
+            and "returned pass for induction" in step.stdout):
         return "equivalent", (f"the test still passes, proved equal from reset by {depth}-induction "
                               f"through {top}")
-    if "DONE (FAIL" in result.stdout:
-        return "survived", f"the test still passes and the induction proof failed (see {work}/induct)"
     return "undecided", f"the test still passes and the induction proof ended without a verdict (see {work}/induct)"
 
 
 def main():
+    global BUILD
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=600.0, help="per-test wall-clock limit in s")
     parser.add_argument("--only", default="", help="run only the rows whose id matches this regex")
+    parser.add_argument("--build", default="build/mutants", help="work folder, relative to the clone")
     args = parser.parse_args()
+    BUILD = Path(args.build)
     root = run_tests.ROOT
 
     try:
