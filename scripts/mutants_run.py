@@ -107,6 +107,8 @@ def prove(row, work, timeout):
     root = run_tests.ROOT
     if row["equivalent"].startswith("induct "):
         return prove_induction(row, work, timeout)
+    if row["equivalent"].startswith("same "):
+        return prove_same(row, work, timeout)
     top, *words = row["equivalent"].split()
     params = [word.split("=", 1) for word in words if "=" in word]
     sources = [word for word in words if word.endswith((".sv", ".v"))]
@@ -143,6 +145,55 @@ def prove(row, work, timeout):
     if "DONE (FAIL" in result.stdout:
         return "survived", f"the test still passes and eqy found no proof (see {work}/eqy)"
     return "undecided", f"the test still passes and eqy ended without a verdict (see {work}/eqy)"
+
+
+def prove_same(row, work, timeout):
+    # A fault in a constant function or parameter can leave every elaborated module unchanged.
+    # The named top is elaborated from both copies at its own parameters, and each module's
+    # netlist must be identical, apart from its source locations.
+    root = run_tests.ROOT
+    words = row["equivalent"].split()
+    if len(words) != 2:
+        return "undecided", "the test still passes and the equivalence column is not understood"
+    top = words[1]
+    proof = root / work / "same"
+    proof.mkdir(exist_ok=True)
+    macro = root / "dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v"
+
+    def elaborate(name, folder):
+        rtl = " ".join(str(path) for path in sorted(folder.glob("*.v")))
+        (proof / f"{name}.ys").write_text(
+            f"read_slang -I{folder} {rtl} {macro} --top {top} --keep-hierarchy\n"
+            f"hierarchy -top {top}\nwrite_rtlil {name}.il\n")
+        result = run_tool(["yosys", "-q", "-l", f"{name}.log", f"{name}.ys"], proof,
+                          max(timeout, 1800.0))
+        if result is None or result.returncode != 0:
+            return None
+        modules = {}
+        module = None
+        for line in (proof / f"{name}.il").read_text().splitlines():
+            if line.startswith("module "):
+                module = line.split()[1]
+                modules[module] = []
+            elif module and line.strip() == "end" and not line.startswith(" "):
+                module = None
+            elif module and not line.strip().startswith("attribute \\src "):
+                modules[module].append(line)
+        return modules
+
+    with ThreadPoolExecutor(max_workers=2) as pool:
+        gold, gate = pool.map(lambda pair: elaborate(*pair),
+                              [("gold", root / "rtl"), ("gate", root / work / "rtl")])
+    if gold is None or gate is None:
+        return "undecided", f"the test still passes and {top} did not elaborate (see {work}/same)"
+    if not gold or gold != gate:
+        changed = set(gold) ^ set(gate) | {name for name in gold if gold[name] != gate.get(name)}
+        return "undecided", (f"the test still passes and {len(changed)} modules of {top} differ "
+                             f"(see {work}/same)")
+    for name in ("gold", "gate"):
+        (proof / f"{name}.il").unlink()
+    return "equivalent", (f"the test still passes, and all {len(gold)} modules of {top} elaborate "
+                          "to the same netlists")
 
 
 def prove_induction(row, work, timeout):
