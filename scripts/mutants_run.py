@@ -188,8 +188,8 @@ def prove_same(row, work, timeout):
         return "undecided", f"the test still passes and {top} did not elaborate (see {work}/same)"
     if not gold or gold != gate:
         changed = set(gold) ^ set(gate) | {name for name in gold if gold[name] != gate.get(name)}
-        return "undecided", (f"the test still passes and {len(changed)} modules of {top} differ "
-                             f"(see {work}/same)")
+        return "undecided", (f"the test still passes and the netlists of {len(changed)} modules "
+                             f"of {top} differ (see {work}/same)")
     for name in ("gold", "gate"):
         (proof / f"{name}.il").unlink()
     return "equivalent", (f"the test still passes, and all {len(gold)} modules of {top} elaborate "

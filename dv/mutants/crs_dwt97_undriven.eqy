@@ -1,5 +1,5 @@
 # these first lines end the gate script. Bits that the mutated side leaves without a driver are
-# tied to 0, the value that synthesis gives them, so the proof compares what a netlist would do.
+# tied to 0, so the proof covers only a netlist that ties them low.
 setundef -undriven -zero
 
 # the queue and error report modules are built with other widths on each side, so both sides are
