@@ -292,11 +292,13 @@ Progress is proved for the AXI writer only, as the gap above. From it, with at m
 Mutants
 -------
 
-``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` by ``scripts/mutants_draw.sh`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is proved equal to the design by eqy or sby, or, at most twice in the whole table, waived with its reason. ``dv/mutants_active.list`` must name every unit that has rows, and ``make mutants`` runs them all. It ends with one line of counts (killed, proved equal, waived, survived, build errors, gone and undecided) and fails when any of the last four is above zero. A row is gone when its old text is no longer on its line, and a proof that times out or cannot run is undecided. A wall-clock time-out of a test counts as a survivor.
+``dv/mutants.tsv`` holds deliberate test bugs, one-line faults drawn with ``shuf`` by ``scripts/mutants_draw.sh`` across the units and applied to copies of ``rtl/``. Each row names the test that must fail. A survivor is proved equal to the design by eqy, by induction in sby or by identical elaborated netlists, or, at most twice in the whole table, waived with its reason. ``dv/mutants_active.list`` must name every unit that has rows, and ``make mutants`` runs them all. It ends with one line of counts (killed, proved equal, waived, survived, build errors, gone and undecided) and fails when any of the last four is above zero. A row is gone when its old text is no longer on its line, and a proof that times out or cannot run is undecided. A wall-clock time-out of a test counts as a survivor.
 
-An eqy proof reads the files that the fault leaves alone as black boxes and proves the rest partition by partition. Where a unit is equal to its mutant only under its input protocol, a view module drives it as its producer does, and an eqy rule file beside the view flattens the two and leaves the signals that carry the protocol's range unmatched, so that the induction carries the range through them. The 9/7 engine's view gives the slot level from frame bits, as the schedule does, so it never exceeds 5.
+An eqy proof reads the files that the fault leaves alone as black boxes and proves the rest partition by partition. A rule file named in the row adds lines to the mutated side's script and match rules. Where a unit is equal to its mutant only under its input protocol, a view module drives it as its producer does (``dv/mutants/crs_dwt_sched_view.sv`` for M010).
 
-A fault in the reset value of a register that is loaded before it is read is proved by k-induction in sby (smtbmc with Yices) on a miter of the two copies. Both copies start in reset and in the same state, except for the faulty register. The miter compares the outputs and every register, except those named free in the row. A free register is compared through a tap module (``dv/mutants/crs_mutant_tap.sv``), bound into the proof, only while the condition under which it is read holds. An invariant that one copy needs for the induction is an assertion in the bind file, which the proof checks as well. With ``cut`` the unit's submodules become cut points, whose inputs are compared and whose outputs the two copies share. A proof over a bounded number of cycles from reset is not accepted.
+A fault in the reset value of a register that is loaded before it is read is proved by k-induction in sby on a miter of the two copies. Both copies start in reset and in the same state, except for the faulty register. The miter compares the outputs and every register, except those named free in the row. A free register is compared through a tap module (``dv/mutants/crs_mutant_tap.sv``), bound into the proof, only while the condition under which it is read holds. An invariant that one copy needs for the induction is an assertion in the bind file, which the proof checks as well. With ``cut`` the unit's submodules become cut points, whose inputs are compared and whose outputs the two copies share. Without ``cut`` the hierarchy is dissolved before the miter is built, because a tap may name a register inside a submodule. Both halves of the induction run at depth 4 and must pass: the base case, four cycles from reset, in abc's ``bmc3``, and the induction step in smtbmc with Yices. The base case of M031 had not ended in smtbmc after 13 minutes with Yices, nor after 3 with Bitwuzla, where ``bmc3`` takes one to two minutes. A base case that fails counts the row as a survivor, and an induction step that does not close leaves it undecided. A proof over a bounded number of cycles from reset alone is not accepted. sby runs with a short TMPDIR of its own and with TERM set, because abc can hang without them.
+
+A fault in a constant function can leave every module as it was. Its row names the top (``same crs_top``), which is elaborated from both copies at its own parameters, and the netlist of every module must be identical apart from its source locations. A module that differs leaves the row undecided. M042, which eqy proves equal, changes one module's netlist and so fails this check, which shows that the comparison sees a change of width.
 
 .. list-table:: Proofs of the surviving rows
    :header-rows: 1
@@ -308,22 +310,24 @@ A fault in the reset value of a register that is loaded before it is read is pro
      - eqy on the unit or module of the faulty file
      - none
    * - M018
-     - eqy on ``crs_ram_secded``
-     - only at BACKEND 0, DATA_W 16, DEPTH 16 and ADDR_W 4, not at the parameters of the design's instances
+     - the whole design elaborated from both copies, with the 3,215 modules of ``crs_top`` identical
+     - none, every instance of ``crs_ram_secded`` at its own parameters
    * - M035
-     - eqy through the 9/7 engine's slot-level view
-     - slot levels 0 to 5 only. Levels 6 and 7 make the extra loop pass read past the ends of two response vectors, whose value a synthesis tool may choose, and only an upset of the schedule's unprotected ``slot_level_reg`` gives them
+     - eqy on ``crs_dwt97`` with the slot level free, every level 0 to 7, and the mutant's x bits tied to 0
+     - At levels 6 and 7 the extra loop pass reads one bit past the end of the context and the queue valid vectors. Both bits are x and are read only as if conditions, which simulation skips on x, so tying them to 0 gives simulation's result. A synthesis tool may set such an x to 1, and that netlist is not covered. Only an upset of the schedule's unprotected ``slot_level_reg`` gives these levels
    * - M036
      - eqy with the bits that the fault leaves without a driver tied to 0
-     - equal as a netlist would be built, not under four-state simulation
+     - The undriven bits are the write enables of the four extra queues (``queue_write_next[11:8]``) and report and response bits of the extra error sources. The proof covers only a netlist that ties them to 0, not other values and not four-state simulation, where they are z. With the bits left free (``setundef -undriven -anyseq``) eqy stopped in its partitioning on conflicting clock matches, and with ``-expose`` it refused the new ports, which the design does not have. No proof with free bits was made
    * - M010
-     - induction through the schedule's view, with the window length's three copies and ``slot_w_reg`` free while no readout sample has arrived, and the assertion that the schedule neither drains nor gives a slot before one
+     - 4-induction through the schedule's view, with the window length's three copies and ``slot_w_reg`` free while no readout sample has arrived, and the assertion that the schedule neither drains nor gives a slot before one
      - none
    * - M031
-     - induction on ``crs_trigger`` with ``cut``, with ``cand_time_reg`` free while no candidate is open
+     - 4-induction on ``crs_trigger`` with ``cut``, with ``cand_time_reg`` free while no candidate is open
      - none
 
-M010 and M031 were earlier counted as equal on proofs from reset of 24 and 16 cycles. Those proofs were bounded, and the induction proofs above replace them. M021 and M023 are the two waived rows.
+In a run of these five rows by ``scripts/mutants_run.py --only`` on 2 jobs, M010's proof took under 20 seconds, each half of M031's 31 seconds, M018's two elaborations 62 seconds side by side, and the eqy proofs of M035 and M036 207 and 251 seconds. Under heavier load M031's took 203 seconds.
+
+M010 and M031 were earlier counted as equal on proofs from reset of 24 and 16 cycles. Those proofs were bounded, and the induction proofs above replace them. In CI's first run of the whole table with the induction proofs, both rows ended undecided. M010's miter did not build, because its taps name registers inside submodules that the elaboration had kept as modules. M031's cause was not read from CI's log, but its base case in smtbmc ran past 13 minutes under load here, and the limit is 30 minutes. M021 and M023 are the two waived rows.
 
 A row leaves the table only when its mutant no longer builds or its old text is gone from the file, and later draws only add rows. When a line is rewritten and its logic stays in the design, the row moves to the line that now does that job with the same fault, or comes back under a new ID. The table's history (``git log -p -- dv/mutants.tsv``) gives the following.
 
