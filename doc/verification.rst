@@ -325,7 +325,7 @@ A fault in a constant function can leave every module as it was. Its row names t
      - 4-induction on ``crs_trigger`` with ``cut``, with ``cand_time_reg`` free while no candidate is open
      - none
 
-In a run of these five rows by ``scripts/mutants_run.py --only`` on 2 jobs, M010's proof took under 20 seconds, each half of M031's 31 seconds, M018's two elaborations 62 seconds side by side, and the eqy proofs of M035 and M036 207 and 251 seconds. Under heavier load M031's took 203 seconds.
+In a run of these five rows by ``scripts/mutants_run.py --only`` on 2 jobs, each half of M031's proof took 31 seconds, M018's two elaborations 62 seconds side by side, and the eqy proofs of M035 and M036 207 and 251 seconds. Under heavier load M031's took 203 seconds, and M010's took 6 to 19 seconds in runs of its own.
 
 M010 and M031 were earlier counted as equal on proofs from reset of 24 and 16 cycles. Those proofs were bounded, and the induction proofs above replace them. In CI's first run of the whole table with the induction proofs, both rows ended undecided. M010's miter did not build, because its taps name registers inside submodules that the elaboration had kept as modules. M031's cause was not read from CI's log, but its base case in smtbmc ran past 13 minutes under load here, and the limit is 30 minutes. M021 and M023 are the two waived rows.
 
