@@ -70,7 +70,7 @@ module crs_tree (
   wire    [                      6:0] trees;
   wire    [                      3:0] classes;
   wire    [                      2:0] rank_index;
-  wire    [                      5:0] word_fix;
+  wire    [                      8:0] word_fix;
   reg     [              SCORE_W-1:0] lowconf_reg;
   reg                                 fe_ue_reg;
   reg                                 no_bank_reg;
@@ -110,15 +110,15 @@ module crs_tree (
   wire                                walker_fail;
   wire                                walker_bad;
 
-  // window response pipeline
-  reg                                 w1_valid_reg;
-  reg                                 w1_bank_reg;
-  reg                                 w1_root_reg;
-  reg                                 w1_write_reg;
-  reg                                 w2_valid_reg;
-  reg                                 w2_bank_reg;
-  reg                                 w2_root_reg;
-  reg                                 w2_write_reg;
+  // window response pipeline, voted values
+  wire                                w1_valid;
+  wire                                w1_bank;
+  wire                                w1_root;
+  wire                                w1_write;
+  wire                                w2_valid;
+  wire                                w2_bank;
+  wire                                w2_root;
+  wire                                w2_write;
 
   // error report holding places
   reg     [              SOURCES-1:0] hold_valid_reg;
@@ -131,7 +131,7 @@ module crs_tree (
   reg                                 err_lost_reg;
   reg                                 sent_ue;
   reg     [        SOURCE_ADDR_W-1:0] sent_addr;
-  reg     [                      1:0] bank_bad_set_reg;
+  wire    [                      1:0] bank_bad_set_next;
 
   wire    [                      6:0] slot_trees;
   wire    [                      3:0] slot_classes;
@@ -544,36 +544,38 @@ module crs_tree (
   assign bank_req_ready = ~bank_init[bank_req_bank] & ~(walk_owns & (bank_req_bank == bank));
   assign req_accept = bank_req_valid & bank_req_ready;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w1_valid_reg     <= 1'b0;
-      w2_valid_reg     <= 1'b0;
-      bank_bad_set_reg <= 2'b00;
-    end else begin
-      w1_valid_reg     <= req_accept;
-      w2_valid_reg     <= w1_valid_reg;
-      bank_bad_set_reg <= {
-        (|(bank_err_valid[9:5] & bank_err_ue[9:5])) | root_drop_ue[1],
-        (|(bank_err_valid[4:0] & bank_err_ue[4:0])) | root_drop_ue[0]
-      };
-    end
-  end
+  // A lost response would hold the register file's window for ever, so both stages are voted.
+  // Each is written every cycle, so a flipped copy is rewritten with the next value.
+  crs_tmr_word #(
+      .WIDTH(4),
+      .RESET(4'd0)
+  ) u_window_first (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({req_accept, bank_req_bank, bank_req_root, bank_req_write}),
+      .value({w1_valid, w1_bank, w1_root, w1_write}),
+      .fix(word_fix[6])
+  );
 
-  always @(posedge clk) begin
-    w1_bank_reg  <= bank_req_bank;
-    w1_root_reg  <= bank_req_root;
-    w1_write_reg <= bank_req_write;
-    w2_bank_reg  <= w1_bank_reg;
-    w2_root_reg  <= w1_root_reg;
-    w2_write_reg <= w1_write_reg;
-  end
+  crs_tmr_word #(
+      .WIDTH(4),
+      .RESET(4'd0)
+  ) u_window_second (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({w1_valid, w1_bank, w1_root, w1_write}),
+      .value({w2_valid, w2_bank, w2_root, w2_write}),
+      .fix(word_fix[7])
+  );
 
-  assign bank_rsp_valid = w2_valid_reg;
-  assign bank_rsp_data = w2_write_reg ? {NODE_W{1'b0}} :
-      w2_root_reg ? {{(NODE_W - 13) {1'b0}}, bank_root_rsp_data[w2_bank_reg*13+:13]} :
-      bank_node_rsp_data[w2_bank_reg*NODE_W+:NODE_W];
-  assign bank_rsp_ue = w2_valid_reg & ~w2_write_reg &
-      (w2_root_reg ? bank_root_rsp_ue[w2_bank_reg] : bank_node_rsp_ue[w2_bank_reg]);
+  assign bank_rsp_valid = w2_valid;
+  assign bank_rsp_data = w2_write ? {NODE_W{1'b0}} :
+      w2_root ? {{(NODE_W - 13) {1'b0}}, bank_root_rsp_data[w2_bank*13+:13]} :
+      bank_node_rsp_data[w2_bank*NODE_W+:NODE_W];
+  assign bank_rsp_ue = w2_valid & ~w2_write &
+      (w2_root ? bank_root_rsp_ue[w2_bank] : bank_node_rsp_ue[w2_bank]);
 
   // two banks
   genvar b;
@@ -619,7 +621,23 @@ module crs_tree (
 
   assign bank_init_busy = bank_init;
 
-  assign bank_bad_set = bank_bad_set_reg;
+  // bad-bank pulses, voted because a lost one leaves a bank with an uncorrectable word in use
+  assign bank_bad_set_next = {
+    (|(bank_err_valid[9:5] & bank_err_ue[9:5])) | root_drop_ue[1],
+    (|(bank_err_valid[4:0] & bank_err_ue[4:0])) | root_drop_ue[0]
+  };
+
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'd0)
+  ) u_bad_set (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(bank_bad_set_next),
+      .value(bank_bad_set),
+      .fix(word_fix[8])
+  );
 
   // error reports, one per cycle in memory ID order
   assign source_valid = {

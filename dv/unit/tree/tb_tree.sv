@@ -192,7 +192,7 @@ module tb_tree;
   int tmr_events = 0;
   int tmr_flips = 0;
   int tmr_fixes = 0;
-  int tmr_target_flips[TMR_TARGETS] = '{default: 0};
+  int tmr_target_flips[TMR_TARGETS+3] = '{default: 0};
 
   `define CRS_TB_FLIP_COPY(word_path) \
     case (copy) \
@@ -202,7 +202,7 @@ module tb_tree;
     endcase
 
   // copy width with its parity bit: state, rank index, slot fields, tree count, run flag, root
-  // index, control check failures
+  // index, control check failures, then the two window stages and the bad-bank pulses
   function automatic int tmr_width(input int target);
     case (target)
       0: return 4;
@@ -211,6 +211,9 @@ module tb_tree;
       3: return 8;
       4: return 2;
       5: return 8;
+      6: return 3;
+      7: return 5;
+      8: return 5;
       default: return 3;
     endcase
   endfunction
@@ -223,7 +226,10 @@ module tb_tree;
       3: `CRS_TB_FLIP_COPY(dut.u_trees)
       4: `CRS_TB_FLIP_COPY(dut.u_walker.u_active)
       5: `CRS_TB_FLIP_COPY(dut.u_walker.u_root_index)
-      default: `CRS_TB_FLIP_COPY(dut.u_fail)
+      6: `CRS_TB_FLIP_COPY(dut.u_fail)
+      7: `CRS_TB_FLIP_COPY(dut.u_window_first)
+      8: `CRS_TB_FLIP_COPY(dut.u_window_second)
+      default: `CRS_TB_FLIP_COPY(dut.u_bad_set)
     endcase
   endtask
 
@@ -284,6 +290,51 @@ module tb_tree;
           end else if (!res_valid) begin
             flip_word(target, tmr_upset);
           end
+        end
+      end
+    end
+  end
+
+  // Window upsets: with +window_upset=1 one bit, with +window_upset=2 two bits, of the window
+  // stages or the bad-bank word are flipped every few cycles through the whole run, half of them
+  // while a request is in a stage, and the bad-bank word also in every cycle that sends a pulse.
+  // Every window response is checked against the model in request order, a bank may turn BAD
+  // only where the sequence planted an uncorrectable word, and each flip must give one tmr_fix.
+  int window_upset = 0;
+  int window_flips = 0;
+  int window_busy_flips = 0;
+  int window_pulse_flips = 0;
+  int window_target_flips[3] = '{default: 0};
+  bit planted_bad[2] = '{0, 0};
+  bit window_flips_on = 1'b1;
+
+  initial begin
+    int target;
+    if (!$value$plusargs("window_upset=%d", window_upset)) window_upset = 0;
+    if (window_upset != 0) begin
+      @(posedge rst_n);
+      forever begin
+        @(negedge clk);
+        if (window_flips_on && bank_bad_set != 2'b00) begin
+          flip_word(9, window_upset);
+          window_pulse_flips++;
+          window_flips++;
+          window_target_flips[2]++;
+          @(negedge clk);
+        end else if (window_flips_on && tm_random(0, 5) == 0) begin
+          target = 7 + tm_random(0, 2);
+          if (target != 9 && tm_random(0, 1) == 0) begin
+            // wait for a request in the stage
+            for (int k = 0; k < 8; k++) begin
+              if (target == 7 ? dut.w1_valid : dut.w2_valid) break;
+              @(negedge clk);
+            end
+          end
+          if ((target == 7 && dut.w1_valid) || (target == 8 && dut.w2_valid)) window_busy_flips++;
+          flip_word(target, window_upset);
+          window_flips++;
+          window_target_flips[target-7]++;
+          @(negedge clk);
         end
       end
     end
@@ -442,6 +493,12 @@ module tb_tree;
         $fatal(1, "%s: tree_ready never rose", label);
       end
     end
+    if (window_upset != 0) begin
+      checks++;
+      if (bank_bad[bank] != planted_bad[bank])
+        fail($sformatf("%s: bank %0d BAD is %0d, the sequence planted %0d", label, bank,
+                       bank_bad[bank], planted_bad[bank]));
+    end
     set_slot(slot, bank, trees, classes, lowconf, fe_ue);
     for (int i = 0; i < 64; i++) begin
       fv_valid = 1'b1;
@@ -584,6 +641,7 @@ module tb_tree;
       fail($sformatf("bank_clear: sweep of bank %0d took %0d cycles", bank, busy_cycles));
     tm_clear_bank(bank);
     loaded[bank] = 0;
+    planted_bad[bank] = 1'b0;
   endtask
 
   int latency;
@@ -1067,6 +1125,7 @@ module tb_tree;
     flip_node(0, node, 40);
     tm_set_node_ue(0, node);
     run_event(1'b0, 30, 7, 20, 1'b0, 1'b0, "node ue", latency);
+    planted_bad[0] = 1'b1;
     expect_flag(`CRS_DFLAG_BANK_UE, "node ue");
     wait_cycles(4);
     checks++;
@@ -1093,6 +1152,7 @@ module tb_tree;
     flip_root(0, tree, 7);
     tm_set_root_ue(0, tree);
     run_event(1'b0, 30, 7, 20, 1'b0, 1'b0, "root ue", latency);
+    planted_bad[0] = 1'b1;
     expect_flag(`CRS_DFLAG_BANK_UE, "root ue");
     window(1'b0, 1'b0, 1'b1, tree, 56'd0, 56'd0, 1'b0, 1'b1);
     drain_window();
@@ -1125,10 +1185,21 @@ module tb_tree;
         ) [17])
       fail($sformatf("scrub: word %0d of bank 1 not written back", node));
 
+    window_flips_on = 1'b0;
     wait_cycles(10);
     checks++;
     if (tmr_fixes != tmr_flips) begin
       fail($sformatf("control upsets: %0d flips gave %0d tmr_fix pulses", tmr_flips, tmr_fixes));
+    end
+    if (window_upset != 0) begin
+      $display("tb_tree: %0d window flips of %0d bits, %0d with a request in the stage, %0d in a bad-bank pulse, by word %p",
+               window_flips, window_upset, window_busy_flips, window_pulse_flips,
+               window_target_flips);
+      checks += 2;
+      if (window_busy_flips == 0 || window_pulse_flips == 0)
+        fail("window upsets: no flip with a request in a stage or in a bad-bank pulse");
+      for (int t = 0; t < 3; t++)
+        if (window_target_flips[t] == 0) fail($sformatf("window upsets: word %0d never flipped", t));
     end
     if (tmr_upset != 0) begin
       $display("tb_tree: %0d control flips of %0d bits, %0d tmr_fix pulses, by word %p", tmr_flips,
