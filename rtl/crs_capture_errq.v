@@ -129,15 +129,15 @@ module crs_capture_errq #(
   // one when none is uncorrectable.
   localparam STAGE_ADDR_W = ADDR_W + 3;
 
-  reg                    write_hold_valid_reg;
+  wire                   write_hold_valid;
   reg                    write_hold_ue_reg;
   reg [STAGE_ADDR_W-1:0] write_hold_addr_reg;
-  reg                    read_hold_valid_reg;
+  wire                   read_hold_valid;
   reg                    read_hold_ue_reg;
   reg [             5:0] read_hold_addr_reg;
-  reg                    guard_hold_valid_reg;
+  wire                   guard_hold_valid;
   reg  [             1:0] guard_hold_addr_reg;
-  reg                    ctl_hold_valid_reg;
+  wire                   ctl_hold_valid;
   reg  [             1:0] ctl_hold_addr_reg;
   reg                    stage_lost_reg;
   reg [STAGE_ADDR_W-1:0] write_first_addr;
@@ -148,16 +148,16 @@ module crs_capture_errq #(
   wire write_any_ue = |write_ue;
   wire read_found = read_ce | read_ue;
 
-  wire send_write = write_hold_valid_reg & ~|hold_any;
-  wire send_read = read_hold_valid_reg & ~|hold_any & ~write_hold_valid_reg;
-  wire send_guard = guard_hold_valid_reg & ~|hold_any & ~write_hold_valid_reg & ~read_hold_valid_reg;
-  wire send_ctl = ctl_hold_valid_reg & ~|hold_any & ~write_hold_valid_reg & ~read_hold_valid_reg &
-      ~guard_hold_valid_reg;
-  wire write_accept = ~write_hold_valid_reg | send_write;
-  wire read_accept = ~read_hold_valid_reg | send_read;
-  wire guard_accept = ~guard_hold_valid_reg | send_guard;
+  wire send_write = write_hold_valid & ~|hold_any;
+  wire send_read = read_hold_valid & ~|hold_any & ~write_hold_valid;
+  wire send_guard = guard_hold_valid & ~|hold_any & ~write_hold_valid & ~read_hold_valid;
+  wire send_ctl = ctl_hold_valid & ~|hold_any & ~write_hold_valid & ~read_hold_valid &
+      ~guard_hold_valid;
+  wire write_accept = ~write_hold_valid | send_write;
+  wire read_accept = ~read_hold_valid | send_read;
+  wire guard_accept = ~guard_hold_valid | send_guard;
   wire ctl_any = |ctl_found;
-  wire ctl_accept = ~ctl_hold_valid_reg | send_ctl;
+  wire ctl_accept = ~ctl_hold_valid | send_ctl;
   wire ctl_several = (ctl_found[0] & ctl_found[1]) | (ctl_found[0] & ctl_found[2]) |
       (ctl_found[1] & ctl_found[2]);
   wire [1:0] ctl_first_addr = ctl_found[0] ? 2'd0 : ctl_found[1] ? 2'd1 : 2'd2;
@@ -178,22 +178,31 @@ module crs_capture_errq #(
     end
   end
 
+  // a flipped wait would lose a waiting report or log a stale one, so the waits are voted
+  wire [3:0] stage_wait_next = {
+    (ctl_any & ctl_accept) | (ctl_hold_valid & ~send_ctl),
+    (guard_ue & guard_accept) | (guard_hold_valid & ~send_guard),
+    (read_found & read_accept) | (read_hold_valid & ~send_read),
+    (write_any & write_accept) | (write_hold_valid & ~send_write)
+  };
+  wire stage_fix;
+
+  crs_tmr_word #(
+      .WIDTH(4),
+      .RESET(4'd0)
+  ) u_stage_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(stage_wait_next),
+      .value({ctl_hold_valid, guard_hold_valid, read_hold_valid, write_hold_valid}),
+      .fix(stage_fix)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      write_hold_valid_reg <= 1'b0;
-      read_hold_valid_reg  <= 1'b0;
-      guard_hold_valid_reg <= 1'b0;
-      ctl_hold_valid_reg   <= 1'b0;
-      stage_lost_reg       <= 1'b0;
+      stage_lost_reg <= 1'b0;
     end else begin
-      if (write_any && write_accept) write_hold_valid_reg <= 1'b1;
-      else if (send_write) write_hold_valid_reg <= 1'b0;
-      if (read_found && read_accept) read_hold_valid_reg <= 1'b1;
-      else if (send_read) read_hold_valid_reg <= 1'b0;
-      if (guard_ue && guard_accept) guard_hold_valid_reg <= 1'b1;
-      else if (send_guard) guard_hold_valid_reg <= 1'b0;
-      if (ctl_any && ctl_accept) ctl_hold_valid_reg <= 1'b1;
-      else if (send_ctl) ctl_hold_valid_reg <= 1'b0;
       stage_lost_reg <= write_several | (write_any & ~write_accept) | (read_found & ~read_accept) |
           (guard_ue & ~guard_accept) | ctl_several | (ctl_any & ~ctl_accept);
     end
@@ -266,6 +275,6 @@ module crs_capture_errq #(
   );
 
   assign err_lost = |(ring_err_valid & ~report_accept) | stage_lost_reg;
-  assign tmr_fix = |count_fix;
+  assign tmr_fix = |count_fix | stage_fix;
 
 endmodule

@@ -70,7 +70,7 @@ module crs_tree (
   wire    [                      6:0] trees;
   wire    [                      3:0] classes;
   wire    [                      2:0] rank_index;
-  wire    [                      8:0] word_fix;
+  wire    [                      9:0] word_fix;
   reg     [              SCORE_W-1:0] lowconf_reg;
   reg                                 fe_ue_reg;
   reg                                 no_bank_reg;
@@ -121,7 +121,7 @@ module crs_tree (
   wire                                w2_write;
 
   // error report holding places
-  reg     [              SOURCES-1:0] hold_valid_reg;
+  wire    [              SOURCES-1:0] hold_valid;
   reg     [              SOURCES-1:0] hold_ue_reg;
   reg     [SOURCES*SOURCE_ADDR_W-1:0] hold_addr_reg;
   reg                                 err_valid_reg;
@@ -667,7 +667,7 @@ module crs_tree (
     source_pick = 4'd0;
     source_any  = 1'b0;
     for (i = SOURCES - 1; i >= 0; i = i - 1) begin
-      if (hold_valid_reg[i]) begin
+      if (hold_valid[i]) begin
         source_take    = {SOURCES{1'b0}};
         source_take[i] = 1'b1;
         source_pick    = i[3:0];
@@ -687,15 +687,26 @@ module crs_tree (
     end
   end
 
+  // a flipped wait would lose a report or log a stale one
+  crs_tmr_word #(
+      .WIDTH(SOURCES),
+      .RESET({SOURCES{1'b0}})
+  ) u_report_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data((hold_valid & ~source_take) | source_valid),
+      .value(hold_valid),
+      .fix(word_fix[9])
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_valid_reg <= {SOURCES{1'b0}};
-      err_valid_reg  <= 1'b0;
-      err_lost_reg   <= 1'b0;
+      err_valid_reg <= 1'b0;
+      err_lost_reg  <= 1'b0;
     end else begin
-      hold_valid_reg <= (hold_valid_reg & ~source_take) | source_valid;
       err_valid_reg <= source_any;
-      err_lost_reg   <= (|(hold_valid_reg & ~source_take & source_valid)) | (|root_drop_valid) |
+      err_lost_reg  <= (|(hold_valid & ~source_take & source_valid)) | (|root_drop_valid) |
           store_drop_valid;
     end
   end

@@ -671,7 +671,9 @@ module crs_trigger (
     end
   endgenerate
 
-  assign tmr_fix = |slot_fix | |state_fix;
+  wire report_fix;
+
+  assign tmr_fix = |slot_fix | |state_fix | report_fix;
 
   // slot state for the record writer's progress guard
   assign slot_held      = taken_reg;
@@ -732,20 +734,23 @@ module crs_trigger (
       .err_drop_ue(snap_drop_ue)
   );
 
-  // the report of a failed control check waits for a cycle without a snapshot report
-  reg  ctl_hold_valid_reg;
-  wire ctl_send = ctl_hold_valid_reg & ~snap_err_valid;
-  wire ctl_accept = ~ctl_hold_valid_reg | ctl_send;
+  // The report of a failed control check waits for a cycle without a snapshot report. The wait is
+  // voted, because a flip would lose the report or log one that never happened.
+  wire ctl_hold_valid;
+  wire ctl_send = ctl_hold_valid & ~snap_err_valid;
+  wire ctl_accept = ~ctl_hold_valid | ctl_send;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ctl_hold_valid_reg <= 1'b0;
-    end else if (check_fail_reg && ctl_accept) begin
-      ctl_hold_valid_reg <= 1'b1;
-    end else if (ctl_send) begin
-      ctl_hold_valid_reg <= 1'b0;
-    end
-  end
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_report_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data((check_fail_reg & ctl_accept) | (ctl_hold_valid & ~ctl_send)),
+      .value(ctl_hold_valid),
+      .fix(report_fix)
+  );
 
   assign err_valid = snap_err_valid | ctl_send;
   assign err_ue = snap_err_valid ? snap_err_ue : 1'b1;

@@ -1411,8 +1411,34 @@ module tb_capture;
   // One flipped bit in a parity group of the readout: the pad of the running slot, the ring word
   // flags or a response lane. It must be reported once with ID 39 address 1, counted as UE and
   // raise ctl_abort, and the clear that follows must end the readout with no further sample.
+  // While its report waits, one bit of one copy, or the same bit of two copies, of the error
+  // queue's waits is flipped as well, which must neither lose nor repeat the report.
   int ctl_planted[5] = '{0, 0, 0, 0, 0};
   int ctl_ended[5] = '{0, 0, 0, 0, 0};
+  bit wait_flip_armed = 0;
+  int wait_flips = 0;
+
+  task automatic flip_wait_copy(input int copy, input int b);
+    case (copy)
+      0: u_dut.u_errq.u_stage_wait.g_copy[0].u_copy.word_reg[b] = ~u_dut.u_errq.u_stage_wait.g_copy[0].u_copy.word_reg[b];
+      1: u_dut.u_errq.u_stage_wait.g_copy[1].u_copy.word_reg[b] = ~u_dut.u_errq.u_stage_wait.g_copy[1].u_copy.word_reg[b];
+      default: u_dut.u_errq.u_stage_wait.g_copy[2].u_copy.word_reg[b] = ~u_dut.u_errq.u_stage_wait.g_copy[2].u_copy.word_reg[b];
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    if (wait_flip_armed && u_dut.u_errq.ctl_hold_valid) begin
+      int copy;
+      int b;
+      copy = $urandom_range(2);
+      b = $urandom_range(4);
+      flip_wait_copy(copy, b);
+      if (wait_flips % 2 == 1) flip_wait_copy((copy + 1 + $urandom_range(1)) % 3, b);
+      wait_flip_armed = 0;
+      wait_flips++;
+      tmr_flips++;
+    end
+  end
 
   task automatic ctl_upset(int kind);
     int waited;
@@ -1424,6 +1450,7 @@ module tb_capture;
     stage_pending_ue++;
     ctl_aborts_due++;
     ctl_armed = 1;
+    wait_flip_armed = 1;
     case (kind)
       0: u_dut.u_readout.pad_seq_reg[slot] = u_dut.u_readout.pad_seq_reg[slot] ^ (32'd1 << $urandom_range(31));
       1: u_dut.u_readout.pad_valid_reg[slot] = ~u_dut.u_readout.pad_valid_reg[slot];
@@ -1436,9 +1463,11 @@ module tb_capture;
       idle_cycle();
       waited++;
     end
-    checks++;
+    checks += 2;
     if (ctl_armed) fail($sformatf("readout not ended by the clear after a control upset of kind %0d", kind));
     else ctl_ended[kind]++;
+    if (wait_flip_armed) fail($sformatf("report of a control upset of kind %0d never waited", kind));
+    wait_flip_armed = 0;
   endtask
 
   // an event clear from the record writer in the middle of a readout
@@ -1738,8 +1767,8 @@ module tb_capture;
              "control: readouts ended %p of %p, %0d reports and %0d aborts missing, %0d counts missing, TMR_FIX %0d of %0d flips, %0d guard drops of 4, %0d cleared readouts of 43, %0d flagged samples, %0d start races of 3",
              ctl_ended, ctl_planted, ctl_reports.size(), ctl_aborts_due, stage_pending_ue,
              tmr_fixes, tmr_flips, guard_drops_seen, cleared_readouts, suspect_flagged, races));
-      $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p, fixes %0d, guard drops %0d, start races %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
-               ctl_ended, cleared_readouts, tmr_flips, tmr_words_hit, tmr_fixes, guard_drops_seen,
+      $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p and %0d of the report waits, fixes %0d, guard drops %0d, start races %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
+               ctl_ended, cleared_readouts, tmr_flips, tmr_words_hit, wait_flips, tmr_fixes, guard_drops_seen,
                races, writer_planted, suspect_flagged, events);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);

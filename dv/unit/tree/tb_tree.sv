@@ -192,7 +192,7 @@ module tb_tree;
   int tmr_events = 0;
   int tmr_flips = 0;
   int tmr_fixes = 0;
-  int tmr_target_flips[TMR_TARGETS+3] = '{default: 0};
+  int tmr_target_flips[TMR_TARGETS+4] = '{default: 0};
 
   `define CRS_TB_FLIP_COPY(word_path) \
     case (copy) \
@@ -214,7 +214,8 @@ module tb_tree;
       6: return 3;
       7: return 5;
       8: return 5;
-      default: return 3;
+      9: return 3;
+      default: return 13;
     endcase
   endfunction
 
@@ -229,7 +230,8 @@ module tb_tree;
       6: `CRS_TB_FLIP_COPY(dut.u_fail)
       7: `CRS_TB_FLIP_COPY(dut.u_window_first)
       8: `CRS_TB_FLIP_COPY(dut.u_window_second)
-      default: `CRS_TB_FLIP_COPY(dut.u_bad_set)
+      9: `CRS_TB_FLIP_COPY(dut.u_bad_set)
+      default: `CRS_TB_FLIP_COPY(dut.u_report_wait)
     endcase
   endtask
 
@@ -296,15 +298,18 @@ module tb_tree;
   end
 
   // Window upsets: with +window_upset=1 one bit, with +window_upset=2 two bits, of the window
-  // stages or the bad-bank word are flipped every few cycles through the whole run, half of them
-  // while a request is in a stage, and the bad-bank word also in every cycle that sends a pulse.
-  // Every window response is checked against the model in request order, a bank may turn BAD
-  // only where the sequence planted an uncorrectable word, and each flip must give one tmr_fix.
+  // stages, the report waits or the bad-bank word are flipped every few cycles through the whole
+  // run, half of those of the stages while a request is in them, the bad-bank word in every cycle
+  // that sends a pulse and the report waits in every cycle that holds a report. Every window
+  // response is checked against the model in request order, a bank may turn BAD only where the
+  // sequence planted an uncorrectable word, every planted error must be logged, and each flip must
+  // give one tmr_fix.
   int window_upset = 0;
   int window_flips = 0;
   int window_busy_flips = 0;
   int window_pulse_flips = 0;
-  int window_target_flips[3] = '{default: 0};
+  int window_target_flips[4] = '{default: 0};
+  int window_wait_flips = 0;
   bit planted_bad[2] = '{0, 0};
   bit window_flips_on = 1'b1;
 
@@ -320,6 +325,12 @@ module tb_tree;
           window_pulse_flips++;
           window_flips++;
           window_target_flips[2]++;
+          @(negedge clk);
+        end else if (window_flips_on && dut.hold_valid != '0) begin
+          flip_word(10, window_upset);
+          window_wait_flips++;
+          window_flips++;
+          window_target_flips[3]++;
           @(negedge clk);
         end else if (window_flips_on && tm_random(0, 5) == 0) begin
           target = 7 + tm_random(0, 2);
@@ -1192,13 +1203,13 @@ module tb_tree;
       fail($sformatf("control upsets: %0d flips gave %0d tmr_fix pulses", tmr_flips, tmr_fixes));
     end
     if (window_upset != 0) begin
-      $display("tb_tree: %0d window flips of %0d bits, %0d with a request in the stage, %0d in a bad-bank pulse, by word %p",
+      $display("tb_tree: %0d window flips of %0d bits, %0d with a request in the stage, %0d in a bad-bank pulse, %0d with a report waiting, by word %p",
                window_flips, window_upset, window_busy_flips, window_pulse_flips,
-               window_target_flips);
+               window_wait_flips, window_target_flips);
       checks += 2;
-      if (window_busy_flips == 0 || window_pulse_flips == 0)
-        fail("window upsets: no flip with a request in a stage or in a bad-bank pulse");
-      for (int t = 0; t < 3; t++)
+      if (window_busy_flips == 0 || window_pulse_flips == 0 || window_wait_flips == 0)
+        fail("window upsets: no flip with a request in a stage, in a bad-bank pulse or with a report waiting");
+      for (int t = 0; t < 4; t++)
         if (window_target_flips[t] == 0) fail($sformatf("window upsets: word %0d never flipped", t));
     end
     if (tmr_upset != 0) begin
