@@ -284,6 +284,9 @@ module tb_trigger;
   bit count_expired;
   int count_take = -1;
   int last_take = -1;
+  // a planted check failure: check_bad in this decision, check_fail_reg in the next one
+  bit plant_now = 0;
+  bit check_fail_now = 0;
 
   task automatic model_cycle(bit fe_valid_now);
     stream_t e = '{default: 0};
@@ -327,7 +330,7 @@ module tb_trigger;
     if (has) e = stream.pop_front();
 
     expire = cand_open && e.word && (e.seq - cand_t0) >= int'(cfg_coinc_window);
-    cancel = cand_open && (e.wd || !ctrl_trig_en);
+    cancel = cand_open && (e.wd || !ctrl_trig_en || check_fail_now);
     // frames ahead of a COMMIT write, a TRIG_EN clear that cancels or a DROP_DESC of a capture
     lag_event = drop_seen ? 24 : cfg_commit ? 24 : (cand_open && !ctrl_trig_en) ? 23 : 0;
     drop_seen = (slot_free[0] && slots[0].capturing) || (slot_free[1] && slots[1].capturing);
@@ -365,8 +368,10 @@ module tb_trigger;
     ferr_valid_next = ferr_valid || frame_error_now;
     ferr_seq_next = frame_error_now ? (e.wd ? e.seq : e.seq - 1) : ferr_seq;
     ue_now = e.word && e.ue;
-    ue_valid_next = ue_valid || ue_now;
-    ue_until_next = ue_now ? e.seq + (1 << (cfg_hp_shift + 3)) : ue_until;
+    // a failed check marks an FE_UE span as a front-end UE does, but flags no held slot
+    if (check_fail_now && !e.word) fail("model: no word at the hit stage in the check failure's cycle");
+    ue_valid_next = ue_valid || ue_now || check_fail_now;
+    ue_until_next = (ue_now || check_fail_now) ? e.seq + (1 << (cfg_hp_shift + 3)) : ue_until;
 
     // announcement from the state before this edge
     pending_any = slots[0].pending | slots[1].pending;
@@ -440,6 +445,7 @@ module tb_trigger;
       n.mask = mask_now;
       n.flags[`CRS_SFLAG_PRETRIG_SHORT] = clamp;
       n.flags[`CRS_SFLAG_TIME_LATE] = late_pending || time_late;
+      n.flags[`CRS_SFLAG_FE_UE] = plant_now;
       n.fresh = 1;
       n.event_number = (cnt_clear ? 0 : triggers_count) + 1 + int'(count_trigger);
       n.lowconf = cfg_lowconf;
@@ -472,7 +478,7 @@ module tb_trigger;
       latest_slot = take < 0 ? 0 : take;
       late_pending = 0;
     end else begin
-      if (e.word && hold_valid && !in_holdoff) hold_valid = 0;
+      if (check_fail_now || (e.word && hold_valid && !in_holdoff)) hold_valid = 0;
       if (slot_free[latest_slot]) latest_valid = 0;
       if (time_late) late_pending = 1;
     end
@@ -481,6 +487,7 @@ module tb_trigger;
     ue_valid   = ue_valid_next;
     ue_until   = ue_until_next;
     if (cfg_apply) settle = int'(apply_frame);
+    else if (check_fail_now) settle = 0;
     else if (e.word && e.frame_start && settle < 4095 && settle_skip == 0) settle++;
     settle_skip = cfg_apply ? lag_next : (settle_skip > 0 ? settle_skip - 1 : 0);
     line_skip = cfg_apply ? (lag_next > 9 ? lag_next - 9 : 0) : (line_skip > 0 ? line_skip - 1 : 0);
@@ -768,6 +775,8 @@ module tb_trigger;
         fail($sformatf("announcement of slot %0d missing", announce_slot));
       end
       model_cycle(fe_valid);
+      check_fail_now = plant_now;
+      plant_now = 0;
       check_cycle();
       count_trigger = exp_trigger;
       count_drop = exp_drop;
@@ -927,6 +936,123 @@ module tb_trigger;
     last_progress = cycle;
   endtask
 
+  // A check failure planted in the cycle that takes a slot, with the model running throughout.
+  // The flip is in the error history's frame-error frame number, which nothing reads while no
+  // frame error is held. The model takes the failure as the interface specification gives it:
+  // the new slot is flagged FE_UE, the slot already held keeps its flags, the count after an
+  // apply restarts, and the FE_UE span starts at the failure's frame, so a later window reaching
+  // into it is flagged and one that starts after it is not.
+  bit plant_armed = 0;
+  int plant_fe_ue_seen = 0;
+  int plant_clean_seen = 0;
+  // the report's wait is flipped in two copies while the report waits, and in one copy later
+  int wait_flips = 0;
+
+  task automatic flip_wait_copy(input int copy, input int b);
+    case (copy)
+      0: u_dut.u_report_wait.g_copy[0].u_copy.word_reg[b] = ~u_dut.u_report_wait.g_copy[0].u_copy.word_reg[b];
+      1: u_dut.u_report_wait.g_copy[1].u_copy.word_reg[b] = ~u_dut.u_report_wait.g_copy[1].u_copy.word_reg[b];
+      default: u_dut.u_report_wait.g_copy[2].u_copy.word_reg[b] = ~u_dut.u_report_wait.g_copy[2].u_copy.word_reg[b];
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && ctl_planted > 0 && wait_flips == 0 && u_dut.ctl_hold_valid) begin
+      int copy;
+      int b;
+      copy = $urandom_range(2);
+      b = $urandom_range(1);
+      flip_wait_copy(copy, b);
+      flip_wait_copy((copy + 1 + $urandom_range(1)) % 3, b);
+      wait_flips++;
+    end
+  end
+
+  always @(negedge clk) begin
+    #2;
+    if (plant_armed && rst_n && u_dut.trigger) begin
+      u_dut.u_history.frame_error_seq_reg =
+          u_dut.u_history.frame_error_seq_reg ^ (32'd1 << $urandom_range(31));
+      plant_armed = 0;
+      plant_now = 1;
+      ctl_planted++;
+    end
+  end
+
+  // flags of a slot at its announcement, sorted by the frame distance from the failure
+  int unsigned plant_seq;
+  always @(posedge clk) begin
+    if (rst_n && trig_valid && ctl_planted > 0) begin
+      if (slot_info[trig_slot*SLOT_W+`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_FE_UE]) plant_fe_ue_seen++;
+      else plant_clean_seen++;
+    end
+  end
+
+  task automatic check_take_case();
+    int reports_before;
+    int counted_before;
+    int triggers_before;
+    cfg_coinc_count = 5'd2;
+    cfg_coinc_window = 16'd64;
+    cfg_holdoff = 16'd30;
+    free_delay = 1200;
+    auto_free = 1'b1;
+    quiet(150);
+    wait_free();
+    plant_fe_ue_seen = 0;
+    plant_clean_seen = 0;
+    reports_before = ctl_reports;
+    counted_before = ctl_counted;
+
+    // slot 0 held and capturing, then a trigger with the failure in its take cycle
+    frame(16'h0003, 2000, 256);
+    quiet(40);
+    plant_armed = 1;
+    frame(16'h000C, 2000, 256);
+    plant_seq = seq_drive;
+    quiet(4);
+    checks++;
+    if (plant_armed) fail("check failure: no trigger to plant the failure in");
+    plant_armed = 0;
+    idle(4);
+    flip_wait_copy($urandom_range(2), $urandom_range(1));
+    wait_flips++;
+    idle(4);
+    checks += 2;
+    if (ctl_reports != reports_before + 1 || ctl_counted != counted_before + 1)
+      fail($sformatf("check failure: %0d reports and %0d UE counted, expected 1 and 1",
+                     ctl_reports - reports_before, ctl_counted - counted_before));
+    if (wait_flips != 2 || fixes != 2)
+      fail($sformatf("check failure: %0d flips of the report's wait gave %0d corrections, expected 2 and 2",
+                     wait_flips, fixes));
+
+    // coincidences in the P frames after the failure take no slot
+    triggers_before = n_trigger;
+    for (int k = 0; k < 12; k++) begin
+      frame(16'h0030, 2000, 256);
+      quiet(9);
+    end
+    checks++;
+    if (n_trigger != triggers_before)
+      fail($sformatf("check failure: %0d triggers in the P frames after it", n_trigger - triggers_before));
+
+    // a trigger whose window reaches into the span, then one whose window starts after it
+    while (seq_drive < plant_seq + int'(cfg_p) + 8) quiet(1);
+    frame(16'h00C0, 2000, 256);
+    quiet(40);
+    frame(16'h0300, 2000, 256);
+    quiet(40);
+    wait_free();
+    $display("check failure in a take: announced with FE_UE %0d, without %0d", plant_fe_ue_seen,
+             plant_clean_seen);
+    checks++;
+    if (plant_fe_ue_seen != 2 || plant_clean_seen != 1)
+      fail($sformatf("check failure: %0d slots flagged FE_UE and %0d clean, expected 2 and 1",
+                     plant_fe_ue_seen, plant_clean_seen));
+    free_delay = 300;
+  endtask
+
   // the same bit of two copies of one TMR word, which the third copy must restore
   int pair_flips = 0;
 
@@ -960,6 +1086,13 @@ module tb_trigger;
     void'($urandom(seed));
     model_reset();
     do_reset();
+
+    if ($test$plusargs("check_take")) begin
+      check_take_case();
+      if (errors == 0 && checks > 0) $display("RESULT tb_trigger PASS checks=%0d", checks);
+      else $display("RESULT tb_trigger FAIL errors=%0d", errors);
+      $finish;
+    end
 
     // settling after reset, then a two-channel coincidence
     quiet(140);
