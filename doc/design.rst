@@ -353,9 +353,9 @@ A second poisoned ring word in one macro while the first is still held makes eve
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), and in the record writer the FIFO and descriptor buffer read stages, the head slot's payload span ``u_record.u_plan.span_pick_reg`` and ``span_word_reg`` (formed from the span words every cycle), the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_record`` ``u_pay_fifo.skid_ue`` and the error queue's waiting counts (the record writer's table below gives the rest); in ``u_dwt97`` the stage 1 fields of the step (``s1_*_reg``) and the level check's report pulse ``level_fail_reg``; in ``u_tree`` the bank window stages (``w1_*_reg``, ``w2_*_reg``) and ``bank_bad_set_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
+Control state of these units has no check bits: in ``u_record`` ``u_pay_fifo.skid_ue`` and the error queue's waiting counts (the record writer's table below gives the rest); in ``u_dwt97`` the stage 1 fields of the step (``s1_*_reg``) and the level check's report pulse ``level_fail_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
 
-The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag and root index of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
+The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag, root index, bank window stages and bad-bank pulses of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
 
 Every wait for an event's end between units has a bound. The feature unit's collect state and the lifting schedule wait for the readout's last sample, which the readout's bound gives within ``32 * W`` working cycles (Capture buffer), and the stream control that carries it is voted. The feature unit waits for the band energies at most 256 cycles after the schedule's last slot (Feature unit), and the schedule's drain and its last slot are voted. The 5/3 engine and the coder carry the event's end through pipeline registers (``u_dwt53.s1_last_reg`` to ``s3_last_reg``, the output queue's stages, the coder's stage registers and the packer's flush flag), which are checked or voted (Lifting schedule and 5/3 engine, Rice coder), and the coder's guard bounds them (Rice coder), so a lost end still gives ``pay_last`` to the record writer and ``rice_idle`` to the readout. Other hold-ups were looked for by reading the capture, the schedule, the 9/7 engine and the feature unit, and the registers of the other units were not all read for this.
 
@@ -392,14 +392,14 @@ The registers of the capture and the 9/7 engine are listed below with their prot
      - Parity formed from the next value, checked in every cycle of a readout, failure ends the readout (control check, address 1)
      - A flipped ring word flag would lose or add ``rd_ue`` for up to four samples, and a flipped lane would send a ring word to the other channel of its macro. A flip between readouts is not counted
    * - ``u_readout.pause_ok_reg``
-     - None
-     - Formed again every cycle from the ages. A flip can pause one cycle that the rule forbids, or send one sample under ``pay_hwm``
+     - None, pipeline register (1 bit)
+     - Formed again every cycle from the ages and the voted run state, and used only in the next cycle, so it sequences nothing beyond one cycle. A flip pauses one cycle that the rule forbids, which the age margin covers, or sends one sample while ``pay_hwm`` is high, which the FIFO takes above its high-water mark. Neither changes a record or holds the readout
    * - ``u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``, ``read_ce_reg``, ``read_ue_reg``, ``read_addr_reg``
      - None
      - Pipeline registers, each value held one cycle. A flip changes one sample or one comparison of the event being read (data registers, below)
    * - ``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``
-     - None
-     - Check, count and report flags, each formed again every cycle. A flip can end a good readout flagged and counted, add one cycle to the bound's count, or lose one report
+     - None, check results and report pulses (9 bits)
+     - Each is formed again every cycle from checked or voted state and lives one cycle. A flip of a check bit or result fails that check, so a good readout ends flagged, UE is counted and the entry logged, which is the failure's own outcome. A flip of ``guard_counted_reg`` adds or drops one cycle of the bound's count. A flip of ``guard_ue_reg`` or ``guard_addr_reg`` adds, loses or misaddresses one report and its count, and changes no record
    * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
@@ -413,14 +413,20 @@ The registers of the capture and the 9/7 engine are listed below with their prot
      - TMR
      - A flip could end the span early
    * - ``u_poison.hit_s1_reg``, ``hit_s2_reg``, ``table_fail_reg``, ``u_capture.writer_fail_reg``
-     - None
-     - Pipeline and check flags, each value held one cycle
+     - None, pipeline registers and check results (4 bits)
+     - Each value is held one cycle. A flip of a hit stage flags or unflags one ring read. A flip of a check result acts as a failed writer or table check, so every window read in the next 4,104 frames is flagged, UE is counted and the entry logged
    * - ``u_errq.g_report[m].u_count`` (reports waiting for macro ``m``)
      - TMR
      - The count gates the macro's scrubber and decides which waiting reports leave, so a flip would repeat stale reports or lose waiting ones
-   * - ``write_ce_reg``, ``write_ue_reg``, ``write_addr_reg`` and the rest of the error queue ``u_errq`` (``hold_reg``, ``tick_wait_reg``, ``err_*_reg``, the waiting staging, guard and control check reports, ``stage_lost_reg``)
+   * - ``u_errq.u_stage_wait`` (a waiting report of the ring write checks, the readout buffer, the readout guard and the control checks)
+     - TMR
+     - A wait lives until its report leaves, which can be after the event, so a flip would lose a report or log one that never happened
+   * - ``write_ce_reg``, ``write_ue_reg``, ``write_addr_reg`` (104 bits) and the report contents of ``u_errq``: ``hold_reg`` (384 bits), ``write_hold_ue_reg``, ``write_hold_addr_reg``, ``read_hold_ue_reg``, ``read_hold_addr_reg``, ``guard_hold_addr_reg``, ``ctl_hold_addr_reg`` (26 bits), ``err_valid_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg`` (22 bits) and ``stage_lost_reg``
+     - None, report data
+     - A report's contents decide no step of an event. A flip of ``write_ce_reg`` or ``write_ue_reg`` adds or loses one count and report of a ring write check, and a flip of the others misaddresses, adds or loses one log entry or one OVERFLOW. None of them changes a record or the progress of a unit
+   * - ``u_errq.tick_wait_reg`` (8 bits, one per macro)
      - None
-     - Reports and counts only. A flip can lose, repeat or misaddress one report or move one scrub tick, and never changes a record
+     - A scrub tick kept while the macro's reports wait. A flip gives one scrub read early or late, inside the sweep's margin of three tick intervals
    * - ``u_dwt97.u_flags.written_reg`` and ``written_check_reg``
      - SECDED check
      - Event state (table above)
@@ -482,9 +488,15 @@ The trigger's registers are listed below with their protection. Names are below 
    * - ``u_history`` (``frame_error_valid_reg``, ``frame_error_seq_reg``, ``ue_valid_reg``, ``ue_until_reg`` with ``history_parity_reg``)
      - As above
      - The earlier errors that set FRAME_ERR and FE_UE in a new trigger's flags
-   * - ``check_fail_reg``, ``ctl_hold_valid_reg``, ``count_*_reg``
-     - None
-     - Check flag, waiting report and count pulses, each formed again every cycle. A flip can cancel a candidate and count one UE, lose or repeat one report, or add or lose one count
+   * - ``u_report_wait`` (the control check's report waiting for a cycle without a snapshot report)
+     - TMR
+     - A flip would lose the report or log a failure that never happened
+   * - ``check_fail_reg`` (1 bit)
+     - None, check result
+     - Formed every cycle from the three parity checks. A flip acts as a failed check, with its whole outcome (below), which is the safe side
+   * - ``count_*_reg`` (4 bits)
+     - None, count pulses
+     - Each is formed again every cycle. A flip adds or loses one count of TRIGGERS, DROP_SLOT, RETRIGGER or CAND_EXPIRED and changes no slot
    * - ``window_w_reg``, ``window_p_reg``, ``coinc_window_reg``, ``coinc_count_reg``, ``holdoff_reg``, ``u_history.ue_span_reg``
      - None
      - Loaded every cycle from the voted configuration, so a flip lasts one cycle
@@ -493,6 +505,8 @@ The trigger's registers are listed below with their protection. Names are below 
      - Pipeline registers, each value held one cycle (data registers, below)
 
 A failed check of the trigger is counted in UE and logged with memory ID 23, address 0, one report per failure, which waits for a cycle without a snapshot report. The failure cancels the open candidate in the next cycle, as a watchdog does, so no trigger is taken from its fields after that cycle, and it restarts the count of frames after an apply, so no trigger is taken in the next P frames. It also ends the hold-off and marks an FE_UE span in the error history from the current frame, as a front-end UE does, so every trigger whose window reaches back to the failure is flagged FE_UE and unclassified. A slot taken in the cycle of the failure is flagged FE_UE directly. The check takes or holds no slot, so it can leave no slot held, and the slots already held go on as before, because their fields are voted. The state is clean by the next trigger: the candidate's fields are all loaded again by its next first hit, the hold-off is off, and each parity bit is formed again from the values the registers hold in the cycle after the failure. A candidate lost this way, and triggers not taken in the P frames, are counted only through the UE count and the log entry.
+
+A slot has no WINDOW_UE flag and the trigger does not know which window a lost candidate would have opened, so the failure shows on the record as after a front-end UE, which is what the interface specification gives for it (Errors): FE_UE and UNCLASSIFIED with class 15, on every record whose window overlaps the span from the failure's frame to ``2^(HP_SHIFT+3)`` frames after it and on a trigger taken in the failure's cycle. No record is flagged ABORTED, because no event in flight is ended. ``trigger_check_take`` plants the failure in the cycle that takes a slot while the other slot is held and capturing, and checks every cycle against its model that the new slot alone is flagged FE_UE, that no trigger is taken in the next P frames, that a window reaching into the span is flagged and a later one is not, and that one report with ID 23 and one UE are given while two copies of the report's wait are flipped. ``trigger_seed1`` and ``trigger_seed2`` plant failures in nine registers with a candidate open.
 
 The data registers of the capture and the trigger are outside the control-state rule. They are the residual exposure of these units, each value held for one cycle.
 
@@ -910,6 +924,8 @@ Tree engine
 
 The engine's state and rank index, and the walker's run flag and root index, are TMR words written every cycle, or at each root read for the root index. The slot, bank, class count and tree count taken at ``fv_last`` are TMR words written there. A root index flipped above the tree count would never finish the walk, and a class count flipped to 0 or above 8 would never finish the ranking, so both would hold ``tree_ready`` low. Corrections leave the engine as ``tmr_fix`` to TMR_FIX. The class count is kept in 2 to 8 as it is taken from the slot information, so with the vote no range check is needed.
 
+The two stages that time a bank window response (valid, bank, root table and write bits, ``u_window_first`` and ``u_window_second``), the bad-bank pulses (``u_bad_set``) and the waits of the error reports (``u_report_wait``) are TMR words too, each written every cycle. A lost response would hold the register file's bank window until reset, and a lost bad-bank pulse would leave a bank with an uncorrectable word selectable, so parity with an abort could not repair them. The response data and UE are selected by the voted second stage. With these words ``make synth UNIT=crs_tree`` meets 64 MHz with 0.24 ns to spare by its layout estimate, on a path from ``bank_req_bank`` to a node macro's write-back address that the words do not touch. The same unit had 0.15 ns before. ``tree_window_single`` and ``tree_window_double`` flip one bit, or two bits in one or two copies, of these words every few cycles through a whole run with window traffic, also while a request is in a stage, a bad-bank pulse leaves or a report waits, and check every window response against the model, BAD against the uncorrectable words that the test planted, and one TMR_FIX pulse per flip.
+
 Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``) with the LOWCONF value, the ranking's best and second scores with the best class, and the result registers each have one parity bit (``check_reg``). In the walkers every context has one, every root FIFO entry has one, and the phase, continuation bits, root FIFO pointers and count, the root and node read pipelines and the leaf and error pulses share one. Each bit is formed every cycle from the value the registers take next, or for an entry or a context that is not loaded from its own value, and the registers are checked in every cycle, a walker context only while its walker continues. A failure is reported as uncorrectable with memory ID 62 (``CRS_MEM_CTL_TREE``), address 0 for the engine and 1 for the walkers, and ``ctl_abort`` pulses in the next cycle. In the cycle after ``event_clear`` the state, rank index, slot fields, tree count, run flag, root index, phase, pipelines, root FIFO pointers, event flags, scores, ranking and result hold their reset values, so ``tree_ready`` is high unless a sweep runs. Vector entries that come in the cycle of ``event_clear`` or the next one belong to the cleared event and are not taken (``clear_hold_reg``). The feature vector, banks, root tables and error holding places keep their contents. The check failures are held in one TMR word (``u_fail``), and the report and ``ctl_abort`` both take its voted value.
 
 .. list-table::
@@ -931,15 +947,17 @@ Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg
    * - ``u_walker.phase_reg``, ``cont_reg``, ``r1_valid_reg``, ``r2_valid_reg``, ``root_head_reg``, ``root_tail_reg``, ``root_count_reg``, ``root_fifo_reg``, ``a1_*_reg``, ``a2_*_reg``, ``leaf_valid_reg``, ``leaf_class_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``, ``depth_reg``, ``threshold_reg``, ``left_reg``, ``right_reg``
      - Parity, control check with abort
      - A flip walks the wrong path, takes a root twice or never, or adds, drops or misplaces a leaf score
-   * - ``w1_*_reg``, ``w2_*_reg`` (bank window stages), ``bank_bad_set_reg``
-     - None
-     - One cycle per request or report. With the stages in TMR words the path from the request inputs to the scrubbers' write-back compare missed 64 MHz (``make synth UNIT=crs_tree``). A flip can lose or add a window response, which holds the register file's bank window until reset, or lose or add a bad-bank pulse, which leaves a bank with an uncorrectable word usable until its next uncorrectable read or marks a sound bank bad
-   * - ``hold_*_reg``, ``err_*_reg``
-     - None
-     - Reports and counts only. A flip can add, lose or misaddress one report
+   * - ``u_window_first``, ``u_window_second`` (bank window stages), ``u_bad_set`` (bad-bank pulses), ``u_report_wait`` (error reports waiting)
+     - TMR word
+     - A flip could lose or add a window response, which holds the register file's bank window until reset, lose or add a bad-bank pulse, which leaves a bank with an uncorrectable word usable or marks a sound bank bad, or lose or repeat a report
+   * - ``hold_ue_reg``, ``hold_addr_reg`` (144 bits), ``err_valid_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``, ``err_lost_reg`` (20 bits)
+     - None, report data
+     - The contents of waiting and leaving reports decide no step of an event, and CE and UE are counted where the errors are found. A flip misaddresses, adds or loses one log entry or one OVERFLOW
    * - Data: ``score_reg`` (192 bits) and ``u_walker.leaf_score_reg`` (16 bits)
      - None
      - A flip changes the class scores, and so the class, margin and LOW_CONF of the event in flight. The scores are cleared at every vector end and the record writer takes its own copy with the result, so a flipped score changes only its own event, and it decides no state, so it holds nothing
+
+The register file's side of the bank window (``u_regfile.u_bank_window``) keeps its request state in plain registers: ``wr_wait_reg``, ``rd_wait_reg``, ``req_busy_reg``, ``req_owner_read_reg``, ``req_lock_reg`` and ``req_lock_read_reg`` (6 bits), beside the staged node low words ``node_low_reg`` (64 bits of data). These do not meet the control-state rule. A flip of ``req_busy_reg`` or of a wait bit can hold the bank window, and the AXI4-Lite access waiting on it, until reset, and a flip of a staged low word changes the node that the next high-word write of that bank stores. Voting them needs a TMR_FIX input for the window in the register file, which it does not have.
 
 Record writer
 -------------

@@ -826,7 +826,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - ADC silent past the watchdog count
      - Open windows padded and flagged WATCHDOG, candidates cancelled, WATCHDOG counted and raised.
    * - TMR copy mismatch
-     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the capture readout's run state, bound count and stream control, the lifting schedule's drain control, window length and slot control, the 5/3 engine's epoch, event flags, output queue control and error queue count, the coder's end guard, epoch, report places and packer control, the abort flags of the schedule, the 5/3 engine and the coder, the feature unit's event, send and sample pipeline control, the tree engine's state, ranking, slot fields and walk, and the failure flags of the control checks of the 9/7 engine, the feature unit and the tree engine (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the capture, the coder, the record writer, the lifting schedule with the 9/7 engine, the 5/3 engine, the feature unit and the tree engine.
+     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the capture readout's run state, bound count and stream control, the lifting schedule's drain control, window length and slot control, the 5/3 engine's epoch, event flags, output queue control and error queue count, the coder's end guard, epoch, report places and packer control, the abort flags of the schedule, the 5/3 engine and the coder, the feature unit's event, send and sample pipeline control, the tree engine's state, ranking, slot fields, walk, bank window stages and bad-bank pulses, the waits of the error reports of the trigger, the capture and the tree engine, and the failure flags of the control checks of the 9/7 engine, the feature unit and the tree engine (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the capture, the coder, the record writer, the lifting schedule with the 9/7 engine, the 5/3 engine, the feature unit and the tree engine.
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
    * - Control check of a unit between the readout and the record writer fails
