@@ -25,7 +25,7 @@ module crs_tree_checker (
     input [23:0] best_reg,
     input [23:0] second_reg,
     input [11:0] source_valid,
-    input [11:0] hold_valid_reg,
+    input [11:0] hold_valid,
     input [11:0] source_take,
     input [ 6:0] walker_root_index,
     input        event_clear
@@ -145,7 +145,7 @@ module crs_tree_checker (
   // error reports
   a_report_kept :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      (source_valid & hold_valid_reg & ~source_take) == 12'd0)
+      (source_valid & hold_valid & ~source_take) == 12'd0)
   else $error("crs_tree: an error report replaced one still waiting");
 
 endmodule
@@ -243,7 +243,7 @@ bind crs_tree crs_tree_checker u_checker (
     .best_reg         (best_reg),
     .second_reg       (second_reg),
     .source_valid     (source_valid),
-    .hold_valid_reg   (hold_valid_reg),
+    .hold_valid       (hold_valid),
     .source_take      (source_take),
     .walker_root_index(u_walker.root_index),
     .event_clear      (event_clear)
