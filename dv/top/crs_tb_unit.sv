@@ -341,6 +341,15 @@ module crs_tb_unit
   // window close per trigger index, for the decision latency
   longint unsigned window_close[int];
 
+  // ABORTED records published before their window closed, which have no decision latency
+  int unsigned aborted_early = 0;
+
+  // word 0 of the descriptor whose high half this is, read back from the memory model
+  function automatic bit aborted_early_allowed(burst_t burst);
+    logic [63:0] word0 = memory_read(longint'(burst.address) - 128);
+    return (observed_flags & CRS_ABORTED_FLAG) != 0 && word0[16+FLAG_ABORTED];
+  endfunction
+
   function automatic longint unsigned desc_count();
     return longint'(1) << desc_log2;
   endfunction
@@ -491,7 +500,12 @@ module crs_tb_unit
             BURST_DESC_HIGH: begin
               if (m_axi_bresp == RESP_OKAY && desc_low_response == RESP_OKAY) begin
                 desc_prod_seen++;
-                if (desc_low_index < 0 || !window_close.exists(desc_low_index)) begin
+                // an event ended by a clear during its readout is published before its window closes
+                if (desc_low_index >= 0 && !window_close.exists(desc_low_index) && aborted_early_allowed(burst)) begin
+                  aborted_early++;
+                  $display("unit %0d: ABORTED record of trigger %0d published before its window closed", INSTANCE,
+                           desc_low_index);
+                end else if (desc_low_index < 0 || !window_close.exists(desc_low_index)) begin
                   latency_missing++;
                   check_fail($sformatf("unit %0d: record of trigger %0d published with no window close seen, %s",
                                        INSTANCE, desc_low_index, "so its decision latency is not measured"));
@@ -1485,6 +1499,9 @@ module crs_tb_unit
                name, latency_sum / latency_count, latency_max, latency_count, latency_limit);
     $display("unit %0d %s: %0d records without a latency, %0d compared without their class or some features, %0d ABORTED",
              INSTANCE, name, latency_missing, records_loose, records_aborted);
+    if (aborted_early != 0)
+      $display("unit %0d %s: %0d ABORTED records published before their window closed, without a latency", INSTANCE,
+               name, aborted_early);
   endfunction
 
 endmodule
