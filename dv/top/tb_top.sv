@@ -643,6 +643,7 @@ module tb_top;
   `include "tb_top_staging.svh"
   `include "tb_top_queue.svh"
   `include "tb_top_guard.svh"
+  `include "tb_top_review.svh"
   `include "tb_top_control.svh"
   `include "tb_top_scale.svh"
 `else

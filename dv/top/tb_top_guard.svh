@@ -374,6 +374,8 @@
     `CRS_TEST(guard_reading) \
     `CRS_TEST(guard_legal_wait) \
     `CRS_TEST(clear_double) \
-    `CRS_TEST(clear_skew)
+    `CRS_TEST(clear_skew) \
+    `CRS_REVIEW_TESTS
 
-  `define CRS_GUARD_NAMES "guard_result guard_payload guard_no_payload guard_queued guard_reading guard_legal_wait clear_double clear_skew"
+  `define CRS_GUARD_NAMES {"guard_result guard_payload guard_no_payload guard_queued guard_reading guard_legal_wait clear_double clear_skew ", \
+                           `CRS_REVIEW_NAMES}
