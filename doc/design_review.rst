@@ -373,47 +373,47 @@ The progress guard, the event clear and their races with a second event in fligh
      - A cleared event's span words were never written, so its flagged record carried an older event's start and length.
      - high
      - The ended event's plan runs to its end with discard bursts for the words not yet planned, which writes its span words with the exact start and end.
-     - ``record_guard_one``, ``record_guard_two``, ``record_guard_abort`` (start equal to the previous start plus length, length equal to the bytes on the bus). ``top_clear_span``, written by the verifier, not run here.
+     - ``record_guard_one``, ``record_guard_two``, ``record_guard_abort`` (start equal to the previous start plus length, length equal to the bytes on the bus). ``top_clear_span`` cuts the coder's payload after 1, 37 and 200 words so that the guard fires, and requires each ABORTED record to be TRUNCATED, to start at the previous record's end and to end where the next one starts, with the records ending at the bytes on the bus (passes).
    * - G5
      - A burst planned but not yet issued at the clear left PAY_PROD or the length inexact.
      - medium
      - The cut is the last planned burst. Every planned burst is issued, PAY_PROD never steps back, and only unplanned words are discarded.
-     - ``record_guard_backpressure`` (bursts outstanding at the clear, every byte on the bus accounted for by the records). ``top_clear_planned``, written by the verifier, not run here.
+     - ``record_guard_backpressure`` (bursts outstanding at the clear, every byte on the bus accounted for by the records). ``top_clear_planned`` clears four events through a unit's abort while the interconnect holds a payload address back (AW stalled 85 percent), with the same span checks (known failure, the feature unit's checkers at the clears).
    * - G6
      - The clear relied on counts that it would clear or that parity could not restore: the AXI writer's queues and counts, the per-slot burst counts, the sequencer and the reservation.
      - high
      - All of them are TMR words and none is cleared. An ended record waits for its payload responses as any record.
-     - ``record_tmr`` (every new TMR word flipped, records unchanged, one ``tmr_fix`` pulse per flip), ``record_guard_backpressure``. ``top_clear_axi_pending``, written by the verifier, not run here.
+     - ``record_tmr`` (every new TMR word flipped, records unchanged, one ``tmr_fix`` pulse per flip), ``record_guard_backpressure``. ``top_clear_axi_pending`` clears an event with payload responses 300 to 400 cycles late, one of them SLVERR, which must flag the ABORTED record PAYLOAD_ERR, and then an event whose descriptor gets SLVERR, which must count DROP_DESC_ERR (known failure, the feature unit's checkers at the clears).
    * - G7
      - A fire while the oldest descriptor streamed ended a healthy second event, and the count had no defined behaviour after a fire.
      - medium
      - The count holds while the watched slot's descriptor is on its way, fires once per event and saturates.
-     - The formal proof ``record_guard`` (hold, once per event). ``top_guard_streaming``, written by the verifier, not run here.
+     - The formal proof ``record_guard`` (hold, once per event). ``top_guard_streaming`` holds the oldest event's descriptor on the bus for 12,192 cycles, by a W stall and then by late responses, while the next event is read out, and requires no clear and both records equal to the model (passes). It does not reach a fire that falls while the descriptor streams.
    * - G8
      - One flip of the clear, the fire or first-fire bits or the drop ended events without a count.
      - medium
      - The clear, its previous-cycle copy, the drop request and its slot are one TMR word, and the guard's count, stage, fired and short-count bits another.
-     - ``record_tmr`` flips both words. ``top_clear_flip``, written by the verifier, not run here.
+     - ``record_tmr`` flips both words. ``top_clear_flip`` flips every bit of both words in one copy during events, and the guard word every 700 cycles while it counts to a fire, and requires TMR_FIX to count each flip, no clear or drop from a flip, and the one fire at its time (passes).
    * - G9
      - The count and the first-fire bit were keyed on the slot number and carried over to the next event in the same slot.
      - medium
      - Both restart when the watched slot is freed, taken again (its window open) or changes, and ``slot_oldest`` is 0 when no slot is taken.
-     - The formal proof ``record_guard``. ``top_guard_slot_reuse``, written by the verifier, not run here.
+     - The formal proof ``record_guard``. ``top_guard_slot_reuse`` fires the guard in slot 0, runs a normal event in slot 0 and fires it again there, and requires the normal event exact and two fires with two log entries (passes).
    * - G10
      - The readout queue kept a stale entry after a clear or a drop.
      - high
      - The record writer exports ``slot_reserved`` so that the capture rebuilds its queue at every clear and drop (capture change, not in this unit).
-     - ``top_clear_queue``, written by the verifier, not run here.
+     - ``top_clear_queue`` fires the guard with a second event queued behind a held schedule, once with slot 0 ended and once with slot 1, and requires the queued event started once, 32 cycles or more after the clear, and every trigger started exactly once (passes).
    * - G11
      - The path without a reservation took a second full count and cleared a healthy event.
      - medium
      - With the other slot reserved the slot is dropped at the first fire without a clear. Otherwise the clear is made and a short count of 96 cycles gives the readout its chance before the drop.
-     - ``record_guard_noreserve`` (clear, short count, drop, two log entries), ``record_guard_noreserve_other`` (drop at once, the other event exact). ``top_guard_noreserve``, written by the verifier, not run here.
+     - ``record_guard_noreserve`` (clear, short count, drop, two log entries), ``record_guard_noreserve_other`` (drop at once, the other event exact). ``top_guard_noreserve`` holds the schedule busy from before a trigger, so that neither slot is reserved at the fire, and requires one clear, the drop 96 cycles or more after it, DROP_DESC counted, two log entries and the later events exact (passes). The path with the other slot reserved is not driven at the top level.
    * - G12
      - An ended record carried an older event's features and scores from the descriptor buffer.
      - medium
      - The slot flags word counts the feature words written and keeps the result's stored bit, and an ended record sends the rest as 0.
-     - ``record_guard_one`` (features up to the stall, no result), ``record_guard_two``. ``top_clear_desc_fields``, written by the verifier, not run here.
+     - ``record_guard_one`` (features up to the stall, no result), ``record_guard_two``. ``top_clear_desc_fields`` ends an event whose vector is lost and one whose result is lost, each in slot 0 after a complete event there, and requires 0 in every field that had not arrived (passes). A vector cut in its middle is not driven, because the feature unit's checker fails on the held entries.
    * - G13
      - Two clears in consecutive cycles wrote an ended event twice.
      - low
@@ -423,7 +423,7 @@ The progress guard, the event clear and their races with a second event in fligh
      - A complete event was ended for nothing when the guard fired for the oldest one.
      - low
      - An event whose payload stream, vector and result are in at the clear is written as it is.
-     - ``record_guard_complete``. ``top_guard_complete``, written by the verifier, not run here.
+     - ``record_guard_complete``. ``top_guard_complete`` loses the oldest event's result while the next event completes, and requires only the oldest ended, the complete one written equal to the model after it, and the fire timed from the oldest event's last sample (passes).
 
 Directed tests of the progress guard and the event clear
 --------------------------------------------------------

@@ -78,6 +78,8 @@ The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an A
 
 The scoreboard compares every record with the model as in the other tests but keeps its differences instead of failing on them. A record is equal when it has none, flagged when it carries an accepted flag with class 15 and UNCLASSIFIED, and a silent difference otherwise. A silent difference fails the test and is printed as a short case: the register, bit, copy, cycle and event of the flip, the flip before it, and the first descriptor word that differs with its expected and seen values, or the first payload or window message. A record that is not equal is put down to one of the flips that could have reached it, those made before it was checked while its own trigger, the one before or the one after was the latest: the latest unprotected one, else the latest parity-checked one, else the latest. A flip's outcome is the worst of the records put down to it, equal when there is none, a hang when it is blamed for one, and no record (the column printed as dropped) when its trigger has none, which is a counted drop in a drained segment and most often a trigger after the hang in a hung one. The test prints, per kind, the flips that gave an equal, flagged or silently different record or a counted drop. When a record differs without a flag, the segment ends: the pipeline is drained and judged, and the block and the model are reset and brought up again before the next event, because an upset of an unprotected pointer can spoil every later record. When no record comes for 100,000 cycles while impacts keep arriving, about 18 event spacings, the test fails on a hang, lists the flips made from two event spacings before the last record on, blames the earliest unprotected one, judges the segment's records without a drain and resets the block in the same way, so that one hang does not end the run. The unit's own cycle watchdog (400,000 cycles) stays armed behind it. ``+register=NAME`` flips the named register in every event, to replay a case. The test also requires records in trigger order, the payload FIFO above its high-water mark at least once and no cycle watchdog, and in every segment that ends without a hang ``TRIGGERS = RECORDS + DROPS`` with every trigger recorded or dropped as the model predicts and TMR_FIX equal to the segment's TMR flips. A hung segment is not drained, so its counters are not reconciled. Just before the unit's watchdog would fire the test prints the flips since the last record and the summary so far.
 
+The directed tests of the progress guard and the event clear (``top_guard_*``, ``top_clear_*``) end events by holding a unit's output away with a force, so that the guard fires, or by forcing a unit's ``ctl_abort`` for one cycle, which makes a clear without a report. The design review gives each case with its test. Besides the record checks of every top-level test, the review's tests read every published descriptor back from the ring and require each record to start where the previous one ends and the last one to end at the payload bytes written on the bus. They require one UE count and one log entry of ID 60 with the slot as address per fire and nothing else in the log. An ABORTED record of an event that was cleared while its window was still being captured is published before the window closes, so it has no decision latency and is counted apart.
+
 Gate-level simulation
 ---------------------
 
