@@ -1319,7 +1319,8 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
         for (int bank = 0; bank < 2; bank++) {
             if (((data >> bank) & 1) && bank_use(m, bank))
                 return 2;
-            if (((data >> bank) & 1) && cycle - m->bank_released[bank] < RACE_CYCLES)
+            /* a clear that the DUT accepted in the race window is carried out all the same */
+            if (!apply && ((data >> bank) & 1) && cycle - m->bank_released[bank] < RACE_CYCLES)
                 return -1;
         }
         if (!apply)
