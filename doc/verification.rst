@@ -124,7 +124,7 @@ Two scenarios of the top-level testbench run use cases 5 and 6 over many events.
 * every single-flipped word gone by its bound, and CE grown by at least the words corrected (rewritten words need not be counted);
 * UE grown by at least the double-flipped words still held at their bound, because the scrubber has read them by then, and not at all in a batch of single flips with no uncorrectable word left from before;
 * TMR_FIX grown by exactly the flipped TMR words, one or two bits each, and the three copies equal four cycles after the flip;
-* no record flagged WINDOW_UE, BANK_UE, FE_UE or NO_BANK in a batch of single flips that follows one;
+* no record flagged WINDOW_UE, BANK_UE, FE_UE or NO_BANK in a batch of single flips that follows one, except FE_UE alone while the settling span of a front-end double flip (``2^(HP_SHIFT+3)`` frames, 8,192 at the reset FILTER) can reach the batch's windows;
 * a bank that took a double flip BAD, with the model not saying otherwise. The other bank is then selected if the BAD bank is in use, and the BAD bank is cleared and loaded with a new ensemble once no slot uses it.
 
 Every record is compared with the model as in every top-level test, with the DUT's uncorrectable flags accepted, and a record that differs from the model without such a flag is counted in ``silent_wrong``. At the end every error log entry must match a flip. The keys are ``events``, ``flips_single``, ``flips_double`` (TMR flips included, ``tmr_single`` and ``tmr_double`` alone), ``counted_single`` (corrected words and TMR flips counted), ``rewritten_single``, ``flagged_double`` (batches whose double flip gave a flagged record or a BAD bank), ``bad_bank_double``, ``counted_double``, ``silent_wrong``, ``false_flags``, ``records``, ``bank_loads``, ``late_memories``, ``sweep_max_cycles`` and ``flip_clear_max_cycles``. ``+sweep=0`` leaves out the first run and prints ``sweep_measured 0``, and its ``sweep_max_cycles`` of 0 is then no measurement.

@@ -309,6 +309,8 @@
     longint unsigned sweep_max = 0;
     bit double_before = 0;
     logic [31:0] value;
+    longint fe_double_frame = -1;
+    longint fe_settle_frames;
 
     void'($value$plusargs("events=%d", events));
     void'($value$plusargs("interval=%d", interval));
@@ -341,6 +343,9 @@
     u0.commit_ok();
     scale_applied();
     scale_check_generation("upsets_scale after its first commit");
+    // a front-end double flip flags every window over the error and the 2^(HP_SHIFT+3) frames after it
+    u0.read_ok(REG_FILTER + REG_ACTIVE, value);
+    fe_settle_frames = longint'(1) << (int'(value[3:0]) + 3);
     crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_FORGET, -1, 0, 0);
     errlog_entries.delete();
     errlog_expected.delete();
@@ -376,6 +381,8 @@
       int flagged = 0;
       int lingering = 0;
       int notes_before = u0.record_notes.size();
+      longint batch_frame = longint'(u0.u_adc.frame);
+      bit fe_settling;
 
       // words left uncorrectable by earlier doubles, until their memory rewrites them
       @(negedge clk);
@@ -424,6 +431,7 @@
           else flips_single++;
           if (bits == 2) array_doubles++;
           if (bits == 2 && scale_flips[id].bank >= 0) banks_hit.push_back(scale_flips[id].bank);
+          if (bits == 2 && scale_flips[id].front_end) fe_double_frame = longint'(u0.u_adc.frame);
         end
         if (bits == 2) doubles++;
         made++;
@@ -485,7 +493,9 @@
         counted_double += tmr_doubles;
       end
 
-      // records of the batch: a flag needs a double flip in this batch or the one before, or a word still held
+      // records of the batch: a flag needs a double flip in this batch or the one before, or a word still held,
+      // and FE_UE alone may also come from a front-end double flip whose settling reaches the batch's windows
+      fe_settling = fe_double_frame >= 0 && fe_double_frame + fe_settle_frames + 1024 >= batch_frame - 1024;
       for (int n = notes_before; n < u0.record_notes.size(); n++) begin
         record_note_t note;
         note = u0.record_notes[n];
@@ -495,7 +505,8 @@
         check(!scale_flagged(note.flags) || (note.class_value == 15 && note.flags[FLAG_UNCLASSIFIED]),
               $sformatf("upsets_scale: event %0d flagged %04h with class %0d", note.event_number, note.flags,
                         note.class_value));
-        if (scale_flagged(note.flags) && array_doubles == 0 && !double_before && lingering == 0) begin
+        if (scale_flagged(note.flags) && array_doubles == 0 && !double_before && lingering == 0 &&
+            !(fe_settling && (32'(note.flags) & CRS_UE_FLAGS) == (32'h1 << FLAG_FE_UE) && !note.flags[FLAG_NO_BANK])) begin
           false_flags++;
           check_fail($sformatf("upsets_scale: event %0d flagged %04h in a batch of single flips", note.event_number,
                                note.flags));
