@@ -351,7 +351,7 @@ In the capture and the coder each staging group has one waiting place of its own
 
 A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed. It needs two register upsets in one macro pair within about 1 ms, or one double upset in a last sample that is copied into two ring words of its channel, because the channel was missing in two frames on either side of a word boundary.
 
-Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), and in the record writer the FIFO and descriptor buffer read stages, the head slot's payload span ``u_record.u_plan.span_pick_reg`` and ``span_word_reg`` (formed from the span words every cycle), the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
+Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
 
 Control state of these units has no check bits: in ``u_record`` ``u_pay_fifo.skid_ue`` and the error queue's waiting counts (the record writer's table below gives the rest), and in ``u_dwt97`` the level check's report pulse ``level_fail_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
 
