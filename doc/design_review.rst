@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second review of the plan worked six further cases, a third review took the 9/7 engine, the energy path, the error counts and the staging parity as specified, and a fourth took the register groups' change from parity to SECDED, all with the same rules. Each row gives the failing case, its severity, the fix now in the specification and the test or run that covers it. A row whose test does not exist yet says so, and the README's known-issues list carries it.
+The plan was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second review of the plan worked six further cases, a third review took the 9/7 engine, the energy path, the error counts and the staging parity as specified, and a fourth took the register groups' change from parity to SECDED, all with the same rules. Each row gives the failing case, its severity, the fix now in the specification and the test or run that covers it. A row whose test does not exist yet says so, and the verification plan's known issues carry it.
 
 First review
 ------------
@@ -19,7 +19,7 @@ First review
      - A new configuration that keeps the same tree bank made the bank both old and new, so it became writable while in use, and a BAD bank could never be rewritten.
      - high
      - Per-bank use count (active configuration plus slots), writes only at zero, sticky BAD, commit of a BAD bank refused, BANK_CLEAR reruns the init sweep.
-     - Register-file test (use counts, SLVERR, BANK_CLEAR). Top-level threshold-only commit then bank write, and double flip then reload: in the top-level test set, results in the README. Banks reloaded and selected, thresholds, W and P changed every few records under traffic, every record checked against the set of its generation: ``top_reconfig_scale_s1``, and ``make reconfig`` at scale (not run yet). Double flips in either bank under traffic, each followed by BANK_CLEAR and a reload: ``top_upsets_scale_s1``, and ``make upsets`` at scale (not run yet).
+     - Register-file test (use counts, SLVERR, BANK_CLEAR). Top-level threshold-only commit then bank write, and double flip then reload: in the top-level test set, results in the verification plan. Banks reloaded and selected, thresholds, W and P changed every few records under traffic, every record checked against the set of its generation: ``top_reconfig_scale_s1``, and ``make reconfig`` at scale (not run yet). Double flips in either bank under traffic, each followed by BANK_CLEAR and a reload: ``top_upsets_scale_s1``, and ``make upsets`` at scale (not run yet).
    * - 2
      - An ADC that stops mid-window holds the slot, the readout queue and every COMMIT for ever.
      - high
@@ -312,13 +312,13 @@ These cases were not found by a review. They come from the known issues of earli
    * - 49
      - The readout queue, the pad registers, the poisoned-word table and the capture's start registers (``cap_ready_reg``, ``cap_first_seq_reg``) still have no check bits and live across events.
      - medium
-     - None yet (README, known issues).
+     - None yet (verification plan, Known issues).
      - Not covered.
    * - 50
      - One flipped bit in a control register that has no check bits, at a random cycle of an event under back-to-back traffic with payload backpressure, gives a record that differs from the reference model with no flag, or stops records for good. Seen cases: the 9/7 engine's step state (``u_dwt97.head_reg``, ``count_reg``) and the band energies' pass state (``u_feature.u_energy.pass_state_reg``) give wrong energy ratios (descriptor word 24), the capture's pending mask (``u_capture.pend_reg``) a wrong feature word, the tree walker's continuation, root FIFO and its pointers and count (``u_tree.u_walker.cont_reg``, ``root_count_reg``) a wrong class and margin, the payload FIFO's skid pointers (``u_record.u_pay_fifo.skid_head_reg``, ``skid_tail_reg``) a wrong payload in that record and every later one, and four of nine hangs, where no record came for 100,000 cycles, are put down to the 5/3 level schedule (``u_dwt53.u_levels.avail_reg``, ``pairs_reg``). The design description names these registers as unprotected and says that an upset there can corrupt a record without a flag, and that none of them can hold a unit for ever.
      - high
      - None yet. Use case 5 needs such a flip to flag the record or leave it unchanged, which needs TMR words or check bits on these registers in the RTL, and the hang cases need the design description's claim that no unprotected register can hold a unit for ever to be corrected.
-     - ``top_control_s1`` to ``top_control_s3``, known failures (README).
+     - ``top_control_s1`` to ``top_control_s3``, known failures (verification plan, Known issues).
    * - 51
      - Two flipped bits in the payload start held by the planner flag the record, but its word 4 carries the flipped start and a length formed from it (start 2148111048 and length 2146969048 for a record at 103112 of 9688 bytes). Software that writes start plus length to PAY_CONS frees the wrong space or gets SLVERR, and the interface gave it no other rule. A double flip in word 4 of the descriptor buffer or in its skid entry does the same.
      - high
@@ -328,16 +328,16 @@ These cases were not found by a review. They come from the known issues of earli
      - One flipped bit of the payload FIFO's read pointer, of a skid buffer's head or of the descriptor send state has no check, and it stays. The FIFO then hands every later event's words out of place, or the descriptor stream stops and the writer never frees a slot.
      - high
      - The FIFO pointers and count, both skid buffers' positions and the descriptor send sequencer are TMR words voted every cycle. The planner's pointers and state, the per-slot flags, the descriptor sequencer in ``crs_record`` and the AXI writer's queues still have no check, and the design description lists each with its effect (Record writer).
-     - ``record_tmr`` flips one or two bits of every TMR word of the writer, the new ones included, and requires every record unchanged and one ``tmr_fix`` pulse per flip. The remaining registers are not covered and stay in the README's known issues.
+     - ``record_tmr`` flips one or two bits of every TMR word of the writer, the new ones included, and requires every record unchanged and one ``tmr_fix`` pulse per flip. The remaining registers are not covered and stay in the verification plan's known issues.
    * - 53
      - A scrub correction of a macro was dropped while a walker's correction waited in the macro's one write-back register, so the word waited a whole pass (tree bank 1's first macro swept in 729,088 cycles against its bound of 525,056). A flop array lost a user read's correction that came in the same cycle as a scrub correction in the same way.
      - medium
-     - A macro's scrub read waits behind a held write-back, and a flop array has a second write-back register and port for user-read corrections, so both corrections of one cycle are written back in the next. A macro's user-read correction that finds the scrubber's write-back held is still dropped and is corrected by its next read or the next sweep (README, known issues).
+     - A macro's scrub read waits behind a held write-back, and a flop array has a second write-back register and port for user-read corrections, so both corrections of one cycle are written back in the next. A macro's user-read correction that finds the scrubber's write-back held is still dropped and is corrected by its next read or the next sweep (verification plan, Known issues).
      - ``top_scrub_traffic`` (every memory inside its own bound), ``edac_s1``, ``edac_s2`` and ``edac_fix_pair`` with the bound checker's write-back assertions.
    * - 54
      - ``top_scrub_traffic`` with its flips 12 cycles later gave records that differ from the reference model from its 43rd event on, in the trigger, retrigger and expired-candidate counts among other fields.
      - medium
-     - The reference model released a slot later than the trigger decides on it. The model now gives a slot to a trigger whose slot is released up to 25 cycles after its qualifying word was at the ADC port, and the testbench accepts either outcome within 64 cycles (README, known issues).
+     - The reference model released a slot later than the trigger decides on it. The model now gives a slot to a trigger whose slot is released up to 25 cycles after its qualifying word was at the ADC port, and the testbench accepts either outcome within 64 cycles (verification plan, Known issues).
      - ``top_scrub_traffic_late``.
 
 Progress guard and event clear

@@ -427,3 +427,297 @@ The figures below were taken on the shared 8-core machine under a load of 20 to 
 ``make ci`` was not run after the changes, so its time is an estimate from the parts above, not a measurement. The coverage run's 259 minutes of CPU time fill eight cores for 32 minutes, and its longest chain, the ``tb_top`` build (1,003 s under the old contention) and then ``top_traffic_long`` (831 s), takes 31 minutes. In the last CI run no test ran during the first 17 minutes, while the builds ran, and the unit tests now fill that time, so the first stage is estimated at 33 to 36 minutes, with lint, elaboration and the model's self-tests inside it. In the second stage the mutant baseline waits on the longest unit build, ``tb_regfile`` (7 min 13 s in the same mutant run), and the 37 mutants are then built mostly from the cache, at about one to two minutes each, eight at a time. The equivalence proofs of the ten rows that survive their test were not timed here, and they carry most of the uncertainty. That stage is estimated at 20 to 25 minutes, with ``make formal`` (12 minutes at four slots) beside it. With two minutes of set-up in ``.ci/run``, ``make ci`` is estimated at 55 to 65 minutes on eight cores, where before it had not ended after 96 minutes. The requirements aim at half an hour, and this estimate is about twice that.
 
 Not done: ``tb_top`` still builds its fast code at -O1. Its largest coroutine holds the staging test, and splitting that test into tasks would not shrink it, because Verilator inlines a testbench's tasks into the calling process (the 10 MB coroutine of ``tb_edac`` holds the inlined tasks of its test). Keeping the tasks out of line was not tried, and no ``tb_top`` build at -O2 was timed.
+
+Measured results in detail
+--------------------------
+
+Results measured on this release. Each row names the make target that produced it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Result
+     - Target
+   * - Records of the top-level tests bit-exact with the reference model (descriptor, payload, rebuilt window)
+     - every record of the passing ``top_*`` tests (``make test``)
+     - every record
+   * - Decision latency, window close to the descriptor's last write response
+     - 31,453 cycles worst, ``top_retrigger_full`` (``make test``)
+     - 80,000 cycles
+   * - Compressed size of generated events
+     - 4.45 bits per sample, 0.318 of 14 bits, ``top_generated`` (``make test``)
+     - reported only
+   * - 64 trees of depth 8
+     - 529 cycles from the last feature to the result, ``tree_s1`` (``make test``)
+     - about 600 cycles
+   * - Lint and elaboration
+     - no warning, no latch, loop, undriven or multiply driven net (``make lint``, ``make elab``)
+     - none
+   * - Mutants
+     - 37 deliberate one-line faults, 2 of them waived with their reasons. CI's last whole run of the table gave 25 killed, 8 proved equal, 2 waived and 2 undecided (M010 and M031, whose induction proofs did not build or end), and failed. A run of the five rows whose proofs have changed since (M010, M018, M031, M035 and M036, by ``scripts/mutants_run.py --only``) gave 5 proved equal and nothing undecided in 31 minutes on 2 jobs, with the four testbench builds the longest part. The whole table has not been run since. M010 and M031 are proved by 4-induction from reset, and M018 on the whole design at its own parameters. M035 holds for every slot level with two x bits of the mutant tied to 0, as simulation reads them, and M036 only with its undriven bits tied to 0. M042 to M044 bring back M037, M039 and M040, whose lines were rewritten, and M016, M022 and M027 are out because they did not build (``make mutants``)
+     - every row killed or proved equal, at most two waived
+   * - Formal proofs
+     - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded) (``make formal``). No end-to-end progress bound of the readout and record path is proved (known issues)
+     - proofs pass
+   * - Synthesis at the slow corner
+     - 772,771 cells (109,043 registers), 585 TMR words in 1,755 copies and 3 length copies kept, setup WNS -0.62 ns, TNS -1.83 ns by ideal clocks over 5 endpoints (the capture readout's field check, the record writer's burst decision word and the tree engine's check register), layout estimate +0.05 ns (``make synth``, known issues). The run before the record writer decided its bursts a cycle ahead gave 772,577 cells, WNS -2.01 ns and TNS -556.36 ns, all in the record writer's planner and AXI writer. On the RTL before the control-state protection: 736,486 cells (106,027 registers), 19.32 mm2 with the same 16 macros as before, 517 TMR words in 1,551 copies and 3 length copies kept, setup WNS +0.06 ns, TNS 0, worst endpoints the front end's high-pass accumulator (``u_front_end.r3_acc_reg``) from ``u_front_end.r2_filter_snoop_reg`` and the readout's field check (``u_capture.u_readout.field_bad_reg``, +0.07 ns), the same in two runs of the final RTL (``make synth``). The layout estimate of the same runs gives +0.10 ns. A run before the readout's parity and increment were split missed by -1.14 ns (known issues)
+     - 64 MHz met
+   * - Layout unit by unit at 64 MHz, slow and fast corners
+     - every unit that ``crs_top`` instantiates, and ``crs_tree_walker`` inside ``crs_tree``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, table below), on the RTL before this release's last changes. Every laid-out unit but ``crs_timebase`` changed after its layout and was not laid out again, and ``crs_top`` as a whole was not laid out (known issues)
+     - every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners
+   * - Equivalence of routed netlists with their RTL
+     - every routed unit netlist proved equal, macros compared at their pins (``make equiv UNIT=...``, table below)
+     - each routed netlist equal to its RTL
+   * - Gate-level run from X
+     - On the synthesized ``crs_top`` (676,408 cells) from X, without timing: ``top_smoke``, ``top_back_to_back`` and ``top_generated`` pass with every record bit-exact with the reference model (3,111, 37,250 and 42,869 checks, ``make gate-top TEST=smoke``, ``make gate-top TEST=back_to_back SEED=3`` and ``make gate-top TEST=generated SEED=2 ARGS=+events=6``), and the log2 ratios of ``top_generated`` are within 0.0060 of float64 as on the RTL. Every control output is known and low before the first clock edge and in every reset cycle, and known in every cycle after reset (``make gate-top TEST=reset_x``). One flipped bit of a ring macro word and one flipped copy in each of seven TMR words leave both records of two impacts bit-exact, with CE 1, UE 0 and TMR_FIX 7 (``make gate-top TEST=netlist_upset``). The simulator compiled the netlist in 8 to 16 seconds and ran 150 to 440 cycles per second in at most 1.5 GB on the shared machine (``top_generated``, 419,850 cycles, took 35 minutes). ``timebase_s1`` and ``timebase_s2`` pass on the routed ``crs_timebase`` from X (31,969 and 30,423 checks, ``make gate-test UNIT=crs_timebase TEST=timebase_s1``)
+     - one top-level test passes on the synthesized netlist, which leaves reset from X with every control output known
+   * - Class agreement with the float64 pipeline
+     - 99.89 percent of 1,756 events, reference model only with 9/7 energies, 2,000 events (``make model-run EVENTS=2000``); on the RTL not finished (``make full``, known issues)
+     - 99.5 percent of 20,000 events
+   * - 9/7 coefficients against float64
+     - 0.82 LSB worst (D5), reference model's fixed-point arithmetic on generated events (``make model-run EVENTS=2000``)
+     - 2 LSB
+   * - 9/7 coefficients of the RTL engine against float64, every window length, full-scale worst-case inputs
+     - 0.91 LSB worst (A5), D1 0.78, D2 0.68, D3 0.66, D4 0.72, D5 0.86, every coefficient bit-exact with the reference model, largest output 21,505 (D2), ``dwt97_*`` (``make test``)
+     - 2 LSB
+   * - Log2 ratio error
+     - 0.0060 worst on the RTL over the 7 records of ``top_generated``, 0.0042 over the 5 records of ``top_energy_lengths_noise`` and 0.0056 over the 28 records of ``top_energy_lengths`` (noise-free ringing at 30 to 100 LSB on eight channels and clipped input, W of 256, 1,184 and 2,048), each against the float64 convolution, 0.0068 over the random and full-scale bands of ``feature_energy_random*``, 0.0152 for 3-LSB noise in ``feature_energy_noise`` (``make test``); 0.0079 worst, reference model only (``make model-run EVENTS=2000``); 0.029 worst for one 3-LSB noise channel at W = 256, reference model only, and larger misses for single spikes and slow waves on one channel (``make model-noise``, known issue)
+     - 1/64
+   * - Sustained traffic, two instances
+     - 0.93 percent of 535 triggers dropped (5 DROP_SLOT, no DROP_DESC or DROP_DESC_ERR), and the upper end of the two-sided 95 percent Clopper-Pearson interval over both runs is 2.17 percent, so the target is not shown (known issues). By seed (1 to 6, 8, 9) 0, 0, 0, 1.43, 1.32, 2.70, 2.04 and 0 percent, at most 4.2 percent on one instance (1 of 24). 530 records, none TRUNCATED, and 1,020,183 retriggers from 592 impacts at W = 2,048, P = 512 and HOLDOFF = 1,024, with a payload ring of 64 pages (256 KB) and 256 descriptors per instance: 40 impacts per instance on each of seeds 1 to 6 (``make traffic EVENTS=40 SEEDS="1 2 3 4 5 6" SLOW_SEEDS="7" SLOW_EVENTS=20``) and 28 on seeds 8 and 9 (``make traffic EVENTS=28 SEEDS="8 9" SLOW_SEEDS="7" SLOW_EVENTS=20``). Every trigger ended as one record or one counted drop, no record was out of timestamp order and no run hung. With 4 descriptors and a consumer that polls every 500,000 cycles (slow seed 7 of the second run, 20 impacts per instance) the descriptor ring filled: 33 triggers, 29 records and 4 DROP_DESC, every trigger one record or one counted drop, in order, and no hang. 6 impacts each at W = 1,024, 6 and 5 triggers, as many records and 0 drops, ``top_dual_sustained`` (its line of ``dv/tests.list`` run on the ``make traffic`` build, not through ``make test``). Both consumers stopped after the second impact until both rings of both instances were full, with 4 descriptors and 4 pages: 9 and 6 triggers, 6 and 5 records, 3 and 1 DROP_DESC, 3 TRUNCATED on each instance, every trigger one record or one counted drop and no hang after the consumers resumed, ``top_dual_stall`` (``make test``). The run at 2,000 triggers per instance had not finished (``make traffic``, known issues)
+     - fewer than 1 percent dropped
+   * - Scrub sweep of every memory at the reset SCRUB_INTERVAL, ADC stopped
+     - within 524,288 cycles, ``top_scrub_sweep`` (``make test``)
+     - 2,000,000 cycles
+   * - Scrub sweep of every memory at the reset SCRUB_INTERVAL under back-to-back events with payload backpressure, one flip in every word, observed every 2,048 cycles and on the cycle of each bound
+     - every memory inside its bound: tree bank macros 524,288 cycles (bound 525,056); capture rings 63,488, swept by their own writes; tree root tables 6,144 and 16,384 (bound 16,384); the tree engine's feature vector 6,144 (16,384); trigger snapshot 4,096 (8,192); descriptor buffers 6,144 and 8,192 (8,192); every other flop array (9/7 contexts, queues and samples, energy accumulators, feature state, 5/3 arrays, coder contexts, front-end state, payload FIFO, error log) 2,048, ``top_scrub_traffic`` (``make test``). A figure is the first scan that found no flipped word, and a memory passes when the scan on the cycle of its bound finds no flipped word. The run also requires the payload FIFO to pass its high-water mark.
+     - 2,000,000 cycles, and DEPTH x SCRUB_INTERVAL, plus 768 on a macro, for each memory
+   * - Upsets in the registers with check bits (capture packer, last samples, staging word and readout buffer, 5/3, 9/7, band energy and coder written flags, coder packer, record writer registers, payload length copies and descriptor room) under back-to-back events with payload backpressure
+     - one flipped bit, data or check: every record bit-exact with the model, CE counted once and one log entry with the group's memory ID and address; two flipped bits in one entry: the record flagged WINDOW_UE and unclassified, UE counted once, and after two flipped bits in the payload start, end or length its start, length, payload and rebuilt window still exact (``top_staging_s4``, ``top_staging_s9``); one or two flipped length copies: the record unchanged and CE counted once; a flipped descriptor room copy: records and DROPS unchanged, TMR_FIX counted once per cycle; 20 tests ``top_staging_s1`` to ``s13`` and ``top_staging_count_s1`` to ``s7`` (``make test``). Two entries flipped at once, of one group, of two groups, or one entry once and another twice: counts, log entries and OVERFLOW as the counting rules give, every record bit-exact or flagged as expected, 20 tests ``top_staging_multi_s1`` to ``s20`` (``make test``)
+     - a single flip leaves outputs unchanged and is counted, a double flip flags the record
+   * - Upsets in the TMR control words of the lifting schedule, the feature unit and the tree engine, one flip of one or two bits per event in the phase that uses the word
+     - every coefficient, payload word, vector entry and result bit-exact with the unit's reference, one ``tmr_fix`` pulse per flip and no hang: 11 flips of one bit and 62 of two in the schedule's eight words, the window length and slot control included (``dwt53_sched_single``, ``dwt53_sched_double``), 32 and 32 in the feature unit (``feature_tmr_single``, ``feature_tmr_double``), 119 and 120 in the tree engine (``tree_tmr_single``, ``tree_tmr_double``) (``make test``)
+     - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
+   * - A readout held or misplaced by an upset, and a coder event whose end is lost
+     - ``capture_guard``: 4 readouts with the ring responses of one macro held away, 4 with one flipped position bit and 4 held at W = 2,048 with an event queued behind them each ended with a flagged last sample, the queued ones at their start, with one report of ID 57 and one UE count each, and the event after each was bit-exact. 12 flips of one copy of a readout TMR word changed nothing and gave 12 ``tmr_fix`` pulses. ``rice_guard``: 6 events without their last coefficient ended with ``pay_ue`` and 6 stray codes between events were dropped, with one report of ID 59 and one UE count each, and the events between them were bit-exact. ``dwt97_level_upset``: 12 flipped level state bits, one per event after its last step, flagged 12 events with 12 reports of ID 58 and 12 UE counts (``make test``)
+     - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
+   * - Upsets in the control registers, one flipped bit of one register per event at a random cycle, under back-to-back events with payload backpressure, 200 events on each of seeds 101 to 103
+     - not met on this RTL: ``top_control_s1`` to ``_s3`` fail (known failures). With the feature checkers following the event clear, the three runs of 200 flips each gave, per kind (flips, equal, flagged, silent, no record, hung): s1 none 61 (8, 51, 2, 0, 0), TMR 64 (62, 1, 0, 1, 0), SECDED 13 (10, 3, 0, 0, 0), parity 58 (26, 30, 0, 2, 0), compared 4 (4, 0, 0, 0, 0), 27 ABORTED records; s2 none 65 (7, 54, 2, 2, 0), TMR 71 (60, 9, 0, 2, 0), SECDED 12 (8, 4, 0, 0, 0), parity 47 (15, 32, 0, 0, 0), compared 5 (5, 0, 0, 0, 0), 30 ABORTED; s3 none 70 (10, 60, 0, 0, 0), TMR 65 (50, 13, 0, 2, 0), SECDED 8 (6, 2, 0, 0, 0), parity 52 (17, 34, 0, 1, 0), compared 5 (3, 2, 0, 0, 0), 29 ABORTED. No run hung. Three of the four silent differences are a RETRIGGER flag that the model does not set, and the fourth (s1) follows a flip of ``u_dwt97.s1_channel_reg``, which has no check bit. The runs also fail on counters and ABORTED trigger flags that differ from the model, on ABORTED records that the testbench refuses as published with no window close seen, on TMR_FIX above the flipped copies, on the band energy checker's ``a_detail_spacing`` in the cycles after a readout parity flip has ended an event early (s1, s3), and on its ``a_no_coefficient_after_done`` in the cycles between a flip of the energy pass state and its event clear (s3), which the checker does not yet suspend. These figures come from one run of each line on one tb_top build, the binary run by hand for s2 and s3. ``top_control_data_s1`` (one data-register flip per event, 200 events) passes: no hang and every event after a flipped one exact (``make test``). On the RTL before the control-state protection: 46 records differed from the model with no flag and the pipeline hung 9 times, all after flips in registers without check bits. Flips per kind (equal, flagged, silent, no record, hung): none 294 (131, 24, 31, 99, 9), TMR 183 (123, 0, 0, 60, 0), SECDED 110 (84, 0, 0, 26, 0), parity 5 (2, 1, 0, 2, 0), compared length copies 8 (4, 0, 1, 3, 0). TMR_FIX equalled the TMR flips in every segment that was drained (110 of 110). ``top_control_s1`` to ``_s3`` (their ``make test`` lines, run by hand on the tb_top build, known failures)
+     - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
+   * - Upsets at random words of random memories and TMR words under back-to-back events with payload backpressure, after a flip in every word of every memory at the reset SCRUB_INTERVAL
+     - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (known issues)
+     - a single flip leaves outputs unchanged and is counted, a double flip flags the record or marks the bank BAD and the event unclassified, never a silent wrong class, every memory swept within 2,000,000 cycles
+   * - Reconfiguration under traffic: banks reloaded, thresholds, W and P changed by COMMIT every few records
+     - 4 commits, none refused and none needing TRIG_EN cleared, 3 bank loads, 3 W changes (one applied while the event before it held its slot), 1 threshold and 3 P changes over 13 records, every record equal to the model and carrying the generation, W, P, bank and bank ID of its own set, STATUS.GENERATION equal to the applies counted. ``top_reconfig_scale_s1`` (``make test``). ``make reconfig`` was not run (known issues)
+     - every record carries its bank ID and is classified wholly by the old or the new set
+   * - Line and branch coverage of ``rtl/*.v`` over every test, and the checkers' cover points
+     - 99.9 percent of lines (4,122 of 4,127), 99.9 percent of branches (1,706 of 1,708), 29 of 29 cover points hit, from the one test run on the coverage build of a clean clone of this release (``make test``, in CI). ``top_clear_skew`` stops before it writes coverage data (known failure). The previous release gave 99.6 and 99.6 percent
+     - 90 percent, every cover point
+
+Layout of units
+---------------
+
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 17 15 13 13 8 18
+
+   * - Unit
+     - Synthesis: cells (registers), area
+     - Routed: cells, area
+     - Setup slack slow, fast
+     - Hold slack slow, fast
+     - Router DRC
+     - Equivalence
+   * - ``crs_timebase``
+     - 527 (56), 6,927
+     - 774, 9,301
+     - 2.72, 3.70
+     - 0.81, 0.22
+     - 0
+     - equivalent
+   * - ``crs_dwt_sched``
+     - 274 (68), 5,157
+     - 450, 6,717
+     - 7.14, 8.73
+     - 0.24, 0.21
+     - 0
+     - equivalent
+   * - ``crs_front_end``
+     - 17,061 (3,722), 310,809
+     - 25,213, 407,942
+     - 5.94, 8.25
+     - 0.27, 0.18
+     - 0
+     - equivalent
+   * - ``crs_rice``
+     - 27,390 (4,413), 445,536
+     - 37,405, 552,220
+     - 5.22, 7.99
+     - 0.28, 0.18
+     - 0
+     - equivalent
+   * - ``crs_trigger``
+     - 50,341 (7,354), 755,596
+     - 65,144, 923,622
+     - 2.75, 6.92
+     - 0.25, 0.18
+     - 0
+     - equivalent
+   * - ``crs_feature``
+     - 64,047 (11,210), 1,068,011
+     - 87,889, 1,325,050
+     - 3.72, 4.11
+     - 0.29, 0.15
+     - 0
+     - equivalent
+   * - ``crs_dwt53``
+     - 70,731 (11,306), 1,130,636
+     - 96,788, 1,394,630
+     - 5.01, 7.88
+     - 0.27, 0.17
+     - 0
+     - equivalent
+   * - ``crs_dwt97``
+     - 182,811 (31,484), 2,998,148
+     - 258,576, 3,791,230
+     - 4.61, 7.80
+     - 0.34, 0.14
+     - 0
+     - equivalent
+   * - ``crs_regfile``
+     - 76,740 (7,772), 1,031,198
+     - 93,514, 1,218,580
+     - 2.62, 3.67
+     - 0.29, 0.18
+     - 0
+     - equivalent
+   * - ``crs_record``
+     - 79,437 (12,836), 1,260,676
+     - 111,827, 1,618,420
+     - 2.89, 3.76
+     - 0.23, 0.16
+     - 0
+     - equivalent
+   * - ``crs_capture``, with 8 macros
+     - 44,160 (6,226), 4,600,687 with the macros
+     - 60,705, 861,561 and the macros' 3,933,070
+     - 1.27, 3.35
+     - 0.31, 0.09
+     - 0
+     - equivalent, macros compared at their pins
+   * - ``crs_tree``, with 8 macros
+     - 43,154 (6,487), 4,600,708 with the macros
+     - 57,952, 834,649 and the macros' 3,933,070
+     - 3.05, 3.82
+     - 0.36, 0.12
+     - 0
+     - equivalent, macros compared at their pins
+   * - ``crs_tree_walker``, inside ``crs_tree``
+     - 1,290 (300), 23,304
+     - 2,091, 31,897
+     - 1.54, 3.21
+     - 0.26, 0.21
+     - 0
+     - equivalent
+
+Known issues
+------------
+
+Each line is a failing test, a missed target, an unbuilt feature or a known weakness, with its reason.
+
+* Timing: ``make synth`` on this RTL, with the control-state protection, the progress guard and the record writer's bursts decided a cycle ahead, misses 64 MHz at the slow corner by ideal clocks before repair: -0.62 ns of worst setup slack and a TNS of -1.83 ns over 5 endpoints, 772,771 cells with 109,043 registers, 585 TMR words in 1,755 copies kept. The worst endpoints are the capture readout's field check (``u_capture.u_readout.field_bad_reg``, -0.62 ns), the record writer's burst decision word (``u_record.u_plan.u_burst_word``, -0.36 ns, from the planner's voted slot flags through the end pointer select, the available count, the beat count and the room check) and the tree engine's check register (``u_tree.check_reg``, -0.13 ns). The estimate of its own layout gives +0.05 ns, from the capture start's voted word (``u_capture.u_ready_wait``) to a ring scrubber's write-back data. This run was made on the RTL before the record writer's page, room and descriptor address registers got their parity checks, which add parity trees beside the payload and descriptor requests and were synthesized in ``crs_record`` alone only (below). The run before the bursts were decided a cycle ahead missed by -2.01 ns (TNS -556.36 ns), with every worst endpoint in the record writer: PAY_PROD, the planner's slot word, the AXI writer's queue entries and queue word, each from the planner's voted word (``u_record.u_plan.u_plan_word``) through the available count and the burst decision. Registering the available count alone would have left the room check, the request and its fan-out in one cycle, so the whole decision moved a cycle ahead instead. The figures that follow are of the RTL before this change: ``make synth`` on that RTL met 64 MHz at the slow corner (ideal clock before repair) with +0.06 ns of worst setup slack and a TNS of 0, on the front end's high-pass accumulator (``u_front_end.r3_acc_reg``) from ``u_front_end.r2_filter_snoop_reg``, through the same-channel select, the leak shift, the three-operand sum and the saturation, a one-cycle loop that was not changed, and the estimate of its own layout gives +0.10 ns from a ring macro's read data to ``u_capture.g_ring[3].u_ring.s2_ce_reg``. It has 736,486 cells with 106,027 registers. The next endpoint is the readout's field check (``u_capture.u_readout.field_bad_reg[1]`` from ``slot_ws_reg``, +0.07 ns). Two runs of the final RTL gave the same figures. On the RTL before the record writer's span words and TMR positions were merged, two runs gave +0.03 ns on the trigger slots' prior words (``u_trigger.g_slot[0].u_slot.g_prior[3].u_word``) from ``u_trigger.u_hit.hit_seq``, with 730,690 cells. The run before, with the readout's run state newly in a TMR word (``u_state``), missed by -1.14 ns (TNS -3.05 ns over 4 endpoints), all in ``u_capture.u_readout`` from the voted run bit: the position parity (``track_parity_reg``) through a parity tree of about 300 bits behind emit and step, and ``fseq_after_reg[31:28]`` through a 32-bit incrementer that synthesis built with step as its carry in. The readout now forms the parity of each outcome of emit, step and a finished word from registers and lets those signals select last, and holds the increment of ``fseq_after_reg`` in a register of its own. A run of the design before the TMR run state met with +0.10 ns on the record writer's length copies and had 726,836 cells. A run of the same design before the front end's split gave the same cell count and the same endpoints (``make synth``). Two runs of ``make synth`` on the RTL before the flop arrays' second write-back port and the front end's split gave the same figures as each other: 676,408 cells, +0.15 ns of worst setup slack and a TNS of 0, on the trigger slots' window words (``u_trigger.g_slot[1].u_slot.g_take``) from ``u_capture.u_readout.queue_first_reg``, with the front end's accumulator at +0.42 ns (``u_front_end.r3_acc_reg[12]``), the trigger's threshold stage at +0.47 ns and no 5/3 stage 3 word among the 200 endpoints of the report, whose last had +0.55 ns. The estimate of its own layout gave +0.07 ns from ``rst_n`` to ``irq`` in both. Those two runs missed nowhere, so no RTL was changed for timing until the readout's TMR run state. The two runs of the same RTL were alike, and the spread of about 1.5 ns given below is between runs of slightly different RTL, where synthesis spends the slack on other paths. The second write-back port moved the worst endpoint to the record writer, whose RTL did not change, so the margin of +0.10 ns that it gave was inside that spread. A run of nearly the same RTL, before the trigger's apply spans, the front end's held settings and the TMR control words were merged, missed by -0.39 ns (total -6.98 ns over 19 endpoints), all in the front end's high-pass accumulator (``u_front_end.r3_acc_reg`` from ``u_front_end.r2_filter_snoop_reg``, through the same-channel select of the filter state, the leak shift, the three-operand sum and the saturation), a one-cycle loop that was not changed. In the run before, which failed only on the 5/3 engine's stage 3 words (-0.13 ns, -0.25 ns in total, from ``u_dwt53.s2_level1_reg`` through the word select and four adders in series), it had more slack than the trigger's threshold stage (+0.17 ns). The 5/3 predict and update now take one carry-save row and one adder each, and the worst 5/3 endpoint (``u_dwt53.s3_word35_reg[63]``) meets with +0.04 ns, because synthesis built the shorter sums as ripple adders and spent the time gained on area. The new step was proved equal to the old one on every output by a SAT proof of a miter of the two modules, run outside the make targets. After the front end the worst are three more 5/3 stage 3 words (+0.09 to +0.10 ns) and the trigger's threshold stage (``u_trigger.u_hit.s3_thr_reg``, +0.43 ns). The capture readout buffer, which missed by -0.61 ns with a total of -103.57 ns from ``u_capture.u_readout.slot_reg`` through the full-width comparison of the frame with its padding, the buffer check and its write-back, is no longer among the 200 endpoints that the report lists, whose last has +1.07 ns, and the capture's worst listed endpoint is ``u_capture.u_poison.entry_addr_reg`` at +0.68 ns. The readout now registers its comparisons of frame, padding and write position a cycle ahead and reads queued window fields from registers, and the register file checks the shadow set's limits a cycle ahead, because runs made on the way failed on the readout's own new comparisons (-2.66 and -1.01 ns) and on the trigger's hold-off and slot registers from the shadow W and P word through the commit check and the apply (-1.28 and -0.84 ns). Earlier in this release the payload length's encode moved a cycle after its subtraction through three compared copies (-0.86 ns on ``u_record.u_plan.info_check_reg`` before), the 9/7 queue write was decoded a cycle early and its error queue counts off the report path (-0.84 ns on ``u_dwt97.u_to_out`` before), and the front end's watchdog limit was registered (-0.51 ns before). The trigger's slots moved to TMR words voted in narrow words, and the capture's queued-age test was split in two parts, because a wide vote took about a third of the cycle. The design grew from 583,112 cells before this release's EDAC and timing changes to 647,594 in a run with the flop arrays' second write port for scrub write-backs, the bounded 9/7 wait and the length copies, and the share of each was not measured. Synthesis builds every path just fast enough for its own estimate of the layout and spends the rest on area, so the slack timed here with ideal clocks and unbuffered fan-out lands near zero on whichever paths carry wide fan-out, and runs of nearly the same RTL have varied by about 1.5 ns. An earlier run of this release also failed on one 5/3 stage 3 word (-0.08 ns).
+* The capture readout reads the window fields of queued slots from registers loaded every cycle (``u_capture.u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``), which have neither check bits nor copies. A start compares them with the voted fields and ends the readout flagged when they differ, but an upset of one in a cycle that decides a pad or tests the queued age can misplace a pad or misjudge the pause without a flag. No test flips them, so the start comparison is not run by any test either.
+* The readout's registered comparisons are exact only while a queued slot's window fields do not change, which holds because the trigger writes them at the take alone. The capture checker asserts this (``a_queued_window``) and compares every registered comparison with the same comparison made from the registers of its cycle (``a_pad_beyond``, ``a_pad_at``, ``a_pad_ready``, ``a_group_ready``). A cycle in which the readout position fails its parity is left out of the three that read ``fseq_reg``, because ``capture_guard`` flips position bits and the readout ends in that cycle. These assertions ran in ``capture_*``, ``acquire_*``, ``top_window_extremes``, ``top_pretrigger_short``, ``top_upset_arrays_s1``, ``top_staging_s1`` and ``top_staging_s10`` to ``s13``, not in the rest of the suite.
+* Three deliberate test bugs, planted on copies of the RTL and run once in ``capture_s1``, were each caught by the new assertions: the start ignored in the selection of the registered comparisons (``a_group_ready``, ``a_pad_beyond``), the step ignored (``a_group_ready``), and a pad load ignored (``a_pad_ready`` only, twice). With the pad load ignored neither ``a_pad_beyond`` nor ``a_pad_at`` fired and the test's own sample checks passed, so no run reached a pad set on the slot being read at a frame whose position against the pad then differs. Such a case is checked only by those assertions, and no test is known to reach it.
+* The register file checks the shadow set's limits from the value that each shadow word takes next. A voted shadow word that changes without a write, which takes two flipped copies of one word, reaches the held check a cycle late. The held check is a TMR word whose corrections are counted with the commit word's, so one flip in each of them in one cycle counts once.
+* The payload length waits one cycle in three copies between its subtraction and its encode, for timing. Copies that disagree are counted and the length is formed again once, and then voted, but the same bit flipped in all three copies within that one cycle, or in two copies at both encodes, reaches the record with good check bits and no flag. The copies stay apart by the kept hierarchy of ``crs_copy_reg``, which ``make synth`` checks in the netlist.
+* A one-bit TMR word (the descriptor room, and the trigger slots' status and window bits) keeps odd parity, so that synthesis cannot merge a copy's parity register with its data register as it did with even parity. Every one of the 98 one-bit copy modules of the ``make synth`` netlist was seen to keep two registers, by a count over the netlist outside the make target, which does not repeat it. No netlist upset run shows the two-flip case.
+* The design has 736,486 cells (``make synth``), 5,796 more than before the record writer's span words and TMR positions. Before the readout's TMR run state it had 726,836, 50,428 more than the 676,408 of the two runs before the flop arrays' second write-back port, which takes a data select on every bit of every flop array and an encoder per array. The 9/7 engine synthesized alone, before that port, was 182,811 cells with 31,484 registers (``make synth UNIT=crs_dwt97``). An earlier run gave it about 128,600 cells, most of them the SECDED flop arrays of its contexts and level queues, and the share of the arrays was not measured again.
+* The 9/7 engine holds 22,656 bits of SECDED flop arrays by its design description (the unit testbench counts 13,152 bits in the eight arrays it finds), more on its own than the storage budget of about 20 Kbit for all flop arrays. The queues are deep because the lowest-level-first drain rule lets up to six lows wait at levels 3 to 5. A rule that drains the highest level first, and takes a low only from the second frame after its push, needs at most three and ends by frame W + 24 in a simulation of the step rule. It changes the step rule and was not built.
+* Layout and the equivalence check were run unit by unit on the twelve units that ``crs_top`` instantiates and on ``crs_tree_walker``, and each passed (``make pnr UNIT=...``, ``make equiv UNIT=...``). ``crs_top`` as a whole (726,836 cells) was not laid out, and no build at reduced sizes was tried. Its own logic outside the units (about 17,000 cells by the difference of the synthesis counts), the paths between units and a floorplan with all sixteen macros therefore have no layout, no timing after layout and no equivalence proof. These layouts and proofs, and the unit synthesis figures of the layout table, are of the RTL before the flop arrays' second write-back port and the front end's split. The port changes every unit with a flop array, and none of them was laid out or proved again.
+* The readout's bound and checks, the schedule's new TMR words, the coder's end guard and the 9/7 level check were run in ``capture_*``, ``dwt53_*``, ``rice_*``, ``dwt97_*``, ``top_smoke``, ``top_back_to_back``, ``top_generated``, ``top_upset_arrays`` (1,527 TMR copy flips, 1,527 TMR_FIX), ``top_staging_s1`` and ``top_scrub_traffic``, all passing, with ``make lint`` and ``make elab`` clean. The rest of ``make test``, ``make coverage``, ``make mutants`` and ``make formal`` were not run on this RTL, so the coverage, mutant and formal figures above are those of the earlier RTL, and the new lines of the guards are not in the coverage figure. The top-level tests ran on a build made before the 9/7 checker took the level check's report, which no top-level test makes.
+* ``crs_capture``, ``crs_dwt_sched``, ``crs_rice`` and ``crs_dwt97`` changed after the layout, equivalence and ``crs_top`` synthesis runs whose figures the tables above give, for the readout's bound and checks, the schedule's voted window length and slot control, the coder's end guard and the 9/7 level check. ``make synth UNIT=...`` of the changed units gives ``crs_capture`` 47,270 cells (6,520 registers) with a worst slack of -2.37 ns by ideal clocks and +0.007 ns by the estimate of its layout, ``crs_dwt_sched`` 1,170 (160) with +6.73 and +6.29 ns, ``crs_rice`` 27,792 (4,451) with +3.43 and +3.37 ns, and ``crs_dwt97`` 182,732 (31,517) with +0.88 and +1.37 ns. The capture's failing endpoints by ideal clocks are its input and output ports (``trig_valid`` and ``fe_valid`` into the pad registers and the poisoned-word table, ``queue_first_reg`` to ``ev_start`` and ``drop_free``), as before the change, when the same run of the earlier RTL gave -2.15 ns and +0.12 ns, and none of the readout's new registers is among its 200 worst endpoints, the last of which has -0.04 ns, so their slack by ideal clocks is above -0.04 ns but was not read exactly. ``make pnr`` and ``make equiv`` were not run again on these units, so their layout and equivalence are not shown for this RTL. The same holds for every other laid-out unit but ``crs_timebase``, because the flop arrays' second write-back port changed every unit that holds a flop array, the front end's split changed ``crs_front_end`` and the record writer's TMR positions and span words changed ``crs_record``. Every unit but ``crs_regfile``, ``crs_front_end`` and ``crs_timebase`` changed again for the control-state protection and the progress guard, and no unit was laid out or checked for equivalence on this RTL.
+* Every unit is constrained with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it in ``crs_top``. A unit that passes alone therefore does not show that the paths between units meet 64 MHz.
+* By the synthesis estimate with ideal clocks, ``crs_trigger``, ``crs_capture`` and ``crs_feature`` miss setup by 1.68, 1.54 and 0.46 ns when synthesized alone (``make synth UNIT=...``), while their layouts meet it with 2.75, 1.27 and 3.72 ns at the slow corner. ``crs_capture`` holds every failing endpoint of the ``crs_top`` synthesis above, but its layout alone has other port budgets and a built clock tree, so it does not settle that miss.
+* The flow's repair with a hold margin of 0.2 ns inserted from 151 (``crs_dwt_sched``) to 70,134 (``crs_dwt97``) buffers, in every unit past 1,000 cells most of them counted as hold buffers (53,514 in ``crs_dwt97``), and these are most of the growth from the synthesized to the routed cell count (``crs_dwt97`` from 182,811 to 258,576). The final hold slack at the fast corner is below the margin in all but three small units, 0.09 ns at the least (``crs_capture``), and never negative.
+* The layout checks are the router's DRC count, the nets left without wires and static timing. The kit's DRC and LVS decks were not run on any layout. The router reported no antenna violation, which ``syn/check_pnr.py`` does not check.
+* The equivalence check runs in mode ``replace`` with free registers: every power-up of the routed netlist must act as some power-up of the RTL, and registers are not paired one to one. An x of the RTL as read, found in every unit but ``crs_timebase`` and ``crs_trigger``, must be matched for every value it could take (``golden_x: free``). The check was seen to fail (exit 1) once, on a copy of the routed ``crs_tree_walker`` netlist with one NAND gate made an AND gate, run by hand outside the make target.
+* ``timebase_s1`` and ``timebase_s2`` failed on the routed ``crs_timebase`` at first (1,121 and 609 errors), because the testbench could raise or drop ``time_sync`` exactly on a rising clock edge, where the RTL sampled the old level and the netlist, whose clock passes the zero-delay buffers of the clock tree, the new one. The testbench now keeps both edges of every pulse off the clock edges, and both tests pass on the netlist from X (``make gate-test UNIT=crs_timebase TEST=timebase_s1``). ``dv/gate/crs_timebase.sv`` forms the three internal nets that the testbench reads (``load_now``, ``sync_edge`` and ``load_pending_reg``) again from the netlist's registers. No other unit testbench runs on a netlist, because each reaches into the RTL hierarchy for upsets or bound checkers.
+* Only ``top_smoke``, ``top_back_to_back`` and ``top_generated`` of the top-level tests ran on the netlist of ``crs_top`` (``make gate-top``), besides its own tests ``reset_x`` and ``netlist_upset``. The netlist was the synthesized one, because ``crs_top`` was not laid out, and it ran with zero-delay cells and no SDF timing. The netlist build of the testbench leaves out the unit checkers and the upset, staging and queue tests, which reach into the RTL hierarchy. Only the port checker of ``crs_top`` and the reference model check the netlist.
+* The outputs of ``crs_top`` are gated by ``rst_n`` in the netlist, so they are known and low during reset whatever the registers hold. Only the cycles after reset in ``reset_x`` show that the registers behind them were reset.
+* ``netlist_upset`` flips one copy of seven of the 503 TMR words and one bit of one ring macro word. It does not flip two copies of one word or two bits of one macro word, so the netlist run shows no double flip. It was run with one seed only. A run outside the make target with bit 5 and the parity bit of the active WINDOW word flipped in two copies failed on the second record, as it must.
+* ``top_smoke`` passes on this RTL from X in the event-driven simulator (``make poppy-test TEST=top_smoke``, RESULT tb_top PASS checks=3112, no error line), where it failed before. Four causes were found and changed. The readout's ``fseq_after_reg`` had no reset, so the position check was X in the first running cycle and the readout's run state stayed X. The coder's written flags were set through a shift by ``s3_addr_reg``, which has no reset, and a shift by an unknown amount is unknown in every bit even when the enable is 0; the coder and the 5/3 engine now select the shift by the enable. The feature unit's control checks took the readout's error bit and the 9/7 output's channel and band outside their valid, so ``ctl_abort`` and then ``event_clear`` were X from reset on; they now take them only with their valid. These three were RTL faults. The fourth is a testbench construct: the band energy checker's spacing assertions called functions that read the stage registers directly, which that simulator reads after the clock edge, so every coefficient failed (8,192 messages); the stage registers are now passed as arguments, so they are sampled, and a valid stage whose fields are unknown counts as a match. The target now also fails on any error line of the log, because the simulator goes on after a failed assertion and the test can still print PASS. Only ``top_smoke`` was run from X on the RTL; ``make gate-top`` was not rerun on a netlist of this RTL.
+* The SRAM read plus SECDED decode fits the fixed two-cycle latency with +1.51 ns at the slow corner, from a timing run of the synthesized netlist outside the make targets, so no make target repeats that figure yet.
+* Coverage exclusions are the constant functions that only set parameters at elaboration. Before they were excluded the same tests gave 96.4 percent of lines and 97.2 percent of branches (``make coverage``). A line counts as hit when any point on it is hit, and Verilator counts case items as lines, so the branch figure holds only if, else and conditional arms.
+* Coverage holes that no test reaches: a capture queue push and pop in the same cycle, a second poisoned ring word in one macro while the first is held, an uncorrectable read in the feature unit's send pipeline that alone sets the event error, the record error queue's lost flag at a saturated count, and a tree event that finds its bank still initializing. The recovery arms of the descriptor buffer's, the record's and the payload planner's state machines from an unused encoding are reached only by an upset of the state register, which no test injects, so they stay in the measure. This list was read from an earlier coverage report. The report of this release (``make coverage``) leaves points unhit in ``crs_capture_poison.v`` (24 of 27 lines), ``crs_capture_readout.v`` (154 of 159 lines, 64 of 66 branches), ``crs_record_errq.v`` (64 of 66 lines, 32 of 34 branches), ``crs_desc_buf.v``, ``crs_record.v``, ``crs_record_plan.v`` and ``crs_feature.v`` (one each), and these were not all matched to the list.
+* The full 20,000-event run on the RTL (``make full``) had not finished, so class agreement and latency over that set are not measured on the RTL. Its first 9 shards (225 events) gave 162 records bit-exact with the model, 150 of 150 compared records in class agreement with the float64 pipeline and a worst decision latency of 36,213 cycles. These figures are partial and not final (verification plan, Scale runs).
+* ``make full`` fails while any record cannot be compared with the float64 pipeline, and 12 of those 162 records could not be. Four triggered after the end of their shard's stream (frame 118,785 or 118,786 of 118,784), once the testbench has restarted the ADC model after playback, so they are no generated event. Eight, in shard 4 (W = 1,376), have a first-hit time that the model-alone run also gives, with another class or margin. The model-alone run frees each slot a fixed 4,000 cycles after its window, where the testbench's memory does not, and that difference was not traced further. The float64 side takes its windows from that run, so a comparison of every record needs the testbench to dump the events of its own model, which ``tb_top`` does not do yet.
+* ``tb_dual`` waits for the impacts to ring out in steps that note progress, so its cycle watchdog cannot fire while traffic runs. A hang there is caught by the drain's cycle limit or by the wall-clock limit of the run. Found by reading.
+* A stall seed of ``make traffic`` needs enough impacts after STALL_AFTER to fill 16 descriptors and the payload ring on both instances. A check run with 25 impacts per instance (``scripts/shard_run.py --mode traffic --events 25 --seeds "" --stall-seeds 3``) failed because instance 2 had neither TRUNCATED nor DROP_DESC when its last impact had rung out, and a stall seed at the default 100 impacts was not run.
+* ``scripts/shard_run.py`` takes the maximum of a ``SCALE`` key that ends in ``_max`` or holds ``_max_`` (such as ``sweep_max_cycles``) and sums the rest. It judges a shard of the replaced scripts, which kept no exit status, from its log alone.
+* Use case 4's drop rate is not shown below 1 percent. A run aimed at 2,000 triggers per instance (``make traffic EVENTS=100 SEEDS="1 ... 24" SLOW_SEEDS=25 SLOW_EVENTS=20 TIMEOUT=14400``) had not finished (verification plan, Scale runs). Its figures below are of earlier runs. ``make traffic`` counted 5 drops in 535 triggers (0.93 percent) over its two runs (``make traffic EVENTS=40 SEEDS="1 2 3 4 5 6" SLOW_SEEDS="7" SLOW_EVENTS=20`` and ``make traffic EVENTS=28 SEEDS="8 9" SLOW_SEEDS="7" SLOW_EVENTS=20``), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. Every drop was DROP_SLOT. One impact pair took 12 to 21 s of wall time on a loaded machine, so the two runs filled about 50 minutes on two simulation jobs, and longer runs were not made. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. An earlier run on older RTL with an 8-page payload ring counted 7 drops in 861 triggers (``make traffic EVENTS=120 SEEDS="1 2 3 4"``), and it is not pooled with these figures because its testbench and RTL differed. ``top_traffic_long`` runs 225 back-to-back records on one instance.
+* ``make traffic`` failed on seed 4 (``tb_dual`` with ``+seed=4 +test=sustained +events=1 +w=2048 +p=512 +holdoff=1024`` repeats it in seconds), where an impact still rang at the P-th frame after the apply. The trigger counted the P frames of the hold-off from frame starts at its hit stage, 25 cycles after the ADC port, so a frame already in progress when the COMMIT write was accepted counted as the first, and the DUT triggered one frame before the model (time 3,212 against 3,213). The interface specification now counts those frames at the ADC port from the first one that starts after the COMMIT write is accepted, as the model did, and the trigger leaves out the frame starts that were ahead of the write. That ``tb_dual`` case now passes and ``top_apply_ringing`` puts ringing at the P-th frame after eight applies at different words of the frame. On copies of the RTL, ``top_apply_ringing`` failed at its first apply with the old count (the DUT two frames early) and at its fifth with the skip lengthened from 24 to 31 cycles (one frame late). Seed 4 ran again for 40 impacts per instance in ``make traffic EVENTS=40 SEEDS="1 2 3 4 5 6" SLOW_SEEDS="7" SLOW_EVENTS=20`` and passed.
+* After an apply the trigger leaves out the frames whose first word reached the ADC port by the cycle of the COMMIT write, of a CTRL write that cleared TRIG_EN under an open candidate, or of a DROP_DESC that stopped a capture, and the front end switches to the new FILTER, MS_MIN and GAIN values at the first frame that the trigger counts (design description, Trigger and Front end). ``top_apply_trig_en`` clears TRIG_EN at eight words of the frame under a candidate that one channel holds open, with ringing at the P-th frame after each apply and the gains of the other fifteen channels switched from 0, and ``top_apply_gain`` changes GAIN, FILTER and MS_MIN with no boundary to wait for while an impact rings through the switch, so that the first frames of each record ran under both settings. ``top_apply_gain`` passes with every record bit-exact with the model (``make test``), and on a copy of the RTL before this change it failed on all eight records, whose features and payload differ from the frame of the switch. ``top_apply_trig_en``, which checks that the model holds the commit until TRIG_EN is cleared and clears it four frames after the COMMIT write, passes too, and on the copy of the earlier RTL every one of its eight records came one or two frames early (time 2,540 against 2,542 at the first apply) and differed in every payload word. A first form of it, whose candidate hit was too weak to open a candidate at every apply, was replaced. No test puts ringing at the P-th frame after an apply made by a DROP_DESC, whose span of 25 cycles from the drop was set by reading the RTL and the model.
+* A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word reached the ADC port up to 10 cycles after the boundary. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. The same holds after a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words. Switching earlier would need the front end to wait for the hit decision. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. These cases were found by reading, and no test drives them.
+* The trigger acts on a CTRL write that clears TRIG_EN two cycles after the write is accepted, at its hit stage, so hits of words that were at the ADC port up to 23 cycles before the write are ignored, while the reference model still takes them. Such a hit can open or qualify a candidate in the model that the DUT never opens. The interface specification does not give the cycle at which TRIG_EN acts on words. ``top_apply_trig_en`` keeps hits away from its CTRL writes. Found by reading, not run.
+* ``make traffic`` truncated none of its 530 records with a payload ring of 64 pages (256 KB, about ten events of 24 KB at W = 2,048). The 7 TRUNCATED of 854 records in the earlier run came with the testbench's old ring of 8 pages (32 KB), which held one such event. None was truncated with the larger ring, which points to the testbench's ring and not the block, but the 8-page ring was not run again on this RTL. The memory model stalls AW and W in 30 percent of cycles and answers within 40 cycles, and the run does not report how close the payload FIFO came to an overflow, so truncation by FIFO overflow was not measured.
+* The descriptor ring filled only on the slow seed (4 descriptors, a consumer polling every 500,000 cycles, slow seed 7 of ``make traffic EVENTS=28 SEEDS="8 9" SLOW_SEEDS="7" SLOW_EVENTS=20``), with 4 DROP_DESC in 33 triggers. A DROP_DESC frees its slot but is not visible at the ports, so ``tb_dual`` enables only the DROP interrupt, holds the model feed at each rising edge of ``irq``, clears the interrupt and reads DROP_DESC to tell a descriptor drop from a slot drop. The dropped event is the oldest one without a record, or the one after it when a descriptor is reserved but not published at the edge. Two drops behind one edge fail the run, because their release cycles are then unknown. The first slow run (slow seed 7 of the first run) always released the oldest event without a record, which could be the one ahead still holding its reservation, and failed (unit 2, event 13 recorded where the model expected DROP_SLOT, and RETRIGGERS and CAND_EXPIRED differing). The same seed passes with the reservation counted, so that failure was the testbench's. Seeds 1 to 6 ran on the testbench before this change, which alters only DROP_DESC releases, and they had no DROP_DESC. The cycle watchdog on the slow seed is 900,000 cycles, 400,000 beyond the consumer's poll. The other interrupt causes are not enabled in ``tb_dual``, including ``top_dual_sustained``.
+* Log2 ratios of bands whose coefficients are a few tenths of an LSB can miss 1/64. On one channel against the float64 9/7, the reference model's arithmetic misses in 0.83 percent of 3-LSB noise windows at W = 256 (worst 0.029) and 0.03 percent at W = 512 (worst 0.019), in 10.6 and 32.8 percent of the positions of a 30- and a 20-LSB spike at W = 256 (worst 0.43, A5 of a spike at the window edge), and in 1.6 to 6.0 percent of noise-free decaying slow waves of 10 to 300 LSB (worst 0.076, D5 at W = 512) (``make model-noise``). Float lifting with the 16-bit constants stays within 0.014 on the same inputs, and the ``fine`` values squared and logged in float64 miss about as often as the entries, so the error comes from the 9 fraction bits of the 26-bit lifting path and the 7 fraction bits of the ``fine`` values, not from the energy sums or the log2 unit. One more ``fine`` bit would need energy lanes wider than 16 bits. ``feature_energy_noise`` passes with little margin (0.0152 against 0.0156, D5 of one 3-LSB noise channel at W = 256), and no test drives a spike or a slow wave on one channel alone. No top-level record had a band of zero energy, so the ``L(0) = 0`` case is exercised in the feature unit tests only.
+* Mutant rows M037, M039 and M040 left the table when their lines were rewritten and are back as M042 to M044 on the lines that now hold their logic. Eight rows follow rewritten lines with the same fault, and M033 was rewritten to a different fault of the same comparison (verification plan, Mutants). At slot levels 6 and 7, which only an upset of the schedule's unprotected ``slot_level_reg`` gives, M035's extra loop pass reads two bits past the ends of their vectors. The proof ties those x bits to 0, which gives the result of simulation, where an if on x is skipped, but a synthesis tool may set them to 1, and such a netlist is not covered.
+* A word that stays uncorrectable is counted in UE again at every read of it, user or scrubber, until it is rewritten (the interface specification states this). At a short SCRUB_INTERVAL one upset can therefore count many UE and fill the error log (13 double flips gave 124 UE counts at a scrub tick every cycle in ``dwt97_upset_double``).
+* A 5/3 context word flipped between its read and its rewrite in the same slot is overwritten before any read finds it, so it is never counted. ``top_error_burst`` flips those words during an ADC gap.
+* A frame with a repeated valid word (17 words) starts the next frame early and advances time by one frame, with frame errors counted, as the frame rules state.
+* RETRIGGERS counts every qualified coincidence in a hold-off, so the triggering impact's own ringing dominates it and it does not count independent impacts.
+* With corrupted tags, a channel that recurs within four words loses the earlier word's mean-square update, which the reference model bounds but cannot predict.
+* Control state under upsets (interface specification, Control state). Every unit's control registers are TMR words or carry parity whose failure reports the unit's control-check memory ID (23, 39, 47, 61, 62, 63), counts UE and, between the readout and the record writer, raises an abort that makes the record writer end the events in flight as ABORTED records and clear those units. The design description lists each unit's registers with their protection and its data registers with their bit counts. In this release the tree engine's bank window stages, bad-bank pulses and report waits, the trigger's and the capture's report waits, the 9/7 engine's stage 1 step fields and the record writer's page, room and descriptor address registers gained TMR or parity. Left without a check, each with its reason in the design description: the register file's side of the bank window (``crs_bank_window``, its 6 request bits including ``req_busy_reg`` and the 64 bits of staged low words), where a flip can hold the window and the AXI4-Lite access that waits on it until reset, because voting them needs a TMR_FIX input of the register file that is not yet wired; the capture readout's ``pause_ok_reg`` and the check result and report pulse flags of every unit, which live one cycle, so a flip there loses a detection only together with a second upset; and the count registers of every error queue, where a flip can lose, repeat or misaddress one log entry. Parity finds an odd number of flipped bits in a group, not an even one. A trigger control check that fails flags the record of the trigger that takes a slot in that cycle FE_UE (``trigger_check_take``), as the interface specification gives, but a trigger can still be taken in the cycle right after the failure, because the frame count restarts one cycle late; that trigger is flagged through the failure's span, against the specification's P frames without a trigger. A capture writer-side or poison-table check that fails flags every readout sample for 4,104 frames, more windows than the frames of the failure need. A flip in a checked group between events, including the record writer's planner registers while no event is in flight, makes an event clear and a UE count, so a sound event can come out ABORTED (flagged, never silent).
+* ``top_clear_skew`` fails with unflagged differences. After its first clear in mid-payload (event 22), event 23 carries timestamp 10,701 where the model has 10,465, and from the next clears on every record equals the model's next event in timestamp and payload length (event 45's 713 words against the model's 706 are this shift). Each payload has the length of the window it carries, so the 5/3 engine and the coder are not suspected, and the trigger's handling of that case or the model's is not yet settled. ``top_guard_reading``, ``top_clear_double`` and ``top_control_s1`` to ``_s3`` fail on the feature unit's and band energy's bound checkers at and after an event clear (``a_flag_set_kept``, ``a_channel_order``, ``a_vector_continuous``, ``a_last_is_channel_15``). Whether the checkers or the units are at fault was not settled, so a silent difference after a clear is not ruled out and the block is not released.
+* The control test's register table (``dv/top/tb_top_control_table.svh``) is generated by ``scripts/gen_control_table.py`` from the design description's protection tables and lists. Names with a wildcard (``a1_*_reg``, ``err_*_reg``) are not drawn, and ``top_control_*`` flips only those of them that ``dv/top/control_extra.txt`` names as rows. The generated file lists every name it leaves out with the reason. Parity rows check that UE grew, not which memory ID was logged.
+* The readout position carries one parity bit, and the 9/7 level state one per level and one over the stored flag and W. Each finds an odd number of flipped bits in its group, and two flips in one group within a cycle pass unseen. A flip of the readout position between readouts is neither found nor counted, and it cannot reach a record because the position is loaded at each start, except ``written_seq_reg``, which the next frame group's write overwrites. A flip of the 9/7 level state between events flags the next event although that event's first slot clears the state. ``dwt97_level_upset`` flips only a queue head or tail after the event's last step, so it checks the flag, the report and the count, and no test flips the state while it steps.
+* The readout's bound (``32 * W`` cycles in which the readout is neither paused nor waiting for an unwritten frame) does not run while the readout waits for the writer. A readout held by an upset in that state while the ADC is silent, with WATCHDOG at 0, is not ended until the ADC delivers the frame. A held readout at W = 2,048 (65,536 counted cycles, about 4,096 frames) lets the event queued behind it age past the ring, and that event then ends at its start on the age test, so one upset flags two records. The most counted cycles beyond ``16 * W`` seen in ordinary traffic were 815 (``capture_s1``, ``capture_hwm``, ``capture_wrap``), and the bound was set from that figure and from reading the readout, not from a proof.
+* The record writer's registers formed again every cycle (``desc_addr_reg`` and the planner's page, address and room registers, 205 bits) carry parity by field, formed from the next value and checked every cycle, with ID 63 address 1 and an event clear on failure (``record_guard_check_room``, ``_burst``, ``_desc``). Two flips in one parity field in one cycle pass unseen, and no test shows that the decision hold after a failed room check is needed, because ``record_guard_check_room`` still passed on a copy without it.
+* ``make synth UNIT=crs_record`` on the record writer with its bursts decided a cycle ahead and the parity checks of its page, room and descriptor address registers gives 107,534 cells (14,843 registers) and misses 64 MHz by ideal clocks with -0.33 ns of worst setup slack on the burst decision word (``u_plan.u_burst_word``) from the planner's voted word, then the descriptor address parity from ``desc_count`` (+0.36 ns) and the planner's decision parity (+0.71 ns), while the estimate of its layout meets it with +0.17 ns. The run before the parity bits were split by field gave 107,552 cells and +0.43 ns, with the burst parity at +0.53 ns and the decision word at +1.19 ns on the same logic, and the runs with the decision a cycle ahead but without parity checks gave between +0.18 and +0.60 ns, so the decision word's slack moves by about 1.5 ns between runs of slightly different RTL. The run before the decision moved gave 106,835 cells and -0.83 ns (TNS -11.57 ns) from the planner's voted pointers (``u_plan.u_plan_word``) through the available count and the burst decision. In the ``crs_top`` run the decision word missed by -0.36 ns (Timing above), and the parity checks were not run in ``crs_top``. The ``crs_top`` register table of the control upset tests (``dv/top/tb_top_control_table.svh``) was not generated again from the design description, so it still lists the planner's page and room registers and ``desc_addr_reg`` without protection and lacks their parity bits.
+* The formal proof ``record_guard`` is bounded (depth 32, ``make formal``) with the planner, the descriptor buffer, the payload FIFO and the error queue as black boxes. It shows that the guard fires exactly at its reference count, clears or drops as specified, and never counts past its limit. That an ended record is then written within the writer's drain is shown by the unit tests ``record_guard_*`` only, not proven. The concurrent assertions of the same properties run in four of those tests in the simulator (``make formal-sim``).
+* The top-level tests of the progress guard and the event clear (``top_guard_*``, ``top_clear_*``) cover the review's cases 1 (silent ADC only), 3 and 14 and a held tree result or payload with and without a second event. The review's tests ``top_clear_span``, ``_planned``, ``_axi_pending``, ``_flip``, ``_queue``, ``_desc_fields`` and ``top_guard_streaming``, ``_slot_reuse``, ``_noreserve`` and ``_complete`` cover its cases 4 to 12 and 14 as the design review gives them, with a descriptor held on the bus instead of a fire during its stream (case 7), no drop with the other slot reserved (case 11) and a whole lost vector instead of one cut in its middle (case 12). The legal-wait test runs the silent-ADC case only, at W = 256 with 20 percent ADC gaps. Their state in ``make test`` is given in ``dv/known_failures.list``.
+* The coder's end guard acts 255 cycles after the schedule's last slot, or after the coder has become busy outside an event. It relies on the readout waiting for ``rice_idle`` before the next event, so that stray bits are dropped before the next event's first code. The record writer's own wait for an event's end was not examined here.
+* The trigger's slot words, the capture's words, the coder's guard, the record writer's words, the schedule's words, the feature unit's words and the tree engine's words each send one ``fix`` line to the register file, so upsets corrected in the same cycle in two words of one of these units count once in TMR_FIX.
+* A flip in a staging register that is overwritten before its check, for example a packer lane after its word was written, is neither corrected nor counted, and cannot reach a record. Some upsets count more than once by the counting rules of the design description: a packer lane in error at both ring writes of a watchdog close, a last sample in error at every ring write that holds a fill copied from it, and an uncorrectable readout sample at every padded frame that repeats it.
+* A watchdog close writes the lanes that no frame of the group has reached with the previous group's samples, and the ring write checks them, so an upset there is counted and a double flip poisons the word and flags a window that never reads that sample.
+* The record writer's error queue keeps one latest address per memory and forwards uncorrectable reports first, so a waiting corrected report of the record registers can be logged after a later uncorrectable report and with that report's address.
+* Two poisoned ring words in one macro within 4,104 frames make every read of that macro uncorrectable until the words are rewritten. This is conservative, never silent.
+* A flop array's scrub report that comes in the same cycle as a user read's report of the same array is counted and sets OVERFLOW but is not logged, because the array's error port carries one report a cycle. While a walk re-reads one uncorrectable feature word for about 600 cycles, the scrubber's findings in that array are therefore missing from the log. The sweep and its write-backs do not wait (``edac_s1``, ``edac_s2``). No top-level test drives such a run.
+* A user read's correction of a macro is dropped when corrections of two other words found by user reads still wait for an idle cycle of the macro's one port, which takes three different flipped words of one macro read back to back. Its word is corrected by its next read or by the sweep. Below that, a user read's correction takes a write-back register of its own or evicts a held scrub correction, whose word the scrubber reads again (design description, Memories and EDAC, ``edac_fix_pair``). The macro's second register was not synthesized, and the top-level tests ran on it only in the build described under ``top_upsets_scale_s1`` below. A flop array keeps both corrections of one cycle in two write-back registers, and its second write-back port adds a data select to every bit of every flop array and an encoder per array, 50,428 cells in all by the difference of two ``make synth`` runs (726,836 against 676,408).
+* The queue upset tests take the word to flip from writes seen by a test over two cycles, which looks at every other cycle only. A memory written at a fixed even interval can therefore have whole events whose writes no flip reaches, and which words are flipped is biased. The descriptor buffers, whose feature words are written every fourth cycle, are watched on every cycle, after ``top_queue_upset_s6`` had missed every feature word of slot 1 in events 4, 6 and 8 this way and failed for want of its double flip. The other memories' tests keep the two-cycle test.
+* The queue upset tests bound CE and UE instead of giving exact counts, because the scrubber may read a flipped word before or after its user and a word that stays uncorrectable is counted at every read until it is rewritten. Scrub reads are not seen at a wrapper's ports, so the UE bound assumes one scrub read of a word per sweep, at most three intervals early.
+* The feature unit's collect state and the lifting schedule still wait for the readout's last sample with no bound of their own. Their end comes from the readout's bound (``32 * W`` working cycles, ``capture_guard``), and the record writer's progress guard ends any event whose record is not written 4,096 frames after its window closed plus 8,192 cycles in which the interconnect does not hold the writer, and clears the units between the readout and the record writer (interface specification, Control state). The 5/3 level schedule now carries parity (``dwt53_ctl_upset``).
+* The new TMR words of the schedule, the feature unit and the tree engine are flipped at the top level only as ``top_upset_arrays`` and ``_s1`` to ``_s3`` flip every TMR copy (511 words in 1,533 copies in ``top_upset_arrays``, which now include the record writer's span words, FIFO pointers, skid positions and send sequencer), one bit of one copy at a time at random cycles while ten events pass, with TMR_FIX and every record checked. Those flips are not timed to the phase that uses each word, and no top-level test flips two copies of one of these words. The unit tests flip one bit, or two bits in one copy or in two copies, once per event in the phase that uses the word, and require unchanged outputs and one ``tmr_fix`` pulse per flip. Their run on a copy of the RTL without the vote is given in the verification plan (Unit tests).
+* A ``c97_done`` made by a flip in the 9/7 engine's valid or last pipeline (``valid_pipe_reg``, ``last_pipe_reg``) within the 21 cycles after ``slot_last`` still starts the feature unit's energy pass before the event's last coefficients have arrived. It now carries ``c97_ue`` from the pipelines' parity check, so the record is flagged WINDOW_UE (``dwt97_pipe_upset``). The parity check is not counted or logged on the error port, a flip after an event's done flags the next event although its data is sound, and the step and output pipelines (``step_pipe_reg``, ``out_pipe_reg``) have no check. No top-level test flips the pipelines.
+* The progress bound of the record path is proved only in part. ``record_guard`` (``make formal``) is a bounded proof of depth 32 with a small limit and with the planner, the descriptor buffer, the payload FIFO and the error queue as black boxes: the guard fires exactly at its reference count, clears or drops as specified and never counts past its limit. Its induction did not hold, so it is not unbounded, and that an ended record is then written within the writer's drain is shown by the unit tests ``record_guard_*`` only. ``make formal`` also proves that the AXI writer never goes three cycles without a step while it holds work, with AWREADY and WREADY low at most one cycle in a row, each response at most two cycles late and the data always ready.
+* The trigger proof shows that a taken slot is announced at most once and only while held, not that the announcement comes. It waits for a word of every channel or the watchdog's fill.
+* The record and trigger proofs cut submodules to free inputs: the payload FIFO, descriptor buffer, error queue and, in the descriptor proof, the payload planner of ``crs_record``, and the hit stage, hold-off, error history, threshold snapshot and error counter of ``crs_trigger``. The properties therefore hold for any behaviour of those parts and say nothing about them. The descriptor proof fixes DESC_COUNT at 1 to 3 and the payload proof PAY_PAGES at 1 to 3, so a ring register change while RING_EN is 0 is not covered. Their covers reach a descriptor's second half and a first payload burst, not a finished record, a full ring or a wrap, which the bound checkers reach in ``record_descfull`` and ``record_ringfull``.
+* The lint and test figures above come from one run of ``.ci/run`` on a clean clone of this release with an empty HOME: lint passed, the model self-tests passed and ``make test`` ran every line once on the coverage build in 43 minutes with its build (198 passed; ``top_control_s1`` to ``_s3``, ``top_guard_reading``, ``top_clear_double``, ``top_clear_skew`` failed as listed, and ``top_guard_queued`` and ``top_upsets_scale_s1`` passed although listed, and ``dwt97_ctl_upset`` failed unlisted, so the list was corrected after the run). ``make elab`` passed on the same RTL in a run of its own. The mutant table and the formal proofs were started on that clone and had not ended when this was written, so this release's mutant and formal figures are those of CI's own run. M036's proof ties the bits that the mutant leaves without a driver to 0, so it shows the mutant equal to the design only for a netlist that ties them low, not for other values and not under the four-state semantics of simulation. An attempt to leave them free did not get through eqy's partitioning.
+* The trigger's own unit test uses a cycle model written with the RTL. The independent checks are ``acquire_*`` and the top-level tests.
+* Untested by any run: a hit in the frame just before the first captured frame when two frame starts reach the trigger within four cycles of capture start, and the one-cycle delay of the voted window, coincidence, hold-off and HP_SHIFT settings into the trigger, which the P-frame hold-off after an apply is argued to hide.
+* The reference model accepts either record (BANK_UE or NO_BANK) while it cannot tell whether a walk or the scrubber found a bank's uncorrectable word first, bank window reads are not fed to it, and its scrub deadline uses the SCRUB_INTERVAL in force at the flip.
+* The event-driven simulator's run of ``dwt97_dense`` (its make target is in ``tools/README.rst``) fails: the 9/7 unit testbench finds no flop array for its upset hooks there. The same test passes in Verilator.
+* One file is past the house guide of about 600 lines of logic, counted as lines that are neither blank nor comments: ``crs_top.v`` (759, instance wiring only). The front end's mean-square update moved to ``crs_front_end_mean_square.v`` (86), which leaves ``crs_front_end.v`` at 570.
+* ``crs_top.v`` is not split, because every unit connects to the register file and its error and count inputs. A sub-top of related units (the time base, front end and trigger, the feature unit, tree engine and record writer, or the register file and record writer) would take off no more than about 70 of its 752 lines of logic, as counted from the nets that each group keeps inside and the ports of its instance. The groups that would take off 150 lines or more join unrelated units, such as the register file, trigger, tree engine and record writer.
+* A flagged record's payload start and length come from the planner's TMR span words through ``u_record.u_plan.span_pick_reg`` and ``span_word_reg``, which carry parity per stage. A stage that fails its check holds word 4 of every record, not only of flagged records, for up to two cycles. No top-level test injects a flip there.
+* ``make synth UNIT=crs_record`` on this release gives 85,436 cells (13,521 registers), worst setup slack +0.60 ns on the AXI writer's W data from the descriptor skid buffer's voted head, 14 TMR words in 42 kept copies and 3 kept length copies. A run before the span's vote got its own stage missed by -1.00 ns on ``u_record.u_plan.span_word_reg``. The layout and equivalence figures of ``crs_record`` in the table above are of the RTL before the span words and the new TMR control words, and ``make pnr`` and ``make equiv`` were not run again on it. ``make synth`` of ``crs_top`` was not run again either, so its cell count, TMR copy count and slack predate this change.
+* The bound checker's assertion that no energy lane reaches its rail is not gated on an event whose 9/7 reads found an uncorrectable word, so a double flip that drives a 9/7 intermediate far out of range could fire it in an upset run although the event is correctly flagged. No run has fired it.
+* The reference model gives a slot to a trigger whose slot is released up to 25 cycles after the qualifying word was at the ADC port, which is the DUT's decision cycle as measured in ``top_scrub_traffic_late`` (event 56 of seed 31, released 25 cycles after its word). Only that one case was measured. The testbench still accepts either outcome when the release comes within 64 cycles, but a DUT that decided otherwise inside that range would leave the model's mean squares unfrozen and show as later record mismatches. A channel whose next word came in the cycles between the trigger and the release had its hit decided on the unfrozen mean square, which the model does not correct.
+* Three or more flipped bits in one entry of a staging register can be miscorrected, as in the memories. The staging tests flip at most two bits of one entry, and at most two entries at once. ``top_staging_multi_*`` flip two entries of the packer, the readout buffer, the coder, level-1 5/3, 9/7 and band energy flags, the payload skid buffer, the feature word assembly, the tree scores and the payload start and length, but no pair in the last samples, the staging word, the descriptor skid buffer or the class, flags and margin of the tree result, and the 5/3 flag pairs stay inside level 1 because the design description does not say whether a slot checks the flags of other levels. A payload skid pair is taken as live when the earlier entry's word leaves on the AXI W channel after the flips, which holds because the skid buffer is a queue. ``record_respair`` flips both fields of one held tree result write in the record writer's unit test.
+* Features in error in one feature word of the record writer count once for the word, as the design description gives, so two upsets in features of one word give one count, while two upsets in the fields of one held tree result write give two.
+* The front-end flips with the ADC running (``+traffic``) tell the model of the flip just before the channel's word reaches the ADC port and flip the state word 12 words later. This relies on the design description's 16-cycle input line and its trigger decision 25 cycles after the port, which put the channel's previous state write before the flip and its next state read after it. A design whose state pipeline differed would show as a record mismatch, not as a wrong restart.
+* ``top_scrub_traffic`` scans every 2,048 cycles and on the cycle of each memory's bound, so a memory that clears late fails, but the clear time of each flipped word is not measured exactly. No run has shown the scan at the bound fail, because no memory cleared late.
+* ``top_control_s1`` to ``top_control_s3`` fail (known failures). They flip one bit of one control register per event and judge every record against the model (verification plan, Top-level tests). In a run on the RTL before the readout's bound, the schedule's TMR window length, the coder's end guard and the record writer's TMR positions were merged, over 600 events on seeds 101 to 103, flips in registers without check bits gave 46 records that differ from the model with no flag and 9 hangs, where no record came for 100,000 cycles and the block was reset. The blamed registers of the silent differences are the payload FIFO's skid pointers (eight of the records, and every later payload of the segment differs), the tree walker's root FIFO, pointers, count, continuation and read pipeline (a wrong class or margin), the capture's frame position, pending mask, readout position, readout queue, pad and poisoned-word table, the descriptor buffer's skid pointer and counted flag, the feature unit's arrival order, the 9/7 step state and the energy pass state (wrong energy ratios), the 5/3 output queue pointer, the coder's flush flag and the tree's FE_UE flag. Four of the nine hangs blame the 5/3 level schedule (``u_dwt53.u_levels.avail_reg``, ``pairs_reg``), against the design description's statement that no unprotected register can hold a unit for ever. The blame takes the latest unprotected flip among those that could have reached the record, or for a hang the earliest, so a named register is a suspect, not a proof, until it is replayed with ``+register``. Two were replayed on seed 7 with ten events (``+test=control +events=10 +register=...``, the tb_top binary run by hand, outside the make targets): every flip of ``u_record.u_pay_fifo.skid_head_reg`` but one gave unflagged payload differences (bit 0 at cycle 20,599: 19 of 595 words of event 1, then all 474 of event 2), and bit 8 of ``u_dwt53.u_levels.avail_reg`` at cycle 20,599 gave event 1 an unflagged payload with 6 of 595 words and 517 window samples wrong, after which the block was still busy (STATUS 00000209) 400,000 cycles into the drain. Flips of ``u_feature.u_energy.done_seen_reg`` fired the energy checker's ``a_no_coefficient_after_done`` (2,200 and 1,420 times on seeds 101 and 103), ``a_done_inside_wait`` and ``a_one_done_per_event``, and one run fired ``a_channel_order`` in the feature checker. Twice a record read right after a segment's reset held a descriptor word 0 of zero, with only a length copy or a poisoned-word entry flipped before it. Its cause was not found, and it may be a testbench fault of the reset between segments. The trigger's rows are drawn only with ``+trigger``, which was not run, and the control state that the design description names without a register name (the readout's pad registers beyond ``pad_valid_reg`` and ``pad_seq_reg``, the error queues' waiting reports other than those listed in the test's table) is drawn as far as the table names it.
+* COUNTERS_CLEAR restarts event numbers, so the testbench allows it only with no event in flight and every earlier trigger recorded (``top_error_burst``, ``top_fe_upset``).
+* ``make upsets`` and ``make reconfig`` were not run at scale in this release. The figures of use cases 5 and 6 at scale come from the short runs ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` only.
+* ``top_upsets_scale_s1`` checks CE, UE and TMR_FIX per batch of up to eight flips, not per flip. CE is only bounded from below by the corrected words, because a flipped word that its memory rewrites before any read is never counted, as the interface specification allows, and a word read by a user and by the scrubber before its write-back counts twice. A double flip counts as flagged when its batch gave a flagged record or a BAD bank, so the figure does not tie each flagged record to its flip.
+* The upset scale run never flips two bits in the error log, because a read of an uncorrectable entry gets SLVERR and the testbench's log reader takes that as a failure. Double flips outside the front end and the tree banks are not told to the model, which then compares a record that the DUT flagged without its class and feature entries, so a flag that the DUT sets without cause is caught only in a batch of single flips that does not follow a double flip.
+* ``top_reconfig_scale_s1`` does not see the thresholds of a record's generation in the record itself. They are checked only through the model, whose features and class depend on them.
+* ``top_upsets_scale_s1`` failed in the previous release because a single flipped bit in a payload FIFO word was still in the word 515 cycles after the flip at SCRUB_INTERVAL 16, past the bound of DEPTH x SCRUB_INTERVAL (512) plus the three cycles to the write-back. The cause was that both halves of the payload FIFO had their scrub enable and tick tied to 0, so no scrub read reached them and a flip was corrected only by traffic. The record writer now passes its own to the FIFO, the interface specification's bound stands, and the test passes (``make test``). The ring macro word flipped twice that was once not counted (seed 2, ``+sweep=0 +events=64``) did not fail again in runs of seeds 2 to 9 on a build with this fix: seed 2 drew no ring double flip, and seeds 3, 4 and 8 drew four, all counted. Seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) failed for causes not traced.
+* In one run of the first build of the upset scale test (seed 2, ``+sweep=0 +events=64``), a ring macro word flipped twice (word 1605 of ring macro 2) was still held at its bound of 2048 x 16 + 768 + 3 cycles with no UE counted and no log entry. A later run (seed 4) saw a ring word flipped twice counted within its bound, and the case was not reproduced. The interface's 768 cycles equal three tick intervals at the reset SCRUB_INTERVAL, and the design description loses credits when a macro's port is busy for three tick intervals, so the stated macro bound may not hold at a SCRUB_INTERVAL of 16 under traffic.
