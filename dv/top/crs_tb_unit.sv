@@ -1359,7 +1359,8 @@ module crs_tb_unit
       repeat (consumer_poll) @(posedge clk);
       if (epoch != consumer_epoch || !rst_n) return;
       reg_read_raw(REG_DESC_PROD, value, response);
-      if (epoch != consumer_epoch) return;
+      // a read that a reset of the block abandoned carries no DESC_PROD value
+      if (epoch != consumer_epoch || !rst_n) return;
       check(response == RESP_OKAY && 16'(value[15:0] - prod_read) <= 16'(desc_prod_seen - prod_read),
             $sformatf("unit %0d: DESC_PROD read %0d (response %0d), records seen published %0d", INSTANCE,
                       value[15:0], response, desc_prod_seen));
