@@ -261,11 +261,14 @@ def prove_induction(row, work, timeout):
         "  end\n\nendmodule\n")
     # The base case runs in abc's bmc3, which finished the trigger's four steps from reset in
     # about a minute where the SMT solvers had not after ten. The induction step stays in smtbmc.
-    (proof / "proof.sby").write_text(
-        f"[tasks]\nbasecase\ninduction\n\n[options]\nbasecase: mode bmc\ninduction: mode prove\n"
-        f"depth {depth}\n\n[engines]\nbasecase: abc bmc3\ninduction: smtbmc --induction yices\n\n"
-        "[script]\nread_rtlil miter.il\nread -formal proof.sv\nprep -top proof\n\n"
-        "[files]\nmiter.il\nproof.sv\n")
+    # Each task has a .sby file of its own, because two sby runs of one file share its status
+    # database, and running them at once corrupted it.
+    common = ("[script]\nread_rtlil miter.il\nread -formal proof.sv\nprep -top proof\n\n"
+              "[files]\nmiter.il\nproof.sv\n")
+    (proof / "basecase.sby").write_text(
+        f"[options]\nmode bmc\ndepth {depth}\n\n[engines]\nabc bmc3\n\n" + common)
+    (proof / "induction.sby").write_text(
+        f"[options]\nmode prove\ndepth {depth}\n\n[engines]\nsmtbmc --induction yices\n\n" + common)
     # abc hangs with TERM unset or dumb and a long TMPDIR, as in a clean CI shell
     scratch = tempfile.mkdtemp(prefix="mut", dir="/tmp")
     environment = dict(os.environ, TMPDIR=scratch)
@@ -273,7 +276,7 @@ def prove_induction(row, work, timeout):
         environment["TERM"] = "xterm"
 
     def run(task):
-        result = run_tool(["sby", "-f", "proof.sby", task], proof, max(timeout, 1800.0), environment)
+        result = run_tool(["sby", "-f", f"{task}.sby"], proof, max(timeout, 1800.0), environment)
         if result is not None:
             (proof / f"{task}.log").write_text(result.stdout + result.stderr)
         return result
