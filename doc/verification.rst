@@ -629,7 +629,7 @@ Known issues
 
 Each line is a failing test, a missed target, an unbuilt feature or a known weakness, with its reason.
 
-* Timing: ``make synth`` on this RTL, with the control-state protection, the progress guard and the record writer's bursts decided a cycle ahead, misses 64 MHz at the slow corner by ideal clocks before repair: -0.62 ns of worst setup slack and a TNS of -1.83 ns over 5 endpoints, 772,771 cells with 109,043 registers, 585 TMR words in 1,755 copies kept. The worst endpoints are the capture readout's field check (``u_capture.u_readout.field_bad_reg``, -0.62 ns), the record writer's burst decision word (``u_record.u_plan.u_burst_word``, -0.36 ns, from the planner's voted slot flags through the end pointer select, the available count, the beat count and the room check) and the tree engine's check register (``u_tree.check_reg``, -0.13 ns). The estimate of its own layout gives +0.05 ns, from the capture start's voted word (``u_capture.u_ready_wait``) to a ring scrubber's write-back data. This run was made on the RTL before the record writer's page, room and descriptor address registers got their parity checks, which add parity trees beside the payload and descriptor requests and were synthesized in ``crs_record`` alone only (below). The run before the bursts were decided a cycle ahead missed by -2.01 ns (TNS -556.36 ns), with every worst endpoint in the record writer: PAY_PROD, the planner's slot word, the AXI writer's queue entries and queue word, each from the planner's voted word (``u_record.u_plan.u_plan_word``) through the available count and the burst decision. Registering the available count alone would have left the room check, the request and its fan-out in one cycle, so the whole decision moved a cycle ahead instead. The figures that follow are of the RTL before this change: ``make synth`` on that RTL met 64 MHz at the slow corner (ideal clock before repair) with +0.06 ns of worst setup slack and a TNS of 0, on the front end's high-pass accumulator (``u_front_end.r3_acc_reg``) from ``u_front_end.r2_filter_snoop_reg``, through the same-channel select, the leak shift, the three-operand sum and the saturation, a one-cycle loop that was not changed, and the estimate of its own layout gives +0.10 ns from a ring macro's read data to ``u_capture.g_ring[3].u_ring.s2_ce_reg``. It has 736,486 cells with 106,027 registers. The next endpoint is the readout's field check (``u_capture.u_readout.field_bad_reg[1]`` from ``slot_ws_reg``, +0.07 ns). Two runs of the final RTL gave the same figures. On the RTL before the record writer's span words and TMR positions were merged, two runs gave +0.03 ns on the trigger slots' prior words (``u_trigger.g_slot[0].u_slot.g_prior[3].u_word``) from ``u_trigger.u_hit.hit_seq``, with 730,690 cells. The run before, with the readout's run state newly in a TMR word (``u_state``), missed by -1.14 ns (TNS -3.05 ns over 4 endpoints), all in ``u_capture.u_readout`` from the voted run bit: the position parity (``track_parity_reg``) through a parity tree of about 300 bits behind emit and step, and ``fseq_after_reg[31:28]`` through a 32-bit incrementer that synthesis built with step as its carry in. The readout now forms the parity of each outcome of emit, step and a finished word from registers and lets those signals select last, and holds the increment of ``fseq_after_reg`` in a register of its own. A run of the design before the TMR run state met with +0.10 ns on the record writer's length copies and had 726,836 cells. A run of the same design before the front end's split gave the same cell count and the same endpoints (``make synth``). Two runs of ``make synth`` on the RTL before the flop arrays' second write-back port and the front end's split gave the same figures as each other: 676,408 cells, +0.15 ns of worst setup slack and a TNS of 0, on the trigger slots' window words (``u_trigger.g_slot[1].u_slot.g_take``) from ``u_capture.u_readout.queue_first_reg``, with the front end's accumulator at +0.42 ns (``u_front_end.r3_acc_reg[12]``), the trigger's threshold stage at +0.47 ns and no 5/3 stage 3 word among the 200 endpoints of the report, whose last had +0.55 ns. The estimate of its own layout gave +0.07 ns from ``rst_n`` to ``irq`` in both. Those two runs missed nowhere, so no RTL was changed for timing until the readout's TMR run state. The two runs of the same RTL were alike, and the spread of about 1.5 ns given below is between runs of slightly different RTL, where synthesis spends the slack on other paths. The second write-back port moved the worst endpoint to the record writer, whose RTL did not change, so the margin of +0.10 ns that it gave was inside that spread. A run of nearly the same RTL, before the trigger's apply spans, the front end's held settings and the TMR control words were merged, missed by -0.39 ns (total -6.98 ns over 19 endpoints), all in the front end's high-pass accumulator (``u_front_end.r3_acc_reg`` from ``u_front_end.r2_filter_snoop_reg``, through the same-channel select of the filter state, the leak shift, the three-operand sum and the saturation), a one-cycle loop that was not changed. In the run before, which failed only on the 5/3 engine's stage 3 words (-0.13 ns, -0.25 ns in total, from ``u_dwt53.s2_level1_reg`` through the word select and four adders in series), it had more slack than the trigger's threshold stage (+0.17 ns). The 5/3 predict and update now take one carry-save row and one adder each, and the worst 5/3 endpoint (``u_dwt53.s3_word35_reg[63]``) meets with +0.04 ns, because synthesis built the shorter sums as ripple adders and spent the time gained on area. The new step was proved equal to the old one on every output by a SAT proof of a miter of the two modules, run outside the make targets. After the front end the worst are three more 5/3 stage 3 words (+0.09 to +0.10 ns) and the trigger's threshold stage (``u_trigger.u_hit.s3_thr_reg``, +0.43 ns). The capture readout buffer, which missed by -0.61 ns with a total of -103.57 ns from ``u_capture.u_readout.slot_reg`` through the full-width comparison of the frame with its padding, the buffer check and its write-back, is no longer among the 200 endpoints that the report lists, whose last has +1.07 ns, and the capture's worst listed endpoint is ``u_capture.u_poison.entry_addr_reg`` at +0.68 ns. The readout now registers its comparisons of frame, padding and write position a cycle ahead and reads queued window fields from registers, and the register file checks the shadow set's limits a cycle ahead, because runs made on the way failed on the readout's own new comparisons (-2.66 and -1.01 ns) and on the trigger's hold-off and slot registers from the shadow W and P word through the commit check and the apply (-1.28 and -0.84 ns). Earlier in this release the payload length's encode moved a cycle after its subtraction through three compared copies (-0.86 ns on ``u_record.u_plan.info_check_reg`` before), the 9/7 queue write was decoded a cycle early and its error queue counts off the report path (-0.84 ns on ``u_dwt97.u_to_out`` before), and the front end's watchdog limit was registered (-0.51 ns before). The trigger's slots moved to TMR words voted in narrow words, and the capture's queued-age test was split in two parts, because a wide vote took about a third of the cycle. The design grew from 583,112 cells before this release's EDAC and timing changes to 647,594 in a run with the flop arrays' second write port for scrub write-backs, the bounded 9/7 wait and the length copies, and the share of each was not measured. Synthesis builds every path just fast enough for its own estimate of the layout and spends the rest on area, so the slack timed here with ideal clocks and unbuffered fan-out lands near zero on whichever paths carry wide fan-out, and runs of nearly the same RTL have varied by about 1.5 ns. An earlier run of this release also failed on one 5/3 stage 3 word (-0.08 ns).
+* Timing: ``make synth`` on this release's final RTL misses 64 MHz at the slow corner by ideal clocks before repair: -1.51 ns of worst setup slack and a TNS of -16.27 ns, 773,335 cells with 109,135 registers, 591 TMR words in 1,773 copies kept, while the estimate of its own layout meets the clock with +0.007 ns. Every failing path starts at a word of the capture readout's queue (``u_capture.u_readout.g_queue[2].u_word``) and ends at the readout's bound guard word (``u_capture.u_readout.u_guard``, -1.51 ns), the record writer's guard word (``u_record.u_guard_word``, -0.93 ns), the planner's word (``u_record.u_plan.u_plan_word``, -0.70 ns), the record error counter (``u_record.u_errq.u_err_count``, -0.46 ns) or the record writer's flag word (-0.25 ns), apart from the planner's burst parity (``u_record.u_plan.burst_parity_reg``, -0.44 ns from PAY_PROD). These are paths between units, which the unit runs do not time. Two attempts were made on the record writer's side this release (the bursts decided a cycle ahead, then the planner's registers checked by field), so the miss is listed here with its figure. An earlier run, with the control-state protection, the progress guard and the record writer's bursts decided a cycle ahead, missed 64 MHz at the slow corner by ideal clocks before repair: -0.62 ns of worst setup slack and a TNS of -1.83 ns over 5 endpoints, 772,771 cells with 109,043 registers, 585 TMR words in 1,755 copies kept. The worst endpoints are the capture readout's field check (``u_capture.u_readout.field_bad_reg``, -0.62 ns), the record writer's burst decision word (``u_record.u_plan.u_burst_word``, -0.36 ns, from the planner's voted slot flags through the end pointer select, the available count, the beat count and the room check) and the tree engine's check register (``u_tree.check_reg``, -0.13 ns). The estimate of its own layout gives +0.05 ns, from the capture start's voted word (``u_capture.u_ready_wait``) to a ring scrubber's write-back data. This run was made on the RTL before the record writer's page, room and descriptor address registers got their parity checks, which add parity trees beside the payload and descriptor requests and were synthesized in ``crs_record`` alone only (below). The run before the bursts were decided a cycle ahead missed by -2.01 ns (TNS -556.36 ns), with every worst endpoint in the record writer: PAY_PROD, the planner's slot word, the AXI writer's queue entries and queue word, each from the planner's voted word (``u_record.u_plan.u_plan_word``) through the available count and the burst decision. Registering the available count alone would have left the room check, the request and its fan-out in one cycle, so the whole decision moved a cycle ahead instead. The figures that follow are of the RTL before this change: ``make synth`` on that RTL met 64 MHz at the slow corner (ideal clock before repair) with +0.06 ns of worst setup slack and a TNS of 0, on the front end's high-pass accumulator (``u_front_end.r3_acc_reg``) from ``u_front_end.r2_filter_snoop_reg``, through the same-channel select, the leak shift, the three-operand sum and the saturation, a one-cycle loop that was not changed, and the estimate of its own layout gives +0.10 ns from a ring macro's read data to ``u_capture.g_ring[3].u_ring.s2_ce_reg``. It has 736,486 cells with 106,027 registers. The next endpoint is the readout's field check (``u_capture.u_readout.field_bad_reg[1]`` from ``slot_ws_reg``, +0.07 ns). Two runs of the final RTL gave the same figures. On the RTL before the record writer's span words and TMR positions were merged, two runs gave +0.03 ns on the trigger slots' prior words (``u_trigger.g_slot[0].u_slot.g_prior[3].u_word``) from ``u_trigger.u_hit.hit_seq``, with 730,690 cells. The run before, with the readout's run state newly in a TMR word (``u_state``), missed by -1.14 ns (TNS -3.05 ns over 4 endpoints), all in ``u_capture.u_readout`` from the voted run bit: the position parity (``track_parity_reg``) through a parity tree of about 300 bits behind emit and step, and ``fseq_after_reg[31:28]`` through a 32-bit incrementer that synthesis built with step as its carry in. The readout now forms the parity of each outcome of emit, step and a finished word from registers and lets those signals select last, and holds the increment of ``fseq_after_reg`` in a register of its own. A run of the design before the TMR run state met with +0.10 ns on the record writer's length copies and had 726,836 cells. A run of the same design before the front end's split gave the same cell count and the same endpoints (``make synth``). Two runs of ``make synth`` on the RTL before the flop arrays' second write-back port and the front end's split gave the same figures as each other: 676,408 cells, +0.15 ns of worst setup slack and a TNS of 0, on the trigger slots' window words (``u_trigger.g_slot[1].u_slot.g_take``) from ``u_capture.u_readout.queue_first_reg``, with the front end's accumulator at +0.42 ns (``u_front_end.r3_acc_reg[12]``), the trigger's threshold stage at +0.47 ns and no 5/3 stage 3 word among the 200 endpoints of the report, whose last had +0.55 ns. The estimate of its own layout gave +0.07 ns from ``rst_n`` to ``irq`` in both. Those two runs missed nowhere, so no RTL was changed for timing until the readout's TMR run state. The two runs of the same RTL were alike, and the spread of about 1.5 ns given below is between runs of slightly different RTL, where synthesis spends the slack on other paths. The second write-back port moved the worst endpoint to the record writer, whose RTL did not change, so the margin of +0.10 ns that it gave was inside that spread. A run of nearly the same RTL, before the trigger's apply spans, the front end's held settings and the TMR control words were merged, missed by -0.39 ns (total -6.98 ns over 19 endpoints), all in the front end's high-pass accumulator (``u_front_end.r3_acc_reg`` from ``u_front_end.r2_filter_snoop_reg``, through the same-channel select of the filter state, the leak shift, the three-operand sum and the saturation), a one-cycle loop that was not changed. In the run before, which failed only on the 5/3 engine's stage 3 words (-0.13 ns, -0.25 ns in total, from ``u_dwt53.s2_level1_reg`` through the word select and four adders in series), it had more slack than the trigger's threshold stage (+0.17 ns). The 5/3 predict and update now take one carry-save row and one adder each, and the worst 5/3 endpoint (``u_dwt53.s3_word35_reg[63]``) meets with +0.04 ns, because synthesis built the shorter sums as ripple adders and spent the time gained on area. The new step was proved equal to the old one on every output by a SAT proof of a miter of the two modules, run outside the make targets. After the front end the worst are three more 5/3 stage 3 words (+0.09 to +0.10 ns) and the trigger's threshold stage (``u_trigger.u_hit.s3_thr_reg``, +0.43 ns). The capture readout buffer, which missed by -0.61 ns with a total of -103.57 ns from ``u_capture.u_readout.slot_reg`` through the full-width comparison of the frame with its padding, the buffer check and its write-back, is no longer among the 200 endpoints that the report lists, whose last has +1.07 ns, and the capture's worst listed endpoint is ``u_capture.u_poison.entry_addr_reg`` at +0.68 ns. The readout now registers its comparisons of frame, padding and write position a cycle ahead and reads queued window fields from registers, and the register file checks the shadow set's limits a cycle ahead, because runs made on the way failed on the readout's own new comparisons (-2.66 and -1.01 ns) and on the trigger's hold-off and slot registers from the shadow W and P word through the commit check and the apply (-1.28 and -0.84 ns). Earlier in this release the payload length's encode moved a cycle after its subtraction through three compared copies (-0.86 ns on ``u_record.u_plan.info_check_reg`` before), the 9/7 queue write was decoded a cycle early and its error queue counts off the report path (-0.84 ns on ``u_dwt97.u_to_out`` before), and the front end's watchdog limit was registered (-0.51 ns before). The trigger's slots moved to TMR words voted in narrow words, and the capture's queued-age test was split in two parts, because a wide vote took about a third of the cycle. The design grew from 583,112 cells before this release's EDAC and timing changes to 647,594 in a run with the flop arrays' second write port for scrub write-backs, the bounded 9/7 wait and the length copies, and the share of each was not measured. Synthesis builds every path just fast enough for its own estimate of the layout and spends the rest on area, so the slack timed here with ideal clocks and unbuffered fan-out lands near zero on whichever paths carry wide fan-out, and runs of nearly the same RTL have varied by about 1.5 ns. An earlier run of this release also failed on one 5/3 stage 3 word (-0.08 ns).
 * The capture readout reads the window fields of queued slots from registers loaded every cycle (``u_capture.u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``), which have neither check bits nor copies. A start compares them with the voted fields and ends the readout flagged when they differ, but an upset of one in a cycle that decides a pad or tests the queued age can misplace a pad or misjudge the pause without a flag. No test flips them, so the start comparison is not run by any test either.
 * The readout's registered comparisons are exact only while a queued slot's window fields do not change, which holds because the trigger writes them at the take alone. The capture checker asserts this (``a_queued_window``) and compares every registered comparison with the same comparison made from the registers of its cycle (``a_pad_beyond``, ``a_pad_at``, ``a_pad_ready``, ``a_group_ready``). A cycle in which the readout position fails its parity is left out of the three that read ``fseq_reg``, because ``capture_guard`` flips position bits and the readout ends in that cycle. These assertions ran in ``capture_*``, ``acquire_*``, ``top_window_extremes``, ``top_pretrigger_short``, ``top_upset_arrays_s1``, ``top_staging_s1`` and ``top_staging_s10`` to ``s13``, not in the rest of the suite.
 * Three deliberate test bugs, planted on copies of the RTL and run once in ``capture_s1``, were each caught by the new assertions: the start ignored in the selection of the registered comparisons (``a_group_ready``, ``a_pad_beyond``), the step ignored (``a_group_ready``), and a pad load ignored (``a_pad_ready`` only, twice). With the pad load ignored neither ``a_pad_beyond`` nor ``a_pad_at`` fired and the test's own sample checks passed, so no run reached a pad set on the slot being read at a frame whose position against the pad then differs. Such a case is checked only by those assertions, and no test is known to reach it.
