@@ -721,3 +721,10 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_reconfig_scale_s1`` does not see the thresholds of a record's generation in the record itself. They are checked only through the model, whose features and class depend on them.
 * ``top_upsets_scale_s1`` failed in the previous release because a single flipped bit in a payload FIFO word was still in the word 515 cycles after the flip at SCRUB_INTERVAL 16, past the bound of DEPTH x SCRUB_INTERVAL (512) plus the three cycles to the write-back. The cause was that both halves of the payload FIFO had their scrub enable and tick tied to 0, so no scrub read reached them and a flip was corrected only by traffic. The record writer now passes its own to the FIFO, the interface specification's bound stands, and the test passes (``make test``). The ring macro word flipped twice that was once not counted (seed 2, ``+sweep=0 +events=64``) did not fail again in runs of seeds 2 to 9 on a build with this fix: seed 2 drew no ring double flip, and seeds 3, 4 and 8 drew four, all counted. Seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) failed for causes not traced.
 * In one run of the first build of the upset scale test (seed 2, ``+sweep=0 +events=64``), a ring macro word flipped twice (word 1605 of ring macro 2) was still held at its bound of 2048 x 16 + 768 + 3 cycles with no UE counted and no log entry. A later run (seed 4) saw a ring word flipped twice counted within its bound, and the case was not reproduced. The interface's 768 cycles equal three tick intervals at the reset SCRUB_INTERVAL, and the design description loses credits when a macro's port is busy for three tick intervals, so the stated macro bound may not hold at a SCRUB_INTERVAL of 16 under traffic.
+* ``top_clear_skew`` was traced to the reference model, not to the RTL. When an ABORTED record frees a slot whose window is still open, the trigger stops the slot's capture and the noise-floor freeze in the cycle of the record's last descriptor response, at its hit stage, so the words that reached the ADC port from 24 cycles before that cycle are no longer frozen. The model lifts the freeze at the port cycle, so the two floors drift apart over a few hundred frames and a later hit that the model takes is not taken by the block (seed 117: channel 13 at frame 10,464). With the model's release applied to the port words from 24 cycles before the response, in an experiment outside the repository, the test passed (48 records, 10 ABORTED). The interface specification does not say which words a release stops freezing, nor whether a slot freed by an ABORTED record keeps capturing until its window closes, so the rule must be written there and the model changed to it.
+* The unflagged differences of ``top_control_s1`` and ``_s2`` that set the RETRIGGER flag were traced to the testbench and the model. A flip of a parity-checked trigger register fails the trigger's control check, which cancels the open candidate, ends the hold-off, takes no trigger for P frames, flags the following windows FE_UE, counts UE and logs ID 23, as the interface specification gives (the design description says that the hold-off ends, and the specification's Errors row does not). The model is not told of the failure, so it still counts the cancelled trigger, and from then on the block's records are the model's next events. The testbench accepts the FE_UE records as flagged and compares again once the span ends, where the shift shows as a silent difference and the blame falls on an unrelated flip. An approximate model of the failure removed every silent difference of seeds 101 and 102 in an experiment outside the repository. The ABORTED records' trigger flags 1100 against the model's 0100 are that FE_UE span, because the model's ABORTED check does not mask the flags that the testbench accepts. The control table lists the trigger's ``hold_valid_reg``, ``hold_len_reg``, ``lag_reg``, ``skip_reg`` and ``cand_*_reg`` as unprotected, because the generator does not read their protection entry (As above), and TMR_FIX came one above the flipped copies in both seeds, which was not traced.
+* When the readout ends an event early on a failed check, its last sample leaves on the channel it had reached, and the lifting schedule starts its drain at channel 0 of the next frame, so channels up to that one get a second slot within 16 cycles and the 9/7 engine gives the same coefficient twice into the band energy pipeline (``a_detail_spacing`` in ``top_control_s1`` and ``_s3``). Only the ended, flagged event's energies change. A fix that starts the drain at the next channel, with a unit test ``dwt97_early_end``, was made on a branch outside this release and not merged, because it was not run through CI in time.
+* After an event that the readout ended early (W = 2,048, end at frame 1,707 on channel 4), the next event's 5/3 coefficients and payload can differ with no flag (channels 9 and 10 came out as zeros), and the ended event's last coefficient and payload word lack ``coef_ue`` and ``pay_ue``. This was found by a unit test ``dwt53_early_end`` written on that same branch, which fails on this RTL too, and in replays of ``top_control_s1`` where about one in 70 early-ended events was followed by a record that differed over its whole payload with no flag. The cause in the 5/3 engine or the coder was not found. It is a silent difference in a later event, against the rule of the interface specification (Control state), so it blocks a release.
+* A flip of the AXI writer's W data register (``u_record.u_axi_writer.wdata_reg``, a data register) while WVALID is high and WREADY low changes WDATA during the handshake, which breaks the AXI4 rule that the bound checker's ``axi_w_stable`` asserts (``top_control_s2``), and changes one payload word of that event with no flag. A data register may change the event that holds the data, but not the protocol, and the control test does not yet tell the bound checkers of such a flip.
+* The top control test does not set the bound checkers' ``control_upset`` input from a flip until its clear, as the unit tests do, so the band energy checker's ``a_no_coefficient_after_done`` and ``a_pass_after_pipeline`` fire in the cycles between a flip of the energy pass state and its clear (``top_control_s1``, ``_s3``). A change to the control test that sets it for parity-checked feature registers from the flip to the cycle after the next event clear, and fails a flip that brings no clear within 16 cycles, removed those firings on a branch outside this release and was not merged.
+* ``desc_addr_reg`` of the record writer has no reset and its parity is checked every cycle, so its first cycle after reset is judged on whatever it powered up with. It is formed again in the first cycle, and a failure there ends no event, but it can count one UE and log ID 63 after a reset. Found by reading, not seen in a run.
