@@ -727,4 +727,3 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * After an event that the readout ended early (W = 2,048, end at frame 1,707 on channel 4), the next event's 5/3 coefficients and payload can differ with no flag (channels 9 and 10 came out as zeros), and the ended event's last coefficient and payload word lack ``coef_ue`` and ``pay_ue``. This was found by a unit test ``dwt53_early_end`` written on that same branch, which fails on this RTL too, and in replays of ``top_control_s1`` where about one in 70 early-ended events was followed by a record that differed over its whole payload with no flag. The cause in the 5/3 engine or the coder was not found. It is a silent difference in a later event, against the rule of the interface specification (Control state), so it blocks a release.
 * A flip of the AXI writer's W data register (``u_record.u_axi_writer.wdata_reg``, a data register) while WVALID is high and WREADY low changes WDATA during the handshake, which breaks the AXI4 rule that the bound checker's ``axi_w_stable`` asserts (``top_control_s2``), and changes one payload word of that event with no flag. A data register may change the event that holds the data, but not the protocol, and the control test does not yet tell the bound checkers of such a flip.
 * The top control test does not set the bound checkers' ``control_upset`` input from a flip until its clear, as the unit tests do, so the band energy checker's ``a_no_coefficient_after_done`` and ``a_pass_after_pipeline`` fire in the cycles between a flip of the energy pass state and its clear (``top_control_s1``, ``_s3``). A change to the control test that sets it for parity-checked feature registers from the flip to the cycle after the next event clear, and fails a flip that brings no clear within 16 cycles, removed those firings on a branch outside this release and was not merged.
-* ``desc_addr_reg`` of the record writer has no reset and its parity is checked every cycle, so its first cycle after reset is judged on whatever it powered up with. It is formed again in the first cycle, and a failure there ends no event, but it can count one UE and log ID 63 after a reset. Found by reading, not seen in a run.
