@@ -426,6 +426,8 @@ The figures below were taken on the shared 8-core machine under a load of 20 to 
 
 ``make ci`` was not run after the changes, so its time is an estimate from the parts above, not a measurement. The coverage run's 259 minutes of CPU time fill eight cores for 32 minutes, and its longest chain, the ``tb_top`` build (1,003 s under the old contention) and then ``top_traffic_long`` (831 s), takes 31 minutes. In the last CI run no test ran during the first 17 minutes, while the builds ran, and the unit tests now fill that time, so the first stage is estimated at 33 to 36 minutes, with lint, elaboration and the model's self-tests inside it. In the second stage the mutant baseline waits on the longest unit build, ``tb_regfile`` (7 min 13 s in the same mutant run), and the 37 mutants are then built mostly from the cache, at about one to two minutes each, eight at a time. The equivalence proofs of the ten rows that survive their test were not timed here, and they carry most of the uncertainty. That stage is estimated at 20 to 25 minutes, with ``make formal`` (12 minutes at four slots) beside it. With two minutes of set-up in ``.ci/run``, ``make ci`` is estimated at 55 to 65 minutes on eight cores, where before it had not ended after 96 minutes. The requirements aim at half an hour, and this estimate is about twice that.
 
+A whole ``.ci/run`` of this release's RTL after the changes, on a clean clone with an empty HOME and with two other jobs and a low-priority scale run on the machine, took 68 min 13 s of wall-clock time and 301 minutes of user CPU time (``make ci``, with the mutant phase at five jobs beside the proofs at three). The first stage, the coverage run with lint, elaboration and the model's self-tests, ended about 45 minutes after the start, the proofs about 8 minutes into the second stage, and the mutant table about 23 minutes into it. That is inside the 120 minutes that CI allows and about twice the half hour that the requirements aim at.
+
 Not done: ``tb_top`` still builds its fast code at -O1. Its largest coroutine holds the staging test, and splitting that test into tasks would not shrink it, because Verilator inlines a testbench's tasks into the calling process (the 10 MB coroutine of ``tb_edac`` holds the inlined tasks of its test). Keeping the tasks out of line was not tried, and no ``tb_top`` build at -O2 was timed.
 
 Measured results in detail
@@ -513,7 +515,7 @@ Results measured on this release. Each row names the make target that produced i
      - 4 commits, none refused and none needing TRIG_EN cleared, 3 bank loads, 3 W changes (one applied while the event before it held its slot), 1 threshold and 3 P changes over 13 records, every record equal to the model and carrying the generation, W, P, bank and bank ID of its own set, STATUS.GENERATION equal to the applies counted. ``top_reconfig_scale_s1`` (``make test``). ``make reconfig`` was not run (known issues)
      - every record carries its bank ID and is classified wholly by the old or the new set
    * - Line and branch coverage of ``rtl/*.v`` over every test, and the checkers' cover points
-     - 99.9 percent of lines (4,122 of 4,127), 99.9 percent of branches (1,706 of 1,708), 29 of 29 cover points hit, from the one test run on the coverage build of a clean clone of this release (``make test``, in CI). ``top_clear_skew`` stops before it writes coverage data (known failure). The previous release gave 99.6 and 99.6 percent
+     - 99.8 percent of lines (4,092 of 4,100), 99.9 percent of branches (1,706 of 1,708), 29 of 29 cover points hit, from the one test run on the coverage build of a clean clone of this release (``make test``, in CI), without ``top_upsets_scale_s1``, which failed in that run (Known issues). ``top_clear_skew`` stops before it writes coverage data (known failure). The previous release gave 99.6 and 99.6 percent
      - 90 percent, every cover point
 
 Layout of units
@@ -698,7 +700,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The progress bound of the record path is proved only in part. ``record_guard`` (``make formal``) is a bounded proof of depth 32 with a small limit and with the planner, the descriptor buffer, the payload FIFO and the error queue as black boxes: the guard fires exactly at its reference count, clears or drops as specified and never counts past its limit. Its induction did not hold, so it is not unbounded, and that an ended record is then written within the writer's drain is shown by the unit tests ``record_guard_*`` only. ``make formal`` also proves that the AXI writer never goes three cycles without a step while it holds work, with AWREADY and WREADY low at most one cycle in a row, each response at most two cycles late and the data always ready.
 * The trigger proof shows that a taken slot is announced at most once and only while held, not that the announcement comes. It waits for a word of every channel or the watchdog's fill.
 * The record and trigger proofs cut submodules to free inputs: the payload FIFO, descriptor buffer, error queue and, in the descriptor proof, the payload planner of ``crs_record``, and the hit stage, hold-off, error history, threshold snapshot and error counter of ``crs_trigger``. The properties therefore hold for any behaviour of those parts and say nothing about them. The descriptor proof fixes DESC_COUNT at 1 to 3 and the payload proof PAY_PAGES at 1 to 3, so a ring register change while RING_EN is 0 is not covered. Their covers reach a descriptor's second half and a first payload burst, not a finished record, a full ring or a wrap, which the bound checkers reach in ``record_descfull`` and ``record_ringfull``.
-* The lint and test figures above come from one run of ``.ci/run`` on a clean clone of this release with an empty HOME: lint passed, the model self-tests passed and ``make test`` ran every line once on the coverage build in 43 minutes with its build (198 passed; ``top_control_s1`` to ``_s3``, ``top_guard_reading``, ``top_clear_double``, ``top_clear_skew`` failed as listed, and ``top_guard_queued`` and ``top_upsets_scale_s1`` passed although listed, and ``dwt97_ctl_upset`` failed unlisted, so the list was corrected after the run). ``make elab`` passed on the same RTL in a run of its own. The mutant table and the formal proofs were started on that clone and had not ended when this was written, so this release's mutant and formal figures are those of CI's own run. M036's proof ties the bits that the mutant leaves without a driver to 0, so it shows the mutant equal to the design only for a netlist that ties them low, not for other values and not under the four-state semantics of simulation. An attempt to leave them free did not get through eqy's partitioning.
+* The lint, test, coverage, mutant and formal figures above come from one run of ``.ci/run`` on a clean clone of this release's RTL with an empty HOME, which took 68 minutes on the 8 cores of a machine that other runs were loading (``make ci``). Lint, elaboration, the model self-tests and the 49 formal-sim and proof runs passed. ``make test`` gave 214 passed and 4 failed: ``top_guard_reading``, ``top_clear_double`` and ``top_clear_axi_pending`` passed although listed, so they were taken off the known failures after the run, and ``top_upsets_scale_s1`` failed unlisted on a testbench race (a DESC_PROD read abandoned by the reset of its next phase was judged as a register value), which was fixed after the run. Because that test wrote no coverage data, ``make test`` failed its coverage step in that run, and the coverage figures lack that test. The mutant table gave 25 killed, 9 proved equal, 2 waived and 1 undecided (M010): the two halves of its induction proof ran at once from one proof file and corrupted the status database that they share. Each half now has its own file, and a run of M010 and M031 alone after the change proved both (``scripts/mutants_run.py --only``). The fixes after the run were not run through ``.ci/run`` again. M036's proof ties the bits that the mutant leaves without a driver to 0, so it shows the mutant equal to the design only for a netlist that ties them low, not for other values and not under the four-state semantics of simulation. An attempt to leave them free did not get through eqy's partitioning.
 * The trigger's own unit test uses a cycle model written with the RTL. The independent checks are ``acquire_*`` and the top-level tests.
 * Untested by any run: a hit in the frame just before the first captured frame when two frame starts reach the trigger within four cycles of capture start, and the one-cycle delay of the voted window, coincidence, hold-off and HP_SHIFT settings into the trigger, which the P-frame hold-off after an apply is argued to hide.
 * The reference model accepts either record (BANK_UE or NO_BANK) while it cannot tell whether a walk or the scrubber found a bank's uncorrectable word first, bank window reads are not fed to it, and its scrub deadline uses the SCRUB_INTERVAL in force at the flip.
