@@ -162,7 +162,7 @@ Scale runs
    * - Run
      - Result
    * - ``make full NPROC=8 TIMEOUT=40000``, on the RTL of the previous landing
-     - not finished. It was started at low priority beside the other work of this release on the RTL before this release's changes, and 86 of its 400 shards had finished when the session ended it. Those gave 3,000 triggers and 2,770 records, every record bit-exact with the model, class agreement with the float64 pipeline on 2,767 of 2,770 (99.89 percent, target 99.5 percent of 20,000 events; events_052 event 10, events_071 event 26 and events_078 event 15 disagree, each printed with both classes and margins), a worst decision latency of 41,182 cycles (events_032 event 11, limit 80,000) and 13,217 design cycles per second of simulator CPU time (``make full SUMMARY=1``). These are partial figures of an older RTL, not this release's, and why 230 triggers have no record in the summary was not read.
+     - not finished. It was started at low priority beside the other work of this release on the RTL before this release's changes, and 86 of its 400 shards had finished at the last reading for this release. Those gave 3,000 triggers and 2,770 records, every record bit-exact with the model, class agreement with the float64 pipeline on 2,767 of 2,770 (99.89 percent, target 99.5 percent of 20,000 events; events_052 event 10, events_071 event 26 and events_078 event 15 disagree, each printed with both classes and margins), a worst decision latency of 41,182 cycles (events_032 event 11, limit 80,000) and 13,217 design cycles per second of simulator CPU time (``make full SUMMARY=1``). These are partial figures of an older RTL, not this release's, and why 230 triggers have no record in the summary was not read.
    * - ``make full NPROC=3``
      - not finished. The runner started all 800 shards on three jobs, and at the last reading for this release it had built the testbench and was generating the stimulus, with no shard finished. A first start on the replaced script was stopped after 9 shards, because its model runner left the band energies out of the model-alone dumps and no record could be compared. Those 9 shards, summarised by the runner with dumps made again with the energies, gave 162 records bit-exact with the model, 150 of 150 compared records in class agreement and a worst decision latency of 36,213 cycles (shard 7, event 23), and 12 records that could not be compared, so that partial result fails (known issues). A shard took about 400 s, so the run needs about 30 hours
    * - ``make traffic EVENTS=100 SEEDS="1 ... 24" SLOW_SEEDS=25 SLOW_EVENTS=20 TIMEOUT=14400``
