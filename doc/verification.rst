@@ -654,7 +654,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * Only ``top_smoke``, ``top_back_to_back`` and ``top_generated`` of the top-level tests ran on the netlist of ``crs_top`` (``make gate-top``), besides its own tests ``reset_x`` and ``netlist_upset``. The netlist was the synthesized one, because ``crs_top`` was not laid out, and it ran with zero-delay cells and no SDF timing. The netlist build of the testbench leaves out the unit checkers and the upset, staging and queue tests, which reach into the RTL hierarchy. Only the port checker of ``crs_top`` and the reference model check the netlist.
 * The outputs of ``crs_top`` are gated by ``rst_n`` in the netlist, so they are known and low during reset whatever the registers hold. Only the cycles after reset in ``reset_x`` show that the registers behind them were reset.
 * ``netlist_upset`` flips one copy of seven of the 503 TMR words and one bit of one ring macro word. It does not flip two copies of one word or two bits of one macro word, so the netlist run shows no double flip. It was run with one seed only. A run outside the make target with bit 5 and the parity bit of the active WINDOW word flipped in two copies failed on the second record, as it must.
-* ``top_smoke`` passes on this RTL from X in the event-driven simulator (``make poppy-test TEST=top_smoke``, RESULT tb_top PASS checks=3112, no error line), where it failed before. Four causes were found and changed. The readout's ``fseq_after_reg`` had no reset, so the position check was X in the first running cycle and the readout's run state stayed X. The coder's written flags were set through a shift by ``s3_addr_reg``, which has no reset, and a shift by an unknown amount is unknown in every bit even when the enable is 0; the coder and the 5/3 engine now select the shift by the enable. The feature unit's control checks took the readout's error bit and the 9/7 output's channel and band outside their valid, so ``ctl_abort`` and then ``event_clear`` were X from reset on; they now take them only with their valid. These three were RTL faults. The fourth is a testbench construct: the band energy checker's spacing assertions called functions that read the stage registers directly, which that simulator reads after the clock edge, so every coefficient failed (8,192 messages); the stage registers are now passed as arguments, so they are sampled, and a valid stage whose fields are unknown counts as a match. The target now also fails on any error line of the log, because the simulator goes on after a failed assertion and the test can still print PASS. Only ``top_smoke`` was run from X on the RTL; ``make gate-top`` was not rerun on a netlist of this RTL.
+* ``top_smoke`` passes on this RTL from X in the event-driven simulator (its run target in ``tools/``, ``TEST=top_smoke``, RESULT tb_top PASS checks=3112, no error line), where it failed before. Four causes were found and changed. The readout's ``fseq_after_reg`` had no reset, so the position check was X in the first running cycle and the readout's run state stayed X. The coder's written flags were set through a shift by ``s3_addr_reg``, which has no reset, and a shift by an unknown amount is unknown in every bit even when the enable is 0; the coder and the 5/3 engine now select the shift by the enable. The feature unit's control checks took the readout's error bit and the 9/7 output's channel and band outside their valid, so ``ctl_abort`` and then ``event_clear`` were X from reset on; they now take them only with their valid. These three were RTL faults. The fourth is a testbench construct: the band energy checker's spacing assertions called functions that read the stage registers directly, which that simulator reads after the clock edge, so every coefficient failed (8,192 messages); the stage registers are now passed as arguments, so they are sampled, and a valid stage whose fields are unknown counts as a match. The target now also fails on any error line of the log, because the simulator goes on after a failed assertion and the test can still print PASS. Only ``top_smoke`` was run from X on the RTL; ``make gate-top`` was not rerun on a netlist of this RTL.
 * The SRAM read plus SECDED decode fits the fixed two-cycle latency with +1.51 ns at the slow corner, from a timing run of the synthesized netlist outside the make targets, so no make target repeats that figure yet.
 * Coverage exclusions are the constant functions that only set parameters at elaboration. Before they were excluded the same tests gave 96.4 percent of lines and 97.2 percent of branches (``make coverage``). A line counts as hit when any point on it is hit, and Verilator counts case items as lines, so the branch figure holds only if, else and conditional arms.
 * Coverage holes that no test reaches: a capture queue push and pop in the same cycle, a second poisoned ring word in one macro while the first is held, an uncorrectable read in the feature unit's send pipeline that alone sets the event error, the record error queue's lost flag at a saturated count, and a tree event that finds its bank still initializing. The recovery arms of the descriptor buffer's, the record's and the payload planner's state machines from an unused encoding are reached only by an upset of the state register, which no test injects, so they stay in the measure. This list was read from an earlier coverage report. The report of this release (``make coverage``) leaves points unhit in ``crs_capture_poison.v`` (24 of 27 lines), ``crs_capture_readout.v`` (154 of 159 lines, 64 of 66 branches), ``crs_record_errq.v`` (64 of 66 lines, 32 of 34 branches), ``crs_desc_buf.v``, ``crs_record.v``, ``crs_record_plan.v`` and ``crs_feature.v`` (one each), and these were not all matched to the list.
