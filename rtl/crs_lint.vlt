@@ -13,13 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'fe_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'thr_rsp_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'ev_drop'*"
 
-// the event clear, the guard's drop and the reservations reach the units between the readout and the record writer
-// as each unit takes the ports, and until then only the record writer acts on them
-lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'event_clear'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'guard_drop'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'guard_drop_slot'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/crs_top.v" -match "*'slot_reserved'*"
-
 // the codec and the wrapper each carry the check-width function, and where Verilator inlines a
 // narrow codec into the wrapper the codec's copy is reported as hiding the wrapper's
 lint_off -rule VARHIDDEN -file "*rtl/crs_secded_*.v" -match "*'check_width'*"
+
