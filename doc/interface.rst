@@ -3,7 +3,7 @@ Courser-IEC interface specification
 
 Courser-IEC is one instance of a 16-channel impact-event classifier. It takes a multiplexed stream of 14-bit ADC words, conditions every channel, triggers on coincident hits, captures a window of every channel around each trigger, classifies the event with a boosted tree ensemble, codes the window losslessly and writes one record per event into a descriptor ring in system memory. This document gives everything that can be seen at the block's ports and registers. Internal unit boundaries are in the design description.
 
-The block runs on one clock (``clk``, 64 MHz) with one synchronous active-low reset (``rst_n``). A frame is one sample of each of the 16 channels, so one frame takes at least 16 cycles and the nominal sample rate is 4 MS/s per channel. Times in frames are called frames, times in clock cycles are called cycles.
+The block runs on one clock (``clk``, 64 MHz) with one synchronous active-low reset (``rst_n``). A frame is one sample of each of the 16 channels, so a frame of whole words takes at least 16 cycles (tag faults can give frames of one word) and the nominal sample rate is 4 MS/s per channel. Times in frames are called frames, times in clock cycles are called cycles.
 
 Ports
 -----
@@ -92,13 +92,13 @@ Frame rules:
 
 * A word tagged 0 starts a new frame.
 * A word that follows a word tagged 15 starts a new frame whatever its tag. So does the first word after reset and the first word after the watchdog has fired.
-* Inside a frame, a word whose tag is not greater than the tag of the previous word of the frame is discarded.
+* Inside a frame, a word whose tag is not greater than the tag of the previous kept word of the frame is discarded.
 * A frame ends after 16 words, discarded words included, so the 17th word starts a new frame whatever its tag.
-* When a frame ends (because the next one starts) with any channel missing, each missing channel takes its previous conditioned sample for that frame, and one frame error is counted.
+* When a frame ends (because the next one starts) with any channel missing, each missing channel takes its previous conditioned sample for that frame (its filter and mean-square state do not step), and one frame error is counted.
 
 So a lost channel-0 word (tags 14, 15, 1, 2, ...) starts the next frame at the tag-1 word, fills channel 0 and keeps time. Losing both the channel-15 and the channel-0 word of consecutive frames (tags 13, 14, 1, 2, ..., 15, 0) discards the tag-1 word as the 16th word of the first frame, starts the next frame at the tag-2 word and counts two frame errors (channel 15 of the first frame, channels 0 and 1 of the second), so time is kept. A word too many in a frame (a repeated valid word) starts a frame early and advances time by one frame, with frame errors counted. Every frame is counted by the time counter, and every frame has a sample of every channel in the capture rings, so channels never slip against each other. A channel that has never had a word since reset takes 0.
 
-ADC watchdog. When WATCHDOG cycles pass with ``s_adc_valid`` low (and WATCHDOG is not 0), the watchdog fires once. The count runs from reset too. The frame in progress is then closed as if the next frame had started (its missing channels filled, and counted as a frame error when any is missing), every open capture window is completed by padding its remaining frames with each channel's sample of that closed frame, the record is flagged WATCHDOG, open candidates are cancelled (not counted as expired), and WATCHDOG is counted. The watchdog re-arms with the next valid word, which starts a new frame. The padded frames do not advance the time counter.
+ADC watchdog. When WATCHDOG cycles pass with ``s_adc_valid`` low (and WATCHDOG is not 0), the watchdog fires once. It fires, for its counter and IRQ_STATUS, 21 cycles after the WATCHDOG-th silent cycle at the port. The count runs from reset too. The frame in progress is then closed as if the next frame had started (its missing channels filled, and counted as a frame error when any is missing), every open capture window is completed by padding its remaining frames with each channel's sample of that closed frame, the record is flagged WATCHDOG, open candidates are cancelled (not counted as expired), and WATCHDOG is counted. The watchdog re-arms with the next valid word, which starts a new frame. The padded frames do not advance the time counter.
 
 Signal conditioning
 -------------------
@@ -120,7 +120,7 @@ Each channel is conditioned by the same arithmetic, with state held per channel.
    * - Clip
      - When ``x`` is -8192 or +8191 the sample is forced to ``z = x`` and counted as a clip. Filter state still takes the true value.
    * - Mean square
-     - ``ms`` unsigned 32-bit in units of 1/16 LSB squared. ``ms' = max(MS_MIN, ms + (((z*z) << 4) - ms) >>> MS_SHIFT)`` with the difference taken as a signed 34-bit value. ``ms`` is MS_MIN after reset and after an uncorrectable error in the channel's state.
+     - ``ms`` unsigned 32-bit in units of 1/16 LSB squared. ``ms' = max(MS_MIN, ms + (((z*z) << 4) - ms) >>> MS_SHIFT)`` with the difference taken as a signed 34-bit value. A channel with no update since reset uses the MS_MIN in force as its ``ms``, and ``ms`` is MS_MIN after an uncorrectable error in the channel's state.
    * - Freeze
      - ``ms' = ms`` when the channel has hit in an open candidate or any slot is capturing, as these stand after all earlier samples and the start of the sample's own frame. So the first sample of the frame that ends a capture or expires a candidate is no longer frozen by it, and a sample that opens or qualifies a candidate is not frozen by that candidate or its slot. (With corrupted tags, a channel that recurs within four words can lose the earlier word's update.)
    * - Hit
@@ -133,17 +133,17 @@ Events
 
 Candidate and trigger. The first hit while triggering is allowed opens a candidate at the frame of that hit (its first-hit frame, time ``t0``). Every channel that hits in the first COINC_WINDOW frames of the candidate (frames ``t0`` to ``t0 + COINC_WINDOW - 1``) joins its hit mask. The candidate qualifies in the cycle its mask reaches COINC_COUNT channels, and a qualified candidate is a trigger. A candidate that has not qualified after COINC_WINDOW frames is cancelled when frame ``t0 + COINC_WINDOW`` starts, and counted as expired. Only one candidate is open at a time.
 
-Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame counted after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Frames are counted where their first word arrives at the ADC port. The first frame counted after an apply is the first one whose first word arrives after the cycle in which the COMMIT write was accepted and that starts after the event boundary the commit waited for. A boundary made by a frame start (a candidate that expires, a capture that ends) is placed at that frame's first word, so the next frame is the first counted. Clearing TRIG_EN cancels an open candidate. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
+Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame counted after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Frames are counted where their first word arrives at the ADC port. The first frame counted after an apply is the first one whose first word arrives after the cycle in which the COMMIT write was accepted and that starts after the event boundary the commit waited for (with no boundary awaited, the first condition alone). A boundary made by a frame start (a candidate that expires, a capture that ends) is placed at that frame's first word, so the next frame is the first counted. Clearing TRIG_EN cancels an open candidate (not counted as expired). A CTRL write changes TRIG_EN for the words that reach the ADC port from 22 cycles before the write is accepted on, and the word 23 cycles before may take either value. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
 
-Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``, with the HOLDOFF in force at the trigger, so a later apply does not change a hold-off that is running. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag (if that event still holds a slot), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
+Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``, with the HOLDOFF in force at the trigger, so a later apply does not change a hold-off that is running. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag if that event's descriptor write has not started (either outcome when the retrigger is decided in the cycle of its first descriptor address handshake or the next), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
 
-Slots. There are two slots. A trigger takes a free slot (slot 0 first) or, when both are busy, is counted as dropped (DROP_SLOT). The slot captures the configuration the event needs: timestamp, window start, W, P, generation, tree bank, and the per-channel threshold products ``T*T*ms`` with each channel's mean square after its latest update at the trigger. Later configuration changes never reach it. A slot is held until its record has been written or the event has been dropped. The slot is chosen when the trigger's qualifying word has passed the front end and the hit test, 25 cycles after the word was at the ADC port, so a trigger takes a slot whose last descriptor response arrives up to 25 cycles after that word. Such a slot freezes the mean squares from the word after the qualifying word on, like any other capturing slot.
+Slots. There are two slots. A trigger takes a free slot (slot 0 first) or, when both are busy, is counted as dropped (DROP_SLOT). The slot captures the configuration the event needs: timestamp, window start, W, P, generation, tree bank, and the per-channel threshold products ``T*T*ms`` with each channel's mean square as it stands after the qualifying word's own update. Later configuration changes never reach it. A slot is held until its record has been written or the event has been dropped. The slot is chosen when the trigger's qualifying word has passed the front end and the hit test, 25 cycles after the word was at the ADC port, so a trigger takes a slot whose last descriptor response arrives up to 25 cycles after that word. Such a slot freezes the mean squares from the word after the qualifying word on, like any other capturing slot.
 
-Window. The window of a trigger starts P frames before its first-hit frame and is W frames long. When fewer than P frames have been written to the capture rings since reset, the window start is the first written frame, the window keeps its length W, the record reports the pretrigger actually captured, and the record is flagged PRETRIG_SHORT. A slot is capturing from its trigger until the frame after the last frame of its window starts (or the watchdog has padded the window).
+Window. The window of a trigger starts P frames before its first-hit frame and is W frames long. When fewer than P frames have been written to the capture rings since reset, the window start is the first written frame, the window keeps its length W, the record reports the pretrigger actually captured, and the record is flagged PRETRIG_SHORT. A slot is capturing from its trigger until the frame after the last frame of its window starts (or the watchdog has padded the window), or until it is freed, whichever comes first. A slot can be freed while its window is still open, by a drop for want of a descriptor or by the record of an event that an event clear ended (ABORTED, Control state). It then stops capturing at once: its later frames are captured for no event, it no longer holds the event boundary, and it freezes no mean square from the word that was at the ADC port 24 cycles before the cycle it is freed in. For a record that cycle is the one of its last descriptor write response.
 
-Readout. Slots are read out in trigger order, one at a time, at one sample per cycle in sample-major order (frame k of channels 0 to 15, then frame k + 1). A readout starts once its window's first frame has been written and the previous event's transform drain and feature pass are done. When it starts, one descriptor is reserved. If no descriptor is free, or CTRL.RING_EN is 0, the event is dropped (DROP_DESC) and its slot is freed before any payload is written. A slot freed this way while its window is still being captured stops capturing at once.
+Readout. Slots are read out in trigger order, one at a time, at one sample per cycle in sample-major order (frame k of channels 0 to 15, then frame k + 1). A readout starts once its window's first frame has been written and the previous event's transform drain and feature pass are done. When it starts, one descriptor is reserved. If no descriptor is free, or CTRL.RING_EN is 0, the event is dropped (DROP_DESC) and its slot is freed before any payload is written.
 
-Payload backpressure. The readout pauses while the payload FIFO is above its high-water mark, as long as every unread sample of the event being read and of the queued event can still be read before it is 4,032 frames old assuming no further pause. Past that point the readout runs on and the payload is truncated instead (see Record writer). So a window is never read after its ring has overwritten it.
+Payload backpressure. The readout pauses while the payload FIFO is above its high-water mark, as long as every unread sample of the event being read and of the queued event can still be read before it is 4,032 frames old assuming no further pause. Past that point the readout runs on and the payload is truncated instead (see Record writer). Between two readouts the transform drain of the event read last pauses by the same rule, so the queued events stay readable in time. Frames shorter than 16 words can age a window faster than a running readout reads it, and such a readout ends early when its next frame is 4,064 frames old (Errors). So a window is never read after its ring has overwritten it.
 
 Retriggers. Every qualified coincidence inside a hold-off counts, so the ringing of the triggering impact itself usually adds several retriggers and sets RETRIGGER on most records. The counter therefore shows hold-off activity, not independent impacts.
 
@@ -219,7 +219,7 @@ Node word, 56 bits:
      - right child index
      - 15:0 score, signed
 
-Bank use and loading. Each bank has a use count: one if the active configuration selects it, plus one for each slot whose configuration selects it. The configuration in force after reset (generation 0) holds no bank, so both banks can be loaded before the first COMMIT. Events triggered under generation 0 are classified with bank 0 as it is then. A bank is writable (nodes, root table, BANKn_ID, BANKn_SIZE) only while its use count is 0 and it is not BAD. Any other write to it gets SLVERR and changes nothing. Reselecting the same bank in a new generation keeps it in use. An uncorrectable node word marks the bank BAD (sticky), and a commit that selects a BAD bank is refused. CMD.BANKn_CLEAR on a bank not in use reruns the bank's init sweep (all nodes and roots zero, 2,048 cycles), clears BAD, sets BANKn_SIZE to its reset value, keeps BANKn_ID and leaves the bank empty for reloading. BANK_CLEAR on a bank in use gets SLVERR. A bank write that arrives during the bank's init sweep is held (its response is delayed) until the sweep ends.
+Bank use and loading. Each bank has a use count: one if the active configuration selects it, plus one for each slot whose configuration selects it. The configuration in force after reset (generation 0) holds no bank, so both banks can be loaded before the first COMMIT. Events triggered under generation 0 are classified with bank 0 as it is then. A slot of generation 0 holds bank 0. A bank is writable (nodes, root table, BANKn_ID, BANKn_SIZE) only while its use count is 0 and it is not BAD. Any other write to it gets SLVERR and changes nothing. Reselecting the same bank in a new generation keeps it in use. An uncorrectable node word marks the bank BAD (sticky), and a commit that selects a BAD bank is refused. CMD.BANKn_CLEAR on a bank not in use reruns the bank's init sweep (all nodes and roots zero, 2,048 cycles), clears BAD, sets BANKn_SIZE to its reset value, keeps BANKn_ID and leaves the bank empty for reloading. BANK_CLEAR on a bank in use gets SLVERR. A bank write that arrives during the bank's init sweep is held (its response is delayed) until the sweep ends. For bank writes, an apply made by a frame start falls 24 to 26 cycles after that frame's first word was at the ADC port, and a bank write accepted in that span may go either way.
 
 Records
 -------
@@ -384,10 +384,12 @@ Rice code. Each coefficient ``v`` is coded with the current parameter ``k`` of i
 
 Bits of a code enter the stream in the order listed. A decoder that knows W rebuilds the window from the payload and the schedule above. For a TRUNCATED record it decodes the codes that lie wholly inside the written words.
 
+A readout that ends early (Errors) gives the payload of a shorter window of W' frames, W' being the end of the 32-frame group that holds the last sample read but at least 256, in which every sample after the last one sent is zero. The record is flagged WINDOW_UE, and the last sample sent need not hold the ADC's value.
+
 Register map
 ------------
 
-Registers are 32 bits wide at word addresses. Reads and writes to an address not listed get SLVERR (reads return 0). A write to a read-only register gets SLVERR and changes nothing. Byte strobes apply to read-write registers. A write to a root table entry or a node word must have all strobes set, and a BANKn_SIZE write with a tree count above 64 or a class count outside 2 to 8 is refused, both with SLVERR and no change. Address bits 1:0 are ignored. Reset values are given in hexadecimal. "TMR" marks words held in three voted copies. Every configuration and control-state register is TMR. Shadow registers hold the next configuration, and their active copies are read at the shadow address plus 0x100.
+Registers are 32 bits wide at word addresses. Reads and writes to an address not listed get SLVERR (reads return 0). A write to a read-only register gets SLVERR and changes nothing. Byte strobes apply to every writable register, IRQ_STATUS and CMD included. A write to a root table entry or a node word must have all strobes set, and a BANKn_SIZE write with a tree count above 64 or a class count outside 2 to 8 is refused, both with SLVERR and no change. Address bits 1:0 are ignored. Reset values are given in hexadecimal. "TMR" marks words held in three voted copies. Every configuration and control-state register is TMR. Shadow registers hold the next configuration, and their active copies are read at the shadow address plus 0x100.
 
 .. list-table::
    :header-rows: 1
@@ -422,7 +424,7 @@ Registers are 32 bits wide at word addresses. Reads and writes to an address not
      - RW
      - 00000000
      - yes
-     - Write [0]=1 to request a commit. Read: [0] PENDING, [1] REFUSED (last commit refused, cleared by the next request)
+     - Write [0]=1 to request a commit. A request while one is pending adds nothing. Read: [0] PENDING, [1] REFUSED (last commit refused, cleared by the next request)
    * - 0x010
      - CMD
      - WO
@@ -614,7 +616,7 @@ Registers are 32 bits wide at word addresses. Reads and writes to an address not
      - RO
      -
      - yes
-     - Applied configuration, same layout and reset values as 0x040 to 0x08C
+     - Applied configuration, same layout and reset values as 0x040 to 0x08C. 0x15C is not listed.
    * - 0x1C0 + 16b
      - BANKb_STATE
      - RO
@@ -652,7 +654,7 @@ Registers are 32 bits wide at word addresses. Reads and writes to an address not
      - 
      - [23:0] node n bits 55:32. A write stores the whole node
 
-Bank window reads follow the same use rule as writes: a read of a bank that is in use or BAD gets SLVERR and returns 0. A read of a node or root with an uncorrectable error returns SLVERR. A node low-word write is held in a staging register of the bank, and the next high-word write to that bank stores it, with its own bits 55:32, at the high word's node.
+Bank window reads follow the same use rule as writes: a read of a bank that is in use or BAD gets SLVERR and returns 0. BANKn_ID, BANKn_SIZE and BANKb_STATE are read at any time. A read of a node or root with an uncorrectable error returns SLVERR. A node low-word write is held in a staging register of the bank, and the next high-word write to that bank stores it, with its own bits 55:32, at the high word's node. The staged word stays until the next low-word write of that bank.
 
 Counters, 32 bits, wrapping, cleared together by CMD.COUNTERS_CLEAR:
 
@@ -707,7 +709,7 @@ Counters, 32 bits, wrapping, cleared together by CMD.COUNTERS_CLEAR:
      - Payload write bursts with an error response
    * - 0x0F8
      - CAND_EXPIRED
-     - Candidates that did not qualify
+     - Candidates that expired
 
 Interrupt causes (IRQ_STATUS and IRQ_ENABLE bit n). A cause in cycle t sets its IRQ_STATUS bit from cycle t + 1, and ``irq`` is high exactly while IRQ_STATUS AND IRQ_ENABLE is nonzero.
 
@@ -813,8 +815,8 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
      - The record of the event whose data the register held is flagged WINDOW_UE and unclassified, UE counted and raised, entry logged with the register group's memory ID. Each uncorrectable check is counted at the point and by the rule that the design description gives for the group. A value that cannot be corrected is counted at each check that uses it, for example at both ring writes of a group closed by the watchdog and at every padded frame that repeats a readout buffer sample, as for a memory word that is read again.
    * - 9/7 engine or band energy pass not finished within 256 cycles of the window's last slot
      - The event's band energies are abandoned and vector entries 56 to 62 are sent as zero. The record is flagged WINDOW_UE and unclassified, UE counted once and raised, entry logged with memory ID 56. An end of that event's 9/7 transform that comes later is ignored, so the next event is not affected.
-   * - Readout of a window not finished within its bound, its position or window fields found in error, or its first frame older than 4,031 frames when it starts
-     - The readout ends at once with a last sample marked uncorrectable, so the record is flagged WINDOW_UE and unclassified, with every later stage of the event ended as usual. UE counted once and raised, entry logged with memory ID 57 (address 0 for the bound, 1 for the position or window fields, 2 for the age). The next event is read as usual. The bound is ``32 * W`` cycles of the readout, counted only while it is neither paused on ``pay_hwm`` by the pause rule nor waiting for a frame that the ADC has not yet delivered. An ordinary readout takes ``16 * W`` such cycles and a few hundred more.
+   * - Readout of a window not finished within its bound, its position or window fields found in error, its first frame older than 4,031 frames when it starts, or its next frame 4,064 frames old while it runs
+     - The readout ends at once with a last sample marked uncorrectable, so the record is flagged WINDOW_UE and unclassified, with every later stage of the event ended as usual. UE counted once and raised, entry logged with memory ID 57 (address 0 for the bound, 1 for the position or window fields, 2 for either age). For a window whose first frame is older than 4,031 frames at readout start, the record is also flagged TRUNCATED, its payload words are free, its start and length exact, and its other flags are formed as for any record. The next event is read as usual. The bound is ``32 * W`` cycles of the readout, counted only while it is neither paused on ``pay_hwm`` by the pause rule nor waiting for a frame that the ADC has not yet delivered. An ordinary readout takes ``16 * W`` such cycles and a few hundred more.
    * - Coder still busy 255 cycles after the window's last slot, or between events
      - The event that the coder holds ends with a zero-padded last word and its record is flagged WINDOW_UE and unclassified. Bits held with no event open are dropped. UE counted once and raised, entry logged with memory ID 59 (address 0 for an ended event, 1 for dropped bits).
    * - 9/7 level state found in error
@@ -826,7 +828,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - ADC silent past the watchdog count
      - Open windows padded and flagged WATCHDOG, candidates cancelled, WATCHDOG counted and raised.
    * - TMR copy mismatch
-     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the capture readout's run state, bound count and stream control, the lifting schedule's drain control, window length and slot control, the 5/3 engine's epoch, event flags, output queue control and error queue count, the coder's end guard, epoch, report places and packer control, the abort flags of the schedule, the 5/3 engine and the coder, the feature unit's event, send and sample pipeline control, the tree engine's state, ranking, slot fields, walk, bank window stages and bad-bank pulses, the waits of the error reports of the trigger, the capture and the tree engine, and the failure flags of the control checks of the 9/7 engine, the feature unit and the tree engine (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger's slots, the capture, the coder, the record writer, the lifting schedule with the 9/7 engine, the 5/3 engine, the feature unit and the tree engine.
+     - Copies failing parity are left out of the vote, the voted value is written back to all copies, TMR_FIX counted and raised. Any two flipped bits in one word are corrected. When a counter increments in a cycle in which exactly one of its copies passes parity, the increment shows one cycle later. The trigger's event slots are TMR words as well, and so are the trigger's count pulses, check result and the valid and flag bits of its hit pipeline, the capture readout's run state, bound count, stream control and pause verdict, the lifting schedule's drain control, window length and slot control, the 5/3 engine's epoch, event flags, output queue control and error queue count, the coder's end guard, epoch, report places and packer control, the abort flags of the schedule, the 5/3 engine and the coder, the UE flags in flight of the 5/3 engine and the coder, the report and count flags of the written-flag checks of the 5/3 engine, the coder, the 9/7 engine and the band energy pass, the coder's packer and guard report flags, the 9/7 level check's report and the band energy time-out report, the feature unit's event, send and sample pipeline control, the tree engine's state, ranking, slot fields, walk, bank window stages and bad-bank pulses, the waits of the error reports of the trigger, the capture and the tree engine, the failure flags of the control checks of the 9/7 engine, the feature unit and the tree engine, the front end's watchdog, input line, frame tracking, stage flags, sequence number and error queue, and the timebase's time and load control (design description, Register protection). Corrections of several TMR words of one unit in one cycle count once, for the trigger, the capture, the coder, the record writer, the lifting schedule with the 9/7 engine, the 5/3 engine, the feature unit, the tree engine, and the front end with the timebase.
    * - ``time_sync`` load earlier than current time
      - Loaded, TIME_LATE raised, the next trigger's record flagged TIME_LATE.
    * - Control check of a unit between the readout and the record writer fails
@@ -834,7 +836,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - Oldest held event not written within the progress guard's limit
      - UE counted once and raised, entry logged with memory ID 60 and the slot as address. The event is ended by an event clear, or dropped when its readout never started (Control state).
 
-CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, every time-out of the band energy pass, every readout ended by its bound or checks, every failed check of the 9/7 level state, every action of the coder's end guard and every failed control check of the trigger or the capture. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. A macro writes a word corrected by a user read back in a later cycle without an access. Such a correction is dropped only while corrections of two other words found by user reads of the same macro are still waiting, and its word is then corrected by the sweep. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, every time-out of the band energy pass, every readout ended by its bound or checks, every failed check of the 9/7 level state, every action of the coder's end guard and every failed control check of the trigger or the capture. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. COUNTERS_CLEAR leaves the log's entries. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. A macro writes a word corrected by a user read back in a later cycle without an access. Such a correction is dropped only while corrections of two other words found by user reads of the same macro are still waiting, and its word is then corrected by the sweep. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
 
 Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 55 name register groups with check bits, 56 names the time-out of the band energy pass, 57 the bound and checks of the capture readout, 58 the check of the 9/7 level state, 59 the coder's end guard and 60 the record writer's progress guard. Identifiers 23, 39, 47, 61, 62 and 63 name the control checks of the units. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
 
@@ -861,7 +863,7 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
      - 5/3 contexts of level 1, levels 2 and 4, levels 3 and 5, 5/3 output queue
      - Word index
    * - 23
-     - Trigger control check (candidate, hold-off and error history)
+     - Trigger control check (candidate, hold-off, error history and settings)
      - 0
    * - 24 to 28
      - 9/7 contexts of levels 1 to 5
@@ -916,7 +918,7 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
      - 0
    * - 53
      - Record writer registers
-     - ``32 * group + word``: group 0 payload skid buffer (word 0), 1 descriptor skid buffer (descriptor word), 2 feature word assembly (descriptor word written), 3 held tree result (descriptor word of the failing write), 4 payload start and length (word 4)
+     - ``32 * group + word``: group 0 payload skid buffer (word 0), 1 descriptor skid buffer (descriptor word), 2 feature word assembly (descriptor word written), 3 held tree result (descriptor word of the failing write), 4 payload start and length (word 4), 5 W data register (word 0 for a payload word, 1 for a descriptor word)
    * - 54
      - 9/7 written flags
      - Lowest uncorrectable group of eight flags, or the lowest group found in error when none is uncorrectable (0 to 9), flag ``16 * level + channel`` with level 0 for level 1
@@ -979,6 +981,8 @@ Simultaneous requests
      - Outcome
    * - AXI4-Lite read and write of one register in the same cycle
      - The read returns the value before the write.
+   * - Read accepted after a write to the same register and before the write's response
+     - The read returns the old or the new value.
    * - Write of IRQ_STATUS clearing a bit that hardware sets in the same cycle
      - The bit stays set.
    * - COUNTERS_CLEAR and a counter increment in the same cycle
