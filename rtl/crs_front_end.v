@@ -1,41 +1,42 @@
 `include "crs_defs.vh"
 
 module crs_front_end (
-    input                             clk,
-    input                             rst_n,
-    input                             s_adc_valid,
-    input      [                 3:0] s_adc_channel,
-    input      [   `CRS_SAMPLE_W-1:0] s_adc_data,
-    input      [                 3:0] cfg_hp_shift,
-    input      [                 3:0] cfg_ms_shift,
-    input      [       `CRS_MS_W-1:0] cfg_ms_min,
-    input      [`CRS_CHANNELS*12-1:0] cfg_gain,
-    input      [                23:0] cfg_watchdog,
-    input      [   `CRS_CHANNELS-1:0] freeze_mask,
-    input                             settings_hold,
-    input                             scrub_en,
-    input                             scrub_tick,
-    output                            fe_valid,
-    output     [                 3:0] fe_channel,
-    output     [   `CRS_SAMPLE_W-1:0] fe_sample,
-    output                            fe_clip,
-    output     [       `CRS_MS_W-1:0] fe_ms,
-    output                            fe_frame_start,
-    output     [   `CRS_CHANNELS-1:0] fe_end_mask,
-    output     [      `CRS_SEQ_W-1:0] fe_seq,
-    output                            fe_ue_valid,
-    output     [                 3:0] fe_ue_channel,
-    output                            wd_fire,
-    output                            fe_ready,
-    output                            cnt_frame_error,
-    output                            cnt_watchdog,
-    output reg                        err_valid,
-    output reg                        err_ue,
-    output reg [                 5:0] err_mem,
-    output reg [                15:0] err_addr,
-    output     [                 2:0] err_ce_count,
-    output     [                 2:0] err_ue_count,
-    output reg                        err_lost
+    input                         clk,
+    input                         rst_n,
+    input                         s_adc_valid,
+    input  [                 3:0] s_adc_channel,
+    input  [   `CRS_SAMPLE_W-1:0] s_adc_data,
+    input  [                 3:0] cfg_hp_shift,
+    input  [                 3:0] cfg_ms_shift,
+    input  [       `CRS_MS_W-1:0] cfg_ms_min,
+    input  [`CRS_CHANNELS*12-1:0] cfg_gain,
+    input  [                23:0] cfg_watchdog,
+    input  [   `CRS_CHANNELS-1:0] freeze_mask,
+    input                         settings_hold,
+    input                         scrub_en,
+    input                         scrub_tick,
+    output                        fe_valid,
+    output [                 3:0] fe_channel,
+    output [   `CRS_SAMPLE_W-1:0] fe_sample,
+    output                        fe_clip,
+    output [       `CRS_MS_W-1:0] fe_ms,
+    output                        fe_frame_start,
+    output [   `CRS_CHANNELS-1:0] fe_end_mask,
+    output [      `CRS_SEQ_W-1:0] fe_seq,
+    output                        fe_ue_valid,
+    output [                 3:0] fe_ue_channel,
+    output                        wd_fire,
+    output                        fe_ready,
+    output                        cnt_frame_error,
+    output                        cnt_watchdog,
+    output                        tmr_fix,
+    output                        err_valid,
+    output                        err_ue,
+    output [                 5:0] err_mem,
+    output [                15:0] err_addr,
+    output [                 2:0] err_ce_count,
+    output [                 2:0] err_ue_count,
+    output                        err_lost
 );
 
   localparam CHANNELS = `CRS_CHANNELS;
@@ -65,112 +66,160 @@ module crs_front_end (
   // The watchdog runs a cycle behind the port on registered inputs, so that the voted limit meets
   // only a flop, and its hit enters the input line one place later. The valid flag resets high,
   // so that the first cycle after reset keeps the reset state.
-  reg        adc_valid_reg;
-  reg [23:0] wd_limit_reg;
+  localparam GAP_W = 25;
+  localparam PORT_W = 1 + 24;
+  localparam [GAP_W-1:0] GAP_MAX = 25'h1000000;
+
+  wire [PORT_W-1:0] port_word;
+  wire              port_fix;
+  wire              gap_fix;
+  wire              armed_fix;
+  wire              adc_valid;
+  wire [      23:0] wd_limit;
   // the gap is counted with the current cycle in it, so that the compare needs no increment
-  reg [24:0] gap_ahead_reg;
-  reg        wd_armed_reg;
-  reg        wd_hit;
+  wire [ GAP_W-1:0] gap_ahead;
+  wire              wd_armed;
+  wire              wd_hit;
+  wire              gap_step;
 
-  always @(posedge clk) begin
-    if (!rst_n) adc_valid_reg <= 1'b1;
-    else adc_valid_reg <= s_adc_valid;
-  end
+  assign {adc_valid, wd_limit} = port_word;
+  assign wd_hit = !adc_valid && wd_armed && wd_limit != 24'd0 && gap_ahead >= {1'b0, wd_limit};
 
-  always @(posedge clk) begin
-    wd_limit_reg <= cfg_watchdog;
-  end
+  // the gap of a disarmed watchdog is never compared, so its count leaves out the hit
+  assign gap_step = wd_armed && gap_ahead != GAP_MAX;
 
-  always @(*) begin
-    wd_hit = 1'b0;
-    if (!adc_valid_reg && wd_armed_reg && wd_limit_reg != 24'd0)
-      wd_hit = gap_ahead_reg >= {1'b0, wd_limit_reg};
-  end
+  crs_tmr_word #(
+      .WIDTH(PORT_W),
+      .RESET({1'b1, 24'd0})
+  ) u_watch_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({s_adc_valid, cfg_watchdog}),
+      .value(port_word),
+      .fix(port_fix)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      gap_ahead_reg <= 25'd1;
-      wd_armed_reg  <= 1'b1;
-    end else if (adc_valid_reg) begin
-      gap_ahead_reg <= 25'd1;
-      wd_armed_reg  <= 1'b1;
-    end else if (wd_hit) begin
-      wd_armed_reg <= 1'b0;
-    end else if (wd_armed_reg && gap_ahead_reg != 25'h1000000) begin
-      gap_ahead_reg <= gap_ahead_reg + 25'd1;
-    end
-  end
+  crs_tmr_word #(
+      .WIDTH(GAP_W),
+      .RESET({{(GAP_W - 1) {1'b0}}, 1'b1})
+  ) u_watch_gap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(adc_valid | gap_step),
+      .wr_data(adc_valid ? {{(GAP_W - 1) {1'b0}}, 1'b1} : gap_ahead + 1'b1),
+      .value(gap_ahead),
+      .fix(gap_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b1)
+  ) u_watch_armed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(adc_valid | wd_hit),
+      .wr_data(adc_valid),
+      .value(wd_armed),
+      .fix(armed_fix)
+  );
+
+  wire watch_fix = port_fix | gap_fix | armed_fix;
 
   // input line
-  reg [DELAY-1:0] line_valid_reg;
-  reg [DELAY-2:0] line_wd_reg;
-  reg [DELAY*WORD_W-1:0] line_word_reg;
+  localparam LINE_W = DELAY + DELAY - 1;
+
+  wire [      LINE_W-1:0] line_word;
+  wire                    line_fix;
+  wire [       DELAY-1:0] line_valid;
+  wire [       DELAY-2:0] line_wd;
+  reg  [       DELAY-1:0] line_tag_parity_reg;
+  reg  [DELAY*WORD_W-1:0] line_word_reg;
+
+  assign {line_valid, line_wd} = line_word;
+
+  crs_tmr_word #(
+      .WIDTH(LINE_W),
+      .RESET({LINE_W{1'b0}})
+  ) u_line (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({line_valid[DELAY-2:0], s_adc_valid, line_wd[DELAY-3:0], wd_hit}),
+      .value(line_word),
+      .fix(line_fix)
+  );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      line_valid_reg <= {DELAY{1'b0}};
-      line_wd_reg    <= {(DELAY - 1) {1'b0}};
-    end else begin
-      line_valid_reg <= {line_valid_reg[DELAY-2:0], s_adc_valid};
-      line_wd_reg    <= {line_wd_reg[DELAY-3:0], wd_hit};
-    end
+    line_word_reg       <= {line_word_reg[(DELAY-1)*WORD_W-1:0], s_adc_channel, s_adc_data};
+    line_tag_parity_reg <= {line_tag_parity_reg[DELAY-2:0], ^s_adc_channel};
   end
 
-  always @(posedge clk) begin
-    line_word_reg <= {line_word_reg[(DELAY-1)*WORD_W-1:0], s_adc_channel, s_adc_data};
-  end
-
-  wire in_valid = line_valid_reg[DELAY-1];
-  wire in_wd = line_wd_reg[DELAY-2];
   wire [3:0] in_channel = line_word_reg[DELAY*WORD_W-1-:4];
   wire [SAMPLE_W-1:0] in_data = line_word_reg[(DELAY-1)*WORD_W+:SAMPLE_W];
+  // a word whose tag fails its parity is dropped, as a word lost at the port would be
+  wire in_valid = line_valid[DELAY-1] && (^in_channel == line_tag_parity_reg[DELAY-1]);
+  wire in_wd = line_wd[DELAY-2];
 
   // frame tracking
-  reg frame_open_reg;
-  reg frame_closed_reg;
-  reg [3:0] last_tag_reg;
-  reg [CHANNELS-1:0] present_reg;
-  reg [SEQ_W-1:0] seq_reg;
-  reg [COUNT_W-1:0] frame_words_reg;
+  localparam FRAME_W = 1 + 1 + 4 + CHANNELS + COUNT_W;
+
+  wire [ FRAME_W-1:0] frame_word;
+  wire                frame_fix;
+  wire                frame_open;
+  wire                frame_closed;
+  wire [         3:0] last_tag;
+  wire [CHANNELS-1:0] present;
+  wire [ COUNT_W-1:0] frame_words;
+  reg                 open_next;
+  reg                 closed_next;
+  reg  [         3:0] last_tag_next;
+  reg  [CHANNELS-1:0] present_next;
+  reg  [ COUNT_W-1:0] frame_words_next;
+
+  assign {frame_open, frame_closed, last_tag, present, frame_words} = frame_word;
 
   // discarded words count too, so the word after the sixteenth opens a frame whatever its tag
-  wire frame_full = (frame_words_reg == CHANNELS[COUNT_W-1:0]);
-  wire new_frame = (in_channel == 4'd0) || (last_tag_reg == 4'd15) || frame_full;
-  wire keep = in_valid && (new_frame || in_channel > last_tag_reg);
+  wire frame_full = (frame_words == CHANNELS[COUNT_W-1:0]);
+  wire new_frame = (in_channel == 4'd0) || (last_tag == 4'd15) || frame_full;
+  wire keep = in_valid && (new_frame || in_channel > last_tag);
   wire frame_start = keep && new_frame;
   wire [CHANNELS-1:0] channel_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << in_channel;
-  wire frame_live = frame_open_reg && !frame_closed_reg;
-  wire [CHANNELS-1:0] end_mask = frame_live ? present_reg : {CHANNELS{1'b1}};
-  wire frame_error = (frame_start || in_wd) && frame_live && (present_reg != {CHANNELS{1'b1}});
-  wire [   SEQ_W-1:0] word_seq = !frame_start ? seq_reg : frame_open_reg ? seq_reg + 1'b1 : {SEQ_W{1'b0}};
+  wire frame_live = frame_open && !frame_closed;
+  wire [CHANNELS-1:0] end_mask = frame_live ? present : {CHANNELS{1'b1}};
+  wire frame_error = (frame_start || in_wd) && frame_live && (present != {CHANNELS{1'b1}});
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      frame_words_reg <= {COUNT_W{1'b0}};
-    end else if (in_valid) begin
-      frame_words_reg <= new_frame ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : frame_words_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      frame_open_reg   <= 1'b0;
-      frame_closed_reg <= 1'b0;
-      last_tag_reg     <= 4'd15;
-      present_reg      <= {CHANNELS{1'b0}};
-      seq_reg          <= {SEQ_W{1'b0}};
-    end else if (keep) begin
-      frame_open_reg   <= 1'b1;
-      frame_closed_reg <= 1'b0;
-      last_tag_reg     <= in_channel;
-      present_reg      <= new_frame ? channel_bit : (present_reg | channel_bit);
-      seq_reg          <= word_seq;
+  always @(*) begin
+    open_next        = frame_open;
+    closed_next      = frame_closed;
+    last_tag_next    = last_tag;
+    present_next     = present;
+    frame_words_next = frame_words;
+    if (in_valid)
+      frame_words_next = new_frame ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : frame_words + 1'b1;
+    if (keep) begin
+      open_next     = 1'b1;
+      closed_next   = 1'b0;
+      last_tag_next = in_channel;
+      present_next  = new_frame ? channel_bit : (present | channel_bit);
     end else if (in_wd) begin
       // the watchdog closes the frame, so the next word opens a new one whatever its tag
-      frame_closed_reg <= 1'b1;
-      last_tag_reg     <= 4'd15;
+      closed_next   = 1'b1;
+      last_tag_next = 4'd15;
     end
   end
+
+  crs_tmr_word #(
+      .WIDTH(FRAME_W),
+      .RESET({1'b0, 1'b0, 4'd15, {CHANNELS{1'b0}}, {COUNT_W{1'b0}}})
+  ) u_frame (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(in_valid | in_wd),
+      .wr_data({open_next, closed_next, last_tag_next, present_next, frame_words_next}),
+      .value(frame_word),
+      .fix(frame_fix)
+  );
 
   // Settings of the word's own frame, taken when the frame's first word is kept. After an apply the
   // trigger holds the old ones for frames that reached the port before the boundary or the commit.
@@ -236,6 +285,8 @@ module crs_front_end (
   wire ms_rsp_valid;
   // verilator lint_on UNUSEDSIGNAL
 
+  wire [1:0] state_mem_fix;
+
   crs_ram_secded #(
       .DATA_W (FILTER_W),
       .DEPTH  (CHANNELS),
@@ -263,7 +314,8 @@ module crs_front_end (
       .err_ue(filter_err_ue),
       .err_addr(filter_err_addr),
       .err_drop(filter_drop_valid),
-      .err_drop_ue(filter_drop_ue)
+      .err_drop_ue(filter_drop_ue),
+      .tmr_fix(state_mem_fix[0])
   );
 
   crs_ram_secded #(
@@ -293,20 +345,16 @@ module crs_front_end (
       .err_ue(ms_err_ue),
       .err_addr(ms_err_addr),
       .err_drop(ms_drop_valid),
-      .err_drop_ue(ms_drop_ue)
+      .err_drop_ue(ms_drop_ue),
+      .tmr_fix(state_mem_fix[1])
   );
 
   assign fe_ready = ~filter_init_busy & ~ms_init_busy;
 
   // stage 1 and 2, waiting for the state
-  reg                 r1_valid_reg;
-  reg                 r1_wd_reg;
   reg  [         3:0] r1_channel_reg;
   reg  [SAMPLE_W-1:0] r1_data_reg;
-  reg                 r1_start_reg;
-  reg                 r1_error_reg;
   reg  [CHANNELS-1:0] r1_end_mask_reg;
-  reg  [   SEQ_W-1:0] r1_seq_reg;
   reg                 r1_filter_hit_reg;
   reg  [FILTER_W-1:0] r1_filter_reg;
   reg                 r1_ms_hit_reg;
@@ -316,14 +364,9 @@ module crs_front_end (
   reg  [    MS_W-1:0] r1_ms_min_reg;
   reg  [  GAIN_W-1:0] r1_gain_reg;
 
-  reg                 r2_valid_reg;
-  reg                 r2_wd_reg;
   reg  [         3:0] r2_channel_reg;
   reg  [SAMPLE_W-1:0] r2_data_reg;
-  reg                 r2_start_reg;
-  reg                 r2_error_reg;
   reg  [CHANNELS-1:0] r2_end_mask_reg;
-  reg  [   SEQ_W-1:0] r2_seq_reg;
   reg                 r2_filter_hit_reg;
   reg  [FILTER_W-1:0] r2_filter_reg;
   reg                 r2_ms_hit_reg;
@@ -339,27 +382,44 @@ module crs_front_end (
   wire                r1_filter_snoop = filter_wr_valid && filter_wr_addr == r1_channel_reg;
   wire                r1_ms_snoop = ms_wr_valid && ms_wr_addr == r1_channel_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r1_valid_reg <= 1'b0;
-      r1_wd_reg    <= 1'b0;
-      r2_valid_reg <= 1'b0;
-      r2_wd_reg    <= 1'b0;
-    end else begin
-      r1_valid_reg <= keep;
-      r1_wd_reg    <= in_wd;
-      r2_valid_reg <= r1_valid_reg;
-      r2_wd_reg    <= r1_wd_reg;
-    end
-  end
+  // stage flags, valid, watchdog, frame start and frame error
+  localparam FLAGS_W = 4;
+
+  wire [FLAGS_W-1:0] r1_flags;
+  wire [FLAGS_W-1:0] r2_flags;
+  wire               r1_fix;
+  wire               r2_fix;
+
+  crs_tmr_word #(
+      .WIDTH(FLAGS_W),
+      .RESET({FLAGS_W{1'b0}})
+  ) u_r1_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({keep, in_wd, frame_start, frame_error}),
+      .value(r1_flags),
+      .fix(r1_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(FLAGS_W),
+      .RESET({FLAGS_W{1'b0}})
+  ) u_r2_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(r1_flags),
+      .value(r2_flags),
+      .fix(r2_fix)
+  );
+
+  wire r2_valid = r2_flags[3];
 
   always @(posedge clk) begin
     r1_channel_reg    <= in_channel;
     r1_data_reg       <= in_data;
-    r1_start_reg      <= frame_start;
-    r1_error_reg      <= frame_error;
     r1_end_mask_reg   <= end_mask;
-    r1_seq_reg        <= word_seq;
     r1_filter_hit_reg <= s1_filter_snoop;
     r1_filter_reg     <= filter_wr_data;
     r1_ms_hit_reg     <= s1_ms_snoop;
@@ -371,10 +431,7 @@ module crs_front_end (
 
     r2_channel_reg    <= r1_channel_reg;
     r2_data_reg       <= r1_data_reg;
-    r2_start_reg      <= r1_start_reg;
-    r2_error_reg      <= r1_error_reg;
     r2_end_mask_reg   <= r1_end_mask_reg;
-    r2_seq_reg        <= r1_seq_reg;
     r2_filter_hit_reg <= r1_filter_hit_reg | r1_filter_snoop;
     r2_filter_reg     <= r1_filter_snoop ? filter_wr_data : r1_filter_reg;
     r2_ms_hit_reg     <= r1_ms_hit_reg | r1_ms_snoop;
@@ -391,12 +448,12 @@ module crs_front_end (
 
   always @(posedge clk) begin
     if (!rst_n) r2_filter_snoop_reg <= 1'b0;
-    else r2_filter_snoop_reg <= r2_valid_reg && r2_channel_reg == r1_channel_reg;
+    else r2_filter_snoop_reg <= r2_valid && r2_channel_reg == r1_channel_reg;
   end
 
   wire r2_filter_snoop = r2_filter_snoop_reg;
   wire r2_ms_snoop = ms_wr_valid && ms_wr_addr == r2_channel_reg;
-  wire restart = r2_valid_reg && (filter_rsp_ue || ms_rsp_ue);
+  wire restart = r2_valid && (filter_rsp_ue || ms_rsp_ue);
   wire [ FILTER_W-1:0] filter_state = r2_filter_snoop ? filter_wr_data :
                                       r2_filter_hit_reg ? r2_filter_reg : filter_rsp_data;
   wire [    MS_W-1:0] ms_state = r2_ms_snoop ? ms_wr_data[MS_W-1:0] :
@@ -421,88 +478,88 @@ module crs_front_end (
                                          acc_low ? ACC_MIN[ACC_W-1:0] :
                                          acc_sum[ACC_W-1:0];
 
-  reg r3_valid_reg;
-  reg r3_wd_reg;
   reg [3:0] r3_channel_reg;
   reg [SAMPLE_W-1:0] r3_data_reg;
   reg [ACC_W-1:0] r3_acc_reg;
-  reg r3_start_reg;
-  reg r3_error_reg;
   reg [CHANNELS-1:0] r3_end_mask_reg;
-  reg [SEQ_W-1:0] r3_seq_reg;
-  reg r3_restart_reg;
   reg [MS_W-1:0] r3_ms_reg;
   reg [3:0] r3_ms_shift_reg;
   reg [MS_W-1:0] r3_ms_min_reg;
   reg [GAIN_W-1:0] r3_gain_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      r3_valid_reg <= 1'b0;
-      r3_wd_reg    <= 1'b0;
-    end else begin
-      r3_valid_reg <= r2_valid_reg;
-      r3_wd_reg    <= r2_wd_reg;
-    end
-  end
+  // stage 3 and 4 flags, with the restart
+  localparam RESTART_FLAGS_W = FLAGS_W + 1;
+
+  wire [RESTART_FLAGS_W-1:0] r3_flags;
+  wire [RESTART_FLAGS_W-1:0] r4_flags;
+  wire                       r3_fix;
+  wire                       r4_fix;
+
+  crs_tmr_word #(
+      .WIDTH(RESTART_FLAGS_W),
+      .RESET({RESTART_FLAGS_W{1'b0}})
+  ) u_r3_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({r2_flags, restart}),
+      .value(r3_flags),
+      .fix(r3_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(RESTART_FLAGS_W),
+      .RESET({RESTART_FLAGS_W{1'b0}})
+  ) u_r4_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(r3_flags),
+      .value(r4_flags),
+      .fix(r4_fix)
+  );
+
+  wire r3_valid = r3_flags[4];
+  wire r3_restart = r3_flags[0];
+  wire r4_valid = r4_flags[4];
+  wire r4_wd = r4_flags[3];
+  wire r4_start = r4_flags[2];
+  wire r4_error = r4_flags[1];
+  wire r4_restart = r4_flags[0];
 
   always @(posedge clk) begin
     r3_channel_reg  <= r2_channel_reg;
     r3_data_reg     <= r2_data_reg;
     r3_acc_reg      <= acc_next;
-    r3_start_reg    <= r2_start_reg;
-    r3_error_reg    <= r2_error_reg;
     r3_end_mask_reg <= r2_end_mask_reg;
-    r3_seq_reg      <= r2_seq_reg;
-    r3_restart_reg  <= restart;
     r3_ms_reg       <= restart ? r2_ms_min_reg : ms_state;
     r3_ms_shift_reg <= r2_ms_shift_reg;
     r3_ms_min_reg   <= r2_ms_min_reg;
     r3_gain_reg     <= r2_gain_reg;
   end
 
-  assign filter_wr_valid = r3_valid_reg;
+  assign filter_wr_valid = r3_valid;
   assign filter_wr_addr  = r3_channel_reg;
   assign filter_wr_data  = {r3_acc_reg, r3_data_reg};
 
   // stage 4, gain
   wire signed [Y_W-1:0] y = r3_acc_reg[ACC_W-1:8];
   wire signed [PRODUCT_W-1:0] product = y * $signed({1'b0, r3_gain_reg});
-  wire r3_ms_snoop = ms_wr_valid && ms_wr_addr == r3_channel_reg && !r3_restart_reg;
+  wire r3_ms_snoop = ms_wr_valid && ms_wr_addr == r3_channel_reg && !r3_restart;
 
-  reg r4_valid_reg;
-  reg r4_wd_reg;
   reg [3:0] r4_channel_reg;
   reg [SAMPLE_W-1:0] r4_data_reg;
   reg [PRODUCT_W-1:0] r4_product_reg;
-  reg r4_start_reg;
-  reg r4_error_reg;
   reg [CHANNELS-1:0] r4_end_mask_reg;
-  reg [SEQ_W-1:0] r4_seq_reg;
-  reg r4_restart_reg;
   reg [MS_W-1:0] r4_ms_reg;
   reg [3:0] r4_ms_shift_reg;
   reg [MS_W-1:0] r4_ms_min_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      r4_valid_reg <= 1'b0;
-      r4_wd_reg    <= 1'b0;
-    end else begin
-      r4_valid_reg <= r3_valid_reg;
-      r4_wd_reg    <= r3_wd_reg;
-    end
-  end
-
-  always @(posedge clk) begin
     r4_channel_reg  <= r3_channel_reg;
     r4_data_reg     <= r3_data_reg;
     r4_product_reg  <= product;
-    r4_start_reg    <= r3_start_reg;
-    r4_error_reg    <= r3_error_reg;
     r4_end_mask_reg <= r3_end_mask_reg;
-    r4_seq_reg      <= r3_seq_reg;
-    r4_restart_reg  <= r3_restart_reg;
     r4_ms_reg       <= r3_ms_snoop ? ms_wr_data[MS_W-1:0] : r3_ms_reg;
     r4_ms_shift_reg <= r3_ms_shift_reg;
     r4_ms_min_reg   <= r3_ms_min_reg;
@@ -520,37 +577,76 @@ module crs_front_end (
       {{(PRODUCT_W - 9 - SAMPLE_W) {1'b1}}, RAIL_LOW}
   )) ? RAIL_LOW : scaled[SAMPLE_W-1:0];
   wire at_rail = (r4_data_reg == RAIL_LOW) || (r4_data_reg == RAIL_HIGH);
-  wire r4_ms_snoop = ms_wr_valid && ms_wr_addr == r4_channel_reg && !r4_restart_reg;
+  wire r4_ms_snoop = ms_wr_valid && ms_wr_addr == r4_channel_reg && !r4_restart;
 
-  reg out_valid_reg;
-  reg out_wd_reg;
   reg [3:0] out_channel_reg;
   reg [SAMPLE_W-1:0] out_sample_reg;
   reg out_clip_reg;
   reg [MS_W-1:0] out_ms_reg;
-  reg out_start_reg;
-  reg out_error_reg;
   reg [CHANNELS-1:0] out_end_mask_reg;
-  reg [SEQ_W-1:0] out_seq_reg;
-  reg out_ue_reg;
   reg [3:0] out_ms_shift_reg;
   reg [MS_W-1:0] out_ms_min_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_reg <= 1'b0;
-      out_wd_reg    <= 1'b0;
-      out_start_reg <= 1'b0;
-      out_error_reg <= 1'b0;
-      out_ue_reg    <= 1'b0;
-    end else begin
-      out_valid_reg <= r4_valid_reg;
-      out_wd_reg    <= r4_wd_reg;
-      out_start_reg <= r4_valid_reg & r4_start_reg;
-      out_error_reg <= (r4_valid_reg | r4_wd_reg) & r4_error_reg;
-      out_ue_reg    <= r4_valid_reg & r4_restart_reg;
-    end
-  end
+  // output flags, valid, watchdog, frame start, frame error and UE
+  wire [RESTART_FLAGS_W-1:0] out_flags;
+  wire out_fix;
+
+  crs_tmr_word #(
+      .WIDTH(RESTART_FLAGS_W),
+      .RESET({RESTART_FLAGS_W{1'b0}})
+  ) u_out_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        r4_valid, r4_wd, r4_valid & r4_start, (r4_valid | r4_wd) & r4_error, r4_valid & r4_restart
+      }),
+      .value(out_flags),
+      .fix(out_fix)
+  );
+
+  wire out_valid = out_flags[4];
+
+  // Frame sequence number, counted where the frame start leaves the front end. The first start
+  // after reset gives 0. It is counted in 16-bit halves, the upper one carried by a registered
+  // all-ones flag of the lower one, which changes only together with it.
+  localparam HALF_W = SEQ_W / 2;
+
+  wire [  HALF_W:0] seq_low_word;
+  wire [  HALF_W:0] seq_high_word;
+  wire              seq_low_fix;
+  wire              seq_high_fix;
+  wire              seq_low_ones = seq_low_word[HALF_W];
+  wire              seq_open = seq_high_word[HALF_W];
+  wire [ SEQ_W-1:0] seq = {seq_high_word[HALF_W-1:0], seq_low_word[HALF_W-1:0]};
+  wire [HALF_W-1:0] seq_low_next = seq_open ? seq[HALF_W-1:0] + 1'b1 : {HALF_W{1'b0}};
+  wire [HALF_W-1:0] seq_high_next = seq_open ? seq[SEQ_W-1:HALF_W] + seq_low_ones : {HALF_W{1'b0}};
+  wire              seq_take = r4_valid & r4_start;
+  wire              seq_fix = seq_low_fix | seq_high_fix;
+
+  crs_tmr_word #(
+      .WIDTH(HALF_W + 1),
+      .RESET({(HALF_W + 1) {1'b0}})
+  ) u_seq_low (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(seq_take),
+      .wr_data({&seq_low_next, seq_low_next}),
+      .value(seq_low_word),
+      .fix(seq_low_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(HALF_W + 1),
+      .RESET({(HALF_W + 1) {1'b0}})
+  ) u_seq_high (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(seq_take),
+      .wr_data({1'b1, seq_high_next}),
+      .value(seq_high_word),
+      .fix(seq_high_fix)
+  );
 
   always @(posedge clk) begin
     out_channel_reg  <= r4_channel_reg;
@@ -558,30 +654,29 @@ module crs_front_end (
     out_clip_reg     <= at_rail;
     out_ms_reg       <= r4_ms_snoop ? ms_wr_data[MS_W-1:0] : r4_ms_reg;
     out_end_mask_reg <= r4_end_mask_reg;
-    out_seq_reg      <= r4_seq_reg;
     out_ms_shift_reg <= r4_ms_shift_reg;
     out_ms_min_reg   <= r4_ms_min_reg;
   end
 
-  assign fe_valid        = out_valid_reg;
+  assign fe_valid        = out_valid;
   assign fe_channel      = out_channel_reg;
   assign fe_sample       = out_sample_reg;
   assign fe_clip         = out_clip_reg;
   assign fe_ms           = out_ms_reg;
-  assign fe_frame_start  = out_start_reg;
+  assign fe_frame_start  = out_flags[2];
   assign fe_end_mask     = out_end_mask_reg;
-  assign fe_seq          = out_seq_reg;
-  assign fe_ue_valid     = out_ue_reg;
+  assign fe_seq          = seq;
+  assign fe_ue_valid     = out_flags[0];
   assign fe_ue_channel   = out_channel_reg;
-  assign wd_fire         = out_wd_reg;
-  assign cnt_watchdog    = out_wd_reg;
-  assign cnt_frame_error = out_error_reg;
+  assign wd_fire         = out_flags[3];
+  assign cnt_watchdog    = out_flags[3];
+  assign cnt_frame_error = out_flags[1];
 
   // mean square, after the trigger has seen every earlier word
   crs_front_end_mean_square u_mean_square (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(out_valid_reg),
+      .s_valid(out_valid),
       .s_channel(out_channel_reg),
       .s_sample(out_sample_reg),
       .s_ms(out_ms_reg),
@@ -593,65 +688,33 @@ module crs_front_end (
       .wr_data(ms_wr_data)
   );
 
-  // error reports, two memories into one port through a two-entry queue
-  reg     [1:0] queue_valid_reg;
-  reg     [5:0] queue_entry_reg [0:1];
-  reg     [5:0] entry           [0:3];
-  reg     [3:0] entry_valid;
-  reg     [5:0] pick            [0:2];
-  reg     [2:0] pick_valid;
-  integer       index;
-  integer       slot;
+  // error reports
+  wire errq_fix;
 
-  always @(*) begin
-    entry[0]    = queue_entry_reg[0];
-    entry[1]    = queue_entry_reg[1];
-    entry[2]    = {filter_err_ue, 1'b0, filter_err_addr};
-    entry[3]    = {ms_err_ue, 1'b1, ms_err_addr};
-    entry_valid = {ms_err_valid, filter_err_valid, queue_valid_reg};
-    pick[0]     = 6'd0;
-    pick[1]     = 6'd0;
-    pick[2]     = 6'd0;
-    pick_valid  = 3'd0;
-    slot        = 0;
-    for (index = 0; index < 4; index = index + 1) begin
-      if (entry_valid[index] && slot < 3) begin
-        pick[slot]       = entry[index];
-        pick_valid[slot] = 1'b1;
-        slot             = slot + 1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid       <= 1'b0;
-      err_lost        <= 1'b0;
-      queue_valid_reg <= 2'b00;
-    end else begin
-      err_valid       <= pick_valid[0];
-      err_lost        <= (&entry_valid) | filter_drop_valid | ms_drop_valid;
-      queue_valid_reg <= pick_valid[2:1];
-    end
-  end
-
-  crs_err_count #(
-      .SOURCES(4)
-  ) u_err_count (
+  crs_front_end_errq u_errq (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({ms_drop_valid, filter_drop_valid, ms_err_valid, filter_err_valid}),
-      .found_ue({ms_drop_ue, filter_drop_ue, ms_err_ue, filter_err_ue}),
-      .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .filter_err_valid(filter_err_valid),
+      .filter_err_ue(filter_err_ue),
+      .filter_err_addr(filter_err_addr),
+      .filter_drop_valid(filter_drop_valid),
+      .filter_drop_ue(filter_drop_ue),
+      .ms_err_valid(ms_err_valid),
+      .ms_err_ue(ms_err_ue),
+      .ms_err_addr(ms_err_addr),
+      .ms_drop_valid(ms_drop_valid),
+      .ms_drop_ue(ms_drop_ue),
+      .err_valid(err_valid),
+      .err_ue(err_ue),
+      .err_mem(err_mem),
+      .err_addr(err_addr),
+      .err_ce_count(err_ce_count),
+      .err_ue_count(err_ue_count),
+      .err_lost(err_lost),
+      .tmr_fix(errq_fix)
   );
 
-  always @(posedge clk) begin
-    err_ue             <= pick[0][5];
-    err_mem            <= pick[0][4] ? `CRS_MEM_FE_MS : `CRS_MEM_FE_FILTER;
-    err_addr           <= {12'd0, pick[0][3:0]};
-    queue_entry_reg[0] <= pick[1];
-    queue_entry_reg[1] <= pick[2];
-  end
+  assign tmr_fix = watch_fix | line_fix | frame_fix | r1_fix | r2_fix | r3_fix | r4_fix | out_fix |
+      seq_fix | errq_fix | (|state_mem_fix);
 
 endmodule

@@ -14,7 +14,6 @@ module crs_front_end_checker (
     input        wd_fire,
     input        cnt_watchdog,
     input        cnt_frame_error,
-    input [ 3:0] entry_valid,
     input        ms_wr_valid,
     input        filter_wr_valid
 );
@@ -63,7 +62,14 @@ module crs_front_end_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     fe_valid && fe_clip |-> fe_sample == 14'h2000 || fe_sample == 14'h1FFF);
 
-  // error queue
+endmodule
+
+module crs_front_end_errq_checker (
+    input       clk,
+    input       rst_n,
+    input [3:0] entry_valid
+);
+
   a_error_queue_fits :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(entry_valid) <= 3);
 
@@ -85,7 +91,12 @@ bind crs_front_end crs_front_end_checker u_front_end_checker (
     .wd_fire(wd_fire),
     .cnt_watchdog(cnt_watchdog),
     .cnt_frame_error(cnt_frame_error),
-    .entry_valid(entry_valid),
     .ms_wr_valid(ms_wr_valid),
     .filter_wr_valid(filter_wr_valid)
+);
+
+bind crs_front_end_errq crs_front_end_errq_checker u_errq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .entry_valid(entry_valid)
 );

@@ -48,6 +48,7 @@ module tb_front_end;
   wire [2:0] err_ce_count;
   wire [2:0] err_ue_count;
   wire err_lost;
+  wire tmr_fix;
 
   crs_front_end u_dut (
       .clk(clk),
@@ -78,6 +79,7 @@ module tb_front_end;
       .fe_ready(fe_ready),
       .cnt_frame_error(cnt_frame_error),
       .cnt_watchdog(cnt_watchdog),
+      .tmr_fix(tmr_fix),
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
@@ -102,6 +104,7 @@ module tb_front_end;
     bit          ue;
     int          ms_shift;
     longint      ms_min;
+    bit          boundary;
   } event_t;
 
   event_t             expected       [       $];
@@ -123,6 +126,18 @@ module tb_front_end;
   int unsigned        seq_model;
   int                 gap_count;
   bit                 wd_armed;
+
+  // Settings applied at an event boundary made at the trigger's hit stage. They hold from the
+  // first frame that starts after the boundary word, or after a watchdog close marked as the
+  // boundary, in stream order.
+  bit                 plan_due;
+  bit                 plan_at_watchdog;
+  int                 plan_hp_shift;
+  int                 plan_ms_shift;
+  longint             plan_ms_min;
+  bit          [191:0] plan_gain;
+  longint             apply_cycle = -1;
+  bit                 mark_boundary;
 
   typedef struct {
     longint     when;
@@ -165,6 +180,8 @@ module tb_front_end;
     int tag;
     int data;
     int watchdog;
+    bit dropped;
+    bit boundary;
   } input_t;
   input_t line[$];
 
@@ -184,13 +201,16 @@ module tb_front_end;
     seq_model  = 0;
     gap_count  = 0;
     wd_armed   = 1'b1;
+    plan_due   = 1'b0;
+    plan_at_watchdog = 1'b0;
+    apply_cycle = -1;
     expected.delete();
     updates.delete();
     line.delete();
   endtask
 
   // one driven input cycle, modelled LINE_DELAY cycles after it was driven, with the settings then
-  task automatic model_input(bit valid, int tag, int data, int watchdog);
+  task automatic model_input(bit valid, int tag, int data, int watchdog, bit dropped, bit boundary);
     event_t item;
     bit new_frame;
     longint step;
@@ -205,6 +225,11 @@ module tb_front_end;
           item = '{default: 0};
           item.is_wd = 1'b1;
           item.frame_error = frame_open && !frame_closed && present != 16'hFFFF;
+          item.boundary = plan_at_watchdog;
+          if (plan_at_watchdog) begin
+            plan_due = 1'b1;
+            plan_at_watchdog = 1'b0;
+          end
           expected.push_back(item);
           wd_expected_count++;
           wd_armed = 1'b0;
@@ -216,6 +241,8 @@ module tb_front_end;
     end
     gap_count = 0;
     wd_armed = 1'b1;
+    // a word whose tag was flipped in the input line is dropped there
+    if (dropped) return;
     new_frame = (tag == 0) || (last_tag == 15) || (frame_words == CHANNELS);
     frame_words = new_frame ? 1 : frame_words + 1;
     if (!new_frame && tag <= last_tag) return;
@@ -229,7 +256,12 @@ module tb_front_end;
       present          = '0;
       frame_open       = 1'b1;
       frame_closed     = 1'b0;
-      if (!settings_hold) begin
+      if (plan_due) begin
+        frame_hp_shift = plan_hp_shift;
+        frame_ms_shift = plan_ms_shift;
+        frame_ms_min   = plan_ms_min;
+        for (int c = 0; c < CHANNELS; c++) frame_gain[c] = int'(plan_gain[c*12+:12]);
+      end else if (!settings_hold) begin
         frame_hp_shift = int'(cfg_hp_shift);
         frame_ms_shift = int'(cfg_ms_shift);
         frame_ms_min   = longint'(cfg_ms_min);
@@ -259,6 +291,8 @@ module tb_front_end;
       item.clip = 1'b1;
     end
     item.sample = int'(z);
+    item.boundary = boundary;
+    if (boundary) plan_due = 1'b1;
     expected.push_back(item);
   endtask
 
@@ -294,6 +328,9 @@ module tb_front_end;
       end
       item = expected.pop_front();
       checks++;
+      // the boundary word is at the hit stage four cycles after it leaves, and the new settings
+      // show from the cycle after that
+      if (item.boundary) apply_cycle = cycle + 5;
       if (wd_fire) begin
         wd_seen++;
         if (!item.is_wd) begin
@@ -387,9 +424,16 @@ module tb_front_end;
     if (rst_n) begin
       apply_updates();
       check_outputs();
+      if (cycle == apply_cycle) begin
+        cfg_hp_shift = 4'(plan_hp_shift);
+        cfg_ms_shift = 4'(plan_ms_shift);
+        cfg_ms_min   = 32'(plan_ms_min);
+        cfg_gain     = plan_gain;
+      end
       if (line.size() > LINE_DELAY) begin
         driven = line.pop_front();
-        model_input(driven.valid, driven.tag, driven.data, driven.watchdog);
+        model_input(driven.valid, driven.tag, driven.data, driven.watchdog, driven.dropped,
+                    driven.boundary);
       end
     end
     if (release_due) begin
@@ -401,7 +445,9 @@ module tb_front_end;
     s_adc_valid   = valid;
     s_adc_channel = 4'(tag);
     s_adc_data    = 14'(data);
-    if (rst_n || release_due) line.push_back('{valid, tag, data, int'(cfg_watchdog)});
+    if (rst_n || release_due)
+      line.push_back('{valid, tag, data, int'(cfg_watchdog), 1'b0, valid && mark_boundary});
+    if (valid) mark_boundary = 1'b0;
     scrub_tick = scrub_en && (cycle % 4 == 0);
   endtask
 
@@ -520,6 +566,154 @@ module tb_front_end;
     end
   endtask
 
+  // corrections counted by the TMR words
+  int fixes = 0;
+
+  always @(posedge clk) if (rst_n && tmr_fix) fixes <= fixes + 1;
+
+  localparam int TMR_WORDS = 13;
+  // copy widths with the parity bit: watchdog port, gap and armed bit, input line, frame, stage 1
+  // to 4 flags, output flags, sequence number halves, error queue
+  localparam int TMR_WIDTH[TMR_WORDS] = '{26, 26, 2, 32, 28, 5, 5, 6, 6, 6, 18, 18, 3};
+
+`define FLIP_COPY(word) \
+    case (copy) \
+      0: u_dut.word.g_copy[0].u_copy.word_reg[index] = ~u_dut.word.g_copy[0].u_copy.word_reg[index]; \
+      1: u_dut.word.g_copy[1].u_copy.word_reg[index] = ~u_dut.word.g_copy[1].u_copy.word_reg[index]; \
+      default: u_dut.word.g_copy[2].u_copy.word_reg[index] = ~u_dut.word.g_copy[2].u_copy.word_reg[index]; \
+    endcase
+
+  task automatic flip_copy(int word, int copy, int index);
+    case (word)
+      0: `FLIP_COPY(u_watch_port)
+      1: `FLIP_COPY(u_watch_gap)
+      2: `FLIP_COPY(u_watch_armed)
+      3: `FLIP_COPY(u_line)
+      4: `FLIP_COPY(u_frame)
+      5: `FLIP_COPY(u_r1_flags)
+      6: `FLIP_COPY(u_r2_flags)
+      7: `FLIP_COPY(u_r3_flags)
+      8: `FLIP_COPY(u_r4_flags)
+      9: `FLIP_COPY(u_out_flags)
+      10: `FLIP_COPY(u_seq_low)
+      11: `FLIP_COPY(u_seq_high)
+      default: `FLIP_COPY(u_errq.u_queue_valid)
+    endcase
+  endtask
+
+  // One flip, two flips in one copy or one flip in each of two copies of one TMR word, in a
+  // stream with gaps, watchdog closes, tag errors and memory errors. The reference above checks
+  // every output word, and each case must count exactly one correction.
+  task automatic upset_rounds(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int word;
+      int width;
+      int copy;
+      int other;
+      int first;
+      int second;
+      int fixes_before;
+      int at;
+      word = r % TMR_WORDS;
+      width = TMR_WIDTH[word];
+      copy = $urandom_range(2, 0);
+      other = (copy + 1 + $urandom_range(1, 0)) % 3;
+      first = $urandom_range(width - 1, 0);
+      second = (first + 1 + $urandom_range(width - 2, 0)) % width;
+      at = $urandom_range(CHANNELS - 1, 0);
+      fixes_before = fixes;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (c == at) begin
+          @(posedge clk);
+          #1;
+          flip_copy(word, copy, first);
+          case ((r / TMR_WORDS) % 3)
+            1: flip_copy(word, copy, second);
+            2: flip_copy(word, other, $urandom_range(width - 1, 0));
+            default: ;
+          endcase
+        end
+        if ($urandom_range(19, 0) == 0) idle($urandom_range(45, 1));
+        step_cycle(1'b1, ($urandom_range(49, 0) == 0) ? $urandom_range(15, 0) : c,
+                   $signed($urandom_range(4000, 0)) - 2000);
+      end
+      frames_noise(2, 0, 1000, 1'b0);
+      drain();
+      idle(5);
+      expect_true(fixes == fixes_before + 1, $sformatf(
+                  "upset round %0d, word %0d, case %0d: %0d corrections, expected one", r, word,
+                  (r / TMR_WORDS) % 3, fixes - fixes_before));
+    end
+  endtask
+
+  // A flipped tag bit in the input line drops its word, which is then missing from its frame.
+  task automatic tag_flip_rounds(int rounds);
+    int entry;
+    int index;
+    for (int r = 0; r < rounds; r++) begin
+      frames_noise(2, 0, 1000, 1'b0);
+      for (int c = 0; c < 8; c++) step_cycle(1'b1, c, $signed($urandom_range(2000, 0)) - 1000);
+      // after the edge, entry 0 holds the word driven last
+      entry = $urandom_range(LINE_DELAY - 3, 0);
+      index = 14 + $urandom_range(3, 0);
+      @(posedge clk);
+      #1;
+      u_dut.line_word_reg[entry*18+index] = ~u_dut.line_word_reg[entry*18+index];
+      line[line.size()-1-entry].dropped = 1'b1;
+      for (int c = 8; c < CHANNELS; c++) step_cycle(1'b1, c, $signed($urandom_range(2000, 0)) - 1000);
+      frames_noise(2, 0, 1000, 1'b0);
+      drain();
+    end
+  endtask
+
+  task automatic plan_settings();
+    plan_hp_shift = $urandom_range(12, 6);
+    plan_ms_shift = $urandom_range(14, 6);
+    plan_ms_min   = $urandom_range(600, 100);
+    for (int c = 0; c < CHANNELS; c++) plan_gain[c*12+:12] = 12'($urandom_range(1600, 600));
+  endtask
+
+  // New settings applied at a boundary made at the hit stage by a qualifying word of each
+  // channel, and by a watchdog close. Every frame that starts after the boundary must be
+  // conditioned with them (interface specification, Events).
+  task automatic boundary_rounds();
+    int errors_before;
+    int failed = 0;
+    for (int position = 0; position <= CHANNELS; position++) begin
+      // each position from reset, so that no state of an earlier round carries over
+      do_reset(3);
+      frames_noise(20, 0, 1500, 1'b0);
+      drain();
+      errors_before = errors;
+      plan_settings();
+      if (position < CHANNELS) begin
+        frames_noise(3, 0, 1500, 1'b0);
+        for (int c = 0; c < CHANNELS; c++) begin
+          mark_boundary = (c == position);
+          step_cycle(1'b1, c, $signed($urandom_range(3000, 0)) - 1500);
+        end
+        frames_noise(3, 0, 1500, 1'b0);
+      end else begin
+        cfg_watchdog = 24'd30;
+        frames_noise(2, 0, 1500, 1'b0);
+        for (int c = 0; c < 9; c++) step_cycle(1'b1, c, $signed($urandom_range(3000, 0)) - 1500);
+        plan_at_watchdog = 1'b1;
+        idle(31);
+        frames_noise(3, 0, 1500, 1'b0);
+      end
+      drain();
+      cfg_watchdog = 24'h4000;
+      plan_due = 1'b0;
+      expect_true(errors == errors_before, $sformatf(
+                  "boundary at %s: %0d output mismatches after the apply",
+                  position < CHANNELS ? $sformatf("channel %0d", position) : "a watchdog close",
+                  errors - errors_before));
+      if (errors != errors_before) failed++;
+    end
+    $display("boundary rounds: %0d of %0d positions conditioned a frame with the old settings",
+             failed, CHANNELS + 1);
+  endtask
+
   initial begin
     int data_of[CHANNELS];
     int tag;
@@ -529,6 +723,13 @@ module tb_front_end;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     model_reset();
+
+    if ($test$plusargs("boundary")) begin
+      boundary_rounds();
+      if (errors == 0 && checks > 0) $display("RESULT tb_front_end PASS checks=%0d", checks);
+      else $display("RESULT tb_front_end FAIL errors=%0d", errors);
+      $finish;
+    end
 
     // word in the first cycle after reset
     do_reset(4);
@@ -736,6 +937,10 @@ module tb_front_end;
     scrub_en = 1'b0;
     expect_true(ce_seen == ce_expected && ue_seen == ue_expected, $sformatf(
                 "scrub: ce %0d/%0d ue %0d/%0d", ce_seen, ce_expected, ue_seen, ue_expected));
+
+    // upsets of the TMR words and of the input line's tags
+    upset_rounds(156);
+    tag_flip_rounds(20);
 
     // reset in mid-stream, then a word in the first cycle after it
     frames_noise(2, 0, 1000, 1'b0);
