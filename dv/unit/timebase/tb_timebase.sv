@@ -13,6 +13,8 @@ module tb_timebase;
   wire [47:0] time_now;
   wire time_late;
 
+  wire tmr_fix;
+
   crs_timebase dut (.*);
 
   always #5 clk = ~clk;
@@ -116,6 +118,10 @@ module tb_timebase;
       loads <= loads + 1;
       if ($test$plusargs("verbose")) $display("load at cycle %0d", cycle);
     end
+  int fixes = 0;
+
+  always @(posedge clk) if (rst_n && tmr_fix) fixes <= fixes + 1;
+
   always @(posedge clk)
     if ($test$plusargs("verbose") && dut.sync_edge)
       $display("edge seen at cycle %0d", cycle);
@@ -260,12 +266,72 @@ module tb_timebase;
     load_value = 48'hABCD;
     sync_pulse(3, 30);
     step(4);
-    check(dut.load_pending_reg == 1'b1, "load pending pulses_earlier the reset");
+    check(dut.load_pending == 1'b1, "load pending pulses_earlier the reset");
     rst_n = 1'b0;
     step(2);
     rst_n = 1'b1;
     frames(1, 0);
     check(time_now == 1, $sformatf("first frame after a reset with a load pending: %0d", time_now));
+  endtask
+
+  // flip one bit of one copy of a TMR word
+  task automatic flip_copy(input bit time_word, input int copy, input int index);
+    if (time_word) begin
+      case (copy)
+        0: dut.u_time.g_copy[0].u_copy.word_reg[index] = ~dut.u_time.g_copy[0].u_copy.word_reg[index];
+        1: dut.u_time.g_copy[1].u_copy.word_reg[index] = ~dut.u_time.g_copy[1].u_copy.word_reg[index];
+        default:
+        dut.u_time.g_copy[2].u_copy.word_reg[index] = ~dut.u_time.g_copy[2].u_copy.word_reg[index];
+      endcase
+    end else begin
+      case (copy)
+        0: dut.u_flags.g_copy[0].u_copy.word_reg[index] = ~dut.u_flags.g_copy[0].u_copy.word_reg[index];
+        1: dut.u_flags.g_copy[1].u_copy.word_reg[index] = ~dut.u_flags.g_copy[1].u_copy.word_reg[index];
+        default:
+        dut.u_flags.g_copy[2].u_copy.word_reg[index] = ~dut.u_flags.g_copy[2].u_copy.word_reg[index];
+      endcase
+    end
+  endtask
+
+  // One flip, two flips in one copy or one flip in each of two copies, at a random point of a
+  // stream with loads and late loads. The model above checks every output in every cycle, and
+  // each case must count exactly one correction.
+  task automatic test_upsets(input int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      bit time_word;
+      int width;
+      int copy;
+      int other;
+      int first;
+      int second;
+      int fixes_before;
+      time_word = 1'($urandom_range(0, 1));
+      width = time_word ? 52 : 4;
+      copy = $urandom_range(0, 2);
+      other = (copy + 1 + $urandom_range(0, 1)) % 3;
+      first = $urandom_range(0, width - 1);
+      second = (first + 1 + $urandom_range(0, width - 2)) % width;
+      load_value = (r % 3 == 0) ? time_now - 1 : time_now + $urandom_range(0, 40);
+      if (r % 2 == 0) fork
+        sync_pulse($urandom_range(1, 8), 10 * $urandom_range(2, 20));
+      join_none
+      frames($urandom_range(0, 4), 3);
+      step($urandom_range(0, 3));
+      fixes_before = fixes;
+      #2;
+      flip_copy(time_word, copy, first);
+      case (r % 3)
+        1: flip_copy(time_word, copy, second);
+        2: flip_copy(time_word, other, $urandom_range(0, width - 1));
+        default: ;
+      endcase
+      step(1);
+      frames($urandom_range(1, 5), 3);
+      step(25);
+      check(fixes == fixes_before + 1, $sformatf(
+            "upset round %0d (%s word, case %0d): %0d corrections counted, expected one", r,
+            time_word ? "time" : "flag", r % 3, fixes - fixes_before));
+    end
   endtask
 
   initial begin
@@ -276,6 +342,7 @@ module tb_timebase;
     test_random(300);
     test_late();
     test_reset_pending();
+    test_upsets(300);
     check(model_loads == loads && model_late == late_pulses, $sformatf(
           "totals: %0d loads and %0d late pulses, model %0d and %0d",
           loads,
