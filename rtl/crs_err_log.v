@@ -28,7 +28,8 @@ module crs_err_log #(
     output               overflow,
     output               overflow_event,
     output [COUNT_W-1:0] ce_count,
-    output [COUNT_W-1:0] ue_count
+    output [COUNT_W-1:0] ue_count,
+    output               tmr_fix
 );
 
   localparam SOURCES = PORTS + 1;
@@ -249,7 +250,8 @@ module crs_err_log #(
       .err_ue(own_err_ue),
       .err_addr(own_err_addr),
       .err_drop(own_drop_valid),
-      .err_drop_ue(own_drop_ue)
+      .err_drop_ue(own_drop_ue),
+      .tmr_fix(tmr_fix)
   );
 
   assign entry_rsp_valid = rsp_valid;

@@ -28,7 +28,8 @@ module crs_ram_secded #(
     output              err_ue,
     output [ADDR_W-1:0] err_addr,
     output              err_drop,
-    output              err_drop_ue
+    output              err_drop_ue,
+    output              tmr_fix
 );
 
   // same width rule as crs_secded_enc
@@ -76,8 +77,14 @@ module crs_ram_secded #(
     end
   endgenerate
 
-  reg                init_busy_reg;
-  reg  [ ADDR_W-1:0] init_addr_reg;
+  // control state, voted values of the TMR words below
+  wire               init_busy_reg;
+  wire [ ADDR_W-1:0] init_addr_reg;
+  reg                init_busy_next;
+  reg  [ ADDR_W-1:0] init_addr_next;
+  wire               init_fix;
+  wire               scrub_fix;
+  wire               user_wb_fix;
 
   reg                s1_valid_reg;
   reg                s1_user_reg;
@@ -131,18 +138,30 @@ module crs_ram_secded #(
   // verilator lint_on UNUSEDSIGNAL
 
   // init sweep
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      init_busy_reg <= 1'b1;
-      init_addr_reg <= {ADDR_W{1'b0}};
-    end else if (init_start) begin
-      init_busy_reg <= 1'b1;
-      init_addr_reg <= {ADDR_W{1'b0}};
+  always @(*) begin
+    init_busy_next = init_busy_reg;
+    init_addr_next = init_addr_reg;
+    if (init_start) begin
+      init_busy_next = 1'b1;
+      init_addr_next = {ADDR_W{1'b0}};
     end else if (init_busy_reg) begin
-      init_busy_reg <= (init_addr_reg != LAST_ADDR);
-      init_addr_reg <= (init_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : init_addr_reg + 1'b1;
+      init_busy_next = (init_addr_reg != LAST_ADDR);
+      init_addr_next = (init_addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : init_addr_reg + 1'b1;
     end
   end
+
+  // a flipped busy bit would write the all-zero codeword over the memory and drop user writes
+  crs_tmr_word #(
+      .WIDTH(ADDR_W + 1),
+      .RESET({1'b1, {ADDR_W{1'b0}}})
+  ) u_init_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({init_busy_next, init_addr_next}),
+      .value({init_busy_reg, init_addr_reg}),
+      .fix(init_fix)
+  );
 
   assign init_busy = init_busy_reg;
 
@@ -172,7 +191,8 @@ module crs_ram_secded #(
       .fix_data(fix_data),
       .wb_write(wb_write),
       .wb_addr(wb_addr),
-      .wb_data(wb_data)
+      .wb_data(wb_data),
+      .tmr_fix(scrub_fix)
   );
 
   crs_secded_enc #(
@@ -205,8 +225,8 @@ module crs_ram_secded #(
       reg  [ ADDR_W-1:0] sc2_addr_reg;
       reg  [ DATA_W-1:0] sc2_data_reg;
       wire               sc2_fix;
-      reg                user_wb_valid_reg;
-      reg  [ ADDR_W-1:0] user_wb_addr_reg;
+      wire               user_wb_valid_reg;
+      wire [ ADDR_W-1:0] user_wb_addr_reg;
       reg  [ DATA_W-1:0] user_wb_data_reg;
       wire               user_wb_cancel;
 
@@ -306,21 +326,20 @@ module crs_ram_secded #(
       assign user_wb_addr = user_wb_addr_reg;
       assign user_wb_free = ~user_wb_valid_reg | user_wb_write | user_wb_cancel;
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          user_wb_valid_reg <= 1'b0;
-        end else if (init_busy_reg) begin
-          user_wb_valid_reg <= 1'b0;
-        end else begin
-          user_wb_valid_reg <= read_fix;
-        end
-      end
+      crs_tmr_word #(
+          .WIDTH(ADDR_W + 1),
+          .RESET({(ADDR_W + 1) {1'b0}})
+      ) u_user_wb_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data({read_fix & ~init_busy_reg, read_fix ? s2_addr_reg : user_wb_addr_reg}),
+          .value({user_wb_valid_reg, user_wb_addr_reg}),
+          .fix(user_wb_fix)
+      );
 
       always @(posedge clk) begin
-        if (read_fix) begin
-          user_wb_addr_reg <= s2_addr_reg;
-          user_wb_data_reg <= s2_data_reg;
-        end
+        if (read_fix) user_wb_data_reg <= s2_data_reg;
       end
 
       assign err_valid = read_report | sc2_valid_reg;
@@ -332,8 +351,9 @@ module crs_ram_secded #(
       wire [ADDR_W-1:0] port_addr = ram_wr_en ? ram_wr_addr : ram_rd_addr;
       wire [MACRO_ADDR_W-1:0] macro_addr;
       wire [MACRO_W-1:0] macro_rdata;
-      reg                user_wb_valid_reg;
-      reg  [ ADDR_W-1:0] user_wb_addr_reg;
+      wire               user_wb_valid_reg;
+      wire [ ADDR_W-1:0] user_wb_addr_reg;
+      reg                user_wb_valid_next;
       reg  [ DATA_W-1:0] user_wb_data_reg;
       wire               user_fix;
       wire               user_wb_cancel;
@@ -380,23 +400,27 @@ module crs_ram_secded #(
       assign user_wb_free = ~user_wb_valid_reg | user_wb_write | user_wb_cancel;
       assign user_wb_take = user_fix & user_wb_free;
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          user_wb_valid_reg <= 1'b0;
-        end else if (init_busy_reg) begin
-          user_wb_valid_reg <= 1'b0;
-        end else if (user_wb_take) begin
-          user_wb_valid_reg <= 1'b1;
-        end else if (user_wb_free) begin
-          user_wb_valid_reg <= 1'b0;
-        end
+      always @(*) begin
+        user_wb_valid_next = user_wb_valid_reg;
+        if (init_busy_reg) user_wb_valid_next = 1'b0;
+        else if (user_wb_take) user_wb_valid_next = 1'b1;
+        else if (user_wb_free) user_wb_valid_next = 1'b0;
       end
 
+      crs_tmr_word #(
+          .WIDTH(ADDR_W + 1),
+          .RESET({(ADDR_W + 1) {1'b0}})
+      ) u_user_wb_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data({user_wb_valid_next, user_wb_take ? s2_addr_reg : user_wb_addr_reg}),
+          .value({user_wb_valid_reg, user_wb_addr_reg}),
+          .fix(user_wb_fix)
+      );
+
       always @(posedge clk) begin
-        if (user_wb_take) begin
-          user_wb_addr_reg <= s2_addr_reg;
-          user_wb_data_reg <= s2_data_reg;
-        end
+        if (user_wb_take) user_wb_data_reg <= s2_data_reg;
       end
 
       assign fix_valid = read_fix & ~user_wb_take & ~(user_fix & (s2_addr_reg == user_wb_addr_reg));
@@ -454,6 +478,8 @@ module crs_ram_secded #(
   // a correction goes back only if no functional write reached the word since it was read
   assign read_report = s2_ce_reg | s2_ue_reg;
   assign read_fix = s2_valid_reg & s2_ce_reg & s2_fresh_reg & ~(wr_valid & (wr_addr == s2_addr_reg));
+
+  assign tmr_fix = init_fix | scrub_fix | user_wb_fix;
 
   assign rsp_valid = s2_user_reg;
   assign rsp_data = s2_data_reg;

@@ -26,19 +26,32 @@ module crs_scrub #(
     input  [DATA_W-1:0] fix_data,
     output              wb_write,
     output [ADDR_W-1:0] wb_addr,
-    output [DATA_W-1:0] wb_data
+    output [DATA_W-1:0] wb_data,
+    output              tmr_fix
 );
 
   localparam [ADDR_W-1:0] LAST_ADDR = DEPTH[ADDR_W-1:0] - 1'b1;
   localparam [1:0] CREDIT_MAX = 2'd3;
 
-  reg  [       1:0] credit_reg;
+  // control state, voted values of the TMR words below
+  wire [       1:0] credit_reg;
+  wire [ADDR_W-1:0] addr_reg;
+  wire              wrap_reg;
+  wire              revisit_reg;
+  wire              wb_valid_reg;
+  wire              wb_scrub_reg;
+  wire [ADDR_W-1:0] wb_addr_reg;
+
+  reg  [       1:0] credit_next;
+  reg  [ADDR_W-1:0] addr_next;
+  reg               wrap_next;
+  reg               revisit_next;
+  reg               wb_valid_next;
+  reg               wb_scrub_next;
+  reg  [ADDR_W-1:0] wb_addr_next;
+  wire [       1:0] word_fix;
+
   wire [       1:0] credit_kept;
-  reg  [ADDR_W-1:0] addr_reg;
-  reg               wrap_reg;
-  reg               revisit_reg;
-  reg               wb_valid_reg;
-  reg  [ADDR_W-1:0] wb_addr_reg;
   reg  [DATA_W-1:0] wb_data_reg;
 
   wire              read_idle;
@@ -66,23 +79,33 @@ module crs_scrub #(
   assign scrub_read  = ((credit_reg != 2'd0) | revisit_reg) & scrub_en & ~init_busy & read_idle;
   assign credit_kept = credit_reg - {1'b0, scrub_read & ~revisit_reg};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      credit_reg <= 2'd0;
-      addr_reg <= {ADDR_W{1'b0}};
-      wrap_reg <= 1'b0;
-      revisit_reg <= 1'b0;
-    end else begin
-      if (scrub_tick && scrub_en && credit_kept != CREDIT_MAX) credit_reg <= credit_kept + 1'b1;
-      else credit_reg <= credit_kept;
-      wrap_reg <= scrub_read & ~revisit_reg & (addr_reg == LAST_ADDR);
-      if (wb_evict) addr_reg <= wb_addr_reg;
-      else if (scrub_read) addr_reg <= (addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : addr_reg + 1'b1;
-      if (init_busy) revisit_reg <= 1'b0;
-      else if (wb_evict) revisit_reg <= 1'b1;
-      else if (scrub_read) revisit_reg <= 1'b0;
-    end
+  always @(*) begin
+    if (scrub_tick && scrub_en && credit_kept != CREDIT_MAX) credit_next = credit_kept + 1'b1;
+    else credit_next = credit_kept;
+
+    wrap_next = scrub_read & ~revisit_reg & (addr_reg == LAST_ADDR);
+
+    addr_next = addr_reg;
+    if (wb_evict) addr_next = wb_addr_reg;
+    else if (scrub_read) addr_next = (addr_reg == LAST_ADDR) ? {ADDR_W{1'b0}} : addr_reg + 1'b1;
+
+    revisit_next = revisit_reg;
+    if (init_busy) revisit_next = 1'b0;
+    else if (wb_evict) revisit_next = 1'b1;
+    else if (scrub_read) revisit_next = 1'b0;
   end
+
+  crs_tmr_word #(
+      .WIDTH(ADDR_W + 4),
+      .RESET({(ADDR_W + 4) {1'b0}})
+  ) u_sweep_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({credit_next, addr_next, wrap_next, revisit_next}),
+      .value({credit_reg, addr_reg, wrap_reg, revisit_reg}),
+      .fix(word_fix[0])
+  );
 
   assign scrub_addr = addr_reg;
   assign scrub_wrap = wrap_reg;
@@ -102,30 +125,37 @@ module crs_scrub #(
   // word is left to the sweep. A scrub correction never finds the register held, because the
   // caller issues a scrub read only when its correction will find it free, and a flop array's
   // register frees in every cycle.
-  reg               wb_scrub_reg;
-
   assign wb_evict  = (SINGLE_PORT != 0) & fix_valid & ~fix_scrub & ~init_busy & ~wb_free &
       wb_scrub_reg & (fix_addr != wb_addr_reg);
   assign wb_take   = fix_valid & (wb_free | wb_evict);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wb_valid_reg <= 1'b0;
-    end else if (init_busy) begin
-      wb_valid_reg <= 1'b0;
-    end else if (wb_take) begin
-      wb_valid_reg <= 1'b1;
-    end else if (wb_free) begin
-      wb_valid_reg <= 1'b0;
-    end
+  always @(*) begin
+    wb_valid_next = wb_valid_reg;
+    if (init_busy) wb_valid_next = 1'b0;
+    else if (wb_take) wb_valid_next = 1'b1;
+    else if (wb_free) wb_valid_next = 1'b0;
+
+    wb_scrub_next = wb_take ? fix_scrub : wb_scrub_reg;
+    wb_addr_next  = wb_take ? fix_addr : wb_addr_reg;
   end
 
+  // a flipped valid bit or address would write a stale word back with fresh check bits
+  crs_tmr_word #(
+      .WIDTH(ADDR_W + 2),
+      .RESET({(ADDR_W + 2) {1'b0}})
+  ) u_wb_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({wb_valid_next, wb_scrub_next, wb_addr_next}),
+      .value({wb_valid_reg, wb_scrub_reg, wb_addr_reg}),
+      .fix(word_fix[1])
+  );
+
   always @(posedge clk) begin
-    if (wb_take) begin
-      wb_scrub_reg <= fix_scrub;
-      wb_addr_reg  <= fix_addr;
-      wb_data_reg  <= fix_data;
-    end
+    if (wb_take) wb_data_reg <= fix_data;
   end
+
+  assign tmr_fix = |word_fix;
 
 endmodule

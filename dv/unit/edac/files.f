@@ -5,9 +5,13 @@ rtl/crs_secded_enc.v
 rtl/crs_secded_dec.v
 rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
+rtl/crs_tmr_copy.v
+rtl/crs_tmr_word.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
+rtl/crs_dwt97_errq.v
+rtl/crs_feature_errq.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv
 dv/checkers/crs_ram_secded_checker.sv

@@ -181,6 +181,7 @@ module edac_mem_agent #(
   logic [ADDR_W-1:0] err_addr;
   logic err_drop;
   logic err_drop_ue;
+  logic tmr_fix;
 
   crs_ram_secded #(
       .DATA_W (DATA_W),
@@ -209,7 +210,8 @@ module edac_mem_agent #(
       .err_ue(err_ue),
       .err_addr(err_addr),
       .err_drop(err_drop),
-      .err_drop_ue(err_drop_ue)
+      .err_drop_ue(err_drop_ue),
+      .tmr_fix(tmr_fix)
   );
 
   // storage port monitor and upset access, sampled through functions because continuous
@@ -250,6 +252,26 @@ module edac_mem_agent #(
         u_dut.g_flop.u_ram.u_upset.flip_bit(addr, bit_index);
       endtask
 
+      // one bit of one copy of a TMR word: init, sweep, scrub write-back, user write-back
+      task automatic flip_copy(int word, int copy, int bit_index);
+        case ({word[1:0], copy[1:0]})
+          4'd0: u_dut.u_init_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd1: u_dut.u_init_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd2: u_dut.u_init_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd4: u_dut.u_scrub.u_sweep_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd5: u_dut.u_scrub.u_sweep_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd6: u_dut.u_scrub.u_sweep_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd8: u_dut.u_scrub.u_wb_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd9: u_dut.u_scrub.u_wb_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd10: u_dut.u_scrub.u_wb_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd12: u_dut.g_flop.u_user_wb_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd13: u_dut.g_flop.u_user_wb_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd14: u_dut.g_flop.u_user_wb_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          default: $fatal(1, "no TMR word %0d copy %0d", word, copy);
+        endcase
+      endtask
+
+
       function automatic logic [71:0] peek(int addr);
         return 72'(u_dut.g_flop.u_ram.u_upset.peek(addr));
       endfunction
@@ -275,6 +297,26 @@ module edac_mem_agent #(
         u_dut.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
       endtask
 
+      // one bit of one copy of a TMR word: init, sweep, scrub write-back, user write-back
+      task automatic flip_copy(int word, int copy, int bit_index);
+        case ({word[1:0], copy[1:0]})
+          4'd0: u_dut.u_init_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd1: u_dut.u_init_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd2: u_dut.u_init_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd4: u_dut.u_scrub.u_sweep_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd5: u_dut.u_scrub.u_sweep_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd6: u_dut.u_scrub.u_sweep_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd8: u_dut.u_scrub.u_wb_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd9: u_dut.u_scrub.u_wb_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd10: u_dut.u_scrub.u_wb_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd12: u_dut.g_macro.u_user_wb_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd13: u_dut.g_macro.u_user_wb_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          4'd14: u_dut.g_macro.u_user_wb_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          default: $fatal(1, "no TMR word %0d copy %0d", word, copy);
+        endcase
+      endtask
+
+
       function automatic logic [71:0] peek(int addr);
         return 72'(u_dut.g_macro.u_ram.u_macro.peek(11'(addr)));
       endfunction
@@ -284,8 +326,13 @@ module edac_mem_agent #(
   int checks = 0;
   int errors = 0;
   bit fix_pair_only;
+  bit control_only;
+  int fix_pulses = 0;
 
   initial fix_pair_only = $test$plusargs("fix_pair");
+  initial control_only = $test$plusargs("control");
+
+  always @(posedge clk) if (rst_n && tmr_fix) fix_pulses++;
 
   // model of the stored words
   word_t exp_data[DEPTH];
@@ -1657,6 +1704,47 @@ module edac_mem_agent #(
     check_storage("after random traffic");
   endtask
 
+  // Flip one bit of one copy of the wrapper's TMR words under traffic with corrections, every
+  // 16 cycles, half of them on the busy or valid bit. The port model must see no change, and
+  // each flip must give exactly one fix.
+  task automatic control_flips(int flips);
+    int fixes_before = fix_pulses;
+    int planted = 0;
+    int widths[4] = '{ADDR_W + 2, ADDR_W + 5, ADDR_W + 3, ADDR_W + 2};
+    int steer[4] = '{ADDR_W, ADDR_W + 3, ADDR_W + 1, ADDR_W};
+    scrub_en = 1;
+    for (int n = 0; planted < flips; n++) begin
+      int roll;
+      @(negedge clk);
+      idle_inputs();
+      scrub_tick = (n % 3) == 0;
+      roll = $urandom_range(99);
+      if (BACKEND == 0) begin
+        if (roll < 45) issue_read($urandom_range(DEPTH - 1));
+        if ($urandom_range(99) < 35) issue_write($urandom_range(DEPTH - 1), random_word());
+      end else begin
+        if (roll < 40) issue_read($urandom_range(DEPTH - 1));
+        else if (roll < 55) issue_write($urandom_range(DEPTH - 1), random_word());
+      end
+      if ($urandom_range(99) < 10) begin
+        int addr = $urandom_range(DEPTH - 1);
+        if (distance(addr) < 1) plant(addr, $urandom_range(CODE_W - 1));
+      end
+      if (n % 16 == 7) begin
+        int word = planted % 4;
+        int copy = $urandom_range(2);
+        int bit_index = (planted % 8 < 4) ? steer[word] : $urandom_range(widths[word] - 1);
+        g_access.flip_copy(word, copy, bit_index);
+        planted++;
+      end
+    end
+    repeat (8) step();
+    scrub_en = 0;
+    expect_equal("control flips: fixes counted", fix_pulses - fixes_before, flips);
+    expect_equal("control flips: init_busy", init_busy, 0);
+    check_storage("after control flips");
+  endtask
+
   task automatic directed();
     single_flips();
     double_flips();
@@ -1683,6 +1771,10 @@ module edac_mem_agent #(
       if (round < 3)
         restart(round == 1, (round == 0) ? 3 : 1 + $urandom_range(2),
                 (round == 0) ? "reset" : (round == 1) ? "init rerun" : "reset in traffic");
+      if (round == 0 && control_only) begin
+        control_flips(400);
+        break;
+      end
       if (round == 0) begin
         if (!fix_pair_only) directed();
         if (BACKEND == 0) fix_pair_writeback(fix_pair_only ? 64 : 8);
@@ -1797,6 +1889,167 @@ module edac_count_probe #(
 
 endmodule
 
+// Error queues of the 9/7 engine and the feature unit, each built twice on the same reports. The
+// copies of the second one's voted counts are flipped one bit at a time, and its outputs must
+// stay those of the first one in every cycle, with one fix per flip.
+module edac_errq_probe (
+    input logic clk
+);
+  localparam int D97_SOURCES = 14;
+  localparam int FEAT_SOURCES = 7;
+  localparam int FEAT_ADDR_W = 4;
+  localparam int D97_WORD_W = 2 + 3 * 8 + 1;
+  localparam int FEAT_WORD_W = 4 + 1;
+
+  logic rst_n = 1'b0;
+  logic [D97_SOURCES-1:0] d97_valid = '0;
+  logic [D97_SOURCES-1:0] d97_ue = '0;
+  logic [6*D97_SOURCES-1:0] d97_mem = '0;
+  logic [16*D97_SOURCES-1:0] d97_addr = '0;
+  logic d97_unlogged = 1'b0;
+  logic [D97_SOURCES-1:0] d97_dropped = '0;
+  logic [D97_SOURCES-1:0] d97_dropped_ue = '0;
+  logic [FEAT_SOURCES-1:0] feat_valid = '0;
+  logic [FEAT_SOURCES-1:0] feat_ue = '0;
+  logic [6*FEAT_SOURCES-1:0] feat_mem = '0;
+  logic [FEAT_ADDR_W*FEAT_SOURCES-1:0] feat_addr = '0;
+
+  logic [30:0] d97_out[2];
+  logic [1:0] d97_fix;
+  logic [23:0] feat_out[2];
+  logic [1:0] feat_fix;
+
+  int checks = 0;
+  int errors = 0;
+  int flips = 0;
+  int fixes = 0;
+
+  for (genvar k = 0; k < 2; k++) begin : g_twin
+    crs_dwt97_errq u_d97 (
+        .clk(clk),
+        .rst_n(rst_n),
+        .report_valid(d97_valid),
+        .report_ue(d97_ue),
+        .report_mem(d97_mem),
+        .report_addr(d97_addr),
+        .unlogged(d97_unlogged),
+        .dropped(d97_dropped),
+        .dropped_ue(d97_dropped_ue),
+        .err_valid(d97_out[k][0]),
+        .err_ue(d97_out[k][1]),
+        .err_mem(d97_out[k][7:2]),
+        .err_addr(d97_out[k][23:8]),
+        .err_ce_count(d97_out[k][26:24]),
+        .err_ue_count(d97_out[k][29:27]),
+        .err_lost(d97_out[k][30]),
+        .tmr_fix(d97_fix[k])
+    );
+
+    crs_feature_errq #(
+        .SOURCES(FEAT_SOURCES),
+        .DEPTH  (2),
+        .ADDR_W (FEAT_ADDR_W)
+    ) u_feat (
+        .clk(clk),
+        .rst_n(rst_n),
+        .report_valid(feat_valid),
+        .report_ue(feat_ue),
+        .report_mem(feat_mem),
+        .report_addr(feat_addr),
+        .err_valid(feat_out[k][0]),
+        .err_ue(feat_out[k][1]),
+        .err_mem(feat_out[k][7:2]),
+        .err_addr(feat_out[k][23:8]),
+        .err_lost(),
+        .tmr_fix(feat_fix[k])
+    );
+  end
+
+  task automatic flip_copy(bit feature, int copy, int bit_index);
+    if (feature) begin
+      case (copy)
+        0: g_twin[1].u_feat.u_count.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+        1: g_twin[1].u_feat.u_count.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+        default: g_twin[1].u_feat.u_count.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+      endcase
+    end else begin
+      case (copy)
+        0: g_twin[1].u_d97.u_count_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+        1: g_twin[1].u_d97.u_count_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+        default: g_twin[1].u_d97.u_count_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+      endcase
+    end
+  endtask
+
+  function automatic logic [30:0] shown(logic [30:0] out);
+    return out[0] ? out : (out & 31'h7F00_0001);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      checks += 2;
+      // report fields count only with their valid bit, because the queue entries are not reset
+      if (shown(d97_out[1]) !== shown(d97_out[0])) begin
+        errors++;
+        $error("9/7 error queue: %h beside %h after a flip", d97_out[1], d97_out[0]);
+      end
+      if (shown(31'(feat_out[1])) !== shown(31'(feat_out[0]))) begin
+        errors++;
+        $error("feature error queue: %h beside %h after a flip", feat_out[1], feat_out[0]);
+      end
+      if (d97_fix[0] || feat_fix[0]) begin
+        errors++;
+        $error("fix from an error queue that was not flipped");
+      end
+      fixes += int'(d97_fix[1]) + int'(feat_fix[1]);
+    end
+  end
+
+  // Bursts of reports keep the queues and the tallies filled, and a flip comes every 9 cycles
+  // on a word that is then often nonzero.
+  task automatic run(int cycles);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int n = 0; n < cycles; n++) begin
+      bit burst;
+      @(negedge clk);
+      burst = (n % 40) < 12;
+      for (int s = 0; s < D97_SOURCES; s++) begin
+        d97_valid[s] = burst && ($urandom_range(99) < 40);
+        d97_ue[s] = $urandom_range(1);
+        d97_dropped[s] = burst && ($urandom_range(99) < 10);
+        d97_dropped_ue[s] = $urandom_range(1);
+      end
+      d97_mem = {$urandom, $urandom, $urandom};
+      d97_addr = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      d97_unlogged = burst && ($urandom_range(1) == 0);
+      for (int s = 0; s < FEAT_SOURCES; s++) begin
+        feat_valid[s] = burst && ($urandom_range(99) < 30);
+        feat_ue[s] = $urandom_range(1);
+      end
+      feat_mem = {$urandom, $urandom};
+      feat_addr = $urandom;
+      if (n % 9 == 4) begin
+        bit feature = (flips % 3) == 2;
+        flip_copy(feature, $urandom_range(2),
+                  $urandom_range((feature ? FEAT_WORD_W : D97_WORD_W) - 1));
+        flips++;
+      end
+    end
+    d97_valid = '0;
+    d97_dropped = '0;
+    d97_unlogged = 1'b0;
+    feat_valid = '0;
+    repeat (80) @(negedge clk);
+    checks++;
+    if (fixes != flips) begin
+      errors++;
+      $error("error queues: %0d fixes for %0d flips", fixes, flips);
+    end
+  endtask
+
+endmodule
+
 module tb_edac;
   logic clk = 1'b0;
   int seed = 1;
@@ -1814,6 +2067,8 @@ module tb_edac;
   edac_codec_probe #(.DATA_W(64)) u_codec64 ();
 
   edac_count_probe #(.SOURCES(11)) u_count11 (.clk(clk));
+
+  edac_errq_probe u_errq (.clk(clk));
 
   edac_mem_agent #(
       .DATA_W (16),
@@ -1849,7 +2104,7 @@ module tb_edac;
   always @(posedge clk) begin
     longint progress;
     cycle_count++;
-    progress = u_flop_narrow.port_ops + u_flop_wide.port_ops + u_macro.port_ops + u_count11.checks +
+    progress = u_errq.checks + u_flop_narrow.port_ops + u_flop_wide.port_ops + u_macro.port_ops + u_count11.checks +
         u_codec8.checks + u_codec16.checks + u_codec56.checks + u_codec64.checks;
     if (progress != last_progress) begin
       last_progress = progress;
@@ -1869,6 +2124,7 @@ module tb_edac;
     u_codec56.run(6);
     u_codec64.run(6);
     u_count11.run(4000);
+    if ($test$plusargs("control")) u_errq.run(6000);
 
     fork
       u_flop_narrow.run_all(20000);
@@ -1876,9 +2132,9 @@ module tb_edac;
       u_macro.run_all(30000);
     join
 
-    total_checks = u_count11.checks + u_codec8.checks + u_codec16.checks + u_codec56.checks + u_codec64.checks +
+    total_checks = u_errq.checks + u_count11.checks + u_codec8.checks + u_codec16.checks + u_codec56.checks + u_codec64.checks +
         u_flop_narrow.checks + u_flop_wide.checks + u_macro.checks;
-    total_errors = u_count11.errors + u_codec8.errors + u_codec16.errors + u_codec56.errors + u_codec64.errors +
+    total_errors = u_errq.errors + u_count11.errors + u_codec8.errors + u_codec16.errors + u_codec56.errors + u_codec64.errors +
         u_flop_narrow.errors + u_flop_wide.errors + u_macro.errors;
     if (total_errors == 0 && total_checks > 0)
       $display("RESULT tb_edac PASS checks=%0d", total_checks);
