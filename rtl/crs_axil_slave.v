@@ -33,27 +33,39 @@ module crs_axil_slave (
     output [17:0] rd_addr,
     input         rd_done,
     input  [31:0] rd_data,
-    input         rd_error
+    input         rd_error,
+
+    // corrections of the write and read state
+    output [6:0] fix
 );
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
 
-  reg         aw_valid_reg;
+  wire        aw_valid;
   reg  [17:0] aw_addr_reg;
-  reg         w_valid_reg;
+  wire        w_valid;
   reg  [31:0] w_data_reg;
   reg  [ 3:0] w_strb_reg;
-  reg         wr_started_reg;
-  reg         b_valid_reg;
-  reg  [ 1:0] b_resp_reg;
+  wire        wr_started;
+  wire        b_valid;
+  wire [ 1:0] b_resp;
+  reg         aw_valid_next;
+  reg         w_valid_next;
+  reg         wr_started_next;
+  reg         b_valid_next;
+  reg  [ 1:0] b_resp_next;
 
-  reg         ar_valid_reg;
+  wire        ar_valid;
   reg  [17:0] ar_addr_reg;
-  reg         rd_started_reg;
-  reg         r_valid_reg;
+  wire        rd_started;
+  wire        r_valid;
   reg  [31:0] r_data_reg;
-  reg  [ 1:0] r_resp_reg;
+  wire [ 1:0] r_resp;
+  reg         ar_valid_next;
+  reg         rd_started_next;
+  reg         r_valid_next;
+  reg  [ 1:0] r_resp_next;
 
   wire        aw_take;
   wire        w_take;
@@ -63,46 +75,89 @@ module crs_axil_slave (
 
   // a request is taken only while its response slot is free, so every request executes in the
   // cycle after its last handshake and reads and writes of one cycle see the same state
-  assign s_axil_awready = rst_n & ~aw_valid_reg & ~b_valid_reg;
-  assign s_axil_wready = rst_n & ~w_valid_reg & ~b_valid_reg;
-  assign s_axil_arready = rst_n & ~ar_valid_reg & ~r_valid_reg;
-  assign s_axil_bvalid = rst_n & b_valid_reg;
-  assign s_axil_bresp = b_resp_reg;
-  assign s_axil_rvalid = rst_n & r_valid_reg;
+  assign s_axil_awready = rst_n & ~aw_valid & ~b_valid;
+  assign s_axil_wready = rst_n & ~w_valid & ~b_valid;
+  assign s_axil_arready = rst_n & ~ar_valid & ~r_valid;
+  assign s_axil_bvalid = rst_n & b_valid;
+  assign s_axil_bresp = b_resp;
+  assign s_axil_rvalid = rst_n & r_valid;
   assign s_axil_rdata = r_data_reg;
-  assign s_axil_rresp = r_resp_reg;
+  assign s_axil_rresp = r_resp;
 
   assign aw_take = s_axil_awvalid & s_axil_awready;
   assign w_take = s_axil_wvalid & s_axil_wready;
   assign ar_take = s_axil_arvalid & s_axil_arready;
 
   // write path
-  assign wr_valid = aw_valid_reg & w_valid_reg;
-  assign wr_first = wr_valid & ~wr_started_reg;
+  assign wr_valid = aw_valid & w_valid;
+  assign wr_first = wr_valid & ~wr_started;
   assign wr_addr = aw_addr_reg;
   assign wr_data = w_data_reg;
   assign wr_strb = w_strb_reg;
   assign wr_finish = wr_valid & wr_done;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_valid_reg   <= 1'b0;
-      w_valid_reg    <= 1'b0;
-      wr_started_reg <= 1'b0;
-      b_valid_reg    <= 1'b0;
-      b_resp_reg     <= RESP_OKAY;
-    end else begin
-      aw_valid_reg   <= (aw_valid_reg & ~wr_finish) | aw_take;
-      w_valid_reg    <= (w_valid_reg & ~wr_finish) | w_take;
-      wr_started_reg <= wr_valid & ~wr_finish;
-      if (wr_finish) begin
-        b_valid_reg <= 1'b1;
-        b_resp_reg  <= wr_error ? RESP_SLVERR : RESP_OKAY;
-      end else if (s_axil_bready) begin
-        b_valid_reg <= 1'b0;
-      end
+  always @(*) begin
+    aw_valid_next   = (aw_valid & ~wr_finish) | aw_take;
+    w_valid_next    = (w_valid & ~wr_finish) | w_take;
+    wr_started_next = wr_valid & ~wr_finish;
+    b_valid_next    = b_valid & ~s_axil_bready;
+    b_resp_next     = b_resp;
+    if (wr_finish) begin
+      b_valid_next = 1'b1;
+      b_resp_next  = wr_error ? RESP_SLVERR : RESP_OKAY;
     end
   end
+
+  // A flipped valid, started or response bit would answer a request that was never taken or
+  // lose one that was, so they are TMR words written every cycle. The bits in front of the
+  // register decode are one to a word, which keeps their votes one gate deep.
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_aw_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(aw_valid_next),
+      .value(aw_valid),
+      .fix(fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_w_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(w_valid_next),
+      .value(w_valid),
+      .fix(fix[1])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_wr_started (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(wr_started_next),
+      .value(wr_started),
+      .fix(fix[2])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_write_response (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({b_resp_next, b_valid_next}),
+      .value({b_resp, b_valid}),
+      .fix(fix[3])
+  );
 
   always @(posedge clk) begin
     if (aw_take) aw_addr_reg <= s_axil_awaddr;
@@ -113,28 +168,57 @@ module crs_axil_slave (
   end
 
   // read path
-  assign rd_valid  = ar_valid_reg;
-  assign rd_first  = ar_valid_reg & ~rd_started_reg;
+  assign rd_valid  = ar_valid;
+  assign rd_first  = ar_valid & ~rd_started;
   assign rd_addr   = ar_addr_reg;
-  assign rd_finish = ar_valid_reg & rd_done;
+  assign rd_finish = ar_valid & rd_done;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ar_valid_reg   <= 1'b0;
-      rd_started_reg <= 1'b0;
-      r_valid_reg    <= 1'b0;
-      r_resp_reg     <= RESP_OKAY;
-    end else begin
-      ar_valid_reg   <= (ar_valid_reg & ~rd_finish) | ar_take;
-      rd_started_reg <= ar_valid_reg & ~rd_finish;
-      if (rd_finish) begin
-        r_valid_reg <= 1'b1;
-        r_resp_reg  <= rd_error ? RESP_SLVERR : RESP_OKAY;
-      end else if (s_axil_rready) begin
-        r_valid_reg <= 1'b0;
-      end
+  always @(*) begin
+    ar_valid_next   = (ar_valid & ~rd_finish) | ar_take;
+    rd_started_next = ar_valid & ~rd_finish;
+    r_valid_next    = r_valid & ~s_axil_rready;
+    r_resp_next     = r_resp;
+    if (rd_finish) begin
+      r_valid_next = 1'b1;
+      r_resp_next  = rd_error ? RESP_SLVERR : RESP_OKAY;
     end
   end
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_ar_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ar_valid_next),
+      .value(ar_valid),
+      .fix(fix[4])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_rd_started (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(rd_started_next),
+      .value(rd_started),
+      .fix(fix[5])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_read_response (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({r_resp_next, r_valid_next}),
+      .value({r_resp, r_valid}),
+      .fix(fix[6])
+  );
 
   always @(posedge clk) begin
     if (ar_take) ar_addr_reg <= s_axil_araddr;

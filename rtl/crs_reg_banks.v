@@ -30,18 +30,20 @@ module crs_reg_banks (
     output [31:0] bank_id,
     output [23:0] bank_size,
 
-    // corrections of BAD, the IDs and the sizes
-    output [4:0] fix
+    // corrections of BAD, the IDs, the sizes, the use checks, the clear pulses and the clear holds
+    output [11:0] fix
 );
 
   wire [ 1:0] bad_value;
   wire [15:0] bank_id_value   [0:1];
   wire [11:0] bank_size_value [0:1];
   reg  [ 1:0] use_count_value [0:1];
-  reg  [ 1:0] use_zero_reg;
-  reg  [ 1:0] bank_free_reg;
-  reg  [ 1:0] bank_clear_reg;
-  reg  [ 1:0] clear_hold_reg  [0:1];
+  reg  [ 1:0] use_zero_next;
+  reg  [ 1:0] bank_free_next;
+  wire [ 1:0] use_zero_value;
+  wire [ 1:0] bank_free_value;
+  wire [ 1:0] bank_clear_value;
+  wire [ 1:0] clear_hold_value[0:1];
 
   integer k;
   genvar i;
@@ -58,17 +60,42 @@ module crs_reg_banks (
 
   // bank checks use the state of the cycle before, which is the cycle a request was accepted in,
   // and the reset configuration (generation 0) holds no bank
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      use_zero_reg  <= 2'b11;
-      bank_free_reg <= 2'b11;
-    end else begin
-      for (k = 0; k < 2; k = k + 1) begin
-        use_zero_reg[k]  <= (use_count_value[k] == 2'd0);
-        bank_free_reg[k] <= (use_count_value[k] == 2'd0) & ~bad_value[k];
-      end
+  always @(*) begin
+    for (k = 0; k < 2; k = k + 1) begin
+      use_zero_next[k]  = (use_count_value[k] == 2'd0);
+      bank_free_next[k] = (use_count_value[k] == 2'd0) & ~bad_value[k];
     end
   end
+
+  // A flipped check would let a write or a clear reach a bank in use. One bit to a word keeps
+  // the vote in front of the write enables a single gate deep.
+  generate
+    for (i = 0; i < 2; i = i + 1) begin : g_check
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b1)
+      ) u_use_zero (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(use_zero_next[i]),
+          .value(use_zero_value[i]),
+          .fix(fix[5+i])
+      );
+
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b1)
+      ) u_bank_free (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(bank_free_next[i]),
+          .value(bank_free_value[i]),
+          .fix(fix[7+i])
+      );
+    end
+  endgenerate
 
   // clear wins over a bad report of the same cycle, because the sweep rewrites every word
   crs_tmr_word #(
@@ -114,31 +141,40 @@ module crs_reg_banks (
       assign bank_size[12*i+:12] = bank_size_value[i];
       assign use_count[2*i+:2]   = use_count_value[i];
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          clear_hold_reg[i] <= 2'd0;
-        end else if (cmd_bank_clear[i]) begin
-          clear_hold_reg[i] <= 2'd3;
-        end else if (clear_hold_reg[i] != 2'd0) begin
-          clear_hold_reg[i] <= clear_hold_reg[i] - 2'd1;
-        end
-      end
+      // cycles until the tree engine shows the sweep of a cleared bank
+      crs_tmr_word #(
+          .WIDTH(2),
+          .RESET(2'd0)
+      ) u_clear_hold (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(cmd_bank_clear[i] ? 2'd3 :
+                   (clear_hold_value[i] != 2'd0) ? clear_hold_value[i] - 2'd1 : 2'd0),
+          .value(clear_hold_value[i]),
+          .fix(fix[10+i])
+      );
 
-      assign bank_held[i] = bank_init_busy[i] | cmd_bank_clear[i] | (clear_hold_reg[i] != 2'd0);
+      assign bank_held[i] = bank_init_busy[i] | cmd_bank_clear[i] | (clear_hold_value[i] != 2'd0);
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      bank_clear_reg <= 2'b00;
-    end else begin
-      bank_clear_reg <= cmd_bank_clear;
-    end
-  end
+  // a flipped pulse would sweep a bank in use
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'd0)
+  ) u_bank_clear (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(cmd_bank_clear),
+      .value(bank_clear_value),
+      .fix(fix[9])
+  );
 
-  assign bank_clear = bank_clear_reg;
+  assign bank_clear = bank_clear_value;
   assign bank_bad   = bad_value;
-  assign use_zero   = use_zero_reg;
-  assign bank_free  = bank_free_reg;
+  assign use_zero   = use_zero_value;
+  assign bank_free  = bank_free_value;
 
 endmodule

@@ -20,8 +20,9 @@ module crs_reg_control (
     output        init_done_value,
     output        scrub_tick,
 
-    // corrections of CTRL, SCRUB_INTERVAL, TIME_LOAD_LO, TIME_LOAD_HI and init done
-    output [4:0] fix
+    // corrections of CTRL, SCRUB_INTERVAL, TIME_LOAD_LO, TIME_LOAD_HI, init done, the scrub count
+    // and the scrub tick
+    output [6:0] fix
 );
 
   localparam [6:0] REG_CTRL = 7'h02;
@@ -34,9 +35,13 @@ module crs_reg_control (
   localparam FIX_TIME_LOAD_LO = 2;
   localparam FIX_TIME_LOAD_HI = 3;
   localparam FIX_INIT_DONE = 4;
+  localparam FIX_SCRUB_COUNT = 5;
+  localparam FIX_SCRUB_TICK = 6;
 
-  reg [15:0] scrub_count_reg;
-  wire [16:0] scrub_count_next;
+  wire [15:0] scrub_count;
+  wire [15:0] scrub_count_next;
+  wire [16:0] scrub_count_after;
+  wire scrub_tick_next;
 
   wire wr_is_ctrl = wr_do & (wr_word == REG_CTRL);
   wire wr_is_scrub = wr_do & (wr_word == REG_SCRUB_INTERVAL);
@@ -105,16 +110,35 @@ module crs_reg_control (
       .fix(fix[FIX_INIT_DONE])
   );
 
-  // scrub tick, an interval of 0 acts as 1
-  assign scrub_count_next = {1'b0, scrub_count_reg} + 17'd1;
-  assign scrub_tick = (scrub_count_next >= {1'b0, scrub_value});
+  // Scrub tick, an interval of 0 acts as 1. The tick is decided a cycle ahead and kept in a word of
+  // its own, because the vote of the count, its increment and the compare do not fit in front of
+  // the tick's fan-out. A new interval is seen a cycle later.
+  assign scrub_count_next  = scrub_tick ? 16'd0 : scrub_count + 16'd1;
+  assign scrub_count_after = scrub_tick ? 17'd1 : {1'b0, scrub_count} + 17'd2;
+  assign scrub_tick_next   = (scrub_count_after >= {1'b0, scrub_value});
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_count_reg <= 16'd0;
-    end else begin
-      scrub_count_reg <= scrub_tick ? 16'd0 : scrub_count_next[15:0];
-    end
-  end
+  crs_tmr_word #(
+      .WIDTH(16),
+      .RESET(16'd0)
+  ) u_scrub_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(scrub_count_next),
+      .value(scrub_count),
+      .fix(fix[FIX_SCRUB_COUNT])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_scrub_tick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(scrub_tick_next),
+      .value(scrub_tick),
+      .fix(fix[FIX_SCRUB_TICK])
+  );
 
 endmodule

@@ -58,7 +58,10 @@ module crs_reg_read #(
     // configuration and counter windows
     input [32*CFG_WORDS-1:0] shadow_words,
     input [32*CFG_WORDS-1:0] active_words,
-    input [ 32*COUNTERS-1:0] counters
+    input [ 32*COUNTERS-1:0] counters,
+
+    // correction of the log read wait
+    output fix
 );
 
   // word indices of the register block (byte address bits 8:2)
@@ -108,14 +111,14 @@ module crs_reg_read #(
   reg     [31:0] rd_reg_data;
   reg            window_known;
   reg     [31:0] window_data;
-  reg            rd_log_wait_reg;
+  wire           rd_log_wait;
   reg     [15:0] time_hi_reg;
 
-  wire    [31:0] shadow_value    [0:CFG_WORDS-1];
-  wire    [31:0] active_value    [0:CFG_WORDS-1];
-  wire    [31:0] counter_value   [ 0:COUNTERS-1];
-  wire    [15:0] bank_id_value   [          0:1];
-  wire    [11:0] bank_size_value [          0:1];
+  wire    [31:0] shadow_value   [0:CFG_WORDS-1];
+  wire    [31:0] active_value   [0:CFG_WORDS-1];
+  wire    [31:0] counter_value  [ 0:COUNTERS-1];
+  wire    [15:0] bank_id_value  [          0:1];
+  wire    [11:0] bank_size_value[          0:1];
 
   integer        k;
   genvar i;
@@ -139,14 +142,18 @@ module crs_reg_read #(
     end
   endgenerate
 
-  // error log read in flight
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_log_wait_reg <= 1'b0;
-    end else begin
-      rd_log_wait_reg <= (rd_log_wait_reg & ~log_rsp_valid) | log_rd_valid;
-    end
-  end
+  // error log read in flight, a lost wait would hold the read path for good
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_log_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data((rd_log_wait & ~log_rsp_valid) | log_rd_valid),
+      .value(rd_log_wait),
+      .fix(fix)
+  );
 
   // read decode
   wire rd_is_log = rd_reg_space & (rd_word == REG_ERRLOG_ENTRY);
@@ -226,7 +233,7 @@ module crs_reg_read #(
       rd_error = bank_rd_ue;
       rd_data  = bank_rd_data;
     end
-    if (rd_log_wait_reg && log_rsp_valid) begin
+    if (rd_log_wait && log_rsp_valid) begin
       rd_done  = 1'b1;
       rd_error = log_rsp_ue;
       rd_data  = log_rsp_data;

@@ -1,8 +1,8 @@
 `include "crs_defs.vh"
 
 module crs_regfile #(
-    parameter ERR_PORTS = 8,
-    parameter FIX_PORTS = 1
+    parameter ERR_PORTS = 9,
+    parameter FIX_PORTS = 8
 ) (
     input clk,
     input rst_n,
@@ -175,7 +175,13 @@ module crs_regfile #(
   localparam FIX_BANK0_SIZE = 16;
   localparam FIX_BANK_BAD = 18;
   localparam FIX_INIT_DONE = 19;
-  localparam FIX_WORDS = 20;
+  localparam FIX_AXIL = 20;
+  localparam FIX_WINDOW = 27;
+  localparam FIX_SCRUB_COUNT = 35;
+  localparam FIX_LOG_WAIT = 36;
+  localparam FIX_BANK_CHECK = 37;
+  localparam FIX_SCRUB_TICK = 44;
+  localparam FIX_WORDS = 45;
   localparam FIX_TOTAL = FIX_WORDS + 2 * CFG_WORDS;
 
   // byte strobes to a bit mask
@@ -216,6 +222,8 @@ module crs_regfile #(
   wire [               1:0] bad_value;
   wire                      init_done_value;
   wire [     FIX_TOTAL-1:0] fix_vector;
+  wire                      log_fix;
+  wire                      log_wait_fix;
   wire [         15*32-1:0] counter_flat;
 
   // write decode
@@ -312,7 +320,8 @@ module crs_regfile #(
       .rd_addr(rd_addr),
       .rd_done(rd_done),
       .rd_data(rd_data),
-      .rd_error(rd_error)
+      .rd_error(rd_error),
+      .fix(fix_vector[FIX_AXIL+:7])
   );
 
   // address spaces
@@ -406,6 +415,8 @@ module crs_regfile #(
       .init_done_value(init_done_value),
       .scrub_tick(scrub_tick),
       .fix({
+        fix_vector[FIX_SCRUB_TICK],
+        fix_vector[FIX_SCRUB_COUNT],
         fix_vector[FIX_INIT_DONE],
         fix_vector[FIX_TIME_LOAD_HI],
         fix_vector[FIX_TIME_LOAD_LO],
@@ -507,6 +518,7 @@ module crs_regfile #(
       .bank_id(bank_id),
       .bank_size(bank_size_flat),
       .fix({
+        fix_vector[FIX_BANK_CHECK+:7],
         fix_vector[FIX_BANK0_SIZE+1],
         fix_vector[FIX_BANK0_SIZE],
         fix_vector[FIX_BANK0_ID+1],
@@ -554,7 +566,8 @@ module crs_regfile #(
       .bank_req_data(bank_req_data),
       .bank_rsp_valid(bank_rsp_valid),
       .bank_rsp_data(bank_rsp_data),
-      .bank_rsp_ue(bank_rsp_ue)
+      .bank_rsp_ue(bank_rsp_ue),
+      .fix(fix_vector[FIX_WINDOW+:8])
   );
 
   // error log
@@ -583,7 +596,8 @@ module crs_regfile #(
       .overflow(log_overflow),
       .overflow_event(log_overflow_event),
       .ce_count(ce_count),
-      .ue_count(ue_count)
+      .ue_count(ue_count),
+      .tmr_fix(log_fix)
   );
 
   // read decode and data
@@ -639,8 +653,12 @@ module crs_regfile #(
       .bank_size(bank_size_flat),
       .shadow_words(shadow_words),
       .active_words(active_words),
-      .counters(counter_flat)
+      .counters(counter_flat),
+      .fix(log_wait_fix)
   );
+
+  // the log's memory corrections count with its read wait
+  assign fix_vector[FIX_LOG_WAIT] = log_wait_fix | log_fix;
 
   assign rd_bank_op = (rd_root_space | rd_node_space) & bank_free_reg[rd_bank];
 

@@ -7,7 +7,8 @@ module crs_tmr_counter #(
     input              clear,
     input  [INC_W-1:0] inc,
     output [WIDTH-1:0] value,
-    output             fix
+    output             fix,
+    output             fix_held
 );
 
   localparam LOW_W = INC_W + 2;
@@ -31,7 +32,8 @@ module crs_tmr_counter #(
   wire                   load;
   wire [        WIDTH:0] load_word;
   reg  [      WIDTH-1:0] voted;
-  reg  [        INC_W:0] pending_reg;
+  wire [        INC_W:0] pending;
+  wire [        INC_W:0] pending_next;
   reg                    fix_reg;
 
   genvar i;
@@ -76,14 +78,14 @@ module crs_tmr_counter #(
   // chain. The majority can differ from the vote only when a single copy passes its parity, and
   // then the increment waits a cycle for the refresh and is added with the next one.
   assign lone_copy = (copy_good == 3'b001) | (copy_good == 3'b010) | (copy_good == 3'b100);
-  assign inc_total = {1'b0, inc} + pending_reg;
+  assign inc_total = {1'b0, inc} + pending;
   assign count_write = clear |
-      (~lone_copy & ((inc != {INC_W{1'b0}}) | (pending_reg != {(INC_W + 1) {1'b0}})));
+      (~lone_copy & ((inc != {INC_W{1'b0}}) | (pending != {(INC_W + 1) {1'b0}})));
 
   // Carry select, so that a late increment only passes the low bits and the parity of the high
   // bits is known before the carry. The held increment joins the low bits first, and the low
   // part is wide enough that the sum carries at most once.
-  assign low_base = {1'b0, majority[LOW_W-1:0]} + {{(LOW_W - INC_W) {1'b0}}, pending_reg};
+  assign low_base = {1'b0, majority[LOW_W-1:0]} + {{(LOW_W - INC_W) {1'b0}}, pending};
   assign low_sum = low_base + {{(LOW_W - INC_W + 1) {1'b0}}, inc};
   assign high = majority[WIDTH-1:LOW_W];
   assign high_next = high + 1'b1;
@@ -92,15 +94,20 @@ module crs_tmr_counter #(
   assign count_next = {low_sum[LOW_W] ? high_next : high, low_sum[LOW_W-1:0]};
   assign count_parity = ^low_sum[LOW_W-1:0] ^ (low_sum[LOW_W] ? high_next_parity : high_parity);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pending_reg <= {(INC_W + 1) {1'b0}};
-    end else if (clear | ~lone_copy) begin
-      pending_reg <= {(INC_W + 1) {1'b0}};
-    end else begin
-      pending_reg <= inc_total;
-    end
-  end
+  // held increment
+  assign pending_next = (clear | ~lone_copy) ? {(INC_W + 1) {1'b0}} : inc_total;
+
+  crs_tmr_word #(
+      .WIDTH(INC_W + 1),
+      .RESET({(INC_W + 1) {1'b0}})
+  ) u_pending (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(pending_next),
+      .value(pending),
+      .fix(fix_held)
+  );
 
   // clear first and then the increment of the same cycle, a waiting increment is cleared
   assign load = count_write | mismatch;

@@ -229,6 +229,15 @@ module crs_reg_events_checker (
   ))
   else $error("regfile: interrupt cause lost");
 
+  // a write executes in the cycle after its acceptance, so a cause keeps its bit for two cycles
+  a_irq_clear_spares :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_set != 14'd0 |=> ##1 (status_value & $past(
+      irq_set, 2
+  )) == $past(
+      irq_set, 2
+  ))
+  else $error("regfile: a clear accepted in the cycle of a cause cleared it");
+
 endmodule
 
 module crs_err_log_checker (
@@ -342,7 +351,7 @@ bind crs_bank_window crs_bank_window_checker u_checker (
     .bank_req_addr(bank_req_addr),
     .bank_req_data(bank_req_data),
     .bank_rsp_valid(bank_rsp_valid),
-    .req_busy(req_busy_reg),
+    .req_busy(req_busy),
     .wr_finish(wr_finish),
     .rd_finish(rd_finish)
 );

@@ -1865,6 +1865,12 @@ module tb_regfile;
   } tmr_word_t;
   tmr_word_t words[$];
 
+  function automatic bit has_text(input string text, input string part);
+    for (int i = 0; i + part.len() <= text.len(); i++)
+      if (text.substr(i, i + part.len() - 1) == part) return 1;
+    return 0;
+  endfunction
+
   task automatic collect_words();
     int by_path[string];
     foreach (crs_tmr_upset_pkg::copy_path[i]) begin
@@ -1879,7 +1885,12 @@ module tb_regfile;
         tmr_word_t word;
         word.path = word_path;
         word.width = crs_tmr_upset_pkg::copy_width[i];
-        word.counts_fixes = (word_path == "tb_regfile.dut.u_events.g_counter[11].u_counter");
+        // the TMR_FIX counter and the words that carry a correction to it change with every fix,
+        // and the scrub count, the scrub tick and the error log's scrubber words with time
+        word.counts_fixes = has_text(word_path, "u_events.g_counter[11].") ||
+            has_text(word_path, "u_err_log.u_ram.u_scrub.") ||
+            has_text(word_path, "u_events.u_fix_count") || has_text(word_path, "u_events.u_set_held") ||
+            has_text(word_path, "u_control.u_scrub_count") || has_text(word_path, "u_control.u_scrub_tick");
         by_path[word_path] = words.size();
         words.push_back(word);
       end
@@ -1915,7 +1926,8 @@ module tb_regfile;
     #1;
     for (int c = 0; c < 3; c++) after[c] = copy_now(words[word].copy[c]);
     if (words[word].counts_fixes) begin
-      check(after[0] == after[1] && after[1] == after[2] && ^after[0] == 1'b0, $sformatf(
+      // a one-bit word keeps odd parity
+      check(after[0] == after[1] && after[1] == after[2] && ^after[0] == (words[word].width == 2), $sformatf(
             "%s: copies after the fix %h %h %h", words[word].path, after[0], after[1], after[2]));
     end else begin
       check(after[0] == earlier[0] && after[1] == earlier[0] && after[2] == earlier[0], $sformatf(
@@ -2037,6 +2049,286 @@ module tb_regfile;
       expect_read(stable_addr[i], stable_value[i], "register after the upsets");
     end
     clear_counters();
+  endtask
+
+
+  // clears accepted in the cycle of an event
+
+  // drives the stimulus that makes one event for one cycle
+  task automatic drive_event(input string kind, input bit on);
+    case (kind)
+      "trigger": cnt_trigger = on;
+      "record": cnt_record = on;
+      "drop_slot": cnt_drop_slot = on;
+      "drop_desc": cnt_drop_desc = on;
+      "drop_desc_err": cnt_drop_desc_err = on;
+      "retrigger": cnt_retrigger = on;
+      "frame_error": cnt_frame_error = on;
+      "watchdog": cnt_watchdog = on;
+      "truncated": cnt_truncated = on;
+      "payload_err": cnt_payload_err = on;
+      "cand_expired": cnt_cand_expired = on;
+      "time_late": time_late = on;
+      "bank_bad": bank_bad_set[1] = on;
+      "boundary": boundary = on;
+      "tmr_fix": tmr_fix[0] = on;
+      "lost": err_lost[2] = on;
+      "ce": begin
+        err_valid[1] = on;
+        err_ue[1] = 1'b0;
+        err_mem[11:6] = 6'd17;
+        err_addr[31:16] = 16'h0007;
+      end
+      "ue": begin
+        err_valid[0] = on;
+        err_ue[0] = on;
+        err_mem[5:0] = 6'd2;
+        err_addr[15:0] = 16'h0042;
+      end
+      default: $fatal(1, "no stimulus named %s", kind);
+    endcase
+  endtask
+
+  // whether the event reaches the counters and causes in this cycle, to find each stimulus' delay
+  function automatic bit event_seen(input bit is_irq, input int index);
+    if (is_irq) return dut.u_events.irq_set[index];
+    return dut.u_events.counter_inc[index] != 0;
+  endfunction
+
+  // the cycles from a stimulus to its event at the counters and causes
+  task automatic event_delay(input string kind, input bit is_irq, input int index, output int delay);
+    longint start;
+    delay = -1;
+    step(2);
+    start = cycle;
+    drive_event(kind, 1'b1);
+    for (int n = 0; n < 8 && delay < 0; n++) begin
+      @(negedge clk);
+      if (event_seen(is_irq, index)) delay = int'(cycle - start);
+      if (n == 0) begin
+        @(posedge clk);
+        #1 drive_event(kind, 1'b0);
+      end else step();
+    end
+    drive_event(kind, 1'b0);
+    check(delay >= 0 && delay <= 3, $sformatf("%s reaches %s %0d after %0d cycles", kind,
+                                              is_irq ? "cause" : "counter", index, delay));
+    step(6);
+  endtask
+
+  // One write accepted in cycle b, with AW and W in that cycle, and the event in cycle b + offset.
+  task automatic write_with_event(input logic [17:0] addr, input logic [31:0] data,
+                                  input string kind, input int delay, input int offset,
+                                  output bit irq_after);
+    longint accept;
+    logic [1:0] resp;
+    step();
+    accept = cycle + 6;
+    fork
+      begin
+        while (cycle < accept) step();
+        s_axil_awvalid = 1'b1;
+        s_axil_awaddr = addr;
+        s_axil_wvalid = 1'b1;
+        s_axil_wdata = data;
+        s_axil_wstrb = 4'hF;
+        @(negedge clk);
+        check(s_axil_awready && s_axil_wready && cycle == accept, $sformatf(
+              "write %h not accepted in its planned cycle", addr));
+        @(posedge clk);
+        #1 s_axil_awvalid = 1'b0;
+        s_axil_wvalid = 1'b0;
+      end
+      begin
+        while (cycle < accept + offset - delay) step();
+        drive_event(kind, 1'b1);
+        step();
+        drive_event(kind, 1'b0);
+      end
+    join
+    // irq two cycles after the acceptance, once the clear has executed
+    while (cycle < accept + 2) step();
+    @(negedge clk);
+    irq_after = irq;
+    wait_b(resp);
+    check(resp == OKAY, $sformatf("write %h: bresp %0d", addr, resp));
+    step(6);
+  endtask
+
+  task automatic test_clear_race();
+    string irq_kind[14];
+    string counter_kind[15];
+    logic [31:0] data;
+    bit irq_after;
+    int delay;
+
+    irq_kind = '{"record", "drop_slot", "drop_desc_err", "payload_err", "ue", "bank_bad", "time_late",
+                 "watchdog", "frame_error", "boundary", "boundary", "ce", "tmr_fix", "lost"};
+    counter_kind = '{"trigger", "record", "drop_desc", "drop_slot", "drop_desc", "drop_desc_err",
+                     "retrigger", "frame_error", "watchdog", "ce", "ue", "tmr_fix", "truncated",
+                     "payload_err", "cand_expired"};
+    do_reset(5);
+    wait_init();
+    valid_delay_max = 0;
+    b_ready_percent = 100;
+
+    // every cause against an RW1C write of its bit: an event in the accepting cycle or later
+    // stays set and keeps irq high, one a cycle earlier is cleared
+    for (int cause = 0; cause < 14; cause++) begin
+      if (cause == 9 || cause == 10) write_reg(A_COMMIT, 32'h1);
+      if (cause == 10) write_reg(A_WINDOW, 32'h0);
+      event_delay(irq_kind[cause], 1, cause, delay);
+      for (int offset = -1; offset <= 1; offset++) begin
+        if (cause == 9 || cause == 10) write_reg(A_COMMIT, 32'h1);
+        write_reg(A_IRQ_STATUS, 32'h3FFF);
+        write_reg(A_IRQ_ENABLE, 32'h1 << cause);
+        write_with_event(A_IRQ_STATUS, 32'h1 << cause, irq_kind[cause], delay, offset, irq_after);
+        read_reg(A_IRQ_STATUS, data);
+        check(data[cause] == (offset >= 0), $sformatf(
+              "IRQ_STATUS bit %0d with its clear accepted %0d cycles after the event: %b", cause,
+              -offset, data[cause]));
+        check(irq_after == (offset >= 0), $sformatf(
+              "irq after a clear of bit %0d accepted %0d cycles after the event: %b", cause, -offset,
+              irq_after));
+      end
+      if (cause == 10) write_reg(A_WINDOW, 32'h01000400);
+      if (cause == 5) begin
+        write_reg(A_CMD, 32'h2);
+        wait_init();
+      end
+    end
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    write_reg(A_IRQ_ENABLE, 32'h0);
+
+    // every counter against COUNTERS_CLEAR: the count of the accepting cycle is kept. TRIGGERS
+    // counts a trigger a cycle after the trigger unit takes it, so its pulse is kept from one
+    // cycle later.
+    for (int counter = 0; counter < 15; counter++) begin
+      int first_kept;
+      first_kept = (counter == 0) ? 1 : 0;
+      event_delay(counter_kind[counter], 0, counter, delay);
+      for (int offset = -1; offset <= 2; offset++) begin
+        write_with_event(A_CMD, 32'h4, counter_kind[counter], delay, offset, irq_after);
+        read_reg(A_TRIGGERS + 4 * counter, data);
+        check(data == ((offset >= first_kept) ? 1 : 0), $sformatf(
+              "counter %0d with the clear accepted %0d cycles after its event: %0d", counter, -offset,
+              data));
+      end
+    end
+    do_reset(5);
+    wait_init();
+  endtask
+
+  // single flips of the state words of the slave, the bank window, the counters and the causes
+  // while traffic runs: every response and count as without them, one TMR_FIX per flip
+
+  int traffic_flips = 0;
+  bit flipping = 0;
+
+  task automatic flip_words(input int targets[$]);
+    while (flipping) begin
+      int word;
+      int copy_index;
+      repeat ($urandom_range(3, 20)) step();
+      if (!flipping) break;
+      word = targets[$urandom_range(0, targets.size() - 1)];
+      copy_index = words[word].copy[$urandom_range(0, 2)];
+      @(negedge clk);
+      #1;
+      crs_tmr_upset_pkg::request_copy.push_back(copy_index);
+      crs_tmr_upset_pkg::request_bit.push_back(
+          $urandom_range(0, crs_tmr_upset_pkg::copy_width[copy_index] - 1));
+      @(negedge clk);
+      #1;
+      crs_tmr_upset_pkg::request_copy.delete();
+      crs_tmr_upset_pkg::request_bit.delete();
+      traffic_flips++;
+    end
+  endtask
+
+  task automatic test_upsets_in_traffic();
+    string names[$];
+    int targets[$];
+    int records;
+    int irq_errors;
+    bit monitor;
+    logic [31:0] data;
+    logic [55:0] node_word[int];
+
+    names = {"u_axil.u_aw_valid", "u_axil.u_w_valid", "u_axil.u_wr_started", "u_axil.u_write_response",
+             "u_axil.u_ar_valid", "u_axil.u_rd_started", "u_axil.u_read_response", "u_bank_window.g_state",
+             "u_bank_window.g_node_low", "g_registered.u_inc", "u_counter.u_pending", "u_set_held",
+             "u_fix_count", "u_events.u_irq", "u_scrub_count", "u_scrub_tick", "u_read.u_log_wait", "u_banks.g_check",
+             "u_bank_clear", "u_clear_hold"};
+    do_reset(5);
+    wait_init();
+    words.delete();
+    collect_words();
+    foreach (names[n]) begin
+      int found;
+      found = 0;
+      foreach (words[w]) begin
+        if (has_text(words[w].path, names[n])) begin
+          targets.push_back(w);
+          found++;
+        end
+      end
+      check(found > 0, $sformatf("no TMR word %s to flip", names[n]));
+    end
+    if (targets.size() == 0) return;
+    clear_counters();
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+
+    // irq follows the voted status and enable in every cycle
+    irq_errors = 0;
+    monitor = 1;
+    fork
+      while (monitor) begin
+        @(negedge clk);
+        if (irq !== |(dut.irq_status_value & dut.irq_enable_value)) irq_errors++;
+      end
+    join_none
+
+    records = 0;
+    traffic_flips = 0;
+    flipping = 1;
+    fork
+      flip_words(targets);
+      begin
+        // register traffic with backpressure, then bank words written and read back
+        test_random_traffic(150);
+        for (int i = 0; i < 40; i++) begin
+          int n;
+          n = $urandom_range(0, 8191);
+          node_word[n] = {$urandom(), $urandom()};
+          write_node(1, n, node_word[n], OKAY, "node write under flips");
+          if ($urandom_range(0, 1)) expect_read(node_addr(1, n, 0), node_word[n][31:0], "node low under flips");
+        end
+        foreach (node_word[n]) begin
+          check(node_mem[1][n] == node_word[n], $sformatf(
+                "node %0d stored %h under flips, expected %h", n, node_mem[1][n], node_word[n]));
+          expect_read(node_addr(1, n, 1), {8'd0, node_word[n][55:32]}, "node high under flips");
+        end
+        flipping = 0;
+      end
+      begin
+        // records counted all along
+        while (flipping) begin
+          cnt_record = ($urandom_range(0, 4) == 0);
+          step();
+          records += cnt_record;
+        end
+        cnt_record = 1'b0;
+      end
+    join
+    step(8);
+    monitor = 0;
+    check(irq_errors == 0, $sformatf("irq differed from the voted causes in %0d cycles", irq_errors));
+    check(traffic_flips > 50, $sformatf("only %0d flips under traffic", traffic_flips));
+    expect_read(A_TRIGGERS + 4, records, "RECORDS under flips");
+    expect_read(A_TMR_FIX, traffic_flips, "TMR_FIX, one per flip under traffic");
+    clear_counters();
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
   endtask
 
   // reset in mid-transfer and an access in the first cycle after reset
@@ -2182,6 +2474,10 @@ module tb_regfile;
     test_tmr();
     $display("errlog, misc, tmr done, checks %0d errors %0d", checks, errors);
     test_reset_mid_transfer();
+    test_clear_race();
+    $display("clear race done, checks %0d errors %0d", checks, errors);
+    test_upsets_in_traffic();
+    $display("upsets in traffic done, checks %0d errors %0d", checks, errors);
 
     if (errors == 0 && checks > 0) $display("RESULT tb_regfile PASS checks=%0d", checks);
     else $display("RESULT tb_regfile FAIL errors=%0d", errors);
