@@ -68,6 +68,8 @@ module crs_trigger (
     output                           err_lost
 );
 
+  wire [1:0] snapshot_fix;
+
   localparam CHANNELS = `CRS_CHANNELS;
   localparam SEQ_W = `CRS_SEQ_W;
   localparam TIME_W = `CRS_TIME_W;
@@ -75,12 +77,16 @@ module crs_trigger (
   localparam SLOT_W = `CRS_SLOT_W;
 
   // Voted settings are registered here, a cycle after the register file. They change only at an
-  // apply, and no trigger can be taken in the P frames that follow it.
-  reg [11:0] window_w_reg;
-  reg [10:0] window_p_reg;
-  reg [15:0] coinc_window_reg;
-  reg [ 4:0] coinc_count_reg;
-  reg [15:0] holdoff_reg;
+  // apply, and no trigger can be taken in the P frames that follow it. A second copy is compared
+  // with them every cycle, because a parity bit would put a tree behind the vote.
+  localparam SETTINGS_W = 12 + 11 + 16 + 5 + 16;
+
+  reg [          11:0] window_w_reg;
+  reg [          10:0] window_p_reg;
+  reg [          15:0] coinc_window_reg;
+  reg [           4:0] coinc_count_reg;
+  reg [          15:0] holdoff_reg;
+  reg [SETTINGS_W-1:0] settings_copy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -89,14 +95,19 @@ module crs_trigger (
       coinc_window_reg <= 16'd0;
       coinc_count_reg  <= 5'd0;
       holdoff_reg      <= 16'd0;
+      settings_copy_reg <= {SETTINGS_W{1'b0}};
     end else begin
       window_w_reg     <= cfg_w;
       window_p_reg     <= cfg_p;
       coinc_window_reg <= cfg_coinc_window;
       coinc_count_reg  <= cfg_coinc_count;
       holdoff_reg      <= cfg_holdoff;
+      settings_copy_reg <= {cfg_w, cfg_p, cfg_coinc_window, cfg_coinc_count, cfg_holdoff};
     end
   end
+
+  wire settings_bad = {window_w_reg, window_p_reg, coinc_window_reg, coinc_count_reg, holdoff_reg} !=
+      settings_copy_reg;
 
   // hit test
   wire              hit_valid;
@@ -119,6 +130,7 @@ module crs_trigger (
   wire              hit_first_end_next;
   wire              fill_valid;
   wire [       3:0] fill_channel;
+  wire              hit_fix;
 
   crs_trigger_hit u_hit (
       .clk(clk),
@@ -157,7 +169,8 @@ module crs_trigger (
       .hit_first_capture(hit_first_capture),
       .hit_first_end(hit_first_end),
       .hit_first_capture_next(hit_first_capture_next),
-      .hit_first_end_next(hit_first_end_next)
+      .hit_first_end_next(hit_first_end_next),
+      .fix(hit_fix)
   );
 
   // verilator lint_off UNUSEDSIGNAL
@@ -195,11 +208,11 @@ module crs_trigger (
   wire wd_fill_reg;
   wire capture_seen_reg;
   wire [1:0] load_reg;
-  reg check_fail_reg;
+  wire check_fail_reg;
   wire cand_bad;
   wire hold_bad;
   wire history_bad;
-  wire check_bad = cand_bad | hold_bad | history_bad;
+  wire check_bad = cand_bad | hold_bad | history_bad | settings_bad;
 
   // slot table, voted values of the slots' TMR words
   wire [1:0] taken_reg;
@@ -209,7 +222,7 @@ module crs_trigger (
   wire [CHANNELS-1:0] pending_reg[0:1];
   wire [1:0] slot_fix;
 
-  wire snap_init_busy;
+  wire [1:0] snap_init_busy;
 
   // An age, the sequence number less a start modulo 2^32, is compared with a 16-bit limit in
   // halves. The upper half of the age is zero when the sequence's upper half equals the start's,
@@ -265,7 +278,7 @@ module crs_trigger (
   // cap_ready rises a cycle after the capture unit saw the first frame start it writes, so the
   // first frame start here with cap_ready high is that frame, and the words ahead of it stay out
   wire capture_seen = capture_seen_reg || (hit_valid && hit_frame_start && cap_ready);
-  wire allowed = ctrl_trig_en && capture_seen && settle_done && !cfg_apply && !snap_init_busy;
+  wire allowed = ctrl_trig_en && capture_seen && settle_done && !cfg_apply && (snap_init_busy == 2'b00);
   wire hit_ok = hit_valid && hit_over && allowed;
   wire [CHANNELS-1:0] channel_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << hit_channel;
   wire join_hit = open_now && hit_ok && !cand_mask_reg[hit_channel];
@@ -314,25 +327,11 @@ module crs_trigger (
       .settings_hold(settings_hold)
   );
 
-  // count pulses, registered
-  reg count_trigger_reg;
-  reg count_drop_reg;
-  reg count_retrigger_reg;
-  reg count_expired_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      count_trigger_reg   <= 1'b0;
-      count_drop_reg      <= 1'b0;
-      count_retrigger_reg <= 1'b0;
-      count_expired_reg   <= 1'b0;
-    end else begin
-      count_trigger_reg   <= trigger;
-      count_drop_reg      <= drop;
-      count_retrigger_reg <= retrigger;
-      count_expired_reg   <= expire;
-    end
-  end
+  // count pulses, voted words of g_state
+  wire count_trigger_reg;
+  wire count_drop_reg;
+  wire count_retrigger_reg;
+  wire count_expired_reg;
 
   assign cnt_trigger      = count_trigger_reg;
   assign cnt_drop_slot    = count_drop_reg;
@@ -379,12 +378,10 @@ module crs_trigger (
   wire [31:0] event_base = cnt_clear ? 32'd0 : triggers_count;
   wire [1:0] event_step = {count_trigger_reg, !count_trigger_reg};
 
-  // threshold snapshot fill, the older of two waiting slots takes the word
-  wire pend0 = pending_reg[0][hit_channel];
-  wire pend1 = pending_reg[1][hit_channel];
+  // threshold snapshot fill, every slot that waits for the channel takes the word
   wire fill_word = hit_valid || hit_fill;
-  wire snap_write = fill_word && (pend0 || pend1);
-  wire snap_slot = (pend0 && pend1) ? older_reg : pend1;
+  wire [1:0] snap_write = {fill_word && pending_reg[1][hit_channel],
+                           fill_word && pending_reg[0][hit_channel]};
   wire [CHANNELS-1:0] pending_any = pending_reg[0] | pending_reg[1];
 
   reg [3:0] pending_first;
@@ -407,18 +404,22 @@ module crs_trigger (
   wire announce0 = complete[0] && !(waiting[1] && older_reg);
   wire announce1 = complete[1] && !(waiting[0] && !older_reg) && !announce0;
 
-  // The announcement and the words that live from one trigger to the next are voted, one bit to
-  // a word because several of them take part in the trigger decision.
-  wire [10:0] state_next;
-  wire [10:0] state_value;
-  wire [10:0] state_fix;
+  // The announcement, the count pulses, the check result and the words that live from one trigger
+  // to the next are voted, one bit to a word because several of them take part in the trigger
+  // decision.
+  localparam STATE_W = 16;
 
-  assign {load_reg, capture_seen_reg, wd_fill_reg, fill_busy_reg, older_reg, time_late_reg, latest_slot_reg,
-          latest_valid_reg, trig_slot, trig_valid} = state_value;
+  wire [STATE_W-1:0] state_next;
+  wire [STATE_W-1:0] state_value;
+  wire [STATE_W-1:0] state_fix;
+
+  assign {check_fail_reg, count_expired_reg, count_retrigger_reg, count_drop_reg, count_trigger_reg,
+          load_reg, capture_seen_reg, wd_fill_reg, fill_busy_reg, older_reg, time_late_reg,
+          latest_slot_reg, latest_valid_reg, trig_slot, trig_valid} = state_value;
 
   genvar state_bit;
   generate
-    for (state_bit = 0; state_bit < 11; state_bit = state_bit + 1) begin : g_state
+    for (state_bit = 0; state_bit < STATE_W; state_bit = state_bit + 1) begin : g_state
       crs_tmr_word #(
           .WIDTH(1),
           .RESET(1'b0)
@@ -529,11 +530,9 @@ module crs_trigger (
                                   start_step({SEQ_W{1'b0}}, 3'b110), start_step({SEQ_W{1'b0}}, 3'b001),
                                   16'd1, {SEQ_W{1'b1}}};
       cand_state_parity_reg  <= 1'b0;
-      check_fail_reg         <= 1'b0;
     end else begin
       cand_fields_parity_reg <= first ? cand_fields_new : cand_fields_kept;
       cand_state_parity_reg  <= cand_open_next ^ mask_count_parity ^ cand_due_next ^ (^join_next);
-      check_fail_reg         <= check_bad;
     end
   end
 
@@ -555,8 +554,9 @@ module crs_trigger (
   wire wd_fill_next = (hit_wd && pending_any != {CHANNELS{1'b0}}) ||
       (wd_fill_reg && pending_any != {CHANNELS{1'b0}});
 
-  assign state_next = {take1, take0, capture_seen, wd_fill_next, fill_busy_next, older_next, time_late_next,
-                       latest_slot_next, latest_valid_next, announce1, announce0 || announce1};
+  assign state_next = {check_bad, expire, retrigger, drop, trigger, take1, take0, capture_seen,
+                       wd_fill_next, fill_busy_next, older_next, time_late_next, latest_slot_next,
+                       latest_valid_next, announce1, announce0 || announce1};
 
   // Fields that only the record needs wait a cycle in staging, so that the take, which hangs on a
   // slot freed in the same cycle, enables few registers.
@@ -606,6 +606,7 @@ module crs_trigger (
       .hit_wd(hit_wd),
       .hit_frame_error(hit_frame_error),
       .hit_ue(hit_ue),
+      .first(first),
       .hit_seq(hit_seq),
       .hit_first_ws(hit_first_ws),
       .cand_ws(cand_ws_reg),
@@ -634,7 +635,7 @@ module crs_trigger (
           .hit_wd(hit_wd),
           .hit_seq(hit_seq),
           .capture_end(capture_ends[slot]),
-          .clear_pending(snap_write && (snap_slot == slot)),
+          .clear_pending(snap_write[slot]),
           .channel_bit(channel_bit),
           .frame_error_now(frame_error_now),
           .ue_now(ue_now),
@@ -672,8 +673,9 @@ module crs_trigger (
   endgenerate
 
   wire report_fix;
+  wire mem_hold_fix;
 
-  assign tmr_fix = |slot_fix | |state_fix | report_fix;
+  assign tmr_fix = |slot_fix | |state_fix | report_fix | mem_hold_fix | hit_fix | (|snapshot_fix);
 
   // slot state for the record writer's progress guard
   assign slot_held      = taken_reg;
@@ -692,52 +694,103 @@ module crs_trigger (
   assign freeze_mask = (cand_hold ? cand_mask_reg : {CHANNELS{1'b0}}) | {CHANNELS{capture_hold}};
   assign boundary = !cand_open_reg && !any_capturing && (pending_any == {CHANNELS{1'b0}});
 
-  // threshold snapshot
+  // Threshold snapshot, one array per slot, so that two slots waiting for one channel both take
+  // its next word.
   // verilator lint_off UNUSEDSIGNAL
   // the snapshot is rewritten at every trigger, and correctable errors only go to the error port
-  wire snap_rsp_ce;
-  wire snap_scrub_wrap;
+  wire [1:0] snap_rsp_ce;
+  wire [1:0] snap_scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
-  wire       snap_err_valid;
-  wire       snap_err_ue;
-  wire [4:0] snap_err_addr;
-  wire       snap_drop_valid;
-  wire       snap_drop_ue;
+  wire [1:0] snap_rsp_valid;
+  wire [THR_W-1:0] snap_rsp_data[0:1];
+  wire [1:0] snap_rsp_ue;
+  wire [1:0] snap_err_valid;
+  wire [1:0] snap_err_ue;
+  wire [3:0] snap_err_addr[0:1];
+  wire [1:0] snap_drop_valid;
+  wire [1:0] snap_drop_ue;
 
-  crs_ram_secded #(
-      .DATA_W (THR_W),
-      .DEPTH  (2 * CHANNELS),
-      .ADDR_W (5),
-      .BACKEND(0),
-      .MEM_ID (`CRS_MEM_THRESHOLD)
-  ) u_snapshot (
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_snapshot
+      crs_ram_secded #(
+          .DATA_W (THR_W),
+          .DEPTH  (CHANNELS),
+          .ADDR_W (4),
+          .BACKEND(0),
+          .MEM_ID (`CRS_MEM_THRESHOLD)
+      ) u_snapshot (
+          .clk(clk),
+          .rst_n(rst_n),
+          .init_start(1'b0),
+          .init_busy(snap_init_busy[slot]),
+          .rd_valid(thr_rd_valid && (thr_rd_slot == slot)),
+          .rd_addr(thr_rd_channel),
+          .wr_valid(snap_write[slot]),
+          .wr_addr(hit_channel),
+          .wr_data(hit_thr),
+          .rsp_valid(snap_rsp_valid[slot]),
+          .rsp_data(snap_rsp_data[slot]),
+          .rsp_ce(snap_rsp_ce[slot]),
+          .rsp_ue(snap_rsp_ue[slot]),
+          .scrub_en(scrub_en),
+          .scrub_tick(scrub_tick),
+          .scrub_wrap(snap_scrub_wrap[slot]),
+          .err_valid(snap_err_valid[slot]),
+          .err_ue(snap_err_ue[slot]),
+          .err_addr(snap_err_addr[slot]),
+          .err_drop(snap_drop_valid[slot]),
+          .err_drop_ue(snap_drop_ue[slot]),
+          .tmr_fix(snapshot_fix[slot])
+      );
+    end
+  endgenerate
+
+  assign thr_rsp_valid = |snap_rsp_valid;
+  assign thr_rsp_data  = snap_rsp_valid[1] ? snap_rsp_data[1] : snap_rsp_data[0];
+  assign thr_rsp_ue    = snap_rsp_valid[1] ? snap_rsp_ue[1] : snap_rsp_ue[0];
+
+  // Snapshot reports leave oldest first: a held one, then slot 0's, then slot 1's. One that
+  // cannot leave is held, and a second one in that cycle is counted but not logged. The hold is
+  // voted, because a flip would lose the report or log one that never happened.
+  wire       mem_hold_valid;
+  reg        mem_hold_ue_reg;
+  reg  [4:0] mem_hold_addr_reg;
+  wire       send0 = snap_err_valid[0] && !mem_hold_valid;
+  wire       send1 = snap_err_valid[1] && !mem_hold_valid && !snap_err_valid[0];
+  wire       left0 = snap_err_valid[0] && !send0;
+  wire       left1 = snap_err_valid[1] && !send1;
+  wire       mem_send = mem_hold_valid || (snap_err_valid != 2'b00);
+  wire       mem_lost = left0 && left1;
+  wire       mem_send_ue = mem_hold_valid ? mem_hold_ue_reg : send0 ? snap_err_ue[0] : snap_err_ue[1];
+  wire [4:0] mem_send_addr = mem_hold_valid ? mem_hold_addr_reg :
+      send0 ? {1'b0, snap_err_addr[0]} : {1'b1, snap_err_addr[1]};
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_report_hold (
       .clk(clk),
       .rst_n(rst_n),
-      .init_start(1'b0),
-      .init_busy(snap_init_busy),
-      .rd_valid(thr_rd_valid),
-      .rd_addr({thr_rd_slot, thr_rd_channel}),
-      .wr_valid(snap_write),
-      .wr_addr({snap_slot, hit_channel}),
-      .wr_data(hit_thr),
-      .rsp_valid(thr_rsp_valid),
-      .rsp_data(thr_rsp_data),
-      .rsp_ce(snap_rsp_ce),
-      .rsp_ue(thr_rsp_ue),
-      .scrub_en(scrub_en),
-      .scrub_tick(scrub_tick),
-      .scrub_wrap(snap_scrub_wrap),
-      .err_valid(snap_err_valid),
-      .err_ue(snap_err_ue),
-      .err_addr(snap_err_addr),
-      .err_drop(snap_drop_valid),
-      .err_drop_ue(snap_drop_ue)
+      .wr_en(1'b1),
+      .wr_data(left0 || left1),
+      .value(mem_hold_valid),
+      .fix(mem_hold_fix)
   );
+
+  always @(posedge clk) begin
+    if (left0) begin
+      mem_hold_ue_reg   <= snap_err_ue[0];
+      mem_hold_addr_reg <= {1'b0, snap_err_addr[0]};
+    end else if (left1) begin
+      mem_hold_ue_reg   <= snap_err_ue[1];
+      mem_hold_addr_reg <= {1'b1, snap_err_addr[1]};
+    end
+  end
 
   // The report of a failed control check waits for a cycle without a snapshot report. The wait is
   // voted, because a flip would lose the report or log one that never happened.
   wire ctl_hold_valid;
-  wire ctl_send = ctl_hold_valid & ~snap_err_valid;
+  wire ctl_send = ctl_hold_valid & ~mem_send;
   wire ctl_accept = ~ctl_hold_valid | ctl_send;
 
   crs_tmr_word #(
@@ -752,13 +805,13 @@ module crs_trigger (
       .fix(report_fix)
   );
 
-  assign err_valid = snap_err_valid | ctl_send;
-  assign err_ue = snap_err_valid ? snap_err_ue : 1'b1;
-  assign err_mem = snap_err_valid ? `CRS_MEM_THRESHOLD : `CRS_MEM_CTL_TRIGGER;
-  assign err_addr = snap_err_valid ? {11'd0, snap_err_addr} : 16'd0;
+  assign err_valid = mem_send | ctl_send;
+  assign err_ue = mem_send ? mem_send_ue : 1'b1;
+  assign err_mem = mem_send ? `CRS_MEM_THRESHOLD : `CRS_MEM_CTL_TRIGGER;
+  assign err_addr = mem_send ? {11'd0, mem_send_addr} : 16'd0;
 
   crs_err_count #(
-      .SOURCES(3)
+      .SOURCES(5)
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
@@ -768,6 +821,6 @@ module crs_trigger (
       .ue_count(err_ue_count)
   );
 
-  assign err_lost = snap_drop_valid | (check_fail_reg & ~ctl_accept);
+  assign err_lost = (|snap_drop_valid) | mem_lost | (check_fail_reg & ~ctl_accept);
 
 endmodule

@@ -20,24 +20,25 @@ module crs_trigger_hit (
     input      [     `CRS_SEQ_W-1:0] cap_first_seq,
     input      [               10:0] cfg_p,
     input      [               11:0] cfg_w,
-    output reg                       hit_valid,
-    output reg                       hit_fill,
+    output                           hit_valid,
+    output                           hit_fill,
     output reg [                3:0] hit_channel,
     output reg                       hit_over,
     output reg [     `CRS_THR_W-1:0] hit_thr,
-    output reg                       hit_frame_start,
-    output reg                       hit_frame_error,
+    output                           hit_frame_start,
+    output                           hit_frame_error,
     output reg [     `CRS_SEQ_W-1:0] hit_seq,
     output reg [    `CRS_TIME_W-1:0] hit_time,
-    output reg                       hit_wd,
-    output reg                       hit_ue,
+    output                           hit_wd,
+    output                           hit_ue,
     output reg [     `CRS_SEQ_W-1:0] hit_first_ws,
     output reg [               10:0] hit_first_p,
     output reg                       hit_first_clamped,
     output reg                       hit_first_capture,
     output reg                       hit_first_end,
     output reg                       hit_first_capture_next,
-    output reg                       hit_first_end_next
+    output reg                       hit_first_end_next,
+    output                           fix
 );
 
   localparam SAMPLE_W = `CRS_SAMPLE_W;
@@ -59,37 +60,46 @@ module crs_trigger_hit (
   // a watchdog close reports the closed frame's channels too
   wire frame_error = (fe_valid && fe_frame_start || wd_fire) && (fe_end_mask != {`CRS_CHANNELS{1'b1}});
 
+  // The valid and flag bits of every stage are voted, one bit to a word, because they sequence
+  // the stream: a flip would add or lose a word, a frame start or a watchdog close.
+  localparam FLAGS_W = 6;
+  localparam STAGES = 4;
+
+  wire [      FLAGS_W-1:0] stage_flags[0:STAGES];
+  wire [STAGES*FLAGS_W-1:0] flags_fix;
+
+  assign stage_flags[0] = {fe_valid && fe_ue_valid, wd_fire, frame_error, fe_valid && fe_frame_start,
+                           take_fill, fe_valid};
+
+  genvar stage;
+  genvar flag;
+  generate
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+      for (flag = 0; flag < FLAGS_W; flag = flag + 1) begin : g_flag
+        crs_tmr_word #(
+            .WIDTH(1),
+            .RESET(1'b0)
+        ) u_word (
+            .clk(clk),
+            .rst_n(rst_n),
+            .wr_en(1'b1),
+            .wr_data(stage_flags[stage][flag]),
+            .value(stage_flags[stage+1][flag]),
+            .fix(flags_fix[stage*FLAGS_W+flag])
+        );
+      end
+    end
+  endgenerate
+
+  assign fix = |flags_fix;
+
   // stage 1, squares
-  reg s1_valid_reg;
-  reg s1_fill_reg;
-  reg s1_start_reg;
-  reg s1_error_reg;
-  reg s1_wd_reg;
-  reg s1_ue_reg;
   reg [3:0] s1_channel_reg;
   reg [SQUARE_W-1:0] s1_square_reg;
   reg [HALF_W-1:0] s1_multiple_reg;
   reg [`CRS_MS_W-1:0] s1_ms_reg;
   reg [SEQ_W-1:0] s1_seq_reg;
   reg [TIME_W-1:0] s1_time_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid_reg <= 1'b0;
-      s1_fill_reg  <= 1'b0;
-      s1_start_reg <= 1'b0;
-      s1_error_reg <= 1'b0;
-      s1_wd_reg    <= 1'b0;
-      s1_ue_reg    <= 1'b0;
-    end else begin
-      s1_valid_reg <= fe_valid;
-      s1_fill_reg  <= take_fill;
-      s1_start_reg <= fe_valid && fe_frame_start;
-      s1_error_reg <= frame_error;
-      s1_wd_reg    <= wd_fire;
-      s1_ue_reg    <= fe_valid && fe_ue_valid;
-    end
-  end
 
   always @(posedge clk) begin
     s1_channel_reg  <= channel;
@@ -101,12 +111,6 @@ module crs_trigger_hit (
   end
 
   // stage 2, byte partial products of the threshold
-  reg                s2_valid_reg;
-  reg                s2_fill_reg;
-  reg                s2_start_reg;
-  reg                s2_error_reg;
-  reg                s2_wd_reg;
-  reg                s2_ue_reg;
   reg [         3:0] s2_channel_reg;
   reg [SQUARE_W-1:0] s2_square_reg;
   reg [  HALF_W+7:0] s2_part0_reg;
@@ -115,24 +119,6 @@ module crs_trigger_hit (
   reg [  HALF_W+7:0] s2_part3_reg;
   reg [   SEQ_W-1:0] s2_seq_reg;
   reg [  TIME_W-1:0] s2_time_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-      s2_fill_reg  <= 1'b0;
-      s2_start_reg <= 1'b0;
-      s2_error_reg <= 1'b0;
-      s2_wd_reg    <= 1'b0;
-      s2_ue_reg    <= 1'b0;
-    end else begin
-      s2_valid_reg <= s1_valid_reg;
-      s2_fill_reg  <= s1_fill_reg;
-      s2_start_reg <= s1_start_reg;
-      s2_error_reg <= s1_error_reg;
-      s2_wd_reg    <= s1_wd_reg;
-      s2_ue_reg    <= s1_ue_reg;
-    end
-  end
 
   always @(posedge clk) begin
     s2_channel_reg <= s1_channel_reg;
@@ -146,35 +132,11 @@ module crs_trigger_hit (
   end
 
   // stage 3, threshold product
-  reg                s3_valid_reg;
-  reg                s3_fill_reg;
-  reg                s3_start_reg;
-  reg                s3_error_reg;
-  reg                s3_wd_reg;
-  reg                s3_ue_reg;
   reg [         3:0] s3_channel_reg;
   reg [SQUARE_W-1:0] s3_square_reg;
   reg [   THR_W-1:0] s3_thr_reg;
   reg [   SEQ_W-1:0] s3_seq_reg;
   reg [  TIME_W-1:0] s3_time_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s3_valid_reg <= 1'b0;
-      s3_fill_reg  <= 1'b0;
-      s3_start_reg <= 1'b0;
-      s3_error_reg <= 1'b0;
-      s3_wd_reg    <= 1'b0;
-      s3_ue_reg    <= 1'b0;
-    end else begin
-      s3_valid_reg <= s2_valid_reg;
-      s3_fill_reg  <= s2_fill_reg;
-      s3_start_reg <= s2_start_reg;
-      s3_error_reg <= s2_error_reg;
-      s3_wd_reg    <= s2_wd_reg;
-      s3_ue_reg    <= s2_ue_reg;
-    end
-  end
 
   always @(posedge clk) begin
     s3_channel_reg <= s2_channel_reg;
@@ -200,23 +162,13 @@ module crs_trigger_hit (
   wire first_capture_next = first_clamped ? ((first_age + 1'b1) < window_w) : ((window_p + 1'b1) < window_w);
   wire first_end_next = first_clamped ? ((first_age + TWO_FRAMES) >= window_w) : ((window_p + TWO_FRAMES) >= window_w);
 
+  assign {hit_ue, hit_wd, hit_frame_error, hit_frame_start, hit_fill, hit_valid} = stage_flags[STAGES];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      hit_valid       <= 1'b0;
-      hit_fill        <= 1'b0;
-      hit_frame_start <= 1'b0;
-      hit_frame_error <= 1'b0;
-      hit_wd          <= 1'b0;
-      hit_ue          <= 1'b0;
-      hit_over        <= 1'b0;
+      hit_over <= 1'b0;
     end else begin
-      hit_valid       <= s3_valid_reg;
-      hit_fill        <= s3_fill_reg;
-      hit_frame_start <= s3_start_reg;
-      hit_frame_error <= s3_error_reg;
-      hit_wd          <= s3_wd_reg;
-      hit_ue          <= s3_ue_reg;
-      hit_over        <= s3_valid_reg && (energy > s3_thr_reg);
+      hit_over <= stage_flags[3][0] && (energy > s3_thr_reg);
     end
   end
 

@@ -19,8 +19,8 @@ module crs_trigger_checker (
     input [ 4:0] cand_count_reg,
     input        thr_rd_valid,
     input        thr_rsp_valid,
-    input        snap_write,
-    input        snap_init_busy,
+    input [ 1:0] snap_write,
+    input [ 1:0] snap_init_busy,
     input        fill_busy_reg,
     input        check_bad,
     input        check_fail_reg,
@@ -103,7 +103,7 @@ module crs_trigger_checker (
   a_response_requested :
   assert property (@(posedge clk) disable iff (!rst_n) thr_rsp_valid |-> $past(thr_rd_valid, 2));
   a_no_write_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> !snap_init_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) (snap_write & snap_init_busy) == 2'b00);
   a_fill_in_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !(hit_fill && hit_valid));
   a_one_fill :

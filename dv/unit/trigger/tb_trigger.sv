@@ -198,10 +198,10 @@ module tb_trigger;
   bit                 latest_valid;
   int                 latest_slot;
   bit                 late_pending;
-  bit                 ferr_valid;
-  int unsigned        ferr_seq;
-  bit                 ue_valid;
-  int unsigned        ue_until;
+  // every frame error and FE_UE span since reset, so that any earlier one can fall in a window
+  int unsigned        ferr_list            [$];
+  int unsigned        ue_start_list        [$];
+  int unsigned        ue_until_list        [$];
   int                 older;
   bit                 fill_busy;
   bit                 wd_fill;
@@ -221,6 +221,8 @@ module tb_trigger;
   int                 n_expired = 0;
   int                 n_announce = 0;
   int                 n_snapshot_reads = 0;
+  int                 snapshot_reads_before = 0;
+  bit          [ 7:0] announced_flags = '0;
   bit                 auto_free = 1'b1;
   int                 free_delay = 300;
   longint             free_at              [2];
@@ -252,8 +254,9 @@ module tb_trigger;
     hold_valid = 0;
     latest_valid = 0;
     late_pending = 0;
-    ferr_valid = 0;
-    ue_valid = 0;
+    ferr_list.delete();
+    ue_start_list.delete();
+    ue_until_list.delete();
     older = 0;
     fill_busy = 0;
     wd_fill = 0;
@@ -305,8 +308,6 @@ module tb_trigger;
     bit [1:0] free;
     int take;
     bit frame_error_now, ue_now;
-    int unsigned ferr_seq_next, ue_until_next;
-    bit ferr_valid_next, ue_valid_next;
     bit [1:0] complete, waiting;
     bit announce0, announce1;
     bit [15:0] pending_any;
@@ -365,13 +366,9 @@ module tb_trigger;
 
     // a frame start reports the frame before it, a watchdog close the frame it closes
     frame_error_now = (e.word || e.wd) && e.frame_error;
-    ferr_valid_next = ferr_valid || frame_error_now;
-    ferr_seq_next = frame_error_now ? (e.wd ? e.seq : e.seq - 1) : ferr_seq;
     ue_now = e.word && e.ue;
     // a failed check marks an FE_UE span as a front-end UE does, but flags no held slot
     if (check_fail_now && !e.word) fail("model: no word at the hit stage in the check failure's cycle");
-    ue_valid_next = ue_valid || ue_now || check_fail_now;
-    ue_until_next = (ue_now || check_fail_now) ? e.seq + (1 << (cfg_hp_shift + 3)) : ue_until;
 
     // announcement from the state before this edge
     pending_any = slots[0].pending | slots[1].pending;
@@ -390,10 +387,12 @@ module tb_trigger;
         if (s == 0 ? announce0 : announce1) slots[s].announced = 1;
         // errors from before the trigger reach the flags a cycle after it
         if (slots[s].fresh) begin
-          if (ferr_valid && (ferr_seq - slots[s].ws) < slots[s].w)
-            slots[s].flags[`CRS_SFLAG_FRAME_ERR] = 1;
-          if (ue_valid && $signed(ue_until - slots[s].ws) >= 0)
-            slots[s].flags[`CRS_SFLAG_FE_UE] = 1;
+          foreach (ferr_list[i])
+            if ((ferr_list[i] - slots[s].ws) < slots[s].w) slots[s].flags[`CRS_SFLAG_FRAME_ERR] = 1;
+          foreach (ue_start_list[i])
+            if ($signed(ue_until_list[i] - slots[s].ws) >= 0 &&
+                $signed(ue_start_list[i] - slots[s].ws) < slots[s].w)
+              slots[s].flags[`CRS_SFLAG_FE_UE] = 1;
           slots[s].fresh = 0;
         end
         if (e.wd && slots[s].capturing) begin
@@ -410,14 +409,12 @@ module tb_trigger;
     end
 
     // snapshot fill
-    if ((e.word || e.fill) && (slots[0].pending[e.channel] || slots[1].pending[e.channel])) begin
-      int target = (slots[0].pending[e.channel] && slots[1].pending[e.channel]) ? older :
-          slots[1].pending[e.channel] ? 1 : 0;
-      if (!slot_free[target] && take != target) begin
-        slots[target].thr[e.channel] = e.thr;
-        slots[target].pending[e.channel] = 0;
+    // every slot that waits for the channel takes the word
+    for (int s = 0; s < 2; s++)
+      if ((e.word || e.fill) && slots[s].pending[e.channel] && !slot_free[s] && take != s) begin
+        slots[s].thr[e.channel] = e.thr;
+        slots[s].pending[e.channel] = 0;
       end
-    end
 
     // frees
     for (int s = 0; s < 2; s++)
@@ -482,10 +479,16 @@ module tb_trigger;
       if (slot_free[latest_slot]) latest_valid = 0;
       if (time_late) late_pending = 1;
     end
-    ferr_valid = ferr_valid_next;
-    ferr_seq   = ferr_seq_next;
-    ue_valid   = ue_valid_next;
-    ue_until   = ue_until_next;
+    if (frame_error_now) ferr_list.push_back(e.wd ? e.seq : e.seq - 1);
+    if (ue_now || check_fail_now) begin
+      ue_start_list.push_back(e.seq);
+      ue_until_list.push_back(e.seq + (1 << (cfg_hp_shift + 3)));
+    end
+    if (ferr_list.size() > 4096) void'(ferr_list.pop_front());
+    if (ue_start_list.size() > 4096) begin
+      void'(ue_start_list.pop_front());
+      void'(ue_until_list.pop_front());
+    end
     if (cfg_apply) settle = int'(apply_frame);
     else if (check_fail_now) settle = 0;
     else if (e.word && e.frame_start && settle < 4095 && settle_skip == 0) settle++;
@@ -765,6 +768,7 @@ module tb_trigger;
               "trig_valid slot %0d, expected %0b slot %0d", trig_slot, announce_valid, announce_slot
               ));
         else begin
+          announced_flags = slot_info[trig_slot*SLOT_W+`CRS_SLOT_FLAGS_LSB+:8];
           check_slot_fields(trig_slot);
           read_slot = trig_slot;
           read_channel = 0;
@@ -860,8 +864,8 @@ module tb_trigger;
   endtask
 
 
-  // One flipped bit in a register of the candidate (kinds 0 to 4), the hold-off (5, 6) or the
-  // error history (7, 8), with a candidate open. The check must report ID 23 address 0 once,
+  // One flipped bit in a register of the candidate (kinds 0 to 4), the hold-off (5, 6), the error
+  // history (7, 8, 10, 11) or the registered settings (9), with a candidate open. The check must report ID 23 address 0 once,
   // count one UE, cancel the candidate, keep triggers off for P frames, flag the next trigger
   // FE_UE and leave no slot held.
   int ctl_planted = 0;
@@ -888,7 +892,10 @@ module tb_trigger;
       5: u_dut.u_holdoff.hold_t0_reg = u_dut.u_holdoff.hold_t0_reg ^ (32'd1 << $urandom_range(31));
       6: u_dut.u_holdoff.settle_reg = u_dut.u_holdoff.settle_reg ^ (12'd1 << $urandom_range(11));
       7: u_dut.u_history.ue_until_reg = u_dut.u_history.ue_until_reg ^ (32'd1 << $urandom_range(31));
-      default: u_dut.u_history.frame_error_seq_reg = u_dut.u_history.frame_error_seq_reg ^ (32'd1 << $urandom_range(31));
+      8: u_dut.u_history.frame_error_seq_reg = u_dut.u_history.frame_error_seq_reg ^ (32'd1 << $urandom_range(31));
+      9: u_dut.window_w_reg = u_dut.window_w_reg ^ (12'd1 << $urandom_range(11));
+      10: u_dut.u_history.ue_span_reg = u_dut.u_history.ue_span_reg ^ (32'd1 << $urandom_range(31));
+      default: u_dut.u_history.window_error_reg = ~u_dut.u_history.window_error_reg;
     endcase
     ctl_planted++;
     idle(6);
@@ -1296,6 +1303,73 @@ module tb_trigger;
     quiet(40);
     wait_free();
 
+    // A window that ended before its trigger keeps FRAME_ERR from a missing word inside it when
+    // later frame errors follow, and a UE span that starts after it does not flag it FE_UE.
+    begin
+      int triggers_before;
+      cfg_coinc_count = 5'd2;
+      cfg_coinc_window = 16'hFFFF;
+      cfg_holdoff = 16'd0;
+      cfg_w = 12'd256;
+      cfg_p = 11'd128;
+      apply_config();
+      quiet(130);
+      last_progress = cycle;
+      triggers_before = n_trigger;
+      frame(16'h0001, 2000, 256);
+      quiet(9);
+      frame('0, 0, 256, 16'h0020);
+      quiet(130);
+      last_progress = cycle;
+      frame('0, 0, 256, 16'h0040);
+      quiet(5);
+      for (int c = 0; c < CHANNELS; c++) begin
+        step(1'b1, c, 3, 256, c == 0, 1'b0, c == 4);
+        present = (c == 0) ? 16'h1 : present | (16'h1 << c);
+      end
+      frame('0, 0, 256, 16'h0001);
+      quiet(123);
+      last_progress = cycle;
+      announced_flags = '0;
+      frame(16'h0002, 2000, 256);
+      quiet(10);
+      flush();
+      checks += 2;
+      if (n_trigger != triggers_before + 1)
+        fail($sformatf("ended window: %0d triggers, expected 1", n_trigger - triggers_before));
+      if (!announced_flags[`CRS_SFLAG_FRAME_ERR] || announced_flags[`CRS_SFLAG_FE_UE])
+        fail($sformatf("ended window: flags %h, expected FRAME_ERR without FE_UE", announced_flags));
+      quiet(40);
+      wait_free();
+    end
+
+    // two triggers in one frame, the second late in it, take their snapshots from the words that
+    // follow their own qualifying words, under a mean square that changes from frame to frame
+    begin
+      int triggers_before;
+      cfg_coinc_count = 5'd2;
+      cfg_coinc_window = 16'd4;
+      cfg_holdoff = 16'd0;
+      triggers_before = n_trigger;
+      snapshot_reads_before = n_snapshot_reads;
+      frame(16'h180C, 2000, 256);
+      frame('0, 0, 300);
+      frame('0, 0, 5000);
+      quiet(40);
+      wait_free();
+      checks += 2;
+      if (n_trigger != triggers_before + 2)
+        fail($sformatf("two triggers in a frame: %0d triggers, expected 2", n_trigger - triggers_before));
+      // the second announcement restarts the read-back, so only the later slot is read whole
+      if (n_snapshot_reads < snapshot_reads_before + 16)
+        fail($sformatf("two triggers in a frame: %0d snapshot words read back, expected 16 or more",
+                       n_snapshot_reads - snapshot_reads_before));
+    end
+    cfg_w = 12'd300;
+    cfg_p = 11'd20;
+    apply_config();
+    quiet(25);
+
     // freeze mask and boundary under a long candidate, random thresholds and random traffic
     cfg_coinc_count = 5'd4;
     cfg_coinc_window = 16'd30;
@@ -1346,7 +1420,7 @@ module tb_trigger;
     do_reset();
     quiet(150);
     wait_free();
-    for (int kind = 0; kind < 9; kind++) begin
+    for (int kind = 0; kind < 12; kind++) begin
       model_off = 1;
       trigger_check_upset(kind);
       do_reset();
