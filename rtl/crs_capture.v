@@ -46,6 +46,7 @@ module crs_capture (
     output                     rd_slot,
     output                     rd_ue,
     output                     rd_active,
+    output                     rd_pause,
     output                     err_valid,
     output                     err_ue,
     output [              5:0] err_mem,
@@ -55,6 +56,7 @@ module crs_capture (
     output                     err_lost,
     output                     tmr_fix
 );
+
 
   localparam CHANNELS = `CRS_CHANNELS;
   localparam SAMPLE_W = `CRS_SAMPLE_W;
@@ -128,6 +130,7 @@ module crs_capture (
   // verilator lint_on UNUSEDSIGNAL
   wire [            MACROS-1:0] ring_err_ue;
   wire [MACROS*RING_ADDR_W-1:0] ring_err_addr;
+  wire [            MACROS-1:0] ring_fix;
 
   genvar k;
   genvar n;
@@ -160,7 +163,8 @@ module crs_capture (
           .err_ue(ring_err_ue[k]),
           .err_addr(ring_err_addr[k*RING_ADDR_W+:RING_ADDR_W]),
           .err_drop(ring_drop_valid[k]),
-          .err_drop_ue(ring_drop_ue[k])
+          .err_drop_ue(ring_drop_ue[k]),
+          .tmr_fix(ring_fix[k])
       );
     end
   endgenerate
@@ -421,6 +425,7 @@ module crs_capture (
       .rd_slot(rd_slot),
       .rd_ue(rd_ue),
       .rd_active(rd_active),
+      .rd_pause(rd_pause),
       .read_check_ce(read_check_ce),
       .read_check_ue(read_check_ue),
       .read_check_addr(read_check_addr),
@@ -431,7 +436,7 @@ module crs_capture (
       .tmr_fix(readout_fix)
   );
 
-  assign tmr_fix = readout_fix | |ready_fix | suspect_fix | errq_fix;
+  assign tmr_fix = readout_fix | |ready_fix | suspect_fix | errq_fix | |ring_fix;
 
   generate
     for (k = 0; k < MACROS; k = k + 1) begin : g_port

@@ -70,6 +70,9 @@ module crs_capture_readout #(
     output                     rd_ue,
     output                     rd_active,
 
+    // payload pause of the readout and the drain
+    output rd_pause,
+
     // check of the sample that left
     output       read_check_ce,
     output       read_check_ue,
@@ -95,6 +98,7 @@ module crs_capture_readout #(
   localparam FRAME_W = 11;
   localparam LENGTH_W = 12;
   localparam [SEQ_W-1:0] AGE_CURRENT_MAX = `CRS_AGE_LIMIT - 1;
+  localparam [SEQ_W-1:0] AGE_RING_MAX = `CRS_RING_FRAMES - 32;
   localparam [LENGTH_W:0] AGE_QUEUED_BUDGET = `CRS_AGE_LIMIT - `CRS_DRAIN_MAX;
   localparam GUARD_SHIFT = 5;
   localparam GUARD_W = LENGTH_W + GUARD_SHIFT;
@@ -132,10 +136,14 @@ module crs_capture_readout #(
 
   // Queued slots read their window fields a cycle late, from registers loaded every cycle,
   // because the vote of each bit leaves no time for the adders and comparisons behind it. The
-  // fields of a queued slot never change, and only the push reads them as they are.
+  // fields of a queued slot never change, and only the push reads them as they are. The copies
+  // are compared with the voted fields in every cycle (field_bad_reg).
   reg [SEQ_W-1:0] slot_ws_reg[0:1];
   reg [SEQ_W-1:0] slot_ws_next_reg[0:1];
   reg [LENGTH_W-1:0] slot_w_reg[0:1];
+  reg [1:0] field_bad_reg;
+  reg [1:0] pushed_reg;
+  reg [1:0] pushed_late_reg;
 
   always @(posedge clk) begin
     slot_ws_reg[0] <= info_ws[0];
@@ -184,7 +192,7 @@ module crs_capture_readout #(
   reg [CHANNELS-1:0] req_reg;
   reg [MACROS-1:0] lane_s1_reg;
   reg [MACROS-1:0] lane_s2_reg;
-  reg pause_ok_reg;
+  wire pause_ok;
 
   wire out_valid;
   wire out_first;
@@ -258,7 +266,7 @@ module crs_capture_readout #(
 
   wire last_frame = (frame_reg == last_frame_reg);
   wire last_sample = last_frame & (chan_reg == 4'd15);
-  wire pause = pay_hwm & pause_ok_reg;
+  wire pause = pay_hwm & pause_ok;
   wire emit = run & buf_valid_reg[chan_reg] & ~pause;
   wire word_done = ~beyond & ~at_pad & (fseq_reg[1:0] == 2'd3) & ~last_frame;
   wire [CHANNELS-1:0] chan_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << chan_reg;
@@ -266,7 +274,9 @@ module crs_capture_readout #(
   wire track_error;
   wire field_error;
   wire late_start;
-  wire abort = run & (guard_expired | track_error | field_error | late_start);
+  wire aged;
+  wire ahead_error;
+  wire abort = run & (guard_expired | track_error | field_error | ahead_error | late_start | aged);
   wire send = emit | abort;
   wire finish = (emit & last_sample) | abort;
   wire step = emit & (chan_reg == 4'd15);
@@ -436,6 +446,13 @@ module crs_capture_readout #(
       wire taken = push && trig_slot == s;
       wire marked = wd_close && queued && !pad_valid_reg[s] && window_open;
 
+      // A copy found flipped while its slot is queued may have decided a pad or a start, so the
+      // slot's pad parity is failed on purpose and its readout ends at its first cycle. A marked
+      // pad keeps a failed parity. The copies take new fields at a push, which is not an upset.
+      wire pad_parity = ^{pad_valid_reg[s], pad_seq_reg[s]};
+      wire copy_failed = queued & field_bad_reg[s] & ~pushed_reg[s] & ~pushed_late_reg[s];
+      wire keep_failed = ~taken & (pad_bad[s] | copy_failed);
+
       assign pad_load[s] = taken | marked;
       assign pad_valid_load[s] = taken ? wd_close & pushed_open : 1'b1;
 
@@ -447,11 +464,23 @@ module crs_capture_readout #(
         end else if (pad_load[s]) begin
           pad_valid_reg[s] <= pad_valid_load[s];
           pad_seq_reg[s]   <= cur_seq;
-          pad_parity_reg[s] <= pad_valid_load[s] ^ cur_seq_parity;
+          pad_parity_reg[s] <= pad_valid_load[s] ^ cur_seq_parity ^ keep_failed;
+        end else if (copy_failed) begin
+          pad_parity_reg[s] <= ~pad_parity;
         end
       end
 
-      assign pad_bad[s] = (^{pad_valid_reg[s], pad_seq_reg[s]}) != pad_parity_reg[s];
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pushed_reg[s]      <= 1'b0;
+          pushed_late_reg[s] <= 1'b0;
+        end else begin
+          pushed_reg[s]      <= taken;
+          pushed_late_reg[s] <= pushed_reg[s];
+        end
+      end
+
+      assign pad_bad[s] = pad_parity != pad_parity_reg[s];
     end
   endgenerate
 
@@ -481,24 +510,79 @@ module crs_capture_readout #(
   reg [1:0] position_load_reg;
   reg [1:0] position_load_next_reg;
 
+  localparam AHEAD_W = 23;
+
+  wire [AHEAD_W-1:0] ahead_next = {
+    ev_start,
+    step,
+    pad_load[slot_next],
+    seq_before({start_seq[SEQ_W-1:2], 2'b11}, written_next),
+    seq_before({slot_ws_next_reg[head][SEQ_W-1:2], 2'b11}, written_next),
+    seq_before({fseq_reg[SEQ_W-1:2], 2'b11}, written_next),
+    seq_before({fseq_next_reg[SEQ_W-1:2], 2'b11}, written_next),
+    seq_before({fseq_after_reg[SEQ_W-1:2], 2'b11}, written_next),
+    seq_before(start_pad_seq, written_next),
+    seq_before(pad_seq_now, written_next),
+    seq_before(cur_seq, written_next),
+    pad_position(start_pad_seq, start_seq),
+    pad_position(cur_seq, start_seq),
+    pad_position(pad_seq_now, fseq_reg),
+    pad_position(pad_seq_now, fseq_next_reg),
+    pad_position(cur_seq, fseq_reg),
+    pad_position(cur_seq, fseq_next_reg)
+  };
+
   always @(posedge clk) begin
-    started_reg             <= ev_start;
-    stepped_reg             <= step;
-    pad_loaded_reg          <= pad_load[slot_next];
-    group_start_reg         <= seq_before({start_seq[SEQ_W-1:2], 2'b11}, written_next);
-    group_start_next_reg    <= seq_before({slot_ws_next_reg[head][SEQ_W-1:2], 2'b11}, written_next);
-    group_fseq_reg          <= seq_before({fseq_reg[SEQ_W-1:2], 2'b11}, written_next);
-    group_fseq_next_reg     <= seq_before({fseq_next_reg[SEQ_W-1:2], 2'b11}, written_next);
-    group_fseq_after_reg    <= seq_before({fseq_after_reg[SEQ_W-1:2], 2'b11}, written_next);
-    ready_start_held_reg    <= seq_before(start_pad_seq, written_next);
-    ready_run_held_reg      <= seq_before(pad_seq_now, written_next);
-    ready_load_reg          <= seq_before(cur_seq, written_next);
-    position_start_held_reg <= pad_position(start_pad_seq, start_seq);
-    position_start_load_reg <= pad_position(cur_seq, start_seq);
-    position_held_reg       <= pad_position(pad_seq_now, fseq_reg);
-    position_held_next_reg  <= pad_position(pad_seq_now, fseq_next_reg);
-    position_load_reg       <= pad_position(cur_seq, fseq_reg);
-    position_load_next_reg  <= pad_position(cur_seq, fseq_next_reg);
+    {
+      started_reg,
+      stepped_reg,
+      pad_loaded_reg,
+      group_start_reg,
+      group_start_next_reg,
+      group_fseq_reg,
+      group_fseq_next_reg,
+      group_fseq_after_reg,
+      ready_start_held_reg,
+      ready_run_held_reg,
+      ready_load_reg,
+      position_start_held_reg,
+      position_start_load_reg,
+      position_held_reg,
+      position_held_next_reg,
+      position_load_reg,
+      position_load_next_reg
+    } <= ahead_next;
+  end
+
+  // A flipped comparison can read a ring word before it is written or send a sample from the
+  // wrong lane, so each one is kept a second time inverted. The inversion keeps synthesis from
+  // merging the two. A difference ends the readout in the next cycle as a failed position check.
+  wire [AHEAD_W-1:0] ahead_now = {
+    started_reg,
+    stepped_reg,
+    pad_loaded_reg,
+    group_start_reg,
+    group_start_next_reg,
+    group_fseq_reg,
+    group_fseq_next_reg,
+    group_fseq_after_reg,
+    ready_start_held_reg,
+    ready_run_held_reg,
+    ready_load_reg,
+    position_start_held_reg,
+    position_start_load_reg,
+    position_held_reg,
+    position_held_next_reg,
+    position_load_reg,
+    position_load_next_reg
+  };
+  reg [AHEAD_W-1:0] ahead_inv_reg;
+  reg ahead_bad_reg;
+  wire ahead_differ = (ahead_inv_reg ^ ahead_now) != {AHEAD_W{1'b1}};
+
+  always @(posedge clk) begin
+    ahead_inv_reg <= ~ahead_next;
+    ahead_bad_reg <= ahead_differ;
   end
 
   wire [1:0] position_run_held = stepped_reg ? position_held_next_reg : position_held_reg;
@@ -516,34 +600,60 @@ module crs_capture_readout #(
 
   // pause rule
   wire [SEQ_W-1:0] current_age = cur_seq - fseq_reg;
-  wire [SEQ_W-1:0] queued_ws = slot_ws_reg[queue_second];
   wire [LENGTH_W:0] queued_budget = AGE_QUEUED_BUDGET - {1'b0, remain_reg};
   wire current_young = current_age < AGE_CURRENT_MAX;
 
   // A window whose first frame is already past the age limit when its readout starts, which only
   // a readout held by an upset ahead of it can cause, may have been overwritten in the ring. The
-  // test is registered, so such a readout ends two cycles after its start.
+  // test is registered, so such a readout ends two cycles after its start. A running readout
+  // whose next frame nears the ring's depth, which frames shorter than 16 words can cause, ends
+  // the same way. A padded frame beyond the closed one has a negative age and passes. The test is
+  // stale in the cycle after a start.
   reg late_start_reg;
+  reg aged_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       late_start_reg <= 1'b0;
+      aged_reg       <= 1'b0;
     end else begin
       late_start_reg <= started_reg & ~current_young;
+      aged_reg       <= (current_age >= AGE_RING_MAX) & ~current_age[SEQ_W-1];
     end
   end
 
   assign late_start = late_start_reg;
+  assign aged = aged_reg & ~started_reg;
 
-  // The queued age is taken in two parts, because the voted window start leaves no time for a
-  // full-width subtraction. Its upper part is zero when the start's upper part equals the current
-  // one, or the current one less one where the low part borrows.
-  wire [LENGTH_W+1:0] queued_low = {1'b0, cur_seq[LENGTH_W:0]} - {1'b0, queued_ws[LENGTH_W:0]};
+  // The age of each slot's first frame is taken in two parts, because the window start leaves no
+  // time for a full-width subtraction. Its upper part is zero when the start's upper part equals
+  // the current one, or the current one less one where the low part borrows. The voted queue
+  // only picks among the results.
   wire [SEQ_W-LENGTH_W-2:0] cur_high_prev = cur_seq[SEQ_W-1:LENGTH_W+1] - 1'b1;
-  wire queued_high_zero = queued_ws[SEQ_W-1:LENGTH_W+1] ==
-      (queued_low[LENGTH_W+1] ? cur_high_prev : cur_seq[SEQ_W-1:LENGTH_W+1]);
-  wire queued_young = (queue_count != 2'd2) ||
-                      (queued_high_zero && queued_low[LENGTH_W:0] < queued_budget);
+  wire [1:0] young_behind;
+  wire [1:0] young_waiting;
+  wire [1:0] young_second;
+
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_age
+      wire [LENGTH_W+1:0] low = {1'b0, cur_seq[LENGTH_W:0]} - {1'b0, slot_ws_reg[k][LENGTH_W:0]};
+      wire high_zero = slot_ws_reg[k][SEQ_W-1:LENGTH_W+1] ==
+          (low[LENGTH_W+1] ? cur_high_prev : cur_seq[SEQ_W-1:LENGTH_W+1]);
+
+      wire [LENGTH_W:0] second_budget = AGE_QUEUED_BUDGET - {1'b0, slot_w_reg[1-k]};
+
+      assign young_behind[k]  = high_zero && low[LENGTH_W:0] < queued_budget;
+      assign young_waiting[k] = high_zero && low[LENGTH_W:0] < AGE_QUEUED_BUDGET;
+      assign young_second[k]  = high_zero && low[LENGTH_W:0] < second_budget;
+    end
+  endgenerate
+
+  // While a readout runs, the event queued behind it waits. Otherwise the drain of the event read
+  // last may hold the start of every queued event, and the second one is read after the first.
+  wire waiting_young = run ? (queue_count != 2'd2) || young_behind[queue_second] :
+      (queue_count == 2'd0) ||
+      (young_waiting[queue_first] && ((queue_count != 2'd2) || young_second[queue_second]));
+  wire pause_ok_next = (current_young | ~run) & waiting_young;
 
   // readout position, next values while a readout runs and at a start
   wire [FRAME_W-1:0] frame_run = step ? frame_reg + 1'b1 : frame_reg;
@@ -565,16 +675,12 @@ module crs_capture_readout #(
       chan_reg      <= 4'd0;
       buf_valid_reg <= {CHANNELS{1'b0}};
       req_reg       <= {CHANNELS{1'b0}};
-      pause_ok_reg  <= 1'b0;
     end else begin
       slot_reg      <= slot_next;
       frame_reg     <= ev_start ? {FRAME_W{1'b0}} : frame_run;
       chan_reg      <= ev_start ? 4'd0 : chan_run;
       buf_valid_reg <= ev_start ? {CHANNELS{1'b0}} : buf_valid_run;
       req_reg       <= ev_start ? {CHANNELS{1'b1}} : req_run;
-
-      // the pause may hold the readout only while every queued frame stays young enough
-      pause_ok_reg  <= current_young && queued_young;
     end
   end
 
@@ -671,9 +777,8 @@ module crs_capture_readout #(
 
   // The window fields of a queued slot equal the voted fields of the trigger's slot, so a start
   // from a flipped copy is found by comparing the two. The comparison is registered for both
-  // slots in every cycle and read in the cycle after a start.
-  reg [1:0] field_bad_reg;
-
+  // slots in every cycle. It ends a readout in the cycle after its start, and it fails the pad
+  // check of a queued slot at any other time (g_pad).
   always @(posedge clk) begin
     field_bad_reg[0] <= (slot_ws_reg[0] != info_ws[0]) | (slot_w_reg[0] != info_w[0]) |
         (slot_ws_next_reg[0] != slot_ws_reg[0] + 1'b1);
@@ -682,6 +787,7 @@ module crs_capture_readout #(
   end
 
   assign field_error = started_reg & field_bad_reg[slot_reg];
+  assign ahead_error = ahead_bad_reg;
 
   // Guard on the length of a readout. It counts the cycles in which the readout runs, is not
   // paused and does not wait for the writer, and ends the readout flagged at 32 x W of them.
@@ -704,7 +810,7 @@ module crs_capture_readout #(
       (guard_count_next[GUARD_W-1:GUARD_SHIFT] >= info_w[slot_reg]);
   wire run_next = ~event_clear & (ev_start | (run & ~finish));
   wire first_due_next = ~event_clear & (ev_start | (first_due & ~send));
-  wire [4:0] control_fix;
+  wire [5:0] control_fix;
 
   crs_tmr_word #(
       .WIDTH(2),
@@ -742,7 +848,7 @@ module crs_capture_readout #(
   end
 
   always @(posedge clk) begin
-    guard_addr_reg <= late_start ? 2'd2 : (track_error | field_error) ? 2'd1 : 2'd0;
+    guard_addr_reg <= (late_start | aged) ? 2'd2 : (track_error | field_error | ahead_error) ? 2'd1 : 2'd0;
   end
 
   assign guard_ue   = guard_ue_reg;
@@ -865,6 +971,19 @@ module crs_capture_readout #(
   assign ctl_fail  = ctl_found;
   assign ctl_abort = ctl_found;
 
+  // the pause may hold the readout and the drain only while every waiting frame stays young enough
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_pause (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(pause_ok_next),
+      .value(pause_ok),
+      .fix(control_fix[5])
+  );
+
   // no start for CLEAR_SETTLE cycles after a clear, so that the ring reads of the ended readout
   // have returned
   wire [SETTLE_W-1:0] settle_next = event_clear ? CLEAR_SETTLE :
@@ -891,6 +1010,7 @@ module crs_capture_readout #(
   assign rd_slot = out_slot_reg;
   assign rd_ue = out_ue_reg;
   assign rd_active = run | out_valid;
+  assign rd_pause = pause;
   assign tmr_fix = |control_fix | |queue_fix;
 
 endmodule

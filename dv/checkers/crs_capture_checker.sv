@@ -39,6 +39,7 @@ module crs_capture_checker (
     input        queue_second_reg,
     input [87:0] window_live,
     input [87:0] window_copy,
+    input [1:0]  field_bad_reg,
     input        ctl_bad,
     input        writer_bad,
     input        flag_all,
@@ -149,7 +150,7 @@ module crs_capture_checker (
   else $error("at_pad differs from the pad and frame now held");
 
   a_pad_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || ctl_bad)
+  assert property (@(posedge clk) disable iff (!rst_n || track_error || ctl_bad)
     pad_ready == (pad_now && seq_earlier(pad_seq_now, written_seq_reg)))
   else $error("pad_ready differs from the pad and write position now held");
 
@@ -164,7 +165,8 @@ module crs_capture_checker (
     group_ready_next == seq_earlier({fseq_next_reg[31:2], 2'b11}, written_seq_reg))
   else $error("group readiness differs from the frames and write position now held");
 
-  // the registered window fields of a queued slot are those of the slot now
+  // the window fields of a queued slot hold, and a registered copy that differs from them is
+  // found by the comparison in the next cycle
   logic [1:0] queued;
 
   assign queued[0] = (queue_count_reg != 2'd0 && !queue_first_reg) || (queue_count_reg == 2'd2 && !queue_second_reg);
@@ -172,8 +174,19 @@ module crs_capture_checker (
 
   a_queued_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!queued[0] || window_copy[43:0] == window_live[43:0]) && (!queued[1] || window_copy[87:44] == window_live[87:44]))
+    (!(queued[0] && $past(queued[0])) || window_live[43:0] == $past(window_live[43:0])) &&
+    (!(queued[1] && $past(queued[1])) || window_live[87:44] == $past(window_live[87:44])))
   else $error("window fields of a queued slot changed");
+
+  a_copy_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queued[0] && window_copy[43:0] != window_live[43:0]) |=> field_bad_reg[0])
+  else $error("a differing window field copy of slot 0 was not found");
+
+  a_copy_found_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queued[1] && window_copy[87:44] != window_live[87:44]) |=> field_bad_reg[1])
+  else $error("a differing window field copy of slot 1 was not found");
 
   a_fix_rewritten :
   assert property (@(posedge clk) disable iff (!rst_n) fix_reg |-> fix_code[19:14] == fix_check)
@@ -212,7 +225,7 @@ bind crs_capture crs_capture_checker u_checker (
     .pad_seq_now(u_readout.pad_seq_now),
     .fseq_reg(u_readout.fseq_reg),
     .fseq_next_reg(u_readout.fseq_next_reg),
-    .track_error(u_readout.track_error),
+    .track_error(u_readout.track_error | u_readout.ahead_differ),
     .beyond(u_readout.beyond),
     .at_pad(u_readout.at_pad),
     .pad_ready(u_readout.pad_ready),
@@ -226,6 +239,7 @@ bind crs_capture crs_capture_checker u_checker (
     .window_copy({
       u_readout.slot_ws_reg[1], u_readout.slot_w_reg[1], u_readout.slot_ws_reg[0], u_readout.slot_w_reg[0]
     }),
+    .field_bad_reg(u_readout.field_bad_reg),
     .ctl_bad(u_readout.ctl_bad),
     .writer_bad(writer_bad),
     .flag_all(flag_all),

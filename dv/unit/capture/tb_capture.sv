@@ -8,6 +8,8 @@ module tb_capture;
   localparam int RING_FRAMES = `CRS_RING_FRAMES;
   localparam int AGE_LIMIT = `CRS_AGE_LIMIT;
   localparam int DRAIN_MAX = `CRS_DRAIN_MAX;
+  // a readout whose next frame reaches this age ends flagged, before the ring overwrites it
+  localparam int AGE_RING_MAX = RING_FRAMES - 32;
   localparam int INIT_CYCLES = 2048;
   // capture waits this many cycles after the ring sweep, the front end's latency
   localparam int FE_LATENCY = 21;
@@ -64,6 +66,7 @@ module tb_capture;
   wire rd_slot;
   wire rd_ue;
   wire rd_active;
+  wire rd_pause;
   wire err_valid;
   wire err_ue;
   wire [5:0] err_mem;
@@ -124,6 +127,7 @@ module tb_capture;
       .rd_slot(rd_slot),
       .rd_ue(rd_ue),
       .rd_active(rd_active),
+      .rd_pause(rd_pause),
       .err_valid(err_valid),
       .err_ue(err_ue),
       .err_mem(err_mem),
@@ -240,10 +244,19 @@ module tb_capture;
   int fills = 0;
   int resets = 0;
   int guard_overhead_max = -100000;
+  // readouts ended because their next frame aged past the ring, start ages and drain pause checks
+  int aged_ends = 0;
+  int start_age_max = 0;
+  int hold_checks = 0;
+  int hold_paused = 0;
+  longint turn_cycle = -1000;
+  // a flipped copy of the queued slot may decide one pause of the running readout
+  longint pause_waived = -1;
 
   // readouts ended by the guard: 0 responses of one macro held away, 1 position flip, 2 a
   // queued window that aged past the limit behind a held readout
   bit guard_armed = 0;
+  int late_young = 0;
   bit late_due = 0;
   bit guard_after = 0;
   int guard_reports[$];
@@ -264,6 +277,12 @@ module tb_capture;
   int p_tick = 6;
   bit storm = 0;
   int silent_channel = -1;
+  // forced window fields and a fixed drain, -1 for random ones
+  int force_w = -1;
+  int force_p = -1;
+  int drain_fixed = -1;
+  // one-word frames carry only this channel
+  int short_channel = -1;
 
   function automatic int word_key(int channel, bit [31:0] seq);
     return ((channel >> 1) << 11) | ((channel & 1) << 10) | int'(seq[11:2]);
@@ -378,7 +397,8 @@ module tb_capture;
     if (frame_open) close_frame_model();
     cur_seq = first_after_reset ? cur_seq : cur_seq + 1;
     present = 16'hffff;
-    if ($urandom_range(99) < p_short) present = 16'(1 << $urandom_range(15));
+    if (short_channel >= 0) present = 16'(1 << short_channel);
+    else if ($urandom_range(99) < p_short) present = 16'(1 << $urandom_range(15));
     else if (p_missing > 0)
       for (int m = 0; m < CHANNELS; m++) if ($urandom_range(99) < p_missing) present[m] = 0;
     if (silent_channel >= 0) present[silent_channel] = 0;
@@ -424,6 +444,8 @@ module tb_capture;
     p = 128 + $urandom_range(896);
     w = 256 + 32 * $urandom_range(56);
     if ($urandom_range(3) == 0) w = 2048;
+    if (force_w > 0) w = force_w;
+    if (force_p > 0) p = force_p;
     t0 = cur_seq - $urandom_range(3);
     ws = t0 - p;
     if (seq_less(ws, model_cap_first)) ws = model_cap_first;
@@ -463,6 +485,10 @@ module tb_capture;
 
   // record writer and downstream units
   int drain_left = 0;
+
+  function automatic int drain_length();
+    return (drain_fixed >= 0) ? drain_fixed : $urandom_range(drain_max);
+  endfunction
   int free_delay[2] = '{-1, -1};
 
   always @(negedge clk) begin
@@ -474,7 +500,8 @@ module tb_capture;
       free_delay[0] = -1;
       free_delay[1] = -1;
     end else begin
-      if (drain_left > 0) drain_left--;
+      // the lifting schedule's drain pauses under rd_pause
+      if (drain_left > 0 && !rd_pause) drain_left--;
       sched_idle = !rd_active && drain_left == 0;
       feat_ready = !rd_active && drain_left < 10;
       rice_idle  = !rd_active && drain_left < 5;
@@ -484,7 +511,8 @@ module tb_capture;
       case (hwm_mode)
         0: pay_hwm = 0;
         1: if ($urandom_range(15) == 0) pay_hwm = $urandom_range(1);
-        default: if ($urandom_range(4999) == 0) pay_hwm = !pay_hwm;
+        2: if ($urandom_range(4999) == 0) pay_hwm = !pay_hwm;
+        default: pay_hwm = 1;
       endcase
       for (int s = 0; s < 2; s++) begin
         if (free_delay[s] == 0) begin
@@ -613,13 +641,35 @@ module tb_capture;
           free_delay[s] = 0;
           drops++;
         end else begin
+          bit [31:0] start_age;
+          start_age = cur_seq - slot_ws[s];
+          if (int'(start_age) > start_age_max) start_age_max = int'(start_age);
+          checks++;
+          if (!late_due && suspect_phase() == 0 && start_age >= AGE_LIMIT - 1 - AGE_SLACK)
+            fail($sformatf("readout of slot %0d started with its first frame %0d frames old", s,
+                           start_age));
           rd_open = 1;
           rd_slot_m = s;
           rd_k = 0;
           rd_c = 0;
           events++;
-          if (late_due) begin
+          // The window queued behind a held readout ends at its start when it has aged past the
+          // limit. The held readout may end on its age while the queued window is still young
+          // enough, and then that window is read as usual.
+          if (s == copy_slot_due) begin
+            ctl_armed = 1;
+            copy_slot_due = -1;
+          end
+          if (late_due && start_age >= AGE_LIMIT - 1) begin
             guard_armed = 1;
+            late_due = 0;
+          end else if (late_due) begin
+            foreach (guard_reports[i]) if (guard_reports[i] == 2) begin
+              guard_reports.delete(i);
+              break;
+            end
+            stage_pending_ue--;
+            late_young++;
             late_due = 0;
           end
         end
@@ -627,7 +677,8 @@ module tb_capture;
 
       // the pause rule: under pay_hwm a sample leaves only when pausing would let a frame age
       checks++;
-      if (rd_valid && sent_may_pause)
+      // the sample that ends a guarded readout leaves at once, paused or not
+      if (rd_valid && sent_may_pause && cycle > pause_waived && !guard_armed)
         fail($sformatf(
              "sample sent under pay_hwm with the next frame at age %0d, queued age %0d (dut cur %0d fseq %0d queue %0d ws %0d k %0d slot %0d pad %0d/%0d)",
              sent_age,
@@ -657,8 +708,20 @@ module tb_capture;
           rd_open = 0;
           void'(queue.pop_front());
           free_delay[s] = $urandom_range(400);
-          drain_left = $urandom_range(drain_max);
+          drain_left = drain_length();
         end
+      end else if (rd_valid && rd_last && rd_ue && !(rd_k == slot_w[rd_slot_m] - 1 && rd_c == 15) &&
+                   int'(cur_seq - (slot_ws[rd_slot_m] + rd_k)) >= AGE_RING_MAX - AGE_SLACK) begin
+        // the next frame has aged to the ring's depth, so the readout ends flagged and reports
+        // the age
+        s = rd_slot_m;
+        guard_reports.push_back(2);
+        stage_pending_ue++;
+        aged_ends++;
+        rd_open = 0;
+        void'(queue.pop_front());
+        free_delay[s] = $urandom_range(400);
+        drain_left = drain_length();
       end else if (rd_valid) begin
         s = rd_slot_m;
         f = slot_ws[s] + rd_k;
@@ -741,7 +804,7 @@ module tb_capture;
           rd_open = 0;
           void'(queue.pop_front());
           free_delay[s] = $urandom_range(400);
-          drain_left = $urandom_range(drain_max);
+          drain_left = drain_length();
         end
       end
 
@@ -756,7 +819,7 @@ module tb_capture;
           cleared_readouts++;
           void'(queue.pop_front());
           free_delay[s] = $urandom_range(400);
-          drain_left = $urandom_range(drain_max);
+          drain_left = drain_length();
         end
       end
 
@@ -775,6 +838,28 @@ module tb_capture;
                rd_slot_m
                ));
       end else idle_run = 0;
+
+      // Between readouts rd_pause holds the drain, and it may do so only while the waiting
+      // window's first frame stays CRS_DRAIN_MAX frames inside the age limit. The verdict is
+      // registered, so cycles near a start or an end are left out.
+      if (ev_start || ev_drop || rd_last || event_clear || guard_drop) turn_cycle = cycle;
+      if (!rd_open && !rd_valid && !rd_active && cycle - turn_cycle > 3 && suspect_phase() == 0 &&
+          !guard_armed && !ctl_armed) begin
+        int waiting_age;
+        waiting_age = (queue.size() > 0) ? int'(cur_seq - slot_ws[queue[0]]) : 0;
+        // the second window waits for the first one's frames as well
+        if (queue.size() > 1 && int'(cur_seq - slot_ws[queue[1]]) + slot_w[queue[0]] > waiting_age)
+          waiting_age = int'(cur_seq - slot_ws[queue[1]]) + slot_w[queue[0]];
+        checks++;
+        hold_checks++;
+        if (rd_pause) hold_paused++;
+        if (queue.size() == 0 || waiting_age + DRAIN_MAX < AGE_LIMIT - AGE_SLACK) begin
+          if (rd_pause != pay_hwm)
+            fail($sformatf("rd_pause %0d under pay_hwm %0d between readouts, waiting age %0d",
+                           rd_pause, pay_hwm, waiting_age));
+        end else if (waiting_age + DRAIN_MAX >= AGE_LIMIT + AGE_SLACK && rd_pause)
+          fail($sformatf("drain paused with a waiting window due at %0d frames old", waiting_age));
+      end
 
       // pause verdicts for the sample of this cycle
       sent_may_pause = 0;
@@ -839,7 +924,13 @@ module tb_capture;
         if (guard_reports.size() == 0)
           fail($sformatf("guard report address %0d with none pending", err_addr));
         else begin
-          expect_equal("guard report address", err_addr, guard_reports.pop_front());
+          int want;
+          want = guard_reports.pop_front();
+          if (want == 4) begin
+            checks++;
+            if (err_addr != 0 && err_addr != 2)
+              fail($sformatf("guard report address %0d of a held readout, 0 or 2 due", err_addr));
+          end else expect_equal("guard report address", err_addr, want);
           expect_equal("guard report ue", err_ue, 1);
         end
       end else if (err_valid) begin
@@ -1298,12 +1389,14 @@ module tb_capture;
   endtask
 
   // a readout well inside its window, not about to end, alone in the queue or with a long window
-  // and an event queued long enough behind it to age past the limit while it is held
+  // and an event queued behind it whose first frame is older than the held readout's next frame,
+  // so that it ages past the limit while the readout is held
   task automatic wait_guarded_readout(int queued);
     int waited = 0;
     while (!(rd_open && !guard_armed && rd_k >= 1 && rd_k + 16 < slot_w[rd_slot_m] &&
              u_dut.u_readout.run && queue.size() == queued + 1 &&
-             (queued == 0 || (slot_w[rd_slot_m] == 2048 && int'(cur_seq - slot_ws[queue[1]]) >= 400)))
+             (queued == 0 || (slot_w[rd_slot_m] == 2048 && int'(cur_seq - slot_ws[queue[1]]) >= 400 &&
+                              int'(slot_ws[rd_slot_m] + rd_k - slot_ws[queue[1]]) >= 64)))
            && waited < 100000) begin
       send_frame(0, 300);
       waited++;
@@ -1320,7 +1413,8 @@ module tb_capture;
     int waited;
     wait_guarded_readout(kind == 2);
     guard_planted[kind]++;
-    guard_reports.push_back(kind == 1);
+    // a held readout ends on its bound or, once its next frame nears the ring's depth, on its age
+    guard_reports.push_back((kind == 1) ? 1 : 4);
     stage_pending_ue++;
     guard_armed = 1;
     if (kind == 2) begin
@@ -1345,9 +1439,9 @@ module tb_capture;
         end
       end
     end else begin
-      b = $urandom_range(8);
+      b = (position_pick >= 0) ? position_pick : $urandom_range(9);
       case (b)
-        0: u_dut.u_readout.frame_reg[$urandom_range(10)] = ~u_dut.u_readout.frame_reg[$urandom_range(10)];
+        0: u_dut.u_readout.frame_reg = u_dut.u_readout.frame_reg ^ (11'd1 << $urandom_range(10));
         1: u_dut.u_readout.chan_reg = u_dut.u_readout.chan_reg ^ 4'(1 << $urandom_range(3));
         2: u_dut.u_readout.fseq_reg = u_dut.u_readout.fseq_reg ^ (32'd1 << $urandom_range(31));
         3: u_dut.u_readout.remain_reg = u_dut.u_readout.remain_reg ^ (12'd1 << $urandom_range(11));
@@ -1355,6 +1449,12 @@ module tb_capture;
         5: u_dut.u_readout.buf_valid_reg = u_dut.u_readout.buf_valid_reg ^ (16'd1 << $urandom_range(15));
         6: u_dut.u_readout.last_frame_reg = u_dut.u_readout.last_frame_reg ^ (11'd1 << $urandom_range(10));
         7: u_dut.u_readout.fseq_after_reg = u_dut.u_readout.fseq_after_reg ^ (32'd1 << $urandom_range(31));
+        8: case ($urandom_range(3))
+            0: u_dut.u_readout.group_fseq_reg = ~u_dut.u_readout.group_fseq_reg;
+            1: u_dut.u_readout.stepped_reg = ~u_dut.u_readout.stepped_reg;
+            2: u_dut.u_readout.ready_run_held_reg = ~u_dut.u_readout.ready_run_held_reg;
+            default: u_dut.u_readout.position_held_reg = u_dut.u_readout.position_held_reg ^ 2'(1 << $urandom_range(1));
+          endcase
         default:
         u_dut.u_readout.fseq_after_step_reg = u_dut.u_readout.fseq_after_step_reg ^ (32'd1 << $urandom_range(31));
       endcase
@@ -1413,8 +1513,8 @@ module tb_capture;
   // raise ctl_abort, and the clear that follows must end the readout with no further sample.
   // While its report waits, one bit of one copy, or the same bit of two copies, of the error
   // queue's waits is flipped as well, which must neither lose nor repeat the report.
-  int ctl_planted[5] = '{0, 0, 0, 0, 0};
-  int ctl_ended[5] = '{0, 0, 0, 0, 0};
+  int ctl_planted[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+  int ctl_ended[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
   bit wait_flip_armed = 0;
   int wait_flips = 0;
 
@@ -1456,7 +1556,8 @@ module tb_capture;
       1: u_dut.u_readout.pad_valid_reg[slot] = ~u_dut.u_readout.pad_valid_reg[slot];
       2: u_dut.u_readout.buf_ue_reg = u_dut.u_readout.buf_ue_reg ^ (16'd1 << $urandom_range(15));
       3: u_dut.u_readout.lane_s1_reg = u_dut.u_readout.lane_s1_reg ^ (8'd1 << $urandom_range(7));
-      default: u_dut.u_readout.lane_s2_reg = u_dut.u_readout.lane_s2_reg ^ (8'd1 << $urandom_range(7));
+      4: u_dut.u_readout.lane_s2_reg = u_dut.u_readout.lane_s2_reg ^ (8'd1 << $urandom_range(7));
+      default: flip_window_copy(slot, kind - 5);
     endcase
     waited = 0;
     while (ctl_armed && waited < 100) begin
@@ -1468,6 +1569,69 @@ module tb_capture;
     else ctl_ended[kind]++;
     if (wait_flip_armed) fail($sformatf("report of a control upset of kind %0d never waited", kind));
     wait_flip_armed = 0;
+  endtask
+
+  // one flipped bit of one window field copy of a slot: start, start plus one or length
+  task automatic flip_window_copy(int slot, int field);
+    case (field)
+      0: u_dut.u_readout.slot_ws_reg[slot] = u_dut.u_readout.slot_ws_reg[slot] ^ (32'd1 << $urandom_range(31));
+      1: u_dut.u_readout.slot_ws_next_reg[slot] = u_dut.u_readout.slot_ws_next_reg[slot] ^ (32'd1 << $urandom_range(31));
+      default: u_dut.u_readout.slot_w_reg[slot] = u_dut.u_readout.slot_w_reg[slot] ^ (12'd1 << $urandom_range(11));
+    endcase
+  endtask
+
+  // A flipped window field copy of the slot queued behind a running readout. The running readout
+  // must go on exact, and the queued one must be ended by the clear at its start, reported once
+  // with ID 39 address 1 and counted as UE.
+  int copy_slot_due = -1;
+  // position register picked by guard_upset, -1 for a random one
+  int position_pick = -1;
+  int copy_planted = 0;
+  int copy_ended = 0;
+
+  task automatic queued_copy_upset(int field);
+    int waited;
+    waited = 0;
+    while (!(rd_open && queue.size() == 2 && rd_k + 16 < slot_w[rd_slot_m] && u_dut.u_readout.run)
+           && waited < 100000) begin
+      send_frame(0, 200);
+      waited++;
+    end
+    if (waited >= 100000) $fatal(1, "no queued window to upset");
+    copy_slot_due = queue[1];
+    flip_window_copy(queue[1], field);
+    pause_waived = cycle + 3;
+    copy_planted++;
+    ctl_reports.push_back(1);
+    stage_pending_ue++;
+    ctl_aborts_due++;
+    waited = 0;
+    while (copy_slot_due >= 0 && waited < 100000) begin
+      send_frame(0, 1 << 30);
+      waited++;
+    end
+    waited = 0;
+    while (ctl_armed && waited < 100) begin
+      idle_cycle();
+      waited++;
+    end
+    checks++;
+    if (copy_slot_due >= 0 || ctl_armed)
+      fail($sformatf("queued readout not ended after a flip of window field copy %0d", field));
+    else copy_ended++;
+  endtask
+
+  // one flipped bit of one copy of the pause word, which must be corrected and change nothing
+  task automatic pause_tmr_upset();
+    int b;
+    b = $urandom_range(1);
+    case ($urandom_range(2))
+      0: u_dut.u_readout.u_pause.g_copy[0].u_copy.word_reg[b] = ~u_dut.u_readout.u_pause.g_copy[0].u_copy.word_reg[b];
+      1: u_dut.u_readout.u_pause.g_copy[1].u_copy.word_reg[b] = ~u_dut.u_readout.u_pause.g_copy[1].u_copy.word_reg[b];
+      default: u_dut.u_readout.u_pause.g_copy[2].u_copy.word_reg[b] = ~u_dut.u_readout.u_pause.g_copy[2].u_copy.word_reg[b];
+    endcase
+    tmr_flips++;
+    repeat (2) idle_cycle();
   endtask
 
   // an event clear from the record writer in the middle of a readout
@@ -1666,6 +1830,62 @@ module tb_capture;
 
   always @(posedge clk) if (rst_n && tmr_fix) tmr_fixes++;
 
+  // Two long windows ten frames apart while pay_hwm stays high for about 70,000 cycles. The first
+  // readout runs on for the second window, and the drain after it may hold the second start
+  // only while that window stays young, so it starts before its first frame is 4,032 frames old.
+  task automatic drain_hold_case();
+    drain_queue();
+    hwm_mode = 3;
+    force_w = 2048;
+    force_p = 1024;
+    force_trigger = 1;
+    send_frame(0, 1 << 30);
+    repeat (10) send_frame(0, 1 << 30);
+    force_trigger = 1;
+    send_frame(0, 1 << 30);
+    force_w = -1;
+    force_p = -1;
+    checks++;
+    if (queue.size() != 2) fail($sformatf("%0d windows queued of 2", queue.size()));
+    repeat (4300) send_frame(0, 1 << 30);
+    hwm_mode = 0;
+    drain_queue();
+  endtask
+
+  // One window, and once it is captured 3,500 frames of one word each, one a cycle, then a silent
+  // ADC. The readout falls behind the ring and must end flagged before it reads a frame that the
+  // ring has overwritten.
+  task automatic short_frame_case();
+    int ends_before;
+    int waited;
+    bit [31:0] window_end;
+    drain_queue();
+    ends_before = aged_ends;
+    force_w = 2048;
+    force_p = 1024;
+    force_trigger = 1;
+    send_frame(0, 1 << 30);
+    force_w = -1;
+    force_p = -1;
+    window_end = slot_ws[queue[0]] + 2048;
+    while (seq_less(cur_seq, window_end + 1)) send_frame(0, 1 << 30);
+    p_gap = 0;
+    short_channel = 15;
+    repeat (3500) send_frame(0, 1 << 30);
+    short_channel = -1;
+    p_gap = 3;
+    waited = 0;
+    while ((queue.size() > 0 || rd_open) && waited < 100000) begin
+      idle_cycle();
+      waited++;
+    end
+    checks++;
+    if (aged_ends != ends_before + 1)
+      fail($sformatf("%0d readouts ended by their age after a run of one-word frames, 1 due",
+                     aged_ends - ends_before));
+    drain_queue();
+  endtask
+
   // cycle watchdog on the readout and the stream
   longint last_progress_cycle = 0;
   int last_samples = 0;
@@ -1733,6 +1953,8 @@ module tb_capture;
       $display("guard: %0d held responses, %0d position flips and %0d held responses with a window aged behind them ended flagged, %0d exact events after, %0d TMR flips, %0d fixes",
                guard_aborts[0], guard_aborts[1], guard_aborts[2], guard_followed, tmr_flips, tmr_fixes);
       $display("guard: most counted cycles of a readout beyond 16 x W %0d", guard_overhead_max);
+      $display("guard: %0d windows queued behind a held readout were still young at their start",
+               late_young);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
       $finish;
@@ -1770,6 +1992,67 @@ module tb_capture;
       $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p and %0d of the report waits, fixes %0d, guard drops %0d, start races %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
                ctl_ended, cleared_readouts, tmr_flips, tmr_words_hit, wait_flips, tmr_fixes, guard_drops_seen,
                races, writer_planted, suspect_flagged, events);
+      if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+      else $display("RESULT tb_capture FAIL errors=%0d", errors);
+      $finish;
+    end
+
+    if (mode == 7) begin
+      phase = "window field copies";
+      hwm_mode = 1;
+      for (int n = 0; n < 12; n++) begin
+        if (n % 2 == 0) ctl_upset(5 + (n / 2) % 3);
+        else queued_copy_upset((n / 2) % 3);
+        pause_tmr_upset();
+        // one registered comparison and its inverted copy made to differ
+        position_pick = 8;
+        guard_upset(1);
+        position_pick = -1;
+        repeat ($urandom_range(3)) send_frame(0, 300);
+      end
+      hwm_mode = 0;
+      drain_queue();
+      phase = "after window field copies";
+      run_frames(2000, 600, 0, 0);
+      drain_queue();
+      repeat (50) idle_cycle();
+      checks++;
+      if (ctl_ended != ctl_planted || copy_ended != copy_planted || copy_planted != 6 ||
+          ctl_reports.size() != 0 || ctl_aborts_due != 0 || stage_pending_ue != 0 ||
+          tmr_fixes != tmr_flips || guard_aborts[1] != 12 || guard_reports.size() != 0)
+        fail($sformatf(
+             "window field copies: running readouts ended %p of %p, queued %0d of %0d, %0d reports and %0d aborts missing, %0d counts missing, TMR_FIX %0d of %0d flips, %0d of 12 readouts ended after a comparison flip, %0d guard reports missing",
+             ctl_ended, ctl_planted, copy_ended, copy_planted, ctl_reports.size(), ctl_aborts_due,
+             stage_pending_ue, tmr_fixes, tmr_flips, guard_aborts[1], guard_reports.size()));
+      $display("window field copies: running readouts ended %p, queued readouts ended %0d, pause word flips %0d with %0d fixes, readouts ended after a comparison flip %0d, events %0d",
+               ctl_ended, copy_ended, tmr_flips, tmr_fixes, guard_aborts[1], events);
+      if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+      else $display("RESULT tb_capture FAIL errors=%0d", errors);
+      $finish;
+    end
+
+    if (mode == 5 || mode == 6) begin
+      if (mode == 5) begin
+        phase = "drain hold";
+        drain_fixed = 1500;
+        for (int n = 0; n < 3; n++) drain_hold_case();
+        drain_fixed = -1;
+      end else begin
+        phase = "one-word frames";
+        for (int n = 0; n < 2; n++) short_frame_case();
+      end
+      phase = "after";
+      run_frames(2000, 600, 0, 0);
+      drain_queue();
+      repeat (50) idle_cycle();
+      checks++;
+      if (guard_reports.size() != 0 || stage_pending_ue != 0 || hold_checks == 0 ||
+          (mode == 5 && hold_paused == 0) || (mode == 6 && aged_ends != 2))
+        fail($sformatf(
+             "%0d guard reports and %0d counts missing, %0d drain pause checks with %0d paused, %0d readouts ended by age",
+             guard_reports.size(), stage_pending_ue, hold_checks, hold_paused, aged_ends));
+      $display("events %0d, oldest first frame at a start %0d frames, %0d drain pause checks with %0d paused, %0d readouts ended by age",
+               events, start_age_max, hold_checks, hold_paused, aged_ends);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
       $finish;
