@@ -38,6 +38,8 @@ module crs_dwt53 (
     output        tmr_fix
 );
 
+  wire [2:0] context_fix;
+
   localparam VAL_W = `CRS_COEF_W;
   localparam PAIR_W = 11;
   localparam LEVELS = 5;
@@ -122,8 +124,8 @@ module crs_dwt53 (
   reg                            s2_first_reg;
   reg                            s1_epoch_reg;
   reg                            s2_epoch_reg;
-  reg                            s1_ue_reg;
-  reg                            s2_ue_reg;
+  wire                           s1_ue;
+  wire                           s2_ue;
   reg         [             2:0] s1_write_reg;
   reg         [             2:0] s2_write_reg;
   reg         [             3:0] s1_addr1_reg;
@@ -137,7 +139,8 @@ module crs_dwt53 (
   reg                            s3_valid_reg;
   reg                            s3_first_reg;
   reg                            s3_epoch_reg;
-  reg                            s3_ue_reg;
+  wire                           s3_ue;
+  wire                           ue_stage_fix;
   reg                            s3_out_reg;
   reg         [             2:0] s3_write_reg;
   reg         [             3:0] s3_addr1_reg;
@@ -337,11 +340,12 @@ module crs_dwt53 (
 
   // Every corrected group is counted. An uncorrectable group is counted once per event, in the
   // first slot that finds it, because the flags stay wrong until the next event clears them.
-  reg               stage_found_reg;
-  reg               stage_ue_reg;
-  reg  [GROUPS-1:0] stage_ce_reg;
-  reg               stage_extra_reg;
-  reg               stage_lost_reg;
+  wire              stage_found;
+  wire              stage_ue;
+  wire [GROUPS-1:0] stage_ce;
+  wire              stage_extra;
+  wire              stage_lost;
+  wire [       1:0] stage_fix;
   reg  [       4:0] stage_group_reg;
   reg  [       3:0] ue_first;
   reg  [       3:0] ce_first;
@@ -363,22 +367,31 @@ module crs_dwt53 (
     end
   end
 
-  // of several cases in one cycle one is logged, uncorrectable first, and the rest are lost
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stage_found_reg   <= 1'b0;
-      stage_ue_reg      <= 1'b0;
-      stage_ce_reg      <= {GROUPS{1'b0}};
-      stage_extra_reg   <= 1'b0;
-      stage_lost_reg    <= 1'b0;
-    end else begin
-      stage_found_reg <= stage_new_ue | (|group_fix);
-      stage_ue_reg    <= stage_new_ue;
-      stage_ce_reg    <= group_fix;
-      stage_extra_reg <= (stage_cases > 4'd1);
-      stage_lost_reg  <= stage_extra_reg;
-    end
-  end
+  // Of several cases in one cycle one is logged, uncorrectable first, and the rest are lost.
+  // The report and count flags are voted, because a flip would add or lose a count.
+  crs_tmr_word #(
+      .WIDTH(4),
+      .RESET(4'd0)
+  ) u_stage_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({stage_extra, stage_cases > 4'd1, stage_new_ue, stage_new_ue | (|group_fix)}),
+      .value({stage_lost, stage_extra, stage_ue, stage_found}),
+      .fix(stage_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(GROUPS),
+      .RESET({GROUPS{1'b0}})
+  ) u_stage_ce (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(group_fix),
+      .value(stage_ce),
+      .fix(stage_fix[1])
+  );
 
   always @(posedge clk) begin
     stage_group_reg <= {1'b0, stage_new_ue ? ue_first : ce_first};
@@ -412,7 +425,8 @@ module crs_dwt53 (
       .err_ue(report_ue[0]),
       .err_addr(report_addr1),
       .err_drop(drop_valid[0]),
-      .err_drop_ue(drop_ue[0])
+      .err_drop_ue(drop_ue[0]),
+      .tmr_fix(context_fix[0])
   );
 
   crs_ram_secded #(
@@ -442,7 +456,8 @@ module crs_dwt53 (
       .err_ue(report_ue[1]),
       .err_addr(report_addr24),
       .err_drop(drop_valid[1]),
-      .err_drop_ue(drop_ue[1])
+      .err_drop_ue(drop_ue[1]),
+      .tmr_fix(context_fix[1])
   );
 
   crs_ram_secded #(
@@ -472,7 +487,8 @@ module crs_dwt53 (
       .err_ue(report_ue[2]),
       .err_addr(report_addr35),
       .err_drop(drop_valid[2]),
-      .err_drop_ue(drop_ue[2])
+      .err_drop_ue(drop_ue[2]),
+      .tmr_fix(context_fix[2])
   );
 
   // stage 1 and 2
@@ -497,7 +513,6 @@ module crs_dwt53 (
     s1_last_reg <= slot_last;
     s1_first_reg <= slot_first;
     s1_epoch_reg <= epoch_next;
-    s1_ue_reg <= slot_ue | (~slot_first & written_ue);
     s1_write_reg <= {write35, write24, write1};
     s1_addr1_reg <= addr1;
     s1_addr24_reg <= addr24;
@@ -517,7 +532,6 @@ module crs_dwt53 (
     s2_last_reg <= s1_last_reg;
     s2_first_reg <= s1_first_reg;
     s2_epoch_reg <= s1_epoch_reg;
-    s2_ue_reg <= s1_ue_reg;
     s2_write_reg <= s1_write_reg;
     s2_addr1_reg <= s1_addr1_reg;
     s2_addr24_reg <= s1_addr24_reg;
@@ -567,7 +581,6 @@ module crs_dwt53 (
   always @(posedge clk) begin
     s3_first_reg <= s2_first_reg;
     s3_epoch_reg <= s2_epoch_reg;
-    s3_ue_reg <= s2_ue_reg | s2_rsp_ue;
     s3_write_reg <= s2_write_reg;
     s3_addr1_reg <= s2_addr1_reg;
     s3_addr24_reg <= s2_addr24_reg;
@@ -582,8 +595,22 @@ module crs_dwt53 (
     s3_last_reg <= s2_last_reg;
   end
 
+  // The UE flags in flight are voted, because a flip would flag a sound event or lose the flag of
+  // an event that read an uncorrectable word.
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_ue_stages (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({s2_ue | s2_rsp_ue, s1_ue, slot_ue | (~slot_first & written_ue)}),
+      .value({s3_ue, s2_ue, s1_ue}),
+      .fix(ue_stage_fix)
+  );
+
   // event flags in stage order, so an old slot still in flight keeps its own event's flags
-  assign s3_event_ue = (~s3_first_reg & ue_event) | s3_ue_reg;
+  assign s3_event_ue = (~s3_first_reg & ue_event) | s3_ue;
 
   reg ue_event_next;
   reg first_pending_next;
@@ -810,8 +837,8 @@ module crs_dwt53 (
   ) u_errq (
       .clk(clk),
       .rst_n(rst_n),
-      .report_valid({sched_abort, ctl_failed, stage_found_reg, report_valid}),
-      .report_ue({2'b11, stage_ue_reg, report_ue}),
+      .report_valid({sched_abort, ctl_failed, stage_found, report_valid}),
+      .report_ue({2'b11, stage_ue, report_ue}),
       .report_addr({
         5'd0,
         5'd1,
@@ -835,14 +862,15 @@ module crs_dwt53 (
   ) u_err_count (
       .clk(clk),
       .rst_n(rst_n),
-      .found_valid({sched_abort, ctl_failed, drop_valid, stage_ue_reg, stage_ce_reg, report_valid}),
+      .found_valid({sched_abort, ctl_failed, drop_valid, stage_ue, stage_ce, report_valid}),
       .found_ue({2'b11, drop_ue, 1'b1, {GROUPS{1'b0}}, report_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
 
-  assign err_lost  = queue_lost | stage_lost_reg | (|drop_valid);
+  assign err_lost  = queue_lost | stage_lost | (|drop_valid);
   assign init_busy = (|mem_init_busy) | outq_init_busy;
-  assign tmr_fix = epoch_fix | event_fix | outq_fix | errq_fix | abort_fix;
+  assign tmr_fix = epoch_fix | event_fix | outq_fix | errq_fix | abort_fix | ue_stage_fix |
+      (|stage_fix) | (|context_fix);
 
 endmodule

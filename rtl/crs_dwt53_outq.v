@@ -27,6 +27,8 @@ module crs_dwt53_outq #(
     output        tmr_fix
 );
 
+  wire ram_fix;
+
   // entry fields
   localparam ENTRY_W = 42;
   localparam CHANNEL_LSB = 0;
@@ -86,7 +88,9 @@ module crs_dwt53_outq #(
   reg  [        3:0] coef_channel_reg;
   reg  [        2:0] coef_band_reg;
   reg  [       15:0] coef_data_reg;
-  reg                coef_ue_reg;
+  wire               coef_ue_voted;
+  wire               control_fix;
+  wire               ue_fix;
 
   wire               ram_init_busy;
   wire               rsp_valid;
@@ -142,7 +146,8 @@ module crs_dwt53_outq #(
       .err_ue(err_ue),
       .err_addr(err_addr),
       .err_drop(err_drop),
-      .err_drop_ue(err_drop_ue)
+      .err_drop_ue(err_drop_ue),
+      .tmr_fix(ram_fix)
   );
 
   assign ram_data = {push_entry[UE_BIT], push_entry[FIRST_BIT-1:0]};
@@ -264,11 +269,26 @@ module crs_dwt53_outq #(
         rd_ptr,
         wr_ptr
       }),
-      .fix(tmr_fix)
+      .fix(control_fix)
   );
 
-  // staging shift registers, each with a parity bit over the fields that steer the output
-  assign rsp_parity = ^{rsp_word[BAND_LSB+:3], rsp_word[FIRST_BIT], rsp_word[LAST_BIT]};
+  // the UE flag of the coefficient that leaves is voted like its first and last bits
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_coef_ue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(head_valid & stage0_reg[UE_BIT]),
+      .value(coef_ue_voted),
+      .fix(ue_fix)
+  );
+
+  // staging shift registers, each with a parity bit over the fields that steer or flag the output
+  assign rsp_parity = ^{
+    rsp_word[BAND_LSB+:3], rsp_word[FIRST_BIT], rsp_word[LAST_BIT], rsp_word[UE_BIT]
+  };
 
   always @(posedge clk) begin
     if (take && fill_pos == 2'd0) begin
@@ -295,13 +315,12 @@ module crs_dwt53_outq #(
 
   // the head is checked in every cycle it is used
   assign entry_bad = head_valid & ~event_clear & (stage_parity_reg[0] ^ (^{
-    stage0_reg[BAND_LSB+:3], stage0_reg[FIRST_BIT], stage0_reg[LAST_BIT]
+    stage0_reg[BAND_LSB+:3], stage0_reg[FIRST_BIT], stage0_reg[LAST_BIT], stage0_reg[UE_BIT]
   }));
 
   // coefficient output
   always @(posedge clk) begin
     coef_channel_reg <= stage0_reg[CHANNEL_LSB+:4];
-    coef_ue_reg <= stage0_reg[UE_BIT];
     if (head_double && half) begin
       coef_band_reg <= `CRS_BAND_A5;
       coef_data_reg <= stage0_reg[LOW_LSB+:16];
@@ -318,6 +337,8 @@ module crs_dwt53_outq #(
   assign coef_data = coef_data_reg;
   assign coef_first = coef_first_voted;
   assign coef_last = coef_last_voted;
-  assign coef_ue = coef_ue_reg;
+  assign coef_ue = coef_ue_voted;
+
+  assign tmr_fix = control_fix | ue_fix | ram_fix;
 
 endmodule

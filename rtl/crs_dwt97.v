@@ -40,6 +40,7 @@ module crs_dwt97 (
     output        tmr_fix
 );
 
+
   localparam LEVELS = 5;
   localparam CHANNELS = 16;
   localparam VAL_W = 26;
@@ -417,7 +418,10 @@ module crs_dwt97 (
     level_parity_next[LEVELS] = ^{stored_next, half_w_next};
   end
 
-  reg level_fail_reg;
+  wire level_failed;
+  wire level_fail_fix;
+  wire flags_fix;
+  wire fail_fix;
   reg level_error_reg;
   wire level_fail = level_parity_now != level_parity_reg;
   wire level_error_next = ~event_clear & (level_fail | (level_error_reg & ~c97_done));
@@ -430,13 +434,24 @@ module crs_dwt97 (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      level_fail_reg  <= 1'b0;
       level_error_reg <= 1'b0;
     end else begin
-      level_fail_reg  <= level_fail;
       level_error_reg <= level_error_next;
     end
   end
+
+  // the report of a failed level check is voted, because a flip would add or lose a count
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_level_fail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(level_fail),
+      .value(level_failed),
+      .fix(level_fail_fix)
+  );
 
   // written flags of the context words, so a word not yet written in the event reads as zero
   wire [CHANNELS*LEVELS-1:0] written_fixed;
@@ -467,7 +482,8 @@ module crs_dwt97 (
       .flag_report_ue(flag_report_ue),
       .flag_report_addr(flag_report_addr),
       .flag_unlogged(flag_unlogged),
-      .counted_bad(counted_bad)
+      .counted_bad(counted_bad),
+      .tmr_fix(flags_fix)
   );
 
   // control pipeline
@@ -560,6 +576,10 @@ module crs_dwt97 (
   assign s2_d_edge  = s2_mode_reg[0];
 
   // context arrays, one per level
+  wire [LEVELS-1:0] context_fix;
+  wire errq_fix;
+  wire queues_fix;
+
   genvar level_gen;
   genvar bank_gen;
   generate
@@ -605,7 +625,8 @@ module crs_dwt97 (
           .err_ue(report_ue[level_gen]),
           .err_addr(err_word),
           .err_drop(drop_valid[level_gen]),
-          .err_drop_ue(drop_ue[level_gen])
+          .err_drop_ue(drop_ue[level_gen]),
+          .tmr_fix(context_fix[level_gen])
       );
 
       assign ctx_rsp_data[level_gen*CTX_W+:CTX_W] = {{CTX_W - WORD_W{1'b0}}, rsp_word};
@@ -671,7 +692,8 @@ module crs_dwt97 (
       .report_addr(report_addr[16*SOURCES-1:16*LEVELS]),
       .report_mem(report_mem[6*SOURCES-1:6*LEVELS]),
       .drop_valid(drop_valid[SOURCES-1:LEVELS]),
-      .drop_ue(drop_ue[SOURCES-1:LEVELS])
+      .drop_ue(drop_ue[SOURCES-1:LEVELS]),
+      .tmr_fix(queues_fix)
   );
 
   // operand stage, the stepping level's context word and its two inputs
@@ -832,7 +854,7 @@ module crs_dwt97 (
       .wr_en(1'b1),
       .wr_data(pipe_error | s2_bad | write_bad | late_bad | out_bad | flags_bad | counted_bad),
       .value(ctl_fail),
-      .fix(tmr_fix)
+      .fix(fail_fix)
   );
 
   assign ctl_abort = ctl_fail;
@@ -858,7 +880,7 @@ module crs_dwt97 (
   ) u_errq (
       .clk(clk),
       .rst_n(rst_n),
-      .report_valid({ctl_fail, level_fail_reg, flag_report, report_valid}),
+      .report_valid({ctl_fail, level_failed, flag_report, report_valid}),
       .report_ue({1'b1, 1'b1, flag_report_ue, report_ue}),
       .report_mem({`CRS_MEM_CTL_LIFT, `CRS_MEM_DWT97_LEVELS, `CRS_MEM_STG_DWT97_FLAGS, report_mem}),
       .report_addr({16'd2, 16'd0, 12'd0, flag_report_addr, report_addr}),
@@ -871,9 +893,12 @@ module crs_dwt97 (
       .err_addr(err_addr),
       .err_ce_count(err_ce_count),
       .err_ue_count(err_ue_count),
-      .err_lost(err_lost)
+      .err_lost(err_lost),
+      .tmr_fix(errq_fix)
   );
 
   assign init_busy = |mem_init_busy;
+
+  assign tmr_fix = fail_fix | level_fail_fix | flags_fix | (|context_fix) | errq_fix | queues_fix;
 
 endmodule

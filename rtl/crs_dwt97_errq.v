@@ -17,7 +17,8 @@ module crs_dwt97_errq #(
     output [          15:0] err_addr,
     output [           2:0] err_ce_count,
     output [           2:0] err_ue_count,
-    output                  err_lost
+    output                  err_lost,
+    output                  tmr_fix
 );
 
   localparam DEPTH = 2;
@@ -28,13 +29,14 @@ module crs_dwt97_errq #(
   localparam FLAG_W = 32;
 
   reg  [DEPTH*ENTRY_W-1:0] queue_reg;
-  reg  [      COUNT_W-1:0] count_reg;
+  // voted values of u_count_word
+  wire [      COUNT_W-1:0] count_reg;
   reg                      err_valid_reg;
   reg  [      ENTRY_W-1:0] err_entry_reg;
   reg                      err_lost_reg;
-  reg  [      TALLY_W-1:0] ce_pending_reg;
-  reg  [      TALLY_W-1:0] ue_pending_reg;
-  reg  [      TALLY_W-1:0] lost_pending_reg;
+  wire [      TALLY_W-1:0] ce_pending_reg;
+  wire [      TALLY_W-1:0] ue_pending_reg;
+  wire [      TALLY_W-1:0] lost_pending_reg;
   reg  [              2:0] ce_count_reg;
   reg  [              2:0] ue_count_reg;
 
@@ -152,23 +154,34 @@ module crs_dwt97_errq #(
   assign ce_out = (ce_total > COUNT_MAX) ? COUNT_MAX : ce_total;
   assign ue_out = (ue_total > COUNT_MAX) ? COUNT_MAX : ue_total;
 
+  // The queue count and the tallies carried to later cycles live across events, so a flip would
+  // send stale entries or add counts that no error made. They are voted.
+  crs_tmr_word #(
+      .WIDTH(COUNT_W + 3 * TALLY_W),
+      .RESET({(COUNT_W + 3 * TALLY_W) {1'b0}})
+  ) u_count_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        count_next,
+        lost_total - {{TALLY_W - 1{1'b0}}, lost_total != {TALLY_W{1'b0}}},
+        ce_total - ce_out,
+        ue_total - ue_out
+      }),
+      .value({count_reg, lost_pending_reg, ce_pending_reg, ue_pending_reg}),
+      .fix(tmr_fix)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg <= {COUNT_W{1'b0}};
       err_valid_reg <= 1'b0;
       err_lost_reg <= 1'b0;
-      lost_pending_reg <= {TALLY_W{1'b0}};
-      ce_pending_reg <= {TALLY_W{1'b0}};
-      ue_pending_reg <= {TALLY_W{1'b0}};
       ce_count_reg <= 3'd0;
       ue_count_reg <= 3'd0;
     end else begin
-      count_reg <= count_next;
       err_valid_reg <= pop;
       err_lost_reg <= (lost_total != {TALLY_W{1'b0}});
-      lost_pending_reg <= lost_total - {{TALLY_W - 1{1'b0}}, lost_total != {TALLY_W{1'b0}}};
-      ce_pending_reg <= ce_total - ce_out;
-      ue_pending_reg <= ue_total - ue_out;
       ce_count_reg <= ce_out[2:0];
       ue_count_reg <= ue_out[2:0];
     end

@@ -23,7 +23,8 @@ module crs_dwt97_flags #(
     output                   flag_report_ue,
     output [            3:0] flag_report_addr,
     output [FLAG_GROUPS-1:0] flag_unlogged,
-    output                   counted_bad
+    output                   counted_bad,
+    output                   tmr_fix
 );
 
   reg  [CHANNELS*LEVELS-1:0] written_reg;
@@ -107,10 +108,8 @@ module crs_dwt97_flags #(
   reg                    flag_ue_counted_reg;
   reg                    counted_check_reg;
   wire                   flag_ue_counted_next;
-  reg                    flag_report_reg;
-  reg                    flag_report_ue_reg;
   reg  [            3:0] flag_report_addr_reg;
-  reg  [FLAG_GROUPS-1:0] flag_unlogged_reg;
+  wire [            1:0] report_fix;
   reg  [            3:0] flag_ue_group;
   reg  [            3:0] flag_ce_group;
   wire [FLAG_GROUPS-1:0] flag_ce_found;
@@ -136,17 +135,38 @@ module crs_dwt97_flags #(
   always @(posedge clk) begin
     if (!rst_n) begin
       flag_ue_counted_reg <= 1'b0;
-      flag_report_reg     <= 1'b0;
-      flag_unlogged_reg   <= {FLAG_GROUPS{1'b0}};
     end else begin
       flag_ue_counted_reg <= flag_ue_counted_next;
-      flag_report_reg   <= flag_ue_found | (|flag_ce_found);
-      flag_unlogged_reg <= flag_ue_found ? flag_ce_found : flag_ce_found & ~flag_ce_lowest;
     end
   end
 
+  // The report and count flags are voted, because a flip would add, lose or reclassify a count.
+  // The logged group stays plain.
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'd0)
+  ) u_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({flag_ue_found, flag_ue_found | (|flag_ce_found)}),
+      .value({flag_report_ue, flag_report}),
+      .fix(report_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(FLAG_GROUPS),
+      .RESET({FLAG_GROUPS{1'b0}})
+  ) u_unlogged (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(flag_ue_found ? flag_ce_found : flag_ce_found & ~flag_ce_lowest),
+      .value(flag_unlogged),
+      .fix(report_fix[1])
+  );
+
   always @(posedge clk) begin
-    flag_report_ue_reg   <= flag_ue_found;
     flag_report_addr_reg <= flag_ue_found ? flag_ue_group : flag_ce_group;
   end
 
@@ -159,9 +179,7 @@ module crs_dwt97_flags #(
 
   assign counted_bad = counted_check_reg == flag_ue_counted_reg;
 
-  assign flag_report      = flag_report_reg;
-  assign flag_report_ue   = flag_report_ue_reg;
   assign flag_report_addr = flag_report_addr_reg;
-  assign flag_unlogged    = flag_unlogged_reg;
+  assign tmr_fix          = |report_fix;
 
 endmodule

@@ -39,10 +39,14 @@ module crs_dwt97_queues #(
     output [16*SOURCES-1:0] report_addr,
     output [ 6*SOURCES-1:0] report_mem,
     output [   SOURCES-1:0] drop_valid,
-    output [   SOURCES-1:0] drop_ue
+    output [   SOURCES-1:0] drop_ue,
+    output                  tmr_fix
 );
 
   localparam [5:0] MEM_QUEUE = `CRS_MEM_DWT97 + 6'd5;
+
+  wire                    sample_fix;
+  wire [2*(LEVELS-1)-1:0] queue_fix;
 
   // pair slots of each level queue, from the step rule's deepest queue (4 values at level 2,
   // 6 at levels 3 to 5)
@@ -88,7 +92,8 @@ module crs_dwt97_queues #(
       .err_ue(report_ue[0]),
       .err_addr(sample_err_word),
       .err_drop(drop_valid[0]),
-      .err_drop_ue(drop_ue[0])
+      .err_drop_ue(drop_ue[0]),
+      .tmr_fix(sample_fix)
   );
 
   assign report_addr[0+:16] = {12'd0, sample_err_word};
@@ -137,7 +142,8 @@ module crs_dwt97_queues #(
             .err_ue(report_ue[SOURCE]),
             .err_addr(err_word),
             .err_drop(drop_valid[SOURCE]),
-            .err_drop_ue(drop_ue[SOURCE])
+            .err_drop_ue(drop_ue[SOURCE]),
+            .tmr_fix(queue_fix[2*(level_gen-1)+bank_gen])
         );
 
         // queue words are logged as level, bank and word
@@ -148,5 +154,7 @@ module crs_dwt97_queues #(
       end
     end
   endgenerate
+
+  assign tmr_fix = sample_fix | (|queue_fix);
 
 endmodule

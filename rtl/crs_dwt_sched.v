@@ -4,12 +4,12 @@ module crs_dwt_sched (
     input                      clk,
     input                      rst_n,
     input                      rd_valid,
-    input  [              3:0] rd_channel,
-    input  [             13:0] rd_sample,
     // verilator lint_off UNUSEDSIGNAL
-    // the slot level depends on the low five frame bits only
+    // the schedule counts the position of each sample itself
+    input  [              3:0] rd_channel,
     input  [             10:0] rd_frame,
     // verilator lint_on UNUSEDSIGNAL
+    input  [             13:0] rd_sample,
     input                      rd_first,
     input                      rd_last,
     input                      rd_slot,
@@ -37,6 +37,7 @@ module crs_dwt_sched (
   localparam FRAME_W = 12;
   localparam W_W = 12;
   localparam [FRAME_W-1:0] DRAIN_FRAMES = 12'd80;
+  localparam [W_W-1:0] W_MIN = 12'd256;
   localparam [3:0] LAST_CHANNEL = 4'd15;
   localparam PART_W = 4;
   localparam FRAME_PARTS = FRAME_W / PART_W;
@@ -69,6 +70,13 @@ module crs_dwt_sched (
 
   wire [    W_W-1:0] info_w;
   wire [    W_W-1:0] event_w;
+  wire [    W_W-1:0] cut_w;
+  wire [    W_W-1:0] w_next;
+  wire [FRAME_W-1:0] position_frame;
+  wire [        3:0] position_channel;
+  wire [FRAME_W-1:0] after_frame;
+  wire [        3:0] after_channel;
+  wire               pad;
   wire               drain_step;
   wire               drain_end;
   wire [FRAME_W-1:0] drain_last_frame;
@@ -99,13 +107,26 @@ module crs_dwt_sched (
                           : slot_info[`CRS_SLOT_W_MSB:`CRS_SLOT_W_LSB];
   assign event_w = rd_first ? info_w : w;
 
-  // virtual frames after the last input frame
+  // slot position, counted over the readout's samples and the drain alike
+  assign position_frame = (rd_valid & rd_first) ? {FRAME_W{1'b0}} : drain_frame;
+  assign position_channel = (rd_valid & rd_first) ? 4'd0 : drain_channel;
+  assign after_channel = position_channel + 4'd1;
+  assign after_frame = position_frame + {{FRAME_W - 1{1'b0}}, position_channel == LAST_CHANNEL};
+
+  // A readout that ends early cuts the window to the 32-frame group of its last sample, at least
+  // W_MIN frames, and the rest of that group is padded with zero samples, so both engines end on
+  // their usual last coefficients. The cut keeps the padding inside the progress guard's limit.
+  assign cut_w = (position_frame < W_MIN) ? W_MIN : {position_frame[FRAME_W-1:5] + 7'd1, 5'd0};
+  assign w_next = rd_last ? cut_w : event_w;
+
+  // padded frames, then virtual frames after the last input frame
   assign drain_step = drain & ~pay_hwm & ~rd_valid;
+  assign pad = drain_frame < w;
   assign drain_last_frame = w + DRAIN_FRAMES;
   assign drain_end = drain_step & (drain_frame == drain_last_frame) &
       (drain_channel == LAST_CHANNEL);
 
-  assign next_frame = rd_valid ? rd_frame[4:0] : drain_frame[4:0];
+  assign next_frame = position_frame[4:0];
   assign next_level = frame_level(next_frame);
 
   // A flipped window length would move the drain's end, and with it the last coefficients of
@@ -117,7 +138,7 @@ module crs_dwt_sched (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(rd_valid),
-      .wr_data(event_w),
+      .wr_data(w_next),
       .value(w),
       .fix(word_fix[3+FRAME_PARTS])
   );
@@ -135,13 +156,13 @@ module crs_dwt_sched (
     end else if (rd_valid) begin
       busy_next = 1'b1;
       drain_next = rd_last;
-      drain_frame_next = event_w;
-      drain_channel_next = 4'd0;
+      drain_frame_next = after_frame;
+      drain_channel_next = after_channel;
     end else if (drain_step) begin
       busy_next = ~drain_end;
       drain_next = ~drain_end;
-      drain_channel_next = drain_channel + 4'd1;
-      if (drain_channel == LAST_CHANNEL) drain_frame_next = drain_frame + 1'b1;
+      drain_frame_next = after_frame;
+      drain_channel_next = after_channel;
     end
   end
 
@@ -220,15 +241,15 @@ module crs_dwt_sched (
   assign slot_valid_next = ~event_clear & (rd_valid | drain_step);
   assign slot_first_next = ~event_clear & rd_valid & rd_first;
   assign slot_last_next = ~event_clear & drain_end;
-  assign slot_channel_next = rd_valid ? rd_channel : drain_channel;
-  assign slot_has_sample_next = rd_valid;
-  assign slot_w_next = rd_valid ? event_w : w;
+  assign slot_channel_next = position_channel;
+  assign slot_has_sample_next = rd_valid | (drain_step & pad);
+  assign slot_w_next = rd_valid ? w_next : w;
   assign slot_ue_next = rd_valid & rd_ue;
 
   always @(posedge clk) begin
     slot_channel_reg <= slot_channel_next;
     slot_level_reg <= next_level;
-    slot_sample_reg <= rd_sample;
+    slot_sample_reg <= rd_valid ? rd_sample : 14'd0;
     slot_has_sample_reg <= slot_has_sample_next;
     slot_w_reg <= slot_w_next;
     slot_ue_reg <= slot_ue_next;

@@ -5,6 +5,7 @@ module crs_dwt_sched_checker (
     input logic [3:0] rd_channel,
     input logic       rd_first,
     input logic       rd_last,
+    input logic       rd_ue,
     input logic       pay_hwm,
     input logic       slot_valid,
     input logic [3:0] slot_channel,
@@ -41,8 +42,9 @@ module crs_dwt_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n || upset_window) rd_valid && rd_first |-> rd_channel == 0)
   else fail("a_first_on_channel0");
 
+  // a readout ended early sends its last sample flagged, on any channel
   a_last_on_channel15 :
-  assert property (@(posedge clk) disable iff (!rst_n || upset_window) rd_valid && rd_last |-> rd_channel == 15)
+  assert property (@(posedge clk) disable iff (!rst_n || upset_window) rd_valid && rd_last && !rd_ue |-> rd_channel == 15)
   else fail("a_last_on_channel15");
 
   // virtual frames stop while the payload fifo is above its high-water mark
@@ -291,6 +293,7 @@ bind crs_dwt_sched crs_dwt_sched_checker u_checker (
     .rd_channel(rd_channel),
     .rd_first(rd_first),
     .rd_last(rd_last),
+    .rd_ue(rd_ue),
     .pay_hwm(pay_hwm),
     .slot_valid(slot_valid),
     .slot_channel(slot_channel),
@@ -317,7 +320,7 @@ bind crs_dwt53 crs_dwt53_checker u_checker (
     .coef_last(coef_last),
     .coef_ue(coef_ue),
     // values after an uncorrectable word are not bounded
-    .data_suspect(ue_event | s2_rsp_ue | s3_ue_reg | ctl_seen),
+    .data_suspect(ue_event | s2_rsp_ue | s3_ue | ctl_seen),
     .err_valid(err_valid),
     .err_mem(err_mem),
     .detail_wide(detail_wide),

@@ -399,19 +399,32 @@ module tb_dwt53;
     end
   end
 
-  task automatic run_event(int w, int pattern, int gap_percent, int hwm_pct, bit inject_ue);
+  // A readout that ends early sends its last sample at index end_at (frame * 16 + channel) with
+  // rd_last and rd_ue. The event is then the window cut to the 32-frame group of that sample, at
+  // least 256 frames, with zeros after it.
+  task automatic run_event(int w, int pattern, int gap_percent, int hwm_pct, bit inject_ue,
+                           int end_at = -1);
     int buffer;
     int count;
     int ue_frame;
     int ue_channel;
+    int event_w;
     bit slot;
     buffer = events_started % 2;
     // a buffer is reused only after the event two back has been checked
     while (events_done + 1 < events_started || payload_done + 1 < events_started) @(posedge clk);
     fill_window(w, pattern);
-    ref53_begin(buffer, w);
+    event_w = w;
+    if (end_at >= 0) begin
+      event_w = (end_at / CHANNELS / 32 + 1) * 32;
+      if (event_w < 256) event_w = 256;
+      for (int c = 0; c < CHANNELS; c++)
+        for (int k = 0; k < event_w; k++) if (k * CHANNELS + c > end_at) window[c][k] = 0;
+      inject_ue = 1'b1;
+    end
+    ref53_begin(buffer, event_w);
     for (int c = 0; c < CHANNELS; c++)
-      for (int k = 0; k < w; k++) ref53_sample(buffer, c, k, window[c][k]);
+      for (int k = 0; k < event_w; k++) ref53_sample(buffer, c, k, window[c][k]);
     count = ref53_run(buffer);
     if (ref53_range_errors() != 0) begin
       $error("reference model value outside 16 bits, w=%0d pattern=%s", w, pattern_name(pattern));
@@ -429,7 +442,7 @@ module tb_dwt53;
     payload_words[buffer] = rice_ref_end(buffer);
     payload_bits += 64 * payload_words[buffer];
     window_bits += 14 * CHANNELS * w;
-    expected_w[buffer] = w;
+    expected_w[buffer] = event_w;
     expected_ue[buffer] = inject_ue;
     stage_kind[buffer] = -1;
     stage_double[buffer] = 1'b0;
@@ -442,14 +455,16 @@ module tb_dwt53;
     exact_coef[buffer] = exact[buffer] || (upset_mode == 4 && stage_kind[buffer] >= 3);
     dense[buffer] = (gap_percent == 0 && hwm_pct == 0);
     event_name[buffer] = $sformatf(
-        "event %0d w=%0d pattern=%s gaps=%0d%% hwm=%0d%%",
+        "event %0d w=%0d pattern=%s gaps=%0d%% hwm=%0d%%%s",
         events_started,
         w,
         pattern_name(
             pattern
         ),
         gap_percent,
-        hwm_pct
+        hwm_pct,
+        end_at >= 0 ? $sformatf(
+            " ended at frame %0d channel %0d", end_at / CHANNELS, end_at % CHANNELS) : ""
     );
     events_started++;
     ue_frame = rand_range(0, w - 1);
@@ -469,6 +484,8 @@ module tb_dwt53;
           block_reset();
           return;
         end
+        // a readout ended early sends nothing after its last sample
+        if (end_at >= 0 && k * CHANNELS + c > end_at) break;
         while (chance(
             gap_percent
         )) begin
@@ -497,9 +514,10 @@ module tb_dwt53;
         rd_sample  <= 14'(window[c][k]);
         rd_first   <= (k == 0 && c == 0);
         if (k == 0 && c == 0) start_cycle[buffer] = cycle + 1;
-        rd_last <= (k == w - 1 && c == CHANNELS - 1);
+        rd_last <= (k == w - 1 && c == CHANNELS - 1) || k * CHANNELS + c == end_at;
         rd_slot <= slot;
-        rd_ue   <= inject_ue && k == ue_frame && c == ue_channel;
+        rd_ue <= (inject_ue && end_at < 0 && k == ue_frame && c == ue_channel) ||
+            k * CHANNELS + c == end_at;
         @(posedge clk);
       end
     end
@@ -991,9 +1009,10 @@ module tb_dwt53;
   // the vote corrects any two bits of one word.
   // With +tmr_words the same is done to the voted words of the 5/3 engine and the coder instead:
   // the epoch, the event flags, the output queue control, the error queue count, the coder's
-  // epoch and report places, the packer control, and the abort flags of the three units.
+  // epoch and report places, the packer control, the abort flags of the three units, and the UE
+  // flags in flight and the report flags of the 5/3 engine and the coder.
   localparam int SCHED_TARGETS = 8;
-  localparam int WORD_TARGETS = 17;
+  localparam int WORD_TARGETS = 26;
   bit tmr_words = 1'b0;
   int sched_upset = 0;
   int sched_events = 0;
@@ -1028,7 +1047,16 @@ module tb_dwt53;
       13: `CRS_TB_FLIP_COPY(u_rice.u_pack.u_control)
       14: `CRS_TB_FLIP_COPY(u_sched.u_abort)
       15: `CRS_TB_FLIP_COPY(u_dwt53.u_abort)
-      default: `CRS_TB_FLIP_COPY(u_rice.u_abort)
+      16: `CRS_TB_FLIP_COPY(u_rice.u_abort)
+      17: `CRS_TB_FLIP_COPY(u_dwt53.u_ue_stages)
+      18: `CRS_TB_FLIP_COPY(u_dwt53.u_stage_report)
+      19: `CRS_TB_FLIP_COPY(u_dwt53.u_stage_ce)
+      20: `CRS_TB_FLIP_COPY(u_rice.u_ue_stages)
+      21: `CRS_TB_FLIP_COPY(u_rice.u_flags_report)
+      22: `CRS_TB_FLIP_COPY(u_rice.u_flags_ce)
+      23: `CRS_TB_FLIP_COPY(u_rice.u_report)
+      24: `CRS_TB_FLIP_COPY(u_rice.u_hold_addr)
+      default: `CRS_TB_FLIP_COPY(u_dwt53.u_outq.u_coef_ue)
     endcase
   endtask
 
@@ -1041,11 +1069,15 @@ module tb_dwt53;
     int other_copy;
     int other_bit;
     case (target)
-      0, 1, 8, 14, 15, 16: width = 2;
+      0, 1, 8, 14, 15, 16, 25: width = 2;
       6: width = 13;
-      7: width = 4;
+      7, 17, 21: width = 4;
       10: width = 39;
-      12, 13: width = 7;
+      12, 13, 23: width = 7;
+      19: width = 11;
+      24: width = 6;
+      20: width = 5;
+      22: width = 17;
       default: width = 5;
     endcase
     copy = rand_range(0, 2);
@@ -1087,11 +1119,16 @@ module tb_dwt53;
         @(posedge clk);
         if (rst_n && rd_valid && rd_first) begin
           @(negedge clk);
-          target = tmr_words ? SCHED_TARGETS + sched_events % (WORD_TARGETS - SCHED_TARGETS) :
+          // with +tmr_words two words are flipped per event, so that every word is reached
+          target = tmr_words ? SCHED_TARGETS + (2 * sched_events) % (WORD_TARGETS - SCHED_TARGETS) :
               sched_events % SCHED_TARGETS;
           sched_events++;
           if (tmr_words) begin
-            repeat (rand_range(1, CHANNELS * (expected_w[(events_started + 1) % 2] + 81)))
+            repeat (rand_range(1, CHANNELS * (expected_w[(events_started + 1) % 2] + 81) / 2))
+            @(negedge clk);
+            sched_flip_word(target, sched_upset);
+            target = SCHED_TARGETS + (target - SCHED_TARGETS + 1) % (WORD_TARGETS - SCHED_TARGETS);
+            repeat (rand_range(1, CHANNELS * (expected_w[(events_started + 1) % 2] + 81) / 2))
             @(negedge clk);
           end else if (target <= 1 && chance(30)) begin
             repeat (rand_range(1, 2000)) @(negedge clk);
@@ -1320,10 +1357,11 @@ module tb_dwt53;
         default: u_dwt53.s3_epoch_reg ^= 1'b1;
       endcase
       6:
-      case (field % 3)
+      case (field % 4)
         0: u_dwt53.u_outq.stage0_reg[4+index%3] ^= 1'b1;
         1: u_dwt53.u_outq.stage0_reg[39] ^= 1'b1;
-        default: u_dwt53.u_outq.stage0_reg[40] ^= 1'b1;
+        2: u_dwt53.u_outq.stage0_reg[40] ^= 1'b1;
+        default: u_dwt53.u_outq.stage0_reg[41] ^= 1'b1;
       endcase
       7:
       case (field % 5)
@@ -1451,8 +1489,27 @@ module tb_dwt53;
     wait_idle(1);
     run_event(288, PAT_RAILS, 5, 30, 1);
 
-    // window lengths: all of them with +all_lengths, otherwise a random sample
-    if ($test$plusargs("all_lengths")) begin
+    // Readouts ended early, each followed by an ordinary event that must be exact: at the first
+    // sample, inside the first 256 frames, at a 32-frame edge, in mid-window and one sample
+    // before the end.
+    if ($test$plusargs("early_end")) begin
+      int ends[$];
+      int end_w[$];
+      end_w = '{2048, 256, 512, 2048, 1024, 2048, 288, 2048};
+      ends = '{1707 * CHANNELS + 4, 0, 100 * CHANNELS + 9, 31 * CHANNELS + 15, 256 * CHANNELS,
+               2047 * CHANNELS + 14, 287 * CHANNELS + 3, 0};
+      ends[7] = rand_range(0, 2048 * CHANNELS - 2);
+      foreach (ends[i]) begin
+        gaps = (i % 2 == 0) ? 0 : rand_range(1, 40);
+        hwm = (i % 3 == 0) ? 0 : rand_range(1, 50);
+        wait_idle(rand_range(0, 3));
+        run_event(end_w[i], rand_range(0, PATTERNS - 1), gaps, hwm, 1'b0, ends[i]);
+        wait_idle(rand_range(0, 3));
+        run_event(rand_range(8, 64) * 32, rand_range(0, PATTERNS - 1), gaps, hwm, 1'b0);
+      end
+
+      // window lengths: all of them with +all_lengths, otherwise a random sample
+    end else if ($test$plusargs("all_lengths")) begin
       for (int w = 256; w <= 2048; w += 32) lengths.push_back(w);
       lengths.shuffle();
     end else begin

@@ -32,6 +32,8 @@ extern "C" {
 struct event {
   int w;
   int pattern;
+  int end_at;
+  int full_w;
   int16_t *window;   /* [CHANNELS][w] */
   double *reference; /* [CHANNELS][w], per channel D1..D5 then A5 */
 };
@@ -105,6 +107,8 @@ int dwt97_load(const char *path) {
     }
     event->w = header[0];
     event->pattern = header[1];
+    event->end_at = header[2] - 1;
+    event->full_w = header[3] ? header[3] : header[0];
     samples = (size_t)CHANNELS * (size_t)event->w;
     event->window = (int16_t *)malloc(samples * sizeof(int16_t));
     event->reference = (double *)malloc(samples * sizeof(double));
@@ -128,6 +132,10 @@ int dwt97_load(const char *path) {
 }
 
 int dwt97_event_w(int e) { return e >= 0 && e < event_count ? events[e].w : 0; }
+
+int dwt97_event_end(int e) { return e >= 0 && e < event_count ? events[e].end_at : -1; }
+
+int dwt97_event_full_w(int e) { return e >= 0 && e < event_count ? events[e].full_w : 0; }
 
 int dwt97_event_pattern(int e) { return e >= 0 && e < event_count ? events[e].pattern : -1; }
 

@@ -185,24 +185,41 @@ def make_window(rng, w, pattern, worst, sums):
     return x
 
 
+def cut_length(end_at):
+    """Window length after a readout that ends early at sample end_at (frame * 16 + channel)."""
+    return max(256, (end_at // CHANNELS // 32 + 1) * 32)
+
+
 def plan_events(args, rng):
     lengths = list(range(256, 2049, 32))
+    if args.plan == "early":
+        # readouts ended early, each followed by an ordinary window
+        ends = [(2048, 1707 * CHANNELS + 4), (256, 0), (512, 100 * CHANNELS + 9), (2048, 31 * CHANNELS + 15),
+                (2048, 2047 * CHANNELS + 14), (1024, 256 * CHANNELS)]
+        w = int(rng.choice(lengths))
+        ends.append((w, int(rng.integers(0, w * CHANNELS - 1))))
+        events = []
+        for w, end_at in ends:
+            events.append((w, str(rng.choice(PATTERNS)), end_at))
+            events.append((int(rng.choice(lengths)), str(rng.choice(PATTERNS)), -1))
+        return events
     if args.plan == "directed":
-        return [(256, "impulse"), (2048, "impulse"), (256, "worst"), (2048, "worst"), (256, "alternate"),
-                (2048, "alternate"), (288, "square"), (2048, "rails"), (1024, "random"), (320, "small"),
-                (2016, "walk"), (512, "worst"), (1984, "impulse"), (256, "rails"), (2048, "square"),
-                (2048, "sums"), (1024, "sums"), (256, "sums")]
+        events = [(256, "impulse"), (2048, "impulse"), (256, "worst"), (2048, "worst"), (256, "alternate"),
+                  (2048, "alternate"), (288, "square"), (2048, "rails"), (1024, "random"), (320, "small"),
+                  (2016, "walk"), (512, "worst"), (1984, "impulse"), (256, "rails"), (2048, "square"),
+                  (2048, "sums"), (1024, "sums"), (256, "sums")]
+        return [(w, name, -1) for w, name in events]
     if args.plan == "sweep":
         chosen = [w for i, w in enumerate(lengths) if i % args.parts == args.part]
         weights = np.array(SWEEP_WEIGHTS, dtype=np.float64)
         names = rng.choice(PATTERNS, size=len(chosen), p=weights / weights.sum())
-        return list(zip(chosen, names))
-    return [(int(rng.choice(lengths)), str(rng.choice(PATTERNS))) for _ in range(args.events)]
+        return [(w, name, -1) for w, name in zip(chosen, names)]
+    return [(int(rng.choice(lengths)), str(rng.choice(PATTERNS)), -1) for _ in range(args.events)]
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--plan", choices=("directed", "sweep", "random"), required=True)
+    parser.add_argument("--plan", choices=("directed", "sweep", "random", "early"), required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--part", type=int, default=0, help="sweep: lengths whose index modulo PARTS is PART")
     parser.add_argument("--parts", type=int, default=1)
@@ -214,8 +231,8 @@ def main():
 
     rng = np.random.default_rng(args.seed)
     events = plan_events(args, rng)
-    worst = WorstRows() if any(name == "worst" for _, name in events) else None
-    sums = SumRows() if any(name == "sums" for _, name in events) else None
+    worst = WorstRows() if any(name == "worst" for _, name, _ in events) else None
+    sums = SumRows() if any(name == "sums" for _, name, _ in events) else None
     if sums:
         sums.windows = 0
 
@@ -226,11 +243,19 @@ def main():
     with open(out, "wb") as stream:
         stream.write(FILE_MAGIC)
         stream.write(struct.pack("<i", len(events)))
-        for w, name in events:
-            window = make_window(rng, w, name, worst, sums)
+        for full_w, name, end_at in events:
+            window = make_window(rng, full_w, name, worst, sums)
             if window.min() < RAIL_LOW or window.max() > RAIL_HIGH:
-                raise ValueError(f"{name} window of {w} leaves the 14-bit range")
-            stream.write(struct.pack("<4i", w, PATTERNS.index(name), 0, 0))
+                raise ValueError(f"{name} window of {full_w} leaves the 14-bit range")
+            # the header holds the transformed length, the pattern, the last sample index plus one
+            # (0 for a whole window) and the length that the readout was given
+            w = full_w
+            if end_at >= 0:
+                w = cut_length(end_at)
+                window = window[:, :w].copy()
+                order = np.arange(w)[None, :] * CHANNELS + np.arange(CHANNELS)[:, None]
+                window[order > end_at] = 0
+            stream.write(struct.pack("<4i", w, PATTERNS.index(name), end_at + 1, full_w))
             stream.write(window.astype("<i2").tobytes())
             for channel in range(CHANNELS):
                 bands = crs_float.dwt97(window[channel])

@@ -6,6 +6,8 @@ module tb_dwt97;
   import "DPI-C" function int dwt97_load(input string path);
   import "DPI-C" function int dwt97_event_w(input int index);
   import "DPI-C" function int dwt97_event_pattern(input int index);
+  import "DPI-C" function int dwt97_event_end(input int index);
+  import "DPI-C" function int dwt97_event_full_w(input int index);
   import "DPI-C" function int dwt97_sample(
     input int index,
     input int channel,
@@ -396,10 +398,14 @@ module tb_dwt97;
     end
   end
 
-  // one window through the readout port, sample-major, with random gaps
+  // One window through the readout port, sample-major, with random gaps. A window of the early
+  // plan is read with its full length and ended with rd_last and rd_ue at its last sample, and
+  // its reference is the window cut to that sample's 32-frame group, with zeros after it.
   task automatic run_event(int index, int gap_percent, int hwm_pct, bit inject_ue);
     int buffer;
     int w;
+    int full_w;
+    int end_at;
     int ue_frame;
     int ue_channel;
     bit slot;
@@ -412,6 +418,9 @@ module tb_dwt97;
       readout_cut = 1'b0;
     end
     w = dwt97_event_w(index);
+    full_w = dwt97_event_full_w(index);
+    end_at = dwt97_event_end(index);
+    if (end_at >= 0) inject_ue = 1'b1;
     dwt97_begin(buffer, index);
     buffer_event[buffer] = index;
     buffer_w[buffer] = w;
@@ -438,7 +447,9 @@ module tb_dwt97;
         ),
         gap_percent,
         hwm_pct,
-        inject_ue ? " slot_ue" : ""
+        end_at >= 0 ? $sformatf(
+            " of %0d ended at frame %0d channel %0d", full_w, end_at / CHANNELS, end_at % CHANNELS) :
+            inject_ue ? " slot_ue" : ""
     );
     events_started++;
     ue_frame = rand_range(0, w - 1);
@@ -447,7 +458,7 @@ module tb_dwt97;
     hwm_percent = hwm_pct;
 
     // the other slot carries an unrelated length
-    slot_info[slot*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(w);
+    slot_info[slot*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(full_w);
     slot_info[(1-slot)*`CRS_SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(rand_range(8, 64) * 32);
 
     for (int k = 0; k < w; k++) begin
@@ -457,6 +468,7 @@ module tb_dwt97;
           block_reset();
           return;
         end
+        if (end_at >= 0 && k * CHANNELS + c > end_at) break;
         while (chance(
             gap_percent
         )) begin
@@ -483,9 +495,10 @@ module tb_dwt97;
         rd_frame   <= 11'(k);
         rd_sample  <= 14'(dwt97_sample(index, c, k));
         rd_first   <= (k == 0 && c == 0);
-        rd_last    <= (k == w - 1 && c == CHANNELS - 1);
+        rd_last    <= (k == w - 1 && c == CHANNELS - 1 && end_at < 0) || k * CHANNELS + c == end_at;
         rd_slot    <= slot;
-        rd_ue      <= inject_ue && k == ue_frame && c == ue_channel;
+        rd_ue      <= (inject_ue && end_at < 0 && k == ue_frame && c == ue_channel) ||
+            k * CHANNELS + c == end_at;
         @(posedge clk);
       end
     end
@@ -1076,38 +1089,58 @@ module tb_dwt97;
   end
 
 
-  // With +tmr_upset=1 one bit, with +tmr_upset=2 two bits, of the failure word's copies are
+  // With +tmr_upset=1 one bit, with +tmr_upset=2 two bits, of the copies of one TMR word (the
+  // failure word, the level check's report and the written-flag report words, in turn) are
   // flipped every few thousand cycles while events run. The vote must correct each with one
   // tmr_fix pulse, with no report and no abort.
   int tmr_upset = 0;
   int tmr_flips = 0;
+  localparam int TMR_TARGETS = 4;
 
-  `define CRS_TB_FLIP_FAIL(copy_index) \
-    u_dwt97.u_fail.g_copy[copy_index].u_copy.word_reg[bit_index] = \
-        ~u_dwt97.u_fail.g_copy[copy_index].u_copy.word_reg[bit_index];
+  `define CRS_TB_FLIP_WORD(word_path) \
+    case (copy) \
+      0: word_path.g_copy[0].u_copy.word_reg[bit_index] = ~word_path.g_copy[0].u_copy.word_reg[bit_index]; \
+      1: word_path.g_copy[1].u_copy.word_reg[bit_index] = ~word_path.g_copy[1].u_copy.word_reg[bit_index]; \
+      default: word_path.g_copy[2].u_copy.word_reg[bit_index] = ~word_path.g_copy[2].u_copy.word_reg[bit_index]; \
+    endcase
 
-  task automatic flip_fail_copy(input int copy, input int bit_index);
-    case (copy)
-      0: `CRS_TB_FLIP_FAIL(0)
-      1: `CRS_TB_FLIP_FAIL(1)
-      default: `CRS_TB_FLIP_FAIL(2)
+  task automatic flip_fail_copy(input int target, input int copy, input int bit_index);
+    case (target)
+      0: `CRS_TB_FLIP_WORD(u_dwt97.u_fail)
+      1: `CRS_TB_FLIP_WORD(u_dwt97.u_level_fail)
+      2: `CRS_TB_FLIP_WORD(u_dwt97.u_flags.u_report)
+      default: `CRS_TB_FLIP_WORD(u_dwt97.u_flags.u_unlogged)
     endcase
   endtask
+
+  // data and parity bits of each word
+  function automatic int tmr_width(input int target);
+    case (target)
+      0, 1: return 2;
+      2: return 3;
+      default: return FLAG_GROUPS + 1;
+    endcase
+  endfunction
 
   initial begin
     int copy;
     int bit_index;
+    int target;
+    int width;
     if (!$value$plusargs("tmr_upset=%d", tmr_upset)) tmr_upset = 0;
     if (tmr_upset != 0) begin
       forever begin
         repeat (rand_range(2000, 6000)) @(negedge clk);
         if (running && rst_n) begin
+          target = tmr_flips % TMR_TARGETS;
+          width = tmr_width(target);
           copy = rand_range(0, 2);
-          bit_index = rand_range(0, 1);
-          flip_fail_copy(copy, bit_index);
+          bit_index = rand_range(0, width - 1);
+          flip_fail_copy(target, copy, bit_index);
           if (tmr_upset == 2) begin
-            if (rand_range(0, 1) == 0) flip_fail_copy(copy, 1 - bit_index);
-            else flip_fail_copy((copy + rand_range(1, 2)) % 3, bit_index);
+            if (rand_range(0, 1) == 0)
+              flip_fail_copy(target, copy, (bit_index + rand_range(1, width - 1)) % width);
+            else flip_fail_copy(target, (copy + rand_range(1, 2)) % 3, bit_index);
           end
           tmr_flips++;
         end
@@ -1425,9 +1458,9 @@ module tb_dwt97;
 
     // every flip of the failure word is corrected once, and nothing else is
     checks++;
-    if (tmr_fixes != tmr_flips || (tmr_upset != 0 && tmr_flips == 0))
-      fail($sformatf("%0d flips of the failure word gave %0d tmr_fix pulses", tmr_flips, tmr_fixes));
-    if (tmr_upset != 0) $display("failure word flips %0d of %0d bits, tmr_fix pulses %0d", tmr_flips, tmr_upset, tmr_fixes);
+    if (tmr_fixes != tmr_flips || (tmr_upset != 0 && tmr_flips < TMR_TARGETS))
+      fail($sformatf("%0d flips of the TMR words gave %0d tmr_fix pulses", tmr_flips, tmr_fixes));
+    if (tmr_upset != 0) $display("TMR word flips %0d of %0d bits, tmr_fix pulses %0d", tmr_flips, tmr_upset, tmr_fixes);
 
     // only the control checks abort, and nothing here upsets the schedule
     checks++;
