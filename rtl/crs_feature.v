@@ -54,6 +54,9 @@ module crs_feature (
     output        ctl_abort
 );
 
+  wire array_fix;
+  wire errq_fix;
+
   localparam FRAME_W = 11;
   localparam PEAK_W = 14;
   localparam CLIP_W = 12;
@@ -318,7 +321,7 @@ module crs_feature (
 
   assign {e2_valid, e2_index} = stage_word[1];
   assign {out_valid, out_index} = stage_word[2];
-  assign tmr_fix = energy_fix | fail_fix | (|control_fix);
+  assign tmr_fix = energy_fix | fail_fix | (|control_fix) | array_fix | errq_fix;
 
   // the state and accumulator arrays sweep together after reset
   assign init_busy = state_init_busy | energy_init_busy;
@@ -505,7 +508,8 @@ module crs_feature (
       .err_ue     (mem_err_ue),
       .err_addr   (mem_err_addr),
       .err_drop   (mem_drop_valid),
-      .err_drop_ue(mem_drop_ue)
+      .err_drop_ue(mem_drop_ue),
+      .tmr_fix(array_fix)
   );
 
   // band energies and their end-of-event pass
@@ -575,7 +579,8 @@ module crs_feature (
       .err_ue      (err_ue),
       .err_mem     (err_mem),
       .err_addr    (err_addr),
-      .err_lost    (queue_lost)
+      .err_lost    (queue_lost),
+      .tmr_fix     (errq_fix)
   );
 
   // flag groups corrected beside the one logged, and reports the memories dropped, are counted

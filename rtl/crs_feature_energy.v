@@ -35,6 +35,7 @@ module crs_feature_energy (
     output                        tmr_fix
 );
 
+
   localparam BANDS = 6;
   localparam PATHS = 2;
   localparam CHANNELS = `CRS_CHANNELS;
@@ -120,7 +121,7 @@ module crs_feature_energy (
   reg                              samples_seen_reg;
   reg                              done_seen_reg;
   reg                              event_ue_reg;
-  reg                              timeout_reg;
+  wire                             timeout_found;
   reg     [                   2:0] pass_state_next;
   reg     [                   4:0] pass_count_next;
   reg                              samples_seen_next;
@@ -169,6 +170,8 @@ module crs_feature_energy (
   reg                              detail_rsp_ue;
   integer                          b;
   integer                          g;
+  wire [BANDS-1:0] array_fix;
+
   genvar p;
   genvar band;
 
@@ -442,10 +445,9 @@ module crs_feature_energy (
   // once per event, as it stays until the next event clears the flags. One report is logged,
   // the uncorrectable group or else the lowest corrected one, and the others only count.
   reg                    flag_ue_counted_reg;
-  reg                    flag_report_reg;
-  reg                    flag_report_ue_reg;
   reg  [            3:0] flag_report_addr_reg;
-  reg  [FLAG_GROUPS-1:0] flag_unlogged_reg;
+  wire [            2:0] report_fix;
+  wire                   wait_fix;
   reg  [            3:0] flag_ue_group;
   reg  [            3:0] flag_ce_group;
   wire [FLAG_GROUPS-1:0] flag_ce_found;
@@ -470,24 +472,42 @@ module crs_feature_energy (
   always @(posedge clk) begin
     if (!rst_n) begin
       flag_ue_counted_reg <= 1'b0;
-      flag_report_reg     <= 1'b0;
-      flag_unlogged_reg   <= {FLAG_GROUPS{1'b0}};
     end else begin
       flag_ue_counted_reg <= flag_ue_counted_next;
-      flag_report_reg   <= flag_ue_found | (|flag_ce_found);
-      flag_unlogged_reg <= flag_ue_found ? flag_ce_found : flag_ce_found & ~flag_ce_lowest;
     end
   end
 
+  // The report and count flags are voted, because a flip would add, lose or reclassify a count.
+  // The logged group stays plain.
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'd0)
+  ) u_flag_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({flag_ue_found, flag_ue_found | (|flag_ce_found)}),
+      .value({flag_report_ue, flag_report_valid}),
+      .fix(report_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(FLAG_GROUPS),
+      .RESET({FLAG_GROUPS{1'b0}})
+  ) u_flag_unlogged (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(flag_ue_found ? flag_ce_found : flag_ce_found & ~flag_ce_lowest),
+      .value(flag_unlogged),
+      .fix(report_fix[1])
+  );
+
   always @(posedge clk) begin
-    flag_report_ue_reg   <= flag_ue_found;
     flag_report_addr_reg <= flag_ue_found ? flag_ue_group : flag_ce_group;
   end
 
-  assign flag_report_valid = flag_report_reg;
-  assign flag_report_ue = flag_report_ue_reg;
   assign flag_report_addr = flag_report_addr_reg;
-  assign flag_unlogged = flag_unlogged_reg;
 
   // array ports; the pass reads one channel of every band per cycle
   assign pass_reading = (pass_state_reg == PASS_READ) & (pass_count_reg < CHANNELS);
@@ -546,7 +566,8 @@ module crs_feature_energy (
           .err_ue     (report_ue[band]),
           .err_addr   (err_addr),
           .err_drop   (drop_valid[band]),
-          .err_drop_ue(drop_ue[band])
+          .err_drop_ue(drop_ue[band]),
+          .tmr_fix(array_fix[band])
       );
 
       assign report_addr[band*4+:4] = err_addr;
@@ -584,13 +605,21 @@ module crs_feature_energy (
       .wr_en(wait_write),
       .wr_data(wait_next),
       .value({waiting, wait_count}),
-      .fix(tmr_fix)
+      .fix(wait_fix)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) timeout_reg <= 1'b0;
-    else timeout_reg <= timeout;
-  end
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_timeout (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(timeout),
+      .value(timeout_found),
+      .fix(report_fix[2])
+  );
+
 
   always @(*) begin
     pass_state_next   = pass_state_reg;
@@ -748,6 +777,8 @@ module crs_feature_energy (
   });
 
   assign energy_ue = event_ue_reg;
-  assign timeout_report = timeout_reg;
+  assign timeout_report = timeout_found;
+
+  assign tmr_fix = wait_fix | (|report_fix) | (|array_fix);
 
 endmodule

@@ -13,7 +13,8 @@ module crs_feature_errq #(
     output                      err_ue,
     output [               5:0] err_mem,
     output [              15:0] err_addr,
-    output                      err_lost
+    output                      err_lost,
+    output                      tmr_fix
 );
 
   localparam COUNT_W = 4;
@@ -23,7 +24,8 @@ module crs_feature_errq #(
   localparam ENTRY_W = ADDR_W + 7;
 
   reg  [  DEPTH*ENTRY_W-1:0] queue_reg;
-  reg  [        COUNT_W-1:0] count_reg;
+  // voted value of u_count
+  wire [        COUNT_W-1:0] count_reg;
   reg                        err_valid_reg;
   reg  [        ENTRY_W-1:0] err_entry_reg;
 
@@ -67,12 +69,23 @@ module crs_feature_errq #(
     end
   end
 
+  // a flipped count would send stale entries or hold real ones, so it is voted
+  crs_tmr_word #(
+      .WIDTH(COUNT_W),
+      .RESET({COUNT_W{1'b0}})
+  ) u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(fill),
+      .value(count_reg),
+      .fix(tmr_fix)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg     <= {COUNT_W{1'b0}};
       err_valid_reg <= 1'b0;
     end else begin
-      count_reg     <= fill;
       err_valid_reg <= pop;
     end
   end

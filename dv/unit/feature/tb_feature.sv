@@ -249,10 +249,11 @@ module tb_feature;
 
   // Control upsets: with +tmr_upset=1 one bit, with +tmr_upset=2 two bits, of one TMR word of the
   // event, send and sample pipeline control are flipped in every event, the send words while the
-  // vector is sent and the sample pipeline's words while they carry the last sample.
+  // vector is sent and the sample pipeline's words while they carry the last sample. The check
+  // failures and the band energy pass's report words are flipped while the vector is sent.
   // The vector monitor checks every entry against the model, and every flip must give exactly one
   // tmr_fix pulse, because the vote corrects any two bits of one word.
-  localparam TMR_TARGETS = 9;
+  localparam TMR_TARGETS = 12;
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_SEND = 2'd3;
   int tmr_upset = 0;
@@ -268,8 +269,9 @@ module tb_feature;
       default: word_path.g_copy[2].u_copy.word_reg[bit_index] = ~word_path.g_copy[2].u_copy.word_reg[bit_index]; \
     endcase
 
-  // state and slot, emit index and done, the three send stages, the three sample stages and the
-  // control check failures, each with its parity bit
+  // state and slot, emit index and done, the three send stages, the three sample stages, the
+  // control check failures, the time-out report and the written-flag report words, each with its
+  // parity bit
   task automatic flip_copy(input int target, input int copy, input int bit_index);
     case (target)
       0: `CRS_TB_FLIP_COPY(dut.u_control)
@@ -280,14 +282,18 @@ module tb_feature;
       5: `CRS_TB_FLIP_COPY(dut.g_sample[0].u_word)
       6: `CRS_TB_FLIP_COPY(dut.g_sample[1].u_word)
       7: `CRS_TB_FLIP_COPY(dut.g_sample[2].u_word)
-      default: `CRS_TB_FLIP_COPY(dut.u_fail)
+      8: `CRS_TB_FLIP_COPY(dut.u_fail)
+      9: `CRS_TB_FLIP_COPY(dut.u_energy.u_timeout)
+      10: `CRS_TB_FLIP_COPY(dut.u_energy.u_flag_report)
+      default: `CRS_TB_FLIP_COPY(dut.u_energy.u_flag_unlogged)
     endcase
   endtask
 
   // one or two bits, the second in the same copy, in the same place of another copy or anywhere
   // in another copy
   task automatic flip_word(input int target, input int bits);
-    int width = (target == 0) ? 4 : (target >= 5) ? 3 : 8;
+    int width = (target == 0) ? 4 : (target == 9) ? 2 : (target == 11) ? 13 :
+        (target >= 5) ? 3 : 8;
     int copy = fm_random(0, 2);
     int bit_index = fm_random(0, width - 1);
     int other_copy = (copy + fm_random(1, 2)) % 3;
@@ -317,7 +323,7 @@ module tb_feature;
           @(negedge clk);
           target = tmr_events % TMR_TARGETS;
           tmr_events++;
-          if (target >= 5) begin
+          if (target >= 5 && target <= 7) begin
             do @(posedge clk); while (!(rd_valid && rd_last));
             repeat (target - 4) @(negedge clk);
             flip_word(target, tmr_upset);
