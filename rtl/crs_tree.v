@@ -71,6 +71,8 @@ module crs_tree (
   wire    [                      3:0] classes;
   wire    [                      2:0] rank_index;
   wire    [                      9:0] word_fix;
+  wire                               store_fix;
+  wire    [                      1:0] bank_fix;
   reg     [              SCORE_W-1:0] lowconf_reg;
   reg                                 fe_ue_reg;
   reg                                 no_bank_reg;
@@ -289,7 +291,7 @@ module crs_tree (
       .fix(word_fix[3])
   );
 
-  assign tmr_fix = |word_fix;
+  assign tmr_fix = |{word_fix, store_fix, bank_fix};
 
   // event flags
   always @(*) begin
@@ -369,7 +371,8 @@ module crs_tree (
       .err_ue     (store_err_ue),
       .err_addr   (store_err_addr),
       .err_drop   (store_drop_valid),
-      .err_drop_ue(store_drop_ue)
+      .err_drop_ue(store_drop_ue),
+      .tmr_fix    (store_fix)
   );
 
   // walkers
@@ -545,7 +548,8 @@ module crs_tree (
   assign req_accept = bank_req_valid & bank_req_ready;
 
   // A lost response would hold the register file's window for ever, so both stages are voted.
-  // Each is written every cycle, so a flipped copy is rewritten with the next value.
+  // Each is written every cycle, so a flipped copy is rewritten with the next value. The request
+  // fields are taken only with an accepted request, because they are unreset data without one.
   crs_tmr_word #(
       .WIDTH(4),
       .RESET(4'd0)
@@ -553,7 +557,7 @@ module crs_tree (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({req_accept, bank_req_bank, bank_req_root, bank_req_write}),
+      .wr_data({req_accept, req_accept & bank_req_bank, req_accept & bank_req_root, req_accept & bank_req_write}),
       .value({w1_valid, w1_bank, w1_root, w1_write}),
       .fix(word_fix[6])
   );
@@ -614,7 +618,8 @@ module crs_tree (
           .err_ue(bank_err_ue[b*5+:5]),
           .err_addr(bank_err_addr[b*55+:55]),
           .root_drop_valid(root_drop_valid[b]),
-          .root_drop_ue(root_drop_ue[b])
+          .root_drop_ue(root_drop_ue[b]),
+          .tmr_fix(bank_fix[b])
       );
     end
   endgenerate

@@ -30,7 +30,8 @@ module crs_tree_bank #(
     output [ 4:0] err_ue,
     output [54:0] err_addr,
     output        root_drop_valid,
-    output        root_drop_ue
+    output        root_drop_ue,
+    output        tmr_fix
 );
 
   localparam MACROS = 4;
@@ -58,6 +59,8 @@ module crs_tree_bank #(
   // a macro reads one word a cycle and never drops a report
   wire    [       MACROS-1:0] macro_drop_valid;
   wire    [       MACROS-1:0] macro_drop_ue;
+  wire    [       MACROS-1:0] macro_fix;
+  wire                        root_fix;
   // verilator lint_on UNUSEDSIGNAL
 
   // node macros, index bits 12:11 pick the macro
@@ -91,7 +94,8 @@ module crs_tree_bank #(
           .err_ue     (err_ue[g]),
           .err_addr   (err_addr[g*MACRO_ADDR_W+:MACRO_ADDR_W]),
           .err_drop   (macro_drop_valid[g]),
-          .err_drop_ue(macro_drop_ue[g])
+          .err_drop_ue(macro_drop_ue[g]),
+          .tmr_fix(macro_fix[g])
       );
     end
   endgenerate
@@ -136,10 +140,13 @@ module crs_tree_bank #(
       .err_ue     (err_ue[MACROS]),
       .err_addr   (root_err_addr),
       .err_drop   (root_drop_valid),
-      .err_drop_ue(root_drop_ue)
+      .err_drop_ue(root_drop_ue),
+      .tmr_fix(root_fix)
   );
 
   assign err_addr[MACROS*MACRO_ADDR_W+:MACRO_ADDR_W] = {{(MACRO_ADDR_W - 6) {1'b0}}, root_err_addr};
   assign init_busy = (|macro_init_busy) | root_init_busy;
+
+  assign tmr_fix = |{macro_fix, root_fix};
 
 endmodule

@@ -192,7 +192,13 @@ module tb_tree;
   int tmr_events = 0;
   int tmr_flips = 0;
   int tmr_fixes = 0;
-  int tmr_target_flips[TMR_TARGETS+4] = '{default: 0};
+  int tmr_target_flips[TMR_TARGETS+12] = '{default: 0};
+  // With +wrapper_upset, one bit of one copy of a memory wrapper's TMR word is flipped in every
+  // event instead: init, sweep, scrub write-back and user write-back of bank 0's node macro 0
+  // (targets 11 to 14) and of the feature vector store (15 to 18).
+  localparam WRAPPER_FIRST = 11;
+  localparam WRAPPER_TARGETS = 8;
+  bit wrapper_upset = 1'b0;
 
   `define CRS_TB_FLIP_COPY(word_path) \
     case (copy) \
@@ -215,6 +221,12 @@ module tb_tree;
       7: return 5;
       8: return 5;
       9: return 3;
+      11, 14: return 13;
+      12: return 16;
+      13: return 14;
+      15, 18: return 8;
+      16: return 11;
+      17: return 9;
       default: return 13;
     endcase
   endfunction
@@ -231,6 +243,14 @@ module tb_tree;
       7: `CRS_TB_FLIP_COPY(dut.u_window_first)
       8: `CRS_TB_FLIP_COPY(dut.u_window_second)
       9: `CRS_TB_FLIP_COPY(dut.u_bad_set)
+      11: `CRS_TB_FLIP_COPY(dut.g_bank[0].u_bank.g_macro[0].u_ram.u_init_word)
+      12: `CRS_TB_FLIP_COPY(dut.g_bank[0].u_bank.g_macro[0].u_ram.u_scrub.u_sweep_word)
+      13: `CRS_TB_FLIP_COPY(dut.g_bank[0].u_bank.g_macro[0].u_ram.u_scrub.u_wb_word)
+      14: `CRS_TB_FLIP_COPY(dut.g_bank[0].u_bank.g_macro[0].u_ram.g_macro.u_user_wb_word)
+      15: `CRS_TB_FLIP_COPY(dut.u_store.u_init_word)
+      16: `CRS_TB_FLIP_COPY(dut.u_store.u_scrub.u_sweep_word)
+      17: `CRS_TB_FLIP_COPY(dut.u_store.u_scrub.u_wb_word)
+      18: `CRS_TB_FLIP_COPY(dut.u_store.g_flop.u_user_wb_word)
       default: `CRS_TB_FLIP_COPY(dut.u_report_wait)
     endcase
   endtask
@@ -264,6 +284,18 @@ module tb_tree;
     int target;
     int waited;
     if (!$value$plusargs("tmr_upset=%d", tmr_upset)) tmr_upset = 0;
+    wrapper_upset = $test$plusargs("wrapper_upset");
+    if (wrapper_upset) begin
+      forever begin
+        @(posedge clk);
+        if (rst_n && fv_valid && fv_last) begin
+          @(negedge clk);
+          repeat (tm_random(0, 60)) @(negedge clk);
+          flip_word(WRAPPER_FIRST + tmr_events % WRAPPER_TARGETS, 1);
+          tmr_events++;
+        end
+      end
+    end
     if (tmr_upset != 0) begin
       forever begin
         @(posedge clk);
@@ -1211,6 +1243,13 @@ module tb_tree;
         fail("window upsets: no flip with a request in a stage, in a bad-bank pulse or with a report waiting");
       for (int t = 0; t < 4; t++)
         if (window_target_flips[t] == 0) fail($sformatf("window upsets: word %0d never flipped", t));
+    end
+    if (wrapper_upset) begin
+      $display("tb_tree: %0d wrapper flips, %0d tmr_fix pulses", tmr_flips, tmr_fixes);
+      for (int t = WRAPPER_FIRST; t < WRAPPER_FIRST + WRAPPER_TARGETS; t++) begin
+        checks++;
+        if (tmr_target_flips[t] == 0) fail($sformatf("wrapper upsets: word %0d never flipped", t));
+      end
     end
     if (tmr_upset != 0) begin
       $display("tb_tree: %0d control flips of %0d bits, %0d tmr_fix pulses, by word %p", tmr_flips,
