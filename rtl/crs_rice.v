@@ -32,6 +32,8 @@ module crs_rice (
     output        tmr_fix
 );
 
+  wire context_fix;
+
   localparam CONTEXTS = 96;
   // the flag vector spans the whole address space, the flags above 95 stay zero
   localparam FLAGS = 128;
@@ -67,8 +69,8 @@ module crs_rice (
   reg                s2_first_reg;
   reg                s1_last_reg;
   reg                s2_last_reg;
-  reg                s1_ue_reg;
-  reg                s2_ue_reg;
+  wire               s1_ue;
+  wire               s2_ue;
   reg                s1_epoch_reg;
   reg                s1_ok_reg;
   reg                s2_ok_reg;
@@ -87,7 +89,7 @@ module crs_rice (
   reg                s4_epoch_reg;
   reg                s3_first_reg;
   reg                s3_last_reg;
-  reg                s3_ue_reg;
+  wire               s3_ue;
   reg                s3_escape_reg;
   reg  [       15:0] s3_value_reg;
   reg  [        4:0] s3_quotient_reg;
@@ -99,7 +101,8 @@ module crs_rice (
   reg  [        5:0] s4_length_reg;
   reg                s4_first_reg;
   reg                s4_last_reg;
-  reg                s4_ue_reg;
+  wire               s4_ue;
+  wire               ue_stage_fix;
 
   wire               epoch_next;
   wire [ ADDR_W-1:0] addr;
@@ -252,7 +255,8 @@ module crs_rice (
       .err_ue(context_err_ue),
       .err_addr(report_addr),
       .err_drop(context_drop_valid),
-      .err_drop_ue(context_drop_ue)
+      .err_drop_ue(context_drop_ue),
+      .tmr_fix(context_fix)
   );
 
   // a band outside the six, possible only after an upset upstream, leaves the contexts alone
@@ -261,10 +265,11 @@ module crs_rice (
   // Every corrected group is counted. An uncorrectable group is counted once per event, at the
   // first coefficient that finds it, because the flags stay wrong until the next event clears them.
   wire              stage_counted;
-  reg               flags_found_reg;
-  reg               flags_ue_reg;
-  reg  [GROUPS-1:0] flags_ce_reg;
-  reg               flags_extra_reg;
+  wire              flags_found;
+  wire              flags_ue;
+  wire [GROUPS-1:0] flags_ce;
+  wire              flags_extra;
+  wire [       1:0] flags_fix;
   reg  [       4:0] flags_cases;
   wire              flags_new_ue = flags_checked & written_ue & ~stage_counted;
 
@@ -276,20 +281,51 @@ module crs_rice (
     end
   end
 
-  // of several cases in one cycle one is logged, uncorrectable first, and the rest are lost
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flags_found_reg   <= 1'b0;
-      flags_ue_reg      <= 1'b0;
-      flags_ce_reg      <= {GROUPS{1'b0}};
-      flags_extra_reg   <= 1'b0;
-    end else begin
-      flags_found_reg <= flags_new_ue | (|group_fix);
-      flags_ue_reg    <= flags_new_ue;
-      flags_ce_reg    <= group_fix;
-      flags_extra_reg <= (flags_cases > 5'd1);
-    end
-  end
+  // Of several cases in one cycle one is logged, uncorrectable first, and the rest are lost.
+  // The report and count flags are voted, because a flip would add or lose a count.
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_flags_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({flags_cases > 5'd1, flags_new_ue, flags_new_ue | (|group_fix)}),
+      .value({flags_extra, flags_ue, flags_found}),
+      .fix(flags_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(GROUPS),
+      .RESET({GROUPS{1'b0}})
+  ) u_flags_ce (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(group_fix),
+      .value(flags_ce),
+      .fix(flags_fix[1])
+  );
+
+  // The UE flags in flight are voted, because a flip would flag a sound event or lose the flag of
+  // an event that read an uncorrectable word. Each is taken with its stage's valid, so that the
+  // unreset data of an empty stage never reaches the vote.
+  crs_tmr_word #(
+      .WIDTH(4),
+      .RESET(4'd0)
+  ) u_ue_stages (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        s3_valid_reg & s3_ue,
+        s2_valid_reg & (s2_ue | ctx_ue),
+        s1_valid_reg & s1_ue,
+        coef_valid & (coef_ue | (~coef_first & written_ue))
+      }),
+      .value({s4_ue, s3_ue, s2_ue, s1_ue}),
+      .fix(ue_stage_fix)
+  );
 
   // stages 1 and 2
   always @(posedge clk) begin
@@ -307,7 +343,6 @@ module crs_rice (
     s1_value_reg <= zigzag;
     s1_first_reg <= coef_first;
     s1_last_reg  <= coef_last;
-    s1_ue_reg    <= coef_ue | (~coef_first & written_ue);
     s1_epoch_reg <= epoch_next;
     s1_ok_reg <= addr_ok;
     s2_ok_reg <= s1_ok_reg;
@@ -315,7 +350,6 @@ module crs_rice (
     s2_value_reg <= s1_value_reg;
     s2_first_reg <= s1_first_reg;
     s2_last_reg  <= s1_last_reg;
-    s2_ue_reg    <= s1_ue_reg;
     s2_epoch_reg <= s1_epoch_reg;
   end
 
@@ -384,7 +418,6 @@ module crs_rice (
     s3_ok_reg <= s2_ok_reg;
     s3_first_reg <= s2_first_reg;
     s3_last_reg <= s2_last_reg;
-    s3_ue_reg <= s2_ue_reg | ctx_ue;
     s3_escape_reg <= escape;
     s3_value_reg <= escape ? s2_value_reg : remainder;
     s3_quotient_reg <= quotient[4:0];
@@ -413,7 +446,6 @@ module crs_rice (
     s4_length_reg <= s3_length_reg;
     s4_first_reg  <= s3_first_reg;
     s4_last_reg   <= s3_last_reg;
-    s4_ue_reg     <= s3_ue_reg;
   end
 
   wire held_ce;
@@ -432,7 +464,7 @@ module crs_rice (
       .code_length(s4_length_reg),
       .code_first(s4_first_reg),
       .code_last(s4_last_reg),
-      .code_ue(s4_ue_reg),
+      .code_ue(s4_ue),
       .event_clear(event_clear),
       .close(close),
       .close_event(close_event),
@@ -466,33 +498,25 @@ module crs_rice (
   end
 
   // packer checks, every cycle
-  reg pack_found_reg;
-  reg pack_ue_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pack_found_reg <= 1'b0;
-      pack_ue_reg    <= 1'b0;
-    end else begin
-      pack_found_reg <= held_ce | held_ue;
-      pack_ue_reg    <= held_ue;
-    end
-  end
+  wire       pack_found;
+  wire       pack_ue;
 
   // staging reports wait in a place per group and leave in cycles without a context report
   wire       flags_hold_valid;
-  reg        flags_hold_ue_reg;
-  reg  [3:0] flags_hold_group_reg;
+  wire       flags_hold_ue;
+  wire [3:0] flags_hold_group;
   wire       pack_hold_valid;
-  reg        pack_hold_ue_reg;
-  reg        guard_found_reg;
+  wire       pack_hold_ue;
+  wire       guard_found;
   reg        guard_addr_reg;
   wire       guard_hold_valid;
-  reg        guard_hold_addr_reg;
+  wire       guard_hold_addr;
+  wire       hold_addr_fix;
   wire       ctl_hold_valid;
   wire       ctl_failed;
   wire       abort_fix;
-  reg        stage_lost_reg;
+  wire       stage_lost;
+  wire       report_fix;
   wire       send_flags = flags_hold_valid & ~context_err_valid;
   wire       send_pack = pack_hold_valid & ~context_err_valid & ~flags_hold_valid;
   wire       flags_accept = ~flags_hold_valid | send_flags;
@@ -503,14 +527,6 @@ module crs_rice (
   wire       send_ctl = ctl_hold_valid & ~context_err_valid & ~flags_hold_valid &
       ~pack_hold_valid & ~guard_hold_valid;
   wire       ctl_accept = ~ctl_hold_valid | send_ctl;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      guard_found_reg <= 1'b0;
-    end else begin
-      guard_found_reg <= close;
-    end
-  end
 
   always @(posedge clk) begin
     guard_addr_reg <= ~close_event;
@@ -530,11 +546,11 @@ module crs_rice (
     guard_hold_next = guard_hold_valid;
     ctl_hold_next = ctl_hold_valid;
     stage_counted_next = stage_counted;
-    if (flags_found_reg && flags_accept) flags_hold_next = 1'b1;
+    if (flags_found && flags_accept) flags_hold_next = 1'b1;
     else if (send_flags) flags_hold_next = 1'b0;
-    if (pack_found_reg && pack_accept) pack_hold_next = 1'b1;
+    if (pack_found && pack_accept) pack_hold_next = 1'b1;
     else if (send_pack) pack_hold_next = 1'b0;
-    if (guard_found_reg && guard_accept) guard_hold_next = 1'b1;
+    if (guard_found && guard_accept) guard_hold_next = 1'b1;
     else if (send_guard) guard_hold_next = 1'b0;
     if (ctl_failed && ctl_accept) ctl_hold_next = 1'b1;
     else if (send_ctl) ctl_hold_next = 1'b0;
@@ -556,33 +572,52 @@ module crs_rice (
       .fix(state_fix)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stage_lost_reg <= 1'b0;
-    end else begin
-      stage_lost_reg <= (flags_found_reg & ~flags_accept) | (pack_found_reg & ~pack_accept) |
-          (guard_found_reg & ~guard_accept) | (ctl_failed & ~ctl_accept) | flags_extra_reg;
-    end
-  end
+  // The found, lost and UE flags of the reports are voted, because a flip would add, lose or
+  // reclassify a count or a report. The logged group and guard address stay plain.
+  wire flags_hold_ue_next = (flags_found & flags_accept) ? flags_ue : flags_hold_ue;
+  wire pack_hold_ue_next = (pack_found & pack_accept) ? pack_ue : pack_hold_ue;
+  wire stage_lost_next = (flags_found & ~flags_accept) | (pack_found & ~pack_accept) |
+      (guard_found & ~guard_accept) | (ctl_failed & ~ctl_accept) | flags_extra;
 
-  always @(posedge clk) begin
-    if (flags_found_reg && flags_accept) begin
-      flags_hold_group_reg <= flags_group_reg;
-      flags_hold_ue_reg    <= flags_ue_reg;
-    end
-    if (pack_found_reg && pack_accept) pack_hold_ue_reg <= pack_ue_reg;
-    if (guard_found_reg && guard_accept) guard_hold_addr_reg <= guard_addr_reg;
-  end
+  crs_tmr_word #(
+      .WIDTH(6),
+      .RESET(6'd0)
+  ) u_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        stage_lost_next, pack_hold_ue_next, flags_hold_ue_next, close, held_ue, held_ce | held_ue
+      }),
+      .value({stage_lost, pack_hold_ue, flags_hold_ue, guard_found, pack_ue, pack_found}),
+      .fix(report_fix)
+  );
+
+  // a waiting report can outlive its event, so its address is voted as well
+  crs_tmr_word #(
+      .WIDTH(5),
+      .RESET(5'd0)
+  ) u_hold_addr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        (guard_found & guard_accept) ? guard_addr_reg : guard_hold_addr,
+        (flags_found & flags_accept) ? flags_group_reg : flags_hold_group
+      }),
+      .value({guard_hold_addr, flags_hold_group}),
+      .fix(hold_addr_fix)
+  );
 
   assign err_valid = context_err_valid | send_flags | send_pack | send_guard | send_ctl;
   assign err_ue = context_err_valid ? context_err_ue :
-      send_flags ? flags_hold_ue_reg : send_pack ? pack_hold_ue_reg : 1'b1;
+      send_flags ? flags_hold_ue : send_pack ? pack_hold_ue : 1'b1;
   assign err_mem = context_err_valid ? `CRS_MEM_RICE :
       send_flags ? `CRS_MEM_STG_RICE_FLAGS : send_pack ? `CRS_MEM_STG_RICE_PACK :
       send_guard ? `CRS_MEM_RICE_GUARD : `CRS_MEM_CTL_PAYLOAD;
   assign err_addr = context_err_valid ? {{16 - ADDR_W{1'b0}}, report_addr} :
-      send_flags ? {12'd0, flags_hold_group_reg} : send_pack ? 16'd0 :
-      send_guard ? {15'd0, guard_hold_addr_reg} : 16'd0;
+      send_flags ? {12'd0, flags_hold_group} : send_pack ? 16'd0 :
+      send_guard ? {15'd0, guard_hold_addr} : 16'd0;
 
   crs_err_count #(
       .SOURCES(GROUPS + 6)
@@ -591,19 +626,19 @@ module crs_rice (
       .rst_n(rst_n),
       .found_valid({
         ctl_failed,
-        guard_found_reg,
+        guard_found,
         context_drop_valid,
-        pack_found_reg,
-        flags_ue_reg,
-        flags_ce_reg,
+        pack_found,
+        flags_ue,
+        flags_ce,
         context_err_valid
       }),
-      .found_ue({2'b11, context_drop_ue, pack_ue_reg, 1'b1, {GROUPS{1'b0}}, context_err_ue}),
+      .found_ue({2'b11, context_drop_ue, pack_ue, 1'b1, {GROUPS{1'b0}}, context_err_ue}),
       .ce_count(err_ce_count),
       .ue_count(err_ue_count)
   );
 
-  assign err_lost = stage_lost_reg | context_drop_valid;
+  assign err_lost = stage_lost | context_drop_valid;
 
   assign rice_idle = pack_idle & ~s1_valid_reg & ~s2_valid_reg & ~s3_valid_reg & ~s4_code_valid_reg;
 
@@ -709,6 +744,7 @@ module crs_rice (
   );
 
   assign ctl_abort = ctl_failed;
-  assign tmr_fix = guard_fix | state_fix | pack_fix | abort_fix;
+  assign tmr_fix = guard_fix | state_fix | pack_fix | abort_fix | report_fix | ue_stage_fix |
+      hold_addr_fix | (|flags_fix) | context_fix;
 
 endmodule

@@ -34,7 +34,6 @@ module crs_rice_pack (
   reg  [              HELD_W-1:0] fill_reg;
   reg  [             CHECK_W-1:0] held_check_reg;
   reg  [              WORD_W-1:0] pay_data_reg;
-  reg                             pay_ue_reg;
 
   // packer control, voted
   wire                            flush;
@@ -153,13 +152,12 @@ module crs_rice_pack (
 
   always @(posedge clk) begin
     pay_data_reg <= emit_full ? merged[WORD_W-1:0] : rest;
-    pay_ue_reg   <= ue_next;
   end
 
   assign pack_idle = ~flush & (fill == {HELD_W{1'b0}}) & ~pay_valid_voted;
   assign pay_valid = pay_valid_voted;
   assign pay_data = pay_data_reg;
   assign pay_last = pay_last_voted;
-  assign pay_ue = pay_ue_reg;
+  assign pay_ue = ue;
 
 endmodule

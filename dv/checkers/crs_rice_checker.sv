@@ -180,7 +180,7 @@ bind crs_rice crs_rice_checker u_checker (
     .sum(sum),
     .block_sum(block_sum),
     // contexts after an uncorrectable word are not bounded
-    .data_suspect(ctx_ue | s3_ue_reg | s4_ue_reg | u_pack.ue),
+    .data_suspect(ctx_ue | s3_ue | s4_ue | u_pack.ue),
     .s3_valid_reg(s3_valid_reg),
     .s3_length_reg(s3_length_reg),
     .err_valid(err_valid),

@@ -3,6 +3,8 @@ rtl/crs_secded_enc.v
 rtl/crs_secded_dec.v
 rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
+rtl/crs_tmr_copy.v
+rtl/crs_tmr_word.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
