@@ -18,6 +18,12 @@ module crs_axi_writer (
     output        pay_ue_valid,
     output        pay_ue_slot,
 
+    // check of the W data register as its beat is taken, a cycle late
+    output        w_check_ce,
+    output        w_check_ue,
+    output        w_check_desc,
+    output        w_check_slot,
+
     // descriptor words
     input         ds_valid,
     input  [63:0] ds_data,
@@ -62,6 +68,8 @@ module crs_axi_writer (
   localparam [2:0] SIZE_8_BYTES = 3'd3;
   localparam [1:0] BURST_INCR = 2'b01;
   localparam [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
+  localparam W_ENTRY_W = 66;
+  localparam W_CHECK_W = 8;
 
   // control state, voted values of the TMR words below
   wire                awvalid_reg;
@@ -104,6 +112,24 @@ module crs_axi_writer (
   wire [BQ_DEPTH-1:0] bq_slot;
   reg  [        31:0] bq_addr         [0:BQ_DEPTH-1];
   reg  [        63:0] wdata_reg;
+  reg                 wdata_desc_reg;
+  reg                 wdata_slot_reg;
+  reg  [W_CHECK_W-1:0] wdata_check_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the check bits of the encoded entry are stored
+  wire [W_ENTRY_W+W_CHECK_W-1:0] w_entry_code;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [W_ENTRY_W-1:0] w_entry;
+  wire                w_entry_ce;
+  wire                w_entry_ue;
+  // verilator lint_off UNUSEDSIGNAL
+  // the corrected entry and the flags carry all that the writer needs
+  wire [W_CHECK_W-1:0] w_entry_syndrome;
+  // verilator lint_on UNUSEDSIGNAL
+  reg                 w_check_ce_reg;
+  reg                 w_check_ue_reg;
+  reg                 w_check_desc_reg;
+  reg                 w_check_slot_reg;
 
   wire [         3:0] word_fix;
   wire [WQ_DEPTH-1:0] wq_fix;
@@ -271,9 +297,54 @@ module crs_axi_writer (
       .fix(word_fix[2])
   );
 
+  // The W data register carries check bits over the word, its kind and its slot, and WDATA is
+  // taken from the corrected word, so a flip while WREADY is low leaves WDATA as it was.
+  crs_secded_enc #(
+      .DATA_W(W_ENTRY_W)
+  ) u_w_enc (
+      .data({w_kind_reg == KIND_DESC, w_slot_reg, w_source_data}),
+      .code(w_entry_code)
+  );
+
   always @(posedge clk) begin
-    if (w_load) wdata_reg <= w_source_data;
+    if (w_load) begin
+      wdata_reg       <= w_source_data;
+      wdata_desc_reg  <= w_kind_reg == KIND_DESC;
+      wdata_slot_reg  <= w_slot_reg;
+      wdata_check_reg <= w_entry_code[W_ENTRY_W+:W_CHECK_W];
+    end
   end
+
+  crs_secded_dec #(
+      .DATA_W(W_ENTRY_W)
+  ) u_w_dec (
+      .code({wdata_check_reg, wdata_desc_reg, wdata_slot_reg, wdata_reg}),
+      .data(w_entry),
+      .ce(w_entry_ce),
+      .ue(w_entry_ue),
+      .syndrome(w_entry_syndrome)
+  );
+
+  // one check per beat, counted when the beat is taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_check_ce_reg <= 1'b0;
+      w_check_ue_reg <= 1'b0;
+    end else begin
+      w_check_ce_reg <= m_axi_wvalid && m_axi_wready && w_entry_ce;
+      w_check_ue_reg <= m_axi_wvalid && m_axi_wready && w_entry_ue;
+    end
+  end
+
+  always @(posedge clk) begin
+    w_check_desc_reg <= w_entry[65];
+    w_check_slot_reg <= w_entry[64];
+  end
+
+  assign w_check_ce   = w_check_ce_reg;
+  assign w_check_ue   = w_check_ue_reg;
+  assign w_check_desc = w_check_desc_reg;
+  assign w_check_slot = w_check_slot_reg;
 
   assign word_fix[3] = |{wq_fix, bq_fix};
 
@@ -300,7 +371,7 @@ module crs_axi_writer (
   assign m_axi_awcache = CACHE_MODIFIABLE_BUFFERABLE;
   assign m_axi_awprot = 3'b000;
   assign m_axi_wvalid = wvalid_reg && rst_n;
-  assign m_axi_wdata = wdata_reg;
+  assign m_axi_wdata = w_entry[63:0];
   assign m_axi_wstrb = 8'hFF;
   assign m_axi_wlast = wlast_reg;
   assign m_axi_bready = (outstanding_reg != 3'd0) && rst_n;

@@ -135,6 +135,7 @@ module crs_desc_buf (
   wire [                SKID_PTR_W-1:0] skid_tail_next;
   wire [                    ADDR_W-1:0] rsp_index_next;
   wire [                           2:0] word_fix;
+  wire [                           1:0] ram_fix;
   reg  [                          63:0] skid_data                [0:SKID_DEPTH-1];
   reg  [                    ADDR_W-1:0] skid_index               [0:SKID_DEPTH-1];
   reg  [   SKID_DEPTH*SKID_CHECK_W-1:0] skid_check;
@@ -500,7 +501,8 @@ module crs_desc_buf (
           .err_ue(err_ue[slot]),
           .err_addr(err_addr[ADDR_W*slot+:ADDR_W]),
           .err_drop(err_drop[slot]),
-          .err_drop_ue(err_drop_ue[slot])
+          .err_drop_ue(err_drop_ue[slot]),
+          .tmr_fix(ram_fix[slot])
       );
     end
   endgenerate
@@ -633,7 +635,7 @@ module crs_desc_buf (
       .fix(word_fix[1])
   );
 
-  assign tmr_fix = |word_fix;
+  assign tmr_fix = |{word_fix, ram_fix};
 
   crs_secded_enc #(
       .DATA_W(64 + ADDR_W)

@@ -87,6 +87,7 @@ module crs_pay_fifo (
   wire                          ring_write;
   wire                          skid_write;
   wire [                   1:0] word_fix;
+  wire [                   1:0] ram_fix;
   // verilator lint_on UNUSEDSIGNAL
 
   assign init_busy = |half_init_busy;
@@ -151,7 +152,8 @@ module crs_pay_fifo (
           .err_ue(err_ue[half]),
           .err_addr(err_addr[HALF_ADDR_W*half+:HALF_ADDR_W]),
           .err_drop(err_drop[half]),
-          .err_drop_ue(err_drop_ue[half])
+          .err_drop_ue(err_drop_ue[half]),
+          .tmr_fix(ram_fix[half])
       );
     end
   endgenerate
@@ -179,7 +181,7 @@ module crs_pay_fifo (
       .fix(word_fix[1])
   );
 
-  assign tmr_fix = |word_fix;
+  assign tmr_fix = |{word_fix, ram_fix};
 
   crs_secded_enc #(
       .DATA_W(64)

@@ -251,6 +251,11 @@ module crs_record #(
   wire              req_slot;
   wire              pay_ue_valid;
   wire              pay_ue_slot;
+  wire              errq_fix;
+  wire              w_check_ce;
+  wire              w_check_ue;
+  wire              w_check_desc;
+  wire              w_check_slot;
   wire              b_valid;
   wire              b_desc;
   wire              b_slot;
@@ -329,6 +334,10 @@ module crs_record #(
   wire              pay_skid_ue;
   wire              desc_skid_ce;
   wire              desc_skid_ue;
+  wire              w_pay_ce;
+  wire              w_pay_ue;
+  wire              w_desc_ce;
+  wire              w_desc_ue;
   wire              fv_found_ce;
   wire              fv_found_ue;
   wire [       1:0] res_found_ce;
@@ -592,6 +601,7 @@ module crs_record #(
         if ((pay_valid && pay_ue && in_open && in_slot == slot[0]) ||
             (fv_in && fv_ue && fv_slot == slot[0]) ||
             (pay_ue_valid && pay_ue_slot == slot[0]) ||
+            (w_check_ue && !w_check_desc && w_check_slot == slot[0]) ||
             hold_ue[slot] ||
             (info_found_ue && plan_slot == slot[0]) ||
             ((scan_done && scan_ue) || stream_ue) && head == slot[0])
@@ -740,7 +750,7 @@ module crs_record #(
   assign cnt_drop_desc_err = desc_finish && !desc_ok;
   assign slot_free = free_mask;
   assign desc_prod = desc_prod_count;
-  assign tmr_fix = |word_fix;
+  assign tmr_fix = |word_fix | errq_fix;
 
   // burst requests, the descriptor goes first
   assign req_valid = desc_req ? !desc_addr_bad : plan_req;
@@ -824,8 +834,18 @@ module crs_record #(
   assign ds_valid_out = ds_valid && !span_hold;
   assign ds_ready_in = ds_ready && !span_hold;
 
-  assign stage_ce = {info_found_ce, res_found_ce, fv_found_ce, desc_skid_ce, pay_skid_ce};
-  assign stage_ue = {info_found_ue, res_found_ue, fv_found_ue, desc_skid_ue, pay_skid_ue};
+  // The W data register's check shares the skid entries' places, payload words the payload
+  // skid's and descriptor words the descriptor skid's, so the error count keeps its width.
+  assign w_pay_ce = w_check_ce && !w_check_desc;
+  assign w_pay_ue = w_check_ue && !w_check_desc;
+  assign w_desc_ce = w_check_ce && w_check_desc;
+  assign w_desc_ue = w_check_ue && w_check_desc;
+  assign stage_ce = {
+    info_found_ce, res_found_ce, fv_found_ce, desc_skid_ce | w_desc_ce, pay_skid_ce | w_pay_ce
+  };
+  assign stage_ue = {
+    info_found_ue, res_found_ue, fv_found_ue, desc_skid_ue | w_desc_ue, pay_skid_ue | w_pay_ue
+  };
   assign stage_found = stage_ce | stage_ue;
 
   // checks in one cycle log the uncorrectable one with the lowest address, or else the corrected
@@ -834,8 +854,8 @@ module crs_record #(
 
   always @(*) begin
     casez (stage_pick)
-      6'b?????1: stage_addr = {3'd0, 5'd0};
-      6'b????10: stage_addr = {3'd1, ds_index};
+      6'b?????1: stage_addr = (pay_skid_ce | pay_skid_ue) ? {3'd0, 5'd0} : {3'd5, 5'd0};
+      6'b????10: stage_addr = (desc_skid_ce | desc_skid_ue) ? {3'd1, ds_index} : {3'd5, 5'd1};
       6'b???100: stage_addr = {3'd2, 5'd10 + {1'b0, fv_index[5:2]}};
       6'b??1000, 6'b?10000: stage_addr = {3'd3, res_found_word};
       default: stage_addr = {3'd4, 5'd4};
@@ -878,7 +898,8 @@ module crs_record #(
       .err_addr(err_addr),
       .err_ce_count(err_ce_count),
       .err_ue_count(err_ue_count),
-      .err_lost(err_lost)
+      .err_lost(err_lost),
+      .tmr_fix(errq_fix)
   );
 
   crs_pay_fifo u_pay_fifo (
@@ -972,6 +993,10 @@ module crs_record #(
       .pay_ready(fifo_out_ready),
       .pay_ue_valid(pay_ue_valid),
       .pay_ue_slot(pay_ue_slot),
+      .w_check_ce(w_check_ce),
+      .w_check_ue(w_check_ue),
+      .w_check_desc(w_check_desc),
+      .w_check_slot(w_check_slot),
       .ds_valid(ds_valid_out),
       .ds_data(ds_sent),
       .ds_ready(ds_ready),

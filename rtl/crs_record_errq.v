@@ -34,7 +34,8 @@ module crs_record_errq (
     output [15:0] err_addr,
     output [ 2:0] err_ce_count,
     output [ 2:0] err_ue_count,
-    output        err_lost
+    output        err_lost,
+    output        tmr_fix
 );
 
   localparam ERR_SOURCES = 4;
@@ -42,9 +43,13 @@ module crs_record_errq (
   localparam ERR_COUNT_W = 6;
   localparam [ERR_COUNT_W-1:0] ERR_COUNT_MAX = {ERR_COUNT_W{1'b1}};
 
-  // error reports waiting, counted per memory and kind
-  reg  [ERR_COUNT_W-1:0] err_ce_count_reg [0:ERR_SOURCES-1];
-  reg  [ERR_COUNT_W-1:0] err_ue_count_reg [0:ERR_SOURCES-1];
+  localparam WAIT_W = 2 * ERR_SOURCES * ERR_COUNT_W + 2 * ERR_COUNT_W + 3;
+
+  // error reports waiting, counted per memory and kind, voted values of u_wait_word
+  wire [ERR_COUNT_W-1:0] err_ce_count_reg [0:ERR_SOURCES-1];
+  wire [ERR_COUNT_W-1:0] err_ue_count_reg [0:ERR_SOURCES-1];
+  reg  [ERR_COUNT_W-1:0] err_ce_count_next[0:ERR_SOURCES-1];
+  reg  [ERR_COUNT_W-1:0] err_ue_count_next[0:ERR_SOURCES-1];
   reg  [            4:0] err_last_addr_reg[0:ERR_SOURCES-1];
   reg                    err_valid_reg;
   reg                    err_lost_reg;
@@ -82,30 +87,37 @@ module crs_record_errq (
 
   // The guard's report waits in a place of its own, behind the memory reports and ahead of the
   // register checks. A second fire while one waits is counted and lost.
-  reg  guard_wait_reg;
-  reg  guard_addr_reg;
+  wire guard_wait_reg;
+  wire guard_addr_reg;
+  reg  guard_wait_next;
+  reg  guard_addr_next;
   reg  guard_lost_reg;
   wire guard_pick = guard_wait_reg && !(|err_waiting);
 
+  always @(*) begin
+    guard_wait_next = guard_wait_reg;
+    guard_addr_next = guard_addr_reg;
+    if (guard_found) begin
+      guard_wait_next = 1'b1;
+      guard_addr_next = guard_slot;
+    end else if (guard_pick) begin
+      guard_wait_next = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      guard_wait_reg <= 1'b0;
-      guard_addr_reg <= 1'b0;
       guard_lost_reg <= 1'b0;
     end else begin
-      if (guard_found) begin
-        guard_wait_reg <= 1'b1;
-        guard_addr_reg <= guard_slot;
-      end else if (guard_pick) begin
-        guard_wait_reg <= 1'b0;
-      end
       guard_lost_reg <= guard_found && guard_wait_reg && !guard_pick;
     end
   end
 
   // register reports wait behind every memory report, counted per kind with the latest address
-  reg [ERR_COUNT_W-1:0] stage_ce_count_reg;
-  reg [ERR_COUNT_W-1:0] stage_ue_count_reg;
+  wire [ERR_COUNT_W-1:0] stage_ce_count_reg;
+  wire [ERR_COUNT_W-1:0] stage_ue_count_reg;
+  reg [ERR_COUNT_W-1:0] stage_ce_count_next;
+  reg [ERR_COUNT_W-1:0] stage_ue_count_next;
   reg [7:0] stage_ce_addr_reg;
   reg [7:0] stage_ue_addr_reg;
   reg stage_lost_reg;
@@ -117,18 +129,22 @@ module crs_record_errq (
 
   // The control check's report waits in a place of its own and leaves last, after the register
   // checks. A second failure while one waits is counted and lost.
-  reg  control_wait_reg;
+  wire control_wait_reg;
+  reg  control_wait_next;
   reg  control_lost_reg;
   wire control_pick = control_wait_reg && !(|err_waiting) && !guard_wait_reg &&
       !stage_ce_waiting && !stage_ue_waiting;
 
+  always @(*) begin
+    control_wait_next = control_wait_reg;
+    if (control_found) control_wait_next = 1'b1;
+    else if (control_pick) control_wait_next = 1'b0;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      control_wait_reg <= 1'b0;
       control_lost_reg <= 1'b0;
     end else begin
-      if (control_found) control_wait_reg <= 1'b1;
-      else if (control_pick) control_wait_reg <= 1'b0;
       control_lost_reg <= control_found && control_wait_reg && !control_pick;
     end
   end
@@ -138,18 +154,21 @@ module crs_record_errq (
   wire stage_full_ce = stage_new_ce && !stage_take_ce && (stage_ce_count_reg == ERR_COUNT_MAX);
   wire stage_full_ue = stage_new_ue && !stage_take_ue && (stage_ue_count_reg == ERR_COUNT_MAX);
 
+  always @(*) begin
+    stage_ce_count_next = stage_ce_count_reg;
+    stage_ue_count_next = stage_ue_count_reg;
+    if (stage_new_ce && !stage_take_ce && !stage_full_ce)
+      stage_ce_count_next = stage_ce_count_reg + 1'b1;
+    else if (!stage_new_ce && stage_take_ce) stage_ce_count_next = stage_ce_count_reg - 1'b1;
+    if (stage_new_ue && !stage_take_ue && !stage_full_ue)
+      stage_ue_count_next = stage_ue_count_reg + 1'b1;
+    else if (!stage_new_ue && stage_take_ue) stage_ue_count_next = stage_ue_count_reg - 1'b1;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_ce_count_reg <= {ERR_COUNT_W{1'b0}};
-      stage_ue_count_reg <= {ERR_COUNT_W{1'b0}};
-      stage_lost_reg     <= 1'b0;
+      stage_lost_reg <= 1'b0;
     end else begin
-      if (stage_new_ce && !stage_take_ce && !stage_full_ce)
-        stage_ce_count_reg <= stage_ce_count_reg + 1'b1;
-      else if (!stage_new_ce && stage_take_ce) stage_ce_count_reg <= stage_ce_count_reg - 1'b1;
-      if (stage_new_ue && !stage_take_ue && !stage_full_ue)
-        stage_ue_count_reg <= stage_ue_count_reg + 1'b1;
-      else if (!stage_new_ue && stage_take_ue) stage_ue_count_reg <= stage_ue_count_reg - 1'b1;
       stage_lost_reg <= stage_several || stage_full_ce || stage_full_ue;
     end
   end
@@ -159,31 +178,65 @@ module crs_record_errq (
     if (stage_new_ue) stage_ue_addr_reg <= stage_addr;
   end
 
-  always @(posedge clk) begin : err_queue
+  always @(*) begin : err_queue
     integer index;
-    if (!rst_n) begin
-      for (index = 0; index < ERR_SOURCES; index = index + 1) begin
-        err_ce_count_reg[index] <= {ERR_COUNT_W{1'b0}};
-        err_ue_count_reg[index] <= {ERR_COUNT_W{1'b0}};
+    for (index = 0; index < ERR_SOURCES; index = index + 1) begin
+      err_ce_count_next[index] = err_ce_count_reg[index];
+      err_ue_count_next[index] = err_ue_count_reg[index];
+      if (new_valid[index] && new_ue[index]) begin
+        if (!err_take_ue[index] && err_ue_count_reg[index] != ERR_COUNT_MAX)
+          err_ue_count_next[index] = err_ue_count_reg[index] + 1'b1;
+      end else if (err_take_ue[index]) begin
+        err_ue_count_next[index] = err_ue_count_reg[index] - 1'b1;
       end
+      if (new_valid[index] && !new_ue[index]) begin
+        if ((err_take_ue[index] || !err_pick[index]) && err_ce_count_reg[index] != ERR_COUNT_MAX)
+          err_ce_count_next[index] = err_ce_count_reg[index] + 1'b1;
+      end else if (err_pick[index] && !err_take_ue[index]) begin
+        err_ce_count_next[index] = err_ce_count_reg[index] - 1'b1;
+      end
+    end
+  end
+
+  // The waiting counts and places live until their reports leave, which can be events later, so
+  // a flip would repeat stale reports or lose waiting ones.
+  wire [WAIT_W-1:0] wait_next;
+  wire [WAIT_W-1:0] wait_value;
+
+  generate
+    for (source = 0; source < ERR_SOURCES; source = source + 1) begin : g_wait
+      assign wait_next[2*ERR_COUNT_W*source+:2*ERR_COUNT_W] = {
+        err_ue_count_next[source], err_ce_count_next[source]
+      };
+      assign err_ce_count_reg[source] = wait_value[2*ERR_COUNT_W*source+:ERR_COUNT_W];
+      assign err_ue_count_reg[source] = wait_value[2*ERR_COUNT_W*source+ERR_COUNT_W+:ERR_COUNT_W];
+    end
+  endgenerate
+
+  assign wait_next[WAIT_W-1:2*ERR_SOURCES*ERR_COUNT_W] = {
+    stage_ue_count_next, stage_ce_count_next, guard_wait_next, guard_addr_next, control_wait_next
+  };
+  assign {stage_ue_count_reg, stage_ce_count_reg, guard_wait_reg, guard_addr_reg,
+          control_wait_reg} = wait_value[WAIT_W-1:2*ERR_SOURCES*ERR_COUNT_W];
+
+  crs_tmr_word #(
+      .WIDTH(WAIT_W),
+      .RESET({WAIT_W{1'b0}})
+  ) u_wait_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(wait_next),
+      .value(wait_value),
+      .fix(tmr_fix)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       err_valid_reg <= 1'b0;
     end else begin
       err_valid_reg <= |err_waiting || guard_wait_reg || stage_ce_waiting || stage_ue_waiting ||
           control_wait_reg;
-      for (index = 0; index < ERR_SOURCES; index = index + 1) begin
-        if (new_valid[index] && new_ue[index]) begin
-          if (!err_take_ue[index] && err_ue_count_reg[index] != ERR_COUNT_MAX)
-            err_ue_count_reg[index] <= err_ue_count_reg[index] + 1'b1;
-        end else if (err_take_ue[index]) begin
-          err_ue_count_reg[index] <= err_ue_count_reg[index] - 1'b1;
-        end
-        if (new_valid[index] && !new_ue[index]) begin
-          if ((err_take_ue[index] || !err_pick[index]) && err_ce_count_reg[index] != ERR_COUNT_MAX)
-            err_ce_count_reg[index] <= err_ce_count_reg[index] + 1'b1;
-        end else if (err_pick[index] && !err_take_ue[index]) begin
-          err_ce_count_reg[index] <= err_ce_count_reg[index] - 1'b1;
-        end
-      end
     end
   end
 

@@ -217,6 +217,9 @@ module tb_record;
     int addr;
   } stage_report_t;
   bit stage_mode = 0;
+  bit wdata_mode = 0;
+  int wdata_flips = 0;
+  bit wdata_flipped = 0;
   int stage_rotation = 0;
   int stage_flips[5][2];
   int stage_dead = 0;
@@ -283,9 +286,10 @@ module tb_record;
 
   // tmr words of the writer, each copy holds the value and a parity bit (odd in the one-bit room)
   // words 14 to 36 hold the control state of the sequencer, the guard and clear, the slot flags,
-  // the planner, the result hold and the AXI writer, and 37 and 38 are the two span stages with
-  // their parity bits
-  localparam int TMR_WORDS = 37;
+  // the planner, the result hold and the AXI writer, 37 the error queue's waiting counts, 38 to 45
+  // the init, sweep, scrub write-back and user write-back words of the first payload FIFO half and
+  // of slot 0's descriptor buffer, and 46 and 47 are the two span stages with their parity bits
+  localparam int TMR_WORDS = 46;
   localparam int SPAN_WORDS = 2;
   function automatic int tmr_width(input int word);
     case (word)
@@ -312,7 +316,11 @@ module tb_record;
       24: return 11;
       25, 26, 27, 28, 29, 30, 31, 32: return 8;
       33, 34, 35, 36: return 2;
-      37, 38: return 64;
+      37: return 63;
+      38, 41, 42, 45: return 6;
+      39, 43: return 9;
+      40, 44: return 7;
+      46, 47: return 64;
       default: return 32;
     endcase
   endfunction
@@ -362,7 +370,16 @@ module tb_record;
       33: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[0].u_entry)
       34: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[1].u_entry)
       35: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[2].u_entry)
-      default: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[3].u_entry)
+      36: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[3].u_entry)
+      37: `CRS_TB_FLIP_COPY(u_dut.u_errq.u_wait_word)
+      38: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.g_half[0].u_ram.u_init_word)
+      39: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.g_half[0].u_ram.u_scrub.u_sweep_word)
+      40: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.g_half[0].u_ram.u_scrub.u_wb_word)
+      41: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.g_half[0].u_ram.g_flop.u_user_wb_word)
+      42: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.u_init_word)
+      43: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.u_scrub.u_sweep_word)
+      44: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.u_scrub.u_wb_word)
+      default: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.g_flop.u_user_wb_word)
     endcase
   endtask
 
@@ -1256,6 +1273,35 @@ module tb_record;
     stage_flip_done(e, 4, 128 + 4);
   endtask
 
+  // One flip of the W data register (word, kind, slot or check bits) while its beat waits for
+  // WREADY. WDATA must not change, the record must stay exact, and the beat's check counts one CE
+  // logged at 32 * 5 plus 1 for a descriptor word.
+  always @(posedge clk) if (m_axi_wvalid && m_axi_wready) wdata_flipped = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      wdata_flipped = 1'b0;
+    end else if (wdata_mode && m_axi_wvalid && !m_axi_wready && !wdata_flipped &&
+                 $urandom % 3 == 0) begin
+      int position;
+      bit desc;
+      position = $urandom % 74;
+      desc = u_dut.u_axi_writer.wdata_desc_reg;
+      if (position < 64)
+        u_dut.u_axi_writer.wdata_reg[position] = ~u_dut.u_axi_writer.wdata_reg[position];
+      else if (position == 64)
+        u_dut.u_axi_writer.wdata_slot_reg = ~u_dut.u_axi_writer.wdata_slot_reg;
+      else if (position == 65)
+        u_dut.u_axi_writer.wdata_desc_reg = ~u_dut.u_axi_writer.wdata_desc_reg;
+      else
+        u_dut.u_axi_writer.wdata_check_reg[position-66] =
+            ~u_dut.u_axi_writer.wdata_check_reg[position-66];
+      expect_stage(1'b0, 32 * 5 + int'(desc));
+      wdata_flips++;
+      wdata_flipped = 1'b1;
+    end
+  end
+
   always @(negedge clk) begin
     if (rst_n && stage_mode) begin
       // payload skid, the entry's event found by the word it holds
@@ -1823,6 +1869,12 @@ module tb_record;
       stage_mode = 1;
       desc_count = 3;
       pay_pages = 16;
+    end else if (mode == "wdata") begin
+      n_events = 60;
+      wdata_mode = 1;
+      w_ready_pct = 40;
+      desc_count = 3;
+      pay_pages = 16;
     end else if (mode == "reset") begin
       n_events = 30;
       resets = 4;
@@ -2028,7 +2080,8 @@ module tb_record;
     if (mode == "holdue")
       check(hold_upsets[0] > 0 && hold_upsets[1] > 0, $sformatf(
             "held result flips: %0d single, %0d double", hold_upsets[0], hold_upsets[1]));
-    if (mode == "holdue" || mode == "stage" || mode == "respair") begin
+    if (mode == "wdata") check(wdata_flips > 20, $sformatf("W data flips: %0d", wdata_flips));
+    if (mode == "holdue" || mode == "stage" || mode == "respair" || mode == "wdata") begin
       $display(
           "register flips single/double: payload skid %0d/%0d, descriptor skid %0d/%0d, feature word %0d/%0d, result %0d/%0d, start and length %0d/%0d, end after use %0d, held class and flags %0d/%0d; CE counted %0d expected %0d, UE counted %0d expected %0d",
           stage_flips[0][0], stage_flips[0][1], stage_flips[1][0], stage_flips[1][1],
