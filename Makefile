@@ -20,7 +20,7 @@ SHIPPED := $(shell for list in rtl/*.f; do \
 # slang warnings that are waived, each with its reason on the line above
 SLANG_WAIVERS :=
 
-.PHONY: ci lint test model-test test-coverage test-plain mutants coverage formal clean
+.PHONY: ci lint test model-test control-table test-coverage test-plain mutants coverage formal clean
 
 # the proofs need about 10 CPU-minutes, so in ci they get three slots and the mutants the rest,
 # which keeps the mutants' tests and proofs clear of their wall-clock limits
@@ -35,7 +35,7 @@ FORMAL_JOBS ?= $(NPROC)
 # back the coverage run's lines until it ends.
 ci:
 	+@status=0; \
-	$(MAKE) --no-print-directory -k -j4 lint elab model-test test-coverage || status=1; \
+	$(MAKE) --no-print-directory -k -j4 lint elab model-test control-table test-coverage || status=1; \
 	$(MAKE) --no-print-directory -k -j2 mutants formal MUTANT_JOBS=$(CI_MUTANT_JOBS) FORMAL_JOBS=$(CI_FORMAL_JOBS) \
 		|| status=1; \
 	exit $$status
@@ -53,7 +53,12 @@ lint:
 
 # the test list runs once, on the coverage build, which gives every test's verdict and the merged coverage;
 # instrumented simulation is slower, so each test gets a longer wall-clock limit
-test: model-test test-coverage
+test: model-test control-table test-coverage
+
+# The control tests' register table must be the one generated from the design description and the elaborated
+# design. Flops that no row names are listed in it and fail the control tests (CTL_UNCOVERED).
+control-table:
+	python3 scripts/gen_control_table.py --check --pdk-root $(PDK_ROOT)
 
 model-test:
 	bash dv/model/test/run.sh $(CURDIR)/$(BUILD)/model-test

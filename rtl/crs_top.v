@@ -51,7 +51,7 @@ module crs_top (
 );
 
   localparam ERR_PORTS = 9;
-  localparam FIX_PORTS = 8;
+  localparam FIX_PORTS = 9;
   localparam SLOTS_W = 2 * `CRS_SLOT_W;
 
   // configuration
@@ -167,6 +167,7 @@ module crs_top (
   wire rd_slot;
   wire rd_ue;
   wire rd_active;
+  wire rd_pause;
 
   // lifting and coder
   wire slot_valid;
@@ -245,6 +246,8 @@ module crs_top (
   wire rice_tmr_fix;
   wire dwt53_tmr_fix;
   wire dwt97_tmr_fix;
+  wire front_end_tmr_fix;
+  wire timebase_tmr_fix;
   wire sched_ctl_abort;
   wire dwt53_ctl_abort;
   wire rice_ctl_abort;
@@ -357,6 +360,7 @@ module crs_top (
       .cnt_payload_err(cnt_payload_err),
       .cnt_cand_expired(cnt_cand_expired),
       .tmr_fix({
+        front_end_tmr_fix | timebase_tmr_fix,
         dwt53_tmr_fix,
         rice_tmr_fix,
         capture_tmr_fix,
@@ -402,7 +406,8 @@ module crs_top (
       .load_value(time_load),
       .time_frame(time_frame),
       .time_now(time_now),
-      .time_late(time_late)
+      .time_late(time_late),
+      .tmr_fix(timebase_tmr_fix)
   );
 
   crs_front_end u_front_end (
@@ -434,6 +439,7 @@ module crs_top (
       .fe_ready(fe_ready),
       .cnt_frame_error(cnt_frame_error),
       .cnt_watchdog(cnt_watchdog),
+      .tmr_fix(front_end_tmr_fix),
       .err_valid(err_valid[2]),
       .err_ue(err_ue[2]),
       .err_mem(err_mem[2*6+:6]),
@@ -557,6 +563,7 @@ module crs_top (
       .rd_slot(rd_slot),
       .rd_ue(rd_ue),
       .rd_active(rd_active),
+      .rd_pause(rd_pause),
       .err_valid(err_valid[0]),
       .err_ue(err_ue[0]),
       .err_mem(err_mem[0*6+:6]),
@@ -579,7 +586,8 @@ module crs_top (
       .rd_slot(rd_slot),
       .rd_ue(rd_ue),
       .slot_info(slot_info),
-      .pay_hwm(pay_hwm),
+      // the drain pauses under the capture's pause rule, which keeps the next window young
+      .pay_hwm(rd_pause),
       .event_clear(event_clear),
       .slot_valid(slot_valid),
       .slot_channel(slot_channel),

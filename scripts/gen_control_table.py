@@ -10,12 +10,22 @@ listed in the output as not drawn. Names are below the unit that the table's fir
 ("Registers (below ``u_tree``)") or that the sentence before the table gives, and a range of numbered registers
 (``s1_valid_reg`` to ``s4_valid_reg``) stands for every register in it.
 A row is data when its table says it holds event data or samples, or its cell begins with "Data:", or its
-name is one of a pipeline's data fields; every other row is control state.
+name is one of a pipeline's data fields, or it is in a table of data registers with their bit counts; every
+other row is control state. A protection given as "As above" is the protection of the row above. A register
+named in full takes its row over a wildcard or an instance that covers it too.
+
+Names with a wildcard and instance names are matched against the flops of the elaborated design
+(scripts/list_flops.py), and so is the whole table: every flop that is not a copy of a TMR word or a word of a
+memory must be named by a row, or the generator lists it and fails.
 """
 import argparse
 import re
+import subprocess
 import sys
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).parent))
+import list_flops  # noqa: E402
 
 DOC = Path("doc/design.rst")
 OUT = Path("dv/top/tb_top_control_table.svh")
@@ -30,6 +40,11 @@ TRIGGER_UNIT = "u_trigger"
 SECDED_DATA = re.compile(r"\((?:[^)]*)(sample|feature|result|payload|bits the packer|start, end|length)")
 # units whose registers a protection table lists, so their summary in the paragraph is not drawn again
 PROSE_SKIP = {"u_capture", "u_record", "u_rice", "u_dwt97"}
+# names that stand for several flops, matched against the elaborated design
+PATTERN_REASONS = ("wildcard", "instance or port, not a register")
+# flops that need no row: the copies of TMR words and the words of memories
+COPY_RE = re.compile(r"\.g_copy\[\d+\]\.u_copy\.")
+MEMORY_RE = re.compile(r"\.mem_array$")
 
 
 def kind_of(protection):
@@ -44,6 +59,8 @@ def kind_of(protection):
         return "COMPARED"
     if text.startswith("none"):
         return "NONE"
+    if text.startswith("as above"):
+        return "ABOVE"
     return None
 
 
@@ -72,6 +89,10 @@ def names_in(cell, prefix):
             path = []
             if not parts:
                 continue
+        if "*" in name and re.fullmatch(r"[A-Za-z0-9_.\[\]*]+", name) and name[0] not in ".[":
+            relative = parts if len(parts) > 1 else path + parts
+            left.append((".".join(([unit] if unit else []) + relative), "wildcard"))
+            continue
         if "*" in name or name[0] in ".[" or not re.fullmatch(r"[A-Za-z0-9_.\[\]]+", name):
             left.append((name, "wildcard or part of a name"))
             continue
@@ -143,26 +164,45 @@ def draw(doc_text):
         header_text = " ".join(header).lower()
         prefix = default_prefix(context, header)
         if "protection" in header_text:
+            kind = None
             for cells in body:
                 if len(cells) < 3:
                     continue
-                kind = kind_of(cells[1])
+                kind = kind if kind_of(cells[1]) == "ABOVE" else kind_of(cells[1])
                 drawn, dropped = names_in(expand_ranges(cells[0]), prefix)
-                left += dropped
+                # check registers named with their protection (``level_parity_reg``) belong to the row's unit
+                if drawn and kind not in (None, "TMR"):
+                    unit = drawn[0].rsplit(".", 1)[0]
+                    checks, _ = names_in(cells[1], "")
+                    drawn += [f"{unit}.{name}" for name in checks if "." not in name]
                 if kind is None:
+                    left += dropped
                     left += [(n, f"protection '{cells[1][:40]}' not understood") for n in drawn]
                     continue
                 if kind == "TMR":
+                    left += [entry for entry in dropped if entry[1] not in PATTERN_REASONS]
                     continue
-                data = "event data" in cells[2].lower() or cells[0].startswith("Data:")
-                pipeline = "pipeline register" in cells[2].lower()
+                data = ("event data" in cells[2].lower() or cells[0].startswith("Data:") or
+                        "data register" in cells[1].lower() or cells[1].strip().lower() == "none, data")
+                pipeline = "pipeline register" in cells[2].lower() or "pipeline register" in cells[1].lower()
+                drawn += [name for name, reason in dropped if reason in PATTERN_REASONS and
+                          not any(other.startswith(name + ".") for other in drawn)]
+                left += [entry for entry in dropped if entry[1] not in PATTERN_REASONS]
                 for name in drawn:
                     if "." not in name:
                         left.append((name, "no unit path"))
                         continue
-                    base = name.rsplit(".", 1)[1]
-                    is_data = data or (pipeline and DATA_WORDS.search(base) is not None and "has_" not in base and "valid" not in base)
-                    rows.append((name, kind, "DATA" if is_data else "CONTROL", cells[0][:60]))
+                    rows.append((name, kind, ("DATA" if data else ("PIPELINE" if pipeline else "CONTROL")),
+                                 cells[0][:60]))
+        elif [cell.strip().lower() for cell in header[1:2]] == ["bits"]:
+            # data registers listed with their bit counts
+            for cells in body:
+                drawn, dropped = names_in(expand_ranges(cells[0]), prefix)
+                drawn += [name for name, reason in dropped if reason in PATTERN_REASONS]
+                left += [entry for entry in dropped if entry[1] not in PATTERN_REASONS]
+                for name in drawn:
+                    if "." in name:
+                        rows.append((name, "NONE", "DATA", "data register, " + cells[1].strip()))
         elif "entry and check bits" in header_text:
             for cells in body:
                 drawn, dropped = names_in(cells[0], prefix)
@@ -193,17 +233,41 @@ def draw(doc_text):
     return rows, left
 
 
+def flop_pattern(name):
+    """A name of the description as a pattern over flop names: a wildcard spans one name part, [*] any index,
+    and an instance stands for every flop below it."""
+    text = re.escape(name).replace(r"\[\*\]", r"\[\d+\]").replace(r"\*\*", ".+").replace(r"\*", r"[^.]*")
+    return re.compile(text + r"(\..+)?")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--doc", type=Path, default=DOC)
     parser.add_argument("--out", type=Path, default=OUT)
     parser.add_argument("--extra", type=Path, default=EXTRA)
+    parser.add_argument("--flops", type=Path, help="flop list of scripts/list_flops.py, made afresh when not given")
+    parser.add_argument("--check", action="store_true",
+                        help="fail only when the table in --out is not what is generated; the control tests fail on "
+                             "the flops that no row names")
+    parser.add_argument("--pdk-root", default="/opt/pdk")
     args = parser.parse_args()
     rows, left = draw(args.doc.read_text())
+    if args.flops is None:
+        args.flops = Path("build/flops/crs_top.flops")
+        subprocess.run([sys.executable, str(Path(__file__).parent / "list_flops.py"), "--out", str(args.flops),
+                        "--pdk-root", args.pdk_root], check=True)
+    widths, array_names = {}, set()
+    for line in args.flops.read_text().splitlines():
+        words = line.split()
+        widths[words[0]] = int(words[1])
+        if words[2:] == ["array"]:
+            array_names.add(words[0])
+    if not widths:
+        sys.exit(f"{args.flops}: no flops")
 
     # registers the testbench names where the description gives no name, each with its reason
     excluded = {}
-    arrays = {}
+    arrays = set(array_names)
     if args.extra.exists():
         for number, line in enumerate(args.extra.read_text().splitlines(), 1):
             line = line.split("#", 1)[0].strip()
@@ -215,35 +279,66 @@ def main():
             elif words[0] == "row" and len(words) >= 4:
                 rows.append((words[1], words[2], words[3], "named in " + str(args.extra)))
             elif words[0] == "array" and len(words) == 2:
-                arrays[words[1]] = 1
+                arrays.add(words[1])
             else:
                 sys.exit(f"{args.extra}:{number}: expected 'row NAME KIND CLASS', 'array NAME' or 'exclude NAME REASON'")
 
+    # each name, wildcard or instance becomes the flops it names; the first row that names a flop decides it
+    needing = [name for name in widths if not COPY_RE.search(name) and not MEMORY_RE.search(name)]
+    # a register named in full takes its row over a wildcard or instance that also covers it
     seen = {}
+    rows = [row for row in rows if row[0] in widths] + [row for row in rows if row[0] not in widths]
     for name, kind, group, source in rows:
         if name in excluded:
             left.append((name, "excluded: " + excluded[name]))
             continue
-        if name not in seen:
-            seen[name] = (kind, group, source)
+        pattern = flop_pattern(name)
+        matches = [flop for flop in needing if flop == name or pattern.fullmatch(flop)]
+        if not matches:
+            left.append((name, "names no flop of the elaborated design"))
+        for flop in matches:
+            base = flop.rsplit(".", 1)[1]
+            group_of = group
+            if group == "PIPELINE":
+                data = DATA_WORDS.search(base) is not None and "has_" not in base and "valid" not in base
+                group_of = "DATA" if data else "CONTROL"
+            if flop not in seen:
+                seen[flop] = (kind, group_of, source)
+            elif group_of == "DATA" and seen[flop][0] == "NONE":
+                # a table of data registers with their bit counts decides the class of an unprotected register
+                seen[flop] = ("NONE", "DATA", source)
+    uncovered = [name for name in needing if name not in seen]
+
     out = ["// generated by scripts/gen_control_table.py from the design description, do not edit",
            "// rows: CTL_ROW(name below crs_top, protection, accepted flags, scope, class)"]
     for number, (name, (kind, group, source)) in enumerate(seen.items()):
         scope = "CTL_TRIGGER" if name.startswith(TRIGGER_UNIT + ".") else "CTL_MAIN"
         flags = "CTL_TREE" if name.startswith("u_tree.") else "CTL_UE"
-        if name in arrays:
-            out.append(f"      {number}: `CTL_ARRAY({name}, CTL_{kind}, {flags}, {scope}, CTL_{group})")
-        else:
-            out.append(f"      {number}: `CTL_ROW({name}, CTL_{kind}, {flags}, {scope}, CTL_{group})")
+        macro = "CTL_ARRAY" if name in arrays else "CTL_ROW"
+        out.append(f"      {number}: `{macro}({name}, CTL_{kind}, {flags}, {scope}, CTL_{group})")
     out.append("      // not drawn:")
     for name, reason in sorted(set(left)):
         out.append(f"      //   {name}: {reason}")
-    args.out.write_text("\n".join(out) + "\n")
+    out.append(f"      // flops of the elaborated design that no row names ({len(uncovered)}):")
+    for name in uncovered:
+        out.append(f"      //   {name} ({widths[name]} bits)")
+    out.append(f"`define CTL_UNCOVERED {len(uncovered)}")
+    text = "\n".join(out) + "\n"
+    if args.check:
+        if not args.out.exists() or args.out.read_text() != text:
+            sys.exit(f"{args.out}: not what the generator gives for this description and design, run it again")
+    else:
+        args.out.write_text(text)
     counts = {}
     for kind, group, _ in seen.values():
         counts[(kind, group)] = counts.get((kind, group), 0) + 1
     print(f"{args.out}: {len(seen)} rows " + ", ".join(f"{k[1].lower()} {k[0].lower()} {v}" for k, v in sorted(counts.items())) +
           f", {len(set(left))} names not drawn")
+    if uncovered:
+        units = sorted({re.sub(r"\[\d+\]", "[*]", name.rsplit(".", 1)[0]) for name in uncovered})
+        print(f"{len(uncovered)} flops of the elaborated design are named by no row, below: " + ", ".join(units))
+        if not args.check:
+            sys.exit(1)
 
 
 if __name__ == "__main__":

@@ -20,7 +20,8 @@
 #define SYNC_BEFORE FE_LATENCY
 #define SYNC_AFTER 8
 #define RECENT_FRAMES 64
-/* words whose freeze a slot release may still reach in the DUT's pipeline */
+/* words whose freeze a slot release may still reach in the DUT's pipeline, when
+ * the testbench's release cycle is not exact */
 #define RELEASE_REACH 32
 #define WORD_LOG 64
 /* reporting and flag latency added to a scrub sweep before a bank is surely BAD */
@@ -197,6 +198,7 @@ struct crs_model {
     struct {
         int64_t first;
         int64_t last;
+        int first_event;
     } fe_ue_span[FE_UE_SPANS];
     int fe_ue_spans;
 
@@ -520,7 +522,8 @@ static void complete_window(crs_model_t *m, event_t *event, int64_t written_end)
 
     event->flags |= read_window(m, event->ws, event->w, written_end, &event->window);
     for (int i = 0; i < m->fe_ue_spans && i < FE_UE_SPANS; i++)
-        if (m->fe_ue_span[i].first <= event->ws + event->w - 1 && m->fe_ue_span[i].last >= event->ws)
+        if (m->fe_ue_span[i].first <= event->ws + event->w - 1 && m->fe_ue_span[i].last >= event->ws &&
+            event - m->events >= m->fe_ue_span[i].first_event)
             event->flags |= 1u << CRS_DFLAG_FE_UE;
     if (event->ws_alt >= 0)
         event->alt_flags = read_window(m, event->ws_alt, event->w, written_end, &event->alt_window);
@@ -903,6 +906,7 @@ static void fe_restart(crs_model_t *m, int channel, int x)
     m->last_word[channel] = -1;
     m->fe_ue_span[slot].first = m->seq;
     m->fe_ue_span[slot].last = m->seq + ((int64_t)1 << (m->front.hp_shift + 3));
+    m->fe_ue_span[slot].first_event = 0;
 }
 
 static void sample(crs_model_t *m, int64_t cycle, int channel, int x)
@@ -1526,25 +1530,31 @@ void crs_model_slot_release(crs_model_t *m, int64_t cycle, int index)
             m->bank_released[event->bank] = cycle;
     }
 
-    /* the DUT's front end may already have passed words of the last cycles unfrozen */
+    /* A slot freed with its window still open stops freezing at the hit stage, so the words that came to the
+     * port from FE_LATENCY cycles before the release on update their mean squares. The bounds take in the
+     * words from RELEASE_REACH cycles before it, for a release cycle that the testbench does not see exactly. */
     if (!event->complete && !any_capturing(m)) {
         int64_t first = m->words > WORD_LOG ? m->words - WORD_LOG : 0;
         for (int c = 0; c < CRS_CHANNELS; c++) {
-            int started = 0;
-            uint32_t other = 0;
-            for (int64_t i = first; i < m->words; i++) {
-                const int slot = (int)(i % WORD_LOG);
-                if (m->word_log[slot].channel != c || m->word_log[slot].cycle < cycle - RELEASE_REACH)
-                    continue;
-                if (!started && !m->word_log[slot].capture_only)
-                    continue;
+            for (int reach = RELEASE_REACH; reach >= FE_LATENCY; reach -= RELEASE_REACH - FE_LATENCY) {
+                int started = 0;
+                uint32_t other = 0;
+                for (int64_t i = first; i < m->words; i++) {
+                    const int slot = (int)(i % WORD_LOG);
+                    if (m->word_log[slot].channel != c || m->word_log[slot].cycle < cycle - reach)
+                        continue;
+                    if (!started && !m->word_log[slot].capture_only)
+                        continue;
+                    if (!started)
+                        other = m->word_log[slot].ms;
+                    started = 1;
+                    if (!m->word_log[slot].frozen || m->word_log[slot].capture_only)
+                        other = crs_ms_update(other, m->word_log[slot].z, m->front.ms_shift, m->front.ms_min);
+                }
                 if (!started)
-                    other = m->word_log[slot].ms;
-                started = 1;
-                if (!m->word_log[slot].frozen || m->word_log[slot].capture_only)
-                    other = crs_ms_update(other, m->word_log[slot].z, m->front.ms_shift, m->front.ms_min);
-            }
-            if (started) {
+                    continue;
+                if (reach == FE_LATENCY)
+                    m->ms[c] = other;
                 m->ms_low[c] = other < m->ms_low[c] ? other : m->ms_low[c];
                 m->ms_high[c] = other > m->ms_high[c] ? other : m->ms_high[c];
             }
@@ -1787,7 +1797,7 @@ static const struct {
  * the writer's own and exact, with ABORTED, WINDOW_UE, UNCLASSIFIED and class 15. Every other field is either the
  * value the model gives, when it had arrived, or 0. The payload is an exact prefix of the stream, and a payload
  * shorter than the stream is TRUNCATED. */
-static int check_aborted(crs_model_t *m, int index, const uint64_t desc[32])
+static int check_aborted(crs_model_t *m, int index, const uint64_t desc[32], uint32_t observed_flags)
 {
     uint64_t expected[32];
     uint64_t care[32];
@@ -1795,7 +1805,7 @@ static int check_aborted(crs_model_t *m, int index, const uint64_t desc[32])
     uint32_t seen_flags = (uint32_t)(desc[0] >> 16) & 0xFFFF;
     uint32_t needed = CRS_ABORTED_FLAG | (1u << CRS_DFLAG_WINDOW_UE) | (1u << CRS_DFLAG_UNCLASSIFIED);
     uint32_t classified = CLASS_FLAGS & ~(1u << CRS_DFLAG_UNCLASSIFIED);
-    uint32_t trigger_flags = 0xFFFF & ~(CLASS_FLAGS | CRS_OBSERVED_FLAGS | needed);
+    uint32_t trigger_flags = 0xFFFF & ~(CLASS_FLAGS | CRS_OBSERVED_FLAGS | observed_flags | needed);
     uint64_t length = desc[4] >> 32;
     int short_payload = length < (uint64_t)event->words * 8;
     int errors = 0;
@@ -1908,7 +1918,7 @@ int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32
     event = &m->events[index];
     event->checked = 1;
     if (seen_flags & observed_flags & CRS_ABORTED_FLAG)
-        return check_aborted(m, index, desc);
+        return check_aborted(m, index, desc, observed_flags);
     if (event->ws_alt >= 0)
         settle_capture_start(m, (int)((desc[2] >> 16) & 0x7FF) == (int)(event->t0 - event->ws_alt));
     settle_walk(m, event, desc);
@@ -2274,6 +2284,20 @@ void crs_model_fe_upset(crs_model_t *m, int64_t cycle, int channel, int bits)
     advance(m, cycle, 0);
     if (bits >= 2)
         m->fe_ue_pending[channel & 15] = 1;
+}
+
+void crs_model_trigger_check_fail(crs_model_t *m, int64_t cycle)
+{
+    int slot = m->fe_ue_spans++ % FE_UE_SPANS;
+
+    advance(m, cycle, 0);
+    m->candidate_open = 0;
+    m->have_trigger = 0;
+    m->trigger_from = m->seq + m->active.p;
+    /* slots already held are not flagged, only triggers from this cycle on */
+    m->fe_ue_span[slot].first = m->seq;
+    m->fe_ue_span[slot].last = m->seq + ((int64_t)1 << (m->front.hp_shift + 3));
+    m->fe_ue_span[slot].first_event = m->event_count;
 }
 
 void crs_model_bank_bad_at(crs_model_t *m, int64_t cycle, int bank)

@@ -22,6 +22,11 @@ module crs_tb_adc (
   longint unsigned words_mistagged = 0;
   longint unsigned idle_cycles = 0;
 
+  // words sent with the tag forced to stuck_tag, as from a stuck tag line; stuck_stop stops the ADC after them
+  int unsigned stuck_words = 0;
+  logic [3:0] stuck_tag = 15;
+  bit stuck_stop = 0;
+
   typedef struct {
     longint unsigned start;
     real amplitude[16];
@@ -245,6 +250,11 @@ module crs_tb_adc (
             duplicate_channel = tag;
             duplicate_data = data;
             words_duplicated++;
+          end
+          if (stuck_words != 0) begin
+            tag = stuck_tag;
+            stuck_words--;
+            if (stuck_words == 0 && stuck_stop) running = 0;
           end
           s_adc_valid <= 1;
           s_adc_channel <= tag;

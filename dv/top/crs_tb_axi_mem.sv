@@ -49,8 +49,16 @@ module crs_tb_axi_mem
   typedef struct {
     longint unsigned due;
     logic [1:0] response;
+    logic [31:0] address;
   } response_t;
   response_t responses[$];
+
+  // a response whose burst address matches (address & hold_mask) == hold_match waits while hold is set;
+  // holding shows that one is waiting
+  bit hold = 0;
+  logic [31:0] hold_mask = 0;
+  logic [31:0] hold_match = 0;
+  bit holding = 0;
 
   longint unsigned cycle = 0;
   longint unsigned bursts_done = 0;
@@ -153,6 +161,7 @@ module crs_tb_axi_mem
         response_t response;
         completed_t done;
         response.response = decide_response(burst.address, burst.beats);
+        response.address = burst.address;
         for (int beat = 0; beat < burst.beats; beat++) begin
           automatic logic last = last_held.pop_front();
           automatic logic [63:0] data = beats_held.pop_front();
@@ -180,11 +189,14 @@ module crs_tb_axi_mem
       if (m_axi_bvalid && m_axi_bready) begin
         m_axi_bvalid <= 0;
         outstanding--;
-      end else if (!m_axi_bvalid && responses.size() > 0 && responses[0].due <= cycle) begin
+      end else if (!m_axi_bvalid && responses.size() > 0 && responses[0].due <= cycle &&
+                   !(hold && (responses[0].address & hold_mask) == hold_match)) begin
         automatic response_t response = responses.pop_front();
         m_axi_bvalid <= 1;
         m_axi_bresp <= response.response;
       end
+
+      holding = hold && responses.size() > 0 && (responses[0].address & hold_mask) == hold_match;
 
       m_axi_awready <= $urandom_range(99) >= aw_stall_percent;
       m_axi_wready <= $urandom_range(99) >= w_stall_percent;

@@ -236,6 +236,7 @@ module crs_tb_unit
   localparam int FEED_RELEASE = 4;
   localparam int FEED_BANK_UPSET = 5;
   localparam int FEED_FE_UPSET = 6;
+  localparam int FEED_TRIGGER_FAIL = 7;
 
   typedef struct {
     int kind;
@@ -286,6 +287,7 @@ module crs_tb_unit
         FEED_RELEASE: crs_model_slot_release(model, entry.cycle, entry.a);
         FEED_BANK_UPSET: crs_model_bank_upset(model, entry.cycle, entry.a, entry.b, entry.c, entry.d);
         FEED_FE_UPSET: crs_model_fe_upset(model, entry.cycle, entry.a, entry.b);
+        FEED_TRIGGER_FAIL: crs_model_trigger_check_fail(model, entry.cycle);
         default: ;
       endcase
     end
@@ -294,6 +296,11 @@ module crs_tb_unit
   // bits flipped in a tree bank word by the testbench, told to the model in cycle order
   function automatic void note_bank_upset(int bank, bit root, int address, int bits);
     void'(feed_push(FEED_BANK_UPSET, cycle, bank, int'(root), address, bits, 1));
+  endfunction
+
+  // a failed control check of the trigger, told with the port cycle of the word then in its hit stage
+  function automatic void note_trigger_check_fail();
+    void'(feed_push(FEED_TRIGGER_FAIL, cycle, 0, 0, 0, 0, 1));
   endfunction
 
   // bits flipped in a channel's front-end state while no word of it is in the front end

@@ -106,6 +106,10 @@
   // the 9/7 queue banks share one memory ID and are logged as level * 128 + bank * 64 + word
   function automatic int logged_address(string path, int address);
     string key = "u_dwt97.u_queues.g_queue[";
+    string snapshot = "u_trigger.g_snapshot[1]";
+    // the trigger logs the snapshot word of slot s, channel c at address 16 * s + c
+    for (int i = 0; i + snapshot.len() <= path.len(); i++)
+      if (path.substr(i, i + snapshot.len() - 1) == snapshot) return 16 + address;
     for (int i = 0; i + key.len() + 11 <= path.len(); i++) begin
       if (path.substr(i, i + key.len() - 1) == key) begin
         int level = path.getc(i + key.len()) - "0";

@@ -91,9 +91,25 @@
 
   ctl_register_t ctl_registers[$];
   int ctl_table_rows[$];
+  // the correction pulses of the TMR words, drawn together as one row in CTL_PULSE_SHARE of the table's draws
+  int ctl_pulse_rows[$];
+  localparam int CTL_PULSE_SHARE = 20;
   int ctl_tmr_words[$];
   // the register of each TMR copy, by the copy's index in the registry
   int ctl_copy_word[$];
+
+  function automatic bit ctl_is_pulse(string name);
+    return name.len() > 8 && name.substr(name.len() - 8, name.len() - 1) == ".fix_reg";
+  endfunction
+
+  // parity registers of the record writer whose failed check is counted in TMR_FIX (the span stages and the
+  // offset rebuild)
+  function automatic bit ctl_counts_fix(string name);
+    return name == "u_record.u_plan.span_pick_reg" || name == "u_record.u_plan.span_word_reg" ||
+           name == "u_record.u_plan.offset_quotient_reg" || name == "u_record.u_plan.offset_rem_reg" ||
+           name == "u_record.u_plan.offset_parity_reg" || name == "u_record.u_plan.span_pick_parity_reg" ||
+           name == "u_record.u_plan.span_word_parity_reg";
+  endfunction
 
   // the table's rows, then one row per TMR word, its copies found by path
   function automatic void ctl_build(bit with_trigger, bit data);
@@ -106,6 +122,7 @@
     int words[string];
     ctl_registers.delete();
     ctl_table_rows.delete();
+    ctl_pulse_rows.delete();
     ctl_tmr_words.delete();
     ctl_copy_word.delete();
     for (int row = 0; ctl_table(row, 0, 0, name, kind, width, flags, scope, group); row++) begin
@@ -119,7 +136,8 @@
       entry.scope = scope;
       entry.group = group;
       entry.row = row;
-      ctl_table_rows.push_back(ctl_registers.size());
+      if (ctl_is_pulse(name)) ctl_pulse_rows.push_back(ctl_registers.size());
+      else ctl_table_rows.push_back(ctl_registers.size());
       ctl_registers.push_back(entry);
     end
     if (data) return;
@@ -175,6 +193,52 @@
   // +register names the one register that every event flips, to replay a case
   int ctl_forced = -1;
 
+  localparam int CTL_HIT_LAG = 24;
+
+  // registers whose flip fails the trigger's control check: its parity groups and the check result itself
+  function automatic bit ctl_trigger_check(ctl_register_t entry);
+    return entry.scope == CTL_TRIGGER && (entry.kind == CTL_PARITY || entry.name == "u_trigger.check_fail_reg");
+  endfunction
+
+  // A checked flip in the feature unit ends the events in flight through an event clear, and the feature
+  // checkers' sequence rules do not hold from the flip to the cycle after that clear.
+  localparam int CTL_CLEAR_WITHIN = 16;
+
+  task automatic ctl_feature_window(string name);
+    bit cleared = 0;
+    u0.u_dut.u_feature.u_checker.control_upset = 1'b1;
+    u0.u_dut.u_feature.u_energy.u_checker.control_upset = 1'b1;
+    for (int i = 0; i < CTL_CLEAR_WITHIN && !cleared; i++) begin
+      @(posedge clk);
+      cleared = u0.u_dut.u_record.event_clear;
+    end
+    @(posedge clk);
+    u0.u_dut.u_feature.u_checker.control_upset = 1'b0;
+    u0.u_dut.u_feature.u_energy.u_checker.control_upset = 1'b0;
+    check(cleared, $sformatf("control: no event clear within %0d cycles of a flip of %s", CTL_CLEAR_WITHIN, name));
+  endtask
+
+  // A data flip can change a sample's channel or frame tag, or a coefficient, in the event being read, which
+  // breaks the order that the feature checkers assume. They are suspended from the flip until the
+  // vector of the next readout to end has been sent.
+  int ctl_data_windows = 0;
+
+  task automatic ctl_set_checkers(bit value);
+    u0.u_dut.u_feature.u_checker.control_upset = value;
+    u0.u_dut.u_feature.u_energy.u_checker.control_upset = value;
+  endtask
+
+  task automatic ctl_data_window();
+    longint unsigned limit = u0.cycle + 16 * CTL_SPACING;
+    ctl_data_windows++;
+    ctl_set_checkers(1'b1);
+    while (u0.cycle < limit && !(u0.u_dut.u_capture.rd_valid && u0.u_dut.u_capture.rd_last)) @(posedge clk);
+    while (u0.cycle < limit && !(u0.u_dut.u_feature.fv_valid && u0.u_dut.u_feature.fv_last)) @(posedge clk);
+    @(posedge clk);
+    ctl_data_windows--;
+    if (ctl_data_windows == 0) ctl_set_checkers(1'b0);
+  endtask
+
   task automatic ctl_flip(int event_index);
     ctl_flip_t flip;
     ctl_register_t entry;
@@ -187,11 +251,19 @@
     // a TMR word in one draw of three, a row of the table otherwise, because the TMR words outnumber the rows
     if (ctl_forced >= 0) flip.register_index = ctl_forced;
     else if ($urandom_range(2) == 0 && ctl_tmr_words.size() > 0) flip.register_index = ctl_tmr_words[$urandom_range(ctl_tmr_words.size() - 1)];
+    else if (ctl_pulse_rows.size() > 0 && ($urandom_range(CTL_PULSE_SHARE - 1) == 0 || ctl_table_rows.size() == 0))
+      flip.register_index = ctl_pulse_rows[$urandom_range(ctl_pulse_rows.size() - 1)];
     else flip.register_index = ctl_table_rows[$urandom_range(ctl_table_rows.size() - 1)];
     entry = ctl_registers[flip.register_index];
     flip.position = $urandom_range(entry.width - 1);
     flip.copy = -1;
     flip.event_index = event_index;
+    // A flip there fails the trigger's check, which acts on the word in the hit stage, 25 cycles behind the
+    // ADC port, so the model is told 24 cycles ahead of the flip.
+    if (ctl_trigger_check(entry)) begin
+      u0.note_trigger_check_fail();
+      repeat (CTL_HIT_LAG) @(posedge clk);
+    end
     @(negedge clk);
     if (entry.kind == CTL_TMR) begin
       int copies[$];
@@ -200,6 +272,15 @@
       crs_tb_arrays_pkg::post_copy(1, flip.copy, flip.position);
     end else begin
       void'(ctl_table(entry.row, 1, flip.position, name, kind, width, flags, scope, group));
+    end
+    if (entry.kind == CTL_PARITY && entry.name.substr(0, 9) == "u_feature.") begin
+      fork
+        ctl_feature_window(entry.name);
+      join_none
+    end else if (entry.group == CTL_DATA) begin
+      fork
+        ctl_data_window();
+      join_none
     end
     flip.cycle = u0.cycle;
     flip.trigger = crs_model_expected_count(u0.model) - 1;
@@ -376,13 +457,20 @@
   task automatic ctl_close_segment();
     logic [31:0] value;
     int tmr_flips = 0;
-    foreach (ctl_flips[f]) if (ctl_registers[ctl_flips[f].register_index].kind == CTL_TMR) tmr_flips++;
+    int pulses = 0;
+    foreach (ctl_flips[f]) begin
+      string name = ctl_registers[ctl_flips[f].register_index].name;
+      if (ctl_registers[ctl_flips[f].register_index].kind == CTL_TMR) tmr_flips++;
+      else if (ctl_is_pulse(name) || ctl_counts_fix(name)) pulses++;
+    end
     u0.wait_frames(CTL_SPACING);
     finish();
     ctl_judge();
+    // a flipped correction pulse adds or loses one count, and so can a failed check of a span stage or the offset
     u0.read_ok(CNT_TMR_FIX, value);
-    check(int'(value) == tmr_flips, $sformatf("control: segment %0d: TMR_FIX %0d, expected one per flipped TMR copy, %0d",
-                                              ctl_segments, value, tmr_flips));
+    check(int'(value) >= tmr_flips - pulses && int'(value) <= tmr_flips + pulses,
+          $sformatf("control: segment %0d: TMR_FIX %0d, expected one per flipped TMR copy, %0d, give or take %0d flipped correction pulses",
+                    ctl_segments, value, tmr_flips, pulses));
     ctl_tmr_flips += tmr_flips;
     ctl_tmr_fix += int'(value);
     u0.read_ok(CNT_CE, value);
@@ -522,6 +610,9 @@
           $sformatf("control: %0d parity flips gave a flagged record, UE counted only %0d", ctl_tally[CTL_PARITY][CTL_FLAGGED],
                     ctl_ue));
     check(hwm_cycles > 0, "control: the payload FIFO never passed its high-water mark, so no backpressure");
+    check(data || `CTL_UNCOVERED == 0,
+          $sformatf("control: %0d flops of the elaborated design are named by no row of the register table (listed at its end)",
+                    `CTL_UNCOVERED));
   endtask
 
   `define CRS_CONTROL_TESTS `CRS_TEST(control) `CRS_TEST(control_data) `CRS_GUARD_TESTS

@@ -28,18 +28,25 @@
   // at each clear: the readout's state and the triggers taken but not started
   bit grd_reading_at_clear[$];
   int grd_queued_at_clear[$];
+  // payload bursts whose address has left and whose response has not come, in bus order, and at each clear the
+  // payload bursts outstanding or held at the address channel
+  bit grd_aw_payload[$];
+  int grd_payload_at_clear[$];
   int grd_late_valids = 0;
   bit grd_clear_seen_last = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       grd_outstanding = 0;
+      grd_aw_payload.delete();
       grd_reading = 0;
     end else begin
       // evaluated every cycle, so not an initialised declaration
       if ((m_axi_awvalid && !m_axi_awready) || (m_axi_wvalid && !m_axi_wready) || grd_outstanding != 0) grd_held++;
       if (m_axi_awvalid && m_axi_awready) grd_outstanding++;
       if (m_axi_bvalid && m_axi_bready) grd_outstanding--;
+      if (m_axi_awvalid && m_axi_awready) grd_aw_payload.push_back(m_axi_awaddr >= PAY_RING);
+      if (m_axi_bvalid && m_axi_bready && grd_aw_payload.size() > 0) void'(grd_aw_payload.pop_front());
 
       // no valid from a cleared unit in the cycle after the clear
       if (grd_clear_seen_last &&
@@ -56,6 +63,11 @@
         grd_clears.push_back(u0.cycle);
         grd_reading_at_clear.push_back(grd_reading);
         grd_queued_at_clear.push_back(grd_trig_cycles.size() - grd_ev_starts.size());
+        begin
+          int payload = int'(m_axi_awvalid && !m_axi_awready && m_axi_awaddr >= PAY_RING);
+          foreach (grd_aw_payload[i]) payload += int'(grd_aw_payload[i]);
+          grd_payload_at_clear.push_back(payload);
+        end
         $display("guard: event_clear at cycle %0d, %0d cycles after the last rd_last (%0d of them held on AXI), readout %s, %0d taken not started",
                  u0.cycle, u0.cycle - grd_last_rd_last, grd_held, grd_reading ? "running" : "idle",
                  grd_trig_cycles.size() - grd_ev_starts.size());
@@ -93,6 +105,7 @@
     grd_clears.delete();
     grd_reading_at_clear.delete();
     grd_queued_at_clear.delete();
+    grd_payload_at_clear.delete();
     grd_ev_starts.delete();
     grd_trig_cycles.delete();
   endtask

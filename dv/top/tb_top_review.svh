@@ -182,7 +182,8 @@
     rv_report("clear_span", aborted, 3);
   endtask
 
-  // G5: clears while the bus holds planned bursts back, so bursts planned before the clear are still to issue
+  // G5: clears while payload bursts are outstanding on the bus: each abort follows a payload burst's address
+  // handshake, whose response comes 20 or more cycles later, so the clear meets it still in flight
   task automatic test_clear_planned();
     int cuts[4] = '{12, 40, 90, 170};
     int aborted;
@@ -192,6 +193,8 @@
     u0.aborted_payload_exact = 1;
     for (int i = 0; i < 4; i++) begin
       longint unsigned words = grd_pay_words;
+      int clears = grd_clears.size();
+      bit taken = 0;
       u_mem.aw_stall_percent = 85;
       u_mem.w_stall_percent = 50;
       u_mem.b_latency_min = 20;
@@ -199,13 +202,18 @@
       grd_impact(30, 1 + 4 * i);
       while (grd_pay_words < words + cuts[i]) @(posedge clk);
       repeat (20000) begin
-        if (m_axi_awvalid && !m_axi_awready && m_axi_awaddr >= PAY_RING) break;
         @(posedge clk);
+        if (m_axi_awvalid && m_axi_awready && m_axi_awaddr >= PAY_RING) begin
+          taken = 1;
+          break;
+        end
       end
-      if (grd_outstanding > 0) waiting++;
+      check(taken, $sformatf("clear_planned: no payload burst after %0d payload words", cuts[i]));
       grd_abort_pulse(i % 2);
-      $display("clear_planned: abort after %0d payload words with AW held at %h, %0d bursts outstanding", cuts[i],
-               m_axi_awaddr, grd_outstanding);
+      while (grd_clears.size() == clears) @(posedge clk);
+      if (grd_payload_at_clear[clears] > 0) waiting++;
+      $display("clear_planned: abort after %0d payload words, %0d payload bursts outstanding at the clear", cuts[i],
+               grd_payload_at_clear[clears]);
       u0.wait_frames(200);
       u_mem.aw_stall_percent = 0;
       u_mem.w_stall_percent = 0;
@@ -215,7 +223,7 @@
     end
     rv_tail();
     rv_check_spans(0, aborted, positions);
-    check(waiting > 0, "clear_planned: no clear met an outstanding burst");
+    check(waiting == 4, $sformatf("clear_planned: %0d of four clears met an outstanding payload burst", waiting));
     check(grd_clears.size() == 4, $sformatf("clear_planned: %0d clears for four aborts", grd_clears.size()));
     // the aborts are forced on the units' ports, which make no report of their own
     rv_check_ue(0, 0);
