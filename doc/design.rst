@@ -119,11 +119,36 @@ Memories and EDAC
 
 The (64,56) code and all smaller codes are Hsiao codes. For ``DATA_W`` data bits the check width ``R`` is the smallest ``r`` for which there are more ``r``-bit vectors of weight 3 or 5 than ``DATA_W``, which gives the (64,56) code for the macros. The column of data bit ``i`` is the ``i``-th vector in this order: weight 3 in increasing value, then weight 5, then weight 7. The stored word is ``{check, data}``, and the all-zero word is a codeword. A syndrome equal to a data column or to a unit vector is corrected, and any other nonzero syndrome is uncorrectable.
 
-``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``, ``err_drop``, ``err_drop_ue``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with a user read port, a scrub read port, a write port and two write-back ports, all usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. An address past the last word of a flop array whose depth is not a power of two reads as zero. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high.
+``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``, ``err_drop``, ``err_drop_ue``, ``tmr_fix``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with a user read port, a scrub read port, a write port and two write-back ports, all usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. An address past the last word of a flop array whose depth is not a power of two reads as zero. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high.
 
 Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A credit is spent on one scrub read, which on a flop array goes to the scrub port in the next cycle and on a macro waits for a cycle with no user access and no write-back. The scrubber's write-back register holds one word, and both backends have a second write-back register for the corrections of user reads. A correction of a scrub read must never be dropped, because its word would keep the flip for a whole pass. On the macro the scrub read's cycle must therefore also follow a cycle without a read, and no correction may arrive in it, so that the scrubber's register is free when the scrub read's own correction comes two cycles later. A macro's scrubber spends up to four cycles on a corrected word (the read, two cycles of wait and the write-back) and two on a clean word, which matters only at a SCRUB_INTERVAL of a few cycles. The flop backend decodes scrub reads in stages of their own, and a scrub read never waits for its report. The error port carries one report a cycle, so a scrub report that comes in the cycle of a user read's report is dropped from it and given on ``err_drop`` (with ``err_drop_ue`` for an uncorrectable word) instead, which the unit counts and reports as lost. A flop array has a second write-back register and port for the corrections of user reads, so a user read's correction and a scrub correction of the same cycle are both kept. Each register writes its word back in the cycle after it takes it, beside a functional write to any other word, so both registers are free for the next corrections in every cycle and no correction found in a flop array is dropped. A scrub correction is written back three cycles after its scrub read, whether its report is dropped or not. When both corrections are of the same word, both registers write the same corrected word. A functional write to the word itself in any cycle from the read to the write-back supersedes the correction, which is dropped because the word now holds new data. The macro writes a corrected word back on a later cycle without any access, the user read register first, and a functional write that reaches the same word first cancels it. A held write-back takes an idle cycle before a pending scrub read of the macro, so that a scrub tick every cycle cannot starve write-backs. ``init_busy`` is high for exactly DEPTH cycles after reset, or from the cycle after ``init_start``, and ``init_start`` during a sweep restarts it and drops a held write-back. ``scrub_wrap`` pulses the cycle after the scrub read of the last word. MEM_ID names the memory to the bound checker and the testbench; the unit's error port adds the memory ID.
 
 On the macro a user read's correction takes the user read register when it is free. When that register holds another word, the correction goes to the scrubber's register, and when the scrubber's register holds a scrub correction of another word, that correction is evicted and the scrubber reads its word again. No scrub read issues while a scrub correction is held, so the evicted word is the scrubber's last read. The scrubber steps its address back to it and reads it at its next chance without spending a credit, so the rest of the sweep keeps its schedule, and ``scrub_wrap`` does not pulse for such a read. A correction of a word that a held correction already covers is not stored. A user read's correction is therefore dropped only when both registers hold user read corrections of two other words, which takes users reading three different flipped words of one macro with no idle cycle of the port between the first correction and the third. Its word is then corrected by its next read or by the sweep. A re-read adds one scrub read and its write-back, a few cycles after the busy stretch, which stays inside the 768 cycles of the bound.
+
+The control state of the wrapper and its scrubber is held in TMR words written every cycle, and ``tmr_fix`` pulses for a cycle when one of them was corrected. Every unit ORs it into its own ``tmr_fix``, except the front end and the error log, which have no fix output and leave it open, so a corrected copy in their memories is voted but not counted in TMR_FIX. ``edac_control`` flips one bit of one copy of these words every 16 cycles, 400 flips in each of the three test memories under reads, writes and corrections, and checks every port operation against its own model and one ``tmr_fix`` pulse per flip, and ``record_tmr`` and ``tree_wrapper_upset`` flip them in the record writer's and the tree engine's memories (``make test``). The names below are relative to each ``crs_ram_secded`` instance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Registers (below each ``crs_ram_secded``)
+     - Protection
+     - Reason and effect of an upset
+   * - ``u_init_word`` (``init_busy_reg``, ``init_addr_reg``)
+     - TMR word, written every cycle
+     - A flipped busy bit would write the all-zero codeword over the memory and drop the users' writes, and a flipped address would leave words out of the sweep
+   * - ``u_scrub.u_sweep_word`` (``credit_reg``, ``addr_reg``, ``wrap_reg``, ``revisit_reg``)
+     - TMR word, written every cycle
+     - The sweep position lives for ever. A flip would leave part of the memory out of a sweep or read a word again
+   * - ``u_scrub.u_wb_word`` (``wb_valid_reg``, ``wb_scrub_reg``, ``wb_addr_reg``), ``g_flop.u_user_wb_word`` or ``g_macro.u_user_wb_word`` (``user_wb_valid_reg``, ``user_wb_addr_reg``)
+     - TMR word, written every cycle
+     - A flipped valid bit or address would write a stale word, or a word to the wrong address, with fresh check bits
+   * - ``user_wb_data_reg``, ``u_scrub.wb_data_reg``
+     - None, data
+     - The corrected word held for its write-back, encoded when it is written. A flip writes the flipped word back with fresh check bits, which changes that word for every later read until it is rewritten
+   * - ``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``
+     - None, pipeline registers
+     - Each value is held one cycle. A flip changes one read response or one report. A flip of ``s2_data_reg`` or ``sc2_data_reg`` in the cycle of a correction is also written back
 
 .. list-table::
    :header-rows: 1
@@ -155,10 +180,10 @@ On the macro a user read's correction takes the user read register when it is fr
      - 4,096, and rewritten every frame
      - 2,048
    * - Threshold snapshot
-     - 32 x 48
+     - 2 x 16 x 48
      - flop
-     - 8,192
      - 4,096
+     - Not measured
    * - 5/3 contexts
      - 16 x 64 (level 1), 32 x 80 (levels 2 and 4), 32 x 96 (levels 3 and 5)
      - flop
@@ -303,6 +328,10 @@ Registers that hold event data for more than a pipeline pass carry SECDED check 
      - 3 x 32
      - three equal copies, no check bits, compared with each other
      - One cycle, from the subtraction of start from end to their encode into ``info_length_reg``
+   * - ``u_record.u_axi_writer.wdata_reg``, ``wdata_desc_reg``, ``wdata_slot_reg``, ``wdata_check_reg`` (W data register, one payload or descriptor word)
+     - 64 + 2 + 8
+     - word, descriptor bit and slot as one 66-bit entry (slot, then the descriptor bit, in the high bits), 8
+     - One beat, from its load until WREADY takes it. WDATA is the corrected word, so it does not change while WREADY is low
 
 A check that finds an error is counted when it is made, once per case in the table below, in CE when every entry it found in error was corrected and in UE otherwise. Its report joins the unit's error queue with the group's memory identifier, the UE bit set for an uncorrectable case, and the word address that the interface specification gives for it (Errors). The count does not depend on the report, so a report that the queue cannot hold is still counted, is not logged and sets ERRLOG_STATUS.OVERFLOW, as for a memory word. The log's order and overflow rules are unchanged.
 
@@ -343,19 +372,19 @@ A check that finds an error is counted when it is made, once per case in the tab
      - Cycle in which the check finds an error, which is once per upset because the held bits and their check bits are rewritten every cycle
      - Corrected: the held bits are reloaded corrected. Uncorrectable: ``pay_ue`` for the event in the packer, or for the next event when no event is in the packer, and then the held bits are cleared
    * - Record writer, 53
-     - Payload skid: as each entry leaves. Descriptor skid: as each entry leaves. Feature assembly: when the fourth feature writes the word. Tree result: at each of the six buffer writes, on the fields written. Start and end: in the cycle that forms the length copies. Length copies: in the cycle that encodes them. Start and length: when they are written to the descriptor buffer
-     - Payload or descriptor skid entry that leaves found in error. Descriptor buffer word written with a feature in error. Tree result: each field of the write found in error, which counts each upset once because a corrected field is written back. The fields of an uncorrectable result count only at the first of its writes that finds one. Write of start and length that finds any of the three words in error, or that follows a correction of the start or end or a disagreement of the length copies
-     - Corrected entries leave or are written corrected. Uncorrectable: the record is flagged, and word 4 of a flagged record is taken from the payload span words (Record writer). A payload word of a truncated event that is discarded instead of written is counted and flags nothing. Length copies that disagree are formed again once from the start and end, which costs two cycles, and the disagreement counts as a correction. Copies that disagree again are voted bit by bit
+     - Payload skid: as each entry leaves. Descriptor skid: as each entry leaves. Feature assembly: when the fourth feature writes the word. Tree result: at each of the six buffer writes, on the fields written. Start and end: in the cycle that forms the length copies. Length copies: in the cycle that encodes them. Start and length: when they are written to the descriptor buffer. W data register: as each beat is taken
+     - Payload or descriptor skid entry that leaves found in error. Descriptor buffer word written with a feature in error. Tree result: each field of the write found in error, which counts each upset once because a corrected field is written back. The fields of an uncorrectable result count only at the first of its writes that finds one. Write of start and length that finds any of the three words in error, or that follows a correction of the start or end or a disagreement of the length copies. Beat taken from a W data register found in error
+     - Corrected entries leave or are written corrected. Uncorrectable: the record is flagged, and word 4 of a flagged record is taken from the payload span words (Record writer). A payload word of a truncated event that is discarded instead of written is counted and flags nothing. Length copies that disagree are formed again once from the start and end, which costs two cycles, and the disagreement counts as a correction. Copies that disagree again are voted bit by bit. An uncorrectable payload beat flags its record. An uncorrectable descriptor beat is counted and logged only, because the descriptor is already on the bus
 
-In the capture and the coder each staging group has one waiting place of its own, and its report leaves in a cycle in which no memory report of the unit leaves. In the 5/3 and 9/7 engines, the feature unit and the record writer the staging group is one more source of the unit's error queue. When several checks of one group find errors in the same cycle, which takes more than one upset, all are counted, one report is logged (the uncorrectable one with the lowest address, or the corrected one with the lowest address when none is uncorrectable), and the others set OVERFLOW. A check finds nothing when the upset is overwritten before it, for example a packer lane after its word has been written, a flag between the last slot of an event and the first slot of the next, or a skid entry that is empty. Such an upset cannot reach a record and is not counted. Two flipped bits in one entry are always found. Three or more in one entry can be miscorrected, as in the memories.
+In the capture and the coder each staging group has one waiting place of its own, and its report leaves in a cycle in which no memory report of the unit leaves. In the 5/3 and 9/7 engines, the feature unit and the record writer the staging group is one more source of the unit's error queue. When several checks of one group find errors in the same cycle, which takes more than one upset, all are counted, one report is logged (the uncorrectable one with the lowest address, or the corrected one with the lowest address when none is uncorrectable), and the others set OVERFLOW. The record writer's W data check shares its place in the count with the payload skid for a payload beat and with the descriptor skid for a descriptor beat, so that the error count keeps its width. When both find an error in the same cycle, which takes two upsets, one of the two is counted and logged. A check finds nothing when the upset is overwritten before it, for example a packer lane after its word has been written, a flag between the last slot of an event and the first slot of the next, or a skid entry that is empty. Such an upset cannot reach a record and is not counted. Two flipped bits in one entry are always found. Three or more in one entry can be miscorrected, as in the memories.
 
 A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed. It needs two register upsets in one macro pair within about 1 ms, or one double upset in a last sample that is copied into two ring words of its channel, because the channel was missing in two frames on either side of a word boundary.
 
-Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the readout's window field copies and comparisons registered a cycle ahead (``slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's W data register (held only while WREADY is low) and its address and response queues, which hold addresses and burst lengths but no event data.
+Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_record`` ``u_pay_fifo.skid_ue`` and the error queue's waiting counts (the record writer's table below gives the rest), and in ``u_dwt97`` the level check's report pulse ``level_fail_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
+Control state of these units has no check bits: in ``u_record`` ``u_pay_fifo.skid_ue`` (the record writer's table below gives the rest), and in ``u_dwt97`` the level check's report pulse ``level_fail_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
 
-The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, and the state, rank index, slot fields, tree count, run flag, root index, bank window stages and bad-bank pulses of the tree engine (sections above). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
+The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, the state, rank index, slot fields, tree count, run flag, root index, bank window stages and bad-bank pulses of the tree engine, and the watchdog, frame tracking, stage flags and sequence number of the front end and the time of the timebase (sections above and below). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
 
 Every wait for an event's end between units has a bound. The feature unit's collect state and the lifting schedule wait for the readout's last sample, which the readout's bound gives within ``32 * W`` working cycles (Capture buffer), and the stream control that carries it is voted. The feature unit waits for the band energies at most 256 cycles after the schedule's last slot (Feature unit), and the schedule's drain and its last slot are voted. The 5/3 engine and the coder carry the event's end through pipeline registers (``u_dwt53.s1_last_reg`` to ``s3_last_reg``, the output queue's stages, the coder's stage registers and the packer's flush flag), which are checked or voted (Lifting schedule and 5/3 engine, Rice coder), and the coder's guard bounds them (Rice coder), so a lost end still gives ``pay_last`` to the record writer and ``rice_idle`` to the readout. Other hold-ups were looked for by reading the capture, the schedule, the 9/7 engine and the feature unit, and the registers of the other units were not all read for this.
 
@@ -376,12 +405,15 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_readout.u_state`` (run state, first sample due), ``u_readout.u_guard`` (bound count and its end), ``u_readout.u_out`` (valid, first and last of the readout stream)
      - TMR
      - A flip would stop the readout, lose the window's first or last sample and hold every unit after it, or end a good readout
+   * - ``u_readout.u_pause`` (verdict of the pause rule, rewritten every cycle)
+     - TMR
+     - A flip would hold the readout or the drain for a cycle that the rule forbids, or send a sample or a drain slot while ``pay_hwm`` is high
    * - ``u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``fseq_after_step_reg``, ``buf_valid_reg``, ``req_reg``, ``written_seq_reg``
      - Parity that ends the readout flagged, checked every cycle of a readout (``track_parity_reg``)
      - The position is loaded at each start, so a flip spoils one event, and 231 bits in TMR would add three copies of wide adders. A flip between readouts is not counted
    * - ``u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``
-     - Compared with the voted slot fields in every cycle, and a difference at a start ends the readout flagged (``field_bad_reg``)
-     - Loaded every cycle from the voted fields, so a flip lasts one cycle. A flip in a cycle that decides a pad or tests the queued age is not found
+     - Compared with the voted slot fields in every cycle (``field_bad_reg``). A difference in the cycle of a start ends that readout (check, address 1 of ID 57), and one while the slot is queued or read fails the slot's pad parity, so its readout is ended by the clear (control check, address 1)
+     - Loaded every cycle from the voted fields, so a flip lasts one cycle, but in that cycle it can decide a start, a pad or the pause. The comparison is left out for two cycles after the slot's push, when the copies take the new fields
    * - ``u_readout.g_queue`` (count, first and second slot of the queue, a queued bit per slot and the rebuild of the next cycle), ``u_readout.u_settle`` (cycles left before a start after ``event_clear``), ``u_readout.u_abort`` (failed readout check, which raises ``ctl_abort`` and gives its report)
      - TMR, the queue one bit to a word
      - The queue lives from one event to the next, and a flip could start the wrong slot or lose a queued one. The start tests the window of both slots and only picks one with the voted head, so the vote stays off the subtraction
@@ -391,15 +423,15 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_readout.buf_ue_reg`` with ``buf_ue_parity_reg``, ``lane_s1_reg``, ``lane_s2_reg`` with ``lane_s1_parity_reg``, ``lane_s2_parity_reg``
      - Parity formed from the next value, checked in every cycle of a readout, failure ends the readout (control check, address 1)
      - A flipped ring word flag would lose or add ``rd_ue`` for up to four samples, and a flipped lane would send a ring word to the other channel of its macro. A flip between readouts is not counted
-   * - ``u_readout.pause_ok_reg``
-     - None, pipeline register (1 bit)
-     - Formed again every cycle from the ages and the voted run state, and used only in the next cycle, so it sequences nothing beyond one cycle. A flip pauses one cycle that the rule forbids, which the age margin covers, or sends one sample while ``pay_hwm`` is high, which the FIFO takes above its high-water mark. Neither changes a record or holds the readout
-   * - ``u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``, ``started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_*_reg``, ``ready_*_reg``, ``position_*_reg``, ``read_ce_reg``, ``read_ue_reg``, ``read_addr_reg``
+   * - ``u_readout.started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_start_reg``, ``group_start_next_reg``, ``group_fseq_reg``, ``group_fseq_next_reg``, ``group_fseq_after_reg``, ``ready_start_held_reg``, ``ready_run_held_reg``, ``ready_load_reg``, ``position_start_held_reg``, ``position_start_load_reg``, ``position_held_reg``, ``position_held_next_reg``, ``position_load_reg``, ``position_load_next_reg`` with ``ahead_inv_reg``
+     - Compared with an inverted copy in every cycle (``ahead_bad_reg``), and a difference while a readout runs ends it in the next cycle (check, address 1 of ID 57)
+     - Formed again every cycle, but each value picks the ring reads, the lanes and the pads of its cycle, so a flip could read a word before it is written or send a sample from the wrong lane without a flag
+   * - ``u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``, ``read_ce_reg``, ``read_ue_reg``, ``read_addr_reg``
      - None
      - Pipeline registers, each value held one cycle. A flip changes one sample or one comparison of the event being read (data registers, below)
-   * - ``u_readout.track_parity_reg``, ``field_bad_reg``, ``late_start_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``
-     - None, check results and report pulses (9 bits)
-     - Each is formed again every cycle from checked or voted state and lives one cycle. A flip of a check bit or result fails that check, so a good readout ends flagged, UE is counted and the entry logged, which is the failure's own outcome. A flip of ``guard_counted_reg`` adds or drops one cycle of the bound's count. A flip of ``guard_ue_reg`` or ``guard_addr_reg`` adds, loses or misaddresses one report and its count, and changes no record
+   * - ``u_readout.track_parity_reg``, ``field_bad_reg``, ``pushed_reg``, ``pushed_late_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``
+     - None, check results and report pulses (14 bits)
+     - Each is formed again every cycle from checked or voted state and lives one cycle. A flip of a check bit or result fails that check, so a good readout ends flagged, UE is counted and the entry logged, which is the failure's own outcome. A flip of ``guard_counted_reg`` adds or drops one cycle of the bound's count. A flip of ``guard_ue_reg`` or ``guard_addr_reg`` adds, loses or misaddresses one report and its count, and changes no record. A flip of ``pushed_reg`` or ``pushed_late_reg`` skips one comparison of the copies, which lose any flip in the next cycle, or fails the copies of a slot just pushed, so its readout ends flagged
    * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
@@ -451,15 +483,21 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_dwt97.u_flags.flag_ue_counted_reg``
      - Inverted copy (``counted_check_reg``), control check with abort
      - A flip counts an uncorrectable flag group twice or not at all
-   * - ``u_dwt97.level_fail_reg`` and the flags' report registers
-     - None
-     - Reports only. A flip adds or loses one report of the level check or the written flags
+   * - ``u_dwt97.u_level_fail`` (failed level check), ``u_dwt97.u_flags.u_report`` (found and UE flags of the written-flag checks), ``u_dwt97.u_flags.u_unlogged`` (groups counted and not logged)
+     - TMR
+     - A flip would add, lose or reclassify a count or a report
+   * - ``u_dwt97.u_flags.flag_report_addr_reg``
+     - None, report data
+     - A flip misaddresses one log entry
    * - ``u_dwt97.s1_sample_reg``, ``s2_sample_reg``, the sample and context fields of ``u_to_write`` (``x_odd``, ``x_even``), the stages of ``u_path``, its lifting steps, products and outputs
      - None, data registers (about 3,340 bits: 28 in the sample stages, 624 in ``u_to_write``, 2,686 in ``u_path``)
      - A flip changes coefficients, context words or lows of the event in flight. The contexts and queues are read only after they were written in the same event, so no later event is changed, and the control pipeline does not depend on them, so no flip there holds the engine
-   * - ``u_dwt97.u_errq`` (``queue_reg``, ``count_reg``, the pending tallies, ``err_*_reg``)
-     - None
-     - Reports and counts only
+   * - ``u_dwt97.u_errq.u_count_word`` (the queue count and the CE, UE and lost tallies carried to later cycles)
+     - TMR word, written every cycle
+     - A flipped count would send stale entries or hold real ones, and a flipped tally would add counts that no error made
+   * - ``u_dwt97.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``, ``ce_count_reg``, ``ue_count_reg``
+     - None, report data and pulses
+     - A flip can misaddress, add or lose one log entry, one OVERFLOW or up to seven counts of one cycle
 
 The trigger's registers are listed below with their protection. Names are below ``u_trigger``.
 
@@ -473,40 +511,52 @@ The trigger's registers are listed below with their protection. Names are below 
    * - ``g_slot[0].u_slot``, ``g_slot[1].u_slot`` (every field of both slots)
      - TMR
      - Held from the take to the slot's free (Trigger)
-   * - ``g_state`` (``trig_valid``, ``trig_slot``, ``latest_valid_reg``, ``latest_slot_reg``, ``time_late_reg``, ``older_reg``, ``fill_busy_reg``, ``wd_fill_reg``, ``capture_seen_reg``, ``load_reg``)
+   * - ``g_state`` (``trig_valid``, ``trig_slot``, ``latest_valid_reg``, ``latest_slot_reg``, ``time_late_reg``, ``older_reg``, ``fill_busy_reg``, ``wd_fill_reg``, ``capture_seen_reg``, ``load_reg``, ``count_trigger_reg``, ``count_drop_reg``, ``count_retrigger_reg``, ``count_expired_reg``, ``check_fail_reg``)
      - TMR, one bit to a word
-     - The announcement, the slot load and the bits that live from one trigger to the next. A flipped ``fill_busy_reg`` would stop the watchdog fill of a snapshot for good and keep its slot held, a flipped announcement would queue a slot twice or never, and a flipped load would write a new trigger's record fields into a held slot
+     - The announcement, the slot load, the count pulses, the check result and the bits that live from one trigger to the next. A flipped ``fill_busy_reg`` would stop the watchdog fill of a snapshot for good and keep its slot held, a flipped announcement would queue a slot twice or never, a flipped load would write a new trigger's record fields into a held slot, a flipped count of TRIGGERS would shift the event number of every later event, and a flipped check result would cancel a candidate and hold triggers off for P frames
+   * - ``u_hit.g_stage`` (valid, fill, frame start, frame error, watchdog and UE bits of stages 1 to 3 and of the hit stage outputs ``hit_valid``, ``hit_fill``, ``hit_frame_start``, ``hit_frame_error``, ``hit_wd``, ``hit_ue``)
+     - TMR, one bit to a word
+     - They sequence the word stream, and a flip would add or lose a word, a frame start, a frame error or a watchdog close, which ends captures and counts frames for every slot and for the count after an apply
    * - ``cand_ws_reg``, ``cand_ws_high_next_reg``, ``cand_ws_prev_reg``, ``cand_ws_prev2_reg``, ``cand_ws_next_reg``, ``cand_p_reg``, ``cand_clamped_reg``, ``cand_t0_reg``, ``cand_t0_high_next_reg``, ``cand_t0_prev_reg``, ``cand_t0_prev_high_next_reg``, ``cand_time_reg``, ``cand_retrig_reg`` with ``cand_fields_parity_reg``
      - Parity formed from the next value, checked every cycle (control check)
      - Loaded by the candidate's first hit, so a flip spoils at most the trigger that the candidate makes
-   * - ``cand_open_reg``, ``cand_mask_reg``, ``cand_count_reg``, ``cand_due_reg``, ``join_*_reg`` with ``cand_state_parity_reg``
-     - As above
+   * - ``cand_open_reg``, ``cand_mask_reg``, ``cand_count_reg``, ``cand_due_reg``, ``join_capture_same_reg``, ``join_capture_next_reg``, ``join_end_same_reg``, ``join_end_next_reg`` with ``cand_state_parity_reg``
+     - Parity formed from the next value, checked every cycle (control check)
      - The candidate's state and the window comparisons made a word ahead
-   * - ``u_holdoff`` (``drop_reg``, ``lag_reg``, ``skip_reg``, ``line_skip_reg``, ``settle_reg`` with ``count_parity_reg``, and ``hold_valid_reg``, ``hold_t0_*_reg``, ``hold_len_reg``, ``hold_same_reg``, ``hold_next_reg`` with ``hold_parity_reg``)
-     - As above
-     - The counts after an apply and the hold-off of the latest trigger, which decide whether a hit triggers, retriggers or is ignored
-   * - ``u_history`` (``frame_error_valid_reg``, ``frame_error_seq_reg``, ``ue_valid_reg``, ``ue_until_reg`` with ``history_parity_reg``)
-     - As above
-     - The earlier errors that set FRAME_ERR and FE_UE in a new trigger's flags
-   * - ``u_report_wait`` (the control check's report waiting for a cycle without a snapshot report)
+   * - ``u_holdoff.drop_reg``, ``lag_reg``, ``skip_reg``, ``line_skip_reg``, ``settle_reg`` with ``count_parity_reg``
+     - Parity formed from the next value, checked every cycle (control check)
+     - The counts after an apply, which decide whether a hit may trigger and which frames keep the old front-end settings
+   * - ``u_holdoff.hold_valid_reg``, ``hold_t0_reg``, ``hold_t0_high_next_reg``, ``hold_t0_prev_reg``, ``hold_t0_prev_high_next_reg``, ``hold_len_reg``, ``hold_same_reg``, ``hold_next_reg`` with ``hold_parity_reg``
+     - Parity formed from the next value, checked every cycle (control check)
+     - The hold-off of the latest trigger, which decides whether a candidate retriggers
+   * - ``u_history.frame_error_valid_reg``, ``frame_error_seq_reg``, ``ue_valid_reg``, ``ue_until_reg``, ``window_error_reg``, ``window_ue_reg`` with ``history_parity_reg``
+     - Parity formed from the next value, checked every cycle (control check)
+     - The earlier errors and the open candidate's window bits that set FRAME_ERR and FE_UE in a new trigger's flags
+   * - ``u_history.ue_span_reg``
+     - Parity, a one-hot word checked every cycle (control check)
+     - Loaded every cycle from the voted HP_SHIFT. A flip in the cycle of a UE would shorten or lengthen the span that flags later windows
+   * - ``window_w_reg``, ``window_p_reg``, ``coinc_window_reg``, ``coinc_count_reg``, ``holdoff_reg`` and ``settings_copy_reg``
+     - Compared with each other every cycle (control check)
+     - Loaded every cycle from the voted configuration. A flip lasts one cycle, in which it could move a window, take a trigger with the wrong count or start a hold-off of the wrong length. The failed check flags a slot taken in that cycle FE_UE, ends the hold-off and holds triggers off for P frames
+   * - ``u_report_wait`` (the control check's report waiting for a cycle without a snapshot report), ``u_report_hold`` (a snapshot report waiting for the other array's)
      - TMR
-     - A flip would lose the report or log a failure that never happened
-   * - ``check_fail_reg`` (1 bit)
-     - None, check result
-     - Formed every cycle from the three parity checks. A flip acts as a failed check, with its whole outcome (below), which is the safe side
-   * - ``count_*_reg`` (4 bits)
-     - None, count pulses
-     - Each is formed again every cycle. A flip adds or loses one count of TRIGGERS, DROP_SLOT, RETRIGGER or CAND_EXPIRED and changes no slot
-   * - ``window_w_reg``, ``window_p_reg``, ``coinc_window_reg``, ``coinc_count_reg``, ``holdoff_reg``, ``u_history.ue_span_reg``
+     - A flip would lose a report or log one that never happened
+   * - ``mem_hold_ue_reg``, ``mem_hold_addr_reg`` (6 bits)
+     - None, report data
+     - The contents of a waiting snapshot report. A flip misaddresses one log entry or changes its UE bit, and changes no record or step of an event
+   * - ``u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg`` (16 bits)
+     - None, report counts
+     - Counts of found errors on their way to the register file. A flip adds or loses CE or UE counts and changes no record or step of an event
+   * - ``new_time_reg``, ``new_p_reg``, ``new_mask_reg``, ``new_event_reg``, ``new_step_reg``, ``new_lowconf_reg``, ``new_bank_id_reg``, ``new_classes_reg``, ``new_trees_reg``
      - None
-     - Loaded every cycle from the voted configuration, so a flip lasts one cycle
-   * - ``u_hit`` stages ``s1_*`` to ``s3_*`` and outputs ``hit_*``, ``new_*_reg``
+     - Event data of the trigger being taken, each value held one cycle (data registers, below)
+   * - ``u_hit`` stages ``s1_*`` to ``s3_*`` (channel, square, threshold factors and product, sequence number, time), ``hit_over`` and the other outputs ``hit_*``
      - None
-     - Pipeline registers, each value held one cycle (data registers, below)
+     - Pipeline registers of word data, each value held one cycle (data registers, below)
 
-A failed check of the trigger is counted in UE and logged with memory ID 23, address 0, one report per failure, which waits for a cycle without a snapshot report. The failure cancels the open candidate in the next cycle, as a watchdog does, so no trigger is taken from its fields after that cycle, and it restarts the count of frames after an apply, so no trigger is taken in the next P frames. It also ends the hold-off and marks an FE_UE span in the error history from the current frame, as a front-end UE does, so every trigger whose window reaches back to the failure is flagged FE_UE and unclassified. A slot taken in the cycle of the failure is flagged FE_UE directly. The check takes or holds no slot, so it can leave no slot held, and the slots already held go on as before, because their fields are voted. The state is clean by the next trigger: the candidate's fields are all loaded again by its next first hit, the hold-off is off, and each parity bit is formed again from the values the registers hold in the cycle after the failure. A candidate lost this way, and triggers not taken in the P frames, are counted only through the UE count and the log entry.
+The trigger's control check fails when a parity group of the candidate, the hold-off or the error history disagrees, when the one-hot ``ue_span_reg`` has even parity, or when the registered settings differ from their copy. A failed check is counted in UE and logged with memory ID 23, address 0, one report per failure, which waits for a cycle without a snapshot report. The failure cancels the open candidate in the next cycle, as a watchdog does, so no trigger is taken from its fields after that cycle, and it restarts the count of frames after an apply, so no trigger is taken in the next P frames. It also ends the hold-off and marks an FE_UE span in the error history from the current frame, as a front-end UE does, so every trigger whose window reaches back to the failure is flagged FE_UE and unclassified. A slot taken in the cycle of the failure is flagged FE_UE directly. The check takes or holds no slot, so it can leave no slot held, and the slots already held go on as before, because their fields are voted. The state is clean by the next trigger: the candidate's fields are all loaded again by its next first hit, the hold-off is off, and each parity bit is formed again from the values the registers hold in the cycle after the failure. A candidate lost this way, and triggers not taken in the P frames, are counted only through the UE count and the log entry.
 
-A slot has no WINDOW_UE flag and the trigger does not know which window a lost candidate would have opened, so the failure shows on the record as after a front-end UE, which is what the interface specification gives for it (Errors): FE_UE and UNCLASSIFIED with class 15, on every record whose window overlaps the span from the failure's frame to ``2^(HP_SHIFT+3)`` frames after it and on a trigger taken in the failure's cycle. No record is flagged ABORTED, because no event in flight is ended. ``trigger_check_take`` plants the failure in the cycle that takes a slot while the other slot is held and capturing, and checks every cycle against its model that the new slot alone is flagged FE_UE, that no trigger is taken in the next P frames, that a window reaching into the span is flagged and a later one is not, and that one report with ID 23 and one UE are given while two copies of the report's wait are flipped. ``trigger_seed1`` and ``trigger_seed2`` plant failures in nine registers with a candidate open.
+A slot has no WINDOW_UE flag and the trigger does not know which window a lost candidate would have opened, so the failure shows on the record as after a front-end UE, which is what the interface specification gives for it (Errors): FE_UE and UNCLASSIFIED with class 15, on every record whose window overlaps the span from the failure's frame to ``2^(HP_SHIFT+3)`` frames after it and on a trigger taken in the failure's cycle. No record is flagged ABORTED, because no event in flight is ended. ``trigger_check_take`` plants the failure in the cycle that takes a slot while the other slot is held and capturing, and checks every cycle against its model that the new slot alone is flagged FE_UE, that no trigger is taken in the next P frames, that a window reaching into the span is flagged and a later one is not, and that one report with ID 23 and one UE are given while two copies of the report's wait are flipped. ``trigger_seed1`` and ``trigger_seed2`` plant failures in twelve registers with a candidate open, among them a settings copy, the one-hot span and a window bit of the candidate.
 
 The data registers of the capture and the trigger are outside the control-state rule. They are the residual exposure of these units, each value held for one cycle.
 
@@ -523,11 +573,8 @@ The data registers of the capture and the trigger are outside the control-state 
    * - ``u_trigger.u_hit`` stages ``s1_*``, ``s2_*`` and ``s3_*`` (channel, square, threshold factors and product, sequence number, time)
      - 525
      - Change one word's hit decision, threshold, frame number or time. This can add, lose or move one trigger, or change the window start, time or FRAME_ERR and FE_UE flags of the trigger it makes, and a trigger added or moved also moves the hold-off after it
-   * - ``u_trigger.u_hit`` valid, fill, frame start, frame error, watchdog and UE bits of ``s1`` to ``s3``
-     - 18
-     - Add or lose one word, frame start or watchdog close at the hit stage, with the effects above, or shift the end of a capture or the count after an apply by one frame
-   * - ``u_trigger.u_hit`` outputs ``hit_*`` (channel, threshold, sequence number, time, first window start, P, clamp, capture and end bits, and the seven valid and flag bits)
-     - 187
+   * - ``u_trigger.u_hit`` outputs ``hit_*`` (channel, threshold, sequence number, time, first window start, P, clamp, capture and end bits, and ``hit_over``)
+     - 181
      - As for the stages
    * - ``u_trigger.new_*_reg`` (time, P, hit mask, event number and its step, LOWCONF, bank ID, class and tree counts of a new trigger)
      - 160
@@ -540,7 +587,7 @@ Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and 
 Register file
 -------------
 
-``crs_regfile`` implements the register map of the interface specification. Reads and writes have independent paths. AW and W are accepted in either order, and every channel can be held off by its ready.
+``crs_regfile`` implements the register map of the interface specification. Reads and writes have independent paths. AW and W are accepted in either order, and every channel can be held off by its ready. A request executes in the cycle after its last handshake. The valid, started and response bits of both paths are TMR words written every cycle, so a flip never answers a request that was not taken, never loses one that was and never gives a response code other than OKAY or SLVERR.
 
 ``crs_tmr_word #(WIDTH, RESET)`` has ports ``wr_en``, ``wr_data``, ``value`` (voted), ``fix`` (pulse when a correction is written back). Each copy sits in its own ``crs_tmr_copy`` instance with ``WIDTH + 1`` bits (data and even parity, or odd parity in a one-bit word, whose even parity register would equal its data register and be merged with it). The vote takes the bitwise majority of the copies whose parity holds. With only two good copies that disagree, or one good copy, the good copies decide. The voted value is written back to all three copies in the next cycle whenever a copy differs. Synthesis must keep ``crs_tmr_copy`` as a separate instance with register merging off, because the three copies are otherwise equal registers that synthesis merges. The synthesis script does this and counts the kept copies in the netlist.
 
@@ -550,12 +597,81 @@ Bank window port (register file to tree engine): ``bank_req_valid``, ``bank_req_
 
 Count pulse inputs: ``cnt_trigger``, ``cnt_record``, ``cnt_drop_slot``, ``cnt_drop_desc``, ``cnt_drop_desc_err``, ``cnt_retrigger``, ``cnt_frame_error``, ``cnt_watchdog``, ``cnt_truncated``, ``cnt_payload_err``, ``cnt_cand_expired``. CE and UE are counted from the error ports, TMR_FIX from the register file's own words and the ``tmr_fix`` pulses of other units. ``cfg_apply`` is high in the boundary cycle that applies, depends combinationally on ``boundary``, and ``cfg_*`` show the new set from the next cycle. The limits that a commit checks in the shadow set (W, P, COINC_COUNT, COINC_WINDOW, HP_SHIFT and MS_SHIFT) are checked a cycle ahead, from the value that each shadow word takes next, and held for the bank that the set selects in a two-bit TMR word (``u_config.u_set_valid``, counted with the commit word in TMR_FIX), because the votes and comparisons leave no time for the apply that the trigger acts on in the same cycle. Only the selected bank's BAD is taken as it is.
 
-Each counter is a ``crs_tmr_counter``. Its increment is added to the bitwise majority of the copies, which equals the vote unless exactly one copy passes parity. In that case the increment is held for one cycle, the refresh rewrites the copies, and the held increment is added with the next one. COUNTERS_CLEAR drops a held increment, because its event came before the clear. Every count pulse except ``cnt_trigger`` is registered before its counter, so that a late pulse is not on the carry chain. A clear drops the registered count too, and the count of the clear's own cycle is added after it.
+Each counter is a ``crs_tmr_counter``. Its increment is added to the bitwise majority of the copies, which equals the vote unless exactly one copy passes parity. In that case the increment is held for one cycle in a TMR word written every cycle (``u_pending``, corrections on ``fix_held``), the refresh rewrites the copies, and the held increment is added with the next one. Every count pulse except ``cnt_trigger`` is registered before its counter, so that a late pulse is not on the carry chain, in a TMR word written every cycle (``g_registered.u_inc``).
+
+A write is given the cycle it is accepted in (interface specification, Simultaneous requests), and it executes in the next cycle, so a clear splits the events at its accepting cycle. COUNTERS_CLEAR loads each counter with its registered count, which holds the events of the accepting cycle, and drops a held increment, whose events came before. The trigger gives ``cnt_trigger`` a cycle after it takes a trigger, so TRIGGERS is loaded with the pulse of the executing cycle. An RW1C write of IRQ_STATUS spares the causes of the accepting cycle, which a TMR word written every cycle holds (``u_set_held``), and a cause of the executing cycle sets its bit as usual. ``irq`` is a one-bit TMR word written from the values that IRQ_STATUS and IRQ_ENABLE take at the same edge, so it is high exactly while an enabled cause reads as set.
+
+The register file's registers are listed below with their protection. The error log (``u_err_log``) belongs to the EDAC unit and is not listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Registers (below ``u_regfile``)
+     - Protection
+     - Reason and effect of an upset
+   * - ``u_axil.u_aw_valid``, ``u_w_valid``, ``u_wr_started``, ``u_write_response`` (B valid and BRESP), ``u_ar_valid``, ``u_rd_started``, ``u_read_response`` (R valid and RRESP)
+     - TMR words written every cycle, the valid and started bits one to a word
+     - A flip would answer a request that was not taken, lose or repeat one that was, or give EXOKAY, which AXI4-Lite does not allow. One bit to a word keeps the votes in front of the register decode and the bank request one gate deep
+   * - ``u_axil.aw_addr_reg``, ``w_data_reg``, ``w_strb_reg``, ``ar_addr_reg`` (72 bits)
+     - None
+     - Loaded at each handshake and used until the access finishes. A flip while a write waits sends it to another register or bank word, or with other data or strobes, which can change later events, and a flip while a read waits reads another register once. These registers do not meet the control-state rule. A vote or a parity check there would lie in front of the address decode and every write enable
+   * - Data: ``u_axil.r_data_reg`` (32 bits)
+     - None
+     - Holds one read's data until it is taken. A flip changes the value of that read only
+   * - ``u_bank_window.g_state`` (write wait, read wait, request busy, its owner, the request lock and the locked grant)
+     - TMR, one bit to a word, written every cycle
+     - A flip would issue a request nobody asked for, finish an access with another access's response, or hold the window, and the AXI4-Lite access waiting on it, until reset. One bit to a word keeps each vote in front of the request one gate deep
+   * - ``u_bank_window.g_node_low`` (staged node low word of each bank)
+     - TMR word
+     - Held from the low-word write to the high-word write of a node, so a flip would change the node that is stored
+   * - ``u_events.g_counter`` (``u_counter`` with its held increment ``u_pending``, and ``g_registered.u_inc``), ``u_events.u_irq_status``, ``u_irq_enable``, ``u_set_held``, ``u_fix_count``, ``u_irq``
+     - TMR words, those of the increments, the held causes, the fix count and ``irq`` written every cycle
+     - A flip of a held or registered increment would add up to 511 to a counter with good parity. A flip of a count copy is outvoted as in every TMR word. A flip of the held causes would keep or clear one interrupt bit against its clear, and a flip of ``irq`` would raise a spurious interrupt
+   * - ``u_control.u_scrub_count``, ``u_control.u_scrub_tick``
+     - TMR words written every cycle
+     - A flip would move one scrub tick by up to 65,536 cycles. The tick is decided a cycle ahead in a one-bit word, because the count's vote, increment and compare in front of the tick's fan-out missed 64 MHz in ``make synth UNIT=crs_regfile``. A new SCRUB_INTERVAL is therefore seen a cycle later
+   * - ``u_read.u_log_wait`` (error log read in flight)
+     - TMR word written every cycle
+     - A lost wait would drop the log's response and hold the read path until reset
+   * - ``u_banks.g_check`` (use and free checks of each bank), ``u_banks.u_bank_clear`` (clear pulses), ``u_banks.g_bank`` (``u_clear_hold``, cycles until the sweep shows)
+     - TMR, the checks one bit to a word, written every cycle
+     - A flipped check would let a bank write or BANK_CLEAR reach a bank in use, a flipped pulse would sweep a bank that nobody cleared, and a shortened hold would let an access reach a bank before its sweep starts
+   * - Every word of ``u_config``, ``u_ring``, ``u_control`` and ``u_banks`` not named above
+     - TMR word
+     - Configuration, commit, ring, time load, control and bank state
+   * - Data: ``u_read.time_hi_reg`` (16 bits)
+     - None
+     - TIME_HI latched by a TIME_LO read. A flip changes the next TIME_HI read only
+   * - The correction pulse register of every TMR word and counter (1 bit each)
+     - None, report pulses
+     - A flip adds one to TMR_FIX and sets its IRQ_STATUS bit, and changes nothing else
+
+With these words ``make synth UNIT=crs_regfile`` meets 64 MHz with 1.47 ns to spare by ideal clocks before layout, on a path from ``bank_init_busy`` to ``bank_req_addr``.
 
 Timebase
 --------
 
-``crs_timebase`` inputs ``frame_start`` (from the front end output), ``time_sync``, ``load_value[47:0]``. Outputs ``time_frame[47:0]``, the time of the frame whose words the front end is emitting (in the cycle of ``frame_start`` it already shows the new frame's time), ``time_now[47:0]`` for TIME_LO, and ``time_late`` (pulse).
+``crs_timebase`` inputs ``frame_start`` (from the front end output), ``time_sync``, ``load_value[47:0]``. Outputs ``time_frame[47:0]``, the time of the frame whose words the front end is emitting (in the cycle of ``frame_start`` it already shows the new frame's time), ``time_now[47:0]`` for TIME_LO, ``time_late`` (pulse) and ``tmr_fix``.
+
+The time and the edge and load bits are TMR words, and their corrections are counted in TMR_FIX together with those of the front end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Registers (below ``u_timebase``)
+     - Protection
+     - Reason and effect of an upset
+   * - ``u_time`` (time and the all-ones flags of its 16-bit parts)
+     - TMR word
+     - A flip would shift the timestamp of every later frame
+   * - ``u_flags`` (``time_sync`` level of the last cycle, pending load, late pulse)
+     - TMR word
+     - A flip would load TIME_LOAD unasked, lose a load or raise TIME_LATE on the next trigger
+   * - ``u_sync.meta_reg``, ``u_sync.sync_reg``
+     - None, synchronizer
+     - A flip acts as a one-cycle pulse on ``time_sync``, so it can arm a load of TIME_LOAD at the next frame start or delay a rise by a cycle. The synchronizer is a single ``crs_sync2``
 
 Front end
 ---------
@@ -590,8 +706,55 @@ Front end
      - ADC watchdog fired (pulse)
    * - ``fe_ready``
      - The front end's arrays have finished their init sweep
+   * - ``tmr_fix``
+     - A TMR word of the front end was corrected (pulse)
 
-``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Words pass a 16-cycle input line so that the state arrays finish their init sweep before the first read. The settings (HP_SHIFT, MS_SHIFT, MS_MIN, GAIN) are taken when a frame's first word leaves that line and travel with the frame's words. A frame that starts while ``settings_hold`` from the trigger is high keeps the settings of the frame before it, because after an apply the frames then leaving the line reached the port before the COMMIT write or the boundary (Trigger). The first frame under the new settings is therefore the first frame counted after the apply. The settings registers are reset to the reset values of FILTER, MS_MIN and GAIN, which a frame held in the first cycles after reset keeps. A frame closed by the watchdog gives its ``fe_end_mask`` and ``cnt_frame_error`` together with ``wd_fire``. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
+``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Words pass a 16-cycle input line so that the state arrays finish their init sweep before the first read. The settings (HP_SHIFT, MS_SHIFT, MS_MIN, GAIN) are taken when a frame's first word leaves that line and travel with the frame's words. A frame that starts while ``settings_hold`` from the trigger is high keeps the settings of the frame before it, because after an apply the frames then leaving the line reached the port before the COMMIT write or the boundary (Trigger). The first frame under the new settings is therefore the first frame counted after the apply, except after a boundary made at the trigger's hit stage, where a frame that starts up to nine words after the boundary word has already taken the old settings (Verification plan, Known issues). The settings registers are reset to the reset values of FILTER, MS_MIN and GAIN, which a frame held in the first cycles after reset keeps. A frame closed by the watchdog gives its ``fe_end_mask`` and ``cnt_frame_error`` together with ``wd_fire``. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
+
+The frame sequence number is counted where a frame start leaves the front end, so ``fe_seq`` is the voted value of a TMR word and no copy of it travels down the pipeline. Each tag in the input line carries a parity bit, and a word whose tag fails it is dropped at the end of the line, as a word lost at the port would be. Its frame then misses that channel and is counted in FRAME_ERROR. Corrections of all TMR words of the front end and the timebase in one cycle count once in TMR_FIX (``tmr_fix``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Registers (below ``u_front_end``)
+     - Protection
+     - Reason and effect of an upset
+   * - ``u_watch_port`` (ADC valid taken at the port, watchdog limit), ``u_watch_gap`` (gap count), ``u_watch_armed``
+     - TMR word
+     - A flip would fire the watchdog early or never, which closes the frame, pads every open window and cancels the candidate
+   * - ``u_line`` (valid and watchdog bits of the input line)
+     - TMR word
+     - A flip would add or lose a word or a watchdog close
+   * - ``u_frame`` (frame open and closed, last tag, channels present, word count)
+     - TMR word
+     - A flip would add or lose a frame start, which moves the sequence number and time of every later frame
+   * - ``u_r1_flags``, ``u_r2_flags``, ``u_r3_flags``, ``u_r4_flags``, ``u_out_flags`` (valid, watchdog, frame start, frame error and restart of each stage)
+     - TMR word
+     - As above, and a flipped restart or frame error would raise FE_UE or FRAME_ERR for a window
+   * - ``u_seq_low``, ``u_seq_high`` (frame sequence number in 16-bit halves, the all-ones flag of the lower half, and whether a frame has started since reset)
+     - TMR word
+     - A flip would write every later frame's ring word to the wrong group
+   * - ``u_errq.u_queue_valid`` (the two waiting error reports)
+     - TMR word
+     - A flip would log a report twice or lose it
+   * - ``line_word_reg`` (tag and sample of each input line entry), ``line_tag_parity_reg``
+     - Parity over the tag, the word is dropped when it fails
+     - Event data. A flipped sample changes one word as a wrong ADC code would, and a flipped tag loses one word
+   * - ``frame_hp_shift_reg``, ``frame_ms_shift_reg``, ``frame_ms_min_reg``, ``frame_gain_reg``
+     - None
+     - Event data, the settings of the current frame. A flip changes the conditioning of the rest of that frame
+   * - ``r1_channel_reg`` to ``r4_channel_reg``, ``out_channel_reg``, ``r1_data_reg`` to ``r4_data_reg``, ``r1_end_mask_reg`` to ``r4_end_mask_reg``, ``out_end_mask_reg``, ``r1_filter_hit_reg``, ``r2_filter_hit_reg``, ``r1_filter_reg``, ``r2_filter_reg``, ``r2_filter_snoop_reg``, ``r1_ms_hit_reg``, ``r2_ms_hit_reg``, ``r1_ms_reg`` to ``r4_ms_reg``, ``out_ms_reg``, ``r1_hp_shift_reg``, ``r2_hp_shift_reg``, ``r1_ms_shift_reg`` to ``r4_ms_shift_reg``, ``out_ms_shift_reg``, ``r1_ms_min_reg`` to ``r4_ms_min_reg``, ``out_ms_min_reg``, ``r1_gain_reg`` to ``r3_gain_reg``, ``r3_acc_reg``, ``r4_product_reg``, ``out_sample_reg``, ``out_clip_reg``
+     - None
+     - Event data in pipeline registers, each value held one cycle. A flip changes one word, its channel or its frame's end mask
+   * - ``u_mean_square`` ``m1_valid_reg`` to ``m4_valid_reg``, ``m1_channel_reg`` to ``m4_channel_reg``, ``m1_square_reg``, ``m2_diff_reg``, ``m3_update_reg``, ``m4_update_reg``, ``m1_ms_reg`` to ``m4_ms_reg``, ``m1_ms_shift_reg``, ``m2_ms_shift_reg``, ``m1_ms_min_reg`` to ``m3_ms_min_reg``
+     - None
+     - Event data in pipeline registers. A flip writes a wrong mean square for one channel or drops one update
+   * - ``u_errq.queue_entry_reg``, ``u_errq.u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg``, and the registered error port
+     - None
+     - Reports and counts only. A flip logs one wrong or extra entry, or changes CE or UE
+
+Data flips in the conditioning reach the channel's filter and mean-square state, as a wrong ADC code does, so a later word of that channel is conditioned from that state. The high-pass state returns within about ``2^HP_SHIFT`` frames, and the mean square decays with ``2^MS_SHIFT`` frames.
 
 Trigger
 -------
@@ -619,9 +782,13 @@ Trigger
    * - ``cnt_trigger``, ``cnt_drop_slot``, ``cnt_retrigger``, ``cnt_cand_expired``
      - Count pulses
 
-The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. The count pulses come one cycle after the decision, and the event number adds a count still in flight. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The P frames after an apply are counted in ``crs_trigger_holdoff`` as their starts reach the hit stage, 25 cycles after the ADC port. A frame whose first word was at the port by the cycle in which the COMMIT write was accepted, or by the cycle of the event that made the boundary, is not counted. Its start reaches the hit stage up to 24 cycles after ``cfg_commit`` (the register file's pulse in the cycle after the COMMIT write is accepted), up to 23 cycles after a CTRL write that clears TRIG_EN cancels the open candidate (two cycles after the write is accepted), and up to 25 cycles after ``slot_free`` stops a capturing slot (a DROP_DESC). A lag counter keeps the latest end of these spans, and at the apply the frame starts up to that end are set to be skipped. A boundary made at the hit stage (an expired candidate, an ended capture, a qualification that takes no slot, the watchdog) comes from a word that was at the port 25 cycles earlier, so a frame start in the apply cycle itself is counted when no span is open. ``settings_hold`` is high for the same span less the 9 cycles from the end of the front end's input line to the hit stage. The error history for the FRAME_ERR and FE_UE flags of a new trigger is kept in ``crs_trigger_history``. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. ``freeze_mask`` is for the word in the hit stage, four cycles after ``fe_valid``, whose mean square the front end writes in that same cycle. It shows the candidate and the slots after every earlier word, and a frame start that ends a capture or expires the candidate already clears their part of it. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
+The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. The count pulses come one cycle after the decision, and the event number adds a count still in flight. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The P frames after an apply are counted in ``crs_trigger_holdoff`` as their starts reach the hit stage, 25 cycles after the ADC port. A frame whose first word was at the port by the cycle in which the COMMIT write was accepted, or by the cycle of the event that made the boundary, is not counted. Its start reaches the hit stage up to 24 cycles after ``cfg_commit`` (the register file's pulse in the cycle after the COMMIT write is accepted), up to 23 cycles after a CTRL write that clears TRIG_EN cancels the open candidate (two cycles after the write is accepted), and up to 25 cycles after ``slot_free`` stops a capturing slot (a DROP_DESC). A lag counter keeps the latest end of these spans, and at the apply the frame starts up to that end are set to be skipped. A boundary made at the hit stage (an expired candidate, an ended capture, a qualification that takes no slot, the watchdog) comes from a word that was at the port 25 cycles earlier, so a frame start in the apply cycle itself is counted when no span is open. ``settings_hold`` is high for the same span less the 9 cycles from the end of the front end's input line to the hit stage. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. ``freeze_mask`` is for the word in the hit stage, four cycles after ``fe_valid``, whose mean square the front end writes in that same cycle. It shows the candidate and the slots after every earlier word, and a frame start that ends a capture or expires the candidate already clears their part of it. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
 
-Each slot is a ``crs_trigger_slot`` and holds all of its state in ``crs_tmr_word`` instances: the status bits (VALID, CAPTURING, announced, window end, the cycle after the take), the snapshot's pending mask, the flags, the window fields (``ws`` and the moved starts of the age tests, W, GEN, BANK), the record fields (time, P, hit mask, event number, LOWCONF, bank ID, class and tree counts) and the earlier errors found at the take. The status bits, the pending mask and the flags are written every cycle with their next value, the window fields at the take and the record fields a cycle later, so the cycle timing above is unchanged. The vote of a wide word takes about a third of the cycle, and the capture and the flags read ``ws`` through subtractions, so the status bits, the earlier errors and the window fields are voted one bit to a word, and the capture tests the queued event's age in two parts instead of by a full-width subtraction. The pending mask is voted in 4-bit words, the flags in one word and the record fields in 8-bit words. The ``fix`` pulses of both slots are ORed into ``tmr_fix``, which the register file counts in TMR_FIX. Frame errors and front-end UEs of earlier frames that fall in a new window are found in the take cycle from both possible window starts, the open candidate's and the first hit's, and the slot sets them in its flags in the next cycle.
+Each slot is a ``crs_trigger_slot`` and holds all of its state in ``crs_tmr_word`` instances: the status bits (VALID, CAPTURING, announced, window end, the cycle after the take), the snapshot's pending mask, the flags, the window fields (``ws`` and the moved starts of the age tests, W, GEN, BANK), the record fields (time, P, hit mask, event number, LOWCONF, bank ID, class and tree counts) and the earlier errors found at the take. The status bits, the pending mask and the flags are written every cycle with their next value, the window fields at the take and the record fields a cycle later, so the cycle timing above is unchanged. The vote of a wide word takes about a third of the cycle, and the capture and the flags read ``ws`` through subtractions, so the status bits, the earlier errors and the window fields are voted one bit to a word, and the capture tests the queued event's age in two parts instead of by a full-width subtraction. The pending mask is voted in 4-bit words, the flags in one word and the record fields in 8-bit words. The ``fix`` pulses of both slots and of every other TMR word of the trigger are ORed into ``tmr_fix``, which the register file counts in TMR_FIX.
+
+Frame errors and front-end UEs of frames before the take are kept in ``crs_trigger_history``: the frame of the latest frame error, the end of the latest FE_UE span (``2^(HP_SHIFT+3)`` frames after the UE), and two bits of the open candidate (``window_error_reg``, ``window_ue_reg``) that say whether a frame error or an FE_UE span has met the candidate's window so far. Because P is less than W, the window of a first hit holds the hit's own frame, so every earlier error in it lies at or after the window start and the latest error and span decide. The candidate's bits are set from them at its first hit, and then by every frame error or UE whose frame falls in the candidate's window. A candidate that qualifies after its window has ended (COINC_WINDOW above W - P) is therefore flagged exactly, whatever errors follow its window. At the take the errors are found for both possible window starts, the first hit's and the open candidate's, and the slot sets them in its flags in the next cycle.
+
+The threshold snapshot is one flop array of 16 words of 48 bits per slot (``g_snapshot[0].u_snapshot``, ``g_snapshot[1].u_snapshot``). A taken slot waits for the next word of every channel (its pending mask) and writes that word's threshold product into its own array, so two slots that wait for one channel, after two triggers in one frame, both take the same word. The next word of a channel carries the mean square that the channel's latest update before it left, which is the value in force at the trigger. The read port reads the array of ``thr_rd_slot``. A snapshot report is logged with the slot times 16 plus the channel as its address. Reports of the two arrays leave one per cycle, slot 0's first, and a report that cannot leave waits in ``u_report_hold``, one place deep. A report that finds the place taken is counted and pulses ``err_lost``, and the report of a failed control check waits for a cycle without a snapshot report.
 
 Capture buffer
 --------------
@@ -660,10 +827,12 @@ Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_en
      - The sample's ring word was uncorrectable
    * - ``rd_active``
      - A readout is in progress
+   * - ``rd_pause``
+     - ``pay_hwm`` under the pause rule, which holds the readout and the lifting schedule's drain
 
-The readout reads each channel's word once per four frames and may read ahead, so that a sample is never delayed by the port. It never reads a word that has not been written, and waits while the writer is behind (an ADC gap). It pauses on ``pay_hwm`` while the pause rule allows: for the event being read, the age of its next unread frame is below ``CRS_AGE_LIMIT`` minus one; for the queued event, the age of its first frame plus the frames still to read in the current event plus ``CRS_DRAIN_MAX`` is below ``CRS_AGE_LIMIT``. Age is the current ``fe_seq`` minus the frame's sequence number. After ``wd_fire`` the frames of an open window that were never written are read as each channel's last written sample. For timing, the readout registers its comparisons of the frame being read, the padded frame and the write position a cycle ahead, once for every value that their operands can take next, and reads the window fields of queued slots from registers loaded every cycle, so no cycle is added. The window fields of a slot must therefore not change while it is queued, and the push reads them as they are.
+The readout reads each channel's word once per four frames and may read ahead, so that a sample is never delayed by the port. It never reads a word that has not been written, and waits while the writer is behind (an ADC gap). It pauses on ``pay_hwm`` while the pause rule allows: for the event being read, the age of its next unread frame is below ``CRS_AGE_LIMIT`` minus one; for the queued event, the age of its first frame plus the frames still to read in the current event plus ``CRS_DRAIN_MAX`` is below ``CRS_AGE_LIMIT``. Age is the current ``fe_seq`` minus the frame's sequence number. Between two readouts the same rule decides ``rd_pause``, which stops the lifting schedule's drain: the first queued event's age plus ``CRS_DRAIN_MAX`` must stay below ``CRS_AGE_LIMIT``, and with two events queued, also the second one's age plus the first one's W plus ``CRS_DRAIN_MAX``. Past that point the drain runs on and the payload FIFO truncates the event being drained. The drain is the only stage after the readout that pauses on the payload. The feature pass and the coder never wait for it, so ``CRS_DRAIN_MAX`` (128 frames) is left for the drain's 81 frames and for their own cycles after it. The rule is formed for both slots and registered in a TMR word (``u_pause``) every cycle, and the voted queue only picks the slot's result, so the vote stays off the subtractions. After ``wd_fire`` the frames of an open window that were never written are read as each channel's last written sample. For timing, the readout registers its comparisons of the frame being read, the padded frame and the write position a cycle ahead, once for every value that their operands can take next, each beside an inverted copy, and reads the window fields of queued slots from registers loaded every cycle, so no cycle is added. The window fields of a slot must therefore not change while it is queued, and the push reads them as they are.
 
-Readout bound. The readout's run state and the bit that marks its first sample are a TMR word (``u_state``), and so are the valid, first and last bits of the output stage (``u_out``), so a flip cannot lose the start or the end of a window. A count in a TMR word (``u_guard``) starts at ``ev_start`` and counts every cycle in which the readout runs, is not paused by the pause rule and is not waiting for a frame that has not been written (the current channel has no buffered word and its next group is neither written nor padded). When it reaches ``32 * W`` of them, W taken from the slot, the readout ends: it sends one sample with ``rd_last`` and ``rd_ue`` at once, frees its place in the queue and clears its run state. The readout also ends this way in the cycle after its position fails its parity check (Register protection), in the cycle after a start whose registered window fields differ from the slot's voted fields, or two cycles after a start whose first frame is already ``CRS_AGE_LIMIT - 1`` frames old, which the pause rule never lets happen and a readout held ahead of it can cause. Both tests are registered in every cycle for timing. The ending is reported as uncorrectable with memory ID 57, address 0 for the bound, 1 for either check and 2 for the age. Every unit after the readout then ends the event as usual: the schedule drains from the sample with ``rd_last``, the feature unit closes its collect state and flags the vector, and ``rd_ue`` reaches ``coef_ue`` and the record. The sample with ``rd_last`` carries ``rd_first`` too when no sample of the window has left. A readout that pauses and waits only as the rules allow counts ``16 * W`` cycles for its samples and a few hundred more for its ring reads (at most 815 beyond ``16 * W`` in ``capture_s1``, ``capture_hwm`` and ``capture_wrap``), so the bound leaves ``16 * W`` cycles to spare. Paused cycles are not counted, because the pause rule limits them by the frames' age (``CRS_AGE_LIMIT``), and cycles waiting for the writer are not counted, because the ADC may be slow or silent for as long as the watchdog allows, or for ever with WATCHDOG at 0. A readout held by an upset while the ADC is silent and its next frame unwritten is therefore not ended until the ADC or the watchdog writes that frame. While a readout is held, the window of the event queued behind it ages, and at W = 2,048 the bound (65,536 cycles, about 4,096 frames at the nominal rate) is longer than the ring, so that event then ends at its start on the age test.
+Readout bound. The readout's run state and the bit that marks its first sample are a TMR word (``u_state``), and so are the valid, first and last bits of the output stage (``u_out``), so a flip cannot lose the start or the end of a window. A count in a TMR word (``u_guard``) starts at ``ev_start`` and counts every cycle in which the readout runs, is not paused by the pause rule and is not waiting for a frame that has not been written (the current channel has no buffered word and its next group is neither written nor padded). When it reaches ``32 * W`` of them, W taken from the slot, the readout ends: it sends one sample with ``rd_last`` and ``rd_ue`` at once, frees its place in the queue and clears its run state. The readout also ends this way in the cycle after its position fails its parity check (Register protection), in the cycle after a start whose registered window fields differ from the slot's voted fields, two cycles after a start whose first frame is already ``CRS_AGE_LIMIT - 1`` frames old, which the pause rule never lets happen and a readout held ahead of it can cause, or two cycles after its next frame has become ``CRS_RING_FRAMES - 32`` (4,064) frames old. Frames shorter than 16 words, such as a run of one-word frames, age the window faster than a running readout reads it, and the ring overwrites a frame about 4,100 frames after it was written. The tests are registered in every cycle for timing, and a padded frame beyond the closed one, whose nominal age is negative, passes the last one. The ending is reported as uncorrectable with memory ID 57, address 0 for the bound, 1 for either check and 2 for either age. Every unit after the readout then ends the event as usual: the schedule drains from the sample with ``rd_last``, the feature unit closes its collect state and flags the vector, and ``rd_ue`` reaches ``coef_ue`` and the record. The sample with ``rd_last`` carries ``rd_first`` too when no sample of the window has left. A readout that pauses and waits only as the rules allow counts ``16 * W`` cycles for its samples and a few hundred more for its ring reads (at most 815 beyond ``16 * W`` in ``capture_s1``, ``capture_hwm`` and ``capture_wrap``), so the bound leaves ``16 * W`` cycles to spare. Paused cycles are not counted, because the pause rule limits them by the frames' age (``CRS_AGE_LIMIT``), and cycles waiting for the writer are not counted, because the ADC may be slow or silent for as long as the watchdog allows, or for ever with WATCHDOG at 0. A readout held by an upset while the ADC is silent and its next frame unwritten is therefore not ended until the ADC or the watchdog writes that frame. At W = 2,048 the bound (65,536 cycles, about 4,096 frames at the nominal rate) is longer than the ring, so a readout held that long ends on the age of its next frame instead. The window of an event queued behind it ages as well, and that event ends at its start on the age test when its first frame is then ``CRS_AGE_LIMIT - 1`` frames old.
 
 Event clear and guard drop. In the cycle after ``event_clear`` the readout is idle: its run state, its first-sample bit, the bound's count and the output stage are cleared in the clear cycle, so no sample of the ended readout leaves after it, and the ended readout's slot leaves the queue. The record writer writes that event's record and frees the slot. Queued slots stay queued, and no readout starts or is dropped in the clear cycle or in the 32 cycles after it (``u_settle``), so that the ring reads of the ended readout have returned. ``guard_drop`` drops slot ``guard_drop_slot`` through the DROP_DESC path: ``drop_free`` frees it and ``cnt_drop_desc`` counts it, and it leaves the queue if it is there. A slot that the queue does not hold is freed all the same, so a slot lost from the queue cannot stay held. A guard drop for a slot whose readout starts in that cycle or runs is ignored, and no other slot starts in a cycle with a guard drop, so that one drop at most is counted per cycle. In the cycle after every clear and every guard drop the queue is formed again, and no readout starts in that cycle: the queue then holds the slots that the trigger holds (``slot_held``), that the record writer has not reserved (``slot_reserved``) and that have been queued and neither started nor dropped, in trigger order (``slot_oldest``), behind the slot being read. The rebuild is a cycle late so that the start decision stays off it. Whether a slot has been queued is kept in a voted bit per slot, set by its ``trig_valid`` and cleared by its start or drop, so the queue is formed again even after a flip of all three copies of one of its words.
 
@@ -672,21 +841,23 @@ Control check (memory ID 39). The capture's control state is voted or carries pa
 Lifting schedule and 5/3 engine
 -------------------------------
 
-``crs_dwt_sched`` turns the readout stream into the slot sequence of the interface specification's coefficient order. A real frame's slot ``(f, c)`` happens when the readout delivers frame ``f`` of channel ``c``. After the last frame the schedule runs frames ``W`` to ``W + 80`` itself, 16 cycles each, and stops while ``pay_hwm`` is high. Successive slots of one channel are therefore at least 16 cycles apart, and a level never reads a value that its lower level wrote in the same frame, so a datapath latency under 16 cycles needs no bypass. The schedule is drained after ``W + 81`` frames, about 1,300 cycles after the last input.
+``crs_dwt_sched`` turns the readout stream into the slot sequence of the interface specification's coefficient order. A real frame's slot ``(f, c)`` happens when the readout delivers frame ``f`` of channel ``c``. After the last frame the schedule runs frames ``W`` to ``W + 80`` itself, 16 cycles each, and stops while the capture's ``rd_pause`` is high, which ``crs_top`` connects to the schedule's ``pay_hwm`` input (Capture buffer). Successive slots of one channel are therefore at least 16 cycles apart, and a level never reads a value that its lower level wrote in the same frame, so a datapath latency under 16 cycles needs no bypass. The schedule is drained after ``W + 81`` frames, about 1,300 cycles after the last input.
 
-Schedule output (to both engines): ``slot_valid``, ``slot_channel[3:0]``, ``slot_level[2:0]`` (0 none, 1 to 5), ``slot_sample[13:0]`` and ``slot_has_sample`` (frame below W), ``slot_first`` (first slot of the event), ``slot_last`` (slot ``(W + 80, 15)``), ``slot_w[11:0]``, ``slot_ue``. ``sched_idle`` is high when no event is in the schedule.
+The drain frame and channel also count the readout's samples, so the schedule takes the frame and channel of every slot from its own count and not from ``rd_frame`` and ``rd_channel``. A readout that ends early sends its last sample with ``rd_last`` and ``rd_ue`` on any channel (Capture buffer). The schedule then cuts the event's window to W', the end of the 32-frame group that holds that sample but at least 256 frames, runs the remaining slots of frames below W' with zero samples, and drains frames W' to W' + 80 as for any event. Both engines therefore end on their usual last coefficients, the last sample's UE flag reaches the event's ``coef_ue`` and ``c97_ue``, and the coder and the feature unit end the event as usual. The zero samples take at most 4,095 slots (a readout ended at its first sample), so the event's last slot comes at most 5,391 slots after its last sample, which keeps it inside the record writer's progress guard.
 
-The drain control (busy and drain flags, drain channel and drain frame) is held in TMR words that are written with their next value every cycle, the frame in three 4-bit words. So are the valid, first and last bits of the slot output (``u_slot_control``), and the window length (``u_w``) is a TMR word written at every readout sample. A flipped copy is outvoted and rewritten in the next cycle, and its correction leaves the schedule as ``tmr_fix``, which the register file counts in TMR_FIX. Without the vote, a flipped drain flag would end the drain without ``slot_last`` and leave the schedule busy, which holds the readout, a lost ``slot_last`` would leave both engines in the event, and a flipped window length would move the drain's end and every coefficient of the edge pairs.
+Schedule output (to both engines): ``slot_valid``, ``slot_channel[3:0]``, ``slot_level[2:0]`` (0 none, 1 to 5), ``slot_sample[13:0]`` and ``slot_has_sample`` (frame below W), ``slot_first`` (first slot of the event), ``slot_last`` (slot ``(W + 80, 15)``), ``slot_w[11:0]``, ``slot_ue``. ``sched_idle`` is high when no event is in the schedule. After an early end W stands for W' in these fields, from the slot of the last sample on.
+
+The drain control (busy and drain flags, drain channel and drain frame) is held in TMR words that are written with their next value every cycle, the frame in three 4-bit words. So are the valid, first and last bits of the slot output (``u_slot_control``), and the window length (``u_w``) is a TMR word written at every readout sample, with W' at the last one. A flipped copy is outvoted and rewritten in the next cycle, and its correction leaves the schedule as ``tmr_fix``, which the register file counts in TMR_FIX. Without the vote, a flipped drain flag would end the drain without ``slot_last`` and leave the schedule busy, which holds the readout, a lost ``slot_last`` would leave both engines in the event, and a flipped window length would move the drain's end and every coefficient of the edge pairs.
 
 ``crs_dwt53`` output to the coder, one coefficient per cycle at most, no ready: ``coef_valid``, ``coef_channel[3:0]``, ``coef_band[2:0]``, ``coef_data[15:0]``, ``coef_first``, ``coef_last``, ``coef_ue``. A level-5 step yields two coefficients. At the full readout rate every slot of the 15 frames after a level-5 frame yields one more, so the surplus of up to 16 coefficients drains only in the frame that has no level, and the engine holds its output in a 32-entry queue. Each channel and level keeps its last even and odd input, its last detail and the inputs not yet consumed (one at level 1, two at levels 2, 4 and 5, three at level 3), all 16-bit, in three arrays (level 1, levels 2 and 4, levels 3 and 5), read and rewritten in the slot. A written flag per word, cleared at ``slot_first``, makes a word not yet written in the event read as zero, so the clear takes no cycle.
 
 The words arrive two cycles after the slot. The predict, the update and the new words are formed in that cycle and written in the next, three cycles after the slot. Each lifting step is one carry-save row and one carry-propagate adder, and the predict is formed doubled (``2 * odd - even - right`` plus the parity of ``even + right``) so that its halving needs no adder of its own. Four adders in series missed 64 MHz at the slow corner, so the cycle holds two.
 
-Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first and last bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 0.45 ns to spare by its layout estimate, on a path from ``slot_level`` to a context array read that the checks do not touch, and ``make synth UNIT=crs_dwt_sched`` with 6.57 ns.
+Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first, last and UE bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 0.88 ns to spare by its layout estimate, on a path from ``slot_level`` to a context array read that the checks do not touch, and ``make synth UNIT=crs_dwt_sched`` with 4.82 ns, from ``rd_valid`` through the drain position to the drain frame's TMR copies.
 
 A failed check is reported on the 5/3 engine's error port as uncorrectable with memory ID 47, address 0 for the slot fields and 1 for the engine, so UE is counted and the entry logged, and the unit that found it (``u_dwt_sched`` or ``u_dwt53``) raises ``ctl_abort`` for one cycle. The abort is a TMR word of its unit (``u_abort``), and the report and the UE count take the same voted pulse, so an abort never comes without a count. The schedule has no error port, so its abort also goes to the 5/3 engine (``sched_abort``), which reports and counts it. The engine reports its own failures once per event, because a flipped level bit fails in every slot until the next frame end. An odd number of flipped bits in one parity group is found, an even number is not. The record writer then ends the event and clears the units (Record writer).
 
-The epoch (``u_levels.u_epoch``), the event flags (``u_event``), the output queue control (``u_outq.u_control``) and the error queue count (``u_errq.u_count``) are TMR words written every cycle, and their corrections leave the engine as ``tmr_fix``.
+The epoch (``u_levels.u_epoch``), the event flags (``u_event``), the UE flags of the three stages (``u_ue_stages``), the report flags of the written-flag checks (``u_stage_report`` and ``u_stage_ce``), the output queue control (``u_outq.u_control``), the UE flag of the coefficient output (``u_outq.u_coef_ue``) and the error queue count (``u_errq.u_count``) are TMR words written every cycle, and their corrections leave the engine as ``tmr_fix``.
 
 Event clear. Both units take ``event_clear``. In the cycle after it the schedule is idle and gives no slot, the 5/3 stages are empty, the level state, the written flags and the event flags are cleared and the output queue is empty. A queue read issued before the clear is dropped when its word returns. The context arrays, the output queue array and the error queue keep their contents, and the written flags make every context read as zero in the next event.
 
@@ -712,9 +883,12 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
    * - ``u_dwt53.s1_*_reg`` to ``s3_*_reg`` except the samples, words, results and UE flags (level and its decodes, channel, finish, out, first pair, push position, first, last, epoch, write enables, context addresses, band)
      - Parity per stage with abort (``s1_parity_reg`` to ``s3_parity_reg``)
      - A flip would step the wrong level or context, or tag a coefficient with the wrong band, for one slot. The event ends flagged
-   * - ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg``, band, first and last bits
+   * - ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg``, band, first, last and UE bits
      - Parity per entry with abort (``stage_parity_reg``)
-     - A flip would add or drop an A5 coefficient or move the event's first or last coefficient. The event ends flagged
+     - A flip would add or drop an A5 coefficient, move the event's first or last coefficient or flag or unflag the event. The event ends flagged
+   * - ``u_dwt53.u_outq.u_coef_ue`` (UE flag of the coefficient output)
+     - TMR
+     - A flip would flag a sound event or lose the flag of the event's last coefficient
    * - ``u_dwt53.u_levels.u_epoch``
      - TMR
      - Lives across events. A flip would let a slot of the previous event still in flight mark a context of the new event written, or lose a write
@@ -733,17 +907,23 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
    * - ``u_dwt53.written1_reg`` to ``written35_check_reg``
      - SECDED check
      - Event state (Register protection)
-   * - ``u_dwt53.s1_ue_reg``, ``s2_ue_reg``, ``s3_ue_reg``
-     - None
-     - UE flags in flight, each held one cycle. A flip can flag a sound event, or lose the flag of an event that already read an uncorrectable word, which takes two upsets
-   * - ``u_dwt53.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``, ``u_dwt53.stage_found_reg``, ``stage_ue_reg``, ``stage_ce_reg``, ``stage_extra_reg``, ``stage_lost_reg``, ``stage_group_reg``
+   * - ``u_dwt53.u_ue_stages`` (UE flags of stages 1 to 3)
+     - TMR
+     - A flip would flag a sound event or lose the flag of an event that read an uncorrectable word
+   * - ``u_dwt53.u_stage_report`` (found, UE, extra and lost flags of the written-flag checks), ``u_dwt53.u_stage_ce`` (groups corrected)
+     - TMR
+     - A flip would add, lose or reclassify a count or a report
+   * - ``u_dwt53.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``
      - None
      - Reports and counts. A flip can lose, add or misaddress one log entry or count
+   * - ``u_dwt53.stage_group_reg``
+     - None, report data
+     - A flip misaddresses one log entry
    * - The parity registers above
      - Part of their group
      - A flip fails the check and ends one event flagged without cause
 
-Data registers are outside the rule. They hold 449 bits, the residual exposure of the two units:
+Data registers are outside the rule. They hold 445 bits, the residual exposure of the two units:
 
 .. list-table::
    :header-rows: 1
@@ -759,10 +939,10 @@ Data registers are outside the rule. They hold 449 bits, the residual exposure o
      - 240
    * - ``u_dwt53.s3_detail_reg``, ``s3_low_reg``
      - 32
-   * - ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg``, channel, detail, low and UE bits
-     - 3 x 37
-   * - ``u_dwt53.u_outq.coef_channel_reg``, ``coef_band_reg``, ``coef_data_reg``, ``coef_ue_reg``
-     - 24
+   * - ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg``, channel, detail and low bits
+     - 3 x 36
+   * - ``u_dwt53.u_outq.coef_channel_reg``, ``coef_band_reg``, ``coef_data_reg``
+     - 23
 
 A flip there changes one sample, one context word or one coefficient, its channel or its band, and with them the coefficients and payload of the event that holds it. Contexts read as zero until they are written in each event, so no later event is affected, and no data register takes part in the slot sequence or in an event's first and last coefficient, so none can hold a unit. ``make test`` runs ``dwt53_ctl_upset`` (a flip in every second event, in each parity group in turn, each at a cycle that checks it, with every report, UE count, abort and clear checked and every event after a clear compared with the reference model), ``dwt53_clear_mid`` (a clear at a random cycle of every second event), and ``dwt53_tmr_words_single`` and ``dwt53_tmr_words_double`` (one or two flipped bits of a copy of each new TMR word).
 
@@ -783,7 +963,7 @@ Pipeline. A slot reads the context word of the stepping level and, for a consume
 
 Control parity. Each stage of the valid, step, output and last pipelines (``valid_pipe_reg``, ``step_pipe_reg``, ``out_pipe_reg``, ``last_pipe_reg``) carries one parity bit over the four (``parity_pipe_reg``), checked at the output stage. A flipped last bit can still make a ``c97_done`` before the event's last coefficients, but that done fails the check in its own cycle and carries ``c97_ue``, so the feature unit flags the record. Any other flip fails the check when it leaves the pipeline, and a flag held until the next ``c97_done`` (``pipe_error_reg``) sets ``c97_ue`` there. Every failure is also a control check (below).
 
-Control checks. Besides the pipelines, four groups carry a check bit. The fields of stage 1 get a parity bit formed from their next value (``s1_check_reg``), which moves with them to stage 2 and is checked there, so no check lies behind the step decision, only the parity register. The index, channel, queue slot and event flag fields that ``u_to_write`` and ``u_to_out`` carry to the context write, the queue write and the output keep that parity with them, and are checked where they are used while their stage holds a slot. The event flags and the queue write enables have one parity bit formed from their next value (``flags_check_reg``), and the written flags' counted flag keeps an inverted copy. A failure of any of these checks, or of the control parity, is reported as uncorrectable with memory ID 47 (``CRS_MEM_CTL_LIFT``) and address 2, and ``ctl_abort`` pulses in the cycle after the flipped register was checked, so the record writer ends the events in flight. The failure is held in a one-bit TMR word (``u_fail``) whose voted value gives both the report and ``ctl_abort``, and whose corrections leave the engine as ``tmr_fix``. Each flip is found once, because every check bit is formed again from the value the register takes next, or leaves with its stage. With these checks ``make synth UNIT=crs_dwt97`` meets 64 MHz with 0.97 ns to spare by its layout estimate, on a path from the slot fields to ``level_parity_reg``, and the stage 1 parity register has more than 3 ns of slack before layout.
+Control checks. Besides the pipelines, four groups carry a check bit. The fields of stage 1 get a parity bit formed from their next value (``s1_check_reg``), which moves with them to stage 2 and is checked there, so no check lies behind the step decision, only the parity register. The index, channel, queue slot and event flag fields that ``u_to_write`` and ``u_to_out`` carry to the context write, the queue write and the output keep that parity with them, and are checked where they are used while their stage holds a slot. The event flags and the queue write enables have one parity bit formed from their next value (``flags_check_reg``), and the written flags' counted flag keeps an inverted copy. A failure of any of these checks, or of the control parity, is reported as uncorrectable with memory ID 47 (``CRS_MEM_CTL_LIFT``) and address 2, and ``ctl_abort`` pulses in the cycle after the flipped register was checked, so the record writer ends the events in flight. The failure is held in a one-bit TMR word (``u_fail``) whose voted value gives both the report and ``ctl_abort``. The report of a failed level check (``u_level_fail``) and the found, UE and unlogged flags of the written-flag checks (``u_flags.u_report`` and ``u_flags.u_unlogged``) are TMR words too, and the corrections of all of them leave the engine as ``tmr_fix``. Each flip is found once, because every check bit is formed again from the value the register takes next, or leaves with its stage. With these checks ``make synth UNIT=crs_dwt97`` meets 64 MHz with 1.17 ns to spare by its layout estimate, on a path from ``slot_channel`` to a context array read.
 
 Event clear. In the cycle after ``event_clear`` the level state, the four pipelines, the queue write enables, the event flags, the written flags and the counted flag hold their reset values. The contexts, queues and error queue keep their contents, and reports already queued still leave. The level check's report pulse is not cleared.
 
@@ -827,7 +1007,7 @@ Rice coder
 
 End guard. The coder also takes the schedule's ``slot_first`` and ``slot_last``, and holds in one TMR word (``u_guard``) whether the schedule is between them, whether an event is open (from ``slot_first`` until its ``pay_last`` leaves) and a count of the cycles in which the schedule is outside an event while the coder is not idle. After the last slot the 5/3 engine's pipeline and output queue and the coder's own stages empty within about 50 cycles. When the count reaches 255, because an upset lost the event's last coefficient or left stray bits in the packer, the packer ends the open event with a zero-padded last word and ``pay_ue``, or drops its held bits when no event is open. Either is reported as uncorrectable with memory ID 59, address 0 for an ended event and 1 for dropped bits, and the guard's corrections leave the coder as ``tmr_fix``. The readout starts the next event only once the coder is idle, so stray bits are dropped before they can reach the next event's payload.
 
-Control check. The valid bits of the coder's stages (``s1_valid_reg`` to ``s4_valid_reg`` and ``s4_code_valid_reg``) have one parity bit between them (``valid_parity_reg``), checked in every cycle. The control fields of each stage (context address, first, last, band check and epoch) have one parity bit per stage (``s1_parity_reg`` to ``s4_parity_reg``), checked while the stage is valid, and the bypass matches one more (``hit_parity_reg``), checked with stage 2. Each is formed from the value that its registers take next. A failed check is reported as uncorrectable with memory ID 63, address 0, through a waiting place of its own that leaves after the guard's, so UE is counted and the entry logged, and the coder raises ``ctl_abort`` for one cycle, from a TMR word (``u_abort``) whose voted pulse the report and the count take too. The epoch, the staging-counted flag and the waiting places of the flag, packer, guard and control reports (``u_state``) and the packer control (``u_pack.u_control``: flush, event open, UE, idle-bad, word valid and last) are TMR words written every cycle. Their corrections are ORed with the guard's into ``tmr_fix``. With these checks ``make synth UNIT=crs_rice`` meets 64 MHz with 3.32 ns to spare by its layout estimate.
+Control check. The valid bits of the coder's stages (``s1_valid_reg`` to ``s4_valid_reg`` and ``s4_code_valid_reg``) have one parity bit between them (``valid_parity_reg``), checked in every cycle. The control fields of each stage (context address, first, last, band check and epoch) have one parity bit per stage (``s1_parity_reg`` to ``s4_parity_reg``), checked while the stage is valid, and the bypass matches one more (``hit_parity_reg``), checked with stage 2. Each is formed from the value that its registers take next. A failed check is reported as uncorrectable with memory ID 63, address 0, through a waiting place of its own that leaves after the guard's, so UE is counted and the entry logged, and the coder raises ``ctl_abort`` for one cycle, from a TMR word (``u_abort``) whose voted pulse the report and the count take too. The epoch, the staging-counted flag and the waiting places of the flag, packer, guard and control reports (``u_state``), the packer control (``u_pack.u_control``: flush, event open, UE, idle-bad, word valid and last), the UE flags of the four stages (``u_ue_stages``), the report flags (``u_flags_report``, ``u_flags_ce`` and ``u_report``) and the addresses of the waiting reports (``u_hold_addr``) are TMR words written every cycle. ``pay_ue`` is the packer control's voted UE bit. Their corrections are ORed with the guard's into ``tmr_fix``. With these checks ``make synth UNIT=crs_rice`` meets 64 MHz with 2.60 ns to spare by its layout estimate, on a path from the packer's held bits to ``rice_idle``.
 
 Event clear. In the cycle after ``event_clear`` the stages are empty, the written flags are cleared, so every context starts the next event from its reset value, the packer holds no bits and no event, and the guard word is cleared. The context array and the waiting reports are kept.
 
@@ -859,12 +1039,15 @@ Event clear. In the cycle after ``event_clear`` the stages are empty, the writte
    * - ``u_rice.written_reg``, ``written_check_reg``, ``u_pack.buffer_reg``, ``fill_reg``, ``held_check_reg``
      - SECDED check
      - Event state (Register protection)
-   * - ``u_rice.s1_ue_reg`` to ``s4_ue_reg``, ``u_pack.pay_ue_reg``
-     - None
-     - UE flags in flight, each held one cycle. A flip can flag a sound event, or lose the flag of an event that already read an uncorrectable word, which takes two upsets
-   * - ``u_rice.flags_found_reg``, ``flags_ue_reg``, ``flags_ce_reg``, ``flags_extra_reg``, ``flags_group_reg``, ``flags_hold_ue_reg``, ``flags_hold_group_reg``, ``pack_found_reg``, ``pack_ue_reg``, ``pack_hold_ue_reg``, ``guard_found_reg``, ``guard_addr_reg``, ``guard_hold_addr_reg``, ``stage_lost_reg``
-     - None
-     - Reports and counts. A flip can lose, add or misaddress one log entry or count
+   * - ``u_rice.u_ue_stages`` (UE flags of stages 1 to 4)
+     - TMR
+     - A flip would flag a sound event or lose the flag of an event that read an uncorrectable word
+   * - ``u_rice.u_flags_report`` (found, UE and extra flags of the written-flag checks), ``u_flags_ce`` (groups corrected), ``u_report`` (packer and guard found flags, packer UE, the UE bits of the waiting flag and packer reports, lost), ``u_hold_addr`` (addresses of the waiting flag and guard reports)
+     - TMR
+     - A flip would add, lose or reclassify a count or a report, or misaddress a report that can wait past its event
+   * - ``u_rice.flags_group_reg``, ``guard_addr_reg``
+     - None, report data
+     - Held one cycle. A flip misaddresses one log entry
    * - The parity registers above
      - Part of their group
      - A flip fails the check and ends one event flagged without cause
@@ -910,9 +1093,18 @@ Control checks. The sample pipeline's channel, fresh-frame and error fields, the
    * - ``u_energy.written_reg``, ``written_check_reg``
      - SECDED check
      - Event state (Register protection)
-   * - ``u_energy.timeout_reg``, ``flag_report_*_reg``, ``flag_unlogged_reg``, ``u_errq``
+   * - ``u_energy.u_timeout`` (time-out report), ``u_energy.u_flag_report`` (found and UE flags of the written-flag checks), ``u_energy.u_flag_unlogged`` (groups counted and not logged)
+     - TMR word
+     - A flip would add, lose or reclassify a count or a report
+   * - ``u_energy.flag_report_addr_reg``, ``u_errq``
      - None
      - Reports and counts only. A flip can add, lose or misaddress one report
+   * - ``u_errq.u_count`` (reports waiting in the unit's error queue)
+     - TMR word, written every cycle
+     - A flipped count would send stale entries or hold real ones
+   * - ``u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``
+     - None, report data
+     - A flip can misaddress, add or lose one log entry
    * - Data: ``s1_sample_reg``, ``s1_frame_reg``, ``s2_magnitude_reg``, ``s2_square_reg``, ``s2_frame_reg``, ``s2_rail_reg``, ``s3_state_reg``, ``fv_data_reg`` (155 bits), the aggregates over channels (``hits_reg``, ``arrival_min_reg``, ``arrival_max_reg``, ``clip_sum_reg``, ``best_*_reg``, ``order_*_reg``, 148 bits), the accumulate pipelines' lanes, products, sums and words (850 bits) and the ratio pipeline's responses, band sums, total, logarithm stages and entries (1,258 bits)
      - None
      - A flip changes feature values of the event in flight. The channel state starts from an empty word at each event's first frame, the aggregates restart at every wait state, the accumulators are read only after they were written in the event and the entries are all written again by every pass, so no later event is changed. None of them decides a state, so no flip there holds the unit
@@ -956,8 +1148,6 @@ Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg
    * - Data: ``score_reg`` (192 bits) and ``u_walker.leaf_score_reg`` (16 bits)
      - None
      - A flip changes the class scores, and so the class, margin and LOW_CONF of the event in flight. The scores are cleared at every vector end and the record writer takes its own copy with the result, so a flipped score changes only its own event, and it decides no state, so it holds nothing
-
-The register file's side of the bank window (``u_regfile.u_bank_window``) keeps its request state in plain registers: ``wr_wait_reg``, ``rd_wait_reg``, ``req_busy_reg``, ``req_owner_read_reg``, ``req_lock_reg`` and ``req_lock_read_reg`` (6 bits), beside the staged node low words ``node_low_reg`` (64 bits of data). These do not meet the control-state rule. A flip of ``req_busy_reg`` or of a wait bit can hold the bank window, and the AXI4-Lite access waiting on it, until reset, and a flip of a staged low word changes the node that the next high-word write of that bank stores. Voting them needs a TMR_FIX input for the window in the register file, which it does not have.
 
 Record writer
 -------------
@@ -1024,12 +1214,24 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``stage_found_reg``, ``stage_ue_reg``, ``stage_addr_reg``
      - None, formed again every cycle
      - Reporting only. A flip can add, lose or misaddress one report of a register check and its count, never change a record
-   * - ``u_errq`` counts, addresses and report registers, with the guard's waiting report
+   * - ``u_errq.u_wait_word`` (the waiting counts of each memory and of the register checks, by kind, and the waiting places of the guard's report, with its slot, and of the control check's report)
+     - TMR word, written every cycle
+     - A report waits until it leaves, which can be events later, so a flip would repeat stale reports or lose waiting ones
+   * - ``u_errq.err_last_addr_reg``, ``stage_ce_addr_reg``, ``stage_ue_addr_reg``, ``err_valid_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``, ``err_lost_reg``, ``stage_lost_reg``, ``guard_lost_reg``, ``control_lost_reg``
+     - None, report data and pulses
+     - A flip can misaddress, add or lose one log entry or one OVERFLOW, never change a count of a waiting report, a record or the writer
+   * - ``u_errq.u_err_count`` (``ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg``)
      - None
-     - Reporting only. A flip can lose, repeat or misaddress a log entry and its count, never change a record or hold the writer
-   * - ``u_axi_writer.wdata_reg`` (64 bits), ``bq_addr`` (4 by 32 bits)
+     - The count port and the words carried over when more than seven are found in one cycle. A flip adds or loses up to 31 counts of CE or UE and changes no record. It is left without a vote because the paths into these registers miss 64 MHz already
+   * - ``u_axi_writer.wdata_reg``, ``wdata_desc_reg``, ``wdata_slot_reg``, ``wdata_check_reg``
+     - SECDED
+     - Event data (Register protection). The check is made in the cycle WREADY takes the beat and reported a cycle later
+   * - ``u_axi_writer.w_check_ce_reg``, ``w_check_ue_reg``, ``w_check_desc_reg``, ``w_check_slot_reg`` (4 bits)
+     - None, formed again every cycle
+     - Reporting only. A flip can add, lose or misaddress one report of the W data check and its count, or flag the record of the slot named as WINDOW_UE
+   * - ``u_axi_writer.bq_addr`` (4 by 32 bits)
      - None, data
-     - The W data register holds one beat of one record while WREADY is low. The response addresses are reported only
+     - The response addresses are reported only
    * - ``u_pay_fifo.skid_ue``
      - None
      - Belongs to the payload FIFO's EDAC. A flip flags or clears the flag of one payload word

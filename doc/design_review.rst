@@ -483,4 +483,109 @@ These rows give the directed cases that the guard and clear review asked for and
      - One flip per event in a data register (samples, codes, coefficients, sums, feature values) over 200 events.
      - medium
      - No hang and every later record equal to the model. Differences in the flipped event's own record are counted and printed. The rows are the data registers of the description's tables, until it lists them by unit.
-     - ``top_control_data_s1``
+     - ``top_control_data_s1``, known failure (the W data flip, row 69)
+   * - 64
+     - A unit whose registers the design description names in no table (front end, timebase, memory wrappers, scrubber, AXI4-Lite slave, counters, error queues) is never flipped by the control test, and nothing shows that it is missing.
+     - high
+     - The table generator matches every name, wildcard and instance of the description against the flops of the elaborated ``crs_top`` (``scripts/list_flops.py``) and lists each flop that is neither a TMR copy nor a memory word and that no row names. The control tests fail while any is listed, and ``make control-table`` fails when the committed table is not the generated one. A protection given as "As above" is that of the row above.
+     - ``top_control_s1`` to ``top_control_s3``, known failures (1,986 flops unnamed on this RTL), ``make control-table``
+   * - 65
+     - A flip that fails the trigger's control check cancels the candidate, ends the hold-off, takes no trigger for P frames and flags the following windows FE_UE, but the testbench's model was not told, so RETRIGGER flags and later records differed from it.
+     - medium
+     - The testbench tells the model of the failure with the port cycle of the word then in the hit stage. The model flags only triggers taken from that cycle on, because slots already held are not affected, and its check of an ABORTED record leaves out the flags that the test takes from the block.
+     - ``top_control_s1`` to ``top_control_s3`` (with ``+trigger``), known failures (the trigger's count pulses still shift later event numbers)
+   * - 66
+     - A slot freed by an ABORTED record while its window is still open: the specification did not say which words it stops freezing, nor whether it keeps capturing, and the model lifted the freeze 24 cycles later than the block.
+     - high
+     - Such a slot stops capturing at once and freezes no mean square from the word that was at the ADC port 24 cycles before its last descriptor write response, as for a drop (interface specification, Events). The model replays those words unfrozen.
+     - ``top_clear_skew``, passes
+   * - 67
+     - A clear while payload bursts planned before it are still outstanding on the bus.
+     - medium
+     - Planned bursts are written in full and the record carries their exact length. The test aborts in the cycle after a payload address handshake, with responses 20 to 80 cycles late, and requires every clear to meet an outstanding payload burst.
+     - ``top_clear_planned``, passes
+   * - 68
+     - A parity flip in the feature unit ends the event through a clear, and the feature and band energy checkers fired on the cut sequence before it.
+     - low
+     - The checkers are suspended from the flip to the cycle after the next event clear, and a flip that brings no clear within 16 cycles fails. In the data test they are suspended from a data flip until the vector of the next readout has been sent, because a flipped channel tag breaks their order.
+     - ``top_control_s1`` to ``top_control_s3``, ``top_control_data_s1``, known failures (``a_detail_spacing`` after a readout parity flip still fires)
+   * - 69
+     - A flip of the AXI writer's W data register while WVALID is high and WREADY low changes WDATA during the handshake, which AXI4 forbids.
+     - medium
+     - The register is to carry check bits, which this RTL does not have yet.
+     - ``top_control_data_s1`` (the bound checker's ``axi_w_stable``), known failure
+
+Cases found at the ports
+------------------------
+
+These cases come from top-level tests that drive only the block's ports. The records are compared with the reference model, and each case's own rule from the interface specification is checked directly. Most of them pin the front end at its floor (HP_SHIFT 2, MS_SHIFT 4, MS_MIN 2^30 and every threshold multiple 4), so that a sample hits when ``|z|`` exceeds 2,048 and freezing changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 70
+     - Two triggers 10 frames apart at W = 2,048 and P = 1,024 with the write-address channel held for 70,000 cycles. The first readout runs on at the pause limit and ends, then the lifting schedule's drain waits above the FIFO's high-water mark with no age rule, so the queued window starts 5,491 frames old. It is ended by the age test and then by the progress guard, and its record comes out ABORTED with UE 2.
+     - high
+     - Every stage that can hold the next readout's start (the drain, the feature pass and the coder) pauses only while the waiting window can still be read before it is 4,032 frames old.
+     - ``top_queued_age_stall``, ``capture_drain_hold``, which fail on the RTL before the mend and pass after it
+   * - 71
+     - A window whose first frame is 4,100 frames old when its readout starts. The readout sends one sample, the schedule drains from frame W, the 5/3 engine gives no coefficient and the coder never ends the stream, so the next event's coded window becomes this record's payload and the next record is ended by the progress guard.
+     - high
+     - Every early end of a readout (age, bound, position or field check) ends the event in the schedule, both engines, the feature pass and the coder, with its last coefficient marked uncorrectable. The schedule counts the slot position itself, cuts the window to the 32-frame group of the last sample (at least 256 frames), pads it with zero samples and drains it as usual (design description, Lifting schedule and 5/3 engine).
+     - ``top_early_end_next_exact``, ``dwt53_early_end`` and ``dwt97_early_end``, which fail on the RTL before the mend and pass after it
+   * - 72
+     - 3,500 one-word frames (tag 15 stuck) right after a W = 2,048 window is captured. The ring overwrites frames that the readout has not yet read, and the record is published unflagged with a wrong window from its frame 1,235 on.
+     - high
+     - A running readout whose next frame has aged past what the ring still holds ends with a sample marked uncorrectable, so the record is flagged WINDOW_UE and unclassified.
+     - ``top_one_word_frames``, ``capture_short_frames``, which fail on the RTL before the mend and pass after it
+   * - 73
+     - A candidate qualifies after its window has ended (COINC_WINDOW 65,535, W = 256), with a lost word inside the window and a later frame error before the qualification. The record has no FRAME_ERR.
+     - medium
+     - The trigger keeps the frame errors of every frame that a window taken at the qualification can still reach, not only the latest one.
+     - ``top_frame_err_late_window``, fails on the RTL before its mend and passes after it
+   * - 74
+     - Two triggers qualify in one frame, the second at channel 10 to 15, and a large sample of a channel that both snapshots still wait for follows in the next frame after both captures end. The second slot takes that channel's mean square after the large sample, so its record loses the channel's first arrival.
+     - medium
+     - Each slot's threshold snapshot holds the mean squares as they stand at its own qualifying word, also when both slots wait for the same channel.
+     - ``top_snapshot_second_trigger``, fails on the RTL before its mend and passes after it
+   * - 75
+     - An IRQ_STATUS clear or a COUNTERS_CLEAR accepted in the cycle of the RECORD, DESC_ERR or WATCHDOG cause. The bit is cleared and RECORDS, DROP_DESC_ERR, DROPS and WATCHDOG read 0, because the write is executed a cycle after its acceptance and the increment held for that cycle is dropped.
+     - medium
+     - Every interrupt bit and counter is split against a clear at the port cycle in which the write is accepted.
+     - ``top_clear_same_cycle``, and the clear race of ``regfile_s1`` for every cause and counter, both fail on the RTL before the mend and pass
+   * - 76
+     - A retrigger that qualifies at channel 8 makes the boundary of a pending commit that changes GAIN. The next frame's first word comes 8 cycles after the qualifying word and is conditioned at the old gain, so the first trigger after the hold-off has a wrong payload and features.
+     - medium
+     - Not mended. The hit decision comes 9 cycles after a word leaves the front end's input line and the high-pass stage takes its frame's settings 2 cycles after that, so a frame that starts up to 9 words after the boundary word is conditioned before the boundary is known. A mend needs the front end and the trigger to change together.
+     - ``top_gain_hit_boundary`` and ``front_end_boundary``, known failures
+   * - 77
+     - A flip of the front end's frame sequence number (``seq_reg``), frame tracking or watchdog registers moves every later frame's ring word or frame count with valid check bits, and the capture forms its own parity from the incoming sequence number.
+     - high
+     - The watchdog, input line valid and watchdog bits, frame tracking, stage flags, sequence number and error queue valid bits are TMR words, the sequence number is counted where the frame start leaves the front end, and a line tag that fails its parity drops its word.
+     - ``front_end_seed1``, ``front_end_seed2`` (one flip, two flips in one copy, one flip in each of two copies of every word)
+   * - 78
+     - A flip of the timebase's time, all-ones flags, pending load, sync edge or late pulse shifts every later timestamp or loads TIME_LOAD unasked.
+     - high
+     - These registers are two TMR words with a correction output counted in TMR_FIX.
+     - ``timebase_s1``, ``timebase_s2``
+   * - 79
+     - A 0-to-1 flip of a memory wrapper's init-busy bit writes zero codewords over the memory while its users' writes are dropped, and a flipped write-back valid bit writes stale data back with fresh check bits.
+     - high
+     - The init sweep, the scrubber's credit, address, wrap and revisit bits and both write-back registers' valid, kind and address are TMR words in every ``crs_ram_secded``, counted in the unit's TMR_FIX.
+     - ``edac_control``, ``tree_wrapper_upset``
+   * - 80
+     - A 0-to-1 flip of the AXI4-Lite slave's write address valid bit makes the next W beat write the previous write's address and answer before its AW is taken. A flip of a counter's pending increment adds 256 with good parity and no TMR_FIX.
+     - high
+     - The valid, started and response bits of both slave paths, the counters' pending increments, the registered increments, the bank window's request bits and staged low words are TMR words. The slave's address, data and strobe registers are not (Known issues).
+     - ``regfile_s1`` to ``regfile_s3`` (single-copy flips of every word under register and bank traffic)
+   * - 81
+     - A flip of the AXI writer's W data register while WVALID is high and WREADY low changes WDATA during the handshake.
+     - medium
+     - The W register holds the word with its kind and slot under eight check bits, WDATA is the corrected word and the check counts as a record writer check.
+     - ``record_wdata``

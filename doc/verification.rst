@@ -22,15 +22,15 @@ Unit tests
    * - ``edac_*``
      - Both RAM backends, every single flip of data and check bits corrected and reported, double flips flagged, never corrected to a wrong value, same-cycle read and write, scrub sweep with planted flips and write-backs, a flop array's sweep and write-backs under a functional write to another word in every cycle and under a user read that finds an error in every cycle, with its dropped scrub reports counted, a functional write racing a pending write-back of a user read or the scrubber, a flop array's user read and scrub corrections in the same cycle both written back and counted (``edac_fix_pair`` runs only these), init sweeps, reset in traffic
    * - ``regfile_*``, ``timebase_*``
-     - Reset value and access of every register against the software header, AW and W in either order, simultaneous read and write, backpressure on all channels, SLVERR cases, RW1C, counter clear racing an increment, interrupts, every single flip, same-bit pair and two-bit flip of every TMR copy, COMMIT held and refused, bank use and BANK_CLEAR, error log order and overflow, reset in mid-transfer, time loads and TIME_LATE
+     - Reset value and access of every register against the software header, AW and W in either order, simultaneous read and write, backpressure on all channels, SLVERR cases, RW1C, counter clear racing an increment, interrupts, every single flip, same-bit pair and two-bit flip of every TMR copy, COMMIT held and refused, bank use and BANK_CLEAR, error log order and overflow, reset in mid-transfer, time loads and TIME_LATE, and in the timebase one flip, two flips in one copy and one flip in each of two copies of its TMR words with outputs unchanged and one correction counted each
    * - ``front_end_*``
-     - Conditioning formulas bit-exact, rails with offset, saturating gain, DC settling, dead channel and 3-LSB noise with no hit, frame rules under corrupted tags at full rate, gaps, watchdog, state-array upsets, reset in stream
+     - Conditioning formulas bit-exact, rails with offset, saturating gain, DC settling, dead channel and 3-LSB noise with no hit, frame rules under corrupted tags at full rate, gaps, watchdog, state-array upsets, one flip, two flips in one copy and one flip in each of two copies of every TMR word with outputs unchanged and one correction counted each, flipped tags in the input line, reset in stream. ``front_end_boundary`` applies new settings at a hit-stage boundary of every channel and of a watchdog close
    * - ``trigger_*``, ``acquire_*``
-     - Coincidence, expiry, hold-off, retriggers with both slots full, drops, window clamp, slot reuse, freeze mask, boundary, threshold snapshot, single flips in random copies of the slot words under random traffic with outputs unchanged and one ``tmr_fix`` pulse per flip. ``acquire_*`` runs the front end and trigger together against the reference model
+     - Coincidence, expiry, hold-off, retriggers with both slots full, drops, window clamp, slot reuse, freeze mask, boundary, threshold snapshot, two triggers in one frame that both take each channel's next word for their snapshots, a candidate that qualifies 400 frames after its first hit and keeps FRAME_ERR from a lost word in its ended window while later frame errors and a later UE span follow (FE_UE not set), single flips in random copies of the slot words under random traffic with outputs unchanged and one ``tmr_fix`` pulse per flip. ``acquire_*`` runs the front end and trigger together against the reference model
    * - ``capture_*``
-     - Packing, ring writes and fill, sample-major readout, gating on the write position, the pause rule with a queued event, ring wrap, watchdog padding, ring upsets, and flips in the packer, last samples, staging word and readout buffer made while the sample is live, each with its flag, exactly one UE count and its error report (``capture_*``, register phase). ``capture_guard`` holds away the ring responses of the macro of channels 14 and 15 in mid-readout, flips one bit of the readout position, and holds a readout at W = 2,048 with an event queued behind it. Each readout must end with ``rd_last`` and ``rd_ue``, the queued one at its start, each with one report of ID 57 at its address and one UE count, and the next event must be exact. It also flips one copy of a readout TMR word once per event, which must change nothing and give one ``tmr_fix`` pulse
+     - Packing, ring writes and fill, sample-major readout, gating on the write position, the pause rule with a queued event, ring wrap, watchdog padding, ring upsets, and flips in the packer, last samples, staging word and readout buffer made while the sample is live, each with its flag, exactly one UE count and its error report (``capture_*``, register phase). ``capture_guard`` holds away the ring responses of the macro of channels 14 and 15 in mid-readout, flips one bit of the readout position, and holds a readout at W = 2,048 with an event queued behind it whose first frame is older than the held readout's next frame. Each readout must end with ``rd_last`` and ``rd_ue``, the queued one at its start when its first frame has passed the age limit, each with one report of ID 57 at its address (0 or 2 for a held readout) and one UE count, and the next event must be exact. It also flips one copy of a readout TMR word once per event, which must change nothing and give one ``tmr_fix`` pulse. The testbench's drain pauses on ``rd_pause``, and between readouts ``rd_pause`` must equal ``pay_hwm`` while the waiting windows are young and be low once they are not, and no readout may start with its first frame ``CRS_AGE_LIMIT - 1`` frames old unless an upset held it. ``capture_drain_hold`` holds ``pay_hwm`` high for about 4,300 frames over two windows of W = 2,048 ten frames apart, with a drain of 1,500 cycles. ``capture_short_frames`` sends 3,500 one-word frames, one a cycle, after a captured window of W = 2,048, and the readout must end flagged with one report of ID 57 address 2 before it reads a frame older than 4,080 frames. ``capture_field_copies`` flips one bit of a window field copy of the running slot or of the slot queued behind it, one copy of the pause word, and one registered comparison of the running readout. The readout of the flipped slot must end by the clear with one report of ID 39 address 1 and one UE count, the running readout must stay exact when the queued slot is flipped, a pause word flip must change nothing and give one ``tmr_fix`` pulse, and a flipped comparison must end the readout with one report of ID 57 address 1 and one UE count
    * - ``dwt53_*``, ``rice_*``
-     - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic, and one upset per event in a 5/3 or coder flag group or the coder packer entry, check bits included, with its error report. One flipped bit must leave the output bit-exact and count once in CE, and two flipped bits must set the flag and count once in UE (``dwt53_upset_staging``, ``rice_upset_staging``). ``dwt53_upset_regs`` flips one or two bits at random times and bounds the counts by the upsets of each kind. ``dwt53_sched_single`` and ``dwt53_sched_double`` flip one or two bits of one TMR word of the schedule's drain control, window length or slot control in every event, the busy and drain flags also during the readout and every word while the schedule drains, and require every coefficient and payload word exact, one ``tmr_fix`` pulse per flip and no hang. ``rice_guard`` withholds the last coefficient of some events and leaves a stray code in the packer between others, and requires a flagged last word or dropped bits, one report of ID 59 and one UE count each, and exact events between them. The ``dwt53_*`` tests without upsets fail on any report of the coder, and ``dwt53_upset_staging`` on any report it does not expect, so their traffic does not reach the guard. ``dwt53_ctl_upset`` flips one bit of one parity group of the schedule, the 5/3 engine or the coder in every second event, each group in turn, in a cycle that checks it, and requires one report of ID 47 or 63 at its address, one UE count and one ``ctl_abort`` of the right unit per flip. The testbench clears the units in the next cycle, as the record writer does, checks that no unit gives an output until the next event, and compares the event after each clear with the reference model. ``dwt53_clear_mid`` and ``rice_clear_mid`` clear at a random cycle of every second event with the same checks. ``dwt53_tmr_words_single`` and ``dwt53_tmr_words_double`` flip one or two bits of a copy of each TMR word of the 5/3 engine and the coder and of the abort words, and require exact outputs and one ``tmr_fix`` pulse per flip. The bound checkers' assertions are not checked from a control flip until its clear, and the guard test keeps the coder's control parity in step with the stray code it injects, as for a double upset that the check does not see
+     - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic, and one upset per event in a 5/3 or coder flag group or the coder packer entry, check bits included, with its error report. One flipped bit must leave the output bit-exact and count once in CE, and two flipped bits must set the flag and count once in UE (``dwt53_upset_staging``, ``rice_upset_staging``). ``dwt53_upset_regs`` flips one or two bits at random times and bounds the counts by the upsets of each kind. ``dwt53_sched_single`` and ``dwt53_sched_double`` flip one or two bits of one TMR word of the schedule's drain control, window length or slot control in every event, the busy and drain flags also during the readout and every word while the schedule drains, and require every coefficient and payload word exact, one ``tmr_fix`` pulse per flip and no hang. ``rice_guard`` withholds the last coefficient of some events and leaves a stray code in the packer between others, and requires a flagged last word or dropped bits, one report of ID 59 and one UE count each, and exact events between them. The ``dwt53_*`` tests without upsets fail on any report of the coder, and ``dwt53_upset_staging`` on any report it does not expect, so their traffic does not reach the guard. ``dwt53_ctl_upset`` flips one bit of one parity group of the schedule, the 5/3 engine or the coder in every second event, each group in turn, in a cycle that checks it, and requires one report of ID 47 or 63 at its address, one UE count and one ``ctl_abort`` of the right unit per flip. The testbench clears the units in the next cycle, as the record writer does, checks that no unit gives an output until the next event, and compares the event after each clear with the reference model. ``dwt53_clear_mid`` and ``rice_clear_mid`` clear at a random cycle of every second event with the same checks. ``dwt53_tmr_words_single`` and ``dwt53_tmr_words_double`` flip one or two bits of a copy of each TMR word of the 5/3 engine and the coder and of the abort words, and require exact outputs and one ``tmr_fix`` pulse per flip. ``dwt53_early_end`` and ``dwt97_early_end`` end readouts with ``rd_last`` and ``rd_ue`` at their first sample, inside the first 256 frames, at a 32-frame edge, in mid-window (W = 2,048, frame 1,707, channel 4), one sample before the end and at a random sample, each followed by an ordinary event. They require the ended event's coefficients to match the reference of the cut window (interface specification, Payload format) and its end to carry ``coef_ue`` or ``c97_ue``, and the next event to be exact. The 5/3 test also checks the ended event's payload, its last word's ``pay_ue`` and its slot count. The bound checkers' assertions are not checked from a control flip until its clear, and the guard test keeps the coder's control parity in step with the stray code it injects, as for a double upset that the check does not see
    * - ``dwt97_*``
      - The 9/7 engine behind the real schedule, driven by a readout-like stream. Every coefficient and its fine copy (7 fraction bits, 8 for A5) bit-exact with the reference model's fixed-point transform, per channel and band in index order, and within 2 LSB of a float64 direct convolution computed with NumPy. Every window length from 256 to 2,048, impulses at the window edges and level boundaries, full-scale square, alternating and clipped inputs, full-scale inputs that drive each output band and each lifting neighbour sum to its largest value, gaps and payload pauses, back-to-back events, the last coefficient by schedule frame W + 20, one ``c97_done`` per event, single and double flips in every context and queue array, ``slot_ue``, reset in mid-event and a first event right after reset. ``dwt97_pipe_upset`` flips one bit of the valid or last pipeline per event, in the 21 cycles after ``slot_last`` and at a stage that holds an earlier slot of the event. Every ``c97_done`` must follow the testbench's own copy of both pipelines with the same flip, a done made by the flip must carry ``c97_ue``, and after any other flip the event's done must carry it. ``dwt97_level_upset`` flips one bit of a level queue's head or tail per event after its last step and requires ``c97_ue`` on the event's done, one report of ID 58 and one UE count per flip
    * - ``feature_energy_*``
@@ -53,7 +53,7 @@ The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an A
 
 ``top_queue_upset_s1`` to ``top_queue_upset_s6`` flip the event-data queues, one memory each: the 5/3 output queue, the 9/7 queues, the two payload FIFO halves and the descriptor buffers of slot 0 and slot 1. Events come in pairs 420 frames apart under payload backpressure, and 300 frames apart for the slot 1 buffer, so that the second event of a pair may trigger while the first still holds slot 0. The testbench watches the write and read ports of the memory's wrappers and flips a word at the negedge after its write, one bit in an event from the third on and two bits in an event at least two later. A transform, coder or FIFO word is taken while its event is read out past frame 160, so that it holds that event's data, and a descriptor buffer word from the feature words 10 to 25 after the event's readout, owned by the event that the capture last started in that slot. The descriptor buffers' writes are watched on every cycle, and the test requires at least three readouts in the buffer's slot. The flipped word must be read by its user before it is rewritten, which the design description states for the FIFOs and for the 9/7 queues (a push never overwrites a value not yet consumed). A flip that fails this fails a check and is made again on another word, up to four times. The test fails when its single or its double flip was never made and read, and its bounds on CE, UE, flagged records and log entries count only the flips made. The double flip's record must be flagged WINDOW_UE and unclassified with class 15, and every other record must match the model bit for bit. The interface specification lets the scrubber read a flipped word before or after its user, so the counts are bounded, not exact. CE must be 1 or 2, because a scrub read and a user read before the write-back both count. UE must be the user reads seen at the port plus between ``T / ((DEPTH + 3) x SCRUB_INTERVAL)`` and ``T / ((DEPTH - 3) x SCRUB_INTERVAL) + 1`` scrub reads, ``T`` being the cycles from the flip until the word is rewritten (three saved credits can bring two scrub reads of one word closer by three intervals). Every log entry must name the memory and a flipped word's address with the UE bit of its flip, and without overflow the entries must add up to CE and UE. The specification does not say whether an uncorrectable word that the scrubber finds after its event stopped using it, and that is rewritten unread, flags a record, so a double flip that is rewritten unread may add one flagged record, and the test reports it as a failed check.. Decision latency is measured in every top-level test from window close to the descriptor's last write response, and a record published without a measured latency fails the test.
 
-``top_control_s1`` to ``top_control_s3`` flip one bit of one control register in every event, on seeds 101 to 103, with 200 events each (``+events`` sets the count, and ``+events=2000`` is the longer run outside CI). Each line takes about three minutes. Impacts come 340 frames apart at W = 256, P = 128 and a hold-off of 264 frames, with a 16-tree bank and the memory model stalling AW in 55 percent and W in 80 percent of cycles, so the readout pauses on the payload FIFO's high-water mark. The flip falls at a random cycle between the event's onset and the next one. The register is drawn from one table in ``dv/top/tb_top_control.svh``, which holds every control register that the design description names under Register protection and in the unit sections, with its protection, and from the TMR words, whose copies register themselves at time 0. A TMR word is drawn in one event of three and a table row otherwise, because the 503 TMR words outnumber the 158 rows. A TMR copy is flipped through the copy hooks of ``crs_tb_arrays.sv`` and every other register by a hierarchical write from the testbench between clock edges. The trigger's candidate, hold-off and staged record fields are in the table but drawn only with ``+trigger``, because a flip there changes which triggers the model sees, and every later record would then be matched to the wrong trigger.
+``top_control_s1`` to ``top_control_s3`` flip one bit of one control register in every event, on seeds 101 to 103, with 200 events each (``+events`` sets the count, and ``+events=2000`` is the longer run outside CI). Each line takes about three minutes. Impacts come 340 frames apart at W = 256, P = 128 and a hold-off of 264 frames, with a 16-tree bank and the memory model stalling AW in 55 percent and W in 80 percent of cycles, so the readout pauses on the payload FIFO's high-water mark. The flip falls at a random cycle between the event's onset and the next one. The register is drawn from one table, ``dv/top/tb_top_control_table.svh``, and from the TMR words, whose copies register themselves at time 0. ``scripts/gen_control_table.py`` writes the table from the design description's register tables, with the few names of ``dv/top/control_extra.txt``, and matches every name, wildcard and instance against the flops of the elaborated ``crs_top`` that ``scripts/list_flops.py`` lists. Each flop that is neither a TMR copy nor a memory word and that no row names is listed at the end of the table, and the control tests fail while any is listed, so a unit that the description leaves out is found. ``make control-table`` fails when the committed table is not the generated one. A TMR word is drawn in one event of three and a table row otherwise. The correction pulses of the TMR words are drawn together as one row in one table draw of 20, and each may move TMR_FIX by one. A TMR copy is flipped through the copy hooks of ``crs_tb_arrays.sv`` and every other register by a hierarchical write from the testbench between clock edges. The trigger's rows are drawn only with ``+trigger``, which the three lines set. A flip that fails the trigger's control check is told to the model 24 cycles ahead, with the port cycle of the word that will be in the hit stage. A parity flip in the feature unit suspends the feature checkers until the cycle after the next event clear and fails when no clear comes within 16 cycles. ``top_control_data_s1`` flips one data register (the description's data rows and tables with bit counts) in each of 200 events, suspends the feature checkers until the vector of the next readout has been sent, and requires no hang and every record that no flip could reach equal to the model.
 
 .. list-table::
    :header-rows: 1
@@ -507,8 +507,11 @@ Results measured on this release. Each row names the make target that produced i
    * - A readout held or misplaced by an upset, and a coder event whose end is lost
      - ``capture_guard``: 4 readouts with the ring responses of one macro held away, 4 with one flipped position bit and 4 held at W = 2,048 with an event queued behind them each ended with a flagged last sample, the queued ones at their start, with one report of ID 57 and one UE count each, and the event after each was bit-exact. 12 flips of one copy of a readout TMR word changed nothing and gave 12 ``tmr_fix`` pulses. ``rice_guard``: 6 events without their last coefficient ended with ``pay_ue`` and 6 stray codes between events were dropped, with one report of ID 59 and one UE count each, and the events between them were bit-exact. ``dwt97_level_upset``: 12 flipped level state bits, one per event after its last step, flagged 12 events with 12 reports of ID 58 and 12 UE counts (``make test``)
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
+   * - The pause rule between readouts, a run of one-word frames, and upsets in the readout's window field copies and pause word
+     - ``capture_drain_hold``: 11 events, the oldest first frame at a start 3,995 frames, 61,290 checks of ``rd_pause`` between readouts. ``capture_short_frames``: both windows behind 3,500 one-word frames ended flagged on their age, each with one report of ID 57 address 2 and one UE count, and the events after them were exact. ``capture_field_copies``: 6 flips of a running slot's copies and 6 of a queued slot's copies each ended that slot's readout by the clear with one report and one UE count, 18 pause word flips gave 18 ``tmr_fix`` pulses, and 12 flips of a registered comparison each ended the readout with one report of ID 57 address 1 and one UE count (``make test``)
+     - a window is never read after its ring has overwritten it, and a flip never changes a later event, the protocol, or holds the block
    * - Upsets in the control registers, one flipped bit of one register per event at a random cycle, under back-to-back events with payload backpressure, 200 events on each of seeds 101 to 103
-     - not met on this RTL: ``top_control_s1`` to ``_s3`` fail (known failures). With the feature checkers following the event clear, the three runs of 200 flips each gave, per kind (flips, equal, flagged, silent, no record, hung): s1 none 61 (8, 51, 2, 0, 0), TMR 64 (62, 1, 0, 1, 0), SECDED 13 (10, 3, 0, 0, 0), parity 58 (26, 30, 0, 2, 0), compared 4 (4, 0, 0, 0, 0), 27 ABORTED records; s2 none 65 (7, 54, 2, 2, 0), TMR 71 (60, 9, 0, 2, 0), SECDED 12 (8, 4, 0, 0, 0), parity 47 (15, 32, 0, 0, 0), compared 5 (5, 0, 0, 0, 0), 30 ABORTED; s3 none 70 (10, 60, 0, 0, 0), TMR 65 (50, 13, 0, 2, 0), SECDED 8 (6, 2, 0, 0, 0), parity 52 (17, 34, 0, 1, 0), compared 5 (3, 2, 0, 0, 0), 29 ABORTED. No run hung. Three of the four silent differences are a RETRIGGER flag that the model does not set, and the fourth (s1) follows a flip of ``u_dwt97.s1_channel_reg``, which has no check bit. The runs also fail on counters and ABORTED trigger flags that differ from the model, on ABORTED records that the testbench refuses as published with no window close seen, on TMR_FIX above the flipped copies, on the band energy checker's ``a_detail_spacing`` in the cycles after a readout parity flip has ended an event early (s1, s3), and on its ``a_no_coefficient_after_done`` in the cycles between a flip of the energy pass state and its event clear (s3), which the checker does not yet suspend. These figures come from one run of each line on one tb_top build, the binary run by hand for s2 and s3. ``top_control_data_s1`` (one data-register flip per event, 200 events) passes: no hang and every event after a flipped one exact (``make test``). On the RTL before the control-state protection: 46 records differed from the model with no flag and the pipeline hung 9 times, all after flips in registers without check bits. Flips per kind (equal, flagged, silent, no record, hung): none 294 (131, 24, 31, 99, 9), TMR 183 (123, 0, 0, 60, 0), SECDED 110 (84, 0, 0, 26, 0), parity 5 (2, 1, 0, 2, 0), compared length copies 8 (4, 0, 1, 3, 0). TMR_FIX equalled the TMR flips in every segment that was drained (110 of 110). ``top_control_s1`` to ``_s3`` (their ``make test`` lines, run by hand on the tb_top build, known failures)
+     - not met on this RTL: ``top_control_s1`` to ``_s3`` fail (known failures), because the register table leaves 1,986 flops of the elaborated design unnamed, and on the trigger's count pulses and the W data register (Known issues). Over the three runs of 200 flips (flips, equal, flagged, silent, no record, hung): none 134 (19, 111, 2, 2, 0), TMR 183 (141, 39, 0, 3, 0), SECDED 16 (15, 1, 0, 0, 0), parity 262 (60, 198, 0, 4, 0), compared 5 (4, 1, 0, 0, 0). No run hung, and the two silent differences (s1) follow flips of the trigger's count pulses and parity rows. ``top_control_data_s1`` (one data-register flip per event, 200 events): no hang and no record that no flip could reach differs from the model, and it fails only on two W data flips that break W stability. These figures come from one run of each line (``make test`` lines, run with ``scripts/run_tests.py --only``)
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
    * - Upsets at random words of random memories and TMR words under back-to-back events with payload backpressure, after a flip in every word of every memory at the reset SCRUB_INTERVAL
      - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (known issues)
@@ -523,7 +526,7 @@ Results measured on this release. Each row names the make target that produced i
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. Every row is of this release's RTL.
 
 .. list-table::
    :header-rows: 1
@@ -537,94 +540,94 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - Router DRC
      - Equivalence
    * - ``crs_timebase``
-     - 527 (56), 6,927
-     - 774, 9,301
-     - 2.72, 3.70
-     - 0.81, 0.22
+     - 1,900 (172), 25,177
+     - 2,373, 30,112
+     - 2.50, 3.62
+     - 0.55, 0.20
      - 0
      - equivalent
    * - ``crs_dwt_sched``
-     - 274 (68), 5,157
-     - 450, 6,717
-     - 7.14, 8.73
-     - 0.24, 0.21
+     - 1,309 (165), 19,129
+     - 1,549, 21,482
+     - 6.62, 8.52
+     - 0.42, 0.20
      - 0
      - equivalent
    * - ``crs_front_end``
-     - 17,061 (3,722), 310,809
-     - 25,213, 407,942
-     - 5.94, 8.25
-     - 0.27, 0.18
-     - 0
-     - equivalent
-   * - ``crs_rice``
-     - 27,390 (4,413), 445,536
-     - 37,405, 552,220
-     - 5.22, 7.99
+     - 24,868 (4,182), 407,256
+     - 33,338, 506,172
+     - 4.97, 7.91
      - 0.28, 0.18
      - 0
      - equivalent
-   * - ``crs_trigger``
-     - 50,341 (7,354), 755,596
-     - 65,144, 923,622
-     - 2.75, 6.92
-     - 0.25, 0.18
+   * - ``crs_rice``
+     - 35,653 (4,718), 550,623
+     - 44,267, 639,505
+     - 5.22, 7.98
+     - 0.35, 0.18
      - 0
      - equivalent
+   * - ``crs_trigger``
+     - 59,005 (8,096), 875,748
+     - 75,148, 1,056,610
+     - 2.84, 6.95
+     - 0.31, 0.18
+     - 0
+     - not proved (no answer, exit 2)
    * - ``crs_feature``
-     - 64,047 (11,210), 1,068,011
-     - 87,889, 1,325,050
-     - 3.72, 4.11
-     - 0.29, 0.15
+     - 80,248 (12,232), 1,281,041
+     - 103,806, 1,538,490
+     - 2.65, 3.90
+     - 0.33, 0.15
      - 0
      - equivalent
    * - ``crs_dwt53``
-     - 70,731 (11,306), 1,130,636
-     - 96,788, 1,394,630
-     - 5.01, 7.88
-     - 0.27, 0.17
+     - 84,008 (12,082), 1,331,308
+     - 112,827, 1,599,290
+     - 4.70, 7.82
+     - 0.33, 0.17
      - 0
      - equivalent
    * - ``crs_dwt97``
-     - 182,811 (31,484), 2,998,148
-     - 258,576, 3,791,230
-     - 4.61, 7.80
-     - 0.34, 0.14
+     - 220,105 (33,574), 3,546,701
+     - 288,893, 4,271,780
+     - 3.63, 7.42
+     - 0.35, 0.14
      - 0
      - equivalent
    * - ``crs_regfile``
-     - 76,740 (7,772), 1,031,198
-     - 93,514, 1,218,580
-     - 2.62, 3.67
-     - 0.29, 0.18
+     - 87,130 (8,749), 1,170,695
+     - 104,891, 1,365,390
+     - 3.07, 3.83
+     - 0.34, 0.15
      - 0
      - equivalent
    * - ``crs_record``
-     - 79,437 (12,836), 1,260,676
-     - 111,827, 1,618,420
-     - 2.89, 3.76
-     - 0.23, 0.16
+     - 112,990 (15,292), 1,744,528
+     - 147,466, 2,079,520
+     - 2.59, 3.63
+     - 0.32, 0.15
      - 0
      - equivalent
    * - ``crs_capture``, with 8 macros
-     - 44,160 (6,226), 4,600,687 with the macros
-     - 60,705, 861,561 and the macros' 3,933,070
-     - 1.27, 3.35
-     - 0.31, 0.09
+     - 64,448 (8,434), 4,893,756
+     - 82,977, 1,172,430
+     - 1.82, 3.69
+     - 0.24, 0.10
      - 0
-     - equivalent, macros compared at their pins
+     - equivalent
    * - ``crs_tree``, with 8 macros
-     - 43,154 (6,487), 4,600,708 with the macros
-     - 57,952, 834,649 and the macros' 3,933,070
-     - 3.05, 3.82
-     - 0.36, 0.12
+     - 64,178 (8,495), 4,903,525
+     - 80,963, 1,156,280
+     - 2.40, 3.68
+     - 0.27, 0.13
      - 0
-     - equivalent, macros compared at their pins
+     - equivalent
    * - ``crs_tree_walker``, inside ``crs_tree``
-     - 1,290 (300), 23,304
-     - 2,091, 31,897
-     - 1.54, 3.21
-     - 0.26, 0.21
+     - 1,958 (333), 32,593
+     - 2,795, 41,477
+     - 1.76, 3.30
+     - 0.45, 0.19
      - 0
      - equivalent
 
@@ -633,20 +636,22 @@ Known issues
 
 Each line is a failing test, a missed target, an unbuilt feature or a known weakness, with its reason.
 
-* Timing: ``make synth`` on this release's final RTL misses 64 MHz at the slow corner by ideal clocks before repair: -1.51 ns of worst setup slack and a TNS of -16.27 ns, 773,335 cells with 109,135 registers, 591 TMR words in 1,773 copies kept, while the estimate of its own layout meets the clock with +0.007 ns. Every failing path starts at a word of the capture readout's queue (``u_capture.u_readout.g_queue[2].u_word``) and ends at the readout's bound guard word (``u_capture.u_readout.u_guard``, -1.51 ns), the record writer's guard word (``u_record.u_guard_word``, -0.93 ns), the planner's word (``u_record.u_plan.u_plan_word``, -0.70 ns), the record error counter (``u_record.u_errq.u_err_count``, -0.46 ns) or the record writer's flag word (-0.25 ns), apart from the planner's burst parity (``u_record.u_plan.burst_parity_reg``, -0.44 ns from PAY_PROD). These are paths between units, which the unit runs do not time. Two attempts were made on the record writer's side this release (the bursts decided a cycle ahead, then the planner's registers checked by field), so the miss is listed here with its figure. An earlier run, with the control-state protection, the progress guard and the record writer's bursts decided a cycle ahead, missed 64 MHz at the slow corner by ideal clocks before repair: -0.62 ns of worst setup slack and a TNS of -1.83 ns over 5 endpoints, 772,771 cells with 109,043 registers, 585 TMR words in 1,755 copies kept. The worst endpoints are the capture readout's field check (``u_capture.u_readout.field_bad_reg``, -0.62 ns), the record writer's burst decision word (``u_record.u_plan.u_burst_word``, -0.36 ns, from the planner's voted slot flags through the end pointer select, the available count, the beat count and the room check) and the tree engine's check register (``u_tree.check_reg``, -0.13 ns). The estimate of its own layout gives +0.05 ns, from the capture start's voted word (``u_capture.u_ready_wait``) to a ring scrubber's write-back data. This run was made on the RTL before the record writer's page, room and descriptor address registers got their parity checks, which add parity trees beside the payload and descriptor requests and were synthesized in ``crs_record`` alone only (below). The run before the bursts were decided a cycle ahead missed by -2.01 ns (TNS -556.36 ns), with every worst endpoint in the record writer: PAY_PROD, the planner's slot word, the AXI writer's queue entries and queue word, each from the planner's voted word (``u_record.u_plan.u_plan_word``) through the available count and the burst decision. Registering the available count alone would have left the room check, the request and its fan-out in one cycle, so the whole decision moved a cycle ahead instead. The figures that follow are of the RTL before this change: ``make synth`` on that RTL met 64 MHz at the slow corner (ideal clock before repair) with +0.06 ns of worst setup slack and a TNS of 0, on the front end's high-pass accumulator (``u_front_end.r3_acc_reg``) from ``u_front_end.r2_filter_snoop_reg``, through the same-channel select, the leak shift, the three-operand sum and the saturation, a one-cycle loop that was not changed, and the estimate of its own layout gives +0.10 ns from a ring macro's read data to ``u_capture.g_ring[3].u_ring.s2_ce_reg``. It has 736,486 cells with 106,027 registers. The next endpoint is the readout's field check (``u_capture.u_readout.field_bad_reg[1]`` from ``slot_ws_reg``, +0.07 ns). Two runs of the final RTL gave the same figures. On the RTL before the record writer's span words and TMR positions were merged, two runs gave +0.03 ns on the trigger slots' prior words (``u_trigger.g_slot[0].u_slot.g_prior[3].u_word``) from ``u_trigger.u_hit.hit_seq``, with 730,690 cells. The run before, with the readout's run state newly in a TMR word (``u_state``), missed by -1.14 ns (TNS -3.05 ns over 4 endpoints), all in ``u_capture.u_readout`` from the voted run bit: the position parity (``track_parity_reg``) through a parity tree of about 300 bits behind emit and step, and ``fseq_after_reg[31:28]`` through a 32-bit incrementer that synthesis built with step as its carry in. The readout now forms the parity of each outcome of emit, step and a finished word from registers and lets those signals select last, and holds the increment of ``fseq_after_reg`` in a register of its own. A run of the design before the TMR run state met with +0.10 ns on the record writer's length copies and had 726,836 cells. A run of the same design before the front end's split gave the same cell count and the same endpoints (``make synth``). Two runs of ``make synth`` on the RTL before the flop arrays' second write-back port and the front end's split gave the same figures as each other: 676,408 cells, +0.15 ns of worst setup slack and a TNS of 0, on the trigger slots' window words (``u_trigger.g_slot[1].u_slot.g_take``) from ``u_capture.u_readout.queue_first_reg``, with the front end's accumulator at +0.42 ns (``u_front_end.r3_acc_reg[12]``), the trigger's threshold stage at +0.47 ns and no 5/3 stage 3 word among the 200 endpoints of the report, whose last had +0.55 ns. The estimate of its own layout gave +0.07 ns from ``rst_n`` to ``irq`` in both. Those two runs missed nowhere, so no RTL was changed for timing until the readout's TMR run state. The two runs of the same RTL were alike, and the spread of about 1.5 ns given below is between runs of slightly different RTL, where synthesis spends the slack on other paths. The second write-back port moved the worst endpoint to the record writer, whose RTL did not change, so the margin of +0.10 ns that it gave was inside that spread. A run of nearly the same RTL, before the trigger's apply spans, the front end's held settings and the TMR control words were merged, missed by -0.39 ns (total -6.98 ns over 19 endpoints), all in the front end's high-pass accumulator (``u_front_end.r3_acc_reg`` from ``u_front_end.r2_filter_snoop_reg``, through the same-channel select of the filter state, the leak shift, the three-operand sum and the saturation), a one-cycle loop that was not changed. In the run before, which failed only on the 5/3 engine's stage 3 words (-0.13 ns, -0.25 ns in total, from ``u_dwt53.s2_level1_reg`` through the word select and four adders in series), it had more slack than the trigger's threshold stage (+0.17 ns). The 5/3 predict and update now take one carry-save row and one adder each, and the worst 5/3 endpoint (``u_dwt53.s3_word35_reg[63]``) meets with +0.04 ns, because synthesis built the shorter sums as ripple adders and spent the time gained on area. The new step was proved equal to the old one on every output by a SAT proof of a miter of the two modules, run outside the make targets. After the front end the worst are three more 5/3 stage 3 words (+0.09 to +0.10 ns) and the trigger's threshold stage (``u_trigger.u_hit.s3_thr_reg``, +0.43 ns). The capture readout buffer, which missed by -0.61 ns with a total of -103.57 ns from ``u_capture.u_readout.slot_reg`` through the full-width comparison of the frame with its padding, the buffer check and its write-back, is no longer among the 200 endpoints that the report lists, whose last has +1.07 ns, and the capture's worst listed endpoint is ``u_capture.u_poison.entry_addr_reg`` at +0.68 ns. The readout now registers its comparisons of frame, padding and write position a cycle ahead and reads queued window fields from registers, and the register file checks the shadow set's limits a cycle ahead, because runs made on the way failed on the readout's own new comparisons (-2.66 and -1.01 ns) and on the trigger's hold-off and slot registers from the shadow W and P word through the commit check and the apply (-1.28 and -0.84 ns). Earlier in this release the payload length's encode moved a cycle after its subtraction through three compared copies (-0.86 ns on ``u_record.u_plan.info_check_reg`` before), the 9/7 queue write was decoded a cycle early and its error queue counts off the report path (-0.84 ns on ``u_dwt97.u_to_out`` before), and the front end's watchdog limit was registered (-0.51 ns before). The trigger's slots moved to TMR words voted in narrow words, and the capture's queued-age test was split in two parts, because a wide vote took about a third of the cycle. The design grew from 583,112 cells before this release's EDAC and timing changes to 647,594 in a run with the flop arrays' second write port for scrub write-backs, the bounded 9/7 wait and the length copies, and the share of each was not measured. Synthesis builds every path just fast enough for its own estimate of the layout and spends the rest on area, so the slack timed here with ideal clocks and unbuffered fan-out lands near zero on whichever paths carry wide fan-out, and runs of nearly the same RTL have varied by about 1.5 ns. An earlier run of this release also failed on one 5/3 stage 3 word (-0.08 ns).
-* The capture readout reads the window fields of queued slots from registers loaded every cycle (``u_capture.u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``), which have neither check bits nor copies. A start compares them with the voted fields and ends the readout flagged when they differ, but an upset of one in a cycle that decides a pad or tests the queued age can misplace a pad or misjudge the pause without a flag. No test flips them, so the start comparison is not run by any test either.
-* The readout's registered comparisons are exact only while a queued slot's window fields do not change, which holds because the trigger writes them at the take alone. The capture checker asserts this (``a_queued_window``) and compares every registered comparison with the same comparison made from the registers of its cycle (``a_pad_beyond``, ``a_pad_at``, ``a_pad_ready``, ``a_group_ready``). A cycle in which the readout position fails its parity is left out of the three that read ``fseq_reg``, because ``capture_guard`` flips position bits and the readout ends in that cycle. These assertions ran in ``capture_*``, ``acquire_*``, ``top_window_extremes``, ``top_pretrigger_short``, ``top_upset_arrays_s1``, ``top_staging_s1`` and ``top_staging_s10`` to ``s13``, not in the rest of the suite.
+* The trigger's count pulses, its check result and the valid and flag bits of its hit pipeline are voted words, and its registered settings are compared with a copy. The votes of ``hit_valid``, ``hit_frame_start``, ``hit_wd`` and ``check_fail_reg`` sit at the head of the trigger decision. ``make synth UNIT=crs_trigger`` on this RTL gives -1.43 ns of worst setup slack by ideal clocks (58,170 cells, 7,962 registers, 442 TMR words). Every endpoint that misses is reached from an input port under the unit's port budget (``cap_first_seq`` into the first window bits of the hit stage, ``fe_sample`` into the squares), and the worst path between two registers keeps 1.86 ns. The estimate of its layout meets the clock with 0.09 ns to spare. Layout, the equivalence check and the ``crs_top`` synthesis were not run on this RTL.
+* The threshold snapshot is two arrays of 16 words, one per slot. ``top_scrub_traffic`` was not run on this organization, so the design description gives no measured sweep for it.
+* A flip of a data register of the trigger's hit path (a square, a threshold product, a frame number or ``hit_over``) can add, lose or move one trigger, and a trigger added or moved also moves the hold-off after it, which can turn a later candidate into a retrigger or back. This reaches beyond the event that holds the data, and no check finds it. The arithmetic of the hit test carries no check bits.
+* Timing: ``make synth`` on this release's final RTL misses 64 MHz at the slow corner by ideal clocks before repair: -2.48 ns of worst setup slack and a TNS of -87.05 ns, 839,746 cells with 116,070 registers, 928 TMR words in 2,784 copies kept, while the estimate of its own layout meets the clock with +0.02 ns. The worst endpoints are new in this release: the feature unit's error queue entries from its voted count (``u_feature.u_errq.queue_reg``, -2.48 ns, from ``u_feature.u_errq.u_count``), the 9/7 error queue's voted count from the written-flag tallies (``u_dwt97.u_errq.u_count_word``, -1.86 ns), the AXI writer's W check bits from the descriptor skid buffer's voted head (``u_record.u_axi_writer.wdata_check_reg``, -1.73 ns), the front end's watchdog gap word (-1.27 ns) and the error log's overflow event (-1.25 ns). No attempt was made on these paths in this release, so the miss is listed and not closed. The run before this release's control-state work gave the figures that follow. ``make synth`` on that RTL missed 64 MHz at the slow corner by ideal clocks before repair: -1.51 ns of worst setup slack and a TNS of -16.27 ns, 773,335 cells with 109,135 registers, 591 TMR words in 1,773 copies kept, while the estimate of its own layout meets the clock with +0.007 ns. Every failing path starts at a word of the capture readout's queue (``u_capture.u_readout.g_queue[2].u_word``) and ends at the readout's bound guard word (``u_capture.u_readout.u_guard``, -1.51 ns), the record writer's guard word (``u_record.u_guard_word``, -0.93 ns), the planner's word (``u_record.u_plan.u_plan_word``, -0.70 ns), the record error counter (``u_record.u_errq.u_err_count``, -0.46 ns) or the record writer's flag word (-0.25 ns), apart from the planner's burst parity (``u_record.u_plan.burst_parity_reg``, -0.44 ns from PAY_PROD). These are paths between units, which the unit runs do not time. Two attempts were made on the record writer's side this release (the bursts decided a cycle ahead, then the planner's registers checked by field), so the miss is listed here with its figure. An earlier run, with the control-state protection, the progress guard and the record writer's bursts decided a cycle ahead, missed 64 MHz at the slow corner by ideal clocks before repair: -0.62 ns of worst setup slack and a TNS of -1.83 ns over 5 endpoints, 772,771 cells with 109,043 registers, 585 TMR words in 1,755 copies kept. The worst endpoints are the capture readout's field check (``u_capture.u_readout.field_bad_reg``, -0.62 ns), the record writer's burst decision word (``u_record.u_plan.u_burst_word``, -0.36 ns, from the planner's voted slot flags through the end pointer select, the available count, the beat count and the room check) and the tree engine's check register (``u_tree.check_reg``, -0.13 ns). The estimate of its own layout gives +0.05 ns, from the capture start's voted word (``u_capture.u_ready_wait``) to a ring scrubber's write-back data. This run was made on the RTL before the record writer's page, room and descriptor address registers got their parity checks, which add parity trees beside the payload and descriptor requests and were synthesized in ``crs_record`` alone only (below). The run before the bursts were decided a cycle ahead missed by -2.01 ns (TNS -556.36 ns), with every worst endpoint in the record writer: PAY_PROD, the planner's slot word, the AXI writer's queue entries and queue word, each from the planner's voted word (``u_record.u_plan.u_plan_word``) through the available count and the burst decision. Registering the available count alone would have left the room check, the request and its fan-out in one cycle, so the whole decision moved a cycle ahead instead. The figures that follow are of the RTL before this change: ``make synth`` on that RTL met 64 MHz at the slow corner (ideal clock before repair) with +0.06 ns of worst setup slack and a TNS of 0, on the front end's high-pass accumulator (``u_front_end.r3_acc_reg``) from ``u_front_end.r2_filter_snoop_reg``, through the same-channel select, the leak shift, the three-operand sum and the saturation, a one-cycle loop that was not changed, and the estimate of its own layout gives +0.10 ns from a ring macro's read data to ``u_capture.g_ring[3].u_ring.s2_ce_reg``. It has 736,486 cells with 106,027 registers. The next endpoint is the readout's field check (``u_capture.u_readout.field_bad_reg[1]`` from ``slot_ws_reg``, +0.07 ns). Two runs of the final RTL gave the same figures. On the RTL before the record writer's span words and TMR positions were merged, two runs gave +0.03 ns on the trigger slots' prior words (``u_trigger.g_slot[0].u_slot.g_prior[3].u_word``) from ``u_trigger.u_hit.hit_seq``, with 730,690 cells. The run before, with the readout's run state newly in a TMR word (``u_state``), missed by -1.14 ns (TNS -3.05 ns over 4 endpoints), all in ``u_capture.u_readout`` from the voted run bit: the position parity (``track_parity_reg``) through a parity tree of about 300 bits behind emit and step, and ``fseq_after_reg[31:28]`` through a 32-bit incrementer that synthesis built with step as its carry in. The readout now forms the parity of each outcome of emit, step and a finished word from registers and lets those signals select last, and holds the increment of ``fseq_after_reg`` in a register of its own. A run of the design before the TMR run state met with +0.10 ns on the record writer's length copies and had 726,836 cells. A run of the same design before the front end's split gave the same cell count and the same endpoints (``make synth``). Two runs of ``make synth`` on the RTL before the flop arrays' second write-back port and the front end's split gave the same figures as each other: 676,408 cells, +0.15 ns of worst setup slack and a TNS of 0, on the trigger slots' window words (``u_trigger.g_slot[1].u_slot.g_take``) from ``u_capture.u_readout.queue_first_reg``, with the front end's accumulator at +0.42 ns (``u_front_end.r3_acc_reg[12]``), the trigger's threshold stage at +0.47 ns and no 5/3 stage 3 word among the 200 endpoints of the report, whose last had +0.55 ns. The estimate of its own layout gave +0.07 ns from ``rst_n`` to ``irq`` in both. Those two runs missed nowhere, so no RTL was changed for timing until the readout's TMR run state. The two runs of the same RTL were alike, and the spread of about 1.5 ns given below is between runs of slightly different RTL, where synthesis spends the slack on other paths. The second write-back port moved the worst endpoint to the record writer, whose RTL did not change, so the margin of +0.10 ns that it gave was inside that spread. A run of nearly the same RTL, before the trigger's apply spans, the front end's held settings and the TMR control words were merged, missed by -0.39 ns (total -6.98 ns over 19 endpoints), all in the front end's high-pass accumulator (``u_front_end.r3_acc_reg`` from ``u_front_end.r2_filter_snoop_reg``, through the same-channel select of the filter state, the leak shift, the three-operand sum and the saturation), a one-cycle loop that was not changed. In the run before, which failed only on the 5/3 engine's stage 3 words (-0.13 ns, -0.25 ns in total, from ``u_dwt53.s2_level1_reg`` through the word select and four adders in series), it had more slack than the trigger's threshold stage (+0.17 ns). The 5/3 predict and update now take one carry-save row and one adder each, and the worst 5/3 endpoint (``u_dwt53.s3_word35_reg[63]``) meets with +0.04 ns, because synthesis built the shorter sums as ripple adders and spent the time gained on area. The new step was proved equal to the old one on every output by a SAT proof of a miter of the two modules, run outside the make targets. After the front end the worst are three more 5/3 stage 3 words (+0.09 to +0.10 ns) and the trigger's threshold stage (``u_trigger.u_hit.s3_thr_reg``, +0.43 ns). The capture readout buffer, which missed by -0.61 ns with a total of -103.57 ns from ``u_capture.u_readout.slot_reg`` through the full-width comparison of the frame with its padding, the buffer check and its write-back, is no longer among the 200 endpoints that the report lists, whose last has +1.07 ns, and the capture's worst listed endpoint is ``u_capture.u_poison.entry_addr_reg`` at +0.68 ns. The readout now registers its comparisons of frame, padding and write position a cycle ahead and reads queued window fields from registers, and the register file checks the shadow set's limits a cycle ahead, because runs made on the way failed on the readout's own new comparisons (-2.66 and -1.01 ns) and on the trigger's hold-off and slot registers from the shadow W and P word through the commit check and the apply (-1.28 and -0.84 ns). Earlier in this release the payload length's encode moved a cycle after its subtraction through three compared copies (-0.86 ns on ``u_record.u_plan.info_check_reg`` before), the 9/7 queue write was decoded a cycle early and its error queue counts off the report path (-0.84 ns on ``u_dwt97.u_to_out`` before), and the front end's watchdog limit was registered (-0.51 ns before). The trigger's slots moved to TMR words voted in narrow words, and the capture's queued-age test was split in two parts, because a wide vote took about a third of the cycle. The design grew from 583,112 cells before this release's EDAC and timing changes to 647,594 in a run with the flop arrays' second write port for scrub write-backs, the bounded 9/7 wait and the length copies, and the share of each was not measured. Synthesis builds every path just fast enough for its own estimate of the layout and spends the rest on area, so the slack timed here with ideal clocks and unbuffered fan-out lands near zero on whichever paths carry wide fan-out, and runs of nearly the same RTL have varied by about 1.5 ns. An earlier run of this release also failed on one 5/3 stage 3 word (-0.08 ns).
+* The capture readout's window field copies (``u_capture.u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``) are compared with the voted fields in every cycle, and a difference while the slot is queued or read ends that slot's readout flagged. This flags the event also when the flip decided nothing. A flip of the queued slot's copy can also decide one pause of the running readout, which then sends one sample under ``pay_hwm`` or pauses one cycle, and that record is unchanged. ``capture_field_copies`` flips the copies of a running or queued slot, but not in the cycle of a start, so the start comparison (ID 57 address 1) is still run by no test.
+* The readout's registered comparisons are exact only while a queued slot's window fields do not change, which holds because the trigger writes them at the take alone. The capture checker asserts this (``a_queued_window``), asserts that a copy that differs from them is found in the next cycle (``a_copy_found``, ``a_copy_found_1``) and compares every registered comparison with the same comparison made from the registers of its cycle (``a_pad_beyond``, ``a_pad_at``, ``a_pad_ready``, ``a_group_ready``). A cycle in which the readout position fails its parity or a registered comparison differs from its inverted copy is left out of ``a_pad_beyond``, ``a_pad_at``, ``a_pad_ready`` and ``a_group_ready``, because ``capture_guard`` and ``capture_field_copies`` flip these bits and the readout then ends. These assertions ran in ``capture_*``, ``acquire_*``, ``top_window_extremes``, ``top_pretrigger_short``, ``top_upset_arrays_s1``, ``top_staging_s1`` and ``top_staging_s10`` to ``s13``, not in the rest of the suite.
 * Three deliberate test bugs, planted on copies of the RTL and run once in ``capture_s1``, were each caught by the new assertions: the start ignored in the selection of the registered comparisons (``a_group_ready``, ``a_pad_beyond``), the step ignored (``a_group_ready``), and a pad load ignored (``a_pad_ready`` only, twice). With the pad load ignored neither ``a_pad_beyond`` nor ``a_pad_at`` fired and the test's own sample checks passed, so no run reached a pad set on the slot being read at a frame whose position against the pad then differs. Such a case is checked only by those assertions, and no test is known to reach it.
 * The register file checks the shadow set's limits from the value that each shadow word takes next. A voted shadow word that changes without a write, which takes two flipped copies of one word, reaches the held check a cycle late. The held check is a TMR word whose corrections are counted with the commit word's, so one flip in each of them in one cycle counts once.
 * The payload length waits one cycle in three copies between its subtraction and its encode, for timing. Copies that disagree are counted and the length is formed again once, and then voted, but the same bit flipped in all three copies within that one cycle, or in two copies at both encodes, reaches the record with good check bits and no flag. The copies stay apart by the kept hierarchy of ``crs_copy_reg``, which ``make synth`` checks in the netlist.
 * A one-bit TMR word (the descriptor room, and the trigger slots' status and window bits) keeps odd parity, so that synthesis cannot merge a copy's parity register with its data register as it did with even parity. Every one of the 98 one-bit copy modules of the ``make synth`` netlist was seen to keep two registers, by a count over the netlist outside the make target, which does not repeat it. No netlist upset run shows the two-flip case.
 * The design has 736,486 cells (``make synth``), 5,796 more than before the record writer's span words and TMR positions. Before the readout's TMR run state it had 726,836, 50,428 more than the 676,408 of the two runs before the flop arrays' second write-back port, which takes a data select on every bit of every flop array and an encoder per array. The 9/7 engine synthesized alone, before that port, was 182,811 cells with 31,484 registers (``make synth UNIT=crs_dwt97``). An earlier run gave it about 128,600 cells, most of them the SECDED flop arrays of its contexts and level queues, and the share of the arrays was not measured again.
 * The 9/7 engine holds 22,656 bits of SECDED flop arrays by its design description (the unit testbench counts 13,152 bits in the eight arrays it finds), more on its own than the storage budget of about 20 Kbit for all flop arrays. The queues are deep because the lowest-level-first drain rule lets up to six lows wait at levels 3 to 5. A rule that drains the highest level first, and takes a low only from the second frame after its push, needs at most three and ends by frame W + 24 in a simulation of the step rule. It changes the step rule and was not built.
-* Layout and the equivalence check were run unit by unit on the twelve units that ``crs_top`` instantiates and on ``crs_tree_walker``, and each passed (``make pnr UNIT=...``, ``make equiv UNIT=...``). ``crs_top`` as a whole (726,836 cells) was not laid out, and no build at reduced sizes was tried. Its own logic outside the units (about 17,000 cells by the difference of the synthesis counts), the paths between units and a floorplan with all sixteen macros therefore have no layout, no timing after layout and no equivalence proof. These layouts and proofs, and the unit synthesis figures of the layout table, are of the RTL before the flop arrays' second write-back port and the front end's split. The port changes every unit with a flop array, and none of them was laid out or proved again.
 * The readout's bound and checks, the schedule's new TMR words, the coder's end guard and the 9/7 level check were run in ``capture_*``, ``dwt53_*``, ``rice_*``, ``dwt97_*``, ``top_smoke``, ``top_back_to_back``, ``top_generated``, ``top_upset_arrays`` (1,527 TMR copy flips, 1,527 TMR_FIX), ``top_staging_s1`` and ``top_scrub_traffic``, all passing, with ``make lint`` and ``make elab`` clean. The rest of ``make test``, ``make coverage``, ``make mutants`` and ``make formal`` were not run on this RTL, so the coverage, mutant and formal figures above are those of the earlier RTL, and the new lines of the guards are not in the coverage figure. The top-level tests ran on a build made before the 9/7 checker took the level check's report, which no top-level test makes.
-* ``crs_capture``, ``crs_dwt_sched``, ``crs_rice`` and ``crs_dwt97`` changed after the layout, equivalence and ``crs_top`` synthesis runs whose figures the tables above give, for the readout's bound and checks, the schedule's voted window length and slot control, the coder's end guard and the 9/7 level check. ``make synth UNIT=...`` of the changed units gives ``crs_capture`` 47,270 cells (6,520 registers) with a worst slack of -2.37 ns by ideal clocks and +0.007 ns by the estimate of its layout, ``crs_dwt_sched`` 1,170 (160) with +6.73 and +6.29 ns, ``crs_rice`` 27,792 (4,451) with +3.43 and +3.37 ns, and ``crs_dwt97`` 182,732 (31,517) with +0.88 and +1.37 ns. The capture's failing endpoints by ideal clocks are its input and output ports (``trig_valid`` and ``fe_valid`` into the pad registers and the poisoned-word table, ``queue_first_reg`` to ``ev_start`` and ``drop_free``), as before the change, when the same run of the earlier RTL gave -2.15 ns and +0.12 ns, and none of the readout's new registers is among its 200 worst endpoints, the last of which has -0.04 ns, so their slack by ideal clocks is above -0.04 ns but was not read exactly. ``make pnr`` and ``make equiv`` were not run again on these units, so their layout and equivalence are not shown for this RTL. The same holds for every other laid-out unit but ``crs_timebase``, because the flop arrays' second write-back port changed every unit that holds a flop array, the front end's split changed ``crs_front_end`` and the record writer's TMR positions and span words changed ``crs_record``. Every unit but ``crs_regfile``, ``crs_front_end`` and ``crs_timebase`` changed again for the control-state protection and the progress guard, and no unit was laid out or checked for equivalence on this RTL.
+* Every unit changed in this release (control-state protection, the readout's age rules, the early end through the schedule, the trigger's snapshot and frame error history, the register file's clear rules). On this RTL ``make pnr`` was run for every unit that ``crs_top`` instantiates and for ``crs_tree_walker``, and each met its checks (Layout of units). ``make equiv`` proved every routed netlist equal to its RTL except that of ``crs_trigger``, for which it gave no answer (exit 2): it paired no registers and suspects a hit-stage flag word (``u_hit.g_stage[2].g_flag[5]``) against the stage before it, with 142 golden registers merged by synthesis, and this was not traced, so that netlist is not proved equal to its RTL. ``make gate-top`` was not run on this RTL, so the netlist runs are of an earlier RTL. ``crs_top`` as a whole was not laid out.
 * Every unit is constrained with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it in ``crs_top``. A unit that passes alone therefore does not show that the paths between units meet 64 MHz.
-* By the synthesis estimate with ideal clocks, ``crs_trigger``, ``crs_capture`` and ``crs_feature`` miss setup by 1.68, 1.54 and 0.46 ns when synthesized alone (``make synth UNIT=...``), while their layouts meet it with 2.75, 1.27 and 3.72 ns at the slow corner. ``crs_capture`` holds every failing endpoint of the ``crs_top`` synthesis above, but its layout alone has other port budgets and a built clock tree, so it does not settle that miss.
+* By the synthesis estimate with ideal clocks, ``crs_trigger``, ``crs_capture`` and ``crs_feature`` miss setup by 1.43, 1.54 and 0.46 ns when synthesized alone (``make synth UNIT=...``), while the layouts of ``crs_capture`` and ``crs_feature`` meet it with 1.27 and 3.72 ns at the slow corner (the trigger's layout is not of this RTL, above). ``crs_capture`` holds every failing endpoint of the ``crs_top`` synthesis above, but its layout alone has other port budgets and a built clock tree, so it does not settle that miss.
 * The flow's repair with a hold margin of 0.2 ns inserted from 151 (``crs_dwt_sched``) to 70,134 (``crs_dwt97``) buffers, in every unit past 1,000 cells most of them counted as hold buffers (53,514 in ``crs_dwt97``), and these are most of the growth from the synthesized to the routed cell count (``crs_dwt97`` from 182,811 to 258,576). The final hold slack at the fast corner is below the margin in all but three small units, 0.09 ns at the least (``crs_capture``), and never negative.
 * The layout checks are the router's DRC count, the nets left without wires and static timing. The kit's DRC and LVS decks were not run on any layout. The router reported no antenna violation, which ``syn/check_pnr.py`` does not check.
 * The equivalence check runs in mode ``replace`` with free registers: every power-up of the routed netlist must act as some power-up of the RTL, and registers are not paired one to one. An x of the RTL as read, found in every unit but ``crs_timebase`` and ``crs_trigger``, must be matched for every value it could take (``golden_x: free``). The check was seen to fail (exit 1) once, on a copy of the routed ``crs_tree_walker`` netlist with one NAND gate made an AND gate, run by hand outside the make target.
@@ -654,7 +659,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * Only ``top_smoke``, ``top_back_to_back`` and ``top_generated`` of the top-level tests ran on the netlist of ``crs_top`` (``make gate-top``), besides its own tests ``reset_x`` and ``netlist_upset``. The netlist was the synthesized one, because ``crs_top`` was not laid out, and it ran with zero-delay cells and no SDF timing. The netlist build of the testbench leaves out the unit checkers and the upset, staging and queue tests, which reach into the RTL hierarchy. Only the port checker of ``crs_top`` and the reference model check the netlist.
 * The outputs of ``crs_top`` are gated by ``rst_n`` in the netlist, so they are known and low during reset whatever the registers hold. Only the cycles after reset in ``reset_x`` show that the registers behind them were reset.
 * ``netlist_upset`` flips one copy of seven of the 503 TMR words and one bit of one ring macro word. It does not flip two copies of one word or two bits of one macro word, so the netlist run shows no double flip. It was run with one seed only. A run outside the make target with bit 5 and the parity bit of the active WINDOW word flipped in two copies failed on the second record, as it must.
-* ``top_smoke`` passes on this RTL from X in the event-driven simulator (its run target in ``tools/``, ``TEST=top_smoke``, RESULT tb_top PASS checks=3112, no error line), where it failed before. Four causes were found and changed. The readout's ``fseq_after_reg`` had no reset, so the position check was X in the first running cycle and the readout's run state stayed X. The coder's written flags were set through a shift by ``s3_addr_reg``, which has no reset, and a shift by an unknown amount is unknown in every bit even when the enable is 0; the coder and the 5/3 engine now select the shift by the enable. The feature unit's control checks took the readout's error bit and the 9/7 output's channel and band outside their valid, so ``ctl_abort`` and then ``event_clear`` were X from reset on; they now take them only with their valid. These three were RTL faults. The fourth is a testbench construct: the band energy checker's spacing assertions called functions that read the stage registers directly, which that simulator reads after the clock edge, so every coefficient failed (8,192 messages); the stage registers are now passed as arguments, so they are sampled, and a valid stage whose fields are unknown counts as a match. The target now also fails on any error line of the log, because the simulator goes on after a failed assertion and the test can still print PASS. Only ``top_smoke`` was run from X on the RTL; ``make gate-top`` was not rerun on a netlist of this RTL.
+* ``top_smoke`` fails on this RTL from X in the event-driven simulator (its run target in ``tools/``, ``TEST=top_smoke``): the readout's inverted copies of its registered comparisons are checked every cycle, and at the first start the comparisons that the start does not select (``group_fseq_reg``, ``group_fseq_next_reg``, ``position_held_reg``, ``position_load_reg`` and their next values) are still unknown, because the position they come from is loaded only at a start. The check is then unknown, the readout's run state becomes unknown and the event comes out ABORTED, and the TMR_FIX sum, which counts its own word's correction, keeps ``irq`` unknown from then on. In two-state simulation and in silicon a comparison and its copy are formed from the same value and agree. The mend is to check only the comparisons that the cycle selects, or to reset the position registers. Three earlier causes found by the same run were mended (voted UE flags of the 5/3 output queue and the coder, and the tree engine's bank window stages, each now taken with its valid). The run passed on the RTL before this release.
 * The SRAM read plus SECDED decode fits the fixed two-cycle latency with +1.51 ns at the slow corner, from a timing run of the synthesized netlist outside the make targets, so no make target repeats that figure yet.
 * Coverage exclusions are the constant functions that only set parameters at elaboration. Before they were excluded the same tests gave 96.4 percent of lines and 97.2 percent of branches (``make coverage``). A line counts as hit when any point on it is hit, and Verilator counts case items as lines, so the branch figure holds only if, else and conditional arms.
 * Coverage holes that no test reaches: a capture queue push and pop in the same cycle, a second poisoned ring word in one macro while the first is held, an uncorrectable read in the feature unit's send pipeline that alone sets the event error, the record error queue's lost flag at a saturated count, and a tree event that finds its bank still initializing. The recovery arms of the descriptor buffer's, the record's and the payload planner's state machines from an unused encoding are reached only by an upset of the state register, which no test injects, so they stay in the measure. This list was read from an earlier coverage report. The report of this release (``make coverage``) leaves points unhit in ``crs_capture_poison.v`` (24 of 27 lines), ``crs_capture_readout.v`` (154 of 159 lines, 64 of 66 branches), ``crs_record_errq.v`` (64 of 66 lines, 32 of 34 branches), ``crs_desc_buf.v``, ``crs_record.v``, ``crs_record_plan.v`` and ``crs_feature.v`` (one each), and these were not all matched to the list.
@@ -666,7 +671,10 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * Use case 4's drop rate is not shown below 1 percent. A run aimed at 2,000 triggers per instance (``make traffic EVENTS=100 SEEDS="1 ... 24" SLOW_SEEDS=25 SLOW_EVENTS=20 TIMEOUT=14400``) had not finished (verification plan, Scale runs). Its figures below are of earlier runs. ``make traffic`` counted 5 drops in 535 triggers (0.93 percent) over its two runs (``make traffic EVENTS=40 SEEDS="1 2 3 4 5 6" SLOW_SEEDS="7" SLOW_EVENTS=20`` and ``make traffic EVENTS=28 SEEDS="8 9" SLOW_SEEDS="7" SLOW_EVENTS=20``), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. Every drop was DROP_SLOT. One impact pair took 12 to 21 s of wall time on a loaded machine, so the two runs filled about 50 minutes on two simulation jobs, and longer runs were not made. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. An earlier run on older RTL with an 8-page payload ring counted 7 drops in 861 triggers (``make traffic EVENTS=120 SEEDS="1 2 3 4"``), and it is not pooled with these figures because its testbench and RTL differed. ``top_traffic_long`` runs 225 back-to-back records on one instance.
 * ``make traffic`` failed on seed 4 (``tb_dual`` with ``+seed=4 +test=sustained +events=1 +w=2048 +p=512 +holdoff=1024`` repeats it in seconds), where an impact still rang at the P-th frame after the apply. The trigger counted the P frames of the hold-off from frame starts at its hit stage, 25 cycles after the ADC port, so a frame already in progress when the COMMIT write was accepted counted as the first, and the DUT triggered one frame before the model (time 3,212 against 3,213). The interface specification now counts those frames at the ADC port from the first one that starts after the COMMIT write is accepted, as the model did, and the trigger leaves out the frame starts that were ahead of the write. That ``tb_dual`` case now passes and ``top_apply_ringing`` puts ringing at the P-th frame after eight applies at different words of the frame. On copies of the RTL, ``top_apply_ringing`` failed at its first apply with the old count (the DUT two frames early) and at its fifth with the skip lengthened from 24 to 31 cycles (one frame late). Seed 4 ran again for 40 impacts per instance in ``make traffic EVENTS=40 SEEDS="1 2 3 4 5 6" SLOW_SEEDS="7" SLOW_EVENTS=20`` and passed.
 * After an apply the trigger leaves out the frames whose first word reached the ADC port by the cycle of the COMMIT write, of a CTRL write that cleared TRIG_EN under an open candidate, or of a DROP_DESC that stopped a capture, and the front end switches to the new FILTER, MS_MIN and GAIN values at the first frame that the trigger counts (design description, Trigger and Front end). ``top_apply_trig_en`` clears TRIG_EN at eight words of the frame under a candidate that one channel holds open, with ringing at the P-th frame after each apply and the gains of the other fifteen channels switched from 0, and ``top_apply_gain`` changes GAIN, FILTER and MS_MIN with no boundary to wait for while an impact rings through the switch, so that the first frames of each record ran under both settings. ``top_apply_gain`` passes with every record bit-exact with the model (``make test``), and on a copy of the RTL before this change it failed on all eight records, whose features and payload differ from the frame of the switch. ``top_apply_trig_en``, which checks that the model holds the commit until TRIG_EN is cleared and clears it four frames after the COMMIT write, passes too, and on the copy of the earlier RTL every one of its eight records came one or two frames early (time 2,540 against 2,542 at the first apply) and differed in every payload word. A first form of it, whose candidate hit was too weak to open a candidate at every apply, was replaced. No test puts ringing at the P-th frame after an apply made by a DROP_DESC, whose span of 25 cycles from the drop was set by reading the RTL and the model.
-* A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word reached the ADC port up to 10 cycles after the boundary. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. The same holds after a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words. Switching earlier would need the front end to wait for the hit decision. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. These cases were found by reading, and no test drives them.
+* A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. ``front_end_boundary`` fails on it: of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings (listed in the known failures). The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. A mend needs the front end and the trigger to change together, for example by conditioning the words that follow a pending commit with both settings until the hit decision, and was not made. The same holds after a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. These two cases were found by reading. ``top_gain_hit_boundary`` drives the first of them with the qualifying word at channels 8, 11 and 14 and fails on this RTL, and no test drives the others.
+* A flip of a data register of the front end (the input line's samples, the frame settings and the pipeline registers of the conditioning and the mean square) reaches the channel's high-pass and mean-square state, as a wrong ADC code does, so later words of that channel and later events can differ until the state has settled. The mean square decays with ``2^MS_SHIFT`` frames. Found by reading the state updates, and no test measures it.
+* The timebase's ``time_sync`` synchronizer is a single ``crs_sync2`` and carries no check, so a flip of one of its two registers acts as a one-cycle pulse on the pin and can arm a load of TIME_LOAD at the next frame start. Three voted synchronizers would need the synthesis script to keep them apart, and their disagreement at a real edge could not be told from an upset. The error counts inside each unit's error queue (``crs_err_count``, shared by the units) also have no check, so a flip there changes CE or UE.
+* The routed netlist wrapper of the timebase in ``dv/gate`` reads registers of the timebase as it was before its TMR words, and the timebase testbench now flips copies of those words, so the gate-level run of ``timebase_*`` needs the timebase laid out again and the wrapper brought to its names.
 * The trigger acts on a CTRL write that clears TRIG_EN two cycles after the write is accepted, at its hit stage, so hits of words that were at the ADC port up to 23 cycles before the write are ignored, while the reference model still takes them. Such a hit can open or qualify a candidate in the model that the DUT never opens. The interface specification does not give the cycle at which TRIG_EN acts on words. ``top_apply_trig_en`` keeps hits away from its CTRL writes. Found by reading, not run.
 * ``make traffic`` truncated none of its 530 records with a payload ring of 64 pages (256 KB, about ten events of 24 KB at W = 2,048). The 7 TRUNCATED of 854 records in the earlier run came with the testbench's old ring of 8 pages (32 KB), which held one such event. None was truncated with the larger ring, which points to the testbench's ring and not the block, but the 8-page ring was not run again on this RTL. The memory model stalls AW and W in 30 percent of cycles and answers within 40 cycles, and the run does not report how close the payload FIFO came to an overflow, so truncation by FIFO overflow was not measured.
 * The descriptor ring filled only on the slow seed (4 descriptors, a consumer polling every 500,000 cycles, slow seed 7 of ``make traffic EVENTS=28 SEEDS="8 9" SLOW_SEEDS="7" SLOW_EVENTS=20``), with 4 DROP_DESC in 33 triggers. A DROP_DESC frees its slot but is not visible at the ports, so ``tb_dual`` enables only the DROP interrupt, holds the model feed at each rising edge of ``irq``, clears the interrupt and reads DROP_DESC to tell a descriptor drop from a slot drop. The dropped event is the oldest one without a record, or the one after it when a descriptor is reserved but not published at the edge. Two drops behind one edge fail the run, because their release cycles are then unknown. The first slow run (slow seed 7 of the first run) always released the oldest event without a record, which could be the one ahead still holding its reservation, and failed (unit 2, event 13 recorded where the model expected DROP_SLOT, and RETRIGGERS and CAND_EXPIRED differing). The same seed passes with the reservation counted, so that failure was the testbench's. Seeds 1 to 6 ran on the testbench before this change, which alters only DROP_DESC releases, and they had no DROP_DESC. The cycle watchdog on the slow seed is 900,000 cycles, 400,000 beyond the consumer's poll. The other interrupt causes are not enabled in ``tb_dual``, including ``top_dual_sustained``.
@@ -677,11 +685,12 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A frame with a repeated valid word (17 words) starts the next frame early and advances time by one frame, with frame errors counted, as the frame rules state.
 * RETRIGGERS counts every qualified coincidence in a hold-off, so the triggering impact's own ringing dominates it and it does not count independent impacts.
 * With corrupted tags, a channel that recurs within four words loses the earlier word's mean-square update, which the reference model bounds but cannot predict.
-* Control state under upsets (interface specification, Control state). Every unit's control registers are TMR words or carry parity whose failure reports the unit's control-check memory ID (23, 39, 47, 61, 62, 63), counts UE and, between the readout and the record writer, raises an abort that makes the record writer end the events in flight as ABORTED records and clear those units. The design description lists each unit's registers with their protection and its data registers with their bit counts. In this release the tree engine's bank window stages, bad-bank pulses and report waits, the trigger's and the capture's report waits, the 9/7 engine's stage 1 step fields and the record writer's page, room and descriptor address registers gained TMR or parity. Left without a check, each with its reason in the design description: the register file's side of the bank window (``crs_bank_window``, its 6 request bits including ``req_busy_reg`` and the 64 bits of staged low words), where a flip can hold the window and the AXI4-Lite access that waits on it until reset, because voting them needs a TMR_FIX input of the register file that is not yet wired; the capture readout's ``pause_ok_reg`` and the check result and report pulse flags of every unit, which live one cycle, so a flip there loses a detection only together with a second upset; and the count registers of every error queue, where a flip can lose, repeat or misaddress one log entry. Parity finds an odd number of flipped bits in a group, not an even one. A trigger control check that fails flags the record of the trigger that takes a slot in that cycle FE_UE (``trigger_check_take``), as the interface specification gives, but a trigger can still be taken in the cycle right after the failure, because the frame count restarts one cycle late; that trigger is flagged through the failure's span, against the specification's P frames without a trigger. A capture writer-side or poison-table check that fails flags every readout sample for 4,104 frames, more windows than the frames of the failure need. A flip in a checked group between events, including the record writer's planner registers while no event is in flight, makes an event clear and a UE count, so a sound event can come out ABORTED (flagged, never silent).
-* ``top_clear_skew`` fails with unflagged differences. After its first clear in mid-payload (event 22), event 23 carries timestamp 10,701 where the model has 10,465, and from the next clears on every record equals the model's next event in timestamp and payload length (event 45's 713 words against the model's 706 are this shift). Each payload has the length of the window it carries, so the 5/3 engine and the coder are not suspected, and the trigger's handling of that case or the model's is not yet settled. ``top_guard_reading``, ``top_clear_double`` and ``top_control_s1`` to ``_s3`` fail on the feature unit's and band energy's bound checkers at and after an event clear (``a_flag_set_kept``, ``a_channel_order``, ``a_vector_continuous``, ``a_last_is_channel_15``). Whether the checkers or the units are at fault was not settled, so a silent difference after a clear is not ruled out and the block is not released.
-* The control test's register table (``dv/top/tb_top_control_table.svh``) is generated by ``scripts/gen_control_table.py`` from the design description's protection tables and lists. Names with a wildcard (``a1_*_reg``, ``err_*_reg``) are not drawn, and ``top_control_*`` flips only those of them that ``dv/top/control_extra.txt`` names as rows. The generated file lists every name it leaves out with the reason. Parity rows check that UE grew, not which memory ID was logged.
+* Control state under upsets (interface specification, Control state). Every unit's control registers are TMR words or carry parity whose failure reports the unit's control-check memory ID (23, 39, 47, 61, 62, 63), counts UE and, between the readout and the record writer, raises an abort that makes the record writer end the events in flight as ABORTED records and clear those units. In this release the front end's watchdog, input line, frame tracking, stage flags and sequence number, the timebase's time and load control, every memory wrapper's init sweep, scrubber and write-back control, the AXI4-Lite slave's valid, started and response bits, the counters' pending and registered increments, the bank window's request bits and staged low words, the error queues' counts, the trigger's count pulses, check result and hit-stage flags, and the report and UE flags of the 5/3 engine, the coder, the 9/7 engine and the band energy pass became TMR words, the trigger's registered settings are compared with a copy, the readout's registered comparisons carry an inverted copy and the AXI writer's W data register carries check bits. Left without a check, each named in the design description: the AXI4-Lite slave's address, data and strobe registers (72 bits), where a flip while a write waits can send it to another register or bank word; the error log's head, tail, count, overflow and valid bits; the carry registers of ``crs_err_count``, where a flip adds or loses up to 31 CE or UE counts, left plain because the paths into them miss 64 MHz; the write-back data registers of the memory wrappers (``wb_data_reg``, ``user_wb_data_reg``), where a flip writes a wrong word back with fresh check bits; the one-cycle report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass; and the ``time_sync`` synchronizer. Each of these breaks the rule that a flip changes no later event. Parity finds an odd number of flipped bits in a group, not an even one. A flip in a checked group between events, including the record writer's planner registers while no event is in flight, makes an event clear and a UE count, so a sound event can come out ABORTED (flagged, never silent).
+
+* The control test's register table (``dv/top/tb_top_control_table.svh``) is generated by ``scripts/gen_control_table.py`` from the design description's protection tables and matched against the flops of the elaborated ``crs_top`` (``scripts/list_flops.py``). It does not name 1,308 flops, which are neither TMR copies nor memory words, and the control tests fail while any is unnamed (``CTL_UNCOVERED``). About 1,100 of them are registers of every ``crs_ram_secded`` and its scrubber, which the description names relative to each instance and the generator cannot expand. The rest are registers of the 5/3 engine's stage 2, the 9/7 data path, the band energy pipeline and its log table, the coder, the planner, the error log, the error counters, the walker and the trigger, which no table of the description names. ``make control-table`` fails only when the committed table is not the generated one. Parity rows check that UE grew, not which memory ID was logged.
+
 * The readout position carries one parity bit, and the 9/7 level state one per level and one over the stored flag and W. Each finds an odd number of flipped bits in its group, and two flips in one group within a cycle pass unseen. A flip of the readout position between readouts is neither found nor counted, and it cannot reach a record because the position is loaded at each start, except ``written_seq_reg``, which the next frame group's write overwrites. A flip of the 9/7 level state between events flags the next event although that event's first slot clears the state. ``dwt97_level_upset`` flips only a queue head or tail after the event's last step, so it checks the flag, the report and the count, and no test flips the state while it steps.
-* The readout's bound (``32 * W`` cycles in which the readout is neither paused nor waiting for an unwritten frame) does not run while the readout waits for the writer. A readout held by an upset in that state while the ADC is silent, with WATCHDOG at 0, is not ended until the ADC delivers the frame. A held readout at W = 2,048 (65,536 counted cycles, about 4,096 frames) lets the event queued behind it age past the ring, and that event then ends at its start on the age test, so one upset flags two records. The most counted cycles beyond ``16 * W`` seen in ordinary traffic were 815 (``capture_s1``, ``capture_hwm``, ``capture_wrap``), and the bound was set from that figure and from reading the readout, not from a proof.
+* The readout's bound (``32 * W`` cycles in which the readout is neither paused nor waiting for an unwritten frame) does not run while the readout waits for the writer. A readout held by an upset in that state while the ADC is silent, with WATCHDOG at 0, is not ended until the ADC delivers the frame. A held readout at W = 2,048 (65,536 counted cycles, about 4,096 frames) ends on the age of its next frame at 4,064 frames instead, and an event queued behind it whose first frame is older than that frame has then aged past the limit and ends at its start on the age test, so one upset can flag two records. The most counted cycles beyond ``16 * W`` seen in ordinary traffic were 815 (``capture_s1``, ``capture_hwm``, ``capture_wrap``), and the bound was set from that figure and from reading the readout, not from a proof.
 * The record writer's registers formed again every cycle (``desc_addr_reg`` and the planner's page, address and room registers, 205 bits) carry parity by field, formed from the next value and checked every cycle, with ID 63 address 1 and an event clear on failure (``record_guard_check_room``, ``_burst``, ``_desc``). Two flips in one parity field in one cycle pass unseen, and no test shows that the decision hold after a failed room check is needed, because ``record_guard_check_room`` still passed on a copy without it.
 * ``make synth UNIT=crs_record`` on the record writer with its bursts decided a cycle ahead and the parity checks of its page, room and descriptor address registers gives 107,534 cells (14,843 registers) and misses 64 MHz by ideal clocks with -0.33 ns of worst setup slack on the burst decision word (``u_plan.u_burst_word``) from the planner's voted word, then the descriptor address parity from ``desc_count`` (+0.36 ns) and the planner's decision parity (+0.71 ns), while the estimate of its layout meets it with +0.17 ns. The run before the parity bits were split by field gave 107,552 cells and +0.43 ns, with the burst parity at +0.53 ns and the decision word at +1.19 ns on the same logic, and the runs with the decision a cycle ahead but without parity checks gave between +0.18 and +0.60 ns, so the decision word's slack moves by about 1.5 ns between runs of slightly different RTL. The run before the decision moved gave 106,835 cells and -0.83 ns (TNS -11.57 ns) from the planner's voted pointers (``u_plan.u_plan_word``) through the available count and the burst decision. In the ``crs_top`` run the decision word missed by -0.36 ns (Timing above), and the parity checks were not run in ``crs_top``. The ``crs_top`` register table of the control upset tests (``dv/top/tb_top_control_table.svh``) was not generated again from the design description, so it still lists the planner's page and room registers and ``desc_addr_reg`` without protection and lacks their parity bits.
 * The formal proof ``record_guard`` is bounded (depth 32, ``make formal``) with the planner, the descriptor buffer, the payload FIFO and the error queue as black boxes. It shows that the guard fires exactly at its reference count, clears or drops as specified, and never counts past its limit. That an ended record is then written within the writer's drain is shown by the unit tests ``record_guard_*`` only, not proven. The concurrent assertions of the same properties run in four of those tests in the simulator (``make formal-sim``).
@@ -702,12 +711,14 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The progress bound of the record path is proved only in part. ``record_guard`` (``make formal``) is a bounded proof of depth 32 with a small limit and with the planner, the descriptor buffer, the payload FIFO and the error queue as black boxes: the guard fires exactly at its reference count, clears or drops as specified and never counts past its limit. Its induction did not hold, so it is not unbounded, and that an ended record is then written within the writer's drain is shown by the unit tests ``record_guard_*`` only. ``make formal`` also proves that the AXI writer never goes three cycles without a step while it holds work, with AWREADY and WREADY low at most one cycle in a row, each response at most two cycles late and the data always ready.
 * The trigger proof shows that a taken slot is announced at most once and only while held, not that the announcement comes. It waits for a word of every channel or the watchdog's fill.
 * The record and trigger proofs cut submodules to free inputs: the payload FIFO, descriptor buffer, error queue and, in the descriptor proof, the payload planner of ``crs_record``, and the hit stage, hold-off, error history, threshold snapshot and error counter of ``crs_trigger``. The properties therefore hold for any behaviour of those parts and say nothing about them. The descriptor proof fixes DESC_COUNT at 1 to 3 and the payload proof PAY_PAGES at 1 to 3, so a ring register change while RING_EN is 0 is not covered. Their covers reach a descriptor's second half and a first payload burst, not a finished record, a full ring or a wrap, which the bound checkers reach in ``record_descfull`` and ``record_ringfull``.
-* The lint, test, coverage, mutant and formal figures above come from one run of ``.ci/run`` on a clean clone of this release's RTL with an empty HOME, which took 68 minutes on the 8 cores of a machine that other runs were loading (``make ci``). Lint, elaboration, the model self-tests and the 49 formal-sim and proof runs passed. ``make test`` gave 214 passed and 4 failed: ``top_guard_reading``, ``top_clear_double`` and ``top_clear_axi_pending`` passed although listed, so they were taken off the known failures after the run, and ``top_upsets_scale_s1`` failed unlisted on a testbench race (a DESC_PROD read abandoned by the reset of its next phase was judged as a register value), which was fixed after the run. Because that test wrote no coverage data, ``make test`` failed its coverage step in that run, and the coverage figures lack that test. The mutant table gave 25 killed, 9 proved equal, 2 waived and 1 undecided (M010): the two halves of its induction proof ran at once from one proof file and corrupted the status database that they share. Each half now has its own file, and a run of M010 and M031 alone after the change proved both (``scripts/mutants_run.py --only``). The fixes after the run were not run through ``.ci/run`` again. M036's proof ties the bits that the mutant leaves without a driver to 0, so it shows the mutant equal to the design only for a netlist that ties them low, not for other values and not under the four-state semantics of simulation. An attempt to leave them free did not get through eqy's partitioning.
+* The lint, test, coverage and formal figures above come from a run of ``.ci/run`` on a clean clone of this release's RTL with an empty HOME (23 minutes on 8 cores, ``make ci``). Lint, elaboration, the control table check, the model self-tests, every test but the known failures and every proof passed, with 99.8 percent of lines, 99.8 percent of branches and 29 of 29 cover points. Its mutant step failed because the scrubber's only row had left the table with its rewritten line. A second run, with a scrubber row drawn, passed all but the mutants (40 minutes, with layout runs beside it): two rows had lost their lines to a later edit of the coder, M036's proof lacked the TMR word files that the 9/7 error queue now uses, and M010's proof failed from reset. After those rows were re-pointed, given the files or waived, the whole mutant table was run alone on the final tree (``scripts/mutants_run.py``): 21 killed, 9 proved equal, 2 waived, none survived, of 32 rows. No third ``.ci/run`` was made.
+* M010 (the reset value of the schedule's voted window length) is waived: since the schedule counts its positions from the window length, the reset value reaches the view that its proof compares in the first cycle after reset, and no test sees a difference because the first readout sample loads the word. Which output differs there was not traced.
+* Mutant rows M007, M009, M017, M023, M032 and M041 left the table because their lines were rewritten in this release, and M045 was drawn for the scrubber, whose only row was M041.
 * The trigger's own unit test uses a cycle model written with the RTL. The independent checks are ``acquire_*`` and the top-level tests.
 * Untested by any run: a hit in the frame just before the first captured frame when two frame starts reach the trigger within four cycles of capture start, and the one-cycle delay of the voted window, coincidence, hold-off and HP_SHIFT settings into the trigger, which the P-frame hold-off after an apply is argued to hide.
 * The reference model accepts either record (BANK_UE or NO_BANK) while it cannot tell whether a walk or the scrubber found a bank's uncorrectable word first, bank window reads are not fed to it, and its scrub deadline uses the SCRUB_INTERVAL in force at the flip.
 * The event-driven simulator's run of ``dwt97_dense`` (its make target is in ``tools/README.rst``) fails: the 9/7 unit testbench finds no flop array for its upset hooks there. The same test passes in Verilator.
-* One file is past the house guide of about 600 lines of logic, counted as lines that are neither blank nor comments: ``crs_top.v`` (759, instance wiring only). The front end's mean-square update moved to ``crs_front_end_mean_square.v`` (86), which leaves ``crs_front_end.v`` at 570.
+* One file is past the house guide of about 600 lines of logic, counted as lines that are neither blank nor comments: ``crs_top.v`` (759, instance wiring only). The front end's mean-square update is in ``crs_front_end_mean_square.v`` (86) and its error report queue in ``crs_front_end_errq.v``, which leaves ``crs_front_end.v`` at 575.
 * ``crs_top.v`` is not split, because every unit connects to the register file and its error and count inputs. A sub-top of related units (the time base, front end and trigger, the feature unit, tree engine and record writer, or the register file and record writer) would take off no more than about 70 of its 752 lines of logic, as counted from the nets that each group keeps inside and the ports of its instance. The groups that would take off 150 lines or more join unrelated units, such as the register file, trigger, tree engine and record writer.
 * A flagged record's payload start and length come from the planner's TMR span words through ``u_record.u_plan.span_pick_reg`` and ``span_word_reg``, which carry parity per stage. A stage that fails its check holds word 4 of every record, not only of flagged records, for up to two cycles. No top-level test injects a flip there.
 * ``make synth UNIT=crs_record`` on this release gives 85,436 cells (13,521 registers), worst setup slack +0.60 ns on the AXI writer's W data from the descriptor skid buffer's voted head, 14 TMR words in 42 kept copies and 3 kept length copies. A run before the span's vote got its own stage missed by -1.00 ns on ``u_record.u_plan.span_word_reg``. The layout and equivalence figures of ``crs_record`` in the table above are of the RTL before the span words and the new TMR control words, and ``make pnr`` and ``make equiv`` were not run again on it. ``make synth`` of ``crs_top`` was not run again either, so its cell count, TMR copy count and slack predate this change.
@@ -717,7 +728,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * Features in error in one feature word of the record writer count once for the word, as the design description gives, so two upsets in features of one word give one count, while two upsets in the fields of one held tree result write give two.
 * The front-end flips with the ADC running (``+traffic``) tell the model of the flip just before the channel's word reaches the ADC port and flip the state word 12 words later. This relies on the design description's 16-cycle input line and its trigger decision 25 cycles after the port, which put the channel's previous state write before the flip and its next state read after it. A design whose state pipeline differed would show as a record mismatch, not as a wrong restart.
 * ``top_scrub_traffic`` scans every 2,048 cycles and on the cycle of each memory's bound, so a memory that clears late fails, but the clear time of each flipped word is not measured exactly. No run has shown the scan at the bound fail, because no memory cleared late.
-* ``top_control_s1`` to ``top_control_s3`` fail (known failures). They flip one bit of one control register per event and judge every record against the model (verification plan, Top-level tests). In a run on the RTL before the readout's bound, the schedule's TMR window length, the coder's end guard and the record writer's TMR positions were merged, over 600 events on seeds 101 to 103, flips in registers without check bits gave 46 records that differ from the model with no flag and 9 hangs, where no record came for 100,000 cycles and the block was reset. The blamed registers of the silent differences are the payload FIFO's skid pointers (eight of the records, and every later payload of the segment differs), the tree walker's root FIFO, pointers, count, continuation and read pipeline (a wrong class or margin), the capture's frame position, pending mask, readout position, readout queue, pad and poisoned-word table, the descriptor buffer's skid pointer and counted flag, the feature unit's arrival order, the 9/7 step state and the energy pass state (wrong energy ratios), the 5/3 output queue pointer, the coder's flush flag and the tree's FE_UE flag. Four of the nine hangs blame the 5/3 level schedule (``u_dwt53.u_levels.avail_reg``, ``pairs_reg``), against the design description's statement that no unprotected register can hold a unit for ever. The blame takes the latest unprotected flip among those that could have reached the record, or for a hang the earliest, so a named register is a suspect, not a proof, until it is replayed with ``+register``. Two were replayed on seed 7 with ten events (``+test=control +events=10 +register=...``, the tb_top binary run by hand, outside the make targets): every flip of ``u_record.u_pay_fifo.skid_head_reg`` but one gave unflagged payload differences (bit 0 at cycle 20,599: 19 of 595 words of event 1, then all 474 of event 2), and bit 8 of ``u_dwt53.u_levels.avail_reg`` at cycle 20,599 gave event 1 an unflagged payload with 6 of 595 words and 517 window samples wrong, after which the block was still busy (STATUS 00000209) 400,000 cycles into the drain. Flips of ``u_feature.u_energy.done_seen_reg`` fired the energy checker's ``a_no_coefficient_after_done`` (2,200 and 1,420 times on seeds 101 and 103), ``a_done_inside_wait`` and ``a_one_done_per_event``, and one run fired ``a_channel_order`` in the feature checker. Twice a record read right after a segment's reset held a descriptor word 0 of zero, with only a length copy or a poisoned-word entry flipped before it. Its cause was not found, and it may be a testbench fault of the reset between segments. The trigger's rows are drawn only with ``+trigger``, which was not run, and the control state that the design description names without a register name (the readout's pad registers beyond ``pad_valid_reg`` and ``pad_seq_reg``, the error queues' waiting reports other than those listed in the test's table) is drawn as far as the table names it.
+* ``top_control_s1`` to ``top_control_s3`` fail (known failures) on the 1,308 flops that the register table does not name (above). Their last runs on this RTL, 200 flips each, gave no hang: s1 two unflagged record differences (a record flag after a flip of ``u_capture.u_errq.stage_lost_reg``, which has no check, and the feature words of descriptor word 20 after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``), s2 two (descriptor word 1 of two events after a parity flip of ``u_tree.res_class_reg`` and a flip of ``u_record.u_axi_writer.w_check_desc_reg``), s3 none. TMR_FIX came 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. The blame takes the latest unprotected flip among those that could have reached the record, so a named register is a suspect until it is replayed with ``+register``, and none of the four was replayed. ``top_control_data_s1`` gave no hang and no unflagged difference in 200 data flips, and fails because RETRIGGERS, FRAME_ERRORS and CAND_EXPIRED differ from the model at its end, after flips of the front end's data registers, which reach the channel's filter and mean-square state and so the later hits (the front end's data register item above).
 * COUNTERS_CLEAR restarts event numbers, so the testbench allows it only with no event in flight and every earlier trigger recorded (``top_error_burst``, ``top_fe_upset``).
 * ``make upsets`` and ``make reconfig`` were not run at scale in this release. The figures of use cases 5 and 6 at scale come from the short runs ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` only.
 * ``top_upsets_scale_s1`` checks CE, UE and TMR_FIX per batch of up to eight flips, not per flip. CE is only bounded from below by the corrected words, because a flipped word that its memory rewrites before any read is never counted, as the interface specification allows, and a word read by a user and by the scrubber before its write-back counts twice. A double flip counts as flagged when its batch gave a flagged record or a BAD bank, so the figure does not tie each flagged record to its flip.
@@ -725,9 +736,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_reconfig_scale_s1`` does not see the thresholds of a record's generation in the record itself. They are checked only through the model, whose features and class depend on them.
 * ``top_upsets_scale_s1`` failed in the previous release because a single flipped bit in a payload FIFO word was still in the word 515 cycles after the flip at SCRUB_INTERVAL 16, past the bound of DEPTH x SCRUB_INTERVAL (512) plus the three cycles to the write-back. The cause was that both halves of the payload FIFO had their scrub enable and tick tied to 0, so no scrub read reached them and a flip was corrected only by traffic. The record writer now passes its own to the FIFO, the interface specification's bound stands, and the test passes (``make test``). The ring macro word flipped twice that was once not counted (seed 2, ``+sweep=0 +events=64``) did not fail again in runs of seeds 2 to 9 on a build with this fix: seed 2 drew no ring double flip, and seeds 3, 4 and 8 drew four, all counted. Seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) failed for causes not traced.
 * In one run of the first build of the upset scale test (seed 2, ``+sweep=0 +events=64``), a ring macro word flipped twice (word 1605 of ring macro 2) was still held at its bound of 2048 x 16 + 768 + 3 cycles with no UE counted and no log entry. A later run (seed 4) saw a ring word flipped twice counted within its bound, and the case was not reproduced. The interface's 768 cycles equal three tick intervals at the reset SCRUB_INTERVAL, and the design description loses credits when a macro's port is busy for three tick intervals, so the stated macro bound may not hold at a SCRUB_INTERVAL of 16 under traffic.
-* ``top_clear_skew`` was traced to the reference model, not to the RTL. When an ABORTED record frees a slot whose window is still open, the trigger stops the slot's capture and the noise-floor freeze in the cycle of the record's last descriptor response, at its hit stage, so the words that reached the ADC port from 24 cycles before that cycle are no longer frozen. The model lifts the freeze at the port cycle, so the two floors drift apart over a few hundred frames and a later hit that the model takes is not taken by the block (seed 117: channel 13 at frame 10,464). With the model's release applied to the port words from 24 cycles before the response, in an experiment outside the repository, the test passed (48 records, 10 ABORTED). The interface specification does not say which words a release stops freezing, nor whether a slot freed by an ABORTED record keeps capturing until its window closes, so the rule must be written there and the model changed to it.
-* The unflagged differences of ``top_control_s1`` and ``_s2`` that set the RETRIGGER flag were traced to the testbench and the model. A flip of a parity-checked trigger register fails the trigger's control check, which cancels the open candidate, ends the hold-off, takes no trigger for P frames, flags the following windows FE_UE, counts UE and logs ID 23, as the interface specification gives (the design description says that the hold-off ends, and the specification's Errors row does not). The model is not told of the failure, so it still counts the cancelled trigger, and from then on the block's records are the model's next events. The testbench accepts the FE_UE records as flagged and compares again once the span ends, where the shift shows as a silent difference and the blame falls on an unrelated flip. An approximate model of the failure removed every silent difference of seeds 101 and 102 in an experiment outside the repository. The ABORTED records' trigger flags 1100 against the model's 0100 are that FE_UE span, because the model's ABORTED check does not mask the flags that the testbench accepts. The control table lists the trigger's ``hold_valid_reg``, ``hold_len_reg``, ``lag_reg``, ``skip_reg`` and ``cand_*_reg`` as unprotected, because the generator does not read their protection entry (As above), and TMR_FIX came one above the flipped copies in both seeds, which was not traced.
-* When the readout ends an event early on a failed check, its last sample leaves on the channel it had reached, and the lifting schedule starts its drain at channel 0 of the next frame, so channels up to that one get a second slot within 16 cycles and the 9/7 engine gives the same coefficient twice into the band energy pipeline (``a_detail_spacing`` in ``top_control_s1`` and ``_s3``). Only the ended, flagged event's energies change. A fix that starts the drain at the next channel, with a unit test ``dwt97_early_end``, was made on a branch outside this release and not merged, because it was not run through CI in time.
-* After an event that the readout ended early (W = 2,048, end at frame 1,707 on channel 4), the next event's 5/3 coefficients and payload can differ with no flag (channels 9 and 10 came out as zeros), and the ended event's last coefficient and payload word lack ``coef_ue`` and ``pay_ue``. This was found by a unit test ``dwt53_early_end`` written on that same branch, which fails on this RTL too, and in replays of ``top_control_s1`` where about one in 70 early-ended events was followed by a record that differed over its whole payload with no flag. The cause in the 5/3 engine or the coder was not found. It is a silent difference in a later event, against the rule of the interface specification (Control state), so it blocks a release.
-* A flip of the AXI writer's W data register (``u_record.u_axi_writer.wdata_reg``, a data register) while WVALID is high and WREADY low changes WDATA during the handshake, which breaks the AXI4 rule that the bound checker's ``axi_w_stable`` asserts (``top_control_s2``), and changes one payload word of that event with no flag. A data register may change the event that holds the data, but not the protocol, and the control test does not yet tell the bound checkers of such a flip.
-* The top control test does not set the bound checkers' ``control_upset`` input from a flip until its clear, as the unit tests do, so the band energy checker's ``a_no_coefficient_after_done`` and ``a_pass_after_pipeline`` fire in the cycles between a flip of the energy pass state and its clear (``top_control_s1``, ``_s3``). A change to the control test that sets it for parity-checked feature registers from the flip to the cycle after the next event clear, and fails a flip that brings no clear within 16 cycles, removed those firings on a branch outside this release and was not merged.
+* The tests that drive only the block's ports for the cases of the design review's section Cases found at the ports pass on this RTL (``top_queued_age_stall``, ``top_early_end_next_exact``, ``top_one_word_frames``, ``top_frame_err_late_window``, ``top_snapshot_second_trigger``, ``top_clear_same_cycle``), except ``top_gain_hit_boundary``, whose cause is not mended (above). The reference model does not end a readout on the age test, so ``top_early_end_next_exact`` and ``top_one_word_frames`` take the WINDOW_UE flag of such a record from the interface specification and accept any payload for it. A clear accepted one cycle before the cause and a lone late window ended by the progress guard before the age test are not tested at the ports.
+
+* When the readout ends an event before a channel's first sample, the feature unit sends that channel's state word as the previous event left it, so the vector of the ended event, which is flagged WINDOW_UE and unclassified, carries the previous event's peak, arrival and clip values for that channel. No later event is affected. This was found by reading the RTL and no test checks the feature words of an early-ended event.
+* The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
