@@ -598,9 +598,10 @@ Missed targets:
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``), by -2.48 ns of worst setup slack and -87.05 ns of TNS by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.02 ns. The worst endpoints are the feature unit's error queue entries from its voted count (``u_feature.u_errq.queue_reg``, -2.48 ns, from ``u_feature.u_errq.u_count``), the 9/7 error queue's voted count from the written-flag tallies (``u_dwt97.u_errq.u_count_word``, -1.86 ns), the AXI writer's W check bits from the descriptor skid buffer's voted head (``u_record.u_axi_writer.wdata_check_reg``, -1.73 ns), the front end's watchdog gap word (-1.27 ns) and the error log's overflow event (-1.25 ns). No change was made for these paths. Synthesis builds every path just fast enough for its own estimate of the layout and spends the rest on area, so the slack timed with ideal clocks and unbuffered fan-out lands near zero on the paths that carry wide fan-out, and runs of nearly the same RTL have varied by about 1.5 ns.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
-* The ideal-clock setup slack of each unit synthesized alone was not measured on this RTL (``make synth UNIT=...``), and neither were the buffer counts of the layouts' hold repair (``make pnr UNIT=...``). The repair uses a hold margin of 0.2 ns, and the final hold slack at the fast corner is below that margin in every unit but ``crs_timebase`` and ``crs_dwt_sched``, 0.10 ns at the least (``crs_capture``), and never negative.
+* Synthesized alone, ``crs_trigger``, ``crs_capture`` and ``crs_feature`` miss setup by ideal clocks by 1.43, 1.54 and 0.46 ns (``make synth UNIT=...``), while their layouts meet it (Layout of units). ``crs_trigger`` gives 58,170 cells, 7,962 registers and 442 TMR words there. Every endpoint that misses in it is reached from an input port under the unit's port budget (``cap_first_seq`` into the first window bits of the hit stage, ``fe_sample`` into the squares), its worst path between two registers keeps 1.86 ns, and the estimate of its layout meets the clock with 0.09 ns to spare. The votes of ``hit_valid``, ``hit_frame_start``, ``hit_wd`` and ``check_fail_reg`` sit at the head of the trigger decision. The cell counts differ from those of the layout runs, and which of the two runs is the later was not recorded.
+* The buffer counts of the layouts' hold repair were not recorded for this RTL (``make pnr UNIT=...``). The repair uses a hold margin of 0.2 ns, and the final hold slack at the fast corner is below that margin in every unit but ``crs_timebase`` and ``crs_dwt_sched``, 0.10 ns at the least (``crs_capture``), and never negative.
 * ``make equiv UNIT=crs_trigger`` gave no answer (exit 2), so the trigger's routed netlist is not proved equal to its RTL. It paired no registers and suspects a hit-stage flag word (``u_hit.g_stage[2].g_flag[5]``) against the stage before it, with 142 golden registers merged by synthesis. This was not traced.
-* Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. A run of 2,000 triggers per instance has not finished (``make traffic``).
+* Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
 * Class agreement and decision latency over the 20,000 events were not measured on the RTL, because ``make full`` has not run to its end.
 * Log2 ratios of bands whose coefficients are a few tenths of an LSB can miss 1/64. On one channel against the float64 9/7, the reference model's arithmetic misses in 0.83 percent of 3-LSB noise windows at W = 256 (worst 0.029) and 0.03 percent at W = 512 (worst 0.019), in 10.6 and 32.8 percent of the positions of a 30- and a 20-LSB spike at W = 256 (worst 0.43, A5 of a spike at the window edge), and in 1.6 to 6.0 percent of noise-free decaying slow waves of 10 to 300 LSB (worst 0.076, D5 at W = 512) (``make model-noise``). Float lifting with the 16-bit constants stays within 0.014 on the same inputs, and the ``fine`` values squared and logged in float64 miss about as often as the entries, so the error comes from the 9 fraction bits of the 26-bit lifting path and the 7 fraction bits of the ``fine`` values, not from the energy sums or the log2 unit. One more ``fine`` bit would need energy lanes wider than 16 bits. ``feature_energy_noise`` passes with little margin (0.0152 against 0.0156, D5 of one 3-LSB noise channel at W = 256), and no test drives a spike or a slow wave on one channel alone.
 * The 9/7 engine holds 22,656 bits of SECDED flop arrays by its design description (the unit testbench counts 13,152 bits in the eight arrays it finds), more on its own than the storage budget of about 20 Kbit for all flop arrays. The queues are deep because the lowest-level-first drain rule lets up to six lows wait at levels 3 to 5. A rule that drains the highest level first, and takes a low only from the second frame after its push, needs at most three and ends by frame W + 24 in a simulation of the step rule. It changes the step rule and was not built.
@@ -635,7 +636,7 @@ Weaknesses of the checks:
 * The register file checks the shadow set's limits from the value that each shadow word takes next. A voted shadow word that changes without a write, which takes two flipped copies of one word, reaches the held check a cycle late. The held check is a TMR word whose corrections are counted with the commit word's, so one flip in each of them in one cycle counts once.
 * The trigger's slot words, the capture's words, the coder's guard, the record writer's words, the schedule's words, the feature unit's words and the tree engine's words each send one ``fix`` line to the register file, so upsets corrected in the same cycle in two words of one of these units count once in TMR_FIX.
 * The capture readout's window field copies (``u_capture.u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``) are compared with the voted fields in every cycle, and a difference while the slot is queued or read ends that slot's readout flagged, also when the flip decided nothing. A flip of the queued slot's copy can also decide one pause of the running readout, which then sends one sample under ``pay_hwm`` or pauses one cycle, and that record is unchanged. ``capture_field_copies`` does not flip a copy in the cycle of a start, so the start comparison (ID 57 address 1) is run by no test.
-* The readout's registered comparisons are exact only while a queued slot's window fields do not change, which holds because the trigger writes them at the take alone. The capture checker asserts this (``a_queued_window``), asserts that a copy that differs from them is found in the next cycle (``a_copy_found``, ``a_copy_found_1``) and compares every registered comparison with the same comparison made from the registers of its cycle (``a_pad_beyond``, ``a_pad_at``, ``a_pad_ready``, ``a_group_ready``). A cycle in which the readout position fails its parity or a registered comparison differs from its inverted copy is left out of the last four, because ``capture_guard`` and ``capture_field_copies`` flip these bits and the readout then ends. No test is known to reach a pad set on the slot being read at a frame whose position against the pad then differs, so that case is checked only by these assertions.
+* The readout's registered comparisons are exact only while a queued slot's window fields do not change, which holds because the trigger writes them at the take alone. The capture checker asserts this (``a_queued_window``), asserts that a copy that differs from them is found in the next cycle (``a_copy_found``, ``a_copy_found_1``) and compares every registered comparison with the same comparison made from the registers of its cycle (``a_pad_beyond``, ``a_pad_at``, ``a_pad_ready``, ``a_group_ready``). A cycle in which the readout position fails its parity or a registered comparison differs from its inverted copy is left out of the last four, because ``capture_guard`` and ``capture_field_copies`` flip these bits and the readout then ends. No test is known to reach a pad set on the slot being read at a frame whose position against the pad then differs, so that case is checked only by these assertions. The capture checker is bound only in the capture unit testbench (``dv/unit/capture/files.f``), so these assertions run in ``capture_*`` and in no top-level test.
 * The readout's bound (``32 * W`` cycles in which the readout is neither paused nor waiting for an unwritten frame) does not run while the readout waits for the writer. A readout held by an upset in that state while the ADC is silent, with WATCHDOG at 0, is not ended until the ADC delivers the frame. A held readout at W = 2,048 (65,536 counted cycles, about 4,096 frames) ends on the age of its next frame at 4,064 frames instead, and an event queued behind it whose first frame is older than that frame has then aged past the limit and ends at its start on the age test, so one upset can flag two records. The most counted cycles beyond ``16 * W`` seen in ordinary traffic were 815 (``capture_s1``, ``capture_hwm``, ``capture_wrap``), and the bound was set from that figure and from reading the readout, not from a proof.
 * The feature unit's collect state and the lifting schedule wait for the readout's last sample with no bound of their own. Their end comes from the readout's bound (``capture_guard``), and the record writer's progress guard ends any event whose record is not written 4,096 frames after its window closed plus 8,192 cycles in which the interconnect does not hold the writer, and clears the units between the readout and the record writer (interface specification, Control state).
 * The coder's end guard acts 255 cycles after the schedule's last slot, or after the coder has become busy outside an event. It relies on the readout waiting for ``rice_idle`` before the next event, so that stray bits are dropped before the next event's first code. The record writer's own wait for an event's end was not examined.
@@ -669,7 +670,7 @@ Weaknesses of the tests and the model:
 * ``netlist_upset`` flips one copy of seven TMR words and one bit of one ring macro word, so the netlist run shows no double flip, and it runs with one seed only.
 * The queue upset tests take the word to flip from writes seen by a test over two cycles, which looks at every other cycle only. A memory written at a fixed even interval can therefore have whole events whose writes no flip reaches, and which words are flipped is biased. The descriptor buffers, whose feature words are written every fourth cycle, are watched on every cycle, and the other memories' tests keep the two-cycle test.
 * The queue upset tests bound CE and UE instead of giving exact counts, because the scrubber may read a flipped word before or after its user and a word that stays uncorrectable is counted at every read until it is rewritten. Scrub reads are not seen at a wrapper's ports, so the UE bound assumes one scrub read of a word per sweep, at most three intervals early.
-* ``top_scrub_traffic`` scans every 2,048 cycles and on the cycle of each memory's bound, so a memory that clears late fails, but the clear time of each flipped word is not measured exactly.
+* ``top_scrub_traffic`` scans every 2,048 cycles and on the cycle of each memory's bound, so a memory that clears late fails, but the clear time of each flipped word is not measured exactly. No run has shown the scan at the bound fail.
 * ``top_upsets_scale_s1`` checks CE, UE and TMR_FIX per batch of up to eight flips, not per flip. CE is only bounded from below by the corrected words, because a flipped word that its memory rewrites before any read is never counted, as the interface specification allows, and a word read by a user and by the scrubber before its write-back counts twice. A double flip counts as flagged when its batch gave a flagged record or a BAD bank, so the figure does not tie each flagged record to its flip.
 * The upset scale run never flips two bits in the error log, because a read of an uncorrectable entry gets SLVERR and the testbench's log reader takes that as a failure. Double flips outside the front end and the tree banks are not told to the model, which then compares a record that the DUT flagged without its class and feature entries, so a flag that the DUT sets without cause is caught only in a batch of single flips that does not follow a double flip.
 * ``top_reconfig_scale_s1`` does not see the thresholds of a record's generation in the record itself. They are checked only through the model, whose features and class depend on them.
