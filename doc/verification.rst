@@ -410,8 +410,8 @@ Each row gives the latest run of the figure and names the make target that measu
      - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded), the progress guard's count, clear and drop (bounded, depth 32), all passing (``make formal``). No end-to-end progress bound of the readout and record path is proved
      - proofs pass
    * - Synthesis of ``crs_top`` at the slow corner
-     - 839,746 cells (116,070 registers), 928 TMR words in 2,784 copies kept, setup WNS -2.48 ns and TNS -87.05 ns by ideal clocks before repair, layout estimate +0.02 ns (``make synth``)
-     - 64 MHz met
+     - not met: 839,746 cells (116,070 registers), 928 TMR words in 2,784 copies kept, setup WNS -2.48 ns and TNS -87.05 ns by ideal clocks before repair, layout estimate +0.02 ns (``make synth``, Known issues)
+     - 64 MHz
    * - Layout unit by unit at 64 MHz, slow and fast corners
      - every unit that ``crs_top`` instantiates, and ``crs_tree_walker`` inside ``crs_tree``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units). ``crs_top`` as a whole was not laid out
      - every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners
@@ -431,10 +431,10 @@ Each row gives the latest run of the figure and names the make target that measu
      - 0.91 LSB worst (A5), D1 0.78, D2 0.68, D3 0.66, D4 0.72, D5 0.86, every coefficient bit-exact with the reference model, largest output 21,505 (D2), ``dwt97_*`` (``make test``)
      - 2 LSB
    * - Log2 ratio error
-     - 0.0060 worst on the RTL over the 7 records of ``top_generated``, 0.0042 over the 5 records of ``top_energy_lengths_noise`` and 0.0056 over the 28 records of ``top_energy_lengths`` (noise-free ringing at 30 to 100 LSB on eight channels and clipped input, W of 256, 1,184 and 2,048), each against the float64 convolution, 0.0068 over the random and full-scale bands of ``feature_energy_random*``, 0.0152 for 3-LSB noise in ``feature_energy_noise`` (``make test``); 0.0079 worst, reference model only (``make model-run EVENTS=2000``); 0.029 worst for one 3-LSB noise channel at W = 256, reference model only, and larger misses for single spikes and slow waves on one channel (``make model-noise``, known issue)
+     - 0.0060 worst on the RTL over the 7 records of ``top_generated``, 0.0042 over the 5 records of ``top_energy_lengths_noise`` and 0.0056 over the 28 records of ``top_energy_lengths`` (noise-free ringing at 30 to 100 LSB on eight channels and clipped input, W of 256, 1,184 and 2,048), each against the float64 convolution, 0.0068 over the random and full-scale bands of ``feature_energy_random*``, 0.0152 for 3-LSB noise in ``feature_energy_noise`` (``make test``); 0.0079 worst, reference model only (``make model-run EVENTS=2000``); 0.029 worst for one 3-LSB noise channel at W = 256, reference model only, and larger misses for single spikes and slow waves on one channel (``make model-noise``, Known issues)
      - 1/64
    * - Sustained traffic, two instances
-     - 0.93 percent of 535 triggers dropped (5 DROP_SLOT, no DROP_DESC or DROP_DESC_ERR), and the upper end of the two-sided 95 percent Clopper-Pearson interval over both runs is 2.17 percent, so the target is not shown (known issues). By seed (1 to 6, 8, 9) 0, 0, 0, 1.43, 1.32, 2.70, 2.04 and 0 percent, at most 4.2 percent on one instance (1 of 24). 530 records, none TRUNCATED, and 1,020,183 retriggers from 592 impacts at W = 2,048, P = 512 and HOLDOFF = 1,024, with a payload ring of 64 pages (256 KB) and 256 descriptors per instance: 40 impacts per instance on each of seeds 1 to 6 (``make traffic EVENTS=40 SEEDS="1 2 3 4 5 6" SLOW_SEEDS="7" SLOW_EVENTS=20``) and 28 on seeds 8 and 9 (``make traffic EVENTS=28 SEEDS="8 9" SLOW_SEEDS="7" SLOW_EVENTS=20``). Every trigger ended as one record or one counted drop, no record was out of timestamp order and no run hung. With 4 descriptors and a consumer that polls every 500,000 cycles (slow seed 7 of the second run, 20 impacts per instance) the descriptor ring filled: 33 triggers, 29 records and 4 DROP_DESC, every trigger one record or one counted drop, in order, and no hang. 6 impacts each at W = 1,024, 6 and 5 triggers, as many records and 0 drops, ``top_dual_sustained`` (its line of ``dv/tests.list`` run on the ``make traffic`` build, not through ``make test``). Both consumers stopped after the second impact until both rings of both instances were full, with 4 descriptors and 4 pages: 9 and 6 triggers, 6 and 5 records, 3 and 1 DROP_DESC, 3 TRUNCATED on each instance, every trigger one record or one counted drop and no hang after the consumers resumed, ``top_dual_stall`` (``make test``). The run at 2,000 triggers per instance had not finished (``make traffic``, known issues)
+     - 0.93 percent of 535 triggers dropped (5 DROP_SLOT, no DROP_DESC or DROP_DESC_ERR), and the upper end of the two-sided 95 percent Clopper-Pearson interval over both runs is 2.17 percent, so the target is not shown (Known issues). By seed (1 to 6, 8, 9) 0, 0, 0, 1.43, 1.32, 2.70, 2.04 and 0 percent, at most 4.2 percent on one instance (1 of 24). 530 records, none TRUNCATED, and 1,020,183 retriggers from 592 impacts at W = 2,048, P = 512 and HOLDOFF = 1,024, with a payload ring of 64 pages (256 KB) and 256 descriptors per instance: 40 impacts per instance on each of seeds 1 to 6 (``make traffic EVENTS=40 SEEDS="1 2 3 4 5 6" SLOW_SEEDS="7" SLOW_EVENTS=20``) and 28 on seeds 8 and 9 (``make traffic EVENTS=28 SEEDS="8 9" SLOW_SEEDS="7" SLOW_EVENTS=20``). Every trigger ended as one record or one counted drop, no record was out of timestamp order and no run hung. With 4 descriptors and a consumer that polls every 500,000 cycles (slow seed 7 of the second run, 20 impacts per instance) the descriptor ring filled: 33 triggers, 29 records and 4 DROP_DESC, every trigger one record or one counted drop, in order, and no hang. 6 impacts each at W = 1,024, 6 and 5 triggers, as many records and 0 drops, ``top_dual_sustained`` (its line of ``dv/tests.list`` run on the ``make traffic`` build, not through ``make test``). Both consumers stopped after the second impact until both rings of both instances were full, with 4 descriptors and 4 pages: 9 and 6 triggers, 6 and 5 records, 3 and 1 DROP_DESC, 3 TRUNCATED on each instance, every trigger one record or one counted drop and no hang after the consumers resumed, ``top_dual_stall`` (``make test``). The run at 2,000 triggers per instance had not finished (``make traffic``, Known issues)
      - fewer than 1 percent dropped
    * - Scrub sweep of every memory at the reset SCRUB_INTERVAL, ADC stopped
      - within 524,288 cycles, ``top_scrub_sweep`` (``make test``)
@@ -458,10 +458,10 @@ Each row gives the latest run of the figure and names the make target that measu
      - not met: ``top_control_s1`` to ``_s3`` fail (known failures) on 1,308 flops that the register table does not name. No run hung. s1 gave two records that differ from the model with no flag, s2 two and s3 none. ``top_control_data_s1`` (one data-register flip per event, 200 events) gave no hang and no unflagged record difference, and fails on RETRIGGERS, FRAME_ERRORS and CAND_EXPIRED at its end (``make test``, Known issues). The counts per kind of these runs are not recorded here
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
    * - Upsets at random words of random memories and TMR words under back-to-back events with payload backpressure, after a flip in every word of every memory at the reset SCRUB_INTERVAL
-     - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (known issues)
+     - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (Known issues)
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record or marks the bank BAD and the event unclassified, never a silent wrong class, every memory swept within 2,000,000 cycles
    * - Reconfiguration under traffic: banks reloaded, thresholds, W and P changed by COMMIT every few records
-     - 4 commits, none refused and none needing TRIG_EN cleared, 3 bank loads, 3 W changes (one applied while the event before it held its slot), 1 threshold and 3 P changes over 13 records, every record equal to the model and carrying the generation, W, P, bank and bank ID of its own set, STATUS.GENERATION equal to the applies counted. ``top_reconfig_scale_s1`` (``make test``). ``make reconfig`` was not run (known issues)
+     - 4 commits, none refused and none needing TRIG_EN cleared, 3 bank loads, 3 W changes (one applied while the event before it held its slot), 1 threshold and 3 P changes over 13 records, every record equal to the model and carrying the generation, W, P, bank and bank ID of its own set, STATUS.GENERATION equal to the applies counted. ``top_reconfig_scale_s1`` (``make test``). ``make reconfig`` was not run (Known issues)
      - every record carries its bank ID and is classified wholly by the old or the new set
    * - Line and branch coverage of ``rtl/*.v`` over every test, and the checkers' cover points
      - 99.8 percent of lines, 99.8 percent of branches, 29 of 29 cover points hit (``make test``, in the ``.ci/run`` of this RTL)
@@ -583,8 +583,6 @@ Known issues
 
 Each line is a failing test, a missed target, an unbuilt feature or a known weakness, with its reason.
 
-Failing tests:
-
 * ``top_control_s1`` to ``top_control_s3`` fail (``CTL_UNCOVERED``) on 1,308 flops of the elaborated ``crs_top`` that are neither TMR copies nor memory words and that no row of the register table names. About 1,100 of them are registers of every ``crs_ram_secded`` and its scrubber, which the design description names relative to each instance and ``scripts/gen_control_table.py`` cannot expand. The rest are registers of the 5/3 engine's stage 2, the 9/7 data path, the band energy pipeline and its log table, the coder, the planner, the error log, the error counters, the walker and the trigger, which no table of the description names.
 * ``top_control_s1`` gave two unflagged record differences in 200 flips, a record flag after a flip of ``u_capture.u_errq.stage_lost_reg``, which has no check, and the feature words of descriptor word 20 after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``. ``top_control_s2`` gave two, descriptor word 1 of events 186 and 187 after a parity flip of ``u_tree.res_class_reg`` and a flip of ``u_record.u_axi_writer.w_check_desc_reg``. The blame takes the latest unprotected flip among those that could have reached the record, so a named register is only a suspect, and none of the four was replayed with ``+register``.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
@@ -594,38 +592,29 @@ Failing tests:
 * ``top_smoke`` fails from X in the event-driven simulator (its run target in ``tools/``, ``TEST=top_smoke``). The readout's inverted copies of its registered comparisons are checked every cycle, and at the first start the comparisons that the start does not select (``group_fseq_reg``, ``group_fseq_next_reg``, ``position_held_reg``, ``position_load_reg`` and their next values) are still unknown, because the position they come from is loaded only at a start. The check is then unknown, the readout's run state becomes unknown and the event comes out ABORTED, and the TMR_FIX sum, which counts its own word's correction, keeps ``irq`` unknown from then on. In two-state simulation and in silicon a comparison and its copy are formed from the same value and agree. The mend is to check only the comparisons that the cycle selects, or to reset the position registers.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
-Missed targets:
-
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``), by -2.48 ns of worst setup slack and -87.05 ns of TNS by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.02 ns. The worst endpoints are the feature unit's error queue entries from its voted count (``u_feature.u_errq.queue_reg``, -2.48 ns, from ``u_feature.u_errq.u_count``), the 9/7 error queue's voted count from the written-flag tallies (``u_dwt97.u_errq.u_count_word``, -1.86 ns), the AXI writer's W check bits from the descriptor skid buffer's voted head (``u_record.u_axi_writer.wdata_check_reg``, -1.73 ns), the front end's watchdog gap word (-1.27 ns) and the error log's overflow event (-1.25 ns). No change was made for these paths. Synthesis builds every path just fast enough for its own estimate of the layout and spends the rest on area, so the slack timed with ideal clocks and unbuffered fan-out lands near zero on the paths that carry wide fan-out, and runs of nearly the same RTL have varied by about 1.5 ns.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
 * Synthesized alone, ``crs_trigger``, ``crs_capture`` and ``crs_feature`` miss setup by ideal clocks by 1.43, 1.54 and 0.46 ns (``make synth UNIT=...``), while their layouts meet it (Layout of units). ``crs_trigger`` gives 58,170 cells, 7,962 registers and 442 TMR words there. Every endpoint that misses in it is reached from an input port under the unit's port budget (``cap_first_seq`` into the first window bits of the hit stage, ``fe_sample`` into the squares), its worst path between two registers keeps 1.86 ns, and the estimate of its layout meets the clock with 0.09 ns to spare. The votes of ``hit_valid``, ``hit_frame_start``, ``hit_wd`` and ``check_fail_reg`` sit at the head of the trigger decision. The cell counts differ from those of the layout runs, and which of the two runs is the later was not recorded.
 * The buffer counts of the layouts' hold repair were not recorded for this RTL (``make pnr UNIT=...``). The repair uses a hold margin of 0.2 ns, and the final hold slack at the fast corner is below that margin in every unit but ``crs_timebase`` and ``crs_dwt_sched``, 0.10 ns at the least (``crs_capture``), and never negative.
 * ``make equiv UNIT=crs_trigger`` gave no answer (exit 2), so the trigger's routed netlist is not proved equal to its RTL. It paired no registers and suspects a hit-stage flag word (``u_hit.g_stage[2].g_flag[5]``) against the stage before it, with 142 golden registers merged by synthesis. This was not traced.
 * Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
-* Class agreement and decision latency over the 20,000 events were not measured on the RTL, because ``make full`` has not run to its end.
 * Log2 ratios of bands whose coefficients are a few tenths of an LSB can miss 1/64. On one channel against the float64 9/7, the reference model's arithmetic misses in 0.83 percent of 3-LSB noise windows at W = 256 (worst 0.029) and 0.03 percent at W = 512 (worst 0.019), in 10.6 and 32.8 percent of the positions of a 30- and a 20-LSB spike at W = 256 (worst 0.43, A5 of a spike at the window edge), and in 1.6 to 6.0 percent of noise-free decaying slow waves of 10 to 300 LSB (worst 0.076, D5 at W = 512) (``make model-noise``). Float lifting with the 16-bit constants stays within 0.014 on the same inputs, and the ``fine`` values squared and logged in float64 miss about as often as the entries, so the error comes from the 9 fraction bits of the 26-bit lifting path and the 7 fraction bits of the ``fine`` values, not from the energy sums or the log2 unit. One more ``fine`` bit would need energy lanes wider than 16 bits. ``feature_energy_noise`` passes with little margin (0.0152 against 0.0156, D5 of one 3-LSB noise channel at W = 256), and no test drives a spike or a slow wave on one channel alone.
 * The 9/7 engine holds 22,656 bits of SECDED flop arrays by its design description (the unit testbench counts 13,152 bits in the eight arrays it finds), more on its own than the storage budget of about 20 Kbit for all flop arrays. The queues are deep because the lowest-level-first drain rule lets up to six lows wait at levels 3 to 5. A rule that drains the highest level first, and takes a low only from the second frame after its push, needs at most three and ends by frame W + 24 in a simulation of the step rule. It changes the step rule and was not built.
 * One file is past the house guide of about 600 lines of logic, counted as lines that are neither blank nor comments: ``crs_top.v`` (759, instance wiring only). It is not split, because every unit connects to the register file and its error and count inputs. A sub-top of related units (the time base, front end and trigger, the feature unit, tree engine and record writer, or the register file and record writer) would take off no more than about 70 of its 752 lines of logic, as counted from the nets that each group keeps inside and the ports of its instance, and the groups that would take off 150 lines or more join unrelated units. The front end's mean-square update is in ``crs_front_end_mean_square.v`` (86) and its error report queue in ``crs_front_end_errq.v``, which leaves ``crs_front_end.v`` at 575.
 
-Not run on this RTL:
-
-* ``make full`` and ``make traffic`` at their default size, ``make upsets`` and ``make reconfig``. The figures of use cases 5 and 6 come from the short runs ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` only.
-* ``make gate-top``. ``make gate-test UNIT=crs_timebase`` does not run, because ``dv/gate/crs_timebase.sv`` reads registers that the timebase does not have (``load_pending_reg``, ``sync_prev_reg``) and must be brought to its TMR words.
+* ``make full``, ``make traffic`` at its default size, ``make upsets`` and ``make reconfig`` have not run to their end on this RTL, so class agreement and decision latency over the 20,000 events are not measured on the RTL, and the figures of use cases 5 and 6 come from the short runs ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` only.
+* ``make gate-top`` was not run on this RTL. ``make gate-test UNIT=crs_timebase`` cannot run, because ``dv/gate/crs_timebase.sv`` reads registers that the timebase does not have (``load_pending_reg``, ``sync_prev_reg``) and must be brought to its TMR words.
 * The sweep time of the threshold snapshot, two arrays of 16 words (one per slot), is not given (``top_scrub_traffic``).
 * No test ran on a routed netlist of ``crs_top``, and no run used timing (SDF) or a random start state. The kit's DRC and LVS decks were not run on any layout, and ``syn/check_pnr.py`` does not check antenna violations, of which the router reported none.
 * The SRAM read plus SECDED decode fits the fixed two-cycle latency with +1.51 ns at the slow corner, from a timing run of the synthesized netlist outside the make targets, and no make target repeats that figure.
 * A stall seed of ``make traffic`` needs enough impacts after STALL_AFTER to fill 16 descriptors and the payload ring on both instances. A check run with 25 impacts per instance (``scripts/shard_run.py --mode traffic --events 25 --seeds "" --stall-seeds 3``) failed because instance 2 had neither TRUNCATED nor DROP_DESC when its last impact had rung out, and a stall seed at the default 100 impacts was not run.
-* Seeds other than 1 of the upset scale scenario. On the last build they ran on, seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) of ``+sweep=0 +events=64`` failed for causes not traced.
-
-Control state without protection:
+* Seeds other than 1 of the upset scale scenario were not run on this RTL. On the last build they ran on, seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) of ``+sweep=0 +events=64`` failed for causes not traced.
 
 * Left without a check, each named in the design description: the AXI4-Lite slave's address, data and strobe registers (72 bits), where a flip while a write waits can send it to another register or bank word; the error log's head, tail, count, overflow and valid bits; the counts of ``crs_err_count`` inside each unit's error queue, where a flip changes CE or UE, and its carry registers, where a flip adds or loses up to 31 CE or UE counts, left plain because the paths into them miss 64 MHz; the write-back data registers of the memory wrappers (``wb_data_reg``, ``user_wb_data_reg``), where a flip writes a wrong word back with fresh check bits; ``u_capture.u_errq.stage_lost_reg`` and ``u_record.u_axi_writer.w_check_desc_reg``; ``u_record.u_pay_fifo.skid_ue`` and the 9/7 level check's report pulse ``level_fail_reg``; and the schedule's ``slot_level_reg``. Each of these breaks the rule that a flip changes no later event.
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
 * The timebase's ``time_sync`` synchronizer is a single ``crs_sync2`` and carries no check, so a flip of one of its two registers acts as a one-cycle pulse on the pin and can arm a load of TIME_LOAD at the next frame start. Three voted synchronizers would need the synthesis script to keep them apart, and their disagreement at a real edge could not be told from an upset.
 * A flip of a data register of the trigger's hit path (a square, a threshold product, a frame number or ``hit_over``) can add, lose or move one trigger, and a trigger added or moved also moves the hold-off after it, which can turn a later candidate into a retrigger or back. This reaches beyond the event that holds the data, and no check finds it, because the arithmetic of the hit test carries no check bits.
 * The 9/7 engine's step and output pipelines (``step_pipe_reg``, ``out_pipe_reg``) have no check. A ``c97_done`` made by a flip in its valid or last pipeline (``valid_pipe_reg``, ``last_pipe_reg``) within the 21 cycles after ``slot_last`` starts the feature unit's energy pass before the event's last coefficients have arrived, and carries ``c97_ue`` from the pipelines' parity check, so the record is flagged WINDOW_UE (``dwt97_pipe_upset``). That check is not counted or logged on the error port, a flip after an event's done flags the next event although its data is sound, and no top-level test flips the pipelines.
-
-Weaknesses of the checks:
 
 * Parity finds an odd number of flipped bits in a group, not an even one. A flip in a checked group between events, including the record writer's planner registers while no event is in flight, makes an event clear and a UE count, so a sound event can come out ABORTED (flagged, never silent).
 * The readout position carries one parity bit, and the 9/7 level state one per level and one over the stored flag and W, so two flips in one group within a cycle pass unseen. A flip of the readout position between readouts is neither found nor counted, and it cannot reach a record because the position is loaded at each start, except ``written_seq_reg``, which the next frame group's write overwrites. A flip of the 9/7 level state between events flags the next event although that event's first slot clears the state. ``dwt97_level_upset`` flips only a queue head or tail after the event's last step, so no test flips the state while it steps.
@@ -656,8 +645,6 @@ Weaknesses of the checks:
 * A word that stays uncorrectable is counted in UE again at every read of it, user or scrubber, until it is rewritten, as the interface specification states. At a short SCRUB_INTERVAL one upset can therefore count many UE and fill the error log (13 double flips gave 124 UE counts at a scrub tick every cycle in ``dwt97_upset_double``).
 * A 5/3 context word flipped between its read and its rewrite in the same slot is overwritten before any read finds it, so it is never counted. ``top_error_burst`` flips those words during an ADC gap.
 * The bound checker's assertion that no energy lane reaches its rail is not gated on an event whose 9/7 reads found an uncorrectable word, so a double flip that drives a 9/7 intermediate far out of range could fire it in an upset run although the event is correctly flagged. No run has fired it.
-
-Weaknesses of the tests and the model:
 
 * The trigger's own unit test uses a cycle model written with the RTL. The independent checks are ``acquire_*`` and the top-level tests.
 * Untested by any run: a hit in the frame just before the first captured frame when two frame starts reach the trigger within four cycles of capture start, and the one-cycle delay of the voted window, coincidence, hold-off and HP_SHIFT settings into the trigger, which the P-frame hold-off after an apply is argued to hide.
