@@ -167,7 +167,7 @@ Scale runs
 Simulation speed
 ----------------
 
-``make full`` runs on ``tb_stream`` (``dv/top/stream``), which holds the stream test of ``tb_top`` (``dv/top/tb_top_stream.svh``), ``crs_tb_unit`` with every check, and the same bound checkers and assertions, without the array hooks and the other tests. ``tb_stream`` builds its fast code at -O2, and ``tb_dual`` and ``tb_top`` build theirs at -O1. ``tb_top`` holds the staging test, one coroutine of 133,472 lines of C++, which keeps it at -O1. A build of ``tb_dual`` at -O2 did not finish and was stopped, so ``make traffic`` stays at -O1.
+``make full`` runs on ``tb_stream`` (``dv/top/stream``), which holds the stream test of ``tb_top`` (``dv/top/tb_top_stream.svh``), ``crs_tb_unit`` with every check, and the same bound checkers and assertions, without the array hooks and the other tests. ``tb_stream`` builds its fast code at -O2, and ``tb_dual`` and ``tb_top`` build theirs at -O1. ``tb_top`` holds the staging test, one coroutine of 133,472 lines of C++, which keeps it at -O1. Splitting that test into tasks would not shrink the coroutine, because Verilator inlines a testbench's tasks into the calling process (the 10 MB coroutine of ``tb_edac`` holds the inlined tasks of its test). Keeping the tasks out of line was not tried, and no ``tb_top`` build at -O2 was timed. A build of ``tb_dual`` at -O2 did not finish and was stopped, so ``make traffic`` stays at -O1.
 
 Builds that hold the array hooks of ``crs_tb_arrays.sv`` and ``crs_tb_mem_ids.sv`` (``tb_top``) settle the design's combinational logic again in the active region on every clock edge and every delay wakeup, because the hooks' processes write the design's memories and TMR copies on the tests' commands. Builds without them (``tb_dual``, ``tb_stream``) have no such evaluation. The cause was not isolated further than the file list. The profile below was taken with perf (CPU clock sampling at 499 Hz) on one ``tb_top`` run of a ``make full`` shard (shard 0 of stimulus seed 1, W = 256, 25 events and 2,025,213 cycles at onsets 4,096 frames apart) and one ``make traffic`` seed on ``tb_dual`` (seed 1 with 10 impacts per instance). Samples are attributed by the names of the generated functions. In ``tb_top`` the testbench's clocked always blocks (ADC playback, port monitors, memory model) are inlined into the same functions as the design, so they are counted with it, and in ``tb_dual``, where each design instance is a function of its own, the functions that hold them took 6.5 percent.
 
@@ -372,9 +372,7 @@ CI run time
 
 Every generated C++ file is compiled on its own (``--output-groups 0``) and through ccache, which ``.ci/run`` installs. A mutant's build then takes from the cache the objects of every file that its fault leaves unchanged, after the baseline build of ``make mutants`` has filled it. ``tb_edac`` is compiled at -O0, because its test coroutine kept gcc about 20 minutes at -O1 while its three tests run for seconds.
 
-A whole ``.ci/run`` of this RTL on a clean clone with an empty HOME took 23 minutes on 8 cores (``make ci``). Lint, elaboration, the control table check, the model's self-tests, every test but the known failures and every proof passed, and its mutant step failed because the scrubber's only row had left the table with its rewritten line. A second run, with the scrubber's row drawn, took 40 minutes with layout runs beside it and again failed only in its mutant step, on two rows whose lines a later edit of the coder had rewritten, on M036's proof, which lacked the TMR word files that the 9/7 error queue uses, and on M010's proof from reset. The whole table was then run alone (``scripts/mutants_run.py``, which ``make mutants`` runs) after those rows were pointed at their lines, given the files or waived. No ``.ci/run`` passed as a whole on this RTL. The time of each phase was not recorded. The requirements aim at half an hour.
-
-``tb_top`` builds its fast code at -O1. Its largest coroutine holds the staging test, and splitting that test into tasks would not shrink it, because Verilator inlines a testbench's tasks into the calling process (the 10 MB coroutine of ``tb_edac`` holds the inlined tasks of its test). Keeping the tasks out of line was not tried, and no ``tb_top`` build at -O2 was timed.
+A whole ``.ci/run`` of this RTL on a clean clone with an empty HOME took 23 minutes on 8 cores (``make ci``). Lint, elaboration, the control table check, the model's self-tests, every test but the known failures and every proof passed, and the mutant step failed on rows whose lines had been rewritten. A second run took 40 minutes with layout runs beside it and again failed only in its mutant step. The whole table was then run alone (``scripts/mutants_run.py``, which ``make mutants`` runs) with those rows pointed at their lines, given the files their proofs read, or waived (Mutants). No ``.ci/run`` passed as a whole on this RTL. The time of each phase was not recorded. The requirements aim at half an hour.
 
 Measured results
 ----------------
