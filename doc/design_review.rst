@@ -358,17 +358,17 @@ The progress guard, the event clear and their races with a second event in fligh
      - The guard fired on events with no upset: a silent ADC with WATCHDOG at 0, a frame period of 18 cycles at the pause limit, or an AXI stall of 6,000 cycles before the descriptor, because a count in cycles from the window close does not follow the pause and age rules, which are in frames.
      - high
      - The guard counts frame starts until the readout's last sample (GUARD_FRAMES 4,096) and then cycles in which the interconnect holds nothing back (GUARD_CYCLES 8,192). The 80,000-cycle figure is stated for the nominal ADC rate and an interconnect without waits (interface specification, Errors, Control state).
-     - ``record_guard_backpressure`` (stage 1 in frames under a slow bus), ``record_guard_one`` (stage 2). Top level ``top_guard_legal_wait`` (ADC stopped, slow frames, AW stall, no fire), written by the verifier, not run here.
+     - ``record_guard_backpressure`` (stage 1 in frames under a slow bus), ``record_guard_one`` (stage 2). Top level ``top_guard_legal_wait`` (ADC stopped, slow frames, AW stall, no fire).
    * - G2
      - A start in the cycle of the clear reserved a descriptor after the writer had picked the events to end, and a drop and a start of the same slot in one cycle made an event both a record and a drop.
      - high
      - The clear ends every slot reserved after the edge of the clear cycle, a start of that cycle included. The capture gates ``ev_start`` in the clear cycle and for 32 cycles after it. ``guard_drop`` is given only for a slot without a registered reservation, the capture refuses it for a slot whose readout starts, and a refused drop restarts the guard for the slot.
-     - ``record_guard_noreserve``, ``record_guard_noreserve_other`` and the formal proof ``record_guard`` (``guard`` task, the drop race included). ``top_clear_start_race``, written by the verifier, not run here.
+     - ``record_guard_noreserve``, ``record_guard_noreserve_other`` and the formal proof ``record_guard`` (``guard`` task, the drop race included). No top-level test starts a readout in the cycle of a clear.
    * - G3
      - Outputs of the cleared units may still carry the cleared event in the clear cycle and the next, so a payload word or a result could land on the next event.
      - high
      - The record writer drops ``pay_*``, ``fv_*`` and ``res_*`` in the clear cycle and the next (``u_clear_word`` keeps the previous clear).
-     - ``record_guard_two`` and ``record_guard_abort``, whose model takes nothing in those two cycles. ``top_clear_skew``, written by the verifier, not run here.
+     - ``record_guard_two`` and ``record_guard_abort``, whose model takes nothing in those two cycles. ``top_clear_skew``.
    * - G4
      - A cleared event's span words were never written, so its flagged record carried an older event's start and length.
      - high
@@ -418,7 +418,7 @@ The progress guard, the event clear and their races with a second event in fligh
      - Two clears in consecutive cycles wrote an ended event twice.
      - low
      - Each slot has an ended flag in the slot flags word, and a later clear leaves an ended event alone. One record per reservation is written in any case.
-     - ``top_clear_double``, written by the verifier, not run here.
+     - ``top_clear_double``.
    * - G14
      - A complete event was ended for nothing when the guard fired for the oldest one.
      - low
