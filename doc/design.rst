@@ -388,7 +388,7 @@ The control words whose loss would stop a unit for ever are TMR words: the captu
 
 Every wait for an event's end between units has a bound. The feature unit's collect state and the lifting schedule wait for the readout's last sample, which the readout's bound gives within ``32 * W`` working cycles (Capture buffer), and the stream control that carries it is voted. The feature unit waits for the band energies at most 256 cycles after the schedule's last slot (Feature unit), and the schedule's drain and its last slot are voted. The 5/3 engine and the coder carry the event's end through pipeline registers (``u_dwt53.s1_last_reg`` to ``s3_last_reg``, the output queue's stages, the coder's stage registers and the packer's flush flag), which are checked or voted (Lifting schedule and 5/3 engine, Rice coder), and the coder's guard bounds them (Rice coder), so a lost end still gives ``pay_last`` to the record writer and ``rice_idle`` to the readout. Other hold-ups were looked for by reading the capture, the schedule, the 9/7 engine and the feature unit, and the registers of the other units were not all read for this.
 
-The readout position (``u_capture.u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``fseq_after_step_reg``, ``buf_valid_reg``, ``req_reg`` and ``written_seq_reg``) and the 9/7 level state (``u_dwt97.stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg``, ``half_w_reg``) carry parity, one bit over the readout position and one per 9/7 level plus one over the stored flag and W, formed every cycle from the value that the registers take next, so that the check holds through every update. A readout whose position fails the check ends flagged (Capture buffer), and a failed 9/7 check flags the event at its next ``c97_done`` (9/7 engine). Both are counted in UE and logged, with memory IDs 57 and 58. An odd number of flipped bits in one parity group is found, an even number is not. The readout's parity is formed from registers for each outcome of emit, step and a finished word, and those signals only select among the few bits, because a parity tree behind the voted run bit missed 64 MHz. For the same reason ``fseq_after_step_reg`` is loaded with ``fseq_after_reg + 1`` in every cycle and a step only selects it. It lags a cycle after each start and step, and the next step comes at least 16 cycles later.
+The readout position (``u_capture.u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``fseq_after_step_reg``, ``buf_valid_reg``, ``req_reg`` and ``written_seq_reg``) and the 9/7 level state (``u_dwt97.stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg``, ``half_w_reg``) carry parity, one bit over the readout position and one per 9/7 level plus one over the stored flag and W, formed every cycle from the value that the registers take next, so that the check holds through every update. A readout whose position fails the check ends flagged (Capture buffer), and a failed 9/7 check flags the event at its next ``c97_done`` (9/7 engine). Both are counted in UE and logged, with memory IDs 57 and 58. An odd number of flipped bits in one parity group is found, an even number is not. The readout's parity is formed from registers for each outcome of emit, step and a finished word, and those signals only select among the few bits, which keeps the parity tree out of the cycle of the voted run bit. For the same reason ``fseq_after_step_reg`` is loaded with ``fseq_after_reg + 1`` in every cycle and a step only selects it. It lags a cycle after each start and step, and the next step comes at least 16 cycles later.
 
 The registers of the capture and the 9/7 engine are listed below with their protection, and those of the lifting schedule, the 5/3 engine and the coder in their own sections. Names of the capture are below ``u_capture`` and the others below ``crs_top``. The combinational ``*_next`` values of the position and level state are not registers.
 
@@ -630,7 +630,7 @@ The register file's registers are listed below with their protection. The error 
      - A flip of a held or registered increment would add up to 511 to a counter with good parity. A flip of a count copy is outvoted as in every TMR word. A flip of the held causes would keep or clear one interrupt bit against its clear, and a flip of ``irq`` would raise a spurious interrupt
    * - ``u_control.u_scrub_count``, ``u_control.u_scrub_tick``
      - TMR words written every cycle
-     - A flip would move one scrub tick by up to 65,536 cycles. The tick is decided a cycle ahead in a one-bit word, because the count's vote, increment and compare in front of the tick's fan-out missed 64 MHz in ``make synth UNIT=crs_regfile``. A new SCRUB_INTERVAL is therefore seen a cycle later
+     - A flip would move one scrub tick by up to 65,536 cycles. The tick is decided a cycle ahead in a one-bit word, so that the count's vote, increment and compare stay out of the cycle of the tick's fan-out. A new SCRUB_INTERVAL is therefore seen a cycle later
    * - ``u_read.u_log_wait`` (error log read in flight)
      - TMR word written every cycle
      - A lost wait would drop the log's response and hold the read path until reset
@@ -851,7 +851,7 @@ The drain control (busy and drain flags, drain channel and drain frame) is held 
 
 ``crs_dwt53`` output to the coder, one coefficient per cycle at most, no ready: ``coef_valid``, ``coef_channel[3:0]``, ``coef_band[2:0]``, ``coef_data[15:0]``, ``coef_first``, ``coef_last``, ``coef_ue``. A level-5 step yields two coefficients. At the full readout rate every slot of the 15 frames after a level-5 frame yields one more, so the surplus of up to 16 coefficients drains only in the frame that has no level, and the engine holds its output in a 32-entry queue. Each channel and level keeps its last even and odd input, its last detail and the inputs not yet consumed (one at level 1, two at levels 2, 4 and 5, three at level 3), all 16-bit, in three arrays (level 1, levels 2 and 4, levels 3 and 5), read and rewritten in the slot. A written flag per word, cleared at ``slot_first``, makes a word not yet written in the event read as zero, so the clear takes no cycle.
 
-The words arrive two cycles after the slot. The predict, the update and the new words are formed in that cycle and written in the next, three cycles after the slot. Each lifting step is one carry-save row and one carry-propagate adder, and the predict is formed doubled (``2 * odd - even - right`` plus the parity of ``even + right``) so that its halving needs no adder of its own. Four adders in series missed 64 MHz at the slow corner, so the cycle holds two.
+The words arrive two cycles after the slot. The predict, the update and the new words are formed in that cycle and written in the next, three cycles after the slot. Each lifting step is one carry-save row and one carry-propagate adder, and the predict is formed doubled (``2 * odd - even - right`` plus the parity of ``even + right``) so that its halving needs no adder of its own. The cycle holds two adders in series.
 
 Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first, last and UE bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 0.88 ns to spare by its layout estimate, on a path from ``slot_level`` to a context array read that the checks do not touch, and ``make synth UNIT=crs_dwt_sched`` with 4.82 ns, from ``rd_valid`` through the drain position to the drain frame's TMR copies.
 
@@ -967,7 +967,7 @@ Control checks. Besides the pipelines, four groups carry a check bit. The fields
 
 Event clear. In the cycle after ``event_clear`` the level state, the four pipelines, the queue write enables, the event flags, the written flags and the counted flag hold their reset values. The contexts, queues and error queue keep their contents, and reports already queued still leave. The level check's report pulse is not cleared.
 
-Level state check. The level state (``stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg`` and ``half_w_reg``) is formed as a next value in every cycle and registered with one parity bit per level over that level's pairs, finish count, queue count, head, tail and landed flag, and one over ``stored_reg`` and ``half_w_reg`` (``level_parity_reg``, six bits). The registers are checked against them in every cycle. The bits are split by level because one parity tree over the whole state behind the step decision missed 64 MHz in the layout estimate of ``make synth UNIT=crs_dwt97``. A failure is reported on the error port as uncorrectable with memory ID 58 and address 0 (``level_fail_reg``), and a flag held until the next ``c97_done`` (``level_error_reg``) sets ``c97_ue`` there, so the feature unit flags the record. A flip between events therefore flags the next event, although the state is cleared at that event's first slot.
+Level state check. The level state (``stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg`` and ``half_w_reg``) is formed as a next value in every cycle and registered with one parity bit per level over that level's pairs, finish count, queue count, head, tail and landed flag, and one over ``stored_reg`` and ``half_w_reg`` (``level_parity_reg``, six bits). The registers are checked against them in every cycle. The bits are split by level to keep each parity tree short behind the step decision. A failure is reported on the error port as uncorrectable with memory ID 58 and address 0 (``level_fail_reg``), and a flag held until the next ``c97_done`` (``level_error_reg``) sets ``c97_ue`` there, so the feature unit flags the record. A flip between events therefore flags the next event, although the state is cleared at that event's first slot.
 
 Hazards. A channel's slots are at least 16 cycles apart, so a context write 14 cycles after one slot is seen by the read of the channel's next slot, and no bypass is needed. A low is written 21 cycles after its slot, after the channel's next slot has read, but the step rule never consumes a low in the frame after the one that made it: the first use is two frames later, at least 32 cycles. Each queue is sized so that a push never overwrites a value not yet consumed, so a queue needs no bypass either. Every low that is pushed is also read by a consume step before its word is written again and before the next event's first slot, so no queue write is dead. The bound checker asserts the slot spacing, the queue bounds, this rule and, word by word, that every queue write is read. A level-1 sample is written in its own slot and read by the next frame's slot.
 
