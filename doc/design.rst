@@ -720,7 +720,7 @@ The frame sequence number is counted where a frame start leaves the front end, s
    * - Registers (below ``u_front_end``)
      - Protection
      - Reason and effect of an upset
-   * - ``u_watch_port`` (ADC valid taken at the port, watchdog limit), ``u_watch_gap`` (gap count), ``u_watch_armed``
+   * - ``u_watch_port`` (ADC valid taken at the port, watchdog limit), ``u_watch_gap_low``, ``u_watch_gap_high`` (gap count in a 12-bit and a 13-bit word), ``u_watch_armed``
      - TMR word
      - A flip would fire the watchdog early or never, which closes the frame, pads every open window and cancels the candidate
    * - ``u_line`` (valid and watchdog bits of the input line)

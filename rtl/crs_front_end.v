@@ -67,26 +67,34 @@ module crs_front_end (
   // only a flop, and its hit enters the input line one place later. The valid flag resets high,
   // so that the first cycle after reset keeps the reset state.
   localparam GAP_W = 25;
+  localparam GAP_LOW_W = 12;
+  localparam GAP_HIGH_W = GAP_W - GAP_LOW_W;
   localparam PORT_W = 1 + 24;
-  localparam [GAP_W-1:0] GAP_MAX = 25'h1000000;
 
-  wire [PORT_W-1:0] port_word;
-  wire              port_fix;
-  wire              gap_fix;
-  wire              armed_fix;
-  wire              adc_valid;
-  wire [      23:0] wd_limit;
+  wire [    PORT_W-1:0] port_word;
+  wire                  port_fix;
+  wire                  gap_low_fix;
+  wire                  gap_high_fix;
+  wire                  armed_fix;
+  wire                  adc_valid;
+  wire [          23:0] wd_limit;
   // the gap is counted with the current cycle in it, so that the compare needs no increment
-  wire [ GAP_W-1:0] gap_ahead;
-  wire              wd_armed;
-  wire              wd_hit;
-  wire              gap_step;
+  wire [     GAP_W-1:0] gap_ahead;
+  wire [ GAP_LOW_W-1:0] gap_low;
+  wire [GAP_HIGH_W-1:0] gap_high;
+  wire                  wd_armed;
+  wire                  wd_hit;
+  wire                  gap_step;
+  wire                  gap_carry;
 
   assign {adc_valid, wd_limit} = port_word;
+  assign gap_ahead = {gap_high, gap_low};
   assign wd_hit = !adc_valid && wd_armed && wd_limit != 24'd0 && gap_ahead >= {1'b0, wd_limit};
 
-  // the gap of a disarmed watchdog is never compared, so its count leaves out the hit
-  assign gap_step = wd_armed && gap_ahead != GAP_MAX;
+  // The gap of a disarmed watchdog is never compared, so its count leaves out the hit. The count
+  // stops at 2^24, the first value with the top bit set.
+  assign gap_step = wd_armed && !gap_high[GAP_HIGH_W-1];
+  assign gap_carry = gap_step && gap_low == {GAP_LOW_W{1'b1}};
 
   crs_tmr_word #(
       .WIDTH(PORT_W),
@@ -100,16 +108,29 @@ module crs_front_end (
       .fix(port_fix)
   );
 
+  // gap count in two words, so that no increment or parity runs over all 25 bits
   crs_tmr_word #(
-      .WIDTH(GAP_W),
-      .RESET({{(GAP_W - 1) {1'b0}}, 1'b1})
-  ) u_watch_gap (
+      .WIDTH(GAP_LOW_W),
+      .RESET({{(GAP_LOW_W - 1) {1'b0}}, 1'b1})
+  ) u_watch_gap_low (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(adc_valid | gap_step),
-      .wr_data(adc_valid ? {{(GAP_W - 1) {1'b0}}, 1'b1} : gap_ahead + 1'b1),
-      .value(gap_ahead),
-      .fix(gap_fix)
+      .wr_data(adc_valid ? {{(GAP_LOW_W - 1) {1'b0}}, 1'b1} : gap_low + 1'b1),
+      .value(gap_low),
+      .fix(gap_low_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(GAP_HIGH_W),
+      .RESET({GAP_HIGH_W{1'b0}})
+  ) u_watch_gap_high (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(adc_valid | gap_carry),
+      .wr_data(adc_valid ? {GAP_HIGH_W{1'b0}} : gap_high + 1'b1),
+      .value(gap_high),
+      .fix(gap_high_fix)
   );
 
   crs_tmr_word #(
@@ -124,7 +145,7 @@ module crs_front_end (
       .fix(armed_fix)
   );
 
-  wire watch_fix = port_fix | gap_fix | armed_fix;
+  wire watch_fix = port_fix | gap_low_fix | gap_high_fix | armed_fix;
 
   // input line
   localparam LINE_W = DELAY + DELAY - 1;

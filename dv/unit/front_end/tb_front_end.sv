@@ -571,10 +571,10 @@ module tb_front_end;
 
   always @(posedge clk) if (rst_n && tmr_fix) fixes <= fixes + 1;
 
-  localparam int TMR_WORDS = 13;
-  // copy widths with the parity bit: watchdog port, gap and armed bit, input line, frame, stage 1
-  // to 4 flags, output flags, sequence number halves, error queue
-  localparam int TMR_WIDTH[TMR_WORDS] = '{26, 26, 2, 32, 28, 5, 5, 6, 6, 6, 18, 18, 3};
+  localparam int TMR_WORDS = 14;
+  // copy widths with the parity bit: watchdog port, gap halves and armed bit, input line, frame,
+  // stage 1 to 4 flags, output flags, sequence number halves, error queue
+  localparam int TMR_WIDTH[TMR_WORDS] = '{26, 13, 14, 2, 32, 28, 5, 5, 6, 6, 6, 18, 18, 3};
 
 `define FLIP_COPY(word) \
     case (copy) \
@@ -586,17 +586,18 @@ module tb_front_end;
   task automatic flip_copy(int word, int copy, int index);
     case (word)
       0: `FLIP_COPY(u_watch_port)
-      1: `FLIP_COPY(u_watch_gap)
-      2: `FLIP_COPY(u_watch_armed)
-      3: `FLIP_COPY(u_line)
-      4: `FLIP_COPY(u_frame)
-      5: `FLIP_COPY(u_r1_flags)
-      6: `FLIP_COPY(u_r2_flags)
-      7: `FLIP_COPY(u_r3_flags)
-      8: `FLIP_COPY(u_r4_flags)
-      9: `FLIP_COPY(u_out_flags)
-      10: `FLIP_COPY(u_seq_low)
-      11: `FLIP_COPY(u_seq_high)
+      1: `FLIP_COPY(u_watch_gap_low)
+      2: `FLIP_COPY(u_watch_gap_high)
+      3: `FLIP_COPY(u_watch_armed)
+      4: `FLIP_COPY(u_line)
+      5: `FLIP_COPY(u_frame)
+      6: `FLIP_COPY(u_r1_flags)
+      7: `FLIP_COPY(u_r2_flags)
+      8: `FLIP_COPY(u_r3_flags)
+      9: `FLIP_COPY(u_r4_flags)
+      10: `FLIP_COPY(u_out_flags)
+      11: `FLIP_COPY(u_seq_low)
+      12: `FLIP_COPY(u_seq_high)
       default: `FLIP_COPY(u_errq.u_queue_valid)
     endcase
   endtask
@@ -939,7 +940,7 @@ module tb_front_end;
                 "scrub: ce %0d/%0d ue %0d/%0d", ce_seen, ce_expected, ue_seen, ue_expected));
 
     // upsets of the TMR words and of the input line's tags
-    upset_rounds(156);
+    upset_rounds(TMR_WORDS * 12);
     tag_flip_rounds(20);
 
     // reset in mid-stream, then a word in the first cycle after it
