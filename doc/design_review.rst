@@ -562,7 +562,7 @@ These cases come from top-level tests that drive only the block's ports. The rec
    * - 76
      - A retrigger that qualifies at channel 8 makes the boundary of a pending commit that changes GAIN. The next frame's first word comes 8 cycles after the qualifying word and is conditioned at the old gain, so the first trigger after the hold-off has a wrong payload and features.
      - medium
-     - Not mended. The hit decision comes 9 cycles after a word leaves the front end's input line and the high-pass stage takes its frame's settings 2 cycles after that, so a frame that starts up to 9 words after the boundary word is conditioned before the boundary is known. A mend needs the front end and the trigger to change together.
+     - Not mended. The hit decision comes 9 cycles after a word leaves the front end's input line and the high-pass stage takes its frame's settings 2 cycles after that, so a frame that starts up to 9 words after the boundary word is conditioned before the boundary is known. By the decision the next four words have also left the front end, and the capture packer and the trigger's hit test have taken their samples. Until the apply the new settings are held only in the shadow registers. A mend therefore needs the front end to condition these words under both the active and the pending settings and hold both filter states until the decision, and the capture, the hit test and the mean-square update to take the version that the decision picks, so it reaches beyond the front end and the trigger.
      - ``top_gain_hit_boundary`` and ``front_end_boundary``, known failures
    * - 77
      - A flip of the front end's frame sequence number (``seq_reg``), frame tracking or watchdog registers moves every later frame's ring word or frame count with valid check bits, and the capture forms its own parity from the incoming sequence number.
