@@ -585,7 +585,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_control_s1`` gave two unflagged record differences in 200 flips, a record flag after a flip of ``u_capture.u_errq.stage_lost_reg``, which has no check, and the feature words of descriptor word 20 after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``. ``top_control_s2`` gave two, descriptor word 1 of events 186 and 187 after a parity flip of ``u_tree.res_class_reg`` and a flip of ``u_record.u_axi_writer.w_check_desc_reg``. The blame takes the latest unprotected flip among those that could have reached the record, so a named register is only a suspect, and none of the four was replayed with ``+register``.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
 * ``top_control_data_s1`` fails because RETRIGGERS, FRAME_ERRORS and CAND_EXPIRED differ from the model at its end. A flip of a data register of the front end (the input line's samples, the frame settings and the pipeline registers of the conditioning and the mean square) reaches the channel's high-pass and mean-square state, as a wrong ADC code does, so later words of that channel and later hits can differ until the state has settled. The mean square decays with ``2^MS_SHIFT`` frames. This was found by reading the state updates, and no test measures the settling.
-* ``front_end_boundary`` fails. A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. Of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings. The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. A mend needs the front end and the trigger to change together, for example by conditioning the words that follow a pending commit with both settings until the hit decision, and was not made.
+* ``front_end_boundary`` fails. A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. Of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings. The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. The next four words have left the front end, and the capture packer and the hit test have taken their samples, before the boundary is decided, and the new settings are held only in the shadow registers until the apply. A mend needs the register file to pass the pending settings to the front end, the front end to condition the words that follow a pending commit under both the active and the pending settings until the hit decision, and the capture, the hit test and the mean-square update to take the version that the decision picks. It was not made.
 * ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN.
 * ``top_smoke`` fails from X in the event-driven simulator (its run target in ``tools/``, ``TEST=top_smoke``). The readout's inverted copies of its registered comparisons are checked every cycle, and at the first start the comparisons that the start does not select (``group_fseq_reg``, ``group_fseq_next_reg``, ``position_held_reg``, ``position_load_reg`` and their next values) are still unknown, because the position they come from is loaded only at a start. The check is then unknown, the readout's run state becomes unknown and the event comes out ABORTED, and the TMR_FIX sum, which counts its own word's correction, keeps ``irq`` unknown from then on. In two-state simulation and in silicon a comparison and its copy are formed from the same value and agree. The mend is to check only the comparisons that the cycle selects, or to reset the position registers.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
