@@ -137,7 +137,8 @@ module crs_capture_readout #(
   // Queued slots read their window fields a cycle late, from registers loaded every cycle,
   // because the vote of each bit leaves no time for the adders and comparisons behind it. The
   // fields of a queued slot never change, and only the push reads them as they are. The copies
-  // are compared with the voted fields in every cycle (field_bad_reg).
+  // are compared with the voted fields in every cycle (field_bad_reg). Their reset values are
+  // those of the slots' reset fields, so that the comparison holds from reset.
   reg [SEQ_W-1:0] slot_ws_reg[0:1];
   reg [SEQ_W-1:0] slot_ws_next_reg[0:1];
   reg [LENGTH_W-1:0] slot_w_reg[0:1];
@@ -146,12 +147,21 @@ module crs_capture_readout #(
   reg [1:0] pushed_late_reg;
 
   always @(posedge clk) begin
-    slot_ws_reg[0] <= info_ws[0];
-    slot_ws_reg[1] <= info_ws[1];
-    slot_ws_next_reg[0] <= info_ws[0] + 1'b1;
-    slot_ws_next_reg[1] <= info_ws[1] + 1'b1;
-    slot_w_reg[0] <= info_w[0];
-    slot_w_reg[1] <= info_w[1];
+    if (!rst_n) begin
+      slot_ws_reg[0] <= {SEQ_W{1'b0}};
+      slot_ws_reg[1] <= {SEQ_W{1'b0}};
+      slot_ws_next_reg[0] <= {{(SEQ_W - 1) {1'b0}}, 1'b1};
+      slot_ws_next_reg[1] <= {{(SEQ_W - 1) {1'b0}}, 1'b1};
+      slot_w_reg[0] <= {LENGTH_W{1'b0}};
+      slot_w_reg[1] <= {LENGTH_W{1'b0}};
+    end else begin
+      slot_ws_reg[0] <= info_ws[0];
+      slot_ws_reg[1] <= info_ws[1];
+      slot_ws_next_reg[0] <= info_ws[0] + 1'b1;
+      slot_ws_next_reg[1] <= info_ws[1] + 1'b1;
+      slot_w_reg[0] <= info_w[0];
+      slot_w_reg[1] <= info_w[1];
+    end
   end
 
   // write position, every frame before it is in the ring
@@ -533,25 +543,47 @@ module crs_capture_readout #(
   };
 
   always @(posedge clk) begin
-    {
-      started_reg,
-      stepped_reg,
-      pad_loaded_reg,
-      group_start_reg,
-      group_start_next_reg,
-      group_fseq_reg,
-      group_fseq_next_reg,
-      group_fseq_after_reg,
-      ready_start_held_reg,
-      ready_run_held_reg,
-      ready_load_reg,
-      position_start_held_reg,
-      position_start_load_reg,
-      position_held_reg,
-      position_held_next_reg,
-      position_load_reg,
-      position_load_next_reg
-    } <= ahead_next;
+    if (!rst_n) begin
+      {
+        started_reg,
+        stepped_reg,
+        pad_loaded_reg,
+        group_start_reg,
+        group_start_next_reg,
+        group_fseq_reg,
+        group_fseq_next_reg,
+        group_fseq_after_reg,
+        ready_start_held_reg,
+        ready_run_held_reg,
+        ready_load_reg,
+        position_start_held_reg,
+        position_start_load_reg,
+        position_held_reg,
+        position_held_next_reg,
+        position_load_reg,
+        position_load_next_reg
+      } <= {AHEAD_W{1'b0}};
+    end else begin
+      {
+        started_reg,
+        stepped_reg,
+        pad_loaded_reg,
+        group_start_reg,
+        group_start_next_reg,
+        group_fseq_reg,
+        group_fseq_next_reg,
+        group_fseq_after_reg,
+        ready_start_held_reg,
+        ready_run_held_reg,
+        ready_load_reg,
+        position_start_held_reg,
+        position_start_load_reg,
+        position_held_reg,
+        position_held_next_reg,
+        position_load_reg,
+        position_load_next_reg
+      } <= ahead_next;
+    end
   end
 
   // A flipped comparison can read a ring word before it is written or send a sample from the
@@ -581,8 +613,13 @@ module crs_capture_readout #(
   wire ahead_differ = (ahead_inv_reg ^ ahead_now) != {AHEAD_W{1'b1}};
 
   always @(posedge clk) begin
-    ahead_inv_reg <= ~ahead_next;
-    ahead_bad_reg <= ahead_differ;
+    if (!rst_n) begin
+      ahead_inv_reg <= {AHEAD_W{1'b1}};
+      ahead_bad_reg <= 1'b0;
+    end else begin
+      ahead_inv_reg <= ~ahead_next;
+      ahead_bad_reg <= ahead_differ;
+    end
   end
 
   wire [1:0] position_run_held = stepped_reg ? position_held_next_reg : position_held_reg;
@@ -684,18 +721,20 @@ module crs_capture_readout #(
     end
   end
 
-  always @(posedge clk) begin
-    last_frame_reg <= ev_start ? last_frame_start : last_frame_reg;
-    remain_reg     <= ev_start ? slot_w_reg[head] : remain_run;
-    fseq_reg       <= ev_start ? slot_ws_reg[head] : fseq_run;
-    fseq_next_reg  <= ev_start ? slot_ws_next_reg[head] : fseq_next_run;
-  end
-
-  // the first start's parity takes this register's value from before the start, so it is reset
+  // The comparisons registered a cycle ahead are formed from the position before the first
+  // start too, and are checked in every cycle, so the whole position is reset.
   always @(posedge clk) begin
     if (!rst_n) begin
+      last_frame_reg <= {FRAME_W{1'b0}};
+      remain_reg     <= {LENGTH_W{1'b0}};
+      fseq_reg       <= {SEQ_W{1'b0}};
+      fseq_next_reg  <= {SEQ_W{1'b0}};
       fseq_after_reg <= {SEQ_W{1'b0}};
     end else begin
+      last_frame_reg <= ev_start ? last_frame_start : last_frame_reg;
+      remain_reg     <= ev_start ? slot_w_reg[head] : remain_run;
+      fseq_reg       <= ev_start ? slot_ws_reg[head] : fseq_run;
+      fseq_next_reg  <= ev_start ? slot_ws_next_reg[head] : fseq_next_run;
       fseq_after_reg <= ev_start ? fseq_after_start : fseq_after_run;
     end
   end
@@ -704,14 +743,18 @@ module crs_capture_readout #(
   // behind step missed 64 MHz. It lags a cycle after every start and step, both of which leave
   // chan_reg at 0, so the next step finds it current.
   always @(posedge clk) begin
-    fseq_after_step_reg <= fseq_after_reg + 1'b1;
+    if (!rst_n) begin
+      fseq_after_step_reg <= {SEQ_W{1'b0}};
+    end else begin
+      fseq_after_step_reg <= fseq_after_reg + 1'b1;
+    end
   end
 
   // A flip in the readout position can misplace or stop the readout for the rest of the event.
   // One parity bit is formed from the position's next value, once for a start and once for a
   // running readout so that the start decision stays off the parity tree, and a position that
-  // fails it while a readout runs ends that readout flagged. The parity ignores reset, because
-  // no readout runs in the cycle after it.
+  // fails it while a readout runs ends that readout flagged. The position resets to zero, which
+  // has even parity.
   wire [SEQ_W-1:0] fseq_after_step_next = fseq_after_reg + 1'b1;
   wire [TRACK_W-1:0] track_now = {
     slot_reg,
@@ -735,7 +778,7 @@ module crs_capture_readout #(
   generate
     for (k = 0; k < 2; k = k + 1) begin : g_track_start
       wire [FRAME_W-1:0] slot_last_frame = slot_w_reg[k][FRAME_W-1:0] - 1'b1;
-      wire [SEQ_W-1:0] slot_fseq_after = slot_ws_next_reg[k] + 1'b1;
+      wire [  SEQ_W-1:0] slot_fseq_after = slot_ws_next_reg[k] + 1'b1;
 
       assign track_start_slot[k] = ^{
         k == 1, slot_last_frame, slot_w_reg[k], slot_ws_reg[k], slot_ws_next_reg[k], slot_fseq_after
@@ -770,7 +813,11 @@ module crs_capture_readout #(
   reg track_parity_reg;
 
   always @(posedge clk) begin
-    track_parity_reg <= ev_start ? track_start : track_fixed ^ track_position ^ track_words;
+    if (!rst_n) begin
+      track_parity_reg <= 1'b0;
+    end else begin
+      track_parity_reg <= ev_start ? track_start : track_fixed ^ track_position ^ track_words;
+    end
   end
 
   assign track_error = (^track_now) != track_parity_reg;
@@ -780,10 +827,14 @@ module crs_capture_readout #(
   // slots in every cycle. It ends a readout in the cycle after its start, and it fails the pad
   // check of a queued slot at any other time (g_pad).
   always @(posedge clk) begin
-    field_bad_reg[0] <= (slot_ws_reg[0] != info_ws[0]) | (slot_w_reg[0] != info_w[0]) |
-        (slot_ws_next_reg[0] != slot_ws_reg[0] + 1'b1);
-    field_bad_reg[1] <= (slot_ws_reg[1] != info_ws[1]) | (slot_w_reg[1] != info_w[1]) |
-        (slot_ws_next_reg[1] != slot_ws_reg[1] + 1'b1);
+    if (!rst_n) begin
+      field_bad_reg <= 2'b00;
+    end else begin
+      field_bad_reg[0] <= (slot_ws_reg[0] != info_ws[0]) | (slot_w_reg[0] != info_w[0]) |
+          (slot_ws_next_reg[0] != slot_ws_reg[0] + 1'b1);
+      field_bad_reg[1] <= (slot_ws_reg[1] != info_ws[1]) | (slot_w_reg[1] != info_w[1]) |
+          (slot_ws_next_reg[1] != slot_ws_reg[1] + 1'b1);
+    end
   end
 
   assign field_error = started_reg & field_bad_reg[slot_reg];
@@ -841,14 +892,12 @@ module crs_capture_readout #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      guard_ue_reg <= 1'b0;
+      guard_ue_reg   <= 1'b0;
+      guard_addr_reg <= 2'd0;
     end else begin
       guard_ue_reg <= abort;
+      guard_addr_reg <= (late_start | aged) ? 2'd2 : (track_error | field_error | ahead_error) ? 2'd1 : 2'd0;
     end
-  end
-
-  always @(posedge clk) begin
-    guard_addr_reg <= (late_start | aged) ? 2'd2 : (track_error | field_error | ahead_error) ? 2'd1 : 2'd0;
   end
 
   assign guard_ue   = guard_ue_reg;
