@@ -587,8 +587,11 @@ module crs_capture_readout #(
   end
 
   // A flipped comparison can read a ring word before it is written or send a sample from the
-  // wrong lane, so each one is kept a second time inverted. The inversion keeps synthesis from
-  // merging the two. A difference ends the readout in the next cycle as a failed position check.
+  // wrong lane, so each one is kept a second time inverted. A difference ends the readout in the
+  // next cycle as a failed position check. Synthesis merges a register into an inverted copy
+  // that agrees with it in every state from reset, which would leave no check, so the copy resets
+  // to the same value as the comparisons. The pair then differs only in the first cycle after
+  // reset, when no readout runs.
   wire [AHEAD_W-1:0] ahead_now = {
     started_reg,
     stepped_reg,
@@ -614,7 +617,7 @@ module crs_capture_readout #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ahead_inv_reg <= {AHEAD_W{1'b1}};
+      ahead_inv_reg <= {AHEAD_W{1'b0}};
       ahead_bad_reg <= 1'b0;
     end else begin
       ahead_inv_reg <= ~ahead_next;
