@@ -62,6 +62,8 @@ synth:
 		$(UNIT) $(SYNTH_DIR)/files.f syn/crs.sdc $(if $(filter crs_top,$(UNIT)),0,1) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@! grep -E 'SDC-002|SDC-006|FLOW-042' $(SYNTH_DIR)/synth.log
 	@awk -f <(echo '$(TMR_CHECK)') $(SYNTH_DIR)/registers.tsv $(SYNTH_DIR)/$(UNIT).v
+	@test -s $(SYNTH_DIR)/registers.tsv
+	@! grep -P '(^|\.)ahead_(inv_reg\[\d+\]|bad_reg)\t(merged|removed)' $(SYNTH_DIR)/registers.tsv
 	@if grep -q '^rtl/crs_copy_reg.v$$' $(SYNTH_DIR)/files.f; then \
 		awk -f <(echo '$(COPY_CHECK)') $(SYNTH_DIR)/$(UNIT).v $(SYNTH_DIR)/registers.tsv; fi
 	@cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/wns.rpt $(SYNTH_DIR)/tns.rpt
