@@ -412,7 +412,7 @@ The registers of the capture and the 9/7 engine are listed below with their prot
      - Parity that ends the readout flagged, checked every cycle of a readout (``track_parity_reg``)
      - The position is loaded at each start, so a flip spoils one event, and 231 bits in TMR would add three copies of wide adders. A flip between readouts is not counted
    * - ``u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``
-     - Compared with the voted slot fields in every cycle (``field_bad_reg``). A difference in the cycle of a start ends that readout (check, address 1 of ID 57), and one while the slot is queued or read fails the slot's pad parity, so its readout is ended by the clear (control check, address 1)
+     - Compared with the voted slot fields in every cycle (``field_bad_reg``). A difference in the cycle of a start ends that readout (check, address 1 of ID 57), and one while the slot is queued or read fails the slot's pad check, so its readout is ended by the clear (control check, address 1)
      - Loaded every cycle from the voted fields, so a flip lasts one cycle, but in that cycle it can decide a start, a pad or the pause. The comparison is left out for two cycles after the slot's push, when the copies take the new fields
    * - ``u_readout.g_queue`` (count, first and second slot of the queue, a queued bit per slot and the rebuild of the next cycle), ``u_readout.u_settle`` (cycles left before a start after ``event_clear``), ``u_readout.u_abort`` (failed readout check, which raises ``ctl_abort`` and gives its report)
      - TMR, the queue one bit to a word
@@ -425,19 +425,25 @@ The registers of the capture and the 9/7 engine are listed below with their prot
      - A flipped ring word flag would lose or add ``rd_ue`` for up to four samples, and a flipped lane would send a ring word to the other channel of its macro. A flip between readouts is not counted
    * - ``u_readout.started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_start_reg``, ``group_start_next_reg``, ``group_fseq_reg``, ``group_fseq_next_reg``, ``group_fseq_after_reg``, ``ready_start_held_reg``, ``ready_run_held_reg``, ``ready_load_reg``, ``position_start_held_reg``, ``position_start_load_reg``, ``position_held_reg``, ``position_held_next_reg``, ``position_load_reg``, ``position_load_next_reg`` with ``ahead_inv_reg``
      - Compared with an inverted copy in every cycle (``ahead_bad_reg``), and a difference while a readout runs ends it in the next cycle (check, address 1 of ID 57)
-     - Formed again every cycle, but each value picks the ring reads, the lanes and the pads of its cycle, so a flip could read a word before it is written or send a sample from the wrong lane without a flag
-   * - ``u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``, ``read_ce_reg``, ``read_ue_reg``, ``read_addr_reg``
+     - Formed again every cycle, but each value picks the ring reads, the lanes and the pads of its cycle, so a flip could read a word before it is written or send a sample from the wrong lane without a flag. The copy resets to the comparisons' own value and not to their inverse, so that synthesis keeps the two apart, which ``make synth`` checks
+   * - ``u_readout.u_counted`` (a cycle of the bound's count, added a cycle late), ``u_readout.g_report[i].u_word`` (the guard's report and the CE and UE of the sample that left, one bit to a word)
+     - TMR
+     - A flip would add or drop a cycle of the bound, or add or lose a report and its count
+   * - ``u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``, ``read_addr_reg``
      - None
-     - Pipeline registers, each value held one cycle. A flip changes one sample or one comparison of the event being read (data registers, below)
-   * - ``u_readout.track_parity_reg``, ``field_bad_reg``, ``pushed_reg``, ``pushed_late_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``guard_counted_reg``, ``guard_ue_reg``, ``guard_addr_reg``
-     - None, check results and report pulses (14 bits)
-     - Each is formed again every cycle from checked or voted state and lives one cycle. A flip of a check bit or result fails that check, so a good readout ends flagged, UE is counted and the entry logged, which is the failure's own outcome. A flip of ``guard_counted_reg`` adds or drops one cycle of the bound's count. A flip of ``guard_ue_reg`` or ``guard_addr_reg`` adds, loses or misaddresses one report and its count, and changes no record. A flip of ``pushed_reg`` or ``pushed_late_reg`` skips one comparison of the copies, which lose any flip in the next cycle, or fails the copies of a slot just pushed, so its readout ends flagged
+     - Pipeline registers, each value held one cycle. A flip changes one sample or one comparison of the event being read, or the address of one report (data registers, below)
+   * - ``u_readout.track_parity_reg``, ``field_bad_reg``, ``pushed_reg``, ``pushed_late_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``guard_addr_reg``
+     - None, check results and the guard's report address (12 bits)
+     - Each is formed again every cycle from checked or voted state and lives one cycle. A flip of a check bit or result fails that check, so a good readout ends flagged, UE is counted and the entry logged, which is the failure's own outcome. A flip of ``guard_addr_reg`` misaddresses one report and changes no record. A flip of ``pushed_reg`` or ``pushed_late_reg`` skips one comparison of the copies, which lose any flip in the next cycle, or fails the copies of a slot just pushed, so its readout ends flagged
    * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
-   * - ``u_cap_ready``, ``u_ready_wait``, ``u_cap_first_seq``, and ``cap_first_seq_reg``
-     - TMR. ``cap_first_seq_reg`` is a copy loaded every cycle from ``u_cap_first_seq``
-     - Set once after reset and held across events. The trigger takes the first frame from the copy, because its window start has no time for a vote. A flip of the copy lasts one cycle and can move the clamp of one window start
+   * - ``u_cap_ready``, ``u_ready_wait``, ``u_cap_first_seq``
+     - TMR
+     - Set once after reset and held across events
+   * - ``cap_first_seq_reg``
+     - Compared with ``u_cap_first_seq`` in every cycle, and a difference fails the writer's check (control check, address 0)
+     - A copy loaded every cycle from ``u_cap_first_seq``, which the trigger reads because its window start has no time for a vote. A flip lasts one cycle and can move the clamp of a window start, so every window read in the next 4,104 frames is flagged
    * - ``u_poison`` (``entry_valid_reg``, ``entry_addr_reg``, ``overflow_reg``, ``overflow_seq_reg``) with ``table_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 2), failure as for the writer's positions
      - Held for up to 4,104 frames. A flip could lose the flag of a poisoned ring word, so the flagged span covers every word the table could have named
@@ -450,15 +456,18 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_errq.g_report[m].u_count`` (reports waiting for macro ``m``)
      - TMR
      - The count gates the macro's scrubber and decides which waiting reports leave, so a flip would repeat stale reports or lose waiting ones
+   * - ``u_errq.g_report[m].u_tick_wait`` (a scrub tick of macro ``m`` kept while its reports wait)
+     - TMR
+     - The tick waits for as long as the macro's reports do, and a flip would give a scrub read early or late
    * - ``u_errq.u_stage_wait`` (a waiting report of the ring write checks, the readout buffer, the readout guard and the control checks)
      - TMR
      - A wait lives until its report leaves, which can be after the event, so a flip would lose a report or log one that never happened
-   * - ``write_ce_reg``, ``write_ue_reg``, ``write_addr_reg`` (104 bits) and the report contents of ``u_errq``: ``hold_reg`` (384 bits), ``write_hold_ue_reg``, ``write_hold_addr_reg``, ``read_hold_ue_reg``, ``read_hold_addr_reg``, ``guard_hold_addr_reg``, ``ctl_hold_addr_reg`` (26 bits), ``err_valid_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg`` (22 bits) and ``stage_lost_reg``
+   * - ``g_write_check[m].u_ce``, ``g_write_check[m].u_ue`` (a ring write check of macro ``m`` that found an error), ``u_errq.u_stage_lost`` (a staging report lost to OVERFLOW), ``u_errq.u_err_valid`` (valid of the report port)
+     - TMR, one bit to a word
+     - A flip would add or lose a count, a log entry or an OVERFLOW
+   * - ``write_addr_reg`` (88 bits) and the report contents of ``u_errq``: ``hold_reg`` (384 bits), ``write_hold_ue_reg``, ``write_hold_addr_reg``, ``read_hold_ue_reg``, ``read_hold_addr_reg``, ``guard_hold_addr_reg``, ``ctl_hold_addr_reg`` (26 bits), ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg`` (21 bits)
      - None, report data
-     - A report's contents decide no step of an event. A flip of ``write_ce_reg`` or ``write_ue_reg`` adds or loses one count and report of a ring write check, and a flip of the others misaddresses, adds or loses one log entry or one OVERFLOW. None of them changes a record or the progress of a unit
-   * - ``u_errq.tick_wait_reg`` (8 bits, one per macro)
-     - None
-     - A scrub tick kept while the macro's reports wait. A flip gives one scrub read early or late, inside the sweep's margin of three tick intervals
+     - A report's contents decide no step of an event. A flip misaddresses one log entry or changes its UE bit, and changes no record and no progress of a unit
    * - ``u_dwt97.u_flags.written_reg`` and ``written_check_reg``
      - SECDED check
      - Event state (table above)
@@ -836,7 +845,7 @@ Readout bound. The readout's run state and the bit that marks its first sample a
 
 Event clear and guard drop. In the cycle after ``event_clear`` the readout is idle: its run state, its first-sample bit, the bound's count and the output stage are cleared in the clear cycle, so no sample of the ended readout leaves after it, and the ended readout's slot leaves the queue. The record writer writes that event's record and frees the slot. Queued slots stay queued, and no readout starts or is dropped in the clear cycle or in the 32 cycles after it (``u_settle``), so that the ring reads of the ended readout have returned. ``guard_drop`` drops slot ``guard_drop_slot`` through the DROP_DESC path: ``drop_free`` frees it and ``cnt_drop_desc`` counts it, and it leaves the queue if it is there. A slot that the queue does not hold is freed all the same, so a slot lost from the queue cannot stay held. A guard drop for a slot whose readout starts in that cycle or runs is ignored, and no other slot starts in a cycle with a guard drop, so that one drop at most is counted per cycle. In the cycle after every clear and every guard drop the queue is formed again, and no readout starts in that cycle: the queue then holds the slots that the trigger holds (``slot_held``), that the record writer has not reserved (``slot_reserved``) and that have been queued and neither started nor dropped, in trigger order (``slot_oldest``), behind the slot being read. The rebuild is a cycle late so that the start decision stays off it. Whether a slot has been queued is kept in a voted bit per slot, set by its ``trig_valid`` and cleared by its start or drop, so the queue is formed again even after a flip of all three copies of one of its words.
 
-Control check (memory ID 39). The capture's control state is voted or carries parity as the register table gives (Register protection). A failed parity check is counted in UE and logged with ID 39, one report per failure, at address 0 for the writer's frame and group positions, 1 for the readout's pads, ring word flags and response lanes, and 2 for the poison table. A readout check fails only while a readout runs. It raises ``ctl_abort`` for one cycle, and the record writer's ``event_clear`` then ends the readout as above, so the event's record is written ABORTED. Further failures are not reported until the clear has come. The writer's positions and the poison table lie before the readout, so the event clear cannot repair them, and their failure raises no ``ctl_abort``. It flags instead every sample that the readout sends, with ``rd_ue``, from the cycle after the failure until 4,104 frames later (``u_poison.u_suspect``, counted at frame starts). A flip there can misplace, lose or delay only ring writes whose words are written again within 4,096 frames, or make the readout read a frame before it is written. A misplaced write can land in a word of any earlier frame group, so every window read in the span is flagged, not only the windows that overlap the failure. The state is clean again without a clear: the positions are loaded again within four frames, the parity is formed again from them in the cycle after the failure, and no ring word holds a misplaced sample after the span.
+Control check (memory ID 39). The capture's control state is voted or carries parity as the register table gives (Register protection). A failed parity check, or the trigger's copy of the first frame that differs from its voted word, is counted in UE and logged with ID 39, one report per failure, at address 0 for the writer's frame and group positions and the trigger's copy of the first frame, 1 for the readout's pads, ring word flags and response lanes, and 2 for the poison table. A readout check fails only while a readout runs. It raises ``ctl_abort`` for one cycle, and the record writer's ``event_clear`` then ends the readout as above, so the event's record is written ABORTED. Further failures are not reported until the clear has come. The writer's positions and the poison table lie before the readout, so the event clear cannot repair them, and their failure raises no ``ctl_abort``. It flags instead every sample that the readout sends, with ``rd_ue``, from the cycle after the failure until 4,104 frames later (``u_poison.u_suspect``, counted at frame starts). A flip there can misplace, lose or delay only ring writes whose words are written again within 4,096 frames, or make the readout read a frame before it is written. A misplaced write can land in a word of any earlier frame group, so every window read in the span is flagged, not only the windows that overlap the failure. The state is clean again without a clear: the positions are loaded again within four frames, the parity is formed again from them and the copy of the first frame is loaded again in the cycle after the failure, and no ring word holds a misplaced sample after the span.
 
 Lifting schedule and 5/3 engine
 -------------------------------

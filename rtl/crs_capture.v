@@ -300,7 +300,8 @@ module crs_capture (
   end
 
   // Capture start lives from reset to reset, so it is voted. The trigger takes the first frame
-  // from a copy loaded every cycle, because its window start has no time for a vote.
+  // from a copy loaded every cycle, because its window start has no time for a vote. The copy is
+  // compared with the voted word in every cycle, and a difference fails the writer's check.
   wire [2:0] ready_fix;
 
   crs_tmr_word #(
@@ -436,8 +437,6 @@ module crs_capture (
       .tmr_fix(readout_fix)
   );
 
-  assign tmr_fix = readout_fix | |ready_fix | suspect_fix | errq_fix | |ring_fix;
-
   generate
     for (k = 0; k < MACROS; k = k + 1) begin : g_port
       // A completed group may need both words of the macro at once. One is written now and the
@@ -547,6 +546,7 @@ module crs_capture (
       {(CHANNELS / 2) {2'b10}});
   reg writer_parity_reg;
   reg writer_fail_reg;
+  wire first_copy_bad = cap_first_seq_reg != cap_first_seq_voted;
   wire writer_bad = (^writer_now) != writer_parity_reg;
 
   always @(posedge clk) begin
@@ -557,7 +557,7 @@ module crs_capture (
       writer_parity_reg <= present_parity_next ^ frame_open_next ^ cur_seq_parity_next ^
           pend_parity_next ^ pend_group_parity_next ^ closed_parity_next ^
           stage_valid_parity_next ^ (^stage_addr_parity_next);
-      writer_fail_reg <= writer_bad;
+      writer_fail_reg <= writer_bad | first_copy_bad;
     end
   end
 
@@ -581,20 +581,40 @@ module crs_capture (
       .fix(suspect_fix)
   );
 
-  // ring write checks, registered before they are counted
-  reg [MACROS-1:0] write_ce_reg;
-  reg [MACROS-1:0] write_ue_reg;
+  // Ring write checks are registered before they are counted, each found flag in a one-bit word,
+  // whose check bit is only its inverse, so no parity tree follows the late decoders.
+  wire [MACROS-1:0] write_ce;
+  wire [MACROS-1:0] write_ue;
+  wire [2*MACROS-1:0] write_check_fix;
   reg [MACROS*RING_ADDR_W-1:0] write_addr_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_ce_reg <= {MACROS{1'b0}};
-      write_ue_reg <= {MACROS{1'b0}};
-    end else begin
-      write_ce_reg <= ring_wr_valid & ring_wr_fixed;
-      write_ue_reg <= ring_wr_valid & ring_wr_bad;
+  generate
+    for (k = 0; k < MACROS; k = k + 1) begin : g_write_check
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b0)
+      ) u_ce (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(ring_wr_valid[k] & ring_wr_fixed[k]),
+          .value(write_ce[k]),
+          .fix(write_check_fix[2*k])
+      );
+
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b0)
+      ) u_ue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(ring_wr_valid[k] & ring_wr_bad[k]),
+          .value(write_ue[k]),
+          .fix(write_check_fix[2*k+1])
+      );
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     write_addr_reg <= ring_wr_addr;
@@ -612,8 +632,8 @@ module crs_capture (
       .ring_err_valid(ring_err_valid),
       .ring_err_ue(ring_err_ue),
       .ring_err_addr(ring_err_addr),
-      .write_ce(write_ce_reg),
-      .write_ue(write_ue_reg),
+      .write_ce(write_ce),
+      .write_ue(write_ue),
       .write_addr(write_addr_reg),
       .read_ce(read_check_ce),
       .read_ue(read_check_ue),
@@ -632,5 +652,7 @@ module crs_capture (
       .err_lost(err_lost),
       .tmr_fix(errq_fix)
   );
+
+  assign tmr_fix = readout_fix | |ready_fix | suspect_fix | errq_fix | |ring_fix | |write_check_fix;
 
 endmodule

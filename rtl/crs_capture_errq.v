@@ -41,11 +41,12 @@ module crs_capture_errq #(
   // Error reports wait in a queue per macro and leave lowest macro first. A macro with a report
   // waiting stops scrubbing, so at most two scrub reads and two readout reads can add to it, and
   // a tick in that time is kept until the queue is empty again.
-  reg  [              MACROS-1:0] tick_wait_reg;
+  wire [              MACROS-1:0] tick_wait;
   wire [ MACROS*HOLD_COUNT_W-1:0] hold_count_reg;
   wire [              MACROS-1:0] count_fix;
+  wire [              MACROS-1:0] tick_wait_fix;
   reg  [MACROS*HOLD*REPORT_W-1:0] hold_reg;
-  reg                             err_valid_reg;
+  wire                            report_valid;
   reg                             err_ue_reg;
   reg  [                     5:0] err_mem_reg;
   reg  [              ADDR_W+2:0] err_addr_reg;
@@ -70,7 +71,7 @@ module crs_capture_errq #(
       end
 
       assign ring_scrub_en[k]   = scrub_en & ~hold_any[k];
-      assign ring_scrub_tick[k] = (scrub_tick | tick_wait_reg[k]) & ~hold_any[k];
+      assign ring_scrub_tick[k] = (scrub_tick | tick_wait[k]) & ~hold_any[k];
 
       // the count of waiting reports gates the macro's scrubber, so it is voted
       crs_tmr_word #(
@@ -85,13 +86,18 @@ module crs_capture_errq #(
           .fix(count_fix[k])
       );
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          tick_wait_reg[k] <= 1'b0;
-        end else begin
-          tick_wait_reg[k] <= hold_any[k] & (tick_wait_reg[k] | scrub_tick);
-        end
-      end
+      // a tick kept while reports wait
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b0)
+      ) u_tick_wait (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(hold_any[k] & (tick_wait[k] | scrub_tick)),
+          .value(tick_wait[k]),
+          .fix(tick_wait_fix[k])
+      );
 
       genvar e;
       for (e = 0; e < HOLD; e = e + 1) begin : g_entry
@@ -139,7 +145,7 @@ module crs_capture_errq #(
   reg  [             1:0] guard_hold_addr_reg;
   wire                   ctl_hold_valid;
   reg  [             1:0] ctl_hold_addr_reg;
-  reg                    stage_lost_reg;
+  wire                   stage_lost;
   reg [STAGE_ADDR_W-1:0] write_first_addr;
   reg                    write_several;
 
@@ -199,14 +205,22 @@ module crs_capture_errq #(
       .fix(stage_fix)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stage_lost_reg <= 1'b0;
-    end else begin
-      stage_lost_reg <= write_several | (write_any & ~write_accept) | (read_found & ~read_accept) |
-          (guard_ue & ~guard_accept) | ctl_several | (ctl_any & ~ctl_accept);
-    end
-  end
+  // reports lost to OVERFLOW, and the valid of the report port, voted like the waits
+  wire stage_lost_next = write_several | (write_any & ~write_accept) | (read_found & ~read_accept) |
+      (guard_ue & ~guard_accept) | ctl_several | (ctl_any & ~ctl_accept);
+  wire [1:0] report_fix;
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_stage_lost (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(stage_lost_next),
+      .value(stage_lost),
+      .fix(report_fix[0])
+  );
 
   always @(posedge clk) begin
     if (write_any && write_accept) begin
@@ -225,13 +239,17 @@ module crs_capture_errq #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-    end else begin
-      err_valid_reg <= |send | send_write | send_read | send_guard | send_ctl;
-    end
-  end
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_err_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(|send | send_write | send_read | send_guard | send_ctl),
+      .value(report_valid),
+      .fix(report_fix[1])
+  );
 
   always @(posedge clk) begin
     if (|send) begin
@@ -257,8 +275,8 @@ module crs_capture_errq #(
     end
   end
 
-  assign err_valid = err_valid_reg;
-  assign err_ue = err_valid_reg & err_ue_reg;
+  assign err_valid = report_valid;
+  assign err_ue = report_valid & err_ue_reg;
   assign err_mem = err_mem_reg;
   assign err_addr = {{(16 - STAGE_ADDR_W) {1'b0}}, err_addr_reg};
 
@@ -274,7 +292,7 @@ module crs_capture_errq #(
       .ue_count(err_ue_count)
   );
 
-  assign err_lost = |(ring_err_valid & ~report_accept) | stage_lost_reg;
-  assign tmr_fix = |count_fix | stage_fix;
+  assign err_lost = |(ring_err_valid & ~report_accept) | stage_lost;
+  assign tmr_fix  = |count_fix | |tick_wait_fix | stage_fix | |report_fix;
 
 endmodule

@@ -847,24 +847,29 @@ module crs_capture_readout #(
   // paused and does not wait for the writer, and ends the readout flagged at 32 x W of them.
   wire [GUARD_W-1:0] guard_count;
   wire writer_wait = ~buf_valid_reg[chan_reg] & ~(group_ready_now | pad_ready);
-  reg guard_counted_reg;
+  wire guard_counted;
+  wire [6:0] control_fix;
 
-  // the cycle is counted one cycle late, which keeps pay_hwm off the count's adder
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      guard_counted_reg <= 1'b0;
-    end else begin
-      guard_counted_reg <= run & ~pause & ~writer_wait;
-    end
-  end
+  // The cycle is counted one cycle late, which keeps pay_hwm off the count's adder. The late bit
+  // is voted in a one-bit word, because in a wider word pay_hwm would reach the parity.
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_counted (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(run & ~pause & ~writer_wait),
+      .value(guard_counted),
+      .fix(control_fix[6])
+  );
 
   wire [GUARD_W-1:0] guard_count_next = (ev_start | event_clear) ? {GUARD_W{1'b0}} :
-      guard_count + {{(GUARD_W - 1) {1'b0}}, guard_counted_reg};
+      guard_count + {{(GUARD_W - 1) {1'b0}}, guard_counted};
   wire guard_expired_next = ~ev_start & ~event_clear &
       (guard_count_next[GUARD_W-1:GUARD_SHIFT] >= info_w[slot_reg]);
   wire run_next = ~event_clear & (ev_start | (run & ~finish));
   wire first_due_next = ~event_clear & (ev_start | (first_due & ~send));
-  wire [5:0] control_fix;
 
   crs_tmr_word #(
       .WIDTH(2),
@@ -890,34 +895,38 @@ module crs_capture_readout #(
       .fix(control_fix[1])
   );
 
-  reg guard_ue_reg;
+  // The guard's report and the check of the sample that left are registered before they are
+  // counted, each in a one-bit word, whose check bit is only its inverse, so no parity tree
+  // follows the late decoder and abort.
+  wire [2:0] report_next = {abort, emit & read_ue, emit & read_ce};
+  wire [2:0] report_value;
+  wire [2:0] report_fix;
   reg [1:0] guard_addr_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      guard_ue_reg   <= 1'b0;
-      guard_addr_reg <= 2'd0;
-    end else begin
-      guard_ue_reg <= abort;
-      guard_addr_reg <= (late_start | aged) ? 2'd2 : (track_error | field_error | ahead_error) ? 2'd1 : 2'd0;
-    end
-  end
-
-  assign guard_ue   = guard_ue_reg;
-  assign guard_addr = guard_addr_reg;
-
-  // check of the sample that left, registered before it is counted
-  reg read_ce_reg;
-  reg read_ue_reg;
   reg [5:0] read_addr_reg;
 
+  generate
+    for (k = 0; k < 3; k = k + 1) begin : g_report
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b0)
+      ) u_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(report_next[k]),
+          .value(report_value[k]),
+          .fix(report_fix[k])
+      );
+    end
+  endgenerate
+
+  assign {guard_ue, read_check_ue, read_check_ce} = report_value;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_ce_reg <= 1'b0;
-      read_ue_reg <= 1'b0;
+      guard_addr_reg <= 2'd0;
     end else begin
-      read_ce_reg <= emit & read_ce;
-      read_ue_reg <= emit & read_ue;
+      guard_addr_reg <= (late_start | aged) ? 2'd2 : (track_error | field_error | ahead_error) ? 2'd1 : 2'd0;
     end
   end
 
@@ -925,8 +934,7 @@ module crs_capture_readout #(
     read_addr_reg <= {chan_reg, lane};
   end
 
-  assign read_check_ce   = read_ce_reg;
-  assign read_check_ue   = read_ue_reg;
+  assign guard_addr = guard_addr_reg;
   assign read_check_addr = read_addr_reg;
 
   // A corrected sample is written back with new check bits, because a padded frame sends the
@@ -1063,6 +1071,6 @@ module crs_capture_readout #(
   assign rd_ue = out_ue_reg;
   assign rd_active = run | out_valid;
   assign rd_pause = pause;
-  assign tmr_fix = |control_fix | |queue_fix;
+  assign tmr_fix = |control_fix | |queue_fix | |report_fix;
 
 endmodule
