@@ -543,6 +543,8 @@ module tb_capture;
   bit init_seen_low = 0;
   bit expect_cap_ready = 0;
   bit [31:0] expect_cap_first = 0;
+  // the cycle in which the trigger's copy of the first frame is flipped on purpose
+  bit first_copy_flipped = 0;
   // pause verdict for the sample the design may send in this cycle, checked a cycle later
   bit sent_may_pause = 0;
   bit [31:0] sent_age = 0;
@@ -581,7 +583,9 @@ module tb_capture;
 
       // capture starts with the first frame that starts FE_LATENCY cycles after the init sweep
       expect_equal("cap_ready", cap_ready, expect_cap_ready);
-      if (expect_cap_ready) expect_equal("cap_first_seq", cap_first_seq, expect_cap_first);
+      if (expect_cap_ready && !first_copy_flipped)
+        expect_equal("cap_first_seq", cap_first_seq, expect_cap_first);
+      first_copy_flipped = 0;
       if (!expect_cap_ready && fe_valid && fe_frame_start && since_sweep >= FE_LATENCY) begin
         expect_cap_ready = 1;
         expect_cap_first = fe_seq;
@@ -1695,16 +1699,17 @@ module tb_capture;
     drain_queue();
   endtask
 
-  // One flipped bit in the writer's positions (kinds 0 to 4) or the poison table (5, 6). It must
-  // be reported once with ID 39, address 0 or 2, counted as UE, raise no ctl_abort, and every
-  // sample read in the next 4,100 frames must be flagged.
+  // One flipped bit in the writer's positions (kinds 0 to 4), the poison table (5, 6) or the
+  // trigger's copy of the first frame (7). It must be reported once with ID 39, address 0 or 2,
+  // counted as UE, raise no ctl_abort, and every sample read in the next 4,100 frames must be
+  // flagged.
   int writer_planted = 0;
 
   task automatic writer_upset(int kind);
     int b;
     suspect_cycle = cycle;
     suspect_seq = cur_seq;
-    ctl_reports.push_back(kind < 5 ? 0 : 2);
+    ctl_reports.push_back((kind == 5 || kind == 6) ? 2 : 0);
     stage_pending_ue++;
     writer_planted++;
     case (kind)
@@ -1714,7 +1719,11 @@ module tb_capture;
       3: u_dut.present_reg = u_dut.present_reg ^ (16'd1 << $urandom_range(15));
       4: u_dut.stage_addr_reg = u_dut.stage_addr_reg ^ (88'd1 << $urandom_range(87));
       5: u_dut.u_poison.entry_addr_reg = u_dut.u_poison.entry_addr_reg ^ (88'd1 << $urandom_range(87));
-      default: u_dut.u_poison.overflow_seq_reg = u_dut.u_poison.overflow_seq_reg ^ (32'd1 << $urandom_range(31));
+      6: u_dut.u_poison.overflow_seq_reg = u_dut.u_poison.overflow_seq_reg ^ (32'd1 << $urandom_range(31));
+      default: begin
+        u_dut.cap_first_seq_reg = u_dut.cap_first_seq_reg ^ (32'd1 << $urandom_range(31));
+        first_copy_flipped = 1;
+      end
     endcase
     run_frames(4200, 500, 0, 0);
     drain_queue();
@@ -1976,7 +1985,7 @@ module tb_capture;
       run_frames(2000, 600, 0, 0);
       drain_queue();
       phase = "writer";
-      for (int n = 0; n < 7; n++) writer_upset(n);
+      for (int n = 0; n < 8; n++) writer_upset(n);
       phase = "after writer";
       run_frames(2000, 600, 0, 0);
       drain_queue();
