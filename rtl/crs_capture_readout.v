@@ -137,7 +137,8 @@ module crs_capture_readout #(
   // Queued slots read their window fields a cycle late, from registers loaded every cycle,
   // because the vote of each bit leaves no time for the adders and comparisons behind it. The
   // fields of a queued slot never change, and only the push reads them as they are. The copies
-  // are compared with the voted fields in every cycle (field_bad_reg).
+  // are compared with the voted fields in every cycle (field_bad_reg). Their reset values are
+  // those of the slots' reset fields, so that the comparison holds from reset.
   reg [SEQ_W-1:0] slot_ws_reg[0:1];
   reg [SEQ_W-1:0] slot_ws_next_reg[0:1];
   reg [LENGTH_W-1:0] slot_w_reg[0:1];
@@ -146,12 +147,21 @@ module crs_capture_readout #(
   reg [1:0] pushed_late_reg;
 
   always @(posedge clk) begin
-    slot_ws_reg[0] <= info_ws[0];
-    slot_ws_reg[1] <= info_ws[1];
-    slot_ws_next_reg[0] <= info_ws[0] + 1'b1;
-    slot_ws_next_reg[1] <= info_ws[1] + 1'b1;
-    slot_w_reg[0] <= info_w[0];
-    slot_w_reg[1] <= info_w[1];
+    if (!rst_n) begin
+      slot_ws_reg[0] <= {SEQ_W{1'b0}};
+      slot_ws_reg[1] <= {SEQ_W{1'b0}};
+      slot_ws_next_reg[0] <= {{(SEQ_W - 1) {1'b0}}, 1'b1};
+      slot_ws_next_reg[1] <= {{(SEQ_W - 1) {1'b0}}, 1'b1};
+      slot_w_reg[0] <= {LENGTH_W{1'b0}};
+      slot_w_reg[1] <= {LENGTH_W{1'b0}};
+    end else begin
+      slot_ws_reg[0] <= info_ws[0];
+      slot_ws_reg[1] <= info_ws[1];
+      slot_ws_next_reg[0] <= info_ws[0] + 1'b1;
+      slot_ws_next_reg[1] <= info_ws[1] + 1'b1;
+      slot_w_reg[0] <= info_w[0];
+      slot_w_reg[1] <= info_w[1];
+    end
   end
 
   // write position, every frame before it is in the ring
@@ -533,30 +543,55 @@ module crs_capture_readout #(
   };
 
   always @(posedge clk) begin
-    {
-      started_reg,
-      stepped_reg,
-      pad_loaded_reg,
-      group_start_reg,
-      group_start_next_reg,
-      group_fseq_reg,
-      group_fseq_next_reg,
-      group_fseq_after_reg,
-      ready_start_held_reg,
-      ready_run_held_reg,
-      ready_load_reg,
-      position_start_held_reg,
-      position_start_load_reg,
-      position_held_reg,
-      position_held_next_reg,
-      position_load_reg,
-      position_load_next_reg
-    } <= ahead_next;
+    if (!rst_n) begin
+      {
+        started_reg,
+        stepped_reg,
+        pad_loaded_reg,
+        group_start_reg,
+        group_start_next_reg,
+        group_fseq_reg,
+        group_fseq_next_reg,
+        group_fseq_after_reg,
+        ready_start_held_reg,
+        ready_run_held_reg,
+        ready_load_reg,
+        position_start_held_reg,
+        position_start_load_reg,
+        position_held_reg,
+        position_held_next_reg,
+        position_load_reg,
+        position_load_next_reg
+      } <= {AHEAD_W{1'b0}};
+    end else begin
+      {
+        started_reg,
+        stepped_reg,
+        pad_loaded_reg,
+        group_start_reg,
+        group_start_next_reg,
+        group_fseq_reg,
+        group_fseq_next_reg,
+        group_fseq_after_reg,
+        ready_start_held_reg,
+        ready_run_held_reg,
+        ready_load_reg,
+        position_start_held_reg,
+        position_start_load_reg,
+        position_held_reg,
+        position_held_next_reg,
+        position_load_reg,
+        position_load_next_reg
+      } <= ahead_next;
+    end
   end
 
   // A flipped comparison can read a ring word before it is written or send a sample from the
-  // wrong lane, so each one is kept a second time inverted. The inversion keeps synthesis from
-  // merging the two. A difference ends the readout in the next cycle as a failed position check.
+  // wrong lane, so each one is kept a second time inverted. A difference ends the readout in the
+  // next cycle as a failed position check. Synthesis merges a register into an inverted copy
+  // that agrees with it in every state from reset, which would leave no check, so the copy resets
+  // to the same value as the comparisons. The pair then differs only in the first cycle after
+  // reset, when no readout runs.
   wire [AHEAD_W-1:0] ahead_now = {
     started_reg,
     stepped_reg,
@@ -581,8 +616,13 @@ module crs_capture_readout #(
   wire ahead_differ = (ahead_inv_reg ^ ahead_now) != {AHEAD_W{1'b1}};
 
   always @(posedge clk) begin
-    ahead_inv_reg <= ~ahead_next;
-    ahead_bad_reg <= ahead_differ;
+    if (!rst_n) begin
+      ahead_inv_reg <= {AHEAD_W{1'b0}};
+      ahead_bad_reg <= 1'b0;
+    end else begin
+      ahead_inv_reg <= ~ahead_next;
+      ahead_bad_reg <= ahead_differ;
+    end
   end
 
   wire [1:0] position_run_held = stepped_reg ? position_held_next_reg : position_held_reg;
@@ -684,18 +724,20 @@ module crs_capture_readout #(
     end
   end
 
-  always @(posedge clk) begin
-    last_frame_reg <= ev_start ? last_frame_start : last_frame_reg;
-    remain_reg     <= ev_start ? slot_w_reg[head] : remain_run;
-    fseq_reg       <= ev_start ? slot_ws_reg[head] : fseq_run;
-    fseq_next_reg  <= ev_start ? slot_ws_next_reg[head] : fseq_next_run;
-  end
-
-  // the first start's parity takes this register's value from before the start, so it is reset
+  // The comparisons registered a cycle ahead are formed from the position before the first
+  // start too, and are checked in every cycle, so the whole position is reset.
   always @(posedge clk) begin
     if (!rst_n) begin
+      last_frame_reg <= {FRAME_W{1'b0}};
+      remain_reg     <= {LENGTH_W{1'b0}};
+      fseq_reg       <= {SEQ_W{1'b0}};
+      fseq_next_reg  <= {SEQ_W{1'b0}};
       fseq_after_reg <= {SEQ_W{1'b0}};
     end else begin
+      last_frame_reg <= ev_start ? last_frame_start : last_frame_reg;
+      remain_reg     <= ev_start ? slot_w_reg[head] : remain_run;
+      fseq_reg       <= ev_start ? slot_ws_reg[head] : fseq_run;
+      fseq_next_reg  <= ev_start ? slot_ws_next_reg[head] : fseq_next_run;
       fseq_after_reg <= ev_start ? fseq_after_start : fseq_after_run;
     end
   end
@@ -704,14 +746,18 @@ module crs_capture_readout #(
   // behind step missed 64 MHz. It lags a cycle after every start and step, both of which leave
   // chan_reg at 0, so the next step finds it current.
   always @(posedge clk) begin
-    fseq_after_step_reg <= fseq_after_reg + 1'b1;
+    if (!rst_n) begin
+      fseq_after_step_reg <= {SEQ_W{1'b0}};
+    end else begin
+      fseq_after_step_reg <= fseq_after_reg + 1'b1;
+    end
   end
 
   // A flip in the readout position can misplace or stop the readout for the rest of the event.
   // One parity bit is formed from the position's next value, once for a start and once for a
   // running readout so that the start decision stays off the parity tree, and a position that
-  // fails it while a readout runs ends that readout flagged. The parity ignores reset, because
-  // no readout runs in the cycle after it.
+  // fails it while a readout runs ends that readout flagged. The position resets to zero, which
+  // has even parity.
   wire [SEQ_W-1:0] fseq_after_step_next = fseq_after_reg + 1'b1;
   wire [TRACK_W-1:0] track_now = {
     slot_reg,
@@ -735,7 +781,7 @@ module crs_capture_readout #(
   generate
     for (k = 0; k < 2; k = k + 1) begin : g_track_start
       wire [FRAME_W-1:0] slot_last_frame = slot_w_reg[k][FRAME_W-1:0] - 1'b1;
-      wire [SEQ_W-1:0] slot_fseq_after = slot_ws_next_reg[k] + 1'b1;
+      wire [  SEQ_W-1:0] slot_fseq_after = slot_ws_next_reg[k] + 1'b1;
 
       assign track_start_slot[k] = ^{
         k == 1, slot_last_frame, slot_w_reg[k], slot_ws_reg[k], slot_ws_next_reg[k], slot_fseq_after
@@ -770,7 +816,11 @@ module crs_capture_readout #(
   reg track_parity_reg;
 
   always @(posedge clk) begin
-    track_parity_reg <= ev_start ? track_start : track_fixed ^ track_position ^ track_words;
+    if (!rst_n) begin
+      track_parity_reg <= 1'b0;
+    end else begin
+      track_parity_reg <= ev_start ? track_start : track_fixed ^ track_position ^ track_words;
+    end
   end
 
   assign track_error = (^track_now) != track_parity_reg;
@@ -780,10 +830,14 @@ module crs_capture_readout #(
   // slots in every cycle. It ends a readout in the cycle after its start, and it fails the pad
   // check of a queued slot at any other time (g_pad).
   always @(posedge clk) begin
-    field_bad_reg[0] <= (slot_ws_reg[0] != info_ws[0]) | (slot_w_reg[0] != info_w[0]) |
-        (slot_ws_next_reg[0] != slot_ws_reg[0] + 1'b1);
-    field_bad_reg[1] <= (slot_ws_reg[1] != info_ws[1]) | (slot_w_reg[1] != info_w[1]) |
-        (slot_ws_next_reg[1] != slot_ws_reg[1] + 1'b1);
+    if (!rst_n) begin
+      field_bad_reg <= 2'b00;
+    end else begin
+      field_bad_reg[0] <= (slot_ws_reg[0] != info_ws[0]) | (slot_w_reg[0] != info_w[0]) |
+          (slot_ws_next_reg[0] != slot_ws_reg[0] + 1'b1);
+      field_bad_reg[1] <= (slot_ws_reg[1] != info_ws[1]) | (slot_w_reg[1] != info_w[1]) |
+          (slot_ws_next_reg[1] != slot_ws_reg[1] + 1'b1);
+    end
   end
 
   assign field_error = started_reg & field_bad_reg[slot_reg];
@@ -793,24 +847,29 @@ module crs_capture_readout #(
   // paused and does not wait for the writer, and ends the readout flagged at 32 x W of them.
   wire [GUARD_W-1:0] guard_count;
   wire writer_wait = ~buf_valid_reg[chan_reg] & ~(group_ready_now | pad_ready);
-  reg guard_counted_reg;
+  wire guard_counted;
+  wire [6:0] control_fix;
 
-  // the cycle is counted one cycle late, which keeps pay_hwm off the count's adder
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      guard_counted_reg <= 1'b0;
-    end else begin
-      guard_counted_reg <= run & ~pause & ~writer_wait;
-    end
-  end
+  // The cycle is counted one cycle late, which keeps pay_hwm off the count's adder. The late bit
+  // is voted in a one-bit word, because in a wider word pay_hwm would reach the parity.
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_counted (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(run & ~pause & ~writer_wait),
+      .value(guard_counted),
+      .fix(control_fix[6])
+  );
 
   wire [GUARD_W-1:0] guard_count_next = (ev_start | event_clear) ? {GUARD_W{1'b0}} :
-      guard_count + {{(GUARD_W - 1) {1'b0}}, guard_counted_reg};
+      guard_count + {{(GUARD_W - 1) {1'b0}}, guard_counted};
   wire guard_expired_next = ~ev_start & ~event_clear &
       (guard_count_next[GUARD_W-1:GUARD_SHIFT] >= info_w[slot_reg]);
   wire run_next = ~event_clear & (ev_start | (run & ~finish));
   wire first_due_next = ~event_clear & (ev_start | (first_due & ~send));
-  wire [5:0] control_fix;
 
   crs_tmr_word #(
       .WIDTH(2),
@@ -836,36 +895,38 @@ module crs_capture_readout #(
       .fix(control_fix[1])
   );
 
-  reg guard_ue_reg;
+  // The guard's report and the check of the sample that left are registered before they are
+  // counted, each in a one-bit word, whose check bit is only its inverse, so no parity tree
+  // follows the late decoder and abort.
+  wire [2:0] report_next = {abort, emit & read_ue, emit & read_ce};
+  wire [2:0] report_value;
+  wire [2:0] report_fix;
   reg [1:0] guard_addr_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      guard_ue_reg <= 1'b0;
-    end else begin
-      guard_ue_reg <= abort;
-    end
-  end
-
-  always @(posedge clk) begin
-    guard_addr_reg <= (late_start | aged) ? 2'd2 : (track_error | field_error | ahead_error) ? 2'd1 : 2'd0;
-  end
-
-  assign guard_ue   = guard_ue_reg;
-  assign guard_addr = guard_addr_reg;
-
-  // check of the sample that left, registered before it is counted
-  reg read_ce_reg;
-  reg read_ue_reg;
   reg [5:0] read_addr_reg;
 
+  generate
+    for (k = 0; k < 3; k = k + 1) begin : g_report
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b0)
+      ) u_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(report_next[k]),
+          .value(report_value[k]),
+          .fix(report_fix[k])
+      );
+    end
+  endgenerate
+
+  assign {guard_ue, read_check_ue, read_check_ce} = report_value;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_ce_reg <= 1'b0;
-      read_ue_reg <= 1'b0;
+      guard_addr_reg <= 2'd0;
     end else begin
-      read_ce_reg <= emit & read_ce;
-      read_ue_reg <= emit & read_ue;
+      guard_addr_reg <= (late_start | aged) ? 2'd2 : (track_error | field_error | ahead_error) ? 2'd1 : 2'd0;
     end
   end
 
@@ -873,8 +934,7 @@ module crs_capture_readout #(
     read_addr_reg <= {chan_reg, lane};
   end
 
-  assign read_check_ce   = read_ce_reg;
-  assign read_check_ue   = read_ue_reg;
+  assign guard_addr = guard_addr_reg;
   assign read_check_addr = read_addr_reg;
 
   // A corrected sample is written back with new check bits, because a padded frame sends the
@@ -1011,6 +1071,6 @@ module crs_capture_readout #(
   assign rd_ue = out_ue_reg;
   assign rd_active = run | out_valid;
   assign rd_pause = pause;
-  assign tmr_fix = |control_fix | |queue_fix;
+  assign tmr_fix = |control_fix | |queue_fix | |report_fix;
 
 endmodule
