@@ -68,9 +68,10 @@ module crs_feature_checker (
       rd_valid && rd_first |-> rd_frame == 11'd0 && rd_channel == 4'd0)
   else $error("crs_feature: first sample is not frame 0 of channel 0");
 
+  // an early end gives its last sample on the channel where the readout stopped
   a_channel_order :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      rd_valid && stream_open_reg |-> rd_channel == next_channel_reg)
+      rd_valid && stream_open_reg && !(rd_last && rd_ue) |-> rd_channel == next_channel_reg)
   else $error("crs_feature: channel %0d out of order, %0d expected", rd_channel, next_channel_reg);
 
   // a readout ended by its bound or checks gives its last sample early, marked uncorrectable
@@ -90,7 +91,7 @@ module crs_feature_checker (
 
   a_no_stale_read :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      mem_rd_valid && !send_issue |->
+      mem_rd_valid && !send_issue && !(rd_valid && rd_last && rd_ue) |->
       !(s1_valid_reg && s1_channel_reg == rd_channel) &&
       !(s2_valid_reg && s2_channel_reg == rd_channel) &&
       !(s3_valid_reg && s3_channel_reg == rd_channel))
