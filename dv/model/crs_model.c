@@ -27,6 +27,18 @@
 /* reporting and flag latency added to a scrub sweep before a bank is surely BAD */
 #define SCRUB_SLACK 2048
 #define FE_UE_SPANS 16
+/* first-word cycles of the frames kept for the readout age tests */
+#define FRAME_CYCLES 32768
+/* a readout ends at its start when its first frame is older than AGE_START_LIMIT frames, and while it runs
+ * when its next frame is AGE_RUN_LIMIT frames old (interface specification, Errors) */
+#define AGE_START_LIMIT 4031
+#define AGE_RUN_LIMIT 4064
+#define FRAME_WORDS 16
+/* cycles from the trigger decision to the readout start when no earlier event is in the readout or its drain */
+#define START_SLACK 16
+/* cycles after the previous event's slot release by which a queued readout has started */
+#define QUEUED_SLACK 64
+#define RUN_SLACK 32
 #define CLASS_FLAGS                                                                                                 \
     ((1u << CRS_DFLAG_UNCLASSIFIED) | (1u << CRS_DFLAG_MALFORMED) | (1u << CRS_DFLAG_NO_BANK) |                     \
      (1u << CRS_DFLAG_BANK_UE) | (1u << CRS_DFLAG_LOW_CONF))
@@ -89,6 +101,7 @@ typedef struct {
     int slot;
     int released;
     int64_t release_cycle;
+    int64_t written_end;
     int complete;
     int checked;
     int retired;
@@ -169,6 +182,7 @@ struct crs_model {
     int16_t last[CRS_CHANNELS];
     int16_t (*history)[CRS_CHANNELS];
     uint8_t *history_error;
+    int64_t *frame_cycle;
 
     int x_prev[CRS_CHANNELS];
     int32_t acc[CRS_CHANNELS];
@@ -520,6 +534,7 @@ static void complete_window(crs_model_t *m, event_t *event, int64_t written_end)
             m->open[kept++] = m->open[i];
     m->open_count = kept;
 
+    event->written_end = written_end;
     event->flags |= read_window(m, event->ws, event->w, written_end, &event->window);
     for (int i = 0; i < m->fe_ue_spans && i < FE_UE_SPANS; i++)
         if (m->fe_ue_span[i].first <= event->ws + event->w - 1 && m->fe_ue_span[i].last >= event->ws &&
@@ -739,6 +754,7 @@ static void start_frame(crs_model_t *m, int64_t cycle)
     m->frame_open = 1;
     m->seq++;
     m->present = 0;
+    m->frame_cycle[m->seq % FRAME_CYCLES] = cycle;
 
     m->recent[slot].seq = m->seq;
     m->recent[slot].cycle = cycle;
@@ -1063,6 +1079,7 @@ crs_model_t *crs_model_create(int instance_id)
     m->instance_id = instance_id & 3;
     m->history = (int16_t(*)[CRS_CHANNELS])calloc(HISTORY, sizeof *m->history);
     m->history_error = (uint8_t *)calloc(HISTORY, 1);
+    m->frame_cycle = (int64_t *)calloc(FRAME_CYCLES, sizeof *m->frame_cycle);
     reset_state(m);
     m->reset_cycle = 0;
     m->init_end = INIT_CYCLES;
@@ -1084,6 +1101,7 @@ void crs_model_destroy(crs_model_t *m)
     free(m->open);
     free(m->history);
     free(m->history_error);
+    free(m->frame_cycle);
     free(m);
 }
 
@@ -1343,7 +1361,14 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
             }
         }
         if (data & 4) {
-            m->triggers = 0;
+            /* TRIGGERS counts at the trigger's decision, DECIDE_LAG - 1 cycles after its qualifying word, so a
+             * trigger listed here whose decision comes at or after the clear is numbered after it */
+            int after = 0;
+
+            for (int i = m->reset_event; i < m->event_count; i++)
+                if (m->events[i].cycle + DECIDE_LAG - 1 >= cycle)
+                    m->events[i].event_number = (uint32_t)++after;
+            m->triggers = (uint32_t)after;
             m->drop_slot = 0;
             m->retriggers = 0;
             m->frame_errors = 0;
@@ -1650,6 +1675,104 @@ static int64_t payload_start(const crs_model_t *m, int index)
     return sum & 0xFFFFFFFF;
 }
 
+/* readout age tests */
+
+static int frame_known(const crs_model_t *m, int64_t seq)
+{
+    return seq >= 0 && seq <= m->seq && seq > m->seq - FRAME_CYCLES;
+}
+
+static int64_t frame_cycle(const crs_model_t *m, int64_t seq)
+{
+    return m->frame_cycle[seq % FRAME_CYCLES];
+}
+
+/* last frame whose first word came at or before the cycle */
+static int64_t frame_at(const crs_model_t *m, int64_t cycle)
+{
+    int64_t seq = m->seq;
+
+    while (frame_known(m, seq) && frame_cycle(m, seq) > cycle)
+        seq--;
+    return seq;
+}
+
+/* Outcomes the age tests allow for a trigger's readout (CRS_AGE_* bits). The readout starts between the trigger
+ * decision and START_SLACK cycles later when the event ahead has released its slot, and otherwise by QUEUED_SLACK
+ * cycles after that release. Ages are counted in frames at the front end's output. A running readout reads a
+ * frame in 16 cycles at the most, so it has surely ended when even that pace leaves a frame unread when it is
+ * AGE_RUN_LIMIT frames old. It is surely whole when the slowest unpaused pace reads every frame in time and every
+ * frame since the start had 16 words, so that the pause rule held its promise. */
+static int age_outcomes(const crs_model_t *m, int index)
+{
+    const event_t *event = &m->events[index];
+    const event_t *previous = NULL;
+    int64_t start_lo = event->cycle + DECIDE_LAG;
+    int64_t start_hi;
+    int64_t last;
+    int64_t short_frame = -1;
+    int outcomes = 0;
+    int either = 0;
+
+    if (index < m->reset_event || !event->complete || event->outcome == CRS_OUTCOME_DROP_SLOT ||
+        !frame_known(m, event->ws))
+        return CRS_AGE_READ;
+    for (int i = index - 1; i >= m->reset_event && !previous; i--)
+        if (m->events[i].outcome != CRS_OUTCOME_DROP_SLOT)
+            previous = &m->events[i];
+    if (!previous || (previous->released && previous->release_cycle <= start_lo))
+        start_hi = start_lo + START_SLACK;
+    else if (previous->released)
+        start_hi = previous->release_cycle + QUEUED_SLACK;
+    else
+        start_hi = m->now + QUEUED_SLACK;
+
+    /* at the start */
+    if (frame_at(m, start_lo - FE_LATENCY - 8) - event->ws > AGE_START_LIMIT)
+        return CRS_AGE_START;
+    if (frame_at(m, start_hi - FE_LATENCY + 8) - event->ws > AGE_START_LIMIT)
+        outcomes |= CRS_AGE_START;
+
+    /* while it runs */
+    for (int64_t seq = frame_at(m, start_lo - FE_LATENCY) + 1; seq <= m->seq && short_frame < 0; seq++)
+        if (frame_known(m, seq - 1) && frame_cycle(m, seq) - frame_cycle(m, seq - 1) < FRAME_WORDS)
+            short_frame = seq;
+    last = event->written_end < event->ws + event->w - 1 ? event->written_end : event->ws + event->w - 1;
+    for (int64_t f = event->ws; f <= last; f++) {
+        int64_t k = f - event->ws;
+        int64_t old = f + AGE_RUN_LIMIT;
+        int64_t aged;
+        int64_t fast;
+        int64_t slow;
+
+        if (old > m->seq)
+            break;
+        if (!frame_known(m, old) || !frame_known(m, f + 1)) {
+            either = 1;
+            break;
+        }
+        aged = frame_cycle(m, old) + FE_LATENCY;
+        fast = start_lo + FRAME_WORDS * (k + 1);
+        if (frame_cycle(m, f + 1) + FE_LATENCY > fast)
+            fast = frame_cycle(m, f + 1) + FE_LATENCY;
+        if (fast > aged + RUN_SLACK)
+            return outcomes | CRS_AGE_RUNNING;
+        slow = start_hi + FRAME_WORDS * (k + 1);
+        if (frame_known(m, f + 5) && frame_cycle(m, f + 5) + FE_LATENCY + 64 > slow)
+            slow = frame_cycle(m, f + 5) + FE_LATENCY + 64;
+        if (slow + RUN_SLACK >= aged || (short_frame >= 0 && short_frame <= old))
+            either = 1;
+    }
+    return outcomes | CRS_AGE_READ | (either ? CRS_AGE_RUNNING : 0);
+}
+
+int crs_model_readout_age(const crs_model_t *m, int index)
+{
+    if (index < 0 || index >= m->event_count)
+        return -1;
+    return age_outcomes(m, index);
+}
+
 static void expected_words(const crs_model_t *m, int index, uint64_t desc[32], uint64_t care[32])
 {
     const event_t *event = &m->events[index];
@@ -1910,6 +2033,8 @@ int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32
     uint32_t seen_flags = (uint32_t)(desc[0] >> 16) & 0xFFFF;
     uint64_t length = desc[4] >> 32;
     int errors = 0;
+    int outcomes;
+    int ended;
 
     if (!crs_model_event_ready(m, index)) {
         printf("crs_model: instance %d trigger %d has no complete window yet\n", m->instance_id, index);
@@ -1933,6 +2058,36 @@ int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32
     if (event->time_spread > 0)
         care[1] &= ~0xFFFFFFFFFFFFull;
     care[0] &= ~((uint64_t)(observed_flags & CRS_UE_FLAGS) << 16);
+
+    /* a readout ended by an age test: WINDOW_UE and class 15, TRUNCATED when it ended at its start, and
+     * the trigger's own flags as for any record */
+    outcomes = age_outcomes(m, index);
+    ended = (outcomes & (CRS_AGE_START | CRS_AGE_RUNNING)) &&
+            (!(outcomes & CRS_AGE_READ) || (seen_flags & (1u << CRS_DFLAG_WINDOW_UE)));
+    if (ended) {
+        uint32_t loose = CLASS_FLAGS & ~(1u << CRS_DFLAG_UNCLASSIFIED);
+        uint32_t want = (1u << CRS_DFLAG_WINDOW_UE) | (1u << CRS_DFLAG_UNCLASSIFIED);
+
+        if (outcomes & CRS_AGE_RUNNING) {
+            loose |= event->flags & (1u << CRS_DFLAG_FRAME_ERR);
+        } else {
+            want |= 1u << CRS_DFLAG_TRUNCATED;
+            care[0] |= (uint64_t)(1u << CRS_DFLAG_TRUNCATED) << 16;
+        }
+        expected[0] = (expected[0] & ~(0xFFFFull << 16)) | ((uint64_t)((event->flags & ~CLASS_FLAGS) | want) << 16);
+        care[0] &= ~((uint64_t)loose << 16);
+        expected[3] = (expected[3] & 0xFFFFull) | ((uint64_t)CRS_CLASS_NONE << 16);
+        care[3] = 0xFFFFFull;
+        for (int i = 6; i < 26; i++)
+            care[i] = 0;
+        printf("crs_model: instance %d trigger %d (event %u) readout ended by the age test %s\n", m->instance_id,
+               index, event->event_number,
+               outcomes & CRS_AGE_READ ? "(either outcome allowed)"
+                                       : (outcomes & CRS_AGE_RUNNING ? "while it ran" : "at its start"));
+    } else if (outcomes != CRS_AGE_READ) {
+        printf("crs_model: instance %d trigger %d (event %u) read whole, an age test allowed either outcome\n",
+               m->instance_id, index, event->event_number);
+    }
 
     /* an accepted uncorrectable error leaves the event unclassified with any scores */
     if (seen_flags & observed_flags & CRS_UE_FLAGS) {
@@ -1962,8 +2117,8 @@ int crs_model_check_descriptor(crs_model_t *m, int index, const uint64_t desc[32
         }
     }
 
-    /* a window read with an uncorrectable error codes other samples, so its length is the DUT's */
-    if (seen_flags & observed_flags & (1u << CRS_DFLAG_WINDOW_UE | 1u << CRS_DFLAG_FE_UE)) {
+    /* a window read with an uncorrectable error or cut short codes other samples, so its length is the DUT's */
+    if (ended || (seen_flags & observed_flags & (1u << CRS_DFLAG_WINDOW_UE | 1u << CRS_DFLAG_FE_UE))) {
         if (length % 8) {
             printf("crs_model: instance %d trigger %d (event %u) payload length %llu is not whole words\n",
                    m->instance_id, index, event->event_number, (unsigned long long)length);

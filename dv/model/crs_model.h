@@ -180,6 +180,13 @@ int crs_model_expected_descriptor(const crs_model_t *m, int index, uint64_t desc
 int crs_model_payload_size(const crs_model_t *m, int index, int *words, int64_t *bits);
 int crs_model_stream_word(const crs_model_t *m, int index, int word_index, uint64_t *word);
 
+/* outcomes the readout age tests allow for a trigger, as CRS_AGE_* bits: read whole, ended at its start
+ * (first frame older than 4,031 frames, WINDOW_UE and TRUNCATED), or ended while it ran (next frame 4,064
+ * frames old, WINDOW_UE); -1 for a bad index. crs_model_check_descriptor expects an ended record's flags
+ * and class and takes its length and payload from the DUT */
+enum { CRS_AGE_READ = 1, CRS_AGE_START = 2, CRS_AGE_RUNNING = 4 };
+int crs_model_readout_age(const crs_model_t *m, int index);
+
 /* compare a DUT descriptor with the expected one; flags in observed_flags are
  * taken from the DUT (TRUNCATED and PAYLOAD_ERR always are, and a UE flag is
  * accepted when named there). Prints every mismatch and returns their number */

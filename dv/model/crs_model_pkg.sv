@@ -104,6 +104,14 @@ package crs_model_pkg;
   import "DPI-C" function int crs_model_check_record(input chandle m, input int index, input longint desc[32],
                                                      input int observed_flags);
 
+  // outcomes the readout age tests allow for trigger index, as bits: read whole, ended at its start (first
+  // frame older than 4,031 frames) or ended while it ran (next frame 4,064 frames old); crs_model_check_record
+  // expects an ended record's flags and class and leaves its length and payload to the testbench
+  localparam int CRS_AGE_READ = 1;
+  localparam int CRS_AGE_START = 2;
+  localparam int CRS_AGE_RUNNING = 4;
+  import "DPI-C" function int crs_model_readout_age(input chandle m, input int index);
+
   // one DUT payload word, in order from 0; returns 1 on mismatch
   import "DPI-C" function int crs_model_check_payload(input chandle m, input int index, input int word_index,
                                                       input longint word);

@@ -1828,6 +1828,139 @@ static void test_retriggers_each_count(void)
     crs_model_destroy(bench.m);
 }
 
+/* a record of the model's trigger as a DUT writes it after an age test: WINDOW_UE and class 15, TRUNCATED
+ * when the readout ended at its start, and a payload of its own length */
+static void ended_record(event_bench_t *bench, int index, int truncated, uint64_t length, uint64_t desc[32])
+{
+    own_record(bench, index, desc);
+    desc[0] &= ~((uint64_t)CLASS_FLAGS_TEST << 16);
+    desc[0] |= (uint64_t)((1u << CRS_DFLAG_WINDOW_UE) | (1u << CRS_DFLAG_UNCLASSIFIED)) << 16;
+    if (truncated)
+        desc[0] |= 1ull << (16 + CRS_DFLAG_TRUNCATED);
+    desc[3] = (desc[3] & 0xFFFF) | (15ull << 16);
+    for (int i = 6; i < 26; i++)
+        desc[i] = 0;
+    desc[4] = (desc[4] & 0xFFFFFFFF) | (length << 32);
+}
+
+static void test_readout_age(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    int64_t start;
+
+    /* W 256, P 128, no hold-off, a candidate open for 65,535 frames; windows qualified on channel 8 when
+     * their first frame is 4,100 and 4,029 frames old */
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x044, 0);
+    bench_write(&bench, 0x048, (65535u << 16) | 2);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 400, 0, 0);
+    for (int i = 0; i < 2; i++) {
+        int age = i == 0 ? 4100 : 4029;
+        bench_frames(&bench, 1, 0x0001, 3000);
+        bench_frames(&bench, age - 128 - 1, 0, 0);
+        bench_frames(&bench, 1, 0x0100, 3000);
+        bench_frames(&bench, 100, 0, 0);
+        crs_model_slot_release(bench.m, bench.cycle, i);
+        bench_frames(&bench, 100, 0, 0);
+    }
+    expect(crs_model_trigger_count(bench.m) == 2, "%d triggers", crs_model_trigger_count(bench.m));
+    expect(crs_model_readout_age(bench.m, 0) == CRS_AGE_START, "window 4,100 frames old: outcomes %d",
+           crs_model_readout_age(bench.m, 0));
+    expect(crs_model_readout_age(bench.m, 1) == CRS_AGE_READ, "window 4,029 frames old: outcomes %d",
+           crs_model_readout_age(bench.m, 1));
+    own_record(&bench, 0, desc);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) > 0, "late window accepted as read whole");
+    ended_record(&bench, 0, 0, 0, desc);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) > 0, "late window accepted without TRUNCATED");
+    ended_record(&bench, 0, 1, 0, desc);
+    desc[3] = (desc[3] & 0xFFFF) | (1ull << 16);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) > 0, "late window accepted with a class");
+    ended_record(&bench, 0, 1, 64, desc);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) == 0, "late window ended at its start refused");
+    start = (int64_t)(desc[4] & 0xFFFFFFFF) + 64;
+    own_record(&bench, 1, desc);
+    expect((int64_t)(desc[4] & 0xFFFFFFFF) == start && crs_model_check_descriptor(bench.m, 1, desc, 0) == 0,
+           "window 4,029 frames old refused read whole (start %llu, expected %lld)",
+           (unsigned long long)(desc[4] & 0xFFFFFFFF), (long long)start);
+    crs_model_destroy(bench.m);
+
+    /* W 2,048 and P 1,024, then 3,500 one-word frames from the fifth frame after the window: the readout keeps
+     * one frame per 16 cycles and its next frame reaches 4,064 frames of age */
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (1024u << 16) | 2048);
+    bench_write(&bench, 0x044, 1);
+    bench_write(&bench, 0x048, (2u << 16) | 2);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 1200, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 1027, 0, 0);
+    for (int i = 0; i < 3500; i++)
+        crs_model_adc_word(bench.m, bench.cycle++, 15, 0);
+    expect(crs_model_trigger_count(bench.m) == 1, "%d triggers", crs_model_trigger_count(bench.m));
+    expect(crs_model_readout_age(bench.m, 0) == CRS_AGE_RUNNING, "one-word frames: outcomes %d",
+           crs_model_readout_age(bench.m, 0));
+    own_record(&bench, 0, desc);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) > 0, "overrun window accepted as read whole");
+    ended_record(&bench, 0, 0, 4000, desc);
+    expect(crs_model_check_descriptor(bench.m, 0, desc, 0) == 0, "readout ended while it ran refused");
+    crs_model_destroy(bench.m);
+
+    /* 2,000 one-word frames leave every frame younger than the limit */
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (1024u << 16) | 2048);
+    bench_write(&bench, 0x044, 1);
+    bench_write(&bench, 0x048, (2u << 16) | 2);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 1200, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 1027, 0, 0);
+    for (int i = 0; i < 2000; i++)
+        crs_model_adc_word(bench.m, bench.cycle++, 15, 0);
+    expect(crs_model_readout_age(bench.m, 0) == CRS_AGE_READ, "2,000 one-word frames: outcomes %d",
+           crs_model_readout_age(bench.m, 0));
+    crs_model_destroy(bench.m);
+}
+
+/* COUNTERS_CLEAR renumbers a trigger whose decision, 25 cycles after its qualifying word, comes at or after it */
+static void test_counters_clear_trigger(void)
+{
+    event_bench_t bench;
+    uint64_t desc[32];
+    uint64_t care[32];
+    int outcome;
+    int64_t word;
+    int64_t offsets[3] = {24, 25, 26};
+    uint32_t numbers[3] = {1, 1, 2};
+
+    for (int i = 0; i < 3; i++) {
+        bench_start(&bench);
+        bench_write(&bench, 0x040, (128u << 16) | 256);
+        bench_write(&bench, 0x044, 0);
+        bench_write(&bench, 0x00C, 1);
+        bench_write(&bench, 0x008, 3);
+        bench_frames(&bench, 400, 0, 0);
+        bench_frames(&bench, 1, 0x0003, 3000);
+        bench_frames(&bench, 299, 0, 0);
+        crs_model_slot_release(bench.m, bench.cycle, 0);
+        bench_frames(&bench, 1, 0x0003, 3000);
+        word = bench.cycle - 15;
+        bench.cycle = word + offsets[i];
+        bench_write(&bench, 0x010, 4);
+        bench_frames(&bench, 299, 0, 0);
+        crs_model_expected_descriptor(bench.m, 1, desc, care, &outcome);
+        expect(crs_model_trigger_count(bench.m) == 2 && (uint32_t)(desc[0] >> 32) == numbers[i],
+               "clear %lld cycles after the qualifying word: trigger 1 is event %u, expected %u",
+               (long long)offsets[i], (uint32_t)(desc[0] >> 32), numbers[i]);
+        crs_model_destroy(bench.m);
+    }
+}
+
 int main(void)
 {
     struct {
@@ -1867,6 +2000,8 @@ int main(void)
         {"bank_bad", test_bank_bad},
         {"bank_upset", test_bank_upset},
         {"fe_upset", test_fe_upset},
+        {"readout_age", test_readout_age},
+        {"counters_clear_trigger", test_counters_clear_trigger},
     };
     int passed = 0;
     int failed = 0;
