@@ -178,6 +178,8 @@ module crs_tb_unit
   // records whose class or feature entries the model left out of the comparison, and an open text file
   // that takes the feature entries 56 to 62 and model window of every other record
   int unsigned records_loose = 0;
+  // records whose readout the model's age tests ended
+  int unsigned records_age_ended = 0;
 
   // ABORTED records checked, and whether their payload must be an exact prefix of the model's stream (not so
   // after a flip that could have changed a sample before the event was ended)
@@ -1153,6 +1155,7 @@ module crs_tb_unit
     logic [31:0] event_number;
     int ready_wait = 0;
     bit ue_window;
+    bit age_end;
     bit span_upset;
     bit loose;
     int allowed = ue_samples_allowed;
@@ -1243,11 +1246,19 @@ module crs_tb_unit
     words = length / 8;
     model_words = crs_model_payload_words(model, index);
     ue_window = flags[FLAG_WINDOW_UE] && (observed_flags & CRS_UE_FLAGS) != 0;
+    // a readout that the model's age tests end carries an empty or cut window, so its payload is not compared
+    age_end = flags[FLAG_WINDOW_UE] &&
+        (crs_model_readout_age(model, index) & (CRS_AGE_START | CRS_AGE_RUNNING)) != 0;
     if (window_ue_expected.exists(int'(event_number)))
       check(flags[FLAG_WINDOW_UE] == window_ue_expected[int'(event_number)],
             $sformatf("unit %0d: event %0d flags %04h, expected WINDOW_UE %0b", INSTANCE, event_number, flags[15:0],
                       window_ue_expected[int'(event_number)]));
     if (ue_samples_by_event.exists(int'(event_number))) allowed = ue_samples_by_event[int'(event_number)];
+    if (age_end) begin
+      ue_window = 1;
+      allowed = -1;
+      records_age_ended++;
+    end
     // the start is held to the previous record's end by the continuity check above
     if (span_upset) begin
       check(flags[FLAG_WINDOW_UE] && length == 32'(8 * model_words),
@@ -1301,7 +1312,7 @@ module crs_tb_unit
 
     // class and features left out: an order-free mean square or bank, or an accepted uncorrectable flag
     void'(crs_model_get_expected(model, index, expected, care, outcome));
-    loose = care[3][19:16] != 4'hF || (flags[15:0] & 16'(observed_flags) & 16'(CRS_UE_FLAGS)) != 0;
+    loose = care[3][19:16] != 4'hF || (flags[15:0] & 16'(observed_flags) & 16'(CRS_UE_FLAGS)) != 0 || age_end;
     for (int k = 10; k < 26; k++) if (care[k] != -1) loose = 1;
     if (loose) begin
       records_loose++;
@@ -1505,8 +1516,8 @@ module crs_tb_unit
     if (latency_count != 0)
       $display("unit %0d %s: decision latency mean %0d, max %0d cycles over %0d records (limit %0d)", INSTANCE,
                name, latency_sum / latency_count, latency_max, latency_count, latency_limit);
-    $display("unit %0d %s: %0d records without a latency, %0d compared without their class or some features, %0d ABORTED",
-             INSTANCE, name, latency_missing, records_loose, records_aborted);
+    $display("unit %0d %s: %0d records without a latency, %0d compared without their class or some features, %0d ABORTED, %0d ended by an age test",
+             INSTANCE, name, latency_missing, records_loose, records_aborted, records_age_ended);
     if (aborted_early != 0)
       $display("unit %0d %s: %0d ABORTED records published before their window closed, without a latency", INSTANCE,
                name, aborted_early);
