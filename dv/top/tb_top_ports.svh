@@ -185,8 +185,6 @@
     logic [31:0] value;
     logic [15:0] flags;
     ports_bring_up(256, 128, 0, 2, 65535);
-    // the model does not end a readout on the age test, so each late record's WINDOW_UE is named by event number
-    u0.observed_flags |= CRS_UE_FLAGS;
 
     // a window 4,100 frames old at its start, then an ordinary trigger
     t0 = u0.u_adc.frame + 20;
@@ -194,14 +192,17 @@
     ports_pulse(t0 - 128 + 4130, 0, 6000.0);
     ports_pulse(t0 - 128 + 4130, 4, 6000.0);
     u0.window_ue_expected[1] = 1;
-    u0.ue_samples_by_event[1] = -1;
     u0.window_ue_expected[2] = 0;
     wait_records(2, 100000);
     u0.wait_frames(64);
     flags = ports_flags(0);
-    check(flags[FLAG_WINDOW_UE] && flags[FLAG_UNCLASSIFIED] && !flags[FLAG_ABORTED] && ports_class(0) == 15,
-          $sformatf("early_end_next_exact: late record flags %04h class %0d, expected WINDOW_UE and unclassified, not ABORTED",
+    check(flags[FLAG_WINDOW_UE] && flags[FLAG_TRUNCATED] && flags[FLAG_UNCLASSIFIED] && !flags[FLAG_ABORTED] &&
+          ports_class(0) == 15,
+          $sformatf("early_end_next_exact: late record flags %04h class %0d, expected WINDOW_UE, TRUNCATED and unclassified, not ABORTED",
                     flags, ports_class(0)));
+    check(crs_model_readout_age(u0.model, 0) == CRS_AGE_START,
+          $sformatf("early_end_next_exact: stimulus: the model's age outcomes %0d, expected an end at the start only",
+                    crs_model_readout_age(u0.model, 0)));
     flags = ports_flags(1);
     check((flags & 16'h4007) == 0 && !flags[FLAG_UNCLASSIFIED],
           $sformatf("early_end_next_exact: next record flags %04h, expected no TRUNCATED, WINDOW_UE, ABORTED or UNCLASSIFIED",
@@ -218,12 +219,11 @@
     t0 = u0.u_adc.frame + 20;
     ports_late_window(t0, 4100);
     u0.window_ue_expected[3] = 1;
-    u0.ue_samples_by_event[3] = -1;
     wait_records(3, 100000);
     u0.wait_frames(600);
     flags = ports_flags(2);
-    check(flags[FLAG_WINDOW_UE] && flags[FLAG_UNCLASSIFIED] && !flags[FLAG_ABORTED],
-          $sformatf("early_end_next_exact: lone late record flags %04h, expected WINDOW_UE and unclassified, not ABORTED",
+    check(flags[FLAG_WINDOW_UE] && flags[FLAG_TRUNCATED] && flags[FLAG_UNCLASSIFIED] && !flags[FLAG_ABORTED],
+          $sformatf("early_end_next_exact: lone late record flags %04h, expected WINDOW_UE, TRUNCATED and unclassified, not ABORTED",
                     flags));
     ports_counter(CNT_UE, value);
     check(value == 2, $sformatf("early_end_next_exact: UE %0d after two late windows, expected 2", value));
@@ -240,6 +240,9 @@
     flags = ports_flags(3);
     check((flags & 16'h4007) == 0,
           $sformatf("early_end_next_exact: record of a window 4,029 frames old flags %04h, expected it read whole", flags));
+    check(crs_model_readout_age(u0.model, 3) == CRS_AGE_READ,
+          $sformatf("early_end_next_exact: stimulus: the model's age outcomes %0d for the window 4,029 frames old, expected it read whole",
+                    crs_model_readout_age(u0.model, 3)));
     finish();
     ports_counter(CNT_UE, value);
     check(value == 2, $sformatf("early_end_next_exact: UE %0d at the end, expected 2", value));
@@ -260,8 +263,6 @@
     u0.set_watchdog(0);
     u0.commit_ok();
     u0.wait_frames(1100);
-    u0.observed_flags |= CRS_UE_FLAGS;
-    u0.ue_samples_by_event[1] = -1;
     f = u0.u_adc.frame + 20;
     ports_pulse(f, 0, 6000.0);
     ports_pulse(f, 1, 6000.0);
@@ -274,21 +275,20 @@
     wait_records(1, 300000);
     u0.wait_cycles(2000);
 
+    // the readout keeps one frame per 16 cycles while the ring takes one frame a cycle, so the model ends it
     flags = ports_flags(0);
     ports_counter(CNT_UE, value);
     ports_read_log();
-    if (flags[FLAG_WINDOW_UE]) begin
-      check(flags[FLAG_UNCLASSIFIED] && ports_class(0) == 15,
-            $sformatf("one_word_frames: record flags %04h class %0d, WINDOW_UE without being unclassified", flags,
-                      ports_class(0)));
-      check(value >= 1 && ports_log.size() >= 1,
-            $sformatf("one_word_frames: WINDOW_UE record with UE %0d and %0d log entries, expected it counted and logged",
-                      value, ports_log.size()));
-    end else begin
-      // the model compared the rebuilt window with the window as captured
-      $display("ports: one_word_frames record unflagged (%04h), so its window must be exact", flags);
-      check(value == 0, $sformatf("one_word_frames: unflagged record with UE %0d", value));
-    end
+    check(crs_model_readout_age(u0.model, 0) == CRS_AGE_RUNNING,
+          $sformatf("one_word_frames: stimulus: the model's age outcomes %0d, expected an end while the readout runs",
+                    crs_model_readout_age(u0.model, 0)));
+    check(flags[FLAG_WINDOW_UE] && flags[FLAG_UNCLASSIFIED] && !flags[FLAG_TRUNCATED] && !flags[FLAG_ABORTED] &&
+          ports_class(0) == 15,
+          $sformatf("one_word_frames: record flags %04h class %0d, expected WINDOW_UE and unclassified, not TRUNCATED or ABORTED",
+                    flags, ports_class(0)));
+    check(value == 1 && ports_log.size() == 1 && ports_log_count(PORTS_UE_ID, PORTS_AGE_ADDRESS) == 1,
+          $sformatf("one_word_frames: UE %0d and %0d log entries (%0d of 57/2), expected one of each", value,
+                    ports_log.size(), ports_log_count(PORTS_UE_ID, PORTS_AGE_ADDRESS)));
     u0.u_adc.stuck_stop = 0;
     u0.u_adc.start();
     finish();
@@ -631,6 +631,579 @@
     expect_counter(CNT_RECORDS, "gain_hit_boundary: RECORDS", 6);
   endtask
 
+  // 1, variants: the stage that holds the next readout's start waits for a stalled write-address channel. The
+  // second trigger comes before or after the first readout ends, the stall starts in the first readout, in its
+  // drain or after the drain, and one-word bursts can age the queued window during the stall (interface
+  // specification, Payload backpressure)
+
+  // records flagged by an age test are counted in UE and logged as 57/2, and nothing is ended by the guard
+  task automatic ports_age_accounting(string name, int records);
+    logic [31:0] value;
+    logic [15:0] flags;
+    int flagged = 0;
+    for (int i = 0; i < records; i++) begin
+      flags = ports_flags(i);
+      check(!flags[FLAG_ABORTED], $sformatf("%s: record %0d flags %04h, expected no ABORTED", name, i, flags));
+      if (flags[FLAG_WINDOW_UE]) flagged++;
+    end
+    ports_counter(CNT_UE, value);
+    ports_read_log();
+    check(value == flagged && ports_log.size() == flagged &&
+          ports_log_count(PORTS_UE_ID, PORTS_AGE_ADDRESS) == flagged && ports_log_count(PORTS_GUARD_ID, -1) == 0,
+          $sformatf("%s: %0d WINDOW_UE records, UE %0d, %0d log entries with %0d of 57/2 and %0d of 60, expected one UE and one 57/2 entry per flagged record",
+                    name, flagged, value, ports_log.size(), ports_log_count(PORTS_UE_ID, PORTS_AGE_ADDRESS),
+                    ports_log_count(PORTS_GUARD_ID, -1)));
+  endtask
+
+  // two triggers on a sine over every channel, the second `second` frames after the first, with the write-address
+  // channel held from frame `stall_from` after the first for `stall_cycles`; `bursts` one-word bursts of
+  // `burst_words` words start every 500 frames from frame `burst_from`
+  task automatic ports_queued_case(string name, int second, int stall_from, int stall_cycles, int bursts = 0,
+                                   int burst_from = 0, int burst_words = 0);
+    longint unsigned f;
+    longint unsigned stall_end;
+    ports_bring_up(2048, 1024, 5, 2, 2, 64);
+    u0.set_watchdog(0);
+    u0.commit_ok();
+    u0.wait_frames(1100);
+    u0.latency_limit = 200000;
+    ports_sine(1500.0, 32.0);
+    u0.wait_frames(64);
+    f = u0.u_adc.frame + 20;
+    ports_pulse(f, 0, 6000.0);
+    ports_pulse(f, 1, 6000.0);
+    ports_pulse(f + second, 4, 6000.0);
+    ports_pulse(f + second, 5, 6000.0);
+    while (u0.u_adc.frame < f + stall_from) @(posedge clk);
+    u_mem.aw_stall_percent = 100;
+    stall_end = u0.cycle + stall_cycles;
+    for (int b = 0; b < bursts; b++) begin
+      while (u0.u_adc.frame < f + burst_from + 500 * b) @(posedge clk);
+      u0.u_adc.stuck_words = burst_words;
+      while (u0.u_adc.stuck_words != 0) @(posedge clk);
+    end
+    while (u0.cycle < stall_end) @(posedge clk);
+    u0.note_progress();
+    u_mem.aw_stall_percent = 0;
+    u_mem.w_stall_percent = 0;
+    u_mem.b_latency_min = 1;
+    u_mem.b_latency_max = 1;
+    wait_records(2, 400000);
+    u0.wait_frames(64);
+  endtask
+
+  // the second trigger comes after the first readout has ended, while its drain waits for the bus
+  task automatic test_queued_age_drain();
+    logic [15:0] flags;
+    ports_queued_case("queued_age_drain", 1040, 1026, 70000);
+    flags = ports_flags(1);
+    check(!flags[FLAG_WINDOW_UE] && !flags[FLAG_UNCLASSIFIED] && ports_class(1) != 15,
+          $sformatf("queued_age_drain: second record flags %04h class %0d, expected it read and classified",
+                    flags, ports_class(1)));
+    ports_age_accounting("queued_age_drain", 2);
+    finish(800000);
+    expect_counter(CNT_RECORDS, "queued_age_drain: RECORDS", 2);
+  endtask
+
+  // the stall starts 66 frames after the first window has closed, near the end of its drain, and the second
+  // trigger comes 30 frames later
+  task automatic test_queued_age_coder();
+    logic [15:0] flags;
+    ports_queued_case("queued_age_coder", 1120, 1090, 70000);
+    flags = ports_flags(1);
+    check(!flags[FLAG_WINDOW_UE] && !flags[FLAG_UNCLASSIFIED] && ports_class(1) != 15,
+          $sformatf("queued_age_coder: second record flags %04h class %0d, expected it read and classified",
+                    flags, ports_class(1)));
+    ports_age_accounting("queued_age_coder", 2);
+    finish(800000);
+    expect_counter(CNT_RECORDS, "queued_age_coder: RECORDS", 2);
+  endtask
+
+  // the first case's timing with three bursts of 1,000 one-word frames in the stall; each record is then
+  // read whole and exact or flagged, as the model allows
+  task automatic test_queued_age_bursts();
+    ports_queued_case("queued_age_bursts", 10, 13, 70000, 3, 1200, 1000);
+    for (int i = 0; i < 2; i++)
+      $display("ports: queued_age_bursts record %0d flags %04h, model age outcomes %0d", i, ports_flags(i),
+               crs_model_readout_age(u0.model, i));
+    ports_age_accounting("queued_age_bursts", 2);
+    u0.u_adc.start();
+    finish(800000);
+    expect_counter(CNT_RECORDS, "queued_age_bursts: RECORDS", 2);
+  endtask
+
+  // 2, variants: a lone late window ended by the age test at its start, as the first event after the apply,
+  // for windows that closed up to 4,145 frames before their trigger, each followed by a window 4,029 frames
+  // old that must be read exactly (interface specification, Errors)
+
+  // a candidate opened on channel 0 at t0 that qualifies on channel 8 when its window's first frame is age
+  // frames old
+  function automatic void ports_late_window_p(longint unsigned t0, int p, int age);
+    ports_pulse(t0, 0, 6000.0);
+    ports_pulse(t0 - p + age, 8, 6000.0);
+  endfunction
+
+  task automatic test_late_window_alone();
+    int windows[4] = '{256, 256, 256, 2048};
+    int pretriggers[4] = '{128, 128, 128, 1024};
+    int ages[4] = '{4033, 4200, 4400, 4100};
+    longint unsigned t0;
+    logic [31:0] value;
+    logic [15:0] flags;
+    int index;
+    for (int i = 0; i < 4; i++) begin
+      int p = pretriggers[i];
+      ports_bring_up(windows[i], p, 0, 2, 65535);
+      u0.wait_frames(p);
+      t0 = u0.u_adc.frame + 20;
+      ports_late_window_p(t0, p, ages[i]);
+      u0.window_ue_expected[1] = 1;
+      wait_records(1, 200000);
+      u0.wait_frames(64);
+      flags = ports_flags(0);
+      index = crs_model_expected_count(u0.model) - 1;
+      check(crs_model_readout_age(u0.model, index) == CRS_AGE_START,
+            $sformatf("late_window_alone: stimulus: W %0d age %0d: the model's age outcomes %0d, expected an end at the start",
+                      windows[i], ages[i], crs_model_readout_age(u0.model, index)));
+      check(flags[FLAG_WINDOW_UE] && flags[FLAG_TRUNCATED] && flags[FLAG_UNCLASSIFIED] && !flags[FLAG_ABORTED] &&
+            ports_class(0) == 15,
+            $sformatf("late_window_alone: W %0d, first frame %0d frames old: flags %04h class %0d, expected WINDOW_UE, TRUNCATED and class 15, not ABORTED",
+                      windows[i], ages[i], flags, ports_class(0)));
+      ports_counter(CNT_UE, value);
+      ports_read_log();
+      check(value == 1 && ports_log.size() == 1 && ports_log_count(PORTS_UE_ID, PORTS_AGE_ADDRESS) == 1,
+            $sformatf("late_window_alone: W %0d age %0d: UE %0d, %0d log entries with %0d of 57/2 and %0d of 60, expected the one entry 57/2",
+                      windows[i], ages[i], value, ports_log.size(), ports_log_count(PORTS_UE_ID, PORTS_AGE_ADDRESS),
+                      ports_log_count(PORTS_GUARD_ID, -1)));
+
+      t0 = u0.u_adc.frame + 20;
+      ports_late_window_p(t0, p, 4029);
+      u0.window_ue_expected[2] = 0;
+      wait_records(2, 200000);
+      u0.wait_frames(64);
+      flags = ports_flags(1);
+      check((flags & 16'h4007) == 0 && !flags[FLAG_UNCLASSIFIED],
+            $sformatf("late_window_alone: W %0d: record of a window 4,029 frames old after the late one: flags %04h, expected it read whole and classified",
+                      windows[i], flags));
+      ports_counter(CNT_UE, value);
+      check(value == 1, $sformatf("late_window_alone: W %0d: UE %0d after the window 4,029 frames old, expected 1",
+                                  windows[i], value));
+      index = crs_model_expected_count(u0.model) - 1;
+      check(crs_model_readout_age(u0.model, index) == CRS_AGE_READ,
+            $sformatf("late_window_alone: stimulus: W %0d: the model's age outcomes %0d for the window 4,029 frames old, expected it read whole",
+                      windows[i], crs_model_readout_age(u0.model, index)));
+      finish();
+      check_counter_rules();
+    end
+    expect_counter(CNT_RECORDS, "late_window_alone: RECORDS", 2);
+  endtask
+
+  // 3, variants: one-word frames that start inside the window, after the trigger, while the window is still
+  // being read (interface specification, ADC stream and Payload backpressure)
+
+  task automatic test_one_word_inside();
+    int starts[3] = '{600, 2, 600};
+    int words[3] = '{3500, 3500, 2000};
+    int outcomes[3] = '{CRS_AGE_RUNNING, CRS_AGE_RUNNING, CRS_AGE_READ};
+    longint unsigned f;
+    logic [31:0] value;
+    logic [15:0] flags;
+    int index;
+    for (int i = 0; i < 3; i++) begin
+      bring_up(2048, 1024, 1, 4, 16);
+      u0.set_coinc(2, 2);
+      u0.set_filter(2, 4);
+      u0.set_ms_min(32'h4000_0000);
+      u0.set_thresholds(4);
+      u0.set_watchdog(0);
+      u0.commit_ok();
+      u0.wait_frames(1100);
+      f = u0.u_adc.frame + 20;
+      ports_pulse(f, 0, 6000.0);
+      ports_pulse(f, 1, 6000.0);
+      while (u0.u_adc.frame < f + starts[i]) @(posedge clk);
+      u0.u_adc.stuck_stop = 1;
+      u0.u_adc.stuck_words = words[i];
+      while (u0.u_adc.running) @(posedge clk);
+      wait_records(1, 300000);
+      u0.wait_cycles(2000);
+
+      flags = ports_flags(0);
+      ports_counter(CNT_UE, value);
+      ports_read_log();
+      index = crs_model_expected_count(u0.model) - 1;
+      check(crs_model_readout_age(u0.model, index) == outcomes[i],
+            $sformatf("one_word_inside: stimulus: %0d one-word frames from window frame %0d: the model's age outcomes %0d, expected %0d",
+                      words[i], 1024 + starts[i], crs_model_readout_age(u0.model, index), outcomes[i]));
+      check(flags[FLAG_FRAME_ERR] && !flags[FLAG_ABORTED] && !flags[FLAG_TRUNCATED],
+            $sformatf("one_word_inside: %0d one-word frames from window frame %0d: flags %04h, expected FRAME_ERR, not ABORTED or TRUNCATED",
+                      words[i], 1024 + starts[i], flags));
+      if (outcomes[i] == CRS_AGE_RUNNING)
+        check(flags[FLAG_WINDOW_UE] && ports_class(0) == 15 && value == 1 && ports_log.size() == 1 &&
+              ports_log_count(PORTS_UE_ID, PORTS_AGE_ADDRESS) == 1,
+              $sformatf("one_word_inside: %0d one-word frames from window frame %0d: flags %04h class %0d, UE %0d, %0d log entries (%0d of 57/2), expected WINDOW_UE, class 15 and one UE and 57/2 entry",
+                        words[i], 1024 + starts[i], flags, ports_class(0), value, ports_log.size(),
+                        ports_log_count(PORTS_UE_ID, PORTS_AGE_ADDRESS)));
+      else
+        check(!flags[FLAG_WINDOW_UE] && value == 0 && ports_log.size() == 0,
+              $sformatf("one_word_inside: %0d one-word frames from window frame %0d: flags %04h, UE %0d, %0d log entries, expected the window read whole",
+                        words[i], 1024 + starts[i], flags, value, ports_log.size()));
+      u0.u_adc.stuck_stop = 0;
+      u0.u_adc.start();
+      finish();
+      check_counter_rules();
+    end
+    expect_counter(CNT_RECORDS, "one_word_inside: RECORDS", 1);
+  endtask
+
+  // 4, variants: the missing word at the first and last frames of a window read after its end, and just outside
+  // them, with a later frame error before the readout (interface specification, Errors)
+
+  task automatic test_frame_err_window_edges();
+    // frame offset from the window start, the channel whose word is lost, and whether the frame is in the window
+    int offsets[6] = '{0, 0, 255, 255, -1, 256};
+    int channels[6] = '{0, 15, 0, 15, 15, 0};
+    bit in_window[6] = '{1, 1, 1, 1, 0, 0};
+    longint unsigned t0;
+    logic [15:0] flags;
+    ports_bring_up(256, 128, 0, 2, 65535);
+    for (int i = 0; i < 6; i++) begin
+      t0 = u0.u_adc.frame + 150;
+      ports_pulse(t0, 3, 6000.0);
+      u0.u_adc.inject(longint'(t0) - 128 + offsets[i], channels[i], u0.u_adc.LOSE, 0);
+      u0.u_adc.inject(t0 + 200, 5, u0.u_adc.LOSE, 0);
+      ports_pulse(t0 - 128 + 400, 12, 6000.0);
+      wait_records(i + 1, 30000);
+      u0.wait_frames(300);
+      flags = ports_flags(i);
+      check(flags[FLAG_FRAME_ERR] == in_window[i],
+            $sformatf("frame_err_window_edges: channel %0d lost at window frame %0d: flags %04h, expected FRAME_ERR %0b",
+                      channels[i], offsets[i], flags, in_window[i]));
+    end
+    finish();
+    expect_counter(CNT_RECORDS, "frame_err_window_edges: RECORDS", 6);
+    expect_counter(CNT_FRAME_ERRORS, "frame_err_window_edges: FRAME_ERRORS", 12);
+  endtask
+
+  // 6, variants: the IRQ_STATUS clear or COUNTERS_CLEAR accepted one cycle before the cause, which sets the bit
+  // or counts again after the clear, and COUNTERS_CLEAR in the cycle of a trigger and the one before
+  // (interface specification, Simultaneous requests)
+
+  // the held response released one cycle after the write is accepted
+  task automatic ports_release_after_write(logic [17:0] address, logic [31:0] data, output longint unsigned cause);
+    logic [1:0] response;
+    int lead = ports_write_latency + 1;
+    int hold_wait = lead > ports_b_latency ? lead - ports_b_latency : 0;
+    int write_wait = ports_b_latency > lead ? ports_b_latency - lead : 0;
+    while (!u_mem.holding) @(negedge clk);
+    u0.wait_cycles(16);
+    @(negedge clk);
+    fork
+      begin
+        repeat (hold_wait) @(negedge clk);
+        u_mem.hold = 0;
+      end
+      begin
+        repeat (write_wait) @(negedge clk);
+        u0.u_axil.write_strobe(address, data, 4'hF, response);
+      end
+    join
+    while (ports_b_cycle <= ports_accept_cycle() && u0.cycle < ports_accept_cycle() + 100) @(posedge clk);
+    cause = ports_b_cycle;
+    check(ports_b_cycle == ports_accept_cycle() + 1,
+          $sformatf("clear_before_cause: stimulus missed: descriptor response at cycle %0d, write of %05h accepted at %0d",
+                    ports_b_cycle, address, ports_accept_cycle()));
+  endtask
+
+  task automatic ports_record_before_write(logic [17:0] address, logic [31:0] data, bit error,
+                                           output longint unsigned cause);
+    longint unsigned slot_address = longint'(DESC_RING) + 256 * longint'(u0.desc_prod_seen % 16);
+    u0.consumer_hold = 1;
+    if (error) u_mem.inject_address(slot_address + 128, slot_address + 255, RESP_SLVERR, 1);
+    u_mem.hold_mask = 32'hFFFF_F000;
+    u_mem.hold_match = DESC_RING;
+    u_mem.hold = 1;
+    impact_in(100, 3000.0, 3, 1);
+    ports_release_one();
+    ports_release_after_write(address, data, cause);
+    u_mem.hold = 0;
+  endtask
+
+  task automatic test_clear_before_cause();
+    logic [31:0] value;
+    logic [31:0] status;
+    longint unsigned cause;
+    longint unsigned last_valid;
+    int watchdog_latency;
+    bring_up(256, 128);
+    u0.set_holdoff(256);
+    u0.commit_ok();
+    u_mem.aw_stall_percent = 0;
+    u_mem.w_stall_percent = 0;
+    u_mem.b_latency_min = 1;
+    u_mem.b_latency_max = 1;
+    u0.u_axil.delay_percent = 0;
+    ports_enable = (32'h1 << IRQ_RECORD) | (32'h1 << IRQ_DESC_ERR) | (32'h1 << IRQ_WATCHDOG);
+    u0.set_irq_enable(ports_enable);
+    u0.clear_irq(32'h3FFF);
+    u0.flush();
+    u0.wait_frames(200);
+
+    ports_measure_write();
+    ports_record_before_write(REG_IRQ_STATUS, 32'h1 << IRQ_RECORD, 0, cause);
+    u0.wait_cycles(4);
+    u0.read_ok(REG_IRQ_STATUS, status);
+    check(status[IRQ_RECORD] && u0.irq,
+          $sformatf("clear_before_cause: RECORD at cycle %0d, its IRQ_STATUS clear accepted the cycle before: IRQ_STATUS %08h irq %0b, expected RECORD set",
+                    cause, status, u0.irq));
+    u0.consumer_hold = 0;
+    wait_records(1, 100000);
+    u0.clear_irq(32'h3FFF);
+    u0.flush();
+    u0.wait_frames(300);
+
+    ports_measure_write();
+    ports_record_before_write(REG_CMD, 32'h4, 0, cause);
+    ports_counters_cleared(0);
+    u0.wait_cycles(4);
+    u0.read_ok(CNT_RECORDS, value);
+    check(value == 1, $sformatf("clear_before_cause: RECORD at cycle %0d, COUNTERS_CLEAR accepted the cycle before: RECORDS %0d, expected 1",
+                                cause, value));
+    u0.consumer_hold = 0;
+    wait_records(1, 100000);
+    u0.clear_irq(32'h3FFF);
+    u0.flush();
+    u0.wait_frames(300);
+
+    ports_measure_write();
+    ports_record_before_write(REG_IRQ_STATUS, 32'h1 << IRQ_DESC_ERR, 1, cause);
+    u0.wait_cycles(4);
+    u0.read_ok(REG_IRQ_STATUS, status);
+    check(status[IRQ_DESC_ERR] && u0.irq,
+          $sformatf("clear_before_cause: DESC_ERR at cycle %0d, its IRQ_STATUS clear accepted the cycle before: IRQ_STATUS %08h irq %0b, expected DESC_ERR set",
+                    cause, status, u0.irq));
+    u0.consumer_hold = 0;
+    u0.clear_irq(32'h3FFF);
+    u0.flush();
+    u0.wait_frames(300);
+
+    ports_measure_write();
+    ports_record_before_write(REG_CMD, 32'h4, 1, cause);
+    ports_counters_cleared(1);
+    u0.wait_cycles(4);
+    u0.read_ok(CNT_DROP_DESC_ERR, value);
+    check(value == 1, $sformatf("clear_before_cause: DESC_ERR at cycle %0d, COUNTERS_CLEAR accepted the cycle before: DROP_DESC_ERR %0d, expected 1",
+                                cause, value));
+    u0.read_ok(CNT_DROPS, value);
+    check(value == 1, $sformatf("clear_before_cause: DESC_ERR at cycle %0d, COUNTERS_CLEAR accepted the cycle before: DROPS %0d, expected 1",
+                                cause, value));
+    u0.consumer_hold = 0;
+    u0.clear_irq(32'h3FFF);
+    u0.flush();
+    u0.wait_frames(300);
+
+    // the watchdog's latency from the last ADC word, taken from a first firing
+    u0.set_watchdog(1000);
+    u0.commit_ok();
+    u0.wait_frames(300);
+    u0.clear_irq(32'h3FFF);
+    u0.flush();
+    u0.wait_cycles(8);
+    ports_irq_rise = 0;
+    u0.u_adc.stop();
+    u0.wait_cycles(4);
+    last_valid = ports_adc_cycle;
+    while (ports_irq_rise == 0) begin
+      @(posedge clk);
+      if (u0.cycle > last_valid + 4000) $fatal(1, "clear_before_cause: the watchdog did not fire");
+    end
+    watchdog_latency = int'(ports_irq_rise - 1 - last_valid);
+
+    for (int step = 0; step < 2; step++) begin
+      logic [17:0] address = step == 0 ? REG_IRQ_STATUS : REG_CMD;
+      logic [31:0] data = step == 0 ? 32'h1 << IRQ_WATCHDOG : 32'h4;
+      logic [1:0] response;
+      u0.u_adc.start();
+      u0.wait_frames(300);
+      u0.clear_irq(32'h3FFF);
+      u0.flush();
+      ports_measure_write();
+      ports_irq_rise = 0;
+      u0.u_adc.stop();
+      u0.wait_cycles(4);
+      cause = ports_adc_cycle + watchdog_latency;
+      while (u0.cycle + ports_write_latency < cause - 1) @(negedge clk);
+      u0.u_axil.write_strobe(address, data, 4'hF, response);
+      u0.wait_cycles(4);
+      check(ports_accept_cycle() == cause - 1 && ports_irq_rise == cause + 1,
+            $sformatf("clear_before_cause: stimulus missed: write accepted at cycle %0d, watchdog cause at %0d",
+                      ports_accept_cycle(), ports_irq_rise - 1));
+      if (step == 0) begin
+        u0.read_ok(REG_IRQ_STATUS, status);
+        check(status[IRQ_WATCHDOG] && u0.irq,
+              $sformatf("clear_before_cause: WATCHDOG at cycle %0d, its IRQ_STATUS clear accepted the cycle before: IRQ_STATUS %08h irq %0b, expected WATCHDOG set",
+                        cause, status, u0.irq));
+      end else begin
+        ports_counters_cleared(0);
+        u0.read_ok(CNT_WATCHDOG, value);
+        check(value == 1, $sformatf("clear_before_cause: WATCHDOG at cycle %0d, COUNTERS_CLEAR accepted the cycle before: WATCHDOG %0d, expected 1",
+                                    cause, value));
+      end
+    end
+    u0.u_adc.start();
+    u0.wait_frames(300);
+    u0.drain(200000);
+  endtask
+
+  // port cycle of the last word of a channel with a magnitude above 4,000
+  longint unsigned ports_strong_cycle[16];
+
+  always @(posedge clk)
+    if (u0.s_adc_valid && (signed'(u0.s_adc_data) > 14'sd4000 || signed'(u0.s_adc_data) < -14'sd4000))
+      ports_strong_cycle[u0.s_adc_channel] = u0.cycle;
+
+  // TRIGGERS counts at the decision, 25 cycles after the qualifying word was at the port. A clear one cycle
+  // after it leaves TRIGGERS at 0 with the record counted, so the counter invariant is not checked at the end
+  task automatic test_counters_clear_trigger();
+    int offsets[3] = '{0, -1, 1};
+    logic [31:0] value;
+    logic [1:0] response;
+    longint unsigned f;
+    longint unsigned decision;
+    longint unsigned target;
+    logic [63:0] word;
+    ports_bring_up(256, 128, 0, 2, 2);
+    u_mem.aw_stall_percent = 0;
+    u_mem.w_stall_percent = 0;
+    u0.u_axil.delay_percent = 0;
+    for (int i = 0; i < 3; i++) begin
+      ports_measure_write();
+      f = u0.u_adc.frame + 20;
+      ports_pulse(f, 2, 6000.0);
+      ports_pulse(f, 9, 6000.0);
+      ports_strong_cycle[9] = 0;
+      while (ports_strong_cycle[9] == 0) @(negedge clk);
+      decision = ports_strong_cycle[9] + 25;
+      target = longint'(decision) + longint'(offsets[i]);
+      while (u0.cycle + ports_write_latency < target) @(negedge clk);
+      u0.u_axil.write_strobe(REG_CMD, 32'h4, 4'hF, response);
+      check(ports_accept_cycle() == target,
+            $sformatf("counters_clear_trigger: stimulus missed: COUNTERS_CLEAR accepted at cycle %0d, decision at %0d",
+                      ports_accept_cycle(), decision));
+      ports_counters_cleared(0);
+      if (offsets[i] <= 0) u0.triggers_at_clear--;
+      u0.wait_cycles(4);
+      u0.read_ok(CNT_TRIGGERS, value);
+      check(value == (offsets[i] <= 0 ? 1 : 0),
+            $sformatf("counters_clear_trigger: trigger decided at cycle %0d, COUNTERS_CLEAR accepted at %0d: TRIGGERS %0d, expected %0d",
+                      decision, ports_accept_cycle(), value, offsets[i] <= 0 ? 1 : 0));
+      wait_records(1, 100000);
+      word = ports_desc_word(int'(u0.desc_prod_seen) - 1, 0);
+      if (offsets[i] <= 0)
+        check(word[63:32] == 1,
+              $sformatf("counters_clear_trigger: trigger decided at cycle %0d, COUNTERS_CLEAR accepted at %0d: event number %0d, expected 1",
+                        decision, ports_accept_cycle(), word[63:32]));
+      u0.wait_frames(200);
+      u0.read_ok(CNT_RECORDS, value);
+      check(value == 1, $sformatf("counters_clear_trigger: RECORDS %0d after the clear, expected 1", value));
+    end
+    u0.drain(200000);
+  endtask
+
+  // 2 and 3, variant: a readout ended by one-word frames, with an event queued behind it and an ordinary event
+  // after the ADC resumes, which must be read exactly (interface specification, Errors)
+
+  task automatic test_one_word_next_exact();
+    longint unsigned f;
+    logic [15:0] flags;
+    int first;
+    bring_up(2048, 1024, 1, 4, 16);
+    u0.set_holdoff(1);
+    u0.set_coinc(2, 2);
+    u0.set_filter(2, 4);
+    u0.set_ms_min(32'h4000_0000);
+    u0.set_thresholds(4);
+    u0.set_watchdog(0);
+    u0.commit_ok();
+    u0.wait_frames(1100);
+    first = crs_model_expected_count(u0.model);
+    f = u0.u_adc.frame + 20;
+    ports_pulse(f, 0, 6000.0);
+    ports_pulse(f, 1, 6000.0);
+    ports_pulse(f + 100, 4, 6000.0);
+    ports_pulse(f + 100, 5, 6000.0);
+    while (u0.u_adc.frame < f + 1028) @(posedge clk);
+    u0.u_adc.stuck_stop = 1;
+    u0.u_adc.stuck_words = 3500;
+    while (u0.u_adc.running) @(posedge clk);
+    u0.u_adc.stuck_stop = 0;
+    u0.wait_cycles(2000);
+    u0.u_adc.start();
+    wait_records(2, 400000);
+    u0.wait_frames(200);
+
+    f = u0.u_adc.frame + 1100;
+    ports_pulse(f, 8, 6000.0);
+    ports_pulse(f, 9, 6000.0);
+    u0.window_ue_expected[3] = 0;
+    wait_records(3, 400000);
+    u0.wait_frames(64);
+    for (int i = 0; i < 3; i++)
+      $display("ports: one_word_next_exact record %0d flags %04h, model age outcomes %0d", i, ports_flags(i),
+               crs_model_readout_age(u0.model, first + i));
+    check(crs_model_readout_age(u0.model, first) == CRS_AGE_RUNNING,
+          $sformatf("one_word_next_exact: stimulus: the model's age outcomes %0d for the first readout, expected an end while it runs",
+                    crs_model_readout_age(u0.model, first)));
+    flags = ports_flags(0);
+    check(flags[FLAG_WINDOW_UE] && ports_class(0) == 15,
+          $sformatf("one_word_next_exact: first record flags %04h class %0d, expected WINDOW_UE and class 15", flags,
+                    ports_class(0)));
+    flags = ports_flags(2);
+    check((flags & 16'h4007) == 0 && !flags[FLAG_UNCLASSIFIED],
+          $sformatf("one_word_next_exact: record after the ADC resumed flags %04h, expected it read whole and classified",
+                    flags));
+    ports_age_accounting("one_word_next_exact", 3);
+    finish();
+    expect_counter(CNT_RECORDS, "one_word_next_exact: RECORDS", 3);
+  endtask
+
+  // 4, variant: an event queued behind a readout of 2,048 frames is read after its window has closed, with its
+  // missing word in the frames that only its window holds, or only the first event's, and later frame errors
+  // (interface specification, Errors)
+
+  task automatic test_frame_err_queued();
+    // lost word frame offset from the first trigger, and which record must carry FRAME_ERR
+    int offsets[3] = '{1030, -1010, 1043};
+    bit first_flag[3] = '{0, 1, 0};
+    bit second_flag[3] = '{1, 0, 1};
+    int channels[3] = '{9, 3, 15};
+    longint unsigned f;
+    logic [15:0] flags;
+    ports_bring_up(2048, 1024, 5, 2, 2);
+    for (int i = 0; i < 3; i++) begin
+      f = u0.u_adc.frame + 1100;
+      ports_pulse(f, 0, 6000.0);
+      ports_pulse(f, 1, 6000.0);
+      ports_pulse(f + 20, 4, 6000.0);
+      ports_pulse(f + 20, 5, 6000.0);
+      u0.u_adc.inject(longint'(f) + offsets[i], channels[i], u0.u_adc.LOSE, 0);
+      for (int k = 0; k < 4; k++) u0.u_adc.inject(f + 1100 + 500 * k, 6, u0.u_adc.LOSE, 0);
+      wait_records(2 * i + 2, 400000);
+      u0.wait_frames(100);
+      flags = ports_flags(2 * i);
+      check(flags[FLAG_FRAME_ERR] == first_flag[i],
+            $sformatf("frame_err_queued: channel %0d lost at frame %0d from the first trigger: first record flags %04h, expected FRAME_ERR %0b",
+                      channels[i], offsets[i], flags, first_flag[i]));
+      flags = ports_flags(2 * i + 1);
+      check(flags[FLAG_FRAME_ERR] == second_flag[i],
+            $sformatf("frame_err_queued: channel %0d lost at frame %0d from the first trigger: queued record flags %04h, expected FRAME_ERR %0b",
+                      channels[i], offsets[i], flags, second_flag[i]));
+    end
+    finish();
+    expect_counter(CNT_RECORDS, "frame_err_queued: RECORDS", 6);
+    expect_counter(CNT_FRAME_ERRORS, "frame_err_queued: FRAME_ERRORS", 15);
+  endtask
+
   `define CRS_PORT_TESTS \
     `CRS_TEST(queued_age_stall) \
     `CRS_TEST(early_end_next_exact) \
@@ -638,7 +1211,20 @@
     `CRS_TEST(frame_err_late_window) \
     `CRS_TEST(snapshot_second_trigger) \
     `CRS_TEST(clear_same_cycle) \
-    `CRS_TEST(gain_hit_boundary)
+    `CRS_TEST(gain_hit_boundary) \
+    `CRS_TEST(queued_age_drain) \
+    `CRS_TEST(queued_age_coder) \
+    `CRS_TEST(queued_age_bursts) \
+    `CRS_TEST(late_window_alone) \
+    `CRS_TEST(one_word_inside) \
+    `CRS_TEST(frame_err_window_edges) \
+    `CRS_TEST(clear_before_cause) \
+    `CRS_TEST(counters_clear_trigger) \
+    `CRS_TEST(one_word_next_exact) \
+    `CRS_TEST(frame_err_queued)
 
   `define CRS_PORT_NAMES {"queued_age_stall early_end_next_exact one_word_frames frame_err_late_window ", \
-                          "snapshot_second_trigger clear_same_cycle gain_hit_boundary"}
+                          "snapshot_second_trigger clear_same_cycle gain_hit_boundary queued_age_drain ", \
+                          "queued_age_coder queued_age_bursts late_window_alone one_word_inside ", \
+                          "frame_err_window_edges clear_before_cause counters_clear_trigger one_word_next_exact ", \
+                          "frame_err_queued"}
