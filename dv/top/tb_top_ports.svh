@@ -1204,6 +1204,41 @@
     expect_counter(CNT_FRAME_ERRORS, "frame_err_queued: FRAME_ERRORS", 15);
   endtask
 
+  // 4, variant: the ADC stops inside an open window, in mid-frame or at a frame's end, and the watchdog closes
+  // the frame and pads the window; later frames lose words before the record is read (interface specification,
+  // ADC stream and Errors)
+
+  task automatic test_frame_err_watchdog();
+    // channel the ADC stops at, 0 being a frame's end
+    int stops[3] = '{7, 0, 15};
+    longint unsigned t0;
+    logic [15:0] flags;
+    ports_bring_up(256, 128, 0, 2, 2);
+    u0.set_watchdog(1000);
+    u0.commit_ok();
+    u0.wait_frames(200);
+    for (int i = 0; i < 3; i++) begin
+      t0 = u0.u_adc.frame + 20;
+      ports_pulse(t0, 2, 6000.0);
+      ports_pulse(t0, 3, 6000.0);
+      while (u0.u_adc.frame < t0 + 50 || u0.u_adc.channel != stops[i]) @(negedge clk);
+      u0.u_adc.stop();
+      u0.wait_cycles(3000);
+      u0.u_adc.inject(u0.u_adc.frame + 20, 4, u0.u_adc.LOSE, 0);
+      u0.u_adc.inject(u0.u_adc.frame + 40, 0, u0.u_adc.LOSE, 0);
+      u0.u_adc.start();
+      wait_records(i + 1, 100000);
+      u0.wait_frames(300);
+      flags = ports_flags(i);
+      check(flags[FLAG_WATCHDOG] && flags[FLAG_FRAME_ERR] == (stops[i] != 0),
+            $sformatf("frame_err_watchdog: ADC stopped before channel %0d in window frame 178: flags %04h, expected WATCHDOG and FRAME_ERR %0b",
+                      stops[i], flags, stops[i] != 0));
+    end
+    finish();
+    expect_counter(CNT_RECORDS, "frame_err_watchdog: RECORDS", 3);
+    expect_counter(CNT_WATCHDOG, "frame_err_watchdog: WATCHDOG", 3);
+  endtask
+
   `define CRS_PORT_TESTS \
     `CRS_TEST(queued_age_stall) \
     `CRS_TEST(early_end_next_exact) \
@@ -1221,10 +1256,11 @@
     `CRS_TEST(clear_before_cause) \
     `CRS_TEST(counters_clear_trigger) \
     `CRS_TEST(one_word_next_exact) \
-    `CRS_TEST(frame_err_queued)
+    `CRS_TEST(frame_err_queued) \
+    `CRS_TEST(frame_err_watchdog)
 
   `define CRS_PORT_NAMES {"queued_age_stall early_end_next_exact one_word_frames frame_err_late_window ", \
                           "snapshot_second_trigger clear_same_cycle gain_hit_boundary queued_age_drain ", \
                           "queued_age_coder queued_age_bursts late_window_alone one_word_inside ", \
                           "frame_err_window_edges clear_before_cause counters_clear_trigger one_word_next_exact ", \
-                          "frame_err_queued"}
+                          "frame_err_queued frame_err_watchdog"}
