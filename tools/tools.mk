@@ -102,7 +102,8 @@ equiv:
 
 # A unit test of dv/tests.list on the routed netlist in place of the unit's RTL, from X, with the
 # kit's cell models and no specify timing. The netlist's module is renamed, and dv/gate/UNIT.sv
-# takes the RTL module's place with the internal nets that the testbench reads.
+# takes the RTL module's place with the internal nets that the testbench reads. The register cells
+# of the TMR copies, whose names synthesis chooses, are looked up in the netlist first.
 gate-test:
 	@test -n "$(TEST)" || { echo "gate-test: give UNIT=<unit> TEST=<name of dv/tests.list>"; exit 1; }
 	@test -f $(ROUTED_NETLIST) || { echo "gate-test: $(ROUTED_NETLIST) missing, run make pnr UNIT=$(UNIT) first"; exit 1; }
@@ -112,10 +113,11 @@ gate-test:
 	set -- $$line ; dir=$$2 top=$$3 seed=$$4 ; shift 4 ; \
 	rm -rf $(GATE_SIM_DIR)/$(TEST) && mkdir -p $(GATE_SIM_DIR)/$(TEST) ; \
 	sed 's/^module $(UNIT) /module $(UNIT)_routed /' $(ROUTED_NETLIST) > $(GATE_SIM_DIR)/$(TEST)/routed.v ; \
-	grep -q '^module $(UNIT)_routed ' $(GATE_SIM_DIR)/$(TEST)/routed.v ; \
+	grep -q '^module $(UNIT)_routed ' $(GATE_SIM_DIR)/$(TEST)/routed.v || exit 1 ; \
+	python3 dv/gate/tmr_cells.py $(GATE_SIM_DIR)/$(TEST)/routed.v u_routed $(GATE_SIM_DIR)/$(TEST)/tmr_cells.svh || exit 1 ; \
 	{ grep -v '^rtl/' $$dir/files.f ; echo $(GATE_SIM_DIR)/$(TEST)/routed.v ; echo dv/gate/$(UNIT).sv ; } \
 		> $(GATE_SIM_DIR)/$(TEST)/files.f ; \
-	$(POPPY) sim -f $(GATE_SIM_DIR)/$(TEST)/files.f $(addprefix -v ,$(STDCELL_MODELS)) -nospecify \
+	$(POPPY) sim -f $(GATE_SIM_DIR)/$(TEST)/files.f -I$(GATE_SIM_DIR)/$(TEST) $(addprefix -v ,$(STDCELL_MODELS)) -nospecify \
 		--top $$top --seed $$seed +seed=$$seed "$$@" 2>&1 | tee $(GATE_SIM_DIR)/$(TEST)/sim.log ; \
 	grep -q "^RESULT $$top PASS checks=[1-9]" $(GATE_SIM_DIR)/$(TEST)/sim.log
 
