@@ -78,11 +78,19 @@ pnr: synth
 # The routed netlist against the RTL as synthesis read it, with the synthesis stages as hints.
 # eqcheck refuses inputs in its working folder and paths through links, so the inputs are copied
 # one folder below a real path. Exit 0 is the only pass.
+# The netlist of synth, from which the layout starts, is added to the hints as the last middle stage
+# and guide, because without it the search on the routed crs_trigger found no relation between the
+# registers. Hints are not believed, so a stale one can cost time but never make a pass.
 equiv:
-	@for file in $(SYNTH_DIR)/reference.v $(SYNTH_DIR)/reference.v.boxes $(SYNTH_DIR)/stages $(ROUTED_NETLIST); do \
+	@for file in $(SYNTH_DIR)/reference.v $(SYNTH_DIR)/reference.v.boxes $(SYNTH_DIR)/stages \
+		$(SYNTH_DIR)/stages/hints.lec $(SYNTH_DIR)/$(UNIT).v $(ROUTED_NETLIST); do \
 		test -e $$file || { echo "equiv: $$file missing, run make pnr UNIT=$(UNIT) first"; exit 1; }; done
 	@rm -rf $(EQCHECK_DIR) && mkdir -p $(EQCHECK_DIR)/in
 	cp -r $(SYNTH_DIR)/reference.v $(SYNTH_DIR)/reference.v.boxes $(SYNTH_DIR)/stages $(EQCHECK_DIR)/in/
+	cp $(SYNTH_DIR)/$(UNIT).v $(EQCHECK_DIR)/in/stages/netlist.v
+	sed -i 's/^guide \(.*\)$$/middle netlist netlist.v $(UNIT)\nguide \1 netlist/' $(EQCHECK_DIR)/in/stages/hints.lec
+	@test $$(grep -c '^guide .* netlist$$' $(EQCHECK_DIR)/in/stages/hints.lec) -eq 1 \
+		|| { echo "equiv: the hints of synthesis have no single guide line"; exit 1; }
 	cp $(ROUTED_NETLIST) $(EQCHECK_DIR)/in/routed.v
 	@{ echo "input_paths:"; \
 		echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
