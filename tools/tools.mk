@@ -80,11 +80,19 @@ pnr: synth
 # The routed netlist against the RTL as synthesis read it, with the synthesis stages as hints.
 # eqcheck refuses inputs in its working folder and paths through links, so the inputs are copied
 # one folder below a real path. Exit 0 is the only pass.
+# The netlist of synth, from which the layout starts, is added to the hints as the last middle stage
+# and guide, because without it the search on the routed crs_trigger found no relation between the
+# registers. Hints are not believed, so a stale one can cost time but never make a pass.
 equiv:
-	@for file in $(SYNTH_DIR)/reference.v $(SYNTH_DIR)/reference.v.boxes $(SYNTH_DIR)/stages $(ROUTED_NETLIST); do \
+	@for file in $(SYNTH_DIR)/reference.v $(SYNTH_DIR)/reference.v.boxes $(SYNTH_DIR)/stages \
+		$(SYNTH_DIR)/stages/hints.lec $(SYNTH_DIR)/$(UNIT).v $(ROUTED_NETLIST); do \
 		test -e $$file || { echo "equiv: $$file missing, run make pnr UNIT=$(UNIT) first"; exit 1; }; done
 	@rm -rf $(EQCHECK_DIR) && mkdir -p $(EQCHECK_DIR)/in
 	cp -r $(SYNTH_DIR)/reference.v $(SYNTH_DIR)/reference.v.boxes $(SYNTH_DIR)/stages $(EQCHECK_DIR)/in/
+	cp $(SYNTH_DIR)/$(UNIT).v $(EQCHECK_DIR)/in/stages/netlist.v
+	sed -i 's/^guide \(.*\)$$/middle netlist netlist.v $(UNIT)\nguide \1 netlist/' $(EQCHECK_DIR)/in/stages/hints.lec
+	@test $$(grep -c '^guide .* netlist$$' $(EQCHECK_DIR)/in/stages/hints.lec) -eq 1 \
+		|| { echo "equiv: the hints of synthesis have no single guide line"; exit 1; }
 	cp $(ROUTED_NETLIST) $(EQCHECK_DIR)/in/routed.v
 	@{ echo "input_paths:"; \
 		echo "  - ['in/reference.v', 'in/reference.v.boxes']"; \
@@ -104,7 +112,8 @@ equiv:
 
 # A unit test of dv/tests.list on the routed netlist in place of the unit's RTL, from X, with the
 # kit's cell models and no specify timing. The netlist's module is renamed, and dv/gate/UNIT.sv
-# takes the RTL module's place with the internal nets that the testbench reads.
+# takes the RTL module's place with the internal nets that the testbench reads. The register cells
+# of the TMR copies, whose names synthesis chooses, are looked up in the netlist first.
 gate-test:
 	@test -n "$(TEST)" || { echo "gate-test: give UNIT=<unit> TEST=<name of dv/tests.list>"; exit 1; }
 	@test -f $(ROUTED_NETLIST) || { echo "gate-test: $(ROUTED_NETLIST) missing, run make pnr UNIT=$(UNIT) first"; exit 1; }
@@ -114,10 +123,11 @@ gate-test:
 	set -- $$line ; dir=$$2 top=$$3 seed=$$4 ; shift 4 ; \
 	rm -rf $(GATE_SIM_DIR)/$(TEST) && mkdir -p $(GATE_SIM_DIR)/$(TEST) ; \
 	sed 's/^module $(UNIT) /module $(UNIT)_routed /' $(ROUTED_NETLIST) > $(GATE_SIM_DIR)/$(TEST)/routed.v ; \
-	grep -q '^module $(UNIT)_routed ' $(GATE_SIM_DIR)/$(TEST)/routed.v ; \
+	grep -q '^module $(UNIT)_routed ' $(GATE_SIM_DIR)/$(TEST)/routed.v || exit 1 ; \
+	python3 dv/gate/tmr_cells.py $(GATE_SIM_DIR)/$(TEST)/routed.v u_routed $(GATE_SIM_DIR)/$(TEST)/tmr_cells.svh || exit 1 ; \
 	{ grep -v '^rtl/' $$dir/files.f ; echo $(GATE_SIM_DIR)/$(TEST)/routed.v ; echo dv/gate/$(UNIT).sv ; } \
 		> $(GATE_SIM_DIR)/$(TEST)/files.f ; \
-	$(POPPY) sim -f $(GATE_SIM_DIR)/$(TEST)/files.f $(addprefix -v ,$(STDCELL_MODELS)) -nospecify \
+	$(POPPY) sim -f $(GATE_SIM_DIR)/$(TEST)/files.f -I$(GATE_SIM_DIR)/$(TEST) $(addprefix -v ,$(STDCELL_MODELS)) -nospecify \
 		--top $$top --seed $$seed +seed=$$seed "$$@" 2>&1 | tee $(GATE_SIM_DIR)/$(TEST)/sim.log ; \
 	grep -q "^RESULT $$top PASS checks=[1-9]" $(GATE_SIM_DIR)/$(TEST)/sim.log
 
