@@ -33,12 +33,12 @@ elab:
 		-f rtl/crs_top.f 2>&1 | tee $(BUILD)/elab/elab.log
 
 # every word that the register record lists under a TMR copy must keep all three copy instances
-# in the netlist, and no copy bit may be merged into a bit outside its own copy
+# in the netlist, and every copy bit must stay a register of its own
 TMR_CHECK := \
 	BEGIN { copy_re = "[.]g_copy[[][0-9][]][.]u_copy" } \
 	FNR == NR && $$1 ~ copy_re "/" { \
 		copy = substr($$1, 1, index($$1, "/") - 1); word = copy; sub(copy_re "$$", "", word); words[word] = 1; \
-		if ($$2 != "kept" && index($$6, copy "/") != 1) { print "tmr: " $$1 " is " $$2 " into " $$6; failed = 1 } } \
+		if ($$2 != "kept") { print "tmr: " $$1 " is " $$2 " into " $$6; failed = 1 } } \
 	FNR != NR && $$1 ~ /^crs_tmr_copy/ { name = $$2; sub(/^\\/, "", name); copies[name] = 1; count++ } \
 	END { for (word in words) { total++; for (i = 0; i < 3; i++) if (!((word ".g_copy[" i "].u_copy") in copies)) { \
 		print "tmr: " word " has lost copy " i; failed = 1 } } \
