@@ -816,7 +816,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - 9/7 engine or band energy pass not finished within 256 cycles of the window's last slot
      - The event's band energies are abandoned and vector entries 56 to 62 are sent as zero. The record is flagged WINDOW_UE and unclassified, UE counted once and raised, entry logged with memory ID 56. An end of that event's 9/7 transform that comes later is ignored, so the next event is not affected.
    * - Readout of a window not finished within its bound, its position or window fields found in error, its first frame older than 4,031 frames when it starts, or its next frame 4,064 frames old while it runs
-     - The readout ends at once with a last sample marked uncorrectable, so the record is flagged WINDOW_UE and unclassified, with every later stage of the event ended as usual. UE counted once and raised, entry logged with memory ID 57 (address 0 for the bound, 1 for the position or window fields, 2 for either age). For a window whose first frame is older than 4,031 frames at readout start, the record is also flagged TRUNCATED, its payload words are free, its start and length exact, and its other flags are formed as for any record. The next event is read as usual. The bound is ``32 * W`` cycles of the readout, counted only while it is neither paused on ``pay_hwm`` by the pause rule nor waiting for a frame that the ADC has not yet delivered. An ordinary readout takes ``16 * W`` such cycles and a few hundred more.
+     - The readout ends at once with a last sample marked uncorrectable, so the record is flagged WINDOW_UE and unclassified, with every later stage of the event ended as usual. UE counted once and raised, entry logged with memory ID 57 (address 0 for the bound, 1 for the position or window fields, 2 for either age). For a readout that ends at its first sample, as one whose first frame is older than 4,031 frames at readout start does, the record is also flagged TRUNCATED, its payload words are free, its start and length exact, and its other flags are formed as for any record. The next event is read as usual. The bound is ``32 * W`` cycles of the readout, counted only while it is neither paused on ``pay_hwm`` by the pause rule nor waiting for a frame that the ADC has not yet delivered. An ordinary readout takes ``16 * W`` such cycles and a few hundred more.
    * - Coder still busy 255 cycles after the window's last slot, or between events
      - The event that the coder holds ends with a zero-padded last word and its record is flagged WINDOW_UE and unclassified. Bits held with no event open are dropped. UE counted once and raised, entry logged with memory ID 59 (address 0 for an ended event, 1 for dropped bits).
    * - 9/7 level state found in error

@@ -37,8 +37,11 @@ module crs_record #(
     input  [1:0] slot_capturing,
     input        slot_oldest,
     input        fe_frame_start,
+    input        rd_valid,
+    input        rd_first,
     input        rd_last,
     input        rd_slot,
+    input        rd_ue,
     input        ctl_abort,
     output       event_clear,
     output [1:0] slot_reserved,
@@ -193,6 +196,7 @@ module crs_record #(
   wire [       1:0] res_holding;
   wire [       1:0] streaming;
   wire [       1:0] ev_abort;
+  wire [       1:0] ev_cut;
   wire              span_ok;
   wire              span_hold;
   wire              ds_valid_out;
@@ -417,6 +421,7 @@ module crs_record #(
       .head(head),
       .event_clear(input_discard),
       .ev_abort(ev_abort),
+      .ev_cut(ev_cut),
       .pay_valid(pay_valid),
       .pay_last(pay_last),
       .fifo_full(fifo_full),
@@ -570,6 +575,9 @@ module crs_record #(
 
   // every reserved event ends at the clear but the one whose descriptor is already on its way
   assign streaming = ((desc_state_reg != DESC_IDLE) || send_start) ? (2'b01 << head) : 2'b00;
+  // a readout ended at its first sample sends no window, so its payload is cut whole
+  assign ev_cut = {2{rd_valid && rd_first && rd_last && rd_ue}} & {rd_slot, ~rd_slot};
+
   assign ev_abort = event_clear ?
       (reservation_next[1:0] & ~streaming & ~complete & ~aborted_reg) : 2'b00;
 

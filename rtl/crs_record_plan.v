@@ -20,6 +20,9 @@ module crs_record_plan (
     input       event_clear,
     input [1:0] ev_abort,
 
+    // events whose readout ended at its first sample, whose payload words are dropped
+    input [1:0] ev_cut,
+
     // payload stream into the fifo
     input  pay_valid,
     input  pay_last,
@@ -880,6 +883,7 @@ module crs_record_plan (
         in_done_next[slot] = 1'b1;
         trunc_next[slot]   = 1'b1;
       end
+      if (ev_cut[slot]) trunc_next[slot] = 1'b1;
     end
   end
 

@@ -12,7 +12,7 @@ module crs_tmr_copy #(
 
   localparam [WIDTH:0] RESET_WORD = {(^RESET) ^ (ODD != 0), RESET};
 
-  reg [WIDTH:0] word_reg;
+  (* keep *) reg [WIDTH:0] word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

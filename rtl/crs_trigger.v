@@ -78,15 +78,16 @@ module crs_trigger (
 
   // Voted settings are registered here, a cycle after the register file. They change only at an
   // apply, and no trigger can be taken in the P frames that follow it. A second copy is compared
-  // with them every cycle, because a parity bit would put a tree behind the vote.
+  // with them every cycle, because a parity bit would put a tree behind the vote. Both are kept, or
+  // synthesis joins the equal registers and the compare goes.
   localparam SETTINGS_W = 12 + 11 + 16 + 5 + 16;
 
-  reg [          11:0] window_w_reg;
-  reg [          10:0] window_p_reg;
-  reg [          15:0] coinc_window_reg;
-  reg [           4:0] coinc_count_reg;
-  reg [          15:0] holdoff_reg;
-  reg [SETTINGS_W-1:0] settings_copy_reg;
+  (* keep *) reg [          11:0] window_w_reg;
+  (* keep *) reg [          10:0] window_p_reg;
+  (* keep *) reg [          15:0] coinc_window_reg;
+  (* keep *) reg [           4:0] coinc_count_reg;
+  (* keep *) reg [          15:0] holdoff_reg;
+  (* keep *) reg [SETTINGS_W-1:0] settings_copy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
