@@ -8,7 +8,10 @@ without check bits. A bare name takes the path of the name before it in the same
 copies register themselves in the testbench. Names with a wildcard and instances are not registers and are
 listed in the output as not drawn. Names are below the unit that the table's first header cell gives
 ("Registers (below ``u_tree``)") or that the sentence before the table gives, and a range of numbered registers
-(``s1_valid_reg`` to ``s4_valid_reg``) stands for every register in it.
+(``s1_valid_reg`` to ``s4_valid_reg``) stands for every register in it. A table whose first header cell says
+"(below each ``crs_ram_secded``)" names registers relative to a module, and each of its rows stands for the same
+registers below every instance of that module in the elaborated design (the instances are the paths of the module's
+own flops, without their generate blocks).
 A row is data when its table says it holds event data or samples, or its cell begins with "Data:", or its
 name is one of a pipeline's data fields, or it is in a table of data registers with their bit counts; every
 other row is control state. A protection given as "As above" is the protection of the row above. A register
@@ -42,6 +45,8 @@ SECDED_DATA = re.compile(r"\((?:[^)]*)(sample|feature|result|payload|bits the pa
 PROSE_SKIP = {"u_capture", "u_record", "u_rice", "u_dwt97"}
 # names that stand for several flops, matched against the elaborated design
 PATTERN_REASONS = ("wildcard", "instance or port, not a register")
+# prefix of the names of a table that is relative to each instance of a module
+MODULE_MARK = "@"
 # flops that need no row: the copies of TMR words and the words of memories
 COPY_RE = re.compile(r"\.g_copy\[\d+\]\.u_copy\.")
 MEMORY_RE = re.compile(r"\.mem_array$")
@@ -55,7 +60,7 @@ def kind_of(protection):
         return "SECDED"
     if "parity" in text:
         return "PARITY"
-    if "compared" in text:
+    if "compared" in text or "inverted copy" in text:
         return "COMPARED"
     if text.startswith("none"):
         return "NONE"
@@ -135,22 +140,57 @@ def tables(lines):
 
 
 def default_prefix(context, header):
+    module = re.search(r"\(below each ``(crs_\w+)``\)", header[0])
+    if module:
+        return MODULE_MARK + module.group(1)
     match = re.search(r"\(below ``(u_\w+)``\)", header[0]) or \
         re.search(r"Names (?:are|of the \w+ are) below ``(u_\w+)``", context)
     return match.group(1) if match else ""
 
 
+def instances(modules):
+    """Paths of every instance of each module: the paths of its own flops without the register and the generate
+    blocks (g_*) that hold it."""
+    found = {}
+    for name, module in modules.items():
+        parts = name.split(".")[:-1]
+        while parts and parts[-1].startswith("g_"):
+            parts.pop()
+        if parts:
+            found.setdefault(module, set()).add(".".join(parts))
+    return found
+
+
+def expand_modules(rows, left, modules):
+    """A row named relative to a module becomes one row per instance of the module that has the register (a register
+    of one generate branch is in some instances only)."""
+    found = instances(modules)
+    expanded = []
+    for row in rows:
+        if not row[0].startswith(MODULE_MARK):
+            expanded.append(row)
+            continue
+        module, relative = row[0][len(MODULE_MARK):].split(".", 1)
+        named = [f"{path}.{relative}" for path in sorted(found.get(module, ()))]
+        named = [name for name in named if any(flop_pattern(name).fullmatch(flop) for flop in modules)]
+        if not named:
+            left.append((f"{relative} below each {module}", "names no flop of the elaborated design"))
+        expanded += [(name,) + tuple(row[1:]) for name in named]
+    return expanded
+
+
 def expand_ranges(cell):
     """Write each range of numbered registers (``s1_valid_reg`` to ``s4_valid_reg``) out in full."""
     def expand(match):
-        first, last = match.group(1), match.group(2)
-        a = re.fullmatch(r"([a-z]+)(\d+)(_\w*_reg|_reg)", first)
-        b = re.fullmatch(r"([a-z]+)(\d+)(_\w*_reg|_reg)", last)
+        path, first, last = match.group(1), match.group(2), match.group(3)
+        a = re.fullmatch(r"([a-z]+)(\d+)(_[\w*]*_reg|_reg)", first)
+        b = re.fullmatch(r"([a-z]+)(\d+)(_[\w*]*_reg|_reg)", last)
         if not a or not b or a.group(1) != b.group(1) or a.group(3) != b.group(3) or int(a.group(2)) >= int(b.group(2)):
             return match.group(0)
         numbers = range(int(a.group(2)), int(b.group(2)) + 1)
-        return ", ".join(f"``{a.group(1)}{n}{a.group(3)}``" for n in numbers)
-    return re.sub(r"``(\w+)`` to ``(\w+)``", expand, cell)
+        # the first keeps its path, and the names after it take that path as bare names do
+        return ", ".join(f"``{path if n == int(a.group(2)) else ''}{a.group(1)}{n}{a.group(3)}``" for n in numbers)
+    return re.sub(r"``((?:[\w\[\]]+\.)*)([\w*]+)`` to ``([\w*]+)``", expand, cell)
 
 
 def draw(doc_text):
@@ -171,10 +211,13 @@ def draw(doc_text):
                 kind = kind if kind_of(cells[1]) == "ABOVE" else kind_of(cells[1])
                 drawn, dropped = names_in(expand_ranges(cells[0]), prefix)
                 # check registers named with their protection (``level_parity_reg``) belong to the row's unit
+                # and a check register named with a path is below the table's unit
                 if drawn and kind not in (None, "TMR"):
                     unit = drawn[0].rsplit(".", 1)[0]
                     checks, _ = names_in(cells[1], "")
-                    drawn += [f"{unit}.{name}" for name in checks if "." not in name]
+                    drawn += [f"{unit}.{name}" if "." not in name else
+                              (name if name.split(".")[0] in UNITS or not prefix else f"{prefix}.{name}")
+                              for name in checks]
                 if kind is None:
                     left += dropped
                     left += [(n, f"protection '{cells[1][:40]}' not understood") for n in drawn]
@@ -256,14 +299,18 @@ def main():
         args.flops = Path("build/flops/crs_top.flops")
         subprocess.run([sys.executable, str(Path(__file__).parent / "list_flops.py"), "--out", str(args.flops),
                         "--pdk-root", args.pdk_root], check=True)
-    widths, array_names = {}, set()
-    for line in args.flops.read_text().splitlines():
+    widths, modules, array_names = {}, {}, set()
+    for number, line in enumerate(args.flops.read_text().splitlines(), 1):
         words = line.split()
+        if len(words) not in (3, 4) or not words[1].isdigit() or words[3:] not in ([], ["array"]):
+            sys.exit(f"{args.flops}:{number}: expected 'name width module' or 'name width module array'")
         widths[words[0]] = int(words[1])
-        if words[2:] == ["array"]:
+        modules[words[0]] = words[2]
+        if words[3:] == ["array"]:
             array_names.add(words[0])
     if not widths:
         sys.exit(f"{args.flops}: no flops")
+    rows = expand_modules(rows, left, modules)
 
     # registers the testbench names where the description gives no name, each with its reason
     excluded = {}
@@ -304,8 +351,9 @@ def main():
                 group_of = "DATA" if data else "CONTROL"
             if flop not in seen:
                 seen[flop] = (kind, group_of, source)
-            elif group_of == "DATA" and seen[flop][0] == "NONE":
-                # a table of data registers with their bit counts decides the class of an unprotected register
+            elif group == "DATA" and seen[flop][0] == "NONE":
+                # a row that declares data (a table of data registers with their bit counts among them) decides the
+                # class of an unprotected register, and a pipeline row's guess from the name does not
                 seen[flop] = ("NONE", "DATA", source)
     uncovered = [name for name in needing if name not in seen]
 

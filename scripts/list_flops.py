@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""List every flop and register array of the elaborated crs_top, one "name width" line each ("array" after an array)."""
+"""List every flop and register array of the elaborated crs_top, one "name width module" line each ("array" after an
+array), the module being the one whose source holds the register."""
 import argparse
 import json
 import subprocess
@@ -26,8 +27,15 @@ def elaborate(pdk_root, work):
     return json.loads(netlist.read_text())["modules"]["crs_top"]
 
 
+def source_module(cell):
+    """The module that holds a register, from the source file of its process ("rtl/crs_scrub.v:40.3")."""
+    source = cell.get("attributes", {}).get("src", "")
+    return Path(source.split(":", 1)[0]).stem or "unknown"
+
+
 def flops(module):
-    """Flops by the name of the register they belong to, and register arrays with their total width."""
+    """Flops by the name of the register they belong to, register arrays with their total width, and the module of
+    each."""
     names = {}
     for name, net in module["netnames"].items():
         if net.get("hide_name"):
@@ -36,24 +44,33 @@ def flops(module):
             if isinstance(bit, int):
                 names.setdefault(bit, []).append(name)
     widths = {}
+    modules = {}
     arrays = set()
-    for cell in module["cells"].values():
+    for cell_name, cell in module["cells"].items():
         if cell["type"] not in ("$dff", "$sdff", "$dffe", "$sdffe", "$adff", "$aldff"):
             if "dff" in cell["type"]:
                 sys.exit(f"list_flops: unexpected flop type {cell['type']}")
             continue
+        # the register the process drives, where it is a whole net of its own (an output port is named below the
+        # module that holds it, not by the net it drives in the parent)
+        driver = cell_name[len("$driver$"):] if cell_name.startswith("$driver$") else None
         for bit in cell["connections"]["Q"]:
             if bit not in names:
                 sys.exit(f"list_flops: a flop bit of {cell['type']} drives no named net")
-            # the register's own name ends in _reg where it has one, else the shortest name
-            name = sorted(names[bit], key=lambda n: (not n.endswith("_reg"), len(n), n))[0]
+            if driver in names[bit]:
+                name = driver
+            else:
+                # the register's own name ends in _reg where it has one, else the shortest name
+                name = sorted(names[bit], key=lambda n: (not n.endswith("_reg"), len(n), n))[0]
             widths[name] = widths.get(name, 0) + 1
+            modules[name] = source_module(cell)
     for name, memory in module.get("memories", {}).items():
         if name.startswith("$"):
             continue
         widths[name] = memory["width"] * memory["size"]
+        modules[name] = source_module(memory)
         arrays.add(name)
-    return widths, arrays
+    return widths, modules, arrays
 
 
 def main():
@@ -62,8 +79,9 @@ def main():
     parser.add_argument("--pdk-root", default="/opt/pdk")
     args = parser.parse_args()
     args.out.parent.mkdir(parents=True, exist_ok=True)
-    widths, arrays = flops(elaborate(args.pdk_root, args.out.parent))
-    args.out.write_text("".join(f"{name} {widths[name]}{' array' if name in arrays else ''}\n" for name in sorted(widths)))
+    widths, modules, arrays = flops(elaborate(args.pdk_root, args.out.parent))
+    args.out.write_text("".join(f"{name} {widths[name]} {modules[name]}{' array' if name in arrays else ''}\n"
+                                for name in sorted(widths)))
     print(f"{args.out}: {len(widths)} registers, {sum(widths.values())} bits")
 
 
