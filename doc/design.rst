@@ -143,12 +143,15 @@ The control state of the wrapper and its scrubber is held in TMR words written e
    * - ``u_scrub.u_wb_word`` (``wb_valid_reg``, ``wb_scrub_reg``, ``wb_addr_reg``), ``g_flop.u_user_wb_word`` or ``g_macro.u_user_wb_word`` (``user_wb_valid_reg``, ``user_wb_addr_reg``)
      - TMR word, written every cycle
      - A flipped valid bit or address would write a stale word, or a word to the wrong address, with fresh check bits
-   * - ``user_wb_data_reg``, ``u_scrub.wb_data_reg``
-     - None, data
-     - The corrected word held for its write-back, encoded when it is written. A flip writes the flipped word back with fresh check bits, which changes that word for every later read until it is rewritten
-   * - ``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``
+   * - ``g_flop.u_ram.rd_data``, ``g_flop.u_ram.scrub_rd_data`` (read registers of the flop array)
+     - SECDED check, the memory's own code
+     - Each holds a stored word with its check bits until the next read of its port, and the decoder after it corrects a flip, counts it in CE and writes the word back corrected
+   * - ``s2_data_reg``, ``g_flop.sc2_data_reg``, ``g_flop.user_wb_data_reg``, ``g_macro.user_wb_data_reg``, ``u_scrub.wb_data_reg``
+     - None
+     - The corrected word held for its write-back, encoded when it is written, and the read stages that load it. A flip writes the flipped word back with fresh check bits, which changes that word for every later read until it is rewritten. In a memory that lives across events, such as a tree bank or a root table, it changes later events, so these registers do not meet the control-state rule
+   * - ``s1_*``, ``s2_*``, ``g_flop.sc1_*``, ``g_flop.sc2_*``
      - None, pipeline registers
-     - Each value is held one cycle. A flip changes one read response or one report. A flip of ``s2_data_reg`` or ``sc2_data_reg`` in the cycle of a correction is also written back
+     - Each value is held one cycle. A flip of a valid, address, CE or UE bit adds, loses or misaddresses one read response or one report
 
 .. list-table::
    :header-rows: 1
@@ -435,9 +438,12 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
-   * - ``u_cap_ready``, ``u_ready_wait``, ``u_cap_first_seq``, and ``cap_first_seq_reg``
-     - TMR. ``cap_first_seq_reg`` is a copy loaded every cycle from ``u_cap_first_seq``
-     - Set once after reset and held across events. The trigger takes the first frame from the copy, because its window start has no time for a vote. A flip of the copy lasts one cycle and can move the clamp of one window start
+   * - ``u_cap_ready``, ``u_ready_wait``, ``u_cap_first_seq``
+     - TMR
+     - Set once after reset and held across events
+   * - ``cap_first_seq_reg`` (32 bits)
+     - None, a copy of ``u_cap_first_seq`` loaded every cycle
+     - The trigger takes the first frame from the copy, because its window start has no time for a vote. A flip lasts one cycle and can move the clamp of one window start. This register does not meet the control-state rule
    * - ``u_poison`` (``entry_valid_reg``, ``entry_addr_reg``, ``overflow_reg``, ``overflow_seq_reg``) with ``table_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 2), failure as for the writer's positions
      - Held for up to 4,104 frames. A flip could lose the flag of a poisoned ring word, so the flagged span covers every word the table could have named
@@ -489,8 +495,8 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_dwt97.u_flags.flag_report_addr_reg``
      - None, report data
      - A flip misaddresses one log entry
-   * - ``u_dwt97.s1_sample_reg``, ``s2_sample_reg``, the sample and context fields of ``u_to_write`` (``x_odd``, ``x_even``), the stages of ``u_path``, its lifting steps, products and outputs
-     - None, data registers (about 3,340 bits: 28 in the sample stages, 624 in ``u_to_write``, 2,686 in ``u_path``)
+   * - ``u_dwt97.s1_sample_reg``, ``s2_sample_reg``, the sample and context fields (x_odd, x_even) of the context write stages, and ``u_dwt97.u_path`` (every delay stage, lifting step, product and output)
+     - None, data registers (3,306 bits: 28 in the sample stages, 624 in the context write stages, 2,654 in ``u_path``)
      - A flip changes coefficients, context words or lows of the event in flight. The contexts and queues are read only after they were written in the same event, so no later event is changed, and the control pipeline does not depend on them, so no flip there holds the engine
    * - ``u_dwt97.u_errq.u_count_word`` (the queue count and the CE, UE and lost tallies carried to later cycles)
      - TMR word, written every cycle
@@ -583,6 +589,42 @@ The data registers of the capture and the trigger are outside the control-state 
 No flip of these registers can hold a unit, because each value is replaced in the next cycle and every wait that follows it has a bound.
 
 Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and listed in the interface specification. A unit with several memories of one kind numbers them upward from its base.
+
+Every unit's error port takes its counts from a ``crs_err_count``, and the register file keeps the log in a ``crs_err_log``. Their registers are listed below, relative to each instance. None of them decides a step of an event or a record. The log's pointers, count, holding stage and OVERFLOW live from one report to the next without protection, so they do not meet the control-state rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Registers (below each ``crs_err_count``)
+     - Protection
+     - Reason and effect of an upset
+   * - ``ce_rest_reg``, ``ue_rest_reg`` (words carried to later cycles), ``ce_count_reg``, ``ue_count_reg`` (count port)
+     - None, report counts
+     - A flip adds or loses up to 31 counts of CE or UE and changes no record or step of an event
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Registers (below each ``crs_err_log``)
+     - Protection
+     - Reason and effect of an upset
+   * - ``head_reg``, ``tail_reg``, ``count_reg``
+     - None
+     - The log's read and write positions and its count, held for ever. A flip shows a wrong count, repeats or loses entries, and can overwrite unread entries or drop reports as if the log were full
+   * - ``first_valid_reg``, ``first_old_reg``, ``second_valid_reg``
+     - None
+     - Reports waiting in the holding stage and their order. A flip adds, loses or reorders one report
+   * - ``overflow_reg``
+     - None
+     - ERRLOG_STATUS.OVERFLOW, held until software clears it. A flip sets or clears it without cause
+   * - ``first_entry_reg``, ``second_entry_reg``
+     - None, report data
+     - A flip misaddresses one log entry or changes its UE bit
+   * - ``overflow_event_reg``, ``ce_count_reg``, ``ue_count_reg``
+     - None, report counts and pulses
+     - A flip adds or loses counts of CE or UE, or raises one OVERFLOW cause
 
 Register file
 -------------
@@ -750,7 +792,7 @@ The frame sequence number is counted where a frame start leaves the front end, s
    * - ``u_mean_square`` ``m1_valid_reg`` to ``m4_valid_reg``, ``m1_channel_reg`` to ``m4_channel_reg``, ``m1_square_reg``, ``m2_diff_reg``, ``m3_update_reg``, ``m4_update_reg``, ``m1_ms_reg`` to ``m4_ms_reg``, ``m1_ms_shift_reg``, ``m2_ms_shift_reg``, ``m1_ms_min_reg`` to ``m3_ms_min_reg``
      - None
      - Event data in pipeline registers. A flip writes a wrong mean square for one channel or drops one update
-   * - ``u_errq.queue_entry_reg``, ``u_errq.u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg``, and the registered error port
+   * - ``u_errq.queue_entry_reg``, the registered error port (``u_errq.err_valid``, ``u_errq.err_ue``, ``u_errq.err_mem``, ``u_errq.err_addr``, ``u_errq.err_lost``), ``u_errq.u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg``
      - None
      - Reports and counts only. A flip logs one wrong or extra entry, or changes CE or UE
 
@@ -880,10 +922,10 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
    * - ``u_dwt53.s1_valid_reg``, ``s2_valid_reg``, ``s3_valid_reg``, ``s3_out_reg``
      - Parity with abort (``valid_parity_reg``)
      - A flip would add or drop a step or an output entry. The event ends flagged. A flip while the stages are empty adds a step, so the clear that follows ends the events that the record writer holds at that time
-   * - ``u_dwt53.s1_*_reg`` to ``s3_*_reg`` except the samples, words, results and UE flags (level and its decodes, channel, finish, out, first pair, push position, first, last, epoch, write enables, context addresses, band)
+   * - ``u_dwt53.s1_*_reg``, ``s2_*_reg``, ``s3_*_reg`` except the samples, words, results and UE flags (level and its decodes, channel, finish, out, first pair, push position, first, last, epoch, write enables, context addresses, band)
      - Parity per stage with abort (``s1_parity_reg`` to ``s3_parity_reg``)
      - A flip would step the wrong level or context, or tag a coefficient with the wrong band, for one slot. The event ends flagged
-   * - ``u_dwt53.u_outq.stage0_reg`` to ``stage2_reg``, band, first, last and UE bits
+   * - ``u_dwt53.u_outq.stage0_reg``, ``stage1_reg``, ``stage2_reg`` (band, first, last and UE bits)
      - Parity per entry with abort (``stage_parity_reg``)
      - A flip would add or drop an A5 coefficient, move the event's first or last coefficient or flag or unflag the event. The event ends flagged
    * - ``u_dwt53.u_outq.u_coef_ue`` (UE flag of the coefficient output)
@@ -1034,7 +1076,7 @@ Event clear. In the cycle after ``event_clear`` the stages are empty, the writte
      - Parity with abort (``valid_parity_reg``)
      - A flip would add or drop a code or a context write. The event ends flagged. A flip while the stages are empty adds a code, so the clear that follows ends the events that the record writer holds at that time
    * - ``u_rice.s1_addr_reg`` to ``s4_addr_reg``, ``s1_first_reg`` to ``s4_first_reg``, ``s1_last_reg`` to ``s4_last_reg``, ``s1_ok_reg`` to ``s3_ok_reg``, ``s1_epoch_reg`` to ``s4_epoch_reg``, ``hit3_reg`` to ``hit5_reg``
-     - Parity per stage and over the matches, with abort
+     - Parity per stage and over the matches (``s1_parity_reg``, ``s2_parity_reg``, ``s3_parity_reg``, ``s4_parity_reg``, ``hit_parity_reg``), with abort
      - A flip would code a coefficient in the wrong context, move the event's end or take a stale context. The event ends flagged
    * - ``u_rice.written_reg``, ``written_check_reg``, ``u_pack.buffer_reg``, ``fill_reg``, ``held_check_reg``
      - SECDED check
@@ -1052,7 +1094,26 @@ Event clear. In the cycle after ``event_clear`` the stages are empty, the writte
      - Part of their group
      - A flip fails the check and ends one event flagged without cause
 
-Data registers are outside the rule. They hold 252 bits: ``s1_value_reg`` and ``s2_value_reg`` (32), the contexts in the bypass stages ``s3_ctx_reg``, ``s4_ctx_reg`` and ``s5_ctx_reg`` (90), ``s3_escape_reg``, ``s3_value_reg``, ``s3_quotient_reg`` and ``s3_length_reg`` (28), ``s4_code_reg`` and ``s4_length_reg`` (38) and ``u_pack.pay_data_reg`` (64). A flip there changes one code or its length, or a context value and with it the codes of that context, so the payload of the event that holds it decodes wrongly from that point. The event still ends at its own last word, and its contexts read as their reset value in the next event, so no later event is affected, and none can hold the coder. The tests of the 5/3 engine above run the coder behind it, and ``rice_clear_mid`` clears the coder at a random coefficient of every second event.
+Data registers are outside the rule. They hold 252 bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Registers (below ``u_rice``)
+     - Bits
+   * - ``s1_value_reg``, ``s2_value_reg``
+     - 32
+   * - ``s3_ctx_reg``, ``s4_ctx_reg``, ``s5_ctx_reg`` (contexts in the bypass stages)
+     - 90
+   * - ``s3_escape_reg``, ``s3_value_reg``, ``s3_quotient_reg``, ``s3_length_reg``
+     - 28
+   * - ``s4_code_reg``, ``s4_length_reg``
+     - 38
+   * - ``u_pack.pay_data_reg``
+     - 64
+
+A flip there changes one code or its length, or a context value and with it the codes of that context, so the payload of the event that holds it decodes wrongly from that point. The event still ends at its own last word, and its contexts read as their reset value in the next event, so no later event is affected, and none can hold the coder. The tests of the 5/3 engine above run the coder behind it, and ``rice_clear_mid`` clears the coder at a random coefficient of every second event.
 
 Feature unit
 ------------
@@ -1082,13 +1143,13 @@ Control checks. The sample pipeline's channel, fresh-frame and error fields, the
      - TMR word
      - A flip could hold this unit and the tree engine's vector load, or the collect state, for ever
    * - ``s1_channel_reg``, ``s1_fresh_reg``, ``s1_ue_reg``, ``s2_channel_reg``, ``s2_fresh_reg``, ``s2_ue_reg``, ``s3_channel_reg``, ``event_ue_reg``, ``fv_ue_reg``
-     - Parity, control check with abort
+     - Parity (``check_reg``), control check with abort
      - A flip updates the wrong channel's state word, restarts or keeps a channel's state, or loses or raises the event's ``fv_ue``
    * - ``u_energy.pass_state_reg``, ``pass_count_reg``, ``samples_seen_reg``, ``done_seen_reg``, ``event_ue_reg``, ``flag_ue_counted_reg``, ``s1_valid_reg`` to ``s6_valid_reg``, ``s1_read_reg`` to ``s3_read_reg``, ``s4_ue_reg``, ``s1_channel_reg`` to ``s6_channel_reg``, ``s1_band_reg`` to ``s6_band_reg``
-     - Parity, control check with abort
+     - Parity (``check_reg``), control check with abort
      - A flip skips or repeats pass reads, ends the pass early, or adds, drops or misplaces an accumulator update
    * - ``u_energy.u_ratio.q1_read_reg``, ``q2_read_reg``, ``p3_read_reg``, ``p4_read_reg``, ``p3_ue_reg``, ``t1_valid_reg``, ``t2_valid_reg``, ``g0_valid_reg`` to ``g4_valid_reg``, ``g0_index_reg`` to ``g4_index_reg``
-     - Parity, control check with abort
+     - Parity (``check_reg``), control check with abort
      - A flip adds or drops a band response or a total step, or writes a logarithm to the wrong entry
    * - ``u_energy.written_reg``, ``written_check_reg``
      - SECDED check
@@ -1105,7 +1166,7 @@ Control checks. The sample pipeline's channel, fresh-frame and error fields, the
    * - ``u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``
      - None, report data
      - A flip can misaddress, add or lose one log entry
-   * - Data: ``s1_sample_reg``, ``s1_frame_reg``, ``s2_magnitude_reg``, ``s2_square_reg``, ``s2_frame_reg``, ``s2_rail_reg``, ``s3_state_reg``, ``fv_data_reg`` (155 bits), the aggregates over channels (``hits_reg``, ``arrival_min_reg``, ``arrival_max_reg``, ``clip_sum_reg``, ``best_*_reg``, ``order_*_reg``, 148 bits), the accumulate pipelines' lanes, products, sums and words (850 bits) and the ratio pipeline's responses, band sums, total, logarithm stages and entries (1,258 bits)
+   * - Data: ``s1_sample_reg``, ``s1_frame_reg``, ``s2_magnitude_reg``, ``s2_square_reg``, ``s2_frame_reg``, ``s2_rail_reg``, ``s3_state_reg``, ``fv_data_reg`` (155 bits), the aggregates over channels (``hits_reg``, ``arrival_min_reg``, ``arrival_max_reg``, ``clip_sum_reg``, ``best_*_reg``, ``order_*_reg``, 148 bits), the accumulate pipelines' lanes, products, sums and words (``u_energy.s1_lanes_reg``, ``s2_cross_reg``, ``s2_low_square_reg``, ``s2_high_square_reg``, ``s3_high_square_reg``, ``s3_sum_reg``, ``s4_high_square_reg``, ``s4_old_reg``, ``s4_sum_reg``, ``s5_carry_reg``, ``s5_low_reg``, ``s5_old_high_reg``, ``s5_square_high_reg``, ``s5_sum_high_reg``, ``s6_acc_reg``, 850 bits) and the ratio pipeline's responses, band sums, total, logarithm stages and entries (``u_energy.u_ratio.p3_data_reg``, ``band_low_reg``, ``band_high_reg``, ``band_high_addend_reg``, ``band_carry_reg``, ``total_low_reg``, ``total_high_reg``, ``total_carry_reg``, ``t1_addend_reg``, ``t2_addend_high_reg``, ``g0_value_reg``, ``g1_value_reg``, ``g1_any_reg``, ``g1_position_reg``, ``g2_value_reg``, ``g2_lead_reg``, ``g2_zero_reg``, ``g3_lead_reg``, ``g3_fraction_reg``, ``g3_zero_reg``, ``g4_log_reg``, ``entries_reg``, 1,258 bits)
      - None
      - A flip changes feature values of the event in flight. The channel state starts from an empty word at each event's first frame, the aggregates restart at every wait state, the accumulators are read only after they were written in the event and the entries are all written again by every pass, so no later event is changed. None of them decides a state, so no flip there holds the unit
 
@@ -1134,10 +1195,10 @@ Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg
      - TMR word
      - The report and ``ctl_abort`` take the voted flags, so an abort never comes without its count
    * - ``lowconf_reg``, ``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``, ``best_reg``, ``second_reg``, ``best_class_reg``, ``res_valid_reg``, ``res_class_reg``, ``res_margin_reg``, ``res_flags_reg``, ``clear_hold_reg``
-     - Parity, control check with abort
+     - Parity (``check_reg``, one bit each for the flags, the ranking and the result), control check with abort
      - A flip loses or raises a flag, changes the class or margin, or adds or drops a result
    * - ``u_walker.phase_reg``, ``cont_reg``, ``r1_valid_reg``, ``r2_valid_reg``, ``root_head_reg``, ``root_tail_reg``, ``root_count_reg``, ``root_fifo_reg``, ``a1_*_reg``, ``a2_*_reg``, ``leaf_valid_reg``, ``leaf_class_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``, ``depth_reg``, ``threshold_reg``, ``left_reg``, ``right_reg``
-     - Parity, control check with abort
+     - Parity (``context_parity_reg`` per walker, ``root_parity_reg`` per root FIFO entry, ``pipe_parity_reg`` over the rest), control check with abort
      - A flip walks the wrong path, takes a root twice or never, or adds, drops or misplaces a leaf score
    * - ``u_window_first``, ``u_window_second`` (bank window stages), ``u_bad_set`` (bad-bank pulses), ``u_report_wait`` (error reports waiting)
      - TMR word
@@ -1200,7 +1261,7 @@ Every register of the record writer is listed below with its protection. Names a
      - TMR word
      - Live across bursts and events. A lost beat or response would stop the interconnect or the writer. The address is voted because a flip while AWREADY is low would write outside the rings
    * - ``u_plan.span_pick_reg``, ``u_plan.span_word_reg``
-     - Parity per stage, formed from the next value
+     - Parity per stage (``span_pick_parity_reg``, ``span_word_parity_reg``), formed from the next value
      - Formed again every cycle from the span words. A stage that fails its check holds word 4 until both stages are clean (at most two cycles) and is counted in TMR_FIX, so a flagged record's start and length stay exact. Two flips in one stage in one cycle pass unseen
    * - ``u_plan.settle_reg``, ``room_settle_reg``, ``burst_cap_reg``, ``page_fill_reg``, ``used_low_reg``, ``used_high_reg``, ``cons_used_reg``, ``room_left_reg``, ``cons_room_reg`` (132 bits)
      - Parity (``u_plan.decide_parity_reg``, four bits), formed from the next value, control check with abort
@@ -1211,6 +1272,9 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``desc_addr_reg`` (32 bits)
      - Parity (``desc_addr_parity_reg``), formed from the next value, control check with abort
      - Formed again every cycle from DESC_BASE, DESC_COUNT and DESC_PROD, which do not change while a descriptor is written. A flip could send the descriptor to the wrong ring entry. A failed check holds the descriptor request for that cycle
+   * - ``u_plan.span_pick_ok_reg``, ``u_plan.span_fix_reg``, ``u_plan.offset_fix_reg`` (3 bits)
+     - None, check results and report pulses
+     - Formed again every cycle from the span and offset checks. A flip of ``span_pick_ok_reg`` holds word 4 for one cycle, and a flip of ``span_fix_reg`` or ``offset_fix_reg`` adds or loses one count of TMR_FIX. None changes a record
    * - ``stage_found_reg``, ``stage_ue_reg``, ``stage_addr_reg``
      - None, formed again every cycle
      - Reporting only. A flip can add, lose or misaddress one report of a register check and its count, never change a record

@@ -102,13 +102,14 @@
     return name.len() > 8 && name.substr(name.len() - 8, name.len() - 1) == ".fix_reg";
   endfunction
 
-  // parity registers of the record writer whose failed check is counted in TMR_FIX (the span stages and the
-  // offset rebuild)
+  // registers of the record writer whose flip can move TMR_FIX by one: the span stages and the offset rebuild,
+  // whose failed check is counted there, and the pulses that carry those counts
   function automatic bit ctl_counts_fix(string name);
     return name == "u_record.u_plan.span_pick_reg" || name == "u_record.u_plan.span_word_reg" ||
            name == "u_record.u_plan.offset_quotient_reg" || name == "u_record.u_plan.offset_rem_reg" ||
            name == "u_record.u_plan.offset_parity_reg" || name == "u_record.u_plan.span_pick_parity_reg" ||
-           name == "u_record.u_plan.span_word_parity_reg";
+           name == "u_record.u_plan.span_word_parity_reg" || name == "u_record.u_plan.span_fix_reg" ||
+           name == "u_record.u_plan.offset_fix_reg";
   endfunction
 
   // the table's rows, then one row per TMR word, its copies found by path
@@ -610,7 +611,7 @@
           $sformatf("control: %0d parity flips gave a flagged record, UE counted only %0d", ctl_tally[CTL_PARITY][CTL_FLAGGED],
                     ctl_ue));
     check(hwm_cycles > 0, "control: the payload FIFO never passed its high-water mark, so no backpressure");
-    check(data || `CTL_UNCOVERED == 0,
+    check(`CTL_UNCOVERED == 0,
           $sformatf("control: %0d flops of the elaborated design are named by no row of the register table (listed at its end)",
                     `CTL_UNCOVERED));
   endtask
