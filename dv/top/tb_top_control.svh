@@ -50,6 +50,18 @@
       if (flip) `CRS_CTL.path = `CRS_CTL.path ^ (1024'd1 << position); \
     end
 
+  // a field of a register, bits lsb upward, named with its bit range
+  `define CTL_FIELD(path, lsb, bits, kind_value, flags_value, scope_value, group_value) \
+    begin \
+      name = $sformatf("%s[%0d:%0d]", `"path`", (lsb) + (bits) - 1, lsb); \
+      kind = kind_value; \
+      flags = flags_value; \
+      scope = scope_value; \
+      group = group_value; \
+      width = bits; \
+      if (flip) `CRS_CTL.path = `CRS_CTL.path ^ (1024'd1 << ((lsb) + position)); \
+    end
+
   // the same for an unpacked array of equal entries, entry 0 first (only one unpacked dimension)
   `define CTL_ARRAY(path, kind_value, flags_value, scope_value, group_value) \
     begin \
