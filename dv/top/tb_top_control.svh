@@ -252,6 +252,13 @@
     if (ctl_data_windows == 0) ctl_set_checkers(1'b0);
   endtask
 
+  // A checked flip in the 9/7 engine can send a coefficient of the wrong channel or band to the band energy before
+  // the abort ends the event, which breaks the update spacing that the energy checker asserts, so the feature
+  // checkers are suspended as for a data flip.
+  function automatic bit ctl_reaches_energy(ctl_register_t entry);
+    return (entry.kind == CTL_PARITY || entry.kind == CTL_COMPARED) && entry.name.substr(0, 7) == "u_dwt97.";
+  endfunction
+
   task automatic ctl_flip(int event_index);
     ctl_flip_t flip;
     ctl_register_t entry;
@@ -290,7 +297,7 @@
       fork
         ctl_feature_window(entry.name);
       join_none
-    end else if (entry.group == CTL_DATA) begin
+    end else if (entry.group == CTL_DATA || ctl_reaches_energy(entry)) begin
       fork
         ctl_data_window();
       join_none
