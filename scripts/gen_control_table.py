@@ -8,11 +8,15 @@ without check bits. A bare name takes the path of the name before it in the same
 copies register themselves in the testbench. Names with a wildcard and instances are not registers and are
 listed in the output as not drawn. Names are below the unit that the table's first header cell gives
 ("Registers (below ``u_tree``)") or that the sentence before the table gives, and a range of numbered registers
-(``s1_valid_reg`` to ``s4_valid_reg``) stands for every register in it.
+(``s1_valid_reg`` to ``s4_valid_reg``) stands for every register in it. A table whose first header cell says
+"(below each ``crs_ram_secded``)" names registers relative to a module, and each of its rows stands for the same
+registers below every instance of that module in the elaborated design (the instances are the paths of the module's
+own flops, without their generate blocks).
 A row is data when its table says it holds event data or samples, or its cell begins with "Data:", or its
 name is one of a pipeline's data fields, or it is in a table of data registers with their bit counts; every
 other row is control state. A protection given as "As above" is the protection of the row above. A register
-named in full takes its row over a wildcard or an instance that covers it too.
+named in full takes its row over a wildcard or an instance that covers it too, and a register that
+dv/top/control_extra.txt splits into fields is drawn field by field.
 
 Names with a wildcard and instance names are matched against the flops of the elaborated design
 (scripts/list_flops.py), and so is the whole table: every flop that is not a copy of a TMR word or a word of a
@@ -42,6 +46,8 @@ SECDED_DATA = re.compile(r"\((?:[^)]*)(sample|feature|result|payload|bits the pa
 PROSE_SKIP = {"u_capture", "u_record", "u_rice", "u_dwt97"}
 # names that stand for several flops, matched against the elaborated design
 PATTERN_REASONS = ("wildcard", "instance or port, not a register")
+# prefix of the names of a table that is relative to each instance of a module
+MODULE_MARK = "@"
 # flops that need no row: the copies of TMR words and the words of memories
 COPY_RE = re.compile(r"\.g_copy\[\d+\]\.u_copy\.")
 MEMORY_RE = re.compile(r"\.mem_array$")
@@ -55,7 +61,7 @@ def kind_of(protection):
         return "SECDED"
     if "parity" in text:
         return "PARITY"
-    if "compared" in text:
+    if "compared" in text or "inverted copy" in text:
         return "COMPARED"
     if text.startswith("none"):
         return "NONE"
@@ -135,22 +141,57 @@ def tables(lines):
 
 
 def default_prefix(context, header):
+    module = re.search(r"\(below each ``(crs_\w+)``\)", header[0])
+    if module:
+        return MODULE_MARK + module.group(1)
     match = re.search(r"\(below ``(u_\w+)``\)", header[0]) or \
         re.search(r"Names (?:are|of the \w+ are) below ``(u_\w+)``", context)
     return match.group(1) if match else ""
 
 
+def instances(modules):
+    """Paths of every instance of each module: the paths of its own flops without the register and the generate
+    blocks (g_*) that hold it."""
+    found = {}
+    for name, module in modules.items():
+        parts = name.split(".")[:-1]
+        while parts and parts[-1].startswith("g_"):
+            parts.pop()
+        if parts:
+            found.setdefault(module, set()).add(".".join(parts))
+    return found
+
+
+def expand_modules(rows, left, modules):
+    """A row named relative to a module becomes one row per instance of the module that has the register (a register
+    of one generate branch is in some instances only)."""
+    found = instances(modules)
+    expanded = []
+    for row in rows:
+        if not row[0].startswith(MODULE_MARK):
+            expanded.append(row)
+            continue
+        module, relative = row[0][len(MODULE_MARK):].split(".", 1)
+        named = [f"{path}.{relative}" for path in sorted(found.get(module, ()))]
+        named = [name for name in named if any(flop_pattern(name).fullmatch(flop) for flop in modules)]
+        if not named:
+            left.append((f"{relative} below each {module}", "names no flop of the elaborated design"))
+        expanded += [(name,) + tuple(row[1:]) for name in named]
+    return expanded
+
+
 def expand_ranges(cell):
     """Write each range of numbered registers (``s1_valid_reg`` to ``s4_valid_reg``) out in full."""
     def expand(match):
-        first, last = match.group(1), match.group(2)
-        a = re.fullmatch(r"([a-z]+)(\d+)(_\w*_reg|_reg)", first)
-        b = re.fullmatch(r"([a-z]+)(\d+)(_\w*_reg|_reg)", last)
+        path, first, last = match.group(1), match.group(2), match.group(3)
+        a = re.fullmatch(r"([a-z]+)(\d+)(_[\w*]*_reg|_reg)", first)
+        b = re.fullmatch(r"([a-z]+)(\d+)(_[\w*]*_reg|_reg)", last)
         if not a or not b or a.group(1) != b.group(1) or a.group(3) != b.group(3) or int(a.group(2)) >= int(b.group(2)):
             return match.group(0)
         numbers = range(int(a.group(2)), int(b.group(2)) + 1)
-        return ", ".join(f"``{a.group(1)}{n}{a.group(3)}``" for n in numbers)
-    return re.sub(r"``(\w+)`` to ``(\w+)``", expand, cell)
+        # the first keeps its path, and the names after it take that path as bare names do
+        return ", ".join(f"``{path if n == int(a.group(2)) else ''}{a.group(1)}{n}{a.group(3)}``" for n in numbers)
+    return re.sub(r"``((?:[\w\[\]]+\.)*)([\w*]+)`` to ``([\w*]+)``", expand, cell)
 
 
 def draw(doc_text):
@@ -171,10 +212,13 @@ def draw(doc_text):
                 kind = kind if kind_of(cells[1]) == "ABOVE" else kind_of(cells[1])
                 drawn, dropped = names_in(expand_ranges(cells[0]), prefix)
                 # check registers named with their protection (``level_parity_reg``) belong to the row's unit
+                # and a check register named with a path is below the table's unit
                 if drawn and kind not in (None, "TMR"):
                     unit = drawn[0].rsplit(".", 1)[0]
                     checks, _ = names_in(cells[1], "")
-                    drawn += [f"{unit}.{name}" for name in checks if "." not in name]
+                    drawn += [f"{unit}.{name}" if "." not in name else
+                              (name if name.split(".")[0] in UNITS or not prefix else f"{prefix}.{name}")
+                              for name in checks]
                 if kind is None:
                     left += dropped
                     left += [(n, f"protection '{cells[1][:40]}' not understood") for n in drawn]
@@ -256,18 +300,23 @@ def main():
         args.flops = Path("build/flops/crs_top.flops")
         subprocess.run([sys.executable, str(Path(__file__).parent / "list_flops.py"), "--out", str(args.flops),
                         "--pdk-root", args.pdk_root], check=True)
-    widths, array_names = {}, set()
-    for line in args.flops.read_text().splitlines():
+    widths, modules, array_names = {}, {}, set()
+    for number, line in enumerate(args.flops.read_text().splitlines(), 1):
         words = line.split()
+        if len(words) not in (3, 4) or not words[1].isdigit() or words[3:] not in ([], ["array"]):
+            sys.exit(f"{args.flops}:{number}: expected 'name width module' or 'name width module array'")
         widths[words[0]] = int(words[1])
-        if words[2:] == ["array"]:
+        modules[words[0]] = words[2]
+        if words[3:] == ["array"]:
             array_names.add(words[0])
     if not widths:
         sys.exit(f"{args.flops}: no flops")
+    rows = expand_modules(rows, left, modules)
 
     # registers the testbench names where the description gives no name, each with its reason
     excluded = {}
     arrays = set(array_names)
+    fields = {}
     if args.extra.exists():
         for number, line in enumerate(args.extra.read_text().splitlines(), 1):
             line = line.split("#", 1)[0].strip()
@@ -280,8 +329,11 @@ def main():
                 rows.append((words[1], words[2], words[3], "named in " + str(args.extra)))
             elif words[0] == "array" and len(words) == 2:
                 arrays.add(words[1])
+            elif words[0] == "field" and len(words) == 6 and words[2].isdigit() and words[3].isdigit():
+                fields.setdefault(words[1], []).append((int(words[2]), int(words[3]), words[4], words[5]))
             else:
-                sys.exit(f"{args.extra}:{number}: expected 'row NAME KIND CLASS', 'array NAME' or 'exclude NAME REASON'")
+                sys.exit(f"{args.extra}:{number}: expected 'row NAME KIND CLASS', 'field NAME LSB BITS KIND CLASS', "
+                         "'array NAME' or 'exclude NAME REASON'")
 
     # each name, wildcard or instance becomes the flops it names; the first row that names a flop decides it
     needing = [name for name in widths if not COPY_RE.search(name) and not MEMORY_RE.search(name)]
@@ -304,18 +356,37 @@ def main():
                 group_of = "DATA" if data else "CONTROL"
             if flop not in seen:
                 seen[flop] = (kind, group_of, source)
-            elif group_of == "DATA" and seen[flop][0] == "NONE":
-                # a table of data registers with their bit counts decides the class of an unprotected register
+            elif group == "DATA" and seen[flop][0] == "NONE":
+                # a row that declares data (a table of data registers with their bit counts among them) decides the
+                # class of an unprotected register, and a pipeline row's guess from the name does not
                 seen[flop] = ("NONE", "DATA", source)
     uncovered = [name for name in needing if name not in seen]
 
+    # a register whose fields differ in protection or class is drawn field by field, and its fields must tile it
+    for name, parts in fields.items():
+        if name not in widths or name in arrays:
+            sys.exit(f"{args.extra}: fields of {name}, which is no register of the elaborated design")
+        covered = sorted((lsb, bits) for lsb, bits, _, _ in parts)
+        ends = [lsb + bits for lsb, bits in covered]
+        if covered[0][0] != 0 or ends[-1] != widths[name] or any(covered[i + 1][0] != ends[i] for i in range(len(ends) - 1)):
+            sys.exit(f"{args.extra}: the fields of {name} do not cover its {widths[name]} bits exactly once")
+        seen.setdefault(name, (parts[0][2], parts[0][3], "fields"))
+
     out = ["// generated by scripts/gen_control_table.py from the design description, do not edit",
            "// rows: CTL_ROW(name below crs_top, protection, accepted flags, scope, class)"]
-    for number, (name, (kind, group, source)) in enumerate(seen.items()):
+    number = 0
+    for name, (kind, group, source) in seen.items():
         scope = "CTL_TRIGGER" if name.startswith(TRIGGER_UNIT + ".") else "CTL_MAIN"
         flags = "CTL_TREE" if name.startswith("u_tree.") else "CTL_UE"
+        if name in fields:
+            for lsb, bits, field_kind, field_group in sorted(fields[name]):
+                out.append(f"      {number}: `CTL_FIELD({name}, {lsb}, {bits}, CTL_{field_kind}, {flags}, {scope}, "
+                           f"CTL_{field_group})")
+                number += 1
+            continue
         macro = "CTL_ARRAY" if name in arrays else "CTL_ROW"
         out.append(f"      {number}: `{macro}({name}, CTL_{kind}, {flags}, {scope}, CTL_{group})")
+        number += 1
     out.append("      // not drawn:")
     for name, reason in sorted(set(left)):
         out.append(f"      //   {name}: {reason}")
@@ -330,9 +401,10 @@ def main():
     else:
         args.out.write_text(text)
     counts = {}
-    for kind, group, _ in seen.values():
-        counts[(kind, group)] = counts.get((kind, group), 0) + 1
-    print(f"{args.out}: {len(seen)} rows " + ", ".join(f"{k[1].lower()} {k[0].lower()} {v}" for k, v in sorted(counts.items())) +
+    for name, (kind, group, _) in seen.items():
+        for field_kind, field_group in ([(part[2], part[3]) for part in fields[name]] if name in fields else [(kind, group)]):
+            counts[(field_kind, field_group)] = counts.get((field_kind, field_group), 0) + 1
+    print(f"{args.out}: {sum(counts.values())} rows " + ", ".join(f"{k[1].lower()} {k[0].lower()} {v}" for k, v in sorted(counts.items())) +
           f", {len(set(left))} names not drawn")
     if uncovered:
         units = sorted({re.sub(r"\[\d+\]", "[*]", name.rsplit(".", 1)[0]) for name in uncovered})

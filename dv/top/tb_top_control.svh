@@ -50,6 +50,18 @@
       if (flip) `CRS_CTL.path = `CRS_CTL.path ^ (1024'd1 << position); \
     end
 
+  // a field of a register, bits lsb upward, named with its bit range
+  `define CTL_FIELD(path, lsb, bits, kind_value, flags_value, scope_value, group_value) \
+    begin \
+      name = $sformatf("%s[%0d:%0d]", `"path`", (lsb) + (bits) - 1, lsb); \
+      kind = kind_value; \
+      flags = flags_value; \
+      scope = scope_value; \
+      group = group_value; \
+      width = bits; \
+      if (flip) `CRS_CTL.path = `CRS_CTL.path ^ (1024'd1 << ((lsb) + position)); \
+    end
+
   // the same for an unpacked array of equal entries, entry 0 first (only one unpacked dimension)
   `define CTL_ARRAY(path, kind_value, flags_value, scope_value, group_value) \
     begin \
@@ -102,13 +114,14 @@
     return name.len() > 8 && name.substr(name.len() - 8, name.len() - 1) == ".fix_reg";
   endfunction
 
-  // parity registers of the record writer whose failed check is counted in TMR_FIX (the span stages and the
-  // offset rebuild)
+  // registers of the record writer whose flip can move TMR_FIX by one: the span stages and the offset rebuild,
+  // whose failed check is counted there, and the pulses that carry those counts
   function automatic bit ctl_counts_fix(string name);
     return name == "u_record.u_plan.span_pick_reg" || name == "u_record.u_plan.span_word_reg" ||
            name == "u_record.u_plan.offset_quotient_reg" || name == "u_record.u_plan.offset_rem_reg" ||
            name == "u_record.u_plan.offset_parity_reg" || name == "u_record.u_plan.span_pick_parity_reg" ||
-           name == "u_record.u_plan.span_word_parity_reg";
+           name == "u_record.u_plan.span_word_parity_reg" || name == "u_record.u_plan.span_fix_reg" ||
+           name == "u_record.u_plan.offset_fix_reg";
   endfunction
 
   // the table's rows, then one row per TMR word, its copies found by path
@@ -239,6 +252,13 @@
     if (ctl_data_windows == 0) ctl_set_checkers(1'b0);
   endtask
 
+  // A checked flip in the 9/7 engine can send a coefficient of the wrong channel or band to the band energy before
+  // the abort ends the event, which breaks the update spacing that the energy checker asserts, so the feature
+  // checkers are suspended as for a data flip.
+  function automatic bit ctl_reaches_energy(ctl_register_t entry);
+    return (entry.kind == CTL_PARITY || entry.kind == CTL_COMPARED) && entry.name.substr(0, 7) == "u_dwt97.";
+  endfunction
+
   task automatic ctl_flip(int event_index);
     ctl_flip_t flip;
     ctl_register_t entry;
@@ -277,7 +297,7 @@
       fork
         ctl_feature_window(entry.name);
       join_none
-    end else if (entry.group == CTL_DATA) begin
+    end else if (entry.group == CTL_DATA || ctl_reaches_energy(entry)) begin
       fork
         ctl_data_window();
       join_none
@@ -610,7 +630,7 @@
           $sformatf("control: %0d parity flips gave a flagged record, UE counted only %0d", ctl_tally[CTL_PARITY][CTL_FLAGGED],
                     ctl_ue));
     check(hwm_cycles > 0, "control: the payload FIFO never passed its high-water mark, so no backpressure");
-    check(data || `CTL_UNCOVERED == 0,
+    check(`CTL_UNCOVERED == 0,
           $sformatf("control: %0d flops of the elaborated design are named by no row of the register table (listed at its end)",
                     `CTL_UNCOVERED));
   endtask
