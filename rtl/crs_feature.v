@@ -562,7 +562,6 @@ module crs_feature (
 
   crs_feature_errq #(
       .SOURCES(ERR_SOURCES),
-      .DEPTH  (2),
       .ADDR_W (4)
   ) u_errq (
       .clk         (clk),

@@ -1,6 +1,5 @@
 module crs_feature_errq #(
     parameter SOURCES = 7,
-    parameter DEPTH   = 2,
     parameter ADDR_W  = 4
 ) (
     input                       clk,
@@ -17,8 +16,11 @@ module crs_feature_errq #(
     output                      tmr_fix
 );
 
-  localparam COUNT_W = 4;
+  localparam DEPTH = 2;
+  localparam COUNT_W = 2;
+  localparam ARRIVED_W = 4;
   localparam [COUNT_W-1:0] FULL = DEPTH;
+  localparam [ARRIVED_W-1:0] ARRIVED_FULL = DEPTH;
 
   // entry: address, memory, ue
   localparam ENTRY_W = ADDR_W + 7;
@@ -31,41 +33,58 @@ module crs_feature_errq #(
 
   reg  [  DEPTH*ENTRY_W-1:0] queue_next;
   reg  [        COUNT_W-1:0] fill;
-  reg  [SOURCES*ENTRY_W-1:0] incoming;
-  reg  [SOURCES*COUNT_W-1:0] position;
+  reg  [      ARRIVED_W-1:0] arrived;
+  reg                        first_valid;
+  reg                        second_valid;
+  reg  [        ENTRY_W-1:0] first_entry;
+  reg  [        ENTRY_W-1:0] second_entry;
   reg                        lost;
   wire                       pop;
-  wire [        COUNT_W-1:0] base;
+  wire                       base;
+  wire [        ENTRY_W-1:0] kept_entry;
 
-  // reports of one cycle take the free places in source order, which is memory order
-  assign pop  = (count_reg != {COUNT_W{1'b0}});
-  assign base = count_reg - {{COUNT_W - 1{1'b0}}, pop};
-
-  always @(*) begin : place
+  // Reports of one cycle take the free places in source order, which is memory order. Nothing
+  // before the free places depends on the voted count, so the two lowest reports and their
+  // number are found from the reports alone, and the count only selects among them at the end.
+  always @(*) begin : arrivals
     integer source;
-    integer slot;
-    fill = base;
-    lost = 1'b0;
-    for (source = 0; source < SOURCES; source = source + 1) begin
-      incoming[source*ENTRY_W+:ENTRY_W] = {
-        report_addr[source*ADDR_W+:ADDR_W], report_mem[source*6+:6], report_ue[source]
-      };
-      position[source*COUNT_W+:COUNT_W] = fill;
+    first_valid  = 1'b0;
+    second_valid = 1'b0;
+    first_entry  = {ENTRY_W{1'b0}};
+    second_entry = {ENTRY_W{1'b0}};
+    arrived      = {ARRIVED_W{1'b0}};
+    for (source = SOURCES - 1; source >= 0; source = source - 1) begin
       if (report_valid[source]) begin
-        if (fill == FULL) lost = 1'b1;
-        else fill = fill + 1'b1;
+        second_valid = first_valid | second_valid;
+        second_entry = first_valid ? first_entry : second_entry;
+        first_valid  = 1'b1;
+        first_entry  = {
+          report_addr[source*ADDR_W+:ADDR_W], report_mem[source*6+:6], report_ue[source]
+        };
       end
     end
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      arrived = arrived + {{ARRIVED_W - 1{1'b0}}, report_valid[source]};
+    end
+  end
 
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      if (slot < DEPTH - 1 && pop)
-        queue_next[slot*ENTRY_W+:ENTRY_W] = queue_reg[(slot+1)*ENTRY_W+:ENTRY_W];
-      else queue_next[slot*ENTRY_W+:ENTRY_W] = queue_reg[slot*ENTRY_W+:ENTRY_W];
-      for (source = 0; source < SOURCES; source = source + 1) begin
-        if (report_valid[source] && position[source*COUNT_W+:COUNT_W] == slot[COUNT_W-1:0]) begin
-          queue_next[slot*ENTRY_W+:ENTRY_W] = incoming[source*ENTRY_W+:ENTRY_W];
-        end
-      end
+  // the oldest entry leaves every cycle, and a full queue keeps one
+  assign pop = (count_reg != {COUNT_W{1'b0}});
+  assign base = (count_reg == FULL);
+  assign kept_entry = queue_reg[ENTRY_W+:ENTRY_W];
+
+  always @(*) begin : place
+    if (base) begin
+      fill = (arrived == {ARRIVED_W{1'b0}}) ? FULL - 1'b1 : FULL;
+      lost = (arrived > {{ARRIVED_W - 1{1'b0}}, 1'b1});
+      queue_next[0+:ENTRY_W] = kept_entry;
+      queue_next[ENTRY_W+:ENTRY_W] = first_valid ? first_entry : kept_entry;
+    end else begin
+      fill = (arrived > ARRIVED_FULL) ? FULL : arrived[COUNT_W-1:0];
+      lost = (arrived > ARRIVED_FULL);
+      queue_next[0+:ENTRY_W] = first_valid ? first_entry :
+          (pop ? kept_entry : queue_reg[0+:ENTRY_W]);
+      queue_next[ENTRY_W+:ENTRY_W] = second_valid ? second_entry : kept_entry;
     end
   end
 
