@@ -492,8 +492,8 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_dwt97.s1_sample_reg``, ``s2_sample_reg``, the sample and context fields of ``u_to_write`` (``x_odd``, ``x_even``), the stages of ``u_path``, its lifting steps, products and outputs
      - None, data registers (about 3,340 bits: 28 in the sample stages, 624 in ``u_to_write``, 2,686 in ``u_path``)
      - A flip changes coefficients, context words or lows of the event in flight. The contexts and queues are read only after they were written in the same event, so no later event is changed, and the control pipeline does not depend on them, so no flip there holds the engine
-   * - ``u_dwt97.u_errq.u_count_word`` (the queue count and the CE, UE and lost tallies carried to later cycles)
-     - TMR word, written every cycle
+   * - ``u_dwt97.u_errq.u_count_word`` (the queue count and the lost tally carried to later cycles), ``u_dwt97.u_errq.u_tally_word`` (the CE and UE tallies carried to later cycles)
+     - TMR words, written every cycle
      - A flipped count would send stale entries or hold real ones, and a flipped tally would add counts that no error made
    * - ``u_dwt97.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``, ``ce_count_reg``, ``ue_count_reg``
      - None, report data and pulses

@@ -29,7 +29,7 @@ module crs_dwt97_errq #(
   localparam FLAG_W = 32;
 
   reg  [DEPTH*ENTRY_W-1:0] queue_reg;
-  // voted values of u_count_word
+  // voted values of u_count_word and u_tally_word
   wire [      COUNT_W-1:0] count_reg;
   reg                      err_valid_reg;
   reg  [      ENTRY_W-1:0] err_entry_reg;
@@ -50,22 +50,38 @@ module crs_dwt97_errq #(
   reg  [      ENTRY_W-1:0] second_entry;
   wire                     pop;
   wire [      COUNT_W-1:0] kept;
+  wire [      TALLY_W-1:0] valid_count;
+  wire [      TALLY_W-1:0] valid_but_one;
+  wire [      TALLY_W-1:0] valid_but_two;
+  wire [      TALLY_W-1:0] unlogged_count;
+  wire [      TALLY_W-1:0] dropped_ce_count;
+  wire [      TALLY_W-1:0] dropped_ue_count;
+  wire [      TALLY_W-1:0] lost_fixed;
+  wire [      TALLY_W-1:0] lost_new_empty;
+  wire [      TALLY_W-1:0] lost_new_one;
+  wire [      TALLY_W-1:0] lost_new;
+  wire [      TALLY_W-1:0] lost_negated;
+  wire                     lost_none;
+  wire [      TALLY_W-1:0] lost_rest;
+  wire [      TALLY_W-1:0] lost_next;
   wire [      TALLY_W-1:0] ce_total;
   wire [      TALLY_W-1:0] ue_total;
-  wire [      TALLY_W-1:0] ce_out;
-  wire [      TALLY_W-1:0] ue_out;
-  wire [      TALLY_W-1:0] lost_total;
+  wire [      TALLY_W-1:0] ce_over;
+  wire [      TALLY_W-1:0] ue_over;
+  wire                     ce_carry;
+  wire                     ue_carry;
+  wire [              2:0] ce_out;
+  wire [              2:0] ue_out;
+  wire [      TALLY_W-1:0] ce_next;
+  wire [      TALLY_W-1:0] ue_next;
   wire [       FLAG_W-1:0] valid_flags;
   wire [       FLAG_W-1:0] ce_flags;
   wire [       FLAG_W-1:0] ue_flags;
   wire [       FLAG_W-1:0] unlogged_flags;
-  wire [      TALLY_W-1:0] arrived;
-  wire [      TALLY_W-1:0] unlogged_count;
-  wire [      TALLY_W-1:0] placed;
   wire [       FLAG_W-1:0] dropped_ce_flags;
   wire [       FLAG_W-1:0] dropped_ue_flags;
-  wire [      TALLY_W-1:0] dropped_ce_count;
-  wire [      TALLY_W-1:0] dropped_ue_count;
+  wire [       FLAG_W-1:0] lost_flags;
+  wire [              1:0] word_fix;
 
   // population count of up to 32 flags as a tree of four-bit group counts
   function [TALLY_W-1:0] ones;
@@ -116,12 +132,12 @@ module crs_dwt97_errq #(
   assign ce_flags = {{FLAG_W - SOURCES{1'b0}}, report_valid & ~report_ue};
   assign ue_flags = {{FLAG_W - SOURCES{1'b0}}, report_valid & report_ue};
   assign unlogged_flags = {{FLAG_W - UNLOGGED{1'b0}}, unlogged};
-  assign arrived = ones(valid_flags);
   assign unlogged_count = ones(unlogged_flags);
   assign dropped_ce_flags = {{FLAG_W - SOURCES{1'b0}}, dropped & ~dropped_ue};
   assign dropped_ue_flags = {{FLAG_W - SOURCES{1'b0}}, dropped & dropped_ue};
   assign dropped_ce_count = ones(dropped_ce_flags);
   assign dropped_ue_count = ones(dropped_ue_flags);
+  assign lost_flags = {{FLAG_W - UNLOGGED - SOURCES{1'b0}}, unlogged, dropped};
 
   always @(*) begin : tally
     ce_new = ones(ce_flags) + unlogged_count + dropped_ce_count;
@@ -142,36 +158,65 @@ module crs_dwt97_errq #(
     end
   end
 
-  // reports that found no place, corrections counted without a report and reports dropped by a
-  // memory, one err_lost pulse each over the following cycles
-  assign placed = {{TALLY_W - COUNT_W{1'b0}}, count_next} - {{TALLY_W - COUNT_W{1'b0}}, kept};
-  assign lost_total = (lost_pending_reg + unlogged_count) + (dropped_ce_count + dropped_ue_count) +
-      arrived - placed;
+  // Reports that found no place, corrections counted without a report and reports dropped by a
+  // memory give one err_lost pulse each over the following cycles. The reports without a place
+  // are counted for both fills of the queue, and the voted count picks one.
+  assign valid_count = ones(valid_flags);
+  assign valid_but_one = (valid_count > 8'd1) ? valid_count - 8'd1 : 8'd0;
+  assign valid_but_two = (valid_count > 8'd2) ? valid_count - 8'd2 : 8'd0;
+  assign lost_fixed = ones(lost_flags);
+  assign lost_new_empty = lost_fixed + valid_but_two;
+  assign lost_new_one = lost_fixed + valid_but_one;
+  assign lost_new = (kept == {COUNT_W{1'b0}}) ? lost_new_empty : lost_new_one;
 
-  // counts go out at most seven a cycle, a larger burst is carried to the next cycles
+  // The pulse of this cycle is taken off in parallel with the sum, and the sum is zero exactly
+  // when the new count is the negated tally, which is known before the new count.
+  assign lost_negated = {TALLY_W{1'b0}} - lost_pending_reg;
+  assign lost_none = (lost_new == lost_negated);
+  assign lost_rest = (lost_pending_reg - 8'd1) + lost_new;
+  assign lost_next = lost_none ? {TALLY_W{1'b0}} : lost_rest;
+
+  // Counts go out at most seven a cycle, and a larger burst is carried to the next cycles. The
+  // carried rest is summed in parallel with the total.
   assign ce_total = ce_pending_reg + ce_new;
   assign ue_total = ue_pending_reg + ue_new;
-  assign ce_out = (ce_total > COUNT_MAX) ? COUNT_MAX : ce_total;
-  assign ue_out = (ue_total > COUNT_MAX) ? COUNT_MAX : ue_total;
+  assign ce_over = ce_pending_reg + (ce_new - COUNT_MAX);
+  assign ue_over = ue_pending_reg + (ue_new - COUNT_MAX);
+  assign ce_carry = (ce_total > COUNT_MAX);
+  assign ue_carry = (ue_total > COUNT_MAX);
+  assign ce_out = ce_carry ? COUNT_MAX[2:0] : ce_total[2:0];
+  assign ue_out = ue_carry ? COUNT_MAX[2:0] : ue_total[2:0];
+  assign ce_next = ce_carry ? ce_over : {TALLY_W{1'b0}};
+  assign ue_next = ue_carry ? ue_over : {TALLY_W{1'b0}};
 
   // The queue count and the tallies carried to later cycles live across events, so a flip would
-  // send stale entries or add counts that no error made. They are voted.
+  // send stale entries or add counts that no error made. They are voted, the count with the lost
+  // tally and the CE and UE tallies apart, because one wide word does not fit the cycle.
   crs_tmr_word #(
-      .WIDTH(COUNT_W + 3 * TALLY_W),
-      .RESET({(COUNT_W + 3 * TALLY_W) {1'b0}})
+      .WIDTH(COUNT_W + TALLY_W),
+      .RESET({(COUNT_W + TALLY_W) {1'b0}})
   ) u_count_word (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({
-        count_next,
-        lost_total - {{TALLY_W - 1{1'b0}}, lost_total != {TALLY_W{1'b0}}},
-        ce_total - ce_out,
-        ue_total - ue_out
-      }),
-      .value({count_reg, lost_pending_reg, ce_pending_reg, ue_pending_reg}),
-      .fix(tmr_fix)
+      .wr_data({count_next, lost_next}),
+      .value({count_reg, lost_pending_reg}),
+      .fix(word_fix[0])
   );
+
+  crs_tmr_word #(
+      .WIDTH(2 * TALLY_W),
+      .RESET({(2 * TALLY_W) {1'b0}})
+  ) u_tally_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({ce_next, ue_next}),
+      .value({ce_pending_reg, ue_pending_reg}),
+      .fix(word_fix[1])
+  );
+
+  assign tmr_fix = |word_fix;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -181,9 +226,9 @@ module crs_dwt97_errq #(
       ue_count_reg <= 3'd0;
     end else begin
       err_valid_reg <= pop;
-      err_lost_reg <= (lost_total != {TALLY_W{1'b0}});
-      ce_count_reg <= ce_out[2:0];
-      ue_count_reg <= ue_out[2:0];
+      err_lost_reg <= !lost_none;
+      ce_count_reg <= ce_out;
+      ue_count_reg <= ue_out;
     end
   end
 
