@@ -1152,7 +1152,7 @@ Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg
 Record writer
 -------------
 
-``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the guard inputs of the table below, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start, each slot's payload start and end, the reservation count and the registered descriptor room, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Reports of its registers with check bits wait behind the memory reports in the same way, with the latest address of each kind. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor skid entry found uncorrectable flags the record whatever its index, because the index may hold the flipped bits, and its report gives the index as stored. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
+``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the guard inputs of the table below, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start, each slot's payload start and end, the reservation count and the registered descriptor room, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Reports of its registers with check bits wait behind the memory reports in the same way, with the latest address of each kind. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor skid entry found uncorrectable flags the record whatever its index, because the index may hold the flipped bits, and its report gives the index as stored. The descriptor skid selects its head entry by a one-hot copy of the next head position (``skid_pick_reg``), because the vote of the head position, the entry select, the decoder, the descriptor word and the W check bits do not fit one cycle at 64 MHz. The copy is compared with the voted head position in every cycle, and a cycle in which they differ offers no descriptor word to the AXI writer. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
 
 The descriptor room is registered before it reaches ``desc_avail``, because the votes of DESC_PROD and DESC_CONS, the room sum and the capture's drop decision do not fit one cycle at 64 MHz. Its register is a one-bit TMR word (``u_record.u_desc_room``) written every cycle, because a flipped room could start an event without a free descriptor, so that the record would overwrite one that software has not consumed. A flipped copy is outvoted and counted in TMR_FIX. RING_EN and the init sweeps still act in their own cycle. The registered room is that of the previous cycle. A DESC_PROD step frees a reservation at the same edge and leaves the room unchanged, and a DESC_CONS write only adds room, so the previous cycle's room is never larger than the present one except by a reservation made in that cycle. The capture never starts two events in consecutive cycles, because ``ev_start`` sets its readout active until the last sample of the window has left, so no descriptor is overbooked. The record checker asserts this spacing. A DESC_CONS write reaches ``desc_avail`` in the second cycle after the write.
 
@@ -1178,6 +1178,9 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_desc_buf.u_send_word`` (send state, slot, issue and response counts, last word, check pass result), ``u_desc_buf.u_skid_word`` (reads in flight, skid count, head, tail and stream index)
      - TMR word
      - The send state could stop the writer, and the skid positions live across descriptors. The response count also places word 4 of a flagged record
+   * - ``u_desc_buf.skid_pick_reg`` (the descriptor skid's next head position, one-hot)
+     - Compared with the voted head position
+     - Formed again every cycle from the skid word. A flip that selects another entry holds the descriptor word for that cycle
    * - ``u_plan.info_start_reg``, ``info_end_reg``, ``info_length_reg``, ``info_check_reg``, ``u_pay_fifo.skid_data``, ``skid_check``, ``u_desc_buf.skid_data``, ``skid_index``, ``skid_check``, ``fv_word_reg``, ``fv_check_reg``, ``res_hold_*`` fields and checks
      - SECDED
      - Event data (Register protection)

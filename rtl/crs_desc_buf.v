@@ -139,6 +139,9 @@ module crs_desc_buf (
   reg  [                          63:0] skid_data                [0:SKID_DEPTH-1];
   reg  [                    ADDR_W-1:0] skid_index               [0:SKID_DEPTH-1];
   reg  [   SKID_DEPTH*SKID_CHECK_W-1:0] skid_check;
+  reg  [                SKID_DEPTH-1:0] skid_pick_reg;
+  reg  [             SKID_CHECK_W+68:0] skid_pick_code;
+  wire                                  skid_pick_bad;
 
   wire [                           1:0] slot_init_busy;
   wire [                           1:0] slot_rsp_valid;
@@ -592,17 +595,37 @@ module crs_desc_buf (
   // stream skid buffer
   assign stream_rsp = rsp_valid && (send_state == SEND_STREAM);
 
+  // The head entry is selected by a one-hot copy of the next head position, because the vote of
+  // the position leaves no time for the decoder, the descriptor word and the W check bits behind
+  // it. The copy is compared with the voted position in every cycle, and a cycle in which they
+  // differ offers no word.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skid_pick_reg <= {{(SKID_DEPTH - 1) {1'b0}}, 1'b1};
+    end else begin
+      skid_pick_reg <= {{(SKID_DEPTH - 1) {1'b0}}, 1'b1} << skid_head_next;
+    end
+  end
+
+  assign skid_pick_bad = (skid_pick_reg != ({{(SKID_DEPTH - 1) {1'b0}}, 1'b1} << skid_head));
+
+  always @(*) begin : pick
+    integer entry;
+    skid_pick_code = {(SKID_CHECK_W + 69) {1'b0}};
+    for (entry = 0; entry < SKID_DEPTH; entry = entry + 1) begin
+      skid_pick_code = skid_pick_code | ({(SKID_CHECK_W + 69) {skid_pick_reg[entry]}} & {
+        skid_check[SKID_CHECK_W*entry+:SKID_CHECK_W], skid_index[entry], skid_data[entry]
+      });
+    end
+  end
+
   // The head entry is checked as it leaves and leaves corrected. An uncorrectable entry is
   // reported like a word that the memory found uncorrectable while streaming, whatever its index,
   // because the index may hold the flipped bits.
   crs_secded_dec #(
       .DATA_W(64 + ADDR_W)
   ) u_skid_dec (
-      .code({
-        skid_check[SKID_CHECK_W*skid_head+:SKID_CHECK_W],
-        skid_index[skid_head],
-        skid_data[skid_head]
-      }),
+      .code(skid_pick_code),
       .data({pop_index, pop_data}),
       .ce(pop_ce),
       .ue(pop_ue),
@@ -652,7 +675,7 @@ module crs_desc_buf (
     end
   end
 
-  assign ds_valid = (skid_count != 3'd0);
+  assign ds_valid = (skid_count != 3'd0) && !skid_pick_bad;
   assign ds_data = pop_data;
   assign ds_index = pop_index;
 
