@@ -40,7 +40,7 @@ module crs_feature_errq #(
   reg  [        ENTRY_W-1:0] second_entry;
   reg                        lost;
   wire                       pop;
-  wire                       base;
+  wire                       queue_full;
   wire [        ENTRY_W-1:0] kept_entry;
 
   // Reports of one cycle take the free places in source order, which is memory order. Nothing
@@ -70,11 +70,11 @@ module crs_feature_errq #(
 
   // the oldest entry leaves every cycle, and a full queue keeps one
   assign pop = (count_reg != {COUNT_W{1'b0}});
-  assign base = (count_reg == FULL);
+  assign queue_full = (count_reg == FULL);
   assign kept_entry = queue_reg[ENTRY_W+:ENTRY_W];
 
   always @(*) begin : place
-    if (base) begin
+    if (queue_full) begin
       fill = (arrived == {ARRIVED_W{1'b0}}) ? FULL - 1'b1 : FULL;
       lost = (arrived > {{ARRIVED_W - 1{1'b0}}, 1'b1});
       queue_next[0+:ENTRY_W] = kept_entry;
