@@ -304,9 +304,15 @@ module crs_record #(
   wire              desc_finish;
   wire              desc_fix_needed;
   wire              desc_ok;
+  reg  [      15:0] desc_entry_reg;
+  reg               desc_entry_parity_reg;
+  reg               desc_entry_bad_reg;
+  wire [      15:0] desc_entry_next;
+  wire              desc_entry_bad;
   reg  [      31:0] desc_addr_reg;
   reg               desc_addr_parity_reg;
   wire [      31:0] desc_addr_next;
+  wire              desc_check_bad;
   wire              desc_addr_bad;
   wire              plan_check_bad;
   wire              control_bad;
@@ -538,7 +544,7 @@ module crs_record #(
 
   // One register drives the clear to every unit, and its copy a cycle later discards what the
   // cleared units still send. The capture refuses a drop for a slot whose readout starts.
-  assign control_bad = plan_check_bad || desc_addr_bad;
+  assign control_bad = plan_check_bad || desc_check_bad;
   assign clear_next = guard_clear || ctl_abort || control_bad;
 
   crs_tmr_word #(
@@ -653,15 +659,31 @@ module crs_record #(
       (desc_state_reg == DESC_FIX);
   assign desc_accept = desc_req && !desc_addr_bad && req_ready;
 
-  // The descriptor address is registered with a parity bit. DESC_PROD, DESC_BASE and DESC_COUNT
-  // cannot change between the start of the check pass and the last descriptor burst, so a flip
-  // lasts one cycle, and a failed check holds that cycle's descriptor request.
-  assign desc_addr_next = {desc_base[31:8], 8'd0} + {8'd0, desc_prod_count & desc_mask, 8'd0};
-  assign desc_addr_bad = ^{desc_addr_reg, desc_addr_parity_reg};
+  // The descriptor address is formed in two stages, the ring entry from the voted DESC_PROD and
+  // then the address, because the vote, the sum and the parity do not fit one cycle. Each stage
+  // is registered with a parity bit. DESC_PROD, DESC_BASE and DESC_COUNT cannot change between
+  // the start of the check pass and the last descriptor burst, so a flip lasts one cycle in its
+  // stage. A flipped entry reaches the address a cycle later with fresh parity, so a failed entry
+  // check holds the descriptor request in its cycle and the next, and is reported once.
+  assign desc_entry_next = desc_prod_count & desc_mask;
+  assign desc_entry_bad = ^{desc_entry_reg, desc_entry_parity_reg};
+  assign desc_addr_next = {desc_base[31:8], 8'd0} + {8'd0, desc_entry_reg, 8'd0};
+  assign desc_check_bad = desc_entry_bad || ^{desc_addr_reg, desc_addr_parity_reg};
+  assign desc_addr_bad = desc_check_bad || desc_entry_bad_reg;
 
   always @(posedge clk) begin
-    desc_addr_reg        <= desc_addr_next;
-    desc_addr_parity_reg <= ^desc_addr_next;
+    desc_entry_reg        <= desc_entry_next;
+    desc_entry_parity_reg <= ^desc_entry_next;
+    desc_addr_reg         <= desc_addr_next;
+    desc_addr_parity_reg  <= ^desc_addr_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_entry_bad_reg <= 1'b0;
+    end else begin
+      desc_entry_bad_reg <= desc_entry_bad;
+    end
   end
 
   // A word that turns uncorrectable after the check pass is only seen while the descriptor
