@@ -504,8 +504,8 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_dwt97.s1_sample_reg``, ``s2_sample_reg``, the sample and context fields (x_odd, x_even) of the context write stages, and ``u_dwt97.u_path`` (every delay stage, lifting step, product and output)
      - None, data registers (3,306 bits: 28 in the sample stages, 624 in the context write stages, 2,654 in ``u_path``)
      - A flip changes coefficients, context words or lows of the event in flight. The contexts and queues are read only after they were written in the same event, so no later event is changed, and the control pipeline does not depend on them, so no flip there holds the engine
-   * - ``u_dwt97.u_errq.u_count_word`` (the queue count and the CE, UE and lost tallies carried to later cycles)
-     - TMR word, written every cycle
+   * - ``u_dwt97.u_errq.u_count_word`` (the queue count and the lost tally carried to later cycles), ``u_dwt97.u_errq.u_tally_word`` (the CE and UE tallies carried to later cycles)
+     - TMR words, written every cycle
      - A flipped count would send stale entries or hold real ones, and a flipped tally would add counts that no error made
    * - ``u_dwt97.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``, ``ce_count_reg``, ``ue_count_reg``
      - None, report data and pulses
@@ -1219,7 +1219,7 @@ Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg
 Record writer
 -------------
 
-``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the guard inputs of the table below, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start, each slot's payload start and end, the reservation count and the registered descriptor room, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Reports of its registers with check bits wait behind the memory reports in the same way, with the latest address of each kind. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor skid entry found uncorrectable flags the record whatever its index, because the index may hold the flipped bits, and its report gives the index as stored. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
+``crs_record`` inputs: ``ev_start``, ``ev_slot``, ``slot_info``, the ``pay_*`` stream, the ``fv_*`` stream (indices 0 to 63 in order), the tree result (``res_flags`` bits 1:0 are ignored), ``instance_id``, ``ctrl_ring_en``, ``desc_base[31:0]``, ``desc_count[3:0]``, ``desc_cons[15:0]``, ``pay_base[31:0]``, ``pay_pages[15:0]``, ``pay_cons[31:0]``, ``scrub_en``, ``scrub_tick``, the guard inputs of the table below, the AXI4 write response. Outputs: ``desc_avail``, ``pay_hwm``, ``slot_free[1:0]`` (pulse when a slot's record is written or dropped for a descriptor error), ``desc_prod[15:0]``, ``pay_prod[31:0]``, ``ring_busy`` (a descriptor is reserved), ``cnt_record``, ``cnt_drop_desc_err``, ``cnt_truncated``, ``cnt_payload_err``, ``axi_err_valid``, ``axi_err_addr``, ``axi_err_info``, and the AXI4 write master. The unit owns DESC_PROD, PAY_PROD, the payload write pointer, the event's payload start, each slot's payload start and end, the reservation count and the registered descriptor room, each in a ``crs_tmr_word``, and ORs their ``fix`` pulses into ``tmr_fix``, which the register file counts in TMR_FIX. It sets UNCLASSIFIED and class 15 when ``pay_ue`` was seen. Its error queue keeps a count of waiting reports per memory (up to 63 of each kind) and forwards them uncorrectable first, each with the memory's latest address. Reports of its registers with check bits wait behind the memory reports in the same way, with the latest address of each kind. Errors in descriptor buffer words that never reach memory (1, 2, 5, 26 to 31) are reported but do not flag a record. A descriptor skid entry found uncorrectable flags the record whatever its index, because the index may hold the flipped bits, and its report gives the index as stored. The descriptor skid selects its head entry by a one-hot copy of the next head position (``skid_pick_reg``), because the vote of the head position, the entry select, the decoder, the descriptor word and the W check bits do not fit one cycle at 64 MHz. The copy is compared with the voted head position in every cycle, and a cycle in which they differ offers no descriptor word to the AXI writer. A descriptor buffer per slot collects the fields as they arrive. The payload FIFO holds 64 words and raises ``pay_hwm`` above 40. A descriptor is sent only when the event is classified and every payload response of the event has arrived. A ``pay_*`` word that finds the FIFO full truncates the event.
 
 The descriptor room is registered before it reaches ``desc_avail``, because the votes of DESC_PROD and DESC_CONS, the room sum and the capture's drop decision do not fit one cycle at 64 MHz. Its register is a one-bit TMR word (``u_record.u_desc_room``) written every cycle, because a flipped room could start an event without a free descriptor, so that the record would overwrite one that software has not consumed. A flipped copy is outvoted and counted in TMR_FIX. RING_EN and the init sweeps still act in their own cycle. The registered room is that of the previous cycle. A DESC_PROD step frees a reservation at the same edge and leaves the room unchanged, and a DESC_CONS write only adds room, so the previous cycle's room is never larger than the present one except by a reservation made in that cycle. The capture never starts two events in consecutive cycles, because ``ev_start`` sets its readout active until the last sample of the window has left, so no descriptor is overbooked. The record checker asserts this spacing. A DESC_CONS write reaches ``desc_avail`` in the second cycle after the write.
 
@@ -1245,6 +1245,9 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_desc_buf.u_send_word`` (send state, slot, issue and response counts, last word, check pass result), ``u_desc_buf.u_skid_word`` (reads in flight, skid count, head, tail and stream index)
      - TMR word
      - The send state could stop the writer, and the skid positions live across descriptors. The response count also places word 4 of a flagged record
+   * - ``u_desc_buf.skid_pick_reg`` (the descriptor skid's next head position, one-hot)
+     - Compared with the voted head position
+     - Formed again every cycle from the skid word. A flip that selects another entry holds the descriptor word for that cycle
    * - ``u_plan.info_start_reg``, ``info_end_reg``, ``info_length_reg``, ``info_check_reg``, ``u_pay_fifo.skid_data``, ``skid_check``, ``u_desc_buf.skid_data``, ``skid_index``, ``skid_check``, ``fv_word_reg``, ``fv_check_reg``, ``res_hold_*`` fields and checks
      - SECDED
      - Event data (Register protection)
@@ -1275,9 +1278,12 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_plan.plan_addr_reg``, ``page_next_reg``, ``last_page_reg``, ``prod_high_next_reg`` (73 bits)
      - Parity (``u_plan.burst_parity_reg``, three bits), formed from the next value, control check with abort
      - Formed again every cycle from the ring offset and PAY_PROD, and read only by a payload burst's request. A flip could write the burst to the wrong address or step PAY_PROD or the ring offset wrongly. A failed check holds the request for that cycle, so the burst leaves with the values formed again
-   * - ``desc_addr_reg`` (32 bits)
-     - Parity (``desc_addr_parity_reg``), formed from the next value, control check with abort
-     - Formed again every cycle from DESC_BASE, DESC_COUNT and DESC_PROD, which do not change while a descriptor is written. A flip could send the descriptor to the wrong ring entry. A failed check holds the descriptor request for that cycle
+   * - ``desc_entry_reg`` (16 bits), ``desc_addr_reg`` (32 bits)
+     - Parity per stage (``desc_entry_parity_reg``, ``desc_addr_parity_reg``), formed from the next value, control check with abort
+     - Formed again every cycle, the ring entry from DESC_COUNT and DESC_PROD and the address from DESC_BASE and the entry a cycle later, because the vote, the sum and the parity do not fit one cycle at 64 MHz. These do not change while a descriptor is written. A flip could send the descriptor to the wrong ring entry. A failed address check holds the descriptor request for that cycle, and a failed entry check for that cycle and the next, because the flipped entry reaches the address with fresh parity
+   * - ``desc_entry_bad_reg``
+     - None, formed again every cycle
+     - The entry check of the previous cycle. A flip holds the descriptor request for one cycle
    * - ``u_plan.span_pick_ok_reg``, ``u_plan.span_fix_reg``, ``u_plan.offset_fix_reg`` (3 bits)
      - None, check results and report pulses
      - Formed again every cycle from the span and offset checks. A flip of ``span_pick_ok_reg`` holds word 4 for one cycle, and a flip of ``span_fix_reg`` or ``offset_fix_reg`` adds or loses one count of TMR_FIX. None changes a record
@@ -1306,7 +1312,7 @@ Every register of the record writer is listed below with its protection. Names a
      - None
      - Belongs to the payload FIFO's EDAC. A flip flags or clears the flag of one payload word
 
-Control check. The parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. A failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The failure also drives the event clear through ``u_clear_word`` in the same way as ``ctl_abort``, so the events in flight end as the interface specification gives (Control state). An event whose descriptor is being written is left alone by the clear, so a flip of ``desc_addr_reg`` ends only the other slot's event. The registers are rewritten in the next cycle, so one flip fails one check. ``record_guard_check_room``, ``record_guard_check_burst`` and ``record_guard_check_desc`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested and ``desc_addr_reg`` while the descriptor is requested, and check the log entry, the UE count, the clear and every record against the testbench's model (``make test``).
+Control check. The parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. A failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The failure also drives the event clear through ``u_clear_word`` in the same way as ``ctl_abort``, so the events in flight end as the interface specification gives (Control state). An event whose descriptor is being written is left alone by the clear, so a flip of ``desc_addr_reg`` ends only the other slot's event. The registers are rewritten in the next cycle, so one flip fails one check and is reported once. ``record_guard_check_room``, ``record_guard_check_burst`` and ``record_guard_check_desc`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested and ``desc_addr_reg`` while the descriptor is requested, and check the log entry, the UE count, the clear and every record against the testbench's model (``make test``).
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
 
