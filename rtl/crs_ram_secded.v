@@ -60,6 +60,19 @@ module crs_ram_secded #(
 
   localparam CHECK_W = check_width(DATA_W);
   localparam CODE_W = DATA_W + CHECK_W;
+
+  // A syndrome of weight one names a flipped check bit, which is put right. Any other syndrome
+  // leaves the stored check bits, which hold for the corrected data.
+  function [CHECK_W-1:0] corrected_check;
+    input [CHECK_W-1:0] stored;
+    input [CHECK_W-1:0] syndrome;
+    begin
+      if (syndrome != {CHECK_W{1'b0}} && (syndrome & (syndrome - 1'b1)) == {CHECK_W{1'b0}})
+        corrected_check = stored ^ syndrome;
+      else corrected_check = stored;
+    end
+  endfunction
+
   localparam FLOP_BITS_MAX = 4096;
   localparam MACRO_WORDS = 2048;
   localparam MACRO_ADDR_W = 11;
@@ -98,18 +111,27 @@ module crs_ram_secded #(
   reg                s2_ue_reg;
   reg  [ ADDR_W-1:0] s2_addr_reg;
   reg  [ DATA_W-1:0] s2_data_reg;
+  reg  [CHECK_W-1:0] s2_check_reg;
 
   wire               scrub_read;
+  // verilator lint_off UNUSEDSIGNAL
+  // looked at by the bound checker only
+  wire               scrub_rescan;
+  // verilator lint_on UNUSEDSIGNAL
   wire [ ADDR_W-1:0] scrub_addr;
   wire               wb_write;
   wire [ ADDR_W-1:0] wb_addr;
-  wire [ DATA_W-1:0] wb_data;
+  wire [ CODE_W-1:0] wb_code;
   wire               scrub_ready;
   // corrections for the scrubber's register
   wire               fix_valid;
   wire               fix_scrub;
   wire [ ADDR_W-1:0] fix_addr;
-  wire [ DATA_W-1:0] fix_data;
+  wire [ CODE_W-1:0] fix_code;
+  // verilator lint_off UNUSEDSIGNAL
+  // looked at by the bound checker only
+  wire               mark_set;
+  // verilator lint_on UNUSEDSIGNAL
   wire               read_report;
   wire               read_fix;
 
@@ -130,12 +152,10 @@ module crs_ram_secded #(
   wire [ CODE_W-1:0] ram_rd_code;
 
   wire [ DATA_W-1:0] dec_data;
+  wire [CHECK_W-1:0] dec_check;
   wire               dec_ce;
   wire               dec_ue;
-  // verilator lint_off UNUSEDSIGNAL
-  // the syndrome is looked at by the bound checker only
   wire [CHECK_W-1:0] dec_syndrome;
-  // verilator lint_on UNUSEDSIGNAL
 
   // init sweep
   always @(*) begin
@@ -167,7 +187,7 @@ module crs_ram_secded #(
 
   // scrub engine
   crs_scrub #(
-      .DATA_W(DATA_W),
+      .CODE_W(CODE_W),
       .DEPTH(DEPTH),
       .ADDR_W(ADDR_W),
       .SINGLE_PORT(BACKEND == 1)
@@ -183,15 +203,17 @@ module crs_ram_secded #(
       .wr_valid(wr_valid),
       .wr_addr(wr_addr),
       .scrub_read(scrub_read),
+      .scrub_rescan(scrub_rescan),
       .scrub_addr(scrub_addr),
       .scrub_wrap(scrub_wrap),
       .fix_valid(fix_valid),
       .fix_scrub(fix_scrub),
       .fix_addr(fix_addr),
-      .fix_data(fix_data),
+      .fix_code(fix_code),
       .wb_write(wb_write),
       .wb_addr(wb_addr),
-      .wb_data(wb_data),
+      .wb_code(wb_code),
+      .mark_set(mark_set),
       .tmr_fix(scrub_fix)
   );
 
@@ -205,16 +227,12 @@ module crs_ram_secded #(
   // storage
   generate
     if (BACKEND == 0) begin : g_flop
-      wire [ CODE_W-1:0] wb_code;
-      wire [ CODE_W-1:0] user_wb_code;
       wire [ CODE_W-1:0] scrub_code;
       wire [ DATA_W-1:0] scrub_dec_data;
+      wire [CHECK_W-1:0] scrub_dec_check;
       wire               scrub_dec_ce;
       wire               scrub_dec_ue;
-      // verilator lint_off UNUSEDSIGNAL
-      // the syndrome is looked at by the bound checker only
       wire [CHECK_W-1:0] scrub_dec_syndrome;
-      // verilator lint_on UNUSEDSIGNAL
       reg                sc1_valid_reg;
       reg                sc1_fresh_reg;
       reg  [ ADDR_W-1:0] sc1_addr_reg;
@@ -224,10 +242,11 @@ module crs_ram_secded #(
       reg                sc2_fresh_reg;
       reg  [ ADDR_W-1:0] sc2_addr_reg;
       reg  [ DATA_W-1:0] sc2_data_reg;
+      reg  [CHECK_W-1:0] sc2_check_reg;
       wire               sc2_fix;
       wire               user_wb_valid_reg;
       wire [ ADDR_W-1:0] user_wb_addr_reg;
-      reg  [ DATA_W-1:0] user_wb_data_reg;
+      reg  [ CODE_W-1:0] user_wb_code_reg;
       wire               user_wb_cancel;
 
       // port selection, init and users never overlap, and write-backs have a port of their own
@@ -236,20 +255,6 @@ module crs_ram_secded #(
       assign ram_wr_data = init_busy_reg ? {DATA_W{1'b0}} : wr_data;
       assign ram_rd_en   = rd_valid;
       assign ram_rd_addr = rd_addr;
-
-      crs_secded_enc #(
-          .DATA_W(DATA_W)
-      ) u_wb_enc (
-          .data(wb_data),
-          .code(wb_code)
-      );
-
-      crs_secded_enc #(
-          .DATA_W(DATA_W)
-      ) u_user_wb_enc (
-          .data(user_wb_data_reg),
-          .code(user_wb_code)
-      );
 
       crs_ram_flop #(
           .WIDTH (CODE_W),
@@ -271,7 +276,7 @@ module crs_ram_secded #(
           .wb_data(wb_code),
           .user_wb_en(user_wb_write),
           .user_wb_addr(user_wb_addr_reg),
-          .user_wb_data(user_wb_code)
+          .user_wb_data(user_wb_code_reg)
       );
 
       crs_secded_dec #(
@@ -283,6 +288,8 @@ module crs_ram_secded #(
           .ue(scrub_dec_ue),
           .syndrome(scrub_dec_syndrome)
       );
+
+      assign scrub_dec_check = corrected_check(scrub_code[CODE_W-1:DATA_W], scrub_dec_syndrome);
 
       // Scrub reads run beside the users and never wait. A scrub report that meets a read report
       // is dropped from the log and given on err_drop instead, so the unit still counts it.
@@ -308,16 +315,17 @@ module crs_ram_secded #(
       end
 
       always @(posedge clk) begin
-        sc1_addr_reg <= scrub_addr;
-        sc2_addr_reg <= sc1_addr_reg;
-        sc2_data_reg <= scrub_dec_data;
+        sc1_addr_reg  <= scrub_addr;
+        sc2_addr_reg  <= sc1_addr_reg;
+        sc2_data_reg  <= scrub_dec_data;
+        sc2_check_reg <= scrub_dec_check;
       end
 
       // scrub corrections go to the scrubber's entry
       assign fix_valid = sc2_fix;
       assign fix_scrub = 1'b1;
       assign fix_addr = sc2_addr_reg;
-      assign fix_data = sc2_data_reg;
+      assign fix_code = {sc2_check_reg, sc2_data_reg};
 
       // User read corrections have an entry and a write-back port of their own, so that one that
       // comes beside a scrub correction is kept. Each entry is written in the next cycle.
@@ -339,7 +347,7 @@ module crs_ram_secded #(
       );
 
       always @(posedge clk) begin
-        if (read_fix) user_wb_data_reg <= s2_data_reg;
+        if (read_fix) user_wb_code_reg <= {s2_check_reg, s2_data_reg};
       end
 
       assign err_valid = read_report | sc2_valid_reg;
@@ -348,23 +356,25 @@ module crs_ram_secded #(
       assign err_drop = read_report & sc2_valid_reg;
       assign err_drop_ue = read_report & sc2_ue_reg;
     end else begin : g_macro
-      wire [ADDR_W-1:0] port_addr = ram_wr_en ? ram_wr_addr : ram_rd_addr;
+      wire [      ADDR_W-1:0] port_addr = ram_wr_en ? ram_wr_addr : ram_rd_addr;
       wire [MACRO_ADDR_W-1:0] macro_addr;
-      wire [MACRO_W-1:0] macro_rdata;
-      wire               user_wb_valid_reg;
-      wire [ ADDR_W-1:0] user_wb_addr_reg;
-      reg                user_wb_valid_next;
-      reg  [ DATA_W-1:0] user_wb_data_reg;
-      wire               user_fix;
-      wire               user_wb_cancel;
-      wire               user_wb_take;
+      wire [     MACRO_W-1:0] macro_rdata;
+      wire                    user_wb_valid_reg;
+      wire [      ADDR_W-1:0] user_wb_addr_reg;
+      reg                     user_wb_valid_next;
+      reg  [      CODE_W-1:0] user_wb_code_reg;
+      wire [      CODE_W-1:0] port_code;
+      wire                    user_fix;
+      wire                    user_wb_cancel;
+      wire                    user_wb_take;
 
       // port selection, init and users never overlap, and a user read's correction goes back first
       assign ram_wr_en = init_busy_reg | wr_valid | user_wb_write | wb_write;
       assign ram_wr_addr = init_busy_reg ? init_addr_reg :
           wr_valid ? wr_addr : user_wb_write ? user_wb_addr_reg : wb_addr;
-      assign ram_wr_data = init_busy_reg ? {DATA_W{1'b0}} :
-          wr_valid ? wr_data : user_wb_write ? user_wb_data_reg : wb_data;
+      assign ram_wr_data = wr_data;
+      assign port_code = init_busy_reg ? {CODE_W{1'b0}} :
+          wr_valid ? ram_wr_code : user_wb_write ? user_wb_code_reg : wb_code;
 
       if (ADDR_W < MACRO_ADDR_W) begin : g_pad
         assign macro_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, port_addr};
@@ -377,7 +387,7 @@ module crs_ram_secded #(
           .ce(ram_rd_en | ram_wr_en),
           .we(ram_wr_en),
           .addr(macro_addr),
-          .wdata(ram_wr_code),
+          .wdata(port_code),
           .rdata(macro_rdata)
       );
 
@@ -419,14 +429,15 @@ module crs_ram_secded #(
           .fix(user_wb_fix)
       );
 
+      // the held codeword keeps its check bits, so a flip here is written as a correctable word
       always @(posedge clk) begin
-        if (user_wb_take) user_wb_data_reg <= s2_data_reg;
+        if (user_wb_take) user_wb_code_reg <= {s2_check_reg, s2_data_reg};
       end
 
       assign fix_valid = read_fix & ~user_wb_take & ~(user_fix & (s2_addr_reg == user_wb_addr_reg));
       assign fix_scrub = ~s2_user_reg;
       assign fix_addr = s2_addr_reg;
-      assign fix_data = s2_data_reg;
+      assign fix_code = {s2_check_reg, s2_data_reg};
       assign err_valid = read_report;
       assign err_ue = s2_ue_reg;
       assign err_addr = s2_addr_reg;
@@ -446,6 +457,8 @@ module crs_ram_secded #(
       .ue(dec_ue),
       .syndrome(dec_syndrome)
   );
+
+  assign dec_check = corrected_check(ram_rd_code[CODE_W-1:DATA_W], dec_syndrome);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -470,9 +483,10 @@ module crs_ram_secded #(
   end
 
   always @(posedge clk) begin
-    s1_addr_reg <= ram_rd_addr;
-    s2_addr_reg <= s1_addr_reg;
-    s2_data_reg <= dec_data;
+    s1_addr_reg  <= ram_rd_addr;
+    s2_addr_reg  <= s1_addr_reg;
+    s2_data_reg  <= dec_data;
+    s2_check_reg <= dec_check;
   end
 
   // a correction goes back only if no functional write reached the word since it was read

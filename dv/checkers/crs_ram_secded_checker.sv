@@ -39,7 +39,13 @@ module crs_ram_secded_checker #(
     input [ADDR_W-1:0] s2_addr_reg,
     input user_wb_write,
     input [ADDR_W-1:0] user_wb_addr,
-    input user_wb_free
+    input user_wb_free,
+    input scrub_rescan,
+    input mark_set,
+    input [31:0] mark_word,
+    input rescan_active,
+    input [4:0] rescan_block,
+    input [ADDR_W-1:0] rescan_offset
 );
 
   localparam FLOP_BITS_MAX = 4096;
@@ -112,7 +118,7 @@ module crs_ram_secded_checker #(
   // scrubber, the flop backend reads for the scrubber on a port of its own
   a_scrub_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_read |-> scrub_en && !init_busy &&
+    scrub_read |-> (scrub_en || scrub_rescan) && !init_busy &&
       (BACKEND == 0 || (!rd_valid && !wr_valid && !wb_write && !user_wb_write)))
   else $error("memory %0d: scrub read on a busy port", MEM_ID);
 
@@ -167,14 +173,43 @@ module crs_ram_secded_checker #(
   else $error("memory %0d: user read write-back on a busy port", MEM_ID);
 
   // A macro's user read correction is kept in the user entry, merged with a held correction of
-  // its own word, or taken by the scrubber's register, evicting a held scrub correction. It is
-  // dropped only behind two held user read corrections of other words.
+  // its own word, taken by the scrubber's register, evicting a held sweep correction, or marked
+  // for a rescan of its block. No correction is dropped.
   a_macro_user_fix_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
     (BACKEND == 1 && !init_busy && read_fix && s2_user_reg) |->
       user_wb_free || user_wb_addr == s2_addr_reg ||
-      (fix_valid && (wb_take || wb_addr == s2_addr_reg || !wb_scrub)))
-  else $error("memory %0d: user read correction dropped beside a scrub correction", MEM_ID);
+      (fix_valid && (wb_take || wb_addr == s2_addr_reg || mark_set)))
+  else $error("memory %0d: user read correction dropped", MEM_ID);
+
+  a_fix_never_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!init_busy && fix_valid) |-> wb_take || wb_addr == fix_addr || mark_set)
+  else $error("memory %0d: correction neither held, covered nor marked", MEM_ID);
+
+  a_mark_user_only :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_set |-> BACKEND == 1 && !fix_scrub)
+  else $error("memory %0d: scrub correction marked for a rescan", MEM_ID);
+
+  // a new mark reaches the marks two cycles after its correction
+  a_mark_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mark_set |=> ##1 init_busy || $past(init_busy) || mark_word[$past(fix_addr >> (ADDR_W - 5), 2)])
+  else $error("memory %0d: marked block lost its mark", MEM_ID);
+
+  // a mark leaves only for the rescan of its block, which starts at its first word
+  a_mark_cleared_by_rescan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (($past(mark_word) & ~mark_word) == 32'd0) || init_busy || $past(init_busy) ||
+      ($past(!rescan_active) && rescan_active && rescan_offset == '0 &&
+       ($past(mark_word) & ~mark_word) == (32'd1 << rescan_block)))
+  else $error("memory %0d: block mark cleared without its rescan", MEM_ID);
+
+  a_rescan_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rescan_active && !scrub_rescan && !init_busy) |=> init_busy ||
+      (rescan_active && $stable(rescan_block) && $stable(rescan_offset)))
+  else $error("memory %0d: rescan moved without a read", MEM_ID);
 
   a_macro_user_fix_to_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -251,5 +286,11 @@ bind crs_ram_secded crs_ram_secded_checker #(
     .s2_addr_reg(s2_addr_reg),
     .user_wb_write(user_wb_write),
     .user_wb_addr(user_wb_addr),
-    .user_wb_free(user_wb_free)
+    .user_wb_free(user_wb_free),
+    .scrub_rescan(scrub_rescan),
+    .mark_set(mark_set),
+    .mark_word(32'(u_scrub.mark_reg)),
+    .rescan_active(u_scrub.rescan_reg),
+    .rescan_block(5'(u_scrub.rescan_block_reg)),
+    .rescan_offset(ADDR_W'(u_scrub.rescan_offset_reg))
 );
