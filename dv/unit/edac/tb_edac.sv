@@ -297,21 +297,31 @@ module edac_mem_agent #(
         u_dut.g_macro.u_ram.u_macro.flip_bit(addr, bit_index);
       endtask
 
-      // one bit of one copy of a TMR word: init, sweep, scrub write-back, user write-back
+      // one bit of one copy of a TMR word: init, sweep, scrub write-back, user write-back, rescan
+      // marks, rescan position, mark on its way
       task automatic flip_copy(int word, int copy, int bit_index);
-        case ({word[1:0], copy[1:0]})
-          4'd0: u_dut.u_init_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd1: u_dut.u_init_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd2: u_dut.u_init_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd4: u_dut.u_scrub.u_sweep_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd5: u_dut.u_scrub.u_sweep_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd6: u_dut.u_scrub.u_sweep_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd8: u_dut.u_scrub.u_wb_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd9: u_dut.u_scrub.u_wb_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd10: u_dut.u_scrub.u_wb_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd12: u_dut.g_macro.u_user_wb_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd13: u_dut.g_macro.u_user_wb_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
-          4'd14: u_dut.g_macro.u_user_wb_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+        case (word * 4 + copy)
+          0: u_dut.u_init_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          1: u_dut.u_init_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          2: u_dut.u_init_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          4: u_dut.u_scrub.u_sweep_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          5: u_dut.u_scrub.u_sweep_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          6: u_dut.u_scrub.u_sweep_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          8: u_dut.u_scrub.u_wb_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          9: u_dut.u_scrub.u_wb_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          10: u_dut.u_scrub.u_wb_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          12: u_dut.g_macro.u_user_wb_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          13: u_dut.g_macro.u_user_wb_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          14: u_dut.g_macro.u_user_wb_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          16: u_dut.u_scrub.g_rescan.u_mark_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          17: u_dut.u_scrub.g_rescan.u_mark_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          18: u_dut.u_scrub.g_rescan.u_mark_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          20: u_dut.u_scrub.g_rescan.u_rescan_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          21: u_dut.u_scrub.g_rescan.u_rescan_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          22: u_dut.u_scrub.g_rescan.u_rescan_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+          24: u_dut.u_scrub.g_rescan.u_pend_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
+          25: u_dut.u_scrub.g_rescan.u_pend_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
+          26: u_dut.u_scrub.g_rescan.u_pend_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
           default: $fatal(1, "no TMR word %0d copy %0d", word, copy);
         endcase
       endtask
@@ -326,10 +336,12 @@ module edac_mem_agent #(
   int checks = 0;
   int errors = 0;
   bit fix_pair_only;
+  bit fix_burst_only;
   bit control_only;
   int fix_pulses = 0;
 
   initial fix_pair_only = $test$plusargs("fix_pair");
+  initial fix_burst_only = $test$plusargs("fix_burst");
   initial control_only = $test$plusargs("control");
 
   always @(posedge clk) if (rst_n && tmr_fix) fix_pulses++;
@@ -375,12 +387,24 @@ module edac_mem_agent #(
   int m_user_wb_addr;
   bit m_revisit;
 
+  // on the macro, a mark on its way, blocks of 64 words marked for a rescan, and the rescan in
+  // progress
+  localparam int BLOCK_SHIFT = ADDR_W - 5;
+  bit m_pend;
+  int m_pend_block;
+  bit [31:0] m_mark;
+  bit m_rescan;
+  int m_rescan_block;
+  int m_rescan_offset;
+
   // observations for the directed tests
   int rsp_count = 0;
   word_t last_rsp_data;
   bit last_rsp_ce;
   bit last_rsp_ue;
   int scrub_reads = 0;
+  int rescan_reads = 0;
+  int marked = 0;
   int writebacks = 0;
   int reports_ce = 0;
   int reports_ue = 0;
@@ -446,6 +470,11 @@ module edac_mem_agent #(
     m_wb_valid = 0;
     m_user_wb_valid = 0;
     m_revisit = 0;
+    m_pend = 0;
+    m_mark = 0;
+    m_rescan = 0;
+    m_rescan_block = 0;
+    m_rescan_offset = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -456,6 +485,10 @@ module edac_mem_agent #(
       bit writeback_seen;
       bit read_idle;
       bit want_scrub;
+      bit sweep_now;
+      bit rescan_now;
+      bit mark_now;
+      int want_addr;
       bit read_report;
       bit scrub_sent;
       bit scrub_drop;
@@ -546,8 +579,10 @@ module edac_mem_agent #(
       if (BACKEND == 1 && m_init_left == 0 && user_fix_now && !user_take_now && !fix_now) merged++;
       fix_scrub_now = (BACKEND == 0) ? 1'b1 : !p_user[1];
       fix_addr_now = (BACKEND == 0) ? q_addr[1] : p_addr[1];
+      // only a scrub correction of the word just behind the sweep's address is evicted
       evict_now = BACKEND == 1 && m_init_left == 0 && fix_now && !fix_scrub_now && !wb_free_now &&
-          m_wb_scrub && fix_addr_now != m_wb_addr;
+          m_wb_scrub && fix_addr_now != m_wb_addr &&
+          m_scrub_addr == ((m_wb_addr == DEPTH - 1) ? 0 : m_wb_addr + 1);
       read_fix_addr_now = p_addr[1];
       if (m_init_left == 0 && read_fix_now && scrub_fix_now) fix_pairs++;
       sent_addr = read_report ? p_addr[1] : q_addr[1];
@@ -645,7 +680,11 @@ module edac_mem_agent #(
         read_idle = !rd_valid && !wr_valid && !writeback_seen && !user_writeback_seen &&
             !p_valid[0] && !(p_valid[1] && p_ce[1] && last_write[p_addr[1]] < p_issue[1]);
       else read_idle = 1;
-      want_scrub = (m_credit > 0 || m_revisit) && scrub_en && m_init_left == 0 && read_idle;
+      // a rescan read takes a cycle that the sweep does not want, scrub_en or not
+      sweep_now = (m_credit > 0 || m_revisit) && scrub_en;
+      want_scrub = (sweep_now || (BACKEND == 1 && m_rescan)) && m_init_left == 0 && read_idle;
+      rescan_now = want_scrub && !sweep_now;
+      want_addr = sweep_now ? m_scrub_addr : (m_rescan_block << BLOCK_SHIFT) + m_rescan_offset;
       checks++;
       if (scrub_seen != want_scrub)
         fail($sformatf(
@@ -657,12 +696,13 @@ module edac_mem_agent #(
              wr_valid
              ));
       m_wrap_next = 0;
-      if (scrub_seen) begin
-        expect_equal("scrub address", longint'(mon_scrub_addr), m_scrub_addr);
+      if (scrub_seen) expect_equal("scrub address", longint'(mon_scrub_addr), want_addr);
+      if (scrub_seen && sweep_now) begin
         m_wrap_next  = (m_scrub_addr == DEPTH - 1) && !m_revisit;
         m_scrub_addr = (m_scrub_addr == DEPTH - 1) ? 0 : m_scrub_addr + 1;
         scrub_reads++;
       end
+      if (scrub_seen && rescan_now) rescan_reads++;
 
       // reads see the words before this cycle's writes
       p_valid[1] = p_valid[0];
@@ -789,17 +829,44 @@ module edac_mem_agent #(
         fail("write does not reach the storage");
       end
 
-      // A correction that finds the scrubber's register held is dropped, unless a user read's
-      // correction on the macro evicts a scrub correction of another word, which the scrubber then
-      // reads again without a credit. A held correction of the same word covers it. A scrub
-      // correction must never meet a held register.
+      // A user read's correction on the macro that finds the scrubber's register held evicts a
+      // scrub correction of the word behind the sweep's address, which the sweep then reads again
+      // without a credit, and behind any other correction of another word it marks its block for
+      // a rescan. A held correction of the same word covers it. A scrub correction must never
+      // meet a held register.
+      mark_now = 0;
       if (m_init_left == 0 && fix_now && !wb_free_now && !evict_now) begin
         if (fix_scrub_now) lost_scrub++;
         else if (fix_addr_now == m_wb_addr) merged++;
+        else if (BACKEND == 1) mark_now = 1;
         else dropped++;
       end
-      if (scrub_seen && m_revisit) m_revisit = 0;
-      else if (scrub_seen) m_credit--;
+      if (scrub_seen && sweep_now && m_revisit) m_revisit = 0;
+      else if (scrub_seen && sweep_now) m_credit--;
+      if (BACKEND == 1) begin
+        bit start_now;
+        int first;
+        start_now = !m_rescan && m_mark != 0;
+        first = 0;
+        for (int b = 31; b >= 0; b--) if (m_mark[b]) first = b;
+        if (m_init_left > 0) begin
+          m_mark   = 0;
+          m_rescan = 0;
+        end else if (start_now) begin
+          m_mark[first] = 0;
+          m_rescan = 1;
+          m_rescan_block = first;
+          m_rescan_offset = 0;
+        end else if (scrub_seen && rescan_now) begin
+          if (m_rescan_offset == (1 << BLOCK_SHIFT) - 1 || want_addr == DEPTH - 1) m_rescan = 0;
+          m_rescan_offset = (m_rescan_offset + 1) % (1 << BLOCK_SHIFT);
+        end
+        // a new mark reaches the marks a cycle later
+        if (m_pend && m_init_left == 0) m_mark[m_pend_block] = 1;
+        m_pend = mark_now;
+        m_pend_block = fix_addr_now >> BLOCK_SHIFT;
+        if (mark_now) marked++;
+      end
       if (evict_now) begin
         evictions++;
         m_scrub_addr = m_wb_addr;
@@ -1456,8 +1523,8 @@ module edac_mem_agent #(
   // Macro: user reads keep the port busy while the scrubber's correction of its word S waits.
   // Kind 0 reads one flipped word U1, which the user entry takes. Kind 1 also reads U2, whose
   // correction evicts the scrub correction, so S is read again. Kind 2 adds U3, which finds both
-  // registers holding user read corrections and is dropped. Kind 3 reads S itself as its second
-  // read, and that correction is covered by the held one.
+  // registers holding user read corrections and marks its block, whose rescan finds U3 again.
+  // Kind 3 reads S itself as its second read, and that correction is covered by the held one.
   task automatic user_fix_behind_scrub(int rounds);
     for (int round = 0; round < rounds; round++) begin
       int kind = round % 4;
@@ -1467,7 +1534,9 @@ module edac_mem_agent #(
       int dropped_before;
       int evictions_before;
       int merged_before;
+      int marked_before;
       int scrub_reads_before;
+      int rescan_reads_before;
       int ce_before;
       int wb_before[6];
 
@@ -1500,7 +1569,9 @@ module edac_mem_agent #(
       dropped_before = dropped;
       evictions_before = evictions;
       merged_before = merged;
+      marked_before = marked;
       scrub_reads_before = scrub_reads;
+      rescan_reads_before = rescan_reads;
       ce_before = counted_ce;
 
       // tick, the scrub read of S in the next cycle, then ten user reads back to back
@@ -1512,14 +1583,18 @@ module edac_mem_agent #(
         step();
       end
       repeat (16) step();
+      wait_quiet();
       scrub_en = 0;
 
       expect_equal($sformatf("user fix %0d: scrub reads", round), scrub_reads - scrub_reads_before,
                    (kind == 1 || kind == 2) ? 2 : 1);
       expect_equal($sformatf("user fix %0d: evictions", round), evictions - evictions_before,
                    (kind == 1 || kind == 2) ? 1 : 0);
-      expect_equal($sformatf("user fix %0d: dropped", round), dropped - dropped_before,
+      expect_equal($sformatf("user fix %0d: dropped", round), dropped - dropped_before, 0);
+      expect_equal($sformatf("user fix %0d: marked", round), marked - marked_before,
                    (kind == 2) ? 1 : 0);
+      expect_equal($sformatf("user fix %0d: rescan reads", round),
+                   rescan_reads - rescan_reads_before, (kind == 2) ? 64 : 0);
       expect_equal($sformatf("user fix %0d: merged", round), merged - merged_before,
                    (kind == 3) ? 1 : 0);
       expect_equal($sformatf("user fix %0d: scrubbed word repaired", round), distance(words[0]), 0);
@@ -1529,16 +1604,113 @@ module edac_mem_agent #(
       if (kind == 1 || kind == 2)
         expect_equal($sformatf("user fix %0d: second user word repaired", round), distance(words[2]),
                      0);
-      if (kind == 2) begin
-        expect_equal($sformatf("user fix %0d: third user word left flipped", round),
-                     distance(words[3]), 1);
-        issue_write(words[3], exp_data[words[3]]);
-        step();
-      end
-      expect_equal($sformatf("user fix %0d: corrected reads counted", round), counted_ce - ce_before,
-                   (kind == 0) ? 2 : (kind == 3) ? 3 : kind + 3);
+      if (kind == 2)
+        expect_equal($sformatf("user fix %0d: third user word repaired", round), distance(words[3]),
+                     0);
+      expect_equal($sformatf("user fix %0d: corrected reads counted", round),
+                   counted_ce - ce_before, (kind == 0) ? 2 : (kind == 3) ? 3 : (kind == 1) ? 4 : 6);
     end
     check_storage("after the user read corrections behind a scrub correction");
+  endtask
+
+  // until no write-back, read again or rescan is left on the macro
+  task automatic wait_quiet();
+    int waited = 0;
+    while (m_wb_valid || m_user_wb_valid || m_revisit || m_pend || m_rescan || m_mark != 0) begin
+      step();
+      waited++;
+      if (waited > 40 * DEPTH) $fatal(1, "memory %0d: corrections still waiting", MEM_ID);
+    end
+    repeat (4) step();
+  endtask
+
+  // Macro under its densest traffic, a user read in every cycle: 3 to 10 flipped words among
+  // clean ones, all in one block of 64 words or spread over the memory, in every second round
+  // behind a held scrub correction. The registers take the first two corrections, and every
+  // later one marks its block. Every flipped word must be written back without another read by a
+  // user, every corrected read counted, and no correction dropped.
+  task automatic user_fix_burst(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      int flips = 3 + round % 8;
+      bit behind_scrub = (round % 2) == 1;
+      bit one_block = (round % 3) != 2;
+      int block = $urandom_range(DEPTH / 64 - 1);
+      int scrubbed;
+      int words[26];
+      int order[$];
+      int dropped_before;
+      int marked_before;
+      int ce_before;
+      int found_before;
+      int reads;
+
+      scrub_en = behind_scrub;
+      for (int n = 0; n < 8 && (m_credit > 0 || m_revisit); n++) step();
+      repeat (4) step();
+      wait_quiet();
+      scrubbed = behind_scrub ? m_scrub_addr : -1;
+      // flipped words first, then 16 clean ones, none of them the scrubbed word
+      for (int w = 0; w < flips + 16; w++) begin
+        bit taken;
+        do begin
+          words[w] = (one_block && w < flips) ? block * 64 + $urandom_range(63) :
+              $urandom_range(DEPTH - 1);
+          taken = words[w] == scrubbed;
+          for (int v = 0; v < w; v++) if (words[v] == words[w]) taken = 1;
+        end while (taken);
+      end
+      if (behind_scrub) begin
+        issue_write(scrubbed, random_word());
+        step();
+      end
+      for (int w = 0; w < flips + 16; w++) begin
+        issue_write(words[w], random_word());
+        step();
+      end
+      step();
+      if (behind_scrub) plant(scrubbed, $urandom_range(CODE_W - 1));
+      for (int w = 0; w < flips; w++) plant(words[w], $urandom_range(CODE_W - 1));
+      // the flipped words back to back in a random order, then mixed with clean ones
+      for (int w = 0; w < flips; w++) order.push_back(words[w]);
+      order.shuffle();
+      for (int n = 0; n < 48; n++) order.push_back(words[flips + $urandom_range(15)]);
+      dropped_before = dropped;
+      marked_before = marked;
+      ce_before = counted_ce;
+      found_before = found_ce;
+
+      if (behind_scrub) begin
+        scrub_tick = 1;
+        step();
+        step();
+      end
+      reads = order.size();
+      for (int n = 0; n < reads; n++) begin
+        issue_read(order[n]);
+        step();
+      end
+      repeat (4) step();
+      wait_quiet();
+      scrub_en = 0;
+
+      expect_equal($sformatf("burst %0d: dropped", round), dropped - dropped_before, 0);
+      checks++;
+      if (marked - marked_before < 1)
+        fail($sformatf("burst %0d: %0d flipped words read back to back marked no block", round,
+                       flips));
+      for (int w = 0; w < flips; w++)
+        expect_equal($sformatf("burst %0d: flipped word %0d repaired", round, words[w]),
+                     distance(words[w]), 0);
+      if (behind_scrub)
+        expect_equal($sformatf("burst %0d: scrubbed word repaired", round), distance(scrubbed), 0);
+      expect_equal($sformatf("burst %0d: corrected reads counted", round), counted_ce - ce_before,
+                   found_ce - found_before);
+      checks++;
+      if (found_ce - found_before < flips + int'(behind_scrub))
+        fail($sformatf("burst %0d: %0d corrected reads for %0d flipped words", round,
+                       found_ce - found_before, flips + int'(behind_scrub)));
+    end
+    check_storage("after the bursts of flipped words");
   endtask
 
   // random traffic under upsets, scrubbing, init reruns and resets
@@ -1710,8 +1882,9 @@ module edac_mem_agent #(
   task automatic control_flips(int flips);
     int fixes_before = fix_pulses;
     int planted = 0;
-    int widths[4] = '{ADDR_W + 2, ADDR_W + 5, ADDR_W + 3, ADDR_W + 2};
-    int steer[4] = '{ADDR_W, ADDR_W + 3, ADDR_W + 1, ADDR_W};
+    int words = (BACKEND == 1) ? 7 : 4;
+    int widths[7] = '{ADDR_W + 2, ADDR_W + 5, ADDR_W + 3, ADDR_W + 2, 33, ADDR_W + 2, 7};
+    int steer[7] = '{ADDR_W, ADDR_W + 3, ADDR_W + 1, ADDR_W, 0, ADDR_W, 5};
     scrub_en = 1;
     for (int n = 0; planted < flips; n++) begin
       int roll;
@@ -1731,7 +1904,7 @@ module edac_mem_agent #(
         if (distance(addr) < 1) plant(addr, $urandom_range(CODE_W - 1));
       end
       if (n % 16 == 7) begin
-        int word = planted % 4;
+        int word = planted % words;
         int copy = $urandom_range(2);
         int bit_index = (planted % 8 < 4) ? steer[word] : $urandom_range(widths[word] - 1);
         g_access.flip_copy(word, copy, bit_index);
@@ -1775,17 +1948,24 @@ module edac_mem_agent #(
         control_flips(400);
         break;
       end
+      if (round == 0 && fix_burst_only) begin
+        if (BACKEND == 1) user_fix_burst(48);
+        break;
+      end
       if (round == 0) begin
         if (!fix_pair_only) directed();
         if (BACKEND == 0) fix_pair_writeback(fix_pair_only ? 64 : 8);
-        else user_fix_behind_scrub(fix_pair_only ? 32 : 8);
+        else begin
+          user_fix_behind_scrub(fix_pair_only ? 32 : 8);
+          user_fix_burst(fix_pair_only ? 16 : 8);
+        end
       end
       if (fix_pair_only) break;
     end
     check_storage("end");
     $display("memory %0d: %0d user read and scrub corrections in one cycle", MEM_ID, fix_pairs);
     expect_equal("scrub corrections lost", lost_scrub, 0);
-    if (BACKEND == 0) expect_equal("user read corrections dropped", dropped, 0);
+    expect_equal("user read corrections dropped", dropped, 0);
     expect_equal("corrected words counted", counted_ce, found_ce);
     expect_equal("uncorrectable words counted", counted_ue, found_ue);
     if (BACKEND == 1) expect_equal("reports dropped by the macro", drops, 0);
