@@ -121,9 +121,11 @@ The (64,56) code and all smaller codes are Hsiao codes. For ``DATA_W`` data bits
 
 ``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``, ``err_drop``, ``err_drop_ue``, ``tmr_fix``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with a user read port, a scrub read port, a write port and two write-back ports, all usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. An address past the last word of a flop array whose depth is not a power of two reads as zero. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high.
 
-Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A credit is spent on one scrub read, which on a flop array goes to the scrub port in the next cycle and on a macro waits for a cycle with no user access and no write-back. The scrubber's write-back register holds one word, and both backends have a second write-back register for the corrections of user reads. A correction of a scrub read must never be dropped, because its word would keep the flip for a whole pass. On the macro the scrub read's cycle must therefore also follow a cycle without a read, and no correction may arrive in it, so that the scrubber's register is free when the scrub read's own correction comes two cycles later. A macro's scrubber spends up to four cycles on a corrected word (the read, two cycles of wait and the write-back) and two on a clean word, which matters only at a SCRUB_INTERVAL of a few cycles. The flop backend decodes scrub reads in stages of their own, and a scrub read never waits for its report. The error port carries one report a cycle, so a scrub report that comes in the cycle of a user read's report is dropped from it and given on ``err_drop`` (with ``err_drop_ue`` for an uncorrectable word) instead, which the unit counts and reports as lost. A flop array has a second write-back register and port for the corrections of user reads, so a user read's correction and a scrub correction of the same cycle are both kept. Each register writes its word back in the cycle after it takes it, beside a functional write to any other word, so both registers are free for the next corrections in every cycle and no correction found in a flop array is dropped. A scrub correction is written back three cycles after its scrub read, whether its report is dropped or not. When both corrections are of the same word, both registers write the same corrected word. A functional write to the word itself in any cycle from the read to the write-back supersedes the correction, which is dropped because the word now holds new data. The macro writes a corrected word back on a later cycle without any access, the user read register first, and a functional write that reaches the same word first cancels it. A held write-back takes an idle cycle before a pending scrub read of the macro, so that a scrub tick every cycle cannot starve write-backs. ``init_busy`` is high for exactly DEPTH cycles after reset, or from the cycle after ``init_start``, and ``init_start`` during a sweep restarts it and drops a held write-back. ``scrub_wrap`` pulses the cycle after the scrub read of the last word. MEM_ID names the memory to the bound checker and the testbench; the unit's error port adds the memory ID.
+Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A credit is spent on one scrub read, which on a flop array goes to the scrub port in the next cycle and on a macro waits for a cycle with no user access and no write-back. The scrubber's write-back register holds one word, and both backends have a second write-back register for the corrections of user reads. Each register holds the corrected codeword, that is the decoder's corrected data with the stored check bits, of which a check bit named by a syndrome of weight one is put right, and the storage takes it as it is. A flip in a held codeword is therefore written back as a correctable word, which the next read of it corrects and counts. A correction of a scrub read must never be dropped, because its word would keep the flip for a whole pass. On the macro the scrub read's cycle must therefore also follow a cycle without a read, and no correction may arrive in it, so that the scrubber's register is free when the scrub read's own correction comes two cycles later. A macro's scrubber spends up to four cycles on a corrected word (the read, two cycles of wait and the write-back) and two on a clean word, which matters only at a SCRUB_INTERVAL of a few cycles. The flop backend decodes scrub reads in stages of their own, and a scrub read never waits for its report. The error port carries one report a cycle, so a scrub report that comes in the cycle of a user read's report is dropped from it and given on ``err_drop`` (with ``err_drop_ue`` for an uncorrectable word) instead, which the unit counts and reports as lost. A flop array has a second write-back register and port for the corrections of user reads, so a user read's correction and a scrub correction of the same cycle are both kept. Each register writes its word back in the cycle after it takes it, beside a functional write to any other word, so both registers are free for the next corrections in every cycle and no correction found in a flop array is dropped. A scrub correction is written back three cycles after its scrub read, whether its report is dropped or not. When both corrections are of the same word, both registers write the same corrected word. A functional write to the word itself in any cycle from the read to the write-back supersedes the correction, which is dropped because the word now holds new data. The macro writes a corrected word back on a later cycle without any access, the user read register first, and a functional write that reaches the same word first cancels it. A held write-back takes an idle cycle before a pending scrub read of the macro, so that a scrub tick every cycle cannot starve write-backs. ``init_busy`` is high for exactly DEPTH cycles after reset, or from the cycle after ``init_start``, and ``init_start`` during a sweep restarts it and drops a held write-back. ``scrub_wrap`` pulses the cycle after the scrub read of the last word. MEM_ID names the memory to the bound checker and the testbench; the unit's error port adds the memory ID.
 
-On the macro a user read's correction takes the user read register when it is free. When that register holds another word, the correction goes to the scrubber's register, and when the scrubber's register holds a scrub correction of another word, that correction is evicted and the scrubber reads its word again. No scrub read issues while a scrub correction is held, so the evicted word is the scrubber's last read. The scrubber steps its address back to it and reads it at its next chance without spending a credit, so the rest of the sweep keeps its schedule, and ``scrub_wrap`` does not pulse for such a read. A correction of a word that a held correction already covers is not stored. A user read's correction is therefore dropped only when both registers hold user read corrections of two other words, which takes users reading three different flipped words of one macro with no idle cycle of the port between the first correction and the third. Its word is then corrected by its next read or by the sweep. A re-read adds one scrub read and its write-back, a few cycles after the busy stretch, which stays inside the 768 cycles of the bound.
+On the macro a user read's correction takes the user read register when it is free. When that register holds another word, the correction goes to the scrubber's register, and when the scrubber's register holds a scrub correction of the word just behind the sweep's address, that correction is evicted and the scrubber reads its word again. No scrub read issues while a correction is held, so a held sweep correction is always of that word, the sweep's last read. The scrubber steps its address back to it and reads it at its next chance without spending a credit, so the rest of the sweep keeps its schedule, and ``scrub_wrap`` does not pulse for such a read. A re-read adds one scrub read and its write-back, a few cycles after the busy stretch, which stays inside the 768 cycles of the bound. A correction of a word that a held correction already covers is not stored.
+
+When both registers hold corrections of other words and the scrubber's register cannot be evicted, the correction marks its word's block for a rescan instead. The macro is divided into 32 blocks of 64 words, and the marks are one bit per block in a TMR word (``u_scrub.g_rescan.u_mark_word``), so any number of corrections found in a busy stretch is kept, and one that finds its block already marked adds nothing. The block of a new mark waits one cycle in a TMR word of its own (``u_scrub.g_rescan.u_pend_word``), so that the decode and the write cancel of the correction stay off the marks. A tree walk can read a flipped word in every cycle for about 600 cycles, so no queue of corrections short of one entry per read would cover it. When no rescan runs, the scrubber takes the lowest marked block, clears its mark and reads its 64 words in order through the read stages, one read in each cycle in which a scrub read could issue and the sweep has neither a credit nor a word to read again, whether ``scrub_en`` is set or not. The rescan's position is another TMR word (``u_scrub.g_rescan.u_rescan_word``). A rescan read is reported and its correction is written back as a scrub read's is. A user read's correction evicts it only when it is of the word just behind the sweep's address, which the sweep then reads again, so eviction is decided by the address alone and no flipped flag of a read in flight can step the sweep back past a word. A mark set during the rescan of its own block stays set, so that block is read once more. Each rescan read takes at most four cycles of the port (the read, two cycles of wait and the write-back), so the rescan of a block ends within 256 cycles in which the users and the sweep leave the port free, and all 32 blocks within 8,192 such cycles. A rescan read can hold back a sweep read by those four cycles once per credit and never takes a cycle that the sweep wants, so the sweep and its bound are unchanged. The capture rings' users take at most 4 of every 64 cycles and a tree bank's users hold its port for one walk of about 600 cycles per event, so a marked word is written back a few thousand cycles after the busy stretch that marked it. A marked word is also read by the sweep within its bound, so the bound holds for it in either case. No correction is dropped on either backend, and the bound checker asserts that every correction is held, covered by a held correction of its word or marked, that a mark stays until the rescan of its block starts and that a rescan moves only with its reads. An init sweep clears the marks and ends a rescan, because it rewrites every word.
 
 The control state of the wrapper and its scrubber is held in TMR words written every cycle, and ``tmr_fix`` pulses for a cycle when one of them was corrected. Every unit ORs it into its own ``tmr_fix``, except the front end and the error log, which have no fix output and leave it open, so a corrected copy in their memories is voted but not counted in TMR_FIX. ``edac_control`` flips one bit of one copy of these words every 16 cycles, 400 flips in each of the three test memories under reads, writes and corrections, and checks every port operation against its own model and one ``tmr_fix`` pulse per flip, and ``record_tmr`` and ``tree_wrapper_upset`` flip them in the record writer's and the tree engine's memories (``make test``). The names below are relative to each ``crs_ram_secded`` instance.
 
@@ -142,13 +144,16 @@ The control state of the wrapper and its scrubber is held in TMR words written e
      - The sweep position lives for ever. A flip would leave part of the memory out of a sweep or read a word again
    * - ``u_scrub.u_wb_word`` (``wb_valid_reg``, ``wb_scrub_reg``, ``wb_addr_reg``), ``g_flop.u_user_wb_word`` or ``g_macro.u_user_wb_word`` (``user_wb_valid_reg``, ``user_wb_addr_reg``)
      - TMR word, written every cycle
-     - A flipped valid bit or address would write a stale word, or a word to the wrong address, with fresh check bits
-   * - ``user_wb_data_reg``, ``u_scrub.wb_data_reg``
-     - None, data
-     - The corrected word held for its write-back, encoded when it is written. A flip writes the flipped word back with fresh check bits, which changes that word for every later read until it is rewritten
+     - A flipped valid bit or address would write a stale word, or a word to the wrong address, with good check bits
+   * - ``u_scrub.g_rescan.u_pend_word`` (``pend_reg``, ``pend_block_reg``), ``u_scrub.g_rescan.u_mark_word`` (``mark_reg``), ``u_scrub.g_rescan.u_rescan_word`` (``rescan_reg``, ``rescan_block_reg``, ``rescan_offset_reg``), macro only
+     - TMR word, written every cycle
+     - A lost mark would leave a flipped word to the sweep, and a flipped position would leave words of a block out of its rescan or read them twice
+   * - ``g_flop.user_wb_code_reg`` or ``g_macro.user_wb_code_reg``, ``u_scrub.wb_code_reg``
+     - SECDED codeword, data register
+     - The corrected codeword held for its write-back and written as it is. A flip is written back as a correctable word, which the next read corrects and counts
    * - ``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``
      - None, pipeline registers
-     - Each value is held one cycle. A flip changes one read response or one report. A flip of ``s2_data_reg`` or ``sc2_data_reg`` in the cycle of a correction is also written back
+     - Each value is held one cycle. A flip changes one read response or one report. A flip of ``s2_data_reg``, ``s2_check_reg``, ``sc2_data_reg`` or ``sc2_check_reg`` in the cycle of a correction is held and written back as a correctable word. A flip of ``s2_addr_reg``, ``sc2_addr_reg``, ``s1_addr_reg``, ``sc1_addr_reg`` or of a fresh bit while the read is corrected writes the corrected word to another word, or over a newer functional write, with good check bits, which no later read finds. A flip of ``s2_ce_reg``, ``s2_ue_reg``, ``sc2_ce_reg`` or ``sc2_ue_reg`` adds or loses one report and one count, and on a clean word a write-back of its own value
 
 .. list-table::
    :header-rows: 1
@@ -245,7 +250,7 @@ The control state of the wrapper and its scrubber is held in TMR words written e
      - 4,096
      - 2,048
 
-A sweep takes DEPTH x SCRUB_INTERVAL cycles plus the longest stretch in which the port cannot take a credit. Credits are never lost while that stretch stays below three tick intervals. A flop array takes a credit in the cycle after it is given whatever its users do, so a flipped word is read within DEPTH x SCRUB_INTERVAL cycles of the flip and written back at most DEPTH x SCRUB_INTERVAL + 3 cycles after it (4,099 cycles for a 16-word array at the reset SCRUB_INTERVAL). The slowest memories are the macros, at most 525,056 cycles, below the limit of 2,000,000 cycles, which holds for SCRUB_INTERVAL up to 976. A bank's init sweep after BANK_CLEAR rewrites every word and holds the scrubber for its 2,048 cycles. The testbench of ``crs_ram_secded`` checks that a flop array under a user read in every cycle is swept in DEPTH x SCRUB_INTERVAL cycles, and that under a functional write to another word and an error-free user read in every cycle, for four sweeps at SCRUB_INTERVAL 4 and 9, every word flipped at a random time is written back within DEPTH x SCRUB_INTERVAL + 3 cycles of its flip (the worst seen was the bound itself), with one scrub report and one write-back per flip and one scrub read per tick. It also writes a word in each cycle from its scrub read to the cycle after its write-back and checks that the correction is dropped up to the write-back and that the word keeps the written data. Under a user read that finds an error in every cycle, of an uncorrectable word and in a second run in turn of it and of a correctable word flipped again after each write-back, for four sweeps at SCRUB_INTERVAL 4 and 9, it checks the same bound for words flipped at random times, that every scrub report of those runs is dropped with ``err_drop``, and that the reports and dropped reports together equal the error-finding reads of its own model (``edac_s1`` and ``edac_s2``, ``make test``). A user read and a scrub read that find a correctable word in the same cycle, of two words or of one, must both be written back corrected in the next cycle and both counted, the scrub report as a dropped one (64 rounds in ``edac_fix_pair`` and 8 in each of ``edac_s1`` and ``edac_s2``, ``make test``). On the macro, user reads back to back follow a scrub read of a flipped word, and the test checks against its own model that the correction of one flipped word read by a user is kept beside the held scrub correction, that a second evicts the scrub correction and the scrubber reads its word again without a credit, that a third is dropped, and that a user read of the scrubbed word itself is covered by the held correction, with every corrected read counted (32 rounds in ``edac_fix_pair`` and 8 in each of ``edac_s1`` and ``edac_s2``), and ``top_scrub_sweep`` checks every memory of the block against the limit with the ADC stopped. ``top_scrub_traffic`` flips one bit in every word of every memory under back-to-back events with payload backpressure and checks each memory against the bound of the interface specification (Errors), DEPTH x SCRUB_INTERVAL cycles plus 768 on a macro, scanning every 2,048 cycles. The table gives its figures at the reset SCRUB_INTERVAL, each the first scan that found no flipped word, and every memory was inside its bound.
+A sweep takes DEPTH x SCRUB_INTERVAL cycles plus the longest stretch in which the port cannot take a credit. Credits are never lost while that stretch stays below three tick intervals. A flop array takes a credit in the cycle after it is given whatever its users do, so a flipped word is read within DEPTH x SCRUB_INTERVAL cycles of the flip and written back at most DEPTH x SCRUB_INTERVAL + 3 cycles after it (4,099 cycles for a 16-word array at the reset SCRUB_INTERVAL). The slowest memories are the macros, at most 525,056 cycles, below the limit of 2,000,000 cycles, which holds for SCRUB_INTERVAL up to 976. A bank's init sweep after BANK_CLEAR rewrites every word and holds the scrubber for its 2,048 cycles. The testbench of ``crs_ram_secded`` checks that a flop array under a user read in every cycle is swept in DEPTH x SCRUB_INTERVAL cycles, and that under a functional write to another word and an error-free user read in every cycle, for four sweeps at SCRUB_INTERVAL 4 and 9, every word flipped at a random time is written back within DEPTH x SCRUB_INTERVAL + 3 cycles of its flip (the worst seen was the bound itself), with one scrub report and one write-back per flip and one scrub read per tick. It also writes a word in each cycle from its scrub read to the cycle after its write-back and checks that the correction is dropped up to the write-back and that the word keeps the written data. Under a user read that finds an error in every cycle, of an uncorrectable word and in a second run in turn of it and of a correctable word flipped again after each write-back, for four sweeps at SCRUB_INTERVAL 4 and 9, it checks the same bound for words flipped at random times, that every scrub report of those runs is dropped with ``err_drop``, and that the reports and dropped reports together equal the error-finding reads of its own model (``edac_s1`` and ``edac_s2``, ``make test``). A user read and a scrub read that find a correctable word in the same cycle, of two words or of one, must both be written back corrected in the next cycle and both counted, the scrub report as a dropped one (64 rounds in ``edac_fix_pair`` and 8 in each of ``edac_s1`` and ``edac_s2``, ``make test``). On the macro, user reads back to back follow a scrub read of a flipped word, and the test checks against its own model that the correction of one flipped word read by a user is kept beside the held scrub correction, that a second evicts the scrub correction and the scrubber reads its word again without a credit, that a third marks its block and the 64 reads of the rescan write it back, and that a user read of the scrubbed word itself is covered by the held correction, with every corrected read counted (32 rounds in ``edac_fix_pair`` and 8 in each of ``edac_s1`` and ``edac_s2``). Under a user read in every cycle, 3 to 10 flipped words of the macro are read back to back, all in one block or spread over the macro, with and without a held scrub correction before them, and every flipped word must be written back without a further user read, with no correction dropped and every corrected read counted (48 rounds in ``edac_fix_burst``, 16 in ``edac_fix_pair`` and 8 in each of ``edac_s1`` and ``edac_s2``). ``top_scrub_sweep`` checks every memory of the block against the limit with the ADC stopped. ``top_scrub_traffic`` flips one bit in every word of every memory under back-to-back events with payload backpressure and checks each memory against the bound of the interface specification (Errors), DEPTH x SCRUB_INTERVAL cycles plus 768 on a macro, scanning every 2,048 cycles. The table gives its figures at the reset SCRUB_INTERVAL, each the first scan that found no flipped word, and every memory was inside its bound.
 
 Register protection
 ~~~~~~~~~~~~~~~~~~~
