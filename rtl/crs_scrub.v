@@ -236,8 +236,8 @@ module crs_scrub #(
       assign rescan_want = rescan_reg;
       assign rescan_last = (&rescan_offset_reg) | (rescan_addr == LAST_ADDR);
 
-      // A mark set in the cycle that its block's rescan starts is kept, so that block is read
-      // once more, because the read that would have found the word may already have passed.
+      // A mark that comes while its block's rescan starts or runs stays set, so the block is read
+      // once more, because the rescan may already have passed the word.
       always @(*) begin
         mark_next = (mark_reg & ~start_bit) | set_bit;
         rescan_next = rescan_reg;
