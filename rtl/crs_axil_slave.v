@@ -35,43 +35,53 @@ module crs_axil_slave (
     input  [31:0] rd_data,
     input         rd_error,
 
-    // corrections of the write and read state
-    output [6:0] fix
+    // corrections of the write and read state, and of the held request
+    output [6:0] fix,
+    output       held_fix
 );
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam ADDR_W = 18;
+  localparam ADDR_PART_W = 6;
+  localparam ADDR_PARTS = ADDR_W / ADDR_PART_W;
+  localparam LANES = 4;
+  localparam LANE_W = 9;
 
-  wire        aw_valid;
-  reg  [17:0] aw_addr_reg;
-  wire        w_valid;
-  reg  [31:0] w_data_reg;
-  reg  [ 3:0] w_strb_reg;
-  wire        wr_started;
-  wire        b_valid;
-  wire [ 1:0] b_resp;
-  reg         aw_valid_next;
-  reg         w_valid_next;
-  reg         wr_started_next;
-  reg         b_valid_next;
-  reg  [ 1:0] b_resp_next;
+  wire                  aw_valid;
+  wire [          17:0] aw_addr;
+  wire                  w_valid;
+  wire [          31:0] w_data;
+  wire [           3:0] w_strb;
+  wire                  wr_started;
+  wire                  b_valid;
+  wire [           1:0] b_resp;
+  reg                   aw_valid_next;
+  reg                   w_valid_next;
+  reg                   wr_started_next;
+  reg                   b_valid_next;
+  reg  [           1:0] b_resp_next;
 
-  wire        ar_valid;
-  reg  [17:0] ar_addr_reg;
-  wire        rd_started;
-  wire        r_valid;
-  reg  [31:0] r_data_reg;
-  wire [ 1:0] r_resp;
-  reg         ar_valid_next;
-  reg         rd_started_next;
-  reg         r_valid_next;
-  reg  [ 1:0] r_resp_next;
+  wire                  ar_valid;
+  wire [          17:0] ar_addr;
+  wire                  rd_started;
+  wire                  r_valid;
+  reg  [          31:0] r_data_reg;
+  wire [           1:0] r_resp;
+  reg                   ar_valid_next;
+  reg                   rd_started_next;
+  reg                   r_valid_next;
+  reg  [           1:0] r_resp_next;
 
-  wire        aw_take;
-  wire        w_take;
-  wire        ar_take;
-  wire        wr_finish;
-  wire        rd_finish;
+  wire                  aw_take;
+  wire                  w_take;
+  wire                  ar_take;
+  wire                  wr_finish;
+  wire                  rd_finish;
+
+  wire [ADDR_PARTS-1:0] aw_addr_fix;
+  wire [ADDR_PARTS-1:0] ar_addr_fix;
+  wire [     LANES-1:0] w_lane_fix;
 
   // a request is taken only while its response slot is free, so every request executes in the
   // cycle after its last handshake and reads and writes of one cycle see the same state
@@ -91,9 +101,9 @@ module crs_axil_slave (
   // write path
   assign wr_valid = aw_valid & w_valid;
   assign wr_first = wr_valid & ~wr_started;
-  assign wr_addr = aw_addr_reg;
-  assign wr_data = w_data_reg;
-  assign wr_strb = w_strb_reg;
+  assign wr_addr = aw_addr;
+  assign wr_data = w_data;
+  assign wr_strb = w_strb;
   assign wr_finish = wr_valid & wr_done;
 
   always @(*) begin
@@ -159,18 +169,43 @@ module crs_axil_slave (
       .fix(fix[3])
   );
 
-  always @(posedge clk) begin
-    if (aw_take) aw_addr_reg <= s_axil_awaddr;
-    if (w_take) begin
-      w_data_reg <= s_axil_wdata;
-      w_strb_reg <= s_axil_wstrb;
+  // The held request lives from its handshake to its execution, so a flip would write another
+  // register or value. The words are narrow to keep their votes short in front of the decode.
+  genvar part;
+  generate
+    for (part = 0; part < ADDR_PARTS; part = part + 1) begin : g_aw_addr
+      crs_tmr_word #(
+          .WIDTH(ADDR_PART_W),
+          .RESET({ADDR_PART_W{1'b0}})
+      ) u_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(aw_take),
+          .wr_data(s_axil_awaddr[part*ADDR_PART_W+:ADDR_PART_W]),
+          .value(aw_addr[part*ADDR_PART_W+:ADDR_PART_W]),
+          .fix(aw_addr_fix[part])
+      );
     end
-  end
+
+    for (part = 0; part < LANES; part = part + 1) begin : g_w_lane
+      crs_tmr_word #(
+          .WIDTH(LANE_W),
+          .RESET({LANE_W{1'b0}})
+      ) u_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(w_take),
+          .wr_data({s_axil_wstrb[part], s_axil_wdata[part*8+:8]}),
+          .value({w_strb[part], w_data[part*8+:8]}),
+          .fix(w_lane_fix[part])
+      );
+    end
+  endgenerate
 
   // read path
   assign rd_valid  = ar_valid;
   assign rd_first  = ar_valid & ~rd_started;
-  assign rd_addr   = ar_addr_reg;
+  assign rd_addr   = ar_addr;
   assign rd_finish = ar_valid & rd_done;
 
   always @(*) begin
@@ -220,8 +255,25 @@ module crs_axil_slave (
       .fix(fix[6])
   );
 
+  generate
+    for (part = 0; part < ADDR_PARTS; part = part + 1) begin : g_ar_addr
+      crs_tmr_word #(
+          .WIDTH(ADDR_PART_W),
+          .RESET({ADDR_PART_W{1'b0}})
+      ) u_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(ar_take),
+          .wr_data(s_axil_araddr[part*ADDR_PART_W+:ADDR_PART_W]),
+          .value(ar_addr[part*ADDR_PART_W+:ADDR_PART_W]),
+          .fix(ar_addr_fix[part])
+      );
+    end
+  endgenerate
+
+  assign held_fix = (|aw_addr_fix) | (|w_lane_fix) | (|ar_addr_fix);
+
   always @(posedge clk) begin
-    if (ar_take) ar_addr_reg <= s_axil_araddr;
     if (rd_finish) r_data_reg <= rd_error ? 32'd0 : rd_data;
   end
 

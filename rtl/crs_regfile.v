@@ -181,7 +181,8 @@ module crs_regfile #(
   localparam FIX_LOG_WAIT = 36;
   localparam FIX_BANK_CHECK = 37;
   localparam FIX_SCRUB_TICK = 44;
-  localparam FIX_WORDS = 45;
+  localparam FIX_AXIL_HELD = 45;
+  localparam FIX_WORDS = 46;
   localparam FIX_TOTAL = FIX_WORDS + 2 * CFG_WORDS;
 
   // byte strobes to a bit mask
@@ -321,7 +322,8 @@ module crs_regfile #(
       .rd_done(rd_done),
       .rd_data(rd_data),
       .rd_error(rd_error),
-      .fix(fix_vector[FIX_AXIL+:7])
+      .fix(fix_vector[FIX_AXIL+:7]),
+      .held_fix(fix_vector[FIX_AXIL_HELD])
   );
 
   // address spaces
