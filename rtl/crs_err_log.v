@@ -52,11 +52,15 @@ module crs_err_log #(
   wire                          own_drop_ue;
 
   // two entries per source, the first of each source takes part in the pick
-  reg     [        SOURCES-1:0] first_valid_reg;
-  reg     [        SOURCES-1:0] first_old_reg;
+  wire    [        SOURCES-1:0] first_valid;
+  wire    [        SOURCES-1:0] first_old;
   reg     [ENTRY_W*SOURCES-1:0] first_entry_reg;
-  reg     [        SOURCES-1:0] second_valid_reg;
+  wire    [        SOURCES-1:0] second_valid;
   reg     [ENTRY_W*SOURCES-1:0] second_entry_reg;
+  wire    [        SOURCES-1:0] first_valid_next;
+  wire    [        SOURCES-1:0] first_old_next;
+  wire    [        SOURCES-1:0] second_valid_next;
+  wire    [        SOURCES-1:0] source_fix;
 
   wire    [        SOURCES-1:0] candidate;
   wire    [        SOURCES-1:0] pick;
@@ -70,22 +74,27 @@ module crs_err_log #(
   wire                          kept_any;
   wire                          kept_any_old;
   wire    [        SOURCES-1:0] collide;
+  wire    [        SOURCES-1:0] collided;
   wire    [ENTRY_W*SOURCES-1:0] src_entry;
 
-  reg     [          PTR_W-1:0] head_reg;
-  reg     [          PTR_W-1:0] tail_reg;
-  reg     [                4:0] count_reg;
-  reg                           overflow_reg;
-  reg                           overflow_event_reg;
-  reg     [        COUNT_W-1:0] ce_count_reg;
-  reg     [        COUNT_W-1:0] ue_count_reg;
+  wire    [          PTR_W-1:0] head;
+  wire    [          PTR_W-1:0] tail;
+  wire    [                4:0] count_value;
+  wire                          full_drop;
+  wire                          lost;
+  wire                          full_dropped;
+  wire                          lost_held;
+  wire                          cause;
+  wire                          overflow_held;
+  wire    [                6:0] word_fix;
+  wire                          ram_fix;
+  wire    [                1:0] count_fix;
   reg     [        COUNT_W-1:0] ce_sum;
   reg     [        COUNT_W-1:0] ue_sum;
 
   wire                          ram_init_busy;
   wire                          log_full;
   wire                          push;
-  wire                          drop;
   wire                          pop_take;
   wire    [        ENTRY_W-1:0] rsp_entry;
   wire                          rsp_valid;
@@ -139,7 +148,7 @@ module crs_err_log #(
               ((h < g) ? (rival_mem <= own_mem) : (rival_mem < own_mem));
         end
       end
-      assign candidate[g] = first_valid_reg[g] & first_old_reg[g];
+      assign candidate[g] = first_valid[g] & first_old[g];
       assign pick[g] = candidate[g] & ~|beaten;
     end
   endgenerate
@@ -154,38 +163,50 @@ module crs_err_log #(
   assign pick_any = |candidate;
 
   // the holding stage drains one entry per cycle once the array is swept
-  assign pop_take = pop & (count_reg != 5'd0);
-  assign log_full = (count_reg == DEPTH[4:0]) & ~pop_take;
+  assign pop_take = pop & (count_value != 5'd0);
+  assign log_full = (count_value == DEPTH[4:0]) & ~pop_take;
   assign taken = ram_init_busy ? {SOURCES{1'b0}} : pick;
   assign push = pick_any & ~ram_init_busy & ~log_full;
 
   // what stays after the drain, a second entry moving up is younger than every first entry
   always @(*) begin
     for (s = 0; s < SOURCES; s = s + 1) begin
-      kept_valid[s]  = taken[s] ? second_valid_reg[s] : first_valid_reg[s];
-      kept_old[s]    = ~taken[s] & first_old_reg[s];
-      kept_second[s] = ~taken[s] & second_valid_reg[s];
+      kept_valid[s]  = taken[s] ? second_valid[s] : first_valid[s];
+      kept_old[s]    = ~taken[s] & first_old[s];
+      kept_second[s] = ~taken[s] & second_valid[s];
     end
   end
 
   assign kept_any = |kept_valid;
   assign kept_any_old = |(kept_valid & kept_old);
   assign collide = src_valid & kept_valid & kept_second;
-  assign drop = (pick_any & ~ram_init_busy & log_full) | (|collide);
+  assign full_drop = pick_any & ~ram_init_busy & log_full;
+  assign lost = (|rep_lost) | own_drop_valid;
 
   // a new report joins the oldest batch only when nothing else is held
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      first_valid_reg  <= {SOURCES{1'b0}};
-      first_old_reg    <= {SOURCES{1'b0}};
-      second_valid_reg <= {SOURCES{1'b0}};
-    end else begin
-      first_valid_reg <= kept_valid | src_valid;
-      first_old_reg    <= (kept_valid & (kept_old | {SOURCES{~kept_any_old}})) |
-          (~kept_valid & src_valid & {SOURCES{~kept_any}});
-      second_valid_reg <= kept_second | (src_valid & kept_valid);
+  assign first_valid_next = kept_valid | src_valid;
+  assign first_old_next = (kept_valid & (kept_old | {SOURCES{~kept_any_old}})) |
+      (~kept_valid & src_valid & {SOURCES{~kept_any}});
+  assign second_valid_next = kept_second | (src_valid & kept_valid);
+
+  // Each source's held entries steer the pick and the drain, so their flags are TMR words, one
+  // per source to keep the votes in front of the pick short. A collision is registered with them,
+  // and the overflow is formed from the registered causes, which takes the pick off its path.
+  generate
+    for (g = 0; g < SOURCES; g = g + 1) begin : g_source
+      crs_tmr_word #(
+          .WIDTH(4),
+          .RESET(4'd0)
+      ) u_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data({collide[g], second_valid_next[g], first_old_next[g], first_valid_next[g]}),
+          .value({collided[g], second_valid[g], first_old[g], first_valid[g]}),
+          .fix(source_fix[g])
+      );
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     for (s = 0; s < SOURCES; s = s + 1) begin
@@ -201,26 +222,99 @@ module crs_err_log #(
   end
 
   // fifo pointers
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      head_reg           <= {PTR_W{1'b0}};
-      tail_reg           <= {PTR_W{1'b0}};
-      count_reg          <= 5'd0;
-      overflow_reg       <= 1'b0;
-      overflow_event_reg <= 1'b0;
-      ce_count_reg       <= {COUNT_W{1'b0}};
-      ue_count_reg       <= {COUNT_W{1'b0}};
-    end else begin
-      if (push) tail_reg <= tail_reg + 1'b1;
-      if (pop_take) head_reg <= head_reg + 1'b1;
-      if (push && !pop_take) count_reg <= count_reg + 1'b1;
-      else if (pop_take && !push) count_reg <= count_reg - 1'b1;
-      overflow_reg       <= (overflow_reg & ~clear_overflow) | drop | (|rep_lost) | own_drop_valid;
-      overflow_event_reg <= drop | (|rep_lost) | own_drop_valid;
-      ce_count_reg       <= ce_sum;
-      ue_count_reg       <= ue_sum;
-    end
-  end
+  crs_tmr_word #(
+      .WIDTH(PTR_W),
+      .RESET({PTR_W{1'b0}})
+  ) u_head (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(pop_take),
+      .wr_data(head + 1'b1),
+      .value(head),
+      .fix(word_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(PTR_W),
+      .RESET({PTR_W{1'b0}})
+  ) u_tail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(push),
+      .wr_data(tail + 1'b1),
+      .value(tail),
+      .fix(word_fix[1])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(5),
+      .RESET(5'd0)
+  ) u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(push ^ pop_take),
+      .wr_data(push ? count_value + 5'd1 : count_value - 5'd1),
+      .value(count_value),
+      .fix(word_fix[2])
+  );
+
+  // The causes of a cycle set OVERFLOW from the next cycle on. COUNTERS_CLEAR executes in the
+  // cycle after its acceptance, when the held causes are those of the accepting cycle, so the
+  // clear keeps them and drops only the older ones.
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'd0)
+  ) u_cause (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({lost, full_drop}),
+      .value({lost_held, full_dropped}),
+      .fix(word_fix[3])
+  );
+
+  assign cause = lost_held | full_dropped | (|collided);
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_overflow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data((overflow_held & ~clear_overflow) | cause),
+      .value(overflow_held),
+      .fix(word_fix[4])
+  );
+
+  assign word_fix[5] = |source_fix;
+
+  // a flipped count would add up to 31 CE or UE counts that no error made
+  crs_tmr_word #(
+      .WIDTH(COUNT_W),
+      .RESET({COUNT_W{1'b0}})
+  ) u_ce_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ce_sum),
+      .value(ce_count),
+      .fix(count_fix[0])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(COUNT_W),
+      .RESET({COUNT_W{1'b0}})
+  ) u_ue_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ue_sum),
+      .value(ue_count),
+      .fix(count_fix[1])
+  );
+
+  assign word_fix[6] = |count_fix;
 
   // entry array
   crs_ram_secded #(
@@ -235,9 +329,9 @@ module crs_err_log #(
       .init_start(1'b0),
       .init_busy(ram_init_busy),
       .rd_valid(entry_rd_valid),
-      .rd_addr(head_reg),
+      .rd_addr(head),
       .wr_valid(push),
-      .wr_addr(tail_reg),
+      .wr_addr(tail),
       .wr_data(pick_entry),
       .rsp_valid(rsp_valid),
       .rsp_data(rsp_entry),
@@ -251,17 +345,16 @@ module crs_err_log #(
       .err_addr(own_err_addr),
       .err_drop(own_drop_valid),
       .err_drop_ue(own_drop_ue),
-      .tmr_fix(tmr_fix)
+      .tmr_fix(ram_fix)
   );
 
   assign entry_rsp_valid = rsp_valid;
   assign entry_rsp_data = {1'b1, rsp_entry[ENTRY_W-1], 8'd0, rsp_entry[ENTRY_W-2:0]};
   assign entry_rsp_ue = rsp_ue;
 
-  assign count = count_reg;
-  assign overflow = overflow_reg;
-  assign overflow_event = overflow_event_reg;
-  assign ce_count = ce_count_reg;
-  assign ue_count = ue_count_reg;
+  assign count = count_value;
+  assign overflow = overflow_held | cause;
+  assign overflow_event = cause;
+  assign tmr_fix = ram_fix | (|word_fix);
 
 endmodule

@@ -320,15 +320,15 @@ bind crs_regfile crs_regfile_checker u_checker (
 bind crs_err_log crs_err_log_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .count_reg(count_reg),
-    .head_reg(head_reg),
-    .tail_reg(tail_reg),
+    .count_reg(count_value),
+    .head_reg(head),
+    .tail_reg(tail),
     .push(push),
     .pop_take(pop_take),
     .log_full(log_full),
     .entry_rd_valid(entry_rd_valid),
-    .hold_any(|first_valid_reg),
-    .hold_any_old(|(first_valid_reg & first_old_reg))
+    .hold_any(|first_valid),
+    .hold_any_old(|(first_valid & first_old))
 );
 
 bind crs_reg_events crs_reg_events_checker u_checker (

@@ -1745,7 +1745,7 @@ module tb_regfile;
     step();
     err_valid = '0;
     step(4);
-    flipped_word = dut.u_err_log.head_reg;
+    flipped_word = dut.u_err_log.head;
     dut.u_err_log.u_ram.g_flop.u_ram.mem_array[flipped_word][3] ^= 1'b1;
     expect_read(A_ERRLOG_ENTRY, 32'h8021_0ABC, "log entry read through a corrected bit");
     step(4);
@@ -2200,6 +2200,20 @@ module tb_regfile;
     write_reg(A_IRQ_STATUS, 32'h3FFF);
     write_reg(A_IRQ_ENABLE, 32'h0);
 
+    // OVERFLOW against COUNTERS_CLEAR: a lost report at the error port in the accepting cycle or
+    // later keeps it set, one a cycle earlier is cleared
+    for (int offset = -1; offset <= 2; offset++) begin
+      write_reg(A_CMD, 32'h4);
+      read_reg(A_ERRLOG_STATUS, data);
+      check(!data[8], "OVERFLOW clear before the race");
+      write_with_event(A_CMD, 32'h4, "lost", 0, offset, irq_after);
+      read_reg(A_ERRLOG_STATUS, data);
+      check(data[8] == (offset >= 0), $sformatf(
+            "OVERFLOW with COUNTERS_CLEAR accepted %0d cycles after a lost report: %b", -offset,
+            data[8]));
+    end
+    write_reg(A_CMD, 32'h4);
+
     // every counter against COUNTERS_CLEAR: the count of the accepting cycle is kept. TRIGGERS
     // counts a trigger a cycle after the trigger unit takes it, so its pulse is kept from one
     // cycle later.
@@ -2259,7 +2273,9 @@ module tb_regfile;
              "u_axil.u_ar_valid", "u_axil.u_rd_started", "u_axil.u_read_response", "u_bank_window.g_state",
              "u_bank_window.g_node_low", "g_registered.u_inc", "u_counter.u_pending", "u_set_held",
              "u_fix_count", "u_events.u_irq", "u_scrub_count", "u_scrub_tick", "u_read.u_log_wait", "u_banks.g_check",
-             "u_bank_clear", "u_clear_hold"};
+             "u_bank_clear", "u_clear_hold", "u_axil.g_aw_addr", "u_axil.g_w_lane", "u_axil.g_ar_addr",
+             "u_err_log.g_source", "u_err_log.u_head", "u_err_log.u_tail", "u_err_log.u_count",
+             "u_err_log.u_cause", "u_err_log.u_overflow"};
     do_reset(5);
     wait_init();
     words.delete();
