@@ -161,6 +161,7 @@ module crs_dwt53 (
   wire                           event_fix;
   wire                           outq_fix;
   wire                           errq_fix;
+  wire                           count_fix;
   wire                           entry_bad;
 
   // array responses
@@ -857,7 +858,7 @@ module crs_dwt53 (
       .tmr_fix(errq_fix)
   );
 
-  crs_err_count #(
+  crs_err_tally #(
       .SOURCES(GROUPS + 11)
   ) u_err_count (
       .clk(clk),
@@ -865,12 +866,13 @@ module crs_dwt53 (
       .found_valid({sched_abort, ctl_failed, drop_valid, stage_ue, stage_ce, report_valid}),
       .found_ue({2'b11, drop_ue, 1'b1, {GROUPS{1'b0}}, report_ue}),
       .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .ue_count(err_ue_count),
+      .tmr_fix(count_fix)
   );
 
   assign err_lost  = queue_lost | stage_lost | (|drop_valid);
   assign init_busy = (|mem_init_busy) | outq_init_busy;
-  assign tmr_fix = epoch_fix | event_fix | outq_fix | errq_fix | abort_fix | ue_stage_fix |
+  assign tmr_fix = epoch_fix | event_fix | outq_fix | errq_fix | count_fix | abort_fix | ue_stage_fix |
       (|stage_fix) | (|context_fix);
 
 endmodule

@@ -1,4 +1,4 @@
-module crs_err_count #(
+module crs_err_tally #(
     parameter SOURCES = 1
 ) (
     input                clk,
@@ -6,7 +6,8 @@ module crs_err_count #(
     input  [SOURCES-1:0] found_valid,
     input  [SOURCES-1:0] found_ue,
     output [        2:0] ce_count,
-    output [        2:0] ue_count
+    output [        2:0] ue_count,
+    output               tmr_fix
 );
 
   localparam SUM_W = 5;
@@ -18,10 +19,11 @@ module crs_err_count #(
   wire    [SUM_W-1:0] ue_total;
   wire    [SUM_W-1:0] ce_sent;
   wire    [SUM_W-1:0] ue_sent;
-  reg     [SUM_W-1:0] ce_rest_reg;
-  reg     [SUM_W-1:0] ue_rest_reg;
-  reg     [      2:0] ce_count_reg;
-  reg     [      2:0] ue_count_reg;
+  wire    [SUM_W-1:0] ce_rest;
+  wire    [SUM_W-1:0] ce_rest_next;
+  wire    [SUM_W-1:0] ue_rest_next;
+  wire    [SUM_W-1:0] ue_rest;
+  wire    [      3:0] word_fix;
 
   integer             s;
 
@@ -35,26 +37,63 @@ module crs_err_count #(
   end
 
   // more than seven words in one cycle carry over to the next cycles, so none is lost
-  assign ce_total = ce_rest_reg + ce_found;
-  assign ue_total = ue_rest_reg + ue_found;
-  assign ce_sent  = (ce_total > COUNT_MAX) ? COUNT_MAX : ce_total;
-  assign ue_sent  = (ue_total > COUNT_MAX) ? COUNT_MAX : ue_total;
+  assign ce_total = ce_rest + ce_found;
+  assign ue_total = ue_rest + ue_found;
+  assign ce_sent = (ce_total > COUNT_MAX) ? COUNT_MAX : ce_total;
+  assign ue_sent = (ue_total > COUNT_MAX) ? COUNT_MAX : ue_total;
+  assign ce_rest_next = ce_total - ce_sent;
+  assign ue_rest_next = ue_total - ue_sent;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ce_rest_reg  <= {SUM_W{1'b0}};
-      ue_rest_reg  <= {SUM_W{1'b0}};
-      ce_count_reg <= 3'd0;
-      ue_count_reg <= 3'd0;
-    end else begin
-      ce_rest_reg  <= ce_total - ce_sent;
-      ue_rest_reg  <= ue_total - ue_sent;
-      ce_count_reg <= ce_sent[2:0];
-      ue_count_reg <= ue_sent[2:0];
-    end
-  end
+  // A flipped carry would add or lose up to 31 counts, and a flipped count up to seven, so each is
+  // a TMR word of its own, which keeps the parity of the next value narrow.
+  crs_tmr_word #(
+      .WIDTH(SUM_W),
+      .RESET({SUM_W{1'b0}})
+  ) u_ce_rest (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ce_rest_next),
+      .value(ce_rest),
+      .fix(word_fix[0])
+  );
 
-  assign ce_count = ce_count_reg;
-  assign ue_count = ue_count_reg;
+  crs_tmr_word #(
+      .WIDTH(SUM_W),
+      .RESET({SUM_W{1'b0}})
+  ) u_ue_rest (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ue_rest_next),
+      .value(ue_rest),
+      .fix(word_fix[1])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_ce_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ce_sent[2:0]),
+      .value(ce_count),
+      .fix(word_fix[2])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_ue_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ue_sent[2:0]),
+      .value(ue_count),
+      .fix(word_fix[3])
+  );
+
+  assign tmr_fix = |word_fix;
 
 endmodule

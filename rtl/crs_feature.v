@@ -56,6 +56,7 @@ module crs_feature (
 
   wire array_fix;
   wire errq_fix;
+  wire count_fix;
 
   localparam FRAME_W = 11;
   localparam PEAK_W = 14;
@@ -321,7 +322,7 @@ module crs_feature (
 
   assign {e2_valid, e2_index} = stage_word[1];
   assign {out_valid, out_index} = stage_word[2];
-  assign tmr_fix = energy_fix | fail_fix | (|control_fix) | array_fix | errq_fix;
+  assign tmr_fix = energy_fix | fail_fix | (|control_fix) | array_fix | errq_fix | count_fix;
 
   // the state and accumulator arrays sweep together after reset
   assign init_busy = state_init_busy | energy_init_busy;
@@ -588,7 +589,7 @@ module crs_feature (
   assign err_lost = queue_lost | (|flag_unlogged) | (|energy_drop_valid) | mem_drop_valid;
 
   // every word is counted, also those whose report the queue loses
-  crs_err_count #(
+  crs_err_tally #(
       .SOURCES(ERR_SOURCES + FLAG_GROUPS + BANDS + 2)
   ) u_err_count (
       .clk(clk),
@@ -615,7 +616,8 @@ module crs_feature (
         mem_err_ue
       }),
       .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .ue_count(err_ue_count),
+      .tmr_fix(count_fix)
   );
 
   assign rsp_peak = mem_rsp_data[PEAK_LSB+:PEAK_W];

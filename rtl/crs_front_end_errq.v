@@ -25,6 +25,8 @@ module crs_front_end_errq (
 
   // two memories into one port through a two-entry queue
   wire    [ 1:0] queue_valid;
+  wire           queue_fix;
+  wire           count_fix;
   reg     [11:0] queue_entry_reg;
   reg     [ 5:0] entry           [0:3];
   reg     [ 3:0] entry_valid;
@@ -72,10 +74,10 @@ module crs_front_end_errq (
       .wr_en(1'b1),
       .wr_data(pick_valid[2:1]),
       .value(queue_valid),
-      .fix(tmr_fix)
+      .fix(queue_fix)
   );
 
-  crs_err_count #(
+  crs_err_tally #(
       .SOURCES(4)
   ) u_err_count (
       .clk(clk),
@@ -83,7 +85,8 @@ module crs_front_end_errq (
       .found_valid({ms_drop_valid, filter_drop_valid, ms_err_valid, filter_err_valid}),
       .found_ue({ms_drop_ue, filter_drop_ue, ms_err_ue, filter_err_ue}),
       .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .ue_count(err_ue_count),
+      .tmr_fix(count_fix)
   );
 
   always @(posedge clk) begin
@@ -92,5 +95,7 @@ module crs_front_end_errq (
     err_addr        <= {12'd0, pick[0][3:0]};
     queue_entry_reg <= {pick[2], pick[1]};
   end
+
+  assign tmr_fix = queue_fix | count_fix;
 
 endmodule

@@ -47,6 +47,8 @@ module crs_record_errq (
 
   // error reports waiting, counted per memory and kind, voted values of u_wait_word
   wire [ERR_COUNT_W-1:0] err_ce_count_reg [0:ERR_SOURCES-1];
+  wire                   wait_fix;
+  wire                   count_fix;
   wire [ERR_COUNT_W-1:0] err_ue_count_reg [0:ERR_SOURCES-1];
   reg  [ERR_COUNT_W-1:0] err_ce_count_next[0:ERR_SOURCES-1];
   reg  [ERR_COUNT_W-1:0] err_ue_count_next[0:ERR_SOURCES-1];
@@ -228,8 +230,10 @@ module crs_record_errq (
       .wr_en(1'b1),
       .wr_data(wait_next),
       .value(wait_value),
-      .fix(tmr_fix)
+      .fix(wait_fix)
   );
+
+  assign tmr_fix = wait_fix | count_fix;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -241,7 +245,7 @@ module crs_record_errq (
   end
 
   // every word is counted, also when its memory's waiting count is full
-  crs_err_count #(
+  crs_err_tally #(
       .SOURCES(2 * ERR_SOURCES + STAGE_SOURCES + 2)
   ) u_err_count (
       .clk(clk),
@@ -249,7 +253,8 @@ module crs_record_errq (
       .found_valid({control_found, guard_found, drop_valid, stage_found, new_valid}),
       .found_ue({2'b11, drop_ue, stage_ue, new_ue}),
       .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .ue_count(err_ue_count),
+      .tmr_fix(count_fix)
   );
 
   always @(posedge clk) begin : err_full

@@ -33,6 +33,7 @@ module crs_rice (
 );
 
   wire context_fix;
+  wire count_fix;
 
   localparam CONTEXTS = 96;
   // the flag vector spans the whole address space, the flags above 95 stay zero
@@ -619,7 +620,7 @@ module crs_rice (
       send_flags ? {12'd0, flags_hold_group} : send_pack ? 16'd0 :
       send_guard ? {15'd0, guard_hold_addr} : 16'd0;
 
-  crs_err_count #(
+  crs_err_tally #(
       .SOURCES(GROUPS + 6)
   ) u_err_count (
       .clk(clk),
@@ -635,7 +636,8 @@ module crs_rice (
       }),
       .found_ue({2'b11, context_drop_ue, pack_ue, 1'b1, {GROUPS{1'b0}}, context_err_ue}),
       .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .ue_count(err_ue_count),
+      .tmr_fix(count_fix)
   );
 
   assign err_lost = stage_lost | context_drop_valid;
@@ -745,6 +747,6 @@ module crs_rice (
 
   assign ctl_abort = ctl_failed;
   assign tmr_fix = guard_fix | state_fix | pack_fix | abort_fix | report_fix | ue_stage_fix |
-      hold_addr_fix | (|flags_fix) | context_fix;
+      hold_addr_fix | (|flags_fix) | context_fix | count_fix;
 
 endmodule

@@ -23,6 +23,7 @@ rtl/crs_dwt97_flags.v
 rtl/crs_dwt97.v
 rtl/crs_dwt_sched.v
 rtl/crs_err_count.v
+rtl/crs_err_tally.v
 rtl/crs_err_log.v
 rtl/crs_feature.v
 rtl/crs_feature_energy.v

@@ -72,6 +72,7 @@ module crs_tree (
   wire    [                      2:0] rank_index;
   wire    [                      9:0] word_fix;
   wire                               store_fix;
+  wire                               count_fix;
   wire    [                      1:0] bank_fix;
   reg     [              SCORE_W-1:0] lowconf_reg;
   reg                                 fe_ue_reg;
@@ -291,7 +292,7 @@ module crs_tree (
       .fix(word_fix[3])
   );
 
-  assign tmr_fix = |{word_fix, store_fix, bank_fix};
+  assign tmr_fix = |{word_fix, store_fix, bank_fix, count_fix};
 
   // event flags
   always @(*) begin
@@ -716,7 +717,7 @@ module crs_tree (
     end
   end
 
-  crs_err_count #(
+  crs_err_tally #(
       .SOURCES(SOURCES + 4)
   ) u_err_count (
       .clk(clk),
@@ -724,7 +725,8 @@ module crs_tree (
       .found_valid({engine_fail & walker_fail, store_drop_valid, root_drop_valid, source_valid}),
       .found_ue({1'b1, store_drop_ue, root_drop_ue, source_ue}),
       .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .ue_count(err_ue_count),
+      .tmr_fix(count_fix)
   );
 
   assign err_lost = err_lost_reg;

@@ -8,6 +8,7 @@ rtl/crs_tmr_word.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
+rtl/crs_err_tally.v
 rtl/crs_capture.v
 rtl/crs_capture_readout.v
 rtl/crs_capture_errq.v

@@ -10,6 +10,7 @@ rtl/crs_tmr_word.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
+rtl/crs_err_tally.v
 rtl/crs_dwt97_errq.v
 rtl/crs_feature_errq.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v

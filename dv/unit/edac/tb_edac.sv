@@ -1794,7 +1794,8 @@ module edac_mem_agent #(
 endmodule
 
 // a unit's count port: every corrected and uncorrectable word of the cycle, at most seven a cycle
-// and the rest in later cycles
+// and the rest in later cycles, while one bit of one copy of its TMR words is flipped every few
+// cycles, which must change no count and give one fix each
 module edac_count_probe #(
     parameter int SOURCES = 11
 ) (
@@ -1806,6 +1807,10 @@ module edac_count_probe #(
   logic [SOURCES-1:0] found_ue = '0;
   logic [2:0] ce_count;
   logic [2:0] ue_count;
+  logic tmr_fix;
+  bit flipping = 0;
+  int flips = 0;
+  int fixes = 0;
 
   int checks = 0;
   int errors = 0;
@@ -1817,7 +1822,7 @@ module edac_count_probe #(
   int counted_total = 0;
   int carried = 0;
 
-  crs_err_count #(
+  crs_err_tally #(
       .SOURCES(SOURCES)
   ) u_dut (
       .clk(clk),
@@ -1825,8 +1830,52 @@ module edac_count_probe #(
       .found_valid(found_valid),
       .found_ue(found_ue),
       .ce_count(ce_count),
-      .ue_count(ue_count)
+      .ue_count(ue_count),
+      .tmr_fix(tmr_fix)
   );
+
+  always @(posedge clk) if (rst_n && tmr_fix) fixes++;
+
+  // one bit of copy c of word w: the CE and UE carries (6 bits with parity) and counts (4 bits)
+  task automatic flip(input int w, input int c, input int b);
+    case (w)
+      0:
+      case (c)
+        0: u_dut.u_ce_rest.g_copy[0].u_copy.word_reg[b%6] ^= 1'b1;
+        1: u_dut.u_ce_rest.g_copy[1].u_copy.word_reg[b%6] ^= 1'b1;
+        default: u_dut.u_ce_rest.g_copy[2].u_copy.word_reg[b%6] ^= 1'b1;
+      endcase
+      1:
+      case (c)
+        0: u_dut.u_ue_rest.g_copy[0].u_copy.word_reg[b%6] ^= 1'b1;
+        1: u_dut.u_ue_rest.g_copy[1].u_copy.word_reg[b%6] ^= 1'b1;
+        default: u_dut.u_ue_rest.g_copy[2].u_copy.word_reg[b%6] ^= 1'b1;
+      endcase
+      2:
+      case (c)
+        0: u_dut.u_ce_count.g_copy[0].u_copy.word_reg[b%4] ^= 1'b1;
+        1: u_dut.u_ce_count.g_copy[1].u_copy.word_reg[b%4] ^= 1'b1;
+        default: u_dut.u_ce_count.g_copy[2].u_copy.word_reg[b%4] ^= 1'b1;
+      endcase
+      default:
+      case (c)
+        0: u_dut.u_ue_count.g_copy[0].u_copy.word_reg[b%4] ^= 1'b1;
+        1: u_dut.u_ue_count.g_copy[1].u_copy.word_reg[b%4] ^= 1'b1;
+        default: u_dut.u_ue_count.g_copy[2].u_copy.word_reg[b%4] ^= 1'b1;
+      endcase
+    endcase
+  endtask
+
+  // flips at a falling edge, never near the reset in the middle of the run
+  initial begin
+    forever begin
+      repeat ($urandom_range(4, 12)) @(negedge clk);
+      if (flipping && rst_n) begin
+        #1 flip($urandom_range(0, 3), $urandom_range(0, 2), $urandom_range(0, 5));
+        flips++;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1858,10 +1907,12 @@ module edac_count_probe #(
   task automatic run(int cycles);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    flipping = 1;
     for (int n = 0; n < cycles; n++) begin
       int mode;
       mode = (n / 64) % 4;
       @(negedge clk);
+      if (n == cycles / 2 - 4) flipping = 0;
       if (n == cycles / 2) begin
         rst_n = 1'b0;
         found_valid = '0;
@@ -1869,6 +1920,7 @@ module edac_count_probe #(
         rst_n = 1'b1;
         found_total = counted_total;
       end
+      if (n == cycles / 2 + 4) flipping = 1;
       case (mode)
         0: found_valid = SOURCES'({$urandom, $urandom});
         1: found_valid = ($urandom_range(3) == 0) ? '1 : '0;
@@ -1877,8 +1929,14 @@ module edac_count_probe #(
       endcase
       found_ue = SOURCES'({$urandom, $urandom});
     end
+    flipping = 0;
     found_valid = '0;
     repeat (20) @(negedge clk);
+    checks++;
+    if (fixes != flips || flips < 50) begin
+      errors++;
+      $error("count probe: %0d fixes for %0d flips of the TMR words", fixes, flips);
+    end
     checks++;
     if (counted_total != found_total || carried == 0) begin
       errors++;

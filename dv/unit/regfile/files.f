@@ -9,6 +9,7 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
+rtl/crs_err_tally.v
 rtl/crs_axil_slave.v
 rtl/crs_err_log.v
 rtl/crs_bank_window.v

@@ -6,6 +6,7 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
+rtl/crs_err_tally.v
 rtl/crs_tmr_copy.v
 rtl/crs_tmr_word.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
