@@ -38,7 +38,7 @@ module crs_timebase (
 
   genvar i;
 
-  crs_sync2 u_sync (
+  crs_sync_vote u_sync (
       .clk(clk),
       .rst_n(rst_n),
       .d(time_sync),

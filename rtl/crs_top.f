@@ -53,6 +53,7 @@ rtl/crs_scrub.v
 rtl/crs_secded_dec.v
 rtl/crs_secded_enc.v
 rtl/crs_sync2.v
+rtl/crs_sync_vote.v
 rtl/crs_timebase.v
 rtl/crs_tmr_copy.v
 rtl/crs_tmr_counter.v

@@ -8,6 +8,7 @@ rtl/crs_ram_secded.v
 rtl/crs_err_count.v
 rtl/crs_err_tally.v
 rtl/crs_sync2.v
+rtl/crs_sync_vote.v
 rtl/crs_timebase.v
 rtl/crs_front_end_errq.v
 rtl/crs_front_end_mean_square.v

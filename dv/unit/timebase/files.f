@@ -1,5 +1,6 @@
 -Irtl
 rtl/crs_sync2.v
+rtl/crs_sync_vote.v
 rtl/crs_tmr_copy.v
 rtl/crs_tmr_word.v
 rtl/crs_timebase.v

@@ -334,6 +334,44 @@ module tb_timebase;
     end
   endtask
 
+  // flip one register of one of the three time_sync synchronizers
+  task automatic flip_sync(input int copy, input bit second);
+    case (copy)
+      0:
+      if (second) dut.u_sync.g_sync[0].u_sync.sync_reg ^= 1'b1;
+      else dut.u_sync.g_sync[0].u_sync.meta_reg ^= 1'b1;
+      1:
+      if (second) dut.u_sync.g_sync[1].u_sync.sync_reg ^= 1'b1;
+      else dut.u_sync.g_sync[1].u_sync.meta_reg ^= 1'b1;
+      default:
+      if (second) dut.u_sync.g_sync[2].u_sync.sync_reg ^= 1'b1;
+      else dut.u_sync.g_sync[2].u_sync.meta_reg ^= 1'b1;
+    endcase
+  endtask
+
+  // One flip of a synchronizer register, between sync pulses and while one passes. The model,
+  // which knows nothing of the flip, checks every output in every cycle, so a flip taken as an
+  // edge would load TIME_LOAD unasked and fail. The flip is voted out and not counted.
+  task automatic test_sync_upsets(input int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      int fixes_before;
+      load_value = time_now + 1000 + $urandom_range(0, 40);
+      if (r % 2 == 0) fork
+        sync_pulse($urandom_range(1, 8), 10 * $urandom_range(2, 20));
+      join_none
+      frames($urandom_range(0, 3), 3);
+      step($urandom_range(0, 3));
+      fixes_before = fixes;
+      #2;
+      flip_sync($urandom_range(0, 2), 1'($urandom_range(0, 1)));
+      step(1);
+      frames($urandom_range(1, 5), 3);
+      step(25);
+      check(fixes == fixes_before, $sformatf(
+            "sync upset round %0d: %0d corrections counted, expected none", r, fixes - fixes_before));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -343,6 +381,7 @@ module tb_timebase;
     test_late();
     test_reset_pending();
     test_upsets(300);
+    test_sync_upsets(300);
     check(model_loads == loads && model_late == late_pulses, $sformatf(
           "totals: %0d loads and %0d late pulses, model %0d and %0d",
           loads,
