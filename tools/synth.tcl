@@ -36,10 +36,11 @@ proc read_file_list {path} {
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 
-# each TMR copy and each kept register copy stays its own instance, because the copies are equal
-# registers that synthesis would otherwise merge into one; a unit may have neither
+# each TMR copy, each kept register copy and each of the voted synchronizers stays its own
+# instance, because the copies are equal registers that synthesis would otherwise merge into one;
+# a unit may have none of them
 set sources [read_file_list $file_list]
-foreach module {crs_tmr_copy crs_copy_reg} {
+foreach module {crs_tmr_copy crs_copy_reg crs_sync2} {
   if {"rtl/$module.v" in $sources} {
     set_keep_hierarchy $module
   }
