@@ -111,6 +111,7 @@ module crs_tree (
   wire    [                      2:0] check_now;
   wire                                engine_fail;
   wire                                walker_fail;
+  wire                                result_bad;
   wire                                walker_bad;
 
   // window response pipeline, voted values
@@ -537,7 +538,11 @@ module crs_tree (
 
   assign ctl_abort = engine_fail | walker_fail;
 
-  assign res_valid = res_valid_reg;
+  // The record writer takes a result in the cycle it is given, and its clear comes two cycles
+  // after a failure is found. A result whose own check fails in that cycle, or that is given with
+  // the abort, is therefore held back, so the event ends without it.
+  assign result_bad = check_now[2] ^ check_reg[2];
+  assign res_valid = res_valid_reg & ~result_bad & ~ctl_abort;
   assign res_slot = slot;
   assign res_class = res_class_reg;
   assign res_margin = res_margin_reg;

@@ -995,6 +995,128 @@ module tb_tree;
     dut.u_walker.u_checker.control_upset = 1'b0;
   endtask
 
+  // Result upsets: with +result_upset one bit of the result registers is flipped in the cycle
+  // that gives the result. The record writer would take that result before the abort's clear, so
+  // the engine must hold it back, raise ctl_abort once and report it once with address 0. The
+  // testbench then clears the event as the record writer does, and the next event must give the
+  // model's result.
+  int result_flips = 0;
+  int result_given = 0;
+
+  task automatic run_result_upset(input bit bank, input int trees, input int classes,
+                                  input int target, input string label);
+    bit slot;
+    int waited;
+    int reports_before;
+    int ue_before;
+    int aborts_before;
+    int idx;
+    slot = tm_random(0, 1) != 0;
+    waited = 0;
+    #1;
+    while (!tree_ready) begin
+      @(negedge clk);
+      #1;
+      if (++waited > TIMEOUT) begin
+        $display("RESULT tb_tree FAIL errors=%0d", errors + 1);
+        $fatal(1, "%s: tree_ready never rose", label);
+      end
+    end
+    set_slot(slot, bank, trees, classes, 100, 1'b0);
+    for (int i = 0; i < 64; i++) begin
+      fv_valid = 1'b1;
+      fv_index = i[5:0];
+      fv_data  = feature_copy[i][15:0];
+      fv_slot  = slot;
+      fv_last  = (i == 63);
+      fv_ue    = 1'b0;
+      @(negedge clk);
+    end
+    fv_valid = 1'b0;
+    fv_last  = 1'b0;
+    waited = 0;
+    while (!dut.res_valid_reg) begin
+      @(negedge clk);
+      if (++waited > TIMEOUT) begin
+        $display("RESULT tb_tree FAIL errors=%0d", errors + 1);
+        $fatal(1, "%s: no result", label);
+      end
+    end
+    reports_before = err_seen_count;
+    ue_before = ue_total;
+    aborts_before = ctl_aborts;
+    dut.u_checker.control_upset = 1'b1;
+    dut.u_walker.u_checker.control_upset = 1'b1;
+    case (target)
+      0: begin
+        idx = tm_random(0, 3);
+        dut.res_class_reg[idx] = ~dut.res_class_reg[idx];
+      end
+      1: begin
+        idx = tm_random(0, 23);
+        dut.res_margin_reg[idx] = ~dut.res_margin_reg[idx];
+      end
+      default: begin
+        idx = tm_random(0, 7);
+        dut.res_flags_reg[idx] = ~dut.res_flags_reg[idx];
+      end
+    endcase
+    result_flips++;
+    // the result is due at the next edge, and nothing of it may leave from now on
+    for (int c = 0; c < 4; c++) begin
+      #1;
+      checks++;
+      if (res_valid) begin
+        result_given++;
+        fail($sformatf("%s: result given with a flipped register %0d (class %0d)", label, target,
+                       res_class));
+      end
+      @(negedge clk);
+    end
+    checks++;
+    if (ctl_aborts != aborts_before + 1)
+      fail($sformatf("%s: %0d ctl_abort pulses for one flip of result register %0d", label,
+                     ctl_aborts - aborts_before, target));
+    event_clear = 1'b1;
+    @(negedge clk);
+    event_clear = 1'b0;
+    wait_cycles(12);
+    checks += 3;
+    if (ctl_aborts != aborts_before + 1)
+      fail($sformatf("%s: %0d ctl_abort pulses after the clear", label, ctl_aborts - aborts_before));
+    if (err_seen_count != reports_before + 1 || err_seen_mem != `CRS_MEM_CTL_TREE ||
+        err_seen_addr != 0 || err_seen_ue != 1)
+      fail($sformatf("%s: %0d reports, last memory %0d address %0d ue %0d, expected one of memory %0d address 0",
+                     label, err_seen_count - reports_before, err_seen_mem, err_seen_addr, err_seen_ue,
+                     `CRS_MEM_CTL_TREE));
+    if (ue_total != ue_before + 1)
+      fail($sformatf("%s: %0d uncorrectable counted, expected one", label, ue_total - ue_before));
+    if (!tree_ready) fail($sformatf("%s: engine not idle after the clear", label));
+    dut.u_checker.control_upset = 1'b0;
+    dut.u_walker.u_checker.control_upset = 1'b0;
+  endtask
+
+  task automatic result_checks();
+    for (int e = 0; e < 24; e++) begin
+      bank = e % 2;
+      if (e % 8 == 0 || !loaded[bank]) begin
+        trees = tm_random(1, 32);
+        classes = tm_random(2, 8);
+        tm_build(bank, seed * 12000 + e, trees, tm_random(1, 6), classes, 0);
+        load_bank(bank);
+        built_trees[bank] = trees;
+        built_classes[bank] = classes;
+      end
+      set_features();
+      run_result_upset(bank[0], built_trees[bank], built_classes[bank], e % 3,
+                       $sformatf("result flip e%0d", e));
+      set_features();
+      run_event(bank[0], built_trees[bank], built_classes[bank], tm_random(0, 3000), 1'b0, 1'b0,
+                $sformatf("after result flip e%0d", e), latency);
+    end
+    $display("tb_tree: %0d result flips, %0d results given", result_flips, result_given);
+  endtask
+
   task automatic control_checks(input bit flips);
     for (int e = 0; e < (flips ? 4 * CTL_TARGETS : 40); e++) begin
       bank = e % 2;
@@ -1040,6 +1162,13 @@ module tb_tree;
       if (cycle - issued < 2000) fail("window: write accepted during the init sweep");
       window(1'b0, 1'b0, 1'b1, 5, 56'd0, 56'd77, 1'b1);
       drain_window();
+    end
+
+    if ($test$plusargs("result_upset")) begin
+      result_checks();
+      if (errors == 0 && checks > 0) $display("RESULT tb_tree PASS checks=%0d", checks);
+      else $display("RESULT tb_tree FAIL errors=%0d", errors);
+      $finish;
     end
 
     if ($test$plusargs("ctl_upset") || $test$plusargs("clear_mid")) begin
