@@ -112,7 +112,7 @@ Units
 Conventions for internal ports
 ------------------------------
 
-Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
+Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The counts and the words carried to later cycles are TMR words written every cycle (``crs_err_tally``), and their corrections are counted in the unit's TMR_FIX. The capture's error queue and the trigger count through ``crs_err_count``, which has no correction output, so corrections there are voted but not counted. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
 
 Memories and EDAC
 -----------------
@@ -544,9 +544,9 @@ The trigger's registers are listed below with their protection. Names are below 
    * - ``mem_hold_ue_reg``, ``mem_hold_addr_reg`` (6 bits)
      - None, report data
      - The contents of a waiting snapshot report. A flip misaddresses one log entry or changes its UE bit, and changes no record or step of an event
-   * - ``u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg`` (16 bits)
-     - None, report counts
-     - Counts of found errors on their way to the register file. A flip adds or loses CE or UE counts and changes no record or step of an event
+   * - ``u_err_count.u_tally`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - Counts of found errors on their way to the register file and the words carried to later cycles. A flip would add or lose up to 31 CE or UE counts. The corrections are not counted in TMR_FIX (Conventions for internal ports)
    * - ``new_time_reg``, ``new_p_reg``, ``new_mask_reg``, ``new_event_reg``, ``new_step_reg``, ``new_lowconf_reg``, ``new_bank_id_reg``, ``new_classes_reg``, ``new_trees_reg``
      - None
      - Event data of the trigger being taken, each value held one cycle (data registers, below)
@@ -587,7 +587,7 @@ Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and 
 Register file
 -------------
 
-``crs_regfile`` implements the register map of the interface specification. Reads and writes have independent paths. AW and W are accepted in either order, and every channel can be held off by its ready. A request executes in the cycle after its last handshake. The valid, started and response bits of both paths are TMR words written every cycle, so a flip never answers a request that was not taken, never loses one that was and never gives a response code other than OKAY or SLVERR.
+``crs_regfile`` implements the register map of the interface specification. Reads and writes have independent paths. AW and W are accepted in either order, and every channel can be held off by its ready. A request executes in the cycle after its last handshake. The valid, started and response bits of both paths are TMR words written every cycle, so a flip never answers a request that was not taken, never loses one that was and never gives a response code other than OKAY or SLVERR. The held write address, data and strobes and the held read address are TMR words written at their handshakes, so a flip while a request waits never sends it to another register or with other data.
 
 ``crs_tmr_word #(WIDTH, RESET)`` has ports ``wr_en``, ``wr_data``, ``value`` (voted), ``fix`` (pulse when a correction is written back). Each copy sits in its own ``crs_tmr_copy`` instance with ``WIDTH + 1`` bits (data and even parity, or odd parity in a one-bit word, whose even parity register would equal its data register and be merged with it). The vote takes the bitwise majority of the copies whose parity holds. With only two good copies that disagree, or one good copy, the good copies decide. The voted value is written back to all three copies in the next cycle whenever a copy differs. Synthesis must keep ``crs_tmr_copy`` as a separate instance with register merging off, because the three copies are otherwise equal registers that synthesis merges. The synthesis script does this and counts the kept copies in the netlist.
 
@@ -601,7 +601,9 @@ Each counter is a ``crs_tmr_counter``. Its increment is added to the bitwise maj
 
 A write is given the cycle it is accepted in (interface specification, Simultaneous requests), and it executes in the next cycle, so a clear splits the events at its accepting cycle. COUNTERS_CLEAR loads each counter with its registered count, which holds the events of the accepting cycle, and drops a held increment, whose events came before. The trigger gives ``cnt_trigger`` a cycle after it takes a trigger, so TRIGGERS is loaded with the pulse of the executing cycle. An RW1C write of IRQ_STATUS spares the causes of the accepting cycle, which a TMR word written every cycle holds (``u_set_held``), and a cause of the executing cycle sets its bit as usual. ``irq`` is a one-bit TMR word written from the values that IRQ_STATUS and IRQ_ENABLE take at the same edge, so it is high exactly while an enabled cause reads as set.
 
-The register file's registers are listed below with their protection. The error log (``u_err_log``) belongs to the EDAC unit and is not listed here.
+The error log (``u_err_log``) holds its entries in a 16-word flop array with SECDED. Its pointers and count, each source's held-entry flags and the OVERFLOW state are TMR words. OVERFLOW is formed from the causes registered in the cycle before, so the log's pick is not in front of it, and a COUNTERS_CLEAR, which executes in the cycle after its acceptance, keeps the causes of the accepting cycle.
+
+The register file's registers are listed below with their protection.
 
 .. list-table::
    :header-rows: 1
@@ -613,9 +615,24 @@ The register file's registers are listed below with their protection. The error 
    * - ``u_axil.u_aw_valid``, ``u_w_valid``, ``u_wr_started``, ``u_write_response`` (B valid and BRESP), ``u_ar_valid``, ``u_rd_started``, ``u_read_response`` (R valid and RRESP)
      - TMR words written every cycle, the valid and started bits one to a word
      - A flip would answer a request that was not taken, lose or repeat one that was, or give EXOKAY, which AXI4-Lite does not allow. One bit to a word keeps the votes in front of the register decode and the bank request one gate deep
-   * - ``u_axil.aw_addr_reg``, ``w_data_reg``, ``w_strb_reg``, ``ar_addr_reg`` (72 bits)
-     - None
-     - Loaded at each handshake and used until the access finishes. A flip while a write waits sends it to another register or bank word, or with other data or strobes, which can change later events, and a flip while a read waits reads another register once. These registers do not meet the control-state rule. A vote or a parity check there would lie in front of the address decode and every write enable
+   * - ``u_axil.g_aw_addr``, ``u_axil.g_ar_addr`` (write and read address, three 6-bit words each), ``u_axil.g_w_lane`` (write data and strobe, one word per byte lane)
+     - TMR words written at the handshake
+     - Loaded at each handshake and used until the access finishes. A flip while a write waits would send it to another register or bank word, or with other data or strobes, and one while a read waits would read another register. The words are narrow to keep their votes short in front of the address decode and the write enables. Their corrections share one bit of the TMR_FIX count
+   * - ``u_err_log.u_head``, ``u_err_log.u_tail``, ``u_err_log.u_count``
+     - TMR words
+     - A flip would read or overwrite the wrong entry, or lose or repeat entries
+   * - ``u_err_log.g_source`` (first and second entry held, oldest batch, and a collision of the cycle, one word per source)
+     - TMR words written every cycle
+     - A flip would lose a held report, log a stale one, change the order of batches or set OVERFLOW without cause
+   * - ``u_err_log.u_cause`` (full log and lost report of the cycle), ``u_err_log.u_overflow`` (OVERFLOW)
+     - TMR words written every cycle
+     - A flip would set or clear OVERFLOW, or raise or lose its interrupt cause
+   * - ``u_err_log.u_ce_count``, ``u_err_log.u_ue_count`` (CE and UE of the cycle)
+     - TMR words written every cycle
+     - A flip would add up to 31 CE or UE counts that no error made
+   * - ``u_err_log.first_entry_reg``, ``u_err_log.second_entry_reg`` (two entries per source)
+     - None, report data
+     - A report's contents decide no step of an event. A flip misaddresses one log entry, changes its UE bit or moves it within its batch, and changes no count or record
    * - Data: ``u_axil.r_data_reg`` (32 bits)
      - None
      - Holds one read's data until it is taken. A flip changes the value of that read only
@@ -647,14 +664,14 @@ The register file's registers are listed below with their protection. The error 
      - None, report pulses
      - A flip adds one to TMR_FIX and sets its IRQ_STATUS bit, and changes nothing else
 
-With these words ``make synth UNIT=crs_regfile`` meets 64 MHz with 1.47 ns to spare by ideal clocks before layout, on a path from ``bank_init_busy`` to ``bank_req_addr``.
+With these words ``make synth UNIT=crs_regfile`` meets 64 MHz with 1.22 ns to spare by ideal clocks before layout, on a path from the held write address (``u_axil.g_aw_addr``) through its vote and the address decode to ``bank_req_addr``. No path into the error log is among the 200 worst endpoints of that run.
 
 Timebase
 --------
 
 ``crs_timebase`` inputs ``frame_start`` (from the front end output), ``time_sync``, ``load_value[47:0]``. Outputs ``time_frame[47:0]``, the time of the frame whose words the front end is emitting (in the cycle of ``frame_start`` it already shows the new frame's time), ``time_now[47:0]`` for TIME_LO, ``time_late`` (pulse) and ``tmr_fix``.
 
-The time and the edge and load bits are TMR words, and their corrections are counted in TMR_FIX together with those of the front end.
+The time and the edge and load bits are TMR words, and their corrections are counted in TMR_FIX together with those of the front end. ``time_sync`` passes three two-flop synchronizers whose outputs are voted two of three, so the voted level rises two or three cycles after the pin, as one synchronizer's does.
 
 .. list-table::
    :header-rows: 1
@@ -669,9 +686,9 @@ The time and the edge and load bits are TMR words, and their corrections are cou
    * - ``u_flags`` (``time_sync`` level of the last cycle, pending load, late pulse)
      - TMR word
      - A flip would load TIME_LOAD unasked, lose a load or raise TIME_LATE on the next trigger
-   * - ``u_sync.meta_reg``, ``u_sync.sync_reg``
-     - None, synchronizer
-     - A flip acts as a one-cycle pulse on ``time_sync``, so it can arm a load of TIME_LOAD at the next frame start or delay a rise by a cycle. The synchronizer is a single ``crs_sync2``
+   * - ``u_sync.g_sync[*].u_sync.meta_reg``, ``u_sync.g_sync[*].u_sync.sync_reg``
+     - Three synchronizers, compared and voted two of three (``crs_sync_vote``)
+     - A flip in one synchronizer is outvoted, so it neither arms a load of TIME_LOAD nor delays a rise. At a real edge the three can resolve a cycle apart, which a single synchronizer does as well, so a disagreement is never counted and a flip is not counted in TMR_FIX. Synthesis keeps each ``crs_sync2`` as its own instance
 
 Front end
 ---------
@@ -750,9 +767,12 @@ The frame sequence number is counted where a frame start leaves the front end, s
    * - ``u_mean_square`` ``m1_valid_reg`` to ``m4_valid_reg``, ``m1_channel_reg`` to ``m4_channel_reg``, ``m1_square_reg``, ``m2_diff_reg``, ``m3_update_reg``, ``m4_update_reg``, ``m1_ms_reg`` to ``m4_ms_reg``, ``m1_ms_shift_reg``, ``m2_ms_shift_reg``, ``m1_ms_min_reg`` to ``m3_ms_min_reg``
      - None
      - Event data in pipeline registers. A flip writes a wrong mean square for one channel or drops one update
-   * - ``u_errq.queue_entry_reg``, ``u_errq.u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg``, and the registered error port
+   * - ``u_errq.queue_entry_reg`` and the registered error port
      - None
-     - Reports and counts only. A flip logs one wrong or extra entry, or changes CE or UE
+     - Reports only. A flip logs one wrong or extra entry
+   * - ``u_errq.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts
 
 Data flips in the conditioning reach the channel's filter and mean-square state, as a wrong ADC code does, so a later word of that channel is conditioned from that state. The high-pass state returns within about ``2^HP_SHIFT`` frames, and the mean square decays with ``2^MS_SHIFT`` frames.
 
@@ -1134,8 +1154,8 @@ Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg
      - TMR word
      - The report and ``ctl_abort`` take the voted flags, so an abort never comes without its count
    * - ``lowconf_reg``, ``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``, ``best_reg``, ``second_reg``, ``best_class_reg``, ``res_valid_reg``, ``res_class_reg``, ``res_margin_reg``, ``res_flags_reg``, ``clear_hold_reg``
-     - Parity, control check with abort
-     - A flip loses or raises a flag, changes the class or margin, or adds or drops a result
+     - Parity, control check with abort. ``res_valid`` is held low in a cycle whose result parity fails and in the cycle of ``ctl_abort``
+     - A flip loses or raises a flag, changes the class or margin, or adds or drops a result. The record writer takes a result in the cycle it is given and clears two cycles after the failure is found, so a flipped result given before the clear would make its event complete and be written unflagged. Holding it back leaves the event to the clear, which ends it ABORTED
    * - ``u_walker.phase_reg``, ``cont_reg``, ``r1_valid_reg``, ``r2_valid_reg``, ``root_head_reg``, ``root_tail_reg``, ``root_count_reg``, ``root_fifo_reg``, ``a1_*_reg``, ``a2_*_reg``, ``leaf_valid_reg``, ``leaf_class_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``, ``depth_reg``, ``threshold_reg``, ``left_reg``, ``right_reg``
      - Parity, control check with abort
      - A flip walks the wrong path, takes a root twice or never, or adds, drops or misplaces a leaf score
@@ -1220,9 +1240,9 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_errq.err_last_addr_reg``, ``stage_ce_addr_reg``, ``stage_ue_addr_reg``, ``err_valid_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``, ``err_lost_reg``, ``stage_lost_reg``, ``guard_lost_reg``, ``control_lost_reg``
      - None, report data and pulses
      - A flip can misaddress, add or lose one log entry or one OVERFLOW, never change a count of a waiting report, a record or the writer
-   * - ``u_errq.u_err_count`` (``ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg``)
-     - None
-     - The count port and the words carried over when more than seven are found in one cycle. A flip adds or loses up to 31 counts of CE or UE and changes no record. It is left without a vote because the paths into these registers miss 64 MHz already
+   * - ``u_errq.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - The count port and the words carried over when more than seven are found in one cycle. A flip would add or lose up to 31 counts of CE or UE
    * - ``u_axi_writer.wdata_reg``, ``wdata_desc_reg``, ``wdata_slot_reg``, ``wdata_check_reg``
      - SECDED
      - Event data (Register protection). The check is made in the cycle WREADY takes the beat and reported a cycle later

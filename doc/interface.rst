@@ -953,7 +953,7 @@ Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to
 Control state
 ~~~~~~~~~~~~~
 
-Control state is every register that sequences an event or lives from one event to the next: state machine states, pointers, counts, valid, pending and done bits, queue positions, epochs, and the guard and error flags that steer what happens next. Each such register is either a TMR word or carries a check bit. A flip of a TMR word is corrected and counted in TMR_FIX, and the record is unchanged. A failed check bit ends the affected event flagged, counts UE, logs an entry with the unit's own control-check memory ID and leaves the unit clean by the next event boundary. Data registers (samples, coefficients, codes, sums and feature values in flight) are outside this rule. A flip there can change only the record of the event that holds the data, never a later event, and never holds the block. The design description lists them by unit with their bit counts (Register protection).
+Control state is every register that sequences an event or lives from one event to the next: state machine states, pointers, counts, valid, pending and done bits, queue positions, epochs, and the guard and error flags that steer what happens next. Each such register is either a TMR word or carries a check bit. A flip of a TMR word is corrected and counted in TMR_FIX, and the record is unchanged. The ``time_sync`` synchronizer is held three times and voted two of three, so a flip there is outvoted and not counted, because the three can also differ for a cycle at a real edge. A failed check bit ends the affected event flagged, counts UE, logs an entry with the unit's own control-check memory ID and leaves the unit clean by the next event boundary. Data registers (samples, coefficients, codes, sums and feature values in flight) are outside this rule. A flip there can change only the record of the event that holds the data, never a later event, and never holds the block. The design description lists them by unit with their bit counts (Register protection).
 
 Event clear. A failed control check in any unit from the capture readout to the record writer, or a fire of the progress guard, makes an event clear. Every event that holds a descriptor reservation at the clear (its readout has started) and is not complete ends. An event is complete when its whole payload stream, its feature vector and its tree result have arrived, and such an event is written as it is, after the older ones. An event whose descriptor is already being written is also left alone. Events still waiting in the capture for their readout are kept and read out after the clear, and the capture of the other slot goes on. Configuration, rings, counters and the error log are kept, and no reset is needed. The readout starts no event in the cycle of the clear or in the 32 cycles after it.
 
@@ -987,6 +987,8 @@ Simultaneous requests
      - The bit stays set.
    * - COUNTERS_CLEAR and a counter increment in the same cycle
      - The counter becomes the increment (1), so no event is lost from the invariant.
+   * - COUNTERS_CLEAR and an error that sets ERRLOG_STATUS.OVERFLOW in the same cycle
+     - OVERFLOW stays set.
    * - DESC_CONS write and a descriptor space check in the same or the next cycle
      - The check uses the old value. The new value is used from the second cycle after the write.
    * - PAY_CONS write and a payload space check in the same cycle
