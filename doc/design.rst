@@ -450,6 +450,9 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_errq.g_report[m].u_count`` (reports waiting for macro ``m``)
      - TMR
      - The count gates the macro's scrubber and decides which waiting reports leave, so a flip would repeat stale reports or lose waiting ones
+   * - ``u_capture.u_errq.u_err_count.u_tally`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts. The corrections are not counted in TMR_FIX (Conventions for internal ports)
    * - ``u_errq.u_stage_wait`` (a waiting report of the ring write checks, the readout buffer, the readout guard and the control checks)
      - TMR
      - A wait lives until its report leaves, which can be after the event, so a flip would lose a report or log one that never happened
@@ -891,6 +894,9 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
    * - ``u_dwt_sched.u_busy``, ``u_drain``, ``u_drain_channel``, ``g_drain_frame``, ``u_w``, ``u_slot_control``
      - TMR
      - A flip would hold the readout, lose the event's first or last slot or move the drain's end. It is corrected and changes no output
+   * - ``u_dwt53.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts
    * - ``u_dwt_sched.slot_channel_reg``, ``slot_level_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``
      - Parity with abort (``slot_parity_reg``)
      - A flip would step the wrong level or channel of both engines for one slot. The event ends flagged
@@ -1041,6 +1047,9 @@ Event clear. In the cycle after ``event_clear`` the stages are empty, the writte
    * - ``u_rice.u_guard`` (between the schedule's first and last slot, event open, guard count)
      - TMR
      - A flip would end a sound event or keep a lost end from being ended
+   * - ``u_rice.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts
    * - ``u_rice.u_state`` (epoch, staging failure counted, waiting flag, packer, guard and control reports)
      - TMR
      - The epoch lives across events, and a flip would mix the contexts of two events. A flipped place or flag would lose, repeat or invent a report
@@ -1101,6 +1110,9 @@ Control checks. The sample pipeline's channel, fresh-frame and error fields, the
    * - ``u_control``, ``u_emit``, ``g_send``, ``g_sample``, ``u_energy.u_wait``, ``u_fail`` (failures of the checks)
      - TMR word
      - A flip could hold this unit and the tree engine's vector load, or the collect state, for ever
+   * - ``u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts
    * - ``s1_channel_reg``, ``s1_fresh_reg``, ``s1_ue_reg``, ``s2_channel_reg``, ``s2_fresh_reg``, ``s2_ue_reg``, ``s3_channel_reg``, ``event_ue_reg``, ``fv_ue_reg``
      - Parity, control check with abort
      - A flip updates the wrong channel's state word, restarts or keeps a channel's state, or loses or raises the event's ``fv_ue``
@@ -1153,6 +1165,9 @@ Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg
    * - ``u_fail`` (failures of the engine's and the walkers' checks)
      - TMR word
      - The report and ``ctl_abort`` take the voted flags, so an abort never comes without its count
+   * - ``u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts
    * - ``lowconf_reg``, ``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``, ``best_reg``, ``second_reg``, ``best_class_reg``, ``res_valid_reg``, ``res_class_reg``, ``res_margin_reg``, ``res_flags_reg``, ``clear_hold_reg``
      - Parity, control check with abort. ``res_valid`` is held low in a cycle whose result parity fails and in the cycle of ``ctl_abort``
      - A flip loses or raises a flag, changes the class or margin, or adds or drops a result. The record writer takes a result in the cycle it is given and clears two cycles after the failure is found, so a flipped result given before the clear would make its event complete and be written unflagged. Holding it back leaves the event to the clear, which ends it ABORTED
