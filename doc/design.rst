@@ -112,7 +112,7 @@ Units
 Conventions for internal ports
 ------------------------------
 
-Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The counts and the words carried to later cycles are TMR words written every cycle (``crs_err_tally``), and their corrections are counted in the unit's TMR_FIX. The capture's error queue and the trigger count through ``crs_err_count``, which has no correction output, so corrections there are voted but not counted. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
+Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The counts and the words carried to later cycles are TMR words written every cycle (``crs_err_tally``), and their corrections are counted in the unit's TMR_FIX. The capture's error queue and the trigger still count through ``crs_err_count``, which holds them in plain registers. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
 
 Memories and EDAC
 -----------------
@@ -450,9 +450,9 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_errq.g_report[m].u_count`` (reports waiting for macro ``m``)
      - TMR
      - The count gates the macro's scrubber and decides which waiting reports leave, so a flip would repeat stale reports or lose waiting ones
-   * - ``u_capture.u_errq.u_err_count.u_tally`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
-     - TMR words written every cycle
-     - A flip would add or lose up to 31 CE or UE counts. The corrections are not counted in TMR_FIX (Conventions for internal ports)
+   * - ``u_capture.u_errq.u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg`` (16 bits)
+     - None, report counts
+     - A flip adds or loses up to 31 CE or UE counts and changes no record or step of an event
    * - ``u_errq.u_stage_wait`` (a waiting report of the ring write checks, the readout buffer, the readout guard and the control checks)
      - TMR
      - A wait lives until its report leaves, which can be after the event, so a flip would lose a report or log one that never happened
@@ -547,9 +547,9 @@ The trigger's registers are listed below with their protection. Names are below 
    * - ``mem_hold_ue_reg``, ``mem_hold_addr_reg`` (6 bits)
      - None, report data
      - The contents of a waiting snapshot report. A flip misaddresses one log entry or changes its UE bit, and changes no record or step of an event
-   * - ``u_err_count.u_tally`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
-     - TMR words written every cycle
-     - Counts of found errors on their way to the register file and the words carried to later cycles. A flip would add or lose up to 31 CE or UE counts. The corrections are not counted in TMR_FIX (Conventions for internal ports)
+   * - ``u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg`` (16 bits)
+     - None, report counts
+     - Counts of found errors on their way to the register file and the words carried to later cycles. A flip adds or loses up to 31 CE or UE counts and changes no record or step of an event
    * - ``new_time_reg``, ``new_p_reg``, ``new_mask_reg``, ``new_event_reg``, ``new_step_reg``, ``new_lowconf_reg``, ``new_bank_id_reg``, ``new_classes_reg``, ``new_trees_reg``
      - None
      - Event data of the trigger being taken, each value held one cycle (data registers, below)
