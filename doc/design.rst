@@ -125,7 +125,7 @@ Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A c
 
 On the macro a user read's correction takes the user read register when it is free. When that register holds another word, the correction goes to the scrubber's register, and when the scrubber's register holds a scrub correction of another word, that correction is evicted and the scrubber reads its word again. No scrub read issues while a scrub correction is held, so the evicted word is the scrubber's last read. The scrubber steps its address back to it and reads it at its next chance without spending a credit, so the rest of the sweep keeps its schedule, and ``scrub_wrap`` does not pulse for such a read. A correction of a word that a held correction already covers is not stored. A user read's correction is therefore dropped only when both registers hold user read corrections of two other words, which takes users reading three different flipped words of one macro with no idle cycle of the port between the first correction and the third. Its word is then corrected by its next read or by the sweep. A re-read adds one scrub read and its write-back, a few cycles after the busy stretch, which stays inside the 768 cycles of the bound.
 
-The control state of the wrapper and its scrubber is held in TMR words written every cycle, and ``tmr_fix`` pulses for a cycle when one of them was corrected. Every unit ORs it into its own ``tmr_fix``, except the front end and the error log, which have no fix output and leave it open, so a corrected copy in their memories is voted but not counted in TMR_FIX. ``edac_control`` flips one bit of one copy of these words every 16 cycles, 400 flips in each of the three test memories under reads, writes and corrections, and checks every port operation against its own model and one ``tmr_fix`` pulse per flip, and ``record_tmr`` and ``tree_wrapper_upset`` flip them in the record writer's and the tree engine's memories (``make test``). The names below are relative to each ``crs_ram_secded`` instance.
+The control state of the wrapper and its scrubber is held in TMR words written every cycle, and ``tmr_fix`` pulses for a cycle when one of them was corrected. Every unit ORs it into its own ``tmr_fix``, the error log into the register file's count. ``edac_control`` flips one bit of one copy of these words every 16 cycles, 400 flips in each of the three test memories under reads, writes and corrections, and checks every port operation against its own model and one ``tmr_fix`` pulse per flip, and ``record_tmr`` and ``tree_wrapper_upset`` flip them in the record writer's and the tree engine's memories (``make test``). The names below are relative to each ``crs_ram_secded`` instance.
 
 .. list-table::
    :header-rows: 1
