@@ -112,7 +112,7 @@ Units
 Conventions for internal ports
 ------------------------------
 
-Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
+Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The counts and the words carried to later cycles are TMR words written every cycle (``crs_err_tally``), and their corrections are counted in the unit's TMR_FIX. The capture's error queue and the trigger still count through ``crs_err_count``, which holds them in plain registers. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
 
 Memories and EDAC
 -----------------
@@ -127,7 +127,7 @@ On the macro a user read's correction takes the user read register when it is fr
 
 When both registers hold corrections of other words and the scrubber's register cannot be evicted, the correction marks its word's block for a rescan instead. The macro is divided into 32 blocks of 64 words, and the marks are one bit per block in a TMR word (``u_scrub.g_rescan.u_mark_word``), so any number of corrections found in a busy stretch is kept, and one that finds its block already marked adds nothing. The block of a new mark waits one cycle in a TMR word of its own (``u_scrub.g_rescan.u_pend_word``), so that the decode and the write cancel of the correction stay off the marks. A tree walk can read a flipped word in every cycle for about 600 cycles, so no queue of corrections short of one entry per read would cover it. When no rescan runs, the scrubber takes the lowest marked block, clears its mark and reads its 64 words in order through the read stages, one read in each cycle in which a scrub read could issue and the sweep has neither a credit nor a word to read again, whether ``scrub_en`` is set or not. The rescan's position is another TMR word (``u_scrub.g_rescan.u_rescan_word``). A rescan read is reported and its correction is written back as a scrub read's is. A user read's correction evicts it only when it is of the word just behind the sweep's address, which the sweep then reads again, so eviction is decided by the address alone and no flipped flag of a read in flight can step the sweep back past a word. A mark set during the rescan of its own block stays set, so that block is read once more. Each rescan read takes at most four cycles of the port (the read, two cycles of wait and the write-back), so the rescan of a block ends within 256 cycles in which the users and the sweep leave the port free, and all 32 blocks within 8,192 such cycles. A rescan read can hold back a sweep read by those four cycles once per credit and never takes a cycle that the sweep wants, so the sweep and its bound are unchanged. The capture rings' users take at most 4 of every 64 cycles and a tree bank's users hold its port for one walk of about 600 cycles per event, so a marked word is written back a few thousand cycles after the busy stretch that marked it. A marked word is also read by the sweep within its bound, so the bound holds for it in either case. No correction is dropped on either backend, and the bound checker asserts that every correction is held, covered by a held correction of its word or marked, that a mark stays until the rescan of its block starts and that a rescan moves only with its reads. An init sweep clears the marks and ends a rescan, because it rewrites every word.
 
-The control state of the wrapper and its scrubber is held in TMR words written every cycle, and ``tmr_fix`` pulses for a cycle when one of them was corrected. Every unit ORs it into its own ``tmr_fix``, except the front end and the error log, which have no fix output and leave it open, so a corrected copy in their memories is voted but not counted in TMR_FIX. ``edac_control`` flips one bit of one copy of these words every 16 cycles, 400 flips in each of the three test memories under reads, writes and corrections, and checks every port operation against its own model and one ``tmr_fix`` pulse per flip, and ``record_tmr`` and ``tree_wrapper_upset`` flip them in the record writer's and the tree engine's memories (``make test``). The names below are relative to each ``crs_ram_secded`` instance.
+The control state of the wrapper and its scrubber is held in TMR words written every cycle, and ``tmr_fix`` pulses for a cycle when one of them was corrected. Every unit ORs it into its own ``tmr_fix``, the error log into the register file's count. ``edac_control`` flips one bit of one copy of these words every 16 cycles, 400 flips in each of the three test memories under reads, writes and corrections, and checks every port operation against its own model and one ``tmr_fix`` pulse per flip, and ``record_tmr`` and ``tree_wrapper_upset`` flip them in the record writer's and the tree engine's memories (``make test``). The names below are relative to each ``crs_ram_secded`` instance.
 
 .. list-table::
    :header-rows: 1
@@ -563,7 +563,7 @@ The trigger's registers are listed below with their protection. Names are below 
      - The contents of a waiting snapshot report. A flip misaddresses one log entry or changes its UE bit, and changes no record or step of an event
    * - ``u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg`` (16 bits)
      - None, report counts
-     - Counts of found errors on their way to the register file. A flip adds or loses CE or UE counts and changes no record or step of an event
+     - Counts of found errors on their way to the register file and the words carried to later cycles. A flip adds or loses up to 31 CE or UE counts and changes no record or step of an event
    * - ``new_time_reg``, ``new_p_reg``, ``new_mask_reg``, ``new_event_reg``, ``new_step_reg``, ``new_lowconf_reg``, ``new_bank_id_reg``, ``new_classes_reg``, ``new_trees_reg``
      - None
      - Event data of the trigger being taken, each value held one cycle (data registers, below)
@@ -640,7 +640,7 @@ Every unit's error port takes its counts from a ``crs_err_count``, and the regis
 Register file
 -------------
 
-``crs_regfile`` implements the register map of the interface specification. Reads and writes have independent paths. AW and W are accepted in either order, and every channel can be held off by its ready. A request executes in the cycle after its last handshake. The valid, started and response bits of both paths are TMR words written every cycle, so a flip never answers a request that was not taken, never loses one that was and never gives a response code other than OKAY or SLVERR.
+``crs_regfile`` implements the register map of the interface specification. Reads and writes have independent paths. AW and W are accepted in either order, and every channel can be held off by its ready. A request executes in the cycle after its last handshake. The valid, started and response bits of both paths are TMR words written every cycle, so a flip never answers a request that was not taken, never loses one that was and never gives a response code other than OKAY or SLVERR. The held write address, data and strobes and the held read address are TMR words written at their handshakes, so a flip while a request waits never sends it to another register or with other data.
 
 ``crs_tmr_word #(WIDTH, RESET)`` has ports ``wr_en``, ``wr_data``, ``value`` (voted), ``fix`` (pulse when a correction is written back). Each copy sits in its own ``crs_tmr_copy`` instance with ``WIDTH + 1`` bits (data and even parity, or odd parity in a one-bit word, whose even parity register would equal its data register and be merged with it). The vote takes the bitwise majority of the copies whose parity holds. With only two good copies that disagree, or one good copy, the good copies decide. The voted value is written back to all three copies in the next cycle whenever a copy differs. Synthesis must keep ``crs_tmr_copy`` as a separate instance with register merging off, because the three copies are otherwise equal registers that synthesis merges. The synthesis script does this and counts the kept copies in the netlist.
 
@@ -654,7 +654,9 @@ Each counter is a ``crs_tmr_counter``. Its increment is added to the bitwise maj
 
 A write is given the cycle it is accepted in (interface specification, Simultaneous requests), and it executes in the next cycle, so a clear splits the events at its accepting cycle. COUNTERS_CLEAR loads each counter with its registered count, which holds the events of the accepting cycle, and drops a held increment, whose events came before. The trigger gives ``cnt_trigger`` a cycle after it takes a trigger, so TRIGGERS is loaded with the pulse of the executing cycle. An RW1C write of IRQ_STATUS spares the causes of the accepting cycle, which a TMR word written every cycle holds (``u_set_held``), and a cause of the executing cycle sets its bit as usual. ``irq`` is a one-bit TMR word written from the values that IRQ_STATUS and IRQ_ENABLE take at the same edge, so it is high exactly while an enabled cause reads as set.
 
-The register file's registers are listed below with their protection. The error log (``u_err_log``) belongs to the EDAC unit and is not listed here.
+The error log (``u_err_log``) holds its entries in a 16-word flop array with SECDED. Its pointers and count, each source's held-entry flags and the OVERFLOW state are TMR words. OVERFLOW is formed from the causes registered in the cycle before, so the log's pick is not in front of it, and a COUNTERS_CLEAR, which executes in the cycle after its acceptance, keeps the causes of the accepting cycle.
+
+The register file's registers are listed below with their protection.
 
 .. list-table::
    :header-rows: 1
@@ -666,9 +668,24 @@ The register file's registers are listed below with their protection. The error 
    * - ``u_axil.u_aw_valid``, ``u_w_valid``, ``u_wr_started``, ``u_write_response`` (B valid and BRESP), ``u_ar_valid``, ``u_rd_started``, ``u_read_response`` (R valid and RRESP)
      - TMR words written every cycle, the valid and started bits one to a word
      - A flip would answer a request that was not taken, lose or repeat one that was, or give EXOKAY, which AXI4-Lite does not allow. One bit to a word keeps the votes in front of the register decode and the bank request one gate deep
-   * - ``u_axil.aw_addr_reg``, ``w_data_reg``, ``w_strb_reg``, ``ar_addr_reg`` (72 bits)
-     - None
-     - Loaded at each handshake and used until the access finishes. A flip while a write waits sends it to another register or bank word, or with other data or strobes, which can change later events, and a flip while a read waits reads another register once. These registers do not meet the control-state rule. A vote or a parity check there would lie in front of the address decode and every write enable
+   * - ``u_axil.g_aw_addr``, ``u_axil.g_ar_addr`` (write and read address, three 6-bit words each), ``u_axil.g_w_lane`` (write data and strobe, one word per byte lane)
+     - TMR words written at the handshake
+     - Loaded at each handshake and used until the access finishes. A flip while a write waits would send it to another register or bank word, or with other data or strobes, and one while a read waits would read another register. The words are narrow to keep their votes short in front of the address decode and the write enables. Their corrections share one bit of the TMR_FIX count
+   * - ``u_err_log.u_head``, ``u_err_log.u_tail``, ``u_err_log.u_count``
+     - TMR words
+     - A flip would read or overwrite the wrong entry, or lose or repeat entries
+   * - ``u_err_log.g_source`` (first and second entry held, oldest batch, and a collision of the cycle, one word per source)
+     - TMR words written every cycle
+     - A flip would lose a held report, log a stale one, change the order of batches or set OVERFLOW without cause
+   * - ``u_err_log.u_cause`` (full log and lost report of the cycle), ``u_err_log.u_overflow`` (OVERFLOW)
+     - TMR words written every cycle
+     - A flip would set or clear OVERFLOW, or raise or lose its interrupt cause
+   * - ``u_err_log.u_ce_count``, ``u_err_log.u_ue_count`` (CE and UE of the cycle)
+     - TMR words written every cycle
+     - A flip would add up to 31 CE or UE counts that no error made
+   * - ``u_err_log.first_entry_reg``, ``u_err_log.second_entry_reg`` (two entries per source)
+     - None, report data
+     - A report's contents decide no step of an event. A flip misaddresses one log entry, changes its UE bit or moves it within its batch, and changes no count or record
    * - Data: ``u_axil.r_data_reg`` (32 bits)
      - None
      - Holds one read's data until it is taken. A flip changes the value of that read only
@@ -700,14 +717,14 @@ The register file's registers are listed below with their protection. The error 
      - None, report pulses
      - A flip adds one to TMR_FIX and sets its IRQ_STATUS bit, and changes nothing else
 
-With these words ``make synth UNIT=crs_regfile`` meets 64 MHz with 1.47 ns to spare by ideal clocks before layout, on a path from ``bank_init_busy`` to ``bank_req_addr``.
+With these words ``make synth UNIT=crs_regfile`` meets 64 MHz with 1.22 ns to spare by ideal clocks before layout, on a path from the held write address (``u_axil.g_aw_addr``) through its vote and the address decode to ``bank_req_addr``. No path into the error log is among the 200 worst endpoints of that run.
 
 Timebase
 --------
 
 ``crs_timebase`` inputs ``frame_start`` (from the front end output), ``time_sync``, ``load_value[47:0]``. Outputs ``time_frame[47:0]``, the time of the frame whose words the front end is emitting (in the cycle of ``frame_start`` it already shows the new frame's time), ``time_now[47:0]`` for TIME_LO, ``time_late`` (pulse) and ``tmr_fix``.
 
-The time and the edge and load bits are TMR words, and their corrections are counted in TMR_FIX together with those of the front end.
+The time and the edge and load bits are TMR words, and their corrections are counted in TMR_FIX together with those of the front end. ``time_sync`` passes three two-flop synchronizers whose outputs are voted two of three, so the voted level rises two or three cycles after the pin, as one synchronizer's does.
 
 .. list-table::
    :header-rows: 1
@@ -722,9 +739,9 @@ The time and the edge and load bits are TMR words, and their corrections are cou
    * - ``u_flags`` (``time_sync`` level of the last cycle, pending load, late pulse)
      - TMR word
      - A flip would load TIME_LOAD unasked, lose a load or raise TIME_LATE on the next trigger
-   * - ``u_sync.meta_reg``, ``u_sync.sync_reg``
-     - None, synchronizer
-     - A flip acts as a one-cycle pulse on ``time_sync``, so it can arm a load of TIME_LOAD at the next frame start or delay a rise by a cycle. The synchronizer is a single ``crs_sync2``
+   * - ``u_sync.g_sync[*].u_sync.meta_reg``, ``u_sync.g_sync[*].u_sync.sync_reg``
+     - Three synchronizers, compared and voted two of three (``crs_sync_vote``)
+     - A flip in one synchronizer is outvoted, so it neither arms a load of TIME_LOAD nor delays a rise. At a real edge the three can resolve a cycle apart, which a single synchronizer does as well, so a disagreement is never counted and a flip is not counted in TMR_FIX. Synthesis keeps each ``crs_sync2`` as its own instance
 
 Front end
 ---------
@@ -803,9 +820,12 @@ The frame sequence number is counted where a frame start leaves the front end, s
    * - ``u_mean_square`` ``m1_valid_reg`` to ``m4_valid_reg``, ``m1_channel_reg`` to ``m4_channel_reg``, ``m1_square_reg``, ``m2_diff_reg``, ``m3_update_reg``, ``m4_update_reg``, ``m1_ms_reg`` to ``m4_ms_reg``, ``m1_ms_shift_reg``, ``m2_ms_shift_reg``, ``m1_ms_min_reg`` to ``m3_ms_min_reg``
      - None
      - Event data in pipeline registers. A flip writes a wrong mean square for one channel or drops one update
-   * - ``u_errq.queue_entry_reg``, the registered error port (``u_errq.err_valid``, ``u_errq.err_ue``, ``u_errq.err_mem``, ``u_errq.err_addr``, ``u_errq.err_lost``), ``u_errq.u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg``
+   * - ``u_errq.queue_entry_reg``, the registered error port (``u_errq.err_valid``, ``u_errq.err_ue``, ``u_errq.err_mem``, ``u_errq.err_addr``, ``u_errq.err_lost``)
      - None
-     - Reports and counts only. A flip logs one wrong or extra entry, or changes CE or UE
+     - Reports only. A flip logs one wrong or extra entry
+   * - ``u_errq.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts
 
 Data flips in the conditioning reach the channel's filter and mean-square state, as a wrong ADC code does, so a later word of that channel is conditioned from that state. The high-pass state returns within about ``2^HP_SHIFT`` frames, and the mean square decays with ``2^MS_SHIFT`` frames.
 
@@ -924,6 +944,9 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
    * - ``u_dwt_sched.u_busy``, ``u_drain``, ``u_drain_channel``, ``g_drain_frame``, ``u_w``, ``u_slot_control``
      - TMR
      - A flip would hold the readout, lose the event's first or last slot or move the drain's end. It is corrected and changes no output
+   * - ``u_dwt53.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts
    * - ``u_dwt_sched.slot_channel_reg``, ``slot_level_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``
      - Parity with abort (``slot_parity_reg``)
      - A flip would step the wrong level or channel of both engines for one slot. The event ends flagged
@@ -1074,6 +1097,9 @@ Event clear. In the cycle after ``event_clear`` the stages are empty, the writte
    * - ``u_rice.u_guard`` (between the schedule's first and last slot, event open, guard count)
      - TMR
      - A flip would end a sound event or keep a lost end from being ended
+   * - ``u_rice.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts
    * - ``u_rice.u_state`` (epoch, staging failure counted, waiting flag, packer, guard and control reports)
      - TMR
      - The epoch lives across events, and a flip would mix the contexts of two events. A flipped place or flag would lose, repeat or invent a report
@@ -1153,6 +1179,9 @@ Control checks. The sample pipeline's channel, fresh-frame and error fields, the
    * - ``u_control``, ``u_emit``, ``g_send``, ``g_sample``, ``u_energy.u_wait``, ``u_fail`` (failures of the checks)
      - TMR word
      - A flip could hold this unit and the tree engine's vector load, or the collect state, for ever
+   * - ``u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts
    * - ``s1_channel_reg``, ``s1_fresh_reg``, ``s1_ue_reg``, ``s2_channel_reg``, ``s2_fresh_reg``, ``s2_ue_reg``, ``s3_channel_reg``, ``event_ue_reg``, ``fv_ue_reg``
      - Parity (``check_reg``), control check with abort
      - A flip updates the wrong channel's state word, restarts or keeps a channel's state, or loses or raises the event's ``fv_ue``
@@ -1205,9 +1234,12 @@ Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg
    * - ``u_fail`` (failures of the engine's and the walkers' checks)
      - TMR word
      - The report and ``ctl_abort`` take the voted flags, so an abort never comes without its count
+   * - ``u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - A flip would add or lose up to 31 CE or UE counts
    * - ``lowconf_reg``, ``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``, ``best_reg``, ``second_reg``, ``best_class_reg``, ``res_valid_reg``, ``res_class_reg``, ``res_margin_reg``, ``res_flags_reg``, ``clear_hold_reg``
-     - Parity (``check_reg``, one bit each for the flags, the ranking and the result), control check with abort
-     - A flip loses or raises a flag, changes the class or margin, or adds or drops a result
+     - Parity (``check_reg``, one bit each for the flags, the ranking and the result), control check with abort. ``res_valid`` is held low in a cycle whose result parity fails and in the cycle of ``ctl_abort``
+     - A flip loses or raises a flag, changes the class or margin, or adds or drops a result. The record writer takes a result in the cycle it is given and clears two cycles after the failure is found, so a flipped result given before the clear would make its event complete and be written unflagged. Holding it back leaves the event to the clear, which ends it ABORTED
    * - ``u_walker.phase_reg``, ``cont_reg``, ``r1_valid_reg``, ``r2_valid_reg``, ``root_head_reg``, ``root_tail_reg``, ``root_count_reg``, ``root_fifo_reg``, ``a1_*_reg``, ``a2_*_reg``, ``leaf_valid_reg``, ``leaf_class_reg``, ``malformed_reg``, ``bank_ue_reg``, ``window_ue_reg``, ``depth_reg``, ``threshold_reg``, ``left_reg``, ``right_reg``
      - Parity (``context_parity_reg`` per walker, ``root_parity_reg`` per root FIFO entry, ``pipe_parity_reg`` over the rest), control check with abort
      - A flip walks the wrong path, takes a root twice or never, or adds, drops or misplaces a leaf score
@@ -1301,9 +1333,9 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_errq.err_last_addr_reg``, ``stage_ce_addr_reg``, ``stage_ue_addr_reg``, ``err_valid_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``, ``err_lost_reg``, ``stage_lost_reg``, ``guard_lost_reg``, ``control_lost_reg``
      - None, report data and pulses
      - A flip can misaddress, add or lose one log entry or one OVERFLOW, never change a count of a waiting report, a record or the writer
-   * - ``u_errq.u_err_count`` (``ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg``)
-     - None
-     - The count port and the words carried over when more than seven are found in one cycle. A flip adds or loses up to 31 counts of CE or UE and changes no record. It is left without a vote because the paths into these registers miss 64 MHz already
+   * - ``u_errq.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - The count port and the words carried over when more than seven are found in one cycle. A flip would add or lose up to 31 counts of CE or UE
    * - ``u_axi_writer.wdata_reg``, ``wdata_desc_reg``, ``wdata_slot_reg``, ``wdata_check_reg``
      - SECDED
      - Event data (Register protection). The check is made in the cycle WREADY takes the beat and reported a cycle later

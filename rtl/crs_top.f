@@ -23,6 +23,7 @@ rtl/crs_dwt97_flags.v
 rtl/crs_dwt97.v
 rtl/crs_dwt_sched.v
 rtl/crs_err_count.v
+rtl/crs_err_tally.v
 rtl/crs_err_log.v
 rtl/crs_feature.v
 rtl/crs_feature_energy.v
@@ -52,6 +53,7 @@ rtl/crs_scrub.v
 rtl/crs_secded_dec.v
 rtl/crs_secded_enc.v
 rtl/crs_sync2.v
+rtl/crs_sync_vote.v
 rtl/crs_timebase.v
 rtl/crs_tmr_copy.v
 rtl/crs_tmr_counter.v

@@ -72,6 +72,7 @@ module crs_tree (
   wire    [                      2:0] rank_index;
   wire    [                      9:0] word_fix;
   wire                               store_fix;
+  wire                               count_fix;
   wire    [                      1:0] bank_fix;
   reg     [              SCORE_W-1:0] lowconf_reg;
   reg                                 fe_ue_reg;
@@ -110,6 +111,7 @@ module crs_tree (
   wire    [                      2:0] check_now;
   wire                                engine_fail;
   wire                                walker_fail;
+  wire                                result_bad;
   wire                                walker_bad;
 
   // window response pipeline, voted values
@@ -291,7 +293,7 @@ module crs_tree (
       .fix(word_fix[3])
   );
 
-  assign tmr_fix = |{word_fix, store_fix, bank_fix};
+  assign tmr_fix = |{word_fix, store_fix, bank_fix, count_fix};
 
   // event flags
   always @(*) begin
@@ -536,7 +538,11 @@ module crs_tree (
 
   assign ctl_abort = engine_fail | walker_fail;
 
-  assign res_valid = res_valid_reg;
+  // The record writer takes a result in the cycle it is given, and its clear comes two cycles
+  // after a failure is found. A result whose own check fails in that cycle, or that is given with
+  // the abort, is therefore held back, so the event ends without it.
+  assign result_bad = check_now[2] ^ check_reg[2];
+  assign res_valid = res_valid_reg & ~result_bad & ~ctl_abort;
   assign res_slot = slot;
   assign res_class = res_class_reg;
   assign res_margin = res_margin_reg;
@@ -716,7 +722,7 @@ module crs_tree (
     end
   end
 
-  crs_err_count #(
+  crs_err_tally #(
       .SOURCES(SOURCES + 4)
   ) u_err_count (
       .clk(clk),
@@ -724,7 +730,8 @@ module crs_tree (
       .found_valid({engine_fail & walker_fail, store_drop_valid, root_drop_valid, source_valid}),
       .found_ue({1'b1, store_drop_ue, root_drop_ue, source_ue}),
       .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .ue_count(err_ue_count),
+      .tmr_fix(count_fix)
   );
 
   assign err_lost = err_lost_reg;
