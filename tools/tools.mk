@@ -47,8 +47,8 @@ TMR_CHECK := \
 # every crs_copy_reg instance must stay in the netlist, three or more of them, and no register of
 # one may be merged into a register outside it
 COPY_CHECK := \
-	FNR == NR && $$1 == "crs_copy_reg" { name = $$2; sub(/^\\/, "", name); copies[name] = 1; count++ } \
-	FNR != NR && index($$1, ".u_copy/") > 0 { for (copy in copies) \
+	FNR == NR && $$1 ~ /^crs_copy_reg/ { name = $$2; sub(/^\\/, "", name); copies[name] = 1; count++ } \
+	FNR != NR && index($$1, "/") > 0 { for (copy in copies) \
 		if (index($$1, copy "/") == 1 && $$2 != "kept" && index($$6, copy "/") != 1) { \
 			print "copy: " $$1 " is " $$2 " into " $$6; failed = 1 } } \
 	END { printf "copy: %d kept register copies\n", count; if (count < 3) failed = 1; exit failed }
