@@ -44,23 +44,17 @@ module crs_front_end (
   localparam MS_W = `CRS_MS_W;
   localparam SEQ_W = `CRS_SEQ_W;
   localparam ACC_W = 24;
-  localparam Y_W = ACC_W - 8;
   localparam GAIN_W = 12;
-  localparam PRODUCT_W = Y_W + GAIN_W + 1;
   localparam FILTER_W = SAMPLE_W + ACC_W;
   localparam MS_WORD_W = MS_W + 1;
   localparam WORD_W = 4 + SAMPLE_W;
   localparam COUNT_W = 5;
+  localparam WORD_CHECK_W = 6;
   // words wait in the input line until the state arrays have swept, one cycle per entry
   localparam DELAY = CHANNELS;
   localparam [31:0] FILTER_RESET = `CRS_FILTER_RESET;
   localparam [MS_W-1:0] MS_MIN_RESET = `CRS_MS_MIN_RESET;
   localparam [31:0] GAIN_RESET = `CRS_GAIN_RESET;
-
-  localparam signed [SAMPLE_W-1:0] RAIL_LOW = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
-  localparam signed [SAMPLE_W-1:0] RAIL_HIGH = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-  localparam signed [ACC_W+1:0] ACC_MAX = {3'b000, {(ACC_W - 1) {1'b1}}};
-  localparam signed [ACC_W+1:0] ACC_MIN = {3'b111, {(ACC_W - 1) {1'b0}}};
 
   // watchdog
   // The watchdog runs a cycle behind the port on registered inputs, so that the voted limit meets
@@ -150,12 +144,13 @@ module crs_front_end (
   // input line
   localparam LINE_W = DELAY + DELAY - 1;
 
-  wire [      LINE_W-1:0] line_word;
-  wire                    line_fix;
-  wire [       DELAY-1:0] line_valid;
-  wire [       DELAY-2:0] line_wd;
-  reg  [       DELAY-1:0] line_tag_parity_reg;
-  reg  [DELAY*WORD_W-1:0] line_word_reg;
+  wire [            LINE_W-1:0] line_word;
+  wire                          line_fix;
+  wire [             DELAY-1:0] line_valid;
+  wire [             DELAY-2:0] line_wd;
+  wire [      WORD_CHECK_W-1:0] port_check;
+  reg  [      DELAY*WORD_W-1:0] line_word_reg;
+  reg  [DELAY*WORD_CHECK_W-1:0] line_check_reg;
 
   assign {line_valid, line_wd} = line_word;
 
@@ -171,15 +166,48 @@ module crs_front_end (
       .fix(line_fix)
   );
 
+  // tag and sample carry check bits through the line
+  // verilator lint_off UNUSEDSIGNAL
+  wire [WORD_W+WORD_CHECK_W-1:0] port_code;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [WORD_W-1:0] in_word;
+  wire in_ue;
+
+  crs_secded_enc #(
+      .DATA_W(WORD_W)
+  ) u_line_enc (
+      .data({s_adc_channel, s_adc_data}),
+      .code(port_code)
+  );
+
+  assign port_check = port_code[WORD_W+WORD_CHECK_W-1:WORD_W];
+
   always @(posedge clk) begin
-    line_word_reg       <= {line_word_reg[(DELAY-1)*WORD_W-1:0], s_adc_channel, s_adc_data};
-    line_tag_parity_reg <= {line_tag_parity_reg[DELAY-2:0], ^s_adc_channel};
+    line_word_reg  <= {line_word_reg[(DELAY-1)*WORD_W-1:0], s_adc_channel, s_adc_data};
+    line_check_reg <= {line_check_reg[(DELAY-1)*WORD_CHECK_W-1:0], port_check};
   end
 
-  wire [3:0] in_channel = line_word_reg[DELAY*WORD_W-1-:4];
-  wire [SAMPLE_W-1:0] in_data = line_word_reg[(DELAY-1)*WORD_W+:SAMPLE_W];
-  // a word whose tag fails its parity is dropped, as a word lost at the port would be
-  wire in_valid = line_valid[DELAY-1] && (^in_channel == line_tag_parity_reg[DELAY-1]);
+  // verilator lint_off UNUSEDSIGNAL
+  wire in_ce;
+  wire [WORD_CHECK_W-1:0] in_syndrome;
+  // verilator lint_on UNUSEDSIGNAL
+
+  crs_secded_dec #(
+      .DATA_W(WORD_W)
+  ) u_line_dec (
+      .code({
+        line_check_reg[DELAY*WORD_CHECK_W-1-:WORD_CHECK_W], line_word_reg[DELAY*WORD_W-1-:WORD_W]
+      }),
+      .data(in_word),
+      .ce(in_ce),
+      .ue(in_ue),
+      .syndrome(in_syndrome)
+  );
+
+  wire [3:0] in_channel = in_word[WORD_W-1-:4];
+  wire [SAMPLE_W-1:0] in_data = in_word[SAMPLE_W-1:0];
+  // a word that cannot be corrected is dropped, as a word lost at the port would be
+  wire in_valid = line_valid[DELAY-1] && !in_ue;
   wire in_wd = line_wd[DELAY-2];
 
   // frame tracking
@@ -244,33 +272,51 @@ module crs_front_end (
 
   // Settings of the word's own frame, taken when the frame's first word is kept. After an apply the
   // trigger holds the old ones for frames that reached the port before the boundary or the commit.
-  reg [3:0] frame_hp_shift_reg;
-  reg [3:0] frame_ms_shift_reg;
-  reg [MS_W-1:0] frame_ms_min_reg;
-  reg [CHANNELS*GAIN_W-1:0] frame_gain_reg;
+  localparam SETTINGS_W = 4 + 4 + MS_W;
+  localparam GAINS_W = CHANNELS * GAIN_W;
 
-  wire frame_take = frame_start && !settings_hold;
+  wire [SETTINGS_W-1:0] frame_settings;
+  wire [   GAINS_W-1:0] frame_gain;
+  wire [           3:0] frame_hp_shift;
+  wire [           3:0] frame_ms_shift;
+  wire [      MS_W-1:0] frame_ms_min;
+  wire                  frame_settings_fix;
+  wire                  frame_gain_fix;
+
+  wire                  frame_take = frame_start && !settings_hold;
+
+  assign {frame_hp_shift, frame_ms_shift, frame_ms_min} = frame_settings;
 
   // reset, because a first frame held after an apply keeps them
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      frame_hp_shift_reg <= FILTER_RESET[3:0];
-      frame_ms_shift_reg <= FILTER_RESET[11:8];
-      frame_ms_min_reg   <= MS_MIN_RESET;
-      frame_gain_reg     <= {(CHANNELS / 2) {GAIN_RESET[27:16], GAIN_RESET[11:0]}};
-    end else if (frame_take) begin
-      frame_hp_shift_reg <= cfg_hp_shift;
-      frame_ms_shift_reg <= cfg_ms_shift;
-      frame_ms_min_reg   <= cfg_ms_min;
-      frame_gain_reg     <= cfg_gain;
-    end
-  end
+  crs_tmr_word #(
+      .WIDTH(SETTINGS_W),
+      .RESET({FILTER_RESET[3:0], FILTER_RESET[11:8], MS_MIN_RESET})
+  ) u_frame_settings (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(frame_take),
+      .wr_data({cfg_hp_shift, cfg_ms_shift, cfg_ms_min}),
+      .value(frame_settings),
+      .fix(frame_settings_fix)
+  );
 
-  wire [3:0] word_hp_shift = frame_take ? cfg_hp_shift : frame_hp_shift_reg;
-  wire [3:0] word_ms_shift = frame_take ? cfg_ms_shift : frame_ms_shift_reg;
-  wire [MS_W-1:0] word_ms_min = frame_take ? cfg_ms_min : frame_ms_min_reg;
+  crs_tmr_word #(
+      .WIDTH(GAINS_W),
+      .RESET({(CHANNELS / 2) {GAIN_RESET[27:16], GAIN_RESET[11:0]}})
+  ) u_frame_gain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(frame_take),
+      .wr_data(cfg_gain),
+      .value(frame_gain),
+      .fix(frame_gain_fix)
+  );
+
+  wire [3:0] word_hp_shift = frame_take ? cfg_hp_shift : frame_hp_shift;
+  wire [3:0] word_ms_shift = frame_take ? cfg_ms_shift : frame_ms_shift;
+  wire [MS_W-1:0] word_ms_min = frame_take ? cfg_ms_min : frame_ms_min;
   wire [GAIN_W-1:0] word_gain = frame_take ? cfg_gain[in_channel*GAIN_W+:GAIN_W] :
-                                             frame_gain_reg[in_channel*GAIN_W+:GAIN_W];
+                                             frame_gain[in_channel*GAIN_W+:GAIN_W];
 
   // state arrays
   wire filter_init_busy;
@@ -372,37 +418,6 @@ module crs_front_end (
 
   assign fe_ready = ~filter_init_busy & ~ms_init_busy;
 
-  // stage 1 and 2, waiting for the state
-  reg  [         3:0] r1_channel_reg;
-  reg  [SAMPLE_W-1:0] r1_data_reg;
-  reg  [CHANNELS-1:0] r1_end_mask_reg;
-  reg                 r1_filter_hit_reg;
-  reg  [FILTER_W-1:0] r1_filter_reg;
-  reg                 r1_ms_hit_reg;
-  reg  [    MS_W-1:0] r1_ms_reg;
-  reg  [         3:0] r1_hp_shift_reg;
-  reg  [         3:0] r1_ms_shift_reg;
-  reg  [    MS_W-1:0] r1_ms_min_reg;
-  reg  [  GAIN_W-1:0] r1_gain_reg;
-
-  reg  [         3:0] r2_channel_reg;
-  reg  [SAMPLE_W-1:0] r2_data_reg;
-  reg  [CHANNELS-1:0] r2_end_mask_reg;
-  reg                 r2_filter_hit_reg;
-  reg  [FILTER_W-1:0] r2_filter_reg;
-  reg                 r2_ms_hit_reg;
-  reg  [    MS_W-1:0] r2_ms_reg;
-  reg  [         3:0] r2_hp_shift_reg;
-  reg  [         3:0] r2_ms_shift_reg;
-  reg  [    MS_W-1:0] r2_ms_min_reg;
-  reg  [  GAIN_W-1:0] r2_gain_reg;
-
-  // a write that lands after the read was taken is picked up on the way
-  wire                s1_filter_snoop = filter_wr_valid && filter_wr_addr == in_channel;
-  wire                s1_ms_snoop = ms_wr_valid && ms_wr_addr == in_channel;
-  wire                r1_filter_snoop = filter_wr_valid && filter_wr_addr == r1_channel_reg;
-  wire                r1_ms_snoop = ms_wr_valid && ms_wr_addr == r1_channel_reg;
-
   // stage flags, valid, watchdog, frame start and frame error
   localparam FLAGS_W = 4;
 
@@ -437,76 +452,7 @@ module crs_front_end (
 
   wire r2_valid = r2_flags[3];
 
-  always @(posedge clk) begin
-    r1_channel_reg    <= in_channel;
-    r1_data_reg       <= in_data;
-    r1_end_mask_reg   <= end_mask;
-    r1_filter_hit_reg <= s1_filter_snoop;
-    r1_filter_reg     <= filter_wr_data;
-    r1_ms_hit_reg     <= s1_ms_snoop;
-    r1_ms_reg         <= ms_wr_data[MS_W-1:0];
-    r1_hp_shift_reg   <= word_hp_shift;
-    r1_ms_shift_reg   <= word_ms_shift;
-    r1_ms_min_reg     <= word_ms_min;
-    r1_gain_reg       <= word_gain;
-
-    r2_channel_reg    <= r1_channel_reg;
-    r2_data_reg       <= r1_data_reg;
-    r2_end_mask_reg   <= r1_end_mask_reg;
-    r2_filter_hit_reg <= r1_filter_hit_reg | r1_filter_snoop;
-    r2_filter_reg     <= r1_filter_snoop ? filter_wr_data : r1_filter_reg;
-    r2_ms_hit_reg     <= r1_ms_hit_reg | r1_ms_snoop;
-    r2_ms_reg         <= r1_ms_snoop ? ms_wr_data[MS_W-1:0] : r1_ms_reg;
-    r2_hp_shift_reg   <= r1_hp_shift_reg;
-    r2_ms_shift_reg   <= r1_ms_shift_reg;
-    r2_ms_min_reg     <= r1_ms_min_reg;
-    r2_gain_reg       <= r1_gain_reg;
-  end
-
-  // stage 3, high-pass
-  // a stage 3 write of the same channel is found a cycle early, off the filter path
-  reg r2_filter_snoop_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) r2_filter_snoop_reg <= 1'b0;
-    else r2_filter_snoop_reg <= r2_valid && r2_channel_reg == r1_channel_reg;
-  end
-
-  wire r2_filter_snoop = r2_filter_snoop_reg;
-  wire r2_ms_snoop = ms_wr_valid && ms_wr_addr == r2_channel_reg;
   wire restart = r2_valid && (filter_rsp_ue || ms_rsp_ue);
-  wire [ FILTER_W-1:0] filter_state = r2_filter_snoop ? filter_wr_data :
-                                      r2_filter_hit_reg ? r2_filter_reg : filter_rsp_data;
-  wire [    MS_W-1:0] ms_state = r2_ms_snoop ? ms_wr_data[MS_W-1:0] :
-                                 r2_ms_hit_reg ? r2_ms_reg :
-                                 ms_rsp_data[MS_W] ? ms_rsp_data[MS_W-1:0] : r2_ms_min_reg;
-
-  wire signed [SAMPLE_W-1:0] x_now = r2_data_reg;
-  // A restart gives a zero step from a zero accumulator, so its zero result is picked after the
-  // sum and the state check is off the adder.
-  wire signed [SAMPLE_W-1:0] x_prev = filter_state[SAMPLE_W-1:0];
-  wire signed [ACC_W-1:0] acc = filter_state[FILTER_W-1:SAMPLE_W];
-  wire signed [SAMPLE_W:0] x_step = {x_now[SAMPLE_W-1], x_now} - {x_prev[SAMPLE_W-1], x_prev};
-  wire signed [ACC_W-1:0] acc_leak = acc >>> r2_hp_shift_reg;
-  wire signed [  ACC_W+1:0] acc_sum = {{2{acc[ACC_W-1]}}, acc} - {{2{acc_leak[ACC_W-1]}}, acc_leak} +
-                                       {{(ACC_W - SAMPLE_W - 7) {x_step[SAMPLE_W]}}, x_step, 8'd0};
-
-  // saturation, the sum is out of range when its three top bits differ
-  wire acc_high = !acc_sum[ACC_W+1] && (acc_sum[ACC_W:ACC_W-1] != 2'b00);
-  wire acc_low = acc_sum[ACC_W+1] && (acc_sum[ACC_W:ACC_W-1] != 2'b11);
-  wire signed [   ACC_W-1:0] acc_next = restart ? {ACC_W{1'b0}} :
-                                         acc_high ? ACC_MAX[ACC_W-1:0] :
-                                         acc_low ? ACC_MIN[ACC_W-1:0] :
-                                         acc_sum[ACC_W-1:0];
-
-  reg [3:0] r3_channel_reg;
-  reg [SAMPLE_W-1:0] r3_data_reg;
-  reg [ACC_W-1:0] r3_acc_reg;
-  reg [CHANNELS-1:0] r3_end_mask_reg;
-  reg [MS_W-1:0] r3_ms_reg;
-  reg [3:0] r3_ms_shift_reg;
-  reg [MS_W-1:0] r3_ms_min_reg;
-  reg [GAIN_W-1:0] r3_gain_reg;
 
   // stage 3 and 4 flags, with the restart
   localparam RESTART_FLAGS_W = FLAGS_W + 1;
@@ -547,66 +493,6 @@ module crs_front_end (
   wire r4_start = r4_flags[2];
   wire r4_error = r4_flags[1];
   wire r4_restart = r4_flags[0];
-
-  always @(posedge clk) begin
-    r3_channel_reg  <= r2_channel_reg;
-    r3_data_reg     <= r2_data_reg;
-    r3_acc_reg      <= acc_next;
-    r3_end_mask_reg <= r2_end_mask_reg;
-    r3_ms_reg       <= restart ? r2_ms_min_reg : ms_state;
-    r3_ms_shift_reg <= r2_ms_shift_reg;
-    r3_ms_min_reg   <= r2_ms_min_reg;
-    r3_gain_reg     <= r2_gain_reg;
-  end
-
-  assign filter_wr_valid = r3_valid;
-  assign filter_wr_addr  = r3_channel_reg;
-  assign filter_wr_data  = {r3_acc_reg, r3_data_reg};
-
-  // stage 4, gain
-  wire signed [Y_W-1:0] y = r3_acc_reg[ACC_W-1:8];
-  wire signed [PRODUCT_W-1:0] product = y * $signed({1'b0, r3_gain_reg});
-  wire r3_ms_snoop = ms_wr_valid && ms_wr_addr == r3_channel_reg && !r3_restart;
-
-  reg [3:0] r4_channel_reg;
-  reg [SAMPLE_W-1:0] r4_data_reg;
-  reg [PRODUCT_W-1:0] r4_product_reg;
-  reg [CHANNELS-1:0] r4_end_mask_reg;
-  reg [MS_W-1:0] r4_ms_reg;
-  reg [3:0] r4_ms_shift_reg;
-  reg [MS_W-1:0] r4_ms_min_reg;
-
-  always @(posedge clk) begin
-    r4_channel_reg  <= r3_channel_reg;
-    r4_data_reg     <= r3_data_reg;
-    r4_product_reg  <= product;
-    r4_end_mask_reg <= r3_end_mask_reg;
-    r4_ms_reg       <= r3_ms_snoop ? ms_wr_data[MS_W-1:0] : r3_ms_reg;
-    r4_ms_shift_reg <= r3_ms_shift_reg;
-    r4_ms_min_reg   <= r3_ms_min_reg;
-  end
-
-  // stage 5, rounding, saturation and rails
-  // verilator lint_off UNUSEDSIGNAL
-  // the ten bits below the rounding point are dropped
-  wire signed [PRODUCT_W:0] rounded = {r4_product_reg[PRODUCT_W-1], r4_product_reg} + 512;
-  // verilator lint_on UNUSEDSIGNAL
-  wire signed [PRODUCT_W-10:0] scaled = rounded[PRODUCT_W:10];
-  wire signed [SAMPLE_W-1:0] gained = (scaled > $signed(
-      {{(PRODUCT_W - 9 - SAMPLE_W) {1'b0}}, RAIL_HIGH}
-  )) ? RAIL_HIGH : (scaled < $signed(
-      {{(PRODUCT_W - 9 - SAMPLE_W) {1'b1}}, RAIL_LOW}
-  )) ? RAIL_LOW : scaled[SAMPLE_W-1:0];
-  wire at_rail = (r4_data_reg == RAIL_LOW) || (r4_data_reg == RAIL_HIGH);
-  wire r4_ms_snoop = ms_wr_valid && ms_wr_addr == r4_channel_reg && !r4_restart;
-
-  reg [3:0] out_channel_reg;
-  reg [SAMPLE_W-1:0] out_sample_reg;
-  reg out_clip_reg;
-  reg [MS_W-1:0] out_ms_reg;
-  reg [CHANNELS-1:0] out_end_mask_reg;
-  reg [3:0] out_ms_shift_reg;
-  reg [MS_W-1:0] out_ms_min_reg;
 
   // output flags, valid, watchdog, frame start, frame error and UE
   wire [RESTART_FLAGS_W-1:0] out_flags;
@@ -669,45 +555,123 @@ module crs_front_end (
       .fix(seq_high_fix)
   );
 
+  // The conditioning and the mean square run in three lanes of registers that are never
+  // written back, each holding its own copy of the filter and mean-square results. The lanes
+  // meet at a bitwise vote where they write the channel's state and leave the front end, so a
+  // flip in one lane is outvoted there and reaches no later word.
+  localparam LANES = 3;
+
+  wire [          3:0] lane_filter_addr[0:LANES-1];
+  wire [ FILTER_W-1:0] lane_filter_data[0:LANES-1];
+  wire [          3:0] lane_ms_addr    [0:LANES-1];
+  wire [MS_WORD_W-1:0] lane_ms_data    [0:LANES-1];
+  wire [          3:0] lane_channel    [0:LANES-1];
+  wire [ SAMPLE_W-1:0] lane_sample     [0:LANES-1];
+  wire                 lane_clip       [0:LANES-1];
+  wire [     MS_W-1:0] lane_ms         [0:LANES-1];
+
+  // mean-square valid of the four stages
+  localparam MS_STAGES = 4;
+
+  wire [MS_STAGES-1:0] ms_valid;
+  wire                 ms_valid_fix;
+
+  crs_tmr_word #(
+      .WIDTH(MS_STAGES),
+      .RESET({MS_STAGES{1'b0}})
+  ) u_ms_valid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({ms_valid[MS_STAGES-2:0], out_valid}),
+      .value(ms_valid),
+      .fix(ms_valid_fix)
+  );
+
+  assign ms_wr_valid = ms_valid[MS_STAGES-1];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      crs_front_end_lane u_lane (
+          .clk(clk),
+          .in_channel(in_channel),
+          .in_data(in_data),
+          .word_hp_shift(word_hp_shift),
+          .word_ms_shift(word_ms_shift),
+          .word_ms_min(word_ms_min),
+          .word_gain(word_gain),
+          .r2_valid(r2_valid),
+          .r3_valid(r3_valid),
+          .r3_restart(r3_restart),
+          .r4_restart(r4_restart),
+          .restart(restart),
+          .filter_rsp_data(filter_rsp_data),
+          .ms_rsp_data(ms_rsp_data),
+          .ms_wr_valid(ms_wr_valid),
+          .ms_wr_addr(ms_wr_addr),
+          .ms_wr_data(ms_wr_data[MS_W-1:0]),
+          .freeze_mask(freeze_mask),
+          .lane_filter_addr(lane_filter_addr[lane]),
+          .lane_filter_data(lane_filter_data[lane]),
+          .lane_ms_addr(lane_ms_addr[lane]),
+          .lane_ms_data(lane_ms_data[lane]),
+          .out_channel(lane_channel[lane]),
+          .out_sample(lane_sample[lane]),
+          .out_clip(lane_clip[lane]),
+          .out_ms(lane_ms[lane])
+      );
+    end
+  endgenerate
+
+  // votes
+  wire [3:0] out_channel = (lane_channel[0] & lane_channel[1]) |
+      (lane_channel[0] & lane_channel[2]) | (lane_channel[1] & lane_channel[2]);
+  wire [SAMPLE_W-1:0] out_sample = (lane_sample[0] & lane_sample[1]) |
+      (lane_sample[0] & lane_sample[2]) | (lane_sample[1] & lane_sample[2]);
+  wire out_clip = (lane_clip[0] & lane_clip[1]) | (lane_clip[0] & lane_clip[2]) |
+      (lane_clip[1] & lane_clip[2]);
+  wire [MS_W-1:0] out_ms = (lane_ms[0] & lane_ms[1]) | (lane_ms[0] & lane_ms[2]) |
+      (lane_ms[1] & lane_ms[2]);
+
+  assign filter_wr_valid = r3_valid;
+  assign filter_wr_addr = (lane_filter_addr[0] & lane_filter_addr[1]) |
+      (lane_filter_addr[0] & lane_filter_addr[2]) | (lane_filter_addr[1] & lane_filter_addr[2]);
+  assign filter_wr_data = (lane_filter_data[0] & lane_filter_data[1]) |
+      (lane_filter_data[0] & lane_filter_data[2]) | (lane_filter_data[1] & lane_filter_data[2]);
+  assign ms_wr_addr = (lane_ms_addr[0] & lane_ms_addr[1]) | (lane_ms_addr[0] & lane_ms_addr[2]) |
+      (lane_ms_addr[1] & lane_ms_addr[2]);
+  assign ms_wr_data = (lane_ms_data[0] & lane_ms_data[1]) | (lane_ms_data[0] & lane_ms_data[2]) |
+      (lane_ms_data[1] & lane_ms_data[2]);
+
+  // The end mask only goes out with its word, so it is a plain pipeline register.
+  reg [CHANNELS-1:0] r1_end_mask_reg;
+  reg [CHANNELS-1:0] r2_end_mask_reg;
+  reg [CHANNELS-1:0] r3_end_mask_reg;
+  reg [CHANNELS-1:0] r4_end_mask_reg;
+  reg [CHANNELS-1:0] out_end_mask_reg;
+
   always @(posedge clk) begin
-    out_channel_reg  <= r4_channel_reg;
-    out_sample_reg   <= at_rail ? r4_data_reg : gained;
-    out_clip_reg     <= at_rail;
-    out_ms_reg       <= r4_ms_snoop ? ms_wr_data[MS_W-1:0] : r4_ms_reg;
+    r1_end_mask_reg  <= end_mask;
+    r2_end_mask_reg  <= r1_end_mask_reg;
+    r3_end_mask_reg  <= r2_end_mask_reg;
+    r4_end_mask_reg  <= r3_end_mask_reg;
     out_end_mask_reg <= r4_end_mask_reg;
-    out_ms_shift_reg <= r4_ms_shift_reg;
-    out_ms_min_reg   <= r4_ms_min_reg;
   end
 
   assign fe_valid        = out_valid;
-  assign fe_channel      = out_channel_reg;
-  assign fe_sample       = out_sample_reg;
-  assign fe_clip         = out_clip_reg;
-  assign fe_ms           = out_ms_reg;
+  assign fe_channel      = out_channel;
+  assign fe_sample       = out_sample;
+  assign fe_clip         = out_clip;
+  assign fe_ms           = out_ms;
   assign fe_frame_start  = out_flags[2];
   assign fe_end_mask     = out_end_mask_reg;
   assign fe_seq          = seq;
   assign fe_ue_valid     = out_flags[0];
-  assign fe_ue_channel   = out_channel_reg;
+  assign fe_ue_channel   = out_channel;
   assign wd_fire         = out_flags[3];
   assign cnt_watchdog    = out_flags[3];
   assign cnt_frame_error = out_flags[1];
-
-  // mean square, after the trigger has seen every earlier word
-  crs_front_end_mean_square u_mean_square (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(out_valid),
-      .s_channel(out_channel_reg),
-      .s_sample(out_sample_reg),
-      .s_ms(out_ms_reg),
-      .s_ms_shift(out_ms_shift_reg),
-      .s_ms_min(out_ms_min_reg),
-      .freeze_mask(freeze_mask),
-      .wr_valid(ms_wr_valid),
-      .wr_addr(ms_wr_addr),
-      .wr_data(ms_wr_data)
-  );
 
   // error reports
   wire errq_fix;
@@ -735,7 +699,7 @@ module crs_front_end (
       .tmr_fix(errq_fix)
   );
 
-  assign tmr_fix = watch_fix | line_fix | frame_fix | r1_fix | r2_fix | r3_fix | r4_fix | out_fix |
-      seq_fix | errq_fix | (|state_mem_fix);
+  assign tmr_fix = watch_fix | line_fix | frame_fix | frame_settings_fix | frame_gain_fix | r1_fix |
+      r2_fix | r3_fix | r4_fix | out_fix | ms_valid_fix | seq_fix | errq_fix | (|state_mem_fix);
 
 endmodule

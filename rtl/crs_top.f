@@ -30,6 +30,7 @@ rtl/crs_feature_energy_ratio.v
 rtl/crs_feature_errq.v
 rtl/crs_front_end_errq.v
 rtl/crs_front_end_mean_square.v
+rtl/crs_front_end_lane.v
 rtl/crs_front_end.v
 rtl/crs_log2_table.v
 rtl/crs_pay_fifo.v

@@ -10,9 +10,11 @@ rtl/crs_sync2.v
 rtl/crs_timebase.v
 rtl/crs_front_end_errq.v
 rtl/crs_front_end_mean_square.v
+rtl/crs_front_end_lane.v
 rtl/crs_front_end.v
 rtl/crs_tmr_copy.v
 rtl/crs_tmr_word.v
+rtl/crs_copy_reg.v
 rtl/crs_trigger_hit.v
 rtl/crs_trigger_history.v
 rtl/crs_trigger_holdoff.v

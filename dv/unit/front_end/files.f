@@ -5,6 +5,7 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_tmr_copy.v
 rtl/crs_tmr_word.v
+rtl/crs_copy_reg.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
 rtl/crs_err_count.v
@@ -12,6 +13,7 @@ rtl/crs_tmr_copy.v
 rtl/crs_tmr_word.v
 rtl/crs_front_end_errq.v
 rtl/crs_front_end_mean_square.v
+rtl/crs_front_end_lane.v
 rtl/crs_front_end.v
 dv/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.v
 dv/checkers/crs_ram_flop_upset.sv

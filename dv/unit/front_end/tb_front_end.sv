@@ -571,10 +571,13 @@ module tb_front_end;
 
   always @(posedge clk) if (rst_n && tmr_fix) fixes <= fixes + 1;
 
-  localparam int TMR_WORDS = 14;
+  localparam int TMR_WORDS = 17;
   // copy widths with the parity bit: watchdog port, gap halves and armed bit, input line, frame,
-  // stage 1 to 4 flags, output flags, sequence number halves, error queue
-  localparam int TMR_WIDTH[TMR_WORDS] = '{26, 13, 14, 2, 32, 28, 5, 5, 6, 6, 6, 18, 18, 3};
+  // stage 1 to 4 flags, output flags, sequence number halves, frame settings and gains,
+  // mean-square valid, error queue
+  localparam int TMR_WIDTH[TMR_WORDS] = '{
+      26, 13, 14, 2, 32, 28, 5, 5, 6, 6, 6, 18, 18, 41, 193, 5, 3
+  };
 
 `define FLIP_COPY(word) \
     case (copy) \
@@ -598,6 +601,9 @@ module tb_front_end;
       10: `FLIP_COPY(u_out_flags)
       11: `FLIP_COPY(u_seq_low)
       12: `FLIP_COPY(u_seq_high)
+      13: `FLIP_COPY(u_frame_settings)
+      14: `FLIP_COPY(u_frame_gain)
+      15: `FLIP_COPY(u_ms_valid)
       default: `FLIP_COPY(u_errq.u_queue_valid)
     endcase
   endtask
@@ -647,23 +653,103 @@ module tb_front_end;
     end
   endtask
 
-  // A flipped tag bit in the input line drops its word, which is then missing from its frame.
-  task automatic tag_flip_rounds(int rounds);
+  // One flipped bit of an input line entry, in its tag, sample or check bits, is corrected. Two
+  // flipped bits of one entry drop its word, which is then missing from its frame.
+  localparam int LINE_WORD_W = 18;
+  localparam int LINE_CHECK_W = 6;
+
+  task automatic flip_line_bit(int entry, int index);
+    if (index < LINE_WORD_W)
+      u_dut.line_word_reg[entry*LINE_WORD_W+index] = ~u_dut.line_word_reg[entry*LINE_WORD_W+index];
+    else
+      u_dut.line_check_reg[entry*LINE_CHECK_W+index-LINE_WORD_W] =
+          ~u_dut.line_check_reg[entry*LINE_CHECK_W+index-LINE_WORD_W];
+  endtask
+
+  task automatic line_flip_rounds(int rounds);
     int entry;
-    int index;
+    int first;
+    int second;
+    int fixes_before;
     for (int r = 0; r < rounds; r++) begin
       frames_noise(2, 0, 1000, 1'b0);
       for (int c = 0; c < 8; c++) step_cycle(1'b1, c, $signed($urandom_range(2000, 0)) - 1000);
       // after the edge, entry 0 holds the word driven last
       entry = $urandom_range(LINE_DELAY - 3, 0);
-      index = 14 + $urandom_range(3, 0);
+      first = $urandom_range(LINE_WORD_W + LINE_CHECK_W - 1, 0);
+      second = (first + 1 + $urandom_range(LINE_WORD_W + LINE_CHECK_W - 2, 0)) %
+          (LINE_WORD_W + LINE_CHECK_W);
+      fixes_before = fixes;
       @(posedge clk);
       #1;
-      u_dut.line_word_reg[entry*18+index] = ~u_dut.line_word_reg[entry*18+index];
-      line[line.size()-1-entry].dropped = 1'b1;
+      flip_line_bit(entry, first);
+      if (r % 2 == 1) begin
+        flip_line_bit(entry, second);
+        line[line.size()-1-entry].dropped = 1'b1;
+      end
       for (int c = 8; c < CHANNELS; c++) step_cycle(1'b1, c, $signed($urandom_range(2000, 0)) - 1000);
       frames_noise(2, 0, 1000, 1'b0);
       drain();
+      expect_true(fixes == fixes_before, $sformatf(
+                  "line round %0d: %0d TMR corrections for a line flip", r, fixes - fixes_before));
+    end
+  endtask
+
+  // One flipped bit in a register of one lane is outvoted where the lanes meet. The reference
+  // checks every later word, so a flip that reached the state arrays would show there.
+  localparam int LANE_REGS = 10;
+
+`define FLIP_LANE(lane, path) \
+    begin \
+      index = $urandom_range($bits(u_dut.g_lane[lane].u_lane.path.word_reg) - 1, 0); \
+      u_dut.g_lane[lane].u_lane.path.word_reg[index] = \
+          ~u_dut.g_lane[lane].u_lane.path.word_reg[index]; \
+    end
+
+`define FLIP_LANE_REG(lane) \
+    case (register) \
+      0: `FLIP_LANE(lane, u_s1) \
+      1: `FLIP_LANE(lane, u_s2) \
+      2: `FLIP_LANE(lane, u_snoop) \
+      3: `FLIP_LANE(lane, u_s3) \
+      4: `FLIP_LANE(lane, u_s4) \
+      5: `FLIP_LANE(lane, u_out) \
+      6: `FLIP_LANE(lane, u_mean_square.u_m1) \
+      7: `FLIP_LANE(lane, u_mean_square.u_m2) \
+      8: `FLIP_LANE(lane, u_mean_square.u_m3) \
+      default: `FLIP_LANE(lane, u_mean_square.u_m4) \
+    endcase
+
+  task automatic flip_lane(int lane, int register);
+    int index;
+    case (lane)
+      0: `FLIP_LANE_REG(0)
+      1: `FLIP_LANE_REG(1)
+      default: `FLIP_LANE_REG(2)
+    endcase
+  endtask
+
+  task automatic lane_flip_rounds(int rounds);
+    int at;
+    int errors_before;
+    for (int r = 0; r < rounds; r++) begin
+      at = $urandom_range(CHANNELS - 1, 0);
+      errors_before = errors;
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (c == at) begin
+          @(posedge clk);
+          #1;
+          flip_lane($urandom_range(2, 0), r % LANE_REGS);
+        end
+        if ($urandom_range(19, 0) == 0) idle($urandom_range(45, 1));
+        step_cycle(1'b1, ($urandom_range(49, 0) == 0) ? $urandom_range(15, 0) : c,
+                   $signed($urandom_range(4000, 0)) - 2000);
+      end
+      frames_noise(4, 0, 1000, 1'b0);
+      drain();
+      expect_true(errors == errors_before, $sformatf(
+                  "lane round %0d, register %0d: %0d output mismatches", r, r % LANE_REGS,
+                  errors - errors_before));
     end
   endtask
 
@@ -939,9 +1025,10 @@ module tb_front_end;
     expect_true(ce_seen == ce_expected && ue_seen == ue_expected, $sformatf(
                 "scrub: ce %0d/%0d ue %0d/%0d", ce_seen, ce_expected, ue_seen, ue_expected));
 
-    // upsets of the TMR words and of the input line's tags
+    // upsets of the TMR words, the input line and the lanes
     upset_rounds(TMR_WORDS * 12);
-    tag_flip_rounds(20);
+    line_flip_rounds(40);
+    lane_flip_rounds(LANE_REGS * 12);
 
     // reset in mid-stream, then a word in the first cycle after it
     frames_noise(2, 0, 1000, 1'b0);
