@@ -57,9 +57,11 @@ Units
    * - ``crs_sync2``
      - Two-flop synchronizer
    * - ``crs_front_end``
-     - Frame tracking, high-pass, gain, clip, ADC watchdog, state arrays and error port
+     - Frame tracking, ADC watchdog, state arrays, the votes of the three lanes and error port
+   * - ``crs_front_end_lane``
+     - One lane of the conditioning: high-pass, gain, clip and the stages that carry the state and settings
    * - ``crs_front_end_mean_square``
-     - Mean-square update with its MS_MIN floor and the freeze mask, as the write of the mean-square array
+     - Mean-square update of one lane with its MS_MIN floor and the freeze mask, as the write of the mean-square array
    * - ``crs_trigger``
      - Hit test, candidate, coincidence, hold-off, slots, threshold snapshot
    * - ``crs_trigger_holdoff``
@@ -384,7 +386,7 @@ Pure pipeline registers hold a value for a fixed number of cycles and carry no c
 
 Control state of these units has no check bits: in ``u_record`` ``u_pay_fifo.skid_ue`` (the record writer's table below gives the rest), and in ``u_dwt97`` the level check's report pulse ``level_fail_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
 
-The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, the state, rank index, slot fields, tree count, run flag, root index, bank window stages and bad-bank pulses of the tree engine, and the watchdog, frame tracking, stage flags and sequence number of the front end and the time of the timebase (sections above and below). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
+The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, the state, rank index, slot fields, tree count, run flag, root index, bank window stages and bad-bank pulses of the tree engine, and the watchdog, frame tracking, frame settings, stage flags, mean-square valid bits and sequence number of the front end and the time of the timebase (sections above and below). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
 
 Every wait for an event's end between units has a bound. The feature unit's collect state and the lifting schedule wait for the readout's last sample, which the readout's bound gives within ``32 * W`` working cycles (Capture buffer), and the stream control that carries it is voted. The feature unit waits for the band energies at most 256 cycles after the schedule's last slot (Feature unit), and the schedule's drain and its last slot are voted. The 5/3 engine and the coder carry the event's end through pipeline registers (``u_dwt53.s1_last_reg`` to ``s3_last_reg``, the output queue's stages, the coder's stage registers and the packer's flush flag), which are checked or voted (Lifting schedule and 5/3 engine, Rice coder), and the coder's guard bounds them (Rice coder), so a lost end still gives ``pay_last`` to the record writer and ``rice_idle`` to the readout. Other hold-ups were looked for by reading the capture, the schedule, the 9/7 engine and the feature unit, and the registers of the other units were not all read for this.
 
@@ -711,7 +713,9 @@ Front end
 
 ``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Words pass a 16-cycle input line so that the state arrays finish their init sweep before the first read. The settings (HP_SHIFT, MS_SHIFT, MS_MIN, GAIN) are taken when a frame's first word leaves that line and travel with the frame's words. A frame that starts while ``settings_hold`` from the trigger is high keeps the settings of the frame before it, because after an apply the frames then leaving the line reached the port before the COMMIT write or the boundary (Trigger). The first frame under the new settings is therefore the first frame counted after the apply, except after a boundary made at the trigger's hit stage, where a frame that starts up to nine words after the boundary word has already taken the old settings (Verification plan, Known issues). The settings registers are reset to the reset values of FILTER, MS_MIN and GAIN, which a frame held in the first cycles after reset keeps. A frame closed by the watchdog gives its ``fe_end_mask`` and ``cnt_frame_error`` together with ``wd_fire``. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
 
-The frame sequence number is counted where a frame start leaves the front end, so ``fe_seq`` is the voted value of a TMR word and no copy of it travels down the pipeline. Each tag in the input line carries a parity bit, and a word whose tag fails it is dropped at the end of the line, as a word lost at the port would be. Its frame then misses that channel and is counted in FRAME_ERROR. Corrections of all TMR words of the front end and the timebase in one cycle count once in TMR_FIX (``tmr_fix``).
+The frame sequence number is counted where a frame start leaves the front end, so ``fe_seq`` is the voted value of a TMR word and no copy of it travels down the pipeline. Each entry of the input line carries six SECDED check bits over its tag and sample, formed at the port and checked at the end of the line. A single flipped bit is corrected there and is not counted. A word with an uncorrectable entry is dropped, as a word lost at the port would be, so its frame misses that channel and is counted in FRAME_ERROR. Corrections of all TMR words of the front end and the timebase in one cycle count once in TMR_FIX (``tmr_fix``).
+
+The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to ``g_lane[2]``, each a ``crs_front_end_lane`` with its own ``crs_front_end_mean_square``). Every lane holds all fields of stages 1 to 5 and of the four mean-square stages in kept register copies (``crs_copy_reg``), which are loaded every cycle and never written back, and computes the filter, gain and mean-square results from its own registers. The lanes meet only at a bitwise majority vote: at the write of the filter state (address and data), at the write of the mean square (address and data), and at ``fe_channel``, ``fe_sample``, ``fe_clip`` and ``fe_ms``. A flip in one lane therefore changes no value that reaches the state arrays, the trigger or the mean-square snoops, and every later word is exact. The snoops inside a lane use that lane's own stage 3 values, so the high-pass loop has no vote in it. A lane that disagrees is outvoted without a count, because the lanes are reloaded every cycle and no copy needs a write-back. The valid bits of the stages stay in the TMR stage flags, and the valid bits of the mean-square stages are a TMR word (``u_ms_valid``), both shared by the three lanes.
 
 .. list-table::
    :header-rows: 1
@@ -738,23 +742,35 @@ The frame sequence number is counted where a frame start leaves the front end, s
    * - ``u_errq.u_queue_valid`` (the two waiting error reports)
      - TMR word
      - A flip would log a report twice or lose it
-   * - ``line_word_reg`` (tag and sample of each input line entry), ``line_tag_parity_reg``
-     - Parity over the tag, the word is dropped when it fails
-     - Event data. A flipped sample changes one word as a wrong ADC code would, and a flipped tag loses one word
-   * - ``frame_hp_shift_reg``, ``frame_ms_shift_reg``, ``frame_ms_min_reg``, ``frame_gain_reg``
+   * - ``u_frame_settings`` (HP_SHIFT, MS_SHIFT and MS_MIN of the current frame), ``u_frame_gain`` (GAIN of every channel for the current frame)
+     - TMR word
+     - A flip would condition the rest of the frame with a wrong setting, and the filter and mean-square state would carry it into later events
+   * - ``u_ms_valid`` (valid of the four mean-square stages)
+     - TMR word
+     - A flip would add or lose a mean-square update
+   * - ``line_word_reg`` (tag and sample of each input line entry), ``line_check_reg``
+     - SECDED check bits per entry, corrected at the end of the line
+     - Event data that reaches the filter state. One flipped bit is corrected and not counted. Two flipped bits in one entry drop the word, which is counted as a frame error
+   * - ``g_lane[*].u_lane.u_*.word_reg`` (stages 1 to 5 of each lane), ``g_lane[*].u_lane.u_mean_square.u_m*.word_reg`` (mean-square stages of each lane)
+     - Three lanes, compared by a bitwise majority vote where they write the state arrays and leave the front end
+     - Event data and the values written back to the filter and mean-square state. A flip in one lane is outvoted and not counted
+   * - ``r1_end_mask_reg`` to ``r4_end_mask_reg``, ``out_end_mask_reg``
      - None
-     - Event data, the settings of the current frame. A flip changes the conditioning of the rest of that frame
-   * - ``r1_channel_reg`` to ``r4_channel_reg``, ``out_channel_reg``, ``r1_data_reg`` to ``r4_data_reg``, ``r1_end_mask_reg`` to ``r4_end_mask_reg``, ``out_end_mask_reg``, ``r1_filter_hit_reg``, ``r2_filter_hit_reg``, ``r1_filter_reg``, ``r2_filter_reg``, ``r2_filter_snoop_reg``, ``r1_ms_hit_reg``, ``r2_ms_hit_reg``, ``r1_ms_reg`` to ``r4_ms_reg``, ``out_ms_reg``, ``r1_hp_shift_reg``, ``r2_hp_shift_reg``, ``r1_ms_shift_reg`` to ``r4_ms_shift_reg``, ``out_ms_shift_reg``, ``r1_ms_min_reg`` to ``r4_ms_min_reg``, ``out_ms_min_reg``, ``r1_gain_reg`` to ``r3_gain_reg``, ``r3_acc_reg``, ``r4_product_reg``, ``out_sample_reg``, ``out_clip_reg``
-     - None
-     - Event data in pipeline registers, each value held one cycle. A flip changes one word, its channel or its frame's end mask
-   * - ``u_mean_square`` ``m1_valid_reg`` to ``m4_valid_reg``, ``m1_channel_reg`` to ``m4_channel_reg``, ``m1_square_reg``, ``m2_diff_reg``, ``m3_update_reg``, ``m4_update_reg``, ``m1_ms_reg`` to ``m4_ms_reg``, ``m1_ms_shift_reg``, ``m2_ms_shift_reg``, ``m1_ms_min_reg`` to ``m3_ms_min_reg``
-     - None
-     - Event data in pipeline registers. A flip writes a wrong mean square for one channel or drops one update
+     - Event data in pipeline registers, each value held one cycle. A flip changes the end mask of one frame, which decides only which channels the capture fills in that frame
    * - ``u_errq.queue_entry_reg``, ``u_errq.u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg``, and the registered error port
      - None
      - Reports and counts only. A flip logs one wrong or extra entry, or changes CE or UE
 
-Data flips in the conditioning reach the channel's filter and mean-square state, as a wrong ADC code does, so a later word of that channel is conditioned from that state. The high-pass state returns within about ``2^HP_SHIFT`` frames, and the mean square decays with ``2^MS_SHIFT`` frames.
+The end masks are the only data registers of the front end's own pipeline. The error queue's entries and counts carry no protection (table above), the read stages of the state arrays are those of every memory wrapper (Register protection), and every other register is a TMR word, carries check bits or lies in the three lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Registers
+     - Bits
+   * - ``u_front_end.r1_end_mask_reg``, ``r2_end_mask_reg``, ``r3_end_mask_reg``, ``r4_end_mask_reg``, ``out_end_mask_reg``
+     - 80
 
 Trigger
 -------

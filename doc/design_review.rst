@@ -567,7 +567,7 @@ These cases come from top-level tests that drive only the block's ports. The rec
    * - 77
      - A flip of the front end's frame sequence number (``seq_reg``), frame tracking or watchdog registers moves every later frame's ring word or frame count with valid check bits, and the capture forms its own parity from the incoming sequence number.
      - high
-     - The watchdog, input line valid and watchdog bits, frame tracking, stage flags, sequence number and error queue valid bits are TMR words, the sequence number is counted where the frame start leaves the front end, and a line tag that fails its parity drops its word.
+     - The watchdog, input line valid and watchdog bits, frame tracking, stage flags, sequence number and error queue valid bits are TMR words, the sequence number is counted where the frame start leaves the front end, and each input line entry carries SECDED check bits over its tag and sample.
      - ``front_end_seed1``, ``front_end_seed2`` (one flip, two flips in one copy, one flip in each of two copies of every word)
    * - 78
      - A flip of the timebase's time, all-ones flags, pending load, sync edge or late pulse shifts every later timestamp or loads TIME_LOAD unasked.
@@ -589,3 +589,8 @@ These cases come from top-level tests that drive only the block's ports. The rec
      - medium
      - The W register holds the word with its kind and slot under eight check bits, WDATA is the corrected word and the check counts as a record writer check.
      - ``record_wdata``
+   * - 82
+     - A flip of a front-end pipeline register, frame setting or input line sample reaches the channel's filter or mean-square state, or the trigger's hit test through ``fe_sample``, ``fe_ms`` or ``fe_clip``, and so changes later words and hits.
+     - high
+     - The conditioning and the mean-square update run in three lanes that meet only at a bitwise vote at the state writes and the outputs. The frame settings and the mean-square valid bits are TMR words, and the input line carries SECDED check bits. A lane that is outvoted and a line entry that is corrected are not counted.
+     - ``front_end_seed1``, ``front_end_seed2`` (a flip in every lane register, one and two flips in line entries), ``top_control_data_s1``
