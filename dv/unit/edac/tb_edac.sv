@@ -2185,7 +2185,6 @@ module edac_errq_probe (
 
     crs_feature_errq #(
         .SOURCES(FEAT_SOURCES),
-        .DEPTH  (2),
         .ADDR_W (FEAT_ADDR_W)
     ) u_feat (
         .clk(clk),
