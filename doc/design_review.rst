@@ -582,7 +582,7 @@ These cases come from top-level tests that drive only the block's ports. The rec
    * - 80
      - A 0-to-1 flip of the AXI4-Lite slave's write address valid bit makes the next W beat write the previous write's address and answer before its AW is taken. A flip of a counter's pending increment adds 256 with good parity and no TMR_FIX.
      - high
-     - The valid, started and response bits of both slave paths, the counters' pending increments, the registered increments, the bank window's request bits and staged low words are TMR words. The slave's address, data and strobe registers are not (Known issues).
+     - The valid, started and response bits of both slave paths, their held address, data and strobe registers, the counters' pending increments, the registered increments, the bank window's request bits and staged low words are TMR words.
      - ``regfile_s1`` to ``regfile_s3`` (single-copy flips of every word under register and bank traffic)
    * - 81
      - A flip of the AXI writer's W data register while WVALID is high and WREADY low changes WDATA during the handshake.
@@ -594,3 +594,33 @@ These cases come from top-level tests that drive only the block's ports. The rec
      - high
      - The conditioning and the mean-square update run in three lanes that meet only at a bitwise vote at the state writes and the outputs. The frame settings and the mean-square valid bits are TMR words, and the input line carries SECDED check bits. A lane that is outvoted and a line entry that is corrected are not counted.
      - ``front_end_seed1``, ``front_end_seed2`` (a flip in every lane register, one and two flips in line entries), ``top_control_data_s1``
+   * - 83
+     - A window whose first frame is 4,033 to 4,400 frames old when its readout starts, alone or before a window 4,029 frames old. The record is flagged WINDOW_UE and unclassified but not TRUNCATED, and carries a payload for a window that was never read.
+     - medium
+     - A readout that ends at its first sample cuts the event's payload whole, so the record is flagged TRUNCATED with its exact start and length (interface specification, Errors).
+     - ``top_late_window_alone``, ``top_early_end_next_exact``, which fail on the RTL before the mend and pass after it
+   * - 84
+     - Synthesis merges the parity register of a one-bit TMR copy into its data register, inverted, in 21 of the trigger's 392 one-bit words, and all 60 bits of the trigger's compared settings copy into the settings registers. A flip of the same bit in two copies of such a word is then outvoted to the wrong value, and the settings check is absent from the netlist.
+     - high
+     - The register of every TMR copy and both sets of the trigger's compared settings carry the ``keep`` attribute, and ``make synth`` fails when any register of a TMR copy is merged or removed.
+     - ``make synth`` (register record of the netlist)
+   * - 85
+     - The event-driven simulation of ``top_smoke`` from X: the readout's inverted copies of its registered comparisons are checked in every cycle, and before the first start the comparisons that the start does not select are unknown, so the event comes out ABORTED and ``irq`` stays unknown. Synthesis also merged each comparison into its inverted copy, so the check could never fire in the netlist.
+     - medium
+     - The readout position, its window-field copies, the registered comparisons and their inverted copy are reset, the copy to the comparisons' own value, and ``make synth`` fails when a bit of the copy is merged or the check removed.
+     - ``top_smoke`` and ``top_back_to_back`` from X in the event-driven simulator (run target in ``tools/``), ``make synth``
+   * - 86
+     - A flip of the tree engine's result registers in the cycle of ``res_valid``. The record writer takes the flipped result two cycles before the event clear that the failed check brings, and writes a complete, unflagged record.
+     - high
+     - The engine holds ``res_valid`` low in a cycle whose result parity fails and in the cycle of ``ctl_abort``, so the event is left to the clear and ends ABORTED.
+     - ``tree_result_upset``, fails on the RTL before the mend and passes after it
+   * - 87
+     - Three different flipped words of one macro read back to back. Both write-back registers hold the first two corrections, and the third is dropped, so its word keeps the flip until its next read or the sweep.
+     - medium
+     - A correction that finds both registers busy marks its 64-word block in a TMR word, and the scrubber rescans marked blocks in cycles the sweep does not want. The write-back registers hold the corrected codeword, so a flip there is written back as a correctable word.
+     - ``edac_fix_burst`` (3 to 10 flipped words under a read in every cycle), fails on the RTL before the mend and passes after it, with the bound checker's ``a_fix_never_dropped``
+   * - 88
+     - A flip of the error log's pointers, count, valid or OVERFLOW bits, of an error counter's count or carry, or of a ``time_sync`` synchronizer register loses or repeats log entries, adds up to 31 counts, or loads TIME_LOAD unasked. A COUNTERS_CLEAR accepted in the cycle of an OVERFLOW cause cleared OVERFLOW.
+     - high
+     - The error log's registers and the error counters of the 5/3 engine, the feature unit, the front end, the record writer, the coder and the tree engine are TMR words, ``time_sync`` passes three synchronizers voted two of three, and OVERFLOW stays set against a clear of its own cycle. The capture's and the trigger's error counters are not (verification plan, Known issues).
+     - ``regfile_s1`` to ``regfile_s3``, ``edac_s1``, ``edac_s2`` (count probe), ``timebase_s1``, ``timebase_s2``
