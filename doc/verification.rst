@@ -417,7 +417,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - every routed unit netlist proved equal, macros compared at their pins, except that of ``crs_trigger``, which got no answer (``make equiv UNIT=...``, Layout of units)
      - each routed netlist equal to its RTL
    * - Gate-level run from X
-     - not measured on this RTL (``make gate-top``, ``make gate-test``). ``top_smoke`` from X on the RTL in the event-driven simulator fails (its run target in ``tools/``, ``TEST=top_smoke``)
+     - not measured on this RTL (``make gate-top``, ``make gate-test``). On the RTL from X in the event-driven simulator (its run target in ``tools/``), ``top_smoke`` passes (3,112 checks) and ``top_back_to_back`` passes (37,848 checks)
      - one top-level test passes on the synthesized netlist, which leaves reset from X with every control output known
    * - Class agreement with the float64 pipeline
      - on the RTL not measured (``make full``). Reference model alone with 9/7 energies: 99.89 percent of 1,756 events from 2,000 generated (``make model-run EVENTS=2000``)
@@ -453,7 +453,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - ``capture_drain_hold``: 11 events, the oldest first frame at a start 3,995 frames, 61,290 checks of ``rd_pause`` between readouts. ``capture_short_frames``: both windows behind 3,500 one-word frames ended flagged on their age, each with one report of ID 57 address 2 and one UE count, and the events after them were exact. ``capture_field_copies``: 6 flips of a running slot's copies and 6 of a queued slot's copies each ended that slot's readout by the clear with one report and one UE count, 18 pause word flips gave 18 ``tmr_fix`` pulses, and 12 flips of a registered comparison each ended the readout with one report of ID 57 address 1 and one UE count (``make test``)
      - a window is never read after its ring has overwritten it, and a flip never changes a later event, the protocol, or holds the block
    * - Upsets in the control registers, one flipped bit of one register per event at a random cycle, under back-to-back events with payload backpressure, 200 events on each of seeds 101 to 103
-     - not met: ``top_control_s1`` to ``_s3`` fail (known failures) on 1,308 flops that the register table does not name. No run hung. s1 gave two records that differ from the model with no flag, s2 two and s3 none. ``top_control_data_s1`` (one data-register flip per event, 200 events) gave no hang and no unflagged record difference, and fails on RETRIGGERS, FRAME_ERRORS and CAND_EXPIRED at its end (``make test``, Known issues). The counts per kind of these runs are not recorded here
+     - not met: ``top_control_s3`` fails (known failure) on two unflagged differences and a hang after flips of memory wrapper read stages (Known issues). ``top_control_s1`` and ``top_control_s2`` and ``top_control_data_s1`` are in ``make test`` and pass on the branches they were run on (``top_control_s1``: none 95, TMR 69, SECDED 4, parity 31, compared 1 flips, no silent difference, no hang; ``top_control_s2``: none 99, TMR 63, SECDED 10, parity 25, compared 3, no silent difference, no hang; ``top_control_data_s1``: 200 data flips, 77 in the front end, no hang and counters equal to the model). Their verdict on the merged RTL is that of the ``make test`` run of CI
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
    * - Upsets at random words of random memories and TMR words under back-to-back events with payload backpressure, after a flip in every word of every memory at the reset SCRUB_INTERVAL
      - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (Known issues)
@@ -581,36 +581,35 @@ Known issues
 
 Each line is a failing test, a missed target, an unbuilt feature or a known weakness, with its reason.
 
-* ``top_control_s1`` to ``top_control_s3`` fail (``CTL_UNCOVERED``) on 1,308 flops of the elaborated ``crs_top`` that are neither TMR copies nor memory words and that no row of the register table names. About 1,100 of them are registers of every ``crs_ram_secded`` and its scrubber, which the design description names relative to each instance and ``scripts/gen_control_table.py`` cannot expand. The rest are registers of the 5/3 engine's stage 2, the 9/7 data path, the band energy pipeline and its log table, the coder, the planner, the error log, the error counters, the walker and the trigger, which no table of the description names.
-* ``top_control_s1`` gave two unflagged record differences in 200 flips, a record flag after a flip of ``u_capture.u_errq.stage_lost_reg``, which has no check, and the feature words of descriptor word 20 after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``. ``top_control_s2`` gave two, descriptor word 1 of events 186 and 187 after a parity flip of ``u_tree.res_class_reg`` and a flip of ``u_record.u_axi_writer.w_check_desc_reg``. The blame takes the latest unprotected flip among those that could have reached the record, so a named register is only a suspect, and none of the four was replayed with ``+register``.
+* The control tests' register table names every flop of the elaborated ``crs_top`` that is neither a TMR copy nor a memory word (``CTL_UNCOVERED`` is 0, ``make control-table``). The registers of ``crs_ram_secded``, ``crs_err_count`` and ``crs_err_log`` are named relative to each module and expanded onto every instance, and a register that holds both checked control bits and data, such as the 5/3 output queue entries, is drawn field by field. The 9/7 engine's context write and output stages (``u_to_write``, ``u_to_out``) are drawn as parity-checked control state although 624 of their bits are data, so a flip of one of those bits in the control tests could give an unflagged difference in the event in flight that the test blames on control state. The control-data test accepts a difference in any record within one trigger of a flip, so it does not show by itself that every later event is exact.
+* ``top_control_s3`` fails: a flip of ``u_dwt97.g_context[3].u_ram.g_flop.sc2_ce_reg``, a scrub read stage of a memory wrapper, changed one bit of a band-energy feature with no flag, and a flip of ``u_record.u_pay_fifo.g_half[1].u_ram.s2_user_reg``, the read response valid of a wrapper, corrupted a payload and left the record writer busy 400,000 cycles into the drain. Replays of each register alone give the same outcomes. The read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``g_flop.sc1_*``, ``g_flop.sc2_*``) therefore do not meet the control-state rule. Earlier unflagged differences of ``top_control_s1`` (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``) and ``top_control_s2`` (descriptor word 1 of two events, the time field 1,264 ticks off) were not reproduced by replays of the blamed registers (300 flips of ``line_skip_reg``, 100 of ``u_tree.res_class_reg``, all 100 of a run on ``u_record.u_axi_writer.w_check_desc_reg``) and were not traced.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
-* ``top_control_data_s1`` fails because RETRIGGERS, FRAME_ERRORS and CAND_EXPIRED differ from the model at its end. A flip of a data register of the front end (the input line's samples, the frame settings and the pipeline registers of the conditioning and the mean square) reaches the channel's high-pass and mean-square state, as a wrong ADC code does, so later words of that channel and later hits can differ until the state has settled. The mean square decays with ``2^MS_SHIFT`` frames. This was found by reading the state updates, and no test measures the settling.
 * ``front_end_boundary`` fails. A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. Of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings. The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. The next four words have left the front end, and the capture packer and the hit test have taken their samples, before the boundary is decided, and the new settings are held only in the shadow registers until the apply. A mend needs the register file to pass the pending settings to the front end, the front end to condition the words that follow a pending commit under both the active and the pending settings until the hit decision, and the capture, the hit test and the mean-square update to take the version that the decision picks. It was not made.
 * ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN.
-* ``top_smoke`` fails from X in the event-driven simulator (its run target in ``tools/``, ``TEST=top_smoke``). The readout's inverted copies of its registered comparisons are checked every cycle, and at the first start the comparisons that the start does not select (``group_fseq_reg``, ``group_fseq_next_reg``, ``position_held_reg``, ``position_load_reg`` and their next values) are still unknown, because the position they come from is loaded only at a start. The check is then unknown, the readout's run state becomes unknown and the event comes out ABORTED, and the TMR_FIX sum, which counts its own word's correction, keeps ``irq`` unknown from then on. In two-state simulation and in silicon a comparison and its copy are formed from the same value and agree. The mend is to check only the comparisons that the cycle selects, or to reset the position registers.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``), by -2.48 ns of worst setup slack and -87.05 ns of TNS by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.02 ns. The worst endpoints are the feature unit's error queue entries from its voted count (``u_feature.u_errq.queue_reg``, -2.48 ns, from ``u_feature.u_errq.u_count``), the 9/7 error queue's voted count from the written-flag tallies (``u_dwt97.u_errq.u_count_word``, -1.86 ns), the AXI writer's W check bits from the descriptor skid buffer's voted head (``u_record.u_axi_writer.wdata_check_reg``, -1.73 ns), the front end's watchdog gap word (-1.27 ns) and the error log's overflow event (-1.25 ns). No change was made for these paths. Synthesis builds every path just fast enough for its own estimate of the layout and spends the rest on area, so the slack timed with ideal clocks and unbuffered fan-out lands near zero on the paths that carry wide fan-out, and runs of nearly the same RTL have varied by about 1.5 ns.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
 * Synthesized alone, ``crs_trigger``, ``crs_capture`` and ``crs_feature`` miss setup by ideal clocks by 1.43, 1.54 and 0.46 ns (``make synth UNIT=...``), while their layouts meet it (Layout of units). ``crs_trigger`` gives 58,170 cells, 7,962 registers and 442 TMR words there. Every endpoint that misses in it is reached from an input port under the unit's port budget (``cap_first_seq`` into the first window bits of the hit stage, ``fe_sample`` into the squares), its worst path between two registers keeps 1.86 ns, and the estimate of its layout meets the clock with 0.09 ns to spare. The votes of ``hit_valid``, ``hit_frame_start``, ``hit_wd`` and ``check_fail_reg`` sit at the head of the trigger decision. The cell counts differ from those of the layout runs, and which of the two runs is the later was not recorded.
 * The buffer counts of the layouts' hold repair were not recorded for this RTL (``make pnr UNIT=...``). The repair uses a hold margin of 0.2 ns, and the final hold slack at the fast corner is below that margin in every unit but ``crs_timebase`` and ``crs_dwt_sched``, 0.10 ns at the least (``crs_capture``), and never negative.
-* ``make equiv UNIT=crs_trigger`` gave no answer (exit 2), so the trigger's routed netlist is not proved equal to its RTL. It paired no registers and suspects a hit-stage flag word (``u_hit.g_stage[2].g_flag[5]``) against the stage before it, with 142 golden registers merged by synthesis. This was not traced.
+* ``make equiv UNIT=crs_trigger`` proved the routed netlist of ``make pnr UNIT=crs_trigger`` equal to its RTL (exit 0, 553 outputs compared, 298 s on two threads) on the RTL before this round's changes. The job adds the synthesized netlist to the hints as their last middle stage. The hint ladder still runs out of its share with 5,255 compare points open, so the proof comes from the search. The other units were proved with the job before that hint was added.
 * Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
 * Log2 ratios of bands whose coefficients are a few tenths of an LSB can miss 1/64. On one channel against the float64 9/7, the reference model's arithmetic misses in 0.83 percent of 3-LSB noise windows at W = 256 (worst 0.029) and 0.03 percent at W = 512 (worst 0.019), in 10.6 and 32.8 percent of the positions of a 30- and a 20-LSB spike at W = 256 (worst 0.43, A5 of a spike at the window edge), and in 1.6 to 6.0 percent of noise-free decaying slow waves of 10 to 300 LSB (worst 0.076, D5 at W = 512) (``make model-noise``). Float lifting with the 16-bit constants stays within 0.014 on the same inputs, and the ``fine`` values squared and logged in float64 miss about as often as the entries, so the error comes from the 9 fraction bits of the 26-bit lifting path and the 7 fraction bits of the ``fine`` values, not from the energy sums or the log2 unit. One more ``fine`` bit would need energy lanes wider than 16 bits. ``feature_energy_noise`` passes with little margin (0.0152 against 0.0156, D5 of one 3-LSB noise channel at W = 256), and no test drives a spike or a slow wave on one channel alone.
 * The 9/7 engine holds 22,656 bits of SECDED flop arrays by its design description (the unit testbench counts 13,152 bits in the eight arrays it finds), more on its own than the storage budget of about 20 Kbit for all flop arrays. The queues are deep because the lowest-level-first drain rule lets up to six lows wait at levels 3 to 5. A rule that drains the highest level first, and takes a low only from the second frame after its push, needs at most three and ends by frame W + 24 in a simulation of the step rule. It changes the step rule and was not built.
 * One file is past the house guide of about 600 lines of logic, counted as lines that are neither blank nor comments: ``crs_top.v`` (759, instance wiring only). It is not split, because every unit connects to the register file and its error and count inputs. A sub-top of related units (the time base, front end and trigger, the feature unit, tree engine and record writer, or the register file and record writer) would take off no more than about 70 of its 752 lines of logic, as counted from the nets that each group keeps inside and the ports of its instance, and the groups that would take off 150 lines or more join unrelated units. The front end's mean-square update is in ``crs_front_end_mean_square.v`` (86) and its error report queue in ``crs_front_end_errq.v``, which leaves ``crs_front_end.v`` at 575.
 
 * ``make full``, ``make traffic`` at its default size, ``make upsets`` and ``make reconfig`` have not run to their end on this RTL, so class agreement and decision latency over the 20,000 events are not measured on the RTL, and the figures of use cases 5 and 6 come from the short runs ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` only.
-* ``make gate-top`` was not run on this RTL. ``make gate-test UNIT=crs_timebase`` cannot run, because ``dv/gate/crs_timebase.sv`` reads registers that the timebase does not have (``load_pending_reg``, ``sync_prev_reg``) and must be brought to its TMR words.
+* ``make gate-top`` was not run on this RTL. ``make gate-test UNIT=crs_timebase`` passed ``timebase_s1`` (checks=56509) and ``timebase_s2`` (checks=54679) on the routed ``crs_timebase`` from X with 300 upset rounds each, on the RTL before the ``time_sync`` vote. ``dv/gate/crs_timebase.sv`` still reads ``u_sync.sync_reg``, which the vote replaced, so it must follow the voted synchronizer before that run can be made again. Each netlist flip holds the copy's register output at the flipped value until the falling edge after the next rising edge, and the bound checkers of ``crs_tmr_word`` are not applied on the netlist.
 * The sweep time of the threshold snapshot, two arrays of 16 words (one per slot), is not given (``top_scrub_traffic``).
 * No test ran on a routed netlist of ``crs_top``, and no run used timing (SDF) or a random start state. The kit's DRC and LVS decks were not run on any layout, and ``syn/check_pnr.py`` does not check antenna violations, of which the router reported none.
 * The SRAM read plus SECDED decode fits the fixed two-cycle latency with +1.51 ns at the slow corner, from a timing run of the synthesized netlist outside the make targets, and no make target repeats that figure.
 * A stall seed of ``make traffic`` needs enough impacts after STALL_AFTER to fill 16 descriptors and the payload ring on both instances. A check run with 25 impacts per instance (``scripts/shard_run.py --mode traffic --events 25 --seeds "" --stall-seeds 3``) failed because instance 2 had neither TRUNCATED nor DROP_DESC when its last impact had rung out, and a stall seed at the default 100 impacts was not run.
 * Seeds other than 1 of the upset scale scenario were not run on this RTL. On the last build they ran on, seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) of ``+sweep=0 +events=64`` failed for causes not traced.
 
-* Left without a check, each named in the design description: the AXI4-Lite slave's address, data and strobe registers (72 bits), where a flip while a write waits can send it to another register or bank word; the error log's head, tail, count, overflow and valid bits; the counts of ``crs_err_count`` inside each unit's error queue, where a flip changes CE or UE, and its carry registers, where a flip adds or loses up to 31 CE or UE counts, left plain because the paths into them miss 64 MHz; the write-back data registers of the memory wrappers (``wb_data_reg``, ``user_wb_data_reg``), where a flip writes a wrong word back with fresh check bits; ``u_capture.u_errq.stage_lost_reg`` and ``u_record.u_axi_writer.w_check_desc_reg``; ``u_record.u_pay_fifo.skid_ue`` and the 9/7 level check's report pulse ``level_fail_reg``; and the schedule's ``slot_level_reg``. Each of these breaks the rule that a flip changes no later event.
+* Left without a check, each named in the design description: the error counters of the capture's error queue and of the trigger (``crs_err_count``), where a flip adds or loses up to 31 CE or UE counts, because those two units do not yet instantiate the voted ``crs_err_tally`` that the other units use; the read stages of every memory wrapper (above); the front end's error queue entries and registered error port; ``u_record.u_pay_fifo.skid_ue``, the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg`` and others) and of the planner (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``), whose flip gives the check's own flagged outcome or adds or loses one TMR_FIX count.
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
-* The timebase's ``time_sync`` synchronizer is a single ``crs_sync2`` and carries no check, so a flip of one of its two registers acts as a one-cycle pulse on the pin and can arm a load of TIME_LOAD at the next frame start. Three voted synchronizers would need the synthesis script to keep them apart, and their disagreement at a real edge could not be told from an upset.
+* ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
+* The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
 * A flip of a data register of the trigger's hit path (a square, a threshold product, a frame number or ``hit_over``) can add, lose or move one trigger, and a trigger added or moved also moves the hold-off after it, which can turn a later candidate into a retrigger or back. This reaches beyond the event that holds the data, and no check finds it, because the arithmetic of the hit test carries no check bits.
 * The 9/7 engine's step and output pipelines (``step_pipe_reg``, ``out_pipe_reg``) have no check. A ``c97_done`` made by a flip in its valid or last pipeline (``valid_pipe_reg``, ``last_pipe_reg``) within the 21 cycles after ``slot_last`` starts the feature unit's energy pass before the event's last coefficients have arrived, and carries ``c97_ue`` from the pipelines' parity check, so the record is flagged WINDOW_UE (``dwt97_pipe_upset``). That check is not counted or logged on the error port, a flip after an event's done flags the next event although its data is sound, and no top-level test flips the pipelines.
 
@@ -619,7 +618,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The record writer's registers formed again every cycle (``desc_addr_reg`` and the planner's page, address and room registers, 205 bits) carry parity by field, formed from the next value and checked every cycle, with ID 63 address 1 and an event clear on failure (``record_guard_check_room``, ``_burst``, ``_desc``). Two flips in one parity field in one cycle pass unseen, and no test shows that the decision hold after a failed room check is needed (Mutants, deliberate test bugs).
 * A flagged record's payload start and length come from the planner's TMR span words through ``u_record.u_plan.span_pick_reg`` and ``span_word_reg``, which carry parity per stage. A stage that fails its check holds word 4 of every record, not only of flagged records, for up to two cycles. No top-level test injects a flip there.
 * The payload length waits one cycle in three copies between its subtraction and its encode, for timing. Copies that disagree are counted and the length is formed again once, and then voted, but the same bit flipped in all three copies within that one cycle, or in two copies at both encodes, reaches the record with good check bits and no flag. The copies stay apart by the kept hierarchy of ``crs_copy_reg``, which ``make synth`` checks in the netlist.
-* A one-bit TMR word (the descriptor room, and the trigger slots' status and window bits) keeps odd parity, so that synthesis cannot merge a copy's parity register with its data register. Every one of the 98 one-bit copy modules of a ``make synth`` netlist was seen to keep two registers, by a count over the netlist outside the make target, which does not repeat it. No netlist upset run shows the two-flip case.
+* The register of every TMR copy carries the ``keep`` attribute, because synthesis merged the parity register of a one-bit copy into its data register, inverted, in 21 of the trigger's one-bit words, which outvotes a double flip to the wrong value. ``make synth`` fails when any register of a TMR copy is merged or removed. The trigger's compared settings and their copy are kept the same way. No netlist upset run shows the two-flip case.
 * The register file checks the shadow set's limits from the value that each shadow word takes next. A voted shadow word that changes without a write, which takes two flipped copies of one word, reaches the held check a cycle late. The held check is a TMR word whose corrections are counted with the commit word's, so one flip in each of them in one cycle counts once.
 * The trigger's slot words, the capture's words, the coder's guard, the record writer's words, the schedule's words, the feature unit's words and the tree engine's words each send one ``fix`` line to the register file, so upsets corrected in the same cycle in two words of one of these units count once in TMR_FIX.
 * The capture readout's window field copies (``u_capture.u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``) are compared with the voted fields in every cycle, and a difference while the slot is queued or read ends that slot's readout flagged, also when the flip decided nothing. A flip of the queued slot's copy can also decide one pause of the running readout, which then sends one sample under ``pay_hwm`` or pauses one cycle, and that record is unchanged. ``capture_field_copies`` does not flip a copy in the cycle of a start, so the start comparison (ID 57 address 1) is run by no test.
@@ -638,7 +637,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The record writer's error queue keeps one latest address per memory and forwards uncorrectable reports first, so a waiting corrected report of the record registers can be logged after a later uncorrectable report and with that report's address.
 * Two poisoned ring words in one macro within 4,104 frames make every read of that macro uncorrectable until the words are rewritten. This is conservative, never silent.
 * A flop array's scrub report that comes in the same cycle as a user read's report of the same array is counted and sets OVERFLOW but is not logged, because the array's error port carries one report a cycle. While a walk re-reads one uncorrectable feature word for about 600 cycles, the scrubber's findings in that array are therefore missing from the log. The sweep and its write-backs do not wait (``edac_s1``, ``edac_s2``). No top-level test drives such a run.
-* A user read's correction of a macro is dropped when corrections of two other words found by user reads still wait for an idle cycle of the macro's one port, which takes three different flipped words of one macro read back to back. Its word is corrected by its next read or by the sweep. Below that, a user read's correction takes a write-back register of its own or evicts a held scrub correction, whose word the scrubber reads again (design description, Memories and EDAC, ``edac_fix_pair``). A flop array keeps both corrections of one cycle in two write-back registers.
+* A user read's correction of a macro that finds both write-back registers holding corrections of other words marks its block of 64 words, and the scrubber rescans marked blocks in cycles that the sweep does not want, so no correction is dropped on either backend (design description, Memories and EDAC, ``edac_fix_burst``). The rescan's three TMR words add about 1,700 cells and 186 registers per macro (``make synth UNIT=crs_capture`` and ``UNIT=crs_tree``, 8 macros each). A macro's rescan reads run also while SCRUB_EN is 0, and each counts and logs a word that a user read already counted.
 * The interface specification's 768 extra cycles of a macro's sweep equal three tick intervals at the reset SCRUB_INTERVAL, and the design description loses credits when a macro's port is busy for three tick intervals, so the stated macro bound may not hold at a SCRUB_INTERVAL of 16 under traffic. One run of the upset scale test (seed 2, ``+sweep=0 +events=64``) held a ring macro word flipped twice (word 1605 of ring macro 2) at its bound of 2048 x 16 + 768 + 3 cycles with no UE counted and no log entry, and the case was not reproduced.
 * A word that stays uncorrectable is counted in UE again at every read of it, user or scrubber, until it is rewritten, as the interface specification states. At a short SCRUB_INTERVAL one upset can therefore count many UE and fill the error log (13 double flips gave 124 UE counts at a scrub tick every cycle in ``dwt97_upset_double``).
 * A 5/3 context word flipped between its read and its rewrite in the same slot is overwritten before any read finds it, so it is never counted. ``top_error_burst`` flips those words during an ADC gap.
@@ -648,7 +647,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * Untested by any run: a hit in the frame just before the first captured frame when two frame starts reach the trigger within four cycles of capture start, and the one-cycle delay of the voted window, coincidence, hold-off and HP_SHIFT settings into the trigger, which the P-frame hold-off after an apply is argued to hide.
 * The reference model accepts either record (BANK_UE or NO_BANK) while it cannot tell whether a walk or the scrubber found a bank's uncorrectable word first, bank window reads are not fed to it, and its scrub deadline uses the SCRUB_INTERVAL in force at the flip.
 * The reference model gives a slot to a trigger whose slot is released up to 25 cycles after the qualifying word was at the ADC port, which is the DUT's decision cycle as measured in ``top_scrub_traffic_late`` (event 56 of seed 31, released 25 cycles after its word). Only that one case was measured. The testbench still accepts either outcome when the release comes within 64 cycles, but a DUT that decided otherwise inside that range would leave the model's mean squares unfrozen and show as later record mismatches. A channel whose next word came in the cycles between the trigger and the release had its hit decided on the unfrozen mean square, which the model does not correct.
-* The reference model does not end a readout on the age test, so ``top_early_end_next_exact`` and ``top_one_word_frames`` take the WINDOW_UE flag of such a record from the interface specification and accept any payload for it. A clear accepted one cycle before the cause and a lone late window ended by the progress guard before the age test are not tested at the ports.
+* The reference model applies the age rules of the interface specification (Errors) from a readout start that it bounds by the trigger decision and by the slot release of the event ahead. The slack of 16 cycles after the decision and 64 cycles after a release is the model's own, not the specification's. Where the bounds straddle a limit it accepts either outcome, which it did for the queued windows of ``top_queued_age_drain``, ``top_queued_age_coder``, ``top_queued_age_bursts`` and ``top_one_word_next_exact``, and there the tests' own checks decide. The payload of a readout ended by an age test is not compared with the model, only its start, flags and class. No port test makes the feature pass the stage that holds the next readout's start, and no variant of the second trigger's threshold snapshot was written.
 * The top-level tests of the progress guard and the event clear (``top_guard_*``, ``top_clear_*``) cover the design review's cases 1 (silent ADC only), 3 and 14 and a held tree result or payload with and without a second event. ``top_clear_span``, ``_planned``, ``_axi_pending``, ``_flip``, ``_queue``, ``_desc_fields`` and ``top_guard_streaming``, ``_slot_reuse``, ``_noreserve`` and ``_complete`` cover its cases 4 to 12 and 14 as the design review gives them, with a descriptor held on the bus instead of a fire during its stream (case 7), no drop with the other slot reserved (case 11) and a whole lost vector instead of one cut in its middle (case 12). The legal-wait test runs the silent-ADC case only, at W = 256 with 20 percent ADC gaps.
 * The front-end flips with the ADC running (``+traffic``) tell the model of the flip just before the channel's word reaches the ADC port and flip the state word 12 words later. This relies on the design description's 16-cycle input line and its trigger decision 25 cycles after the port, which put the channel's previous state write before the flip and its next state read after it. A design whose state pipeline differed would show as a record mismatch, not as a wrong restart.
 * The TMR words of the schedule, the feature unit and the tree engine are flipped at the top level only as ``top_upset_arrays`` and ``_s1`` to ``_s3`` flip every TMR copy, one bit of one copy at a time at random cycles while ten events pass, with TMR_FIX and every record checked. Those flips are not timed to the phase that uses each word, and no top-level test flips two copies of one of these words. The unit tests flip one bit, or two bits in one copy or in two copies, once per event in the phase that uses the word.
