@@ -2136,8 +2136,10 @@ module edac_errq_probe (
   localparam int D97_SOURCES = 14;
   localparam int FEAT_SOURCES = 7;
   localparam int FEAT_ADDR_W = 4;
-  localparam int D97_WORD_W = 2 + 3 * 8 + 1;
-  localparam int FEAT_WORD_W = 4 + 1;
+  // the 9/7 queue's count word (count and lost tally) then its tally word (CE and UE), each with parity
+  localparam int D97_COUNT_WORD_W = 2 + 8 + 1;
+  localparam int D97_WORD_W = D97_COUNT_WORD_W + 2 * 8 + 1;
+  localparam int FEAT_WORD_W = 2 + 1;
 
   logic rst_n = 1'b0;
   logic [D97_SOURCES-1:0] d97_valid = '0;
@@ -2209,11 +2211,17 @@ module edac_errq_probe (
         1: g_twin[1].u_feat.u_count.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
         default: g_twin[1].u_feat.u_count.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
       endcase
-    end else begin
+    end else if (bit_index < D97_COUNT_WORD_W) begin
       case (copy)
         0: g_twin[1].u_d97.u_count_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
         1: g_twin[1].u_d97.u_count_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
         default: g_twin[1].u_d97.u_count_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+      endcase
+    end else begin
+      case (copy)
+        0: g_twin[1].u_d97.u_tally_word.g_copy[0].u_copy.word_reg[bit_index-D97_COUNT_WORD_W] ^= 1'b1;
+        1: g_twin[1].u_d97.u_tally_word.g_copy[1].u_copy.word_reg[bit_index-D97_COUNT_WORD_W] ^= 1'b1;
+        default: g_twin[1].u_d97.u_tally_word.g_copy[2].u_copy.word_reg[bit_index-D97_COUNT_WORD_W] ^= 1'b1;
       endcase
     end
   endtask
