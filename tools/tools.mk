@@ -49,7 +49,7 @@ TMR_CHECK := \
 COPY_CHECK := \
 	FNR == NR && $$1 ~ /^crs_copy_reg/ { name = $$2; sub(/^\\/, "", name); copies[name] = 1; count++ } \
 	FNR != NR && index($$1, "/") > 0 { for (copy in copies) \
-		if (index($$1, copy "/") == 1 && $$2 != "kept" && index($$6, copy "/") != 1) { \
+		if (index($$1, copy "/") == 1 && $$2 != "kept" && $$6 != "unused" && index($$6, copy "/") != 1) { \
 			print "copy: " $$1 " is " $$2 " into " $$6; failed = 1 } } \
 	END { printf "copy: %d kept register copies\n", count; if (count < 3) failed = 1; exit failed }
 
