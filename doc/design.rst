@@ -381,7 +381,7 @@ A check that finds an error is counted when it is made, once per case in the tab
 
 In the capture and the coder each staging group has one waiting place of its own, and its report leaves in a cycle in which no memory report of the unit leaves. In the 5/3 and 9/7 engines, the feature unit and the record writer the staging group is one more source of the unit's error queue. When several checks of one group find errors in the same cycle, which takes more than one upset, all are counted, one report is logged (the uncorrectable one with the lowest address, or the corrected one with the lowest address when none is uncorrectable), and the others set OVERFLOW. The record writer's W data check shares its place in the count with the payload skid for a payload beat and with the descriptor skid for a descriptor beat, so that the error count keeps its width. When both find an error in the same cycle, which takes two upsets, one of the two is counted and logged. A check finds nothing when the upset is overwritten before it, for example a packer lane after its word has been written, a flag between the last slot of an event and the first slot of the next, or a skid entry that is empty. Such an upset cannot reach a record and is not counted. Two flipped bits in one entry are always found. Three or more in one entry can be miscorrected, as in the memories.
 
-A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed. It needs two register upsets in one macro pair within about 1 ms, or one double upset in a last sample that is copied into two ring words of its channel, because the channel was missing in two frames on either side of a word boundary.
+A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed. It needs two register upsets in one macro pair within about 1 ms, or one double upset in a last sample that is copied into two ring words of its channel, because the channel was missing in two frames on either side of a word boundary. The table takes each ring write a cycle after the ring, with the write's frame, because the write's check comes late from the decoders. A read is compared with the value the table takes next, so its flag is the one it would have with the write taken at once.
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's address and response queues, which hold addresses and burst lengths but no event data.
 
@@ -447,9 +447,15 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``cap_first_seq_reg``
      - Compared with ``u_cap_first_seq`` in every cycle, and a difference fails the writer's check (control check, address 0)
      - A copy loaded every cycle from ``u_cap_first_seq``, which the trigger reads because its window start has no time for a vote. A flip lasts one cycle and can move the clamp of a window start, so every window read in the next 4,104 frames is flagged
-   * - ``u_poison`` (``entry_valid_reg``, ``entry_addr_reg``, ``overflow_reg``, ``overflow_seq_reg``) with ``table_parity_reg``
+   * - ``u_poison`` (``entry_valid_reg``, ``entry_addr_reg``, ``overflow_reg``, ``overflow_seq_reg``, ``write_seq_reg``) with ``table_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 2), failure as for the writer's positions
      - Held for up to 4,104 frames. A flip could lose the flag of a poisoned ring word, so the flagged span covers every word the table could have named
+   * - ``u_poison.write_valid_reg``, ``write_addr_reg`` with ``write_parity_reg`` (one bit per macro)
+     - Parity formed from the next value and checked every cycle (control check, address 2), failure as for the writer's positions
+     - Each ring write waits here one cycle before the table takes it, because the write's check comes from the decoders too late for the table's update and parity. A flip could lose or misplace the flag of a poisoned ring word
+   * - ``u_poison.write_poisoned_reg`` (the write's check) with ``write_clean_reg``
+     - Compared with an inverted copy in every cycle with a write (control check, address 2), failure as for the writer's positions
+     - A parity bit behind the decoders does not fit 64 MHz. A flip could lose the flag of a poisoned ring word. The copy resets to zero like the check, so that synthesis keeps the two apart, and a flip without a write changes nothing and is not counted
    * - ``u_poison.u_suspect`` (flagged span after a failed writer or table check, in frames)
      - TMR
      - A flip could end the span early

@@ -24,7 +24,18 @@ module crs_capture_poison #(
   // a ring word is rewritten within 4,096 frames, so after that no poisoned word is left
   localparam [SEQ_W-1:0] EXPIRY = 4096 + 8;
   localparam SUSPECT_W = 13;
-  localparam TABLE_W = MACROS + MACROS * ADDR_W + 1 + SEQ_W;
+  localparam TABLE_W = MACROS + MACROS * ADDR_W + 1 + 2 * SEQ_W;
+
+  // The write's check comes late from the decoders, so each ring write is registered here with
+  // its frame and taken into the table a cycle later. A read compares with the table's next value,
+  // which holds that write, so the flags are those of a table updated in the write's own cycle.
+  reg  [       MACROS-1:0] write_valid_reg;
+  reg  [       MACROS-1:0] write_poisoned_reg;
+  reg  [       MACROS-1:0] write_clean_reg;
+  reg  [MACROS*ADDR_W-1:0] write_addr_reg;
+  reg  [       MACROS-1:0] write_parity_reg;
+  reg  [        SEQ_W-1:0] write_seq_reg;
+  wire [       MACROS-1:0] write_fail;
 
   reg  [       MACROS-1:0] entry_valid_reg;
   reg  [MACROS*ADDR_W-1:0] entry_addr_reg;
@@ -32,52 +43,70 @@ module crs_capture_poison #(
   reg  [        SEQ_W-1:0] overflow_seq_reg;
   reg  [       MACROS-1:0] hit_s1_reg;
   reg  [       MACROS-1:0] hit_s2_reg;
+  wire [       MACROS-1:0] entry_valid_next;
+  wire [MACROS*ADDR_W-1:0] entry_addr_next;
   wire [       MACROS-1:0] entry_full;
-  wire [       MACROS-1:0] entry_parity_next;
+  wire                     overflow_next;
+  wire [        SEQ_W-1:0] overflow_seq_next;
 
   genvar k;
   generate
     for (k = 0; k < MACROS; k = k + 1) begin : g_macro
       wire [ADDR_W-1:0] entry_addr = entry_addr_reg[k*ADDR_W+:ADDR_W];
-      wire wr_same = entry_valid_reg[k] & (entry_addr == wr_addr[k*ADDR_W+:ADDR_W]);
-      wire rd_same = entry_valid_reg[k] & (entry_addr == rd_addr[k*ADDR_W+:ADDR_W]);
-
-      assign entry_full[k] = wr_valid[k] & wr_bad[k] & entry_valid_reg[k] & ~wr_same;
-
+      wire [ADDR_W-1:0] write_addr = write_addr_reg[k*ADDR_W+:ADDR_W];
+      wire write_same = entry_valid_reg[k] & (entry_addr == write_addr);
+      wire write_set = write_valid_reg[k] & write_poisoned_reg[k] & ~entry_valid_reg[k];
       // a good write of the poisoned word clears its entry
+      wire write_clear = write_valid_reg[k] & ~write_poisoned_reg[k] & write_same;
+
+      // The write's check is kept with its inverse, because a parity bit after it would not fit
+      // 64 MHz. The inverse resets to zero like the check, so that synthesis keeps the two apart,
+      // and they are compared only with a write.
       always @(posedge clk) begin
         if (!rst_n) begin
-          entry_valid_reg[k] <= 1'b0;
-        end else if (wr_valid[k] && wr_bad[k] && !entry_valid_reg[k]) begin
-          entry_valid_reg[k] <= 1'b1;
-        end else if (wr_valid[k] && !wr_bad[k] && wr_same) begin
-          entry_valid_reg[k] <= 1'b0;
+          write_valid_reg[k]               <= 1'b0;
+          write_poisoned_reg[k]            <= 1'b0;
+          write_clean_reg[k]               <= 1'b0;
+          write_addr_reg[k*ADDR_W+:ADDR_W] <= {ADDR_W{1'b0}};
+          write_parity_reg[k]              <= 1'b0;
+        end else begin
+          write_valid_reg[k] <= wr_valid[k];
+          write_poisoned_reg[k] <= wr_bad[k];
+          write_clean_reg[k] <= ~wr_bad[k];
+          write_addr_reg[k*ADDR_W+:ADDR_W] <= wr_addr[k*ADDR_W+:ADDR_W];
+          write_parity_reg[k] <= wr_valid[k] ^ (^wr_addr[k*ADDR_W+:ADDR_W]);
         end
       end
 
+      assign write_fail[k] = (write_parity_reg[k] != (write_valid_reg[k] ^ (^write_addr))) |
+          (write_valid_reg[k] & (write_poisoned_reg[k] == write_clean_reg[k]));
+
+      // table update
+      assign entry_full[k] = write_valid_reg[k] & write_poisoned_reg[k] & entry_valid_reg[k] &
+          ~write_same;
+      assign entry_valid_next[k] = write_set | (entry_valid_reg[k] & ~write_clear);
+      assign entry_addr_next[k*ADDR_W+:ADDR_W] = write_set ? write_addr : entry_addr;
+
       always @(posedge clk) begin
         if (!rst_n) begin
+          entry_valid_reg[k] <= 1'b0;
           entry_addr_reg[k*ADDR_W+:ADDR_W] <= {ADDR_W{1'b0}};
-        end else if (wr_valid[k] && wr_bad[k] && !entry_valid_reg[k]) begin
-          entry_addr_reg[k*ADDR_W+:ADDR_W] <= wr_addr[k*ADDR_W+:ADDR_W];
+        end else begin
+          entry_valid_reg[k] <= entry_valid_next[k];
+          entry_addr_reg[k*ADDR_W+:ADDR_W] <= entry_addr_next[k*ADDR_W+:ADDR_W];
         end
       end
 
-      // The parity change is formed for a good and for a bad write, and the write's check, which
-      // comes late from the decoders, only picks one.
-      wire entry_parity = entry_valid_reg[k] ^ (^entry_addr);
-      wire parity_if_bad = (wr_valid[k] & ~entry_valid_reg[k]) ? ~^wr_addr[k*ADDR_W+:ADDR_W] :
-          entry_parity;
-      wire parity_if_good = (wr_valid[k] & wr_same) ? ^entry_addr : entry_parity;
-
-      assign entry_parity_next[k] = wr_bad[k] ? parity_if_bad : parity_if_good;
+      // read lookup
+      wire rd_same = entry_valid_next[k] &
+          (entry_addr_next[k*ADDR_W+:ADDR_W] == rd_addr[k*ADDR_W+:ADDR_W]);
 
       always @(posedge clk) begin
         if (!rst_n) begin
           hit_s1_reg[k] <= 1'b0;
           hit_s2_reg[k] <= 1'b0;
         end else begin
-          hit_s1_reg[k] <= rd_valid[k] & (rd_same | overflow_reg);
+          hit_s1_reg[k] <= rd_valid[k] & (rd_same | overflow_next);
           hit_s2_reg[k] <= hit_s1_reg[k];
         end
       end
@@ -86,28 +115,35 @@ module crs_capture_poison #(
 
   // A second poisoned word of one macro makes every word of every ring suspect until all of them
   // have been rewritten, which flags more windows than needed but never misses one.
+  wire overflow_set = |entry_full;
+  wire overflow_expire = write_seq_reg - overflow_seq_reg > EXPIRY;
+
+  assign overflow_next = overflow_set | (overflow_reg & ~overflow_expire);
+  assign overflow_seq_next = overflow_set ? write_seq_reg : overflow_seq_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      write_seq_reg    <= {SEQ_W{1'b0}};
       overflow_reg     <= 1'b0;
       overflow_seq_reg <= {SEQ_W{1'b0}};
-    end else if (|entry_full) begin
-      overflow_reg     <= 1'b1;
-      overflow_seq_reg <= cur_seq;
-    end else if (cur_seq - overflow_seq_reg > EXPIRY) begin
-      overflow_reg <= 1'b0;
+    end else begin
+      write_seq_reg    <= cur_seq;
+      overflow_reg     <= overflow_next;
+      overflow_seq_reg <= overflow_seq_next;
     end
   end
 
   assign rsp_poison = hit_s2_reg;
 
-  // The table carries one parity bit, formed from the value it takes next. A failure, like a
-  // failure of the writer's positions, flags every sample the readout sends until every ring word
-  // has been written again.
-  wire overflow_set = |entry_full;
-  wire overflow_expire = overflow_reg & (cur_seq - overflow_seq_reg > EXPIRY);
-  wire overflow_parity_next = overflow_set ? ~^cur_seq :
-      (overflow_reg & ~overflow_expire) ^ (^overflow_seq_reg);
-  wire [TABLE_W-1:0] table_now = {entry_valid_reg, entry_addr_reg, overflow_reg, overflow_seq_reg};
+  // The table and the write's frame carry one parity bit, formed from the value they take next,
+  // and the write stage's valid and address one bit per macro. A failure, like a failure of the writer's positions,
+  // flags every sample the readout sends until every ring word has been written again.
+  wire [TABLE_W-1:0] table_now = {
+    entry_valid_reg, entry_addr_reg, overflow_reg, overflow_seq_reg, write_seq_reg
+  };
+  wire [TABLE_W-1:0] table_next = {
+    entry_valid_next, entry_addr_next, overflow_next, overflow_seq_next, cur_seq
+  };
   reg table_parity_reg;
   reg table_fail_reg;
 
@@ -116,8 +152,8 @@ module crs_capture_poison #(
       table_parity_reg <= 1'b0;
       table_fail_reg   <= 1'b0;
     end else begin
-      table_parity_reg <= (^entry_parity_next) ^ overflow_parity_next;
-      table_fail_reg   <= (^table_now) != table_parity_reg;
+      table_parity_reg <= ^table_next;
+      table_fail_reg   <= ((^table_now) != table_parity_reg) | (|write_fail);
     end
   end
 
