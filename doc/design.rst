@@ -1231,7 +1231,7 @@ The descriptor room is registered before it reaches ``desc_avail``, because the 
 
 ``crs_record_plan`` holds the payload side: the FIFO input, the burst planner, the ring offset and the TMR words PAY_PROD, payload offset and payload start. When the last burst of an event has been planned it registers the event's payload start and end with their check bits. A cycle later it forms the length into three copies, and in the next cycle it encodes them into the length register with its check bits. The length is formed from the start and end as stored, because a decoder before the subtraction leaves no margin at 64 MHz, and the subtraction and the encoder do not fit one cycle either. When the check corrects the start or end, it is written back and the length is formed again in the next cycle, so a correction there costs one cycle. When the three copies disagree in the encode cycle, the length is formed again from the start and end, and the correction is counted at the write of start and length. This also undoes the same bit flipped in two copies, which a vote would take. When the copies disagree again, the bitwise majority is encoded, so that a stuck copy cannot hold the planner. The copies are ``crs_copy_reg`` instances, whose hierarchy synthesis keeps so that the equal registers are not merged into one. The same bit flipped in all three copies within one cycle, or in two copies at both encodes, passes unseen. The descriptor buffer writes the corrected start and length from there.
 
-The planner also keeps each slot's payload start and end in TMR words (``u_record.u_plan.g_span[0]`` and ``[1]``, ``u_start`` and ``u_end``), written from the voted payload start and PAY_PROD in the cycle the plan ends and held until the slot's next plan ends. PAY_PROD cannot move between the event's last burst and that cycle, so these are the exact start and end. ``span_pick_reg`` registers the head slot's voted start and end every cycle, and ``span_word_reg`` registers the start and the end minus the start from it, because the vote and the subtraction do not fit one cycle. Word 4 of the head leaves at least 32 cycles after the head moves or its span words are written, because the check pass reads every word first. When the descriptor streams, the word that leaves at stream position 4 of a full descriptor is always replaced by ``span_word_reg``, so that the skid entry's decoder stays off the W data path. The position is the sequencer's own count, because the index of an uncorrectable skid entry may hold the flipped bits. An uncorrectable start, end or length in the planner, an uncorrectable word 4 in the descriptor buffer at the check pass or while it streams, and an uncorrectable word 4 skid entry are thus all written as exact values in a flagged record, which the interface specification promises to software (Records). The stored word 4 is still checked on its way, so a single flip there is counted in CE and logged with memory ID 53, and an uncorrectable one flags the record. Each burst is decided a cycle before it is requested, because the planner's vote, the available count, the room check and the request's fan-out do not fit one cycle at 64 MHz. The decision is one TMR word written every cycle (``u_plan.u_burst_word``: payload burst, discard, failed room check, page end, beats, and the plan's end per slot), and it is dropped when a burst is taken in the cycle it is made, since only a taken burst shrinks the available count or the room. The room check of a payload burst is therefore made with PAY_CONS of the cycle before its request. The plan's end is also taken a cycle after it is found, because its enables reach every span and payload length register. The page limit, the next page and the burst address are registered from the ring offset, so no burst is decided in the cycle after a payload burst. The free ring space is registered from PAY_PROD and PAY_CONS in two steps, so no payload burst is decided in the two cycles after a payload burst or after PAY_CONS moves, and a payload burst is requested four cycles after the previous one at the earliest. The offset rebuild writes its registered remainder in a step of its own after the 20 restoring steps. ``crs_record_errq`` is the error queue. The sequencer, the reservation and DESC_PROD stay in ``crs_record``.
+The planner also keeps each slot's payload start and end in TMR words (``u_record.u_plan.g_span[0]`` and ``[1]``, ``u_start`` and ``u_end``), written from the voted payload start and PAY_PROD in the cycle the plan ends and held until the slot's next plan ends. PAY_PROD cannot move between the event's last burst and that cycle, so these are the exact start and end. ``span_pick_reg`` registers the head slot's voted start and end every cycle, and ``span_word_reg`` registers the start and the end minus the start from it, because the vote and the subtraction do not fit one cycle. Word 4 of the head leaves at least 32 cycles after the head moves or its span words are written, because the check pass reads every word first. When the descriptor streams, the word that leaves at stream position 4 of a full descriptor is always replaced by ``span_word_reg``, so that the skid entry's decoder stays off the W data path. The position is the sequencer's own count, because the index of an uncorrectable skid entry may hold the flipped bits. An uncorrectable start, end or length in the planner, an uncorrectable word 4 in the descriptor buffer at the check pass or while it streams, and an uncorrectable word 4 skid entry are thus all written as exact values in a flagged record, which the interface specification promises to software (Records). The stored word 4 is still checked on its way, so a single flip there is counted in CE and logged with memory ID 53, and an uncorrectable one flags the record. Each burst is decided a cycle before it is requested, because the planner's vote, the available count, the room check and the request's fan-out do not fit one cycle at 64 MHz. The decision is one TMR word written every cycle (``u_plan.u_burst_word``: payload burst, discard, failed room check, page end, beats, and the plan's end per slot), and it is dropped when a burst is taken in the cycle it is made, since only a taken burst shrinks the available count or the room. The room check of a payload burst is therefore made with PAY_CONS of the cycle before its request. The plan's end is also taken a cycle after it is found, because its enables reach every span and payload length register. The page limit, the next page and the burst address are registered from the ring offset, so no burst is decided in the cycle after a payload burst. The free ring space is registered from PAY_PROD and PAY_CONS in two steps, so no payload burst is decided in the two cycles after a payload burst or after PAY_CONS moves, and a payload burst is requested four cycles after the previous one at the earliest. The offset rebuild writes its registered remainder in a step of its own after the 20 restoring steps, which divide by a copy of the voted ring size. ``crs_record_errq`` is the error queue. The sequencer, the reservation and DESC_PROD stay in ``crs_record``.
 
 Every register of the record writer is listed below with its protection. Names are below ``u_record``. The registers with check bits and the length copies are described under Register protection. "None" means that an upset there is neither corrected nor counted, with the effect given.
 
@@ -1266,6 +1266,9 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_plan.offset_quotient_reg``, ``offset_rem_reg``
      - Parity (``offset_parity_reg``), formed from the next value
      - A vote in front of the restoring step does not fit 64 MHz. A failed check during a rebuild starts the rebuild again from PAY_PROD before the offset is written, and is counted in TMR_FIX
+   * - ``u_plan.offset_divisor_reg`` (the ring size that the restoring step divides by)
+     - Compared with the voted ring size in every cycle of a rebuild, and a difference starts the rebuild again as a failed check of the remainder does
+     - A copy loaded every cycle with the value that ``u_plan.u_offset_word`` takes, because a vote in front of the restoring step does not fit 64 MHz. A flip outside a rebuild is overwritten in the next cycle and is not counted
    * - ``u_flag_word`` (``res_done_reg``, ``fv_done_reg``, ``payload_err_reg``, ``window_ue_reg``, the ended flags ``aborted_reg`` and the feature word counts ``fv_words_reg``), ``u_desc_word`` (``desc_state_reg``, ``desc_resp_count_reg``, ``desc_error_reg``, ``desc_flagged_reg``), ``u_desc_buf.u_hold_word`` (``res_hold_valid_reg``, ``res_hold_slot_reg``, ``res_hold_step_reg``, ``res_counted_reg``)
      - TMR word, written every cycle
      - Sequence the record, decide what an ended record carries, and are all a clear would rely on, so parity with an abort would not leave them clean

@@ -178,6 +178,7 @@ module crs_record_plan (
   wire [      4:0] offset_step_reg;
   reg  [     19:0] offset_quotient_reg;
   reg  [     15:0] offset_rem_reg;
+  reg  [     15:0] offset_divisor_reg;
   reg              offset_parity_reg;
   reg              offset_fix_reg;
   wire             offset_bad;
@@ -800,7 +801,7 @@ module crs_record_plan (
       offset_step_next = offset_step_reg - 5'd1;
       offset_quotient_next = {offset_quotient_reg[18:0], 1'b0};
       offset_rem_next      = offset_shift[15:0] -
-          ((offset_shift >= {1'b0, offset_pages_reg}) ? offset_pages_reg : 16'd0);
+          ((offset_shift >= {1'b0, offset_divisor_reg}) ? offset_divisor_reg : 16'd0);
       if (offset_step_reg == 5'd1) begin
         offset_busy_next  = 1'b0;
         offset_valid_next = 1'b1;
@@ -816,9 +817,10 @@ module crs_record_plan (
     end
   end
 
-  // The rebuild's control is voted. Its quotient and remainder carry a parity bit instead, because
-  // a vote in front of the restoring step does not fit 64 MHz. A failed check starts the rebuild
-  // again from PAY_PROD, which no burst moves meanwhile, and is counted like a TMR correction.
+  // The rebuild's control is voted. Its quotient and remainder carry a parity bit instead, and the
+  // restoring step takes the ring size from a copy of the voted one, because a vote in front of the
+  // step does not fit 64 MHz. A failed check or a copy that differs starts the rebuild again from
+  // PAY_PROD, which no burst moves meanwhile, and is counted like a TMR correction.
   crs_tmr_word #(
       .WIDTH(23),
       .RESET(23'd0)
@@ -837,17 +839,20 @@ module crs_record_plan (
   );
 
   assign offset_bad = offset_busy_reg &&
-      ((^{offset_quotient_reg, offset_rem_reg}) != offset_parity_reg);
+      (((^{offset_quotient_reg, offset_rem_reg}) != offset_parity_reg) ||
+       (offset_divisor_reg != offset_pages_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       offset_quotient_reg <= 20'd0;
       offset_rem_reg      <= 16'd0;
+      offset_divisor_reg  <= 16'd0;
       offset_parity_reg   <= 1'b0;
       offset_fix_reg      <= 1'b0;
     end else begin
       offset_quotient_reg <= offset_quotient_next;
       offset_rem_reg      <= offset_rem_next;
+      offset_divisor_reg  <= offset_pages_next;
       offset_parity_reg   <= ^{offset_quotient_next, offset_rem_next};
       offset_fix_reg      <= offset_bad;
     end
