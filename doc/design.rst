@@ -441,9 +441,9 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
-   * - ``u_cap_ready``, ``u_ready_wait``, ``u_cap_first_seq``
+   * - ``u_cap_ready``, ``u_ready_wait``, ``u_rings_ready``, ``u_cap_first_seq``
      - TMR
-     - Set once after reset and held across events
+     - Set once after reset and held across events. ``u_rings_ready`` is the end of the wait, written every cycle from the count's next value, so that the count's vote stays off the capture start
    * - ``cap_first_seq_reg``
      - Compared with ``u_cap_first_seq`` in every cycle, and a difference fails the writer's check (control check, address 0)
      - A copy loaded every cycle from ``u_cap_first_seq``, which the trigger reads because its window start has no time for a vote. A flip lasts one cycle and can move the clamp of a window start, so every window read in the next 4,104 frames is flagged

@@ -198,7 +198,9 @@ module crs_capture (
   // Capture waits out the front end's latency after the sweep, so its first frame is the first
   // one whose first word reached the ADC port after the sweep.
   wire [WAIT_W-1:0] ready_wait_reg;
-  wire rings_ready = (ready_wait_reg == FE_LATENCY[WAIT_W-1:0]);
+  wire rings_ready;
+  wire ready_wait_step = !ring_init_busy && !rings_ready;
+  wire [WAIT_W-1:0] ready_wait_next = ready_wait_reg + {{(WAIT_W - 1) {1'b0}}, ready_wait_step};
   wire start_capture = fe_valid & fe_frame_start & ~cap_ready_reg & rings_ready;
   wire capture_now = cap_ready_reg | start_capture;
   wire group_close = cap_ready_reg & (close_frame | wd_close) & (old_lane == 2'd3);
@@ -302,7 +304,7 @@ module crs_capture (
   // Capture start lives from reset to reset, so it is voted. The trigger takes the first frame
   // from a copy loaded every cycle, because its window start has no time for a vote. The copy is
   // compared with the voted word in every cycle, and a difference fails the writer's check.
-  wire [2:0] ready_fix;
+  wire [3:0] ready_fix;
 
   crs_tmr_word #(
       .WIDTH(1),
@@ -322,10 +324,24 @@ module crs_capture (
   ) u_ready_wait (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(!ring_init_busy && !rings_ready),
+      .wr_en(ready_wait_step),
       .wr_data(ready_wait_reg + 1'b1),
       .value(ready_wait_reg),
       .fix(ready_fix[1])
+  );
+
+  // The end of the wait is voted on its own, formed from the count's next value, so that the
+  // count's vote and compare stay off the capture start.
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_rings_ready (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(ready_wait_next == FE_LATENCY[WAIT_W-1:0]),
+      .value(rings_ready),
+      .fix(ready_fix[3])
   );
 
   crs_tmr_word #(
