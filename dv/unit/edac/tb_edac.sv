@@ -2070,7 +2070,7 @@ module edac_count_probe #(
 endmodule
 
 // Error queues of the 9/7 engine and the feature unit, each built twice on the same reports. The
-// copies of the second one's voted counts are flipped one bit at a time, and its outputs must
+// copies of the second one's voted words are flipped one bit at a time, and its outputs must
 // stay those of the first one in every cycle, with one fix per flip.
 module edac_errq_probe (
     input logic clk
@@ -2078,8 +2078,11 @@ module edac_errq_probe (
   localparam int D97_SOURCES = 14;
   localparam int FEAT_SOURCES = 7;
   localparam int FEAT_ADDR_W = 4;
-  localparam int D97_WORD_W = 2 + 3 * 8 + 1;
-  localparam int FEAT_WORD_W = 4 + 1;
+  // copy widths with parity: the 9/7 count and lost tally word, then its CE and UE tally word,
+  // and the feature queue's count
+  localparam int D97_COUNT_W = 2 + 8 + 1;
+  localparam int D97_WORD_W = D97_COUNT_W + 2 * 8 + 1;
+  localparam int FEAT_WORD_W = 2 + 1;
 
   logic rst_n = 1'b0;
   logic [D97_SOURCES-1:0] d97_valid = '0;
@@ -2127,7 +2130,6 @@ module edac_errq_probe (
 
     crs_feature_errq #(
         .SOURCES(FEAT_SOURCES),
-        .DEPTH  (2),
         .ADDR_W (FEAT_ADDR_W)
     ) u_feat (
         .clk(clk),
@@ -2152,11 +2154,18 @@ module edac_errq_probe (
         1: g_twin[1].u_feat.u_count.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
         default: g_twin[1].u_feat.u_count.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
       endcase
-    end else begin
+    end else if (bit_index < D97_COUNT_W) begin
       case (copy)
         0: g_twin[1].u_d97.u_count_word.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1;
         1: g_twin[1].u_d97.u_count_word.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1;
         default: g_twin[1].u_d97.u_count_word.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1;
+      endcase
+    end else begin
+      int tally_bit = bit_index - D97_COUNT_W;
+      case (copy)
+        0: g_twin[1].u_d97.u_tally_word.g_copy[0].u_copy.word_reg[tally_bit] ^= 1'b1;
+        1: g_twin[1].u_d97.u_tally_word.g_copy[1].u_copy.word_reg[tally_bit] ^= 1'b1;
+        default: g_twin[1].u_d97.u_tally_word.g_copy[2].u_copy.word_reg[tally_bit] ^= 1'b1;
       endcase
     end
   endtask
