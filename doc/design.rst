@@ -127,7 +127,7 @@ On the macro a user read's correction takes the user read register when it is fr
 
 When both registers hold corrections of other words and the scrubber's register cannot be evicted, the correction marks its word's block for a rescan instead. The macro is divided into 32 blocks of 64 words, and the marks are one bit per block in a TMR word (``u_scrub.g_rescan.u_mark_word``), so any number of corrections found in a busy stretch is kept, and one that finds its block already marked adds nothing. The block of a new mark waits one cycle in a TMR word of its own (``u_scrub.g_rescan.u_pend_word``), so that the decode and the write cancel of the correction stay off the marks. A tree walk can read a flipped word in every cycle for about 600 cycles, so no queue of corrections short of one entry per read would cover it. When no rescan runs, the scrubber takes the lowest marked block, clears its mark and reads its 64 words in order through the read stages, one read in each cycle in which a scrub read could issue and the sweep has neither a credit nor a word to read again, whether ``scrub_en`` is set or not. The rescan's position is another TMR word (``u_scrub.g_rescan.u_rescan_word``). A rescan read is reported and its correction is written back as a scrub read's is. A user read's correction evicts it only when it is of the word just behind the sweep's address, which the sweep then reads again, so eviction is decided by the address alone and no flipped flag of a read in flight can step the sweep back past a word. A mark set during the rescan of its own block stays set, so that block is read once more. Each rescan read takes at most four cycles of the port (the read, two cycles of wait and the write-back), so the rescan of a block ends within 256 cycles in which the users and the sweep leave the port free, and all 32 blocks within 8,192 such cycles. A rescan read can hold back a sweep read by those four cycles once per credit and never takes a cycle that the sweep wants, so the sweep and its bound are unchanged. The capture rings' users take at most 4 of every 64 cycles and a tree bank's users hold its port for one walk of about 600 cycles per event, so a marked word is written back a few thousand cycles after the busy stretch that marked it. A marked word is also read by the sweep within its bound, so the bound holds for it in either case. No correction is dropped on either backend, and the bound checker asserts that every correction is held, covered by a held correction of its word or marked, that a mark stays until the rescan of its block starts and that a rescan moves only with its reads. An init sweep clears the marks and ends a rescan, because it rewrites every word.
 
-The control state of the wrapper and its scrubber is held in TMR words written every cycle, and ``tmr_fix`` pulses for a cycle when one of them was corrected. Every unit ORs it into its own ``tmr_fix``, except the front end and the error log, which have no fix output and leave it open, so a corrected copy in their memories is voted but not counted in TMR_FIX. ``edac_control`` flips one bit of one copy of these words every 16 cycles, 400 flips in each of the three test memories under reads, writes and corrections, and checks every port operation against its own model and one ``tmr_fix`` pulse per flip, and ``record_tmr`` and ``tree_wrapper_upset`` flip them in the record writer's and the tree engine's memories (``make test``). The names below are relative to each ``crs_ram_secded`` instance.
+The control state of the wrapper and its scrubber is held in TMR words written every cycle, and ``tmr_fix`` pulses for a cycle when one of them was corrected. Every unit ORs it into its own ``tmr_fix``, except the front end and the error log, which have no fix output and leave it open, so a corrected copy in their memories is voted but not counted in TMR_FIX. ``edac_control`` flips one bit of one copy of these words every 16 cycles, 400 flips in each of the three test memories under reads, writes and corrections, and checks every port operation against its own model and one ``tmr_fix`` pulse per flip, and ``record_tmr`` and ``tree_wrapper_upset`` flip them in the record writer's and the tree engine's memories (``make test``). ``edac_stage`` flips one copy of each control field of the read stages, of the address its lowest and highest bits, in the cycle in which the stage holds a read that finds an error, and checks the same. The names below are relative to each ``crs_ram_secded`` instance.
 
 .. list-table::
    :header-rows: 1
@@ -154,9 +154,15 @@ The control state of the wrapper and its scrubber is held in TMR words written e
    * - ``g_flop.user_wb_code_reg`` or ``g_macro.user_wb_code_reg``, ``u_scrub.wb_code_reg``
      - SECDED codeword, data register
      - The corrected codeword held for its write-back and written as it is. A flip is written back as a correctable word, which the next read corrects and counts
-   * - ``s1_*``, ``s2_*``, ``g_flop.sc1_*``, ``g_flop.sc2_*``
-     - None, pipeline registers
-     - Each value is held one cycle. A flip changes one read response or one report. A flip of ``s2_data_reg``, ``s2_check_reg``, ``sc2_data_reg`` or ``sc2_check_reg`` in the cycle of a correction is held and written back as a correctable word. A flip of ``s2_addr_reg``, ``sc2_addr_reg``, ``s1_addr_reg``, ``sc1_addr_reg`` or of a fresh bit while the read is corrected writes the corrected word to another word, or over a newer functional write, with good check bits, which no later read finds. A flip of ``s2_ce_reg``, ``s2_ue_reg``, ``sc2_ce_reg`` or ``sc2_ue_reg`` adds or loses one report and one count, and on a clean word a write-back of its own value
+   * - ``u_s1_word`` (``s1_valid_reg``, ``s1_user_reg``, ``s1_fresh_reg``, ``s1_addr_reg``), ``u_s2_word`` (``s2_user_reg``, ``s2_fresh_reg``, ``s2_addr_reg``), ``u_s2_ce_word`` (``s2_ce_reg``), ``u_s2_ue_word`` (``s2_ue_reg``)
+     - TMR word, written every cycle
+     - Each field is held for one cycle of its read. A flipped valid or user bit would add or lose a response, which can leave a user waiting for good. A flipped CE or UE flag would add or lose a report and its count, drop a correction or write a clean word back. A flipped address or fresh bit would write the corrected word to another word, or over a newer functional write, with good check bits. The stage 2 valid bit is not kept, because the CE flag is set only for a read in the stage
+   * - ``g_flop.u_sc1_word`` (``sc1_valid_reg``, ``sc1_fresh_reg``, ``sc1_addr_reg``), ``g_flop.u_sc2_word`` (``sc2_fresh_reg``, ``sc2_addr_reg``), ``g_flop.u_sc2_ce_word`` (``sc2_ce_reg``), ``g_flop.u_sc2_ue_word`` (``sc2_ue_reg``), flop array only
+     - TMR word, written every cycle
+     - The scrub read port's stages, with the same effects on scrub reports and scrub corrections. A scrub report is sent when the CE or UE flag is set, so no stage 2 valid bit is kept
+   * - ``s2_data_reg``, ``s2_check_reg``, ``g_flop.sc2_data_reg``, ``g_flop.sc2_check_reg``
+     - SECDED codeword, data register
+     - The decoded word of a read, held for one cycle. A flip in ``s2_data_reg`` changes one bit of the one response that holds it. In the cycle of a correction either register is taken into a write-back register and written back as a correctable word, which the next read corrects and counts
 
 .. list-table::
    :header-rows: 1
@@ -388,7 +394,7 @@ In the capture and the coder each staging group has one waiting place of its own
 
 A second poisoned ring word in one macro while the first is still held makes every ring read uncorrectable until 4,104 frames after the latest such word, when every ring word has been written again. This flags more windows than needed. It needs two register upsets in one macro pair within about 1 ms, or one double upset in a last sample that is copied into two ring words of its channel, because the channel was missing in two frames on either side of a word boundary.
 
-Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), the read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``sc1_*``, ``sc2_*``), and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's address and response queues, which hold addresses and burst lengths but no event data.
+Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's address and response queues, which hold addresses and burst lengths but no event data.
 
 Control state of these units has no check bits: in ``u_record`` ``u_pay_fifo.skid_ue`` (the record writer's table below gives the rest), and in ``u_dwt97`` the level check's report pulse ``level_fail_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
 

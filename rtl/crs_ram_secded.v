@@ -99,19 +99,24 @@ module crs_ram_secded #(
   wire               scrub_fix;
   wire               user_wb_fix;
 
-  reg                s1_valid_reg;
-  reg                s1_user_reg;
-  reg                s1_fresh_reg;
-  reg  [ ADDR_W-1:0] s1_addr_reg;
+  // read stages, control fields voted
+  wire               s1_valid_reg;
+  wire               s1_user_reg;
+  wire               s1_fresh_reg;
+  wire [ ADDR_W-1:0] s1_addr_reg;
+  wire               s1_fix;
 
-  reg                s2_valid_reg;
-  reg                s2_user_reg;
-  reg                s2_fresh_reg;
-  reg                s2_ce_reg;
-  reg                s2_ue_reg;
-  reg  [ ADDR_W-1:0] s2_addr_reg;
+  wire               s2_user_reg;
+  wire               s2_fresh_reg;
+  wire               s2_ce_reg;
+  wire               s2_ue_reg;
+  wire [ ADDR_W-1:0] s2_addr_reg;
   reg  [ DATA_W-1:0] s2_data_reg;
   reg  [CHECK_W-1:0] s2_check_reg;
+  wire               s2_fix;
+  wire               s2_ce_fix;
+  wire               s2_ue_fix;
+  wire               scrub_stage_fix;
 
   wire               scrub_read;
   // verilator lint_off UNUSEDSIGNAL
@@ -233,16 +238,20 @@ module crs_ram_secded #(
       wire               scrub_dec_ce;
       wire               scrub_dec_ue;
       wire [CHECK_W-1:0] scrub_dec_syndrome;
-      reg                sc1_valid_reg;
-      reg                sc1_fresh_reg;
-      reg  [ ADDR_W-1:0] sc1_addr_reg;
-      reg                sc2_valid_reg;
-      reg                sc2_ce_reg;
-      reg                sc2_ue_reg;
-      reg                sc2_fresh_reg;
-      reg  [ ADDR_W-1:0] sc2_addr_reg;
+      wire               sc1_valid_reg;
+      wire               sc1_fresh_reg;
+      wire [ ADDR_W-1:0] sc1_addr_reg;
+      wire               sc1_word_fix;
+      wire               sc2_ce_reg;
+      wire               sc2_ue_reg;
+      wire               sc2_fresh_reg;
+      wire [ ADDR_W-1:0] sc2_addr_reg;
       reg  [ DATA_W-1:0] sc2_data_reg;
       reg  [CHECK_W-1:0] sc2_check_reg;
+      wire               sc2_word_fix;
+      wire               sc2_ce_fix;
+      wire               sc2_ue_fix;
+      wire               sc2_report;
       wire               sc2_fix;
       wire               user_wb_valid_reg;
       wire [ ADDR_W-1:0] user_wb_addr_reg;
@@ -296,30 +305,63 @@ module crs_ram_secded #(
       assign sc2_fix = sc2_ce_reg & sc2_fresh_reg & ~(wr_valid & (wr_addr == sc2_addr_reg));
       assign scrub_ready = 1'b1;
 
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          sc1_valid_reg <= 1'b0;
-          sc1_fresh_reg <= 1'b0;
-          sc2_valid_reg <= 1'b0;
-          sc2_ce_reg    <= 1'b0;
-          sc2_ue_reg    <= 1'b0;
-          sc2_fresh_reg <= 1'b0;
-        end else begin
-          sc1_valid_reg <= scrub_read;
-          sc1_fresh_reg <= ~(wr_valid & (wr_addr == scrub_addr));
-          sc2_valid_reg <= sc1_valid_reg & (scrub_dec_ce | scrub_dec_ue);
-          sc2_ce_reg    <= sc1_valid_reg & scrub_dec_ce;
-          sc2_ue_reg    <= sc1_valid_reg & scrub_dec_ue;
-          sc2_fresh_reg <= sc1_fresh_reg & ~(wr_valid & (wr_addr == sc1_addr_reg));
-        end
-      end
+      // scrub read stages
+      crs_tmr_word #(
+          .WIDTH(ADDR_W + 2),
+          .RESET({(ADDR_W + 2) {1'b0}})
+      ) u_sc1_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data({scrub_read, ~(wr_valid & (wr_addr == scrub_addr)), scrub_addr}),
+          .value({sc1_valid_reg, sc1_fresh_reg, sc1_addr_reg}),
+          .fix(sc1_word_fix)
+      );
+
+      crs_tmr_word #(
+          .WIDTH(ADDR_W + 1),
+          .RESET({(ADDR_W + 1) {1'b0}})
+      ) u_sc2_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data({sc1_fresh_reg & ~(wr_valid & (wr_addr == sc1_addr_reg)), sc1_addr_reg}),
+          .value({sc2_fresh_reg, sc2_addr_reg}),
+          .fix(sc2_word_fix)
+      );
+
+      // flags in words of their own, as in the read stages
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b0)
+      ) u_sc2_ce_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(sc1_valid_reg & scrub_dec_ce),
+          .value(sc2_ce_reg),
+          .fix(sc2_ce_fix)
+      );
+
+      crs_tmr_word #(
+          .WIDTH(1),
+          .RESET(1'b0)
+      ) u_sc2_ue_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(sc1_valid_reg & scrub_dec_ue),
+          .value(sc2_ue_reg),
+          .fix(sc2_ue_fix)
+      );
 
       always @(posedge clk) begin
-        sc1_addr_reg  <= scrub_addr;
-        sc2_addr_reg  <= sc1_addr_reg;
         sc2_data_reg  <= scrub_dec_data;
         sc2_check_reg <= scrub_dec_check;
       end
+
+      assign sc2_report = sc2_ce_reg | sc2_ue_reg;
+      assign scrub_stage_fix = sc1_word_fix | sc2_word_fix | sc2_ce_fix | sc2_ue_fix;
 
       // scrub corrections go to the scrubber's entry
       assign fix_valid = sc2_fix;
@@ -350,10 +392,10 @@ module crs_ram_secded #(
         if (read_fix) user_wb_code_reg <= {s2_check_reg, s2_data_reg};
       end
 
-      assign err_valid = read_report | sc2_valid_reg;
+      assign err_valid = read_report | sc2_report;
       assign err_ue = read_report ? s2_ue_reg : sc2_ue_reg;
       assign err_addr = read_report ? s2_addr_reg : sc2_addr_reg;
-      assign err_drop = read_report & sc2_valid_reg;
+      assign err_drop = read_report & sc2_report;
       assign err_drop_ue = read_report & sc2_ue_reg;
     end else begin : g_macro
       wire [      ADDR_W-1:0] port_addr = ram_wr_en ? ram_wr_addr : ram_rd_addr;
@@ -444,6 +486,7 @@ module crs_ram_secded #(
       // one read a cycle, so one report a cycle
       assign err_drop = 1'b0;
       assign err_drop_ue = 1'b0;
+      assign scrub_stage_fix = 1'b0;
     end
   endgenerate
 
@@ -460,40 +503,73 @@ module crs_ram_secded #(
 
   assign dec_check = corrected_check(ram_rd_code[CODE_W-1:DATA_W], dec_syndrome);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid_reg <= 1'b0;
-      s1_user_reg  <= 1'b0;
-      s1_fresh_reg <= 1'b0;
-      s2_valid_reg <= 1'b0;
-      s2_user_reg  <= 1'b0;
-      s2_fresh_reg <= 1'b0;
-      s2_ce_reg    <= 1'b0;
-      s2_ue_reg    <= 1'b0;
-    end else begin
-      s1_valid_reg <= ram_rd_en;
-      s1_user_reg  <= rd_valid;
-      s1_fresh_reg <= ~(wr_valid & (wr_addr == ram_rd_addr));
-      s2_valid_reg <= s1_valid_reg;
-      s2_user_reg  <= s1_valid_reg & s1_user_reg;
-      s2_fresh_reg <= s1_fresh_reg & ~(wr_valid & (wr_addr == s1_addr_reg));
-      s2_ce_reg    <= s1_valid_reg & dec_ce;
-      s2_ue_reg    <= s1_valid_reg & dec_ue;
-    end
-  end
+  // A flipped stage field would lose or add a response or a report, or write a correction to
+  // another word, so the fields are TMR words written every cycle.
+  crs_tmr_word #(
+      .WIDTH(ADDR_W + 3),
+      .RESET({(ADDR_W + 3) {1'b0}})
+  ) u_s1_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({ram_rd_en, rd_valid, ~(wr_valid & (wr_addr == ram_rd_addr)), ram_rd_addr}),
+      .value({s1_valid_reg, s1_user_reg, s1_fresh_reg, s1_addr_reg}),
+      .fix(s1_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(ADDR_W + 2),
+      .RESET({(ADDR_W + 2) {1'b0}})
+  ) u_s2_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        s1_valid_reg & s1_user_reg,
+        s1_fresh_reg & ~(wr_valid & (wr_addr == s1_addr_reg)),
+        s1_addr_reg
+      }),
+      .value({s2_user_reg, s2_fresh_reg, s2_addr_reg}),
+      .fix(s2_fix)
+  );
+
+  // the flags have words of their own, so that no parity tree follows the decoder
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_s2_ce_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(s1_valid_reg & dec_ce),
+      .value(s2_ce_reg),
+      .fix(s2_ce_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_s2_ue_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(s1_valid_reg & dec_ue),
+      .value(s2_ue_reg),
+      .fix(s2_ue_fix)
+  );
 
   always @(posedge clk) begin
-    s1_addr_reg  <= ram_rd_addr;
-    s2_addr_reg  <= s1_addr_reg;
     s2_data_reg  <= dec_data;
     s2_check_reg <= dec_check;
   end
 
-  // a correction goes back only if no functional write reached the word since it was read
+  // A correction goes back only if no functional write reached the word since it was read. The
+  // CE flag is set only for a read in the stage, so it stands for the stage's valid bit.
   assign read_report = s2_ce_reg | s2_ue_reg;
-  assign read_fix = s2_valid_reg & s2_ce_reg & s2_fresh_reg & ~(wr_valid & (wr_addr == s2_addr_reg));
+  assign read_fix = s2_ce_reg & s2_fresh_reg & ~(wr_valid & (wr_addr == s2_addr_reg));
 
-  assign tmr_fix = init_fix | scrub_fix | user_wb_fix;
+  assign tmr_fix = init_fix | scrub_fix | user_wb_fix | s1_fix | s2_fix | s2_ce_fix | s2_ue_fix |
+      scrub_stage_fix;
 
   assign rsp_valid = s2_user_reg;
   assign rsp_data = s2_data_reg;

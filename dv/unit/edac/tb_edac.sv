@@ -143,6 +143,13 @@ module edac_codec_probe #(
 
 endmodule
 
+`define EDAC_TB_FLIP_COPY(word_path) \
+  case (copy) \
+    0: word_path.g_copy[0].u_copy.word_reg[bit_index] ^= 1'b1; \
+    1: word_path.g_copy[1].u_copy.word_reg[bit_index] ^= 1'b1; \
+    default: word_path.g_copy[2].u_copy.word_reg[bit_index] ^= 1'b1; \
+  endcase
+
 module edac_mem_agent #(
     parameter int DATA_W  = 16,
     parameter int DEPTH   = 40,
@@ -272,6 +279,25 @@ module edac_mem_agent #(
       endtask
 
 
+      // one bit of one copy of a read stage word: s1, s2, s2 CE, s2 UE, sc1, sc2, sc2 CE, sc2 UE
+      task automatic flip_stage(int word, int copy, int bit_index);
+        case (word)
+          0: `EDAC_TB_FLIP_COPY(u_dut.u_s1_word)
+          1: `EDAC_TB_FLIP_COPY(u_dut.u_s2_word)
+          2: `EDAC_TB_FLIP_COPY(u_dut.u_s2_ce_word)
+          3: `EDAC_TB_FLIP_COPY(u_dut.u_s2_ue_word)
+          4: `EDAC_TB_FLIP_COPY(u_dut.g_flop.u_sc1_word)
+          5: `EDAC_TB_FLIP_COPY(u_dut.g_flop.u_sc2_word)
+          6: `EDAC_TB_FLIP_COPY(u_dut.g_flop.u_sc2_ce_word)
+          7: `EDAC_TB_FLIP_COPY(u_dut.g_flop.u_sc2_ue_word)
+          default: $fatal(1, "no read stage word %0d", word);
+        endcase
+      endtask
+
+      function automatic bit scrub_stage_holds(int addr);
+        return u_dut.g_flop.sc1_valid_reg && int'(u_dut.g_flop.sc1_addr_reg) == addr;
+      endfunction
+
       function automatic logic [71:0] peek(int addr);
         return 72'(u_dut.g_flop.u_ram.u_upset.peek(addr));
       endfunction
@@ -327,6 +353,22 @@ module edac_mem_agent #(
       endtask
 
 
+      // one bit of one copy of a read stage word: s1, s2, s2 CE, s2 UE
+      task automatic flip_stage(int word, int copy, int bit_index);
+        case (word)
+          0: `EDAC_TB_FLIP_COPY(u_dut.u_s1_word)
+          1: `EDAC_TB_FLIP_COPY(u_dut.u_s2_word)
+          2: `EDAC_TB_FLIP_COPY(u_dut.u_s2_ce_word)
+          3: `EDAC_TB_FLIP_COPY(u_dut.u_s2_ue_word)
+          default: $fatal(1, "no read stage word %0d", word);
+        endcase
+      endtask
+
+      // scrub reads share the user read stages
+      function automatic bit scrub_stage_holds(int addr);
+        return 0;
+      endfunction
+
       function automatic logic [71:0] peek(int addr);
         return 72'(u_dut.g_macro.u_ram.u_macro.peek(11'(addr)));
       endfunction
@@ -338,11 +380,13 @@ module edac_mem_agent #(
   bit fix_pair_only;
   bit fix_burst_only;
   bit control_only;
+  bit stage_only;
   int fix_pulses = 0;
 
   initial fix_pair_only = $test$plusargs("fix_pair");
   initial fix_burst_only = $test$plusargs("fix_burst");
   initial control_only = $test$plusargs("control");
+  initial stage_only = $test$plusargs("stage");
 
   always @(posedge clk) if (rst_n && tmr_fix) fix_pulses++;
 
@@ -1918,6 +1962,69 @@ module edac_mem_agent #(
     check_storage("after control flips");
   endtask
 
+  // A flip in each control field of the read stages, in the cycle in which the stage holds a
+  // read that finds an error. The port model must see no change, and each flip must give exactly
+  // one fix. Fields are named by word and bit, with the address in the low bits.
+  task automatic stage_flips();
+    int fixes_before = fix_pulses;
+    int flips = 0;
+    int words = (BACKEND == 0) ? 8 : 4;
+    scrub_en = 0;
+    repeat (4) step();
+    for (int word = 0; word < words; word++) begin
+      int fields = (word == 0) ? ADDR_W + 3 : (word == 1 || word == 4) ? ADDR_W + 2 :
+          (word == 5) ? ADDR_W + 1 : 1;
+      bit scrub = word >= 4;
+      bit late = (word % 4) != 0;
+      for (int f = 0; f < fields; f++) begin
+        int addr;
+        int first;
+        bit twice = (word % 4) == 3;
+        int waited = 0;
+
+        // only the address's lowest and highest bits, to keep the case short
+        if (f > 0 && f < ADDR_W - 1) continue;
+        if (scrub) begin
+          scrub_en = 1;
+          for (int n = 0; n < 8 && m_credit > 0; n++) step();
+          repeat (4) step();
+          addr = m_scrub_addr;
+        end else begin
+          addr = $urandom_range(DEPTH - 1);
+          for (int n = 0; n < 4 * DEPTH && distance(addr) != 0; n++)
+            addr = $urandom_range(DEPTH - 1);
+          issue_read(addr);
+        end
+        if (distance(addr) != 0) begin
+          fail($sformatf("no clean word for stage flip %0d of word %0d", f, word));
+          continue;
+        end
+        first = $urandom_range(CODE_W - 1);
+        plant(addr, first);
+        if (twice) plant(addr, (first + 1 + $urandom_range(CODE_W - 2)) % CODE_W);
+        if (scrub) begin
+          scrub_tick = 1;
+          step();
+          while (!g_access.scrub_stage_holds(addr)) begin
+            step();
+            waited++;
+            if (waited > 8) $fatal(1, "memory %0d: no scrub read of word %0d", MEM_ID, addr);
+          end
+          scrub_en = 0;
+        end else begin
+          step();
+        end
+        if (late) step();
+        g_access.flip_stage(word, $urandom_range(2), f);
+        flips++;
+        repeat (8) step();
+      end
+    end
+    wait_quiet();
+    expect_equal("stage flips: fixes counted", fix_pulses - fixes_before, flips);
+    check_storage("after stage flips");
+  endtask
+
   task automatic directed();
     single_flips();
     double_flips();
@@ -1946,6 +2053,10 @@ module edac_mem_agent #(
                 (round == 0) ? "reset" : (round == 1) ? "init rerun" : "reset in traffic");
       if (round == 0 && control_only) begin
         control_flips(400);
+        break;
+      end
+      if (round == 0 && stage_only) begin
+        stage_flips();
         break;
       end
       if (round == 0 && fix_burst_only) begin
