@@ -408,7 +408,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded), the progress guard's count, clear and drop (bounded, depth 32), all passing (``make formal``). No end-to-end progress bound of the readout and record path is proved
      - proofs pass
    * - Synthesis of ``crs_top`` at the slow corner
-     - not met: 839,746 cells (116,070 registers), 928 TMR words in 2,784 copies kept, setup WNS -2.48 ns and TNS -87.05 ns by ideal clocks before repair, layout estimate +0.02 ns (``make synth``, Known issues)
+     - not met: 925,198 cells (128,871 registers), 1,431 TMR words in 4,293 copies kept, setup WNS -1.76 ns and TNS -55.78 ns over 113 endpoints by ideal clocks before repair, layout estimate +0.06 ns (``make synth``, Known issues)
      - 64 MHz
    * - Layout unit by unit at 64 MHz, slow and fast corners
      - every unit that ``crs_top`` instantiates, and ``crs_tree_walker`` inside ``crs_tree``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units). ``crs_top`` as a whole was not laid out
@@ -588,7 +588,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
-* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``), by -2.48 ns of worst setup slack and -87.05 ns of TNS by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.02 ns. The worst endpoints are the feature unit's error queue entries from its voted count (``u_feature.u_errq.queue_reg``, -2.48 ns, from ``u_feature.u_errq.u_count``), the 9/7 error queue's voted count from the written-flag tallies (``u_dwt97.u_errq.u_count_word``, -1.86 ns), the AXI writer's W check bits from the descriptor skid buffer's voted head (``u_record.u_axi_writer.wdata_check_reg``, -1.73 ns), the front end's watchdog gap word (-1.27 ns) and the error log's overflow event (-1.25 ns). No change was made for these paths. Synthesis builds every path just fast enough for its own estimate of the layout and spends the rest on area, so the slack timed with ideal clocks and unbuffered fan-out lands near zero on the paths that carry wide fan-out, and runs of nearly the same RTL have varied by about 1.5 ns.
+* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``): -1.76 ns of worst setup slack and -55.78 ns of TNS over 113 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.06 ns. The worst endpoints are the 5/3 engine's stage 3 words (``u_dwt53.s3_word35_reg``, ``s3_word24_reg``, -1.76 to -1.40 ns) from the voted read stage of its level 3 and 5 context memory (``u_dwt53.u_level35.u_s2_word``), and the 9/7 engine's first lifting sum (``u_dwt97.u_path.u_lift_a.sum_reg``, -1.45 ns) from the voted read stage of a queue bank, both new with the TMR words of the memory wrappers' read stages. Two attempts were made on the worst paths of this round's earlier runs (the feature and 9/7 error queues, the descriptor skid and address, then the capture's poison table, the planner's divisor and the capture's ring wait), and the best whole-design figure of the round, before the read stages' TMR words, was -0.93 ns and -2.65 ns of TNS over 33 endpoints (``make synth`` with two threads), so the miss is listed with its figure. Runs of nearly the same RTL have differed by about 1 ns.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
 * Synthesized alone, ``crs_trigger``, ``crs_capture`` and ``crs_feature`` miss setup by ideal clocks by 1.43, 1.54 and 0.46 ns (``make synth UNIT=...``), while their layouts meet it (Layout of units). ``crs_trigger`` gives 58,170 cells, 7,962 registers and 442 TMR words there. Every endpoint that misses in it is reached from an input port under the unit's port budget (``cap_first_seq`` into the first window bits of the hit stage, ``fe_sample`` into the squares), its worst path between two registers keeps 1.86 ns, and the estimate of its layout meets the clock with 0.09 ns to spare. The votes of ``hit_valid``, ``hit_frame_start``, ``hit_wd`` and ``check_fail_reg`` sit at the head of the trigger decision. The cell counts differ from those of the layout runs, and which of the two runs is the later was not recorded.
 * The buffer counts of the layouts' hold repair were not recorded for this RTL (``make pnr UNIT=...``). The repair uses a hold margin of 0.2 ns, and the final hold slack at the fast corner is below that margin in every unit but ``crs_timebase`` and ``crs_dwt_sched``, 0.10 ns at the least (``crs_capture``), and never negative.
