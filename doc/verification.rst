@@ -582,8 +582,10 @@ Known issues
 Each line is a failing test, a missed target, an unbuilt feature or a known weakness, with its reason.
 
 * The control tests' register table names every flop of the elaborated ``crs_top`` that is neither a TMR copy nor a memory word (``CTL_UNCOVERED`` is 0, ``make control-table``). The registers of ``crs_ram_secded``, ``crs_err_count`` and ``crs_err_log`` are named relative to each module and expanded onto every instance, and a register that holds both checked control bits and data, such as the 5/3 output queue entries, is drawn field by field. The 9/7 engine's context write and output stages (``u_to_write``, ``u_to_out``) are drawn as parity-checked control state although 624 of their bits are data, so a flip of one of those bits in the control tests could give an unflagged difference in the event in flight that the test blames on control state. The control-data test accepts a difference in any record within one trigger of a flip, so it does not show by itself that every later event is exact.
-* ``top_control_s3`` fails: a flip of ``u_dwt97.g_context[3].u_ram.g_flop.sc2_ce_reg``, a scrub read stage of a memory wrapper, changed one bit of a band-energy feature with no flag, and a flip of ``u_record.u_pay_fifo.g_half[1].u_ram.s2_user_reg``, the read response valid of a wrapper, corrupted a payload and left the record writer busy 400,000 cycles into the drain. Replays of each register alone give the same outcomes. The read stages of every ``crs_ram_secded`` (``s1_*``, ``s2_*``, ``g_flop.sc1_*``, ``g_flop.sc2_*``) therefore do not meet the control-state rule. Earlier unflagged differences of ``top_control_s1`` (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``) and ``top_control_s2`` (descriptor word 1 of two events, the time field 1,264 ticks off) were not reproduced by replays of the blamed registers (300 flips of ``line_skip_reg``, 100 of ``u_tree.res_class_reg``, all 100 of a run on ``u_record.u_axi_writer.w_check_desc_reg``) and were not traced.
+* ``top_control_s3`` fails on two unflagged descriptor differences (events 130 and 131) and one trigger fewer than the model in 200 flips, with no hang. Replays of the four registers flipped near them (``u_dwt97`` scrub write-back fix pulse, ``u_record.u_errq.stage_lost_reg``, ``u_tree.u_walker.a2_valid_reg``, a band energy accumulator's read stage word), 200 flips each, give no difference, so the cause is not found. The read stages of every ``crs_ram_secded`` are TMR words (``edac_stage``), after flips of the plain ``sc2_ce_reg`` of a flop array's scrub stage gave unflagged feature and descriptor differences in ``top_control_s1`` and ``top_control_s3`` and a flip of ``s2_user_reg`` a hang. Earlier unflagged differences of ``top_control_s1`` (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``) and ``top_control_s2`` (descriptor word 1 of two events, the time field 1,264 ticks off) were not reproduced by replays of the blamed registers (300 flips of ``line_skip_reg``, 100 of ``u_tree.res_class_reg``, all 100 of a run on ``u_record.u_axi_writer.w_check_desc_reg``) and were not traced.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
+* ``top_control_data_s1`` fails on the merged RTL: RETRIGGERS and CAND_EXPIRED differ from the model at the end (0x6a14 against 0x6b03 and 0xaf against 0xad), with no hang and no unflagged difference in later records. It passed on the front end's branch before the merge with the other units' changes, and the data flips that changed the counters were not traced. A flip of a data register of the trigger's hit path can add, lose or move one trigger (below).
+* ``top_error_burst`` fails on the tree bank's counts (CE 74 and UE 35 for 42 words flipped once and 22 twice). The macro rescan reads every word of a marked block again and counts its flipped words once more, as the interface specification allows, while the test still expects one count per word. The test's expectation is not yet brought to the rescan rule.
 * ``front_end_boundary`` fails. A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. Of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings. The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. The next four words have left the front end, and the capture packer and the hit test have taken their samples, before the boundary is decided, and the new settings are held only in the shadow registers until the apply. A mend needs the register file to pass the pending settings to the front end, the front end to condition the words that follow a pending commit under both the active and the pending settings until the hit decision, and the capture, the hit test and the mean-square update to take the version that the decision picks. It was not made.
 * ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
@@ -606,7 +608,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A stall seed of ``make traffic`` needs enough impacts after STALL_AFTER to fill 16 descriptors and the payload ring on both instances. A check run with 25 impacts per instance (``scripts/shard_run.py --mode traffic --events 25 --seeds "" --stall-seeds 3``) failed because instance 2 had neither TRUNCATED nor DROP_DESC when its last impact had rung out, and a stall seed at the default 100 impacts was not run.
 * Seeds other than 1 of the upset scale scenario were not run on this RTL. On the last build they ran on, seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) of ``+sweep=0 +events=64`` failed for causes not traced.
 
-* Left without a check, each named in the design description: the error counters of the capture's error queue and of the trigger (``crs_err_count``), where a flip adds or loses up to 31 CE or UE counts, because those two units do not yet instantiate the voted ``crs_err_tally`` that the other units use; the read stages of every memory wrapper (above); the front end's error queue entries and registered error port; ``u_record.u_pay_fifo.skid_ue``, the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg`` and others) and of the planner (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``), whose flip gives the check's own flagged outcome or adds or loses one TMR_FIX count.
+* Left without a check, each named in the design description: the error counters of the capture's error queue and of the trigger (``crs_err_count``), where a flip adds or loses up to 31 CE or UE counts, because those two units do not yet instantiate the voted ``crs_err_tally`` that the other units use; the front end's error queue entries and registered error port; ``u_record.u_pay_fifo.skid_ue``, the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg`` and others) and of the planner (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``), whose flip gives the check's own flagged outcome or adds or loses one TMR_FIX count.
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
