@@ -586,6 +586,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
 * ``top_control_data_s1`` fails on the merged RTL: RETRIGGERS and CAND_EXPIRED differ from the model at the end (0x6a14 against 0x6b03 and 0xaf against 0xad), with no hang and no unflagged difference in later records. It passed on the front end's branch before the merge with the other units' changes, and the data flips that changed the counters were not traced. A flip of a data register of the trigger's hit path can add, lose or move one trigger (below).
 * ``top_error_burst`` fails on the tree bank's counts (CE 74 and UE 35 for 42 words flipped once and 22 twice). The macro rescan reads every word of a marked block again and counts its flipped words once more, as the interface specification allows, while the test still expects one count per word. The test's expectation is not yet brought to the rescan rule.
+* ``edac_stage`` fails on the merged tree because its own stimulus finds no clean word for one read-stage flip of a 64-word flop array (memory 2, flip 0 of word 4). It passed before the merge, its other flips pass, and the cause was not traced.
 * ``front_end_boundary`` fails. A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. Of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings. The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. The next four words have left the front end, and the capture packer and the hit test have taken their samples, before the boundary is decided, and the new settings are held only in the shadow registers until the apply. A mend needs the register file to pass the pending settings to the front end, the front end to condition the words that follow a pending commit under both the active and the pending settings until the hit decision, and the capture, the hit test and the mean-square update to take the version that the decision picks. It was not made.
 * ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.

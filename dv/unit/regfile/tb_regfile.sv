@@ -1886,9 +1886,10 @@ module tb_regfile;
         word.path = word_path;
         word.width = crs_tmr_upset_pkg::copy_width[i];
         // the TMR_FIX counter and the words that carry a correction to it change with every fix,
-        // and the scrub count, the scrub tick and the error log's scrubber words with time
+        // and the scrub count, the scrub tick and the error log memory's scrubber and read stage
+        // words with time
         word.counts_fixes = has_text(word_path, "u_events.g_counter[11].") ||
-            has_text(word_path, "u_err_log.u_ram.u_scrub.") ||
+            has_text(word_path, "u_err_log.u_ram.") ||
             has_text(word_path, "u_events.u_fix_count") || has_text(word_path, "u_events.u_set_held") ||
             has_text(word_path, "u_control.u_scrub_count") || has_text(word_path, "u_control.u_scrub_tick");
         by_path[word_path] = words.size();
