@@ -453,7 +453,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - ``capture_drain_hold``: 11 events, the oldest first frame at a start 3,995 frames, 61,290 checks of ``rd_pause`` between readouts. ``capture_short_frames``: both windows behind 3,500 one-word frames ended flagged on their age, each with one report of ID 57 address 2 and one UE count, and the events after them were exact. ``capture_field_copies``: 6 flips of a running slot's copies and 6 of a queued slot's copies each ended that slot's readout by the clear with one report and one UE count, 18 pause word flips gave 18 ``tmr_fix`` pulses, and 12 flips of a registered comparison each ended the readout with one report of ID 57 address 1 and one UE count (``make test``)
      - a window is never read after its ring has overwritten it, and a flip never changes a later event, the protocol, or holds the block
    * - Upsets in the control registers, one flipped bit of one register per event at a random cycle, under back-to-back events with payload backpressure, 200 events on each of seeds 101 to 103
-     - not met: ``top_control_s3`` fails (known failure) on two unflagged differences and a hang after flips of memory wrapper read stages (Known issues). ``top_control_s1`` and ``top_control_s2`` and ``top_control_data_s1`` are in ``make test`` and pass on the branches they were run on (``top_control_s1``: none 95, TMR 69, SECDED 4, parity 31, compared 1 flips, no silent difference, no hang; ``top_control_s2``: none 99, TMR 63, SECDED 10, parity 25, compared 3, no silent difference, no hang; ``top_control_data_s1``: 200 data flips, 77 in the front end, no hang and counters equal to the model). Their verdict on the merged RTL is that of the ``make test`` run of CI
+     - ``top_control_s1``, ``_s2`` and ``_s3`` pass, 200 flips each, no silent difference and no hang (flips by kind, none, TMR, SECDED, parity, compared: s1 27, 61, 21, 79, 12; s2 18, 77, 22, 72, 11; s3 21, 62, 28, 81, 8; TMR_FIX 71, 82 and 69 for 61, 77 and 62 flipped TMR copies). ``top_control_data_s1`` (200 data flips) gives no hang and no unflagged difference in later records, but fails on RETRIGGERS and CAND_EXPIRED (known failure). These come from one run of each on the merged RTL with ``scripts/run_tests.py --only``
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
    * - Upsets at random words of random memories and TMR words under back-to-back events with payload backpressure, after a flip in every word of every memory at the reset SCRUB_INTERVAL
      - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (Known issues)
@@ -582,9 +582,9 @@ Known issues
 Each line is a failing test, a missed target, an unbuilt feature or a known weakness, with its reason.
 
 * The control tests' register table names every flop of the elaborated ``crs_top`` that is neither a TMR copy nor a memory word (``CTL_UNCOVERED`` is 0, ``make control-table``). The registers of ``crs_ram_secded``, ``crs_err_count`` and ``crs_err_log`` are named relative to each module and expanded onto every instance, and a register that holds both checked control bits and data, such as the 5/3 output queue entries, is drawn field by field. The 9/7 engine's context write and output stages (``u_to_write``, ``u_to_out``) are drawn as parity-checked control state although 624 of their bits are data, so a flip of one of those bits in the control tests could give an unflagged difference in the event in flight that the test blames on control state. The control-data test accepts a difference in any record within one trigger of a flip, so it does not show by itself that every later event is exact.
-* ``top_control_s3`` fails on two unflagged descriptor differences (events 130 and 131) and one trigger fewer than the model in 200 flips, with no hang. Replays of the four registers flipped near them (``u_dwt97`` scrub write-back fix pulse, ``u_record.u_errq.stage_lost_reg``, ``u_tree.u_walker.a2_valid_reg``, a band energy accumulator's read stage word), 200 flips each, give no difference, so the cause is not found. The read stages of every ``crs_ram_secded`` are TMR words (``edac_stage``), after flips of the plain ``sc2_ce_reg`` of a flop array's scrub stage gave unflagged feature and descriptor differences in ``top_control_s1`` and ``top_control_s3`` and a flip of ``s2_user_reg`` a hang. Earlier unflagged differences of ``top_control_s1`` (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``) and ``top_control_s2`` (descriptor word 1 of two events, the time field 1,264 ticks off) were not reproduced by replays of the blamed registers (300 flips of ``line_skip_reg``, 100 of ``u_tree.res_class_reg``, all 100 of a run on ``u_record.u_axi_writer.w_check_desc_reg``) and were not traced.
+* The read stages of every ``crs_ram_secded`` are TMR words (``edac_stage``), after flips of the plain ``sc2_ce_reg`` of a flop array's scrub stage gave unflagged feature and descriptor differences in the control tests and a flip of ``s2_user_reg`` a hang. Unflagged differences seen in runs of the control tests on earlier RTL of this round (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``, descriptor word 1 of two events with the time field 1,264 ticks off, and two descriptor differences with one trigger fewer than the model in ``top_control_s3``) were not reproduced by replays of the registers flipped near them (200 to 300 flips each) and were not traced. The final runs of ``top_control_s1`` to ``_s3`` gave none.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
-* ``top_control_data_s1`` fails on the merged RTL: RETRIGGERS and CAND_EXPIRED differ from the model at the end (0x6a14 against 0x6b03 and 0xaf against 0xad), with no hang and no unflagged difference in later records. It passed on the front end's branch before the merge with the other units' changes, and the data flips that changed the counters were not traced. A flip of a data register of the trigger's hit path can add, lose or move one trigger (below).
+* ``top_control_data_s1`` fails on the merged RTL: RETRIGGERS and CAND_EXPIRED differ from the model at the end (0x63eb against 0x6632 in the last run), with no hang and no unflagged difference in later records, in 200 data flips (73 of registers without check bits, 115 SECDED, 12 compared). It passed on the front end's branch before the merge with the other units' changes, and the data flips that changed the counters were not traced. A flip of a data register of the trigger's hit path can add, lose or move one trigger (below).
 * ``top_error_burst`` fails on the tree bank's counts (CE 74 and UE 35 for 42 words flipped once and 22 twice). The macro rescan reads every word of a marked block again and counts its flipped words once more, as the interface specification allows, while the test still expects one count per word. The test's expectation is not yet brought to the rescan rule.
 * ``edac_stage`` fails on the merged tree because its own stimulus finds no clean word for one read-stage flip of a 64-word flop array (memory 2, flip 0 of word 4). It passed before the merge, its other flips pass, and the cause was not traced.
 * ``front_end_boundary`` fails. A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. Of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings. The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. The next four words have left the front end, and the capture packer and the hit test have taken their samples, before the boundary is decided, and the new settings are held only in the shadow registers until the apply. A mend needs the register file to pass the pending settings to the front end, the front end to condition the words that follow a pending commit under both the active and the pending settings until the hit decision, and the capture, the hit test and the mean-square update to take the version that the decision picks. It was not made.
