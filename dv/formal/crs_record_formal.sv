@@ -189,6 +189,18 @@ module crs_record_formal (
   wire [31:0] desc_expected = {desc_base[31:8], 8'd0} + {8'd0, desc_prod & desc_mask, 8'd0};
   wire        ended = slot_free != 2'b00;
 
+  // the descriptor address is formed in two stages from DESC_PROD, so it trails it by two cycles
+  reg  [15:0] entry_d1_reg;
+  reg  [15:0] entry_d2_reg;
+  reg  [ 1:0] entry_age_reg = 2'd0;
+
+  always @(posedge clk) begin
+    entry_d1_reg <= desc_prod & desc_mask;
+    entry_d2_reg <= entry_d1_reg;
+    if (first_reg) entry_age_reg <= 2'd0;
+    else if (entry_age_reg != 2'd2) entry_age_reg <= entry_age_reg + 2'd1;
+  end
+
   always @(posedge clk) begin
     first_reg <= 1'b0;
     start_reg <= rst_n && ev_start;
@@ -286,7 +298,9 @@ module crs_record_formal (
       if (desc_state == 3'd4 || desc_state == 3'd5) assert (desc_bursts_reg == 2'd2);
       if (desc_state == 3'd6) assert (desc_bursts_reg >= 2'd2);
       assert (desc_state <= 3'd6);
-      if (desc_state != 3'd0) assert (u_record.desc_addr_reg == desc_expected);
+      if (entry_age_reg != 2'd0) assert (u_record.desc_entry_reg == entry_d1_reg);
+      if (entry_age_reg == 2'd2)
+        assert (u_record.desc_addr_reg == {desc_base[31:8], 8'd0} + {8'd0, entry_d2_reg, 8'd0});
       assert (writer_out <= 3'd4 && bq_tail - bq_head == writer_out[1:0]);
       if (desc_state == 3'd5 || desc_bursts_reg == 2'd3) assert (u_record.desc_fix_needed);
       if (desc_state == 3'd0) assert (desc_in_bq == 3'd0);
