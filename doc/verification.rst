@@ -309,7 +309,7 @@ A fault in a constant function can leave every module as it was. Its row names t
      - Proof
      - Limit
    * - M005, M011, M029, M042, M044
-     - eqy on the unit or module of the faulty file
+     - eqy on the unit or module of the faulty file (M029 on ``crs_front_end_lane``, which holds its line)
      - none
    * - M018
      - the whole design elaborated from both copies, with the 3,215 modules of ``crs_top`` identical
@@ -402,7 +402,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - no warning, no latch, loop, undriven or multiply driven net (``make lint``, ``make elab``)
      - none
    * - Mutants
-     - 32 deliberate one-line faults: 21 killed, 9 proved equal, 2 waived with their reasons (M010, M021), none survived, from a run of the whole table alone (``make mutants``)
+     - 33 deliberate one-line faults: 22 killed, 9 proved equal, 2 waived with their reasons (M010, M021), none survived, in ``make mutants`` of a ``.ci/run`` on a clean clone of commit f1f3cc6. The rows whose lines moved after that commit (M001, M018, M021, M028, M029, M045, M046) were run again alone on the final tree (``scripts/mutants_run.py --only``) with the same outcomes
      - every row killed or proved equal, at most two waived
    * - Formal proofs
      - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded), the progress guard's count, clear and drop (bounded, depth 32), all passing (``make formal``). No end-to-end progress bound of the readout and record path is proved
