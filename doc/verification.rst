@@ -471,7 +471,7 @@ Each row gives the latest run of the figure and names the make target that measu
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. Every row is of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so no row is of the present RTL. The ``crs_trigger`` equivalence result comes from the equivalence job with the synthesized netlist among its hints.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The row of ``crs_timebase`` is of the RTL of commit d27dd60. The other rows are of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so they are not of the present RTL. The ``crs_trigger`` equivalence result comes from the equivalence job with the synthesized netlist among its hints.
 
 .. list-table::
    :header-rows: 1
@@ -485,10 +485,10 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - Router DRC
      - Equivalence
    * - ``crs_timebase``
-     - 1,900 (172), 25,177
-     - 2,373, 30,112
-     - 2.50, 3.62
-     - 0.55, 0.20
+     - 1,902 (176), 25,443
+     - 2,366, 30,408
+     - 2.38, 3.65
+     - 0.60, 0.20
      - 0
      - equivalent
    * - ``crs_dwt_sched``
