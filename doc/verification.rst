@@ -471,7 +471,7 @@ Each row gives the latest run of the figure and names the make target that measu
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The row of ``crs_timebase`` is of the RTL of commit d27dd60. The other rows are of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so they are not of the present RTL. The ``crs_trigger`` equivalence result comes from the equivalence job with the synthesized netlist among its hints.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_timebase`` and ``crs_dwt_sched`` are of the RTL of commit d27dd60. The other rows are of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so they are not of the present RTL. The ``crs_trigger`` equivalence result comes from the equivalence job with the synthesized netlist among its hints.
 
 .. list-table::
    :header-rows: 1
@@ -492,10 +492,10 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - 0
      - equivalent
    * - ``crs_dwt_sched``
-     - 1,309 (165), 19,129
-     - 1,549, 21,482
-     - 6.62, 8.52
-     - 0.42, 0.20
+     - 1,293 (174), 19,503
+     - 1,549, 21,893
+     - 7.18, 8.75
+     - 0.39, 0.19
      - 0
      - equivalent
    * - ``crs_front_end``
