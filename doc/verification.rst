@@ -471,7 +471,7 @@ Each row gives the latest run of the figure and names the make target that measu
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_timebase``, ``crs_dwt_sched`` and ``crs_tree_walker`` are of the RTL of commit d27dd60. The other rows are of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so they are not of the present RTL. The ``crs_trigger`` equivalence result comes from the equivalence job with the synthesized netlist among its hints.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_timebase``, ``crs_dwt_sched``, ``crs_tree_walker`` and ``crs_rice`` are of the RTL of commit d27dd60. The other rows are of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so they are not of the present RTL. The ``crs_trigger`` equivalence result comes from the equivalence job with the synthesized netlist among its hints.
 
 .. list-table::
    :header-rows: 1
@@ -506,10 +506,10 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - 0
      - equivalent
    * - ``crs_rice``
-     - 35,653 (4,718), 550,623
-     - 44,267, 639,505
-     - 5.22, 7.98
-     - 0.35, 0.18
+     - 37,160 (4,920), 572,322
+     - 46,120, 663,254
+     - 4.80, 7.85
+     - 0.33, 0.17
      - 0
      - equivalent
    * - ``crs_trigger``
