@@ -471,7 +471,7 @@ Each row gives the latest run of the figure and names the make target that measu
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_timebase``, ``crs_dwt_sched``, ``crs_tree_walker`` and ``crs_rice`` are of the RTL of commit d27dd60. The other rows are of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so they are not of the present RTL. The ``crs_trigger`` equivalence result comes from the equivalence job with the synthesized netlist among its hints.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_timebase``, ``crs_dwt_sched``, ``crs_tree_walker``, ``crs_rice`` and ``crs_record`` are of the RTL of commit d27dd60. The other rows are of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so they are not of the present RTL. The ``crs_trigger`` equivalence result comes from the equivalence job with the synthesized netlist among its hints.
 
 .. list-table::
    :header-rows: 1
@@ -548,10 +548,10 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - 0
      - equivalent
    * - ``crs_record``
-     - 112,990 (15,292), 1,744,528
-     - 147,466, 2,079,520
-     - 2.59, 3.63
-     - 0.32, 0.15
+     - 115,675 (15,910), 1,794,312
+     - 149,806, 2,131,530
+     - 2.12, 3.43
+     - 0.28, 0.17
      - 0
      - equivalent
    * - ``crs_capture``, with 8 macros
