@@ -471,7 +471,7 @@ Each row gives the latest run of the figure and names the make target that measu
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``. The routed cells (without fill cells) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_timebase``, ``crs_dwt_sched``, ``crs_tree_walker``, ``crs_rice``, ``crs_record`` and ``crs_feature`` are of the RTL of commit d27dd60. The other rows are of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so they are not of the present RTL. The ``crs_trigger`` equivalence result comes from the equivalence job with the synthesized netlist among its hints.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_timebase``, ``crs_dwt_sched``, ``crs_tree_walker``, ``crs_rice``, ``crs_record``, ``crs_feature`` and ``crs_tree`` are of the RTL of commit d27dd60, and every net of these layouts was routed. The rows of ``crs_front_end``, ``crs_trigger``, ``crs_dwt53``, ``crs_dwt97``, ``crs_regfile`` and ``crs_capture`` are still of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so they are not of the present RTL. The equivalence results of the rows of commit d27dd60 and of ``crs_trigger`` come from the equivalence job with the synthesized netlist among its hints.
 
 .. list-table::
    :header-rows: 1
@@ -562,10 +562,10 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - 0
      - equivalent
    * - ``crs_tree``, with 8 macros
-     - 64,178 (8,495), 4,903,525
-     - 80,963, 1,156,280
-     - 2.40, 3.68
-     - 0.27, 0.13
+     - 86,543 (10,999), 5,208,438
+     - 105,973, 1,483,770
+     - 2.46, 3.62
+     - 0.02, 0.07
      - 0
      - equivalent
    * - ``crs_tree_walker``, inside ``crs_tree``
