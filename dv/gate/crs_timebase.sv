@@ -1,6 +1,6 @@
 // The routed netlist of crs_timebase under the name and ports of the RTL module, for the unit
-// testbench. The netlist keeps neither the voted flag word nor the nets that the testbench reads,
-// so they are formed again here from the netlist's own registers.
+// testbench. The netlist keeps neither the voted flag word, the voted time_sync level nor the nets
+// that the testbench reads, so they are formed again here from the netlist's own registers.
 module crs_timebase (
     input         clk,
     input         rst_n,
@@ -25,7 +25,8 @@ module crs_timebase (
       .tmr_fix(tmr_fix)
   );
 
-  // copy registers of the TMR words, written from the netlist for each run
+  // copy registers of the TMR words and the time_sync synchronizers, written from the netlist for
+  // each run
   `include "tmr_cells.svh"
 
   // Flag word as the timebase votes it. A copy with even parity is good, and a lone good copy
@@ -44,11 +45,18 @@ module crs_timebase (
     endcase
   endfunction
 
-  wire [2:0] flag_word = vote(gate_u_flags_copy[0], gate_u_flags_copy[1], gate_u_flags_copy[2]);
+  wire [2:0] flag_word = vote(
+      gate_u_flags_word_reg[0], gate_u_flags_word_reg[1], gate_u_flags_word_reg[2]
+  );
+
+  // time_sync level, the majority of the three synchronizers
+  wire sync_level = (gate_u_sync_sync_reg[0] & gate_u_sync_sync_reg[1])
+                  | (gate_u_sync_sync_reg[0] & gate_u_sync_sync_reg[2])
+                  | (gate_u_sync_sync_reg[1] & gate_u_sync_sync_reg[2]);
 
   // probes of the testbench
   wire load_pending = flag_word[1];
   wire load_now = frame_start & load_pending;
-  wire sync_edge = u_routed.\u_sync.sync_reg & ~flag_word[2];
+  wire sync_edge = sync_level & ~flag_word[2];
 
 endmodule
