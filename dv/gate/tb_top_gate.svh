@@ -18,9 +18,19 @@
       check(!$isunknown(outputs[8-i]), $sformatf("%s: %s is %b", when, CONTROL_NAMES[i], outputs[8-i]));
   endfunction
 
+  // a register read after reset from X, known in every bit and equal to the model's value where the
+  // model has one
+  task automatic read_known(logic [17:0] address, string name);
+    logic [31:0] value;
+    u0.read_ok(address, value);
+    check(!$isunknown(value), $sformatf("reset_x: %s reads %08h after reset from X", name, value));
+    u0.read_check(address, name);
+  endtask
+
   // Every register cell and macro word starts at X and rst_n is low from time 0. The outputs must be
   // known and low before the first clock edge and in every cycle of reset, and known in every cycle
-  // after it through the init sweep and the first register accesses.
+  // after it through the init sweep and the first register accesses. The status and error counts are
+  // read, and every interrupt cause is enabled, so that an unknown status also reaches irq.
   task automatic test_reset_x();
     int unknown_cycles = 0;
     check(rst_n === 1'b0, "reset_x: rst_n is not low at the start");
@@ -52,6 +62,13 @@
         u0.read_check(REG_ID, "ID after reset from X");
         u0.read_check(REG_CTRL, "CTRL after reset from X");
         u0.read_check(CNT_TRIGGERS, "TRIGGERS after reset from X");
+        read_known(REG_IRQ_STATUS, "IRQ_STATUS");
+        read_known(CNT_CE, "CE");
+        read_known(CNT_UE, "UE");
+        read_known(CNT_TMR_FIX, "TMR_FIX");
+        read_known(REG_ERRLOG_STATUS, "ERRLOG_STATUS");
+        u0.set_irq_enable(32'h3FFF);
+        u0.flush();
         u0.wait_cycles(64);
       end
     join_any
