@@ -164,7 +164,7 @@ The control state of the wrapper and its scrubber is held in TMR words written e
      - The scrub read port's stages, with the same effects on scrub reports and scrub corrections. A scrub report is sent when the CE or UE flag is set, so no stage 2 valid bit is kept
    * - ``s2_data_reg``, ``s2_check_reg``, ``g_flop.sc2_data_reg``, ``g_flop.sc2_check_reg``
      - SECDED codeword, data register
-     - The decoded word of a read, held for one cycle. A flip in ``s2_data_reg`` changes one bit of the one response that holds it. In the cycle of a correction either register is taken into a write-back register and written back as a correctable word, which the next read corrects and counts
+     - The decoded word of a read, held for one cycle. A flip in ``s2_data_reg`` changes one bit of the one response that holds it. In the cycle of a correction either register is taken into a write-back register and written back as a correctable word, which the next read corrects and counts. With ``RECHECK`` set (the front end's two state arrays) the response is decoded again from ``s2_data_reg`` and ``s2_check_reg``, so one flipped bit of the stage is corrected and not counted
 
 .. list-table::
    :header-rows: 1
@@ -846,7 +846,7 @@ The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to
      - TMR words written every cycle
      - A flip would add or lose up to 31 CE or UE counts
 
-The end masks are the only data registers of the front end's own pipeline. The error queue's entries carry no protection (table above), the read stages of the state arrays are those of every memory wrapper (Register protection), and every other register is a TMR word, carries check bits or lies in the three lanes.
+The end masks are the only data registers of the front end's own pipeline. The error queue's entries carry no protection (table above), and every other register is a TMR word, carries check bits or lies in the three lanes. The read stages of the state arrays are those of every memory wrapper (Register protection). The lanes write back what they read, so a flip of a read stage would live on in the channel's filter or mean-square state with good check bits and move the hits of later events. Both arrays are therefore built with ``RECHECK`` set, which decodes the response again from the stage's data and check bits.
 
 .. list-table::
    :header-rows: 1

@@ -359,6 +359,7 @@ module crs_front_end (
       .DEPTH  (CHANNELS),
       .ADDR_W (4),
       .BACKEND(0),
+      .RECHECK(1),
       .MEM_ID (`CRS_MEM_FE_FILTER)
   ) u_filter_state (
       .clk(clk),
@@ -390,6 +391,7 @@ module crs_front_end (
       .DEPTH  (CHANNELS),
       .ADDR_W (4),
       .BACKEND(0),
+      .RECHECK(1),
       .MEM_ID (`CRS_MEM_FE_MS)
   ) u_ms_state (
       .clk(clk),

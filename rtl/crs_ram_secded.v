@@ -3,6 +3,8 @@ module crs_ram_secded #(
     parameter DEPTH   = 2048,
     parameter ADDR_W  = 11,
     parameter BACKEND = 1,
+    // 1 for a memory whose user writes back what it reads, which needs a checked response
+    parameter RECHECK = 0,
     // verilator lint_off UNUSEDPARAM
     // names the memory to the bound checker and the testbench, the error port does not carry it
     parameter MEM_ID  = 0
@@ -572,7 +574,31 @@ module crs_ram_secded #(
       scrub_stage_fix;
 
   assign rsp_valid = s2_user_reg;
-  assign rsp_data = s2_data_reg;
+
+  // The stage's data and check bits form a codeword, so a state array decodes it again. A flip of
+  // the stage would otherwise be written back by the user and live on in the state with good check
+  // bits. The correction is not counted, and two flips pass as they are.
+  generate
+    if (RECHECK != 0) begin : g_recheck
+      // verilator lint_off UNUSEDSIGNAL
+      wire               recheck_ce;
+      wire               recheck_ue;
+      wire [CHECK_W-1:0] recheck_syndrome;
+      // verilator lint_on UNUSEDSIGNAL
+
+      crs_secded_dec #(
+          .DATA_W(DATA_W)
+      ) u_rsp_dec (
+          .code({s2_check_reg, s2_data_reg}),
+          .data(rsp_data),
+          .ce(recheck_ce),
+          .ue(recheck_ue),
+          .syndrome(recheck_syndrome)
+      );
+    end else begin : g_plain
+      assign rsp_data = s2_data_reg;
+    end
+  endgenerate
   assign rsp_ce = s2_user_reg & s2_ce_reg;
   assign rsp_ue = s2_user_reg & s2_ue_reg;
 
