@@ -259,6 +259,40 @@
     return (entry.kind == CTL_PARITY || entry.kind == CTL_COMPARED) && entry.name.substr(0, 7) == "u_dwt97.";
   endfunction
 
+  // +counter_trace prints, at each event's onset, how far RETRIGGERS and CAND_EXPIRED have moved from the model since
+  // bring-up, which finds the event whose flip first changed them
+  bit ctl_counts = 0;
+  int ctl_retriggers = 0;
+  int ctl_expired = 0;
+  int ctl_counts_base[4];
+
+  always @(posedge clk) begin
+    if (u0.u_dut.cnt_retrigger) ctl_retriggers++;
+    if (u0.u_dut.cnt_cand_expired) ctl_expired++;
+  end
+
+  function automatic void ctl_model_counts(output int retriggers, output int expired);
+    void'(crs_model_reg_read(u0.model, int'(CNT_RETRIGGERS), retriggers));
+    void'(crs_model_reg_read(u0.model, int'(CNT_CAND_EXPIRED), expired));
+  endfunction
+
+  function automatic void ctl_counts_start();
+    ctl_model_counts(ctl_counts_base[2], ctl_counts_base[3]);
+    ctl_counts_base[0] = ctl_retriggers;
+    ctl_counts_base[1] = ctl_expired;
+  endfunction
+
+  function automatic void ctl_counts_show(int event_index);
+    int retriggers;
+    int expired;
+    if (!ctl_counts) return;
+    ctl_model_counts(retriggers, expired);
+    $display("counts: event %0d, RETRIGGERS %0d, CAND_EXPIRED %0d, block minus model %0d and %0d", event_index,
+             ctl_retriggers - ctl_counts_base[0], ctl_expired - ctl_counts_base[1],
+             (ctl_retriggers - ctl_counts_base[0]) - (retriggers - ctl_counts_base[2]),
+             (ctl_expired - ctl_counts_base[1]) - (expired - ctl_counts_base[3]));
+  endfunction
+
   task automatic ctl_flip(int event_index);
     ctl_flip_t flip;
     ctl_register_t entry;
@@ -465,6 +499,7 @@
     u_mem.aw_stall_percent = 55;
     u_mem.w_stall_percent = 80;
     u_mem.b_latency_max = 50;
+    ctl_counts_start();
   endtask
 
   // End a segment: drain, reconcile the counters, judge its records and check TMR_FIX against its TMR flips
@@ -541,7 +576,8 @@
     ctl_segments++;
   endfunction
 
-  // +events sets the number of events (200 by default), +trigger adds the trigger's registers to the draw
+  // +events sets the number of events (200 by default), +trigger adds the trigger's registers to the draw and
+  // +counter_trace prints the counter differences per event
   task automatic test_control();
     ctl_run(0);
   endtask
@@ -561,6 +597,7 @@
     longint unsigned spacing_cycles = 16 * CTL_SPACING;
     string forced;
     void'($value$plusargs("events=%d", events));
+    ctl_counts = $test$plusargs("counter_trace");
 
     ctl_data_mode = data;
     ctl_build(with_trigger, data);
@@ -591,6 +628,7 @@
                           8.0 + $urandom_range(12), 4.0 + $urandom_range(10));
       while (u0.u_adc.frame < onset) @(posedge clk);
       onset_cycle = u0.cycle;
+      ctl_counts_show(e);
       flip_cycle = onset_cycle + $urandom_range(int'(spacing_cycles) - 2);
       while (u0.cycle < flip_cycle) @(posedge clk);
       ctl_flip(e);
