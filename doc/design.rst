@@ -846,7 +846,7 @@ The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to
      - TMR words written every cycle
      - A flip would add or lose up to 31 CE or UE counts
 
-The end masks are the only data registers of the front end's own pipeline. The error queue's entries carry no protection (table above), and every other register is a TMR word, carries check bits or lies in the three lanes. The read stages of the state arrays are those of every memory wrapper (Register protection). The lanes write back what they read, so a flip of a read stage would live on in the channel's filter or mean-square state with good check bits and move the hits of later events. Both arrays are therefore built with ``RECHECK`` set, which decodes the response again from the stage's data and check bits.
+The end masks are the only data registers of the front end's own pipeline. The error queue's entries carry no protection (table above), and every other register is a TMR word, carries check bits or lies in the three lanes. The read stages of the state arrays are those of every memory wrapper (Register protection). The lanes write back what they read, so a flip of a read stage would live on in the channel's filter or mean-square state with good check bits and move the hits of later events. Both arrays are therefore built with ``RECHECK`` set, which decodes the response again from the stage's data and check bits. ``top_control_data_ms`` and ``top_control_data_filter`` flip one bit of the read stage's data register of one array in each of 100 events, and require every record and the counters to equal the reference model.
 
 .. list-table::
    :header-rows: 1

@@ -394,8 +394,10 @@
   // Each record is judged against the model: equal, flagged (an accepted flag of the blamed register, with class 15
   // and UNCLASSIFIED) or a silent difference. A record that is not equal is put down to one of its candidate flips,
   // and a flip's outcome is the worst of the records put down to it, or equal when there is none.
-  // in the data test a difference in the flipped event's record is counted and printed, not failed
+  // in the data test a difference in the flipped event's record is counted and printed, not failed, unless
+  // +exact asks for every record to equal the model
   bit ctl_data_mode = 0;
+  bit ctl_data_exact = 0;
   int ctl_data_diffs = 0;
 
   function automatic void ctl_judge(int hung = -1);
@@ -425,7 +427,7 @@
       else if (ctl_quiet(verdict)) result = CTL_EQUAL;
       else result = CTL_SILENT;
 
-      if (result == CTL_SILENT && ctl_data_mode && flip_index >= 0) begin
+      if (result == CTL_SILENT && ctl_data_mode && !ctl_data_exact && flip_index >= 0) begin
         ctl_data_diffs++;
         $display("data: trigger %0d (event %0d) differs after %s: %s", verdict.index, verdict.event_number,
                  ctl_describe(flip_index), verdict.word >= 0 ? $sformatf("descriptor word %0d expected %016h seen %016h",
@@ -600,6 +602,7 @@
     ctl_counts = $test$plusargs("counter_trace");
 
     ctl_data_mode = data;
+    ctl_data_exact = $test$plusargs("exact");
     ctl_build(with_trigger, data);
     foreach (ctl_registers[r]) counts[ctl_registers[r].kind]++;
     $display("control: %0d events, %0d registers drawn (%0d none, %0d TMR words, %0d with check bits, %0d parity, %0d compared)",
