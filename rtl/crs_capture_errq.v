@@ -280,8 +280,10 @@ module crs_capture_errq #(
   assign err_mem = err_mem_reg;
   assign err_addr = {{(16 - STAGE_ADDR_W) {1'b0}}, err_addr_reg};
 
+  wire tally_fix;
+
   // every word is counted, also when its report finds the queue full
-  crs_err_count #(
+  crs_err_tally #(
       .SOURCES(2 * MACROS + 5)
   ) u_err_count (
       .clk(clk),
@@ -289,10 +291,11 @@ module crs_capture_errq #(
       .found_valid({ctl_found, guard_ue, read_found, write_found, ring_err_valid}),
       .found_ue({ctl_found, guard_ue, read_ue, write_ue, ring_err_ue}),
       .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .ue_count(err_ue_count),
+      .tmr_fix(tally_fix)
   );
 
   assign err_lost = |(ring_err_valid & ~report_accept) | stage_lost;
-  assign tmr_fix  = |count_fix | |tick_wait_fix | stage_fix | |report_fix;
+  assign tmr_fix  = |count_fix | |tick_wait_fix | stage_fix | |report_fix | tally_fix;
 
 endmodule

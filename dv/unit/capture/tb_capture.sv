@@ -1839,6 +1839,65 @@ module tb_capture;
 
   always @(posedge clk) if (rst_n && tmr_fix) tmr_fixes++;
 
+  // One bit of one copy, or the same bit of two copies, of a word of the error tally every few
+  // cycles, mostly in a word that holds a count or a carry. The unit's counts are compared
+  // every cycle, and each flip must give one TMR_FIX.
+  bit tally_flipping = 0;
+  int tally_word_flips[4] = '{0, 0, 0, 0};
+  int tally_held_flips[4] = '{0, 0, 0, 0};
+
+  task automatic flip_tally_copy(int word, int copy, int b);
+    case (word)
+      0: case (copy)
+          0: u_dut.u_errq.u_err_count.u_ce_rest.g_copy[0].u_copy.word_reg[b%6] ^= 1'b1;
+          1: u_dut.u_errq.u_err_count.u_ce_rest.g_copy[1].u_copy.word_reg[b%6] ^= 1'b1;
+          default: u_dut.u_errq.u_err_count.u_ce_rest.g_copy[2].u_copy.word_reg[b%6] ^= 1'b1;
+        endcase
+      1: case (copy)
+          0: u_dut.u_errq.u_err_count.u_ue_rest.g_copy[0].u_copy.word_reg[b%6] ^= 1'b1;
+          1: u_dut.u_errq.u_err_count.u_ue_rest.g_copy[1].u_copy.word_reg[b%6] ^= 1'b1;
+          default: u_dut.u_errq.u_err_count.u_ue_rest.g_copy[2].u_copy.word_reg[b%6] ^= 1'b1;
+        endcase
+      2: case (copy)
+          0: u_dut.u_errq.u_err_count.u_ce_count.g_copy[0].u_copy.word_reg[b%4] ^= 1'b1;
+          1: u_dut.u_errq.u_err_count.u_ce_count.g_copy[1].u_copy.word_reg[b%4] ^= 1'b1;
+          default: u_dut.u_errq.u_err_count.u_ce_count.g_copy[2].u_copy.word_reg[b%4] ^= 1'b1;
+        endcase
+      default: case (copy)
+          0: u_dut.u_errq.u_err_count.u_ue_count.g_copy[0].u_copy.word_reg[b%4] ^= 1'b1;
+          1: u_dut.u_errq.u_err_count.u_ue_count.g_copy[1].u_copy.word_reg[b%4] ^= 1'b1;
+          default: u_dut.u_errq.u_err_count.u_ue_count.g_copy[2].u_copy.word_reg[b%4] ^= 1'b1;
+        endcase
+    endcase
+  endtask
+
+  initial begin
+    forever begin
+      repeat ($urandom_range(12, 4)) @(negedge clk);
+      if (tally_flipping && rst_n) begin
+        int held[$];
+        int word;
+        int copy;
+        int b;
+        #1;
+        held.delete();
+        if (u_dut.u_errq.u_err_count.ce_rest != 0) held.push_back(0);
+        if (u_dut.u_errq.u_err_count.ue_rest != 0) held.push_back(1);
+        if (err_ce_count != 0) held.push_back(2);
+        if (err_ue_count != 0) held.push_back(3);
+        word = (held.size() > 0 && $urandom_range(3) != 0) ? held[$urandom_range(held.size() - 1)] :
+            $urandom_range(3);
+        copy = $urandom_range(2);
+        b = $urandom_range(5);
+        flip_tally_copy(word, copy, b);
+        if ($urandom_range(1) == 0) flip_tally_copy(word, (copy + 1 + $urandom_range(1)) % 3, b);
+        tally_word_flips[word]++;
+        foreach (held[i]) if (held[i] == word) tally_held_flips[word]++;
+        tmr_flips++;
+      end
+    end
+  end
+
   // Two long windows ten frames apart while pay_hwm stays high for about 70,000 cycles. The first
   // readout runs on for the second window, and the drain after it may hold the second start
   // only while that window stays young, so it starts before its first frame is 4,032 frames old.
@@ -2035,6 +2094,40 @@ module tb_capture;
              stage_pending_ue, tmr_fixes, tmr_flips, guard_aborts[1], guard_reports.size()));
       $display("window field copies: running readouts ended %p, queued readouts ended %0d, pause word flips %0d with %0d fixes, readouts ended after a comparison flip %0d, events %0d",
                ctl_ended, copy_ended, tmr_flips, tmr_fixes, guard_aborts[1], events);
+      if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+      else $display("RESULT tb_capture FAIL errors=%0d", errors);
+      $finish;
+    end
+
+    if (mode == 8) begin
+      phase = "tally";
+      scrub_en = 1;
+      flip_mode = 1;
+      storm = 1;
+      p_tick = 100;
+      tally_flipping = 1;
+      run_frames(1500, 1000, 0, 0);
+      tally_flipping = 0;
+      storm = 0;
+      p_tick = 6;
+      drain_queue();
+      flip_mode = 0;
+      repeat (200) idle_cycle();
+      for (int k = 0; k < 8; k++) begin
+        checks++;
+        if (ring_reports[k].size() != 0)
+          fail($sformatf("%0d error reports of macro %0d never left the unit", ring_reports[k].size(), k));
+      end
+      checks++;
+      if (tmr_fixes != tmr_flips || tmr_flips < 200 || stage_pending_ue != 0 ||
+          tally_held_flips[2] == 0 || tally_held_flips[3] == 0)
+        fail($sformatf(
+             "tally: TMR_FIX %0d of %0d flips, %0d counts missing, flips by word %p, of a word holding a count or carry %p",
+             tmr_fixes, tmr_flips, stage_pending_ue, tally_word_flips, tally_held_flips));
+      $display("tally: %0d flips, by word %0d %0d %0d %0d, of a word holding a count or carry %0d %0d %0d %0d, fixes %0d, words counted %0d",
+               tmr_flips, tally_word_flips[0], tally_word_flips[1], tally_word_flips[2],
+               tally_word_flips[3], tally_held_flips[0], tally_held_flips[1], tally_held_flips[2],
+               tally_held_flips[3], tmr_fixes, words_counted);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
       $finish;
