@@ -675,8 +675,10 @@ module crs_trigger (
 
   wire report_fix;
   wire mem_hold_fix;
+  wire tally_fix;
 
-  assign tmr_fix = |slot_fix | |state_fix | report_fix | mem_hold_fix | hit_fix | (|snapshot_fix);
+  assign tmr_fix = |slot_fix | |state_fix | report_fix | mem_hold_fix | tally_fix | hit_fix |
+      (|snapshot_fix);
 
   // slot state for the record writer's progress guard
   assign slot_held      = taken_reg;
@@ -811,7 +813,7 @@ module crs_trigger (
   assign err_mem = mem_send ? `CRS_MEM_THRESHOLD : `CRS_MEM_CTL_TRIGGER;
   assign err_addr = mem_send ? {11'd0, mem_send_addr} : 16'd0;
 
-  crs_err_count #(
+  crs_err_tally #(
       .SOURCES(5)
   ) u_err_count (
       .clk(clk),
@@ -819,7 +821,8 @@ module crs_trigger (
       .found_valid({check_fail_reg, snap_drop_valid, snap_err_valid}),
       .found_ue({1'b1, snap_drop_ue, snap_err_ue}),
       .ce_count(err_ce_count),
-      .ue_count(err_ue_count)
+      .ue_count(err_ue_count),
+      .tmr_fix(tally_fix)
   );
 
   assign err_lost = (|snap_drop_valid) | mem_lost | (check_fail_reg & ~ctl_accept);

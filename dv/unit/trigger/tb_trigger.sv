@@ -740,11 +740,13 @@ module tb_trigger;
   int ctl_reports = 0;
   int ctl_report_errors = 0;
   int ctl_counted = 0;
+  int ctl_ce_counted = 0;
   int off_triggers = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       ctl_counted += int'(err_ue_count);
+      ctl_ce_counted += int'(err_ce_count);
       if (err_valid && err_mem == `CRS_MEM_CTL_TRIGGER) begin
         ctl_reports++;
         if (err_addr != 16'd0 || !err_ue) ctl_report_errors++;
@@ -864,6 +866,61 @@ module tb_trigger;
   endtask
 
 
+  // the report's wait is flipped in two copies while the report waits, and in one copy later
+  int wait_flips = 0;
+
+  // One bit of one copy, or the same bit of two copies, of a word of the error tally, flipped in
+  // the cycle in which its UE count word holds the failure's count. A flip of that word clears the
+  // count in the flipped copies, and the vote must keep it.
+  int tally_word = -1;
+  bit tally_two = 0;
+  int tally_flips = 0;
+  int tally_word_flips[4] = '{0, 0, 0, 0};
+
+  task automatic flip_tally_copy(input int word, input int copy, input int b);
+    case (word)
+      0:
+      case (copy)
+        0: u_dut.u_err_count.u_ce_rest.g_copy[0].u_copy.word_reg[b%6] ^= 1'b1;
+        1: u_dut.u_err_count.u_ce_rest.g_copy[1].u_copy.word_reg[b%6] ^= 1'b1;
+        default: u_dut.u_err_count.u_ce_rest.g_copy[2].u_copy.word_reg[b%6] ^= 1'b1;
+      endcase
+      1:
+      case (copy)
+        0: u_dut.u_err_count.u_ue_rest.g_copy[0].u_copy.word_reg[b%6] ^= 1'b1;
+        1: u_dut.u_err_count.u_ue_rest.g_copy[1].u_copy.word_reg[b%6] ^= 1'b1;
+        default: u_dut.u_err_count.u_ue_rest.g_copy[2].u_copy.word_reg[b%6] ^= 1'b1;
+      endcase
+      2:
+      case (copy)
+        0: u_dut.u_err_count.u_ce_count.g_copy[0].u_copy.word_reg[b%4] ^= 1'b1;
+        1: u_dut.u_err_count.u_ce_count.g_copy[1].u_copy.word_reg[b%4] ^= 1'b1;
+        default: u_dut.u_err_count.u_ce_count.g_copy[2].u_copy.word_reg[b%4] ^= 1'b1;
+      endcase
+      default:
+      case (copy)
+        0: u_dut.u_err_count.u_ue_count.g_copy[0].u_copy.word_reg[b%4] ^= 1'b1;
+        1: u_dut.u_err_count.u_ue_count.g_copy[1].u_copy.word_reg[b%4] ^= 1'b1;
+        default: u_dut.u_err_count.u_ue_count.g_copy[2].u_copy.word_reg[b%4] ^= 1'b1;
+      endcase
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    #4;
+    if (rst_n && tally_word >= 0 && err_ue_count != 3'd0) begin
+      int copy;
+      int b;
+      copy = $urandom_range(2);
+      b = (tally_word == 3) ? 0 : $urandom_range(5);
+      flip_tally_copy(tally_word, copy, b);
+      if (tally_two) flip_tally_copy(tally_word, (copy + 1 + $urandom_range(1)) % 3, b);
+      tally_word_flips[tally_word]++;
+      tally_flips++;
+      tally_word = -1;
+    end
+  end
+
   // One flipped bit in a register of the candidate (kinds 0 to 4), the hold-off (5, 6), the error
   // history (7, 8, 10, 11) or the registered settings (9), with a candidate open. The check must report ID 23 address 0 once,
   // count one UE, cancel the candidate, keep triggers off for P frames, flag the next trigger
@@ -874,6 +931,10 @@ module tb_trigger;
     int waited;
     int reports_before;
     int counted_before;
+    int ce_before;
+    int fixes_before;
+    int tally_before;
+    int waits_before;
     bit [15:0] info_flags;
     cfg_coinc_count = 5'd4;
     cfg_coinc_window = 16'd200;
@@ -883,6 +944,16 @@ module tb_trigger;
     if (!u_dut.cand_open_reg) fail($sformatf("no candidate open for the check upset of kind %0d", kind));
     reports_before = ctl_reports;
     counted_before = ctl_counted;
+    ce_before = ctl_ce_counted;
+    fixes_before = fixes;
+    tally_before = tally_flips;
+    waits_before = wait_flips;
+    // the first failure's report wait is flipped in the cycle the tally holds its count, so the
+    // tally is flipped from the next failure on
+    if (wait_flips != 0) begin
+      tally_word = kind % 4;
+      tally_two = (kind / 4) % 2 == 1;
+    end
     case (kind)
       0: u_dut.cand_ws_reg = u_dut.cand_ws_reg ^ (32'd1 << $urandom_range(31));
       1: u_dut.cand_time_reg = u_dut.cand_time_reg ^ (48'd1 << $urandom_range(47));
@@ -900,9 +971,17 @@ module tb_trigger;
     ctl_planted++;
     idle(6);
     checks++;
-    if (ctl_reports != reports_before + 1 || ctl_counted != counted_before + 1)
-      fail($sformatf("check upset of kind %0d: %0d reports and %0d UE counted, expected 1 and 1",
-                     kind, ctl_reports - reports_before, ctl_counted - counted_before));
+    if (ctl_reports != reports_before + 1 || ctl_counted != counted_before + 1 ||
+        ctl_ce_counted != ce_before)
+      fail($sformatf("check upset of kind %0d: %0d reports, %0d UE and %0d CE counted, expected 1, 1 and 0",
+                     kind, ctl_reports - reports_before, ctl_counted - counted_before,
+                     ctl_ce_counted - ce_before));
+    checks++;
+    if (tally_word >= 0 || fixes - fixes_before != (tally_flips - tally_before) + (wait_flips - waits_before))
+      fail($sformatf("check upset of kind %0d: %0d flips of the tally and %0d of the report's wait gave %0d corrections%s",
+                     kind, tally_flips - tally_before, wait_flips - waits_before, fixes - fixes_before,
+                     tally_word >= 0 ? ", and the tally never held the count" : ""));
+    tally_word = -1;
     checks++;
     if (u_dut.cand_open_reg) fail($sformatf("candidate still open after the check upset of kind %0d", kind));
 
@@ -952,8 +1031,6 @@ module tb_trigger;
   bit plant_armed = 0;
   int plant_fe_ue_seen = 0;
   int plant_clean_seen = 0;
-  // the report's wait is flipped in two copies while the report waits, and in one copy later
-  int wait_flips = 0;
 
   task automatic flip_wait_copy(input int copy, input int b);
     case (copy)
@@ -1434,7 +1511,14 @@ module tb_trigger;
     if (ctl_report_errors != 0 || ctl_reports != ctl_planted)
       fail($sformatf("control check: %0d reports of %0d upsets, %0d with a wrong address or UE bit",
                      ctl_reports, ctl_planted, ctl_report_errors));
-    $display("control check upsets %0d, reports %0d", ctl_planted, ctl_reports);
+    checks++;
+    if (tally_word_flips[0] == 0 || tally_word_flips[1] == 0 || tally_word_flips[2] == 0 ||
+        tally_word_flips[3] == 0)
+      fail($sformatf("control check: tally word flips %0d %0d %0d %0d, expected some of every word",
+                     tally_word_flips[0], tally_word_flips[1], tally_word_flips[2], tally_word_flips[3]));
+    $display("control check upsets %0d, reports %0d, tally word flips %0d %0d %0d %0d", ctl_planted,
+             ctl_reports, tally_word_flips[0], tally_word_flips[1], tally_word_flips[2],
+             tally_word_flips[3]);
 
     // reset in mid-traffic, then a word in the first cycle after it
     frame(16'h0003, 2000, 256);
