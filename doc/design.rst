@@ -114,7 +114,7 @@ Units
 Conventions for internal ports
 ------------------------------
 
-Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The counts and the words carried to later cycles are TMR words written every cycle (``crs_err_tally``), and their corrections are counted in the unit's TMR_FIX. The capture's error queue and the trigger still count through ``crs_err_count``, which holds them in plain registers. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
+Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The counts and the words carried to later cycles are TMR words written every cycle (``crs_err_tally``), and their corrections are counted in the unit's TMR_FIX. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
 
 Memories and EDAC
 -----------------
@@ -487,6 +487,9 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``g_write_check[m].u_ce``, ``g_write_check[m].u_ue`` (a ring write check of macro ``m`` that found an error), ``u_errq.u_stage_lost`` (a staging report lost to OVERFLOW), ``u_errq.u_err_valid`` (valid of the report port)
      - TMR, one bit to a word
      - A flip would add or lose a count, a log entry or an OVERFLOW
+   * - ``u_errq.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - The count port and the words carried over when more than seven are found in one cycle. A flip would add or lose up to 31 CE or UE counts
    * - ``write_addr_reg`` (88 bits) and the report contents of ``u_errq``: ``hold_reg`` (384 bits), ``write_hold_ue_reg``, ``write_hold_addr_reg``, ``read_hold_ue_reg``, ``read_hold_addr_reg``, ``guard_hold_addr_reg``, ``ctl_hold_addr_reg`` (26 bits), ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg`` (21 bits)
      - None, report data
      - A report's contents decide no step of an event. A flip misaddresses one log entry or changes its UE bit, and changes no record and no progress of a unit
@@ -575,9 +578,9 @@ The trigger's registers are listed below with their protection. Names are below 
    * - ``mem_hold_ue_reg``, ``mem_hold_addr_reg`` (6 bits)
      - None, report data
      - The contents of a waiting snapshot report. A flip misaddresses one log entry or changes its UE bit, and changes no record or step of an event
-   * - ``u_err_count.ce_rest_reg``, ``ue_rest_reg``, ``ce_count_reg``, ``ue_count_reg`` (16 bits)
-     - None, report counts
-     - Counts of found errors on their way to the register file and the words carried to later cycles. A flip adds or loses up to 31 CE or UE counts and changes no record or step of an event
+   * - ``u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
+     - TMR words written every cycle
+     - Counts of found errors on their way to the register file and the words carried to later cycles. A flip would add or lose up to 31 CE or UE counts
    * - ``new_time_reg``, ``new_p_reg``, ``new_mask_reg``, ``new_event_reg``, ``new_step_reg``, ``new_lowconf_reg``, ``new_bank_id_reg``, ``new_classes_reg``, ``new_trees_reg``
      - None
      - Event data of the trigger being taken, each value held one cycle (data registers, below)
@@ -615,18 +618,7 @@ No flip of these registers can hold a unit, because each value is replaced in th
 
 Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and listed in the interface specification. A unit with several memories of one kind numbers them upward from its base.
 
-Every unit's error port takes its counts from a ``crs_err_count``, and the register file keeps the log in a ``crs_err_log``. Their registers are listed below, relative to each instance. None of them decides a step of an event or a record. The log's pointers, count, holding stage and OVERFLOW live from one report to the next without protection, so they do not meet the control-state rule.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 16 44
-
-   * - Registers (below each ``crs_err_count``)
-     - Protection
-     - Reason and effect of an upset
-   * - ``ce_rest_reg``, ``ue_rest_reg`` (words carried to later cycles), ``ce_count_reg``, ``ue_count_reg`` (count port)
-     - None, report counts
-     - A flip adds or loses up to 31 counts of CE or UE and changes no record or step of an event
+Every unit's error port takes its counts from a ``crs_err_tally``, except the 9/7 engine's, which keeps its own tally words. These words are listed with each unit, and the register file keeps the log in a ``crs_err_log``. The log's registers are listed below, relative to each instance. None of them decides a step of an event or a record. The log's pointers, count, holding stage and OVERFLOW live from one report to the next without protection, so they do not meet the control-state rule.
 
 .. list-table::
    :header-rows: 1

@@ -22,7 +22,6 @@ rtl/crs_dwt97_queues.v
 rtl/crs_dwt97_flags.v
 rtl/crs_dwt97.v
 rtl/crs_dwt_sched.v
-rtl/crs_err_count.v
 rtl/crs_err_tally.v
 rtl/crs_err_log.v
 rtl/crs_feature.v

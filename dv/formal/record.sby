@@ -13,7 +13,7 @@ desc: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
 [script]
-read_slang -I . crs_tmr_copy.v crs_tmr_word.v crs_copy_reg.v crs_secded_enc.v crs_secded_dec.v crs_ram_flop.v crs_ram_sp.v crs_scrub.v crs_ram_secded.v crs_err_count.v crs_err_tally.v crs_pay_fifo.v crs_desc_buf.v crs_axi_writer.v crs_record_plan.v crs_record_errq.v crs_record.v crs_record_formal.sv --top crs_record_formal --blackboxed-module crs_pay_fifo --blackboxed-module crs_desc_buf --blackboxed-module crs_record_errq --blackboxed-module crs_record_plan
+read_slang -I . crs_tmr_copy.v crs_tmr_word.v crs_copy_reg.v crs_secded_enc.v crs_secded_dec.v crs_ram_flop.v crs_ram_sp.v crs_scrub.v crs_ram_secded.v crs_err_tally.v crs_pay_fifo.v crs_desc_buf.v crs_axi_writer.v crs_record_plan.v crs_record_errq.v crs_record.v crs_record_formal.sv --top crs_record_formal --blackboxed-module crs_pay_fifo --blackboxed-module crs_desc_buf --blackboxed-module crs_record_errq --blackboxed-module crs_record_plan
 cutpoint -blackbox
 prep -top crs_record_formal
 
@@ -28,7 +28,6 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
-rtl/crs_err_count.v
 rtl/crs_err_tally.v
 rtl/crs_pay_fifo.v
 rtl/crs_desc_buf.v

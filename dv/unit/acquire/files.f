@@ -5,7 +5,6 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
-rtl/crs_err_count.v
 rtl/crs_err_tally.v
 rtl/crs_sync2.v
 rtl/crs_sync_vote.v

@@ -7,7 +7,6 @@ rtl/crs_tmr_copy.v
 rtl/crs_tmr_word.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
-rtl/crs_err_count.v
 rtl/crs_err_tally.v
 rtl/crs_capture.v
 rtl/crs_capture_readout.v

@@ -8,7 +8,6 @@ rtl/crs_scrub.v
 rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_ram_secded.v
-rtl/crs_err_count.v
 rtl/crs_err_tally.v
 rtl/crs_axil_slave.v
 rtl/crs_err_log.v
