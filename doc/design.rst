@@ -445,12 +445,12 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_readout.u_counted`` (a cycle of the bound's count, added a cycle late), ``u_readout.g_report[i].u_word`` (the guard's report and the CE and UE of the sample that left, one bit to a word)
      - TMR
      - A flip would add or drop a cycle of the bound, or add or lose a report and its count
-   * - ``u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``, ``read_addr_reg``
+   * - ``u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``, ``read_addr_reg``, ``guard_addr_reg``
      - None
      - Pipeline registers, each value held one cycle. A flip changes one sample or one comparison of the event being read, or the address of one report (data registers, below)
-   * - ``u_readout.track_parity_reg``, ``field_bad_reg``, ``pushed_reg``, ``pushed_late_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``guard_addr_reg``
-     - None, check results and the guard's report address (12 bits)
-     - Each is formed again every cycle from checked or voted state and lives one cycle. A flip of a check bit or result fails that check, so a good readout ends flagged, UE is counted and the entry logged, which is the failure's own outcome. A flip of ``guard_addr_reg`` misaddresses one report and changes no record. A flip of ``pushed_reg`` or ``pushed_late_reg`` skips one comparison of the copies, which lose any flip in the next cycle, or fails the copies of a slot just pushed, so its readout ends flagged
+   * - ``u_readout.track_parity_reg``, ``field_bad_reg``, ``pushed_reg``, ``pushed_late_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``
+     - None, check results and push marks (10 bits)
+     - Each is formed again every cycle from checked or voted state and lives one cycle. A flip of a check bit or result fails that check, so a good readout ends flagged, UE is counted and the entry logged, which is the failure's own outcome. A flip of ``pushed_reg`` or ``pushed_late_reg`` skips one comparison of the copies, which lose any flip in the next cycle, or fails the copies of a slot just pushed, so its readout ends flagged. These registers are not voted, because with their votes the worst setup slack of ``make synth UNIT=crs_capture`` by ideal clocks fell from -0.64 to -1.28 ns, on paths from the queue's vote through the start decision
    * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
@@ -472,9 +472,12 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_poison.u_suspect`` (flagged span after a failed writer or table check, in frames)
      - TMR
      - A flip could end the span early
-   * - ``u_poison.hit_s1_reg``, ``hit_s2_reg``, ``table_fail_reg``, ``u_capture.writer_fail_reg``
-     - None, pipeline registers and check results (4 bits)
-     - Each value is held one cycle. A flip of a hit stage flags or unflags one ring read. A flip of a check result acts as a failed writer or table check, so every window read in the next 4,104 frames is flagged, UE is counted and the entry logged
+   * - ``u_writer_fail``, ``u_poison.u_table_fail`` (results of the writer's and the table's checks)
+     - TMR, one bit to a word
+     - A flip of a plain result would act as a failed check, so every window read in the next 4,104 frames would be flagged, UE counted and the entry logged
+   * - ``u_poison.hit_s1_reg``, ``hit_s2_reg``
+     - None
+     - Pipeline registers of the poison flag of each macro's ring read, each value held one cycle (data registers, below)
    * - ``u_errq.g_report[m].u_count`` (reports waiting for macro ``m``)
      - TMR
      - The count gates the macro's scrubber and decides which waiting reports leave, so a flip would repeat stale reports or lose waiting ones
@@ -490,9 +493,9 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_errq.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
      - TMR words written every cycle
      - The count port and the words carried over when more than seven are found in one cycle. A flip would add or lose up to 31 CE or UE counts
-   * - ``write_addr_reg`` (88 bits) and the report contents of ``u_errq``: ``hold_reg`` (384 bits), ``write_hold_ue_reg``, ``write_hold_addr_reg``, ``read_hold_ue_reg``, ``read_hold_addr_reg``, ``guard_hold_addr_reg``, ``ctl_hold_addr_reg`` (26 bits), ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg`` (21 bits)
-     - None, report data
-     - A report's contents decide no step of an event. A flip misaddresses one log entry or changes its UE bit, and changes no record and no progress of a unit
+   * - ``write_addr_reg`` and the report contents of ``u_errq``: ``hold_reg``, ``write_hold_ue_reg``, ``write_hold_addr_reg``, ``read_hold_ue_reg``, ``read_hold_addr_reg``, ``guard_hold_addr_reg``, ``ctl_hold_addr_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``
+     - None
+     - A report's contents decide no step of an event and wait only as long as its voted valid or wait bit (data registers, below)
    * - ``u_dwt97.u_flags.written_reg`` and ``written_check_reg``
      - SECDED check
      - Event state (table above)
@@ -575,9 +578,9 @@ The trigger's registers are listed below with their protection. Names are below 
    * - ``u_report_wait`` (the control check's report waiting for a cycle without a snapshot report), ``u_report_hold`` (a snapshot report waiting for the other array's)
      - TMR
      - A flip would lose a report or log one that never happened
-   * - ``mem_hold_ue_reg``, ``mem_hold_addr_reg`` (6 bits)
-     - None, report data
-     - The contents of a waiting snapshot report. A flip misaddresses one log entry or changes its UE bit, and changes no record or step of an event
+   * - ``mem_hold_ue_reg``, ``mem_hold_addr_reg``
+     - None
+     - The contents of a snapshot report that waits one cycle for the other array's (data registers, below)
    * - ``u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
      - TMR words written every cycle
      - Counts of found errors on their way to the register file and the words carried to later cycles. A flip would add or lose up to 31 CE or UE counts
@@ -592,7 +595,7 @@ The trigger's control check fails when a parity group of the candidate, the hold
 
 A slot has no WINDOW_UE flag and the trigger does not know which window a lost candidate would have opened, so the failure shows on the record as after a front-end UE, which is what the interface specification gives for it (Errors): FE_UE and UNCLASSIFIED with class 15, on every record whose window overlaps the span from the failure's frame to ``2^(HP_SHIFT+3)`` frames after it and on a trigger taken in the failure's cycle. No record is flagged ABORTED, because no event in flight is ended. ``trigger_check_take`` plants the failure in the cycle that takes a slot while the other slot is held and capturing, and checks every cycle against its model that the new slot alone is flagged FE_UE, that no trigger is taken in the next P frames, that a window reaching into the span is flagged and a later one is not, and that one report with ID 23 and one UE are given while two copies of the report's wait are flipped. ``trigger_seed1`` and ``trigger_seed2`` plant failures in twelve registers with a candidate open, among them a settings copy, the one-hot span and a window bit of the candidate.
 
-The data registers of the capture and the trigger are outside the control-state rule. They are the residual exposure of these units, each value held for one cycle.
+The data registers of the capture and the trigger and the contents of their error reports are outside the control-state rule. They are the residual exposure of these units. Each value is held for one cycle, except in the reports that wait in the capture's error queue until they can leave.
 
 .. list-table::
    :header-rows: 1
@@ -604,6 +607,18 @@ The data registers of the capture and the trigger are outside the control-state 
    * - ``u_capture.u_readout.out_sample_reg``, ``out_channel_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``
      - 31
      - Change one sample of the readout stream, its channel, frame or slot tag, or its ``rd_ue``, in the event being read
+   * - ``u_capture.u_poison.hit_s1_reg``, ``hit_s2_reg``
+     - 16
+     - Add or lose the ``rd_ue`` of one ring read, so up to four samples of the event being read are flagged without cause or leave a poisoned word unflagged
+   * - ``u_capture.u_readout.read_addr_reg``, ``guard_addr_reg``
+     - 8
+     - Misaddress the log entry of one readout buffer check or one guard report. No record changes
+   * - ``u_trigger.mem_hold_ue_reg``, ``mem_hold_addr_reg``
+     - 6
+     - Misaddress one snapshot log entry or change its UE bit. No record changes
+   * - ``u_capture.write_addr_reg``, ``u_capture.u_errq.hold_reg``, ``write_hold_ue_reg``, ``write_hold_addr_reg``, ``read_hold_ue_reg``, ``read_hold_addr_reg``, ``guard_hold_addr_reg``, ``ctl_hold_addr_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``
+     - 519
+     - Misaddress one log entry of the capture, change its memory ID or its UE bit. No record changes
    * - ``u_trigger.u_hit`` stages ``s1_*``, ``s2_*`` and ``s3_*`` (channel, square, threshold factors and product, sequence number, time)
      - 525
      - Change one word's hit decision, threshold, frame number or time. This can add, lose or move one trigger, or change the window start, time or FRAME_ERR and FE_UE flags of the trigger it makes, and a trigger added or moved also moves the hold-off after it
@@ -614,7 +629,7 @@ The data registers of the capture and the trigger are outside the control-state 
      - 160
      - Change one record field of the trigger being taken
 
-No flip of these registers can hold a unit, because each value is replaced in the next cycle and every wait that follows it has a bound.
+No flip of these registers can hold a unit, because each value is replaced in the next cycle or leaves with its report, and every wait that follows it has a bound.
 
 Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and listed in the interface specification. A unit with several memories of one kind numbers them upward from its base.
 

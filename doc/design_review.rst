@@ -622,5 +622,10 @@ These cases come from top-level tests that drive only the block's ports. The rec
    * - 88
      - A flip of the error log's pointers, count, valid or OVERFLOW bits, of an error counter's count or carry, or of a ``time_sync`` synchronizer register loses or repeats log entries, adds up to 31 counts, or loads TIME_LOAD unasked. A COUNTERS_CLEAR accepted in the cycle of an OVERFLOW cause cleared OVERFLOW.
      - high
-     - The error log's registers and the error counters of the 5/3 engine, the feature unit, the front end, the record writer, the coder and the tree engine are TMR words, ``time_sync`` passes three synchronizers voted two of three, and OVERFLOW stays set against a clear of its own cycle. The capture's and the trigger's error counters are not (verification plan, Known issues).
-     - ``regfile_s1`` to ``regfile_s3``, ``edac_s1``, ``edac_s2`` (count probe), ``timebase_s1``, ``timebase_s2``
+     - The error log's registers and the error counters of every unit are TMR words, ``time_sync`` passes three synchronizers voted two of three, and OVERFLOW stays set against a clear of its own cycle.
+     - ``regfile_s1`` to ``regfile_s3``, ``edac_s1``, ``edac_s2`` (count probe), ``timebase_s1``, ``timebase_s2``. ``capture_tally``, ``trigger_seed1`` and ``trigger_seed2`` flip one and two copies of the capture's and the trigger's counter words, and they do not elaborate on the RTL before the mend
+   * - 89
+     - A flip of a register that holds a check result for one cycle. The capture writer's or poison table's result flags every window read in the next 4,104 frames, and one of the readout's results (window field copies, registered comparisons, age tests, push marks) ends a good readout flagged or skips one comparison.
+     - medium
+     - The writer's and the table's results are TMR words, one bit to a word. The readout's results and push marks are not, because with their votes the unit's worst setup slack in synthesis fell from -0.64 to -1.28 ns, so a flip there still ends one good readout flagged or skips one comparison (verification plan, Known issues). The report contents of the capture and the trigger and the poison flags of the ring reads are data registers, listed with their bit counts.
+     - ``capture_control`` flips one and two copies of the writer's and the table's result words during a readout, and it does not elaborate on the RTL before the mend

@@ -561,21 +561,33 @@ module crs_capture (
   wire stage_valid_parity_next = ^(close_write & {close_write[CHANNELS-2:0], 1'b0} &
       {(CHANNELS / 2) {2'b10}});
   reg writer_parity_reg;
-  reg writer_fail_reg;
+  wire writer_fail;
+  wire writer_fail_fix;
   wire first_copy_bad = cap_first_seq_reg != cap_first_seq_voted;
   wire writer_bad = (^writer_now) != writer_parity_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       writer_parity_reg <= 1'b0;
-      writer_fail_reg   <= 1'b0;
     end else begin
       writer_parity_reg <= present_parity_next ^ frame_open_next ^ cur_seq_parity_next ^
           pend_parity_next ^ pend_group_parity_next ^ closed_parity_next ^
           stage_valid_parity_next ^ (^stage_addr_parity_next);
-      writer_fail_reg <= writer_bad | first_copy_bad;
     end
   end
+
+  // the check's result flags every window for 4,104 frames, so a flip of it is voted away
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_writer_fail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(writer_bad | first_copy_bad),
+      .value(writer_fail),
+      .fix(writer_fail_fix)
+  );
 
   crs_capture_poison #(
       .MACROS(MACROS),
@@ -591,7 +603,7 @@ module crs_capture (
       .rd_addr(ring_rd_addr),
       .rsp_poison(ring_rsp_poison),
       .frame_start(fe_valid & fe_frame_start),
-      .writer_fail(writer_fail_reg),
+      .writer_fail(writer_fail),
       .table_fail(poison_fail),
       .flag_all(flag_all),
       .fix(suspect_fix)
@@ -656,7 +668,7 @@ module crs_capture (
       .read_addr(read_check_addr),
       .guard_ue(guard_ue),
       .guard_addr(guard_addr),
-      .ctl_found({poison_fail, readout_ctl_fail, writer_fail_reg}),
+      .ctl_found({poison_fail, readout_ctl_fail, writer_fail}),
       .ring_scrub_en(ring_scrub_en),
       .ring_scrub_tick(ring_scrub_tick),
       .err_valid(err_valid),
@@ -669,6 +681,7 @@ module crs_capture (
       .tmr_fix(errq_fix)
   );
 
-  assign tmr_fix = readout_fix | |ready_fix | suspect_fix | errq_fix | |ring_fix | |write_check_fix;
+  assign tmr_fix = readout_fix | |ready_fix | suspect_fix | errq_fix | |ring_fix | |write_check_fix |
+      writer_fail_fix;
 
 endmodule

@@ -145,25 +145,38 @@ module crs_capture_poison #(
     entry_valid_next, entry_addr_next, overflow_next, overflow_seq_next, cur_seq
   };
   reg table_parity_reg;
-  reg table_fail_reg;
+  wire table_fail_value;
+  wire table_fail_fix;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       table_parity_reg <= 1'b0;
-      table_fail_reg   <= 1'b0;
     end else begin
       table_parity_reg <= ^table_next;
-      table_fail_reg   <= ((^table_now) != table_parity_reg) | (|write_fail);
     end
   end
 
-  assign table_fail = table_fail_reg;
+  // voted like the writer's result, which starts the same flagged span
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_table_fail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(((^table_now) != table_parity_reg) | (|write_fail)),
+      .value(table_fail_value),
+      .fix(table_fail_fix)
+  );
+
+  assign table_fail = table_fail_value;
 
   // frames left to flag after a failed check, voted
   wire suspect_active;
   wire [SUSPECT_W-1:0] suspect_left;
-  wire suspect_restart = writer_fail | table_fail_reg;
+  wire suspect_restart = writer_fail | table_fail_value;
   wire suspect_end = suspect_left == {SUSPECT_W{1'b0}};
+  wire suspect_fix;
   wire [SUSPECT_W:0] suspect_next = suspect_restart ? {1'b1, EXPIRY[SUSPECT_W-1:0]} :
       !frame_start ? {suspect_active, suspect_left} :
       suspect_end ? {1'b0, suspect_left} : {suspect_active, suspect_left - 1'b1};
@@ -177,9 +190,10 @@ module crs_capture_poison #(
       .wr_en(1'b1),
       .wr_data(suspect_next),
       .value({suspect_active, suspect_left}),
-      .fix(fix)
+      .fix(suspect_fix)
   );
 
   assign flag_all = suspect_active | suspect_restart;
+  assign fix = suspect_fix | table_fail_fix;
 
 endmodule

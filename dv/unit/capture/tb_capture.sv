@@ -1837,6 +1837,39 @@ module tb_capture;
     while (rd_open) send_frame(0, 300);
   endtask
 
+  // One or two copies of the writer's or the poison table's voted check result flipped in the same
+  // bit, mostly the result bit, during a readout. A flip of the plain result would flag every
+  // window for 4,104 frames, and the vote must change nothing and count once.
+  task automatic flip_result_copy(int word, int copy, int b);
+    case (word)
+      0: case (copy)
+          0: u_dut.u_writer_fail.g_copy[0].u_copy.word_reg[b%2] = ~u_dut.u_writer_fail.g_copy[0].u_copy.word_reg[b%2];
+          1: u_dut.u_writer_fail.g_copy[1].u_copy.word_reg[b%2] = ~u_dut.u_writer_fail.g_copy[1].u_copy.word_reg[b%2];
+          default: u_dut.u_writer_fail.g_copy[2].u_copy.word_reg[b%2] = ~u_dut.u_writer_fail.g_copy[2].u_copy.word_reg[b%2];
+        endcase
+      default: case (copy)
+          0: u_dut.u_poison.u_table_fail.g_copy[0].u_copy.word_reg[b%2] = ~u_dut.u_poison.u_table_fail.g_copy[0].u_copy.word_reg[b%2];
+          1: u_dut.u_poison.u_table_fail.g_copy[1].u_copy.word_reg[b%2] = ~u_dut.u_poison.u_table_fail.g_copy[1].u_copy.word_reg[b%2];
+          default: u_dut.u_poison.u_table_fail.g_copy[2].u_copy.word_reg[b%2] = ~u_dut.u_poison.u_table_fail.g_copy[2].u_copy.word_reg[b%2];
+        endcase
+    endcase
+  endtask
+
+  int result_words_hit[2] = '{0, 0};
+
+  task automatic tmr_result_upset(int word, bit two);
+    int copy;
+    int b;
+    wait_guarded_readout(0);
+    copy = $urandom_range(2);
+    b = ($urandom_range(3) == 0) ? 1 : 0;
+    flip_result_copy(word, copy, b);
+    if (two) flip_result_copy(word, (copy + 1 + $urandom_range(1)) % 3, b);
+    result_words_hit[word]++;
+    tmr_flips++;
+    while (rd_open) send_frame(0, 300);
+  endtask
+
   always @(posedge clk) if (rst_n && tmr_fix) tmr_fixes++;
 
   // One bit of one copy, or the same bit of two copies, of a word of the error tally every few
@@ -2036,6 +2069,7 @@ module tb_capture;
         clear_upset();
         repeat ($urandom_range(3)) send_frame(0, 300);
       end
+      for (int n = 0; n < 8; n++) tmr_result_upset(n / 4, n % 2);
       for (int n = 0; n < 6; n++) guard_drop_test(n % 3);
       for (int n = 0; n < 3; n++) rebuild_test();
       for (int n = 0; n < 3; n++) guard_race_test();
@@ -2057,8 +2091,8 @@ module tb_capture;
              "control: readouts ended %p of %p, %0d reports and %0d aborts missing, %0d counts missing, TMR_FIX %0d of %0d flips, %0d guard drops of 4, %0d cleared readouts of 43, %0d flagged samples, %0d start races of 3",
              ctl_ended, ctl_planted, ctl_reports.size(), ctl_aborts_due, stage_pending_ue,
              tmr_fixes, tmr_flips, guard_drops_seen, cleared_readouts, suspect_flagged, races));
-      $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p and %0d of the report waits, fixes %0d, guard drops %0d, start races %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
-               ctl_ended, cleared_readouts, tmr_flips, tmr_words_hit, wait_flips, tmr_fixes, guard_drops_seen,
+      $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p, of the check results %p and %0d of the report waits, fixes %0d, guard drops %0d, start races %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
+               ctl_ended, cleared_readouts, tmr_flips, tmr_words_hit, result_words_hit, wait_flips, tmr_fixes, guard_drops_seen,
                races, writer_planted, suspect_flagged, events);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
