@@ -1837,7 +1837,99 @@ module tb_capture;
     while (rd_open) send_frame(0, 300);
   endtask
 
+  // One or two copies of the writer's or the poison table's voted check result flipped in the same
+  // bit, mostly the result bit, during a readout. A flip of the plain result would flag every
+  // window for 4,104 frames, and the vote must change nothing and count once.
+  task automatic flip_result_copy(int word, int copy, int b);
+    case (word)
+      0: case (copy)
+          0: u_dut.u_writer_fail.g_copy[0].u_copy.word_reg[b%2] = ~u_dut.u_writer_fail.g_copy[0].u_copy.word_reg[b%2];
+          1: u_dut.u_writer_fail.g_copy[1].u_copy.word_reg[b%2] = ~u_dut.u_writer_fail.g_copy[1].u_copy.word_reg[b%2];
+          default: u_dut.u_writer_fail.g_copy[2].u_copy.word_reg[b%2] = ~u_dut.u_writer_fail.g_copy[2].u_copy.word_reg[b%2];
+        endcase
+      default: case (copy)
+          0: u_dut.u_poison.u_table_fail.g_copy[0].u_copy.word_reg[b%2] = ~u_dut.u_poison.u_table_fail.g_copy[0].u_copy.word_reg[b%2];
+          1: u_dut.u_poison.u_table_fail.g_copy[1].u_copy.word_reg[b%2] = ~u_dut.u_poison.u_table_fail.g_copy[1].u_copy.word_reg[b%2];
+          default: u_dut.u_poison.u_table_fail.g_copy[2].u_copy.word_reg[b%2] = ~u_dut.u_poison.u_table_fail.g_copy[2].u_copy.word_reg[b%2];
+        endcase
+    endcase
+  endtask
+
+  int result_words_hit[2] = '{0, 0};
+
+  task automatic tmr_result_upset(int word, bit two);
+    int copy;
+    int b;
+    wait_guarded_readout(0);
+    copy = $urandom_range(2);
+    b = ($urandom_range(3) == 0) ? 1 : 0;
+    flip_result_copy(word, copy, b);
+    if (two) flip_result_copy(word, (copy + 1 + $urandom_range(1)) % 3, b);
+    result_words_hit[word]++;
+    tmr_flips++;
+    while (rd_open) send_frame(0, 300);
+  endtask
+
   always @(posedge clk) if (rst_n && tmr_fix) tmr_fixes++;
+
+  // One bit of one copy, or the same bit of two copies, of a word of the error tally every few
+  // cycles, mostly in a word that holds a count or a carry. The unit's counts are compared
+  // every cycle, and each flip must give one TMR_FIX.
+  bit tally_flipping = 0;
+  int tally_word_flips[4] = '{0, 0, 0, 0};
+  int tally_held_flips[4] = '{0, 0, 0, 0};
+
+  task automatic flip_tally_copy(int word, int copy, int b);
+    case (word)
+      0: case (copy)
+          0: u_dut.u_errq.u_err_count.u_ce_rest.g_copy[0].u_copy.word_reg[b%6] ^= 1'b1;
+          1: u_dut.u_errq.u_err_count.u_ce_rest.g_copy[1].u_copy.word_reg[b%6] ^= 1'b1;
+          default: u_dut.u_errq.u_err_count.u_ce_rest.g_copy[2].u_copy.word_reg[b%6] ^= 1'b1;
+        endcase
+      1: case (copy)
+          0: u_dut.u_errq.u_err_count.u_ue_rest.g_copy[0].u_copy.word_reg[b%6] ^= 1'b1;
+          1: u_dut.u_errq.u_err_count.u_ue_rest.g_copy[1].u_copy.word_reg[b%6] ^= 1'b1;
+          default: u_dut.u_errq.u_err_count.u_ue_rest.g_copy[2].u_copy.word_reg[b%6] ^= 1'b1;
+        endcase
+      2: case (copy)
+          0: u_dut.u_errq.u_err_count.u_ce_count.g_copy[0].u_copy.word_reg[b%4] ^= 1'b1;
+          1: u_dut.u_errq.u_err_count.u_ce_count.g_copy[1].u_copy.word_reg[b%4] ^= 1'b1;
+          default: u_dut.u_errq.u_err_count.u_ce_count.g_copy[2].u_copy.word_reg[b%4] ^= 1'b1;
+        endcase
+      default: case (copy)
+          0: u_dut.u_errq.u_err_count.u_ue_count.g_copy[0].u_copy.word_reg[b%4] ^= 1'b1;
+          1: u_dut.u_errq.u_err_count.u_ue_count.g_copy[1].u_copy.word_reg[b%4] ^= 1'b1;
+          default: u_dut.u_errq.u_err_count.u_ue_count.g_copy[2].u_copy.word_reg[b%4] ^= 1'b1;
+        endcase
+    endcase
+  endtask
+
+  initial begin
+    forever begin
+      repeat ($urandom_range(12, 4)) @(negedge clk);
+      if (tally_flipping && rst_n) begin
+        int held[$];
+        int word;
+        int copy;
+        int b;
+        #1;
+        held.delete();
+        if (u_dut.u_errq.u_err_count.ce_rest != 0) held.push_back(0);
+        if (u_dut.u_errq.u_err_count.ue_rest != 0) held.push_back(1);
+        if (err_ce_count != 0) held.push_back(2);
+        if (err_ue_count != 0) held.push_back(3);
+        word = (held.size() > 0 && $urandom_range(3) != 0) ? held[$urandom_range(held.size() - 1)] :
+            $urandom_range(3);
+        copy = $urandom_range(2);
+        b = $urandom_range(5);
+        flip_tally_copy(word, copy, b);
+        if ($urandom_range(1) == 0) flip_tally_copy(word, (copy + 1 + $urandom_range(1)) % 3, b);
+        tally_word_flips[word]++;
+        foreach (held[i]) if (held[i] == word) tally_held_flips[word]++;
+        tmr_flips++;
+      end
+    end
+  end
 
   // Two long windows ten frames apart while pay_hwm stays high for about 70,000 cycles. The first
   // readout runs on for the second window, and the drain after it may hold the second start
@@ -1977,6 +2069,7 @@ module tb_capture;
         clear_upset();
         repeat ($urandom_range(3)) send_frame(0, 300);
       end
+      for (int n = 0; n < 8; n++) tmr_result_upset(n / 4, n % 2);
       for (int n = 0; n < 6; n++) guard_drop_test(n % 3);
       for (int n = 0; n < 3; n++) rebuild_test();
       for (int n = 0; n < 3; n++) guard_race_test();
@@ -1998,8 +2091,8 @@ module tb_capture;
              "control: readouts ended %p of %p, %0d reports and %0d aborts missing, %0d counts missing, TMR_FIX %0d of %0d flips, %0d guard drops of 4, %0d cleared readouts of 43, %0d flagged samples, %0d start races of 3",
              ctl_ended, ctl_planted, ctl_reports.size(), ctl_aborts_due, stage_pending_ue,
              tmr_fixes, tmr_flips, guard_drops_seen, cleared_readouts, suspect_flagged, races));
-      $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p and %0d of the report waits, fixes %0d, guard drops %0d, start races %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
-               ctl_ended, cleared_readouts, tmr_flips, tmr_words_hit, wait_flips, tmr_fixes, guard_drops_seen,
+      $display("control: readouts ended by the clear %p, %0d cleared readouts, TMR flips %0d by word %p, of the check results %p and %0d of the report waits, fixes %0d, guard drops %0d, start races %0d, writer and table upsets %0d, flagged samples %0d, events %0d",
+               ctl_ended, cleared_readouts, tmr_flips, tmr_words_hit, result_words_hit, wait_flips, tmr_fixes, guard_drops_seen,
                races, writer_planted, suspect_flagged, events);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
@@ -2035,6 +2128,40 @@ module tb_capture;
              stage_pending_ue, tmr_fixes, tmr_flips, guard_aborts[1], guard_reports.size()));
       $display("window field copies: running readouts ended %p, queued readouts ended %0d, pause word flips %0d with %0d fixes, readouts ended after a comparison flip %0d, events %0d",
                ctl_ended, copy_ended, tmr_flips, tmr_fixes, guard_aborts[1], events);
+      if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+      else $display("RESULT tb_capture FAIL errors=%0d", errors);
+      $finish;
+    end
+
+    if (mode == 8) begin
+      phase = "tally";
+      scrub_en = 1;
+      flip_mode = 1;
+      storm = 1;
+      p_tick = 100;
+      tally_flipping = 1;
+      run_frames(1500, 1000, 0, 0);
+      tally_flipping = 0;
+      storm = 0;
+      p_tick = 6;
+      drain_queue();
+      flip_mode = 0;
+      repeat (200) idle_cycle();
+      for (int k = 0; k < 8; k++) begin
+        checks++;
+        if (ring_reports[k].size() != 0)
+          fail($sformatf("%0d error reports of macro %0d never left the unit", ring_reports[k].size(), k));
+      end
+      checks++;
+      if (tmr_fixes != tmr_flips || tmr_flips < 200 || stage_pending_ue != 0 ||
+          tally_held_flips[2] == 0 || tally_held_flips[3] == 0)
+        fail($sformatf(
+             "tally: TMR_FIX %0d of %0d flips, %0d counts missing, flips by word %p, of a word holding a count or carry %p",
+             tmr_fixes, tmr_flips, stage_pending_ue, tally_word_flips, tally_held_flips));
+      $display("tally: %0d flips, by word %0d %0d %0d %0d, of a word holding a count or carry %0d %0d %0d %0d, fixes %0d, words counted %0d",
+               tmr_flips, tally_word_flips[0], tally_word_flips[1], tally_word_flips[2],
+               tally_word_flips[3], tally_held_flips[0], tally_held_flips[1], tally_held_flips[2],
+               tally_held_flips[3], tmr_fixes, words_counted);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
       $finish;
