@@ -506,7 +506,8 @@ module crs_ram_secded #(
   assign dec_check = corrected_check(ram_rd_code[CODE_W-1:DATA_W], dec_syndrome);
 
   // A flipped stage field would lose or add a response or a report, or write a correction to
-  // another word, so the fields are TMR words written every cycle.
+  // another word, so the fields are TMR words written every cycle. An idle cycle writes zeros,
+  // because the address of an idle port can come from registers without reset.
   crs_tmr_word #(
       .WIDTH(ADDR_W + 3),
       .RESET({(ADDR_W + 3) {1'b0}})
@@ -514,7 +515,7 @@ module crs_ram_secded #(
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({ram_rd_en, rd_valid, ~(wr_valid & (wr_addr == ram_rd_addr)), ram_rd_addr}),
+      .wr_data({ADDR_W + 3{ram_rd_en}} & {1'b1, rd_valid, ~(wr_valid & (wr_addr == ram_rd_addr)), ram_rd_addr}),
       .value({s1_valid_reg, s1_user_reg, s1_fresh_reg, s1_addr_reg}),
       .fix(s1_fix)
   );
