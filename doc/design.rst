@@ -499,12 +499,12 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_dwt97.valid_pipe_reg``, ``step_pipe_reg``, ``out_pipe_reg``, ``last_pipe_reg``
      - Parity per stage (``parity_pipe_reg``), checked at the output stage, which flags the event, and control check with abort
      - A flip can add or drop a context write, a queue write, a coefficient or a done
-   * - ``u_dwt97.s1_index_reg``, ``s1_channel_reg``, ``s1_mode_reg``, ``s1_push_reg``, ``s1_first_reg``, ``s1_ue_reg`` (17 bits)
+   * - ``u_dwt97.s1_index_reg``, ``s1_channel_reg``, ``s1_mode_reg``, ``s1_push_reg``, ``s1_first_reg``, ``s1_ue_reg``, ``s1_fetch_reg``, ``s1_context_reg`` (19 bits)
      - Parity formed from the next value (``s1_check_reg``), carried to stage 2 and checked there, control check with abort
-     - A flip steps the wrong level or channel, or with the wrong edge rule. It is found in the next cycle, when the fields reach stage 2
-   * - ``u_dwt97.s2_index_reg``, ``s2_channel_reg``, ``s2_mode_reg``, ``s2_push_reg``, ``s2_first_reg``, ``s2_ue_reg``
+     - A flip steps the wrong level or channel, with the wrong edge rule, or with a read word taken as zero or an unread one taken. It is found in the next cycle, when the fields reach stage 2
+   * - ``u_dwt97.s2_index_reg``, ``s2_channel_reg``, ``s2_mode_reg``, ``s2_push_reg``, ``s2_first_reg``, ``s2_ue_reg``, ``s2_fetch_reg``, ``s2_context_reg``
      - The parity of stage 1, moved with the fields (``s2_check_reg``), control check with abort
-     - A flip steps the wrong level or channel, or with the wrong edge rule
+     - A flip steps the wrong level or channel, with the wrong edge rule, or with a read word taken as zero or an unread one taken
    * - Index, channel, queue slot and event flag fields of ``u_dwt97.u_to_write`` and ``u_dwt97.u_to_out``, and ``u_dwt97.o_index_reg``, ``o_channel_reg``, ``o_slot_reg``, ``o_event_ue_reg``
      - One parity bit carried through the stages (``o_check_reg`` at the output), checked where the fields are used while their stage is valid, control check with abort
      - A flip writes a context or a queue word of the wrong level, channel or slot, or labels a coefficient wrongly
@@ -952,7 +952,7 @@ The drain control (busy and drain flags, drain channel and drain frame) is held 
 
 ``crs_dwt53`` output to the coder, one coefficient per cycle at most, no ready: ``coef_valid``, ``coef_channel[3:0]``, ``coef_band[2:0]``, ``coef_data[15:0]``, ``coef_first``, ``coef_last``, ``coef_ue``. A level-5 step yields two coefficients. At the full readout rate every slot of the 15 frames after a level-5 frame yields one more, so the surplus of up to 16 coefficients drains only in the frame that has no level, and the engine holds its output in a 32-entry queue. Each channel and level keeps its last even and odd input, its last detail and the inputs not yet consumed (one at level 1, two at levels 2, 4 and 5, three at level 3), all 16-bit, in three arrays (level 1, levels 2 and 4, levels 3 and 5), read and rewritten in the slot. A written flag per word, cleared at ``slot_first``, makes a word not yet written in the event read as zero, so the clear takes no cycle.
 
-The words arrive two cycles after the slot. The predict, the update and the new words are formed in that cycle and written in the next, three cycles after the slot. Each lifting step is one carry-save row and one carry-propagate adder, and the predict is formed doubled (``2 * odd - even - right`` plus the parity of ``even + right``) so that its halving needs no adder of its own. The cycle holds two adders in series.
+The words arrive two cycles after the slot. Each word is taken where the engine's own read flag of stage 2 (``s2_read_reg``) shows that it was read, and is zero elsewhere. The arrays' response bits are not used, because their vote in front of the lifting step misses the clock. The predict, the update and the new words are formed in that cycle and written in the next, three cycles after the slot. Each lifting step is one carry-save row and one carry-propagate adder, and the predict is formed doubled (``2 * odd - even - right`` plus the parity of ``even + right``) so that its halving needs no adder of its own. The cycle holds two adders in series.
 
 Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first, last and UE bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 0.88 ns to spare by its layout estimate, on a path from ``slot_level`` to a context array read that the checks do not touch, and ``make synth UNIT=crs_dwt_sched`` with 4.82 ns, from ``rd_valid`` through the drain position to the drain frame's TMR copies.
 
@@ -984,7 +984,7 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
    * - ``u_dwt53.s1_valid_reg``, ``s2_valid_reg``, ``s3_valid_reg``, ``s3_out_reg``
      - Parity with abort (``valid_parity_reg``)
      - A flip would add or drop a step or an output entry. The event ends flagged. A flip while the stages are empty adds a step, so the clear that follows ends the events that the record writer holds at that time
-   * - ``u_dwt53.s1_*_reg``, ``s2_*_reg``, ``s3_*_reg`` except the samples, words, results and UE flags (level and its decodes, channel, finish, out, first pair, push position, first, last, epoch, write enables, context addresses, band)
+   * - ``u_dwt53.s1_*_reg``, ``s2_*_reg``, ``s3_*_reg`` except the samples, words, results and UE flags (level and its decodes, channel, finish, out, first pair, push position, first, last, epoch, write enables, context addresses, read flags, band)
      - Parity per stage with abort (``s1_parity_reg`` to ``s3_parity_reg``)
      - A flip would step the wrong level or context, or tag a coefficient with the wrong band, for one slot. The event ends flagged
    * - ``u_dwt53.u_outq.stage0_reg``, ``stage1_reg``, ``stage2_reg`` (band, first, last and UE bits)
@@ -1075,7 +1075,7 @@ Level state check. The level state (``stored_reg``, ``pairs_reg``, ``finish_reg`
 
 Hazards. A channel's slots are at least 16 cycles apart, so a context write 14 cycles after one slot is seen by the read of the channel's next slot, and no bypass is needed. A low is written 21 cycles after its slot, after the channel's next slot has read, but the step rule never consumes a low in the frame after the one that made it: the first use is two frames later, at least 32 cycles. Each queue is sized so that a push never overwrites a value not yet consumed, so a queue needs no bypass either. Every low that is pushed is also read by a consume step before its word is written again and before the next event's first slot, so no queue write is dead. The bound checker asserts the slot spacing, the queue bounds, this rule and, word by word, that every queue write is read. A level-1 sample is written in its own slot and read by the next frame's slot.
 
-Memories. Each level has a context array of 16 words (IDs ``CRS_MEM_DWT97`` to ``CRS_MEM_DWT97 + 4`` for levels 1 to 5), with the level-1 inputs kept as 14-bit samples. A word not yet written in the event reads as zero through its written flag. The queue memory (``CRS_MEM_DWT97 + 5``) is made of the level-1 sample array and, for levels 2 to 5, an even and an odd bank of 26-bit lows, so that a pair is read in one cycle. The lows of a level form a ring of pair slots, 2 at level 2 and 3 at levels 3 to 5, because the step rule queues at most 4 and 6 values there (found by running the rule for every W from 256 to 2048 in steps of 32). A bank word is at ``slot * 16 + channel``. The error log gives a queue word the address ``level * 128 + bank * 64 + word`` (bank 1 for odd) and a sample word its channel. A queue word is read only after it was written in the event. With check bits the engine holds 22,656 flop bits.
+Memories. Each level has a context array of 16 words (IDs ``CRS_MEM_DWT97`` to ``CRS_MEM_DWT97 + 4`` for levels 1 to 5), with the level-1 inputs kept as 14-bit samples. A word not yet written in the event reads as zero through its written flag. The operand stage takes a response where the engine's own read flags of stage 2 show a read, ``s2_context_reg`` for the context arrays and ``s2_fetch_reg`` for the sample array and the queue banks, and not the arrays' response bits, whose vote in front of the first lifting sum misses the clock. The queue memory (``CRS_MEM_DWT97 + 5``) is made of the level-1 sample array and, for levels 2 to 5, an even and an odd bank of 26-bit lows, so that a pair is read in one cycle. The lows of a level form a ring of pair slots, 2 at level 2 and 3 at levels 3 to 5, because the step rule queues at most 4 and 6 values there (found by running the rule for every W from 256 to 2048 in steps of 32). A bank word is at ``slot * 16 + channel``. The error log gives a queue word the address ``level * 128 + bank * 64 + word`` (bank 1 for odd) and a sample word its channel. A queue word is read only after it was written in the event. With check bits the engine holds 22,656 flop bits.
 
 Error port. Reports of one cycle join the port's queue in memory order and at most two wait. A report that finds no place is dropped, and ``err_lost`` pulses once for it, in the next cycle or, after a burst, in one of the following cycles. The counts give at most seven words a cycle and carry a larger burst (all fourteen arrays found by their scrubbers at once) into the following cycles, so that every word is counted.
 

@@ -134,6 +134,8 @@ module crs_dwt53 (
   reg         [             4:0] s2_addr24_reg;
   reg         [             4:0] s1_addr35_reg;
   reg         [             4:0] s2_addr35_reg;
+  reg         [             2:0] s1_read_reg;
+  reg         [             2:0] s2_read_reg;
 
   // stage 3
   reg                            s3_valid_reg;
@@ -166,9 +168,12 @@ module crs_dwt53 (
 
   // array responses
   wire        [             2:0] mem_init_busy;
+  // verilator lint_off UNUSEDSIGNAL
+  // the stage's own read flags select the words
   wire                           rsp1_valid;
   wire                           rsp24_valid;
   wire                           rsp35_valid;
+  // verilator lint_on UNUSEDSIGNAL
   wire        [     WORD1_W-1:0] rsp1_data;
   wire        [    WORD24_W-1:0] rsp24_data;
   wire        [    WORD35_W-1:0] rsp35_data;
@@ -518,6 +523,7 @@ module crs_dwt53 (
     s1_addr1_reg <= addr1;
     s1_addr24_reg <= addr24;
     s1_addr35_reg <= addr35;
+    s1_read_reg <= {read35, read24, read1};
 
     s2_level_reg <= s1_level_reg;
     s2_level1_reg <= (s1_level_reg == 3'd1);
@@ -537,12 +543,14 @@ module crs_dwt53 (
     s2_addr1_reg <= s1_addr1_reg;
     s2_addr24_reg <= s1_addr24_reg;
     s2_addr35_reg <= s1_addr35_reg;
+    s2_read_reg <= s1_read_reg;
   end
 
-  // words as read, zero where the word was not read
-  assign word1 = rsp1_valid ? rsp1_data : {WORD1_W{1'b0}};
-  assign word24 = rsp24_valid ? rsp24_data : {WORD24_W{1'b0}};
-  assign word35 = rsp35_valid ? rsp35_data : {WORD35_W{1'b0}};
+  // Words as read, zero where the word was not read. The stage's read flags select them, not the
+  // arrays' voted response bits, because a vote in front of the lifting step misses the clock.
+  assign word1 = s2_read_reg[0] ? rsp1_data : {WORD1_W{1'b0}};
+  assign word24 = s2_read_reg[1] ? rsp24_data : {WORD24_W{1'b0}};
+  assign word35 = s2_read_reg[2] ? rsp35_data : {WORD35_W{1'b0}};
   assign s2_rsp_ue = |rsp_ue;
 
   // lifting step
@@ -683,7 +691,10 @@ module crs_dwt53 (
     write1,
     addr1,
     addr24,
-    addr35
+    addr35,
+    read35,
+    read24,
+    read1
   };
   wire s2_fields_parity = ^{
     s1_level_reg,
@@ -702,7 +713,8 @@ module crs_dwt53 (
     s1_write_reg,
     s1_addr1_reg,
     s1_addr24_reg,
-    s1_addr35_reg
+    s1_addr35_reg,
+    s1_read_reg
   };
   wire s3_fields_parity = ^{
     s2_first_reg,
@@ -728,7 +740,8 @@ module crs_dwt53 (
     s1_write_reg,
     s1_addr1_reg,
     s1_addr24_reg,
-    s1_addr35_reg
+    s1_addr35_reg,
+    s1_read_reg
   }));
   wire s2_bad = s2_valid_reg & (s2_parity_reg ^ (^{
     s2_level_reg,
@@ -747,7 +760,8 @@ module crs_dwt53 (
     s2_write_reg,
     s2_addr1_reg,
     s2_addr24_reg,
-    s2_addr35_reg
+    s2_addr35_reg,
+    s2_read_reg
   }));
   wire s3_bad = s3_valid_reg & (s3_parity_reg ^ (^{
     s3_first_reg,

@@ -152,6 +152,12 @@ module crs_dwt97 (
   reg                              s2_first_reg;
   reg                              s1_ue_reg;
   reg                              s2_ue_reg;
+  reg                              s1_fetch_reg;
+  reg                              s2_fetch_reg;
+  reg                              s1_context_reg;
+  reg                              s2_context_reg;
+  wire                             fetch;
+  wire                             context_read;
   reg                              event_ue_reg;
   reg                              s1_check_reg;
   reg                              s2_check_reg;
@@ -195,15 +201,18 @@ module crs_dwt97 (
   wire        [       SOURCES-1:0] rsp_ue;
   wire        [        LEVELS-1:0] ctx_read;
   wire        [        LEVELS-1:0] ctx_write;
-  wire        [        LEVELS-1:0] ctx_rsp_valid;
   wire        [  LEVELS*CTX_W-1:0] ctx_rsp_data;
   wire                             sample_read;
-  wire                             sample_rsp_valid;
   wire        [      SAMPLE_W-1:0] sample_rsp_data;
   wire        [        LEVELS-1:1] queue_read;
   wire        [       QADDR_W-1:0] queue_rd_addr;
-  wire        [        QUEUES-1:0] queue_rsp_valid;
   wire        [  QUEUES*VAL_W-1:0] queue_rsp_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // the stage's own read flags select the responses
+  wire        [        LEVELS-1:0] ctx_rsp_valid;
+  wire                             sample_rsp_valid;
+  wire        [        QUEUES-1:0] queue_rsp_valid;
+  // verilator lint_on UNUSEDSIGNAL
   wire        [        QUEUES-1:0] queue_write;
   wire        [        QUEUES-1:0] queue_write_next;
   reg         [        QUEUES-1:0] queue_write_reg;
@@ -523,6 +532,8 @@ module crs_dwt97 (
       s1_push_reg    <= {TAIL_W{1'b0}};
       s1_first_reg   <= 1'b0;
       s1_ue_reg      <= 1'b0;
+      s1_fetch_reg   <= 1'b0;
+      s1_context_reg <= 1'b0;
       s1_check_reg   <= 1'b0;
       s2_index_reg   <= 3'd0;
       s2_channel_reg <= 4'd0;
@@ -530,6 +541,8 @@ module crs_dwt97 (
       s2_push_reg    <= {TAIL_W{1'b0}};
       s2_first_reg   <= 1'b0;
       s2_ue_reg      <= 1'b0;
+      s2_fetch_reg   <= 1'b0;
+      s2_context_reg <= 1'b0;
       s2_check_reg   <= 1'b0;
     end else begin
       s1_index_reg <= step_index;
@@ -538,7 +551,11 @@ module crs_dwt97 (
       s1_push_reg <= push_tail;
       s1_first_reg <= slot_first;
       s1_ue_reg <= s1_ue_next;
-      s1_check_reg <= ^{step_index, slot_channel, s1_mode_next, push_tail, slot_first, s1_ue_next};
+      s1_fetch_reg <= fetch;
+      s1_context_reg <= context_read;
+      s1_check_reg <= ^{
+        step_index, slot_channel, s1_mode_next, push_tail, slot_first, s1_ue_next, fetch, context_read
+      };
 
       s2_index_reg <= s1_index_reg;
       s2_channel_reg <= s1_channel_reg;
@@ -546,6 +563,8 @@ module crs_dwt97 (
       s2_push_reg <= s1_push_reg;
       s2_first_reg <= s1_first_reg;
       s2_ue_reg <= s1_ue_reg;
+      s2_fetch_reg <= s1_fetch_reg;
+      s2_context_reg <= s1_context_reg;
       s2_check_reg <= s1_check_reg;
     end
   end
@@ -566,8 +585,16 @@ module crs_dwt97 (
 
   // The parity of stage 1 is formed from its next value and checked only when the fields reach
   // stage 2, which keeps the compare off the step decision.
-  assign s2_bad = s2_check_reg !=
-      ^{s2_index_reg, s2_channel_reg, s2_mode_reg, s2_push_reg, s2_first_reg, s2_ue_reg};
+  assign s2_bad = s2_check_reg != ^{
+    s2_index_reg,
+    s2_channel_reg,
+    s2_mode_reg,
+    s2_push_reg,
+    s2_first_reg,
+    s2_ue_reg,
+    s2_fetch_reg,
+    s2_context_reg
+  };
 
   assign s2_consume = s2_mode_reg[4];
   assign s2_mirror  = s2_mode_reg[3];
@@ -645,7 +672,9 @@ module crs_dwt97 (
   endgenerate
 
   // level-1 samples and level queues
-  assign sample_read   = step & consume & (step_index == 3'd0);
+  assign fetch = step & consume;
+  assign context_read = |ctx_read;
+  assign sample_read = fetch & (step_index == 3'd0);
   assign queue_rd_addr = {step_head, slot_channel};
   assign queue_wr_addr = {o_slot_reg, o_channel_reg};
 
@@ -655,7 +684,7 @@ module crs_dwt97 (
         assign queue_write_next[2*(level_gen-1)+bank_gen] = out_pipe_reg[OUT_STAGE-1] &
             (late_index == level_gen - 1) & (late_push[0] == bank_gen);
       end
-      assign queue_read[level_gen] = step & consume & (step_index == level_gen);
+      assign queue_read[level_gen] = fetch & (step_index == level_gen);
     end
   endgenerate
 
@@ -696,18 +725,19 @@ module crs_dwt97 (
       .tmr_fix(queues_fix)
   );
 
-  // operand stage, the stepping level's context word and its two inputs
+  // Operand stage, the stepping level's context word and its two inputs. The stage's read flags
+  // select the responses, not the arrays' voted response bits, because a vote in front of the
+  // first lifting sum misses the clock.
   always @(*) begin : operands
     integer level;
     ctx_word = {CTX_W{1'b0}};
     even_in  = {VAL_W{1'b0}};
     odd_in   = {VAL_W{1'b0}};
     for (level = 0; level < LEVELS; level = level + 1) begin
-      if (s2_index_reg == level[2:0] && ctx_rsp_valid[level])
-        ctx_word = ctx_rsp_data[level*CTX_W+:CTX_W];
-      if (level > 0 && s2_index_reg == level[2:0]) begin
-        if (queue_rsp_valid[2*(level-1)]) even_in = queue_rsp_data[2*(level-1)*VAL_W+:VAL_W];
-        if (queue_rsp_valid[2*(level-1)+1]) odd_in = queue_rsp_data[(2*(level-1)+1)*VAL_W+:VAL_W];
+      if (s2_index_reg == level[2:0] && s2_context_reg) ctx_word = ctx_rsp_data[level*CTX_W+:CTX_W];
+      if (level > 0 && s2_index_reg == level[2:0] && s2_fetch_reg) begin
+        even_in = queue_rsp_data[2*(level-1)*VAL_W+:VAL_W];
+        odd_in  = queue_rsp_data[(2*(level-1)+1)*VAL_W+:VAL_W];
       end
     end
     if (s2_index_reg == 3'd0) begin
@@ -716,7 +746,7 @@ module crs_dwt97 (
       a_prev  = ctx_word[2*SAMPLE_W+:VAL_W];
       b_prev  = ctx_word[2*SAMPLE_W+VAL_W+:VAL_W];
       d_prev  = ctx_word[2*SAMPLE_W+2*VAL_W+:VAL_W];
-      even_in = sample_rsp_valid ? sample_value(sample_rsp_data) : {VAL_W{1'b0}};
+      even_in = s2_fetch_reg ? sample_value(sample_rsp_data) : {VAL_W{1'b0}};
       odd_in  = sample_value(s2_sample_reg);
     end else begin
       x_even = ctx_word[0+:VAL_W];

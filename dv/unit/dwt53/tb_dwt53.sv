@@ -1326,7 +1326,7 @@ module tb_dwt53;
         default: u_dwt53.s3_out_reg ^= 1'b1;
       endcase
       3:
-      case (field % 8)
+      case (field % 9)
         0: u_dwt53.s1_level_reg[index%3] ^= 1'b1;
         1: u_dwt53.s1_channel_reg[index%4] ^= 1'b1;
         2: u_dwt53.s1_finish_reg ^= 1'b1;
@@ -1334,10 +1334,11 @@ module tb_dwt53;
         4: u_dwt53.s1_push_pos_reg[index%2] ^= 1'b1;
         5: u_dwt53.s1_write_reg[index%3] ^= 1'b1;
         6: u_dwt53.s1_addr24_reg[index%5] ^= 1'b1;
+        7: u_dwt53.s1_read_reg[index%3] ^= 1'b1;
         default: u_dwt53.s1_last_reg ^= 1'b1;
       endcase
       4:
-      case (field % 8)
+      case (field % 9)
         0: u_dwt53.s2_level1_reg ^= 1'b1;
         1: u_dwt53.s2_step35_reg ^= 1'b1;
         2: u_dwt53.s2_pair1_reg ^= 1'b1;
@@ -1345,6 +1346,7 @@ module tb_dwt53;
         4: u_dwt53.s2_first_reg ^= 1'b1;
         5: u_dwt53.s2_epoch_reg ^= 1'b1;
         6: u_dwt53.s2_addr35_reg[index%5] ^= 1'b1;
+        7: u_dwt53.s2_read_reg[index%3] ^= 1'b1;
         default: u_dwt53.s2_channel_reg[index%4] ^= 1'b1;
       endcase
       5:

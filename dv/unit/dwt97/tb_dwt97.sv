@@ -940,7 +940,7 @@ module tb_dwt97;
         u_dwt97.queue_write_reg[idx] = ~u_dwt97.queue_write_reg[idx];
       end
       5: begin
-        case (rand_range(0, 5))
+        case (rand_range(0, 7))
           0: begin
             idx = rand_range(0, 2);
             u_dwt97.s2_index_reg[idx] = ~u_dwt97.s2_index_reg[idx];
@@ -958,6 +958,8 @@ module tb_dwt97;
             u_dwt97.s2_push_reg[idx] = ~u_dwt97.s2_push_reg[idx];
           end
           4: u_dwt97.s2_first_reg ^= 1'b1;
+          5: u_dwt97.s2_fetch_reg ^= 1'b1;
+          6: u_dwt97.s2_context_reg ^= 1'b1;
           default: u_dwt97.s2_ue_reg ^= 1'b1;
         endcase
       end
@@ -1011,7 +1013,7 @@ module tb_dwt97;
       end
       default: begin
         // a stage 1 field, checked when it reaches stage 2 in the next cycle
-        case (rand_range(0, 5))
+        case (rand_range(0, 7))
           0: begin
             idx = rand_range(0, 2);
             u_dwt97.s1_index_reg[idx] = ~u_dwt97.s1_index_reg[idx];
@@ -1029,6 +1031,8 @@ module tb_dwt97;
             u_dwt97.s1_push_reg[idx] = ~u_dwt97.s1_push_reg[idx];
           end
           4: u_dwt97.s1_first_reg ^= 1'b1;
+          5: u_dwt97.s1_fetch_reg ^= 1'b1;
+          6: u_dwt97.s1_context_reg ^= 1'b1;
           default: u_dwt97.s1_ue_reg ^= 1'b1;
         endcase
       end
