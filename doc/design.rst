@@ -954,7 +954,7 @@ The drain control (busy and drain flags, drain channel and drain frame) is held 
 
 The words arrive two cycles after the slot. Each word is taken where the engine's own read flag of stage 2 (``s2_read_reg``) shows that it was read, and is zero elsewhere. The arrays' response bits are not used, because their vote in front of the lifting step misses the clock. The predict, the update and the new words are formed in that cycle and written in the next, three cycles after the slot. Each lifting step is one carry-save row and one carry-propagate adder, and the predict is formed doubled (``2 * odd - even - right`` plus the parity of ``even + right``) so that its halving needs no adder of its own. The cycle holds two adders in series.
 
-Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first, last and UE bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 0.88 ns to spare by its layout estimate, on a path from ``slot_level`` to a context array read that the checks do not touch, and ``make synth UNIT=crs_dwt_sched`` with 4.82 ns, from ``rd_valid`` through the drain position to the drain frame's TMR copies.
+Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first, last and UE bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 1.87 ns to spare by its layout estimate, on a path from ``slot_level`` to the stage 1 parity (``s1_parity_reg``), and ``make synth UNIT=crs_dwt_sched`` with 4.82 ns, from ``rd_valid`` through the drain position to the drain frame's TMR copies.
 
 A failed check is reported on the 5/3 engine's error port as uncorrectable with memory ID 47, address 0 for the slot fields and 1 for the engine, so UE is counted and the entry logged, and the unit that found it (``u_dwt_sched`` or ``u_dwt53``) raises ``ctl_abort`` for one cycle. The abort is a TMR word of its unit (``u_abort``), and the report and the UE count take the same voted pulse, so an abort never comes without a count. The schedule has no error port, so its abort also goes to the 5/3 engine (``sched_abort``), which reports and counts it. The engine reports its own failures once per event, because a flipped level bit fails in every slot until the next frame end. An odd number of flipped bits in one parity group is found, an even number is not. The record writer then ends the event and clears the units (Record writer).
 
@@ -1067,7 +1067,7 @@ Pipeline. A slot reads the context word of the stepping level and, for a consume
 
 Control parity. Each stage of the valid, step, output and last pipelines (``valid_pipe_reg``, ``step_pipe_reg``, ``out_pipe_reg``, ``last_pipe_reg``) carries one parity bit over the four (``parity_pipe_reg``), checked at the output stage. A flipped last bit can still make a ``c97_done`` before the event's last coefficients, but that done fails the check in its own cycle and carries ``c97_ue``, so the feature unit flags the record. Any other flip fails the check when it leaves the pipeline, and a flag held until the next ``c97_done`` (``pipe_error_reg``) sets ``c97_ue`` there. Every failure is also a control check (below).
 
-Control checks. Besides the pipelines, four groups carry a check bit. The fields of stage 1 get a parity bit formed from their next value (``s1_check_reg``), which moves with them to stage 2 and is checked there, so no check lies behind the step decision, only the parity register. The index, channel, queue slot and event flag fields that ``u_to_write`` and ``u_to_out`` carry to the context write, the queue write and the output keep that parity with them, and are checked where they are used while their stage holds a slot. The event flags and the queue write enables have one parity bit formed from their next value (``flags_check_reg``), and the written flags' counted flag keeps an inverted copy. A failure of any of these checks, or of the control parity, is reported as uncorrectable with memory ID 47 (``CRS_MEM_CTL_LIFT``) and address 2, and ``ctl_abort`` pulses in the cycle after the flipped register was checked, so the record writer ends the events in flight. The failure is held in a one-bit TMR word (``u_fail``) whose voted value gives both the report and ``ctl_abort``. The report of a failed level check (``u_level_fail``) and the found, UE and unlogged flags of the written-flag checks (``u_flags.u_report`` and ``u_flags.u_unlogged``) are TMR words too, and the corrections of all of them leave the engine as ``tmr_fix``. Each flip is found once, because every check bit is formed again from the value the register takes next, or leaves with its stage. With these checks ``make synth UNIT=crs_dwt97`` meets 64 MHz with 1.17 ns to spare by its layout estimate, on a path from ``slot_channel`` to a context array read.
+Control checks. Besides the pipelines, four groups carry a check bit. The fields of stage 1 get a parity bit formed from their next value (``s1_check_reg``), which moves with them to stage 2 and is checked there, so no check lies behind the step decision, only the parity register. The index, channel, queue slot and event flag fields that ``u_to_write`` and ``u_to_out`` carry to the context write, the queue write and the output keep that parity with them, and are checked where they are used while their stage holds a slot. The event flags and the queue write enables have one parity bit formed from their next value (``flags_check_reg``), and the written flags' counted flag keeps an inverted copy. A failure of any of these checks, or of the control parity, is reported as uncorrectable with memory ID 47 (``CRS_MEM_CTL_LIFT``) and address 2, and ``ctl_abort`` pulses in the cycle after the flipped register was checked, so the record writer ends the events in flight. The failure is held in a one-bit TMR word (``u_fail``) whose voted value gives both the report and ``ctl_abort``. The report of a failed level check (``u_level_fail``) and the found, UE and unlogged flags of the written-flag checks (``u_flags.u_report`` and ``u_flags.u_unlogged``) are TMR words too, and the corrections of all of them leave the engine as ``tmr_fix``. Each flip is found once, because every check bit is formed again from the value the register takes next, or leaves with its stage. With these checks ``make synth UNIT=crs_dwt97`` meets 64 MHz with 0.22 ns to spare by its layout estimate, on a path from ``slot_channel`` to a context array read.
 
 Event clear. In the cycle after ``event_clear`` the level state, the four pipelines, the queue write enables, the event flags, the written flags and the counted flag hold their reset values. The contexts, queues and error queue keep their contents, and reports already queued still leave. The level check's report pulse is not cleared.
 
@@ -1107,11 +1107,11 @@ The coefficients of one (channel, band) come in index order. The interleaving of
 Rice coder
 ----------
 
-``crs_rice`` takes the coefficient stream and codes it as the interface specification gives. The 96 contexts hold ``k`` (4 bits), the block sum (21 bits) and the block count (5 bits), and are reset at ``coef_first``. Codes are up to 32 bits, so the packer emits at most one 64-bit word every two cycles. Output to the record writer: ``pay_valid``, ``pay_data[63:0]``, ``pay_last`` (last word of the event, zero-padded), ``pay_ue``, and ``rice_idle``. The first coefficient of an event must come at least three cycles after the last coefficient of the previous event, so that the zero-padded last word keeps the two-cycle spacing. The 5/3 engine meets this, because an event's first coefficient comes three frames after its ``slot_first``. ``crs_dwt53`` and ``crs_rice`` also take ``scrub_en`` and ``scrub_tick`` and give ``init_busy``.
+``crs_rice`` takes the coefficient stream and codes it as the interface specification gives. The 96 contexts hold ``k`` (4 bits), the block sum (21 bits) and the block count (5 bits), and are reset at ``coef_first``. A context read from the array is taken where the coder's own read flag of stage 2 (``s2_read_reg``) shows a read, and not by the array's response bit, whose vote in front of the context update misses the clock. Codes are up to 32 bits, so the packer emits at most one 64-bit word every two cycles. Output to the record writer: ``pay_valid``, ``pay_data[63:0]``, ``pay_last`` (last word of the event, zero-padded), ``pay_ue``, and ``rice_idle``. The first coefficient of an event must come at least three cycles after the last coefficient of the previous event, so that the zero-padded last word keeps the two-cycle spacing. The 5/3 engine meets this, because an event's first coefficient comes three frames after its ``slot_first``. ``crs_dwt53`` and ``crs_rice`` also take ``scrub_en`` and ``scrub_tick`` and give ``init_busy``.
 
 End guard. The coder also takes the schedule's ``slot_first`` and ``slot_last``, and holds in one TMR word (``u_guard``) whether the schedule is between them, whether an event is open (from ``slot_first`` until its ``pay_last`` leaves) and a count of the cycles in which the schedule is outside an event while the coder is not idle. After the last slot the 5/3 engine's pipeline and output queue and the coder's own stages empty within about 50 cycles. When the count reaches 255, because an upset lost the event's last coefficient or left stray bits in the packer, the packer ends the open event with a zero-padded last word and ``pay_ue``, or drops its held bits when no event is open. Either is reported as uncorrectable with memory ID 59, address 0 for an ended event and 1 for dropped bits, and the guard's corrections leave the coder as ``tmr_fix``. The readout starts the next event only once the coder is idle, so stray bits are dropped before they can reach the next event's payload.
 
-Control check. The valid bits of the coder's stages (``s1_valid_reg`` to ``s4_valid_reg`` and ``s4_code_valid_reg``) have one parity bit between them (``valid_parity_reg``), checked in every cycle. The control fields of each stage (context address, first, last, band check and epoch) have one parity bit per stage (``s1_parity_reg`` to ``s4_parity_reg``), checked while the stage is valid, and the bypass matches one more (``hit_parity_reg``), checked with stage 2. Each is formed from the value that its registers take next. A failed check is reported as uncorrectable with memory ID 63, address 0, through a waiting place of its own that leaves after the guard's, so UE is counted and the entry logged, and the coder raises ``ctl_abort`` for one cycle, from a TMR word (``u_abort``) whose voted pulse the report and the count take too. The epoch, the staging-counted flag and the waiting places of the flag, packer, guard and control reports (``u_state``), the packer control (``u_pack.u_control``: flush, event open, UE, idle-bad, word valid and last), the UE flags of the four stages (``u_ue_stages``), the report flags (``u_flags_report``, ``u_flags_ce`` and ``u_report``) and the addresses of the waiting reports (``u_hold_addr``) are TMR words written every cycle. ``pay_ue`` is the packer control's voted UE bit. Their corrections are ORed with the guard's into ``tmr_fix``. With these checks ``make synth UNIT=crs_rice`` meets 64 MHz with 2.60 ns to spare by its layout estimate, on a path from the packer's held bits to ``rice_idle``.
+Control check. The valid bits of the coder's stages (``s1_valid_reg`` to ``s4_valid_reg`` and ``s4_code_valid_reg``) have one parity bit between them (``valid_parity_reg``), checked in every cycle. The control fields of each stage (context address, first, last, band check, epoch and, in stages 1 and 2, the context read flag) have one parity bit per stage (``s1_parity_reg`` to ``s4_parity_reg``), checked while the stage is valid, and the bypass matches one more (``hit_parity_reg``), checked with stage 2. Each is formed from the value that its registers take next. A failed check is reported as uncorrectable with memory ID 63, address 0, through a waiting place of its own that leaves after the guard's, so UE is counted and the entry logged, and the coder raises ``ctl_abort`` for one cycle, from a TMR word (``u_abort``) whose voted pulse the report and the count take too. The epoch, the staging-counted flag and the waiting places of the flag, packer, guard and control reports (``u_state``), the packer control (``u_pack.u_control``: flush, event open, UE, idle-bad, word valid and last), the UE flags of the four stages (``u_ue_stages``), the report flags (``u_flags_report``, ``u_flags_ce`` and ``u_report``) and the addresses of the waiting reports (``u_hold_addr``) are TMR words written every cycle. ``pay_ue`` is the packer control's voted UE bit. Their corrections are ORed with the guard's into ``tmr_fix``. With these checks ``make synth UNIT=crs_rice`` meets 64 MHz with 2.60 ns to spare by its layout estimate, on a path from the packer's held bits to ``rice_idle``.
 
 Event clear. In the cycle after ``event_clear`` the stages are empty, the written flags are cleared, so every context starts the next event from its reset value, the packer holds no bits and no event, and the guard word is cleared. The context array and the waiting reports are kept.
 
@@ -1140,7 +1140,7 @@ Event clear. In the cycle after ``event_clear`` the stages are empty, the writte
    * - ``u_rice.s1_valid_reg``, ``s2_valid_reg``, ``s3_valid_reg``, ``s4_valid_reg``, ``s4_code_valid_reg``
      - Parity with abort (``valid_parity_reg``)
      - A flip would add or drop a code or a context write. The event ends flagged. A flip while the stages are empty adds a code, so the clear that follows ends the events that the record writer holds at that time
-   * - ``u_rice.s1_addr_reg`` to ``s4_addr_reg``, ``s1_first_reg`` to ``s4_first_reg``, ``s1_last_reg`` to ``s4_last_reg``, ``s1_ok_reg`` to ``s3_ok_reg``, ``s1_epoch_reg`` to ``s4_epoch_reg``, ``hit3_reg`` to ``hit5_reg``
+   * - ``u_rice.s1_addr_reg`` to ``s4_addr_reg``, ``s1_first_reg`` to ``s4_first_reg``, ``s1_last_reg`` to ``s4_last_reg``, ``s1_ok_reg`` to ``s3_ok_reg``, ``s1_epoch_reg`` to ``s4_epoch_reg``, ``s1_read_reg``, ``s2_read_reg``, ``hit3_reg`` to ``hit5_reg``
      - Parity per stage and over the matches (``s1_parity_reg``, ``s2_parity_reg``, ``s3_parity_reg``, ``s4_parity_reg``, ``hit_parity_reg``), with abort
      - A flip would code a coefficient in the wrong context, move the event's end or take a stale context. The event ends flagged
    * - ``u_rice.written_reg``, ``written_check_reg``, ``u_pack.buffer_reg``, ``fill_reg``, ``held_check_reg``

@@ -554,7 +554,14 @@ module crs_dwt97 (
       s1_fetch_reg <= fetch;
       s1_context_reg <= context_read;
       s1_check_reg <= ^{
-        step_index, slot_channel, s1_mode_next, push_tail, slot_first, s1_ue_next, fetch, context_read
+        step_index,
+        slot_channel,
+        s1_mode_next,
+        push_tail,
+        slot_first,
+        s1_ue_next,
+        fetch,
+        context_read
       };
 
       s2_index_reg <= s1_index_reg;

@@ -75,6 +75,8 @@ module crs_rice (
   reg                s1_epoch_reg;
   reg                s1_ok_reg;
   reg                s2_ok_reg;
+  reg                s1_read_reg;
+  reg                s2_read_reg;
   reg                s3_ok_reg;
   reg                s2_epoch_reg;
 
@@ -112,10 +114,11 @@ module crs_rice (
   wire               read;
   wire [       15:0] zigzag;
 
-  wire               rsp_valid;
   wire [  CTX_W-1:0] rsp_data;
   // verilator lint_off UNUSEDSIGNAL
-  // corrections need no action here and a flop array's sweep is not reported
+  // corrections need no action here and a flop array's sweep is not reported, and the stage's own
+  // read flag selects the response
+  wire               rsp_valid;
   wire               rsp_ce;
   wire               scrub_wrap;
   // verilator lint_on UNUSEDSIGNAL
@@ -347,6 +350,8 @@ module crs_rice (
     s1_epoch_reg <= epoch_next;
     s1_ok_reg <= addr_ok;
     s2_ok_reg <= s1_ok_reg;
+    s1_read_reg <= read;
+    s2_read_reg <= s1_read_reg;
     s2_addr_reg  <= s1_addr_reg;
     s2_value_reg <= s1_value_reg;
     s2_first_reg <= s1_first_reg;
@@ -372,8 +377,10 @@ module crs_rice (
   assign hit3 = hit3_reg;
   assign hit4 = hit4_reg;
   assign hit5 = hit5_reg;
+  // The stage's read flag selects the response, not the array's voted response bit, because a
+  // vote in front of the context update misses the clock.
   assign ctx = hit3 ? s3_ctx_reg : hit4 ? s4_ctx_reg : hit5 ? s5_ctx_reg :
-      rsp_valid ? rsp_data : CTX_INIT;
+      s2_read_reg ? rsp_data : CTX_INIT;
   assign ctx_ue = ~hit3 & ~hit4 & ~hit5 & rsp_ue;
 
   assign k = ctx[K_LSB+:K_W];
@@ -694,10 +701,10 @@ module crs_rice (
   wire valid_bad = valid_parity_reg ^ s1_valid_reg ^ s2_valid_reg ^ s3_valid_reg ^ s4_valid_reg ^
       s4_code_valid_reg;
   wire s1_bad = s1_valid_reg & (s1_parity_reg ^ (^{
-    s1_addr_reg, s1_first_reg, s1_last_reg, s1_ok_reg, s1_epoch_reg
+    s1_addr_reg, s1_first_reg, s1_last_reg, s1_ok_reg, s1_epoch_reg, s1_read_reg
   }));
   wire s2_bad = s2_valid_reg & (s2_parity_reg ^ (^{
-    s2_addr_reg, s2_first_reg, s2_last_reg, s2_ok_reg, s2_epoch_reg
+    s2_addr_reg, s2_first_reg, s2_last_reg, s2_ok_reg, s2_epoch_reg, s2_read_reg
   }));
   wire s3_bad = s3_valid_reg & (s3_parity_reg ^ (^{
     s3_addr_reg, s3_first_reg, s3_last_reg, s3_ok_reg, s3_epoch_reg
@@ -716,8 +723,10 @@ module crs_rice (
       (s1_valid_reg & s4_valid_reg & (s4_addr_reg == s1_addr_reg) & (s4_epoch_reg == s1_epoch_reg)));
 
   always @(posedge clk) begin
-    s1_parity_reg  <= ^{addr, coef_first, coef_last, addr_ok, epoch_next};
-    s2_parity_reg  <= ^{s1_addr_reg, s1_first_reg, s1_last_reg, s1_ok_reg, s1_epoch_reg};
+    s1_parity_reg  <= ^{addr, coef_first, coef_last, addr_ok, epoch_next, read};
+    s2_parity_reg  <= ^{
+      s1_addr_reg, s1_first_reg, s1_last_reg, s1_ok_reg, s1_epoch_reg, s1_read_reg
+    };
     s3_parity_reg  <= ^{s2_addr_reg, s2_first_reg, s2_last_reg, s2_ok_reg, s2_epoch_reg};
     s4_parity_reg  <= ^{s3_addr_reg, s3_first_reg, s3_last_reg, s3_epoch_reg};
     hit_parity_reg <= hit_parity_next;

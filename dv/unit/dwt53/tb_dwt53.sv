@@ -1374,16 +1374,18 @@ module tb_dwt53;
         default: u_rice.s4_code_valid_reg ^= 1'b1;
       endcase
       8:
-      case (field % 4)
+      case (field % 5)
         0: u_rice.s1_addr_reg[index%7] ^= 1'b1;
         1: u_rice.s1_first_reg ^= 1'b1;
         2: u_rice.s1_ok_reg ^= 1'b1;
+        3: u_rice.s1_read_reg ^= 1'b1;
         default: u_rice.s1_epoch_reg ^= 1'b1;
       endcase
       9:
-      case (field % 3)
+      case (field % 4)
         0: u_rice.s2_addr_reg[index%7] ^= 1'b1;
         1: u_rice.s2_last_reg ^= 1'b1;
+        2: u_rice.s2_read_reg ^= 1'b1;
         default: u_rice.s2_epoch_reg ^= 1'b1;
       endcase
       10:
