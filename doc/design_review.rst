@@ -483,7 +483,7 @@ These rows give the directed cases that the guard and clear review asked for and
      - One flip per event in a data register (samples, codes, coefficients, sums, feature values) over 200 events.
      - medium
      - No hang and every later record equal to the model. Differences in the flipped event's own record are counted and printed. The rows are the data registers of the description's tables, until it lists them by unit.
-     - ``top_control_data_s1``, known failure (the W data flip, row 69)
+     - ``top_control_data_s1``
    * - 64
      - A unit whose registers the design description names in no table (front end, timebase, memory wrappers, scrubber, AXI4-Lite slave, counters, error queues) is never flipped by the control test, and nothing shows that it is missing.
      - high
@@ -508,12 +508,12 @@ These rows give the directed cases that the guard and clear review asked for and
      - A parity flip in the feature unit ends the event through a clear, and the feature and band energy checkers fired on the cut sequence before it.
      - low
      - The checkers are suspended from the flip to the cycle after the next event clear, and a flip that brings no clear within 16 cycles fails. In the data test they are suspended from a data flip until the vector of the next readout has been sent, because a flipped channel tag breaks their order.
-     - ``top_control_s1`` to ``top_control_s3``, ``top_control_data_s1``, known failures (``a_detail_spacing`` after a readout parity flip still fires)
+     - ``top_control_s1`` to ``top_control_s3``, ``top_control_data_s1``
    * - 69
      - A flip of the AXI writer's W data register while WVALID is high and WREADY low changes WDATA during the handshake, which AXI4 forbids.
      - medium
-     - The register is to carry check bits, which this RTL does not have yet.
-     - ``top_control_data_s1`` (the bound checker's ``axi_w_stable``), known failure
+     - The register carries check bits.
+     - ``top_control_data_s1`` (the bound checker's ``axi_w_stable``)
 
 Cases found at the ports
 ------------------------
