@@ -372,7 +372,7 @@ CI run time
 
 Every generated C++ file is compiled on its own (``--output-groups 0``) and through ccache, which ``.ci/run`` installs. A mutant's build then takes from the cache the objects of every file that its fault leaves unchanged, after the baseline build of ``make mutants`` has filled it. ``tb_edac`` is compiled at -O0, because its test coroutine kept gcc about 20 minutes at -O1 while its three tests run for seconds.
 
-A whole ``.ci/run`` of this RTL on a clean clone with an empty HOME took 23 minutes on 8 cores (``make ci``). Lint, elaboration, the control table check, the model's self-tests, every test but the known failures and every proof passed, and the mutant step failed on rows whose lines had been rewritten. A second run took 40 minutes with layout runs beside it and again failed only in its mutant step. The whole table was then run alone (``scripts/mutants_run.py``, which ``make mutants`` runs) with those rows pointed at their lines, given the files their proofs read, or waived (Mutants). No ``.ci/run`` passed as a whole on this RTL. The time of each phase was not recorded. The requirements aim at half an hour.
+A whole ``.ci/run`` on a clean clone of commit d27dd60 with an empty HOME passed in 88 minutes on 8 cores that it shared with layout, synthesis and test runs of other work (``make ci``). The tree landed after it differs in the capture's and the trigger's error counters, the front end's state array responses, the engines' stage read flags and the read stage words in idle cycles, and was run through ``scripts/run_tests.py`` on the plain build, not through a whole ``.ci/run``. The time of each phase was not recorded. The requirements aim at half an hour.
 
 Measured results
 ----------------
@@ -402,13 +402,13 @@ Each row gives the latest run of the figure and names the make target that measu
      - no warning, no latch, loop, undriven or multiply driven net (``make lint``, ``make elab``)
      - none
    * - Mutants
-     - 33 deliberate one-line faults: 22 killed, 9 proved equal, 2 waived with their reasons (M010, M021), none survived, in ``make mutants`` of a ``.ci/run`` on a clean clone of commit f1f3cc6. The rows whose lines moved after that commit (M001, M018, M021, M028, M029, M045, M046) were run again alone on the final tree (``scripts/mutants_run.py --only``) with the same outcomes
+     - 33 deliberate one-line faults: 22 killed, 9 proved equal, 2 waived with their reasons (M010, M021), none survived, in ``make mutants`` of a ``.ci/run`` on a clean clone of commit d27dd60. The rows whose lines moved after that commit (M004, M006, M018, M028, M034, M035) were run again alone (``scripts/mutants_run.py --only``) with the same outcomes
      - every row killed or proved equal, at most two waived
    * - Formal proofs
      - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded), the progress guard's count, clear and drop (bounded, depth 32), all passing (``make formal``). No end-to-end progress bound of the readout and record path is proved
      - proofs pass
    * - Synthesis of ``crs_top`` at the slow corner
-     - not met: 925,198 cells (128,871 registers), 1,431 TMR words in 4,293 copies kept, setup WNS -1.76 ns and TNS -55.78 ns over 113 endpoints by ideal clocks before repair, layout estimate +0.06 ns (``make synth``, Known issues)
+     - not met: 926,993 cells (128,883 registers), setup WNS -1.10 ns and TNS -26.19 ns over 79 endpoints by ideal clocks before repair, layout estimate +0.18 ns, on the tree before the capture's and trigger's tallies and the front end's response decode were merged (``make synth``, Known issues)
      - 64 MHz
    * - Layout unit by unit at 64 MHz, slow and fast corners
      - every unit that ``crs_top`` instantiates, and ``crs_tree_walker`` inside ``crs_tree``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units). ``crs_top`` as a whole was not laid out
@@ -453,7 +453,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - ``capture_drain_hold``: 11 events, the oldest first frame at a start 3,995 frames, 61,290 checks of ``rd_pause`` between readouts. ``capture_short_frames``: both windows behind 3,500 one-word frames ended flagged on their age, each with one report of ID 57 address 2 and one UE count, and the events after them were exact. ``capture_field_copies``: 6 flips of a running slot's copies and 6 of a queued slot's copies each ended that slot's readout by the clear with one report and one UE count, 18 pause word flips gave 18 ``tmr_fix`` pulses, and 12 flips of a registered comparison each ended the readout with one report of ID 57 address 1 and one UE count (``make test``)
      - a window is never read after its ring has overwritten it, and a flip never changes a later event, the protocol, or holds the block
    * - Upsets in the control registers, one flipped bit of one register per event at a random cycle, under back-to-back events with payload backpressure, 200 events on each of seeds 101 to 103
-     - ``top_control_s1``, ``_s2`` and ``_s3`` pass, 200 flips each, no silent difference and no hang (flips by kind, none, TMR, SECDED, parity, compared: s1 27, 61, 21, 79, 12; s2 18, 77, 22, 72, 11; s3 21, 62, 28, 81, 8; TMR_FIX 71, 82 and 69 for 61, 77 and 62 flipped TMR copies). ``top_control_data_s1`` (200 data flips) gives no hang and no unflagged difference in later records, but fails on RETRIGGERS and CAND_EXPIRED (known failure). These come from one run of each on the merged RTL with ``scripts/run_tests.py --only``
+     - On commit d27dd60 ``top_control_s1``, ``_s2`` and ``_s3`` passed, 200 flips each, no silent difference and no hang (flips by kind, none, TMR, SECDED, parity, compared: s1 27, 61, 21, 79, 12; s2 18, 77, 22, 72, 11; s3 21, 62, 28, 81, 8; TMR_FIX 71, 82 and 69 for 61, 77 and 62 flipped TMR copies). The registers added since then change which register a seed draws. On the landed tree the three pass again (one run each with ``scripts/run_tests.py``), while on one tree between the two ``top_control_s1`` drew ``u_trigger.window_w_reg`` and failed (Known issues). ``top_control_data_s1`` passes with 200 data flips (66 of registers without check bits, 121 SECDED, 13 compared), 187 records judged, 11 records of flipped events differing from the model, no hang and no silent difference. ``top_control_data_ms`` and ``top_control_data_filter`` flip the data register of the read stage of the front end's mean-square or filter state array in each of 100 events with ``+exact`` and pass with every record and counter equal to the reference model. They failed on RETRIGGERS and CAND_EXPIRED before the front end's state arrays decoded their response again. These come from one run of each with ``scripts/run_tests.py --only``
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
    * - Upsets at random words of random memories and TMR words under back-to-back events with payload backpressure, after a flip in every word of every memory at the reset SCRUB_INTERVAL
      - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (Known issues)
@@ -581,19 +581,24 @@ Known issues
 
 Each line is a failing test, a missed target, an unbuilt feature or a known weakness, with its reason.
 
-* The control tests' register table names every flop of the elaborated ``crs_top`` that is neither a TMR copy nor a memory word (``CTL_UNCOVERED`` is 0, ``make control-table``). The registers of ``crs_ram_secded``, ``crs_err_count`` and ``crs_err_log`` are named relative to each module and expanded onto every instance, and a register that holds both checked control bits and data, such as the 5/3 output queue entries, is drawn field by field. The 9/7 engine's context write and output stages (``u_to_write``, ``u_to_out``) are drawn as parity-checked control state although 624 of their bits are data, so a flip of one of those bits in the control tests could give an unflagged difference in the event in flight that the test blames on control state. The control-data test accepts a difference in any record within one trigger of a flip, so it does not show by itself that every later event is exact.
+* The control tests' register table names every flop of the elaborated ``crs_top`` that is neither a TMR copy nor a memory word (``CTL_UNCOVERED`` is 0, ``make control-table``). The registers of ``crs_ram_secded`` and ``crs_err_log`` are named relative to each module and expanded onto every instance, and a register that holds both checked control bits and data, such as the 5/3 output queue entries, is drawn field by field. The 9/7 engine's context write and output stages (``u_to_write``, ``u_to_out``) are drawn as parity-checked control state although 624 of their bits are data, so a flip of one of those bits in the control tests could give an unflagged difference in the event in flight that the test blames on control state. The control-data test accepts a difference in any record within one trigger of a flip, so it does not show by itself that every later event is exact.
 * The read stages of every ``crs_ram_secded`` are TMR words (``edac_stage``), after flips of the plain ``sc2_ce_reg`` of a flop array's scrub stage gave unflagged feature and descriptor differences in the control tests and a flip of ``s2_user_reg`` a hang. Unflagged differences seen in runs of the control tests on earlier RTL of this round (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``, descriptor word 1 of two events with the time field 1,264 ticks off, and two descriptor differences with one trigger fewer than the model in ``top_control_s3``) were not reproduced by replays of the registers flipped near them (200 to 300 flips each) and were not traced. The final runs of ``top_control_s1`` to ``_s3`` gave none.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
-* ``top_control_data_s1`` fails on the merged RTL: RETRIGGERS and CAND_EXPIRED differ from the model at the end (0x63eb against 0x6632 in the last run), with no hang and no unflagged difference in later records, in 200 data flips (73 of registers without check bits, 115 SECDED, 12 compared). It passed on the front end's branch before the merge with the other units' changes, and the data flips that changed the counters were not traced. A flip of a data register of the trigger's hit path can add, lose or move one trigger (below).
+* A flip of one of the trigger's compared settings is not handled to the rule. On a tree between commit d27dd60 and the landed one, seed 101 of ``top_control_s1`` drew ``u_trigger.window_w_reg`` at event 98 and the run ended with TRIGGERS one below the model and one trigger that took a slot without a record, and ``top_control_s3`` failed the same way on another. A run that flips only that register in each of 30 events (``+register=u_trigger.window_w_reg``) gave TRIGGERS 24 against 30. On the landed tree the seeds draw other registers and the three control tests pass, and no test of ``dv/tests.list`` flips these settings on purpose. Two causes were found and not landed. The control test passes a failed trigger check to the model only for parity rows and ``check_fail_reg``, not for the compared settings, so the model keeps triggering while the block holds triggers off for P frames. In the cycle the compare fails the hold-off unit still reads its old ``settle_done`` and ``in_holdoff``, and a flipped setting acts on the trigger decision for that cycle, so the word at the hit stage can open a candidate or take or miss a trigger. With both mended on a trial tree, 30-event runs for ``window_w_reg``, ``coinc_window_reg`` and ``holdoff_reg`` passed and those for ``window_p_reg`` (RETRIGGERS one short) and ``coinc_count_reg`` (nine short) still failed.
+* The testbench draws every random number from one stream, which the memory model's stall and burst-latency draws share, and the number of burst-latency draws follows the block's AXI traffic. A change of the RTL, or a flip that changes a payload, therefore changes the ADC noise that follows for the same seed, and a register added to the design changes which register a control test's seed flips, so the counts of one seed cannot be compared across RTL versions.
+* A flip of the read stage of the front end's state arrays is corrected by a second decode of the response and is counted neither in CE nor in TMR_FIX, and two flips in the stage in one cycle pass as they are.
+* The trigger's data registers, its hit path among them, are drawn only with ``+trigger``, and the data control test draws no trigger register, so no top-level data test flips them.
+* A flip of one of the stage read flags of the 5/3 engine, the 9/7 engine or the coder (``s1_read_reg``, ``s2_read_reg``, ``s1_fetch_reg``, ``s1_context_reg`` and their stage 2 copies) ends the event flagged by the stage parity, where a flip of the memory wrappers' read-stage copies that they replace in the datapath is corrected. Runs that flip only four of these flags for 20 events each passed. No assertion compares the flags with the wrappers' response bits.
 * ``top_error_burst`` fails on the tree bank's counts (CE 74 and UE 35 for 42 words flipped once and 22 twice). The macro rescan reads every word of a marked block again and counts its flipped words once more, as the interface specification allows, while the test still expects one count per word. The test's expectation is not yet brought to the rescan rule.
 * ``edac_stage`` fails on the merged tree because its own stimulus finds no clean word for one read-stage flip of a 64-word flop array (memory 2, flip 0 of word 4). It passed before the merge, its other flips pass, and the cause was not traced.
 * ``front_end_boundary`` fails. A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. Of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings. The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. The next four words have left the front end, and the capture packer and the hit test have taken their samples, before the boundary is decided, and the new settings are held only in the shadow registers until the apply. A mend needs the register file to pass the pending settings to the front end, the front end to condition the words that follow a pending commit under both the active and the pending settings until the hit decision, and the capture, the hit test and the mean-square update to take the version that the decision picks. It was not made.
-* ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN.
+* ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN. A mend that conditions the frames starting within nine cycles of a possible boundary under both the applied and the shadow settings, picks one at the decision, and feeds the capture's packer five cycles late, passed both tests and the front end, capture and top-level tests of these settings on a trial tree. It was not landed because ``regfile_s1`` did not build against its new register file ports and ``capture_wrap`` and four mutant rows were not run on it.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
-* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``): -1.76 ns of worst setup slack and -55.78 ns of TNS over 113 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.06 ns. The worst endpoints are the 5/3 engine's stage 3 words (``u_dwt53.s3_word35_reg``, ``s3_word24_reg``, -1.76 to -1.40 ns) from the voted read stage of its level 3 and 5 context memory (``u_dwt53.u_level35.u_s2_word``), and the 9/7 engine's first lifting sum (``u_dwt97.u_path.u_lift_a.sum_reg``, -1.45 ns) from the voted read stage of a queue bank, both new with the TMR words of the memory wrappers' read stages. Two attempts were made on the worst paths of this round's earlier runs (the feature and 9/7 error queues, the descriptor skid and address, then the capture's poison table, the planner's divisor and the capture's ring wait), and the best whole-design figure of the round, before the read stages' TMR words, was -0.93 ns and -2.65 ns of TNS over 33 endpoints (``make synth`` with two threads), so the miss is listed with its figure. Runs of nearly the same RTL have differed by about 1 ns.
+* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``): -1.10 ns of worst setup slack and -26.19 ns of TNS over 79 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.18 ns (926,993 cells, 128,883 registers). That run is of the tree before the capture's and trigger's tally and the front end's response decode were merged, and no ``make synth`` of the landed tree was run. The worst endpoints are ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-1.10 ns), the trigger's ``u_hit.hit_first_p`` and ``hit_first_ws`` from ``s3_seq_reg`` (-0.71 ns, 41 endpoints), the front end's mean-square stages (-0.29 ns, 25 endpoints), ``u_record.desc_addr_parity_reg`` (-0.28 ns) and TMR words of the planner, the record writer's error queue and the readout guard (-0.16 to -0.03 ns). The 5/3 engine, the 9/7 engine and the coder now select their read words by their own stage read flags, and none of their endpoints fails. Three attempts were made in all, and the best whole-design figure was -0.93 ns before the read stages became TMR words. A run of nearly the same RTL gave -2.48 ns in units that had not changed, so whole-design runs differ by more than 1 ns.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
-* Synthesized alone, ``crs_trigger``, ``crs_capture`` and ``crs_feature`` miss setup by ideal clocks by 1.43, 1.54 and 0.46 ns (``make synth UNIT=...``), while their layouts meet it (Layout of units). ``crs_trigger`` gives 58,170 cells, 7,962 registers and 442 TMR words there. Every endpoint that misses in it is reached from an input port under the unit's port budget (``cap_first_seq`` into the first window bits of the hit stage, ``fe_sample`` into the squares), its worst path between two registers keeps 1.86 ns, and the estimate of its layout meets the clock with 0.09 ns to spare. The votes of ``hit_valid``, ``hit_frame_start``, ``hit_wd`` and ``check_fail_reg`` sit at the head of the trigger decision. The cell counts differ from those of the layout runs, and which of the two runs is the later was not recorded.
+* Synthesized alone by ideal clocks (``make synth UNIT=...``), ``crs_trigger`` misses setup by 2.38 ns (TNS -5.77 ns) with every failing endpoint reached from an input port (``cap_first_seq``, ``fe_sample``), ``crs_capture`` by 0.64 ns (TNS -14.99 ns) at its start outputs (-0.58 ns) and ``u_readout.u_guard`` (-0.215 ns), ``crs_dwt97`` by 0.24 ns on its error queue's count from a context array's UE word, ``crs_timebase`` by 0.05 ns at the output ``time_frame[47]`` and ``crs_tree`` by 0.06 ns at the scrubber's ``u_sweep_word`` of a bank 0 macro. The layouts of ``crs_timebase`` and ``crs_tree`` meet it (Layout of units). ``crs_front_end`` meets it with 0.98 ns, ``crs_rice`` with 0.36 ns and ``crs_feature`` with 1.07 ns.
+* The layout of ``crs_tree`` keeps 0.02 ns of hold slack at the slow corner, on the path from the input ``bank_clear[1]`` to a TMR copy register of a macro's ``u_init_word`` (``make pnr UNIT=crs_tree``). For ``crs_rice``, ``crs_record``, ``crs_feature`` and ``crs_tree`` the equivalence job's hint ladder ran out of its share with 4,383, 11,940, 3,131 and 4,761 compare points open, and the proof came from the search (``make equiv UNIT=...``).
 * The buffer counts of the layouts' hold repair were not recorded for this RTL (``make pnr UNIT=...``). The repair uses a hold margin of 0.2 ns, and the final hold slack at the fast corner is below that margin in every unit but ``crs_timebase`` and ``crs_dwt_sched``, 0.10 ns at the least (``crs_capture``), and never negative.
 * ``make equiv UNIT=crs_trigger`` proved the routed netlist of ``make pnr UNIT=crs_trigger`` equal to its RTL (exit 0, 553 outputs compared, 298 s on two threads) on the RTL before this round's changes. The job adds the synthesized netlist to the hints as their last middle stage. The hint ladder still runs out of its share with 5,255 compare points open, so the proof comes from the search. The other units were proved with the job before that hint was added.
 * Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
@@ -602,14 +607,14 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * One file is past the house guide of about 600 lines of logic, counted as lines that are neither blank nor comments: ``crs_top.v`` (759, instance wiring only). It is not split, because every unit connects to the register file and its error and count inputs. A sub-top of related units (the time base, front end and trigger, the feature unit, tree engine and record writer, or the register file and record writer) would take off no more than about 70 of its 752 lines of logic, as counted from the nets that each group keeps inside and the ports of its instance, and the groups that would take off 150 lines or more join unrelated units. The front end's mean-square update is in ``crs_front_end_mean_square.v`` (86) and its error report queue in ``crs_front_end_errq.v``, which leaves ``crs_front_end.v`` at 575.
 
 * ``make full``, ``make traffic`` at its default size, ``make upsets`` and ``make reconfig`` have not run to their end on this RTL, so class agreement and decision latency over the 20,000 events are not measured on the RTL, and the figures of use cases 5 and 6 come from the short runs ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` only.
-* ``make gate-top`` was not run on this RTL. ``make gate-test UNIT=crs_timebase`` passed ``timebase_s1`` (checks=56509) and ``timebase_s2`` (checks=54679) on the routed ``crs_timebase`` from X with 300 upset rounds each, on the RTL before the ``time_sync`` vote. ``dv/gate/crs_timebase.sv`` still reads ``u_sync.sync_reg``, which the vote replaced, so it must follow the voted synchronizer before that run can be made again. Each netlist flip holds the copy's register output at the flipped value until the falling edge after the next rising edge, and the bound checkers of ``crs_tmr_word`` are not applied on the netlist.
+* ``make gate-test UNIT=crs_timebase`` passed ``timebase_s1`` (checks=79909) and ``timebase_s2`` (checks=77961) on the routed ``crs_timebase`` of commit d27dd60 from X, with the wrapper following the three voted ``time_sync`` synchronizers, each copy's ``meta_reg`` and ``sync_reg`` taking the testbench's flips. On the synthesized ``crs_top`` of commit d27dd60 (925,198 cells), ``make gate-top`` from X failed ``reset_x``, ``smoke``, ``back_to_back``, ``generated`` and ``netlist_upset``: the read stage words of the front end's state arrays and the coder's contexts took the address of an idle read from registers without reset, so their correction outputs, TMR_FIX, CE, UE, ERRLOG_STATUS and IRQ_STATUS were unknown from the third cycle after reset and ``irq`` once IRQ_ENABLE was written, and ``m_axi_awvalid`` became unknown through the AXI writer's address word (not traced further). The read stage words now take zeros in idle cycles, and ``top_smoke`` passes from X on the landed RTL in the event-driven simulator (checks=3112), but ``make gate-top`` was not run again. With every register started at a random value instead of X, ``smoke``, ``back_to_back``, ``generated`` and ``netlist_upset`` passed on that netlist. ``reset_x`` now also reads IRQ_STATUS, CE, UE, TMR_FIX and ERRLOG_STATUS and enables every interrupt cause, and passed before that while all five were unknown. Each netlist flip holds the copy's register output at the flipped value until the falling edge after the next rising edge, and the bound checkers of ``crs_tmr_word`` are not applied on the netlist.
 * The sweep time of the threshold snapshot, two arrays of 16 words (one per slot), is not given (``top_scrub_traffic``).
 * No test ran on a routed netlist of ``crs_top``, and no run used timing (SDF) or a random start state. The kit's DRC and LVS decks were not run on any layout, and ``syn/check_pnr.py`` does not check antenna violations, of which the router reported none.
 * The SRAM read plus SECDED decode fits the fixed two-cycle latency with +1.51 ns at the slow corner, from a timing run of the synthesized netlist outside the make targets, and no make target repeats that figure.
 * A stall seed of ``make traffic`` needs enough impacts after STALL_AFTER to fill 16 descriptors and the payload ring on both instances. A check run with 25 impacts per instance (``scripts/shard_run.py --mode traffic --events 25 --seeds "" --stall-seeds 3``) failed because instance 2 had neither TRUNCATED nor DROP_DESC when its last impact had rung out, and a stall seed at the default 100 impacts was not run.
 * Seeds other than 1 of the upset scale scenario were not run on this RTL. On the last build they ran on, seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) of ``+sweep=0 +events=64`` failed for causes not traced.
 
-* Left without a check, each named in the design description: the error counters of the capture's error queue and of the trigger (``crs_err_count``), where a flip adds or loses up to 31 CE or UE counts, because those two units do not yet instantiate the voted ``crs_err_tally`` that the other units use; the front end's error queue entries and registered error port; ``u_record.u_pay_fifo.skid_ue``, the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg`` and others) and of the planner (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``), whose flip gives the check's own flagged outcome or adds or loses one TMR_FIX count.
+* Left without a check, each named in the design description: the front end's error queue entries and registered error port; ``u_record.u_pay_fifo.skid_ue``, the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results and push marks of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg``) and of the planner (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``), whose flip gives the check's own flagged outcome or adds or loses one TMR_FIX count. The readout's results were voted in one-bit TMR words on a trial tree, where ``make synth UNIT=crs_capture`` fell from -0.64 to -1.28 ns, so they were left plain.
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
