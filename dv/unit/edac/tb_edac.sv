@@ -2018,6 +2018,12 @@ module edac_mem_agent #(
         g_access.flip_stage(word, $urandom_range(2), f);
         flips++;
         repeat (8) step();
+        // a word flipped twice stays uncorrectable, so it is rewritten before the sweep or a
+        // later case can take it for a clean word
+        if (twice) begin
+          issue_write(addr, random_word());
+          step();
+        end
       end
     end
     wait_quiet();
