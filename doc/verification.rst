@@ -590,7 +590,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The trigger's data registers, its hit path among them, are drawn only with ``+trigger``, and the data control test draws no trigger register, so no top-level data test flips them.
 * A flip of one of the stage read flags of the 5/3 engine, the 9/7 engine or the coder (``s1_read_reg``, ``s2_read_reg``, ``s1_fetch_reg``, ``s1_context_reg`` and their stage 2 copies) ends the event flagged by the stage parity, where a flip of the memory wrappers' read-stage copies that they replace in the datapath is corrected. Runs that flip only four of these flags for 20 events each passed. No assertion compares the flags with the wrappers' response bits.
 * ``top_error_burst`` fails on the tree bank's counts (CE 74 and UE 35 for 42 words flipped once and 22 twice). The macro rescan reads every word of a marked block again and counts its flipped words once more, as the interface specification allows, while the test still expects one count per word. The test's expectation is not yet brought to the rescan rule.
-* ``edac_stage`` fails on the merged tree because its own stimulus finds no clean word for one read-stage flip of a 64-word flop array (memory 2, flip 0 of word 4). It passed before the merge, its other flips pass, and the cause was not traced.
+* A macro rescan cannot tell a word whose error the read that marked the block already counted from a flip that no read has found, so ``top_error_burst`` still fails on the tree bank's counts. Leaving rescan reads unreported passed ``top_error_burst`` on a trial tree but undercounted ``top_scrub_traffic`` (CE 15,573 below its lower bound of 16,384), and handing the marking read's count to the rescan loses the count of a marked word that a write or an init sweep replaces before its rescan. Neither is in the RTL. The sweep's read again of a word whose held scrub correction was evicted by a user read's correction also counts that word a second time.
 * ``front_end_boundary`` fails. A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. Of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings. The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. The next four words have left the front end, and the capture packer and the hit test have taken their samples, before the boundary is decided, and the new settings are held only in the shadow registers until the apply. A mend needs the register file to pass the pending settings to the front end, the front end to condition the words that follow a pending commit under both the active and the pending settings until the hit decision, and the capture, the hit test and the mean-square update to take the version that the decision picks. It was not made.
 * ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN. A mend that conditions the frames starting within nine cycles of a possible boundary under both the applied and the shadow settings, picks one at the decision, and feeds the capture's packer five cycles late, passed both tests and the front end, capture and top-level tests of these settings on a trial tree. It was not landed because ``regfile_s1`` did not build against its new register file ports and ``capture_wrap`` and four mutant rows were not run on it.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
