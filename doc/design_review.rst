@@ -293,7 +293,7 @@ These cases were not found by a review. They come from the known issues of earli
      - A flipped copy of a queued slot's window fields in the cycle of its start starts the readout at the wrong frame.
      - medium
      - The copies are compared with the voted fields at the start, and a difference ends the readout flagged.
-     - Not covered, no test flips a copy in a start cycle.
+     - ``capture_field_copies`` flips a copy of the slot queued behind a running readout, and requires the running readout exact and the queued one ended by the clear at its start with one report (ID 39, address 1) and one UE. No test flips a copy in the cycle of a start.
    * - 46
      - The schedule's window length and the valid, first and last bits of its slot output were single registers. A lost last slot leaves both engines in the event, which holds the coder and the readout.
      - high
@@ -317,8 +317,8 @@ These cases were not found by a review. They come from the known issues of earli
    * - 50
      - One flipped bit in a control register that has no check bits, at a random cycle of an event under back-to-back traffic with payload backpressure, gives a record that differs from the reference model with no flag, or stops records for good. Seen cases: the 9/7 engine's step state (``u_dwt97.head_reg``, ``count_reg``) and the band energies' pass state (``u_feature.u_energy.pass_state_reg``) give wrong energy ratios (descriptor word 24), the capture's pending mask (``u_capture.pend_reg``) a wrong feature word, the tree walker's continuation, root FIFO and its pointers and count (``u_tree.u_walker.cont_reg``, ``root_count_reg``) a wrong class and margin, the payload FIFO's skid pointers (``u_record.u_pay_fifo.skid_head_reg``, ``skid_tail_reg``) a wrong payload in that record and every later one, and four of nine hangs, where no record came for 100,000 cycles, are put down to the 5/3 level schedule (``u_dwt53.u_levels.avail_reg``, ``pairs_reg``). The design description names these registers as unprotected and says that an upset there can corrupt a record without a flag, and that none of them can hold a unit for ever.
      - high
-     - None yet. Use case 5 needs such a flip to flag the record or leave it unchanged, which needs TMR words or check bits on these registers in the RTL, and the hang cases need the design description's claim that no unprotected register can hold a unit for ever to be corrected.
-     - ``top_control_s1`` to ``top_control_s3``, known failures (verification plan, Known issues).
+     - The registers named here carry parity, and the payload FIFO's skid positions are in a TMR word (design description, Register protection and the units' sections).
+     - ``top_control_s1`` to ``top_control_s3``, which pass.
    * - 51
      - Two flipped bits in the payload start held by the planner flag the record, but its word 4 carries the flipped start and a length formed from it (start 2148111048 and length 2146969048 for a record at 103112 of 9688 bytes). Software that writes start plus length to PAY_CONS frees the wrong space or gets SLVERR, and the interface gave it no other rule. A double flip in word 4 of the descriptor buffer or in its skid entry does the same.
      - high
@@ -378,12 +378,12 @@ The progress guard, the event clear and their races with a second event in fligh
      - A burst planned but not yet issued at the clear left PAY_PROD or the length inexact.
      - medium
      - The cut is the last planned burst. Every planned burst is issued, PAY_PROD never steps back, and only unplanned words are discarded.
-     - ``record_guard_backpressure`` (bursts outstanding at the clear, every byte on the bus accounted for by the records). ``top_clear_planned`` clears four events through a unit's abort while the interconnect holds a payload address back (AW stalled 85 percent), with the same span checks (known failure, the feature unit's checkers at the clears).
+     - ``record_guard_backpressure`` (bursts outstanding at the clear, every byte on the bus accounted for by the records). ``top_clear_planned`` clears four events through a unit's abort while the interconnect holds a payload address back (AW stalled 85 percent), with the same span checks (passes).
    * - G6
      - The clear relied on counts that it would clear or that parity could not restore: the AXI writer's queues and counts, the per-slot burst counts, the sequencer and the reservation.
      - high
      - All of them are TMR words and none is cleared. An ended record waits for its payload responses as any record.
-     - ``record_tmr`` (every new TMR word flipped, records unchanged, one ``tmr_fix`` pulse per flip), ``record_guard_backpressure``. ``top_clear_axi_pending`` clears an event with payload responses 300 to 400 cycles late, one of them SLVERR, which must flag the ABORTED record PAYLOAD_ERR, and then an event whose descriptor gets SLVERR, which must count DROP_DESC_ERR (known failure, the feature unit's checkers at the clears).
+     - ``record_tmr`` (every new TMR word flipped, records unchanged, one ``tmr_fix`` pulse per flip), ``record_guard_backpressure``. ``top_clear_axi_pending`` clears an event with payload responses 300 to 400 cycles late, one of them SLVERR, which must flag the ABORTED record PAYLOAD_ERR, and then an event whose descriptor gets SLVERR, which must count DROP_DESC_ERR (passes).
    * - G7
      - A fire while the oldest descriptor streamed ended a healthy second event, and the count had no defined behaviour after a fire.
      - medium
@@ -453,12 +453,12 @@ These rows give the directed cases that the guard and clear review asked for and
      - A second event is queued (the schedule held busy) when the guard ends the oldest one.
      - high
      - The queued event is kept, its readout starts no earlier than CLEAR_SETTLE cycles after the clear, and its record equals the model.
-     - ``top_guard_queued``, known failure (its fire-time check was wrong in the run, repeat needed)
+     - ``top_guard_queued``, passes
    * - 58
      - A second event is being read out when the guard ends the oldest one.
      - high
      - Both events end as ABORTED records, one each, and TRIGGERS equals RECORDS plus DROPS at rest.
-     - ``top_guard_reading``, known failure (the testbench refuses the ABORTED record as published with no window close seen)
+     - ``top_guard_reading``, passes
    * - 59
      - A silent ADC with WATCHDOG 0 for 100,000 cycles right after the window closes, then a slow frame rate, must not make the guard fire.
      - high
@@ -468,12 +468,12 @@ These rows give the directed cases that the guard and clear review asked for and
      - Two clear sources one cycle apart, or in the same cycle, during an event.
      - low
      - Each event ends once, as one ABORTED record, with RECORDS and DESC_PROD advanced once. The sources are forced on the units' ``ctl_abort`` ports, so no UE is expected.
-     - ``top_clear_double``, known failure (not yet run with a trigger, see the known failures)
+     - ``top_clear_double``, passes
    * - 61
      - Clears placed from two cycles before to two cycles after a vector end, a coder word and a tree result (from the result on only, because the result has no earlier sign).
      - high
      - Each such event is ABORTED or exact, the next three events equal the model, and no cleared unit gives a valid in the cycle after the clear.
-     - ``top_clear_skew``, known failure (not yet run with a trigger, see the known failures)
+     - ``top_clear_skew``, passes
    * - 62
      - One flip per event in the control state that the design description lists, every unit and the trigger included.
      - high
@@ -488,12 +488,12 @@ These rows give the directed cases that the guard and clear review asked for and
      - A unit whose registers the design description names in no table (front end, timebase, memory wrappers, scrubber, AXI4-Lite slave, counters, error queues) is never flipped by the control test, and nothing shows that it is missing.
      - high
      - The table generator matches every name, wildcard and instance of the description against the flops of the elaborated ``crs_top`` (``scripts/list_flops.py``) and lists each flop that is neither a TMR copy nor a memory word and that no row names. The control tests fail while any is listed, and ``make control-table`` fails when the committed table is not the generated one. A protection given as "As above" is that of the row above.
-     - ``top_control_s1`` to ``top_control_s3``, known failures (1,986 flops unnamed on this RTL), ``make control-table``
+     - ``top_control_s1`` to ``top_control_s3``, which pass with no flop unnamed, and ``make control-table``, which fails when a register is taken out of the description's tables
    * - 65
      - A flip that fails the trigger's control check cancels the candidate, ends the hold-off, takes no trigger for P frames and flags the following windows FE_UE, but the testbench's model was not told, so RETRIGGER flags and later records differed from it.
      - medium
      - The testbench tells the model of the failure with the port cycle of the word then in the hit stage. The model flags only triggers taken from that cycle on, because slots already held are not affected, and its check of an ABORTED record leaves out the flags that the test takes from the block.
-     - ``top_control_s1`` to ``top_control_s3`` (with ``+trigger``), known failures (the trigger's count pulses still shift later event numbers)
+     - ``top_control_s1`` to ``top_control_s3`` (with ``+trigger``), which pass
    * - 66
      - A slot freed by an ABORTED record while its window is still open: the specification did not say which words it stops freezing, nor whether it keeps capturing, and the model lifted the freeze 24 cycles later than the block.
      - high
@@ -533,22 +533,22 @@ These cases come from top-level tests that drive only the block's ports. The rec
      - Two triggers 10 frames apart at W = 2,048 and P = 1,024 with the write-address channel held for 70,000 cycles. The first readout runs on at the pause limit and ends, then the lifting schedule's drain waits above the FIFO's high-water mark with no age rule, so the queued window starts 5,491 frames old. It is ended by the age test and then by the progress guard, and its record comes out ABORTED with UE 2.
      - high
      - Every stage that can hold the next readout's start (the drain, the feature pass and the coder) pauses only while the waiting window can still be read before it is 4,032 frames old.
-     - ``top_queued_age_stall``, ``capture_drain_hold``, which fail on the RTL before the mend and pass after it
+     - ``top_queued_age_stall``, ``capture_drain_hold``, which fail on the RTL before the mend and pass after it. ``top_queued_age_drain``, ``top_queued_age_coder`` and ``top_queued_age_bursts`` move the second trigger and the stall and add one-word bursts, and were written after the mend
    * - 71
      - A window whose first frame is 4,100 frames old when its readout starts. The readout sends one sample, the schedule drains from frame W, the 5/3 engine gives no coefficient and the coder never ends the stream, so the next event's coded window becomes this record's payload and the next record is ended by the progress guard.
      - high
      - Every early end of a readout (age, bound, position or field check) ends the event in the schedule, both engines, the feature pass and the coder, with its last coefficient marked uncorrectable. The schedule counts the slot position itself, cuts the window to the 32-frame group of the last sample (at least 256 frames), pads it with zero samples and drains it as usual (design description, Lifting schedule and 5/3 engine).
-     - ``top_early_end_next_exact``, ``dwt53_early_end`` and ``dwt97_early_end``, which fail on the RTL before the mend and pass after it
+     - ``top_early_end_next_exact``, ``dwt53_early_end`` and ``dwt97_early_end``, which fail on the RTL before the mend and pass after it. ``top_one_word_next_exact`` ends a readout by one-word frames with an event queued behind it, and was written after the mend
    * - 72
      - 3,500 one-word frames (tag 15 stuck) right after a W = 2,048 window is captured. The ring overwrites frames that the readout has not yet read, and the record is published unflagged with a wrong window from its frame 1,235 on.
      - high
      - A running readout whose next frame has aged past what the ring still holds ends with a sample marked uncorrectable, so the record is flagged WINDOW_UE and unclassified.
-     - ``top_one_word_frames``, ``capture_short_frames``, which fail on the RTL before the mend and pass after it
+     - ``top_one_word_frames``, ``capture_short_frames``, which fail on the RTL before the mend and pass after it. ``top_one_word_inside`` starts the one-word frames inside the window and ``top_one_word_next_exact`` with an event queued behind the readout, and both were written after the mend
    * - 73
      - A candidate qualifies after its window has ended (COINC_WINDOW 65,535, W = 256), with a lost word inside the window and a later frame error before the qualification. The record has no FRAME_ERR.
      - medium
      - The trigger keeps the frame errors of every frame that a window taken at the qualification can still reach, not only the latest one.
-     - ``top_frame_err_late_window``, fails on the RTL before its mend and passes after it
+     - ``top_frame_err_late_window``, fails on the RTL before its mend and passes after it. ``top_frame_err_window_edges``, ``top_frame_err_queued`` and ``top_frame_err_watchdog`` place the lost word at the window's edges, in a queued window and in a window padded by the watchdog, and were written after the mend
    * - 74
      - Two triggers qualify in one frame, the second at channel 10 to 15, and a large sample of a channel that both snapshots still wait for follows in the next frame after both captures end. The second slot takes that channel's mean square after the large sample, so its record loses the channel's first arrival.
      - medium
@@ -558,7 +558,7 @@ These cases come from top-level tests that drive only the block's ports. The rec
      - An IRQ_STATUS clear or a COUNTERS_CLEAR accepted in the cycle of the RECORD, DESC_ERR or WATCHDOG cause. The bit is cleared and RECORDS, DROP_DESC_ERR, DROPS and WATCHDOG read 0, because the write is executed a cycle after its acceptance and the increment held for that cycle is dropped.
      - medium
      - Every interrupt bit and counter is split against a clear at the port cycle in which the write is accepted.
-     - ``top_clear_same_cycle``, and the clear race of ``regfile_s1`` for every cause and counter, both fail on the RTL before the mend and pass
+     - ``top_clear_same_cycle``, and the clear race of ``regfile_s1`` for every cause and counter, both fail on the RTL before the mend and pass. ``top_clear_before_cause`` and ``top_counters_clear_trigger`` accept the write a cycle before the cause and around a trigger's decision, and were written after the mend
    * - 76
      - A retrigger that qualifies at channel 8 makes the boundary of a pending commit that changes GAIN. The next frame's first word comes 8 cycles after the qualifying word and is conditioned at the old gain, so the first trigger after the hold-off has a wrong payload and features.
      - medium
@@ -629,3 +629,8 @@ These cases come from top-level tests that drive only the block's ports. The rec
      - medium
      - The writer's and the table's results are TMR words, one bit to a word. The readout's results and push marks are not, because with their votes the unit's worst setup slack in synthesis fell from -0.64 to -1.28 ns, so a flip there still ends one good readout flagged or skips one comparison (verification plan, Known issues). The report contents of the capture and the trigger and the poison flags of the ring reads are data registers, listed with their bit counts.
      - ``capture_control`` flips one and two copies of the writer's and the table's result words during a readout, and it does not elaborate on the RTL before the mend
+   * - 90
+     - A flip of the readout's registered pause verdict (``pause_ok_reg``) holds the readout or the drain for a cycle that the pause rule forbids, or sends a sample or a drain slot while ``pay_hwm`` is high.
+     - medium
+     - The verdict is a TMR word rewritten every cycle (``u_capture.u_readout.u_pause``).
+     - ``capture_field_copies`` flips one copy of the verdict in each of its twelve rounds and requires one TMR_FIX count per flip
