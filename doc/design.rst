@@ -633,30 +633,7 @@ No flip of these registers can hold a unit, because each value is replaced in th
 
 Memory identifiers for the error log are in ``crs_defs.vh`` (``CRS_MEM_*``) and listed in the interface specification. A unit with several memories of one kind numbers them upward from its base.
 
-Every unit's error port takes its counts from a ``crs_err_tally``, except the 9/7 engine's, which keeps its own tally words. These words are listed with each unit, and the register file keeps the log in a ``crs_err_log``. The log's registers are listed below, relative to each instance. None of them decides a step of an event or a record. The log's pointers, count, holding stage and OVERFLOW live from one report to the next without protection, so they do not meet the control-state rule.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 16 44
-
-   * - Registers (below each ``crs_err_log``)
-     - Protection
-     - Reason and effect of an upset
-   * - ``head_reg``, ``tail_reg``, ``count_reg``
-     - None
-     - The log's read and write positions and its count, held for ever. A flip shows a wrong count, repeats or loses entries, and can overwrite unread entries or drop reports as if the log were full
-   * - ``first_valid_reg``, ``first_old_reg``, ``second_valid_reg``
-     - None
-     - Reports waiting in the holding stage and their order. A flip adds, loses or reorders one report
-   * - ``overflow_reg``
-     - None
-     - ERRLOG_STATUS.OVERFLOW, held until software clears it. A flip sets or clears it without cause
-   * - ``first_entry_reg``, ``second_entry_reg``
-     - None, report data
-     - A flip misaddresses one log entry or changes its UE bit
-   * - ``overflow_event_reg``, ``ce_count_reg``, ``ue_count_reg``
-     - None, report counts and pulses
-     - A flip adds or loses counts of CE or UE, or raises one OVERFLOW cause
+Every unit's error port takes its counts from a ``crs_err_tally``, except the 9/7 engine's, which keeps its own tally words. These words are listed with each unit, and the register file keeps the log in a ``crs_err_log``, whose registers are listed with those of the register file.
 
 Register file
 -------------

@@ -2557,18 +2557,8 @@
       //   16 * band + channel: wildcard or part of a name
       //   16 * level + channel: wildcard or part of a name
       //   [2]: wildcard or part of a name
-      //   ce_count_reg below each crs_err_log: names no flop of the elaborated design
-      //   count_reg below each crs_err_log: names no flop of the elaborated design
-      //   first_old_reg below each crs_err_log: names no flop of the elaborated design
-      //   first_valid_reg below each crs_err_log: names no flop of the elaborated design
-      //   head_reg below each crs_err_log: names no flop of the elaborated design
-      //   overflow_event_reg below each crs_err_log: names no flop of the elaborated design
-      //   overflow_reg below each crs_err_log: names no flop of the elaborated design
-      //   second_valid_reg below each crs_err_log: names no flop of the elaborated design
-      //   tail_reg below each crs_err_log: names no flop of the elaborated design
       //   u_feature.u_energy.u_errq: names no flop of the elaborated design
       //   u_record.u_plan.g_length_copy[0]: instance or port, not a register
       //   u_trigger.hit_over.hit_*: names no flop of the elaborated design
-      //   ue_count_reg below each crs_err_log: names no flop of the elaborated design
       // flops of the elaborated design that no row names (0):
 `define CTL_UNCOVERED 0
