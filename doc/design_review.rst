@@ -332,7 +332,7 @@ These cases were not found by a review. They come from the known issues of earli
    * - 53
      - A scrub correction of a macro was dropped while a walker's correction waited in the macro's one write-back register, so the word waited a whole pass (tree bank 1's first macro swept in 729,088 cycles against its bound of 525,056). A flop array lost a user read's correction that came in the same cycle as a scrub correction in the same way.
      - medium
-     - A macro's scrub read waits behind a held write-back, and a flop array has a second write-back register and port for user-read corrections, so both corrections of one cycle are written back in the next. A macro's user-read correction that finds the scrubber's write-back held is still dropped and is corrected by its next read or the next sweep (verification plan, Known issues).
+     - A macro's scrub read waits behind a held write-back, and a flop array has a second write-back register and port for user-read corrections, so both corrections of one cycle are written back in the next. A macro's user-read correction that finds both write-back registers held and cannot evict the scrubber's correction marks its block for a rescan (case 87).
      - ``top_scrub_traffic`` (every memory inside its own bound), ``edac_s1``, ``edac_s2`` and ``edac_fix_pair`` with the bound checker's write-back assertions.
    * - 54
      - ``top_scrub_traffic`` with its flips 12 cycles later gave records that differ from the reference model from its 43rd event on, in the trigger, retrigger and expired-candidate counts among other fields.
