@@ -327,8 +327,8 @@ These cases were not found by a review. They come from the known issues of earli
    * - 52
      - One flipped bit of the payload FIFO's read pointer, of a skid buffer's head or of the descriptor send state has no check, and it stays. The FIFO then hands every later event's words out of place, or the descriptor stream stops and the writer never frees a slot.
      - high
-     - The FIFO pointers and count, both skid buffers' positions and the descriptor send sequencer are TMR words voted every cycle. The planner's pointers and state, the per-slot flags, the descriptor sequencer in ``crs_record`` and the AXI writer's queues still have no check, and the design description lists each with its effect (Record writer).
-     - ``record_tmr`` flips one or two bits of every TMR word of the writer, the new ones included, and requires every record unchanged and one ``tmr_fix`` pulse per flip. The remaining registers are not covered and stay in the verification plan's known issues.
+     - The FIFO pointers and count, both skid buffers' positions and the descriptor send sequencer are TMR words voted every cycle, and the planner's pointers and state, the per-slot flags, the descriptor sequencer in ``crs_record`` and the AXI writer's queues are TMR words too (design description, Record writer).
+     - ``record_tmr`` flips one or two bits of every TMR word of the writer, the new ones included, and requires every record unchanged and one ``tmr_fix`` pulse per flip.
    * - 53
      - A scrub correction of a macro was dropped while a walker's correction waited in the macro's one write-back register, so the word waited a whole pass (tree bank 1's first macro swept in 729,088 cycles against its bound of 525,056). A flop array lost a user read's correction that came in the same cycle as a scrub correction in the same way.
      - medium
