@@ -312,8 +312,8 @@ These cases were not found by a review. They come from the known issues of earli
    * - 49
      - The readout queue, the pad registers, the poisoned-word table and the capture's start registers (``cap_ready_reg``, ``cap_first_seq_reg``) still have no check bits and live across events.
      - medium
-     - None yet (verification plan, Known issues).
-     - Not covered.
+     - The readout queue and the capture's start state (``u_cap_ready``, ``u_ready_wait``, ``u_cap_first_seq``) are TMR words, the pad registers and the poisoned-word table carry parity, and the trigger reads a copy of the first frame that is compared with its TMR word in every cycle (design description, Capture buffer).
+     - ``capture_control`` flips the start words, the poisoned-word table and the first-frame copy, and clears a queue whose count was flipped in all three copies. The pad registers are flipped only as rows that ``top_control_s1`` to ``top_control_s3`` draw from.
    * - 50
      - One flipped bit in a control register that has no check bits, at a random cycle of an event under back-to-back traffic with payload backpressure, gives a record that differs from the reference model with no flag, or stops records for good. Seen cases: the 9/7 engine's step state (``u_dwt97.head_reg``, ``count_reg``) and the band energies' pass state (``u_feature.u_energy.pass_state_reg``) give wrong energy ratios (descriptor word 24), the capture's pending mask (``u_capture.pend_reg``) a wrong feature word, the tree walker's continuation, root FIFO and its pointers and count (``u_tree.u_walker.cont_reg``, ``root_count_reg``) a wrong class and margin, the payload FIFO's skid pointers (``u_record.u_pay_fifo.skid_head_reg``, ``skid_tail_reg``) a wrong payload in that record and every later one, and four of nine hangs, where no record came for 100,000 cycles, are put down to the 5/3 level schedule (``u_dwt53.u_levels.avail_reg``, ``pairs_reg``). The design description names these registers as unprotected and says that an upset there can corrupt a record without a flag, and that none of them can hold a unit for ever.
      - high
