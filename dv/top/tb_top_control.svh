@@ -198,6 +198,7 @@
     int position;
     int copy;
     longint unsigned cycle;
+    longint unsigned time_frame;
     int trigger;
     int event_index;
   } ctl_flip_t;
@@ -337,6 +338,7 @@
       join_none
     end
     flip.cycle = u0.cycle;
+    flip.time_frame = u0.u_dut.u_timebase.time_frame;
     flip.trigger = crs_model_expected_count(u0.model) - 1;
     $display("control: event %0d, %s bit %0d%s (%s) at cycle %0d, trigger %0d", event_index, entry.name,
              flip.position, flip.copy >= 0 ? $sformatf(" of copy %0d", flip.copy) : "", ctl_kind_name[entry.kind],
@@ -348,10 +350,18 @@
     ctl_flip_t flip;
     if (flip_index < 0 || flip_index >= ctl_flips.size()) return "no flip";
     flip = ctl_flips[flip_index];
-    return $sformatf("%s bit %0d%s (%s) at cycle %0d in event %0d", ctl_registers[flip.register_index].name,
-                     flip.position, flip.copy >= 0 ? $sformatf(" of copy %0d", flip.copy) : "",
-                     ctl_kind_name[ctl_registers[flip.register_index].kind], flip.cycle, flip.event_index);
+    return $sformatf("%s bit %0d%s (%s) at cycle %0d (frame time %0d) in event %0d",
+                     ctl_registers[flip.register_index].name, flip.position,
+                     flip.copy >= 0 ? $sformatf(" of copy %0d", flip.copy) : "",
+                     ctl_kind_name[ctl_registers[flip.register_index].kind], flip.cycle, flip.time_frame,
+                     flip.event_index);
   endfunction
+
+  // the data test, and +exact, which asks every record of it to equal the model
+  bit ctl_data_mode = 0;
+  bit ctl_data_exact = 0;
+  int ctl_data_diffs = 0;
+  bit ctl_running = 0;
 
   localparam int CTL_EQUAL = 0;
   localparam int CTL_FLAGGED = 1;
@@ -360,8 +370,133 @@
   localparam int CTL_HUNG = 4;
   localparam int CTL_UNSEEN = 5;
 
-  // The flips that could have reached a record: made before it was checked, while its own trigger, the one before
-  // or the one after was the latest
+  // what a flip may do to the records in its scope
+  localparam int CTL_EXACT = 0;
+  localparam int CTL_MAY_FLAG = 1;
+  localparam int CTL_MAY_CHANGE = 2;
+  string ctl_mode_name[3] = '{"no record", "a flag on", "a change of"};
+
+  localparam int CTL_FRAME = 16;
+  localparam int CTL_W = 256;
+  localparam int CTL_P = 128;
+  localparam int CTL_COINC = 64;
+  // frames of slack between the model, which takes a trigger at the ADC port, and the block's own stages
+  localparam int CTL_SLACK = 4;
+  localparam int CTL_POISON_FRAMES = 4104;
+
+  // the cycle at which the model took each trigger of the segment
+  longint unsigned ctl_trigger_cycle[$];
+
+  int ctl_taken;
+
+  always @(posedge clk)
+    if (ctl_running && u0.model != null) begin
+      ctl_taken = crs_model_expected_count(u0.model);
+      if (ctl_taken < ctl_trigger_cycle.size()) ctl_trigger_cycle.delete();
+      while (ctl_trigger_cycle.size() < ctl_taken) ctl_trigger_cycle.push_back(u0.cycle);
+    end
+
+  // Registers that hold the samples of one frame on their way to the capture rings, or the hit of one frame: the
+  // event that holds their data is the one whose window contains the flipped frame, which can be the next trigger
+  // when the flip falls in its pretrigger.
+  function automatic bit ctl_frame_data(string name);
+    return name.substr(0, 11) == "u_front_end." || name.substr(0, 9) == "u_trigger." ||
+           name == "u_capture.write_addr_reg";
+  endfunction
+
+  function automatic bit ctl_capture_writer(string name);
+    return name.substr(0, 9) == "u_capture." && name.substr(0, 19) != "u_capture.u_readout.";
+  endfunction
+
+  // Triggers taken before the flip whose record had not been checked by then, and those the model takes within the
+  // slack after it. An unrecorded trigger older than the last record before the flip was dropped.
+  function automatic void ctl_in_flight(ctl_flip_t flip, output int first, output int last);
+    first = 0;
+    last = -1;
+    foreach (u0.verdicts[v]) if (u0.verdicts[v].cycle <= flip.cycle && u0.verdicts[v].index >= first)
+      first = u0.verdicts[v].index + 1;
+    foreach (ctl_trigger_cycle[i]) if (ctl_trigger_cycle[i] <= flip.cycle + CTL_SLACK * CTL_FRAME) last = i;
+  endfunction
+
+  // the model's timestamp of a trigger, the time of its first-hit frame; the window starts P frames before it
+  localparam int CTL_FRAME_SLACK = 1;
+
+  function automatic longint ctl_first_hit(int index);
+    longint desc[32];
+    longint care[32];
+    int outcome;
+    logic [63:0] word;
+    void'(crs_model_get_expected(u0.model, index, desc, care, outcome));
+    word = desc[1];
+    return longint'(word[47:0]);
+  endfunction
+
+  function automatic int ctl_last_taken_by(longint unsigned cycle);
+    int last = -1;
+    foreach (ctl_trigger_cycle[i]) if (ctl_trigger_cycle[i] <= cycle) last = i;
+    return last;
+  endfunction
+
+  // The records a flip may touch, triggers first to last, and how. TMR copies, corrected single flips, outvoted
+  // lanes and control registers without a check leave every record exact. A data register may change the record of
+  // the event that held it. A failed check bit may flag the events in flight and the next trigger, because a
+  // register of an idle unit is checked when the next event uses it. The Errors table of the interface
+  // specification widens that for the trigger check (windows that reach back to it) and the capture writer (reads in
+  // the next 4,104 frames).
+  function automatic void ctl_scope(int flip_index, output int mode, output int first, output int last);
+    ctl_flip_t flip = ctl_flips[flip_index];
+    ctl_register_t entry = ctl_registers[flip.register_index];
+    first = 0;
+    last = -1;
+    mode = CTL_EXACT;
+    if (entry.kind == CTL_TMR || entry.kind == CTL_SECDED) return;
+    if (entry.group == CTL_DATA) begin
+      if (entry.kind != CTL_NONE || ctl_data_exact) return;
+      mode = CTL_MAY_CHANGE;
+      if (ctl_frame_data(entry.name)) begin
+        foreach (ctl_trigger_cycle[i]) begin
+          longint first_hit = ctl_first_hit(i);
+          if (last < 0 && longint'(flip.time_frame) + CTL_FRAME_SLACK >= first_hit - CTL_P &&
+              longint'(flip.time_frame) < first_hit - CTL_P + CTL_W + CTL_FRAME_SLACK) begin
+            first = i;
+            last = i;
+          end
+        end
+      end else ctl_in_flight(flip, first, last);
+      return;
+    end
+    if (entry.kind == CTL_NONE) return;
+    mode = CTL_MAY_FLAG;
+    ctl_in_flight(flip, first, last);
+    if (ctl_trigger_check(entry)) begin
+      if (first > last) first = ctl_last_taken_by(flip.cycle) + 1;
+      last = ctl_last_taken_by(flip.cycle + (2 * CTL_P + CTL_COINC + CTL_SLACK) * CTL_FRAME);
+    end else if (ctl_capture_writer(entry.name)) begin
+      if (first > last) first = ctl_last_taken_by(flip.cycle) + 1;
+      last = ctl_last_taken_by(flip.cycle + (CTL_POISON_FRAMES + CTL_P + CTL_COINC + CTL_SLACK) * CTL_FRAME);
+    end else begin
+      if (first > last) first = ctl_last_taken_by(flip.cycle) + 1;
+      last = ctl_last_taken_by(flip.cycle) + 1;
+      if (last >= ctl_trigger_cycle.size()) last = ctl_trigger_cycle.size() - 1;
+    end
+  endfunction
+
+  function automatic string ctl_scope_text(int flip_index);
+    int mode;
+    int first;
+    int last;
+    ctl_scope(flip_index, mode, first, last);
+    if (mode == CTL_EXACT) return "may change no record";
+    if (first > last) return $sformatf("may make %s no record (no event held it)", ctl_mode_name[mode]);
+    if (first == last)
+      return $sformatf("may make %s trigger %0d (taken at cycle %0d, first hit at frame time %0d)",
+                       ctl_mode_name[mode], first, ctl_trigger_cycle[first], ctl_first_hit(first));
+    return $sformatf("may make %s triggers %0d to %0d (taken at cycles %0d to %0d)", ctl_mode_name[mode], first, last,
+                     ctl_trigger_cycle[first], ctl_trigger_cycle[last]);
+  endfunction
+
+  // flips made before a record was checked while its own trigger, the one before or the one after was the
+  // latest, listed with a failed record so that its case can be replayed
   function automatic void ctl_candidates(verdict_t verdict, ref int found[$]);
     found.delete();
     foreach (ctl_flips[f])
@@ -381,37 +516,46 @@
     return pick;
   endfunction
 
-  // outcomes per protection kind over every segment, and the silent differences
+  // outcomes per protection kind over every segment, and the records no flip may have changed
   int ctl_tally[CTL_KINDS][5];
   int ctl_hangs = 0;
   int ctl_silent = 0;
+  int ctl_unexplained = 0;
   int ctl_records = 0;
-
+  // Equal to the model in every field it cares about. The model leaves the UE flags free in this test, but a UE
+  // flag it did not expect comes with UNCLASSIFIED and class 15, which it does compare. An ABORTED record skips that
+  // comparison, so it is never equal.
   function automatic bit ctl_quiet(verdict_t verdict);
-    return verdict.differences == 0 && (int'(verdict.flags) & CTL_TREE) == 0;
+    return verdict.differences == 0 && verdict.word < 0 && !verdict.flags[FLAG_ABORTED];
   endfunction
 
-  // Each record is judged against the model: equal, flagged (an accepted flag of the blamed register, with class 15
-  // and UNCLASSIFIED) or a silent difference. A record that is not equal is put down to one of its candidate flips,
-  // and a flip's outcome is the worst of the records put down to it, or equal when there is none.
-  // in the data test a difference in the flipped event's record is counted and printed, not failed, unless
-  // +exact asks for every record to equal the model
-  bit ctl_data_mode = 0;
-  bit ctl_data_exact = 0;
-  int ctl_data_diffs = 0;
+  function automatic string ctl_difference(verdict_t verdict);
+    return verdict.word >= 0 ? $sformatf("descriptor word %0d expected %016h seen %016h", verdict.word,
+                                         verdict.expected, verdict.seen) : verdict.first;
+  endfunction
 
+  // Each record is equal to the model, flagged (an accepted flag of the flipped register, with class 15 and
+  // UNCLASSIFIED) or silently different. A record that is not equal must lie in the scope of a flip that allows
+  // it: a data flip for any difference, a failed check for a flag. A data flip changes one record at most.
   function automatic void ctl_judge(int hung = -1);
     int outcome[int];
+    int changed[int];
+    int mode[int];
+    int first[int];
+    int last[int];
     logic [31:0] last_event = 0;
     bit have_last = 0;
-    foreach (ctl_flips[f]) outcome[f] = CTL_UNSEEN;
+    foreach (ctl_flips[f]) begin
+      outcome[f] = CTL_UNSEEN;
+      changed[f] = 0;
+      ctl_scope(f, mode[f], first[f], last[f]);
+    end
     if (hung >= 0) outcome[hung] = CTL_HUNG;
 
     for (int v = 0; v < u0.verdicts.size(); v++) begin
       verdict_t verdict = u0.verdicts[v];
       int found[$];
-      int flip_index;
-      int accepted;
+      int flip_index = -1;
       int result;
       string listed = "";
       check(!have_last || verdict.event_number > last_event,
@@ -419,31 +563,46 @@
       last_event = verdict.event_number;
       have_last = 1;
       ctl_records++;
-      ctl_candidates(verdict, found);
-      flip_index = ctl_blame(found);
-      accepted = flip_index >= 0 ? ctl_registers[ctl_flips[flip_index].register_index].flags : CTL_UE;
-      if ((int'(verdict.flags) & accepted) != 0 && verdict.flags[FLAG_UNCLASSIFIED] && verdict.class_id == 4'hF)
-        result = CTL_FLAGGED;
-      else if (ctl_quiet(verdict)) result = CTL_EQUAL;
-      else result = CTL_SILENT;
+      if (ctl_quiet(verdict)) continue;
 
-      if (result == CTL_SILENT && ctl_data_mode && !ctl_data_exact && flip_index >= 0) begin
-        ctl_data_diffs++;
-        $display("data: trigger %0d (event %0d) differs after %s: %s", verdict.index, verdict.event_number,
-                 ctl_describe(flip_index), verdict.word >= 0 ? $sformatf("descriptor word %0d expected %016h seen %016h",
-                                                                       verdict.word, verdict.expected, verdict.seen) :
-                                                               verdict.first);
-      end else if (result == CTL_SILENT) begin
-        ctl_silent++;
-        foreach (found[i]) if (found[i] != flip_index) listed = {listed, "; also ", ctl_describe(found[i])};
-        check_fail($sformatf({"control: silent difference in trigger %0d (event %0d), checked at cycle %0d, ",
-                              "flags %04h class %0d: %s; flip %s%s"}, verdict.index, verdict.event_number,
-                             verdict.cycle, verdict.flags, verdict.class_id,
-                             verdict.word >= 0 ? $sformatf("descriptor word %0d expected %016h seen %016h",
-                                                           verdict.word, verdict.expected, verdict.seen) :
-                                                 verdict.first, ctl_describe(flip_index), listed));
+      // the latest flip whose scope allows this record's outcome
+      foreach (ctl_flips[f]) begin
+        int flags = ctl_registers[ctl_flips[f].register_index].flags;
+        bit flagged = (int'(verdict.flags) & flags) != 0 && verdict.flags[FLAG_UNCLASSIFIED] &&
+                      verdict.class_id == 4'hF;
+        if (ctl_flips[f].cycle < verdict.cycle && verdict.index >= first[f] && verdict.index <= last[f] &&
+            (mode[f] == CTL_MAY_CHANGE || (mode[f] == CTL_MAY_FLAG && flagged)))
+          flip_index = f;
       end
-      if (result != CTL_EQUAL && flip_index >= 0 && (outcome[flip_index] == CTL_UNSEEN || result > outcome[flip_index]))
+      if (flip_index >= 0) begin
+        int flags = ctl_registers[ctl_flips[flip_index].register_index].flags;
+        result = (int'(verdict.flags) & flags) != 0 && verdict.flags[FLAG_UNCLASSIFIED] && verdict.class_id == 4'hF ?
+                 CTL_FLAGGED : CTL_SILENT;
+        changed[flip_index]++;
+        if (mode[flip_index] == CTL_MAY_CHANGE) begin
+          ctl_data_diffs++;
+          $display("data: trigger %0d (event %0d) differs after %s, which %s: %s", verdict.index,
+                   verdict.event_number, ctl_describe(flip_index), ctl_scope_text(flip_index), ctl_difference(verdict));
+          check(changed[flip_index] == 1,
+                $sformatf("data: %s changed a second record, trigger %0d (event %0d): %s", ctl_describe(flip_index),
+                          verdict.index, verdict.event_number, ctl_difference(verdict)));
+        end
+      end else begin
+        ctl_candidates(verdict, found);
+        flip_index = ctl_blame(found);
+        result = CTL_SILENT;
+        if (verdict.flags[FLAG_UNCLASSIFIED] && verdict.class_id == 4'hF && (int'(verdict.flags) & CTL_TREE) != 0)
+          result = CTL_FLAGGED;
+        else ctl_silent++;
+        ctl_unexplained++;
+        foreach (found[i]) listed = {listed, $sformatf("; %s, which %s", ctl_describe(found[i]), ctl_scope_text(found[i]))};
+        check_fail($sformatf({"control: %s record of trigger %0d (event %0d) in seed %0d, checked at cycle %0d, ",
+                              "flags %04h class %0d: %s; no flip may change it%s"},
+                             result == CTL_FLAGGED ? "flagged" : "changed", verdict.index, verdict.event_number, seed,
+                             verdict.cycle, verdict.flags, verdict.class_id, ctl_difference(verdict),
+                             found.size() > 0 ? listed : "; no flip near it"));
+      end
+      if (flip_index >= 0 && (outcome[flip_index] == CTL_UNSEEN || result > outcome[flip_index]))
         outcome[flip_index] = result;
     end
 
@@ -470,7 +629,6 @@
 
   // The unit's cycle watchdog ends the run with $fatal, so the flips since the last record and the summary so far
   // are printed just before it would fire.
-  bit ctl_running = 0;
 
   task automatic ctl_watch_stall();
     while (ctl_running) begin
@@ -489,7 +647,7 @@
 
   // the block as the test runs it: W 256, P 128, hold-off 264 frames, a 16-tree bank and payload backpressure
   task automatic ctl_bring_up();
-    bring_up(256, 128, 16);
+    bring_up(CTL_W, CTL_P, 16);
     u0.set_holdoff(264);
     u0.commit_ok();
     u0.observed_flags = CTL_UE | CRS_ABORTED_FLAG;
@@ -584,7 +742,8 @@
     ctl_run(0);
   endtask
 
-  // data registers, one flip per event: no hang, and every record but the flipped event's equal to the model
+  // data registers, one flip per event: no hang, and every record but the one of the event that held the data equal
+  // to the model
   task automatic test_control_data();
     ctl_run(1);
     $display("data: %0d records of flipped events differ from the model", ctl_data_diffs);
@@ -660,8 +819,8 @@
     u0.keep_verdicts = 0;
 
     ctl_summary();
-    $display("control: %0d segments, %0d records judged, %0d silent differences, %0d hangs", ctl_segments,
-             ctl_records, ctl_silent, ctl_hangs);
+    $display("control: %0d segments, %0d records judged, %0d outside every flip's scope (%0d of them unflagged), %0d hangs",
+             ctl_segments, ctl_records, ctl_unexplained, ctl_silent, ctl_hangs);
     $display("control: TMR_FIX %0d in all for %0d flipped TMR copies, CE %0d and UE %0d in all", ctl_tmr_fix,
              ctl_tmr_flips, ctl_ce, ctl_ue);
     $display("control: %0d cycles above the high-water mark, cycle watchdog of %0d cycles never fired", hwm_cycles,
