@@ -404,6 +404,11 @@
            name == "u_capture.write_addr_reg";
   endfunction
 
+  function automatic bit ctl_read_stage(string name);
+    int n = name.len();
+    return n >= 12 && name.substr(n - 12, n - 1) == ".s2_data_reg" && name.substr(0, 11) != "u_front_end.";
+  endfunction
+
   function automatic bit ctl_capture_writer(string name);
     return name.substr(0, 9) == "u_capture." && name.substr(0, 19) != "u_capture.u_readout.";
   endfunction
@@ -449,9 +454,12 @@
     first = 0;
     last = -1;
     mode = CTL_EXACT;
-    if (entry.kind == CTL_TMR || entry.kind == CTL_SECDED) return;
+    if (entry.kind == CTL_TMR) return;
+    // A memory wrapper's read stage holds the decoded word for its user, which takes it unchecked. The front end's
+    // state arrays give their user a vote of three copies instead.
+    if (entry.kind == CTL_SECDED && !(entry.group == CTL_DATA && ctl_read_stage(entry.name))) return;
     if (entry.group == CTL_DATA) begin
-      if (entry.kind != CTL_NONE || ctl_data_exact) return;
+      if ((entry.kind != CTL_NONE && !ctl_read_stage(entry.name)) || ctl_data_exact) return;
       mode = CTL_MAY_CHANGE;
       if (ctl_frame_data(entry.name)) begin
         foreach (ctl_trigger_cycle[i]) begin
