@@ -836,7 +836,15 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - Oldest held event not written within the progress guard's limit
      - UE counted once and raised, entry logged with memory ID 60 and the slot as address. The event is ended by an event clear, or dropped when its readout never started (Control state).
 
-CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, every time-out of the band energy pass, every readout ended by its bound or checks, every failed check of the 9/7 level state, every action of the coder's end guard and every failed control check of the trigger or the capture. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. COUNTERS_CLEAR leaves the log's entries. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. A macro writes a word corrected by a user read back in a later cycle without an access. When corrections of two other words are still waiting, the scrubber reads the word's block of 64 words again in cycles that the sweep leaves free, also while SCRUB_EN is 0, and writes the word back, so no correction is dropped. That read counts the word once more in CE and logs it. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+CE and UE count every read that finds an error, by a user or by the scrubber, as given below for memory words. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, every time-out of the band energy pass, every readout ended by its bound or checks, every failed check of the 9/7 level state, every action of the coder's end guard and every failed control check of the trigger or the capture. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. COUNTERS_CLEAR leaves the log's entries. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. A macro writes a word corrected by a user read back in a later cycle without an access. When corrections of two other words are still waiting, the scrubber reads the word's block of 64 words again in cycles that the sweep leaves free, also while SCRUB_EN is 0, and writes the word back, so no correction is dropped. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+
+A memory word with a single-bit error is counted in CE and logged by the first read that returns it. Every flip that is still in its word when a read by a user or by the scrubber reaches it is therefore counted at least once, and the sweep reaches every word within the bound above. A flip in a word that is rewritten before any read reaches it is not counted. A read that returns the word after the read that found it and before its corrected word is written back counts and logs it once more, and no read after the write-back or after a write of new data does. Such a read is one of these:
+
+* A user read of the word, or on a flop array a scrub read of it, in the cycles until the write-back of a correction of the word. On a flop array a user read and a scrub read of the word in the same cycle are both counted.
+* On a macro, the scrubber's second read of a word whose scrub correction was displaced by a user read's correction of another word before its write-back.
+* On a macro, the rescan read of a word whose correction found both write-back registers holding corrections of other words and so marked its block, or found the block already marked, instead of being held. Each such correction leads to at most one rescan read of the word while the flip is still in it.
+
+A word with an uncorrectable error stays so until it is rewritten, and it is counted in UE and logged at every read until then, including every rescan read of its block.
 
 Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 55 name register groups with check bits, 56 names the time-out of the band energy pass, 57 the bound and checks of the capture readout, 58 the check of the 9/7 level state, 59 the coder's end guard and 60 the record writer's progress guard. Identifiers 23, 39, 47, 61, 62 and 63 name the control checks of the units. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
 
