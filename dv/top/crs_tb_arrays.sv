@@ -10,6 +10,9 @@ package crs_tb_arrays_pkg;
   localparam int ARRAY_FLIP_ALL = 1;
   localparam int ARRAY_SCAN = 2;
   localparam int ARRAY_FORGET = 3;
+  localparam int ARRAY_WATCH = 4;
+  localparam int ARRAY_MEASURE = 5;
+  localparam int ARRAY_UNWATCH = 6;
 
   // a command is taken by the array it names (or by all, for -1) when command_epoch changes
   int command_kind = ARRAY_SCAN;
@@ -23,6 +26,17 @@ package crs_tb_arrays_pkg;
   int unswept[int];
   int restored[int];
   int pending[int];
+
+  // watched macro words, keyed by array * 4096 + address: the reads that found one or two bits differing from
+  // the word as it was before its flips or as last written, and the bits differing at the last ARRAY_MEASURE
+  int watch_found_ce[int];
+  int watch_found_ue[int];
+  int watch_found_worse[int];
+  int watch_distance[int];
+
+  function automatic int watch_key(int array, int address);
+    return array * 4096 + address;
+  endfunction
 
   task automatic post(int kind, int array, int address, int bit_index);
     command_kind = kind;
@@ -88,6 +102,7 @@ module crs_tb_flop_array #(
           flipped_value.delete();
           corrected_value.delete();
         end
+        ARRAY_WATCH, ARRAY_MEASURE, ARRAY_UNWATCH: ;
         default: begin
           int still;
           int exact;
@@ -108,7 +123,15 @@ module crs_tb_flop_array #(
 
 endmodule
 
-module crs_tb_macro_array ();
+module crs_tb_macro_array (
+    input logic clock,
+    input logic enable,
+    input logic write,
+    input logic read,
+    input logic [10:0] address,
+    input logic [63:0] merged,
+    input logic [63:0] stored
+);
   import crs_tb_arrays_pkg::*;
 
   localparam int WIDTH = 64;
@@ -132,6 +155,25 @@ module crs_tb_macro_array ();
     flipped_value[address] = RM_IHPSG13_1P_2048x64_c2_bm_bist.storage[address];
   endtask
 
+  // A watched word's reads through the functional port, and its writes, which set the value it is read against.
+  // The port is sampled at the falling edge, where the access of the next rising edge is settled and the storage
+  // still holds the word that it reads.
+  logic [WIDTH-1:0] watched_value[int];
+
+  always @(negedge clock) begin
+    if (watched_value.num() != 0 && enable && watched_value.exists(int'(address))) begin
+      if (write) begin
+        watched_value[int'(address)] = merged;
+      end else if (read) begin
+        int distance;
+        distance = $countones(stored ^ watched_value[int'(address)]);
+        if (distance == 1) watch_found_ce[watch_key(index, int'(address))]++;
+        else if (distance == 2) watch_found_ue[watch_key(index, int'(address))]++;
+        else if (distance > 2) watch_found_worse[watch_key(index, int'(address))]++;
+      end
+    end
+  end
+
   always @(command_epoch) begin
     if (command_array == index || command_array < 0) begin
       case (command_kind)
@@ -141,6 +183,17 @@ module crs_tb_macro_array ();
           flipped_value.delete();
           corrected_value.delete();
         end
+        ARRAY_WATCH: begin
+          watched_value[command_address] = RM_IHPSG13_1P_2048x64_c2_bm_bist.storage[command_address];
+          watch_found_ce[watch_key(index, command_address)] = 0;
+          watch_found_ue[watch_key(index, command_address)] = 0;
+          watch_found_worse[watch_key(index, command_address)] = 0;
+        end
+        ARRAY_MEASURE:
+        foreach (watched_value[a])
+          watch_distance[watch_key(index, a)] =
+              $countones(RM_IHPSG13_1P_2048x64_c2_bm_bist.storage[a] ^ watched_value[a]);
+        ARRAY_UNWATCH: watched_value.delete();
         default: begin
           int still;
           int exact;
@@ -166,7 +219,15 @@ bind crs_ram_flop crs_tb_flop_array #(
     .DEPTH(DEPTH)
 ) u_array ();
 
-bind RM_IHPSG13_1P_2048x64_c2_bm_bist crs_tb_macro_array u_array ();
+bind RM_IHPSG13_1P_2048x64_c2_bm_bist crs_tb_macro_array u_array (
+    .clock(A_CLK),
+    .enable(A_MEN),
+    .write(A_WEN),
+    .read(A_REN),
+    .address(A_ADDR),
+    .merged(merged),
+    .stored(storage[A_ADDR])
+);
 
 module crs_tb_tmr_copy #(
     parameter WIDTH = 32

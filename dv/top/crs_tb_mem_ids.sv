@@ -29,6 +29,9 @@ package crs_tb_mem_ids_pkg;
   int target_reads = 0;
   int target_writes = 0;
 
+  // user reads of watched words, keyed by memory identifier * 4096 + address
+  int watched_user_reads[int];
+
   int command_flop = -1;
   int command_address = 0;
   int command_bit = 0;
@@ -134,6 +137,8 @@ module crs_tb_mem_id #(
       trace_last = '{wrapper: index, address: int'(wr_addr)};
     end
     if (target_wrapper == index && rd_valid && int'(rd_addr) == target_address) target_reads++;
+    if (rd_valid && watched_user_reads.num() != 0 && watched_user_reads.exists(MEM_ID * 4096 + int'(rd_addr)))
+      watched_user_reads[MEM_ID*4096+int'(rd_addr)]++;
     if (target_wrapper == index && wr_valid && int'(wr_addr) == target_address) target_writes++;
   end
 

@@ -126,9 +126,10 @@
   endtask
 
   // ring word of channel c holding frame seq: macro c / 2, word {c[0], seq / 4 mod 1024}
-  task automatic flip_capture(int channel, longint unsigned seq, int bits);
+  task automatic flip_capture(int channel, longint unsigned seq, int bits, bit watched = 0);
     int address = (channel % 2) * 1024 + int'((seq / 4) % 1024);
     int first = $urandom_range(63);
+    if (watched) watch_word(channel / 2, address, bits);
     flip_ring(channel / 2, address, first);
     if (bits == 2) flip_ring(channel / 2, address, (first + 1 + $urandom_range(62)) % 64);
     expect_logged(channel / 2, address, bits == 2);
@@ -273,27 +274,125 @@
     errlog_entries.delete();
     errlog_expected.delete();
     errlog_overflow_seen = 0;
+    crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_UNWATCH, -1, 0, 0);
+    crs_tb_mem_ids_pkg::watched_user_reads.delete();
+    crs_tb_arrays_pkg::watch_found_ce.delete();
+    crs_tb_arrays_pkg::watch_found_ue.delete();
+    crs_tb_arrays_pkg::watch_found_worse.delete();
+    crs_tb_arrays_pkg::watch_distance.delete();
+    burst_words.delete();
+    burst_found.delete();
   endtask
 
-  // CE and UE equal the words flipped once and twice; the log holds the first min(16, errors) of them, each matching
-  // a flip of this burst with its UE bit, and OVERFLOW is set exactly when there were more errors than places
-  task automatic check_burst(string name, int singles, int doubles);
+  // macro words flipped in a burst, each watched from before its first flip
+  typedef struct {
+    int memory;
+    int address;
+    int array;
+    int bits;
+  } burst_word_t;
+  burst_word_t burst_words[$];
+
+  // reads that found each flipped word in error, keyed by memory * 4096 + address
+  int burst_found[int];
+
+  task automatic watch_word(int memory, int address, int bits);
+    burst_word_t word;
+    word.memory = memory;
+    word.address = address;
+    word.bits = bits;
+    word.array = -1;
+    foreach (crs_tb_arrays_pkg::array_path[a]) if (macro_memory(a) == memory) word.array = a;
+    check(word.array >= 0, $sformatf("error_burst: no macro of memory %0d in the registry", memory));
+    if (word.array < 0) return;
+    crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_WATCH, word.array, address, 0);
+    crs_tb_mem_ids_pkg::watched_user_reads[memory*4096+address] = 0;
+    burst_words.push_back(word);
+  endtask
+
+  // The counting rule of the interface specification (Errors) over the watched words. CE and UE must equal the
+  // reads, by any reader, that returned a watched word with one or two bits flipped. Every flipped word must be
+  // found. With the sweep off, a single flip may be found by its user reads and by one rescan read of its block,
+  // and a double flip by each user read and each rescan of its block. A rescan needs a mark, which only a user
+  // read's correction in that block sets, so the user reads of the block's single flips bound the rescans. Every
+  // single flip must be written back by the end.
+  task automatic check_burst_reads(string name, output int expected_ce, output int expected_ue);
+    int block_single_reads[int];
+    int found_ce[$];
+    int found_ue[$];
+    int user_reads[$];
+    int extra_ce = 0;
+    int extra_ue = 0;
+    expected_ce = 0;
+    expected_ue = 0;
+    foreach (crs_tb_arrays_pkg::array_path[a])
+      if (crs_tb_arrays_pkg::array_macro[a]) crs_tb_arrays_pkg::post(crs_tb_arrays_pkg::ARRAY_MEASURE, a, 0, 0);
+    foreach (burst_words[i]) begin
+      int key = crs_tb_arrays_pkg::watch_key(burst_words[i].array, burst_words[i].address);
+      int reads = crs_tb_mem_ids_pkg::watched_user_reads[burst_words[i].memory*4096+burst_words[i].address];
+      found_ce.push_back(crs_tb_arrays_pkg::watch_found_ce[key]);
+      found_ue.push_back(crs_tb_arrays_pkg::watch_found_ue[key]);
+      user_reads.push_back(reads);
+      check(crs_tb_arrays_pkg::watch_found_worse[key] == 0,
+            $sformatf("error_burst %s: memory %0d word %0d read with more than two bits flipped", name,
+                      burst_words[i].memory, burst_words[i].address));
+      if (burst_words[i].bits == 1) begin
+        int block = burst_words[i].memory * 64 + burst_words[i].address / 64;
+        if (!block_single_reads.exists(block)) block_single_reads[block] = 0;
+        block_single_reads[block] += reads;
+      end
+    end
+    foreach (burst_words[i]) begin
+      int block = burst_words[i].memory * 64 + burst_words[i].address / 64;
+      int rescans = block_single_reads.exists(block) ? block_single_reads[block] : 0;
+      int key = crs_tb_arrays_pkg::watch_key(burst_words[i].array, burst_words[i].address);
+      string word = $sformatf("error_burst %s: memory %0d word %0d flipped %0s", name, burst_words[i].memory,
+                              burst_words[i].address, burst_words[i].bits == 2 ? "twice" : "once");
+      expected_ce += found_ce[i];
+      expected_ue += found_ue[i];
+      burst_found[burst_words[i].memory*4096+burst_words[i].address] = found_ce[i] + found_ue[i];
+      if (burst_words[i].bits == 1) begin
+        check(found_ue[i] == 0 && found_ce[i] >= 1 && found_ce[i] <= user_reads[i] + (rescans > 0 ? 1 : 0),
+              $sformatf("%s: found corrected by %0d reads and uncorrectable by %0d, with %0d user reads %s %0d",
+                        word, found_ce[i], found_ue[i], user_reads[i], "and user reads of the block's single flips",
+                        rescans));
+        check(crs_tb_arrays_pkg::watch_distance[key] == 0,
+              $sformatf("%s: %0d bits differ at the end, expected the word written back", word,
+                        crs_tb_arrays_pkg::watch_distance[key]));
+        extra_ce += found_ce[i] - 1;
+      end else begin
+        check(found_ce[i] == 0 && found_ue[i] >= 1 && found_ue[i] <= user_reads[i] + rescans,
+              $sformatf("%s: found corrected by %0d reads and uncorrectable by %0d, with %0d user reads %s %0d",
+                        word, found_ce[i], found_ue[i], user_reads[i], "and user reads of the block's single flips",
+                        rescans));
+        extra_ue += found_ue[i] - 1;
+      end
+    end
+    $display("error_burst %s: %0d watched words found by %0d corrected and %0d uncorrectable reads, %0d and %0d %s",
+             name, burst_words.size(), expected_ce, expected_ue, extra_ce, extra_ue, "of them after the first");
+  endtask
+
+  // CE and UE equal the expected counts; the log holds min(16, errors) entries, each matching a flip of this burst
+  // with its UE bit and no word more often than reads found it, and OVERFLOW is set exactly when there were more
+  // errors than places
+  task automatic check_burst(string name, int singles, int doubles, int expected_ce, int expected_ue);
     logic [31:0] corrected;
     logic [31:0] uncorrectable;
     logic [31:0] status;
     logic [31:0] value;
-    int errors = singles + doubles;
+    int errors = expected_ce + expected_ue;
     int held = errors > 16 ? 16 : errors;
     int logged_ce = 0;
     int logged_ue = 0;
-    bit seen[int];
+    int seen[int];
     u0.read_ok(CNT_CE, corrected);
     u0.read_ok(CNT_UE, uncorrectable);
     u0.read_ok(REG_ERRLOG_STATUS, status);
     $display("error_burst %s: %0d words flipped once and %0d twice, CE %0d, UE %0d, ERRLOG_STATUS %08h", name,
              singles, doubles, corrected, uncorrectable, status);
-    check(corrected == singles, $sformatf("error_burst %s: CE %0d, expected %0d", name, corrected, singles));
-    check(uncorrectable == doubles, $sformatf("error_burst %s: UE %0d, expected %0d", name, uncorrectable, doubles));
+    check(corrected == expected_ce, $sformatf("error_burst %s: CE %0d, expected %0d", name, corrected, expected_ce));
+    check(uncorrectable == expected_ue,
+          $sformatf("error_burst %s: UE %0d, expected %0d", name, uncorrectable, expected_ue));
     check(status[4:0] == held && status[8] == (errors > 16),
           $sformatf("error_burst %s: ERRLOG_STATUS %08h after %0d errors, expected %0d held and OVERFLOW %0b", name,
                     status, errors, held, errors > 16));
@@ -307,39 +406,50 @@
                                                    errlog_entries.size(), held));
     foreach (errlog_entries[i]) begin
       int match = -1;
+      int key = errlog_entries[i].memory * 4096 + errlog_entries[i].address;
+      int allowed = burst_found.exists(key) ? burst_found[key] : 1;
       foreach (errlog_expected[j])
         if (errlog_expected[j].memory == errlog_entries[i].memory &&
             errlog_expected[j].address == errlog_entries[i].address)
           match = j;
-      check(match >= 0 && !seen.exists(match),
+      check(match >= 0 && (!seen.exists(match) || seen[match] < allowed),
             $sformatf("error_burst %s: entry memory %0d word %0d %s", name, errlog_entries[i].memory,
-                      errlog_entries[i].address, match < 0 ? "matches no flip" : "logged twice"));
+                      errlog_entries[i].address, match < 0 ? "matches no flip" :
+                      $sformatf("logged more often than the %0d reads that found it", allowed)));
       if (match >= 0) begin
         check(errlog_entries[i].uncorrectable == errlog_expected[match].uncorrectable,
               $sformatf("error_burst %s: entry memory %0d word %0d has UE %0b, the word was flipped %0s", name,
                         errlog_entries[i].memory, errlog_entries[i].address, errlog_entries[i].uncorrectable,
                         errlog_expected[match].uncorrectable ? "twice" : "once"));
-        seen[match] = 1;
+        seen[match] = seen.exists(match) ? seen[match] + 1 : 1;
       end
       if (errlog_entries[i].uncorrectable) logged_ue++;
       else logged_ce++;
     end
+    check(corrected >= singles && uncorrectable >= doubles,
+          $sformatf("error_burst %s: CE %0d and UE %0d for %0d words flipped once and %0d twice", name, corrected,
+                    uncorrectable, singles, doubles));
     if (errors <= 16)
-      check(logged_ce == singles && logged_ue == doubles,
+      check(logged_ce == expected_ce && logged_ue == expected_ue,
             $sformatf("error_burst %s: %0d corrected and %0d uncorrectable entries, expected %0d and %0d", name,
-                      logged_ce, logged_ue, singles, doubles));
+                      logged_ce, logged_ue, expected_ce, expected_ue));
     u0.clear_irq((32'h1 << IRQ_ERRLOG_OVERFLOW) | (32'h1 << IRQ_CE) | (32'h1 << IRQ_UE));
     u0.flush();
   endtask
 
   // many words of one ring window, one 5/3 context array and one tree bank flipped at once, single flips in some and
-  // double in others, with the scrubber off so that every flipped word is read exactly once
+  // double in others, with the scrubber off. A 5/3 context word is read once before its rewrite. A macro word may
+  // also be read by the rescan of its block, so the macros are checked against the reads that found their words.
   task automatic test_error_burst();
     longint unsigned onset;
     int singles;
     int doubles;
+    int expected_ce;
+    int expected_ue;
     int context_array = -1;
     int channels[4] = '{2, 7, 10, 13};
+    // every rescan of a macro ends within 8,192 free cycles of its port
+    int rescan_wait = 10000;
     // the only 16-word 5/3 array holds the level-1 contexts
     int context_memory = 19;
 
@@ -366,15 +476,16 @@
     foreach (channels[i]) begin
       for (int k = 0; k < 8; k++) begin
         int bits = (k + i) % 2 + 1;
-        flip_capture(channels[i], onset + 170 + 8 * k, bits);
+        flip_capture(channels[i], onset + 170 + 8 * k, bits, 1);
         if (bits == 2) doubles++;
         else singles++;
         if (bits == 2) u0.ue_samples_allowed += 4;
       end
     end
     wait_records(1, 300000);
-    u0.wait_cycles(2000);
-    check_burst("ring window", singles, doubles);
+    u0.wait_cycles(rescan_wait);
+    check_burst_reads("ring window", expected_ce, expected_ue);
+    check_burst("ring window", singles, doubles, expected_ce, expected_ue);
 
     // 5/3 level-1 contexts in the middle of a readout, flipped while an ADC gap holds the readout at the write
     // position, so that no context word is between its read and its rewrite; each is read at its channel's next slot
@@ -404,7 +515,7 @@
       u0.u_adc.start();
       wait_records(1, 300000);
       u0.wait_cycles(2000);
-      check_burst("5/3 contexts", singles, doubles);
+      check_burst("5/3 contexts", singles, doubles, singles, doubles);
     end
 
     // tree bank: the root node of every tree of the active bank, walked once, then the bank is BAD
@@ -413,6 +524,7 @@
     doubles = 0;
     for (int t = 0; t < 64; t++) begin
       int node = u0.bank_roots[1][t];
+      watch_word(12 + node / 2048, node % 2048, t % 3 == 0 ? 2 : 1);
       flip_bank(1, node, 3 + t % 50);
       if (t % 3 == 0) begin
         flip_bank(1, node, 55 - t % 40);
@@ -425,8 +537,9 @@
     end
     impact_in(300, 3000.0, 5, 2);
     wait_records(1, 300000);
-    u0.wait_cycles(2000);
-    check_burst("tree bank", singles, doubles);
+    u0.wait_cycles(rescan_wait);
+    check_burst_reads("tree bank", expected_ce, expected_ue);
+    check_burst("tree bank", singles, doubles, expected_ce, expected_ue);
     check_bank_bad(1, "after a walk over double-flipped root nodes");
 
     u0.set_ctrl(1, 1, 1);
