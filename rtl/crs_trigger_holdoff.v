@@ -25,7 +25,8 @@ module crs_trigger_holdoff (
     output                  check_bad,
     output                  in_holdoff,
     output                  settle_done,
-    output                  settings_hold
+    output                  settings_hold,
+    output [           4:0] settings_lag
 );
 
   localparam SEQ_W = `CRS_SEQ_W;
@@ -85,6 +86,7 @@ module crs_trigger_holdoff (
 
   assign settle_done   = settle_now >= {1'b0, window_p};
   assign settings_hold = line_skip_reg != {LAG_W{1'b0}};
+  assign settings_lag  = lag_next;
 
   // A failed check restarts the count of frames after an apply, so no trigger is taken for P
   // frames, and ends the hold-off.

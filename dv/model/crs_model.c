@@ -34,6 +34,8 @@
 #define AGE_START_LIMIT 4031
 #define AGE_RUN_LIMIT 4064
 #define FRAME_WORDS 16
+/* frame starts within this many cycles of a group's first frame start join the group */
+#define GROUP_CYCLES 8
 /* cycles from the trigger decision to the readout start when no earlier event is in the readout or its drain */
 #define START_SLACK 16
 /* cycles after the previous event's slot release by which a queued readout has started */
@@ -139,6 +141,11 @@ struct crs_model {
     config_t active;
     config_t front;
     int front_pending;
+    int64_t apply_cycle;
+    int apply_stream;
+    int64_t busy_cycle;
+    int64_t group_cycle;
+    int group_open;
     int generation;
     int commit_pending;
     int64_t commit_cycle;
@@ -596,6 +603,8 @@ static void settle(crs_model_t *m, int64_t cycle)
 {
     config_t next;
 
+    if (!boundary(m))
+        m->busy_cycle = cycle;
     if (!m->commit_pending || cycle <= m->commit_cycle || !boundary(m))
         return;
     m->commit_pending = 0;
@@ -614,6 +623,10 @@ static void settle(crs_model_t *m, int64_t cycle)
     m->active = next;
     m->active_holds_bank = 1;
     m->front_pending = 1;
+    m->apply_cycle = cycle;
+    /* the boundary was made in the cycle before, by the stream, so the front end hears of the
+     * apply only at the boundary word's hit stage */
+    m->apply_stream = m->busy_cycle == cycle - 1;
     m->generation = m->generation == 255 ? 1 : m->generation + 1;
     m->apply_hold = 1;
 }
@@ -748,6 +761,7 @@ static uint64_t frame_time(crs_model_t *m, int64_t cycle)
 static void start_frame(crs_model_t *m, int64_t cycle)
 {
     int slot = (int)((m->seq + 1) % RECENT_FRAMES);
+    int joiner;
 
     if (m->frame_open)
         close_frame(m);
@@ -766,7 +780,14 @@ static void start_frame(crs_model_t *m, int64_t cycle)
         m->cap_first = m->seq;
         m->cap_alt = m->seq > 0 && m->recent[previous].seq == m->seq - 1 && cycle - m->recent[previous].cycle < 32;
     }
-    if (m->front_pending) {
+    /* a frame that joins a group whose first frame started at or after the boundary word keeps
+     * the old front-end settings (interface specification, Events) */
+    joiner = m->group_open && cycle - m->group_cycle <= GROUP_CYCLES;
+    if (!joiner) {
+        m->group_cycle = cycle;
+        m->group_open = 1;
+    }
+    if (m->front_pending && !(joiner && m->apply_stream && m->apply_cycle > m->group_cycle)) {
         m->front = m->active;
         m->front_pending = 0;
     }
@@ -1003,6 +1024,11 @@ static void reset_state(crs_model_t *m)
     decode_config(&m->shadow, &m->active);
     m->front = m->active;
     m->front_pending = 0;
+    m->apply_cycle = 0;
+    m->apply_stream = 0;
+    m->busy_cycle = INT64_MIN / 2;
+    m->group_cycle = 0;
+    m->group_open = 0;
     m->generation = 0;
     m->commit_pending = 0;
     m->commit_refused = 0;
