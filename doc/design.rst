@@ -638,7 +638,7 @@ Every unit's error port takes its counts from a ``crs_err_tally``, except the 9/
 Register file
 -------------
 
-``crs_regfile`` implements the register map of the interface specification. Reads and writes have independent paths. AW and W are accepted in either order, and every channel can be held off by its ready. A request executes in the cycle after its last handshake. The valid, started and response bits of both paths are TMR words written every cycle, so a flip never answers a request that was not taken, never loses one that was and never gives a response code other than OKAY or SLVERR. The held write address, data and strobes and the held read address are TMR words written at their handshakes, so a flip while a request waits never sends it to another register or with other data.
+``crs_regfile`` implements the register map of the interface specification. Reads and writes have independent paths. AW and W are accepted in either order, and every channel can be held off by its ready. A request executes in the cycle after its last handshake. The valid, started and response bits of both paths are TMR words written every cycle, so a flip never answers a request that was not taken, never loses one that was and never gives a response code other than OKAY or SLVERR. The held write address, data and strobes and the held read address are TMR words written at their handshakes, so a flip while a request waits never sends it to another register or with other data. The read data is held in TMR words from the cycle the read executes until RREADY takes it.
 
 ``crs_tmr_word #(WIDTH, RESET)`` has ports ``wr_en``, ``wr_data``, ``value`` (voted), ``fix`` (pulse when a correction is written back). Each copy sits in its own ``crs_tmr_copy`` instance with ``WIDTH + 1`` bits (data and even parity, or odd parity in a one-bit word, whose even parity register would equal its data register and be merged with it). The vote takes the bitwise majority of the copies whose parity holds. With only two good copies that disagree, or one good copy, the good copies decide. The voted value is written back to all three copies in the next cycle whenever a copy differs. Synthesis must keep ``crs_tmr_copy`` as a separate instance with register merging off, because the three copies are otherwise equal registers that synthesis merges. The synthesis script does this and counts the kept copies in the netlist.
 
@@ -666,9 +666,9 @@ The register file's registers are listed below with their protection.
    * - ``u_axil.u_aw_valid``, ``u_w_valid``, ``u_wr_started``, ``u_write_response`` (B valid and BRESP), ``u_ar_valid``, ``u_rd_started``, ``u_read_response`` (R valid and RRESP)
      - TMR words written every cycle, the valid and started bits one to a word
      - A flip would answer a request that was not taken, lose or repeat one that was, or give EXOKAY, which AXI4-Lite does not allow. One bit to a word keeps the votes in front of the register decode and the bank request one gate deep
-   * - ``u_axil.g_aw_addr``, ``u_axil.g_ar_addr`` (write and read address, three 6-bit words each), ``u_axil.g_w_lane`` (write data and strobe, one word per byte lane)
-     - TMR words written at the handshake
-     - Loaded at each handshake and used until the access finishes. A flip while a write waits would send it to another register or bank word, or with other data or strobes, and one while a read waits would read another register. The words are narrow to keep their votes short in front of the address decode and the write enables. Their corrections share one bit of the TMR_FIX count
+   * - ``u_axil.g_aw_addr``, ``u_axil.g_ar_addr`` (write and read address, three 6-bit words each), ``u_axil.g_w_lane`` (write data and strobe, one word per byte lane), ``u_axil.g_r_lane`` (read data, one 8-bit word per byte lane)
+     - TMR words, the addresses and write lanes written at the handshake, the read lanes when the read executes
+     - The addresses and write lanes are loaded at each handshake and used until the access finishes. A flip while a write waits would send it to another register or bank word, or with other data or strobes, and one while a read waits would read another register. The read lanes hold a read's data until RREADY, and a flip there would give software a wrong value (a DESC_PROD, status or count) with an OKAY response. The words are narrow to keep their votes short in front of the address decode, the write enables and RDATA. Their corrections share one bit of the TMR_FIX count
    * - ``u_err_log.u_head``, ``u_err_log.u_tail``, ``u_err_log.u_count``
      - TMR words
      - A flip would read or overwrite the wrong entry, or lose or repeat entries
@@ -684,9 +684,6 @@ The register file's registers are listed below with their protection.
    * - ``u_err_log.first_entry_reg``, ``u_err_log.second_entry_reg`` (two entries per source)
      - None, report data
      - A report's contents decide no step of an event. A flip misaddresses one log entry, changes its UE bit or moves it within its batch, and changes no count or record
-   * - Data: ``u_axil.r_data_reg`` (32 bits)
-     - None
-     - Holds one read's data until it is taken. A flip changes the value of that read only
    * - ``u_bank_window.g_state`` (write wait, read wait, request busy, its owner, the request lock and the locked grant)
      - TMR, one bit to a word, written every cycle
      - A flip would issue a request nobody asked for, finish an access with another access's response, or hold the window, and the AXI4-Lite access waiting on it, until reset. One bit to a word keeps each vote in front of the request one gate deep

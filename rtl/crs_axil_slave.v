@@ -35,7 +35,7 @@ module crs_axil_slave (
     input  [31:0] rd_data,
     input         rd_error,
 
-    // corrections of the write and read state, and of the held request
+    // corrections of the write and read state, and of the held request and read data
     output [6:0] fix,
     output       held_fix
 );
@@ -46,7 +46,8 @@ module crs_axil_slave (
   localparam ADDR_PART_W = 6;
   localparam ADDR_PARTS = ADDR_W / ADDR_PART_W;
   localparam LANES = 4;
-  localparam LANE_W = 9;
+  localparam BYTE_W = 8;
+  localparam LANE_W = BYTE_W + 1;
 
   wire                  aw_valid;
   wire [          17:0] aw_addr;
@@ -66,7 +67,8 @@ module crs_axil_slave (
   wire [          17:0] ar_addr;
   wire                  rd_started;
   wire                  r_valid;
-  reg  [          31:0] r_data_reg;
+  wire [          31:0] r_data;
+  wire [          31:0] r_data_next;
   wire [           1:0] r_resp;
   reg                   ar_valid_next;
   reg                   rd_started_next;
@@ -82,6 +84,7 @@ module crs_axil_slave (
   wire [ADDR_PARTS-1:0] aw_addr_fix;
   wire [ADDR_PARTS-1:0] ar_addr_fix;
   wire [     LANES-1:0] w_lane_fix;
+  wire [     LANES-1:0] r_lane_fix;
 
   // a request is taken only while its response slot is free, so every request executes in the
   // cycle after its last handshake and reads and writes of one cycle see the same state
@@ -91,7 +94,7 @@ module crs_axil_slave (
   assign s_axil_bvalid = rst_n & b_valid;
   assign s_axil_bresp = b_resp;
   assign s_axil_rvalid = rst_n & r_valid;
-  assign s_axil_rdata = r_data_reg;
+  assign s_axil_rdata = r_data;
   assign s_axil_rresp = r_resp;
 
   assign aw_take = s_axil_awvalid & s_axil_awready;
@@ -271,10 +274,27 @@ module crs_axil_slave (
     end
   endgenerate
 
-  assign held_fix = (|aw_addr_fix) | (|w_lane_fix) | (|ar_addr_fix);
+  // Software acts on the read data, and a flip while it waits for RREADY would give a wrong
+  // DESC_PROD or status with an OKAY response. It is held in byte lanes to keep the votes short
+  // in front of RDATA.
+  assign r_data_next = rd_error ? 32'd0 : rd_data;
 
-  always @(posedge clk) begin
-    if (rd_finish) r_data_reg <= rd_error ? 32'd0 : rd_data;
-  end
+  generate
+    for (part = 0; part < LANES; part = part + 1) begin : g_r_lane
+      crs_tmr_word #(
+          .WIDTH(BYTE_W),
+          .RESET({BYTE_W{1'b0}})
+      ) u_word (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(rd_finish),
+          .wr_data(r_data_next[part*BYTE_W+:BYTE_W]),
+          .value(r_data[part*BYTE_W+:BYTE_W]),
+          .fix(r_lane_fix[part])
+      );
+    end
+  endgenerate
+
+  assign held_fix = (|aw_addr_fix) | (|w_lane_fix) | (|ar_addr_fix) | (|r_lane_fix);
 
 endmodule
