@@ -2275,7 +2275,7 @@ module tb_regfile;
              "u_bank_window.g_node_low", "g_registered.u_inc", "u_counter.u_pending", "u_set_held",
              "u_fix_count", "u_events.u_irq", "u_scrub_count", "u_scrub_tick", "u_read.u_log_wait", "u_banks.g_check",
              "u_bank_clear", "u_clear_hold", "u_axil.g_aw_addr", "u_axil.g_w_lane", "u_axil.g_ar_addr",
-             "u_err_log.g_source", "u_err_log.u_head", "u_err_log.u_tail", "u_err_log.u_count",
+             "u_axil.g_r_lane", "u_err_log.g_source", "u_err_log.u_head", "u_err_log.u_tail", "u_err_log.u_count",
              "u_err_log.u_cause", "u_err_log.u_overflow"};
     do_reset(5);
     wait_init();
@@ -2346,6 +2346,101 @@ module tb_regfile;
     expect_read(A_TMR_FIX, traffic_flips, "TMR_FIX, one per flip under traffic");
     clear_counters();
     write_reg(A_IRQ_STATUS, 32'h3FFF);
+  endtask
+
+  // upsets of the read data while a read waits for RREADY
+
+  bit watch_rdata = 0;
+  logic [31:0] rdata_expected;
+  int rdata_errors = 0;
+
+  // the master samples RDATA at the rising edge, so it is checked there
+  always @(posedge clk) begin
+    if (watch_rdata && s_axil_rvalid) begin
+      checks++;
+      if (s_axil_rdata !== rdata_expected) begin
+        rdata_errors++;
+        errors++;
+        $error("RDATA %h while the read waits, expected %h", s_axil_rdata, rdata_expected);
+      end
+    end
+  end
+
+  task automatic test_read_data_upsets();
+    int lanes[$];
+    logic [17:0] addr[2];
+    logic [31:0] value[2];
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [31:0] fixes;
+    int flips;
+    logic [15:0] desc_prod_before;
+
+    words.delete();
+    collect_words();
+    foreach (words[w]) begin
+      if (has_text(words[w].path, "u_axil.g_r_lane")) lanes.push_back(w);
+    end
+    check(lanes.size() == 4, $sformatf("%0d TMR words of the read data, expected 4", lanes.size()));
+    if (lanes.size() == 0) return;
+
+    // a DESC_PROD of 91, whose bit 5 flipped would read 123, and a mixed pattern in every byte
+    desc_prod_before = desc_prod;
+    desc_prod = 16'd91;
+    write_reg(A_TIME_LOAD_LO, 32'hC35A_A53C);
+    addr[0]  = A_DESC_PROD;
+    value[0] = 32'd91;
+    addr[1]  = A_TIME_LOAD_LO;
+    value[1] = 32'hC35A_A53C;
+    clear_counters();
+    flips = 0;
+    rdata_errors = 0;
+
+    for (int r = 0; r < 2; r++) begin
+      foreach (lanes[l]) begin
+        for (int c = 0; c < 3; c++) begin
+          int copy_index;
+          copy_index = words[lanes[l]].copy[c];
+          check(r_seen_resp.size() == 0, "read data upsets start with a stale response");
+          r_ready_percent = 0;
+          step();
+          send_ar(addr[r], 0);
+          while (!s_axil_rvalid) step();
+          rdata_expected = value[r];
+          watch_rdata = 1;
+
+          // every bit of the copy in turn, each corrected before the next
+          for (int b = 0; b < words[lanes[l]].width; b++) begin
+            @(negedge clk);
+            #1;
+            crs_tmr_upset_pkg::request_copy.push_back(copy_index);
+            crs_tmr_upset_pkg::request_bit.push_back(b);
+            @(negedge clk);
+            #1;
+            crs_tmr_upset_pkg::request_copy.delete();
+            crs_tmr_upset_pkg::request_bit.delete();
+            flips++;
+            step(2);
+          end
+          step(2);
+          check(s_axil_rvalid, "the read waits through the upsets");
+
+          r_ready_percent = 100;
+          wait_r(resp, data);
+          watch_rdata = 0;
+          check(resp == OKAY && data == value[r], $sformatf(
+                "read %h with lane %0d copy %0d flipped: %h resp %0d, expected %h OKAY",
+                addr[r], l, c, data, resp, value[r]));
+        end
+      end
+    end
+
+    check(rdata_errors == 0, $sformatf("RDATA changed in %0d cycles under upsets", rdata_errors));
+    step(4);
+    read_reg(A_TMR_FIX, fixes);
+    check(fixes == flips, $sformatf("TMR_FIX after %0d read data flips: %0d", flips, fixes));
+    clear_counters();
+    desc_prod = desc_prod_before;
   endtask
 
   // reset in mid-transfer and an access in the first cycle after reset
@@ -2472,6 +2567,13 @@ module tb_regfile;
       $finish;
     end
 
+    if ($test$plusargs("read_upsets")) begin
+      test_read_data_upsets();
+      if (errors == 0 && checks > 0) $display("RESULT tb_regfile PASS checks=%0d", checks);
+      else $display("RESULT tb_regfile FAIL errors=%0d", errors);
+      $finish;
+    end
+
     test_reset_and_access();
     $display("reset and access done, checks %0d errors %0d", checks, errors);
     test_write_orders();
@@ -2489,6 +2591,7 @@ module tb_regfile;
     test_errlog();
     test_misc();
     test_tmr();
+    test_read_data_upsets();
     $display("errlog, misc, tmr done, checks %0d errors %0d", checks, errors);
     test_reset_mid_transfer();
     test_clear_race();
