@@ -38,11 +38,13 @@ set_reset_inputs rst_n
 
 # each TMR copy, each kept register copy and each of the voted synchronizers stays its own
 # instance, because the copies are equal registers that synthesis would otherwise merge into one;
-# a unit may have none of them
+# a unit may have none of them, and its file list may name one that only a generate branch that
+# the unit does not build instantiates, so each is kept by a pattern, which fits none there and
+# only warns instead of failing
 set sources [read_file_list $file_list]
 foreach module {crs_tmr_copy crs_copy_reg crs_sync2} {
   if {"rtl/$module.v" in $sources} {
-    set_keep_hierarchy $module
+    set_keep_hierarchy $module*
   }
 }
 

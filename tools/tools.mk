@@ -53,6 +53,10 @@ COPY_CHECK := \
 			print "copy: " $$1 " is " $$2 " into " $$6; failed = 1 } } \
 	END { printf "copy: %d kept register copies\n", count; if (count < 3) failed = 1; exit failed }
 
+# a register of a crs_copy_reg in the register record, which lists the registers as read; the file
+# list is no guide, because it names the module for a generate branch that a unit may not build
+COPY_SOURCE := ^(?![^\t]*[.]g_copy\[\d+\][.]u_copy[./]word_reg)[^\t]*[./]word_reg(\[\d+\])?\t
+
 # these only warn, so they fail the target here: an SDC line that synthesis cannot apply
 # (SDC-002), a port without delays (SDC-006) and a far-missed path that relaxes the clock (FLOW-042)
 synth:
@@ -64,7 +68,7 @@ synth:
 	@awk -f <(echo '$(TMR_CHECK)') $(SYNTH_DIR)/registers.tsv $(SYNTH_DIR)/$(UNIT).v
 	@test -s $(SYNTH_DIR)/registers.tsv
 	@! grep -P '(^|\.)ahead_(inv_reg\[\d+\]|bad_reg)\t(merged|removed)' $(SYNTH_DIR)/registers.tsv
-	@if grep -q '^rtl/crs_copy_reg.v$$' $(SYNTH_DIR)/files.f; then \
+	@if grep -qP '$(COPY_SOURCE)' $(SYNTH_DIR)/registers.tsv; then \
 		awk -f <(echo '$(COPY_CHECK)') $(SYNTH_DIR)/$(UNIT).v $(SYNTH_DIR)/registers.tsv; fi
 	@cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/wns.rpt $(SYNTH_DIR)/tns.rpt
 
