@@ -121,7 +121,7 @@ Memories and EDAC
 
 The (64,56) code and all smaller codes are Hsiao codes. For ``DATA_W`` data bits the check width ``R`` is the smallest ``r`` for which there are more ``r``-bit vectors of weight 3 or 5 than ``DATA_W``, which gives the (64,56) code for the macros. The column of data bit ``i`` is the ``i``-th vector in this order: weight 3 in increasing value, then weight 5, then weight 7. The stored word is ``{check, data}``, and the all-zero word is a codeword. A syndrome equal to a data column or to a unit vector is corrected, and any other nonzero syndrome is uncorrectable.
 
-``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``, ``err_drop``, ``err_drop_ue``, ``tmr_fix``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with a user read port, a scrub read port, a write port and two write-back ports, all usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. An address past the last word of a flop array whose depth is not a power of two reads as zero. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high.
+``crs_ram_secded #(DATA_W, DEPTH, ADDR_W, BACKEND, RECHECK, MEM_ID)`` ports: ``init_start``, ``init_busy``, ``rd_valid``, ``rd_addr``, ``wr_valid``, ``wr_addr``, ``wr_data``, ``rsp_valid``, ``rsp_data``, ``rsp_ce``, ``rsp_ue``, ``scrub_en``, ``scrub_tick``, ``scrub_wrap``, ``err_valid``, ``err_ue``, ``err_addr``, ``err_drop``, ``err_drop_ue``, ``tmr_fix``. Read data arrives exactly two cycles after ``rd_valid``. BACKEND 0 is a flop array with a user read port, a scrub read port, a write port and two write-back ports, all usable together (a read of the word being written returns the old word), and must hold no more than 4,096 bits. An address past the last word of a flop array whose depth is not a power of two reads as zero. BACKEND 1 is the 2048x64 macro behind ``crs_ram_sp`` and takes a read or a write per cycle. Users issue nothing while ``init_busy`` is high.
 
 Each ``scrub_tick`` gives the scrubber one credit, and it holds up to three. A credit is spent on one scrub read, which on a flop array goes to the scrub port in the next cycle and on a macro waits for a cycle with no user access and no write-back. The scrubber's write-back register holds one word, and both backends have a second write-back register for the corrections of user reads. Each register holds the corrected codeword, that is the decoder's corrected data with the stored check bits, of which a check bit named by a syndrome of weight one is put right, and the storage takes it as it is. A flip in a held codeword is therefore written back as a correctable word, which the next read of it corrects and counts. A correction of a scrub read must never be dropped, because its word would keep the flip for a whole pass. On the macro the scrub read's cycle must therefore also follow a cycle without a read, and no correction may arrive in it, so that the scrubber's register is free when the scrub read's own correction comes two cycles later. A macro's scrubber spends up to four cycles on a corrected word (the read, two cycles of wait and the write-back) and two on a clean word, which matters only at a SCRUB_INTERVAL of a few cycles. The flop backend decodes scrub reads in stages of their own, and a scrub read never waits for its report. The error port carries one report a cycle, so a scrub report that comes in the cycle of a user read's report is dropped from it and given on ``err_drop`` (with ``err_drop_ue`` for an uncorrectable word) instead, which the unit counts and reports as lost. A flop array has a second write-back register and port for the corrections of user reads, so a user read's correction and a scrub correction of the same cycle are both kept. Each register writes its word back in the cycle after it takes it, beside a functional write to any other word, so both registers are free for the next corrections in every cycle and no correction found in a flop array is dropped. A scrub correction is written back three cycles after its scrub read, whether its report is dropped or not. When both corrections are of the same word, both registers write the same corrected word. A functional write to the word itself in any cycle from the read to the write-back supersedes the correction, which is dropped because the word now holds new data. The macro writes a corrected word back on a later cycle without any access, the user read register first, and a functional write that reaches the same word first cancels it. A held write-back takes an idle cycle before a pending scrub read of the macro, so that a scrub tick every cycle cannot starve write-backs. ``init_busy`` is high for exactly DEPTH cycles after reset, or from the cycle after ``init_start``, and ``init_start`` during a sweep restarts it and drops a held write-back. ``scrub_wrap`` pulses the cycle after the scrub read of the last word. MEM_ID names the memory to the bound checker and the testbench; the unit's error port adds the memory ID.
 
@@ -164,7 +164,10 @@ The control state of the wrapper and its scrubber is held in TMR words written e
      - The scrub read port's stages, with the same effects on scrub reports and scrub corrections. A scrub report is sent when the CE or UE flag is set, so no stage 2 valid bit is kept
    * - ``s2_data_reg``, ``s2_check_reg``, ``g_flop.sc2_data_reg``, ``g_flop.sc2_check_reg``
      - SECDED codeword, data register
-     - The decoded word of a read, held for one cycle. A flip in ``s2_data_reg`` changes one bit of the one response that holds it. In the cycle of a correction either register is taken into a write-back register and written back as a correctable word, which the next read corrects and counts. With ``RECHECK`` set (the front end's two state arrays) the response is decoded again from ``s2_data_reg`` and ``s2_check_reg``, so one flipped bit of the stage is corrected and not counted
+     - The decoded word of a read, held for one cycle. A flip in ``s2_data_reg`` changes one bit of the one response that holds it, unless ``RECHECK`` is set. In the cycle of a correction either register is taken into a write-back register and written back as a correctable word, which the next read corrects and counts
+   * - ``g_recheck.g_rsp_copy[*].u_word.word_reg`` (three copies of the decoded word, state arrays only)
+     - Data register in three kept copies, compared by a bitwise majority vote at ``rsp_data``
+     - ``RECHECK`` is set for a memory whose user writes back what it reads (the front end's two state arrays), where a flipped response would live on in the memory with good check bits. The decoder loads the copies in the same cycle as ``s2_data_reg``, and the response is their vote, so no second decoder lies on the response path. A flip in one copy is outvoted and not counted, as in the front end's lanes. ``s2_data_reg`` then reaches only the write-back registers
 
 .. list-table::
    :header-rows: 1
@@ -830,7 +833,7 @@ The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to
      - TMR words written every cycle
      - A flip would add or lose up to 31 CE or UE counts
 
-The end masks are the only data registers of the front end's own pipeline. The error queue's entries carry no protection (table above), and every other register is a TMR word, carries check bits or lies in the three lanes. The read stages of the state arrays are those of every memory wrapper (Register protection). The lanes write back what they read, so a flip of a read stage would live on in the channel's filter or mean-square state with good check bits and move the hits of later events. Both arrays are therefore built with ``RECHECK`` set, which decodes the response again from the stage's data and check bits. ``top_control_data_ms`` and ``top_control_data_filter`` flip one bit of the read stage's data register of one array in each of 100 events, and require every record and the counters to equal the reference model.
+The end masks are the only data registers of the front end's own pipeline. The error queue's entries carry no protection (table above), and every other register is a TMR word, carries check bits or lies in the three lanes. The read stages of the state arrays are those of every memory wrapper (Register protection). The lanes write back what they read, so a flip of a read stage would live on in the channel's filter or mean-square state with good check bits and move the hits of later events. Both arrays are therefore built with ``RECHECK`` set (Memories and EDAC). ``top_control_data_ms`` and ``top_control_data_filter`` flip one bit of the read stage's data register (``s2_data_reg``) of one array in each of 100 events, ``top_control_data_ms_copy`` and ``top_control_data_filter_copy`` one bit of one of its response copies, and each requires every record and the counters to equal the reference model.
 
 .. list-table::
    :header-rows: 1

@@ -576,30 +576,33 @@ module crs_ram_secded #(
 
   assign rsp_valid = s2_user_reg;
 
-  // The stage's data and check bits form a codeword, so a state array decodes it again. A flip of
-  // the stage would otherwise be written back by the user and live on in the state with good check
-  // bits. The correction is not counted, and two flips pass as they are.
+  // A state array's user writes back what it reads, so a flip of the stage would live on with good
+  // check bits. Such an array holds the decoded word in three kept copies and gives their vote, which
+  // keeps a second decoder off the response path. An outvoted copy is not counted.
   generate
     if (RECHECK != 0) begin : g_recheck
-      // verilator lint_off UNUSEDSIGNAL
-      wire               recheck_ce;
-      wire               recheck_ue;
-      wire [CHECK_W-1:0] recheck_syndrome;
-      // verilator lint_on UNUSEDSIGNAL
+      localparam COPIES = 3;
 
-      crs_secded_dec #(
-          .DATA_W(DATA_W)
-      ) u_rsp_dec (
-          .code({s2_check_reg, s2_data_reg}),
-          .data(rsp_data),
-          .ce(recheck_ce),
-          .ue(recheck_ue),
-          .syndrome(recheck_syndrome)
-      );
+      wire [DATA_W-1:0] copy_word[0:COPIES-1];
+      genvar copy;
+
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_rsp_copy
+        crs_copy_reg #(
+            .WIDTH(DATA_W)
+        ) u_word (
+            .clk(clk),
+            .load_word(dec_data),
+            .word(copy_word[copy])
+        );
+      end
+
+      assign rsp_data = (copy_word[0] & copy_word[1]) | (copy_word[0] & copy_word[2]) |
+          (copy_word[1] & copy_word[2]);
     end else begin : g_plain
       assign rsp_data = s2_data_reg;
     end
   endgenerate
+
   assign rsp_ce = s2_user_reg & s2_ce_reg;
   assign rsp_ue = s2_user_reg & s2_ue_reg;
 
