@@ -83,16 +83,18 @@ module crs_trigger_holdoff (
   wire settle_count = frame_now && settle_reg != SETTLE_MAX && skip_reg == {LAG_W{1'b0}};
   wire [SETTLE_W-1:0] settle_now = settle_reg + {{(SETTLE_W - 1) {1'b0}}, settle_count};
 
-  assign settle_done   = settle_now >= {1'b0, window_p};
   assign settings_hold = line_skip_reg != {LAG_W{1'b0}};
 
   // A failed check restarts the count of frames after an apply, so no trigger is taken for P
-  // frames, and ends the hold-off.
+  // frames, and ends the hold-off. Both already hold for the word in the hit stage in the cycle
+  // of the failure, which is the first word that the check turns away.
   wire [LAG_W-1:0] skip_left = skip_reg - {{(LAG_W - 1) {1'b0}}, skip_reg != {LAG_W{1'b0}}};
   wire [LAG_W-1:0] line_skip_left = line_skip_reg -
       {{(LAG_W - 1) {1'b0}}, line_skip_reg != {LAG_W{1'b0}}};
   wire [SETTLE_W-1:0] settle_apply = {{(SETTLE_W - 1) {1'b0}}, apply_frame & ~check_fail};
   wire [SETTLE_W-1:0] settle_run = check_fail ? {SETTLE_W{1'b0}} : settle_now;
+  assign settle_done = settle_run >= {1'b0, window_p};
+
   wire count_parity_apply = (^lag_next) ^ (^line_skip_next) ^ (^settle_apply);
   wire count_parity_run = (^skip_left) ^ (^line_skip_left) ^ (^settle_run);
 
@@ -138,7 +140,8 @@ module crs_trigger_holdoff (
   wire hold_next_kept = age_below(hit_seq, hold_t0_prev_reg, hold_t0_prev_high_next_reg,
                                   hold_len_reg);
 
-  assign in_holdoff = hold_valid_reg && (hit_frame_start ? hold_next_reg : hold_same_reg);
+  assign in_holdoff = hold_valid_reg && !check_fail &&
+      (hit_frame_start ? hold_next_reg : hold_same_reg);
 
   wire hold_valid_kept = hold_valid_reg && !check_fail && !(hit_valid && !in_holdoff);
   wire hold_same_next = hit_valid ? (trigger ? hold_same_new : hold_same_kept) : hold_same_reg;

@@ -208,9 +208,11 @@
 
   localparam int CTL_HIT_LAG = 24;
 
-  // registers whose flip fails the trigger's control check: its parity groups and the check result itself
+  // registers whose flip fails the trigger's control check: its parity groups, its compared settings and the
+  // check result itself
   function automatic bit ctl_trigger_check(ctl_register_t entry);
-    return entry.scope == CTL_TRIGGER && (entry.kind == CTL_PARITY || entry.name == "u_trigger.check_fail_reg");
+    return entry.scope == CTL_TRIGGER &&
+           (entry.kind == CTL_PARITY || entry.kind == CTL_COMPARED || entry.name == "u_trigger.check_fail_reg");
   endfunction
 
   // A checked flip in the feature unit ends the events in flight through an event clear, and the feature

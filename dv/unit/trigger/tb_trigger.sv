@@ -340,7 +340,9 @@ module tb_trigger;
     open_now = cand_open && !expire && !cancel;
     // the word that starts a frame counts that frame
     settle_now = settle + int'(e.word && e.frame_start && settle < 4095 && settle_skip == 0);
-    allowed = ctrl_trig_en && cap_ready && settle_now >= int'(cfg_p) && !cfg_apply && snap_busy == 0;
+    // a failed check already turns away the word at the hit stage in its cycle
+    allowed = ctrl_trig_en && cap_ready && (check_fail_now ? 0 : settle_now) >= int'(cfg_p) && !cfg_apply &&
+              snap_busy == 0;
     hit_ok = e.word && e.over && allowed;
     join_hit = open_now && hit_ok && !cand_mask[e.channel];
     first = !open_now && hit_ok;
@@ -348,7 +350,7 @@ module tb_trigger;
     count_now = first ? 1 : cand_count + join_hit;
     t0_now = first ? e.seq : cand_t0;
     time_now = first ? e.time_value : cand_time;
-    in_holdoff = hold_valid && (e.seq - hold_t0) < hold_len;
+    in_holdoff = hold_valid && !check_fail_now && (e.seq - hold_t0) < hold_len;
     retrig_now = first ? in_holdoff : cand_retrig;
     qualify = (first || join_hit) && count_now >= int'(cfg_coinc_count);
     trigger = qualify && !retrig_now;
