@@ -591,7 +591,7 @@ The trigger's registers are listed below with their protection. Names are below 
      - None
      - Pipeline registers of word data, each value held one cycle (data registers, below)
 
-The trigger's control check fails when a parity group of the candidate, the hold-off or the error history disagrees, when the one-hot ``ue_span_reg`` has even parity, or when the registered settings differ from their copy. A failed check is counted in UE and logged with memory ID 23, address 0, one report per failure, which waits for a cycle without a snapshot report. The failure cancels the open candidate in the next cycle, as a watchdog does, so no trigger is taken from its fields after that cycle. In that cycle it also restarts the count of frames after an apply, so the word then at the hit stage opens no candidate and no trigger is taken in the P frames from the current one (the word is let through when P is 0). It also ends the hold-off from that word on and marks an FE_UE span in the error history from the current frame, as a front-end UE does, so every trigger whose window reaches back to the failure is flagged FE_UE and unclassified. A slot taken in the cycle of the failure is flagged FE_UE directly. The check takes or holds no slot, so it can leave no slot held, and the slots already held go on as before, because their fields are voted. The state is clean by the next trigger: the candidate's fields are all loaded again by its next first hit, the hold-off is off, and each parity bit is formed again from the values the registers hold in the cycle after the failure. A candidate lost this way, and triggers not taken in the P frames, are counted only through the UE count and the log entry.
+The trigger's control check fails when a parity group of the candidate, the hold-off or the error history disagrees, when the one-hot ``ue_span_reg`` has even parity, or when the registered settings differ from their copy. A failed check is counted in UE and logged with memory ID 23, address 0, one report per failure, which waits for a cycle without a snapshot report. The failure cancels the open candidate in the next cycle, as a watchdog does, so no trigger is taken from its fields after that cycle. The cancelled candidate is not counted in CAND_EXPIRED and holds no mean square from that cycle on. In that cycle the failure also restarts the count of frames after an apply, so the word then at the hit stage opens no candidate and no trigger is taken before the P-th frame start after that word (the word is let through when P is 0). It also ends the hold-off from that word on and marks an FE_UE span in the error history from the current frame, as a front-end UE does, so every trigger whose window reaches back to the failure is flagged FE_UE and unclassified. A slot taken in the cycle of the failure is flagged FE_UE directly. A setting that differs from its copy already acts in the cycle of the upset, a cycle before the check result is registered, so the compare also turns away the word then at the hit stage: it opens, joins and expires no candidate, also when P is 0, and the candidate holds no mean square for it. A settings upset therefore turns away the words at the hit stage in the cycle of the upset and in the cycle after it, and an upset of the other groups only the word in the cycle after it. The check takes or holds no slot, so it can leave no slot held, and the slots already held go on as before, because their fields are voted. The state is clean by the next trigger: the candidate's fields are all loaded again by its next first hit, the hold-off is off, and each parity bit is formed again from the values the registers hold in the cycle after the failure. A candidate lost this way, and triggers not taken in the P frames, are counted only through the UE count and the log entry.
 
 A slot has no WINDOW_UE flag and the trigger does not know which window a lost candidate would have opened, so the failure shows on the record as after a front-end UE, which is what the interface specification gives for it (Errors): FE_UE and UNCLASSIFIED with class 15, on every record whose window overlaps the span from the failure's frame to ``2^(HP_SHIFT+3)`` frames after it and on a trigger taken in the failure's cycle. No record is flagged ABORTED, because no event in flight is ended. ``trigger_check_take`` plants the failure in the cycle that takes a slot while the other slot is held and capturing, and checks every cycle against its model that the new slot alone is flagged FE_UE, that no trigger is taken in the next P frames, that a window reaching into the span is flagged and a later one is not, and that one report with ID 23 and one UE are given while two copies of the report's wait are flipped. ``trigger_seed1`` and ``trigger_seed2`` plant failures in twelve registers with a candidate open, among them a settings copy, the one-hot span and a window bit of the candidate.
 

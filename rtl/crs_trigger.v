@@ -271,7 +271,12 @@ module crs_trigger (
   // the candidate's last frame is known a word ahead, so it expires at the next frame start
   wire cand_due = !age_below(hit_seq, cand_t0_prev_reg, cand_t0_prev_high_next_reg,
                              coinc_window_reg);
-  wire expire = cand_open_reg && hit_valid && hit_frame_start && cand_due_reg;
+  // A settings mismatch turns away the word in its own cycle, because the wrong value already acts
+  // there, and the failure cancels the candidate in the next cycle. Neither cycle expires it, as
+  // the due bit of the second was formed from the wrong value.
+  wire check_hold = settings_bad || check_fail_reg;
+  wire expire_due = cand_open_reg && hit_valid && hit_frame_start && cand_due_reg;
+  wire expire = expire_due && !check_hold;
   wire cancel = cand_open_reg && (hit_wd || !ctrl_trig_en || check_fail_reg);
   wire open_now = cand_open_reg && !expire && !cancel;
   wire settle_done;
@@ -279,7 +284,8 @@ module crs_trigger (
   // cap_ready rises a cycle after the capture unit saw the first frame start it writes, so the
   // first frame start here with cap_ready high is that frame, and the words ahead of it stay out
   wire capture_seen = capture_seen_reg || (hit_valid && hit_frame_start && cap_ready);
-  wire allowed = ctrl_trig_en && capture_seen && settle_done && !cfg_apply && (snap_init_busy == 2'b00);
+  wire allowed = ctrl_trig_en && capture_seen && settle_done && !cfg_apply && (snap_init_busy == 2'b00) &&
+      !settings_bad;
   wire hit_ok = hit_valid && hit_over && allowed;
   wire [CHANNELS-1:0] channel_bit = {{(CHANNELS - 1) {1'b0}}, 1'b1} << hit_channel;
   wire join_hit = open_now && hit_ok && !cand_mask_reg[hit_channel];
@@ -692,7 +698,7 @@ module crs_trigger (
   // that ends a capture or expires the candidate already counts for its own word.
   wire capture_hold = |(capturing_reg & ~capture_ends);
 
-  wire cand_hold = cand_open_reg && !expire;
+  wire cand_hold = cand_open_reg && !expire_due && !check_hold;
 
   assign freeze_mask = (cand_hold ? cand_mask_reg : {CHANNELS{1'b0}}) | {CHANNELS{capture_hold}};
   assign boundary = !cand_open_reg && !any_capturing && (pending_any == {CHANNELS{1'b0}});

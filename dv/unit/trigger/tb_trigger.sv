@@ -330,7 +330,8 @@ module tb_trigger;
     end
     if (has) e = stream.pop_front();
 
-    expire = cand_open && e.word && (e.seq - cand_t0) >= int'(cfg_coinc_window);
+    // the failure's cycle cancels the candidate without expiring it
+    expire = cand_open && e.word && (e.seq - cand_t0) >= int'(cfg_coinc_window) && !check_fail_now;
     cancel = cand_open && (e.wd || !ctrl_trig_en || check_fail_now);
     // frames ahead of a COMMIT write, a TRIG_EN clear that cancels or a DROP_DESC of a capture
     lag_event = drop_seen ? 24 : cfg_commit ? 24 : (cand_open && !ctrl_trig_en) ? 23 : 0;
@@ -549,7 +550,7 @@ module tb_trigger;
     for (int s = 0; s < 2; s++)
       if (slots[s].capturing && !(starts && (held.seq - slots[s].ws) >= slots[s].w))
         capture_held = 1;
-    freeze_expect   = (cand_open && !expire_held ? cand_mask : 16'h0) | {16{capture_held}};
+    freeze_expect   = (cand_open && !expire_held && !check_fail_now ? cand_mask : 16'h0) | {16{capture_held}};
     boundary_expect = !cand_open && !any_capturing && (slots[0].pending | slots[1].pending) == 0;
     checks++;
     if (freeze_mask !== freeze_expect || boundary !== boundary_expect)
