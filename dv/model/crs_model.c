@@ -146,6 +146,7 @@ struct crs_model {
     int active_holds_bank;
     int apply_hold;
     int64_t trigger_from;
+    int check_fail_words;
     uint32_t ctrl;
     uint32_t scrub_interval;
     uint32_t irq_enable;
@@ -1009,6 +1010,7 @@ static void reset_state(crs_model_t *m)
     m->active_holds_bank = 0;
     m->apply_hold = 0;
     m->trigger_from = m->active.p - 1;
+    m->check_fail_words = 0;
     m->ctrl = 4;
     m->scrub_interval = 0x100;
     m->irq_enable = 0;
@@ -1118,7 +1120,23 @@ void crs_model_init_end(crs_model_t *m, int64_t cycle)
     m->init_end = cycle;
 }
 
+/* the port cycles whose words a failed trigger check turns away whatever P is;
+ * the count of P frames starts from the frame of the last of them */
+static void check_fail_step(crs_model_t *m)
+{
+    if (m->check_fail_words > 0 && --m->check_fail_words == 0)
+        m->trigger_from = m->seq + m->active.p;
+}
+
+static void adc_word(crs_model_t *m, int64_t cycle, int channel, int data);
+
 void crs_model_adc_word(crs_model_t *m, int64_t cycle, int channel, int data)
+{
+    adc_word(m, cycle, channel, data);
+    check_fail_step(m);
+}
+
+static void adc_word(crs_model_t *m, int64_t cycle, int channel, int data)
 {
     int x = (int)((data & 0x3FFF) ^ 0x2000) - 0x2000;
 
@@ -1143,6 +1161,7 @@ void crs_model_adc_word(crs_model_t *m, int64_t cycle, int channel, int data)
 void crs_model_adc_idle(crs_model_t *m, int64_t cycle)
 {
     advance(m, cycle, 1);
+    check_fail_step(m);
 }
 
 void crs_model_time_sync_edge(crs_model_t *m, int64_t cycle)
@@ -2441,14 +2460,16 @@ void crs_model_fe_upset(crs_model_t *m, int64_t cycle, int channel, int bits)
         m->fe_ue_pending[channel & 15] = 1;
 }
 
-void crs_model_trigger_check_fail(crs_model_t *m, int64_t cycle)
+void crs_model_trigger_check_fail(crs_model_t *m, int64_t cycle, int words)
 {
     int slot = m->fe_ue_spans++ % FE_UE_SPANS;
 
     advance(m, cycle, 0);
     m->candidate_open = 0;
     m->have_trigger = 0;
-    m->trigger_from = m->seq + m->active.p;
+    /* with P at 0 the last of the words is already let through */
+    m->check_fail_words = words - (m->active.p == 0);
+    m->trigger_from = m->check_fail_words > 0 ? INT64_MAX : m->seq + m->active.p;
     /* slots already held are not flagged, only triggers from this cycle on */
     m->fe_ue_span[slot].first = m->seq;
     m->fe_ue_span[slot].last = m->seq + ((int64_t)1 << (m->front.hp_shift + 3));

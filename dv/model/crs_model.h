@@ -137,12 +137,13 @@ void crs_model_bank_upset(crs_model_t *m, int64_t cycle, int bank, int root, int
  * 2^(HP_SHIFT+3) frames after it is flagged FE_UE and unclassified */
 void crs_model_fe_upset(crs_model_t *m, int64_t cycle, int channel, int bits);
 
-/* the trigger's control check failed with the word of this ADC port cycle in
- * its hit stage: the open candidate is cancelled (not counted as expired), the
- * hold-off ends, no trigger is taken in the next P frames, and every window
- * that overlaps the frames from the current one to 2^(HP_SHIFT+3) frames after
- * it is flagged FE_UE and unclassified */
-void crs_model_trigger_check_fail(crs_model_t *m, int64_t cycle);
+/* the trigger's control check failed, told ahead of the words of the next
+ * `words` ADC port cycles, which it turns away (all but the last when P is 0):
+ * the open candidate is cancelled (not counted as expired), the hold-off ends,
+ * no trigger is taken in the P frames from the frame of the last of them, and
+ * every window that overlaps the frames from the current one to
+ * 2^(HP_SHIFT+3) frames after it is flagged FE_UE and unclassified */
+void crs_model_trigger_check_fail(crs_model_t *m, int64_t cycle, int words);
 
 /* the model's view of a bank's BAD flag: 1 BAD, 0 not BAD, -1 not yet known */
 int crs_model_bank_state(crs_model_t *m, int bank);

@@ -71,7 +71,7 @@ package crs_model_pkg;
                                                   input int bits);
 
   // the trigger's control check failed with this port cycle's word in its hit stage
-  import "DPI-C" function void crs_model_trigger_check_fail(input chandle m, input longint cycle);
+  import "DPI-C" function void crs_model_trigger_check_fail(input chandle m, input longint cycle, input int words);
 
   // the model's BAD flag of a bank: 1 BAD, 0 not BAD, -1 not yet known
   import "DPI-C" function int crs_model_bank_state(input chandle m, input int bank);

@@ -289,7 +289,7 @@ module crs_tb_unit
         FEED_RELEASE: crs_model_slot_release(model, entry.cycle, entry.a);
         FEED_BANK_UPSET: crs_model_bank_upset(model, entry.cycle, entry.a, entry.b, entry.c, entry.d);
         FEED_FE_UPSET: crs_model_fe_upset(model, entry.cycle, entry.a, entry.b);
-        FEED_TRIGGER_FAIL: crs_model_trigger_check_fail(model, entry.cycle);
+        FEED_TRIGGER_FAIL: crs_model_trigger_check_fail(model, entry.cycle, entry.a);
         default: ;
       endcase
     end
@@ -300,9 +300,9 @@ module crs_tb_unit
     void'(feed_push(FEED_BANK_UPSET, cycle, bank, int'(root), address, bits, 1));
   endfunction
 
-  // a failed control check of the trigger, told with the port cycle of the word then in its hit stage
-  function automatic void note_trigger_check_fail();
-    void'(feed_push(FEED_TRIGGER_FAIL, cycle, 0, 0, 0, 0, 1));
+  // a failed control check of the trigger, told ahead of the port cycles of the words that it turns away
+  function automatic void note_trigger_check_fail(int words);
+    void'(feed_push(FEED_TRIGGER_FAIL, cycle, words, 0, 0, 0, 1));
   endfunction
 
   // bits flipped in a channel's front-end state while no word of it is in the front end

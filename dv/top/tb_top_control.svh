@@ -315,10 +315,12 @@
     flip.copy = -1;
     flip.event_index = event_index;
     // A flip there fails the trigger's check, which acts on the word in the hit stage, 25 cycles behind the
-    // ADC port, so the model is told 24 cycles ahead of the flip.
+    // ADC port, from the cycle after the flip, so the model is told 24 cycles ahead of the flip. A compared
+    // setting is found in the flip's own cycle, which turns away one word more, and the model is told a cycle
+    // earlier.
     if (ctl_trigger_check(entry)) begin
-      u0.note_trigger_check_fail();
-      repeat (CTL_HIT_LAG) @(posedge clk);
+      u0.note_trigger_check_fail(entry.kind == CTL_COMPARED ? 2 : 1);
+      repeat (entry.kind == CTL_COMPARED ? CTL_HIT_LAG + 1 : CTL_HIT_LAG) @(posedge clk);
     end
     @(negedge clk);
     if (entry.kind == CTL_TMR) begin
