@@ -584,15 +584,20 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The control tests' register table names every flop of the elaborated ``crs_top`` that is neither a TMR copy nor a memory word (``CTL_UNCOVERED`` is 0, ``make control-table``). The registers of ``crs_ram_secded`` and ``crs_err_log`` are named relative to each module and expanded onto every instance, and a register that holds both checked control bits and data, such as the 5/3 output queue entries, is drawn field by field. The 9/7 engine's context write and output stages (``u_to_write``, ``u_to_out``) are drawn as parity-checked control state although 624 of their bits are data, so a flip of one of those bits in the control tests could give an unflagged difference in the event in flight that the test blames on control state. The control-data test accepts a difference in any record within one trigger of a flip, so it does not show by itself that every later event is exact.
 * The read stages of every ``crs_ram_secded`` are TMR words (``edac_stage``), after flips of the plain ``sc2_ce_reg`` of a flop array's scrub stage gave unflagged feature and descriptor differences in the control tests and a flip of ``s2_user_reg`` a hang. Unflagged differences seen in runs of the control tests on earlier RTL of this round (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``, descriptor word 1 of two events with the time field 1,264 ticks off, and two descriptor differences with one trigger fewer than the model in ``top_control_s3``) were not reproduced by replays of the registers flipped near them (200 to 300 flips each) and were not traced. The final runs of ``top_control_s1`` to ``_s3`` gave none.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
-* A flip of one of the trigger's compared settings is not handled to the rule. On a tree between commit d27dd60 and the landed one, seed 101 of ``top_control_s1`` drew ``u_trigger.window_w_reg`` at event 98 and the run ended with TRIGGERS one below the model and one trigger that took a slot without a record, and ``top_control_s3`` failed the same way on another. A run that flips only that register in each of 30 events (``+register=u_trigger.window_w_reg``) gave TRIGGERS 24 against 30. On the landed tree the seeds draw other registers and the three control tests pass, and no test of ``dv/tests.list`` flips these settings on purpose. Two causes were found and not landed. The control test passes a failed trigger check to the model only for parity rows and ``check_fail_reg``, not for the compared settings, so the model keeps triggering while the block holds triggers off for P frames. In the cycle the compare fails the hold-off unit still reads its old ``settle_done`` and ``in_holdoff``, and a flipped setting acts on the trigger decision for that cycle, so the word at the hit stage can open a candidate or take or miss a trigger. With both mended on a trial tree, 30-event runs for ``window_w_reg``, ``coinc_window_reg`` and ``holdoff_reg`` passed and those for ``window_p_reg`` (RETRIGGERS one short) and ``coinc_count_reg`` (nine short) still failed.
+* A flip of one compared trigger setting (the window length, pretrigger, coincidence window, coincidence count, hold-off or their copy) is found in its own cycle. The word then at the hit stage and the word in the next cycle are turned away, the candidate is cancelled without a CAND_EXPIRED count, UE is counted and ID 23 is logged. ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count`` and ``_holdoff`` (seeds 111 to 115, 30 flips each) pass with every record equal or flagged and no silent difference. ``top_control_trig_w_s121`` and ``top_control_trig_copy`` fail because RETRIGGERS ends one above the model. Seeds 121 to 124 give the same difference for every compared setting, so the model and the trigger disagree by one word, for some timings of the flip, on where a failed check starts to turn words away. The P = 0 case of the rule is not run at the top level, because the control tests use P = 128.
+* A failed trigger check in every event leaves RETRIGGERS and CAND_EXPIRED different from the reference model while every record and TRIGGERS match. ``top_control_trigger_check`` flips ``u_trigger.u_holdoff.hold_valid_reg`` in each of 30 events on seed 101 and fails on these counts, and on seed 4103 each of the six compared settings gives the same counts as that register. The interface specification does not say what a failed check does to these two counters.
+* ``top_control_s4`` (seed 4103) fails because 70 parity flips were judged flagged against 69 UE counts. The test blamed records 81 to 83, which earlier trigger check failures had flagged FE_UE, on a flip of ``u_capture.u_readout.pad_valid_reg`` in event 85 that replays show the readout most likely neither found nor counted, because the register was rewritten before its use. The count check does not hold when a record carries a flag made by another flip. This cause was inferred and not shown on the run.
+* The control test judges a record flagged when it carries an accepted flag with UNCLASSIFIED and class 15, even when its trigger fields differ from the model, so a lost trigger inside a span of FE_UE records after trigger check failures is seen only when the span ends (80 events later on seed 4103 before the model was told of compared-setting failures).
+* Four fresh seeds each of ``top_control_s1`` (4101 to 4104) and ``top_control_data_s1`` (4201 to 4204) were run once on commit 5165a20. 4101, 4102, 4104, 4201, 4203 and 4204 passed with no silent difference and no hang. 4103 lost a trigger after a flip of ``u_trigger.coinc_window_reg`` that the model was not told of (the testbench now tells it) and is kept as ``top_control_s4``. 4202 read DESC_PROD wrong after a flip of the AXI4-Lite read data register, which is now a TMR word, and is kept as ``top_control_data_s2``, which since then draws no flip of the read data.
+* That the port tests of this round's mended cases (design review, Cases found at the ports) fail on the RTL before their mends rests on the design review's rows and, for the TRUNCATED flag, on the runs that listed ``top_early_end_next_exact`` and ``top_late_window_alone`` as known failures. They were not run again on the earlier RTL. The unit tests of the control-state mends flip copies of TMR words that the earlier RTL does not have, so no run shows them failing there.
+* ``make control-table`` fails when a flop of the elaborated design is named in no table of the design description (a trial without ``late_start_reg`` in its table made the generator exit 1 naming the flop). A name in the description that matches no flop is only listed as not drawn, so a table that names registers the RTL no longer has still passes.
 * The testbench draws every random number from one stream, which the memory model's stall and burst-latency draws share, and the number of burst-latency draws follows the block's AXI traffic. A change of the RTL, or a flip that changes a payload, therefore changes the ADC noise that follows for the same seed, and a register added to the design changes which register a control test's seed flips, so the counts of one seed cannot be compared across RTL versions.
-* A flip of the read stage of the front end's state arrays is corrected by a second decode of the response and is counted neither in CE nor in TMR_FIX, and two flips in the stage in one cycle pass as they are.
+* The front end's state arrays give their response as the bit-wise vote of three kept copies of the decoded word (design description, Memories and EDAC). A flip of one copy is outvoted and not counted, as in the front end's lanes, and the same bit flipped in two copies in one cycle passes the vote. No test flips two copies.
 * The trigger's data registers, its hit path among them, are drawn only with ``+trigger``, and the data control test draws no trigger register, so no top-level data test flips them.
 * A flip of one of the stage read flags of the 5/3 engine, the 9/7 engine or the coder (``s1_read_reg``, ``s2_read_reg``, ``s1_fetch_reg``, ``s1_context_reg`` and their stage 2 copies) ends the event flagged by the stage parity, where a flip of the memory wrappers' read-stage copies that they replace in the datapath is corrected. Runs that flip only four of these flags for 20 events each passed. No assertion compares the flags with the wrappers' response bits.
-* ``top_error_burst`` fails on the tree bank's counts (CE 74 and UE 35 for 42 words flipped once and 22 twice). The macro rescan reads every word of a marked block again and counts its flipped words once more, as the interface specification allows, while the test still expects one count per word. The test's expectation is not yet brought to the rescan rule.
-* A macro rescan cannot tell a word whose error the read that marked the block already counted from a flip that no read has found, so ``top_error_burst`` still fails on the tree bank's counts. Leaving rescan reads unreported passed ``top_error_burst`` on a trial tree but undercounted ``top_scrub_traffic`` (CE 15,573 below its lower bound of 16,384), and handing the marking read's count to the rescan loses the count of a marked word that a write or an init sweep replaces before its rescan. Neither is in the RTL. The sweep's read again of a word whose held scrub correction was evicted by a user read's correction also counts that word a second time.
-* ``front_end_boundary`` fails. A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. Of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings. The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. The next four words have left the front end, and the capture packer and the hit test have taken their samples, before the boundary is decided, and the new settings are held only in the shadow registers until the apply. A mend needs the register file to pass the pending settings to the front end, the front end to condition the words that follow a pending commit under both the active and the pending settings until the hit decision, and the capture, the hit test and the mean-square update to take the version that the decision picks. It was not made.
-* ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN. A mend that conditions the frames starting within nine cycles of a possible boundary under both the applied and the shadow settings, picks one at the decision, and feeds the capture's packer five cycles late, passed both tests and the front end, capture and top-level tests of these settings on a trial tree. It was not landed because ``regfile_s1`` did not build against its new register file ports and ``capture_wrap`` and four mutant rows were not run on it.
+* ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
+* The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
+* The shadow-write rule of the interface specification (Events) is tested only with a GAIN write, frames of 16 words and one frame in the group (``top_gain_shadow_write``). No test writes FILTER or MS_MIN in that window or restarts a channel's state in the group, the front end's unit testbench never drives ``shadow_write`` and holds ``settings_lag`` at 0, and the reference model cannot follow a group in which a trigger or a changed hit decision falls, which it reports as an undecided hit.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``): -1.10 ns of worst setup slack and -26.19 ns of TNS over 79 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.18 ns (926,993 cells, 128,883 registers). That run is of the tree before the capture's and trigger's tally and the front end's response decode were merged, and no ``make synth`` of the landed tree was run. The worst endpoints are ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-1.10 ns), the trigger's ``u_hit.hit_first_p`` and ``hit_first_ws`` from ``s3_seq_reg`` (-0.71 ns, 41 endpoints), the front end's mean-square stages (-0.29 ns, 25 endpoints), ``u_record.desc_addr_parity_reg`` (-0.28 ns) and TMR words of the planner, the record writer's error queue and the readout guard (-0.16 to -0.03 ns). The 5/3 engine, the 9/7 engine and the coder now select their read words by their own stage read flags, and none of their endpoints fails. Three attempts were made in all, and the best whole-design figure was -0.93 ns before the read stages became TMR words. A run of nearly the same RTL gave -2.48 ns in units that had not changed, so whole-design runs differ by more than 1 ns.
@@ -636,7 +641,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The coder's end guard acts 255 cycles after the schedule's last slot, or after the coder has become busy outside an event. It relies on the readout waiting for ``rice_idle`` before the next event, so that stray bits are dropped before the next event's first code. The record writer's own wait for an event's end was not examined.
 * When the readout ends an event before a channel's first sample, the feature unit sends that channel's state word as the previous event left it, so the vector of the ended event, which is flagged WINDOW_UE and unclassified, carries the previous event's peak, arrival and clip values for that channel. No later event is affected. This was found by reading the RTL, and no test checks the feature words of an early-ended event.
 * The trigger acts on a CTRL write that clears TRIG_EN two cycles after the write is accepted, at its hit stage, so hits of words that were at the ADC port up to 23 cycles before the write are ignored, while the reference model still takes them. Such a hit can open or qualify a candidate in the model that the DUT never opens. The interface specification does not give the cycle at which TRIG_EN acts on words. ``top_apply_trig_en`` keeps hits away from its CTRL writes. Found by reading, not run.
-* After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the front end takes the old settings as in ``front_end_boundary``. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. Both were found by reading, and no test drives them.
+* After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the short-frame rounds of ``front_end_boundary`` (boundary at the first word of frames of 3 to 6 words) pass, but no top-level test drives a candidate expiry or an ended capture at such a frame. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. The second was found by reading, and no test drives it.
 * No test puts ringing at the P-th frame after an apply made by a DROP_DESC, whose span of 25 cycles from the drop was set by reading the RTL and the model.
 * Three or more flipped bits in one entry of a staging register can be miscorrected, as in the memories. The staging tests flip at most two bits of one entry, and at most two entries at once. ``top_staging_multi_*`` flip two entries of the packer, the readout buffer, the coder, level-1 5/3, 9/7 and band energy flags, the payload skid buffer, the feature word assembly, the tree scores and the payload start and length, but no pair in the last samples, the staging word, the descriptor skid buffer or the class, flags and margin of the tree result, and the 5/3 flag pairs stay inside level 1 because the design description does not say whether a slot checks the flags of other levels. A payload skid pair is taken as live when the earlier entry's word leaves on the AXI W channel after the flips, which holds because the skid buffer is a queue. ``record_respair`` flips both fields of one held tree result write in the record writer's unit test.
 * A flip in a staging register that is overwritten before its check, for example a packer lane after its word was written, is neither corrected nor counted, and cannot reach a record. Some upsets count more than once by the counting rules of the design description: a packer lane in error at both ring writes of a watchdog close, a last sample in error at every ring write that holds a fill copied from it, and an uncorrectable readout sample at every padded frame that repeats it.
