@@ -634,3 +634,13 @@ These cases come from top-level tests that drive only the block's ports. The rec
      - medium
      - The verdict is a TMR word rewritten every cycle (``u_capture.u_readout.u_pause``).
      - ``capture_field_copies`` flips one copy of the verdict in each of its twelve rounds and requires one TMR_FIX count per flip
+   * - 91
+     - A flip of the AXI4-Lite slave's held read data while a read waits for RREADY. A DESC_PROD read of 91 returned 123 with OKAY and no count, so software would take 32 descriptors that were never published.
+     - high
+     - The read data is held in four 8-bit TMR words (``u_regfile.u_axil.g_r_lane``) written when the read executes, and their corrections are counted in TMR_FIX.
+     - ``regfile_read_upsets`` flips every bit of every copy of each lane while a read is held and checks RDATA at every edge and TMR_FIX, and it does not elaborate on the RTL before the mend
+   * - 92
+     - A flip of one of the trigger's compared settings (window length, pretrigger, coincidence window and count, hold-off, their copy) acts on the word at the hit stage in the cycle before the compare reports it, so the word can open a candidate or take or miss a trigger, and a due bit formed from a wrong coincidence window can count a false CAND_EXPIRED.
+     - high
+     - A settings mismatch turns away the word at the hit stage in the cycle of the flip and the next, and the candidate is neither expired nor frozen in those cycles (design description, Trigger). The control test tells the model of the failed check.
+     - ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count`` and ``_holdoff``, 30 flips each. ``top_control_trig_w_s121`` and ``top_control_trig_copy`` still fail by one RETRIGGERS count (verification plan, Known issues)
