@@ -562,8 +562,8 @@ These cases come from top-level tests that drive only the block's ports. The rec
    * - 76
      - A retrigger that qualifies at channel 8 makes the boundary of a pending commit that changes GAIN. The next frame's first word comes 8 cycles after the qualifying word and is conditioned at the old gain, so the first trigger after the hold-off has a wrong payload and features.
      - medium
-     - Not mended. The hit decision comes 9 cycles after a word leaves the front end's input line and the high-pass stage takes its frame's settings 2 cycles after that, so a frame that starts up to 9 words after the boundary word is conditioned before the boundary is known. By the decision the next four words have also left the front end, and the capture packer and the trigger's hit test have taken their samples. Until the apply the new settings are held only in the shadow registers. A mend therefore needs the front end to condition these words under both the active and the pending settings and hold both filter states until the decision, and the capture, the hit test and the mean-square update to take the version that the decision picks, so it reaches beyond the front end and the trigger.
-     - ``top_gain_hit_boundary`` and ``front_end_boundary``, known failures
+     - The register file passes the shadow FILTER, MS_MIN and GAIN to the front end and the trigger its lag counter. Frames that start in the 9 cycles before the apply can reach the front end carry a second version of every settings-dependent field under the shadow set, the filter state array holds both accumulators until the decision, and the registered apply takes one version in every word in flight. The capture's packer takes the stream five cycles late, so that the up to four words that left before the decision are stored with the version it picked. A frame that joins a group of frame starts opened at or before the boundary word, and the frames of a group whose shadow settings were written after the group opened, keep the old settings, which the interface specification states (Events) and the reference model follows.
+     - ``top_gain_hit_boundary`` and ``front_end_boundary`` (with frames of three to six words for the grouping rule), both fail on the RTL before the mend and pass. The shadow-write rule is checked in the reference model by its self-test ``front_end_shadow_write`` and at the ports by ``top_gain_shadow_write`` (a GAIN write 22 and 23 cycles after the qualifying word), which passes
    * - 77
      - A flip of the front end's frame sequence number (``seq_reg``), frame tracking or watchdog registers moves every later frame's ring word or frame count with valid check bits, and the capture forms its own parity from the incoming sequence number.
      - high
@@ -634,3 +634,13 @@ These cases come from top-level tests that drive only the block's ports. The rec
      - medium
      - The verdict is a TMR word rewritten every cycle (``u_capture.u_readout.u_pause``).
      - ``capture_field_copies`` flips one copy of the verdict in each of its twelve rounds and requires one TMR_FIX count per flip
+   * - 91
+     - A flip of the AXI4-Lite slave's held read data while a read waits for RREADY. A DESC_PROD read of 91 returned 123 with OKAY and no count, so software would take 32 descriptors that were never published.
+     - high
+     - The read data is held in four 8-bit TMR words (``u_regfile.u_axil.g_r_lane``) written when the read executes, and their corrections are counted in TMR_FIX.
+     - ``regfile_read_upsets`` flips every bit of every copy of each lane while a read is held and checks RDATA at every edge and TMR_FIX, and it does not elaborate on the RTL before the mend
+   * - 92
+     - A flip of one of the trigger's compared settings (window length, pretrigger, coincidence window and count, hold-off, their copy) acts on the word at the hit stage in the cycle before the compare reports it, so the word can open a candidate or take or miss a trigger, and a due bit formed from a wrong coincidence window can count a false CAND_EXPIRED.
+     - high
+     - A settings mismatch turns away the word at the hit stage in the cycle of the flip and the next, and the candidate is neither expired nor frozen in those cycles (design description, Trigger). The control test tells the model of the failed check.
+     - ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count`` and ``_holdoff``, 30 flips each. ``top_control_trig_w_s121`` and ``top_control_trig_copy`` still fail by one RETRIGGERS count (verification plan, Known issues)

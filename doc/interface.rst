@@ -133,7 +133,7 @@ Events
 
 Candidate and trigger. The first hit while triggering is allowed opens a candidate at the frame of that hit (its first-hit frame, time ``t0``). Every channel that hits in the first COINC_WINDOW frames of the candidate (frames ``t0`` to ``t0 + COINC_WINDOW - 1``) joins its hit mask. The candidate qualifies in the cycle its mask reaches COINC_COUNT channels, and a qualified candidate is a trigger. A candidate that has not qualified after COINC_WINDOW frames is cancelled when frame ``t0 + COINC_WINDOW`` starts, and counted as expired. Only one candidate is open at a time.
 
-Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame counted after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Frames are counted where their first word arrives at the ADC port. The first frame counted after an apply is the first one whose first word arrives after the cycle in which the COMMIT write was accepted and that starts after the event boundary the commit waited for (with no boundary awaited, the first condition alone). A boundary made by a frame start (a candidate that expires, a capture that ends) is placed at that frame's first word, so the next frame is the first counted. Clearing TRIG_EN cancels an open candidate (not counted as expired). A CTRL write changes TRIG_EN for the words that reach the ADC port from 22 cycles before the write is accepted on, and the word 23 cycles before may take either value. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply.
+Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame counted after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Frames are counted where their first word arrives at the ADC port. The first frame counted after an apply is the first one whose first word arrives after the cycle in which the COMMIT write was accepted and that starts after the event boundary the commit waited for (with no boundary awaited, the first condition alone). A boundary made by a frame start (a candidate that expires, a capture that ends) is placed at that frame's first word, so the next frame is the first counted. Clearing TRIG_EN cancels an open candidate (not counted as expired). A CTRL write changes TRIG_EN for the words that reach the ADC port from 22 cycles before the write is accepted on, and the word 23 cycles before may take either value. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply, that is from the first frame counted after it, with two exceptions after a boundary made by a word of the stream (a qualification, an expired candidate, an ended capture or the watchdog). For these, frames are grouped by the cycles in which their first words arrive at the ADC port: a frame whose first word arrives more than 8 cycles after that of the latest group's first frame opens a new group, and any other frame joins the latest group. A frame that joins a group whose first frame started at or before the boundary (the word, or the watchdog firing, that made it) keeps the old front-end settings. When a write to FILTER, MS_MIN or a GAIN register is accepted 16 to 23 cycles after the boundary that applies a COMMIT, and at least 15 cycles after the first word of a group that started after the boundary, the frames of that group whose first words arrive up to 9 cycles after the boundary keep the old front-end settings.
 
 Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``, with the HOLDOFF in force at the trigger, so a later apply does not change a hold-off that is running. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag if that event's descriptor write has not started (either outcome when the retrigger is decided in the cycle of its first descriptor address handshake or the next), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
 
@@ -836,7 +836,15 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - Oldest held event not written within the progress guard's limit
      - UE counted once and raised, entry logged with memory ID 60 and the slot as address. The event is ended by an event clear, or dropped when its readout never started (Control state).
 
-CE and UE count every read that finds an error, by a user or by the scrubber, so a word that stays uncorrectable until it is rewritten is counted again at each read of it. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, every time-out of the band energy pass, every readout ended by its bound or checks, every failed check of the 9/7 level state, every action of the coder's end guard and every failed control check of the trigger or the capture. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. COUNTERS_CLEAR leaves the log's entries. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. A macro writes a word corrected by a user read back in a later cycle without an access. When corrections of two other words are still waiting, the scrubber reads the word's block of 64 words again in cycles that the sweep leaves free, also while SCRUB_EN is 0, and writes the word back, so no correction is dropped. That read counts the word once more in CE and logs it. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+CE and UE count every read that finds an error, by a user or by the scrubber, as given below for memory words. CE and UE also count every check of a register group that finds an error, once per case as given in the design description, every time-out of the band energy pass, every readout ended by its bound or checks, every failed check of the 9/7 level state, every action of the coder's end guard and every failed control check of the trigger or the capture. The error log holds the 16 oldest unread entries. Further errors are counted but not logged, and ERRLOG_STATUS.OVERFLOW is set until COUNTERS_CLEAR. COUNTERS_CLEAR leaves the log's entries. Each unit's error port holds up to two memory reports waiting to be logged, and a third is counted but not logged and sets OVERFLOW. Beside them the capture and the coder hold one waiting report of each of their register groups, and the record writer keeps counts of waiting reports per memory as the design description gives (Record writer). Reports are logged oldest batch first, in memory ID order within a batch. A read of ERRLOG_ENTRY whose entry is itself uncorrectable gets SLVERR. The background scrubber is given one word of every memory each SCRUB_INTERVAL cycles. A macro reads it on a cycle with no other access that follows a cycle without a read, and a word that finds the macro busy is read later, so every 2048-word macro is swept in ``2048 * SCRUB_INTERVAL`` cycles (524,288 at the reset value) plus at most 768 cycles. A macro writes a word corrected by a user read back in a later cycle without an access. When corrections of two other words are still waiting, the scrubber reads the word's block of 64 words again in cycles that the sweep leaves free, also while SCRUB_EN is 0, and writes the word back, so no correction is dropped. Flop arrays are read and written back for the scrubber beside their users, so each is swept in its depth times SCRUB_INTERVAL cycles under any traffic, and a corrected word is written back three cycles after its scrub read. When a scrub read's error report comes in the same cycle as a user read's report from the same array, the scrub report is counted in CE or UE and a corrected word is still written back, but the report is not logged, and OVERFLOW is set. Flop arrays that are rewritten on every use are also swept by that use: the front-end state every 16 valid ADC words, the 5/3 and coder contexts during every event, which rewrites each word before it reads it.
+
+A memory word with a single-bit error is counted in CE and logged by the first read that returns it. Every flip that is still in its word when a read by a user or by the scrubber reaches it is therefore counted at least once, and the sweep reaches every word within the bound above. A flip in a word that is rewritten before any read reaches it is not counted. A read that returns the word after the read that found it and before its corrected word is written back counts and logs it once more, and no read after the write-back or after a write of new data does. Such a read is one of these:
+
+* A user read of the word, or on a flop array a scrub read of it, in the cycles until the write-back of a correction of the word. On a flop array a user read and a scrub read of the word in the same cycle are both counted.
+* On a macro, the scrubber's second read of a word whose scrub correction was displaced by a user read's correction of another word before its write-back.
+* On a macro, the rescan read of a word whose correction found both write-back registers holding corrections of other words and so marked its block, or found the block already marked, instead of being held. Each such correction leads to at most one rescan read of the word while the flip is still in it.
+
+A word with an uncorrectable error stays so until it is rewritten, and it is counted in UE and logged at every read until then, including every rescan read of its block.
 
 Memory identifiers in the error log (ERRLOG_ENTRY bits 21:16). Identifiers 48 to 55 name register groups with check bits, 56 names the time-out of the band energy pass, 57 the bound and checks of the capture readout, 58 the check of the 9/7 level state, 59 the coder's end guard and 60 the record writer's progress guard. Identifiers 23, 39, 47, 61, 62 and 63 name the control checks of the units. Every other identifier names a SECDED memory, and its word address is the word's index in that memory, except for the 9/7 queues, whose address the design description gives (9/7 engine).
 

@@ -54,6 +54,7 @@ module tb_trigger;
   wire  [        15:0] freeze_mask;
   wire                 boundary;
   wire                 settings_hold;
+  wire [          4:0] settings_lag;
   wire                 trig_valid;
   wire                 trig_slot;
   wire  [2*SLOT_W-1:0] slot_info;
@@ -115,6 +116,7 @@ module tb_trigger;
       .freeze_mask(freeze_mask),
       .boundary(boundary),
       .settings_hold(settings_hold),
+      .settings_lag(settings_lag),
       .trig_valid(trig_valid),
       .trig_slot(trig_slot),
       .slot_info(slot_info),
@@ -330,7 +332,8 @@ module tb_trigger;
     end
     if (has) e = stream.pop_front();
 
-    expire = cand_open && e.word && (e.seq - cand_t0) >= int'(cfg_coinc_window);
+    // the failure's cycle cancels the candidate without expiring it
+    expire = cand_open && e.word && (e.seq - cand_t0) >= int'(cfg_coinc_window) && !check_fail_now;
     cancel = cand_open && (e.wd || !ctrl_trig_en || check_fail_now);
     // frames ahead of a COMMIT write, a TRIG_EN clear that cancels or a DROP_DESC of a capture
     lag_event = drop_seen ? 24 : cfg_commit ? 24 : (cand_open && !ctrl_trig_en) ? 23 : 0;
@@ -340,7 +343,9 @@ module tb_trigger;
     open_now = cand_open && !expire && !cancel;
     // the word that starts a frame counts that frame
     settle_now = settle + int'(e.word && e.frame_start && settle < 4095 && settle_skip == 0);
-    allowed = ctrl_trig_en && cap_ready && settle_now >= int'(cfg_p) && !cfg_apply && snap_busy == 0;
+    // a failed check already turns away the word at the hit stage in its cycle
+    allowed = ctrl_trig_en && cap_ready && (check_fail_now ? 0 : settle_now) >= int'(cfg_p) && !cfg_apply &&
+              snap_busy == 0;
     hit_ok = e.word && e.over && allowed;
     join_hit = open_now && hit_ok && !cand_mask[e.channel];
     first = !open_now && hit_ok;
@@ -348,7 +353,7 @@ module tb_trigger;
     count_now = first ? 1 : cand_count + join_hit;
     t0_now = first ? e.seq : cand_t0;
     time_now = first ? e.time_value : cand_time;
-    in_holdoff = hold_valid && (e.seq - hold_t0) < hold_len;
+    in_holdoff = hold_valid && !check_fail_now && (e.seq - hold_t0) < hold_len;
     retrig_now = first ? in_holdoff : cand_retrig;
     qualify = (first || join_hit) && count_now >= int'(cfg_coinc_count);
     trigger = qualify && !retrig_now;
@@ -547,7 +552,7 @@ module tb_trigger;
     for (int s = 0; s < 2; s++)
       if (slots[s].capturing && !(starts && (held.seq - slots[s].ws) >= slots[s].w))
         capture_held = 1;
-    freeze_expect   = (cand_open && !expire_held ? cand_mask : 16'h0) | {16{capture_held}};
+    freeze_expect   = (cand_open && !expire_held && !check_fail_now ? cand_mask : 16'h0) | {16{capture_held}};
     boundary_expect = !cand_open && !any_capturing && (slots[0].pending | slots[1].pending) == 0;
     checks++;
     if (freeze_mask !== freeze_expect || boundary !== boundary_expect)
