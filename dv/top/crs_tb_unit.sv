@@ -300,9 +300,15 @@ module crs_tb_unit
     void'(feed_push(FEED_BANK_UPSET, cycle, bank, int'(root), address, bits, 1));
   endfunction
 
-  // a failed control check of the trigger, told ahead of the port cycles of the words that it turns away
+  // A failed control check of the trigger turns away words from the next port cycle on. The note is held
+  // and pushed ahead of that cycle's word, because the caller can run before or after the port recorder
+  // in its own cycle.
+  int trigger_fail_words = 0;
+  longint unsigned trigger_fail_cycle = 0;
+
   function automatic void note_trigger_check_fail(int words);
-    void'(feed_push(FEED_TRIGGER_FAIL, cycle, words, 0, 0, 0, 1));
+    trigger_fail_words = words;
+    trigger_fail_cycle = cycle;
   endfunction
 
   // bits flipped in a channel's front-end state while no word of it is in the front end
@@ -429,6 +435,10 @@ module crs_tb_unit
 
     if (rst_n) begin
       // ADC
+      if (trigger_fail_words > 0 && now > trigger_fail_cycle) begin
+        void'(feed_push(FEED_TRIGGER_FAIL, now, trigger_fail_words, 0, 0, 0, 1));
+        trigger_fail_words = 0;
+      end
       if (s_adc_valid) void'(feed_push(FEED_ADC, now, int'(s_adc_channel), int'($signed(s_adc_data)), 0, 0, 1));
       else void'(feed_push(FEED_IDLE, now, 0, 0, 0, 0, 1));
 
