@@ -42,7 +42,6 @@ module crs_trigger (
     output     [  `CRS_CHANNELS-1:0] freeze_mask,
     output                           boundary,
     output                           settings_hold,
-    output     [                4:0] settings_lag,
     output                           trig_valid,
     output                           trig_slot,
     output     [  2*`CRS_SLOT_W-1:0] slot_info,
@@ -332,8 +331,7 @@ module crs_trigger (
       .check_bad(hold_bad),
       .in_holdoff(in_holdoff),
       .settle_done(settle_done),
-      .settings_hold(settings_hold),
-      .settings_lag(settings_lag)
+      .settings_hold(settings_hold)
   );
 
   // count pulses, voted words of g_state
