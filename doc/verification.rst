@@ -597,7 +597,8 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A flip of one of the stage read flags of the 5/3 engine, the 9/7 engine or the coder (``s1_read_reg``, ``s2_read_reg``, ``s1_fetch_reg``, ``s1_context_reg`` and their stage 2 copies) ends the event flagged by the stage parity, where a flip of the memory wrappers' read-stage copies that they replace in the datapath is corrected. Runs that flip only four of these flags for 20 events each passed. No assertion compares the flags with the wrappers' response bits.
 * ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
-* The shadow-write rule of the interface specification (Events) is tested only with a GAIN write, frames of 16 words and one frame in the group (``top_gain_shadow_write``). No test writes FILTER or MS_MIN in that window or restarts a channel's state in the group, the front end's unit testbench never drives ``shadow_write`` and holds ``settings_lag`` at 0, and the reference model cannot follow a group in which a trigger or a changed hit decision falls, which it reports as an undecided hit.
+* ``front_end_boundary`` fails. A boundary made at the trigger's hit stage by a qualification that takes no slot (a retrigger, or a DROP_SLOT while no slot captures) or by the watchdog falls between two words, and the front end has already taken the old settings for a frame whose first word comes up to nine words after the boundary word. That frame runs under the old settings although the interface specification and the model give it the new ones, and the trigger counts it as the first frame of the hold-off. Of the boundary words of channels 0 to 15 and a watchdog close, channels 7 to 15 and the watchdog leave the next frame at the old settings. The qualifying word's hit decision comes nine cycles after it leaves the input line, while the high-pass stage needs the settings of a word's frame two cycles after the word leaves it, so no choice of the point where the front end takes the settings can mend it. The next four words have left the front end, and the capture packer and the hit test have taken their samples, before the boundary is decided, and the new settings are held only in the shadow registers until the apply. A mend needs the register file to pass the pending settings to the front end, the front end to condition the words that follow a pending commit under both the active and the pending settings until the hit decision, and the capture, the hit test and the mean-square update to take the version that the decision picks. It was not made.
+* ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN. A mend that conditions the frames starting within nine cycles of a possible boundary under both the applied and the shadow settings, picks one at the decision, and feeds the capture's packer five cycles late, passed both tests and the front end, capture and top-level tests of these settings on a trial tree. Completed with the register file's ports, the capture tests, its mutant rows and the shadow-write rule in the model (``top_gain_shadow_write``), it was merged and taken back in the same round (merge commit 9594eac and its revert): on the synthesized ``crs_top`` with it, ``make gate-top`` ``reset_x`` read IRQ_STATUS, CE, UE, TMR_FIX and ERRLOG_STATUS unknown after reset from X, and ``make synth`` fell from -0.91 to -2.35 ns on a path from the front end's settings window word through the conditioned sample into the trigger's square. The unknown source was not traced.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``): -1.10 ns of worst setup slack and -26.19 ns of TNS over 79 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.18 ns (926,993 cells, 128,883 registers). That run is of the tree before the capture's and trigger's tally and the front end's response decode were merged, and no ``make synth`` of the landed tree was run. The worst endpoints are ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-1.10 ns), the trigger's ``u_hit.hit_first_p`` and ``hit_first_ws`` from ``s3_seq_reg`` (-0.71 ns, 41 endpoints), the front end's mean-square stages (-0.29 ns, 25 endpoints), ``u_record.desc_addr_parity_reg`` (-0.28 ns) and TMR words of the planner, the record writer's error queue and the readout guard (-0.16 to -0.03 ns). The 5/3 engine, the 9/7 engine and the coder now select their read words by their own stage read flags, and none of their endpoints fails. Three attempts were made in all, and the best whole-design figure was -0.93 ns before the read stages became TMR words. A run of nearly the same RTL gave -2.48 ns in units that had not changed, so whole-design runs differ by more than 1 ns.
@@ -641,7 +642,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The coder's end guard acts 255 cycles after the schedule's last slot, or after the coder has become busy outside an event. It relies on the readout waiting for ``rice_idle`` before the next event, so that stray bits are dropped before the next event's first code. The record writer's own wait for an event's end was not examined.
 * When the readout ends an event before a channel's first sample, the feature unit sends that channel's state word as the previous event left it, so the vector of the ended event, which is flagged WINDOW_UE and unclassified, carries the previous event's peak, arrival and clip values for that channel. No later event is affected. This was found by reading the RTL, and no test checks the feature words of an early-ended event.
 * The trigger acts on a CTRL write that clears TRIG_EN two cycles after the write is accepted, at its hit stage, so hits of words that were at the ADC port up to 23 cycles before the write are ignored, while the reference model still takes them. Such a hit can open or qualify a candidate in the model that the DUT never opens. The interface specification does not give the cycle at which TRIG_EN acts on words. ``top_apply_trig_en`` keeps hits away from its CTRL writes. Found by reading, not run.
-* After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the short-frame rounds of ``front_end_boundary`` (boundary at the first word of frames of 3 to 6 words) pass, but no top-level test drives a candidate expiry or an ended capture at such a frame. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. The second was found by reading, and no test drives it.
+* After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the front end takes the old settings as in ``front_end_boundary``. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. Both were found by reading, and no test drives them.
 * No test puts ringing at the P-th frame after an apply made by a DROP_DESC, whose span of 25 cycles from the drop was set by reading the RTL and the model.
 * Three or more flipped bits in one entry of a staging register can be miscorrected, as in the memories. The staging tests flip at most two bits of one entry, and at most two entries at once. ``top_staging_multi_*`` flip two entries of the packer, the readout buffer, the coder, level-1 5/3, 9/7 and band energy flags, the payload skid buffer, the feature word assembly, the tree scores and the payload start and length, but no pair in the last samples, the staging word, the descriptor skid buffer or the class, flags and margin of the tree result, and the 5/3 flag pairs stay inside level 1 because the design description does not say whether a slot checks the flags of other levels. A payload skid pair is taken as live when the earlier entry's word leaves on the AXI W channel after the flips, which holds because the skid buffer is a queue. ``record_respair`` flips both fields of one held tree result write in the record writer's unit test.
 * A flip in a staging register that is overwritten before its check, for example a packer lane after its word was written, is neither corrected nor counted, and cannot reach a record. Some upsets count more than once by the counting rules of the design description: a packer lane in error at both ring writes of a watchdog close, a last sample in error at every ring write that holds a fill copied from it, and an uncorrectable readout sample at every padded frame that repeats it.
