@@ -408,7 +408,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded), the progress guard's count, clear and drop (bounded, depth 32), all passing (``make formal``). No end-to-end progress bound of the readout and record path is proved
      - proofs pass
    * - Synthesis of ``crs_top`` at the slow corner
-     - not met: 926,993 cells (128,883 registers), setup WNS -1.10 ns and TNS -26.19 ns over 79 endpoints by ideal clocks before repair, layout estimate +0.18 ns, on the tree before the capture's and trigger's tallies and the front end's response decode were merged (``make synth``, Known issues)
+     - not met: 929,017 cells (129,293 registers), setup WNS -0.91 ns and TNS -16.96 ns over 57 endpoints by ideal clocks before repair, layout estimate +0.25 ns (``make synth``, commit 66edde0, Known issues)
      - 64 MHz
    * - Layout unit by unit at 64 MHz, slow and fast corners
      - every unit that ``crs_top`` instantiates, and ``crs_tree_walker`` inside ``crs_tree``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units). ``crs_top`` as a whole was not laid out
@@ -471,7 +471,7 @@ Each row gives the latest run of the figure and names the make target that measu
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_timebase``, ``crs_dwt_sched``, ``crs_tree_walker``, ``crs_rice``, ``crs_record``, ``crs_feature`` and ``crs_tree`` are of the RTL of commit d27dd60, and every net of these layouts was routed. The rows of ``crs_front_end``, ``crs_trigger``, ``crs_dwt53``, ``crs_dwt97``, ``crs_regfile`` and ``crs_capture`` are still of the RTL of commit ee0c6ac, before this round's control-state, EDAC and timing changes, which touch every unit (the TMR copy's register alone changed in all of them), so they are not of the present RTL. The equivalence results of the rows of commit d27dd60 and of ``crs_trigger`` come from the equivalence job with the synthesized netlist among its hints.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_front_end``, ``crs_trigger``, ``crs_regfile`` and ``crs_capture`` are of the RTL of commit 66edde0. The other rows were run on commit c8e8021, whose RTL of those units differs from that of commit 66edde0 only in one define of ``crs_defs.vh`` that they do not use. Every net of every layout was routed. ``crs_tree_walker`` was laid out alone. The equivalence jobs ran with the synthesized netlist among their hints, and for the larger units the hint ladder ran out of its share and the proof came from the search.
 
 .. list-table::
    :header-rows: 1
@@ -601,7 +601,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN. A mend that conditions the frames starting within nine cycles of a possible boundary under both the applied and the shadow settings, picks one at the decision, and feeds the capture's packer five cycles late, passed both tests and the front end, capture and top-level tests of these settings on a trial tree. Completed with the register file's ports, the capture tests, its mutant rows and the shadow-write rule in the model (``top_gain_shadow_write``), it was merged and taken back in the same round (merge commit 9594eac and its revert): on the synthesized ``crs_top`` with it, ``make gate-top`` ``reset_x`` read IRQ_STATUS, CE, UE, TMR_FIX and ERRLOG_STATUS unknown after reset from X, and ``make synth`` fell from -0.91 to -2.35 ns on a path from the front end's settings window word through the conditioned sample into the trigger's square. The unknown source was not traced.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
-* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``): -1.10 ns of worst setup slack and -26.19 ns of TNS over 79 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.18 ns (926,993 cells, 128,883 registers). That run is of the tree before the capture's and trigger's tally and the front end's response decode were merged, and no ``make synth`` of the landed tree was run. The worst endpoints are ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-1.10 ns), the trigger's ``u_hit.hit_first_p`` and ``hit_first_ws`` from ``s3_seq_reg`` (-0.71 ns, 41 endpoints), the front end's mean-square stages (-0.29 ns, 25 endpoints), ``u_record.desc_addr_parity_reg`` (-0.28 ns) and TMR words of the planner, the record writer's error queue and the readout guard (-0.16 to -0.03 ns). The 5/3 engine, the 9/7 engine and the coder now select their read words by their own stage read flags, and none of their endpoints fails. Three attempts were made in all, and the best whole-design figure was -0.93 ns before the read stages became TMR words. A run of nearly the same RTL gave -2.48 ns in units that had not changed, so whole-design runs differ by more than 1 ns.
+* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 66edde0): -0.91 ns of worst setup slack and -16.96 ns of TNS over 57 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.25 ns (929,017 cells, 129,293 registers). The worst endpoints are ``u_record.desc_addr_parity_reg`` from the register file's descriptor base (-0.91 ns), ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-0.85 ns), the trigger's ``u_hit.hit_first_*`` registers from ``s3_seq_reg`` (-0.77 ns, 47 endpoints), the 9/7 error queue's count word from a context array's stage CE word (-0.55 ns, 3), the front end lanes' mean-square stage 3 (-0.38 ns, 3) and the readout's pause word (-0.06 ns, 3). The front end's state arrays now give their response as a vote of three copies instead of a second decode, which took the worst slack of the tree before this round's last changes from -1.96 ns (commit 5165a20) to -0.75 ns. Four attempts were made in all. Whole-design runs of nearly the same RTL differ by more than 1 ns.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
 * Synthesized alone by ideal clocks (``make synth UNIT=...``), ``crs_trigger`` misses setup by 2.38 ns (TNS -5.77 ns) with every failing endpoint reached from an input port (``cap_first_seq``, ``fe_sample``), ``crs_capture`` by 0.64 ns (TNS -14.99 ns) at its start outputs (-0.58 ns) and ``u_readout.u_guard`` (-0.215 ns), ``crs_dwt97`` by 0.24 ns on its error queue's count from a context array's UE word, ``crs_timebase`` by 0.05 ns at the output ``time_frame[47]`` and ``crs_tree`` by 0.06 ns at the scrubber's ``u_sweep_word`` of a bank 0 macro. The layouts of ``crs_timebase`` and ``crs_tree`` meet it (Layout of units). ``crs_front_end`` meets it with 0.98 ns, ``crs_rice`` with 0.36 ns and ``crs_feature`` with 1.07 ns.
 * The layout of ``crs_tree`` keeps 0.02 ns of hold slack at the slow corner, on the path from the input ``bank_clear[1]`` to a TMR copy register of a macro's ``u_init_word`` (``make pnr UNIT=crs_tree``). For ``crs_rice``, ``crs_record``, ``crs_feature`` and ``crs_tree`` the equivalence job's hint ladder ran out of its share with 4,383, 11,940, 3,131 and 4,761 compare points open, and the proof came from the search (``make equiv UNIT=...``).
