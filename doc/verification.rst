@@ -603,10 +603,10 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 66edde0): -0.91 ns of worst setup slack and -16.96 ns of TNS over 57 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.25 ns (929,017 cells, 129,293 registers). The worst endpoints are ``u_record.desc_addr_parity_reg`` from the register file's descriptor base (-0.91 ns), ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-0.85 ns), the trigger's ``u_hit.hit_first_*`` registers from ``s3_seq_reg`` (-0.77 ns, 47 endpoints), the 9/7 error queue's count word from a context array's stage CE word (-0.55 ns, 3), the front end lanes' mean-square stage 3 (-0.38 ns, 3) and the readout's pause word (-0.06 ns, 3). The front end's state arrays now give their response as a vote of three copies instead of a second decode, which took the worst slack of the tree before this round's last changes from -1.96 ns (commit 5165a20) to -0.75 ns. Four attempts were made in all. Whole-design runs of nearly the same RTL differ by more than 1 ns.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
-* Synthesized alone by ideal clocks (``make synth UNIT=...``), ``crs_trigger`` misses setup by 2.38 ns (TNS -5.77 ns) with every failing endpoint reached from an input port (``cap_first_seq``, ``fe_sample``), ``crs_capture`` by 0.64 ns (TNS -14.99 ns) at its start outputs (-0.58 ns) and ``u_readout.u_guard`` (-0.215 ns), ``crs_dwt97`` by 0.24 ns on its error queue's count from a context array's UE word, ``crs_timebase`` by 0.05 ns at the output ``time_frame[47]`` and ``crs_tree`` by 0.06 ns at the scrubber's ``u_sweep_word`` of a bank 0 macro. The layouts of ``crs_timebase`` and ``crs_tree`` meet it (Layout of units). ``crs_front_end`` meets it with 0.98 ns, ``crs_rice`` with 0.36 ns and ``crs_feature`` with 1.07 ns.
-* The layout of ``crs_tree`` keeps 0.02 ns of hold slack at the slow corner, on the path from the input ``bank_clear[1]`` to a TMR copy register of a macro's ``u_init_word`` (``make pnr UNIT=crs_tree``). For ``crs_rice``, ``crs_record``, ``crs_feature`` and ``crs_tree`` the equivalence job's hint ladder ran out of its share with 4,383, 11,940, 3,131 and 4,761 compare points open, and the proof came from the search (``make equiv UNIT=...``).
-* The buffer counts of the layouts' hold repair were not recorded for this RTL (``make pnr UNIT=...``). The repair uses a hold margin of 0.2 ns, and the final hold slack at the fast corner is below that margin in every unit but ``crs_timebase`` and ``crs_dwt_sched``, 0.10 ns at the least (``crs_capture``), and never negative.
-* ``make equiv UNIT=crs_trigger`` proved the routed netlist of ``make pnr UNIT=crs_trigger`` equal to its RTL (exit 0, 553 outputs compared, 298 s on two threads) on the RTL before this round's changes. The job adds the synthesized netlist to the hints as their last middle stage. The hint ladder still runs out of its share with 5,255 compare points open, so the proof comes from the search. The other units were proved with the job before that hint was added.
+* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.58 ns (TNS -6.35 ns) at ``u_hit.hit_first_end`` from the input ``cap_first_seq``, ``crs_capture`` by 0.85 ns (TNS -57.23 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.35 ns at the least (``crs_record``).
+* The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
+* The layouts' hold repair uses a margin of 0.2 ns and added 50,622 buffers in ``crs_dwt97``, 22,701 in ``crs_record`` and 9,786 in ``crs_tree`` (``make pnr UNIT=...``). The counts of the other units were not recorded. The final hold slack at the fast corner is below that margin in every unit, 0.11 ns at the least, and never negative.
+* ``make equiv UNIT=crs_trigger`` did not prove the routed ``crs_trigger`` equal to its RTL: on commits c8e8021 and 66edde0 the job ended INCONCLUSIVE (exit 2) with no relation found between the registers, naming ``cand_fields_parity_reg``, which with registers paired by name differs for every value of an x of the RTL in a reachable state of the candidate (226 registers of the RTL stayed unknown). It was not traced. An earlier RTL of the unit was proved equal with the same job. Every other routed unit netlist was proved equal.
 * Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
 * Log2 ratios of bands whose coefficients are a few tenths of an LSB can miss 1/64. On one channel against the float64 9/7, the reference model's arithmetic misses in 0.83 percent of 3-LSB noise windows at W = 256 (worst 0.029) and 0.03 percent at W = 512 (worst 0.019), in 10.6 and 32.8 percent of the positions of a 30- and a 20-LSB spike at W = 256 (worst 0.43, A5 of a spike at the window edge), and in 1.6 to 6.0 percent of noise-free decaying slow waves of 10 to 300 LSB (worst 0.076, D5 at W = 512) (``make model-noise``). Float lifting with the 16-bit constants stays within 0.014 on the same inputs, and the ``fine`` values squared and logged in float64 miss about as often as the entries, so the error comes from the 9 fraction bits of the 26-bit lifting path and the 7 fraction bits of the ``fine`` values, not from the energy sums or the log2 unit. One more ``fine`` bit would need energy lanes wider than 16 bits. ``feature_energy_noise`` passes with little margin (0.0152 against 0.0156, D5 of one 3-LSB noise channel at W = 256), and no test drives a spike or a slow wave on one channel alone.
 * The 9/7 engine holds 22,656 bits of SECDED flop arrays by its design description (the unit testbench counts 13,152 bits in the eight arrays it finds), more on its own than the storage budget of about 20 Kbit for all flop arrays. The queues are deep because the lowest-level-first drain rule lets up to six lows wait at levels 3 to 5. A rule that drains the highest level first, and takes a low only from the second frame after its push, needs at most three and ends by frame W + 24 in a simulation of the step rule. It changes the step rule and was not built.
