@@ -411,13 +411,13 @@ Each row gives the latest run of the figure and names the make target that measu
      - not met: 929,017 cells (129,293 registers), setup WNS -0.91 ns and TNS -16.96 ns over 57 endpoints by ideal clocks before repair, layout estimate +0.25 ns (``make synth``, commit 66edde0, Known issues)
      - 64 MHz
    * - Layout unit by unit at 64 MHz, slow and fast corners
-     - every unit that ``crs_top`` instantiates, and ``crs_tree_walker`` inside ``crs_tree``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units). ``crs_top`` as a whole was not laid out
+     - every unit that ``crs_top`` instantiates, and ``crs_tree_walker``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units). ``crs_top`` as a whole was not laid out
      - every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners
    * - Equivalence of routed netlists with their RTL
-     - every routed unit netlist proved equal, macros compared at their pins, except that of ``crs_trigger``, which got no answer (``make equiv UNIT=...``, Layout of units)
+     - every routed unit netlist proved equal, macros compared at their pins, except that of ``crs_trigger``, whose check ended inconclusive (``make equiv UNIT=...``, Known issues)
      - each routed netlist equal to its RTL
    * - Gate-level run from X
-     - not measured on this RTL (``make gate-top``, ``make gate-test``). On the RTL from X in the event-driven simulator (its run target in ``tools/``), ``top_smoke`` passes (3,112 checks) and ``top_back_to_back`` passes (37,848 checks)
+     - the synthesized ``crs_top`` of commit 66edde0 passes ``reset_x`` (159 checks, every control output known from reset), ``smoke`` (3,112), ``back_to_back`` with seed 3 (38,084), ``generated`` with seed 2 and six events (42,877) and ``netlist_upset`` (6,061) from X (``make gate-top``)
      - one top-level test passes on the synthesized netlist, which leaves reset from X with every control output known
    * - Class agreement with the float64 pipeline
      - on the RTL not measured (``make full``). Reference model alone with 9/7 energies: 99.89 percent of 1,756 events from 2,000 generated (``make model-run EVENTS=2000``)
@@ -499,76 +499,76 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - 0
      - equivalent
    * - ``crs_front_end``
-     - 24,868 (4,182), 407,256
-     - 33,338, 506,172
-     - 4.97, 7.91
-     - 0.28, 0.18
+     - 42,456 (7,229), 688,144
+     - 55,910, 854,475
+     - 5.04, 7.92
+     - 0.31, 0.17
      - 0
      - equivalent
    * - ``crs_rice``
-     - 37,160 (4,920), 572,322
-     - 46,120, 663,254
-     - 4.80, 7.85
-     - 0.33, 0.17
+     - 37,186 (4,922), 571,398
+     - 45,815, 660,951
+     - 4.24, 7.58
+     - 0.30, 0.17
      - 0
      - equivalent
    * - ``crs_trigger``
-     - 59,005 (8,096), 875,748
-     - 75,148, 1,056,610
-     - 2.84, 6.95
-     - 0.31, 0.18
+     - 60,294 (8,517), 906,282
+     - 75,633, 1,085,700
+     - 3.29, 7.14
+     - 0.29, 0.15
      - 0
-     - equivalent
+     - not proved (INCONCLUSIVE, exit 2)
    * - ``crs_feature``
-     - 83,594 (13,133), 1,350,551
-     - 109,998, 1,627,450
-     - 3.75, 4.12
-     - 0.31, 0.16
+     - 83,688 (13,133), 1,349,543
+     - 109,347, 1,620,940
+     - 3.48, 4.00
+     - 0.33, 0.16
      - 0
      - equivalent
    * - ``crs_dwt53``
-     - 84,008 (12,082), 1,331,308
-     - 112,827, 1,599,290
-     - 4.70, 7.82
-     - 0.33, 0.17
+     - 86,188 (12,667), 1,374,207
+     - 114,578, 1,642,470
+     - 4.91, 7.81
+     - 0.32, 0.16
      - 0
      - equivalent
    * - ``crs_dwt97``
-     - 220,105 (33,574), 3,546,701
-     - 288,893, 4,271,780
-     - 3.63, 7.42
-     - 0.35, 0.14
+     - 228,345 (35,493), 3,698,198
+     - 306,580, 4,483,530
+     - 3.72, 7.45
+     - 0.26, 0.15
      - 0
      - equivalent
    * - ``crs_regfile``
-     - 87,130 (8,749), 1,170,695
-     - 104,891, 1,365,390
-     - 3.07, 3.83
-     - 0.34, 0.15
+     - 92,053 (9,381), 1,244,743
+     - 110,694, 1,452,190
+     - 2.96, 3.79
+     - 0.31, 0.18
      - 0
      - equivalent
    * - ``crs_record``
-     - 115,675 (15,910), 1,794,312
-     - 149,806, 2,131,530
-     - 2.12, 3.43
-     - 0.28, 0.17
+     - 115,565 (15,910), 1,790,438
+     - 149,722, 2,128,070
+     - 2.79, 3.78
+     - 0.30, 0.16
      - 0
      - equivalent
    * - ``crs_capture``, with 8 macros
-     - 64,448 (8,434), 4,893,756
-     - 82,977, 1,172,430
-     - 1.82, 3.69
-     - 0.24, 0.10
+     - 86,470 (10,933), 5,206,830
+     - 106,607, 1,499,270
+     - 1.04, 3.12
+     - 0.28, 0.14
      - 0
      - equivalent
    * - ``crs_tree``, with 8 macros
-     - 86,543 (10,999), 5,208,438
-     - 105,973, 1,483,770
-     - 2.46, 3.62
-     - 0.02, 0.07
+     - 86,475 (10,999), 5,207,604
+     - 105,793, 1,480,090
+     - 2.51, 3.64
+     - 0.08, 0.11
      - 0
      - equivalent
-   * - ``crs_tree_walker``, inside ``crs_tree``
+   * - ``crs_tree_walker``, alone
      - 1,945 (333), 32,528
      - 2,720, 41,025
      - 1.82, 3.32
@@ -613,7 +613,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * One file is past the house guide of about 600 lines of logic, counted as lines that are neither blank nor comments: ``crs_top.v`` (759, instance wiring only). It is not split, because every unit connects to the register file and its error and count inputs. A sub-top of related units (the time base, front end and trigger, the feature unit, tree engine and record writer, or the register file and record writer) would take off no more than about 70 of its 752 lines of logic, as counted from the nets that each group keeps inside and the ports of its instance, and the groups that would take off 150 lines or more join unrelated units. The front end's mean-square update is in ``crs_front_end_mean_square.v`` (86) and its error report queue in ``crs_front_end_errq.v``, which leaves ``crs_front_end.v`` at 575.
 
 * ``make full``, ``make traffic`` at its default size, ``make upsets`` and ``make reconfig`` have not run to their end on this RTL, so class agreement and decision latency over the 20,000 events are not measured on the RTL, and the figures of use cases 5 and 6 come from the short runs ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` only.
-* ``make gate-test UNIT=crs_timebase`` passed ``timebase_s1`` (checks=79909) and ``timebase_s2`` (checks=77961) on the routed ``crs_timebase`` of commit d27dd60 from X, with the wrapper following the three voted ``time_sync`` synchronizers, each copy's ``meta_reg`` and ``sync_reg`` taking the testbench's flips. On the synthesized ``crs_top`` of commit d27dd60 (925,198 cells), ``make gate-top`` from X failed ``reset_x``, ``smoke``, ``back_to_back``, ``generated`` and ``netlist_upset``: the read stage words of the front end's state arrays and the coder's contexts took the address of an idle read from registers without reset, so their correction outputs, TMR_FIX, CE, UE, ERRLOG_STATUS and IRQ_STATUS were unknown from the third cycle after reset and ``irq`` once IRQ_ENABLE was written, and ``m_axi_awvalid`` became unknown through the AXI writer's address word (not traced further). The read stage words now take zeros in idle cycles, and ``top_smoke`` passes from X on the landed RTL in the event-driven simulator (checks=3112), but ``make gate-top`` was not run again. With every register started at a random value instead of X, ``smoke``, ``back_to_back``, ``generated`` and ``netlist_upset`` passed on that netlist. ``reset_x`` now also reads IRQ_STATUS, CE, UE, TMR_FIX and ERRLOG_STATUS and enables every interrupt cause, and passed before that while all five were unknown. Each netlist flip holds the copy's register output at the flipped value until the falling edge after the next rising edge, and the bound checkers of ``crs_tmr_word`` are not applied on the netlist.
+* ``make gate-test UNIT=crs_timebase`` passed ``timebase_s1`` and ``timebase_s2`` on the routed ``crs_timebase`` of commit d27dd60 from X, and was not run on the routed units of the final RTL. ``make gate-top`` ran on the synthesized ``crs_top`` of commit 66edde0 (929,017 cells), not on a routed netlist, in 7 to 933 s of wall-clock time and at most 2.1 GB each. ``generated`` checked 7 records, one being skipped as overwritten. With the front end's both-settings mend (since taken back), ``reset_x`` read IRQ_STATUS, CE, UE, TMR_FIX and ERRLOG_STATUS unknown and the AXI outputs unknown after reset from X. Each netlist flip holds the copy's register output at the flipped value until the falling edge after the next rising edge, and the bound checkers of ``crs_tmr_word`` are not applied on the netlist.
 * The sweep time of the threshold snapshot, two arrays of 16 words (one per slot), is not given (``top_scrub_traffic``).
 * No test ran on a routed netlist of ``crs_top``, and no run used timing (SDF) or a random start state. The kit's DRC and LVS decks were not run on any layout, and ``syn/check_pnr.py`` does not check antenna violations, of which the router reported none.
 * The SRAM read plus SECDED decode fits the fixed two-cycle latency with +1.51 ns at the slow corner, from a timing run of the synthesized netlist outside the make targets, and no make target repeats that figure.
