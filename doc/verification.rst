@@ -613,7 +613,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * One file is past the house guide of about 600 lines of logic, counted as lines that are neither blank nor comments: ``crs_top.v`` (759, instance wiring only). It is not split, because every unit connects to the register file and its error and count inputs. A sub-top of related units (the time base, front end and trigger, the feature unit, tree engine and record writer, or the register file and record writer) would take off no more than about 70 of its 752 lines of logic, as counted from the nets that each group keeps inside and the ports of its instance, and the groups that would take off 150 lines or more join unrelated units. The front end's mean-square update is in ``crs_front_end_mean_square.v`` (86) and its error report queue in ``crs_front_end_errq.v``, which leaves ``crs_front_end.v`` at 575.
 
 * ``make full``, ``make traffic`` at its default size, ``make upsets`` and ``make reconfig`` have not run to their end on this RTL, so class agreement and decision latency over the 20,000 events are not measured on the RTL, and the figures of use cases 5 and 6 come from the short runs ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` only.
-* ``make gate-test UNIT=crs_timebase`` passed ``timebase_s1`` and ``timebase_s2`` on the routed ``crs_timebase`` of commit d27dd60 from X, and was not run on the routed units of the final RTL. ``make gate-top`` ran on the synthesized ``crs_top`` of commit 66edde0 (929,017 cells), not on a routed netlist, in 7 to 933 s of wall-clock time and at most 2.1 GB each. ``generated`` checked 7 records, one being skipped as overwritten. With the front end's both-settings mend (since taken back), ``reset_x`` read IRQ_STATUS, CE, UE, TMR_FIX and ERRLOG_STATUS unknown and the AXI outputs unknown after reset from X. Each netlist flip holds the copy's register output at the flipped value until the falling edge after the next rising edge, and the bound checkers of ``crs_tmr_word`` are not applied on the netlist.
+* ``make gate-test UNIT=crs_timebase`` passed ``timebase_s1`` and ``timebase_s2`` on the routed ``crs_timebase`` of commit d27dd60 from X, and was not run on the routed units of the final RTL. ``make gate-top`` ran on the synthesized ``crs_top`` of commit 66edde0 (929,017 cells), not on a routed netlist, in 7 to 933 s of wall-clock time and at most 2.1 GB each. ``generated`` skipped one record as overwritten or incomplete. With the front end's both-settings mend (since taken back), ``reset_x`` read IRQ_STATUS, CE, UE, TMR_FIX and ERRLOG_STATUS unknown and the AXI outputs unknown after reset from X. Each netlist flip holds the copy's register output at the flipped value until the falling edge after the next rising edge, and the bound checkers of ``crs_tmr_word`` are not applied on the netlist.
 * The sweep time of the threshold snapshot, two arrays of 16 words (one per slot), is not given (``top_scrub_traffic``).
 * No test ran on a routed netlist of ``crs_top``, and no run used timing (SDF) or a random start state. The kit's DRC and LVS decks were not run on any layout, and ``syn/check_pnr.py`` does not check antenna violations, of which the router reported none.
 * The SRAM read plus SECDED decode fits the fixed two-cycle latency with +1.51 ns at the slow corner, from a timing run of the synthesized netlist outside the make targets, and no make target repeats that figure.
