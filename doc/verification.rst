@@ -402,7 +402,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - no warning, no latch, loop, undriven or multiply driven net (``make lint``, ``make elab``)
      - none
    * - Mutants
-     - 33 deliberate one-line faults: 22 killed, 9 proved equal, 2 waived with their reasons (M010, M021), none survived, in ``make mutants`` of a ``.ci/run`` on a clean clone of commit d27dd60. The rows whose lines moved after that commit (M004, M006, M018, M028, M034, M035) were run again alone (``scripts/mutants_run.py --only``) with the same outcomes
+     - 33 deliberate one-line faults: 22 killed, 9 proved equal, 2 waived with their reasons (M010, M021), none survived, in ``make mutants`` of a ``.ci/run`` on a clean clone of commit d27dd60. The rows whose lines moved after that commit (M004, M006, M018, M028, M031, M034, M035) were run again alone (``scripts/mutants_run.py --only``) with the same outcomes
      - every row killed or proved equal, at most two waived
    * - Formal proofs
      - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded), the progress guard's count, clear and drop (bounded, depth 32), all passing (``make formal``). No end-to-end progress bound of the readout and record path is proved
@@ -453,7 +453,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - ``capture_drain_hold``: 11 events, the oldest first frame at a start 3,995 frames, 61,290 checks of ``rd_pause`` between readouts. ``capture_short_frames``: both windows behind 3,500 one-word frames ended flagged on their age, each with one report of ID 57 address 2 and one UE count, and the events after them were exact. ``capture_field_copies``: 6 flips of a running slot's copies and 6 of a queued slot's copies each ended that slot's readout by the clear with one report and one UE count, 18 pause word flips gave 18 ``tmr_fix`` pulses, and 12 flips of a registered comparison each ended the readout with one report of ID 57 address 1 and one UE count (``make test``)
      - a window is never read after its ring has overwritten it, and a flip never changes a later event, the protocol, or holds the block
    * - Upsets in the control registers, one flipped bit of one register per event at a random cycle, under back-to-back events with payload backpressure, 200 events on each of seeds 101 to 103
-     - On commit d27dd60 ``top_control_s1``, ``_s2`` and ``_s3`` passed, 200 flips each, no silent difference and no hang (flips by kind, none, TMR, SECDED, parity, compared: s1 27, 61, 21, 79, 12; s2 18, 77, 22, 72, 11; s3 21, 62, 28, 81, 8; TMR_FIX 71, 82 and 69 for 61, 77 and 62 flipped TMR copies). The registers added since then change which register a seed draws. On the landed tree the three pass again (one run each with ``scripts/run_tests.py``), while on one tree between the two ``top_control_s1`` drew ``u_trigger.window_w_reg`` and failed (Known issues). ``top_control_data_s1`` passes with 200 data flips (66 of registers without check bits, 121 SECDED, 13 compared), 187 records judged, 11 records of flipped events differing from the model, no hang and no silent difference. ``top_control_data_ms`` and ``top_control_data_filter`` flip the data register of the read stage of the front end's mean-square or filter state array in each of 100 events with ``+exact`` and pass with every record and counter equal to the reference model. They failed on RETRIGGERS and CAND_EXPIRED before the front end's state arrays decoded their response again. These come from one run of each with ``scripts/run_tests.py --only``
+     - On the final tree ``top_control_s1``, ``_s3``, ``top_control_data_s1``, ``_s2``, the four front-end data lines and the seven trigger settings lines pass, with every record that differs from the model inside the scope of a flip that allows it, no silent difference and no hang. ``top_control_s2`` and ``_s4`` fail on a flip of ``u_record.u_pay_fifo.skid_ue`` that flags a record (Known issues). One run each with ``scripts/run_tests.py``
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
    * - Upsets at random words of random memories and TMR words under back-to-back events with payload backpressure, after a flip in every word of every memory at the reset SCRUB_INTERVAL
      - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (Known issues)
