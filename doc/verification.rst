@@ -641,7 +641,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The feature unit's collect state and the lifting schedule wait for the readout's last sample with no bound of their own. Their end comes from the readout's bound (``capture_guard``), and the record writer's progress guard ends any event whose record is not written 4,096 frames after its window closed plus 8,192 cycles in which the interconnect does not hold the writer, and clears the units between the readout and the record writer (interface specification, Control state).
 * The coder's end guard acts 255 cycles after the schedule's last slot, or after the coder has become busy outside an event. It relies on the readout waiting for ``rice_idle`` before the next event, so that stray bits are dropped before the next event's first code. The record writer's own wait for an event's end was not examined.
 * When the readout ends an event before a channel's first sample, the feature unit sends that channel's state word as the previous event left it, so the vector of the ended event, which is flagged WINDOW_UE and unclassified, carries the previous event's peak, arrival and clip values for that channel. No later event is affected. This was found by reading the RTL, and no test checks the feature words of an early-ended event.
-* The trigger acts on a CTRL write that clears TRIG_EN two cycles after the write is accepted, at its hit stage, so hits of words that were at the ADC port up to 23 cycles before the write are ignored, while the reference model still takes them. Such a hit can open or qualify a candidate in the model that the DUT never opens. The interface specification does not give the cycle at which TRIG_EN acts on words. ``top_apply_trig_en`` keeps hits away from its CTRL writes. Found by reading, not run.
+* The reference model takes the TRIG_EN of a CTRL write from the cycle in which the write is accepted, while the interface specification (Events) gives it for the words that reach the ADC port from 22 cycles before that cycle. A hit of a word in those cycles can therefore open or qualify a candidate in the model and not in the DUT, or the reverse. ``top_apply_trig_en`` keeps hits away from its CTRL writes.
 * After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the front end takes the old settings as in ``front_end_boundary``. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. Both were found by reading, and no test drives them.
 * No test puts ringing at the P-th frame after an apply made by a DROP_DESC, whose span of 25 cycles from the drop was set by reading the RTL and the model.
 * Three or more flipped bits in one entry of a staging register can be miscorrected, as in the memories. The staging tests flip at most two bits of one entry, and at most two entries at once. ``top_staging_multi_*`` flip two entries of the packer, the readout buffer, the coder, level-1 5/3, 9/7 and band energy flags, the payload skid buffer, the feature word assembly, the tree scores and the payload start and length, but no pair in the last samples, the staging word, the descriptor skid buffer or the class, flags and margin of the tree result, and the 5/3 flag pairs stay inside level 1 because the design description does not say whether a slot checks the flags of other levels. A payload skid pair is taken as live when the earlier entry's word leaves on the AXI W channel after the flips, which holds because the skid buffer is a queue. ``record_respair`` flips both fields of one held tree result write in the record writer's unit test.
