@@ -588,7 +588,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_control_s2`` (seed 102, trigger 64) and ``top_control_s4`` (seed 4103) fail because a flip of ``u_record.u_pay_fifo.skid_ue``, a control register without a check (listed below), flags the record of trigger 64, and of trigger 160 of seed 4103, WINDOW_UE and unclassified, where the rule asks for an exact record.
 * On the tree with the front end's both-settings mend (since taken back), ``top_control_data_s1`` failed because a flip of bit 20 of the 9/7 engine's data register ``u_dwt97.u_path.u_lift_a.base2_reg`` at cycle 56397 changed the records of two events (triggers 6 and 7, the log2 ratio word 24 of both), where a data register may change only the event that holds its data. The cause was not traced, and on the final tree the seed draws other registers and the test passes. Before the judge was scoped, single flips of the 5/3 read stages ``u_dwt53.u_level1.s2_data_reg`` and ``u_level24.s2_data_reg`` changed the payload of the event in the transform, which the design description allows for a read stage.
 * The control test judges a record flagged when it carries an accepted flag with UNCLASSIFIED and class 15, even when its trigger fields differ from the model, so a lost trigger inside a span of FE_UE records after trigger check failures is seen only when the span ends (80 events later on seed 4103 before the model was told of compared-setting failures).
-* Four fresh seeds each of ``top_control_s1`` (4101 to 4104) and ``top_control_data_s1`` (4201 to 4204) were run once on commit 5165a20. 4101, 4102, 4104, 4201, 4203 and 4204 passed with no silent difference and no hang. 4103 lost a trigger after a flip of ``u_trigger.coinc_window_reg`` that the model was not told of (the testbench now tells it) and is kept as ``top_control_s4``. 4202 read DESC_PROD wrong after a flip of the AXI4-Lite read data register, which is now a TMR word, and is kept as ``top_control_data_s2``, which since then draws no flip of the read data. On the final tree with the scoped judge, ``top_control_s1``, ``_s3``, ``top_control_data_s1`` and the four front-end data lines pass, and ``top_control_s2`` fails as below (one run each with ``scripts/run_tests.py``).
+* Four fresh seeds each of ``top_control_s1`` (4101 to 4104) and ``top_control_data_s1`` (4201 to 4204) were run once on commit 5165a20. 4101, 4102, 4104, 4201, 4203 and 4204 passed with no silent difference and no hang. 4103 lost a trigger after a flip of ``u_trigger.coinc_window_reg`` that the model was not told of (the testbench now tells it) and is kept as ``top_control_s4``. 4202 read DESC_PROD wrong after a flip of the AXI4-Lite read data register, which is now a TMR word, and is kept as ``top_control_data_s2``, which since then draws no flip of the read data. On the final tree with the scoped judge, ``top_control_s1``, ``_s3``, ``top_control_data_s1`` and the four front-end data lines pass, and ``top_control_s2`` fails as below (one run each with ``scripts/run_tests.py``). Three more seeds of each, 4105 to 4107 of the control test with the trigger's registers and 4205 to 4207 of the data test, 200 events each, were run once on commit 6445daa and passed with no record outside a flip's scope, no silent difference and no hang, and none drew a flip of ``u_record.u_pay_fifo.skid_ue``. Being passes, they are not kept in the tests list.
 * That the port tests of this round's mended cases (design review, Cases found at the ports) fail on the RTL before their mends rests on the design review's rows and, for the TRUNCATED flag, on the runs that listed ``top_early_end_next_exact`` and ``top_late_window_alone`` as known failures. They were not run again on the earlier RTL. The unit tests of the control-state mends flip copies of TMR words that the earlier RTL does not have, so no run shows them failing there.
 * ``make control-table`` fails when a flop of the elaborated design is named in no table of the design description (a trial without ``late_start_reg`` in its table made the generator exit 1 naming the flop). A name in the description that matches no flop is only listed as not drawn, so a table that names registers the RTL no longer has still passes.
 * The testbench draws every random number from one stream, which the memory model's stall and burst-latency draws share, and the number of burst-latency draws follows the block's AXI traffic. A change of the RTL, or a flip that changes a payload, therefore changes the ADC noise that follows for the same seed, and a register added to the design changes which register a control test's seed flips, so the counts of one seed cannot be compared across RTL versions.
