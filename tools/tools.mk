@@ -76,8 +76,8 @@ synth:
 pnr: synth
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
-		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) UNIT=$(UNIT) \
-		OPENROAD_EXE=$(LAYPNR) SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(UNIT).v \
+		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) UNIT=$(UNIT) \
+		OPENROAD_EXE=$(LAYPNR) SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(UNIT).v) \
 		NUM_CORES=$(NPROC) $(PNR_TARGET) 2>&1 | tee $(PNR_DIR)/flow.log
 	python3 syn/check_pnr.py $(PNR_DIR) $(UNIT)
 
