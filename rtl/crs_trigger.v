@@ -183,11 +183,14 @@ module crs_trigger (
   reg cand_open_reg;
   reg cand_due_reg;
   reg cand_retrig_reg;
-  reg [SEQ_W-1:0] cand_ws_reg;
+  // The moved starts repeat bits of the start (bit 0, and bit 32 as the complement of bit 16).
+  // They are kept, because a merged pair drops out of the candidate's parity, which then misses a
+  // flip of the joined register.
+  (* keep *) reg [SEQ_W-1:0] cand_ws_reg;
   reg [15:0] cand_ws_high_next_reg;
-  reg [47:0] cand_ws_prev_reg;
-  reg [47:0] cand_ws_prev2_reg;
-  reg [47:0] cand_ws_next_reg;
+  (* keep *) reg [47:0] cand_ws_prev_reg;
+  (* keep *) reg [47:0] cand_ws_prev2_reg;
+  (* keep *) reg [47:0] cand_ws_next_reg;
   reg [10:0] cand_p_reg;
   reg cand_clamped_reg;
   reg [SEQ_W-1:0] cand_t0_reg;
@@ -571,7 +574,8 @@ module crs_trigger (
   reg [10:0] new_p_reg;
   reg [CHANNELS-1:0] new_mask_reg;
   reg [31:0] new_event_reg;
-  reg [1:0] new_step_reg;
+  // both bits are kept, so that the staged fields map one to one onto the netlist
+  (* keep *) reg [1:0] new_step_reg;
   reg [23:0] new_lowconf_reg;
   reg [15:0] new_bank_id_reg;
   reg [3:0] new_classes_reg;

@@ -36,7 +36,7 @@ module crs_trigger_hit (
     output reg                       hit_first_clamped,
     output reg                       hit_first_capture,
     output reg                       hit_first_end,
-    output reg                       hit_first_capture_next,
+    (* keep *) output reg            hit_first_capture_next,
     output reg                       hit_first_end_next,
     output                           fix
 );
