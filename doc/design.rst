@@ -559,7 +559,7 @@ The trigger's registers are listed below with their protection. Names are below 
      - They sequence the word stream, and a flip would add or lose a word, a frame start, a frame error or a watchdog close, which ends captures and counts frames for every slot and for the count after an apply
    * - ``cand_ws_reg``, ``cand_ws_high_next_reg``, ``cand_ws_prev_reg``, ``cand_ws_prev2_reg``, ``cand_ws_next_reg``, ``cand_p_reg``, ``cand_clamped_reg``, ``cand_t0_reg``, ``cand_t0_high_next_reg``, ``cand_t0_prev_reg``, ``cand_t0_prev_high_next_reg``, ``cand_time_reg``, ``cand_retrig_reg`` with ``cand_fields_parity_reg``
      - Parity formed from the next value, checked every cycle (control check)
-     - Loaded by the candidate's first hit, so a flip spoils at most the trigger that the candidate makes
+     - Loaded by the candidate's first hit, so a flip spoils at most the trigger that the candidate makes. The moved starts repeat bit 0 of the start and hold bit 32 as the complement of bit 16, and they are kept as registers of their own, because synthesis would otherwise join each such pair into one register whose two terms cancel in the parity
    * - ``cand_open_reg``, ``cand_mask_reg``, ``cand_count_reg``, ``cand_due_reg``, ``join_capture_same_reg``, ``join_capture_next_reg``, ``join_end_same_reg``, ``join_end_next_reg`` with ``cand_state_parity_reg``
      - Parity formed from the next value, checked every cycle (control check)
      - The candidate's state and the window comparisons made a word ahead

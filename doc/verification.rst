@@ -414,7 +414,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - every unit that ``crs_top`` instantiates, and ``crs_tree_walker``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units). ``crs_top`` as a whole was not laid out
      - every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners
    * - Equivalence of routed netlists with their RTL
-     - every routed unit netlist proved equal, macros compared at their pins, except that of ``crs_trigger``, whose check ended inconclusive (``make equiv UNIT=...``, Known issues)
+     - every routed unit netlist proved equal, macros compared at their pins (``make equiv UNIT=...``)
      - each routed netlist equal to its RTL
    * - Gate-level run from X
      - the synthesized ``crs_top`` of commit 66edde0 passes ``reset_x`` (159 checks, every control output known from reset), ``smoke`` (3,112), ``back_to_back`` with seed 3 (38,084), ``generated`` with seed 2 and six events (42,877) and ``netlist_upset`` (6,061) from X (``make gate-top``)
@@ -471,7 +471,7 @@ Each row gives the latest run of the figure and names the make target that measu
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_front_end``, ``crs_trigger``, ``crs_regfile`` and ``crs_capture`` are of the RTL of commit 66edde0. The other rows were run on commit c8e8021, whose RTL of those units differs from that of commit 66edde0 only in one define of ``crs_defs.vh`` that they do not use. Every net of every layout was routed. ``crs_tree_walker`` was laid out alone. The equivalence jobs ran with the synthesized netlist among their hints, and for the larger units the hint ladder ran out of its share and the proof came from the search.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_front_end``, ``crs_regfile`` and ``crs_capture`` are of the RTL of commit 66edde0, and that of ``crs_trigger`` of commit 97ff1e6. The other rows were run on commit c8e8021, whose RTL of those units differs from that of commit 66edde0 only in one define of ``crs_defs.vh`` that they do not use. Every net of every layout was routed. ``crs_tree_walker`` was laid out alone. The equivalence jobs ran with the synthesized netlist among their hints, and for the larger units the hint ladder ran out of its share and the proof came from the search.
 
 .. list-table::
    :header-rows: 1
@@ -513,12 +513,12 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - 0
      - equivalent
    * - ``crs_trigger``
-     - 60,294 (8,517), 906,282
-     - 75,633, 1,085,700
-     - 3.29, 7.14
-     - 0.29, 0.15
+     - 60,348 (8,524), 907,425
+     - 75,723, 1,087,020
+     - 3.48, 7.30
+     - 0.30, 0.16
      - 0
-     - not proved (INCONCLUSIVE, exit 2)
+     - equivalent
    * - ``crs_feature``
      - 83,688 (13,133), 1,349,543
      - 109,347, 1,620,940
@@ -603,10 +603,9 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 66edde0): -0.91 ns of worst setup slack and -16.96 ns of TNS over 57 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.25 ns (929,017 cells, 129,293 registers). The worst endpoints are ``u_record.desc_addr_parity_reg`` from the register file's descriptor base (-0.91 ns), ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-0.85 ns), the trigger's ``u_hit.hit_first_*`` registers from ``s3_seq_reg`` (-0.77 ns, 47 endpoints), the 9/7 error queue's count word from a context array's stage CE word (-0.55 ns, 3), the front end lanes' mean-square stage 3 (-0.38 ns, 3) and the readout's pause word (-0.06 ns, 3). The front end's state arrays now give their response as a vote of three copies instead of a second decode, which took the worst slack of the tree before this round's last changes from -1.96 ns (commit 5165a20) to -0.75 ns. Four attempts were made in all. Whole-design runs of nearly the same RTL differ by more than 1 ns.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
-* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.58 ns (TNS -6.35 ns) at ``u_hit.hit_first_end`` from the input ``cap_first_seq``, ``crs_capture`` by 0.85 ns (TNS -57.23 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.35 ns at the least (``crs_record``).
+* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.14 ns (TNS -8.00 ns) at ``u_hit.hit_first_end_next`` from the input ``cap_first_seq``, ``crs_capture`` by 0.85 ns (TNS -57.23 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.35 ns at the least (``crs_record``).
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
 * The layouts' hold repair uses a margin of 0.2 ns and added 50,622 buffers in ``crs_dwt97``, 22,701 in ``crs_record`` and 9,786 in ``crs_tree`` (``make pnr UNIT=...``). The counts of the other units were not recorded. The final hold slack at the fast corner is below that margin in every unit, 0.11 ns at the least, and never negative.
-* ``make equiv UNIT=crs_trigger`` did not prove the routed ``crs_trigger`` equal to its RTL: on commits c8e8021 and 66edde0 the job ended INCONCLUSIVE (exit 2) with no relation found between the registers, naming ``cand_fields_parity_reg``, which with registers paired by name differs for every value of an x of the RTL in a reachable state of the candidate (226 registers of the RTL stayed unknown). It was not traced. An earlier RTL of the unit was proved equal with the same job. Every other routed unit netlist was proved equal.
 * Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
 * Log2 ratios of bands whose coefficients are a few tenths of an LSB can miss 1/64. On one channel against the float64 9/7, the reference model's arithmetic misses in 0.83 percent of 3-LSB noise windows at W = 256 (worst 0.029) and 0.03 percent at W = 512 (worst 0.019), in 10.6 and 32.8 percent of the positions of a 30- and a 20-LSB spike at W = 256 (worst 0.43, A5 of a spike at the window edge), and in 1.6 to 6.0 percent of noise-free decaying slow waves of 10 to 300 LSB (worst 0.076, D5 at W = 512) (``make model-noise``). Float lifting with the 16-bit constants stays within 0.014 on the same inputs, and the ``fine`` values squared and logged in float64 miss about as often as the entries, so the error comes from the 9 fraction bits of the 26-bit lifting path and the 7 fraction bits of the ``fine`` values, not from the energy sums or the log2 unit. One more ``fine`` bit would need energy lanes wider than 16 bits. ``feature_energy_noise`` passes with little margin (0.0152 against 0.0156, D5 of one 3-LSB noise channel at W = 256), and no test drives a spike or a slow wave on one channel alone.
 * The 9/7 engine holds 22,656 bits of SECDED flop arrays by its design description (the unit testbench counts 13,152 bits in the eight arrays it finds), more on its own than the storage budget of about 20 Kbit for all flop arrays. The queues are deep because the lowest-level-first drain rule lets up to six lows wait at levels 3 to 5. A rule that drains the highest level first, and takes a low only from the second frame after its push, needs at most three and ends by frame W + 24 in a simulation of the step rule. It changes the step rule and was not built.
