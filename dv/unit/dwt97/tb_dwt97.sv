@@ -284,6 +284,27 @@ module tb_dwt97;
   // its c97_done and count one uncorrectable report of the level check
   bit level_mode = 1'b0;
 
+  // Data flips: with +data_flip one bit (+data_bit, 20 by default) of the first lifting step's
+  // delayed odd input, u_path.u_lift_a.base2_reg, is flipped once per event. The events take in
+  // turn a step in mid-window, the event's last step, a drain cycle after the last step with no
+  // step in that stage, and the event's first step. Only the event whose step held the flipped
+  // value may differ from the reference, and a drain flip may change nothing.
+  localparam int DATA_KINDS = 4;
+  localparam int DATA_MID = 0;
+  localparam int DATA_LAST = 1;
+  localparam int DATA_DRAIN = 2;
+  localparam int DATA_FIRST = 3;
+  // base2_reg holds the operands of the slot whose step bit is at this stage
+  localparam int DATA_STAGE = 4;
+  bit data_mode = 1'b0;
+  int data_bit = 20;
+  int data_flips[DATA_KINDS] = '{default: 0};
+  int data_changed[DATA_KINDS] = '{default: 0};
+  int data_at[2];
+  bit data_done[2];
+  bit data_owned[2];
+  int data_kind[2];
+
   // Control checks: with +ctl_upset one bit of a register under a check bit is flipped once per
   // event while its slots run. The engine must report it once as an uncorrectable word of memory
   // CRS_MEM_CTL_LIFT address 2 and raise ctl_abort once. The testbench clears the schedule and
@@ -434,6 +455,11 @@ module tb_dwt97;
     level_due[buffer] = 1'b0;
     level_flipped[buffer] = 1'b0;
     level_at[buffer] = rand_range((w + 30) * CHANNELS, (w + 70) * CHANNELS);
+    data_kind[buffer] = index % DATA_KINDS;
+    data_at[buffer] = data_kind[buffer] == DATA_DRAIN ? rand_range((w + 30) * CHANNELS, (w + 70) * CHANNELS) :
+        rand_range(2 * CHANNELS, (w - 2) * CHANNELS);
+    data_done[buffer] = 1'b0;
+    data_owned[buffer] = 1'b0;
     aborted[buffer] = 1'b0;
     ctl_flipped[buffer] = 1'b0;
     ctl_at[buffer] = rand_range(2 * CHANNELS, (w + 60) * CHANNELS);
@@ -591,7 +617,7 @@ module tb_dwt97;
     last_coef_cycle[buffer] = cycle;
     if (flags != 0) begin
       mismatches[buffer]++;
-      if ((upset_mode != 2 && !flag_double[buffer]) || (flags & CHECK_INDEX) != 0)
+      if ((upset_mode != 2 && !flag_double[buffer] && !data_owned[buffer]) || (flags & CHECK_INDEX) != 0)
         report_mismatch(buffer, channel, band, data, fine, flags);
     end
   endtask
@@ -690,6 +716,8 @@ module tb_dwt97;
       if (cycle - last_coef_cycle[buffer] > done_delay)
         done_delay = cycle - last_coef_cycle[buffer];
     end
+
+    if (data_mode && data_owned[buffer] && mismatches[buffer] != 0) data_changed[data_kind[buffer]]++;
 
     dwt97_finish(buffer, int'(mismatches[buffer] == 0));
     check_buffer = 1 - check_buffer;
@@ -891,6 +919,37 @@ module tb_dwt97;
       if (flag_mode == 2) note = {note, $sformatf(" and bit %0d", second_bit)};
       $display("cycle %0d: %s: flag group %0d bit %0d%s flipped after %0d slots", cycle,
                event_name[buffer], group, first_bit, note, slots_seen[buffer]);
+    end
+  end
+
+  function automatic bit levels_finished();
+    for (int level = 0; level < 5; level++) if (u_dwt97.finish_reg[level*2+:2] != 2'd2) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  always @(negedge clk) begin
+    int buffer;
+    bit held;
+    bit due;
+    buffer = sched_buffer;
+    held = u_dwt97.step_pipe_reg[DATA_STAGE];
+    if (data_mode && running && rst_n && events_done < events_started && !data_done[buffer] &&
+        slots_seen[buffer] > 0) begin
+      case (data_kind[buffer])
+        DATA_MID: due = held && slots_seen[buffer] >= data_at[buffer];
+        // the level state is final from the last step's frame end, so no later step can follow
+        DATA_LAST: due = held && u_dwt97.step_pipe_reg[DATA_STAGE-1:1] == '0 && levels_finished();
+        DATA_DRAIN: due = !held && levels_finished() && slots_seen[buffer] >= data_at[buffer];
+        default: due = held;
+      endcase
+      if (due) begin
+        u_dwt97.u_path.u_lift_a.base2_reg[data_bit] = ~u_dwt97.u_path.u_lift_a.base2_reg[data_bit];
+        data_done[buffer] = 1'b1;
+        data_owned[buffer] = held;
+        data_flips[data_kind[buffer]]++;
+        $display("cycle %0d: %s: base2_reg bit %0d flipped after %0d slots, %s", cycle, event_name[buffer],
+                 data_bit, slots_seen[buffer], held ? "holding a step of the event" : "holding no step");
+      end
     end
   end
 
@@ -1365,6 +1424,8 @@ module tb_dwt97;
     pipe_mode    = $test$plusargs("pipe_upset");
     level_mode   = $test$plusargs("level_upset");
     ctl_mode     = $test$plusargs("ctl_upset");
+    data_mode    = $test$plusargs("data_flip");
+    void'($value$plusargs("data_bit=%d", data_bit));
     clear_mode   = $test$plusargs("clear_mid");
     u_dwt97.u_checker.pipe_upset = pipe_mode;
     scrub_enable = !$test$plusargs("scrub_off");
@@ -1486,6 +1547,17 @@ module tb_dwt97;
       if (ctl_mode)
         for (int t = 0; t < CTL_TARGETS; t++)
           if (ctl_target_flips[t] == 0) fail($sformatf("control register %0d never flipped", t));
+    end
+
+    // every event takes one flip, and a flip of a step in mid-window must reach its event
+    if (data_mode) begin
+      $display("data flips of bit %0d (mid-window, last step, drain, first step): %p, events changed %p",
+               data_bit, data_flips, data_changed);
+      checks += 2;
+      if (data_flips.sum() != events_completed)
+        fail($sformatf("%0d data flips in %0d events", data_flips.sum(), events_completed));
+      if (data_changed[DATA_MID] == 0 || data_changed[DATA_DRAIN] != 0)
+        fail("no mid-window flip changed its event, or a drain flip changed one");
     end
 
     if (level_mode) begin
