@@ -32,7 +32,7 @@ Unit tests
    * - ``dwt53_*``, ``rice_*``
      - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic, and one upset per event in a 5/3 or coder flag group or the coder packer entry, check bits included, with its error report. One flipped bit must leave the output bit-exact and count once in CE, and two flipped bits must set the flag and count once in UE (``dwt53_upset_staging``, ``rice_upset_staging``). ``dwt53_upset_regs`` flips one or two bits at random times and bounds the counts by the upsets of each kind. ``dwt53_sched_single`` and ``dwt53_sched_double`` flip one or two bits of one TMR word of the schedule's drain control, window length or slot control in every event, the busy and drain flags also during the readout and every word while the schedule drains, and require every coefficient and payload word exact, one ``tmr_fix`` pulse per flip and no hang. ``rice_guard`` withholds the last coefficient of some events and leaves a stray code in the packer between others, and requires a flagged last word or dropped bits, one report of ID 59 and one UE count each, and exact events between them. The ``dwt53_*`` tests without upsets fail on any report of the coder, and ``dwt53_upset_staging`` on any report it does not expect, so their traffic does not reach the guard. ``dwt53_ctl_upset`` flips one bit of one parity group of the schedule, the 5/3 engine or the coder in every second event, each group in turn, in a cycle that checks it, and requires one report of ID 47 or 63 at its address, one UE count and one ``ctl_abort`` of the right unit per flip. The testbench clears the units in the next cycle, as the record writer does, checks that no unit gives an output until the next event, and compares the event after each clear with the reference model. ``dwt53_clear_mid`` and ``rice_clear_mid`` clear at a random cycle of every second event with the same checks. ``dwt53_tmr_words_single`` and ``dwt53_tmr_words_double`` flip one or two bits of a copy of each TMR word of the 5/3 engine and the coder and of the abort words, and require exact outputs and one ``tmr_fix`` pulse per flip. ``dwt53_early_end`` and ``dwt97_early_end`` end readouts with ``rd_last`` and ``rd_ue`` at their first sample, inside the first 256 frames, at a 32-frame edge, in mid-window (W = 2,048, frame 1,707, channel 4), one sample before the end and at a random sample, each followed by an ordinary event. They require the ended event's coefficients to match the reference of the cut window (interface specification, Payload format) and its end to carry ``coef_ue`` or ``c97_ue``, and the next event to be exact. The 5/3 test also checks the ended event's payload, its last word's ``pay_ue`` and its slot count. The bound checkers' assertions are not checked from a control flip until its clear, and the guard test keeps the coder's control parity in step with the stray code it injects, as for a double upset that the check does not see
    * - ``dwt97_*``
-     - The 9/7 engine behind the real schedule, driven by a readout-like stream. Every coefficient and its fine copy (7 fraction bits, 8 for A5) bit-exact with the reference model's fixed-point transform, per channel and band in index order, and within 2 LSB of a float64 direct convolution computed with NumPy. Every window length from 256 to 2,048, impulses at the window edges and level boundaries, full-scale square, alternating and clipped inputs, full-scale inputs that drive each output band and each lifting neighbour sum to its largest value, gaps and payload pauses, back-to-back events, the last coefficient by schedule frame W + 20, one ``c97_done`` per event, single and double flips in every context and queue array, ``slot_ue``, reset in mid-event and a first event right after reset. ``dwt97_pipe_upset`` flips one bit of the valid or last pipeline per event, in the 21 cycles after ``slot_last`` and at a stage that holds an earlier slot of the event. Every ``c97_done`` must follow the testbench's own copy of both pipelines with the same flip, a done made by the flip must carry ``c97_ue``, and after any other flip the event's done must carry it. ``dwt97_level_upset`` flips one bit of a level queue's head or tail per event after its last step and requires ``c97_ue`` on the event's done, one report of ID 58 and one UE count per flip
+     - The 9/7 engine behind the real schedule, driven by a readout-like stream. Every coefficient and its fine copy (7 fraction bits, 8 for A5) bit-exact with the reference model's fixed-point transform, per channel and band in index order, and within 2 LSB of a float64 direct convolution computed with NumPy. Every window length from 256 to 2,048, impulses at the window edges and level boundaries, full-scale square, alternating and clipped inputs, full-scale inputs that drive each output band and each lifting neighbour sum to its largest value, gaps and payload pauses, back-to-back events, the last coefficient by schedule frame W + 20, one ``c97_done`` per event, single and double flips in every context and queue array, ``slot_ue``, reset in mid-event and a first event right after reset. ``dwt97_pipe_upset`` flips one bit of the valid or last pipeline per event, in the 21 cycles after ``slot_last`` and at a stage that holds an earlier slot of the event. Every ``c97_done`` must follow the testbench's own copy of both pipelines with the same flip, a done made by the flip must carry ``c97_ue``, and after any other flip the event's done must carry it. ``dwt97_level_upset`` flips one bit of a level queue's head or tail per event after its last step and requires ``c97_ue`` on the event's done, one report of ID 58 and one UE count per flip. ``dwt97_data_flip`` flips bit 20 of the first lifting step's delayed odd input (``u_path.u_lift_a.base2_reg``) once in each of 16 events, in turn at a step in mid-window, at the event's last step, in a drain cycle after the last step when that stage holds no step, and at the event's first step. Only the event whose step held the flipped value may differ from the reference model, and every other event must be bit-exact. At least one mid-window flip must change its event, and no drain flip may change one
    * - ``feature_energy_*``
      - Entries 56 to 62 from driven 9/7 coefficient streams against the model's energy arithmetic and table logarithm, every log2 ratio within 1/64 of the float64 9/7 of the same input, silent and full-scale bands, 3-LSB noise, one (channel, band) every 16 cycles, ``c97_done`` before, with and after ``rd_last``, ``c97_ue``, single and double flips in the accumulators with their counts and error reports, and a ``c97_done`` that never comes, comes after the time-out or comes inside the next event's readout with ``c97_ue``, each with its zero entries, its flag, one UE count and its error report, and the next event exact
    * - ``feature_*``, ``tree_*``
@@ -51,7 +51,7 @@ Applies of new settings are driven by three tests. ``top_apply_ringing`` keeps a
 
 ``top_queue_upset_s1`` to ``top_queue_upset_s6`` flip the event-data queues, one memory each: the 5/3 output queue, the 9/7 queues, the two payload FIFO halves and the descriptor buffers of slot 0 and slot 1. Events come in pairs 420 frames apart under payload backpressure, and 300 frames apart for the slot 1 buffer, so that the second event of a pair may trigger while the first still holds slot 0. The testbench watches the write and read ports of the memory's wrappers and flips a word at the negedge after its write, one bit in an event from the third on and two bits in an event at least two later. A transform, coder or FIFO word is taken while its event is read out past frame 160, so that it holds that event's data, and a descriptor buffer word from the feature words 10 to 25 after the event's readout, owned by the event that the capture last started in that slot. The descriptor buffers' writes are watched on every cycle, and the test requires at least three readouts in the buffer's slot. The flipped word must be read by its user before it is rewritten, which the design description states for the FIFOs and for the 9/7 queues (a push never overwrites a value not yet consumed). A flip that fails this fails a check and is made again on another word, up to four times. The test fails when its single or its double flip was never made and read, and its bounds on CE, UE, flagged records and log entries count only the flips made. The double flip's record must be flagged WINDOW_UE and unclassified with class 15, and every other record must match the model bit for bit. The interface specification lets the scrubber read a flipped word before or after its user, so the counts are bounded, not exact. CE must be 1 or 2, because a scrub read and a user read before the write-back both count. UE must be the user reads seen at the port plus between ``T / ((DEPTH + 3) x SCRUB_INTERVAL)`` and ``T / ((DEPTH - 3) x SCRUB_INTERVAL) + 1`` scrub reads, ``T`` being the cycles from the flip until the word is rewritten (three saved credits can bring two scrub reads of one word closer by three intervals). Every log entry must name the memory and a flipped word's address with the UE bit of its flip, and without overflow the entries must add up to CE and UE. The specification does not say whether an uncorrectable word that the scrubber finds after its event stopped using it, and that is rewritten unread, flags a record, so a double flip that is rewritten unread may add one flagged record, and the test reports it as a failed check.
 
-``top_control_s1`` to ``top_control_s3`` flip one bit of one control register in every event, on seeds 101 to 103, with 200 events each (``+events`` sets the count, and ``+events=2000`` is the longer run outside CI). Each line takes about three minutes. Impacts come 340 frames apart at W = 256, P = 128 and a hold-off of 264 frames, with a 16-tree bank and the memory model stalling AW in 55 percent and W in 80 percent of cycles, so the readout pauses on the payload FIFO's high-water mark. The flip falls at a random cycle between the event's onset and the next one. The register is drawn from one table, ``dv/top/tb_top_control_table.svh``, and from the TMR words, whose copies register themselves at time 0. ``scripts/gen_control_table.py`` writes the table from the design description's register tables, with the few names of ``dv/top/control_extra.txt``, and matches every name, wildcard and instance against the flops of the elaborated ``crs_top`` that ``scripts/list_flops.py`` lists. Each flop that is neither a TMR copy nor a memory word and that no row names is listed at the end of the table, and the control tests fail while any is listed, so a unit that the description leaves out is found. ``make control-table`` fails when the committed table is not the generated one. A TMR word is drawn in one event of three and a table row otherwise. The correction pulses of the TMR words are drawn together as one row in one table draw of 20, and each may move TMR_FIX by one. A TMR copy is flipped through the copy hooks of ``crs_tb_arrays.sv`` and every other register by a hierarchical write from the testbench between clock edges. The trigger's rows are drawn only with ``+trigger``, which the three lines set. A flip that fails the trigger's control check is told to the model 24 cycles ahead, with the port cycle of the word that will be in the hit stage. A parity flip in the feature unit suspends the feature checkers until the cycle after the next event clear and fails when no clear comes within 16 cycles. ``top_control_data_s1`` flips one data register (the description's data rows and tables with bit counts) in each of 200 events, suspends the feature checkers until the vector of the next readout has been sent, and requires no hang and every record that no flip could reach equal to the model.
+``top_control_s1`` to ``top_control_s3`` flip one bit of one control register in every event, on seeds 101 to 103, with 200 events each (``+events`` sets the count, and ``+events=2000`` is the longer run outside CI). Each line takes about three minutes. Impacts come 340 frames apart at W = 256, P = 128 and a hold-off of 264 frames, with a 16-tree bank and the memory model stalling AW in 55 percent and W in 80 percent of cycles, so the readout pauses on the payload FIFO's high-water mark. The flip falls at a random cycle between the event's onset and the next one. The register is drawn from one table, ``dv/top/tb_top_control_table.svh``, and from the TMR words, whose copies register themselves at time 0. ``scripts/gen_control_table.py`` writes the table from the design description's register tables, with the few names of ``dv/top/control_extra.txt``, and matches every name, wildcard and instance against the flops of the elaborated ``crs_top`` that ``scripts/list_flops.py`` lists. Each flop that is neither a TMR copy nor a memory word and that no row names is listed at the end of the table, and the control tests fail while any is listed, so a unit that the description leaves out is found. ``make control-table`` fails when the committed table is not the generated one. A TMR word is drawn in one event of three and a table row otherwise. The correction pulses of the TMR words are drawn together as one row in one table draw of 20, and each may move TMR_FIX by one. A TMR copy is flipped through the copy hooks of ``crs_tb_arrays.sv`` and every other register by a hierarchical write from the testbench between clock edges. The trigger's rows are drawn only with ``+trigger``, which the three lines set. A flip that fails the trigger's control check is told to the model 24 cycles ahead, with the port cycle of the word that will be in the hit stage. A parity flip in the feature unit suspends the feature checkers until the cycle after the next event clear and fails when no clear comes within 16 cycles. ``top_control_data_s1`` flips one data register (the description's data rows and tables with bit counts) in each of 200 events, suspends the feature checkers until the vector of the next readout has been sent, and requires no hang and every record that no flip could reach equal to the model. ``top_control_data_lift_a`` runs the same test for 60 events with ``+register=u_dwt97.u_path.u_lift_a.base2_reg``, which flips a random bit of the 9/7 engine's first lifting step input in every event, and requires that each flip change one record at most.
 
 .. list-table::
    :header-rows: 1
@@ -586,7 +586,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
 * A flip of one compared trigger setting (the window length, pretrigger, coincidence window, coincidence count, hold-off or their copy) is found in its own cycle. The word then at the hit stage and the word in the next cycle are turned away, the candidate is cancelled without a CAND_EXPIRED count, UE is counted and ID 23 is logged. The control tests tell the model of a failed check in the port cycle after the flip, ahead of that cycle's word. ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count``, ``_holdoff``, ``_w_s121`` and ``_copy`` and ``top_control_trigger_check`` pass. The P = 0 case of the rule is not run at the top level, because the control tests use P = 128, and the interface specification does not say what a failed trigger check does to RETRIGGERS and CAND_EXPIRED.
 * ``top_control_s2`` (seed 102, trigger 64) and ``top_control_s4`` (seed 4103) fail because a flip of ``u_record.u_pay_fifo.skid_ue``, a control register without a check (listed below), flags the record of trigger 64, and of trigger 160 of seed 4103, WINDOW_UE and unclassified, where the rule asks for an exact record.
-* On the tree with the front end's both-settings mend (since taken back), ``top_control_data_s1`` failed because a flip of bit 20 of the 9/7 engine's data register ``u_dwt97.u_path.u_lift_a.base2_reg`` at cycle 56397 changed the records of two events (triggers 6 and 7, the log2 ratio word 24 of both), where a data register may change only the event that holds its data. The cause was not traced, and on the final tree the seed draws other registers and the test passes. Before the judge was scoped, single flips of the 5/3 read stages ``u_dwt53.u_level1.s2_data_reg`` and ``u_level24.s2_data_reg`` changed the payload of the event in the transform, which the design description allows for a read stage.
+* On the tree with the front end's both-settings mend (since taken back), ``top_control_data_s1`` failed because a flip of bit 20 of the 9/7 engine's data register ``u_dwt97.u_path.u_lift_a.base2_reg`` at cycle 56397 changed the records of two events (triggers 6 and 7, the log2 ratio word 24 of both), where a data register may change only the event that holds its data. No path from that register to a second event was found in ``crs_dwt97_lift.v``, ``crs_dwt97_path.v`` and ``crs_dwt97.v``. The register holds the odd input of one slot for one cycle, so a flip changes the lifting results of that slot only, and they reach the slot's outputs, the context word of its channel and level and the level queue. The next event's first slot clears the written flags, so that event reads its contexts as zero until it writes them, and its level state starts empty, so it reads a queue entry only after its own push has been written. An event's last step comes by schedule frame W + 20 and its last context write 14 cycles later, well before the next first slot after frame W + 80. ``dwt97_data_flip`` flipped bit 20 in 16 events: the 4 mid-window flips changed their own events, the flips at an event's last and first steps and in the drain changed none, and every other event was bit-exact. ``top_control_data_lift_a`` flipped a random bit of the register in 60 events (bit 20 in four of them): 22 records differed from the model, each in the scope of its own flip, 36 flips changed nothing, 2 fell on dropped triggers, and no flip changed a second record. The second record of the old tree is not explained. The feature unit's band energy and ratio path, which takes the coefficients of both events, was not read for state carried across events. On the final tree the seed of ``top_control_data_s1`` draws other registers and the test passes. Before the judge was scoped, single flips of the 5/3 read stages ``u_dwt53.u_level1.s2_data_reg`` and ``u_level24.s2_data_reg`` changed the payload of the event in the transform, which the design description allows for a read stage.
 * The control test judges a record flagged when it carries an accepted flag with UNCLASSIFIED and class 15, even when its trigger fields differ from the model, so a lost trigger inside a span of FE_UE records after trigger check failures is seen only when the span ends (80 events later on seed 4103 before the model was told of compared-setting failures).
 * Four fresh seeds each of ``top_control_s1`` (4101 to 4104) and ``top_control_data_s1`` (4201 to 4204) were run once on commit 5165a20. 4101, 4102, 4104, 4201, 4203 and 4204 passed with no silent difference and no hang. 4103 lost a trigger after a flip of ``u_trigger.coinc_window_reg`` that the model was not told of (the testbench now tells it) and is kept as ``top_control_s4``. 4202 read DESC_PROD wrong after a flip of the AXI4-Lite read data register, which is now a TMR word, and is kept as ``top_control_data_s2``, which since then draws no flip of the read data. On the final tree with the scoped judge, ``top_control_s1``, ``_s3``, ``top_control_data_s1`` and the four front-end data lines pass, and ``top_control_s2`` fails as below (one run each with ``scripts/run_tests.py``).
 * That the port tests of this round's mended cases (design review, Cases found at the ports) fail on the RTL before their mends rests on the design review's rows and, for the TRUNCATED flag, on the runs that listed ``top_early_end_next_exact`` and ``top_late_window_alone`` as known failures. They were not run again on the earlier RTL. The unit tests of the control-state mends flip copies of TMR words that the earlier RTL does not have, so no run shows them failing there.
