@@ -445,6 +445,43 @@ module crs_capture_readout #(
   reg [1:0] pad_parity_reg;
   wire cur_seq_parity = ^cur_seq;
 
+  // A slot whose threshold snapshot the watchdog fills is pushed after the close. The closed frame
+  // and the slots' windows open at the close are kept, and such a slot is padded at its push when
+  // the trigger has flagged it WATCHDOG. Only one close can come between a take and its push,
+  // because the fill ends long before the next one.
+  reg [SEQ_W-1:0] close_seq_reg;
+  reg close_parity_reg;
+  wire [1:0] close_open;
+  wire [1:0] close_open_now;
+  wire close_open_fix;
+  wire [1:0] pad_from_close;
+  wire [1:0] slot_watchdog = {
+    slot_info[SLOT_W+`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_WATCHDOG],
+    slot_info[`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_WATCHDOG]
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      close_seq_reg    <= {SEQ_W{1'b0}};
+      close_parity_reg <= 1'b0;
+    end else if (wd_close) begin
+      close_seq_reg    <= cur_seq;
+      close_parity_reg <= cur_seq_parity;
+    end
+  end
+
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'b00)
+  ) u_close_open (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wd_close),
+      .wr_data(close_open_now),
+      .value(close_open),
+      .fix(close_open_fix)
+  );
+
   genvar s;
   generate
     for (s = 0; s < 2; s = s + 1) begin : g_pad
@@ -455,6 +492,10 @@ module crs_capture_readout #(
       wire pushed_open = seq_before(cur_seq, pushed_end);
       wire taken = push && trig_slot == s;
       wire marked = wd_close && queued && !pad_valid_reg[s] && window_open;
+      wire late_pad = slot_watchdog[s] & close_open[s];
+      wire from_close = taken & ~wd_close & late_pad;
+
+      assign pad_from_close[s] = from_close;
 
       // A copy found flipped while its slot is queued may have decided a pad or a start, so the
       // slot's pad parity is failed on purpose and its readout ends at its first cycle. A marked
@@ -463,9 +504,11 @@ module crs_capture_readout #(
       wire copy_failed = queued & field_bad_reg[s] & ~pushed_reg[s] & ~pushed_late_reg[s];
       wire keep_failed = ~taken & (pad_bad[s] | copy_failed);
 
+      assign close_open_now[s] = pushed_open;
       assign pad_load[s] = taken | marked;
-      assign pad_valid_load[s] = taken ? wd_close & pushed_open : 1'b1;
+      assign pad_valid_load[s] = taken ? (wd_close ? pushed_open : late_pad) : 1'b1;
 
+      // the kept parity goes into the pad's parity, so a flip of the kept frame fails the pad
       always @(posedge clk) begin
         if (!rst_n) begin
           pad_valid_reg[s] <= 1'b0;
@@ -473,8 +516,9 @@ module crs_capture_readout #(
           pad_parity_reg[s] <= 1'b0;
         end else if (pad_load[s]) begin
           pad_valid_reg[s] <= pad_valid_load[s];
-          pad_seq_reg[s]   <= cur_seq;
-          pad_parity_reg[s] <= pad_valid_load[s] ^ cur_seq_parity ^ keep_failed;
+          pad_seq_reg[s]   <= from_close ? close_seq_reg : cur_seq;
+          pad_parity_reg[s] <= pad_valid_load[s] ^ (from_close ? close_parity_reg : cur_seq_parity) ^
+              keep_failed;
         end else if (copy_failed) begin
           pad_parity_reg[s] <= ~pad_parity;
         end
@@ -498,6 +542,9 @@ module crs_capture_readout #(
   // ahead of the ring read or the buffer check. Each comparison is registered a cycle ahead for
   // every value that its operands can take next, and the one that holds is picked after the
   // register, so the start, step and pad load that pick it stay off the subtractions.
+  // A pad loaded at a push takes the kept closed frame, and only one slot is loaded then, so the
+  // loaded value's comparisons are picked by either slot's push.
+  wire load_close = |pad_from_close;
   wire [SEQ_W-1:0] start_seq = slot_ws_reg[head];
   wire [SEQ_W-1:0] start_pad_seq = pad_seq_reg[head];
   wire slot_next = ev_start ? head : slot_reg;
@@ -533,13 +580,13 @@ module crs_capture_readout #(
     seq_before({fseq_after_reg[SEQ_W-1:2], 2'b11}, written_next),
     seq_before(start_pad_seq, written_next),
     seq_before(pad_seq_now, written_next),
-    seq_before(cur_seq, written_next),
+    load_close ? seq_before(close_seq_reg, written_next) : seq_before(cur_seq, written_next),
     pad_position(start_pad_seq, start_seq),
-    pad_position(cur_seq, start_seq),
+    load_close ? pad_position(close_seq_reg, start_seq) : pad_position(cur_seq, start_seq),
     pad_position(pad_seq_now, fseq_reg),
     pad_position(pad_seq_now, fseq_next_reg),
-    pad_position(cur_seq, fseq_reg),
-    pad_position(cur_seq, fseq_next_reg)
+    load_close ? pad_position(close_seq_reg, fseq_reg) : pad_position(cur_seq, fseq_reg),
+    load_close ? pad_position(close_seq_reg, fseq_next_reg) : pad_position(cur_seq, fseq_next_reg)
   };
 
   always @(posedge clk) begin
@@ -1071,6 +1118,6 @@ module crs_capture_readout #(
   assign rd_ue = out_ue_reg;
   assign rd_active = run | out_valid;
   assign rd_pause = pause;
-  assign tmr_fix = |control_fix | |queue_fix | |report_fix;
+  assign tmr_fix = |control_fix | |queue_fix | |report_fix | close_open_fix;
 
 endmodule
