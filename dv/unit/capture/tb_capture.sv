@@ -186,6 +186,11 @@ module tb_capture;
   bit slot_padded[2];
   bit [31:0] slot_pad_seq[2];
   int queue[$];
+  // slots taken but not yet pushed, as while the trigger waits for a threshold snapshot, in
+  // trigger order, and the word of the next frame in whose cycle the oldest is pushed
+  bit hold_push = 0;
+  int unpushed[$];
+  int push_word = -1;
 
   // control checks: reports and aborts due, the clear, guard drops and the flagged span after a
   // failed check of the writer's positions or the poison table
@@ -241,6 +246,7 @@ module tb_capture;
   int samples = 0;
   int pauses_held = 0;
   int pads = 0;
+  int late_pads = 0;
   int fills = 0;
   int resets = 0;
   int guard_overhead_max = -100000;
@@ -347,6 +353,8 @@ module tb_capture;
       slot_padded[s] = 0;
     end
     queue.delete();
+    unpushed.delete();
+    push_word = -1;
     any_trigger = 0;
     rd_open = 0;
     conditions_since = -1;
@@ -389,6 +397,13 @@ module tb_capture;
     slot_info[s*SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(slot_w[s]);
   endtask
 
+  // the trigger announces a slot once its snapshot is complete
+  task automatic push_slot(int s);
+    trig_valid = 1;
+    trig_slot = s[0];
+    queue.push_back(s);
+  endtask
+
   // one frame of the ADC stream, words of the present channels in tag order
   task automatic send_frame(bit first_after_reset, int trigger_gap);
     bit [15:0] end_mask = first_after_reset ? 16'hffff : cur_present;
@@ -422,6 +437,8 @@ module tb_capture;
       drive_word(m, !started, end_mask);
       // the trigger decision is taken in the word's cycle, as the real trigger would
       if (!started) maybe_trigger(trigger_gap);
+      else if (push_word == 0 && unpushed.size() > 0) push_slot(unpushed.pop_front());
+      if (push_word >= 0) push_word--;
       started = 1;
     end
   endtask
@@ -453,19 +470,18 @@ module tb_capture;
     slot_ws[s] = ws;
     slot_w[s] = w;
     slot_padded[s] = 0;
+    slot_info[s*SLOT_W+`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_WATCHDOG] = 1'b0;
     set_slot_info(s);
-    trig_valid = 1;
     force_trigger = 0;
-    trig_slot = s[0];
-    queue.push_back(s);
+    if (hold_push) unpushed.push_back(s);
+    else push_slot(s);
     last_trigger_seq = t0;
     any_trigger = 1;
   endtask
 
-  // the ADC stops, the watchdog closes the open frame and pads every queued window
-  task automatic watchdog_gap(int gap);
-    repeat (gap) idle_cycle();
-    idle_cycle();
+  // the watchdog closes the open frame and pads every open window, a slot waiting for its push
+  // as a queued one, and the trigger flags the waiting slots
+  task automatic watchdog_close();
     wd_fire = 1;
     if (frame_open) begin
       close_frame_model();
@@ -478,8 +494,25 @@ module tb_capture;
           pads++;
         end
       end
+      foreach (unpushed[i]) begin
+        int s = unpushed[i];
+        slot_info[s*SLOT_W+`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_WATCHDOG] = 1'b1;
+        if (seq_less(cur_seq, slot_ws[s] + slot_w[s] - 1)) begin
+          slot_padded[s]  = 1;
+          slot_pad_seq[s] = cur_seq;
+          pads++;
+          late_pads++;
+        end
+      end
       frame_open = 0;
     end
+  endtask
+
+  // the ADC stops and the watchdog fires
+  task automatic watchdog_gap(int gap);
+    repeat (gap) idle_cycle();
+    idle_cycle();
+    watchdog_close();
     repeat (gap) idle_cycle();
   endtask
 
@@ -531,6 +564,7 @@ module tb_capture;
     waiting[0] = 0;
     waiting[1] = 0;
     foreach (queue[i]) if (!(i == 0 && rd_open)) waiting[queue[i]] = 1;
+    foreach (unpushed[i]) waiting[unpushed[i]] = 1;
     for (int s = 0; s < 2; s++) begin
       slot_held[s] = slot_busy[s];
       slot_reserved[s] = slot_busy[s] && !waiting[s] && !(guard_drop_due == s);
@@ -1987,6 +2021,50 @@ module tb_capture;
     drain_queue();
   endtask
 
+  // One or two triggers in the last frames before a silence, pushed only after the watchdog
+  // close: in the silence or at a word of the frames after it. Their windows must be padded
+  // with the closed frame as a queued window is.
+  task automatic late_push_case(int kind);
+    int pads_before;
+    drain_queue();
+    pads_before = late_pads;
+    hold_push = 1;
+    force_w = 256;
+    force_p = 128;
+    force_trigger = 1;
+    send_frame(0, 1 << 30);
+    if (kind % 2 == 1) begin
+      if (kind == 3) send_frame(0, 1 << 30);
+      force_trigger = 1;
+      send_frame(0, 1 << 30);
+    end
+    force_w = -1;
+    force_p = -1;
+    hold_push = 0;
+    repeat (20 + $urandom_range(200)) idle_cycle();
+    idle_cycle();
+    watchdog_close();
+    checks++;
+    if (late_pads != pads_before + 1 + kind % 2)
+      fail($sformatf("%0d windows open at the close of %0d", late_pads - pads_before, 1 + kind % 2));
+    // in the silence, or at a word of the next frame
+    if (kind < 2) begin
+      while (unpushed.size() > 0) begin
+        repeat (1 + $urandom_range(30)) idle_cycle();
+        push_slot(unpushed.pop_front());
+      end
+      repeat ($urandom_range(40)) idle_cycle();
+    end else begin
+      repeat ($urandom_range(30)) idle_cycle();
+      push_word = $urandom_range(1, 12);
+    end
+    send_frame(0, 1 << 30);
+    while (unpushed.size() > 0) push_slot(unpushed.pop_front());
+    push_word = -1;
+    repeat (300) send_frame(0, 1 << 30);
+    drain_queue();
+  endtask
+
   // cycle watchdog on the readout and the stream
   longint last_progress_cycle = 0;
   int last_samples = 0;
@@ -2162,6 +2240,24 @@ module tb_capture;
                tmr_flips, tally_word_flips[0], tally_word_flips[1], tally_word_flips[2],
                tally_word_flips[3], tally_held_flips[0], tally_held_flips[1], tally_held_flips[2],
                tally_held_flips[3], tmr_fixes, words_counted);
+      if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+      else $display("RESULT tb_capture FAIL errors=%0d", errors);
+      $finish;
+    end
+
+    if (mode == 9) begin
+      phase = "push after the watchdog";
+      for (int n = 0; n < 16; n++) late_push_case(n % 4);
+      phase = "after";
+      run_frames(1000, 600, 20, 0);
+      drain_queue();
+      repeat (50) idle_cycle();
+      checks++;
+      if (guard_reports.size() != 0 || stage_pending_ue != 0 || late_pads != 24)
+        fail($sformatf("%0d guard reports and %0d counts missing, %0d windows padded after a late push of 24",
+                       guard_reports.size(), stage_pending_ue, late_pads));
+      $display("push after the watchdog: %0d windows padded, %0d pads in all, events %0d",
+               late_pads, pads, events);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
       $finish;
