@@ -644,3 +644,8 @@ These cases come from top-level tests that drive only the block's ports. The rec
      - high
      - A settings mismatch turns away the word at the hit stage in the cycle of the flip and the next, and the candidate is neither expired nor frozen in those cycles (design description, Trigger). The control test tells the model of the failed check.
      - ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count`` and ``_holdoff``, 30 flips each. ``top_control_trig_w_s121`` and ``top_control_trig_copy`` still fail by one RETRIGGERS count (verification plan, Known issues)
+   * - 93
+     - A trigger taken in the last frames before an ADC silence, whose threshold snapshot still waits for a word at the watchdog close (a qualification at a frame's last word, or in mid-frame, with one or two slots). The trigger pushes the slot to the capture only once the watchdog's fill has completed the snapshot, after the close, and the capture marked pads only at the close. The window's later frames were read from the frames after the silence while the record was flagged WATCHDOG.
+     - high
+     - The capture keeps the frame of the latest watchdog close and whether each slot's window was open then, and a slot pushed after the close with its WATCHDOG flag set is padded from that frame at its push (design description, Capture buffer). The trigger's slot already stops capturing at the close, which ends its freezing of mean squares, and the event boundary comes back once the fill completes the snapshot, so the trigger is unchanged.
+     - ``capture_late_push`` (16 cases of one or two slots pushed in the silence or at a word of the next frame, samples against the testbench's own padding model), fails on the RTL before the mend and passes after it
