@@ -446,14 +446,17 @@ module crs_capture_readout #(
   wire cur_seq_parity = ^cur_seq;
 
   // A slot whose threshold snapshot the watchdog fills is pushed after the close. The closed frame
-  // and the slots' windows open at the close are kept, and such a slot is padded at its push when
-  // the trigger has flagged it WATCHDOG. Only one close can come between a take and its push,
-  // because the fill ends long before the next one.
+  // and the slots' windows open at the close are kept, and such a slot is padded in the cycle
+  // after its push when the trigger has flagged it WATCHDOG. The pad waits a cycle so that the
+  // push stays off the registered pad comparisons. Only one close can come between a take and
+  // its push, because the fill ends long before the next one.
   reg [SEQ_W-1:0] close_seq_reg;
   reg close_parity_reg;
   wire [1:0] close_open;
   wire [1:0] close_open_now;
   wire close_open_fix;
+  wire [1:0] close_pad;
+  wire close_pad_fix;
   wire [1:0] pad_from_close;
   wire [1:0] slot_watchdog = {
     slot_info[SLOT_W+`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_WATCHDOG],
@@ -469,6 +472,18 @@ module crs_capture_readout #(
       close_parity_reg <= cur_seq_parity;
     end
   end
+
+  crs_tmr_word #(
+      .WIDTH(2),
+      .RESET(2'b00)
+  ) u_close_pad (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(pad_from_close),
+      .value(close_pad),
+      .fix(close_pad_fix)
+  );
 
   crs_tmr_word #(
       .WIDTH(2),
@@ -504,9 +519,9 @@ module crs_capture_readout #(
       wire copy_failed = queued & field_bad_reg[s] & ~pushed_reg[s] & ~pushed_late_reg[s];
       wire keep_failed = ~taken & (pad_bad[s] | copy_failed);
 
-      assign close_open_now[s] = pushed_open;
-      assign pad_load[s] = taken | marked;
-      assign pad_valid_load[s] = taken ? (wd_close ? pushed_open : late_pad) : 1'b1;
+      assign close_open_now[s] = window_open;
+      assign pad_load[s] = taken | marked | close_pad[s];
+      assign pad_valid_load[s] = taken ? wd_close & pushed_open : 1'b1;
 
       // the kept parity goes into the pad's parity, so a flip of the kept frame fails the pad
       always @(posedge clk) begin
@@ -516,8 +531,8 @@ module crs_capture_readout #(
           pad_parity_reg[s] <= 1'b0;
         end else if (pad_load[s]) begin
           pad_valid_reg[s] <= pad_valid_load[s];
-          pad_seq_reg[s]   <= from_close ? close_seq_reg : cur_seq;
-          pad_parity_reg[s] <= pad_valid_load[s] ^ (from_close ? close_parity_reg : cur_seq_parity) ^
+          pad_seq_reg[s]   <= close_pad[s] ? close_seq_reg : cur_seq;
+          pad_parity_reg[s] <= pad_valid_load[s] ^ (close_pad[s] ? close_parity_reg : cur_seq_parity) ^
               keep_failed;
         end else if (copy_failed) begin
           pad_parity_reg[s] <= ~pad_parity;
@@ -542,9 +557,8 @@ module crs_capture_readout #(
   // ahead of the ring read or the buffer check. Each comparison is registered a cycle ahead for
   // every value that its operands can take next, and the one that holds is picked after the
   // register, so the start, step and pad load that pick it stay off the subtractions.
-  // A pad loaded at a push takes the kept closed frame, and only one slot is loaded then, so the
-  // loaded value's comparisons are picked by either slot's push.
-  wire load_close = |pad_from_close;
+  // a pad loaded after a push takes the kept closed frame, for either slot
+  wire load_close = |close_pad;
   wire [SEQ_W-1:0] start_seq = slot_ws_reg[head];
   wire [SEQ_W-1:0] start_pad_seq = pad_seq_reg[head];
   wire slot_next = ev_start ? head : slot_reg;
@@ -1118,6 +1132,6 @@ module crs_capture_readout #(
   assign rd_ue = out_ue_reg;
   assign rd_active = run | out_valid;
   assign rd_pause = pause;
-  assign tmr_fix = |control_fix | |queue_fix | |report_fix | close_open_fix;
+  assign tmr_fix = |control_fix | |queue_fix | |report_fix | close_open_fix | close_pad_fix;
 
 endmodule
