@@ -442,7 +442,7 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_readout.close_seq_reg`` with ``close_parity_reg``
      - Parity, carried into the pad parity of a slot padded at its push, and checked as that pad (control check, address 1)
      - The frame of the latest watchdog close, loaded at each close and read only by a push after it. A flip before such a push spoils only that slot's event
-   * - ``u_readout.u_close_open`` (each slot's window still open at the latest watchdog close)
+   * - ``u_readout.u_close_open`` (each slot's window still open at the latest watchdog close), ``u_readout.u_close_pad`` (a slot pushed after the close to be padded in the next cycle)
      - TMR
      - A flip would pad a window that needs no padding, or leave one unpadded while its record is flagged WATCHDOG
    * - ``u_readout.buf_ue_reg`` with ``buf_ue_parity_reg``, ``lane_s1_reg``, ``lane_s2_reg`` with ``lane_s1_parity_reg``, ``lane_s2_parity_reg``
@@ -886,7 +886,7 @@ Capture buffer
 
 ``crs_capture`` owns the eight ring macros. Each ring word holds four consecutive frames of one channel: sample of frame ``4a + i`` in bits ``14i + 13 : 14i``. Channel ``c`` uses macro ``c >> 1``, word address ``{c[0], a[9:0]}`` with ``a`` the frame sequence number divided by 4, modulo 1,024. Missing channels are filled with their previous sample when a frame closes (``fe_frame_start`` with ``fe_end_mask``). Words are written when their fourth frame is complete. Capture starts with the first frame that starts at the unit's input 21 cycles or more after the rings' init sweep has ended. Words reach the unit 21 cycles after the ADC port, so that frame is the first one whose first word reached the port after the sweep. ``cap_first_seq`` gives that frame.
 
-Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_end_mask``, ``fe_seq``, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``sched_idle`` (the lifting schedule has drained), ``feat_ready`` (the feature unit can take a new event), ``dwt_init_busy`` and ``rice_init_busy`` (context init sweeps after reset), ``rice_idle``, ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``, ``event_clear``, ``guard_drop``, ``guard_drop_slot`` and ``slot_reserved[1:0]`` (record writer), ``slot_held[1:0]`` and ``slot_oldest`` (trigger). A readout starts only when ``sched_idle``, ``feat_ready`` and ``rice_idle`` are high and neither init sweep runs. ``ev_start``, ``ev_drop``, ``drop_free`` and ``cnt_drop_desc`` are combinational from those inputs and ``desc_avail``. The drop is decided in the first cycle with a queued slot, downstream ready, the slot's first frame written, no readout active and no sample left in the output register. Padded frames repeat the closed frame's sample and count their age by their nominal frame number, and a window padded once stays padded through a second watchdog firing. A slot taken before a watchdog close is pushed only when its threshold snapshot is complete, which the trigger's fill can leave until after the close. The closed frame and whether each slot's window was open at the close are therefore kept, and a slot pushed after the close with its WATCHDOG flag set in ``slot_info`` is padded from that frame at its push. Outputs (besides the unit error port ``err_valid``, ``err_ue``, ``err_mem``, ``err_addr``):
+Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_end_mask``, ``fe_seq``, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``sched_idle`` (the lifting schedule has drained), ``feat_ready`` (the feature unit can take a new event), ``dwt_init_busy`` and ``rice_init_busy`` (context init sweeps after reset), ``rice_idle``, ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``, ``event_clear``, ``guard_drop``, ``guard_drop_slot`` and ``slot_reserved[1:0]`` (record writer), ``slot_held[1:0]`` and ``slot_oldest`` (trigger). A readout starts only when ``sched_idle``, ``feat_ready`` and ``rice_idle`` are high and neither init sweep runs. ``ev_start``, ``ev_drop``, ``drop_free`` and ``cnt_drop_desc`` are combinational from those inputs and ``desc_avail``. The drop is decided in the first cycle with a queued slot, downstream ready, the slot's first frame written, no readout active and no sample left in the output register. Padded frames repeat the closed frame's sample and count their age by their nominal frame number, and a window padded once stays padded through a second watchdog firing. A slot taken before a watchdog close is pushed only when its threshold snapshot is complete, which the trigger's fill can leave until after the close. The closed frame and whether each slot's window was open at the close are therefore kept, and a slot pushed after the close with its WATCHDOG flag set in ``slot_info`` is padded from that frame in the cycle after its push, so that the push stays off the registered pad comparisons. Outputs (besides the unit error port ``err_valid``, ``err_ue``, ``err_mem``, ``err_addr``):
 
 .. list-table::
    :header-rows: 1

@@ -647,5 +647,5 @@ These cases come from top-level tests that drive only the block's ports. The rec
    * - 93
      - A trigger taken in the last frames before an ADC silence, whose threshold snapshot still waits for a word at the watchdog close (a qualification at a frame's last word, or in mid-frame, with one or two slots). The trigger pushes the slot to the capture only once the watchdog's fill has completed the snapshot, after the close, and the capture marked pads only at the close. The window's later frames were read from the frames after the silence while the record was flagged WATCHDOG.
      - high
-     - The capture keeps the frame of the latest watchdog close and whether each slot's window was open then, and a slot pushed after the close with its WATCHDOG flag set is padded from that frame at its push (design description, Capture buffer). The trigger's slot already stops capturing at the close, which ends its freezing of mean squares, and the event boundary comes back once the fill completes the snapshot, so the trigger is unchanged.
+     - The capture keeps the frame of the latest watchdog close and whether each slot's window was open then, and a slot pushed after the close with its WATCHDOG flag set is padded from that frame in the cycle after its push (design description, Capture buffer). The trigger's slot already stops capturing at the close, which ends its freezing of mean squares, and the event boundary comes back once the fill completes the snapshot, so the trigger is unchanged.
      - ``capture_late_push`` (16 cases of one or two slots pushed in the silence or at a word of the next frame, samples against the testbench's own padding model), fails on the RTL before the mend and passes after it

@@ -603,7 +603,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 66edde0): -0.91 ns of worst setup slack and -16.96 ns of TNS over 57 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.25 ns (929,017 cells, 129,293 registers). The worst endpoints are ``u_record.desc_addr_parity_reg`` from the register file's descriptor base (-0.91 ns), ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-0.85 ns), the trigger's ``u_hit.hit_first_*`` registers from ``s3_seq_reg`` (-0.77 ns, 47 endpoints), the 9/7 error queue's count word from a context array's stage CE word (-0.55 ns, 3), the front end lanes' mean-square stage 3 (-0.38 ns, 3) and the readout's pause word (-0.06 ns, 3). The front end's state arrays now give their response as a vote of three copies instead of a second decode, which took the worst slack of the tree before this round's last changes from -1.96 ns (commit 5165a20) to -0.75 ns. Four attempts were made in all. Whole-design runs of nearly the same RTL differ by more than 1 ns.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
-* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.58 ns (TNS -6.35 ns) at ``u_hit.hit_first_end`` from the input ``cap_first_seq``, ``crs_capture`` by 0.85 ns (TNS -57.23 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.35 ns at the least (``crs_record``).
+* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.58 ns (TNS -6.35 ns) at ``u_hit.hit_first_end`` from the input ``cap_first_seq``, ``crs_capture`` by 0.85 ns (TNS -57.23 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). With the watchdog padding of slots pushed after a close (design review, row 93), ``make synth UNIT=crs_capture`` gave -1.41 ns (TNS -48.95 ns) at a write check word ``g_write_check[4].u_ce`` from the input ``fe_channel``, a path that the change does not touch, while the same run on the RTL before it gave -0.85 ns. The readout's own worst endpoint moved from -0.85 to -0.91 ns (``u_readout.slot_ws_next_reg`` from ``slot_info``). The difference was not worked down, so this figure is worse than the one above and is not met. The other units meet it, with 0.35 ns at the least (``crs_record``).
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
 * The layouts' hold repair uses a margin of 0.2 ns and added 50,622 buffers in ``crs_dwt97``, 22,701 in ``crs_record`` and 9,786 in ``crs_tree`` (``make pnr UNIT=...``). The counts of the other units were not recorded. The final hold slack at the fast corner is below that margin in every unit, 0.11 ns at the least, and never negative.
 * ``make equiv UNIT=crs_trigger`` did not prove the routed ``crs_trigger`` equal to its RTL: on commits c8e8021 and 66edde0 the job ended INCONCLUSIVE (exit 2) with no relation found between the registers, naming ``cand_fields_parity_reg``, which with registers paired by name differs for every value of an x of the RTL in a reachable state of the candidate (226 registers of the RTL stayed unknown). It was not traced. An earlier RTL of the unit was proved equal with the same job. Every other routed unit netlist was proved equal.
