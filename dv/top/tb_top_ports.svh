@@ -13,6 +13,9 @@
   longint unsigned ports_aw_cycle = 0;
   longint unsigned ports_w_cycle = 0;
   longint unsigned ports_adc_cycle = 0;
+  int ports_adc_tag = 0;
+  longint unsigned ports_adc_resume = 0;
+  bit ports_adc_last = 0;
   longint unsigned ports_irq_rise = 0;
   bit ports_irq_last = 0;
 
@@ -23,7 +26,12 @@
     end
     if (u0.s_axil_awvalid && u0.s_axil_awready) ports_aw_cycle = u0.cycle;
     if (u0.s_axil_wvalid && u0.s_axil_wready) ports_w_cycle = u0.cycle;
-    if (u0.s_adc_valid) ports_adc_cycle = u0.cycle;
+    if (u0.s_adc_valid) begin
+      ports_adc_cycle = u0.cycle;
+      ports_adc_tag = int'(u0.s_adc_channel);
+      if (!ports_adc_last) ports_adc_resume = u0.cycle;
+    end
+    ports_adc_last = u0.s_adc_valid;
     if (u0.irq && !ports_irq_last) ports_irq_rise = u0.cycle;
     ports_irq_last = u0.irq;
   end
@@ -1239,6 +1247,177 @@
     expect_counter(CNT_WATCHDOG, "frame_err_watchdog: WATCHDOG", 3);
   endtask
 
+  // 8: a trigger whose qualifying word is the last word before a watchdog silence, so that no word completes its
+  // threshold snapshot. Words resume k cycles after the WATCHDOG-th silent cycle, starting the next frame with
+  // tag 0. The window must be padded from frame t0 + 1 on with frame t0's samples and flagged WATCHDOG, and the
+  // next trigger after the hold-off must be exact (interface specification, ADC stream and Events)
+
+  localparam int PORTS_WD_CYCLES = 300;
+  localparam int PORTS_WD_W = 256;
+  localparam int PORTS_WD_P = 128;
+  localparam int PORTS_WD_HOLDOFF = 40;
+
+  int ports_wd_firings = 0;
+  int ports_wd_records = 0;
+
+  task automatic ports_wd_bring_up();
+    ports_bring_up(PORTS_WD_W, PORTS_WD_P, PORTS_WD_HOLDOFF, 2, 2);
+    u0.set_watchdog(PORTS_WD_CYCLES);
+    u0.commit_ok();
+    u0.wait_frames(PORTS_WD_P + 16);
+    u0.keep_record_notes = 1;
+    u0.record_notes.delete();
+    ports_wd_firings = 0;
+    ports_wd_records = 0;
+  endtask
+
+  // samples of the model's window after window frame `closed` that differ from that frame's own
+  function automatic int ports_wd_unpadded(int index, int closed);
+    int count = 0;
+    for (int f = closed + 1; f < PORTS_WD_W; f++)
+      for (int c = 0; c < 16; c++)
+        if (crs_model_window_sample(u0.model, index, f, c) != crs_model_window_sample(u0.model, index, closed, c))
+          count++;
+    return count;
+  endfunction
+
+  // the checked record of a model trigger: its flags, and whether it was compared whole and without a failure
+  task automatic ports_wd_record(string name, int index, logic [15:0] want_set, logic [15:0] want_clear);
+    int found = -1;
+    foreach (u0.record_notes[i]) if (u0.record_notes[i].index == index) found = i;
+    if (found < 0) begin
+      check_fail($sformatf("%s: no checked record of model trigger %0d", name, index));
+      return;
+    end
+    check((u0.record_notes[found].flags & want_set) == want_set && (u0.record_notes[found].flags & want_clear) == 0,
+          $sformatf("%s: record of model trigger %0d flags %04h, expected %04h set and %04h clear", name, index,
+                    u0.record_notes[found].flags, want_set, want_clear));
+    check(u0.record_notes[found].failed == 0,
+          $sformatf("%s: record of model trigger %0d failed %0d checks against the model (descriptor, payload, rebuilt window or features)",
+                    name, index, u0.record_notes[found].failed));
+  endtask
+
+  // one silence: a candidate opened at `open_channel` and qualified at `qualify_channel` of frame t0, the words
+  // after the qualifying one lost, and with `both` a trigger 50 frames earlier that still holds the other slot
+  task automatic ports_wd_event(string name, int open_channel, int qualify_channel, int k, bit both);
+    longint unsigned t0;
+    longint unsigned last_word;
+    longint unsigned target;
+    int existing = crs_model_expected_count(u0.model);
+    int loose = u0.records_loose;
+    int triggers = both ? 2 : 1;
+    int first;
+    int index;
+    int next;
+    int unpadded;
+    logic [31:0] value;
+    logic [15:0] window_flags = 16'h4007 | (16'h1 << FLAG_RETRIGGER);
+    logic [15:0] error_flag = 16'h1 << FLAG_FRAME_ERR;
+    string label = $sformatf("%s: k %0d", name, k);
+
+    t0 = u0.u_adc.frame + 80;
+    if (both) begin
+      ports_pulse(t0 - 50, 2, 6000.0);
+      ports_pulse(t0 - 50, 3, 6000.0);
+    end
+    ports_pulse(t0, open_channel, 6000.0);
+    ports_pulse(t0, qualify_channel, 6000.0);
+    for (int c = qualify_channel + 1; c < 16; c++) u0.u_adc.inject(t0, c, u0.u_adc.LOSE, 0);
+    ports_pulse(t0 + PORTS_WD_HOLDOFF, 4, 6000.0);
+    ports_pulse(t0 + PORTS_WD_HOLDOFF, 5, 6000.0);
+
+    // silence from the cycle after the qualifying word
+    while (u0.u_adc.frame < t0 || (u0.u_adc.frame == t0 && u0.u_adc.channel <= qualify_channel)) @(negedge clk);
+    u0.u_adc.stop();
+    u0.wait_cycles(4);
+    last_word = ports_adc_cycle;
+    check(ports_adc_tag == qualify_channel && crs_model_expected_count(u0.model) == existing + triggers,
+          $sformatf("%s: stimulus: last word before the silence tagged %0d, %0d model triggers, expected %0d and %0d",
+                    label, ports_adc_tag, crs_model_expected_count(u0.model) - existing, qualify_channel, triggers));
+    first = existing;
+    index = existing + triggers - 1;
+
+    // words again k cycles after the WATCHDOG-th silent cycle
+    target = last_word + PORTS_WD_CYCLES + k;
+    while (u0.cycle + 1 < target) @(negedge clk);
+    u0.u_adc.start();
+    u0.wait_cycles(4);
+    check(ports_adc_resume == target,
+          $sformatf("%s: stimulus: words resumed at cycle %0d, expected %0d (silence from cycle %0d)", label,
+                    ports_adc_resume, target, last_word + 1));
+    ports_wd_firings++;
+
+    // the model pads from frame t0 on; the first trigger of `both` closes 50 frames later in its window
+    unpadded = ports_wd_unpadded(index, PORTS_WD_P);
+    check(unpadded == 0 && crs_model_window_sample(u0.model, index, PORTS_WD_P, open_channel) > 4000 &&
+          crs_model_window_sample(u0.model, index, PORTS_WD_P, qualify_channel) > 4000,
+          $sformatf("%s: the model's window does not repeat frame t0 (channels %0d and %0d: %0d and %0d) in frames t0 + 1 to t0 + %0d, %0d samples differ",
+                    label, open_channel, qualify_channel,
+                    crs_model_window_sample(u0.model, index, PORTS_WD_P, open_channel),
+                    crs_model_window_sample(u0.model, index, PORTS_WD_P, qualify_channel), PORTS_WD_W - PORTS_WD_P - 1,
+                    unpadded));
+    if (both) begin
+      unpadded = ports_wd_unpadded(first, PORTS_WD_P + 50);
+      check(unpadded == 0, $sformatf("%s: the model's window of the earlier trigger does not repeat frame t0 after it, %0d samples differ",
+                                     label, unpadded));
+    end
+
+    ports_wd_records += triggers;
+    wait_records(ports_wd_records, 200000);
+    u0.wait_frames(16);
+    for (int i = first; i <= index; i++)
+      ports_wd_record(label, i, 16'h1 << FLAG_WATCHDOG | (qualify_channel != 15 ? error_flag : 16'h0),
+                      window_flags | (qualify_channel != 15 ? 16'h0 : error_flag));
+    u0.read_ok(CNT_WATCHDOG, value);
+    check(value == ports_wd_firings, $sformatf("%s: WATCHDOG %0d, expected %0d", label, value, ports_wd_firings));
+    u0.read_check(CNT_WATCHDOG, "WATCHDOG");
+
+    // with both slots held the trigger at the end of the hold-off is dropped, so the next one waits for the records
+    if (both) begin
+      check(crs_model_expected_count(u0.model) == index + 2,
+            $sformatf("%s: stimulus: %0d model triggers after the silence, expected the one at the hold-off's end",
+                      label, crs_model_expected_count(u0.model) - index - 1));
+      u0.wait_frames(64);
+      ports_pulse(u0.u_adc.frame + 20, 4, 6000.0);
+      ports_pulse(u0.u_adc.frame + 20, 5, 6000.0);
+    end
+    next = index + 1 + int'(both);
+    ports_wd_records++;
+    wait_records(ports_wd_records, 200000);
+    u0.wait_frames(16);
+    check(crs_model_expected_count(u0.model) == next + 1,
+          $sformatf("%s: stimulus: %0d model triggers after the silence, expected %0d", label,
+                    crs_model_expected_count(u0.model) - index - 1, next - index));
+    ports_wd_record({label, ", next trigger"}, next, 16'h0, window_flags | (16'h1 << FLAG_WATCHDOG));
+    check(u0.records_loose == loose,
+          $sformatf("%s: %0d records compared without their class or some features", label, u0.records_loose - loose));
+    u0.wait_frames(PORTS_WD_W);
+  endtask
+
+  task automatic ports_wd_case(string name, int open_channel, int qualify_channel, bit both);
+    int ks[5] = '{2, 3, 10, 24, 47};
+    ports_wd_bring_up();
+    foreach (ks[i]) ports_wd_event(name, open_channel, qualify_channel, ks[i], both);
+    finish();
+    expect_counter(CNT_RECORDS, {name, ": RECORDS"}, ports_wd_records);
+    expect_counter(CNT_WATCHDOG, {name, ": WATCHDOG"}, ports_wd_firings);
+    u0.keep_record_notes = 0;
+  endtask
+
+  task automatic test_wd_snapshot_pad();
+    ports_wd_case("wd_snapshot_pad", 14, 15, 0);
+  endtask
+
+  // qualified at channel 9, with channels 10 to 15 of frame t0 filled at the watchdog close
+  task automatic test_wd_snapshot_pad_mid();
+    ports_wd_case("wd_snapshot_pad_mid", 8, 9, 0);
+  endtask
+
+  // both slots capturing at the silence, the first trigger 50 frames before it
+  task automatic test_wd_snapshot_pad_both();
+    ports_wd_case("wd_snapshot_pad_both", 14, 15, 1);
+  endtask
+
   `define CRS_PORT_TESTS \
     `CRS_TEST(queued_age_stall) \
     `CRS_TEST(early_end_next_exact) \
@@ -1257,10 +1436,14 @@
     `CRS_TEST(counters_clear_trigger) \
     `CRS_TEST(one_word_next_exact) \
     `CRS_TEST(frame_err_queued) \
-    `CRS_TEST(frame_err_watchdog)
+    `CRS_TEST(frame_err_watchdog) \
+    `CRS_TEST(wd_snapshot_pad) \
+    `CRS_TEST(wd_snapshot_pad_mid) \
+    `CRS_TEST(wd_snapshot_pad_both)
 
   `define CRS_PORT_NAMES {"queued_age_stall early_end_next_exact one_word_frames frame_err_late_window ", \
                           "snapshot_second_trigger clear_same_cycle gain_hit_boundary queued_age_drain ", \
                           "queued_age_coder queued_age_bursts late_window_alone one_word_inside ", \
                           "frame_err_window_edges clear_before_cause counters_clear_trigger one_word_next_exact ", \
-                          "frame_err_queued frame_err_watchdog"}
+                          "frame_err_queued frame_err_watchdog wd_snapshot_pad wd_snapshot_pad_mid ", \
+                          "wd_snapshot_pad_both"}
