@@ -457,6 +457,15 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
+   * - ``g_decide[*].u_flags`` (valid, frame start, watchdog, capture start, capture ready, channel and the lane bits of the sequence number of each word on its way to the packer), ``g_decide[*].u_mask`` (its end mask), ``g_decide[*].u_group`` (the rest of its sequence number)
+     - TMR
+     - A flip would add, lose or misplace a word or a frame in the rings
+   * - ``pk_flags_reg``, ``pk_mask_reg``, ``pk_group_reg`` (the packer's copy of the last delay stage)
+     - Compared with the voted stage in every cycle, and a difference fails the writer's check (control check, address 0)
+     - Loaded every cycle beside the last stage, because its vote leaves the packer's lanes no time. A flip lasts one cycle and can add, lose or misplace one word of the rings, so every window read in the next 4,104 frames is flagged
+   * - ``g_decide[*].main_reg``, ``g_decide[*].g_alt.alt_reg`` (both samples of each word on its way to the packer, one in the last stage)
+     - None
+     - Data: event data in pipeline registers, each value held one cycle. A flip changes one sample of the rings
    * - ``u_cap_ready``, ``u_ready_wait``, ``u_rings_ready``, ``u_cap_first_seq``
      - TMR
      - Set once after reset and held across events. ``u_rings_ready`` is the end of the wait, written every cycle from the count's next value, so that the count's vote stays off the capture start
@@ -610,6 +619,9 @@ The data registers of the capture and the trigger and the contents of their erro
    * - ``u_capture.u_readout.out_sample_reg``, ``out_channel_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``
      - 31
      - Change one sample of the readout stream, its channel, frame or slot tag, or its ``rd_ue``, in the event being read
+   * - ``u_capture.g_decide[*].main_reg``, ``u_capture.g_decide[*].g_alt.alt_reg``
+     - 126
+     - Change one sample of the rings
    * - ``u_capture.u_poison.hit_s1_reg``, ``hit_s2_reg``
      - 16
      - Add or lose the ``rd_ue`` of one ring read, so up to four samples of the event being read are flagged without cause or leave a poisoned word unflagged
@@ -645,7 +657,7 @@ Register file
 
 ``crs_tmr_word #(WIDTH, RESET)`` has ports ``wr_en``, ``wr_data``, ``value`` (voted), ``fix`` (pulse when a correction is written back). Each copy sits in its own ``crs_tmr_copy`` instance with ``WIDTH + 1`` bits (data and even parity, or odd parity in a one-bit word, whose even parity register would equal its data register and be merged with it). The vote takes the bitwise majority of the copies whose parity holds. With only two good copies that disagree, or one good copy, the good copies decide. The voted value is written back to all three copies in the next cycle whenever a copy differs. Synthesis must keep ``crs_tmr_copy`` as a separate instance with register merging off, because the three copies are otherwise equal registers that synthesis merges. The synthesis script does this and counts the kept copies in the netlist.
 
-Outputs to the units: ``cfg_*`` active configuration (flattened as in the register map), ``ctrl_trig_en``, ``ctrl_ring_en``, ring registers, ``scrub_en``, ``scrub_tick`` (a pulse every SCRUB_INTERVAL cycles), ``cfg_generation[7:0]``, ``cfg_apply`` (pulse in the cycle a configuration is applied), ``cfg_commit`` (pulse in the cycle after a COMMIT write that requests a commit is accepted), bank sizes and IDs, ``bank_clear[1:0]`` pulses, and the bank window request port. Inputs: ``boundary`` from the trigger, slot information for the use counts, count pulses from every unit, error report ports, interrupt cause pulses, ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``, ``init_busy`` of the capture rings, DESC_PROD and PAY_PROD from the record writer.
+Outputs to the units: ``cfg_*`` active configuration (flattened as in the register map), ``ctrl_trig_en``, ``ctrl_ring_en``, ring registers, ``scrub_en``, ``scrub_tick`` (a pulse every SCRUB_INTERVAL cycles), ``cfg_generation[7:0]``, ``cfg_apply`` (pulse in the cycle a configuration is applied), ``cfg_commit`` (pulse in the cycle after a COMMIT write that requests a commit is accepted), the shadow set's FILTER, MS_MIN and GAIN fields for the front end (``shadow_hp_shift``, ``shadow_ms_shift``, ``shadow_ms_min``, ``shadow_gain``) with ``shadow_write`` (pulse in the cycle a write to one of them lands, the cycle after it is accepted), bank sizes and IDs, ``bank_clear[1:0]`` pulses, and the bank window request port. Inputs: ``boundary`` from the trigger, slot information for the use counts, count pulses from every unit, error report ports, interrupt cause pulses, ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``, ``init_busy`` of the capture rings, DESC_PROD and PAY_PROD from the record writer.
 
 Bank window port (register file to tree engine): ``bank_req_valid``, ``bank_req_ready``, ``bank_req_write``, ``bank_req_bank``, ``bank_req_root`` (1 for the root table), ``bank_req_addr[12:0]``, ``bank_req_data[55:0]``, ``bank_rsp_valid``, ``bank_rsp_data[55:0]``, ``bank_rsp_ue``. Every request gets one response, writes included. The register file checks use counts and BAD before it issues a request.
 
@@ -744,7 +756,7 @@ The time and the edge and load bits are TMR words, and their corrections are cou
 Front end
 ---------
 
-``crs_front_end`` inputs: the ADC port, ``cfg_hp_shift[3:0]``, ``cfg_ms_shift[3:0]``, ``cfg_ms_min[31:0]``, ``cfg_gain[16*12-1:0]``, ``cfg_watchdog[23:0]``, ``freeze_mask[15:0]``, ``settings_hold``, ``scrub_en``, ``scrub_tick``. Outputs, one word per cycle after a fixed pipeline delay:
+``crs_front_end`` inputs: the ADC port, ``cfg_hp_shift[3:0]``, ``cfg_ms_shift[3:0]``, ``cfg_ms_min[31:0]``, ``cfg_gain[16*12-1:0]``, ``cfg_apply``, the shadow set's ``shadow_hp_shift[3:0]``, ``shadow_ms_shift[3:0]``, ``shadow_ms_min[31:0]`` and ``shadow_gain[16*12-1:0]``, ``shadow_write`` (a write to FILTER, MS_MIN or a GAIN register lands in the shadow set), ``cfg_watchdog[23:0]``, ``freeze_mask[15:0]``, ``settings_hold``, ``settings_lag[4:0]``, ``scrub_en``, ``scrub_tick``. Outputs, one word per cycle after a fixed pipeline delay:
 
 .. list-table::
    :header-rows: 1
@@ -758,6 +770,10 @@ Front end
      - Its channel
    * - ``fe_sample[13:0]``
      - ``z``, signed
+   * - ``fe_sample_alt[13:0]``
+     - ``z`` of the word under the shadow settings, which differs from ``fe_sample`` only while an apply is undecided
+   * - ``fe_take_main``, ``fe_take_alt``
+     - An undecided apply is decided, and the words that left in the four cycles before take ``fe_sample`` or ``fe_sample_alt`` as their sample (pulse)
    * - ``fe_clip``
      - The raw code was at a rail
    * - ``fe_ms[31:0]``
@@ -777,11 +793,15 @@ Front end
    * - ``tmr_fix``
      - A TMR word of the front end was corrected (pulse)
 
-``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Words pass a 16-cycle input line so that the state arrays finish their init sweep before the first read. The settings (HP_SHIFT, MS_SHIFT, MS_MIN, GAIN) are taken when a frame's first word leaves that line and travel with the frame's words. A frame that starts while ``settings_hold`` from the trigger is high keeps the settings of the frame before it, because after an apply the frames then leaving the line reached the port before the COMMIT write or the boundary (Trigger). The first frame under the new settings is therefore the first frame counted after the apply, except after a boundary made at the trigger's hit stage, where a frame that starts up to nine words after the boundary word has already taken the old settings (Verification plan, Known issues). The settings registers are reset to the reset values of FILTER, MS_MIN and GAIN, which a frame held in the first cycles after reset keeps. A frame closed by the watchdog gives its ``fe_end_mask`` and ``cnt_frame_error`` together with ``wd_fire``. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
+``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Words pass a 16-cycle input line so that the state arrays finish their init sweep before the first read. The settings (HP_SHIFT, MS_SHIFT, MS_MIN, GAIN) are taken when a frame's first word leaves that line and travel with the frame's words. A frame that starts while ``settings_hold`` from the trigger is high keeps the settings of the frame before it, because after an apply the frames then leaving the line reached the port before the COMMIT write or the boundary (Trigger). The settings registers are reset to the reset values of FILTER, MS_MIN and GAIN, which a frame held in the first cycles after reset keeps. A frame closed by the watchdog gives its ``fe_end_mask`` and ``cnt_frame_error`` together with ``wd_fire``. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
+
+An apply at a boundary made at the trigger's hit stage comes 9 cycles after the boundary word leaves the input line (``cfg_apply`` in that cycle, the new active set from the next), while the high-pass stage needs a word's settings 2 cycles after it leaves. The frames that start in between are therefore conditioned twice. Frame starts are grouped into windows: a frame start opens a window when none is open, and the window ends 9 cycles later. Every word of a frame that starts in an undecided window carries a main version, under the settings the frame took, and an alternative under the shadow set, taken from the shadow outputs as the word leaves the line. A frame has an alternative only when the hold-off would count it after an apply now, that is when ``settings_hold`` is low and ``settings_lag`` is 8 or less. ``cfg_apply`` and ``settings_lag <= 8`` are registered in ``u_pick``, and the window is decided in the next cycle: for the alternative when an apply with a lag of 8 or less is seen and no FILTER, MS_MIN or GAIN write has landed in the shadow set since the window opened (the alternatives are then stale), else for the main version, also when the window reaches its ninth cycle without an apply. In the deciding cycle both versions of every word in flight become the chosen one, the open frame loads the new active set into ``u_frame_settings`` and ``u_frame_gain`` if it takes the alternative, and later words carry one version only. A frame that starts in a decided window started after the apply and takes the active set as usual. The rule that the interface specification gives for a frame that joins a window opened before the boundary word (Events) follows from this: such a window is decided for the main version at its ninth cycle, before the apply arrives.
+
+The filter state array holds both accumulators of a channel (62 data bits). A state written while its window is undecided is marked pending in ``u_pair``, and the decision marks every pending state as main or alternative, so that a later read takes the right half. A write of a decided word clears both marks. Each lane registers the marks of its stage 1 channel from the next value of ``u_pair`` (``u_marks``, one of the lane's kept copies), so they are those of the cycle in which the response is used, and their vote stays off the filter path. The mean square is written 9 cycles after a word leaves the line, never before its window is decided, so its array holds one value. Up to four words leave the front end before the decision, which the capture resolves with ``fe_take_main`` and ``fe_take_alt`` (Capture buffer). The trigger takes ``fe_sample`` and ``fe_ms``, the main versions, because no hit is taken in the P frames after an apply.
 
 The frame sequence number is counted where a frame start leaves the front end, so ``fe_seq`` is the voted value of a TMR word and no copy of it travels down the pipeline. Each entry of the input line carries six SECDED check bits over its tag and sample, formed at the port and checked at the end of the line. A single flipped bit is corrected there and is not counted. A word with an uncorrectable entry is dropped, as a word lost at the port would be, so its frame misses that channel and is counted in FRAME_ERROR. Corrections of all TMR words of the front end and the timebase in one cycle count once in TMR_FIX (``tmr_fix``).
 
-The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to ``g_lane[2]``, each a ``crs_front_end_lane`` with its own ``crs_front_end_mean_square``). Every lane holds all fields of stages 1 to 5 and of the four mean-square stages in kept register copies (``crs_copy_reg``), which are loaded every cycle and never written back, and computes the filter, gain and mean-square results from its own registers. The lanes meet only at a bitwise majority vote: at the write of the filter state (address and data), at the write of the mean square (address and data), and at ``fe_channel``, ``fe_sample``, ``fe_clip`` and ``fe_ms``. A flip in one lane therefore changes no value that reaches the state arrays, the trigger or the mean-square snoops, and every later word is exact. The snoops inside a lane use that lane's own stage 3 values, so the high-pass loop has no vote in it. A lane that disagrees is outvoted without a count, because the lanes are reloaded every cycle and no copy needs a write-back. The valid bits of the stages stay in the TMR stage flags, and the valid bits of the mean-square stages are a TMR word (``u_ms_valid``), both shared by the three lanes.
+The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to ``g_lane[2]``, each a ``crs_front_end_lane`` with its own ``crs_front_end_mean_square``). Every lane holds all fields of stages 1 to 5 and of the four mean-square stages in kept register copies (``crs_copy_reg``), which are loaded every cycle and never written back, and computes the filter, gain and mean-square results from its own registers, for both versions of a word. The settings-dependent fields of each stage sit in a main and an alternative group of one layout, and ``fe_take_main`` or ``fe_take_alt`` selects the chosen group for both wherever a stage is read in the deciding cycle. The lanes meet only at a bitwise majority vote: at the write of the filter state (address and data), at the write of the mean square (address and data), and at ``fe_channel``, ``fe_sample``, ``fe_clip`` and ``fe_ms``. A flip in one lane therefore changes no value that reaches the state arrays, the trigger or the mean-square snoops, and every later word is exact. The snoops inside a lane use that lane's own stage 3 values, so the high-pass loop has no vote in it. A lane that disagrees is outvoted without a count, because the lanes are reloaded every cycle and no copy needs a write-back. The valid bits of the stages stay in the TMR stage flags, and the valid bits of the mean-square stages are a TMR word (``u_ms_valid``), both shared by the three lanes.
 
 .. list-table::
    :header-rows: 1
@@ -814,6 +834,12 @@ The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to
    * - ``u_ms_valid`` (valid of the four mean-square stages)
      - TMR word
      - A flip would add or lose a mean-square update
+   * - ``u_pick`` (apply, lag of 8 or less and shadow write, registered), ``u_window`` (window open, age, decided, stale, and whether the open frame carries an alternative)
+     - TMR word
+     - A flip would decide a window for the wrong version, or leave a frame under the wrong settings, and the filter and mean-square state would carry it into later events
+   * - ``u_pair`` (pending and alternative marks of each channel's filter state)
+     - TMR word
+     - A flip would take the wrong accumulator of a channel's state, which the filter carries into later events
    * - ``line_word_reg`` (tag and sample of each input line entry), ``line_check_reg``
      - SECDED check bits per entry, corrected at the end of the line
      - Event data that reaches the filter state. One flipped bit is corrected and not counted. Two flipped bits in one entry drop the word, which is counted as a frame error
@@ -858,6 +884,8 @@ Trigger
      - No open candidate and no slot capturing
    * - ``settings_hold``
      - A frame that starts at the end of the front end's input line keeps the settings in force before the last apply
+   * - ``settings_lag[4:0]``
+     - The lag counter's next value (below), which the front end compares with 8 at a frame start and at the apply
    * - ``trig_valid``, ``trig_slot``
      - A trigger took slot ``trig_slot`` (pulse)
    * - ``slot_info[2*CRS_SLOT_W-1:0]``
@@ -878,9 +906,9 @@ The threshold snapshot is one flop array of 16 words of 48 bits per slot (``g_sn
 Capture buffer
 --------------
 
-``crs_capture`` owns the eight ring macros. Each ring word holds four consecutive frames of one channel: sample of frame ``4a + i`` in bits ``14i + 13 : 14i``. Channel ``c`` uses macro ``c >> 1``, word address ``{c[0], a[9:0]}`` with ``a`` the frame sequence number divided by 4, modulo 1,024. Missing channels are filled with their previous sample when a frame closes (``fe_frame_start`` with ``fe_end_mask``). Words are written when their fourth frame is complete. Capture starts with the first frame that starts at the unit's input 21 cycles or more after the rings' init sweep has ended. Words reach the unit 21 cycles after the ADC port, so that frame is the first one whose first word reached the port after the sweep. ``cap_first_seq`` gives that frame.
+``crs_capture`` owns the eight ring macros. Each ring word holds four consecutive frames of one channel: sample of frame ``4a + i`` in bits ``14i + 13 : 14i``. Channel ``c`` uses macro ``c >> 1``, word address ``{c[0], a[9:0]}`` with ``a`` the frame sequence number divided by 4, modulo 1,024. Missing channels are filled with their previous sample when a frame closes (``fe_frame_start`` with ``fe_end_mask``). Words are written when their fourth frame is complete. Capture starts with the first frame that starts at the unit's input 21 cycles or more after the rings' init sweep has ended. Words reach the unit 21 cycles after the ADC port, so that frame is the first one whose first word reached the port after the sweep. ``cap_first_seq`` gives that frame. The packer takes the stream five cycles later than the capture start, through the five stages of ``g_decide``, because a word can leave the front end up to four cycles before its pending apply is decided (Front end). The first four stages hold both samples of a word, and ``fe_take_main`` or ``fe_take_alt`` makes the chosen one the sample of every stage that loads in the cycle of the decision, so the last stage holds the decided sample and no select sits at the packer's input. The packer reads the last stage's flags, end mask and sequence number from a copy loaded beside it (``pk_flags_reg``, ``pk_mask_reg``, ``pk_group_reg``), which is compared with the voted stage, as ``cap_first_seq_reg`` is. ``cap_ready`` and ``cap_first_seq`` stay on the front end's timing, which the trigger's first window needs, and the packer, the ring writes and the readout's write position follow five cycles behind.
 
-Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_frame_start``, ``fe_end_mask``, ``fe_seq``, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``sched_idle`` (the lifting schedule has drained), ``feat_ready`` (the feature unit can take a new event), ``dwt_init_busy`` and ``rice_init_busy`` (context init sweeps after reset), ``rice_idle``, ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``, ``event_clear``, ``guard_drop``, ``guard_drop_slot`` and ``slot_reserved[1:0]`` (record writer), ``slot_held[1:0]`` and ``slot_oldest`` (trigger). A readout starts only when ``sched_idle``, ``feat_ready`` and ``rice_idle`` are high and neither init sweep runs. ``ev_start``, ``ev_drop``, ``drop_free`` and ``cnt_drop_desc`` are combinational from those inputs and ``desc_avail``. The drop is decided in the first cycle with a queued slot, downstream ready, the slot's first frame written, no readout active and no sample left in the output register. Padded frames repeat the closed frame's sample and count their age by their nominal frame number, and a window padded once stays padded through a second watchdog firing. Outputs (besides the unit error port ``err_valid``, ``err_ue``, ``err_mem``, ``err_addr``):
+Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_sample_alt``, ``fe_take_main``, ``fe_take_alt``, ``fe_frame_start``, ``fe_end_mask``, ``fe_seq``, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``sched_idle`` (the lifting schedule has drained), ``feat_ready`` (the feature unit can take a new event), ``dwt_init_busy`` and ``rice_init_busy`` (context init sweeps after reset), ``rice_idle``, ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``, ``event_clear``, ``guard_drop``, ``guard_drop_slot`` and ``slot_reserved[1:0]`` (record writer), ``slot_held[1:0]`` and ``slot_oldest`` (trigger). A readout starts only when ``sched_idle``, ``feat_ready`` and ``rice_idle`` are high and neither init sweep runs. ``ev_start``, ``ev_drop``, ``drop_free`` and ``cnt_drop_desc`` are combinational from those inputs and ``desc_avail``. The drop is decided in the first cycle with a queued slot, downstream ready, the slot's first frame written, no readout active and no sample left in the output register. Padded frames repeat the closed frame's sample and count their age by their nominal frame number, and a window padded once stays padded through a second watchdog firing. Outputs (besides the unit error port ``err_valid``, ``err_ue``, ``err_mem``, ``err_addr``):
 
 .. list-table::
    :header-rows: 1

@@ -562,8 +562,8 @@ These cases come from top-level tests that drive only the block's ports. The rec
    * - 76
      - A retrigger that qualifies at channel 8 makes the boundary of a pending commit that changes GAIN. The next frame's first word comes 8 cycles after the qualifying word and is conditioned at the old gain, so the first trigger after the hold-off has a wrong payload and features.
      - medium
-     - Not mended. The hit decision comes 9 cycles after a word leaves the front end's input line and the high-pass stage takes its frame's settings 2 cycles after that, so a frame that starts up to 9 words after the boundary word is conditioned before the boundary is known. By the decision the next four words have also left the front end, and the capture packer and the trigger's hit test have taken their samples. Until the apply the new settings are held only in the shadow registers. A mend therefore needs the front end to condition these words under both the active and the pending settings and hold both filter states until the decision, and the capture, the hit test and the mean-square update to take the version that the decision picks, so it reaches beyond the front end and the trigger.
-     - ``top_gain_hit_boundary`` and ``front_end_boundary``, known failures
+     - The register file passes the shadow FILTER, MS_MIN and GAIN to the front end and the trigger its lag counter. Frames that start in the 9 cycles before the apply can reach the front end carry a second version of every settings-dependent field under the shadow set, the filter state array holds both accumulators until the decision, and the registered apply takes one version in every word in flight. The capture's packer takes the stream five cycles late, so that the up to four words that left before the decision are stored with the version it picked. A frame that joins a group of frame starts opened at or before the boundary word, and the frames of a group whose shadow settings were written after the group opened, keep the old settings, which the interface specification states (Events) and the reference model follows.
+     - ``top_gain_hit_boundary`` and ``front_end_boundary`` (with frames of three to six words for the grouping rule), both fail on the RTL before the mend and pass. The shadow-write rule is checked in the reference model by its self-test ``front_end_shadow_write`` and at the ports by ``top_gain_shadow_write`` (a GAIN write 22 and 23 cycles after the qualifying word), which passes
    * - 77
      - A flip of the front end's frame sequence number (``seq_reg``), frame tracking or watchdog registers moves every later frame's ring word or frame count with valid check bits, and the capture forms its own parity from the incoming sequence number.
      - high

@@ -6,6 +6,9 @@ module crs_capture (
     input                      fe_valid,
     input  [              3:0] fe_channel,
     input  [`CRS_SAMPLE_W-1:0] fe_sample,
+    input  [`CRS_SAMPLE_W-1:0] fe_sample_alt,
+    input                      fe_take_main,
+    input                      fe_take_alt,
     input                      fe_frame_start,
     input  [`CRS_CHANNELS-1:0] fe_end_mask,
     input  [   `CRS_SEQ_W-1:0] fe_seq,
@@ -191,10 +194,22 @@ module crs_capture (
   reg [GROUP_W-1:0] pend_group_reg;
   reg [SEQ_W-1:0] closed_seq_reg;
 
+  // packer input, the front end's stream five cycles later
+  wire pk_valid;
+  wire [3:0] pk_channel;
+  wire [SAMPLE_W-1:0] pk_sample;
+  wire pk_frame_start;
+  wire [CHANNELS-1:0] pk_end_mask;
+  wire [SEQ_W-1:0] pk_seq;
+  wire pk_wd;
+  wire pk_start;
+  wire pk_ready;
+  wire decide_fix;
+
   wire [1:0] old_lane = cur_seq_reg[1:0];
-  wire [1:0] new_lane = fe_seq[1:0];
-  wire close_frame = fe_valid & fe_frame_start & frame_open_reg;
-  wire wd_close = wd_fire & frame_open_reg;
+  wire [1:0] new_lane = pk_seq[1:0];
+  wire close_frame = pk_valid & pk_frame_start & frame_open_reg;
+  wire wd_close = pk_wd & frame_open_reg;
   // Capture waits out the front end's latency after the sweep, so its first frame is the first
   // one whose first word reached the ADC port after the sweep.
   wire [WAIT_W-1:0] ready_wait_reg;
@@ -202,10 +217,125 @@ module crs_capture (
   wire ready_wait_step = !ring_init_busy && !rings_ready;
   wire [WAIT_W-1:0] ready_wait_next = ready_wait_reg + {{(WAIT_W - 1) {1'b0}}, ready_wait_step};
   wire start_capture = fe_valid & fe_frame_start & ~cap_ready_reg & rings_ready;
-  wire capture_now = cap_ready_reg | start_capture;
-  wire group_close = cap_ready_reg & (close_frame | wd_close) & (old_lane == 2'd3);
-  wire wd_partial = cap_ready_reg & wd_close & (old_lane != 2'd3);
-  wire [      CHANNELS-1:0] missing = close_frame ? ~fe_end_mask : wd_close ? ~present_reg : {CHANNELS{1'b0}};
+  wire capture_now = pk_ready | pk_start;
+  wire group_close = pk_ready & (close_frame | wd_close) & (old_lane == 2'd3);
+  wire wd_partial = pk_ready & wd_close & (old_lane != 2'd3);
+  wire [      CHANNELS-1:0] missing = close_frame ? ~pk_end_mask : wd_close ? ~present_reg : {CHANNELS{1'b0}};
+
+  // A word that leaves the front end before a pending apply is decided carries its sample for
+  // both outcomes, and the decision comes within four cycles. The packer takes the stream a cycle
+  // later still, so that the decided sample comes from a register, while the capture start stays
+  // on the front end's own timing for the trigger.
+  localparam DELAY = 5;
+  // The flags, the channel and the lane bits of the sequence number pick the packer's lanes, so
+  // they are a narrow word of their own, and a vote's parity tree stays short.
+  localparam DELAY_FLAGS_W = 1 + 1 + 1 + 1 + 1 + 4 + 2;
+  localparam DELAY_GROUP_W = SEQ_W - 2;
+
+  wire [DELAY_FLAGS_W-1:0] delay_flags[0:DELAY];
+  wire [CHANNELS-1:0] delay_mask[0:DELAY];
+  wire [DELAY_GROUP_W-1:0] delay_group[0:DELAY];
+  wire [SAMPLE_W-1:0] delay_main[0:DELAY];
+  wire [SAMPLE_W-1:0] delay_alt[0:DELAY];
+  wire [3*DELAY-1:0] delay_tag_fix;
+
+  assign delay_flags[0] = {
+    fe_valid, fe_frame_start, wd_fire, start_capture, cap_ready_reg, fe_channel, fe_seq[1:0]
+  };
+  assign delay_mask[0] = fe_end_mask;
+  assign delay_group[0] = fe_seq[SEQ_W-1:2];
+  assign delay_main[0] = fe_sample;
+  assign delay_alt[0] = fe_sample_alt;
+
+  genvar d;
+  generate
+    for (d = 0; d < DELAY; d = d + 1) begin : g_decide
+      reg [SAMPLE_W-1:0] main_reg;
+
+      crs_tmr_word #(
+          .WIDTH(DELAY_FLAGS_W),
+          .RESET({DELAY_FLAGS_W{1'b0}})
+      ) u_flags (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(delay_flags[d]),
+          .value(delay_flags[d+1]),
+          .fix(delay_tag_fix[3*d])
+      );
+
+      crs_tmr_word #(
+          .WIDTH(CHANNELS),
+          .RESET({CHANNELS{1'b0}})
+      ) u_mask (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(delay_mask[d]),
+          .value(delay_mask[d+1]),
+          .fix(delay_tag_fix[3*d+1])
+      );
+
+      crs_tmr_word #(
+          .WIDTH(DELAY_GROUP_W),
+          .RESET({DELAY_GROUP_W{1'b0}})
+      ) u_group (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(delay_group[d]),
+          .value(delay_group[d+1]),
+          .fix(delay_tag_fix[3*d+2])
+      );
+
+      always @(posedge clk) begin
+        main_reg <= fe_take_alt ? delay_alt[d] : delay_main[d];
+      end
+
+      assign delay_main[d+1] = main_reg;
+
+      // the last stage is decided, so it holds one sample
+      if (d < DELAY - 1) begin : g_alt
+        reg [SAMPLE_W-1:0] alt_reg;
+
+        always @(posedge clk) begin
+          alt_reg <= fe_take_main ? delay_main[d] : delay_alt[d];
+        end
+
+        assign delay_alt[d+1] = alt_reg;
+      end else begin : g_decided
+        assign delay_alt[d+1] = main_reg;
+      end
+    end
+  endgenerate
+
+  assign decide_fix = |delay_tag_fix;
+  // The packer takes the last stage from a copy loaded every cycle beside it, because the vote
+  // leaves no time for the lanes. A difference from the voted stage fails the writer's check.
+  reg [DELAY_FLAGS_W-1:0] pk_flags_reg;
+  reg [CHANNELS-1:0] pk_mask_reg;
+  reg [DELAY_GROUP_W-1:0] pk_group_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pk_flags_reg <= {DELAY_FLAGS_W{1'b0}};
+      pk_mask_reg  <= {CHANNELS{1'b0}};
+      pk_group_reg <= {DELAY_GROUP_W{1'b0}};
+    end else begin
+      pk_flags_reg <= delay_flags[DELAY-1];
+      pk_mask_reg  <= delay_mask[DELAY-1];
+      pk_group_reg <= delay_group[DELAY-1];
+    end
+  end
+
+  wire pk_copy_bad = {pk_flags_reg, pk_mask_reg, pk_group_reg} !=
+      {delay_flags[DELAY], delay_mask[DELAY], delay_group[DELAY]};
+
+  assign {pk_valid, pk_frame_start, pk_wd, pk_start, pk_ready, pk_channel, pk_seq[1:0]} =
+      pk_flags_reg;
+  assign pk_end_mask = pk_mask_reg;
+  assign pk_seq[SEQ_W-1:2] = pk_group_reg;
+  assign pk_sample = delay_main[DELAY];
 
   wire [CHANNELS*WORD_W-1:0] pack_next;
   wire [CHANNELS*WORD_W-1:0] filled_all;
@@ -222,7 +352,7 @@ module crs_capture (
   crs_secded_enc #(
       .DATA_W(SAMPLE_W)
   ) u_sample_enc (
-      .data(fe_sample),
+      .data(pk_sample),
       .code(sample_code)
   );
 
@@ -238,13 +368,13 @@ module crs_capture (
     for (m = 0; m < CHANNELS; m = m + 1) begin : g_channel
       wire [  WORD_W-1:0] held = pack_reg[m*WORD_W+:WORD_W];
       wire [SAMPLE_W-1:0] last = last_reg[m*SAMPLE_W+:SAMPLE_W];
-      wire                arrive = fe_valid & (fe_channel == m);
+      wire                arrive = pk_valid & (pk_channel == m);
       wire [  WORD_W-1:0] filled = missing[m] ? put_lane(held, old_lane, last) : held;
-      wire [  WORD_W-1:0] placed = arrive ? put_lane(filled, new_lane, fe_sample) : filled;
+      wire [  WORD_W-1:0] placed = arrive ? put_lane(filled, new_lane, pk_sample) : filled;
 
       assign pack_next[m*WORD_W+:WORD_W] = placed;
       assign filled_all[m*WORD_W+:WORD_W] = filled;
-      assign last_next[m*SAMPLE_W+:SAMPLE_W] = arrive ? fe_sample : last;
+      assign last_next[m*SAMPLE_W+:SAMPLE_W] = arrive ? pk_sample : last;
 
       // a fill copies the last sample with its check bits, unchecked
       wire [WORD_CHECK_W-1:0] held_check = pack_check_reg[m*WORD_CHECK_W+:WORD_CHECK_W];
@@ -277,16 +407,16 @@ module crs_capture (
       last_reg <= last_next;
       last_check_reg <= last_check_next;
 
-      if (fe_valid) begin
-        cur_seq_reg <= fe_seq;
+      if (pk_valid) begin
+        cur_seq_reg <= pk_seq;
         frame_open_reg <= 1'b1;
-        present_reg <= (fe_frame_start ? {CHANNELS{1'b0}} : present_reg) | ({{(CHANNELS - 1) {1'b0}}, 1'b1} << fe_channel);
+        present_reg <= (pk_frame_start ? {CHANNELS{1'b0}} : present_reg) | ({{(CHANNELS - 1) {1'b0}}, 1'b1} << pk_channel);
       end else if (wd_close) begin
         frame_open_reg <= 1'b0;
       end
 
-      if (start_capture) begin
-        closed_seq_reg    <= fe_seq;
+      if (pk_start) begin
+        closed_seq_reg    <= pk_seq;
       end
 
       // A watchdog close writes the open group as it is. Later samples change only lanes above
@@ -408,8 +538,8 @@ module crs_capture (
       .rice_init_busy(rice_init_busy),
       .rice_idle(rice_idle),
       .desc_avail(desc_avail),
-      .start_capture(start_capture),
-      .fe_seq(fe_seq),
+      .start_capture(pk_start),
+      .fe_seq(pk_seq),
       .cur_seq(cur_seq_reg),
       .closed_seq(closed_seq_reg),
       .write_idle((pend_reg == {CHANNELS{1'b0}}) & (stage_valid_reg == {MACROS{1'b0}})),
@@ -457,7 +587,7 @@ module crs_capture (
     for (k = 0; k < MACROS; k = k + 1) begin : g_port
       // A completed group may need both words of the macro at once. One is written now and the
       // other staged for the next cycle, because the next frame starts overwriting the lanes.
-      wire       close_pick = close_write[2*k+1] & (~close_write[2*k] | (fe_valid & (fe_channel == 2 * k + 1)));
+      wire       close_pick = close_write[2*k+1] & (~close_write[2*k] | (pk_valid & (pk_channel == 2 * k + 1)));
       wire use_stage = stage_valid_reg[k];
       wire use_lane3 = ~use_stage & (lane3_write[2*k] | lane3_write[2*k+1]);
       wire use_close = ~use_stage & ~use_lane3 & (close_write[2*k] | close_write[2*k+1]);
@@ -470,7 +600,7 @@ module crs_capture (
       wire [WORD_CHECK_W-1:0] picked_filled_check = filled_check_all[(2*k+pick)*WORD_CHECK_W+:WORD_CHECK_W];
       wire [WORD_CHECK_W-1:0] picked_held_check = pack_check_reg[(2*k+pick)*WORD_CHECK_W+:WORD_CHECK_W];
       wire [WORD_CHECK_W-1:0] write_check = use_stage ? stage_check_reg[k*WORD_CHECK_W+:WORD_CHECK_W] : use_lane3 ? picked_next_check : use_close ? picked_filled_check : picked_held_check;
-      wire [GROUP_W-1:0] picked_group = use_lane3 ? fe_seq[GROUP_W+1:2] : use_close ? cur_seq_reg[GROUP_W+1:2] : pend_group_reg;
+      wire [GROUP_W-1:0] picked_group = use_lane3 ? pk_seq[GROUP_W+1:2] : use_close ? cur_seq_reg[GROUP_W+1:2] : pend_group_reg;
       wire write_any = use_stage | use_lane3 | use_close | use_pend;
 
       assign pend_written[2*k] = use_pend & ~pick;
@@ -548,15 +678,15 @@ module crs_capture (
     stage_addr_reg
   };
   wire [SEQ_W-1:0] cur_seq_step = cur_seq_reg + 1'b1;
-  wire fe_seq_parity = ^fe_seq;
+  wire pk_seq_parity = ^pk_seq;
   wire present_parity = ^present_reg;
-  wire present_parity_next = !fe_valid ? present_parity : fe_frame_start ? 1'b1 :
-      present_parity ^ !present_reg[fe_channel];
-  wire frame_open_next = fe_valid | (frame_open_reg & !wd_close);
-  wire cur_seq_parity_next = fe_valid ? fe_seq_parity : ^cur_seq_reg;
+  wire present_parity_next = !pk_valid ? present_parity : pk_frame_start ? 1'b1 :
+      present_parity ^ !present_reg[pk_channel];
+  wire frame_open_next = pk_valid | (frame_open_reg & !wd_close);
+  wire cur_seq_parity_next = pk_valid ? pk_seq_parity : ^cur_seq_reg;
   wire pend_parity_next = (group_close | wd_partial) ? 1'b0 : (^pend_reg) ^ (^pend_written);
   wire pend_group_parity_next = (group_close | wd_partial) ? group_parity : ^pend_group_reg;
-  wire closed_parity_next = start_capture ? fe_seq_parity :
+  wire closed_parity_next = pk_start ? pk_seq_parity :
       (group_close | wd_partial) ? ^cur_seq_step : ^closed_seq_reg;
   wire stage_valid_parity_next = ^(close_write & {close_write[CHANNELS-2:0], 1'b0} &
       {(CHANNELS / 2) {2'b10}});
@@ -584,7 +714,7 @@ module crs_capture (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data(writer_bad | first_copy_bad),
+      .wr_data(writer_bad | first_copy_bad | pk_copy_bad),
       .value(writer_fail),
       .fix(writer_fail_fix)
   );
@@ -602,7 +732,7 @@ module crs_capture (
       .rd_valid(ring_rd_valid),
       .rd_addr(ring_rd_addr),
       .rsp_poison(ring_rsp_poison),
-      .frame_start(fe_valid & fe_frame_start),
+      .frame_start(pk_valid & pk_frame_start),
       .writer_fail(writer_fail),
       .table_fail(poison_fail),
       .flag_all(flag_all),
@@ -682,6 +812,6 @@ module crs_capture (
   );
 
   assign tmr_fix = readout_fix | |ready_fix | suspect_fix | errq_fix | |ring_fix | |write_check_fix |
-      writer_fail_fix;
+      writer_fail_fix | decide_fix;
 
 endmodule

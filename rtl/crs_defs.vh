@@ -7,6 +7,8 @@
 `define CRS_TIME_W 48
 `define CRS_SEQ_W 32
 `define CRS_MS_W 32
+// front-end settings of one word: HP_SHIFT, MS_SHIFT, MS_MIN and the channel's GAIN
+`define CRS_FE_SET_W 52
 `define CRS_THR_W 48
 `define CRS_COEF_W 16
 `define CRS_FEATURES 64

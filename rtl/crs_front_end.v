@@ -10,6 +10,13 @@ module crs_front_end (
     input  [                 3:0] cfg_ms_shift,
     input  [       `CRS_MS_W-1:0] cfg_ms_min,
     input  [`CRS_CHANNELS*12-1:0] cfg_gain,
+    input                         cfg_apply,
+    input  [                 3:0] shadow_hp_shift,
+    input  [                 3:0] shadow_ms_shift,
+    input  [       `CRS_MS_W-1:0] shadow_ms_min,
+    input  [`CRS_CHANNELS*12-1:0] shadow_gain,
+    input                         shadow_write,
+    input  [                 4:0] settings_lag,
     input  [                23:0] cfg_watchdog,
     input  [   `CRS_CHANNELS-1:0] freeze_mask,
     input                         settings_hold,
@@ -18,6 +25,9 @@ module crs_front_end (
     output                        fe_valid,
     output [                 3:0] fe_channel,
     output [   `CRS_SAMPLE_W-1:0] fe_sample,
+    output [   `CRS_SAMPLE_W-1:0] fe_sample_alt,
+    output                        fe_take_main,
+    output                        fe_take_alt,
     output                        fe_clip,
     output [       `CRS_MS_W-1:0] fe_ms,
     output                        fe_frame_start,
@@ -45,7 +55,8 @@ module crs_front_end (
   localparam SEQ_W = `CRS_SEQ_W;
   localparam ACC_W = 24;
   localparam GAIN_W = 12;
-  localparam FILTER_W = SAMPLE_W + ACC_W;
+  localparam FILTER_W = SAMPLE_W + 2 * ACC_W;
+  localparam SET_W = `CRS_FE_SET_W;
   localparam MS_WORD_W = MS_W + 1;
   localparam WORD_W = 4 + SAMPLE_W;
   localparam COUNT_W = 5;
@@ -283,7 +294,83 @@ module crs_front_end (
   wire                  frame_settings_fix;
   wire                  frame_gain_fix;
 
+  // pending apply
+  // An apply at a boundary made at the hit stage reaches the front end after the first words of
+  // the frames behind the boundary word have left the input line. Frame starts are grouped into
+  // windows of nine cycles, each opened by a frame start after the last one has ended, and the
+  // frames of a window also carry the shadow settings until the window is decided. A registered
+  // apply decides it for the alternative in every word in flight, and the ninth cycle decides it
+  // for the main version. Only frames that the hold-off would let count take the shadow set, and
+  // a shadow write in the window leaves its alternative stale.
+  localparam AGE_W = 4;
+  localparam [AGE_W-1:0] WINDOW_AGE = 4'd9;
+  localparam [4:0] LAG_FREE = 5'd8;
+  localparam PICK_W = 3;
+  localparam WINDOW_W = 1 + AGE_W + 1 + 1 + 1;
+
+  wire [  PICK_W-1:0] pick_word;
+  wire [WINDOW_W-1:0] window_word;
+  wire                pick_fix;
+  wire                window_fix;
+  wire                apply_seen;
+  wire                lag_free_seen;
+  wire                shadow_write_seen;
+  wire                window_open;
+  wire [   AGE_W-1:0] window_age;
+  wire                window_decided;
+  wire                window_stale;
+  wire                frame_alt;
+
+  assign {apply_seen, lag_free_seen, shadow_write_seen} = pick_word;
+  assign {window_open, window_age, window_decided, window_stale, frame_alt} = window_word;
+
+  wire window_end = window_open && window_age == WINDOW_AGE;
+  wire window_undecided = window_open && !window_decided;
+  wire decide = window_undecided && (apply_seen || window_end);
+  wire take_alt = window_undecided && apply_seen && lag_free_seen && !window_stale;
+  wire take_main = decide && !take_alt;
+  wire window_start = frame_start && (!window_open || window_end);
+  wire frame_eligible = !settings_hold && settings_lag <= LAG_FREE;
+  // a frame that joins a decided window starts after the apply, so it has no alternative
+  wire frame_alt_start = frame_eligible && (window_start || !(window_decided || decide));
+
+  wire window_open_next = frame_start || (window_open && !window_end);
+  wire [AGE_W-1:0] window_age_next = window_start ? {{(AGE_W - 1) {1'b0}}, 1'b1} :
+                                     window_age + {{(AGE_W - 1) {1'b0}}, window_open};
+  wire window_decided_next = !window_start && window_open && (window_decided || decide);
+  wire window_stale_next = !window_start && window_undecided && !decide &&
+      (window_stale || shadow_write_seen);
+  wire frame_alt_next = frame_start ? frame_alt_start : (frame_alt && !decide);
+
+  crs_tmr_word #(
+      .WIDTH(PICK_W),
+      .RESET({PICK_W{1'b0}})
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({cfg_apply, settings_lag <= LAG_FREE, shadow_write}),
+      .value(pick_word),
+      .fix(pick_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(WINDOW_W),
+      .RESET({WINDOW_W{1'b0}})
+  ) u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        window_open_next, window_age_next, window_decided_next, window_stale_next, frame_alt_next
+      }),
+      .value(window_word),
+      .fix(window_fix)
+  );
+
   wire                  frame_take = frame_start && !settings_hold;
+  // an apply taken by the open frame loads the new active set, which equals the shadow set then
+  wire                  frame_load = frame_take || (take_alt && frame_alt);
 
   assign {frame_hp_shift, frame_ms_shift, frame_ms_min} = frame_settings;
 
@@ -294,7 +381,7 @@ module crs_front_end (
   ) u_frame_settings (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(frame_take),
+      .wr_en(frame_load),
       .wr_data({cfg_hp_shift, cfg_ms_shift, cfg_ms_min}),
       .value(frame_settings),
       .fix(frame_settings_fix)
@@ -306,17 +393,28 @@ module crs_front_end (
   ) u_frame_gain (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_en(frame_take),
+      .wr_en(frame_load),
       .wr_data(cfg_gain),
       .value(frame_gain),
       .fix(frame_gain_fix)
   );
 
-  wire [3:0] word_hp_shift = frame_take ? cfg_hp_shift : frame_hp_shift;
-  wire [3:0] word_ms_shift = frame_take ? cfg_ms_shift : frame_ms_shift;
-  wire [MS_W-1:0] word_ms_min = frame_take ? cfg_ms_min : frame_ms_min;
-  wire [GAIN_W-1:0] word_gain = frame_take ? cfg_gain[in_channel*GAIN_W+:GAIN_W] :
-                                             frame_gain[in_channel*GAIN_W+:GAIN_W];
+  wire [SET_W-1:0] cfg_set_word = {
+    cfg_hp_shift, cfg_ms_shift, cfg_ms_min, cfg_gain[in_channel*GAIN_W+:GAIN_W]
+  };
+  wire [SET_W-1:0] frame_set_word = {
+    frame_hp_shift, frame_ms_shift, frame_ms_min, frame_gain[in_channel*GAIN_W+:GAIN_W]
+  };
+  wire [SET_W-1:0] shadow_set_word = {
+    shadow_hp_shift, shadow_ms_shift, shadow_ms_min, shadow_gain[in_channel*GAIN_W+:GAIN_W]
+  };
+
+  // A word of a frame already in the window takes the decision of its own cycle. A frame start
+  // belongs to the next window.
+  wire [SET_W-1:0] word_settings = frame_take ? cfg_set_word :
+                                   (frame_alt && take_alt) ? cfg_set_word : frame_set_word;
+  wire [SET_W-1:0] word_settings_alt = frame_start ? (frame_alt_start ? shadow_set_word : word_settings) :
+                                       (frame_alt && !decide) ? shadow_set_word : word_settings;
 
   // state arrays
   wire filter_init_busy;
@@ -557,6 +655,38 @@ module crs_front_end (
       .fix(seq_high_fix)
   );
 
+  // State pairs. A filter state written while a window is undecided holds both versions, and the
+  // window's decision later marks which one is the state. Each lane registers the marks of its
+  // stage 1 channel from their next value, so they are the ones of the cycle the response is used
+  // in.
+  localparam PAIR_FLAGS_W = 2 * CHANNELS;
+
+  wire [PAIR_FLAGS_W-1:0] pair_word;
+  wire [    CHANNELS-1:0] pair_pending;
+  wire [    CHANNELS-1:0] pair_use_alt;
+  wire                    pair_fix;
+
+  assign {pair_pending, pair_use_alt} = pair_word;
+
+  wire [CHANNELS-1:0] write_bit = {{(CHANNELS - 1) {1'b0}}, filter_wr_valid} << filter_wr_addr;
+  wire [CHANNELS-1:0] pending_kept = decide ? {CHANNELS{1'b0}} : pair_pending;
+  wire [CHANNELS-1:0] use_alt_kept = pair_use_alt | (pair_pending & {CHANNELS{take_alt}});
+  wire [CHANNELS-1:0] pair_pending_next = (pending_kept & ~write_bit) |
+      (write_bit & {CHANNELS{window_undecided && !decide}});
+  wire [CHANNELS-1:0] pair_use_alt_next = use_alt_kept & ~write_bit;
+
+  crs_tmr_word #(
+      .WIDTH(PAIR_FLAGS_W),
+      .RESET({PAIR_FLAGS_W{1'b0}})
+  ) u_pair (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({pair_pending_next, pair_use_alt_next}),
+      .value(pair_word),
+      .fix(pair_fix)
+  );
+
   // The conditioning and the mean square run in three lanes of registers that are never
   // written back, each holding its own copy of the filter and mean-square results. The lanes
   // meet at a bitwise vote where they write the channel's state and leave the front end, so a
@@ -569,6 +699,7 @@ module crs_front_end (
   wire [MS_WORD_W-1:0] lane_ms_data    [0:LANES-1];
   wire [          3:0] lane_channel    [0:LANES-1];
   wire [ SAMPLE_W-1:0] lane_sample     [0:LANES-1];
+  wire [ SAMPLE_W-1:0] lane_sample_alt [0:LANES-1];
   wire                 lane_clip       [0:LANES-1];
   wire [     MS_W-1:0] lane_ms         [0:LANES-1];
 
@@ -599,16 +730,18 @@ module crs_front_end (
           .clk(clk),
           .in_channel(in_channel),
           .in_data(in_data),
-          .word_hp_shift(word_hp_shift),
-          .word_ms_shift(word_ms_shift),
-          .word_ms_min(word_ms_min),
-          .word_gain(word_gain),
+          .word_settings(word_settings),
+          .word_settings_alt(word_settings_alt),
+          .take_main(take_main),
+          .take_alt(take_alt),
           .r2_valid(r2_valid),
           .r3_valid(r3_valid),
           .r3_restart(r3_restart),
           .r4_restart(r4_restart),
           .restart(restart),
           .filter_rsp_data(filter_rsp_data),
+          .pair_pending_next(pair_pending_next),
+          .pair_use_alt_next(pair_use_alt_next),
           .ms_rsp_data(ms_rsp_data),
           .ms_wr_valid(ms_wr_valid),
           .ms_wr_addr(ms_wr_addr),
@@ -620,6 +753,7 @@ module crs_front_end (
           .lane_ms_data(lane_ms_data[lane]),
           .out_channel(lane_channel[lane]),
           .out_sample(lane_sample[lane]),
+          .out_sample_alt(lane_sample_alt[lane]),
           .out_clip(lane_clip[lane]),
           .out_ms(lane_ms[lane])
       );
@@ -631,6 +765,8 @@ module crs_front_end (
       (lane_channel[0] & lane_channel[2]) | (lane_channel[1] & lane_channel[2]);
   wire [SAMPLE_W-1:0] out_sample = (lane_sample[0] & lane_sample[1]) |
       (lane_sample[0] & lane_sample[2]) | (lane_sample[1] & lane_sample[2]);
+  wire [SAMPLE_W-1:0] out_sample_alt = (lane_sample_alt[0] & lane_sample_alt[1]) |
+      (lane_sample_alt[0] & lane_sample_alt[2]) | (lane_sample_alt[1] & lane_sample_alt[2]);
   wire out_clip = (lane_clip[0] & lane_clip[1]) | (lane_clip[0] & lane_clip[2]) |
       (lane_clip[1] & lane_clip[2]);
   wire [MS_W-1:0] out_ms = (lane_ms[0] & lane_ms[1]) | (lane_ms[0] & lane_ms[2]) |
@@ -664,6 +800,9 @@ module crs_front_end (
   assign fe_valid        = out_valid;
   assign fe_channel      = out_channel;
   assign fe_sample       = out_sample;
+  assign fe_sample_alt   = out_sample_alt;
+  assign fe_take_main    = take_main;
+  assign fe_take_alt     = take_alt;
   assign fe_clip         = out_clip;
   assign fe_ms           = out_ms;
   assign fe_frame_start  = out_flags[2];
@@ -701,7 +840,8 @@ module crs_front_end (
       .tmr_fix(errq_fix)
   );
 
-  assign tmr_fix = watch_fix | line_fix | frame_fix | frame_settings_fix | frame_gain_fix | r1_fix |
+  assign tmr_fix = watch_fix | line_fix | frame_fix | frame_settings_fix | frame_gain_fix | pick_fix |
+      window_fix | pair_fix | r1_fix |
       r2_fix | r3_fix | r4_fix | out_fix | ms_valid_fix | seq_fix | errq_fix | (|state_mem_fix);
 
 endmodule

@@ -1,53 +1,62 @@
 `include "crs_defs.vh"
 
 module crs_front_end_lane (
-    input                         clk,
-    input  [                 3:0] in_channel,
-    input  [   `CRS_SAMPLE_W-1:0] in_data,
-    input  [                 3:0] word_hp_shift,
-    input  [                 3:0] word_ms_shift,
-    input  [       `CRS_MS_W-1:0] word_ms_min,
-    input  [                11:0] word_gain,
-    input                         r2_valid,
-    input                         r3_valid,
-    input                         r3_restart,
-    input                         r4_restart,
-    input                         restart,
-    input  [`CRS_SAMPLE_W+24-1:0] filter_rsp_data,
-    input  [         `CRS_MS_W:0] ms_rsp_data,
-    input                         ms_wr_valid,
-    input  [                 3:0] ms_wr_addr,
-    input  [       `CRS_MS_W-1:0] ms_wr_data,
-    input  [   `CRS_CHANNELS-1:0] freeze_mask,
-    output [                 3:0] lane_filter_addr,
-    output [`CRS_SAMPLE_W+24-1:0] lane_filter_data,
-    output [                 3:0] lane_ms_addr,
-    output [         `CRS_MS_W:0] lane_ms_data,
-    output [                 3:0] out_channel,
-    output [   `CRS_SAMPLE_W-1:0] out_sample,
-    output                        out_clip,
-    output [       `CRS_MS_W-1:0] out_ms
+    input                           clk,
+    input  [                   3:0] in_channel,
+    input  [     `CRS_SAMPLE_W-1:0] in_data,
+    input  [    `CRS_FE_SET_W-1:0] word_settings,
+    input  [    `CRS_FE_SET_W-1:0] word_settings_alt,
+    input                           take_main,
+    input                           take_alt,
+    input                           r2_valid,
+    input                           r3_valid,
+    input                           r3_restart,
+    input                           r4_restart,
+    input                           restart,
+    input  [`CRS_SAMPLE_W+48-1:0] filter_rsp_data,
+    input  [     `CRS_CHANNELS-1:0] pair_pending_next,
+    input  [     `CRS_CHANNELS-1:0] pair_use_alt_next,
+    input  [           `CRS_MS_W:0] ms_rsp_data,
+    input                           ms_wr_valid,
+    input  [                   3:0] ms_wr_addr,
+    input  [         `CRS_MS_W-1:0] ms_wr_data,
+    input  [     `CRS_CHANNELS-1:0] freeze_mask,
+    output [                   3:0] lane_filter_addr,
+    output [`CRS_SAMPLE_W+48-1:0] lane_filter_data,
+    output [                   3:0] lane_ms_addr,
+    output [           `CRS_MS_W:0] lane_ms_data,
+    output [                   3:0] out_channel,
+    output [     `CRS_SAMPLE_W-1:0] out_sample,
+    output [     `CRS_SAMPLE_W-1:0] out_sample_alt,
+    output                          out_clip,
+    output [         `CRS_MS_W-1:0] out_ms
 );
 
   localparam SAMPLE_W = `CRS_SAMPLE_W;
   localparam MS_W = `CRS_MS_W;
+  localparam SET_W = `CRS_FE_SET_W;
   localparam ACC_W = 24;
   localparam Y_W = ACC_W - 8;
   localparam GAIN_W = 12;
   localparam PRODUCT_W = Y_W + GAIN_W + 1;
-  localparam FILTER_W = SAMPLE_W + ACC_W;
+  localparam PAIR_W = SAMPLE_W + 2 * ACC_W;
 
   localparam signed [SAMPLE_W-1:0] RAIL_LOW = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
   localparam signed [SAMPLE_W-1:0] RAIL_HIGH = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-  localparam signed [ACC_W+1:0] ACC_MAX = {3'b000, {(ACC_W - 1) {1'b1}}};
-  localparam signed [ACC_W+1:0] ACC_MIN = {3'b111, {(ACC_W - 1) {1'b0}}};
 
-  localparam S1_W = 4 + SAMPLE_W + 1 + FILTER_W + 1 + MS_W + 4 + 4 + MS_W + GAIN_W;
-  localparam S3_W = 4 + SAMPLE_W + ACC_W + MS_W + 4 + MS_W + GAIN_W;
+  // Every word carries a main and an alternative version of the fields that depend on the
+  // front-end settings. They differ only while a pending apply is undecided, and the take
+  // strobes make both equal to the chosen one wherever they are read in that cycle.
+  localparam G12_W = ACC_W + SET_W;
+  localparam G3_W = ACC_W + MS_W + SET_W - 4;
   // the product bits below the rounding point change no output, so they are not held
   localparam HELD_PRODUCT_W = PRODUCT_W - 9;
-  localparam S4_W = 4 + SAMPLE_W + HELD_PRODUCT_W + MS_W + 4 + MS_W;
-  localparam OUT_W = 4 + SAMPLE_W + 1 + MS_W + 4 + MS_W;
+  localparam G4_W = HELD_PRODUCT_W + MS_W + 4 + MS_W;
+  localparam GOUT_W = SAMPLE_W + MS_W + 4 + MS_W;
+  localparam S1_W = 4 + SAMPLE_W + 1 + SAMPLE_W + 1 + MS_W + 2 * G12_W;
+  localparam S3_W = 4 + SAMPLE_W + 2 * G3_W;
+  localparam S4_W = 4 + SAMPLE_W + 2 * G4_W;
+  localparam OUT_W = 4 + 1 + 2 * GOUT_W;
 
   wire [S1_W-1:0] s1_word;
   wire [S1_W-1:0] s1_next;
@@ -65,42 +74,43 @@ module crs_front_end_lane (
   wire [3:0] r1_channel;
   wire [SAMPLE_W-1:0] r1_data;
   wire r1_filter_hit;
-  wire [FILTER_W-1:0] r1_filter;
+  wire [SAMPLE_W-1:0] r1_filter_x;
   wire r1_ms_hit;
   wire [MS_W-1:0] r1_ms;
-  wire [3:0] r1_hp_shift;
-  wire [3:0] r1_ms_shift;
-  wire [MS_W-1:0] r1_ms_min;
-  wire [GAIN_W-1:0] r1_gain;
+  wire [G12_W-1:0] r1_main_held;
+  wire [G12_W-1:0] r1_alt_held;
   wire [3:0] r2_channel;
   wire [SAMPLE_W-1:0] r2_data;
   wire r2_filter_hit;
-  wire [FILTER_W-1:0] r2_filter;
+  wire [SAMPLE_W-1:0] r2_filter_x;
   wire r2_ms_hit;
   wire [MS_W-1:0] r2_ms;
-  wire [3:0] r2_hp_shift;
-  wire [3:0] r2_ms_shift;
-  wire [MS_W-1:0] r2_ms_min;
-  wire [GAIN_W-1:0] r2_gain;
+  wire [G12_W-1:0] r2_main_held;
+  wire [G12_W-1:0] r2_alt_held;
 
-  assign {r1_channel, r1_data, r1_filter_hit, r1_filter, r1_ms_hit, r1_ms, r1_hp_shift, r1_ms_shift,
-          r1_ms_min, r1_gain} = s1_word;
-  assign {r2_channel, r2_data, r2_filter_hit, r2_filter, r2_ms_hit, r2_ms, r2_hp_shift, r2_ms_shift,
-          r2_ms_min, r2_gain} = s2_word;
+  assign {r1_channel, r1_data, r1_filter_hit, r1_filter_x, r1_ms_hit, r1_ms, r1_main_held,
+          r1_alt_held} = s1_word;
+  assign {r2_channel, r2_data, r2_filter_hit, r2_filter_x, r2_ms_hit, r2_ms, r2_main_held,
+          r2_alt_held} = s2_word;
+
+  wire [G12_W-1:0] r1_main = take_alt ? r1_alt_held : r1_main_held;
+  wire [G12_W-1:0] r1_alt = take_main ? r1_main_held : r1_alt_held;
 
   // the lane's own write, so that a flip in one lane stays in that lane
   wire [3:0] r3_channel;
   wire [SAMPLE_W-1:0] r3_data;
-  wire [ACC_W-1:0] r3_acc;
-  wire [MS_W-1:0] r3_ms;
-  wire [3:0] r3_ms_shift;
-  wire [MS_W-1:0] r3_ms_min;
-  wire [GAIN_W-1:0] r3_gain;
+  wire [G3_W-1:0] r3_main_held;
+  wire [G3_W-1:0] r3_alt_held;
+
+  assign {r3_channel, r3_data, r3_main_held, r3_alt_held} = s3_word;
+
+  wire [ACC_W-1:0] r3_acc = take_alt ? r3_alt_held[G3_W-1-:ACC_W] : r3_main_held[G3_W-1-:ACC_W];
+  wire [ACC_W-1:0] r3_acc_alt = take_main ? r3_main_held[G3_W-1-:ACC_W] :
+                                            r3_alt_held[G3_W-1-:ACC_W];
+
   wire filter_wr_valid = r3_valid;
   wire [3:0] filter_wr_addr = r3_channel;
-  wire [FILTER_W-1:0] filter_wr_data = {r3_acc, r3_data};
-
-  assign {r3_channel, r3_data, r3_acc, r3_ms, r3_ms_shift, r3_ms_min, r3_gain} = s3_word;
+  wire [PAIR_W-1:0] filter_wr_data = {r3_acc_alt, r3_acc, r3_data};
 
   // a write that lands after the read was taken is picked up on the way
   wire s1_filter_snoop = filter_wr_valid && filter_wr_addr == in_channel;
@@ -112,25 +122,25 @@ module crs_front_end_lane (
     in_channel,
     in_data,
     s1_filter_snoop,
-    filter_wr_data,
+    r3_data,
     s1_ms_snoop,
     ms_wr_data,
-    word_hp_shift,
-    word_ms_shift,
-    word_ms_min,
-    word_gain
+    r3_acc,
+    word_settings,
+    r3_acc_alt,
+    word_settings_alt
   };
   assign s2_next = {
     r1_channel,
     r1_data,
     r1_filter_hit | r1_filter_snoop,
-    r1_filter_snoop ? filter_wr_data : r1_filter,
+    r1_filter_snoop ? r3_data : r1_filter_x,
     r1_ms_hit | r1_ms_snoop,
     r1_ms_snoop ? ms_wr_data : r1_ms,
-    r1_hp_shift,
-    r1_ms_shift,
-    r1_ms_min,
-    r1_gain
+    r1_filter_snoop ? r3_acc : r1_main[G12_W-1-:ACC_W],
+    r1_main[SET_W-1:0],
+    r1_filter_snoop ? r3_acc_alt : r1_alt[G12_W-1-:ACC_W],
+    r1_alt[SET_W-1:0]
   };
 
   crs_copy_reg #(
@@ -160,33 +170,77 @@ module crs_front_end_lane (
       .word(r2_filter_snoop)
   );
 
+  // The marks of the state read for stage 2, from their next value at the stage 1 channel. The
+  // lane's own copy keeps their vote off the filter path.
+  wire rsp_pending;
+  wire rsp_use_alt;
+
+  crs_copy_reg #(
+      .WIDTH(2)
+  ) u_marks (
+      .clk(clk),
+      .load_word({pair_pending_next[r1_channel], pair_use_alt_next[r1_channel]}),
+      .word({rsp_pending, rsp_use_alt})
+  );
+
+  // a stored pair still waiting for its apply keeps both halves, a decided one gives its own
+  wire [ACC_W-1:0] rsp_acc = filter_rsp_data[SAMPLE_W+:ACC_W];
+  wire [ACC_W-1:0] rsp_acc_alt = filter_rsp_data[SAMPLE_W+ACC_W+:ACC_W];
+  wire [ACC_W-1:0] rsp_main = (rsp_use_alt && !rsp_pending) ? rsp_acc_alt : rsp_acc;
+  wire [ACC_W-1:0] rsp_alt = (rsp_use_alt || rsp_pending) ? rsp_acc_alt : rsp_acc;
+
+  // Both versions are computed from the held registers, and the take strobes select after the
+  // arithmetic, so that their vote stays off the adders.
+  wire [SAMPLE_W-1:0] state_x = r2_filter_snoop ? r3_data :
+                                r2_filter_hit ? r2_filter_x : filter_rsp_data[SAMPLE_W-1:0];
+  wire [ACC_W-1:0] acc = r2_filter_snoop ? r3_main_held[G3_W-1-:ACC_W] :
+                         r2_filter_hit ? r2_main_held[G12_W-1-:ACC_W] : rsp_main;
+  wire [ACC_W-1:0] acc_alt = r2_filter_snoop ? r3_alt_held[G3_W-1-:ACC_W] :
+                             r2_filter_hit ? r2_alt_held[G12_W-1-:ACC_W] : rsp_alt;
+
+  wire [3:0] hp_shift = r2_main_held[SET_W-1-:4];
+  wire [3:0] hp_shift_alt = r2_alt_held[SET_W-1-:4];
+  wire [SET_W-5:0] r2_rest = r2_main_held[SET_W-5:0];
+  wire [SET_W-5:0] r2_rest_alt = r2_alt_held[SET_W-5:0];
+  wire [MS_W-1:0] r2_ms_min = r2_rest[GAIN_W+:MS_W];
+  wire [MS_W-1:0] r2_ms_min_alt = r2_rest_alt[GAIN_W+:MS_W];
+
   wire r2_ms_snoop = ms_wr_valid && ms_wr_addr == r2_channel;
-  wire [FILTER_W-1:0] filter_state = r2_filter_snoop ? filter_wr_data :
-                                     r2_filter_hit ? r2_filter : filter_rsp_data;
-  wire [MS_W-1:0] ms_state = r2_ms_snoop ? ms_wr_data :
-                             r2_ms_hit ? r2_ms :
-                             ms_rsp_data[MS_W] ? ms_rsp_data[MS_W-1:0] : r2_ms_min;
+  wire ms_known = r2_ms_snoop || r2_ms_hit || ms_rsp_data[MS_W];
+  wire [MS_W-1:0] ms_known_value = r2_ms_snoop ? ms_wr_data :
+                                   r2_ms_hit ? r2_ms : ms_rsp_data[MS_W-1:0];
+  wire [MS_W-1:0] ms_state = (ms_known && !restart) ? ms_known_value : r2_ms_min;
+  wire [MS_W-1:0] ms_state_alt = (ms_known && !restart) ? ms_known_value : r2_ms_min_alt;
 
-  wire signed [SAMPLE_W-1:0] x_now = r2_data;
-  // A restart gives a zero step from a zero accumulator, so its zero result is picked after the
-  // sum and the state check is off the adder.
-  wire signed [SAMPLE_W-1:0] x_prev = filter_state[SAMPLE_W-1:0];
-  wire signed [ACC_W-1:0] acc = filter_state[FILTER_W-1:SAMPLE_W];
-  wire signed [SAMPLE_W:0] x_step = {x_now[SAMPLE_W-1], x_now} - {x_prev[SAMPLE_W-1], x_prev};
-  wire signed [ACC_W-1:0] acc_leak = acc >>> r2_hp_shift;
-  wire signed [ACC_W+1:0] acc_sum = {{2{acc[ACC_W-1]}}, acc} - {{2{acc_leak[ACC_W-1]}}, acc_leak} +
-                                    {{(ACC_W - SAMPLE_W - 7) {x_step[SAMPLE_W]}}, x_step, 8'd0};
+  wire [ACC_W-1:0] acc_next;
+  wire [ACC_W-1:0] acc_next_alt;
 
-  // saturation, the sum is out of range when its three top bits differ
-  wire acc_high = !acc_sum[ACC_W+1] && (acc_sum[ACC_W:ACC_W-1] != 2'b00);
-  wire acc_low = acc_sum[ACC_W+1] && (acc_sum[ACC_W:ACC_W-1] != 2'b11);
-  wire signed [ACC_W-1:0] acc_next = restart ? {ACC_W{1'b0}} :
-                                     acc_high ? ACC_MAX[ACC_W-1:0] :
-                                     acc_low ? ACC_MIN[ACC_W-1:0] :
-                                     acc_sum[ACC_W-1:0];
+  crs_front_end_high_pass u_high_pass (
+      .x_now(r2_data),
+      .x_prev(state_x),
+      .acc(acc),
+      .hp_shift(hp_shift),
+      .restart(restart),
+      .acc_next(acc_next)
+  );
+
+  crs_front_end_high_pass u_high_pass_alt (
+      .x_now(r2_data),
+      .x_prev(state_x),
+      .acc(acc_alt),
+      .hp_shift(hp_shift_alt),
+      .restart(restart),
+      .acc_next(acc_next_alt)
+  );
+
+  wire [G3_W-1:0] g3_next = {acc_next, ms_state, r2_rest};
+  wire [G3_W-1:0] g3_next_alt = {acc_next_alt, ms_state_alt, r2_rest_alt};
 
   assign s3_next = {
-    r2_channel, r2_data, acc_next, restart ? r2_ms_min : ms_state, r2_ms_shift, r2_ms_min, r2_gain
+    r2_channel,
+    r2_data,
+    take_alt ? g3_next_alt : g3_next,
+    take_main ? g3_next : g3_next_alt
   };
 
   crs_copy_reg #(
@@ -198,27 +252,39 @@ module crs_front_end_lane (
   );
 
   // stage 4, gain
-  wire signed [Y_W-1:0] y = r3_acc[ACC_W-1:8];
+  wire [MS_W-1:0] r3_ms = r3_main_held[G3_W-ACC_W-1-:MS_W];
+  wire [MS_W-1:0] r3_ms_alt = r3_alt_held[G3_W-ACC_W-1-:MS_W];
+  wire [MS_W+4-1:0] r3_ms_settings = r3_main_held[MS_W+GAIN_W+4-1:GAIN_W];
+  wire [MS_W+4-1:0] r3_ms_settings_alt = r3_alt_held[MS_W+GAIN_W+4-1:GAIN_W];
+  wire [GAIN_W-1:0] r3_gain = r3_main_held[GAIN_W-1:0];
+  wire [GAIN_W-1:0] r3_gain_alt = r3_alt_held[GAIN_W-1:0];
+
+  wire signed [Y_W-1:0] y = r3_main_held[G3_W-1-:Y_W];
+  wire signed [Y_W-1:0] y_alt = r3_alt_held[G3_W-1-:Y_W];
   // verilator lint_off UNUSEDSIGNAL
   wire signed [PRODUCT_W-1:0] product = y * $signed({1'b0, r3_gain});
+  wire signed [PRODUCT_W-1:0] product_alt = y_alt * $signed({1'b0, r3_gain_alt});
   // verilator lint_on UNUSEDSIGNAL
   wire r3_ms_snoop = ms_wr_valid && ms_wr_addr == r3_channel && !r3_restart;
 
   wire [3:0] r4_channel;
   wire [SAMPLE_W-1:0] r4_data;
-  wire [HELD_PRODUCT_W-1:0] r4_product;
-  wire [MS_W-1:0] r4_ms;
-  wire [3:0] r4_ms_shift;
-  wire [MS_W-1:0] r4_ms_min;
+  wire [G4_W-1:0] r4_main_held;
+  wire [G4_W-1:0] r4_alt_held;
 
-  assign {r4_channel, r4_data, r4_product, r4_ms, r4_ms_shift, r4_ms_min} = s4_word;
+  wire [G4_W-1:0] g4_next = {
+    product[PRODUCT_W-1:9], r3_ms_snoop ? ms_wr_data : r3_ms, r3_ms_settings
+  };
+  wire [G4_W-1:0] g4_next_alt = {
+    product_alt[PRODUCT_W-1:9], r3_ms_snoop ? ms_wr_data : r3_ms_alt, r3_ms_settings_alt
+  };
+
+  assign {r4_channel, r4_data, r4_main_held, r4_alt_held} = s4_word;
   assign s4_next = {
     r3_channel,
     r3_data,
-    product[PRODUCT_W-1:9],
-    r3_ms_snoop ? ms_wr_data : r3_ms,
-    r3_ms_shift,
-    r3_ms_min
+    take_alt ? g4_next_alt : g4_next,
+    take_main ? g4_next : g4_next_alt
   };
 
   crs_copy_reg #(
@@ -230,30 +296,44 @@ module crs_front_end_lane (
   );
 
   // stage 5, rounding, saturation and rails
-  // verilator lint_off UNUSEDSIGNAL
-  // the ten bits below the rounding point are dropped
-  wire signed [PRODUCT_W:0] rounded = {r4_product[HELD_PRODUCT_W-1], r4_product, 9'd0} + 512;
-  // verilator lint_on UNUSEDSIGNAL
-  wire signed [PRODUCT_W-10:0] scaled = rounded[PRODUCT_W:10];
-  wire signed [SAMPLE_W-1:0] gained = (scaled > $signed(
-      {{(PRODUCT_W - 9 - SAMPLE_W) {1'b0}}, RAIL_HIGH}
-  )) ? RAIL_HIGH : (scaled < $signed(
-      {{(PRODUCT_W - 9 - SAMPLE_W) {1'b1}}, RAIL_LOW}
-  )) ? RAIL_LOW : scaled[SAMPLE_W-1:0];
   wire at_rail = (r4_data == RAIL_LOW) || (r4_data == RAIL_HIGH);
   wire r4_ms_snoop = ms_wr_valid && ms_wr_addr == r4_channel && !r4_restart;
+  wire [SAMPLE_W-1:0] gained;
+  wire [SAMPLE_W-1:0] gained_alt;
 
-  wire [3:0] out_ms_shift;
-  wire [MS_W-1:0] out_ms_min;
+  crs_front_end_round u_round (
+      .product(r4_main_held[G4_W-1-:HELD_PRODUCT_W]),
+      .gained (gained)
+  );
 
-  assign {out_channel, out_sample, out_clip, out_ms, out_ms_shift, out_ms_min} = out_word;
+  crs_front_end_round u_round_alt (
+      .product(r4_alt_held[G4_W-1-:HELD_PRODUCT_W]),
+      .gained (gained_alt)
+  );
+
+  wire [MS_W+4+MS_W-1:0] r4_ms_fields = r4_main_held[MS_W+4+MS_W-1:0];
+  wire [MS_W+4+MS_W-1:0] r4_ms_fields_alt = r4_alt_held[MS_W+4+MS_W-1:0];
+
+  wire [GOUT_W-1:0] gout_next = {
+    at_rail ? r4_data : gained,
+    r4_ms_snoop ? ms_wr_data : r4_ms_fields[MS_W+4+MS_W-1-:MS_W],
+    r4_ms_fields[MS_W+4-1:0]
+  };
+  wire [GOUT_W-1:0] gout_next_alt = {
+    at_rail ? r4_data : gained_alt,
+    r4_ms_snoop ? ms_wr_data : r4_ms_fields_alt[MS_W+4+MS_W-1-:MS_W],
+    r4_ms_fields_alt[MS_W+4-1:0]
+  };
+
+  wire [GOUT_W-1:0] out_main_held;
+  wire [GOUT_W-1:0] out_alt_held;
+
+  assign {out_channel, out_clip, out_main_held, out_alt_held} = out_word;
   assign out_next = {
     r4_channel,
-    at_rail ? r4_data : gained,
     at_rail,
-    r4_ms_snoop ? ms_wr_data : r4_ms,
-    r4_ms_shift,
-    r4_ms_min
+    take_alt ? gout_next_alt : gout_next,
+    take_main ? gout_next : gout_next_alt
   };
 
   crs_copy_reg #(
@@ -264,6 +344,14 @@ module crs_front_end_lane (
       .word(out_word)
   );
 
+  wire [SAMPLE_W+MS_W-1:0] out_main = take_alt ? out_alt_held[GOUT_W-1-:SAMPLE_W+MS_W] :
+                                                  out_main_held[GOUT_W-1-:SAMPLE_W+MS_W];
+
+  assign out_sample = out_main[SAMPLE_W+MS_W-1-:SAMPLE_W];
+  assign out_sample_alt = take_main ? out_main_held[GOUT_W-1-:SAMPLE_W] :
+                                      out_alt_held[GOUT_W-1-:SAMPLE_W];
+  assign out_ms = out_main[MS_W-1:0];
+
   assign lane_filter_addr = filter_wr_addr;
   assign lane_filter_data = filter_wr_data;
 
@@ -271,10 +359,10 @@ module crs_front_end_lane (
   crs_front_end_mean_square u_mean_square (
       .clk(clk),
       .s_channel(out_channel),
-      .s_sample(out_sample),
-      .s_ms(out_ms),
-      .s_ms_shift(out_ms_shift),
-      .s_ms_min(out_ms_min),
+      .s_fields(out_main_held),
+      .s_fields_alt(out_alt_held),
+      .take_main(take_main),
+      .take_alt(take_alt),
       .freeze_mask(freeze_mask),
       .wr_addr(lane_ms_addr),
       .wr_data(lane_ms_data)

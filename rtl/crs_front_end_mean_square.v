@@ -1,15 +1,15 @@
 `include "crs_defs.vh"
 
 module crs_front_end_mean_square (
-    input                      clk,
-    input  [              3:0] s_channel,
-    input  [`CRS_SAMPLE_W-1:0] s_sample,
-    input  [    `CRS_MS_W-1:0] s_ms,
-    input  [              3:0] s_ms_shift,
-    input  [    `CRS_MS_W-1:0] s_ms_min,
-    input  [`CRS_CHANNELS-1:0] freeze_mask,
-    output [              3:0] wr_addr,
-    output [      `CRS_MS_W:0] wr_data
+    input                                     clk,
+    input  [                             3:0] s_channel,
+    input  [`CRS_SAMPLE_W+`CRS_MS_W*2+4-1:0] s_fields,
+    input  [`CRS_SAMPLE_W+`CRS_MS_W*2+4-1:0] s_fields_alt,
+    input                                     take_main,
+    input                                     take_alt,
+    input  [               `CRS_CHANNELS-1:0] freeze_mask,
+    output [                             3:0] wr_addr,
+    output [                       `CRS_MS_W:0] wr_data
 );
 
   localparam SAMPLE_W = `CRS_SAMPLE_W;
@@ -18,63 +18,108 @@ module crs_front_end_mean_square (
   localparam DIFF_W = MS_W + 2;
   // bit 1 of a square is always zero, so it is not stored
   localparam HELD_SQUARE_W = SQUARE_W - 1;
-  localparam M1_W = 4 + HELD_SQUARE_W + MS_W + 4 + MS_W;
+  localparam G1_W = HELD_SQUARE_W + MS_W + 4 + MS_W;
   // the difference fits 33 bits, so its sign bit is held once
   localparam HELD_DIFF_W = DIFF_W - 1;
-  localparam M2_W = 4 + HELD_DIFF_W + MS_W + 4 + MS_W;
-  localparam M3_W = 4 + MS_W + MS_W + MS_W;
-  localparam M4_W = 4 + MS_W + MS_W;
-
-  wire signed [SAMPLE_W-1:0] z_out = s_sample;
+  localparam G2_W = HELD_DIFF_W + MS_W + 4 + MS_W;
+  localparam G3_W = MS_W + MS_W + MS_W;
+  localparam M1_W = 4 + 2 * G1_W;
+  localparam M2_W = 4 + 2 * G2_W;
+  localparam M3_W = 4 + 2 * G3_W;
+  localparam G4_W = MS_W + MS_W;
+  localparam M4_W = 4 + 2 * G4_W;
 
   wire [M1_W-1:0] m1_word;
   wire [M2_W-1:0] m2_word;
   wire [M3_W-1:0] m3_word;
   wire [M4_W-1:0] m4_word;
   wire [3:0] m1_channel;
-  wire [HELD_SQUARE_W-1:0] m1_square_held;
-  wire [MS_W-1:0] m1_ms;
-  wire [3:0] m1_ms_shift;
-  wire [MS_W-1:0] m1_ms_min;
+  wire [G1_W-1:0] m1_main_held;
+  wire [G1_W-1:0] m1_alt_held;
   wire [3:0] m2_channel;
-  wire [HELD_DIFF_W-1:0] m2_diff_held;
-  wire [MS_W-1:0] m2_ms;
-  wire [3:0] m2_ms_shift;
-  wire [MS_W-1:0] m2_ms_min;
+  wire [G2_W-1:0] m2_main_held;
+  wire [G2_W-1:0] m2_alt_held;
   wire [3:0] m3_channel;
-  wire [MS_W-1:0] m3_update;
-  wire [MS_W-1:0] m3_ms;
-  wire [MS_W-1:0] m3_ms_min;
+  wire [G3_W-1:0] m3_main_held;
+  wire [G3_W-1:0] m3_alt_held;
   wire [3:0] m4_channel;
-  wire [MS_W-1:0] m4_update;
-  wire [MS_W-1:0] m4_ms;
+  wire [G4_W-1:0] m4_main_held;
+  wire [G4_W-1:0] m4_alt_held;
 
-  assign {m1_channel, m1_square_held, m1_ms, m1_ms_shift, m1_ms_min} = m1_word;
-  assign {m2_channel, m2_diff_held, m2_ms, m2_ms_shift, m2_ms_min} = m2_word;
-  assign {m3_channel, m3_update, m3_ms, m3_ms_min} = m3_word;
-  assign {m4_channel, m4_update, m4_ms} = m4_word;
+  assign {m1_channel, m1_main_held, m1_alt_held} = m1_word;
+  assign {m2_channel, m2_main_held, m2_alt_held} = m2_word;
+  assign {m3_channel, m3_main_held, m3_alt_held} = m3_word;
+  assign {m4_channel, m4_main_held, m4_alt_held} = m4_word;
+
+  wire [G4_W-1:0] m4_main = take_alt ? m4_alt_held : m4_main_held;
+  wire [MS_W-1:0] m4_update = m4_main[G4_W-1-:MS_W];
+  wire [MS_W-1:0] m4_ms = m4_main[MS_W-1:0];
 
   // verilator lint_off UNUSEDSIGNAL
-  wire [SQUARE_W-1:0] square = z_out * z_out;
+  // the old mean square rides along for a frozen channel
+  function [MS_W-1:0] clamp;
+    input [G3_W-1:0] fields;
+    begin
+      clamp = (fields[G3_W-1-:MS_W] < fields[MS_W-1:0]) ? fields[MS_W-1:0] : fields[G3_W-1-:MS_W];
+    end
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
-  wire [SQUARE_W-1:0] m1_square = {m1_square_held[HELD_SQUARE_W-1:1], 1'b0, m1_square_held[0]};
-  // verilator lint_off UNUSEDSIGNAL
-  wire signed [DIFF_W-1:0] diff = $signed({3'b000, m1_square, 4'd0}) - $signed({2'b00, m1_ms});
-  // verilator lint_on UNUSEDSIGNAL
-  // verilator lint_off UNUSEDSIGNAL
-  // the updated mean square lies between the old value and the new square, so 32 bits hold the sum
-  wire signed [DIFF_W-1:0] diff_step = $signed(
-      {m2_diff_held[HELD_DIFF_W-1], m2_diff_held}
-  ) >>> m2_ms_shift;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [MS_W-1:0] update_sum = m2_ms + diff_step[MS_W-1:0];
-  wire [MS_W-1:0] clamped = (m3_update < m3_ms_min) ? m3_ms_min : m3_update;
+
+  // stage 1, square
+  wire [G1_W-1:0] g1_next;
+  wire [G1_W-1:0] g1_next_alt;
+
+  crs_front_end_ms_square u_square (
+      .fields(s_fields),
+      .next(g1_next)
+  );
+
+  crs_front_end_ms_square u_square_alt (
+      .fields(s_fields_alt),
+      .next(g1_next_alt)
+  );
+
+  // stage 2, difference
+  wire [G2_W-1:0] g2_next;
+  wire [G2_W-1:0] g2_next_alt;
+
+  crs_front_end_ms_diff u_diff (
+      .fields(m1_main_held),
+      .next(g2_next)
+  );
+
+  crs_front_end_ms_diff u_diff_alt (
+      .fields(m1_alt_held),
+      .next(g2_next_alt)
+  );
+
+  // stage 3, update
+  wire [G3_W-1:0] g3_next;
+  wire [G3_W-1:0] g3_next_alt;
+
+  crs_front_end_ms_update u_update (
+      .fields(m2_main_held),
+      .next(g3_next)
+  );
+
+  crs_front_end_ms_update u_update_alt (
+      .fields(m2_alt_held),
+      .next(g3_next_alt)
+  );
+
+  // stage 4, clamp
+  wire [MS_W-1:0] clamped = clamp(m3_main_held);
+  wire [MS_W-1:0] clamped_alt = clamp(m3_alt_held);
+  wire [G4_W-1:0] g4_next = {clamped, m3_main_held[MS_W+:MS_W]};
+  wire [G4_W-1:0] g4_next_alt = {clamped_alt, m3_alt_held[MS_W+:MS_W]};
 
   crs_copy_reg #(
       .WIDTH(M1_W)
   ) u_m1 (
       .clk(clk),
-      .load_word({s_channel, square[SQUARE_W-1:2], square[0], s_ms, s_ms_shift, s_ms_min}),
+      .load_word({
+        s_channel, take_alt ? g1_next_alt : g1_next, take_main ? g1_next : g1_next_alt
+      }),
       .word(m1_word)
   );
 
@@ -82,7 +127,9 @@ module crs_front_end_mean_square (
       .WIDTH(M2_W)
   ) u_m2 (
       .clk(clk),
-      .load_word({m1_channel, diff[HELD_DIFF_W-1:0], m1_ms, m1_ms_shift, m1_ms_min}),
+      .load_word({
+        m1_channel, take_alt ? g2_next_alt : g2_next, take_main ? g2_next : g2_next_alt
+      }),
       .word(m2_word)
   );
 
@@ -90,7 +137,9 @@ module crs_front_end_mean_square (
       .WIDTH(M3_W)
   ) u_m3 (
       .clk(clk),
-      .load_word({m2_channel, update_sum, m2_ms, m2_ms_min}),
+      .load_word({
+        m2_channel, take_alt ? g3_next_alt : g3_next, take_main ? g3_next : g3_next_alt
+      }),
       .word(m3_word)
   );
 
@@ -98,7 +147,9 @@ module crs_front_end_mean_square (
       .WIDTH(M4_W)
   ) u_m4 (
       .clk(clk),
-      .load_word({m3_channel, clamped, m3_ms}),
+      .load_word({
+        m3_channel, take_alt ? g4_next_alt : g4_next, take_main ? g4_next : g4_next_alt
+      }),
       .word(m4_word)
   );
 

@@ -40,6 +40,13 @@ module crs_reg_config #(
     output [16*12-1:0] cfg_gain,
     output [ 16*8-1:0] cfg_thresh,
 
+    // front-end settings of the shadow set, for frames that may start after the apply
+    output [      3:0] shadow_hp_shift,
+    output [      3:0] shadow_ms_shift,
+    output [     31:0] shadow_ms_min,
+    output [16*12-1:0] shadow_gain,
+    output             shadow_write,
+
     // corrections, two per word and then commit and generation
     output [2*CFG_WORDS+1:0] fix
 );
@@ -260,10 +267,18 @@ module crs_reg_config #(
   assign cfg_bank_sel = active_value[CFG_CLASSIFY][0];
   assign cfg_lowconf = active_value[CFG_CLASSIFY][31:8];
 
+  assign shadow_hp_shift = shadow_value[CFG_FILTER][3:0];
+  assign shadow_ms_shift = shadow_value[CFG_FILTER][11:8];
+  assign shadow_ms_min = shadow_value[CFG_MS_MIN];
+  assign shadow_write = wr_do & ((wr_word == REG_SHADOW + CFG_FILTER) |
+      (wr_word == REG_SHADOW + CFG_MS_MIN) | (wr_word[6:3] == REG_SHADOW[6:3] + 4'd1));
+
   generate
     for (i = 0; i < 8; i = i + 1) begin : g_gain
       assign cfg_gain[24*i+:12] = active_value[CFG_GAIN+i][11:0];
       assign cfg_gain[24*i+12+:12] = active_value[CFG_GAIN+i][27:16];
+      assign shadow_gain[24*i+:12] = shadow_value[CFG_GAIN+i][11:0];
+      assign shadow_gain[24*i+12+:12] = shadow_value[CFG_GAIN+i][27:16];
     end
     for (i = 0; i < 4; i = i + 1) begin : g_thresh
       assign cfg_thresh[32*i+:32] = active_value[CFG_THRESH+i];

@@ -48,6 +48,11 @@ module crs_regfile #(
     output             cfg_apply,
     output             cfg_commit,
     input              boundary,
+    output [      3:0] shadow_hp_shift,
+    output [      3:0] shadow_ms_shift,
+    output [     31:0] shadow_ms_min,
+    output [16*12-1:0] shadow_gain,
+    output             shadow_write,
 
     // control
     output ctrl_trig_en,
@@ -486,6 +491,11 @@ module crs_regfile #(
       .cfg_lowconf(cfg_lowconf),
       .cfg_gain(cfg_gain),
       .cfg_thresh(cfg_thresh),
+      .shadow_hp_shift(shadow_hp_shift),
+      .shadow_ms_shift(shadow_ms_shift),
+      .shadow_ms_min(shadow_ms_min),
+      .shadow_gain(shadow_gain),
+      .shadow_write(shadow_write),
       .fix({fix_vector[FIX_GENERATION], fix_vector[FIX_COMMIT], fix_vector[FIX_TOTAL-1:FIX_WORDS]})
   );
 

@@ -29,6 +29,11 @@ rtl/crs_feature_energy.v
 rtl/crs_feature_energy_ratio.v
 rtl/crs_feature_errq.v
 rtl/crs_front_end_errq.v
+rtl/crs_front_end_high_pass.v
+rtl/crs_front_end_round.v
+rtl/crs_front_end_ms_square.v
+rtl/crs_front_end_ms_diff.v
+rtl/crs_front_end_ms_update.v
 rtl/crs_front_end_mean_square.v
 rtl/crs_front_end_lane.v
 rtl/crs_front_end.v

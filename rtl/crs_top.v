@@ -132,6 +132,15 @@ module crs_top (
   wire fe_ready;
   wire [`CRS_CHANNELS-1:0] freeze_mask;
   wire settings_hold;
+  wire [4:0] settings_lag;
+  wire [3:0] shadow_hp_shift;
+  wire [3:0] shadow_ms_shift;
+  wire [31:0] shadow_ms_min;
+  wire [16*12-1:0] shadow_gain;
+  wire shadow_write;
+  wire [`CRS_SAMPLE_W-1:0] fe_sample_alt;
+  wire fe_take_main;
+  wire fe_take_alt;
 
   // trigger and slots
   wire boundary;
@@ -326,6 +335,11 @@ module crs_top (
       .cfg_apply(cfg_apply),
       .cfg_commit(cfg_commit),
       .boundary(boundary),
+      .shadow_hp_shift(shadow_hp_shift),
+      .shadow_ms_shift(shadow_ms_shift),
+      .shadow_ms_min(shadow_ms_min),
+      .shadow_gain(shadow_gain),
+      .shadow_write(shadow_write),
       .ctrl_trig_en(ctrl_trig_en),
       .ctrl_ring_en(ctrl_ring_en),
       .scrub_en(scrub_en),
@@ -420,6 +434,13 @@ module crs_top (
       .cfg_ms_shift(cfg_ms_shift),
       .cfg_ms_min(cfg_ms_min),
       .cfg_gain(cfg_gain),
+      .cfg_apply(cfg_apply),
+      .shadow_hp_shift(shadow_hp_shift),
+      .shadow_ms_shift(shadow_ms_shift),
+      .shadow_ms_min(shadow_ms_min),
+      .shadow_gain(shadow_gain),
+      .shadow_write(shadow_write),
+      .settings_lag(settings_lag),
       .cfg_watchdog(cfg_watchdog),
       .freeze_mask(freeze_mask),
       .settings_hold(settings_hold),
@@ -428,6 +449,9 @@ module crs_top (
       .fe_valid(fe_valid),
       .fe_channel(fe_channel),
       .fe_sample(fe_sample),
+      .fe_sample_alt(fe_sample_alt),
+      .fe_take_main(fe_take_main),
+      .fe_take_alt(fe_take_alt),
       .fe_clip(fe_clip),
       .fe_ms(fe_ms),
       .fe_frame_start(fe_frame_start),
@@ -491,6 +515,7 @@ module crs_top (
       .freeze_mask(freeze_mask),
       .boundary(boundary),
       .settings_hold(settings_hold),
+      .settings_lag(settings_lag),
       .trig_valid(trig_valid),
       .trig_slot(trig_slot),
       .slot_info(slot_info),
@@ -523,6 +548,9 @@ module crs_top (
       .fe_valid(fe_valid),
       .fe_channel(fe_channel),
       .fe_sample(fe_sample),
+      .fe_sample_alt(fe_sample_alt),
+      .fe_take_main(fe_take_main),
+      .fe_take_alt(fe_take_alt),
       .fe_frame_start(fe_frame_start),
       .fe_end_mask(fe_end_mask),
       .fe_seq(fe_seq),

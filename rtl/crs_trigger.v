@@ -42,6 +42,7 @@ module crs_trigger (
     output     [  `CRS_CHANNELS-1:0] freeze_mask,
     output                           boundary,
     output                           settings_hold,
+    output     [                4:0] settings_lag,
     output                           trig_valid,
     output                           trig_slot,
     output     [  2*`CRS_SLOT_W-1:0] slot_info,
@@ -331,7 +332,8 @@ module crs_trigger (
       .check_bad(hold_bad),
       .in_holdoff(in_holdoff),
       .settle_done(settle_done),
-      .settings_hold(settings_hold)
+      .settings_hold(settings_hold),
+      .settings_lag(settings_lag)
   );
 
   // count pulses, voted words of g_state

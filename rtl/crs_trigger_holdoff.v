@@ -25,7 +25,8 @@ module crs_trigger_holdoff (
     output                  check_bad,
     output                  in_holdoff,
     output                  settle_done,
-    output                  settings_hold
+    output                  settings_hold,
+    output [           4:0] settings_lag
 );
 
   localparam SEQ_W = `CRS_SEQ_W;
@@ -84,6 +85,7 @@ module crs_trigger_holdoff (
   wire [SETTLE_W-1:0] settle_now = settle_reg + {{(SETTLE_W - 1) {1'b0}}, settle_count};
 
   assign settings_hold = line_skip_reg != {LAG_W{1'b0}};
+  assign settings_lag  = lag_next;
 
   // A failed check restarts the count of frames after an apply, so no trigger is taken for P
   // frames, and ends the hold-off. Both already hold for the word in the hit stage in the cycle

@@ -15,7 +15,12 @@ module crs_front_end_checker (
     input        cnt_watchdog,
     input        cnt_frame_error,
     input        ms_wr_valid,
-    input        filter_wr_valid
+    input        filter_wr_valid,
+    input        fe_take_main,
+    input        fe_take_alt,
+    input        window_open,
+    input [ 3:0] window_age,
+    input [13:0] fe_sample_alt
 );
 
   logic        seen_word;
@@ -58,6 +63,17 @@ module crs_front_end_checker (
   a_channels_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
     fe_valid && seen_word && !fe_frame_start |-> fe_channel > last_channel);
+  // pending apply
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fe_take_main && fe_take_alt));
+  a_take_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (fe_take_main || fe_take_alt) |-> window_open);
+  a_window_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) window_open |-> window_age >= 4'd1 && window_age <= 4'd9);
+  a_taken_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_valid && (fe_take_main || fe_take_alt) |-> fe_sample == fe_sample_alt);
+
   a_clip_on_rail :
   assert property (@(posedge clk) disable iff (!rst_n)
     fe_valid && fe_clip |-> fe_sample == 14'h2000 || fe_sample == 14'h1FFF);
@@ -92,7 +108,12 @@ bind crs_front_end crs_front_end_checker u_front_end_checker (
     .cnt_watchdog(cnt_watchdog),
     .cnt_frame_error(cnt_frame_error),
     .ms_wr_valid(ms_wr_valid),
-    .filter_wr_valid(filter_wr_valid)
+    .filter_wr_valid(filter_wr_valid),
+    .fe_take_main(fe_take_main),
+    .fe_take_alt(fe_take_alt),
+    .window_open(window_open),
+    .window_age(window_age),
+    .fe_sample_alt(fe_sample_alt)
 );
 
 bind crs_front_end_errq crs_front_end_errq_checker u_errq_checker (

@@ -631,6 +631,67 @@
     expect_counter(CNT_RECORDS, "gain_hit_boundary: RECORDS", 6);
   endtask
 
+  // 7, variant: a GAIN write accepted 22 or 23 cycles after a retrigger that qualifies at channel 8, so
+  // 14 or 15 cycles after the first word of frame n + 1 (interface specification, Events)
+
+  task automatic test_gain_shadow_write();
+    int offsets[2] = '{22, 23};
+    int gains[2] = '{1280, 1024};
+    longint unsigned t0;
+    longint unsigned n;
+    longint unsigned target;
+    logic [1:0] response;
+    int index;
+    int seen;
+    int expected;
+    ports_bring_up(256, 128, 300, 2, 1000);
+    ports_measure_write();
+    for (int i = 0; i < 2; i++) begin
+      t0 = u0.u_adc.frame + 20;
+      ports_pulse(t0, 2, 6000.0);
+      ports_pulse(t0, 3, 6000.0);
+      ports_pulse(t0 + 200, 0, 6000.0);
+      while (u0.u_adc.frame < t0 + 205) @(posedge clk);
+      for (int c = 0; c < 16; c++) u0.set_gain(c, gains[i]);
+      u0.queue_write(REG_COMMIT, 1);
+      u0.flush();
+      u0.read_check(REG_COMMIT, "COMMIT under an open retrigger candidate");
+      n = u0.u_adc.frame + 10;
+      check(n < t0 + 290, "gain_shadow_write: stimulus: the writes took the candidate past the hold-off");
+      ports_pulse(n, 8, 6000.0);
+      ports_pulse(n + 1, 0, 1600.0);
+      ports_pulse(n + 128, 2, 6000.0);
+      ports_pulse(n + 128, 3, 6000.0);
+      ports_pulse(n + 129, 2, 6000.0);
+      ports_pulse(n + 129, 3, 6000.0);
+
+      // the qualifying word, then the write of GAIN_0 with the value it holds
+      do @(posedge clk); while (!(u0.s_adc_valid && u0.s_adc_channel == 4'd8 && $signed(u0.s_adc_data) > 14'sd4000));
+      @(negedge clk);
+      target = ports_adc_cycle + longint'(offsets[i]);
+      while (u0.cycle + ports_write_latency < target) @(negedge clk);
+      u0.u_axil.write_strobe(REG_GAIN, u0.gain_words[0], 4'hF, response);
+      check(ports_accept_cycle() == target,
+            $sformatf("gain_shadow_write: stimulus missed: GAIN_0 write accepted at cycle %0d, expected %0d",
+                      ports_accept_cycle(), target));
+
+      wait_records(2 * i + 2, 30000);
+      u0.wait_frames(300);
+      index = crs_model_expected_count(u0.model) - 1;
+      seen = ports_feature(2 * i + 1, 0);
+      expected = ports_model_feature(index, 0);
+      // frame n + 1 is at GAIN 1.25 in both rounds, by the apply in the first and by the old settings in the
+      // second, where 1.0 would give a peak near 1,600
+      $display("gain_shadow_write: GAIN write %0d cycles after the qualifying word: peak of channel 0 %0d, model %0d",
+               offsets[i], seen, expected);
+      check(seen == expected && expected > 1800,
+            $sformatf("gain_shadow_write: GAIN write %0d cycles after the qualifying word: peak of channel 0 %0d, expected %0d above 1800",
+                      offsets[i], seen, expected));
+    end
+    finish();
+    expect_counter(CNT_RECORDS, "gain_shadow_write: RECORDS", 4);
+  endtask
+
   // 1, variants: the stage that holds the next readout's start waits for a stalled write-address channel. The
   // second trigger comes before or after the first readout ends, the stall starts in the first readout, in its
   // drain or after the drain, and one-word bursts can age the queued window during the stall (interface
@@ -1247,6 +1308,7 @@
     `CRS_TEST(snapshot_second_trigger) \
     `CRS_TEST(clear_same_cycle) \
     `CRS_TEST(gain_hit_boundary) \
+    `CRS_TEST(gain_shadow_write) \
     `CRS_TEST(queued_age_drain) \
     `CRS_TEST(queued_age_coder) \
     `CRS_TEST(queued_age_bursts) \
@@ -1263,4 +1325,4 @@
                           "snapshot_second_trigger clear_same_cycle gain_hit_boundary queued_age_drain ", \
                           "queued_age_coder queued_age_bursts late_window_alone one_word_inside ", \
                           "frame_err_window_edges clear_before_cause counters_clear_trigger one_word_next_exact ", \
-                          "frame_err_queued frame_err_watchdog"}
+                          "frame_err_queued frame_err_watchdog gain_shadow_write"}

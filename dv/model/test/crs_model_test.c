@@ -1356,6 +1356,60 @@ static void test_front_end_apply(void)
     crs_model_destroy(bench.m);
 }
 
+/* A watchdog boundary applies GAIN 2.0 on channel 6, and the next frame starts a cycle after it. A
+ * shadow write 16 to 23 cycles after the boundary and 15 or more after that frame's first word
+ * leaves that frame at the old gain. */
+static int after_watchdog(int write_at, int64_t *seq)
+{
+    event_bench_t bench;
+    int64_t boundary;
+    int error;
+    int value;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x054, 100);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 300, 0, 0);
+    bench_frames(&bench, 1, 0x0008, 3000);
+    bench_write(&bench, 0x06C, 0x04000800);
+    bench_write(&bench, 0x00C, 1);
+    for (int k = 0; k < 100; k++)
+        crs_model_adc_idle(bench.m, bench.cycle++);
+    boundary = bench.cycle - 1;
+    for (int c = 0; c < CRS_CHANNELS; c++) {
+        if (bench.cycle == boundary + write_at)
+            crs_model_write_register(bench.m, bench.cycle, 0x06C, 0x04000800, 0xF, -1);
+        crs_model_adc_word(bench.m, bench.cycle++, c, c == 6 ? 3000 : 0);
+    }
+    *seq = crs_model_frames(bench.m);
+    bench_frames(&bench, 2, 0, 0);
+    value = crs_model_frame_sample(bench.m, *seq, 6, &error);
+    crs_model_destroy(bench.m);
+    return value;
+}
+
+static void test_front_end_shadow_write(void)
+{
+    int x_prev = 0;
+    int32_t acc = 0;
+    int old_gain = crs_condition(3000, &x_prev, &acc, 10, 1024);
+    int new_gain;
+    int64_t seq;
+    int value;
+
+    x_prev = 0;
+    acc = 0;
+    new_gain = crs_condition(3000, &x_prev, &acc, 10, 2048);
+    value = after_watchdog(0, &seq);
+    expect(value == new_gain, "no write: frame %lld sample %d, expected %d", (long long)seq, value, new_gain);
+    value = after_watchdog(15, &seq);
+    expect(value == new_gain, "write 15 cycles after the boundary: %d, expected %d", value, new_gain);
+    value = after_watchdog(16, &seq);
+    expect(value == old_gain, "write 16 cycles after the boundary: %d, expected %d", value, old_gain);
+}
+
 static void test_bank_generation0(void)
 {
     event_bench_t bench;
@@ -1991,6 +2045,7 @@ int main(void)
         {"recurring_channel", test_recurring_channel},
         {"trigger_allowed", test_trigger_allowed},
         {"front_end_apply", test_front_end_apply},
+        {"front_end_shadow_write", test_front_end_shadow_write},
         {"bank_generation0", test_bank_generation0},
         {"bank_write_checks", test_bank_write_checks},
         {"drop_desc_stops_capture", test_drop_desc_stops_capture},

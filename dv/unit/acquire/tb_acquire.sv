@@ -91,6 +91,10 @@ module tb_acquire;
   wire                    time_late;
   wire  [   CHANNELS-1:0] freeze_mask;
   wire                    settings_hold;
+  wire  [            4:0] settings_lag;
+  wire  [           13:0] fe_sample_alt;
+  wire                    fe_take_main;
+  wire                    fe_take_alt;
   wire                    boundary;
   wire                    trig_valid;
   wire                    trig_slot;
@@ -132,6 +136,13 @@ module tb_acquire;
       .cfg_ms_shift(cfg_ms_shift),
       .cfg_ms_min(cfg_ms_min),
       .cfg_gain(cfg_gain),
+      .cfg_apply(cfg_apply),
+      .shadow_hp_shift(cfg_hp_shift),
+      .shadow_ms_shift(cfg_ms_shift),
+      .shadow_ms_min(cfg_ms_min),
+      .shadow_gain(cfg_gain),
+      .shadow_write(1'b0),
+      .settings_lag(settings_lag),
       .cfg_watchdog(cfg_watchdog),
       .freeze_mask(freeze_mask),
       .settings_hold(settings_hold),
@@ -140,6 +151,9 @@ module tb_acquire;
       .fe_valid(fe_valid),
       .fe_channel(fe_channel),
       .fe_sample(fe_sample),
+      .fe_sample_alt(fe_sample_alt),
+      .fe_take_main(fe_take_main),
+      .fe_take_alt(fe_take_alt),
       .fe_clip(fe_clip),
       .fe_ms(fe_ms),
       .fe_frame_start(fe_frame_start),
@@ -202,6 +216,7 @@ module tb_acquire;
       .freeze_mask(freeze_mask),
       .boundary(boundary),
       .settings_hold(settings_hold),
+      .settings_lag(settings_lag),
       .trig_valid(trig_valid),
       .trig_slot(trig_slot),
       .slot_info(slot_info),

@@ -87,6 +87,9 @@ module tb_capture;
       .fe_valid(fe_valid),
       .fe_channel(fe_channel),
       .fe_sample(fe_sample),
+      .fe_sample_alt(fe_sample),
+      .fe_take_main(1'b0),
+      .fe_take_alt(1'b0),
       .fe_frame_start(fe_frame_start),
       .fe_end_mask(fe_end_mask),
       .fe_seq(fe_seq),
@@ -1190,9 +1193,12 @@ module tb_capture;
     int lane;
     bit two;
     bit ue;
+    bit want_ce;
     bit [31:0] next_seq;
     bit [31:0] f_now;
     if (flip_mode != 3 || $urandom_range(99) >= 5 || !model_cap_ready) return;
+    // the packer takes the stream five cycles late, so it is let catch up before the flip
+    repeat (6) idle_cycle();
     // packer, buffer, last sample, buffer, staging word, buffer, ...
     kind = (stage_next % 2 == 1) ? 1 : (stage_next / 2) % 3 == 0 ? 0 : (stage_next / 2) % 3 == 1 ? 2 : 3;
     next_seq = cur_seq + 1;
@@ -1206,10 +1212,17 @@ module tb_capture;
         c = $urandom_range(15);
         if (!macro_free(c / 2) || word_marked(c, cur_seq)) return;
         lane = $urandom_range(int'(cur_seq[1:0]) - 1);
+        // two-lane words alternate between a correctable and an uncorrectable outcome, so that
+        // both are seen in every seed
+        want_ce = cur_seq[1:0] == 2'd2 && two_lane_words_ce <= two_lane_words_ue;
+        if (want_ce) begin
+          two = 0;
+          ue = 0;
+        end
         flip_sample(0, 4 * c + lane, two);
         if (cur_seq[1:0] == 2'd2) begin
           bit other_two;
-          other_two = $urandom_range(3) == 0;
+          other_two = want_ce ? 1'b0 : $urandom_range(3) == 0;
           flip_sample(0, 4 * c + 1 - lane, other_two);
           ue = two | other_two;
           if (ue) two_lane_words_ue++;

@@ -12,6 +12,11 @@ rtl/crs_err_tally.v
 rtl/crs_tmr_copy.v
 rtl/crs_tmr_word.v
 rtl/crs_front_end_errq.v
+rtl/crs_front_end_high_pass.v
+rtl/crs_front_end_round.v
+rtl/crs_front_end_ms_square.v
+rtl/crs_front_end_ms_diff.v
+rtl/crs_front_end_ms_update.v
 rtl/crs_front_end_mean_square.v
 rtl/crs_front_end_lane.v
 rtl/crs_front_end.v

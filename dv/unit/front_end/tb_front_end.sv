@@ -5,7 +5,7 @@ module tb_front_end;
   localparam int CHANNELS = 16;
   localparam int RAIL_LOW = -8192;
   localparam int RAIL_HIGH = 8191;
-  localparam int FILTER_CODE_W = 45;
+  localparam int FILTER_CODE_W = 70;
   localparam int MS_CODE_W = 40;
   localparam longint CYCLE_LIMIT = 1000000;
   localparam int STALL_LIMIT = 2000;
@@ -24,12 +24,22 @@ module tb_front_end;
   logic [ 23:0] cfg_watchdog = 24'h4000;
   logic [ 15:0] freeze_mask = '0;
   logic         settings_hold = 1'b0;
+  logic         cfg_apply = 1'b0;
+  logic [  4:0] settings_lag = 5'd0;
+  logic         shadow_write = 1'b0;
+  logic [  3:0] shadow_hp_shift;
+  logic [  3:0] shadow_ms_shift;
+  logic [ 31:0] shadow_ms_min;
+  logic [191:0] shadow_gain;
   logic         scrub_en = 1'b0;
   logic         scrub_tick = 1'b0;
 
   wire          fe_valid;
   wire  [  3:0] fe_channel;
   wire  [ 13:0] fe_sample;
+  wire  [ 13:0] fe_sample_alt;
+  wire          fe_take_main;
+  wire          fe_take_alt;
   wire          fe_clip;
   wire  [ 31:0] fe_ms;
   wire          fe_frame_start;
@@ -60,6 +70,13 @@ module tb_front_end;
       .cfg_ms_shift(cfg_ms_shift),
       .cfg_ms_min(cfg_ms_min),
       .cfg_gain(cfg_gain),
+      .cfg_apply(cfg_apply),
+      .shadow_hp_shift(shadow_hp_shift),
+      .shadow_ms_shift(shadow_ms_shift),
+      .shadow_ms_min(shadow_ms_min),
+      .shadow_gain(shadow_gain),
+      .shadow_write(shadow_write),
+      .settings_lag(settings_lag),
       .cfg_watchdog(cfg_watchdog),
       .freeze_mask(freeze_mask),
       .settings_hold(settings_hold),
@@ -68,6 +85,9 @@ module tb_front_end;
       .fe_valid(fe_valid),
       .fe_channel(fe_channel),
       .fe_sample(fe_sample),
+      .fe_sample_alt(fe_sample_alt),
+      .fe_take_main(fe_take_main),
+      .fe_take_alt(fe_take_alt),
       .fe_clip(fe_clip),
       .fe_ms(fe_ms),
       .fe_frame_start(fe_frame_start),
@@ -138,6 +158,21 @@ module tb_front_end;
   bit          [191:0] plan_gain;
   longint             apply_cycle = -1;
   bit                 mark_boundary;
+  // Frame starts within 8 cycles of a group's first frame start join the group, and a frame that
+  // joins a group whose first frame started at or before the boundary word keeps the old settings
+  // (interface specification, Events).
+  localparam int GROUP_CYCLES = 8;
+  longint             group_cycle = -1000;
+  longint             boundary_cycle = -1;
+  // the shadow set holds the planned settings from the plan to the apply, else the active ones
+  bit                 shadow_planned;
+
+  always_comb begin
+    shadow_hp_shift = shadow_planned ? 4'(plan_hp_shift) : cfg_hp_shift;
+    shadow_ms_shift = shadow_planned ? 4'(plan_ms_shift) : cfg_ms_shift;
+    shadow_ms_min   = shadow_planned ? 32'(plan_ms_min) : cfg_ms_min;
+    shadow_gain     = shadow_planned ? plan_gain : cfg_gain;
+  end
 
   typedef struct {
     longint     when;
@@ -204,6 +239,8 @@ module tb_front_end;
     plan_due   = 1'b0;
     plan_at_watchdog = 1'b0;
     apply_cycle = -1;
+    group_cycle = -1000;
+    boundary_cycle = -1;
     expected.delete();
     updates.delete();
     line.delete();
@@ -228,6 +265,7 @@ module tb_front_end;
           item.boundary = plan_at_watchdog;
           if (plan_at_watchdog) begin
             plan_due = 1'b1;
+            boundary_cycle = cycle;
             plan_at_watchdog = 1'b0;
           end
           expected.push_back(item);
@@ -249,6 +287,8 @@ module tb_front_end;
     item = '{default: 0};
     item.channel = tag;
     if (new_frame) begin
+      bit joiner = cycle - group_cycle <= GROUP_CYCLES;
+      if (!joiner) group_cycle = cycle;
       item.frame_start = 1'b1;
       item.end_mask    = (frame_open && !frame_closed) ? present : 16'hFFFF;
       item.frame_error = frame_open && !frame_closed && present != 16'hFFFF;
@@ -256,7 +296,9 @@ module tb_front_end;
       present          = '0;
       frame_open       = 1'b1;
       frame_closed     = 1'b0;
-      if (plan_due) begin
+      if (plan_due && joiner && boundary_cycle >= group_cycle) begin
+        // keeps the settings of the frame before it
+      end else if (plan_due) begin
         frame_hp_shift = plan_hp_shift;
         frame_ms_shift = plan_ms_shift;
         frame_ms_min   = plan_ms_min;
@@ -292,7 +334,10 @@ module tb_front_end;
     end
     item.sample = int'(z);
     item.boundary = boundary;
-    if (boundary) plan_due = 1'b1;
+    if (boundary) begin
+      plan_due = 1'b1;
+      boundary_cycle = cycle;
+    end
     expected.push_back(item);
   endtask
 
@@ -304,6 +349,70 @@ module tb_front_end;
     if (next < ms_min) next = ms_min;
     return next;
   endfunction
+
+  // A word that leaves before the apply is decided carries both versions, and the decision in one
+  // of the next four cycles names the one that is its sample, as the capture stores it.
+  localparam int DECIDE_CYCLES = 4;
+
+  typedef struct {
+    longint when;
+    int     channel;
+    int     expected;
+    int     main;
+    int     alt;
+  } undecided_t;
+  undecided_t undecided[$];
+
+  function automatic void sample_compare(undecided_t word, int seen, string how);
+    checks++;
+    if (seen != word.expected) begin
+      $error("cycle %0d: channel %0d sample expected %0d seen %0d (%s)", word.when, word.channel,
+             word.expected, seen, how);
+      errors++;
+    end
+  endfunction
+
+  // once per cycle, before the outputs of the cycle are checked
+  task automatic decide_samples();
+    while (undecided.size() > 0 && undecided[0].when < cycle - DECIDE_CYCLES) begin
+      undecided_t word = undecided.pop_front();
+      if (word.main != word.alt) begin
+        $error("cycle %0d: channel %0d left with two versions %0d and %0d and no decision",
+               word.when, word.channel, word.main, word.alt);
+        errors++;
+      end
+      sample_compare(word, word.main, "no decision");
+    end
+    if (fe_take_main && fe_take_alt) begin
+      $error("cycle %0d: both versions taken", cycle);
+      errors++;
+    end
+    if (fe_take_main || fe_take_alt) begin
+      while (undecided.size() > 0) begin
+        undecided_t word = undecided.pop_front();
+        sample_compare(word, fe_take_alt ? word.alt : word.main, fe_take_alt ? "alternative taken" :
+                       "main taken");
+      end
+    end
+  endtask
+
+  task automatic check_sample(int channel, int expected);
+    undecided_t word;
+    word.when = cycle;
+    word.channel = channel;
+    word.expected = expected;
+    word.main = $signed(fe_sample);
+    word.alt = $signed(fe_sample_alt);
+    if (fe_take_main || fe_take_alt) begin
+      if (word.main != word.alt) begin
+        $error("cycle %0d: two versions in the cycle of a decision", cycle);
+        errors++;
+      end
+      sample_compare(word, word.main, "decided");
+    end else begin
+      undecided.push_back(word);
+    end
+  endtask
 
   // output side, once per cycle
   task automatic check_outputs();
@@ -362,9 +471,8 @@ module tb_front_end;
         errors++;
         return;
       end
-      if (item.channel != fe_channel || item.sample != $signed(
-              fe_sample
-          ) || item.clip != fe_clip || item.frame_start != fe_frame_start || item.seq != fe_seq ||
+      check_sample(item.channel, item.sample);
+      if (item.channel != fe_channel || item.clip != fe_clip || item.frame_start != fe_frame_start || item.seq != fe_seq ||
               item.ue != fe_ue_valid || (item.frame_start && item.end_mask != fe_end_mask) ||
               item.frame_error != cnt_frame_error ||
               (fe_ue_valid && fe_ue_channel != fe_channel)) begin
@@ -423,7 +531,10 @@ module tb_front_end;
     if (line.size() > 0) line[line.size()-1].watchdog = int'(cfg_watchdog);
     if (rst_n) begin
       apply_updates();
+      decide_samples();
       check_outputs();
+      // the apply is decided in the cycle before the active set changes
+      cfg_apply = (apply_cycle >= 0 && cycle == apply_cycle - 1);
       if (cycle == apply_cycle) begin
         cfg_hp_shift = 4'(plan_hp_shift);
         cfg_ms_shift = 4'(plan_ms_shift);
@@ -476,7 +587,7 @@ module tb_front_end;
 
   task automatic drain();
     int waited = 0;
-    while (expected.size() > 0 || updates.size() > 0 || line_busy()) begin
+    while (expected.size() > 0 || updates.size() > 0 || undecided.size() > 0 || line_busy()) begin
       step_cycle(1'b0, 0, 0);
       if (++waited > 200) begin
         $error("drain: %0d events never came out", expected.size());
@@ -571,12 +682,12 @@ module tb_front_end;
 
   always @(posedge clk) if (rst_n && tmr_fix) fixes <= fixes + 1;
 
-  localparam int TMR_WORDS = 17;
+  localparam int TMR_WORDS = 20;
   // copy widths with the parity bit: watchdog port, gap halves and armed bit, input line, frame,
   // stage 1 to 4 flags, output flags, sequence number halves, frame settings and gains,
-  // mean-square valid, error queue
+  // mean-square valid, error queue, apply pick, window, state pairs
   localparam int TMR_WIDTH[TMR_WORDS] = '{
-      26, 13, 14, 2, 32, 28, 5, 5, 6, 6, 6, 18, 18, 41, 193, 5, 3
+      26, 13, 14, 2, 32, 28, 5, 5, 6, 6, 6, 18, 18, 41, 193, 5, 3, 4, 9, 33
   };
 
 `define FLIP_COPY(word) \
@@ -604,7 +715,10 @@ module tb_front_end;
       13: `FLIP_COPY(u_frame_settings)
       14: `FLIP_COPY(u_frame_gain)
       15: `FLIP_COPY(u_ms_valid)
-      default: `FLIP_COPY(u_errq.u_queue_valid)
+      16: `FLIP_COPY(u_errq.u_queue_valid)
+      17: `FLIP_COPY(u_pick)
+      18: `FLIP_COPY(u_window)
+      default: `FLIP_COPY(u_pair)
     endcase
   endtask
 
@@ -697,7 +811,7 @@ module tb_front_end;
 
   // One flipped bit in a register of one lane is outvoted where the lanes meet. The reference
   // checks every later word, so a flip that reached the state arrays would show there.
-  localparam int LANE_REGS = 10;
+  localparam int LANE_REGS = 11;
 
 `define FLIP_LANE(lane, path) \
     begin \
@@ -717,7 +831,8 @@ module tb_front_end;
       6: `FLIP_LANE(lane, u_mean_square.u_m1) \
       7: `FLIP_LANE(lane, u_mean_square.u_m2) \
       8: `FLIP_LANE(lane, u_mean_square.u_m3) \
-      default: `FLIP_LANE(lane, u_mean_square.u_m4) \
+      9: `FLIP_LANE(lane, u_mean_square.u_m4) \
+      default: `FLIP_LANE(lane, u_marks) \
     endcase
 
   task automatic flip_lane(int lane, int register);
@@ -773,6 +888,7 @@ module tb_front_end;
       drain();
       errors_before = errors;
       plan_settings();
+      shadow_planned = 1'b1;
       if (position < CHANNELS) begin
         frames_noise(3, 0, 1500, 1'b0);
         for (int c = 0; c < CHANNELS; c++) begin
@@ -791,6 +907,7 @@ module tb_front_end;
       drain();
       cfg_watchdog = 24'h4000;
       plan_due = 1'b0;
+      shadow_planned = 1'b0;
       expect_true(errors == errors_before, $sformatf(
                   "boundary at %s: %0d output mismatches after the apply",
                   position < CHANNELS ? $sformatf("channel %0d", position) : "a watchdog close",
@@ -799,6 +916,41 @@ module tb_front_end;
     end
     $display("boundary rounds: %0d of %0d positions conditioned a frame with the old settings",
              failed, CHANNELS + 1);
+  endtask
+
+  // The same with frames of three to six words, so that frame starts join groups, and boundary
+  // words at each position of two frames.
+  task automatic short_frame_rounds();
+    int errors_before;
+    int failed = 0;
+    int rounds = 0;
+    for (int length = 3; length <= 6; length++) begin
+      for (int position = 0; position < 2 * length; position++) begin
+        do_reset(3);
+        frames_noise(20, 0, 1500, 1'b0);
+        drain();
+        errors_before = errors;
+        plan_settings();
+        shadow_planned = 1'b1;
+        for (int f = 0; f < 8; f++) begin
+          for (int c = 0; c < length; c++) begin
+            mark_boundary = (f >= 2 && (f - 2) * length + c == position);
+            step_cycle(1'b1, c, $signed($urandom_range(3000, 0)) - 1500);
+          end
+        end
+        frames_noise(3, 0, 1500, 1'b0);
+        drain();
+        plan_due = 1'b0;
+        shadow_planned = 1'b0;
+        rounds++;
+        expect_true(errors == errors_before, $sformatf(
+                    "boundary in frames of %0d words at word %0d: %0d output mismatches", length,
+                    position, errors - errors_before));
+        if (errors != errors_before) failed++;
+      end
+    end
+    $display("short frame rounds: %0d of %0d positions differ from the grouping rule", failed,
+             rounds);
   endtask
 
   initial begin
@@ -813,6 +965,7 @@ module tb_front_end;
 
     if ($test$plusargs("boundary")) begin
       boundary_rounds();
+      short_frame_rounds();
       if (errors == 0 && checks > 0) $display("RESULT tb_front_end PASS checks=%0d", checks);
       else $display("RESULT tb_front_end FAIL errors=%0d", errors);
       $finish;

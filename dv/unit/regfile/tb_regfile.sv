@@ -76,6 +76,11 @@ module tb_regfile;
   wire cfg_apply;
   wire cfg_commit;
   logic boundary = 1'b0;
+  wire [3:0] shadow_hp_shift;
+  wire [3:0] shadow_ms_shift;
+  wire [31:0] shadow_ms_min;
+  wire [16*12-1:0] shadow_gain;
+  wire shadow_write;
 
   wire ctrl_trig_en;
   wire ctrl_ring_en;

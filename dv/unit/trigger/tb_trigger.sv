@@ -54,6 +54,7 @@ module tb_trigger;
   wire  [        15:0] freeze_mask;
   wire                 boundary;
   wire                 settings_hold;
+  wire [          4:0] settings_lag;
   wire                 trig_valid;
   wire                 trig_slot;
   wire  [2*SLOT_W-1:0] slot_info;
@@ -115,6 +116,7 @@ module tb_trigger;
       .freeze_mask(freeze_mask),
       .boundary(boundary),
       .settings_hold(settings_hold),
+      .settings_lag(settings_lag),
       .trig_valid(trig_valid),
       .trig_slot(trig_slot),
       .slot_info(slot_info),
