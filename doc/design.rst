@@ -458,7 +458,7 @@ The registers of the capture and the 9/7 engine are listed below with their prot
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
    * - ``g_decide[*].u_flags`` (valid, frame start, watchdog, capture start, capture ready, channel and the lane bits of the sequence number of each word on its way to the packer), ``g_decide[*].u_mask`` (its end mask), ``g_decide[*].u_group`` (the rest of its sequence number)
-     - TMR
+     - TMR. The channel and end mask are loaded as zero while ``fe_valid`` is low, because the front end drives them from unreset lane registers, and their unknown values after reset would otherwise reach the vote's correction pulse and the compare of the packer's copy
      - A flip would add, lose or misplace a word or a frame in the rings
    * - ``pk_flags_reg``, ``pk_mask_reg``, ``pk_group_reg`` (the packer's copy of the last delay stage)
      - Compared with the voted stage in every cycle, and a difference fails the writer's check (control check, address 0)

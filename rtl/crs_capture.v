@@ -239,10 +239,19 @@ module crs_capture (
   wire [SAMPLE_W-1:0] delay_alt[0:DELAY];
   wire [3*DELAY-1:0] delay_tag_fix;
 
+  // The channel and the end mask come from unreset data registers of the front end and mean
+  // nothing without fe_valid, so they are cleared there. Left as they are, they carry X from
+  // power-up into the voted words and their check.
   assign delay_flags[0] = {
-    fe_valid, fe_frame_start, wd_fire, start_capture, cap_ready_reg, fe_channel, fe_seq[1:0]
+    fe_valid,
+    fe_frame_start,
+    wd_fire,
+    start_capture,
+    cap_ready_reg,
+    fe_channel & {4{fe_valid}},
+    fe_seq[1:0]
   };
-  assign delay_mask[0] = fe_end_mask;
+  assign delay_mask[0] = fe_end_mask & {CHANNELS{fe_valid}};
   assign delay_group[0] = fe_seq[SEQ_W-1:2];
   assign delay_main[0] = fe_sample;
   assign delay_alt[0] = fe_sample_alt;
