@@ -458,7 +458,7 @@ The registers of the capture and the 9/7 engine are listed below with their prot
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
    * - ``g_decide[*].u_flags`` (valid, frame start, watchdog, capture start, capture ready, channel and the lane bits of the sequence number of each word on its way to the packer), ``g_decide[*].u_mask`` (its end mask), ``g_decide[*].u_group`` (the rest of its sequence number)
-     - TMR. The channel and end mask are loaded as zero while ``fe_valid`` is low, because the front end drives them from unreset lane registers, and their unknown values after reset would otherwise reach the vote's correction pulse and the compare of the packer's copy
+     - TMR. The channel and end mask are loaded as zero while ``fe_valid`` is low, because the front end drives them from unreset registers, and their unknown values after reset would otherwise reach the vote's correction pulse and the compare of the packer's copy
      - A flip would add, lose or misplace a word or a frame in the rings
    * - ``pk_flags_reg``, ``pk_mask_reg``, ``pk_group_reg`` (the packer's copy of the last delay stage)
      - Compared with the voted stage in every cycle, and a difference fails the writer's check (control check, address 0)
@@ -801,7 +801,7 @@ The filter state array holds both accumulators of a channel (62 data bits). A st
 
 The frame sequence number is counted where a frame start leaves the front end, so ``fe_seq`` is the voted value of a TMR word and no copy of it travels down the pipeline. Each entry of the input line carries six SECDED check bits over its tag and sample, formed at the port and checked at the end of the line. A single flipped bit is corrected there and is not counted. A word with an uncorrectable entry is dropped, as a word lost at the port would be, so its frame misses that channel and is counted in FRAME_ERROR. Corrections of all TMR words of the front end and the timebase in one cycle count once in TMR_FIX (``tmr_fix``).
 
-The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to ``g_lane[2]``, each a ``crs_front_end_lane`` with its own ``crs_front_end_mean_square``). Every lane holds all fields of stages 1 to 5 and of the four mean-square stages in kept register copies (``crs_copy_reg``), which are loaded every cycle and never written back, and computes the filter, gain and mean-square results from its own registers, for both versions of a word. The settings-dependent fields of each stage sit in a main and an alternative group of one layout, and ``fe_take_main`` or ``fe_take_alt`` selects the chosen group for both wherever a stage is read in the deciding cycle. The lanes meet only at a bitwise majority vote: at the write of the filter state (address and data), at the write of the mean square (address and data), and at ``fe_channel``, ``fe_sample``, ``fe_clip`` and ``fe_ms``. A flip in one lane therefore changes no value that reaches the state arrays, the trigger or the mean-square snoops, and every later word is exact. The snoops inside a lane use that lane's own stage 3 values, so the high-pass loop has no vote in it. A lane that disagrees is outvoted without a count, because the lanes are reloaded every cycle and no copy needs a write-back. The valid bits of the stages stay in the TMR stage flags, and the valid bits of the mean-square stages are a TMR word (``u_ms_valid``), both shared by the three lanes.
+The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to ``g_lane[2]``, each a ``crs_front_end_lane`` with its own ``crs_front_end_mean_square``). Every lane holds all fields of stages 1 to 5 and of the four mean-square stages in kept register copies (``crs_copy_reg``), which are loaded every cycle and never written back, and computes the filter, gain and mean-square results from its own registers, for both versions of a word. The settings-dependent fields of each stage sit in a main and an alternative group of one layout, and the decision selects the chosen group for both wherever a stage is read in the deciding cycle. Each lane takes the decision from its own copy (``u_take``), loaded with the decision's next value as formed from the inputs of ``u_window`` and ``u_pick`` and cleared by reset, so that their vote is not on the path from the lane's output stage through ``fe_sample`` to the trigger's square or on the high-pass loop. The copy equals the decision of the voted words in every cycle, and a flip of it changes one lane for one cycle and is outvoted. The lanes meet only at a bitwise majority vote: at the write of the filter state (address and data), at the write of the mean square (address and data), and at ``fe_channel``, ``fe_sample``, ``fe_clip`` and ``fe_ms``. A flip in one lane therefore changes no value that reaches the state arrays, the trigger or the mean-square snoops, and every later word is exact. The snoops inside a lane use that lane's own stage 3 values, so the high-pass loop has no vote in it. A lane that disagrees is outvoted without a count, because the lanes are reloaded every cycle and no copy needs a write-back. The valid bits of the stages stay in the TMR stage flags, and the valid bits of the mean-square stages are a TMR word (``u_ms_valid``), both shared by the three lanes.
 
 .. list-table::
    :header-rows: 1

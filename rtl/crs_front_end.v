@@ -342,6 +342,13 @@ module crs_front_end (
       (window_stale || shadow_write_seen);
   wire frame_alt_next = frame_start ? frame_alt_start : (frame_alt && !decide);
 
+  // next cycle's decision
+  wire lag_free = settings_lag <= LAG_FREE;
+  wire window_end_next = window_open_next && window_age_next == WINDOW_AGE;
+  wire window_undecided_next = window_open_next && !window_decided_next;
+  wire take_alt_next = window_undecided_next && cfg_apply && lag_free && !window_stale_next;
+  wire take_main_next = window_undecided_next && (cfg_apply || window_end_next) && !take_alt_next;
+
   crs_tmr_word #(
       .WIDTH(PICK_W),
       .RESET({PICK_W{1'b0}})
@@ -349,7 +356,7 @@ module crs_front_end (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({cfg_apply, settings_lag <= LAG_FREE, shadow_write}),
+      .wr_data({cfg_apply, lag_free, shadow_write}),
       .value(pick_word),
       .fix(pick_fix)
   );
@@ -732,8 +739,9 @@ module crs_front_end (
           .in_data(in_data),
           .word_settings(word_settings),
           .word_settings_alt(word_settings_alt),
-          .take_main(take_main),
-          .take_alt(take_alt),
+          .rst_n(rst_n),
+          .take_main_next(take_main_next),
+          .take_alt_next(take_alt_next),
           .r2_valid(r2_valid),
           .r3_valid(r3_valid),
           .r3_restart(r3_restart),

@@ -6,8 +6,9 @@ module crs_front_end_lane (
     input  [     `CRS_SAMPLE_W-1:0] in_data,
     input  [    `CRS_FE_SET_W-1:0] word_settings,
     input  [    `CRS_FE_SET_W-1:0] word_settings_alt,
-    input                           take_main,
-    input                           take_alt,
+    input                           rst_n,
+    input                           take_main_next,
+    input                           take_alt_next,
     input                           r2_valid,
     input                           r3_valid,
     input                           r3_restart,
@@ -71,6 +72,19 @@ module crs_front_end_lane (
   wire r2_filter_snoop;
 
   // stage 1 and 2 fields
+  // The lane holds its own copy of the window's decision, loaded from the next value of the
+  // voted words, so that their vote stays off the conditioning and the sample port.
+  wire take_main;
+  wire take_alt;
+
+  crs_copy_reg #(
+      .WIDTH(2)
+  ) u_take (
+      .clk(clk),
+      .load_word({take_main_next, take_alt_next} & {2{rst_n}}),
+      .word({take_main, take_alt})
+  );
+
   wire [3:0] r1_channel;
   wire [SAMPLE_W-1:0] r1_data;
   wire r1_filter_hit;

@@ -811,7 +811,7 @@ module tb_front_end;
 
   // One flipped bit in a register of one lane is outvoted where the lanes meet. The reference
   // checks every later word, so a flip that reached the state arrays would show there.
-  localparam int LANE_REGS = 11;
+  localparam int LANE_REGS = 12;
 
 `define FLIP_LANE(lane, path) \
     begin \
@@ -832,7 +832,8 @@ module tb_front_end;
       7: `FLIP_LANE(lane, u_mean_square.u_m2) \
       8: `FLIP_LANE(lane, u_mean_square.u_m3) \
       9: `FLIP_LANE(lane, u_mean_square.u_m4) \
-      default: `FLIP_LANE(lane, u_marks) \
+      10: `FLIP_LANE(lane, u_marks) \
+      default: `FLIP_LANE(lane, u_take) \
     endcase
 
   task automatic flip_lane(int lane, int register);
