@@ -401,7 +401,7 @@ A second poisoned ring word in one macro while the first is still held makes eve
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_record`` ``u_pay_fifo.skid_ue`` (the record writer's table below gives the rest), and in ``u_dwt97`` the level check's report pulse ``level_fail_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
+Control state of these units has no check bits: in ``u_record`` the check results and report flags that the record writer's table below gives, and in ``u_dwt97`` the level check's report pulse ``level_fail_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
 
 The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, the state, rank index, slot fields, tree count, run flag, root index, bank window stages and bad-bank pulses of the tree engine, and the watchdog, frame tracking, frame settings, stage flags, mean-square valid bits and sequence number of the front end and the time of the timebase (sections above and below). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
 
@@ -1291,6 +1291,9 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_pay_fifo.u_ring_word`` (FIFO write and read pointers and count), ``u_pay_fifo.u_skid_word`` (reads in flight, skid count, head and tail)
      - TMR word
      - Live across events. A lost step would misplace every later payload word or stop the stream
+   * - ``u_pay_fifo.u_skid_ue_word`` (the uncorrectable mark of each skid entry)
+     - TMR word
+     - Written with each read response and read as the entry leaves. A flip would flag a payload word that its check bits leave exact, or clear the flag of an uncorrectable one
    * - ``u_desc_buf.u_send_word`` (send state, slot, issue and response counts, last word, check pass result), ``u_desc_buf.u_skid_word`` (reads in flight, skid count, head, tail and stream index)
      - TMR word
      - The send state could stop the writer, and the skid positions live across descriptors. The response count also places word 4 of a flagged record
@@ -1360,9 +1363,6 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_axi_writer.bq_addr`` (4 by 32 bits)
      - None, data
      - The response addresses are reported only
-   * - ``u_pay_fifo.skid_ue``
-     - None
-     - Belongs to the payload FIFO's EDAC. A flip flags or clears the flag of one payload word
 
 Control check. The parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. A failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The failure also drives the event clear through ``u_clear_word`` in the same way as ``ctl_abort``, so the events in flight end as the interface specification gives (Control state). An event whose descriptor is being written is left alone by the clear, so a flip of ``desc_addr_reg`` ends only the other slot's event. The registers are rewritten in the next cycle, so one flip fails one check and is reported once. ``record_guard_check_room``, ``record_guard_check_burst`` and ``record_guard_check_desc`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested and ``desc_addr_reg`` while the descriptor is requested, and check the log entry, the UE count, the clear and every record against the testbench's model (``make test``).
 

@@ -41,7 +41,7 @@ module crs_pay_fifo (
   localparam CHECK_W = 8;
 
   reg  [                  63:0] skid_data       [0:SKID_DEPTH-1];
-  reg  [        SKID_DEPTH-1:0] skid_ue;
+  wire [        SKID_DEPTH-1:0] skid_ue;
   reg  [SKID_DEPTH*CHECK_W-1:0] skid_check;
 
   wire [                   1:0] half_init_busy;
@@ -84,9 +84,10 @@ module crs_pay_fifo (
   wire [                   2:0] skid_count_next;
   wire [        SKID_PTR_W-1:0] skid_head_next;
   wire [        SKID_PTR_W-1:0] skid_tail_next;
+  reg  [        SKID_DEPTH-1:0] skid_ue_next;
   wire                          ring_write;
   wire                          skid_write;
-  wire [                   1:0] word_fix;
+  wire [                   2:0] word_fix;
   wire [                   1:0] ram_fix;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -181,6 +182,25 @@ module crs_pay_fifo (
       .fix(word_fix[1])
   );
 
+  // The uncorrectable mark of a waiting word is voted too, because a flip would flag or clear
+  // the flag of a word that its own check bits leave exact.
+  always @(*) begin
+    skid_ue_next = skid_ue;
+    skid_ue_next[skid_tail] = rsp_ue;
+  end
+
+  crs_tmr_word #(
+      .WIDTH(SKID_DEPTH),
+      .RESET({SKID_DEPTH{1'b0}})
+  ) u_skid_ue_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(rsp_valid),
+      .wr_data(skid_ue_next),
+      .value(skid_ue),
+      .fix(word_fix[2])
+  );
+
   assign tmr_fix = |{word_fix, ram_fix};
 
   crs_secded_enc #(
@@ -193,7 +213,6 @@ module crs_pay_fifo (
   always @(posedge clk) begin
     if (rsp_valid) begin
       skid_data[skid_tail] <= rsp_data;
-      skid_ue[skid_tail] <= rsp_ue;
       skid_check[CHECK_W*skid_tail+:CHECK_W] <= rsp_code[71:64];
     end
   end

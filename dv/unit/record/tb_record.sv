@@ -291,8 +291,9 @@ module tb_record;
   // words 14 to 36 hold the control state of the sequencer, the guard and clear, the slot flags,
   // the planner, the result hold and the AXI writer, 37 the error queue's waiting counts, 38 to 45
   // the init, sweep, scrub write-back and user write-back words of the first payload FIFO half and
-  // of slot 0's descriptor buffer, and 46 and 47 are the two span stages with their parity bits
-  localparam int TMR_WORDS = 46;
+  // of slot 0's descriptor buffer, 46 the payload skid's uncorrectable marks, and 47 and 48 are the
+  // two span stages with their parity bits
+  localparam int TMR_WORDS = 47;
   localparam int SPAN_WORDS = 2;
   function automatic int tmr_width(input int word);
     case (word)
@@ -323,7 +324,8 @@ module tb_record;
       38, 41, 42, 45: return 6;
       39, 43: return 9;
       40, 44: return 7;
-      46, 47: return 64;
+      46: return 4;
+      47, 48: return 64;
       default: return 32;
     endcase
   endfunction
@@ -382,7 +384,8 @@ module tb_record;
       42: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.u_init_word)
       43: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.u_scrub.u_sweep_word)
       44: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.u_scrub.u_wb_word)
-      default: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.g_flop.u_user_wb_word)
+      45: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.g_flop.u_user_wb_word)
+      default: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.u_skid_ue_word)
     endcase
   endtask
 
