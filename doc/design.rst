@@ -1333,9 +1333,9 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_plan.plan_addr_reg``, ``page_next_reg``, ``last_page_reg``, ``prod_high_next_reg`` (73 bits)
      - Parity (``u_plan.burst_parity_reg``, three bits), formed from the next value, control check with abort
      - Formed again every cycle from the ring offset and PAY_PROD, and read only by a payload burst's request. A flip could write the burst to the wrong address or step PAY_PROD or the ring offset wrongly. A failed check holds the request for that cycle, so the burst leaves with the values formed again
-   * - ``desc_entry_reg`` (16 bits), ``desc_addr_reg`` (32 bits)
-     - Parity per stage (``desc_entry_parity_reg``, ``desc_addr_parity_reg``), formed from the next value, control check with abort
-     - Formed again every cycle, the ring entry from DESC_COUNT and DESC_PROD and the address from DESC_BASE and the entry a cycle later, because the vote, the sum and the parity do not fit one cycle at 64 MHz. These do not change while a descriptor is written. A flip could send the descriptor to the wrong ring entry. A failed address check holds the descriptor request for that cycle, and a failed entry check for that cycle and the next, because the flipped entry reaches the address with fresh parity
+   * - ``desc_entry_reg`` (16 bits), ``desc_base_reg`` (24 bits), ``desc_addr_reg`` (32 bits)
+     - Parity per register (``desc_entry_parity_reg``, ``desc_base_parity_reg``, ``desc_addr_parity_reg``), formed from the next value, control check with abort
+     - Formed again every cycle, the ring entry from DESC_COUNT and DESC_PROD, the base from DESC_BASE bits 31 to 8, and the address from the base and the entry a cycle later, because the vote, the sum and the parity do not fit one cycle at 64 MHz. These do not change while a descriptor is written. A flip could send the descriptor to the wrong ring entry. A failed address check holds the descriptor request for that cycle, and a failed entry or base check for that cycle and the next, because the flipped value reaches the address with fresh parity
    * - ``desc_entry_bad_reg``
      - None, formed again every cycle
      - The entry check of the previous cycle. A flip holds the descriptor request for one cycle
@@ -1364,7 +1364,7 @@ Every register of the record writer is listed below with its protection. Names a
      - None, data
      - The response addresses are reported only
 
-Control check. The parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. A failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The failure also drives the event clear through ``u_clear_word`` in the same way as ``ctl_abort``, so the events in flight end as the interface specification gives (Control state). An event whose descriptor is being written is left alone by the clear, so a flip of ``desc_addr_reg`` ends only the other slot's event. The registers are rewritten in the next cycle, so one flip fails one check and is reported once. ``record_guard_check_room``, ``record_guard_check_burst`` and ``record_guard_check_desc`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested and ``desc_addr_reg`` while the descriptor is requested, and check the log entry, the UE count, the clear and every record against the testbench's model (``make test``).
+Control check. The parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. A failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The failure also drives the event clear through ``u_clear_word`` in the same way as ``ctl_abort``, so the events in flight end as the interface specification gives (Control state). An event whose descriptor is being written is left alone by the clear, so a flip of ``desc_addr_reg`` ends only the other slot's event. The registers are rewritten in the next cycle, so one flip fails one check and is reported once. ``record_guard_check_room``, ``record_guard_check_burst``, ``record_guard_check_desc`` and ``record_guard_check_base`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested, and ``desc_addr_reg`` or ``desc_base_reg`` while the descriptor is requested, and check the log entry, the UE count, the clear and every record against the testbench's model (``make test``).
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
 

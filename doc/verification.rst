@@ -601,7 +601,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_gain_hit_boundary`` fails on the same cause, with the qualifying word of a retrigger at channels 8, 11 and 14 and the next frame conditioned at the old GAIN. A mend that conditions the frames starting within nine cycles of a possible boundary under both the applied and the shadow settings, picks one at the decision, and feeds the capture's packer five cycles late, passed both tests and the front end, capture and top-level tests of these settings on a trial tree. Completed with the register file's ports, the capture tests, its mutant rows and the shadow-write rule in the model (``top_gain_shadow_write``), it was merged and taken back in the same round (merge commit 9594eac and its revert): on the synthesized ``crs_top`` with it, ``make gate-top`` ``reset_x`` read IRQ_STATUS, CE, UE, TMR_FIX and ERRLOG_STATUS unknown after reset from X, and ``make synth`` fell from -0.91 to -2.35 ns on a path from the front end's settings window word through the conditioned sample into the trigger's square. The unknown source was not traced.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
-* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 66edde0): -0.91 ns of worst setup slack and -16.96 ns of TNS over 57 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.25 ns (929,017 cells, 129,293 registers). The worst endpoints are ``u_record.desc_addr_parity_reg`` from the register file's descriptor base (-0.91 ns), ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-0.85 ns), the trigger's ``u_hit.hit_first_*`` registers from ``s3_seq_reg`` (-0.77 ns, 47 endpoints), the 9/7 error queue's count word from a context array's stage CE word (-0.55 ns, 3), the front end lanes' mean-square stage 3 (-0.38 ns, 3) and the readout's pause word (-0.06 ns, 3). The front end's state arrays now give their response as a vote of three copies instead of a second decode, which took the worst slack of the tree before this round's last changes from -1.96 ns (commit 5165a20) to -0.75 ns. Four attempts were made in all. Whole-design runs of nearly the same RTL differ by more than 1 ns.
+* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 66edde0): -0.91 ns of worst setup slack and -16.96 ns of TNS over 57 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.25 ns (929,017 cells, 129,293 registers). The worst endpoints are ``u_record.desc_addr_parity_reg`` from the register file's descriptor base (-0.91 ns), ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-0.85 ns), the trigger's ``u_hit.hit_first_*`` registers from ``s3_seq_reg`` (-0.77 ns, 47 endpoints), the 9/7 error queue's count word from a context array's stage CE word (-0.55 ns, 3), the front end lanes' mean-square stage 3 (-0.38 ns, 3) and the readout's pause word (-0.06 ns, 3). The front end's state arrays now give their response as a vote of three copies instead of a second decode, which took the worst slack of the tree before this round's last changes from -1.96 ns (commit 5165a20) to -0.75 ns. Four attempts were made in all. Whole-design runs of nearly the same RTL differ by more than 1 ns. The record writer now registers DESC_BASE, with its own parity, before the descriptor address sum. ``make synth UNIT=crs_record`` then gives +0.32 ns of worst slack (``u_errq.u_wait_word``), with the descriptor address path no longer among its 200 worst endpoints, where it gave -0.10 ns (the planner's burst word) and +0.49 ns at ``desc_addr_parity_reg`` from the input ``desc_base`` before. ``crs_top`` was not synthesized again.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
 * Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.58 ns (TNS -6.35 ns) at ``u_hit.hit_first_end`` from the input ``cap_first_seq``, ``crs_capture`` by 0.85 ns (TNS -57.23 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.35 ns at the least (``crs_record``).
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).

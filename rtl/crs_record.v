@@ -313,6 +313,8 @@ module crs_record #(
   reg               desc_entry_bad_reg;
   wire [      15:0] desc_entry_next;
   wire              desc_entry_bad;
+  reg  [      23:0] desc_base_reg;
+  reg               desc_base_parity_reg;
   reg  [      31:0] desc_addr_reg;
   reg               desc_addr_parity_reg;
   wire [      31:0] desc_addr_next;
@@ -668,20 +670,24 @@ module crs_record #(
   assign desc_accept = desc_req && !desc_addr_bad && req_ready;
 
   // The descriptor address is formed in two stages, the ring entry from the voted DESC_PROD and
-  // then the address, because the vote, the sum and the parity do not fit one cycle. Each stage
-  // is registered with a parity bit. DESC_PROD, DESC_BASE and DESC_COUNT cannot change between
-  // the start of the check pass and the last descriptor burst, so a flip lasts one cycle in its
-  // stage. A flipped entry reaches the address a cycle later with fresh parity, so a failed entry
-  // check holds the descriptor request in its cycle and the next, and is reported once.
+  // the registered DESC_BASE, then the address, because the vote, the sum and the parity do not
+  // fit one cycle. Each stage is registered with parity. DESC_PROD, DESC_BASE and DESC_COUNT
+  // cannot change between the start of the check pass and the last descriptor burst, so a flip
+  // lasts one cycle in its stage. A flipped entry or base reaches the address a cycle later with
+  // fresh parity, so a failed first-stage check holds the descriptor request in its cycle and the
+  // next, and is reported once.
   assign desc_entry_next = desc_prod_count & desc_mask;
-  assign desc_entry_bad = ^{desc_entry_reg, desc_entry_parity_reg};
-  assign desc_addr_next = {desc_base[31:8], 8'd0} + {8'd0, desc_entry_reg, 8'd0};
+  assign desc_entry_bad = ^{desc_entry_reg, desc_entry_parity_reg} |
+      ^{desc_base_reg, desc_base_parity_reg};
+  assign desc_addr_next = {desc_base_reg, 8'd0} + {8'd0, desc_entry_reg, 8'd0};
   assign desc_check_bad = desc_entry_bad || ^{desc_addr_reg, desc_addr_parity_reg};
   assign desc_addr_bad = desc_check_bad || desc_entry_bad_reg;
 
   always @(posedge clk) begin
     desc_entry_reg        <= desc_entry_next;
     desc_entry_parity_reg <= ^desc_entry_next;
+    desc_base_reg         <= desc_base[31:8];
+    desc_base_parity_reg  <= ^desc_base[31:8];
     desc_addr_reg         <= desc_addr_next;
     desc_addr_parity_reg  <= ^desc_addr_next;
   end

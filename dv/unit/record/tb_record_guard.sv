@@ -816,6 +816,35 @@ module tb_record_guard;
         wait_idle("check_desc");
       end
 
+      // A flipped descriptor base while the descriptor is requested. It reaches the address a
+      // cycle later with fresh parity, so the request waits two cycles, with one report.
+      "check_base": begin
+        a = make_event(101, 1'b0, 20);
+        take_slot(1'b0);
+        start_event(a);
+        record_q.push_back(a);
+        fork
+          begin
+            send_payload(a, a.words.size(), 1'b1);
+            readout_end(a);
+          end
+          send_features(a, 64);
+        join
+        fork
+          send_result(a);
+          begin
+            @(negedge clk);
+            while (!u_dut.desc_req) @(negedge clk);
+            u_dut.desc_base_reg[3] = !u_dut.desc_base_reg[3];
+          end
+        join
+        want_mem.push_back(`CRS_MEM_CTL_PAYLOAD);
+        want_addr.push_back(1);
+        want_ue++;
+        want_clears++;
+        wait_idle("check_base");
+      end
+
       default: check(0, {"unknown scenario ", scenario});
     endcase
   endtask
