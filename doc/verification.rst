@@ -455,7 +455,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - ``capture_drain_hold``: 11 events, the oldest first frame at a start 3,995 frames, 61,290 checks of ``rd_pause`` between readouts. ``capture_short_frames``: both windows behind 3,500 one-word frames ended flagged on their age, each with one report of ID 57 address 2 and one UE count, and the events after them were exact. ``capture_field_copies``: 6 flips of a running slot's copies and 6 of a queued slot's copies each ended that slot's readout by the clear with one report and one UE count, 18 pause word flips gave 18 ``tmr_fix`` pulses, and 12 flips of a registered comparison each ended the readout with one report of ID 57 address 1 and one UE count (``make test``)
      - a window is never read after its ring has overwritten it, and a flip never changes a later event, the protocol, or holds the block
    * - Upsets in the control registers, one flipped bit of one register per event at a random cycle, under back-to-back events with payload backpressure, 200 events on each of seeds 101 to 103
-     - On the final tree ``top_control_s1``, ``_s3``, ``top_control_data_s1``, ``_s2``, the four front-end data lines and the seven trigger settings lines pass, with every record that differs from the model inside the scope of a flip that allows it, no silent difference and no hang. With the current register table ``top_control_s2`` passes and ``_s4`` fails on a flip of ``u_record.u_pay_fifo.skid_ue`` that flags a record (Known issues). One run each with ``scripts/run_tests.py``
+     - On the final tree ``top_control_s1``, ``_s3``, ``top_control_data_s1``, ``_s2``, the four front-end data lines and the seven trigger settings lines pass, with every record that differs from the model inside the scope of a flip that allows it, no silent difference and no hang. On commit c652789, which put the payload skid's UE marks in a TMR word, ``top_control_s2`` (197 records judged, 72 TMR copy flips, all exact) and ``_s4`` (199 records judged, none silent, none hung) pass, and the other lines were not run again on it. No control test ran after the descriptor base register was added, which changes the table and so the draws. One run each with ``scripts/run_tests.py``
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
    * - Upsets at random words of random memories and TMR words under back-to-back events with payload backpressure, after a flip in every word of every memory at the reset SCRUB_INTERVAL
      - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (Known issues)
@@ -587,7 +587,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The read stages of every ``crs_ram_secded`` are TMR words (``edac_stage``), after flips of the plain ``sc2_ce_reg`` of a flop array's scrub stage gave unflagged feature and descriptor differences in the control tests and a flip of ``s2_user_reg`` a hang. Unflagged differences seen in runs of the control tests on earlier RTL of this round (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``, descriptor word 1 of two events with the time field 1,264 ticks off, and two descriptor differences with one trigger fewer than the model in ``top_control_s3``) were not reproduced by replays of the registers flipped near them (200 to 300 flips each) and were not traced. The final runs of ``top_control_s1`` to ``_s3`` gave none.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
 * A flip of one compared trigger setting (the window length, pretrigger, coincidence window, coincidence count, hold-off or their copy) is found in its own cycle. The word then at the hit stage and the word in the next cycle are turned away, the candidate is cancelled without a CAND_EXPIRED count, UE is counted and ID 23 is logged. The control tests tell the model of a failed check in the port cycle after the flip, ahead of that cycle's word. ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count``, ``_holdoff``, ``_w_s121`` and ``_copy`` and ``top_control_trigger_check`` pass. The P = 0 case of the rule is not run at the top level, because the control tests use P = 128, and the interface specification does not say what a failed trigger check does to RETRIGGERS and CAND_EXPIRED.
-* ``top_control_s4`` (seed 4103) fails because a flip of ``u_record.u_pay_fifo.skid_ue``, a control register without a check (listed below), at trigger 8 flags the record of trigger 7 WINDOW_UE and unclassified, where the rule asks for an exact record. ``top_control_s2`` (seed 102) draws the same register with earlier tables and fails the same way, and passes with the current one.
+* On commit c652789 neither ``top_control_s2`` nor ``top_control_s4`` flips a copy of the payload skid's UE word (``u_record.u_pay_fifo.u_skid_ue_word``), because its copies changed which register each seed draws. Its copies are flipped in ``record_tmr``, which requires every record exact and one TMR_FIX count per flip.
 * On the tree with the front end's both-settings mend (since taken back), ``top_control_data_s1`` failed because a flip of bit 20 of the 9/7 engine's data register ``u_dwt97.u_path.u_lift_a.base2_reg`` at cycle 56397 changed the records of two events (triggers 6 and 7, the log2 ratio word 24 of both), where a data register may change only the event that holds its data. No path from that register to a second event was found in ``crs_dwt97_lift.v``, ``crs_dwt97_path.v`` and ``crs_dwt97.v``. The register holds the odd input of one slot for one cycle, so a flip changes the lifting results of that slot only, and they reach the slot's outputs, the context word of its channel and level and the level queue. The next event's first slot clears the written flags, so that event reads its contexts as zero until it writes them, and its level state starts empty, so it reads a queue entry only after its own push has been written. An event's last step comes by schedule frame W + 20 and its last context write 14 cycles later, well before the next first slot after frame W + 80. ``dwt97_data_flip`` flipped bit 20 in 16 events: the 4 mid-window flips changed their own events, the flips at an event's last and first steps and in the drain changed none, and every other event was bit-exact. ``top_control_data_lift_a`` flipped a random bit of the register in 60 events (bit 20 in four of them): 22 records differed from the model, each in the scope of its own flip, 36 flips changed nothing, 2 fell on dropped triggers, and no flip changed a second record. The old tree (commit fad2e8a) was rerun with ``top_control_data_s1`` cut to 12 events and gave the same two records, trigger 6 changed in four fields of word 24 and trigger 7 by 1 in its low field (f9a4 for f9a3). With that one flip left out and every draw the same, trigger 6 was equal to the model and trigger 7 differed by the same 1, so the flip changed only trigger 6. The judge put trigger 7 on it because it was the latest flip whose scope held trigger 7. The cause of trigger 7's difference on that tree was not traced, and the feature unit's band energy and ratio path was not read for it. On the final tree the seed of ``top_control_data_s1`` draws other registers and the test passes. Before the judge was scoped, single flips of the 5/3 read stages ``u_dwt53.u_level1.s2_data_reg`` and ``u_level24.s2_data_reg`` changed the payload of the event in the transform, which the design description allows for a read stage.
 * The control test judges a record flagged when it carries an accepted flag with UNCLASSIFIED and class 15, even when its trigger fields differ from the model, so a lost trigger inside a span of FE_UE records after trigger check failures is seen only when the span ends (80 events later on seed 4103 before the model was told of compared-setting failures).
 * Four fresh seeds each of ``top_control_s1`` (4101 to 4104) and ``top_control_data_s1`` (4201 to 4204) were run once on commit 5165a20. 4101, 4102, 4104, 4201, 4203 and 4204 passed with no silent difference and no hang. 4103 lost a trigger after a flip of ``u_trigger.coinc_window_reg`` that the model was not told of (the testbench now tells it) and is kept as ``top_control_s4``. 4202 read DESC_PROD wrong after a flip of the AXI4-Lite read data register, which is now a TMR word, and is kept as ``top_control_data_s2``, which since then draws no flip of the read data. On the final tree with the scoped judge, ``top_control_s1``, ``_s3``, ``top_control_data_s1`` and the four front-end data lines pass, and ``top_control_s2`` fails as below (one run each with ``scripts/run_tests.py``). Three more seeds of each, 4105 to 4107 of the control test with the trigger's registers and 4205 to 4207 of the data test, 200 events each, were run once on commit 6445daa and passed with no record outside a flip's scope, no silent difference and no hang, and none drew a flip of ``u_record.u_pay_fifo.skid_ue``. Being passes, they are not kept in the tests list.
@@ -604,7 +604,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``make synth`` and ``make gate-top`` of ``crs_top`` were not run with the front end's conditioning under both settings, so the figures of ``crs_top`` below are of the tree without it (commit 66edde0). ``tb_top``'s ``reset_x``, built as ``make gate-top`` builds it but with the RTL in place of the netlist, passes in the event-driven simulator, which resolves fewer unknowns to X than the netlist's cells do. ``make synth UNIT=crs_front_end`` gives a worst setup slack of +0.66 ns by ideal clocks, on a lane's high-pass stage from its snoop flag (``u_snoop``) to stage 3, and ``fe_sample`` and ``fe_ms`` are not among its 200 worst endpoints (all above +2.67 ns), because each lane selects its output from its own copy of the window's decision.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
-* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 66edde0): -0.91 ns of worst setup slack and -16.96 ns of TNS over 57 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.25 ns (929,017 cells, 129,293 registers). The worst endpoints are ``u_record.desc_addr_parity_reg`` from the register file's descriptor base (-0.91 ns), ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-0.85 ns), the trigger's ``u_hit.hit_first_*`` registers from ``s3_seq_reg`` (-0.77 ns, 47 endpoints), the 9/7 error queue's count word from a context array's stage CE word (-0.55 ns, 3), the front end lanes' mean-square stage 3 (-0.38 ns, 3) and the readout's pause word (-0.06 ns, 3). The front end's state arrays now give their response as a vote of three copies instead of a second decode, which took the worst slack of the tree before this round's last changes from -1.96 ns (commit 5165a20) to -0.75 ns. Four attempts were made in all. Whole-design runs of nearly the same RTL differ by more than 1 ns.
+* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 66edde0): -0.91 ns of worst setup slack and -16.96 ns of TNS over 57 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.25 ns (929,017 cells, 129,293 registers). The worst endpoints are ``u_record.desc_addr_parity_reg`` from the register file's descriptor base (-0.91 ns), ``u_capture.u_readout.track_parity_reg`` from ``fseq_after_reg`` (-0.85 ns), the trigger's ``u_hit.hit_first_*`` registers from ``s3_seq_reg`` (-0.77 ns, 47 endpoints), the 9/7 error queue's count word from a context array's stage CE word (-0.55 ns, 3), the front end lanes' mean-square stage 3 (-0.38 ns, 3) and the readout's pause word (-0.06 ns, 3). The front end's state arrays now give their response as a vote of three copies instead of a second decode, which took the worst slack of the tree before this round's last changes from -1.96 ns (commit 5165a20) to -0.75 ns. Four attempts were made in all. Whole-design runs of nearly the same RTL differ by more than 1 ns. The record writer now registers DESC_BASE, with its own parity, before the descriptor address sum. ``make synth UNIT=crs_record`` then gives +0.32 ns of worst slack (``u_errq.u_wait_word``), with the descriptor address path no longer among its 200 worst endpoints, where it gave -0.10 ns (the planner's burst word) and +0.49 ns at ``desc_addr_parity_reg`` from the input ``desc_base`` before. ``crs_top`` was not synthesized again.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
 * Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.14 ns (TNS -8.00 ns) at ``u_hit.hit_first_end_next`` from the input ``cap_first_seq``, ``crs_capture`` by 0.85 ns (TNS -57.23 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.35 ns at the least (``crs_record``).
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
@@ -622,7 +622,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A stall seed of ``make traffic`` needs enough impacts after STALL_AFTER to fill 16 descriptors and the payload ring on both instances. A check run with 25 impacts per instance (``scripts/shard_run.py --mode traffic --events 25 --seeds "" --stall-seeds 3``) failed because instance 2 had neither TRUNCATED nor DROP_DESC when its last impact had rung out, and a stall seed at the default 100 impacts was not run.
 * Seeds other than 1 of the upset scale scenario were not run on this RTL. On the last build they ran on, seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) of ``+sweep=0 +events=64`` failed for causes not traced.
 
-* Left without a check, each named in the design description: the front end's error queue entries and registered error port; ``u_record.u_pay_fifo.skid_ue``, the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results and push marks of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg``) and of the planner (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``), whose flip gives the check's own flagged outcome or adds or loses one TMR_FIX count. The readout's results were voted in one-bit TMR words on a trial tree, where ``make synth UNIT=crs_capture`` fell from -0.64 to -1.28 ns, so they were left plain.
+* Left without a check, each named in the design description: the front end's error queue entries and registered error port; the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results and push marks of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg``), of the planner (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``) and of the record writer (``desc_entry_bad_reg``, the register check reports ``stage_*_reg`` and the W data check results ``u_axi_writer.w_check_*_reg``). A flip of one of them gives the check's own flagged outcome, holds a request for one cycle, or adds, loses or misaddresses one report or count. The readout's results were voted in one-bit TMR words on a trial tree, where ``make synth UNIT=crs_capture`` fell from -0.64 to -1.28 ns, so they were left plain.
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
