@@ -804,7 +804,7 @@ Every memory word carries a (64,56) or smaller Hsiao SECDED code, and every TMR 
    * - Double-bit error in any other memory (transform, coder, FIFO, feature or descriptor state)
      - The record of the event that used the word is flagged WINDOW_UE and unclassified, UE counted and raised.
    * - Failed control check of the trigger
-     - The open candidate is cancelled and no trigger is taken for P frames. Every window that reaches back to the failure is flagged FE_UE and unclassified, as after a front-end UE, and so is a trigger taken in the failure's cycle. Slots already held are not affected. UE counted and raised, entry logged with memory ID 23.
+     - The open candidate is cancelled and no trigger is taken for P frames. The cancelled candidate is counted in neither CAND_EXPIRED nor RETRIGGERS. The failure ends the hold-off of the latest trigger, so a candidate that opens after the P frames is a trigger even where that hold-off would still run. Every window that reaches back to the failure is flagged FE_UE and unclassified, as after a front-end UE, and so is a trigger taken in the failure's cycle. Slots already held are not affected. UE counted and raised, entry logged with memory ID 23.
    * - Failed control check of the capture readout
      - The readout is ended by the record writer's event clear and its record is written ABORTED. Events still queued are read as usual. UE counted and raised, entry logged with memory ID 39, address 1.
    * - Failed control check of the capture writer or its poison table
