@@ -51,7 +51,7 @@ Applies of new settings are driven by three tests. ``top_apply_ringing`` keeps a
 
 ``top_queue_upset_s1`` to ``top_queue_upset_s6`` flip the event-data queues, one memory each: the 5/3 output queue, the 9/7 queues, the two payload FIFO halves and the descriptor buffers of slot 0 and slot 1. Events come in pairs 420 frames apart under payload backpressure, and 300 frames apart for the slot 1 buffer, so that the second event of a pair may trigger while the first still holds slot 0. The testbench watches the write and read ports of the memory's wrappers and flips a word at the negedge after its write, one bit in an event from the third on and two bits in an event at least two later. A transform, coder or FIFO word is taken while its event is read out past frame 160, so that it holds that event's data, and a descriptor buffer word from the feature words 10 to 25 after the event's readout, owned by the event that the capture last started in that slot. The descriptor buffers' writes are watched on every cycle, and the test requires at least three readouts in the buffer's slot. The flipped word must be read by its user before it is rewritten, which the design description states for the FIFOs and for the 9/7 queues (a push never overwrites a value not yet consumed). A flip that fails this fails a check and is made again on another word, up to four times. The test fails when its single or its double flip was never made and read, and its bounds on CE, UE, flagged records and log entries count only the flips made. The double flip's record must be flagged WINDOW_UE and unclassified with class 15, and every other record must match the model bit for bit. The interface specification lets the scrubber read a flipped word before or after its user, so the counts are bounded, not exact. CE must be 1 or 2, because a scrub read and a user read before the write-back both count. UE must be the user reads seen at the port plus between ``T / ((DEPTH + 3) x SCRUB_INTERVAL)`` and ``T / ((DEPTH - 3) x SCRUB_INTERVAL) + 1`` scrub reads, ``T`` being the cycles from the flip until the word is rewritten (three saved credits can bring two scrub reads of one word closer by three intervals). Every log entry must name the memory and a flipped word's address with the UE bit of its flip, and without overflow the entries must add up to CE and UE. The specification does not say whether an uncorrectable word that the scrubber finds after its event stopped using it, and that is rewritten unread, flags a record, so a double flip that is rewritten unread may add one flagged record, and the test reports it as a failed check.
 
-``top_control_s1`` to ``top_control_s3`` flip one bit of one control register in every event, on seeds 101 to 103, with 200 events each (``+events`` sets the count, and ``+events=2000`` is the longer run outside CI). Each line takes about three minutes. Impacts come 340 frames apart at W = 256, P = 128 and a hold-off of 264 frames, with a 16-tree bank and the memory model stalling AW in 55 percent and W in 80 percent of cycles, so the readout pauses on the payload FIFO's high-water mark. The flip falls at a random cycle between the event's onset and the next one. The register is drawn from one table, ``dv/top/tb_top_control_table.svh``, and from the TMR words, whose copies register themselves at time 0. ``scripts/gen_control_table.py`` writes the table from the design description's register tables, with the few names of ``dv/top/control_extra.txt``, and matches every name, wildcard and instance against the flops of the elaborated ``crs_top`` that ``scripts/list_flops.py`` lists. Each flop that is neither a TMR copy nor a memory word and that no row names is listed at the end of the table, and the control tests fail while any is listed, so a unit that the description leaves out is found. ``make control-table`` fails when the committed table is not the generated one. A TMR word is drawn in one event of three and a table row otherwise. The correction pulses of the TMR words are drawn together as one row in one table draw of 20, and each may move TMR_FIX by one. A TMR copy is flipped through the copy hooks of ``crs_tb_arrays.sv`` and every other register by a hierarchical write from the testbench between clock edges. The trigger's rows are drawn only with ``+trigger``, which the three lines set. A flip that fails the trigger's control check is told to the model 24 cycles ahead, with the port cycle of the word that will be in the hit stage. A parity flip in the feature unit suspends the feature checkers until the cycle after the next event clear and fails when no clear comes within 16 cycles. ``top_control_data_s1`` flips one data register (the description's data rows and tables with bit counts) in each of 200 events, suspends the feature checkers until the vector of the next readout has been sent, and requires no hang and every record that no flip could reach equal to the model.
+``top_control_s1`` to ``top_control_s3`` flip one bit of one control register in every event, on seeds 101 to 103, with 200 events each (``+events`` sets the count, and ``+events=2000`` is the longer run outside CI). Each line takes about three minutes. Impacts come 340 frames apart at W = 256, P = 128 and a hold-off of 264 frames, with a 16-tree bank and the memory model stalling AW in 55 percent and W in 80 percent of cycles, so the readout pauses on the payload FIFO's high-water mark. The flip falls at a random cycle between the event's onset and the next one. The register is drawn from one table, ``dv/top/tb_top_control_table.svh``, and from the TMR words, whose copies register themselves at time 0. ``scripts/gen_control_table.py`` writes the table from the design description's register tables, with the few names of ``dv/top/control_extra.txt``, and matches every name, wildcard and instance against the flops of the elaborated ``crs_top`` that ``scripts/list_flops.py`` lists. Each flop that is neither a TMR copy nor a memory word and that no row names is listed at the end of the table, and the control tests fail while any is listed, so a unit that the description leaves out is found. ``make control-table`` fails when the committed table is not the generated one. A TMR word is drawn in one event of three and a table row otherwise. The correction pulses of the TMR words are drawn together as one row in one table draw of 20, and each may move TMR_FIX by one. A TMR copy is flipped through the copy hooks of ``crs_tb_arrays.sv`` and every other register by a hierarchical write from the testbench between clock edges. The trigger's rows are drawn only with ``+trigger``, which the three lines set. A flip that fails the trigger's control check is told to the model 24 cycles ahead, with the port cycle of the word that will be in the hit stage. ``top_control_trig_pmin`` first checks that a commit of P = 0 is refused and then runs at P = 128, the lowest pretrigger WINDOW takes. It flips each of the six compared trigger settings three times: with a first candidate open, with a retrigger candidate open in a hold-off, and in a hold-off with no candidate open, followed by a second impact P + 16 frames after the flip, inside the hold-off that the failure ends. The test waits for each trigger state in the model. After each flip UE must grow by one, the log must hold exactly one uncorrectable entry with ID 23 and address 0, and RETRIGGERS and CAND_EXPIRED must equal the model's. Records and the other counters are judged as in the control tests. A parity flip in the feature unit suspends the feature checkers until the cycle after the next event clear and fails when no clear comes within 16 cycles. ``top_control_data_s1`` flips one data register (the description's data rows and tables with bit counts) in each of 200 events, suspends the feature checkers until the vector of the next readout has been sent, and requires no hang and every record that no flip could reach equal to the model.
 
 .. list-table::
    :header-rows: 1
@@ -584,7 +584,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The control tests' register table names every flop of the elaborated ``crs_top`` that is neither a TMR copy nor a memory word (``CTL_UNCOVERED`` is 0, ``make control-table``). The registers of ``crs_ram_secded`` and ``crs_err_log`` are named relative to each module and expanded onto every instance, and a register that holds both checked control bits and data, such as the 5/3 output queue entries, is drawn field by field. The 9/7 engine's context write and output stages (``u_to_write``, ``u_to_out``) are drawn as parity-checked control state although 624 of their bits are data, so a flip of one of those bits in the control tests could give an unflagged difference in the event in flight that the test blames on control state. The control tests require every record that differs from the reference model to lie in the scope of a flip that allows it. A TMR copy flip, a single flip of a register with check bits, an outvoted lane flip and a flip of a control register without a check leave every record exact. A data register without a check, and a memory wrapper's read stage outside the front end, may change one record, that of the event whose window holds the flipped frame (front end, trigger, capture write address) or of an event between its trigger and its record (later units, for which the design description names no owner). A failed check may only flag the events in flight and the next trigger, widened for the trigger check and the capture writer as the interface specification (Errors) gives. The events in flight and the next trigger are the testbench's reading, not statements of the specification.
 * The read stages of every ``crs_ram_secded`` are TMR words (``edac_stage``), after flips of the plain ``sc2_ce_reg`` of a flop array's scrub stage gave unflagged feature and descriptor differences in the control tests and a flip of ``s2_user_reg`` a hang. Unflagged differences seen in runs of the control tests on earlier RTL of this round (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``, descriptor word 1 of two events with the time field 1,264 ticks off, and two descriptor differences with one trigger fewer than the model in ``top_control_s3``) were not reproduced by replays of the registers flipped near them (200 to 300 flips each) and were not traced. The final runs of ``top_control_s1`` to ``_s3`` gave none.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
-* A flip of one compared trigger setting (the window length, pretrigger, coincidence window, coincidence count, hold-off or their copy) is found in its own cycle. The word then at the hit stage and the word in the next cycle are turned away, the candidate is cancelled without a CAND_EXPIRED count, UE is counted and ID 23 is logged. The control tests tell the model of a failed check in the port cycle after the flip, ahead of that cycle's word. ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count``, ``_holdoff``, ``_w_s121`` and ``_copy`` and ``top_control_trigger_check`` pass. The P = 0 case of the rule is not run at the top level, because the control tests use P = 128, and the interface specification does not say what a failed trigger check does to RETRIGGERS and CAND_EXPIRED.
+* A flip of one compared trigger setting (the window length, pretrigger, coincidence window, coincidence count, hold-off or their copy) is found in its own cycle. The word then at the hit stage and the word in the next cycle are turned away, the candidate is cancelled without a count in CAND_EXPIRED or RETRIGGERS, the hold-off ends, UE is counted and ID 23 is logged. The control tests tell the model of a failed check in the port cycle after the flip, ahead of that cycle's word. ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count``, ``_holdoff``, ``_w_s121`` and ``_copy`` and ``top_control_trigger_check`` pass. P = 0, for which the design description lets the second word through, cannot be set at the top level, because WINDOW takes P from 128 and ``top_control_trig_pmin`` finds a commit of P = 0 refused, so that case is run by no top-level test. ``top_control_trig_pmin`` fails (one run with ``scripts/run_tests.py``, seed 131). In all 18 cases UE grew by one, the log held one uncorrectable entry with ID 23 and address 0, CAND_EXPIRED equalled the model's and every record lay in the scope of its flip. In each of the six cases with a retrigger candidate open the model counted one retrigger more than the block and flagged the record of the hold-off's event RETRIGGER, which the block did not. The test calls the flip hook after a falling edge, where the cycle count already reads one higher than where the control tests call it, so the model may be told of the failure one word late and count a qualification from a word that the block turned away. That cause was not confirmed by a run.
 * ``top_control_s2`` (seed 102, trigger 64) and ``top_control_s4`` (seed 4103) fail because a flip of ``u_record.u_pay_fifo.skid_ue``, a control register without a check (listed below), flags the record of trigger 64, and of trigger 160 of seed 4103, WINDOW_UE and unclassified, where the rule asks for an exact record.
 * On the tree with the front end's both-settings mend (since taken back), ``top_control_data_s1`` failed because a flip of bit 20 of the 9/7 engine's data register ``u_dwt97.u_path.u_lift_a.base2_reg`` at cycle 56397 changed the records of two events (triggers 6 and 7, the log2 ratio word 24 of both), where a data register may change only the event that holds its data. The cause was not traced, and on the final tree the seed draws other registers and the test passes. Before the judge was scoped, single flips of the 5/3 read stages ``u_dwt53.u_level1.s2_data_reg`` and ``u_level24.s2_data_reg`` changed the payload of the event in the transform, which the design description allows for a read stage.
 * The control test judges a record flagged when it carries an accepted flag with UNCLASSIFIED and class 15, even when its trigger fields differ from the model, so a lost trigger inside a span of FE_UE records after trigger check failures is seen only when the span ends (80 events later on seed 4103 before the model was told of compared-setting failures).

@@ -2520,3 +2520,11 @@ uint32_t crs_model_undecided_hit_count(const crs_model_t *m)
 {
     return m->undecided_hits;
 }
+
+int crs_model_trigger_state(const crs_model_t *m)
+{
+    int holding = m->have_trigger && m->seq >= m->holdoff_t0 && m->seq < m->holdoff_t0 + m->holdoff_len;
+
+    return m->candidate_open | (m->candidate_open && m->candidate_retrigger) << 1 | holding << 2 |
+           triggering_allowed(m) << 3;
+}

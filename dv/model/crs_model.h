@@ -248,6 +248,8 @@ uint32_t crs_model_mean_square(const crs_model_t *m, int channel);
  * taken with such a channel in doubt are compared without their
  * threshold-dependent features and classification */
 uint32_t crs_model_undecided_hit_count(const crs_model_t *m);
+/* bit 0 candidate open, 1 it is a retrigger candidate, 2 hold-off running, 3 triggering allowed */
+int crs_model_trigger_state(const crs_model_t *m);
 int crs_model_generation(const crs_model_t *m);
 
 /* fill feature entries 56 to 62 from the 9/7 energies (0 in them while disabled) */

@@ -157,6 +157,11 @@ int crs_model_undecided_hits(void *handle)
     return (int)crs_model_undecided_hit_count(model(handle));
 }
 
+int crs_model_trigger_state_now(void *handle)
+{
+    return crs_model_trigger_state(model(handle));
+}
+
 #ifdef __cplusplus
 }
 #endif

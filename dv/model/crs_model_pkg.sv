@@ -159,6 +159,10 @@ package crs_model_pkg;
   // it is 0 the model's trigger list is exact
   import "DPI-C" function int crs_model_undecided_hits(input chandle m);
 
+  // the trigger as the model stands: bit 0 a candidate is open, bit 1 it is a retrigger candidate, bit 2 a
+  // hold-off runs, bit 3 triggering is allowed
+  import "DPI-C" function int crs_model_trigger_state_now(input chandle m);
+
   // ADC stream file from crs_gen.py: one call per cycle, returns 1 with the
   // cycle's port values, 0 at the end, -1 on an error
   import "DPI-C" function chandle crs_adc_open(input string path);

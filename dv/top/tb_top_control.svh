@@ -847,6 +847,124 @@
                     `CTL_UNCOVERED));
   endtask
 
-  `define CRS_CONTROL_TESTS `CRS_TEST(control) `CRS_TEST(control_data) `CRS_GUARD_TESTS
+  // Compared trigger settings flipped at the lowest P a commit can apply, each in three trigger states: a first
+  // candidate open, a retrigger candidate open in a hold-off, and a hold-off with no candidate, followed by a
+  // second impact that would have been a retrigger. P = 0 is outside WINDOW's range and must be refused.
+  localparam int TRIG_SPACING = 700;
+  localparam int TRIG_QUIET = 90;
+  string trig_case_name[3] = '{"candidate open", "retrigger candidate open", "hold-off without a candidate"};
 
-  `define CRS_CONTROL_NAMES {"control control_data ", `CRS_GUARD_NAMES}
+  function automatic bit trig_case_met(int case_index, int state);
+    case (case_index)
+      0: return state[0] && !state[1] && !state[2];
+      1: return state[1];
+      default: return state[2] && !state[0];
+    endcase
+  endfunction
+
+  // The model counts at the ADC port and the block about 27 cycles later, so a count that moved in the model
+  // around the read may be seen either way.
+  task automatic trig_counter_check(logic [17:0] address, string name, string where);
+    int earlier;
+    int later;
+    logic [31:0] seen;
+    void'(crs_model_reg_read(u0.model, int'(address), earlier));
+    repeat (64) @(posedge clk);
+    u0.read_ok(address, seen);
+    void'(crs_model_reg_read(u0.model, int'(address), later));
+    check(int'(seen) == earlier || (earlier != later && int'(seen) >= earlier && int'(seen) <= later),
+          $sformatf("trig_pmin: %s after %s: expected %0d from the model%s, seen %0d", name, where, earlier,
+                    earlier != later ? $sformatf(" (%0d by the read)", later) : "", seen));
+  endtask
+
+  task automatic test_control_trig_pmin();
+    int compared[$];
+    bit refused;
+    logic [31:0] value;
+    longint unsigned onset;
+    int cases = 0;
+
+    ctl_build(1, 0);
+    foreach (ctl_registers[r])
+      if (ctl_registers[r].scope == CTL_TRIGGER && ctl_registers[r].kind == CTL_COMPARED) compared.push_back(r);
+    check(compared.size() == 6, $sformatf("trig_pmin: %0d compared settings in the table, expected 6", compared.size()));
+
+    ctl_bring_up();
+    u0.set_window(CTL_W, 0);
+    u0.commit(refused);
+    check(refused, "trig_pmin: a commit of P = 0 was applied, expected refused (P 128 to 1024)");
+    u0.read_check(REG_COMMIT, "COMMIT");
+    u0.set_window(CTL_W, CTL_P);
+    u0.commit_ok();
+    pop_errlog();
+    errlog_entries.delete();
+
+    ctl_segment_start = u0.cycle;
+    hwm_cycles = 0;
+    ctl_running = 1;
+    fork
+      ctl_watch_stall();
+    join_none
+
+    onset = u0.u_adc.frame + CTL_LEAD;
+    foreach (compared[i]) begin
+      ctl_forced = compared[i];
+      for (int c = 0; c < 3; c++) begin
+        string where = $sformatf("%s with %s", ctl_registers[compared[i]].name, trig_case_name[c]);
+        int state = 0;
+        bit met = 0;
+        longint unsigned give_up = onset + (c == 2 ? 200 : 120);
+        longint unsigned earliest = onset + (c == 2 ? TRIG_QUIET : 0);
+        int ue_before;
+
+        u0.read_ok(CNT_UE, value);
+        ue_before = int'(value);
+        u0.u_adc.add_impact(onset, 4000.0, $urandom_range(15), c == 0 ? 4 : 1, c == 1 ? 25.0 : 6.0, 6.0);
+        while (u0.u_adc.frame < earliest) @(posedge clk);
+        while (!met && u0.u_adc.frame < give_up) begin
+          @(negedge clk);
+          state = crs_model_trigger_state_now(u0.model);
+          met = trig_case_met(c, state);
+        end
+        check(met, $sformatf("trig_pmin: %s never came about by frame %0d", where, give_up));
+        if (met) begin
+          longint unsigned flip_frame = u0.u_adc.frame;
+          ctl_flip(cases);
+          cases++;
+          $display("trig_pmin: %s, model state %0h, frame %0d", where, state, flip_frame);
+          // a candidate that opens after the P frames inside the ended hold-off
+          if (c == 2) u0.u_adc.add_impact(flip_frame + CTL_P + 16, 3000.0, $urandom_range(15), 1, 6.0, 6.0);
+        end
+
+        onset += longint'(TRIG_SPACING);
+        while (u0.u_adc.frame + 40 < onset) @(posedge clk);
+        trig_counter_check(CNT_RETRIGGERS, "RETRIGGERS", where);
+        trig_counter_check(CNT_CAND_EXPIRED, "CAND_EXPIRED", where);
+        u0.read_ok(CNT_UE, value);
+        check(int'(value) - ue_before == 1,
+              $sformatf("trig_pmin: UE grew by %0d after %s, expected 1", int'(value) - ue_before, where));
+        pop_errlog();
+        check(errlog_entries.size() == 1 && errlog_entries[0].memory == 23 && errlog_entries[0].address == 0 &&
+              errlog_entries[0].uncorrectable,
+              $sformatf("trig_pmin: %0d log entries after %s, expected one uncorrectable entry of ID 23, address 0%s",
+                        errlog_entries.size(), where,
+                        errlog_entries.size() > 0 ? $sformatf(", first ID %0d address %0d UE %0d",
+                                                              errlog_entries[0].memory, errlog_entries[0].address,
+                                                              errlog_entries[0].uncorrectable) : ""));
+        errlog_entries.delete();
+      end
+    end
+    ctl_close_segment();
+    ctl_running = 0;
+    u0.keep_verdicts = 0;
+
+    ctl_summary();
+    $display("trig_pmin: %0d flips, %0d records judged, %0d outside every flip's scope (%0d of them unflagged)",
+             cases, ctl_records, ctl_unexplained, ctl_silent);
+    check(cases == 3 * compared.size(), $sformatf("trig_pmin: %0d of %0d cases run", cases, 3 * compared.size()));
+    check(ctl_records >= compared.size(), $sformatf("trig_pmin: %0d records for %0d cases", ctl_records, cases));
+  endtask
+
+  `define CRS_CONTROL_TESTS `CRS_TEST(control) `CRS_TEST(control_data) `CRS_TEST(control_trig_pmin) `CRS_GUARD_TESTS
+
+  `define CRS_CONTROL_NAMES {"control control_data control_trig_pmin ", `CRS_GUARD_NAMES}
