@@ -643,9 +643,14 @@ These cases come from top-level tests that drive only the block's ports. The rec
      - A flip of one of the trigger's compared settings (window length, pretrigger, coincidence window and count, hold-off, their copy) acts on the word at the hit stage in the cycle before the compare reports it, so the word can open a candidate or take or miss a trigger, and a due bit formed from a wrong coincidence window can count a false CAND_EXPIRED.
      - high
      - A settings mismatch turns away the word at the hit stage in the cycle of the flip and the next, and the candidate is neither expired nor frozen in those cycles (design description, Trigger). The control test tells the model of the failed check.
-     - ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count`` and ``_holdoff``, 30 flips each. ``top_control_trig_w_s121`` and ``top_control_trig_copy`` still fail by one RETRIGGERS count (verification plan, Known issues)
+     - ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count`` and ``_holdoff``, 30 flips each. ``top_control_trig_w_s121``, ``top_control_trig_copy`` and ``top_control_trigger_check`` also pass, with the model told of the failure in the port cycle after the flip
    * - 93
      - A trigger taken in the last frames before an ADC silence, whose threshold snapshot still waits for a word at the watchdog close (a qualification at a frame's last word, or in mid-frame, with one or two slots). The trigger pushes the slot to the capture only once the watchdog's fill has completed the snapshot, after the close, and the capture marked pads only at the close. The window's later frames were read from the frames after the silence while the record was flagged WATCHDOG.
      - high
      - The capture keeps the frame of the latest watchdog close and whether each slot's window was open then, and a slot pushed after the close with its WATCHDOG flag set is padded from that frame in the cycle after its push (design description, Capture buffer). The trigger's slot already stops capturing at the close, which ends its freezing of mean squares, and the event boundary comes back once the fill completes the snapshot, so the trigger is unchanged.
-     - ``capture_late_push`` (16 cases of one or two slots pushed in the silence or at a word of the next frame, samples against the testbench's own padding model), fails on the RTL before the mend and passes after it
+     - ``capture_late_push`` (16 cases of one or two slots pushed in the silence or at a word of the next frame, samples against the testbench's own padding model), fails on the RTL before the mend and passes after it. At the ports ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` (qualification at the frame's last word, in mid-frame, and with both slots capturing, words resuming 2 to 47 cycles after the watchdog) fail on the RTL before the mend and pass after it
+   * - 94
+     - A flip of one of the payload FIFO's skid UE marks, which had no check, marks a good payload word uncorrectable, so the record is flagged WINDOW_UE and unclassified where a control flip must leave it exact (seed 4103, trigger 160).
+     - medium
+     - The four marks are a TMR word (``u_record.u_pay_fifo.u_skid_ue_word``) written with each read response, and its corrections are counted in TMR_FIX.
+     - ``top_control_s4`` fails on the RTL before the mend, as ``top_control_s2`` did with an earlier register table, and both pass after it. ``record_tmr`` flips the word's copies and requires every record exact and one TMR_FIX count per flip

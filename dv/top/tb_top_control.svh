@@ -929,6 +929,8 @@
         check(met, $sformatf("trig_pmin: %s never came about by frame %0d", where, give_up));
         if (met) begin
           longint unsigned flip_frame = u0.u_adc.frame;
+          // the control test flips just after a rising edge, where the model's cycle count is that of the flip
+          @(posedge clk);
           ctl_flip(cases);
           cases++;
           $display("trig_pmin: %s, model state %0h, frame %0d", where, state, flip_frame);
