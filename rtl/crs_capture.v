@@ -337,6 +337,16 @@ module crs_capture (
     end
   end
 
+  // a watchdog close still on its way to the packer, which a push of the trigger may overtake
+  localparam DELAY_WD_BIT = 8;
+  wire [DELAY:0] wd_ahead;
+
+  generate
+    for (d = 0; d <= DELAY; d = d + 1) begin : g_wd_ahead
+      assign wd_ahead[d] = delay_flags[d][DELAY_WD_BIT];
+    end
+  endgenerate
+
   wire pk_copy_bad = {pk_flags_reg, pk_mask_reg, pk_group_reg} !=
       {delay_flags[DELAY], delay_mask[DELAY], delay_group[DELAY]};
 
@@ -553,6 +563,7 @@ module crs_capture (
       .closed_seq(closed_seq_reg),
       .write_idle((pend_reg == {CHANNELS{1'b0}}) & (stage_valid_reg == {MACROS{1'b0}})),
       .wd_close(wd_close),
+      .wd_ahead(|wd_ahead),
       .event_clear(event_clear),
       .guard_drop(guard_drop),
       .guard_drop_slot(guard_drop_slot),

@@ -31,6 +31,7 @@ module crs_capture_readout #(
     input [`CRS_SEQ_W-1:0] closed_seq,
     input                  write_idle,
     input                  wd_close,
+    input                  wd_ahead,
 
     // event clear, progress guard drop, and the writer's or poison table's failed check
     input event_clear,
@@ -450,6 +451,7 @@ module crs_capture_readout #(
   // after its push when the trigger has flagged it WATCHDOG. The pad waits a cycle so that the
   // push stays off the registered pad comparisons. Only one close can come between a take and
   // its push, because the fill ends long before the next one.
+  // A push that overtakes a close still in the packer's delay is padded at that close instead.
   reg [SEQ_W-1:0] close_seq_reg;
   reg close_parity_reg;
   wire [1:0] close_open;
@@ -507,7 +509,7 @@ module crs_capture_readout #(
       wire pushed_open = seq_before(cur_seq, pushed_end);
       wire taken = push && trig_slot == s;
       wire marked = wd_close && queued && !pad_valid_reg[s] && window_open;
-      wire late_pad = slot_watchdog[s] & close_open[s];
+      wire late_pad = slot_watchdog[s] & close_open[s] & ~wd_ahead;
       wire from_close = taken & ~wd_close & late_pad;
 
       assign pad_from_close[s] = from_close;
