@@ -203,15 +203,6 @@ module crs_front_end_lane (
   wire [ACC_W-1:0] rsp_main = (rsp_use_alt && !rsp_pending) ? rsp_acc_alt : rsp_acc;
   wire [ACC_W-1:0] rsp_alt = (rsp_use_alt || rsp_pending) ? rsp_acc_alt : rsp_acc;
 
-  // Both versions are computed from the held registers, and the take strobes select after the
-  // arithmetic, so that their vote stays off the adders.
-  wire [SAMPLE_W-1:0] state_x = r2_filter_snoop ? r3_data :
-                                r2_filter_hit ? r2_filter_x : filter_rsp_data[SAMPLE_W-1:0];
-  wire [ACC_W-1:0] acc = r2_filter_snoop ? r3_main_held[G3_W-1-:ACC_W] :
-                         r2_filter_hit ? r2_main_held[G12_W-1-:ACC_W] : rsp_main;
-  wire [ACC_W-1:0] acc_alt = r2_filter_snoop ? r3_alt_held[G3_W-1-:ACC_W] :
-                             r2_filter_hit ? r2_alt_held[G12_W-1-:ACC_W] : rsp_alt;
-
   wire [3:0] hp_shift = r2_main_held[SET_W-1-:4];
   wire [3:0] hp_shift_alt = r2_alt_held[SET_W-1-:4];
   wire [SET_W-5:0] r2_rest = r2_main_held[SET_W-5:0];
@@ -226,26 +217,75 @@ module crs_front_end_lane (
   wire [MS_W-1:0] ms_state = (ms_known && !restart) ? ms_known_value : r2_ms_min;
   wire [MS_W-1:0] ms_state_alt = (ms_known && !restart) ? ms_known_value : r2_ms_min_alt;
 
-  wire [ACC_W-1:0] acc_next;
-  wire [ACC_W-1:0] acc_next_alt;
+  // The high-pass step is formed for each source of the previous state (a stage 3 write of the
+  // same channel, the held hit, the array's response), and the snoop and hit flags pick after the
+  // adders, so that their fan-out stays off the carry chains. Both versions are computed, and the
+  // take strobes also select after the arithmetic.
+  wire [ACC_W-1:0] acc_snoop_main;
+  wire [ACC_W-1:0] acc_snoop_alt;
+  wire [ACC_W-1:0] acc_hit_main;
+  wire [ACC_W-1:0] acc_hit_alt;
+  wire [ACC_W-1:0] acc_rsp_main;
+  wire [ACC_W-1:0] acc_rsp_alt;
+
+  crs_front_end_high_pass u_high_pass_snoop (
+      .x_now(r2_data),
+      .x_prev(r3_data),
+      .acc(r3_main_held[G3_W-1-:ACC_W]),
+      .hp_shift(hp_shift),
+      .restart(restart),
+      .acc_next(acc_snoop_main)
+  );
+
+  crs_front_end_high_pass u_high_pass_snoop_alt (
+      .x_now(r2_data),
+      .x_prev(r3_data),
+      .acc(r3_alt_held[G3_W-1-:ACC_W]),
+      .hp_shift(hp_shift_alt),
+      .restart(restart),
+      .acc_next(acc_snoop_alt)
+  );
+
+  crs_front_end_high_pass u_high_pass_hit (
+      .x_now(r2_data),
+      .x_prev(r2_filter_x),
+      .acc(r2_main_held[G12_W-1-:ACC_W]),
+      .hp_shift(hp_shift),
+      .restart(restart),
+      .acc_next(acc_hit_main)
+  );
+
+  crs_front_end_high_pass u_high_pass_hit_alt (
+      .x_now(r2_data),
+      .x_prev(r2_filter_x),
+      .acc(r2_alt_held[G12_W-1-:ACC_W]),
+      .hp_shift(hp_shift_alt),
+      .restart(restart),
+      .acc_next(acc_hit_alt)
+  );
 
   crs_front_end_high_pass u_high_pass (
       .x_now(r2_data),
-      .x_prev(state_x),
-      .acc(acc),
+      .x_prev(filter_rsp_data[SAMPLE_W-1:0]),
+      .acc(rsp_main),
       .hp_shift(hp_shift),
       .restart(restart),
-      .acc_next(acc_next)
+      .acc_next(acc_rsp_main)
   );
 
   crs_front_end_high_pass u_high_pass_alt (
       .x_now(r2_data),
-      .x_prev(state_x),
-      .acc(acc_alt),
+      .x_prev(filter_rsp_data[SAMPLE_W-1:0]),
+      .acc(rsp_alt),
       .hp_shift(hp_shift_alt),
       .restart(restart),
-      .acc_next(acc_next_alt)
+      .acc_next(acc_rsp_alt)
   );
+
+  wire [ACC_W-1:0] acc_next = r2_filter_snoop ? acc_snoop_main :
+                              r2_filter_hit ? acc_hit_main : acc_rsp_main;
+  wire [ACC_W-1:0] acc_next_alt = r2_filter_snoop ? acc_snoop_alt :
+                                  r2_filter_hit ? acc_hit_alt : acc_rsp_alt;
 
   wire [G3_W-1:0] g3_next = {acc_next, ms_state, r2_rest};
   wire [G3_W-1:0] g3_next_alt = {acc_next_alt, ms_state_alt, r2_rest_alt};
