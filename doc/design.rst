@@ -1391,9 +1391,9 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_axi_writer.wdata_reg``, ``wdata_desc_reg``, ``wdata_slot_reg``, ``wdata_check_reg``
      - SECDED
      - Event data (Register protection). The check is made in the cycle WREADY takes the beat and reported a cycle later
-   * - ``u_axi_writer.w_check_ce_reg``, ``w_check_ue_reg``, ``w_check_desc_reg``, ``w_check_slot_reg`` (4 bits)
-     - None, formed again every cycle
-     - Reporting only. A flip can add, lose or misaddress one report of the W data check and its count, or flag the record of the slot named as WINDOW_UE
+   * - ``u_axi_writer.u_w_check`` (4 bits)
+     - TMR word written every cycle
+     - The W data check's result, kind and slot for one cycle. A flip would add, lose or misaddress one report of the check and its count, or flag the record of the slot named as WINDOW_UE
    * - ``u_axi_writer.bq_addr`` (4 by 32 bits)
      - None, data
      - The response addresses are reported only

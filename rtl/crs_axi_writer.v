@@ -122,14 +122,15 @@ module crs_axi_writer (
   wire [W_ENTRY_W-1:0] w_entry;
   wire                w_entry_ce;
   wire                w_entry_ue;
+  wire                w_check_ce_word;
+  wire                w_check_ue_word;
+  wire                w_check_desc_word;
+  wire                w_check_slot_word;
+  wire                w_check_fix;
   // verilator lint_off UNUSEDSIGNAL
   // the corrected entry and the flags carry all that the writer needs
   wire [W_CHECK_W-1:0] w_entry_syndrome;
   // verilator lint_on UNUSEDSIGNAL
-  reg                 w_check_ce_reg;
-  reg                 w_check_ue_reg;
-  reg                 w_check_desc_reg;
-  reg                 w_check_slot_reg;
 
   wire [         3:0] word_fix;
   wire [WQ_DEPTH-1:0] wq_fix;
@@ -325,30 +326,30 @@ module crs_axi_writer (
       .syndrome(w_entry_syndrome)
   );
 
-  // one check per beat, counted when the beat is taken
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      w_check_ce_reg <= 1'b0;
-      w_check_ue_reg <= 1'b0;
-    end else begin
-      w_check_ce_reg <= m_axi_wvalid && m_axi_wready && w_entry_ce;
-      w_check_ue_reg <= m_axi_wvalid && m_axi_wready && w_entry_ue;
-    end
-  end
+  // One check per beat, counted when the beat is taken. The result is voted, because a flip would
+  // flag a good record. Its slot and kind are cleared between beats, where the entry means nothing.
+  wire w_beat = m_axi_wvalid && m_axi_wready;
 
-  always @(posedge clk) begin
-    w_check_desc_reg <= w_entry[65];
-    w_check_slot_reg <= w_entry[64];
-  end
+  crs_tmr_word #(
+      .WIDTH(4),
+      .RESET(4'd0)
+  ) u_w_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({w_beat && w_entry_ce, w_beat && w_entry_ue, w_beat && w_entry[65], w_beat && w_entry[64]}),
+      .value({w_check_ce_word, w_check_ue_word, w_check_desc_word, w_check_slot_word}),
+      .fix(w_check_fix)
+  );
 
-  assign w_check_ce   = w_check_ce_reg;
-  assign w_check_ue   = w_check_ue_reg;
-  assign w_check_desc = w_check_desc_reg;
-  assign w_check_slot = w_check_slot_reg;
+  assign w_check_ce   = w_check_ce_word;
+  assign w_check_ue   = w_check_ue_word;
+  assign w_check_desc = w_check_desc_word;
+  assign w_check_slot = w_check_slot_word;
 
   assign word_fix[3] = |{wq_fix, bq_fix};
 
-  assign tmr_fix = |word_fix;
+  assign tmr_fix = |word_fix | w_check_fix;
 
   assign pay_ue_valid = w_load && (w_kind_reg == KIND_PAY) && pay_ue;
   assign pay_ue_slot = w_slot_reg;
