@@ -404,7 +404,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - no warning, no latch, loop, undriven or multiply driven net (``make lint``, ``make elab``)
      - none
    * - Mutants
-     - 33 deliberate one-line faults: 22 killed, 9 proved equal, 2 waived with their reasons (M010, M021), none survived, in ``make mutants`` of a ``.ci/run`` on a clean clone of commit d27dd60. The rows whose lines moved after that commit (M004, M006, M018, M028, M031, M034, M035) were run again alone (``scripts/mutants_run.py --only``) with the same outcomes
+     - 33 deliberate one-line faults: 22 killed, 9 proved equal, 2 waived with their reasons (M010, M021), none survived, in ``make mutants`` of a ``.ci/run`` on a clean clone of commit a9631e9, where M021 was gone because its line had moved. M021 was pointed at its new line and run again alone (``scripts/mutants_run.py --only M021``), and stays waived
      - every row killed or proved equal, at most two waived
    * - Formal proofs
      - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded), the progress guard's count, clear and drop (bounded, depth 32), all passing (``make formal``). No end-to-end progress bound of the readout and record path is proved
@@ -419,7 +419,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - every routed unit netlist proved equal, macros compared at their pins (``make equiv UNIT=...``)
      - each routed netlist equal to its RTL
    * - Gate-level run from X
-     - the synthesized ``crs_top`` of commit 66edde0 passes ``reset_x`` (159 checks, every control output known from reset), ``smoke`` (3,112), ``back_to_back`` with seed 3 (38,084), ``generated`` with seed 2 and six events (42,877) and ``netlist_upset`` (6,061) from X (``make gate-top``)
+     - the synthesized ``crs_top`` of commit e4f5ca9 passes ``reset_x`` (159 checks, every control output known from reset), ``smoke`` (3,112), ``back_to_back`` with seed 3 (38,084), ``generated`` with seed 2 and six events (42,877) and ``netlist_upset`` (6,061) from X (``make gate-top``)
      - one top-level test passes on the synthesized netlist, which leaves reset from X with every control output known
    * - Class agreement with the float64 pipeline
      - on the RTL not measured (``make full``). Reference model alone with 9/7 energies: 99.89 percent of 1,756 events from 2,000 generated (``make model-run EVENTS=2000``)
@@ -455,7 +455,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - ``capture_drain_hold``: 11 events, the oldest first frame at a start 3,995 frames, 61,290 checks of ``rd_pause`` between readouts. ``capture_short_frames``: both windows behind 3,500 one-word frames ended flagged on their age, each with one report of ID 57 address 2 and one UE count, and the events after them were exact. ``capture_field_copies``: 6 flips of a running slot's copies and 6 of a queued slot's copies each ended that slot's readout by the clear with one report and one UE count, 18 pause word flips gave 18 ``tmr_fix`` pulses, and 12 flips of a registered comparison each ended the readout with one report of ID 57 address 1 and one UE count (``make test``)
      - a window is never read after its ring has overwritten it, and a flip never changes a later event, the protocol, or holds the block
    * - Upsets in the control registers, one flipped bit of one register per event at a random cycle, under back-to-back events with payload backpressure, 200 events on each of seeds 101 to 103
-     - On the final tree ``top_control_s1``, ``_s3``, ``top_control_data_s1``, ``_s2``, the four front-end data lines and the seven trigger settings lines pass, with every record that differs from the model inside the scope of a flip that allows it, no silent difference and no hang. On commit c652789, which put the payload skid's UE marks in a TMR word, ``top_control_s2`` (197 records judged, 72 TMR copy flips, all exact) and ``_s4`` (199 records judged, none silent, none hung) pass, and the other lines were not run again on it. No control test ran after the descriptor base register was added, which changes the table and so the draws. One run each with ``scripts/run_tests.py``
+     - On the final RTL (``.ci/run`` on a clean clone of commit a9631e9) ``top_control_s1`` to ``_s4``, ``top_control_data_s1``, ``_s2``, ``top_control_data_lift_a``, the four front-end data lines, the seven trigger settings lines, ``top_control_trigger_check`` and ``top_control_trig_pmin`` pass, with every record that differs from the model inside the scope of a flip that allows it, no silent difference and no hang. One run each
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
    * - Upsets at random words of random memories and TMR words under back-to-back events with payload backpressure, after a flip in every word of every memory at the reset SCRUB_INTERVAL
      - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (Known issues)
@@ -464,16 +464,16 @@ Each row gives the latest run of the figure and names the make target that measu
      - 4 commits, none refused and none needing TRIG_EN cleared, 3 bank loads, 3 W changes (one applied while the event before it held its slot), 1 threshold and 3 P changes over 13 records, every record equal to the model and carrying the generation, W, P, bank and bank ID of its own set, STATUS.GENERATION equal to the applies counted. ``top_reconfig_scale_s1`` (``make test``). ``make reconfig`` was not run (Known issues)
      - every record carries its bank ID and is classified wholly by the old or the new set
    * - Line and branch coverage of ``rtl/*.v`` over every test, and the checkers' cover points
-     - 99.8 percent of lines, 99.8 percent of branches, 29 of 29 cover points hit (``make test``, in the ``.ci/run`` of this RTL)
+     - 99.7 percent of lines (3,742 of 3,755), 99.5 percent of branches (1,694 of 1,702), 29 of 29 cover points hit (``make test``, in the ``.ci/run`` on a clean clone of commit a9631e9)
      - 90 percent, every cover point
    * - CI run time
-     - 23 minutes on 8 cores, with the mutant step failed, and 40 minutes with layout runs beside it (``.ci/run``, CI run time)
+     - 51 minutes on 8 cores shared with layout, equivalence and netlist runs, with the mutant step failed on one row whose line had moved (``.ci/run`` on a clean clone of commit a9631e9, CI run time)
      - half an hour aimed at
 
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_front_end``, ``crs_regfile`` and ``crs_capture`` are of the RTL of commit 66edde0, and that of ``crs_trigger`` of commit 97ff1e6. The other rows were run on commit c8e8021, whose RTL of those units differs from that of commit 66edde0 only in one define of ``crs_defs.vh`` that they do not use. Every net of every layout was routed. ``crs_tree_walker`` was laid out alone. The equivalence jobs ran with the synthesized netlist among their hints, and for the larger units the hint ladder ran out of its share and the proof came from the search.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_front_end``, ``crs_regfile``, ``crs_capture``, ``crs_record`` and ``crs_trigger`` are of the final RTL (commit e4f5ca9). The other rows were run on commit c8e8021, whose RTL of those units is that of commit e4f5ca9. Every net of every layout was routed. ``crs_tree_walker`` was laid out alone. The equivalence jobs ran with the synthesized netlist among their hints, and for the larger units the hint ladder ran out of its share and the proof came from the search.
 
 .. list-table::
    :header-rows: 1
@@ -501,10 +501,10 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - 0
      - equivalent
    * - ``crs_front_end``
-     - 42,456 (7,229), 688,144
-     - 55,910, 854,475
-     - 5.04, 7.92
-     - 0.31, 0.17
+     - 68,109 (10,338), 1,053,681
+     - 87,340, 1,270,850
+     - 4.59, 7.65
+     - 0.32, 0.17
      - 0
      - equivalent
    * - ``crs_rice``
@@ -515,10 +515,10 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - 0
      - equivalent
    * - ``crs_trigger``
-     - 60,348 (8,524), 907,425
-     - 75,723, 1,087,020
-     - 3.48, 7.30
-     - 0.30, 0.16
+     - 60,130 (8,524), 905,692
+     - 75,719, 1,086,380
+     - 2.69, 3.73
+     - 0.33, 0.14
      - 0
      - equivalent
    * - ``crs_feature``
@@ -543,10 +543,10 @@ Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs
      - 0
      - equivalent
    * - ``crs_regfile``
-     - 92,053 (9,381), 1,244,743
-     - 110,694, 1,452,190
-     - 2.96, 3.79
-     - 0.31, 0.18
+     - 91,915 (9,381), 1,244,141
+     - 110,089, 1,447,730
+     - 2.99, 3.82
+     - 0.29, 0.18
      - 0
      - equivalent
    * - ``crs_record``
@@ -587,7 +587,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The read stages of every ``crs_ram_secded`` are TMR words (``edac_stage``), after flips of the plain ``sc2_ce_reg`` of a flop array's scrub stage gave unflagged feature and descriptor differences in the control tests and a flip of ``s2_user_reg`` a hang. Unflagged differences seen in runs of the control tests on earlier RTL of this round (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``, descriptor word 1 of two events with the time field 1,264 ticks off, and two descriptor differences with one trigger fewer than the model in ``top_control_s3``) were not reproduced by replays of the registers flipped near them (200 to 300 flips each) and were not traced. The final runs of ``top_control_s1`` to ``_s3`` gave none.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
 * A flip of one compared trigger setting (the window length, pretrigger, coincidence window, coincidence count, hold-off or their copy) is found in its own cycle. The word then at the hit stage and the word in the next cycle are turned away, the candidate is cancelled without a count in CAND_EXPIRED or RETRIGGERS, the hold-off ends, UE is counted and ID 23 is logged. The control tests tell the model of a failed check in the port cycle after the flip, ahead of that cycle's word. ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count``, ``_holdoff``, ``_w_s121`` and ``_copy`` and ``top_control_trigger_check`` pass. P = 0, for which the design description lets the second word through, cannot be set at the top level, because WINDOW takes P from 128 and ``top_control_trig_pmin`` finds a commit of P = 0 refused, so that case is run by no top-level test. ``top_control_trig_pmin`` passes (one run with ``scripts/run_tests.py``, seed 131): in all 18 cases UE grew by one, the log held one uncorrectable entry with ID 23 and address 0, RETRIGGERS and CAND_EXPIRED equalled the model's and every record lay in the scope of its flip. It flips just after a rising edge, as the control tests do.
-* On commit c652789 neither ``top_control_s2`` nor ``top_control_s4`` flips a copy of the payload skid's UE word (``u_record.u_pay_fifo.u_skid_ue_word``), because its copies changed which register each seed draws. Its copies are flipped in ``record_tmr``, which requires every record exact and one TMR_FIX count per flip.
+* No control test is set to flip the payload skid's UE word (``u_record.u_pay_fifo.u_skid_ue_word``), and which registers a seed draws changes with the register table. Its copies are flipped in ``record_tmr``, which requires every record exact and one TMR_FIX count per flip.
 * On the tree with the front end's both-settings mend (since taken back), ``top_control_data_s1`` failed because a flip of bit 20 of the 9/7 engine's data register ``u_dwt97.u_path.u_lift_a.base2_reg`` at cycle 56397 changed the records of two events (triggers 6 and 7, the log2 ratio word 24 of both), where a data register may change only the event that holds its data. No path from that register to a second event was found in ``crs_dwt97_lift.v``, ``crs_dwt97_path.v`` and ``crs_dwt97.v``. The register holds the odd input of one slot for one cycle, so a flip changes the lifting results of that slot only, and they reach the slot's outputs, the context word of its channel and level and the level queue. The next event's first slot clears the written flags, so that event reads its contexts as zero until it writes them, and its level state starts empty, so it reads a queue entry only after its own push has been written. An event's last step comes by schedule frame W + 20 and its last context write 14 cycles later, well before the next first slot after frame W + 80. ``dwt97_data_flip`` flipped bit 20 in 16 events: the 4 mid-window flips changed their own events, the flips at an event's last and first steps and in the drain changed none, and every other event was bit-exact. ``top_control_data_lift_a`` flipped a random bit of the register in 60 events (bit 20 in four of them): 22 records differed from the model, each in the scope of its own flip, 36 flips changed nothing, 2 fell on dropped triggers, and no flip changed a second record. The old tree (commit fad2e8a) was rerun with ``top_control_data_s1`` cut to 12 events and gave the same two records, trigger 6 changed in four fields of word 24 and trigger 7 by 1 in its low field (f9a4 for f9a3). With that one flip left out and every draw the same, trigger 6 was equal to the model and trigger 7 differed by the same 1, so the flip changed only trigger 6. The judge put trigger 7 on it because it was the latest flip whose scope held trigger 7. The cause of trigger 7's difference on that tree was not traced, and the feature unit's band energy and ratio path was not read for it. On the final tree the seed of ``top_control_data_s1`` draws other registers and the test passes. Before the judge was scoped, single flips of the 5/3 read stages ``u_dwt53.u_level1.s2_data_reg`` and ``u_level24.s2_data_reg`` changed the payload of the event in the transform, which the design description allows for a read stage.
 * The control test judges a record flagged when it carries an accepted flag with UNCLASSIFIED and class 15, even when its trigger fields differ from the model, so a lost trigger inside a span of FE_UE records after trigger check failures is seen only when the span ends (80 events later on seed 4103 before the model was told of compared-setting failures).
 * Four fresh seeds each of ``top_control_s1`` (4101 to 4104) and ``top_control_data_s1`` (4201 to 4204) were run once on commit 5165a20. 4101, 4102, 4104, 4201, 4203 and 4204 passed with no silent difference and no hang. 4103 lost a trigger after a flip of ``u_trigger.coinc_window_reg`` that the model was not told of (the testbench now tells it) and is kept as ``top_control_s4``. 4202 read DESC_PROD wrong after a flip of the AXI4-Lite read data register, which is now a TMR word, and is kept as ``top_control_data_s2``, which since then draws no flip of the read data. On the final tree with the scoped judge, ``top_control_s1``, ``_s3``, ``top_control_data_s1`` and the four front-end data lines pass, and ``top_control_s2`` fails as below (one run each with ``scripts/run_tests.py``). Three more seeds of each, 4105 to 4107 of the control test with the trigger's registers and 4205 to 4207 of the data test, 200 events each, were run once on commit 6445daa and passed with no record outside a flip's scope, no silent difference and no hang, and none drew a flip of ``u_record.u_pay_fifo.skid_ue``. Being passes, they are not kept in the tests list.
@@ -606,7 +606,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit e4f5ca9): -1.02 ns of worst setup slack and -114.28 ns of TNS over more than 200 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.20 ns (964,271 cells, 133,609 registers). The worst endpoints are the front end lanes' high-pass stage 3 from each lane's snoop flag (``u_front_end.g_lane[*].u_lane.u_s3``, -1.02, -0.87 and -0.67 ns), the write-back word of ring 5's scrubber from the readout's channel (-0.98 ns), the lanes' mean-square stage 3 (-0.78 ns), the payload planner's burst parity (-0.75 ns) and the capture ring 4 scrubber's own write-back word (-0.49 ns). The conditioning under both settings near a hit-stage boundary doubled the high-pass arithmetic of each lane. Its first run gave -3.30 ns on that path (commit 0ff0467), and forming the high-pass step for each source of the previous state, with the snoop and hit flags picking after the adders, gave -2.30 ns (commit a06d300) and then -1.02 ns with two later small changes elsewhere, so whole-design runs of nearly the same RTL differ by more than 1 ns. ``make synth UNIT=crs_front_end`` meets the clock alone. Six attempts were made over the rounds, and the miss is listed.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
-* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.14 ns (TNS -8.00 ns) at ``u_hit.hit_first_end_next`` from the input ``cap_first_seq``, ``crs_capture`` by 1.14 ns (TNS -7.73 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.34 ns at the least (``crs_record``).
+* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.48 ns (TNS -8.18 ns) at ``u_hit.hit_first_end_next`` from the input ``cap_first_seq``, ``crs_capture`` by 1.14 ns (TNS -7.73 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.34 ns at the least (``crs_record``).
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
 * The layouts' hold repair uses a margin of 0.2 ns and added 50,622 buffers in ``crs_dwt97``, 22,701 in ``crs_record`` and 9,786 in ``crs_tree`` (``make pnr UNIT=...``). The counts of the other units were not recorded. The final hold slack at the fast corner is below that margin in every unit, 0.11 ns at the least, and never negative.
 * Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
@@ -615,7 +615,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * One file is past the house guide of about 600 lines of logic, counted as lines that are neither blank nor comments: ``crs_top.v`` (759, instance wiring only). It is not split, because every unit connects to the register file and its error and count inputs. A sub-top of related units (the time base, front end and trigger, the feature unit, tree engine and record writer, or the register file and record writer) would take off no more than about 70 of its 752 lines of logic, as counted from the nets that each group keeps inside and the ports of its instance, and the groups that would take off 150 lines or more join unrelated units. The front end's mean-square update is in ``crs_front_end_mean_square.v`` (86) and its error report queue in ``crs_front_end_errq.v``, which leaves ``crs_front_end.v`` at 575.
 
 * ``make full``, ``make traffic`` at its default size, ``make upsets`` and ``make reconfig`` have not run to their end on this RTL, so class agreement and decision latency over the 20,000 events are not measured on the RTL, and the figures of use cases 5 and 6 come from the short runs ``top_upsets_scale_s1`` and ``top_reconfig_scale_s1`` only.
-* ``make gate-test UNIT=crs_timebase`` passed ``timebase_s1`` and ``timebase_s2`` on the routed ``crs_timebase`` of commit d27dd60 from X, and was not run on the routed units of the final RTL. ``make gate-top`` ran on the synthesized ``crs_top`` of commit 66edde0 (929,017 cells), not on a routed netlist, in 7 to 933 s of wall-clock time and at most 2.1 GB each. ``generated`` skipped one record as overwritten or incomplete. With the front end's both-settings mend (since taken back), ``reset_x`` read IRQ_STATUS, CE, UE, TMR_FIX and ERRLOG_STATUS unknown and the AXI outputs unknown after reset from X. Each netlist flip holds the copy's register output at the flipped value until the falling edge after the next rising edge, and the bound checkers of ``crs_tmr_word`` are not applied on the netlist.
+* ``make gate-test UNIT=crs_timebase`` passed ``timebase_s1`` and ``timebase_s2`` on the routed ``crs_timebase`` of commit d27dd60 from X, and was not run on the routed units of the final RTL. ``make gate-top`` ran on the synthesized ``crs_top`` of commit e4f5ca9 (964,271 cells), not on a routed netlist, in 13 to 2,425 s of wall-clock time and at most 2.2 GB each, on a machine shared with other runs. ``generated`` skipped one record as overwritten or incomplete. Each netlist flip holds the copy's register output at the flipped value until the falling edge after the next rising edge, and the bound checkers of ``crs_tmr_word`` are not applied on the netlist.
 * The sweep time of the threshold snapshot, two arrays of 16 words (one per slot), is not given (``top_scrub_traffic``).
 * No test ran on a routed netlist of ``crs_top``, and no run used timing (SDF) or a random start state. The kit's DRC and LVS decks were not run on any layout, and ``syn/check_pnr.py`` does not check antenna violations, of which the router reported none.
 * The SRAM read plus SECDED decode fits the fixed two-cycle latency with +1.51 ns at the slow corner, from a timing run of the synthesized netlist outside the make targets, and no make target repeats that figure.
