@@ -588,7 +588,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
 * A flip of one compared trigger setting (the window length, pretrigger, coincidence window, coincidence count, hold-off or their copy) is found in its own cycle. The word then at the hit stage and the word in the next cycle are turned away, the candidate is cancelled without a count in CAND_EXPIRED or RETRIGGERS, the hold-off ends, UE is counted and ID 23 is logged. The control tests tell the model of a failed check in the port cycle after the flip, ahead of that cycle's word. ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count``, ``_holdoff``, ``_w_s121`` and ``_copy`` and ``top_control_trigger_check`` pass. P = 0, for which the design description lets the second word through, cannot be set at the top level, because WINDOW takes P from 128 and ``top_control_trig_pmin`` finds a commit of P = 0 refused, so that case is run by no top-level test. ``top_control_trig_pmin`` passes (one run with ``scripts/run_tests.py``, seed 131): in all 18 cases UE grew by one, the log held one uncorrectable entry with ID 23 and address 0, RETRIGGERS and CAND_EXPIRED equalled the model's and every record lay in the scope of its flip. It flips just after a rising edge, as the control tests do.
 * No control test is set to flip the payload skid's UE word (``u_record.u_pay_fifo.u_skid_ue_word``), and which registers a seed draws changes with the register table. Its copies are flipped in ``record_tmr``, which requires every record exact and one TMR_FIX count per flip.
-* On the tree with the front end's both-settings mend (since taken back), ``top_control_data_s1`` failed because a flip of bit 20 of the 9/7 engine's data register ``u_dwt97.u_path.u_lift_a.base2_reg`` at cycle 56397 changed the records of two events (triggers 6 and 7, the log2 ratio word 24 of both), where a data register may change only the event that holds its data. No path from that register to a second event was found in ``crs_dwt97_lift.v``, ``crs_dwt97_path.v`` and ``crs_dwt97.v``. The register holds the odd input of one slot for one cycle, so a flip changes the lifting results of that slot only, and they reach the slot's outputs, the context word of its channel and level and the level queue. The next event's first slot clears the written flags, so that event reads its contexts as zero until it writes them, and its level state starts empty, so it reads a queue entry only after its own push has been written. An event's last step comes by schedule frame W + 20 and its last context write 14 cycles later, well before the next first slot after frame W + 80. ``dwt97_data_flip`` flipped bit 20 in 16 events: the 4 mid-window flips changed their own events, the flips at an event's last and first steps and in the drain changed none, and every other event was bit-exact. ``top_control_data_lift_a`` flipped a random bit of the register in 60 events (bit 20 in four of them): 22 records differed from the model, each in the scope of its own flip, 36 flips changed nothing, 2 fell on dropped triggers, and no flip changed a second record. The old tree (commit fad2e8a) was rerun with ``top_control_data_s1`` cut to 12 events and gave the same two records, trigger 6 changed in four fields of word 24 and trigger 7 by 1 in its low field (f9a4 for f9a3). With that one flip left out and every draw the same, trigger 6 was equal to the model and trigger 7 differed by the same 1, so the flip changed only trigger 6. The judge put trigger 7 on it because it was the latest flip whose scope held trigger 7. The cause of trigger 7's difference on that tree was not traced, and the feature unit's band energy and ratio path was not read for it. On the final tree the seed of ``top_control_data_s1`` draws other registers and the test passes. Before the judge was scoped, single flips of the 5/3 read stages ``u_dwt53.u_level1.s2_data_reg`` and ``u_level24.s2_data_reg`` changed the payload of the event in the transform, which the design description allows for a read stage.
+* On an earlier tree (commit fad2e8a), ``top_control_data_s1`` failed because a flip of bit 20 of the 9/7 engine's data register ``u_dwt97.u_path.u_lift_a.base2_reg`` at cycle 56397 changed the records of two events (triggers 6 and 7, the log2 ratio word 24 of both), where a data register may change only the event that holds its data. No path from that register to a second event was found in ``crs_dwt97_lift.v``, ``crs_dwt97_path.v`` and ``crs_dwt97.v``. The register holds the odd input of one slot for one cycle, so a flip changes the lifting results of that slot only, and they reach the slot's outputs, the context word of its channel and level and the level queue. The next event's first slot clears the written flags, so that event reads its contexts as zero until it writes them, and its level state starts empty, so it reads a queue entry only after its own push has been written. An event's last step comes by schedule frame W + 20 and its last context write 14 cycles later, well before the next first slot after frame W + 80. ``dwt97_data_flip`` flipped bit 20 in 16 events: the 4 mid-window flips changed their own events, the flips at an event's last and first steps and in the drain changed none, and every other event was bit-exact. ``top_control_data_lift_a`` flipped a random bit of the register in 60 events (bit 20 in four of them): 22 records differed from the model, each in the scope of its own flip, 36 flips changed nothing, 2 fell on dropped triggers, and no flip changed a second record. The old tree (commit fad2e8a) was rerun with ``top_control_data_s1`` cut to 12 events and gave the same two records, trigger 6 changed in four fields of word 24 and trigger 7 by 1 in its low field (f9a4 for f9a3). With that one flip left out and every draw the same, trigger 6 was equal to the model and trigger 7 differed by the same 1, so the flip changed only trigger 6. The judge put trigger 7 on it because it was the latest flip whose scope held trigger 7. The cause of trigger 7's difference on that tree was not traced, and the feature unit's band energy and ratio path was not read for it. On the final tree the seed of ``top_control_data_s1`` draws other registers and the test passes. Before the judge was scoped, single flips of the 5/3 read stages ``u_dwt53.u_level1.s2_data_reg`` and ``u_level24.s2_data_reg`` changed the payload of the event in the transform, which the design description allows for a read stage.
 * The control test judges a record flagged when it carries an accepted flag with UNCLASSIFIED and class 15, even when its trigger fields differ from the model, so a lost trigger inside a span of FE_UE records after trigger check failures is seen only when the span ends (80 events later on seed 4103 before the model was told of compared-setting failures).
 * Four fresh seeds each of ``top_control_s1`` (4101 to 4104) and ``top_control_data_s1`` (4201 to 4204) were run once on commit 5165a20. 4101, 4102, 4104, 4201, 4203 and 4204 passed with no silent difference and no hang. 4103 lost a trigger after a flip of ``u_trigger.coinc_window_reg`` that the model was not told of (the testbench now tells it) and is kept as ``top_control_s4``. 4202 read DESC_PROD wrong after a flip of the AXI4-Lite read data register, which is now a TMR word, and is kept as ``top_control_data_s2``, which since then draws no flip of the read data. On the final tree with the scoped judge, ``top_control_s1``, ``_s3``, ``top_control_data_s1`` and the four front-end data lines pass, and ``top_control_s2`` fails as below (one run each with ``scripts/run_tests.py``). Three more seeds of each, 4105 to 4107 of the control test with the trigger's registers and 4205 to 4207 of the data test, 200 events each, were run once on commit 6445daa and passed with no record outside a flip's scope, no silent difference and no hang, and none drew a flip of ``u_record.u_pay_fifo.skid_ue``. Being passes, they are not kept in the tests list.
 * That the port tests of this round's mended cases (design review, Cases found at the ports) fail on the RTL before their mends rests on the design review's rows and, for the TRUNCATED flag, on the runs that listed ``top_early_end_next_exact`` and ``top_late_window_alone`` as known failures. They were not run again on the earlier RTL. The unit tests of the control-state mends flip copies of TMR words that the earlier RTL does not have, so no run shows them failing there.
