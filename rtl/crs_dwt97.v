@@ -127,15 +127,12 @@ module crs_dwt97 (
   reg         [        TAIL_W-1:0] push_tail;
   wire                             frame_end;
 
-  // control pipeline, reset
-  reg         [       OUT_STAGE:1] valid_pipe_reg;
-  reg         [       OUT_STAGE:1] step_pipe_reg;
-  reg         [       OUT_STAGE:1] out_pipe_reg;
-  reg         [       OUT_STAGE:1] last_pipe_reg;
-  reg         [       OUT_STAGE:1] parity_pipe_reg;
-  reg                              pipe_error_reg;
-  wire                             pipe_error;
-  wire                             pipe_error_next;
+  // control pipeline, one TMR word per stage
+  wire        [       OUT_STAGE:1] valid_pipe;
+  wire        [       OUT_STAGE:1] step_pipe;
+  wire        [       OUT_STAGE:1] out_pipe;
+  wire        [       OUT_STAGE:1] last_pipe;
+  wire        [       OUT_STAGE:1] pipe_fix;
 
   // control fields up to the operand stage
   reg         [               2:0] s1_index_reg;
@@ -496,32 +493,36 @@ module crs_dwt97 (
   );
 
   // control pipeline
-  always @(posedge clk) begin
-    if (!rst_n || event_clear) begin
-      valid_pipe_reg <= {OUT_STAGE{1'b0}};
-      step_pipe_reg <= {OUT_STAGE{1'b0}};
-      out_pipe_reg <= {OUT_STAGE{1'b0}};
-      last_pipe_reg <= {OUT_STAGE{1'b0}};
-      parity_pipe_reg <= {OUT_STAGE{1'b0}};
-    end else begin
-      valid_pipe_reg <= {valid_pipe_reg[OUT_STAGE-1:1], slot_valid};
-      step_pipe_reg <= {step_pipe_reg[OUT_STAGE-1:1], step};
-      out_pipe_reg <= {out_pipe_reg[OUT_STAGE-1:1], step & out};
-      last_pipe_reg <= {last_pipe_reg[OUT_STAGE-1:1], slot_valid & slot_last};
-      parity_pipe_reg <= {parity_pipe_reg[OUT_STAGE-1:1], (slot_valid & ~slot_last) ^ step ^ (step & out)};
+  wire [OUT_STAGE-1:0] valid_into = {valid_pipe[OUT_STAGE-1:1], slot_valid};
+  wire [OUT_STAGE-1:0] step_into = {step_pipe[OUT_STAGE-1:1], step};
+  wire [OUT_STAGE-1:0] out_into = {out_pipe[OUT_STAGE-1:1], step & out};
+  wire [OUT_STAGE-1:0] last_into = {last_pipe[OUT_STAGE-1:1], slot_valid & slot_last};
+
+  // A flipped valid, step, output or last bit would add or drop a context write, a queue write, a
+  // coefficient or a done, and a done can reach the next event, so every stage is voted.
+  genvar stage_gen;
+  generate
+    for (stage_gen = 1; stage_gen <= OUT_STAGE; stage_gen = stage_gen + 1) begin : g_pipe
+      crs_tmr_word #(
+          .WIDTH(4),
+          .RESET(4'd0)
+      ) u_stage (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data({
+            last_into[stage_gen-1],
+            out_into[stage_gen-1],
+            step_into[stage_gen-1],
+            valid_into[stage_gen-1]
+          } & ~{4{event_clear}}),
+          .value({
+            last_pipe[stage_gen], out_pipe[stage_gen], step_pipe[stage_gen], valid_pipe[stage_gen]
+          }),
+          .fix(pipe_fix[stage_gen])
+      );
     end
-  end
-
-  // Each stage carries the parity of its valid, step, output and last bits. A flip that makes a
-  // done is found in that done's cycle, and any other flip when it leaves the pipeline, which
-  // flags the next done.
-  assign pipe_error = valid_pipe_reg[OUT_STAGE] ^ step_pipe_reg[OUT_STAGE] ^
-      out_pipe_reg[OUT_STAGE] ^ last_pipe_reg[OUT_STAGE] ^ parity_pipe_reg[OUT_STAGE];
-
-  always @(posedge clk) begin
-    if (!rst_n) pipe_error_reg <= 1'b0;
-    else pipe_error_reg <= pipe_error_next;
-  end
+  endgenerate
 
   // mode bits: consume, mirrored right input, and the three edge rules
   always @(posedge clk) begin
@@ -630,7 +631,7 @@ module crs_dwt97 (
 
       assign ctx_read[level_gen] = step & (step_index == level_gen) &
           written_fixed[level_gen*CHANNELS+slot_channel];
-      assign ctx_write[level_gen] = step_pipe_reg[WRITE_STAGE] & (w_index == level_gen);
+      assign ctx_write[level_gen] = step_pipe[WRITE_STAGE] & (w_index == level_gen);
 
       crs_ram_secded #(
           .DATA_W (WORD_W),
@@ -688,7 +689,7 @@ module crs_dwt97 (
   generate
     for (level_gen = 1; level_gen < LEVELS; level_gen = level_gen + 1) begin : g_queue
       for (bank_gen = 0; bank_gen < 2; bank_gen = bank_gen + 1) begin : g_bank
-        assign queue_write_next[2*(level_gen-1)+bank_gen] = out_pipe_reg[OUT_STAGE-1] &
+        assign queue_write_next[2*(level_gen-1)+bank_gen] = out_pipe[OUT_STAGE-1] &
             (late_index == level_gen - 1) & (late_push[0] == bank_gen);
       end
       assign queue_read[level_gen] = fetch & (step_index == level_gen);
@@ -798,7 +799,7 @@ module crs_dwt97 (
   assign event_ue_next = (~s2_first_reg & event_ue_reg) | s2_ue_reg | (|rsp_ue);
 
   assign event_ue_reg_next = event_clear ? 1'b0 :
-      valid_pipe_reg[OPERAND_STAGE] ? event_ue_next : event_ue_reg;
+      valid_pipe[OPERAND_STAGE] ? event_ue_next : event_ue_reg;
 
   always @(posedge clk) begin
     if (!rst_n) event_ue_reg <= 1'b0;
@@ -815,7 +816,7 @@ module crs_dwt97 (
       .delayed({write_check, w_index, w_channel, w_x_odd, w_x_even})
   );
 
-  assign write_bad = step_pipe_reg[WRITE_STAGE] & (write_check != ^{w_index, w_channel});
+  assign write_bad = step_pipe[WRITE_STAGE] & (write_check != ^{w_index, w_channel});
 
   // fields for the output and the queue write
   crs_dwt97_delay #(
@@ -833,7 +834,7 @@ module crs_dwt97 (
       .delayed({late_check, late_index, late_channel, late_push, late_event_ue})
   );
 
-  assign late_bad = valid_pipe_reg[OUT_STAGE-1] &
+  assign late_bad = valid_pipe[OUT_STAGE-1] &
       (late_check != ^{late_index, late_channel, late_push, late_event_ue});
 
   // The queue bank is decoded a cycle before its write, because the write enable also reaches the
@@ -859,21 +860,16 @@ module crs_dwt97 (
     end
   end
 
-  assign out_bad = valid_pipe_reg[OUT_STAGE] &
+  assign out_bad = valid_pipe[OUT_STAGE] &
       (o_check_reg != ^{o_index_reg, o_channel_reg, o_slot_reg, o_event_ue_reg});
 
   // One parity bit over the event flags and the queue write enables, formed from their next
   // values. Every failure of a control check is reported as uncorrectable and aborts the events
   // in flight.
-  assign pipe_error_next = ~event_clear & ~c97_done & (pipe_error | pipe_error_reg);
   assign flags_check_next = ^{
-    event_ue_reg_next,
-    pipe_error_next,
-    level_error_next,
-    queue_write_next & ~{QUEUES{event_clear}}
+    event_ue_reg_next, level_error_next, queue_write_next & ~{QUEUES{event_clear}}
   };
-  assign flags_bad = flags_check_reg !=
-      ^{event_ue_reg, pipe_error_reg, level_error_reg, queue_write_reg};
+  assign flags_bad = flags_check_reg != ^{event_ue_reg, level_error_reg, queue_write_reg};
 
   always @(posedge clk) begin
     if (!rst_n) flags_check_reg <= 1'b0;
@@ -889,7 +885,7 @@ module crs_dwt97 (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data(pipe_error | s2_bad | write_bad | late_bad | out_bad | flags_bad | counted_bad),
+      .wr_data(s2_bad | write_bad | late_bad | out_bad | flags_bad | counted_bad),
       .value(ctl_fail),
       .fix(fail_fix)
   );
@@ -899,16 +895,16 @@ module crs_dwt97 (
   assign queue_write = queue_write_reg;
 
   // outputs
-  assign c97_valid = out_pipe_reg[OUT_STAGE];
+  assign c97_valid = out_pipe[OUT_STAGE];
   assign c97_channel = o_channel_reg;
   assign c97_band = o_index_reg;
   assign c97_data = detail_coef;
   assign c97_fine = detail_fine;
-  assign a5_valid = out_pipe_reg[OUT_STAGE] & (o_index_reg == TOP_INDEX);
+  assign a5_valid = out_pipe[OUT_STAGE] & (o_index_reg == TOP_INDEX);
   assign a5_data = approx_coef;
   assign a5_fine = approx_fine;
-  assign c97_done = valid_pipe_reg[OUT_STAGE] & last_pipe_reg[OUT_STAGE];
-  assign c97_ue = c97_done & (o_event_ue_reg | pipe_error | pipe_error_reg | level_error_reg);
+  assign c97_done = valid_pipe[OUT_STAGE] & last_pipe[OUT_STAGE];
+  assign c97_ue = c97_done & (o_event_ue_reg | level_error_reg);
 
   // the written flags are the last source, as their identifier is above the memories'
   crs_dwt97_errq #(
@@ -936,6 +932,7 @@ module crs_dwt97 (
 
   assign init_busy = |mem_init_busy;
 
-  assign tmr_fix = fail_fix | level_fail_fix | flags_fix | (|context_fix) | errq_fix | queues_fix;
+  assign tmr_fix = fail_fix | level_fail_fix | flags_fix | (|context_fix) | errq_fix | queues_fix |
+      (|pipe_fix);
 
 endmodule

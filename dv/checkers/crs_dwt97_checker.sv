@@ -26,14 +26,13 @@ module crs_dwt97_checker (
     input logic [ 14:0] count_reg,
     input logic [  4:0] landed_reg,
     input logic [  9:0] finish_reg,
-    input logic [ 21:1] step_pipe_reg,
-    input logic [ 21:1] out_pipe_reg,
+    input logic [ 21:1] step_pipe,
+    input logic [ 21:1] out_pipe,
     input logic [  4:1] queue_read,
     input logic [  5:0] queue_rd_addr,
     input logic [  7:0] queue_write,
     input logic [  5:0] queue_wr_addr,
     input logic         event_ue_next,
-    input logic         pipe_error,
     input logic [171:0] lift_wide,
     input logic [ 41:0] detail_product,
     input logic [ 41:0] low_product,
@@ -101,7 +100,7 @@ module crs_dwt97_checker (
   for (genvar lift = 0; lift < 4; lift++) begin : g_lift
     a_lift_in_range :
     assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-        step_pipe_reg[6+4*lift] && !suspect[6+4*lift] |-> fits(
+        step_pipe[6+4*lift] && !suspect[6+4*lift] |-> fits(
         lift_wide[lift*WIDE_W+:WIDE_W], VAL_W
     ))
     else fail($sformatf("a_lift_in_range %0d", lift));
@@ -110,7 +109,7 @@ module crs_dwt97_checker (
   // scaled outputs fit their widths, the low its 26 bits
   a_detail_fits :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(
+      out_pipe[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(
       detail_product, 23, 16
   ) && rounded_fits(
       detail_product, 16, 23
@@ -119,7 +118,7 @@ module crs_dwt97_checker (
 
   a_low_fits :
   assert property (@(posedge clk) disable iff (!rst_n || control_upset)
-      out_pipe_reg[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(
+      out_pipe[OUT_STAGE-1] && !suspect[OUT_STAGE-1] |-> rounded_fits(
       low_product, 15, VAL_W
   ) && rounded_fits(
       low_product, 24, 16
@@ -140,24 +139,17 @@ module crs_dwt97_checker (
   assert property (@(posedge clk) disable iff (!rst_n || control_upset) c97_valid && c97_band == 3'd4 |-> a5_valid)
   else fail("a_d5_with_a5");
 
-  // done exactly once per event, a fixed latency after the last slot, unless the testbench has
-  // flipped a bit of the valid and last pipelines
-  bit pipe_upset = 1'b0;
-
+  // done exactly once per event, a fixed latency after the last slot
   a_done_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset || control_upset)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset)
       slot_valid && slot_last |-> ##(OUT_STAGE) c97_done)
   else fail("a_done_after_last");
 
   a_done_needs_last :
-  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset || control_upset) c97_done |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) c97_done |-> $past(
       slot_valid && slot_last, OUT_STAGE
   ))
   else fail("a_done_needs_last");
-
-  a_pipe_parity :
-  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset || control_upset) !pipe_error)
-  else fail("a_pipe_parity");
 
   // a done that no last slot made is flagged
   a_stray_done_flagged :
@@ -184,7 +176,7 @@ module crs_dwt97_checker (
   end
 
   a_quiet_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n || pipe_upset || control_upset) done_seen |-> !c97_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || control_upset) done_seen |-> !c97_valid)
   else fail("a_quiet_after_done");
 
   // a slot of a channel is at least 16 cycles after the channel's previous slot, which the
@@ -440,14 +432,13 @@ bind crs_dwt97 crs_dwt97_checker u_checker (
     .count_reg(count_reg),
     .landed_reg(landed_reg),
     .finish_reg(finish_reg),
-    .step_pipe_reg(step_pipe_reg),
-    .out_pipe_reg(out_pipe_reg),
+    .step_pipe(step_pipe),
+    .out_pipe(out_pipe),
     .queue_read(queue_read),
     .queue_rd_addr(queue_rd_addr),
     .queue_write(queue_write),
     .queue_wr_addr(queue_wr_addr),
     .event_ue_next(event_ue_next),
-    .pipe_error(pipe_error),
     .lift_wide(u_path.lift_wide),
     .detail_product(u_path.detail_product),
     .low_product(u_path.low_product),

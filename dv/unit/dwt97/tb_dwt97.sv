@@ -263,19 +263,21 @@ module tb_dwt97;
   int flag_expected_addr[$];
   bit flag_expected_ue[$];
 
-  // valid and last pipeline upsets: one flip per event in the cycles after its last slot, at a
-  // stage that holds an earlier slot of the event. The testbench keeps its own copy of both
-  // pipelines and flips the same bit, so that it knows which done the flip makes.
+  // Control pipeline upsets: one bit of one copy of a stage's voted word (valid, step, output and
+  // last bits and the parity bit) is flipped per event, in even events in the cycles after the
+  // last slot and in odd events while the slots run. The vote must correct each with one tmr_fix
+  // pulse, every done must follow the testbench's own copy of the valid and last pipelines, and
+  // no coefficient, flag, report or abort may change.
   localparam int OUT_STAGE = 21;
   bit pipe_mode = 1'b0;
   int pipe_wait = -1;
   int pipe_flips = 0;
-  int pipe_stray_dones = 0;
-  int pipe_flagged_dones = 0;
-  bit pipe_flag_due[2];
+  int pipe_late_flips = 0;
+  int pipe_stage_flips[OUT_STAGE+1] = '{default: 0};
+  bit pipe_done[2];
+  longint pipe_at[2];
   logic [OUT_STAGE:1] shadow_valid = '0;
   logic [OUT_STAGE:1] shadow_last = '0;
-  logic [OUT_STAGE:1] shadow_stray = '0;
   logic pipe_in_valid = 1'b0;
   logic pipe_in_last = 1'b0;
 
@@ -311,7 +313,7 @@ module tb_dwt97;
   // the engine as the record writer does and cuts the readout, after which nothing may leave until
   // the next event, and checks the next events against the model. With +clear_mid the clear comes
   // without a flip and nothing may be reported.
-  localparam int CTL_TARGETS = 12;
+  localparam int CTL_TARGETS = 10;
   bit ctl_mode = 1'b0;
   bit clear_mode = 1'b0;
   int ctl_flips = 0;
@@ -451,7 +453,8 @@ module tb_dwt97;
     flag_at[buffer] = rand_range(2 * CHANNELS, (w - 2) * CHANNELS);
     flag_done[buffer] = 1'b0;
     flag_double[buffer] = 1'b0;
-    pipe_flag_due[buffer] = 1'b0;
+    pipe_done[buffer] = 1'b0;
+    pipe_at[buffer] = rand_range(2 * CHANNELS, (w - 2) * CHANNELS);
     level_due[buffer] = 1'b0;
     level_flipped[buffer] = 1'b0;
     level_at[buffer] = rand_range((w + 30) * CHANNELS, (w + 70) * CHANNELS);
@@ -653,15 +656,8 @@ module tb_dwt97;
       if (c97_ue) level_flagged++;
       else fail($sformatf("%s: the level state was flipped and c97_done has no c97_ue", event_name[buffer]));
     end
-    if (!buffer_ue[buffer] && !flag_double[buffer] && !pipe_flag_due[buffer] && !level_due[buffer] &&
-        upset_mode != 2 && c97_ue)
+    if (!buffer_ue[buffer] && !flag_double[buffer] && !level_due[buffer] && upset_mode != 2 && c97_ue)
       fail($sformatf("%s: c97_ue without slot_ue or an uncorrectable word", event_name[buffer]));
-    if (pipe_flag_due[buffer]) begin
-      if (c97_ue) pipe_flagged_dones++;
-      else
-        fail($sformatf("%s: a valid or last pipeline bit was flipped and c97_done has no c97_ue",
-                       event_name[buffer]));
-    end
     if (flag_double[buffer] && !c97_ue)
       fail($sformatf(
            "%s: a written flag group had two flipped bits and c97_done has no c97_ue",
@@ -766,8 +762,7 @@ module tb_dwt97;
           if (a5_valid)
             check_coefficient(int'(c97_channel), BAND_A5, int'($signed(a5_data)), int'($signed(
                               a5_fine)));
-          if (c97_done && pipe_mode && shadow_stray[OUT_STAGE]) check_stray_done();
-          else if (c97_done) close_event();
+          if (c97_done) close_event();
         end
       end
 
@@ -782,7 +777,7 @@ module tb_dwt97;
         ue_first_cycle[check_buffer] = cycle;
       end
       if (err_ue_count != 0) ue_since_done = 1'b1;
-      if (upset_mode == 0 && flag_mode == 0 && !level_mode && !pipe_mode && !ctl_mode &&
+      if (upset_mode == 0 && flag_mode == 0 && !level_mode && !ctl_mode &&
           (err_valid || err_ce_count != 0 || err_ue_count != 0 || err_lost))
         fail($sformatf(
              "error port active without an upset: report %0d ce %0d ue %0d lost %0d",
@@ -814,7 +809,7 @@ module tb_dwt97;
         // the address format of a memory ID shared by several arrays is not specified, so only
         // the ID is checked
         if (flag_mode != 0) check_flag_report();
-        else if (pipe_mode || ctl_mode) begin
+        else if (ctl_mode) begin
           control_reports++;
           if (err_mem != `CRS_MEM_CTL_LIFT || err_addr != 16'd2 || !err_ue)
             fail($sformatf("pipeline check report memory %0d address %0d ue %0d", err_mem,
@@ -932,13 +927,13 @@ module tb_dwt97;
     bit held;
     bit due;
     buffer = sched_buffer;
-    held = u_dwt97.step_pipe_reg[DATA_STAGE];
+    held = u_dwt97.step_pipe[DATA_STAGE];
     if (data_mode && running && rst_n && events_done < events_started && !data_done[buffer] &&
         slots_seen[buffer] > 0) begin
       case (data_kind[buffer])
         DATA_MID: due = held && slots_seen[buffer] >= data_at[buffer];
         // the level state is final from the last step's frame end, so no later step can follow
-        DATA_LAST: due = held && u_dwt97.step_pipe_reg[DATA_STAGE-1:1] == '0 && levels_finished();
+        DATA_LAST: due = held && u_dwt97.step_pipe[DATA_STAGE-1:1] == '0 && levels_finished();
         DATA_DRAIN: due = !held && levels_finished() && slots_seen[buffer] >= data_at[buffer];
         default: due = held;
       endcase
@@ -984,9 +979,8 @@ module tb_dwt97;
     int idx;
     case (target)
       0: u_dwt97.event_ue_reg ^= 1'b1;
-      1: u_dwt97.pipe_error_reg ^= 1'b1;
-      2: u_dwt97.level_error_reg ^= 1'b1;
-      3: begin
+      1: u_dwt97.level_error_reg ^= 1'b1;
+      2: begin
         case (rand_range(0, 3))
           0: u_dwt97.flags_check_reg ^= 1'b1;
           1: u_dwt97.s2_check_reg ^= 1'b1;
@@ -994,11 +988,11 @@ module tb_dwt97;
           default: u_dwt97.u_flags.counted_check_reg ^= 1'b1;
         endcase
       end
-      4: begin
+      3: begin
         idx = rand_range(0, 7);
         u_dwt97.queue_write_reg[idx] = ~u_dwt97.queue_write_reg[idx];
       end
-      5: begin
+      4: begin
         case (rand_range(0, 7))
           0: begin
             idx = rand_range(0, 2);
@@ -1022,11 +1016,11 @@ module tb_dwt97;
           default: u_dwt97.s2_ue_reg ^= 1'b1;
         endcase
       end
-      6: begin
+      5: begin
         // a stage of the context write fields, checked when its step writes
         for (int k = 0; k < 12; k++) begin
           stage = (k + rand_range(0, 11)) % 12;
-          if (u_dwt97.step_pipe_reg[3+stage]) begin
+          if (u_dwt97.step_pipe[3+stage]) begin
             idx = rand_range(52, 59);
             u_dwt97.u_to_write.stage_reg[stage][idx] = ~u_dwt97.u_to_write.stage_reg[stage][idx];
             return 1'b1;
@@ -1034,11 +1028,11 @@ module tb_dwt97;
         end
         return 1'b0;
       end
-      7: begin
+      6: begin
         // a stage of the output fields, checked when its slot leaves
         for (int k = 0; k < 18; k++) begin
           stage = (k + rand_range(0, 17)) % 18;
-          if (u_dwt97.valid_pipe_reg[3+stage]) begin
+          if (u_dwt97.valid_pipe[3+stage]) begin
             idx = rand_range(0, 11);
             u_dwt97.u_to_out.stage_reg[stage][idx] = ~u_dwt97.u_to_out.stage_reg[stage][idx];
             return 1'b1;
@@ -1046,8 +1040,8 @@ module tb_dwt97;
         end
         return 1'b0;
       end
-      8: begin
-        if (!u_dwt97.valid_pipe_reg[OUT_STAGE]) return 1'b0;
+      7: begin
+        if (!u_dwt97.valid_pipe[OUT_STAGE]) return 1'b0;
         case (rand_range(0, 3))
           0: begin
             idx = rand_range(0, 2);
@@ -1064,12 +1058,7 @@ module tb_dwt97;
           default: u_dwt97.o_event_ue_reg ^= 1'b1;
         endcase
       end
-      9: u_dwt97.u_flags.flag_ue_counted_reg ^= 1'b1;
-      10: begin
-        stage = rand_range(1, OUT_STAGE);
-        if (rand_range(0, 1) == 0) u_dwt97.step_pipe_reg[stage] ^= 1'b1;
-        else u_dwt97.out_pipe_reg[stage] ^= 1'b1;
-      end
+      8: u_dwt97.u_flags.flag_ue_counted_reg ^= 1'b1;
       default: begin
         // a stage 1 field, checked when it reaches stage 2 in the next cycle
         case (rand_range(0, 7))
@@ -1211,67 +1200,78 @@ module tb_dwt97;
     end
   end
 
-  // The copy shifts on the falling edge, so it then matches the engine's registers, and the flip
-  // goes into both.
+  // one bit of one copy of a stage's word, the parity bit included
+  task automatic flip_pipe_copy(input int stage, input int copy, input int bit_index);
+    case (stage)
+      1: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[1].u_stage)
+      2: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[2].u_stage)
+      3: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[3].u_stage)
+      4: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[4].u_stage)
+      5: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[5].u_stage)
+      6: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[6].u_stage)
+      7: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[7].u_stage)
+      8: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[8].u_stage)
+      9: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[9].u_stage)
+      10: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[10].u_stage)
+      11: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[11].u_stage)
+      12: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[12].u_stage)
+      13: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[13].u_stage)
+      14: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[14].u_stage)
+      15: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[15].u_stage)
+      16: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[16].u_stage)
+      17: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[17].u_stage)
+      18: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[18].u_stage)
+      19: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[19].u_stage)
+      20: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[20].u_stage)
+      default: `CRS_TB_FLIP_WORD(u_dwt97.g_pipe[21].u_stage)
+    endcase
+  endtask
+
+  task automatic flip_pipe(input int buffer, input bit late);
+    int stage;
+    int copy;
+    int bit_index;
+    stage = rand_range(1, OUT_STAGE);
+    copy = rand_range(0, 2);
+    bit_index = rand_range(0, 4);
+    flip_pipe_copy(stage, copy, bit_index);
+    pipe_done[buffer] = 1'b1;
+    pipe_flips++;
+    pipe_stage_flips[stage]++;
+    if (late) pipe_late_flips++;
+    $display("cycle %0d: %s: pipeline stage %0d copy %0d bit %0d flipped %s", cycle, event_name[buffer],
+             stage, copy, bit_index, late ? "after the last slot" : "while the slots run");
+  endtask
+
+  // The copy shifts on the falling edge, so it then matches the engine's registers.
   always @(posedge clk) begin
     pipe_in_valid <= rst_n && slot_valid;
     pipe_in_last  <= rst_n && slot_valid && slot_last;
   end
 
   always @(negedge clk) begin
-    int stage;
     int buffer;
-    int last_stage;
-    bit last_bit;
-    if (!rst_n) begin
+    if (!rst_n || event_clear) begin
       shadow_valid = '0;
       shadow_last  = '0;
-      shadow_stray = '0;
     end else begin
       shadow_valid = {shadow_valid[OUT_STAGE-1:1], pipe_in_valid};
       shadow_last  = {shadow_last[OUT_STAGE-1:1], pipe_in_last};
-      shadow_stray = {shadow_stray[OUT_STAGE-1:1], 1'b0};
     end
-    if (pipe_mode && running && rst_n) begin
-      if (pipe_in_last) pipe_wait = rand_range(0, OUT_STAGE - 2);
-      if (pipe_wait == 0) begin
-        last_stage = 0;
-        for (int k = 1; k <= OUT_STAGE; k++) if (shadow_last[k]) last_stage = k;
-        buffer = check_buffer;
-        if (last_stage == 0 || last_stage == OUT_STAGE || events_done >= events_started) begin
-          fail($sformatf("cycle %0d: no last slot inside the pipeline to flip behind", cycle));
-        end else begin
-          stage = rand_range(last_stage + 1, OUT_STAGE);
-          last_bit = chance(60);
-          if (last_bit) begin
-            u_dwt97.last_pipe_reg[stage] = ~u_dwt97.last_pipe_reg[stage];
-            shadow_last[stage] = ~shadow_last[stage];
-            if (shadow_valid[stage]) shadow_stray[stage] = 1'b1;
-            else pipe_flag_due[buffer] = 1'b1;
-          end else begin
-            u_dwt97.valid_pipe_reg[stage] = ~u_dwt97.valid_pipe_reg[stage];
-            shadow_valid[stage] = ~shadow_valid[stage];
-            pipe_flag_due[buffer] = 1'b1;
-          end
-          pipe_flips++;
-          $display("cycle %0d: %s: %s pipeline stage %0d flipped, last slot at stage %0d%s", cycle,
-                   event_name[buffer], last_bit ? "last" : "valid", stage, last_stage,
-                   shadow_stray[stage] ? ", a done is due" : "");
-        end
-      end
+    if (pipe_mode && running && rst_n && events_done < events_started) begin
+      buffer = check_buffer;
+      if (pipe_in_last && buffer_event[buffer] % 2 == 0 && !pipe_done[buffer])
+        pipe_wait = rand_range(0, OUT_STAGE - 2);
+      if (pipe_wait == 0) flip_pipe(buffer, 1'b1);
       if (pipe_wait >= 0) pipe_wait--;
+      buffer = sched_buffer;
+      if (slot_valid && !slot_last && buffer_event[buffer] % 2 == 1 && !pipe_done[buffer] &&
+          slots_seen[buffer] >= pipe_at[buffer])
+        flip_pipe(buffer, 1'b0);
     end
   end
 
-  // a done made by a flipped last bit must be flagged, and every done must follow the copy
-  task automatic check_stray_done();
-    checks++;
-    pipe_stray_dones++;
-    if (!c97_ue)
-      fail($sformatf("%s: c97_done made by a flipped last pipeline bit has no c97_ue",
-                     event_name[check_buffer]));
-  endtask
-
+  // every done must follow the copy
   always @(posedge clk) begin
     if (pipe_mode && rst_n) begin
       checks++;
@@ -1427,7 +1427,6 @@ module tb_dwt97;
     data_mode    = $test$plusargs("data_flip");
     void'($value$plusargs("data_bit=%d", data_bit));
     clear_mode   = $test$plusargs("clear_mid");
-    u_dwt97.u_checker.pipe_upset = pipe_mode;
     scrub_enable = !$test$plusargs("scrub_off");
     void'($urandom(seed));
     load_stimulus();
@@ -1523,13 +1522,14 @@ module tb_dwt97;
 
     // every flip of the failure word is corrected once, and nothing else is
     checks++;
-    if (tmr_fixes != tmr_flips || (tmr_upset != 0 && tmr_flips < TMR_TARGETS))
-      fail($sformatf("%0d flips of the TMR words gave %0d tmr_fix pulses", tmr_flips, tmr_fixes));
+    if (tmr_fixes != tmr_flips + pipe_flips || (tmr_upset != 0 && tmr_flips < TMR_TARGETS))
+      fail($sformatf("%0d flips of the TMR words gave %0d tmr_fix pulses", tmr_flips + pipe_flips,
+                     tmr_fixes));
     if (tmr_upset != 0) $display("TMR word flips %0d of %0d bits, tmr_fix pulses %0d", tmr_flips, tmr_upset, tmr_fixes);
 
     // only the control checks abort, and nothing here upsets the schedule
     checks++;
-    if (!pipe_mode && !ctl_mode && aborts != 0)
+    if (!ctl_mode && aborts != 0)
       fail($sformatf("ctl_abort pulsed %0d times without a control flip", aborts));
     if (sched_aborts != 0)
       fail($sformatf("the schedule raised ctl_abort or tmr_fix in %0d cycles without an upset", sched_aborts));
@@ -1571,23 +1571,20 @@ module tb_dwt97;
              level_flips, events_completed, level_flagged, level_reports, ue_total, ce_total));
     end
 
-    // every event takes one flip, and both kinds of outcome are seen
+    // every event takes one flip, both kinds are seen, and none leaves a trace but its tmr_fix
     if (pipe_mode) begin
-      $display("pipeline flips %0d, dones made by a flip %0d, dones flagged after a flip %0d",
-               pipe_flips, pipe_stray_dones, pipe_flagged_dones);
+      $display("pipeline flips %0d, after a last slot %0d, by stage %p, tmr_fix pulses %0d",
+               pipe_flips, pipe_late_flips, pipe_stage_flips, tmr_fixes);
+      $display("pipeline reports %0d, counted corrected %0d, uncorrectable %0d, ctl_abort pulses %0d",
+               reports, ce_total, ue_total, aborts);
       checks += 2;
       if (pipe_flips != events_completed)
         fail($sformatf("%0d pipeline flips in %0d events", pipe_flips, events_completed));
-      if (pipe_stray_dones == 0 || pipe_flagged_dones == 0)
-        fail("the flips made no stray done or no flagged done");
-      // each flip is reported once as an uncorrectable control check and raises ctl_abort once
-      $display("pipeline check reports %0d, counted uncorrectable %0d, ctl_abort pulses %0d",
-               control_reports, ue_total, aborts);
-      checks++;
-      if (control_reports != pipe_flips || ue_total != pipe_flips || aborts != pipe_flips ||
-          ce_total != 0)
-        fail($sformatf("%0d pipeline flips: %0d reports, %0d uncorrectable, %0d aborts", pipe_flips,
-                       control_reports, ue_total, aborts));
+      if (pipe_late_flips == 0 || pipe_late_flips == pipe_flips)
+        fail("the flips fell only after the last slots or only while the slots ran");
+      if (reports != 0 || ce_total != 0 || ue_total != 0 || aborts != 0)
+        fail($sformatf("%0d pipeline flips: %0d reports, %0d corrected, %0d uncorrectable, %0d aborts",
+                       pipe_flips, reports, ce_total, ue_total, aborts));
     end
 
     if (upset_mode != 0) begin
