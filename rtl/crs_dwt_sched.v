@@ -41,7 +41,7 @@ module crs_dwt_sched (
   localparam [3:0] LAST_CHANNEL = 4'd15;
   localparam PART_W = 4;
   localparam FRAME_PARTS = FRAME_W / PART_W;
-  localparam WORDS = 6 + FRAME_PARTS;
+  localparam WORDS = 7 + FRAME_PARTS;
 
   // window length of the event, in a TMR word
   wire [    W_W-1:0] w;
@@ -61,7 +61,7 @@ module crs_dwt_sched (
   wire               slot_first_voted;
   wire               slot_last_voted;
   reg  [        3:0] slot_channel_reg;
-  reg  [        2:0] slot_level_reg;
+  wire [        2:0] slot_level_voted;
   reg  [       13:0] slot_sample_reg;
   reg                slot_has_sample_reg;
   reg  [    W_W-1:0] slot_w_reg;
@@ -248,18 +248,29 @@ module crs_dwt_sched (
 
   always @(posedge clk) begin
     slot_channel_reg <= slot_channel_next;
-    slot_level_reg <= next_level;
     slot_sample_reg <= rd_valid ? rd_sample : 14'd0;
     slot_has_sample_reg <= slot_has_sample_next;
     slot_w_reg <= slot_w_next;
     slot_ue_reg <= slot_ue_next;
   end
 
-  // The slot fields steer the level state of both engines, so they carry a parity bit formed
-  // from their next value. The sample is data and stays out of it.
+  // the level picks the step of both engines, so it is voted like the slot control
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_slot_level (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(next_level),
+      .value(slot_level_voted),
+      .fix(word_fix[6+FRAME_PARTS])
+  );
+
+  // The other slot fields steer the level state of both engines, so they carry a parity bit
+  // formed from their next value. The sample is data and stays out of it.
   always @(posedge clk) begin
-    slot_parity_reg <= ^{slot_channel_next, next_level, slot_has_sample_next, slot_w_next,
-                         slot_ue_next};
+    slot_parity_reg <= ^{slot_channel_next, slot_has_sample_next, slot_w_next, slot_ue_next};
   end
 
   // the abort is voted, and the 5/3 engine counts and reports the same voted pulse
@@ -271,7 +282,7 @@ module crs_dwt_sched (
       .rst_n(rst_n),
       .wr_en(1'b1),
       .wr_data(slot_valid_voted & ~event_clear & (slot_parity_reg ^ (^{
-        slot_channel_reg, slot_level_reg, slot_has_sample_reg, slot_w_reg, slot_ue_reg
+        slot_channel_reg, slot_has_sample_reg, slot_w_reg, slot_ue_reg
       }))),
       .value(ctl_abort),
       .fix(word_fix[5+FRAME_PARTS])
@@ -279,7 +290,7 @@ module crs_dwt_sched (
 
   assign slot_valid = slot_valid_voted;
   assign slot_channel = slot_channel_reg;
-  assign slot_level = slot_level_reg;
+  assign slot_level = slot_level_voted;
   assign slot_sample = slot_sample_reg;
   assign slot_has_sample = slot_has_sample_reg;
   assign slot_first = slot_first_voted;

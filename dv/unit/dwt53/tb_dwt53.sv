@@ -1011,8 +1011,8 @@ module tb_dwt53;
   // the epoch, the event flags, the output queue control, the error queue count, the coder's
   // epoch and report places, the packer control, the abort flags of the three units, and the UE
   // flags in flight and the report flags of the 5/3 engine and the coder.
-  localparam int SCHED_TARGETS = 8;
-  localparam int WORD_TARGETS = 26;
+  localparam int SCHED_TARGETS = 9;
+  localparam int WORD_TARGETS = 27;
   bit tmr_words = 1'b0;
   int sched_upset = 0;
   int sched_events = 0;
@@ -1027,8 +1027,8 @@ module tb_dwt53;
       default: word_path.g_copy[2].u_copy.word_reg[bit_index] = ~word_path.g_copy[2].u_copy.word_reg[bit_index]; \
     endcase
 
-  // busy, drain, drain channel, the three parts of the drain frame, the window length and the
-  // slot output control, each with its parity bit
+  // busy, drain, drain channel, the three parts of the drain frame, the window length, the slot
+  // output control and the slot level, each with its parity bit
   task automatic sched_flip_copy(int target, int copy, int bit_index);
     case (target)
       0: `CRS_TB_FLIP_COPY(u_sched.u_busy)
@@ -1039,23 +1039,24 @@ module tb_dwt53;
       5: `CRS_TB_FLIP_COPY(u_sched.g_drain_frame[2].u_word)
       6: `CRS_TB_FLIP_COPY(u_sched.u_w)
       7: `CRS_TB_FLIP_COPY(u_sched.u_slot_control)
-      8: `CRS_TB_FLIP_COPY(u_dwt53.u_levels.u_epoch)
-      9: `CRS_TB_FLIP_COPY(u_dwt53.u_event)
-      10: `CRS_TB_FLIP_COPY(u_dwt53.u_outq.u_control)
-      11: `CRS_TB_FLIP_COPY(u_dwt53.u_errq.u_count)
-      12: `CRS_TB_FLIP_COPY(u_rice.u_state)
-      13: `CRS_TB_FLIP_COPY(u_rice.u_pack.u_control)
-      14: `CRS_TB_FLIP_COPY(u_sched.u_abort)
-      15: `CRS_TB_FLIP_COPY(u_dwt53.u_abort)
-      16: `CRS_TB_FLIP_COPY(u_rice.u_abort)
-      17: `CRS_TB_FLIP_COPY(u_dwt53.u_ue_stages)
-      18: `CRS_TB_FLIP_COPY(u_dwt53.u_stage_report)
-      19: `CRS_TB_FLIP_COPY(u_dwt53.u_stage_ce)
-      20: `CRS_TB_FLIP_COPY(u_rice.u_ue_stages)
-      21: `CRS_TB_FLIP_COPY(u_rice.u_flags_report)
-      22: `CRS_TB_FLIP_COPY(u_rice.u_flags_ce)
-      23: `CRS_TB_FLIP_COPY(u_rice.u_report)
-      24: `CRS_TB_FLIP_COPY(u_rice.u_hold_addr)
+      8: `CRS_TB_FLIP_COPY(u_sched.u_slot_level)
+      9: `CRS_TB_FLIP_COPY(u_dwt53.u_levels.u_epoch)
+      10: `CRS_TB_FLIP_COPY(u_dwt53.u_event)
+      11: `CRS_TB_FLIP_COPY(u_dwt53.u_outq.u_control)
+      12: `CRS_TB_FLIP_COPY(u_dwt53.u_errq.u_count)
+      13: `CRS_TB_FLIP_COPY(u_rice.u_state)
+      14: `CRS_TB_FLIP_COPY(u_rice.u_pack.u_control)
+      15: `CRS_TB_FLIP_COPY(u_sched.u_abort)
+      16: `CRS_TB_FLIP_COPY(u_dwt53.u_abort)
+      17: `CRS_TB_FLIP_COPY(u_rice.u_abort)
+      18: `CRS_TB_FLIP_COPY(u_dwt53.u_ue_stages)
+      19: `CRS_TB_FLIP_COPY(u_dwt53.u_stage_report)
+      20: `CRS_TB_FLIP_COPY(u_dwt53.u_stage_ce)
+      21: `CRS_TB_FLIP_COPY(u_rice.u_ue_stages)
+      22: `CRS_TB_FLIP_COPY(u_rice.u_flags_report)
+      23: `CRS_TB_FLIP_COPY(u_rice.u_flags_ce)
+      24: `CRS_TB_FLIP_COPY(u_rice.u_report)
+      25: `CRS_TB_FLIP_COPY(u_rice.u_hold_addr)
       default: `CRS_TB_FLIP_COPY(u_dwt53.u_outq.u_coef_ue)
     endcase
   endtask
@@ -1069,15 +1070,15 @@ module tb_dwt53;
     int other_copy;
     int other_bit;
     case (target)
-      0, 1, 8, 14, 15, 16, 25: width = 2;
+      0, 1, 9, 15, 16, 17, 26: width = 2;
       6: width = 13;
-      7, 17, 21: width = 4;
-      10: width = 39;
-      12, 13, 23: width = 7;
-      19: width = 11;
-      24: width = 6;
-      20: width = 5;
-      22: width = 17;
+      7, 8, 18, 22: width = 4;
+      11: width = 39;
+      13, 14, 24: width = 7;
+      20: width = 11;
+      25: width = 6;
+      21: width = 5;
+      23: width = 17;
       default: width = 5;
     endcase
     copy = rand_range(0, 2);
@@ -1305,11 +1306,10 @@ module tb_dwt53;
     index = rand_range(0, 63);
     case (target)
       0:
-      case (field % 5)
+      case (field % 4)
         0: u_sched.slot_channel_reg[index%4] ^= 1'b1;
-        1: u_sched.slot_level_reg[index%3] ^= 1'b1;
-        2: u_sched.slot_has_sample_reg ^= 1'b1;
-        3: u_sched.slot_w_reg[index%12] ^= 1'b1;
+        1: u_sched.slot_has_sample_reg ^= 1'b1;
+        2: u_sched.slot_w_reg[index%12] ^= 1'b1;
         default: u_sched.slot_ue_reg ^= 1'b1;
       endcase
       1:
