@@ -401,9 +401,9 @@ A second poisoned ring word in one macro while the first is still held makes eve
 
 Pure pipeline registers hold a value for a fixed number of cycles and carry no check bits: the readout's output fields (``u_capture.u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``), and in the record writer the FIFO and descriptor buffer read stages, the AXI writer's address and response queues, which hold addresses and burst lengths but no event data.
 
-Control state of these units has no check bits: in ``u_record`` the check results and report flags that the record writer's table below gives, and in ``u_dwt97`` the level check's report pulse ``level_fail_reg``. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
+Control state of these units has no check bits: in ``u_record`` the check results and report flags that the record writer's table below gives. The control state of the 9/7 engine, the feature unit and the tree engine is otherwise listed with its protection in their sections. An upset there can corrupt a record without a flag, except in the check and report flags, where it can flag a good event or lose one report. The readout position and the 9/7 level state carry parity instead (below), the control state of the capture and the trigger is covered by their own checks (Capture buffer, Trigger), and the schedule, the 5/3 engine and the coder are protected as their sections give.
 
-The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length and slot control of the lifting schedule, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, the state, rank index, slot fields, tree count, run flag, root index, bank window stages and bad-bank pulses of the tree engine, and the watchdog, frame tracking, frame settings, stage flags, mean-square valid bits and sequence number of the front end and the time of the timebase (sections above and below). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
+The control words whose loss would stop a unit for ever are TMR words: the capture readout's run state, bound count and stream control, the drain control, window length, slot control and slot level of the lifting schedule, the 9/7 engine's control pipeline, the 5/3 engine's output queue control, the coder's end guard and packer control, the event, send and sample pipeline control of the feature unit, the state, rank index, slot fields, tree count, run flag, root index, bank window stages and bad-bank pulses of the tree engine, and the watchdog, frame tracking, frame settings, stage flags, mean-square valid bits and sequence number of the front end and the time of the timebase (sections above and below). One or two flipped bits in one of these words change no output and count once in TMR_FIX. An upset among the registers of these units that have no check bits can give a wrong record. A flipped walker context ends at the depth limit as a malformed tree.
 
 Every wait for an event's end between units has a bound. The feature unit's collect state and the lifting schedule wait for the readout's last sample, which the readout's bound gives within ``32 * W`` working cycles (Capture buffer), and the stream control that carries it is voted. The feature unit waits for the band energies at most 256 cycles after the schedule's last slot (Feature unit), and the schedule's drain and its last slot are voted. The 5/3 engine and the coder carry the event's end through pipeline registers (``u_dwt53.s1_last_reg`` to ``s3_last_reg``, the output queue's stages, the coder's stage registers and the packer's flush flag), which are checked or voted (Lifting schedule and 5/3 engine, Rice coder), and the coder's guard bounds them (Rice coder), so a lost end still gives ``pay_last`` to the record writer and ``rice_idle`` to the readout. Other hold-ups were looked for by reading the capture, the schedule, the 9/7 engine and the feature unit, and the registers of the other units were not all read for this.
 
@@ -520,9 +520,9 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_dwt97.stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg``, ``half_w_reg``
      - Parity that flags the event and is counted (``level_parity_reg``)
      - Cleared at each event's first slot, so a flip spoils one event
-   * - ``u_dwt97.valid_pipe_reg``, ``step_pipe_reg``, ``out_pipe_reg``, ``last_pipe_reg``
-     - Parity per stage (``parity_pipe_reg``), checked at the output stage, which flags the event, and control check with abort
-     - A flip can add or drop a context write, a queue write, a coefficient or a done
+   * - ``u_dwt97.g_pipe`` (one word per stage over its valid, step, output and last bits)
+     - TMR
+     - A flip would add or drop a context write, a queue write, a coefficient or a done, and a done can reach the next event. It is corrected and changes no output
    * - ``u_dwt97.s1_index_reg``, ``s1_channel_reg``, ``s1_mode_reg``, ``s1_push_reg``, ``s1_first_reg``, ``s1_ue_reg``, ``s1_fetch_reg``, ``s1_context_reg`` (19 bits)
      - Parity formed from the next value (``s1_check_reg``), carried to stage 2 and checked there, control check with abort
      - A flip steps the wrong level or channel, with the wrong edge rule, or with a read word taken as zero or an unread one taken. It is found in the next cycle, when the fields reach stage 2
@@ -532,7 +532,7 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - Index, channel, queue slot and event flag fields of ``u_dwt97.u_to_write`` and ``u_dwt97.u_to_out``, and ``u_dwt97.o_index_reg``, ``o_channel_reg``, ``o_slot_reg``, ``o_event_ue_reg``
      - One parity bit carried through the stages (``o_check_reg`` at the output), checked where the fields are used while their stage is valid, control check with abort
      - A flip writes a context or a queue word of the wrong level, channel or slot, or labels a coefficient wrongly
-   * - ``u_dwt97.event_ue_reg``, ``pipe_error_reg``, ``level_error_reg``, ``queue_write_reg``
+   * - ``u_dwt97.event_ue_reg``, ``level_error_reg``, ``queue_write_reg``
      - Parity formed from the next value (``flags_check_reg``), control check with abort
      - Event flags that live until the next ``c97_done``, and the queue write enables
    * - ``u_dwt97.u_flags.flag_ue_counted_reg``
@@ -972,7 +972,7 @@ The drain control (busy and drain flags, drain channel and drain frame) is held 
 
 The words arrive two cycles after the slot. Each word is taken where the engine's own read flag of stage 2 (``s2_read_reg``) shows that it was read, and is zero elsewhere. The arrays' response bits are not used, because their vote in front of the lifting step misses the clock. The predict, the update and the new words are formed in that cycle and written in the next, three cycles after the slot. Each lifting step is one carry-save row and one carry-propagate adder, and the predict is formed doubled (``2 * odd - even - right`` plus the parity of ``even + right``) so that its halving needs no adder of its own. The cycle holds two adders in series.
 
-Control check. The slot fields that steer the level state of both engines (channel, level, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first, last and UE bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 1.87 ns to spare by its layout estimate, on a path from ``slot_level`` to the stage 1 parity (``s1_parity_reg``), and ``make synth UNIT=crs_dwt_sched`` with 4.82 ns, from ``rd_valid`` through the drain position to the drain frame's TMR copies.
+Control check. The slot level is a TMR word (``u_dwt_sched.u_slot_level``). The other slot fields that steer the level state of both engines (channel, sample flag, W and UE) carry one parity bit (``u_dwt_sched.slot_parity_reg``), formed from their next value and checked in every slot. In the 5/3 engine the level state carries one parity bit per level over that level's ``avail``, ``pairs`` and ``done`` fields (``u_levels.parity_reg``), written with the state at every frame end and first slot and checked in every slot but the first. The parity of a pair count is taken from the stored count and from its increment, which are both ready early, so only the step decision lies in front of the parity bit. The valid bits of the three stages have one parity bit between them (``valid_parity_reg``), checked in every cycle, and the control fields of each stage have one more (``s1_parity_reg`` to ``s3_parity_reg``), checked while the stage is valid. Each staged entry of the output queue has a parity bit over its band, first, last and UE bits (``u_outq.stage_parity_reg``), checked while the entry is at the head. Every parity bit is formed from the value that its registers take next, so a flip fails the check in the cycle that uses it. With these checks ``make synth UNIT=crs_dwt53`` meets 64 MHz with 1.87 ns to spare by its layout estimate, on a path from ``slot_level`` to the stage 1 parity (``s1_parity_reg``), and ``make synth UNIT=crs_dwt_sched`` with 4.64 ns by ideal clocks, from ``rd_valid`` through the drain position to the drain frame's TMR copies.
 
 A failed check is reported on the 5/3 engine's error port as uncorrectable with memory ID 47, address 0 for the slot fields and 1 for the engine, so UE is counted and the entry logged, and the unit that found it (``u_dwt_sched`` or ``u_dwt53``) raises ``ctl_abort`` for one cycle. The abort is a TMR word of its unit (``u_abort``), and the report and the UE count take the same voted pulse, so an abort never comes without a count. The schedule has no error port, so its abort also goes to the 5/3 engine (``sched_abort``), which reports and counts it. The engine reports its own failures once per event, because a flipped level bit fails in every slot until the next frame end. An odd number of flipped bits in one parity group is found, an even number is not. The record writer then ends the event and clears the units (Record writer).
 
@@ -987,15 +987,15 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
    * - Registers
      - Protection
      - Reason and effect of an upset
-   * - ``u_dwt_sched.u_busy``, ``u_drain``, ``u_drain_channel``, ``g_drain_frame``, ``u_w``, ``u_slot_control``
+   * - ``u_dwt_sched.u_busy``, ``u_drain``, ``u_drain_channel``, ``g_drain_frame``, ``u_w``, ``u_slot_control``, ``u_slot_level``
      - TMR
-     - A flip would hold the readout, lose the event's first or last slot or move the drain's end. It is corrected and changes no output
+     - A flip would hold the readout, lose the event's first or last slot, move the drain's end or step the wrong level of both engines. It is corrected and changes no output
    * - ``u_dwt53.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
      - TMR words written every cycle
      - A flip would add or lose up to 31 CE or UE counts
-   * - ``u_dwt_sched.slot_channel_reg``, ``slot_level_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``
+   * - ``u_dwt_sched.slot_channel_reg``, ``slot_has_sample_reg``, ``slot_w_reg``, ``slot_ue_reg``
      - Parity with abort (``slot_parity_reg``)
-     - A flip would step the wrong level or channel of both engines for one slot. The event ends flagged
+     - A flip would step the wrong channel of both engines for one slot. The event ends flagged
    * - ``u_dwt53.u_levels.avail_reg``, ``pairs_reg``, ``done_reg``
      - Parity per level with abort (``parity_reg``)
      - Wide state of one event, cleared at its first slot. A flip would give wrong or missing coefficients or a burst beyond the output queue. The event ends flagged, and a flip between events is cleared unseen at the next first slot
@@ -1083,13 +1083,13 @@ Output pair ``n`` needs inputs up to ``x[2n+4]``, so the 9/7 lags the 5/3 by one
 
 Pipeline. A slot reads the context word of the stepping level and, for a consume step, the level's queue pair (for level 1 the waiting sample and the slot's own sample). The words arrive two cycles after the slot. Each of the four lifting steps then takes four stages: the neighbour sum, the 27 by 16 product in two stages, and the rounding with the add. So ``a``, ``b``, ``d`` and ``s`` are ready 6, 10, 14 and 18 cycles after the slot. The new context word (the consumed pair as ``x_even`` and ``x_odd``, and ``a``, ``b``, ``d``) is written 14 cycles after the slot. The K and 1/K scaling has three stages of its own (the product in two, the roundings in one), and the coefficients, A5 and the low leave 21 cycles after the slot, in the cycle the low is written to the next level's queue. ``c97_done`` leaves 21 cycles after ``slot_last``.
 
-Control parity. Each stage of the valid, step, output and last pipelines (``valid_pipe_reg``, ``step_pipe_reg``, ``out_pipe_reg``, ``last_pipe_reg``) carries one parity bit over the four (``parity_pipe_reg``), checked at the output stage. A flipped last bit can still make a ``c97_done`` before the event's last coefficients, but that done fails the check in its own cycle and carries ``c97_ue``, so the feature unit flags the record. Any other flip fails the check when it leaves the pipeline, and a flag held until the next ``c97_done`` (``pipe_error_reg``) sets ``c97_ue`` there. Every failure is also a control check (below).
+Control pipeline. The valid, step, output and last bits of each of the 21 stages form one four-bit TMR word (``g_pipe[1]`` to ``g_pipe[21]``, ``u_stage``), written every cycle with the stage before it and with zero after ``event_clear``. One or two flipped bits of a word are outvoted in the cycle they appear and corrected in the next, which leaves as ``tmr_fix``, so a flip adds or drops no context write, queue write, coefficient or ``c97_done``, and flags no event.
 
-Control checks. Besides the pipelines, four groups carry a check bit. The fields of stage 1 get a parity bit formed from their next value (``s1_check_reg``), which moves with them to stage 2 and is checked there, so no check lies behind the step decision, only the parity register. The index, channel, queue slot and event flag fields that ``u_to_write`` and ``u_to_out`` carry to the context write, the queue write and the output keep that parity with them, and are checked where they are used while their stage holds a slot. The event flags and the queue write enables have one parity bit formed from their next value (``flags_check_reg``), and the written flags' counted flag keeps an inverted copy. A failure of any of these checks, or of the control parity, is reported as uncorrectable with memory ID 47 (``CRS_MEM_CTL_LIFT``) and address 2, and ``ctl_abort`` pulses in the cycle after the flipped register was checked, so the record writer ends the events in flight. The failure is held in a one-bit TMR word (``u_fail``) whose voted value gives both the report and ``ctl_abort``. The report of a failed level check (``u_level_fail``) and the found, UE and unlogged flags of the written-flag checks (``u_flags.u_report`` and ``u_flags.u_unlogged``) are TMR words too, and the corrections of all of them leave the engine as ``tmr_fix``. Each flip is found once, because every check bit is formed again from the value the register takes next, or leaves with its stage. With these checks ``make synth UNIT=crs_dwt97`` meets 64 MHz with 0.22 ns to spare by its layout estimate, on a path from ``slot_channel`` to a context array read.
+Control checks. Four groups carry a check bit. The fields of stage 1 get a parity bit formed from their next value (``s1_check_reg``), which moves with them to stage 2 and is checked there, so no check lies behind the step decision, only the parity register. The index, channel, queue slot and event flag fields that ``u_to_write`` and ``u_to_out`` carry to the context write, the queue write and the output keep that parity with them, and are checked where they are used while their stage holds a slot. The event flags and the queue write enables have one parity bit formed from their next value (``flags_check_reg``), and the written flags' counted flag keeps an inverted copy. A failure of any of these checks is reported as uncorrectable with memory ID 47 (``CRS_MEM_CTL_LIFT``) and address 2, and ``ctl_abort`` pulses in the cycle after the flipped register was checked, so the record writer ends the events in flight. The failure is held in a one-bit TMR word (``u_fail``) whose voted value gives both the report and ``ctl_abort``. The report of a failed level check (``u_level_fail``) and the found, UE and unlogged flags of the written-flag checks (``u_flags.u_report`` and ``u_flags.u_unlogged``) are TMR words too, and the corrections of all of them and of the pipeline words leave the engine as ``tmr_fix``. Each flip is found once, because every check bit is formed again from the value the register takes next, or leaves with its stage. With these checks ``make synth UNIT=crs_dwt97`` meets 64 MHz with 0.48 ns to spare by its layout estimate (1.37 ns by ideal clocks), on a path from ``slot_channel`` to a context array read.
 
 Event clear. In the cycle after ``event_clear`` the level state, the four pipelines, the queue write enables, the event flags, the written flags and the counted flag hold their reset values. The contexts, queues and error queue keep their contents, and reports already queued still leave. The level check's report pulse is not cleared.
 
-Level state check. The level state (``stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg`` and ``half_w_reg``) is formed as a next value in every cycle and registered with one parity bit per level over that level's pairs, finish count, queue count, head, tail and landed flag, and one over ``stored_reg`` and ``half_w_reg`` (``level_parity_reg``, six bits). The registers are checked against them in every cycle. The bits are split by level to keep each parity tree short behind the step decision. A failure is reported on the error port as uncorrectable with memory ID 58 and address 0 (``level_fail_reg``), and a flag held until the next ``c97_done`` (``level_error_reg``) sets ``c97_ue`` there, so the feature unit flags the record. A flip between events therefore flags the next event, although the state is cleared at that event's first slot.
+Level state check. The level state (``stored_reg``, ``pairs_reg``, ``finish_reg``, ``count_reg``, ``head_reg``, ``tail_reg``, ``landed_reg`` and ``half_w_reg``) is formed as a next value in every cycle and registered with one parity bit per level over that level's pairs, finish count, queue count, head, tail and landed flag, and one over ``stored_reg`` and ``half_w_reg`` (``level_parity_reg``, six bits). The registers are checked against them in every cycle. The bits are split by level to keep each parity tree short behind the step decision. A failure is reported on the error port as uncorrectable with memory ID 58 and address 0, through a one-bit TMR word (``u_level_fail``), and a flag held until the next ``c97_done`` (``level_error_reg``) sets ``c97_ue`` there, so the feature unit flags the record. A flip between events therefore flags the next event, although the state is cleared at that event's first slot.
 
 Hazards. A channel's slots are at least 16 cycles apart, so a context write 14 cycles after one slot is seen by the read of the channel's next slot, and no bypass is needed. A low is written 21 cycles after its slot, after the channel's next slot has read, but the step rule never consumes a low in the frame after the one that made it: the first use is two frames later, at least 32 cycles. Each queue is sized so that a push never overwrites a value not yet consumed, so a queue needs no bypass either. Every low that is pushed is also read by a consume step before its word is written again and before the next event's first slot, so no queue write is dead. The bound checker asserts the slot spacing, the queue bounds, this rule and, word by word, that every queue write is read. A level-1 sample is written in its own slot and read by the next frame's slot.
 

@@ -32,7 +32,7 @@ Unit tests
    * - ``dwt53_*``, ``rice_*``
      - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic, and one upset per event in a 5/3 or coder flag group or the coder packer entry, check bits included, with its error report. One flipped bit must leave the output bit-exact and count once in CE, and two flipped bits must set the flag and count once in UE (``dwt53_upset_staging``, ``rice_upset_staging``). ``dwt53_upset_regs`` flips one or two bits at random times and bounds the counts by the upsets of each kind. ``dwt53_sched_single`` and ``dwt53_sched_double`` flip one or two bits of one TMR word of the schedule's drain control, window length or slot control in every event, the busy and drain flags also during the readout and every word while the schedule drains, and require every coefficient and payload word exact, one ``tmr_fix`` pulse per flip and no hang. ``rice_guard`` withholds the last coefficient of some events and leaves a stray code in the packer between others, and requires a flagged last word or dropped bits, one report of ID 59 and one UE count each, and exact events between them. The ``dwt53_*`` tests without upsets fail on any report of the coder, and ``dwt53_upset_staging`` on any report it does not expect, so their traffic does not reach the guard. ``dwt53_ctl_upset`` flips one bit of one parity group of the schedule, the 5/3 engine or the coder in every second event, each group in turn, in a cycle that checks it, and requires one report of ID 47 or 63 at its address, one UE count and one ``ctl_abort`` of the right unit per flip. The testbench clears the units in the next cycle, as the record writer does, checks that no unit gives an output until the next event, and compares the event after each clear with the reference model. ``dwt53_clear_mid`` and ``rice_clear_mid`` clear at a random cycle of every second event with the same checks. ``dwt53_tmr_words_single`` and ``dwt53_tmr_words_double`` flip one or two bits of a copy of each TMR word of the 5/3 engine and the coder and of the abort words, and require exact outputs and one ``tmr_fix`` pulse per flip. ``dwt53_early_end`` and ``dwt97_early_end`` end readouts with ``rd_last`` and ``rd_ue`` at their first sample, inside the first 256 frames, at a 32-frame edge, in mid-window (W = 2,048, frame 1,707, channel 4), one sample before the end and at a random sample, each followed by an ordinary event. They require the ended event's coefficients to match the reference of the cut window (interface specification, Payload format) and its end to carry ``coef_ue`` or ``c97_ue``, and the next event to be exact. The 5/3 test also checks the ended event's payload, its last word's ``pay_ue`` and its slot count. The bound checkers' assertions are not checked from a control flip until its clear, and the guard test keeps the coder's control parity in step with the stray code it injects, as for a double upset that the check does not see
    * - ``dwt97_*``
-     - The 9/7 engine behind the real schedule, driven by a readout-like stream. Every coefficient and its fine copy (7 fraction bits, 8 for A5) bit-exact with the reference model's fixed-point transform, per channel and band in index order, and within 2 LSB of a float64 direct convolution computed with NumPy. Every window length from 256 to 2,048, impulses at the window edges and level boundaries, full-scale square, alternating and clipped inputs, full-scale inputs that drive each output band and each lifting neighbour sum to its largest value, gaps and payload pauses, back-to-back events, the last coefficient by schedule frame W + 20, one ``c97_done`` per event, single and double flips in every context and queue array, ``slot_ue``, reset in mid-event and a first event right after reset. ``dwt97_pipe_upset`` flips one bit of the valid or last pipeline per event, in the 21 cycles after ``slot_last`` and at a stage that holds an earlier slot of the event. Every ``c97_done`` must follow the testbench's own copy of both pipelines with the same flip, a done made by the flip must carry ``c97_ue``, and after any other flip the event's done must carry it. ``dwt97_level_upset`` flips one bit of a level queue's head or tail per event after its last step and requires ``c97_ue`` on the event's done, one report of ID 58 and one UE count per flip. ``dwt97_data_flip`` flips bit 20 of the first lifting step's delayed odd input (``u_path.u_lift_a.base2_reg``) once in each of 16 events, in turn at a step in mid-window, at the event's last step, in a drain cycle after the last step when that stage holds no step, and at the event's first step. Only the event whose step held the flipped value may differ from the reference model, and every other event must be bit-exact. At least one mid-window flip must change its event, and no drain flip may change one
+     - The 9/7 engine behind the real schedule, driven by a readout-like stream. Every coefficient and its fine copy (7 fraction bits, 8 for A5) bit-exact with the reference model's fixed-point transform, per channel and band in index order, and within 2 LSB of a float64 direct convolution computed with NumPy. Every window length from 256 to 2,048, impulses at the window edges and level boundaries, full-scale square, alternating and clipped inputs, full-scale inputs that drive each output band and each lifting neighbour sum to its largest value, gaps and payload pauses, back-to-back events, the last coefficient by schedule frame W + 20, one ``c97_done`` per event, single and double flips in every context and queue array, ``slot_ue``, reset in mid-event and a first event right after reset. ``dwt97_pipe_upset`` flips one bit of one copy of a random stage's pipeline word per event, in even events in the 21 cycles after ``slot_last`` and in odd events while the slots run. Every ``c97_done`` must follow the testbench's own unflipped copy of the valid and last pipelines, every coefficient must match the reference model, and each flip must give exactly one ``tmr_fix`` pulse with no report, count, abort or unexplained ``c97_ue``. ``dwt53_sched_*`` flip the schedule's slot level word among its other TMR words. ``dwt97_level_upset`` flips one bit of a level queue's head or tail per event after its last step and requires ``c97_ue`` on the event's done, one report of ID 58 and one UE count per flip. ``dwt97_data_flip`` flips bit 20 of the first lifting step's delayed odd input (``u_path.u_lift_a.base2_reg``) once in each of 16 events, in turn at a step in mid-window, at the event's last step, in a drain cycle after the last step when that stage holds no step, and at the event's first step. Only the event whose step held the flipped value may differ from the reference model, and every other event must be bit-exact. At least one mid-window flip must change its event, and no drain flip may change one
    * - ``feature_energy_*``
      - Entries 56 to 62 from driven 9/7 coefficient streams against the model's energy arithmetic and table logarithm, every log2 ratio within 1/64 of the float64 9/7 of the same input, silent and full-scale bands, 3-LSB noise, one (channel, band) every 16 cycles, ``c97_done`` before, with and after ``rd_last``, ``c97_ue``, single and double flips in the accumulators with their counts and error reports, and a ``c97_done`` that never comes, comes after the time-out or comes inside the next event's readout with ``c97_ue``, each with its zero entries, its flag, one UE count and its error report, and the next event exact
    * - ``feature_*``, ``tree_*``
@@ -318,7 +318,7 @@ A fault in a constant function can leave every module as it was. Its row names t
      - none, every instance of ``crs_ram_secded`` at its own parameters
    * - M035
      - eqy on ``crs_dwt97`` with the slot level free, every level 0 to 7, and the mutant's x bits tied to 0
-     - At levels 6 and 7 the extra loop pass reads one bit past the end of the context and the queue valid vectors. Both bits are x and are read only as if conditions, which simulation skips on x, so tying them to 0 gives simulation's result. A synthesis tool may set such an x to 1, and that netlist is not covered. Only an upset of the schedule's unprotected ``slot_level_reg`` gives these levels
+     - At levels 6 and 7 the extra loop pass reads one bit past the end of the context and the queue valid vectors. Both bits are x and are read only as if conditions, which simulation skips on x, so tying them to 0 gives simulation's result. A synthesis tool may set such an x to 1, and that netlist is not covered. Only three flipped bits in the schedule's voted slot level (``u_dwt_sched.u_slot_level``) give these levels
    * - M036
      - eqy with the bits that the fault leaves without a driver tied to 0
      - The undriven bits are the write enables of the four extra queues (``queue_write_next[11:8]``) and report and response bits of the extra error sources. The proof covers only a netlist that ties them to 0, not other values and not four-state simulation, where they are z. With the bits left free (``setundef -undriven -anyseq``) eqy stopped in its partitioning on conflicting clock matches, and with ``-expose`` it refused the new ports, which the design does not have. No proof with free bits was made
@@ -622,12 +622,11 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A stall seed of ``make traffic`` needs enough impacts after STALL_AFTER to fill 16 descriptors and the payload ring on both instances. A check run with 25 impacts per instance (``scripts/shard_run.py --mode traffic --events 25 --seeds "" --stall-seeds 3``) failed because instance 2 had neither TRUNCATED nor DROP_DESC when its last impact had rung out, and a stall seed at the default 100 impacts was not run.
 * Seeds other than 1 of the upset scale scenario were not run on this RTL. On the last build they ran on, seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) of ``+sweep=0 +events=64`` failed for causes not traced.
 
-* Left without a check, each named in the design description: the front end's error queue entries and registered error port; the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results and push marks of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg``), of the planner (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``) and of the record writer (``desc_entry_bad_reg`` and the register check reports ``stage_*_reg``). The AXI writer's W data check result is a TMR word (``u_axi_writer.u_w_check``), after a flip of it flagged a good record in ``top_control_s1`` and ``_s2``. A flip of one of them gives the check's own flagged outcome, holds a request for one cycle, or adds, loses or misaddresses one report or count. The readout's results were voted in one-bit TMR words on a trial tree, where ``make synth UNIT=crs_capture`` fell from -0.64 to -1.28 ns, so they were left plain.
+* Left without a check, each named in the design description: the front end's error queue entries and registered error port, and the one-cycle check results and push marks of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg``), of the planner (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``) and of the record writer (``desc_entry_bad_reg`` and the register check reports ``stage_*_reg``). The AXI writer's W data check result is a TMR word (``u_axi_writer.u_w_check``), after a flip of it flagged a good record in ``top_control_s1`` and ``_s2``. A flip of one of them gives the check's own flagged outcome, holds a request for one cycle, or adds, loses or misaddresses one report or count. The readout's results were voted in one-bit TMR words on a trial tree, where ``make synth UNIT=crs_capture`` fell from -0.64 to -1.28 ns, so they were left plain.
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
 * A flip of a data register of the trigger's hit path (a square, a threshold product, a frame number or ``hit_over``) can add, lose or move one trigger, and a trigger added or moved also moves the hold-off after it, which can turn a later candidate into a retrigger or back. This reaches beyond the event that holds the data, and no check finds it, because the arithmetic of the hit test carries no check bits.
-* The 9/7 engine's step and output pipelines (``step_pipe_reg``, ``out_pipe_reg``) have no check. A ``c97_done`` made by a flip in its valid or last pipeline (``valid_pipe_reg``, ``last_pipe_reg``) within the 21 cycles after ``slot_last`` starts the feature unit's energy pass before the event's last coefficients have arrived, and carries ``c97_ue`` from the pipelines' parity check, so the record is flagged WINDOW_UE (``dwt97_pipe_upset``). That check is not counted or logged on the error port, a flip after an event's done flags the next event although its data is sound, and no top-level test flips the pipelines.
 
 * Parity finds an odd number of flipped bits in a group, not an even one. A flip in a checked group between events, including the record writer's planner registers while no event is in flight, makes an event clear and a UE count, so a sound event can come out ABORTED (flagged, never silent).
 * The readout position carries one parity bit, and the 9/7 level state one per level and one over the stored flag and W, so two flips in one group within a cycle pass unseen. A flip of the readout position between readouts is neither found nor counted, and it cannot reach a record because the position is loaded at each start, except ``written_seq_reg``, which the next frame group's write overwrites. A flip of the 9/7 level state between events flags the next event although that event's first slot clears the state. ``dwt97_level_upset`` flips only a queue head or tail after the event's last step, so no test flips the state while it steps.
