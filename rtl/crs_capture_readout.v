@@ -144,8 +144,12 @@ module crs_capture_readout #(
   reg [SEQ_W-1:0] slot_ws_next_reg[0:1];
   reg [LENGTH_W-1:0] slot_w_reg[0:1];
   reg [1:0] field_bad_reg;
+  reg [1:0] field_bad_inv_reg;
   reg [1:0] pushed_reg;
+  reg [1:0] pushed_inv_reg;
   reg [1:0] pushed_late_reg;
+  reg [1:0] pushed_late_inv_reg;
+  wire [1:0] field_bad;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -517,8 +521,11 @@ module crs_capture_readout #(
       // A copy found flipped while its slot is queued may have decided a pad or a start, so the
       // slot's pad parity is failed on purpose and its readout ends at its first cycle. A marked
       // pad keeps a failed parity. The copies take new fields at a push, which is not an upset.
+      // a push mark held by either register of its pair skips the comparison
       wire pad_parity = ^{pad_valid_reg[s], pad_seq_reg[s]};
-      wire copy_failed = queued & field_bad_reg[s] & ~pushed_reg[s] & ~pushed_late_reg[s];
+      wire pushed_any = pushed_reg[s] | ~pushed_inv_reg[s];
+      wire pushed_late_any = pushed_late_reg[s] | ~pushed_late_inv_reg[s];
+      wire copy_failed = queued & field_bad[s] & ~pushed_any & ~pushed_late_any;
       wire keep_failed = ~taken & (pad_bad[s] | copy_failed);
 
       assign close_open_now[s] = window_open;
@@ -543,11 +550,15 @@ module crs_capture_readout #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          pushed_reg[s]      <= 1'b0;
-          pushed_late_reg[s] <= 1'b0;
+          pushed_reg[s]          <= 1'b0;
+          pushed_inv_reg[s]      <= 1'b0;
+          pushed_late_reg[s]     <= 1'b0;
+          pushed_late_inv_reg[s] <= 1'b0;
         end else begin
-          pushed_reg[s]      <= taken;
-          pushed_late_reg[s] <= pushed_reg[s];
+          pushed_reg[s]          <= taken;
+          pushed_inv_reg[s]      <= ~taken;
+          pushed_late_reg[s]     <= pushed_any;
+          pushed_late_inv_reg[s] <= ~pushed_any;
         end
       end
 
@@ -676,15 +687,18 @@ module crs_capture_readout #(
   };
   reg [AHEAD_W-1:0] ahead_inv_reg;
   reg ahead_bad_reg;
+  reg ahead_bad_inv_reg;
   wire ahead_differ = (ahead_inv_reg ^ ahead_now) != {AHEAD_W{1'b1}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ahead_inv_reg <= {AHEAD_W{1'b0}};
-      ahead_bad_reg <= 1'b0;
+      ahead_inv_reg     <= {AHEAD_W{1'b0}};
+      ahead_bad_reg     <= 1'b0;
+      ahead_bad_inv_reg <= 1'b0;
     end else begin
-      ahead_inv_reg <= ~ahead_next;
-      ahead_bad_reg <= ahead_differ;
+      ahead_inv_reg     <= ~ahead_next;
+      ahead_bad_reg     <= ahead_differ;
+      ahead_bad_inv_reg <= ~ahead_differ;
     end
   end
 
@@ -713,20 +727,28 @@ module crs_capture_readout #(
   // the same way. A padded frame beyond the closed one has a negative age and passes. The test is
   // stale in the cycle after a start.
   reg late_start_reg;
+  reg late_start_inv_reg;
   reg aged_reg;
+  reg aged_inv_reg;
+  wire late_start_next = started_reg & ~current_young;
+  wire aged_next = (current_age >= AGE_RING_MAX) & ~current_age[SEQ_W-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      late_start_reg <= 1'b0;
-      aged_reg       <= 1'b0;
+      late_start_reg     <= 1'b0;
+      late_start_inv_reg <= 1'b0;
+      aged_reg           <= 1'b0;
+      aged_inv_reg       <= 1'b0;
     end else begin
-      late_start_reg <= started_reg & ~current_young;
-      aged_reg       <= (current_age >= AGE_RING_MAX) & ~current_age[SEQ_W-1];
+      late_start_reg     <= late_start_next;
+      late_start_inv_reg <= ~late_start_next;
+      aged_reg           <= aged_next;
+      aged_inv_reg       <= ~aged_next;
     end
   end
 
-  assign late_start = late_start_reg;
-  assign aged = aged_reg & ~started_reg;
+  assign late_start = late_start_reg & ~late_start_inv_reg;
+  assign aged = aged_reg & ~aged_inv_reg & ~started_reg;
 
   // The age of each slot's first frame is taken in two parts, because the window start leaves no
   // time for a full-width subtraction. Its upper part is zero when the start's upper part equals
@@ -876,35 +898,76 @@ module crs_capture_readout #(
   wire track_done_words = ^{(buf_valid_reg & ~chan_bit) | buf_fill, req_kept | chan_bit};
   wire track_position = step ? track_step : emit ? track_emit : track_hold;
   wire track_words = (emit & word_done) ? track_done_words : run ? track_run_words : track_idle_words;
+  wire track_parity_next = ev_start ? track_start : track_fixed ^ track_position ^ track_words;
+  wire track_parity_now = ^track_now;
   reg track_parity_reg;
+  reg track_parity_inv_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      track_parity_reg <= 1'b0;
+      track_parity_reg     <= 1'b0;
+      track_parity_inv_reg <= 1'b0;
     end else begin
-      track_parity_reg <= ev_start ? track_start : track_fixed ^ track_position ^ track_words;
+      track_parity_reg     <= track_parity_next;
+      track_parity_inv_reg <= ~track_parity_next;
     end
   end
 
-  assign track_error = (^track_now) != track_parity_reg;
+  assign track_error = (track_parity_now != track_parity_reg) & (track_parity_now == track_parity_inv_reg);
 
   // The window fields of a queued slot equal the voted fields of the trigger's slot, so a start
   // from a flipped copy is found by comparing the two. The comparison is registered for both
   // slots in every cycle. It ends a readout in the cycle after its start, and it fails the pad
   // check of a queued slot at any other time (g_pad).
+  wire [1:0] field_bad_next;
+
+  assign field_bad_next[0] = (slot_ws_reg[0] != info_ws[0]) | (slot_w_reg[0] != info_w[0]) |
+      (slot_ws_next_reg[0] != slot_ws_reg[0] + 1'b1);
+  assign field_bad_next[1] = (slot_ws_reg[1] != info_ws[1]) | (slot_w_reg[1] != info_w[1]) |
+      (slot_ws_next_reg[1] != slot_ws_reg[1] + 1'b1);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      field_bad_reg <= 2'b00;
+      field_bad_reg     <= 2'b00;
+      field_bad_inv_reg <= 2'b00;
     end else begin
-      field_bad_reg[0] <= (slot_ws_reg[0] != info_ws[0]) | (slot_w_reg[0] != info_w[0]) |
-          (slot_ws_next_reg[0] != slot_ws_reg[0] + 1'b1);
-      field_bad_reg[1] <= (slot_ws_reg[1] != info_ws[1]) | (slot_w_reg[1] != info_w[1]) |
-          (slot_ws_next_reg[1] != slot_ws_reg[1] + 1'b1);
+      field_bad_reg     <= field_bad_next;
+      field_bad_inv_reg <= ~field_bad_next;
     end
   end
 
-  assign field_error = started_reg & field_bad_reg[slot_reg];
-  assign ahead_error = ahead_bad_reg;
+  assign field_bad = field_bad_reg & ~field_bad_inv_reg;
+  assign field_error = started_reg & field_bad[slot_reg];
+  assign ahead_error = ahead_bad_reg & ~ahead_bad_inv_reg;
+
+  // Every check result, check bit and push mark of one cycle is kept twice, once inverted, and
+  // acts only where both agree, so a flip of either one acts on nothing and is counted as a TMR
+  // fix. Both reset to zero so that synthesis keeps them apart, and the pairs then agree in the
+  // first cycle after reset, which the armed word leaves uncounted.
+  wire armed;
+  wire armed_fix;
+  wire [9:0] result_pair_same = {
+    track_parity_reg ~^ track_parity_inv_reg,
+    field_bad_reg ~^ field_bad_inv_reg,
+    ahead_bad_reg ~^ ahead_bad_inv_reg,
+    late_start_reg ~^ late_start_inv_reg,
+    aged_reg ~^ aged_inv_reg,
+    pushed_reg ~^ pushed_inv_reg,
+    pushed_late_reg ~^ pushed_late_inv_reg
+  };
+  wire result_fix = armed & (result_pair_same != 10'd0);
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_armed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(1'b1),
+      .value(armed),
+      .fix(armed_fix)
+  );
 
   // Guard on the length of a readout. It counts the cycles in which the readout runs, is not
   // paused and does not wait for the writer, and ends the readout flagged at 32 x W of them.
@@ -1134,6 +1197,7 @@ module crs_capture_readout #(
   assign rd_ue = out_ue_reg;
   assign rd_active = run | out_valid;
   assign rd_pause = pause;
-  assign tmr_fix = |control_fix | |queue_fix | |report_fix | close_open_fix | close_pad_fix;
+  assign tmr_fix = |control_fix | |queue_fix | |report_fix | close_open_fix | close_pad_fix |
+      armed_fix | result_fix;
 
 endmodule
