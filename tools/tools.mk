@@ -57,6 +57,9 @@ COPY_CHECK := \
 # list is no guide, because it names the module for a generate branch that a unit may not build
 COPY_SOURCE := ^(?![^\t]*[.]g_copy\[\d+\][.]u_copy[./]word_reg)[^\t]*[./]word_reg(\[\d+\])?\t
 
+# the readout's one-cycle check results and push marks, each kept with an inverted twin
+READOUT_PAIRS := (track_parity|field_bad|ahead_bad|late_start|aged|pushed|pushed_late)
+
 # these only warn, so they fail the target here: an SDC line that synthesis cannot apply
 # (SDC-002), a port without delays (SDC-006) and a far-missed path that relaxes the clock (FLOW-042)
 synth:
@@ -68,6 +71,7 @@ synth:
 	@awk -f <(echo '$(TMR_CHECK)') $(SYNTH_DIR)/registers.tsv $(SYNTH_DIR)/$(UNIT).v
 	@test -s $(SYNTH_DIR)/registers.tsv
 	@! grep -P '(^|\.)ahead_(inv_reg\[\d+\]|bad_reg)\t(merged|removed)' $(SYNTH_DIR)/registers.tsv
+	@! grep -P '(^|\.)u_readout[.]$(READOUT_PAIRS)(_inv)?_reg(\[\d+\])?\t(merged|removed)' $(SYNTH_DIR)/registers.tsv
 	@if grep -qP '$(COPY_SOURCE)' $(SYNTH_DIR)/registers.tsv; then \
 		awk -f <(echo '$(COPY_CHECK)') $(SYNTH_DIR)/$(UNIT).v $(SYNTH_DIR)/registers.tsv; fi
 	@cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/wns.rpt $(SYNTH_DIR)/tns.rpt
