@@ -400,6 +400,18 @@ module tb_capture;
     slot_info[s*SLOT_W+`CRS_SLOT_W_LSB+:12] = 12'(slot_w[s]);
   endtask
 
+  // window fields that follow their push by a cycle
+  bit info_late = 0;
+  int info_late_slot = -1;
+  longint info_late_cycle = 0;
+
+  always @(negedge clk) begin
+    if (info_late_slot >= 0 && cycle > info_late_cycle) begin
+      set_slot_info(info_late_slot);
+      info_late_slot = -1;
+    end
+  end
+
   // the trigger announces a slot once its snapshot is complete
   task automatic push_slot(int s);
     trig_valid = 1;
@@ -453,6 +465,7 @@ module tb_capture;
     int w;
     bit [31:0] t0;
     bit [31:0] ws;
+    logic [SLOT_W-1:0] info_before;
     if (!model_cap_ready) return;
     if (!force_trigger) begin
       if (any_trigger && int'(cur_seq - last_trigger_seq) < trigger_gap) return;
@@ -474,7 +487,15 @@ module tb_capture;
     slot_w[s] = w;
     slot_padded[s] = 0;
     slot_info[s*SLOT_W+`CRS_SLOT_FLAGS_LSB+`CRS_SFLAG_WATCHDOG] = 1'b0;
+    info_before = slot_info[s*SLOT_W+:SLOT_W];
     set_slot_info(s);
+    // the fields may follow the push by a cycle, only while a readout runs so that no start
+    // can take the old ones
+    if (info_late && rd_open && rd_k + 16 < slot_w[rd_slot_m] && !hold_push) begin
+      slot_info[s*SLOT_W+:SLOT_W] = info_before;
+      info_late_slot = s;
+      info_late_cycle = cycle;
+    end
     force_trigger = 0;
     if (hold_push) unpushed.push_back(s);
     else push_slot(s);
@@ -1919,6 +1940,88 @@ module tb_capture;
 
   always @(posedge clk) if (rst_n && tmr_fix) tmr_fixes++;
 
+  // One register of a readout check result, check bit or push mark, or of its inverted twin,
+  // flipped in a cycle in which the flip alone would end a sound readout flagged or fail the
+  // window copies of a slot just pushed: mid-readout for the parity, the field and comparison
+  // checks and the age tests, in the cycle after a start for the field check, and in the cycles
+  // after a push whose copies still differ for the push marks. The readouts must stay exact, with
+  // no report, count or abort, and each flip must give one TMR_FIX.
+  localparam int PAIR_KINDS = 16;
+  int pair_request = -1;
+  int pair_flips[PAIR_KINDS];
+  int pair_slot = 0;
+
+  function automatic bit pair_due(int kind);
+    bit mid;
+    mid = rd_open && u_dut.u_readout.run && !u_dut.u_readout.started_reg && rd_k >= 1 &&
+        rd_k + 16 < slot_w[rd_slot_m] && !guard_armed && !ctl_armed && suspect_phase() == 0;
+    case (kind)
+      4, 5: return u_dut.u_readout.run && u_dut.u_readout.started_reg && !guard_armed && !ctl_armed;
+      12, 13: begin
+        for (int s = 0; s < 2; s++)
+          if (u_dut.u_readout.pushed_reg[s] && u_dut.u_readout.field_bad_reg[s]) begin
+            pair_slot = s;
+            return 1;
+          end
+        return 0;
+      end
+      14, 15: begin
+        for (int s = 0; s < 2; s++)
+          if (u_dut.u_readout.pushed_late_reg[s] && u_dut.u_readout.field_bad_reg[s]) begin
+            pair_slot = s;
+            return 1;
+          end
+        return 0;
+      end
+      default: return mid;
+    endcase
+  endfunction
+
+  task automatic pair_flip(int kind);
+    int s;
+    s = (kind == 12 || kind == 13 || kind == 14 || kind == 15) ? pair_slot : int'(u_dut.u_readout.slot_reg);
+    case (kind)
+      0: u_dut.u_readout.track_parity_reg = ~u_dut.u_readout.track_parity_reg;
+      1: u_dut.u_readout.track_parity_inv_reg = ~u_dut.u_readout.track_parity_inv_reg;
+      2, 4: u_dut.u_readout.field_bad_reg[s] = ~u_dut.u_readout.field_bad_reg[s];
+      3, 5: u_dut.u_readout.field_bad_inv_reg[s] = ~u_dut.u_readout.field_bad_inv_reg[s];
+      6: u_dut.u_readout.ahead_bad_reg = ~u_dut.u_readout.ahead_bad_reg;
+      7: u_dut.u_readout.ahead_bad_inv_reg = ~u_dut.u_readout.ahead_bad_inv_reg;
+      8: u_dut.u_readout.late_start_reg = ~u_dut.u_readout.late_start_reg;
+      9: u_dut.u_readout.late_start_inv_reg = ~u_dut.u_readout.late_start_inv_reg;
+      10: u_dut.u_readout.aged_reg = ~u_dut.u_readout.aged_reg;
+      11: u_dut.u_readout.aged_inv_reg = ~u_dut.u_readout.aged_inv_reg;
+      12: u_dut.u_readout.pushed_reg[s] = ~u_dut.u_readout.pushed_reg[s];
+      13: u_dut.u_readout.pushed_inv_reg[s] = ~u_dut.u_readout.pushed_inv_reg[s];
+      14: u_dut.u_readout.pushed_late_reg[s] = ~u_dut.u_readout.pushed_late_reg[s];
+      default: u_dut.u_readout.pushed_late_inv_reg[s] = ~u_dut.u_readout.pushed_late_inv_reg[s];
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && pair_request >= 0 && pair_due(pair_request)) begin
+      pair_flip(pair_request);
+      pair_flips[pair_request]++;
+      tmr_flips++;
+      pair_request = -1;
+    end
+  end
+
+  task automatic pair_upset(int kind);
+    int waited;
+    if (kind < 4 || (kind >= 6 && kind < 12)) wait_guarded_readout(0);
+    info_late = (kind >= 14);
+    pair_request = kind;
+    waited = 0;
+    while (pair_request >= 0 && waited < 100000) begin
+      send_frame(0, 200);
+      waited++;
+    end
+    info_late = 0;
+    if (pair_request >= 0) $fatal(1, "no cycle found for a flip of kind %0d", kind);
+    drain_queue();
+  endtask
+
   // One bit of one copy, or the same bit of two copies, of a word of the error tally every few
   // cycles, mostly in a word that holds a count or a carry. The unit's counts are compared
   // every cycle, and each flip must give one TMR_FIX.
@@ -2253,6 +2356,32 @@ module tb_capture;
                tmr_flips, tally_word_flips[0], tally_word_flips[1], tally_word_flips[2],
                tally_word_flips[3], tally_held_flips[0], tally_held_flips[1], tally_held_flips[2],
                tally_held_flips[3], tmr_fixes, words_counted);
+      if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+      else $display("RESULT tb_capture FAIL errors=%0d", errors);
+      $finish;
+    end
+
+    if (mode == 10) begin
+      phase = "check result and push mark flips";
+      foreach (pair_flips[k]) pair_flips[k] = 0;
+      for (int n = 0; n < 3 * PAIR_KINDS; n++) begin
+        pair_upset(n % PAIR_KINDS);
+        repeat ($urandom_range(3)) send_frame(0, 300);
+      end
+      phase = "after check result and push mark flips";
+      run_frames(2000, 600, 0, 0);
+      drain_queue();
+      repeat (50) idle_cycle();
+      checks++;
+      if (tmr_fixes != tmr_flips || tmr_flips != 3 * PAIR_KINDS || stage_pending_ue != 0 ||
+          ctl_reports.size() != 0 || ctl_aborts_due != 0 || guard_reports.size() != 0 ||
+          cleared_readouts != 0)
+        fail($sformatf(
+             "check result and push mark flips: TMR_FIX %0d of %0d flips, %0d counts, %0d control reports and %0d aborts pending, %0d guard reports pending, %0d cleared readouts",
+             tmr_fixes, tmr_flips, stage_pending_ue, ctl_reports.size(), ctl_aborts_due,
+             guard_reports.size(), cleared_readouts));
+      $display("check result and push mark flips: %p by kind, %0d fixes, events %0d",
+               pair_flips, tmr_fixes, events);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
       $finish;
