@@ -428,7 +428,7 @@ The registers of the capture and the 9/7 engine are listed below with their prot
      - TMR
      - A flip would hold the readout or the drain for a cycle that the rule forbids, or send a sample or a drain slot while ``pay_hwm`` is high
    * - ``u_readout.slot_reg``, ``frame_reg``, ``last_frame_reg``, ``chan_reg``, ``remain_reg``, ``fseq_reg``, ``fseq_next_reg``, ``fseq_after_reg``, ``fseq_after_step_reg``, ``buf_valid_reg``, ``req_reg``, ``written_seq_reg``
-     - Parity that ends the readout flagged, checked every cycle of a readout (``track_parity_reg``)
+     - Parity that ends the readout flagged, checked every cycle of a readout (the parity pair below)
      - The position is loaded at each start, so a flip spoils one event, and 231 bits in TMR would add three copies of wide adders. A flip between readouts is not counted
    * - ``u_readout.slot_ws_reg``, ``slot_ws_next_reg``, ``slot_w_reg``
      - Compared with the voted slot fields in every cycle (``field_bad_reg``). A difference in the cycle of a start ends that readout (check, address 1 of ID 57), and one while the slot is queued or read fails the slot's pad check, so its readout is ended by the clear (control check, address 1)
@@ -457,9 +457,12 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_readout.out_channel_reg``, ``out_sample_reg``, ``out_frame_reg``, ``out_slot_reg``, ``out_ue_reg``, ``read_addr_reg``, ``guard_addr_reg``
      - None
      - Pipeline registers, each value held one cycle. A flip changes one sample or one comparison of the event being read, or the address of one report (data registers, below)
-   * - ``u_readout.track_parity_reg``, ``field_bad_reg``, ``pushed_reg``, ``pushed_late_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``
-     - None, check results and push marks (10 bits)
-     - Each is formed again every cycle from checked or voted state and lives one cycle. A flip of a check bit or result fails that check, so a good readout ends flagged, UE is counted and the entry logged, which is the failure's own outcome. A flip of ``pushed_reg`` or ``pushed_late_reg`` skips one comparison of the copies, which lose any flip in the next cycle, or fails the copies of a slot just pushed, so its readout ends flagged. These registers are not voted, because with their votes the worst setup slack of ``make synth UNIT=crs_capture`` by ideal clocks fell from -0.64 to -1.28 ns, on paths from the queue's vote through the start decision
+   * - ``u_readout.track_parity_reg``, ``track_parity_inv_reg``, ``field_bad_reg``, ``field_bad_inv_reg``, ``ahead_bad_reg``, ``ahead_bad_inv_reg``, ``late_start_reg``, ``late_start_inv_reg``, ``aged_reg``, ``aged_inv_reg``, ``pushed_reg``, ``pushed_inv_reg``, ``pushed_late_reg``, ``pushed_late_inv_reg``
+     - Pairs, each register compared with its inverted twin in every cycle (20 bits)
+     - The position's parity bit, the check results and the push marks are formed again every cycle and live one cycle, and each is kept twice, once inverted, from the same next value. A parity failure, a field or comparison failure and an age test act only where both registers of the pair show them, and a push mark skips the copies' comparison where either register shows it. A flip of one register therefore acts on nothing. It leaves the pair equal for one cycle, which counts once in TMR_FIX
+   * - ``u_readout.u_armed``
+     - TMR
+     - Low only in the first cycle after reset, when every pair above still holds its reset value and is equal, so that cycle counts nothing in TMR_FIX. Both registers of a pair reset to zero, because synthesis merges a register with a twin that is its inverse from reset, which ``make synth`` checks
    * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
