@@ -110,6 +110,8 @@
   // the register of each TMR copy, by the copy's index in the registry
   int ctl_copy_word[$];
 
+  string ctl_twin_names[7] = '{"track_parity", "field_bad", "ahead_bad", "late_start", "aged", "pushed", "pushed_late"};
+
   function automatic bit ctl_is_pulse(string name);
     return name.len() > 8 && name.substr(name.len() - 8, name.len() - 1) == ".fix_reg";
   endfunction
@@ -122,6 +124,17 @@
            name == "u_record.u_plan.offset_parity_reg" || name == "u_record.u_plan.span_pick_parity_reg" ||
            name == "u_record.u_plan.span_word_parity_reg" || name == "u_record.u_plan.span_fix_reg" ||
            name == "u_record.u_plan.offset_fix_reg";
+  endfunction
+
+  // The readout's one-cycle check results and push marks, each kept with an inverted twin: a flip of either register
+  // changes no record and counts once in TMR_FIX, as a TMR copy does.
+  function automatic bit ctl_twin(string name);
+    string base;
+    if (name.len() <= 20 || name.substr(0, 19) != "u_capture.u_readout.") return 0;
+    base = name.substr(20, name.len() - 1);
+    foreach (ctl_twin_names[i])
+      if (base == {ctl_twin_names[i], "_reg"} || base == {ctl_twin_names[i], "_inv_reg"}) return 1;
+    return 0;
   endfunction
 
   // the table's rows, then one row per TMR word, its copies found by path
@@ -458,7 +471,7 @@
     first = 0;
     last = -1;
     mode = CTL_EXACT;
-    if (entry.kind == CTL_TMR) return;
+    if (entry.kind == CTL_TMR || ctl_twin(entry.name)) return;
     // A memory wrapper's read stage holds the decoded word for its user, which takes it unchecked. The front end's
     // state arrays give their user a vote of three copies instead.
     if (entry.kind == CTL_SECDED && !(entry.group == CTL_DATA && ctl_read_stage(entry.name))) return;
@@ -687,7 +700,7 @@
     int pulses = 0;
     foreach (ctl_flips[f]) begin
       string name = ctl_registers[ctl_flips[f].register_index].name;
-      if (ctl_registers[ctl_flips[f].register_index].kind == CTL_TMR) tmr_flips++;
+      if (ctl_registers[ctl_flips[f].register_index].kind == CTL_TMR || ctl_twin(name)) tmr_flips++;
       else if (ctl_is_pulse(name) || ctl_counts_fix(name)) pulses++;
     end
     u0.wait_frames(CTL_SPACING);
