@@ -164,8 +164,8 @@ module crs_record_plan (
   reg  [     63:0] span_word_reg;
   reg              span_pick_parity_reg;
   reg              span_word_parity_reg;
-  reg              span_pick_ok_reg;
-  reg              span_fix_reg;
+  wire             span_pick_ok_reg;
+  wire             span_fix_reg;
   wire [     63:0] span_pick_next;
   wire [     63:0] span_word_next;
   wire             span_pick_bad;
@@ -180,7 +180,7 @@ module crs_record_plan (
   reg  [     15:0] offset_rem_reg;
   reg  [     15:0] offset_divisor_reg;
   reg              offset_parity_reg;
-  reg              offset_fix_reg;
+  wire             offset_fix_reg;
   wire             offset_bad;
   reg              offset_valid_next;
   reg              offset_busy_next;
@@ -188,7 +188,7 @@ module crs_record_plan (
   reg  [      4:0] offset_step_next;
   reg  [     19:0] offset_quotient_next;
   reg  [     15:0] offset_rem_next;
-  wire [      3:0] control_fix;
+  wire [      4:0] control_fix;
 
   // control words in tmr
   wire [     31:0] pay_prod_count;
@@ -762,15 +762,19 @@ module crs_record_plan (
     span_word_parity_reg <= ^span_word_next;
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      span_pick_ok_reg <= 1'b0;
-      span_fix_reg     <= 1'b0;
-    end else begin
-      span_pick_ok_reg <= !span_pick_bad;
-      span_fix_reg     <= span_pick_bad || span_word_bad;
-    end
-  end
+  // The pick check's result holds word 4 and both results reach TMR_FIX, so a flip of either
+  // would hold a good word or add a count. They are voted with the offset check's result.
+  crs_tmr_word #(
+      .WIDTH(3),
+      .RESET(3'd0)
+  ) u_check_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({!span_pick_bad, span_pick_bad || span_word_bad, offset_bad}),
+      .value({span_pick_ok_reg, span_fix_reg, offset_fix_reg}),
+      .fix(control_fix[4])
+  );
 
   assign span_word = span_word_reg;
   assign span_ok = span_pick_ok_reg && !span_word_bad;
@@ -848,13 +852,11 @@ module crs_record_plan (
       offset_rem_reg      <= 16'd0;
       offset_divisor_reg  <= 16'd0;
       offset_parity_reg   <= 1'b0;
-      offset_fix_reg      <= 1'b0;
     end else begin
       offset_quotient_reg <= offset_quotient_next;
       offset_rem_reg      <= offset_rem_next;
       offset_divisor_reg  <= offset_pages_next;
       offset_parity_reg   <= ^{offset_quotient_next, offset_rem_next};
-      offset_fix_reg      <= offset_bad;
     end
   end
 
