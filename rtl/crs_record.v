@@ -291,7 +291,7 @@ module crs_record #(
   wire              reservation_write;
   wire [       2:0] reservation_next;
   wire              desc_prod_write;
-  wire [      14:0] word_fix;
+  wire [      16:0] word_fix;
 
   wire              init_busy;
   wire [       1:0] reserved_count;
@@ -310,7 +310,7 @@ module crs_record #(
   wire              desc_ok;
   reg  [      15:0] desc_entry_reg;
   reg               desc_entry_parity_reg;
-  reg               desc_entry_bad_reg;
+  wire              desc_entry_bad_reg;
   wire [      15:0] desc_entry_next;
   wire              desc_entry_bad;
   reg  [      23:0] desc_base_reg;
@@ -360,9 +360,9 @@ module crs_record #(
   wire [       5:0] stage_found;
   wire [       5:0] stage_pick;
   reg  [       7:0] stage_addr;
-  reg  [       5:0] stage_found_reg;
-  reg  [       5:0] stage_ue_reg;
-  reg  [       7:0] stage_addr_reg;
+  wire [       5:0] stage_found_reg;
+  wire [       5:0] stage_ue_reg;
+  wire [       7:0] stage_addr_reg;
 
   assign init_busy = fifo_init_busy | buf_init_busy;
 
@@ -692,13 +692,18 @@ module crs_record #(
     desc_addr_parity_reg  <= ^desc_addr_next;
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      desc_entry_bad_reg <= 1'b0;
-    end else begin
-      desc_entry_bad_reg <= desc_entry_bad;
-    end
-  end
+  // A flip of the kept entry check would hold a sound descriptor request for a cycle.
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_entry_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(desc_entry_bad),
+      .value(desc_entry_bad_reg),
+      .fix(word_fix[15])
+  );
 
   // A word that turns uncorrectable after the check pass is only seen while the descriptor
   // streams, when words 0 and 3 may have left without the flag. They are then written again
@@ -898,19 +903,18 @@ module crs_record #(
     endcase
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stage_found_reg <= 6'd0;
-      stage_ue_reg    <= 6'd0;
-    end else begin
-      stage_found_reg <= stage_found;
-      stage_ue_reg    <= stage_ue;
-    end
-  end
-
-  always @(posedge clk) begin
-    stage_addr_reg <= stage_addr;
-  end
+  // register check reports, voted so that a flip adds, loses or moves no report or count
+  crs_tmr_word #(
+      .WIDTH(20),
+      .RESET(20'd0)
+  ) u_stage_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({stage_found, stage_ue, stage_addr}),
+      .value({stage_found_reg, stage_ue_reg, stage_addr_reg}),
+      .fix(word_fix[16])
+  );
 
   // error reports, served in memory order
   crs_record_errq u_errq (
