@@ -120,9 +120,12 @@ module crs_record_errq (
   wire [ERR_COUNT_W-1:0] stage_ue_count_reg;
   reg [ERR_COUNT_W-1:0] stage_ce_count_next;
   reg [ERR_COUNT_W-1:0] stage_ue_count_next;
-  reg [7:0] stage_ce_addr_reg;
-  reg [7:0] stage_ue_addr_reg;
-  reg stage_lost_reg;
+  wire [7:0] stage_ce_addr_reg;
+  wire [7:0] stage_ue_addr_reg;
+  wire stage_lost_reg;
+  reg [7:0] stage_ce_addr_next;
+  reg [7:0] stage_ue_addr_next;
+  wire stage_fix;
   wire stage_new_ce = (stage_found != 6'd0) && (stage_ue == 6'd0);
   wire stage_new_ue = (stage_ue != 6'd0);
   wire stage_ce_waiting = (stage_ce_count_reg != {ERR_COUNT_W{1'b0}});
@@ -167,18 +170,27 @@ module crs_record_errq (
     else if (!stage_new_ue && stage_take_ue) stage_ue_count_next = stage_ue_count_reg - 1'b1;
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stage_lost_reg <= 1'b0;
-    end else begin
-      stage_lost_reg <= stage_several || stage_full_ce || stage_full_ue;
-    end
+  always @(*) begin
+    stage_ce_addr_next = stage_ce_addr_reg;
+    stage_ue_addr_next = stage_ue_addr_reg;
+    if (stage_new_ce) stage_ce_addr_next = stage_addr;
+    if (stage_new_ue) stage_ue_addr_next = stage_addr;
   end
 
-  always @(posedge clk) begin
-    if (stage_new_ce) stage_ce_addr_reg <= stage_addr;
-    if (stage_new_ue) stage_ue_addr_reg <= stage_addr;
-  end
+  // the addresses wait with their reports, and the lost pulse sets OVERFLOW
+  crs_tmr_word #(
+      .WIDTH(17),
+      .RESET(17'd0)
+  ) u_stage_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        stage_ce_addr_next, stage_ue_addr_next, stage_several || stage_full_ce || stage_full_ue
+      }),
+      .value({stage_ce_addr_reg, stage_ue_addr_reg, stage_lost_reg}),
+      .fix(stage_fix)
+  );
 
   always @(*) begin : err_queue
     integer index;
@@ -233,7 +245,7 @@ module crs_record_errq (
       .fix(wait_fix)
   );
 
-  assign tmr_fix = wait_fix | count_fix;
+  assign tmr_fix = wait_fix | count_fix | stage_fix;
 
   always @(posedge clk) begin
     if (!rst_n) begin
