@@ -1,33 +1,35 @@
 `include "crs_defs.vh"
 
 module crs_front_end_errq (
-    input             clk,
-    input             rst_n,
-    input             filter_err_valid,
-    input             filter_err_ue,
-    input      [ 3:0] filter_err_addr,
-    input             filter_drop_valid,
-    input             filter_drop_ue,
-    input             ms_err_valid,
-    input             ms_err_ue,
-    input      [ 3:0] ms_err_addr,
-    input             ms_drop_valid,
-    input             ms_drop_ue,
-    output reg        err_valid,
-    output reg        err_ue,
-    output reg [ 5:0] err_mem,
-    output reg [15:0] err_addr,
-    output     [ 2:0] err_ce_count,
-    output     [ 2:0] err_ue_count,
-    output reg        err_lost,
-    output            tmr_fix
+    input         clk,
+    input         rst_n,
+    input         filter_err_valid,
+    input         filter_err_ue,
+    input  [ 3:0] filter_err_addr,
+    input         filter_drop_valid,
+    input         filter_drop_ue,
+    input         ms_err_valid,
+    input         ms_err_ue,
+    input  [ 3:0] ms_err_addr,
+    input         ms_drop_valid,
+    input         ms_drop_ue,
+    output        err_valid,
+    output        err_ue,
+    output [ 5:0] err_mem,
+    output [15:0] err_addr,
+    output [ 2:0] err_ce_count,
+    output [ 2:0] err_ue_count,
+    output        err_lost,
+    output        tmr_fix
 );
 
   // two memories into one port through a two-entry queue
   wire    [ 1:0] queue_valid;
   wire           queue_fix;
   wire           count_fix;
-  reg     [11:0] queue_entry_reg;
+  wire           port_fix;
+  wire    [11:0] queue_entry_reg;
+  wire    [ 5:0] port_entry;
   reg     [ 5:0] entry           [0:3];
   reg     [ 3:0] entry_valid;
   reg     [ 5:0] pick            [0:2];
@@ -55,16 +57,6 @@ module crs_front_end_errq (
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid <= 1'b0;
-      err_lost  <= 1'b0;
-    end else begin
-      err_valid <= pick_valid[0];
-      err_lost  <= (&entry_valid) | filter_drop_valid | ms_drop_valid;
-    end
-  end
-
   crs_tmr_word #(
       .WIDTH(2),
       .RESET(2'b00)
@@ -75,6 +67,21 @@ module crs_front_end_errq (
       .wr_data(pick_valid[2:1]),
       .value(queue_valid),
       .fix(queue_fix)
+  );
+
+  // waiting entries and the registered port
+  crs_tmr_word #(
+      .WIDTH(20),
+      .RESET(20'd0)
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        pick[2], pick[1], pick[0], pick_valid[0], (&entry_valid) | filter_drop_valid | ms_drop_valid
+      }),
+      .value({queue_entry_reg, port_entry, err_valid, err_lost}),
+      .fix(port_fix)
   );
 
   crs_err_tally #(
@@ -89,13 +96,9 @@ module crs_front_end_errq (
       .tmr_fix(count_fix)
   );
 
-  always @(posedge clk) begin
-    err_ue          <= pick[0][5];
-    err_mem         <= pick[0][4] ? `CRS_MEM_FE_MS : `CRS_MEM_FE_FILTER;
-    err_addr        <= {12'd0, pick[0][3:0]};
-    queue_entry_reg <= {pick[2], pick[1]};
-  end
-
-  assign tmr_fix = queue_fix | count_fix;
+  assign err_ue   = port_entry[5];
+  assign err_mem  = port_entry[4] ? `CRS_MEM_FE_MS : `CRS_MEM_FE_FILTER;
+  assign err_addr = {12'd0, port_entry[3:0]};
+  assign tmr_fix  = queue_fix | count_fix | port_fix;
 
 endmodule
