@@ -115,13 +115,12 @@
   endfunction
 
   // registers of the record writer whose flip can move TMR_FIX by one: the span stages and the offset rebuild,
-  // whose failed check is counted there, and the pulses that carry those counts
+  // whose failed check is counted there
   function automatic bit ctl_counts_fix(string name);
     return name == "u_record.u_plan.span_pick_reg" || name == "u_record.u_plan.span_word_reg" ||
            name == "u_record.u_plan.offset_quotient_reg" || name == "u_record.u_plan.offset_rem_reg" ||
            name == "u_record.u_plan.offset_parity_reg" || name == "u_record.u_plan.span_pick_parity_reg" ||
-           name == "u_record.u_plan.span_word_parity_reg" || name == "u_record.u_plan.span_fix_reg" ||
-           name == "u_record.u_plan.offset_fix_reg";
+           name == "u_record.u_plan.span_word_parity_reg";
   endfunction
 
   // the table's rows, then one row per TMR word, its copies found by path

@@ -26,3 +26,4 @@ dv/checkers/crs_ram_secded_checker.sv
 dv/checkers/crs_tmr_word_checker.sv
 dv/checkers/crs_front_end_checker.sv
 dv/unit/front_end/tb_front_end.sv
+dv/unit/front_end/tb_front_end_errq.sv

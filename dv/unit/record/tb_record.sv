@@ -274,6 +274,7 @@ module tb_record;
   int upsets_single = 0;
   int upsets_double = 0;
   int tmr_upset_gap = 0;
+  int check_upset_gap = 0;
   int send_ue_pct = 0;
   int report_burst_gap = 0;
 
@@ -398,6 +399,18 @@ module tb_record;
       if (bit_index == 64) u_dut.u_plan.span_word_parity_reg = ~u_dut.u_plan.span_word_parity_reg;
       else u_dut.u_plan.span_word_reg[bit_index] = ~u_dut.u_plan.span_word_reg[bit_index];
     end
+  endtask
+
+  // The one-cycle check results and report registers, flipped in one copy each. Bit 2 of the planner's
+  // word is the span pick check, bits 19 to 8 of the writer's stage word its found and UE flags, and bit 0
+  // of the error queue's stage word the lost pulse.
+  task automatic flip_check(input int word, input int copy, input int bit_index);
+    case (word)
+      0: `CRS_TB_FLIP_COPY(u_dut.u_plan.u_check_word)
+      1: `CRS_TB_FLIP_COPY(u_dut.u_entry_check)
+      2: `CRS_TB_FLIP_COPY(u_dut.u_stage_word)
+      default: `CRS_TB_FLIP_COPY(u_dut.u_errq.u_stage_word)
+    endcase
   endtask
 
   // events
@@ -1448,6 +1461,44 @@ module tb_record;
     end
   endtask
 
+  // each flip waits for a cycle in which the register steers something: word 4 offered for the span
+  // pick check, a descriptor request for the entry check, any cycle for the report flags and pulses
+  int check_flips[4] = '{0, 0, 0, 0};
+  int check_held = 0;
+  task automatic check_upsetter();
+    forever begin
+      int word;
+      int bit_index;
+      int waited;
+      repeat (3 + $urandom % check_upset_gap) @(negedge clk);
+      word = $urandom % 4;
+      case (word)
+        0: bit_index = $urandom % 3;
+        1: bit_index = 0;
+        2: bit_index = 8 + $urandom % 12;
+        default: bit_index = 0;
+      endcase
+      waited = 0;
+      while (waited < 2000 && ((word == 0 && bit_index == 2 && !(u_dut.ds_payload && u_dut.ds_valid)) ||
+                               (word == 1 && !u_dut.desc_req))) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited == 2000) continue;
+      flip_check(word, $urandom % 3, bit_index);
+      check_flips[word]++;
+      tmr_events++;
+    end
+  endtask
+
+  // Without span stage or descriptor address flips, neither word 4 nor a descriptor request may wait
+  // on a check.
+  always @(posedge clk) begin
+    if (rst_n && check_upset_gap > 0) begin
+      if (u_dut.span_hold || (u_dut.desc_req && u_dut.desc_addr_bad)) check_held++;
+    end
+  end
+
   // single flips in runs of words of both descriptor buffers and in the FIFO, so that reports
   // of several memories meet; a word is left alone long enough to be corrected before its next
   // flip
@@ -1844,6 +1895,13 @@ module tb_record;
       pay_pages = 2;
       aw_ready_pct = 30 + $urandom % 70;
       w_ready_pct = 40 + $urandom % 60;
+    end else if (mode == "checks") begin
+      n_events = 60;
+      check_upset_gap = 30;
+      desc_count = 3;
+      pay_pages = 16;
+      aw_ready_pct = 30 + $urandom % 70;
+      w_ready_pct = 40 + $urandom % 60;
     end else if (mode == "sendue") begin
       n_events = 60;
       send_ue_pct = 70;
@@ -1940,6 +1998,7 @@ module tb_record;
           starter();
           payload_source();
           if (tmr_upset_gap > 0) tmr_upsetter();
+          if (check_upset_gap > 0) check_upsetter();
           if (report_burst_gap > 0) report_burster();
           feature_source();
           result_source();
@@ -2128,6 +2187,16 @@ module tb_record;
             tmr_patterns[1],
             tmr_patterns[2]
             ));
+    end
+    if (mode == "checks") begin
+      $display("check register flips: span and offset results %0d, entry check %0d, stage reports %0d, queue stage word %0d",
+               check_flips[0], check_flips[1], check_flips[2], check_flips[3]);
+      for (int w = 0; w < 4; w++)
+        check(check_flips[w] > 0, $sformatf("check register word %0d never flipped", w));
+      check(check_held == 0, $sformatf("%0d cycles held by a check that no flipped data failed", check_held));
+      check(stage_ce_total == 0 && stage_ue_total == 0 && stage_lost_total == 0 && reports_out == 0,
+            $sformatf("register check flips: CE %0d, UE %0d, lost %0d, reports %0d, expected none",
+                      stage_ce_total, stage_ue_total, stage_lost_total, reports_out));
     end
     check(dut_tmr_fix == tmr_events, $sformatf(
           "tmr_fix pulses %0d, expected %0d", dut_tmr_fix, tmr_events));
