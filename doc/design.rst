@@ -855,14 +855,14 @@ The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to
    * - ``r1_end_mask_reg`` to ``r4_end_mask_reg``, ``out_end_mask_reg``
      - None
      - Event data in pipeline registers, each value held one cycle. A flip changes the end mask of one frame, which decides only which channels the capture fills in that frame
-   * - ``u_errq.queue_entry_reg``, the registered error port (``u_errq.err_valid``, ``u_errq.err_ue``, ``u_errq.err_mem``, ``u_errq.err_addr``, ``u_errq.err_lost``)
-     - None
-     - Reports only. A flip logs one wrong or extra entry
+   * - ``u_errq.u_port`` (the two waiting entries and the registered error port)
+     - TMR word, written every cycle
+     - A flip would add, lose or misaddress one log entry or one OVERFLOW
    * - ``u_errq.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
      - TMR words written every cycle
      - A flip would add or lose up to 31 CE or UE counts
 
-The end masks are the only data registers of the front end's own pipeline. The error queue's entries carry no protection (table above), and every other register is a TMR word, carries check bits or lies in the three lanes. The read stages of the state arrays are those of every memory wrapper (Register protection). The lanes write back what they read, so a flip of a read stage would live on in the channel's filter or mean-square state with good check bits and move the hits of later events. Both arrays are therefore built with ``RECHECK`` set (Memories and EDAC). ``top_control_data_ms`` and ``top_control_data_filter`` flip one bit of the read stage's data register (``s2_data_reg``) of one array in each of 100 events, ``top_control_data_ms_copy`` and ``top_control_data_filter_copy`` one bit of one of its response copies, and each requires every record and the counters to equal the reference model.
+The end masks are the only data registers of the front end's own pipeline, and every other register is a TMR word, carries check bits or lies in the three lanes. The read stages of the state arrays are those of every memory wrapper (Register protection). The lanes write back what they read, so a flip of a read stage would live on in the channel's filter or mean-square state with good check bits and move the hits of later events. Both arrays are therefore built with ``RECHECK`` set (Memories and EDAC). ``top_control_data_ms`` and ``top_control_data_filter`` flip one bit of the read stage's data register (``s2_data_reg``) of one array in each of 100 events, ``top_control_data_ms_copy`` and ``top_control_data_filter_copy`` one bit of one of its response copies, and each requires every record and the counters to equal the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -1370,19 +1370,22 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``desc_entry_reg`` (16 bits), ``desc_base_reg`` (24 bits), ``desc_addr_reg`` (32 bits)
      - Parity per register (``desc_entry_parity_reg``, ``desc_base_parity_reg``, ``desc_addr_parity_reg``), formed from the next value, control check with abort
      - Formed again every cycle, the ring entry from DESC_COUNT and DESC_PROD, the base from DESC_BASE bits 31 to 8, and the address from the base and the entry a cycle later, because the vote, the sum and the parity do not fit one cycle at 64 MHz. These do not change while a descriptor is written. A flip could send the descriptor to the wrong ring entry. A failed address check holds the descriptor request for that cycle, and a failed entry or base check for that cycle and the next, because the flipped value reaches the address with fresh parity
-   * - ``desc_entry_bad_reg``
-     - None, formed again every cycle
-     - The entry check of the previous cycle. A flip holds the descriptor request for one cycle
-   * - ``u_plan.span_pick_ok_reg``, ``u_plan.span_fix_reg``, ``u_plan.offset_fix_reg`` (3 bits)
-     - None, check results and report pulses
-     - Formed again every cycle from the span and offset checks. A flip of ``span_pick_ok_reg`` holds word 4 for one cycle, and a flip of ``span_fix_reg`` or ``offset_fix_reg`` adds or loses one count of TMR_FIX. None changes a record
-   * - ``stage_found_reg``, ``stage_ue_reg``, ``stage_addr_reg``
-     - None, formed again every cycle
-     - Reporting only. A flip can add, lose or misaddress one report of a register check and its count, never change a record
+   * - ``u_entry_check`` (``desc_entry_bad_reg``)
+     - TMR word, written every cycle
+     - The entry check of the previous cycle. A flip would hold a sound descriptor request for one cycle
+   * - ``u_plan.u_check_word`` (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``)
+     - TMR word, written every cycle
+     - The span and offset check results. A flip would hold a sound word 4 for one cycle, or add or lose one count of TMR_FIX
+   * - ``u_stage_word`` (``stage_found_reg``, ``stage_ue_reg``, ``stage_addr_reg``)
+     - TMR word, written every cycle
+     - The register check reports of one cycle. A flip would add, lose or misaddress one report and its count
    * - ``u_errq.u_wait_word`` (the waiting counts of each memory and of the register checks, by kind, and the waiting places of the guard's report, with its slot, and of the control check's report)
      - TMR word, written every cycle
      - A report waits until it leaves, which can be events later, so a flip would repeat stale reports or lose waiting ones
-   * - ``u_errq.err_last_addr_reg``, ``stage_ce_addr_reg``, ``stage_ue_addr_reg``, ``err_valid_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``, ``err_lost_reg``, ``stage_lost_reg``, ``guard_lost_reg``, ``control_lost_reg``
+   * - ``u_errq.u_stage_word`` (``stage_ce_addr_reg``, ``stage_ue_addr_reg``, ``stage_lost_reg``)
+     - TMR word, written every cycle
+     - The addresses wait with the register check reports, which can be events later. A flip would misaddress a waiting report or add or lose one OVERFLOW
+   * - ``u_errq.err_last_addr_reg``, ``err_valid_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``, ``err_lost_reg``, ``guard_lost_reg``, ``control_lost_reg``
      - None, report data and pulses
      - A flip can misaddress, add or lose one log entry or one OVERFLOW, never change a count of a waiting report, a record or the writer
    * - ``u_errq.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)

@@ -24,7 +24,7 @@ Unit tests
    * - ``regfile_*``, ``timebase_*``
      - Reset value and access of every register against the software header, AW and W in either order, simultaneous read and write, backpressure on all channels, SLVERR cases, RW1C, counter clear racing an increment, interrupts, every single flip, same-bit pair and two-bit flip of every TMR copy, COMMIT held and refused, bank use and BANK_CLEAR, error log order and overflow, reset in mid-transfer, time loads and TIME_LATE, and in the timebase one flip, two flips in one copy and one flip in each of two copies of its TMR words with outputs unchanged and one correction counted each
    * - ``front_end_*``
-     - Conditioning formulas bit-exact, rails with offset, saturating gain, DC settling, dead channel and 3-LSB noise with no hit, frame rules under corrupted tags at full rate, gaps, watchdog, state-array upsets, one flip, two flips in one copy and one flip in each of two copies of every TMR word with outputs unchanged and one correction counted each, flipped tags in the input line, reset in stream. ``front_end_boundary`` applies new settings at a hit-stage boundary of every channel and of a watchdog close
+     - Conditioning formulas bit-exact, rails with offset, saturating gain, DC settling, dead channel and 3-LSB noise with no hit, frame rules under corrupted tags at full rate, gaps, watchdog, state-array upsets, one flip, two flips in one copy and one flip in each of two copies of every TMR word with outputs unchanged and one correction counted each, flipped tags in the input line, reset in stream. ``front_end_errq_flips`` drives the error queue alone against a reference queue, with one flip of a copy of its entries and registered port in every eight cycles, made while the flipped bit is read, and requires every report, OVERFLOW pulse and count to equal the reference and one correction per flip. ``front_end_boundary`` applies new settings at a hit-stage boundary of every channel and of a watchdog close
    * - ``trigger_*``, ``acquire_*``
      - Coincidence, expiry, hold-off, retriggers with both slots full, drops, window clamp, slot reuse, freeze mask, boundary, threshold snapshot, two triggers in one frame that both take each channel's next word for their snapshots, a candidate that qualifies 400 frames after its first hit and keeps FRAME_ERR from a lost word in its ended window while later frame errors and a later UE span follow (FE_UE not set), single flips in random copies of the slot words under random traffic with outputs unchanged and one ``tmr_fix`` pulse per flip. ``acquire_*`` runs the front end and trigger together against the reference model
    * - ``capture_*``
@@ -38,7 +38,7 @@ Unit tests
    * - ``feature_*``, ``tree_*``
      - Every vector entry against a C model, ties, no arrival, all channels clipping, back-to-back events, random ensembles of 1 to 64 trees of depth 1 to 8, ties, margins at the threshold, malformed trees, empty bank, node upsets, BANK_CLEAR, the 600-cycle budget for 64 trees. ``feature_tmr_*`` flip one or two bits of one TMR word of the feature unit's event, send and sample pipeline control in every event, the send words during the send and the sample words while they carry the last sample, and ``tree_tmr_*`` flip the tree engine's state, rank index, slot fields, tree count, run flag and root index while each is in use. Every vector entry and result must match the model, every flip must give one ``tmr_fix`` pulse, and the watchdog fails a hang. Two bits are two of one copy, the same bit of two copies, or a bit in each of two copies
    * - ``record_*``
-     - Every byte written and every descriptor field against a testbench model, random AXI backpressure and B latency, SLVERR and DECERR on payload and descriptor, full descriptor ring, full payload ring, FIFO overflow, 4 KB splits, wrap, reset with bursts outstanding, TMR upsets (the descriptor room, the payload span words, the FIFO pointers, the skid positions and the send sequencer among them, ``record_tmr``) and buffer upsets, and flips in the skid buffers, the feature word, the held tree result and the payload start and length, each with its flag, exactly one UE count and its error report, and with the exact start and length in word 4 after a double flip of the start, end, length or word 4 skid entry (``record_stage``, ``record_holdue``), and both fields of one held result write flipped together, once or twice each, with a count for each field, one report (the uncorrectable one when there is one) and OVERFLOW for the other (``record_respair``), and one flip each of the planner's room and burst address registers and the descriptor address while they are used, with the writer's control check logged, counted and followed by the clear (``record_guard_check_*``)
+     - Every byte written and every descriptor field against a testbench model, random AXI backpressure and B latency, SLVERR and DECERR on payload and descriptor, full descriptor ring, full payload ring, FIFO overflow, 4 KB splits, wrap, reset with bursts outstanding, TMR upsets (the descriptor room, the payload span words, the FIFO pointers, the skid positions and the send sequencer among them, ``record_tmr``) and buffer upsets, and flips in the skid buffers, the feature word, the held tree result and the payload start and length, each with its flag, exactly one UE count and its error report, and with the exact start and length in word 4 after a double flip of the start, end, length or word 4 skid entry (``record_stage``, ``record_holdue``), and both fields of one held result write flipped together, once or twice each, with a count for each field, one report (the uncorrectable one when there is one) and OVERFLOW for the other (``record_respair``), and one flip each of the planner's room and burst address registers and the descriptor address while they are used, with the writer's control check logged, counted and followed by the clear (``record_guard_check_*``). ``record_checks`` flips one copy of the planner's check results, the kept descriptor entry check, the register check reports and the error queue's report addresses and lost pulse, the span pick check while word 4 is offered and the entry check while a descriptor is requested, and requires every record exact, no request held by a check, no report, count or OVERFLOW, and one correction per flip
 
 Top-level tests
 ---------------
@@ -622,7 +622,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A stall seed of ``make traffic`` needs enough impacts after STALL_AFTER to fill 16 descriptors and the payload ring on both instances. A check run with 25 impacts per instance (``scripts/shard_run.py --mode traffic --events 25 --seeds "" --stall-seeds 3``) failed because instance 2 had neither TRUNCATED nor DROP_DESC when its last impact had rung out, and a stall seed at the default 100 impacts was not run.
 * Seeds other than 1 of the upset scale scenario were not run on this RTL. On the last build they ran on, seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) of ``+sweep=0 +events=64`` failed for causes not traced.
 
-* Left without a check, each named in the design description: the front end's error queue entries and registered error port; the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results and push marks of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg``), of the planner (``span_pick_ok_reg``, ``span_fix_reg``, ``offset_fix_reg``) and of the record writer (``desc_entry_bad_reg`` and the register check reports ``stage_*_reg``). The AXI writer's W data check result is a TMR word (``u_axi_writer.u_w_check``), after a flip of it flagged a good record in ``top_control_s1`` and ``_s2``. A flip of one of them gives the check's own flagged outcome, holds a request for one cycle, or adds, loses or misaddresses one report or count. The readout's results were voted in one-bit TMR words on a trial tree, where ``make synth UNIT=crs_capture`` fell from -0.64 to -1.28 ns, so they were left plain.
+* Left without a check, each named in the design description: the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results and push marks of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg``). A flip of one of them gives the check's own flagged outcome, holds a request for one cycle, or adds, loses or misaddresses one report or count. The readout's results were voted in one-bit TMR words on a trial tree, where ``make synth UNIT=crs_capture`` fell from -0.64 to -1.28 ns, so they were left plain.
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
