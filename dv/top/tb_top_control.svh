@@ -117,13 +117,12 @@
   endfunction
 
   // registers of the record writer whose flip can move TMR_FIX by one: the span stages and the offset rebuild,
-  // whose failed check is counted there, and the pulses that carry those counts
+  // whose failed check is counted there
   function automatic bit ctl_counts_fix(string name);
     return name == "u_record.u_plan.span_pick_reg" || name == "u_record.u_plan.span_word_reg" ||
            name == "u_record.u_plan.offset_quotient_reg" || name == "u_record.u_plan.offset_rem_reg" ||
            name == "u_record.u_plan.offset_parity_reg" || name == "u_record.u_plan.span_pick_parity_reg" ||
-           name == "u_record.u_plan.span_word_parity_reg" || name == "u_record.u_plan.span_fix_reg" ||
-           name == "u_record.u_plan.offset_fix_reg";
+           name == "u_record.u_plan.span_word_parity_reg";
   endfunction
 
   // The readout's one-cycle check results and push marks, each kept with an inverted twin: a flip of either register
