@@ -114,6 +114,8 @@ module crs_dwt97_queues #(
         wire scrub_wrap;
         // verilator lint_on UNUSEDSIGNAL
         wire [WORD_ADDR_W-1:0] err_word;
+        // a slot field flipped past the last slot is dropped here, its check aborts the event next
+        wire write_in_range = queue_wr_addr[WORD_ADDR_W-1:0] < queue_slots(level_gen) * CHANNELS;
 
         crs_ram_secded #(
             .DATA_W (VAL_W),
@@ -128,7 +130,7 @@ module crs_dwt97_queues #(
             .init_busy(init_busy[SOURCE]),
             .rd_valid(queue_read[level_gen]),
             .rd_addr(queue_rd_addr[WORD_ADDR_W-1:0]),
-            .wr_valid(queue_write[INDEX]),
+            .wr_valid(queue_write[INDEX] & write_in_range),
             .wr_addr(queue_wr_addr[WORD_ADDR_W-1:0]),
             .wr_data(low),
             .rsp_valid(queue_rsp_valid[INDEX]),
