@@ -111,6 +111,10 @@ module crs_trigger (
   wire settings_bad = {window_w_reg, window_p_reg, coinc_window_reg, coinc_count_reg, holdoff_reg} !=
       settings_copy_reg;
 
+  // settings of the watchdog fill, held from the close
+  reg [CHANNELS*8-1:0] fill_thresh_reg;
+  reg [`CRS_MS_W-1:0] fill_ms_min_reg;
+
   // hit test
   wire              hit_valid;
   wire              hit_fill;
@@ -148,9 +152,10 @@ module crs_trigger (
       .wd_fire(wd_fire),
       .time_frame(time_frame),
       .cfg_thresh(cfg_thresh),
+      .fill_thresh(fill_thresh_reg),
       .fill_valid(fill_valid),
       .fill_channel(fill_channel),
-      .fill_ms(cfg_ms_min),
+      .fill_ms(fill_ms_min_reg),
       .cap_first_seq(cap_first_seq),
       .cfg_p(window_p_reg),
       .cfg_w(window_w_reg),
@@ -211,6 +216,7 @@ module crs_trigger (
   wire older_reg;
   wire fill_busy_reg;
   wire wd_fill_reg;
+  wire fill_held_reg;
   wire capture_seen_reg;
   wire [1:0] load_reg;
   wire check_fail_reg;
@@ -391,7 +397,7 @@ module crs_trigger (
   wire [1:0] event_step = {count_trigger_reg, !count_trigger_reg};
 
   // threshold snapshot fill, every slot that waits for the channel takes the word
-  wire fill_word = hit_valid || hit_fill;
+  wire fill_word = (hit_valid && !fill_held_reg) || hit_fill;
   wire [1:0] snap_write = {fill_word && pending_reg[1][hit_channel],
                            fill_word && pending_reg[0][hit_channel]};
   wire [CHANNELS-1:0] pending_any = pending_reg[0] | pending_reg[1];
@@ -419,13 +425,13 @@ module crs_trigger (
   // The announcement, the count pulses, the check result and the words that live from one trigger
   // to the next are voted, one bit to a word because several of them take part in the trigger
   // decision.
-  localparam STATE_W = 16;
+  localparam STATE_W = 17;
 
   wire [STATE_W-1:0] state_next;
   wire [STATE_W-1:0] state_value;
   wire [STATE_W-1:0] state_fix;
 
-  assign {check_fail_reg, count_expired_reg, count_retrigger_reg, count_drop_reg, count_trigger_reg,
+  assign {fill_held_reg, check_fail_reg, count_expired_reg, count_retrigger_reg, count_drop_reg, count_trigger_reg,
           load_reg, capture_seen_reg, wd_fill_reg, fill_busy_reg, older_reg, time_late_reg,
           latest_slot_reg, latest_valid_reg, trig_slot, trig_valid} = state_value;
 
@@ -566,7 +572,18 @@ module crs_trigger (
   wire wd_fill_next = (hit_wd && pending_any != {CHANNELS{1'b0}}) ||
       (wd_fill_reg && pending_any != {CHANNELS{1'b0}});
 
-  assign state_next = {check_bad, expire, retrigger, drop, trigger, take1, take0, capture_seen,
+  // An apply while the fill runs sets the words that follow under other settings, so from then on
+  // only the fill completes the snapshots, from the THRESH and MS_MIN held at the close.
+  wire fill_held_next = wd_fill_next && (fill_held_reg || (cfg_apply && wd_fill_reg));
+
+  always @(posedge clk) begin
+    if (!wd_fill_reg) begin
+      fill_thresh_reg <= cfg_thresh;
+      fill_ms_min_reg <= cfg_ms_min;
+    end
+  end
+
+  assign state_next = {fill_held_next, check_bad, expire, retrigger, drop, trigger, take1, take0, capture_seen,
                        wd_fill_next, fill_busy_next, older_next, time_late_next, latest_slot_next,
                        latest_valid_next, announce1, announce0 || announce1};
 
@@ -707,7 +724,10 @@ module crs_trigger (
   wire cand_hold = cand_open_reg && !expire_due && !check_hold;
 
   assign freeze_mask = (cand_hold ? cand_mask_reg : {CHANNELS{1'b0}}) | {CHANNELS{capture_hold}};
-  assign boundary = !cand_open_reg && !any_capturing && (pending_any == {CHANNELS{1'b0}});
+  // A snapshot that the watchdog fill completes holds no boundary, because the fill runs from the
+  // settings held at the close and the window already ended there.
+  assign boundary = !cand_open_reg && !any_capturing &&
+      (wd_fill_reg || pending_any == {CHANNELS{1'b0}});
 
   // Threshold snapshot, one array per slot, so that two slots waiting for one channel both take
   // its next word.

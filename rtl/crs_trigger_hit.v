@@ -14,6 +14,7 @@ module crs_trigger_hit (
     input                            wd_fire,
     input      [    `CRS_TIME_W-1:0] time_frame,
     input      [`CRS_CHANNELS*8-1:0] cfg_thresh,
+    input      [`CRS_CHANNELS*8-1:0] fill_thresh,
     input                            fill_valid,
     input      [                3:0] fill_channel,
     input      [      `CRS_MS_W-1:0] fill_ms,
@@ -53,7 +54,7 @@ module crs_trigger_hit (
   wire take_fill = fill_valid && !fe_valid;
   wire [3:0] channel = fe_valid ? fe_channel : fill_channel;
   wire [`CRS_MS_W-1:0] ms = fe_valid ? fe_ms : fill_ms;
-  wire [7:0] multiple = cfg_thresh[channel*8+:8];
+  wire [7:0] multiple = fe_valid ? cfg_thresh[fe_channel*8+:8] : fill_thresh[fill_channel*8+:8];
   wire signed [SAMPLE_W-1:0] z = fe_sample;
   wire [SQUARE_W-1:0] square = z * z;
   wire [HALF_W-1:0] multiple_square = multiple * multiple;
