@@ -566,9 +566,9 @@ The trigger's registers are listed below with their protection. Names are below 
    * - ``g_slot[0].u_slot``, ``g_slot[1].u_slot`` (every field of both slots)
      - TMR
      - Held from the take to the slot's free (Trigger)
-   * - ``g_state`` (``trig_valid``, ``trig_slot``, ``latest_valid_reg``, ``latest_slot_reg``, ``time_late_reg``, ``older_reg``, ``fill_busy_reg``, ``wd_fill_reg``, ``capture_seen_reg``, ``load_reg``, ``count_trigger_reg``, ``count_drop_reg``, ``count_retrigger_reg``, ``count_expired_reg``, ``check_fail_reg``)
+   * - ``g_state`` (``trig_valid``, ``trig_slot``, ``latest_valid_reg``, ``latest_slot_reg``, ``time_late_reg``, ``older_reg``, ``fill_busy_reg``, ``wd_fill_reg``, ``fill_held_reg``, ``capture_seen_reg``, ``load_reg``, ``count_trigger_reg``, ``count_drop_reg``, ``count_retrigger_reg``, ``count_expired_reg``, ``check_fail_reg``)
      - TMR, one bit to a word
-     - The announcement, the slot load, the count pulses, the check result and the bits that live from one trigger to the next. A flipped ``fill_busy_reg`` would stop the watchdog fill of a snapshot for good and keep its slot held, a flipped announcement would queue a slot twice or never, a flipped load would write a new trigger's record fields into a held slot, a flipped count of TRIGGERS would shift the event number of every later event, and a flipped check result would cancel a candidate and hold triggers off for P frames
+     - The announcement, the slot load, the count pulses, the check result and the bits that live from one trigger to the next. A flipped ``fill_busy_reg`` would stop the watchdog fill of a snapshot for good and keep its slot held, a flipped ``fill_held_reg`` would let a word under other settings into a snapshot or keep one from it, a flipped announcement would queue a slot twice or never, a flipped load would write a new trigger's record fields into a held slot, a flipped count of TRIGGERS would shift the event number of every later event, and a flipped check result would cancel a candidate and hold triggers off for P frames
    * - ``u_hit.g_stage`` (valid, fill, frame start, frame error, watchdog and UE bits of stages 1 to 3 and of the hit stage outputs ``hit_valid``, ``hit_fill``, ``hit_frame_start``, ``hit_frame_error``, ``hit_wd``, ``hit_ue``)
      - TMR, one bit to a word
      - They sequence the word stream, and a flip would add or lose a word, a frame start, a frame error or a watchdog close, which ends captures and counts frames for every slot and for the count after an apply
@@ -608,6 +608,9 @@ The trigger's registers are listed below with their protection. Names are below 
    * - ``u_hit`` stages ``s1_*`` to ``s3_*`` (channel, square, threshold factors and product, sequence number, time), ``hit_over`` and the other outputs ``hit_*``
      - None
      - Pipeline registers of word data, each value held one cycle (data registers, below)
+   * - ``fill_thresh_reg``, ``fill_ms_min_reg``
+     - None
+     - THRESH and MS_MIN of the watchdog fill, copied every cycle without a fill and held while it runs (data registers, below)
 
 The trigger's control check fails when a parity group of the candidate, the hold-off or the error history disagrees, when the one-hot ``ue_span_reg`` has even parity, or when the registered settings differ from their copy. A failed check is counted in UE and logged with memory ID 23, address 0, one report per failure, which waits for a cycle without a snapshot report. The failure cancels the open candidate in the next cycle, as a watchdog does, so no trigger is taken from its fields after that cycle. The cancelled candidate is not counted in CAND_EXPIRED and holds no mean square from that cycle on. In that cycle the failure also restarts the count of frames after an apply, so the word then at the hit stage opens no candidate and no trigger is taken before the P-th frame start after that word (the word is let through when P is 0). It also ends the hold-off from that word on and marks an FE_UE span in the error history from the current frame, as a front-end UE does, so every trigger whose window reaches back to the failure is flagged FE_UE and unclassified. A slot taken in the cycle of the failure is flagged FE_UE directly. A setting that differs from its copy already acts in the cycle of the upset, a cycle before the check result is registered, so the compare also turns away the word then at the hit stage: it opens, joins and expires no candidate, also when P is 0, and the candidate holds no mean square for it. A settings upset therefore turns away the words at the hit stage in the cycle of the upset and in the cycle after it, and an upset of the other groups only the word in the cycle after it. The check takes or holds no slot, so it can leave no slot held, and the slots already held go on as before, because their fields are voted. The state is clean by the next trigger: the candidate's fields are all loaded again by its next first hit, the hold-off is off, and each parity bit is formed again from the values the registers hold in the cycle after the failure. A candidate lost this way, and triggers not taken in the P frames, are counted only through the UE count and the log entry.
 
@@ -646,6 +649,9 @@ The data registers of the capture and the trigger and the contents of their erro
    * - ``u_trigger.u_hit`` outputs ``hit_*`` (channel, threshold, sequence number, time, first window start, P, clamp, capture and end bits, and ``hit_over``)
      - 181
      - As for the stages
+   * - ``u_trigger.fill_thresh_reg``, ``fill_ms_min_reg``
+     - 160
+     - Change the thresholds that the watchdog fill writes into the snapshots of the slots it completes. While no fill runs they are loaded again in the next cycle
    * - ``u_trigger.new_*_reg`` (time, P, hit mask, event number and its step, LOWCONF, bank ID, class and tree counts of a new trigger)
      - 160
      - Change one record field of the trigger being taken
@@ -887,7 +893,7 @@ Trigger
    * - ``freeze_mask[15:0]``
      - Channels whose mean square is frozen
    * - ``boundary``
-     - No open candidate and no slot capturing
+     - No open candidate, no slot capturing and no threshold snapshot pending, except one that the watchdog fill completes
    * - ``settings_hold``
      - A frame that starts at the end of the front end's input line keeps the settings in force before the last apply
    * - ``settings_lag[4:0]``
@@ -907,7 +913,7 @@ Each slot is a ``crs_trigger_slot`` and holds all of its state in ``crs_tmr_word
 
 Frame errors and front-end UEs of frames before the take are kept in ``crs_trigger_history``: the frame of the latest frame error, the end of the latest FE_UE span (``2^(HP_SHIFT+3)`` frames after the UE), and two bits of the open candidate (``window_error_reg``, ``window_ue_reg``) that say whether a frame error or an FE_UE span has met the candidate's window so far. Because P is less than W, the window of a first hit holds the hit's own frame, so every earlier error in it lies at or after the window start and the latest error and span decide. The candidate's bits are set from them at its first hit, and then by every frame error or UE whose frame falls in the candidate's window. A candidate that qualifies after its window has ended (COINC_WINDOW above W - P) is therefore flagged exactly, whatever errors follow its window. At the take the errors are found for both possible window starts, the first hit's and the open candidate's, and the slot sets them in its flags in the next cycle.
 
-The threshold snapshot is one flop array of 16 words of 48 bits per slot (``g_snapshot[0].u_snapshot``, ``g_snapshot[1].u_snapshot``). A taken slot waits for the next word of every channel (its pending mask) and writes that word's threshold product into its own array, so two slots that wait for one channel, after two triggers in one frame, both take the same word. The next word of a channel carries the mean square that the channel's latest update before it left, which is the value in force at the trigger. The read port reads the array of ``thr_rd_slot``. A snapshot report is logged with the slot times 16 plus the channel as its address. Reports of the two arrays leave one per cycle, slot 0's first, and a report that cannot leave waits in ``u_report_hold``, one place deep. A report that finds the place taken is counted and pulses ``err_lost``, and the report of a failed control check waits for a cycle without a snapshot report.
+The threshold snapshot is one flop array of 16 words of 48 bits per slot (``g_snapshot[0].u_snapshot``, ``g_snapshot[1].u_snapshot``). A taken slot waits for the next word of every channel (its pending mask) and writes that word's threshold product into its own array, so two slots that wait for one channel, after two triggers in one frame, both take the same word. The next word of a channel carries the mean square that the channel's latest update before it left, which is the value in force at the trigger. A watchdog close that leaves a snapshot pending starts the fill: every cycle without a word of the stream, one pending channel (the lowest) is sent down the hit stages with MS_MIN as its mean square, one at a time, until no snapshot is pending. THRESH and MS_MIN are copied from the active set in every cycle without a fill (``fill_thresh_reg``, ``fill_ms_min_reg``) and held while it runs, so the fill uses the settings in force at the close. A slot stops capturing at the close, and a snapshot pending for the fill holds no event boundary, so a commit that waited for the capture is applied in the cycle after the close and the frames after the silence are counted after the apply. Words of the stream still complete pending snapshots during the fill until an apply lands in it. From the apply to the end of the fill (``fill_held_reg``) only the fill writes the snapshots, because later words are conditioned and thresholded under the new set. The read port reads the array of ``thr_rd_slot``. A snapshot report is logged with the slot times 16 plus the channel as its address. Reports of the two arrays leave one per cycle, slot 0's first, and a report that cannot leave waits in ``u_report_hold``, one place deep. A report that finds the place taken is counted and pulses ``err_lost``, and the report of a failed control check waits for a cycle without a snapshot report.
 
 Capture buffer
 --------------

@@ -22,6 +22,8 @@ module crs_trigger_checker (
     input [ 1:0] snap_write,
     input [ 1:0] snap_init_busy,
     input        fill_busy_reg,
+    input        wd_fill_reg,
+    input        fill_held_reg,
     input        check_bad,
     input        check_fail_reg,
     input        hit_fill,
@@ -95,7 +97,10 @@ module crs_trigger_checker (
   assert property (@(posedge clk) disable iff (!rst_n) boundary |-> freeze_mask == 16'h0);
   a_boundary_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    boundary |-> !cand_open_reg && capturing_reg == 2'b00 && pending_any == 16'h0);
+    boundary |-> !cand_open_reg && capturing_reg == 2'b00 && (pending_any == 16'h0 || wd_fill_reg));
+  // after an apply in a watchdog fill, no word of the stream writes a snapshot
+  a_fill_held_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_held_reg && hit_valid |-> snap_write == 2'b00);
 
   // snapshot array
   a_read_latency :
@@ -135,6 +140,8 @@ bind crs_trigger crs_trigger_checker u_trigger_checker (
     .snap_write(snap_write),
     .snap_init_busy(snap_init_busy),
     .fill_busy_reg(fill_busy_reg),
+    .wd_fill_reg(wd_fill_reg),
+    .fill_held_reg(fill_held_reg),
     .check_bad(check_bad),
     .check_fail_reg(check_fail_reg),
     .hit_fill(hit_fill),

@@ -207,6 +207,10 @@ module tb_trigger;
   int                 older;
   bit                 fill_busy;
   bit                 wd_fill;
+  // after an apply in a watchdog fill only the fill completes the snapshots, from the close's settings
+  bit                 fill_held;
+  bit          [127:0] fill_thresh;
+  longint             fill_ms_min;
   bit                 announce_valid;
   int                 announce_slot;
   int                 snap_busy;
@@ -262,6 +266,9 @@ module tb_trigger;
     older = 0;
     fill_busy = 0;
     wd_fill = 0;
+    fill_held = 0;
+    fill_thresh = cfg_thresh;
+    fill_ms_min = cfg_ms_min;
     announce_valid = 0;
     snap_busy = 2 * CHANNELS;
     stream.delete();
@@ -323,7 +330,7 @@ module tb_trigger;
       f.when = edge_count + HIT_LATENCY;
       f.fill = 1;
       f.channel = fill_channel;
-      f.thr = longint'(tmul(fill_channel)) * cfg_ms_min;
+      f.thr = longint'(fill_thresh[fill_channel*8+:8]) * fill_thresh[fill_channel*8+:8] * fill_ms_min;
       fill_queue.push_back(f);
     end
     has = stream.size() > 0 && stream[0].when == edge_count;
@@ -416,7 +423,7 @@ module tb_trigger;
     // snapshot fill
     // every slot that waits for the channel takes the word
     for (int s = 0; s < 2; s++)
-      if ((e.word || e.fill) && slots[s].pending[e.channel] && !slot_free[s] && take != s) begin
+      if ((e.word && !fill_held || e.fill) && slots[s].pending[e.channel] && !slot_free[s] && take != s) begin
         slots[s].thr[e.channel] = e.thr;
         slots[s].pending[e.channel] = 0;
       end
@@ -504,6 +511,11 @@ module tb_trigger;
 
     if (fill_now) fill_busy = 1;
     else if (e.fill) fill_busy = 0;
+    if (!wd_fill) begin
+      fill_thresh = cfg_thresh;
+      fill_ms_min = cfg_ms_min;
+    end
+    fill_held = (fill_held || (cfg_apply && wd_fill)) && pending_before != 0 && (wd_fill || e.wd);
     if (e.wd && pending_before != 0) wd_fill = 1;
     else if (pending_before == 0) wd_fill = 0;
 
@@ -553,7 +565,8 @@ module tb_trigger;
       if (slots[s].capturing && !(starts && (held.seq - slots[s].ws) >= slots[s].w))
         capture_held = 1;
     freeze_expect   = (cand_open && !expire_held && !check_fail_now ? cand_mask : 16'h0) | {16{capture_held}};
-    boundary_expect = !cand_open && !any_capturing && (slots[0].pending | slots[1].pending) == 0;
+    // a snapshot left to the watchdog fill holds no boundary
+    boundary_expect = !cand_open && !any_capturing && (wd_fill || (slots[0].pending | slots[1].pending) == 0);
     checks++;
     if (freeze_mask !== freeze_expect || boundary !== boundary_expect)
       fail($sformatf(
@@ -1307,6 +1320,62 @@ module tb_trigger;
     idle(200);
     quiet(40);
     wait_free();
+
+    // A commit waiting over a watchdog close that leaves a snapshot to fill is applied at the close,
+    // so the first frame after the silence is the first counted and the coincidence in the P-th one
+    // is the first that triggers. Words resume while the fill runs, under a new THRESH and MS_MIN,
+    // and the snapshot must hold the products of the settings in force at the close.
+    begin
+      int apply_wait;
+      int triggers_before;
+      cfg_holdoff = 16'd40;
+      cfg_coinc_window = 16'd2;
+      quiet(2);
+      frame(16'hC000, 2000, 300);
+      idle(40);
+      cfg_commit = 1'b1;
+      idle(1);
+      cfg_commit = 1'b0;
+      idle(260);
+      step(1'b0, 0, 0, 0, 1'b0, 1'b1, 1'b0);
+      apply_wait = -1;
+      for (int k = 0; k < 8; k++) begin
+        idle(1);
+        if (boundary) begin
+          apply_wait = k;
+          break;
+        end
+      end
+      checks++;
+      if (apply_wait < 0) fail("no event boundary within 8 cycles of a watchdog close that leaves a snapshot to fill");
+      cfg_apply = 1'b1;
+      idle(1);
+      cfg_apply = 1'b0;
+      cfg_thresh = {16{8'h60}};
+      cfg_ms_min = 32'h180;
+      idle(30);
+      for (int f = 1; f < int'(cfg_p) - 1; f++) begin
+        quiet(1);
+        if (f < 30) idle(6);
+      end
+      triggers_before = n_trigger;
+      frame(16'h0003, 2000, 300);
+      flush();
+      checks++;
+      if (n_trigger != triggers_before)
+        fail($sformatf("a coincidence in the %0d-th frame counted after the apply triggered", cfg_p - 1));
+      frame(16'h000C, 2000, 300);
+      flush();
+      checks++;
+      if (n_trigger != triggers_before + 1)
+        fail($sformatf("%0d triggers from a coincidence in the P-th frame counted after the apply, expected 1",
+                       n_trigger - triggers_before));
+      quiet(40);
+      wait_free();
+      cfg_thresh = {16{8'h50}};
+      cfg_ms_min = 32'h100;
+      quiet(2);
+    end
 
     // TRIG_EN clear cancels a candidate
     cfg_coinc_window = 16'd10;
