@@ -587,6 +587,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The read stages of every ``crs_ram_secded`` are TMR words (``edac_stage``), after flips of the plain ``sc2_ce_reg`` of a flop array's scrub stage gave unflagged feature and descriptor differences in the control tests and a flip of ``s2_user_reg`` a hang. Unflagged differences seen in runs of the control tests on earlier RTL of this round (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``, descriptor word 1 of two events with the time field 1,264 ticks off, and two descriptor differences with one trigger fewer than the model in ``top_control_s3``) were not reproduced by replays of the registers flipped near them (200 to 300 flips each) and were not traced. The final runs of ``top_control_s1`` to ``_s3`` gave none.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
 * A flip of one compared trigger setting (the window length, pretrigger, coincidence window, coincidence count, hold-off or their copy) is found in its own cycle. The word then at the hit stage and the word in the next cycle are turned away, the candidate is cancelled without a count in CAND_EXPIRED or RETRIGGERS, the hold-off ends, UE is counted and ID 23 is logged. The control tests tell the model of a failed check in the port cycle after the flip, ahead of that cycle's word. ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count``, ``_holdoff``, ``_w_s121`` and ``_copy`` and ``top_control_trigger_check`` pass. P = 0, for which the design description lets the second word through, cannot be set at the top level, because WINDOW takes P from 128 and ``top_control_trig_pmin`` finds a commit of P = 0 refused, so that case is run by no top-level test. ``top_control_trig_pmin`` passes (one run with ``scripts/run_tests.py``, seed 131): in all 18 cases UE grew by one, the log held one uncorrectable entry with ID 23 and address 0, RETRIGGERS and CAND_EXPIRED equalled the model's and every record lay in the scope of its flip. It flips just after a rising edge, as the control tests do.
+* The hit stages of the trigger run in three lanes that meet at a bitwise majority (design description, Trigger). ``top_control_trig_lane_s1``, ``_s2``, ``_s3`` and ``_out`` flip one bit of one lane's word of stage 1, 2, 3 or of the hit stage in each of 30 events, and every record must equal the model. A lane that disagrees is outvoted without a count, so TMR_FIX and the UE count do not show these flips.
 * No control test is set to flip the payload skid's UE word (``u_record.u_pay_fifo.u_skid_ue_word``), and which registers a seed draws changes with the register table. Its copies are flipped in ``record_tmr``, which requires every record exact and one TMR_FIX count per flip.
 * On an earlier tree (commit fad2e8a), ``top_control_data_s1`` failed because a flip of bit 20 of the 9/7 engine's data register ``u_dwt97.u_path.u_lift_a.base2_reg`` at cycle 56397 changed the records of two events (triggers 6 and 7, the log2 ratio word 24 of both), where a data register may change only the event that holds its data. No path from that register to a second event was found in ``crs_dwt97_lift.v``, ``crs_dwt97_path.v`` and ``crs_dwt97.v``. The register holds the odd input of one slot for one cycle, so a flip changes the lifting results of that slot only, and they reach the slot's outputs, the context word of its channel and level and the level queue. The next event's first slot clears the written flags, so that event reads its contexts as zero until it writes them, and its level state starts empty, so it reads a queue entry only after its own push has been written. An event's last step comes by schedule frame W + 20 and its last context write 14 cycles later, well before the next first slot after frame W + 80. ``dwt97_data_flip`` flipped bit 20 in 16 events: the 4 mid-window flips changed their own events, the flips at an event's last and first steps and in the drain changed none, and every other event was bit-exact. ``top_control_data_lift_a`` flipped a random bit of the register in 60 events (bit 20 in four of them): 22 records differed from the model, each in the scope of its own flip, 36 flips changed nothing, 2 fell on dropped triggers, and no flip changed a second record. The old tree (commit fad2e8a) was rerun with ``top_control_data_s1`` cut to 12 events and gave the same two records, trigger 6 changed in four fields of word 24 and trigger 7 by 1 in its low field (f9a4 for f9a3). With that one flip left out and every draw the same, trigger 6 was equal to the model and trigger 7 differed by the same 1, so the flip changed only trigger 6. The judge put trigger 7 on it because it was the latest flip whose scope held trigger 7. The cause of trigger 7's difference on that tree was not traced, and the feature unit's band energy and ratio path was not read for it. On the final tree the seed of ``top_control_data_s1`` draws other registers and the test passes. Before the judge was scoped, single flips of the 5/3 read stages ``u_dwt53.u_level1.s2_data_reg`` and ``u_level24.s2_data_reg`` changed the payload of the event in the transform, which the design description allows for a read stage.
 * The control test judges a record flagged when it carries an accepted flag with UNCLASSIFIED and class 15, even when its trigger fields differ from the model, so a lost trigger inside a span of FE_UE records after trigger check failures is seen only when the span ends (80 events later on seed 4103 before the model was told of compared-setting failures).
@@ -595,7 +596,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``make control-table`` fails when a flop of the elaborated design is named in no table of the design description (a trial without ``late_start_reg`` in its table made the generator exit 1 naming the flop). A name in the description that matches no flop is only listed as not drawn, so a table that names registers the RTL no longer has still passes.
 * The testbench draws every random number from one stream, which the memory model's stall and burst-latency draws share, and the number of burst-latency draws follows the block's AXI traffic. A change of the RTL, or a flip that changes a payload, therefore changes the ADC noise that follows for the same seed, and a register added to the design changes which register a control test's seed flips, so the counts of one seed cannot be compared across RTL versions.
 * The front end's state arrays give their response as the bit-wise vote of three kept copies of the decoded word (design description, Memories and EDAC). A flip of one copy is outvoted and not counted, as in the front end's lanes, and the same bit flipped in two copies in one cycle passes the vote. No test flips two copies.
-* The trigger's data registers, its hit path among them, are drawn only with ``+trigger``, and the data control test draws no trigger register, so no top-level data test flips them.
+* The trigger's data registers (the frame times of the hit stages, the snapshot product and the held settings of the watchdog fill) are drawn only with ``+trigger``, and the data control test draws no trigger register, so no top-level data test flips them.
 * A flip of one of the stage read flags of the 5/3 engine, the 9/7 engine or the coder (``s1_read_reg``, ``s2_read_reg``, ``s1_fetch_reg``, ``s1_context_reg`` and their stage 2 copies) ends the event flagged by the stage parity, where a flip of the memory wrappers' read-stage copies that they replace in the datapath is corrected. Runs that flip only four of these flags for 20 events each passed. No assertion compares the flags with the wrappers' response bits.
 * ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
@@ -626,7 +627,6 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
-* A flip of a data register of the trigger's hit path (a square, a threshold product, a frame number or ``hit_over``) can add, lose or move one trigger, and a trigger added or moved also moves the hold-off after it, which can turn a later candidate into a retrigger or back. This reaches beyond the event that holds the data, and no check finds it, because the arithmetic of the hit test carries no check bits.
 * The 9/7 engine's step and output pipelines (``step_pipe_reg``, ``out_pipe_reg``) have no check. A ``c97_done`` made by a flip in its valid or last pipeline (``valid_pipe_reg``, ``last_pipe_reg``) within the 21 cycles after ``slot_last`` starts the feature unit's energy pass before the event's last coefficients have arrived, and carries ``c97_ue`` from the pipelines' parity check, so the record is flagged WINDOW_UE (``dwt97_pipe_upset``). That check is not counted or logged on the error port, a flip after an event's done flags the next event although its data is sound, and no top-level test flips the pipelines.
 
 * Parity finds an odd number of flipped bits in a group, not an even one. A flip in a checked group between events, including the record writer's planner registers while no event is in flight, makes an event clear and a UE count, so a sound event can come out ABORTED (flagged, never silent).

@@ -23,22 +23,22 @@ module crs_trigger_hit (
     input      [               11:0] cfg_w,
     output                           hit_valid,
     output                           hit_fill,
-    output reg [                3:0] hit_channel,
-    output reg                       hit_over,
+    output     [                3:0] hit_channel,
+    output                           hit_over,
     output reg [     `CRS_THR_W-1:0] hit_thr,
     output                           hit_frame_start,
     output                           hit_frame_error,
-    output reg [     `CRS_SEQ_W-1:0] hit_seq,
+    output     [     `CRS_SEQ_W-1:0] hit_seq,
     output reg [    `CRS_TIME_W-1:0] hit_time,
     output                           hit_wd,
     output                           hit_ue,
-    output reg [     `CRS_SEQ_W-1:0] hit_first_ws,
-    output reg [               10:0] hit_first_p,
-    output reg                       hit_first_clamped,
-    output reg                       hit_first_capture,
-    output reg                       hit_first_end,
-    (* keep *) output reg            hit_first_capture_next,
-    output reg                       hit_first_end_next,
+    output     [     `CRS_SEQ_W-1:0] hit_first_ws,
+    output     [               10:0] hit_first_p,
+    output                           hit_first_clamped,
+    output                           hit_first_capture,
+    output                           hit_first_end,
+    output                           hit_first_capture_next,
+    output                           hit_first_end_next,
     output                           fix
 );
 
@@ -94,97 +94,153 @@ module crs_trigger_hit (
 
   assign fix = |flags_fix;
 
-  // stage 1, squares
-  reg [3:0] s1_channel_reg;
-  reg [SQUARE_W-1:0] s1_square_reg;
-  reg [HALF_W-1:0] s1_multiple_reg;
-  reg [`CRS_MS_W-1:0] s1_ms_reg;
-  reg [SEQ_W-1:0] s1_seq_reg;
-  reg [TIME_W-1:0] s1_time_reg;
-
-  always @(posedge clk) begin
-    s1_channel_reg  <= channel;
-    s1_square_reg   <= fe_valid ? square : {SQUARE_W{1'b0}};
-    s1_multiple_reg <= multiple_square;
-    s1_ms_reg       <= ms;
-    s1_seq_reg      <= fe_seq;
-    s1_time_reg     <= time_frame;
-  end
-
-  // stage 2, byte partial products of the threshold
-  reg [         3:0] s2_channel_reg;
-  reg [SQUARE_W-1:0] s2_square_reg;
-  reg [  HALF_W+7:0] s2_part0_reg;
-  reg [  HALF_W+7:0] s2_part1_reg;
-  reg [  HALF_W+7:0] s2_part2_reg;
-  reg [  HALF_W+7:0] s2_part3_reg;
-  reg [   SEQ_W-1:0] s2_seq_reg;
-  reg [  TIME_W-1:0] s2_time_reg;
-
-  always @(posedge clk) begin
-    s2_channel_reg <= s1_channel_reg;
-    s2_square_reg  <= s1_square_reg;
-    s2_part0_reg   <= s1_multiple_reg * s1_ms_reg[7:0];
-    s2_part1_reg   <= s1_multiple_reg * s1_ms_reg[15:8];
-    s2_part2_reg   <= s1_multiple_reg * s1_ms_reg[23:16];
-    s2_part3_reg   <= s1_multiple_reg * s1_ms_reg[31:24];
-    s2_seq_reg     <= s1_seq_reg;
-    s2_time_reg    <= s1_time_reg;
-  end
-
-  // stage 3, threshold product
-  reg [         3:0] s3_channel_reg;
-  reg [SQUARE_W-1:0] s3_square_reg;
-  reg [   THR_W-1:0] s3_thr_reg;
-  reg [   SEQ_W-1:0] s3_seq_reg;
-  reg [  TIME_W-1:0] s3_time_reg;
-
-  always @(posedge clk) begin
-    s3_channel_reg <= s2_channel_reg;
-    s3_square_reg  <= s2_square_reg;
-    s3_thr_reg     <= {s2_part3_reg, 24'd0} + {8'd0, s2_part2_reg, 16'd0} + {16'd0, s2_part1_reg, 8'd0} +
-        {24'd0, s2_part0_reg};
-    s3_seq_reg     <= s2_seq_reg;
-    s3_time_reg    <= s2_time_reg;
-  end
-
-  // stage 4, compare
-  wire [THR_W-1:0] energy = {{(THR_W - SQUARE_W - 12) {1'b0}}, s3_square_reg, 12'd0};
-
-  // window of a trigger whose first hit would be this word, formed a cycle ahead of the decision
-  wire [SEQ_W-1:0] first_age = s3_seq_reg - cap_first_seq;
-  wire [SEQ_W-1:0] window_p = {{(SEQ_W - 11) {1'b0}}, cfg_p};
-  wire [SEQ_W-1:0] window_w = {{(SEQ_W - 12) {1'b0}}, cfg_w};
-  wire first_clamped = $signed(first_age) < $signed(window_p);
-  wire [SEQ_W-1:0] first_ws = first_clamped ? cap_first_seq : s3_seq_reg - window_p;
-  wire [10:0] first_p = !first_clamped ? cfg_p : first_age[SEQ_W-1] ? 11'd0 : first_age[10:0];
-  wire first_capture = first_clamped ? (first_age < window_w) : (window_p < window_w);
-  wire first_end = first_clamped ? ((first_age + 1'b1) >= window_w) : ((window_p + 1'b1) >= window_w);
-  wire first_capture_next = first_clamped ? ((first_age + 1'b1) < window_w) : ((window_p + 1'b1) < window_w);
-  wire first_end_next = first_clamped ? ((first_age + TWO_FRAMES) >= window_w) : ((window_p + TWO_FRAMES) >= window_w);
-
   assign {hit_ue, hit_wd, hit_frame_error, hit_frame_start, hit_fill, hit_valid} = stage_flags[STAGES];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      hit_over <= 1'b0;
-    end else begin
-      hit_over <= stage_flags[3][0] && (energy > s3_thr_reg);
+  // The stages run in three lanes of kept copies, loaded every cycle and never written back, and
+  // each lane computes its products and its window bits from its own registers. The lanes meet only
+  // at a bitwise majority at the outputs, so a flip in one lane is outvoted and every later word is
+  // exact. Time and the snapshot's product only reach the record and stay single.
+  localparam S1_W = 4 + SQUARE_W - 1 + HALF_W - 1 + `CRS_MS_W + SEQ_W;
+  localparam S2_W = 4 + SQUARE_W - 1 + 4 * (HALF_W + 8) + SEQ_W;
+  localparam S3_W = 4 + SQUARE_W - 1 + THR_W + SEQ_W;
+  localparam OUT_W = 4 + 1 + SEQ_W + SEQ_W + 11 + 5;
+
+  // bit 1 of a square is always zero and is not stored
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SQUARE_W-1:0] square_word = fe_valid ? square : {SQUARE_W{1'b0}};
+  wire [HALF_W-1:0] multiple_word = multiple_square;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [S1_W-1:0] s1_next = {channel, square_word[SQUARE_W-1:2], square_word[0], multiple_word[HALF_W-1:2],
+                             multiple_word[0], ms, fe_seq};
+  wire [OUT_W-1:0] lane_out[0:2];
+  wire [THR_W-1:0] lane_thr[0:2];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 3; lane = lane + 1) begin : g_lane
+      wire [S1_W-1:0] s1_word;
+      wire [S2_W-1:0] s2_word;
+      wire [S3_W-1:0] s3_word;
+      wire [OUT_W-1:0] out_word;
+
+      // stage 1, squares
+      crs_copy_reg #(
+          .WIDTH(S1_W)
+      ) u_s1 (
+          .clk(clk),
+          .load_word(s1_next),
+          .word(s1_word)
+      );
+
+      wire [3:0] s1_channel;
+      wire [SQUARE_W-3:0] s1_square_high;
+      wire s1_square_low;
+      wire [HALF_W-3:0] s1_multiple_high;
+      wire s1_multiple_low;
+      wire [`CRS_MS_W-1:0] s1_ms;
+      wire [SEQ_W-1:0] s1_seq;
+
+      assign {s1_channel, s1_square_high, s1_square_low, s1_multiple_high, s1_multiple_low, s1_ms, s1_seq} =
+          s1_word;
+
+      wire [HALF_W-1:0] s1_multiple = {s1_multiple_high, 1'b0, s1_multiple_low};
+
+      // stage 2, byte partial products of the threshold
+      wire [HALF_W+7:0] part0 = s1_multiple * s1_ms[7:0];
+      wire [HALF_W+7:0] part1 = s1_multiple * s1_ms[15:8];
+      wire [HALF_W+7:0] part2 = s1_multiple * s1_ms[23:16];
+      wire [HALF_W+7:0] part3 = s1_multiple * s1_ms[31:24];
+
+      crs_copy_reg #(
+          .WIDTH(S2_W)
+      ) u_s2 (
+          .clk(clk),
+          .load_word({s1_channel, s1_square_high, s1_square_low, part3, part2, part1, part0, s1_seq}),
+          .word(s2_word)
+      );
+
+      wire [3:0] s2_channel;
+      wire [SQUARE_W-2:0] s2_square;
+      wire [HALF_W+7:0] s2_part0;
+      wire [HALF_W+7:0] s2_part1;
+      wire [HALF_W+7:0] s2_part2;
+      wire [HALF_W+7:0] s2_part3;
+      wire [SEQ_W-1:0] s2_seq;
+
+      assign {s2_channel, s2_square, s2_part3, s2_part2, s2_part1, s2_part0, s2_seq} = s2_word;
+
+      // stage 3, threshold product
+      wire [THR_W-1:0] thr = {s2_part3, 24'd0} + {8'd0, s2_part2, 16'd0} + {16'd0, s2_part1, 8'd0} +
+          {24'd0, s2_part0};
+
+      crs_copy_reg #(
+          .WIDTH(S3_W)
+      ) u_s3 (
+          .clk(clk),
+          .load_word({s2_channel, s2_square, thr, s2_seq}),
+          .word(s3_word)
+      );
+
+      wire [3:0] s3_channel;
+      wire [SQUARE_W-2:0] s3_square;
+      wire [THR_W-1:0] s3_thr;
+      wire [SEQ_W-1:0] s3_seq;
+
+      assign {s3_channel, s3_square, s3_thr, s3_seq} = s3_word;
+
+      // stage 4, compare
+      wire [THR_W-1:0] energy = {{(THR_W - SQUARE_W - 12) {1'b0}}, s3_square[SQUARE_W-2:1], 1'b0, s3_square[0],
+                                 12'd0};
+
+      // window of a trigger whose first hit would be this word, formed a cycle ahead of the decision
+      wire [SEQ_W-1:0] first_age = s3_seq - cap_first_seq;
+      wire [SEQ_W-1:0] window_p = {{(SEQ_W - 11) {1'b0}}, cfg_p};
+      wire [SEQ_W-1:0] window_w = {{(SEQ_W - 12) {1'b0}}, cfg_w};
+      wire first_clamped = $signed(first_age) < $signed(window_p);
+      wire [SEQ_W-1:0] first_ws = first_clamped ? cap_first_seq : s3_seq - window_p;
+      wire [10:0] first_p = !first_clamped ? cfg_p : first_age[SEQ_W-1] ? 11'd0 : first_age[10:0];
+      wire first_capture = first_clamped ? (first_age < window_w) : (window_p < window_w);
+      wire first_end = first_clamped ? ((first_age + 1'b1) >= window_w) : ((window_p + 1'b1) >= window_w);
+      wire first_capture_next = first_clamped ? ((first_age + 1'b1) < window_w) :
+          ((window_p + 1'b1) < window_w);
+      wire first_end_next = first_clamped ? ((first_age + TWO_FRAMES) >= window_w) :
+          ((window_p + TWO_FRAMES) >= window_w);
+      wire over = rst_n && stage_flags[3][0] && (energy > s3_thr);
+
+      crs_copy_reg #(
+          .WIDTH(OUT_W)
+      ) u_out (
+          .clk(clk),
+          .load_word({s3_channel, over, s3_seq, first_ws, first_p, first_clamped, first_capture, first_end,
+                      first_capture_next, first_end_next}),
+          .word(out_word)
+      );
+
+      assign lane_out[lane] = out_word;
+      assign lane_thr[lane] = s3_thr;
     end
-  end
+  endgenerate
+
+  // lanes' vote
+  wire [OUT_W-1:0] out_voted = (lane_out[0] & lane_out[1]) | (lane_out[0] & lane_out[2]) |
+      (lane_out[1] & lane_out[2]);
+  wire [THR_W-1:0] thr_voted = (lane_thr[0] & lane_thr[1]) | (lane_thr[0] & lane_thr[2]) |
+      (lane_thr[1] & lane_thr[2]);
+
+  assign {hit_channel, hit_over, hit_seq, hit_first_ws, hit_first_p, hit_first_clamped, hit_first_capture,
+          hit_first_end, hit_first_capture_next, hit_first_end_next} = out_voted;
+
+  // time and threshold for the record
+  reg [TIME_W-1:0] s1_time_reg;
+  reg [TIME_W-1:0] s2_time_reg;
+  reg [TIME_W-1:0] s3_time_reg;
 
   always @(posedge clk) begin
-    hit_channel            <= s3_channel_reg;
-    hit_thr                <= s3_thr_reg;
-    hit_seq                <= s3_seq_reg;
-    hit_time               <= s3_time_reg;
-    hit_first_ws           <= first_ws;
-    hit_first_p            <= first_p;
-    hit_first_clamped      <= first_clamped;
-    hit_first_capture      <= first_capture;
-    hit_first_end          <= first_end;
-    hit_first_capture_next <= first_capture_next;
-    hit_first_end_next     <= first_end_next;
+    s1_time_reg <= time_frame;
+    s2_time_reg <= s1_time_reg;
+    s3_time_reg <= s2_time_reg;
+    hit_time    <= s3_time_reg;
+    hit_thr     <= thr_voted;
   end
 
 endmodule

@@ -211,8 +211,14 @@
 
   // registers whose flip fails the trigger's control check: its parity groups, its compared settings and the
   // check result itself
+  // a register of one of three lanes that meet at a bitwise majority, outvoted without a check
+  function automatic bit ctl_lane(string name);
+    for (int i = 0; i + 8 <= name.len(); i++) if (name.substr(i, i + 7) == ".g_lane[") return 1;
+    return 0;
+  endfunction
+
   function automatic bit ctl_trigger_check(ctl_register_t entry);
-    return entry.scope == CTL_TRIGGER &&
+    return entry.scope == CTL_TRIGGER && !ctl_lane(entry.name) &&
            (entry.kind == CTL_PARITY || entry.kind == CTL_COMPARED || entry.name == "u_trigger.check_fail_reg");
   endfunction
 
@@ -458,7 +464,7 @@
     first = 0;
     last = -1;
     mode = CTL_EXACT;
-    if (entry.kind == CTL_TMR) return;
+    if (entry.kind == CTL_TMR || (entry.kind == CTL_COMPARED && ctl_lane(entry.name))) return;
     // A memory wrapper's read stage holds the decoded word for its user, which takes it unchecked. The front end's
     // state arrays give their user a vote of three copies instead.
     if (entry.kind == CTL_SECDED && !(entry.group == CTL_DATA && ctl_read_stage(entry.name))) return;
@@ -886,7 +892,9 @@
 
     ctl_build(1, 0);
     foreach (ctl_registers[r])
-      if (ctl_registers[r].scope == CTL_TRIGGER && ctl_registers[r].kind == CTL_COMPARED) compared.push_back(r);
+      if (ctl_registers[r].scope == CTL_TRIGGER && ctl_registers[r].kind == CTL_COMPARED &&
+          !ctl_lane(ctl_registers[r].name))
+        compared.push_back(r);
     check(compared.size() == 6, $sformatf("trig_pmin: %0d compared settings in the table, expected 6", compared.size()));
 
     ctl_bring_up();

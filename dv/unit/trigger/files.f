@@ -8,6 +8,7 @@ rtl/crs_ram_secded.v
 rtl/crs_err_tally.v
 rtl/crs_tmr_copy.v
 rtl/crs_tmr_word.v
+rtl/crs_copy_reg.v
 rtl/crs_trigger_hit.v
 rtl/crs_trigger_history.v
 rtl/crs_trigger_holdoff.v
