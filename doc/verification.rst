@@ -607,7 +607,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit e4f5ca9): -1.02 ns of worst setup slack and -114.28 ns of TNS over more than 200 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.20 ns (964,271 cells, 133,609 registers). The worst endpoints are the front end lanes' high-pass stage 3 from each lane's snoop flag (``u_front_end.g_lane[*].u_lane.u_s3``, -1.02, -0.87 and -0.67 ns), the write-back word of ring 5's scrubber from the readout's channel (-0.98 ns), the lanes' mean-square stage 3 (-0.78 ns), the payload planner's burst parity (-0.75 ns) and the capture ring 4 scrubber's own write-back word (-0.49 ns). The conditioning under both settings near a hit-stage boundary doubled the high-pass arithmetic of each lane. Its first run gave -3.30 ns on that path (commit 0ff0467), and forming the high-pass step for each source of the previous state, with the snoop and hit flags picking after the adders, gave -2.30 ns (commit a06d300) and then -1.02 ns with two later small changes elsewhere, so whole-design runs of nearly the same RTL differ by more than 1 ns. ``make synth UNIT=crs_front_end`` meets the clock alone. Six attempts were made over the rounds, and the miss is listed.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
-* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.48 ns (TNS -8.18 ns) at ``u_hit.hit_first_end_next`` from the input ``cap_first_seq``, ``crs_capture`` by 1.14 ns (TNS -7.73 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.34 ns at the least (``crs_record``).
+* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 1.70 ns (TNS -208.07 ns over 144 endpoints, all first-hit window fields of the three hit lanes) at ``u_hit.g_lane[1].u_out.word_reg`` from the input ``cap_first_seq``, ``crs_capture`` by 1.14 ns (TNS -7.73 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of ``crs_capture``, ``crs_tree`` and ``crs_timebase`` meet the clock (Layout of units). The trigger's layout in that table is of the RTL before the hit lanes, and no layout of the trigger with the lanes has been run. The other units meet it, with 0.34 ns at the least (``crs_record``).
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
 * The layouts' hold repair uses a margin of 0.2 ns and added 50,622 buffers in ``crs_dwt97``, 22,701 in ``crs_record`` and 9,786 in ``crs_tree`` (``make pnr UNIT=...``). The counts of the other units were not recorded. The final hold slack at the fast corner is below that margin in every unit, 0.11 ns at the least, and never negative.
 * Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
