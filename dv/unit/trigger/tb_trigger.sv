@@ -686,6 +686,35 @@ module tb_trigger;
 
   always @(posedge clk) if (tmr_fix) fixes++;
 
+  // One flipped bit in one hit lane at a time, at least 8 cycles apart so that two lanes never
+  // hold a flipped copy of one word. The model checks every decision, and no correction is counted.
+  bit                 lane_upsets = 0;
+  int                 lane_flips = 0;
+  longint             lane_flip_cycle = 0;
+
+`define FLIP_LANE(lane, path) \
+    begin \
+      index = $urandom_range($bits(u_dut.u_hit.g_lane[lane].path.word_reg) - 1, 0); \
+      u_dut.u_hit.g_lane[lane].path.word_reg[index] = ~u_dut.u_hit.g_lane[lane].path.word_reg[index]; \
+    end
+
+`define FLIP_LANE_REG(lane) \
+    case (register) \
+      0: `FLIP_LANE(lane, u_s1) \
+      1: `FLIP_LANE(lane, u_s2) \
+      2: `FLIP_LANE(lane, u_s3) \
+      default: `FLIP_LANE(lane, u_out) \
+    endcase
+
+  task automatic flip_lane(int lane, int register);
+    int index;
+    case (lane)
+      0: `FLIP_LANE_REG(0)
+      1: `FLIP_LANE_REG(1)
+      default: `FLIP_LANE_REG(2)
+    endcase
+  endtask
+
   // inputs for the next edge
   task automatic step(bit valid, int channel, int z, longint ms, bit start, bit wd, bit ue);
     stream_t e;
@@ -742,6 +771,11 @@ module tb_trigger;
       read_channel = read_channel == 15 ? -1 : read_channel + 1;
     end
     scrub_tick = (cycle % 8) == 0;
+    if (lane_upsets && rst_n && cycle - lane_flip_cycle >= 8 && $urandom_range(31, 0) == 0) begin
+      flip_lane($urandom_range(2, 0), $urandom_range(3, 0));
+      lane_flips++;
+      lane_flip_cycle = cycle;
+    end
     // one copy bit of a slot word at a time, refreshed at the next edge
     if (upsets && rst_n && $urandom_range(63, 0) == 0) begin
       int index = $urandom_range(crs_tb_arrays_pkg::copy_path.size() - 1);
@@ -1527,6 +1561,7 @@ module tb_trigger;
     cfg_holdoff = 16'd25;
     cnt_clear = 1'b0;
     upsets = 1'b1;
+    lane_upsets = 1'b1;
     for (int k = 0; k < 3000; k++) begin
       bit [15:0] hits = '0;
       if (k % 500 == 0) begin
@@ -1545,6 +1580,10 @@ module tb_trigger;
     quiet(100);
     wait_free();
     upsets = 1'b0;
+    lane_upsets = 1'b0;
+    $display("hit lane flips %0d", lane_flips);
+    checks++;
+    if (lane_flips == 0) fail("no hit lane was flipped");
     $display("slot word copies %0d, flips %0d, corrections %0d", crs_tb_arrays_pkg::copy_path.size(), flips,
              fixes);
     checks++;
