@@ -26,7 +26,7 @@ Unit tests
    * - ``front_end_*``
      - Conditioning formulas bit-exact, rails with offset, saturating gain, DC settling, dead channel and 3-LSB noise with no hit, frame rules under corrupted tags at full rate, gaps, watchdog, state-array upsets, one flip, two flips in one copy and one flip in each of two copies of every TMR word with outputs unchanged and one correction counted each, flipped tags in the input line, reset in stream. ``front_end_errq_flips`` drives the error queue alone against a reference queue, with one flip of a copy of its entries and registered port in every eight cycles, made while the flipped bit is read, and requires every report, OVERFLOW pulse and count to equal the reference and one correction per flip. ``front_end_boundary`` applies new settings at a hit-stage boundary of every channel and of a watchdog close
    * - ``trigger_*``, ``acquire_*``
-     - Coincidence, expiry, hold-off, retriggers with both slots full, drops, window clamp, slot reuse, freeze mask, boundary, threshold snapshot, two triggers in one frame that both take each channel's next word for their snapshots, a candidate that qualifies 400 frames after its first hit and keeps FRAME_ERR from a lost word in its ended window while later frame errors and a later UE span follow (FE_UE not set), single flips in random copies of the slot words under random traffic with outputs unchanged and one ``tmr_fix`` pulse per flip. ``acquire_*`` runs the front end and trigger together against the reference model
+     - Coincidence, expiry, hold-off, retriggers with both slots full, drops, window clamp, slot reuse, freeze mask, boundary, threshold snapshot, two triggers in one frame that both take each channel's next word for their snapshots, a candidate that qualifies 400 frames after its first hit and keeps FRAME_ERR from a lost word in its ended window while later frame errors and a later UE span follow (FE_UE not set), single flips in random copies of the slot words under random traffic with outputs unchanged and one ``tmr_fix`` pulse per flip, single flips in one of the three hit lanes at least 8 cycles apart in the same traffic with outputs unchanged and no pulse, and a commit applied at the first boundary after a watchdog close that leaves a threshold snapshot to fill, with the words resuming during the fill under a new THRESH and MS_MIN, the coincidence in the P-th frame after the silence triggering and the one before it not, and the snapshot holding the products of the settings at the close. ``acquire_*`` runs the front end and trigger together against the reference model
    * - ``capture_*``
      - Packing, ring writes and fill, sample-major readout, gating on the write position, the pause rule with a queued event, ring wrap, watchdog padding, ring upsets, and flips in the packer, last samples, staging word and readout buffer made while the sample is live, each with its flag, exactly one UE count and its error report (``capture_*``, register phase). ``capture_guard`` holds away the ring responses of the macro of channels 14 and 15 in mid-readout, flips one bit of the readout position, and holds a readout at W = 2,048 with an event queued behind it whose first frame is older than the held readout's next frame. Each readout must end with ``rd_last`` and ``rd_ue``, the queued one at its start when its first frame has passed the age limit, each with one report of ID 57 at its address (0 or 2 for a held readout) and one UE count, and the next event must be exact. It also flips one copy of a readout TMR word once per event, which must change nothing and give one ``tmr_fix`` pulse. The testbench's drain pauses on ``rd_pause``, and between readouts ``rd_pause`` must equal ``pay_hwm`` while the waiting windows are young and be low once they are not, and no readout may start with its first frame ``CRS_AGE_LIMIT - 1`` frames old unless an upset held it. ``capture_drain_hold`` holds ``pay_hwm`` high for about 4,300 frames over two windows of W = 2,048 ten frames apart, with a drain of 1,500 cycles. ``capture_short_frames`` sends 3,500 one-word frames, one a cycle, after a captured window of W = 2,048, and the readout must end flagged with one report of ID 57 address 2 before it reads a frame older than 4,080 frames. ``capture_field_copies`` flips one bit of a window field copy of the running slot or of the slot queued behind it, one copy of the pause word, and one registered comparison of the running readout. The readout of the flipped slot must end by the clear with one report of ID 39 address 1 and one UE count, the running readout must stay exact when the queued slot is flipped, a pause word flip must change nothing and give one ``tmr_fix`` pulse, and a flipped comparison must end the readout with one report of ID 57 address 1 and one UE count. ``capture_result_flips`` flips each of the readout's check result and push mark registers and each inverted twin three times, in a cycle where the flip alone would change an outcome: mid-readout for the position parity, the field and comparison checks and both age tests, in the cycle after a start for the field check, and for the push marks in the cycle after a push whose window copies still differ, the later mark with the slot's window fields given a cycle after the push while another readout runs. Every readout must stay exact, with no report, count, abort or clear, and each flip must give one ``tmr_fix`` pulse. ``capture_late_push`` takes one or two slots in the last frames before a watchdog close and pushes them only after it, in the silence or at a word of the next frame, as the trigger does while its fill completes a threshold snapshot. Every window must be padded with the closed frame, and every sample is compared with the testbench's own padding
    * - ``dwt53_*``, ``rice_*``
@@ -590,6 +590,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The read stages of every ``crs_ram_secded`` are TMR words (``edac_stage``), after flips of the plain ``sc2_ce_reg`` of a flop array's scrub stage gave unflagged feature and descriptor differences in the control tests and a flip of ``s2_user_reg`` a hang. Unflagged differences seen in runs of the control tests on earlier RTL of this round (feature words after a parity flip of ``u_trigger.u_holdoff.line_skip_reg``, descriptor word 1 of two events with the time field 1,264 ticks off, and two descriptor differences with one trigger fewer than the model in ``top_control_s3``) were not reproduced by replays of the registers flipped near them (200 to 300 flips each) and were not traced. The final runs of ``top_control_s1`` to ``_s3`` gave none.
 * ``top_control_s1`` to ``_s3`` count TMR_FIX 5 to 10 above the flipped TMR copies, because a flip of a correction pulse register counts once more. Parity rows check that UE grew, not which memory ID was logged.
 * A flip of one compared trigger setting (the window length, pretrigger, coincidence window, coincidence count, hold-off or their copy) is found in its own cycle. The word then at the hit stage and the word in the next cycle are turned away, the candidate is cancelled without a count in CAND_EXPIRED or RETRIGGERS, the hold-off ends, UE is counted and ID 23 is logged. The control tests tell the model of a failed check in the port cycle after the flip, ahead of that cycle's word. ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count``, ``_holdoff``, ``_w_s121`` and ``_copy`` and ``top_control_trigger_check`` pass. P = 0, for which the design description lets the second word through, cannot be set at the top level, because WINDOW takes P from 128 and ``top_control_trig_pmin`` finds a commit of P = 0 refused, so that case is run by no top-level test. ``top_control_trig_pmin`` passes (one run with ``scripts/run_tests.py``, seed 131): in all 18 cases UE grew by one, the log held one uncorrectable entry with ID 23 and address 0, RETRIGGERS and CAND_EXPIRED equalled the model's and every record lay in the scope of its flip. It flips just after a rising edge, as the control tests do.
+* The hit stages of the trigger run in three lanes that meet at a bitwise majority (design description, Trigger). ``top_control_trig_lane_s1``, ``_s2``, ``_s3`` and ``_out`` flip one bit of one lane's word of stage 1, 2, 3 or of the hit stage in each of 30 events, and every record must equal the model. A lane that disagrees is outvoted without a count, so TMR_FIX and the UE count do not show these flips. The four lines pass on this RTL, each with 30 flips and every record equal to the model.
 * No control test is set to flip the payload skid's UE word (``u_record.u_pay_fifo.u_skid_ue_word``), and which registers a seed draws changes with the register table. Its copies are flipped in ``record_tmr``, which requires every record exact and one TMR_FIX count per flip.
 * On an earlier tree (commit fad2e8a), ``top_control_data_s1`` failed because a flip of bit 20 of the 9/7 engine's data register ``u_dwt97.u_path.u_lift_a.base2_reg`` at cycle 56397 changed the records of two events (triggers 6 and 7, the log2 ratio word 24 of both), where a data register may change only the event that holds its data. No path from that register to a second event was found in ``crs_dwt97_lift.v``, ``crs_dwt97_path.v`` and ``crs_dwt97.v``. The register holds the odd input of one slot for one cycle, so a flip changes the lifting results of that slot only, and they reach the slot's outputs, the context word of its channel and level and the level queue. The next event's first slot clears the written flags, so that event reads its contexts as zero until it writes them, and its level state starts empty, so it reads a queue entry only after its own push has been written. An event's last step comes by schedule frame W + 20 and its last context write 14 cycles later, well before the next first slot after frame W + 80. ``dwt97_data_flip`` flipped bit 20 in 16 events: the 4 mid-window flips changed their own events, the flips at an event's last and first steps and in the drain changed none, and every other event was bit-exact. ``top_control_data_lift_a`` flipped a random bit of the register in 60 events (bit 20 in four of them): 22 records differed from the model, each in the scope of its own flip, 36 flips changed nothing, 2 fell on dropped triggers, and no flip changed a second record. The old tree (commit fad2e8a) was rerun with ``top_control_data_s1`` cut to 12 events and gave the same two records, trigger 6 changed in four fields of word 24 and trigger 7 by 1 in its low field (f9a4 for f9a3). With that one flip left out and every draw the same, trigger 6 was equal to the model and trigger 7 differed by the same 1, so the flip changed only trigger 6. The judge put trigger 7 on it because it was the latest flip whose scope held trigger 7. The cause of trigger 7's difference on that tree was not traced, and the feature unit's band energy and ratio path was not read for it. On the final tree the seed of ``top_control_data_s1`` draws other registers and the test passes. Before the judge was scoped, single flips of the 5/3 read stages ``u_dwt53.u_level1.s2_data_reg`` and ``u_level24.s2_data_reg`` changed the payload of the event in the transform, which the design description allows for a read stage.
 * The control test judges a record flagged when it carries an accepted flag with UNCLASSIFIED and class 15, even when its trigger fields differ from the model, so a lost trigger inside a span of FE_UE records after trigger check failures is seen only when the span ends (80 events later on seed 4103 before the model was told of compared-setting failures).
@@ -598,7 +599,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``make control-table`` fails when a flop of the elaborated design is named in no table of the design description (a trial without ``late_start_reg`` in its table made the generator exit 1 naming the flop). A name in the description that matches no flop is only listed as not drawn, so a table that names registers the RTL no longer has still passes.
 * The testbench draws every random number from one stream, which the memory model's stall and burst-latency draws share, and the number of burst-latency draws follows the block's AXI traffic. A change of the RTL, or a flip that changes a payload, therefore changes the ADC noise that follows for the same seed, and a register added to the design changes which register a control test's seed flips, so the counts of one seed cannot be compared across RTL versions.
 * The front end's state arrays give their response as the bit-wise vote of three kept copies of the decoded word (design description, Memories and EDAC). A flip of one copy is outvoted and not counted, as in the front end's lanes, and the same bit flipped in two copies in one cycle passes the vote. No test flips two copies.
-* The trigger's data registers, its hit path among them, are drawn only with ``+trigger``, and the data control test draws no trigger register, so no top-level data test flips them.
+* The trigger's data registers (the frame times of the hit stages, the snapshot product and the held settings of the watchdog fill) are drawn only with ``+trigger``, and the data control test draws no trigger register, so no top-level data test flips them.
 * A flip of one of the stage read flags of the 5/3 engine, the 9/7 engine or the coder (``s1_read_reg``, ``s2_read_reg``, ``s1_fetch_reg``, ``s1_context_reg`` and their stage 2 copies) ends the event flagged by the stage parity, where a flip of the memory wrappers' read-stage copies that they replace in the datapath is corrected. Runs that flip only four of these flags for 20 events each passed. No assertion compares the flags with the wrappers' response bits.
 * ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
@@ -609,7 +610,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit e4f5ca9): -1.02 ns of worst setup slack and -114.28 ns of TNS over more than 200 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.20 ns (964,271 cells, 133,609 registers). The worst endpoints are the front end lanes' high-pass stage 3 from each lane's snoop flag (``u_front_end.g_lane[*].u_lane.u_s3``, -1.02, -0.87 and -0.67 ns), the write-back word of ring 5's scrubber from the readout's channel (-0.98 ns), the lanes' mean-square stage 3 (-0.78 ns), the payload planner's burst parity (-0.75 ns) and the capture ring 4 scrubber's own write-back word (-0.49 ns). The conditioning under both settings near a hit-stage boundary doubled the high-pass arithmetic of each lane. Its first run gave -3.30 ns on that path (commit 0ff0467), and forming the high-pass step for each source of the previous state, with the snoop and hit flags picking after the adders, gave -2.30 ns (commit a06d300) and then -1.02 ns with two later small changes elsewhere, so whole-design runs of nearly the same RTL differ by more than 1 ns. ``make synth UNIT=crs_front_end`` meets the clock alone. Six attempts were made over the rounds, and the miss is listed.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
-* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.48 ns (TNS -8.18 ns) at ``u_hit.hit_first_end_next`` from the input ``cap_first_seq``, ``crs_capture`` by 1.14 ns (TNS -7.73 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.34 ns at the least (``crs_record``).
+* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 1.70 ns (TNS -208.07 ns over 144 endpoints, all first-hit window fields of the three hit lanes) at ``u_hit.g_lane[1].u_out.word_reg`` from the input ``cap_first_seq``, ``crs_capture`` by 1.14 ns (TNS -7.73 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of ``crs_capture``, ``crs_tree`` and ``crs_timebase`` meet the clock (Layout of units). The trigger's layout in that table is of the RTL before the hit lanes, and no layout of the trigger with the lanes has been run. The other units meet it, with 0.34 ns at the least (``crs_record``).
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
 * The layouts' hold repair uses a margin of 0.2 ns and added 50,622 buffers in ``crs_dwt97``, 22,701 in ``crs_record`` and 9,786 in ``crs_tree`` (``make pnr UNIT=...``). The counts of the other units were not recorded. The final hold slack at the fast corner is below that margin in every unit, 0.11 ns at the least, and never negative.
 * Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
@@ -628,7 +629,6 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
-* A flip of a data register of the trigger's hit path (a square, a threshold product, a frame number or ``hit_over``) can add, lose or move one trigger, and a trigger added or moved also moves the hold-off after it, which can turn a later candidate into a retrigger or back. This reaches beyond the event that holds the data, and no check finds it, because the arithmetic of the hit test carries no check bits.
 
 * Parity finds an odd number of flipped bits in a group, not an even one. A flip in a checked group between events, including the record writer's planner registers while no event is in flight, makes an event clear and a UE count, so a sound event can come out ABORTED (flagged, never silent).
 * The capture readout's one-cycle check results and push marks are kept in pairs with inverted twins, but its other check bits are single: the pad parity (``pad_parity_reg``), the closed frame's parity (``close_parity_reg``), the ring word flags' and response lanes' parity (``buf_ue_parity_reg``, ``lane_s1_parity_reg``, ``lane_s2_parity_reg``) and the inverted copy of the registered comparisons (``ahead_inv_reg``). A flip of one of them cannot be told from a flip of the registers it covers, so it ends a sound readout flagged or cleared and counts one UE. A check failure in the same cycle as a flip of one register of its pair acts on nothing, which takes two upsets. This was found by reading the RTL. ``capture_result_flips`` reaches the later push mark only with window fields given a cycle after the push, and whether the trigger ever gives them that late was not examined. The ``top_control_rd_*`` lines flip at a random cycle, so most of their flips land where the register decides nothing.
@@ -646,7 +646,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The coder's end guard acts 255 cycles after the schedule's last slot, or after the coder has become busy outside an event. It relies on the readout waiting for ``rice_idle`` before the next event, so that stray bits are dropped before the next event's first code. The record writer's own wait for an event's end was not examined.
 * When the readout ends an event before a channel's first sample, the feature unit sends that channel's state word as the previous event left it, so the vector of the ended event, which is flagged WINDOW_UE and unclassified, carries the previous event's peak, arrival and clip values for that channel. No later event is affected. This was found by reading the RTL, and no test checks the feature words of an early-ended event.
 * The reference model takes the TRIG_EN of a CTRL write from the cycle in which the write is accepted, while the interface specification (Events) gives it for the words that reach the ADC port from 22 cycles before that cycle. A hit of a word in those cycles can therefore open or qualify a candidate in the model and not in the DUT, or the reverse. ``top_apply_trig_en`` keeps hits away from its CTRL writes.
-* After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the short-frame rounds of ``front_end_boundary`` (boundary at the first word of frames of 3 to 6 words) pass, but no top-level test drives a candidate expiry or an ended capture at such a frame. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. The second was found by reading, and no test drives it.
+* After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the short-frame rounds of ``front_end_boundary`` (boundary at the first word of frames of 3 to 6 words) pass, but no top-level test drives a candidate expiry or an ended capture at such a frame.
 * No test puts ringing at the P-th frame after an apply made by a DROP_DESC, whose span of 25 cycles from the drop was set by reading the RTL and the model.
 * Three or more flipped bits in one entry of a staging register can be miscorrected, as in the memories. The staging tests flip at most two bits of one entry, and at most two entries at once. ``top_staging_multi_*`` flip two entries of the packer, the readout buffer, the coder, level-1 5/3, 9/7 and band energy flags, the payload skid buffer, the feature word assembly, the tree scores and the payload start and length, but no pair in the last samples, the staging word, the descriptor skid buffer or the class, flags and margin of the tree result, and the 5/3 flag pairs stay inside level 1 because the design description does not say whether a slot checks the flags of other levels. A payload skid pair is taken as live when the earlier entry's word leaves on the AXI W channel after the flips, which holds because the skid buffer is a queue. ``record_respair`` flips both fields of one held tree result write in the record writer's unit test.
 * A flip in a staging register that is overwritten before its check, for example a packer lane after its word was written, is neither corrected nor counted, and cannot reach a record. Some upsets count more than once by the counting rules of the design description: a packer lane in error at both ring writes of a watchdog close, a last sample in error at every ring write that holds a fill copied from it, and an uncorrectable readout sample at every padded frame that repeats it.
