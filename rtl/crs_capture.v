@@ -7,8 +7,9 @@ module crs_capture (
     input  [              3:0] fe_channel,
     input  [`CRS_SAMPLE_W-1:0] fe_sample,
     input  [`CRS_SAMPLE_W-1:0] fe_sample_alt,
-    input                      fe_take_main,
-    input                      fe_take_alt,
+    input  [              3:0] fe_take_main,
+    input  [              4:0] fe_take_alt,
+    input                      fe_take_alt_now,
     input                      fe_frame_start,
     input  [`CRS_CHANNELS-1:0] fe_end_mask,
     input  [   `CRS_SEQ_W-1:0] fe_seq,
@@ -223,9 +224,10 @@ module crs_capture (
   wire [      CHANNELS-1:0] missing = close_frame ? ~pk_end_mask : wd_close ? ~present_reg : {CHANNELS{1'b0}};
 
   // A word that leaves the front end before a pending apply is decided carries its sample for
-  // both outcomes, and the decision comes within four cycles. The packer takes the stream a cycle
-  // later still, so that the decided sample comes from a register, while the capture start stays
-  // on the front end's own timing for the trigger.
+  // both outcomes, and the front end decides each stage's word within five cycles, the last one in
+  // the apply cycle itself. The packer takes the stream a cycle later still, so that the decided
+  // sample comes from a register, while the capture start stays on the front end's own timing for
+  // the trigger.
   localparam DELAY = 5;
   // The flags, the channel and the lane bits of the sequence number pick the packer's lanes, so
   // they are a narrow word of their own, and a vote's parity tree stays short.
@@ -297,8 +299,10 @@ module crs_capture (
           .fix(delay_tag_fix[3*d+2])
       );
 
+      wire take_alt = (d == DELAY - 1) ? (fe_take_alt[d] | fe_take_alt_now) : fe_take_alt[d];
+
       always @(posedge clk) begin
-        main_reg <= fe_take_alt ? delay_alt[d] : delay_main[d];
+        main_reg <= take_alt ? delay_alt[d] : delay_main[d];
       end
 
       assign delay_main[d+1] = main_reg;
@@ -308,7 +312,7 @@ module crs_capture (
         reg [SAMPLE_W-1:0] alt_reg;
 
         always @(posedge clk) begin
-          alt_reg <= fe_take_main ? delay_main[d] : delay_alt[d];
+          alt_reg <= fe_take_main[d] ? delay_main[d] : delay_alt[d];
         end
 
         assign delay_alt[d+1] = alt_reg;

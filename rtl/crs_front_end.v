@@ -26,8 +26,9 @@ module crs_front_end (
     output [                 3:0] fe_channel,
     output [   `CRS_SAMPLE_W-1:0] fe_sample,
     output [   `CRS_SAMPLE_W-1:0] fe_sample_alt,
-    output                        fe_take_main,
-    output                        fe_take_alt,
+    output [                 3:0] fe_take_main,
+    output [                 4:0] fe_take_alt,
+    output                        fe_take_alt_now,
     output                        fe_clip,
     output [       `CRS_MS_W-1:0] fe_ms,
     output                        fe_frame_start,
@@ -295,89 +296,165 @@ module crs_front_end (
   wire                  frame_gain_fix;
 
   // pending apply
-  // An apply at a boundary made at the hit stage reaches the front end after the first words of
-  // the frames behind the boundary word have left the input line. Frame starts are grouped into
-  // windows of nine cycles, each opened by a frame start after the last one has ended, and the
-  // frames of a window also carry the shadow settings until the window is decided. A registered
-  // apply decides it for the alternative in every word in flight, and the ninth cycle decides it
-  // for the main version. Only frames that the hold-off would let count take the shadow set, and
-  // a shadow write in the window leaves its alternative stale.
+  // An apply at a boundary made at the trigger's hit stage comes after the first words of the
+  // frames behind the boundary word have left the input line, so every word of a frame that may
+  // still be counted after an apply carries a main version, under its frame's settings, and an
+  // alternative under the shadow set. Each word in flight keeps its frame's age, the cycles since
+  // the frame's first word left the line, and is decided on its own: for the alternative by an
+  // apply that counts its frame, for the main version by an apply that does not, by a shadow
+  // write, or once its frame is too old for any apply to count it.
+  //
+  // The trigger counts a frame whose start is at the hit stage, 9 cycles behind the line, in the
+  // apply cycle when no lag was open in that cycle or the one before, and else only from lag + 1
+  // cycles after the apply. A frame of age a in the apply cycle is counted if a <= 9 in the first
+  // case and a + lag <= 8 in the second.
   localparam AGE_W = 4;
-  localparam [AGE_W-1:0] WINDOW_AGE = 4'd9;
-  localparam [4:0] LAG_FREE = 5'd8;
-  localparam PICK_W = 3;
-  localparam WINDOW_W = 1 + AGE_W + 1 + 1 + 1;
+  localparam [AGE_W-1:0] LAST_AGE = 4'd9;
+  localparam STAGES = 9;
+  localparam FLIGHT_W = STAGES * (1 + AGE_W);
+  // the capture's stages hold the words of stages 5 to 9
+  localparam OUT_STAGE = 4;
+  localparam TAKE_W = STAGES - OUT_STAGE;
+  localparam FRAME_PICK_W = 1 + AGE_W + 1;
 
-  wire [  PICK_W-1:0] pick_word;
-  wire [WINDOW_W-1:0] window_word;
-  wire                pick_fix;
-  wire                window_fix;
-  wire                apply_seen;
-  wire                lag_free_seen;
-  wire                shadow_write_seen;
-  wire                window_open;
-  wire [   AGE_W-1:0] window_age;
-  wire                window_decided;
-  wire                window_stale;
-  wire                frame_alt;
+  function counted;
+    input [AGE_W-1:0] age;
+    input [4:0] lag;
+    input no_lag;
+    begin
+      counted = (age <= LAST_AGE - 4'd1 && lag <= {1'b0, LAST_AGE - 4'd1 - age}) ||
+          (no_lag && age == LAST_AGE);
+    end
+  endfunction
 
-  assign {apply_seen, lag_free_seen, shadow_write_seen} = pick_word;
-  assign {window_open, window_age, window_decided, window_stale, frame_alt} = window_word;
+  function [AGE_W-1:0] age_step;
+    input [AGE_W-1:0] age;
+    begin
+      age_step = (age > LAST_AGE) ? age : age + 1'b1;
+    end
+  endfunction
 
-  wire window_end = window_open && window_age == WINDOW_AGE;
-  wire window_undecided = window_open && !window_decided;
-  wire decide = window_undecided && (apply_seen || window_end);
-  wire take_alt = window_undecided && apply_seen && lag_free_seen && !window_stale;
-  wire take_main = decide && !take_alt;
-  wire window_start = frame_start && (!window_open || window_end);
-  wire frame_eligible = !settings_hold && settings_lag <= LAG_FREE;
-  // a frame that joins a decided window starts after the apply, so it has no alternative
-  wire frame_alt_start = frame_eligible && (window_start || !(window_decided || decide));
+  wire [          5:0] pick_word;
+  wire [FRAME_PICK_W-1:0] frame_pick;
+  wire [    FLIGHT_W-1:0] flight_word;
+  wire [ 2*TAKE_W-2:0] take_word;
+  wire                  pick_fix;
+  wire                  frame_pick_fix;
+  wire                  flight_fix;
+  wire                  take_fix;
+  wire                  stale_seen;
+  wire [           4:0] lag_before;
+  wire                  frame_alt;
+  wire [     AGE_W-1:0] frame_age;
+  wire                  frame_new_seen;
+  wire [      TAKE_W-2:0] take_main;
+  wire [      TAKE_W-1:0] take_alt;
 
-  wire window_open_next = frame_start || (window_open && !window_end);
-  wire [AGE_W-1:0] window_age_next = window_start ? {{(AGE_W - 1) {1'b0}}, 1'b1} :
-                                     window_age + {{(AGE_W - 1) {1'b0}}, window_open};
-  wire window_decided_next = !window_start && window_open && (window_decided || decide);
-  wire window_stale_next = !window_start && window_undecided && !decide &&
-      (window_stale || shadow_write_seen);
-  wire frame_alt_next = frame_start ? frame_alt_start : (frame_alt && !decide);
+  assign {stale_seen, lag_before} = pick_word;
+  assign {frame_alt, frame_age, frame_new_seen} = frame_pick;
+  assign {take_main, take_alt} = take_word;
 
-  // next cycle's decision
-  wire lag_free = settings_lag <= LAG_FREE;
-  wire window_end_next = window_open_next && window_age_next == WINDOW_AGE;
-  wire window_undecided_next = window_open_next && !window_decided_next;
-  wire take_alt_next = window_undecided_next && cfg_apply && lag_free && !window_stale_next;
-  wire take_main_next = window_undecided_next && (cfg_apply || window_end_next) && !take_alt_next;
+  wire lag_none = settings_lag == 5'd0 && lag_before == 5'd0;
+  wire frame_eligible = !settings_hold;
+
+  // the open frame, with a frame start in this cycle
+  wire frame_undecided = frame_start ? frame_eligible : (frame_alt && !stale_seen);
+  wire [AGE_W-1:0] open_age = frame_start ? {AGE_W{1'b0}} : frame_age;
+  wire open_new = cfg_apply && frame_undecided && counted(open_age, settings_lag, lag_none);
+  wire open_main = frame_undecided && !open_new && (cfg_apply || open_age >= LAST_AGE);
+  wire frame_alt_next = frame_undecided && !open_new && !open_main;
+
+  // words in flight, stage 1 in bit 0
+  wire [STAGES-1:0] flight_undecided;
+  wire [AGE_W-1:0] flight_age[0:STAGES-1];
+  wire [STAGES-1:0] flight_new;
+  wire [STAGES-1:0] flight_main;
+  wire [FLIGHT_W-1:0] flight_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // a word leaves stage 9 with one version, so its main decision needs no register
+  wire [STAGES-1:0] take_main_next;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [STAGES-1:0] take_alt_next;
+
+  genvar stage;
+  generate
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_flight
+      assign {flight_undecided[stage], flight_age[stage]} =
+          flight_word[stage*(1+AGE_W)+:1+AGE_W];
+      assign flight_new[stage] = cfg_apply && flight_undecided[stage] &&
+          counted(flight_age[stage], settings_lag, lag_none);
+      assign flight_main[stage] = flight_undecided[stage] && !flight_new[stage] &&
+          (cfg_apply || stale_seen || flight_age[stage] >= LAST_AGE);
+      if (stage == 0) begin : g_first
+        assign flight_next[0+:1+AGE_W] = {keep && frame_alt_next, age_step(open_age)};
+        assign take_main_next[0] = keep && open_main;
+        assign take_alt_next[0] = keep && open_new;
+      end else begin : g_later
+        assign flight_next[stage*(1+AGE_W)+:1+AGE_W] = {
+          flight_undecided[stage-1] && !flight_new[stage-1] && !flight_main[stage-1],
+          age_step(flight_age[stage-1])
+        };
+        assign take_main_next[stage] = flight_main[stage-1];
+        assign take_alt_next[stage] = flight_new[stage-1];
+      end
+    end
+  endgenerate
+
+  // A word of the last stage writes its mean square and enters the capture's last open stage in
+  // the apply cycle, so its alternative is taken from the apply itself.
+  wire take_alt_now = flight_new[STAGES-1];
 
   crs_tmr_word #(
-      .WIDTH(PICK_W),
-      .RESET({PICK_W{1'b0}})
+      .WIDTH(6),
+      .RESET(6'd0)
   ) u_pick (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({cfg_apply, lag_free, shadow_write}),
+      .wr_data({shadow_write, settings_lag}),
       .value(pick_word),
       .fix(pick_fix)
   );
 
   crs_tmr_word #(
-      .WIDTH(WINDOW_W),
-      .RESET({WINDOW_W{1'b0}})
-  ) u_window (
+      .WIDTH(FRAME_PICK_W),
+      .RESET({FRAME_PICK_W{1'b0}})
+  ) u_frame_pick (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({
-        window_open_next, window_age_next, window_decided_next, window_stale_next, frame_alt_next
-      }),
-      .value(window_word),
-      .fix(window_fix)
+      .wr_data({frame_alt_next, age_step(open_age), open_new}),
+      .value(frame_pick),
+      .fix(frame_pick_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(FLIGHT_W),
+      .RESET({FLIGHT_W{1'b0}})
+  ) u_flight (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(flight_next),
+      .value(flight_word),
+      .fix(flight_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(2 * TAKE_W - 1),
+      .RESET({(2 * TAKE_W - 1) {1'b0}})
+  ) u_take (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({take_main_next[STAGES-2:OUT_STAGE], take_alt_next[STAGES-1:OUT_STAGE]}),
+      .value(take_word),
+      .fix(take_fix)
   );
 
   wire                  frame_take = frame_start && !settings_hold;
-  // an apply taken by the open frame loads the new active set, which equals the shadow set then
-  wire                  frame_load = frame_take || (take_alt && frame_alt);
+  // a frame counted by the last apply loads the new active set, which equals the shadow set then
+  wire                  frame_load = frame_take || (frame_new_seen && !frame_start);
 
   assign {frame_hp_shift, frame_ms_shift, frame_ms_min} = frame_settings;
 
@@ -416,12 +493,9 @@ module crs_front_end (
     shadow_hp_shift, shadow_ms_shift, shadow_ms_min, shadow_gain[in_channel*GAIN_W+:GAIN_W]
   };
 
-  // A word of a frame already in the window takes the decision of its own cycle. A frame start
-  // belongs to the next window.
-  wire [SET_W-1:0] word_settings = frame_take ? cfg_set_word :
-                                   (frame_alt && take_alt) ? cfg_set_word : frame_set_word;
-  wire [SET_W-1:0] word_settings_alt = frame_start ? (frame_alt_start ? shadow_set_word : word_settings) :
-                                       (frame_alt && !decide) ? shadow_set_word : word_settings;
+  wire [SET_W-1:0] word_settings = (frame_take || (frame_new_seen && !frame_start)) ?
+      cfg_set_word : frame_set_word;
+  wire [SET_W-1:0] word_settings_alt = frame_undecided ? shadow_set_word : word_settings;
 
   // state arrays
   wire filter_init_busy;
@@ -662,25 +736,48 @@ module crs_front_end (
       .fix(seq_high_fix)
   );
 
-  // State pairs. A filter state written while a window is undecided holds both versions, and the
-  // window's decision later marks which one is the state. Each lane registers the marks of its
+  // State pairs. A filter state written by an undecided word holds both versions, and the marks
+  // say which one is the state once the word is decided. The age of the word's frame is kept
+  // per channel, so that the pair is decided with the word. Each lane registers the marks of its
   // stage 1 channel from their next value, so they are the ones of the cycle the response is used
   // in.
-  localparam PAIR_FLAGS_W = 2 * CHANNELS;
+  localparam PAIR_FLAGS_W = CHANNELS * (2 + AGE_W);
 
   wire [PAIR_FLAGS_W-1:0] pair_word;
-  wire [    CHANNELS-1:0] pair_pending;
-  wire [    CHANNELS-1:0] pair_use_alt;
+  wire [PAIR_FLAGS_W-1:0] pair_next;
+  wire [    CHANNELS-1:0] pair_pending_next;
+  wire [    CHANNELS-1:0] pair_use_alt_next;
   wire                    pair_fix;
 
-  assign {pair_pending, pair_use_alt} = pair_word;
+  // the word at stage 3 writes the state
+  localparam WRITE_STAGE = 2;
 
-  wire [CHANNELS-1:0] write_bit = {{(CHANNELS - 1) {1'b0}}, filter_wr_valid} << filter_wr_addr;
-  wire [CHANNELS-1:0] pending_kept = decide ? {CHANNELS{1'b0}} : pair_pending;
-  wire [CHANNELS-1:0] use_alt_kept = pair_use_alt | (pair_pending & {CHANNELS{take_alt}});
-  wire [CHANNELS-1:0] pair_pending_next = (pending_kept & ~write_bit) |
-      (write_bit & {CHANNELS{window_undecided && !decide}});
-  wire [CHANNELS-1:0] pair_use_alt_next = use_alt_kept & ~write_bit;
+  wire write_undecided = flight_undecided[WRITE_STAGE] && !flight_new[WRITE_STAGE] &&
+      !flight_main[WRITE_STAGE];
+  wire [AGE_W-1:0] write_age = age_step(flight_age[WRITE_STAGE]);
+
+  genvar channel;
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_pair
+      wire pending;
+      wire use_alt;
+      wire [AGE_W-1:0] age;
+
+      assign {pending, use_alt, age} = pair_word[channel*(2+AGE_W)+:2+AGE_W];
+
+      wire pair_new = cfg_apply && pending && counted(age, settings_lag, lag_none);
+      wire pair_main = pending && !pair_new && (cfg_apply || stale_seen || age >= LAST_AGE);
+      wire written = filter_wr_valid && filter_wr_addr == channel;
+
+      assign pair_pending_next[channel] = written ? write_undecided :
+          (pending && !pair_new && !pair_main);
+      assign pair_use_alt_next[channel] = written ? flight_new[WRITE_STAGE] :
+          (use_alt || pair_new);
+      assign pair_next[channel*(2+AGE_W)+:2+AGE_W] = {
+        pair_pending_next[channel], pair_use_alt_next[channel], written ? write_age : age_step(age)
+      };
+    end
+  endgenerate
 
   crs_tmr_word #(
       .WIDTH(PAIR_FLAGS_W),
@@ -689,7 +786,7 @@ module crs_front_end (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data({pair_pending_next, pair_use_alt_next}),
+      .wr_data(pair_next),
       .value(pair_word),
       .fix(pair_fix)
   );
@@ -740,8 +837,9 @@ module crs_front_end (
           .word_settings(word_settings),
           .word_settings_alt(word_settings_alt),
           .rst_n(rst_n),
-          .take_main_next(take_main_next),
+          .take_main_next(take_main_next[STAGES-2:0]),
           .take_alt_next(take_alt_next),
+          .take_alt_now(take_alt_now),
           .r2_valid(r2_valid),
           .r3_valid(r3_valid),
           .r3_restart(r3_restart),
@@ -809,8 +907,11 @@ module crs_front_end (
   assign fe_channel      = out_channel;
   assign fe_sample       = out_sample;
   assign fe_sample_alt   = out_sample_alt;
+  // the last stage keeps only its alternative decision, because the capture's last stage holds one
+  // version
   assign fe_take_main    = take_main;
   assign fe_take_alt     = take_alt;
+  assign fe_take_alt_now = take_alt_now;
   assign fe_clip         = out_clip;
   assign fe_ms           = out_ms;
   assign fe_frame_start  = out_flags[2];
@@ -849,7 +950,7 @@ module crs_front_end (
   );
 
   assign tmr_fix = watch_fix | line_fix | frame_fix | frame_settings_fix | frame_gain_fix | pick_fix |
-      window_fix | pair_fix | r1_fix |
+      frame_pick_fix | flight_fix | take_fix | pair_fix | r1_fix |
       r2_fix | r3_fix | r4_fix | out_fix | ms_valid_fix | seq_fix | errq_fix | (|state_mem_fix);
 
 endmodule

@@ -7,8 +7,9 @@ module crs_front_end_lane (
     input  [    `CRS_FE_SET_W-1:0] word_settings,
     input  [    `CRS_FE_SET_W-1:0] word_settings_alt,
     input                           rst_n,
-    input                           take_main_next,
-    input                           take_alt_next,
+    input  [                   7:0] take_main_next,
+    input  [                   8:0] take_alt_next,
+    input                           take_alt_now,
     input                           r2_valid,
     input                           r3_valid,
     input                           r3_restart,
@@ -72,16 +73,18 @@ module crs_front_end_lane (
   wire r2_filter_snoop;
 
   // stage 1 and 2 fields
-  // The lane holds its own copy of the window's decision, loaded from the next value of the
-  // voted words, so that their vote stays off the conditioning and the sample port.
-  wire take_main;
-  wire take_alt;
+  // The lane holds its own copy of the decisions of the words of stages 1 to 9 (the last stage
+  // only takes an alternative), loaded from the
+  // next value of the voted word, so that their vote stays off the conditioning and the sample
+  // port.
+  wire [7:0] take_main;
+  wire [8:0] take_alt;
 
   crs_copy_reg #(
-      .WIDTH(2)
+      .WIDTH(17)
   ) u_take (
       .clk(clk),
-      .load_word({take_main_next, take_alt_next} & {2{rst_n}}),
+      .load_word({take_main_next, take_alt_next} & {17{rst_n}}),
       .word({take_main, take_alt})
   );
 
@@ -107,8 +110,8 @@ module crs_front_end_lane (
   assign {r2_channel, r2_data, r2_filter_hit, r2_filter_x, r2_ms_hit, r2_ms, r2_main_held,
           r2_alt_held} = s2_word;
 
-  wire [G12_W-1:0] r1_main = take_alt ? r1_alt_held : r1_main_held;
-  wire [G12_W-1:0] r1_alt = take_main ? r1_main_held : r1_alt_held;
+  wire [G12_W-1:0] r1_main = take_alt[0] ? r1_alt_held : r1_main_held;
+  wire [G12_W-1:0] r1_alt = take_main[0] ? r1_main_held : r1_alt_held;
 
   // the lane's own write, so that a flip in one lane stays in that lane
   wire [3:0] r3_channel;
@@ -118,8 +121,9 @@ module crs_front_end_lane (
 
   assign {r3_channel, r3_data, r3_main_held, r3_alt_held} = s3_word;
 
-  wire [ACC_W-1:0] r3_acc = take_alt ? r3_alt_held[G3_W-1-:ACC_W] : r3_main_held[G3_W-1-:ACC_W];
-  wire [ACC_W-1:0] r3_acc_alt = take_main ? r3_main_held[G3_W-1-:ACC_W] :
+  wire [ACC_W-1:0] r3_acc = take_alt[2] ? r3_alt_held[G3_W-1-:ACC_W] :
+                                          r3_main_held[G3_W-1-:ACC_W];
+  wire [ACC_W-1:0] r3_acc_alt = take_main[2] ? r3_main_held[G3_W-1-:ACC_W] :
                                             r3_alt_held[G3_W-1-:ACC_W];
 
   wire filter_wr_valid = r3_valid;
@@ -293,8 +297,8 @@ module crs_front_end_lane (
   assign s3_next = {
     r2_channel,
     r2_data,
-    take_alt ? g3_next_alt : g3_next,
-    take_main ? g3_next : g3_next_alt
+    take_alt[1] ? g3_next_alt : g3_next,
+    take_main[1] ? g3_next : g3_next_alt
   };
 
   crs_copy_reg #(
@@ -337,8 +341,8 @@ module crs_front_end_lane (
   assign s4_next = {
     r3_channel,
     r3_data,
-    take_alt ? g4_next_alt : g4_next,
-    take_main ? g4_next : g4_next_alt
+    take_alt[2] ? g4_next_alt : g4_next,
+    take_main[2] ? g4_next : g4_next_alt
   };
 
   crs_copy_reg #(
@@ -386,8 +390,8 @@ module crs_front_end_lane (
   assign out_next = {
     r4_channel,
     at_rail,
-    take_alt ? gout_next_alt : gout_next,
-    take_main ? gout_next : gout_next_alt
+    take_alt[3] ? gout_next_alt : gout_next,
+    take_main[3] ? gout_next : gout_next_alt
   };
 
   crs_copy_reg #(
@@ -398,11 +402,11 @@ module crs_front_end_lane (
       .word(out_word)
   );
 
-  wire [SAMPLE_W+MS_W-1:0] out_main = take_alt ? out_alt_held[GOUT_W-1-:SAMPLE_W+MS_W] :
+  wire [SAMPLE_W+MS_W-1:0] out_main = take_alt[4] ? out_alt_held[GOUT_W-1-:SAMPLE_W+MS_W] :
                                                   out_main_held[GOUT_W-1-:SAMPLE_W+MS_W];
 
   assign out_sample = out_main[SAMPLE_W+MS_W-1-:SAMPLE_W];
-  assign out_sample_alt = take_main ? out_main_held[GOUT_W-1-:SAMPLE_W] :
+  assign out_sample_alt = take_main[4] ? out_main_held[GOUT_W-1-:SAMPLE_W] :
                                       out_alt_held[GOUT_W-1-:SAMPLE_W];
   assign out_ms = out_main[MS_W-1:0];
 
@@ -415,8 +419,9 @@ module crs_front_end_lane (
       .s_channel(out_channel),
       .s_fields(out_main_held),
       .s_fields_alt(out_alt_held),
-      .take_main(take_main),
-      .take_alt(take_alt),
+      .take_main(take_main[7:4]),
+      .take_alt(take_alt[8:4]),
+      .take_alt_now(take_alt_now),
       .freeze_mask(freeze_mask),
       .wr_addr(lane_ms_addr),
       .wr_data(lane_ms_data)

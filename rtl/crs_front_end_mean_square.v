@@ -5,8 +5,9 @@ module crs_front_end_mean_square (
     input  [                             3:0] s_channel,
     input  [`CRS_SAMPLE_W+`CRS_MS_W*2+4-1:0] s_fields,
     input  [`CRS_SAMPLE_W+`CRS_MS_W*2+4-1:0] s_fields_alt,
-    input                                     take_main,
-    input                                     take_alt,
+    input  [                             3:0] take_main,
+    input  [                             4:0] take_alt,
+    input                                     take_alt_now,
     input  [               `CRS_CHANNELS-1:0] freeze_mask,
     output [                             3:0] wr_addr,
     output [                       `CRS_MS_W:0] wr_data
@@ -51,7 +52,8 @@ module crs_front_end_mean_square (
   assign {m3_channel, m3_main_held, m3_alt_held} = m3_word;
   assign {m4_channel, m4_main_held, m4_alt_held} = m4_word;
 
-  wire [G4_W-1:0] m4_main = take_alt ? m4_alt_held : m4_main_held;
+  // the word of the last stage is decided by an apply in its own cycle
+  wire [G4_W-1:0] m4_main = (take_alt[4] || take_alt_now) ? m4_alt_held : m4_main_held;
   wire [MS_W-1:0] m4_update = m4_main[G4_W-1-:MS_W];
   wire [MS_W-1:0] m4_ms = m4_main[MS_W-1:0];
 
@@ -118,7 +120,7 @@ module crs_front_end_mean_square (
   ) u_m1 (
       .clk(clk),
       .load_word({
-        s_channel, take_alt ? g1_next_alt : g1_next, take_main ? g1_next : g1_next_alt
+        s_channel, take_alt[0] ? g1_next_alt : g1_next, take_main[0] ? g1_next : g1_next_alt
       }),
       .word(m1_word)
   );
@@ -128,7 +130,7 @@ module crs_front_end_mean_square (
   ) u_m2 (
       .clk(clk),
       .load_word({
-        m1_channel, take_alt ? g2_next_alt : g2_next, take_main ? g2_next : g2_next_alt
+        m1_channel, take_alt[1] ? g2_next_alt : g2_next, take_main[1] ? g2_next : g2_next_alt
       }),
       .word(m2_word)
   );
@@ -138,7 +140,7 @@ module crs_front_end_mean_square (
   ) u_m3 (
       .clk(clk),
       .load_word({
-        m2_channel, take_alt ? g3_next_alt : g3_next, take_main ? g3_next : g3_next_alt
+        m2_channel, take_alt[2] ? g3_next_alt : g3_next, take_main[2] ? g3_next : g3_next_alt
       }),
       .word(m3_word)
   );
@@ -148,7 +150,7 @@ module crs_front_end_mean_square (
   ) u_m4 (
       .clk(clk),
       .load_word({
-        m3_channel, take_alt ? g4_next_alt : g4_next, take_main ? g4_next : g4_next_alt
+        m3_channel, take_alt[3] ? g4_next_alt : g4_next, take_main[3] ? g4_next : g4_next_alt
       }),
       .word(m4_word)
   );

@@ -139,8 +139,9 @@ module crs_top (
   wire [16*12-1:0] shadow_gain;
   wire shadow_write;
   wire [`CRS_SAMPLE_W-1:0] fe_sample_alt;
-  wire fe_take_main;
-  wire fe_take_alt;
+  wire [3:0] fe_take_main;
+  wire [4:0] fe_take_alt;
+  wire fe_take_alt_now;
 
   // trigger and slots
   wire boundary;
@@ -452,6 +453,7 @@ module crs_top (
       .fe_sample_alt(fe_sample_alt),
       .fe_take_main(fe_take_main),
       .fe_take_alt(fe_take_alt),
+      .fe_take_alt_now(fe_take_alt_now),
       .fe_clip(fe_clip),
       .fe_ms(fe_ms),
       .fe_frame_start(fe_frame_start),
@@ -551,6 +553,7 @@ module crs_top (
       .fe_sample_alt(fe_sample_alt),
       .fe_take_main(fe_take_main),
       .fe_take_alt(fe_take_alt),
+      .fe_take_alt_now(fe_take_alt_now),
       .fe_frame_start(fe_frame_start),
       .fe_end_mask(fe_end_mask),
       .fe_seq(fe_seq),

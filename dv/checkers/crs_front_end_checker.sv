@@ -16,10 +16,12 @@ module crs_front_end_checker (
     input        cnt_frame_error,
     input        ms_wr_valid,
     input        filter_wr_valid,
-    input        fe_take_main,
-    input        fe_take_alt,
-    input        window_open,
-    input [ 3:0] window_age,
+    input [ 8:0] take_main_next,
+    input [ 8:0] take_alt_next,
+    input [ 3:0] fe_take_main,
+    input [ 4:0] fe_take_alt,
+    input [ 8:0] flight_undecided,
+    input [35:0] flight_ages,
     input [13:0] fe_sample_alt
 );
 
@@ -65,14 +67,20 @@ module crs_front_end_checker (
     fe_valid && seen_word && !fe_frame_start |-> fe_channel > last_channel);
   // pending apply
   a_one_take :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fe_take_main && fe_take_alt));
-  a_take_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) (fe_take_main || fe_take_alt) |-> window_open);
-  a_window_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) window_open |-> window_age >= 4'd1 && window_age <= 4'd9);
+  assert property (@(posedge clk) disable iff (!rst_n) (take_main_next & take_alt_next) == 9'd0);
+  a_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((take_main_next[8:1] | take_alt_next[8:1]) & ~flight_undecided[7:0]) == 8'd0);
+  genvar stage;
+  for (stage = 0; stage < 9; stage++) begin : g_stage
+    // a word undecided at a stage is younger than its frame's last countable age
+    a_young :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      flight_undecided[stage] |-> flight_ages[4*stage+:4] >= 4'(stage + 1) && flight_ages[4*stage+:4] <= 4'd9);
+  end
   a_taken_sample :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fe_valid && (fe_take_main || fe_take_alt) |-> fe_sample == fe_sample_alt);
+    fe_valid && (fe_take_main[0] || fe_take_alt[0]) |-> fe_sample == fe_sample_alt);
 
   a_clip_on_rail :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -109,10 +117,13 @@ bind crs_front_end crs_front_end_checker u_front_end_checker (
     .cnt_frame_error(cnt_frame_error),
     .ms_wr_valid(ms_wr_valid),
     .filter_wr_valid(filter_wr_valid),
+    .take_main_next(take_main_next),
+    .take_alt_next(take_alt_next),
     .fe_take_main(fe_take_main),
     .fe_take_alt(fe_take_alt),
-    .window_open(window_open),
-    .window_age(window_age),
+    .flight_undecided(flight_undecided),
+    .flight_ages({flight_age[8], flight_age[7], flight_age[6], flight_age[5], flight_age[4],
+                  flight_age[3], flight_age[2], flight_age[1], flight_age[0]}),
     .fe_sample_alt(fe_sample_alt)
 );
 

@@ -38,8 +38,9 @@ module tb_front_end;
   wire  [  3:0] fe_channel;
   wire  [ 13:0] fe_sample;
   wire  [ 13:0] fe_sample_alt;
-  wire          fe_take_main;
-  wire          fe_take_alt;
+  wire  [  3:0] fe_take_main;
+  wire  [  4:0] fe_take_alt;
+  wire          fe_take_alt_now;
   wire          fe_clip;
   wire  [ 31:0] fe_ms;
   wire          fe_frame_start;
@@ -88,6 +89,7 @@ module tb_front_end;
       .fe_sample_alt(fe_sample_alt),
       .fe_take_main(fe_take_main),
       .fe_take_alt(fe_take_alt),
+      .fe_take_alt_now(fe_take_alt_now),
       .fe_clip(fe_clip),
       .fe_ms(fe_ms),
       .fe_frame_start(fe_frame_start),
@@ -158,12 +160,6 @@ module tb_front_end;
   bit          [191:0] plan_gain;
   longint             apply_cycle = -1;
   bit                 mark_boundary;
-  // Frame starts within 8 cycles of a group's first frame start join the group, and a frame that
-  // joins a group whose first frame started at or before the boundary word keeps the old settings
-  // (interface specification, Events).
-  localparam int GROUP_CYCLES = 8;
-  longint             group_cycle = -1000;
-  longint             boundary_cycle = -1;
   // the shadow set holds the planned settings from the plan to the apply, else the active ones
   bit                 shadow_planned;
 
@@ -239,11 +235,11 @@ module tb_front_end;
     plan_due   = 1'b0;
     plan_at_watchdog = 1'b0;
     apply_cycle = -1;
-    group_cycle = -1000;
-    boundary_cycle = -1;
     expected.delete();
     updates.delete();
     line.delete();
+    foreach (decide_stage[d]) decide_stage[d].valid = 1'b0;
+    leaving.valid = 1'b0;
   endtask
 
   // one driven input cycle, modelled LINE_DELAY cycles after it was driven, with the settings then
@@ -265,7 +261,6 @@ module tb_front_end;
           item.boundary = plan_at_watchdog;
           if (plan_at_watchdog) begin
             plan_due = 1'b1;
-            boundary_cycle = cycle;
             plan_at_watchdog = 1'b0;
           end
           expected.push_back(item);
@@ -287,8 +282,6 @@ module tb_front_end;
     item = '{default: 0};
     item.channel = tag;
     if (new_frame) begin
-      bit joiner = cycle - group_cycle <= GROUP_CYCLES;
-      if (!joiner) group_cycle = cycle;
       item.frame_start = 1'b1;
       item.end_mask    = (frame_open && !frame_closed) ? present : 16'hFFFF;
       item.frame_error = frame_open && !frame_closed && present != 16'hFFFF;
@@ -296,9 +289,7 @@ module tb_front_end;
       present          = '0;
       frame_open       = 1'b1;
       frame_closed     = 1'b0;
-      if (plan_due && joiner && boundary_cycle >= group_cycle) begin
-        // keeps the settings of the frame before it
-      end else if (plan_due) begin
+      if (plan_due) begin
         frame_hp_shift = plan_hp_shift;
         frame_ms_shift = plan_ms_shift;
         frame_ms_min   = plan_ms_min;
@@ -334,10 +325,7 @@ module tb_front_end;
     end
     item.sample = int'(z);
     item.boundary = boundary;
-    if (boundary) begin
-      plan_due = 1'b1;
-      boundary_cycle = cycle;
-    end
+    if (boundary) plan_due = 1'b1;
     expected.push_back(item);
   endtask
 
@@ -350,67 +338,61 @@ module tb_front_end;
     return next;
   endfunction
 
-  // A word that leaves before the apply is decided carries both versions, and the decision in one
-  // of the next four cycles names the one that is its sample, as the capture stores it.
-  localparam int DECIDE_CYCLES = 4;
+  // A word that leaves undecided carries both versions through the capture's five stages, which
+  // take each stage's decision from the front end as the capture does. The sample that leaves the
+  // last stage is the one the capture stores.
+  localparam int DECIDE_STAGES = 5;
 
   typedef struct {
+    bit     valid;
     longint when;
     int     channel;
     int     expected;
     int     main;
     int     alt;
   } undecided_t;
-  undecided_t undecided[$];
+  undecided_t decide_stage[DECIDE_STAGES];
+  undecided_t leaving;
 
-  function automatic void sample_compare(undecided_t word, int seen, string how);
-    checks++;
-    if (seen != word.expected) begin
-      $error("cycle %0d: channel %0d sample expected %0d seen %0d (%s)", word.when, word.channel,
-             word.expected, seen, how);
-      errors++;
-    end
+  function automatic bit decide_busy();
+    foreach (decide_stage[d]) if (decide_stage[d].valid) return 1'b1;
+    return leaving.valid;
   endfunction
 
-  // once per cycle, before the outputs of the cycle are checked
-  task automatic decide_samples();
-    while (undecided.size() > 0 && undecided[0].when < cycle - DECIDE_CYCLES) begin
-      undecided_t word = undecided.pop_front();
-      if (word.main != word.alt) begin
-        $error("cycle %0d: channel %0d left with two versions %0d and %0d and no decision",
-               word.when, word.channel, word.main, word.alt);
-        errors++;
-      end
-      sample_compare(word, word.main, "no decision");
-    end
-    if (fe_take_main && fe_take_alt) begin
-      $error("cycle %0d: both versions taken", cycle);
-      errors++;
-    end
-    if (fe_take_main || fe_take_alt) begin
-      while (undecided.size() > 0) begin
-        undecided_t word = undecided.pop_front();
-        sample_compare(word, fe_take_alt ? word.alt : word.main, fe_take_alt ? "alternative taken" :
-                       "main taken");
-      end
-    end
+  task automatic check_sample(int channel, int expected);
+    leaving.valid = 1'b1;
+    leaving.when = cycle;
+    leaving.channel = channel;
+    leaving.expected = expected;
+    leaving.main = $signed(fe_sample);
+    leaving.alt = $signed(fe_sample_alt);
   endtask
 
-  task automatic check_sample(int channel, int expected);
+  // after the inputs of the cycle are driven, because the last stage follows the apply itself
+  task automatic decide_samples();
     undecided_t word;
-    word.when = cycle;
-    word.channel = channel;
-    word.expected = expected;
-    word.main = $signed(fe_sample);
-    word.alt = $signed(fe_sample_alt);
-    if (fe_take_main || fe_take_alt) begin
-      if (word.main != word.alt) begin
-        $error("cycle %0d: two versions in the cycle of a decision", cycle);
+    decide_stage[0] = leaving;
+    leaving.valid = 1'b0;
+    for (int d = 0; d < DECIDE_STAGES; d++) begin
+      bit alt = fe_take_alt[d] || (d == DECIDE_STAGES - 1 && fe_take_alt_now);
+      bit main = (d < DECIDE_STAGES - 1) ? fe_take_main[d[1:0]] : 1'b0;
+      if (alt && main) begin
+        $error("cycle %0d: both versions taken at stage %0d", cycle, d);
         errors++;
       end
-      sample_compare(word, word.main, "decided");
-    end else begin
-      undecided.push_back(word);
+      if (alt) decide_stage[d].main = decide_stage[d].alt;
+      if (main) decide_stage[d].alt = decide_stage[d].main;
+    end
+    word = decide_stage[DECIDE_STAGES-1];
+    for (int d = DECIDE_STAGES - 1; d > 0; d--) decide_stage[d] = decide_stage[d-1];
+    decide_stage[0].valid = 1'b0;
+    if (word.valid) begin
+      checks++;
+      if (word.main != word.expected) begin
+        $error("cycle %0d: channel %0d sample expected %0d stored %0d", word.when, word.channel,
+               word.expected, word.main);
+        errors++;
+      end
     end
   endtask
 
@@ -437,9 +419,9 @@ module tb_front_end;
       end
       item = expected.pop_front();
       checks++;
-      // the boundary word is at the hit stage four cycles after it leaves, and the new settings
-      // show from the cycle after that
-      if (item.boundary) apply_cycle = cycle + 5;
+      // the boundary word is at the hit stage four cycles after it leaves, the apply comes in the
+      // cycle after that, and the new settings show from the next
+      if (item.boundary) apply_cycle = cycle + 6;
       if (wd_fire) begin
         wd_seen++;
         if (!item.is_wd) begin
@@ -531,7 +513,6 @@ module tb_front_end;
     if (line.size() > 0) line[line.size()-1].watchdog = int'(cfg_watchdog);
     if (rst_n) begin
       apply_updates();
-      decide_samples();
       check_outputs();
       // the apply is decided in the cycle before the active set changes
       cfg_apply = (apply_cycle >= 0 && cycle == apply_cycle - 1);
@@ -560,6 +541,8 @@ module tb_front_end;
       line.push_back('{valid, tag, data, int'(cfg_watchdog), 1'b0, valid && mark_boundary});
     if (valid) mark_boundary = 1'b0;
     scrub_tick = scrub_en && (cycle % 4 == 0);
+    #1;
+    if (rst_n) decide_samples();
   endtask
 
   task automatic idle(int cycles);
@@ -587,7 +570,7 @@ module tb_front_end;
 
   task automatic drain();
     int waited = 0;
-    while (expected.size() > 0 || updates.size() > 0 || undecided.size() > 0 || line_busy()) begin
+    while (expected.size() > 0 || updates.size() > 0 || decide_busy() || line_busy()) begin
       step_cycle(1'b0, 0, 0);
       if (++waited > 200) begin
         $error("drain: %0d events never came out", expected.size());
@@ -682,12 +665,13 @@ module tb_front_end;
 
   always @(posedge clk) if (rst_n && tmr_fix) fixes <= fixes + 1;
 
-  localparam int TMR_WORDS = 20;
+  localparam int TMR_WORDS = 22;
   // copy widths with the parity bit: watchdog port, gap halves and armed bit, input line, frame,
   // stage 1 to 4 flags, output flags, sequence number halves, frame settings and gains,
-  // mean-square valid, error queue, apply pick, window, state pairs
+  // mean-square valid, error queue, apply pick, open frame's pick, words in flight, capture's
+  // decisions, state pairs
   localparam int TMR_WIDTH[TMR_WORDS] = '{
-      26, 13, 14, 2, 32, 28, 5, 5, 6, 6, 6, 18, 18, 41, 193, 5, 3, 4, 9, 33
+      26, 13, 14, 2, 32, 28, 5, 5, 6, 6, 6, 18, 18, 41, 193, 5, 3, 7, 7, 46, 10, 97
   };
 
 `define FLIP_COPY(word) \
@@ -717,7 +701,9 @@ module tb_front_end;
       15: `FLIP_COPY(u_ms_valid)
       16: `FLIP_COPY(u_errq.u_queue_valid)
       17: `FLIP_COPY(u_pick)
-      18: `FLIP_COPY(u_window)
+      18: `FLIP_COPY(u_frame_pick)
+      19: `FLIP_COPY(u_flight)
+      20: `FLIP_COPY(u_take)
       default: `FLIP_COPY(u_pair)
     endcase
   endtask
@@ -869,10 +855,10 @@ module tb_front_end;
     end
   endtask
 
-  task automatic plan_settings();
-    plan_hp_shift = $urandom_range(12, 6);
-    plan_ms_shift = $urandom_range(14, 6);
-    plan_ms_min   = $urandom_range(600, 100);
+  task automatic plan_settings(bit gain_only = 1'b0);
+    plan_hp_shift = gain_only ? int'(cfg_hp_shift) : $urandom_range(12, 6);
+    plan_ms_shift = gain_only ? int'(cfg_ms_shift) : $urandom_range(14, 6);
+    plan_ms_min   = gain_only ? longint'(cfg_ms_min) : $urandom_range(600, 100);
     for (int c = 0; c < CHANNELS; c++) plan_gain[c*12+:12] = 12'($urandom_range(1600, 600));
   endtask
 
@@ -919,21 +905,21 @@ module tb_front_end;
              failed, CHANNELS + 1);
   endtask
 
-  // The same with frames of three to six words, so that frame starts join groups, and boundary
-  // words at each position of two frames.
-  task automatic short_frame_rounds();
+  // The same with frames of one to sixteen words, cut short by the next word of channel 0, and a
+  // boundary at each word of two frames. With gain_only the plan changes GAIN alone.
+  task automatic short_frame_rounds(bit gain_only);
     int errors_before;
     int failed = 0;
     int rounds = 0;
-    for (int length = 3; length <= 6; length++) begin
+    for (int length = 1; length <= CHANNELS; length++) begin
       for (int position = 0; position < 2 * length; position++) begin
         do_reset(3);
         frames_noise(20, 0, 1500, 1'b0);
         drain();
         errors_before = errors;
-        plan_settings();
+        plan_settings(gain_only);
         shadow_planned = 1'b1;
-        for (int f = 0; f < 8; f++) begin
+        for (int f = 0; f < 2 + 2 + 12; f++) begin
           for (int c = 0; c < length; c++) begin
             mark_boundary = (f >= 2 && (f - 2) * length + c == position);
             step_cycle(1'b1, c, $signed($urandom_range(3000, 0)) - 1500);
@@ -945,13 +931,13 @@ module tb_front_end;
         shadow_planned = 1'b0;
         rounds++;
         expect_true(errors == errors_before, $sformatf(
-                    "boundary in frames of %0d words at word %0d: %0d output mismatches", length,
-                    position, errors - errors_before));
+                    "%s boundary in frames of %0d words at word %0d: %0d output mismatches",
+                    gain_only ? "gain" : "settings", length, position, errors - errors_before));
         if (errors != errors_before) failed++;
       end
     end
-    $display("short frame rounds: %0d of %0d positions differ from the grouping rule", failed,
-             rounds);
+    $display("short frame rounds (%s): %0d of %0d boundaries conditioned a frame with the wrong settings",
+             gain_only ? "gain" : "all settings", failed, rounds);
   endtask
 
   initial begin
@@ -964,9 +950,16 @@ module tb_front_end;
     void'($urandom(seed));
     model_reset();
 
+    if ($test$plusargs("boundary_settings")) begin
+      short_frame_rounds(1'b0);
+      if (errors == 0 && checks > 0) $display("RESULT tb_front_end PASS checks=%0d", checks);
+      else $display("RESULT tb_front_end FAIL errors=%0d", errors);
+      $finish;
+    end
+
     if ($test$plusargs("boundary")) begin
       boundary_rounds();
-      short_frame_rounds();
+      short_frame_rounds(1'b1);
       if (errors == 0 && checks > 0) $display("RESULT tb_front_end PASS checks=%0d", checks);
       else $display("RESULT tb_front_end FAIL errors=%0d", errors);
       $finish;
