@@ -270,8 +270,19 @@ module crs_reg_config #(
   assign shadow_hp_shift = shadow_value[CFG_FILTER][3:0];
   assign shadow_ms_shift = shadow_value[CFG_FILTER][11:8];
   assign shadow_ms_min = shadow_value[CFG_MS_MIN];
-  assign shadow_write = wr_do & ((wr_word == REG_SHADOW + CFG_FILTER) |
-      (wr_word == REG_SHADOW + CFG_MS_MIN) | (wr_word[6:3] == REG_SHADOW[6:3] + 4'd1));
+  // A write that leaves the front-end settings as they are changes no alternative, so it is not
+  // passed on.
+  wire [CFG_WORDS-1:0] word_changed;
+
+  generate
+    for (i = 0; i < CFG_WORDS; i = i + 1) begin : g_changed
+      assign word_changed[i] = shadow_next[i] != shadow_value[i];
+    end
+  endgenerate
+
+  assign shadow_write = wr_do & ((wr_word == REG_SHADOW + CFG_FILTER) & word_changed[CFG_FILTER] |
+      (wr_word == REG_SHADOW + CFG_MS_MIN) & word_changed[CFG_MS_MIN] |
+      (wr_word[6:3] == REG_SHADOW[6:3] + 4'd1) & (|word_changed[CFG_GAIN+:8]));
 
   generate
     for (i = 0; i < 8; i = i + 1) begin : g_gain

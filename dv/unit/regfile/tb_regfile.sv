@@ -867,6 +867,44 @@ module tb_regfile;
   // Every word that the register map does not list, in the register block and between the
   // windows, is read and written. The listed words of the block come from the header table, the
   // root and node windows from the map's address rules. The readable registers must not change.
+  // A write to FILTER, MS_MIN or a GAIN register tells the front end that the shadow set changed
+  // only when it did. The valid values are the ones the register map allows.
+  int shadow_writes = 0;
+
+  always @(posedge clk) if (rst_n && shadow_write) shadow_writes <= shadow_writes + 1;
+
+  task automatic shadow_write_case(input logic [17:0] addr, input logic [31:0] value,
+                                   input int expected, input string what);
+    int count_before;
+    count_before = shadow_writes;
+    write_reg(addr, value);
+    step(3);
+    check(shadow_writes - count_before == expected, $sformatf(
+          "%s: %0d shadow write pulses, expected %0d", what, shadow_writes - count_before, expected));
+  endtask
+
+  task automatic test_shadow_write();
+    logic [31:0] value;
+    logic [31:0] other;
+    read_reg(A_FILTER, value);
+    shadow_write_case(A_FILTER, value, 0, "FILTER written with its value");
+    other = {value[31:12], value[11:8] == 4'd12 ? 4'd13 : 4'd12, value[7:4],
+             value[3:0] == 4'd6 ? 4'd7 : 4'd6};
+    shadow_write_case(A_FILTER, other, 1, "FILTER changed");
+    shadow_write_case(A_FILTER, other, 0, "FILTER written again with the new value");
+    read_reg(A_MS_MIN, value);
+    shadow_write_case(A_MS_MIN, value, 0, "MS_MIN written with its value");
+    shadow_write_case(A_MS_MIN, value ^ 32'h0000_0100, 1, "MS_MIN changed");
+    for (int i = 0; i < 8; i++) begin
+      read_reg(A_GAIN0 + 4 * i, value);
+      shadow_write_case(A_GAIN0 + 4 * i, value, 0, $sformatf("GAIN_%0d written with its value", i));
+      shadow_write_case(A_GAIN0 + 4 * i, value ^ 32'h0001_0001, 1, $sformatf("GAIN_%0d changed", i));
+    end
+    // another configuration register never counts
+    read_reg(A_HOLDOFF, value);
+    shadow_write_case(A_HOLDOFF, value ^ 32'h1, 0, "HOLDOFF changed");
+  endtask
+
   task automatic test_holes();
     string name;
     int offset, access, reset_kind, reset, mask;
@@ -2564,6 +2602,13 @@ module tb_regfile;
     init_left[1] = INIT_CYCLES;
     do_reset(5);
     wait_init();
+
+    if ($test$plusargs("shadow_write")) begin
+      test_shadow_write();
+      if (errors == 0 && checks > 0) $display("RESULT tb_regfile PASS checks=%0d", checks);
+      else $display("RESULT tb_regfile FAIL errors=%0d", errors);
+      $finish;
+    end
 
     if ($test$plusargs("holes")) begin
       test_holes();
