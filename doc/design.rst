@@ -663,7 +663,7 @@ Register file
 
 ``crs_tmr_word #(WIDTH, RESET)`` has ports ``wr_en``, ``wr_data``, ``value`` (voted), ``fix`` (pulse when a correction is written back). Each copy sits in its own ``crs_tmr_copy`` instance with ``WIDTH + 1`` bits (data and even parity, or odd parity in a one-bit word, whose even parity register would equal its data register and be merged with it). The vote takes the bitwise majority of the copies whose parity holds. With only two good copies that disagree, or one good copy, the good copies decide. The voted value is written back to all three copies in the next cycle whenever a copy differs. Synthesis must keep ``crs_tmr_copy`` as a separate instance with register merging off, because the three copies are otherwise equal registers that synthesis merges. The synthesis script does this and counts the kept copies in the netlist.
 
-Outputs to the units: ``cfg_*`` active configuration (flattened as in the register map), ``ctrl_trig_en``, ``ctrl_ring_en``, ring registers, ``scrub_en``, ``scrub_tick`` (a pulse every SCRUB_INTERVAL cycles), ``cfg_generation[7:0]``, ``cfg_apply`` (pulse in the cycle a configuration is applied), ``cfg_commit`` (pulse in the cycle after a COMMIT write that requests a commit is accepted), the shadow set's FILTER, MS_MIN and GAIN fields for the front end (``shadow_hp_shift``, ``shadow_ms_shift``, ``shadow_ms_min``, ``shadow_gain``) with ``shadow_write`` (pulse in the cycle a write to one of them lands, the cycle after it is accepted), bank sizes and IDs, ``bank_clear[1:0]`` pulses, and the bank window request port. Inputs: ``boundary`` from the trigger, slot information for the use counts, count pulses from every unit, error report ports, interrupt cause pulses, ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``, ``init_busy`` of the capture rings, DESC_PROD and PAY_PROD from the record writer.
+Outputs to the units: ``cfg_*`` active configuration (flattened as in the register map), ``ctrl_trig_en``, ``ctrl_ring_en``, ring registers, ``scrub_en``, ``scrub_tick`` (a pulse every SCRUB_INTERVAL cycles), ``cfg_generation[7:0]``, ``cfg_apply`` (pulse in the cycle a configuration is applied), ``cfg_commit`` (pulse in the cycle after a COMMIT write that requests a commit is accepted), the shadow set's FILTER, MS_MIN and GAIN fields for the front end (``shadow_hp_shift``, ``shadow_ms_shift``, ``shadow_ms_min``, ``shadow_gain``) with ``shadow_write`` (pulse in the cycle a write to one of them lands, the cycle after it is accepted, when the write changes the register's value), bank sizes and IDs, ``bank_clear[1:0]`` pulses, and the bank window request port. Inputs: ``boundary`` from the trigger, slot information for the use counts, count pulses from every unit, error report ports, interrupt cause pulses, ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``, ``init_busy`` of the capture rings, DESC_PROD and PAY_PROD from the record writer.
 
 Bank window port (register file to tree engine): ``bank_req_valid``, ``bank_req_ready``, ``bank_req_write``, ``bank_req_bank``, ``bank_req_root`` (1 for the root table), ``bank_req_addr[12:0]``, ``bank_req_data[55:0]``, ``bank_rsp_valid``, ``bank_rsp_data[55:0]``, ``bank_rsp_ue``. Every request gets one response, writes included. The register file checks use counts and BAD before it issues a request.
 
@@ -762,7 +762,7 @@ The time and the edge and load bits are TMR words, and their corrections are cou
 Front end
 ---------
 
-``crs_front_end`` inputs: the ADC port, ``cfg_hp_shift[3:0]``, ``cfg_ms_shift[3:0]``, ``cfg_ms_min[31:0]``, ``cfg_gain[16*12-1:0]``, ``cfg_apply``, the shadow set's ``shadow_hp_shift[3:0]``, ``shadow_ms_shift[3:0]``, ``shadow_ms_min[31:0]`` and ``shadow_gain[16*12-1:0]``, ``shadow_write`` (a write to FILTER, MS_MIN or a GAIN register lands in the shadow set), ``cfg_watchdog[23:0]``, ``freeze_mask[15:0]``, ``settings_hold``, ``settings_lag[4:0]``, ``scrub_en``, ``scrub_tick``. Outputs, one word per cycle after a fixed pipeline delay:
+``crs_front_end`` inputs: the ADC port, ``cfg_hp_shift[3:0]``, ``cfg_ms_shift[3:0]``, ``cfg_ms_min[31:0]``, ``cfg_gain[16*12-1:0]``, ``cfg_apply``, the shadow set's ``shadow_hp_shift[3:0]``, ``shadow_ms_shift[3:0]``, ``shadow_ms_min[31:0]`` and ``shadow_gain[16*12-1:0]``, ``shadow_write`` (a write to FILTER, MS_MIN or a GAIN register changes the shadow set), ``cfg_watchdog[23:0]``, ``freeze_mask[15:0]``, ``settings_hold``, ``settings_lag[4:0]``, ``scrub_en``, ``scrub_tick``. Outputs, one word per cycle after a fixed pipeline delay:
 
 .. list-table::
    :header-rows: 1
@@ -778,8 +778,10 @@ Front end
      - ``z``, signed
    * - ``fe_sample_alt[13:0]``
      - ``z`` of the word under the shadow settings, which differs from ``fe_sample`` only while an apply is undecided
-   * - ``fe_take_main``, ``fe_take_alt``
-     - An undecided apply is decided, and the words that left in the four cycles before take ``fe_sample`` or ``fe_sample_alt`` as their sample (pulse)
+   * - ``fe_take_main[3:0]``, ``fe_take_alt[4:0]``
+     - Bit ``d`` decides the word that left the front end ``d`` cycles before for ``fe_sample`` or ``fe_sample_alt`` as its sample (bit 0 is the word leaving now)
+   * - ``fe_take_alt_now``
+     - The word that left 4 cycles before is decided for its alternative by an apply in this cycle
    * - ``fe_clip``
      - The raw code was at a rail
    * - ``fe_ms[31:0]``
@@ -801,13 +803,19 @@ Front end
 
 ``cnt_frame_error`` and ``cnt_watchdog`` pulses go to the register file. Words pass a 16-cycle input line so that the state arrays finish their init sweep before the first read. The settings (HP_SHIFT, MS_SHIFT, MS_MIN, GAIN) are taken when a frame's first word leaves that line and travel with the frame's words. A frame that starts while ``settings_hold`` from the trigger is high keeps the settings of the frame before it, because after an apply the frames then leaving the line reached the port before the COMMIT write or the boundary (Trigger). The settings registers are reset to the reset values of FILTER, MS_MIN and GAIN, which a frame held in the first cycles after reset keeps. A frame closed by the watchdog gives its ``fe_end_mask`` and ``cnt_frame_error`` together with ``wd_fire``. Discarded words (bad tags) produce no output. Per-channel state is read and written every cycle, a different channel each cycle, so the pipeline has no read-after-write hazard until 16 stages deep. The hit test is not done here.
 
-An apply at a boundary made at the trigger's hit stage comes 9 cycles after the boundary word leaves the input line (``cfg_apply`` in that cycle, the new active set from the next), while the high-pass stage needs a word's settings 2 cycles after it leaves. The frames that start in between are therefore conditioned twice. Frame starts are grouped into windows: a frame start opens a window when none is open, and the window ends 9 cycles later. Every word of a frame that starts in an undecided window carries a main version, under the settings the frame took, and an alternative under the shadow set, taken from the shadow outputs as the word leaves the line. A frame has an alternative only when the hold-off would count it after an apply now, that is when ``settings_hold`` is low and ``settings_lag`` is 8 or less. ``cfg_apply`` and ``settings_lag <= 8`` are registered in ``u_pick``, and the window is decided in the next cycle: for the alternative when an apply with a lag of 8 or less is seen and no FILTER, MS_MIN or GAIN write has landed in the shadow set since the window opened (the alternatives are then stale), else for the main version, also when the window reaches its ninth cycle without an apply. In the deciding cycle both versions of every word in flight become the chosen one, the open frame loads the new active set into ``u_frame_settings`` and ``u_frame_gain`` if it takes the alternative, and later words carry one version only. A frame that starts in a decided window started after the apply and takes the active set as usual. The rule that the interface specification gives for a frame that joins a window opened before the boundary word (Events) follows from this: such a window is decided for the main version at its ninth cycle, before the apply arrives.
+The latencies that the settings decision relies on are these. A word leaves the input line 16 cycles after it was at the ADC port and is at the trigger's hit stage 9 cycles later. A boundary made by a word at the hit stage (a qualification, an expired candidate, an ended capture or a watchdog close) applies in the next cycle, so ``cfg_apply`` comes 10 cycles after the boundary word left the line and the new active set holds from the cycle after that. The trigger counts a frame whose first word is at the hit stage in the apply cycle when ``settings_lag`` is 0 in that cycle and in the one before, and otherwise only frames that reach the hit stage ``settings_lag`` + 1 cycles or more after the apply (Trigger). Counted in cycles since a frame's first word left the line (its age), a frame is therefore counted by an apply when its age in the apply cycle is at most 9 with no lag open, or at most 8 - ``settings_lag`` otherwise. A frame counted by an apply must be conditioned under the applied set, and every earlier frame under the set it took.
 
-The filter state array holds both accumulators of a channel (62 data bits). A state written while its window is undecided is marked pending in ``u_pair``, and the decision marks every pending state as main or alternative, so that a later read takes the right half. A write of a decided word clears both marks. Each lane registers the marks of its stage 1 channel from the next value of ``u_pair`` (``u_marks``, one of the lane's kept copies), so they are those of the cycle in which the response is used, and their vote stays off the filter path. The mean square is written 9 cycles after a word leaves the line, never before its window is decided, so its array holds one value. Up to four words leave the front end before the decision, which the capture resolves with ``fe_take_main`` and ``fe_take_alt`` (Capture buffer). The trigger takes ``fe_sample`` and ``fe_ms``, the main versions, because no hit is taken in the P frames after an apply.
+The high-pass stage needs a word's settings 2 cycles after it leaves the line, before the apply can be known. Every word of a frame that an apply could still count (age at most 9, ``settings_hold`` low) is therefore conditioned twice: a main version under the settings that its frame took and an alternative under the shadow set, taken from the shadow outputs as the word leaves the line. The open frame's state (``u_frame_pick``: has an alternative, age, counted by the last apply) and the words in flight at stages 1 to 9 (``u_flight``: undecided, age) are TMR words. Each word is decided on its own in the cycle of an apply, for the alternative when the apply counts its frame and for the main version when it does not. It is also decided for the main version when its frame reaches age 9 without an apply, because no later apply can count it, and in the cycle after a FILTER, MS_MIN or GAIN write changes the shadow set, because its alternative is then stale. Only stages 1 to 8 need their decision a cycle ahead. The lanes register every stage's decision from its next value, and the decisions of stages 5 to 9 are also kept in ``u_take`` for the capture. A frame counted by an apply loads the new active set into ``u_frame_settings`` and ``u_frame_gain`` in the next cycle, so its later words carry that version only.
+
+A word at stage 9 in the apply cycle has age 9 and is the first word of the frame right behind the boundary word. It writes its mean square and enters the capture's last open stage in that cycle, so its alternative is taken from the apply directly (``fe_take_alt_now`` and the lanes' ``take_alt_now``), without a register.
+
+The filter state array holds both accumulators of a channel (62 data bits). A state written by an undecided word is marked pending in ``u_pair`` together with the age of the word's frame, and the pair is decided per channel by the same rule as the word. A later read then takes the right half, and a write of a decided word clears both marks. Each lane registers the marks of its stage 1 channel from the next value of ``u_pair`` (``u_marks``, one of the lane's kept copies), so they are those of the cycle in which the response is used, and their vote stays off the filter path. The mean square is written at stage 9, when every word is decided, so its array holds one value. The words of stages 5 to 9 are in the capture's decide stages, which take the per-stage decisions (Capture buffer). The trigger takes ``fe_sample`` and ``fe_ms``, the main versions of undecided words, because no hit is taken in the P frames after an apply.
+
+An alternative is formed from the alternative of the channel's previous word while that word is undecided, so it assumes that the previous word's frame is counted as well. Where a channel repeats within 9 cycles across the boundary, in frames of fewer than eight words, the first counted frame therefore continues the high-pass and mean-square state of the channel under the applied FILTER and MS_MIN from one frame too early. GAIN does not enter that state before the mean square, which is decided at stage 9, so a GAIN change is exact for every frame length.
 
 The frame sequence number is counted where a frame start leaves the front end, so ``fe_seq`` is the voted value of a TMR word and no copy of it travels down the pipeline. Each entry of the input line carries six SECDED check bits over its tag and sample, formed at the port and checked at the end of the line. A single flipped bit is corrected there and is not counted. A word with an uncorrectable entry is dropped, as a word lost at the port would be, so its frame misses that channel and is counted in FRAME_ERROR. Corrections of all TMR words of the front end and the timebase in one cycle count once in TMR_FIX (``tmr_fix``).
 
-The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to ``g_lane[2]``, each a ``crs_front_end_lane`` with its own ``crs_front_end_mean_square``). Every lane holds all fields of stages 1 to 5 and of the four mean-square stages in kept register copies (``crs_copy_reg``), which are loaded every cycle and never written back, and computes the filter, gain and mean-square results from its own registers, for both versions of a word. The settings-dependent fields of each stage sit in a main and an alternative group of one layout, and the decision selects the chosen group for both wherever a stage is read in the deciding cycle. Each lane takes the decision from its own copy (``u_take``), loaded with the decision's next value as formed from the inputs of ``u_window`` and ``u_pick`` and cleared by reset, so that their vote is not on the path from the lane's output stage through ``fe_sample`` to the trigger's square or on the high-pass loop. The copy equals the decision of the voted words in every cycle, and a flip of it changes one lane for one cycle and is outvoted. The lanes meet only at a bitwise majority vote: at the write of the filter state (address and data), at the write of the mean square (address and data), and at ``fe_channel``, ``fe_sample``, ``fe_clip`` and ``fe_ms``. A flip in one lane therefore changes no value that reaches the state arrays, the trigger or the mean-square snoops, and every later word is exact. The snoops inside a lane use that lane's own stage 3 values, so the high-pass loop has no vote in it. A lane that disagrees is outvoted without a count, because the lanes are reloaded every cycle and no copy needs a write-back. The valid bits of the stages stay in the TMR stage flags, and the valid bits of the mean-square stages are a TMR word (``u_ms_valid``), both shared by the three lanes.
+The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to ``g_lane[2]``, each a ``crs_front_end_lane`` with its own ``crs_front_end_mean_square``). Every lane holds all fields of stages 1 to 5 and of the four mean-square stages in kept register copies (``crs_copy_reg``), which are loaded every cycle and never written back, and computes the filter, gain and mean-square results from its own registers, for both versions of a word. The settings-dependent fields of each stage sit in a main and an alternative group of one layout, and the decision selects the chosen group for both wherever a stage is read in the deciding cycle. Each lane takes the decisions of its stages from its own copy (``u_take`` of the lane), loaded with their next value as formed from the inputs of ``u_flight`` and ``u_frame_pick`` and cleared by reset, so that their vote is not on the path from the lane's output stage through ``fe_sample`` to the trigger's square or on the high-pass loop. The copy equals the decision of the voted words in every cycle, and a flip of it changes one lane for one cycle and is outvoted. The lanes meet only at a bitwise majority vote: at the write of the filter state (address and data), at the write of the mean square (address and data), and at ``fe_channel``, ``fe_sample``, ``fe_clip`` and ``fe_ms``. A flip in one lane therefore changes no value that reaches the state arrays, the trigger or the mean-square snoops, and every later word is exact. The snoops inside a lane use that lane's own stage 3 values, so the high-pass loop has no vote in it. A lane that disagrees is outvoted without a count, because the lanes are reloaded every cycle and no copy needs a write-back. The valid bits of the stages stay in the TMR stage flags, and the valid bits of the mean-square stages are a TMR word (``u_ms_valid``), both shared by the three lanes.
 
 .. list-table::
    :header-rows: 1
@@ -840,7 +848,7 @@ The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to
    * - ``u_ms_valid`` (valid of the four mean-square stages)
      - TMR word
      - A flip would add or lose a mean-square update
-   * - ``u_pick`` (apply, lag of 8 or less and shadow write, registered), ``u_window`` (window open, age, decided, stale, and whether the open frame carries an alternative)
+   * - ``u_pick`` (shadow write and the previous cycle's ``settings_lag``, registered), ``u_frame_pick`` (the open frame's alternative, age and apply), ``u_flight`` (undecided flag and frame age of the words of stages 1 to 9), ``u_take`` (decisions of stages 5 to 9 for the capture)
      - TMR word
      - A flip would decide a window for the wrong version, or leave a frame under the wrong settings, and the filter and mean-square state would carry it into later events
    * - ``u_pair`` (pending and alternative marks of each channel's filter state)
@@ -912,7 +920,7 @@ The threshold snapshot is one flop array of 16 words of 48 bits per slot (``g_sn
 Capture buffer
 --------------
 
-``crs_capture`` owns the eight ring macros. Each ring word holds four consecutive frames of one channel: sample of frame ``4a + i`` in bits ``14i + 13 : 14i``. Channel ``c`` uses macro ``c >> 1``, word address ``{c[0], a[9:0]}`` with ``a`` the frame sequence number divided by 4, modulo 1,024. Missing channels are filled with their previous sample when a frame closes (``fe_frame_start`` with ``fe_end_mask``). Words are written when their fourth frame is complete. Capture starts with the first frame that starts at the unit's input 21 cycles or more after the rings' init sweep has ended. Words reach the unit 21 cycles after the ADC port, so that frame is the first one whose first word reached the port after the sweep. ``cap_first_seq`` gives that frame. The packer takes the stream five cycles later than the capture start, through the five stages of ``g_decide``, because a word can leave the front end up to four cycles before its pending apply is decided (Front end). The first four stages hold both samples of a word, and ``fe_take_main`` or ``fe_take_alt`` makes the chosen one the sample of every stage that loads in the cycle of the decision, so the last stage holds the decided sample and no select sits at the packer's input. The packer reads the last stage's flags, end mask and sequence number from a copy loaded beside it (``pk_flags_reg``, ``pk_mask_reg``, ``pk_group_reg``), which is compared with the voted stage, as ``cap_first_seq_reg`` is. ``cap_ready`` and ``cap_first_seq`` stay on the front end's timing, which the trigger's first window needs, and the packer, the ring writes and the readout's write position follow five cycles behind.
+``crs_capture`` owns the eight ring macros. Each ring word holds four consecutive frames of one channel: sample of frame ``4a + i`` in bits ``14i + 13 : 14i``. Channel ``c`` uses macro ``c >> 1``, word address ``{c[0], a[9:0]}`` with ``a`` the frame sequence number divided by 4, modulo 1,024. Missing channels are filled with their previous sample when a frame closes (``fe_frame_start`` with ``fe_end_mask``). Words are written when their fourth frame is complete. Capture starts with the first frame that starts at the unit's input 21 cycles or more after the rings' init sweep has ended. Words reach the unit 21 cycles after the ADC port, so that frame is the first one whose first word reached the port after the sweep. ``cap_first_seq`` gives that frame. The packer takes the stream five cycles later than the capture start, through the five stages of ``g_decide``, because a word can leave the front end up to four cycles before it is decided (Front end). The first four stages hold both samples of a word. Bit ``d`` of ``fe_take_main`` and ``fe_take_alt`` decides the word that stage ``d`` loads from, and ``fe_take_alt_now`` the one that the last stage loads, so the last stage holds the decided sample and no select sits at the packer's input. The packer reads the last stage's flags, end mask and sequence number from a copy loaded beside it (``pk_flags_reg``, ``pk_mask_reg``, ``pk_group_reg``), which is compared with the voted stage, as ``cap_first_seq_reg`` is. ``cap_ready`` and ``cap_first_seq`` stay on the front end's timing, which the trigger's first window needs, and the packer, the ring writes and the readout's write position follow five cycles behind.
 
 Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_sample_alt``, ``fe_take_main``, ``fe_take_alt``, ``fe_frame_start``, ``fe_end_mask``, ``fe_seq``, ``wd_fire``, ``trig_valid``, ``trig_slot``, ``slot_info``, ``pay_hwm`` (payload FIFO above high-water), ``sched_idle`` (the lifting schedule has drained), ``feat_ready`` (the feature unit can take a new event), ``dwt_init_busy`` and ``rice_init_busy`` (context init sweeps after reset), ``rice_idle``, ``desc_avail`` (record writer has a free descriptor and RING_EN is set), ``scrub_en``, ``scrub_tick``, ``event_clear``, ``guard_drop``, ``guard_drop_slot`` and ``slot_reserved[1:0]`` (record writer), ``slot_held[1:0]`` and ``slot_oldest`` (trigger). A readout starts only when ``sched_idle``, ``feat_ready`` and ``rice_idle`` are high and neither init sweep runs. ``ev_start``, ``ev_drop``, ``drop_free`` and ``cnt_drop_desc`` are combinational from those inputs and ``desc_avail``. The drop is decided in the first cycle with a queued slot, downstream ready, the slot's first frame written, no readout active and no sample left in the output register. Padded frames repeat the closed frame's sample and count their age by their nominal frame number, and a window padded once stays padded through a second watchdog firing. A slot taken before a watchdog close is pushed only when its threshold snapshot is complete, which the trigger's fill can leave until after the close. The closed frame and whether each slot's window was open at the close are therefore kept, and a slot pushed after the close with its WATCHDOG flag set in ``slot_info`` is padded from that frame in the cycle after its push, so that the push stays off the registered pad comparisons. Outputs (besides the unit error port ``err_valid``, ``err_ue``, ``err_mem``, ``err_addr``):
 

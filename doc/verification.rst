@@ -24,7 +24,7 @@ Unit tests
    * - ``regfile_*``, ``timebase_*``
      - Reset value and access of every register against the software header, AW and W in either order, simultaneous read and write, backpressure on all channels, SLVERR cases, RW1C, counter clear racing an increment, interrupts, every single flip, same-bit pair and two-bit flip of every TMR copy, COMMIT held and refused, bank use and BANK_CLEAR, error log order and overflow, reset in mid-transfer, time loads and TIME_LATE, and in the timebase one flip, two flips in one copy and one flip in each of two copies of its TMR words with outputs unchanged and one correction counted each
    * - ``front_end_*``
-     - Conditioning formulas bit-exact, rails with offset, saturating gain, DC settling, dead channel and 3-LSB noise with no hit, frame rules under corrupted tags at full rate, gaps, watchdog, state-array upsets, one flip, two flips in one copy and one flip in each of two copies of every TMR word with outputs unchanged and one correction counted each, flipped tags in the input line, reset in stream. ``front_end_boundary`` applies new settings at a hit-stage boundary of every channel and of a watchdog close
+     - Conditioning formulas bit-exact, rails with offset, saturating gain, DC settling, dead channel and 3-LSB noise with no hit, frame rules under corrupted tags at full rate, gaps, watchdog, state-array upsets, one flip, two flips in one copy and one flip in each of two copies of every TMR word with outputs unchanged and one correction counted each, flipped tags in the input line, reset in stream. ``front_end_boundary`` applies new settings at a hit-stage boundary of every channel and of a watchdog close in frames of 16 words, and a GAIN change at every word of two frames of 1 to 16 words, against the rule that every frame whose first word follows the boundary word takes the applied set. ``front_end_boundary_settings`` does the same with every front-end setting changed (a known failure below eight words per frame). Both emulate the capture's five decide stages with the per-stage decisions
    * - ``trigger_*``, ``acquire_*``
      - Coincidence, expiry, hold-off, retriggers with both slots full, drops, window clamp, slot reuse, freeze mask, boundary, threshold snapshot, two triggers in one frame that both take each channel's next word for their snapshots, a candidate that qualifies 400 frames after its first hit and keeps FRAME_ERR from a lost word in its ended window while later frame errors and a later UE span follow (FE_UE not set), single flips in random copies of the slot words under random traffic with outputs unchanged and one ``tmr_fix`` pulse per flip. ``acquire_*`` runs the front end and trigger together against the reference model
    * - ``capture_*``
@@ -600,8 +600,10 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
 * ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` run the pinned front end, so every mean square stays at its floor and the end of mean-square freezing at the watchdog close does not show in their records. No commit is pending over their silences, so the event boundary after the close is not tested at the ports.
-* The shadow-write rule of the interface specification (Events) is tested only with a GAIN write, frames of 16 words and one frame in the group (``top_gain_shadow_write``). No test writes FILTER or MS_MIN in that window or restarts a channel's state in the group, the front end's unit testbench never drives ``shadow_write`` and holds ``settings_lag`` at 0, and the reference model cannot follow a group in which a trigger or a changed hit decision falls, which it reports as an undecided hit.
-* The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``make synth UNIT=crs_front_end`` gives a worst setup slack of +0.45 ns by ideal clocks, on a lane's high-pass stage 3 from its snoop flag (``u_snoop``), and ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of the window's decision.
+* A FILTER, MS_MIN or GAIN write that changes the shadow set while a word is still undecided decides that word for its old settings, so a frame conditioned before the write and counted by an apply after it keeps the old settings. A write that leaves the value as it is has no effect (``regfile_shadow_write``). No hold of such writes was added, and no test drives a changing write in that span.
+* A FILTER or MS_MIN change at a boundary where a channel repeats within 9 cycles, in frames of fewer than eight words after tag errors or a watchdog close, gives the first counted frame a high-pass or mean-square state continued under the applied set from the frame before it (design description, Front end). ``front_end_boundary_settings`` fails on these cases and is listed in ``dv/known_failures.list``. A GAIN change is exact at every frame length.
+* The front end's unit testbench holds ``settings_lag`` at 0, so the decision rule with a lag open (age at most 8 - ``settings_lag``) and ``settings_hold`` are not driven in unit tests. The capture unit testbench ties the decisions low, so the capture's per-stage decide stages run only in top-level tests.
+* The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``make synth UNIT=crs_front_end`` gives a worst setup slack of +0.45 ns by ideal clocks, on a lane's high-pass stage 3 from its snoop flag (``u_snoop``), and ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of its stages' decisions. That figure predates the per-word decision and was not measured again.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit e4f5ca9): -1.02 ns of worst setup slack and -114.28 ns of TNS over more than 200 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.20 ns (964,271 cells, 133,609 registers). The worst endpoints are the front end lanes' high-pass stage 3 from each lane's snoop flag (``u_front_end.g_lane[*].u_lane.u_s3``, -1.02, -0.87 and -0.67 ns), the write-back word of ring 5's scrubber from the readout's channel (-0.98 ns), the lanes' mean-square stage 3 (-0.78 ns), the payload planner's burst parity (-0.75 ns) and the capture ring 4 scrubber's own write-back word (-0.49 ns). The conditioning under both settings near a hit-stage boundary doubled the high-pass arithmetic of each lane. Its first run gave -3.30 ns on that path (commit 0ff0467), and forming the high-pass step for each source of the previous state, with the snoop and hit flags picking after the adders, gave -2.30 ns (commit a06d300) and then -1.02 ns with two later small changes elsewhere, so whole-design runs of nearly the same RTL differ by more than 1 ns. ``make synth UNIT=crs_front_end`` meets the clock alone. Six attempts were made over the rounds, and the miss is listed.
@@ -644,7 +646,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The coder's end guard acts 255 cycles after the schedule's last slot, or after the coder has become busy outside an event. It relies on the readout waiting for ``rice_idle`` before the next event, so that stray bits are dropped before the next event's first code. The record writer's own wait for an event's end was not examined.
 * When the readout ends an event before a channel's first sample, the feature unit sends that channel's state word as the previous event left it, so the vector of the ended event, which is flagged WINDOW_UE and unclassified, carries the previous event's peak, arrival and clip values for that channel. No later event is affected. This was found by reading the RTL, and no test checks the feature words of an early-ended event.
 * The reference model takes the TRIG_EN of a CTRL write from the cycle in which the write is accepted, while the interface specification (Events) gives it for the words that reach the ADC port from 22 cycles before that cycle. A hit of a word in those cycles can therefore open or qualify a candidate in the model and not in the DUT, or the reverse. ``top_apply_trig_en`` keeps hits away from its CTRL writes.
-* After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the short-frame rounds of ``front_end_boundary`` (boundary at the first word of frames of 3 to 6 words) pass, but no top-level test drives a candidate expiry or an ended capture at such a frame. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. The second was found by reading, and no test drives it.
+* No top-level test drives a candidate expiry or an ended capture at a frame shortened by tag errors. The front end decides every word by the same rule whatever made the boundary, which ``front_end_boundary`` checks for boundaries at every word of frames of 1 to 16 words. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. The second was found by reading, and no test drives it.
 * No test puts ringing at the P-th frame after an apply made by a DROP_DESC, whose span of 25 cycles from the drop was set by reading the RTL and the model.
 * Three or more flipped bits in one entry of a staging register can be miscorrected, as in the memories. The staging tests flip at most two bits of one entry, and at most two entries at once. ``top_staging_multi_*`` flip two entries of the packer, the readout buffer, the coder, level-1 5/3, 9/7 and band energy flags, the payload skid buffer, the feature word assembly, the tree scores and the payload start and length, but no pair in the last samples, the staging word, the descriptor skid buffer or the class, flags and margin of the tree result, and the 5/3 flag pairs stay inside level 1 because the design description does not say whether a slot checks the flags of other levels. A payload skid pair is taken as live when the earlier entry's word leaves on the AXI W channel after the flips, which holds because the skid buffer is a queue. ``record_respair`` flips both fields of one held tree result write in the record writer's unit test.
 * A flip in a staging register that is overwritten before its check, for example a packer lane after its word was written, is neither corrected nor counted, and cannot reach a record. Some upsets count more than once by the counting rules of the design description: a packer lane in error at both ring writes of a watchdog close, a last sample in error at every ring write that holds a fill copied from it, and an uncorrectable readout sample at every padded frame that repeats it.
