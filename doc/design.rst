@@ -807,7 +807,7 @@ The latencies that the settings decision relies on are these. A word leaves the 
 
 The high-pass stage needs a word's settings 2 cycles after it leaves the line, before the apply can be known. Every word of a frame that an apply could still count (age at most 9, ``settings_hold`` low) is therefore conditioned twice: a main version under the settings that its frame took and an alternative under the shadow set, taken from the shadow outputs as the word leaves the line. The open frame's state (``u_frame_pick``: has an alternative, age, counted by the last apply) and the words in flight at stages 1 to 9 (``u_flight``: undecided, age) are TMR words. Each word is decided on its own in the cycle of an apply, for the alternative when the apply counts its frame and for the main version when it does not. It is also decided for the main version when its frame reaches age 9 without an apply, because no later apply can count it, and in the cycle after a FILTER, MS_MIN or GAIN write changes the shadow set, because its alternative is then stale. Only stages 1 to 8 need their decision a cycle ahead. The lanes register every stage's decision from its next value, and the decisions of stages 5 to 9 are also kept in ``u_take`` for the capture. A frame counted by an apply loads the new active set into ``u_frame_settings`` and ``u_frame_gain`` in the next cycle, so its later words carry that version only.
 
-A word at stage 9 in the apply cycle has age 9 and is the first word of the frame right behind the boundary word. It writes its mean square and enters the capture's last open stage in that cycle, so its alternative is taken from the apply directly (``fe_take_alt_now`` and the lanes' ``take_alt_now``), without a register.
+A word at stage 9 in the apply cycle has age 9 and is the first word of the frame right behind the boundary word. It writes its mean square and enters the capture's last open stage in that cycle, so its alternative is taken from the apply directly, without a register. The lanes give the voted mean-square write in both versions, and the front end picks after the vote, so that the apply stays off the lanes. The capture takes the same pick from ``fe_take_alt_now``.
 
 The filter state array holds both accumulators of a channel (62 data bits). A state written by an undecided word is marked pending in ``u_pair`` together with the age of the word's frame, and the pair is decided per channel by the same rule as the word. A later read then takes the right half, and a write of a decided word clears both marks. Each lane registers the marks of its stage 1 channel from the next value of ``u_pair`` (``u_marks``, one of the lane's kept copies), so they are those of the cycle in which the response is used, and their vote stays off the filter path. The mean square is written at stage 9, when every word is decided, so its array holds one value. The words of stages 5 to 9 are in the capture's decide stages, which take the per-stage decisions (Capture buffer). The trigger takes ``fe_sample`` and ``fe_ms``, the main versions of undecided words, because no hit is taken in the P frames after an apply.
 

@@ -604,7 +604,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A FILTER or MS_MIN change at a boundary where a channel repeats within 9 cycles, in frames of fewer than eight words after tag errors or a watchdog close, gives the first counted frame a high-pass or mean-square state continued under the applied set from the frame before it (design description, Front end). ``front_end_boundary_settings`` fails on these cases and is listed in ``dv/known_failures.list``. A GAIN change is exact at every frame length.
 * The front end's unit testbench holds ``settings_lag`` at 0, so the decision rule with a lag open (age at most 8 - ``settings_lag``) and ``settings_hold`` are not driven in unit tests. The capture unit testbench ties the decisions low, so the capture's per-stage decide stages run only in top-level tests.
 * The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``make synth UNIT=crs_front_end`` gives a worst setup slack of +0.47 ns by ideal clocks, on a lane's high-pass stage 3 from its snoop flag (``u_snoop``), and ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of its stages' decisions.
-* The alternative of the word at stage 9 is taken from ``cfg_apply`` and ``settings_lag`` in the apply cycle itself, for its mean-square write and the capture's last open stage. ``make synth UNIT=crs_top`` finds that path from the AXI-Lite write address (a COMMIT write reaches both signals in the same cycle) to the mean-square array's write data at -0.51 ns, below the front end's stated worst of -0.38 ns. The same run gives -1.56 ns and -209.56 ns of TNS overall, on the lanes' high-pass stage 3 as before, where the parent commit gives -1.02 ns and -114.28 ns by the same target. Neither path has been mended.
+* The alternative of the word at stage 9 is taken from ``cfg_apply`` and ``settings_lag`` in the apply cycle itself, for its mean-square write and the capture's last open stage. With the pick made after the lanes' vote, no path to the mean-square array is among the 200 worst endpoints of ``make synth UNIT=crs_top``. That run gives -2.21 ns and -225.97 ns of TNS by ideal clocks, on the lanes' high-pass stage 3 from the snoop flag as before, and its layout estimate meets the clock with 0.09 ns to spare. The parent commit gives -1.02 ns, -114.28 ns and 0.20 ns by the same target. The lane path has not been mended here.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit e4f5ca9): -1.02 ns of worst setup slack and -114.28 ns of TNS over more than 200 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.20 ns (964,271 cells, 133,609 registers). The worst endpoints are the front end lanes' high-pass stage 3 from each lane's snoop flag (``u_front_end.g_lane[*].u_lane.u_s3``, -1.02, -0.87 and -0.67 ns), the write-back word of ring 5's scrubber from the readout's channel (-0.98 ns), the lanes' mean-square stage 3 (-0.78 ns), the payload planner's burst parity (-0.75 ns) and the capture ring 4 scrubber's own write-back word (-0.49 ns). The conditioning under both settings near a hit-stage boundary doubled the high-pass arithmetic of each lane. Its first run gave -3.30 ns on that path (commit 0ff0467), and forming the high-pass step for each source of the previous state, with the snoop and hit flags picking after the adders, gave -2.30 ns (commit a06d300) and then -1.02 ns with two later small changes elsewhere, so whole-design runs of nearly the same RTL differ by more than 1 ns. ``make synth UNIT=crs_front_end`` meets the clock alone. Six attempts were made over the rounds, and the miss is listed.

@@ -801,6 +801,7 @@ module crs_front_end (
   wire [ FILTER_W-1:0] lane_filter_data[0:LANES-1];
   wire [          3:0] lane_ms_addr    [0:LANES-1];
   wire [MS_WORD_W-1:0] lane_ms_data    [0:LANES-1];
+  wire [MS_WORD_W-1:0] lane_ms_data_alt[0:LANES-1];
   wire [          3:0] lane_channel    [0:LANES-1];
   wire [ SAMPLE_W-1:0] lane_sample     [0:LANES-1];
   wire [ SAMPLE_W-1:0] lane_sample_alt [0:LANES-1];
@@ -839,7 +840,6 @@ module crs_front_end (
           .rst_n(rst_n),
           .take_main_next(take_main_next[STAGES-2:0]),
           .take_alt_next(take_alt_next),
-          .take_alt_now(take_alt_now),
           .r2_valid(r2_valid),
           .r3_valid(r3_valid),
           .r3_restart(r3_restart),
@@ -857,6 +857,7 @@ module crs_front_end (
           .lane_filter_data(lane_filter_data[lane]),
           .lane_ms_addr(lane_ms_addr[lane]),
           .lane_ms_data(lane_ms_data[lane]),
+          .lane_ms_data_alt(lane_ms_data_alt[lane]),
           .out_channel(lane_channel[lane]),
           .out_sample(lane_sample[lane]),
           .out_sample_alt(lane_sample_alt[lane]),
@@ -885,8 +886,13 @@ module crs_front_end (
       (lane_filter_data[0] & lane_filter_data[2]) | (lane_filter_data[1] & lane_filter_data[2]);
   assign ms_wr_addr = (lane_ms_addr[0] & lane_ms_addr[1]) | (lane_ms_addr[0] & lane_ms_addr[2]) |
       (lane_ms_addr[1] & lane_ms_addr[2]);
-  assign ms_wr_data = (lane_ms_data[0] & lane_ms_data[1]) | (lane_ms_data[0] & lane_ms_data[2]) |
-      (lane_ms_data[1] & lane_ms_data[2]);
+  wire [MS_WORD_W-1:0] ms_main_data = (lane_ms_data[0] & lane_ms_data[1]) |
+      (lane_ms_data[0] & lane_ms_data[2]) | (lane_ms_data[1] & lane_ms_data[2]);
+  wire [MS_WORD_W-1:0] ms_alt_data = (lane_ms_data_alt[0] & lane_ms_data_alt[1]) |
+      (lane_ms_data_alt[0] & lane_ms_data_alt[2]) | (lane_ms_data_alt[1] & lane_ms_data_alt[2]);
+
+  // the apply in the write's own cycle picks after the vote, so that it stays off the lanes
+  assign ms_wr_data = take_alt_now ? ms_alt_data : ms_main_data;
 
   // The end mask only goes out with its word, so it is a plain pipeline register.
   reg [CHANNELS-1:0] r1_end_mask_reg;

@@ -9,7 +9,6 @@ module crs_front_end_lane (
     input                           rst_n,
     input  [                   7:0] take_main_next,
     input  [                   8:0] take_alt_next,
-    input                           take_alt_now,
     input                           r2_valid,
     input                           r3_valid,
     input                           r3_restart,
@@ -27,6 +26,7 @@ module crs_front_end_lane (
     output [`CRS_SAMPLE_W+48-1:0] lane_filter_data,
     output [                   3:0] lane_ms_addr,
     output [           `CRS_MS_W:0] lane_ms_data,
+    output [           `CRS_MS_W:0] lane_ms_data_alt,
     output [                   3:0] out_channel,
     output [     `CRS_SAMPLE_W-1:0] out_sample,
     output [     `CRS_SAMPLE_W-1:0] out_sample_alt,
@@ -421,10 +421,10 @@ module crs_front_end_lane (
       .s_fields_alt(out_alt_held),
       .take_main(take_main[7:4]),
       .take_alt(take_alt[8:4]),
-      .take_alt_now(take_alt_now),
       .freeze_mask(freeze_mask),
       .wr_addr(lane_ms_addr),
-      .wr_data(lane_ms_data)
+      .wr_data(lane_ms_data),
+      .wr_data_alt(lane_ms_data_alt)
   );
 
 endmodule

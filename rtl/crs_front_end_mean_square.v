@@ -7,10 +7,10 @@ module crs_front_end_mean_square (
     input  [`CRS_SAMPLE_W+`CRS_MS_W*2+4-1:0] s_fields_alt,
     input  [                             3:0] take_main,
     input  [                             4:0] take_alt,
-    input                                     take_alt_now,
     input  [               `CRS_CHANNELS-1:0] freeze_mask,
     output [                             3:0] wr_addr,
-    output [                       `CRS_MS_W:0] wr_data
+    output [                       `CRS_MS_W:0] wr_data,
+    output [                       `CRS_MS_W:0] wr_data_alt
 );
 
   localparam SAMPLE_W = `CRS_SAMPLE_W;
@@ -52,8 +52,7 @@ module crs_front_end_mean_square (
   assign {m3_channel, m3_main_held, m3_alt_held} = m3_word;
   assign {m4_channel, m4_main_held, m4_alt_held} = m4_word;
 
-  // the word of the last stage is decided by an apply in its own cycle
-  wire [G4_W-1:0] m4_main = (take_alt[4] || take_alt_now) ? m4_alt_held : m4_main_held;
+  wire [G4_W-1:0] m4_main = take_alt[4] ? m4_alt_held : m4_main_held;
   wire [MS_W-1:0] m4_update = m4_main[G4_W-1-:MS_W];
   wire [MS_W-1:0] m4_ms = m4_main[MS_W-1:0];
 
@@ -157,5 +156,9 @@ module crs_front_end_mean_square (
 
   assign wr_addr = m4_channel;
   assign wr_data = {1'b1, freeze_mask[m4_channel] ? m4_ms : m4_update};
+  // the word of the last stage can still be decided by an apply in its own cycle
+  assign wr_data_alt = {
+    1'b1, freeze_mask[m4_channel] ? m4_alt_held[MS_W-1:0] : m4_alt_held[G4_W-1-:MS_W]
+  };
 
 endmodule
