@@ -74,9 +74,8 @@ module crs_front_end_lane (
 
   // stage 1 and 2 fields
   // The lane holds its own copy of the decisions of the words of stages 1 to 9 (the last stage
-  // only takes an alternative), loaded from the
-  // next value of the voted word, so that their vote stays off the conditioning and the sample
-  // port.
+  // only takes an alternative), loaded from their next value, so that the vote stays off the
+  // conditioning and the sample port.
   wire [7:0] take_main;
   wire [8:0] take_alt;
 
