@@ -69,7 +69,6 @@ module crs_front_end_lane (
   wire [S4_W-1:0] s4_next;
   wire [OUT_W-1:0] out_word;
   wire [OUT_W-1:0] out_next;
-  wire r2_filter_snoop;
 
   // stage 1 and 2 fields
   // The lane holds its own copy of the window's decision, loaded from the next value of the
@@ -95,7 +94,10 @@ module crs_front_end_lane (
   wire [G12_W-1:0] r1_alt_held;
   wire [3:0] r2_channel;
   wire [SAMPLE_W-1:0] r2_data;
+  // the hit flag of stage 2 is only read through the source picks, formed from its next value
+  // verilator lint_off UNUSEDSIGNAL
   wire r2_filter_hit;
+  // verilator lint_on UNUSEDSIGNAL
   wire [SAMPLE_W-1:0] r2_filter_x;
   wire r2_ms_hit;
   wire [MS_W-1:0] r2_ms;
@@ -174,14 +176,37 @@ module crs_front_end_lane (
   );
 
   // stage 3, high-pass
-  // A stage 3 write of the same channel is found a cycle early, off the filter path. The flag is
-  // loaded from the reset stage flags in every cycle, so it is clear in the cycle after a reset.
+  // The source of the previous state (a stage 3 write of the same channel, the held hit, the
+  // array's response) is decided a stage early and held one-hot, in one copy for the main version
+  // and the sample and one for the alternative, so that the select is short and lightly loaded
+  // where it meets the high-pass loop. The copies are loaded from the reset stage flags in every
+  // cycle, so they are clear of a stage 3 write in the cycle after a reset.
+  wire pick_snoop_next = r2_valid && r2_channel == r1_channel;
+  wire pick_hit_next = r1_filter_hit | r1_filter_snoop;
+  wire [2:0] pick_next = {
+    pick_snoop_next, !pick_snoop_next && pick_hit_next, !pick_snoop_next && !pick_hit_next
+  };
+  wire pick_snoop;
+  wire pick_hit;
+  wire pick_rsp;
+  wire pick_snoop_alt;
+  wire pick_hit_alt;
+  wire pick_rsp_alt;
+
   crs_copy_reg #(
-      .WIDTH(1)
+      .WIDTH(3)
   ) u_snoop (
       .clk(clk),
-      .load_word(r2_valid && r2_channel == r1_channel),
-      .word(r2_filter_snoop)
+      .load_word(pick_next),
+      .word({pick_snoop, pick_hit, pick_rsp})
+  );
+
+  crs_copy_reg #(
+      .WIDTH(3)
+  ) u_snoop_alt (
+      .clk(clk),
+      .load_word(pick_next),
+      .word({pick_snoop_alt, pick_hit_alt, pick_rsp_alt})
   );
 
   // The marks of the state read for stage 2, from their next value at the stage 1 channel. The
@@ -217,75 +242,37 @@ module crs_front_end_lane (
   wire [MS_W-1:0] ms_state = (ms_known && !restart) ? ms_known_value : r2_ms_min;
   wire [MS_W-1:0] ms_state_alt = (ms_known && !restart) ? ms_known_value : r2_ms_min_alt;
 
-  // The high-pass step is formed for each source of the previous state (a stage 3 write of the
-  // same channel, the held hit, the array's response), and the snoop and hit flags pick after the
-  // adders, so that their fan-out stays off the carry chains. Both versions are computed, and the
-  // take strobes also select after the arithmetic.
-  wire [ACC_W-1:0] acc_snoop_main;
-  wire [ACC_W-1:0] acc_snoop_alt;
-  wire [ACC_W-1:0] acc_hit_main;
-  wire [ACC_W-1:0] acc_hit_alt;
-  wire [ACC_W-1:0] acc_rsp_main;
-  wire [ACC_W-1:0] acc_rsp_alt;
+  // previous state by source
+  wire [SAMPLE_W-1:0] x_prev = ({SAMPLE_W{pick_snoop}} & r3_data) |
+                               ({SAMPLE_W{pick_hit}} & r2_filter_x) |
+                               ({SAMPLE_W{pick_rsp}} & filter_rsp_data[SAMPLE_W-1:0]);
+  wire [ACC_W-1:0] acc_prev = ({ACC_W{pick_snoop}} & r3_main_held[G3_W-1-:ACC_W]) |
+                              ({ACC_W{pick_hit}} & r2_main_held[G12_W-1-:ACC_W]) |
+                              ({ACC_W{pick_rsp}} & rsp_main);
+  wire [ACC_W-1:0] acc_prev_alt = ({ACC_W{pick_snoop_alt}} & r3_alt_held[G3_W-1-:ACC_W]) |
+                                  ({ACC_W{pick_hit_alt}} & r2_alt_held[G12_W-1-:ACC_W]) |
+                                  ({ACC_W{pick_rsp_alt}} & rsp_alt);
 
-  crs_front_end_high_pass u_high_pass_snoop (
-      .x_now(r2_data),
-      .x_prev(r3_data),
-      .acc(r3_main_held[G3_W-1-:ACC_W]),
-      .hp_shift(hp_shift),
-      .restart(restart),
-      .acc_next(acc_snoop_main)
-  );
-
-  crs_front_end_high_pass u_high_pass_snoop_alt (
-      .x_now(r2_data),
-      .x_prev(r3_data),
-      .acc(r3_alt_held[G3_W-1-:ACC_W]),
-      .hp_shift(hp_shift_alt),
-      .restart(restart),
-      .acc_next(acc_snoop_alt)
-  );
-
-  crs_front_end_high_pass u_high_pass_hit (
-      .x_now(r2_data),
-      .x_prev(r2_filter_x),
-      .acc(r2_main_held[G12_W-1-:ACC_W]),
-      .hp_shift(hp_shift),
-      .restart(restart),
-      .acc_next(acc_hit_main)
-  );
-
-  crs_front_end_high_pass u_high_pass_hit_alt (
-      .x_now(r2_data),
-      .x_prev(r2_filter_x),
-      .acc(r2_alt_held[G12_W-1-:ACC_W]),
-      .hp_shift(hp_shift_alt),
-      .restart(restart),
-      .acc_next(acc_hit_alt)
-  );
+  wire [ACC_W-1:0] acc_next;
+  wire [ACC_W-1:0] acc_next_alt;
 
   crs_front_end_high_pass u_high_pass (
       .x_now(r2_data),
-      .x_prev(filter_rsp_data[SAMPLE_W-1:0]),
-      .acc(rsp_main),
+      .x_prev(x_prev),
+      .acc(acc_prev),
       .hp_shift(hp_shift),
       .restart(restart),
-      .acc_next(acc_rsp_main)
+      .acc_next(acc_next)
   );
 
   crs_front_end_high_pass u_high_pass_alt (
       .x_now(r2_data),
-      .x_prev(filter_rsp_data[SAMPLE_W-1:0]),
-      .acc(rsp_alt),
+      .x_prev(x_prev),
+      .acc(acc_prev_alt),
       .hp_shift(hp_shift_alt),
       .restart(restart),
-      .acc_next(acc_rsp_alt)
+      .acc_next(acc_next_alt)
   );
-
-  wire [ACC_W-1:0] acc_next = r2_filter_snoop ? acc_snoop_main :
-                              r2_filter_hit ? acc_hit_main : acc_rsp_main;
-  wire [ACC_W-1:0] acc_next_alt = r2_filter_snoop ? acc_snoop_alt :
-                                  r2_filter_hit ? acc_hit_alt : acc_rsp_alt;
 
   wire [G3_W-1:0] g3_next = {acc_next, ms_state, r2_rest};
   wire [G3_W-1:0] g3_next_alt = {acc_next_alt, ms_state_alt, r2_rest_alt};

@@ -20,7 +20,14 @@ module crs_front_end_ms_diff (
   wire signed [DIFF_W-1:0] diff = $signed({3'b000, square, 4'd0}) - $signed({2'b00, ms});
   // verilator lint_on UNUSEDSIGNAL
 
+  // The two low bits of the update's shift are taken here and the two high bits in the next
+  // stage, which gives the same floor as one shift and keeps the update stage short.
+  wire [1:0] ms_shift_low = fields[MS_W+:2];
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [DIFF_W-1:0] diff_part = diff >>> ms_shift_low;
+  // verilator lint_on UNUSEDSIGNAL
+
   // the difference fits 33 bits, so its sign bit is held once
-  assign next = {diff[HELD_DIFF_W-1:0], fields[MS_W+4+MS_W-1:0]};
+  assign next = {diff_part[HELD_DIFF_W-1:0], fields[MS_W+4+MS_W-1:0]};
 
 endmodule
