@@ -809,6 +809,8 @@ The frame sequence number is counted where a frame start leaves the front end, s
 
 The conditioning and the mean-square update run in three lanes (``g_lane[0]`` to ``g_lane[2]``, each a ``crs_front_end_lane`` with its own ``crs_front_end_mean_square``). Every lane holds all fields of stages 1 to 5 and of the four mean-square stages in kept register copies (``crs_copy_reg``), which are loaded every cycle and never written back, and computes the filter, gain and mean-square results from its own registers, for both versions of a word. The settings-dependent fields of each stage sit in a main and an alternative group of one layout, and the decision selects the chosen group for both wherever a stage is read in the deciding cycle. Each lane takes the decision from its own copy (``u_take``), loaded with the decision's next value as formed from the inputs of ``u_window`` and ``u_pick`` and cleared by reset, so that their vote is not on the path from the lane's output stage through ``fe_sample`` to the trigger's square or on the high-pass loop. The copy equals the decision of the voted words in every cycle, and a flip of it changes one lane for one cycle and is outvoted. The lanes meet only at a bitwise majority vote: at the write of the filter state (address and data), at the write of the mean square (address and data), and at ``fe_channel``, ``fe_sample``, ``fe_clip`` and ``fe_ms``. A flip in one lane therefore changes no value that reaches the state arrays, the trigger or the mean-square snoops, and every later word is exact. The snoops inside a lane use that lane's own stage 3 values, so the high-pass loop has no vote in it. A lane that disagrees is outvoted without a count, because the lanes are reloaded every cycle and no copy needs a write-back. The valid bits of the stages stay in the TMR stage flags, and the valid bits of the mean-square stages are a TMR word (``u_ms_valid``), both shared by the three lanes.
 
+Each lane finds the source of a word's previous filter state one stage before the high-pass step: a write of the same channel then in stage 3, a write picked up on the way since stage 1, or the array's response. The choice is held one-hot in two kept copies (``u_snoop`` for the main version and the previous sample, ``u_snoop_alt`` for the alternative), which pick the operands in front of one high-pass step per version, so that the select is short and lightly loaded where it enters the high-pass loop. The mean-square update shifts the difference in two parts, by the low two bits of MS_SHIFT in stage 2 and by the high two bits in stage 3, which gives the same floor as one shift.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 20 40

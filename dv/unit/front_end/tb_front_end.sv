@@ -811,7 +811,7 @@ module tb_front_end;
 
   // One flipped bit in a register of one lane is outvoted where the lanes meet. The reference
   // checks every later word, so a flip that reached the state arrays would show there.
-  localparam int LANE_REGS = 12;
+  localparam int LANE_REGS = 13;
 
 `define FLIP_LANE(lane, path) \
     begin \
@@ -833,6 +833,7 @@ module tb_front_end;
       8: `FLIP_LANE(lane, u_mean_square.u_m3) \
       9: `FLIP_LANE(lane, u_mean_square.u_m4) \
       10: `FLIP_LANE(lane, u_marks) \
+      11: `FLIP_LANE(lane, u_snoop_alt) \
       default: `FLIP_LANE(lane, u_take) \
     endcase
 
