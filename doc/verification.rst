@@ -410,7 +410,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded), the progress guard's count, clear and drop (bounded, depth 32), all passing (``make formal``). No end-to-end progress bound of the readout and record path is proved
      - proofs pass
    * - Synthesis of ``crs_top`` at the slow corner
-     - not met: 964,271 cells (133,609 registers), setup WNS -1.02 ns and TNS -114.28 ns over more than 200 endpoints by ideal clocks before repair, layout estimate +0.20 ns (``make synth``, commit e4f5ca9, Known issues)
+     - not met: 963,929 cells (133,615 registers), setup WNS -0.77 ns and TNS -24.20 ns over 85 endpoints by ideal clocks before repair, layout estimate +0.04 ns (``make synth``, commit 6beaa8b, Known issues)
      - 64 MHz
    * - Layout unit by unit at 64 MHz, slow and fast corners
      - every unit that ``crs_top`` instantiates, and ``crs_tree_walker``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units). ``crs_top`` as a whole was not laid out
@@ -601,10 +601,10 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
 * ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` run the pinned front end, so every mean square stays at its floor and the end of mean-square freezing at the watchdog close does not show in their records. No commit is pending over their silences, so the event boundary after the close is not tested at the ports.
 * The shadow-write rule of the interface specification (Events) is tested only with a GAIN write, frames of 16 words and one frame in the group (``top_gain_shadow_write``). No test writes FILTER or MS_MIN in that window or restarts a channel's state in the group, the front end's unit testbench never drives ``shadow_write`` and holds ``settings_lag`` at 0, and the reference model cannot follow a group in which a trigger or a changed hit decision falls, which it reports as an undecided hit.
-* The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``make synth UNIT=crs_front_end`` gives a worst setup slack of +0.45 ns by ideal clocks, on a lane's high-pass stage 3 from its snoop flag (``u_snoop``), and ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of the window's decision.
+* The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``make synth UNIT=crs_front_end`` gives a worst setup slack of +2.04 ns by ideal clocks, on a lane's mean-square stage 2, with the lanes' high-pass stage 3 at +2.36 ns (commit 6beaa8b), and ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of the window's decision.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
-* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit e4f5ca9): -1.02 ns of worst setup slack and -114.28 ns of TNS over more than 200 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.20 ns (964,271 cells, 133,609 registers). The worst endpoints are the front end lanes' high-pass stage 3 from each lane's snoop flag (``u_front_end.g_lane[*].u_lane.u_s3``, -1.02, -0.87 and -0.67 ns), the write-back word of ring 5's scrubber from the readout's channel (-0.98 ns), the lanes' mean-square stage 3 (-0.78 ns), the payload planner's burst parity (-0.75 ns) and the capture ring 4 scrubber's own write-back word (-0.49 ns). The conditioning under both settings near a hit-stage boundary doubled the high-pass arithmetic of each lane. Its first run gave -3.30 ns on that path (commit 0ff0467), and forming the high-pass step for each source of the previous state, with the snoop and hit flags picking after the adders, gave -2.30 ns (commit a06d300) and then -1.02 ns with two later small changes elsewhere, so whole-design runs of nearly the same RTL differ by more than 1 ns. ``make synth UNIT=crs_front_end`` meets the clock alone. Six attempts were made over the rounds, and the miss is listed.
+* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 6beaa8b): -0.77 ns of worst setup slack and -24.20 ns of TNS over 85 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.04 ns (963,929 cells, 133,615 registers). The failing endpoints are in the trigger (47, the worst its hit stage's first P from ``s3_seq_reg``, -0.77 ns), the record writer's descriptor buffer (24, -0.07 ns), the 5/3 engine (5, -0.22 ns), the tree engine (3, -0.14 ns), the 9/7 engine's error count (3, -0.09 ns) and the capture rings' check words (3, -0.04 ns). No front-end endpoint is among the 200 worst, the last of which has +0.11 ns. Whole-design runs of nearly the same RTL differ by more than 1 ns in the units outside the front end.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
 * Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 2.48 ns (TNS -8.18 ns) at ``u_hit.hit_first_end_next`` from the input ``cap_first_seq``, ``crs_capture`` by 1.14 ns (TNS -7.73 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of these four units meet the clock (Layout of units). The other units meet it, with 0.34 ns at the least (``crs_record``).
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
