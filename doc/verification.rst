@@ -622,7 +622,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A stall seed of ``make traffic`` needs enough impacts after STALL_AFTER to fill 16 descriptors and the payload ring on both instances. A check run with 25 impacts per instance (``scripts/shard_run.py --mode traffic --events 25 --seeds "" --stall-seeds 3``) failed because instance 2 had neither TRUNCATED nor DROP_DESC when its last impact had rung out, and a stall seed at the default 100 impacts was not run.
 * Seeds other than 1 of the upset scale scenario were not run on this RTL. On the last build they ran on, seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) of ``+sweep=0 +events=64`` failed for causes not traced.
 
-* Left without a check, each named in the design description: the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results and push marks of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg``). A flip of one of them gives the check's own flagged outcome, holds a request for one cycle, or adds, loses or misaddresses one report or count. The readout's results were voted in one-bit TMR words on a trial tree, where ``make synth UNIT=crs_capture`` fell from -0.64 to -1.28 ns, so they were left plain.
+* Left without a check, each named in the design description: the 9/7 level check's report pulse ``level_fail_reg`` and the schedule's ``slot_level_reg``; and the one-cycle check results and push marks of the readout (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg``). In ``top_control_s1`` a flip of ``late_start_reg`` in event 33 flags the sound record of trigger 32, so the test fails and is listed in ``dv/known_failures.list``. A flip of one of them gives the check's own flagged outcome, holds a request for one cycle, or adds, loses or misaddresses one report or count. The readout's results were voted in one-bit TMR words on a trial tree, where ``make synth UNIT=crs_capture`` fell from -0.64 to -1.28 ns, so they were left plain.
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
