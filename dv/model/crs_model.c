@@ -34,16 +34,6 @@
 #define AGE_START_LIMIT 4031
 #define AGE_RUN_LIMIT 4064
 #define FRAME_WORDS 16
-/* frame starts within this many cycles of a group's first frame start join the group */
-#define GROUP_CYCLES 8
-/* a FILTER, MS_MIN or GAIN write accepted REVERT_FIRST to REVERT_LAST cycles after a stream boundary, and
- * REVERT_GROUP or more after the first frame start of a group that started after it, leaves the frames of that
- * group that start up to REVERT_FRAMES cycles after the boundary at the old front-end settings */
-#define REVERT_FIRST 16
-#define REVERT_LAST 23
-#define REVERT_GROUP 15
-#define REVERT_FRAMES 9
-#define REVERT_WORDS 64
 /* cycles from the trigger decision to the readout start when no earlier event is in the readout or its drain */
 #define START_SLACK 16
 /* cycles after the previous event's slot release by which a queued readout has started */
@@ -149,44 +139,6 @@ struct crs_model {
     config_t active;
     config_t front;
     int front_pending;
-    int64_t apply_cycle;
-    int apply_stream;
-    int64_t busy_cycle;
-    int64_t group_cycle;
-    int group_open;
-
-    /* the words of a group that a shadow write may still return to the old settings, with the
-     * front-end state from before the group */
-    int revert_armed;
-    int64_t revert_boundary;
-    int64_t revert_group;
-    int64_t revert_seq;
-    int64_t revert_events;
-    config_t revert_old;
-    config_t revert_new;
-    int revert_x_prev[CRS_CHANNELS];
-    int32_t revert_acc[CRS_CHANNELS];
-    uint32_t revert_ms[CRS_CHANNELS];
-    uint32_t revert_ms_low[CRS_CHANNELS];
-    uint32_t revert_ms_high[CRS_CHANNELS];
-    uint32_t revert_read_low[CRS_CHANNELS];
-    uint32_t revert_read_high[CRS_CHANNELS];
-    int64_t revert_last_word[CRS_CHANNELS];
-    int16_t revert_last[CRS_CHANNELS];
-    int revert_count;
-    struct {
-        int64_t cycle;
-        int64_t seq;
-        int64_t start;
-        int64_t index;
-        int channel;
-        int x;
-        uint8_t frozen;
-        uint8_t restart;
-        uint8_t counted;
-        uint8_t hit;
-        int span;
-    } revert_word[REVERT_WORDS];
     int generation;
     int commit_pending;
     int64_t commit_cycle;
@@ -645,8 +597,6 @@ static void settle(crs_model_t *m, int64_t cycle)
 {
     config_t next;
 
-    if (!boundary(m))
-        m->busy_cycle = cycle;
     if (!m->commit_pending || cycle <= m->commit_cycle || !boundary(m))
         return;
     m->commit_pending = 0;
@@ -665,11 +615,6 @@ static void settle(crs_model_t *m, int64_t cycle)
     m->active = next;
     m->active_holds_bank = 1;
     m->front_pending = 1;
-    m->revert_armed = 0;
-    m->apply_cycle = cycle;
-    /* the boundary was made in the cycle before, by the stream, so the front end hears of the
-     * apply only at the boundary word's hit stage */
-    m->apply_stream = m->busy_cycle == cycle - 1;
     m->generation = m->generation == 255 ? 1 : m->generation + 1;
     m->apply_hold = 1;
 }
@@ -801,12 +746,9 @@ static uint64_t frame_time(crs_model_t *m, int64_t cycle)
 
 /* frames */
 
-static void revert_arm(crs_model_t *m, int64_t cycle, const config_t *old);
-
 static void start_frame(crs_model_t *m, int64_t cycle)
 {
     int slot = (int)((m->seq + 1) % RECENT_FRAMES);
-    int joiner;
 
     if (m->frame_open)
         close_frame(m);
@@ -825,20 +767,9 @@ static void start_frame(crs_model_t *m, int64_t cycle)
         m->cap_first = m->seq;
         m->cap_alt = m->seq > 0 && m->recent[previous].seq == m->seq - 1 && cycle - m->recent[previous].cycle < 32;
     }
-    /* a frame that joins a group whose first frame started at or after the boundary word keeps
-     * the old front-end settings (interface specification, Events) */
-    joiner = m->group_open && cycle - m->group_cycle <= GROUP_CYCLES;
-    if (!joiner) {
-        m->group_cycle = cycle;
-        m->group_open = 1;
-    }
-    if (m->front_pending && !(joiner && m->apply_stream && m->apply_cycle > m->group_cycle)) {
-        config_t old = m->front;
-
+    if (m->front_pending) {
         m->front = m->active;
         m->front_pending = 0;
-        if (!joiner && m->apply_stream && cycle + REVERT_GROUP <= m->apply_cycle - 1 + REVERT_LAST)
-            revert_arm(m, cycle, &old);
     }
     if (m->apply_hold) {
         m->trigger_from = m->seq + m->active.p - 1;
@@ -989,7 +920,7 @@ static void fe_state_restart(crs_model_t *m, int channel, int x, const config_t 
     m->last_word[channel] = -1;
 }
 
-static int fe_restart(crs_model_t *m, int channel, int x)
+static void fe_restart(crs_model_t *m, int channel, int x)
 {
     int slot = m->fe_ue_spans++ % FE_UE_SPANS;
 
@@ -998,7 +929,6 @@ static int fe_restart(crs_model_t *m, int channel, int x)
     m->fe_ue_span[slot].first = m->seq;
     m->fe_ue_span[slot].last = m->seq + ((int64_t)1 << (m->front.hp_shift + 3));
     m->fe_ue_span[slot].first_event = 0;
-    return slot;
 }
 
 /* one word's conditioning and mean-square update, with the bounds of the mean square it may read */
@@ -1033,149 +963,6 @@ static int condition_word(crs_model_t *m, int64_t index, int channel, int x, int
     return z;
 }
 
-/* shadow writes after a stream boundary (interface specification, Events) */
-
-static void revert_arm(crs_model_t *m, int64_t cycle, const config_t *old)
-{
-    m->revert_armed = 1;
-    m->revert_boundary = m->apply_cycle - 1;
-    m->revert_group = cycle;
-    m->revert_seq = m->seq;
-    m->revert_events = m->event_count;
-    m->revert_old = *old;
-    m->revert_new = m->front;
-    memcpy(m->revert_x_prev, m->x_prev, sizeof m->x_prev);
-    memcpy(m->revert_acc, m->acc, sizeof m->acc);
-    memcpy(m->revert_ms, m->ms, sizeof m->ms);
-    memcpy(m->revert_ms_low, m->ms_low, sizeof m->ms_low);
-    memcpy(m->revert_ms_high, m->ms_high, sizeof m->ms_high);
-    memcpy(m->revert_read_low, m->read_low, sizeof m->read_low);
-    memcpy(m->revert_read_high, m->read_high, sizeof m->read_high);
-    memcpy(m->revert_last_word, m->last_word, sizeof m->last_word);
-    memcpy(m->revert_last, m->last, sizeof m->last);
-    m->revert_count = 0;
-}
-
-static void revert_note(crs_model_t *m, int64_t cycle, int64_t index, int channel, int x, int frozen, int span,
-                        int counted, int is_hit)
-{
-    if (!m->revert_armed)
-        return;
-    if (cycle > m->revert_boundary + REVERT_LAST) {
-        m->revert_armed = 0;
-        return;
-    }
-    if (m->revert_count == REVERT_WORDS) {
-        printf("crs_model: instance %d holds more than %d words after the boundary at cycle %lld; a shadow write "
-               "there cannot be followed\n",
-               m->instance_id, REVERT_WORDS, (long long)m->revert_boundary);
-        m->undecided_hits++;
-        m->revert_armed = 0;
-        return;
-    }
-    m->revert_word[m->revert_count].cycle = cycle;
-    m->revert_word[m->revert_count].seq = m->seq;
-    m->revert_word[m->revert_count].start = m->frame_cycle[m->seq % FRAME_CYCLES];
-    m->revert_word[m->revert_count].index = index;
-    m->revert_word[m->revert_count].channel = channel;
-    m->revert_word[m->revert_count].x = x;
-    m->revert_word[m->revert_count].frozen = (uint8_t)frozen;
-    m->revert_word[m->revert_count].restart = (uint8_t)(span >= 0);
-    m->revert_word[m->revert_count].span = span;
-    m->revert_word[m->revert_count].counted = (uint8_t)counted;
-    m->revert_word[m->revert_count].hit = (uint8_t)is_hit;
-    m->revert_count++;
-}
-
-/* The group's frames that started up to REVERT_FRAMES cycles after the boundary are conditioned again
- * at the old settings, and the words after them again from the state that leaves. */
-static void revert_group(crs_model_t *m)
-{
-    int16_t rows[REVERT_WORDS][CRS_CHANNELS];
-    uint16_t present[REVERT_WORDS];
-    int frames = (int)(m->seq - m->revert_seq) + 1;
-    uint64_t multiple;
-
-    m->revert_armed = 0;
-    if (frames > REVERT_WORDS || m->event_count != m->revert_events) {
-        printf("crs_model: instance %d cannot return the frames after the boundary at cycle %lld to the old "
-               "front-end settings\n",
-               m->instance_id, (long long)m->revert_boundary);
-        m->undecided_hits++;
-        return;
-    }
-    memcpy(m->x_prev, m->revert_x_prev, sizeof m->x_prev);
-    memcpy(m->acc, m->revert_acc, sizeof m->acc);
-    memcpy(m->ms, m->revert_ms, sizeof m->ms);
-    memcpy(m->ms_low, m->revert_ms_low, sizeof m->ms_low);
-    memcpy(m->ms_high, m->revert_ms_high, sizeof m->ms_high);
-    memcpy(m->read_low, m->revert_read_low, sizeof m->read_low);
-    memcpy(m->read_high, m->revert_read_high, sizeof m->read_high);
-    memcpy(m->last_word, m->revert_last_word, sizeof m->last_word);
-    memset(present, 0, sizeof present);
-
-    for (int i = 0; i < m->revert_count; i++) {
-        int channel = m->revert_word[i].channel;
-        int frame = (int)(m->revert_word[i].seq - m->revert_seq);
-        const config_t *set =
-            m->revert_word[i].start <= m->revert_boundary + REVERT_FRAMES ? &m->revert_old : &m->revert_new;
-        int slot = (int)(m->revert_word[i].index % WORD_LOG);
-        uint32_t ms;
-        uint32_t low;
-        uint32_t high;
-        uint64_t square;
-        int z;
-
-        if (m->revert_word[i].restart) {
-            int span = m->revert_word[i].span;
-            fe_state_restart(m, channel, m->revert_word[i].x, set);
-            m->fe_ue_span[span].last = m->fe_ue_span[span].first + ((int64_t)1 << (set->hp_shift + 3));
-        }
-        z = condition_word(m, m->revert_word[i].index, channel, m->revert_word[i].x, m->revert_word[i].frozen, set,
-                           &ms, &low, &high);
-        multiple = (uint64_t)(m->active.thresh[channel] * m->active.thresh[channel]);
-        square = (uint64_t)((int64_t)z * z) << 12;
-        if (m->revert_word[i].counted && (square > multiple * ms) != m->revert_word[i].hit) {
-            printf("crs_model: instance %d word at cycle %lld changes its hit at the old front-end settings\n",
-                   m->instance_id, (long long)m->revert_word[i].cycle);
-            m->undecided_hits++;
-        }
-        if (m->word_log[slot].cycle == m->revert_word[i].cycle && m->word_log[slot].channel == channel) {
-            m->word_log[slot].z = z;
-            m->word_log[slot].ms = ms;
-        }
-        rows[frame][channel] = (int16_t)z;
-        present[frame] |= (uint16_t)(1u << channel);
-    }
-
-    /* closed frames are written again, with their fills */
-    memcpy(m->last, m->revert_last, sizeof m->last);
-    for (int frame = 0; frame < frames - 1; frame++) {
-        int16_t *row = m->history[(m->revert_seq + frame) % HISTORY];
-
-        for (int c = 0; c < CRS_CHANNELS; c++)
-            row[c] = (present[frame] >> c) & 1 ? rows[frame][c] : m->last[c];
-        memcpy(m->last, row, sizeof m->last);
-    }
-    for (int c = 0; c < CRS_CHANNELS; c++)
-        if ((present[frames - 1] >> c) & 1)
-            m->current[c] = rows[frames - 1][c];
-}
-
-static void revert_write(crs_model_t *m, int64_t cycle, uint32_t offset)
-{
-    int front_register = offset == 0x4C || offset == 0x50 || (offset >= 0x60 && offset <= 0x7C);
-
-    if (!m->revert_armed || !front_register)
-        return;
-    if (cycle > m->revert_boundary + REVERT_LAST) {
-        m->revert_armed = 0;
-        return;
-    }
-    if (cycle >= m->revert_boundary + REVERT_FIRST && cycle - m->revert_group >= REVERT_GROUP)
-        revert_group(m);
-}
-
 static void sample(crs_model_t *m, int64_t cycle, int channel, int x)
 {
     int z;
@@ -1186,12 +973,11 @@ static void sample(crs_model_t *m, int64_t cycle, int channel, int x)
     int frozen = (m->candidate_open && ((m->candidate_mask >> channel) & 1)) || any_capturing(m);
     uint32_t low;
     uint32_t high;
-    int span = -1;
     int64_t index = m->words;
 
     /* the word that reads an uncorrectable state restarts its channel */
     if (m->fe_ue_pending[channel])
-        span = fe_restart(m, channel, x);
+        fe_restart(m, channel, x);
     z = condition_word(m, index, channel, x, frozen, &m->front, &ms, &low, &high);
     square = (uint64_t)((int64_t)z * z) << 12;
     is_hit = square > multiple * ms;
@@ -1211,7 +997,6 @@ static void sample(crs_model_t *m, int64_t cycle, int channel, int x)
 
     m->current[channel] = (int16_t)z;
     m->present |= (uint16_t)(1u << channel);
-    revert_note(m, cycle, index, channel, x, frozen, span, triggering_allowed(m), is_hit);
     if (is_hit && m->cap_alt && m->seq == m->cap_first - 1 && (m->ctrl & 1) && !m->apply_hold &&
         m->seq >= m->trigger_from)
         m->undecided_hits++;
@@ -1238,13 +1023,6 @@ static void reset_state(crs_model_t *m)
     decode_config(&m->shadow, &m->active);
     m->front = m->active;
     m->front_pending = 0;
-    m->apply_cycle = 0;
-    m->apply_stream = 0;
-    m->busy_cycle = INT64_MIN / 2;
-    m->group_cycle = 0;
-    m->group_open = 0;
-    m->revert_armed = 0;
-    m->revert_count = 0;
     m->generation = 0;
     m->commit_pending = 0;
     m->commit_refused = 0;
@@ -1686,7 +1464,6 @@ int crs_model_write_register(crs_model_t *m, int64_t cycle, uint32_t addr, uint3
     predicted = register_write(m, cycle, offset, data, strb, 0);
     if (bresp < 0 ? predicted == 0 : bresp == 0) {
         register_write(m, cycle, offset, data, strb, 1);
-        revert_write(m, cycle, offset);
     }
     return predicted;
 }

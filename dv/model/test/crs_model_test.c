@@ -1356,10 +1356,10 @@ static void test_front_end_apply(void)
     crs_model_destroy(bench.m);
 }
 
-/* A watchdog boundary applies GAIN 2.0 on channel 6, and the next frame starts a cycle after it. A
- * shadow write 16 to 23 cycles after the boundary and 15 or more after that frame's first word
- * leaves that frame at the old gain. */
-static int after_watchdog(int write_at, int64_t *seq)
+/* A watchdog boundary applies GAIN 2.0 on channel 6, and the next frame starts a cycle after it. A write
+ * of GAIN6_7 with the committed value, write_at cycles after the boundary, leaves both frames after it at
+ * the new gain. */
+static int after_watchdog(int write_at, int64_t *seq, int *second)
 {
     event_bench_t bench;
     int64_t boundary;
@@ -1378,14 +1378,17 @@ static int after_watchdog(int write_at, int64_t *seq)
     for (int k = 0; k < 100; k++)
         crs_model_adc_idle(bench.m, bench.cycle++);
     boundary = bench.cycle - 1;
-    for (int c = 0; c < CRS_CHANNELS; c++) {
-        if (bench.cycle == boundary + write_at)
+    for (int k = 0; k < 2 * CRS_CHANNELS; k++) {
+        int c = k % CRS_CHANNELS;
+
+        if (write_at > 0 && bench.cycle == boundary + write_at)
             crs_model_write_register(bench.m, bench.cycle, 0x06C, 0x04000800, 0xF, -1);
         crs_model_adc_word(bench.m, bench.cycle++, c, c == 6 ? 3000 : 0);
     }
-    *seq = crs_model_frames(bench.m);
+    *seq = crs_model_frames(bench.m) - 1;
     bench_frames(&bench, 2, 0, 0);
     value = crs_model_frame_sample(bench.m, *seq, 6, &error);
+    *second = crs_model_frame_sample(bench.m, *seq + 1, 6, &error);
     crs_model_destroy(bench.m);
     return value;
 }
@@ -1394,20 +1397,77 @@ static void test_front_end_shadow_write(void)
 {
     int x_prev = 0;
     int32_t acc = 0;
-    int old_gain = crs_condition(3000, &x_prev, &acc, 10, 1024);
-    int new_gain;
+    int first_gain;
+    int second_gain;
     int64_t seq;
     int value;
+    int second;
 
-    x_prev = 0;
-    acc = 0;
-    new_gain = crs_condition(3000, &x_prev, &acc, 10, 2048);
-    value = after_watchdog(0, &seq);
-    expect(value == new_gain, "no write: frame %lld sample %d, expected %d", (long long)seq, value, new_gain);
-    value = after_watchdog(15, &seq);
-    expect(value == new_gain, "write 15 cycles after the boundary: %d, expected %d", value, new_gain);
-    value = after_watchdog(16, &seq);
-    expect(value == old_gain, "write 16 cycles after the boundary: %d, expected %d", value, old_gain);
+    first_gain = crs_condition(3000, &x_prev, &acc, 10, 2048);
+    second_gain = crs_condition(3000, &x_prev, &acc, 10, 2048);
+    for (int write_at = 0; write_at <= 30; write_at++) {
+        value = after_watchdog(write_at, &seq, &second);
+        expect(value == first_gain && second == second_gain,
+               "write %d cycles after the boundary: frames %lld and %lld at %d and %d, expected %d and %d", write_at,
+               (long long)seq, (long long)seq + 1, value, second, first_gain, second_gain);
+    }
+}
+
+/* A retrigger candidate opened on channel open_channel, with GAIN 2.0 on channels 6 and 7 committed under
+ * it, qualifies at channel q of a frame cut to words words. The next frame, whose first word comes right
+ * after, carries 3000 on channel 6 (7 when q is 6) and is conditioned at the new gain. */
+static int after_qualification(int open_channel, int q, int words)
+{
+    event_bench_t bench;
+    int channel = q == 6 ? 7 : 6;
+    int64_t seq;
+    int error;
+    int value;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x044, 300);
+    bench_write(&bench, 0x048, (100u << 16) | 2);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 300, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 199, 0, 0);
+    bench_frames(&bench, 1, (uint16_t)(1u << open_channel), 3000);
+    bench_write(&bench, 0x06C, 0x08000800);
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 20, 0, 0);
+    expect(crs_model_generation(bench.m) == 1, "q %d, %d words: commit applied under the open candidate", q, words);
+    for (int c = 0; c < words; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, c == q ? 3000 : 0);
+    seq = crs_model_frames(bench.m) + 1;
+    bench_frames(&bench, 1, (uint16_t)(1u << channel), 3000);
+    expect(crs_model_generation(bench.m) == 2, "q %d, %d words: commit not applied at the qualifying word", q,
+           words);
+    bench_frames(&bench, 2, 0, 0);
+    value = crs_model_frame_sample(bench.m, seq, channel, &error);
+    crs_model_destroy(bench.m);
+    return value;
+}
+
+static void test_front_end_qualification(void)
+{
+    int x_prev = 0;
+    int32_t acc = 0;
+    int new_gain = crs_condition(3000, &x_prev, &acc, 10, 2048);
+    int value;
+
+    for (int q = 0; q < CRS_CHANNELS; q++) {
+        value = after_qualification(q == 0 ? 15 : 0, q, CRS_CHANNELS);
+        expect(value == new_gain, "q %d: frame after the boundary at %d, expected %d", q, value, new_gain);
+    }
+    for (int words = 1; words < CRS_CHANNELS; words++) {
+        int q = words < 2 ? 0 : words - 2;
+
+        value = after_qualification(15, q, words);
+        expect(value == new_gain, "frame of %d words, q %d: frame after the boundary at %d, expected %d", words, q,
+               value, new_gain);
+    }
 }
 
 static void test_bank_generation0(void)
@@ -2046,6 +2106,7 @@ int main(void)
         {"trigger_allowed", test_trigger_allowed},
         {"front_end_apply", test_front_end_apply},
         {"front_end_shadow_write", test_front_end_shadow_write},
+        {"front_end_qualification", test_front_end_qualification},
         {"bank_generation0", test_bank_generation0},
         {"bank_write_checks", test_bank_write_checks},
         {"drop_desc_stops_capture", test_drop_desc_stops_capture},
