@@ -133,7 +133,7 @@ Events
 
 Candidate and trigger. The first hit while triggering is allowed opens a candidate at the frame of that hit (its first-hit frame, time ``t0``). Every channel that hits in the first COINC_WINDOW frames of the candidate (frames ``t0`` to ``t0 + COINC_WINDOW - 1``) joins its hit mask. The candidate qualifies in the cycle its mask reaches COINC_COUNT channels, and a qualified candidate is a trigger. A candidate that has not qualified after COINC_WINDOW frames is cancelled when frame ``t0 + COINC_WINDOW`` starts, and counted as expired. Only one candidate is open at a time.
 
-Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame counted after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Frames are counted where their first word arrives at the ADC port. The first frame counted after an apply is the first one whose first word arrives after the cycle in which the COMMIT write was accepted and that starts after the event boundary the commit waited for (with no boundary awaited, the first condition alone). A boundary made by a frame start (a candidate that expires, a capture that ends) is placed at that frame's first word, so the next frame is the first counted. Clearing TRIG_EN cancels an open candidate (not counted as expired). A CTRL write changes TRIG_EN for the words that reach the ADC port from 22 cycles before the write is accepted on, and the word 23 cycles before may take either value. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply, that is from the first frame counted after it, with two exceptions after a boundary made by a word of the stream (a qualification, an expired candidate, an ended capture or the watchdog). For these, frames are grouped by the cycles in which their first words arrive at the ADC port: a frame whose first word arrives more than 8 cycles after that of the latest group's first frame opens a new group, and any other frame joins the latest group. A frame that joins a group whose first frame started at or before the boundary (the word, or the watchdog firing, that made it) keeps the old front-end settings. When a write to FILTER, MS_MIN or a GAIN register is accepted 16 to 23 cycles after the boundary that applies a COMMIT, and at least 15 cycles after the first word of a group that started after the boundary, the frames of that group whose first words arrive up to 9 cycles after the boundary keep the old front-end settings.
+Triggering is allowed when CTRL.TRIG_EN is 1, from the first frame that is written to the capture rings after the init sweep (the first frame whose first word arrives at the ADC port 2,048 or more cycles after reset ends, or the frame before it when that one's first word arrived fewer than 32 cycles earlier, so the order is free inside that window), and only from the P-th frame counted after a configuration is applied (after reset, from the frame with sequence number P - 1, the first frame after reset being number 0). Hits in earlier frames are ignored. Frames are counted where their first word arrives at the ADC port. The first frame counted after an apply is the first one whose first word arrives after the cycle in which the COMMIT write was accepted and that starts after the event boundary the commit waited for (with no boundary awaited, the first condition alone). A boundary made by a frame start (a candidate that expires, a capture that ends) is placed at that frame's first word, so the next frame is the first counted. Clearing TRIG_EN cancels an open candidate (not counted as expired). A CTRL write changes TRIG_EN for the words that reach the ADC port from 22 cycles before the write is accepted on, and the word 23 cycles before may take either value. New front-end settings (FILTER, MS_MIN, GAIN) take effect from the first frame that starts after the apply, that is from the first frame counted after it.
 
 Hold-off. A trigger with first-hit frame ``t0`` holds off frames ``t0`` to ``t0 + HOLDOFF - 1``, with the HOLDOFF in force at the trigger, so a later apply does not change a hold-off that is running. A candidate whose first hit falls inside the hold-off of the latest trigger is a retrigger candidate. When it qualifies it is counted as a retrigger, the event whose hold-off it fell in gets the RETRIGGER flag if that event's descriptor write has not started (either outcome when the retrigger is decided in the cycle of its first descriptor address handshake or the next), and it gets no slot or record of its own. Hold-off applies to dropped triggers too.
 
