@@ -47,6 +47,8 @@ The ``top_*`` tests run ``crs_top`` with an ADC model, an AXI4-Lite driver, an A
 
 Applies of new settings are driven by three tests. ``top_apply_ringing`` keeps an impact ringing when triggering is allowed again, at the P-th frame after each of eight applies whose COMMIT writes meet the frame at different words. ``top_apply_trig_en`` makes eight applies that wait for the boundary made by clearing TRIG_EN at eight words of the frame, under a candidate that one channel holds open, with ringing at the P-th frame after each apply and the gains of the other fifteen channels switched from 0. It checks that the model holds the commit until TRIG_EN is cleared, and clears it four frames after the COMMIT write. ``top_apply_gain`` makes eight applies of new GAIN, FILTER and MS_MIN values with no boundary to wait for while an impact rings through the switch, so that the first frames of each record run under both settings.
 
+The apply at a boundary made by a qualifying word is driven by five tests on the pinned front end with a 1,500-LSB sine on every channel. In each round a trigger is followed by a retrigger candidate 200 frames later while no slot captures, every GAIN register is switched between 1.0 and 1.25 and COMMIT is written from 11 frames after the candidate opens, and the candidate qualifies 50 frames after it opens, in frame n. A probe trigger at frame n + 128, the first frame at which triggering is allowed again when frame n + 1 is the first counted, has its window from frame n, so its payload and features show frame n + 1 under either gain. ``top_fe_qualify_last`` qualifies at the last word of frame n, and ``top_fe_qualify_sweep`` at every word. ``top_fe_same_write`` writes GAIN0_1 with the value just committed, aimed at 13 to 26 cycles after a qualifying word at channels 13 and 14 and at 22 cycles for channels 8 to 12, and takes the write wherever its handshake lands. ``top_fe_cut_frame`` cuts frame n to 1 to 15 words by lost words and qualifies at its last word but one (its only word for one word). ``top_fe_changed_write`` writes a third gain to channel 0 between the COMMIT and the boundary, which must stay in the shadow set. Each round requires the probe record exact against the model, payload and feature words included.
+
 ``top_wd_snapshot_pad`` qualifies a trigger at the last word of a frame and holds ``s_adc_valid`` low from the next cycle, so that the watchdog closes the frame before any word completes the trigger's threshold snapshot. Words come again 2, 3, 10, 24 and 47 cycles after the WATCHDOG-th silent cycle, one event each, starting the next frame with tag 0. ``top_wd_snapshot_pad_mid`` qualifies at channel 9 with the rest of the frame lost, and ``top_wd_snapshot_pad_both`` has the other slot capturing from a trigger 50 frames earlier. Each checks that the model repeats the closed frame in every later window frame, the WATCHDOG flag and count, every record against the model, and the first trigger after the hold-off.
 
 ``top_staging_*`` flip the staging registers with check bits of the capture, the 5/3 and 9/7 engines, the band energies, the coder and the record writer under back-to-back events with payload backpressure: one data bit, one check bit, or two bits of one entry while a register holds an event's data, and one bit while it holds none. A record whose payload start, end or length was flipped twice must be flagged and still carry the exact start and length, with its payload read there and its rebuilt window exact. The coder packer is also flipped between events. After one flipped bit the record must match the model bit for bit, and after two the record must be flagged WINDOW_UE and unclassified with class 15. Every test requires CE and UE to grow by exactly the flips of each kind, and an error log entry with the group's memory identifier, UE bit and word address for every counted flip and for nothing else. ``top_staging_count_*`` wait for each event's record before the next event, so that CE, UE and the log are compared event by event, and a flip where no data is live must leave them unchanged. ``top_staging_s13`` and ``top_staging_count_s7`` flip one bit of one payload length copy, or the same bit of two copies, in the cycle that encodes them, which must leave the record unchanged and count one CE with the start and length address, and a copy between events, which must count nothing. They also hold one copy of the descriptor room flipped from 40 frames before an impact to 120 frames after it, across the capture's start decision, which must leave every record, TRIGGERS, RECORDS and DROPS unchanged and count TMR_FIX once per flipped cycle. ``top_staging_multi_*`` flip two entries at once: two of one group (two packer lanes of one ring word, packer lanes of two channels, two readout buffer channels, two groups of the coder, level-1 5/3, 9/7 or band energy flags, two payload skid entries, two features of one descriptor word, two tree scores checked at one buffer write, the payload start and length), one entry in each of two groups, and a single and a double flip in two entries of one group. A check that covers both entries counts once, in UE when either is uncorrectable. Checks of one group that find errors in the same cycle must all be counted, with one log entry and ERRLOG_STATUS.OVERFLOW set, and checks in different cycles must each be counted and logged. OVERFLOW stays set, so each test has at most one such flip, its last, and the ``+counts`` runs (``top_staging_multi_s11`` to ``s20``) compare OVERFLOW after every event. ``top_generated`` also rebuilds every window from its payload and checks the log2 ratios of the record against the float64 9/7. ``top_energy_lengths`` plays generated events at W of 256, 1,184 and 2,048, on eight channels with the other eight held at code 0 and without noise, and clipped at the rails. ``top_energy_lengths_noise`` plays weak impacts and noise bursts over 3-LSB noise at the same lengths. Both fail on a record that the model compares without its class or any feature entry, and compare entries 56 to 62 of every record with the float64 9/7 by direct convolution of the model's window (``dv/gen/crs_energy_check.py``) against the 1/64 limit. ``top_energy_upset`` flips a 9/7 context word and an accumulator word right after a write to it, because a word flipped between its read and its rewrite is overwritten before any read finds it. ``top_dual_stall`` stops the software consumers of both instances at the onset of the second impact (``+stall=1``) until, in both instances, the descriptor ring holds only records not yet consumed and TRUNCATED and DROP_DESC have grown since the stop, and then lets them resume. It runs with 4 descriptors and a payload ring of 4 pages, and fails when the rings are not full by the time the last impact has rung out, so that every record after the stall is checked and the drain finds no hang.
@@ -600,7 +602,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
 * ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` run the pinned front end, so every mean square stays at its floor and the end of mean-square freezing at the watchdog close does not show in their records. No commit is pending over their silences, so the event boundary after the close is not tested at the ports.
-* The shadow-write rule of the interface specification (Events) is tested only with a GAIN write, frames of 16 words and one frame in the group (``top_gain_shadow_write``). No test writes FILTER or MS_MIN in that window or restarts a channel's state in the group, the front end's unit testbench never drives ``shadow_write`` and holds ``settings_lag`` at 0, and the reference model cannot follow a group in which a trigger or a changed hit decision falls, which it reports as an undecided hit.
+* The apply at a boundary made by a qualifying word is tested at the ports with GAIN changes only, with frames of 16 words or one cut frame, and one write of the shadow set per round (``top_fe_*``). No port test changes FILTER or MS_MIN at such a boundary. The boundaries made by an expired candidate, an ended capture and the watchdog are not among these tests.
 * The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``make synth UNIT=crs_front_end`` gives a worst setup slack of +0.45 ns by ideal clocks, on a lane's high-pass stage 3 from its snoop flag (``u_snoop``), and ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of the window's decision.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 

@@ -688,13 +688,12 @@
       index = crs_model_expected_count(u0.model) - 1;
       seen = ports_feature(2 * i + 1, 0);
       expected = ports_model_feature(index, 0);
-      // frame n + 1 is at GAIN 1.25 in both rounds, by the apply in the first and by the old settings in the
-      // second, where 1.0 would give a peak near 1,600
+      // frame n + 1 is at the applied gain, which gives a peak near 2,000 at 1.25 and near 1,600 at 1.0
       $display("gain_shadow_write: GAIN write %0d cycles after the qualifying word: peak of channel 0 %0d, model %0d",
                offsets[i], seen, expected);
-      check(seen == expected && expected > 1800,
-            $sformatf("gain_shadow_write: GAIN write %0d cycles after the qualifying word: peak of channel 0 %0d, expected %0d above 1800",
-                      offsets[i], seen, expected));
+      check(seen == expected && (gains[i] == 1280 ? expected > 1800 : expected < 1800),
+            $sformatf("gain_shadow_write: GAIN write %0d cycles after the qualifying word, GAIN %0d: peak of channel 0 %0d, expected %0d",
+                      offsets[i], gains[i], seen, expected));
     end
     finish();
     expect_counter(CNT_RECORDS, "gain_shadow_write: RECORDS", 4);
@@ -1479,6 +1478,178 @@
     ports_wd_case("wd_snapshot_pad_both", 14, 15, 1);
   endtask
 
+  // 8: front-end settings after a boundary made by a qualifying word (interface specification, Events)
+
+  int ports_fe_records = 0;
+  int ports_fe_gain = 1024;
+
+  // the probe record's feature words against the model's where it cares; its payload and rebuilt window are
+  // compared with every record
+  function automatic void ports_fe_probe(string label);
+    int index = crs_model_expected_count(u0.model) - 1;
+    longint desc[32];
+    longint care[32];
+    int outcome;
+    int differ = 0;
+    int first = -1;
+    logic [63:0] seen;
+    check(crs_model_get_expected(u0.model, index, desc, care, outcome) == 1,
+          $sformatf("%s: no model record for the probe", label));
+    for (int k = 10; k < 26; k++) begin
+      seen = ports_desc_word(ports_fe_records - 1, k);
+      if (((seen ^ desc[k]) & care[k]) != 0) begin
+        differ++;
+        if (first < 0) first = k;
+      end
+    end
+    check(differ == 0,
+          $sformatf("%s: %0d probe feature words differ from the model, first word %0d: seen %016h, expected %016h",
+                    label, differ, first, first < 0 ? 64'h0 : ports_desc_word(ports_fe_records - 1, first),
+                    first < 0 ? 64'h0 : desc[first]));
+  endfunction
+
+  task automatic ports_fe_bring_up();
+    ports_bring_up(256, 128, 300, 2, 100);
+    ports_sine(1500.0, 32.0);
+    u0.wait_frames(64);
+    ports_fe_records = 0;
+  endtask
+
+  // A trigger at t0, a retrigger candidate opened on open_channel at t0 + 200 while no slot captures, every GAIN
+  // written to the other of 1.0 and 1.25 and committed, and the candidate qualifying at channel q of frame
+  // n = t0 + 250, cut to `words` words by lost words. The probe trigger at n + 128 has its window from frame n.
+  // Returns n; the caller waits for the records.
+  task automatic ports_fe_round(string label, int open_channel, int q, int words, output longint unsigned n);
+    longint unsigned t0 = u0.u_adc.frame + 20;
+    ports_fe_gain = ports_fe_gain == 1024 ? 1280 : 1024;
+    ports_pulse(t0, 0, 6000.0);
+    ports_pulse(t0, 1, 6000.0);
+    ports_pulse(t0 + 200, open_channel, 6000.0);
+    n = t0 + 250;
+    for (int c = words; c < 16; c++) u0.u_adc.inject(n, c, u0.u_adc.LOSE, 0);
+    ports_pulse(n, q, 6000.0);
+    ports_pulse(n + 128, 4, 6000.0);
+    ports_pulse(n + 128, 5, 6000.0);
+    ports_pulse(n + 129, 4, 6000.0);
+    ports_pulse(n + 129, 5, 6000.0);
+    while (u0.u_adc.frame < t0 + 211) @(posedge clk);
+    for (int c = 0; c < 16; c++) u0.set_gain(c, ports_fe_gain);
+    u0.queue_write(REG_COMMIT, 1);
+    u0.flush();
+    u0.read_check(REG_COMMIT, "COMMIT under an open retrigger candidate");
+    check(u0.u_adc.frame + 4 < n, $sformatf("%s: stimulus: the writes ended at frame %0d, too near frame n %0d",
+                                            label, u0.u_adc.frame, n));
+  endtask
+
+  task automatic ports_fe_end_round(string label);
+    ports_fe_records += 2;
+    wait_records(ports_fe_records, 40000);
+    u0.wait_frames(300);
+    ports_fe_probe(label);
+  endtask
+
+  // the cycle of the qualifying word, channel q at trigger level in frame n
+  task automatic ports_fe_qualifying(int q, output longint unsigned cycle);
+    do @(posedge clk);
+    while (!(u0.s_adc_valid && int'(u0.s_adc_channel) == q && $signed(u0.s_adc_data) > 14'sd4000));
+    @(negedge clk);
+    cycle = ports_adc_cycle;
+  endtask
+
+  task automatic ports_fe_finish(string name);
+    finish();
+    expect_counter(CNT_RECORDS, {name, ": RECORDS"}, ports_fe_records);
+  endtask
+
+  // a) qualification at the frame's last word, so frame n + 1 starts one cycle after the boundary word
+  task automatic test_fe_qualify_last();
+    longint unsigned n;
+    ports_fe_bring_up();
+    for (int i = 0; i < 4; i++) begin
+      string label = $sformatf("fe_qualify_last: round %0d, GAIN %0d", i, ports_fe_gain == 1024 ? 1280 : 1024);
+      ports_fe_round(label, 0, 15, 16, n);
+      ports_fe_end_round(label);
+    end
+    ports_fe_finish("fe_qualify_last");
+  endtask
+
+  // a) every qualifying channel; the candidate is opened on channel 15 for q 0
+  task automatic test_fe_qualify_sweep();
+    longint unsigned n;
+    ports_fe_bring_up();
+    for (int q = 0; q < 16; q++) begin
+      string label = $sformatf("fe_qualify_sweep: q %0d, GAIN %0d", q, ports_fe_gain == 1024 ? 1280 : 1024);
+      ports_fe_round(label, q == 0 ? 15 : 0, q, 16, n);
+      ports_fe_end_round(label);
+    end
+    ports_fe_finish("fe_qualify_sweep");
+  endtask
+
+  // b) after the COMMIT, a write of GAIN0_1 with the value just committed, aimed at 13 to 26 cycles after the
+  // qualifying word; the write is taken wherever its handshake lands
+  task automatic ports_fe_same_write(string name, int q, int offset);
+    longint unsigned n;
+    longint unsigned cycle;
+    longint unsigned target;
+    logic [1:0] response;
+    string label = $sformatf("%s: q %0d, write aimed %0d cycles after, GAIN %0d", name, q, offset,
+                             ports_fe_gain == 1024 ? 1280 : 1024);
+    ports_fe_round(label, 0, q, 16, n);
+    while (u0.u_adc.frame < n) @(posedge clk);
+    ports_fe_qualifying(q, cycle);
+    target = cycle + longint'(offset);
+    while (u0.cycle + ports_write_latency < target) @(negedge clk);
+    u0.u_axil.write_strobe(REG_GAIN, u0.gain_words[0], 4'hF, response);
+    check(response == RESP_OKAY, $sformatf("%s: GAIN0_1 write response %0d", label, response));
+    $display("%s: GAIN0_1 write accepted %0d cycles after the qualifying word", label,
+             longint'(ports_accept_cycle()) - longint'(cycle));
+    ports_fe_end_round(label);
+  endtask
+
+  task automatic test_fe_same_write();
+    ports_fe_bring_up();
+    ports_measure_write();
+    for (int offset = 13; offset <= 26; offset++) ports_fe_same_write("fe_same_write", 14, offset);
+    for (int offset = 13; offset <= 26; offset++) ports_fe_same_write("fe_same_write", 13, offset);
+    for (int q = 8; q <= 12; q++) ports_fe_same_write("fe_same_write", q, 22);
+    ports_fe_finish("fe_same_write");
+  endtask
+
+  // c) frame n cut to m words, the candidate (opened on channel 15) qualifying at its word m - 2, or at its only
+  // word for m 1, so frame n + 1 starts one or two cycles after the boundary word
+  task automatic test_fe_cut_frame();
+    longint unsigned n;
+    ports_fe_bring_up();
+    for (int m = 1; m < 16; m++) begin
+      int q = m < 2 ? 0 : m - 2;
+      string label = $sformatf("fe_cut_frame: frame n of %0d words, q %0d, GAIN %0d", m, q,
+                               ports_fe_gain == 1024 ? 1280 : 1024);
+      ports_fe_round(label, 15, q, m, n);
+      ports_fe_end_round(label);
+    end
+    ports_fe_finish("fe_cut_frame");
+  endtask
+
+  // a GAIN0_1 write of 1.5 on channel 0 between the COMMIT and the boundary changes only the shadow set, so
+  // frame n + 1 takes the committed gain
+  task automatic test_fe_changed_write();
+    int qs[4] = '{15, 8, 14, 1};
+    longint unsigned n;
+    logic [1:0] response;
+    ports_fe_bring_up();
+    foreach (qs[i]) begin
+      string label = $sformatf("fe_changed_write: q %0d, GAIN %0d", qs[i], ports_fe_gain == 1024 ? 1280 : 1024);
+      ports_fe_round(label, 0, qs[i], 16, n);
+      while (u0.u_adc.frame < n - 2) @(posedge clk);
+      u0.u_axil.write_strobe(REG_GAIN, {u0.gain_words[0][31:12], 12'd1536}, 4'hF, response);
+      check(response == RESP_OKAY && u0.u_adc.frame < n,
+            $sformatf("%s: stimulus: GAIN0_1 write response %0d at frame %0d, expected before frame %0d", label,
+                      response, u0.u_adc.frame, n));
+      ports_fe_end_round(label);
+    end
+    ports_fe_finish("fe_changed_write");
+  endtask
+
   `define CRS_PORT_TESTS \
     `CRS_TEST(queued_age_stall) \
     `CRS_TEST(early_end_next_exact) \
@@ -1501,11 +1672,17 @@
     `CRS_TEST(frame_err_watchdog) \
     `CRS_TEST(wd_snapshot_pad) \
     `CRS_TEST(wd_snapshot_pad_mid) \
-    `CRS_TEST(wd_snapshot_pad_both)
+    `CRS_TEST(wd_snapshot_pad_both) \
+    `CRS_TEST(fe_qualify_last) \
+    `CRS_TEST(fe_qualify_sweep) \
+    `CRS_TEST(fe_same_write) \
+    `CRS_TEST(fe_cut_frame) \
+    `CRS_TEST(fe_changed_write)
 
   `define CRS_PORT_NAMES {"queued_age_stall early_end_next_exact one_word_frames frame_err_late_window ", \
                           "snapshot_second_trigger clear_same_cycle gain_hit_boundary queued_age_drain ", \
                           "queued_age_coder queued_age_bursts late_window_alone one_word_inside ", \
                           "frame_err_window_edges clear_before_cause counters_clear_trigger one_word_next_exact ", \
                           "frame_err_queued frame_err_watchdog wd_snapshot_pad wd_snapshot_pad_mid ", \
-                          "wd_snapshot_pad_both gain_shadow_write"}
+                          "wd_snapshot_pad_both gain_shadow_write fe_qualify_last fe_qualify_sweep fe_same_write fe_cut_frame ", \
+                          "fe_changed_write"}
