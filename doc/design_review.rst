@@ -562,8 +562,8 @@ These cases come from top-level tests that drive only the block's ports. The rec
    * - 76
      - A retrigger that qualifies at channel 8 makes the boundary of a pending commit that changes GAIN. The next frame's first word comes 8 cycles after the qualifying word and is conditioned at the old gain, so the first trigger after the hold-off has a wrong payload and features.
      - medium
-     - The register file passes the shadow FILTER, MS_MIN and GAIN to the front end and the trigger its lag counter. Frames that start in the 9 cycles before the apply can reach the front end carry a second version of every settings-dependent field under the shadow set, the filter state array holds both accumulators until the decision, and the registered apply takes one version in every word in flight. The capture's packer takes the stream five cycles late, so that the up to four words that left before the decision are stored with the version it picked. A frame that joins a group of frame starts opened at or before the boundary word, and the frames of a group whose shadow settings were written after the group opened, keep the old settings, which the interface specification states (Events) and the reference model follows.
-     - ``top_gain_hit_boundary`` and ``front_end_boundary`` (with frames of three to six words for the grouping rule), both fail on the RTL before the mend and pass. The shadow-write rule is checked in the reference model by its self-test ``front_end_shadow_write`` and at the ports by ``top_gain_shadow_write`` (a GAIN write 22 and 23 cycles after the qualifying word), which passes
+     - The register file passes the shadow FILTER, MS_MIN and GAIN to the front end and the trigger its lag counter. Frames that start in the 9 cycles before the apply can reach the front end carry a second version of every settings-dependent field under the shadow set, the filter state array holds both accumulators until the decision, and the registered apply takes one version in every word in flight. The capture's packer takes the stream five cycles late, so that the up to four words that left before the decision are stored with the version it picked. The interface specification (Events) requires the applied settings from the first frame counted after the apply, at every word position and frame length and whatever is written to the shadow set after the COMMIT, and the reference model follows it.
+     - ``top_gain_hit_boundary`` and ``front_end_boundary`` (with frames of three to six words for the grouping rule), both fail on the RTL before the mend and pass. The reference model's self-tests ``front_end_shadow_write`` and ``front_end_qualification`` check the rule at a watchdog boundary and at a qualification. ``top_fe_qualify_last``, ``top_fe_qualify_sweep``, ``top_fe_same_write``, ``top_fe_cut_frame``, ``top_fe_changed_write`` and ``top_gain_shadow_write`` fail on the RTL of commit 1655a67 (verification plan, known issues)
    * - 77
      - A flip of the front end's frame sequence number (``seq_reg``), frame tracking or watchdog registers moves every later frame's ring word or frame count with valid check bits, and the capture forms its own parity from the incoming sequence number.
      - high
