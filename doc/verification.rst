@@ -602,7 +602,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
 * ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` run the pinned front end, so every mean square stays at its floor and the end of mean-square freezing at the watchdog close does not show in their records. No commit is pending over their silences, so the event boundary after the close is not tested at the ports.
-* On the RTL of commit 1655a67, frame n + 1 after a boundary made by a qualifying word is conditioned at the old gain when the word is at channel 15 (``top_fe_qualify_last``, ``top_fe_qualify_sweep``, ``top_fe_changed_write``), when frame n is cut to 1 to 8 words (``top_fe_cut_frame``), and after a GAIN write of the committed value accepted 17 to 24 cycles after a qualification at channels 10 to 14 or 23 cycles after one at channel 8 (``top_fe_same_write``, ``top_gain_shadow_write``). These tests are listed as known failures.
+* On the RTL of commit 1655a67, frame n + 1 after a boundary made by a qualifying word is conditioned at the old gain when the word is at channel 15 (``top_fe_qualify_last``, ``top_fe_qualify_sweep``, ``top_fe_changed_write``), when frame n is cut to 1 to 8 words (``top_fe_cut_frame``), and in rounds whose GAIN write of the committed value is accepted 17 to 24 cycles after a qualification at channels 10 to 14, or 23 cycles after one at channel 8 (``top_fe_same_write``, ``top_gain_shadow_write``). In ``top_fe_same_write`` 16 of its 33 rounds fail, every one in that range. These tests are listed as known failures.
 * The apply at a boundary made by a qualifying word is tested at the ports with GAIN changes only, with frames of 16 words or one cut frame, and one write of the shadow set per round (``top_fe_*``). No port test changes FILTER or MS_MIN at such a boundary. The boundaries made by an expired candidate, an ended capture and the watchdog are not among these tests.
 * The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``make synth UNIT=crs_front_end`` gives a worst setup slack of +0.45 ns by ideal clocks, on a lane's high-pass stage 3 from its snoop flag (``u_snoop``), and ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of the window's decision.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
