@@ -652,6 +652,7 @@ module tb_top;
   `include "tb_top_frames.svh"
   `include "tb_top_energy.svh"
   `include "tb_top_ports.svh"
+  `include "tb_top_boundary.svh"
 
   // test selection; each test runs in its own process to keep the generated code apart
 
@@ -693,6 +694,7 @@ module tb_top;
   `CRS_FRAME_TESTS
   `CRS_ENERGY_TESTS
   `CRS_PORT_TESTS
+  `CRS_BOUNDARY_TESTS
 `ifndef CRS_GATE
   `CRS_UPSET_TESTS
   `CRS_STAGING_TESTS
@@ -710,7 +712,8 @@ module tb_top;
                              "retrigger_full clip_all commit_traffic apply_ringing apply_trig_en apply_gain tag_errors adc_gaps ",
                              "adc_stop desc_full ",
                              "pay_full axi_errors reset_traffic bank_rules time_load stream ", `CRS_FRAME_NAMES, " ",
-                             `CRS_ENERGY_NAMES, " ", `CRS_PORT_NAMES, " ", HOOK_TESTS};
+                             `CRS_ENERGY_NAMES, " ", `CRS_PORT_NAMES, " ", `CRS_BOUNDARY_NAMES, " ",
+                             HOOK_TESTS};
 
   function automatic bit known_test(string name);
     string padded = {" ", TESTS, " "};
