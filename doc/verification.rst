@@ -49,6 +49,8 @@ Applies of new settings are driven by three tests. ``top_apply_ringing`` keeps a
 
 ``top_wd_snapshot_pad`` qualifies a trigger at the last word of a frame and holds ``s_adc_valid`` low from the next cycle, so that the watchdog closes the frame before any word completes the trigger's threshold snapshot. Words come again 2, 3, 10, 24 and 47 cycles after the WATCHDOG-th silent cycle, one event each, starting the next frame with tag 0. ``top_wd_snapshot_pad_mid`` qualifies at channel 9 with the rest of the frame lost, and ``top_wd_snapshot_pad_both`` has the other slot capturing from a trigger 50 frames earlier. Each checks that the model repeats the closed frame in every later window frame, the WATCHDOG flag and count, every record against the model, and the first trigger after the hold-off.
 
+``top_wd_commit_boundary``, ``top_expire_commit_gain`` and ``top_capture_end_commit_gain`` write every GAIN register to 1.25 and write COMMIT while a boundary made by the stream is awaited, with the pinned front end, a 1,500-LSB sine on every channel, W = 256, P = 128 and HOLDOFF 40. Frame X holds the boundary. Coincidences of two channels at frames X + 127 and X + 128 must give exactly one trigger, at X + 128, both in the model and in TRIGGERS, STATUS must show the commit pending before frame X and applied after it, and every record is compared with the model. The block is reset before every round, so a round that fails does not carry into the next. In ``top_wd_commit_boundary`` a trigger (COINC 2 in 2 frames) qualifies at the last word of frame X and ``s_adc_valid`` is low from the next cycle. The writes come 40 cycles after the qualifying word while the slot captures, and words come again 28 to 51 cycles after the WATCHDOG-th silent cycle (``top_wd_commit_boundary_late``: 52 to 75, 92, 100 and 130), one round each. ``top_wd_commit_word`` qualifies the trigger at channels 1, 4, 8, 12 and 14 with the rest of frame X lost, and cuts frame X + 1 to 3, 5 or 8 words or starts it at the tag-2 word. ``top_expire_commit_gain`` opens a candidate by one hit 8 frames before frame X (COINC 2 in 8 frames) and writes COMMIT two frames after the hit. ``top_capture_end_commit_gain`` triggers 128 frames before frame X, so the capture ends as frame X starts, and writes COMMIT 20 frames after the trigger. Both run frame X at full length, cut to 3 to 8 words and started at the tag-1 or tag-3 word, and frame X - 1 cut to 5 words and frame X + 1 to 4 words.
+
 ``top_staging_*`` flip the staging registers with check bits of the capture, the 5/3 and 9/7 engines, the band energies, the coder and the record writer under back-to-back events with payload backpressure: one data bit, one check bit, or two bits of one entry while a register holds an event's data, and one bit while it holds none. A record whose payload start, end or length was flipped twice must be flagged and still carry the exact start and length, with its payload read there and its rebuilt window exact. The coder packer is also flipped between events. After one flipped bit the record must match the model bit for bit, and after two the record must be flagged WINDOW_UE and unclassified with class 15. Every test requires CE and UE to grow by exactly the flips of each kind, and an error log entry with the group's memory identifier, UE bit and word address for every counted flip and for nothing else. ``top_staging_count_*`` wait for each event's record before the next event, so that CE, UE and the log are compared event by event, and a flip where no data is live must leave them unchanged. ``top_staging_s13`` and ``top_staging_count_s7`` flip one bit of one payload length copy, or the same bit of two copies, in the cycle that encodes them, which must leave the record unchanged and count one CE with the start and length address, and a copy between events, which must count nothing. They also hold one copy of the descriptor room flipped from 40 frames before an impact to 120 frames after it, across the capture's start decision, which must leave every record, TRIGGERS, RECORDS and DROPS unchanged and count TMR_FIX once per flipped cycle. ``top_staging_multi_*`` flip two entries at once: two of one group (two packer lanes of one ring word, packer lanes of two channels, two readout buffer channels, two groups of the coder, level-1 5/3, 9/7 or band energy flags, two payload skid entries, two features of one descriptor word, two tree scores checked at one buffer write, the payload start and length), one entry in each of two groups, and a single and a double flip in two entries of one group. A check that covers both entries counts once, in UE when either is uncorrectable. Checks of one group that find errors in the same cycle must all be counted, with one log entry and ERRLOG_STATUS.OVERFLOW set, and checks in different cycles must each be counted and logged. OVERFLOW stays set, so each test has at most one such flip, its last, and the ``+counts`` runs (``top_staging_multi_s11`` to ``s20``) compare OVERFLOW after every event. ``top_generated`` also rebuilds every window from its payload and checks the log2 ratios of the record against the float64 9/7. ``top_energy_lengths`` plays generated events at W of 256, 1,184 and 2,048, on eight channels with the other eight held at code 0 and without noise, and clipped at the rails. ``top_energy_lengths_noise`` plays weak impacts and noise bursts over 3-LSB noise at the same lengths. Both fail on a record that the model compares without its class or any feature entry, and compare entries 56 to 62 of every record with the float64 9/7 by direct convolution of the model's window (``dv/gen/crs_energy_check.py``) against the 1/64 limit. ``top_energy_upset`` flips a 9/7 context word and an accumulator word right after a write to it, because a word flipped between its read and its rewrite is overwritten before any read finds it. ``top_dual_stall`` stops the software consumers of both instances at the onset of the second impact (``+stall=1``) until, in both instances, the descriptor ring holds only records not yet consumed and TRUNCATED and DROP_DESC have grown since the stop, and then lets them resume. It runs with 4 descriptors and a payload ring of 4 pages, and fails when the rings are not full by the time the last impact has rung out, so that every record after the stall is checked and the drain finds no hang.
 
 ``top_queue_upset_s1`` to ``top_queue_upset_s6`` flip the event-data queues, one memory each: the 5/3 output queue, the 9/7 queues, the two payload FIFO halves and the descriptor buffers of slot 0 and slot 1. Events come in pairs 420 frames apart under payload backpressure, and 300 frames apart for the slot 1 buffer, so that the second event of a pair may trigger while the first still holds slot 0. The testbench watches the write and read ports of the memory's wrappers and flips a word at the negedge after its write, one bit in an event from the third on and two bits in an event at least two later. A transform, coder or FIFO word is taken while its event is read out past frame 160, so that it holds that event's data, and a descriptor buffer word from the feature words 10 to 25 after the event's readout, owned by the event that the capture last started in that slot. The descriptor buffers' writes are watched on every cycle, and the test requires at least three readouts in the buffer's slot. The flipped word must be read by its user before it is rewritten, which the design description states for the FIFOs and for the 9/7 queues (a push never overwrites a value not yet consumed). A flip that fails this fails a check and is made again on another word, up to four times. The test fails when its single or its double flip was never made and read, and its bounds on CE, UE, flagged records and log entries count only the flips made. The double flip's record must be flagged WINDOW_UE and unclassified with class 15, and every other record must match the model bit for bit. The interface specification lets the scrubber read a flipped word before or after its user, so the counts are bounded, not exact. CE must be 1 or 2, because a scrub read and a user read before the write-back both count. UE must be the user reads seen at the port plus between ``T / ((DEPTH + 3) x SCRUB_INTERVAL)`` and ``T / ((DEPTH - 3) x SCRUB_INTERVAL) + 1`` scrub reads, ``T`` being the cycles from the flip until the word is rewritten (three saved credits can bring two scrub reads of one word closer by three intervals). Every log entry must name the memory and a flipped word's address with the UE bit of its flip, and without overflow the entries must add up to CE and UE. The specification does not say whether an uncorrectable word that the scrubber finds after its event stopped using it, and that is rewritten unread, flags a record, so a double flip that is rewritten unread may add one flagged record, and the test reports it as a failed check.
