@@ -159,11 +159,12 @@
       end
     endcase
 
-    // applied at the boundary
-    while (u0.u_adc.frame < x + 2) @(negedge clk);
+    // STATUS is read eight frames after the boundary, because an apply made by a frame start lands up to 26 cycles
+    // after that frame's first word
+    while (u0.u_adc.frame < x + 8) @(negedge clk);
     u0.read_ok(REG_STATUS, status);
     check(!status[1] && status[15:8] == 8'(generation + 1),
-          $sformatf("%s: STATUS %08h after frame X, expected COMMIT_PENDING clear and GENERATION %0d", label, status,
+          $sformatf("%s: STATUS %08h at frame X + 8, expected COMMIT_PENDING clear and GENERATION %0d", label, status,
                     generation + 1));
 
     // the model's answer: nothing from frame X + 127, a trigger at X + 128
