@@ -601,7 +601,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A flip of one of the stage read flags of the 5/3 engine, the 9/7 engine or the coder (``s1_read_reg``, ``s2_read_reg``, ``s1_fetch_reg``, ``s1_context_reg`` and their stage 2 copies) ends the event flagged by the stage parity, where a flip of the memory wrappers' read-stage copies that they replace in the datapath is corrected. Runs that flip only four of these flags for 20 events each passed. No assertion compares the flags with the wrappers' response bits.
 * ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
-* ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` run the pinned front end, so every mean square stays at its floor and the end of mean-square freezing at the watchdog close does not show in their records. No commit is pending over their silences, so the event boundary after the close is not tested at the ports.
+* ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` run the pinned front end, so every mean square stays at its floor and the end of mean-square freezing at the watchdog close does not show in their records.
 * The shadow-write rule of the interface specification (Events) is tested only with a GAIN write, frames of 16 words and one frame in the group (``top_gain_shadow_write``). No test writes FILTER or MS_MIN in that window or restarts a channel's state in the group, the front end's unit testbench never drives ``shadow_write`` and holds ``settings_lag`` at 0, and the reference model cannot follow a group in which a trigger or a changed hit decision falls, which it reports as an undecided hit.
 * The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``make synth UNIT=crs_front_end`` gives a worst setup slack of +0.45 ns by ideal clocks, on a lane's high-pass stage 3 from its snoop flag (``u_snoop``), and ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of the window's decision.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
@@ -646,7 +646,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The coder's end guard acts 255 cycles after the schedule's last slot, or after the coder has become busy outside an event. It relies on the readout waiting for ``rice_idle`` before the next event, so that stray bits are dropped before the next event's first code. The record writer's own wait for an event's end was not examined.
 * When the readout ends an event before a channel's first sample, the feature unit sends that channel's state word as the previous event left it, so the vector of the ended event, which is flagged WINDOW_UE and unclassified, carries the previous event's peak, arrival and clip values for that channel. No later event is affected. This was found by reading the RTL, and no test checks the feature words of an early-ended event.
 * The reference model takes the TRIG_EN of a CTRL write from the cycle in which the write is accepted, while the interface specification (Events) gives it for the words that reach the ADC port from 22 cycles before that cycle. A hit of a word in those cycles can therefore open or qualify a candidate in the model and not in the DUT, or the reverse. ``top_apply_trig_en`` keeps hits away from its CTRL writes.
-* After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the short-frame rounds of ``front_end_boundary`` (boundary at the first word of frames of 3 to 6 words) pass, but no top-level test drives a candidate expiry or an ended capture at such a frame. After a watchdog that leaves a threshold snapshot to fill, frame starts that reach the hit stage before the fill ends are not counted, so the hold-off then ends late by those frames. The second was found by reading, and no test drives it.
+* After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the short-frame rounds of ``front_end_boundary`` (boundary at the first word of frames of 3 to 6 words) pass. At the ports a candidate that expires, or a capture that ends, at a frame of 3 to 8 words leaves the next frame at the old gain (``top_expire_commit_gain``, ``top_capture_end_commit_gain``, listed in ``dv/known_failures.list``). After a watchdog that leaves a threshold snapshot to fill, the event boundary waits for the fill, so a commit pending over the silence is applied late and frame starts that reach the hit stage before the fill ends are not counted. With words again 28 to 75 cycles after the WATCHDOG-th silent cycle the coincidence at the P-th frame after the silence is no trigger, and at 92 cycles or more it is (``top_wd_commit_boundary``, ``_late`` and ``top_wd_commit_word``, listed in ``dv/known_failures.list``).
 * No test puts ringing at the P-th frame after an apply made by a DROP_DESC, whose span of 25 cycles from the drop was set by reading the RTL and the model.
 * Three or more flipped bits in one entry of a staging register can be miscorrected, as in the memories. The staging tests flip at most two bits of one entry, and at most two entries at once. ``top_staging_multi_*`` flip two entries of the packer, the readout buffer, the coder, level-1 5/3, 9/7 and band energy flags, the payload skid buffer, the feature word assembly, the tree scores and the payload start and length, but no pair in the last samples, the staging word, the descriptor skid buffer or the class, flags and margin of the tree result, and the 5/3 flag pairs stay inside level 1 because the design description does not say whether a slot checks the flags of other levels. A payload skid pair is taken as live when the earlier entry's word leaves on the AXI W channel after the flips, which holds because the skid buffer is a queue. ``record_respair`` flips both fields of one held tree result write in the record writer's unit test.
 * A flip in a staging register that is overwritten before its check, for example a packer lane after its word was written, is neither corrected nor counted, and cannot reach a record. Some upsets count more than once by the counting rules of the design description: a packer lane in error at both ring writes of a watchdog close, a last sample in error at every ring write that holds a fill copied from it, and an uncorrectable readout sample at every padded frame that repeats it.
