@@ -115,7 +115,9 @@ module crs_dwt97_queues #(
         // verilator lint_on UNUSEDSIGNAL
         wire [WORD_ADDR_W-1:0] err_word;
         // a slot field flipped past the last slot is dropped here, its check aborts the event next
-        wire write_in_range = queue_wr_addr[WORD_ADDR_W-1:0] < queue_slots(level_gen) * CHANNELS;
+        localparam integer WORDS = queue_slots(level_gen) * CHANNELS;
+        localparam [WORD_ADDR_W:0] WORD_END = WORDS[WORD_ADDR_W:0];
+        wire write_in_range = {1'b0, queue_wr_addr[WORD_ADDR_W-1:0]} < WORD_END;
 
         crs_ram_secded #(
             .DATA_W (VAL_W),
