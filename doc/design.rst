@@ -571,7 +571,7 @@ The trigger's registers are listed below with their protection. Names are below 
      - Held from the take to the slot's free (Trigger)
    * - ``g_state`` (``trig_valid``, ``trig_slot``, ``latest_valid_reg``, ``latest_slot_reg``, ``time_late_reg``, ``older_reg``, ``fill_busy_reg``, ``wd_fill_reg``, ``fill_held_reg``, ``capture_seen_reg``, ``load_reg``, ``count_trigger_reg``, ``count_drop_reg``, ``count_retrigger_reg``, ``count_expired_reg``, ``check_fail_reg``)
      - TMR, one bit to a word
-     - The announcement, the slot load, the count pulses, the check result and the bits that live from one trigger to the next. A flipped ``fill_busy_reg`` would stop the watchdog fill of a snapshot for good and keep its slot held, a flipped ``fill_held_reg`` would let a word under other settings into a snapshot or keep one from it, a flipped announcement would queue a slot twice or never, a flipped load would write a new trigger's record fields into a held slot, a flipped count of TRIGGERS would shift the event number of every later event, and a flipped check result would cancel a candidate and hold triggers off for P frames
+     - The announcement, the slot load, the count pulses, the check result and the bits that live from one trigger to the next. A flipped ``fill_busy_reg`` would stop the watchdog fill of a snapshot for good and keep its slot held, a flipped ``fill_held_reg`` would give one word the fill's settings or its own, a flipped announcement would queue a slot twice or never, a flipped load would write a new trigger's record fields into a held slot, a flipped count of TRIGGERS would shift the event number of every later event, and a flipped check result would cancel a candidate and hold triggers off for P frames
    * - ``u_hit.g_stage`` (valid, fill, frame start, frame error, watchdog and UE bits of stages 1 to 3 and of the hit stage outputs ``hit_valid``, ``hit_fill``, ``hit_frame_start``, ``hit_frame_error``, ``hit_wd``, ``hit_ue``)
      - TMR, one bit to a word
      - They sequence the word stream, and a flip would add or lose a word, a frame start, a frame error or a watchdog close, which ends captures and counts frames for every slot and for the count after an apply
@@ -929,7 +929,7 @@ Each slot is a ``crs_trigger_slot`` and holds all of its state in ``crs_tmr_word
 
 Frame errors and front-end UEs of frames before the take are kept in ``crs_trigger_history``: the frame of the latest frame error, the end of the latest FE_UE span (``2^(HP_SHIFT+3)`` frames after the UE), and two bits of the open candidate (``window_error_reg``, ``window_ue_reg``) that say whether a frame error or an FE_UE span has met the candidate's window so far. Because P is less than W, the window of a first hit holds the hit's own frame, so every earlier error in it lies at or after the window start and the latest error and span decide. The candidate's bits are set from them at its first hit, and then by every frame error or UE whose frame falls in the candidate's window. A candidate that qualifies after its window has ended (COINC_WINDOW above W - P) is therefore flagged exactly, whatever errors follow its window. At the take the errors are found for both possible window starts, the first hit's and the open candidate's, and the slot sets them in its flags in the next cycle.
 
-The threshold snapshot is one flop array of 16 words of 48 bits per slot (``g_snapshot[0].u_snapshot``, ``g_snapshot[1].u_snapshot``). A taken slot waits for the next word of every channel (its pending mask) and writes that word's threshold product into its own array, so two slots that wait for one channel, after two triggers in one frame, both take the same word. The next word of a channel carries the mean square that the channel's latest update before it left, which is the value in force at the trigger. A watchdog close that leaves a snapshot pending starts the fill: every cycle without a word of the stream, one pending channel (the lowest) is sent down the hit stages with MS_MIN as its mean square, one at a time, until no snapshot is pending. THRESH and MS_MIN are copied from the active set in every cycle without a fill (``fill_thresh_reg``, ``fill_ms_min_reg``) and held while it runs, so the fill uses the settings in force at the close. A slot stops capturing at the close, and a snapshot pending for the fill holds no event boundary, so a commit that waited for the capture is applied in the cycle after the close and the frames after the silence are counted after the apply. Words of the stream still complete pending snapshots during the fill until an apply lands in it. From the apply to the end of the fill (``fill_held_reg``) only the fill writes the snapshots, because later words are conditioned and thresholded under the new set. The read port reads the array of ``thr_rd_slot``. A snapshot report is logged with the slot times 16 plus the channel as its address. Reports of the two arrays leave one per cycle, slot 0's first, and a report that cannot leave waits in ``u_report_hold``, one place deep. A report that finds the place taken is counted and pulses ``err_lost``, and the report of a failed control check waits for a cycle without a snapshot report.
+The threshold snapshot is one flop array of 16 words of 48 bits per slot (``g_snapshot[0].u_snapshot``, ``g_snapshot[1].u_snapshot``). A taken slot waits for the next word of every channel (its pending mask) and writes that word's threshold product into its own array, so two slots that wait for one channel, after two triggers in one frame, both take the same word. The next word of a channel carries the mean square that the channel's latest update before it left, which is the value in force at the trigger. A watchdog close that leaves a snapshot pending starts the fill: every cycle without a word of the stream, one pending channel (the lowest) is sent down the hit stages with MS_MIN as its mean square, one at a time, until no snapshot is pending. THRESH and MS_MIN are copied from the active set in every cycle without a fill (``fill_thresh_reg``, ``fill_ms_min_reg``) and held while it runs, so the fill uses the settings in force at the close. A slot stops capturing at the close, and a snapshot pending for the fill holds no event boundary, so a commit that waited for the capture is applied in the cycle after the close and the frames after the silence are counted after the apply. Words of the stream still complete pending snapshots during the fill until an apply lands in it. From the apply to the end of the fill (``fill_held_reg``) a word of the stream is sent down the hit stages with the held THRESH and MS_MIN in place of its own, because it is conditioned under the new set, so it writes the fill's product into its channel's pending snapshot and the fill ends even when the stream leaves it no idle cycle. Such a word makes no hit, which costs nothing because triggering waits P frames after the apply. The read port reads the array of ``thr_rd_slot``. A snapshot report is logged with the slot times 16 plus the channel as its address. Reports of the two arrays leave one per cycle, slot 0's first, and a report that cannot leave waits in ``u_report_hold``, one place deep. A report that finds the place taken is counted and pulses ``err_lost``, and the report of a failed control check waits for a cycle without a snapshot report.
 
 Capture buffer
 --------------

@@ -114,6 +114,7 @@ module crs_trigger (
   // settings of the watchdog fill, held from the close
   reg [CHANNELS*8-1:0] fill_thresh_reg;
   reg [`CRS_MS_W-1:0] fill_ms_min_reg;
+  wire fill_held_reg;
 
   // hit test
   wire              hit_valid;
@@ -154,6 +155,7 @@ module crs_trigger (
       .cfg_thresh(cfg_thresh),
       .fill_thresh(fill_thresh_reg),
       .fill_valid(fill_valid),
+      .fill_held(fill_held_reg),
       .fill_channel(fill_channel),
       .fill_ms(fill_ms_min_reg),
       .cap_first_seq(cap_first_seq),
@@ -216,7 +218,6 @@ module crs_trigger (
   wire older_reg;
   wire fill_busy_reg;
   wire wd_fill_reg;
-  wire fill_held_reg;
   wire capture_seen_reg;
   wire [1:0] load_reg;
   wire check_fail_reg;
@@ -397,7 +398,7 @@ module crs_trigger (
   wire [1:0] event_step = {count_trigger_reg, !count_trigger_reg};
 
   // threshold snapshot fill, every slot that waits for the channel takes the word
-  wire fill_word = (hit_valid && !fill_held_reg) || hit_fill;
+  wire fill_word = hit_valid || hit_fill;
   wire [1:0] snap_write = {fill_word && pending_reg[1][hit_channel],
                            fill_word && pending_reg[0][hit_channel]};
   wire [CHANNELS-1:0] pending_any = pending_reg[0] | pending_reg[1];
@@ -573,7 +574,8 @@ module crs_trigger (
       (wd_fill_reg && pending_any != {CHANNELS{1'b0}});
 
   // An apply while the fill runs sets the words that follow under other settings, so from then on
-  // only the fill completes the snapshots, from the THRESH and MS_MIN held at the close.
+  // a word completes its channel's snapshot with the fill's product, from the THRESH and MS_MIN
+  // held at the close, and the fill needs no idle cycle to finish.
   wire fill_held_next = wd_fill_next && (fill_held_reg || (cfg_apply && wd_fill_reg));
 
   always @(posedge clk) begin

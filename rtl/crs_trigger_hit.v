@@ -16,6 +16,7 @@ module crs_trigger_hit (
     input      [`CRS_CHANNELS*8-1:0] cfg_thresh,
     input      [`CRS_CHANNELS*8-1:0] fill_thresh,
     input                            fill_valid,
+    input                            fill_held,
     input      [                3:0] fill_channel,
     input      [      `CRS_MS_W-1:0] fill_ms,
     input      [     `CRS_SEQ_W-1:0] cap_first_seq,
@@ -53,8 +54,11 @@ module crs_trigger_hit (
   // injected fill words use the idle cycles of the stream only
   wire take_fill = fill_valid && !fe_valid;
   wire [3:0] channel = fe_valid ? fe_channel : fill_channel;
-  wire [`CRS_MS_W-1:0] ms = fe_valid ? fe_ms : fill_ms;
-  wire [7:0] multiple = fe_valid ? cfg_thresh[fe_channel*8+:8] : fill_thresh[fill_channel*8+:8];
+  // After an apply during a fill a word's product is formed from the fill's settings, so that it
+  // completes its channel's snapshot as the fill would, and the word makes no hit.
+  wire word_own = fe_valid && !fill_held;
+  wire [`CRS_MS_W-1:0] ms = word_own ? fe_ms : fill_ms;
+  wire [7:0] multiple = word_own ? cfg_thresh[fe_channel*8+:8] : fill_thresh[channel*8+:8];
   wire signed [SAMPLE_W-1:0] z = fe_sample;
   wire [SQUARE_W-1:0] square = z * z;
   wire [HALF_W-1:0] multiple_square = multiple * multiple;
@@ -63,13 +67,13 @@ module crs_trigger_hit (
 
   // The valid and flag bits of every stage are voted, one bit to a word, because they sequence
   // the stream: a flip would add or lose a word, a frame start or a watchdog close.
-  localparam FLAGS_W = 6;
+  localparam FLAGS_W = 7;
   localparam STAGES = 4;
 
   wire [      FLAGS_W-1:0] stage_flags[0:STAGES];
   wire [STAGES*FLAGS_W-1:0] flags_fix;
 
-  assign stage_flags[0] = {fe_valid && fe_ue_valid, wd_fire, frame_error, fe_valid && fe_frame_start,
+  assign stage_flags[0] = {fe_valid && fill_held, fe_valid && fe_ue_valid, wd_fire, frame_error, fe_valid && fe_frame_start,
                            take_fill, fe_valid};
 
   genvar stage;
@@ -94,7 +98,10 @@ module crs_trigger_hit (
 
   assign fix = |flags_fix;
 
-  assign {hit_ue, hit_wd, hit_frame_error, hit_frame_start, hit_fill, hit_valid} = stage_flags[STAGES];
+  wire hit_held;
+
+  assign {hit_held, hit_ue, hit_wd, hit_frame_error, hit_frame_start, hit_fill, hit_valid} =
+      stage_flags[STAGES];
 
   // The stages run in three lanes of kept copies, loaded every cycle and never written back, and
   // each lane computes its products and its window bits from its own registers. The lanes meet only
@@ -227,8 +234,13 @@ module crs_trigger_hit (
   wire [THR_W-1:0] thr_voted = (lane_thr[0] & lane_thr[1]) | (lane_thr[0] & lane_thr[2]) |
       (lane_thr[1] & lane_thr[2]);
 
-  assign {hit_channel, hit_over, hit_seq, hit_first_ws, hit_first_p, hit_first_clamped, hit_first_capture,
+  wire hit_over_voted;
+
+  assign {hit_channel, hit_over_voted, hit_seq, hit_first_ws, hit_first_p, hit_first_clamped, hit_first_capture,
           hit_first_end, hit_first_capture_next, hit_first_end_next} = out_voted;
+
+  // a word thresholded with the fill's settings is no hit
+  assign hit_over = hit_over_voted && !hit_held;
 
   // time and threshold for the record
   reg [TIME_W-1:0] s1_time_reg;

@@ -98,9 +98,9 @@ module crs_trigger_checker (
   a_boundary_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     boundary |-> !cand_open_reg && capturing_reg == 2'b00 && (pending_any == 16'h0 || wd_fill_reg));
-  // after an apply in a watchdog fill, no word of the stream writes a snapshot
-  a_fill_held_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_held_reg && hit_valid |-> snap_write == 2'b00);
+  // the hold after an apply lasts only while the watchdog fill runs
+  a_fill_held_in_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_held_reg |-> wd_fill_reg);
 
   // snapshot array
   a_read_latency :

@@ -207,7 +207,7 @@ module tb_trigger;
   int                 older;
   bit                 fill_busy;
   bit                 wd_fill;
-  // after an apply in a watchdog fill only the fill completes the snapshots, from the close's settings
+  // after an apply in a watchdog fill the words complete the snapshots with the fill's product
   bit                 fill_held;
   bit          [127:0] fill_thresh;
   longint             fill_ms_min;
@@ -423,7 +423,7 @@ module tb_trigger;
     // snapshot fill
     // every slot that waits for the channel takes the word
     for (int s = 0; s < 2; s++)
-      if ((e.word && !fill_held || e.fill) && slots[s].pending[e.channel] && !slot_free[s] && take != s) begin
+      if ((e.word || e.fill) && slots[s].pending[e.channel] && !slot_free[s] && take != s) begin
         slots[s].thr[e.channel] = e.thr;
         slots[s].pending[e.channel] = 0;
       end
@@ -747,6 +747,11 @@ module tb_trigger;
       e.channel = channel;
       e.over = valid && ((longint'(z) * z) <<< 12) > longint'(tmul(channel)) * ms;
       e.thr = longint'(tmul(channel)) * ms;
+      // after an apply in a fill a word carries the fill's product and makes no hit
+      if (valid && fill_held) begin
+        e.over = 0;
+        e.thr = longint'(fill_thresh[channel*8+:8]) * fill_thresh[channel*8+:8] * fill_ms_min;
+      end
       e.frame_start = valid && start;
       e.frame_error = (valid && start || wd) && present != 16'hFFFF;
       e.seq = seq_drive;
