@@ -608,7 +608,7 @@ The trigger's registers are listed below with their protection. Names are below 
    * - ``new_time_reg``, ``new_p_reg``, ``new_mask_reg``, ``new_event_reg``, ``new_step_reg``, ``new_lowconf_reg``, ``new_bank_id_reg``, ``new_classes_reg``, ``new_trees_reg``
      - None
      - Event data of the trigger being taken, each value held one cycle (data registers, below)
-   * - ``u_hit.g_lane[*].u_s1.word_reg``, ``u_hit.g_lane[*].u_s2.word_reg``, ``u_hit.g_lane[*].u_s3.word_reg`` (channel, square, threshold factors and product, sequence number of stages 1 to 3 in each lane), ``u_hit.g_lane[*].u_out.word_reg`` (channel, hit bit, sequence number, first window start, P, clamp, capture and end bits of the hit stage in each lane)
+   * - ``u_hit.g_lane[*].u_s1.word_reg``, ``u_hit.g_lane[*].u_s2.word_reg``, ``u_hit.g_lane[*].u_s3.word_reg`` (channel, square, threshold factors and product, sequence number of stages 1 to 3 in each lane, and in stage 3 the first captured frame and the word's age against it), ``u_hit.g_lane[*].u_out.word_reg`` (channel, hit bit, sequence number, first window start, P, clamp, capture and end bits of the hit stage in each lane)
      - Three lanes, compared by a bitwise majority vote at the hit stage outputs
      - They decide whether a word hits, which channel and frame it counts for, and the window of a first hit. A flip would add, lose or move a trigger and the hold-off after it. A flip in one lane is outvoted and not counted
    * - ``u_hit.s1_time_reg``, ``s2_time_reg``, ``s3_time_reg``, ``hit_time``, ``hit_thr``
@@ -923,7 +923,7 @@ Trigger
    * - ``cnt_trigger``, ``cnt_drop_slot``, ``cnt_retrigger``, ``cnt_cand_expired``
      - Count pulses
 
-The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. Its stages run in three lanes (``u_hit.g_lane[0]`` to ``g_lane[2]``). Every lane holds the channel, square, threshold factors and product, and sequence number of stages 1 to 3, and the channel, hit bit, sequence number and first-hit window fields of the hit stage, in kept register copies (``crs_copy_reg``) that are loaded every cycle and never written back. Each lane computes its products, its compare and its window fields from its own registers, and the lanes meet only at a bitwise majority of the hit stage outputs and of the stage 3 product written to the snapshot. A flip in one lane is therefore outvoted and not counted, and the next word is exact. The frame time of stages 1 to 3 and of the hit stage, and the registered snapshot product ``hit_thr``, reach only the record of the trigger that takes them, so they are single. The count pulses come one cycle after the decision, and the event number adds a count still in flight. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The P frames after an apply are counted in ``crs_trigger_holdoff`` as their starts reach the hit stage, 25 cycles after the ADC port. A frame whose first word was at the port by the cycle in which the COMMIT write was accepted, or by the cycle of the event that made the boundary, is not counted. Its start reaches the hit stage up to 24 cycles after ``cfg_commit`` (the register file's pulse in the cycle after the COMMIT write is accepted), up to 23 cycles after a CTRL write that clears TRIG_EN cancels the open candidate (two cycles after the write is accepted), and up to 25 cycles after ``slot_free`` stops a capturing slot (a DROP_DESC). A lag counter keeps the latest end of these spans, and at the apply the frame starts up to that end are set to be skipped. A boundary made at the hit stage (an expired candidate, an ended capture, a qualification that takes no slot, the watchdog) comes from a word that was at the port 25 cycles earlier, so a frame start in the apply cycle itself is counted when no span is open. ``settings_hold`` is high for the same span less the 9 cycles from the end of the front end's input line to the hit stage. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. ``freeze_mask`` is for the word in the hit stage, four cycles after ``fe_valid``, whose mean square the front end writes in that same cycle. It shows the candidate and the slots after every earlier word, and a frame start that ends a capture or expires the candidate already clears their part of it. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
+The hit test multiplies ``T*T`` (16 bits) by ``ms`` (32 bits) in two stages and compares with ``z*z << 12``. Its stages run in three lanes (``u_hit.g_lane[0]`` to ``g_lane[2]``). Every lane holds the channel, square, threshold factors and product, and sequence number of stages 1 to 3, and the channel, hit bit, sequence number and first-hit window fields of the hit stage, in kept register copies (``crs_copy_reg``) that are loaded every cycle and never written back. Each lane computes its products, its compare and its window fields from its own registers (stage 3 takes the first captured frame and the word's age against it a stage early, for timing), and the lanes meet only at a bitwise majority of the hit stage outputs and of the stage 3 product written to the snapshot. A flip in one lane is therefore outvoted and not counted, and the next word is exact. The frame time of stages 1 to 3 and of the hit stage, and the registered snapshot product ``hit_thr``, reach only the record of the trigger that takes them, so they are single. The count pulses come one cycle after the decision, and the event number adds a count still in flight. Hold-off, coincidence window and P are counted in frames of ``fe_seq``, never in time, so a time load does not disturb them. The P frames after an apply are counted in ``crs_trigger_holdoff`` as their starts reach the hit stage, 25 cycles after the ADC port. A frame whose first word was at the port by the cycle in which the COMMIT write was accepted, or by the cycle of the event that made the boundary, is not counted. Its start reaches the hit stage up to 24 cycles after ``cfg_commit`` (the register file's pulse in the cycle after the COMMIT write is accepted), up to 23 cycles after a CTRL write that clears TRIG_EN cancels the open candidate (two cycles after the write is accepted), and up to 25 cycles after ``slot_free`` stops a capturing slot (a DROP_DESC). A lag counter keeps the latest end of these spans, and at the apply the frame starts up to that end are set to be skipped. A boundary made at the hit stage (an expired candidate, an ended capture, a qualification that takes no slot, the watchdog) comes from a word that was at the port 25 cycles earlier, so a frame start in the apply cycle itself is counted when no span is open. ``settings_hold`` is high for the same span less the 9 cycles from the end of the front end's input line to the hit stage. The slot's window start ``ws`` is a frame sequence number, ``max(t0_seq - P, cap_first_seq)``. A slot is capturing while the current frame is at or before ``ws + W - 1``, and stops capturing on ``wd_fire``. ``freeze_mask`` is for the word in the hit stage, four cycles after ``fe_valid``, whose mean square the front end writes in that same cycle. It shows the candidate and the slots after every earlier word, and a frame start that ends a capture or expires the candidate already clears their part of it. Flags RETRIGGER, WATCHDOG, FRAME_ERR and FE_UE are set in the slot while it is held. TIME_LATE is set on the next trigger after a ``time_late`` pulse. FE_UE is set when the window overlaps the interval from a front-end UE to ``2^(HP_SHIFT+3)`` frames after it. The slot also keeps the bank's ID, class count and tree count taken at the trigger.
 
 Each slot is a ``crs_trigger_slot`` and holds all of its state in ``crs_tmr_word`` instances: the status bits (VALID, CAPTURING, announced, window end, the cycle after the take), the snapshot's pending mask, the flags, the window fields (``ws`` and the moved starts of the age tests, W, GEN, BANK), the record fields (time, P, hit mask, event number, LOWCONF, bank ID, class and tree counts) and the earlier errors found at the take. The status bits, the pending mask and the flags are written every cycle with their next value, the window fields at the take and the record fields a cycle later, so the cycle timing above is unchanged. The vote of a wide word takes about a third of the cycle, and the capture and the flags read ``ws`` through subtractions, so the status bits, the earlier errors and the window fields are voted one bit to a word, and the capture tests the queued event's age in two parts instead of by a full-width subtraction. The pending mask is voted in 4-bit words, the flags in one word and the record fields in 8-bit words. The ``fix`` pulses of both slots and of every other TMR word of the trigger are ORed into ``tmr_fix``, which the register file counts in TMR_FIX.
 

@@ -654,7 +654,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The coder's end guard acts 255 cycles after the schedule's last slot, or after the coder has become busy outside an event. It relies on the readout waiting for ``rice_idle`` before the next event, so that stray bits are dropped before the next event's first code. The record writer's own wait for an event's end was not examined.
 * When the readout ends an event before a channel's first sample, the feature unit sends that channel's state word as the previous event left it, so the vector of the ended event, which is flagged WINDOW_UE and unclassified, carries the previous event's peak, arrival and clip values for that channel. No later event is affected. This was found by reading the RTL, and no test checks the feature words of an early-ended event.
 * The reference model takes the TRIG_EN of a CTRL write from the cycle in which the write is accepted, while the interface specification (Events) gives it for the words that reach the ADC port from 22 cycles before that cycle. A hit of a word in those cycles can therefore open or qualify a candidate in the model and not in the DUT, or the reverse. ``top_apply_trig_en`` keeps hits away from its CTRL writes.
-* After a boundary made by a frame start when tag errors leave the frame that starts there shorter than 11 words, the short-frame rounds of ``front_end_boundary`` (boundary at the first word of frames of 3 to 6 words) pass. At the ports a candidate that expires, or a capture that ends, at a frame of 3 to 8 words leaves the next frame at the old gain (``top_expire_commit_gain``, ``top_capture_end_commit_gain``, listed in ``dv/known_failures.list``). After a watchdog that leaves a threshold snapshot to fill, the event boundary waits for the fill, so a commit pending over the silence is applied late and frame starts that reach the hit stage before the fill ends are not counted. With words again 28 to 75 cycles after the WATCHDOG-th silent cycle the coincidence at the P-th frame after the silence is no trigger, and at 92 cycles or more it is (``top_wd_commit_boundary``, ``_late`` and ``top_wd_commit_word``, listed in ``dv/known_failures.list``).
+* The port tests of boundaries made by an expired candidate, an ended capture and the watchdog (``top_expire_commit_gain``, ``top_capture_end_commit_gain``, ``top_wd_commit_*``) change GAIN only. FILTER and MS_MIN changes at such boundaries run only in the front end's unit tests.
 * No test puts ringing at the P-th frame after an apply made by a DROP_DESC, whose span of 25 cycles from the drop was set by reading the RTL and the model.
 * Three or more flipped bits in one entry of a staging register can be miscorrected, as in the memories. The staging tests flip at most two bits of one entry, and at most two entries at once. ``top_staging_multi_*`` flip two entries of the packer, the readout buffer, the coder, level-1 5/3, 9/7 and band energy flags, the payload skid buffer, the feature word assembly, the tree scores and the payload start and length, but no pair in the last samples, the staging word, the descriptor skid buffer or the class, flags and margin of the tree result, and the 5/3 flag pairs stay inside level 1 because the design description does not say whether a slot checks the flags of other levels. A payload skid pair is taken as live when the earlier entry's word leaves on the AXI W channel after the flips, which holds because the skid buffer is a queue. ``record_respair`` flips both fields of one held tree result write in the record writer's unit test.
 * A flip in a staging register that is overwritten before its check, for example a packer lane after its word was written, is neither corrected nor counted, and cannot reach a record. Some upsets count more than once by the counting rules of the design description: a packer lane in error at both ring writes of a watchdog close, a last sample in error at every ring write that holds a fill copied from it, and an uncorrectable readout sample at every padded frame that repeats it.

@@ -109,7 +109,7 @@ module crs_trigger_hit (
   // exact. Time and the snapshot's product only reach the record and stay single.
   localparam S1_W = 4 + SQUARE_W - 1 + HALF_W - 1 + `CRS_MS_W + SEQ_W;
   localparam S2_W = 4 + SQUARE_W - 1 + 4 * (HALF_W + 8) + SEQ_W;
-  localparam S3_W = 4 + SQUARE_W - 1 + THR_W + SEQ_W;
+  localparam S3_W = 4 + SQUARE_W - 1 + THR_W + 3 * SEQ_W;
   localparam OUT_W = 4 + 1 + SEQ_W + SEQ_W + 11 + 5;
 
   // bit 1 of a square is always zero and is not stored
@@ -180,11 +180,15 @@ module crs_trigger_hit (
       wire [THR_W-1:0] thr = {s2_part3, 24'd0} + {8'd0, s2_part2, 16'd0} + {16'd0, s2_part1, 8'd0} +
           {24'd0, s2_part0};
 
+      // the first frame's age is taken a stage early, because the first captured frame comes from the
+      // capture and the window fields leave no time for the subtraction
+      wire [SEQ_W-1:0] age = s2_seq - cap_first_seq;
+
       crs_copy_reg #(
           .WIDTH(S3_W)
       ) u_s3 (
           .clk(clk),
-          .load_word({s2_channel, s2_square, thr, s2_seq}),
+          .load_word({s2_channel, s2_square, thr, s2_seq, age, cap_first_seq}),
           .word(s3_word)
       );
 
@@ -192,19 +196,20 @@ module crs_trigger_hit (
       wire [SQUARE_W-2:0] s3_square;
       wire [THR_W-1:0] s3_thr;
       wire [SEQ_W-1:0] s3_seq;
+      wire [SEQ_W-1:0] first_age;
+      wire [SEQ_W-1:0] first_seq;
 
-      assign {s3_channel, s3_square, s3_thr, s3_seq} = s3_word;
+      assign {s3_channel, s3_square, s3_thr, s3_seq, first_age, first_seq} = s3_word;
 
       // stage 4, compare
       wire [THR_W-1:0] energy = {{(THR_W - SQUARE_W - 12) {1'b0}}, s3_square[SQUARE_W-2:1], 1'b0, s3_square[0],
                                  12'd0};
 
       // window of a trigger whose first hit would be this word, formed a cycle ahead of the decision
-      wire [SEQ_W-1:0] first_age = s3_seq - cap_first_seq;
       wire [SEQ_W-1:0] window_p = {{(SEQ_W - 11) {1'b0}}, cfg_p};
       wire [SEQ_W-1:0] window_w = {{(SEQ_W - 12) {1'b0}}, cfg_w};
       wire first_clamped = $signed(first_age) < $signed(window_p);
-      wire [SEQ_W-1:0] first_ws = first_clamped ? cap_first_seq : s3_seq - window_p;
+      wire [SEQ_W-1:0] first_ws = first_clamped ? first_seq : s3_seq - window_p;
       wire [10:0] first_p = !first_clamped ? cfg_p : first_age[SEQ_W-1] ? 11'd0 : first_age[10:0];
       wire first_capture = first_clamped ? (first_age < window_w) : (window_p < window_w);
       wire first_end = first_clamped ? ((first_age + 1'b1) >= window_w) : ((window_p + 1'b1) >= window_w);
