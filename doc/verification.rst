@@ -417,16 +417,16 @@ Each row gives the latest run of the figure and names the make target that measu
      - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded), the progress guard's count, clear and drop (bounded, depth 32), all passing (``make formal``). No end-to-end progress bound of the readout and record path is proved
      - proofs pass
    * - Synthesis of ``crs_top`` at the slow corner
-     - not met: 963,929 cells (133,615 registers), setup WNS -0.77 ns and TNS -24.20 ns over 85 endpoints by ideal clocks before repair, layout estimate +0.04 ns (``make synth``, commit 6beaa8b, Known issues)
+     - not met: 981,595 cells (135,739 registers), setup WNS -0.67 ns and TNS -10.63 ns over 22 endpoints by ideal clocks before repair, layout estimate +0.26 ns (``make synth``, commit 57ba541, Known issues)
      - 64 MHz
    * - Layout unit by unit at 64 MHz, slow and fast corners
-     - every unit that ``crs_top`` instantiates, and ``crs_tree_walker``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units). ``crs_top`` as a whole was not laid out
+     - every unit that ``crs_top`` instantiates, and ``crs_tree_walker``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units), but the layouts of ``crs_front_end``, ``crs_trigger``, ``crs_capture``, ``crs_record``, ``crs_dwt97``, ``crs_dwt_sched`` and ``crs_regfile`` are of their RTL before commit 57ba541 and were not run again. ``crs_top`` as a whole was not laid out
      - every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners
    * - Equivalence of routed netlists with their RTL
-     - every routed unit netlist proved equal, macros compared at their pins (``make equiv UNIT=...``)
+     - every routed unit netlist proved equal, macros compared at their pins (``make equiv UNIT=...``), the seven units above on their earlier RTL
      - each routed netlist equal to its RTL
    * - Gate-level run from X
-     - the synthesized ``crs_top`` of commit e4f5ca9 passes ``reset_x`` (159 checks, every control output known from reset), ``smoke`` (3,112), ``back_to_back`` with seed 3 (38,084), ``generated`` with seed 2 and six events (42,877) and ``netlist_upset`` (6,061) from X (``make gate-top``)
+     - the synthesized ``crs_top`` of commit e4f5ca9 passes ``reset_x`` (159 checks, every control output known from reset), ``smoke`` (3,112), ``back_to_back`` with seed 3 (38,084), ``generated`` with seed 2 and six events (42,877) and ``netlist_upset`` (6,061) from X (``make gate-top``); not run on the netlist of commit 57ba541
      - one top-level test passes on the synthesized netlist, which leaves reset from X with every control output known
    * - Class agreement with the float64 pipeline
      - on the RTL not measured (``make full``). Reference model alone with 9/7 energies: 99.89 percent of 1,756 events from 2,000 generated (``make model-run EVENTS=2000``)
@@ -611,14 +611,14 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A FILTER, MS_MIN or GAIN write that changes the shadow set while a word is still undecided decides that word for its old settings, so a frame conditioned before the write and counted by an apply after it keeps the old settings. A write that leaves the value as it is has no effect (``regfile_shadow_write``). No hold of such writes was added, and no test drives a changing write in that span.
 * A FILTER or MS_MIN change at a boundary where a channel repeats within 9 cycles, in frames of fewer than eight words after tag errors or a watchdog close, gives the first counted frame a high-pass or mean-square state continued under the applied set from the frame before it (design description, Front end). ``front_end_boundary_settings`` fails on these cases and is listed in ``dv/known_failures.list``. A GAIN change is exact at every frame length.
 * The front end's unit testbench holds ``settings_lag`` at 0, so the decision rule with a lag open (age at most 8 - ``settings_lag``) and ``settings_hold`` are not driven in unit tests. The capture unit testbench ties the decisions low, so the capture's per-stage decide stages run only in top-level tests.
-* The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``make synth UNIT=crs_front_end`` gives a worst setup slack of +0.47 ns by ideal clocks, on a lane's high-pass stage 3 from its snoop flag (``u_snoop``), and ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of its stages' decisions.
-* The alternative of the word at stage 9 is taken from ``cfg_apply`` and ``settings_lag`` in the apply cycle itself, for its mean-square write and the capture's last open stage. With the pick made after the lanes' vote, no path to the mean-square array is among the 200 worst endpoints of ``make synth UNIT=crs_top``. That run gives -2.21 ns and -225.97 ns of TNS by ideal clocks, on the lanes' high-pass stage 3 from the snoop flag as before, and its layout estimate meets the clock with 0.09 ns to spare. The parent commit gives -1.02 ns, -114.28 ns and 0.20 ns by the same target. The lane path has not been mended here.
+* The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of its stages' decisions.
+* The alternative of the word at stage 9 is taken from ``cfg_apply`` and ``settings_lag`` in the apply cycle itself, for its mean-square write and the capture's last open stage, picked after the lanes' vote.
 * The apply at a boundary made by a qualifying word is tested at the ports with GAIN changes only, with frames of 16 words or one cut frame, and one write of the shadow set per round (``top_fe_*``). No port test changes FILTER or MS_MIN at such a boundary.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
-* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 6beaa8b): -0.77 ns of worst setup slack and -24.20 ns of TNS over 85 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.04 ns (963,929 cells, 133,615 registers). The failing endpoints are in the trigger (47, the worst its hit stage's first P from ``s3_seq_reg``, -0.77 ns), the record writer's descriptor buffer (24, -0.07 ns), the 5/3 engine (5, -0.22 ns), the tree engine (3, -0.14 ns), the 9/7 engine's error count (3, -0.09 ns) and the capture rings' check words (3, -0.04 ns). No front-end endpoint is among the 200 worst, the last of which has +0.11 ns. Whole-design runs of nearly the same RTL differ by more than 1 ns in the units outside the front end.
+* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 57ba541): -0.67 ns of worst setup slack and -10.63 ns of TNS over 22 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.26 ns (981,595 cells, 135,739 registers). The failing endpoints are in the capture (16: ring 1's scrub write-back code and sweep words from its write-back word, -0.67 ns, and the readout's track parity pair from ``fseq_after_reg``, -0.30 ns) and the record writer (6: its register check report word from the payload skid's UE word, -0.57 ns, and its error queue's waiting word, -0.51 ns). The front end's worst endpoint has +0.44 ns and the trigger's +0.26 ns. Whole-design runs of nearly the same RTL have differed by more than 1 ns in the units outside the front end.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
-* Synthesized alone by ideal clocks (``make synth UNIT=...``, inside ``make pnr``), ``crs_trigger`` misses setup by 1.70 ns (TNS -208.07 ns over 144 endpoints, all first-hit window fields of the three hit lanes) at ``u_hit.g_lane[1].u_out.word_reg`` from the input ``cap_first_seq``, ``crs_capture`` by 1.14 ns (TNS -7.73 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. Every failing path of ``crs_trigger`` and ``crs_capture`` starts at an input port, whose budget is 35 percent of the period, and the layouts of ``crs_capture``, ``crs_tree`` and ``crs_timebase`` meet the clock (Layout of units). The trigger's layout in that table is of the RTL before the hit lanes, and no layout of the trigger with the lanes has been run. The other units meet it, with 0.34 ns at the least (``crs_record``).
+* Synthesized alone by ideal clocks (``make synth UNIT=...``), ``crs_capture`` misses setup by 0.71 ns (TNS -4.15 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_trigger`` by 1.70 ns at the hit lanes' first-hit window fields from the input ``cap_first_seq`` (measured before the first frame's age moved into stage 3, not run since), ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. These failing paths start or end at a port, whose budget is 35 percent of the period. The layouts of ``crs_tree`` and ``crs_timebase`` meet the clock (Layout of units). The layouts in that table of ``crs_front_end``, ``crs_trigger``, ``crs_capture``, ``crs_record``, ``crs_dwt97``, ``crs_dwt_sched`` and ``crs_regfile`` are of their RTL before the changes that commit 57ba541 holds, and none of these units has been laid out again.
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
 * The layouts' hold repair uses a margin of 0.2 ns and added 50,622 buffers in ``crs_dwt97``, 22,701 in ``crs_record`` and 9,786 in ``crs_tree`` (``make pnr UNIT=...``). The counts of the other units were not recorded. The final hold slack at the fast corner is below that margin in every unit, 0.11 ns at the least, and never negative.
 * Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
