@@ -609,7 +609,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
 * ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` run the pinned front end, so every mean square stays at its floor and the end of mean-square freezing at the watchdog close does not show in their records.
 * A FILTER, MS_MIN or GAIN write that changes the shadow set while a word is still undecided decides that word for its old settings, so a frame conditioned before the write and counted by an apply after it keeps the old settings. A write that leaves the value as it is has no effect (``regfile_shadow_write``). No hold of such writes was added, and no test drives a changing write in that span.
-* A FILTER or MS_MIN change at a boundary where a channel repeats within 9 cycles, in frames of fewer than eight words after tag errors or a watchdog close, gives the first counted frame a high-pass or mean-square state continued under the applied set from the frame before it (design description, Front end). ``front_end_boundary_settings`` fails on these cases and is listed in ``dv/known_failures.list``. A GAIN change is exact at every frame length.
+* A FILTER or MS_MIN change at a boundary where a channel repeats within 9 cycles, in frames of fewer than eight words after tag errors or a watchdog close, gives the first counted frame a high-pass or mean-square state continued under the applied set from the frame before it (design description, Front end). ``front_end_boundary_settings`` fails at 51 of its 272 boundaries, all in frames of 1 to 7 words. A GAIN change is exact at every frame length. An exact mend needs one alternative per place where the boundary can still fall ahead of a word, which at the high-pass stage is floor(7 / L) + 2 versions for frames of L words (9 for one-word frames, 3 for 4 to 7 words). From unit syntheses of the high-pass, rounding and mean-square blocks (``make synth UNIT=...``), the extra blocks alone for one-word frames add about 19,400 cells over the three lanes, 27 percent of ``crs_front_end``, before their stage registers, gain multipliers, selects and a state array of about twice the width, and the capture would need up to six sample versions in its decide stages. Recomputing a channel's words once the earlier word is decided would need up to eight high-pass steps in one cycle on the front end's critical loop. No mend was built.
 * The front end's unit testbench holds ``settings_lag`` at 0, so the decision rule with a lag open (age at most 8 - ``settings_lag``) and ``settings_hold`` are not driven in unit tests. The capture unit testbench ties the decisions low, so the capture's per-stage decide stages run only in top-level tests.
 * The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of its stages' decisions.
 * The alternative of the word at stage 9 is taken from ``cfg_apply`` and ``settings_lag`` in the apply cycle itself, for its mean-square write and the capture's last open stage, picked after the lanes' vote.
