@@ -1384,14 +1384,14 @@ Every register of the record writer is listed below with its protection. Names a
      - Parity per stage (``span_pick_parity_reg``, ``span_word_parity_reg``), formed from the next value
      - Formed again every cycle from the span words. A stage that fails its check holds word 4 until both stages are clean (at most two cycles) and is counted in TMR_FIX, so a flagged record's start and length stay exact. Two flips in one stage in one cycle pass unseen
    * - ``u_plan.settle_reg``, ``room_settle_reg``, ``burst_cap_reg``, ``page_fill_reg``, ``used_low_reg``, ``used_high_reg``, ``cons_used_reg``, ``room_left_reg``, ``cons_room_reg`` (132 bits)
-     - Parity (``u_plan.decide_parity_reg``, four bits), formed from the next value, control check with abort
+     - Parity (``u_plan.decide_parity_reg``, four bits), formed from the next value, control check with abort while a plan runs
      - Formed again every cycle from PAY_PROD, PAY_CONS and the ring offset, and read only by the burst decision. A flip could decide a burst past the page end or the freed space, or too soon after a burst. A failed check drops that cycle's decision and the next two, because a flipped used space reaches the registered room a cycle later
    * - ``u_plan.plan_addr_reg``, ``page_next_reg``, ``last_page_reg``, ``prod_high_next_reg`` (73 bits)
-     - Parity (``u_plan.burst_parity_reg``, three bits), formed from the next value, control check with abort
+     - Parity (``u_plan.burst_parity_reg``, three bits), formed from the next value, control check with abort while a payload burst is requested
      - Formed again every cycle from the ring offset and PAY_PROD, and read only by a payload burst's request. A flip could write the burst to the wrong address or step PAY_PROD or the ring offset wrongly. A failed check holds the request for that cycle, so the burst leaves with the values formed again
    * - ``desc_entry_reg`` (16 bits), ``desc_base_reg`` (24 bits), ``desc_addr_reg`` (32 bits)
-     - Parity per register (``desc_entry_parity_reg``, ``desc_base_parity_reg``, ``desc_addr_parity_reg``), formed from the next value, control check with abort
-     - Formed again every cycle, the ring entry from DESC_COUNT and DESC_PROD, the base from DESC_BASE bits 31 to 8, and the address from the base and the entry a cycle later, because the vote, the sum and the parity do not fit one cycle at 64 MHz. These do not change while a descriptor is written. A flip could send the descriptor to the wrong ring entry. A failed address check holds the descriptor request for that cycle, and a failed entry or base check for that cycle and the next, because the flipped value reaches the address with fresh parity
+     - Parity per register (``desc_entry_parity_reg``, ``desc_base_parity_reg``, ``desc_addr_parity_reg``), formed from the next value, control check without abort
+     - Formed again every cycle, the ring entry from DESC_COUNT and DESC_PROD, the base from DESC_BASE bits 31 to 8, and the address from the base and the entry a cycle later, because the vote, the sum and the parity do not fit one cycle at 64 MHz. These do not change while a descriptor is written. A flip could send the descriptor to the wrong ring entry. A failed address check holds the descriptor request for that cycle, and a failed entry or base check for that cycle and the next, because the flipped value reaches the address with fresh parity. Only the descriptor being requested reads them, and the clear leaves that event alone, so a failure makes no clear
    * - ``u_entry_check`` (``desc_entry_bad_reg``)
      - TMR word, written every cycle
      - The entry check of the previous cycle. A flip would hold a sound descriptor request for one cycle
@@ -1423,7 +1423,26 @@ Every register of the record writer is listed below with its protection. Names a
      - None, data
      - The response addresses are reported only
 
-Control check. The parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. A failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The failure also drives the event clear through ``u_clear_word`` in the same way as ``ctl_abort``, so the events in flight end as the interface specification gives (Control state). An event whose descriptor is being written is left alone by the clear, so a flip of ``desc_addr_reg`` ends only the other slot's event. The registers are rewritten in the next cycle, so one flip fails one check and is reported once. ``record_guard_check_room``, ``record_guard_check_burst``, ``record_guard_check_desc`` and ``record_guard_check_base`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested, and ``desc_addr_reg`` or ``desc_base_reg`` while the descriptor is requested, and check the log entry, the UE count, the clear and every record against the testbench's model (``make test``).
+Control check. The parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. Every failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The registers are rewritten in the next cycle, so one flip fails one check and is reported once.
+
+A failure drives the event clear through ``u_clear_word``, in the same way as ``ctl_abort``, only when the planned event may have read the flipped value and the clear would end that event. The conditions are listed below, and each is taken from voted words. The events in flight then end as the interface specification gives (Control state). In every other cycle the failed registers feed nothing before they are formed again, so the failure is reported and ends no event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Failure makes the clear when
+   * - Decide group (``decide_parity_reg``)
+     - The planner runs (``plan_state_reg`` is PLAN_RUN), and the planned slot is neither complete nor ended
+   * - Burst group (``burst_parity_reg``)
+     - A payload burst is requested (``burst_pay_reg``), and the planned slot is neither complete nor ended
+   * - Descriptor entry, base and address
+     - Never
+
+A flip of the decide group outside a plan reaches the registered room a cycle later, where the two held decisions that follow every failure keep it from a burst, so the plan that starts next reads only values formed again. The span stages and the offset rebuild's quotient and remainder are also formed again from voted words, and their failures hold word 4 or restart the rebuild and count in TMR_FIX, so they make no clear and no UE count at any time.
+
+``record_guard_check_room``, ``record_guard_check_burst``, ``record_guard_check_desc`` and ``record_guard_check_base`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested, and ``desc_addr_reg`` or ``desc_base_reg`` while the descriptor is requested. ``record_guard_check_between`` flips one bit of each of the 18 registers of the decide, burst, descriptor address and span groups in the cycle before an event starts, and again while an event waits for its vector with its plan ended. It also flips two decide and two burst registers while the planner reads them, and the descriptor entry while the descriptor is requested. Each test checks the log entries, the UE and TMR_FIX counts, the clears and every record against the testbench's model (``make test``).
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
 

@@ -963,7 +963,7 @@ Control state
 
 Control state is every register that sequences an event or lives from one event to the next: state machine states, pointers, counts, valid, pending and done bits, queue positions, epochs, and the guard and error flags that steer what happens next. Each such register is either a TMR word or carries a check bit. A flip of a TMR word is corrected and counted in TMR_FIX, and the record is unchanged. The ``time_sync`` synchronizer is held three times and voted two of three, so a flip there is outvoted and not counted, because the three can also differ for a cycle at a real edge. A failed check bit ends the affected event flagged, counts UE, logs an entry with the unit's own control-check memory ID and leaves the unit clean by the next event boundary. Data registers (samples, coefficients, codes, sums and feature values in flight) are outside this rule. A flip there can change only the record of the event that holds the data, never a later event, and never holds the block. The design description lists them by unit with their bit counts (Register protection).
 
-Event clear. A failed control check in any unit from the capture readout to the record writer, or a fire of the progress guard, makes an event clear. Every event that holds a descriptor reservation at the clear (its readout has started) and is not complete ends. An event is complete when its whole payload stream, its feature vector and its tree result have arrived, and such an event is written as it is, after the older ones. An event whose descriptor is already being written is also left alone. Events still waiting in the capture for their readout are kept and read out after the clear, and the capture of the other slot goes on. Configuration, rings, counters and the error log are kept, and no reset is needed. The readout starts no event in the cycle of the clear or in the 32 cycles after it.
+Event clear. A failed control check in any unit from the capture readout to the record writer, or a fire of the progress guard, makes an event clear. A failed control check of the record writer makes the clear only when the register that failed is read in that cycle for an event that the clear ends, and is otherwise counted and logged only. Every event that holds a descriptor reservation at the clear (its readout has started) and is not complete ends. An event is complete when its whole payload stream, its feature vector and its tree result have arrived, and such an event is written as it is, after the older ones. An event whose descriptor is already being written is also left alone. Events still waiting in the capture for their readout are kept and read out after the clear, and the capture of the other slot goes on. Configuration, rings, counters and the error log are kept, and no reset is needed. The readout starts no event in the cycle of the clear or in the 32 cycles after it.
 
 Each ended event is written as a record in trigger order, counted in RECORDS, and flagged ABORTED, WINDOW_UE and UNCLASSIFIED with class 15. Fields that had arrived before the clear are written as they are, and fields that had not are 0 (the tree result with its flags, margin and scores, and each feature word of four features). Words 0 to 3 and 5 carry the event's trigger fields as in any record. The payload start and length are exact for the payload words written, so software frees them as for any other record. Payload bursts planned before the clear are written in full, PAY_PROD never steps back, and payload words not yet planned are dropped. A record whose payload stream had not ended at the clear, or whose words were dropped, is also flagged TRUNCATED and counted in TRUNCATED. An ended record waits for the responses of its payload bursts as any record does, so a late SLVERR flags it PAYLOAD_ERR. A descriptor error response on it is a DROP_DESC_ERR as usual.
 

@@ -321,6 +321,8 @@ module crs_record #(
   wire              desc_check_bad;
   wire              desc_addr_bad;
   wire              plan_check_bad;
+  wire              plan_check_used;
+  wire              control_found;
   wire              control_bad;
 
   wire              desc_req;
@@ -461,7 +463,8 @@ module crs_record #(
       .cnt_truncated(cnt_truncated),
       .pay_prod(pay_prod),
       .word_fix(plan_fix),
-      .check_bad(plan_check_bad)
+      .check_bad(plan_check_bad),
+      .check_used(plan_check_used)
   );
 
   assign word_fix[1] = plan_fix[0];
@@ -549,9 +552,14 @@ module crs_record #(
       .fix(word_fix[10])
   );
 
+  // Every failed check is reported, but only one that the planned event may have read ends
+  // events, and only when that event is not complete or ended. A failed descriptor address check
+  // holds the request, and the clear would leave that event alone, so it ends nothing.
+  assign control_found = plan_check_bad || desc_check_bad;
+  assign control_bad = plan_check_used && !complete[plan_slot] && !aborted_reg[plan_slot];
+
   // One register drives the clear to every unit, and its copy a cycle later discards what the
   // cleared units still send. The capture refuses a drop for a slot whose readout starts.
-  assign control_bad = plan_check_bad || desc_check_bad;
   assign clear_next = guard_clear || ctl_abort || control_bad;
 
   crs_tmr_word #(
@@ -930,7 +938,7 @@ module crs_record #(
       .stage_addr(stage_addr_reg),
       .guard_found(guard_fire),
       .guard_slot(slot_oldest),
-      .control_found(control_bad),
+      .control_found(control_found),
       .waiting(err_waiting),
       .err_valid(err_valid),
       .err_ue(err_ue),

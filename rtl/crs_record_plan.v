@@ -65,7 +65,8 @@ module crs_record_plan (
     output        cnt_truncated,
     output [31:0] pay_prod,
     output [ 4:0] word_fix,
-    output        check_bad
+    output        check_bad,
+    output        check_used
 );
 
   localparam PTR_W = 7;
@@ -377,8 +378,8 @@ module crs_record_plan (
   // Checks of the page and room registers. Both groups are formed again every cycle from voted
   // state, so a flip lasts one cycle. The decision check stops the cycle's decision, and the
   // burst check stops the request whose address, page and PAY_PROD step they give. Either is
-  // reported as a failed control check, which ends the events in flight. A parity bit per field
-  // keeps each tree short behind its adder.
+  // reported as a failed control check. A parity bit per field keeps each tree short behind its
+  // adder.
   assign decide_parity_next = {
     ^room_left,
     ^{pay_cons[31:3], cons_used_reg},
@@ -398,6 +399,11 @@ module crs_record_plan (
       (^{page_next_reg, last_page_reg} != burst_parity_reg[1]) ||
       (^prod_high_next_reg != burst_parity_reg[2]);
   assign check_bad = decide_bad || burst_bad;
+
+  // A failed check ends an event only where the planner reads the group in that cycle. Outside
+  // a plan the decide group feeds nothing, and the burst group feeds only a payload request, so a
+  // flip there is formed again unused and is only counted.
+  assign check_used = (decide_bad && plan_state_reg == PLAN_RUN) || (burst_bad && burst_pay_reg);
 
   // The burst is decided a cycle before it is requested, because the votes of the planner word,
   // the available count, the room check and the request's fan-out do not fit one cycle. A decision

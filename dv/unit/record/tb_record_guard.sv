@@ -572,6 +572,158 @@ module tb_record_guard;
   int want_ue = 0;
   int want_clears = 0;
   int want_drops = 0;
+  int want_fixes = 0;
+
+  // registers formed again every cycle, one bit each: the planner's decide and burst groups, the
+  // descriptor address stages and the span stages
+  localparam int FLIP_REGS = 18;
+  localparam int FLIP_SPAN = 16;
+
+  function automatic string flip_name(input int which);
+    case (which)
+      0: return "settle_reg";
+      1: return "room_settle_reg";
+      2: return "burst_cap_reg";
+      3: return "page_fill_reg";
+      4: return "used_low_reg";
+      5: return "used_high_reg";
+      6: return "cons_used_reg";
+      7: return "cons_room_reg";
+      8: return "room_left_reg";
+      9: return "plan_addr_reg";
+      10: return "page_next_reg";
+      11: return "last_page_reg";
+      12: return "prod_high_next_reg";
+      13: return "desc_entry_reg";
+      14: return "desc_base_reg";
+      15: return "desc_addr_reg";
+      16: return "span_pick_reg";
+      default: return "span_word_reg";
+    endcase
+  endfunction
+
+  task automatic flip_register(input int which);
+    case (which)
+      0: u_dut.u_plan.settle_reg = !u_dut.u_plan.settle_reg;
+      1: u_dut.u_plan.room_settle_reg = !u_dut.u_plan.room_settle_reg;
+      2: u_dut.u_plan.burst_cap_reg[2] = !u_dut.u_plan.burst_cap_reg[2];
+      3: u_dut.u_plan.page_fill_reg = !u_dut.u_plan.page_fill_reg;
+      4: u_dut.u_plan.used_low_reg[5] = !u_dut.u_plan.used_low_reg[5];
+      5: u_dut.u_plan.used_high_reg[3] = !u_dut.u_plan.used_high_reg[3];
+      6: u_dut.u_plan.cons_used_reg[7] = !u_dut.u_plan.cons_used_reg[7];
+      7: u_dut.u_plan.cons_room_reg[4] = !u_dut.u_plan.cons_room_reg[4];
+      8: u_dut.u_plan.room_left_reg[31] = !u_dut.u_plan.room_left_reg[31];
+      9: u_dut.u_plan.plan_addr_reg[12] = !u_dut.u_plan.plan_addr_reg[12];
+      10: u_dut.u_plan.page_next_reg[0] = !u_dut.u_plan.page_next_reg[0];
+      11: u_dut.u_plan.last_page_reg = !u_dut.u_plan.last_page_reg;
+      12: u_dut.u_plan.prod_high_next_reg[2] = !u_dut.u_plan.prod_high_next_reg[2];
+      13: u_dut.desc_entry_reg[1] = !u_dut.desc_entry_reg[1];
+      14: u_dut.desc_base_reg[3] = !u_dut.desc_base_reg[3];
+      15: u_dut.desc_addr_reg[8] = !u_dut.desc_addr_reg[8];
+      16: u_dut.u_plan.span_pick_reg[40] = !u_dut.u_plan.span_pick_reg[40];
+      default: u_dut.u_plan.span_word_reg[3] = !u_dut.u_plan.span_word_reg[3];
+    endcase
+    // A failed check is reported once. The span stages hold word 4 and count like a TMR
+    // correction instead.
+    if (which >= FLIP_SPAN) begin
+      want_fixes++;
+    end else begin
+      want_mem.push_back(`CRS_MEM_CTL_PAYLOAD);
+      want_addr.push_back(1);
+      want_ue++;
+    end
+  endtask
+
+  // A flip in the cycle before a start, which the clear of a failed check would end at once.
+  task automatic flip_at_start(input int id, input bit slot, input int which);
+    event_c e = make_event(id, slot, 8 + $urandom % 30);
+    take_slot(slot);
+    @(negedge clk);
+    while (!desc_avail) @(negedge clk);
+    flip_register(which);
+    @(negedge clk);
+    slot_info[SLOT_W*e.slot+:SLOT_W] = e.info;
+    slot_event[e.slot] = e;
+    ev_start = 1'b1;
+    ev_slot = e.slot;
+    @(negedge clk);
+    ev_start = 1'b0;
+    record_q.push_back(e);
+    fork
+      begin
+        send_payload(e, e.words.size(), 1'b1);
+        readout_end(e);
+      end
+      send_features(e, 64);
+    join
+    send_result(e);
+    wait_idle($sformatf("%s before a start", flip_name(which)));
+  endtask
+
+  // A flip while an event waits for its vector and result, after its plan has ended.
+  task automatic flip_in_wait(input int id, input bit slot, input int which);
+    event_c e = make_event(id, slot, 8 + $urandom % 30);
+    take_slot(slot);
+    start_event(e);
+    record_q.push_back(e);
+    send_payload(e, e.words.size(), 1'b1);
+    readout_end(e);
+    send_features(e, 20);
+    while (!u_dut.plan_done[slot] || u_dut.u_plan.plan_state_reg != 3'd0) @(negedge clk);
+    repeat ($urandom % 4) @(negedge clk);
+    flip_register(which);
+    send_features(e, 64);
+    send_result(e);
+    wait_idle($sformatf("%s in a wait", flip_name(which)));
+  endtask
+
+  // A flip that the planner reads while it plans an event whose payload is still coming ends
+  // that event.
+  task automatic flip_in_plan(input int id, input bit slot, input int which);
+    event_c e = make_event(id, slot, 40);
+    take_slot(slot);
+    start_event(e);
+    e.ended = 1'b1;
+    record_q.push_back(e);
+    fork
+      send_payload(e, 30, 1'b0);
+      begin
+        @(negedge clk);
+        if (which >= 9) begin
+          while (!u_dut.u_plan.burst_pay_reg || u_dut.desc_req) @(negedge clk);
+        end else begin
+          while (!u_dut.u_plan.burst_due) @(negedge clk);
+        end
+        flip_register(which);
+      end
+    join
+    want_clears++;
+    wait_idle($sformatf("%s in a plan", flip_name(which)));
+  endtask
+
+  // A flip of a descriptor address stage while that descriptor is requested.
+  task automatic flip_in_request(input int id, input bit slot, input int which);
+    event_c e = make_event(id, slot, 8 + $urandom % 30);
+    take_slot(slot);
+    start_event(e);
+    record_q.push_back(e);
+    fork
+      begin
+        send_payload(e, e.words.size(), 1'b1);
+        readout_end(e);
+      end
+      send_features(e, 64);
+    join
+    fork
+      send_result(e);
+      begin
+        @(negedge clk);
+        while (!u_dut.desc_req) @(negedge clk);
+        flip_register(which);
+      end
+    join
+    wait_idle($sformatf("%s in a request", flip_name(which)));
+  endtask
 
   task automatic run_scenario();
     event_c a;
@@ -740,6 +892,20 @@ module tb_record_guard;
         wait_idle("abort");
       end
 
+      // Every register formed again every cycle, flipped before a start and while an event waits
+      // with its plan ended, leaves every record exact with no clear. Flips that the planner reads
+      // while it plans end that event, and a descriptor address flip while it is requested ends
+      // none.
+      "check_between": begin
+        int in_plan[4] = '{4, 8, 9, 12};
+        for (int which = 0; which < FLIP_REGS; which++) begin
+          flip_at_start(200 + 2 * which, 1'(which), which);
+          flip_in_wait(201 + 2 * which, 1'(which + 1), which);
+        end
+        foreach (in_plan[i]) flip_in_plan(300 + i, 1'(i), in_plan[i]);
+        flip_in_request(310, 1'b0, 13);
+      end
+
       // A flipped room register while a burst is decided. The decision is dropped, the failed
       // check is logged as the writer's control check and counted, and the clear ends the event.
       "check_room": begin
@@ -787,8 +953,7 @@ module tb_record_guard;
       end
 
       // A flipped descriptor address while the descriptor is requested. The request waits for
-      // the address formed again, and the clear leaves the event alone, because its descriptor is
-      // on its way, so the record is exact.
+      // the address formed again and no event is ended, so the record is exact.
       "check_desc": begin
         a = make_event(100, 1'b0, 20);
         take_slot(1'b0);
@@ -812,7 +977,6 @@ module tb_record_guard;
         want_mem.push_back(`CRS_MEM_CTL_PAYLOAD);
         want_addr.push_back(1);
         want_ue++;
-        want_clears++;
         wait_idle("check_desc");
       end
 
@@ -841,7 +1005,6 @@ module tb_record_guard;
         want_mem.push_back(`CRS_MEM_CTL_PAYLOAD);
         want_addr.push_back(1);
         want_ue++;
-        want_clears++;
         wait_idle("check_base");
       end
 
@@ -879,7 +1042,7 @@ module tb_record_guard;
       check(log_mem[i] == want_mem[i] && log_addr[i] == want_addr[i], $sformatf(
             "log entry %0d: memory %0d address %0d, expected %0d address %0d", i, log_mem[i],
             log_addr[i], want_mem[i], want_addr[i]));
-    check(fixes == 0, $sformatf("%0d TMR corrections without an upset", fixes));
+    check(fixes == want_fixes, $sformatf("TMR_FIX %0d, expected %0d", fixes, want_fixes));
     $display("scenario %s: %0d records, %0d clears, %0d drops, UE %0d", scenario, records_seen,
              clears, drops, ue_total);
     if (errors == 0 && checks > 0) $display("RESULT tb_record_guard PASS checks=%0d", checks);
