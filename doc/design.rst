@@ -1387,7 +1387,7 @@ Every register of the record writer is listed below with its protection. Names a
      - Parity (``u_plan.decide_parity_reg``, four bits), formed from the next value, control check with abort while a plan runs
      - Formed again every cycle from PAY_PROD, PAY_CONS and the ring offset, and read only by the burst decision. A flip could decide a burst past the page end or the freed space, or too soon after a burst. A failed check drops that cycle's decision and the next two, because a flipped used space reaches the registered room a cycle later
    * - ``u_plan.plan_addr_reg``, ``page_next_reg``, ``last_page_reg``, ``prod_high_next_reg`` (73 bits)
-     - Parity (``u_plan.burst_parity_reg``, three bits), formed from the next value, control check with abort while a payload burst is requested
+     - Parity (``u_plan.burst_parity_reg``, three bits), formed from the next value, control check with abort while a plan runs
      - Formed again every cycle from the ring offset and PAY_PROD, and read only by a payload burst's request. A flip could write the burst to the wrong address or step PAY_PROD or the ring offset wrongly. A failed check holds the request for that cycle, so the burst leaves with the values formed again
    * - ``desc_entry_reg`` (16 bits), ``desc_base_reg`` (24 bits), ``desc_addr_reg`` (32 bits)
      - Parity per register (``desc_entry_parity_reg``, ``desc_base_parity_reg``, ``desc_addr_parity_reg``), formed from the next value, control check without abort
@@ -1425,7 +1425,7 @@ Every register of the record writer is listed below with its protection. Names a
 
 Control check. The parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. Every failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The registers are rewritten in the next cycle, so one flip fails one check and is reported once.
 
-A failure drives the event clear through ``u_clear_word``, in the same way as ``ctl_abort``, only when the planned event may have read the flipped value and the clear would end that event. The conditions are listed below, and each is taken from voted words. The events in flight then end as the interface specification gives (Control state). In every other cycle the failed registers feed nothing before they are formed again, so the failure is reported and ends no event.
+A failure drives the event clear through ``u_clear_word``, in the same way as ``ctl_abort``, only when the planned event may have read the flipped value and the clear would end that event. The conditions are listed below, and each is taken from voted words (``u_plan.u_plan_word``, ``u_plan.u_slot_word``, ``u_flag_word`` and ``u_desc_buf.u_hold_word``). The events in flight then end as the interface specification gives (Control state). In every other cycle the failed registers feed nothing before they are formed again, so the failure is reported and ends no event.
 
 .. list-table::
    :header-rows: 1
@@ -1433,16 +1433,14 @@ A failure drives the event clear through ``u_clear_word``, in the same way as ``
 
    * - Group
      - Failure makes the clear when
-   * - Decide group (``decide_parity_reg``)
+   * - Decide group (``decide_parity_reg``) and burst group (``burst_parity_reg``)
      - The planner runs (``plan_state_reg`` is PLAN_RUN), and the planned slot is neither complete nor ended
-   * - Burst group (``burst_parity_reg``)
-     - A payload burst is requested (``burst_pay_reg``), and the planned slot is neither complete nor ended
    * - Descriptor entry, base and address
      - Never
 
-A flip of the decide group outside a plan reaches the registered room a cycle later, where the two held decisions that follow every failure keep it from a burst, so the plan that starts next reads only values formed again. The span stages and the offset rebuild's quotient and remainder are also formed again from voted words, and their failures hold word 4 or restart the rebuild and count in TMR_FIX, so they make no clear and no UE count at any time.
+A flip of the decide group outside a plan reaches the registered room a cycle later, where the two held decisions that follow every failure keep it from a burst, so the plan that starts next reads only values formed again. The burst group feeds only a payload request, which comes from a plan. The span stages and the offset rebuild's quotient and remainder are also formed again from voted words, and their failures hold word 4 or restart the rebuild and count in TMR_FIX, so they make no clear and no UE count at any time.
 
-``record_guard_check_room``, ``record_guard_check_burst``, ``record_guard_check_desc`` and ``record_guard_check_base`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested, and ``desc_addr_reg`` or ``desc_base_reg`` while the descriptor is requested. ``record_guard_check_between`` flips one bit of each of the 18 registers of the decide, burst, descriptor address and span groups in the cycle before an event starts, and again while an event waits for its vector with its plan ended. It also flips two decide and two burst registers while the planner reads them, and the descriptor entry while the descriptor is requested. Each test checks the log entries, the UE and TMR_FIX counts, the clears and every record against the testbench's model (``make test``).
+``record_guard_check_room``, ``record_guard_check_burst``, ``record_guard_check_desc`` and ``record_guard_check_base`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested, and ``desc_addr_reg`` or ``desc_base_reg`` while the descriptor is requested. ``record_guard_check_between`` flips one bit of each of the 18 registers of the decide, burst, descriptor address and span groups in the cycle before an event starts, and again while an event waits for its vector with its plan ended. It also flips two decide registers while a burst is decided and two burst registers while a payload burst is requested, each of which must end its event, and the descriptor entry while the descriptor is requested. Each test checks the log entries, the UE and TMR_FIX counts, the clears and every record against the testbench's model (``make test``).
 
 The capture's ``ev_drop`` frees its slot through the trigger's ``slot_free`` input as well, and counts DROP_DESC in the register file.
 

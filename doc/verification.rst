@@ -38,7 +38,7 @@ Unit tests
    * - ``feature_*``, ``tree_*``
      - Every vector entry against a C model, ties, no arrival, all channels clipping, back-to-back events, random ensembles of 1 to 64 trees of depth 1 to 8, ties, margins at the threshold, malformed trees, empty bank, node upsets, BANK_CLEAR, the 600-cycle budget for 64 trees. ``feature_tmr_*`` flip one or two bits of one TMR word of the feature unit's event, send and sample pipeline control in every event, the send words during the send and the sample words while they carry the last sample, and ``tree_tmr_*`` flip the tree engine's state, rank index, slot fields, tree count, run flag and root index while each is in use. Every vector entry and result must match the model, every flip must give one ``tmr_fix`` pulse, and the watchdog fails a hang. Two bits are two of one copy, the same bit of two copies, or a bit in each of two copies
    * - ``record_*``
-     - Every byte written and every descriptor field against a testbench model, random AXI backpressure and B latency, SLVERR and DECERR on payload and descriptor, full descriptor ring, full payload ring, FIFO overflow, 4 KB splits, wrap, reset with bursts outstanding, TMR upsets (the descriptor room, the payload span words, the FIFO pointers, the skid positions and the send sequencer among them, ``record_tmr``) and buffer upsets, and flips in the skid buffers, the feature word, the held tree result and the payload start and length, each with its flag, exactly one UE count and its error report, and with the exact start and length in word 4 after a double flip of the start, end, length or word 4 skid entry (``record_stage``, ``record_holdue``), and both fields of one held result write flipped together, once or twice each, with a count for each field, one report (the uncorrectable one when there is one) and OVERFLOW for the other (``record_respair``), one flip each of the planner's room and burst address registers while the planner reads them, logged, counted and followed by the clear that ends the event, and of the descriptor address and base while the descriptor is requested, logged and counted with no clear and an exact record (``record_guard_check_room``, ``_burst``, ``_desc``, ``_base``). ``record_guard_check_between`` flips each of the 18 registers of the planner's decide and burst groups, the descriptor address stages and the span stages once in the cycle before an event starts and once while an event waits for its vector with its plan ended, and requires every record exact, no clear, and one UE count and one log entry with ID 63 address 1 per flip (one TMR_FIX count and no UE for a span stage). In the same run, two room and two burst registers flipped while the planner reads them must end that event ABORTED, and the descriptor entry flipped while the descriptor is requested must leave the record exact with no clear. ``record_checks`` flips one copy of the planner's check results, the kept descriptor entry check, the register check reports and the error queue's report addresses and lost pulse, the span pick check while word 4 is offered and the entry check while a descriptor is requested, and requires every record exact, no request held by a check, no report, count or OVERFLOW, and one correction per flip
+     - Every byte written and every descriptor field against a testbench model, random AXI backpressure and B latency, SLVERR and DECERR on payload and descriptor, full descriptor ring, full payload ring, FIFO overflow, 4 KB splits, wrap, reset with bursts outstanding, TMR upsets (the descriptor room, the payload span words, the FIFO pointers, the skid positions and the send sequencer among them, ``record_tmr``) and buffer upsets, and flips in the skid buffers, the feature word, the held tree result and the payload start and length, each with its flag, exactly one UE count and its error report, and with the exact start and length in word 4 after a double flip of the start, end, length or word 4 skid entry (``record_stage``, ``record_holdue``), and both fields of one held result write flipped together, once or twice each, with a count for each field, one report (the uncorrectable one when there is one) and OVERFLOW for the other (``record_respair``), one flip each of the planner's room and burst address registers while a burst is decided or requested, logged, counted and followed by the clear that ends the event, and of the descriptor address and base while the descriptor is requested, logged and counted with no clear and an exact record (``record_guard_check_room``, ``_burst``, ``_desc``, ``_base``). ``record_guard_check_between`` flips each of the 18 registers of the planner's decide and burst groups, the descriptor address stages and the span stages once in the cycle before an event starts and once while an event waits for its vector with its plan ended, and requires every record exact, no clear, and one UE count and one log entry with ID 63 address 1 per flip (one TMR_FIX count and no UE for a span stage). In the same run, two room registers flipped while a burst is decided and two burst registers flipped while a payload burst is requested must end that event ABORTED, and the descriptor entry flipped while the descriptor is requested must leave the record exact with no clear. ``record_checks`` flips one copy of the planner's check results, the kept descriptor entry check, the register check reports and the error queue's report addresses and lost pulse, the span pick check while word 4 is offered and the entry check while a descriptor is requested, and requires every record exact, no request held by a check, no report, count or OVERFLOW, and one correction per flip
 
 Top-level tests
 ---------------
@@ -638,8 +638,8 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
 
-* Parity finds an odd number of flipped bits in a group, not an even one. Outside the record writer, a flip in a checked group between events makes an event clear and a UE count, so a sound event can come out ABORTED (flagged, never silent). The record writer's checks make the clear only while the planner reads the failed group for an event that the clear ends (design description, Record writer).
-* A planner check that fails while the planner reads it makes the event clear of the interface specification (Control state), which ends every event that holds a reservation and is not complete. A later event whose readout has already started therefore comes out ABORTED with the planned event, although it has not read the planner's registers. No test puts a second reserved event beside such a flip.
+* Parity finds an odd number of flipped bits in a group, not an even one. Outside the record writer, a flip in a checked group between events makes an event clear and a UE count, so a sound event can come out ABORTED (flagged, never silent). The record writer's checks make the clear only while the planner runs for an event that the clear ends (design description, Record writer).
+* A planner check that fails while the planner runs makes the event clear of the interface specification (Control state), which ends every event that holds a reservation and is not complete. A later event whose readout has already started therefore comes out ABORTED with the planned event, although it has not read the planner's registers. This was found by reading the RTL, and no test puts a second reserved event beside such a flip.
 * The capture readout's one-cycle check results and push marks are kept in pairs with inverted twins, but its other check bits are single: the pad parity (``pad_parity_reg``), the closed frame's parity (``close_parity_reg``), the ring word flags' and response lanes' parity (``buf_ue_parity_reg``, ``lane_s1_parity_reg``, ``lane_s2_parity_reg``) and the inverted copy of the registered comparisons (``ahead_inv_reg``). A flip of one of them cannot be told from a flip of the registers it covers, so it ends a sound readout flagged or cleared and counts one UE. A check failure in the same cycle as a flip of one register of its pair acts on nothing, which takes two upsets. This was found by reading the RTL. ``capture_result_flips`` reaches the later push mark only with window fields given a cycle after the push, and whether the trigger ever gives them that late was not examined. The ``top_control_rd_*`` lines flip at a random cycle, so most of their flips land where the register decides nothing.
 * The readout position carries one parity bit, and the 9/7 level state one per level and one over the stored flag and W, so two flips in one group within a cycle pass unseen. A flip of the readout position between readouts is neither found nor counted, and it cannot reach a record because the position is loaded at each start, except ``written_seq_reg``, which the next frame group's write overwrites. A flip of the 9/7 level state between events flags the next event although that event's first slot clears the state. ``dwt97_level_upset`` flips only a queue head or tail after the event's last step, so no test flips the state while it steps.
 * The record writer's registers formed again every cycle (the planner's page, address and room registers, 205 bits, and the descriptor entry, base and address, 72 bits) carry parity by field, formed from the next value and checked every cycle, with ID 63 address 1 on every failure and an event clear only as the design description gives (Record writer) (``record_guard_check_room``, ``_burst``, ``_desc``, ``_base``, ``_between``). Two flips in one parity field in one cycle pass unseen, and no test shows that the decision hold after a failed room check is needed (Mutants, deliberate test bugs).

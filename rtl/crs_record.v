@@ -321,7 +321,7 @@ module crs_record #(
   wire              desc_check_bad;
   wire              desc_addr_bad;
   wire              plan_check_bad;
-  wire              plan_check_used;
+  wire              plan_run;
   wire              control_found;
   wire              control_bad;
 
@@ -464,7 +464,7 @@ module crs_record #(
       .pay_prod(pay_prod),
       .word_fix(plan_fix),
       .check_bad(plan_check_bad),
-      .check_used(plan_check_used)
+      .plan_run(plan_run)
   );
 
   assign word_fix[1] = plan_fix[0];
@@ -552,11 +552,12 @@ module crs_record #(
       .fix(word_fix[10])
   );
 
-  // Every failed check is reported, but only one that the planned event may have read ends
-  // events, and only when that event is not complete or ended. A failed descriptor address check
-  // holds the request, and the clear would leave that event alone, so it ends nothing.
+  // Every failed check is reported, but only a planner check during a plan ends events, and only
+  // when the planned event is not complete or ended. A failed descriptor address check holds the
+  // request, and the clear would leave that event alone, so it ends nothing.
   assign control_found = plan_check_bad || desc_check_bad;
-  assign control_bad = plan_check_used && !complete[plan_slot] && !aborted_reg[plan_slot];
+  assign control_bad = plan_check_bad && plan_run && !complete[plan_slot] &&
+      !aborted_reg[plan_slot];
 
   // One register drives the clear to every unit, and its copy a cycle later discards what the
   // cleared units still send. The capture refuses a drop for a slot whose readout starts.

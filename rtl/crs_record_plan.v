@@ -66,7 +66,7 @@ module crs_record_plan (
     output [31:0] pay_prod,
     output [ 4:0] word_fix,
     output        check_bad,
-    output        check_used
+    output        plan_run
 );
 
   localparam PTR_W = 7;
@@ -400,10 +400,9 @@ module crs_record_plan (
       (^prod_high_next_reg != burst_parity_reg[2]);
   assign check_bad = decide_bad || burst_bad;
 
-  // A failed check ends an event only where the planner reads the group in that cycle. Outside
-  // a plan the decide group feeds nothing, and the burst group feeds only a payload request, so a
-  // flip there is formed again unused and is only counted.
-  assign check_used = (decide_bad && plan_state_reg == PLAN_RUN) || (burst_bad && burst_pay_reg);
+  // Outside a plan neither group feeds anything before it is formed again, so a failure there
+  // ends no event.
+  assign plan_run = (plan_state_reg == PLAN_RUN);
 
   // The burst is decided a cycle before it is requested, because the votes of the planner word,
   // the available count, the room check and the request's fan-out do not fit one cycle. A decision
