@@ -642,7 +642,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * A planner check that fails while the planner runs makes the event clear of the interface specification (Control state), which ends every event that holds a reservation and is not complete. A later event whose readout has already started therefore comes out ABORTED with the planned event, although it has not read the planner's registers. This was found by reading the RTL, and no test puts a second reserved event beside such a flip.
 * The capture readout's one-cycle check results and push marks are kept in pairs with inverted twins, but its other check bits are single: the pad parity (``pad_parity_reg``), the closed frame's parity (``close_parity_reg``), the ring word flags' and response lanes' parity (``buf_ue_parity_reg``, ``lane_s1_parity_reg``, ``lane_s2_parity_reg``) and the inverted copy of the registered comparisons (``ahead_inv_reg``). A flip of one of them cannot be told from a flip of the registers it covers, so it ends a sound readout flagged or cleared and counts one UE. A check failure in the same cycle as a flip of one register of its pair acts on nothing, which takes two upsets. This was found by reading the RTL. ``capture_result_flips`` reaches the later push mark only with window fields given a cycle after the push, and whether the trigger ever gives them that late was not examined. The ``top_control_rd_*`` lines flip at a random cycle, so most of their flips land where the register decides nothing.
 * The readout position carries one parity bit, and the 9/7 level state one per level and one over the stored flag and W, so two flips in one group within a cycle pass unseen. A flip of the readout position between readouts is neither found nor counted, and it cannot reach a record because the position is loaded at each start, except ``written_seq_reg``, which the next frame group's write overwrites. A flip of the 9/7 level state between events flags the next event although that event's first slot clears the state. ``dwt97_level_upset`` flips only a queue head or tail after the event's last step, so no test flips the state while it steps.
-* The record writer's registers formed again every cycle (the planner's page, address and room registers, 205 bits, and the descriptor entry, base and address, 72 bits) carry parity by field, formed from the next value and checked every cycle, with ID 63 address 1 on every failure and an event clear only as the design description gives (Record writer) (``record_guard_check_room``, ``_burst``, ``_desc``, ``_base``, ``_between``). The top-level tests were not run on this form of the clear condition. ``top_smoke`` and ``top_control_s1`` passed on commit 7bc5ab2, in which a burst group failure cleared only while a payload burst was requested, and a control run with ``+register=u_record.u_plan.room_left_reg`` (30 events, seed 165) on that commit ended each of its 30 events ABORTED with one UE count each, no record outside a flip's scope and no hang. Two flips in one parity field in one cycle pass unseen, and no test shows that the decision hold after a failed room check is needed (Mutants, deliberate test bugs).
+* The record writer's registers formed again every cycle (the planner's page, address and room registers, 205 bits, and the descriptor entry, base and address, 72 bits) carry parity by field, formed from the next value and checked every cycle, with ID 63 address 1 on every failure and an event clear only as the design description gives (Record writer) (``record_guard_check_room``, ``_burst``, ``_desc``, ``_base``, ``_between``). The top-level tests were not run on this form of the clear condition. ``top_smoke`` and ``top_control_s1`` passed on commit 7bc5ab2, in which a burst group failure cleared only while a payload burst was requested, and a control run with ``+register=u_record.u_plan.room_left_reg`` (30 events, seed 165) on that commit ended each of its 30 events ABORTED with one UE count each, no record outside a flip's scope and no hang. A run with ``+register=u_record.desc_addr_reg`` (30 events, seed 166) on that commit, whose descriptor address check already made no clear, gave 28 records equal to the model, 2 flips on dropped triggers, UE 30 and no ABORTED record. Two flips in one parity field in one cycle pass unseen, and no test shows that the decision hold after a failed room check is needed (Mutants, deliberate test bugs).
 * A flagged record's payload start and length come from the planner's TMR span words through ``u_record.u_plan.span_pick_reg`` and ``span_word_reg``, which carry parity per stage. A stage that fails its check holds word 4 of every record, not only of flagged records, for up to two cycles. No top-level test injects a flip there.
 * The payload length waits one cycle in three copies between its subtraction and its encode, for timing. Copies that disagree are counted and the length is formed again once, and then voted, but the same bit flipped in all three copies within that one cycle, or in two copies at both encodes, reaches the record with good check bits and no flag. The copies stay apart by the kept hierarchy of ``crs_copy_reg``, which ``make synth`` checks in the netlist.
 * The register of every TMR copy carries the ``keep`` attribute, because synthesis merged the parity register of a one-bit copy into its data register, inverted, in 21 of the trigger's one-bit words, which outvotes a double flip to the wrong value. ``make synth`` fails when any register of a TMR copy is merged or removed. The trigger's compared settings and their copy are kept the same way. No netlist upset run shows the two-flip case.
