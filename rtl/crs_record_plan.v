@@ -65,7 +65,8 @@ module crs_record_plan (
     output        cnt_truncated,
     output [31:0] pay_prod,
     output [ 4:0] word_fix,
-    output        check_bad
+    output        check_bad,
+    output        plan_run
 );
 
   localparam PTR_W = 7;
@@ -377,8 +378,8 @@ module crs_record_plan (
   // Checks of the page and room registers. Both groups are formed again every cycle from voted
   // state, so a flip lasts one cycle. The decision check stops the cycle's decision, and the
   // burst check stops the request whose address, page and PAY_PROD step they give. Either is
-  // reported as a failed control check, which ends the events in flight. A parity bit per field
-  // keeps each tree short behind its adder.
+  // reported as a failed control check. A parity bit per field keeps each tree short behind its
+  // adder.
   assign decide_parity_next = {
     ^room_left,
     ^{pay_cons[31:3], cons_used_reg},
@@ -398,6 +399,10 @@ module crs_record_plan (
       (^{page_next_reg, last_page_reg} != burst_parity_reg[1]) ||
       (^prod_high_next_reg != burst_parity_reg[2]);
   assign check_bad = decide_bad || burst_bad;
+
+  // Outside a plan neither group feeds anything before it is formed again, so a failure there
+  // ends no event.
+  assign plan_run = (plan_state_reg == PLAN_RUN);
 
   // The burst is decided a cycle before it is requested, because the votes of the planner word,
   // the available count, the room check and the request's fan-out do not fit one cycle. A decision
