@@ -675,11 +675,13 @@ Register file
 
 ``crs_tmr_word #(WIDTH, RESET)`` has ports ``wr_en``, ``wr_data``, ``value`` (voted), ``fix`` (pulse when a correction is written back). Each copy sits in its own ``crs_tmr_copy`` instance with ``WIDTH + 1`` bits (data and even parity, or odd parity in a one-bit word, whose even parity register would equal its data register and be merged with it). The vote takes the bitwise majority of the copies whose parity holds. With only two good copies that disagree, or one good copy, the good copies decide. The voted value is written back to all three copies in the next cycle whenever a copy differs. Synthesis must keep ``crs_tmr_copy`` as a separate instance with register merging off, because the three copies are otherwise equal registers that synthesis merges. The synthesis script does this and counts the kept copies in the netlist.
 
-Outputs to the units: ``cfg_*`` active configuration (flattened as in the register map), ``ctrl_trig_en``, ``ctrl_ring_en``, ring registers, ``scrub_en``, ``scrub_tick`` (a pulse every SCRUB_INTERVAL cycles), ``cfg_generation[7:0]``, ``cfg_apply`` (pulse in the cycle a configuration is applied), ``cfg_commit`` (pulse in the cycle after a COMMIT write that requests a commit is accepted), the shadow set's FILTER, MS_MIN and GAIN fields for the front end (``shadow_hp_shift``, ``shadow_ms_shift``, ``shadow_ms_min``, ``shadow_gain``) with ``shadow_write`` (pulse in the cycle a write to one of them lands, the cycle after it is accepted, when the write changes the register's value), bank sizes and IDs, ``bank_clear[1:0]`` pulses, and the bank window request port. Inputs: ``boundary`` from the trigger, slot information for the use counts, count pulses from every unit, error report ports, interrupt cause pulses, ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``, ``init_busy`` of the capture rings, DESC_PROD and PAY_PROD from the record writer.
+Outputs to the units: ``cfg_*`` active configuration (flattened as in the register map), ``ctrl_trig_en``, ``ctrl_ring_en``, ring registers, ``scrub_en``, ``scrub_tick`` (a pulse every SCRUB_INTERVAL cycles), ``cfg_generation[7:0]``, ``cfg_apply`` (pulse in the cycle a configuration is applied), ``cfg_commit`` (pulse in the cycle after a COMMIT write that requests a commit is accepted), the FILTER, MS_MIN and GAIN fields that the next apply takes, for the front end (``shadow_hp_shift``, ``shadow_ms_shift``, ``shadow_ms_min``, ``shadow_gain``), with ``shadow_write`` (pulse in the cycle before these outputs change, which is the cycle a changing write lands or, for writes held by a pending commit, the cycle of its apply or refusal), bank sizes and IDs, ``bank_clear[1:0]`` pulses, and the bank window request port. Inputs: ``boundary`` from the trigger, slot information for the use counts, count pulses from every unit, error report ports, interrupt cause pulses, ``bank_bad_set[1:0]``, ``bank_init_busy[1:0]``, ``init_busy`` of the capture rings, DESC_PROD and PAY_PROD from the record writer.
 
 Bank window port (register file to tree engine): ``bank_req_valid``, ``bank_req_ready``, ``bank_req_write``, ``bank_req_bank``, ``bank_req_root`` (1 for the root table), ``bank_req_addr[12:0]``, ``bank_req_data[55:0]``, ``bank_rsp_valid``, ``bank_rsp_data[55:0]``, ``bank_rsp_ue``. Every request gets one response, writes included. The register file checks use counts and BAD before it issues a request.
 
-Count pulse inputs: ``cnt_trigger``, ``cnt_record``, ``cnt_drop_slot``, ``cnt_drop_desc``, ``cnt_drop_desc_err``, ``cnt_retrigger``, ``cnt_frame_error``, ``cnt_watchdog``, ``cnt_truncated``, ``cnt_payload_err``, ``cnt_cand_expired``. CE and UE are counted from the error ports, TMR_FIX from the register file's own words and the ``tmr_fix`` pulses of other units. ``cfg_apply`` is high in the boundary cycle that applies, depends combinationally on ``boundary``, and ``cfg_*`` show the new set from the next cycle. The limits that a commit checks in the shadow set (W, P, COINC_COUNT, COINC_WINDOW, HP_SHIFT and MS_SHIFT) are checked a cycle ahead, from the value that each shadow word takes next, and held for the bank that the set selects in a two-bit TMR word (``u_config.u_set_valid``, counted with the commit word in TMR_FIX), because the votes and comparisons leave no time for the apply that the trigger acts on in the same cycle. Only the selected bank's BAD is taken as it is.
+Count pulse inputs: ``cnt_trigger``, ``cnt_record``, ``cnt_drop_slot``, ``cnt_drop_desc``, ``cnt_drop_desc_err``, ``cnt_retrigger``, ``cnt_frame_error``, ``cnt_watchdog``, ``cnt_truncated``, ``cnt_payload_err``, ``cnt_cand_expired``. CE and UE are counted from the error ports, TMR_FIX from the register file's own words and the ``tmr_fix`` pulses of other units. ``cfg_apply`` is high in the boundary cycle that applies, depends combinationally on ``boundary``, and ``cfg_*`` show the new set from the next cycle. The limits that a commit checks in the shadow set (W, P, COINC_COUNT, COINC_WINDOW, HP_SHIFT and MS_SHIFT) are checked a cycle ahead, from the value that each shadow word takes next (for HP_SHIFT and MS_SHIFT the held copy described below), and held for the bank that the set selects in a two-bit TMR word (``u_config.u_set_valid``, counted with the commit word in TMR_FIX), because the votes and comparisons leave no time for the apply that the trigger acts on in the same cycle. Only the selected bank's BAD is taken as it is.
+
+The front-end fields of the shadow set (HP_SHIFT, MS_SHIFT, MS_MIN and the 16 gains) have a second copy, one TMR word for FILTER, MS_MIN and each GAIN word (``u_config.g_cfg[N].g_word.g_held.u_held``), which is what the ``shadow_*`` outputs, the apply and the shift checks read. It loads the value that the shadow word takes next in every cycle except while a commit is pending, from the cycle after its COMMIT write executes to the cycle before it is applied or refused. In the cycle of the apply or refusal it loads again, and the apply still takes the held value, so writes accepted while the commit was pending reach the front end together with ``shadow_write`` in that cycle. ``shadow_write`` compares the copy with the shadow words' next values, and the hold enters after the comparison to keep ``boundary`` off it. A correction of the copy is counted with its shadow word's, since one upset reaches only one of them.
 
 Each counter is a ``crs_tmr_counter``. Its increment is added to the bitwise majority of the copies, which equals the vote unless exactly one copy passes parity. In that case the increment is held for one cycle in a TMR word written every cycle (``u_pending``, corrections on ``fix_held``), the refresh rewrites the copies, and the held increment is added with the next one. Every count pulse except ``cnt_trigger`` is registered before its counter, so that a late pulse is not on the carry chain, in a TMR word written every cycle (``g_registered.u_inc``).
 
@@ -735,6 +737,9 @@ The register file's registers are listed below with their protection.
    * - ``u_banks.g_check`` (use and free checks of each bank), ``u_banks.u_bank_clear`` (clear pulses), ``u_banks.g_bank`` (``u_clear_hold``, cycles until the sweep shows)
      - TMR, the checks one bit to a word, written every cycle
      - A flipped check would let a bank write or BANK_CLEAR reach a bank in use, a flipped pulse would sweep a bank that nobody cleared, and a shortened hold would let an access reach a bank before its sweep starts
+   * - ``u_config.g_cfg`` (``g_held.u_held``, the front-end fields held by a pending commit)
+     - TMR words, written every cycle while no commit is pending
+     - A flip would change the alternative that the front end conditions and the settings that the pending commit applies
    * - Every word of ``u_config``, ``u_ring``, ``u_control`` and ``u_banks`` not named above
      - TMR word
      - Configuration, commit, ring, time load, control and bank state
@@ -745,7 +750,7 @@ The register file's registers are listed below with their protection.
      - None, report pulses
      - A flip adds one to TMR_FIX and sets its IRQ_STATUS bit, and changes nothing else
 
-With these words ``make synth UNIT=crs_regfile`` meets 64 MHz with 1.22 ns to spare by ideal clocks before layout, on a path from the held write address (``u_axil.g_aw_addr``) through its vote and the address decode to ``bank_req_addr``. No path into the error log is among the 200 worst endpoints of that run.
+With these words ``make synth UNIT=crs_regfile`` meets 64 MHz with 1.00 ns to spare by ideal clocks before layout, on a path from a GAIN shadow word through its vote and the comparison with the held copy to ``shadow_write``. No path into the error log is among the 200 worst endpoints of that run.
 
 Timebase
 --------

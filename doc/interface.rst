@@ -149,7 +149,7 @@ Retriggers. Every qualified coincidence inside a hold-off counts, so the ringing
 
 Counters. TRIGGERS counts qualified candidates that were not retriggers. Each trigger ends as exactly one record (RECORDS) or one drop (DROPS, which is DROP_SLOT + DROP_DESC + DROP_DESC_ERR). With no event in flight, ``TRIGGERS = RECORDS + DROPS``. Each record and each trigger carries its event number, the value of TRIGGERS after the trigger's increment. TRIGGERS reads the new value from the cycle after its trigger, every other counter from the second cycle after its event. CE and UE take up to seven words of one unit's memories in a cycle, and a larger burst of one unit is added seven words a cycle over the following cycles.
 
-Configuration generations. Software writes the shadow copy of the configuration registers and then writes COMMIT. The shadow set is applied at the next event boundary, a cycle with no open candidate and no slot capturing. The applied set gets the next generation number (8 bits, wrapping from 255 to 1, so that generation 0 only ever names the reset configuration), triggering is held off for P frames under the new settings, and COMMIT_DONE is raised. If the shadow set is invalid when it is due (a value out of range, or BANK_SEL naming a bank that is BAD), nothing is applied, COMMIT.REFUSED is set and COMMIT_REFUSED is raised. Clearing TRIG_EN makes a boundary within W + COINC_WINDOW frames, so a commit under continuous triggering completes by clearing TRIG_EN.
+Configuration generations. Software writes the shadow copy of the configuration registers and then writes COMMIT. The shadow set is applied at the next event boundary, a cycle with no open candidate and no slot capturing. The applied set gets the next generation number (8 bits, wrapping from 255 to 1, so that generation 0 only ever names the reset configuration), triggering is held off for P frames under the new settings, and COMMIT_DONE is raised. If the shadow set is invalid when it is due (a value out of range, or BANK_SEL naming a bank that is BAD), nothing is applied, COMMIT.REFUSED is set and COMMIT_REFUSED is raised. A commit applies the FILTER, MS_MIN and GAIN values that were held when its COMMIT write was accepted, and checks FILTER as held then. A write to one of these registers while a commit is pending reads back at once and is applied by the next commit. Clearing TRIG_EN makes a boundary within W + COINC_WINDOW frames, so a commit under continuous triggering completes by clearing TRIG_EN.
 
 Classification
 --------------
@@ -1003,6 +1003,10 @@ Simultaneous requests
      - The check uses the old value. The new value is used from the next cycle.
    * - COMMIT write in the cycle of an event boundary
      - The commit is applied at the first boundary after the cycle the write is accepted in.
+   * - FILTER, MS_MIN or GAIN write while a commit is pending, up to and including the cycle in which it is applied or refused
+     - The write reads back at once and leaves the pending commit unchanged. The commit applies the values held when its COMMIT write was accepted, and the next commit applies the new value.
+   * - FILTER, MS_MIN or GAIN write next to a COMMIT write
+     - A write accepted before the COMMIT write is applied by that commit, and one accepted after it waits for the next commit. The two writes cannot be accepted in one cycle.
    * - A hit in the cycle a configuration is applied
      - The hit is ignored. Triggering is held off from that cycle.
    * - Bank write accepted in the cycle a commit applies that selects the bank

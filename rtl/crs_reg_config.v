@@ -100,6 +100,22 @@ module crs_reg_config #(
     end
   endfunction
 
+  // front-end words and the width of their held copies
+  function is_front_end;
+    input integer index;
+    begin
+      is_front_end = (index == CFG_FILTER) || (index == CFG_MS_MIN) ||
+          ((index >= CFG_GAIN) && (index < CFG_THRESH));
+    end
+  endfunction
+
+  function integer held_width;
+    input integer index;
+    begin
+      held_width = (index == CFG_FILTER) ? 8 : (index == CFG_MS_MIN) ? 32 : 24;
+    end
+  endfunction
+
   // the limits that a commit checks in the shadow set, without the bank
   function fields_valid;
     input [11:0] w;
@@ -117,9 +133,11 @@ module crs_reg_config #(
 
   wire [31:0] shadow_value [0:CFG_WORDS-1];
   wire [31:0] shadow_next  [0:CFG_WORDS-1];
+  wire [31:0] held_value   [0:CFG_WORDS-1];
   wire [31:0] active_value [0:CFG_WORDS-1];
   wire        commit_due;
   wire        commit_valid;
+  wire        hold;
 
   genvar i;
 
@@ -129,6 +147,7 @@ module crs_reg_config #(
       if (i == CFG_HOLE) begin : g_hole
         assign shadow_value[i] = 32'd0;
         assign shadow_next[i] = 32'd0;
+        assign held_value[i] = 32'd0;
         assign active_value[i] = 32'd0;
         assign fix[2*i] = 1'b0;
         assign fix[2*i+1] = 1'b0;
@@ -138,6 +157,8 @@ module crs_reg_config #(
         wire [31:0] shadow_written = ((shadow_value[i] & ~wr_mask) | (wr_data & wr_mask)) & MASK;
         wire [31:0] shadow_stored;
         wire [31:0] active_stored;
+        wire shadow_fix;
+        wire held_fix;
 
         crs_tmr_word #(
             .WIDTH(32),
@@ -148,8 +169,52 @@ module crs_reg_config #(
             .wr_en(wr_shadow),
             .wr_data(shadow_written),
             .value(shadow_stored),
-            .fix(fix[2*i])
+            .fix(shadow_fix)
         );
+
+        assign shadow_value[i] = shadow_stored & MASK;
+        assign shadow_next[i]  = wr_shadow ? shadow_written : shadow_value[i];
+
+        // The front-end fields that a commit applies are held from its COMMIT write until it is
+        // applied or refused. They load in the cycle of the apply, which still takes the held value.
+        if (is_front_end(i)) begin : g_held
+          localparam HELD_WIDTH = held_width(i);
+          localparam [31:0] RESET_WORD = cfg_reset(i);
+          localparam [31:0] HELD_RESET = (i == CFG_FILTER) ?
+              {24'd0, RESET_WORD[11:8], RESET_WORD[3:0]} : (i == CFG_MS_MIN) ? RESET_WORD :
+              {8'd0, RESET_WORD[27:16], RESET_WORD[11:0]};
+          wire [HELD_WIDTH-1:0] held_load;
+          wire [HELD_WIDTH-1:0] held_stored;
+
+          if (i == CFG_FILTER) begin : g_filter
+            assign held_load = {shadow_next[i][11:8], shadow_next[i][3:0]};
+            assign held_value[i] = {20'd0, held_stored[7:4], 4'd0, held_stored[3:0]};
+          end else if (i == CFG_MS_MIN) begin : g_ms_min
+            assign held_load = shadow_next[i];
+            assign held_value[i] = held_stored;
+          end else begin : g_gain_pair
+            assign held_load = {shadow_next[i][27:16], shadow_next[i][11:0]};
+            assign held_value[i] = {4'd0, held_stored[23:12], 4'd0, held_stored[11:0]};
+          end
+
+          crs_tmr_word #(
+              .WIDTH(HELD_WIDTH),
+              .RESET(HELD_RESET[HELD_WIDTH-1:0])
+          ) u_held (
+              .clk(clk),
+              .rst_n(rst_n),
+              .wr_en(~hold),
+              .wr_data(held_load),
+              .value(held_stored),
+              .fix(held_fix)
+          );
+        end else begin : g_direct
+          assign held_fix = 1'b0;
+          assign held_value[i] = shadow_value[i];
+        end
+
+        // one upset reaches one word, so the two share a count
+        assign fix[2*i] = shadow_fix | held_fix;
 
         crs_tmr_word #(
             .WIDTH(32),
@@ -158,13 +223,11 @@ module crs_reg_config #(
             .clk(clk),
             .rst_n(rst_n),
             .wr_en(commit_apply),
-            .wr_data(shadow_value[i]),
+            .wr_data(held_value[i]),
             .value(active_stored),
             .fix(fix[2*i+1])
         );
 
-        assign shadow_value[i] = shadow_stored & MASK;
-        assign shadow_next[i]  = wr_shadow ? shadow_written : shadow_value[i];
         assign active_value[i] = active_stored & MASK;
       end
 
@@ -193,13 +256,16 @@ module crs_reg_config #(
     RESET_FIELDS & RESET_CLASSIFY[0], RESET_FIELDS & ~RESET_CLASSIFY[0]
   };
 
+  // a pending commit checks the shifts it holds
+  wire [3:0] hp_shift_next = hold ? held_value[CFG_FILTER][3:0] : shadow_next[CFG_FILTER][3:0];
+  wire [3:0] ms_shift_next = hold ? held_value[CFG_FILTER][11:8] : shadow_next[CFG_FILTER][11:8];
   wire set_fields_next = fields_valid(
       shadow_next[CFG_WINDOW][11:0],
       shadow_next[CFG_WINDOW][26:16],
       shadow_next[CFG_COINC][4:0],
       shadow_next[CFG_COINC][31:16],
-      shadow_next[CFG_FILTER][3:0],
-      shadow_next[CFG_FILTER][11:8]
+      hp_shift_next,
+      ms_shift_next
   );
   wire set_bank_next = shadow_next[CFG_CLASSIFY][0];
   wire [1:0] set_valid;
@@ -224,6 +290,7 @@ module crs_reg_config #(
   assign commit_due = (commit_value[0] | commit_request) & boundary;
   assign commit_apply = commit_due & commit_valid;
   assign commit_refuse = commit_due & ~commit_valid;
+  assign hold = commit_value[0] & ~commit_due;
 
   crs_tmr_word #(
       .WIDTH(2),
@@ -267,29 +334,33 @@ module crs_reg_config #(
   assign cfg_bank_sel = active_value[CFG_CLASSIFY][0];
   assign cfg_lowconf = active_value[CFG_CLASSIFY][31:8];
 
-  assign shadow_hp_shift = shadow_value[CFG_FILTER][3:0];
-  assign shadow_ms_shift = shadow_value[CFG_FILTER][11:8];
-  assign shadow_ms_min = shadow_value[CFG_MS_MIN];
-  // A write that leaves the front-end settings as they are changes no alternative, so it is not
-  // passed on.
-  wire [CFG_WORDS-1:0] word_changed;
+  assign shadow_hp_shift = held_value[CFG_FILTER][3:0];
+  assign shadow_ms_shift = held_value[CFG_FILTER][11:8];
+  assign shadow_ms_min = held_value[CFG_MS_MIN];
+
+  // A load that leaves the front-end settings as they are changes no alternative, so it is not
+  // passed on. Writes held by a commit are passed on in the cycle of its apply or refusal. The
+  // hold is applied last to keep the boundary off the comparison.
+  wire [CFG_WORDS-1:0] held_changed;
 
   generate
     for (i = 0; i < CFG_WORDS; i = i + 1) begin : g_changed
-      assign word_changed[i] = shadow_next[i] != shadow_value[i];
+      if (is_front_end(i)) begin : g_front_end
+        assign held_changed[i] = shadow_next[i] != held_value[i];
+      end else begin : g_other
+        assign held_changed[i] = 1'b0;
+      end
     end
   endgenerate
 
-  assign shadow_write = wr_do & ((wr_word == REG_SHADOW + CFG_FILTER) & word_changed[CFG_FILTER] |
-      (wr_word == REG_SHADOW + CFG_MS_MIN) & word_changed[CFG_MS_MIN] |
-      (wr_word[6:3] == REG_SHADOW[6:3] + 4'd1) & (|word_changed[CFG_GAIN+:8]));
+  assign shadow_write = ~hold & (|held_changed);
 
   generate
     for (i = 0; i < 8; i = i + 1) begin : g_gain
       assign cfg_gain[24*i+:12] = active_value[CFG_GAIN+i][11:0];
       assign cfg_gain[24*i+12+:12] = active_value[CFG_GAIN+i][27:16];
-      assign shadow_gain[24*i+:12] = shadow_value[CFG_GAIN+i][11:0];
-      assign shadow_gain[24*i+12+:12] = shadow_value[CFG_GAIN+i][27:16];
+      assign shadow_gain[24*i+:12] = held_value[CFG_GAIN+i][11:0];
+      assign shadow_gain[24*i+12+:12] = held_value[CFG_GAIN+i][27:16];
     end
     for (i = 0; i < 4; i = i + 1) begin : g_thresh
       assign cfg_thresh[32*i+:32] = active_value[CFG_THRESH+i];

@@ -357,26 +357,42 @@ bind crs_bank_window crs_bank_window_checker u_checker (
 );
 
 module crs_reg_config_checker (
-    input         clk,
-    input         rst_n,
-    input [639:0] shadow_words,
-    input [  1:0] set_valid
+    input             clk,
+    input             rst_n,
+    input [    639:0] shadow_words,
+    input [      1:0] set_valid,
+    input             hold,
+    input [      3:0] shadow_hp_shift,
+    input [      3:0] shadow_ms_shift,
+    input [     31:0] shadow_ms_min,
+    input [16*12-1:0] shadow_gain,
+    input             shadow_write
 );
 
-  // the set check registered a cycle ahead, against the limits of the shadow words now
+  // the set check registered a cycle ahead, against the limits of the shadow words now, with the
+  // shifts that the front end sees
   wire [31:0] window_word = shadow_words[0*32+:32];
   wire [31:0] coinc_word = shadow_words[2*32+:32];
-  wire [31:0] filter_word = shadow_words[3*32+:32];
   wire [11:0] w = window_word[11:0];
   wire [10:0] p = window_word[26:16];
   wire bank_sel = shadow_words[6*32];
   wire fields = w >= 256 && w <= 2048 && w[4:0] == 0 && p >= 128 && p <= 1024 && p < w &&
       coinc_word[4:0] >= 1 && coinc_word[4:0] <= 16 && coinc_word[31:16] != 0 &&
-      filter_word[3:0] >= 2 && filter_word[11:8] >= 4;
+      shadow_hp_shift >= 2 && shadow_ms_shift >= 4;
 
   a_set_valid :
   assert property (@(posedge clk) disable iff (!rst_n) set_valid == {fields && bank_sel, fields && !bank_sel})
   else $error("registered check of the shadow set %b differs from the shadow words now", set_valid);
+
+  // front-end settings held by a pending commit
+  a_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |=>
+      $stable(shadow_hp_shift) && $stable(shadow_ms_shift) && $stable(shadow_ms_min) && $stable(shadow_gain))
+  else $error("front-end settings changed while a commit held them");
+
+  a_held_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !shadow_write)
+  else $error("shadow_write while a commit held the front-end settings");
 
 endmodule
 
@@ -384,5 +400,11 @@ bind crs_reg_config crs_reg_config_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .shadow_words(shadow_words),
-    .set_valid(set_valid)
+    .set_valid(set_valid),
+    .hold(hold),
+    .shadow_hp_shift(shadow_hp_shift),
+    .shadow_ms_shift(shadow_ms_shift),
+    .shadow_ms_min(shadow_ms_min),
+    .shadow_gain(shadow_gain),
+    .shadow_write(shadow_write)
 );
