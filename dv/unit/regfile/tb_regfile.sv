@@ -2096,6 +2096,352 @@ module tb_regfile;
   endtask
 
 
+  // front-end settings held by a pending commit
+
+  typedef struct {
+    logic [31:0] filter;
+    logic [31:0] ms_min;
+    logic [31:0] gain[8];
+  } fe_set_t;
+
+  longint shadow_write_cycles[$];
+  longint apply_cycles[$];
+  longint refuse_cycles[$];
+  longint fe_write_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && shadow_write) shadow_write_cycles.push_back(cycle);
+    if (rst_n && cfg_apply) apply_cycles.push_back(cycle);
+    if (rst_n && dut.commit_refuse) refuse_cycles.push_back(cycle);
+    // execution cycles of FILTER, MS_MIN and GAIN writes, to confirm that a same-cycle case met
+    if (rst_n && dut.wr_reg_first && (dut.wr_word == 7'h13 || dut.wr_word == 7'h14 ||
+                                      dut.wr_word[6:3] == 4'h3))
+      fe_write_cycles.push_back(cycle);
+  end
+
+  function automatic fe_set_t random_fe_set();
+    fe_set_t set;
+    set.filter = {20'd0, 4'($urandom_range(4, 15)), 4'd0, 4'($urandom_range(2, 15))};
+    set.ms_min = $urandom();
+    for (int i = 0; i < 8; i++) set.gain[i] = $urandom() & 32'h0FFF0FFF;
+    return set;
+  endfunction
+
+  function automatic fe_set_t reset_fe_set();
+    fe_set_t set;
+    set.filter = `CRS_FILTER_RESET;
+    set.ms_min = `CRS_MS_MIN_RESET;
+    for (int i = 0; i < 8; i++) set.gain[i] = `CRS_GAIN_RESET;
+    return set;
+  endfunction
+
+  task automatic write_fe_set(input fe_set_t set);
+    write_reg(A_FILTER, set.filter);
+    write_reg(A_MS_MIN, set.ms_min);
+    for (int i = 0; i < 8; i++) write_reg(A_GAIN0 + 4 * i, set.gain[i]);
+  endtask
+
+  task automatic expect_written(input fe_set_t set, input string what);
+    expect_read(A_FILTER, set.filter, {what, ": FILTER"});
+    expect_read(A_MS_MIN, set.ms_min, {what, ": MS_MIN"});
+    for (int i = 0; i < 8; i++)
+      expect_read(A_GAIN0 + 4 * i, set.gain[i], $sformatf("%s: GAIN_%0d", what, i));
+  endtask
+
+  function automatic bit gains_match(input logic [16*12-1:0] gains, input fe_set_t set);
+    for (int c = 0; c < 16; c++)
+      if (gains[12*c+:12] != (c[0] ? set.gain[c/2][27:16] : set.gain[c/2][11:0])) return 0;
+    return 1;
+  endfunction
+
+  function automatic void check_shadow(input fe_set_t set, input string what);
+    check(shadow_hp_shift == set.filter[3:0] && shadow_ms_shift == set.filter[11:8] &&
+          shadow_ms_min == set.ms_min && gains_match(shadow_gain, set), $sformatf(
+          "%s: shadow outputs HP %0d MS %0d MS_MIN %h, expected %0d %0d %h, gains %s",
+          what, shadow_hp_shift, shadow_ms_shift, shadow_ms_min, set.filter[3:0],
+          set.filter[11:8], set.ms_min, gains_match(shadow_gain, set) ? "match" : "differ"));
+  endfunction
+
+  function automatic void check_applied(input fe_set_t set, input string what);
+    check(cfg_hp_shift == set.filter[3:0] && cfg_ms_shift == set.filter[11:8] &&
+          cfg_ms_min == set.ms_min && gains_match(cfg_gain, set), $sformatf(
+          "%s: active HP %0d MS %0d MS_MIN %h, expected %0d %0d %h, gains %s",
+          what, cfg_hp_shift, cfg_ms_shift, cfg_ms_min, set.filter[3:0], set.filter[11:8],
+          set.ms_min, gains_match(cfg_gain, set) ? "match" : "differ"));
+  endfunction
+
+  task automatic pulse_boundary();
+    boundary = 1'b1;
+    step();
+    boundary = 1'b0;
+    step(2);
+  endtask
+
+  // a write whose execution cycle carries a boundary, the cycle after its handshake
+  task automatic write_in_boundary(input logic [17:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    fork
+      axi_write_full(addr, data, 4'hF, ORDER_SAME, resp);
+      begin
+        @(negedge clk);
+        while (!(s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready))
+        @(negedge clk);
+        @(posedge clk);
+        #1 boundary = 1'b1;
+        @(posedge clk);
+        #1 boundary = 1'b0;
+      end
+    join
+    check(resp == OKAY, $sformatf("write %h in a boundary cycle: response %0d", addr, resp));
+    step(2);
+  endtask
+
+  function automatic void clear_marks();
+    shadow_write_cycles.delete();
+    apply_cycles.delete();
+    refuse_cycles.delete();
+    fe_write_cycles.delete();
+  endfunction
+
+  task automatic expect_commit(input logic [31:0] value, input string what);
+    expect_read(A_COMMIT, value, {what, ": COMMIT"});
+  endtask
+
+  task automatic test_commit_hold();
+    fe_set_t first;
+    fe_set_t second;
+    fe_set_t third;
+    logic [31:0] window;
+    logic [31:0] fixes;
+    int held_words[$];
+    int flips;
+
+    valid_delay_max = 0;
+    boundary = 1'b0;
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    read_reg(A_WINDOW, window);
+
+    // writes while no commit is pending reach the front end at once
+    first = random_fe_set();
+    clear_marks();
+    write_fe_set(first);
+    step(2);
+    check_shadow(first, "no commit pending");
+    begin
+      fe_set_t earlier_set;
+      int changed;
+      earlier_set = reset_fe_set();
+      changed = (first.filter != earlier_set.filter) + (first.ms_min != earlier_set.ms_min);
+      for (int i = 0; i < 8; i++) changed += (first.gain[i] != earlier_set.gain[i]);
+      check(shadow_write_cycles.size() == changed, $sformatf(
+            "%0d shadow write pulses for %0d changed words", shadow_write_cycles.size(), changed));
+    end
+
+    // writes after the COMMIT are held until it is applied
+    clear_marks();
+    write_reg(A_COMMIT, 32'h1);
+    second = random_fe_set();
+    write_fe_set(second);
+    write_reg(A_WINDOW, 32'h0200_0800);
+    step(20);
+    expect_commit(32'h1, "writes while pending");
+    expect_written(second, "read back while pending");
+    check_shadow(first, "while pending");
+    check(shadow_write_cycles.size() == 0, $sformatf(
+          "%0d shadow write pulses while pending", shadow_write_cycles.size()));
+    pulse_boundary();
+    check(apply_cycles.size() == 1, $sformatf("%0d applies", apply_cycles.size()));
+    check_applied(first, "apply of the held set");
+    check(cfg_w == 12'h800 && cfg_p == 11'h200, "WINDOW written while pending is applied with it");
+    check_shadow(second, "after the apply");
+    check(shadow_write_cycles.size() == 1 && apply_cycles.size() == 1 &&
+          shadow_write_cycles[0] == apply_cycles[0], $sformatf(
+          "shadow write pulses %p, apply %p", shadow_write_cycles, apply_cycles));
+    expect_written(second, "read back after the apply");
+
+    // the next commit applies them
+    clear_marks();
+    write_reg(A_COMMIT, 32'h1);
+    pulse_boundary();
+    check_applied(second, "second commit");
+    check(shadow_write_cycles.size() == 0, "shadow write pulse at an apply with nothing held");
+    write_reg(A_WINDOW, window);
+
+    // a write in the cycle right after the COMMIT's is held, one right before it is applied
+    clear_marks();
+    third = random_fe_set();
+    write_reg(A_GAIN0 + 12, third.gain[3]);
+    write_reg(A_COMMIT, 32'h1);
+    write_reg(A_GAIN0 + 20, third.gain[5]);
+    first = second;
+    first.gain[3] = third.gain[3];
+    second = first;
+    second.gain[5] = third.gain[5];
+    step(5);
+    check_shadow(first, "GAIN_3 before the COMMIT, GAIN_5 after it");
+    pulse_boundary();
+    check_applied(first, "GAIN_3 before the COMMIT, GAIN_5 after it");
+    check_shadow(second, "GAIN_5 after the apply");
+    check(shadow_write_cycles.size() == 2, $sformatf(
+          "%0d shadow write pulses for a free and a held write", shadow_write_cycles.size()));
+
+    // a boundary in the COMMIT's own cycle applies at once and holds nothing after it
+    clear_marks();
+    third = random_fe_set();
+    write_in_boundary(A_COMMIT, 32'h1);
+    check(apply_cycles.size() == 1, "apply in the COMMIT's cycle");
+    check_applied(second, "apply in the COMMIT's cycle");
+    write_reg(A_MS_MIN, third.ms_min);
+    step(2);
+    second.ms_min = third.ms_min;
+    check_shadow(second, "write after an immediate apply");
+    check(shadow_write_cycles.size() == 1, "write after an immediate apply passed on");
+
+    // a write in the cycle of the apply waits for the next commit
+    clear_marks();
+    first = second;
+    write_reg(A_COMMIT, 32'h1);
+    write_reg(A_FILTER, third.filter);
+    second.filter = third.filter;
+    step(3);
+    check_shadow(first, "FILTER held");
+    write_in_boundary(A_MS_MIN, ~third.ms_min);
+    second.ms_min = ~third.ms_min;
+    check(apply_cycles.size() == 1 && fe_write_cycles.size() == 2 &&
+          fe_write_cycles[1] == apply_cycles[0], $sformatf(
+          "write in the apply cycle did not meet: writes %p, apply %p", fe_write_cycles,
+          apply_cycles));
+    check_applied(first, "write in the apply cycle");
+    check_shadow(second, "after a write in the apply cycle");
+    check(shadow_write_cycles.size() == 1 && shadow_write_cycles[0] == apply_cycles[0],
+          $sformatf("shadow write pulses %p for a write in the apply cycle", shadow_write_cycles));
+    write_reg(A_COMMIT, 32'h1);
+    pulse_boundary();
+    check_applied(second, "commit after a write in the apply cycle");
+
+    // a refused commit passes the held writes on and applies nothing
+    clear_marks();
+    first = second;
+    third = random_fe_set();
+    write_reg(A_WINDOW, 32'h0200_0200);
+    write_reg(A_COMMIT, 32'h1);
+    write_fe_set(third);
+    step(3);
+    check_shadow(first, "held by a commit that will be refused");
+    write_in_boundary(A_GAIN0, third.gain[0] ^ 32'h0001_0000);
+    third.gain[0] ^= 32'h0001_0000;
+    check(apply_cycles.size() == 0 && refuse_cycles.size() == 1, "one refusal");
+    check(refuse_cycles.size() == 1 && fe_write_cycles.size() == 11 &&
+          fe_write_cycles[10] == refuse_cycles[0], "write in the refusal cycle did not meet");
+    expect_commit(32'h2, "refused");
+    check_applied(second, "refused commit");
+    check_shadow(third, "after the refusal");
+    check(shadow_write_cycles.size() == 1 && refuse_cycles.size() == 1 &&
+          shadow_write_cycles[0] == refuse_cycles[0], $sformatf(
+          "shadow write pulses %p at the refusal", shadow_write_cycles));
+    write_reg(A_WINDOW, window);
+    write_reg(A_COMMIT, 32'h1);
+    pulse_boundary();
+    check_applied(third, "commit after a refusal");
+    second = third;
+
+    // the shift limits are checked in the held set
+    clear_marks();
+    write_reg(A_FILTER, 32'h0000_0C01);
+    write_reg(A_COMMIT, 32'h1);
+    write_reg(A_FILTER, 32'h0000_0C06);
+    pulse_boundary();
+    expect_commit(32'h2, "held HP_SHIFT 1 with a legal FILTER written after the COMMIT");
+    check_applied(second, "held HP_SHIFT 1");
+    write_reg(A_COMMIT, 32'h1);
+    write_reg(A_FILTER, 32'h0000_0301);
+    pulse_boundary();
+    second.filter = 32'h0000_0C06;
+    expect_commit(32'h0, "legal held FILTER with HP_SHIFT 1 and MS_SHIFT 3 written after the COMMIT");
+    check_applied(second, "legal held FILTER");
+    write_reg(A_COMMIT, 32'h1);
+    pulse_boundary();
+    expect_commit(32'h2, "FILTER with HP_SHIFT 1 and MS_SHIFT 3 once free");
+    write_reg(A_FILTER, second.filter);
+
+    // a COMMIT while one is pending adds nothing
+    clear_marks();
+    first = second;
+    third = random_fe_set();
+    write_reg(A_COMMIT, 32'h1);
+    write_reg(A_GAIN0 + 28, third.gain[7]);
+    second.gain[7] = third.gain[7];
+    write_reg(A_COMMIT, 32'h1);
+    write_reg(A_MS_MIN, third.ms_min);
+    second.ms_min = third.ms_min;
+    step(3);
+    check_shadow(first, "second COMMIT while pending");
+    pulse_boundary();
+    check(apply_cycles.size() == 1, "one apply for two COMMIT writes");
+    check_applied(first, "second COMMIT while pending");
+    check_shadow(second, "after two COMMIT writes");
+    expect_commit(32'h0, "after two COMMIT writes");
+    pulse_boundary();
+    check(apply_cycles.size() == 1, "no second apply for two COMMIT writes");
+
+    // flips of every copy of the held words while they differ from the written values
+    write_reg(A_COMMIT, 32'h1);
+    pulse_boundary();
+    first = second;
+    third = random_fe_set();
+    write_reg(A_COMMIT, 32'h1);
+    write_fe_set(third);
+    clear_counters();
+    write_reg(A_IRQ_STATUS, 32'h3FFF);
+    clear_marks();
+    words.delete();
+    collect_words();
+    foreach (words[w]) if (has_text(words[w].path, "u_config.g_cfg[") &&
+                           has_text(words[w].path, ".u_held")) held_words.push_back(w);
+    check(held_words.size() == 10, $sformatf("%0d held front-end words found, expected 10",
+                                             held_words.size()));
+    flips = 0;
+    foreach (held_words[n]) begin
+      for (int c = 0; c < 3; c++) begin
+        for (int b = 0; b < words[held_words[n]].width; b++) begin
+          upset(held_words[n], {c}, {b});
+          flips++;
+          check_shadow(first, $sformatf("%s copy %0d bit %0d flipped", words[held_words[n]].path,
+                                        c, b));
+        end
+      end
+    end
+    step(4);
+    read_reg(A_TMR_FIX, fixes);
+    check(fixes == flips && flips > 0, $sformatf(
+          "TMR_FIX after %0d flips of the held words: %0d", flips, fixes));
+    check(shadow_write_cycles.size() == 0 && apply_cycles.size() == 0,
+          "flips of the held words passed something on");
+    pulse_boundary();
+    check_applied(first, "held set after the flips");
+    check_shadow(third, "written set after the flips");
+    write_reg(A_COMMIT, 32'h1);
+    pulse_boundary();
+    check_applied(third, "written set applied after the flips");
+
+    // reset while a commit is pending
+    write_reg(A_COMMIT, 32'h1);
+    write_fe_set(random_fe_set());
+    do_reset(5);
+    wait_init();
+    clear_marks();
+    check_shadow(reset_fe_set(), "reset while pending");
+    check_applied(reset_fe_set(), "reset while pending");
+    expect_commit(32'h0, "after reset");
+    third = reset_fe_set();
+    third.gain[2] = 32'h0123_0456;
+    write_reg(A_GAIN0 + 8, third.gain[2]);
+    step(2);
+    check_shadow(third, "write after reset");
+    check(shadow_write_cycles.size() == 1, "write after reset passed on");
+    clear_counters();
+  endtask
+
   // clears accepted in the cycle of an event
 
   // drives the stimulus that makes one event for one cycle
@@ -2605,6 +2951,13 @@ module tb_regfile;
 
     if ($test$plusargs("shadow_write")) begin
       test_shadow_write();
+      if (errors == 0 && checks > 0) $display("RESULT tb_regfile PASS checks=%0d", checks);
+      else $display("RESULT tb_regfile FAIL errors=%0d", errors);
+      $finish;
+    end
+
+    if ($test$plusargs("commit_hold")) begin
+      test_commit_hold();
       if (errors == 0 && checks > 0) $display("RESULT tb_regfile PASS checks=%0d", checks);
       else $display("RESULT tb_regfile FAIL errors=%0d", errors);
       $finish;
