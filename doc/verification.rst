@@ -480,7 +480,7 @@ Each row gives the latest run of the figure and names the make target that measu
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_front_end``, ``crs_regfile``, ``crs_capture``, ``crs_record`` and ``crs_trigger`` are of the final RTL (commit e4f5ca9). The other rows were run on commit c8e8021, whose RTL of those units is that of commit e4f5ca9. Every net of every layout was routed. ``crs_tree_walker`` was laid out alone. The equivalence jobs ran with the synthesized netlist among their hints, and for the larger units the hint ladder ran out of its share and the proof came from the search.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_front_end``, ``crs_capture``, ``crs_record`` and ``crs_trigger`` are of the final RTL (commit e4f5ca9). The row of ``crs_regfile`` is of its RTL at that commit, without the held front-end words, which have not been laid out. The other rows were run on commit c8e8021, whose RTL of those units is that of commit e4f5ca9. Every net of every layout was routed. ``crs_tree_walker`` was laid out alone. The equivalence jobs ran with the synthesized netlist among their hints, and for the larger units the hint ladder ran out of its share and the proof came from the search.
 
 .. list-table::
    :header-rows: 1
@@ -608,7 +608,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
 * ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` run the pinned front end, so every mean square stays at its floor and the end of mean-square freezing at the watchdog close does not show in their records.
-* A FILTER, MS_MIN or GAIN write that changes the shadow set while a word is still undecided decides that word for its old settings. Such a write can reach the front end only while no commit is pending, because one accepted while a commit is pending is held in the register file until the commit is applied or refused, and then reaches it with ``shadow_write`` in that cycle (``regfile_commit_hold``, at the register file's ports). A write that leaves the value as it is has no effect (``regfile_shadow_write``). The hold is tested at the register file's ports only. ``top_fe_changed_write`` writes GAIN between a COMMIT and its apply and compares with the reference model, which on this tree applies the shadow set as it stands at the apply.
+* A FILTER, MS_MIN or GAIN write that changes the shadow set while a word is still undecided decides that word for its old settings. Such a write can reach the front end only while no commit is pending, because one accepted while a commit is pending is held in the register file until the commit is applied or refused, and then reaches it with ``shadow_write`` in that cycle (``regfile_commit_hold``, at the register file's ports). A write that leaves the value as it is has no effect (``regfile_shadow_write``). The hold is tested at the register file's ports only. ``top_fe_changed_write`` writes GAIN between a COMMIT and its apply and compares with the reference model, which on this tree applies the shadow set as it stands at the apply, so the test fails here (one run of seed 156, whose four rounds give the probe features and the records of the held gain on channel 0). It is not in ``dv/known_failures.list``.
 * A FILTER or MS_MIN change at a boundary where a channel repeats within 9 cycles, in frames of fewer than eight words after tag errors or a watchdog close, gives the first counted frame a high-pass or mean-square state continued under the applied set from the frame before it (design description, Front end). ``front_end_boundary_settings`` fails on these cases and is listed in ``dv/known_failures.list``. A GAIN change is exact at every frame length.
 * The front end's unit testbench holds ``settings_lag`` at 0, so the decision rule with a lag open (age at most 8 - ``settings_lag``) and ``settings_hold`` are not driven in unit tests. The capture unit testbench ties the decisions low, so the capture's per-stage decide stages run only in top-level tests.
 * The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of its stages' decisions.
