@@ -44,14 +44,17 @@ TMR_CHECK := \
 		print "tmr: " word " has lost copy " i; failed = 1 } } \
 		printf "tmr: %d words, %d copy instances\n", total, count; exit failed }
 
-# every crs_copy_reg instance must stay in the netlist, three or more of them, and no register of
-# one may be merged into a register outside it
+# every crs_copy_reg instance that the register record lists must stay in the netlist, and no
+# register of one may be merged into a register outside it
 COPY_CHECK := \
 	FNR == NR && $$1 ~ /^crs_copy_reg/ { name = $$2; sub(/^\\/, "", name); copies[name] = 1; count++ } \
+	FNR != NR && $$1 ~ /[/]word_reg([[][0-9]+[]])?$$/ && $$1 !~ /[.]g_copy[[][0-9][]][.]u_copy[/]/ { \
+		listed[substr($$1, 1, index($$1, "/") - 1)] = 1 } \
 	FNR != NR && index($$1, "/") > 0 { for (copy in copies) \
 		if (index($$1, copy "/") == 1 && $$2 != "kept" && $$6 != "unused" && index($$6, copy "/") != 1) { \
 			print "copy: " $$1 " is " $$2 " into " $$6; failed = 1 } } \
-	END { printf "copy: %d kept register copies\n", count; if (count < 3) failed = 1; exit failed }
+	END { for (copy in listed) { total++; if (!(copy in copies)) { print "copy: " copy " is not in the netlist"; failed = 1 } } \
+		printf "copy: %d kept register copies of %d listed\n", count, total; if (total == 0) failed = 1; exit failed }
 
 # a register of a crs_copy_reg in the register record, which lists the registers as read; the file
 # list is no guide, because it names the module for a generate branch that a unit may not build
