@@ -448,6 +448,8 @@ module crs_capture_readout #(
   wire [1:0] pad_valid_load;
   wire [1:0] pad_bad;
   reg [1:0] pad_parity_reg;
+  reg [1:0] pad_parity_inv_reg;
+  wire [1:0] pad_parity_lone;
   wire cur_seq_parity = ^cur_seq;
 
   // A slot whose threshold snapshot the watchdog fills is pushed after the close. The closed frame
@@ -458,6 +460,7 @@ module crs_capture_readout #(
   // A push that overtakes a close still in the packer's delay is padded at that close instead.
   reg [SEQ_W-1:0] close_seq_reg;
   reg close_parity_reg;
+  reg close_parity_inv_reg;
   wire [1:0] close_open;
   wire [1:0] close_open_now;
   wire close_open_fix;
@@ -471,11 +474,29 @@ module crs_capture_readout #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      close_seq_reg    <= {SEQ_W{1'b0}};
-      close_parity_reg <= 1'b0;
+      close_seq_reg <= {SEQ_W{1'b0}};
     end else if (wd_close) begin
-      close_seq_reg    <= cur_seq;
-      close_parity_reg <= cur_seq_parity;
+      close_seq_reg <= cur_seq;
+    end
+  end
+
+  // The closed frame's parity is kept twice, once inverted. Where the two disagree only one of
+  // them flipped, so the frame itself is sound: its own parity is used and written back to both,
+  // and the repair is counted as a TMR fix.
+  wire close_seq_parity = ^close_seq_reg;
+  wire close_parity_lone = close_parity_reg == close_parity_inv_reg;
+  wire close_parity = close_parity_lone ? close_seq_parity : close_parity_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      close_parity_reg     <= 1'b0;
+      close_parity_inv_reg <= 1'b0;
+    end else if (wd_close) begin
+      close_parity_reg     <= cur_seq_parity;
+      close_parity_inv_reg <= ~cur_seq_parity;
+    end else if (close_parity_lone) begin
+      close_parity_reg     <= close_seq_parity;
+      close_parity_inv_reg <= ~close_seq_parity;
     end
   end
 
@@ -527,24 +548,42 @@ module crs_capture_readout #(
       wire pushed_late_any = pushed_late_reg[s] | ~pushed_late_inv_reg[s];
       wire copy_failed = queued & field_bad[s] & ~pushed_any & ~pushed_late_any;
       wire keep_failed = ~taken & (pad_bad[s] | copy_failed);
+      wire pad_parity_next = pad_valid_load[s] ^ (close_pad[s] ? close_parity : cur_seq_parity) ^
+          keep_failed;
 
       assign close_open_now[s] = window_open;
       assign pad_load[s] = taken | marked | close_pad[s];
       assign pad_valid_load[s] = taken ? wd_close & pushed_open : 1'b1;
 
-      // the kept parity goes into the pad's parity, so a flip of the kept frame fails the pad
       always @(posedge clk) begin
         if (!rst_n) begin
           pad_valid_reg[s] <= 1'b0;
           pad_seq_reg[s]   <= {SEQ_W{1'b0}};
-          pad_parity_reg[s] <= 1'b0;
         end else if (pad_load[s]) begin
           pad_valid_reg[s] <= pad_valid_load[s];
           pad_seq_reg[s]   <= close_pad[s] ? close_seq_reg : cur_seq;
-          pad_parity_reg[s] <= pad_valid_load[s] ^ (close_pad[s] ? close_parity_reg : cur_seq_parity) ^
-              keep_failed;
+        end
+      end
+
+      // The pad parity is kept twice, once inverted, and fails the pad only where both disagree
+      // with it. A lone disagreement is a flip of one of the two, which is rewritten from the pad
+      // and counted as a TMR fix. The kept parity goes into the pad's parity, so a flip of the
+      // kept frame fails the pad.
+      assign pad_parity_lone[s] = pad_parity_reg[s] == pad_parity_inv_reg[s];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pad_parity_reg[s]     <= 1'b0;
+          pad_parity_inv_reg[s] <= 1'b0;
+        end else if (pad_load[s]) begin
+          pad_parity_reg[s]     <= pad_parity_next;
+          pad_parity_inv_reg[s] <= ~pad_parity_next;
         end else if (copy_failed) begin
-          pad_parity_reg[s] <= ~pad_parity;
+          pad_parity_reg[s]     <= ~pad_parity;
+          pad_parity_inv_reg[s] <= pad_parity;
+        end else if (pad_parity_lone[s]) begin
+          pad_parity_reg[s]     <= pad_parity;
+          pad_parity_inv_reg[s] <= ~pad_parity;
         end
       end
 
@@ -562,7 +601,7 @@ module crs_capture_readout #(
         end
       end
 
-      assign pad_bad[s] = pad_parity != pad_parity_reg[s];
+      assign pad_bad[s] = (pad_parity != pad_parity_reg[s]) & (pad_parity == pad_parity_inv_reg[s]);
     end
   endgenerate
 
@@ -661,11 +700,13 @@ module crs_capture_readout #(
   end
 
   // A flipped comparison can read a ring word before it is written or send a sample from the
-  // wrong lane, so each one is kept a second time inverted. A difference ends the readout in the
-  // next cycle as a failed position check. Synthesis merges a register into an inverted copy
-  // that agrees with it in every state from reset, which would leave no check, so the copy resets
-  // to the same value as the comparisons. The pair then differs only in the first cycle after
-  // reset, when no readout runs.
+  // wrong lane, so each one is kept twice more, inverted. Where both copies differ from it the
+  // readout ends in the next cycle as a failed position check, and where only one does, that copy
+  // flipped and is counted as a TMR fix. Synthesis merges a register into an inverted copy that
+  // agrees with it in every state from reset, which would leave no check, so the first copy
+  // resets to the same value as the comparisons and the second sits in a kept instance, cleared
+  // in reset. The copies then differ from the comparisons only in the first cycle after reset,
+  // when no readout runs.
   wire [AHEAD_W-1:0] ahead_now = {
     started_reg,
     stepped_reg,
@@ -686,9 +727,20 @@ module crs_capture_readout #(
     position_load_next_reg
   };
   reg [AHEAD_W-1:0] ahead_inv_reg;
+  wire [AHEAD_W-1:0] ahead_copy;
   reg ahead_bad_reg;
   reg ahead_bad_inv_reg;
-  wire ahead_differ = (ahead_inv_reg ^ ahead_now) != {AHEAD_W{1'b1}};
+
+  crs_copy_reg #(
+      .WIDTH(AHEAD_W)
+  ) u_ahead_copy (
+      .clk(clk),
+      .load_word(~ahead_next & {AHEAD_W{rst_n}}),
+      .word(ahead_copy)
+  );
+
+  wire ahead_differ = |((ahead_inv_reg ~^ ahead_now) & (ahead_copy ~^ ahead_now));
+  wire ahead_copy_lone = |(ahead_inv_reg ^ ahead_copy);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -943,9 +995,14 @@ module crs_capture_readout #(
   // Every check result, check bit and push mark of one cycle is kept twice, once inverted, and
   // acts only where both agree, so a flip of either one acts on nothing and is counted as a TMR
   // fix. Both reset to zero so that synthesis keeps them apart, and the pairs then agree in the
-  // first cycle after reset, which the armed word leaves uncounted.
+  // first cycle after reset, which the armed word leaves uncounted. The check bits that are held
+  // (pad and closed frame) are rewritten there, and those of the ring word flags and the lanes
+  // are formed again.
   wire armed;
   wire armed_fix;
+  wire buf_ue_parity_lone;
+  wire lane_s1_parity_lone;
+  wire lane_s2_parity_lone;
   wire [9:0] result_pair_same = {
     track_parity_reg ~^ track_parity_inv_reg,
     field_bad_reg ~^ field_bad_inv_reg,
@@ -955,7 +1012,15 @@ module crs_capture_readout #(
     pushed_reg ~^ pushed_inv_reg,
     pushed_late_reg ~^ pushed_late_inv_reg
   };
-  wire result_fix = armed & (result_pair_same != 10'd0);
+  wire [6:0] check_pair_lone = {
+    pad_parity_lone,
+    close_parity_lone,
+    buf_ue_parity_lone,
+    lane_s1_parity_lone,
+    lane_s2_parity_lone,
+    ahead_copy_lone
+  };
+  wire result_fix = armed & ((result_pair_same != 10'd0) | (check_pair_lone != 7'd0));
 
   crs_tmr_word #(
       .WIDTH(1),
@@ -1107,39 +1172,63 @@ module crs_capture_readout #(
     out_ue_reg      <= abort | buf_ue_reg[chan_reg] | read_ue | flag_all;
   end
 
-  // ring word flags, with one parity bit formed from their next value
+  // ring word flags, with a parity pair formed from their next value
   wire [CHANNELS-1:0] buf_ue_next = (buf_ue_reg & ~buf_fill) | (buf_fill_ue & buf_fill);
+  wire buf_ue_parity_next = ^buf_ue_next;
   reg buf_ue_parity_reg;
+  reg buf_ue_parity_inv_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      buf_ue_reg        <= {CHANNELS{1'b0}};
-      buf_ue_parity_reg <= 1'b0;
+      buf_ue_reg            <= {CHANNELS{1'b0}};
+      buf_ue_parity_reg     <= 1'b0;
+      buf_ue_parity_inv_reg <= 1'b0;
     end else begin
-      buf_ue_reg        <= buf_ue_next;
-      buf_ue_parity_reg <= ^buf_ue_next;
+      buf_ue_reg            <= buf_ue_next;
+      buf_ue_parity_reg     <= buf_ue_parity_next;
+      buf_ue_parity_inv_reg <= ~buf_ue_parity_next;
     end
   end
 
-  // response lanes, one parity bit per stage
+  // Response lanes, a parity pair per stage. The second stage takes the first stage's parity as
+  // its pair shows it, or the lanes' own parity where the pair disagrees, so that one flip is
+  // counted once and not again a stage later.
   reg lane_s1_parity_reg;
+  reg lane_s1_parity_inv_reg;
   reg lane_s2_parity_reg;
+  reg lane_s2_parity_inv_reg;
+  wire lane_pick_parity = ^read_pick_all;
+  wire lane_s1_now = ^lane_s1_reg;
+  wire lane_s2_now = ^lane_s2_reg;
+  wire lane_s1_parity = lane_s1_parity_lone ? lane_s1_now : lane_s1_parity_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lane_s1_parity_reg <= 1'b0;
-      lane_s2_parity_reg <= 1'b0;
+      lane_s1_parity_reg     <= 1'b0;
+      lane_s1_parity_inv_reg <= 1'b0;
+      lane_s2_parity_reg     <= 1'b0;
+      lane_s2_parity_inv_reg <= 1'b0;
     end else begin
-      lane_s1_parity_reg <= ^read_pick_all;
-      lane_s2_parity_reg <= lane_s1_parity_reg;
+      lane_s1_parity_reg     <= lane_pick_parity;
+      lane_s1_parity_inv_reg <= ~lane_pick_parity;
+      lane_s2_parity_reg     <= lane_s1_parity;
+      lane_s2_parity_inv_reg <= ~lane_s1_parity;
     end
   end
 
-  // The pads, ring word flags and lanes are checked while a readout runs. A failure is reported
-  // once and raises ctl_abort, and the record writer's event_clear then ends the readout.
-  // The abort and the report come from one voted flag, so no abort comes without its count.
-  wire ctl_bad = run & (pad_bad[slot_reg] | ((^buf_ue_reg) != buf_ue_parity_reg) |
-      ((^lane_s1_reg) != lane_s1_parity_reg) | ((^lane_s2_reg) != lane_s2_parity_reg));
+  assign buf_ue_parity_lone  = buf_ue_parity_reg == buf_ue_parity_inv_reg;
+  assign lane_s1_parity_lone = lane_s1_parity_reg == lane_s1_parity_inv_reg;
+  assign lane_s2_parity_lone = lane_s2_parity_reg == lane_s2_parity_inv_reg;
+
+  // The pads, ring word flags and lanes are checked while a readout runs, and a parity fails
+  // only where both registers of its pair disagree with the data. A failure is reported once and
+  // raises ctl_abort, and the record writer's event_clear then ends the readout. The abort and
+  // the report come from one voted flag, so no abort comes without its count.
+  wire buf_ue_now = ^buf_ue_reg;
+  wire buf_ue_bad = (buf_ue_now != buf_ue_parity_reg) & (buf_ue_now == buf_ue_parity_inv_reg);
+  wire lane_s1_bad = (lane_s1_now != lane_s1_parity_reg) & (lane_s1_now == lane_s1_parity_inv_reg);
+  wire lane_s2_bad = (lane_s2_now != lane_s2_parity_reg) & (lane_s2_now == lane_s2_parity_inv_reg);
+  wire ctl_bad = run & (pad_bad[slot_reg] | buf_ue_bad | lane_s1_bad | lane_s2_bad);
   wire ctl_found;
 
   crs_tmr_word #(

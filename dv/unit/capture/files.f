@@ -5,6 +5,7 @@ rtl/crs_ram_flop.v
 rtl/crs_ram_sp.v
 rtl/crs_tmr_copy.v
 rtl/crs_tmr_word.v
+rtl/crs_copy_reg.v
 rtl/crs_scrub.v
 rtl/crs_ram_secded.v
 rtl/crs_err_tally.v
