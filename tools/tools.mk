@@ -60,8 +60,8 @@ COPY_CHECK := \
 # list is no guide, because it names the module for a generate branch that a unit may not build
 COPY_SOURCE := ^(?![^\t]*[.]g_copy\[\d+\][.]u_copy[./]word_reg)[^\t]*[./]word_reg(\[\d+\])?\t
 
-# the readout's one-cycle check results and push marks, each kept with an inverted twin
-READOUT_PAIRS := (track_parity|field_bad|ahead_bad|late_start|aged|pushed|pushed_late)
+# the readout's check results, push marks and check bits, each kept with an inverted twin
+READOUT_PAIRS := (track_parity|field_bad|ahead_bad|late_start|aged|pushed|pushed_late|pad_parity|close_parity|buf_ue_parity|lane_s1_parity|lane_s2_parity)
 
 # these only warn, so they fail the target here: an SDC line that synthesis cannot apply
 # (SDC-002), a port without delays (SDC-006) and a far-missed path that relaxes the clock (FLOW-042)
