@@ -436,21 +436,21 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_readout.g_queue`` (count, first and second slot of the queue, a queued bit per slot and the rebuild of the next cycle), ``u_readout.u_settle`` (cycles left before a start after ``event_clear``), ``u_readout.u_abort`` (failed readout check, which raises ``ctl_abort`` and gives its report)
      - TMR, the queue one bit to a word
      - The queue lives from one event to the next, and a flip could start the wrong slot or lose a queued one. The start tests the window of both slots and only picks one with the voted head, so the vote stays off the subtraction
-   * - ``u_readout.pad_valid_reg``, ``pad_seq_reg`` with ``pad_parity_reg`` (one bit per slot)
-     - Parity, checked in every cycle of the slot's readout, failure ends the readout (control check, address 1)
-     - Loaded when the slot is queued and when a watchdog close pads it, so a flip spoils only that slot's event. A flip while the slot is queued is found when its readout runs
-   * - ``u_readout.close_seq_reg`` with ``close_parity_reg``
-     - Parity, carried into the pad parity of a slot padded at its push, and checked as that pad (control check, address 1)
-     - The frame of the latest watchdog close, loaded at each close and read only by a push after it. A flip before such a push spoils only that slot's event
+   * - ``u_readout.pad_valid_reg``, ``pad_seq_reg`` with ``pad_parity_reg`` and ``pad_parity_inv_reg`` (one pair per slot)
+     - Parity kept in a pair with an inverted twin, checked in every cycle of the slot's readout. The check fails where both registers of the pair disagree with the pad, and the failure ends the readout (control check, address 1)
+     - Loaded when the slot is queued and when a watchdog close pads it, so a flip spoils only that slot's event. A flip while the slot is queued is found when its readout runs. Where only one register of the pair disagrees, that register flipped: the pair is written again from the pad in the next cycle and counts once in TMR_FIX
+   * - ``u_readout.close_seq_reg`` with ``close_parity_reg`` and ``close_parity_inv_reg``
+     - Parity kept in a pair with an inverted twin, carried into the pad parity of a slot padded at its push, and checked as that pad (control check, address 1)
+     - The frame of the latest watchdog close, loaded at each close and read only by a push after it. A flip of the frame before such a push spoils only that slot's event. Where the pair disagrees, the frame's own parity is carried instead, and the pair is written again from the frame in the next cycle and counts once in TMR_FIX
    * - ``u_readout.u_close_open`` (each slot's window still open at the latest watchdog close), ``u_readout.u_close_pad`` (a slot pushed after the close to be padded in the next cycle)
      - TMR
      - A flip would pad a window that needs no padding, or leave one unpadded while its record is flagged WATCHDOG
-   * - ``u_readout.buf_ue_reg`` with ``buf_ue_parity_reg``, ``lane_s1_reg``, ``lane_s2_reg`` with ``lane_s1_parity_reg``, ``lane_s2_parity_reg``
-     - Parity formed from the next value, checked in every cycle of a readout, failure ends the readout (control check, address 1)
-     - A flipped ring word flag would lose or add ``rd_ue`` for up to four samples, and a flipped lane would send a ring word to the other channel of its macro. A flip between readouts is not counted
-   * - ``u_readout.started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_start_reg``, ``group_start_next_reg``, ``group_fseq_reg``, ``group_fseq_next_reg``, ``group_fseq_after_reg``, ``ready_start_held_reg``, ``ready_run_held_reg``, ``ready_load_reg``, ``position_start_held_reg``, ``position_start_load_reg``, ``position_held_reg``, ``position_held_next_reg``, ``position_load_reg``, ``position_load_next_reg`` with ``ahead_inv_reg``
-     - Compared with an inverted copy in every cycle (``ahead_bad_reg``), and a difference while a readout runs ends it in the next cycle (check, address 1 of ID 57)
-     - Formed again every cycle, but each value picks the ring reads, the lanes and the pads of its cycle, so a flip could read a word before it is written or send a sample from the wrong lane without a flag. The copy resets to the comparisons' own value and not to their inverse, so that synthesis keeps the two apart, which ``make synth`` checks
+   * - ``u_readout.buf_ue_reg`` with ``buf_ue_parity_reg`` and ``buf_ue_parity_inv_reg``, ``lane_s1_reg``, ``lane_s2_reg`` with ``lane_s1_parity_reg``, ``lane_s1_parity_inv_reg``, ``lane_s2_parity_reg`` and ``lane_s2_parity_inv_reg``
+     - Parity formed from the next value and kept in a pair with an inverted twin, checked in every cycle of a readout. The check fails where both registers of the pair disagree with the data, and the failure ends the readout (control check, address 1)
+     - A flipped ring word flag would lose or add ``rd_ue`` for up to four samples, and a flipped lane would send a ring word to the other channel of its macro. A flip of the data between readouts is not counted. A flip of one register of a pair lasts one cycle and counts once in TMR_FIX. The second lane stage takes the first stage's parity from its pair, or from the lanes where the pair disagrees, so that such a flip is not counted again a stage later
+   * - ``u_readout.started_reg``, ``stepped_reg``, ``pad_loaded_reg``, ``group_start_reg``, ``group_start_next_reg``, ``group_fseq_reg``, ``group_fseq_next_reg``, ``group_fseq_after_reg``, ``ready_start_held_reg``, ``ready_run_held_reg``, ``ready_load_reg``, ``position_start_held_reg``, ``position_start_load_reg``, ``position_held_reg``, ``position_held_next_reg``, ``position_load_reg``, ``position_load_next_reg`` with ``ahead_inv_reg`` and ``u_readout.u_ahead_copy.word_reg``
+     - Compared with two inverted copies in every cycle (``ahead_bad_reg``). A bit that differs from both copies while a readout runs ends the readout in the next cycle (check, address 1 of ID 57)
+     - Formed again every cycle, but each value picks the ring reads, the lanes and the pads of its cycle, so a flip could read a word before it is written or send a sample from the wrong lane without a flag. Where the two copies disagree, one of them flipped, which acts on nothing and counts once in TMR_FIX. The first copy resets to the comparisons' own value and not to their inverse, and the second is a ``crs_copy_reg`` cleared in reset, so that synthesis keeps all three apart, which ``make synth`` checks
    * - ``u_readout.u_counted`` (a cycle of the bound's count, added a cycle late), ``u_readout.g_report[i].u_word`` (the guard's report and the CE and UE of the sample that left, one bit to a word)
      - TMR
      - A flip would add or drop a cycle of the bound, or add or lose a report and its count
@@ -462,7 +462,7 @@ The registers of the capture and the 9/7 engine are listed below with their prot
      - The position's parity bit, the check results and the push marks are formed again every cycle and live one cycle, and each is kept twice, once inverted, from the same next value. A parity failure, a field or comparison failure and an age test act only where both registers of the pair show them, and a push mark skips the copies' comparison where either register shows it. A flip of one register therefore acts on nothing. It leaves the pair equal for one cycle, which counts once in TMR_FIX
    * - ``u_readout.u_armed``
      - TMR
-     - Low only in the first cycle after reset, when every pair above still holds its reset value and is equal, so that cycle counts nothing in TMR_FIX. Both registers of a pair reset to zero, because synthesis merges a register with a twin that is its inverse from reset, which ``make synth`` checks
+     - Low only in the first cycle after reset, when every pair above and every parity pair of the readout still holds its reset value and is equal, so that cycle counts nothing in TMR_FIX. The pad and closed-frame pairs are written again from their data in that cycle. Both registers of a pair reset to zero, because synthesis merges a register with a twin that is its inverse from reset, which ``make synth`` checks
    * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
      - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
      - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten

@@ -110,7 +110,8 @@
   // the register of each TMR copy, by the copy's index in the registry
   int ctl_copy_word[$];
 
-  string ctl_twin_names[7] = '{"track_parity", "field_bad", "ahead_bad", "late_start", "aged", "pushed", "pushed_late"};
+  string ctl_twin_names[12] = '{"track_parity", "field_bad", "ahead_bad", "late_start", "aged", "pushed", "pushed_late",
+                                "pad_parity", "close_parity", "buf_ue_parity", "lane_s1_parity", "lane_s2_parity"};
 
   function automatic bit ctl_is_pulse(string name);
     return name.len() > 8 && name.substr(name.len() - 8, name.len() - 1) == ".fix_reg";
@@ -125,12 +126,14 @@
            name == "u_record.u_plan.span_word_parity_reg";
   endfunction
 
-  // The readout's one-cycle check results and push marks, each kept with an inverted twin: a flip of either register
-  // changes no record and counts once in TMR_FIX, as a TMR copy does.
+  // The readout's check results, push marks and check bits, each kept with an inverted twin, and the two inverted
+  // copies of its registered comparisons: a flip of one register changes no record and counts once in TMR_FIX, as a
+  // TMR copy does.
   function automatic bit ctl_twin(string name);
     string base;
     if (name.len() <= 20 || name.substr(0, 19) != "u_capture.u_readout.") return 0;
     base = name.substr(20, name.len() - 1);
+    if (base == "ahead_inv_reg" || base == "u_ahead_copy.word_reg") return 1;
     foreach (ctl_twin_names[i])
       if (base == {ctl_twin_names[i], "_reg"} || base == {ctl_twin_names[i], "_inv_reg"}) return 1;
     return 0;
