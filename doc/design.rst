@@ -971,7 +971,7 @@ Inputs: ``fe_valid``, ``fe_channel``, ``fe_sample``, ``fe_sample_alt``, ``fe_tak
    * - ``rd_pause``
      - ``pay_hwm`` under the pause rule, which holds the readout and the lifting schedule's drain
 
-The readout reads each channel's word once per four frames and may read ahead, so that a sample is never delayed by the port. It never reads a word that has not been written, and waits while the writer is behind (an ADC gap). It pauses on ``pay_hwm`` while the pause rule allows: for the event being read, the age of its next unread frame is below ``CRS_AGE_LIMIT`` minus one; for the queued event, the age of its first frame plus the frames still to read in the current event plus ``CRS_DRAIN_MAX`` is below ``CRS_AGE_LIMIT``. Age is the current ``fe_seq`` minus the frame's sequence number. Between two readouts the same rule decides ``rd_pause``, which stops the lifting schedule's drain: the first queued event's age plus ``CRS_DRAIN_MAX`` must stay below ``CRS_AGE_LIMIT``, and with two events queued, also the second one's age plus the first one's W plus ``CRS_DRAIN_MAX``. Past that point the drain runs on and the payload FIFO truncates the event being drained. The drain is the only stage after the readout that pauses on the payload. The feature pass and the coder never wait for it, so ``CRS_DRAIN_MAX`` (128 frames) is left for the drain's 81 frames and for their own cycles after it. The rule is formed for both slots and registered in a TMR word (``u_pause``) every cycle, and the voted queue only picks the slot's result, so the vote stays off the subtractions. After ``wd_fire`` the frames of an open window that were never written are read as each channel's last written sample. For timing, the readout registers its comparisons of the frame being read, the padded frame and the write position a cycle ahead, once for every value that their operands can take next, each beside an inverted copy, and reads the window fields of queued slots from registers loaded every cycle, so no cycle is added. The window fields of a slot must therefore not change while it is queued, and the push reads them as they are.
+The readout reads each channel's word once per four frames and may read ahead, so that a sample is never delayed by the port. It never reads a word that has not been written, and waits while the writer is behind (an ADC gap). It pauses on ``pay_hwm`` while the pause rule allows: for the event being read, the age of its next unread frame is below ``CRS_AGE_LIMIT`` minus one; for the queued event, the age of its first frame plus the frames still to read in the current event plus ``CRS_DRAIN_MAX`` is below ``CRS_AGE_LIMIT``. Age is the current ``fe_seq`` minus the frame's sequence number. Between two readouts the same rule decides ``rd_pause``, which stops the lifting schedule's drain: the first queued event's age plus ``CRS_DRAIN_MAX`` must stay below ``CRS_AGE_LIMIT``, and with two events queued, also the second one's age plus the first one's W plus ``CRS_DRAIN_MAX``. Past that point the drain runs on and the payload FIFO truncates the event being drained. The drain is the only stage after the readout that pauses on the payload. The feature pass and the coder never wait for it, so ``CRS_DRAIN_MAX`` (128 frames) is left for the drain's 81 frames and for their own cycles after it. The rule is formed for both slots and registered in a TMR word (``u_pause``) every cycle, and the voted queue only picks the slot's result, so the vote stays off the subtractions. After ``wd_fire`` the frames of an open window that were never written are read as each channel's last written sample. For timing, the readout registers its comparisons of the frame being read, the padded frame and the write position a cycle ahead, once for every value that their operands can take next, each beside two inverted copies, and reads the window fields of queued slots from registers loaded every cycle, so no cycle is added. The window fields of a slot must therefore not change while it is queued, and the push reads them as they are.
 
 Readout bound. The readout's run state and the bit that marks its first sample are a TMR word (``u_state``), and so are the valid, first and last bits of the output stage (``u_out``), so a flip cannot lose the start or the end of a window. A count in a TMR word (``u_guard``) starts at ``ev_start`` and counts every cycle in which the readout runs, is not paused by the pause rule and is not waiting for a frame that has not been written (the current channel has no buffered word and its next group is neither written nor padded). When it reaches ``32 * W`` of them, W taken from the slot, the readout ends: it sends one sample with ``rd_last`` and ``rd_ue`` at once, frees its place in the queue and clears its run state. The readout also ends this way in the cycle after its position fails its parity check (Register protection), in the cycle after a start whose registered window fields differ from the slot's voted fields, two cycles after a start whose first frame is already ``CRS_AGE_LIMIT - 1`` frames old, which the pause rule never lets happen and a readout held ahead of it can cause, or two cycles after its next frame has become ``CRS_RING_FRAMES - 32`` (4,064) frames old. Frames shorter than 16 words, such as a run of one-word frames, age the window faster than a running readout reads it, and the ring overwrites a frame about 4,100 frames after it was written. The tests are registered in every cycle for timing, and a padded frame beyond the closed one, whose nominal age is negative, passes the last one. The ending is reported as uncorrectable with memory ID 57, address 0 for the bound, 1 for either check and 2 for either age. Every unit after the readout then ends the event as usual: the schedule drains from the sample with ``rd_last``, the feature unit closes its collect state and flags the vector, and ``rd_ue`` reaches ``coef_ue`` and the record. The sample with ``rd_last`` carries ``rd_first`` too when no sample of the window has left. A readout that pauses and waits only as the rules allow counts ``16 * W`` cycles for its samples and a few hundred more for its ring reads (at most 815 beyond ``16 * W`` in ``capture_s1``, ``capture_hwm`` and ``capture_wrap``), so the bound leaves ``16 * W`` cycles to spare. Paused cycles are not counted, because the pause rule limits them by the frames' age (``CRS_AGE_LIMIT``), and cycles waiting for the writer are not counted, because the ADC may be slow or silent for as long as the watchdog allows, or for ever with WATCHDOG at 0. A readout held by an upset while the ADC is silent and its next frame unwritten is therefore not ended until the ADC or the watchdog writes that frame. At W = 2,048 the bound (65,536 cycles, about 4,096 frames at the nominal rate) is longer than the ring, so a readout held that long ends on the age of its next frame instead. The window of an event queued behind it ages as well, and that event ends at its start on the age test when its first frame is then ``CRS_AGE_LIMIT - 1`` frames old.
 

@@ -28,7 +28,7 @@ Unit tests
    * - ``trigger_*``, ``acquire_*``
      - Coincidence, expiry, hold-off, retriggers with both slots full, drops, window clamp, slot reuse, freeze mask, boundary, threshold snapshot, two triggers in one frame that both take each channel's next word for their snapshots, a candidate that qualifies 400 frames after its first hit and keeps FRAME_ERR from a lost word in its ended window while later frame errors and a later UE span follow (FE_UE not set), single flips in random copies of the slot words under random traffic with outputs unchanged and one ``tmr_fix`` pulse per flip, single flips in one of the three hit lanes at least 8 cycles apart in the same traffic with outputs unchanged and no pulse, and a commit applied at the first boundary after a watchdog close that leaves a threshold snapshot to fill, with the words resuming during the fill under a new THRESH and MS_MIN, the coincidence in the P-th frame after the silence triggering and the one before it not, and the snapshot holding the products of the settings at the close. ``acquire_*`` runs the front end and trigger together against the reference model
    * - ``capture_*``
-     - Packing, ring writes and fill, sample-major readout, gating on the write position, the pause rule with a queued event, ring wrap, watchdog padding, ring upsets, and flips in the packer, last samples, staging word and readout buffer made while the sample is live, each with its flag, exactly one UE count and its error report (``capture_*``, register phase). ``capture_guard`` holds away the ring responses of the macro of channels 14 and 15 in mid-readout, flips one bit of the readout position, and holds a readout at W = 2,048 with an event queued behind it whose first frame is older than the held readout's next frame. Each readout must end with ``rd_last`` and ``rd_ue``, the queued one at its start when its first frame has passed the age limit, each with one report of ID 57 at its address (0 or 2 for a held readout) and one UE count, and the next event must be exact. It also flips one copy of a readout TMR word once per event, which must change nothing and give one ``tmr_fix`` pulse. The testbench's drain pauses on ``rd_pause``, and between readouts ``rd_pause`` must equal ``pay_hwm`` while the waiting windows are young and be low once they are not, and no readout may start with its first frame ``CRS_AGE_LIMIT - 1`` frames old unless an upset held it. ``capture_drain_hold`` holds ``pay_hwm`` high for about 4,300 frames over two windows of W = 2,048 ten frames apart, with a drain of 1,500 cycles. ``capture_short_frames`` sends 3,500 one-word frames, one a cycle, after a captured window of W = 2,048, and the readout must end flagged with one report of ID 57 address 2 before it reads a frame older than 4,080 frames. ``capture_field_copies`` flips one bit of a window field copy of the running slot or of the slot queued behind it, one copy of the pause word, and one registered comparison of the running readout. The readout of the flipped slot must end by the clear with one report of ID 39 address 1 and one UE count, the running readout must stay exact when the queued slot is flipped, a pause word flip must change nothing and give one ``tmr_fix`` pulse, and a flipped comparison must end the readout with one report of ID 57 address 1 and one UE count. ``capture_result_flips`` flips each of the readout's check result and push mark registers and each inverted twin three times, in a cycle where the flip alone would change an outcome: mid-readout for the position parity, the field and comparison checks and both age tests, in the cycle after a start for the field check, and for the push marks in the cycle after a push whose window copies still differ, the later mark with the slot's window fields given a cycle after the push while another readout runs. Every readout must stay exact, with no report, count, abort or clear, and each flip must give one ``tmr_fix`` pulse. ``capture_late_push`` takes one or two slots in the last frames before a watchdog close and pushes them only after it, in the silence or at a word of the next frame, as the trigger does while its fill completes a threshold snapshot. Every window must be padded with the closed frame, and every sample is compared with the testbench's own padding
+     - Packing, ring writes and fill, sample-major readout, gating on the write position, the pause rule with a queued event, ring wrap, watchdog padding, ring upsets, and flips in the packer, last samples, staging word and readout buffer made while the sample is live, each with its flag, exactly one UE count and its error report (``capture_*``, register phase). ``capture_guard`` holds away the ring responses of the macro of channels 14 and 15 in mid-readout, flips one bit of the readout position, and holds a readout at W = 2,048 with an event queued behind it whose first frame is older than the held readout's next frame. Each readout must end with ``rd_last`` and ``rd_ue``, the queued one at its start when its first frame has passed the age limit, each with one report of ID 57 at its address (0 or 2 for a held readout) and one UE count, and the next event must be exact. It also flips one copy of a readout TMR word once per event, which must change nothing and give one ``tmr_fix`` pulse. The testbench's drain pauses on ``rd_pause``, and between readouts ``rd_pause`` must equal ``pay_hwm`` while the waiting windows are young and be low once they are not, and no readout may start with its first frame ``CRS_AGE_LIMIT - 1`` frames old unless an upset held it. ``capture_drain_hold`` holds ``pay_hwm`` high for about 4,300 frames over two windows of W = 2,048 ten frames apart, with a drain of 1,500 cycles. ``capture_short_frames`` sends 3,500 one-word frames, one a cycle, after a captured window of W = 2,048, and the readout must end flagged with one report of ID 57 address 2 before it reads a frame older than 4,080 frames. ``capture_field_copies`` flips one bit of a window field copy of the running slot or of the slot queued behind it, one copy of the pause word, and one registered comparison of the running readout. The readout of the flipped slot must end by the clear with one report of ID 39 address 1 and one UE count, the running readout must stay exact when the queued slot is flipped, a pause word flip must change nothing and give one ``tmr_fix`` pulse, and a flipped comparison must end the readout with one report of ID 57 address 1 and one UE count. ``capture_result_flips`` flips each of the readout's check result and push mark registers and each inverted twin three times, in a cycle where the flip alone would change an outcome: mid-readout for the position parity, the field and comparison checks and both age tests, in the cycle after a start for the field check, and for the push marks in the cycle after a push whose window copies still differ, the later mark with the slot's window fields given a cycle after the push while another readout runs. Every readout must stay exact, with no report, count, abort or clear, and each flip must give one ``tmr_fix`` pulse. ``capture_check_flips`` flips each of the readout's parity registers that guard held or loaded state (pad, closed frame, ring word flags, both lane stages), each inverted twin, and one bit of either inverted copy of the registered comparisons, three times each, in a cycle where the flip alone would fail a sound readout: mid-readout, and for the closed frame's parity in the cycle in which a slot pushed after a watchdog close takes it into its pad parity. It has the same requirements as ``capture_result_flips``. ``capture_late_push`` takes one or two slots in the last frames before a watchdog close and pushes them only after it, in the silence or at a word of the next frame, as the trigger does while its fill completes a threshold snapshot. Every window must be padded with the closed frame, and every sample is compared with the testbench's own padding
    * - ``dwt53_*``, ``rice_*``
      - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic, and one upset per event in a 5/3 or coder flag group or the coder packer entry, check bits included, with its error report. One flipped bit must leave the output bit-exact and count once in CE, and two flipped bits must set the flag and count once in UE (``dwt53_upset_staging``, ``rice_upset_staging``). ``dwt53_upset_regs`` flips one or two bits at random times and bounds the counts by the upsets of each kind. ``dwt53_sched_single`` and ``dwt53_sched_double`` flip one or two bits of one TMR word of the schedule's drain control, window length or slot control in every event, the busy and drain flags also during the readout and every word while the schedule drains, and require every coefficient and payload word exact, one ``tmr_fix`` pulse per flip and no hang. ``rice_guard`` withholds the last coefficient of some events and leaves a stray code in the packer between others, and requires a flagged last word or dropped bits, one report of ID 59 and one UE count each, and exact events between them. The ``dwt53_*`` tests without upsets fail on any report of the coder, and ``dwt53_upset_staging`` on any report it does not expect, so their traffic does not reach the guard. ``dwt53_ctl_upset`` flips one bit of one parity group of the schedule, the 5/3 engine or the coder in every second event, each group in turn, in a cycle that checks it, and requires one report of ID 47 or 63 at its address, one UE count and one ``ctl_abort`` of the right unit per flip. The testbench clears the units in the next cycle, as the record writer does, checks that no unit gives an output until the next event, and compares the event after each clear with the reference model. ``dwt53_clear_mid`` and ``rice_clear_mid`` clear at a random cycle of every second event with the same checks. ``dwt53_tmr_words_single`` and ``dwt53_tmr_words_double`` flip one or two bits of a copy of each TMR word of the 5/3 engine and the coder and of the abort words, and require exact outputs and one ``tmr_fix`` pulse per flip. ``dwt53_early_end`` and ``dwt97_early_end`` end readouts with ``rd_last`` and ``rd_ue`` at their first sample, inside the first 256 frames, at a 32-frame edge, in mid-window (W = 2,048, frame 1,707, channel 4), one sample before the end and at a random sample, each followed by an ordinary event. They require the ended event's coefficients to match the reference of the cut window (interface specification, Payload format) and its end to carry ``coef_ue`` or ``c97_ue``, and the next event to be exact. The 5/3 test also checks the ended event's payload, its last word's ``pay_ue`` and its slot count. The bound checkers' assertions are not checked from a control flip until its clear, and the guard test keeps the coder's control parity in step with the stray code it injects, as for a double upset that the check does not see
    * - ``dwt97_*``
@@ -57,7 +57,7 @@ The apply at a boundary made by a qualifying word is driven by five tests on the
 
 ``top_queue_upset_s1`` to ``top_queue_upset_s6`` flip the event-data queues, one memory each: the 5/3 output queue, the 9/7 queues, the two payload FIFO halves and the descriptor buffers of slot 0 and slot 1. Events come in pairs 420 frames apart under payload backpressure, and 300 frames apart for the slot 1 buffer, so that the second event of a pair may trigger while the first still holds slot 0. The testbench watches the write and read ports of the memory's wrappers and flips a word at the negedge after its write, one bit in an event from the third on and two bits in an event at least two later. A transform, coder or FIFO word is taken while its event is read out past frame 160, so that it holds that event's data, and a descriptor buffer word from the feature words 10 to 25 after the event's readout, owned by the event that the capture last started in that slot. The descriptor buffers' writes are watched on every cycle, and the test requires at least three readouts in the buffer's slot. The flipped word must be read by its user before it is rewritten, which the design description states for the FIFOs and for the 9/7 queues (a push never overwrites a value not yet consumed). A flip that fails this fails a check and is made again on another word, up to four times. The test fails when its single or its double flip was never made and read, and its bounds on CE, UE, flagged records and log entries count only the flips made. The double flip's record must be flagged WINDOW_UE and unclassified with class 15, and every other record must match the model bit for bit. The interface specification lets the scrubber read a flipped word before or after its user, so the counts are bounded, not exact. CE must be 1 or 2, because a scrub read and a user read before the write-back both count. UE must be the user reads seen at the port plus between ``T / ((DEPTH + 3) x SCRUB_INTERVAL)`` and ``T / ((DEPTH - 3) x SCRUB_INTERVAL) + 1`` scrub reads, ``T`` being the cycles from the flip until the word is rewritten (three saved credits can bring two scrub reads of one word closer by three intervals). Every log entry must name the memory and a flipped word's address with the UE bit of its flip, and without overflow the entries must add up to CE and UE. The specification does not say whether an uncorrectable word that the scrubber finds after its event stopped using it, and that is rewritten unread, flags a record, so a double flip that is rewritten unread may add one flagged record, and the test reports it as a failed check.
 
-``top_control_s1`` to ``top_control_s3`` flip one bit of one control register in every event, on seeds 101 to 103, with 200 events each (``+events`` sets the count, and ``+events=2000`` is the longer run outside CI). Each line takes about three minutes. Impacts come 340 frames apart at W = 256, P = 128 and a hold-off of 264 frames, with a 16-tree bank and the memory model stalling AW in 55 percent and W in 80 percent of cycles, so the readout pauses on the payload FIFO's high-water mark. The flip falls at a random cycle between the event's onset and the next one. The register is drawn from one table, ``dv/top/tb_top_control_table.svh``, and from the TMR words, whose copies register themselves at time 0. ``scripts/gen_control_table.py`` writes the table from the design description's register tables, with the few names of ``dv/top/control_extra.txt``, and matches every name, wildcard and instance against the flops of the elaborated ``crs_top`` that ``scripts/list_flops.py`` lists. Each flop that is neither a TMR copy nor a memory word and that no row names is listed at the end of the table, and the control tests fail while any is listed, so a unit that the description leaves out is found. ``make control-table`` fails when the committed table is not the generated one. A TMR word is drawn in one event of three and a table row otherwise. The correction pulses of the TMR words are drawn together as one row in one table draw of 20, and each may move TMR_FIX by one. A TMR copy is flipped through the copy hooks of ``crs_tb_arrays.sv`` and every other register by a hierarchical write from the testbench between clock edges. The trigger's rows are drawn only with ``+trigger``, which the three lines set. A flip that fails the trigger's control check is told to the model 24 cycles ahead, with the port cycle of the word that will be in the hit stage. ``top_control_trig_pmin`` first checks that a commit of P = 0 is refused and then runs at P = 128, the lowest pretrigger WINDOW takes. It flips each of the six compared trigger settings three times: with a first candidate open, with a retrigger candidate open in a hold-off, and in a hold-off with no candidate open, followed by a second impact P + 16 frames after the flip, inside the hold-off that the failure ends. The test waits for each trigger state in the model. After each flip UE must grow by one, the log must hold exactly one uncorrectable entry with ID 23 and address 0, and RETRIGGERS and CAND_EXPIRED must equal the model's. Records and the other counters are judged as in the control tests. A parity flip in the feature unit suspends the feature checkers until the cycle after the next event clear and fails when no clear comes within 16 cycles. ``top_control_rd_*`` flip one of the readout's check result and push mark registers, or its inverted twin, in each of 30 events (``+register``), and require every record equal to the model and TMR_FIX to grow by one per flip. ``top_control_data_s1`` flips one data register (the description's data rows and tables with bit counts) in each of 200 events, suspends the feature checkers until the vector of the next readout has been sent, and requires no hang and every record that no flip could reach equal to the model.
+``top_control_s1`` to ``top_control_s3`` flip one bit of one control register in every event, on seeds 101 to 103, with 200 events each (``+events`` sets the count, and ``+events=2000`` is the longer run outside CI). Each line takes about three minutes. Impacts come 340 frames apart at W = 256, P = 128 and a hold-off of 264 frames, with a 16-tree bank and the memory model stalling AW in 55 percent and W in 80 percent of cycles, so the readout pauses on the payload FIFO's high-water mark. The flip falls at a random cycle between the event's onset and the next one. The register is drawn from one table, ``dv/top/tb_top_control_table.svh``, and from the TMR words, whose copies register themselves at time 0. ``scripts/gen_control_table.py`` writes the table from the design description's register tables, with the few names of ``dv/top/control_extra.txt``, and matches every name, wildcard and instance against the flops of the elaborated ``crs_top`` that ``scripts/list_flops.py`` lists. Each flop that is neither a TMR copy nor a memory word and that no row names is listed at the end of the table, and the control tests fail while any is listed, so a unit that the description leaves out is found. ``make control-table`` fails when the committed table is not the generated one. A TMR word is drawn in one event of three and a table row otherwise. The correction pulses of the TMR words are drawn together as one row in one table draw of 20, and each may move TMR_FIX by one. A TMR copy is flipped through the copy hooks of ``crs_tb_arrays.sv`` and every other register by a hierarchical write from the testbench between clock edges. The trigger's rows are drawn only with ``+trigger``, which the three lines set. A flip that fails the trigger's control check is told to the model 24 cycles ahead, with the port cycle of the word that will be in the hit stage. ``top_control_trig_pmin`` first checks that a commit of P = 0 is refused and then runs at P = 128, the lowest pretrigger WINDOW takes. It flips each of the six compared trigger settings three times: with a first candidate open, with a retrigger candidate open in a hold-off, and in a hold-off with no candidate open, followed by a second impact P + 16 frames after the flip, inside the hold-off that the failure ends. The test waits for each trigger state in the model. After each flip UE must grow by one, the log must hold exactly one uncorrectable entry with ID 23 and address 0, and RETRIGGERS and CAND_EXPIRED must equal the model's. Records and the other counters are judged as in the control tests. A parity flip in the feature unit suspends the feature checkers until the cycle after the next event clear and fails when no clear comes within 16 cycles. ``top_control_rd_*`` flip one of the readout's check result, push mark and parity registers, or its inverted twin, or one of the copies of its registered comparisons, in each of 30 events (``+register``), and require every record equal to the model and TMR_FIX to grow by one per flip. ``top_control_data_s1`` flips one data register (the description's data rows and tables with bit counts) in each of 200 events, suspends the feature checkers until the vector of the next readout has been sent, and requires no hang and every record that no flip could reach equal to the model.
 
 .. list-table::
    :header-rows: 1
@@ -79,7 +79,7 @@ The apply at a boundary made by a qualifying word is driven by five tests on the
      - The three payload length copies
      - Bit-exact with the model
    * - compared
-     - The capture readout's one-cycle check results and push marks and their inverted twins (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg`` and each ``*_inv_reg``)
+     - The capture readout's one-cycle check results and push marks and their inverted twins (``track_parity_reg``, ``field_bad_reg``, ``ahead_bad_reg``, ``late_start_reg``, ``aged_reg``, ``pushed_reg``, ``pushed_late_reg`` and each ``*_inv_reg``), its parity pairs (``pad_parity_reg``, ``close_parity_reg``, ``buf_ue_parity_reg``, ``lane_s1_parity_reg``, ``lane_s2_parity_reg`` and each ``*_inv_reg``) and both inverted copies of its registered comparisons (``ahead_inv_reg``, ``u_ahead_copy.word_reg``)
      - Bit-exact with the model, and TMR_FIX counts one per flip
    * - none
      - The control state that the design description lists without check bits, in the capture, schedule, 5/3 engine, coder, record writer, 9/7 engine, band energies, feature unit and tree engine
@@ -639,7 +639,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
 
 * Parity finds an odd number of flipped bits in a group, not an even one. A flip in a checked group between events, including the record writer's planner registers while no event is in flight, makes an event clear and a UE count, so a sound event can come out ABORTED (flagged, never silent).
-* The capture readout's one-cycle check results and push marks are kept in pairs with inverted twins, but its other check bits are single: the pad parity (``pad_parity_reg``), the closed frame's parity (``close_parity_reg``), the ring word flags' and response lanes' parity (``buf_ue_parity_reg``, ``lane_s1_parity_reg``, ``lane_s2_parity_reg``) and the inverted copy of the registered comparisons (``ahead_inv_reg``). A flip of one of them cannot be told from a flip of the registers it covers, so it ends a sound readout flagged or cleared and counts one UE. A check failure in the same cycle as a flip of one register of its pair acts on nothing, which takes two upsets. This was found by reading the RTL. ``capture_result_flips`` reaches the later push mark only with window fields given a cycle after the push, and whether the trigger ever gives them that late was not examined. The ``top_control_rd_*`` lines flip at a random cycle, so most of their flips land where the register decides nothing.
+* Every check bit of the capture readout is kept in a pair with an inverted twin, and its registered comparisons with two inverted copies. A check failure in the same cycle as a flip of one register of its pair acts on nothing, and a pad parity failed on purpose after a flipped window copy is written again from the pad when one register of its pair flips. Each takes two upsets. This was found by reading the RTL. ``capture_result_flips`` reaches the later push mark only with window fields given a cycle after the push, and whether the trigger ever gives them that late was not examined. The ``top_control_rd_*`` lines flip at a random cycle, so most of their flips land where the register decides nothing.
 * The readout position carries one parity bit, and the 9/7 level state one per level and one over the stored flag and W, so two flips in one group within a cycle pass unseen. A flip of the readout position between readouts is neither found nor counted, and it cannot reach a record because the position is loaded at each start, except ``written_seq_reg``, which the next frame group's write overwrites. A flip of the 9/7 level state between events flags the next event although that event's first slot clears the state. ``dwt97_level_upset`` flips only a queue head or tail after the event's last step, so no test flips the state while it steps.
 * The record writer's registers formed again every cycle (``desc_addr_reg`` and the planner's page, address and room registers, 205 bits) carry parity by field, formed from the next value and checked every cycle, with ID 63 address 1 and an event clear on failure (``record_guard_check_room``, ``_burst``, ``_desc``). Two flips in one parity field in one cycle pass unseen, and no test shows that the decision hold after a failed room check is needed (Mutants, deliberate test bugs).
 * A flagged record's payload start and length come from the planner's TMR span words through ``u_record.u_plan.span_pick_reg`` and ``span_word_reg``, which carry parity per stage. A stage that fails its check holds word 4 of every record, not only of flagged records, for up to two cycles. No top-level test injects a flip there.

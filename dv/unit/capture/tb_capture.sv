@@ -2023,6 +2023,72 @@ module tb_capture;
     drain_queue();
   endtask
 
+  // One of the readout's check bits that guard held or registered state, or its inverted twin or
+  // second copy, flipped in a cycle in which the flip alone would fail a sound readout: mid-readout
+  // for the pad, ring word flag and lane parities and the copies of the registered comparisons,
+  // and in the cycle in which a slot pushed after a watchdog close takes the closed frame's
+  // parity for its pad. The readouts must stay exact, with no report, count or abort, and each
+  // flip must give one TMR_FIX.
+  localparam int CHECK_KINDS = 12;
+  int check_request = -1;
+  int check_flips[CHECK_KINDS];
+
+  function automatic bit check_due(int kind);
+    if (kind == 2 || kind == 3) return u_dut.u_readout.close_pad != 2'b00;
+    return rd_open && u_dut.u_readout.run && !u_dut.u_readout.started_reg && rd_k >= 1 &&
+        rd_k + 16 < slot_w[rd_slot_m] && !guard_armed && !ctl_armed && suspect_phase() == 0;
+  endfunction
+
+  task automatic check_flip(int kind);
+    int s;
+    int b;
+    s = int'(u_dut.u_readout.slot_reg);
+    b = $urandom_range(22);
+    case (kind)
+      0: u_dut.u_readout.pad_parity_reg[s] = ~u_dut.u_readout.pad_parity_reg[s];
+      1: u_dut.u_readout.pad_parity_inv_reg[s] = ~u_dut.u_readout.pad_parity_inv_reg[s];
+      2: u_dut.u_readout.close_parity_reg = ~u_dut.u_readout.close_parity_reg;
+      3: u_dut.u_readout.close_parity_inv_reg = ~u_dut.u_readout.close_parity_inv_reg;
+      4: u_dut.u_readout.buf_ue_parity_reg = ~u_dut.u_readout.buf_ue_parity_reg;
+      5: u_dut.u_readout.buf_ue_parity_inv_reg = ~u_dut.u_readout.buf_ue_parity_inv_reg;
+      6: u_dut.u_readout.lane_s1_parity_reg = ~u_dut.u_readout.lane_s1_parity_reg;
+      7: u_dut.u_readout.lane_s1_parity_inv_reg = ~u_dut.u_readout.lane_s1_parity_inv_reg;
+      8: u_dut.u_readout.lane_s2_parity_reg = ~u_dut.u_readout.lane_s2_parity_reg;
+      9: u_dut.u_readout.lane_s2_parity_inv_reg = ~u_dut.u_readout.lane_s2_parity_inv_reg;
+      10: u_dut.u_readout.ahead_inv_reg[b] = ~u_dut.u_readout.ahead_inv_reg[b];
+      default: u_dut.u_readout.u_ahead_copy.word_reg[b] = ~u_dut.u_readout.u_ahead_copy.word_reg[b];
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && check_request >= 0 && check_due(check_request)) begin
+      check_flip(check_request);
+      check_flips[check_request]++;
+      tmr_flips++;
+      check_request = -1;
+    end
+  end
+
+  task automatic check_upset(int kind);
+    int waited;
+    check_request = kind;
+    waited = 0;
+    if (kind == 2 || kind == 3) begin
+      while (check_request >= 0 && waited < 20) begin
+        late_push_case($urandom_range(3));
+        waited++;
+      end
+    end else begin
+      wait_guarded_readout(0);
+      while (check_request >= 0 && waited < 100000) begin
+        send_frame(0, 200);
+        waited++;
+      end
+    end
+    if (check_request >= 0) $fatal(1, "no cycle found for a check bit flip of kind %0d", kind);
+    drain_queue();
+  endtask
+
   // One bit of one copy, or the same bit of two copies, of a word of the error tally every few
   // cycles, mostly in a word that holds a count or a carry. The unit's counts are compared
   // every cycle, and each flip must give one TMR_FIX.
@@ -2383,6 +2449,32 @@ module tb_capture;
              guard_reports.size(), cleared_readouts));
       $display("check result and push mark flips: %p by kind, %0d fixes, events %0d",
                pair_flips, tmr_fixes, events);
+      if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+      else $display("RESULT tb_capture FAIL errors=%0d", errors);
+      $finish;
+    end
+
+    if (mode == 11) begin
+      phase = "check bit flips";
+      foreach (check_flips[k]) check_flips[k] = 0;
+      for (int n = 0; n < 3 * CHECK_KINDS; n++) begin
+        check_upset(n % CHECK_KINDS);
+        repeat ($urandom_range(3)) send_frame(0, 300);
+      end
+      phase = "after check bit flips";
+      run_frames(2000, 600, 0, 0);
+      drain_queue();
+      repeat (50) idle_cycle();
+      checks++;
+      if (tmr_fixes != tmr_flips || tmr_flips != 3 * CHECK_KINDS || stage_pending_ue != 0 ||
+          ctl_reports.size() != 0 || ctl_aborts_due != 0 || guard_reports.size() != 0 ||
+          cleared_readouts != 0)
+        fail($sformatf(
+             "check bit flips: TMR_FIX %0d of %0d flips, %0d counts, %0d control reports and %0d aborts pending, %0d guard reports pending, %0d cleared readouts",
+             tmr_fixes, tmr_flips, stage_pending_ue, ctl_reports.size(), ctl_aborts_due,
+             guard_reports.size(), cleared_readouts));
+      $display("check bit flips: %p by kind, %0d fixes, %0d windows padded after a late push, events %0d",
+               check_flips, tmr_fixes, late_pads, events);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
       $finish;
