@@ -1,8 +1,8 @@
-  // A COMMIT of new GAIN values that waits for a boundary made by the stream: an expired candidate, an ended
-  // capture or the watchdog close. Frame X holds the boundary, so frame X + 1 is the first frame counted after the
-  // apply and the first at the new gain. Coincidences at X + 127 and X + 128 must give exactly one trigger, at
-  // X + 128 (interface specification, Events). The block is reset before every round, so each round stands alone,
-  // and every record is compared with the model.
+  // A COMMIT of new GAIN values (and of new FILTER and MS_MIN values in the sweeps) that waits for a boundary made
+  // by the stream: an expired candidate, an ended capture or the watchdog close. Frame X holds the boundary, so
+  // frame X + 1 is the first frame counted after the apply and the first at the new settings. Coincidences at
+  // X + 127 and X + 128 must give exactly one trigger, at X + 128 (interface specification, Events). The block is
+  // reset before every round, so each round stands alone, and every record is compared with the model.
 
   localparam int BOUND_EXPIRE = 0;
   localparam int BOUND_CAPTURE = 1;
@@ -13,9 +13,21 @@
   localparam int BOUND_HOLDOFF = 40;
   localparam int BOUND_SILENCE = 300;
   localparam int BOUND_GAIN = 1280;
+  localparam int BOUND_HP_SHIFT = 3;
+  localparam int BOUND_MS_SHIFT = 6;
+  localparam int unsigned BOUND_MS_MIN = 32'h5000_0000;
 
   int bound_rounds = 0;
   int bound_failed_rounds = 0;
+
+  // words lost around frame X on top of a round's own cut, and whether the commit changes FILTER and MS_MIN too
+  typedef struct {
+    int offset;
+    int first;
+    int count;
+  } bound_cut_t;
+  bound_cut_t bound_cuts[$];
+  bit bound_front_end = 0;
 
   task automatic bound_bring_up(int coinc_window, int watchdog);
     bring_up(BOUND_W, BOUND_P, 1, 4, 16);
@@ -36,6 +48,16 @@
       u0.queue_write(REG_GAIN + 18'(4 * i), u0.gain_words[i]);
     end
     u0.flush();
+  endtask
+
+  // MS_MIN goes up so that the sine stays clear of the threshold at the new gain and the floor still holds every
+  // mean square
+  task automatic bound_settings();
+    if (bound_front_end) begin
+      u0.set_filter(BOUND_HP_SHIFT, BOUND_MS_SHIFT);
+      u0.set_ms_min(BOUND_MS_MIN);
+    end
+    bound_gains(BOUND_GAIN);
   endtask
 
   task automatic bound_commit(string label, output int generation);
@@ -85,7 +107,15 @@
     string label = $sformatf("%s: position %0d, k %0d, frame X%s%0d words %0d to %0d lost", name, position, k,
                              cut_offset < 0 ? " - " : " + ", cut_offset < 0 ? -cut_offset : cut_offset, cut_first,
                              cut_first + cut_count - 1);
-    if (cut_count == 0) label = $sformatf("%s: position %0d, k %0d, full frames", name, position, k);
+    if (cut_count == 0) label = $sformatf("%s: position %0d, k %0d", name, position, k);
+    if (cut_count == 0 && bound_cuts.size() == 0) label = {label, ", full frames"};
+    foreach (bound_cuts[i])
+      label = $sformatf("%s, frame X%s%0d words %0d to %0d lost", label, bound_cuts[i].offset < 0 ? " - " : " + ",
+                        bound_cuts[i].offset < 0 ? -bound_cuts[i].offset : bound_cuts[i].offset, bound_cuts[i].first,
+                        bound_cuts[i].first + bound_cuts[i].count - 1);
+    if (bound_front_end)
+      label = $sformatf("%s, GAIN %0d, HP_SHIFT %0d, MS_SHIFT %0d, MS_MIN %08h", label, BOUND_GAIN, BOUND_HP_SHIFT,
+                        BOUND_MS_SHIFT, BOUND_MS_MIN);
 
     bound_bring_up(coinc_window, kind == BOUND_WATCHDOG ? BOUND_SILENCE : 0);
     u0.keep_record_notes = 1;
@@ -99,6 +129,7 @@
       default: x = u0.u_adc.frame + 80;
     endcase
     if (cut_count > 0) lose_words(x + longint'(cut_offset), cut_first, cut_count);
+    foreach (bound_cuts[i]) lose_words(x + longint'(bound_cuts[i].offset), bound_cuts[i].first, bound_cuts[i].count);
     ports_pulse(x + 127, 4, 6000.0);
     ports_pulse(x + 127, 5, 6000.0);
     ports_pulse(x + 128, 6, 6000.0);
@@ -108,7 +139,7 @@
       BOUND_EXPIRE: begin
         // a lone hit at frame X - 8 opens a candidate that expires as frame X starts
         ports_pulse(x - coinc_window, 0, 6000.0);
-        bound_gains(BOUND_GAIN);
+        bound_settings();
         while (u0.u_adc.frame < x - coinc_window + 2) @(negedge clk);
         bound_commit(label, generation);
         check(u0.u_adc.frame < x - 1, $sformatf("%s: stimulus: COMMIT accepted at frame X - %0d", label,
@@ -119,7 +150,7 @@
         ports_pulse(x - (BOUND_W - BOUND_P), 2, 6000.0);
         ports_pulse(x - (BOUND_W - BOUND_P), 3, 6000.0);
         while (u0.u_adc.frame < x - (BOUND_W - BOUND_P) + 20) @(negedge clk);
-        bound_gains(BOUND_GAIN);
+        bound_settings();
         bound_commit(label, generation);
         check(crs_model_expected_count(u0.model) == 1 && u0.u_adc.frame < x - 1,
               $sformatf("%s: stimulus: %0d model triggers before the COMMIT, COMMIT at frame X - %0d", label,
@@ -140,7 +171,7 @@
 
         // new gains and COMMIT 40 cycles after the qualifying word, while the slot captures
         while (u0.cycle < last_word + 40) @(negedge clk);
-        bound_gains(BOUND_GAIN);
+        bound_settings();
         bound_commit(label, generation);
         u0.read_ok(REG_STATUS, status);
         check(status[3:2] != 0, $sformatf("%s: STATUS %08h during the silence, expected a slot busy", label, status));
@@ -271,12 +302,74 @@
     bound_frame_sweep("capture_end_commit_gain", BOUND_CAPTURE);
   endtask
 
+  // frames X + first_offset to X + last_offset cut to the given words, at their end or at their start
+  function automatic void bound_cut_frames(int first_offset, int last_offset, int words, bit at_start);
+    bound_cut_t cut;
+    bound_cuts.delete();
+    if (words >= 16) return;
+    for (int offset = first_offset; offset <= last_offset; offset++) begin
+      cut.offset = offset;
+      cut.first = at_start ? 0 : words;
+      cut.count = 16 - words;
+      bound_cuts.push_back(cut);
+    end
+  endfunction
+
+  task automatic bound_commit_sweep(string name, int kind);
+    int starts[6] = '{1, 2, 4, 7, 11, 14};
+    ports_sine(1500.0, 32.0);
+    bound_front_end = 1;
+    for (int m = 16; m >= 1; m--) begin
+      bound_cut_frames(0, 0, m, 0);
+      bound_round(name, kind, 0, 0, 0, 0, 0);
+    end
+    for (int m = 1; m <= 15; m++) begin
+      bound_cut_frames(-1, 1, m, 0);
+      bound_round(name, kind, 0, 0, 0, 0, 0);
+    end
+    foreach (starts[i]) begin
+      bound_cut_frames(-1, 1, starts[i], 1);
+      bound_round(name, kind, 0, 0, 0, 0, 0);
+    end
+    bound_cuts.delete();
+    bound_front_end = 0;
+    bound_summary(name);
+  endtask
+
+  task automatic test_expire_commit_sweep();
+    bound_commit_sweep("expire_commit_sweep", BOUND_EXPIRE);
+  endtask
+
+  task automatic test_capture_end_commit_sweep();
+    bound_commit_sweep("capture_end_commit_sweep", BOUND_CAPTURE);
+  endtask
+
+  // words again at several delays after the watchdog close, in frames of 16 words and with the first four frames
+  // after the silence cut
+  task automatic test_wd_commit_sweep();
+    int ks[5] = '{28, 40, 75, 91, 200};
+    int words[3] = '{16, 5, 2};
+    ports_sine(1500.0, 32.0);
+    bound_front_end = 1;
+    foreach (words[j])
+      foreach (ks[i]) begin
+        bound_cut_frames(1, 4, words[j], 0);
+        bound_round("wd_commit_sweep", BOUND_WATCHDOG, 15, ks[i], 0, 0, 0);
+      end
+    bound_cuts.delete();
+    bound_front_end = 0;
+    bound_summary("wd_commit_sweep");
+  endtask
+
   `define CRS_BOUNDARY_TESTS \
     `CRS_TEST(wd_commit_boundary) \
     `CRS_TEST(wd_commit_boundary_late) \
     `CRS_TEST(wd_commit_word) \
     `CRS_TEST(expire_commit_gain) \
-    `CRS_TEST(capture_end_commit_gain)
+    `CRS_TEST(capture_end_commit_gain) \
+    `CRS_TEST(expire_commit_sweep) \
+    `CRS_TEST(capture_end_commit_sweep) \
+    `CRS_TEST(wd_commit_sweep)
 
   `define CRS_BOUNDARY_NAMES {"wd_commit_boundary wd_commit_boundary_late wd_commit_word expire_commit_gain ", \
-                              "capture_end_commit_gain"}
+                              "capture_end_commit_gain expire_commit_sweep capture_end_commit_sweep wd_commit_sweep"}
