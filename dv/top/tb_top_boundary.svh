@@ -348,7 +348,7 @@
   // after the silence cut
   task automatic test_wd_commit_sweep();
     int ks[5] = '{28, 40, 75, 91, 200};
-    int words[3] = '{16, 5, 2};
+    int words[6] = '{16, 8, 5, 3, 2, 1};
     ports_sine(1500.0, 32.0);
     bound_front_end = 1;
     foreach (words[j])
