@@ -653,6 +653,7 @@ module tb_top;
   `include "tb_top_energy.svh"
   `include "tb_top_ports.svh"
   `include "tb_top_boundary.svh"
+  `include "tb_top_settings.svh"
 
   // test selection; each test runs in its own process to keep the generated code apart
 
@@ -695,6 +696,7 @@ module tb_top;
   `CRS_ENERGY_TESTS
   `CRS_PORT_TESTS
   `CRS_BOUNDARY_TESTS
+  `CRS_SETTINGS_TESTS
 `ifndef CRS_GATE
   `CRS_UPSET_TESTS
   `CRS_STAGING_TESTS
@@ -713,6 +715,7 @@ module tb_top;
                              "adc_stop desc_full ",
                              "pay_full axi_errors reset_traffic bank_rules time_load stream ", `CRS_FRAME_NAMES, " ",
                              `CRS_ENERGY_NAMES, " ", `CRS_PORT_NAMES, " ", `CRS_BOUNDARY_NAMES, " ",
+                             `CRS_SETTINGS_NAMES, " ",
                              HOOK_TESTS};
 
   function automatic bit known_test(string name);
