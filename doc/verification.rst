@@ -49,6 +49,8 @@ Applies of new settings are driven by three tests. ``top_apply_ringing`` keeps a
 
 The apply at a boundary made by a qualifying word is driven by five tests on the pinned front end with a 1,500-LSB sine on every channel. In each round a trigger is followed by a retrigger candidate 200 frames later while no slot captures, every GAIN register is switched between 1.0 and 1.25 and COMMIT is written from 11 frames after the candidate opens, and the candidate qualifies 50 frames after it opens, in frame n. A probe trigger at frame n + 128, the first frame at which triggering is allowed again when frame n + 1 is the first counted, has its window from frame n, so its payload and features show frame n + 1 under either gain. ``top_fe_qualify_last`` qualifies at the last word of frame n, and ``top_fe_qualify_sweep`` at every word. ``top_fe_same_write`` writes GAIN0_1 with the value just committed, aimed at 13 to 26 cycles after a qualifying word at channels 13 and 14 and at 22 cycles for channels 8 to 12, and takes the write wherever its handshake lands. ``top_fe_cut_frame`` cuts frame n to 1 to 15 words by lost words and qualifies at its last word but one (its only word for one word). ``top_fe_changed_write`` writes a third gain to channel 0 between the COMMIT and the boundary, which must stay in the shadow set. Each round requires the probe record exact against the model, payload and feature words included.
 
+Three more tests make the same rounds with FILTER and MS_MIN in the COMMIT. ``top_fe_filter_sweep`` switches HP_SHIFT and MS_SHIFT between 2 and 4 and 3 and 5 together with the gain and qualifies at every word of frame n. The other two keep the gain at 1.0, set every threshold multiple to 2.0 and move MS_MIN between 2^25, above the mean square of the sine, and 2^20, below it, so that under one set the mean square leaves its floor and MS_MIN and MS_SHIFT change the state. ``top_fe_ms_min_sweep`` qualifies at channels 15, 8, 1 and 0, in both directions at each. ``top_fe_filter_cut`` cuts frame n to 1 to 15 words by lost words with the qualifying word at its last word but one (its only word for one word), and then cuts frames n - 1, n and n + 1 together to one, two and three words. In these rounds the commit must still be pending after its write and applied four frames after frame n starts.
+
 ``top_wd_snapshot_pad`` qualifies a trigger at the last word of a frame and holds ``s_adc_valid`` low from the next cycle, so that the watchdog closes the frame before any word completes the trigger's threshold snapshot. Words come again 2, 3, 10, 24 and 47 cycles after the WATCHDOG-th silent cycle, one event each, starting the next frame with tag 0. ``top_wd_snapshot_pad_mid`` qualifies at channel 9 with the rest of the frame lost, and ``top_wd_snapshot_pad_both`` has the other slot capturing from a trigger 50 frames earlier. Each checks that the model repeats the closed frame in every later window frame, the WATCHDOG flag and count, every record against the model, and the first trigger after the hold-off.
 
 ``top_wd_commit_boundary``, ``top_expire_commit_gain`` and ``top_capture_end_commit_gain`` write every GAIN register to 1.25 and write COMMIT while a boundary made by the stream is awaited, with the pinned front end, a 1,500-LSB sine on every channel, W = 256, P = 128 and HOLDOFF 40. Frame X holds the boundary. Coincidences of two channels at frames X + 127 and X + 128 must give exactly one trigger, at X + 128, both in the model and in TRIGGERS, STATUS must show the commit pending before frame X and applied after it, and every record is compared with the model. The block is reset before every round, so a round that fails does not carry into the next. In ``top_wd_commit_boundary`` a trigger (COINC 2 in 2 frames) qualifies at the last word of frame X and ``s_adc_valid`` is low from the next cycle. The writes come 40 cycles after the qualifying word while the slot captures, and words come again 28 to 51 cycles after the WATCHDOG-th silent cycle (``top_wd_commit_boundary_late``: 52 to 75, 92, 100 and 130), one round each. ``top_wd_commit_word`` qualifies the trigger at channels 1, 4, 8, 12 and 14 with the rest of frame X lost, and cuts frame X + 1 to 3, 5 or 8 words or starts it at the tag-2 word. ``top_expire_commit_gain`` opens a candidate by one hit 8 frames before frame X (COINC 2 in 8 frames) and writes COMMIT two frames after the hit. ``top_capture_end_commit_gain`` triggers 128 frames before frame X, so the capture ends as frame X starts, and writes COMMIT 20 frames after the trigger. Both run frame X at full length, cut to 3 to 8 words and started at the tag-1 or tag-3 word, and frame X - 1 cut to 5 words and frame X + 1 to 4 words.
@@ -613,7 +615,8 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The front end's unit testbench holds ``settings_lag`` at 0, so the decision rule with a lag open (age at most 8 - ``settings_lag``) and ``settings_hold`` are not driven in unit tests. The capture unit testbench ties the decisions low, so the capture's per-stage decide stages run only in top-level tests.
 * The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of its stages' decisions.
 * The alternative of the word at stage 9 is taken from ``cfg_apply`` and ``settings_lag`` in the apply cycle itself, for its mean-square write and the capture's last open stage, picked after the lanes' vote.
-* The apply at a boundary made by a qualifying word is tested at the ports with GAIN changes only, with frames of 16 words or one cut frame, and one write of the shadow set per round (``top_fe_*``). No port test changes FILTER or MS_MIN at such a boundary.
+* The apply at a boundary made by a qualifying word is tested at the ports in frames of 16 words, with frame n cut to 1 to 15 words and with frames n - 1 to n + 1 cut together to 1 to 3 words, and with one write of the shadow set per round, made before the COMMIT (``top_fe_*``). Threshold and bank changes are not made at such a boundary. FILTER and MS_MIN changes in frames of 16 words match the model at every qualifying channel that was run on the RTL of commit e7963c4 (``top_fe_filter_sweep``, ``top_fe_ms_min_sweep``). With frame n cut to one to seven words, or with three short frames in a row, the probe window differs from the model from frame n + 1 on, while frames n of 8 to 15 words match (``top_fe_filter_cut``, a known failure).
+* ``top_fe_ms_min_sweep`` and ``top_fe_filter_cut`` take the sine's mean square to lie between their two MS_MIN values, as worked out from the conditioning rules. The tests read no mean square, so this is not checked.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 57ba541): -0.67 ns of worst setup slack and -10.63 ns of TNS over 22 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.26 ns (981,595 cells, 135,739 registers). The failing endpoints are in the capture (16: ring 1's scrub write-back code and sweep words from its write-back word, -0.67 ns, and the readout's track parity pair from ``fseq_after_reg``, -0.30 ns) and the record writer (6: its register check report word from the payload skid's UE word, -0.57 ns, and its error queue's waiting word, -0.51 ns). The front end's worst endpoint has +0.44 ns and the trigger's +0.26 ns. Whole-design runs of nearly the same RTL have differed by more than 1 ns in the units outside the front end.
