@@ -135,6 +135,7 @@ struct crs_model {
     int cap_alt;
 
     config_regs_t shadow;
+    config_regs_t committed;
     config_regs_t active_regs;
     config_t active;
     config_t front;
@@ -593,14 +594,27 @@ static int boundary(const crs_model_t *m)
     return !m->candidate_open && !any_capturing(m);
 }
 
+/* FILTER, MS_MIN and GAIN as held when the pending COMMIT was accepted, the rest of the shadow set as it is now */
+static config_regs_t front_end_as_committed(const crs_model_t *m)
+{
+    config_regs_t regs = m->shadow;
+
+    regs.filter = m->committed.filter;
+    regs.ms_min = m->committed.ms_min;
+    memcpy(regs.gain, m->committed.gain, sizeof regs.gain);
+    return regs;
+}
+
 static void settle(crs_model_t *m, int64_t cycle)
 {
+    config_regs_t applied;
     config_t next;
 
     if (!m->commit_pending || cycle <= m->commit_cycle || !boundary(m))
         return;
     m->commit_pending = 0;
-    decode_config(&m->shadow, &next);
+    applied = front_end_as_committed(m);
+    decode_config(&applied, &next);
     if (register_state(m, next.bank_sel) < 0) {
         printf("crs_model: instance %d commit at cycle %lld selects bank %d, which may or may not be BAD yet; the "
                "model cannot decide the commit\n",
@@ -611,7 +625,7 @@ static void settle(crs_model_t *m, int64_t cycle)
         m->commit_refused = 1;
         return;
     }
-    m->active_regs = m->shadow;
+    m->active_regs = applied;
     m->active = next;
     m->active_holds_bank = 1;
     m->front_pending = 1;
@@ -1020,6 +1034,7 @@ static void reset_state(crs_model_t *m)
     for (int i = 0; i < 4; i++)
         m->shadow.thresh[i] = 0x50505050;
     m->active_regs = m->shadow;
+    m->committed = m->shadow;
     decode_config(&m->shadow, &m->active);
     m->front = m->active;
     m->front_pending = 0;
@@ -1369,6 +1384,8 @@ static int register_write(crs_model_t *m, int64_t cycle, uint32_t offset, uint32
         return 0;
     case 0x00C:
         if (apply && (strb & 1) && (data & 1)) {
+            if (!m->commit_pending)
+                m->committed = m->shadow;
             m->commit_pending = 1;
             m->commit_cycle = cycle;
             m->commit_refused = 0;

@@ -1470,6 +1470,79 @@ static void test_front_end_qualification(void)
     }
 }
 
+/* GAIN6_7 2.0 committed under an open retrigger candidate, then 3.0 and a HOLDOFF change written while the
+ * commit is pending. The apply at the qualifying word takes 2.0 and the new HOLDOFF, and 3.0 waits for the
+ * next COMMIT. */
+static void test_front_end_pending_write(void)
+{
+    event_bench_t bench;
+    int x_prev = 0;
+    int32_t acc = 0;
+    int committed_gain;
+    int later_gain;
+    int64_t seq;
+    int error;
+    uint32_t value;
+
+    bench_start(&bench);
+    bench_write(&bench, 0x040, (128u << 16) | 256);
+    bench_write(&bench, 0x044, 300);
+    bench_write(&bench, 0x048, (100u << 16) | 2);
+    bench_write(&bench, 0x00C, 1);
+    bench_write(&bench, 0x008, 3);
+    bench_frames(&bench, 300, 0, 0);
+    bench_frames(&bench, 1, 0x0003, 3000);
+    bench_frames(&bench, 199, 0, 0);
+    bench_frames(&bench, 1, 0x0001, 3000);
+    bench_write(&bench, 0x06C, 0x08000800);
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 10, 0, 0);
+
+    /* writes while the commit waits, and a second request that adds nothing */
+    expect(bench_write(&bench, 0x06C, 0x0C000C00) == 0, "GAIN6_7 write refused while a commit is pending");
+    bench_write(&bench, 0x044, 320);
+    bench_write(&bench, 0x00C, 1);
+    crs_model_read_register(bench.m, 0x06C, &value);
+    expect(value == 0x0C000C00, "GAIN6_7 reads %08x while the commit is pending", value);
+    bench_frames(&bench, 10, 0, 0);
+    expect(crs_model_generation(bench.m) == 1, "commit applied under the open candidate");
+
+    /* qualification at channel 8 applies the set held at the COMMIT */
+    for (int c = 0; c < CRS_CHANNELS; c++)
+        crs_model_adc_word(bench.m, bench.cycle++, c, c == 8 ? 3000 : 0);
+    expect(crs_model_generation(bench.m) == 2, "commit not applied at the qualifying word");
+    seq = crs_model_frames(bench.m) + 1;
+    bench_frames(&bench, 1, 0x0040, 3000);
+    bench_frames(&bench, 2, 0, 0);
+    committed_gain = crs_condition(3000, &x_prev, &acc, 10, 2048);
+    expect(crs_model_frame_sample(bench.m, seq, 6, &error) == committed_gain,
+           "frame after the apply at %d, expected %d at the committed gain", crs_model_frame_sample(bench.m, seq, 6,
+           &error), committed_gain);
+    crs_model_read_register(bench.m, 0x16C, &value);
+    expect(value == 0x08000800, "active GAIN6_7 %08x after the apply, expected 08000800", value);
+    crs_model_read_register(bench.m, 0x06C, &value);
+    expect(value == 0x0C000C00, "shadow GAIN6_7 %08x after the apply, expected 0C000C00", value);
+    crs_model_read_register(bench.m, 0x144, &value);
+    expect(value == 320, "active HOLDOFF %u after the apply, expected the value written while pending", value);
+
+    /* the next commit applies the later write */
+    bench_write(&bench, 0x00C, 1);
+    bench_frames(&bench, 1, 0, 0);
+    expect(crs_model_generation(bench.m) == 3, "second commit not applied");
+    seq = crs_model_frames(bench.m) + 1;
+    bench_frames(&bench, 1, 0x0040, 3000);
+    bench_frames(&bench, 1, 0, 0);
+    for (int f = 0; f < 3; f++)
+        crs_condition(0, &x_prev, &acc, 10, 2048);
+    later_gain = crs_condition(3000, &x_prev, &acc, 10, 3072);
+    expect(crs_model_frame_sample(bench.m, seq, 6, &error) == later_gain,
+           "frame after the second apply at %d, expected %d", crs_model_frame_sample(bench.m, seq, 6, &error),
+           later_gain);
+    crs_model_read_register(bench.m, 0x16C, &value);
+    expect(value == 0x0C000C00, "active GAIN6_7 %08x after the second apply, expected 0C000C00", value);
+    crs_model_destroy(bench.m);
+}
+
 static void test_bank_generation0(void)
 {
     event_bench_t bench;
@@ -2107,6 +2180,7 @@ int main(void)
         {"front_end_apply", test_front_end_apply},
         {"front_end_shadow_write", test_front_end_shadow_write},
         {"front_end_qualification", test_front_end_qualification},
+        {"front_end_pending_write", test_front_end_pending_write},
         {"bank_generation0", test_bank_generation0},
         {"bank_write_checks", test_bank_write_checks},
         {"drop_desc_stops_capture", test_drop_desc_stops_capture},
