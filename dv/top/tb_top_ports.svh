@@ -1650,6 +1650,130 @@
     ports_fe_finish("fe_changed_write");
   endtask
 
+  // FILTER, MS_MIN or GAIN written while a commit is pending
+
+  localparam int PORTS_PENDING_GAIN = 0;
+  localparam int PORTS_PENDING_FILTER = 1;
+  localparam int PORTS_PENDING_MS_MIN = 2;
+
+  function automatic logic [17:0] ports_pending_address(int kind);
+    case (kind)
+      PORTS_PENDING_GAIN: return REG_GAIN;
+      PORTS_PENDING_FILTER: return REG_FILTER;
+      default: return REG_MS_MIN;
+    endcase
+  endfunction
+
+  // the pinned value, or for GAIN0_1 the word that ports_fe_round committed
+  function automatic logic [31:0] ports_pending_committed(int kind);
+    case (kind)
+      PORTS_PENDING_GAIN: return u0.gain_words[0];
+      PORTS_PENDING_FILTER: return 32'h0000_0402;
+      default: return 32'h4000_0000;
+    endcase
+  endfunction
+
+  // GAIN 1.5 on channel 0, HP_SHIFT 3, or MS_MIN 2^31; none lets the sine hit
+  function automatic logic [31:0] ports_pending_written(int kind);
+    case (kind)
+      PORTS_PENDING_GAIN: return {u0.gain_words[0][31:12], 12'd1536};
+      PORTS_PENDING_FILTER: return 32'h0000_0403;
+      default: return 32'h8000_0000;
+    endcase
+  endfunction
+
+  // A round of ports_fe_round with one write of register `kind` accepted `offset` cycles after the qualifying
+  // word (before it when negative). The apply takes the committed value, the register reads back the written
+  // one, and the next COMMIT applies it.
+  task automatic ports_fe_pending(string name, int kind, int q, int offset);
+    string register_name = kind == PORTS_PENDING_GAIN ? "GAIN0_1" : (kind == PORTS_PENDING_FILTER ? "FILTER" :
+                                                                     "MS_MIN");
+    string label = $sformatf("%s: %s written at %0d cycles from the qualifying word at channel %0d, GAIN %0d", name,
+                             register_name, offset, q, ports_fe_gain == 1024 ? 1280 : 1024);
+    logic [17:0] address = ports_pending_address(kind);
+    logic [31:0] committed;
+    logic [31:0] written;
+    logic [31:0] value;
+    logic [1:0] response;
+    longint unsigned n;
+    longint unsigned predicted;
+    longint unsigned qualifying;
+    longint accepted;
+
+    ports_fe_round(label, 0, q, 16, n);
+    committed = ports_pending_committed(kind);
+    written = ports_pending_written(kind);
+
+    // frames n - 3 to n carry one word a cycle, so the first word of frame n - 3 places the qualifying word
+    while (!(ports_adc_tag == 0 && u0.u_adc.frame == n - 3)) @(negedge clk);
+    predicted = ports_adc_cycle + 48 + longint'(q);
+    fork
+      ports_fe_qualifying(q, qualifying);
+      begin
+        while (longint'(u0.cycle) + ports_write_latency < longint'(predicted) + offset) @(negedge clk);
+        u0.u_axil.write_strobe(address, written, 4'hF, response);
+      end
+    join
+    accepted = longint'(ports_accept_cycle()) - longint'(qualifying);
+    check(response == RESP_OKAY, $sformatf("%s: write response %0d", label, response));
+    check(qualifying == predicted && accepted == offset,
+          $sformatf("%s: stimulus: qualifying word at cycle %0d (aimed at %0d), write accepted %0d cycles after it",
+                    label, qualifying, predicted, accepted));
+    if (kind == PORTS_PENDING_GAIN) u0.gain_words[0] = written;
+    u0.read_ok(address, value);
+    check(value == written, $sformatf("%s: %s reads %08h right after the write, expected %08h", label,
+                                      register_name, value, written));
+
+    ports_fe_end_round(label);
+    u0.read_check(address + REG_ACTIVE, {register_name, " active after the apply"});
+    u0.read_ok(address + REG_ACTIVE, value);
+    check(value == committed, $sformatf("%s: active %s %08h after the apply, expected the committed %08h", label,
+                                        register_name, value, committed));
+
+    // the next commit takes the write, then the pinned value goes back
+    u0.commit_ok();
+    u0.read_check(address + REG_ACTIVE, {register_name, " active after the next commit"});
+    u0.read_ok(address + REG_ACTIVE, value);
+    check(value == written, $sformatf("%s: active %s %08h after the next commit, expected the written %08h", label,
+                                      register_name, value, written));
+    if (kind == PORTS_PENDING_GAIN) u0.gain_words[0] = committed;
+    u0.queue_write(address, committed);
+    u0.commit_ok();
+    u0.wait_frames(144);
+  endtask
+
+  task automatic ports_fe_pending_case(string name, int kind, int offsets[$]);
+    int qs[5] = '{15, 8, 14, 11, 3};
+    ports_fe_bring_up();
+    ports_measure_write();
+    foreach (offsets[i]) ports_fe_pending(name, kind, qs[i % 5], offsets[i]);
+    ports_fe_finish(name);
+  endtask
+
+  task automatic test_fe_pending_write();
+    int offsets[$];
+    for (int k = 1; k <= 30; k++) offsets.push_back(k);
+    ports_fe_pending_case("fe_pending_write", PORTS_PENDING_GAIN, offsets);
+  endtask
+
+  task automatic test_fe_pending_filter();
+    int offsets[$];
+    for (int k = 1; k <= 30; k += 2) offsets.push_back(k);
+    ports_fe_pending_case("fe_pending_filter", PORTS_PENDING_FILTER, offsets);
+  endtask
+
+  task automatic test_fe_pending_ms_min();
+    int offsets[$];
+    for (int k = 2; k <= 30; k += 2) offsets.push_back(k);
+    ports_fe_pending_case("fe_pending_ms_min", PORTS_PENDING_MS_MIN, offsets);
+  endtask
+
+  // GAIN0_1 changed between the COMMIT and the boundary
+  task automatic test_fe_pending_early();
+    int offsets[$] = '{-1, -2, -3, -5, -8, -13, -21, -34};
+    ports_fe_pending_case("fe_pending_early", PORTS_PENDING_GAIN, offsets);
+  endtask
+
   `define CRS_PORT_TESTS \
     `CRS_TEST(queued_age_stall) \
     `CRS_TEST(early_end_next_exact) \
@@ -1677,7 +1801,11 @@
     `CRS_TEST(fe_qualify_sweep) \
     `CRS_TEST(fe_same_write) \
     `CRS_TEST(fe_cut_frame) \
-    `CRS_TEST(fe_changed_write)
+    `CRS_TEST(fe_changed_write) \
+    `CRS_TEST(fe_pending_write) \
+    `CRS_TEST(fe_pending_filter) \
+    `CRS_TEST(fe_pending_ms_min) \
+    `CRS_TEST(fe_pending_early)
 
   `define CRS_PORT_NAMES {"queued_age_stall early_end_next_exact one_word_frames frame_err_late_window ", \
                           "snapshot_second_trigger clear_same_cycle gain_hit_boundary queued_age_drain ", \
@@ -1685,4 +1813,4 @@
                           "frame_err_window_edges clear_before_cause counters_clear_trigger one_word_next_exact ", \
                           "frame_err_queued frame_err_watchdog wd_snapshot_pad wd_snapshot_pad_mid ", \
                           "wd_snapshot_pad_both gain_shadow_write fe_qualify_last fe_qualify_sweep fe_same_write fe_cut_frame ", \
-                          "fe_changed_write"}
+                          "fe_changed_write fe_pending_write fe_pending_filter fe_pending_ms_min fe_pending_early"}
