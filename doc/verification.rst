@@ -49,6 +49,8 @@ Applies of new settings are driven by three tests. ``top_apply_ringing`` keeps a
 
 The apply at a boundary made by a qualifying word is driven by five tests on the pinned front end with a 1,500-LSB sine on every channel. In each round a trigger is followed by a retrigger candidate 200 frames later while no slot captures, every GAIN register is switched between 1.0 and 1.25 and COMMIT is written from 11 frames after the candidate opens, and the candidate qualifies 50 frames after it opens, in frame n. A probe trigger at frame n + 128, the first frame at which triggering is allowed again when frame n + 1 is the first counted, has its window from frame n, so its payload and features show frame n + 1 under either gain. ``top_fe_qualify_last`` qualifies at the last word of frame n, and ``top_fe_qualify_sweep`` at every word. ``top_fe_same_write`` writes GAIN0_1 with the value just committed, aimed at 13 to 26 cycles after a qualifying word at channels 13 and 14 and at 22 cycles for channels 8 to 12, and takes the write wherever its handshake lands. ``top_fe_cut_frame`` cuts frame n to 1 to 15 words by lost words and qualifies at its last word but one (its only word for one word). ``top_fe_changed_write`` writes a third gain to channel 0 between the COMMIT and the boundary, which must stay in the shadow set. Each round requires the probe record exact against the model, payload and feature words included.
 
+Writes of the front-end settings while a commit is pending are driven by four tests on the same rounds. A commit applies the FILTER, MS_MIN and GAIN values held when its COMMIT write was accepted, and a later write of them waits for the next commit, while the other shadow registers still join the apply until the boundary. ``top_fe_pending_write`` changes GAIN0_1 to 1.5 on channel 0 in a write aimed at 1 to 30 cycles after the qualifying word, ``top_fe_pending_filter`` changes HP_SHIFT to 3 at the odd offsets from 1 to 29, and ``top_fe_pending_ms_min`` changes MS_MIN to 2^31 at the even offsets from 2 to 30. The qualifying word is at channels 15, 8, 14, 11 and 3 in turn. ``top_fe_pending_early`` changes GAIN0_1 1 to 34 cycles before the qualifying word. The write is aimed from the first word of frame n - 3. Its handshake lands up to three cycles off the aim, so each round prints the offset at which it was accepted and requires only that it falls on the aimed side of the qualifying word. It must read back at once, the active register must hold the committed value after the apply, the records must be exact against the model, and a COMMIT after the records must apply the written value. The pinned value is then committed again, and the next round starts P + 16 frames later.
+
 ``top_wd_snapshot_pad`` qualifies a trigger at the last word of a frame and holds ``s_adc_valid`` low from the next cycle, so that the watchdog closes the frame before any word completes the trigger's threshold snapshot. Words come again 2, 3, 10, 24 and 47 cycles after the WATCHDOG-th silent cycle, one event each, starting the next frame with tag 0. ``top_wd_snapshot_pad_mid`` qualifies at channel 9 with the rest of the frame lost, and ``top_wd_snapshot_pad_both`` has the other slot capturing from a trigger 50 frames earlier. Each checks that the model repeats the closed frame in every later window frame, the WATCHDOG flag and count, every record against the model, and the first trigger after the hold-off.
 
 ``top_wd_commit_boundary``, ``top_expire_commit_gain`` and ``top_capture_end_commit_gain`` write every GAIN register to 1.25 and write COMMIT while a boundary made by the stream is awaited, with the pinned front end, a 1,500-LSB sine on every channel, W = 256, P = 128 and HOLDOFF 40. Frame X holds the boundary. Coincidences of two channels at frames X + 127 and X + 128 must give exactly one trigger, at X + 128, both in the model and in TRIGGERS, STATUS must show the commit pending before frame X and applied after it, and every record is compared with the model. The block is reset before every round, so a round that fails does not carry into the next. In ``top_wd_commit_boundary`` a trigger (COINC 2 in 2 frames) qualifies at the last word of frame X and ``s_adc_valid`` is low from the next cycle. The writes come 40 cycles after the qualifying word while the slot captures, and words come again 28 to 51 cycles after the WATCHDOG-th silent cycle (``top_wd_commit_boundary_late``: 52 to 75, 92, 100 and 130), one round each. ``top_wd_commit_word`` qualifies the trigger at channels 1, 4, 8, 12 and 14 with the rest of frame X lost, and cuts frame X + 1 to 3, 5 or 8 words or starts it at the tag-2 word. ``top_expire_commit_gain`` opens a candidate by one hit 8 frames before frame X (COINC 2 in 8 frames) and writes COMMIT two frames after the hit. ``top_capture_end_commit_gain`` triggers 128 frames before frame X, so the capture ends as frame X starts, and writes COMMIT 20 frames after the trigger. Both run frame X at full length, cut to 3 to 8 words and started at the tag-1 or tag-3 word, and frame X - 1 cut to 5 words and frame X + 1 to 4 words.
@@ -608,12 +610,12 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
 * ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` run the pinned front end, so every mean square stays at its floor and the end of mean-square freezing at the watchdog close does not show in their records.
-* A FILTER, MS_MIN or GAIN write that changes the shadow set while a word is still undecided decides that word for its old settings, so a frame conditioned before the write and counted by an apply after it keeps the old settings. A write that leaves the value as it is has no effect (``regfile_shadow_write``). No hold of such writes was added, and no test drives a changing write in that span.
+* A FILTER, MS_MIN or GAIN write accepted while a commit is pending joins that commit's apply in the register file, while the reference model applies the values held when the COMMIT was accepted and keeps the write for the next commit. A changing write between the boundary word and the apply, which comes about 26 cycles later, also decides the words then undecided for their old settings, so a frame conditioned before the write and counted by the apply keeps the old settings. A write that leaves the value as it is has no effect (``regfile_shadow_write``). ``top_fe_pending_write``, ``_filter``, ``_ms_min`` and ``_early`` and ``top_fe_changed_write`` fail on this and are listed in ``dv/known_failures.list``. In one run of each, every round with the write aimed from 34 cycles before the qualifying word to 24 cycles after it gave records and an active register that differ from the model, and the records and registers of the rounds aimed 25 to 30 cycles after it agreed with the model. ``top_fe_pending_write`` stopped at its error limit after 13 rounds.
 * A FILTER or MS_MIN change at a boundary where a channel repeats within 9 cycles, in frames of fewer than eight words after tag errors or a watchdog close, gives the first counted frame a high-pass or mean-square state continued under the applied set from the frame before it (design description, Front end). ``front_end_boundary_settings`` fails on these cases and is listed in ``dv/known_failures.list``. A GAIN change is exact at every frame length.
 * The front end's unit testbench holds ``settings_lag`` at 0, so the decision rule with a lag open (age at most 8 - ``settings_lag``) and ``settings_hold`` are not driven in unit tests. The capture unit testbench ties the decisions low, so the capture's per-stage decide stages run only in top-level tests.
 * The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of its stages' decisions.
 * The alternative of the word at stage 9 is taken from ``cfg_apply`` and ``settings_lag`` in the apply cycle itself, for its mean-square write and the capture's last open stage, picked after the lanes' vote.
-* The apply at a boundary made by a qualifying word is tested at the ports with GAIN changes only, with frames of 16 words or one cut frame, and one write of the shadow set per round (``top_fe_*``). No port test changes FILTER or MS_MIN at such a boundary.
+* The apply at a boundary made by a qualifying word is tested at the ports with committed GAIN changes only, with frames of 16 words or one cut frame, and one write of the shadow set per round (``top_fe_*``). FILTER and MS_MIN are changed only in writes that wait for the next commit (``top_fe_pending_filter``, ``top_fe_pending_ms_min``), so no port test applies a FILTER or MS_MIN change at such a boundary.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 57ba541): -0.67 ns of worst setup slack and -10.63 ns of TNS over 22 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.26 ns (981,595 cells, 135,739 registers). The failing endpoints are in the capture (16: ring 1's scrub write-back code and sweep words from its write-back word, -0.67 ns, and the readout's track parity pair from ``fseq_after_reg``, -0.30 ns) and the record writer (6: its register check report word from the payload skid's UE word, -0.57 ns, and its error queue's waiting word, -0.51 ns). The front end's worst endpoint has +0.44 ns and the trigger's +0.26 ns. Whole-design runs of nearly the same RTL have differed by more than 1 ns in the units outside the front end.
