@@ -51,6 +51,8 @@ The apply at a boundary made by a qualifying word is driven by five tests on the
 
 Three more tests make the same rounds with FILTER and MS_MIN in the COMMIT. ``top_fe_filter_sweep`` switches HP_SHIFT and MS_SHIFT between 2 and 4 and 3 and 5 together with the gain and qualifies at every word of frame n. The other two keep the gain at 1.0, set every threshold multiple to 2.0 and move MS_MIN between 2^25, above the mean square of the sine, and 2^20, below it, so that under one set the mean square leaves its floor and MS_MIN and MS_SHIFT change the state. ``top_fe_ms_min_sweep`` qualifies at channels 15, 8, 1 and 0, in both directions at each. ``top_fe_filter_cut`` cuts frame n to 1 to 15 words by lost words with the qualifying word at its last word but one (its only word for one word), and then cuts frames n - 1, n and n + 1 together to one, two and three words. In these rounds the commit must still be pending after its write and applied four frames after frame n starts.
 
+Writes of the front-end settings while a commit is pending are driven by four tests on the same rounds. A commit applies the FILTER, MS_MIN and GAIN values held when its COMMIT write was accepted, and a later write of them waits for the next commit, while the other shadow registers still join the apply until the boundary. ``top_fe_pending_write`` changes GAIN0_1 to 1.5 on channel 0 in a write aimed at 1 to 30 cycles after the qualifying word, ``top_fe_pending_filter`` changes HP_SHIFT to 3 at the odd offsets from 1 to 29, and ``top_fe_pending_ms_min`` changes MS_MIN to 2^31 at the even offsets from 2 to 30. The qualifying word is at channels 15, 8, 14, 11 and 3 in turn. ``top_fe_pending_early`` changes GAIN0_1 1 to 34 cycles before the qualifying word. The write is aimed from the first word of frame n - 3. Its handshake lands up to three cycles off the aim, so each round prints the offset at which it was accepted and requires only that it falls on the aimed side of the qualifying word. It must read back at once, the active register must hold the committed value after the apply, the records must be exact against the model, and a COMMIT after the records must apply the written value. The pinned value is then committed again, and the next round starts P + 16 frames later.
+
 ``top_wd_snapshot_pad`` qualifies a trigger at the last word of a frame and holds ``s_adc_valid`` low from the next cycle, so that the watchdog closes the frame before any word completes the trigger's threshold snapshot. Words come again 2, 3, 10, 24 and 47 cycles after the WATCHDOG-th silent cycle, one event each, starting the next frame with tag 0. ``top_wd_snapshot_pad_mid`` qualifies at channel 9 with the rest of the frame lost, and ``top_wd_snapshot_pad_both`` has the other slot capturing from a trigger 50 frames earlier. Each checks that the model repeats the closed frame in every later window frame, the WATCHDOG flag and count, every record against the model, and the first trigger after the hold-off.
 
 ``top_wd_commit_boundary``, ``top_expire_commit_gain`` and ``top_capture_end_commit_gain`` write every GAIN register to 1.25 and write COMMIT while a boundary made by the stream is awaited, with the pinned front end, a 1,500-LSB sine on every channel, W = 256, P = 128 and HOLDOFF 40. Frame X holds the boundary. Coincidences of two channels at frames X + 127 and X + 128 must give exactly one trigger, at X + 128, both in the model and in TRIGGERS, STATUS must show the commit pending before frame X and applied after it, and every record is compared with the model. The block is reset before every round, so a round that fails does not carry into the next. In ``top_wd_commit_boundary`` a trigger (COINC 2 in 2 frames) qualifies at the last word of frame X and ``s_adc_valid`` is low from the next cycle. The writes come 40 cycles after the qualifying word while the slot captures, and words come again 28 to 51 cycles after the WATCHDOG-th silent cycle (``top_wd_commit_boundary_late``: 52 to 75, 92, 100 and 130), one round each. ``top_wd_commit_word`` qualifies the trigger at channels 1, 4, 8, 12 and 14 with the rest of frame X lost, and cuts frame X + 1 to 3, 5 or 8 words or starts it at the tag-2 word. ``top_expire_commit_gain`` opens a candidate by one hit 8 frames before frame X (COINC 2 in 8 frames) and writes COMMIT two frames after the hit. ``top_capture_end_commit_gain`` triggers 128 frames before frame X, so the capture ends as frame X starts, and writes COMMIT 20 frames after the trigger. Both run frame X at full length, cut to 3 to 8 words and started at the tag-1 or tag-3 word, and frame X - 1 cut to 5 words and frame X + 1 to 4 words.
@@ -612,7 +614,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_error_burst`` checks the memory counts against the counting rule of the interface specification (Errors), not one count per flipped word. For the ring and tree bank macros the testbench watches each flipped word at the macro's port, against its value before the flips or as last written, and counts the reads that return it with one or two flipped bits. CE and UE must equal those reads, every flipped word must be found at least once, a single flip may be found again only by its user reads and by one rescan read, and a double flip by its user reads and at most as many rescans as the block's single flips had user reads. So its expected CE and UE come from the reads that the design issued, judged against the testbench's own copy of each word, and not from the reference model. It tells a rescan read from another scrub read only because SCRUB_EN is 0. The 5/3 context array keeps one count per word, which rests on the test's set-up (scrubber off, each context read once before its rewrite).
 * The macro rescan counts a corrected word once more when that word's own correction marked its block, as the interface specification (Errors) states. Suppressing only that count would need state per word rather than per block, so no such rule was added.
 * ``top_wd_snapshot_pad``, ``_mid`` and ``_both`` run the pinned front end, so every mean square stays at its floor and the end of mean-square freezing at the watchdog close does not show in their records.
-* A FILTER, MS_MIN or GAIN write that changes the shadow set while a word is still undecided decides that word for its old settings. Such a write can reach the front end only while no commit is pending, because one accepted while a commit is pending is held in the register file until the commit is applied or refused, and then reaches it with ``shadow_write`` in that cycle (``regfile_commit_hold``, at the register file's ports). A write that leaves the value as it is has no effect (``regfile_shadow_write``). The hold is tested at the register file's ports only. ``top_fe_changed_write`` writes GAIN between a COMMIT and its apply and compares with the reference model, which on this tree applies the shadow set as it stands at the apply, so the test fails here (one run of seed 156, whose four rounds give the probe features and the records of the held gain on channel 0). It is not in ``dv/known_failures.list``.
+* A FILTER, MS_MIN or GAIN write that changes the shadow set while a word is still undecided decides that word for its old settings. Such a write can reach the front end only while no commit is pending, because one accepted while a commit is pending is held in the register file until the commit is applied or refused, and then reaches it with ``shadow_write`` in that cycle (``regfile_commit_hold`` at the register file's ports, ``top_fe_pending_write``, ``_filter``, ``_ms_min``, ``_early`` and ``top_fe_changed_write`` at the block's ports). A write that leaves the value as it is has no effect (``regfile_shadow_write``).
 * A FILTER or MS_MIN change at a boundary where a channel repeats within 9 cycles, in frames of fewer than eight words after tag errors or a watchdog close, gives the first counted frame a high-pass or mean-square state continued under the applied set from the frame before it (design description, Front end). ``front_end_boundary_settings`` fails at 51 of its 272 boundaries, all in frames of 1 to 7 words. A GAIN change is exact at every frame length. At the ports the same fault shows at a boundary made by an expired candidate or an ended capture, where ``top_expire_commit_sweep`` and ``top_capture_end_commit_sweep`` fail in every round with frame X, or frames X - 1 to X + 1, of 1 to 7 words, and pass with 8 words or more. The first difference is a sample of frame X + 1 in the probe record, for example channel 0 at -1724 where the model gives -1570 (frame X of 7 words, expired candidate). An exact mend needs one alternative per place where the boundary can still fall ahead of a word, which at the high-pass stage is floor(7 / L) + 2 versions for frames of L words (9 for one-word frames, 3 for 4 to 7 words). From unit syntheses of the high-pass, rounding and mean-square blocks (``make synth UNIT=...``), the extra blocks alone for one-word frames add about 19,400 cells over the three lanes, 27 percent of ``crs_front_end``, before their stage registers, gain multipliers, selects and a state array of about twice the width, and the capture would need up to six sample versions in its decide stages. Recomputing a channel's words once the earlier word is decided would need up to eight high-pass steps in one cycle on the front end's critical loop. No mend was built.
 * The front end's unit testbench holds ``settings_lag`` at 0, so the decision rule with a lag open (age at most 8 - ``settings_lag``) and ``settings_hold`` are not driven in unit tests. The capture unit testbench ties the decisions low, so the capture's per-stage decide stages run only in top-level tests.
 * The capture's delay words of the conditioning under both settings load the channel and end mask cleared while ``fe_valid`` is low, because both come from unreset front-end registers, and without that their unknowns from power-up reached TMR_FIX and the writer check in the netlist run from X. ``fe_sample`` and ``fe_ms`` are taken from each lane's own copy of its stages' decisions.
