@@ -714,21 +714,30 @@ module crs_capture (
       (group_close | wd_partial) ? ^cur_seq_step : ^closed_seq_reg;
   wire stage_valid_parity_next = ^(close_write & {close_write[CHANNELS-2:0], 1'b0} &
       {(CHANNELS / 2) {2'b10}});
+  wire writer_parity_next = present_parity_next ^ frame_open_next ^ cur_seq_parity_next ^
+      pend_parity_next ^ pend_group_parity_next ^ closed_parity_next ^ stage_valid_parity_next ^
+      (^stage_addr_parity_next);
+  wire writer_parity_now = ^writer_now;
   reg writer_parity_reg;
+  reg writer_parity_inv_reg;
   wire writer_fail;
   wire writer_fail_fix;
   wire first_copy_bad = cap_first_seq_reg != cap_first_seq_voted;
-  wire writer_bad = (^writer_now) != writer_parity_reg;
 
+  // The check bit is kept twice, the second one inverted, and fails only where both disagree
+  // with the positions. Both reset to zero so that synthesis keeps them apart.
   always @(posedge clk) begin
     if (!rst_n) begin
-      writer_parity_reg <= 1'b0;
+      writer_parity_reg     <= 1'b0;
+      writer_parity_inv_reg <= 1'b0;
     end else begin
-      writer_parity_reg <= present_parity_next ^ frame_open_next ^ cur_seq_parity_next ^
-          pend_parity_next ^ pend_group_parity_next ^ closed_parity_next ^
-          stage_valid_parity_next ^ (^stage_addr_parity_next);
+      writer_parity_reg     <= writer_parity_next;
+      writer_parity_inv_reg <= ~writer_parity_next;
     end
   end
+
+  wire writer_bad = (writer_parity_now != writer_parity_reg) &
+      (writer_parity_now == writer_parity_inv_reg);
 
   // the check's result flags every window for 4,104 frames, so a flip of it is voted away
   crs_tmr_word #(
@@ -741,6 +750,24 @@ module crs_capture (
       .wr_data(writer_bad | first_copy_bad | pk_copy_bad),
       .value(writer_fail),
       .fix(writer_fail_fix)
+  );
+
+  // the check pairs agree in the first cycle after reset, which is left uncounted
+  wire check_armed;
+  wire check_armed_fix;
+  wire poison_pair_fix;
+  wire writer_pair_fix = check_armed & (writer_parity_reg == writer_parity_inv_reg);
+
+  crs_tmr_word #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_check_armed (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(1'b1),
+      .value(check_armed),
+      .fix(check_armed_fix)
   );
 
   crs_capture_poison #(
@@ -758,9 +785,11 @@ module crs_capture (
       .rsp_poison(ring_rsp_poison),
       .frame_start(pk_valid & pk_frame_start),
       .writer_fail(writer_fail),
+      .armed(check_armed),
       .table_fail(poison_fail),
       .flag_all(flag_all),
-      .fix(suspect_fix)
+      .fix(suspect_fix),
+      .pair_fix(poison_pair_fix)
   );
 
   // Ring write checks are registered before they are counted, each found flag in a one-bit word,
@@ -836,6 +865,6 @@ module crs_capture (
   );
 
   assign tmr_fix = readout_fix | |ready_fix | suspect_fix | errq_fix | |ring_fix | |write_check_fix |
-      writer_fail_fix | decide_fix;
+      writer_fail_fix | decide_fix | check_armed_fix | writer_pair_fix | poison_pair_fix;
 
 endmodule

@@ -15,9 +15,11 @@ module crs_capture_poison #(
     output [       MACROS-1:0] rsp_poison,
     input                      frame_start,
     input                      writer_fail,
+    input                      armed,
     output                     table_fail,
     output                     flag_all,
-    output                     fix
+    output                     fix,
+    output                     pair_fix
 );
 
   localparam SEQ_W = `CRS_SEQ_W;
@@ -33,9 +35,13 @@ module crs_capture_poison #(
   reg  [       MACROS-1:0] write_poisoned_reg;
   reg  [       MACROS-1:0] write_clean_reg;
   reg  [MACROS*ADDR_W-1:0] write_addr_reg;
+  reg  [       MACROS-1:0] write_valid_check_reg;
+  reg  [       MACROS-1:0] write_valid_check_inv_reg;
   reg  [       MACROS-1:0] write_parity_reg;
+  reg  [       MACROS-1:0] write_parity_inv_reg;
   reg  [        SEQ_W-1:0] write_seq_reg;
   wire [       MACROS-1:0] write_fail;
+  wire [       MACROS-1:0] write_fix;
 
   reg  [       MACROS-1:0] entry_valid_reg;
   reg  [MACROS*ADDR_W-1:0] entry_addr_reg;
@@ -55,35 +61,52 @@ module crs_capture_poison #(
       wire [ADDR_W-1:0] entry_addr = entry_addr_reg[k*ADDR_W+:ADDR_W];
       wire [ADDR_W-1:0] write_addr = write_addr_reg[k*ADDR_W+:ADDR_W];
       wire write_same = entry_valid_reg[k] & (entry_addr == write_addr);
-      wire write_set = write_valid_reg[k] & write_poisoned_reg[k] & ~entry_valid_reg[k];
+      // the two copies of the write's check disagree only after a flip, and then the word is
+      // taken as poisoned, which can flag only the windows that hold it
+      wire write_poisoned = write_poisoned_reg[k] | ~write_clean_reg[k];
+      wire write_set = write_valid_reg[k] & write_poisoned & ~entry_valid_reg[k];
       // a good write of the poisoned word clears its entry
-      wire write_clear = write_valid_reg[k] & ~write_poisoned_reg[k] & write_same;
+      wire write_clear = write_valid_reg[k] & ~write_poisoned & write_same;
 
       // The write's check is kept with its inverse, because a parity bit after it would not fit
-      // 64 MHz. The inverse resets to zero like the check, so that synthesis keeps the two apart,
-      // and they are compared only with a write.
+      // 64 MHz. The valid and the address carry a check bit each, kept twice, the second one
+      // inverted, and a check fails only where both copies disagree with the register. Every
+      // inverted copy resets to zero like its pair, so that synthesis keeps the two apart. The
+      // address is checked only with a write, because nothing reads it in another cycle.
       always @(posedge clk) begin
         if (!rst_n) begin
           write_valid_reg[k]               <= 1'b0;
           write_poisoned_reg[k]            <= 1'b0;
           write_clean_reg[k]               <= 1'b0;
           write_addr_reg[k*ADDR_W+:ADDR_W] <= {ADDR_W{1'b0}};
+          write_valid_check_reg[k]         <= 1'b0;
+          write_valid_check_inv_reg[k]     <= 1'b0;
           write_parity_reg[k]              <= 1'b0;
+          write_parity_inv_reg[k]          <= 1'b0;
         end else begin
           write_valid_reg[k] <= wr_valid[k];
           write_poisoned_reg[k] <= wr_bad[k];
           write_clean_reg[k] <= ~wr_bad[k];
           write_addr_reg[k*ADDR_W+:ADDR_W] <= wr_addr[k*ADDR_W+:ADDR_W];
-          write_parity_reg[k] <= wr_valid[k] ^ (^wr_addr[k*ADDR_W+:ADDR_W]);
+          write_valid_check_reg[k] <= wr_valid[k];
+          write_valid_check_inv_reg[k] <= ~wr_valid[k];
+          write_parity_reg[k] <= ^wr_addr[k*ADDR_W+:ADDR_W];
+          write_parity_inv_reg[k] <= ~^wr_addr[k*ADDR_W+:ADDR_W];
         end
       end
 
-      assign write_fail[k] = (write_parity_reg[k] != (write_valid_reg[k] ^ (^write_addr))) |
+      wire write_addr_parity = ^write_addr;
+      assign write_fail[k] =
+          ((write_valid_check_reg[k] != write_valid_reg[k]) &
+           (write_valid_check_inv_reg[k] == write_valid_reg[k])) |
+          (write_valid_reg[k] & (write_parity_reg[k] != write_addr_parity) &
+           (write_parity_inv_reg[k] == write_addr_parity));
+      assign write_fix[k] = (write_valid_check_reg[k] == write_valid_check_inv_reg[k]) |
+          (write_valid_reg[k] & (write_parity_reg[k] == write_parity_inv_reg[k])) |
           (write_valid_reg[k] & (write_poisoned_reg[k] == write_clean_reg[k]));
 
       // table update
-      assign entry_full[k] = write_valid_reg[k] & write_poisoned_reg[k] & entry_valid_reg[k] &
-          ~write_same;
+      assign entry_full[k] = write_valid_reg[k] & write_poisoned & entry_valid_reg[k] & ~write_same;
       assign entry_valid_next[k] = write_set | (entry_valid_reg[k] & ~write_clear);
       assign entry_addr_next[k*ADDR_W+:ADDR_W] = write_set ? write_addr : entry_addr;
 
@@ -135,8 +158,8 @@ module crs_capture_poison #(
 
   assign rsp_poison = hit_s2_reg;
 
-  // The table and the write's frame carry one parity bit, formed from the value they take next,
-  // and the write stage's valid and address one bit per macro. A failure, like a failure of the writer's positions,
+  // The table and the write's frame carry one parity bit, formed from the value they take next
+  // and kept twice like the write's bits. A failure, like a failure of the writer's positions,
   // flags every sample the readout sends until every ring word has been written again.
   wire [TABLE_W-1:0] table_now = {
     entry_valid_reg, entry_addr_reg, overflow_reg, overflow_seq_reg, write_seq_reg
@@ -144,17 +167,24 @@ module crs_capture_poison #(
   wire [TABLE_W-1:0] table_next = {
     entry_valid_next, entry_addr_next, overflow_next, overflow_seq_next, cur_seq
   };
+  wire table_parity_now = ^table_now;
   reg table_parity_reg;
+  reg table_parity_inv_reg;
   wire table_fail_value;
   wire table_fail_fix;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      table_parity_reg <= 1'b0;
+      table_parity_reg     <= 1'b0;
+      table_parity_inv_reg <= 1'b0;
     end else begin
-      table_parity_reg <= ^table_next;
+      table_parity_reg     <= ^table_next;
+      table_parity_inv_reg <= ~^table_next;
     end
   end
+
+  wire table_bad = (table_parity_now != table_parity_reg) &
+      (table_parity_now == table_parity_inv_reg);
 
   // voted like the writer's result, which starts the same flagged span
   crs_tmr_word #(
@@ -164,7 +194,7 @@ module crs_capture_poison #(
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(1'b1),
-      .wr_data(((^table_now) != table_parity_reg) | (|write_fail)),
+      .wr_data(table_bad | (|write_fail)),
       .value(table_fail_value),
       .fix(table_fail_fix)
   );
@@ -195,5 +225,8 @@ module crs_capture_poison #(
 
   assign flag_all = suspect_active | suspect_restart;
   assign fix = suspect_fix | table_fail_fix;
+
+  // a copy of a check bit that differs from its pair was flipped alone, and nothing failed
+  assign pair_fix = armed & ((table_parity_reg == table_parity_inv_reg) | (|write_fix));
 
 endmodule
