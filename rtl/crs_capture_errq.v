@@ -45,11 +45,12 @@ module crs_capture_errq #(
   wire [ MACROS*HOLD_COUNT_W-1:0] hold_count_reg;
   wire [              MACROS-1:0] count_fix;
   wire [              MACROS-1:0] tick_wait_fix;
-  reg  [MACROS*HOLD*REPORT_W-1:0] hold_reg;
+  wire [              MACROS-1:0] hold_fix;
+  wire [MACROS*HOLD*REPORT_W-1:0] hold_reg;
   wire                            report_valid;
-  reg                             err_ue_reg;
-  reg  [                     5:0] err_mem_reg;
-  reg  [              ADDR_W+2:0] err_addr_reg;
+  wire                            err_ue_reg;
+  wire [                     5:0] err_mem_reg;
+  wire [              ADDR_W+2:0] err_addr_reg;
   wire [              MACROS-1:0] hold_any;
   wire [              MACROS-1:0] send;
   wire [              MACROS-1:0] report_accept;
@@ -99,20 +100,34 @@ module crs_capture_errq #(
           .fix(tick_wait_fix[k])
       );
 
+      // waiting reports, voted because a flip would misaddress or change a logged report
+      wire [HOLD*REPORT_W-1:0] held = hold_reg[k*HOLD*REPORT_W+:HOLD*REPORT_W];
+      wire [HOLD*REPORT_W-1:0] held_next;
+
       genvar e;
       for (e = 0; e < HOLD; e = e + 1) begin : g_entry
         wire [REPORT_W-1:0] above;
         if (e + 1 < HOLD) begin : g_shift
-          assign above = hold_reg[(k*HOLD+e+1)*REPORT_W+:REPORT_W];
+          assign above = held[(e+1)*REPORT_W+:REPORT_W];
         end else begin : g_top
           assign above = incoming;
         end
 
-        always @(posedge clk) begin
-          if (accept && kept == e) hold_reg[(k*HOLD+e)*REPORT_W+:REPORT_W] <= incoming;
-          else if (send[k]) hold_reg[(k*HOLD+e)*REPORT_W+:REPORT_W] <= above;
-        end
+        assign held_next[e*REPORT_W+:REPORT_W] = (accept && kept == e) ? incoming :
+            send[k] ? above : held[e*REPORT_W+:REPORT_W];
       end
+
+      crs_tmr_word #(
+          .WIDTH(HOLD * REPORT_W),
+          .RESET({(HOLD * REPORT_W) {1'b0}})
+      ) u_hold (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(held_next),
+          .value(hold_reg[k*HOLD*REPORT_W+:HOLD*REPORT_W]),
+          .fix(hold_fix[k])
+      );
     end
   endgenerate
 
@@ -136,15 +151,15 @@ module crs_capture_errq #(
   localparam STAGE_ADDR_W = ADDR_W + 3;
 
   wire                   write_hold_valid;
-  reg                    write_hold_ue_reg;
-  reg [STAGE_ADDR_W-1:0] write_hold_addr_reg;
+  wire                   write_hold_ue_reg;
+  wire [STAGE_ADDR_W-1:0] write_hold_addr_reg;
   wire                   read_hold_valid;
-  reg                    read_hold_ue_reg;
-  reg [             5:0] read_hold_addr_reg;
+  wire                   read_hold_ue_reg;
+  wire [             5:0] read_hold_addr_reg;
   wire                   guard_hold_valid;
-  reg  [             1:0] guard_hold_addr_reg;
+  wire [             1:0] guard_hold_addr_reg;
   wire                   ctl_hold_valid;
-  reg  [             1:0] ctl_hold_addr_reg;
+  wire [             1:0] ctl_hold_addr_reg;
   wire                   stage_lost;
   reg [STAGE_ADDR_W-1:0] write_first_addr;
   reg                    write_several;
@@ -222,22 +237,36 @@ module crs_capture_errq #(
       .fix(report_fix[0])
   );
 
-  always @(posedge clk) begin
-    if (write_any && write_accept) begin
-      write_hold_addr_reg <= write_first_addr;
-      write_hold_ue_reg   <= write_any_ue;
-    end
-    if (read_found && read_accept) begin
-      read_hold_addr_reg <= read_addr;
-      read_hold_ue_reg   <= read_ue;
-    end
-    if (guard_ue && guard_accept) begin
-      guard_hold_addr_reg <= guard_addr;
-    end
-    if (ctl_any && ctl_accept) begin
-      ctl_hold_addr_reg <= ctl_first_addr;
-    end
-  end
+  // staging reports held, voted like the ring reports
+  localparam STAGE_HOLD_W = STAGE_ADDR_W + 12;
+  wire [STAGE_HOLD_W-1:0] stage_hold_next = {
+    (write_any & write_accept) ? write_any_ue : write_hold_ue_reg,
+    (write_any & write_accept) ? write_first_addr : write_hold_addr_reg,
+    (read_found & read_accept) ? read_ue : read_hold_ue_reg,
+    (read_found & read_accept) ? read_addr : read_hold_addr_reg,
+    (guard_ue & guard_accept) ? guard_addr : guard_hold_addr_reg,
+    (ctl_any & ctl_accept) ? ctl_first_addr : ctl_hold_addr_reg
+  };
+  wire stage_hold_fix;
+
+  crs_tmr_word #(
+      .WIDTH(STAGE_HOLD_W),
+      .RESET({STAGE_HOLD_W{1'b0}})
+  ) u_stage_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(stage_hold_next),
+      .value({
+        write_hold_ue_reg,
+        write_hold_addr_reg,
+        read_hold_ue_reg,
+        read_hold_addr_reg,
+        guard_hold_addr_reg,
+        ctl_hold_addr_reg
+      }),
+      .fix(stage_hold_fix)
+  );
 
   crs_tmr_word #(
       .WIDTH(1),
@@ -251,29 +280,47 @@ module crs_capture_errq #(
       .fix(report_fix[1])
   );
 
-  always @(posedge clk) begin
+  // registered report port
+  reg                    port_ue_next;
+  reg [STAGE_ADDR_W-1:0] port_addr_next;
+  reg [             5:0] port_mem_next;
+  wire                   port_fix;
+
+  always @(*) begin
     if (|send) begin
-      err_ue_reg   <= sent[REPORT_W-1];
-      err_addr_reg <= {3'd0, sent[ADDR_W-1:0]};
-      err_mem_reg  <= `CRS_MEM_RING0 + {3'd0, sent_macro};
+      port_ue_next   = sent[REPORT_W-1];
+      port_addr_next = {3'd0, sent[ADDR_W-1:0]};
+      port_mem_next  = `CRS_MEM_RING0 + {3'd0, sent_macro};
     end else if (send_write) begin
-      err_ue_reg   <= write_hold_ue_reg;
-      err_addr_reg <= write_hold_addr_reg;
-      err_mem_reg  <= `CRS_MEM_STG_RING_WRITE;
+      port_ue_next   = write_hold_ue_reg;
+      port_addr_next = write_hold_addr_reg;
+      port_mem_next  = `CRS_MEM_STG_RING_WRITE;
     end else if (send_read) begin
-      err_ue_reg   <= read_hold_ue_reg;
-      err_addr_reg <= {{(STAGE_ADDR_W - 6) {1'b0}}, read_hold_addr_reg};
-      err_mem_reg  <= `CRS_MEM_STG_READOUT;
+      port_ue_next   = read_hold_ue_reg;
+      port_addr_next = {{(STAGE_ADDR_W - 6) {1'b0}}, read_hold_addr_reg};
+      port_mem_next  = `CRS_MEM_STG_READOUT;
     end else if (send_guard) begin
-      err_ue_reg   <= 1'b1;
-      err_addr_reg <= {{(STAGE_ADDR_W - 2) {1'b0}}, guard_hold_addr_reg};
-      err_mem_reg  <= `CRS_MEM_READOUT_GUARD;
+      port_ue_next   = 1'b1;
+      port_addr_next = {{(STAGE_ADDR_W - 2) {1'b0}}, guard_hold_addr_reg};
+      port_mem_next  = `CRS_MEM_READOUT_GUARD;
     end else begin
-      err_ue_reg   <= 1'b1;
-      err_addr_reg <= {{(STAGE_ADDR_W - 2) {1'b0}}, ctl_hold_addr_reg};
-      err_mem_reg  <= `CRS_MEM_CTL_CAPTURE;
+      port_ue_next   = 1'b1;
+      port_addr_next = {{(STAGE_ADDR_W - 2) {1'b0}}, ctl_hold_addr_reg};
+      port_mem_next  = `CRS_MEM_CTL_CAPTURE;
     end
   end
+
+  crs_tmr_word #(
+      .WIDTH(STAGE_ADDR_W + 7),
+      .RESET({(STAGE_ADDR_W + 7) {1'b0}})
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({port_ue_next, port_addr_next, port_mem_next}),
+      .value({err_ue_reg, err_addr_reg, err_mem_reg}),
+      .fix(port_fix)
+  );
 
   assign err_valid = report_valid;
   assign err_ue = report_valid & err_ue_reg;
@@ -296,6 +343,7 @@ module crs_capture_errq #(
   );
 
   assign err_lost = |(ring_err_valid & ~report_accept) | stage_lost;
-  assign tmr_fix  = |count_fix | |tick_wait_fix | stage_fix | |report_fix | tally_fix;
+  assign tmr_fix  = |count_fix | |tick_wait_fix | |hold_fix | stage_fix | stage_hold_fix | port_fix |
+      |report_fix | tally_fix;
 
 endmodule
