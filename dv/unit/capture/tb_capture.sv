@@ -2023,6 +2023,141 @@ module tb_capture;
     drain_queue();
   endtask
 
+  // One check bit of the writer's positions, the poison table or a ring write, or one copy of
+  // one, flipped alone in a cycle in which it is compared: the write's address bits only with a
+  // write. The write's address flipped in a cycle with no write, one of the two copies of a
+  // sound write's check, and one bit of one copy of a held ring report, the staging reports
+  // or the report port while it is valid. The readouts must stay exact, with no report or
+  // count, except that a word whose write check was flipped may be flagged, and each flip of
+  // a check bit or a copy must give one TMR_FIX.
+  localparam int CHECK_KINDS = 14;
+  int check_request = -1;
+  int check_flips[CHECK_KINDS];
+  int check_macro = 0;
+  int check_poison_macro = 0;
+
+  function automatic bit check_due(int kind);
+    bit quiet;
+    quiet = !guard_armed && !ctl_armed && suspect_phase() == 0;
+    case (kind)
+      6, 7: return quiet && u_dut.u_poison.write_valid_reg[check_macro];
+      8: return quiet && !u_dut.u_poison.write_valid_reg[check_macro];
+      9, 10: return quiet && u_dut.u_poison.write_valid_reg[check_macro] &&
+            !u_dut.u_poison.write_poisoned_reg[check_macro] &&
+            u_dut.u_poison.write_clean_reg[check_macro] &&
+            !u_dut.u_poison.entry_valid_reg[check_macro];
+      11: begin
+        for (int k = 0; k < 8; k++)
+          if (u_dut.u_errq.hold_count_reg[k*3+:3] != 0) begin
+            check_macro = k;
+            return quiet;
+          end
+        return 0;
+      end
+      13: return quiet && err_valid;
+      default: return quiet && rd_open;
+    endcase
+  endfunction
+
+  task automatic flip_hold_copy(int macro, int copy, int b);
+    case (macro * 3 + copy)
+      0: u_dut.u_errq.g_report[0].u_hold.g_copy[0].u_copy.word_reg[b] ^= 1'b1;
+      1: u_dut.u_errq.g_report[0].u_hold.g_copy[1].u_copy.word_reg[b] ^= 1'b1;
+      2: u_dut.u_errq.g_report[0].u_hold.g_copy[2].u_copy.word_reg[b] ^= 1'b1;
+      3: u_dut.u_errq.g_report[1].u_hold.g_copy[0].u_copy.word_reg[b] ^= 1'b1;
+      4: u_dut.u_errq.g_report[1].u_hold.g_copy[1].u_copy.word_reg[b] ^= 1'b1;
+      5: u_dut.u_errq.g_report[1].u_hold.g_copy[2].u_copy.word_reg[b] ^= 1'b1;
+      6: u_dut.u_errq.g_report[2].u_hold.g_copy[0].u_copy.word_reg[b] ^= 1'b1;
+      7: u_dut.u_errq.g_report[2].u_hold.g_copy[1].u_copy.word_reg[b] ^= 1'b1;
+      8: u_dut.u_errq.g_report[2].u_hold.g_copy[2].u_copy.word_reg[b] ^= 1'b1;
+      9: u_dut.u_errq.g_report[3].u_hold.g_copy[0].u_copy.word_reg[b] ^= 1'b1;
+      10: u_dut.u_errq.g_report[3].u_hold.g_copy[1].u_copy.word_reg[b] ^= 1'b1;
+      11: u_dut.u_errq.g_report[3].u_hold.g_copy[2].u_copy.word_reg[b] ^= 1'b1;
+      12: u_dut.u_errq.g_report[4].u_hold.g_copy[0].u_copy.word_reg[b] ^= 1'b1;
+      13: u_dut.u_errq.g_report[4].u_hold.g_copy[1].u_copy.word_reg[b] ^= 1'b1;
+      14: u_dut.u_errq.g_report[4].u_hold.g_copy[2].u_copy.word_reg[b] ^= 1'b1;
+      15: u_dut.u_errq.g_report[5].u_hold.g_copy[0].u_copy.word_reg[b] ^= 1'b1;
+      16: u_dut.u_errq.g_report[5].u_hold.g_copy[1].u_copy.word_reg[b] ^= 1'b1;
+      17: u_dut.u_errq.g_report[5].u_hold.g_copy[2].u_copy.word_reg[b] ^= 1'b1;
+      18: u_dut.u_errq.g_report[6].u_hold.g_copy[0].u_copy.word_reg[b] ^= 1'b1;
+      19: u_dut.u_errq.g_report[6].u_hold.g_copy[1].u_copy.word_reg[b] ^= 1'b1;
+      20: u_dut.u_errq.g_report[6].u_hold.g_copy[2].u_copy.word_reg[b] ^= 1'b1;
+      21: u_dut.u_errq.g_report[7].u_hold.g_copy[0].u_copy.word_reg[b] ^= 1'b1;
+      22: u_dut.u_errq.g_report[7].u_hold.g_copy[1].u_copy.word_reg[b] ^= 1'b1;
+      default: u_dut.u_errq.g_report[7].u_hold.g_copy[2].u_copy.word_reg[b] ^= 1'b1;
+    endcase
+  endtask
+
+  task automatic check_flip(int kind);
+    int m;
+    int copy;
+    int b;
+    m = check_macro;
+    copy = $urandom_range(2);
+    b = $urandom_range(25);
+    case (kind)
+      0: u_dut.writer_parity_reg ^= 1'b1;
+      1: u_dut.writer_parity_inv_reg ^= 1'b1;
+      2: u_dut.u_poison.table_parity_reg ^= 1'b1;
+      3: u_dut.u_poison.table_parity_inv_reg ^= 1'b1;
+      4: u_dut.u_poison.write_valid_check_reg[m] ^= 1'b1;
+      5: u_dut.u_poison.write_valid_check_inv_reg[m] ^= 1'b1;
+      6: u_dut.u_poison.write_parity_reg[m] ^= 1'b1;
+      7: u_dut.u_poison.write_parity_inv_reg[m] ^= 1'b1;
+      8: u_dut.u_poison.write_addr_reg[m*11+b%11] ^= 1'b1;
+      9, 10: begin
+        bit [10:0] addr;
+        bit [29:0] group;
+        addr = u_dut.u_poison.write_addr_reg[m*11+:11];
+        if (kind == 9) u_dut.u_poison.write_poisoned_reg[m] ^= 1'b1;
+        else u_dut.u_poison.write_clean_reg[m] ^= 1'b1;
+        // the word may now be flagged wherever it is read
+        group = cur_seq[31:2];
+        while (group[9:0] != addr[9:0]) group--;
+        reg_suspect[(m << 11) | int'(addr)] = group;
+      end
+      11: flip_hold_copy(m, copy, b % 12);
+      12: case (copy)
+          0: u_dut.u_errq.u_stage_hold.g_copy[0].u_copy.word_reg[b] ^= 1'b1;
+          1: u_dut.u_errq.u_stage_hold.g_copy[1].u_copy.word_reg[b] ^= 1'b1;
+          default: u_dut.u_errq.u_stage_hold.g_copy[2].u_copy.word_reg[b] ^= 1'b1;
+        endcase
+      default: case (copy)
+          0: u_dut.u_errq.u_port.g_copy[0].u_copy.word_reg[b%21] ^= 1'b1;
+          1: u_dut.u_errq.u_port.g_copy[1].u_copy.word_reg[b%21] ^= 1'b1;
+          default: u_dut.u_errq.u_port.g_copy[2].u_copy.word_reg[b%21] ^= 1'b1;
+        endcase
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && check_request >= 0 && check_due(check_request)) begin
+      check_flip(check_request);
+      check_flips[check_request]++;
+      if (check_request != 8) tmr_flips++;
+      check_request = -1;
+    end
+  end
+
+  task automatic check_upset(int kind);
+    int waited;
+    check_macro = $urandom_range(7);
+    // a spurious entry waits until its word is written again, so each macro takes one
+    if (kind == 9 || kind == 10) begin
+      check_macro = check_poison_macro;
+      check_poison_macro = (check_poison_macro + 1) % 8;
+    end
+    check_request = kind;
+    waited = 0;
+    while (check_request >= 0 && waited < 100000) begin
+      send_frame(0, 200);
+      maybe_flip();
+      if (storm) repeat (4) storm_flip();
+      waited++;
+    end
+    if (check_request >= 0) $fatal(1, "no cycle found for a flip of check kind %0d", kind);
+  endtask
+
   // One bit of one copy, or the same bit of two copies, of a word of the error tally every few
   // cycles, mostly in a word that holds a count or a carry. The unit's counts are compared
   // every cycle, and each flip must give one TMR_FIX.
@@ -2383,6 +2518,45 @@ module tb_capture;
              guard_reports.size(), cleared_readouts));
       $display("check result and push mark flips: %p by kind, %0d fixes, events %0d",
                pair_flips, tmr_fixes, events);
+      if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
+      else $display("RESULT tb_capture FAIL errors=%0d", errors);
+      $finish;
+    end
+
+    if (mode == 11) begin
+      phase = "check bit flips";
+      foreach (check_flips[k]) check_flips[k] = 0;
+      scrub_en = 1;
+      flip_mode = 1;
+      storm = 1;
+      p_tick = 100;
+      for (int n = 0; n < 4 * CHECK_KINDS; n++) begin
+        check_upset(n % CHECK_KINDS);
+        repeat ($urandom_range(3)) send_frame(0, 300);
+      end
+      storm = 0;
+      p_tick = 6;
+      drain_queue();
+      flip_mode = 0;
+      phase = "after check bit flips";
+      run_frames(2000, 600, 0, 0);
+      drain_queue();
+      repeat (200) idle_cycle();
+      for (int k = 0; k < 8; k++) begin
+        checks++;
+        if (ring_reports[k].size() != 0)
+          fail($sformatf("%0d error reports of macro %0d never left the unit", ring_reports[k].size(), k));
+      end
+      checks++;
+      if (tmr_fixes != tmr_flips || tmr_flips != 4 * (CHECK_KINDS - 1) || stage_pending_ue != 0 ||
+          ctl_reports.size() != 0 || ctl_aborts_due != 0 || guard_reports.size() != 0 ||
+          cleared_readouts != 0 || suspect_flagged != 0)
+        fail($sformatf(
+             "check bit flips: TMR_FIX %0d of %0d flips, %0d counts, %0d control reports and %0d aborts pending, %0d guard reports pending, %0d cleared readouts, %0d samples flagged by a failed check",
+             tmr_fixes, tmr_flips, stage_pending_ue, ctl_reports.size(), ctl_aborts_due,
+             guard_reports.size(), cleared_readouts, suspect_flagged));
+      $display("check bit flips: %p by kind, %0d fixes, %0d flagged reads of a word whose write check was flipped, events %0d",
+               check_flips, tmr_fixes, reg_flagged, events);
       if (errors == 0 && checks > 0) $display("RESULT tb_capture PASS checks=%0d", checks);
       else $display("RESULT tb_capture FAIL errors=%0d", errors);
       $finish;
