@@ -463,9 +463,9 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_readout.u_armed``
      - TMR
      - Low only in the first cycle after reset, when every pair above still holds its reset value and is equal, so that cycle counts nothing in TMR_FIX. Both registers of a pair reset to zero, because synthesis merges a register with a twin that is its inverse from reset, which ``make synth`` checks
-   * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg``
-     - Parity formed from the next value and checked every cycle (control check, address 0). A failure flags every sample the readout sends until 4,104 frames later
-     - Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
+   * - ``cur_seq_reg``, ``present_reg``, ``pend_reg``, ``pend_group_reg``, ``stage_valid_reg``, ``stage_addr_reg``, ``closed_seq_reg``, ``frame_open_reg`` with ``writer_parity_reg`` and ``writer_parity_inv_reg``
+     - Parity formed from the next value, kept twice, the second bit inverted, and checked every cycle (control check, address 0). The check fails only where both bits disagree with the registers, and a failure flags every sample the readout sends until 4,104 frames later
+     - A flip of one parity bit alone fails nothing and leaves the pair equal for one cycle, which counts once in TMR_FIX. Loaded again at every word, frame or frame group, so a flip can misplace, lose or delay ring writes of a few frames, or let the readout read a frame before it is written. These registers are not between the readout and the record writer, so the event clear cannot repair them. Every ring word is written again within 4,096 frames, and every word a flip could reach has then been rewritten
    * - ``g_decide[*].u_flags`` (valid, frame start, watchdog, capture start, capture ready, channel and the lane bits of the sequence number of each word on its way to the packer), ``g_decide[*].u_mask`` (its end mask), ``g_decide[*].u_group`` (the rest of its sequence number)
      - TMR. The channel and end mask are loaded as zero while ``fe_valid`` is low, because the front end drives them from unreset registers, and their unknown values after reset would otherwise reach the vote's correction pulse and the compare of the packer's copy
      - A flip would add, lose or misplace a word or a frame in the rings
@@ -481,15 +481,18 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``cap_first_seq_reg``
      - Compared with ``u_cap_first_seq`` in every cycle, and a difference fails the writer's check (control check, address 0)
      - A copy loaded every cycle from ``u_cap_first_seq``, which the trigger reads because its window start has no time for a vote. A flip lasts one cycle and can move the clamp of a window start, so every window read in the next 4,104 frames is flagged
-   * - ``u_poison`` (``entry_valid_reg``, ``entry_addr_reg``, ``overflow_reg``, ``overflow_seq_reg``, ``write_seq_reg``) with ``table_parity_reg``
-     - Parity formed from the next value and checked every cycle (control check, address 2), failure as for the writer's positions
+   * - ``u_poison`` (``entry_valid_reg``, ``entry_addr_reg``, ``overflow_reg``, ``overflow_seq_reg``, ``write_seq_reg``) with ``table_parity_reg`` and ``table_parity_inv_reg``
+     - Parity kept twice as for the writer's positions and checked every cycle (control check, address 2), failure as for the writer's positions
      - Held for up to 4,104 frames. A flip could lose the flag of a poisoned ring word, so the flagged span covers every word the table could have named
-   * - ``u_poison.write_valid_reg``, ``write_addr_reg`` with ``write_parity_reg`` (one bit per macro)
-     - Parity formed from the next value and checked every cycle (control check, address 2), failure as for the writer's positions
-     - Each ring write waits here one cycle before the table takes it, because the write's check comes from the decoders too late for the table's update and parity. A flip could lose or misplace the flag of a poisoned ring word
+   * - ``u_poison.write_valid_reg`` with ``write_valid_check_reg`` and ``write_valid_check_inv_reg``, ``u_poison.write_addr_reg`` with ``write_parity_reg`` and ``write_parity_inv_reg`` (one of each per macro)
+     - Parity kept twice as for the writer's positions (control check, address 2), failure as for the writer's positions. The valid is checked every cycle and the address only in a cycle with a write
+     - Each ring write waits here one cycle before the table takes it, because the write's check comes from the decoders too late for the table's update and parity. A flip of the valid or of the address of a write could lose or misplace the flag of a poisoned ring word. The address of a cycle without a write is read by nothing, so a flip there changes nothing and is not counted
    * - ``u_poison.write_poisoned_reg`` (the write's check) with ``write_clean_reg``
-     - Compared with an inverted copy in every cycle with a write (control check, address 2), failure as for the writer's positions
-     - A parity bit behind the decoders does not fit 64 MHz. A flip could lose the flag of a poisoned ring word. The copy resets to zero like the check, so that synthesis keeps the two apart, and a flip without a write changes nothing and is not counted
+     - Compared with an inverted copy in every cycle with a write. Where the two hold the same value, the write is taken as poisoned
+     - The difference counts once in TMR_FIX. A parity bit behind the decoders does not fit 64 MHz. Neither copy can be told to be the true one, so a flip of either one enters the word in the table. It then flags only the windows that read that word before it is written again, within 4,096 frames, which are the events that hold its data. While the macro already holds a poisoned word the entry overflows the table (above), which takes a second upset. The copy resets to zero like the check, so that synthesis keeps the two apart, and a flip without a write changes nothing and is not counted
+   * - ``u_check_armed``
+     - TMR
+     - Low only in the first cycle after reset, when the writer's, the table's and the ring writes' check pairs still hold their reset values and are equal, so that cycle counts nothing in TMR_FIX
    * - ``u_poison.u_suspect`` (flagged span after a failed writer or table check, in frames)
      - TMR
      - A flip could end the span early
@@ -514,9 +517,12 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_errq.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
      - TMR words written every cycle
      - The count port and the words carried over when more than seven are found in one cycle. A flip would add or lose up to 31 CE or UE counts
-   * - ``write_addr_reg`` and the report contents of ``u_errq``: ``hold_reg``, ``write_hold_ue_reg``, ``write_hold_addr_reg``, ``read_hold_ue_reg``, ``read_hold_addr_reg``, ``guard_hold_addr_reg``, ``ctl_hold_addr_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``
+   * - ``u_errq.g_report[m].u_hold`` (the four waiting reports of macro ``m``), ``u_errq.u_stage_hold`` (the waiting reports of the ring write checks, the readout buffer, the readout guard and the control checks), ``u_errq.u_port`` (UE bit, memory ID and address of the report port)
+     - TMR words written every cycle
+     - A report can wait for many cycles behind the reports of lower macros, and a flip would misaddress a logged report or change its UE bit or memory ID
+   * - ``write_addr_reg``
      - None
-     - A report's contents decide no step of an event and wait only as long as its voted valid or wait bit (data registers, below)
+     - The macro addresses of the ring write checks, each value held one cycle before its report waits in ``u_stage_hold`` (data registers, below)
    * - ``u_dwt97.u_flags.written_reg`` and ``written_check_reg``
      - SECDED check
      - Event state (table above)
@@ -622,7 +628,7 @@ The trigger's control check fails when a parity group of the candidate, the hold
 
 A slot has no WINDOW_UE flag and the trigger does not know which window a lost candidate would have opened, so the failure shows on the record as after a front-end UE, which is what the interface specification gives for it (Errors): FE_UE and UNCLASSIFIED with class 15, on every record whose window overlaps the span from the failure's frame to ``2^(HP_SHIFT+3)`` frames after it and on a trigger taken in the failure's cycle. No record is flagged ABORTED, because no event in flight is ended. ``trigger_check_take`` plants the failure in the cycle that takes a slot while the other slot is held and capturing, and checks every cycle against its model that the new slot alone is flagged FE_UE, that no trigger is taken in the next P frames, that a window reaching into the span is flagged and a later one is not, and that one report with ID 23 and one UE are given while two copies of the report's wait are flipped. ``trigger_seed1`` and ``trigger_seed2`` plant failures in twelve registers with a candidate open, among them a settings copy, the one-hot span and a window bit of the candidate.
 
-The data registers of the capture and the trigger and the contents of their error reports are outside the control-state rule. They are the residual exposure of these units. Each value is held for one cycle, except in the reports that wait in the capture's error queue until they can leave.
+The data registers of the capture and the trigger and the contents of their error reports are outside the control-state rule, except the reports that wait in the capture's error queue, which are TMR words. They are the residual exposure of these units. Each value is held for one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -646,9 +652,9 @@ The data registers of the capture and the trigger and the contents of their erro
    * - ``u_trigger.mem_hold_ue_reg``, ``mem_hold_addr_reg``
      - 6
      - Misaddress one snapshot log entry or change its UE bit. No record changes
-   * - ``u_capture.write_addr_reg``, ``u_capture.u_errq.hold_reg``, ``write_hold_ue_reg``, ``write_hold_addr_reg``, ``read_hold_ue_reg``, ``read_hold_addr_reg``, ``guard_hold_addr_reg``, ``ctl_hold_addr_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``
-     - 519
-     - Misaddress one log entry of the capture, change its memory ID or its UE bit. No record changes
+   * - ``u_capture.write_addr_reg``
+     - 88
+     - Misaddress the log entry of one ring write check. No record changes
    * - ``u_trigger.u_hit.s1_time_reg``, ``s2_time_reg``, ``s3_time_reg``, ``hit_time``
      - 192
      - Change the time of the trigger that the word makes
@@ -977,7 +983,7 @@ Readout bound. The readout's run state and the bit that marks its first sample a
 
 Event clear and guard drop. In the cycle after ``event_clear`` the readout is idle: its run state, its first-sample bit, the bound's count and the output stage are cleared in the clear cycle, so no sample of the ended readout leaves after it, and the ended readout's slot leaves the queue. The record writer writes that event's record and frees the slot. Queued slots stay queued, and no readout starts or is dropped in the clear cycle or in the 32 cycles after it (``u_settle``), so that the ring reads of the ended readout have returned. ``guard_drop`` drops slot ``guard_drop_slot`` through the DROP_DESC path: ``drop_free`` frees it and ``cnt_drop_desc`` counts it, and it leaves the queue if it is there. A slot that the queue does not hold is freed all the same, so a slot lost from the queue cannot stay held. A guard drop for a slot whose readout starts in that cycle or runs is ignored, and no other slot starts in a cycle with a guard drop, so that one drop at most is counted per cycle. In the cycle after every clear and every guard drop the queue is formed again, and no readout starts in that cycle: the queue then holds the slots that the trigger holds (``slot_held``), that the record writer has not reserved (``slot_reserved``) and that have been queued and neither started nor dropped, in trigger order (``slot_oldest``), behind the slot being read. The rebuild is a cycle late so that the start decision stays off it. Whether a slot has been queued is kept in a voted bit per slot, set by its ``trig_valid`` and cleared by its start or drop, so the queue is formed again even after a flip of all three copies of one of its words.
 
-Control check (memory ID 39). The capture's control state is voted or carries parity as the register table gives (Register protection). A failed parity check, or the trigger's copy of the first frame that differs from its voted word, is counted in UE and logged with ID 39, one report per failure, at address 0 for the writer's frame and group positions and the trigger's copy of the first frame, 1 for the readout's pads, ring word flags and response lanes, and 2 for the poison table. A readout check fails only while a readout runs. It raises ``ctl_abort`` for one cycle, and the record writer's ``event_clear`` then ends the readout as above, so the event's record is written ABORTED. Further failures are not reported until the clear has come. The writer's positions and the poison table lie before the readout, so the event clear cannot repair them, and their failure raises no ``ctl_abort``. It flags instead every sample that the readout sends, with ``rd_ue``, from the cycle after the failure until 4,104 frames later (``u_poison.u_suspect``, counted at frame starts). A flip there can misplace, lose or delay only ring writes whose words are written again within 4,096 frames, or make the readout read a frame before it is written. A misplaced write can land in a word of any earlier frame group, so every window read in the span is flagged, not only the windows that overlap the failure. The state is clean again without a clear: the positions are loaded again within four frames, the parity is formed again from them and the copy of the first frame is loaded again in the cycle after the failure, and no ring word holds a misplaced sample after the span.
+Control check (memory ID 39). The capture's control state is voted or carries parity as the register table gives (Register protection). A failed parity check, or the trigger's copy of the first frame that differs from its voted word, is counted in UE and logged with ID 39, one report per failure, at address 0 for the writer's frame and group positions and the trigger's copy of the first frame, 1 for the readout's pads, ring word flags and response lanes, and 2 for the poison table. A readout check fails only while a readout runs. It raises ``ctl_abort`` for one cycle, and the record writer's ``event_clear`` then ends the readout as above, so the event's record is written ABORTED. Further failures are not reported until the clear has come. The writer's positions and the poison table lie before the readout, so the event clear cannot repair them, and their failure raises no ``ctl_abort``. Their check bits and those of the ring writes are kept twice, the second one inverted, so a flip of one check bit alone fails nothing and counts once in TMR_FIX. It flags instead every sample that the readout sends, with ``rd_ue``, from the cycle after the failure until 4,104 frames later (``u_poison.u_suspect``, counted at frame starts). A flip there can misplace, lose or delay only ring writes whose words are written again within 4,096 frames, or make the readout read a frame before it is written. A misplaced write can land in a word of any earlier frame group, so every window read in the span is flagged, not only the windows that overlap the failure. The state is clean again without a clear: the positions are loaded again within four frames, the parity is formed again from them and the copy of the first frame is loaded again in the cycle after the failure, and no ring word holds a misplaced sample after the span.
 
 Lifting schedule and 5/3 engine
 -------------------------------
