@@ -35,10 +35,10 @@ module crs_capture_poison #(
   reg  [       MACROS-1:0] write_poisoned_reg;
   reg  [       MACROS-1:0] write_clean_reg;
   reg  [MACROS*ADDR_W-1:0] write_addr_reg;
-  reg  [       MACROS-1:0] write_valid_check_reg;
-  reg  [       MACROS-1:0] write_valid_check_inv_reg;
   reg  [       MACROS-1:0] write_parity_reg;
   reg  [       MACROS-1:0] write_parity_inv_reg;
+  reg  [       MACROS-1:0] write_addr_parity_reg;
+  reg  [       MACROS-1:0] write_addr_parity_inv_reg;
   reg  [        SEQ_W-1:0] write_seq_reg;
   wire [       MACROS-1:0] write_fail;
   wire [       MACROS-1:0] write_fix;
@@ -69,40 +69,43 @@ module crs_capture_poison #(
       wire write_clear = write_valid_reg[k] & ~write_poisoned & write_same;
 
       // The write's check is kept with its inverse, because a parity bit after it would not fit
-      // 64 MHz. The valid and the address carry a check bit each, kept twice, the second one
-      // inverted, and a check fails only where both copies disagree with the register. Every
-      // inverted copy resets to zero like its pair, so that synthesis keeps the two apart. The
-      // address is checked only with a write, because nothing reads it in another cycle.
+      // 64 MHz. The valid and address carry one parity bit and the address alone another, each
+      // kept twice, the second one inverted and reset to zero like the first, so that synthesis
+      // keeps the two apart. A pair fails only where both disagree with the registers. Without
+      // a write the address is read by nothing, so a failure of both pairs, which only an address
+      // flip gives, is taken only with a write.
       always @(posedge clk) begin
         if (!rst_n) begin
           write_valid_reg[k]               <= 1'b0;
           write_poisoned_reg[k]            <= 1'b0;
           write_clean_reg[k]               <= 1'b0;
           write_addr_reg[k*ADDR_W+:ADDR_W] <= {ADDR_W{1'b0}};
-          write_valid_check_reg[k]         <= 1'b0;
-          write_valid_check_inv_reg[k]     <= 1'b0;
           write_parity_reg[k]              <= 1'b0;
           write_parity_inv_reg[k]          <= 1'b0;
+          write_addr_parity_reg[k]         <= 1'b0;
+          write_addr_parity_inv_reg[k]     <= 1'b0;
         end else begin
           write_valid_reg[k] <= wr_valid[k];
           write_poisoned_reg[k] <= wr_bad[k];
           write_clean_reg[k] <= ~wr_bad[k];
           write_addr_reg[k*ADDR_W+:ADDR_W] <= wr_addr[k*ADDR_W+:ADDR_W];
-          write_valid_check_reg[k] <= wr_valid[k];
-          write_valid_check_inv_reg[k] <= ~wr_valid[k];
-          write_parity_reg[k] <= ^wr_addr[k*ADDR_W+:ADDR_W];
-          write_parity_inv_reg[k] <= ~^wr_addr[k*ADDR_W+:ADDR_W];
+          write_parity_reg[k] <= wr_valid[k] ^ (^wr_addr[k*ADDR_W+:ADDR_W]);
+          write_parity_inv_reg[k] <= ~(wr_valid[k] ^ (^wr_addr[k*ADDR_W+:ADDR_W]));
+          write_addr_parity_reg[k] <= ^wr_addr[k*ADDR_W+:ADDR_W];
+          write_addr_parity_inv_reg[k] <= ~^wr_addr[k*ADDR_W+:ADDR_W];
         end
       end
 
-      wire write_addr_parity = ^write_addr;
-      assign write_fail[k] =
-          ((write_valid_check_reg[k] != write_valid_reg[k]) &
-           (write_valid_check_inv_reg[k] == write_valid_reg[k])) |
-          (write_valid_reg[k] & (write_parity_reg[k] != write_addr_parity) &
-           (write_parity_inv_reg[k] == write_addr_parity));
-      assign write_fix[k] = (write_valid_check_reg[k] == write_valid_check_inv_reg[k]) |
-          (write_valid_reg[k] & (write_parity_reg[k] == write_parity_inv_reg[k])) |
+      wire addr_parity = ^write_addr;
+      wire write_parity = write_valid_reg[k] ^ addr_parity;
+      wire write_bad = (write_parity_reg[k] != write_parity) &
+          (write_parity_inv_reg[k] == write_parity);
+      wire addr_bad = (write_addr_parity_reg[k] != addr_parity) &
+          (write_addr_parity_inv_reg[k] == addr_parity);
+
+      assign write_fail[k] = write_bad & (write_valid_reg[k] | ~addr_bad);
+      assign write_fix[k] = (write_parity_reg[k] == write_parity_inv_reg[k]) |
+          (write_addr_parity_reg[k] == write_addr_parity_inv_reg[k]) |
           (write_valid_reg[k] & (write_poisoned_reg[k] == write_clean_reg[k]));
 
       // table update
