@@ -484,9 +484,9 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_poison`` (``entry_valid_reg``, ``entry_addr_reg``, ``overflow_reg``, ``overflow_seq_reg``, ``write_seq_reg``) with ``table_parity_reg`` and ``table_parity_inv_reg``
      - Parity kept twice as for the writer's positions and checked every cycle (control check, address 2), failure as for the writer's positions
      - Held for up to 4,104 frames. A flip could lose the flag of a poisoned ring word, so the flagged span covers every word the table could have named
-   * - ``u_poison.write_valid_reg`` with ``write_valid_check_reg`` and ``write_valid_check_inv_reg``, ``u_poison.write_addr_reg`` with ``write_parity_reg`` and ``write_parity_inv_reg`` (one of each per macro)
-     - Parity kept twice as for the writer's positions (control check, address 2), failure as for the writer's positions. The valid is checked every cycle and the address only in a cycle with a write
-     - Each ring write waits here one cycle before the table takes it, because the write's check comes from the decoders too late for the table's update and parity. A flip of the valid or of the address of a write could lose or misplace the flag of a poisoned ring word. The address of a cycle without a write is read by nothing, so a flip there changes nothing and is not counted
+   * - ``u_poison.write_valid_reg``, ``write_addr_reg`` with ``write_parity_reg`` and ``write_parity_inv_reg``, and ``write_addr_reg`` alone with ``write_addr_parity_reg`` and ``write_addr_parity_inv_reg`` (one of each per macro)
+     - Two parity bits, one over the valid and the address and one over the address, each kept twice as for the writer's positions (control check, address 2), failure as for the writer's positions. The first pair is checked every cycle, except that a failure of both pairs, which only an address flip gives, is taken only in a cycle with a write
+     - Each ring write waits here one cycle before the table takes it, because the write's check comes from the decoders too late for the table's update and parity. A flip of the valid or of the address of a write could lose or misplace the flag of a poisoned ring word. The address of a cycle without a write is read by nothing, so a flip there changes nothing and is not counted. A flip of one parity bit alone fails nothing and counts once in TMR_FIX
    * - ``u_poison.write_poisoned_reg`` (the write's check) with ``write_clean_reg``
      - Compared with an inverted copy in every cycle with a write. Where the two hold the same value, the write is taken as poisoned
      - The difference counts once in TMR_FIX. A parity bit behind the decoders does not fit 64 MHz. Neither copy can be told to be the true one, so a flip of either one enters the word in the table. It then flags only the windows that read that word before it is written again, within 4,096 frames, which are the events that hold its data. While the macro already holds a poisoned word the entry overflows the table (above), which takes a second upset. The copy resets to zero like the check, so that synthesis keeps the two apart, and a flip without a write changes nothing and is not counted

@@ -28,7 +28,7 @@ Unit tests
    * - ``trigger_*``, ``acquire_*``
      - Coincidence, expiry, hold-off, retriggers with both slots full, drops, window clamp, slot reuse, freeze mask, boundary, threshold snapshot, two triggers in one frame that both take each channel's next word for their snapshots, a candidate that qualifies 400 frames after its first hit and keeps FRAME_ERR from a lost word in its ended window while later frame errors and a later UE span follow (FE_UE not set), single flips in random copies of the slot words under random traffic with outputs unchanged and one ``tmr_fix`` pulse per flip, single flips in one of the three hit lanes at least 8 cycles apart in the same traffic with outputs unchanged and no pulse, and a commit applied at the first boundary after a watchdog close that leaves a threshold snapshot to fill, with the words resuming during the fill under a new THRESH and MS_MIN, the coincidence in the P-th frame after the silence triggering and the one before it not, and the snapshot holding the products of the settings at the close. ``acquire_*`` runs the front end and trigger together against the reference model
    * - ``capture_*``
-     - Packing, ring writes and fill, sample-major readout, gating on the write position, the pause rule with a queued event, ring wrap, watchdog padding, ring upsets, and flips in the packer, last samples, staging word and readout buffer made while the sample is live, each with its flag, exactly one UE count and its error report (``capture_*``, register phase). ``capture_guard`` holds away the ring responses of the macro of channels 14 and 15 in mid-readout, flips one bit of the readout position, and holds a readout at W = 2,048 with an event queued behind it whose first frame is older than the held readout's next frame. Each readout must end with ``rd_last`` and ``rd_ue``, the queued one at its start when its first frame has passed the age limit, each with one report of ID 57 at its address (0 or 2 for a held readout) and one UE count, and the next event must be exact. It also flips one copy of a readout TMR word once per event, which must change nothing and give one ``tmr_fix`` pulse. The testbench's drain pauses on ``rd_pause``, and between readouts ``rd_pause`` must equal ``pay_hwm`` while the waiting windows are young and be low once they are not, and no readout may start with its first frame ``CRS_AGE_LIMIT - 1`` frames old unless an upset held it. ``capture_drain_hold`` holds ``pay_hwm`` high for about 4,300 frames over two windows of W = 2,048 ten frames apart, with a drain of 1,500 cycles. ``capture_short_frames`` sends 3,500 one-word frames, one a cycle, after a captured window of W = 2,048, and the readout must end flagged with one report of ID 57 address 2 before it reads a frame older than 4,080 frames. ``capture_field_copies`` flips one bit of a window field copy of the running slot or of the slot queued behind it, one copy of the pause word, and one registered comparison of the running readout. The readout of the flipped slot must end by the clear with one report of ID 39 address 1 and one UE count, the running readout must stay exact when the queued slot is flipped, a pause word flip must change nothing and give one ``tmr_fix`` pulse, and a flipped comparison must end the readout with one report of ID 57 address 1 and one UE count. ``capture_result_flips`` flips each of the readout's check result and push mark registers and each inverted twin three times, in a cycle where the flip alone would change an outcome: mid-readout for the position parity, the field and comparison checks and both age tests, in the cycle after a start for the field check, and for the push marks in the cycle after a push whose window copies still differ, the later mark with the slot's window fields given a cycle after the push while another readout runs. Every readout must stay exact, with no report, count, abort or clear, and each flip must give one ``tmr_fix`` pulse. ``capture_check_bits`` runs traffic with ring upsets and scrubbing and flips each of the following four times: the parity bit of the writer's positions and of the poison table and each inverted twin, one register of a ring write's valid check pair in any cycle and of its address parity pair in a cycle with a write, a bit of a macro's write address in a cycle without a write, one of the two copies of a sound write's check (``write_poisoned_reg``, ``write_clean_reg``), and one bit of one copy of a macro's waiting reports while one waits, of the staging reports at a random cycle and of the report port while it is valid. Every readout must be exact with no report, count or flagged span, except that a word whose write check copy was flipped may read flagged, and every flip but the idle address must give one ``tmr_fix`` pulse. ``capture_late_push`` takes one or two slots in the last frames before a watchdog close and pushes them only after it, in the silence or at a word of the next frame, as the trigger does while its fill completes a threshold snapshot. Every window must be padded with the closed frame, and every sample is compared with the testbench's own padding
+     - Packing, ring writes and fill, sample-major readout, gating on the write position, the pause rule with a queued event, ring wrap, watchdog padding, ring upsets, and flips in the packer, last samples, staging word and readout buffer made while the sample is live, each with its flag, exactly one UE count and its error report (``capture_*``, register phase). ``capture_guard`` holds away the ring responses of the macro of channels 14 and 15 in mid-readout, flips one bit of the readout position, and holds a readout at W = 2,048 with an event queued behind it whose first frame is older than the held readout's next frame. Each readout must end with ``rd_last`` and ``rd_ue``, the queued one at its start when its first frame has passed the age limit, each with one report of ID 57 at its address (0 or 2 for a held readout) and one UE count, and the next event must be exact. It also flips one copy of a readout TMR word once per event, which must change nothing and give one ``tmr_fix`` pulse. The testbench's drain pauses on ``rd_pause``, and between readouts ``rd_pause`` must equal ``pay_hwm`` while the waiting windows are young and be low once they are not, and no readout may start with its first frame ``CRS_AGE_LIMIT - 1`` frames old unless an upset held it. ``capture_drain_hold`` holds ``pay_hwm`` high for about 4,300 frames over two windows of W = 2,048 ten frames apart, with a drain of 1,500 cycles. ``capture_short_frames`` sends 3,500 one-word frames, one a cycle, after a captured window of W = 2,048, and the readout must end flagged with one report of ID 57 address 2 before it reads a frame older than 4,080 frames. ``capture_field_copies`` flips one bit of a window field copy of the running slot or of the slot queued behind it, one copy of the pause word, and one registered comparison of the running readout. The readout of the flipped slot must end by the clear with one report of ID 39 address 1 and one UE count, the running readout must stay exact when the queued slot is flipped, a pause word flip must change nothing and give one ``tmr_fix`` pulse, and a flipped comparison must end the readout with one report of ID 57 address 1 and one UE count. ``capture_result_flips`` flips each of the readout's check result and push mark registers and each inverted twin three times, in a cycle where the flip alone would change an outcome: mid-readout for the position parity, the field and comparison checks and both age tests, in the cycle after a start for the field check, and for the push marks in the cycle after a push whose window copies still differ, the later mark with the slot's window fields given a cycle after the push while another readout runs. Every readout must stay exact, with no report, count, abort or clear, and each flip must give one ``tmr_fix`` pulse. ``capture_check_bits`` runs traffic with ring upsets and scrubbing and flips each of the following four times: the parity bit of the writer's positions and of the poison table and each inverted twin, one register of a ring write's parity pair over the valid and address in any cycle and of its address parity pair in a cycle with a write, a bit of a macro's write address in a cycle without a write, one of the two copies of a sound write's check (``write_poisoned_reg``, ``write_clean_reg``), and one bit of one copy of a macro's waiting reports while one waits, of the staging reports at a random cycle and of the report port while it is valid. Every readout must be exact with no report, count or flagged span, except that a word whose write check copy was flipped may read flagged, and every flip but the idle address must give one ``tmr_fix`` pulse. ``capture_late_push`` takes one or two slots in the last frames before a watchdog close and pushes them only after it, in the silence or at a word of the next frame, as the trigger does while its fill completes a threshold snapshot. Every window must be padded with the closed frame, and every sample is compared with the testbench's own padding
    * - ``dwt53_*``, ``rice_*``
      - Every coefficient against a C implementation of the schedule and transform, every window length, edge and level-boundary impulses, gaps, pauses and backpressure, back-to-back events, reversibility, Rice words bit-exact with a C encoder and rebuilt by a C decoder, every ``k`` and escapes, context upsets, reset in traffic, and one upset per event in a 5/3 or coder flag group or the coder packer entry, check bits included, with its error report. One flipped bit must leave the output bit-exact and count once in CE, and two flipped bits must set the flag and count once in UE (``dwt53_upset_staging``, ``rice_upset_staging``). ``dwt53_upset_regs`` flips one or two bits at random times and bounds the counts by the upsets of each kind. ``dwt53_sched_single`` and ``dwt53_sched_double`` flip one or two bits of one TMR word of the schedule's drain control, window length or slot control in every event, the busy and drain flags also during the readout and every word while the schedule drains, and require every coefficient and payload word exact, one ``tmr_fix`` pulse per flip and no hang. ``rice_guard`` withholds the last coefficient of some events and leaves a stray code in the packer between others, and requires a flagged last word or dropped bits, one report of ID 59 and one UE count each, and exact events between them. The ``dwt53_*`` tests without upsets fail on any report of the coder, and ``dwt53_upset_staging`` on any report it does not expect, so their traffic does not reach the guard. ``dwt53_ctl_upset`` flips one bit of one parity group of the schedule, the 5/3 engine or the coder in every second event, each group in turn, in a cycle that checks it, and requires one report of ID 47 or 63 at its address, one UE count and one ``ctl_abort`` of the right unit per flip. The testbench clears the units in the next cycle, as the record writer does, checks that no unit gives an output until the next event, and compares the event after each clear with the reference model. ``dwt53_clear_mid`` and ``rice_clear_mid`` clear at a random cycle of every second event with the same checks. ``dwt53_tmr_words_single`` and ``dwt53_tmr_words_double`` flip one or two bits of a copy of each TMR word of the 5/3 engine and the coder and of the abort words, and require exact outputs and one ``tmr_fix`` pulse per flip. ``dwt53_early_end`` and ``dwt97_early_end`` end readouts with ``rd_last`` and ``rd_ue`` at their first sample, inside the first 256 frames, at a 32-frame edge, in mid-window (W = 2,048, frame 1,707, channel 4), one sample before the end and at a random sample, each followed by an ordinary event. They require the ended event's coefficients to match the reference of the cut window (interface specification, Payload format) and its end to carry ``coef_ue`` or ``c97_ue``, and the next event to be exact. The 5/3 test also checks the ended event's payload, its last word's ``pay_ue`` and its slot count. The bound checkers' assertions are not checked from a control flip until its clear, and the guard test keeps the coder's control parity in step with the stray code it injects, as for a double upset that the check does not see
    * - ``dwt97_*``

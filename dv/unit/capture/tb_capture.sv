@@ -2023,9 +2023,9 @@ module tb_capture;
     drain_queue();
   endtask
 
-  // One check bit of the writer's positions, the poison table or a ring write, or one copy of
-  // one, flipped alone in a cycle in which it is compared: the write's address bits only with a
-  // write. The write's address flipped in a cycle with no write, one of the two copies of a
+  // One check bit of the writer's positions, the poison table or a ring write, or its inverted
+  // twin, flipped alone in a cycle in which it is compared: the write's address pair only with
+  // a write. The write's address flipped in a cycle with no write, one of the two copies of a
   // sound write's check, and one bit of one copy of a held ring report, the staging reports
   // or the report port while it is valid. The readouts must stay exact, with no report or
   // count, except that a word whose write check was flipped may be flagged, and each flip of
@@ -2100,10 +2100,10 @@ module tb_capture;
       1: u_dut.writer_parity_inv_reg ^= 1'b1;
       2: u_dut.u_poison.table_parity_reg ^= 1'b1;
       3: u_dut.u_poison.table_parity_inv_reg ^= 1'b1;
-      4: u_dut.u_poison.write_valid_check_reg[m] ^= 1'b1;
-      5: u_dut.u_poison.write_valid_check_inv_reg[m] ^= 1'b1;
-      6: u_dut.u_poison.write_parity_reg[m] ^= 1'b1;
-      7: u_dut.u_poison.write_parity_inv_reg[m] ^= 1'b1;
+      4: u_dut.u_poison.write_parity_reg[m] ^= 1'b1;
+      5: u_dut.u_poison.write_parity_inv_reg[m] ^= 1'b1;
+      6: u_dut.u_poison.write_addr_parity_reg[m] ^= 1'b1;
+      7: u_dut.u_poison.write_addr_parity_inv_reg[m] ^= 1'b1;
       8: u_dut.u_poison.write_addr_reg[m*11+b%11] ^= 1'b1;
       9, 10: begin
         bit [10:0] addr;
