@@ -462,7 +462,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - ``capture_drain_hold``: 11 events, the oldest first frame at a start 3,995 frames, 61,290 checks of ``rd_pause`` between readouts. ``capture_short_frames``: both windows behind 3,500 one-word frames ended flagged on their age, each with one report of ID 57 address 2 and one UE count, and the events after them were exact. ``capture_field_copies``: 6 flips of a running slot's copies and 6 of a queued slot's copies each ended that slot's readout by the clear with one report and one UE count, 18 pause word flips gave 18 ``tmr_fix`` pulses, and 12 flips of a registered comparison each ended the readout with one report of ID 57 address 1 and one UE count (``make test``)
      - a window is never read after its ring has overwritten it, and a flip never changes a later event, the protocol, or holds the block
    * - Upsets in the capture's writer, poison table and ring write check bits and in the error queue's waiting reports
-     - ``capture_check_bits``: 52 flips of a check bit, an inverted twin, a write check copy or a report word copy gave 52 ``tmr_fix`` pulses, and 4 flips of an idle write address gave none. Every readout was exact, with no report, count or flagged span, and 32 reads of words whose write check copy was flipped were flagged (``scripts/run_tests.py``, line ``capture_check_bits``, commit 06f374d)
+     - ``capture_check_bits``: 52 flips of a check bit, an inverted twin, a write check copy or a report word copy gave 52 ``tmr_fix`` pulses, and 4 flips of an idle write address gave none. 32 reads of words whose write check copy was flipped were flagged, every other read was exact, and no report, count or flagged span came (``scripts/run_tests.py``, line ``capture_check_bits``, commit 06f374d)
      - a single flip leaves outputs unchanged and is counted
    * - Upsets in the control registers, one flipped bit of one register per event at a random cycle, under back-to-back events with payload backpressure, 200 events on each of seeds 101 to 103
      - On the RTL of commit 57ba541 with its regenerated register table (``scripts/run_tests.py`` in a working tree) ``top_control_s1`` to ``_s4``, ``top_control_data_s1``, ``_s2``, ``top_control_trigger_check`` and the four ``top_control_trig_lane_*`` lines pass. ``top_control_data_lift_a``, the four front-end data lines and the trigger settings lines ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count`` and ``_holdoff`` pass on the RTL of commit 57ba541 in a ``.ci/run`` whose register table was not yet regenerated. ``top_control_trig_w_s121``, ``_copy`` and ``_pmin`` passed in ``.ci/run`` on a clean clone of commit a9631e9 and were not run on this RTL. Each passes with every record that differs from the model inside the scope of a flip that allows it, no silent difference and no hang. One run each. ``top_control_rec_check``, ``_rec_entry``, ``_rec_stage``, ``_rec_errq_stage`` and ``top_control_fe_errq`` flip one copy of the planner's check word, the kept entry check, the writer's and its error queue's stage words and the front end error queue's port word in each of 30 events at a random cycle, and each gave 30 TMR_FIX counts, no CE or UE and every record equal to the model (run on the record writer's and front end error queue's TMR words, not on a clean clone)
