@@ -28,17 +28,17 @@ module crs_dwt97_errq #(
   localparam [TALLY_W-1:0] COUNT_MAX = 8'd7;
   localparam FLAG_W = 32;
 
-  reg  [DEPTH*ENTRY_W-1:0] queue_reg;
-  // voted values of u_count_word and u_tally_word
+  // voted values of the TMR words below
+  wire [DEPTH*ENTRY_W-1:0] queue_reg;
   wire [      COUNT_W-1:0] count_reg;
-  reg                      err_valid_reg;
-  reg  [      ENTRY_W-1:0] err_entry_reg;
-  reg                      err_lost_reg;
+  wire                     err_valid_reg;
+  wire [      ENTRY_W-1:0] err_entry_reg;
+  wire                     err_lost_reg;
   wire [      TALLY_W-1:0] ce_pending_reg;
   wire [      TALLY_W-1:0] ue_pending_reg;
   wire [      TALLY_W-1:0] lost_pending_reg;
-  reg  [              2:0] ce_count_reg;
-  reg  [              2:0] ue_count_reg;
+  wire [              2:0] ce_count_reg;
+  wire [              2:0] ue_count_reg;
 
   reg  [DEPTH*ENTRY_W-1:0] queue_next;
   reg  [      COUNT_W-1:0] count_next;
@@ -81,7 +81,7 @@ module crs_dwt97_errq #(
   wire [       FLAG_W-1:0] dropped_ce_flags;
   wire [       FLAG_W-1:0] dropped_ue_flags;
   wire [       FLAG_W-1:0] lost_flags;
-  wire [              1:0] word_fix;
+  wire [              5:0] word_fix;
 
   // population count of up to 32 flags as a tree of four-bit group counts
   function [TALLY_W-1:0] ones;
@@ -216,26 +216,51 @@ module crs_dwt97_errq #(
       .fix(word_fix[1])
   );
 
-  assign tmr_fix = |word_fix;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-      err_lost_reg <= 1'b0;
-      ce_count_reg <= 3'd0;
-      ue_count_reg <= 3'd0;
-    end else begin
-      err_valid_reg <= pop;
-      err_lost_reg <= !lost_none;
-      ce_count_reg <= ce_out;
-      ue_count_reg <= ue_out;
+  // The entries, the port and the counts sent out are voted as well, because a flip there adds,
+  // loses or misaddresses a report or its count. Each entry is a word of its own to keep the
+  // parity trees short.
+  genvar held;
+  generate
+    for (held = 0; held < DEPTH; held = held + 1) begin : g_place
+      crs_tmr_word #(
+          .WIDTH(ENTRY_W),
+          .RESET({ENTRY_W{1'b0}})
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(queue_next[held*ENTRY_W+:ENTRY_W]),
+          .value(queue_reg[held*ENTRY_W+:ENTRY_W]),
+          .fix(word_fix[2+held])
+      );
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    queue_reg <= queue_next;
-    err_entry_reg <= queue_reg[0+:ENTRY_W];
-  end
+  crs_tmr_word #(
+      .WIDTH(ENTRY_W + 1),
+      .RESET({(ENTRY_W + 1) {1'b0}})
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({queue_reg[0+:ENTRY_W], pop}),
+      .value({err_entry_reg, err_valid_reg}),
+      .fix(word_fix[4])
+  );
+
+  crs_tmr_word #(
+      .WIDTH(7),
+      .RESET(7'd0)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({ce_out, ue_out, !lost_none}),
+      .value({ce_count_reg, ue_count_reg, err_lost_reg}),
+      .fix(word_fix[5])
+  );
+
+  assign tmr_fix = |word_fix;
 
   assign err_valid = err_valid_reg;
   assign err_ue = err_valid_reg & err_entry_reg[0];
