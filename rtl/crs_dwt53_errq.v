@@ -25,12 +25,14 @@ module crs_dwt53_errq #(
   // entry: address, source, ue
   localparam ENTRY_W = ADDR_W + 4;
 
-  reg  [  DEPTH*ENTRY_W-1:0] queue_reg;
+  // voted values of the TMR words below
+  wire [  DEPTH*ENTRY_W-1:0] queue_reg;
   wire [        COUNT_W-1:0] count;
   wire [        COUNT_W-1:0] count_next;
-  reg                        err_valid_reg;
-  reg                        err_lost_reg;
-  reg  [        ENTRY_W-1:0] err_entry_reg;
+  wire                       err_valid_reg;
+  wire                       err_lost_reg;
+  wire [        ENTRY_W-1:0] err_entry_reg;
+  wire [          DEPTH+1:0] word_fix;
 
   reg  [  DEPTH*ENTRY_W-1:0] queue_next;
   reg  [        COUNT_W-1:0] fill;
@@ -86,23 +88,40 @@ module crs_dwt53_errq #(
       .wr_en(1'b1),
       .wr_data(count_next),
       .value(count),
-      .fix(tmr_fix)
+      .fix(word_fix[DEPTH])
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-      err_lost_reg <= 1'b0;
-    end else begin
-      err_valid_reg <= pop;
-      err_lost_reg <= (total > {2'b00, FULL});
+  // entries and port, one word an entry to keep the votes short
+  genvar held;
+  generate
+    for (held = 0; held < DEPTH; held = held + 1) begin : g_place
+      crs_tmr_word #(
+          .WIDTH(ENTRY_W),
+          .RESET({ENTRY_W{1'b0}})
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(queue_next[held*ENTRY_W+:ENTRY_W]),
+          .value(queue_reg[held*ENTRY_W+:ENTRY_W]),
+          .fix(word_fix[held])
+      );
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    queue_reg <= queue_next;
-    err_entry_reg <= queue_reg[ENTRY_W-1:0];
-  end
+  crs_tmr_word #(
+      .WIDTH(ENTRY_W + 2),
+      .RESET({(ENTRY_W + 2) {1'b0}})
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({queue_reg[ENTRY_W-1:0], pop, total > {2'b00, FULL}}),
+      .value({err_entry_reg, err_valid_reg, err_lost_reg}),
+      .fix(word_fix[DEPTH+1])
+  );
+
+  assign tmr_fix = |word_fix;
 
   assign err_valid = err_valid_reg;
   assign err_lost = err_lost_reg;
