@@ -25,11 +25,12 @@ module crs_feature_errq #(
   // entry: address, memory, ue
   localparam ENTRY_W = ADDR_W + 7;
 
-  reg  [  DEPTH*ENTRY_W-1:0] queue_reg;
-  // voted value of u_count
+  // voted values of the TMR words below
+  wire [  DEPTH*ENTRY_W-1:0] queue_reg;
   wire [        COUNT_W-1:0] count_reg;
-  reg                        err_valid_reg;
-  reg  [        ENTRY_W-1:0] err_entry_reg;
+  wire                       err_valid_reg;
+  wire [        ENTRY_W-1:0] err_entry_reg;
+  wire [          DEPTH+1:0] word_fix;
 
   reg  [  DEPTH*ENTRY_W-1:0] queue_next;
   reg  [        COUNT_W-1:0] fill;
@@ -98,21 +99,40 @@ module crs_feature_errq #(
       .wr_en(1'b1),
       .wr_data(fill),
       .value(count_reg),
-      .fix(tmr_fix)
+      .fix(word_fix[DEPTH])
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-    end else begin
-      err_valid_reg <= pop;
+  // entries and port
+  genvar held;
+  generate
+    for (held = 0; held < DEPTH; held = held + 1) begin : g_place
+      crs_tmr_word #(
+          .WIDTH(ENTRY_W),
+          .RESET({ENTRY_W{1'b0}})
+      ) u_entry (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(1'b1),
+          .wr_data(queue_next[held*ENTRY_W+:ENTRY_W]),
+          .value(queue_reg[held*ENTRY_W+:ENTRY_W]),
+          .fix(word_fix[held])
+      );
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    queue_reg     <= queue_next;
-    err_entry_reg <= queue_reg[ENTRY_W-1:0];
-  end
+  crs_tmr_word #(
+      .WIDTH(ENTRY_W + 1),
+      .RESET({(ENTRY_W + 1) {1'b0}})
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({queue_reg[ENTRY_W-1:0], pop}),
+      .value({err_entry_reg, err_valid_reg}),
+      .fix(word_fix[DEPTH+1])
+  );
+
+  assign tmr_fix = |word_fix;
 
   assign err_valid = err_valid_reg;
   assign err_ue    = err_entry_reg[0];
