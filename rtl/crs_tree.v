@@ -124,15 +124,18 @@ module crs_tree (
   wire                                w2_root;
   wire                                w2_write;
 
-  // error report holding places
+  // error report holding places and port, voted values
   wire    [              SOURCES-1:0] hold_valid;
-  reg     [              SOURCES-1:0] hold_ue_reg;
-  reg     [SOURCES*SOURCE_ADDR_W-1:0] hold_addr_reg;
-  reg                                 err_valid_reg;
-  reg                                 err_ue_reg;
-  reg     [                      5:0] err_mem_reg;
-  reg     [        SOURCE_ADDR_W-1:0] err_addr_reg;
-  reg                                 err_lost_reg;
+  wire    [              SOURCES-1:0] hold_ue_reg;
+  wire    [SOURCES*SOURCE_ADDR_W-1:0] hold_addr_reg;
+  wire                                err_valid_reg;
+  wire                                err_ue_reg;
+  wire    [                      5:0] err_mem_reg;
+  wire    [        SOURCE_ADDR_W-1:0] err_addr_reg;
+  wire                                err_lost_reg;
+  reg     [                      5:0] sent_mem;
+  wire    [              SOURCES-1:0] hold_fix;
+  wire                                port_fix;
   reg                                 sent_ue;
   reg     [        SOURCE_ADDR_W-1:0] sent_addr;
   wire    [                      1:0] bank_bad_set_next;
@@ -293,7 +296,7 @@ module crs_tree (
       .fix(word_fix[3])
   );
 
-  assign tmr_fix = |{word_fix, store_fix, bank_fix, count_fix};
+  assign tmr_fix = |{word_fix, store_fix, bank_fix, count_fix, hold_fix, port_fix};
 
   // event flags
   always @(*) begin
@@ -711,16 +714,33 @@ module crs_tree (
       .fix(word_fix[9])
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-      err_lost_reg  <= 1'b0;
-    end else begin
-      err_valid_reg <= source_any;
-      err_lost_reg  <= (|(hold_valid & ~source_take & source_valid)) | (|root_drop_valid) |
-          store_drop_valid;
-    end
+  always @(*) begin
+    case (source_pick)
+      4'd8: sent_mem = `CRS_MEM_ROOT0;
+      4'd9: sent_mem = `CRS_MEM_ROOT1;
+      4'd10: sent_mem = `CRS_MEM_FEATURE_VEC;
+      4'd11: sent_mem = `CRS_MEM_CTL_TREE;
+      default: sent_mem = `CRS_MEM_BANK0 + {2'd0, source_pick};
+    endcase
   end
+
+  crs_tmr_word #(
+      .WIDTH(SOURCE_ADDR_W + 9),
+      .RESET({(SOURCE_ADDR_W + 9) {1'b0}})
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        source_any,
+        (|(hold_valid & ~source_take & source_valid)) | (|root_drop_valid) | store_drop_valid,
+        sent_ue,
+        sent_mem,
+        sent_addr
+      }),
+      .value({err_valid_reg, err_lost_reg, err_ue_reg, err_mem_reg, err_addr_reg}),
+      .fix(port_fix)
+  );
 
   crs_err_tally #(
       .SOURCES(SOURCES + 4)
@@ -737,23 +757,22 @@ module crs_tree (
   assign err_lost = err_lost_reg;
 
   // a report that finds its place still full replaces the waiting one
-  always @(posedge clk) begin
-    for (i = 0; i < SOURCES; i = i + 1) begin
-      if (source_valid[i]) begin
-        hold_ue_reg[i] <= source_ue[i];
-        hold_addr_reg[i*SOURCE_ADDR_W+:SOURCE_ADDR_W] <= source_addr[i*SOURCE_ADDR_W+:SOURCE_ADDR_W];
-      end
+  genvar place;
+  generate
+    for (place = 0; place < SOURCES; place = place + 1) begin : g_hold
+      crs_tmr_word #(
+          .WIDTH(SOURCE_ADDR_W + 1),
+          .RESET({(SOURCE_ADDR_W + 1) {1'b0}})
+      ) u_report (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(source_valid[place]),
+          .wr_data({source_ue[place], source_addr[place*SOURCE_ADDR_W+:SOURCE_ADDR_W]}),
+          .value({hold_ue_reg[place], hold_addr_reg[place*SOURCE_ADDR_W+:SOURCE_ADDR_W]}),
+          .fix(hold_fix[place])
+      );
     end
-    err_ue_reg   <= sent_ue;
-    err_addr_reg <= sent_addr;
-    case (source_pick)
-      4'd8: err_mem_reg <= `CRS_MEM_ROOT0;
-      4'd9: err_mem_reg <= `CRS_MEM_ROOT1;
-      4'd10: err_mem_reg <= `CRS_MEM_FEATURE_VEC;
-      4'd11: err_mem_reg <= `CRS_MEM_CTL_TREE;
-      default: err_mem_reg <= `CRS_MEM_BANK0 + {2'd0, source_pick};
-    endcase
-  end
+  endgenerate
 
   assign err_valid = err_valid_reg;
   assign err_ue    = err_ue_reg;
