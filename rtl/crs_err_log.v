@@ -54,13 +54,14 @@ module crs_err_log #(
   // two entries per source, the first of each source takes part in the pick
   wire    [        SOURCES-1:0] first_valid;
   wire    [        SOURCES-1:0] first_old;
-  reg     [ENTRY_W*SOURCES-1:0] first_entry_reg;
+  wire    [ENTRY_W*SOURCES-1:0] first_entry_reg;
   wire    [        SOURCES-1:0] second_valid;
-  reg     [ENTRY_W*SOURCES-1:0] second_entry_reg;
+  wire    [ENTRY_W*SOURCES-1:0] second_entry_reg;
   wire    [        SOURCES-1:0] first_valid_next;
   wire    [        SOURCES-1:0] first_old_next;
   wire    [        SOURCES-1:0] second_valid_next;
   wire    [        SOURCES-1:0] source_fix;
+  wire    [      3*SOURCES-1:0] entry_fix;
 
   wire    [        SOURCES-1:0] candidate;
   wire    [        SOURCES-1:0] pick;
@@ -208,18 +209,51 @@ module crs_err_log #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    for (s = 0; s < SOURCES; s = s + 1) begin
-      if (!kept_valid[s]) begin
-        first_entry_reg[s*ENTRY_W+:ENTRY_W] <= src_entry[s*ENTRY_W+:ENTRY_W];
-      end else if (taken[s]) begin
-        first_entry_reg[s*ENTRY_W+:ENTRY_W] <= second_entry_reg[s*ENTRY_W+:ENTRY_W];
-      end
-      if (src_valid[s] && kept_valid[s] && !kept_second[s]) begin
-        second_entry_reg[s*ENTRY_W+:ENTRY_W] <= src_entry[s*ENTRY_W+:ENTRY_W];
-      end
+  // Held entries are voted too, because a flip would misaddress a log entry, and the memory
+  // field, which also sets the pick order, is a word of its own to keep its vote short.
+  generate
+    for (g = 0; g < SOURCES; g = g + 1) begin : g_held
+      wire [ENTRY_W-1:0] first_next = kept_valid[g] ? second_entry_reg[g*ENTRY_W+:ENTRY_W] :
+          src_entry[g*ENTRY_W+:ENTRY_W];
+      wire first_load = !kept_valid[g] || taken[g];
+
+      crs_tmr_word #(
+          .WIDTH(MEM_W),
+          .RESET({MEM_W{1'b0}})
+      ) u_first_mem (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(first_load),
+          .wr_data(first_next[ADDR_W+:MEM_W]),
+          .value(first_entry_reg[g*ENTRY_W+ADDR_W+:MEM_W]),
+          .fix(entry_fix[3*g])
+      );
+
+      crs_tmr_word #(
+          .WIDTH(ADDR_W + 1),
+          .RESET({(ADDR_W + 1) {1'b0}})
+      ) u_first_rest (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(first_load),
+          .wr_data({first_next[ENTRY_W-1], first_next[ADDR_W-1:0]}),
+          .value({first_entry_reg[g*ENTRY_W+ENTRY_W-1], first_entry_reg[g*ENTRY_W+:ADDR_W]}),
+          .fix(entry_fix[3*g+1])
+      );
+
+      crs_tmr_word #(
+          .WIDTH(ENTRY_W),
+          .RESET({ENTRY_W{1'b0}})
+      ) u_second (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(src_valid[g] && kept_valid[g] && !kept_second[g]),
+          .wr_data(src_entry[g*ENTRY_W+:ENTRY_W]),
+          .value(second_entry_reg[g*ENTRY_W+:ENTRY_W]),
+          .fix(entry_fix[3*g+2])
+      );
     end
-  end
+  endgenerate
 
   // fifo pointers
   crs_tmr_word #(
@@ -355,6 +389,6 @@ module crs_err_log #(
   assign count = count_value;
   assign overflow = overflow_held | cause;
   assign overflow_event = cause;
-  assign tmr_fix = ram_fix | (|word_fix);
+  assign tmr_fix = ram_fix | (|word_fix) | (|entry_fix);
 
 endmodule
