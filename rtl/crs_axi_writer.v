@@ -110,7 +110,7 @@ module crs_axi_writer (
   wire [WQ_DEPTH-1:0] wq_slot;
   wire [BQ_DEPTH-1:0] bq_desc;
   wire [BQ_DEPTH-1:0] bq_slot;
-  reg  [        31:0] bq_addr         [0:BQ_DEPTH-1];
+  wire [        31:0] bq_addr         [0:BQ_DEPTH-1];
   reg  [        63:0] wdata_reg;
   reg                 wdata_desc_reg;
   reg                 wdata_slot_reg;
@@ -135,6 +135,7 @@ module crs_axi_writer (
   wire [         3:0] word_fix;
   wire [WQ_DEPTH-1:0] wq_fix;
   wire [BQ_DEPTH-1:0] bq_fix;
+  wire [BQ_DEPTH-1:0] bq_addr_fix;
 
   wire                accept;
   wire                accept_burst;
@@ -238,13 +239,22 @@ module crs_axi_writer (
           .value({bq_desc[entry], bq_slot[entry]}),
           .fix(bq_fix[entry])
       );
+
+      // a flip here would report a wrong AXI_ERR_ADDR, and the address stays out of the vote
+      // above to keep that one short
+      crs_tmr_word #(
+          .WIDTH(32),
+          .RESET(32'd0)
+      ) u_addr (
+          .clk(clk),
+          .rst_n(rst_n),
+          .wr_en(accept_burst && (bq_tail_reg == entry)),
+          .wr_data(req_addr),
+          .value(bq_addr[entry]),
+          .fix(bq_addr_fix[entry])
+      );
     end
   endgenerate
-
-  // the address of a response is reported only, so it carries no protection
-  always @(posedge clk) begin
-    if (accept_burst) bq_addr[bq_tail_reg] <= req_addr;
-  end
 
   // Data beats of a burst may go out as soon as its address is valid, before the address is
   // accepted. An interconnect that takes the address first still sees it first, and one that
@@ -347,7 +357,7 @@ module crs_axi_writer (
   assign w_check_desc = w_check_desc_word;
   assign w_check_slot = w_check_slot_word;
 
-  assign word_fix[3] = |{wq_fix, bq_fix};
+  assign word_fix[3] = |{wq_fix, bq_fix, bq_addr_fix};
 
   assign tmr_fix = |word_fix | w_check_fix;
 

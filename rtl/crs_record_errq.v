@@ -52,12 +52,20 @@ module crs_record_errq (
   wire [ERR_COUNT_W-1:0] err_ue_count_reg [0:ERR_SOURCES-1];
   reg  [ERR_COUNT_W-1:0] err_ce_count_next[0:ERR_SOURCES-1];
   reg  [ERR_COUNT_W-1:0] err_ue_count_next[0:ERR_SOURCES-1];
-  reg  [            4:0] err_last_addr_reg[0:ERR_SOURCES-1];
-  reg                    err_valid_reg;
-  reg                    err_lost_reg;
-  reg                    err_ue_reg;
-  reg  [            5:0] err_mem_reg;
-  reg  [            7:0] err_addr_reg;
+  // last addresses and the port, voted values of u_last_word and u_port
+  wire [            4:0] err_last_addr_reg[0:ERR_SOURCES-1];
+  wire                   err_valid_reg;
+  wire                   err_lost_reg;
+  wire                   err_ue_reg;
+  wire [            5:0] err_mem_reg;
+  wire [            7:0] err_addr_reg;
+  reg  [           19:0] err_last_addr_next;
+  reg                    err_lost_next;
+  reg                    err_ue_next;
+  reg  [            5:0] err_mem_next;
+  reg  [            7:0] err_addr_next;
+  wire                   last_fix;
+  wire                   port_fix;
 
   wire [            3:0] err_waiting;
   wire [            3:0] err_ue_waiting;
@@ -93,7 +101,7 @@ module crs_record_errq (
   wire guard_addr_reg;
   reg  guard_wait_next;
   reg  guard_addr_next;
-  reg  guard_lost_reg;
+  wire guard_lost_reg;
   wire guard_pick = guard_wait_reg && !(|err_waiting);
 
   always @(*) begin
@@ -104,14 +112,6 @@ module crs_record_errq (
       guard_addr_next = guard_slot;
     end else if (guard_pick) begin
       guard_wait_next = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      guard_lost_reg <= 1'b0;
-    end else begin
-      guard_lost_reg <= guard_found && guard_wait_reg && !guard_pick;
     end
   end
 
@@ -136,7 +136,7 @@ module crs_record_errq (
   // checks. A second failure while one waits is counted and lost.
   wire control_wait_reg;
   reg  control_wait_next;
-  reg  control_lost_reg;
+  wire control_lost_reg;
   wire control_pick = control_wait_reg && !(|err_waiting) && !guard_wait_reg &&
       !stage_ce_waiting && !stage_ue_waiting;
 
@@ -144,14 +144,6 @@ module crs_record_errq (
     control_wait_next = control_wait_reg;
     if (control_found) control_wait_next = 1'b1;
     else if (control_pick) control_wait_next = 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      control_lost_reg <= 1'b0;
-    end else begin
-      control_lost_reg <= control_found && control_wait_reg && !control_pick;
-    end
   end
   wire stage_take_ue = stage_pick && stage_ue_waiting;
   wire stage_take_ce = stage_pick && !stage_ue_waiting;
@@ -245,16 +237,7 @@ module crs_record_errq (
       .fix(wait_fix)
   );
 
-  assign tmr_fix = wait_fix | count_fix | stage_fix;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_valid_reg <= 1'b0;
-    end else begin
-      err_valid_reg <= |err_waiting || guard_wait_reg || stage_ce_waiting || stage_ue_waiting ||
-          control_wait_reg;
-    end
-  end
+  assign tmr_fix = wait_fix | count_fix | stage_fix | last_fix | port_fix;
 
   // every word is counted, also when its memory's waiting count is full
   crs_err_tally #(
@@ -269,51 +252,93 @@ module crs_record_errq (
       .tmr_fix(count_fix)
   );
 
-  always @(posedge clk) begin : err_full
+  always @(*) begin : err_full
     integer index;
-    if (!rst_n) begin
-      err_lost_reg <= 1'b0;
-    end else begin
-      err_lost_reg <= |drop_valid;
-      for (index = 0; index < ERR_SOURCES; index = index + 1) begin
-        if (new_valid[index] && new_ue[index] && !err_take_ue[index] &&
-            err_ue_count_reg[index] == ERR_COUNT_MAX)
-          err_lost_reg <= 1'b1;
-        if (new_valid[index] && !new_ue[index] && (err_take_ue[index] || !err_pick[index]) &&
-            err_ce_count_reg[index] == ERR_COUNT_MAX)
-          err_lost_reg <= 1'b1;
-      end
+    err_lost_next = |drop_valid;
+    for (index = 0; index < ERR_SOURCES; index = index + 1) begin
+      if (new_valid[index] && new_ue[index] && !err_take_ue[index] &&
+          err_ue_count_reg[index] == ERR_COUNT_MAX)
+        err_lost_next = 1'b1;
+      if (new_valid[index] && !new_ue[index] && (err_take_ue[index] || !err_pick[index]) &&
+          err_ce_count_reg[index] == ERR_COUNT_MAX)
+        err_lost_next = 1'b1;
     end
   end
 
   assign err_lost = err_lost_reg || stage_lost_reg || guard_lost_reg || control_lost_reg;
 
-  always @(posedge clk) begin : err_data
+  always @(*) begin : err_data
     integer index;
+    err_ue_next   = err_ue_reg;
+    err_addr_next = err_addr_reg;
+    err_mem_next  = err_mem_reg;
     for (index = 0; index < ERR_SOURCES; index = index + 1) begin
-      if (new_valid[index]) err_last_addr_reg[index] <= new_addr[5*index+:5];
+      err_last_addr_next[5*index+:5] = new_valid[index] ? new_addr[5*index+:5] :
+          err_last_addr_reg[index];
       if (err_pick[index]) begin
-        err_ue_reg   <= err_ue_waiting[index];
-        err_addr_reg <= {3'd0, err_last_addr_reg[index]};
-        err_mem_reg  <= `CRS_MEM_PAY_FIFO + index[5:0];
+        err_ue_next   = err_ue_waiting[index];
+        err_addr_next = {3'd0, err_last_addr_reg[index]};
+        err_mem_next  = `CRS_MEM_PAY_FIFO + index[5:0];
       end
     end
     if (guard_pick) begin
-      err_ue_reg   <= 1'b1;
-      err_addr_reg <= {7'd0, guard_addr_reg};
-      err_mem_reg  <= `CRS_MEM_GUARD;
+      err_ue_next   = 1'b1;
+      err_addr_next = {7'd0, guard_addr_reg};
+      err_mem_next  = `CRS_MEM_GUARD;
     end
     if (stage_pick) begin
-      err_ue_reg   <= stage_ue_waiting;
-      err_addr_reg <= stage_ue_waiting ? stage_ue_addr_reg : stage_ce_addr_reg;
-      err_mem_reg  <= `CRS_MEM_STG_RECORD;
+      err_ue_next   = stage_ue_waiting;
+      err_addr_next = stage_ue_waiting ? stage_ue_addr_reg : stage_ce_addr_reg;
+      err_mem_next  = `CRS_MEM_STG_RECORD;
     end
     if (control_pick) begin
-      err_ue_reg   <= 1'b1;
-      err_addr_reg <= 8'd1;
-      err_mem_reg  <= `CRS_MEM_CTL_PAYLOAD;
+      err_ue_next   = 1'b1;
+      err_addr_next = 8'd1;
+      err_mem_next  = `CRS_MEM_CTL_PAYLOAD;
     end
   end
+
+  // A flip in the port or a held address would add, lose or misaddress a report, so both are
+  // voted. The port word also holds the lost pulses of the guard and the control check.
+  crs_tmr_word #(
+      .WIDTH(20),
+      .RESET(20'd0)
+  ) u_last_word (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data(err_last_addr_next),
+      .value({err_last_addr_reg[3], err_last_addr_reg[2], err_last_addr_reg[1], err_last_addr_reg[0]}),
+      .fix(last_fix)
+  );
+
+  crs_tmr_word #(
+      .WIDTH(19),
+      .RESET(19'd0)
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(1'b1),
+      .wr_data({
+        |err_waiting || guard_wait_reg || stage_ce_waiting || stage_ue_waiting || control_wait_reg,
+        err_lost_next,
+        guard_found && guard_wait_reg && !guard_pick,
+        control_found && control_wait_reg && !control_pick,
+        err_ue_next,
+        err_mem_next,
+        err_addr_next
+      }),
+      .value({
+        err_valid_reg,
+        err_lost_reg,
+        guard_lost_reg,
+        control_lost_reg,
+        err_ue_reg,
+        err_mem_reg,
+        err_addr_reg
+      }),
+      .fix(port_fix)
+  );
 
   assign waiting = err_waiting;
   assign err_valid = err_valid_reg;
