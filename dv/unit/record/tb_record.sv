@@ -292,9 +292,10 @@ module tb_record;
   // words 14 to 36 hold the control state of the sequencer, the guard and clear, the slot flags,
   // the planner, the result hold and the AXI writer, 37 the error queue's waiting counts, 38 to 45
   // the init, sweep, scrub write-back and user write-back words of the first payload FIFO half and
-  // of slot 0's descriptor buffer, 46 the payload skid's uncorrectable marks, and 47 and 48 are the
-  // two span stages with their parity bits
-  localparam int TMR_WORDS = 47;
+  // of slot 0's descriptor buffer, 46 the payload skid's uncorrectable marks, 47 to 50 the B queue's
+  // response addresses, 51 and 52 the error queue's latest addresses and its port, and 53 and 54 are
+  // the two span stages with their parity bits
+  localparam int TMR_WORDS = 53;
   localparam int SPAN_WORDS = 2;
   function automatic int tmr_width(input int word);
     case (word)
@@ -326,7 +327,10 @@ module tb_record;
       39, 43: return 9;
       40, 44: return 7;
       46: return 4;
-      47, 48: return 64;
+      47, 48, 49, 50: return 32;
+      51: return 20;
+      52: return 19;
+      53, 54: return 64;
       default: return 32;
     endcase
   endfunction
@@ -386,7 +390,13 @@ module tb_record;
       43: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.u_scrub.u_sweep_word)
       44: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.u_scrub.u_wb_word)
       45: `CRS_TB_FLIP_COPY(u_dut.u_desc_buf.g_slot[0].u_ram.g_flop.u_user_wb_word)
-      default: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.u_skid_ue_word)
+      46: `CRS_TB_FLIP_COPY(u_dut.u_pay_fifo.u_skid_ue_word)
+      47: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[0].u_addr)
+      48: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[1].u_addr)
+      49: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[2].u_addr)
+      50: `CRS_TB_FLIP_COPY(u_dut.u_axi_writer.g_bq[3].u_addr)
+      51: `CRS_TB_FLIP_COPY(u_dut.u_errq.u_last_word)
+      default: `CRS_TB_FLIP_COPY(u_dut.u_errq.u_port)
     endcase
   endtask
 

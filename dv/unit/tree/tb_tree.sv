@@ -192,7 +192,7 @@ module tb_tree;
   int tmr_events = 0;
   int tmr_flips = 0;
   int tmr_fixes = 0;
-  int tmr_target_flips[TMR_TARGETS+12] = '{default: 0};
+  int tmr_target_flips[32] = '{default: 0};
   // With +wrapper_upset, one bit of one copy of a memory wrapper's TMR word is flipped in every
   // event instead: init, sweep, scrub write-back and user write-back of bank 0's node macro 0
   // (targets 11 to 14) and of the feature vector store (15 to 18).
@@ -227,6 +227,7 @@ module tb_tree;
       15, 18: return 8;
       16: return 11;
       17: return 9;
+      19: return 21;
       default: return 13;
     endcase
   endfunction
@@ -251,6 +252,19 @@ module tb_tree;
       16: `CRS_TB_FLIP_COPY(dut.u_store.u_scrub.u_sweep_word)
       17: `CRS_TB_FLIP_COPY(dut.u_store.u_scrub.u_wb_word)
       18: `CRS_TB_FLIP_COPY(dut.u_store.g_flop.u_user_wb_word)
+      19: `CRS_TB_FLIP_COPY(dut.u_port)
+      20: `CRS_TB_FLIP_COPY(dut.g_hold[0].u_report)
+      21: `CRS_TB_FLIP_COPY(dut.g_hold[1].u_report)
+      22: `CRS_TB_FLIP_COPY(dut.g_hold[2].u_report)
+      23: `CRS_TB_FLIP_COPY(dut.g_hold[3].u_report)
+      24: `CRS_TB_FLIP_COPY(dut.g_hold[4].u_report)
+      25: `CRS_TB_FLIP_COPY(dut.g_hold[5].u_report)
+      26: `CRS_TB_FLIP_COPY(dut.g_hold[6].u_report)
+      27: `CRS_TB_FLIP_COPY(dut.g_hold[7].u_report)
+      28: `CRS_TB_FLIP_COPY(dut.g_hold[8].u_report)
+      29: `CRS_TB_FLIP_COPY(dut.g_hold[9].u_report)
+      30: `CRS_TB_FLIP_COPY(dut.g_hold[10].u_report)
+      31: `CRS_TB_FLIP_COPY(dut.g_hold[11].u_report)
       default: `CRS_TB_FLIP_COPY(dut.u_report_wait)
     endcase
   endtask
@@ -359,7 +373,19 @@ module tb_tree;
           window_target_flips[2]++;
           @(negedge clk);
         end else if (window_flips_on && dut.hold_valid != '0) begin
-          flip_word(10, window_upset);
+          // the wait word, the port or the place of a waiting report
+          case (tm_random(0, 2))
+            0: flip_word(10, window_upset);
+            1: flip_word(19, window_upset);
+            default: begin
+              for (int k = 0; k < 12; k++) begin
+                if (dut.hold_valid[k]) begin
+                  flip_word(20 + k, window_upset);
+                  break;
+                end
+              end
+            end
+          endcase
           window_wait_flips++;
           window_flips++;
           window_target_flips[3]++;
