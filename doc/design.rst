@@ -114,7 +114,7 @@ Units
 Conventions for internal ports
 ------------------------------
 
-Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The counts and the words carried to later cycles are TMR words written every cycle (``crs_err_tally``), and their corrections are counted in the unit's TMR_FIX. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
+Streams without a ready signal must be accepted every cycle. A pulse is high for exactly one cycle. Multi-channel or multi-slot values are flattened with channel or slot 0 in the lowest bits. Every unit that owns memories has one error port. Its log reports (``err_valid``, ``err_ue``, ``err_mem[5:0]``, ``err_addr[15:0]``) come at most one per cycle, and a unit with several memories holds simultaneous reports in a small queue. Its counts (``err_ce_count[2:0]``, ``err_ue_count[2:0]``) give the number of corrected and of uncorrectable words that the unit's memories found in the cycle, with every check of the unit's registers that finds an error (see Register protection) among them, so every word is counted even when the queue is full, and ``err_lost`` pulses when the queue could not hold a report. A memory's dropped scrub report (``err_drop``, ``err_drop_ue``) is counted in the same cycle and pulses ``err_lost``, and it never enters the queue. Several reports lost together may share one pulse, because the register file only sets OVERFLOW from it. A unit whose memories can find more than seven words in one cycle gives the rest in the next cycles. The counts and the words carried to later cycles are TMR words written every cycle (``crs_err_tally``), and their corrections are counted in the unit's TMR_FIX. The queue entries, the held report contents and the registered error port are TMR words as well, so one flipped copy adds, loses or misaddresses no log entry, OVERFLOW or count. The register file counts CE and UE from the counts and sets ERRLOG_STATUS.OVERFLOW on ``err_lost``. Every unit has ``clk`` and ``rst_n``.
 
 Memories and EDAC
 -----------------
@@ -553,9 +553,9 @@ The registers of the capture and the 9/7 engine are listed below with their prot
    * - ``u_dwt97.u_errq.u_count_word`` (the queue count and the lost tally carried to later cycles), ``u_dwt97.u_errq.u_tally_word`` (the CE and UE tallies carried to later cycles)
      - TMR words, written every cycle
      - A flipped count would send stale entries or hold real ones, and a flipped tally would add counts that no error made
-   * - ``u_dwt97.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``, ``ce_count_reg``, ``ue_count_reg``
-     - None, report data and pulses
-     - A flip can misaddress, add or lose one log entry, one OVERFLOW or up to seven counts of one cycle
+   * - ``u_dwt97.u_errq.g_place[*].u_entry`` (``queue_reg``, one word per entry), ``u_dwt97.u_errq.u_port`` (``err_entry_reg``, ``err_valid_reg``), ``u_dwt97.u_errq.u_out`` (``ce_count_reg``, ``ue_count_reg``, ``err_lost_reg``)
+     - TMR words, written every cycle
+     - A flip would misaddress, add or lose one log entry, set OVERFLOW without cause, or add or lose up to seven CE or UE counts of one cycle
 
 The trigger's registers are listed below with their protection. Names are below ``u_trigger``.
 
@@ -714,9 +714,9 @@ The register file's registers are listed below with their protection.
    * - ``u_err_log.u_ce_count``, ``u_err_log.u_ue_count`` (CE and UE of the cycle)
      - TMR words written every cycle
      - A flip would add up to 31 CE or UE counts that no error made
-   * - ``u_err_log.first_entry_reg``, ``u_err_log.second_entry_reg`` (two entries per source)
-     - None, report data
-     - A report's contents decide no step of an event. A flip misaddresses one log entry, changes its UE bit or moves it within its batch, and changes no count or record
+   * - ``u_err_log.g_held[*].u_first_mem``, ``u_first_rest`` (``first_entry_reg``, its memory field apart) and ``u_second`` (``second_entry_reg``), one set per source
+     - TMR words, written when the entry is loaded
+     - A flip would misaddress one log entry, change its UE bit or move it within its batch. The memory field is a word of its own because it also sets the pick order, and a short vote keeps the pick within the cycle
    * - ``u_bank_window.g_state`` (write wait, read wait, request busy, its owner, the request lock and the locked grant)
      - TMR, one bit to a word, written every cycle
      - A flip would issue a request nobody asked for, finish an access with another access's response, or hold the window, and the AXI4-Lite access waiting on it, until reset. One bit to a word keeps each vote in front of the request one gate deep
@@ -1057,9 +1057,9 @@ Event clear. Both units take ``event_clear``. In the cycle after it the schedule
    * - ``u_dwt53.u_stage_report`` (found, UE, extra and lost flags of the written-flag checks), ``u_dwt53.u_stage_ce`` (groups corrected)
      - TMR
      - A flip would add, lose or reclassify a count or a report
-   * - ``u_dwt53.u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``
-     - None
-     - Reports and counts. A flip can lose, add or misaddress one log entry or count
+   * - ``u_dwt53.u_errq.g_place[*].u_entry`` (``queue_reg``, one word per entry), ``u_dwt53.u_errq.u_port`` (``err_entry_reg``, ``err_valid_reg``, ``err_lost_reg``)
+     - TMR words, written every cycle
+     - A flip would lose, add or misaddress one log entry or set OVERFLOW without cause
    * - ``u_dwt53.stage_group_reg``
      - None, report data
      - A flip misaddresses one log entry
@@ -1265,15 +1265,15 @@ Control checks. The sample pipeline's channel, fresh-frame and error fields, the
    * - ``u_energy.u_timeout`` (time-out report), ``u_energy.u_flag_report`` (found and UE flags of the written-flag checks), ``u_energy.u_flag_unlogged`` (groups counted and not logged)
      - TMR word
      - A flip would add, lose or reclassify a count or a report
-   * - ``u_energy.flag_report_addr_reg``, ``u_errq``
+   * - ``u_energy.flag_report_addr_reg``
      - None
-     - Reports and counts only. A flip can add, lose or misaddress one report
+     - Reports and counts only. A flip can misaddress one report
    * - ``u_errq.u_count`` (reports waiting in the unit's error queue)
      - TMR word, written every cycle
      - A flipped count would send stale entries or hold real ones
-   * - ``u_errq.queue_reg``, ``err_entry_reg``, ``err_valid_reg``
-     - None, report data
-     - A flip can misaddress, add or lose one log entry
+   * - ``u_errq.g_place[*].u_entry`` (``queue_reg``, one word per entry), ``u_errq.u_port`` (``err_entry_reg``, ``err_valid_reg``)
+     - TMR words, written every cycle
+     - A flip would misaddress, add or lose one log entry. The lost pulse is formed from the voted count in its own cycle
    * - Data: ``s1_sample_reg``, ``s1_frame_reg``, ``s2_magnitude_reg``, ``s2_square_reg``, ``s2_frame_reg``, ``s2_rail_reg``, ``s3_state_reg``, ``fv_data_reg`` (155 bits), the aggregates over channels (``hits_reg``, ``arrival_min_reg``, ``arrival_max_reg``, ``clip_sum_reg``, ``best_*_reg``, ``order_*_reg``, 148 bits), the accumulate pipelines' lanes, products, sums and words (``u_energy.s1_lanes_reg``, ``s2_cross_reg``, ``s2_low_square_reg``, ``s2_high_square_reg``, ``s3_high_square_reg``, ``s3_sum_reg``, ``s4_high_square_reg``, ``s4_old_reg``, ``s4_sum_reg``, ``s5_carry_reg``, ``s5_low_reg``, ``s5_old_high_reg``, ``s5_square_high_reg``, ``s5_sum_high_reg``, ``s6_acc_reg``, 850 bits) and the ratio pipeline's responses, band sums, total, logarithm stages and entries (``u_energy.u_ratio.p3_data_reg``, ``band_low_reg``, ``band_high_reg``, ``band_high_addend_reg``, ``band_carry_reg``, ``total_low_reg``, ``total_high_reg``, ``total_carry_reg``, ``t1_addend_reg``, ``t2_addend_high_reg``, ``g0_value_reg``, ``g1_value_reg``, ``g1_any_reg``, ``g1_position_reg``, ``g2_value_reg``, ``g2_lead_reg``, ``g2_zero_reg``, ``g3_lead_reg``, ``g3_fraction_reg``, ``g3_zero_reg``, ``g4_log_reg``, ``entries_reg``, 1,258 bits)
      - None
      - A flip changes feature values of the event in flight. The channel state starts from an empty word at each event's first frame, the aggregates restart at every wait state, the accumulators are read only after they were written in the event and the entries are all written again by every pass, so no later event is changed. None of them decides a state, so no flip there holds the unit
@@ -1314,9 +1314,12 @@ Control checks. The event flags (``fe_ue_reg``, ``no_bank_reg``, ``malformed_reg
    * - ``u_window_first``, ``u_window_second`` (bank window stages), ``u_bad_set`` (bad-bank pulses), ``u_report_wait`` (error reports waiting)
      - TMR word
      - A flip could lose or add a window response, which holds the register file's bank window until reset, lose or add a bad-bank pulse, which leaves a bank with an uncorrectable word usable or marks a sound bank bad, or lose or repeat a report
-   * - ``hold_ue_reg``, ``hold_addr_reg`` (144 bits), ``err_valid_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``, ``err_lost_reg`` (20 bits)
-     - None, report data
-     - The contents of waiting and leaving reports decide no step of an event, and CE and UE are counted where the errors are found. A flip misaddresses, adds or loses one log entry or one OVERFLOW
+   * - ``g_hold[*].u_report`` (``hold_ue_reg``, ``hold_addr_reg``, one 12-bit word per source)
+     - TMR words, written when a report arrives
+     - A report waits in its place until the port takes it. A flip would misaddress it or change its UE bit
+   * - ``u_port`` (``err_valid_reg``, ``err_lost_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``, 20 bits)
+     - TMR word, written every cycle
+     - A flip would add, lose or misaddress one log entry or set OVERFLOW without cause
    * - Data: ``score_reg`` (192 bits) and ``u_walker.leaf_score_reg`` (16 bits)
      - None
      - A flip changes the class scores, and so the class, margin and LOW_CONF of the event in flight. The scores are cleared at every vector end and the record writer takes its own copy with the result, so a flipped score changes only its own event, and it decides no state, so it holds nothing
@@ -1407,9 +1410,12 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_errq.u_stage_word`` (``stage_ce_addr_reg``, ``stage_ue_addr_reg``, ``stage_lost_reg``)
      - TMR word, written every cycle
      - The addresses wait with the register check reports, which can be events later. A flip would misaddress a waiting report or add or lose one OVERFLOW
-   * - ``u_errq.err_last_addr_reg``, ``err_valid_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``, ``err_lost_reg``, ``guard_lost_reg``, ``control_lost_reg``
-     - None, report data and pulses
-     - A flip can misaddress, add or lose one log entry or one OVERFLOW, never change a count of a waiting report, a record or the writer
+   * - ``u_errq.u_last_word`` (``err_last_addr_reg`` of the four memories)
+     - TMR word, written every cycle
+     - The latest address of each memory waits with its reports, which can be events later. A flip would misaddress a waiting report
+   * - ``u_errq.u_port`` (``err_valid_reg``, ``err_lost_reg``, ``guard_lost_reg``, ``control_lost_reg``, ``err_ue_reg``, ``err_mem_reg``, ``err_addr_reg``)
+     - TMR word, written every cycle
+     - A flip would add, lose or misaddress one log entry or set OVERFLOW without cause
    * - ``u_errq.u_err_count`` (``u_ce_rest``, ``u_ue_rest``, ``u_ce_count``, ``u_ue_count``)
      - TMR words written every cycle
      - The count port and the words carried over when more than seven are found in one cycle. A flip would add or lose up to 31 counts of CE or UE
@@ -1419,9 +1425,9 @@ Every register of the record writer is listed below with its protection. Names a
    * - ``u_axi_writer.u_w_check`` (4 bits)
      - TMR word written every cycle
      - The W data check's result, kind and slot for one cycle. A flip would add, lose or misaddress one report of the check and its count, or flag the record of the slot named as WINDOW_UE
-   * - ``u_axi_writer.bq_addr`` (4 by 32 bits)
-     - None, data
-     - The response addresses are reported only
+   * - ``u_axi_writer.g_bq[*].u_addr`` (``bq_addr``, one 32-bit word per B queue entry)
+     - TMR words, written when the burst's address is accepted
+     - Held until the burst's response. A flip would report a wrong AXI_ERR_ADDR. The address is kept out of the entry's own word to keep the vote in front of the response short
 
 Control check. The parity bits of the table are checked in every cycle, and each check holds the use that its registers feed in the cycle it fails, so a flipped value never reaches the bus, PAY_PROD or the ring offset. A failure is reported as uncorrectable with memory ID 63 and address 1 through a waiting place of its own in ``crs_record_errq``, which leaves after the register checks' reports, so UE is counted and the entry logged, and a second failure while one waits is counted and sets OVERFLOW. The failure also drives the event clear through ``u_clear_word`` in the same way as ``ctl_abort``, so the events in flight end as the interface specification gives (Control state). An event whose descriptor is being written is left alone by the clear, so a flip of ``desc_addr_reg`` ends only the other slot's event. The registers are rewritten in the next cycle, so one flip fails one check and is reported once. ``record_guard_check_room``, ``record_guard_check_burst``, ``record_guard_check_desc`` and ``record_guard_check_base`` flip ``room_left_reg`` while a burst is decided, ``plan_addr_reg`` while a payload burst is requested, and ``desc_addr_reg`` or ``desc_base_reg`` while the descriptor is requested, and check the log entry, the UE count, the clear and every record against the testbench's model (``make test``).
 

@@ -20,7 +20,7 @@ Unit tests
    * - Tests
      - What they check
    * - ``edac_*``
-     - Both RAM backends, every single flip of data and check bits corrected and reported, double flips flagged, never corrected to a wrong value, same-cycle read and write, scrub sweep with planted flips and write-backs, a flop array's sweep and write-backs under a functional write to another word in every cycle and under a user read that finds an error in every cycle, with its dropped scrub reports counted, a functional write racing a pending write-back of a user read or the scrubber, a flop array's user read and scrub corrections in the same cycle both written back and counted (``edac_fix_pair`` runs only these), init sweeps, reset in traffic
+     - Both RAM backends, every single flip of data and check bits corrected and reported, double flips flagged, never corrected to a wrong value, same-cycle read and write, scrub sweep with planted flips and write-backs, a flop array's sweep and write-backs under a functional write to another word in every cycle and under a user read that finds an error in every cycle, with its dropped scrub reports counted, a functional write racing a pending write-back of a user read or the scrubber, a flop array's user read and scrub corrections in the same cycle both written back and counted (``edac_fix_pair`` runs only these), init sweeps, reset in traffic. ``errq_flips_dwt97``, ``_dwt53``, ``_feature``, ``_record`` and ``_log`` run two instances of the 9/7, 5/3, feature or record error queue or of the error log on the same random reports, flip one copy of a TMR word of the second in one cycle of six (its valid bit alone in a quarter of the idle cycles), and require every output of the two equal in every cycle, no TMR_FIX pulse from the first and one from the second per flip
    * - ``regfile_*``, ``timebase_*``
      - Reset value and access of every register against the software header, AW and W in either order, simultaneous read and write, backpressure on all channels, SLVERR cases, RW1C, counter clear racing an increment, interrupts, every single flip, same-bit pair and two-bit flip of every TMR copy, COMMIT held and refused, bank use and BANK_CLEAR, error log order and overflow, reset in mid-transfer, time loads and TIME_LATE, and in the timebase one flip, two flips in one copy and one flip in each of two copies of its TMR words with outputs unchanged and one correction counted each
    * - ``front_end_*``
@@ -38,7 +38,7 @@ Unit tests
    * - ``feature_*``, ``tree_*``
      - Every vector entry against a C model, ties, no arrival, all channels clipping, back-to-back events, random ensembles of 1 to 64 trees of depth 1 to 8, ties, margins at the threshold, malformed trees, empty bank, node upsets, BANK_CLEAR, the 600-cycle budget for 64 trees. ``feature_tmr_*`` flip one or two bits of one TMR word of the feature unit's event, send and sample pipeline control in every event, the send words during the send and the sample words while they carry the last sample, and ``tree_tmr_*`` flip the tree engine's state, rank index, slot fields, tree count, run flag and root index while each is in use. Every vector entry and result must match the model, every flip must give one ``tmr_fix`` pulse, and the watchdog fails a hang. Two bits are two of one copy, the same bit of two copies, or a bit in each of two copies
    * - ``record_*``
-     - Every byte written and every descriptor field against a testbench model, random AXI backpressure and B latency, SLVERR and DECERR on payload and descriptor, full descriptor ring, full payload ring, FIFO overflow, 4 KB splits, wrap, reset with bursts outstanding, TMR upsets (the descriptor room, the payload span words, the FIFO pointers, the skid positions and the send sequencer among them, ``record_tmr``) and buffer upsets, and flips in the skid buffers, the feature word, the held tree result and the payload start and length, each with its flag, exactly one UE count and its error report, and with the exact start and length in word 4 after a double flip of the start, end, length or word 4 skid entry (``record_stage``, ``record_holdue``), and both fields of one held result write flipped together, once or twice each, with a count for each field, one report (the uncorrectable one when there is one) and OVERFLOW for the other (``record_respair``), and one flip each of the planner's room and burst address registers and the descriptor address while they are used, with the writer's control check logged, counted and followed by the clear (``record_guard_check_*``). ``record_checks`` flips one copy of the planner's check results, the kept descriptor entry check, the register check reports and the error queue's report addresses and lost pulse, the span pick check while word 4 is offered and the entry check while a descriptor is requested, and requires every record exact, no request held by a check, no report, count or OVERFLOW, and one correction per flip
+     - Every byte written and every descriptor field against a testbench model, random AXI backpressure and B latency, SLVERR and DECERR on payload and descriptor, full descriptor ring, full payload ring, FIFO overflow, 4 KB splits, wrap, reset with bursts outstanding, TMR upsets (the descriptor room, the payload span words, the FIFO pointers, the skid positions and the send sequencer among them, ``record_tmr``) and buffer upsets, and flips in the skid buffers, the feature word, the held tree result and the payload start and length, each with its flag, exactly one UE count and its error report, and with the exact start and length in word 4 after a double flip of the start, end, length or word 4 skid entry (``record_stage``, ``record_holdue``), and both fields of one held result write flipped together, once or twice each, with a count for each field, one report (the uncorrectable one when there is one) and OVERFLOW for the other (``record_respair``), and one flip each of the planner's room and burst address registers and the descriptor address while they are used, with the writer's control check logged, counted and followed by the clear (``record_guard_check_*``). ``record_checks`` flips one copy of the planner's check results, the kept descriptor entry check, the register check reports and the error queue's report addresses and lost pulse, the span pick check while word 4 is offered and the entry check while a descriptor is requested, and requires every record exact, no request held by a check, no report, count or OVERFLOW, and one correction per flip. ``record_tmr`` also flips the B queue's response addresses and the error queue's latest addresses and port
 
 Top-level tests
 ---------------
@@ -635,6 +635,8 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * Seeds other than 1 of the upset scale scenario were not run on this RTL. On the last build they ran on, seeds 5 (bank 1 reload writes after a BAD bank got OKAY where SLVERR was expected) and 9 (events 29 to 38 flagged after front-end flips, and the batch check of single flips failed) of ``+sweep=0 +events=64`` failed for causes not traced.
 
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
+* The error report words of the tree (``g_hold[*].u_report``, ``u_port``) and the B queue's response addresses of the AXI writer (``g_bq[*].u_addr``) are flipped only in tests that do not compare the report or AXI_ERR_ADDR that they carry with an unflipped run. ``tree_window_single`` and ``_double`` flip them while a report waits and check the fix count and that every planted error is logged, and ``record_tmr`` checks the fix count and every record with no error response on the bus. That these flips leave the reported address unchanged rests on the vote of ``crs_tmr_word``, which ``errq_flips_*`` exercise in the other queues.
+* The capture's and the trigger's held report contents (``u_capture.u_errq`` hold registers, ``u_trigger.mem_hold_ue_reg``, ``mem_hold_addr_reg``) are still plain. A flip misaddresses one log entry.
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
 
