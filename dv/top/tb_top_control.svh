@@ -113,17 +113,24 @@
   string ctl_twin_names[12] = '{"track_parity", "field_bad", "ahead_bad", "late_start", "aged", "pushed", "pushed_late",
                                 "pad_parity", "close_parity", "buf_ue_parity", "lane_s1_parity", "lane_s2_parity"};
 
+  // the capture writer's and poison table's check bits, each kept with an inverted twin
+  string ctl_capture_twins[8] = '{"u_capture.writer_parity_reg", "u_capture.writer_parity_inv_reg",
+      "u_capture.u_poison.table_parity_reg", "u_capture.u_poison.table_parity_inv_reg",
+      "u_capture.u_poison.write_parity_reg", "u_capture.u_poison.write_parity_inv_reg",
+      "u_capture.u_poison.write_addr_parity_reg", "u_capture.u_poison.write_addr_parity_inv_reg"};
+
   function automatic bit ctl_is_pulse(string name);
     return name.len() > 8 && name.substr(name.len() - 8, name.len() - 1) == ".fix_reg";
   endfunction
 
-  // registers of the record writer whose flip can move TMR_FIX by one: the span stages and the offset rebuild,
-  // whose failed check is counted there
+  // registers whose flip can move TMR_FIX by one: the record writer's span stages and offset rebuild, whose failed
+  // check is counted there, and the two copies of a ring write's check, whose disagreement is counted on a write
   function automatic bit ctl_counts_fix(string name);
     return name == "u_record.u_plan.span_pick_reg" || name == "u_record.u_plan.span_word_reg" ||
            name == "u_record.u_plan.offset_quotient_reg" || name == "u_record.u_plan.offset_rem_reg" ||
            name == "u_record.u_plan.offset_parity_reg" || name == "u_record.u_plan.span_pick_parity_reg" ||
-           name == "u_record.u_plan.span_word_parity_reg";
+           name == "u_record.u_plan.span_word_parity_reg" ||
+           name == "u_capture.u_poison.write_poisoned_reg" || name == "u_capture.u_poison.write_clean_reg";
   endfunction
 
   // The readout's check results, push marks and check bits, each kept with an inverted twin, and the two inverted
@@ -131,6 +138,7 @@
   // TMR copy does.
   function automatic bit ctl_twin(string name);
     string base;
+    foreach (ctl_capture_twins[i]) if (name == ctl_capture_twins[i]) return 1;
     if (name.len() <= 20 || name.substr(0, 19) != "u_capture.u_readout.") return 0;
     base = name.substr(20, name.len() - 1);
     if (base == "ahead_inv_reg" || base == "u_ahead_copy.word_reg") return 1;
