@@ -426,10 +426,10 @@ Each row gives the latest run of the figure and names the make target that measu
      - not met: 981,595 cells (135,739 registers), setup WNS -0.67 ns and TNS -10.63 ns over 22 endpoints by ideal clocks before repair, layout estimate +0.26 ns (``make synth``, commit 57ba541, Known issues)
      - 64 MHz
    * - Layout unit by unit at 64 MHz, slow and fast corners
-     - every unit that ``crs_top`` instantiates, and ``crs_tree_walker``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units), but the layouts of ``crs_capture``, ``crs_record``, ``crs_dwt97`` and ``crs_regfile`` are of their RTL before commit 57ba541 and were not run again. ``crs_top`` as a whole was not laid out
+     - every unit that ``crs_top`` instantiates, and ``crs_tree_walker``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units), but the layouts of ``crs_capture``, ``crs_record``, ``crs_regfile``, ``crs_dwt97``, ``crs_dwt53``, ``crs_feature`` and ``crs_tree`` are of earlier RTL and were not run again on the current one. ``crs_top`` as a whole was not laid out
      - every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners
    * - Equivalence of routed netlists with their RTL
-     - every routed unit netlist proved equal, macros compared at their pins (``make equiv UNIT=...``), the four units above on their earlier RTL
+     - every routed unit netlist proved equal, macros compared at their pins (``make equiv UNIT=...``), the seven units above on their earlier RTL
      - each routed netlist equal to its RTL
    * - Gate-level run from X
      - the synthesized ``crs_top`` of commit 57ba541 passes ``reset_x`` (159 checks, every control output known from reset) and ``smoke`` (3,112) from X (``make gate-top``). ``back_to_back`` with seed 3, ``generated`` with seed 2 and six events and ``netlist_upset`` passed on the netlist of commit e4f5ca9 and were not run on that of 57ba541
@@ -489,7 +489,7 @@ Each row gives the latest run of the figure and names the make target that measu
 Layout of units
 ---------------
 
-Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_front_end``, ``crs_capture``, ``crs_record`` and ``crs_trigger`` are of the final RTL (commit e4f5ca9). The row of ``crs_regfile`` is of its RTL at that commit, without the held front-end words, which have not been laid out. The other rows were run on commit c8e8021, whose RTL of those units is that of commit e4f5ca9. Every net of every layout was routed. ``crs_tree_walker`` was laid out alone. The equivalence jobs ran with the synthesized netlist among their hints, and for the larger units the hint ladder ran out of its share and the proof came from the search.
+Each unit is synthesized alone and laid out from ``syn/config.mk`` and ``syn/crs.sdc`` with ``clk`` at 15.625 ns, an uncertainty of 0.3 ns, and on every other port a maximum delay of 5.47 ns and a minimum delay of 0.8 ns (inputs) or 0.3 ns (outputs). Cells and area of synthesis come from ``make synth UNIT=...``, and the area of a unit with macros includes them. The routed cells (without fill cells and macros) and their area, the worst slack at each corner after detailed route with extracted parasitics and the router's DRC count come from ``make pnr UNIT=...``, and the equivalence result from ``make equiv UNIT=...``. Slacks are in ns and areas in um2. The rows of ``crs_front_end``, ``crs_trigger`` and ``crs_dwt_sched`` were run on commit 57ba541, and those of ``crs_timebase``, ``crs_rice`` and ``crs_tree_walker`` on commit c8e8021, and the RTL of these units has not changed since. The rows of ``crs_capture``, ``crs_record`` and ``crs_regfile`` (commit e4f5ca9) and of ``crs_dwt97``, ``crs_dwt53``, ``crs_feature`` and ``crs_tree`` (commit c8e8021) are of earlier RTL. These seven units changed later (the check pairs of the capture, the record writer's clear condition, the held front-end settings, and the TMR report ports of the error queues, the error log, the tree engine and the AXI writer) and were not laid out or proved equal again. Every net of every layout was routed. ``crs_tree_walker`` was laid out alone. The equivalence jobs ran with the synthesized netlist among their hints, and for the larger units the hint ladder ran out of its share and the proof came from the search.
 
 .. list-table::
    :header-rows: 1
@@ -628,7 +628,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 
 * ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 57ba541): -0.67 ns of worst setup slack and -10.63 ns of TNS over 22 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.26 ns (981,595 cells, 135,739 registers). The failing endpoints are in the capture (16: ring 1's scrub write-back code and sweep words from its write-back word, -0.67 ns, and the readout's track parity pair from ``fseq_after_reg``, -0.30 ns) and the record writer (6: its register check report word from the payload skid's UE word, -0.57 ns, and its error queue's waiting word, -0.51 ns). The front end's worst endpoint has +0.44 ns and the trigger's +0.26 ns. Whole-design runs of nearly the same RTL have differed by more than 1 ns in the units outside the front end.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
-* Synthesized alone by ideal clocks (``make synth UNIT=...``), ``crs_capture`` misses setup by 0.71 ns (TNS -4.15 ns) at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, ``crs_trigger`` by 0.78 ns (TNS -3.66 ns), ``crs_tree`` by 0.16 ns (TNS -0.27 ns) at ``check_reg`` from a copy of ``u_rank_index`` and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. These failing paths start or end at a port, whose budget is 35 percent of the period. The layouts of ``crs_tree`` and ``crs_timebase`` meet the clock (Layout of units). The layouts in that table of ``crs_capture``, ``crs_record``, ``crs_dwt97`` and ``crs_regfile`` are of their RTL before the changes that commit 57ba541 holds, and none of these units has been laid out again. ``crs_front_end``, ``crs_trigger`` and ``crs_dwt_sched`` were laid out and proved equal on commit 57ba541.
+* Synthesized alone by ideal clocks (``make synth UNIT=...``), ``crs_capture`` misses setup at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, by 0.85 ns without the readout's and the writer's check pairs and by 0.70 and 0.89 ns with each added alone (the RTL with both was not synthesized alone), ``crs_trigger`` by 0.78 ns (TNS -3.66 ns), and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. ``crs_tree`` missed by 0.16 ns at ``check_reg`` before its report port became a TMR word and met the clock with +0.56 ns after. These failing paths start or end at a port, whose budget is 35 percent of the period. The layouts of ``crs_tree`` and ``crs_timebase`` meet the clock (Layout of units). The layouts in that table of ``crs_capture``, ``crs_record``, ``crs_regfile``, ``crs_dwt97``, ``crs_dwt53``, ``crs_feature`` and ``crs_tree`` are of earlier RTL, and none of these units has been laid out or proved equal on its current RTL. ``crs_front_end``, ``crs_trigger`` and ``crs_dwt_sched`` were laid out and proved equal on commit 57ba541, whose RTL of them is the current one.
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
 * The layouts' hold repair uses a margin of 0.2 ns and added 50,622 buffers in ``crs_dwt97``, 22,701 in ``crs_record`` and 9,786 in ``crs_tree`` (``make pnr UNIT=...``). The counts of the other units were not recorded. The final hold slack at the fast corner is below that margin in every unit, 0.11 ns at the least, and never negative.
 * Use case 4's drop rate is not shown below 1 percent. ``make traffic`` counted 5 drops (all DROP_SLOT) in 535 triggers, 0.93 percent, over its two runs (Measured results), and the upper end of the two-sided 95 percent Clopper-Pearson interval is 2.17 percent over both runs, from the script's bound (2.34 and 5.39 percent for the runs alone). Four of the eight seeds dropped more than 1 percent. An upper end below 1 percent needs at least 368 triggers with no drop, or about 1,450 triggers at a true rate of 0.5 percent. The two runs took about 50 minutes on two simulation jobs, at 12 to 21 s of wall time per impact pair on a loaded machine, and a run of 2,000 triggers per instance has not finished (``make traffic``).
