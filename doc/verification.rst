@@ -646,7 +646,9 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 
 * The report address registers of the 5/3 engine, the coder, the 9/7 engine and the band energy pass that are held one cycle (``stage_group_reg``, ``flags_group_reg``, ``guard_addr_reg``, ``flag_report_addr_reg``) have no check bits. A flip misaddresses one log entry and changes no count or record.
 * The error report words of the tree (``g_hold[*].u_report``, ``u_port``) and the B queue's response addresses of the AXI writer (``g_bq[*].u_addr``) are flipped only in tests that do not compare the report or AXI_ERR_ADDR that they carry with an unflipped run. ``tree_window_single`` and ``_double`` flip them while a report waits and check the fix count and that every planted error is logged, and ``record_tmr`` checks the fix count and every record with no error response on the bus. That these flips leave the reported address unchanged rests on the vote of ``crs_tmr_word``, which ``errq_flips_*`` exercise in the other queues.
-* The capture's and the trigger's held report contents (``u_capture.u_errq`` hold registers, ``u_trigger.mem_hold_ue_reg``, ``mem_hold_addr_reg``) are still plain. A flip misaddresses one log entry.
+* The trigger's held memory report (``u_trigger.mem_hold_ue_reg``, ``mem_hold_addr_reg``) is plain. A flip misaddresses one log entry or changes its UE bit.
+* The trigger's checked groups are checked in every cycle, also while they decide nothing: the candidate's fields and state (``cand_fields_parity_reg``, ``cand_state_parity_reg``) while no candidate is open, the hold-off's fields (``u_holdoff.hold_parity_reg``, ``count_parity_reg``) while no hold-off runs, and the error history (``u_history.history_parity_reg``, ``ue_span_reg``). Their check bits are single. A flip of a check bit alone, or of a field that is not live, fails the trigger check, which restarts the P frames of hold-off and opens a 32-frame FE_UE span, so an impact in those frames is lost and a later sound record can come out flagged. The bits that decide (``cand_open_reg``, ``hold_valid_reg``, ``drop_reg``, ``lag_reg``, ``skip_reg``, ``line_skip_reg``, ``settle_reg``) carry parity, not TMR, so one flip of them costs the same. This was found by reading the RTL. A change that checks each group only while it is live and keeps every check bit with an inverted twin passed the trigger's unit tests, but it made ``crs_trigger`` synthesized alone 0.08 ns slower on a path it does not touch, and the control tests tell the model of a failed check for every flip of such a group, which that change would contradict, so it was not taken.
+* Every unit's control check feeds one event clear (``crs_top``), which ends every reserved event that is not complete. A lone flip of a check bit of the tree walker, the 5/3 engine or the coder while an event waits behind another therefore ends both events ABORTED, although only one of them used the register. The readout's, the capture writer's and the poison table's check bits are kept in pairs and fail only on a flip of the data, but the other units' check bits are single. This was found by reading the RTL, and no test flips a check bit with two events reserved.
 * ``time_sync`` passes three synchronizers voted two of three and kept apart by synthesis. A flip of one is outvoted and not counted, because the three can also differ for a cycle at a real edge (``timebase_s1``, ``timebase_s2``, 300 synchronizer flips each).
 * The front end's conditioning and mean-square update run in three lanes voted bit by bit at the state writes and the outputs. An outvoted lane flip and a corrected input line entry are counted neither in TMR_FIX nor in CE, so their upsets leave no trace in the counters, and the same bit flipped in two lanes within one pass is not corrected.
 
