@@ -1905,6 +1905,7 @@ module tb_regfile;
     int width;
     string path;
     bit counts_fixes;
+    bit follows_input;
   } tmr_word_t;
   tmr_word_t words[$];
 
@@ -1935,6 +1936,8 @@ module tb_regfile;
             has_text(word_path, "u_err_log.u_ram.") ||
             has_text(word_path, "u_events.u_fix_count") || has_text(word_path, "u_events.u_set_held") ||
             has_text(word_path, "u_control.u_scrub_count") || has_text(word_path, "u_control.u_scrub_tick");
+        // the error log's held entries load the sources' report ports while nothing is kept
+        word.follows_input = has_text(word_path, "u_err_log.g_held[");
         by_path[word_path] = words.size();
         words.push_back(word);
       end
@@ -1969,7 +1972,10 @@ module tb_regfile;
     @(negedge clk);
     #1;
     for (int c = 0; c < 3; c++) after[c] = copy_now(words[word].copy[c]);
-    if (words[word].counts_fixes) begin
+    if (words[word].follows_input) begin
+      check(after[0] == after[1] && after[1] == after[2], $sformatf(
+            "%s: copies after the flip %h %h %h", words[word].path, after[0], after[1], after[2]));
+    end else if (words[word].counts_fixes) begin
       // a one-bit word keeps odd parity
       check(after[0] == after[1] && after[1] == after[2] && ^after[0] == (words[word].width == 2), $sformatf(
             "%s: copies after the fix %h %h %h", words[word].path, after[0], after[1], after[2]));
