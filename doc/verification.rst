@@ -423,7 +423,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - TMR word of 4 bits and of 1 bit under any two flips (unbounded), SECDED single and double flips, AXI4 writer order and beats (bounded, depth 12), AXI4 writer never three cycles without a step while busy under bounded backpressure (unbounded), descriptor writes only into freed descriptors, at DESC_PROD, once per event and in start order, with one outcome per event (unbounded, rings of 2 to 8 descriptors), payload bursts only into freed payload space and inside a page (unbounded, 1 to 3 pages), trigger slots never held by two events and DROP_SLOT exactly when both are held (unbounded), the progress guard's count, clear and drop (bounded, depth 32), all passing (``make formal``). No end-to-end progress bound of the readout and record path is proved
      - proofs pass
    * - Synthesis of ``crs_top`` at the slow corner
-     - not met: 981,595 cells (135,739 registers), setup WNS -0.67 ns and TNS -10.63 ns over 22 endpoints by ideal clocks before repair, layout estimate +0.26 ns (``make synth``, commit 57ba541, Known issues)
+     - not met: 1,026,905 cells (139,931 registers), setup WNS -0.40 ns and TNS -3.06 ns over 14 endpoints by ideal clocks before repair, layout estimate +0.14 ns (``make synth``, commit 06b7887, Known issues)
      - 64 MHz
    * - Layout unit by unit at 64 MHz, slow and fast corners
      - every unit that ``crs_top`` instantiates, and ``crs_tree_walker``, with every net routed, no router DRC violation and no negative setup or hold slack (``make pnr UNIT=...``, Layout of units), but the layouts of ``crs_capture``, ``crs_record``, ``crs_regfile``, ``crs_dwt97``, ``crs_dwt53``, ``crs_feature`` and ``crs_tree`` are of earlier RTL and were not run again on the current one. ``crs_top`` as a whole was not laid out
@@ -626,7 +626,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * ``top_fe_ms_min_sweep`` and ``top_fe_filter_cut`` take the sine's mean square to lie between their two MS_MIN values, as worked out from the conditioning rules. The tests read no mean square, so this is not checked.
 * ``dwt97_dense`` fails in the event-driven simulator (its run target in ``tools/``), because the 9/7 unit testbench finds no flop array for its upset hooks there. It passes in Verilator.
 
-* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 57ba541): -0.67 ns of worst setup slack and -10.63 ns of TNS over 22 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.26 ns (981,595 cells, 135,739 registers). The failing endpoints are in the capture (16: ring 1's scrub write-back code and sweep words from its write-back word, -0.67 ns, and the readout's track parity pair from ``fseq_after_reg``, -0.30 ns) and the record writer (6: its register check report word from the payload skid's UE word, -0.57 ns, and its error queue's waiting word, -0.51 ns). The front end's worst endpoint has +0.44 ns and the trigger's +0.26 ns. Whole-design runs of nearly the same RTL have differed by more than 1 ns in the units outside the front end.
+* ``crs_top`` misses 64 MHz at the slow corner in synthesis (``make synth``, commit 06b7887): -0.40 ns of worst setup slack and -3.06 ns of TNS over 14 endpoints by ideal clocks before repair, while the estimate of its own layout meets the clock with +0.14 ns (1,026,905 cells, 139,931 registers). The failing endpoints are the record writer's error queue waiting word (-0.40 ns, three copies) and its port word (-0.03 ns, three copies), the time base's time word (-0.37 ns, three copies), the planner's burst parity (-0.20 ns), the capture readout's track parity pair from ``fseq_after_reg`` (-0.20 and -0.18 ns), the tree engine's ``check_reg`` (-0.11 ns) and the poison table's inverted parity twin (-0.01 ns). Whole-design runs of nearly the same RTL have differed by more than 1 ns in the units outside the front end.
 * ``crs_top`` was not laid out as a whole. Every unit is laid out with the same port budgets (a maximum of 35 percent of the period on each side), not with the delays of the units around it, so a unit that passes alone does not show that the paths between units meet 64 MHz.
 * Synthesized alone by ideal clocks (``make synth UNIT=...``), ``crs_capture`` misses setup at ``u_readout.slot_ws_next_reg`` from the input ``slot_info``, by 0.85 ns without the readout's and the writer's check pairs and by 0.70 and 0.89 ns with each added alone (the RTL with both was not synthesized alone), ``crs_trigger`` by 0.78 ns (TNS -3.66 ns), and ``crs_timebase`` by 0.05 ns at the output ``time_frame``. ``crs_tree`` missed by 0.16 ns at ``check_reg`` before its report port became a TMR word and met the clock with +0.56 ns after. These failing paths start or end at a port, whose budget is 35 percent of the period. The layouts of ``crs_tree`` and ``crs_timebase`` meet the clock (Layout of units). The layouts in that table of ``crs_capture``, ``crs_record``, ``crs_regfile``, ``crs_dwt97``, ``crs_dwt53``, ``crs_feature`` and ``crs_tree`` are of earlier RTL, and none of these units has been laid out or proved equal on its current RTL. ``crs_front_end``, ``crs_trigger`` and ``crs_dwt_sched`` were laid out and proved equal on commit 57ba541, whose RTL of them is the current one.
 * The layout of ``crs_tree`` keeps 0.08 ns of hold slack at the slow corner, on the path from the input ``fv_data[11]`` to a word of ``u_store`` (``make pnr UNIT=crs_tree``).
