@@ -471,7 +471,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - ``capture_check_bits``: 52 flips of a check bit, an inverted twin, a write check copy or a report word copy gave 52 ``tmr_fix`` pulses, and 4 flips of an idle write address gave none. 32 reads of words whose write check copy was flipped were flagged, every other read was exact, and no report, count or flagged span came (``scripts/run_tests.py``, line ``capture_check_bits``, commit 06f374d)
      - a single flip leaves outputs unchanged and is counted
    * - Upsets in the control registers, one flipped bit of one register per event at a random cycle, under back-to-back events with payload backpressure, 200 events on each of seeds 101 to 103
-     - On the RTL of commit 57ba541 with its regenerated register table (``scripts/run_tests.py`` in a working tree) ``top_control_s1`` to ``_s4``, ``top_control_data_s1``, ``_s2``, ``top_control_trigger_check`` and the four ``top_control_trig_lane_*`` lines pass. ``top_control_data_lift_a``, the four front-end data lines and the trigger settings lines ``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count`` and ``_holdoff`` pass on the RTL of commit 57ba541 in a ``.ci/run`` whose register table was not yet regenerated. ``top_control_trig_w_s121``, ``_copy`` and ``_pmin`` passed in ``.ci/run`` on a clean clone of commit a9631e9 and were not run on this RTL. Each passes with every record that differs from the model inside the scope of a flip that allows it, no silent difference and no hang. One run each. ``top_control_rec_check``, ``_rec_entry``, ``_rec_stage``, ``_rec_errq_stage`` and ``top_control_fe_errq`` flip one copy of the planner's check word, the kept entry check, the writer's and its error queue's stage words and the front end error queue's port word in each of 30 events at a random cycle, and each gave 30 TMR_FIX counts, no CE or UE and every record equal to the model (run on the record writer's and front end error queue's TMR words, not on a clean clone)
+     - In a ``.ci/run`` on a clean clone of commit 06b7887, whose RTL is the current one, ``top_control_s1`` to ``_s4``, ``top_control_data_s1``, ``_s2``, the four front-end data lines, ``top_control_data_lift_a``, ``top_control_trigger_check``, the trigger settings lines (``top_control_trig_w``, ``_p``, ``_coinc_window``, ``_coinc_count``, ``_holdoff``, ``_w_s121``, ``_copy``, ``_pmin``), the four ``top_control_trig_lane_*`` lines, the 9/7 and slot level lines and every ``top_control_rd_*``, ``_rec_*`` and ``top_control_fe_errq`` line passed. Each passes with every record that differs from the model inside the scope of a flip that allows it, no silent difference and no hang. One run each. ``top_control_rec_check``, ``_rec_entry``, ``_rec_stage``, ``_rec_errq_stage`` and ``top_control_fe_errq`` flip one copy of the planner's check word, the kept entry check, the writer's and its error queue's stage words and the front end error queue's port word in each of 30 events at a random cycle, and each gave 30 TMR_FIX counts, no CE or UE and every record equal to the model
      - a single flip leaves outputs unchanged and is counted, a double flip flags the record, nothing hangs
    * - Upsets at random words of random memories and TMR words under back-to-back events with payload backpressure, after a flip in every word of every memory at the reset SCRUB_INTERVAL
      - 32 flips at SCRUB_INTERVAL 16: 29 single (22 in memories, 15 of them corrected and counted, 7 rewritten before any read, and 7 TMR words, each counted once in TMR_FIX) and 3 double (two in tree bank 0, each marking the bank BAD and followed by BANK_CLEAR and a reload, and one in the 5/3 output queue, counted in UE by the scrubber with no record of its batch flagged), every single-flipped word gone within its bound (slowest 32,256 cycles, bound 33,539 for a macro), 18 records, none differing from the model and none flagged after single flips only. Every memory swept within its bound at SCRUB_INTERVAL 256 under traffic, slowest 524,288 cycles. ``top_upsets_scale_s1`` (``make test``). ``make upsets`` was not run (Known issues)
