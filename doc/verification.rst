@@ -695,6 +695,7 @@ Each line is a failing test, a missed target, an unbuilt feature or a known weak
 * The top-level tests of the progress guard and the event clear (``top_guard_*``, ``top_clear_*``) cover the design review's cases 1 (silent ADC only), 3 and 14 and a held tree result or payload with and without a second event. ``top_clear_span``, ``_planned``, ``_axi_pending``, ``_flip``, ``_queue``, ``_desc_fields`` and ``top_guard_streaming``, ``_slot_reuse``, ``_noreserve`` and ``_complete`` cover its cases 4 to 12 and 14 as the design review gives them, with a descriptor held on the bus instead of a fire during its stream (case 7), no drop with the other slot reserved (case 11) and a whole lost vector instead of one cut in its middle (case 12). The legal-wait test runs the silent-ADC case only, at W = 256 with 20 percent ADC gaps.
 * The front-end flips with the ADC running (``+traffic``) tell the model of the flip just before the channel's word reaches the ADC port and flip the state word 12 words later. This relies on the design description's 16-cycle input line and its trigger decision 25 cycles after the port, which put the channel's previous state write before the flip and its next state read after it. A design whose state pipeline differed would show as a record mismatch, not as a wrong restart.
 * The TMR words of the schedule, the feature unit and the tree engine are flipped at the top level only as ``top_upset_arrays`` and ``_s1`` to ``_s3`` flip every TMR copy, one bit of one copy at a time at random cycles while ten events pass, with TMR_FIX and every record checked. Those flips are not timed to the phase that uses each word, and no top-level test flips two copies of one of these words. The unit tests flip one bit, or two bits in one copy or in two copies, once per event in the phase that uses the word.
+* The 9/7 checker has no cover point of a ``c97_done`` without a last slot. Since the 9/7 control pipeline became TMR words no single flip makes one, and no test flips two copies of one of its stage words, so the cover point could no longer be hit and was taken out. The feature unit's handling of a stray or late ``c97_done`` is driven at its own input (``feature_energy_*``).
 * ``netlist_upset`` flips one copy of seven TMR words and one bit of one ring macro word, so the netlist run shows no double flip, and it runs with one seed only.
 * The queue upset tests take the word to flip from writes seen by a test over two cycles, which looks at every other cycle only. A memory written at a fixed even interval can therefore have whole events whose writes no flip reaches, and which words are flipped is biased. The descriptor buffers, whose feature words are written every fourth cycle, are watched on every cycle, and the other memories' tests keep the two-cycle test.
 * The queue upset tests bound CE and UE instead of giving exact counts, because the scrubber may read a flipped word before or after its user and a word that stays uncorrectable is counted at every read until it is rewritten. Scrub reads are not seen at a wrapper's ports, so the UE bound assumes one scrub read of a word per sweep, at most three intervals early.

@@ -387,9 +387,6 @@ module crs_dwt97_checker (
   c_flag_uncorrectable :
   cover property (@(posedge clk) report_valid[14] && report_ue[14]);
 
-  c_stray_done :
-  cover property (@(posedge clk) c97_done && !$past(slot_valid && slot_last, OUT_STAGE));
-
   c_drain_step :
   cover property (@(posedge clk) slot_valid && step && !slot_has_sample);
 
