@@ -432,7 +432,7 @@ Each row gives the latest run of the figure and names the make target that measu
      - every routed unit netlist proved equal, macros compared at their pins (``make equiv UNIT=...``), the seven units above on their earlier RTL
      - each routed netlist equal to its RTL
    * - Gate-level run from X
-     - the synthesized ``crs_top`` of commit 57ba541 passes ``reset_x`` (159 checks, every control output known from reset) and ``smoke`` (3,112) from X (``make gate-top``). ``back_to_back`` with seed 3, ``generated`` with seed 2 and six events and ``netlist_upset`` passed on the netlist of commit e4f5ca9 and were not run on that of 57ba541
+     - the synthesized ``crs_top`` of commit 06b7887, whose RTL is the current one, passes ``reset_x`` (159 checks, every control output known from reset) and ``smoke`` (3,112) from X (``make gate-top``). ``back_to_back`` with seed 3, ``generated`` with seed 2 and six events and ``netlist_upset`` passed on the netlist of commit e4f5ca9 and were not run on a later one
      - one top-level test passes on the synthesized netlist, which leaves reset from X with every control output known
    * - Class agreement with the float64 pipeline
      - on the RTL not measured (``make full``). Reference model alone with 9/7 energies: 99.89 percent of 1,756 events from 2,000 generated (``make model-run EVENTS=2000``)
